@@ -1,0 +1,890 @@
+Birdwing-TSB interface specification
+====================================
+
+Birdwing-TSB takes hits from 24 front-end links, sorts them by time into
+slices held in a 512 KiB shared page buffer, and sends each finished slice
+whole on one of two or four 64-bit AXI4-Stream uplinks. This document gives
+everything that can be seen at the ports and registers. You can build a
+reference model and a testbench from it without reading the RTL.
+
+Clocks and resets
+-----------------
+
+The core runs on ``clk`` at 600 MHz. A tick is one 40 MHz bunch crossing and
+lasts exactly 15 ``clk`` cycles. The link PHYs, the timing stream and the
+uplinks are synchronous to ``clk``. The APB4 port runs on ``pclk``, which is
+asynchronous to ``clk``. Every register lives in the core domain.
+
+Both resets are active low. They assert asynchronously and release
+synchronously, each through its own two-flop synchronizer.
+
+.. list-table:: Reset of one domain alone
+   :header-rows: 1
+
+   * - Reset
+     - Effect
+   * - ``rst_n`` (core)
+     - Clears every register, counter, slice and page. ``up_tvalid`` falls
+       at once, also in the middle of a record, and the back end must
+       discard a record that ended without TLAST. ``fe_hold`` is asserted on
+       every link while the core is in reset. No link word, timing message or
+       APB access is accepted while the core is in reset: link words and
+       timing messages are ignored, and every APB access completes with
+       PSLVERR. After release the block is idle and no run is active.
+   * - ``presetn`` (APB)
+     - Clears only the APB side of the bridge. An access cut off by the reset
+       is either completed in the core or not executed at all, and never
+       twice. The core, its registers, the run and the uplinks carry on.
+       ``irq`` reads low until the synchronizer has refilled, two ``pclk``
+       cycles after release.
+
+The first APB access after either reset ends is served normally, as long as
+the core is out of reset.
+
+Ports
+-----
+
+.. list-table:: Ports of ``bw_tsb_top``
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Core clock, 600 MHz.
+   * - ``rst_n``
+     - in
+     - 1
+     - Core reset, active low.
+   * - ``pclk``
+     - in
+     - 1
+     - APB clock.
+   * - ``presetn``
+     - in
+     - 1
+     - APB reset, active low.
+   * - ``phy_rx_valid[l]``
+     - in
+     - 24 x 1
+     - A word is present on link ``l`` in this cycle.
+   * - ``phy_rx_data[l]``
+     - in
+     - 24 x 32
+     - The word.
+   * - ``phy_rx_ctrl[l]``
+     - in
+     - 24 x 1
+     - The word is a control word.
+   * - ``fe_hold[l]``
+     - out
+     - 24 x 1
+     - Asks front end ``l`` to stop sending hits. It keeps sending idles.
+   * - ``tim_valid``
+     - in
+     - 1
+     - A timing message is present.
+   * - ``tim_kind``
+     - in
+     - 1
+     - 0 for TIME, 1 for TRIGGER.
+   * - ``tim_timestamp``
+     - in
+     - 24
+     - Bunch-crossing timestamp of the message.
+   * - ``up_tdata[u]``
+     - out
+     - 4 x 64
+     - AXI4-Stream data of uplink ``u``.
+   * - ``up_tvalid[u]``
+     - out
+     - 4 x 1
+     - AXI4-Stream valid.
+   * - ``up_tlast[u]``
+     - out
+     - 4 x 1
+     - Last beat of a record.
+   * - ``up_tready[u]``
+     - in
+     - 4 x 1
+     - AXI4-Stream ready from the serializer.
+   * - ``up_xoff[u]``
+     - in
+     - 4 x 1
+     - Back end asks uplink ``u`` to pause.
+   * - ``paddr``
+     - in
+     - 12
+     - APB4 byte address.
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4 control.
+   * - ``pwdata``
+     - in
+     - 32
+     - APB4 write data.
+   * - ``pstrb``
+     - in
+     - 4
+     - APB4 byte strobes.
+   * - ``pprot``
+     - in
+     - 3
+     - APB4 protection, ignored.
+   * - ``prdata``
+     - out
+     - 32
+     - APB4 read data.
+   * - ``pready``
+     - out
+     - 1
+     - APB4 ready.
+   * - ``pslverr``
+     - out
+     - 1
+     - APB4 error.
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, level, synchronous to ``pclk``.
+
+Packed arrays are indexed by link or uplink, so ``phy_rx_data[l]`` is bits
+``[32*l+31:32*l]`` of the flattened port.
+
+Time
+----
+
+Local time
+~~~~~~~~~~
+
+The block keeps a 48-bit local tick time that advances by one every 15
+cycles. It is loaded with ``START_TIME`` when a run is started. Every TIME
+message loads it with the message timestamp extended to 48 bits as below,
+two cycles after the message. Local time keeps advancing through link
+silence and XOFF. TRIGGER messages are accepted and ignored in this release.
+
+Extension of 24-bit timestamps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A 24-bit timestamp ``ts`` is extended against local time ``L`` to the 48-bit
+value nearest ``L``. With ``d`` the difference ``ts - L[23:0]`` taken modulo
+2^24 and read as a signed 24-bit number, the extended time is ``L + d``. A
+front-end timestamp that wraps past 2^24 inside a slice is therefore
+harmless, and a link that resumes after any silence gets true times.
+
+A header or idle timestamp is implausible when ``d`` is above +4,096 ticks or
+below -65,536 ticks. Front ends lag local time by up to 40 us (1,600 ticks),
+so a healthy link never comes near either limit.
+
+Front-end links
+---------------
+
+Word format
+~~~~~~~~~~~
+
+Each link carries 32-bit words with a control flag. A link delivers at most
+one word per tick on average, but words can come in every cycle in bursts.
+
+.. list-table:: Link words
+   :header-rows: 1
+   :widths: 15 8 77
+
+   * - Word
+     - ctrl
+     - Fields
+   * - Header
+     - 1
+     - [31:28] = 0xA, [27:24] ignored, [23:0] frame timestamp.
+   * - Hit
+     - 0
+     - [31:24] tick offset from the frame timestamp, [23:19] ignored,
+       [18:0] pixel payload. The hit time is the extended frame timestamp
+       plus the offset.
+   * - Trailer
+     - 1
+     - [31:28] = 0xE, [27:21] ignored, [20:16] hit count (0 to 16), [15:0]
+       CRC-16.
+   * - Idle
+     - 1
+     - [31:28] = 0x5, [27:24] ignored, [23:0] timestamp. A heartbeat: no
+       later hit on the link is older than this timestamp.
+
+A frame is a header, 0 to 16 hit words and a trailer. Hit offsets within a
+frame must not decrease. The CRC-16 uses polynomial 0x1021 with initial value
+0xFFFF, no reflection and no final XOR. It covers the header word and every
+hit word of the frame in order, each word taken most significant bit first.
+The trailer is not covered.
+
+Lock
+~~~~
+
+After reset a receiver is unlocked. It locks after four consecutive
+well-formed control words (header, trailer or idle type). While unlocked it
+passes nothing on and counts no error, and a frame whose header arrived
+before lock is ignored. A locked receiver loses lock after four dropped
+frames or error events in a row with no good frame or good idle between them,
+and counts one lock loss. It then needs four good control words again.
+
+Errors
+~~~~~~
+
+Hits of a frame are held back until the trailer has been checked, and a
+failing frame is dropped whole. Each error below is counted once.
+
+.. list-table:: Receiver errors
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Condition
+     - Dropped, counted in
+   * - Trailer CRC differs
+     - Frame, ``CRC_ERRORS``
+   * - Trailer count differs from hits received
+     - Frame, ``FRAMING_ERRORS``
+   * - Hit word outside a frame
+     - The word, ``FRAMING_ERRORS``
+   * - Header inside a frame
+     - Open frame, ``FRAMING_ERRORS``. The new header starts a frame.
+   * - Trailer outside a frame
+     - The word, ``FRAMING_ERRORS``
+   * - Unknown control type
+     - Open frame if any, ``FRAMING_ERRORS``
+   * - 17th hit word, or a decreasing offset
+     - Frame, ``FRAMING_ERRORS``
+   * - Implausible header timestamp, or one earlier than the link's last
+       accepted time
+     - Frame, ``TIMESTAMP_ERRORS``
+   * - Implausible idle, or one earlier than the link's last accepted time
+     - The idle, ``TIMESTAMP_ERRORS``
+   * - Receiver buffer full when a hit arrives
+     - Frame, ``OVERFLOWS``
+   * - Receiver buffer full when an idle passes its checks
+     - The idle, ``OVERFLOWS``
+
+The link's last accepted time is the latest of its last accepted idle time,
+frame time and hit time. The receiver buffer holds 40 entries, one committed
+frame plus one frame being received plus idles.
+
+Time-slices
+-----------
+
+Slices
+~~~~~~
+
+A run is started with a first slice ID and a start time. Slice IDs are 32-bit
+and consecutive, and wrap. Slice ``s+1`` starts where slice ``s`` ends. A
+slice lasts ``SLICE_TICKS`` ticks (16 to 4,096) and holds every accepted hit
+whose time lies in ``[start, start + SLICE_TICKS)``. Each slice keeps the
+parameter set in force when it opened (its epoch).
+
+Up to ``WINDOW`` slices (1 to 16) are open at once. Slices open in ID order
+as soon as the window has room. Only the oldest open slice closes, for one of
+these reasons:
+
+1. Window depth: a hit or idle of a link in the next slice's mask lies beyond
+   the newest open slice while the window is full.
+2. Run stop: every open slice closes, oldest first, and no new slice opens.
+
+Closure by watermark, the forced close of admission control and the dead-link
+timeout are not built in this release (see the README).
+
+Each slice is emitted once, whole, as one record, after it has closed and its
+last hit has been written. Records leave in slice-ID order.
+
+Hit outcomes
+~~~~~~~~~~~~
+
+Every hit of a good frame ends in exactly one of these counters of its link.
+
+.. list-table:: Hit outcomes
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Outcome
+     - Condition
+   * - PRERUN
+     - No run has been started since reset, or the hit time is before the
+       run start time.
+   * - STALE
+     - The hit time is before the oldest open slice, or no run is running
+       (stopped or stopping) and the hit lies beyond the newest open slice
+       or no slice is open.
+   * - MASKED
+     - The hit's slice does not have the link in its mask, or the hit lies
+       beyond the window and its link is in neither the next slice's mask
+       nor any open slice's mask.
+   * - TRUNCATED
+     - The hit's slice is truncated, because a hit of it found no free page.
+       Hits already placed in that slice are counted here too, when the
+       slice is emitted.
+   * - PLACED
+     - Otherwise. The hit appears in its slice's record.
+
+A hit that lies beyond the newest open slice while the run is running waits
+in its receiver until the window has moved, so it is never lost by waiting.
+The order between a hit and a close of its slice is set by the block: a hit
+that reaches the window before the close is placed, one that reaches it after
+is stale. A test must allow either outcome for a hit whose slice closes by
+window depth within a few hundred cycles of the hit's arrival, and must then
+find it in exactly one of the two counters.
+
+Idles are classified like hits but never counted.
+
+Free pages
+~~~~~~~~~~
+
+Hits are stored in pages of 16. Each link fills its own pages, so a slice
+with ``h`` hits on a link uses ``ceil(h / 16)`` pages for it. The buffer has
+8,192 pages. When a hit finds no page free, its slice is truncated.
+Admission control, which would hold the front ends or truncate slices before
+the buffer fills, is not built in this release.
+
+At full load (24 links, 256-tick slices, window 8, four uplinks) the steady
+state uses about 47% of the pages: the open window holds about 37.5%, and
+slices being emitted and the 40 us link skew add the rest. ``STAGE_HIGH`` can
+be set above that figure.
+
+Uplink records
+--------------
+
+Beats
+~~~~~
+
+A record is a sequence of 64-bit beats. Each beat carries two 32-bit items,
+the first in bits [31:0] and the second in bits [63:32]. Control items have
+bit 31 set and hit items have it clear. The last beat of a record has
+``up_tlast`` set. Every beat is full.
+
+.. list-table:: Slice record items
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Item
+     - Fields
+   * - H0
+     - [31:28] = 0xF, [27:24] = 0 (slice record), [23:16] = 0x01 (format
+       version), [15:0] epoch.
+   * - H1
+     - Slice ID.
+   * - H2
+     - Start time [31:0].
+   * - H3
+     - [15:0] start time [47:32], [31:16] zero.
+   * - H4
+     - [31] mode (0 streaming), [30:28] uplink count, [27:21] zero, [20:8]
+       slice ticks, [7:0] record flags.
+   * - H5
+     - [23:0] link mask of the slice, [31:24] zero.
+   * - H6
+     - [23:0] links with a block in this record, [31:24] zero.
+   * - H7
+     - [23:0] links dead at close (zero in this release), [31:24] zero.
+   * - Link block
+     - A control item, the link's hit items, and a pad item if the block
+       would otherwise end in the middle of a beat.
+   * - T0
+     - [31:28] = 0xE, [27:8] zero, [7:0] record flags.
+   * - T1
+     - Number of hit items in the record. For a truncated slice, the number
+       of hits discarded with its pages.
+   * - T2
+     - [31:16] epoch, [15:8] zero, [7:0] number of link blocks.
+   * - T3
+     - CRC-32.
+
+The header takes four beats and the trailer two. The last beat holds T2 and
+T3.
+
+.. list-table:: Link block items
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Item
+     - Fields
+   * - Control
+     - [31:28] = 0xC, [27] zero, [26] chain cut short by an uncorrectable
+       page descriptor, [25] uncorrectable data in this block, [24] link
+       dead at close, [23:21] zero, [20:16] link, [15:0] hit items in the
+       block.
+   * - Hit
+     - [31] = 0, [30:19] tick relative to the slice start, [18:0] pixel
+       payload.
+   * - Pad
+     - 0xD000_0000.
+
+A block is present for each link with at least one placed hit in the slice,
+in ascending link order, and hits appear in the order the link sent them. A
+truncated slice has no blocks.
+
+.. list-table:: Record flags (H4 and T0 bits [7:0])
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Bit
+     - Meaning
+   * - 0
+     - Truncated.
+   * - 1
+     - Closed by window depth.
+   * - 2
+     - Closed by a forced close (not used in this release).
+   * - 3
+     - Closed by run stop.
+   * - 4
+     - Clipped event window (triggered mode, not used in this release).
+   * - 5
+     - Trigger overflow (triggered mode, not used in this release).
+   * - 6
+     - A single-bit error was corrected while reading this record.
+   * - 7
+     - An uncorrectable error was found while reading this record.
+
+The CRC-32 is the IEEE 802.3 CRC in its usual reflected form (the one zlib
+computes), with initial value 0xFFFFFFFF and final XOR 0xFFFFFFFF. It covers
+the record's bytes from H0 up to and including T2, taking each beat's bytes
+from bits [7:0] up to bits [63:56]. T3 is not covered.
+
+Uplink assignment and XOFF
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each record goes whole to one uplink: the lowest-numbered idle uplink among
+the first ``UPLINKS`` (2 or 4, from the slice's epoch) whose ``up_xoff`` is
+low. A record waits while none qualifies. Because records are assigned in
+slice order and an uplink carries one record at a time, slice IDs rise on
+every uplink, and every slice ID between the first and the last of a run
+appears on exactly one uplink.
+
+When ``up_xoff[u]`` is sampled high, uplink ``u`` presents no new beat from
+the third cycle on, so at most three beats are transferred after the cycle in
+which XOFF was first sampled high. A beat already presented stays presented
+until it is taken, as AXI4-Stream requires. The record resumes where it
+stopped when XOFF falls. A record assigned in the same cycle that XOFF rises
+on its uplink stays on that uplink and waits.
+
+Registers
+---------
+
+Access rules
+~~~~~~~~~~~~
+
+Registers are 32 bits wide at 12-bit byte addresses. Every access gets wait
+states while it crosses into the core domain and back. Byte strobes apply to
+RW registers. An action register acts on a write with any strobe set.
+Writes to RO registers are ignored without error, and WO registers read
+zero. PSLVERR is returned for an unmapped address (the access has no effect),
+for every access while the core is in reset, and for a COMMIT write while a
+commit is validating (the write has no effect).
+
+Register map
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 22 10 13 46
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4257_5453
+     -
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x0001_0000
+     -
+   * - 0x008
+     - CONTROL
+     - WO
+     - 0
+     - [0] START, [1] STOP
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0
+     - [0] running, [1] drained, [2] commit validating, [3] commit armed,
+       [12:8] open slices
+   * - 0x010
+     - START_TIME_LO
+     - RW
+     - 0
+     - Run start time [31:0]
+   * - 0x014
+     - START_TIME_HI
+     - RW
+     - 0
+     - [15:0] run start time [47:32]
+   * - 0x018
+     - FIRST_SLICE_ID
+     - RW
+     - 0
+     - ID of the first slice of a run
+   * - 0x01C
+     - LINK_TIMEOUT
+     - RW
+     - 120,000
+     - Cycles without a word before a link counts as dead
+   * - 0x020
+     - TRIGGER_LATENCY
+     - RW
+     - 2,000
+     - [15:0] ticks
+   * - 0x040
+     - STAGE_SLICE_TICKS
+     - RW
+     - 256
+     - [12:0], 16 to 4,096
+   * - 0x044
+     - STAGE_WINDOW
+     - RW
+     - 8
+     - [4:0], 1 to 16
+   * - 0x048
+     - STAGE_LINK_MASK
+     - RW
+     - 0xFF_FFFF
+     - [23:0], not zero
+   * - 0x04C
+     - STAGE_MODE
+     - RW
+     - 0
+     - [0] 0 streaming, 1 triggered
+   * - 0x050
+     - STAGE_TRIGGER
+     - RW
+     - 0
+     - [9:0] before, [25:16] after, in ticks
+   * - 0x054
+     - STAGE_UPLINKS
+     - RW
+     - 4
+     - [2:0], 2 or 4
+   * - 0x058
+     - STAGE_POLICY
+     - RW
+     - 0
+     - [0] 0 HOLD, 1 TRUNCATE
+   * - 0x05C
+     - STAGE_HIGH
+     - RW
+     - 6,144
+     - [13:0] pages
+   * - 0x060
+     - STAGE_LOW
+     - RW
+     - 4,096
+     - [13:0] pages
+   * - 0x070
+     - COMMIT
+     - WO
+     -
+     - Target slice ID. Validates the staged set and arms it.
+   * - 0x074
+     - COMMIT_STATUS
+     - RO
+     - 0
+     - [0] validating, [1] done, [2] accepted, [7:4] reason code, [31:16]
+       epoch of the accepted set
+   * - 0x078
+     - EPOCH
+     - RO
+     - 0
+     - [15:0] epoch of the newest opened slice, [31:16] epoch of the newest
+       emitted record
+   * - 0x07C
+     - NEWEST_SLICE
+     - RO
+     - 0
+     - ID of the newest opened slice
+   * - 0x080
+     - PAGES_USED
+     - RO
+     - 0
+     - [13:0]
+   * - 0x084
+     - PAGES_FREE
+     - RO
+     - 8,192
+     - [13:0]
+   * - 0x088
+     - PAGES_LOST
+     - RO
+     - 0
+     - [13:0]
+   * - 0x08C
+     - PAGES_PEAK
+     - RO, write clears
+     - 0
+     - [13:0] highest PAGES_USED since reset or the last write
+   * - 0x100
+     - LINK_SELECT
+     - RW
+     - 0
+     - [4:0] link. A write copies that link's counters into 0x104 to 0x138
+       in one cycle.
+   * - 0x104
+     - SNAP_PLACED
+     - RO
+     - 0
+     - Hits placed in slices
+   * - 0x108
+     - SNAP_STALE
+     - RO
+     - 0
+     -
+   * - 0x10C
+     - SNAP_MASKED
+     - RO
+     - 0
+     -
+   * - 0x110
+     - SNAP_TRUNCATED
+     - RO
+     - 0
+     -
+   * - 0x114
+     - SNAP_PRERUN
+     - RO
+     - 0
+     -
+   * - 0x118
+     - SNAP_TIMEOUTS
+     - RO
+     - 0
+     - Times the link was declared dead
+   * - 0x11C
+     - SNAP_FRAMES
+     - RO
+     - 0
+     - Good frames
+   * - 0x120
+     - SNAP_HITS
+     - RO
+     - 0
+     - Hits received in good frames
+   * - 0x124
+     - SNAP_CRC_ERRORS
+     - RO
+     - 0
+     - [15:0]
+   * - 0x128
+     - SNAP_FRAMING_ERRORS
+     - RO
+     - 0
+     - [15:0]
+   * - 0x12C
+     - SNAP_LOCK_LOSSES
+     - RO
+     - 0
+     - [15:0]
+   * - 0x130
+     - SNAP_TIMESTAMP_ERRORS
+     - RO
+     - 0
+     - [15:0]
+   * - 0x134
+     - SNAP_OVERFLOWS
+     - RO
+     - 0
+     - [15:0]
+   * - 0x138
+     - SNAP_STATUS
+     - RO
+     - 0
+     - [0] locked
+   * - 0x140 + 4i
+     - HIST[i], i = 0 to 15
+     - RO
+     - 0
+     - Ticks spent with PAGES_USED[12:9] = i (8,192 counts in bin 15)
+   * - 0x180
+     - HIST_CLEAR
+     - WO
+     -
+     - Clears the histogram
+   * - 0x184
+     - WORST_LATENCY
+     - RO, write clears
+     - 0
+     - Largest local time at a record's last beat minus its slice's end,
+       in ticks
+   * - 0x188
+     - ECC_CORRECTED
+     - RO
+     - 0
+     - Corrected single-bit errors
+   * - 0x18C
+     - ECC_UNCORRECTABLE
+     - RO
+     - 0
+     - Uncorrectable errors
+   * - 0x190
+     - ECC_LAST_PAGE
+     - RO
+     - 0
+     - [12:0] page of the last error, [31] valid
+   * - 0x1A0
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - Interrupt causes, below
+   * - 0x1A4
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - Same bits
+   * - 0x1A8
+     - IRQ_PENDING
+     - RO
+     - 0
+     - IRQ_STATUS and IRQ_ENABLE. ``irq`` is high while any bit is set.
+
+Counters are 32 bits and wrap. The receiver counters are 16 bits and read
+zero-extended.
+
+.. list-table:: Interrupt causes
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Bit
+     - Cause
+   * - 0
+     - A commit or run start was accepted.
+   * - 1
+     - A commit or run start was refused.
+   * - 2
+     - A stopped run has drained.
+   * - 3
+     - A single-bit error was corrected.
+   * - 4
+     - An uncorrectable error was found.
+   * - 5
+     - A receiver counted a CRC, framing or timestamp error or a lock loss.
+   * - 6
+     - A receiver buffer overflowed.
+   * - 7
+     - Pages were lost.
+   * - 8
+     - A link timed out (not used in this release).
+
+Run control
+-----------
+
+Start and stop
+~~~~~~~~~~~~~~
+
+Write the staged registers and ``START_TIME_*`` and ``FIRST_SLICE_ID``, then
+write CONTROL.START. The staged set is validated with checks 1 to 5 below.
+If it is accepted, local time is loaded with ``START_TIME``, the run starts
+with epoch 0, COMMIT_STATUS shows done and accepted with epoch 0, and
+interrupt cause 0 is set. If it is refused, COMMIT_STATUS shows done, not
+accepted and the reason, cause 1 is set, and no run starts. START is ignored
+while a run is running or a stopped run is still draining.
+
+CONTROL.STOP closes every open slice. When every slice of the run has been
+emitted and its pages freed, STATUS.drained is set and cause 2 is set. STOP
+is ignored when no run is running.
+
+Commits
+~~~~~~~
+
+A write of slice ID ``N`` to COMMIT takes a snapshot of the staged registers
+and validates it over several cycles. Staged writes during validation
+therefore apply only to the next commit. If the set passes, it is armed for
+slice ``N``. Slice ``N`` opens with the new set, its header carries the new
+epoch (the previous epoch plus one), and every later slice keeps the set
+until the next commit applies. The outcome appears in COMMIT_STATUS and
+interrupt cause 0 or 1.
+
+.. list-table:: Validation checks and reason codes
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - Code
+     - Name
+     - Refused when
+   * - 1
+     - RANGE
+     - ``L`` outside 16 to 4,096, ``D`` outside 1 to 16, the mask is zero,
+       ``U`` is not 2 or 4, ``HIGH`` above 8,192 or ``LOW`` is zero.
+   * - 2
+     - WINDOW_PAGES
+     - ``D * n * (floor(L/16) + 1) + 16`` is not below ``LOW``.
+   * - 3
+     - LOW_HIGH
+     - ``LOW`` is not below ``HIGH``.
+   * - 4
+     - HEADROOM
+     - ``HIGH + n * (9 + B) + 16`` is above 8,192, where ``B`` is one plus
+       the number of whole multiples of ``L`` up to 79.
+   * - 5
+     - SLOTS
+     - ``D + U`` is above 32 (in triggered mode the held slices
+       ``floor((TRIGGER_LATENCY + before + after) / L) + 2`` are added).
+   * - 6
+     - TARGET_OPENED
+     - Slice ``N`` has opened, or opens in the same cycle as the arm.
+   * - 7
+     - ARMED
+     - Another commit is armed and its target has not opened yet.
+   * - 8
+     - NOT_RUNNING
+     - No run is running.
+   * - 9
+     - RETAINED_PAGES
+     - Triggered mode only: the window pages plus
+       ``n * (floor(L/16) + 1)`` for every held slice, plus 16, are not
+       below ``LOW``.
+   * - 10
+     - MODE_UNAVAILABLE
+     - Triggered mode was staged. The trigger matcher is not built in this
+       release.
+
+Here ``n`` is the number of links in the staged mask (dead links included),
+``L`` the slice ticks, ``D`` the window, ``U`` the uplink count, and 16 the
+depth of the page ready queue. In ``n * (9 + B)``, 3 pages are one receiver
+buffer, 5 pages are 80 ticks of hits after a hold, and ``B + 1`` pages cover
+the slice boundaries those 80 ticks can cross. Checks run in the order of the
+table, and the first that fails gives the reason. Codes 6 to 8 apply only to
+COMMIT.
+
+Requests that meet
+------------------
+
+.. list-table:: Outcome where requests meet on one address or resource
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Requests
+     - Outcome
+   * - A commit arms in the same cycle that its target slice opens
+     - Refused with TARGET_OPENED. A commit is never applied one slice late.
+   * - A staged register is written while a commit validates
+     - The commit uses the values at its COMMIT write. The new value applies
+       to the next commit.
+   * - COMMIT while a commit validates
+     - PSLVERR, no effect.
+   * - COMMIT while another commit is armed
+     - Refused with ARMED. The armed commit is unaffected.
+   * - XOFF rises in the cycle a record is assigned to that uplink
+     - The record stays on that uplink and waits for XOFF to fall.
+   * - A hit arrives in the cycle its slice closes
+     - The hit is placed if it reaches the window ahead of the close, and is
+       stale otherwise. It is counted exactly once.
+   * - A page is released onto a free list that is handing out a page
+     - Both complete, in an order the block chooses. No page is handed out
+       twice and none is lost.
+   * - START and STOP in one write
+     - STOP is ignored, START is acted on.
+   * - LINK_SELECT written while counters move
+     - The snapshot is taken in one cycle, so all its counters belong to the
+       same instant.
