@@ -1,0 +1,2 @@
+../../rtl/bw_crc16.sv
+tb_bw_crc16.sv

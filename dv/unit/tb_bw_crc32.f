@@ -1,0 +1,2 @@
+../../rtl/bw_crc32.sv
+tb_bw_crc32.sv

@@ -1,0 +1,4 @@
+../../rtl/bw_fifo.sv
+../../rtl/sva/bw_fifo_sva.sv
+bw_fifo_exerciser.sv
+tb_bw_fifo.sv

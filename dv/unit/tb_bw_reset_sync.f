@@ -1,0 +1,2 @@
+../../rtl/bw_reset_sync.sv
+tb_bw_reset_sync.sv

@@ -1,0 +1,4 @@
+../../rtl/bw_rr_arb2.sv
+../../rtl/sva/bw_rr_arb2_sva.sv
+bw_rr_arb2_exerciser.sv
+tb_bw_rr_arb2.sv

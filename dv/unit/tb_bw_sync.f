@@ -1,0 +1,2 @@
+../../rtl/bw_sync.sv
+tb_bw_sync.sv

@@ -1,0 +1,125 @@
+// Single-port RAM wrapper
+
+module bw_ram_1p #(
+    parameter  int unsigned DEPTH = 64,
+    parameter  int unsigned WIDTH = 32,
+    localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input logic clk,
+    input logic en,
+    input logic we,
+    input logic [AddrW-1:0] addr,
+    input logic [WIDTH-1:0] wdata,
+    output logic [WIDTH-1:0] rdata
+);
+
+  localparam int unsigned FlopMaxBits = 4096;
+  localparam bit UseFlops = (DEPTH * WIDTH) <= FlopMaxBits;
+
+  // Macro shapes
+  localparam bit UseMacro2048x39 = !UseFlops && (DEPTH % 2048 == 0);
+  localparam bit UseMacro256x32 = !UseFlops && !UseMacro2048x39 && (DEPTH % 256 == 0);
+  localparam int unsigned MacroDepth = UseMacro2048x39 ? 2048 : 256;
+  localparam int unsigned MacroWidth = UseMacro2048x39 ? 39 : 32;
+  localparam int unsigned MacroAddrW = $clog2(MacroDepth);
+
+  // Tiling
+  localparam int unsigned Columns = (WIDTH + MacroWidth - 1) / MacroWidth;
+  localparam int unsigned Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
+  localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+  localparam int unsigned RowSlots = 2 ** RowW;
+  localparam int unsigned TiledW = Columns * MacroWidth;
+
+  if (UseFlops) begin : g_flops
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (en && we) begin
+        mem[addr] <= wdata;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (en && !we) begin
+        rdata <= mem[addr];
+      end
+    end
+
+  end else if (UseMacro2048x39 || UseMacro256x32) begin : g_macros
+    logic [TiledW-1:0] tile_wdata;
+    logic [RowSlots-1:0][TiledW-1:0] tile_rdata;
+    logic [Rows-1:0] tile_ce;
+    logic [MacroAddrW-1:0] tile_addr;
+    logic [RowW-1:0] row_sel;
+    logic [RowW-1:0] row_sel_q;
+    logic read_q;
+    logic [WIDTH-1:0] hold_q;
+    logic [WIDTH-1:0] read_data;
+
+    // Split the address into row and macro address
+    if (Rows > 1) begin : g_row_sel
+      assign row_sel = RowW'(addr >> MacroAddrW);
+    end else begin : g_row_one
+      assign row_sel = '0;
+    end
+    assign tile_addr  = addr[MacroAddrW-1:0];
+    assign tile_wdata = TiledW'(wdata);
+
+    // Pad the read mux to a power of two so an address past DEPTH reads zero
+    for (genvar row = Rows; row < RowSlots; row++) begin : g_row_pad
+      assign tile_rdata[row] = '0;
+    end
+
+    for (genvar row = 0; row < Rows; row++) begin : g_row
+      assign tile_ce[row] = en && (row_sel == RowW'(row));
+
+      for (genvar column = 0; column < Columns; column++) begin : g_column
+        if (UseMacro2048x39) begin : g_2048x39
+          fakeram7_2048x39 u_macro (
+              .clk    (clk),
+              .ce_in  (tile_ce[row]),
+              .we_in  (we),
+              .addr_in(tile_addr),
+              .wd_in  (tile_wdata[column*MacroWidth+:MacroWidth]),
+              .rd_out (tile_rdata[row][column*MacroWidth+:MacroWidth])
+          );
+        end else begin : g_256x32
+          fakeram7_256x32 u_macro (
+              .clk    (clk),
+              .ce_in  (tile_ce[row]),
+              .we_in  (we),
+              .addr_in(tile_addr),
+              .wd_in  (tile_wdata[column*MacroWidth+:MacroWidth]),
+              .rd_out (tile_rdata[row][column*MacroWidth+:MacroWidth])
+          );
+        end
+      end
+    end
+
+    // Remember which row was read. read_q has no reset because rdata is undefined until the first read.
+    always_ff @(posedge clk) begin
+      read_q <= en && !we;
+    end
+
+    always_ff @(posedge clk) begin
+      if (en && !we) begin
+        row_sel_q <= row_sel;
+      end
+    end
+
+    assign read_data = tile_rdata[row_sel_q][WIDTH-1:0];
+
+    // Hold the last read word because the macros leave rd_out undefined after a write or an idle cycle
+    always_ff @(posedge clk) begin
+      if (read_q) begin
+        hold_q <= read_data;
+      end
+    end
+
+    assign rdata = read_q ? read_data : hold_q;
+
+  end else begin : g_unsupported
+    $error("bw_ram_1p: no macro tiling for DEPTH %0d", DEPTH);
+  end
+
+endmodule

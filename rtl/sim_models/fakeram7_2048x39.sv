@@ -1,0 +1,30 @@
+// fakeram7_2048x39 simulation model
+
+module fakeram7_2048x39 (
+    input logic clk,
+    input logic ce_in,
+    input logic we_in,
+    input logic [10:0] addr_in,
+    input logic [38:0] wd_in,
+    output logic [38:0] rd_out
+);
+
+  logic [38:0] mem[2048];
+
+  // Drive X on rd_out after a write or an idle cycle so the wrapper must hold read data itself
+  always_ff @(posedge clk) begin
+    if (ce_in && $isunknown({we_in, addr_in})) begin
+      $error("fakeram7_2048x39: unknown control with ce_in high (we_in %b, addr_in %h)", we_in,
+             addr_in);
+      rd_out <= 'x;
+    end else if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+      rd_out <= 'x;
+    end else if (ce_in) begin
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
+    end
+  end
+
+endmodule
