@@ -1,0 +1,28 @@
+# Proprietary tool settings, included by the Makefile
+
+# Simulator
+POPPY ?= poppy
+POPPY_FLAGS ?= --timescale 1ns/1ps
+
+# Compile-only pass, so the runner can tell a build error from a failing test
+SIM_BUILD_poppy = $(POPPY) sim --lint-only $(POPPY_FLAGS) -F @LIST@ --top @TOP@
+SIM_RUN_poppy = $(POPPY) sim $(POPPY_FLAGS) -F @LIST@ --top @TOP@ --seed @SEED@ +TEST_NAME=@NAME@
+
+# Extra options for tests marked random-init=MODULE
+SIM_RANDOM_BUILD_poppy =
+SIM_RANDOM_RUN_poppy = --two-state=random:@SEED@ --two-state-module @MODULE@
+
+SIM ?= poppy
+
+# Synthesis lint for make elab, with the RAM macros kept as black boxes
+GATESYN ?= gatesyn
+ELAB_FLAGS ?= --rules chip --no-latches
+
+define elab_command
+$(GATESYN) lint --top $(1) $(ELAB_FLAGS) \
+	$(foreach model,$(2),--ours $(model) --blackbox $(basename $(notdir $(model)))) \
+	-F $(3)
+endef
+
+# Commands that make check-tools looks for on PATH
+PROPRIETARY_TOOLS = $(POPPY) $(GATESYN)
