@@ -1,0 +1,71 @@
+# Birdwing-TSB build
+
+include tools/tools.mk
+
+TOP := bw_tsb_top
+BUILD_DIR := build
+
+RTL_LIST := rtl/bw_tsb.f
+SVA_LIST := rtl/bw_tsb_sva.f
+MODEL_LIST := rtl/bw_sim_models.f
+MODEL_FILES := $(addprefix rtl/,$(shell grep -v '^\s*\(#\|$$\)' $(MODEL_LIST)))
+WAIVERS := lint/verilator.vlt
+
+TESTS ?=
+JOBS ?= $(shell nproc)
+TEST_TIMEOUT ?= 600
+
+VERILATOR ?= verilator
+SLANG ?= slang
+
+# Open-source simulator for make test SIM=verilator
+SIM_BUILD_verilator = $(VERILATOR) --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
+	-F @LIST@ --top-module @TOP@ -Mdir @DIR@/obj -o sim
+SIM_RUN_verilator = @DIR@/obj/sim +verilator+seed+@SEED@ +TEST_NAME=@NAME@
+SIM_RANDOM_BUILD_verilator = --x-initial unique --x-assign unique
+SIM_RANDOM_RUN_verilator = +verilator+rand+reset+2
+
+SIM_BUILD = $(SIM_BUILD_$(SIM))
+SIM_RUN = $(SIM_RUN_$(SIM))
+SIM_RANDOM_BUILD = $(SIM_RANDOM_BUILD_$(SIM))
+SIM_RANDOM_RUN = $(SIM_RANDOM_RUN_$(SIM))
+
+.PHONY: all check-tools lint lint-verilator lint-slang elab test mutants clean
+
+all: lint elab test
+
+check-tools:
+	@for tool in $(VERILATOR) $(SLANG) $(PROPRIETARY_TOOLS); do \
+	  command -v $$tool >/dev/null || { echo "check-tools: $$tool is not on PATH"; exit 1; }; \
+	done
+	@echo "check-tools: all tools found"
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@echo "lint: Verilator on the design"
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(WAIVERS) -F $(MODEL_LIST) -F $(RTL_LIST)
+	@echo "lint: Verilator on the design and checkers"
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(WAIVERS) -F $(MODEL_LIST) -F $(RTL_LIST) -F $(SVA_LIST)
+
+lint-slang:
+	@echo "lint: slang on the design"
+	$(SLANG) -q -Werror --top $(TOP) -F $(MODEL_LIST) -F $(RTL_LIST)
+	@echo "lint: slang on the design and checkers"
+	$(SLANG) -q -Werror --top $(TOP) -F $(MODEL_LIST) -F $(RTL_LIST) -F $(SVA_LIST)
+
+elab:
+	@echo "elab: synthesis lint of $(TOP)"
+	$(call elab_command,$(TOP),$(MODEL_FILES),$(RTL_LIST))
+
+test:
+	@test -n '$(SIM_RUN)' || { echo "test: unknown simulator '$(SIM)'"; exit 1; }
+	@SIM_BUILD='$(SIM_BUILD)' SIM_RUN='$(SIM_RUN)' \
+	SIM_RANDOM_BUILD='$(SIM_RANDOM_BUILD)' SIM_RANDOM_RUN='$(SIM_RANDOM_RUN)' \
+	TESTS='$(TESTS)' JOBS='$(JOBS)' TEST_TIMEOUT='$(TEST_TIMEOUT)' dv/run_tests.sh
+
+mutants:
+	python3 dv/mutants/mutants.py run
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,2 @@
+sim_models/fakeram7_2048x39.sv
+sim_models/fakeram7_256x32.sv

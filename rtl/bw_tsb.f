@@ -1,0 +1,34 @@
+bw_pkg.sv
+bw_reg_pkg.sv
+bw_sync.sv
+bw_reset_sync.sv
+bw_ram_1p.sv
+bw_fifo.sv
+bw_crc16.sv
+bw_crc32.sv
+bw_secded64_enc.sv
+bw_secded64_dec.sv
+bw_secded32_enc.sv
+bw_secded32_dec.sv
+bw_rr_arb2.sv
+bw_timebase.sv
+bw_link_rx_fifo.sv
+bw_link_rx.sv
+bw_hit_router.sv
+bw_page_assembly_wrq.sv
+bw_page_assembly.sv
+bw_buffer_mgr_arb.sv
+bw_buffer_mgr_bank.sv
+bw_buffer_mgr_free.sv
+bw_buffer_mgr_release.sv
+bw_buffer_mgr.sv
+bw_slice_table_latency.sv
+bw_slice_table.sv
+bw_formatter.sv
+bw_uplink_sched_slice.sv
+bw_uplink_sched.sv
+bw_apb_bridge.sv
+bw_config_validate.sv
+bw_config.sv
+bw_monitor.sv
+bw_tsb_top.sv

@@ -1,0 +1,11 @@
+sva/bw_apb_bridge_sva.sv
+sva/bw_buffer_mgr_sva.sv
+sva/bw_config_sva.sv
+sva/bw_fifo_sva.sv
+sva/bw_formatter_sva.sv
+sva/bw_hit_router_sva.sv
+sva/bw_link_rx_sva.sv
+sva/bw_page_assembly_sva.sv
+sva/bw_rr_arb2_sva.sv
+sva/bw_slice_table_sva.sv
+sva/bw_uplink_sched_sva.sv
