@@ -1,0 +1,10 @@
+../../rtl/bw_pkg.sv
+../../rtl/bw_fifo.sv
+../../rtl/bw_crc32.sv
+../../rtl/bw_formatter.sv
+../../rtl/bw_uplink_sched_slice.sv
+../../rtl/bw_uplink_sched.sv
+../../rtl/sva/bw_formatter_sva.sv
+../../rtl/sva/bw_uplink_sched_sva.sv
+formatter_model_pkg.sv
+tb_formatter.sv

@@ -1,0 +1,874 @@
+// Formatter lanes and uplink scheduler testbench
+
+module tb_formatter;
+  import bw_pkg::*;
+  import formatter_model_pkg::*;
+
+  localparam int unsigned MaxXoffBeats = 3;
+  localparam int unsigned DrainTimeout = 400000;
+
+  logic clk;
+  logic rst_n;
+
+  // Record source
+  logic st_us_rec_valid;
+  rec_t st_us_rec;
+  logic us_st_rec_ready;
+
+  // Scheduler and lanes
+  logic [NumUplinks-1:0] us_fmt_start_valid;
+  rec_t us_fmt_rec;
+  logic [NumUplinks-1:0] fmt_us_idle;
+  logic [NumUplinks-1:0] fmt_us_tvalid;
+  logic [NumUplinks-1:0][BeatW-1:0] fmt_us_tdata;
+  logic [NumUplinks-1:0] fmt_us_tlast;
+  logic [NumUplinks-1:0] us_fmt_tready;
+
+  // Buffer read ports
+  logic [NumUplinks-1:0] fmt_bm_req_valid;
+  rd_req_t [NumUplinks-1:0] fmt_bm_req;
+  logic [NumUplinks-1:0] bm_fmt_req_ready;
+  logic [NumUplinks-1:0] bm_fmt_rsp_valid;
+  rd_rsp_t [NumUplinks-1:0] bm_fmt_rsp;
+
+  // Completion
+  logic [NumUplinks-1:0] fmt_st_done_valid;
+  lane_done_t [NumUplinks-1:0] fmt_st_done;
+  logic [NumUplinks-1:0] fmt_mon_trunc_valid;
+  trunc_count_t [NumUplinks-1:0] fmt_mon_trunc;
+
+  // Uplinks
+  logic [NumUplinks-1:0][BeatW-1:0] up_tdata;
+  logic [NumUplinks-1:0] up_tvalid;
+  logic [NumUplinks-1:0] up_tlast;
+  logic [NumUplinks-1:0] up_tready;
+  logic [NumUplinks-1:0] up_xoff;
+
+  // Knobs of the current phase
+  int records_to_send;
+  int source_gap_max;
+  bit tready_always;
+  bit xoff_enable;
+  int bm_ready_percent;
+  int latency_min;
+  int latency_max;
+  int truncate_percent;
+  int chain_bad_percent;
+  int desc_bad_percent;
+  int data_bad_percent;
+  int hits_max;
+  int hits_min;
+  int links_max;
+  int uplinks_choice;
+  bit measure_throughput;
+  bit xoff_directed;
+
+  // Bookkeeping
+  int errors;
+  int checks;
+  int cycle;
+  int records_made;
+  int records_received;
+  int records_done;
+  int beats_checked;
+  int blocks_checked;
+  int truncated_records;
+  int poisoned_records;
+  int xoff_max_seen;
+  int stall_cycles_total;
+  int throughput_records;
+  int xoff_rise_starts;
+  slice_id_t next_slice_id;
+  epoch_t current_epoch;
+  logic [2:0] current_uplinks;
+  int source_gap;
+
+  formatter_record source_record;
+  formatter_record lane_record[NumUplinks];
+  formatter_record uplink_expected[NumUplinks][$];
+  formatter_record uplink_current[NumUplinks];
+  formatter_record page_owner[int];
+  int page_link[int];
+  int page_index[int];
+  int free_pages[$];
+
+  logic [NumUplinks-1:0] lane_busy;
+  logic [NumUplinks-1:0] xoff_prev;
+  int xoff_beats[NumUplinks];
+  int xoff_hold[NumUplinks];
+  bit uplink_id_known[NumUplinks];
+  slice_id_t uplink_last_id[NumUplinks];
+  int uplink_beat_cycle[NumUplinks];
+
+  // Read port model state
+  int rsp_due[NumUplinks][$];
+  rd_rsp_t rsp_queue[NumUplinks][$];
+  int last_due[NumUplinks];
+
+  bw_uplink_sched u_sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .st_us_rec_valid(st_us_rec_valid),
+      .st_us_rec(st_us_rec),
+      .us_st_rec_ready(us_st_rec_ready),
+      .us_fmt_start_valid(us_fmt_start_valid),
+      .us_fmt_rec(us_fmt_rec),
+      .fmt_us_idle(fmt_us_idle),
+      .fmt_us_tvalid(fmt_us_tvalid),
+      .fmt_us_tdata(fmt_us_tdata),
+      .fmt_us_tlast(fmt_us_tlast),
+      .us_fmt_tready(us_fmt_tready),
+      .up_tdata(up_tdata),
+      .up_tvalid(up_tvalid),
+      .up_tlast(up_tlast),
+      .up_tready(up_tready),
+      .up_xoff(up_xoff)
+  );
+
+  for (genvar lane = 0; lane < NumUplinks; lane++) begin : g_lane
+    bw_formatter u_formatter (
+        .clk(clk),
+        .rst_n(rst_n),
+        .us_fmt_start_valid(us_fmt_start_valid[lane]),
+        .us_fmt_rec(us_fmt_rec),
+        .fmt_us_idle(fmt_us_idle[lane]),
+        .fmt_bm_req_valid(fmt_bm_req_valid[lane]),
+        .fmt_bm_req(fmt_bm_req[lane]),
+        .bm_fmt_req_ready(bm_fmt_req_ready[lane]),
+        .bm_fmt_rsp_valid(bm_fmt_rsp_valid[lane]),
+        .bm_fmt_rsp(bm_fmt_rsp[lane]),
+        .fmt_us_tvalid(fmt_us_tvalid[lane]),
+        .fmt_us_tdata(fmt_us_tdata[lane]),
+        .fmt_us_tlast(fmt_us_tlast[lane]),
+        .us_fmt_tready(us_fmt_tready[lane]),
+        .fmt_st_done_valid(fmt_st_done_valid[lane]),
+        .fmt_st_done(fmt_st_done[lane]),
+        .fmt_mon_trunc_valid(fmt_mon_trunc_valid[lane]),
+        .fmt_mon_trunc(fmt_mon_trunc[lane])
+    );
+  end
+
+  // Clock
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  function automatic void fail(input string message);
+    errors++;
+    $error("[%0d] %s", cycle, message);
+  endfunction
+
+  function automatic bit percent(input int chance);
+    return $urandom_range(99, 0) < chance;
+  endfunction
+
+  // Hand a page back to the pool
+  function automatic void free_record(input formatter_record record);
+    for (int link = 0; link < NumLinks; link++) begin
+      for (int index = 0; index < record.pages[link].size(); index++) begin
+        page_owner.delete(int'(record.pages[link][index]));
+        free_pages.push_back(int'(record.pages[link][index]));
+      end
+    end
+  endfunction
+
+  // Make a record with random chains and faults, and place its pages
+  function automatic formatter_record make_record();
+    formatter_record record;
+    int hits;
+    int tick;
+    int page_total;
+    int links;
+    page_t page;
+    page_desc_t desc;
+
+    record = new();
+    if (percent(10)) begin
+      current_epoch   = current_epoch + 1'b1;
+      current_uplinks = (uplinks_choice != 0) ? 3'(uplinks_choice) : (percent(50) ? 3'd2 : 3'd4);
+    end
+    record.rec.slot = slot_t'(next_slice_id);
+    record.rec.slice_id = next_slice_id;
+    next_slice_id = next_slice_id + 1'b1;
+    record.rec.epoch = current_epoch;
+    record.rec.start = {$urandom_range(16'hFFFF, 0), $urandom()};
+    record.rec.ticks = slice_ticks_t'($urandom_range(MaxSliceTicks, MinSliceTicks));
+    record.rec.mode = MODE_STREAMING;
+    record.rec.uplinks = current_uplinks;
+    record.rec.link_mask = link_mask_t'($urandom()) |
+        link_mask_t'(1 << $urandom_range(NumLinks - 1, 0));
+    record.rec.chain_mask = '0;
+    links = $urandom_range(links_max, 0);
+    for (int pick = 0; pick < links; pick++) begin
+      record.rec.chain_mask[$urandom_range(NumLinks-1, 0)] = 1'b1;
+    end
+    record.rec.chain_mask &= record.rec.link_mask;
+    record.rec.dead_mask = link_mask_t'($urandom()) & record.rec.link_mask;
+    record.rec.flags = '0;
+    record.rec.flags.truncated = percent(truncate_percent);
+    record.rec.flags.closed_by_depth = percent(30);
+    record.rec.flags.run_stop = percent(5);
+    record.rec.flags.ecc_corrected = percent(5);
+    if (record.rec.flags.truncated) begin
+      truncated_records++;
+    end
+
+    // Hits in time order, then pages of 16
+    for (int link = 0; link < NumLinks; link++) begin
+      if (!record.rec.chain_mask[link]) begin
+        continue;
+      end
+      hits = $urandom_range(hits_max, hits_min);
+      tick = $urandom_range(int'(record.rec.ticks) / 2, 0);
+      for (int hit = 0; hit < hits; hit++) begin
+        record.hit_words[link].push_back({1'b0, tick_t'(tick), payload_t'($urandom())});
+        if (tick < int'(record.rec.ticks) - 1 && percent(40)) begin
+          tick++;
+        end
+      end
+      record.chain_bad[link] = percent(chain_bad_percent);
+      page_total = (hits + HitsPerPage - 1) / HitsPerPage;
+      for (int index = 0; index < page_total; index++) begin
+        page = page_t'(free_pages.pop_front());
+        record.pages[link].push_back(page);
+        page_owner[int'(page)] = record;
+        page_link[int'(page)]  = link;
+        page_index[int'(page)] = index;
+        record.page_desc_bad[link].push_back(percent(desc_bad_percent));
+        record.page_data_bad[link].push_back(percent(data_bad_percent) ? 8'(1 << $urandom_range(7, 0
+                                             )) : 8'h00);
+      end
+      for (int index = 0; index < page_total; index++) begin
+        page_data_t data;
+        for (int slot = 0; slot < HitsPerPage; slot++) begin
+          int hit;
+          hit = index * HitsPerPage + slot;
+          data[32*slot+:32] = (hit < hits) ? record.hit_words[link][hit] : $urandom();
+        end
+        record.page_data[link].push_back(data);
+      end
+    end
+    record.build();
+    if (record.poison_mask != '0) begin
+      poisoned_records++;
+    end
+    records_made++;
+    return record;
+  endfunction
+
+  // Answer one read from the chains of the lane's record
+  function automatic rd_rsp_t serve_read(input int lane, input rd_req_t request);
+    rd_rsp_t response;
+    formatter_record record;
+    formatter_record owner;
+    int link;
+    int index;
+
+    response = '0;
+    response.kind = request.kind;
+    record = lane_record[lane];
+    if (record == null || record.done_seen) begin
+      fail($sformatf("lane %0d read while it holds no record", lane));
+      return response;
+    end
+    if (request.slot != record.rec.slot) begin
+      fail($sformatf(
+           "lane %0d read slot %0d, record is in slot %0d", lane, request.slot, record.rec.slot));
+    end
+    checks++;
+
+    if (request.kind == RD_CHAIN) begin
+      link = int'(request.link);
+      if (!record.rec.chain_mask[link] || record.chain_read[link]) begin
+        fail($sformatf("lane %0d chain read of link %0d not expected", lane, link));
+        return response;
+      end
+      record.chain_read[link] = 1;
+      if (record.chain_bad[link]) begin
+        response.chain = chain_desc_t'({$urandom(), $urandom()});
+        response.desc_uncorrectable = 1'b1;
+      end else begin
+        response.chain.head  = record.pages[link][0];
+        response.chain.tail  = record.pages[link][$];
+        response.chain.pages = ChainPagesW'(record.pages[link].size());
+        response.chain.hits  = ChainHitsW'(record.hit_words[link].size());
+      end
+      return response;
+    end
+
+    // Page reads
+    if (!page_owner.exists(int'(request.page))) begin
+      fail($sformatf("lane %0d read page %0d, which holds no chain", lane, request.page));
+      return response;
+    end
+    owner = page_owner[int'(request.page)];
+    link  = page_link[int'(request.page)];
+    index = page_index[int'(request.page)];
+    if (owner != record || record.rec.flags.truncated) begin
+      fail($sformatf("lane %0d read page %0d of another record", lane, request.page));
+      return response;
+    end
+    if (record.cut_page(link) >= 0 && index > record.cut_page(link)) begin
+      fail($sformatf("lane %0d read page %0d past an uncorrectable descriptor", lane, request.page
+           ));
+    end
+    response.data = record.page_data[link][index];
+    response.data_uncorrectable = record.page_data_bad[link][index];
+    response.desc.next_valid = index + 1 < record.pages[link].size();
+    response.desc.next_page = response.desc.next_valid ? record.pages[link][index+1] : '0;
+    response.desc.hit_count = 5'((index + 1 < record.pages[link].size()) ? HitsPerPage :
+        record.hit_words[link].size() - index * HitsPerPage);
+    response.desc.first_tick = record.page_data[link][index][30:19];
+    if (record.page_desc_bad[link][index]) begin
+      response.desc = page_desc_t'($urandom());
+      response.desc_uncorrectable = 1'b1;
+    end
+    return response;
+  endfunction
+
+  // Cycle-by-cycle models and checks
+  always @(posedge clk) begin
+    int chosen;
+    int expected_lane;
+    formatter_record record;
+
+    cycle <= cycle + 1;
+
+    if (rst_n) begin
+      // Lane completions
+      for (int lane = 0; lane < NumUplinks; lane++) begin
+        record = lane_record[lane];
+        if (fmt_mon_trunc_valid[lane]) begin
+          checks++;
+          if (record == null || record.trunc_seen >= record.trunc_reports.size()) begin
+            fail($sformatf("lane %0d truncation report not expected", lane));
+          end else begin
+            if (fmt_mon_trunc[lane] != record.trunc_reports[record.trunc_seen]) begin
+              fail($sformatf(
+                   "lane %0d truncation report link %0d hits %0d, expected %0d/%0d",
+                   lane,
+                   fmt_mon_trunc[lane].link,
+                   fmt_mon_trunc[lane].hits,
+                   record.trunc_reports[record.trunc_seen].link,
+                   record.trunc_reports[record.trunc_seen].hits
+                   ));
+            end
+            record.trunc_seen++;
+          end
+        end
+        if (fmt_st_done_valid[lane]) begin
+          checks++;
+          if (record == null || !record.last_beat_left_lane || record.done_seen) begin
+            fail($sformatf("lane %0d done without a finished record", lane));
+          end else begin
+            if (fmt_st_done[lane].slot != record.rec.slot ||
+                fmt_st_done[lane].poison_mask != record.poison_mask ||
+                fmt_st_done[lane].flags != record.final_flags) begin
+              fail($sformatf(
+                   "slice %0d done slot %0d poison %h flags %h, expected %0d %h %h",
+                   record.rec.slice_id,
+                   fmt_st_done[lane].slot,
+                   fmt_st_done[lane].poison_mask,
+                   fmt_st_done[lane].flags,
+                   record.rec.slot,
+                   record.poison_mask,
+                   record.final_flags
+                   ));
+            end
+            if (record.trunc_seen != record.trunc_reports.size()) begin
+              fail($sformatf(
+                   "slice %0d missed %0d truncation reports",
+                   record.rec.slice_id,
+                   record.trunc_reports.size() - record.trunc_seen
+                   ));
+            end
+            record.done_seen = 1;
+            records_done++;
+            free_record(record);
+          end
+        end
+        if (fmt_us_tvalid[lane] && us_fmt_tready[lane] && fmt_us_tlast[lane]) begin
+          if (record != null) begin
+            record.last_beat_left_lane = 1;
+          end
+          lane_busy[lane] <= 1'b0;
+        end
+        if (fmt_us_idle[lane] == lane_busy[lane]) begin
+          fail($sformatf(
+               "lane %0d idle is %0b while it holds %s",
+               lane,
+               fmt_us_idle[lane],
+               lane_busy[lane] ? "a record" : "none"
+               ));
+        end
+      end
+
+      // Record assignment
+      chosen = -1;
+      expected_lane = -1;
+      for (int lane = NumUplinks - 1; lane >= 0; lane--) begin
+        if (us_fmt_start_valid[lane]) begin
+          if (chosen >= 0) begin
+            fail("two lanes started at once");
+          end
+          chosen = lane;
+        end
+        if (st_us_rec_valid && lane < int'(st_us_rec.uplinks) && !lane_busy[lane] &&
+            !xoff_prev[lane]) begin
+          expected_lane = lane;
+        end
+      end
+      if (st_us_rec_valid) begin
+        checks++;
+        if (chosen != expected_lane) begin
+          fail($sformatf(
+               "slice %0d went to lane %0d, expected lane %0d",
+               st_us_rec.slice_id,
+               chosen,
+               expected_lane
+               ));
+        end
+        if ((chosen >= 0) != us_st_rec_ready) begin
+          fail("record ready does not match the lane start");
+        end
+      end else if (chosen >= 0) begin
+        fail("lane started with no record offered");
+      end
+      if (chosen >= 0 && st_us_rec_valid) begin
+        if (lane_record[chosen] != null && !lane_record[chosen].done_seen) begin
+          fail($sformatf("lane %0d started before its last record was done", chosen));
+        end
+        if (up_xoff[chosen]) begin
+          xoff_rise_starts++;
+        end
+        source_record.lane  = chosen;
+        lane_record[chosen] = source_record;
+        uplink_expected[chosen].push_back(source_record);
+        lane_busy[chosen] <= 1'b1;
+      end
+
+      // Record source
+      if (!st_us_rec_valid || us_st_rec_ready) begin
+        st_us_rec_valid <= 1'b0;
+        if (source_gap > 0) begin
+          source_gap--;
+        end else if (records_to_send > 0) begin
+          source_record = make_record();
+          st_us_rec <= source_record.rec;
+          st_us_rec_valid <= 1'b1;
+          records_to_send--;
+          source_gap = $urandom_range(source_gap_max, 0);
+        end
+      end
+
+      // Uplink scoreboard
+      for (int uplink = 0; uplink < NumUplinks; uplink++) begin
+        if (xoff_prev[uplink]) begin
+          if (up_tvalid[uplink] && up_tready[uplink]) begin
+            xoff_beats[uplink]++;
+          end
+        end else begin
+          xoff_beats[uplink] = 0;
+        end
+        if (xoff_beats[uplink] > xoff_max_seen) begin
+          xoff_max_seen = xoff_beats[uplink];
+        end
+        if (xoff_beats[uplink] > MaxXoffBeats) begin
+          fail($sformatf("uplink %0d took %0d beats under XOFF", uplink, xoff_beats[uplink]));
+        end
+
+        if (!(up_tvalid[uplink] && up_tready[uplink])) begin
+          continue;
+        end
+        if (uplink_current[uplink] == null) begin
+          if (uplink_expected[uplink].size() == 0) begin
+            fail($sformatf("uplink %0d beat outside any record", uplink));
+            continue;
+          end
+          uplink_current[uplink] = uplink_expected[uplink].pop_front();
+          record = uplink_current[uplink];
+          checks++;
+          if (uplink_id_known[uplink] && $signed(
+                  record.rec.slice_id - uplink_last_id[uplink]
+              ) <= 0) begin
+            fail($sformatf(
+                 "uplink %0d slice %0d after %0d",
+                 uplink,
+                 record.rec.slice_id,
+                 uplink_last_id[uplink]
+                 ));
+          end
+          uplink_id_known[uplink] = 1;
+          uplink_last_id[uplink]  = record.rec.slice_id;
+        end
+        record = uplink_current[uplink];
+        checks++;
+        beats_checked++;
+        if (up_tdata[uplink] !== record.beats[record.beats_seen] ||
+            up_tlast[uplink] !== (record.beats_seen == record.beats.size() - 1)) begin
+          fail($sformatf(
+               "uplink %0d slice %0d beat %0d: %h last %0b, expected %h last %0b",
+               uplink,
+               record.rec.slice_id,
+               record.beats_seen,
+               up_tdata[uplink],
+               up_tlast[uplink],
+               record.beats[record.beats_seen],
+               record.beats_seen == record.beats.size() - 1
+               ));
+        end
+        if (record.beats_seen == 4) begin
+          record.first_block_cycle = cycle;
+        end
+        if (measure_throughput && record.beats_seen > 4 &&
+            cycle != uplink_beat_cycle[uplink] + 1) begin
+          stall_cycles_total += cycle - uplink_beat_cycle[uplink] - 1;
+        end
+        uplink_beat_cycle[uplink] = cycle;
+        record.beats_seen++;
+        if (up_tlast[uplink] || record.beats_seen == record.beats.size()) begin
+          if (record.beats_seen != record.beats.size()) begin
+            fail($sformatf(
+                 "slice %0d ended after %0d of %0d beats",
+                 record.rec.slice_id,
+                 record.beats_seen,
+                 record.beats.size()
+                 ));
+          end
+          record.last_beat_cycle = cycle;
+          blocks_checked += $countones(record.rec.chain_mask);
+          records_received++;
+          uplink_current[uplink] = null;
+          if (measure_throughput) begin
+            throughput_records++;
+          end
+        end
+      end
+    end
+
+    xoff_prev <= up_xoff;
+  end
+
+  // Buffer read ports: random ready, random latency, responses in order
+  always @(posedge clk) begin
+    rd_rsp_t response;
+    int due;
+
+    for (int lane = 0; lane < NumUplinks; lane++) begin
+      if (!rst_n) begin
+        rsp_due[lane].delete();
+        rsp_queue[lane].delete();
+        bm_fmt_rsp_valid[lane] <= 1'b0;
+        bm_fmt_req_ready[lane] <= 1'b0;
+        last_due[lane] = 0;
+        continue;
+      end
+      if (fmt_bm_req_valid[lane] && bm_fmt_req_ready[lane]) begin
+        response = serve_read(lane, fmt_bm_req[lane]);
+        due = cycle + $urandom_range(latency_max, latency_min);
+        if (due <= last_due[lane]) begin
+          due = last_due[lane] + 1;
+        end
+        last_due[lane] = due;
+        rsp_due[lane].push_back(due);
+        rsp_queue[lane].push_back(response);
+      end
+      if (rsp_due[lane].size() != 0 && rsp_due[lane][0] <= cycle) begin
+        bm_fmt_rsp_valid[lane] <= 1'b1;
+        bm_fmt_rsp[lane] <= rsp_queue[lane].pop_front();
+        void'(rsp_due[lane].pop_front());
+      end else begin
+        bm_fmt_rsp_valid[lane] <= 1'b0;
+        bm_fmt_rsp[lane] <= rd_rsp_t'({$urandom(), $urandom()});
+      end
+      bm_fmt_req_ready[lane] <= percent(bm_ready_percent);
+    end
+  end
+
+  // Serializers: throttled ready and random XOFF bursts
+  always @(posedge clk) begin
+    for (int uplink = 0; uplink < NumUplinks; uplink++) begin
+      up_tready[uplink] <= tready_always || ($urandom_range(14, 0) < 4);
+      if (xoff_directed) begin
+        xoff_hold[uplink] = 0;
+      end else if (!xoff_enable) begin
+        up_xoff[uplink] <= 1'b0;
+        xoff_hold[uplink] = 0;
+      end else if (xoff_hold[uplink] > 0) begin
+        xoff_hold[uplink]--;
+      end else if (up_xoff[uplink]) begin
+        up_xoff[uplink] <= 1'b0;
+        xoff_hold[uplink] = $urandom_range(400, 20);
+      end else begin
+        up_xoff[uplink] <= 1'b1;
+        xoff_hold[uplink] = $urandom_range(120, 1);
+      end
+    end
+  end
+
+  // Drop everything in flight, as a core reset does
+  function automatic void forget_records();
+    for (int lane = 0; lane < NumUplinks; lane++) begin
+      if (lane_record[lane] != null && !lane_record[lane].done_seen) begin
+        free_record(lane_record[lane]);
+        lane_record[lane].done_seen = 1;
+      end
+      lane_record[lane] = null;
+      uplink_expected[lane].delete();
+      uplink_current[lane] = null;
+      uplink_id_known[lane] = 0;
+      xoff_beats[lane] = 0;
+    end
+    if (st_us_rec_valid && source_record != null && source_record.lane < 0) begin
+      free_record(source_record);
+    end
+    source_record = null;
+    lane_busy = '0;
+  endfunction
+
+  task automatic wait_drained(input string phase);
+    int waited;
+    waited = 0;
+    while ((records_to_send > 0 || st_us_rec_valid || records_done < records_made ||
+            records_received < records_made) && waited < DrainTimeout) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= DrainTimeout) begin
+      fail($sformatf(
+           "%s: %0d of %0d records received, %0d done, after %0d cycles",
+           phase,
+           records_received,
+           records_made,
+           records_done,
+           waited
+           ));
+    end
+    repeat (20) @(posedge clk);
+  endtask
+
+  task automatic set_defaults();
+    source_gap_max = 30;
+    tready_always = 0;
+    xoff_enable = 1;
+    bm_ready_percent = 70;
+    latency_min = 1;
+    latency_max = 12;
+    truncate_percent = 10;
+    chain_bad_percent = 1;
+    desc_bad_percent = 1;
+    data_bad_percent = 2;
+    hits_min = 1;
+    hits_max = 70;
+    links_max = 14;
+    uplinks_choice = 0;
+    measure_throughput = 0;
+    xoff_directed = 0;
+  endtask
+
+  task automatic run_phase(input string name, input int count);
+    int before_records;
+    int before_beats;
+    before_records = records_received;
+    before_beats   = beats_checked;
+    $display("[%0d] phase %s: %0d records", cycle, name, count);
+    records_to_send = count;
+    wait_drained(name);
+    $display("[%0d] phase %s: %0d records and %0d beats checked, %0d errors so far", cycle, name,
+             records_received - before_records, beats_checked - before_beats, errors);
+  endtask
+
+  task automatic pulse_reset();
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  initial begin
+    logic [31:0] vector[$];
+    int waited;
+    string test_name;
+
+    if (!$value$plusargs("TEST_NAME=%s", test_name)) begin
+      test_name = "tb_formatter";
+    end
+
+    errors = 0;
+    checks = 0;
+    cycle = 0;
+    records_made = 0;
+    records_received = 0;
+    records_done = 0;
+    beats_checked = 0;
+    blocks_checked = 0;
+    truncated_records = 0;
+    poisoned_records = 0;
+    xoff_max_seen = 0;
+    stall_cycles_total = 0;
+    throughput_records = 0;
+    xoff_rise_starts = 0;
+    records_to_send = 0;
+    source_gap = 0;
+    next_slice_id = 32'hFFFF_FFE0;
+    current_epoch = 16'h0100;
+    current_uplinks = 3'd4;
+    lane_busy = '0;
+    xoff_prev = '0;
+    st_us_rec_valid = 1'b0;
+    st_us_rec = '0;
+    up_xoff = '0;
+    up_tready = '0;
+    for (int lane = 0; lane < NumUplinks; lane++) begin
+      lane_record[lane] = null;
+      uplink_current[lane] = null;
+      uplink_id_known[lane] = 0;
+      xoff_beats[lane] = 0;
+      xoff_hold[lane] = 0;
+      last_due[lane] = 0;
+    end
+    for (int page = 0; page < NumPages; page++) begin
+      free_pages.push_back(page);
+    end
+    free_pages.shuffle();
+    set_defaults();
+
+    // Check the model CRC against the standard check value
+    for (int index = 0; index < 2; index++) begin
+      vector.push_back(
+          {
+          8'h34 + 8'(4 * index), 8'h33 + 8'(4 * index), 8'h32 + 8'(4 * index), 8'h31 + 8'(4 * index)
+          });
+    end
+    $display("model CRC-32 of \"12345678\": %h", model_crc32(vector));
+    checks++;
+    if (model_crc32(vector) != 32'h9AE0_DAAF) begin
+      fail("model CRC-32 is wrong");
+    end
+
+    // Reset
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    run_phase("random traffic", 400);
+
+    chain_bad_percent = 12;
+    desc_bad_percent  = 8;
+    data_bad_percent  = 10;
+    truncate_percent  = 30;
+    run_phase("uncorrectable errors and truncation", 200);
+
+    hits_min  = 100;
+    hits_max  = 400;
+    links_max = 6;
+    run_phase("long chains", 40);
+
+    set_defaults();
+    hits_min  = 1;
+    hits_max  = 4;
+    links_max = 24;
+    run_phase("short blocks", 150);
+
+    set_defaults();
+    tready_always = 1;
+    xoff_enable = 0;
+    bm_ready_percent = 100;
+    latency_min = 3;
+    latency_max = 6;
+    hits_min = 20;
+    hits_max = 80;
+    links_max = 24;
+    truncate_percent = 0;
+    chain_bad_percent = 0;
+    desc_bad_percent = 0;
+    data_bad_percent = 0;
+    uplinks_choice = 2;
+    source_gap_max = 0;
+    measure_throughput = 1;
+    run_phase("throughput", 24);
+    checks++;
+    $display("[%0d] throughput: %0d records, %0d stall cycles after the first block beat", cycle,
+             throughput_records, stall_cycles_total);
+    if (throughput_records == 0 || stall_cycles_total != 0) begin
+      fail($sformatf("lane stalled %0d cycles with tready high", stall_cycles_total));
+    end
+
+    // Raise XOFF in the cycle a record is assigned to the uplink
+    set_defaults();
+    xoff_enable = 0;
+    source_gap_max = 0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    xoff_directed = 1;
+    $display("[%0d] phase XOFF at assignment: 8 records", cycle);
+    for (int round = 0; round < 8; round++) begin
+      @(negedge clk);
+      records_to_send = 1;
+      @(negedge clk);
+      up_xoff[0] = 1'b1;
+      repeat ($urandom_range(80, 10)) @(negedge clk);
+      up_xoff[0] = 1'b0;
+      wait_drained("XOFF at assignment");
+      @(negedge clk);
+    end
+    xoff_directed = 0;
+    $display("[%0d] phase XOFF at assignment: %0d records started as XOFF rose", cycle,
+             xoff_rise_starts);
+
+    // Core reset in the middle of records
+    set_defaults();
+    $display("[%0d] phase core reset: reset during a record", cycle);
+    records_to_send = 30;
+    waited = 0;
+    while (waited < DrainTimeout &&
+           !(uplink_current[0] != null && uplink_current[0].beats_seen > 6)) begin
+      @(posedge clk);
+      waited++;
+    end
+    checks++;
+    if (waited >= DrainTimeout) begin
+      fail("no record reached the middle of a beat stream");
+    end
+    #2 rst_n = 1'b0;
+    #1;
+    checks++;
+    if (up_tvalid != '0 || fmt_us_tvalid != '0) begin
+      fail($sformatf("tvalid %b stayed up in reset", up_tvalid));
+    end
+    st_us_rec_valid = 1'b0;
+    forget_records();
+    records_made = records_received;
+    records_done = records_received;
+    records_to_send = 0;
+    repeat (3) begin
+      @(posedge clk);
+      #1;
+      checks++;
+      if (up_tvalid != '0) begin
+        fail("tvalid rose in reset");
+      end
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+    run_phase("after core reset", 60);
+
+    $display("records %0d, beats %0d, blocks %0d, truncated %0d, poisoned %0d", records_received,
+             beats_checked, blocks_checked, truncated_records, poisoned_records);
+    $display("most beats taken under XOFF %0d, records started as XOFF rose %0d", xoff_max_seen,
+             xoff_rise_starts);
+    checks++;
+    if (xoff_rise_starts == 0) begin
+      fail("no record was started in the cycle XOFF rose on its uplink");
+    end
+    if (errors == 0 && checks > 0 && records_received > 0) begin
+      $display("TEST PASSED: %s", test_name);
+    end else begin
+      $fatal(1, "TEST FAILED: %s, %0d errors", test_name, errors);
+    end
+    $finish;
+  end
+
+endmodule

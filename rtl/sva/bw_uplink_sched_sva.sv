@@ -1,0 +1,164 @@
+// Uplink scheduler checker
+
+module bw_uplink_sched_sva
+  import bw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic st_us_rec_valid,
+    input logic [2:0] st_us_rec_uplinks,
+    input logic us_st_rec_ready,
+    input logic [NumUplinks-1:0] us_fmt_start_valid,
+    input logic [NumUplinks-1:0] fmt_us_idle,
+    input logic [NumUplinks-1:0] fmt_us_tvalid,
+    input logic [NumUplinks-1:0] fmt_us_tlast,
+    input logic [NumUplinks-1:0] us_fmt_tready,
+    input logic [NumUplinks-1:0][BeatW-1:0] up_tdata,
+    input logic [NumUplinks-1:0] up_tvalid,
+    input logic [NumUplinks-1:0] up_tlast,
+    input logic [NumUplinks-1:0] up_tready,
+    input logic [NumUplinks-1:0] up_xoff,
+    input logic [NumUplinks-1:0] xoff_q
+);
+
+  localparam int unsigned XoffMaxBeats = 3;
+
+  logic [NumUplinks-1:0] up_fire;
+  logic [NumUplinks-1:0] lane_eligible;
+  logic [NumUplinks-1:0] xoff_seen_q;
+  logic [NumUplinks-1:0][2:0] xoff_beats_q;
+  logic [NumUplinks-1:0] record_first_q;
+  logic [NumUplinks-1:0] id_known_q;
+  logic [NumUplinks-1:0][SliceIdW-1:0] last_id_q;
+  logic [NumUplinks-1:0] lane_busy_q;
+
+  assign up_fire = up_tvalid & up_tready;
+
+  always_comb begin
+    for (int lane = 0; lane < NumUplinks; lane++) begin
+      lane_eligible[lane] = fmt_us_idle[lane] && !xoff_q[lane] && 4'(lane) < 4'(st_us_rec_uplinks);
+    end
+  end
+
+  // Count beats taken while XOFF stays high
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xoff_seen_q  <= '0;
+      xoff_beats_q <= '0;
+    end else begin
+      xoff_seen_q <= up_xoff;
+      for (int uplink = 0; uplink < NumUplinks; uplink++) begin
+        if (!xoff_seen_q[uplink]) begin
+          xoff_beats_q[uplink] <= '0;
+        end else if (up_fire[uplink] && xoff_beats_q[uplink] != 3'd7) begin
+          xoff_beats_q[uplink] <= xoff_beats_q[uplink] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Track the slice ID (H1) of each record per uplink
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_first_q <= '1;
+      id_known_q <= '0;
+      last_id_q <= '0;
+    end else begin
+      for (int uplink = 0; uplink < NumUplinks; uplink++) begin
+        if (up_fire[uplink]) begin
+          record_first_q[uplink] <= up_tlast[uplink];
+          if (record_first_q[uplink]) begin
+            id_known_q[uplink] <= 1'b1;
+            last_id_q[uplink]  <= up_tdata[uplink][63:32];
+          end
+        end
+      end
+    end
+  end
+
+  // Track lane ownership from start to last beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_busy_q <= '0;
+    end else begin
+      for (int lane = 0; lane < NumUplinks; lane++) begin
+        if (us_fmt_start_valid[lane]) begin
+          lane_busy_q[lane] <= 1'b1;
+        end else if (fmt_us_tvalid[lane] && us_fmt_tready[lane] && fmt_us_tlast[lane]) begin
+          lane_busy_q[lane] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Assignment
+  a_start_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(us_fmt_start_valid));
+
+  a_start_with_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      us_fmt_start_valid != '0 |-> st_us_rec_valid && us_st_rec_ready);
+
+  a_accept_when_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      st_us_rec_valid && lane_eligible != '0 |-> us_st_rec_ready);
+
+  a_lowest_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      us_fmt_start_valid != '0 |->
+      (us_fmt_start_valid & lane_eligible) != '0 &&
+      ((us_fmt_start_valid - 1'b1) & lane_eligible) == '0);
+
+  for (genvar uplink = 0; uplink < NumUplinks; uplink++) begin : g_uplink
+    // One record per lane
+    a_one_record :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        us_fmt_start_valid[uplink] |-> !lane_busy_q[uplink]);
+
+    // AXI4-Stream rules
+    a_tvalid_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        up_tvalid[uplink] && !up_tready[uplink] |=>
+        up_tvalid[uplink] && $stable(
+        up_tdata[uplink]
+    ) && $stable(
+        up_tlast[uplink]
+    ));
+
+    // Skip the first edge of a reset, which a random start reaches before any asynchronous clear
+    a_no_tvalid_in_reset :
+    assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !up_tvalid[uplink]);
+
+    // XOFF response
+    a_xoff_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) xoff_beats_q[uplink] <= 3'(XoffMaxBeats));
+
+    // Rising slice IDs
+    a_id_rising :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        up_fire[uplink] && record_first_q[uplink] && id_known_q[uplink] |->
+        $signed(
+        up_tdata[uplink][63:32] - last_id_q[uplink]
+    ) > 0);
+  end
+
+endmodule
+
+bind bw_uplink_sched bw_uplink_sched_sva u_uplink_sched_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .st_us_rec_valid(st_us_rec_valid),
+    .st_us_rec_uplinks(st_us_rec.uplinks),
+    .us_st_rec_ready(us_st_rec_ready),
+    .us_fmt_start_valid(us_fmt_start_valid),
+    .fmt_us_idle(fmt_us_idle),
+    .fmt_us_tvalid(fmt_us_tvalid),
+    .fmt_us_tlast(fmt_us_tlast),
+    .us_fmt_tready(us_fmt_tready),
+    .up_tdata(up_tdata),
+    .up_tvalid(up_tvalid),
+    .up_tlast(up_tlast),
+    .up_tready(up_tready),
+    .up_xoff(up_xoff),
+    .xoff_q(xoff_q)
+);
