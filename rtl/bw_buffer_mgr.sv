@@ -1,0 +1,601 @@
+// Page buffer manager
+
+module bw_buffer_mgr
+  import bw_pkg::*;
+(
+
+    input logic clk,
+    input logic rst_n,
+
+    // Ready queue
+    output logic  [1:0] bm_pa_page_valid,
+    output page_t [1:0] bm_pa_page,
+    input  logic  [1:0] pa_bm_page_take,
+
+    // Ordered write path
+    input logic pa_bm_wr_valid,
+    input wr_req_t pa_bm_wr,
+    output logic bm_pa_wr_ready,
+
+    // Flush completion and release
+    output logic bm_st_flush_valid,
+    output slot_t bm_st_flush_slot,
+    input logic st_bm_rel_valid,
+    input release_req_t st_bm_rel,
+    output logic bm_st_rel_ready,
+    output logic bm_st_rel_done_valid,
+    output slot_t bm_st_rel_done_slot,
+
+    // Lane reads
+    input logic [NumUplinks-1:0] fmt_bm_req_valid,
+    input rd_req_t [NumUplinks-1:0] fmt_bm_req,
+    output logic [NumUplinks-1:0] bm_fmt_req_ready,
+    output logic [NumUplinks-1:0] bm_fmt_rsp_valid,
+    output rd_rsp_t [NumUplinks-1:0] bm_fmt_rsp,
+
+    // Occupancy and errors
+    output occupancy_t bm_mon_occupancy,
+    output ecc_event_t bm_mon_ecc
+);
+
+  localparam int unsigned NumLists = 4;
+  localparam int unsigned ListW = $clog2(NumLists);
+  localparam int unsigned CodewordsPerPage = HitsPerPage / 2;
+  localparam int unsigned DataCodewordW = 72;
+  localparam int unsigned RowDataW = CodewordsPerPage * DataCodewordW;
+  localparam int unsigned DescCodewordW = 39;
+  localparam int unsigned ChainEntries = NumSlots * NumLinks;
+  localparam int unsigned ChainAddrW = $clog2(ChainEntries);
+  localparam int unsigned ReadsInFlight = 3;
+  localparam int unsigned EccDepth = 8;
+  localparam int unsigned EccCountW = $clog2(EccDepth + 1);
+
+  // Bank clients, in arbiter order
+  localparam int unsigned BankClientWrite = 0;
+  localparam int unsigned BankClientLane = 1;
+  localparam int unsigned BankClientChase = BankClientLane + NumUplinks;
+  localparam int unsigned BankClientSplice = BankClientChase + NumLists;
+  localparam int unsigned BankClients = BankClientSplice + 1;
+
+  // Chain RAM clients, in arbiter order
+  localparam int unsigned ChainClientWrite = 0;
+  localparam int unsigned ChainClientLane = 1;
+  localparam int unsigned ChainClientRelease = ChainClientLane + NumUplinks;
+  localparam int unsigned ChainClients = ChainClientRelease + 1;
+
+  typedef struct packed {
+    wr_kind_e kind;
+    page_t page;
+    logic [RowDataW-1:0] data;
+    logic [DescCodewordW-1:0] desc;
+    logic [ChainAddrW-1:0] chain_addr;
+    chain_desc_t chain;
+    slot_t slot;
+  } wr_entry_t;
+
+  // Write path
+  wr_entry_t wr_entry_in;
+  wr_entry_t wr_head_q;
+  wr_entry_t wr_skid_q;
+  logic wr_head_valid_q;
+  logic wr_skid_valid_q;
+  logic wr_accept;
+  logic wr_head_pop;
+  logic wr_page_req;
+  logic wr_chain_req;
+  logic wr_flush;
+  logic wr_page_grant;
+  logic wr_chain_grant;
+  logic wr_land;
+  logic flush_valid_q;
+
+  // Lane requests
+  logic [NumUplinks-1:0] lane_page_req;
+  logic [NumUplinks-1:0] lane_chain_req;
+  logic [NumUplinks-1:0][ChainAddrW-1:0] lane_chain_addr;
+  logic [NumUplinks-1:0] lane_page_grant;
+  logic [NumUplinks-1:0] lane_chain_grant;
+
+  // Free lists and release
+  logic [NumLists-1:0] chase_req_valid;
+  page_t [NumLists-1:0] chase_req_page;
+  logic [NumLists-1:0] chase_req_grant;
+  logic [NumBanks-1:0] chase_rsp_valid;
+  logic [NumBanks-1:0][ListW-1:0] chase_rsp_list;
+  page_desc_t [NumBanks-1:0] chase_rsp_desc;
+  logic [NumBanks-1:0] chase_rsp_uncorrectable;
+  logic splice_req_valid;
+  page_t splice_req_page;
+  logic [DescCodewordW-1:0] splice_req_desc;
+  logic splice_req_grant;
+  logic rel_chain_req_valid;
+  logic [ChainAddrW-1:0] rel_chain_req_addr;
+  logic rel_chain_req_poisoned;
+  logic rel_chain_req_grant;
+  logic rel_chain_rsp_valid;
+  logic free_valid;
+  page_t free_head;
+  page_t free_tail;
+  logic [ChainPagesW-1:0] free_pages;
+  logic free_poisoned;
+  logic free_ready;
+
+  // Banks
+  logic [NumBanks-1:0][BankClients-1:0] bank_req;
+  logic [NumBanks-1:0][BankClients-1:0] bank_grant;
+  logic [NumBanks-1:0] bank_read_valid_s4;
+  logic [NumBanks-1:0] bank_read_chase_s4;
+  logic [NumBanks-1:0][1:0] bank_read_index_s4;
+  page_t [NumBanks-1:0] bank_read_page_s4;
+  page_data_t [NumBanks-1:0] bank_read_data_s4;
+  page_desc_t [NumBanks-1:0] bank_read_desc_s4;
+  logic [NumBanks-1:0][CodewordsPerPage-1:0] bank_data_uncorrectable_s4;
+  logic [NumBanks-1:0] bank_data_corrected_s4;
+  logic [NumBanks-1:0] bank_desc_uncorrectable_s4;
+  logic [NumBanks-1:0] bank_desc_corrected_s4;
+
+  // Chain descriptor RAM
+  logic [ChainClients-1:0] chain_req;
+  logic [ChainClients-1:0] chain_grant;
+  logic chain_en_s1;
+  logic chain_we_s1;
+  logic [ChainAddrW-1:0] chain_addr_s1;
+  logic chain_read_s1;
+  logic chain_release_s1;
+  logic chain_poisoned_s1;
+  logic [1:0] chain_lane_s1;
+  chain_desc_t chain_rdata_s2;
+  logic chain_read_s2;
+  logic chain_release_s2;
+  logic chain_poisoned_s2;
+  logic [1:0] chain_lane_s2;
+  chain_desc_t chain_data_s3;
+  logic chain_read_s3;
+  logic chain_release_s3;
+  logic chain_poisoned_s3;
+  logic [1:0] chain_lane_s3;
+  chain_desc_t chain_data_s4;
+  logic chain_read_s4;
+  logic chain_release_s4;
+  logic chain_poisoned_s4;
+  logic [1:0] chain_lane_s4;
+
+  // Error events
+  logic [NumBanks-1:0] ecc_push;
+  logic [NumBanks-1:0] ecc_in_ready;
+  logic [NumBanks-1:0][EccCountW-1:0] ecc_count;
+  logic [NumBanks-1:0] ecc_room;
+  ecc_event_t [NumBanks-1:0] ecc_in;
+  ecc_event_t [NumBanks-1:0] ecc_out;
+  logic [NumBanks-1:0] ecc_valid;
+  logic [NumBanks-1:0] ecc_grant;
+  ecc_event_t ecc_q;
+
+  // Encode page writes on entry
+  for (genvar codeword = 0; codeword < CodewordsPerPage; codeword++) begin : g_data_enc
+    bw_secded64_enc u_enc (
+        .data_in     (pa_bm_wr.data[codeword*64+:64]),
+        .codeword_out(wr_entry_in.data[codeword*DataCodewordW+:DataCodewordW])
+    );
+  end
+
+  bw_secded32_enc u_desc_enc (
+      .data_in     (pa_bm_wr.desc),
+      .codeword_out(wr_entry_in.desc)
+  );
+
+  assign wr_entry_in.kind = pa_bm_wr.kind;
+  assign wr_entry_in.page = pa_bm_wr.page;
+  assign wr_entry_in.chain_addr = ChainAddrW'({pa_bm_wr.slot, 4'b0}) +
+      ChainAddrW'({pa_bm_wr.slot, 3'b0}) + ChainAddrW'(pa_bm_wr.link);
+  assign wr_entry_in.chain = pa_bm_wr.chain;
+  assign wr_entry_in.slot = pa_bm_wr.slot;
+
+  // Hold the write path head in flops, with one skid entry behind it
+  assign bm_pa_wr_ready = !wr_skid_valid_q;
+  assign wr_accept = pa_bm_wr_valid && !wr_skid_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_head_valid_q <= 1'b0;
+      wr_skid_valid_q <= 1'b0;
+    end else if (wr_head_pop || !wr_head_valid_q) begin
+      wr_head_valid_q <= wr_skid_valid_q || wr_accept;
+      wr_skid_valid_q <= 1'b0;
+    end else if (wr_accept) begin
+      wr_skid_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_head_pop || !wr_head_valid_q) begin
+      wr_head_q <= wr_skid_valid_q ? wr_skid_q : wr_entry_in;
+    end else if (wr_accept) begin
+      wr_skid_q <= wr_entry_in;
+    end
+  end
+
+  // Retire the write path head in order. An entry of an unknown kind is dropped so it cannot
+  // block the path.
+  assign wr_page_req = wr_head_valid_q && wr_head_q.kind == WR_PAGE;
+  assign wr_chain_req = wr_head_valid_q && wr_head_q.kind == WR_CHAIN;
+  assign wr_flush = wr_head_valid_q && wr_head_q.kind == WR_FLUSH;
+  assign wr_land = (wr_page_req && wr_page_grant) || (wr_chain_req && wr_chain_grant);
+  assign wr_head_pop = wr_land || (wr_head_valid_q && !wr_page_req && !wr_chain_req);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_valid_q <= 1'b0;
+    end else begin
+      flush_valid_q <= wr_flush;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_flush) begin
+      bm_st_flush_slot <= wr_head_q.slot;
+    end
+  end
+
+  assign bm_st_flush_valid = flush_valid_q;
+
+  // Sort lane requests by target
+  for (genvar lane = 0; lane < NumUplinks; lane++) begin : g_lane_req
+    assign lane_page_req[lane] = fmt_bm_req_valid[lane] && fmt_bm_req[lane].kind == RD_PAGE;
+    assign lane_chain_req[lane] = fmt_bm_req_valid[lane] && fmt_bm_req[lane].kind == RD_CHAIN;
+    assign lane_chain_addr[lane] = ChainAddrW'({fmt_bm_req[lane].slot, 4'b0}) +
+        ChainAddrW'({fmt_bm_req[lane].slot, 3'b0}) + ChainAddrW'(fmt_bm_req[lane].link);
+    assign bm_fmt_req_ready[lane] = lane_page_grant[lane] || lane_chain_grant[lane];
+  end
+
+  // Arbitrate and access each bank
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
+    logic access_en_s1;
+    logic access_desc_we_s1;
+    logic [RowW-1:0] access_row_s1;
+    logic [DescCodewordW-1:0] access_desc_s1;
+    logic tag_valid_s1;
+    logic tag_chase_s1;
+    logic [1:0] tag_index_s1;
+    page_t tag_page_s1;
+
+    // Hold back reads unless the error queue has room for every read in flight, so no event is
+    // lost when several banks report errors at once.
+    assign ecc_room[bank] = ecc_count[bank] <= EccCountW'(EccDepth - ReadsInFlight - 1);
+
+    always_comb begin
+      bank_req[bank] = '0;
+      bank_req[bank][BankClientWrite] = wr_page_req && wr_head_q.page[PageW-1:RowW] == BankW'(bank);
+      for (int lane = 0; lane < NumUplinks; lane++) begin
+        bank_req[bank][BankClientLane+lane] = lane_page_req[lane] && ecc_room[bank] &&
+            fmt_bm_req[lane].page[PageW-1:RowW] == BankW'(bank);
+      end
+      for (int list = 0; list < NumLists; list++) begin
+        bank_req[bank][BankClientChase+list] = chase_req_valid[list] && ecc_room[bank] &&
+            chase_req_page[list][PageW-1:RowW] == BankW'(bank);
+      end
+      bank_req[bank][BankClientSplice] = splice_req_valid &&
+          splice_req_page[PageW-1:RowW] == BankW'(bank);
+    end
+
+    bw_buffer_mgr_arb #(
+        .N(BankClients)
+    ) u_arb (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .req  (bank_req[bank]),
+        .grant(bank_grant[bank])
+    );
+
+    // Select the granted address and tag
+    always_comb begin
+      access_row_s1 = '0;
+      tag_index_s1  = '0;
+      tag_page_s1   = '0;
+      if (bank_grant[bank][BankClientWrite]) begin
+        access_row_s1 = wr_head_q.page[RowW-1:0];
+      end
+      for (int lane = 0; lane < NumUplinks; lane++) begin
+        if (bank_grant[bank][BankClientLane+lane]) begin
+          access_row_s1 = fmt_bm_req[lane].page[RowW-1:0];
+          tag_index_s1  = 2'(lane);
+          tag_page_s1   = fmt_bm_req[lane].page;
+        end
+      end
+      for (int list = 0; list < NumLists; list++) begin
+        if (bank_grant[bank][BankClientChase+list]) begin
+          access_row_s1 = chase_req_page[list][RowW-1:0];
+          tag_index_s1  = 2'(list);
+          tag_page_s1   = chase_req_page[list];
+        end
+      end
+      if (bank_grant[bank][BankClientSplice]) begin
+        access_row_s1 = splice_req_page[RowW-1:0];
+      end
+    end
+
+    assign access_en_s1 = bank_grant[bank] != '0;
+    assign access_desc_we_s1 = bank_grant[bank][BankClientWrite] ||
+        bank_grant[bank][BankClientSplice];
+    assign access_desc_s1 = bank_grant[bank][BankClientSplice] ? splice_req_desc : wr_head_q.desc;
+    assign tag_valid_s1 = bank_grant[bank][BankClientSplice-1:BankClientLane] != '0;
+    assign tag_chase_s1 = bank_grant[bank][BankClientSplice-1:BankClientChase] != '0;
+
+    bw_buffer_mgr_bank u_bank (
+        .clk                       (clk),
+        .rst_n                     (rst_n),
+        .access_en_s1              (access_en_s1),
+        .access_data_we_s1         (bank_grant[bank][BankClientWrite]),
+        .access_desc_we_s1         (access_desc_we_s1),
+        .access_row_s1             (access_row_s1),
+        .access_data_s1            (wr_head_q.data),
+        .access_desc_s1            (access_desc_s1),
+        .tag_valid_s1              (tag_valid_s1),
+        .tag_chase_s1              (tag_chase_s1),
+        .tag_index_s1              (tag_index_s1),
+        .tag_page_s1               (tag_page_s1),
+        .read_valid_s4             (bank_read_valid_s4[bank]),
+        .read_chase_s4             (bank_read_chase_s4[bank]),
+        .read_index_s4             (bank_read_index_s4[bank]),
+        .read_page_s4              (bank_read_page_s4[bank]),
+        .read_data_s4              (bank_read_data_s4[bank]),
+        .read_desc_s4              (bank_read_desc_s4[bank]),
+        .read_data_uncorrectable_s4(bank_data_uncorrectable_s4[bank]),
+        .read_data_corrected_s4    (bank_data_corrected_s4[bank]),
+        .read_desc_uncorrectable_s4(bank_desc_uncorrectable_s4[bank]),
+        .read_desc_corrected_s4    (bank_desc_corrected_s4[bank])
+    );
+
+    // Hand chase results to the free lists
+    assign chase_rsp_valid[bank] = bank_read_valid_s4[bank] && bank_read_chase_s4[bank];
+    assign chase_rsp_list[bank] = ListW'(bank_read_index_s4[bank]);
+    assign chase_rsp_desc[bank] = bank_read_desc_s4[bank];
+    assign chase_rsp_uncorrectable[bank] = bank_desc_uncorrectable_s4[bank];
+
+    // Queue one error event per read
+    always_comb begin
+      ecc_in[bank] = '0;
+      ecc_in[bank].page = bank_read_page_s4[bank];
+      ecc_in[bank].corrected = bank_desc_corrected_s4[bank] ||
+          (!bank_read_chase_s4[bank] && bank_data_corrected_s4[bank]);
+      ecc_in[bank].uncorrectable = bank_desc_uncorrectable_s4[bank] ||
+          (!bank_read_chase_s4[bank] && bank_data_uncorrectable_s4[bank] != '0);
+    end
+
+    assign ecc_push[bank] = bank_read_valid_s4[bank] &&
+        (ecc_in[bank].corrected || ecc_in[bank].uncorrectable);
+
+    // Queue error events per bank
+    bw_fifo #(
+        .WIDTH($bits(ecc_event_t)),
+        .DEPTH(EccDepth)
+    ) u_ecc_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (ecc_push[bank]),
+        .in_ready (ecc_in_ready[bank]),
+        .in_data  (ecc_in[bank]),
+        .out_valid(ecc_valid[bank]),
+        .out_ready(ecc_grant[bank]),
+        .out_data (ecc_out[bank]),
+        .count    (ecc_count[bank])
+    );
+  end
+
+  // Collect grants per client
+  always_comb begin
+    wr_page_grant = 1'b0;
+    lane_page_grant = '0;
+    chase_req_grant = '0;
+    splice_req_grant = 1'b0;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      wr_page_grant = wr_page_grant || bank_grant[bank][BankClientWrite];
+      for (int lane = 0; lane < NumUplinks; lane++) begin
+        lane_page_grant[lane] = lane_page_grant[lane] || bank_grant[bank][BankClientLane+lane];
+      end
+      for (int list = 0; list < NumLists; list++) begin
+        chase_req_grant[list] = chase_req_grant[list] || bank_grant[bank][BankClientChase+list];
+      end
+      splice_req_grant = splice_req_grant || bank_grant[bank][BankClientSplice];
+    end
+  end
+
+  // Arbitrate the chain descriptor RAM
+  always_comb begin
+    chain_req = '0;
+    chain_req[ChainClientWrite] = wr_chain_req;
+    for (int lane = 0; lane < NumUplinks; lane++) begin
+      chain_req[ChainClientLane+lane] = lane_chain_req[lane];
+    end
+    chain_req[ChainClientRelease] = rel_chain_req_valid;
+  end
+
+  bw_buffer_mgr_arb #(
+      .N(ChainClients)
+  ) u_chain_arb (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (chain_req),
+      .grant(chain_grant)
+  );
+
+  assign wr_chain_grant = chain_grant[ChainClientWrite];
+  assign lane_chain_grant = chain_grant[ChainClientRelease-1:ChainClientLane];
+  assign rel_chain_req_grant = chain_grant[ChainClientRelease];
+
+  always_comb begin
+    chain_addr_s1 = wr_head_q.chain_addr;
+    chain_lane_s1 = '0;
+    for (int lane = 0; lane < NumUplinks; lane++) begin
+      if (chain_grant[ChainClientLane+lane]) begin
+        chain_addr_s1 = lane_chain_addr[lane];
+        chain_lane_s1 = 2'(lane);
+      end
+    end
+    if (chain_grant[ChainClientRelease]) begin
+      chain_addr_s1 = rel_chain_req_addr;
+    end
+  end
+
+  assign chain_en_s1 = chain_grant != '0;
+  assign chain_we_s1 = chain_grant[ChainClientWrite];
+  assign chain_read_s1 = chain_en_s1 && !chain_we_s1;
+  assign chain_release_s1 = chain_grant[ChainClientRelease];
+  assign chain_poisoned_s1 = rel_chain_req_poisoned;
+
+  bw_ram_1p #(
+      .DEPTH(ChainEntries),
+      .WIDTH(ChainDescW)
+  ) u_chain_ram (
+      .clk  (clk),
+      .en   (chain_en_s1),
+      .we   (chain_we_s1),
+      .addr (chain_addr_s1),
+      .wdata(wr_head_q.chain),
+      .rdata(chain_rdata_s2)
+  );
+
+  // Delay chain reads to the bank read latency
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chain_read_s2 <= 1'b0;
+      chain_read_s3 <= 1'b0;
+      chain_read_s4 <= 1'b0;
+    end else begin
+      chain_read_s2 <= chain_read_s1;
+      chain_read_s3 <= chain_read_s2;
+      chain_read_s4 <= chain_read_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chain_read_s1) begin
+      chain_release_s2  <= chain_release_s1;
+      chain_poisoned_s2 <= chain_poisoned_s1;
+      chain_lane_s2     <= chain_lane_s1;
+    end
+    if (chain_read_s2) begin
+      chain_data_s3     <= chain_rdata_s2;
+      chain_release_s3  <= chain_release_s2;
+      chain_poisoned_s3 <= chain_poisoned_s2;
+      chain_lane_s3     <= chain_lane_s2;
+    end
+    if (chain_read_s3) begin
+      chain_data_s4     <= chain_data_s3;
+      chain_release_s4  <= chain_release_s3;
+      chain_poisoned_s4 <= chain_poisoned_s3;
+      chain_lane_s4     <= chain_lane_s3;
+    end
+  end
+
+  assign rel_chain_rsp_valid = chain_read_s4 && chain_release_s4;
+
+  // Return lane responses
+  for (genvar lane = 0; lane < NumUplinks; lane++) begin : g_lane_rsp
+    logic page_hit;
+    logic chain_hit;
+
+    always_comb begin
+      page_hit = 1'b0;
+      bm_fmt_rsp[lane] = '0;
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        if (bank_read_valid_s4[bank] && !bank_read_chase_s4[bank] &&
+            bank_read_index_s4[bank] == 2'(lane)) begin
+          page_hit = 1'b1;
+          bm_fmt_rsp[lane].data = bank_read_data_s4[bank];
+          bm_fmt_rsp[lane].desc = bank_read_desc_s4[bank];
+          bm_fmt_rsp[lane].data_uncorrectable = bank_data_uncorrectable_s4[bank];
+          bm_fmt_rsp[lane].desc_uncorrectable = bank_desc_uncorrectable_s4[bank];
+        end
+      end
+      chain_hit = chain_read_s4 && !chain_release_s4 && chain_lane_s4 == 2'(lane);
+      if (chain_hit) begin
+        bm_fmt_rsp[lane].chain = chain_data_s4;
+      end
+      bm_fmt_rsp[lane].kind = page_hit ? RD_PAGE : RD_CHAIN;
+    end
+
+    assign bm_fmt_rsp_valid[lane] = page_hit || chain_hit;
+  end
+
+  // Free lists and ready queue
+  bw_buffer_mgr_free #(
+      .NumLists(NumLists)
+  ) u_free (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .bm_pa_page_valid       (bm_pa_page_valid),
+      .bm_pa_page             (bm_pa_page),
+      .pa_bm_page_take        (pa_bm_page_take),
+      .chase_req_valid        (chase_req_valid),
+      .chase_req_page         (chase_req_page),
+      .chase_req_grant        (chase_req_grant),
+      .chase_rsp_valid        (chase_rsp_valid),
+      .chase_rsp_list         (chase_rsp_list),
+      .chase_rsp_desc         (chase_rsp_desc),
+      .chase_rsp_uncorrectable(chase_rsp_uncorrectable),
+      .rel_valid              (free_valid),
+      .rel_head               (free_head),
+      .rel_tail               (free_tail),
+      .rel_pages              (free_pages),
+      .rel_poisoned           (free_poisoned),
+      .rel_ready              (free_ready),
+      .splice_req_valid       (splice_req_valid),
+      .splice_req_page        (splice_req_page),
+      .splice_req_desc        (splice_req_desc),
+      .splice_req_grant       (splice_req_grant),
+      .occupancy              (bm_mon_occupancy)
+  );
+
+  // Release engine
+  bw_buffer_mgr_release u_release (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .st_bm_rel_valid     (st_bm_rel_valid),
+      .st_bm_rel           (st_bm_rel),
+      .bm_st_rel_ready     (bm_st_rel_ready),
+      .bm_st_rel_done_valid(bm_st_rel_done_valid),
+      .bm_st_rel_done_slot (bm_st_rel_done_slot),
+      .chain_req_valid     (rel_chain_req_valid),
+      .chain_req_addr      (rel_chain_req_addr),
+      .chain_req_poisoned  (rel_chain_req_poisoned),
+      .chain_req_grant     (rel_chain_req_grant),
+      .chain_rsp_valid     (rel_chain_rsp_valid),
+      .chain_rsp_head      (chain_data_s4.head),
+      .chain_rsp_tail      (chain_data_s4.tail),
+      .chain_rsp_pages     (chain_data_s4.pages),
+      .chain_rsp_poisoned  (chain_poisoned_s4),
+      .free_valid          (free_valid),
+      .free_head           (free_head),
+      .free_tail           (free_tail),
+      .free_pages          (free_pages),
+      .free_poisoned       (free_poisoned),
+      .free_ready          (free_ready)
+  );
+
+  // Report one error event per cycle
+  bw_buffer_mgr_arb #(
+      .N(NumBanks)
+  ) u_ecc_arb (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (ecc_valid),
+      .grant(ecc_grant)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_q <= '0;
+    end else begin
+      ecc_q <= '0;
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        if (ecc_grant[bank]) begin
+          ecc_q <= ecc_out[bank];
+        end
+      end
+    end
+  end
+
+  assign bm_mon_ecc = ecc_q;
+
+endmodule

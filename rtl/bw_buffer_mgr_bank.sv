@@ -1,0 +1,156 @@
+// Page buffer bank
+
+module bw_buffer_mgr_bank
+  import bw_pkg::*;
+#(
+    localparam int unsigned CodewordsPerPage = HitsPerPage / 2,
+    localparam int unsigned DataCodewordW = 72,
+    localparam int unsigned RowDataW = CodewordsPerPage * DataCodewordW,
+    localparam int unsigned DescCodewordW = 39
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Access, one per cycle
+    input logic access_en_s1,
+    input logic access_data_we_s1,
+    input logic access_desc_we_s1,
+    input logic [RowW-1:0] access_row_s1,
+    input logic [RowDataW-1:0] access_data_s1,
+    input logic [DescCodewordW-1:0] access_desc_s1,
+
+    // Read tag travelling with the access
+    input logic tag_valid_s1,
+    input logic tag_chase_s1,
+    input logic [1:0] tag_index_s1,
+    input page_t tag_page_s1,
+
+    // Decoded read
+    output logic read_valid_s4,
+    output logic read_chase_s4,
+    output logic [1:0] read_index_s4,
+    output page_t read_page_s4,
+    output page_data_t read_data_s4,
+    output page_desc_t read_desc_s4,
+    output logic [CodewordsPerPage-1:0] read_data_uncorrectable_s4,
+    output logic read_data_corrected_s4,
+    output logic read_desc_uncorrectable_s4,
+    output logic read_desc_corrected_s4
+);
+
+  localparam int unsigned DescW = $bits(page_desc_t);
+
+  logic [RowDataW-1:0] ram_data_s2;
+  logic [DescCodewordW-1:0] ram_desc_s2;
+  logic tag_valid_s2;
+  logic tag_chase_s2;
+  logic [1:0] tag_index_s2;
+  page_t tag_page_s2;
+
+  logic [RowDataW-1:0] raw_data_s3;
+  logic [DescCodewordW-1:0] raw_desc_s3;
+  logic tag_valid_s3;
+  logic tag_chase_s3;
+  logic [1:0] tag_index_s3;
+  page_t tag_page_s3;
+
+  page_data_t fixed_data_s3;
+  logic [DescW-1:0] fixed_desc_s3;
+  logic [CodewordsPerPage-1:0] data_single_s3;
+  logic [CodewordsPerPage-1:0] data_double_s3;
+  logic desc_single_s3;
+  logic desc_double_s3;
+
+  // Data and descriptor RAMs share address and enable
+  bw_ram_1p #(
+      .DEPTH(RowsPerBank),
+      .WIDTH(RowDataW)
+  ) u_data_ram (
+      .clk  (clk),
+      .en   (access_en_s1),
+      .we   (access_data_we_s1),
+      .addr (access_row_s1),
+      .wdata(access_data_s1),
+      .rdata(ram_data_s2)
+  );
+
+  bw_ram_1p #(
+      .DEPTH(RowsPerBank),
+      .WIDTH(DescCodewordW)
+  ) u_desc_ram (
+      .clk  (clk),
+      .en   (access_en_s1),
+      .we   (access_desc_we_s1),
+      .addr (access_row_s1),
+      .wdata(access_desc_s1),
+      .rdata(ram_desc_s2)
+  );
+
+  // Carry the read tag alongside the RAM
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_valid_s2  <= 1'b0;
+      tag_valid_s3  <= 1'b0;
+      read_valid_s4 <= 1'b0;
+    end else begin
+      tag_valid_s2  <= tag_valid_s1;
+      tag_valid_s3  <= tag_valid_s2;
+      read_valid_s4 <= tag_valid_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tag_valid_s1) begin
+      tag_chase_s2 <= tag_chase_s1;
+      tag_index_s2 <= tag_index_s1;
+      tag_page_s2  <= tag_page_s1;
+    end
+  end
+
+  // Register the raw read words
+  always_ff @(posedge clk) begin
+    if (tag_valid_s2) begin
+      raw_data_s3  <= ram_data_s2;
+      raw_desc_s3  <= ram_desc_s2;
+      tag_chase_s3 <= tag_chase_s2;
+      tag_index_s3 <= tag_index_s2;
+      tag_page_s3  <= tag_page_s2;
+    end
+  end
+
+  // Correct the hit codewords
+  for (genvar codeword = 0; codeword < CodewordsPerPage; codeword++) begin : g_data_dec
+    bw_secded64_dec u_dec (
+        .codeword_in (raw_data_s3[codeword*DataCodewordW+:DataCodewordW]),
+        .data_out    (fixed_data_s3[codeword*64+:64]),
+        .single_error(data_single_s3[codeword]),
+        .double_error(data_double_s3[codeword]),
+        .syndrome    ()
+    );
+  end
+
+  // Correct the page descriptor
+  bw_secded32_dec u_desc_dec (
+      .codeword_in (raw_desc_s3),
+      .data_out    (fixed_desc_s3),
+      .single_error(desc_single_s3),
+      .double_error(desc_double_s3),
+      .syndrome    ()
+  );
+
+  // Register the decoded read
+  always_ff @(posedge clk) begin
+    if (tag_valid_s3) begin
+      read_chase_s4 <= tag_chase_s3;
+      read_index_s4 <= tag_index_s3;
+      read_page_s4 <= tag_page_s3;
+      read_data_s4 <= fixed_data_s3;
+      read_desc_s4 <= page_desc_t'(fixed_desc_s3);
+      read_data_uncorrectable_s4 <= data_double_s3;
+      read_data_corrected_s4 <= |data_single_s3;
+      read_desc_uncorrectable_s4 <= desc_double_s3;
+      read_desc_corrected_s4 <= desc_single_s3;
+    end
+  end
+
+endmodule

@@ -1,0 +1,381 @@
+// Free pages and ready queue
+
+module bw_buffer_mgr_free
+  import bw_pkg::*;
+#(
+    parameter int unsigned NumLists = 4,
+    localparam int unsigned ListW = $clog2(NumLists),
+    localparam int unsigned DescCodewordW = 39
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Ready queue
+    output logic  [1:0] bm_pa_page_valid,
+    output page_t [1:0] bm_pa_page,
+    input  logic  [1:0] pa_bm_page_take,
+
+    // Chase reads, one per list
+    output logic  [NumLists-1:0] chase_req_valid,
+    output page_t [NumLists-1:0] chase_req_page,
+    input  logic  [NumLists-1:0] chase_req_grant,
+
+    // Chase results, one per bank
+    input logic [NumBanks-1:0] chase_rsp_valid,
+    input logic [NumBanks-1:0][ListW-1:0] chase_rsp_list,
+    input page_desc_t [NumBanks-1:0] chase_rsp_desc,
+    input logic [NumBanks-1:0] chase_rsp_uncorrectable,
+
+    // Chains coming back from release
+    input logic rel_valid,
+    input page_t rel_head,
+    input page_t rel_tail,
+    input logic [ChainPagesW-1:0] rel_pages,
+    input logic rel_poisoned,
+    output logic rel_ready,
+
+    // Tail descriptor write of a splice
+    output logic splice_req_valid,
+    output page_t splice_req_page,
+    output logic [DescCodewordW-1:0] splice_req_desc,
+    input logic splice_req_grant,
+
+    output occupancy_t occupancy
+);
+
+  localparam int unsigned QueueW = $clog2(ReadyQueueDepth);
+  localparam int unsigned QueueCountW = $clog2(ReadyQueueDepth + 1);
+  localparam int unsigned PushSources = NumLists + 2;
+  localparam int unsigned PushCountW = $clog2(PushSources + 1);
+  localparam int unsigned SumW = PageCountW + 3;
+
+  typedef enum logic [1:0] {
+    LIST_IDLE,
+    LIST_CHASE_REQ,
+    LIST_CHASE_WAIT,
+    LIST_SPLICE
+  } list_state_e;
+
+  // Free lists
+  list_state_e [NumLists-1:0] list_state_q;
+  page_t [NumLists-1:0] list_head_q;
+  page_count_t [NumLists-1:0] list_count_q;
+  logic [ListW-1:0] chase_pointer_q;
+  logic [ListW-1:0] splice_target_q;
+
+  // Never-used pages
+  page_count_t fresh_taken_q;
+  page_count_t fresh_left;
+  logic [PageW-1:0] fresh_next;
+  page_t fresh_page0;
+  page_t fresh_page1;
+
+  // Ready queue
+  page_t [ReadyQueueDepth-1:0] queue_page_q;
+  logic [QueueW-1:0] queue_read_q;
+  logic [QueueW-1:0] queue_write_q;
+  logic [QueueCountW-1:0] queue_count_q;
+
+  // Splice in progress
+  logic splice_active_q;
+  page_t splice_page_q;
+  page_t splice_head_q;
+  page_count_t splice_pages_q;
+  logic [DescCodewordW-1:0] splice_desc_q;
+
+  // Occupancy
+  page_count_t used_q;
+  page_count_t free_q;
+  page_count_t lost_q;
+
+  logic [NumLists-1:0] list_rsp_valid;
+  page_desc_t [NumLists-1:0] list_rsp_desc;
+  logic [NumLists-1:0] list_rsp_bad;
+  logic [NumLists-1:0] list_pop;
+  logic [NumLists-1:0] list_abandon;
+  logic [NumLists-1:0] chase_candidate;
+  logic [NumLists-1:0] chase_start;
+  logic [QueueCountW-1:0] chases_open;
+  logic [QueueCountW-1:0] queue_room;
+  logic [QueueCountW-1:0] fresh_room;
+  logic [1:0] fresh_push;
+
+  logic splice_claim;
+  logic splice_lock;
+  logic rel_drop;
+  page_desc_t splice_desc;
+  logic [DescCodewordW-1:0] splice_codeword;
+
+  logic [PushSources-1:0] push_valid;
+  page_t [PushSources-1:0] push_page;
+  logic [PushSources-1:0][PushCountW-1:0] push_offset;
+  logic [PushCountW-1:0] push_count;
+  logic [1:0] pop_count;
+
+  logic [SumW-1:0] abandon_pages;
+  page_count_t poison_pages;
+  page_count_t splice_done_pages;
+
+  // Route chase results to their lists
+  always_comb begin
+    list_rsp_valid = '0;
+    list_rsp_desc  = '0;
+    list_rsp_bad   = '0;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      for (int list = 0; list < NumLists; list++) begin
+        if (chase_rsp_valid[bank] && chase_rsp_list[bank] == ListW'(list)) begin
+          list_rsp_valid[list] = 1'b1;
+          list_rsp_desc[list]  = chase_rsp_desc[bank];
+          list_rsp_bad[list]   = chase_rsp_uncorrectable[bank];
+        end
+      end
+    end
+  end
+
+  assign list_pop = list_rsp_valid & ~list_rsp_bad;
+  assign list_abandon = list_rsp_valid & list_rsp_bad;
+
+  // Reserve a queue entry for every chase in flight
+  always_comb begin
+    chases_open = '0;
+    for (int list = 0; list < NumLists; list++) begin
+      if (list_state_q[list] == LIST_CHASE_REQ || list_state_q[list] == LIST_CHASE_WAIT) begin
+        chases_open = chases_open + 1'b1;
+      end
+    end
+  end
+
+  assign queue_room   = QueueCountW'(ReadyQueueDepth) - queue_count_q - chases_open;
+
+  // Keep the splice target list away from new chases
+  assign splice_claim = rel_valid && !rel_poisoned && rel_pages != '0 && !splice_active_q;
+  assign splice_lock  = splice_claim && list_state_q[splice_target_q] == LIST_IDLE;
+
+  always_comb begin
+    for (int list = 0; list < NumLists; list++) begin
+      chase_candidate[list] = list_state_q[list] == LIST_IDLE && list_count_q[list] != '0 &&
+          !(splice_claim && splice_target_q == ListW'(list));
+    end
+  end
+
+  // Start at most one chase per cycle, round robin
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    chase_start = '0;
+    for (int step = 0; step < NumLists; step++) begin
+      logic [ListW-1:0] list;
+      list = chase_pointer_q + ListW'(step);
+      if (!found && chase_candidate[list] && queue_room != '0) begin
+        found = 1'b1;
+        chase_start[list] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chase_pointer_q <= '0;
+    end else if (chase_start != '0) begin
+      chase_pointer_q <= chase_pointer_q + 1'b1;
+    end
+  end
+
+  for (genvar list = 0; list < NumLists; list++) begin : g_chase_req
+    assign chase_req_valid[list] = list_state_q[list] == LIST_CHASE_REQ;
+    assign chase_req_page[list]  = list_head_q[list];
+  end
+
+  // Fill the rest of the queue from never-used pages
+  assign fresh_left = page_count_t'(NumPages) - fresh_taken_q;
+  assign fresh_room = queue_room - QueueCountW'(chase_start != '0);
+
+  always_comb begin
+    if (fresh_room >= QueueCountW'(2) && fresh_left >= page_count_t'(2)) begin
+      fresh_push = 2'd2;
+    end else if (fresh_room != '0 && fresh_left != '0) begin
+      fresh_push = 2'd1;
+    end else begin
+      fresh_push = 2'd0;
+    end
+  end
+
+  // Spread never-used pages over the banks
+  assign fresh_next  = fresh_taken_q[PageW-1:0] + 1'b1;
+  assign fresh_page0 = {fresh_taken_q[BankW-1:0], fresh_taken_q[PageW-1:BankW]};
+  assign fresh_page1 = {fresh_next[BankW-1:0], fresh_next[PageW-1:BankW]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_taken_q <= '0;
+    end else if (fresh_push != 2'd0) begin
+      fresh_taken_q <= fresh_taken_q + page_count_t'(fresh_push);
+    end
+  end
+
+  // Gather pushes, chase pops first
+  always_comb begin
+    for (int list = 0; list < NumLists; list++) begin
+      push_valid[list] = list_pop[list];
+      push_page[list]  = list_head_q[list];
+    end
+    push_valid[NumLists]   = fresh_push != 2'd0;
+    push_page[NumLists]    = fresh_page0;
+    push_valid[NumLists+1] = fresh_push == 2'd2;
+    push_page[NumLists+1]  = fresh_page1;
+  end
+
+  always_comb begin
+    logic [PushCountW-1:0] offset;
+    offset = '0;
+    for (int source = 0; source < PushSources; source++) begin
+      push_offset[source] = offset;
+      offset = offset + PushCountW'(push_valid[source]);
+    end
+    push_count = offset;
+  end
+
+  assign pop_count = {1'b0, pa_bm_page_take[0]} + {1'b0, pa_bm_page_take[1]};
+
+  // Write the ready queue
+  always_ff @(posedge clk) begin
+    for (int source = 0; source < PushSources; source++) begin
+      if (push_valid[source]) begin
+        queue_page_q[queue_write_q+QueueW'(push_offset[source])] <= push_page[source];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_read_q  <= '0;
+      queue_write_q <= '0;
+      queue_count_q <= '0;
+    end else begin
+      queue_read_q  <= queue_read_q + QueueW'(pop_count);
+      queue_write_q <= queue_write_q + QueueW'(push_count);
+      queue_count_q <= queue_count_q + QueueCountW'(push_count) - QueueCountW'(pop_count);
+    end
+  end
+
+  assign bm_pa_page_valid[0] = queue_count_q != '0;
+  assign bm_pa_page_valid[1] = queue_count_q > QueueCountW'(1);
+  assign bm_pa_page[0] = queue_page_q[queue_read_q];
+  assign bm_pa_page[1] = queue_page_q[queue_read_q+1'b1];
+
+  // Build the tail descriptor that links a chain in front of the list
+  always_comb begin
+    splice_desc = '0;
+    splice_desc.next_valid = list_count_q[splice_target_q] != '0;
+    splice_desc.next_page = list_head_q[splice_target_q];
+  end
+
+  bw_secded32_enc u_splice_enc (
+      .data_in     (splice_desc),
+      .codeword_out(splice_codeword)
+  );
+
+  // Hold the list from lock until the tail write lands
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      splice_active_q <= 1'b0;
+      splice_target_q <= '0;
+    end else if (splice_lock) begin
+      splice_active_q <= 1'b1;
+    end else if (splice_req_grant) begin
+      splice_active_q <= 1'b0;
+      splice_target_q <= splice_target_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (splice_lock) begin
+      splice_page_q  <= rel_tail;
+      splice_head_q  <= rel_head;
+      splice_pages_q <= page_count_t'(rel_pages);
+      splice_desc_q  <= splice_codeword;
+    end
+  end
+
+  assign splice_req_valid = splice_active_q;
+  assign splice_req_page = splice_page_q;
+  assign splice_req_desc = splice_desc_q;
+
+  // Take poisoned and empty chains at once
+  assign rel_drop = rel_valid && (rel_poisoned || rel_pages == '0);
+  assign rel_ready = rel_drop || splice_req_grant;
+
+  // Step each list
+  for (genvar list = 0; list < NumLists; list++) begin : g_list
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        list_state_q[list] <= LIST_IDLE;
+        list_head_q[list]  <= '0;
+        list_count_q[list] <= '0;
+      end else begin
+        unique case (list_state_q[list])
+          LIST_IDLE: begin
+            if (splice_lock && splice_target_q == ListW'(list)) begin
+              list_state_q[list] <= LIST_SPLICE;
+            end else if (chase_start[list]) begin
+              list_state_q[list] <= LIST_CHASE_REQ;
+            end
+          end
+          LIST_CHASE_REQ: begin
+            if (chase_req_grant[list]) begin
+              list_state_q[list] <= LIST_CHASE_WAIT;
+            end
+          end
+          LIST_CHASE_WAIT: begin
+            if (list_abandon[list]) begin
+              list_state_q[list] <= LIST_IDLE;
+              list_count_q[list] <= '0;
+            end else if (list_pop[list]) begin
+              list_state_q[list] <= LIST_IDLE;
+              list_head_q[list]  <= list_rsp_desc[list].next_page;
+              list_count_q[list] <= list_count_q[list] - 1'b1;
+            end
+          end
+          LIST_SPLICE: begin
+            if (splice_req_grant) begin
+              list_state_q[list] <= LIST_IDLE;
+              list_head_q[list]  <= splice_head_q;
+              list_count_q[list] <= list_count_q[list] + splice_pages_q;
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  // Count pages moved between used, free and lost
+  always_comb begin
+    abandon_pages = '0;
+    for (int list = 0; list < NumLists; list++) begin
+      if (list_abandon[list]) begin
+        abandon_pages = abandon_pages + SumW'(list_count_q[list]);
+      end
+    end
+  end
+
+  assign poison_pages = (rel_valid && rel_poisoned) ? page_count_t'(rel_pages) : '0;
+  assign splice_done_pages = splice_req_grant ? splice_pages_q : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      used_q <= '0;
+      free_q <= page_count_t'(NumPages);
+      lost_q <= '0;
+    end else begin
+      used_q <= used_q + page_count_t'(push_count) - splice_done_pages - poison_pages;
+      free_q <= free_q - page_count_t'(push_count) - page_count_t'(abandon_pages) +
+          splice_done_pages;
+      lost_q <= lost_q + page_count_t'(abandon_pages) + poison_pages;
+    end
+  end
+
+  assign occupancy.used = used_q;
+  assign occupancy.free = free_q;
+  assign occupancy.lost = lost_q;
+
+endmodule

@@ -1,0 +1,148 @@
+// Chain release engine
+
+module bw_buffer_mgr_release
+  import bw_pkg::*;
+#(
+    localparam int unsigned ChainAddrW = $clog2(NumSlots * NumLinks)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Release requests from the slice table
+    input logic st_bm_rel_valid,
+    input release_req_t st_bm_rel,
+    output logic bm_st_rel_ready,
+    output logic bm_st_rel_done_valid,
+    output slot_t bm_st_rel_done_slot,
+
+    // Chain descriptor reads
+    output logic chain_req_valid,
+    output logic [ChainAddrW-1:0] chain_req_addr,
+    output logic chain_req_poisoned,
+    input logic chain_req_grant,
+    input logic chain_rsp_valid,
+    input page_t chain_rsp_head,
+    input page_t chain_rsp_tail,
+    input logic [ChainPagesW-1:0] chain_rsp_pages,
+    input logic chain_rsp_poisoned,
+
+    // Chains handed to the free lists
+    output logic free_valid,
+    output page_t free_head,
+    output page_t free_tail,
+    output logic [ChainPagesW-1:0] free_pages,
+    output logic free_poisoned,
+    input logic free_ready
+);
+
+  localparam int unsigned BufferDepth = 4;
+  localparam int unsigned BufferCountW = $clog2(BufferDepth + 1);
+  localparam int unsigned EntryW = 2 * PageW + ChainPagesW + 1;
+
+  logic busy_q;
+  slot_t slot_q;
+  link_mask_t remaining_q;
+  link_mask_t poison_q;
+  logic [BufferCountW-1:0] pending_q;
+  logic done_q;
+
+  link_t link;
+  link_mask_t link_onehot;
+  logic [BufferCountW-1:0] buffer_count;
+  logic [EntryW-1:0] buffer_out;
+  logic accept;
+  logic finish;
+
+  assign bm_st_rel_ready = !busy_q;
+  assign accept = st_bm_rel_valid && !busy_q;
+
+  // Pick the lowest link still to read
+  always_comb begin
+    link = '0;
+    for (int index = NumLinks - 1; index >= 0; index--) begin
+      if (remaining_q[index]) begin
+        link = LinkW'(index);
+      end
+    end
+  end
+
+  assign chain_req_valid = busy_q && remaining_q != '0 &&
+      (BufferCountW'(pending_q) + buffer_count) < BufferCountW'(BufferDepth);
+  assign chain_req_addr = ChainAddrW'({slot_q, 4'b0}) + ChainAddrW'({slot_q, 3'b0}) +
+      ChainAddrW'(link);
+  assign link_onehot = remaining_q & (~remaining_q + 1'b1);
+  assign chain_req_poisoned = (poison_q & link_onehot) != '0;
+
+  // Track the release in progress
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= 1'b0;
+      remaining_q <= '0;
+    end else if (accept) begin
+      busy_q <= 1'b1;
+      remaining_q <= st_bm_rel.chain_mask;
+    end else begin
+      if (chain_req_valid && chain_req_grant) begin
+        remaining_q <= remaining_q & ~link_onehot;
+      end
+      if (finish) begin
+        busy_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      slot_q   <= st_bm_rel.slot;
+      poison_q <= st_bm_rel.poison_mask;
+    end
+  end
+
+  // Count reads in flight
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+    end else begin
+      pending_q <= pending_q + BufferCountW'(chain_req_valid && chain_req_grant) -
+          BufferCountW'(chain_rsp_valid);
+    end
+  end
+
+  // Queue descriptors for the splice
+  bw_fifo #(
+      .WIDTH(EntryW),
+      .DEPTH(BufferDepth)
+  ) u_buffer (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (chain_rsp_valid),
+      .in_ready (),
+      .in_data  ({chain_rsp_poisoned, chain_rsp_head, chain_rsp_tail, chain_rsp_pages}),
+      .out_valid(free_valid),
+      .out_ready(free_ready),
+      .out_data (buffer_out),
+      .count    (buffer_count)
+  );
+
+  assign {free_poisoned, free_head, free_tail, free_pages} = buffer_out;
+
+  // Report the slot once every chain is back
+  assign finish = busy_q && remaining_q == '0 && pending_q == '0 && buffer_count == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_q <= 1'b0;
+    end else begin
+      done_q <= finish;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (finish) begin
+      bm_st_rel_done_slot <= slot_q;
+    end
+  end
+
+  assign bm_st_rel_done_valid = done_q;
+
+endmodule

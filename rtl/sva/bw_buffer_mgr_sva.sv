@@ -1,0 +1,351 @@
+// Buffer manager checker
+
+module bw_buffer_mgr_sva
+  import bw_pkg::*;
+#(
+    parameter int unsigned FreeLists = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic  [1:0] bm_pa_page_valid,
+    input page_t [1:0] bm_pa_page,
+    input logic  [1:0] pa_bm_page_take,
+
+    input logic pa_bm_wr_valid,
+    input wr_req_t pa_bm_wr,
+    input logic bm_pa_wr_ready,
+    input logic wr_land,
+
+    input logic bm_st_flush_valid,
+    input slot_t bm_st_flush_slot,
+    input logic st_bm_rel_valid,
+    input release_req_t st_bm_rel,
+    input logic bm_st_rel_ready,
+    input logic bm_st_rel_done_valid,
+    input slot_t bm_st_rel_done_slot,
+
+    input logic [NumUplinks-1:0] fmt_bm_req_valid,
+    input rd_req_t [NumUplinks-1:0] fmt_bm_req,
+    input logic [NumUplinks-1:0] bm_fmt_req_ready,
+    input logic [NumUplinks-1:0] bm_fmt_rsp_valid,
+    input rd_rsp_t [NumUplinks-1:0] bm_fmt_rsp,
+
+    input occupancy_t bm_mon_occupancy,
+
+    // Free lists and ready queue inside the block
+    input page_count_t free_fresh_left,
+    input page_count_t [FreeLists-1:0] free_list_count,
+    input logic [FreeLists-1:0][1:0] free_list_state,
+    input logic [FreeLists-1:0] free_list_pop,
+    input page_desc_t [FreeLists-1:0] free_list_rsp_desc,
+    input logic free_splice_active,
+    input logic [4:0] free_queue_count,
+    input logic [4:0] free_chases_open,
+
+    // Error event queues
+    input logic [NumBanks-1:0] ecc_push,
+    input logic [NumBanks-1:0] ecc_in_ready
+);
+
+  localparam int unsigned ChainEntries = NumSlots * NumLinks;
+  localparam logic [1:0] ListSplice = 2'd3;
+
+  // Mirrors of the written chains
+  page_t next_page_q[NumPages];
+  chain_desc_t chain_q[ChainEntries];
+  logic [NumPages-1:0] owned_q;
+
+  logic wr_accept;
+  logic rel_accept;
+  logic take_double;
+  logic flush_early;
+  logic flush_slot_wrong;
+  logic done_unexpected;
+  logic [NumUplinks-1:0] rsp_unexpected;
+  logic [NumUplinks-1:0] rsp_kind_wrong;
+
+  int unsigned writes_accepted_q;
+  int unsigned writes_landed_q;
+  int unsigned flush_need_q[$];
+  slot_t flush_slot_q[$];
+  slot_t release_slot_q[$];
+  rd_kind_e lane_kind_q[NumUplinks][$];
+
+  assign wr_accept  = pa_bm_wr_valid && bm_pa_wr_ready;
+  assign rel_accept = st_bm_rel_valid && bm_st_rel_ready;
+
+  // Conservation
+  a_conservation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   32'(bm_mon_occupancy.used) + 32'(bm_mon_occupancy.free) +
+                   32'(bm_mon_occupancy.lost) == NumPages);
+
+  // Free pages are the never-used pages plus the lists
+  logic [PageCountW+2:0] list_total;
+  int unsigned splicing;
+
+  always_comb begin
+    list_total = '0;
+    splicing   = 0;
+    for (int list = 0; list < FreeLists; list++) begin
+      list_total = list_total + (PageCountW + 3)'(free_list_count[list]);
+      if (free_list_state[list] == ListSplice) begin
+        splicing++;
+      end
+    end
+  end
+
+  a_free_lists :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   32'(bm_mon_occupancy.free) == 32'(free_fresh_left) + 32'(list_total));
+
+  a_queue_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   32'(free_queue_count) + 32'(free_chases_open) <= ReadyQueueDepth);
+
+  a_one_splice :
+  assert property (@(posedge clk) disable iff (!rst_n) splicing == 32'(free_splice_active));
+
+  // A list longer than one page must continue past its head
+  for (genvar list = 0; list < FreeLists; list++) begin : g_list
+    a_list_linked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     free_list_pop[list] && free_list_count[list] > page_count_t'(1) |->
+                     free_list_rsp_desc[list].next_valid);
+  end
+
+  // Every error event finds room
+  a_ecc_no_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) (ecc_push & ~ecc_in_ready) == '0);
+
+  // Ready queue handout
+  a_take_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) pa_bm_page_take[1] |-> pa_bm_page_take[0]);
+
+  a_take_valid0 :
+  assert property (@(posedge clk) disable iff (!rst_n) pa_bm_page_take[0] |-> bm_pa_page_valid[0]);
+
+  a_take_valid1 :
+  assert property (@(posedge clk) disable iff (!rst_n) pa_bm_page_take[1] |-> bm_pa_page_valid[1]);
+
+  a_valid_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) bm_pa_page_valid[1] |-> bm_pa_page_valid[0]);
+
+  a_pages_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   bm_pa_page_valid[1] |-> bm_pa_page[0] != bm_pa_page[1]);
+
+  a_page_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   bm_pa_page_valid[0] && !pa_bm_page_take[0] |=>
+                   bm_pa_page_valid[0] && $stable(
+      bm_pa_page[0]
+  ));
+
+  // Flag a page taken while it is still owned
+  always_comb begin
+    take_double = 1'b0;
+    for (int index = 0; index < 2; index++) begin
+      if (pa_bm_page_take[index] && owned_q[bm_pa_page[index]]) begin
+        take_double = 1'b1;
+      end
+    end
+  end
+
+  a_no_double_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) !take_double);
+
+  // Track ownership from take to release
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owned_q <= '0;
+    end else begin
+      if (rel_accept) begin
+        for (int link = 0; link < NumLinks; link++) begin
+          if (st_bm_rel.chain_mask[link] && !st_bm_rel.poison_mask[link]) begin
+            page_t page;
+            int pages;
+            page  = chain_q[int'(st_bm_rel.slot)*NumLinks+link].head;
+            pages = int'(chain_q[int'(st_bm_rel.slot)*NumLinks+link].pages);
+            for (int step = 0; step < pages; step++) begin
+              owned_q[page] <= 1'b0;
+              page = next_page_q[page];
+            end
+          end
+        end
+      end
+      for (int index = 0; index < 2; index++) begin
+        if (pa_bm_page_take[index]) begin
+          owned_q[bm_pa_page[index]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Mirror next pointers and chain descriptors
+  always_ff @(posedge clk) begin
+    if (wr_accept && pa_bm_wr.kind == WR_PAGE) begin
+      next_page_q[pa_bm_wr.page] <= pa_bm_wr.desc.next_page;
+    end
+    if (wr_accept && pa_bm_wr.kind == WR_CHAIN) begin
+      chain_q[int'(pa_bm_wr.slot)*NumLinks+int'(pa_bm_wr.link)] <= pa_bm_wr.chain;
+    end
+  end
+
+  // Flush leaves only after the writes ahead of it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writes_accepted_q <= 0;
+      writes_landed_q   <= 0;
+      flush_need_q.delete();
+      flush_slot_q.delete();
+    end else begin
+      if (wr_accept && pa_bm_wr.kind == WR_FLUSH) begin
+        flush_need_q.push_back(writes_accepted_q);
+        flush_slot_q.push_back(pa_bm_wr.slot);
+      end
+      if (wr_accept && (pa_bm_wr.kind == WR_PAGE || pa_bm_wr.kind == WR_CHAIN)) begin
+        writes_accepted_q <= writes_accepted_q + 1;
+      end
+      if (wr_land) begin
+        writes_landed_q <= writes_landed_q + 1;
+      end
+      if (bm_st_flush_valid && flush_need_q.size() != 0) begin
+        void'(flush_need_q.pop_front());
+        void'(flush_slot_q.pop_front());
+      end
+    end
+  end
+
+  always_comb begin
+    flush_early = 1'b0;
+    flush_slot_wrong = 1'b0;
+    if (bm_st_flush_valid) begin
+      if (flush_need_q.size() == 0) begin
+        flush_early = 1'b1;
+      end else begin
+        flush_early = writes_landed_q < flush_need_q[0];
+        flush_slot_wrong = bm_st_flush_slot != flush_slot_q[0];
+      end
+    end
+  end
+
+  a_flush_after_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) !flush_early);
+
+  a_flush_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) !flush_slot_wrong);
+
+  // Release completions match requests
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_slot_q.delete();
+    end else begin
+      if (rel_accept) begin
+        release_slot_q.push_back(st_bm_rel.slot);
+      end
+      if (bm_st_rel_done_valid && release_slot_q.size() != 0) begin
+        void'(release_slot_q.pop_front());
+      end
+    end
+  end
+
+  always_comb begin
+    done_unexpected = 1'b0;
+    if (bm_st_rel_done_valid) begin
+      done_unexpected = release_slot_q.size() == 0 || release_slot_q[0] != bm_st_rel_done_slot;
+    end
+  end
+
+  a_release_done :
+  assert property (@(posedge clk) disable iff (!rst_n) !done_unexpected);
+
+  // Responses only for accepted requests, in order
+  for (genvar lane = 0; lane < NumUplinks; lane++) begin : g_lane
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lane_kind_q[lane].delete();
+      end else begin
+        if (bm_fmt_rsp_valid[lane] && lane_kind_q[lane].size() != 0) begin
+          void'(lane_kind_q[lane].pop_front());
+        end
+        if (fmt_bm_req_valid[lane] && bm_fmt_req_ready[lane]) begin
+          lane_kind_q[lane].push_back(fmt_bm_req[lane].kind);
+        end
+      end
+    end
+
+    always_comb begin
+      rsp_unexpected[lane] = 1'b0;
+      rsp_kind_wrong[lane] = 1'b0;
+      if (bm_fmt_rsp_valid[lane]) begin
+        rsp_unexpected[lane] = lane_kind_q[lane].size() == 0;
+        rsp_kind_wrong[lane] = lane_kind_q[lane].size() != 0 &&
+            bm_fmt_rsp[lane].kind != lane_kind_q[lane][0];
+      end
+    end
+
+    a_rsp_for_request :
+    assert property (@(posedge clk) disable iff (!rst_n) !rsp_unexpected[lane]);
+
+    a_rsp_order :
+    assert property (@(posedge clk) disable iff (!rst_n) !rsp_kind_wrong[lane]);
+
+    a_req_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     fmt_bm_req_valid[lane] && !bm_fmt_req_ready[lane] |=>
+                     fmt_bm_req_valid[lane] && $stable(
+        fmt_bm_req[lane]
+    ));
+  end
+
+  // Request stability on the write and release ports
+  a_wr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pa_bm_wr_valid && !bm_pa_wr_ready |=> pa_bm_wr_valid && $stable(
+      pa_bm_wr
+  ));
+
+  a_rel_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   st_bm_rel_valid && !bm_st_rel_ready |=> st_bm_rel_valid && $stable(
+      st_bm_rel
+  ));
+
+endmodule
+
+bind bw_buffer_mgr bw_buffer_mgr_sva u_bw_buffer_mgr_sva (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .bm_pa_page_valid    (bm_pa_page_valid),
+    .bm_pa_page          (bm_pa_page),
+    .pa_bm_page_take     (pa_bm_page_take),
+    .pa_bm_wr_valid      (pa_bm_wr_valid),
+    .pa_bm_wr            (pa_bm_wr),
+    .bm_pa_wr_ready      (bm_pa_wr_ready),
+    .wr_land             (wr_land),
+    .bm_st_flush_valid   (bm_st_flush_valid),
+    .bm_st_flush_slot    (bm_st_flush_slot),
+    .st_bm_rel_valid     (st_bm_rel_valid),
+    .st_bm_rel           (st_bm_rel),
+    .bm_st_rel_ready     (bm_st_rel_ready),
+    .bm_st_rel_done_valid(bm_st_rel_done_valid),
+    .bm_st_rel_done_slot (bm_st_rel_done_slot),
+    .fmt_bm_req_valid    (fmt_bm_req_valid),
+    .fmt_bm_req          (fmt_bm_req),
+    .bm_fmt_req_ready    (bm_fmt_req_ready),
+    .bm_fmt_rsp_valid    (bm_fmt_rsp_valid),
+    .bm_fmt_rsp          (bm_fmt_rsp),
+    .bm_mon_occupancy    (bm_mon_occupancy),
+    .free_fresh_left     (u_free.fresh_left),
+    .free_list_count     (u_free.list_count_q),
+    .free_list_state     (u_free.list_state_q),
+    .free_list_pop       (u_free.list_pop),
+    .free_list_rsp_desc  (u_free.list_rsp_desc),
+    .free_splice_active  (u_free.splice_active_q),
+    .free_queue_count    (u_free.queue_count_q),
+    .free_chases_open    (u_free.chases_open),
+    .ecc_push            (ecc_push),
+    .ecc_in_ready        (ecc_in_ready)
+);
