@@ -1,0 +1,1290 @@
+// Slice table unit test
+
+`timescale 1ns / 1ps
+
+module tb_slice_table;
+  import bw_pkg::*;
+
+  localparam real ClockPeriod = 1.667;
+  localparam int unsigned WatchdogCycles = 400_000;
+  localparam int unsigned NoStop = 32'hFFFF_FFFF;
+  localparam int unsigned MaxLag = 4;
+  localparam int unsigned OpenPatience = 24;
+  localparam int unsigned SlidePatience = 40;
+
+  // Close reason expected by the model
+  typedef enum logic [1:0] {
+    CLOSE_NONE   = 2'd0,
+    CLOSE_DEPTH  = 2'd1,
+    CLOSE_STOP   = 2'd2,
+    CLOSE_EITHER = 2'd3
+  } close_reason_e;
+
+  // What the model knows of one slice
+  typedef struct packed {
+    slot_t slot;
+    tick_time_t start;
+    epoch_t epoch;
+    cfg_set_t set;
+    link_mask_t chain_mask;
+    link_mask_t poison_mask;
+    logic truncated;
+    close_reason_e reason;
+    logic closed;
+    logic flushed;
+    logic dispatched;
+    logic done;
+    logic released;
+    logic freed;
+  } slice_model_t;
+
+  typedef struct packed {
+    slice_id_t target;
+    cfg_set_t set;
+    logic running;
+  } arm_model_t;
+
+  typedef struct packed {
+    slice_id_t slice_id;
+    slot_t slot;
+    int unsigned wait_cycles;
+    int unsigned reports;
+  } finalize_t;
+
+  typedef struct packed {
+    slice_id_t slice_id;
+    slot_t slot;
+    int unsigned due;
+  } pending_t;
+
+  // Clock, reset and local time
+  logic clk;
+  logic rst_n;
+  tick_time_t local_time;
+  int unsigned tick_phase;
+  int unsigned edge_count;
+
+  // Device ports
+  logic cfg_st_start;
+  run_start_t cfg_st_run;
+  cfg_set_t cfg_st_set;
+  logic cfg_st_stop;
+  logic cfg_st_arm_valid;
+  arm_req_t cfg_st_arm;
+  logic st_cfg_arm_done;
+  logic st_cfg_arm_accepted;
+  reason_e st_cfg_arm_reason;
+  st_status_t st_cfg_status;
+  logic st_rtr_open_valid;
+  logic rtr_st_open_ready;
+  win_open_t st_rtr_open;
+  logic st_rtr_close_valid;
+  logic rtr_st_close_ready;
+  slot_t st_rtr_close_slot;
+  link_mask_t st_rtr_next_mask;
+  logic st_rtr_started;
+  logic st_rtr_running;
+  tick_time_t st_rtr_run_start_time;
+  logic rtr_st_beyond;
+  logic pa_st_chain_valid;
+  slot_t pa_st_chain_slot;
+  link_t pa_st_chain_link;
+  logic pa_st_trunc_valid;
+  slot_t pa_st_trunc_slot;
+  logic bm_st_flush_valid;
+  slot_t bm_st_flush_slot;
+  logic st_bm_rel_valid;
+  release_req_t st_bm_rel;
+  logic bm_st_rel_ready;
+  logic bm_st_rel_done_valid;
+  slot_t bm_st_rel_done_slot;
+  logic st_us_rec_valid;
+  rec_t st_us_rec;
+  logic us_st_rec_ready;
+  logic [NumUplinks-1:0] fmt_st_done_valid;
+  lane_done_t [NumUplinks-1:0] fmt_st_done;
+  logic st_mon_latency_valid;
+  logic [31:0] st_mon_latency_ticks;
+
+  // Traffic settings
+  int unsigned open_ready_percent;
+  int unsigned close_ready_percent;
+  int unsigned release_ready_percent;
+  int unsigned record_ready_percent;
+  int unsigned chain_percent;
+  int unsigned trunc_permille;
+  int unsigned poison_percent;
+  int unsigned router_lag;
+  int unsigned flush_delay_max;
+  int unsigned release_delay_max;
+  int unsigned lane_min_cycles;
+  int unsigned lane_max_cycles;
+  bit lane_align;
+  bit record_stall;
+
+  // Run model
+  slice_model_t slices[slice_id_t];
+  bit model_started;
+  bit model_running;
+  slice_id_t model_first_id;
+  slice_id_t model_next_open_id;
+  slice_id_t model_next_dispatch_id;
+  slice_id_t model_next_release_id;
+  tick_time_t model_next_start;
+  tick_time_t model_run_start;
+  cfg_set_t model_set;
+  epoch_t model_epoch;
+  epoch_t model_emitted_epoch;
+  // An armed commit stays here until its target's open is taken by the router
+  arm_model_t armed_queue[$];
+  int unsigned model_stop_edge;
+  bit [NumSlots-1:0] model_slot_busy;
+  arm_model_t arm_queue[$];
+
+  // Router, page assembly, buffer and lane models
+  slice_id_t window[$];
+  bit item_valid;
+  tick_time_t item_time;
+  link_t item_link;
+  bit item_beyond_now;
+  bit item_beyond_last;
+  bit item_waiting_last;
+  logic [MaxLag-1:0] beyond_pipe;
+  bit open_valid_last;
+  bit close_valid_last;
+  int unsigned open_rise_edge;
+  finalize_t finalize_queue[$];
+  pending_t flush_queue[$];
+  pending_t release_list[$];
+  bit [NumUplinks-1:0] lane_busy;
+  slice_id_t lane_slice[NumUplinks];
+  int unsigned lane_finish[NumUplinks];
+  slice_id_t done_slice[NumUplinks];
+  logic [31:0] latency_expected[$];
+  int unsigned open_starve;
+  int unsigned slide_starve;
+  int unsigned settle_count;
+
+  // Results
+  int unsigned errors;
+  int unsigned checks;
+  int unsigned arm_done_count;
+  bit last_arm_accepted;
+  reason_e last_arm_reason;
+  int unsigned records_seen;
+  int unsigned releases_seen;
+  int unsigned depth_closes;
+  int unsigned stop_closes;
+  int unsigned multi_done_cycles;
+  int unsigned same_cycle_refusals;
+  string test_name;
+
+  bw_slice_table u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_st_start(cfg_st_start),
+      .cfg_st_run(cfg_st_run),
+      .cfg_st_set(cfg_st_set),
+      .cfg_st_stop(cfg_st_stop),
+      .cfg_st_arm_valid(cfg_st_arm_valid),
+      .cfg_st_arm(cfg_st_arm),
+      .st_cfg_arm_done(st_cfg_arm_done),
+      .st_cfg_arm_accepted(st_cfg_arm_accepted),
+      .st_cfg_arm_reason(st_cfg_arm_reason),
+      .st_cfg_status(st_cfg_status),
+      .tbase_st_local_time(local_time),
+      .st_rtr_open_valid(st_rtr_open_valid),
+      .rtr_st_open_ready(rtr_st_open_ready),
+      .st_rtr_open(st_rtr_open),
+      .st_rtr_close_valid(st_rtr_close_valid),
+      .rtr_st_close_ready(rtr_st_close_ready),
+      .st_rtr_close_slot(st_rtr_close_slot),
+      .st_rtr_next_mask(st_rtr_next_mask),
+      .st_rtr_started(st_rtr_started),
+      .st_rtr_running(st_rtr_running),
+      .st_rtr_run_start_time(st_rtr_run_start_time),
+      .rtr_st_beyond(rtr_st_beyond),
+      .pa_st_chain_valid(pa_st_chain_valid),
+      .pa_st_chain_slot(pa_st_chain_slot),
+      .pa_st_chain_link(pa_st_chain_link),
+      .pa_st_trunc_valid(pa_st_trunc_valid),
+      .pa_st_trunc_slot(pa_st_trunc_slot),
+      .bm_st_flush_valid(bm_st_flush_valid),
+      .bm_st_flush_slot(bm_st_flush_slot),
+      .st_bm_rel_valid(st_bm_rel_valid),
+      .st_bm_rel(st_bm_rel),
+      .bm_st_rel_ready(bm_st_rel_ready),
+      .bm_st_rel_done_valid(bm_st_rel_done_valid),
+      .bm_st_rel_done_slot(bm_st_rel_done_slot),
+      .st_us_rec_valid(st_us_rec_valid),
+      .st_us_rec(st_us_rec),
+      .us_st_rec_ready(us_st_rec_ready),
+      .fmt_st_done_valid(fmt_st_done_valid),
+      .fmt_st_done(fmt_st_done),
+      .st_mon_latency_valid(st_mon_latency_valid),
+      .st_mon_latency_ticks(st_mon_latency_ticks)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #(ClockPeriod / 2) clk = !clk;
+  end
+
+  // Reporting
+  function automatic void fail(string message);
+    errors++;
+    $error("%s: %s (edge %0d)", test_name, message, edge_count);
+  endfunction
+
+  function automatic void expect_equal(string what, longint unsigned actual,
+                                       longint unsigned expected);
+    checks++;
+    if (actual != expected) begin
+      fail($sformatf("%s is 0x%0h, expected 0x%0h", what, actual, expected));
+    end
+  endfunction
+
+  // Serial-number order of slice IDs
+  function automatic bit id_before(slice_id_t a, slice_id_t b);
+    slice_id_t distance;
+    distance = a - b;
+    return distance[SliceIdW-1];
+  endfunction
+
+  function automatic bit epoch_before(epoch_t a, epoch_t b);
+    epoch_t distance;
+    distance = a - b;
+    return distance[EpochW-1];
+  endfunction
+
+  function automatic tick_time_t slice_end(slice_id_t id);
+    return slices[id].start + tick_time_t'(slices[id].set.slice_ticks);
+  endfunction
+
+  // Set the next slice will open with, from the model's own view
+  function automatic bit next_is_armed();
+    return armed_queue.size() != 0 && armed_queue[0].target == model_next_open_id;
+  endfunction
+
+  function automatic cfg_set_t predicted_next_set();
+    if (next_is_armed()) return armed_queue[0].set;
+    return model_set;
+  endfunction
+
+  function automatic tick_time_t window_newest_end();
+    if (window.size() == 0) return model_next_start;
+    return slice_end(window[$]);
+  endfunction
+
+  // An arm target counts as opened once its open is offered to the router
+  function automatic bit target_opened(slice_id_t target);
+    if (!model_started) return 1'b0;
+    if (id_before(target, model_next_open_id)) return 1'b1;
+    return st_rtr_open_valid && (st_rtr_open.slice_id == target);
+  endfunction
+
+  function automatic link_t pick_link(link_mask_t mask);
+    int unsigned count;
+    int unsigned choice;
+    count  = $countones(mask);
+    choice = $urandom_range(0, count - 1);
+    for (int link = 0; link < NumLinks; link++) begin
+      if (mask[link]) begin
+        if (choice == 0) return link_t'(link);
+        choice--;
+      end
+    end
+    return '0;
+  endfunction
+
+  function automatic cfg_set_t make_set(int unsigned ticks, int unsigned depth, link_mask_t mask,
+                                        int unsigned uplinks);
+    cfg_set_t set;
+    set = '0;
+    set.slice_ticks = slice_ticks_t'(ticks);
+    set.depth = depth_t'(depth);
+    set.link_mask = mask;
+    set.mode = MODE_STREAMING;
+    set.trigger_before = trigger_ticks_t'($urandom);
+    set.trigger_after = trigger_ticks_t'($urandom);
+    set.uplinks = 3'(uplinks);
+    set.policy = policy_e'($urandom_range(0, 1));
+    set.high = page_count_t'(6144);
+    set.low = page_count_t'(4096);
+    return set;
+  endfunction
+
+  function automatic cfg_set_t random_set();
+    int unsigned ticks;
+    link_mask_t  mask;
+    ticks = ($urandom_range(0, 3) == 0) ? $urandom_range(MinSliceTicks, MaxSliceTicks) :
+        $urandom_range(MinSliceTicks, 300);
+    do mask = link_mask_t'($urandom); while (mask == '0);
+    return make_set(ticks, $urandom_range(1, MaxDepth), mask, ($urandom_range(0, 1) == 0) ? 2 : 4);
+  endfunction
+
+  function automatic void reset_models();
+    slices.delete();
+    model_started = 1'b0;
+    model_running = 1'b0;
+    model_first_id = '0;
+    model_next_open_id = '0;
+    model_next_dispatch_id = '0;
+    model_next_release_id = '0;
+    model_next_start = '0;
+    model_run_start = '0;
+    model_set = '0;
+    model_epoch = '0;
+    model_emitted_epoch = '0;
+    armed_queue.delete();
+    model_stop_edge = NoStop;
+    model_slot_busy = '0;
+    arm_queue.delete();
+    window.delete();
+    item_valid = 1'b0;
+    item_beyond_last = 1'b0;
+    item_waiting_last = 1'b0;
+    beyond_pipe = '0;
+    open_valid_last = 1'b0;
+    close_valid_last = 1'b0;
+    finalize_queue.delete();
+    flush_queue.delete();
+    release_list.delete();
+    lane_busy = '0;
+    latency_expected.delete();
+    open_starve  = 0;
+    slide_starve = 0;
+    settle_count = 0;
+  endfunction
+
+  function automatic void drive_idle();
+    rtr_st_open_ready <= 1'b0;
+    rtr_st_close_ready <= 1'b0;
+    rtr_st_beyond <= 1'b0;
+    pa_st_chain_valid <= 1'b0;
+    pa_st_chain_slot <= '0;
+    pa_st_chain_link <= '0;
+    pa_st_trunc_valid <= 1'b0;
+    pa_st_trunc_slot <= '0;
+    bm_st_flush_valid <= 1'b0;
+    bm_st_flush_slot <= '0;
+    bm_st_rel_ready <= 1'b0;
+    bm_st_rel_done_valid <= 1'b0;
+    bm_st_rel_done_slot <= '0;
+    us_st_rec_ready <= 1'b0;
+    fmt_st_done_valid <= '0;
+    fmt_st_done <= '0;
+  endfunction
+
+  // Run control as the device samples it
+  function automatic void observe_run_control();
+    if (cfg_st_start && !model_running && !(model_started && model_stop_edge != NoStop &&
+                                            !st_cfg_status.drained)) begin
+      foreach (model_slot_busy[slot]) begin
+        if (model_slot_busy[slot]) fail("run started while a slot is still in use");
+      end
+      slices.delete();
+      window.delete();
+      model_started = 1'b1;
+      model_running = 1'b1;
+      model_first_id = cfg_st_run.first_slice_id;
+      model_next_open_id = cfg_st_run.first_slice_id;
+      model_next_dispatch_id = cfg_st_run.first_slice_id;
+      model_next_release_id = cfg_st_run.first_slice_id;
+      model_next_start = cfg_st_run.start_time;
+      model_run_start = cfg_st_run.start_time;
+      model_set = cfg_st_set;
+      model_epoch = '0;
+      model_emitted_epoch = '0;
+      armed_queue.delete();
+      model_stop_edge = NoStop;
+      settle_count = 0;
+    end else if (cfg_st_stop && model_running) begin
+      // The stop drops an armed commit unless its target is already opening
+      model_running = 1'b0;
+      if (armed_queue.size() != 0 && !target_opened(armed_queue[$].target)) begin
+        void'(armed_queue.pop_back());
+      end
+      model_stop_edge = edge_count;
+    end
+    if (cfg_st_arm_valid) begin
+      arm_queue.push_back('{target: cfg_st_arm.target, set: cfg_st_arm.set,
+                          running: model_running});
+    end
+  endfunction
+
+  // Arm answers in the order of the reason codes
+  function automatic void check_arm_done();
+    arm_model_t request;
+    reason_e expected;
+    if (!st_cfg_arm_done) return;
+    if (arm_queue.size() == 0) begin
+      fail("arm answer without a request");
+      return;
+    end
+    request = arm_queue.pop_front();
+    if (target_opened(request.target)) expected = REASON_TARGET_OPENED;
+    else if (armed_queue.size() != 0 && !target_opened(armed_queue[$].target)) begin
+      expected = REASON_ARMED;
+    end else if (!request.running) expected = REASON_NOT_RUNNING;
+    else expected = REASON_NONE;
+    if (expected == REASON_TARGET_OPENED && st_rtr_open_valid && !open_valid_last &&
+        st_rtr_open.slice_id == request.target) begin
+      same_cycle_refusals++;
+    end
+    expect_equal("arm reason", st_cfg_arm_reason, expected);
+    expect_equal("arm accepted", st_cfg_arm_accepted, expected == REASON_NONE);
+    if (st_cfg_arm_accepted && expected == REASON_NONE && model_running) begin
+      armed_queue.push_back(request);
+    end
+    last_arm_accepted = st_cfg_arm_accepted;
+    last_arm_reason   = st_cfg_arm_reason;
+    arm_done_count++;
+    settle_count = 0;
+  endfunction
+
+  // Opens: ID order, start, parameter set, depth and slot
+  function automatic void check_open();
+    slice_id_t id;
+    cfg_set_t set;
+    epoch_t epoch;
+    slice_model_t slice;
+    if (st_rtr_open_valid && !open_valid_last) begin
+      open_rise_edge = edge_count;
+      settle_count   = 0;
+      checks++;
+      if (model_stop_edge != NoStop && edge_count > model_stop_edge + 2) begin
+        fail("slice opened after the run stop");
+      end
+    end
+    open_valid_last = st_rtr_open_valid;
+    if (!(st_rtr_open_valid && rtr_st_open_ready)) return;
+    id = model_next_open_id;
+    set = predicted_next_set();
+    epoch = model_epoch + (next_is_armed() ? 1 : 0);
+    expect_equal("open slice ID", st_rtr_open.slice_id, id);
+    expect_equal("open slot", st_rtr_open.slot, id[SlotW-1:0]);
+    expect_equal("open start", st_rtr_open.start, model_next_start);
+    expect_equal("open ticks", st_rtr_open.ticks, set.slice_ticks);
+    expect_equal("open link mask", st_rtr_open.link_mask, set.link_mask);
+    expect_equal("open truncated", st_rtr_open.truncated, 0);
+    checks++;
+    if (window.size() >= set.depth) begin
+      fail($sformatf("slice %0h opened with %0d open and depth %0d", id, window.size(), set.depth));
+    end
+    checks++;
+    if (model_slot_busy[id[SlotW-1:0]]) begin
+      fail($sformatf("slice %0h opened in slot %0d before its release was done", id, id[SlotW-1:0]
+           ));
+    end
+    slice = '0;
+    slice.slot = id[SlotW-1:0];
+    slice.start = model_next_start;
+    slice.epoch = epoch;
+    slice.set = set;
+    slices[id] = slice;
+    model_slot_busy[id[SlotW-1:0]] = 1'b1;
+    if (next_is_armed()) void'(armed_queue.pop_front());
+    model_set = set;
+    model_epoch = epoch;
+    model_next_start = model_next_start + tick_time_t'(set.slice_ticks);
+    model_next_open_id = id + 1;
+    window.push_back(id);
+  endfunction
+
+  // Closes: oldest only, and by depth only when an item waits beyond a full window
+  function automatic void check_close();
+    slice_id_t id;
+    close_reason_e reason;
+    if (st_rtr_close_valid && !close_valid_last) begin
+      settle_count = 0;
+      if (window.size() == 0) begin
+        fail("close offered with no open slice");
+      end else begin
+        id = window[0];
+        if (model_stop_edge == NoStop || edge_count + 1 < model_stop_edge) begin
+          reason = CLOSE_DEPTH;
+        end else if (edge_count > model_stop_edge + 2) begin
+          reason = CLOSE_STOP;
+        end else begin
+          reason = CLOSE_EITHER;
+        end
+        if (reason == CLOSE_DEPTH) begin
+          checks++;
+          if (!(item_waiting_last && item_beyond_last)) begin
+            fail($sformatf("slice %0h closed by depth with no item beyond the window", id));
+          end
+          checks++;
+          if (window.size() < predicted_next_set().depth) begin
+            fail($sformatf(
+                 "slice %0h closed by depth with %0d open and depth %0d",
+                 id,
+                 window.size(),
+                 predicted_next_set().depth
+                 ));
+          end
+          depth_closes++;
+        end else if (reason == CLOSE_STOP) begin
+          stop_closes++;
+        end
+        slices[id].reason = reason;
+      end
+    end
+    close_valid_last = st_rtr_close_valid;
+    if (!(st_rtr_close_valid && rtr_st_close_ready)) return;
+    if (window.size() == 0) return;
+    id = window.pop_front();
+    expect_equal("close slot", st_rtr_close_slot, slices[id].slot);
+    slices[id].closed = 1'b1;
+    finalize_queue.push_back('{slice_id: id, slot: slices[id].slot,
+                             wait_cycles: $urandom_range(0, 6), reports: $urandom_range(0, 3)});
+  endfunction
+
+  // Records: order, fields and flags
+  function automatic void check_record();
+    slice_id_t id;
+    slice_model_t slice;
+    rec_flags_t flags;
+    int unsigned lane;
+    if (!(st_us_rec_valid && us_st_rec_ready)) return;
+    id = model_next_dispatch_id;
+    records_seen++;
+    expect_equal("record slice ID", st_us_rec.slice_id, id);
+    if (!slices.exists(id)) begin
+      fail($sformatf("record for slice %0h that never opened", id));
+      return;
+    end
+    slice = slices[id];
+    checks++;
+    if (!slice.flushed) fail($sformatf("slice %0h dispatched before its flush", id));
+    expect_equal("record slot", st_us_rec.slot, slice.slot);
+    expect_equal("record epoch", st_us_rec.epoch, slice.epoch);
+    expect_equal("record start", st_us_rec.start, slice.start);
+    expect_equal("record ticks", st_us_rec.ticks, slice.set.slice_ticks);
+    expect_equal("record mode", st_us_rec.mode, slice.set.mode);
+    expect_equal("record uplinks", st_us_rec.uplinks, slice.set.uplinks);
+    expect_equal("record link mask", st_us_rec.link_mask, slice.set.link_mask);
+    expect_equal("record chain mask", st_us_rec.chain_mask, slice.chain_mask);
+    expect_equal("record dead mask", st_us_rec.dead_mask, 0);
+    flags = st_us_rec.flags;
+    expect_equal("record truncated flag", flags.truncated, slice.truncated);
+    expect_equal("record unused flags", {
+                 flags.ecc_uncorrectable,
+                 flags.ecc_corrected,
+                 flags.trigger_overflow,
+                 flags.clipped,
+                 flags.forced
+                 }, 0);
+    unique case (slice.reason)
+      CLOSE_DEPTH:
+      expect_equal("record close flags", {flags.closed_by_depth, flags.run_stop}, 2'b10);
+      CLOSE_STOP:
+      expect_equal("record close flags", {flags.closed_by_depth, flags.run_stop}, 2'b01);
+      default: begin
+        checks++;
+        if (flags.closed_by_depth == flags.run_stop) fail("record needs exactly one close flag");
+      end
+    endcase
+    slices[id].dispatched  = 1'b1;
+    model_next_dispatch_id = id + 1;
+
+    // Hand the record to a random idle lane
+    do lane = $urandom_range(0, NumUplinks - 1); while (lane_busy[lane]);
+    lane_busy[lane]   = 1'b1;
+    lane_slice[lane]  = id;
+    lane_finish[lane] = edge_count + $urandom_range(lane_min_cycles, lane_max_cycles);
+    if (lane_align) lane_finish[lane] = (lane_finish[lane] | 15) + 1;
+  endfunction
+
+  // Releases: ID order, after the lane, with the chain and poison masks
+  function automatic void check_release();
+    slice_id_t id;
+    if (!(st_bm_rel_valid && bm_st_rel_ready)) return;
+    id = model_next_release_id;
+    releases_seen++;
+    if (!slices.exists(id)) begin
+      fail($sformatf("release for slice %0h that never opened", id));
+      return;
+    end
+    checks++;
+    if (!slices[id].done) fail($sformatf("slice %0h released before its lane finished", id));
+    expect_equal("release slot", st_bm_rel.slot, slices[id].slot);
+    expect_equal("release chain mask", st_bm_rel.chain_mask, slices[id].chain_mask);
+    expect_equal("release poison mask", st_bm_rel.poison_mask, slices[id].poison_mask);
+    slices[id].released   = 1'b1;
+    model_next_release_id = id + 1;
+    release_list.push_back('{slice_id: id, slot: slices[id].slot,
+                           due: edge_count + $urandom_range(0, release_delay_max)});
+  endfunction
+
+  // Inputs the device samples at this edge
+  function automatic void observe_inputs();
+    int unsigned dones;
+    if (bm_st_flush_valid) begin
+      foreach (slices[id]) begin
+        if (slices[id].closed && !slices[id].flushed && slices[id].slot == bm_st_flush_slot) begin
+          slices[id].flushed = 1'b1;
+          break;
+        end
+      end
+    end
+    if (bm_st_rel_done_valid) begin
+      model_slot_busy[bm_st_rel_done_slot] = 1'b0;
+    end
+    dones = 0;
+    for (int lane = 0; lane < NumUplinks; lane++) begin
+      if (fmt_st_done_valid[lane]) begin
+        slice_id_t id;
+        id = done_slice[lane];
+        dones++;
+        slices[id].done = 1'b1;
+        slices[id].poison_mask = fmt_st_done[lane].poison_mask;
+        latency_expected.push_back(local_time[31:0] - 32'(slice_end(id)));
+        if (!epoch_before(slices[id].epoch, model_emitted_epoch)) begin
+          model_emitted_epoch = slices[id].epoch;
+        end
+      end
+    end
+    if (dones > 1) multi_done_cycles++;
+  endfunction
+
+  function automatic void check_latency();
+    int found;
+    if (!st_mon_latency_valid) return;
+    checks++;
+    found = -1;
+    foreach (latency_expected[i]) begin
+      if (found < 0 && latency_expected[i] == st_mon_latency_ticks) found = i;
+    end
+    if (found < 0) begin
+      fail($sformatf("unexpected latency %0d", st_mon_latency_ticks));
+    end else begin
+      latency_expected.delete(found);
+      if (latency_expected.size() == 0) begin
+        expect_equal("emitted epoch", st_cfg_status.emitted_epoch, model_emitted_epoch);
+      end
+    end
+  endfunction
+
+  // Window bookkeeping and liveness
+  function automatic void check_window();
+    cfg_set_t next_set;
+    next_set = predicted_next_set();
+    expect_equal("open count", st_cfg_status.open_count,
+                 window.size() + (st_rtr_open_valid ? 1 : 0));
+    settle_count++;
+    if (model_running && !st_rtr_open_valid && settle_count > 3 && arm_queue.size() == 0) begin
+      expect_equal("next mask", st_rtr_next_mask, next_set.link_mask);
+    end
+
+    // The window must fill whenever it has room and the slot is free
+    if (model_running && !st_rtr_open_valid && arm_queue.size() == 0 &&
+        window.size() < next_set.depth && !model_slot_busy[model_next_open_id[SlotW-1:0]]) begin
+      open_starve++;
+      if (open_starve == OpenPatience) fail("window has room but no slice opens");
+    end else begin
+      open_starve = 0;
+    end
+
+    // A waiting beyond item must slide a full window
+    if (model_running && item_valid && item_beyond_now && !st_rtr_open_valid &&
+        !st_rtr_close_valid && window.size() >= next_set.depth) begin
+      slide_starve++;
+      if (slide_starve == SlidePatience)
+        fail("item waits beyond a full window but no slice closes");
+    end else begin
+      slide_starve = 0;
+    end
+  endfunction
+
+  // Router view of the waiting item
+  function automatic void update_item();
+    item_beyond_now = 1'b0;
+    if (item_valid) begin
+      if (!model_running || !st_rtr_running) begin
+        item_valid = 1'b0;
+      end else if (item_time < window_newest_end()) begin
+        item_valid = 1'b0;
+      end else if (st_rtr_next_mask[item_link]) begin
+        item_beyond_now = 1'b1;
+      end else begin
+        // Retire an item whose link left the next mask, as if it were dropped or overtaken
+        item_valid = 1'b0;
+      end
+    end
+    item_waiting_last = item_valid;
+    item_beyond_last  = item_beyond_now;
+  endfunction
+
+  // Drives for the next cycle
+  task automatic drive_models();
+    bit chain_used;
+    int unsigned pick;
+
+    // Router
+    rtr_st_open_ready  <= ($urandom_range(0, 99) < open_ready_percent);
+    rtr_st_close_ready <= ($urandom_range(0, 99) < close_ready_percent);
+    beyond_pipe = {beyond_pipe[MaxLag-2:0], item_beyond_now};
+    rtr_st_beyond <= beyond_pipe[router_lag-1];
+
+    // Page assembly finalizes closed slices in order, then flushes them
+    chain_used = 1'b0;
+    pa_st_chain_valid <= 1'b0;
+    pa_st_trunc_valid <= 1'b0;
+    if (finalize_queue.size() != 0) begin
+      if (finalize_queue[0].wait_cycles != 0) begin
+        finalize_queue[0].wait_cycles--;
+      end else if (finalize_queue[0].reports != 0) begin
+        slice_id_t id;
+        link_t link;
+        id   = finalize_queue[0].slice_id;
+        link = pick_link(slices[id].set.link_mask);
+        pa_st_chain_valid <= 1'b1;
+        pa_st_chain_slot  <= finalize_queue[0].slot;
+        pa_st_chain_link  <= link;
+        slices[id].chain_mask[link] = 1'b1;
+        finalize_queue[0].reports--;
+        chain_used = 1'b1;
+      end else begin
+        pending_t flush;
+        flush.slice_id = finalize_queue[0].slice_id;
+        flush.slot = finalize_queue[0].slot;
+        flush.due = edge_count + $urandom_range(1, flush_delay_max);
+        if (flush_queue.size() != 0 && flush_queue[$].due >= flush.due) begin
+          flush.due = flush_queue[$].due + 1;
+        end
+        flush_queue.push_back(flush);
+        void'(finalize_queue.pop_front());
+      end
+    end
+    if (!chain_used && window.size() != 0 && $urandom_range(0, 99) < chain_percent) begin
+      slice_id_t id;
+      link_t link;
+      id   = window[$urandom_range(0, window.size()-1)];
+      link = pick_link(slices[id].set.link_mask);
+      pa_st_chain_valid <= 1'b1;
+      pa_st_chain_slot  <= slices[id].slot;
+      pa_st_chain_link  <= link;
+      slices[id].chain_mask[link] = 1'b1;
+    end
+    if (window.size() != 0 && $urandom_range(0, 999) < trunc_permille) begin
+      slice_id_t id;
+      id = window[$urandom_range(0, window.size()-1)];
+      pa_st_trunc_valid <= 1'b1;
+      pa_st_trunc_slot  <= slices[id].slot;
+      slices[id].truncated = 1'b1;
+    end
+
+    // Buffer manager flushes in order and finishes releases in any order
+    bm_st_flush_valid <= 1'b0;
+    if (flush_queue.size() != 0 && flush_queue[0].due <= edge_count) begin
+      pending_t flush;
+      flush = flush_queue.pop_front();
+      bm_st_flush_valid <= 1'b1;
+      bm_st_flush_slot  <= flush.slot;
+    end
+    bm_st_rel_ready <= ($urandom_range(0, 99) < release_ready_percent);
+    bm_st_rel_done_valid <= 1'b0;
+    if (release_list.size() != 0) begin
+      pick = $urandom_range(0, release_list.size() - 1);
+      if (release_list[pick].due <= edge_count) begin
+        bm_st_rel_done_valid <= 1'b1;
+        bm_st_rel_done_slot  <= release_list[pick].slot;
+        slices[release_list[pick].slice_id].freed = 1'b1;
+        release_list.delete(pick);
+      end
+    end
+
+    // Lanes finish out of order
+    for (int lane = 0; lane < NumUplinks; lane++) begin
+      fmt_st_done_valid[lane] <= 1'b0;
+      if (lane_busy[lane] && lane_finish[lane] <= edge_count) begin
+        slice_id_t  id;
+        lane_done_t done;
+        id = lane_slice[lane];
+        done = '0;
+        done.slot = slices[id].slot;
+        if ($urandom_range(0, 99) < poison_percent) begin
+          done.poison_mask = slices[id].chain_mask & link_mask_t'($urandom);
+        end
+        fmt_st_done_valid[lane] <= 1'b1;
+        fmt_st_done[lane] <= done;
+        done_slice[lane] = id;
+        lane_busy[lane]  = 1'b0;
+      end
+    end
+    us_st_rec_ready <= !record_stall && (lane_busy != '1) && ($urandom_range(
+        0, 99
+    ) < record_ready_percent);
+  endtask
+
+  // Local time, one tick every 15 cycles
+  always @(posedge clk) begin
+    if (tick_phase == CyclesPerTick - 1) begin
+      tick_phase <= 0;
+      local_time <= local_time + 1'b1;
+    end else begin
+      tick_phase <= tick_phase + 1;
+    end
+  end
+
+  // Models and checks, on the values the device samples at this edge
+  always @(posedge clk) begin
+    edge_count++;
+    if (!rst_n) begin
+      reset_models();
+      drive_idle();
+    end else begin
+      observe_run_control();
+      observe_inputs();
+      check_arm_done();
+      check_window();
+      check_open();
+      check_close();
+      check_record();
+      check_release();
+      check_latency();
+      update_item();
+      drive_models();
+    end
+  end
+
+  // Sequence helpers
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic set_traffic(int unsigned ready_percent, int unsigned lag, int unsigned lane_max);
+    open_ready_percent = ready_percent;
+    close_ready_percent = ready_percent;
+    release_ready_percent = ready_percent;
+    record_ready_percent = ready_percent;
+    router_lag = lag;
+    lane_min_cycles = 6;
+    lane_max_cycles = lane_max;
+  endtask
+
+  task automatic start_run(slice_id_t first_id, tick_time_t start_time, cfg_set_t set);
+    @(posedge clk);
+    cfg_st_run   <= '{first_slice_id: first_id, start_time: start_time};
+    cfg_st_set   <= set;
+    cfg_st_start <= 1'b1;
+    @(posedge clk);
+    cfg_st_start <= 1'b0;
+  endtask
+
+  task automatic stop_run();
+    @(posedge clk);
+    cfg_st_stop <= 1'b1;
+    @(posedge clk);
+    cfg_st_stop <= 1'b0;
+  endtask
+
+  task automatic arm(slice_id_t target, cfg_set_t set, output reason_e reason);
+    int unsigned answered;
+    answered = arm_done_count;
+    @(posedge clk);
+    cfg_st_arm_valid <= 1'b1;
+    cfg_st_arm <= '{target: target, set: set};
+    @(posedge clk);
+    cfg_st_arm_valid <= 1'b0;
+    while (arm_done_count == answered) @(posedge clk);
+    reason = last_arm_reason;
+  endtask
+
+  task automatic expect_arm(slice_id_t target, cfg_set_t set, reason_e expected);
+    reason_e reason;
+    arm(target, set, reason);
+    expect_equal($sformatf("reason for a commit to %0h", target), reason, expected);
+  endtask
+
+  task automatic push_item(tick_time_t time_value, link_t link);
+    while (item_valid) @(posedge clk);
+    item_time  = time_value;
+    item_link  = link;
+    item_valid = 1'b1;
+  endtask
+
+  task automatic wait_item(int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    while (item_valid) begin
+      @(posedge clk);
+      waited++;
+      if (waited == limit) begin
+        fail("waiting item was never taken");
+        item_valid = 1'b0;
+      end
+    end
+  endtask
+
+  // Slide the window by asking for a tick just past its newest slice
+  task automatic slide(int unsigned count, int unsigned limit);
+    repeat (count) begin
+      while (st_rtr_open_valid || (model_running && window.size() == 0)) @(posedge clk);
+      push_item(window_newest_end(), pick_link(st_rtr_next_mask));
+      wait_item(limit);
+    end
+  endtask
+
+  task automatic wait_quiet(int unsigned cycles);
+    int unsigned quiet;
+    quiet = 0;
+    while (quiet < cycles) begin
+      @(posedge clk);
+      if (st_rtr_open_valid || st_rtr_close_valid || item_valid) quiet = 0;
+      else quiet++;
+    end
+  endtask
+
+  task automatic wait_drained(int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    while (!st_cfg_status.drained && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    checks++;
+    if (!st_cfg_status.drained) begin
+      fail("run did not drain");
+      return;
+    end
+    wait_cycles(8);
+    expect_equal("running after drain", st_cfg_status.running, 0);
+    expect_equal("open count after drain", st_cfg_status.open_count, 0);
+    expect_equal("router running after drain", st_rtr_running, 0);
+    expect_equal("started after drain", st_rtr_started, 1);
+    expect_equal("run start time", st_rtr_run_start_time, model_run_start);
+    expect_equal("open window after drain", window.size(), 0);
+    expect_equal("slots in use after drain", model_slot_busy, 0);
+    expect_equal("latencies not reported", latency_expected.size(), 0);
+    expect_equal("slices dispatched", model_next_dispatch_id, model_next_open_id);
+    expect_equal("slices released", model_next_release_id, model_next_open_id);
+    expect_equal("opened epoch", st_cfg_status.opened_epoch, model_epoch);
+    expect_equal("emitted epoch", st_cfg_status.emitted_epoch, model_emitted_epoch);
+    if (model_next_open_id != model_first_id) begin
+      expect_equal("newest slice", st_cfg_status.newest_slice_id, model_next_open_id - 1);
+    end
+    foreach (slices[id]) begin
+      checks++;
+      if (!(slices[id].dispatched && slices[id].done && slices[id].released &&
+            slices[id].freed)) begin
+        fail($sformatf("slice %0h did not complete its life", id));
+      end
+    end
+  endtask
+
+  task automatic reset_device(int unsigned cycles);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    cfg_st_start <= 1'b0;
+    cfg_st_stop <= 1'b0;
+    cfg_st_arm_valid <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  // Phase 1: reset values and a commit before any run
+  task automatic phase_reset_values();
+    $display("%s: reset values", test_name);
+    wait_cycles(4);
+    checks++;
+    if (st_cfg_status != '0) fail("status not zero after reset");
+    expect_equal("open valid after reset", st_rtr_open_valid, 0);
+    expect_equal("close valid after reset", st_rtr_close_valid, 0);
+    expect_equal("record valid after reset", st_us_rec_valid, 0);
+    expect_equal("release valid after reset", st_bm_rel_valid, 0);
+    expect_equal("started after reset", st_rtr_started, 0);
+    expect_equal("running after reset", st_rtr_running, 0);
+    expect_arm(32'd5, random_set(), REASON_NOT_RUNNING);
+  endtask
+
+  // Phase 2: a plain run across the ID and time wrap, then a stop
+  task automatic phase_basic();
+    cfg_set_t set;
+    $display("%s: basic run across the ID wrap", test_name);
+    set_traffic(70, 2, 40);
+    set = make_set(64, 4, 24'hFF_0FF3, 4);
+    start_run(32'hFFFF_FFF0, 48'hFFFF_FFFF_FF80, set);
+    wait_cycles(20);
+    expect_equal("running", st_cfg_status.running, 1);
+    expect_equal("started", st_rtr_started, 1);
+    slide(40, 400);
+    stop_run();
+    wait_cycles(2);
+    expect_arm(model_next_open_id + 3, set, REASON_NOT_RUNNING);
+    wait_drained(20_000);
+    expect_arm(model_next_open_id + 3, set, REASON_NOT_RUNNING);
+    expect_arm(model_first_id, set, REASON_TARGET_OPENED);
+  endtask
+
+  // Phase 3: commits swept across the cycle their target opens
+  task automatic phase_commit_sweep();
+    cfg_set_t base;
+    cfg_set_t change;
+    slice_id_t target;
+    reason_e reason;
+    int unsigned accepted;
+    int unsigned refused;
+    $display("%s: commit sweep across the target's open", test_name);
+    set_traffic(100, 2, 30);
+    base = make_set(32, 3, '1, 4);
+    start_run(32'h0000_1A40, 48'h0000_0100_0000, base);
+    wait_quiet(30);
+    accepted = 0;
+    refused  = 0;
+    for (int offset = -4; offset <= 16; offset++) begin
+      wait_quiet(20);
+      target = model_next_open_id;
+      change = make_set((offset % 2 == 0) ? 48 : 32, 3, link_mask_t'($urandom) | 24'h1, 4);
+      fork
+        begin
+          if (offset < 0) wait_cycles(-offset);
+          push_item(window_newest_end(), '0);
+        end
+        begin
+          if (offset > 0) wait_cycles(offset);
+          arm(target, change, reason);
+        end
+      join
+      wait_item(200);
+      wait_quiet(20);
+      if (reason == REASON_NONE) accepted++;
+      else if (reason == REASON_TARGET_OPENED) refused++;
+      else fail($sformatf("sweep commit refused with reason %0d", reason));
+      checks++;
+      if (!slices.exists(target)) fail("sweep target did not open");
+      else if (reason == REASON_NONE && slices[target].set != change) begin
+        fail("accepted commit not applied at its target");
+      end
+    end
+    $display("%s: sweep accepted %0d, refused %0d, %0d refused in the cycle the target opened",
+             test_name, accepted, refused, same_cycle_refusals);
+    checks++;
+    if (accepted == 0 || refused == 0 || same_cycle_refusals == 0) begin
+      fail("commit sweep did not straddle the target's open");
+    end
+
+    // Sweep a second commit across the open that consumes the armed one
+    accepted = 0;
+    refused  = 0;
+    for (int offset = -4; offset <= 16; offset++) begin
+      wait_quiet(20);
+      target = model_next_open_id;
+      expect_arm(target, make_set(32, 3, '1, 4), REASON_NONE);
+      change = make_set(40, 3, '1, 2);
+      fork
+        begin
+          if (offset < 0) wait_cycles(-offset);
+          push_item(window_newest_end(), '0);
+        end
+        begin
+          if (offset > 0) wait_cycles(offset);
+          arm(target + 2, change, reason);
+        end
+      join
+      wait_item(200);
+      if (reason == REASON_NONE) accepted++;
+      else if (reason == REASON_ARMED) refused++;
+      else fail($sformatf("second commit refused with reason %0d", reason));
+      slide(3, 400);
+      wait_quiet(20);
+      checks++;
+      if (reason == REASON_NONE && slices[target+2].set != change) begin
+        fail("second commit not applied at its target");
+      end
+    end
+    $display("%s: second commit accepted %0d, refused %0d", test_name, accepted, refused);
+    checks++;
+    if (accepted == 0 || refused == 0) fail("second commit sweep did not straddle the open");
+    stop_run();
+    wait_drained(20_000);
+  endtask
+
+  // Phase 4: armed commits, refusals and a window-depth change
+  task automatic phase_commit_rules();
+    cfg_set_t set;
+    cfg_set_t shallow;
+    cfg_set_t deep;
+    slice_id_t target;
+    int unsigned peak;
+    $display("%s: commit rules and window depth changes", test_name);
+    set_traffic(80, 3, 30);
+    set = make_set(100, 8, 24'hFF_FFFF, 4);
+    start_run(32'h0000_0200, 48'h0000_0000_1000, set);
+    wait_quiet(40);
+    expect_equal("window filled", window.size(), 8);
+
+    // One commit armed at a time
+    target  = model_next_open_id + 5;
+    shallow = make_set(80, 3, 24'h00_FFFF, 2);
+    expect_arm(target, shallow, REASON_NONE);
+    expect_arm(target + 1, random_set(), REASON_ARMED);
+    expect_arm(target - 2, random_set(), REASON_ARMED);
+    expect_arm(model_next_open_id - 1, random_set(), REASON_TARGET_OPENED);
+
+    // Shrink the window at the target
+    slide(12, 600);
+    wait_quiet(30);
+    checks++;
+    if (!slices.exists(target) || slices[target].set != shallow) fail("depth commit not applied");
+    expect_equal("epoch after first commit", slices[target].epoch, 1);
+    expect_equal("epoch before target", slices[target-1].epoch, 0);
+    expect_equal("window after shrink", window.size(), 3);
+
+    // Grow it again
+    target = model_next_open_id + 2;
+    deep   = make_set(40, 12, 24'hF0_FFFF, 4);
+    expect_arm(target, deep, REASON_NONE);
+    slide(1, 600);
+    wait_quiet(30);
+    peak = window.size();
+    if (id_before(model_next_open_id - 1, target)) begin
+      slide(2, 600);
+      wait_quiet(30);
+      peak = window.size();
+    end
+    expect_equal("window after growth", peak, 12);
+    expect_equal("epoch after second commit", slices[target].epoch, 2);
+
+    // A stop drops an armed commit
+    expect_arm(model_next_open_id + 100, random_set(), REASON_NONE);
+    stop_run();
+    wait_cycles(2);
+    expect_arm(model_next_open_id + 100, random_set(), REASON_NOT_RUNNING);
+    wait_drained(20_000);
+  endtask
+
+  // Phase 5: slots held by slow lanes block the next open
+  task automatic phase_slot_pressure();
+    cfg_set_t set;
+    $display("%s: slot pressure and simultaneous lane completions", test_name);
+    set_traffic(90, 1, 20);
+    release_ready_percent = 100;
+    release_delay_max = 1;
+    lane_align = 1'b1;
+    set = make_set(16, 16, 24'hFF_FFFF, 4);
+    start_run(32'h7FFF_FFF8, 48'h8000_0000_0000, set);
+    wait_quiet(40);
+    record_stall = 1'b1;
+    fork
+      slide(40, 3000);
+      begin
+        wait_cycles(600);
+        expect_equal("slots in use under pressure", model_slot_busy, 32'hFFFF_FFFF);
+        record_stall = 1'b0;
+      end
+    join
+    stop_run();
+    wait_drained(20_000);
+    lane_align = 1'b0;
+    checks++;
+    if (multi_done_cycles == 0) fail("no cycle with several lane completions");
+  endtask
+
+  // Phase 6: random runs with random commits
+  task automatic phase_random(int unsigned runs, int unsigned slides);
+    reason_e reason;
+    $display("%s: %0d random runs", test_name, runs);
+    for (int run = 0; run < runs; run++) begin
+      set_traffic($urandom_range(40, 100), $urandom_range(1, MaxLag), $urandom_range(8, 200));
+      chain_percent = $urandom_range(5, 60);
+      trunc_permille = $urandom_range(0, 20);
+      poison_percent = $urandom_range(0, 30);
+      flush_delay_max = $urandom_range(1, 40);
+      release_delay_max = $urandom_range(1, 40);
+      start_run(slice_id_t'($urandom), {16'($urandom), 32'($urandom)}, random_set());
+      for (int step = 0; step < slides; step++) begin
+        if ($urandom_range(0, 3) == 0) begin
+          arm(model_next_open_id + slice_id_t'($urandom_range(0, 8)) - 2, random_set(), reason);
+        end
+        slide($urandom_range(1, 3), 2000);
+      end
+      stop_run();
+      wait_drained(40_000);
+    end
+  endtask
+
+  // Phase 7: core reset in mid-traffic, then a start in the first cycle after it
+  task automatic phase_reset_mid_run();
+    cfg_set_t set;
+    $display("%s: reset in mid-traffic", test_name);
+    set_traffic(70, 2, 60);
+    set = make_set(50, 6, 24'h0F_FFFF, 2);
+    start_run(32'h10, 48'h0, set);
+    slide(6, 1000);
+    push_item(window_newest_end(), pick_link(st_rtr_next_mask));
+    wait_cycles($urandom_range(1, 6));
+    reset_device(3);
+    cfg_st_run   <= '{first_slice_id: 32'h20, start_time: 48'h400};
+    cfg_st_set   <= set;
+    cfg_st_start <= 1'b1;
+    @(posedge clk);
+    cfg_st_start <= 1'b0;
+    wait_cycles(2);
+    expect_equal("running after start following reset", st_cfg_status.running, 1);
+    slide(10, 1000);
+    stop_run();
+    wait_drained(20_000);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("TEST_NAME=%s", test_name)) begin
+      test_name = "tb_slice_table";
+    end
+    errors = 0;
+    checks = 0;
+    edge_count = 0;
+    arm_done_count = 0;
+    records_seen = 0;
+    releases_seen = 0;
+    depth_closes = 0;
+    stop_closes = 0;
+    multi_done_cycles = 0;
+    same_cycle_refusals = 0;
+    tick_phase = 0;
+    local_time = 48'h0000_0000_0100;
+    rst_n = 1'b0;
+    cfg_st_start = 1'b0;
+    cfg_st_stop = 1'b0;
+    cfg_st_arm_valid = 1'b0;
+    cfg_st_run = '0;
+    cfg_st_set = '0;
+    cfg_st_arm = '0;
+    record_stall = 1'b0;
+    lane_align = 1'b0;
+    chain_percent = 30;
+    trunc_permille = 5;
+    poison_percent = 10;
+    flush_delay_max = 12;
+    release_delay_max = 12;
+    set_traffic(80, 2, 40);
+    reset_models();
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    phase_reset_values();
+    phase_basic();
+    phase_commit_sweep();
+    phase_commit_rules();
+    phase_slot_pressure();
+    phase_random(4, 40);
+    phase_reset_mid_run();
+
+    $display("%s: %0d records, %0d releases, %0d depth closes, %0d stop closes", test_name,
+             records_seen, releases_seen, depth_closes, stop_closes);
+    $display("%s: %0d checks, %0d errors", test_name, checks, errors);
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED: %s", test_name);
+      $finish;
+    end else begin
+      $fatal(1, "TEST FAILED: %s", test_name);
+    end
+  end
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "%s: watchdog expired after %0d cycles", test_name, WatchdogCycles);
+  end
+
+endmodule

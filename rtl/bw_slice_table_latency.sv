@@ -1,0 +1,160 @@
+// Slice latency and emitted epoch
+
+module bw_slice_table_latency
+  import bw_pkg::*;
+#(
+    parameter int unsigned LatencyW = 32
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic run_start,
+    input logic [LatencyW-1:0] local_time,
+
+    // Lane completions
+    input logic [NumUplinks-1:0] fmt_st_done_valid,
+    input lane_done_t [NumUplinks-1:0] fmt_st_done,
+
+    // Slot of the completion taken this cycle, and its slice
+    output slot_t pick_slot,
+    input logic [LatencyW-1:0] pick_start,
+    input slice_ticks_t pick_ticks,
+    input epoch_t pick_epoch,
+
+    // Slots whose completion is still queued here
+    output slot_mask_t pending_slots,
+    output epoch_t emitted_epoch,
+
+    output logic st_mon_latency_valid,
+    output logic [LatencyW-1:0] st_mon_latency_ticks
+);
+
+  logic [NumUplinks-1:0] pending_q;
+  slot_t slot_q[NumUplinks];
+  logic [LatencyW-1:0] time_q[NumUplinks];
+  logic [NumUplinks-1:0] pick;
+  logic pick_valid;
+  logic [LatencyW-1:0] pick_time;
+
+  logic valid_s1;
+  logic [LatencyW-1:0] start_s1;
+  slice_ticks_t ticks_s1;
+  logic [LatencyW-1:0] time_s1;
+  logic valid_s2;
+  logic [LatencyW-1:0] end_s2;
+  logic [LatencyW-1:0] time_s2;
+  logic latency_valid_q;
+  logic [LatencyW-1:0] latency_ticks_q;
+
+  epoch_t emitted_epoch_q;
+  epoch_t emitted_distance;
+
+  // Hold each completion until it is taken, lowest lane first
+  always_comb begin
+    pick = '0;
+    for (int lane = NumUplinks - 1; lane >= 0; lane--) begin
+      if (pending_q[lane]) begin
+        pick = '0;
+        pick[lane] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    pick_valid = |pending_q;
+    pick_slot = '0;
+    pick_time = '0;
+    pending_slots = '0;
+    for (int lane = 0; lane < NumUplinks; lane++) begin
+      if (pick[lane]) begin
+        pick_slot = slot_q[lane];
+        pick_time = time_q[lane];
+      end
+      if (pending_q[lane]) begin
+        pending_slots[slot_q[lane]] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < NumUplinks; lane++) begin : g_lane
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pending_q[lane] <= 1'b0;
+      end else if (fmt_st_done_valid[lane]) begin
+        pending_q[lane] <= 1'b1;
+      end else if (pick[lane]) begin
+        pending_q[lane] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (fmt_st_done_valid[lane]) begin
+        slot_q[lane] <= fmt_st_done[lane].slot;
+        time_q[lane] <= local_time;
+      end
+    end
+  end
+
+  // Read the slice start and length
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+    end else begin
+      valid_s1 <= pick_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_valid) begin
+      start_s1 <= pick_start;
+      ticks_s1 <= pick_ticks;
+      time_s1  <= pick_time;
+    end
+  end
+
+  // Form the slice end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2 <= 1'b0;
+    end else begin
+      valid_s2 <= valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      end_s2  <= start_s1 + LatencyW'(ticks_s1);
+      time_s2 <= time_s1;
+    end
+  end
+
+  // Subtract the end from the completion time
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      latency_valid_q <= 1'b0;
+      latency_ticks_q <= '0;
+    end else begin
+      latency_valid_q <= valid_s2;
+      if (valid_s2) begin
+        latency_ticks_q <= time_s2 - end_s2;
+      end
+    end
+  end
+
+  // Keep the newest emitted epoch in serial-number order, because lanes finish out of order
+  assign emitted_distance = pick_epoch - emitted_epoch_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      emitted_epoch_q <= '0;
+    end else if (run_start) begin
+      emitted_epoch_q <= '0;
+    end else if (pick_valid && !emitted_distance[EpochW-1]) begin
+      emitted_epoch_q <= pick_epoch;
+    end
+  end
+
+  assign emitted_epoch = emitted_epoch_q;
+  assign st_mon_latency_valid = latency_valid_q;
+  assign st_mon_latency_ticks = latency_ticks_q;
+
+endmodule

@@ -1,0 +1,236 @@
+// Slice table checker
+
+module bw_slice_table_sva
+  import bw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic cfg_st_arm_valid,
+    input logic st_cfg_arm_done,
+    input logic st_cfg_arm_accepted,
+    input reason_e st_cfg_arm_reason,
+    input run_start_t cfg_st_run,
+
+    input logic st_rtr_open_valid,
+    input logic rtr_st_open_ready,
+    input win_open_t st_rtr_open,
+    input logic st_rtr_close_valid,
+    input logic rtr_st_close_ready,
+    input slot_t st_rtr_close_slot,
+
+    input logic st_bm_rel_valid,
+    input release_req_t st_bm_rel,
+    input logic bm_st_rel_ready,
+    input logic bm_st_rel_done_valid,
+    input slot_t bm_st_rel_done_slot,
+
+    input logic st_us_rec_valid,
+    input rec_t st_us_rec,
+    input logic us_st_rec_ready,
+    input logic [NumUplinks-1:0] fmt_st_done_valid,
+
+    // Internal state
+    input logic start_fire,
+    input depth_t open_count_q,
+    input cfg_set_t cur_set_q
+);
+
+  logic open_take;
+  logic close_take;
+  logic rec_take;
+  logic rel_take;
+  logic open_wait;
+  logic close_wait;
+  logic rec_wait;
+  logic rel_wait;
+  logic [1:0] arm_valid_past_q;
+  win_open_t open_last_q;
+  slot_t close_slot_last_q;
+  rec_t rec_last_q;
+  release_req_t rel_last_q;
+  logic arm_valid_past2;
+
+  slice_id_t expect_open_id_q;
+  slice_id_t expect_close_id_q;
+  slice_id_t expect_dispatch_id_q;
+  slice_id_t expect_release_id_q;
+  slice_id_t slot_id_q[NumSlots];
+  slot_mask_t slot_in_use_q;
+  slot_mask_t slot_released_q;
+
+  assign open_take = st_rtr_open_valid && rtr_st_open_ready;
+  assign close_take = st_rtr_close_valid && rtr_st_close_ready;
+  assign rec_take = st_us_rec_valid && us_st_rec_ready;
+  assign rel_take = st_bm_rel_valid && bm_st_rel_ready;
+  assign open_wait = st_rtr_open_valid && !rtr_st_open_ready;
+  assign close_wait = st_rtr_close_valid && !rtr_st_close_ready;
+  assign rec_wait = st_us_rec_valid && !us_st_rec_ready;
+  assign rel_wait = st_bm_rel_valid && !bm_st_rel_ready;
+  assign arm_valid_past2 = arm_valid_past_q[1];
+
+  // Delay the arm request to its answer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_valid_past_q <= '0;
+    end else begin
+      arm_valid_past_q <= {arm_valid_past_q[0], cfg_st_arm_valid};
+    end
+  end
+
+  // Follow slice IDs through the window
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_open_id_q <= '0;
+      expect_close_id_q <= '0;
+      expect_dispatch_id_q <= '0;
+      expect_release_id_q <= '0;
+    end else if (start_fire) begin
+      expect_open_id_q <= cfg_st_run.first_slice_id;
+      expect_close_id_q <= cfg_st_run.first_slice_id;
+      expect_dispatch_id_q <= cfg_st_run.first_slice_id;
+      expect_release_id_q <= cfg_st_run.first_slice_id;
+    end else begin
+      if (open_take) expect_open_id_q <= expect_open_id_q + 1'b1;
+      if (close_take) expect_close_id_q <= expect_close_id_q + 1'b1;
+      if (rec_take) expect_dispatch_id_q <= expect_dispatch_id_q + 1'b1;
+      if (rel_take) expect_release_id_q <= expect_release_id_q + 1'b1;
+    end
+  end
+
+  // Keep last cycle's payloads
+  always_ff @(posedge clk) begin
+    open_last_q <= st_rtr_open;
+    close_slot_last_q <= st_rtr_close_slot;
+    rec_last_q <= st_us_rec;
+    rel_last_q <= st_bm_rel;
+  end
+
+  always_ff @(posedge clk) begin
+    if (open_take) begin
+      slot_id_q[st_rtr_open.slot] <= st_rtr_open.slice_id;
+    end
+  end
+
+  // Mark slots from open to release done
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_in_use_q   <= '0;
+      slot_released_q <= '0;
+    end else begin
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        if (open_take && (st_rtr_open.slot == SlotW'(slot))) begin
+          slot_in_use_q[slot] <= 1'b1;
+        end else if (bm_st_rel_done_valid && (bm_st_rel_done_slot == SlotW'(slot))) begin
+          slot_in_use_q[slot] <= 1'b0;
+        end
+        if (rel_take && (st_bm_rel.slot == SlotW'(slot))) begin
+          slot_released_q[slot] <= 1'b1;
+        end else if (bm_st_rel_done_valid && (bm_st_rel_done_slot == SlotW'(slot))) begin
+          slot_released_q[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Window depth
+  a_open_count_within_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) open_count_q <= cur_set_q.depth);
+
+  // Opens and closes in ID order, oldest first
+  a_open_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    open_take |-> st_rtr_open.slice_id == expect_open_id_q);
+
+  a_open_slot_matches_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    open_take |-> st_rtr_open.slot == st_rtr_open.slice_id[SlotW-1:0]);
+
+  a_close_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    close_take |-> (expect_close_id_q != expect_open_id_q) &&
+                   (slot_id_q[st_rtr_close_slot] == expect_close_id_q));
+
+  // Dispatch and release in ID order
+  a_dispatch_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rec_take |-> (st_us_rec.slice_id == expect_dispatch_id_q) &&
+                 (st_us_rec.slot == expect_dispatch_id_q[SlotW-1:0]));
+
+  a_release_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rel_take |-> st_bm_rel.slot == expect_release_id_q[SlotW-1:0]);
+
+  // Slot reuse only after release done
+  a_open_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    open_take |-> !slot_in_use_q[st_rtr_open.slot]);
+
+  a_release_done_after_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bm_st_rel_done_valid |-> slot_released_q[bm_st_rel_done_slot]);
+
+  // Handshakes hold until taken
+  a_open_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    open_wait |=> st_rtr_open_valid && (st_rtr_open == open_last_q));
+
+  a_close_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    close_wait |=> st_rtr_close_valid && (st_rtr_close_slot == close_slot_last_q));
+
+  a_rec_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rec_wait |=> st_us_rec_valid && (st_us_rec == rec_last_q));
+
+  a_rel_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rel_wait |=> st_bm_rel_valid && (st_bm_rel == rel_last_q));
+
+  // One answer per arm request, two cycles later
+  a_arm_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_st_arm_valid |-> ##2 st_cfg_arm_done);
+
+  a_arm_done_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) st_cfg_arm_done |-> arm_valid_past2);
+
+  a_arm_accept_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    st_cfg_arm_done |-> st_cfg_arm_accepted == (st_cfg_arm_reason == REASON_NONE));
+
+  // A lane completes at most once in NumUplinks cycles, so its queued completion is taken first
+  for (genvar lane = 0; lane < NumUplinks; lane++) begin : g_lane
+    a_done_spacing :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      fmt_st_done_valid[lane] |=> !fmt_st_done_valid[lane] [* NumUplinks]);
+  end
+
+endmodule
+
+bind bw_slice_table bw_slice_table_sva u_bw_slice_table_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg_st_arm_valid(cfg_st_arm_valid),
+    .st_cfg_arm_done(st_cfg_arm_done),
+    .st_cfg_arm_accepted(st_cfg_arm_accepted),
+    .st_cfg_arm_reason(st_cfg_arm_reason),
+    .cfg_st_run(cfg_st_run),
+    .st_rtr_open_valid(st_rtr_open_valid),
+    .rtr_st_open_ready(rtr_st_open_ready),
+    .st_rtr_open(st_rtr_open),
+    .st_rtr_close_valid(st_rtr_close_valid),
+    .rtr_st_close_ready(rtr_st_close_ready),
+    .st_rtr_close_slot(st_rtr_close_slot),
+    .st_bm_rel_valid(st_bm_rel_valid),
+    .st_bm_rel(st_bm_rel),
+    .bm_st_rel_ready(bm_st_rel_ready),
+    .bm_st_rel_done_valid(bm_st_rel_done_valid),
+    .bm_st_rel_done_slot(bm_st_rel_done_slot),
+    .st_us_rec_valid(st_us_rec_valid),
+    .st_us_rec(st_us_rec),
+    .us_st_rec_ready(us_st_rec_ready),
+    .fmt_st_done_valid(fmt_st_done_valid),
+    .start_fire(start_fire),
+    .open_count_q(open_count_q),
+    .cur_set_q(cur_set_q)
+);
