@@ -1,0 +1,1456 @@
+// Router and page assembly testbench
+
+module tb_router;
+  import bw_pkg::*;
+  import router_model_pkg::*;
+
+  localparam int unsigned PoolPages = NumPages;
+  localparam int unsigned ReadyDepth = ReadyQueueDepth;
+  localparam int unsigned CooldownCycles = 1;
+  localparam int unsigned QuietCycles = 8;
+
+  // Link held far behind the window in random traffic, left out of the watermark as if dead
+  localparam int SlowLink = 1;
+
+  logic clk;
+  logic rst_n;
+
+  // Router ports
+  logic [NumLinks-1:0] rx_rtr_valid;
+  logic [NumLinks-1:0] rtr_rx_ready;
+  rx_item_t [NumLinks-1:0] rx_rtr_item;
+  logic st_rtr_open_valid;
+  logic rtr_st_open_ready;
+  win_open_t st_rtr_open;
+  logic st_rtr_close_valid;
+  logic rtr_st_close_ready;
+  slot_t st_rtr_close_slot;
+  link_mask_t st_rtr_next_mask;
+  logic st_rtr_started;
+  logic st_rtr_running;
+  tick_time_t st_rtr_run_start_time;
+  logic rtr_st_beyond;
+  logic [1:0] rtr_pa_valid;
+  rtr_item_t [1:0] rtr_pa_item;
+  logic pa_rtr_ready;
+  logic [1:0] rtr_wm_valid;
+  link_time_t [1:0] rtr_wm_time;
+  logic [1:0] rtr_mon_valid;
+  hit_event_t [1:0] rtr_mon_event;
+
+  // Page assembly ports
+  logic [1:0] bm_pa_page_valid;
+  page_t [1:0] bm_pa_page;
+  logic [1:0] pa_bm_page_take;
+  logic pa_bm_wr_valid;
+  wr_req_t pa_bm_wr;
+  logic bm_pa_wr_ready;
+  logic pa_st_chain_valid;
+  slot_t pa_st_chain_slot;
+  link_t pa_st_chain_link;
+  logic pa_st_trunc_valid;
+  slot_t pa_st_trunc_slot;
+  logic [1:0] pa_mon_valid;
+  hit_event_t [1:0] pa_mon_event;
+
+  bw_hit_router u_router (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rx_rtr_valid(rx_rtr_valid),
+      .rtr_rx_ready(rtr_rx_ready),
+      .rx_rtr_item(rx_rtr_item),
+      .st_rtr_open_valid(st_rtr_open_valid),
+      .rtr_st_open_ready(rtr_st_open_ready),
+      .st_rtr_open(st_rtr_open),
+      .st_rtr_close_valid(st_rtr_close_valid),
+      .rtr_st_close_ready(rtr_st_close_ready),
+      .st_rtr_close_slot(st_rtr_close_slot),
+      .st_rtr_next_mask(st_rtr_next_mask),
+      .st_rtr_started(st_rtr_started),
+      .st_rtr_running(st_rtr_running),
+      .st_rtr_run_start_time(st_rtr_run_start_time),
+      .rtr_st_beyond(rtr_st_beyond),
+      .rtr_pa_valid(rtr_pa_valid),
+      .rtr_pa_item(rtr_pa_item),
+      .pa_rtr_ready(pa_rtr_ready),
+      .rtr_wm_valid(rtr_wm_valid),
+      .rtr_wm_time(rtr_wm_time),
+      .rtr_mon_valid(rtr_mon_valid),
+      .rtr_mon_event(rtr_mon_event)
+  );
+
+  bw_page_assembly u_page_assembly (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rtr_pa_valid(rtr_pa_valid),
+      .rtr_pa_item(rtr_pa_item),
+      .pa_rtr_ready(pa_rtr_ready),
+      .bm_pa_page_valid(bm_pa_page_valid),
+      .bm_pa_page(bm_pa_page),
+      .pa_bm_page_take(pa_bm_page_take),
+      .pa_bm_wr_valid(pa_bm_wr_valid),
+      .pa_bm_wr(pa_bm_wr),
+      .bm_pa_wr_ready(bm_pa_wr_ready),
+      .pa_st_chain_valid(pa_st_chain_valid),
+      .pa_st_chain_slot(pa_st_chain_slot),
+      .pa_st_chain_link(pa_st_chain_link),
+      .pa_st_trunc_valid(pa_st_trunc_valid),
+      .pa_st_trunc_slot(pa_st_trunc_slot),
+      .pa_mon_valid(pa_mon_valid),
+      .pa_mon_event(pa_mon_event)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // Testbench state
+
+  typedef struct {
+    rx_item_t item;
+    longint unsigned sent_cycle;
+  } sent_item_t;
+
+  typedef struct {
+    rtr_kind_e kind;
+    slot_t slot;
+    tick_t tick;
+    payload_t payload;
+  } expected_pa_t;
+
+  typedef struct {
+    bit is_close;
+    int unsigned delay;
+    win_open_t open;
+  } window_cmd_t;
+
+  typedef struct {
+    longint unsigned slice_id;
+    slot_t slot;
+    longint unsigned start;
+    int unsigned ticks;
+  } table_slice_t;
+
+  router_window_model model;
+
+  string test_name;
+  longint unsigned cycle;
+  int errors;
+  int checks;
+
+  // Sources
+  rx_item_t source_queue[NumLinks][$];
+  sent_item_t sent_queue[NumLinks][$];
+  longint unsigned last_time[NumLinks];
+  int max_backlog;
+
+  // Router expectations
+  expected_pa_t expected_pa[NumLinks][$];
+  slot_t close_order[$];
+  longint unsigned wm_last[NumLinks];
+  bit wm_seen[NumLinks];
+  longint unsigned quiet_until;
+
+  // Outcome counters
+  int count_placed;
+  int count_stale;
+  int count_masked;
+  int count_truncated;
+  int count_prerun;
+  int count_markers;
+  int count_pa_truncated;
+  int count_closes;
+  int link_outcome[NumLinks][5];
+
+  // Slice table model
+  window_cmd_t manual_cmds[$];
+  bit cmd_active;
+  window_cmd_t cmd_current;
+  int cooldown;
+  table_slice_t table_open[$];
+  bit slot_busy[NumSlots];
+  longint unsigned next_slice_id;
+  longint unsigned next_start;
+  int unsigned slice_ticks;
+  int unsigned window_depth;
+  link_mask_t next_mask;
+  bit next_truncated;
+  bit auto_open;
+  bit auto_depth_close;
+  bit auto_watermark_close;
+  bit random_masks;
+  int beyond_seen;
+  int stopped_cycles;
+
+  // Ready queue
+  int page_pool[$];
+  page_t ready_queue[$];
+  bit starve;
+  bit trickle;
+  bit staged[PoolPages];
+  bit written[PoolPages];
+  page_data_t page_data_mem[PoolPages];
+  page_desc_t page_desc_mem[PoolPages];
+  int slot_pages[NumSlots][$];
+
+  // Page assembly model
+  bit pa_active[NumLinks];
+  slot_t pa_slot[NumLinks];
+  int pa_fill[NumLinks];
+  bit pa_trunc[NumSlots];
+  bit trunc_reported[NumSlots];
+  drop_e expected_pa_mon[NumLinks][$];
+  logic [31:0] expected_words[NumSlots][NumLinks][$];
+  bit chain_pending[NumSlots][NumLinks];
+  bit chain_written[NumSlots][NumLinks];
+  bit chain_reported[NumSlots][NumLinks];
+  slot_t flush_order[$];
+  bit expect_trunc_report[NumSlots][$];
+
+  // Write path
+  int write_ready_percent;
+  int writes_seen;
+  int chains_seen;
+  int flushes_seen;
+
+  // Traffic
+  bit traffic_on;
+  longint unsigned tick_origin;
+  longint unsigned skew[NumLinks];
+  int marker_percent;
+  longint unsigned next_frame_cycle[NumLinks];
+  longint unsigned items_generated;
+  longint unsigned items_sent;
+
+  // Helpers
+
+  function automatic void fail(string message);
+    errors++;
+    $error("[%0d] %s", cycle, message);
+  endfunction
+
+  function automatic void check(bit condition, string message);
+    checks++;
+    if (!condition) fail(message);
+  endfunction
+
+  function automatic longint unsigned now_tick();
+    return tick_origin + cycle / CyclesPerTick;
+  endfunction
+
+  function automatic void push_item(int link, item_kind_e kind, longint unsigned tick_time,
+                                    payload_t payload);
+    rx_item_t item;
+    check(tick_time >= last_time[link], $sformatf("link %0d items pushed out of time order", link));
+    item.kind = kind;
+    item.tick_time = TimeW'(tick_time);
+    item.payload = payload;
+    source_queue[link].push_back(item);
+    if (tick_time > last_time[link]) last_time[link] = tick_time;
+    items_generated++;
+  endfunction
+
+  function automatic void push_hit(int link, longint unsigned tick_time);
+    push_item(link, ITEM_HIT, tick_time, payload_t'($urandom));
+  endfunction
+
+  function automatic link_mask_t random_mask();
+    link_mask_t mask = '1;
+    if (random_masks) begin
+      for (int link = 0; link < NumLinks; link++) begin
+        if ($urandom_range(99) < 6) mask[link] = 1'b0;
+      end
+    end
+    return mask;
+  endfunction
+
+  function automatic void prepare_next_slice();
+    next_mask = random_mask();
+    next_truncated = random_masks && (next_slice_id % 10 == 7);
+  endfunction
+
+  function automatic int source_backlog();
+    int most = 0;
+    for (int link = 0; link < NumLinks; link++) begin
+      if (source_queue[link].size() > most) most = source_queue[link].size();
+    end
+    return most;
+  endfunction
+
+  // Router output checks
+
+  task automatic check_router_outputs();
+    bit mon_used[2];
+    mon_used = '{0, 0};
+
+    for (int lane = 0; lane < 2; lane++) begin
+      if (rtr_wm_valid[lane]) begin
+        int link = int'(rtr_wm_time[lane].link);
+        sent_item_t sent;
+        class_result_t result;
+        bit found_mon;
+
+        if (sent_queue[link].size() == 0) begin
+          fail($sformatf("watermark time for link %0d with no item outstanding", link));
+          continue;
+        end
+        sent = sent_queue[link].pop_front();
+        check(sent.item.tick_time == rtr_wm_time[lane].tick_time, $sformatf(
+              "link %0d watermark time %0d, expected %0d",
+              link,
+              rtr_wm_time[lane].tick_time,
+              sent.item.tick_time
+              ));
+        wm_last[link] = sent.item.tick_time;
+        wm_seen[link] = 1;
+
+        result = model.classify(sent.item.tick_time, link);
+        if (result.outcome == CLASS_WAIT) begin
+          if (cycle >= quiet_until) begin
+            fail($sformatf(
+                 "link %0d item at %0d left classify while beyond the window",
+                 link,
+                 sent.item.tick_time
+                 ));
+          end
+          result.outcome = CLASS_MASKED;
+        end
+
+        found_mon = 0;
+        for (int mon = 0; mon < 2; mon++) begin
+          if (rtr_mon_valid[mon] && !mon_used[mon] && int'(rtr_mon_event[mon].link) == link) begin
+            found_mon = 1;
+            mon_used[mon] = 1;
+            if (sent.item.kind == ITEM_HIT) begin
+              check(rtr_mon_event[mon].outcome == class_to_drop(result.outcome), $sformatf(
+                    "link %0d hit at %0d dropped as %s, expected %s",
+                    link,
+                    sent.item.tick_time,
+                    rtr_mon_event[mon].outcome.name(),
+                    result.outcome.name()
+                    ));
+            end else begin
+              fail($sformatf("link %0d marker reported as a drop", link));
+            end
+          end
+        end
+
+        if (sent.item.kind == ITEM_HIT) begin
+          case (result.outcome)
+            CLASS_PLACED: count_placed++;
+            CLASS_STALE: count_stale++;
+            CLASS_MASKED: count_masked++;
+            CLASS_TRUNCATED: count_truncated++;
+            CLASS_PRERUN: count_prerun++;
+            default: ;
+          endcase
+          link_outcome[link][int'(class_to_drop(result.outcome))]++;
+          if (result.outcome != CLASS_PLACED) begin
+            check(
+                found_mon, $sformatf(
+                "link %0d hit at %0d: no %s event", link, sent.item.tick_time, result.outcome.name()
+                ));
+          end else begin
+            check(!found_mon, $sformatf("link %0d placed hit reported as a drop", link));
+          end
+        end else begin
+          count_markers++;
+        end
+
+        if (result.outcome == CLASS_PLACED) begin
+          expected_pa_t expected;
+          expected.kind = (sent.item.kind == ITEM_MARKER) ? RTR_MARKER : RTR_HIT;
+          expected.slot = result.slot;
+          expected.tick = tick_t'(result.tick);
+          expected.payload = sent.item.payload;
+          expected_pa[link].push_back(expected);
+        end
+      end
+    end
+
+    for (int mon = 0; mon < 2; mon++) begin
+      if (rtr_mon_valid[mon] && !mon_used[mon]) begin
+        fail($sformatf("drop event for link %0d with no matching item", rtr_mon_event[mon].link));
+      end
+    end
+  endtask
+
+  // Page assembly model, run on every item the router hands over
+
+  task automatic accept_router_items();
+    int pages_offered;
+    pages_offered = int'(bm_pa_page_valid[0]) + int'(bm_pa_page_valid[0] && bm_pa_page_valid[1]);
+
+    if (!pa_rtr_ready) return;
+
+    if (rtr_pa_valid[0] && rtr_pa_item[0].kind == RTR_CLOSE) begin
+      model_slice_t oldest;
+      slot_t slot = rtr_pa_item[0].slot;
+      check(!rtr_pa_valid[1], "close token shares the cycle with an item");
+      check(close_order.size() != 0, "close token that was never requested");
+      if (close_order.size() != 0) begin
+        slot_t requested = close_order.pop_front();
+        check(requested == slot, $sformatf("close token for slot %0d, expected %0d", slot, requested
+              ));
+      end
+      check(model.open_slices.size() != 0, "close token with no open slice");
+      if (model.open_slices.size() != 0) begin
+        oldest = model.close_oldest();
+        check(oldest.slot == slot, $sformatf(
+              "close token for slot %0d, oldest is %0d", slot, oldest.slot));
+      end
+      for (int link = 0; link < NumLinks; link++) begin
+        if (pa_active[link] && pa_slot[link] == slot) pa_active[link] = 0;
+      end
+      expect_trunc_report[slot].push_back(pa_trunc[slot]);
+      pa_trunc[slot] = 0;
+      flush_order.push_back(slot);
+      count_closes++;
+      return;
+    end
+
+    for (int lane = 0; lane < 2; lane++) begin
+      if (rtr_pa_valid[lane]) begin
+        int link = int'(rtr_pa_item[lane].link);
+        rtr_item_t item = rtr_pa_item[lane];
+        expected_pa_t expected;
+        bit switch_chain;
+
+        check(item.kind != RTR_CLOSE, "close token on lane 1");
+        if (expected_pa[link].size() == 0) begin
+          fail($sformatf("link %0d item reached page assembly unexpectedly", link));
+          continue;
+        end
+        expected = expected_pa[link].pop_front();
+        check(
+            item.kind == expected.kind && item.slot == expected.slot &&
+              item.tick == expected.tick && item.payload == expected.payload,
+            $sformatf(
+            "link %0d item %s slot %0d tick %0d, expected %s slot %0d tick %0d",
+            link,
+            item.kind.name(),
+            item.slot,
+            item.tick,
+            expected.kind.name(),
+            expected.slot,
+            expected.tick
+            ));
+
+        switch_chain = pa_active[link] && pa_slot[link] != item.slot;
+        if (switch_chain) pa_active[link] = 0;
+
+        if (item.kind == RTR_HIT) begin
+          bit need_page;
+          need_page = !pa_active[link] || pa_fill[link] == HitsPerPage;
+          if (pa_trunc[item.slot]) begin
+            expected_pa_mon[link].push_back(DROP_TRUNCATED);
+          end else if (need_page && pages_offered == 0) begin
+            pa_trunc[item.slot] = 1;
+            expected_pa_mon[link].push_back(DROP_TRUNCATED);
+          end else begin
+            if (need_page) pages_offered--;
+            if (!pa_active[link]) begin
+              pa_active[link] = 1;
+              pa_slot[link] = item.slot;
+              pa_fill[link] = 0;
+              chain_pending[item.slot][link] = 1;
+            end
+            if (pa_fill[link] == HitsPerPage) pa_fill[link] = 0;
+            pa_fill[link]++;
+            expected_words[item.slot][link].push_back({1'b0, item.tick, item.payload});
+            expected_pa_mon[link].push_back(DROP_NONE);
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic check_pa_outcomes();
+    for (int lane = 0; lane < 2; lane++) begin
+      if (pa_mon_valid[lane]) begin
+        int link = int'(pa_mon_event[lane].link);
+        if (expected_pa_mon[link].size() == 0) begin
+          fail($sformatf("page assembly outcome for link %0d with no hit outstanding", link));
+        end else begin
+          drop_e expected = expected_pa_mon[link].pop_front();
+          check(pa_mon_event[lane].outcome == expected, $sformatf(
+                "link %0d page assembly outcome %s, expected %s",
+                link,
+                pa_mon_event[lane].outcome.name(),
+                expected.name()
+                ));
+          if (expected == DROP_TRUNCATED) count_pa_truncated++;
+        end
+      end
+    end
+  endtask
+
+  // Ready queue and write path
+
+  task automatic take_pages();
+    int takes = int'(pa_bm_page_take[0]) + int'(pa_bm_page_take[1]);
+    check(!pa_bm_page_take[1] || pa_bm_page_take[0], "take[1] without take[0]");
+    check(!pa_bm_page_take[0] || bm_pa_page_valid[0], "take[0] with no page offered");
+    check(!pa_bm_page_take[1] || bm_pa_page_valid[1], "take[1] with no page offered");
+    for (int index = 0; index < takes && ready_queue.size() != 0; index++) begin
+      page_t page = ready_queue.pop_front();
+      check(!staged[page], $sformatf("page %0d handed out twice", page));
+      staged[page]  = 1;
+      written[page] = 0;
+    end
+  endtask
+
+  task automatic walk_chain(slot_t slot, link_t link, chain_desc_t chain);
+    page_t page = chain.head;
+    int pages = 0;
+    int hits = 0;
+    logic [31:0] words[$];
+
+    for (int guard = 0; guard < 4096; guard++) begin
+      page_desc_t desc;
+      if (!staged[page] || !written[page]) begin
+        fail($sformatf("chain %0d/%0d reaches page %0d, which was not written", slot, link, page));
+        return;
+      end
+      desc = page_desc_mem[page];
+      pages++;
+      check(desc.hit_count >= 1 && desc.hit_count <= HitsPerPage, $sformatf(
+            "page %0d holds %0d hits", page, desc.hit_count));
+      for (int word = 0; word < int'(desc.hit_count); word++) begin
+        logic [31:0] value = page_data_mem[page][word*HitWordW+:HitWordW];
+        if (word == 0) begin
+          check(desc.first_tick == value[30:19], $sformatf(
+                "page %0d first tick %0d, first hit tick %0d", page, desc.first_tick, value[30:19]
+                ));
+        end
+        words.push_back(value);
+        hits++;
+      end
+      slot_pages[slot].push_back(int'(page));
+      if (!desc.next_valid) begin
+        check(page == chain.tail, $sformatf(
+              "chain %0d/%0d ends at %0d, tail %0d", slot, link, page, chain.tail));
+        break;
+      end
+      check(desc.hit_count == HitsPerPage, $sformatf("page %0d is not full but has a next", page));
+      page = desc.next_page;
+    end
+
+    check(pages == int'(chain.pages), $sformatf(
+          "chain %0d/%0d has %0d pages, descriptor %0d", slot, link, pages, chain.pages));
+    check(hits == int'(chain.hits), $sformatf(
+          "chain %0d/%0d has %0d hits, descriptor %0d", slot, link, hits, chain.hits));
+    check(words.size() == expected_words[slot][link].size(), $sformatf(
+          "chain %0d/%0d has %0d hits, %0d were placed",
+          slot,
+          link,
+          words.size(),
+          expected_words[slot][link].size()
+          ));
+    foreach (words[index]) begin
+      if (index < expected_words[slot][link].size()) begin
+        check(words[index] == expected_words[slot][link][index], $sformatf(
+              "chain %0d/%0d hit %0d is %h, expected %h",
+              slot,
+              link,
+              index,
+              words[index],
+              expected_words[slot][link][index]
+              ));
+      end
+    end
+    expected_words[slot][link].delete();
+  endtask
+
+  task automatic sink_write();
+    wr_req_t request = pa_bm_wr;
+    writes_seen++;
+    case (request.kind)
+      WR_PAGE: begin
+        check(staged[request.page], $sformatf("write to page %0d that was not taken", request.page
+              ));
+        check(!written[request.page], $sformatf("page %0d written twice", request.page));
+        written[request.page] = 1;
+        page_data_mem[request.page] = request.data;
+        page_desc_mem[request.page] = request.desc;
+      end
+      WR_CHAIN: begin
+        chains_seen++;
+        check(chain_pending[request.slot][request.link], $sformatf(
+              "chain %0d/%0d written with no hit placed", request.slot, request.link));
+        check(!chain_written[request.slot][request.link], $sformatf(
+              "chain %0d/%0d written twice", request.slot, request.link));
+        chain_written[request.slot][request.link] = 1;
+        walk_chain(request.slot, request.link, request.chain);
+      end
+      WR_FLUSH: begin
+        slot_t slot = request.slot;
+        flushes_seen++;
+        check(flush_order.size() != 0, "flush with no close");
+        if (flush_order.size() != 0) begin
+          slot_t expected = flush_order.pop_front();
+          check(expected == slot, $sformatf("flush of slot %0d, expected %0d", slot, expected));
+        end
+        for (int link = 0; link < NumLinks; link++) begin
+          check(chain_pending[slot][link] == chain_written[slot][link], $sformatf(
+                "slot %0d link %0d chain written %0d, expected %0d at flush",
+                slot,
+                link,
+                chain_written[slot][link],
+                chain_pending[slot][link]
+                ));
+          check(chain_written[slot][link] == chain_reported[slot][link], $sformatf(
+                "slot %0d link %0d chain reported %0d, written %0d",
+                slot,
+                link,
+                chain_reported[slot][link],
+                chain_written[slot][link]
+                ));
+          chain_pending[slot][link]  = 0;
+          chain_written[slot][link]  = 0;
+          chain_reported[slot][link] = 0;
+        end
+        if (expect_trunc_report[slot].size() != 0) begin
+          bit expected_trunc = expect_trunc_report[slot].pop_front();
+          check(trunc_reported[slot] == expected_trunc, $sformatf(
+                "slot %0d truncation reported %0d, expected %0d",
+                slot,
+                trunc_reported[slot],
+                expected_trunc
+                ));
+        end
+        trunc_reported[slot] = 0;
+        for (int index = 0; index < slot_pages[slot].size(); index++) begin
+          int page = slot_pages[slot][index];
+          staged[page]  = 0;
+          written[page] = 0;
+          page_pool.push_back(page);
+        end
+        slot_pages[slot].delete();
+        slot_busy[slot] = 0;
+      end
+      default: fail("unknown write kind");
+    endcase
+  endtask
+
+  task automatic take_reports();
+    if (pa_st_chain_valid) begin
+      check(!chain_reported[pa_st_chain_slot][pa_st_chain_link], $sformatf(
+            "chain %0d/%0d reported twice", pa_st_chain_slot, pa_st_chain_link));
+      chain_reported[pa_st_chain_slot][pa_st_chain_link] = 1;
+    end
+    if (pa_st_trunc_valid) begin
+      check(!trunc_reported[pa_st_trunc_slot], $sformatf(
+            "slot %0d truncation reported twice", pa_st_trunc_slot));
+      trunc_reported[pa_st_trunc_slot] = 1;
+    end
+  endtask
+
+  // Slice table model
+
+  function automatic win_open_t next_open();
+    win_open_t open;
+    open.slot = slot_t'(next_slice_id % NumSlots);
+    open.slice_id = slice_id_t'(next_slice_id);
+    open.start = TimeW'(next_start);
+    open.ticks = slice_ticks_t'(slice_ticks);
+    open.link_mask = next_mask;
+    open.truncated = next_truncated;
+    return open;
+  endfunction
+
+  function automatic bit watermark_passed();
+    longint unsigned oldest_end;
+    if (table_open.size() == 0) return 0;
+    oldest_end = table_open[0].start + table_open[0].ticks;
+    for (int link = 0; link < NumLinks; link++) begin
+      if (link != SlowLink && (!wm_seen[link] || wm_last[link] < oldest_end)) return 0;
+    end
+    return 1;
+  endfunction
+
+  task automatic window_handshakes();
+    if (st_rtr_open_valid && rtr_st_open_ready) begin
+      model_slice_t slice;
+      table_slice_t entry;
+      slice.slice_id = next_slice_id;
+      slice.slot = st_rtr_open.slot;
+      slice.start = st_rtr_open.start;
+      slice.ticks = st_rtr_open.ticks;
+      slice.link_mask = st_rtr_open.link_mask;
+      slice.truncated = st_rtr_open.truncated;
+      model.open(slice);
+      entry.slice_id = next_slice_id;
+      entry.slot = st_rtr_open.slot;
+      entry.start = st_rtr_open.start;
+      entry.ticks = st_rtr_open.ticks;
+      table_open.push_back(entry);
+      slot_busy[st_rtr_open.slot] = 1;
+      next_slice_id++;
+      next_start = st_rtr_open.start + st_rtr_open.ticks;
+      prepare_next_slice();
+      model.next_mask = next_mask;
+      cmd_active = 0;
+      cooldown = CooldownCycles;
+      quiet_until = cycle + QuietCycles;
+    end
+    if (st_rtr_close_valid && rtr_st_close_ready) begin
+      table_slice_t oldest = table_open.pop_front();
+      check(oldest.slot == st_rtr_close_slot, "close of a slice that is not the oldest");
+      close_order.push_back(st_rtr_close_slot);
+      cmd_active = 0;
+      cooldown = CooldownCycles;
+      quiet_until = cycle + QuietCycles;
+    end
+  endtask
+
+  task automatic window_decide();
+    if (rtr_st_beyond) beyond_seen++;
+    stopped_cycles = st_rtr_running ? 0 : stopped_cycles + 1;
+    if (stopped_cycles > 3) check(!rtr_st_beyond, "beyond raised while no run is running");
+    if (cooldown > 0) begin
+      cooldown--;
+      return;
+    end
+    if (cmd_active) return;
+
+    if (manual_cmds.size() != 0 && manual_cmds[0].delay != 0) begin
+      manual_cmds[0].delay--;
+    end else if (manual_cmds.size() != 0) begin
+      cmd_current = manual_cmds.pop_front();
+      if (!cmd_current.is_close) cmd_current.open = next_open();
+      cmd_active = 1;
+    end else if (st_rtr_running) begin
+      if (auto_depth_close && rtr_st_beyond && table_open.size() == window_depth) begin
+        cmd_current.is_close = 1;
+        cmd_active = 1;
+      end else if (auto_watermark_close && watermark_passed()) begin
+        cmd_current.is_close = 1;
+        cmd_active = 1;
+      end else if (auto_open && table_open.size() < window_depth &&
+                   !slot_busy[next_slice_id%NumSlots]) begin
+        cmd_current.is_close = 0;
+        cmd_current.open = next_open();
+        cmd_active = 1;
+      end
+    end
+  endtask
+
+  // Traffic
+
+  task automatic generate_traffic();
+    if (!traffic_on) return;
+    for (int link = 0; link < NumLinks; link++) begin
+      longint unsigned link_time;
+      if (cycle < next_frame_cycle[link]) continue;
+      link_time = now_tick() - skew[link];
+      if (link_time < last_time[link]) link_time = last_time[link];
+
+      // Space frames by one word per tick on average, so each link offers 1/15 item per cycle
+      if ($urandom_range(99) < marker_percent) begin
+        push_item(link, ITEM_MARKER, link_time, '0);
+        next_frame_cycle[link] = cycle + CyclesPerTick;
+      end else begin
+        int hits = $urandom_range(HitsPerPage, 1);
+        longint unsigned frame_time = link_time - $urandom_range(3);
+        if (frame_time < last_time[link]) frame_time = last_time[link];
+        for (int hit = 0; hit < hits; hit++) begin
+          push_hit(link, frame_time);
+          frame_time += $urandom_range(1);
+        end
+        next_frame_cycle[link] = cycle + hits * CyclesPerTick - 2 + $urandom_range(4);
+      end
+    end
+  endtask
+
+  // Main clocked process. Every check reads the values before the edge, and every drive is
+  // a nonblocking assignment.
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      check_router_outputs();
+      accept_router_items();
+      take_pages();
+      check_pa_outcomes();
+      take_reports();
+      if (pa_bm_wr_valid && bm_pa_wr_ready) sink_write();
+
+      for (int link = 0; link < NumLinks; link++) begin
+        if (rx_rtr_valid[link] && rtr_rx_ready[link]) begin
+          sent_item_t sent;
+          sent.item = source_queue[link].pop_front();
+          sent.sent_cycle = cycle;
+          sent_queue[link].push_back(sent);
+          items_sent++;
+        end
+      end
+
+      window_handshakes();
+      window_decide();
+      generate_traffic();
+      if (source_backlog() > max_backlog) max_backlog = source_backlog();
+
+      // Refill the ready queue
+      if (!starve) begin
+        for (int index = 0; index < 2; index++) begin
+          if (ready_queue.size() < ReadyDepth && page_pool.size() != 0) begin
+            ready_queue.push_back(page_t'(page_pool.pop_front()));
+          end
+        end
+      end
+    end
+
+    cycle <= cycle + 1;
+
+    for (int link = 0; link < NumLinks; link++) begin
+      rx_rtr_valid[link] <= rst_n && source_queue[link].size() != 0;
+      if (source_queue[link].size() != 0) rx_rtr_item[link] <= source_queue[link][0];
+    end
+
+    st_rtr_open_valid <= cmd_active && !cmd_current.is_close;
+    st_rtr_open <= cmd_current.open;
+    st_rtr_close_valid <= cmd_active && cmd_current.is_close;
+    st_rtr_close_slot <= (table_open.size() != 0) ? table_open[0].slot : '0;
+    st_rtr_next_mask <= next_mask;
+
+    bm_pa_page_valid[0] <= !starve && ready_queue.size() >= 1;
+    bm_pa_page_valid[1] <= !starve && !trickle && ready_queue.size() >= 2;
+    bm_pa_page[0] <= (ready_queue.size() >= 1) ? ready_queue[0] : '0;
+    bm_pa_page[1] <= (ready_queue.size() >= 2) ? ready_queue[1] : '0;
+    bm_pa_wr_ready <= $urandom_range(99) < write_ready_percent;
+  end
+
+  // Sequences
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic wait_idle(int limit);
+    int waited = 0;
+    while (waited < limit) begin
+      bit busy = 0;
+      for (int link = 0; link < NumLinks; link++) begin
+        if (source_queue[link].size() != 0 || sent_queue[link].size() != 0 ||
+            expected_pa[link].size() != 0 || expected_pa_mon[link].size() != 0) begin
+          busy = 1;
+        end
+      end
+      if (!busy && manual_cmds.size() == 0 && !cmd_active) break;
+      @(negedge clk);
+      waited++;
+    end
+    check(waited < limit, "pipeline did not drain");
+  endtask
+
+  task automatic start_run(longint unsigned start_time, int unsigned ticks, int unsigned depth);
+    slice_ticks  = ticks;
+    window_depth = depth;
+    next_start   = start_time;
+    prepare_next_slice();
+    model.next_mask = next_mask;
+    model.start_run(start_time);
+    st_rtr_run_start_time = TimeW'(start_time);
+    st_rtr_started = 1'b1;
+    st_rtr_running = 1'b1;
+    tick_origin = start_time - cycle / CyclesPerTick;
+    wait_cycles(2);
+  endtask
+
+  task automatic open_slice(int unsigned delay = 0);
+    window_cmd_t command;
+    command.is_close = 0;
+    command.delay = delay;
+    manual_cmds.push_back(command);
+  endtask
+
+  task automatic close_oldest();
+    window_cmd_t command;
+    command.is_close = 1;
+    command.delay = 0;
+    manual_cmds.push_back(command);
+  endtask
+
+  task automatic wait_commands();
+    int waited = 0;
+    while ((manual_cmds.size() != 0 || cmd_active) && waited < 1000) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(waited < 1000, "window command not accepted");
+  endtask
+
+  task automatic stop_run(bit drain_first = 1);
+    if (drain_first) wait_idle(20000);
+    auto_open = 0;
+    auto_depth_close = 0;
+    auto_watermark_close = 0;
+    st_rtr_running = 1'b0;
+    model.stop_run();
+    wait_cycles(4);
+    while (table_open.size() != 0) begin
+      close_oldest();
+      wait_commands();
+    end
+    wait_idle(20000);
+    begin
+      int waited = 0;
+      while (flush_order.size() != 0 && waited < 20000) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(flush_order.size() == 0, "flush did not arrive");
+    end
+    wait_cycles(10);
+  endtask
+
+  task automatic expect_single(int link, drop_e outcome, string name);
+    int before_count = link_outcome[link][int'(outcome)];
+    wait_idle(5000);
+    check(link_outcome[link][int'(outcome)] == before_count + 1, $sformatf(
+          "%s: link %0d outcome %s count %0d, expected %0d",
+          name,
+          link,
+          outcome.name(),
+          link_outcome[link][int'(outcome)],
+          before_count + 1
+          ));
+  endtask
+
+  // Hits before any run, and before the run start time
+  task automatic test_prerun();
+    $display("[%0d] prerun: hits before any run and before the start time", cycle);
+    for (int link = 0; link < NumLinks; link++) push_hit(link, 500 + link);
+    wait_idle(5000);
+    start_run(100_000, 64, 4);
+    for (int index = 0; index < 4; index++) open_slice();
+    wait_commands();
+    for (int link = 0; link < NumLinks; link += 3) push_hit(link, 99_990);
+    push_item(2, ITEM_MARKER, 99_995, '0);
+    wait_idle(5000);
+    check(count_prerun == NumLinks + 8, $sformatf(
+          "prerun count %0d, expected %0d", count_prerun, NumLinks + 8));
+    stop_run();
+  endtask
+
+  // Late hit 3 ticks before the base with slices of two lengths in the window
+  task automatic test_late_hit();
+    longint unsigned base;
+    $display("[%0d] DR-6: late hit 3 ticks before the base after a length change", cycle);
+    start_run(200_000, 512, 8);
+    open_slice();
+    open_slice();
+    wait_commands();
+    slice_ticks = 256;
+    open_slice();
+    open_slice();
+    wait_commands();
+    base = 200_000 + 1024;
+    push_hit(4, base - 600);
+    push_hit(4, base - 3);
+    push_hit(5, base - 3);
+    push_hit(6, base + 255);
+    wait_idle(5000);
+    close_oldest();
+    close_oldest();
+    wait_commands();
+    wait_idle(5000);
+    push_hit(7, base - 3);
+    expect_single(7, DROP_STALE, "late hit");
+    push_hit(8, base - 1);
+    expect_single(8, DROP_STALE, "hit one tick early");
+    push_hit(9, base);
+    expect_single(9, DROP_NONE, "hit at the base");
+    push_hit(9, base + 256 + 255);
+    expect_single(9, DROP_NONE, "hit at the last tick");
+
+    // While stopping, the open slices still take hits and the window end is stale
+    st_rtr_running = 1'b0;
+    model.stop_run();
+    wait_cycles(4);
+    push_hit(10, base + 512);
+    expect_single(10, DROP_STALE, "hit at the window end while stopping");
+    push_hit(11, base + 511);
+    expect_single(11, DROP_NONE, "hit at the last tick while stopping");
+    stop_run();
+  endtask
+
+  // Hit at base + 65,536 with depth 16 and 4,096-tick slices
+  task automatic test_far_hit();
+    longint unsigned base = 1_000_000;
+    int placed_before;
+    $display("[%0d] DR-6: hit at base + 65536 waits, then lands after the slide", cycle);
+    start_run(base, 4096, 16);
+    for (int index = 0; index < 16; index++) open_slice();
+    wait_commands();
+    push_hit(10, base + 65_535);
+    expect_single(10, DROP_NONE, "last tick of the window");
+
+    beyond_seen   = 0;
+    placed_before = link_outcome[11][int'(DROP_NONE)];
+    push_hit(11, base + 65_536);
+    wait_cycles(200);
+    check(sent_queue[11].size() == 1 && link_outcome[11][int'(DROP_NONE)] == placed_before,
+          "far hit did not wait at the arbiter");
+    check(beyond_seen > 0, "far hit did not raise beyond");
+    check(table_open.size() == 16, "window moved without a request");
+
+    // Slide the window as the slice table would
+    auto_depth_close = 1;
+    auto_open = 1;
+    wait_idle(5000);
+    auto_depth_close = 0;
+    auto_open = 0;
+    check(link_outcome[11][int'(DROP_NONE)] == placed_before + 1, "far hit was not placed");
+    check(table_open.size() == 16 && table_open[15].start == base + 65_536,
+          "window did not slide by one slice");
+    stop_run();
+  endtask
+
+  // Consecutive hits of one link straddling a close a few cycles apart
+  task automatic test_straddle();
+    longint unsigned base = 3_000_000;
+    $display("[%0d] DR-2: hits of one link straddling a close", cycle);
+    start_run(base, 64, 4);
+    for (int index = 0; index < 4; index++) open_slice();
+    wait_commands();
+    for (int gap = -4; gap <= 8; gap++) begin
+      longint unsigned oldest_end = table_open[0].start + table_open[0].ticks;
+      int stale_before = link_outcome[12][int'(DROP_STALE)];
+      int placed_before = link_outcome[12][int'(DROP_NONE)];
+
+      push_hit(12, oldest_end - 1);
+      wait_idle(2000);
+      if (gap < 0) begin
+        push_hit(12, oldest_end);
+        push_hit(12, oldest_end + 1);
+        wait_cycles(-gap);
+        close_oldest();
+      end else begin
+        close_oldest();
+        wait_cycles(gap);
+        push_hit(12, oldest_end);
+        push_hit(12, oldest_end + 1);
+      end
+      wait_commands();
+      open_slice();
+      wait_commands();
+      wait_idle(5000);
+      check(link_outcome[12][int'(DROP_STALE)] == stale_before, $sformatf(
+            "straddle gap %0d: stale hit", gap));
+      check(link_outcome[12][int'(DROP_NONE)] == placed_before + 3, $sformatf(
+            "straddle gap %0d: %0d hits placed, expected 3",
+            gap,
+            link_outcome[12][int'(DROP_NONE)] - placed_before
+            ));
+    end
+
+    // A marker for a later slice finalizes the chain without a close
+    begin
+      slot_t chain_slot = table_open[1].slot;
+      push_hit(14, table_open[1].start + 1);
+      wait_idle(2000);
+      push_item(14, ITEM_MARKER, table_open[2].start, '0);
+      wait_idle(2000);
+      wait_cycles(20);
+      check(chain_written[chain_slot][14], "marker for a later slice did not finalize the chain");
+    end
+
+    // Opens that meet the close while its token is in flight
+    for (int gap = 0; gap < 10; gap++) begin
+      close_oldest();
+      open_slice(gap);
+      for (int link = 15; link < 19; link++) begin
+        push_hit(link, table_open[table_open.size()-1].start + 3);
+      end
+      wait_commands();
+      wait_idle(5000);
+    end
+
+    // Both hits and the close leave from the same cycle onwards
+    for (int gap = 0; gap < 6; gap++) begin
+      longint unsigned oldest_end = table_open[0].start + table_open[0].ticks;
+      push_hit(13, oldest_end - 2);
+      push_hit(13, oldest_end - 1);
+      push_hit(13, oldest_end);
+      wait_cycles(gap);
+      close_oldest();
+      wait_commands();
+      open_slice();
+      wait_commands();
+      wait_idle(5000);
+    end
+    stop_run();
+  endtask
+
+  // A masked link far ahead must not slide the window
+  task automatic test_masked_fast_link();
+    longint unsigned base = 5_000_000;
+    link_mask_t mask = '1;
+    int masked_before;
+    $display("[%0d] masked fast link: far ahead, outside every mask", cycle);
+    mask[23] = 1'b0;
+    start_run(base, 128, 4);
+    next_mask = mask;
+    model.next_mask = mask;
+    for (int index = 0; index < 4; index++) begin
+      open_slice();
+      wait_commands();
+      next_mask = mask;
+      model.next_mask = mask;
+    end
+    wait_cycles(10);
+    beyond_seen   = 0;
+    masked_before = link_outcome[23][int'(DROP_MASKED)];
+    for (int index = 0; index < 20; index++) push_hit(23, base + 100_000 + index);
+    push_item(23, ITEM_MARKER, base + 100_030, '0);
+    push_hit(0, base + 5);
+    wait_idle(5000);
+    check(beyond_seen == 0, "masked link raised beyond");
+    check(link_outcome[23][int'(DROP_MASKED)] == masked_before + 20, $sformatf(
+          "masked link: %0d masked drops, expected 20",
+          link_outcome[23][int'(DROP_MASKED)] - masked_before
+          ));
+    check(table_open.size() == 4, "masked link moved the window");
+
+    // A link in an open slice but not in the next mask waits without asking for a slide
+    next_mask = mask;
+    next_mask[21] = 1'b0;
+    model.next_mask = next_mask;
+    wait_cycles(4);
+    beyond_seen = 0;
+    push_hit(21, base + 100_000);
+    wait_cycles(100);
+    check(beyond_seen == 0, "link outside the next mask raised beyond");
+    check(sent_queue[21].size() == 1, "link in an open slice did not wait");
+
+    // A link in the next mask waits and asks
+    push_hit(22, base + 100_000);
+    wait_cycles(100);
+    check(beyond_seen > 0, "link in the next mask did not raise beyond");
+    check(sent_queue[22].size() == 1, "link in the next mask did not wait");
+    stop_run(0);
+    check(link_outcome[21][int'(DROP_STALE)] >= 1, "waiting hit not stale after the stop");
+    check(link_outcome[22][int'(DROP_STALE)] >= 1, "waiting hit not stale after the stop");
+  endtask
+
+  // A new run that starts before the end of the last one
+  task automatic test_restart_earlier();
+    longint unsigned base = 4_000_000;
+    $display("[%0d] restart: a run that starts before the previous window end", cycle);
+    start_run(base, 64, 4);
+    push_hit(19, base + 10);
+    wait_cycles(100);
+    check(sent_queue[19].size() == 1, "hit after the start time did not wait for the first slice");
+    open_slice();
+    wait_commands();
+    expect_single(19, DROP_NONE, "first hit of a restarted run");
+    stop_run();
+  endtask
+
+  // Truncation when the ready queue is empty, cleared when the slot comes round again
+  task automatic test_truncation();
+    longint unsigned base = 7_000_000;
+    int truncated_before = count_pa_truncated;
+    $display("[%0d] truncation: empty ready queue, then the slot is reused", cycle);
+    start_run(base, 16, 4);
+    for (int index = 0; index < 4; index++) open_slice();
+    wait_commands();
+    starve = 1;
+    wait_cycles(4);
+    push_hit(0, base + 1);
+    push_hit(1, base + 2);
+    wait_idle(2000);
+    starve = 0;
+    wait_cycles(4);
+    push_hit(2, base + 3);
+    push_hit(3, base + 17);
+    push_hit(0, base + 18);
+    wait_idle(2000);
+    check(count_pa_truncated == truncated_before + 3, $sformatf(
+          "%0d hits truncated, expected 3", count_pa_truncated - truncated_before));
+
+    // Walk the window round all 32 slots
+    auto_open = 1;
+    for (int index = 0; index < NumSlots; index++) begin
+      close_oldest();
+      wait_commands();
+      wait_cycles(2);
+    end
+    wait_cycles(50);
+    push_hit(4, table_open[0].start + 1);
+    push_hit(5, table_open[1].start + 1);
+    wait_idle(2000);
+    check(count_pa_truncated == truncated_before + 3, "truncation outlived its slice");
+
+    // Every link finalizes at once behind a slow write path
+    auto_open = 0;
+    write_ready_percent = 5;
+    for (int link = 0; link < NumLinks; link++) push_hit(link, table_open[1].start + 2);
+    wait_idle(5000);
+    for (int link = 0; link < NumLinks; link++) push_hit(link, table_open[2].start + 2);
+    wait_idle(20000);
+    for (int link = 0; link < NumLinks; link++) push_hit(link, table_open[2].start + 3);
+    wait_idle(20000);
+    close_oldest();
+    close_oldest();
+    wait_commands();
+    wait_idle(20000);
+    write_ready_percent = 100;
+    stop_run();
+  endtask
+
+  // Random traffic at 1.6 items per cycle with every stress in turn
+  task automatic test_random_traffic();
+    longint unsigned start_cycle;
+    longint unsigned start_sent;
+    longint unsigned start_generated;
+    real rate_offered;
+    real rate_taken;
+    $display("[%0d] random traffic: 24 links at 1.6 items per cycle", cycle);
+    for (int link = 0; link < NumLinks; link++) begin
+      skew[link] = (link == 0) ? 0 : longint'($urandom_range(300));
+    end
+    skew[SlowLink] = 900;
+    random_masks   = 1;
+    start_run(10_000_000, 64, 8);
+    for (int link = 0; link < NumLinks; link++) last_time[link] = 10_000_000 + 8;
+    auto_open = 1;
+    auto_depth_close = 1;
+    auto_watermark_close = 1;
+    marker_percent = 5;
+    for (int link = 0; link < NumLinks; link++)
+      next_frame_cycle[link] = cycle + $urandom_range(200);
+    traffic_on = 1;
+    write_ready_percent = 100;
+    max_backlog = 0;
+
+    wait_cycles(3000);
+    start_cycle = cycle;
+    start_sent = items_sent;
+    start_generated = items_generated;
+    wait_cycles(12000);
+    rate_offered = real'(items_generated - start_generated) / real'(cycle - start_cycle);
+    rate_taken   = real'(items_sent - start_sent) / real'(cycle - start_cycle);
+    $display("[%0d] offered %0.3f items per cycle, taken %0.3f, largest backlog %0d", cycle,
+             rate_offered, rate_taken, max_backlog);
+    check(rate_offered > 1.5, "offered load below 1.5 items per cycle");
+    check(rate_taken > rate_offered - 0.03, "router did not keep up with the offered load");
+    check(max_backlog <= RxFifoDepth, $sformatf(
+          "source backlog %0d exceeds the receiver FIFO", max_backlog));
+
+    $display("[%0d] random traffic: write path at 40 percent", cycle);
+    write_ready_percent = 40;
+    wait_cycles(6000);
+
+    $display("[%0d] random traffic: ready queue empty", cycle);
+    write_ready_percent = 90;
+    starve = 1;
+    wait_cycles(1500);
+    starve = 0;
+    wait_cycles(3000);
+
+    $display("[%0d] random traffic: one page offered at a time", cycle);
+    trickle = 1;
+    wait_cycles(1500);
+    trickle = 0;
+    wait_cycles(1000);
+
+    $display("[%0d] random traffic: write path at 15 percent", cycle);
+    write_ready_percent = 15;
+    wait_cycles(3000);
+    write_ready_percent = 100;
+    wait_cycles(3000);
+
+    traffic_on   = 0;
+    random_masks = 0;
+    stop_run();
+  endtask
+
+  // Items after the stop
+  task automatic test_after_stop();
+    $display("[%0d] after stop: beyond and empty window are stale", cycle);
+    for (int link = 0; link < 4; link++) push_hit(link, 20_000_000 + link);
+    push_item(5, ITEM_MARKER, 20_000_000, '0);
+    wait_idle(5000);
+  endtask
+
+  // Drop everything in flight, as the neighbors of both units do on a core reset
+  function automatic void reset_environment();
+    model = new();
+    manual_cmds.delete();
+    cmd_active = 0;
+    cooldown   = 0;
+    table_open.delete();
+    close_order.delete();
+    flush_order.delete();
+    auto_open = 0;
+    auto_depth_close = 0;
+    auto_watermark_close = 0;
+    traffic_on = 0;
+    random_masks = 0;
+    starve = 0;
+    trickle = 0;
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      slot_busy[slot] = 0;
+      pa_trunc[slot] = 0;
+      trunc_reported[slot] = 0;
+      expect_trunc_report[slot].delete();
+      slot_pages[slot].delete();
+      for (int link = 0; link < NumLinks; link++) begin
+        expected_words[slot][link].delete();
+        chain_pending[slot][link]  = 0;
+        chain_written[slot][link]  = 0;
+        chain_reported[slot][link] = 0;
+      end
+    end
+    for (int link = 0; link < NumLinks; link++) begin
+      source_queue[link].delete();
+      sent_queue[link].delete();
+      expected_pa[link].delete();
+      expected_pa_mon[link].delete();
+      pa_active[link] = 0;
+      wm_seen[link]   = 0;
+    end
+    ready_queue.delete();
+    page_pool.delete();
+    for (int page = 0; page < PoolPages; page++) begin
+      staged[page]  = 0;
+      written[page] = 0;
+      page_pool.push_back(page);
+    end
+    page_pool.shuffle();
+  endfunction
+
+  // Check that nothing is offered or accepted while in reset and in the cycle after
+  task automatic check_quiet(string phase);
+    check(rtr_rx_ready == '0 && !rtr_st_open_ready && !rtr_st_close_ready && !pa_rtr_ready,
+          $sformatf("%s: a port is ready", phase));
+    check(rtr_pa_valid == '0 && !pa_bm_wr_valid && pa_bm_page_take == '0 && !rtr_st_beyond,
+          $sformatf("%s: a request is valid", phase));
+    check(
+        rtr_wm_valid == '0 && rtr_mon_valid == '0 && pa_mon_valid == '0 && !pa_st_chain_valid &&
+          !pa_st_trunc_valid,
+        $sformatf("%s: a report is valid", phase));
+  endtask
+
+  // Core reset in the middle of random traffic, then a new run
+  task automatic test_reset_mid_traffic();
+    $display("[%0d] reset: core reset under traffic, then a new run", cycle);
+    random_masks = 1;
+    start_run(30_000_000, 64, 8);
+    for (int link = 0; link < NumLinks; link++) last_time[link] = 30_000_000 + 8;
+    auto_open = 1;
+    auto_depth_close = 1;
+    auto_watermark_close = 1;
+    traffic_on = 1;
+    write_ready_percent = 60;
+    wait_cycles(4000);
+
+    rst_n = 1'b0;
+    st_rtr_started = 1'b0;
+    st_rtr_running = 1'b0;
+    reset_environment();
+    repeat (5) begin
+      @(negedge clk);
+      check_quiet("in reset");
+    end
+
+    // The flops have not yet seen a clock edge out of reset, so these are the values that the
+    // first edge after release samples
+    rst_n = 1'b1;
+    check_quiet("first cycle after reset");
+    wait_cycles(4);
+
+    random_masks = 1;
+    start_run(40_000_000, 64, 8);
+    for (int link = 0; link < NumLinks; link++) last_time[link] = 40_000_000 + 8;
+    auto_open = 1;
+    auto_depth_close = 1;
+    auto_watermark_close = 1;
+    traffic_on = 1;
+    write_ready_percent = 80;
+    wait_cycles(5000);
+    traffic_on   = 0;
+    random_masks = 0;
+    stop_run();
+  endtask
+
+  initial begin
+    if (!$value$plusargs("TEST_NAME=%s", test_name)) test_name = "tb_router";
+    model = new();
+    cycle = 0;
+    errors = 0;
+    checks = 0;
+    quiet_until = 0;
+    cmd_active = 0;
+    cooldown = 0;
+    stopped_cycles = 0;
+    next_slice_id = 0;
+    auto_open = 0;
+    auto_depth_close = 0;
+    auto_watermark_close = 0;
+    random_masks = 0;
+    traffic_on = 0;
+    starve = 0;
+    trickle = 0;
+    write_ready_percent = 70;
+    st_rtr_started = 1'b0;
+    st_rtr_running = 1'b0;
+    st_rtr_run_start_time = '0;
+    rx_rtr_valid = '0;
+    rx_rtr_item = '0;
+    st_rtr_open_valid = 1'b0;
+    st_rtr_open = '0;
+    st_rtr_close_valid = 1'b0;
+    st_rtr_close_slot = '0;
+    st_rtr_next_mask = '0;
+    bm_pa_page_valid = '0;
+    bm_pa_page = '0;
+    bm_pa_wr_ready = 1'b0;
+    for (int link = 0; link < NumLinks; link++) begin
+      last_time[link] = 0;
+      wm_seen[link]   = 0;
+      for (int outcome = 0; outcome < 5; outcome++) link_outcome[link][outcome] = 0;
+    end
+    for (int page = 0; page < PoolPages; page++) page_pool.push_back(page);
+    page_pool.shuffle();
+
+    rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    wait_cycles(5);
+
+    test_prerun();
+    test_late_hit();
+    test_far_hit();
+    test_straddle();
+    test_masked_fast_link();
+    test_restart_earlier();
+    test_truncation();
+    test_random_traffic();
+    test_after_stop();
+    test_reset_mid_traffic();
+
+    wait_cycles(20);
+    check(page_pool.size() + ready_queue.size() == PoolPages, $sformatf(
+          "%0d pages not returned", PoolPages - page_pool.size() - ready_queue.size()));
+    $display("hits: %0d placed, %0d stale, %0d masked, %0d truncated, %0d pre-run", count_placed,
+             count_stale, count_masked, count_truncated, count_prerun);
+    $display("page assembly: %0d truncated, %0d chains, %0d writes, %0d closes, %0d markers",
+             count_pa_truncated, chains_seen, writes_seen, count_closes, count_markers);
+    check(count_pa_truncated > 0, "ready-queue starvation truncated nothing");
+    check(count_stale > 0 && count_masked > 0 && count_truncated > 0, "a drop reason never hit");
+    errors += int'(u_router.u_bw_hit_router_sva.failures);
+    errors += int'(u_page_assembly.u_bw_page_assembly_sva.failures);
+    $display("%0d checks, %0d errors", checks, errors);
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED: %s", test_name);
+    end else begin
+      $fatal(1, "TEST FAILED: %s", test_name);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,266 @@
+// Hit router checker
+
+module bw_hit_router_sva
+  import bw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic st_rtr_open_valid,
+    input logic rtr_st_open_ready,
+    input win_open_t st_rtr_open,
+    input logic st_rtr_close_valid,
+    input logic rtr_st_close_ready,
+    input slot_t st_rtr_close_slot,
+    input logic [1:0] rtr_pa_valid,
+    input rtr_item_t [1:0] rtr_pa_item,
+    input logic pa_rtr_ready,
+    input logic [1:0] rtr_wm_valid,
+    input link_time_t [1:0] rtr_wm_time,
+    input logic [1:0] rtr_mon_valid,
+    input hit_event_t [1:0] rtr_mon_event,
+
+    input logic grant0_valid,
+    input link_t grant0_index,
+    input logic grant1_valid,
+    input link_t grant1_index,
+    input logic can_grant,
+    input logic [NumLinks-1:0] head_valid,
+    input logic close_apply,
+    input slot_t oldest_slot,
+    input slot_t token_slot,
+    input logic [$clog2(MaxDepth + 1)-1:0] open_count
+);
+
+  // Failures, read by testbenches at the end of a run
+  int unsigned failures;
+
+  localparam int unsigned CloseSlots = 4;
+
+  logic [1:0] close_count_q;
+  slot_t [CloseSlots-1:0] close_slots_q;
+  logic close_fire;
+  logic [NumSlots-1:0] slot_open_q;
+  tick_time_t [NumSlots-1:0] slot_start_q;
+  slice_ticks_t [NumSlots-1:0] slot_ticks_q;
+  link_mask_t [NumSlots-1:0] slot_mask_q;
+  logic pa_fire;
+  logic token_fire;
+
+  assign pa_fire = (|rtr_pa_valid) && pa_rtr_ready;
+  assign token_fire = pa_fire && rtr_pa_valid[0] && rtr_pa_item[0].kind == RTR_CLOSE;
+  assign close_fire = st_rtr_close_valid && rtr_st_close_ready;
+
+  // Queue the closes in flight. A new close can be taken while the previous token waits for
+  // page assembly, so up to two are outstanding.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_count_q <= '0;
+      close_slots_q <= '0;
+    end else begin
+      case ({
+        close_fire, token_fire
+      })
+        2'b10: begin
+          close_slots_q[close_count_q] <= st_rtr_close_slot;
+          close_count_q <= close_count_q + 1'b1;
+        end
+        2'b01: begin
+          close_slots_q <= close_slots_q >> SlotW;
+          close_count_q <= close_count_q - 1'b1;
+        end
+        2'b11: begin
+          close_slots_q <= close_slots_q >> SlotW;
+          close_slots_q[close_count_q-1'b1] <= st_rtr_close_slot;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Shadow the open slices by slot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_open_q  <= '0;
+      slot_start_q <= '0;
+      slot_ticks_q <= '0;
+      slot_mask_q  <= '0;
+    end else begin
+      if (token_fire) begin
+        slot_open_q[rtr_pa_item[0].slot] <= 1'b0;
+      end
+      if (st_rtr_open_valid && rtr_st_open_ready) begin
+        slot_open_q[st_rtr_open.slot]  <= 1'b1;
+        slot_start_q[st_rtr_open.slot] <= st_rtr_open.start;
+        slot_ticks_q[st_rtr_open.slot] <= st_rtr_open.ticks;
+        slot_mask_q[st_rtr_open.slot]  <= st_rtr_open.link_mask;
+      end
+    end
+  end
+
+  // Handshakes
+  a_pa_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (|rtr_pa_valid) && !pa_rtr_ready |=> rtr_pa_valid == $past(
+      rtr_pa_valid
+  ))
+  else begin
+    failures++;
+    $error("a_pa_stable");
+  end
+
+  // Only a valid lane holds a defined item
+  for (genvar lane = 0; lane < 2; lane++) begin : g_held
+    a_pa_stable_item :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     rtr_pa_valid[lane] && !pa_rtr_ready |=>
+                     rtr_pa_item[lane] == $past(
+        rtr_pa_item[lane]
+    ))
+    else begin
+      failures++;
+      $error("a_pa_stable_item");
+    end
+  end
+
+  a_open_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   st_rtr_open_valid && !rtr_st_open_ready |=>
+                   st_rtr_open_valid && st_rtr_open == $past(
+      st_rtr_open
+  ))
+  else begin
+    failures++;
+    $error("a_open_held");
+  end
+
+  a_close_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   st_rtr_close_valid && !rtr_st_close_ready |=>
+                   st_rtr_close_valid && st_rtr_close_slot == $past(
+      st_rtr_close_slot
+  ))
+  else begin
+    failures++;
+    $error("a_close_held");
+  end
+
+  // Grants
+  a_grants_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   can_grant && grant0_valid && grant1_valid |-> grant0_index != grant1_index)
+  else begin
+    failures++;
+    $error("a_grants_distinct");
+  end
+
+  a_grant_has_item :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   can_grant && grant0_valid |-> head_valid[grant0_index] &&
+                   (!grant1_valid || head_valid[grant1_index]))
+  else begin
+    failures++;
+    $error("a_grant_has_item");
+  end
+
+  // Tokens
+  a_token_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (rtr_pa_valid[0] && rtr_pa_item[0].kind == RTR_CLOSE |-> !rtr_pa_valid[1]) and
+                   (rtr_pa_valid[1] |-> rtr_pa_item[1].kind != RTR_CLOSE))
+  else begin
+    failures++;
+    $error("a_token_alone");
+  end
+
+  a_token_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   token_fire |-> close_count_q != '0 && rtr_pa_item[0].slot == close_slots_q[0])
+  else begin
+    failures++;
+    $error("a_token_in_order");
+  end
+
+  a_closes_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) close_fire |-> close_count_q < 2'd2)
+  else begin
+    failures++;
+    $error("a_closes_in_flight");
+  end
+
+  a_close_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   close_apply |-> open_count != '0 && oldest_slot == token_slot)
+  else begin
+    failures++;
+    $error("a_close_oldest");
+  end
+
+  a_window_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   st_rtr_open_valid && rtr_st_open_ready |-> 32'(open_count) < MaxDepth)
+  else begin
+    failures++;
+    $error("a_window_room");
+  end
+
+  // Every placed item lies inside an open slice that has its link
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+    logic [TimeW-1:0] from_start;
+
+    assign from_start = rtr_wm_time[lane].tick_time - slot_start_q[rtr_pa_item[lane].slot];
+
+    a_placed_in_slice :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     rtr_wm_valid[lane] && rtr_pa_valid[lane] |->
+                     rtr_pa_item[lane].kind != RTR_CLOSE &&
+                     rtr_pa_item[lane].link == rtr_wm_time[lane].link &&
+                     slot_open_q[rtr_pa_item[lane].slot] &&
+                     slot_mask_q[rtr_pa_item[lane].slot][rtr_pa_item[lane].link] &&
+                     from_start < TimeW'(slot_ticks_q[rtr_pa_item[lane].slot]) &&
+                     from_start[TickW-1:0] == rtr_pa_item[lane].tick)
+    else begin
+      failures++;
+      $error("a_placed_in_slice");
+    end
+
+    a_drop_not_placed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     rtr_mon_valid[lane] |-> rtr_wm_valid[lane] &&
+                     rtr_mon_event[lane].link == rtr_wm_time[lane].link &&
+                     rtr_mon_event[lane].outcome != DROP_NONE && !rtr_pa_valid[lane])
+    else begin
+      failures++;
+      $error("a_drop_not_placed");
+    end
+  end
+
+endmodule
+
+bind bw_hit_router bw_hit_router_sva u_bw_hit_router_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .st_rtr_open_valid(st_rtr_open_valid),
+    .rtr_st_open_ready(rtr_st_open_ready),
+    .st_rtr_open(st_rtr_open),
+    .st_rtr_close_valid(st_rtr_close_valid),
+    .rtr_st_close_ready(rtr_st_close_ready),
+    .st_rtr_close_slot(st_rtr_close_slot),
+    .rtr_pa_valid(rtr_pa_valid),
+    .rtr_pa_item(rtr_pa_item),
+    .pa_rtr_ready(pa_rtr_ready),
+    .rtr_wm_valid(rtr_wm_valid),
+    .rtr_wm_time(rtr_wm_time),
+    .rtr_mon_valid(rtr_mon_valid),
+    .rtr_mon_event(rtr_mon_event),
+    .grant0_valid(grant0_valid),
+    .grant0_index(grant0_index),
+    .grant1_valid(grant1_valid),
+    .grant1_index(grant1_index),
+    .can_grant(can_grant),
+    .head_valid(head_valid_q),
+    .close_apply(close_apply),
+    .oldest_slot(window_q[0].slot),
+    .token_slot(item_s3[0].close_slot),
+    .open_count(count_q)
+);

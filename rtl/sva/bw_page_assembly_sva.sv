@@ -1,0 +1,227 @@
+// Page assembly checker
+
+module bw_page_assembly_sva
+  import bw_pkg::*;
+#(
+    parameter  int unsigned QUEUE_DEPTH = 8,
+    localparam int unsigned QueueCountW = $clog2(QUEUE_DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [1:0] rtr_pa_valid,
+    input rtr_item_t [1:0] rtr_pa_item,
+    input logic pa_rtr_ready,
+    input logic [1:0] bm_pa_page_valid,
+    input page_t [1:0] bm_pa_page,
+    input logic [1:0] pa_bm_page_take,
+    input logic pa_bm_wr_valid,
+    input wr_req_t pa_bm_wr,
+    input logic bm_pa_wr_ready,
+    input logic [1:0] pa_mon_valid,
+
+    input logic walk_busy,
+    input logic [QueueCountW-1:0] queue_count_next,
+    input link_t [1:0] lane_link,
+    input logic [1:0] lane_valid,
+    input logic [1:0] lane_placed,
+    input logic [1:0] lane_take,
+    input logic [1:0] lane_finalize,
+    input logic [1:0][ChainHitsW-1:0] lane_chain_hits,
+    input logic [1:0][ChainPagesW-1:0] lane_chain_pages
+);
+
+  // Failures, read by testbenches at the end of a run
+  int unsigned failures;
+
+  logic [NumPages-1:0] staged_q;
+  logic [NumPages-1:0] staged_d;
+  logic [NumLinks-1:0][ChainHitsW-1:0] placed_q;
+  logic [NumLinks-1:0][ChainPagesW-1:0] taken_q;
+  logic wr_fire;
+
+  assign wr_fire = pa_bm_wr_valid && bm_pa_wr_ready;
+
+  // Pages from take until their page write leaves
+  always_comb begin
+    staged_d = staged_q;
+    if (wr_fire && pa_bm_wr.kind == WR_PAGE) begin
+      staged_d[pa_bm_wr.page] = 1'b0;
+    end
+    if (pa_bm_page_take[0]) begin
+      staged_d[bm_pa_page[0]] = 1'b1;
+    end
+    if (pa_bm_page_take[1]) begin
+      staged_d[bm_pa_page[1]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      staged_q <= '0;
+    end else begin
+      staged_q <= staged_d;
+    end
+  end
+
+  // Count placed hits and pages of each link's open chain
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      placed_q <= '0;
+      taken_q  <= '0;
+    end else begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (lane_finalize[lane]) begin
+          placed_q[lane_link[lane]] <= ChainHitsW'(lane_placed[lane]);
+          taken_q[lane_link[lane]]  <= ChainPagesW'(lane_take[lane]);
+        end else if (lane_placed[lane]) begin
+          placed_q[lane_link[lane]] <= placed_q[lane_link[lane]] + 1'b1;
+          taken_q[lane_link[lane]]  <= taken_q[lane_link[lane]] + ChainPagesW'(lane_take[lane]);
+        end
+      end
+    end
+  end
+
+  // Handshakes
+  a_wr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pa_bm_wr_valid && !bm_pa_wr_ready |=>
+                   pa_bm_wr_valid && pa_bm_wr == $past(
+      pa_bm_wr
+  ))
+  else begin
+    failures++;
+    $error("a_wr_stable");
+  end
+
+  a_take_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (pa_bm_page_take[0] |-> bm_pa_page_valid[0]) and
+                   (pa_bm_page_take[1] |-> bm_pa_page_valid[1] && pa_bm_page_take[0]))
+  else begin
+    failures++;
+    $error("a_take_offered");
+  end
+
+  a_router_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (|rtr_pa_valid) && !pa_rtr_ready |=> rtr_pa_valid == $past(
+      rtr_pa_valid
+  ))
+  else begin
+    failures++;
+    $error("a_router_stable");
+  end
+
+  // Only a valid lane holds a defined item
+  for (genvar lane = 0; lane < 2; lane++) begin : g_held
+    a_router_stable_item :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     rtr_pa_valid[lane] && !pa_rtr_ready |=>
+                     rtr_pa_item[lane] == $past(
+        rtr_pa_item[lane]
+    ))
+    else begin
+      failures++;
+      $error("a_router_stable_item");
+    end
+  end
+
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_count_next) <= QUEUE_DEPTH)
+  else begin
+    failures++;
+    $error("a_queue_room");
+  end
+
+  a_walk_stops_input :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_busy |-> !pa_rtr_ready)
+  else begin
+    failures++;
+    $error("a_walk_stops_input");
+  end
+
+  a_lanes_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lane_valid[0] && lane_valid[1] |-> lane_link[0] != lane_link[1])
+  else begin
+    failures++;
+    $error("a_lanes_distinct");
+  end
+
+  a_outcome_per_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) pa_mon_valid[0] || pa_mon_valid[1] |-> $past(
+      pa_rtr_ready
+  ))
+  else begin
+    failures++;
+    $error("a_outcome_per_hit");
+  end
+
+  // No page is handed out twice while it is staged, and every page written was staged
+  for (genvar index = 0; index < 2; index++) begin : g_take
+    a_page_unique :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     pa_bm_page_take[index] |-> !staged_q[bm_pa_page[index]])
+    else begin
+      failures++;
+      $error("a_page_unique");
+    end
+  end
+
+  a_take_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pa_bm_page_take[1] |-> bm_pa_page[0] != bm_pa_page[1])
+  else begin
+    failures++;
+    $error("a_take_distinct");
+  end
+
+  a_page_was_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   wr_fire && pa_bm_wr.kind == WR_PAGE |-> staged_q[pa_bm_wr.page])
+  else begin
+    failures++;
+    $error("a_page_was_taken");
+  end
+
+  // A finalized chain holds exactly the hits and pages placed in it
+  for (genvar lane = 0; lane < 2; lane++) begin : g_chain
+    a_chain_counts :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     lane_finalize[lane] |->
+                     lane_chain_hits[lane] == placed_q[lane_link[lane]] &&
+                     lane_chain_pages[lane] == taken_q[lane_link[lane]])
+    else begin
+      failures++;
+      $error("a_chain_counts");
+    end
+  end
+
+endmodule
+
+bind bw_page_assembly bw_page_assembly_sva #(
+    .QUEUE_DEPTH(QueueDepth)
+) u_bw_page_assembly_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rtr_pa_valid(rtr_pa_valid),
+    .rtr_pa_item(rtr_pa_item),
+    .pa_rtr_ready(pa_rtr_ready),
+    .bm_pa_page_valid(bm_pa_page_valid),
+    .bm_pa_page(bm_pa_page),
+    .pa_bm_page_take(pa_bm_page_take),
+    .pa_bm_wr_valid(pa_bm_wr_valid),
+    .pa_bm_wr(pa_bm_wr),
+    .bm_pa_wr_ready(bm_pa_wr_ready),
+    .pa_mon_valid(pa_mon_valid),
+    .walk_busy(walk_busy_q),
+    .queue_count_next(queue_count_next),
+    .lane_link(lane_link),
+    .lane_valid(lane_valid),
+    .lane_placed(lane_placed),
+    .lane_take(lane_take),
+    .lane_finalize(lane_finalize),
+    .lane_chain_hits({lane_chain[1].hits, lane_chain[0].hits}),
+    .lane_chain_pages({lane_chain[1].pages, lane_chain[0].pages})
+);
