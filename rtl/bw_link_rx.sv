@@ -1,0 +1,627 @@
+// Front-end link receiver
+
+module bw_link_rx
+  import bw_pkg::*;
+(
+
+    input logic clk,
+    input logic rst_n,
+
+    // PHY
+    input logic phy_rx_valid,
+    input logic [31:0] phy_rx_data,
+    input logic phy_rx_ctrl,
+
+    // Local time for timestamp extension
+    input tick_time_t tbase_rx_local_time,
+
+    // Items to the router
+    output logic rx_rtr_valid,
+    input logic rtr_rx_ready,
+    output rx_item_t rx_rtr_item,
+
+    // Activity and statistics
+    output logic rx_wm_activity,
+    output rx_events_t rx_mon_events,
+    output rx_counters_t rx_mon_counters
+);
+
+  localparam int unsigned HalfW = TimeW / 2;
+  localparam int unsigned HitOffsetHighW = TimeW - HitOffsetW;
+  localparam int unsigned FifoCountW = $clog2(RxFifoDepth + 1);
+  localparam int unsigned LockCountW = $clog2(LockGoodWords);
+  localparam int unsigned BadCountW = $clog2(LockBadEvents + 2);
+  localparam int unsigned CrcW = 16;
+  localparam logic [CrcW-1:0] CrcInit = 16'hFFFF;
+
+  // Front-end word fields
+  localparam int unsigned FeTypeLsb = 28;
+  localparam int unsigned FeOffsetLsb = 24;
+  localparam int unsigned FeCountLsb = 16;
+
+  // Plausibility limits as 24-bit differences
+  localparam logic [TimestampW-1:0] AheadLimit = TimestampW'(PlausibleAheadTicks);
+  localparam logic [TimestampW-1:0] BehindLimit = TimestampW'(-PlausibleBehindTicks);
+
+  typedef enum logic [2:0] {
+    WORD_HIT,
+    WORD_HEADER,
+    WORD_IDLE,
+    WORD_TRAILER,
+    WORD_UNKNOWN
+  } word_kind_e;
+
+  typedef enum logic [1:0] {
+    FRAME_OUT,
+    FRAME_OPEN,
+    FRAME_SKIP
+  } frame_state_e;
+
+  // Halves of a 48-bit less-than, registered before they are combined
+  typedef struct packed {
+    logic high_less;
+    logic high_equal;
+    logic low_less;
+  } time_compare_t;
+
+  function automatic time_compare_t compare_time(input tick_time_t a, input tick_time_t b);
+    compare_time.high_less  = a[TimeW-1:HalfW] < b[TimeW-1:HalfW];
+    compare_time.high_equal = a[TimeW-1:HalfW] == b[TimeW-1:HalfW];
+    compare_time.low_less   = a[HalfW-1:0] < b[HalfW-1:0];
+  endfunction
+
+  function automatic logic time_less(input time_compare_t compare);
+    return compare.high_less || (compare.high_equal && compare.low_less);
+  endfunction
+
+  // Input stage
+  logic word_valid_s1;
+  logic [31:0] word_data_s1;
+  logic word_ctrl_s1;
+  tick_time_t local_time_s1;
+  word_kind_e word_kind_s1;
+
+  // Difference stage
+  logic word_valid_s2;
+  word_kind_e word_kind_s2;
+  timestamp_t timestamp_s2;
+  timestamp_t time_diff_s2;
+  logic time_borrow_s2;
+  logic [HalfW-1:0] local_high_s2;
+  logic [HalfW-1:0] local_high_inc_s2;
+  logic [HalfW-1:0] local_high_dec_s2;
+  logic [HitOffsetW-1:0] hit_offset_s2;
+  payload_t hit_payload_s2;
+  logic [FrameHitCountW-1:0] trailer_count_s2;
+  logic crc_match_s2;
+  logic [CrcW-1:0] crc_q;
+  logic [CrcW-1:0] crc_seed;
+  logic [CrcW-1:0] crc_next;
+
+  // Extended time stage
+  logic word_valid_s3;
+  word_kind_e word_kind_s3;
+  tick_time_t word_time_s3;
+  logic implausible_s3;
+  logic [HitOffsetW-1:0] hit_offset_s3;
+  payload_t hit_payload_s3;
+  logic [FrameHitCountW-1:0] trailer_count_s3;
+  logic crc_match_s3;
+  logic [HalfW-1:0] word_time_high;
+
+  // Decision stage
+  logic word_valid_s4;
+  word_kind_e word_kind_s4;
+  tick_time_t word_time_s4;
+  logic implausible_s4;
+  logic [HitOffsetW-1:0] hit_offset_s4;
+  payload_t hit_payload_s4;
+  logic [FrameHitCountW-1:0] trailer_count_s4;
+  logic crc_match_s4;
+  time_compare_t behind_accepted_s4;
+  time_compare_t behind_marker_s4;
+  time_compare_t behind_frame_s4;
+
+  // Link state
+  logic locked_q;
+  logic [LockCountW-1:0] good_run_q;
+  logic [BadCountW-1:0] bad_run_q;
+  frame_state_e frame_state_q;
+  logic [FrameHitCountW-1:0] frame_hits_q;
+  logic [HitOffsetW-1:0] last_offset_q;
+  tick_time_t frame_time_q;
+  logic [HitOffsetHighW-1:0] frame_high_inc_q;
+  tick_time_t frame_last_time_q;
+  tick_time_t accepted_time_q;
+  logic accepted_valid_q;
+  logic accepted_marker_q;
+  logic accepted_frame_q;
+
+  // Decision results
+  logic locked_d;
+  logic [LockCountW-1:0] good_run_d;
+  logic [BadCountW-1:0] bad_run_d;
+  frame_state_e frame_state_d;
+  logic frame_start;
+  logic hit_accept;
+  logic marker_accept;
+  logic frame_accept;
+  logic timestamp_bad;
+  logic hit_malformed;
+  logic behind_accepted;
+  logic lock_loss;
+  logic [BadCountW-1:0] bad_events;
+  logic [BadCountW-1:0] bad_sum;
+  rx_events_t events_d;
+  logic [HitOffsetW:0] hit_low_sum;
+  tick_time_t hit_time;
+
+  // FIFO interface
+  logic fifo_write;
+  rx_item_t fifo_write_item;
+  logic fifo_commit;
+  logic fifo_rollback;
+  logic [FifoCountW-1:0] fifo_visible_count;
+  logic [FifoCountW-1:0] fifo_pending_count;
+  logic fifo_full;
+  logic fifo_full_for_idle;
+
+  // Statistics
+  rx_events_t events_all;
+  rx_events_t events_s5;
+  logic frame_accept_s5;
+  logic [FrameHitCountW-1:0] frame_hits_s5;
+  rx_counters_t counters_q;
+
+  // Register the PHY word with the local time it arrived at
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_valid_s1 <= 1'b0;
+    end else begin
+      word_valid_s1 <= phy_rx_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (phy_rx_valid) begin
+      word_data_s1  <= phy_rx_data;
+      word_ctrl_s1  <= phy_rx_ctrl;
+      local_time_s1 <= tbase_rx_local_time;
+    end
+  end
+
+  assign rx_wm_activity = word_valid_s1;
+
+  // Decode the word type
+  always_comb begin
+    if (!word_ctrl_s1) begin
+      word_kind_s1 = WORD_HIT;
+    end else begin
+      unique case (word_data_s1[FeTypeLsb+:4])
+        FeTypeHeader: word_kind_s1 = WORD_HEADER;
+        FeTypeIdle: word_kind_s1 = WORD_IDLE;
+        FeTypeTrailer: word_kind_s1 = WORD_TRAILER;
+        default: word_kind_s1 = WORD_UNKNOWN;
+      endcase
+    end
+  end
+
+  // Run the frame CRC over the header and hit words
+  assign crc_seed = (word_kind_s1 == WORD_HEADER) ? CrcInit : crc_q;
+
+  bw_crc16 #(
+      .DATA_W(32)
+  ) u_crc16 (
+      .crc_in(crc_seed),
+      .data(word_data_s1),
+      .crc_out(crc_next)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_q <= CrcInit;
+    end else if (word_valid_s1 && (word_kind_s1 == WORD_HEADER || word_kind_s1 == WORD_HIT)) begin
+      crc_q <= crc_next;
+    end
+  end
+
+  // Take the 24-bit difference from local time
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_valid_s2 <= 1'b0;
+    end else begin
+      word_valid_s2 <= word_valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (word_valid_s1) begin
+      word_kind_s2 <= word_kind_s1;
+      timestamp_s2 <= word_data_s1[TimestampW-1:0];
+      {time_borrow_s2, time_diff_s2} <=
+          {1'b0, word_data_s1[TimestampW-1:0]} - {1'b0, local_time_s1[HalfW-1:0]};
+      local_high_s2 <= local_time_s1[TimeW-1:HalfW];
+      local_high_inc_s2 <= local_time_s1[TimeW-1:HalfW] + 1'b1;
+      local_high_dec_s2 <= local_time_s1[TimeW-1:HalfW] - 1'b1;
+      hit_offset_s2 <= word_data_s1[FeOffsetLsb+:HitOffsetW];
+      hit_payload_s2 <= word_data_s1[PayloadW-1:0];
+      trailer_count_s2 <= word_data_s1[FeCountLsb+:FrameHitCountW];
+      crc_match_s2 <= (word_data_s1[CrcW-1:0] == crc_q);
+    end
+  end
+
+  // Pick the upper half nearest local time and check plausibility
+  always_comb begin
+    word_time_high = local_high_s2;
+    if (time_borrow_s2 && !time_diff_s2[TimestampW-1]) begin
+      word_time_high = local_high_inc_s2;
+    end else if (!time_borrow_s2 && time_diff_s2[TimestampW-1]) begin
+      word_time_high = local_high_dec_s2;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_valid_s3 <= 1'b0;
+    end else begin
+      word_valid_s3 <= word_valid_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (word_valid_s2) begin
+      word_kind_s3 <= word_kind_s2;
+      word_time_s3 <= {word_time_high, timestamp_s2};
+      implausible_s3 <= time_diff_s2[TimestampW-1] ? (time_diff_s2 < BehindLimit)
+                                                   : (time_diff_s2 > AheadLimit);
+      hit_offset_s3 <= hit_offset_s2;
+      hit_payload_s3 <= hit_payload_s2;
+      trailer_count_s3 <= trailer_count_s2;
+      crc_match_s3 <= crc_match_s2;
+    end
+  end
+
+  // Compare with the last accepted time and with the two times the word ahead
+  // may accept this cycle. The decision stage picks the right one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_valid_s4 <= 1'b0;
+    end else begin
+      word_valid_s4 <= word_valid_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (word_valid_s3) begin
+      word_kind_s4 <= word_kind_s3;
+      word_time_s4 <= word_time_s3;
+      implausible_s4 <= implausible_s3;
+      hit_offset_s4 <= hit_offset_s3;
+      hit_payload_s4 <= hit_payload_s3;
+      trailer_count_s4 <= trailer_count_s3;
+      crc_match_s4 <= crc_match_s3;
+      behind_accepted_s4 <= compare_time(word_time_s3, accepted_time_q);
+      behind_marker_s4 <= compare_time(word_time_s3, word_time_s4);
+      behind_frame_s4 <= compare_time(word_time_s3, frame_last_time_q);
+    end
+  end
+
+  // Add the hit offset to the frame time
+  assign hit_low_sum = {1'b0, frame_time_q[HitOffsetW-1:0]} + {1'b0, hit_offset_s4};
+  assign hit_time = {
+    hit_low_sum[HitOffsetW] ? frame_high_inc_q : frame_time_q[TimeW-1:HitOffsetW],
+    hit_low_sum[HitOffsetW-1:0]
+  };
+
+  // Select the regression result against the newest accepted time
+  always_comb begin
+    if (accepted_marker_q) begin
+      behind_accepted = time_less(behind_marker_s4);
+    end else if (accepted_frame_q) begin
+      behind_accepted = time_less(behind_frame_s4);
+    end else begin
+      behind_accepted = time_less(behind_accepted_s4);
+    end
+  end
+
+  assign timestamp_bad = implausible_s4 || (accepted_valid_q && behind_accepted);
+
+  // Check FIFO room. An idle inside a frame finds the room left after the rollback.
+  assign fifo_full = (fifo_visible_count + fifo_pending_count) == FifoCountW'(RxFifoDepth);
+  assign fifo_full_for_idle = (frame_state_q == FRAME_OPEN) ?
+      (fifo_visible_count == FifoCountW'(RxFifoDepth)) : fifo_full;
+
+  // Flag a hit past the frame limit or with a decreasing offset
+  assign hit_malformed = (frame_hits_q == FrameHitCountW'(FrameMaxHits)) ||
+      (hit_offset_s4 < last_offset_q);
+
+  // Decide what the word does to the frame and the FIFO
+  always_comb begin
+    frame_state_d = frame_state_q;
+    frame_start = 1'b0;
+    hit_accept = 1'b0;
+    marker_accept = 1'b0;
+    frame_accept = 1'b0;
+    fifo_rollback = 1'b0;
+    events_d = '0;
+
+    if (word_valid_s4 && !locked_q) begin
+      unique case (word_kind_s4)
+        WORD_HEADER: frame_state_d = FRAME_SKIP;
+        WORD_IDLE, WORD_TRAILER: frame_state_d = FRAME_OUT;
+        default: ;
+      endcase
+    end else if (word_valid_s4) begin
+      unique case (word_kind_s4)
+        WORD_HEADER: begin
+          if (frame_state_q == FRAME_OPEN) begin
+            events_d.framing_error = 1'b1;
+            fifo_rollback = 1'b1;
+          end
+          if (timestamp_bad) begin
+            events_d.timestamp_error = 1'b1;
+            frame_state_d = FRAME_SKIP;
+          end else begin
+            frame_start   = 1'b1;
+            frame_state_d = FRAME_OPEN;
+          end
+        end
+
+        WORD_IDLE: begin
+          if (frame_state_q == FRAME_OPEN) begin
+            events_d.framing_error = 1'b1;
+            fifo_rollback = 1'b1;
+          end
+          frame_state_d = FRAME_OUT;
+          if (timestamp_bad) begin
+            events_d.timestamp_error = 1'b1;
+          end else if (fifo_full_for_idle) begin
+            events_d.overflow = 1'b1;
+          end else begin
+            marker_accept = 1'b1;
+          end
+        end
+
+        WORD_TRAILER: begin
+          frame_state_d = FRAME_OUT;
+          if (frame_state_q == FRAME_OUT) begin
+            events_d.framing_error = 1'b1;
+          end else if (frame_state_q == FRAME_OPEN) begin
+            if (trailer_count_s4 != frame_hits_q) begin
+              events_d.framing_error = 1'b1;
+              fifo_rollback = 1'b1;
+            end else if (!crc_match_s4) begin
+              events_d.crc_error = 1'b1;
+              fifo_rollback = 1'b1;
+            end else begin
+              frame_accept = 1'b1;
+            end
+          end
+        end
+
+        WORD_UNKNOWN: begin
+          events_d.framing_error = 1'b1;
+          fifo_rollback = (frame_state_q == FRAME_OPEN);
+          frame_state_d = FRAME_SKIP;
+        end
+
+        default: begin
+          if (frame_state_q == FRAME_OUT) begin
+            events_d.framing_error = 1'b1;
+            frame_state_d = FRAME_SKIP;
+          end else if (frame_state_q == FRAME_OPEN) begin
+            if (hit_malformed) begin
+              events_d.framing_error = 1'b1;
+              fifo_rollback = 1'b1;
+              frame_state_d = FRAME_SKIP;
+            end else if (fifo_full) begin
+              events_d.overflow = 1'b1;
+              fifo_rollback = 1'b1;
+              frame_state_d = FRAME_SKIP;
+            end else begin
+              hit_accept = 1'b1;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // Track lock. A word with a good frame or idle clears the bad run, otherwise
+  // its error events add to it.
+  assign bad_events = BadCountW'(events_d.framing_error) + BadCountW'(events_d.crc_error) +
+      BadCountW'(events_d.timestamp_error) + BadCountW'(events_d.overflow);
+  assign bad_sum = bad_run_q + bad_events;
+  assign lock_loss = word_valid_s4 && locked_q && !marker_accept && !frame_accept &&
+      (bad_sum >= BadCountW'(LockBadEvents));
+
+  always_comb begin
+    locked_d   = locked_q;
+    good_run_d = good_run_q;
+    bad_run_d  = bad_run_q;
+    if (word_valid_s4 && !locked_q) begin
+      if (word_kind_s4 == WORD_UNKNOWN) begin
+        good_run_d = '0;
+      end else if (word_kind_s4 != WORD_HIT) begin
+        if (good_run_q == LockCountW'(LockGoodWords - 1)) begin
+          locked_d   = 1'b1;
+          good_run_d = '0;
+          bad_run_d  = '0;
+        end else begin
+          good_run_d = good_run_q + 1'b1;
+        end
+      end
+    end else if (word_valid_s4) begin
+      if (marker_accept || frame_accept) begin
+        bad_run_d = '0;
+      end else if (lock_loss) begin
+        locked_d  = 1'b0;
+        bad_run_d = '0;
+      end else begin
+        bad_run_d = bad_sum;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locked_q   <= 1'b0;
+      good_run_q <= '0;
+      bad_run_q  <= '0;
+    end else if (word_valid_s4) begin
+      locked_q   <= locked_d;
+      good_run_q <= good_run_d;
+      bad_run_q  <= bad_run_d;
+    end
+  end
+
+  // Advance the frame state. A frame left open by a lock loss ends at the next
+  // control word, which the unlocked branch handles before lock can return.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_state_q <= FRAME_OUT;
+    end else if (word_valid_s4) begin
+      frame_state_q <= frame_state_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_hits_q  <= '0;
+      last_offset_q <= '0;
+    end else if (frame_start) begin
+      frame_hits_q  <= '0;
+      last_offset_q <= '0;
+    end else if (hit_accept) begin
+      frame_hits_q  <= frame_hits_q + 1'b1;
+      last_offset_q <= hit_offset_s4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (frame_start) begin
+      frame_time_q <= word_time_s4;
+      frame_high_inc_q <= word_time_s4[TimeW-1:HitOffsetW] + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (frame_start) begin
+      frame_last_time_q <= word_time_s4;
+    end else if (hit_accept) begin
+      frame_last_time_q <= hit_time;
+    end
+  end
+
+  // Remember the last accepted time for the regression check
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accepted_valid_q <= 1'b0;
+    end else if (lock_loss) begin
+      accepted_valid_q <= 1'b0;
+    end else if (marker_accept || frame_accept) begin
+      accepted_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (marker_accept) begin
+      accepted_time_q <= word_time_s4;
+    end else if (frame_accept) begin
+      accepted_time_q <= frame_last_time_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accepted_marker_q <= 1'b0;
+      accepted_frame_q  <= 1'b0;
+    end else begin
+      accepted_marker_q <= marker_accept;
+      accepted_frame_q  <= frame_accept;
+    end
+  end
+
+  // Write hits uncommitted and markers committed
+  assign fifo_write  = hit_accept || marker_accept;
+  assign fifo_commit = frame_accept || marker_accept;
+
+  always_comb begin
+    if (marker_accept) begin
+      fifo_write_item.kind = ITEM_MARKER;
+      fifo_write_item.tick_time = word_time_s4;
+      fifo_write_item.payload = '0;
+    end else begin
+      fifo_write_item.kind = ITEM_HIT;
+      fifo_write_item.tick_time = hit_time;
+      fifo_write_item.payload = hit_payload_s4;
+    end
+  end
+
+  bw_link_rx_fifo u_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write_valid(fifo_write),
+      .write_item(fifo_write_item),
+      .commit(fifo_commit),
+      .rollback(fifo_rollback),
+      .visible_count(fifo_visible_count),
+      .pending_count(fifo_pending_count),
+      .out_valid(rx_rtr_valid),
+      .out_ready(rtr_rx_ready),
+      .out_item(rx_rtr_item)
+  );
+
+  // Register events, then count them a cycle later
+  always_comb begin
+    events_all = events_d;
+    events_all.lock_loss = lock_loss;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      events_s5 <= '0;
+      frame_accept_s5 <= 1'b0;
+    end else begin
+      events_s5 <= events_all;
+      frame_accept_s5 <= frame_accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (frame_accept) begin
+      frame_hits_s5 <= frame_hits_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counters_q <= '0;
+    end else begin
+      if (frame_accept_s5) begin
+        counters_q.frames <= counters_q.frames + 1'b1;
+        counters_q.hits   <= counters_q.hits + 32'(frame_hits_s5);
+      end
+      if (events_s5.crc_error) begin
+        counters_q.crc_errors <= counters_q.crc_errors + 1'b1;
+      end
+      if (events_s5.framing_error) begin
+        counters_q.framing_errors <= counters_q.framing_errors + 1'b1;
+      end
+      if (events_s5.lock_loss) begin
+        counters_q.lock_losses <= counters_q.lock_losses + 1'b1;
+      end
+      if (events_s5.timestamp_error) begin
+        counters_q.timestamp_errors <= counters_q.timestamp_errors + 1'b1;
+      end
+      if (events_s5.overflow) begin
+        counters_q.overflows <= counters_q.overflows + 1'b1;
+      end
+      counters_q.locked <= locked_q;
+    end
+  end
+
+  assign rx_mon_events   = events_s5;
+  assign rx_mon_counters = counters_q;
+
+endmodule

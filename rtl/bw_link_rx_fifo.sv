@@ -1,0 +1,117 @@
+// Receiver FIFO with frame commit
+
+module bw_link_rx_fifo
+  import bw_pkg::*;
+#(
+    localparam int unsigned IndexW = $clog2(RxFifoDepth),
+    localparam int unsigned CountW = $clog2(RxFifoDepth + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Frame side
+    input logic write_valid,
+    input rx_item_t write_item,
+    input logic commit,
+    input logic rollback,
+    output logic [CountW-1:0] visible_count,
+    output logic [CountW-1:0] pending_count,
+
+    // Router side
+    output logic out_valid,
+    input logic out_ready,
+    output rx_item_t out_item
+);
+
+  rx_item_t entry_q[RxFifoDepth];
+
+  logic [IndexW-1:0] read_index_q;
+  logic [IndexW-1:0] commit_index_q;
+  logic [IndexW-1:0] write_index_q;
+  logic [CountW-1:0] visible_count_q;
+  logic [CountW-1:0] pending_count_q;
+
+  logic pop;
+  logic [IndexW-1:0] write_base;
+  logic [IndexW-1:0] write_next;
+  logic [CountW-1:0] pending_kept;
+  logic [CountW-1:0] pending_written;
+
+  function automatic logic [IndexW-1:0] next_index(input logic [IndexW-1:0] index);
+    return (index == IndexW'(RxFifoDepth - 1)) ? '0 : index + 1'b1;
+  endfunction
+
+  assign pop = out_valid && out_ready;
+
+  // Apply a rollback before the write of the same cycle
+  assign write_base = rollback ? commit_index_q : write_index_q;
+  assign write_next = write_valid ? next_index(write_base) : write_base;
+  assign pending_kept = rollback ? '0 : pending_count_q;
+  assign pending_written = pending_kept + CountW'(write_valid);
+
+  // Store entries
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < RxFifoDepth; i++) begin
+      if (write_valid && (write_base == IndexW'(i))) begin
+        entry_q[i] <= write_item;
+      end
+    end
+  end
+
+  // Move the pointers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_index_q <= '0;
+    end else if (pop) begin
+      read_index_q <= next_index(read_index_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_index_q <= '0;
+    end else if (write_valid || rollback) begin
+      write_index_q <= write_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_index_q <= '0;
+    end else if (commit) begin
+      commit_index_q <= write_next;
+    end
+  end
+
+  // Count visible and uncommitted entries
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_count_q <= '0;
+    end else if (write_valid || commit || rollback) begin
+      pending_count_q <= commit ? '0 : pending_written;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      visible_count_q <= '0;
+    end else if (pop || commit) begin
+      visible_count_q <= visible_count_q - CountW'(pop) + (commit ? pending_written : '0);
+    end
+  end
+
+  assign visible_count = visible_count_q;
+  assign pending_count = pending_count_q;
+  assign out_valid = (visible_count_q != '0);
+
+  // Select the head entry. The loop keeps the read inside the 40 entries.
+  always_comb begin
+    out_item = entry_q[0];
+    for (int i = 1; i < RxFifoDepth; i++) begin
+      if (read_index_q == IndexW'(i)) begin
+        out_item = entry_q[i];
+      end
+    end
+  end
+
+endmodule

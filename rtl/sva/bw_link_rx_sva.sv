@@ -1,0 +1,188 @@
+// Link receiver assertions
+
+module bw_link_rx_sva
+  import bw_pkg::*;
+#(
+    localparam int unsigned CountW = $clog2(RxFifoDepth + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic rx_rtr_valid,
+    input logic rtr_rx_ready,
+    input rx_item_t rx_rtr_item,
+    input rx_events_t rx_mon_events,
+    input rx_counters_t rx_mon_counters,
+
+    input logic locked,
+    input logic fifo_write,
+    input logic fifo_commit,
+    input logic fifo_rollback,
+    input logic [CountW-1:0] fifo_visible_count,
+    input logic [CountW-1:0] fifo_pending_count
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  logic pop;
+  logic [31:0] committed_total_q;
+  logic [31:0] popped_total_q;
+  logic [31:0] order_from_q;
+  tick_time_t last_popped_time_q;
+  logic [CountW:0] fifo_total;
+  logic [CountW-1:0] committed_now;
+
+  assign pop = rx_rtr_valid && rtr_rx_ready;
+  assign fifo_total = fifo_visible_count + fifo_pending_count;
+  assign committed_now = (fifo_rollback ? '0 : fifo_pending_count) + CountW'(fifo_write);
+
+  // Count entries made visible and entries taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      committed_total_q <= '0;
+      popped_total_q <= '0;
+    end else begin
+      if (fifo_commit) begin
+        committed_total_q <= committed_total_q + 32'(committed_now);
+      end
+      if (pop) begin
+        popped_total_q <= popped_total_q + 1'b1;
+      end
+    end
+  end
+
+  // Restart the order check for items committed after a lock loss
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_from_q <= '0;
+    end else if (rx_mon_events.lock_loss) begin
+      order_from_q <= committed_total_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      last_popped_time_q <= rx_rtr_item.tick_time;
+    end
+  end
+
+  // Router handshake
+  a_valid_held :
+  assert property (rx_rtr_valid && !rtr_rx_ready |=> rx_rtr_valid);
+
+  a_item_stable :
+  assert property (rx_rtr_valid && !rtr_rx_ready |=> $stable(rx_rtr_item));
+
+  a_item_known :
+  assert property (rx_rtr_valid |-> !$isunknown(rx_rtr_item));
+
+  // FIFO bounds
+  a_fifo_bound :
+  assert property (fifo_total <= (CountW + 1)'(RxFifoDepth));
+
+  a_pending_bound :
+  assert property (fifo_pending_count <= CountW'(FrameMaxHits));
+
+  a_write_room :
+  assert property (fifo_write && !fifo_rollback |-> fifo_total < (CountW + 1)'(RxFifoDepth));
+
+  a_write_room_after_rollback :
+  assert property (fifo_write && fifo_rollback |-> fifo_visible_count < CountW'(RxFifoDepth));
+
+  a_rollback_commit_marker :
+  assert property (fifo_commit && fifo_rollback |-> fifo_write);
+
+  // Only committed entries reach the router
+  a_visible_committed :
+  assert property (32'(fifo_visible_count) == committed_total_q - popped_total_q);
+
+  a_valid_committed :
+  assert property (rx_rtr_valid == (committed_total_q != popped_total_q));
+
+  // Items leave in time order while the link stays locked
+  a_time_order :
+  assert property (pop && (popped_total_q > order_from_q) |->
+                   rx_rtr_item.tick_time >= last_popped_time_q);
+
+  // Error events only while locked, lock loss exactly when lock falls
+  a_events_locked :
+  assert property ((rx_mon_events.crc_error || rx_mon_events.framing_error ||
+                    rx_mon_events.timestamp_error || rx_mon_events.overflow) |-> $past(
+      locked
+  ));
+
+  a_lock_loss_fell :
+  assert property (rx_mon_events.lock_loss == $fell(locked));
+
+  // Counters rise by one per event
+  a_crc_count :
+  assert property (rx_mon_counters.crc_errors == $past(
+      rx_mon_counters.crc_errors
+  ) + 16'($past(
+      rx_mon_events.crc_error
+  )));
+
+  a_framing_count :
+  assert property (rx_mon_counters.framing_errors == $past(
+      rx_mon_counters.framing_errors
+  ) + 16'($past(
+      rx_mon_events.framing_error
+  )));
+
+  a_lock_loss_count :
+  assert property (rx_mon_counters.lock_losses == $past(
+      rx_mon_counters.lock_losses
+  ) + 16'($past(
+      rx_mon_events.lock_loss
+  )));
+
+  a_timestamp_count :
+  assert property (rx_mon_counters.timestamp_errors == $past(
+      rx_mon_counters.timestamp_errors
+  ) + 16'($past(
+      rx_mon_events.timestamp_error
+  )));
+
+  a_overflow_count :
+  assert property (rx_mon_counters.overflows == $past(
+      rx_mon_counters.overflows
+  ) + 16'($past(
+      rx_mon_events.overflow
+  )));
+
+  a_frames_count :
+  assert property ($changed(
+      rx_mon_counters.frames
+  ) |-> rx_mon_counters.frames == $past(
+      rx_mon_counters.frames
+  ) + 1'b1);
+
+  a_hits_count :
+  assert property ($changed(
+      rx_mon_counters.hits
+  ) |-> $changed(
+      rx_mon_counters.frames
+  ) && (rx_mon_counters.hits - $past(
+      rx_mon_counters.hits
+  ) <= 32'(FrameMaxHits)));
+
+endmodule
+
+bind bw_link_rx bw_link_rx_sva u_link_rx_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rx_rtr_valid(rx_rtr_valid),
+    .rtr_rx_ready(rtr_rx_ready),
+    .rx_rtr_item(rx_rtr_item),
+    .rx_mon_events(rx_mon_events),
+    .rx_mon_counters(rx_mon_counters),
+    .locked(locked_q),
+    .fifo_write(fifo_write),
+    .fifo_commit(fifo_commit),
+    .fifo_rollback(fifo_rollback),
+    .fifo_visible_count(fifo_visible_count),
+    .fifo_pending_count(fifo_pending_count)
+);
