@@ -662,6 +662,7 @@ module tb_link_rx;
   initial begin
     longint start_count;
     longint base;
+    longint silence_end;
     fe_word_t words[$];
     bit [15:0] check_crc;
     string check_text;
@@ -879,6 +880,22 @@ module tb_link_rx;
     gen_time   = 48'h1234_5900_0100;
     ready_mode = READY_RANDOM;
     drain("timestamp wrap");
+
+    // Resume after 0.3 s of silence, far past half the 24-bit range
+    $display("[%0t] long silence", $time);
+    ready_mode = READY_LOW;
+    gap(DrainCycles);
+    start_count = m_counts.frames;
+    set_local_time(local_time + 48'd12_000_000);
+    silence_end = local_time - 48'd900;
+    build_frame(silence_end, 5, words, 4);
+    send_all(words, 0);
+    expect_step("frame after long silence", start_count, m_counts.frames, 1);
+    check_equal("items after long silence", expected_q.size(), 5);
+    check_equal("first hit after long silence", expected_q[0].tick_time, silence_end);
+    gen_time   = local_time;
+    ready_mode = READY_RANDOM;
+    drain("long silence");
 
     // Reset in the middle of a frame
     $display("[%0t] reset mid-frame", $time);
