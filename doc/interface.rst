@@ -224,11 +224,17 @@ Lock
 ~~~~
 
 After reset a receiver is unlocked. It locks after four consecutive
-well-formed control words (header, trailer or idle type). While unlocked it
-passes nothing on and counts no error, and a frame whose header arrived
-before lock is ignored. A locked receiver loses lock after four dropped
-frames or error events in a row with no good frame or good idle between them,
-and counts one lock loss. It then needs four good control words again.
+well-formed control words (header, trailer or idle type). Hit words neither
+count towards lock nor break the run, and a word of unknown type starts the
+count again. The word that completes the run is still handled as unlocked,
+so a header there starts a frame that is ignored. While unlocked the
+receiver passes nothing on and counts no error.
+
+A locked receiver loses lock after four error events in a row with no good
+frame or good idle between them, and counts one lock loss. Overflows count
+as error events. A word that commits a frame or a time marker clears the
+run. After a lock loss the receiver forgets the link's last accepted time
+and needs four good control words again.
 
 Errors
 ~~~~~~
@@ -266,8 +272,19 @@ failing frame is dropped whole. Each error below is counted once.
    * - Receiver buffer full when an idle passes its checks
      - The idle, ``OVERFLOWS``
 
-The link's last accepted time is the latest of its last accepted idle time,
-frame time and hit time. The receiver buffer holds 40 entries, one committed
+After an error inside a frame, or a stray hit or unknown word outside one,
+the receiver discards words up to the next header, idle or trailer. A
+trailer there ends the discard without a further error, so a broken frame
+counts one error. An unknown type is always counted. An idle inside an open
+frame drops the frame with one framing error and is then handled as a normal
+idle. A trailer whose count and CRC are both wrong counts as a framing error
+only. A header inside a frame that also has a bad timestamp counts both
+errors.
+
+The link's last accepted time is updated only by a committed frame (its last
+hit, or its header when it has no hits) and by a time marker written to the
+receiver buffer. Each timestamp is extended against local time in the cycle
+the word is presented. The receiver buffer holds 40 entries, one committed
 frame plus one frame being received plus idles.
 
 Time-slices
@@ -349,6 +366,36 @@ state uses about 47% of the pages: the open window holds about 37.5%, and
 slices being emitted and the 40 us link skew add the rest. ``STAGE_HIGH`` can
 be set above that figure.
 
+Admission control
+~~~~~~~~~~~~~~~~~
+
+Admission control is not built in this release. When it is, it follows
+these rules, which a test of it must check.
+
+* Overload is set when PAGES_USED reaches ``HIGH`` or the free slots fall
+  to the reserve, and clears when PAGES_USED falls below ``LOW`` with free
+  slots above the reserve. Free slots are 32 minus the distance from the
+  oldest slice not yet released to the next slice to open, so a slot held
+  by a record waiting on an uplink in XOFF counts as used even while other
+  slots are free.
+* The policy is taken from the newest open slice's epoch.
+* HOLD: while overloaded, ``fe_hold`` is raised on every enabled link as
+  long as some closed slice can still drain without a further close. Only
+  when none can are links still inside the oldest open slice exempted, so
+  that slice can close. A held front end stops hits within 80 ticks.
+* TRUNCATE: every slice that opens during overload is truncated. When the
+  next slice cannot open because its slot is busy, hits waiting for it are
+  dropped, counted as truncated, and every slice they belong to is flagged
+  truncated when it is emitted.
+
+Triggered mode settings
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Triggered mode is not built in this release and is refused at validation.
+When it is, the retained pages check (code 9) also applies, and a write to
+``TRIGGER_LATENCY`` while a triggered slice is open or armed is refused with
+PSLVERR, so that the check made at commit time stays true.
+
 Uplink records
 --------------
 
@@ -377,7 +424,8 @@ bit 31 set and hit items have it clear. The last beat of a record has
      - [15:0] start time [47:32], [31:16] zero.
    * - H4
      - [31] mode (0 streaming), [30:28] uplink count, [27:21] zero, [20:8]
-       slice ticks, [7:0] record flags.
+       slice ticks, [7:0] record flags as known when the record starts (bits
+       0 to 5).
    * - H5
      - [23:0] link mask of the slice, [31:24] zero.
    * - H6
@@ -388,10 +436,12 @@ bit 31 set and hit items have it clear. The last beat of a record has
      - A control item, the link's hit items, and a pad item if the block
        would otherwise end in the middle of a beat.
    * - T0
-     - [31:28] = 0xE, [27:8] zero, [7:0] record flags.
+     - [31:28] = 0xE, [27:8] zero, [7:0] final record flags, with the error
+       found while reading.
    * - T1
-     - Number of hit items in the record. For a truncated slice, the number
-       of hits discarded with its pages.
+     - Sum of the hit counts of the control items (pad items that stand in
+       for unreadable hits included). For a truncated slice, the number of
+       hits discarded with its pages.
    * - T2
      - [31:16] epoch, [15:8] zero, [7:0] number of link blocks.
    * - T3
@@ -407,8 +457,8 @@ T3.
    * - Item
      - Fields
    * - Control
-     - [31:28] = 0xC, [27] zero, [26] chain cut short by an uncorrectable
-       page descriptor, [25] uncorrectable data in this block, [24] link
+     - [31:28] = 0xC, [27] zero, [26] the link's chain descriptor was
+       uncorrectable and the block holds no hit items, [25] zero, [24] link
        dead at close, [23:21] zero, [20:16] link, [15:0] hit items in the
        block.
    * - Hit
@@ -420,6 +470,13 @@ T3.
 A block is present for each link with at least one placed hit in the slice,
 in ascending link order, and hits appear in the order the link sent them. A
 truncated slice has no blocks.
+
+The control item is sent before the link's pages are read. When a page
+descriptor turns out to be uncorrectable, the rest of the chain cannot be
+followed, so the remaining hit positions of the block are filled with pad
+items and the block keeps the length its control item announced. Hit data
+with an uncorrectable codeword is sent as read. Both errors set record flag
+7 in T0.
 
 .. list-table:: Record flags (H4 and T0 bits [7:0])
    :header-rows: 1
@@ -440,7 +497,8 @@ truncated slice has no blocks.
    * - 5
      - Trigger overflow (triggered mode, not used in this release).
    * - 6
-     - A single-bit error was corrected while reading this record.
+     - Zero in this release. Corrected errors are counted in
+       ECC_CORRECTED.
    * - 7
      - An uncorrectable error was found while reading this record.
 
