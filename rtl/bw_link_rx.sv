@@ -429,8 +429,9 @@ module bw_link_rx
 
   // Track lock. A word with a good frame or idle clears the bad run, otherwise
   // its error events add to it.
+  // Leave overflows out because they come from back-pressure, not from the link
   assign bad_events = BadCountW'(events_d.framing_error) + BadCountW'(events_d.crc_error) +
-      BadCountW'(events_d.timestamp_error) + BadCountW'(events_d.overflow);
+      BadCountW'(events_d.timestamp_error);
   assign bad_sum = bad_run_q + bad_events;
   assign lock_loss = word_valid_s4 && locked_q && !marker_accept && !frame_accept &&
       (bad_sum >= BadCountW'(LockBadEvents));

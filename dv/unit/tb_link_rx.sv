@@ -237,7 +237,6 @@ module tb_link_rx;
         bad++;
       end else if (expected_q.size() >= FifoDepth) begin
         m_counts.overflows++;
-        bad++;
       end else begin
         expected_q.push_back('{kind: ITEM_MARKER, tick_time: word_time, payload: '0});
         m_accepted_time = word_time;
@@ -287,7 +286,6 @@ module tb_link_rx;
         m_frame = FRAME_DROPPED;
       end else if (expected_q.size() + m_frame_items.size() >= FifoDepth) begin
         m_counts.overflows++;
-        bad++;
         m_frame_items.delete();
         m_frame = FRAME_DROPPED;
       end else begin
