@@ -231,8 +231,9 @@ so a header there starts a frame that is ignored. While unlocked the
 receiver passes nothing on and counts no error.
 
 A locked receiver loses lock after four error events in a row with no good
-frame or good idle between them, and counts one lock loss. Overflows count
-as error events. A word that commits a frame or a time marker clears the
+frame or good idle between them, and counts one lock loss. Overflows are not
+counted as error events, because they come from back-pressure inside the
+block. A word that commits a frame or a time marker clears the
 run. After a lock loss the receiver forgets the link's last accepted time
 and needs four good control words again.
 
