@@ -1,0 +1,112 @@
+// Local tick time
+
+module bw_timebase
+  import bw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Timing system stream
+    input logic tim_valid,
+    input logic tim_kind,
+    input timestamp_t tim_timestamp,
+
+    // Run start load
+    input logic cfg_tbase_load,
+    input tick_time_t cfg_tbase_time,
+
+    // Local time
+    output tick_time_t tbase_local_time,
+    output logic tbase_tick
+);
+
+  localparam int unsigned PhaseW = $clog2(CyclesPerTick);
+  localparam int unsigned HalfW = TimeW / 2;
+  localparam logic TimKindTime = 1'b0;
+
+  logic [PhaseW-1:0] phase_q;
+  tick_time_t local_time_q;
+  logic tick_s0;
+
+  logic time_valid_s1;
+  logic [TimestampW-1:0] time_diff_s1;
+  tick_time_t time_base_s1;
+
+  logic time_valid_s2;
+  logic [HalfW:0] time_low_sum_s2;
+  logic [HalfW-1:0] time_high_s2;
+  logic time_diff_negative_s2;
+
+  logic [HalfW-1:0] time_high_adjust;
+  tick_time_t time_loaded;
+
+  // Advance one tick every 15 cycles
+  assign tick_s0 = (phase_q == PhaseW'(CyclesPerTick - 1));
+
+  // Take the difference from local time, modulo 2^24
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_valid_s1 <= 1'b0;
+    end else begin
+      time_valid_s1 <= tim_valid && (tim_kind == TimKindTime) && !cfg_tbase_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tim_valid) begin
+      time_diff_s1 <= tim_timestamp - local_time_q[TimestampW-1:0];
+      time_base_s1 <= local_time_q;
+    end
+  end
+
+  // Add the signed difference, low half first
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_valid_s2 <= 1'b0;
+    end else begin
+      time_valid_s2 <= time_valid_s1 && !cfg_tbase_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (time_valid_s1) begin
+      time_low_sum_s2 <= {1'b0, time_base_s1[HalfW-1:0]} + {1'b0, time_diff_s1};
+      time_high_s2 <= time_base_s1[TimeW-1:HalfW];
+      time_diff_negative_s2 <= time_diff_s1[TimestampW-1];
+    end
+  end
+
+  // Carry in plus sign extension gives -1, 0 or +1 on the high half
+  always_comb begin
+    time_high_adjust = time_high_s2;
+    if (time_low_sum_s2[HalfW] && !time_diff_negative_s2) begin
+      time_high_adjust = time_high_s2 + 1'b1;
+    end else if (!time_low_sum_s2[HalfW] && time_diff_negative_s2) begin
+      time_high_adjust = time_high_s2 - 1'b1;
+    end
+    time_loaded = {time_high_adjust, time_low_sum_s2[HalfW-1:0]};
+  end
+
+  // Load or advance the local time
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= '0;
+      local_time_q <= '0;
+    end else if (cfg_tbase_load) begin
+      phase_q <= '0;
+      local_time_q <= cfg_tbase_time;
+    end else if (time_valid_s2) begin
+      phase_q <= '0;
+      local_time_q <= time_loaded;
+    end else if (tick_s0) begin
+      phase_q <= '0;
+      local_time_q <= local_time_q + 1'b1;
+    end else begin
+      phase_q <= phase_q + 1'b1;
+    end
+  end
+
+  assign tbase_local_time = local_time_q;
+  assign tbase_tick = tick_s0;
+
+endmodule

@@ -1,0 +1,455 @@
+// Birdwing-TSB top level
+
+module bw_tsb_top
+  import bw_pkg::*;
+(
+    // Core clock and reset
+    input logic clk,
+    input logic rst_n,
+
+    // APB clock and reset
+    input logic pclk,
+    input logic presetn,
+
+    // Front-end link PHYs
+    input logic [NumLinks-1:0] phy_rx_valid,
+    input logic [NumLinks-1:0][31:0] phy_rx_data,
+    input logic [NumLinks-1:0] phy_rx_ctrl,
+    output logic [NumLinks-1:0] fe_hold,
+
+    // Timing system stream
+    input logic tim_valid,
+    input logic tim_kind,
+    input logic [TimestampW-1:0] tim_timestamp,
+
+    // AXI4-Stream uplinks
+    output logic [NumUplinks-1:0][BeatW-1:0] up_tdata,
+    output logic [NumUplinks-1:0] up_tvalid,
+    output logic [NumUplinks-1:0] up_tlast,
+    input logic [NumUplinks-1:0] up_tready,
+    input logic [NumUplinks-1:0] up_xoff,
+
+    // APB4 register port
+    input logic [11:0] paddr,
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic [31:0] pwdata,
+    input logic [3:0] pstrb,
+    input logic [2:0] pprot,
+    output logic [31:0] prdata,
+    output logic pready,
+    output logic pslverr,
+
+    // Interrupt, pclk domain
+    output logic irq
+);
+
+  // Reset synchronizers
+  logic core_rst_n;
+  logic apb_rst_n;
+
+  // Local time
+  tick_time_t tbase_local_time;
+  logic tbase_tick;
+
+  // Receivers
+  logic [NumLinks-1:0] rx_rtr_valid;
+  logic [NumLinks-1:0] rtr_rx_ready;
+  rx_item_t [NumLinks-1:0] rx_rtr_item;
+  logic [NumLinks-1:0] rx_wm_activity;
+  rx_events_t [NumLinks-1:0] rx_mon_events;
+  rx_counters_t [NumLinks-1:0] rx_mon_counters;
+
+  // Router
+  logic st_rtr_open_valid;
+  logic rtr_st_open_ready;
+  win_open_t st_rtr_open;
+  logic st_rtr_close_valid;
+  logic rtr_st_close_ready;
+  slot_t st_rtr_close_slot;
+  link_mask_t st_rtr_next_mask;
+  logic st_rtr_started;
+  logic st_rtr_running;
+  tick_time_t st_rtr_run_start_time;
+  logic rtr_st_beyond;
+  logic [1:0] rtr_pa_valid;
+  rtr_item_t [1:0] rtr_pa_item;
+  logic pa_rtr_ready;
+  logic [1:0] rtr_wm_valid;
+  link_time_t [1:0] rtr_wm_time;
+  logic [1:0] rtr_mon_valid;
+  hit_event_t [1:0] rtr_mon_event;
+
+  // Page assembly
+  logic [1:0] bm_pa_page_valid;
+  page_t [1:0] bm_pa_page;
+  logic [1:0] pa_bm_page_take;
+  logic pa_bm_wr_valid;
+  wr_req_t pa_bm_wr;
+  logic bm_pa_wr_ready;
+  logic pa_st_chain_valid;
+  slot_t pa_st_chain_slot;
+  link_t pa_st_chain_link;
+  logic pa_st_trunc_valid;
+  slot_t pa_st_trunc_slot;
+  logic [1:0] pa_mon_valid;
+  hit_event_t [1:0] pa_mon_event;
+
+  // Buffer manager
+  logic bm_st_flush_valid;
+  slot_t bm_st_flush_slot;
+  logic st_bm_rel_valid;
+  release_req_t st_bm_rel;
+  logic bm_st_rel_ready;
+  logic bm_st_rel_done_valid;
+  slot_t bm_st_rel_done_slot;
+  logic [NumUplinks-1:0] fmt_bm_req_valid;
+  rd_req_t [NumUplinks-1:0] fmt_bm_req;
+  logic [NumUplinks-1:0] bm_fmt_req_ready;
+  logic [NumUplinks-1:0] bm_fmt_rsp_valid;
+  rd_rsp_t [NumUplinks-1:0] bm_fmt_rsp;
+  occupancy_t bm_occupancy;
+  ecc_event_t bm_mon_ecc;
+
+  // Slice table
+  logic cfg_st_start;
+  run_start_t cfg_st_run;
+  cfg_set_t cfg_st_set;
+  logic cfg_st_stop;
+  logic cfg_st_arm_valid;
+  arm_req_t cfg_st_arm;
+  logic st_cfg_arm_done;
+  logic st_cfg_arm_accepted;
+  reason_e st_cfg_arm_reason;
+  st_status_t st_cfg_status;
+  logic st_us_rec_valid;
+  rec_t st_us_rec;
+  logic us_st_rec_ready;
+  logic st_mon_latency_valid;
+  logic [31:0] st_mon_latency_ticks;
+
+  // Formatter lanes and scheduler
+  logic [NumUplinks-1:0] us_fmt_start_valid;
+  rec_t us_fmt_rec;
+  logic [NumUplinks-1:0] fmt_us_idle;
+  logic [NumUplinks-1:0] fmt_us_tvalid;
+  logic [NumUplinks-1:0][BeatW-1:0] fmt_us_tdata;
+  logic [NumUplinks-1:0] fmt_us_tlast;
+  logic [NumUplinks-1:0] us_fmt_tready;
+  logic [NumUplinks-1:0] fmt_st_done_valid;
+  lane_done_t [NumUplinks-1:0] fmt_st_done;
+  logic [NumUplinks-1:0] fmt_mon_trunc_valid;
+  trunc_count_t [NumUplinks-1:0] fmt_mon_trunc;
+
+  // Configuration and monitor
+  logic apb_cfg_req_valid;
+  reg_req_t apb_cfg_req;
+  logic cfg_apb_rsp_valid;
+  reg_rsp_t cfg_apb_rsp;
+  logic cfg_tbase_load;
+  tick_time_t cfg_tbase_time;
+  logic [31:0] cfg_wm_link_timeout;
+  logic [31:0] cfg_trig_latency;
+  logic cfg_mon_req_valid;
+  reg_req_t cfg_mon_req;
+  logic mon_cfg_rsp_valid;
+  reg_rsp_t mon_cfg_rsp;
+  logic [3:0] cfg_mon_irq_events;
+  logic [NumLinks-1:0] wm_mon_timeout;
+  logic mon_irq;
+
+  bw_reset_sync u_core_reset_sync (
+      .clk(clk),
+      .arst_n(rst_n),
+      .rst_n_sync(core_rst_n)
+  );
+
+  bw_reset_sync u_apb_reset_sync (
+      .clk(pclk),
+      .arst_n(presetn),
+      .rst_n_sync(apb_rst_n)
+  );
+
+  bw_timebase u_timebase (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .tim_valid(tim_valid),
+      .tim_kind(tim_kind),
+      .tim_timestamp(tim_timestamp),
+      .cfg_tbase_load(cfg_tbase_load),
+      .cfg_tbase_time(cfg_tbase_time),
+      .tbase_local_time(tbase_local_time),
+      .tbase_tick(tbase_tick)
+  );
+
+  // Link receivers
+  for (genvar link = 0; link < NumLinks; link++) begin : g_link
+    bw_link_rx u_link_rx (
+        .clk(clk),
+        .rst_n(core_rst_n),
+        .phy_rx_valid(phy_rx_valid[link]),
+        .phy_rx_data(phy_rx_data[link]),
+        .phy_rx_ctrl(phy_rx_ctrl[link]),
+        .tbase_rx_local_time(tbase_local_time),
+        .rx_rtr_valid(rx_rtr_valid[link]),
+        .rtr_rx_ready(rtr_rx_ready[link]),
+        .rx_rtr_item(rx_rtr_item[link]),
+        .rx_wm_activity(rx_wm_activity[link]),
+        .rx_mon_events(rx_mon_events[link]),
+        .rx_mon_counters(rx_mon_counters[link])
+    );
+  end
+
+  bw_hit_router u_hit_router (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .rx_rtr_valid(rx_rtr_valid),
+      .rtr_rx_ready(rtr_rx_ready),
+      .rx_rtr_item(rx_rtr_item),
+      .st_rtr_open_valid(st_rtr_open_valid),
+      .rtr_st_open_ready(rtr_st_open_ready),
+      .st_rtr_open(st_rtr_open),
+      .st_rtr_close_valid(st_rtr_close_valid),
+      .rtr_st_close_ready(rtr_st_close_ready),
+      .st_rtr_close_slot(st_rtr_close_slot),
+      .st_rtr_next_mask(st_rtr_next_mask),
+      .st_rtr_started(st_rtr_started),
+      .st_rtr_running(st_rtr_running),
+      .st_rtr_run_start_time(st_rtr_run_start_time),
+      .rtr_st_beyond(rtr_st_beyond),
+      .rtr_pa_valid(rtr_pa_valid),
+      .rtr_pa_item(rtr_pa_item),
+      .pa_rtr_ready(pa_rtr_ready),
+      .rtr_wm_valid(rtr_wm_valid),
+      .rtr_wm_time(rtr_wm_time),
+      .rtr_mon_valid(rtr_mon_valid),
+      .rtr_mon_event(rtr_mon_event)
+  );
+
+  bw_page_assembly u_page_assembly (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .rtr_pa_valid(rtr_pa_valid),
+      .rtr_pa_item(rtr_pa_item),
+      .pa_rtr_ready(pa_rtr_ready),
+      .bm_pa_page_valid(bm_pa_page_valid),
+      .bm_pa_page(bm_pa_page),
+      .pa_bm_page_take(pa_bm_page_take),
+      .pa_bm_wr_valid(pa_bm_wr_valid),
+      .pa_bm_wr(pa_bm_wr),
+      .bm_pa_wr_ready(bm_pa_wr_ready),
+      .pa_st_chain_valid(pa_st_chain_valid),
+      .pa_st_chain_slot(pa_st_chain_slot),
+      .pa_st_chain_link(pa_st_chain_link),
+      .pa_st_trunc_valid(pa_st_trunc_valid),
+      .pa_st_trunc_slot(pa_st_trunc_slot),
+      .pa_mon_valid(pa_mon_valid),
+      .pa_mon_event(pa_mon_event)
+  );
+
+  bw_buffer_mgr u_buffer_mgr (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .bm_pa_page_valid(bm_pa_page_valid),
+      .bm_pa_page(bm_pa_page),
+      .pa_bm_page_take(pa_bm_page_take),
+      .pa_bm_wr_valid(pa_bm_wr_valid),
+      .pa_bm_wr(pa_bm_wr),
+      .bm_pa_wr_ready(bm_pa_wr_ready),
+      .bm_st_flush_valid(bm_st_flush_valid),
+      .bm_st_flush_slot(bm_st_flush_slot),
+      .st_bm_rel_valid(st_bm_rel_valid),
+      .st_bm_rel(st_bm_rel),
+      .bm_st_rel_ready(bm_st_rel_ready),
+      .bm_st_rel_done_valid(bm_st_rel_done_valid),
+      .bm_st_rel_done_slot(bm_st_rel_done_slot),
+      .fmt_bm_req_valid(fmt_bm_req_valid),
+      .fmt_bm_req(fmt_bm_req),
+      .bm_fmt_req_ready(bm_fmt_req_ready),
+      .bm_fmt_rsp_valid(bm_fmt_rsp_valid),
+      .bm_fmt_rsp(bm_fmt_rsp),
+      .bm_mon_occupancy(bm_occupancy),
+      .bm_mon_ecc(bm_mon_ecc)
+  );
+
+  bw_slice_table u_slice_table (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .cfg_st_start(cfg_st_start),
+      .cfg_st_run(cfg_st_run),
+      .cfg_st_set(cfg_st_set),
+      .cfg_st_stop(cfg_st_stop),
+      .cfg_st_arm_valid(cfg_st_arm_valid),
+      .cfg_st_arm(cfg_st_arm),
+      .st_cfg_arm_done(st_cfg_arm_done),
+      .st_cfg_arm_accepted(st_cfg_arm_accepted),
+      .st_cfg_arm_reason(st_cfg_arm_reason),
+      .st_cfg_status(st_cfg_status),
+      .tbase_st_local_time(tbase_local_time),
+      .st_rtr_open_valid(st_rtr_open_valid),
+      .rtr_st_open_ready(rtr_st_open_ready),
+      .st_rtr_open(st_rtr_open),
+      .st_rtr_close_valid(st_rtr_close_valid),
+      .rtr_st_close_ready(rtr_st_close_ready),
+      .st_rtr_close_slot(st_rtr_close_slot),
+      .st_rtr_next_mask(st_rtr_next_mask),
+      .st_rtr_started(st_rtr_started),
+      .st_rtr_running(st_rtr_running),
+      .st_rtr_run_start_time(st_rtr_run_start_time),
+      .rtr_st_beyond(rtr_st_beyond),
+      .pa_st_chain_valid(pa_st_chain_valid),
+      .pa_st_chain_slot(pa_st_chain_slot),
+      .pa_st_chain_link(pa_st_chain_link),
+      .pa_st_trunc_valid(pa_st_trunc_valid),
+      .pa_st_trunc_slot(pa_st_trunc_slot),
+      .bm_st_flush_valid(bm_st_flush_valid),
+      .bm_st_flush_slot(bm_st_flush_slot),
+      .st_bm_rel_valid(st_bm_rel_valid),
+      .st_bm_rel(st_bm_rel),
+      .bm_st_rel_ready(bm_st_rel_ready),
+      .bm_st_rel_done_valid(bm_st_rel_done_valid),
+      .bm_st_rel_done_slot(bm_st_rel_done_slot),
+      .st_us_rec_valid(st_us_rec_valid),
+      .st_us_rec(st_us_rec),
+      .us_st_rec_ready(us_st_rec_ready),
+      .fmt_st_done_valid(fmt_st_done_valid),
+      .fmt_st_done(fmt_st_done),
+      .st_mon_latency_valid(st_mon_latency_valid),
+      .st_mon_latency_ticks(st_mon_latency_ticks)
+  );
+
+  // Formatter lanes, one per uplink
+  for (genvar lane = 0; lane < NumUplinks; lane++) begin : g_lane
+    bw_formatter u_formatter (
+        .clk(clk),
+        .rst_n(core_rst_n),
+        .us_fmt_start_valid(us_fmt_start_valid[lane]),
+        .us_fmt_rec(us_fmt_rec),
+        .fmt_us_idle(fmt_us_idle[lane]),
+        .fmt_bm_req_valid(fmt_bm_req_valid[lane]),
+        .fmt_bm_req(fmt_bm_req[lane]),
+        .bm_fmt_req_ready(bm_fmt_req_ready[lane]),
+        .bm_fmt_rsp_valid(bm_fmt_rsp_valid[lane]),
+        .bm_fmt_rsp(bm_fmt_rsp[lane]),
+        .fmt_us_tvalid(fmt_us_tvalid[lane]),
+        .fmt_us_tdata(fmt_us_tdata[lane]),
+        .fmt_us_tlast(fmt_us_tlast[lane]),
+        .us_fmt_tready(us_fmt_tready[lane]),
+        .fmt_st_done_valid(fmt_st_done_valid[lane]),
+        .fmt_st_done(fmt_st_done[lane]),
+        .fmt_mon_trunc_valid(fmt_mon_trunc_valid[lane]),
+        .fmt_mon_trunc(fmt_mon_trunc[lane])
+    );
+  end
+
+  bw_uplink_sched u_uplink_sched (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .st_us_rec_valid(st_us_rec_valid),
+      .st_us_rec(st_us_rec),
+      .us_st_rec_ready(us_st_rec_ready),
+      .us_fmt_start_valid(us_fmt_start_valid),
+      .us_fmt_rec(us_fmt_rec),
+      .fmt_us_idle(fmt_us_idle),
+      .fmt_us_tvalid(fmt_us_tvalid),
+      .fmt_us_tdata(fmt_us_tdata),
+      .fmt_us_tlast(fmt_us_tlast),
+      .us_fmt_tready(us_fmt_tready),
+      .up_tdata(up_tdata),
+      .up_tvalid(up_tvalid),
+      .up_tlast(up_tlast),
+      .up_tready(up_tready),
+      .up_xoff(up_xoff)
+  );
+
+  bw_apb_bridge u_apb_bridge (
+      .pclk(pclk),
+      .presetn(apb_rst_n),
+      .paddr(paddr),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .apb_cfg_req_valid(apb_cfg_req_valid),
+      .apb_cfg_req(apb_cfg_req),
+      .cfg_apb_rsp_valid(cfg_apb_rsp_valid),
+      .cfg_apb_rsp(cfg_apb_rsp)
+  );
+
+  bw_config u_config (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .apb_cfg_req_valid(apb_cfg_req_valid),
+      .apb_cfg_req(apb_cfg_req),
+      .cfg_apb_rsp_valid(cfg_apb_rsp_valid),
+      .cfg_apb_rsp(cfg_apb_rsp),
+      .cfg_st_start(cfg_st_start),
+      .cfg_st_run(cfg_st_run),
+      .cfg_st_set(cfg_st_set),
+      .cfg_st_stop(cfg_st_stop),
+      .cfg_st_arm_valid(cfg_st_arm_valid),
+      .cfg_st_arm(cfg_st_arm),
+      .st_cfg_arm_done(st_cfg_arm_done),
+      .st_cfg_arm_accepted(st_cfg_arm_accepted),
+      .st_cfg_arm_reason(st_cfg_arm_reason),
+      .st_cfg_status(st_cfg_status),
+      .cfg_tbase_load(cfg_tbase_load),
+      .cfg_tbase_time(cfg_tbase_time),
+      .cfg_wm_link_timeout(cfg_wm_link_timeout),
+      .cfg_trig_latency(cfg_trig_latency),
+      .cfg_mon_req_valid(cfg_mon_req_valid),
+      .cfg_mon_req(cfg_mon_req),
+      .mon_cfg_rsp_valid(mon_cfg_rsp_valid),
+      .mon_cfg_rsp(mon_cfg_rsp),
+      .cfg_mon_irq_events(cfg_mon_irq_events),
+      .bm_cfg_occupancy(bm_occupancy)
+  );
+
+  bw_monitor u_monitor (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .cfg_mon_req_valid(cfg_mon_req_valid),
+      .cfg_mon_req(cfg_mon_req),
+      .mon_cfg_rsp_valid(mon_cfg_rsp_valid),
+      .mon_cfg_rsp(mon_cfg_rsp),
+      .cfg_mon_irq_events(cfg_mon_irq_events),
+      .rx_mon_counters(rx_mon_counters),
+      .rx_mon_events(rx_mon_events),
+      .rtr_mon_valid(rtr_mon_valid),
+      .rtr_mon_event(rtr_mon_event),
+      .pa_mon_valid(pa_mon_valid),
+      .pa_mon_event(pa_mon_event),
+      .fmt_mon_trunc_valid(fmt_mon_trunc_valid),
+      .fmt_mon_trunc(fmt_mon_trunc),
+      .bm_mon_occupancy(bm_occupancy),
+      .bm_mon_ecc(bm_mon_ecc),
+      .st_mon_latency_valid(st_mon_latency_valid),
+      .st_mon_latency_ticks(st_mon_latency_ticks),
+      .wm_mon_timeout(wm_mon_timeout),
+      .tbase_mon_tick(tbase_tick),
+      .mon_irq(mon_irq)
+  );
+
+  // Synchronize the interrupt into pclk
+  bw_sync u_irq_sync (
+      .clk(pclk),
+      .rst_n(apb_rst_n),
+      .d(mon_irq),
+      .q(irq)
+  );
+
+  // Tie off units of later releases
+  assign wm_mon_timeout = '0;
+
+  // Hold the front ends while the core is in reset
+  assign fe_hold = {NumLinks{!core_rst_n}};
+
+endmodule
