@@ -1,0 +1,3 @@
+../../rtl/bw_pkg.sv
+../../rtl/bw_reg_pkg.sv
+tb_config_header.sv

@@ -1,0 +1,495 @@
+// Configuration and epoch controller
+
+module bw_config
+  import bw_pkg::*;
+  import bw_reg_pkg::*;
+(
+
+    input logic clk,
+    input logic rst_n,
+
+    // Register access
+    input logic apb_cfg_req_valid,
+    input reg_req_t apb_cfg_req,
+    output logic cfg_apb_rsp_valid,
+    output reg_rsp_t cfg_apb_rsp,
+
+    // Run control and commits
+    output logic cfg_st_start,
+    output run_start_t cfg_st_run,
+    output cfg_set_t cfg_st_set,
+    output logic cfg_st_stop,
+    output logic cfg_st_arm_valid,
+    output arm_req_t cfg_st_arm,
+    input logic st_cfg_arm_done,
+    input logic st_cfg_arm_accepted,
+    input reason_e st_cfg_arm_reason,
+    input st_status_t st_cfg_status,
+
+    // Local time load
+    output logic cfg_tbase_load,
+    output tick_time_t cfg_tbase_time,
+
+    // Static settings
+    output logic [31:0] cfg_wm_link_timeout,
+    output logic [31:0] cfg_trig_latency,
+
+    // Monitor registers and events
+    output logic cfg_mon_req_valid,
+    output reg_req_t cfg_mon_req,
+    input logic mon_cfg_rsp_valid,
+    input reg_rsp_t mon_cfg_rsp,
+    output logic [3:0] cfg_mon_irq_events,
+    input occupancy_t bm_cfg_occupancy
+);
+
+  typedef enum logic [1:0] {
+    JOB_IDLE,
+    JOB_VALIDATE,
+    JOB_ARM
+  } job_state_e;
+
+  // Static and staged registers, each kept to its implemented bits
+  logic [31:0] start_time_lo_q;
+  logic [31:0] start_time_hi_q;
+  logic [31:0] first_slice_id_q;
+  logic [31:0] link_timeout_q;
+  logic [31:0] trigger_latency_q;
+  logic [31:0] stage_slice_ticks_q;
+  logic [31:0] stage_window_q;
+  logic [31:0] stage_link_mask_q;
+  logic [31:0] stage_mode_q;
+  logic [31:0] stage_trigger_q;
+  logic [31:0] stage_uplinks_q;
+  logic [31:0] stage_policy_q;
+  logic [31:0] stage_high_q;
+  logic [31:0] stage_low_q;
+  cfg_set_t stage_set;
+
+  // Snapshot taken by START or COMMIT
+  cfg_set_t snap_set_q;
+  slice_id_t snap_target_q;
+  slice_id_t snap_first_slice_id_q;
+  tick_time_t snap_start_time_q;
+  logic [15:0] snap_trigger_latency_q;
+  logic snap_is_start_q;
+
+  // Run and commit state
+  job_state_e job_q;
+  logic run_started_q;
+  logic armed_q;
+  logic drained_q;
+  logic status_done_q;
+  logic status_accepted_q;
+  reason_e status_reason_q;
+  epoch_t accepted_epoch_q;
+  page_count_t pages_peak_q;
+
+  // Pulsed outputs
+  logic start_q;
+  logic stop_q;
+  logic arm_valid_q;
+  logic irq_accepted_q;
+  logic irq_refused_q;
+  logic irq_drained_q;
+
+  // Register access
+  logic [11:0] req_addr;
+  logic [31:0] req_wdata;
+  logic [3:0] req_strb;
+  logic mon_window;
+  logic own_req;
+  logic req_write;
+  logic req_acts;
+  logic mapped;
+  logic [31:0] read_data;
+  logic rsp_valid_q;
+  reg_rsp_t rsp_q;
+
+  // Actions
+  logic write_control;
+  logic write_commit;
+  logic commit_refused;
+  logic run_draining;
+  logic start_request;
+  logic stop_request;
+  logic commit_request;
+  logic job_start;
+  logic peak_clear;
+  logic job_finish;
+  logic job_accepted;
+  reason_e job_reason;
+
+  // Validation engine
+  logic val_done;
+  reason_e val_reason;
+
+  // Merge a write under its byte strobes, keeping the implemented bits
+  function automatic logic [31:0] merge_write(logic [31:0] current, logic [31:0] wdata,
+                                              logic [3:0] strb, logic [31:0] mask);
+    logic [31:0] merged;
+    for (int lane = 0; lane < 4; lane++) begin
+      merged[lane*8+:8] = strb[lane] ? wdata[lane*8+:8] : current[lane*8+:8];
+    end
+    return merged & mask;
+  endfunction
+
+  // Split the address space
+  assign req_addr = apb_cfg_req.addr;
+  assign req_wdata = apb_cfg_req.wdata;
+  assign req_strb = apb_cfg_req.strb;
+  assign mon_window = (req_addr[11:8] == AddrMonitorBase[11:8]);
+  assign own_req = apb_cfg_req_valid && !mon_window;
+  assign req_write = own_req && apb_cfg_req.write;
+  assign req_acts = req_write && (req_strb != 4'b0000);
+
+  assign cfg_mon_req_valid = apb_cfg_req_valid && mon_window;
+  assign cfg_mon_req = apb_cfg_req;
+
+  // Decode the actions
+  assign write_control = req_acts && (req_addr == AddrControl);
+  assign write_commit = req_write && (req_addr == AddrCommit);
+  assign commit_refused = write_commit && (job_q != JOB_IDLE);
+  assign peak_clear = req_acts && (req_addr == AddrPagesPeak);
+
+  assign run_draining = run_started_q && !st_cfg_status.running && !st_cfg_status.drained;
+  assign start_request = write_control && req_wdata[ControlStartBit] &&
+      !st_cfg_status.running && !run_draining && (job_q == JOB_IDLE);
+  assign stop_request = write_control && req_wdata[ControlStopBit] &&
+      !req_wdata[ControlStartBit] && st_cfg_status.running;
+  assign commit_request = write_commit && (req_strb != 4'b0000) && (job_q == JOB_IDLE);
+  assign job_start = start_request || commit_request;
+
+  // Write the static and staged registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_time_lo_q <= '0;
+      start_time_hi_q <= '0;
+      first_slice_id_q <= '0;
+      link_timeout_q <= ResetLinkTimeout;
+      trigger_latency_q <= ResetTriggerLatency;
+    end else if (req_write) begin
+      case (req_addr)
+        AddrStartTimeLo: begin
+          start_time_lo_q <= merge_write(start_time_lo_q, req_wdata, req_strb, MaskStartTimeLo);
+        end
+        AddrStartTimeHi: begin
+          start_time_hi_q <= merge_write(start_time_hi_q, req_wdata, req_strb, MaskStartTimeHi);
+        end
+        AddrFirstSliceId: begin
+          first_slice_id_q <= merge_write(first_slice_id_q, req_wdata, req_strb, MaskFirstSliceId);
+        end
+        AddrLinkTimeout: begin
+          link_timeout_q <= merge_write(link_timeout_q, req_wdata, req_strb, MaskLinkTimeout);
+        end
+        AddrTriggerLatency: begin
+          trigger_latency_q <=
+              merge_write(trigger_latency_q, req_wdata, req_strb, MaskTriggerLatency);
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_slice_ticks_q <= ResetStageSliceTicks;
+      stage_window_q <= ResetStageWindow;
+      stage_link_mask_q <= ResetStageLinkMask;
+      stage_mode_q <= '0;
+      stage_trigger_q <= '0;
+      stage_uplinks_q <= ResetStageUplinks;
+      stage_policy_q <= '0;
+      stage_high_q <= ResetStageHigh;
+      stage_low_q <= ResetStageLow;
+    end else if (req_write) begin
+      case (req_addr)
+        AddrStageSliceTicks: begin
+          stage_slice_ticks_q <=
+              merge_write(stage_slice_ticks_q, req_wdata, req_strb, MaskStageSliceTicks);
+        end
+        AddrStageWindow: begin
+          stage_window_q <= merge_write(stage_window_q, req_wdata, req_strb, MaskStageWindow);
+        end
+        AddrStageLinkMask: begin
+          stage_link_mask_q <=
+              merge_write(stage_link_mask_q, req_wdata, req_strb, MaskStageLinkMask);
+        end
+        AddrStageMode: begin
+          stage_mode_q <= merge_write(stage_mode_q, req_wdata, req_strb, MaskStageMode);
+        end
+        AddrStageTrigger: begin
+          stage_trigger_q <= merge_write(stage_trigger_q, req_wdata, req_strb, MaskStageTrigger);
+        end
+        AddrStageUplinks: begin
+          stage_uplinks_q <= merge_write(stage_uplinks_q, req_wdata, req_strb, MaskStageUplinks);
+        end
+        AddrStagePolicy: begin
+          stage_policy_q <= merge_write(stage_policy_q, req_wdata, req_strb, MaskStagePolicy);
+        end
+        AddrStageHigh: begin
+          stage_high_q <= merge_write(stage_high_q, req_wdata, req_strb, MaskStageHigh);
+        end
+        AddrStageLow: begin
+          stage_low_q <= merge_write(stage_low_q, req_wdata, req_strb, MaskStageLow);
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // Assemble the staged set
+  always_comb begin
+    stage_set.slice_ticks = stage_slice_ticks_q[SliceTicksW-1:0];
+    stage_set.depth = stage_window_q[DepthW-1:0];
+    stage_set.link_mask = stage_link_mask_q[NumLinks-1:0];
+    stage_set.mode = mode_e'(stage_mode_q[0]);
+    stage_set.trigger_before = stage_trigger_q[StageTriggerBeforeLsb+:StageTriggerW];
+    stage_set.trigger_after = stage_trigger_q[StageTriggerAfterLsb+:StageTriggerW];
+    stage_set.uplinks = stage_uplinks_q[2:0];
+    stage_set.policy = policy_e'(stage_policy_q[0]);
+    stage_set.high = stage_high_q[PageCountW-1:0];
+    stage_set.low = stage_low_q[PageCountW-1:0];
+  end
+
+  // Snapshot the set for validation
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_set_q <= '0;
+      snap_target_q <= '0;
+      snap_first_slice_id_q <= '0;
+      snap_start_time_q <= '0;
+      snap_trigger_latency_q <= '0;
+      snap_is_start_q <= 1'b0;
+    end else if (job_start) begin
+      snap_set_q <= stage_set;
+      snap_trigger_latency_q <= trigger_latency_q[15:0];
+      snap_is_start_q <= start_request;
+      if (start_request) begin
+        snap_first_slice_id_q <= first_slice_id_q;
+        snap_start_time_q <= {start_time_hi_q[15:0], start_time_lo_q};
+      end else begin
+        snap_target_q <= req_wdata;
+      end
+    end
+  end
+
+  bw_config_validate u_validate (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_val_start(job_start),
+      .cfg_val_set(snap_set_q),
+      .cfg_val_trig_latency(snap_trigger_latency_q),
+      .val_cfg_done(val_done),
+      .val_cfg_reason(val_reason)
+  );
+
+  // Sequence a START or COMMIT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_q <= JOB_IDLE;
+    end else begin
+      case (job_q)
+        JOB_IDLE: begin
+          if (job_start) begin
+            job_q <= JOB_VALIDATE;
+          end
+        end
+        JOB_VALIDATE: begin
+          if (val_done) begin
+            job_q <= (val_reason == REASON_NONE && !snap_is_start_q) ? JOB_ARM : JOB_IDLE;
+          end
+        end
+        default: begin
+          if (st_cfg_arm_done) begin
+            job_q <= JOB_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Find the outcome of the job
+  always_comb begin
+    job_finish   = 1'b0;
+    job_accepted = 1'b0;
+    job_reason   = REASON_NONE;
+    if (job_q == JOB_VALIDATE && val_done && (val_reason != REASON_NONE || snap_is_start_q)) begin
+      job_finish   = 1'b1;
+      job_accepted = (val_reason == REASON_NONE);
+      job_reason   = val_reason;
+    end else if (job_q == JOB_ARM && st_cfg_arm_done) begin
+      job_finish   = 1'b1;
+      job_accepted = st_cfg_arm_accepted;
+      job_reason   = st_cfg_arm_accepted ? REASON_NONE : st_cfg_arm_reason;
+    end
+  end
+
+  // Drive the run control pulses
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_q <= 1'b0;
+      stop_q <= 1'b0;
+      arm_valid_q <= 1'b0;
+    end else begin
+      start_q <= job_finish && job_accepted && snap_is_start_q;
+      stop_q <= stop_request;
+      arm_valid_q <= (job_q == JOB_VALIDATE) && val_done && (val_reason == REASON_NONE) &&
+          !snap_is_start_q;
+    end
+  end
+
+  assign cfg_st_start = start_q;
+  assign cfg_st_stop = stop_q;
+  assign cfg_st_run.first_slice_id = snap_first_slice_id_q;
+  assign cfg_st_run.start_time = snap_start_time_q;
+  assign cfg_st_set = snap_set_q;
+  assign cfg_st_arm_valid = arm_valid_q;
+  assign cfg_st_arm.target = snap_target_q;
+  assign cfg_st_arm.set = snap_set_q;
+  assign cfg_tbase_load = start_q;
+  assign cfg_tbase_time = snap_start_time_q;
+
+  // Record the outcome for COMMIT_STATUS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_done_q <= 1'b0;
+      status_accepted_q <= 1'b0;
+      status_reason_q <= REASON_NONE;
+      accepted_epoch_q <= '0;
+    end else if (job_start) begin
+      status_done_q <= 1'b0;
+      status_accepted_q <= 1'b0;
+      status_reason_q <= REASON_NONE;
+    end else if (job_finish) begin
+      status_done_q <= 1'b1;
+      status_accepted_q <= job_accepted;
+      status_reason_q <= job_reason;
+      if (job_accepted) begin
+        accepted_epoch_q <= snap_is_start_q ? '0 : accepted_epoch_q + 1'b1;
+      end
+    end
+  end
+
+  // Track the run and the armed commit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_started_q <= 1'b0;
+    end else if (start_q) begin
+      run_started_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q <= 1'b0;
+    end else if (job_finish && job_accepted) begin
+      armed_q <= !snap_is_start_q;
+    end else if (armed_q && st_cfg_status.opened_epoch == accepted_epoch_q) begin
+      armed_q <= 1'b0;
+    end
+  end
+
+  // Raise the interrupt events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drained_q <= 1'b0;
+      irq_accepted_q <= 1'b0;
+      irq_refused_q <= 1'b0;
+      irq_drained_q <= 1'b0;
+    end else begin
+      drained_q <= st_cfg_status.drained;
+      irq_accepted_q <= job_finish && job_accepted;
+      irq_refused_q <= job_finish && !job_accepted;
+      irq_drained_q <= st_cfg_status.drained && !drained_q;
+    end
+  end
+
+  assign cfg_mon_irq_events = {1'b0, irq_drained_q, irq_refused_q, irq_accepted_q};
+
+  // Keep the peak page count
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pages_peak_q <= '0;
+    end else if (peak_clear || bm_cfg_occupancy.used > pages_peak_q) begin
+      pages_peak_q <= bm_cfg_occupancy.used;
+    end
+  end
+
+  assign cfg_wm_link_timeout = link_timeout_q;
+  assign cfg_trig_latency = trigger_latency_q;
+
+  // Read the registers
+  always_comb begin
+    mapped = 1'b1;
+    read_data = '0;
+    case (req_addr)
+      AddrId: read_data = ResetId;
+      AddrVersion: read_data = ResetVersion;
+      AddrControl: read_data = '0;
+      AddrStatus: begin
+        read_data[StatusRunningBit] = st_cfg_status.running;
+        read_data[StatusDrainedBit] = st_cfg_status.drained;
+        read_data[StatusCommitBusyBit] = (job_q != JOB_IDLE);
+        read_data[StatusCommitArmedBit] = armed_q;
+        read_data[StatusOpenSlicesLsb+:StatusOpenSlicesW] = st_cfg_status.open_count;
+      end
+      AddrStartTimeLo: read_data = start_time_lo_q;
+      AddrStartTimeHi: read_data = start_time_hi_q;
+      AddrFirstSliceId: read_data = first_slice_id_q;
+      AddrLinkTimeout: read_data = link_timeout_q;
+      AddrTriggerLatency: read_data = trigger_latency_q;
+      AddrStageSliceTicks: read_data = stage_slice_ticks_q;
+      AddrStageWindow: read_data = stage_window_q;
+      AddrStageLinkMask: read_data = stage_link_mask_q;
+      AddrStageMode: read_data = stage_mode_q;
+      AddrStageTrigger: read_data = stage_trigger_q;
+      AddrStageUplinks: read_data = stage_uplinks_q;
+      AddrStagePolicy: read_data = stage_policy_q;
+      AddrStageHigh: read_data = stage_high_q;
+      AddrStageLow: read_data = stage_low_q;
+      AddrCommit: read_data = '0;
+      AddrCommitStatus: begin
+        read_data[CommitStatusBusyBit] = (job_q != JOB_IDLE);
+        read_data[CommitStatusDoneBit] = status_done_q;
+        read_data[CommitStatusAcceptedBit] = status_accepted_q;
+        read_data[CommitStatusReasonLsb+:CommitStatusReasonW] = status_reason_q;
+        read_data[CommitStatusEpochLsb+:EpochW] = accepted_epoch_q;
+      end
+      AddrEpoch: begin
+        read_data[EpochOpenedLsb+:EpochW]  = st_cfg_status.opened_epoch;
+        read_data[EpochEmittedLsb+:EpochW] = st_cfg_status.emitted_epoch;
+      end
+      AddrNewestSlice: read_data = st_cfg_status.newest_slice_id;
+      AddrPagesUsed: read_data = 32'(bm_cfg_occupancy.used);
+      AddrPagesFree: read_data = 32'(bm_cfg_occupancy.free);
+      AddrPagesLost: read_data = 32'(bm_cfg_occupancy.lost);
+      AddrPagesPeak: read_data = 32'(pages_peak_q);
+      default: mapped = 1'b0;
+    endcase
+  end
+
+  // Answer one cycle after the request, or pass the monitor answer on
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= own_req || mon_cfg_rsp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (own_req) begin
+      rsp_q.error <= !mapped || commit_refused;
+      rsp_q.rdata <= (!mapped || apb_cfg_req.write) ? '0 : read_data;
+    end else if (mon_cfg_rsp_valid) begin
+      rsp_q <= mon_cfg_rsp;
+    end
+  end
+
+  assign cfg_apb_rsp_valid = rsp_valid_q;
+  assign cfg_apb_rsp = rsp_q;
+
+endmodule

@@ -1,0 +1,302 @@
+// Parameter set validation
+
+module bw_config_validate
+  import bw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Set under test, held stable while busy
+    input logic cfg_val_start,
+    input cfg_set_t cfg_val_set,
+    input logic [15:0] cfg_val_trig_latency,
+
+    // Outcome
+    output logic val_cfg_done,
+    output reason_e val_cfg_reason
+);
+
+  localparam int unsigned AccW = 20;
+  localparam int unsigned MulBits = 5;
+  localparam int unsigned MulIndexW = $clog2(MulBits);
+  localparam int unsigned MulW = 2 ** MulIndexW;
+  localparam int unsigned CountW = 5;
+  localparam int unsigned SlicePagesW = 9;
+  localparam int unsigned LinkPagesW = 13;
+  localparam int unsigned HeldW = 5;
+  localparam int unsigned BoundaryW = 3;
+  localparam int unsigned RemainW = 17;
+  localparam int unsigned TotalPages = NumPages;
+  localparam int unsigned HoldReactionTicks = 79;
+  localparam int unsigned RxFifoPages = 3;
+  localparam int unsigned HoldHitPages = 5;
+  localparam int unsigned MaxSlots = NumSlots;
+
+  typedef enum logic [3:0] {
+    VAL_IDLE,
+    VAL_RANGE,
+    VAL_LINK_PAGES,
+    VAL_WINDOW_PAGES,
+    VAL_CHECK_WINDOW,
+    VAL_BOUNDARIES,
+    VAL_HEADROOM,
+    VAL_CHECK_HEADROOM,
+    VAL_SLOTS,
+    VAL_HELD,
+    VAL_RETAINED,
+    VAL_CHECK_RETAINED
+  } val_step_e;
+
+  val_step_e step_q;
+  logic [MulIndexW-1:0] bit_q;
+  logic [AccW-1:0] acc_q;
+  logic [AccW-1:0] acc_next;
+  logic [AccW-1:0] addend;
+  logic [MulW-1:0] multiplier;
+  logic [AccW-1:0] multiplicand;
+  logic mul_last;
+  logic [CountW-1:0] links_q;
+  logic [SlicePagesW-1:0] slice_pages_q;
+  logic [LinkPagesW-1:0] link_pages_q;
+  logic [AccW-1:0] window_pages_q;
+  logic [AccW-1:0] headroom_q;
+  logic [BoundaryW-1:0] boundaries_q;
+  logic [SliceTicksW:0] boundary_ticks_q;
+  logic [RemainW-1:0] remain_q;
+  logic [HeldW-1:0] held_q;
+  logic [HeldW:0] held_limit;
+  logic done_q;
+  reason_e reason_q;
+
+  logic [CountW-1:0] link_count;
+  logic unused_policy;
+  logic range_ok;
+  logic finish;
+  reason_e finish_reason;
+
+  assign unused_policy = cfg_val_set.policy;
+
+  // Count links in the mask
+  always_comb begin
+    link_count = '0;
+    for (int link = 0; link < NumLinks; link++) begin
+      link_count = link_count + CountW'(cfg_val_set.link_mask[link]);
+    end
+  end
+
+  // Check every field range
+  assign range_ok = (cfg_val_set.slice_ticks >= SliceTicksW'(MinSliceTicks)) &&
+      (cfg_val_set.slice_ticks <= SliceTicksW'(MaxSliceTicks)) &&
+      (cfg_val_set.depth >= DepthW'(1)) && (cfg_val_set.depth <= DepthW'(MaxDepth)) &&
+      (cfg_val_set.link_mask != '0) &&
+      ((cfg_val_set.uplinks == 3'd2) || (cfg_val_set.uplinks == 3'd4)) &&
+      (cfg_val_set.high <= PageCountW'(TotalPages)) && (cfg_val_set.low != '0);
+
+  // Select the operands of the current product
+  always_comb begin
+    multiplier   = '0;
+    multiplicand = '0;
+    case (step_q)
+      VAL_LINK_PAGES: begin
+        multiplier   = MulW'(links_q);
+        multiplicand = AccW'(slice_pages_q);
+      end
+      VAL_WINDOW_PAGES: begin
+        multiplier   = MulW'(cfg_val_set.depth);
+        multiplicand = AccW'(link_pages_q);
+      end
+      VAL_HEADROOM: begin
+        multiplier   = MulW'(links_q);
+        multiplicand = AccW'(RxFifoPages + HoldHitPages + 1) + AccW'(boundaries_q);
+      end
+      VAL_RETAINED: begin
+        multiplier   = MulW'(held_q);
+        multiplicand = AccW'(link_pages_q);
+      end
+      default: begin
+        multiplier = '0;
+      end
+    endcase
+  end
+
+  // Add one shifted partial product per cycle
+  assign addend = multiplier[bit_q] ? multiplicand << bit_q : '0;
+  assign acc_next = acc_q + addend;
+  assign mul_last = (bit_q == MulIndexW'(MulBits - 1));
+  // Count the slots left for held slices. The difference wraps above 32 when D + U is
+  // too large.
+  assign held_limit = (HeldW + 1)'(MaxSlots) - (HeldW + 1)'(cfg_val_set.depth) -
+      (HeldW + 1)'(cfg_val_set.uplinks);
+
+  // Decide the outcome of the current step
+  always_comb begin
+    finish = 1'b0;
+    finish_reason = REASON_NONE;
+    case (step_q)
+      VAL_RANGE: begin
+        finish = !range_ok;
+        finish_reason = REASON_RANGE;
+      end
+      VAL_CHECK_WINDOW: begin
+        if (window_pages_q + AccW'(ReadyQueueDepth) >= AccW'(cfg_val_set.low)) begin
+          finish = 1'b1;
+          finish_reason = REASON_WINDOW_PAGES;
+        end else if (cfg_val_set.low >= cfg_val_set.high) begin
+          finish = 1'b1;
+          finish_reason = REASON_LOW_HIGH;
+        end
+      end
+      VAL_CHECK_HEADROOM: begin
+        if (AccW'(cfg_val_set.high) + headroom_q + AccW'(ReadyQueueDepth) > AccW'(TotalPages)) begin
+          finish = 1'b1;
+          finish_reason = REASON_HEADROOM;
+        end
+      end
+      VAL_SLOTS: begin
+        if (cfg_val_set.mode == MODE_STREAMING) begin
+          finish = 1'b1;
+          finish_reason = (held_limit > (HeldW + 1)'(MaxSlots)) ? REASON_SLOTS : REASON_NONE;
+        end
+      end
+      VAL_HELD: begin
+        if (remain_q >= RemainW'(cfg_val_set.slice_ticks) &&
+            ((HeldW + 1)'(held_q) == held_limit)) begin
+          finish = 1'b1;
+          finish_reason = REASON_SLOTS;
+        end
+      end
+      VAL_CHECK_RETAINED: begin
+        finish = 1'b1;
+        if (window_pages_q + acc_q + AccW'(ReadyQueueDepth) >= AccW'(cfg_val_set.low)) begin
+          finish_reason = REASON_RETAINED_PAGES;
+        end else begin
+          finish_reason = REASON_MODE_UNAVAILABLE;
+        end
+      end
+      default: begin
+        finish = 1'b0;
+      end
+    endcase
+  end
+
+  // Step through the checks
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_q <= VAL_IDLE;
+      bit_q  <= '0;
+      acc_q  <= '0;
+    end else if (step_q == VAL_IDLE) begin
+      if (cfg_val_start) begin
+        step_q <= VAL_RANGE;
+      end
+    end else if (finish) begin
+      step_q <= VAL_IDLE;
+    end else begin
+      case (step_q)
+        VAL_RANGE: begin
+          step_q <= VAL_LINK_PAGES;
+          bit_q  <= '0;
+          acc_q  <= '0;
+        end
+        VAL_LINK_PAGES, VAL_WINDOW_PAGES, VAL_HEADROOM, VAL_RETAINED: begin
+          bit_q <= bit_q + 1'b1;
+          acc_q <= acc_next;
+          if (mul_last) begin
+            bit_q <= '0;
+            acc_q <= '0;
+            case (step_q)
+              VAL_LINK_PAGES: step_q <= VAL_WINDOW_PAGES;
+              VAL_WINDOW_PAGES: step_q <= VAL_CHECK_WINDOW;
+              VAL_HEADROOM: step_q <= VAL_CHECK_HEADROOM;
+              default: begin
+                step_q <= VAL_CHECK_RETAINED;
+                acc_q  <= acc_next;
+              end
+            endcase
+          end
+        end
+        VAL_CHECK_WINDOW: step_q <= VAL_BOUNDARIES;
+        VAL_BOUNDARIES: begin
+          if (boundary_ticks_q > (SliceTicksW + 1)'(HoldReactionTicks)) begin
+            step_q <= VAL_HEADROOM;
+          end
+        end
+        VAL_CHECK_HEADROOM: step_q <= VAL_SLOTS;
+        VAL_SLOTS: step_q <= VAL_HELD;
+        VAL_HELD: begin
+          if (remain_q < RemainW'(cfg_val_set.slice_ticks)) begin
+            step_q <= VAL_RETAINED;
+          end
+        end
+        default: step_q <= VAL_IDLE;
+      endcase
+    end
+  end
+
+  // Keep the intermediate results
+  always_ff @(posedge clk) begin
+    if (step_q == VAL_RANGE) begin
+      links_q <= link_count;
+      slice_pages_q <= SlicePagesW'(cfg_val_set.slice_ticks >> 4) + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step_q == VAL_LINK_PAGES && mul_last) begin
+      link_pages_q <= LinkPagesW'(acc_next);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step_q == VAL_WINDOW_PAGES && mul_last) begin
+      window_pages_q <= acc_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step_q == VAL_HEADROOM && mul_last) begin
+      headroom_q <= acc_next;
+    end
+  end
+
+  // Count the slice boundaries that 80 ticks can cross
+  always_ff @(posedge clk) begin
+    if (step_q == VAL_CHECK_WINDOW) begin
+      boundaries_q <= BoundaryW'(1);
+      boundary_ticks_q <= {1'b0, cfg_val_set.slice_ticks};
+    end else if (step_q == VAL_BOUNDARIES &&
+                 boundary_ticks_q <= (SliceTicksW + 1)'(HoldReactionTicks)) begin
+      boundaries_q <= boundaries_q + 1'b1;
+      boundary_ticks_q <= boundary_ticks_q + (SliceTicksW + 1)'(cfg_val_set.slice_ticks);
+    end
+  end
+
+  // Count held slices by repeated subtraction, stopping at the slot limit
+  always_ff @(posedge clk) begin
+    if (step_q == VAL_SLOTS) begin
+      remain_q <= RemainW'(cfg_val_trig_latency) + RemainW'(cfg_val_set.trigger_before) +
+          RemainW'(cfg_val_set.trigger_after);
+      held_q <= HeldW'(2);
+    end else if (step_q == VAL_HELD && remain_q >= RemainW'(cfg_val_set.slice_ticks)) begin
+      remain_q <= remain_q - RemainW'(cfg_val_set.slice_ticks);
+      held_q   <= held_q + 1'b1;
+    end
+  end
+
+  // Report the outcome
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_q   <= 1'b0;
+      reason_q <= REASON_NONE;
+    end else begin
+      done_q <= (step_q != VAL_IDLE) && finish;
+      if ((step_q != VAL_IDLE) && finish) begin
+        reason_q <= finish_reason;
+      end
+    end
+  end
+
+  assign val_cfg_done   = done_q;
+  assign val_cfg_reason = reason_q;
+
+endmodule

@@ -1,0 +1,460 @@
+// Counters, histogram and interrupts
+
+module bw_monitor
+  import bw_pkg::*;
+  import bw_reg_pkg::*;
+(
+
+    input logic clk,
+    input logic rst_n,
+
+    // Register access
+    input logic cfg_mon_req_valid,
+    input reg_req_t cfg_mon_req,
+    output logic mon_cfg_rsp_valid,
+    output reg_rsp_t mon_cfg_rsp,
+    input logic [3:0] cfg_mon_irq_events,
+
+    // Event sources
+    input rx_counters_t [NumLinks-1:0] rx_mon_counters,
+    input rx_events_t [NumLinks-1:0] rx_mon_events,
+    input logic [1:0] rtr_mon_valid,
+    input hit_event_t [1:0] rtr_mon_event,
+    input logic [1:0] pa_mon_valid,
+    input hit_event_t [1:0] pa_mon_event,
+    input logic [NumUplinks-1:0] fmt_mon_trunc_valid,
+    input trunc_count_t [NumUplinks-1:0] fmt_mon_trunc,
+    input occupancy_t bm_mon_occupancy,
+    input ecc_event_t bm_mon_ecc,
+    input logic st_mon_latency_valid,
+    input logic [31:0] st_mon_latency_ticks,
+    input logic [NumLinks-1:0] wm_mon_timeout,
+    input logic tbase_mon_tick,
+
+    // Interrupt, core domain
+    output logic mon_irq
+);
+
+  localparam int unsigned EventIncW = 2;
+  localparam int unsigned TruncIncW = ChainHitsW + 3;
+  localparam int unsigned HistBinW = $clog2(HistBins);
+
+  if (NumUplinks != 4) begin : g_bad_lanes
+    $error("bw_monitor: the truncation adder tree expects four lanes");
+  end
+
+  // Per-link counters
+  typedef struct packed {
+    logic [31:0] placed;
+    logic [31:0] stale;
+    logic [31:0] masked;
+    logic [31:0] truncated;
+    logic [31:0] prerun;
+    logic [31:0] timeouts;
+  } link_counters_t;
+
+  typedef struct packed {
+    logic [EventIncW-1:0] placed;
+    logic [EventIncW-1:0] stale;
+    logic [EventIncW-1:0] masked;
+    logic [TruncIncW-1:0] truncated;
+    logic [EventIncW-1:0] prerun;
+    logic timeout;
+  } link_incs_t;
+
+  // Event capture, stage 1
+  logic [1:0] rtr_valid_s1;
+  hit_event_t [1:0] rtr_event_s1;
+  logic [1:0] pa_valid_s1;
+  hit_event_t [1:0] pa_event_s1;
+  logic [NumUplinks-1:0] trunc_valid_s1;
+  trunc_count_t [NumUplinks-1:0] trunc_s1;
+  logic [NumLinks-1:0] timeout_s1;
+
+  // Per-link increments, stage 2
+  link_incs_t incs[NumLinks];
+  logic [ChainHitsW-1:0] lane_hits[NumLinks][NumUplinks];
+  link_incs_t incs_s2[NumLinks];
+  link_counters_t counters_q[NumLinks];
+
+  // Snapshot
+  logic [LinkW-1:0] link_select_q;
+  link_counters_t snap_counters_q;
+  rx_counters_t snap_rx_q;
+  logic [LinkW-1:0] snap_link;
+  logic snap_take;
+
+  // Histogram, latency and ECC
+  logic tick_s1;
+  logic [HistBinW-1:0] bin_s1;
+  logic [31:0] hist_q[HistBins];
+  logic hist_clear;
+  logic latency_valid_s1;
+  logic [31:0] latency_s1;
+  logic [31:0] worst_latency_q;
+  logic worst_clear;
+  logic [31:0] ecc_corrected_q;
+  logic [31:0] ecc_uncorrectable_q;
+  page_t ecc_last_page_q;
+  logic ecc_last_valid_q;
+
+  // Interrupts
+  logic [IrqW-1:0] irq_set;
+  logic [IrqW-1:0] irq_status_q;
+  logic [31:0] irq_enable_q;
+  logic [IrqW-1:0] irq_clear;
+  logic rx_error_s1;
+  logic rx_overflow_s1;
+  page_count_t pages_lost_q;
+  logic pages_lost_s1;
+  logic irq_q;
+
+  // Register access
+  logic [11:0] req_addr;
+  logic [31:0] req_wdata;
+  logic [3:0] req_strb;
+  logic req_write;
+  logic req_acts;
+  logic mapped;
+  logic [31:0] read_data;
+  logic rsp_valid_q;
+  reg_rsp_t rsp_q;
+
+  logic unused_inputs;
+
+  assign unused_inputs = ^{cfg_mon_irq_events[3], bm_mon_occupancy.free};
+
+  assign req_addr = cfg_mon_req.addr;
+  assign req_wdata = cfg_mon_req.wdata;
+  assign req_strb = cfg_mon_req.strb;
+  assign req_write = cfg_mon_req_valid && cfg_mon_req.write;
+  assign req_acts = req_write && (req_strb != 4'b0000);
+
+  // Register the events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtr_valid_s1 <= '0;
+      pa_valid_s1 <= '0;
+      trunc_valid_s1 <= '0;
+      timeout_s1 <= '0;
+    end else begin
+      rtr_valid_s1 <= rtr_mon_valid;
+      pa_valid_s1 <= pa_mon_valid;
+      trunc_valid_s1 <= fmt_mon_trunc_valid;
+      timeout_s1 <= wm_mon_timeout;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rtr_event_s1 <= rtr_mon_event;
+    pa_event_s1 <= pa_mon_event;
+    trunc_s1 <= fmt_mon_trunc;
+  end
+
+  // Sort the events by link
+  always_comb begin
+    for (int link = 0; link < NumLinks; link++) begin
+      incs[link] = '0;
+      incs[link].timeout = timeout_s1[link];
+      for (int port = 0; port < 2; port++) begin
+        if (rtr_valid_s1[port] && rtr_event_s1[port].link == LinkW'(link)) begin
+          case (rtr_event_s1[port].outcome)
+            DROP_STALE: incs[link].stale = incs[link].stale + 1'b1;
+            DROP_MASKED: incs[link].masked = incs[link].masked + 1'b1;
+            DROP_TRUNCATED: incs[link].truncated = incs[link].truncated + 1'b1;
+            DROP_PRERUN: incs[link].prerun = incs[link].prerun + 1'b1;
+            default: begin
+            end
+          endcase
+        end
+        if (pa_valid_s1[port] && pa_event_s1[port].link == LinkW'(link)) begin
+          case (pa_event_s1[port].outcome)
+            DROP_NONE: incs[link].placed = incs[link].placed + 1'b1;
+            DROP_TRUNCATED: incs[link].truncated = incs[link].truncated + 1'b1;
+            default: begin
+            end
+          endcase
+        end
+      end
+      for (int lane = 0; lane < NumUplinks; lane++) begin
+        lane_hits[link][lane] = '0;
+        if (trunc_valid_s1[lane] && trunc_s1[lane].link == LinkW'(link)) begin
+          lane_hits[link][lane] = trunc_s1[lane].hits;
+        end
+      end
+
+      // Add the lane counts as a balanced tree
+      incs[link].truncated = incs[link].truncated +
+          ((TruncIncW'(lane_hits[link][0]) + TruncIncW'(lane_hits[link][1])) +
+           (TruncIncW'(lane_hits[link][2]) + TruncIncW'(lane_hits[link][3])));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int link = 0; link < NumLinks; link++) begin
+        incs_s2[link] <= '0;
+      end
+    end else begin
+      incs_s2 <= incs;
+    end
+  end
+
+  // Add the increments
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int link = 0; link < NumLinks; link++) begin
+        counters_q[link] <= '0;
+      end
+    end else begin
+      for (int link = 0; link < NumLinks; link++) begin
+        counters_q[link].placed <= counters_q[link].placed + 32'(incs_s2[link].placed);
+        counters_q[link].stale <= counters_q[link].stale + 32'(incs_s2[link].stale);
+        counters_q[link].masked <= counters_q[link].masked + 32'(incs_s2[link].masked);
+        counters_q[link].truncated <= counters_q[link].truncated + 32'(incs_s2[link].truncated);
+        counters_q[link].prerun <= counters_q[link].prerun + 32'(incs_s2[link].prerun);
+        counters_q[link].timeouts <= counters_q[link].timeouts + 32'(incs_s2[link].timeout);
+      end
+    end
+  end
+
+  // Take a snapshot of one link
+  assign snap_take = req_acts && (req_addr == AddrLinkSelect);
+  assign snap_link = req_strb[0] ? req_wdata[LinkW-1:0] : link_select_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_select_q <= '0;
+    end else if (req_write && req_addr == AddrLinkSelect && req_strb[0]) begin
+      link_select_q <= req_wdata[LinkW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_counters_q <= '0;
+      snap_rx_q <= '0;
+    end else if (snap_take) begin
+      if (32'(snap_link) < NumLinks) begin
+        snap_counters_q <= counters_q[snap_link];
+        snap_rx_q <= rx_mon_counters[snap_link];
+      end else begin
+        snap_counters_q <= '0;
+        snap_rx_q <= '0;
+      end
+    end
+  end
+
+  // Sample the occupancy once per tick
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_s1 <= 1'b0;
+      bin_s1  <= '0;
+    end else begin
+      tick_s1 <= tbase_mon_tick;
+      bin_s1 <= bm_mon_occupancy.used[PageCountW-1] ? HistBinW'(HistBins - 1) :
+          bm_mon_occupancy.used[PageCountW-2-:HistBinW];
+    end
+  end
+
+  assign hist_clear = req_acts && (req_addr == AddrHistClear);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int bin = 0; bin < HistBins; bin++) begin
+        hist_q[bin] <= '0;
+      end
+    end else if (hist_clear) begin
+      for (int bin = 0; bin < HistBins; bin++) begin
+        hist_q[bin] <= '0;
+      end
+    end else if (tick_s1) begin
+      hist_q[bin_s1] <= hist_q[bin_s1] + 1'b1;
+    end
+  end
+
+  // Keep the worst latency
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      latency_valid_s1 <= 1'b0;
+      latency_s1 <= '0;
+    end else begin
+      latency_valid_s1 <= st_mon_latency_valid;
+      if (st_mon_latency_valid) begin
+        latency_s1 <= st_mon_latency_ticks;
+      end
+    end
+  end
+
+  assign worst_clear = req_acts && (req_addr == AddrWorstLatency);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      worst_latency_q <= '0;
+    end else if (worst_clear) begin
+      worst_latency_q <= latency_valid_s1 ? latency_s1 : '0;
+    end else if (latency_valid_s1 && latency_s1 > worst_latency_q) begin
+      worst_latency_q <= latency_s1;
+    end
+  end
+
+  // Count ECC events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_corrected_q <= '0;
+      ecc_uncorrectable_q <= '0;
+      ecc_last_page_q <= '0;
+      ecc_last_valid_q <= 1'b0;
+    end else begin
+      if (bm_mon_ecc.corrected) begin
+        ecc_corrected_q <= ecc_corrected_q + 1'b1;
+      end
+      if (bm_mon_ecc.uncorrectable) begin
+        ecc_uncorrectable_q <= ecc_uncorrectable_q + 1'b1;
+      end
+      if (bm_mon_ecc.corrected || bm_mon_ecc.uncorrectable) begin
+        ecc_last_page_q  <= bm_mon_ecc.page;
+        ecc_last_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  // Collect the interrupt causes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_error_s1 <= 1'b0;
+      rx_overflow_s1 <= 1'b0;
+      pages_lost_q <= '0;
+      pages_lost_s1 <= 1'b0;
+    end else begin
+      rx_error_s1 <= 1'b0;
+      rx_overflow_s1 <= 1'b0;
+      for (int link = 0; link < NumLinks; link++) begin
+        if (rx_mon_events[link].crc_error || rx_mon_events[link].framing_error ||
+            rx_mon_events[link].lock_loss || rx_mon_events[link].timestamp_error) begin
+          rx_error_s1 <= 1'b1;
+        end
+        if (rx_mon_events[link].overflow) begin
+          rx_overflow_s1 <= 1'b1;
+        end
+      end
+      pages_lost_q  <= bm_mon_occupancy.lost;
+      pages_lost_s1 <= bm_mon_occupancy.lost > pages_lost_q;
+    end
+  end
+
+  always_comb begin
+    irq_set = '0;
+    irq_set[IrqCommitAcceptedBit] = cfg_mon_irq_events[0];
+    irq_set[IrqCommitRefusedBit] = cfg_mon_irq_events[1];
+    irq_set[IrqRunDrainedBit] = cfg_mon_irq_events[2];
+    irq_set[IrqEccCorrectedBit] = bm_mon_ecc.corrected;
+    irq_set[IrqEccUncorrectableBit] = bm_mon_ecc.uncorrectable;
+    irq_set[IrqRxErrorBit] = rx_error_s1;
+    irq_set[IrqRxOverflowBit] = rx_overflow_s1;
+    irq_set[IrqPagesLostBit] = pages_lost_s1;
+    irq_set[IrqLinkTimeoutBit] = |timeout_s1;
+  end
+
+  // Clear status bits written with one, under their byte strobes
+  always_comb begin
+    irq_clear = '0;
+    if (req_write && req_addr == AddrIrqStatus) begin
+      for (int bit_index = 0; bit_index < IrqW; bit_index++) begin
+        irq_clear[bit_index] = req_wdata[bit_index] && req_strb[bit_index/8];
+      end
+    end
+  end
+
+  // A cause raised in the cycle of a clear stays set
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_enable_q <= '0;
+    end else if (req_write && req_addr == AddrIrqEnable) begin
+      for (int lane = 0; lane < 4; lane++) begin
+        if (req_strb[lane]) begin
+          irq_enable_q[lane*8+:8] <= req_wdata[lane*8+:8] & MaskIrq[lane*8+:8];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= |(irq_status_q & irq_enable_q[IrqW-1:0]);
+    end
+  end
+
+  assign mon_irq = irq_q;
+
+  // Read the registers
+  always_comb begin
+    mapped = 1'b1;
+    read_data = '0;
+    case (req_addr)
+      AddrLinkSelect: read_data = 32'(link_select_q);
+      AddrSnapPlaced: read_data = snap_counters_q.placed;
+      AddrSnapStale: read_data = snap_counters_q.stale;
+      AddrSnapMasked: read_data = snap_counters_q.masked;
+      AddrSnapTruncated: read_data = snap_counters_q.truncated;
+      AddrSnapPrerun: read_data = snap_counters_q.prerun;
+      AddrSnapTimeouts: read_data = snap_counters_q.timeouts;
+      AddrSnapFrames: read_data = snap_rx_q.frames;
+      AddrSnapHits: read_data = snap_rx_q.hits;
+      AddrSnapCrcErrors: read_data = 32'(snap_rx_q.crc_errors);
+      AddrSnapFramingErrors: read_data = 32'(snap_rx_q.framing_errors);
+      AddrSnapLockLosses: read_data = 32'(snap_rx_q.lock_losses);
+      AddrSnapTimestampErrors: read_data = 32'(snap_rx_q.timestamp_errors);
+      AddrSnapOverflows: read_data = 32'(snap_rx_q.overflows);
+      AddrSnapStatus: read_data = 32'(snap_rx_q.locked);
+      AddrHistClear: read_data = '0;
+      AddrWorstLatency: read_data = worst_latency_q;
+      AddrEccCorrected: read_data = ecc_corrected_q;
+      AddrEccUncorrectable: read_data = ecc_uncorrectable_q;
+      AddrEccLastPage: begin
+        read_data[PageW-1:0] = ecc_last_page_q;
+        read_data[EccLastPageValidBit] = ecc_last_valid_q;
+      end
+      AddrIrqStatus: read_data = 32'(irq_status_q);
+      AddrIrqEnable: read_data = irq_enable_q;
+      AddrIrqPending: read_data = 32'(irq_status_q & irq_enable_q[IrqW-1:0]);
+      default: begin
+        if (req_addr[11:6] == AddrHist[11:6] && req_addr[1:0] == 2'b00) begin
+          read_data = hist_q[req_addr[2+:HistBinW]];
+        end else begin
+          mapped = 1'b0;
+        end
+      end
+    endcase
+  end
+
+  // Answer exactly one cycle after the request
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= cfg_mon_req_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cfg_mon_req_valid) begin
+      rsp_q.error <= !mapped;
+      rsp_q.rdata <= (!mapped || cfg_mon_req.write) ? '0 : read_data;
+    end
+  end
+
+  assign mon_cfg_rsp_valid = rsp_valid_q;
+  assign mon_cfg_rsp = rsp_q;
+
+endmodule

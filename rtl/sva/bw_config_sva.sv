@@ -1,0 +1,86 @@
+// Configuration checker
+
+module bw_config_sva
+  import bw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic apb_cfg_req_valid,
+    input logic cfg_apb_rsp_valid,
+    input logic cfg_mon_req_valid,
+    input logic mon_cfg_rsp_valid,
+    input logic cfg_st_start,
+    input logic cfg_st_arm_valid,
+    input logic cfg_tbase_load,
+    input logic st_cfg_arm_done,
+    input logic validating,
+    input logic arming,
+    input logic val_done,
+    input occupancy_t bm_cfg_occupancy,
+    input page_count_t pages_peak_q
+);
+
+  localparam int unsigned MaxValidateCycles = 64;
+
+  // Check the response timing
+  a_monitor_answers :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_mon_req_valid |=> mon_cfg_rsp_valid);
+
+  a_monitor_asked :
+  assert property (@(posedge clk) disable iff (!rst_n) mon_cfg_rsp_valid |-> $past(
+      cfg_mon_req_valid
+  ));
+
+  a_register_answers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   apb_cfg_req_valid |-> ##[1:2] cfg_apb_rsp_valid);
+
+  // Bound the validation
+  a_validate_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      validating
+  ) |-> ##[1:MaxValidateCycles] val_done);
+
+  a_done_while_validating :
+  assert property (@(posedge clk) disable iff (!rst_n) val_done |-> validating);
+
+  // Check the run control pulses
+  a_start_loads_time :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_st_start |-> cfg_tbase_load);
+
+  a_start_or_arm :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cfg_st_start && cfg_st_arm_valid));
+
+  a_arm_once :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_st_arm_valid |-> arming);
+
+  a_arm_answer_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) st_cfg_arm_done |-> arming);
+
+  // Keep the peak at or above the occupancy
+  a_peak_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> pages_peak_q >= $past(
+      bm_cfg_occupancy.used
+  ));
+
+endmodule
+
+bind bw_config bw_config_sva u_bw_config_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .apb_cfg_req_valid(apb_cfg_req_valid),
+    .cfg_apb_rsp_valid(cfg_apb_rsp_valid),
+    .cfg_mon_req_valid(cfg_mon_req_valid),
+    .mon_cfg_rsp_valid(mon_cfg_rsp_valid),
+    .cfg_st_start(cfg_st_start),
+    .cfg_st_arm_valid(cfg_st_arm_valid),
+    .cfg_tbase_load(cfg_tbase_load),
+    .st_cfg_arm_done(st_cfg_arm_done),
+    .validating(job_q == JOB_VALIDATE),
+    .arming(job_q == JOB_ARM),
+    .val_done(val_done),
+    .bm_cfg_occupancy(bm_cfg_occupancy),
+    .pages_peak_q(pages_peak_q)
+);
