@@ -535,9 +535,23 @@ Registers are 32 bits wide at 12-bit byte addresses. Every access gets wait
 states while it crosses into the core domain and back. Byte strobes apply to
 RW registers. An action register acts on a write with any strobe set.
 Writes to RO registers are ignored without error, and WO registers read
-zero. PSLVERR is returned for an unmapped address (the access has no effect),
-for every access while the core is in reset, and for a COMMIT write while a
-commit is validating (the write has no effect).
+zero. PSLVERR is returned for an unmapped or unaligned address (the access
+has no effect), for every access while the core is in reset, and for a
+COMMIT write while a commit or a START is validating (the write has no
+effect).
+
+An access that starts while the core is in reset is held for up to 12
+``pclk`` cycles and then answered with PSLVERR. If the core reset ends
+within that time, the access is served normally. This holds for a ``pclk``
+up to about four times faster than ``clk``.
+
+Some registers have further rules. Selecting a link of 24 or more
+snapshots zeros. IRQ_STATUS clears respect the byte strobes, and a cause
+raised in the same cycle as its clear stays set. A write to PAGES_PEAK sets
+it to the current PAGES_USED. A HIST_CLEAR in the same cycle as a histogram
+tick wins. COMMIT_STATUS keeps the last accepted epoch after a refusal.
+STATUS.armed clears when the epoch of the newest opened slice reaches the
+armed one, or at START.
 
 Register map
 ~~~~~~~~~~~~
@@ -913,8 +927,10 @@ Here ``n`` is the number of links in the staged mask (dead links included),
 depth of the page ready queue. In ``n * (9 + B)``, 3 pages are one receiver
 buffer, 5 pages are 80 ticks of hits after a hold, and ``B + 1`` pages cover
 the slice boundaries those 80 ticks can cross. Checks run in the order of the
-table, and the first that fails gives the reason. Codes 6 to 8 apply only to
-COMMIT.
+table, except that codes 9 and 10 are checked before the set is handed to
+the slice table, so they come ahead of codes 6 to 8. The first check that
+fails gives the reason. Codes 6 to 8 apply only to COMMIT, so a START of a
+triggered set is refused with code 10.
 
 Requests that meet
 ------------------
