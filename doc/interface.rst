@@ -949,7 +949,12 @@ Requests that meet
    * - COMMIT while a commit validates
      - PSLVERR, no effect.
    * - COMMIT while another commit is armed
-     - Refused with ARMED. The armed commit is unaffected.
+     - Refused with ARMED. The armed commit is unaffected. A commit that
+       reaches the slice table in the cycle the armed target opens finds
+       the earlier commit already applied and is validated on its own.
+   * - STOP while a commit is armed
+     - The armed commit is discarded if its target has not started to
+       open.
    * - XOFF rises in the cycle a record is assigned to that uplink
      - The record stays on that uplink and waits for XOFF to fall.
    * - A hit arrives in the cycle its slice closes
