@@ -338,8 +338,8 @@ Every hit of a good frame ends in exactly one of these counters of its link.
        nor any open slice's mask.
    * - TRUNCATED
      - The hit's slice is truncated, because a hit of it found no free page.
-       Hits already placed in that slice are counted here too, when the
-       slice is emitted.
+       Hits already placed in that slice move from PLACED to TRUNCATED when
+       the slice is emitted, so until then they are counted as placed.
    * - PLACED
      - Otherwise. The hit appears in its slice's record.
 

@@ -90,7 +90,7 @@ module bw_formatter
   rec_t rec_q;
   link_mask_t rec_poison_q;
   logic rec_ecc_bad_q;
-  logic [ChainHitsW-1:0] rec_hit_items_q;
+  logic [31:0] rec_hit_items_q;
   logic [BlockCountW-1:0] rec_blocks_q;
   rec_flags_t rec_flags_final;
   logic record_start;
@@ -508,7 +508,7 @@ module bw_formatter
       rec_hit_items_q <= '0;
       rec_blocks_q <= '0;
     end else if (walk_take_chain) begin
-      rec_hit_items_q <= rec_hit_items_q + walk_chain_hits;
+      rec_hit_items_q <= rec_hit_items_q + 32'(walk_chain_hits);
       if (!rec_q.flags.truncated) begin
         rec_blocks_q <= rec_blocks_q + 1'b1;
       end
@@ -678,7 +678,7 @@ module bw_formatter
       beat_s1_in.data = {blk_high_item, blk_carry};
     end else if (trailer_fire) begin
       beat_s1_in.data = {
-        16'h0000, rec_hit_items_q, RecCodeTrailer, 12'h000, 8'h00, rec_flags_final
+        rec_hit_items_q, RecCodeTrailer, 12'h000, 8'h00, rec_flags_final
       };
     end else begin
       beat_s1_in.data = {32'h0000_0000, rec_q.epoch, 8'h00, rec_blocks_q};

@@ -354,6 +354,7 @@ module tb_config;
         fmt_mon_trunc[lane] <= '{link: LinkW'(link), hits: 16'(hits)};
         if (valid) begin
           model_truncated[link] += hits;
+          model_placed[link] -= hits;
         end
       end
       for (int link = 0; link < NumLinks; link++) begin
@@ -925,7 +926,7 @@ module tb_config;
     wm_mon_timeout <= 24'h80;
     model_truncated[7] += 2 + 4 * 65535;
     model_stale[7]++;
-    model_placed[7]++;
+    model_placed[7] = model_placed[7] + 1 - 4 * 65535;
     model_timeouts[7]++;
     @(posedge clk);
     quiet_sources();
