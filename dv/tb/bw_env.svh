@@ -1,0 +1,475 @@
+// Top-level verification environment
+
+class bw_env;
+  string name;
+  virtual bw_phy_if phy;
+  virtual bw_uplink_if up;
+  virtual bw_timing_if tim;
+  virtual bw_apb_if apb;
+  virtual bw_ctl_if ctl;
+
+  bw_clock_state clock;
+  bw_ref_model model;
+  bw_scoreboard scoreboard;
+  bw_run_control rc;
+  bw_fe_link fe[24];
+  bw_rx_mirror mirror[24];
+  bw_serializer serializer[4];
+
+  // Timing stream
+  bit timing_enabled;
+  int unsigned time_interval = 64;
+  real trigger_chance = 0.0;
+
+  // Watchdog and progress
+  longint unsigned watchdog_cycles = 2_000_000;
+  longint unsigned progress_cycles = 100_000;
+  bit check_hold = 1;
+  longint unsigned reset_release_cycle;
+  longint unsigned words_sent;
+
+  function new(string name, virtual bw_phy_if phy, virtual bw_uplink_if up,
+               virtual bw_timing_if tim, virtual bw_apb_if apb, virtual bw_ctl_if ctl);
+    this.name = name;
+    this.phy  = phy;
+    this.up   = up;
+    this.tim  = tim;
+    this.apb  = apb;
+    this.ctl  = ctl;
+    void'($value$plusargs("TEST_NAME=%s", this.name));
+    clock = new();
+    model = new();
+    scoreboard = new(model);
+    rc = new(apb, clock, model);
+    foreach (fe[l]) begin
+      fe[l] = new(l);
+      mirror[l] = new(l);
+    end
+    foreach (serializer[u]) serializer[u] = new(u);
+    $display("[0] %s: environment built", this.name);
+  endfunction
+
+  // Start the cycle loop, the watchdog and both resets
+  task start();
+    fork
+      cycle_loop();
+    join_none
+    ctl.rst_n   <= 1'b0;
+    apb.presetn <= 1'b0;
+    repeat (20) @(posedge phy.clk);
+    apb.presetn <= 1'b1;
+    ctl.rst_n   <= 1'b1;
+    clock.core_in_reset = 0;
+    clock.guard = 8;
+    reset_release_cycle = clock.cycle;
+    repeat (40) @(posedge phy.clk);
+    $display("[%0d] %s: out of reset", clock.cycle, name);
+  endtask
+
+  task wait_cycles(int unsigned count);
+    repeat (count) @(posedge phy.clk);
+  endtask
+
+  task wait_ticks(int unsigned count);
+    repeat (count * 15) @(posedge phy.clk);
+  endtask
+
+  // Drive every clk cycle: time, front ends, PHYs, timing, uplinks, checks
+  protected task cycle_loop();
+    clock.core_in_reset = 1;
+    forever begin
+      @(posedge phy.clk);
+      clock.cycle++;
+      if (clock.cycle >= watchdog_cycles) begin
+        $fatal(1, "%s: watchdog expired after %0d cycles", name, clock.cycle);
+      end
+      if (clock.cycle % progress_cycles == 0)
+        $display(
+            "[%0d] %s: tick %0h, %0d records, %0d hits accepted, %0d errors",
+            clock.cycle,
+            name,
+            clock.now,
+            scoreboard.records,
+            model.hits.size(),
+            bw_report::errors
+        );
+      check_reset_outputs();
+      if (clock.guard != 0) clock.guard--;
+      advance_time();
+      drive_links();
+      drive_timing();
+      drive_uplinks();
+    end
+  endtask
+
+  // Skip the first edge of the power-on reset, because a flop whose reset net
+  // starts low in a random initial state only sees that reset at a clock edge.
+  protected function void check_reset_outputs();
+    if (clock.cycle < 3) return;
+    if (clock.core_in_reset || !ctl.rst_n) begin
+      bw_report::check(up.tvalid == 0, "tvalid high while the core is in reset");
+      bw_report::check(&phy.hold, "fe_hold not asserted on every link during core reset");
+    end else if (check_hold && ctl.rst_n && clock.cycle > reset_release_cycle + 20) begin
+      bw_report::check(phy.hold == 0, $sformatf("fe_hold %06h raised outside reset", phy.hold));
+    end
+  endfunction
+
+  protected function void advance_time();
+    clock.phase++;
+    if (clock.phase < 15) return;
+    clock.phase = 0;
+    clock.now++;
+    foreach (fe[l]) fe[l].tick(clock.now, clock.cycle, phy.hold[l]);
+  endfunction
+
+  protected function void drive_links();
+    bit [23:0] valid;
+    bit [23:0][31:0] data;
+    bit [23:0] ctrl;
+    valid = 0;
+    ctrl  = 0;
+    data  = phy.data;
+    for (int l = 0; l < 24; l++) begin
+      tb_word_t word;
+      if (clock.guard == 0 && fe[l].transmit(clock.cycle, word)) begin
+        valid[l] = 1;
+        data[l]  = word.data;
+        ctrl[l]  = word.ctrl;
+        words_sent++;
+        if (!clock.core_in_reset) accept_word(l, word);
+      end else if (clock.cycle[1:0] == 2'(l)) begin
+        data[l] = $urandom;
+        ctrl[l] = $urandom;
+      end
+    end
+    phy.valid <= valid;
+    phy.data  <= data;
+    phy.ctrl  <= ctrl;
+  endfunction
+
+  // Pass a word to the receiver mirror and its output to the model
+  protected function void accept_word(int unsigned l, tb_word_t word);
+    mirror[l].word(word.data, word.ctrl, clock.now);
+    foreach (mirror[l].out_hit_time[i])
+    model.add_hit(l, mirror[l].out_hit_time[i], mirror[l].out_hit_payload[i], clock.cycle);
+    if (mirror[l].out_marker) model.add_marker(l, mirror[l].out_marker_time, clock.cycle);
+  endfunction
+
+  protected function void drive_timing();
+    bit send;
+    send = timing_enabled && clock.guard == 0 && !clock.core_in_reset && clock.phase == 0;
+    if (send && clock.now % time_interval == 0) begin
+      tim.valid <= 1'b1;
+      tim.kind <= 1'b0;
+      tim.timestamp <= clock.now[23:0];
+    end else if (send && tb_chance(trigger_chance)) begin
+      tim.valid <= 1'b1;
+      tim.kind <= 1'b1;
+      tim.timestamp <= clock.now[23:0] - 24'd200;
+    end else begin
+      tim.valid <= 1'b0;
+      tim.kind <= 1'($urandom);
+      tim.timestamp <= 24'($urandom);
+    end
+  endfunction
+
+  protected function void drive_uplinks();
+    bit [3:0] ready;
+    bit [3:0] xoff;
+    foreach (serializer[u]) begin
+      bw_record record;
+      if (clock.core_in_reset || !ctl.rst_n) serializer[u].core_reset();
+      record = serializer[u].step(
+          clock.cycle,
+          clock.now,
+          up.tvalid[u],
+          up.tready[u],
+          up.tlast[u],
+          up.tdata[u],
+          up.xoff[u],
+          ready[u],
+          xoff[u]
+      );
+      if (record != null) scoreboard.add(record);
+    end
+    up.tready <= ready;
+    up.xoff   <= xoff;
+  endfunction
+
+  // Core reset alone, in the middle of whatever runs
+  task core_reset(int unsigned cycles);
+    $display("[%0d] %s: core reset for %0d cycles", clock.cycle, name, cycles);
+    @(posedge phy.clk);
+    ctl.rst_n <= 1'b0;
+    @(posedge phy.clk);
+    clock.core_in_reset = 1;
+    model.core_reset();
+    scoreboard.core_reset();
+    foreach (mirror[l]) mirror[l].reset();
+    foreach (serializer[u]) serializer[u].core_reset();
+    repeat (cycles) @(posedge phy.clk);
+    ctl.rst_n <= 1'b1;
+    @(posedge phy.clk);
+    clock.core_in_reset = 0;
+    clock.guard = 8;
+    reset_release_cycle = clock.cycle;
+    $display("[%0d] %s: core reset released", clock.cycle, name);
+  endtask
+
+  // Start every front end: a lock preamble, then hits from the run start
+  function void start_links(tb_time_t hits_from);
+    timing_enabled = 1;
+    foreach (fe[l]) if (!fe[l].silent) fe[l].start(hits_from);
+  endfunction
+
+  // Stop hits, drain the link queues, then silence the links
+  task quiesce_links();
+    bit busy;
+    int unsigned waited;
+    foreach (fe[l]) fe[l].quiet = 1;
+    waited = 0;
+    do begin
+      wait_ticks(4);
+      waited++;
+      busy = 0;
+      foreach (fe[l]) if (fe[l].words.size() != 0) busy = 1;
+    end while (busy && waited < 5000);
+    foreach (fe[l]) fe[l].running = 0;
+    wait_cycles(3000);
+    $display("[%0d] %s: links quiet", clock.cycle, name);
+  endtask
+
+  // Apply a traffic profile to every link in the mask
+  function void set_traffic(bit [23:0] mask, real mean_active, real cv2_active, real mean_silent,
+                            real cv2_silent, int unsigned spacing = 1);
+    foreach (fe[l]) begin
+      if (mask[l]) fe[l].source = new(mean_active, cv2_active, mean_silent, cv2_silent, spacing);
+      else fe[l].silent = 1;
+    end
+  endfunction
+
+  function void set_skew(int unsigned max_latency, int unsigned jitter);
+    foreach (fe[l]) begin
+      fe[l].latency = (l == 0) ? 0 : tb_range(0, max_latency);
+      fe[l].jitter  = jitter;
+    end
+  endfunction
+
+  // Compare every link's counters with the model after a run has drained
+  task check_counters(bit check_totals = 1);
+    tb_link_stats_t stats;
+    int unsigned expected_placed[24];
+    int unsigned expected_prerun[24];
+    int unsigned expected_truncated[24];
+    int unsigned stale_max;
+    int unsigned stale_min[24];
+    int unsigned masked_min[24];
+    int unsigned masked_or_stale[24];
+    int unsigned truncated_or_stale[24];
+    bw_run_info run;
+    run = model.run;
+
+    // Classify every hit of this reset generation
+    foreach (model.hits[i]) begin
+      tb_hit_t hit;
+      int k;
+      hit = model.hits[i];
+      if (hit.generation != model.generation) continue;
+      k = hit.slice_index;
+      if (k == -1) expected_prerun[hit.link]++;
+      else if (k == -2) begin
+        if (hit.tick_time < run.start_time) expected_prerun[hit.link]++;
+        else stale_min[hit.link]++;
+      end else if (k > run.newest) masked_min[hit.link]++;
+      else if (!model.in_mask(k, hit.link)) begin
+        if (model.must_place(k, hit.commit_cycle)) masked_min[hit.link]++;
+        else masked_or_stale[hit.link]++;
+      end else if (run.truncated.exists(k)) begin
+        if (model.must_place(k, hit.commit_cycle)) expected_truncated[hit.link]++;
+        else truncated_or_stale[hit.link]++;
+      end else if (hit.found) expected_placed[hit.link]++;
+      else begin
+        stale_min[hit.link]++;
+        if (model.must_place(k, hit.commit_cycle))
+          bw_report::error($sformatf(
+                           "link %0d hit at %0h of slice %0d was never emitted",
+                           hit.link,
+                           hit.tick_time,
+                           run.first_id + k
+                           ));
+      end
+    end
+
+    // Read and compare each link's snapshot
+    for (int l = 0; l < 24; l++) begin
+      int unsigned outcomes;
+      rc.read_link_stats(l, stats);
+      outcomes = stats.placed + stats.stale + stats.masked + stats.truncated + stats.prerun;
+      if (stats.hits != 0 || stats.frames != 0 || mirror[l].hits != 0)
+        $display(
+            "[%0d] link %2d: hits %0d placed %0d stale %0d masked %0d truncated %0d prerun %0d frames %0d crc %0d framing %0d ts %0d",
+            clock.cycle,
+            l,
+            stats.hits,
+            stats.placed,
+            stats.stale,
+            stats.masked,
+            stats.truncated,
+            stats.prerun,
+            stats.frames,
+            stats.crc_errors,
+            stats.framing_errors,
+            stats.timestamp_errors
+        );
+      bw_report::check(stats.hits == mirror[l].hits, $sformatf(
+                       "link %0d: SNAP_HITS %0d, expected %0d", l, stats.hits, mirror[l].hits));
+      bw_report::check(stats.frames == mirror[l].frames, $sformatf(
+                       "link %0d: SNAP_FRAMES %0d, expected %0d", l, stats.frames, mirror[l].frames
+                       ));
+      bw_report::check(outcomes == stats.hits, $sformatf(
+                       "link %0d: outcomes add up to %0d, SNAP_HITS %0d", l, outcomes, stats.hits));
+      bw_report::check(
+          stats.placed == expected_placed[l], $sformatf(
+          "link %0d: SNAP_PLACED %0d, hits seen in records %0d", l, stats.placed, expected_placed[l]
+          ));
+      bw_report::check(
+          stats.prerun == expected_prerun[l], $sformatf(
+          "link %0d: SNAP_PRERUN %0d, expected %0d", l, stats.prerun, expected_prerun[l]));
+      stale_max = stale_min[l] + masked_or_stale[l] + truncated_or_stale[l];
+      bw_report::check(
+          stats.truncated >= expected_truncated[l] &&
+                       stats.truncated <= expected_truncated[l] + truncated_or_stale[l],
+          $sformatf(
+          "link %0d: SNAP_TRUNCATED %0d, expected %0d to %0d",
+          l,
+          stats.truncated,
+          expected_truncated[l],
+          expected_truncated[l] + truncated_or_stale[l]
+          ));
+      bw_report::check(
+          stats.stale >= stale_min[l] && stats.stale <= stale_max, $sformatf(
+          "link %0d: SNAP_STALE %0d, expected %0d to %0d", l, stats.stale, stale_min[l], stale_max
+          ));
+      bw_report::check(
+          stats.masked >= masked_min[l] && stats.masked <= masked_min[l] + masked_or_stale[l],
+          $sformatf(
+          "link %0d: SNAP_MASKED %0d, expected %0d to %0d",
+          l,
+          stats.masked,
+          masked_min[l],
+          masked_min[l] + masked_or_stale[l]
+          ));
+      bw_report::check(
+          stats.crc_errors == mirror[l].crc_errors, $sformatf(
+          "link %0d: SNAP_CRC_ERRORS %0d, expected %0d", l, stats.crc_errors, mirror[l].crc_errors
+          ));
+      bw_report::check(
+          stats.framing_errors >= mirror[l].framing_min &&
+                       stats.framing_errors <= mirror[l].framing_max,
+          $sformatf(
+          "link %0d: SNAP_FRAMING_ERRORS %0d, expected %0d to %0d",
+          l,
+          stats.framing_errors,
+          mirror[l].framing_min,
+          mirror[l].framing_max
+          ));
+      bw_report::check(stats.timestamp_errors == mirror[l].timestamp_errors, $sformatf(
+                       "link %0d: SNAP_TIMESTAMP_ERRORS %0d, expected %0d",
+                       l,
+                       stats.timestamp_errors,
+                       mirror[l].timestamp_errors
+                       ));
+      bw_report::check(stats.lock_losses == mirror[l].lock_losses, $sformatf(
+                       "link %0d: SNAP_LOCK_LOSSES %0d, expected %0d",
+                       l,
+                       stats.lock_losses,
+                       mirror[l].lock_losses
+                       ));
+      bw_report::check(stats.overflows == 0, $sformatf(
+                       "link %0d: %0d receiver overflows", l, stats.overflows));
+      bw_report::check(stats.timeouts == 0, $sformatf("link %0d: %0d timeouts", l, stats.timeouts));
+      bw_report::check(stats.locked == mirror[l].locked, $sformatf(
+                       "link %0d: locked %0d, expected %0d", l, stats.locked, mirror[l].locked));
+    end
+  endtask
+
+  // Check that every slice of the run was emitted once, and the buffer is whole
+  task check_run_complete();
+    bit [31:0] used;
+    bit [31:0] free;
+    bit [31:0] lost;
+    bw_run_info run;
+    run = model.run;
+    for (int k = 0; k <= run.newest; k++)
+      bw_report::check(run.seen.exists(k), $sformatf("slice %0d was never emitted", run.first_id + k
+                       ));
+    $display("[%0d] %s: %0d of %0d slices emitted, %0d hit items", clock.cycle, name, run.records,
+             run.newest + 1, scoreboard.hit_items);
+    rc.read(RegPagesUsed, used);
+    rc.read(RegPagesFree, free);
+    rc.read(RegPagesLost, lost);
+    bw_report::check(used + free + lost == 8192, $sformatf(
+                     "pages used %0d + free %0d + lost %0d is not 8192", used, free, lost));
+    bw_report::check(lost == 0, $sformatf("%0d pages lost", lost));
+  endtask
+
+  // Stage a set, start a run and start the links
+  task start_run(tb_param_set_t set, tb_time_t start_time, bit [31:0] first_id);
+    bit accepted;
+    int unsigned reason;
+    rc.stage_set(set);
+    rc.run_start(start_time, first_id, accepted, reason);
+    bw_report::check(accepted, $sformatf("run start refused with reason %0d", reason));
+    start_links(start_time);
+  endtask
+
+  // Quiesce, stop, drain and check everything the run left behind
+  task stop_and_check(int unsigned drain_polls = 2000);
+    quiesce_links();
+    rc.run_stop();
+    rc.wait_drained(drain_polls);
+    check_run_complete();
+    check_counters();
+  endtask
+
+  // Require that every hit sent after the run start was placed
+  function void check_no_loss();
+    int unsigned lost;
+    int unsigned total;
+    foreach (model.hits[i]) begin
+      if (model.hits[i].generation != model.generation || model.hits[i].slice_index < 0) continue;
+      if (!model.in_mask(model.hits[i].slice_index, model.hits[i].link)) continue;
+      total++;
+      if (!model.hits[i].found) begin
+        lost++;
+        if (lost <= 10)
+          bw_report::error(
+              $sformatf(
+              "link %0d hit at %0h was not placed", model.hits[i].link, model.hits[i].tick_time));
+      end
+    end
+    bw_report::check(lost == 0, $sformatf("%0d of %0d hits lost", lost, total));
+  endfunction
+
+  // Only the page ready queue may hold pages while no run is active
+  task check_pages_idle();
+    bit [31:0] used;
+    bit [31:0] free;
+    rc.read(RegPagesUsed, used);
+    rc.read(RegPagesFree, free);
+    bw_report::check(used <= 16 && used + free == 8192, $sformatf(
+                     "PAGES_USED %0d and PAGES_FREE %0d with no run", used, free));
+  endtask
+
+  // Print the verdict as the last line
+  function void finish();
+    if (bw_report::errors == 0 && bw_report::checks > 0) begin
+      $display("[%0d] %s: %0d checks, %0d records, %0d hits accepted", clock.cycle, name,
+               bw_report::checks, scoreboard.records, model.hits.size());
+      $display("TEST PASSED: %s", name);
+      $finish;
+    end else begin
+      $fatal(1, "%s: %0d errors in %0d checks", name, bw_report::errors, bw_report::checks);
+    end
+  endfunction
+endclass

@@ -1,0 +1,4 @@
++incdir+.
+bw_tb_if.sv
+bw_tb_pkg.sv
+bw_tb_harness.sv

@@ -1,0 +1,12 @@
+// Top-level testbench package
+
+package bw_tb_pkg;
+  import bw_pkg::*;
+
+  `include "bw_tb_util.svh"
+  `include "bw_ref_model.svh"
+  `include "bw_fe_model.svh"
+  `include "bw_run_control.svh"
+  `include "bw_uplink_model.svh"
+  `include "bw_env.svh"
+endpackage

@@ -1,0 +1,418 @@
+// Serializer models, record parser and scoreboard
+
+// One record as collected from an uplink
+class bw_record;
+  int unsigned uplink;
+  bit [31:0] items[$];
+  longint unsigned first_cycle;
+  longint unsigned last_cycle;
+  tb_time_t last_tick;
+endclass
+
+// Serializer of one uplink: throttled tready and random XOFF
+class bw_serializer;
+  int unsigned uplink;
+  int unsigned beats_per_15 = 4;
+  int unsigned credit_limit = 60;
+  real stall_chance = 0.0;
+  real xoff_chance = 0.0;
+  int unsigned xoff_min = 20;
+  int unsigned xoff_max = 400;
+
+  protected int unsigned credit;
+  protected int unsigned xoff_left;
+  bit force_xoff;
+  protected int unsigned beats_in_xoff;
+  protected bit xoff_seen;
+
+  // Presented beat, for the AXI4-Stream hold rule
+  protected bit was_waiting;
+  protected bit [63:0] held_data;
+  protected bit held_last;
+
+  // Record being collected
+  bw_record current;
+  int unsigned xoff_cycles;
+
+  function new(int unsigned uplink);
+    this.uplink = uplink;
+    credit = 15;
+  endfunction
+
+  // Drop a record cut by a core reset
+  function void core_reset();
+    current = null;
+    was_waiting = 0;
+    xoff_seen = 0;
+  endfunction
+
+  // Sample this cycle's beat and choose the next cycle's tready and XOFF
+  function bw_record step(longint unsigned cycle, tb_time_t now, bit valid, bit ready, bit last,
+                          bit [63:0] data, bit xoff, output bit next_ready, output bit next_xoff);
+    bw_record done;
+    done = null;
+
+    // Check that a waiting beat stays presented
+    if (was_waiting) begin
+      bw_report::check(valid, $sformatf("uplink %0d: tvalid fell before the beat was taken", uplink
+                       ));
+      if (valid)
+        bw_report::check(data == held_data && last == held_last, $sformatf(
+                         "uplink %0d: tdata or tlast changed while waiting", uplink));
+    end
+    was_waiting = valid && !ready;
+    held_data   = data;
+    held_last   = last;
+
+    // Check the XOFF stop distance
+    if (xoff && !xoff_seen) beats_in_xoff = 0;
+    else if (xoff && valid && ready) begin
+      beats_in_xoff++;
+      if (beats_in_xoff == 4)
+        bw_report::error($sformatf("uplink %0d: more than three beats after XOFF", uplink));
+    end
+    xoff_seen = xoff;
+
+    // Collect the beat
+    if (valid && ready) begin
+      if (current == null) begin
+        current = new();
+        current.uplink = uplink;
+        current.first_cycle = cycle;
+      end
+      current.items.push_back(data[31:0]);
+      current.items.push_back(data[63:32]);
+      if (last) begin
+        current.last_cycle = cycle;
+        current.last_tick = now;
+        done = current;
+        current = null;
+      end
+      if (credit >= 15) credit -= 15;
+    end
+
+    // Throttle to one beat per 3.75 cycles on average
+    if (credit < credit_limit) credit += beats_per_15;
+    next_ready = credit >= 15 && !tb_chance(stall_chance);
+
+    // Raise XOFF now and then
+    if (xoff_left != 0) xoff_left--;
+    else if (tb_chance(xoff_chance)) xoff_left = tb_range(xoff_min, xoff_max);
+    next_xoff = xoff_left != 0 || force_xoff;
+    if (next_xoff) xoff_cycles++;
+    return done;
+  endfunction
+endclass
+
+// Parses records and checks them against the reference model
+class bw_scoreboard;
+  bw_ref_model model;
+  bit allow_truncation;
+  bit check_latency;
+  int unsigned records;
+  int unsigned hit_items;
+  bit [31:0] last_id[4];
+  bit have_last_id[4];
+  longint worst_latency;
+  int worst_latency_slice;
+  longint latencies[$];
+  int unsigned debug_records;
+
+  function new(bw_ref_model model);
+    this.model = model;
+    worst_latency = -1;
+  endfunction
+
+  function void core_reset();
+    foreach (have_last_id[u]) have_last_id[u] = 0;
+  endfunction
+
+  protected function void fail(bw_record record, string message);
+    bw_report::error(
+        $sformatf(
+        "uplink %0d record ending at cycle %0d: %s", record.uplink, record.last_cycle, message));
+  endfunction
+
+  // Check one whole record
+  function void add(bw_record record);
+    bw_run_info run;
+    tb_param_set_t set;
+    int count;
+    int k;
+    int position;
+    bit [31:0] id;
+    bit [15:0] epoch;
+    bit [7:0] flags;
+    bit [23:0] block_mask;
+    int blocks;
+    int total_hits;
+    tb_time_t start;
+    bit [7:0] expected_flags;
+    int last_link;
+
+    records++;
+    run   = model.run;
+    count = record.items.size();
+    bw_report::checks++;
+    if (count < 12 || count % 2 != 0) begin
+      fail(record, $sformatf("record of %0d items is too short or not whole beats", count));
+      return;
+    end
+
+    // Check the CRC with an independent bitwise CRC-32
+    bw_report::check(tb_crc32_items(record.items, count - 1) == record.items[count-1], $sformatf(
+                     "uplink %0d: record CRC-32 %08h, expected %08h",
+                     record.uplink,
+                     record.items[count-1],
+                     tb_crc32_items(
+                         record.items, count - 1
+                     )
+                     ));
+
+    // Decode the header
+    bw_report::check(
+        record.items[0][31:16] == 16'hF001, $sformatf(
+        "uplink %0d: H0 %08h is not a slice record header", record.uplink, record.items[0]));
+    epoch = record.items[0][15:0];
+    id = record.items[1];
+    start = {record.items[3][15:0], record.items[2]};
+    flags = record.items[4][7:0];
+    bw_report::check(
+        record.items[3][31:16] == 0 && record.items[4][27:21] == 0 &&
+                     record.items[5][31:24] == 0 && record.items[6][31:24] == 0 &&
+                     record.items[7] == 0,
+        $sformatf("slice %0d: reserved header fields or H7 not zero", id));
+    if (debug_records != 0) begin
+      debug_records--;
+      $display("[%0d] record slice %0d on uplink %0d, %0d items", record.last_cycle, id,
+               record.uplink, count);
+    end
+
+    // Check slice order on this uplink
+    if (have_last_id[record.uplink])
+      bw_report::check(
+          tb_id_after(id, last_id[record.uplink]), $sformatf(
+          "uplink %0d: slice %0d after slice %0d", record.uplink, id, last_id[record.uplink]));
+    last_id[record.uplink] = id;
+    have_last_id[record.uplink] = 1;
+
+    if (run == null) begin
+      fail(record, $sformatf("slice %0d emitted with no run", id));
+      return;
+    end
+    k = int'(id - run.first_id);
+    if (k < 0 || k > run.newest) begin
+      fail(record, $sformatf(
+           "slice %0d is outside the slices the model opened (0 to %0d)", id, run.newest));
+      return;
+    end
+    if (run.seen.exists(k)) fail(record, $sformatf("slice %0d emitted twice", id));
+    run.seen[k] = 1;
+    run.records++;
+    set = model.set_of(k);
+
+    // Compare header fields with the slice's own parameter set
+    expected_flags = 0;
+    if (!run.close_cycle.exists(k))
+      fail(record, $sformatf("slice %0d emitted before it closed", id));
+    else expected_flags = run.closed_by_stop.exists(k) ? 8'h08 : 8'h02;
+    if (flags[0]) begin
+      run.truncated[k] = 1;
+      if (!allow_truncation) fail(record, $sformatf("slice %0d is truncated", id));
+    end
+    bw_report::check((flags & 8'hFE) == expected_flags, $sformatf(
+                     "slice %0d: flags %02h, expected %02h", id, flags, expected_flags));
+    bw_report::check(epoch == 16'(model.epoch_of(k)), $sformatf(
+                     "slice %0d: epoch %0d, expected %0d", id, epoch, model.epoch_of(k)));
+    bw_report::check(start == model.slice_start(k), $sformatf(
+                     "slice %0d: start %0h, expected %0h", id, start, model.slice_start(k)));
+    bw_report::check(
+        record.items[4][31] == 0 && record.items[4][30:28] == 3'(set.uplinks) &&
+                     record.items[4][20:8] == 13'(set.slice_ticks),
+        $sformatf(
+        "slice %0d: H4 %08h, expected mode 0, %0d uplinks, %0d ticks",
+        id,
+        record.items[4],
+        set.uplinks,
+        set.slice_ticks
+        ));
+    bw_report::check(
+        record.items[5][23:0] == set.link_mask, $sformatf(
+        "slice %0d: link mask %06h, expected %06h", id, record.items[5][23:0], set.link_mask));
+    bw_report::check(record.uplink < set.uplinks, $sformatf(
+                     "slice %0d on uplink %0d of %0d", id, record.uplink, set.uplinks));
+
+    // Walk the link blocks
+    position = 8;
+    blocks = 0;
+    total_hits = 0;
+    block_mask = 0;
+    last_link = -1;
+    while (position < count - 4) begin
+      bit [31:0] control;
+      int link;
+      int hits_in_block;
+      control = record.items[position];
+      if (control[31:28] != 4'hC) begin
+        fail(record, $sformatf(
+             "slice %0d: item %0d (%08h) is not a link block", id, position, control));
+        return;
+      end
+      link = control[20:16];
+      hits_in_block = control[15:0];
+      bw_report::check(control[27:21] == 0 && link < 24, $sformatf(
+                       "slice %0d: block control item %08h has flags or a bad link", id, control));
+      if (link <= last_link)
+        fail(record, $sformatf("slice %0d: link %0d block out of order", id, link));
+      last_link = link;
+      block_mask[link] = 1;
+      blocks++;
+      if (position + 1 + hits_in_block > count - 4) begin
+        fail(record, $sformatf("slice %0d: link %0d block runs into the trailer", id, link));
+        return;
+      end
+      check_block(record, run, k, link, position + 1, hits_in_block);
+      total_hits += hits_in_block;
+      position += 1 + hits_in_block;
+      if (position % 2 != 0) begin
+        bw_report::check(record.items[position] == 32'hD000_0000, $sformatf(
+                         "slice %0d: pad item %08h after link %0d", id, record.items[position], link
+                         ));
+        position++;
+      end
+    end
+
+    // Links with hits that must have been placed but have no block
+    if (model.slice_hits.exists(k)) begin
+      for (int j = 0; j < model.slice_hits[k].size(); j++) begin
+        tb_hit_t hit;
+        hit = model.hits[model.slice_hits[k][j]];
+        if (!block_mask[hit.link] && set.link_mask[hit.link] && !flags[0] && model.must_place(
+                k, hit.commit_cycle
+            ) && hit.commit_cycle < record.first_cycle) begin
+          fail(record, $sformatf(
+               "slice %0d: link %0d has no block but its hit at %0h is missing",
+               id,
+               hit.link,
+               hit.tick_time
+               ));
+          break;
+        end
+      end
+    end
+
+    // Check the trailer
+    bw_report::check(position == count - 4, $sformatf("slice %0d: trailer misplaced", id));
+    bw_report::check(record.items[count-4] == {4'hE, 20'h0, flags}, $sformatf(
+                     "slice %0d: T0 %08h, expected flags %02h", id, record.items[count-4], flags));
+    if (!flags[0])
+      bw_report::check(record.items[count-3] == total_hits, $sformatf(
+                       "slice %0d: T1 %0d, expected %0d hits", id, record.items[count-3], total_hits
+                       ));
+    else begin
+      bw_report::check(blocks == 0, $sformatf("truncated slice %0d has link blocks", id));
+      bw_report::check(
+          record.items[count-3] <= (model.slice_hits.exists(k) ? model.slice_hits[k].size() : 0),
+          $sformatf(
+          "truncated slice %0d: T1 %0d is more than the hits sent for it", id, record.items[count-3]
+          ));
+    end
+    bw_report::check(record.items[count-2] == {epoch, 8'h0, 8'(blocks)}, $sformatf(
+                     "slice %0d: T2 %08h, expected epoch %0d and %0d blocks",
+                     id,
+                     record.items[count-2],
+                     epoch,
+                     blocks
+                     ));
+    bw_report::check(
+        record.items[6][23:0] == block_mask, $sformatf(
+        "slice %0d: block mask %06h, blocks seen %06h", id, record.items[6][23:0], block_mask));
+    hit_items += total_hits;
+
+    // Measure latency against window depth plus four periods
+    begin
+      longint latency;
+      longint limit;
+      latency = longint'(record.last_tick) - longint'(start + set.slice_ticks);
+      limit   = longint'((set.window + 4) * set.slice_ticks);
+      latencies.push_back(latency);
+      if (latency > worst_latency) begin
+        worst_latency = latency;
+        worst_latency_slice = k;
+      end
+      if (check_latency && run.closed_by_stop.exists(k) == 0)
+        bw_report::check(latency <= limit, $sformatf(
+                         "slice %0d: latency %0d ticks, limit %0d", id, latency, limit));
+    end
+  endfunction
+
+  // Match one block's hits against the hits sent for that slice and link
+  protected function void check_block(bw_record record, bw_run_info run, int k, int link, int first,
+                                      int count);
+    int candidates[$];
+    int cursor;
+    tb_time_t start;
+    bit [31:0] id;
+    id = run.first_id + k;
+    start = model.slice_start(k);
+    if (!model.in_mask(k, link)) begin
+      fail(record, $sformatf("slice %0d: block for masked link %0d", id, link));
+      return;
+    end
+    if (model.slice_hits.exists(k))
+      for (int j = 0; j < model.slice_hits[k].size(); j++)
+      if (model.hits[model.slice_hits[k][j]].link == link)
+        candidates.push_back(model.slice_hits[k][j]);
+    cursor = 0;
+    for (int i = 0; i < count; i++) begin
+      bit [31:0] item;
+      bit matched;
+      item = record.items[first+i];
+      matched = 0;
+      if (item[31]) begin
+        fail(record, $sformatf("slice %0d link %0d: item %08h is not a hit", id, link, item));
+        return;
+      end
+      while (cursor < candidates.size()) begin
+        tb_hit_t hit;
+        hit = model.hits[candidates[cursor]];
+        cursor++;
+        if (item[30:19] == 12'(hit.tick_time - start) && item[18:0] == hit.payload) begin
+          model.hits[candidates[cursor-1]].found = 1;
+          matched = 1;
+          break;
+        end
+        if (model.must_place(k, hit.commit_cycle)) begin
+          fail(record, $sformatf(
+               "slice %0d link %0d: hit at %0h (tick %0d) missing",
+               id,
+               link,
+               hit.tick_time,
+               hit.tick_time - start
+               ));
+          return;
+        end
+      end
+      if (!matched) begin
+        fail(record, $sformatf(
+             "slice %0d link %0d: hit item %08h was not sent or is out of order", id, link, item));
+        return;
+      end
+    end
+    while (cursor < candidates.size()) begin
+      tb_hit_t hit;
+      hit = model.hits[candidates[cursor]];
+      cursor++;
+      if (hit.commit_cycle < record.first_cycle && model.must_place(k, hit.commit_cycle)) begin
+        fail(record, $sformatf(
+             "slice %0d link %0d: hit at %0h (tick %0d) missing",
+             id,
+             link,
+             hit.tick_time,
+             hit.tick_time - start
+             ));
+        return;
+      end
+    end
+  endfunction
+endclass

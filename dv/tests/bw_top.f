@@ -1,0 +1,19 @@
+-F ../../rtl/bw_sim_models.f
+-F ../../rtl/bw_tsb.f
+-F ../../rtl/bw_tsb_sva.f
+-F ../tb/bw_tb.f
+tb_top_smoke.sv
+tb_top_stream.sv
+tb_top_xoff.sv
+tb_top_errors.sv
+tb_top_window.sv
+bw_full_load_test.sv
+tb_top_core_reset.sv
+tb_top_apb_reset.sv
+tb_top_random_init.sv
+tb_top_refusals.sv
+tb_top_reconfig.sv
+tb_top_truncate.sv
+tb_top_epochs.sv
+tb_top_commit_race.sv
+tb_top_registers.sv

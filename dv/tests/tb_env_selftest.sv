@@ -1,0 +1,319 @@
+// Environment self-test without the design
+
+`timescale 1ps / 1ps
+
+module tb_env_selftest;
+  import bw_tb_pkg::*;
+
+  // Check the CRCs against their published check values
+  task automatic check_crcs();
+    string text;
+    bit [15:0] crc16;
+    bit [31:0] items[$];
+    bit [31:0] crc32;
+    text  = "123456789";
+    crc16 = 16'hFFFF;
+    foreach (text[i]) crc16 = tb_crc16_byte(crc16, text[i]);
+    bw_report::check(crc16 == 16'h29B1, $sformatf("CRC-16 check value %04h", crc16));
+    crc16 = tb_crc16_word(16'hFFFF, 32'h3132_3334);
+    bw_report::check(
+        crc16 == tb_crc16_byte(
+        tb_crc16_byte(tb_crc16_byte(tb_crc16_byte(16'hFFFF, 8'h31), 8'h32), 8'h33), 8'h34),
+        "CRC-16 word order");
+    items = '{32'h3433_3231, 32'h3837_3635};
+    crc32 = tb_crc32_items(items, 2);
+    bw_report::check(crc32 == 32'h9AE0_DAAF, $sformatf("CRC-32 of 12345678 is %08h", crc32));
+    $display("CRC check values done");
+  endtask
+
+  // Measure the bursty source against its parameters
+  task automatic check_source(real mean_active, real cv2_active, real mean_silent, real cv2_silent,
+                              int unsigned spacing);
+    bw_erw_source source;
+    int unsigned ticks;
+    int unsigned hits;
+    real periods[2][$];
+    real mean[2];
+    real variance[2];
+    real occupancy;
+    source = new(mean_active, cv2_active, mean_silent, cv2_silent, spacing);
+    ticks  = 400000;
+    for (int t = 0; t < ticks; t++) hits += source.step();
+
+    // Measure the periods straight from the period draws
+    for (int i = 0; i < 20000; i++) begin
+      periods[0].push_back(bw_erw_source::draw_period(
+                           mean_active, bw_erw_source::mixture_weight(mean_active, cv2_active)));
+      periods[1].push_back(bw_erw_source::draw_period(
+                           mean_silent, bw_erw_source::mixture_weight(mean_silent, cv2_silent)));
+    end
+    for (int p = 0; p < 2; p++) begin
+      mean[p] = 0;
+      variance[p] = 0;
+      for (int i = 0; i < periods[p].size(); i++) mean[p] += periods[p][i];
+      mean[p] /= periods[p].size();
+      for (int i = 0; i < periods[p].size(); i++) variance[p] += (periods[p][i] - mean[p]) ** 2;
+      variance[p] /= periods[p].size();
+    end
+    occupancy = real'(hits) / ticks;
+    $display(
+        "source %0.0f/%0.1f %0.0f/%0.1f k=%0d: active mean %0.2f cv2 %0.2f, silent mean %0.2f cv2 %0.2f, occupancy %0.3f (model %0.3f)",
+        mean_active, cv2_active, mean_silent, cv2_silent, spacing, mean[0],
+        variance[0] / mean[0] ** 2, mean[1], variance[1] / mean[1] ** 2, occupancy,
+        source.occupancy());
+    bw_report::check(mean[0] > 0.93 * mean_active && mean[0] < 1.07 * mean_active,
+                     "active period mean");
+    bw_report::check(mean[1] > 0.93 * mean_silent && mean[1] < 1.07 * mean_silent,
+                     "silent period mean");
+    bw_report::check(
+        variance[0] / mean[0] ** 2 > 0.8 * cv2_active &&
+                     variance[0] / mean[0] ** 2 < 1.2 * cv2_active,
+        "active period variation");
+    bw_report::check(
+        variance[1] / mean[1] ** 2 > 0.8 * cv2_silent &&
+                     variance[1] / mean[1] ** 2 < 1.2 * cv2_silent,
+        "silent period variation");
+    bw_report::check(occupancy > 0.9 * source.occupancy() && occupancy < 1.1 * source.occupancy(),
+                     "source occupancy");
+  endtask
+
+  // Send a front end's words through the mirror and compare with what it built
+  task automatic check_frames();
+    bw_fe_link fe;
+    bw_rx_mirror mirror;
+    tb_time_t now;
+    tb_time_t accepted_time[$];
+    bit [18:0] accepted_payload[$];
+    int unsigned framing_min;
+    int unsigned framing_max;
+    int unsigned markers;
+    tb_time_t last_marker;
+    longint unsigned cycle;
+    fe = new(3);
+    mirror = new(3);
+    fe.source = new(20.0, 2.0, 12.0, 1.5, 1);
+    fe.latency = 700;
+    fe.jitter = 4;
+    fe.error_chance = 0.2;
+    fe.error_kinds = '{
+        FE_ERR_CRC,
+        FE_ERR_COUNT,
+        FE_ERR_STRAY,
+        FE_ERR_BAD_TYPE,
+        FE_ERR_HEADER_IN_FRAME,
+        FE_ERR_TIMESTAMP,
+        FE_ERR_ORDER,
+        FE_ERR_EXTRA_HIT
+    };
+    fe.keep_good_hits = 1;
+    now = 48'h0000_00FF_F000;
+    fe.start(now);
+    cycle = 0;
+    for (int t = 0; t < 40000; t++) begin
+      now++;
+      fe.tick(now, cycle, 1'b0);
+      for (int c = 0; c < 15; c++) begin
+        tb_word_t word;
+        cycle++;
+        if (fe.transmit(cycle, word)) begin
+          mirror.word(word.data, word.ctrl, now);
+          foreach (mirror.out_hit_time[i]) begin
+            if (accepted_time.size() != 0)
+              bw_report::check(mirror.out_hit_time[i] >= accepted_time[$], "hits out of order");
+            if (markers != 0)
+              bw_report::check(mirror.out_hit_time[i] >= last_marker, "hit older than an idle");
+            accepted_time.push_back(mirror.out_hit_time[i]);
+            accepted_payload.push_back(mirror.out_hit_payload[i]);
+          end
+          if (mirror.out_marker) begin
+            markers++;
+            last_marker = mirror.out_marker_time;
+          end
+        end
+      end
+    end
+    framing_min = fe.kind_count[FE_ERR_COUNT] + fe.kind_count[FE_ERR_STRAY] +
+        fe.kind_count[FE_ERR_BAD_TYPE] + fe.kind_count[FE_ERR_HEADER_IN_FRAME] +
+        fe.kind_count[FE_ERR_ORDER] + fe.kind_count[FE_ERR_EXTRA_HIT];
+    framing_max = framing_min + fe.kind_count[FE_ERR_ORDER] + fe.kind_count[FE_ERR_EXTRA_HIT];
+    $display(
+        "frames: %0d built, %0d with errors, %0d good, %0d hits sent good, %0d accepted, %0d idles, crc %0d framing %0d-%0d ts %0d, time wrapped %0d",
+        fe.frames_built, fe.errors_injected, mirror.frames, fe.good_time.size(),
+        accepted_time.size(), markers, mirror.crc_errors, mirror.framing_min, mirror.framing_max,
+        mirror.timestamp_errors, now[24]);
+    bw_report::check(fe.errors_injected > 100, "too few errors injected");
+    bw_report::check(mirror.locked && mirror.lock_losses == 0, "mirror lost lock");
+    bw_report::check(accepted_time.size() == fe.good_time.size(), "accepted hit count");
+    foreach (accepted_time[i]) begin
+      if (i >= fe.good_time.size()) break;
+      bw_report::check(
+          accepted_time[i] == fe.good_time[i] && accepted_payload[i] == fe.good_payload[i],
+          $sformatf(
+          "accepted hit %0d: %0h/%05h, sent %0h/%05h",
+          i,
+          accepted_time[i],
+          accepted_payload[i],
+          fe.good_time[i],
+          fe.good_payload[i]
+          ));
+    end
+    bw_report::check(mirror.crc_errors == fe.kind_count[FE_ERR_CRC], "CRC error count");
+    bw_report::check(mirror.timestamp_errors == fe.kind_count[FE_ERR_TIMESTAMP],
+                     "timestamp error count");
+    bw_report::check(mirror.framing_min == framing_min && mirror.framing_max == framing_max,
+                     "framing error range");
+    bw_report::check(now[24] == 1'b1, "the run did not cross a timestamp wrap");
+  endtask
+
+  // Work small cases through the window model by hand
+  task automatic check_model();
+    bw_ref_model   model;
+    tb_param_set_t set;
+    model = new();
+    set = tb_default_set();
+    set.slice_ticks = 16;
+    set.window = 2;
+    set.link_mask = 24'h00_000F;
+    model.run_started(48'd1000, 32'd7, set, 100);
+
+    // Slices 0 and 1 are open from the start: 1000 to 1031
+    bw_report::check(model.run.newest == 1, "two slices open at start");
+    model.add_hit(0, 48'd999, 19'h1, 200);
+    model.add_hit(0, 48'd1005, 19'h2, 210);
+    model.add_hit(1, 48'd1020, 19'h3, 220);
+    bw_report::check(model.hits[0].slice_index == -1, "hit before start is prerun");
+    bw_report::check(model.hits[1].slice_index == 0 && model.hits[2].slice_index == 1,
+                     "hit slices");
+    bw_report::check(!model.run.close_cycle.exists(0), "slice 0 still open");
+
+    // A masked link's item never slides the window
+    model.add_marker(5, 48'd1040, 230);
+    bw_report::check(model.run.newest == 1, "masked link moved the window");
+
+    // An idle at 1040 opens slice 2 and closes slice 0 at its cycle
+    model.add_marker(2, 48'd1040, 300);
+    bw_report::check(model.run.newest == 2 && model.run.close_cycle[0] == 300,
+                     "idle beyond the window closes slice 0");
+
+    // A hit three slices ahead closes two more
+    model.add_hit(3, 48'd1090, 19'h4, 400);
+    bw_report::check(
+        model.run.newest == 5 && model.run.close_cycle[1] == 400 && model.run.close_cycle[3] == 400,
+        "jump closes every slice it passes");
+    bw_report::check(model.slice_start(5) == 48'd1080, "slice start");
+
+    // Placement rule around the close of slice 1 at cycle 400
+    bw_report::check(model.must_place(1, 400 - model.margin_cycles - 1), "early hit placed");
+    bw_report::check(!model.must_place(1, 400 - model.margin_cycles), "late hit either");
+
+    // Stop closes the rest
+    model.run_stopped(900);
+    bw_report::check(model.run.closed_by_stop.exists(4) && model.run.closed_by_stop.exists(5
+                     ) && !model.run.closed_by_stop.exists(3), "stop closes open slices only");
+    model.add_hit(0, 48'd1100, 19'h5, 950);
+    bw_report::check(model.hits[4].slice_index == -2, "hit after stop");
+
+    // Deepen the window and lengthen slices from slice 3, then shrink it to one from slice 6
+    model = new();
+    model.run_started(48'd1000, 32'd0, set, 100);
+    set.slice_ticks = 32;
+    set.window = 4;
+    model.commit_accepted(32'd3, set);
+    set.window = 1;
+    model.commit_accepted(32'd6, set);
+    model.add_marker(0, 48'd1032, 200);
+    bw_report::check(model.run.oldest == 1 && model.run.newest == 4,
+                     "deeper epoch opens its slices at once");
+    bw_report::check(model.slice_start(4) == 48'd1080 && model.slice_of(48'd1100
+                     ) == 4 && model.slice_start(6) == 48'd1144, "slice starts across epochs");
+    model.add_marker(1, 48'd1144, 300);
+    bw_report::check(
+        model.run.oldest == 6 && model.run.newest == 6 &&
+                     model.run.close_cycle[1] == 300 && model.run.close_cycle[5] == 300,
+        "shallower epoch closes every slice above its depth");
+    bw_report::check(model.epoch_of(5) == 1 && model.epoch_of(6) == 2, "epochs of slices");
+    $display("window model cases done");
+  endtask
+
+  // Feed the scoreboard a record built by hand, then a corrupted copy
+  task automatic check_scoreboard();
+    bw_ref_model model;
+    bw_scoreboard scoreboard;
+    bw_record record;
+    tb_param_set_t set;
+    int unsigned errors_before;
+    model = new();
+    scoreboard = new(model);
+    set = tb_default_set();
+    set.slice_ticks = 16;
+    set.window = 1;
+    set.link_mask = 24'h00_0003;
+    set.uplinks = 2;
+    model.run_started(48'h0001_0000_0100, 32'hFFFF_FFFF, set, 0);
+    model.add_hit(1, 48'h0001_0000_0103, 19'h12345, 10);
+    model.add_hit(1, 48'h0001_0000_0105, 19'h00001, 10);
+    model.add_hit(0, 48'h0001_0000_010F, 19'h7FFFF, 12);
+    model.add_marker(0, 48'h0001_0000_0110, 2000);
+    record = new();
+    record.uplink = 1;
+    record.first_cycle = 2100;
+    record.last_cycle = 2110;
+    record.items = '{
+        32'hF001_0000,
+        32'hFFFF_FFFF,
+        32'h0000_0100,
+        32'h0000_0001,
+        32'h2000_1002,
+        32'h0000_0003,
+        32'h0000_0003,
+        32'h0000_0000,
+        32'hC000_0001,
+        {1'b0, 12'd15, 19'h7FFFF},
+        32'hC001_0002,
+        {1'b0, 12'd3, 19'h12345},
+        {1'b0, 12'd5, 19'h00001},
+        32'hD000_0000,
+        32'hE000_0002,
+        32'd3,
+        32'h0000_0002,
+        32'h0
+    };
+    record.items[17] = tb_crc32_items(record.items, 17);
+    errors_before = bw_report::errors;
+    scoreboard.add(record);
+    bw_report::check(bw_report::errors == errors_before, "hand-built record rejected");
+    bw_report::check(model.hits[0].found && model.hits[1].found && model.hits[2].found,
+                     "hand-built record hits not matched");
+
+    // A corrupted payload must be caught, twice: CRC and hit match
+    model.run.seen.delete();
+    scoreboard.have_last_id[1] = 0;
+    record.items[11][0] = ~record.items[11][0];
+    bw_report::max_printed = 0;
+    scoreboard.add(record);
+    bw_report::check(bw_report::errors == errors_before + 2, $sformatf(
+                     "corrupted record gave %0d errors", bw_report::errors - errors_before));
+    bw_report::errors = errors_before;
+    bw_report::max_printed = 40;
+    $display("scoreboard cases done");
+  endtask
+
+  initial begin
+    string name;
+    name = "tb_env_selftest";
+    void'($value$plusargs("TEST_NAME=%s", name));
+    $display("%s: environment self-test", name);
+    check_crcs();
+    check_source(64.0, 1.0, 64.0, 1.0, 1);
+    check_source(40.0, 4.0, 200.0, 9.0, 2);
+    check_source(34.0, 1.0, 6.0, 1.0, 1);
+    check_frames();
+    check_model();
+    check_scoreboard();
+    if (bw_report::errors == 0 && bw_report::checks > 0) begin
+      $display("%0d checks", bw_report::checks);
+      $display("TEST PASSED: %s", name);
+    end else $fatal(1, "%s: %0d errors", name, bw_report::errors);
+    $finish;
+  end
+endmodule
