@@ -786,6 +786,22 @@ module tb_config;
       cases += 20;
     end
 
+    // Put the held-slice count exactly on a multiple of the slice length
+    begin
+      stage_t stage = default_stage();
+      stage.mode = 1;
+      stage.slice_ticks = 16;
+      stage.window = 8;
+      stage.uplinks = 4;
+      stage.trigger_before = 0;
+      stage.trigger_after = 0;
+      stage.trigger_latency = 19 * 16 - 1;
+      commit(stage, 3000);
+      stage.trigger_latency = 19 * 16;
+      commit(stage, 3000);
+      cases += 2;
+    end
+
     // Try slots and retained pages in triggered mode
     for (int round = 0; round < 40 && cases < 200; round++) begin
       stage_t stage = random_valid_stage();
