@@ -30,7 +30,7 @@ SIM_RUN = $(SIM_RUN_$(SIM))
 SIM_RANDOM_BUILD = $(SIM_RANDOM_BUILD_$(SIM))
 SIM_RANDOM_RUN = $(SIM_RANDOM_RUN_$(SIM))
 
-.PHONY: all check-tools lint lint-verilator lint-slang elab test mutants clean
+.PHONY: all check-tools lint lint-verilator lint-slang elab test test-verilator-units full-load mutants clean
 
 all: lint elab test
 
@@ -66,6 +66,12 @@ test:
 
 mutants:
 	python3 dv/mutants/mutants.py run
+
+test-verilator-units:
+	$(MAKE) test SIM=verilator TESTS='^tb_bw_' TEST_BUILD=$(BUILD_DIR)/test-verilator
+
+full-load:
+	$(MAKE) test TEST_LIST=dv/tests/full_load.list TEST_BUILD=$(BUILD_DIR)/full-load
 
 clean:
 	rm -rf $(BUILD_DIR)

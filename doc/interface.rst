@@ -824,6 +824,10 @@ Register map
 Counters are 32 bits and wrap. The receiver counters are 16 bits and read
 zero-extended.
 
+The 16 pages of the ready queue count as used. A few cycles after reset,
+and whenever no slice holds pages, PAGES_USED therefore reads 16 and
+PAGES_FREE 8,176 rather than their reset values.
+
 .. list-table:: Interrupt causes
    :header-rows: 1
    :widths: 10 90

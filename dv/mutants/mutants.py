@@ -2,6 +2,7 @@
 """Draw one-line RTL faults into mutants.tsv and run each against its test."""
 
 import argparse
+import concurrent.futures
 import csv
 import hashlib
 import os
@@ -249,13 +250,18 @@ def run(args):
         progress(f"no rows to run in {TABLE.relative_to(ROOT)}")
         return 1
     WORK.mkdir(parents=True, exist_ok=True)
-    results = []
-    for count, row in enumerate(rows, start=1):
+
+    def run_one(numbered):
+        count, row = numbered
         progress(f"[{count}/{len(rows)}] mutant {row['id']} {row['file']}:{row['line']} against {row['test']}")
         started = time.monotonic()
         outcome = run_row(row, args)
         progress(f"mutant {row['id']}: {outcome} ({time.monotonic() - started:.0f} s)")
-        results.append((row, outcome))
+        return row, outcome
+
+    # Run rows side by side, each in its own copy
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        results = list(pool.map(run_one, enumerate(rows, start=1)))
     with (WORK / "results.tsv").open("w") as handle:
         handle.write("id\tunit\ttest\toutcome\twaiver\n")
         for row, outcome in results:
@@ -282,6 +288,8 @@ def main():
     draw_parser.add_argument("--test", required=True, help="test name from dv/tests.list")
     run_parser = commands.add_parser("run", help="apply each row to a copy and run its test")
     run_parser.add_argument("--ids", help="comma-separated row ids (default: all)")
+    run_parser.add_argument("--jobs", type=int, default=int(os.environ.get("MUTANT_JOBS", os.cpu_count() or 1)),
+                            help="rows run side by side")
     run_parser.add_argument("--timeout", type=int, default=int(os.environ.get("MUTANT_TIMEOUT", "600")),
                             help="wall-clock limit per test in seconds")
     args = parser.parse_args()
