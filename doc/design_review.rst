@@ -1,0 +1,142 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in
+it. They worked concrete cases through it and reported only faults they
+could show. A second reading of the plan against the requirements added the
+R cases. Each row gives the failing case, its severity, the fix taken into
+the design, and the test or run that covers it. Where the unit concerned is
+not built yet, the rule is in the specification and the case is in the test
+plan, and the row says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - A chase reads the head of a free list while a release splices a chain
+       onto the same list. The popped head ends up both in the ready queue
+       and on the list, and is handed out twice.
+     - High
+     - One owner per list. A splice goes only to a list no chase is reading
+       and holds it until its tail write has landed.
+     - ``tb_buffer_mgr``, release and allocation on one list back to back,
+       with the no-double-ownership assertion of ``bw_buffer_mgr_sva``
+   * - DR-2
+     - The slowest link's next hit was made relative to a base that moved
+       before the hit reached the watermark, so the link looks a slice ahead
+       and its later hits go stale.
+     - High
+     - The router passes full 48-bit times and every unit subtracts its own
+       base.
+     - ``tb_router``, hits of one link straddling a close over 13 gaps
+   * - DR-3
+     - Under HOLD the open window alone stays above LOW, held links cannot
+       advance, nothing closes and hold never clears.
+     - High
+     - Validation keeps the window's worst case below LOW (check 2). Hold
+       only on links past the oldest open slice, and a forced close.
+     - Check 2 in ``tb_config``. Admission is not built yet
+   * - DR-4
+     - With 16-tick slices the hold headroom is too small, a hit waits for a
+       page inside the pipeline, and the close tokens queue behind it.
+     - High
+     - Headroom formula of check 4. A hit that finds no page truncates its
+       slice and never waits.
+     - Check 4 in ``tb_config``, truncation in ``tb_router`` and
+       ``tb_top_truncate``
+   * - DR-5
+     - Validation arms a commit for slice N in the cycle N opens, so the set
+       applies one slice late or blocks later commits.
+     - High
+     - The slice table arms commits itself and refuses a target that has
+       opened or opens in that cycle.
+     - ``tb_slice_table``, arm swept across the opening cycle, and
+       ``tb_top_commit_race``
+   * - DR-6
+     - A 16-bit relative time saturates, so a late hit lands in the wrong
+       slice, or a hit at base + 65,536 lands in the newest slice.
+     - High
+     - The subtract stage yields an offset and explicit before and beyond
+       flags.
+     - ``tb_router``, late hit 3 ticks before the base and hit at base +
+       65,536
+   * - DR-7
+     - A triggered slice is released before a later epoch with a larger
+       ``before`` can reach back into it.
+     - High
+     - Hold triggered slices until the horizon passes their end plus the
+       largest ``before`` of their own and every later epoch.
+     - Triggered mode is not built yet
+   * - DR-8
+     - The occupancy check counts only live links, and a readmitted link
+       pushes the window over the threshold.
+     - Medium
+     - Validation counts every link in the staged mask.
+     - ``tb_config`` (the link count comes from the staged mask)
+   * - DR-9
+     - A full 256-tick slice needs 3.0 periods on one uplink, so a slice that
+       waited the whole link timeout cannot leave within one more period.
+     - High
+     - Figure corrected, target kept as written.
+     - ``tb_top_full_load_silent`` measures the clause without timeout
+       closes, which wait for the watermark tracker
+   * - DR-10
+     - The buffer budget ignored slices under emission.
+     - Medium
+     - About 47% steady state at full load is stated so HIGH can be set
+       above it.
+     - ``tb_top_full_load``, peak occupancy
+   * - DR-11
+     - With short slices and a long trigger latency the held slices exceed
+       32 slots, and lanes scanning two hits per cycle are too slow for
+       events.
+     - Medium
+     - Slot check includes the trigger latency. Lanes filter a page per
+       cycle and walk chains ahead.
+     - Check 5 is in validation. Triggered mode is not built yet
+   * - DR-12
+     - The slice table was counted as a small array.
+     - Low
+     - It is about 9.3 kbit of flops.
+     - None yet. Synthesis has not been run from the repository
+   * - R-1
+     - Extension against the oldest open slice goes wrong by 2^24 ticks
+       after the window stands still for 0.21 s.
+     - High
+     - Timestamps are extended against local time, which runs from the
+       timing stream and through silence and XOFF.
+     - ``tb_link_rx``, local time jumping 12,000,000 ticks between frames
+   * - R-2
+     - One uplink in XOFF keeps a slot busy, the next slice cannot open,
+       and receiver buffers overflow with no hold and no truncation flag.
+     - High
+     - Admission counts free slots as 32 minus the distance from the oldest
+       unreleased slice to the next slice, so overload is raised. Under
+       TRUNCATE, waiting hits are dropped and their slices flagged.
+     - Admission is not built yet. The case is in the test plan
+   * - R-3
+     - HOLD drops at every close, so a sustained overload is never stopped.
+     - High
+     - During overload, hold every enabled link while a closed slice can
+       drain. Exempt links inside the oldest open slice only when none can.
+     - Admission is not built yet. The case is in the test plan
+   * - R-4
+     - A masked link with a fast clock slides the window and makes good hits
+       stale.
+     - Medium
+     - Only links in the next slice's mask slide the window. A beyond item
+       of a link in no open or next mask is dropped as masked.
+     - ``tb_router``, masked fast link
+   * - R-5
+     - Validation accepts triggered settings whose retained slices cannot
+       fit the buffer.
+     - High
+     - Check 9 adds the held slices' pages to the window's.
+     - Triggered mode is refused in this release (code 10). The case is in
+       the test plan
