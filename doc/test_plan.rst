@@ -1,0 +1,100 @@
+Test plan
+=========
+
+Every test is self-checking and is listed in ``dv/tests.list``. Unit tests
+compare their unit with an independent model written from the
+specification, and the top-level tests compare the whole block with the
+transaction-level reference model in ``dv/tb``. Expected values never come
+from the design. The top-level tests are described in ``dv/tests/README.rst``.
+
+Unit tests
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - What it checks
+   * - ``tb_bw_*``
+     - The primitives: RAM wrapper tiling in five shapes, FIFO at several
+       depths with resets, CRC-16 and CRC-32 check values and random data
+       against bitwise models, every single-bit and many double-bit SECDED
+       errors, the two-grant arbiter's fairness, and the synchronizers. They
+       run under both simulators.
+   * - ``tb_link_rx``
+     - Every frame error, lock and loss of lock, overflow under
+       back-pressure, timestamp regression and plausibility, a 24-bit wrap,
+       a link resuming after 12,000,000 ticks of silence, and a reset in
+       mid-frame.
+   * - ``tb_router``
+     - Router and page assembly together: every hit's outcome and every
+       chain, traffic at 1.6 items per cycle, write-path back-pressure, an
+       empty ready queue, closes while traffic flows, DR-2, DR-6 and the
+       masked fast link.
+   * - ``tb_buffer_mgr``
+     - Page and chain contents read back by four lanes, all 8,192 pages
+       cycled, DR-1, bank conflicts, ECC injection in data and descriptors,
+       poisoned chains and an abandoned free list.
+   * - ``tb_slice_table``
+     - Opens, closes, records, releases and latency against a window model,
+       DR-5 swept across the opening cycle, ARMED and NOT_RUNNING, depth
+       changes at a named slice, all slots held, and a reset in mid-traffic.
+   * - ``tb_formatter``
+     - Every beat of every record on every uplink against a record model with
+       its own CRC-32, the uplink assignment rule, XOFF response, lane
+       throughput, truncated records, uncorrectable data and a reset in
+       mid-record.
+   * - ``tb_config``
+     - Every register's reset value and access type, byte strobes, every
+       reason code at values just inside and outside its limit, START and
+       COMMIT sequences, COMMIT while validating, the snapshot rule, monitor
+       counting with simultaneous events, interrupts, and each reset alone
+       in mid-access.
+   * - ``tb_config_header``
+     - The C register header against the register package.
+   * - ``*_random_init``
+     - The unit or the top started from random register values.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds 30 one-line faults drawn across the units
+by ``dv/mutants/mutants.py``, each with the test that must catch it. These
+are deliberate test bugs, each applied only to a copy of the RTL under
+``build/mutants``. ``make mutants`` runs them all.
+
+Cases waiting for units not yet built
+-------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit
+     - Case and expected outcome
+   * - Watermark tracker
+     - A slice closes once every live link in its mask has passed its end.
+       A link silent for ``LINK_TIMEOUT`` cycles leaves the minimum, is
+       counted in SNAP_TIMEOUTS, and is readmitted only when the oldest open
+       slice next closes. The slowest link's hits straddling a watermark
+       close a few cycles apart are never stale (DR-2 at the top level).
+   * - Admission control
+     - HOLD with an XOFF backlog and a 40 us slow link recovers with no hit
+       lost (DR-3). HOLD at the validation limit with 16-tick slices and
+       front ends reacting in 2 us loses nothing, and front ends that ignore
+       hold give whole truncated slices and no hang (DR-4). One uplink in
+       XOFF for 300 us with slot 4 busy raises overload, and under TRUNCATE
+       the waiting hits are counted and their slices flagged (R-2). A
+       sustained overload under HOLD with two uplinks keeps every enabled
+       link held while closed slices drain (R-3).
+   * - Trigger matcher
+     - A trigger just after an epoch boundary whose later epoch has a
+       larger ``before`` finds the old slice's hits (DR-7). A trigger window
+       straddling a slice and an epoch boundary. Validation refuses
+       retained pages that do not fit (R-5, code 9) and too many held slices
+       (DR-11, code 5). Events per second at 512-tick slices, before 16 and
+       after 48, against the uplink rate.
+   * - Forced close
+     - The buffer filling on the cycle a slice closes, with no closed slice
+       holding pages.
