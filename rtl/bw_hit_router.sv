@@ -60,6 +60,8 @@ module bw_hit_router
     slot_t close_slot;
     tick_time_t tick_time;
     payload_t payload;
+    logic started;
+    logic running;
   } grant_item_t;
 
   // Offset and flags, classify stage input
@@ -73,6 +75,7 @@ module bw_hit_router
     logic before_window;
     logic beyond_window;
     logic prerun;
+    logic running;
   } offset_item_t;
 
   // Selected slice, outcome stage input
@@ -86,6 +89,7 @@ module bw_hit_router
     logic before_window;
     logic beyond_window;
     logic prerun;
+    logic running;
     logic [MaxDepth-1:0] select;
     logic [MaxDepth-1:0] in_mask;
   } class_item_t;
@@ -105,6 +109,7 @@ module bw_hit_router
   logic [CountW-1:0] count_q;
   logic [CountW-1:0] count_d;
   logic [MaxDepth-1:0] slice_valid_q;
+  logic [MaxDepth-1:0] start_valid_q;
   tick_time_t base_q;
   tick_time_t end_q;
   tick_time_t end_d;
@@ -306,6 +311,16 @@ module bw_hit_router
     end
   end
 
+  // Delay the valid bits with the offsets, so a slice just opened is not selected against the
+  // stale offset of its entry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_valid_q <= '0;
+    end else begin
+      start_valid_q <= slice_valid_q;
+    end
+  end
+
   // Load link heads
   for (genvar link = 0; link < NumLinks; link++) begin : g_head
     assign rtr_rx_ready[link] = alive_q && !head_valid_q[link];
@@ -412,18 +427,24 @@ module bw_hit_router
         item_s1[0].close_slot <= close_slot_q;
         item_s1[0].tick_time <= '0;
         item_s1[0].payload <= '0;
+        item_s1[0].started <= started_q;
+        item_s1[0].running <= running_q;
       end else begin
         item_s1[0].kind <= (grant0_item.kind == ITEM_MARKER) ? RTR_MARKER : RTR_HIT;
         item_s1[0].link <= grant0_index;
         item_s1[0].close_slot <= '0;
         item_s1[0].tick_time <= grant0_item.tick_time;
         item_s1[0].payload <= grant0_item.payload;
+        item_s1[0].started <= started_q;
+        item_s1[0].running <= running_q;
       end
       item_s1[1].kind <= (grant1_item.kind == ITEM_MARKER) ? RTR_MARKER : RTR_HIT;
       item_s1[1].link <= grant1_index;
       item_s1[1].close_slot <= '0;
       item_s1[1].tick_time <= grant1_item.tick_time;
       item_s1[1].payload <= grant1_item.payload;
+      item_s1[1].started <= started_q;
+      item_s1[1].running <= running_q;
     end
   end
 
@@ -443,7 +464,10 @@ module bw_hit_router
       item_s2_d[lane].offset = from_base[OffsetW-1:0];
       item_s2_d[lane].before_window = from_base[TimeW];
       item_s2_d[lane].beyond_window = item_s1[lane].tick_time >= end_q;
-      item_s2_d[lane].prerun = !started_q || item_s1[lane].tick_time < run_start_q;
+      // Judge the run state as it was at the grant, so an item taken as the run starts is
+      // classified the way its eligibility was decided
+      item_s2_d[lane].prerun = !item_s1[lane].started || item_s1[lane].tick_time < run_start_q;
+      item_s2_d[lane].running = item_s1[lane].running;
     end
   end
 
@@ -471,7 +495,7 @@ module bw_hit_router
     always_comb begin
       at_or_after = '0;
       for (int index = 0; index < MaxDepth; index++) begin
-        at_or_after[index] = slice_valid_q[index] && item_s2[lane].offset >= start_offset_q[index];
+        at_or_after[index] = start_valid_q[index] && item_s2[lane].offset >= start_offset_q[index];
       end
 
       item_s3_d[lane].kind = item_s2[lane].kind;
@@ -483,6 +507,7 @@ module bw_hit_router
       item_s3_d[lane].before_window = item_s2[lane].before_window;
       item_s3_d[lane].beyond_window = item_s2[lane].beyond_window;
       item_s3_d[lane].prerun = item_s2[lane].prerun;
+      item_s3_d[lane].running = item_s2[lane].running;
       for (int index = 0; index < MaxDepth; index++) begin
         item_s3_d[lane].select[index]  = at_or_after[index] && !at_or_after[index+1];
         item_s3_d[lane].in_mask[index] = |(window_q[index].link_mask & link_bit);
@@ -532,7 +557,7 @@ module bw_hit_router
       if (item_s3[lane].prerun) begin
         out_outcome[lane] = DROP_PRERUN;
       end else if (item_s3[lane].beyond_window) begin
-        out_outcome[lane] = running_q ? DROP_MASKED : DROP_STALE;
+        out_outcome[lane] = item_s3[lane].running ? DROP_MASKED : DROP_STALE;
       end else if (item_s3[lane].before_window || item_s3[lane].select == '0) begin
         out_outcome[lane] = DROP_STALE;
       end else if (!selected_in_mask) begin

@@ -1,0 +1,125 @@
+// Slices opened while hits flow, three deep
+
+module tb_router_open3;
+  import bw_pkg::*;
+
+  logic clk;
+  logic rst_n;
+  logic [NumLinks-1:0] rx_rtr_valid;
+  logic [NumLinks-1:0] rtr_rx_ready;
+  rx_item_t [NumLinks-1:0] rx_rtr_item;
+  logic st_rtr_open_valid;
+  logic rtr_st_open_ready;
+  win_open_t st_rtr_open;
+  logic st_rtr_close_valid;
+  logic rtr_st_close_ready;
+  slot_t st_rtr_close_slot;
+  link_mask_t st_rtr_next_mask;
+  logic st_rtr_started;
+  logic st_rtr_running;
+  tick_time_t st_rtr_run_start_time;
+  logic rtr_st_beyond;
+  logic [1:0] rtr_pa_valid;
+  rtr_item_t [1:0] rtr_pa_item;
+  logic pa_rtr_ready;
+  logic [1:0] rtr_wm_valid;
+  link_time_t [1:0] rtr_wm_time;
+  logic [1:0] rtr_mon_valid;
+  hit_event_t [1:0] rtr_mon_event;
+
+  bw_hit_router u_router (.*);
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  int errors = 0;
+  int placed = 0;
+  longint unsigned base_time;
+  int open_delay;
+
+  // Keep every link busy with hits at tick 10 of slice 0
+  always_ff @(posedge clk) begin
+    for (int link = 0; link < NumLinks; link++) begin
+      rx_rtr_item[link].kind <= ITEM_HIT;
+      rx_rtr_item[link].tick_time <= base_time + 10;
+      rx_rtr_item[link].payload <= payload_t'(link);
+    end
+  end
+
+  // Check every placed item against slot 0
+  always @(posedge clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      if (rst_n && rtr_pa_valid[lane] && pa_rtr_ready && rtr_pa_item[lane].kind == RTR_HIT) begin
+        placed++;
+        if (rtr_pa_item[lane].slot != 0 || rtr_pa_item[lane].tick != 10) begin
+          errors++;
+          $display("MISPLACED: open_delay %0d lane %0d link %0d slot %0d tick %0d (expected slot 0 tick 10)",
+                   open_delay, lane, rtr_pa_item[lane].link, rtr_pa_item[lane].slot,
+                   rtr_pa_item[lane].tick);
+        end
+      end
+    end
+  end
+
+  task automatic open_slice(input slot_t slot, input longint unsigned start);
+    st_rtr_open_valid <= 1'b1;
+    st_rtr_open.slot <= slot;
+    st_rtr_open.slice_id <= 32'(slot);
+    st_rtr_open.start <= start;
+    st_rtr_open.ticks <= 13'd256;
+    st_rtr_open.link_mask <= '1;
+    st_rtr_open.truncated <= 1'b0;
+    do @(posedge clk); while (!rtr_st_open_ready);
+    st_rtr_open_valid <= 1'b0;
+  endtask
+
+  task automatic run_case(input longint unsigned base, input int delay);
+    base_time = base;
+    open_delay = delay;
+    rst_n = 1'b0;
+    rx_rtr_valid = '0;
+    st_rtr_open_valid = 1'b0;
+    st_rtr_close_valid = 1'b0;
+    st_rtr_close_slot = '0;
+    st_rtr_next_mask = '1;
+    st_rtr_started = 1'b0;
+    st_rtr_running = 1'b0;
+    st_rtr_run_start_time = base;
+    pa_rtr_ready = 1'b1;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    st_rtr_started <= 1'b1;
+    st_rtr_running <= 1'b1;
+    repeat (4) @(posedge clk);
+    open_slice(5'd0, base);
+    repeat (4) @(posedge clk);
+    open_slice(5'd1, base + 256);
+    rx_rtr_valid <= '1;
+    repeat (20 + delay) @(posedge clk);
+    open_slice(5'd2, base + 512);
+    repeat (20) @(posedge clk);
+    rx_rtr_valid <= '0;
+    repeat (10) @(posedge clk);
+  endtask
+
+  initial begin
+    // Base with low 16 bits zero, as after 256 slices of 256 ticks from START_TIME 0
+    for (int delay = 0; delay < 4; delay++) begin
+      $display("case: base 0x10000, second open %0d cycles later", delay);
+      run_case(64'h1_0000, delay);
+    end
+    // Base whose low 16 bits are 0xFFF8, so the stale start offset is 8, below the hit offset of 10
+    for (int delay = 0; delay < 4; delay++) begin
+      $display("case: base 0xFFF8, second open %0d cycles later", delay);
+      run_case(64'h0_FFF8, delay);
+    end
+    $display("placed %0d hits, %0d misplaced", placed, errors);
+    if (placed == 0) $fatal(1, "no hit placed");
+    if (errors != 0) $error("hits placed in the wrong slot");
+    else $display("TEST PASSED: tb_router_open3");
+    $finish;
+  end
+endmodule
