@@ -93,6 +93,9 @@ class bw_ref_model;
                               run.sets[last].slice_ticks);
     run.sets.push_back(set);
     run.first_index.push_back(index);
+
+    // Open at once what a deeper window for the next slice allows
+    fill_window();
   endfunction
 
   function void run_stopped(longint unsigned cycle);
