@@ -789,7 +789,8 @@ Register map
      - RO, write clears
      - 0
      - Largest local time at a record's last beat minus its slice's end,
-       in ticks
+       in ticks. A record that ends before its slice's end (after a STOP)
+       counts as zero.
    * - 0x188
      - ECC_CORRECTED
      - RO

@@ -44,6 +44,7 @@ module bw_slice_table_latency
   logic [LatencyW-1:0] time_s2;
   logic latency_valid_q;
   logic [LatencyW-1:0] latency_ticks_q;
+  logic [LatencyW-1:0] latency_difference;
 
   epoch_t emitted_epoch_q;
   epoch_t emitted_distance;
@@ -127,7 +128,11 @@ module bw_slice_table_latency
     end
   end
 
-  // Subtract the end from the completion time
+  // Subtract the end from the completion time. The difference is read as signed because the
+  // low time bits can wrap, and a record finished before its slice ends (after a stop) counts
+  // as zero.
+  assign latency_difference = time_s2 - end_s2;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       latency_valid_q <= 1'b0;
@@ -135,7 +140,7 @@ module bw_slice_table_latency
     end else begin
       latency_valid_q <= valid_s2;
       if (valid_s2) begin
-        latency_ticks_q <= time_s2 - end_s2;
+        latency_ticks_q <= latency_difference[LatencyW-1] ? '0 : latency_difference;
       end
     end
   end

@@ -639,7 +639,11 @@ module tb_slice_table;
         dones++;
         slices[id].done = 1'b1;
         slices[id].poison_mask = fmt_st_done[lane].poison_mask;
-        latency_expected.push_back(local_time[31:0] - 32'(slice_end(id)));
+        begin
+          logic [31:0] difference = local_time[31:0] - 32'(slice_end(id));
+          // A record done before its slice ends counts as zero
+          latency_expected.push_back(difference[31] ? 32'd0 : difference);
+        end
         if (!epoch_before(slices[id].epoch, model_emitted_epoch)) begin
           model_emitted_epoch = slices[id].epoch;
         end
