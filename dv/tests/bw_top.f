@@ -17,3 +17,5 @@ tb_top_truncate.sv
 tb_top_epochs.sv
 tb_top_commit_race.sv
 tb_top_registers.sv
+tb_top_deepen_commit.sv
+tb_top_stop_latency.sv
