@@ -68,10 +68,10 @@ mutants:
 	python3 dv/mutants/mutants.py run
 
 test-verilator-units:
-	$(MAKE) test SIM=verilator TESTS='^tb_bw_' TEST_BUILD=$(BUILD_DIR)/test-verilator
+	$(MAKE) test SIM=verilator TESTS='^tb_bw_' TEST_BUILD=$(CURDIR)/$(BUILD_DIR)/test-verilator
 
 full-load:
-	$(MAKE) test TEST_LIST=dv/tests/full_load.list TEST_BUILD=$(BUILD_DIR)/full-load
+	$(MAKE) test TEST_LIST=dv/tests/full_load.list TEST_BUILD=$(CURDIR)/$(BUILD_DIR)/full-load
 
 clean:
 	rm -rf $(BUILD_DIR)
