@@ -1,6 +1,8 @@
 ../../rtl/bw_pkg.sv
 ../../rtl/bw_fifo.sv
 ../../rtl/bw_crc32.sv
+../../rtl/bw_formatter_walk.sv
+../../rtl/bw_formatter_emit.sv
 ../../rtl/bw_formatter.sv
 ../../rtl/bw_uplink_sched_slice.sv
 ../../rtl/bw_uplink_sched.sv

@@ -144,10 +144,10 @@ bind bw_formatter bw_formatter_sva u_formatter_sva (
     .page_reserved_q(page_reserved_q),
     .chain_reserved_q(chain_reserved_q),
     .page_issue(page_issue),
-    .chase_tag_valid(chase_tag_valid),
-    .chase_tag_in_ready(chase_tag_in_ready),
-    .chase_tag_count(chase_tag_count),
-    .chain_buf_in_ready(chain_buf_in_ready),
-    .chain_buf_count(chain_buf_count),
-    .block_buf_count(block_buf_count)
+    .chase_tag_valid(u_walk.chase_tag_valid),
+    .chase_tag_in_ready(u_walk.chase_tag_in_ready),
+    .chase_tag_count(u_walk.chase_tag_count),
+    .chain_buf_in_ready(u_walk.chain_buf_in_ready),
+    .chain_buf_count(u_walk.chain_buf_count),
+    .block_buf_count(u_walk.block_buf_count)
 );
