@@ -111,14 +111,14 @@ module bw_buffer_mgr
   logic rel_chain_req_valid;
   logic [ChainAddrW-1:0] rel_chain_req_addr;
   logic rel_chain_req_poisoned;
-  logic rel_chain_req_grant;
-  logic rel_chain_rsp_valid;
-  logic free_valid;
-  page_t free_head;
-  page_t free_tail;
-  logic [ChainPagesW-1:0] free_pages;
-  logic free_poisoned;
-  logic free_ready;
+  logic chain_rel_req_grant;
+  logic chain_rel_rsp_valid;
+  logic rel_free_valid;
+  page_t rel_free_head;
+  page_t rel_free_tail;
+  logic [ChainPagesW-1:0] rel_free_pages;
+  logic rel_free_poisoned;
+  logic free_rel_ready;
 
   // Banks
   logic [NumBanks-1:0][BankClients-1:0] bank_req;
@@ -421,7 +421,7 @@ module bw_buffer_mgr
 
   assign wr_chain_grant = chain_grant[ChainClientWrite];
   assign lane_chain_grant = chain_grant[ChainClientRelease-1:ChainClientLane];
-  assign rel_chain_req_grant = chain_grant[ChainClientRelease];
+  assign chain_rel_req_grant = chain_grant[ChainClientRelease];
 
   always_comb begin
     chain_addr_s1 = wr_head_q.chain_addr;
@@ -448,6 +448,7 @@ module bw_buffer_mgr
       .WIDTH(ChainDescW)
   ) u_chain_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (chain_en_s1),
       .we   (chain_we_s1),
       .addr (chain_addr_s1),
@@ -488,7 +489,7 @@ module bw_buffer_mgr
     end
   end
 
-  assign rel_chain_rsp_valid = chain_read_s4 && chain_release_s4;
+  assign chain_rel_rsp_valid = chain_read_s4 && chain_release_s4;
 
   // Return lane responses
   for (genvar lane = 0; lane < NumUplinks; lane++) begin : g_lane_rsp
@@ -522,55 +523,55 @@ module bw_buffer_mgr
   bw_buffer_mgr_free #(
       .NumLists(NumLists)
   ) u_free (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .bm_pa_page_valid       (bm_pa_page_valid),
-      .bm_pa_page             (bm_pa_page),
-      .pa_bm_page_take        (pa_bm_page_take),
-      .chase_req_valid        (chase_req_valid),
-      .chase_req_page         (chase_req_page),
-      .chase_req_grant        (chase_req_grant),
-      .chase_rsp_valid        (chase_rsp_valid),
-      .chase_rsp_list         (chase_rsp_list),
-      .chase_rsp_desc         (chase_rsp_desc),
-      .chase_rsp_uncorrectable(chase_rsp_uncorrectable),
-      .rel_valid              (free_valid),
-      .rel_head               (free_head),
-      .rel_tail               (free_tail),
-      .rel_pages              (free_pages),
-      .rel_poisoned           (free_poisoned),
-      .rel_ready              (free_ready),
-      .splice_req_valid       (splice_req_valid),
-      .splice_req_page        (splice_req_page),
-      .splice_req_desc        (splice_req_desc),
-      .splice_req_grant       (splice_req_grant),
-      .occupancy              (bm_mon_occupancy)
+      .clk                              (clk),
+      .rst_n                            (rst_n),
+      .bm_pa_page_valid                 (bm_pa_page_valid),
+      .bm_pa_page                       (bm_pa_page),
+      .pa_bm_page_take                  (pa_bm_page_take),
+      .free_bank_chase_req_valid        (chase_req_valid),
+      .free_bank_chase_req_page         (chase_req_page),
+      .bank_free_chase_req_grant        (chase_req_grant),
+      .bank_free_chase_rsp_valid        (chase_rsp_valid),
+      .bank_free_chase_rsp_list         (chase_rsp_list),
+      .bank_free_chase_rsp_desc         (chase_rsp_desc),
+      .bank_free_chase_rsp_uncorrectable(chase_rsp_uncorrectable),
+      .rel_free_valid                   (rel_free_valid),
+      .rel_free_head                    (rel_free_head),
+      .rel_free_tail                    (rel_free_tail),
+      .rel_free_pages                   (rel_free_pages),
+      .rel_free_poisoned                (rel_free_poisoned),
+      .free_rel_ready                   (free_rel_ready),
+      .free_bank_splice_req_valid       (splice_req_valid),
+      .free_bank_splice_req_page        (splice_req_page),
+      .free_bank_splice_req_desc        (splice_req_desc),
+      .bank_free_splice_req_grant       (splice_req_grant),
+      .free_mon_occupancy               (bm_mon_occupancy)
   );
 
   // Release engine
   bw_buffer_mgr_release u_release (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .st_bm_rel_valid     (st_bm_rel_valid),
-      .st_bm_rel           (st_bm_rel),
-      .bm_st_rel_ready     (bm_st_rel_ready),
-      .bm_st_rel_done_valid(bm_st_rel_done_valid),
-      .bm_st_rel_done_slot (bm_st_rel_done_slot),
-      .chain_req_valid     (rel_chain_req_valid),
-      .chain_req_addr      (rel_chain_req_addr),
-      .chain_req_poisoned  (rel_chain_req_poisoned),
-      .chain_req_grant     (rel_chain_req_grant),
-      .chain_rsp_valid     (rel_chain_rsp_valid),
-      .chain_rsp_head      (chain_data_s4.head),
-      .chain_rsp_tail      (chain_data_s4.tail),
-      .chain_rsp_pages     (chain_data_s4.pages),
-      .chain_rsp_poisoned  (chain_poisoned_s4),
-      .free_valid          (free_valid),
-      .free_head           (free_head),
-      .free_tail           (free_tail),
-      .free_pages          (free_pages),
-      .free_poisoned       (free_poisoned),
-      .free_ready          (free_ready)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .st_bm_rel_valid       (st_bm_rel_valid),
+      .st_bm_rel             (st_bm_rel),
+      .bm_st_rel_ready       (bm_st_rel_ready),
+      .bm_st_rel_done_valid  (bm_st_rel_done_valid),
+      .bm_st_rel_done_slot   (bm_st_rel_done_slot),
+      .rel_chain_req_valid   (rel_chain_req_valid),
+      .rel_chain_req_addr    (rel_chain_req_addr),
+      .rel_chain_req_poisoned(rel_chain_req_poisoned),
+      .chain_rel_req_grant   (chain_rel_req_grant),
+      .chain_rel_rsp_valid   (chain_rel_rsp_valid),
+      .chain_rel_rsp_head    (chain_data_s4.head),
+      .chain_rel_rsp_tail    (chain_data_s4.tail),
+      .chain_rel_rsp_pages   (chain_data_s4.pages),
+      .chain_rel_rsp_poisoned(chain_poisoned_s4),
+      .rel_free_valid        (rel_free_valid),
+      .rel_free_head         (rel_free_head),
+      .rel_free_tail         (rel_free_tail),
+      .rel_free_pages        (rel_free_pages),
+      .rel_free_poisoned     (rel_free_poisoned),
+      .free_rel_ready        (free_rel_ready)
   );
 
   // Report one error event per cycle

@@ -16,31 +16,31 @@ module bw_buffer_mgr_free
     input  logic  [1:0] pa_bm_page_take,
 
     // Chase reads, one per list
-    output logic  [NumLists-1:0] chase_req_valid,
-    output page_t [NumLists-1:0] chase_req_page,
-    input  logic  [NumLists-1:0] chase_req_grant,
+    output logic  [NumLists-1:0] free_bank_chase_req_valid,
+    output page_t [NumLists-1:0] free_bank_chase_req_page,
+    input  logic  [NumLists-1:0] bank_free_chase_req_grant,
 
     // Chase results, one per bank
-    input logic [NumBanks-1:0] chase_rsp_valid,
-    input logic [NumBanks-1:0][ListW-1:0] chase_rsp_list,
-    input page_desc_t [NumBanks-1:0] chase_rsp_desc,
-    input logic [NumBanks-1:0] chase_rsp_uncorrectable,
+    input logic [NumBanks-1:0] bank_free_chase_rsp_valid,
+    input logic [NumBanks-1:0][ListW-1:0] bank_free_chase_rsp_list,
+    input page_desc_t [NumBanks-1:0] bank_free_chase_rsp_desc,
+    input logic [NumBanks-1:0] bank_free_chase_rsp_uncorrectable,
 
     // Chains coming back from release
-    input logic rel_valid,
-    input page_t rel_head,
-    input page_t rel_tail,
-    input logic [ChainPagesW-1:0] rel_pages,
-    input logic rel_poisoned,
-    output logic rel_ready,
+    input logic rel_free_valid,
+    input page_t rel_free_head,
+    input page_t rel_free_tail,
+    input logic [ChainPagesW-1:0] rel_free_pages,
+    input logic rel_free_poisoned,
+    output logic free_rel_ready,
 
     // Tail descriptor write of a splice
-    output logic splice_req_valid,
-    output page_t splice_req_page,
-    output logic [DescCodewordW-1:0] splice_req_desc,
-    input logic splice_req_grant,
+    output logic free_bank_splice_req_valid,
+    output page_t free_bank_splice_req_page,
+    output logic [DescCodewordW-1:0] free_bank_splice_req_desc,
+    input logic bank_free_splice_req_grant,
 
-    output occupancy_t occupancy
+    output occupancy_t free_mon_occupancy
 );
 
   localparam int unsigned QueueW = $clog2(ReadyQueueDepth);
@@ -123,10 +123,10 @@ module bw_buffer_mgr_free
     list_rsp_bad   = '0;
     for (int bank = 0; bank < NumBanks; bank++) begin
       for (int list = 0; list < NumLists; list++) begin
-        if (chase_rsp_valid[bank] && chase_rsp_list[bank] == ListW'(list)) begin
+        if (bank_free_chase_rsp_valid[bank] && bank_free_chase_rsp_list[bank] == ListW'(list)) begin
           list_rsp_valid[list] = 1'b1;
-          list_rsp_desc[list]  = chase_rsp_desc[bank];
-          list_rsp_bad[list]   = chase_rsp_uncorrectable[bank];
+          list_rsp_desc[list]  = bank_free_chase_rsp_desc[bank];
+          list_rsp_bad[list]   = bank_free_chase_rsp_uncorrectable[bank];
         end
       end
     end
@@ -145,11 +145,12 @@ module bw_buffer_mgr_free
     end
   end
 
-  assign queue_room   = QueueCountW'(ReadyQueueDepth) - queue_count_q - chases_open;
+  assign queue_room = QueueCountW'(ReadyQueueDepth) - queue_count_q - chases_open;
 
   // Keep the splice target list away from new chases
-  assign splice_claim = rel_valid && !rel_poisoned && rel_pages != '0 && !splice_active_q;
-  assign splice_lock  = splice_claim && list_state_q[splice_target_q] == LIST_IDLE;
+  assign splice_claim = rel_free_valid && !rel_free_poisoned && rel_free_pages != '0 &&
+      !splice_active_q;
+  assign splice_lock = splice_claim && list_state_q[splice_target_q] == LIST_IDLE;
 
   always_comb begin
     for (int list = 0; list < NumLists; list++) begin
@@ -182,8 +183,8 @@ module bw_buffer_mgr_free
   end
 
   for (genvar list = 0; list < NumLists; list++) begin : g_chase_req
-    assign chase_req_valid[list] = list_state_q[list] == LIST_CHASE_REQ;
-    assign chase_req_page[list]  = list_head_q[list];
+    assign free_bank_chase_req_valid[list] = list_state_q[list] == LIST_CHASE_REQ;
+    assign free_bank_chase_req_page[list]  = list_head_q[list];
   end
 
   // Fill the rest of the queue from never-used pages
@@ -282,7 +283,7 @@ module bw_buffer_mgr_free
       splice_target_q <= '0;
     end else if (splice_lock) begin
       splice_active_q <= 1'b1;
-    end else if (splice_req_grant) begin
+    end else if (bank_free_splice_req_grant) begin
       splice_active_q <= 1'b0;
       splice_target_q <= splice_target_q + 1'b1;
     end
@@ -290,20 +291,20 @@ module bw_buffer_mgr_free
 
   always_ff @(posedge clk) begin
     if (splice_lock) begin
-      splice_page_q  <= rel_tail;
-      splice_head_q  <= rel_head;
-      splice_pages_q <= page_count_t'(rel_pages);
+      splice_page_q  <= rel_free_tail;
+      splice_head_q  <= rel_free_head;
+      splice_pages_q <= page_count_t'(rel_free_pages);
       splice_desc_q  <= splice_codeword;
     end
   end
 
-  assign splice_req_valid = splice_active_q;
-  assign splice_req_page = splice_page_q;
-  assign splice_req_desc = splice_desc_q;
+  assign free_bank_splice_req_valid = splice_active_q;
+  assign free_bank_splice_req_page = splice_page_q;
+  assign free_bank_splice_req_desc = splice_desc_q;
 
   // Take poisoned and empty chains at once
-  assign rel_drop = rel_valid && (rel_poisoned || rel_pages == '0);
-  assign rel_ready = rel_drop || splice_req_grant;
+  assign rel_drop = rel_free_valid && (rel_free_poisoned || rel_free_pages == '0);
+  assign free_rel_ready = rel_drop || bank_free_splice_req_grant;
 
   // Step each list
   for (genvar list = 0; list < NumLists; list++) begin : g_list
@@ -322,7 +323,7 @@ module bw_buffer_mgr_free
             end
           end
           LIST_CHASE_REQ: begin
-            if (chase_req_grant[list]) begin
+            if (bank_free_chase_req_grant[list]) begin
               list_state_q[list] <= LIST_CHASE_WAIT;
             end
           end
@@ -337,7 +338,7 @@ module bw_buffer_mgr_free
             end
           end
           LIST_SPLICE: begin
-            if (splice_req_grant) begin
+            if (bank_free_splice_req_grant) begin
               list_state_q[list] <= LIST_IDLE;
               list_head_q[list]  <= splice_head_q;
               list_count_q[list] <= list_count_q[list] + splice_pages_q;
@@ -358,8 +359,8 @@ module bw_buffer_mgr_free
     end
   end
 
-  assign poison_pages = (rel_valid && rel_poisoned) ? page_count_t'(rel_pages) : '0;
-  assign splice_done_pages = splice_req_grant ? splice_pages_q : '0;
+  assign poison_pages = (rel_free_valid && rel_free_poisoned) ? page_count_t'(rel_free_pages) : '0;
+  assign splice_done_pages = bank_free_splice_req_grant ? splice_pages_q : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -374,8 +375,8 @@ module bw_buffer_mgr_free
     end
   end
 
-  assign occupancy.used = used_q;
-  assign occupancy.free = free_q;
-  assign occupancy.lost = lost_q;
+  assign free_mon_occupancy.used = used_q;
+  assign free_mon_occupancy.free = free_q;
+  assign free_mon_occupancy.lost = lost_q;
 
 endmodule

@@ -16,23 +16,23 @@ module bw_buffer_mgr_release
     output slot_t bm_st_rel_done_slot,
 
     // Chain descriptor reads
-    output logic chain_req_valid,
-    output logic [ChainAddrW-1:0] chain_req_addr,
-    output logic chain_req_poisoned,
-    input logic chain_req_grant,
-    input logic chain_rsp_valid,
-    input page_t chain_rsp_head,
-    input page_t chain_rsp_tail,
-    input logic [ChainPagesW-1:0] chain_rsp_pages,
-    input logic chain_rsp_poisoned,
+    output logic rel_chain_req_valid,
+    output logic [ChainAddrW-1:0] rel_chain_req_addr,
+    output logic rel_chain_req_poisoned,
+    input logic chain_rel_req_grant,
+    input logic chain_rel_rsp_valid,
+    input page_t chain_rel_rsp_head,
+    input page_t chain_rel_rsp_tail,
+    input logic [ChainPagesW-1:0] chain_rel_rsp_pages,
+    input logic chain_rel_rsp_poisoned,
 
     // Chains handed to the free lists
-    output logic free_valid,
-    output page_t free_head,
-    output page_t free_tail,
-    output logic [ChainPagesW-1:0] free_pages,
-    output logic free_poisoned,
-    input logic free_ready
+    output logic rel_free_valid,
+    output page_t rel_free_head,
+    output page_t rel_free_tail,
+    output logic [ChainPagesW-1:0] rel_free_pages,
+    output logic rel_free_poisoned,
+    input logic free_rel_ready
 );
 
   localparam int unsigned BufferDepth = 4;
@@ -66,12 +66,12 @@ module bw_buffer_mgr_release
     end
   end
 
-  assign chain_req_valid = busy_q && remaining_q != '0 &&
+  assign rel_chain_req_valid = busy_q && remaining_q != '0 &&
       (BufferCountW'(pending_q) + buffer_count) < BufferCountW'(BufferDepth);
-  assign chain_req_addr = ChainAddrW'({slot_q, 4'b0}) + ChainAddrW'({slot_q, 3'b0}) +
+  assign rel_chain_req_addr = ChainAddrW'({slot_q, 4'b0}) + ChainAddrW'({slot_q, 3'b0}) +
       ChainAddrW'(link);
   assign link_onehot = remaining_q & (~remaining_q + 1'b1);
-  assign chain_req_poisoned = (poison_q & link_onehot) != '0;
+  assign rel_chain_req_poisoned = (poison_q & link_onehot) != '0;
 
   // Track the release in progress
   always_ff @(posedge clk or negedge rst_n) begin
@@ -82,7 +82,7 @@ module bw_buffer_mgr_release
       busy_q <= 1'b1;
       remaining_q <= st_bm_rel.chain_mask;
     end else begin
-      if (chain_req_valid && chain_req_grant) begin
+      if (rel_chain_req_valid && chain_rel_req_grant) begin
         remaining_q <= remaining_q & ~link_onehot;
       end
       if (finish) begin
@@ -103,8 +103,8 @@ module bw_buffer_mgr_release
     if (!rst_n) begin
       pending_q <= '0;
     end else begin
-      pending_q <= pending_q + BufferCountW'(chain_req_valid && chain_req_grant) -
-          BufferCountW'(chain_rsp_valid);
+      pending_q <= pending_q + BufferCountW'(rel_chain_req_valid && chain_rel_req_grant) -
+          BufferCountW'(chain_rel_rsp_valid);
     end
   end
 
@@ -113,18 +113,20 @@ module bw_buffer_mgr_release
       .WIDTH(EntryW),
       .DEPTH(BufferDepth)
   ) u_buffer (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (chain_rsp_valid),
-      .in_ready (),
-      .in_data  ({chain_rsp_poisoned, chain_rsp_head, chain_rsp_tail, chain_rsp_pages}),
-      .out_valid(free_valid),
-      .out_ready(free_ready),
-      .out_data (buffer_out),
-      .count    (buffer_count)
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(chain_rel_rsp_valid),
+      .in_ready(),
+      .in_data({
+        chain_rel_rsp_poisoned, chain_rel_rsp_head, chain_rel_rsp_tail, chain_rel_rsp_pages
+      }),
+      .out_valid(rel_free_valid),
+      .out_ready(free_rel_ready),
+      .out_data(buffer_out),
+      .count(buffer_count)
   );
 
-  assign {free_poisoned, free_head, free_tail, free_pages} = buffer_out;
+  assign {rel_free_poisoned, rel_free_head, rel_free_tail, rel_free_pages} = buffer_out;
 
   // Report the slot once every chain is back
   assign finish = busy_q && remaining_q == '0 && pending_q == '0 && buffer_count == '0;

@@ -184,12 +184,12 @@ module bw_slice_table
   logic rel_take;
 
   // Lane completion and latency
-  slot_t latency_pick_slot;
-  logic [LatencyW-1:0] latency_pick_start;
-  slice_ticks_t latency_pick_ticks;
-  epoch_t latency_pick_epoch;
-  slot_mask_t latency_pending_slots;
-  epoch_t emitted_epoch;
+  slot_t lat_st_pick_slot;
+  logic [LatencyW-1:0] st_lat_pick_start;
+  slice_ticks_t st_lat_pick_ticks;
+  epoch_t st_lat_pick_epoch;
+  slot_mask_t lat_st_pending_slots;
+  epoch_t lat_st_emitted_epoch;
   logic unused_local_time_high;
 
   // Per-slot events, one-hot
@@ -476,7 +476,7 @@ module bw_slice_table
 
   // Wait for the latency read of the slice before its slot can be reused
   assign rel_load = !rel_valid_q && (slot_state_q[release_slot] == SLOT_DISPATCHED) &&
-      (slot_readers_q[release_slot] == '0) && !latency_pending_slots[release_slot];
+      (slot_readers_q[release_slot] == '0) && !lat_st_pending_slots[release_slot];
   assign rel_take = rel_valid_q && bm_st_rel_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -613,25 +613,25 @@ module bw_slice_table
   end
 
   // Lane completions, latency and emitted epoch
-  assign latency_pick_start = slot_info_q[latency_pick_slot].start[LatencyW-1:0];
-  assign latency_pick_ticks = slot_info_q[latency_pick_slot].set.slice_ticks;
-  assign latency_pick_epoch = slot_info_q[latency_pick_slot].epoch;
+  assign st_lat_pick_start = slot_info_q[lat_st_pick_slot].start[LatencyW-1:0];
+  assign st_lat_pick_ticks = slot_info_q[lat_st_pick_slot].set.slice_ticks;
+  assign st_lat_pick_epoch = slot_info_q[lat_st_pick_slot].epoch;
 
   bw_slice_table_latency #(
       .LatencyW(LatencyW)
   ) u_latency (
       .clk(clk),
       .rst_n(rst_n),
-      .run_start(start_fire),
-      .local_time(tbase_st_local_time[LatencyW-1:0]),
+      .st_lat_run_start(start_fire),
+      .st_lat_local_time(tbase_st_local_time[LatencyW-1:0]),
       .fmt_st_done_valid(fmt_st_done_valid),
       .fmt_st_done(fmt_st_done),
-      .pick_slot(latency_pick_slot),
-      .pick_start(latency_pick_start),
-      .pick_ticks(latency_pick_ticks),
-      .pick_epoch(latency_pick_epoch),
-      .pending_slots(latency_pending_slots),
-      .emitted_epoch(emitted_epoch),
+      .lat_st_pick_slot(lat_st_pick_slot),
+      .st_lat_pick_start(st_lat_pick_start),
+      .st_lat_pick_ticks(st_lat_pick_ticks),
+      .st_lat_pick_epoch(st_lat_pick_epoch),
+      .lat_st_pending_slots(lat_st_pending_slots),
+      .lat_st_emitted_epoch(lat_st_emitted_epoch),
       .st_mon_latency_valid(st_mon_latency_valid),
       .st_mon_latency_ticks(st_mon_latency_ticks)
   );
@@ -648,7 +648,7 @@ module bw_slice_table
   assign st_cfg_status.drained = drained_q;
   assign st_cfg_status.newest_slice_id = newest_id_q;
   assign st_cfg_status.opened_epoch = cur_epoch_q;
-  assign st_cfg_status.emitted_epoch = emitted_epoch;
+  assign st_cfg_status.emitted_epoch = lat_st_emitted_epoch;
   assign st_cfg_status.open_count = open_count_q;
 
   assign st_rtr_open_valid = open_valid_q;

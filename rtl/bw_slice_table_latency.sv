@@ -7,22 +7,22 @@ module bw_slice_table_latency
 ) (
     input logic clk,
     input logic rst_n,
-    input logic run_start,
-    input logic [LatencyW-1:0] local_time,
+    input logic st_lat_run_start,
+    input logic [LatencyW-1:0] st_lat_local_time,
 
     // Lane completions
     input logic [NumUplinks-1:0] fmt_st_done_valid,
     input lane_done_t [NumUplinks-1:0] fmt_st_done,
 
     // Slot of the completion taken this cycle, and its slice
-    output slot_t pick_slot,
-    input logic [LatencyW-1:0] pick_start,
-    input slice_ticks_t pick_ticks,
-    input epoch_t pick_epoch,
+    output slot_t lat_st_pick_slot,
+    input logic [LatencyW-1:0] st_lat_pick_start,
+    input slice_ticks_t st_lat_pick_ticks,
+    input epoch_t st_lat_pick_epoch,
 
     // Slots whose completion is still queued here
-    output slot_mask_t pending_slots,
-    output epoch_t emitted_epoch,
+    output slot_mask_t lat_st_pending_slots,
+    output epoch_t lat_st_emitted_epoch,
 
     output logic st_mon_latency_valid,
     output logic [LatencyW-1:0] st_mon_latency_ticks
@@ -62,16 +62,16 @@ module bw_slice_table_latency
 
   always_comb begin
     pick_valid = |pending_q;
-    pick_slot = '0;
+    lat_st_pick_slot = '0;
     pick_time = '0;
-    pending_slots = '0;
+    lat_st_pending_slots = '0;
     for (int lane = 0; lane < NumUplinks; lane++) begin
       if (pick[lane]) begin
-        pick_slot = slot_q[lane];
+        lat_st_pick_slot = slot_q[lane];
         pick_time = time_q[lane];
       end
       if (pending_q[lane]) begin
-        pending_slots[slot_q[lane]] = 1'b1;
+        lat_st_pending_slots[slot_q[lane]] = 1'b1;
       end
     end
   end
@@ -90,7 +90,7 @@ module bw_slice_table_latency
     always_ff @(posedge clk) begin
       if (fmt_st_done_valid[lane]) begin
         slot_q[lane] <= fmt_st_done[lane].slot;
-        time_q[lane] <= local_time;
+        time_q[lane] <= st_lat_local_time;
       end
     end
   end
@@ -106,8 +106,8 @@ module bw_slice_table_latency
 
   always_ff @(posedge clk) begin
     if (pick_valid) begin
-      start_s1 <= pick_start;
-      ticks_s1 <= pick_ticks;
+      start_s1 <= st_lat_pick_start;
+      ticks_s1 <= st_lat_pick_ticks;
       time_s1  <= pick_time;
     end
   end
@@ -146,19 +146,19 @@ module bw_slice_table_latency
   end
 
   // Keep the newest emitted epoch in serial-number order, because lanes finish out of order
-  assign emitted_distance = pick_epoch - emitted_epoch_q;
+  assign emitted_distance = st_lat_pick_epoch - emitted_epoch_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       emitted_epoch_q <= '0;
-    end else if (run_start) begin
+    end else if (st_lat_run_start) begin
       emitted_epoch_q <= '0;
     end else if (pick_valid && !emitted_distance[EpochW-1]) begin
-      emitted_epoch_q <= pick_epoch;
+      emitted_epoch_q <= st_lat_pick_epoch;
     end
   end
 
-  assign emitted_epoch = emitted_epoch_q;
+  assign lat_st_emitted_epoch = emitted_epoch_q;
   assign st_mon_latency_valid = latency_valid_q;
   assign st_mon_latency_ticks = latency_ticks_q;
 

@@ -72,7 +72,7 @@ module bw_uplink_sched
         .out_data(up_tdata[uplink]),
         .out_last(up_tlast[uplink]),
         .out_ready(up_tready[uplink]),
-        .xoff_q(xoff_q[uplink])
+        .us_slice_xoff_s1(xoff_q[uplink])
     );
   end
 

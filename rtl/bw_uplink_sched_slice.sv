@@ -17,7 +17,7 @@ module bw_uplink_sched_slice
     output logic [BeatW-1:0] out_data,
     output logic out_last,
     input logic out_ready,
-    input logic xoff_q
+    input logic us_slice_xoff_s1
 );
 
   logic skid_valid_q;
@@ -32,7 +32,7 @@ module bw_uplink_sched_slice
   assign in_fire = in_valid && in_ready;
 
   // Present a new beat only while XOFF is low; a presented beat waits for its handshake
-  assign out_load = !xoff_q && (!out_valid || out_ready);
+  assign out_load = !us_slice_xoff_s1 && (!out_valid || out_ready);
   assign out_from_skid = out_load && skid_valid_q;
   assign out_from_input = out_load && !skid_valid_q && in_fire;
 
