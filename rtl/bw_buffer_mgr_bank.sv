@@ -67,6 +67,7 @@ module bw_buffer_mgr_bank
       .WIDTH(RowDataW)
   ) u_data_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (access_en_s1),
       .we   (access_data_we_s1),
       .addr (access_row_s1),
@@ -79,6 +80,7 @@ module bw_buffer_mgr_bank
       .WIDTH(DescCodewordW)
   ) u_desc_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (access_en_s1),
       .we   (access_desc_we_s1),
       .addr (access_row_s1),

@@ -6,6 +6,7 @@ module bw_ram_1p #(
     localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic clk,
+    input logic rst_n,
     input logic en,
     input logic we,
     input logic [AddrW-1:0] addr,
@@ -32,6 +33,10 @@ module bw_ram_1p #(
 
   if (UseFlops) begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
+    logic unused_rst_n;
+
+    // Leave the reset unused because the flop array registers rdata itself
+    assign unused_rst_n = rst_n;
 
     always_ff @(posedge clk) begin
       if (en && we) begin
@@ -96,9 +101,13 @@ module bw_ram_1p #(
       end
     end
 
-    // Remember which row was read. read_q has no reset because rdata is undefined until the first read.
-    always_ff @(posedge clk) begin
-      read_q <= en && !we;
+    // Remember which row was read
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_q <= 1'b0;
+      end else begin
+        read_q <= en && !we;
+      end
     end
 
     always_ff @(posedge clk) begin

@@ -7,6 +7,7 @@ module bw_ram_1p_exerciser #(
     parameter string LABEL = "ram"
 ) (
     input logic clk,
+    input logic rst_n,
     output logic done,
     output int unsigned errors,
     output int unsigned checks
@@ -21,14 +22,19 @@ module bw_ram_1p_exerciser #(
   logic [AddrW-1:0] addr;
   logic [WIDTH-1:0] wdata;
   logic [WIDTH-1:0] rdata;
+  logic reset_pulse;
+  logic ram_rst_n;
 
   logic [WIDTH-1:0] model[int unsigned];
+
+  assign ram_rst_n = rst_n && !reset_pulse;
 
   bw_ram_1p #(
       .DEPTH(DEPTH),
       .WIDTH(WIDTH)
   ) u_dut (
       .clk  (clk),
+      .rst_n(ram_rst_n),
       .en   (en),
       .we   (we),
       .addr (addr),
@@ -84,8 +90,10 @@ module bw_ram_1p_exerciser #(
     addr = '0;
     wdata = '0;
     held = 'x;
+    reset_pulse = 1'b0;
 
     repeat (2) @(negedge clk);
+    wait (rst_n);
 
     // Write and read back all ones, then all zeros, at the corners
     for (int pass = 0; pass < 2; pass++) begin
@@ -132,6 +140,25 @@ module bw_ram_1p_exerciser #(
         end
       end
       held = rdata;
+
+      // Reset halfway through, after an idle cycle, and check that rdata and the words survive it
+      if (operation == OPERATIONS / 2) begin
+        en = 1'b0;
+        we = 1'b0;
+        @(negedge clk);
+        reset_pulse = 1'b1;
+        repeat (2) @(negedge clk);
+        reset_pulse = 1'b0;
+        @(negedge clk);
+        if (held !== 'x) begin
+          checks++;
+          if (rdata !== held) begin
+            errors++;
+            $error("%s: rdata changed to %h across a reset, held %h", LABEL, rdata, held);
+          end
+        end
+        $display("%s: reset after %0d operations", LABEL, operation + 1);
+      end
     end
 
     en = 1'b0;

@@ -9,6 +9,7 @@ module tb_bw_ram_1p;
   localparam int unsigned WatchdogCycles = 100_000;
 
   logic clk;
+  logic rst_n;
   logic [Shapes-1:0] done;
   int unsigned errors[Shapes];
   int unsigned checks[Shapes];
@@ -19,6 +20,13 @@ module tb_bw_ram_1p;
     forever #(ClockPeriod / 2) clk = !clk;
   end
 
+  // Hold reset for the first two cycles
+  initial begin
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+  end
+
   // Flops, one macro, a 15-macro page bank, two macro rows, and 256-deep macros three deep
   bw_ram_1p_exerciser #(
       .DEPTH(64),
@@ -26,6 +34,7 @@ module tb_bw_ram_1p;
       .LABEL("flops 64x32")
   ) u_flops (
       .clk   (clk),
+      .rst_n (rst_n),
       .done  (done[0]),
       .errors(errors[0]),
       .checks(checks[0])
@@ -37,6 +46,7 @@ module tb_bw_ram_1p;
       .LABEL("macro 2048x39")
   ) u_descriptor (
       .clk   (clk),
+      .rst_n (rst_n),
       .done  (done[1]),
       .errors(errors[1]),
       .checks(checks[1])
@@ -48,6 +58,7 @@ module tb_bw_ram_1p;
       .LABEL("bank 2048x576")
   ) u_bank (
       .clk   (clk),
+      .rst_n (rst_n),
       .done  (done[2]),
       .errors(errors[2]),
       .checks(checks[2])
@@ -59,6 +70,7 @@ module tb_bw_ram_1p;
       .LABEL("rows 4096x39")
   ) u_rows (
       .clk   (clk),
+      .rst_n (rst_n),
       .done  (done[3]),
       .errors(errors[3]),
       .checks(checks[3])
@@ -70,6 +82,7 @@ module tb_bw_ram_1p;
       .LABEL("chain 768x54")
   ) u_chain (
       .clk   (clk),
+      .rst_n (rst_n),
       .done  (done[4]),
       .errors(errors[4]),
       .checks(checks[4])
