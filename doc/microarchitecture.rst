@@ -83,7 +83,7 @@ Units
      - ``bw_slice_table``
      - 1
    * - Formatter lane
-     - ``bw_formatter``
+     - ``bw_formatter`` (with ``bw_formatter_walk`` and ``bw_formatter_emit``)
      - 4
    * - Uplink scheduler
      - ``bw_uplink_sched``
