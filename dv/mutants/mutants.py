@@ -37,6 +37,11 @@ OPERATORS = [
     ("drop-not", r"!(?!=)", ""),
 ]
 
+# Waiver texts: a proof of equivalence, or a survivor listed as a known issue until it has one
+PROOF_PREFIX = "equivalent:"
+KNOWN_PREFIX = "known issue:"
+MAX_PLAIN_WAIVERS = 2
+
 CONTROL_WORDS = re.compile(
     r"\b(if|case|unique|priority)\b|state|valid|ready|accept|grant|req|\ben\b|push|pop|full|empty"
 )
@@ -268,13 +273,19 @@ def run(args):
             handle.write(f"{row['id']}\t{row['unit']}\t{row['test']}\t{outcome}\t{row['waiver']}\n")
     killed = sum(outcome == "killed" for _, outcome in results)
     survived = [row for row, outcome in results if outcome == "survived"]
-    waived = [row for row in survived if row["waiver"]]
+    known = [row for row in survived if row["waiver"].startswith(KNOWN_PREFIX)]
+    waived = [row for row in survived if row["waiver"] and row not in known]
+    plain_waivers = [row for row in waived if not row["waiver"].startswith(PROOF_PREFIX)]
     other = len(results) - killed - len(survived)
     for row in survived:
-        note = f" (waived: {row['waiver']})" if row["waiver"] else ""
+        note = f" ({row['waiver']})" if row["waiver"] else ""
         progress(f"survivor {row['id']}: {row['file']}:{row['line']} {row['new']}{note}")
-    progress(f"{killed} killed, {len(survived)} survived ({len(waived)} waived), {other} neither")
-    return 0 if other == 0 and len(survived) == len(waived) else 1
+    if len(plain_waivers) > MAX_PLAIN_WAIVERS:
+        progress(f"{len(plain_waivers)} rows are waived without a proof, more than {MAX_PLAIN_WAIVERS}")
+    progress(f"{killed} killed, {len(survived)} survived ({len(waived)} waived, "
+             f"{len(known)} known issues), {other} neither")
+    unwaived = len(survived) - len(waived) - len(known)
+    return 0 if other == 0 and unwaived == 0 and len(plain_waivers) <= MAX_PLAIN_WAIVERS else 1
 
 
 def main():
