@@ -13,6 +13,7 @@ WAIVERS := lint/verilator.vlt
 
 TESTS ?=
 JOBS ?= $(shell nproc)
+EQUIV_ROWS ?= 14 17 22 25
 TEST_TIMEOUT ?= 600
 
 VERILATOR ?= verilator
@@ -30,7 +31,7 @@ SIM_RUN = $(SIM_RUN_$(SIM))
 SIM_RANDOM_BUILD = $(SIM_RANDOM_BUILD_$(SIM))
 SIM_RANDOM_RUN = $(SIM_RANDOM_RUN_$(SIM))
 
-.PHONY: all check-tools lint lint-verilator lint-slang elab test test-verilator-units full-load mutants clean
+.PHONY: all check-tools lint lint-verilator lint-slang elab test test-verilator-units full-load mutants equiv clean
 
 all: lint elab test
 
@@ -66,6 +67,9 @@ test:
 
 mutants:
 	python3 dv/mutants/mutants.py run
+
+equiv:
+	python3 dv/mutants/equiv/prove.py $(EQUIV_ROWS)
 
 test-verilator-units:
 	$(MAKE) test SIM=verilator TESTS='^tb_bw_' TEST_BUILD=$(CURDIR)/$(BUILD_DIR)/test-verilator
