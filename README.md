@@ -1,0 +1,146 @@
+# Birdwing-TSB
+
+Birdwing-TSB is a 24-link streaming time-slice builder for the data
+concentrator of a hybrid pixel tracker. It takes hits from 24 front-end
+links at 1.28 Gb/s each, sorts them into time-slices of a programmed number
+of 40 MHz ticks inside a 512 KiB shared page buffer, and sends each slice
+whole on one of two or four 64-bit AXI4-Stream uplinks. The core runs on
+one 600 MHz clock. Run control is over APB4.
+
+```
+ 24 x PHY --> link receivers --> hit router (2 items/cycle) --> page assembly --+
+                  |                  ^   |                                      |
+             local time              |   v                                      v
+                  ^            slice table <------ flush done ------ buffer manager
+ timing stream ---+              |   |   +----- release ----------->  (4 SRAM banks)
+                                 v   |                                          |
+ 4 x AXI4-Stream <-- uplink scheduler <-- formatter lanes (4) <-- page reads ---+
+                       APB4 (pclk) --> bridge --> configuration, monitor --> irq
+```
+
+The interface, with every port, format and register, is in
+[doc/interface.rst](doc/interface.rst). The design is described in
+[doc/microarchitecture.rst](doc/microarchitecture.rst), and the design
+review table is in [doc/design_review.rst](doc/design_review.rst). Software
+uses the register header [include/bw_tsb_regs.h](include/bw_tsb_regs.h).
+
+## Features
+
+These work in this release and are covered by the tests named in
+`dv/tests.list`.
+
+- Link receivers with frame lock, header, hit, trailer and idle decoding,
+  CRC-16 and hit-count checks, frames held uncommitted until their trailer
+  checks, 48-bit timestamp extension against local time, plausibility and
+  regression checks, idles as time markers, and per-link counters.
+- A hit router that takes two items per cycle from different links, forms
+  window offsets with before and beyond flags in a stage of its own, and
+  places or drops each hit as stale, masked, truncated or pre-run.
+- Page assembly into one 16-hit staging page per link, and a buffer manager
+  with 8,192 pages in four SECDED-protected banks, linked free lists with one
+  owner each, a two-per-cycle ready queue, chain descriptors and a release
+  engine.
+- A slice table of 32 slots with up to 16 open slices, closure by window
+  depth and by run stop, in-order dispatch, release, and commits armed at a
+  named slice with epoch numbering.
+- Four formatter lanes building header, per-link blocks and trailer with
+  CRC-32, and an uplink scheduler that gives each record whole to the lowest
+  idle uplink not in XOFF.
+- APB4 registers with shadow sets validated by the six checks of the
+  specification, run start and stop, status, per-link counter snapshots, an
+  occupancy histogram, worst latency, ECC counters and interrupts.
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Hits lost at full load, 4 uplinks, 256-tick slices, 300 slices | 0 | 0 | `make full-load` |
+| Peak buffer occupancy at full load | below 75% | 33.5% (2,741 pages) | `make full-load` |
+| Worst slice latency, all links live | window + 4 periods = 3,072 ticks | 2,555 ticks | `make full-load` |
+| Worst slice latency, one link silent | link timeout + 1 period = 8,256 ticks | 2,515 ticks (no timeout close in this release) | `make full-load` |
+| Mutants killed | 30, at most 2 waived | 24 killed, 3 proved equivalent, 2 waived, 1 open | `make mutants`, `make equiv` |
+
+The full-load run drives every link at one PHY word per tick, the most the
+link carries. With a header and trailer around every 16 hits that is about
+0.84 hits per tick, so the measured occupancy lies below the specification's
+estimate of about 47%, which assumes one hit per tick.
+
+## Mutants
+
+`dv/mutants/mutants.tsv` holds 30 one-line faults drawn across the units,
+with the old text, the new text and the test that must catch each. They are
+deliberate test bugs, each applied only to a copy of the RTL under
+`build/mutants`. Of the six that survive their tests, rows 17, 22 and 25 are
+proved equivalent by `make equiv` (row 25 gives the same validation result,
+at most one cycle earlier, and validation latency is not specified). Rows
+14 and 16 are waived with their reasons in the table. Row 20 is open, see
+the known issues. How the proofs work is described in
+[dv/mutants/equiv/README.rst](dv/mutants/equiv/README.rst).
+
+## Running the checks
+
+You need Verilator 5.052, slang and Verible, plus the simulator and
+synthesis tool listed in [tools/README.rst](tools/README.rst), which also
+says which tool runs each step.
+
+| Command | Result |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the design, then on the design with its checkers. Waivers are in `lint/verilator.vlt`, each with its reason. |
+| `make elab` | Synthesis lint of `bw_tsb_top`. Latches, combinational loops and undriven or multiply driven nets fail. |
+| `make test` | Every test in `dv/tests.list`, in parallel, with the default simulator. This is the test command. |
+| `make test SIM=verilator` | The same list under Verilator. |
+| `make test-verilator-units` | The primitive tests under Verilator. |
+| `make test TESTS=regex` | Only the tests whose names match. |
+| `make full-load` | The two 300-slice full-load runs of `dv/tests/full_load.list`. |
+| `make mutants` | Each row of `dv/mutants/mutants.tsv` applied to a copy of the RTL and run against its test. |
+| `make equiv` | The equivalence proofs of the surviving mutants that have one. |
+
+The runner prints a line as each test starts and finishes, and ends with
+`N passed, N failed`. Logs are in `build/test/<name>/`. A test passes only
+when the simulator exits 0 and the last `TEST` line of its log is
+`TEST PASSED: <name>`. A line of `dv/tests.list` reads
+`name file-list top seed`, optionally followed by `random-init=MODULE`,
+which starts that module from random register values, and then by
+`known-issue reason`. A known-issue test is still run, and its failure is
+reported on its own line without failing the run. CI runs `.ci/run`, which
+runs lint, elab, the tests, the primitive tests under Verilator, the mutants
+and the equivalence proofs, and ends with one `N passed, N failed` line over
+all of them.
+
+## Known issues
+
+- The watermark tracker is not built. Slices close only by window depth
+  and by run stop, `LINK_TIMEOUT` has no effect, SNAP_TIMEOUTS stays zero
+  and no link is ever marked dead.
+- The trigger matcher is not built. Triggered mode is refused at validation
+  with reason 10, TRIGGER messages are ignored, and TRIGGER_LATENCY is used
+  only by validation.
+- Admission control is not built. `fe_hold` is asserted only while the core
+  is in reset, STAGE_HIGH, STAGE_LOW and STAGE_POLICY are used only by
+  validation, and a full buffer truncates the slice whose hit found no page.
+  The second review's slot-ring and hold cases (R-2, R-3 in
+  doc/design_review.rst) wait for this unit. Until then, an uplink held in
+  XOFF long enough to keep the next slice's slot busy stops the window, the
+  receiver buffers overflow (counted in SNAP_OVERFLOWS), and the slices that
+  lose those frames carry no truncated flag. The forced close is not built
+  either.
+- Record flag 6 (corrected error) is never set, because page reads do not
+  report corrections to the lanes. Corrections are counted in
+  ECC_CORRECTED.
+- A link block's control item is sent before its pages are read, so an
+  uncorrectable page descriptor found later is reported by pad items in the
+  rest of the block and record flag 7, not in the block's own flags.
+- The silent-link latency clause is measured without timeout closes,
+  because the watermark tracker is not built. At full load no design that
+  keeps whole-slice emission on one 10.24 Gb/s uplink can meet that clause
+  (a 256-tick slice takes 3.0 periods to send).
+- Receiver buffer overflow is tested in the receiver's own testbench only.
+  The top-level scoreboard cannot tell which frames a receiver dropped.
+- Mutant row 20 (the reset value of the page assembly's close-walk slot)
+  survives its test and has no proof yet. Its proof passes the base case to
+  depth 3, but the induction step does not finish in 20 minutes. The row is
+  marked as a known issue in the table, so it is reported without failing
+  CI.
+- Coverage, formal proofs, synthesis and place and route targets are not
+  built yet. Unit and top-level tests were built and run under Verilator by
+  hand, but CI runs only the primitive tests under it.
