@@ -1,4 +1,4 @@
-// Slice opened while hits flow
+// Slices opened while hits flow
 
 module tb_router_open;
   import bw_pkg::*;
@@ -38,6 +38,8 @@ module tb_router_open;
   int placed = 0;
   longint unsigned base_time;
   int open_delay;
+  int open_slices;
+  string test_name;
 
   // Keep every link busy with hits at tick 10 of slice 0
   always_ff @(posedge clk) begin
@@ -55,9 +57,10 @@ module tb_router_open;
         placed++;
         if (rtr_pa_item[lane].slot != 0 || rtr_pa_item[lane].tick != 10) begin
           errors++;
-          $display("MISPLACED: open_delay %0d lane %0d link %0d slot %0d tick %0d (expected slot 0 tick 10)",
-                   open_delay, lane, rtr_pa_item[lane].link, rtr_pa_item[lane].slot,
-                   rtr_pa_item[lane].tick);
+          $display(
+              "MISPLACED: open_delay %0d lane %0d link %0d slot %0d tick %0d (expected slot 0 tick 10)",
+              open_delay, lane, rtr_pa_item[lane].link, rtr_pa_item[lane].slot,
+              rtr_pa_item[lane].tick);
         end
       end
     end
@@ -96,28 +99,35 @@ module tb_router_open;
     repeat (4) @(posedge clk);
     open_slice(5'd0, base);
     rx_rtr_valid <= '1;
-    repeat (20 + delay) @(posedge clk);
-    open_slice(5'd1, base + 256);
+    for (int slice = 1; slice < open_slices; slice++) begin
+      repeat (slice == open_slices - 1 ? 20 + delay : 4) @(posedge clk);
+      open_slice(5'(slice), base + 256 * slice);
+    end
     repeat (20) @(posedge clk);
     rx_rtr_valid <= '0;
     repeat (10) @(posedge clk);
   endtask
 
   initial begin
-    // Base with low 16 bits zero, as after 256 slices of 256 ticks from START_TIME 0
-    for (int delay = 0; delay < 4; delay++) begin
-      $display("case: base 0x10000, second open %0d cycles later", delay);
-      run_case(64'h1_0000, delay);
-    end
-    // Base whose low 16 bits are 0xFFF8, so the stale start offset is 8, below the hit offset of 10
-    for (int delay = 0; delay < 4; delay++) begin
-      $display("case: base 0xFFF8, second open %0d cycles later", delay);
-      run_case(64'h0_FFF8, delay);
+    if (!$value$plusargs("TEST_NAME=%s", test_name)) test_name = "tb_router_open";
+
+    // Open two slices, then three
+    for (open_slices = 2; open_slices <= 3; open_slices++) begin
+      // Base with low 16 bits zero, as after 256 slices of 256 ticks from START_TIME 0
+      for (int delay = 0; delay < 4; delay++) begin
+        $display("case: %0d slices, base 0x10000, last open %0d cycles later", open_slices, delay);
+        run_case(64'h1_0000, delay);
+      end
+      // Base whose low 16 bits are 0xFFF8, so the stale start offset is 8, below the hit offset of 10
+      for (int delay = 0; delay < 4; delay++) begin
+        $display("case: %0d slices, base 0xFFF8, last open %0d cycles later", open_slices, delay);
+        run_case(64'h0_FFF8, delay);
+      end
     end
     $display("placed %0d hits, %0d misplaced", placed, errors);
     if (placed == 0) $fatal(1, "no hit placed");
     if (errors != 0) $error("hits placed in the wrong slot");
-    else $display("TEST PASSED: tb_router_open");
+    else $display("TEST PASSED: %s", test_name);
     $finish;
   end
 endmodule

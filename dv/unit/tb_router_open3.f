@@ -1,6 +1,0 @@
-../../rtl/bw_pkg.sv
-../../rtl/bw_rr_arb2.sv
-../../rtl/bw_hit_router.sv
-../../rtl/sva/bw_hit_router_sva.sv
-../../rtl/sva/bw_rr_arb2_sva.sv
-tb_router_open3.sv
