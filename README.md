@@ -60,9 +60,9 @@ These work in this release and are covered by the tests named in
 | Worst slice latency, one link silent | link timeout + 1 period = 8,256 ticks | 2,515 ticks (no timeout close in this release) | `make full-load` |
 | Mutants killed | 30, at most 2 waived | 24 killed, 3 proved equivalent, 2 waived, 1 open | `make mutants`, `make equiv` |
 
-The full-load run drives every link at one PHY word per tick, the most the
-link carries. With a header and trailer around every 16 hits that is about
-0.84 hits per tick, so the measured occupancy lies below the specification's
+The full-load run drives every link at about 0.97 PHY words per tick,
+close to the one word per tick the link carries. With a header and trailer
+around every 16 hits that is about 0.84 hits per tick, so the measured occupancy lies below the specification's
 estimate of about 47%, which assumes one hit per tick.
 
 ## Mutants
