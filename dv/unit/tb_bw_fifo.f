@@ -1,4 +1,5 @@
 ../../rtl/bw_fifo.sv
 ../../rtl/sva/bw_fifo_sva.sv
 bw_fifo_exerciser.sv
+bw_shape_verdict.sv
 tb_bw_fifo.sv

@@ -12,7 +12,6 @@ module tb_bw_fifo;
   logic [Shapes-1:0] done;
   int unsigned errors[Shapes];
   int unsigned checks[Shapes];
-  string test_name;
 
   initial begin
     clk = 1'b0;
@@ -63,36 +62,16 @@ module tb_bw_fifo;
       .checks(checks[3])
   );
 
-  initial begin
-    if (!$value$plusargs("TEST_NAME=%s", test_name)) begin
-      test_name = "tb_bw_fifo";
-    end
-    $display("%s: running %0d FIFO depths", test_name, Shapes);
-  end
-
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    $fatal(1, "%s: watchdog expired after %0d cycles", test_name, WatchdogCycles);
-  end
-
-  initial begin
-    int unsigned total_errors;
-    int unsigned total_checks;
-
-    wait (&done);
-    total_errors = 0;
-    total_checks = 0;
-    for (int shape = 0; shape < Shapes; shape++) begin
-      total_errors += errors[shape];
-      total_checks += checks[shape];
-    end
-    $display("%s: %0d checks, %0d errors", test_name, total_checks, total_errors);
-    if (total_errors == 0 && total_checks > 0) begin
-      $display("TEST PASSED: %s", test_name);
-      $finish;
-    end else begin
-      $fatal(1, "TEST FAILED: %s", test_name);
-    end
-  end
+  bw_shape_verdict #(
+      .SHAPES(Shapes),
+      .WATCHDOG_CYCLES(WatchdogCycles),
+      .DEFAULT_NAME("tb_bw_fifo"),
+      .WHAT("FIFO depths")
+  ) u_verdict (
+      .clk   (clk),
+      .done  (done),
+      .errors(errors),
+      .checks(checks)
+  );
 
 endmodule

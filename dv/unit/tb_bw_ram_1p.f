@@ -2,4 +2,5 @@
 ../../rtl/sim_models/fakeram7_256x32.sv
 ../../rtl/bw_ram_1p.sv
 bw_ram_1p_exerciser.sv
+bw_shape_verdict.sv
 tb_bw_ram_1p.sv

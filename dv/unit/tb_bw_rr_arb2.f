@@ -1,4 +1,5 @@
 ../../rtl/bw_rr_arb2.sv
 ../../rtl/sva/bw_rr_arb2_sva.sv
 bw_rr_arb2_exerciser.sv
+bw_shape_verdict.sv
 tb_bw_rr_arb2.sv
