@@ -56,6 +56,7 @@ module bw_monitor
   typedef struct packed {
     logic [EventIncW-1:0] placed;
     logic [TruncIncW-1:0] discarded;
+    logic [TruncIncW:0] placed_delta;
     logic [EventIncW-1:0] stale;
     logic [EventIncW-1:0] masked;
     logic [TruncIncW-1:0] truncated;
@@ -188,6 +189,10 @@ module bw_monitor
       incs[link].discarded = (TruncIncW'(lane_hits[link][0]) + TruncIncW'(lane_hits[link][1])) +
           (TruncIncW'(lane_hits[link][2]) + TruncIncW'(lane_hits[link][3]));
       incs[link].truncated = incs[link].truncated + incs[link].discarded;
+
+      // Net the placed count here, so the counter stage stays a two-input add
+      incs[link].placed_delta = (TruncIncW + 1)'(incs[link].placed) -
+          (TruncIncW + 1)'(incs[link].discarded);
     end
   end
 
@@ -210,8 +215,9 @@ module bw_monitor
     end else begin
       for (int link = 0; link < NumLinks; link++) begin
         // Move hits of a truncated slice from placed to truncated, where they were counted first
-        counters_q[link].placed <= counters_q[link].placed + 32'(incs_s2[link].placed) -
-            32'(incs_s2[link].discarded);
+        counters_q[link].placed <= counters_q[link].placed + 32'($signed(
+            incs_s2[link].placed_delta
+        ));
         counters_q[link].stale <= counters_q[link].stale + 32'(incs_s2[link].stale);
         counters_q[link].masked <= counters_q[link].masked + 32'(incs_s2[link].masked);
         counters_q[link].truncated <= counters_q[link].truncated + 32'(incs_s2[link].truncated);
