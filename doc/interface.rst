@@ -166,7 +166,8 @@ The block keeps a 48-bit local tick time that advances by one every 15
 cycles. It is loaded with ``START_TIME`` when a run is started. Every TIME
 message loads it with the message timestamp extended to 48 bits as below,
 two cycles after the message. Local time keeps advancing through link
-silence and XOFF. TRIGGER messages are accepted and ignored in this release.
+silence and XOFF. TRIGGER messages go to the trigger matcher (see Triggered
+mode).
 
 Extension of 24-bit timestamps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -301,18 +302,43 @@ whose time lies in ``[start, start + SLICE_TICKS)``. Each slice keeps the
 parameter set in force when it opened (its epoch).
 
 Up to ``WINDOW`` slices (1 to 16) are open at once. Slices open in ID order
-as soon as the window has room. Only the oldest open slice closes, for one of
-these reasons:
+as soon as the window has room and the slice's slot (its ID modulo 32) is
+free. Only the oldest open slice closes, for one of these reasons:
 
-1. Window depth: a hit or idle of a link in the next slice's mask lies beyond
+1. Watermark: every live link in the slice's mask has passed the slice's
+   end. This is the normal way a slice closes.
+2. Window depth: a hit or idle of a link in the next slice's mask lies beyond
    the newest open slice while the window is full.
-2. Run stop: every open slice closes, oldest first, and no new slice opens.
-
-Closure by watermark, the forced close of admission control and the dead-link
-timeout are not built in this release (see the README).
+3. Forced: admission control is in overload and no closed slice holds pages
+   (see Admission control).
+4. Run stop: every open slice closes, oldest first, and no new slice opens.
 
 Each slice is emitted once, whole, as one record, after it has closed and its
-last hit has been written. Records leave in slice-ID order.
+last hit has been written. In streaming mode records leave in slice-ID order.
+
+Link liveness and the watermark
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The time of a link is the time of the latest hit or idle of that link that
+has left the receiver buffer, so it never moves backwards. A link has passed
+a slice when its time is at or after the slice's end. Before its first item
+of a run a link has passed nothing.
+
+A link is dead when its receiver has taken no PHY word for ``LINK_TIMEOUT``
+consecutive cycles while a run is running. A dead link leaves the watermark
+at once, counts one in SNAP_TIMEOUTS, raises interrupt cause 8 and is shown
+in DEAD_LINKS. A dead link that receives a word again is readmitted when the
+oldest open slice next closes, and not before. Until then its hits are placed
+in open slices as usual. The live links of a slice are the links in its mask
+that are not dead. A slice with no live link closes only by window depth,
+forced close or run stop.
+
+Every record carries in H7 the links of its slice's mask that were dead when
+it closed, and their link blocks have bit 24 set.
+
+A link removed from the mask by a commit stays in the masks of the slices
+opened before the commit, so those slices still wait for it to pass their
+end or to time out. Slices of the new epoch ignore it.
 
 Hit outcomes
 ~~~~~~~~~~~~
@@ -337,17 +363,23 @@ Every hit of a good frame ends in exactly one of these counters of its link.
        beyond the window and its link is in neither the next slice's mask
        nor any open slice's mask.
    * - TRUNCATED
-     - The hit's slice is truncated, because a hit of it found no free page.
-       Hits already placed in that slice move from PLACED to TRUNCATED when
-       the slice is emitted, so until then they are counted as placed.
+     - The hit's slice is truncated, because a hit of it found no free page,
+       or because it opened during overload under the TRUNCATE policy, or
+       because the hit was dropped while waiting for its slice's slot (see
+       Admission control). Hits already placed in that slice move from
+       PLACED to TRUNCATED when the slice is emitted, so until then they are
+       counted as placed.
    * - PLACED
-     - Otherwise. The hit appears in its slice's record.
+     - Otherwise. The hit appears in its slice's record (streaming mode) or
+       in every event whose window holds it (triggered mode).
 
 A hit that lies beyond the newest open slice while the run is running waits
 in its receiver until the window has moved, so it is never lost by waiting.
-The order between a hit and a close of its slice is set by the block: a hit
-that reaches the window before the close is placed, one that reaches it after
-is stale. A test must allow either outcome for a hit whose slice closes by
+Under watermark closure a hit is never stale unless its link was dead or
+the slice closed by window depth, forced close or run stop. For those closes
+the order between a hit and the close is set by the block: a hit that
+reaches the window before the close is placed, one that reaches it after is
+stale. A test must allow either outcome for a hit whose slice closes by
 window depth within a few hundred cycles of the hit's arrival, and must then
 find it in exactly one of the two counters.
 
@@ -359,8 +391,6 @@ Free pages
 Hits are stored in pages of 16. Each link fills its own pages, so a slice
 with ``h`` hits on a link uses ``ceil(h / 16)`` pages for it. The buffer has
 8,192 pages. When a hit finds no page free, its slice is truncated.
-Admission control, which would hold the front ends or truncate slices before
-the buffer fills, is not built in this release.
 
 At full load (24 links, 256-tick slices, window 8, four uplinks) the steady
 state uses about 47% of the pages: the open window holds about 37.5%, and
@@ -370,32 +400,71 @@ be set above that figure.
 Admission control
 ~~~~~~~~~~~~~~~~~
 
-Admission control is not built in this release. When it is, it follows
-these rules, which a test of it must check.
-
 * Overload is set when PAGES_USED reaches ``HIGH`` or the free slots fall
   to the reserve, and clears when PAGES_USED falls below ``LOW`` with free
   slots above the reserve. Free slots are 32 minus the distance from the
   oldest slice not yet released to the next slice to open, so a slot held
   by a record waiting on an uplink in XOFF counts as used even while other
   slots are free.
-* The policy is taken from the newest open slice's epoch.
+* The policy, ``HIGH`` and ``LOW`` are taken from the newest open slice's
+  epoch, so a change takes effect exactly at its commit's slice.
 * HOLD: while overloaded, ``fe_hold`` is raised on every enabled link as
   long as some closed slice can still drain without a further close. Only
   when none can are links still inside the oldest open slice exempted, so
-  that slice can close. A held front end stops hits within 80 ticks.
+  that slice can close. A held front end stops hits within 80 ticks and
+  keeps sending idles.
 * TRUNCATE: every slice that opens during overload is truncated. When the
   next slice cannot open because its slot is busy, hits waiting for it are
   dropped, counted as truncated, and every slice they belong to is flagged
   truncated when it is emitted.
+* Forced close: while overloaded with no closed slice holding pages, the
+  oldest open slice is closed and its record has flag 2 set.
 
-Triggered mode settings
-~~~~~~~~~~~~~~~~~~~~~~~
+STATUS shows overload and hold, and the counters OVERLOAD_ENTRIES,
+HOLD_CYCLES, SLICES_TRUNCATED and FORCED_CLOSES count them. Interrupt cause 9
+is raised when overload is entered.
 
-Triggered mode is not built in this release and is refused at validation.
-When it is, the retained pages check (code 9) also applies, and a write to
-``TRIGGER_LATENCY`` while a triggered slice is open or armed is refused with
-PSLVERR, so that the check made at commit time stays true.
+Triggered mode
+~~~~~~~~~~~~~~
+
+In a triggered epoch slices are built as in streaming mode but are not sent.
+Events are sent instead. The timing stream's TRIGGER messages carry a 24-bit
+timestamp, extended against local time like a front-end timestamp. The
+trigger horizon is local time minus ``TRIGGER_LATENCY`` ticks. A trigger at
+``T`` selects every accepted hit with a time in ``[T - before, T + after]``,
+where ``before`` and ``after`` come from the epoch of the slice that holds
+``T``.
+
+.. list-table:: Trigger outcomes
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Trigger
+     - Outcome
+   * - ``T`` older than the horizon when it arrives
+     - Dropped, counted in TRIG_LATE, interrupt cause 10.
+   * - 64 triggers already pending
+     - Dropped, counted in TRIG_OVERFLOWED, interrupt cause 10, and the next
+       event sent has flag 5 set.
+   * - The slice that holds ``T`` is in a streaming epoch, or no run is
+       running
+     - Ignored, counted in TRIG_IGNORED.
+   * - Otherwise
+     - Accepted, counted in TRIG_ACCEPTED, and sent as one event with the
+       next event ID.
+
+Event IDs are 32-bit, start at zero at each START and rise by one per
+accepted trigger. An event's window is clipped where it reaches a slice of a
+streaming epoch or the run start time, and the event then has flag 4 set.
+Hits are taken only from triggered-epoch slices. A hit inside several
+windows is sent in each of their events. Events leave in trigger order, each
+once every slice its window touches is complete.
+
+A slice of a triggered epoch is kept until the horizon has passed its end
+plus the largest ``before`` of its own epoch and of every later epoch opened
+or armed while it is kept. A write to ``TRIGGER_LATENCY`` while a
+triggered slice is open or armed is refused with PSLVERR, so that the check
+made at commit time stays true.
 
 Uplink records
 --------------
@@ -406,50 +475,66 @@ Beats
 A record is a sequence of 64-bit beats. Each beat carries two 32-bit items,
 the first in bits [31:0] and the second in bits [63:32]. Control items have
 bit 31 set and hit items have it clear. The last beat of a record has
-``up_tlast`` set. Every beat is full.
+``up_tlast`` set. Every beat is full. A streaming slice is sent as a slice
+record and a trigger as an event record. Both have the same header and
+trailer layout.
 
-.. list-table:: Slice record items
+.. list-table:: Record items
    :header-rows: 1
    :widths: 12 88
 
    * - Item
      - Fields
    * - H0
-     - [31:28] = 0xF, [27:24] = 0 (slice record), [23:16] = 0x01 (format
-       version), [15:0] epoch.
+     - [31:28] = 0xF, [27:24] record type (0 slice, 1 event), [23:16] =
+       0x02 (format version), [15:0] epoch (for an event, the epoch of the
+       slice that holds the trigger).
    * - H1
-     - Slice ID.
+     - Slice ID, or event ID.
    * - H2
-     - Start time [31:0].
+     - Start time [31:0]. For an event, the window start ``T - before``.
    * - H3
-     - [15:0] start time [47:32], [31:16] zero.
+     - [15:0] start time [47:32], [25:16] ``before`` for an event and zero
+       for a slice, [31:26] zero.
    * - H4
-     - [31] mode (0 streaming), [30:28] uplink count, [27:21] zero, [20:8]
-       slice ticks, [7:0] record flags as known when the record starts (bits
-       0 to 5).
+     - [31] mode (0 streaming, 1 triggered), [30:28] uplink count, [27:21]
+       zero, [20:8] slice ticks, or for an event the window length
+       ``before + after + 1``, [7:0] record flags as known when the record
+       starts (bits 0 to 5).
    * - H5
-     - [23:0] link mask of the slice, [31:24] zero.
+     - [23:0] link mask of the slice (for an event, of the slice that holds
+       the trigger), [31:24] zero.
    * - H6
      - [23:0] links with a block in this record, [31:24] zero.
    * - H7
-     - [23:0] links dead at close (zero in this release), [31:24] zero.
+     - [23:0] links dead at close (for an event, at the close of any
+       covered slice), [31:24] zero.
    * - Link block
-     - A control item, the link's hit items, and a pad item if the block
-       would otherwise end in the middle of a beat.
+     - See below.
    * - T0
-     - [31:28] = 0xE, [27:8] zero, [7:0] final record flags, with the error
+     - [31:28] = 0xE, [27:8] zero, [7:0] final record flags, with the errors
        found while reading.
    * - T1
-     - Sum of the hit counts of the control items (pad items that stand in
+     - Sum of the hit counts of the link blocks (pad items that stand in
        for unreadable hits included). For a truncated slice, the number of
        hits discarded with its pages.
    * - T2
-     - [31:16] epoch, [15:8] zero, [7:0] number of link blocks.
+     - [23:0] links whose block met an uncorrectable error, [31:24] zero.
    * - T3
+     - [23:0] links whose block had a corrected error, [31:24] zero.
+   * - T4
+     - [31:16] epoch, [15:8] zero, [7:0] number of link blocks.
+   * - T5
      - CRC-32.
 
-The header takes four beats and the trailer two. The last beat holds T2 and
-T3.
+The header takes four beats and the trailer three. The last beat holds T4
+and T5.
+
+In a slice record, a link block is a control item, the link's hit items,
+and a pad item if the block would otherwise end in the middle of a beat. In
+an event record the control item comes last, after the hit items, because
+the count is known only once the window has been filtered, and a pad item
+follows it if needed.
 
 .. list-table:: Link block items
    :header-rows: 1
@@ -459,25 +544,30 @@ T3.
      - Fields
    * - Control
      - [31:28] = 0xC, [27] zero, [26] the link's chain descriptor was
-       uncorrectable and the block holds no hit items, [25] zero, [24] link
-       dead at close, [23:21] zero, [20:16] link, [15:0] hit items in the
-       block.
+       uncorrectable, [25] the block met an uncorrectable error in a page,
+       [24] link dead at close, [23:21] zero, [20:16] link, [15:0] hit
+       items in the block.
    * - Hit
-     - [31] = 0, [30:19] tick relative to the slice start, [18:0] pixel
-       payload.
+     - [31] = 0, [30:19] tick relative to the slice start (for an event,
+       relative to the window start), [18:0] pixel payload.
    * - Pad
      - 0xD000_0000.
 
-A block is present for each link with at least one placed hit in the slice,
-in ascending link order, and hits appear in the order the link sent them. A
-truncated slice has no blocks.
+A slice record has a block for each link with at least one placed hit in
+the slice, in ascending link order, and hits appear in the order the link
+sent them. A truncated slice has no blocks. An event record has a block for
+each link with a chain in any triggered slice its window touches, in
+ascending link order, even when no hit of that link falls in the window.
 
-The control item is sent before the link's pages are read. When a page
-descriptor turns out to be uncorrectable, the rest of the chain cannot be
-followed, so the remaining hit positions of the block are filled with pad
-items and the block keeps the length its control item announced. Hit data
-with an uncorrectable codeword is sent as read. Both errors set record flag
-7 in T0.
+In a slice record the control item is sent before the link's pages are read.
+When a page descriptor turns out to be uncorrectable, the rest of the chain
+cannot be followed, so the remaining hit positions of the block are filled
+with pad items and the block keeps the length its control item announced.
+Hit data with an uncorrectable codeword is sent as read. Either error sets
+the link's bit in T2 and record flag 7. A corrected error sets the link's
+bit in T3 and record flag 6. Bits 25 and 26 of a slice record's control
+item are always zero, since the control item leaves first. In an event
+record they report the block's errors directly.
 
 .. list-table:: Record flags (H4 and T0 bits [7:0])
    :header-rows: 1
@@ -486,27 +576,26 @@ with an uncorrectable codeword is sent as read. Both errors set record flag
    * - Bit
      - Meaning
    * - 0
-     - Truncated.
+     - Truncated (for an event, any covered slice truncated).
    * - 1
-     - Closed by window depth.
+     - Closed by window depth (for an event, any covered slice).
    * - 2
-     - Closed by a forced close (not used in this release).
+     - Closed by a forced close (for an event, any covered slice).
    * - 3
-     - Closed by run stop.
+     - Closed by run stop (for an event, any covered slice).
    * - 4
-     - Clipped event window (triggered mode, not used in this release).
+     - Clipped event window.
    * - 5
-     - Trigger overflow (triggered mode, not used in this release).
+     - A trigger was dropped by overflow since the previous event.
    * - 6
-     - Zero in this release. Corrected errors are counted in
-       ECC_CORRECTED.
+     - A single-bit error was corrected while reading this record.
    * - 7
      - An uncorrectable error was found while reading this record.
 
 The CRC-32 is the IEEE 802.3 CRC in its usual reflected form (the one zlib
 computes), with initial value 0xFFFFFFFF and final XOR 0xFFFFFFFF. It covers
-the record's bytes from H0 up to and including T2, taking each beat's bytes
-from bits [7:0] up to bits [63:56]. T3 is not covered.
+the record's bytes from H0 up to and including T4, taking each beat's bytes
+from bits [7:0] up to bits [63:56]. T5 is not covered.
 
 Uplink assignment and XOFF
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -514,9 +603,11 @@ Uplink assignment and XOFF
 Each record goes whole to one uplink: the lowest-numbered idle uplink among
 the first ``UPLINKS`` (2 or 4, from the slice's epoch) whose ``up_xoff`` is
 low. A record waits while none qualifies. Because records are assigned in
-slice order and an uplink carries one record at a time, slice IDs rise on
-every uplink, and every slice ID between the first and the last of a run
-appears on exactly one uplink.
+order and an uplink carries one record at a time, slice IDs rise on every
+uplink, and every slice ID of a streaming epoch between the first and the
+last of a run appears on exactly one uplink. Event IDs do the same. Slice
+records and event records are two sequences, and the order between a slice
+record and an event record is set by the block.
 
 When ``up_xoff[u]`` is sampled high, uplink ``u`` presents no new beat from
 the third cycle on, so at most three beats are transferred after the cycle in
@@ -536,9 +627,10 @@ states while it crosses into the core domain and back. Byte strobes apply to
 RW registers. An action register acts on a write with any strobe set.
 Writes to RO registers are ignored without error, and WO registers read
 zero. PSLVERR is returned for an unmapped or unaligned address (the access
-has no effect), for every access while the core is in reset, and for a
-COMMIT write while a commit or a START is validating (the write has no
-effect).
+has no effect), for every access while the core is in reset, for a
+COMMIT write while a commit or a START is validating, and for a
+TRIGGER_LATENCY write while a triggered slice is open or a triggered set is
+armed (the write has no effect).
 
 An access that starts while the core is in reset is held for up to 12
 ``pclk`` cycles and then answered with PSLVERR. If the core reset ends
@@ -585,7 +677,8 @@ Register map
      - RO
      - 0
      - [0] running, [1] drained, [2] commit validating, [3] commit armed,
-       [12:8] open slices
+       [12:8] open slices, [16] overload, [17] ``fe_hold`` raised on a
+       link
    * - 0x010
      - START_TIME_LO
      - RW
@@ -605,7 +698,8 @@ Register map
      - LINK_TIMEOUT
      - RW
      - 120,000
-     - Cycles without a word before a link counts as dead
+     - Cycles without a PHY word before a link counts as dead. Values
+       below 24,000 (40 us) are outside the specification.
    * - 0x020
      - TRIGGER_LATENCY
      - RW
@@ -698,6 +792,16 @@ Register map
      - RO, write clears
      - 0
      - [13:0] highest PAGES_USED since reset or the last write
+   * - 0x090
+     - DEAD_LINKS
+     - RO
+     - 0
+     - [23:0] links dead now
+   * - 0x094
+     - HOLD_LINKS
+     - RO
+     - 0
+     - [23:0] ``fe_hold`` now
    * - 0x100
      - LINK_SELECT
      - RW
@@ -821,8 +925,48 @@ Register map
      - RO
      - 0
      - IRQ_STATUS and IRQ_ENABLE. ``irq`` is high while any bit is set.
+   * - 0x1C0
+     - OVERLOAD_ENTRIES
+     - RO
+     - 0
+     - Times overload was entered
+   * - 0x1C4
+     - HOLD_CYCLES
+     - RO
+     - 0
+     - Cycles with ``fe_hold`` raised on any link
+   * - 0x1C8
+     - SLICES_TRUNCATED
+     - RO
+     - 0
+     - Slices emitted with flag 0
+   * - 0x1CC
+     - FORCED_CLOSES
+     - RO
+     - 0
+     - Forced closes
+   * - 0x1D0
+     - TRIG_ACCEPTED
+     - RO
+     - 0
+     - Triggers accepted
+   * - 0x1D4
+     - TRIG_LATE
+     - RO
+     - 0
+     - Triggers older than the horizon
+   * - 0x1D8
+     - TRIG_OVERFLOWED
+     - RO
+     - 0
+     - Triggers dropped with 64 pending
+   * - 0x1DC
+     - TRIG_IGNORED
+     - RO
+     - 0
+     - Triggers in a streaming epoch or outside a run
 
-Counters are 32 bits and wrap. The receiver counters are 16 bits and read
+Counters are 32 bits and wrap, and only a core reset clears them. The receiver counters are 16 bits and read
 zero-extended.
 
 The 16 pages of the ready queue count as used. A few cycles after reset,
@@ -852,7 +996,11 @@ PAGES_FREE 8,176 rather than their reset values.
    * - 7
      - Pages were lost.
    * - 8
-     - A link timed out (not used in this release).
+     - A link timed out.
+   * - 9
+     - Overload was entered.
+   * - 10
+     - A trigger was dropped, late or by overflow.
 
 Run control
 -----------
@@ -923,19 +1071,17 @@ interrupt cause 0 or 1.
        ``n * (floor(L/16) + 1)`` for every held slice, plus 16, are not
        below ``LOW``.
    * - 10
-     - MODE_UNAVAILABLE
-     - Triggered mode was staged. The trigger matcher is not built in this
-       release.
+     - (reserved)
+     - Not used.
 
 Here ``n`` is the number of links in the staged mask (dead links included),
 ``L`` the slice ticks, ``D`` the window, ``U`` the uplink count, and 16 the
 depth of the page ready queue. In ``n * (9 + B)``, 3 pages are one receiver
 buffer, 5 pages are 80 ticks of hits after a hold, and ``B + 1`` pages cover
 the slice boundaries those 80 ticks can cross. Checks run in the order of the
-table, except that codes 9 and 10 are checked before the set is handed to
-the slice table, so they come ahead of codes 6 to 8. The first check that
-fails gives the reason. Codes 6 to 8 apply only to COMMIT, so a START of a
-triggered set is refused with code 10.
+table, except that code 9 is checked before the set is handed to
+the slice table, so it comes ahead of codes 6 to 8. The first check that
+fails gives the reason. Codes 6 to 8 apply only to COMMIT.
 
 Requests that meet
 ------------------

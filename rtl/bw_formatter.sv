@@ -366,7 +366,9 @@ module bw_formatter
 
   always_ff @(posedge clk) begin
     if (record_end) begin
+      fmt_st_done.is_event <= rec_q.is_event;
       fmt_st_done.slot <= rec_q.slot;
+      fmt_st_done.slot_count <= rec_q.slot_count;
       fmt_st_done.poison_mask <= rec_poison_q;
       fmt_st_done.flags <= rec_flags_final;
     end

@@ -108,7 +108,8 @@ module bw_formatter_emit
   logic [31:0] crc_after_beat;
   logic [31:0] crc_after_t2;
 
-  assign unused_rec_slot = ^fmt_emit_rec.slot;
+  assign unused_rec_slot = ^{fmt_emit_rec.slot, fmt_emit_rec.slot_count, fmt_emit_rec.is_event,
+                             fmt_emit_rec.trigger_before};
 
   // Header beats
   always_comb begin

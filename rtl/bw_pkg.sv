@@ -71,6 +71,7 @@ package bw_pkg;
   typedef logic [NumLinks-1:0] link_mask_t;
   typedef logic [UplinkW-1:0] uplink_t;
   typedef logic [SlotW-1:0] slot_t;
+  typedef logic [SlotW:0] slot_count_t;
   typedef logic [NumSlots-1:0] slot_mask_t;
   typedef logic [DepthW-1:0] depth_t;
   typedef logic [TimeW-1:0] tick_time_t;
@@ -279,13 +280,18 @@ package bw_pkg;
     page_count_t low;
   } cfg_set_t;
 
-  // Dispatched record, slice table to uplink scheduler and lanes
+  // Dispatched record, slice table to uplink scheduler and lanes. For an event, slot is the
+  // first covered slice, slot_count the number of consecutive covered slices, slice_id the
+  // event ID, start the window start and ticks the window length.
   typedef struct packed {
+    logic is_event;
     slot_t slot;
+    slot_count_t slot_count;
     slice_id_t slice_id;
     epoch_t epoch;
     tick_time_t start;
     slice_ticks_t ticks;
+    trigger_ticks_t trigger_before;
     mode_e mode;
     logic [2:0] uplinks;
     link_mask_t link_mask;
@@ -294,12 +300,22 @@ package bw_pkg;
     rec_flags_t flags;
   } rec_t;
 
-  // Lane completion, lane to slice table
+  // Lane completion, lane to slice table. Every covered slice loses one reader.
   typedef struct packed {
+    logic is_event;
     slot_t slot;
+    slot_count_t slot_count;
     link_mask_t poison_mask;
     rec_flags_t flags;
   } lane_done_t;
+
+  // Slot lookup for event walks, lane to slice table and back a cycle later
+  typedef struct packed {
+    tick_time_t start;
+    slice_ticks_t ticks;
+    link_mask_t chain_mask;
+    mode_e mode;
+  } slot_view_t;
 
   // Truncated-slice hit count for one link, lane to monitor
   typedef struct packed {
@@ -342,6 +358,30 @@ package bw_pkg;
     epoch_t emitted_epoch;
     depth_t open_count;
   } st_status_t;
+
+  // Oldest open slice, slice table to watermark tracker
+  typedef struct packed {
+    slice_id_t slice_id;
+    tick_time_t start;
+    slice_ticks_t ticks;
+    link_mask_t link_mask;
+  } wm_slice_t;
+
+  // Admission events, one cycle each, to the monitor
+  typedef struct packed {
+    logic overload_entered;
+    logic hold_active;
+    logic slice_truncated;
+    logic forced_close;
+  } adm_events_t;
+
+  // Trigger events, one cycle each, to the monitor
+  typedef struct packed {
+    logic accepted;
+    logic late;
+    logic overflowed;
+    logic ignored;
+  } trig_events_t;
 
   // Register access, bridge to core
   typedef struct packed {

@@ -455,7 +455,10 @@ module bw_slice_table
       rec_q <= '0;
     end else if (rec_load) begin
       rec_valid_q <= 1'b1;
+      rec_q.is_event <= 1'b0;
       rec_q.slot <= dispatch_slot;
+      rec_q.slot_count <= slot_count_t'(1);
+      rec_q.trigger_before <= slot_info_q[dispatch_slot].set.trigger_before;
       rec_q.slice_id <= slot_info_q[dispatch_slot].slice_id;
       rec_q.epoch <= slot_info_q[dispatch_slot].epoch;
       rec_q.start <= slot_info_q[dispatch_slot].start;
