@@ -939,7 +939,7 @@ Register map
      - SLICES_TRUNCATED
      - RO
      - 0
-     - Slices emitted with flag 0
+     - Slices marked truncated, once each
    * - 0x1CC
      - FORCED_CLOSES
      - RO
