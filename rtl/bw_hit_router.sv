@@ -28,6 +28,12 @@ module bw_hit_router
     input tick_time_t st_rtr_run_start_time,
     output logic rtr_st_beyond,
 
+    // Waiting hits dropped while the next slot is busy
+    input logic st_rtr_drop_waiting,
+    output logic rtr_st_drop_busy,
+    output logic rtr_st_drop_valid,
+    output tick_time_t rtr_st_drop_time,
+
     // Placed items and tokens to page assembly, lane 0 first
     output logic [1:0] rtr_pa_valid,
     output rtr_item_t [1:0] rtr_pa_item,
@@ -62,6 +68,7 @@ module bw_hit_router
     payload_t payload;
     logic started;
     logic running;
+    logic wait_drop;
   } grant_item_t;
 
   // Offset and flags, classify stage input
@@ -76,6 +83,7 @@ module bw_hit_router
     logic beyond_window;
     logic prerun;
     logic running;
+    logic wait_drop;
   } offset_item_t;
 
   // Selected slice, outcome stage input
@@ -90,6 +98,7 @@ module bw_hit_router
     logic beyond_window;
     logic prerun;
     logic running;
+    logic wait_drop;
     logic [MaxDepth-1:0] select;
     logic [MaxDepth-1:0] in_mask;
   } class_item_t;
@@ -136,6 +145,10 @@ module bw_hit_router
   logic [NumLinks-1:0] head_beyond_q;
   logic [NumLinks-1:0] head_fresh_q;
   logic [NumLinks-1:0] head_eligible;
+  logic [NumLinks-1:0] head_waiting;
+  logic drop_ok;
+  logic grant0_waiting;
+  logic grant1_waiting;
   logic beyond_d;
   logic beyond_q;
 
@@ -175,6 +188,12 @@ module bw_hit_router
   link_time_t [Lanes-1:0] wm_time_q;
   logic [Lanes-1:0] mon_valid_q;
   hit_event_t [Lanes-1:0] mon_event_q;
+
+  // Dropped waiting hits
+  logic [Lanes-1:0] out_drop;
+  logic drop_later1;
+  logic drop_valid_q;
+  tick_time_t drop_time_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -355,10 +374,17 @@ module bw_hit_router
       end
     end
 
-    // A head beyond the window waits while running, unless no slice can ever take its link
+    // A head beyond the window waits while running, unless no slice can ever take its link or
+    // waiting hits are being dropped
+    assign head_waiting[link] = head_beyond_q[link] && running_q &&
+        (next_mask_q[link] || union_q[link]);
     assign head_eligible[link] = head_valid_q[link] && head_fresh_q[link] &&
-        (!head_beyond_q[link] || !running_q || (!next_mask_q[link] && !union_q[link]));
+        (!head_waiting[link] || drop_ok);
   end
+
+  // Drop waiting heads only while no open is on its way, so the window they are judged against
+  // is the one the slice table sees
+  assign drop_ok = alive_q && st_rtr_drop_waiting && !st_rtr_open_valid && !open_pending_q;
 
   // Ask for a slide. The request drops around every window event so that the slice table never
   // acts twice on one waiting item.
@@ -409,12 +435,16 @@ module bw_hit_router
   always_comb begin
     grant0_item = '0;
     grant1_item = '0;
+    grant0_waiting = 1'b0;
+    grant1_waiting = 1'b0;
     for (int link = 0; link < NumLinks; link++) begin
       if (grant0_index == LinkW'(link)) begin
         grant0_item = grant0_item | head_item_q[link];
+        grant0_waiting = grant0_waiting | head_waiting[link];
       end
       if (grant1_index == LinkW'(link)) begin
         grant1_item = grant1_item | head_item_q[link];
+        grant1_waiting = grant1_waiting | head_waiting[link];
       end
     end
   end
@@ -429,6 +459,7 @@ module bw_hit_router
         item_s1[0].payload <= '0;
         item_s1[0].started <= started_q;
         item_s1[0].running <= running_q;
+        item_s1[0].wait_drop <= 1'b0;
       end else begin
         item_s1[0].kind <= (grant0_item.kind == ITEM_MARKER) ? RTR_MARKER : RTR_HIT;
         item_s1[0].link <= grant0_index;
@@ -437,6 +468,7 @@ module bw_hit_router
         item_s1[0].payload <= grant0_item.payload;
         item_s1[0].started <= started_q;
         item_s1[0].running <= running_q;
+        item_s1[0].wait_drop <= grant0_waiting;
       end
       item_s1[1].kind <= (grant1_item.kind == ITEM_MARKER) ? RTR_MARKER : RTR_HIT;
       item_s1[1].link <= grant1_index;
@@ -445,6 +477,7 @@ module bw_hit_router
       item_s1[1].payload <= grant1_item.payload;
       item_s1[1].started <= started_q;
       item_s1[1].running <= running_q;
+      item_s1[1].wait_drop <= grant1_waiting;
     end
   end
 
@@ -468,6 +501,7 @@ module bw_hit_router
       // classified the way its eligibility was decided
       item_s2_d[lane].prerun = !item_s1[lane].started || item_s1[lane].tick_time < run_start_q;
       item_s2_d[lane].running = item_s1[lane].running;
+      item_s2_d[lane].wait_drop = item_s1[lane].wait_drop;
     end
   end
 
@@ -508,6 +542,7 @@ module bw_hit_router
       item_s3_d[lane].beyond_window = item_s2[lane].beyond_window;
       item_s3_d[lane].prerun = item_s2[lane].prerun;
       item_s3_d[lane].running = item_s2[lane].running;
+      item_s3_d[lane].wait_drop = item_s2[lane].wait_drop;
       for (int index = 0; index < MaxDepth; index++) begin
         item_s3_d[lane].select[index]  = at_or_after[index] && !at_or_after[index+1];
         item_s3_d[lane].in_mask[index] = |(window_q[index].link_mask & link_bit);
@@ -556,8 +591,10 @@ module bw_hit_router
     always_comb begin
       if (item_s3[lane].prerun) begin
         out_outcome[lane] = DROP_PRERUN;
+      end else if (item_s3[lane].beyond_window && !item_s3[lane].running) begin
+        out_outcome[lane] = DROP_STALE;
       end else if (item_s3[lane].beyond_window) begin
-        out_outcome[lane] = item_s3[lane].running ? DROP_MASKED : DROP_STALE;
+        out_outcome[lane] = item_s3[lane].wait_drop ? DROP_TRUNCATED : DROP_MASKED;
       end else if (item_s3[lane].before_window || item_s3[lane].select == '0) begin
         out_outcome[lane] = DROP_STALE;
       end else if (!selected_in_mask) begin
@@ -570,6 +607,9 @@ module bw_hit_router
     end
 
     assign out_placed[lane] = is_item && out_outcome[lane] == DROP_NONE;
+    assign out_drop[lane] = is_item && item_s3[lane].kind == RTR_HIT &&
+        item_s3[lane].wait_drop && item_s3[lane].beyond_window && item_s3[lane].running &&
+        !item_s3[lane].prerun;
     assign out_wm_valid[lane] = is_item;
     assign out_mon_valid[lane] = is_item && item_s3[lane].kind == RTR_HIT &&
         out_outcome[lane] != DROP_NONE;
@@ -630,6 +670,28 @@ module bw_hit_router
       end
     end
   end
+
+  // Report the latest dropped waiting hit of each cycle
+  assign drop_later1 = !out_drop[0] || (item_s3[1].tick_time > item_s3[0].tick_time);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_valid_q <= 1'b0;
+      drop_time_q  <= '0;
+    end else begin
+      drop_valid_q <= advance && |out_drop;
+      if (advance && |out_drop) begin
+        drop_time_q <= (out_drop[1] && drop_later1) ? item_s3[1].tick_time : item_s3[0].tick_time;
+      end
+    end
+  end
+
+  assign rtr_st_drop_valid = drop_valid_q;
+  assign rtr_st_drop_time = drop_time_q;
+  assign rtr_st_drop_busy = drop_valid_q ||
+      |(valid_s1 & {item_s1[1].wait_drop, item_s1[0].wait_drop}) ||
+      |(valid_s2 & {item_s2[1].wait_drop, item_s2[0].wait_drop}) ||
+      |(valid_s3 & {item_s3[1].wait_drop, item_s3[0].wait_drop});
 
   assign rtr_wm_valid  = wm_valid_q;
   assign rtr_wm_time   = wm_time_q;

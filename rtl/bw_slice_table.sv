@@ -45,6 +45,20 @@ module bw_slice_table
     input logic  pa_st_trunc_valid,
     input slot_t pa_st_trunc_slot,
 
+    // Admission control
+    input logic adm_st_overload,
+    input logic adm_st_force,
+    output logic st_adm_active,
+    output cfg_set_t st_adm_set,
+    output slot_count_t st_adm_free_slots,
+    output logic st_adm_drainable,
+    output logic st_adm_truncated,
+    output logic st_adm_forced,
+    output logic st_rtr_drop_waiting,
+    input logic rtr_st_drop_busy,
+    input logic rtr_st_drop_valid,
+    input tick_time_t rtr_st_drop_time,
+
     // Flush completion and release
     input logic bm_st_flush_valid,
     input slot_t bm_st_flush_slot,
@@ -148,6 +162,18 @@ module bw_slice_table
   logic window_full;
   logic beyond_seen;
   logic unclosed;
+
+  // Admission
+  logic close_by_force;
+  logic open_truncated;
+  logic drainable;
+  slot_mask_t slot_drainable;
+  slot_count_t busy_count_q;
+  logic drop_d;
+  logic drop_q;
+  logic drop_seen_q;
+  tick_time_t drop_last_q;
+  logic next_dropped_q;
 
   // Router window events
   logic open_valid_q;
@@ -262,13 +288,14 @@ module bw_slice_table
     if (!rst_n) begin
       next_ready_q <= 1'b0;
     end else begin
-      next_ready_q <= !(open_fire || arm_accept_s1 || start_fire);
+      next_ready_q <= !(open_fire || arm_accept_s1 || start_fire || rtr_st_drop_valid);
     end
   end
 
   // Open the next slice
   assign window_full = (open_count_q >= next_set_q.depth);
-  assign open_fire = running && next_ready_q && !open_valid_q && !window_full && next_slot_free;
+  assign open_fire = running && next_ready_q && !open_valid_q && !window_full && next_slot_free &&
+      !drop_q && !rtr_st_drop_busy;
   assign open_take = open_valid_q && rtr_st_open_ready;
 
   // Advance the start by a short add and an increment to keep the carry chain out of a 48-bit add
@@ -307,7 +334,7 @@ module bw_slice_table
       open_q.start <= next_start_q;
       open_q.ticks <= next_set_q.slice_ticks;
       open_q.link_mask <= next_set_q.link_mask;
-      open_q.truncated <= 1'b0;
+      open_q.truncated <= open_truncated;
     end else if (open_take) begin
       open_valid_q <= 1'b0;
     end
@@ -318,9 +345,11 @@ module bw_slice_table
   assign beyond_seen = rtr_st_beyond && (holdoff_q == '0);
   assign close_by_stop = stopping;
   assign close_by_depth = running && beyond_seen && next_ready_q && window_full;
+  assign close_by_force = running && adm_st_force && !drainable && !close_by_depth;
 
   // A close waits while an open is offered, so the router never sees a close before its open
-  assign close_fire = !close_valid_q && !open_valid_q && unclosed && (close_by_stop || close_by_depth);
+  assign close_fire = !close_valid_q && !open_valid_q && unclosed &&
+      (close_by_stop || close_by_depth || close_by_force);
   assign close_take = close_valid_q && rtr_st_close_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -582,12 +611,13 @@ module bw_slice_table
         slot_flags_q[slot] <= '0;
         slot_chain_mask_q[slot] <= '0;
       end else if (open_hit[slot]) begin
-        slot_flags_q[slot] <= '0;
+        slot_flags_q[slot] <= '{truncated: open_truncated, default: 1'b0};
         slot_chain_mask_q[slot] <= '0;
       end else begin
         if (close_decide_hit[slot]) begin
           slot_flags_q[slot].closed_by_depth <= close_by_depth;
           slot_flags_q[slot].run_stop <= close_by_stop;
+          slot_flags_q[slot].forced <= close_by_force;
         end
         if (trunc_hit[slot]) begin
           slot_flags_q[slot].truncated <= 1'b1;
@@ -612,6 +642,62 @@ module bw_slice_table
         slot_readers_q[slot] <= slot_readers_q[slot] - done_count;
         slot_poison_mask_q[slot] <= slot_poison_mask_q[slot] | done_poison;
       end
+    end
+  end
+
+  // Count busy slots, which run from the oldest unreleased slice to the next one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_count_q <= '0;
+    end else if (open_fire != bm_st_rel_done_valid) begin
+      busy_count_q <= open_fire ? busy_count_q + 1'b1 : busy_count_q - 1'b1;
+    end
+  end
+
+  // A closed slice can drain while it is closing or still holds a chain
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_drainable
+    assign slot_drainable[slot] = (slot_state_q[slot] == SLOT_CLOSING) ||
+        (((slot_state_q[slot] == SLOT_COMPLETE) || (slot_state_q[slot] == SLOT_DISPATCHED) ||
+          (slot_state_q[slot] == SLOT_RELEASING)) && (slot_chain_mask_q[slot] != '0));
+  end
+
+  assign drainable = |slot_drainable;
+
+  // Truncate a slice at open under overload, or when a waiting hit of it was dropped
+  assign open_truncated = (adm_st_overload && (next_set_q.policy == POLICY_TRUNCATE)) ||
+      next_dropped_q;
+
+  // Drop waiting hits while the next slot is busy under TRUNCATE
+  assign drop_d = running && adm_st_overload && (cur_set_q.policy == POLICY_TRUNCATE) &&
+      next_ready_q && !next_slot_free && !open_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_q <= 1'b0;
+    end else begin
+      drop_q <= drop_d;
+    end
+  end
+
+  // Keep the latest dropped hit time. Every slice that opens at or before it is truncated.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_seen_q <= 1'b0;
+      drop_last_q <= '0;
+    end else if (start_fire) begin
+      drop_seen_q <= 1'b0;
+    end else if (rtr_st_drop_valid && (!drop_seen_q || (rtr_st_drop_time > drop_last_q))) begin
+      drop_seen_q <= 1'b1;
+      drop_last_q <= rtr_st_drop_time;
+    end
+  end
+
+  // Compare with the next start while the next slice is prepared
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_dropped_q <= 1'b0;
+    end else if (next_load) begin
+      next_dropped_q <= drop_seen_q && (next_start_q <= drop_last_q);
     end
   end
 
@@ -662,6 +748,15 @@ module bw_slice_table
   assign st_rtr_started = started_q;
   assign st_rtr_running = running;
   assign st_rtr_run_start_time = run_start_time_q;
+
+  assign st_adm_active = running || stopping;
+  assign st_adm_set = cur_set_q;
+  assign st_adm_free_slots = slot_count_t'(NumSlots) - busy_count_q;
+  assign st_adm_drainable = drainable;
+  assign st_adm_truncated = (open_fire && open_truncated) ||
+      (pa_st_trunc_valid && !slot_flags_q[pa_st_trunc_slot].truncated);
+  assign st_adm_forced = close_fire && close_by_force;
+  assign st_rtr_drop_waiting = drop_q;
 
   assign st_bm_rel_valid = rel_valid_q;
   assign st_bm_rel = rel_q;

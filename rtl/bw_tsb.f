@@ -23,6 +23,7 @@ bw_buffer_mgr_free.sv
 bw_buffer_mgr_release.sv
 bw_buffer_mgr.sv
 bw_slice_table_latency.sv
+bw_admission.sv
 bw_slice_table.sv
 bw_formatter_walk.sv
 bw_formatter_emit.sv

@@ -159,6 +159,24 @@ module bw_tsb_top
   logic [NumLinks-1:0] wm_mon_timeout;
   logic mon_irq;
 
+  // Admission control
+  link_mask_t wm_adm_passed;
+  logic adm_st_overload;
+  logic adm_st_force;
+  logic st_adm_active;
+  cfg_set_t st_adm_set;
+  slot_count_t st_adm_free_slots;
+  logic st_adm_drainable;
+  logic st_adm_truncated;
+  logic st_adm_forced;
+  logic st_rtr_drop_waiting;
+  logic rtr_st_drop_busy;
+  logic rtr_st_drop_valid;
+  tick_time_t rtr_st_drop_time;
+  logic adm_cfg_overload;
+  link_mask_t adm_cfg_hold;
+  adm_events_t adm_mon_events;
+
   bw_reset_sync u_core_reset_sync (
       .clk(clk),
       .arst_n(rst_n),
@@ -218,6 +236,10 @@ module bw_tsb_top
       .st_rtr_running(st_rtr_running),
       .st_rtr_run_start_time(st_rtr_run_start_time),
       .rtr_st_beyond(rtr_st_beyond),
+      .st_rtr_drop_waiting(st_rtr_drop_waiting),
+      .rtr_st_drop_busy(rtr_st_drop_busy),
+      .rtr_st_drop_valid(rtr_st_drop_valid),
+      .rtr_st_drop_time(rtr_st_drop_time),
       .rtr_pa_valid(rtr_pa_valid),
       .rtr_pa_item(rtr_pa_item),
       .pa_rtr_ready(pa_rtr_ready),
@@ -303,6 +325,18 @@ module bw_tsb_top
       .pa_st_chain_link(pa_st_chain_link),
       .pa_st_trunc_valid(pa_st_trunc_valid),
       .pa_st_trunc_slot(pa_st_trunc_slot),
+      .adm_st_overload(adm_st_overload),
+      .adm_st_force(adm_st_force),
+      .st_adm_active(st_adm_active),
+      .st_adm_set(st_adm_set),
+      .st_adm_free_slots(st_adm_free_slots),
+      .st_adm_drainable(st_adm_drainable),
+      .st_adm_truncated(st_adm_truncated),
+      .st_adm_forced(st_adm_forced),
+      .st_rtr_drop_waiting(st_rtr_drop_waiting),
+      .rtr_st_drop_busy(rtr_st_drop_busy),
+      .rtr_st_drop_valid(rtr_st_drop_valid),
+      .rtr_st_drop_time(rtr_st_drop_time),
       .bm_st_flush_valid(bm_st_flush_valid),
       .bm_st_flush_slot(bm_st_flush_slot),
       .st_bm_rel_valid(st_bm_rel_valid),
@@ -317,6 +351,25 @@ module bw_tsb_top
       .fmt_st_done(fmt_st_done),
       .st_mon_latency_valid(st_mon_latency_valid),
       .st_mon_latency_ticks(st_mon_latency_ticks)
+  );
+
+  bw_admission u_admission (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .bm_adm_used(bm_occupancy.used),
+      .st_adm_active(st_adm_active),
+      .st_adm_set(st_adm_set),
+      .st_adm_free_slots(st_adm_free_slots),
+      .st_adm_drainable(st_adm_drainable),
+      .st_adm_truncated(st_adm_truncated),
+      .st_adm_forced(st_adm_forced),
+      .wm_adm_passed(wm_adm_passed),
+      .adm_st_overload(adm_st_overload),
+      .adm_st_force(adm_st_force),
+      .fe_hold(fe_hold),
+      .adm_cfg_overload(adm_cfg_overload),
+      .adm_cfg_hold(adm_cfg_hold),
+      .adm_mon_events(adm_mon_events)
   );
 
   // Formatter lanes, one per uplink
@@ -449,7 +502,11 @@ module bw_tsb_top
   // Tie off units of later releases
   assign wm_mon_timeout = '0;
 
-  // Hold the front ends while the core is in reset
-  assign fe_hold = {NumLinks{!core_rst_n}};
+  // No link has passed the oldest open slice until the watermark tracker drives this
+  assign wm_adm_passed = '0;
+
+  // Admission status waits for its registers and counters
+  logic unused_adm_status;
+  assign unused_adm_status = ^{adm_cfg_overload, adm_cfg_hold, adm_mon_events};
 
 endmodule

@@ -30,6 +30,10 @@ module tb_router;
   logic st_rtr_running;
   tick_time_t st_rtr_run_start_time;
   logic rtr_st_beyond;
+  logic st_rtr_drop_waiting;
+  logic rtr_st_drop_busy;
+  logic rtr_st_drop_valid;
+  tick_time_t rtr_st_drop_time;
   logic [1:0] rtr_pa_valid;
   rtr_item_t [1:0] rtr_pa_item;
   logic pa_rtr_ready;
@@ -70,6 +74,10 @@ module tb_router;
       .st_rtr_running(st_rtr_running),
       .st_rtr_run_start_time(st_rtr_run_start_time),
       .rtr_st_beyond(rtr_st_beyond),
+      .st_rtr_drop_waiting(st_rtr_drop_waiting),
+      .rtr_st_drop_busy(rtr_st_drop_busy),
+      .rtr_st_drop_valid(rtr_st_drop_valid),
+      .rtr_st_drop_time(rtr_st_drop_time),
       .rtr_pa_valid(rtr_pa_valid),
       .rtr_pa_item(rtr_pa_item),
       .pa_rtr_ready(pa_rtr_ready),
@@ -182,6 +190,12 @@ module tb_router;
   bit random_masks;
   int beyond_seen;
   int stopped_cycles;
+
+  // Waiting hits dropped while the next slot is busy
+  bit drop_waiting_on;
+  int drop_reports;
+  int drop_busy_cycles;
+  longint unsigned drop_latest;
 
   // Ready queue
   int page_pool[$];
@@ -306,7 +320,9 @@ module tb_router;
         wm_seen[link] = 1;
 
         result = model.classify(sent.item.tick_time, link);
-        if (result.outcome == CLASS_WAIT) begin
+        if (result.outcome == CLASS_WAIT && drop_waiting_on) begin
+          result.outcome = CLASS_TRUNCATED;
+        end else if (result.outcome == CLASS_WAIT) begin
           if (cycle >= quiet_until) begin
             fail($sformatf(
                  "link %0d item at %0d left classify while beyond the window",
@@ -770,6 +786,11 @@ module tb_router;
   always @(posedge clk) begin
     if (rst_n) begin
       check_router_outputs();
+      if (rtr_st_drop_valid) begin
+        drop_reports++;
+        if (rtr_st_drop_time > drop_latest) drop_latest = rtr_st_drop_time;
+      end
+      if (rtr_st_drop_busy) drop_busy_cycles++;
       accept_router_items();
       take_pages();
       check_pa_outcomes();
@@ -1201,6 +1222,68 @@ module tb_router;
     stop_run();
   endtask
 
+  // Hits waiting beyond the window are dropped as truncated while the slice table asks
+  task automatic test_drop_waiting();
+    longint unsigned base = 9_000_000;
+    longint unsigned far;
+    int truncated_before[3];
+    int placed_before;
+    $display("[%0d] waiting hits dropped while the next slot is busy", cycle);
+    start_run(base, 64, 4);
+    for (int index = 0; index < 4; index++) open_slice();
+    wait_commands();
+    far = base + 4 * 64;
+    for (int link = 0; link < 3; link++) begin
+      truncated_before[link] = link_outcome[12+link][int'(DROP_TRUNCATED)];
+    end
+    placed_before = link_outcome[15][int'(DROP_NONE)];
+    drop_reports = 0;
+    drop_busy_cycles = 0;
+    drop_latest = 0;
+
+    // Let three hits wait beyond the window
+    push_hit(12, far + 5);
+    push_hit(13, far + 70);
+    push_hit(14, far + 3);
+    wait_cycles(100);
+    check(sent_queue[12].size() == 1 && sent_queue[13].size() == 1 && sent_queue[14].size() == 1,
+          "beyond hits did not wait");
+    check(drop_reports == 0 && drop_busy_cycles == 0, "drop reported with no request");
+
+    // Drop them, and place a hit inside the window meanwhile
+    drop_waiting_on = 1;
+    @(negedge clk);
+    st_rtr_drop_waiting = 1'b1;
+    push_hit(15, base + 100);
+    wait_idle(2000);
+    st_rtr_drop_waiting = 1'b0;
+    wait_cycles(4);
+    drop_waiting_on = 0;
+    for (int link = 0; link < 3; link++) begin
+      check(link_outcome[12+link][int'(DROP_TRUNCATED)] == truncated_before[link] + 1,
+            $sformatf("waiting hit of link %0d not dropped as truncated", 12 + link));
+    end
+    check(link_outcome[15][int'(DROP_NONE)] == placed_before + 1,
+          "hit inside the window not placed during drops");
+    check(drop_reports >= 1 && drop_reports <= 3, $sformatf(
+          "%0d drop reports for 3 hits", drop_reports));
+    check(drop_latest == far + 70, $sformatf(
+          "latest dropped time %0d, expected %0d", drop_latest, far + 70));
+    check(drop_busy_cycles >= 3, "drop busy not raised while the hits were in flight");
+    check(!rtr_st_drop_busy, "drop busy still raised");
+
+    // With the request gone a beyond hit waits again
+    push_hit(16, far + 9);
+    wait_cycles(100);
+    check(sent_queue[16].size() == 1, "beyond hit did not wait after the drops");
+    auto_depth_close = 1;
+    auto_open = 1;
+    wait_idle(5000);
+    auto_depth_close = 0;
+    auto_open = 0;
+    stop_run();
+  endtask
+
   // Random traffic at 1.6 items per cycle with every stress in turn
   task automatic test_random_traffic();
     longint unsigned start_cycle;
@@ -1406,6 +1489,8 @@ module tb_router;
     st_rtr_close_valid = 1'b0;
     st_rtr_close_slot = '0;
     st_rtr_next_mask = '0;
+    st_rtr_drop_waiting = 1'b0;
+    drop_waiting_on = 0;
     bm_pa_page_valid = '0;
     bm_pa_page = '0;
     bm_pa_wr_ready = 1'b0;
@@ -1429,6 +1514,7 @@ module tb_router;
     test_masked_fast_link();
     test_restart_earlier();
     test_truncation();
+    test_drop_waiting();
     test_random_traffic();
     test_after_stop();
     test_reset_mid_traffic();

@@ -19,6 +19,10 @@ module tb_router_run_rise;
   logic st_rtr_running;
   tick_time_t st_rtr_run_start_time;
   logic rtr_st_beyond;
+  logic st_rtr_drop_waiting;
+  logic rtr_st_drop_busy;
+  logic rtr_st_drop_valid;
+  tick_time_t rtr_st_drop_time;
   logic [1:0] rtr_pa_valid;
   rtr_item_t [1:0] rtr_pa_item;
   logic pa_rtr_ready;
@@ -28,6 +32,9 @@ module tb_router_run_rise;
   hit_event_t [1:0] rtr_mon_event;
 
   bw_hit_router u_router (.*);
+
+  // No waiting hits are dropped here
+  assign st_rtr_drop_waiting = 1'b0;
 
   initial begin
     clk = 1'b0;

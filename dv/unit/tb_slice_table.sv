@@ -91,6 +91,18 @@ module tb_slice_table;
   link_t pa_st_chain_link;
   logic pa_st_trunc_valid;
   slot_t pa_st_trunc_slot;
+  logic adm_st_overload = 1'b0;
+  logic adm_st_force = 1'b0;
+  logic st_adm_active;
+  cfg_set_t st_adm_set;
+  slot_count_t st_adm_free_slots;
+  logic st_adm_drainable;
+  logic st_adm_truncated;
+  logic st_adm_forced;
+  logic st_rtr_drop_waiting;
+  logic rtr_st_drop_busy;
+  logic rtr_st_drop_valid;
+  tick_time_t rtr_st_drop_time;
   logic bm_st_flush_valid;
   slot_t bm_st_flush_slot;
   logic st_bm_rel_valid;
@@ -209,6 +221,18 @@ module tb_slice_table;
       .pa_st_chain_link(pa_st_chain_link),
       .pa_st_trunc_valid(pa_st_trunc_valid),
       .pa_st_trunc_slot(pa_st_trunc_slot),
+      .adm_st_overload(adm_st_overload),
+      .adm_st_force(adm_st_force),
+      .st_adm_active(st_adm_active),
+      .st_adm_set(st_adm_set),
+      .st_adm_free_slots(st_adm_free_slots),
+      .st_adm_drainable(st_adm_drainable),
+      .st_adm_truncated(st_adm_truncated),
+      .st_adm_forced(st_adm_forced),
+      .st_rtr_drop_waiting(st_rtr_drop_waiting),
+      .rtr_st_drop_busy(rtr_st_drop_busy),
+      .rtr_st_drop_valid(rtr_st_drop_valid),
+      .rtr_st_drop_time(rtr_st_drop_time),
       .bm_st_flush_valid(bm_st_flush_valid),
       .bm_st_flush_slot(bm_st_flush_slot),
       .st_bm_rel_valid(st_bm_rel_valid),
@@ -229,6 +253,11 @@ module tb_slice_table;
     clk = 1'b0;
     forever #(ClockPeriod / 2) clk = !clk;
   end
+
+  // Admission inputs stay quiet, and the router never drops waiting hits here
+  assign rtr_st_drop_busy = 1'b0;
+  assign rtr_st_drop_valid = 1'b0;
+  assign rtr_st_drop_time = '0;
 
   // Reporting
   function automatic void fail(string message);

@@ -1,0 +1,150 @@
+// Admission control
+
+module bw_admission
+  import bw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Buffer occupancy
+    input page_count_t bm_adm_used,
+
+    // Slice table view, taken from the newest open slice
+    input logic st_adm_active,
+    // Only the policy, thresholds, slice length and link mask are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_set_t st_adm_set,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input slot_count_t st_adm_free_slots,
+    input logic st_adm_drainable,
+    input logic st_adm_truncated,
+    input logic st_adm_forced,
+
+    // Links that have passed the oldest open slice's end
+    input link_mask_t wm_adm_passed,
+
+    // Overload and forced close to the slice table
+    output logic adm_st_overload,
+    output logic adm_st_force,
+
+    // Front-end hold, registered at the port
+    output link_mask_t fe_hold,
+
+    // Status and events
+    output logic adm_cfg_overload,
+    output link_mask_t adm_cfg_hold,
+    output adm_events_t adm_mon_events
+);
+
+  // Smallest slice length for each value of ceil(80 / L), the slices that can open while a
+  // front end reacts to hold
+  localparam int unsigned HoldReactionTicks = 80;
+  localparam int unsigned TicksForOne = HoldReactionTicks;
+  localparam int unsigned TicksForTwo = (HoldReactionTicks + 1) / 2;
+  localparam int unsigned TicksForThree = (HoldReactionTicks + 2) / 3;
+  localparam int unsigned TicksForFour = (HoldReactionTicks + 3) / 4;
+
+  // Threshold compares
+  logic active_s1;
+  logic high_reached_s1;
+  logic below_low_s1;
+  logic slots_low_s1;
+  slot_count_t reserve;
+
+  // Overload and hold
+  logic overload_q;
+  logic overload_d;
+  logic force_q;
+  link_mask_t hold_q;
+  link_mask_t hold_d;
+  adm_events_t events_q;
+
+  // Slot reserve, ceil(80 / L) + 1 by range of L
+  always_comb begin
+    if (st_adm_set.slice_ticks >= slice_ticks_t'(TicksForOne)) begin
+      reserve = slot_count_t'(2);
+    end else if (st_adm_set.slice_ticks >= slice_ticks_t'(TicksForTwo)) begin
+      reserve = slot_count_t'(3);
+    end else if (st_adm_set.slice_ticks >= slice_ticks_t'(TicksForThree)) begin
+      reserve = slot_count_t'(4);
+    end else if (st_adm_set.slice_ticks >= slice_ticks_t'(TicksForFour)) begin
+      reserve = slot_count_t'(5);
+    end else begin
+      reserve = slot_count_t'(6);
+    end
+  end
+
+  // Compare occupancy and slots with the thresholds
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_s1 <= 1'b0;
+      high_reached_s1 <= 1'b0;
+      below_low_s1 <= 1'b0;
+      slots_low_s1 <= 1'b0;
+    end else begin
+      active_s1 <= st_adm_active;
+      high_reached_s1 <= bm_adm_used >= st_adm_set.high;
+      below_low_s1 <= bm_adm_used < st_adm_set.low;
+      slots_low_s1 <= st_adm_free_slots <= reserve;
+    end
+  end
+
+  // Set and clear overload with hysteresis
+  always_comb begin
+    if (!active_s1) begin
+      overload_d = 1'b0;
+    end else if (overload_q) begin
+      overload_d = !(below_low_s1 && !slots_low_s1);
+    end else begin
+      overload_d = high_reached_s1 || slots_low_s1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overload_q <= 1'b0;
+    end else begin
+      overload_q <= overload_d;
+    end
+  end
+
+  // Hold every enabled link while a closed slice can drain, else only links past the oldest
+  // open slice, so that slice can still close
+  always_comb begin
+    hold_d = '0;
+    if (st_adm_active && overload_q && (st_adm_set.policy == POLICY_HOLD)) begin
+      hold_d = st_adm_set.link_mask & (st_adm_drainable ? '1 : wm_adm_passed);
+    end
+  end
+
+  // Assert hold on every link while the core is in reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q  <= '1;
+      force_q <= 1'b0;
+    end else begin
+      hold_q  <= hold_d;
+      force_q <= st_adm_active && overload_q && !st_adm_drainable;
+    end
+  end
+
+  // Register events. Hold is raised in reset, so the first cycle after it counts as held.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      events_q <= '{hold_active: 1'b1, default: 1'b0};
+    end else begin
+      events_q.overload_entered <= overload_d && !overload_q;
+      events_q.hold_active <= |hold_d;
+      events_q.slice_truncated <= st_adm_truncated;
+      events_q.forced_close <= st_adm_forced;
+    end
+  end
+
+  assign adm_st_overload = overload_q;
+  assign adm_st_force = force_q;
+  assign fe_hold = hold_q;
+  assign adm_cfg_overload = overload_q;
+  assign adm_cfg_hold = hold_q;
+  assign adm_mon_events = events_q;
+
+endmodule
