@@ -1,0 +1,4 @@
+../../rtl/bw_pkg.sv
+../../rtl/bw_admission.sv
+../../rtl/sva/bw_admission_sva.sv
+tb_admission.sv

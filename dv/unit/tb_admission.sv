@@ -1,0 +1,517 @@
+// Admission control unit test
+
+`timescale 1ns / 1ps
+
+module tb_admission;
+  import bw_pkg::*;
+
+  localparam real ClockPeriod = 1.667;
+  localparam int unsigned HoldReactionTicks = 80;
+  localparam int unsigned RandomCycles = 40_000;
+
+  // Inputs of one cycle, as the model sees them
+  typedef struct packed {
+    page_count_t used;
+    logic active;
+    cfg_set_t set;
+    slot_count_t free_slots;
+    logic drainable;
+    logic truncated;
+    logic forced;
+    link_mask_t passed;
+  } adm_inputs_t;
+
+  // Model state
+  typedef struct packed {
+    logic active;
+    logic high_reached;
+    logic below_low;
+    logic slots_low;
+  } sample_t;
+
+  logic clk;
+  logic rst_n;
+  page_count_t bm_adm_used;
+  logic st_adm_active;
+  cfg_set_t st_adm_set;
+  slot_count_t st_adm_free_slots;
+  logic st_adm_drainable;
+  logic st_adm_truncated;
+  logic st_adm_forced;
+  link_mask_t wm_adm_passed;
+  logic adm_st_overload;
+  logic adm_st_force;
+  link_mask_t fe_hold;
+  logic adm_cfg_overload;
+  link_mask_t adm_cfg_hold;
+  adm_events_t adm_mon_events;
+
+  // Model
+  sample_t model_sample;
+  logic model_overload;
+  logic model_force;
+  link_mask_t model_hold;
+  adm_events_t model_events;
+
+  // Scoreboard
+  int unsigned errors;
+  int unsigned checks;
+  int unsigned edge_count;
+  int unsigned overload_entries;
+  int unsigned hold_cycles;
+  int unsigned exempt_cycles;
+  int unsigned force_cycles;
+  int unsigned slot_overloads;
+  string test_name;
+
+  bw_admission u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .bm_adm_used(bm_adm_used),
+      .st_adm_active(st_adm_active),
+      .st_adm_set(st_adm_set),
+      .st_adm_free_slots(st_adm_free_slots),
+      .st_adm_drainable(st_adm_drainable),
+      .st_adm_truncated(st_adm_truncated),
+      .st_adm_forced(st_adm_forced),
+      .wm_adm_passed(wm_adm_passed),
+      .adm_st_overload(adm_st_overload),
+      .adm_st_force(adm_st_force),
+      .fe_hold(fe_hold),
+      .adm_cfg_overload(adm_cfg_overload),
+      .adm_cfg_hold(adm_cfg_hold),
+      .adm_mon_events(adm_mon_events)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #(ClockPeriod / 2) clk = !clk;
+  end
+
+  // Reporting
+  function automatic void fail(string message);
+    errors++;
+    $error("%s: %s (edge %0d)", test_name, message, edge_count);
+  endfunction
+
+  function automatic void expect_equal(string what, longint unsigned actual,
+                                       longint unsigned expected);
+    checks++;
+    if (actual != expected) begin
+      fail($sformatf("%s is 0x%0h, expected 0x%0h", what, actual, expected));
+    end
+  endfunction
+
+  // Slices that can open during the hold reaction, plus one
+  function automatic int unsigned slot_reserve(int unsigned slice_ticks);
+    return (HoldReactionTicks + slice_ticks - 1) / slice_ticks + 1;
+  endfunction
+
+  function automatic adm_inputs_t current_inputs();
+    adm_inputs_t inputs;
+    inputs.used = bm_adm_used;
+    inputs.active = st_adm_active;
+    inputs.set = st_adm_set;
+    inputs.free_slots = st_adm_free_slots;
+    inputs.drainable = st_adm_drainable;
+    inputs.truncated = st_adm_truncated;
+    inputs.forced = st_adm_forced;
+    inputs.passed = wm_adm_passed;
+    return inputs;
+  endfunction
+
+  // Reset the model to the values the specification gives for a core in reset
+  function automatic void model_reset();
+    model_sample = '0;
+    model_overload = 1'b0;
+    model_force = 1'b0;
+    model_hold = '1;
+    model_events = '0;
+    model_events.hold_active = 1'b1;
+  endfunction
+
+  // Advance the model by one cycle. Overload follows the occupancy and slots two cycles later,
+  // and fe_hold and the forced-close request follow overload one cycle later.
+  function automatic void model_step(adm_inputs_t inputs);
+    logic overload_next;
+    link_mask_t hold_next;
+    link_mask_t exempt_links;
+    logic overloaded_now;
+
+    if (!model_sample.active) begin
+      overload_next = 1'b0;
+    end else if (!model_overload) begin
+      overload_next = model_sample.high_reached || model_sample.slots_low;
+    end else begin
+      overload_next = !model_sample.below_low || model_sample.slots_low;
+    end
+
+    overloaded_now = inputs.active && model_overload;
+    hold_next = '0;
+    if (overloaded_now && inputs.set.policy == POLICY_HOLD) begin
+      if (inputs.drainable) begin
+        hold_next = inputs.set.link_mask;
+      end else begin
+        exempt_links = ~inputs.passed;
+        hold_next = inputs.set.link_mask & ~exempt_links;
+      end
+    end
+
+    model_events.overload_entered = overload_next && !model_overload;
+    model_events.hold_active = hold_next != '0;
+    model_events.slice_truncated = inputs.truncated;
+    model_events.forced_close = inputs.forced;
+    model_force = overloaded_now && !inputs.drainable;
+    model_hold = hold_next;
+    model_overload = overload_next;
+
+    model_sample.active = inputs.active;
+    model_sample.high_reached = inputs.used >= inputs.set.high;
+    model_sample.below_low = inputs.used < inputs.set.low;
+    model_sample.slots_low = 32'(inputs.free_slots) <= slot_reserve(32'(inputs.set.slice_ticks));
+  endfunction
+
+  // Compare every output with the model before each edge, then advance the model
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_reset();
+    end else begin
+      edge_count++;
+      expect_equal("adm_st_overload", adm_st_overload, model_overload);
+      expect_equal("adm_cfg_overload", adm_cfg_overload, model_overload);
+      expect_equal("fe_hold", fe_hold, model_hold);
+      expect_equal("adm_cfg_hold", adm_cfg_hold, model_hold);
+      expect_equal("adm_st_force", adm_st_force, model_force);
+      expect_equal("adm_mon_events", adm_mon_events, model_events);
+      if (adm_mon_events.overload_entered) overload_entries++;
+      if (fe_hold != '0) hold_cycles++;
+      if (adm_st_force) force_cycles++;
+      model_step(current_inputs());
+      if (model_sample.slots_low && !model_sample.high_reached) slot_overloads++;
+      if (model_hold != '0 && !st_adm_drainable) exempt_cycles++;
+    end
+  end
+
+  // Hold must be raised on every link at any time the core is in reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      expect_equal("fe_hold in reset", fe_hold, {NumLinks{1'b1}});
+    end
+  end
+
+  // Stimulus helpers, all driven at the falling edge
+
+  task automatic idle_inputs();
+    bm_adm_used = page_count_t'(16);
+    st_adm_active = 1'b0;
+    st_adm_set = '0;
+    st_adm_set.slice_ticks = slice_ticks_t'(256);
+    st_adm_set.link_mask = '1;
+    st_adm_set.policy = POLICY_HOLD;
+    st_adm_set.high = page_count_t'(6144);
+    st_adm_set.low = page_count_t'(4096);
+    st_adm_free_slots = slot_count_t'(24);
+    st_adm_drainable = 1'b1;
+    st_adm_truncated = 1'b0;
+    st_adm_forced = 1'b0;
+    wm_adm_passed = '0;
+  endtask
+
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic apply_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    wait_cycles(3);
+    rst_n = 1'b1;
+    wait_cycles(2);
+  endtask
+
+  // Set the page count and check the exact cycle overload and hold respond
+  task automatic step_used(int unsigned used, bit expect_overload, string what);
+    bit previous;
+    previous = adm_cfg_overload;
+    bm_adm_used = page_count_t'(used);
+    @(negedge clk);
+    expect_equal({what, ": overload after 1 cycle"}, adm_cfg_overload, previous);
+    @(negedge clk);
+    expect_equal({what, ": overload after 2 cycles"}, adm_cfg_overload, expect_overload);
+    @(negedge clk);
+    expect_equal({what, ": hold after 3 cycles"}, fe_hold != '0,
+                 expect_overload && st_adm_set.policy == POLICY_HOLD);
+    wait_cycles(3);
+  endtask
+
+  task automatic test_reset_hold();
+    $display("[%0d] reset: hold on every link in reset, released after", edge_count);
+    idle_inputs();
+    rst_n = 1'b0;
+    wait_cycles(4);
+    expect_equal("fe_hold in reset", fe_hold, {NumLinks{1'b1}});
+    rst_n = 1'b1;
+    wait_cycles(3);
+    expect_equal("fe_hold after reset", fe_hold, '0);
+    expect_equal("overload after reset", adm_cfg_overload, 0);
+  endtask
+
+  task automatic test_hysteresis();
+    $display("[%0d] hysteresis at HIGH-1, HIGH, LOW, LOW-1", edge_count);
+    idle_inputs();
+    st_adm_active = 1'b1;
+    st_adm_set.high = page_count_t'(1000);
+    st_adm_set.low = page_count_t'(500);
+    wait_cycles(4);
+    step_used(999, 0, "HIGH-1");
+    step_used(1000, 1, "HIGH");
+    step_used(999, 1, "HIGH-1 while overloaded");
+    step_used(500, 1, "LOW");
+    step_used(499, 0, "LOW-1");
+    step_used(999, 0, "HIGH-1 after clearing");
+    step_used(8192, 1, "full buffer");
+    step_used(0, 0, "empty buffer");
+  endtask
+
+  task automatic test_slot_reserve();
+    int unsigned lengths[10] = '{16, 19, 20, 26, 27, 39, 40, 79, 80, 4096};
+    $display("[%0d] slot reserve by slice length", edge_count);
+    idle_inputs();
+    st_adm_active = 1'b1;
+    bm_adm_used = page_count_t'(100);
+    foreach (lengths[index]) begin
+      int unsigned reserve = slot_reserve(lengths[index]);
+      st_adm_set.slice_ticks = slice_ticks_t'(lengths[index]);
+      st_adm_free_slots = slot_count_t'(reserve + 1);
+      wait_cycles(3);
+      expect_equal($sformatf("L=%0d, %0d free slots", lengths[index], reserve + 1),
+                   adm_cfg_overload, 0);
+      st_adm_free_slots = slot_count_t'(reserve);
+      wait_cycles(3);
+      expect_equal($sformatf("L=%0d, %0d free slots", lengths[index], reserve), adm_cfg_overload,
+                   1);
+      st_adm_free_slots = slot_count_t'(reserve + 1);
+      wait_cycles(3);
+      expect_equal($sformatf("L=%0d, slots back above the reserve", lengths[index]),
+                   adm_cfg_overload, 0);
+    end
+
+    // Slots above the reserve do not clear overload while pages stay at or above LOW
+    st_adm_set.slice_ticks = slice_ticks_t'(256);
+    bm_adm_used = page_count_t'(4096);
+    st_adm_free_slots = slot_count_t'(2);
+    wait_cycles(3);
+    expect_equal("slots at the reserve", adm_cfg_overload, 1);
+    st_adm_free_slots = slot_count_t'(20);
+    wait_cycles(3);
+    expect_equal("slots freed, pages at LOW", adm_cfg_overload, 1);
+    bm_adm_used = page_count_t'(4095);
+    wait_cycles(3);
+    expect_equal("pages below LOW", adm_cfg_overload, 0);
+
+    // Pages below LOW do not clear overload while the slots stay at the reserve
+    st_adm_free_slots = slot_count_t'(0);
+    wait_cycles(3);
+    bm_adm_used = page_count_t'(16);
+    wait_cycles(6);
+    expect_equal("no free slot, pages low", adm_cfg_overload, 1);
+    st_adm_free_slots = slot_count_t'(32);
+    wait_cycles(3);
+    expect_equal("every slot free", adm_cfg_overload, 0);
+  endtask
+
+  task automatic test_exemption();
+    link_mask_t mask = 24'hF0_FF0F;
+    link_mask_t passed = 24'h33_3333;
+    $display("[%0d] exemption of links inside the oldest open slice", edge_count);
+    idle_inputs();
+    st_adm_active = 1'b1;
+    st_adm_set.link_mask = mask;
+    wm_adm_passed = passed;
+    bm_adm_used = page_count_t'(7000);
+    wait_cycles(4);
+    expect_equal("hold with a drainable slice", fe_hold, mask);
+    expect_equal("no forced close with a drainable slice", adm_st_force, 0);
+    st_adm_drainable = 1'b0;
+    wait_cycles(1);
+    expect_equal("hold with nothing to drain", fe_hold, mask & passed);
+    expect_equal("forced close requested", adm_st_force, 1);
+    wm_adm_passed = '1;
+    wait_cycles(1);
+    expect_equal("hold once every link passed", fe_hold, mask);
+    wm_adm_passed = '0;
+    wait_cycles(1);
+    expect_equal("hold with every link inside", fe_hold, '0);
+    st_adm_drainable = 1'b1;
+    wait_cycles(1);
+    expect_equal("hold with a drainable slice again", fe_hold, mask);
+    expect_equal("forced close withdrawn", adm_st_force, 0);
+
+    // TRUNCATE holds nothing, but still asks for the forced close
+    st_adm_set.policy = POLICY_TRUNCATE;
+    st_adm_drainable = 1'b0;
+    wait_cycles(1);
+    expect_equal("hold under TRUNCATE", fe_hold, '0);
+    expect_equal("forced close under TRUNCATE", adm_st_force, 1);
+    bm_adm_used = page_count_t'(16);
+    wait_cycles(3);
+    expect_equal("forced close after overload", adm_st_force, 0);
+  endtask
+
+  task automatic test_epoch_change();
+    $display("[%0d] policy and thresholds change with the newest slice", edge_count);
+    idle_inputs();
+    st_adm_active = 1'b1;
+    bm_adm_used = page_count_t'(3000);
+    st_adm_set.high = page_count_t'(4000);
+    st_adm_set.low = page_count_t'(2000);
+    wait_cycles(4);
+    expect_equal("below the old HIGH", adm_cfg_overload, 0);
+
+    // The newest slice opens with a lower HIGH
+    st_adm_set.high = page_count_t'(3000);
+    st_adm_set.low = page_count_t'(1000);
+    @(negedge clk);
+    expect_equal("new HIGH after 1 cycle", adm_cfg_overload, 0);
+    @(negedge clk);
+    expect_equal("new HIGH after 2 cycles", adm_cfg_overload, 1);
+    @(negedge clk);
+    expect_equal("hold under HOLD", fe_hold, {NumLinks{1'b1}});
+
+    // The next epoch switches to TRUNCATE, and hold drops in the next cycle
+    st_adm_set.policy = POLICY_TRUNCATE;
+    @(negedge clk);
+    expect_equal("hold after the switch to TRUNCATE", fe_hold, '0);
+    expect_equal("overload kept across the switch", adm_cfg_overload, 1);
+
+    // A higher LOW clears overload at once
+    st_adm_set.low = page_count_t'(3001);
+    wait_cycles(2);
+    expect_equal("cleared by the new LOW", adm_cfg_overload, 0);
+
+    // A run that ends clears overload
+    st_adm_set.policy = POLICY_HOLD;
+    st_adm_set.low = page_count_t'(1000);
+    bm_adm_used = page_count_t'(5000);
+    wait_cycles(4);
+    expect_equal("overload before the run ends", adm_cfg_overload, 1);
+    st_adm_active = 1'b0;
+    @(negedge clk);
+    expect_equal("hold once the run ended", fe_hold, '0);
+    @(negedge clk);
+    expect_equal("overload once the run ended", adm_cfg_overload, 0);
+  endtask
+
+  task automatic test_events();
+    $display("[%0d] truncated and forced-close pulses", edge_count);
+    idle_inputs();
+    st_adm_active = 1'b1;
+    st_adm_truncated = 1'b1;
+    @(negedge clk);
+    st_adm_truncated = 1'b0;
+    st_adm_forced = 1'b1;
+    expect_equal("slice truncated event", adm_mon_events.slice_truncated, 1);
+    @(negedge clk);
+    st_adm_forced = 1'b0;
+    expect_equal("forced close event", adm_mon_events.forced_close, 1);
+    expect_equal("slice truncated pulse", adm_mon_events.slice_truncated, 0);
+    @(negedge clk);
+    expect_equal("forced close pulse", adm_mon_events.forced_close, 0);
+  endtask
+
+  // Random traffic, with the page count walking across the thresholds
+  task automatic random_inputs();
+    int signed used = 16;
+    int unsigned span;
+    idle_inputs();
+    st_adm_active = 1'b1;
+    for (int unsigned count = 0; count < RandomCycles; count++) begin
+      @(negedge clk);
+      if ($urandom_range(1999) == 0) begin
+        st_adm_set.policy = policy_e'($urandom_range(1));
+        st_adm_set.slice_ticks = slice_ticks_t'($urandom_range(16, 120));
+        st_adm_set.link_mask = link_mask_t'($urandom());
+        st_adm_set.low = page_count_t'($urandom_range(100, 3000));
+        st_adm_set.high = st_adm_set.low + page_count_t'($urandom_range(1, 3000));
+      end
+      if ($urandom_range(4999) == 0) st_adm_active = !st_adm_active;
+      span = $urandom_range(99) < 3 ? 400 : 12;
+      used = used + $signed($urandom_range(2 * span)) - $signed(span);
+      if (used < 0) used = 0;
+      if (used > 8192) used = 8192;
+      bm_adm_used = page_count_t'(used);
+      if ($urandom_range(99) < 5) begin
+        st_adm_free_slots = slot_count_t'($urandom_range(32));
+      end
+      if ($urandom_range(99) < 3) st_adm_drainable = !st_adm_drainable;
+      if ($urandom_range(99) < 10) wm_adm_passed = link_mask_t'($urandom());
+      st_adm_truncated = $urandom_range(99) < 2;
+      st_adm_forced = $urandom_range(99) < 2;
+
+      // Reset in the middle of traffic, between edges
+      if (count == RandomCycles / 2) begin
+        $display("[%0d] reset in mid-traffic", edge_count);
+        #(ClockPeriod / 4);
+        rst_n = 1'b0;
+        #(ClockPeriod / 8);
+        expect_equal("fe_hold at reset", fe_hold, {NumLinks{1'b1}});
+        wait_cycles(3);
+        rst_n = 1'b1;
+      end
+    end
+    st_adm_truncated = 1'b0;
+    st_adm_forced = 1'b0;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("TEST_NAME=%s", test_name)) test_name = "tb_admission";
+    errors = 0;
+    checks = 0;
+    edge_count = 0;
+    overload_entries = 0;
+    hold_cycles = 0;
+    exempt_cycles = 0;
+    force_cycles = 0;
+    slot_overloads = 0;
+    model_reset();
+    idle_inputs();
+
+    // Give the reset a falling edge, since a random start may already hold it low
+    rst_n = 1'b1;
+    #(ClockPeriod / 4);
+    rst_n = 1'b0;
+
+    test_reset_hold();
+    test_hysteresis();
+    test_slot_reserve();
+    test_exemption();
+    test_epoch_change();
+    test_events();
+    apply_reset();
+
+    $display("[%0d] random inputs for %0d cycles", edge_count, RandomCycles);
+    random_inputs();
+    wait_cycles(10);
+
+    $display("overload entries %0d, hold cycles %0d, exempt cycles %0d, force cycles %0d", overload_entries,
+             hold_cycles, exempt_cycles, force_cycles);
+    if (overload_entries < 10 || hold_cycles == 0 || exempt_cycles == 0 || force_cycles == 0 ||
+        slot_overloads == 0) begin
+      fail("random traffic missed a case");
+    end
+    $display("%0d checks, %0d errors", checks, errors);
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED: %s", test_name);
+      $finish;
+    end else begin
+      $fatal(1, "TEST FAILED: %s", test_name);
+    end
+  end
+
+  // Stop a hung run
+  initial begin
+    #(ClockPeriod * (RandomCycles + 20_000));
+    $fatal(1, "TEST FAILED: %s (watchdog)", test_name);
+  end
+
+endmodule
