@@ -400,29 +400,103 @@ be set above that figure.
 Admission control
 ~~~~~~~~~~~~~~~~~
 
-* Overload is set when PAGES_USED reaches ``HIGH`` or the free slots fall
-  to the reserve, and clears when PAGES_USED falls below ``LOW`` with free
-  slots above the reserve. Free slots are 32 minus the distance from the
-  oldest slice not yet released to the next slice to open, so a slot held
-  by a record waiting on an uplink in XOFF counts as used even while other
-  slots are free.
-* The policy, ``HIGH`` and ``LOW`` are taken from the newest open slice's
-  epoch, so a change takes effect exactly at its commit's slice.
-* HOLD: while overloaded, ``fe_hold`` is raised on every enabled link as
-  long as some closed slice can still drain without a further close. Only
-  when none can are links still inside the oldest open slice exempted, so
-  that slice can close. A held front end stops hits within 80 ticks and
-  keeps sending idles.
-* TRUNCATE: every slice that opens during overload is truncated. When the
-  next slice cannot open because its slot is busy, hits waiting for it are
-  dropped, counted as truncated, and every slice they belong to is flagged
-  truncated when it is emitted.
-* Forced close: while overloaded with no closed slice holding pages, the
-  oldest open slice is closed and its record has flag 2 set.
+Admission control watches the page count and the slot ring while a run is
+running or stopping, and enters overload when either runs short. Under the
+HOLD policy it then asks the front ends to stop with ``fe_hold``. Under the
+TRUNCATE policy it gives up whole slices instead. Outside a run (before
+START, and once a stopped run has drained) overload is clear and no link is
+held.
 
-STATUS shows overload and hold, and the counters OVERLOAD_ENTRIES,
-HOLD_CYCLES, SLICES_TRUNCATED and FORCED_CLOSES count them. Interrupt cause 9
-is raised when overload is entered.
+The policy, ``HIGH``, ``LOW`` and the slice length used below are those of
+the newest open slice. Before the first slice of a run opens they are those
+of the run's first set. A commit therefore changes them in the cycle its
+target slice opens.
+
+.. list-table:: Overload
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Term
+     - Rule
+   * - Free slots
+     - 32 minus the number of slices from the oldest slice whose slot has
+       not been freed to the next slice to open. A slot stays in use until
+       its slice has been emitted and its pages released, so a record held
+       by an uplink in XOFF keeps its slot even while later slots are free.
+   * - Slot reserve
+     - ``ceil(80 / L) + 1`` for the newest slice's length ``L``: 6 for ``L``
+       of 16 to 19, 5 for 20 to 26, 4 for 27 to 39, 3 for 40 to 79 and 2
+       from 80 up. It covers the slices that can open while a front end
+       reacts to hold, plus one.
+   * - Set
+     - PAGES_USED is at or above ``HIGH``, or the free slots are at or below
+       the reserve.
+   * - Cleared
+     - PAGES_USED is below ``LOW`` and the free slots are above the reserve.
+   * - Latency
+     - Overload (STATUS bit 16) follows the page count and free slots of two
+       cycles earlier. ``fe_hold`` follows overload one cycle later, so it
+       rises in the third cycle after PAGES_USED reaches ``HIGH`` and falls
+       in the third cycle after it falls below ``LOW``.
+
+A closed slice can drain while it is closing, or while it has been
+completed, emitted or is being released and still holds at least one page
+chain.
+
+HOLD
+   While overloaded, ``fe_hold[l]`` is raised on every link in the newest
+   open slice's mask as long as a closed slice can drain. When none can,
+   only the links that have passed the oldest open slice's end stay held,
+   so the links still inside that slice can close it. ``fe_hold`` is
+   registered, changes one cycle after the overload, mask or drain state
+   it follows, and is asserted on every link while the core is in reset. A
+   held front end stops hits within 80 ticks and keeps sending idles.
+   Validation check 4 keeps room for what the links deliver in those 80
+   ticks, so no hit is lost to the hold reaction.
+
+TRUNCATE
+   ``fe_hold`` stays low. A slice that opens while overload is set and whose
+   own policy is TRUNCATE is truncated whole. When the next slice cannot
+   open because its slot is still in use, hits of links in the next slice's
+   mask or an open slice's mask that wait beyond the newest open slice are
+   dropped and counted as TRUNCATED, and idles waiting there are dropped.
+   The block keeps the latest time of a hit dropped this way since START.
+   Every slice that later opens with its start at or before that time is
+   truncated, including a slice between two dropped hits that got none
+   itself. The next slice does not open until every dropped hit has been
+   taken into account.
+
+Forced close
+   While overloaded, under either policy, with no closed slice able to
+   drain, the oldest open slice is closed and its record has flag 2 set. A
+   close that window depth makes in the same cycle is flagged as a depth
+   close instead. The next forced close waits until the closed slice has
+   finished closing, so only a slice that leaves no pages behind is
+   followed at once by another.
+
+A slice is counted once in SLICES_TRUNCATED, when it is first marked, at its
+open or when a hit of it finds no page.
+
+.. list-table:: Admission status and counters
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Register
+     - Shows
+   * - STATUS bit 16
+     - Overload.
+   * - STATUS bit 17, HOLD_LINKS
+     - ``fe_hold`` now.
+   * - OVERLOAD_ENTRIES
+     - Cycles in which overload was entered. Interrupt cause 9 is raised
+       with each.
+   * - HOLD_CYCLES
+     - Cycles with ``fe_hold`` raised on any link, including the first
+       cycle after a core reset.
+   * - SLICES_TRUNCATED
+     - Slices marked truncated.
+   * - FORCED_CLOSES
+     - Forced closes.
 
 Triggered mode
 ~~~~~~~~~~~~~~

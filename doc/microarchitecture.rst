@@ -82,6 +82,9 @@ Units
    * - Slice table and reorder window
      - ``bw_slice_table``
      - 1
+   * - Admission control
+     - ``bw_admission``
+     - 1
    * - Formatter lane
      - ``bw_formatter`` (with ``bw_formatter_walk`` and ``bw_formatter_emit``)
      - 4
@@ -185,6 +188,38 @@ The table itself arms commits. The configuration unit hands it a validated
 set and a target, and the table accepts it only if the target has not opened
 and is not opening in the same cycle. The armed set applies when the target
 opens.
+
+Admission control
+~~~~~~~~~~~~~~~~~
+
+``bw_admission`` is three register stages. The first compares the buffer's
+page count with ``HIGH`` and ``LOW`` and the free slots with the reserve,
+which is picked from the newest slice's length by four constant compares
+rather than a divide. The second holds overload with its hysteresis. The
+third registers ``fe_hold``, the forced-close request and the monitor
+events. The ``fe_hold`` flops reset to ones, so the front ends are held
+while the core is in reset.
+
+The slice table supplies the rest. It counts busy slots up at each open and
+down at each freed slot, which equals the distance from the oldest
+unreleased slice to the next one because slices open and are released in
+ID order. A per-slot term marks slots that are closing, or closed with a
+chain, and their OR tells admission whether a closed slice can drain. The
+forced close is a fourth close reason, gated again by the table's own drain
+state so that a request still in flight never closes a second slice.
+
+A slice that opens under overload with the TRUNCATE policy carries the
+truncated bit in its open event, and the router drops its hits. While the
+next slot is busy under TRUNCATE, the table raises ``st_rtr_drop_waiting``.
+The router then grants heads that wait beyond the window, with a flag that
+turns their beyond-window outcome into TRUNCATED, and reports the latest
+dropped hit time of each cycle. It holds ``rtr_st_drop_busy`` while a
+flagged item is in its pipeline. The table keeps the latest reported time,
+compares the next slice's start with it in the cycle the next slice is
+prepared (a 48-bit compare in a stage of its own), and does not open while
+the router is busy or a report is pending. Heads are only dropped while no
+open is on its way, so the router judges them against the window the table
+sees.
 
 Formatter lanes and uplink scheduler
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
