@@ -33,7 +33,19 @@ module bw_slice_table_sva
     // Internal state
     input logic start_fire,
     input depth_t open_count_q,
-    input cfg_set_t cur_set_q
+    input cfg_set_t cur_set_q,
+
+    // Admission
+    input slot_mask_t slot_busy,
+    input slot_count_t busy_count_q,
+    input logic open_fire,
+    input logic open_truncated,
+    input logic adm_st_overload,
+    input cfg_set_t next_set_q,
+    input logic st_adm_forced,
+    input logic st_adm_drainable,
+    input logic drop_q,
+    input logic rtr_st_drop_busy
 );
 
   logic open_take;
@@ -205,6 +217,22 @@ module bw_slice_table_sva
       fmt_st_done_valid[lane] |=> !fmt_st_done_valid[lane] [* NumUplinks]);
   end
 
+  // Busy slots are counted, not searched
+  a_busy_count :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(busy_count_q) == $countones(slot_busy));
+
+  // A slice opening under overload with the TRUNCATE policy is truncated
+  a_truncate_at_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    open_fire && adm_st_overload && next_set_q.policy == POLICY_TRUNCATE |-> open_truncated);
+
+  // A forced close only while nothing closed can drain, and never while a waiting hit is dropped
+  a_forced_needs_no_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) st_adm_forced |-> !st_adm_drainable);
+
+  a_no_open_while_dropping :
+  assert property (@(posedge clk) disable iff (!rst_n) open_fire |-> !drop_q && !rtr_st_drop_busy);
+
 endmodule
 
 bind bw_slice_table bw_slice_table_sva u_bw_slice_table_sva (
@@ -232,5 +260,15 @@ bind bw_slice_table bw_slice_table_sva u_bw_slice_table_sva (
     .fmt_st_done_valid(fmt_st_done_valid),
     .start_fire(start_fire),
     .open_count_q(open_count_q),
-    .cur_set_q(cur_set_q)
+    .cur_set_q(cur_set_q),
+    .slot_busy(slot_busy),
+    .busy_count_q(busy_count_q),
+    .open_fire(open_fire),
+    .open_truncated(open_truncated),
+    .adm_st_overload(adm_st_overload),
+    .next_set_q(next_set_q),
+    .st_adm_forced(st_adm_forced),
+    .st_adm_drainable(st_adm_drainable),
+    .drop_q(drop_q),
+    .rtr_st_drop_busy(rtr_st_drop_busy)
 );
