@@ -17,9 +17,10 @@ module bw_admission_sva
     input adm_events_t adm_mon_events
 );
 
-  // Hold every link while the core is in reset
+  // Hold every link while the core is in reset. Start from the second edge in reset, because a
+  // random start can find the reset already low with no edge to act on.
   a_hold_in_reset :
-  assert property (@(posedge clk) !rst_n |-> fe_hold == '1);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> fe_hold == '1);
 
   // Status copies the unit's own outputs
   a_status_copies :
