@@ -25,3 +25,8 @@ lint_off -rule UNUSEDSIGNAL -file "*bw_tsb_top.sv" -match "*'cfg_trig_latency'*"
 
 // Room in the ECC event queues is reserved before each read, so their ready is only read by the checker
 lint_off -rule UNUSEDSIGNAL -file "*bw_buffer_mgr.sv" -match "*'ecc_in_ready'*"
+
+// Trigger counters, the trigger-latency guard and the lane slot views are read by the monitor, the configuration unit and the formatter lanes, whose ports land with those units
+lint_off -rule UNUSEDSIGNAL -file "*bw_tsb_top.sv" -match "*'trig_mon_events'*"
+lint_off -rule UNUSEDSIGNAL -file "*bw_tsb_top.sv" -match "*'st_cfg_trig_busy'*"
+lint_off -rule UNUSEDSIGNAL -file "*bw_tsb_top.sv" -match "*'st_fmt_view'*"

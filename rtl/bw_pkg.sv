@@ -24,6 +24,8 @@ package bw_pkg;
   localparam int unsigned SliceIdW = 32;
   localparam int unsigned EpochW = 16;
   localparam int unsigned TriggerTicksW = 10;
+  localparam int unsigned PendingTriggers = 64;
+  localparam int unsigned TriggerLatencyW = 16;
 
   // Receiver limits, in ticks relative to local time
   localparam int unsigned PlausibleAheadTicks = 4096;
@@ -316,6 +318,19 @@ package bw_pkg;
     link_mask_t chain_mask;
     mode_e mode;
   } slot_view_t;
+
+  // Slice lookup for the trigger matcher, slice table to matcher a cycle after the request
+  typedef struct packed {
+    logic opened;
+    logic kept;
+    logic complete;
+    tick_time_t start;
+    epoch_t epoch;
+    cfg_set_t set;
+    link_mask_t chain_mask;
+    link_mask_t dead_mask;
+    rec_flags_t flags;
+  } trig_look_t;
 
   // Truncated-slice hit count for one link, lane to monitor
   typedef struct packed {

@@ -61,6 +61,22 @@ module bw_slice_table
     input logic [NumUplinks-1:0] fmt_st_done_valid,
     input lane_done_t [NumUplinks-1:0] fmt_st_done,
 
+    // Trigger matcher
+    output logic st_trig_start,
+    output logic st_trig_running,
+    output slice_id_t st_trig_keep_id,
+    input slice_id_t trig_st_look_id,
+    output trig_look_t st_trig_look,
+    input logic trig_st_ev_valid,
+    input rec_t trig_st_ev,
+    output logic st_trig_ev_ready,
+    input tick_time_t trig_st_floor,
+    output logic st_cfg_trig_busy,
+
+    // Slot views for the lanes' event walks
+    input slot_t [NumUplinks-1:0] fmt_st_view_slot,
+    output slot_view_t [NumUplinks-1:0] st_fmt_view,
+
     // Latency
     output logic st_mon_latency_valid,
     output logic [31:0] st_mon_latency_ticks
@@ -167,13 +183,23 @@ module bw_slice_table
   logic arm_accepted_q;
   reason_e arm_reason_q;
 
-  // Dispatch
+  // Dispatch of slice records and events
   slice_id_t dispatch_id_q;
   slot_t dispatch_slot;
   logic rec_valid_q;
   rec_t rec_q;
   logic rec_load;
   logic rec_take;
+  logic slice_ready;
+  logic slice_skip;
+  logic event_turn_q;
+  logic event_load;
+  tick_time_t slot_start[NumSlots];
+  epoch_t slot_epoch[NumSlots];
+  cfg_set_t slot_set[NumSlots];
+  link_mask_t slot_dead_mask[NumSlots];
+  slot_mask_t slot_complete;
+  logic hold_done;
 
   // Release
   slice_id_t release_id_q;
@@ -200,10 +226,18 @@ module bw_slice_table
   slot_mask_t chain_hit;
   slot_mask_t trunc_hit;
   slot_mask_t dispatch_hit;
+  slot_mask_t event_hit;
   slot_mask_t release_hit;
   slot_mask_t release_done_hit;
   slot_mask_t slot_busy;
   logic all_slots_free;
+
+  // A record covers slot_count slots from its first, modulo 32
+  function automatic logic slot_covered(slot_t slot, slot_t first, slot_count_t count);
+    slot_t distance;
+    distance = slot - first;
+    return slot_count_t'(distance) < count;
+  endfunction
 
   // Run control
   assign running = (run_state_q == RUN_RUNNING);
@@ -434,17 +468,32 @@ module bw_slice_table
     end
   end
 
-  // Dispatch complete slices in ID order
+  // Dispatch complete slices in ID order, passing over triggered ones, which only events read
   assign dispatch_slot = dispatch_id_q[SlotW-1:0];
-  assign rec_load = !rec_valid_q && (slot_state_q[dispatch_slot] == SLOT_COMPLETE);
+  assign slice_ready = (slot_state_q[dispatch_slot] == SLOT_COMPLETE) &&
+      (slot_info_q[dispatch_slot].set.mode == MODE_STREAMING);
+  assign slice_skip = (slot_state_q[dispatch_slot] == SLOT_COMPLETE) &&
+      (slot_info_q[dispatch_slot].set.mode == MODE_TRIGGERED);
+
+  // Alternate between slice records and events when both wait
+  assign event_load = !rec_valid_q && trig_st_ev_valid && (!slice_ready || event_turn_q);
+  assign rec_load = !rec_valid_q && slice_ready && !event_load;
   assign rec_take = rec_valid_q && us_st_rec_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_turn_q <= 1'b0;
+    end else if (event_load || rec_load) begin
+      event_turn_q <= rec_load;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dispatch_id_q <= '0;
     end else if (start_fire) begin
       dispatch_id_q <= cfg_st_run.first_slice_id;
-    end else if (rec_take) begin
+    end else if (rec_load || slice_skip) begin
       dispatch_id_q <= dispatch_id_q + 1'b1;
     end
   end
@@ -453,6 +502,9 @@ module bw_slice_table
     if (!rst_n) begin
       rec_valid_q <= 1'b0;
       rec_q <= '0;
+    end else if (event_load) begin
+      rec_valid_q <= 1'b1;
+      rec_q <= trig_st_ev;
     end else if (rec_load) begin
       rec_valid_q <= 1'b1;
       rec_q.is_event <= 1'b0;
@@ -477,17 +529,20 @@ module bw_slice_table
   // Release in ID order once the reader count is back to zero
   assign release_slot = release_id_q[SlotW-1:0];
 
-  // Wait for the latency read of the slice before its slot can be reused
+  // Wait for the latency read of the slice before its slot can be reused, and keep a
+  // triggered slice until no pending or later trigger can reach it
   assign rel_load = !rel_valid_q && (slot_state_q[release_slot] == SLOT_DISPATCHED) &&
-      (slot_readers_q[release_slot] == '0) && !lat_st_pending_slots[release_slot];
+      (slot_readers_q[release_slot] == '0) && !lat_st_pending_slots[release_slot] &&
+      ((slot_info_q[release_slot].set.mode == MODE_STREAMING) || hold_done);
   assign rel_take = rel_valid_q && bm_st_rel_ready;
 
+  // Advance at the load, so the matcher never looks up a slice being released
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       release_id_q <= '0;
     end else if (start_fire) begin
       release_id_q <= cfg_st_run.first_slice_id;
-    end else if (rel_take) begin
+    end else if (rel_load) begin
       release_id_q <= release_id_q + 1'b1;
     end
   end
@@ -515,6 +570,7 @@ module bw_slice_table
     chain_hit = '0;
     trunc_hit = '0;
     dispatch_hit = '0;
+    event_hit = '0;
     release_hit = '0;
     release_done_hit = '0;
     open_hit[next_slot] = open_fire;
@@ -523,7 +579,11 @@ module bw_slice_table
     flush_hit[bm_st_flush_slot] = bm_st_flush_valid;
     chain_hit[pa_st_chain_slot] = pa_st_chain_valid;
     trunc_hit[pa_st_trunc_slot] = pa_st_trunc_valid;
-    dispatch_hit[rec_q.slot] = rec_take;
+    dispatch_hit[dispatch_slot] = rec_load || slice_skip;
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      event_hit[slot] = event_load &&
+          slot_covered(SlotW'(slot), trig_st_ev.slot, trig_st_ev.slot_count);
+    end
     release_hit[rel_q.slot] = rel_take;
     release_done_hit[bm_st_rel_done_slot] = bm_st_rel_done_valid;
   end
@@ -552,7 +612,8 @@ module bw_slice_table
       done_count  = '0;
       done_poison = '0;
       for (int lane = 0; lane < NumUplinks; lane++) begin
-        if (fmt_st_done_valid[lane] && (fmt_st_done[lane].slot == SlotW'(slot))) begin
+        if (fmt_st_done_valid[lane] &&
+            slot_covered(SlotW'(slot), fmt_st_done[lane].slot, fmt_st_done[lane].slot_count)) begin
           done_count  = done_count + 1'b1;
           done_poison = done_poison | fmt_st_done[lane].poison_mask;
         end
@@ -606,14 +667,68 @@ module bw_slice_table
       end else if (open_hit[slot]) begin
         slot_readers_q[slot] <= '0;
         slot_poison_mask_q[slot] <= '0;
-      end else if (dispatch_hit[slot]) begin
-        slot_readers_q[slot] <= ReadersW'(1);
-      end else if (done_count != '0) begin
-        slot_readers_q[slot] <= slot_readers_q[slot] - done_count;
-        slot_poison_mask_q[slot] <= slot_poison_mask_q[slot] | done_poison;
+      end else begin
+        if ((dispatch_hit[slot] && !slice_skip) || event_hit[slot] || (done_count != '0)) begin
+          slot_readers_q[slot] <= slot_readers_q[slot] +
+              ReadersW'((dispatch_hit[slot] && !slice_skip) || event_hit[slot]) - done_count;
+        end
+        if (done_count != '0) begin
+          slot_poison_mask_q[slot] <= slot_poison_mask_q[slot] | done_poison;
+        end
       end
     end
   end
+
+  // Triggered hold, matcher lookups and lane views
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_view
+    assign slot_start[slot] = slot_info_q[slot].start;
+    assign slot_epoch[slot] = slot_info_q[slot].epoch;
+    assign slot_set[slot] = slot_info_q[slot].set;
+    assign slot_complete[slot] = (slot_state_q[slot] == SLOT_COMPLETE) ||
+        (slot_state_q[slot] == SLOT_DISPATCHED);
+    // Dead masks at close come with watermark closure
+    assign slot_dead_mask[slot] = '0;
+  end
+
+  bw_slice_table_events u_events (
+      .clk(clk),
+      .rst_n(rst_n),
+      .slot_start(slot_start),
+      .slot_epoch(slot_epoch),
+      .slot_set(slot_set),
+      .slot_chain_mask(slot_chain_mask_q),
+      .slot_dead_mask(slot_dead_mask),
+      .slot_flags(slot_flags_q),
+      .slot_complete(slot_complete),
+      .slot_busy(slot_busy),
+      .st_started(started_q),
+      .st_running(running),
+      .st_next_id(next_id_q),
+      .st_keep_id(release_id_q),
+      .st_cur_mode(cur_set_q.mode),
+      .st_armed(armed_q),
+      .st_armed_mode(armed_set_q.mode),
+      .st_open_fire(open_fire),
+      .st_open_slot(next_slot),
+      .st_open_mode(next_set_q.mode),
+      .st_open_before(next_set_q.trigger_before),
+      .st_arm_accept(arm_accept_s1),
+      .st_arm_mode(arm_s1.set.mode),
+      .st_arm_before(arm_s1.set.trigger_before),
+      .st_rel_load(rel_load),
+      .trig_st_floor(trig_st_floor),
+      .ev_st_hold_done(hold_done),
+      .trig_st_look_id(trig_st_look_id),
+      .st_trig_look(st_trig_look),
+      .fmt_st_view_slot(fmt_st_view_slot),
+      .st_fmt_view(st_fmt_view),
+      .st_cfg_trig_busy(st_cfg_trig_busy)
+  );
+
+  assign st_trig_start = start_fire;
+  assign st_trig_running = running;
+  assign st_trig_keep_id = release_id_q;
+  assign st_trig_ev_ready = event_load;
 
   // Lane completions, latency and emitted epoch
   assign st_lat_pick_start = slot_info_q[lat_st_pick_slot].start[LatencyW-1:0];

@@ -17,7 +17,12 @@ module bw_timebase
 
     // Local time
     output tick_time_t tbase_local_time,
-    output logic tbase_tick
+    output logic tbase_tick,
+
+    // Extended TRIGGER timestamps, three cycles after the message
+    output logic tbase_trig_valid,
+    output tick_time_t tbase_trig_time,
+    output logic tbase_trig_negative
 );
 
   localparam int unsigned PhaseW = $clog2(CyclesPerTick);
@@ -29,10 +34,16 @@ module bw_timebase
   logic tick_s0;
 
   logic time_valid_s1;
+  logic trig_valid_s1;
   logic [TimestampW-1:0] time_diff_s1;
   tick_time_t time_base_s1;
 
   logic time_valid_s2;
+  logic trig_valid_s2;
+  logic trig_valid_s3;
+  tick_time_t trig_time_s3;
+  logic trig_negative_s3;
+  logic time_below_zero;
   logic [HalfW:0] time_low_sum_s2;
   logic [HalfW-1:0] time_high_s2;
   logic time_diff_negative_s2;
@@ -47,8 +58,10 @@ module bw_timebase
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       time_valid_s1 <= 1'b0;
+      trig_valid_s1 <= 1'b0;
     end else begin
       time_valid_s1 <= tim_valid && (tim_kind == TimKindTime) && !cfg_tbase_load;
+      trig_valid_s1 <= tim_valid && (tim_kind != TimKindTime);
     end
   end
 
@@ -63,13 +76,15 @@ module bw_timebase
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       time_valid_s2 <= 1'b0;
+      trig_valid_s2 <= 1'b0;
     end else begin
       time_valid_s2 <= time_valid_s1 && !cfg_tbase_load;
+      trig_valid_s2 <= trig_valid_s1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (time_valid_s1) begin
+    if (time_valid_s1 || trig_valid_s1) begin
       time_low_sum_s2 <= {1'b0, time_base_s1[HalfW-1:0]} + {1'b0, time_diff_s1};
       time_high_s2 <= time_base_s1[TimeW-1:HalfW];
       time_diff_negative_s2 <= time_diff_s1[TimestampW-1];
@@ -85,6 +100,25 @@ module bw_timebase
       time_high_adjust = time_high_s2 - 1'b1;
     end
     time_loaded = {time_high_adjust, time_low_sum_s2[HalfW-1:0]};
+  end
+
+  // Flag a trigger extended to before time zero
+  assign time_below_zero = (time_high_s2 == '0) && !time_low_sum_s2[HalfW] && time_diff_negative_s2;
+
+  // Forward extended triggers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trig_valid_s3 <= 1'b0;
+    end else begin
+      trig_valid_s3 <= trig_valid_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (trig_valid_s2) begin
+      trig_time_s3 <= time_loaded;
+      trig_negative_s3 <= time_below_zero;
+    end
   end
 
   // Load or advance the local time
@@ -108,5 +142,8 @@ module bw_timebase
 
   assign tbase_local_time = local_time_q;
   assign tbase_tick = tick_s0;
+  assign tbase_trig_valid = trig_valid_s3;
+  assign tbase_trig_time = trig_time_s3;
+  assign tbase_trig_negative = trig_negative_s3;
 
 endmodule

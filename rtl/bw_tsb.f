@@ -23,7 +23,9 @@ bw_buffer_mgr_free.sv
 bw_buffer_mgr_release.sv
 bw_buffer_mgr.sv
 bw_slice_table_latency.sv
+bw_slice_table_events.sv
 bw_slice_table.sv
+bw_trigger_matcher.sv
 bw_formatter_walk.sv
 bw_formatter_emit.sv
 bw_formatter.sv

@@ -52,6 +52,24 @@ module bw_tsb_top
   // Local time
   tick_time_t tbase_local_time;
   logic tbase_tick;
+  logic tbase_trig_valid;
+  tick_time_t tbase_trig_time;
+  logic tbase_trig_negative;
+
+  // Trigger matcher
+  logic st_trig_start;
+  logic st_trig_running;
+  slice_id_t st_trig_keep_id;
+  slice_id_t trig_st_look_id;
+  trig_look_t st_trig_look;
+  logic trig_st_ev_valid;
+  rec_t trig_st_ev;
+  logic st_trig_ev_ready;
+  tick_time_t trig_st_floor;
+  trig_events_t trig_mon_events;
+  logic st_cfg_trig_busy;
+  slot_t [NumUplinks-1:0] fmt_st_view_slot;
+  slot_view_t [NumUplinks-1:0] st_fmt_view;
 
   // Receivers
   logic [NumLinks-1:0] rx_rtr_valid;
@@ -180,7 +198,10 @@ module bw_tsb_top
       .cfg_tbase_load(cfg_tbase_load),
       .cfg_tbase_time(cfg_tbase_time),
       .tbase_local_time(tbase_local_time),
-      .tbase_tick(tbase_tick)
+      .tbase_tick(tbase_tick),
+      .tbase_trig_valid(tbase_trig_valid),
+      .tbase_trig_time(tbase_trig_time),
+      .tbase_trig_negative(tbase_trig_negative)
   );
 
   // Link receivers
@@ -315,8 +336,40 @@ module bw_tsb_top
       .us_st_rec_ready(us_st_rec_ready),
       .fmt_st_done_valid(fmt_st_done_valid),
       .fmt_st_done(fmt_st_done),
+      .st_trig_start(st_trig_start),
+      .st_trig_running(st_trig_running),
+      .st_trig_keep_id(st_trig_keep_id),
+      .trig_st_look_id(trig_st_look_id),
+      .st_trig_look(st_trig_look),
+      .trig_st_ev_valid(trig_st_ev_valid),
+      .trig_st_ev(trig_st_ev),
+      .st_trig_ev_ready(st_trig_ev_ready),
+      .trig_st_floor(trig_st_floor),
+      .st_cfg_trig_busy(st_cfg_trig_busy),
+      .fmt_st_view_slot(fmt_st_view_slot),
+      .st_fmt_view(st_fmt_view),
       .st_mon_latency_valid(st_mon_latency_valid),
       .st_mon_latency_ticks(st_mon_latency_ticks)
+  );
+
+  bw_trigger_matcher u_trigger_matcher (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .tbase_trig_valid(tbase_trig_valid),
+      .tbase_trig_time(tbase_trig_time),
+      .tbase_trig_negative(tbase_trig_negative),
+      .tbase_local_time(tbase_local_time),
+      .cfg_trig_latency(cfg_trig_latency[TriggerLatencyW-1:0]),
+      .st_trig_start(st_trig_start),
+      .st_trig_running(st_trig_running),
+      .st_trig_keep_id(st_trig_keep_id),
+      .trig_st_look_id(trig_st_look_id),
+      .st_trig_look(st_trig_look),
+      .trig_st_ev_valid(trig_st_ev_valid),
+      .trig_st_ev(trig_st_ev),
+      .st_trig_ev_ready(st_trig_ev_ready),
+      .trig_st_floor(trig_st_floor),
+      .trig_mon_events(trig_mon_events)
   );
 
   // Formatter lanes, one per uplink
@@ -448,6 +501,9 @@ module bw_tsb_top
 
   // Tie off units of later releases
   assign wm_mon_timeout = '0;
+
+  // Lanes look up no slot until their event walk drives the view
+  assign fmt_st_view_slot = '0;
 
   // Hold the front ends while the core is in reset
   assign fe_hold = {NumLinks{!core_rst_n}};

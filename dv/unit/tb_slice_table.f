@@ -1,5 +1,6 @@
 ../../rtl/bw_pkg.sv
 ../../rtl/bw_slice_table_latency.sv
+../../rtl/bw_slice_table_events.sv
 ../../rtl/bw_slice_table.sv
 ../../rtl/sva/bw_slice_table_sva.sv
 tb_slice_table.sv

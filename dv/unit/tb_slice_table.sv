@@ -105,6 +105,16 @@ module tb_slice_table;
   lane_done_t [NumUplinks-1:0] fmt_st_done;
   logic st_mon_latency_valid;
   logic [31:0] st_mon_latency_ticks;
+  logic st_trig_start;
+  logic st_trig_running;
+  slice_id_t st_trig_keep_id;
+  trig_look_t st_trig_look;
+  logic st_trig_ev_ready;
+  logic st_cfg_trig_busy;
+  slot_t [NumUplinks-1:0] fmt_st_view_slot;
+  slot_view_t [NumUplinks-1:0] st_fmt_view;
+  slot_t [NumUplinks-1:0] view_slot_last;
+  int unsigned views_checked;
 
   // Traffic settings
   int unsigned open_ready_percent;
@@ -221,6 +231,18 @@ module tb_slice_table;
       .us_st_rec_ready(us_st_rec_ready),
       .fmt_st_done_valid(fmt_st_done_valid),
       .fmt_st_done(fmt_st_done),
+      .st_trig_start(st_trig_start),
+      .st_trig_running(st_trig_running),
+      .st_trig_keep_id(st_trig_keep_id),
+      .trig_st_look_id('0),
+      .st_trig_look(st_trig_look),
+      .trig_st_ev_valid(1'b0),
+      .trig_st_ev('0),
+      .st_trig_ev_ready(st_trig_ev_ready),
+      .trig_st_floor('1),
+      .st_cfg_trig_busy(st_cfg_trig_busy),
+      .fmt_st_view_slot(fmt_st_view_slot),
+      .st_fmt_view(st_fmt_view),
       .st_mon_latency_valid(st_mon_latency_valid),
       .st_mon_latency_ticks(st_mon_latency_ticks)
   );
@@ -670,6 +692,32 @@ module tb_slice_table;
     end
   endfunction
 
+  // Lane views answer last cycle's slot with the slice held there
+  function automatic void check_views();
+    for (int lane = 0; lane < NumUplinks; lane++) begin
+      foreach (slices[id]) begin
+        if (slices[id].slot == view_slot_last[lane] && slices[id].flushed && !slices[id].freed) begin
+          views_checked++;
+          expect_equal("view start", st_fmt_view[lane].start, slices[id].start);
+          expect_equal("view ticks", st_fmt_view[lane].ticks, slices[id].set.slice_ticks);
+          expect_equal("view mode", st_fmt_view[lane].mode, slices[id].set.mode);
+          expect_equal("view chain mask", st_fmt_view[lane].chain_mask, slices[id].chain_mask);
+        end
+      end
+    end
+    view_slot_last = fmt_st_view_slot;
+    for (int lane = 0; lane < NumUplinks; lane++) begin
+      fmt_st_view_slot[lane] <= slot_t'($urandom);
+    end
+  endfunction
+
+  // Streaming sets never raise the trigger-latency guard
+  function automatic void check_trig_idle();
+    expect_equal("trigger busy", st_cfg_trig_busy, 0);
+    expect_equal("event ready without an event", st_trig_ev_ready, 0);
+    expect_equal("matcher run state", st_trig_running, st_cfg_status.running);
+  endfunction
+
   // Window bookkeeping and liveness
   function automatic void check_window();
     cfg_set_t next_set;
@@ -808,6 +856,7 @@ module tb_slice_table;
         id = lane_slice[lane];
         done = '0;
         done.slot = slices[id].slot;
+        done.slot_count = slot_count_t'(1);
         if ($urandom_range(0, 99) < poison_percent) begin
           done.poison_mask = slices[id].chain_mask & link_mask_t'($urandom);
         end
@@ -848,6 +897,8 @@ module tb_slice_table;
       check_record();
       check_release();
       check_latency();
+      check_views();
+      check_trig_idle();
       update_item();
       drive_models();
     end
@@ -1247,6 +1298,9 @@ module tb_slice_table;
     multi_done_cycles = 0;
     same_cycle_refusals = 0;
     tick_phase = 0;
+    views_checked = 0;
+    fmt_st_view_slot = '0;
+    view_slot_last = '0;
     local_time = 48'h0000_0000_0100;
     rst_n = 1'b0;
     cfg_st_start = 1'b0;
@@ -1277,6 +1331,9 @@ module tb_slice_table;
 
     $display("%s: %0d records, %0d releases, %0d depth closes, %0d stop closes", test_name,
              records_seen, releases_seen, depth_closes, stop_closes);
+    $display("%s: %0d slot views checked", test_name, views_checked);
+    checks++;
+    if (views_checked == 0) fail("no slot view was checked");
     $display("%s: %0d checks, %0d errors", test_name, checks, errors);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED: %s", test_name);

@@ -32,6 +32,11 @@ module bw_slice_table_sva
 
     // Internal state
     input logic start_fire,
+    input logic rec_load,
+    input logic slice_skip,
+    input logic event_load,
+    input slice_id_t dispatch_id_q,
+    input logic [2:0] slot_readers[NumSlots],
     input depth_t open_count_q,
     input cfg_set_t cur_set_q
 );
@@ -93,7 +98,8 @@ module bw_slice_table_sva
     end else begin
       if (open_take) expect_open_id_q <= expect_open_id_q + 1'b1;
       if (close_take) expect_close_id_q <= expect_close_id_q + 1'b1;
-      if (rec_take) expect_dispatch_id_q <= expect_dispatch_id_q + 1'b1;
+      if (rec_take && !st_us_rec.is_event) expect_dispatch_id_q <= expect_dispatch_id_q + 1'b1;
+      if (slice_skip) expect_dispatch_id_q <= dispatch_id_q + 1'b1;
       if (rel_take) expect_release_id_q <= expect_release_id_q + 1'b1;
     end
   end
@@ -154,8 +160,21 @@ module bw_slice_table_sva
   // Dispatch and release in ID order
   a_dispatch_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rec_take |-> (st_us_rec.slice_id == expect_dispatch_id_q) &&
-                 (st_us_rec.slot == expect_dispatch_id_q[SlotW-1:0]));
+    (rec_take && !st_us_rec.is_event) |-> (st_us_rec.slice_id == expect_dispatch_id_q) &&
+                                          (st_us_rec.slot == expect_dispatch_id_q[SlotW-1:0]));
+
+  // One record loads at a time, and no slice is passed over while its record loads
+  a_one_load :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rec_load && event_load));
+
+  a_skip_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rec_load && slice_skip));
+
+  // Reader counts never wrap
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_readers
+    a_readers_below_wrap :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_readers[slot] != '1);
+  end
 
   a_release_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -231,6 +250,11 @@ bind bw_slice_table bw_slice_table_sva u_bw_slice_table_sva (
     .us_st_rec_ready(us_st_rec_ready),
     .fmt_st_done_valid(fmt_st_done_valid),
     .start_fire(start_fire),
+    .rec_load(rec_load),
+    .slice_skip(slice_skip),
+    .event_load(event_load),
+    .dispatch_id_q(dispatch_id_q),
+    .slot_readers(slot_readers_q),
     .open_count_q(open_count_q),
     .cur_set_q(cur_set_q)
 );
