@@ -348,6 +348,8 @@ module bw_trigger_matcher
     end else if (st_trig_start) begin
       state_q <= MATCH_IDLE;
       find_back_q <= 1'b0;
+    end else if (restart_q[0]) begin
+      cursor_q <= st_trig_keep_id;
     end else begin
       unique case (state_q)
         MATCH_IDLE: begin

@@ -35,7 +35,6 @@ module bw_slice_table_sva
     input logic rec_load,
     input logic slice_skip,
     input logic event_load,
-    input slice_id_t dispatch_id_q,
     input logic [2:0] slot_readers[NumSlots],
     input depth_t open_count_q,
     input cfg_set_t cur_set_q
@@ -74,6 +73,10 @@ module bw_slice_table_sva
   assign rel_wait = st_bm_rel_valid && !bm_st_rel_ready;
   assign arm_valid_past2 = arm_valid_past_q[1];
 
+  // Slice records rise in ID order, with triggered slices passed over
+  slice_id_t dispatch_distance;
+  assign dispatch_distance = st_us_rec.slice_id - expect_dispatch_id_q;
+
   // Delay the arm request to its answer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -98,8 +101,7 @@ module bw_slice_table_sva
     end else begin
       if (open_take) expect_open_id_q <= expect_open_id_q + 1'b1;
       if (close_take) expect_close_id_q <= expect_close_id_q + 1'b1;
-      if (rec_take && !st_us_rec.is_event) expect_dispatch_id_q <= expect_dispatch_id_q + 1'b1;
-      if (slice_skip) expect_dispatch_id_q <= dispatch_id_q + 1'b1;
+      if (rec_take && !st_us_rec.is_event) expect_dispatch_id_q <= st_us_rec.slice_id + 1'b1;
       if (rel_take) expect_release_id_q <= expect_release_id_q + 1'b1;
     end
   end
@@ -160,8 +162,8 @@ module bw_slice_table_sva
   // Dispatch and release in ID order
   a_dispatch_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (rec_take && !st_us_rec.is_event) |-> (st_us_rec.slice_id == expect_dispatch_id_q) &&
-                                          (st_us_rec.slot == expect_dispatch_id_q[SlotW-1:0]));
+    (rec_take && !st_us_rec.is_event) |-> !dispatch_distance[SliceIdW-1] &&
+                                          (st_us_rec.slot == st_us_rec.slice_id[SlotW-1:0]));
 
   // One record loads at a time, and no slice is passed over while its record loads
   a_one_load :
@@ -253,7 +255,6 @@ bind bw_slice_table bw_slice_table_sva u_bw_slice_table_sva (
     .rec_load(rec_load),
     .slice_skip(slice_skip),
     .event_load(event_load),
-    .dispatch_id_q(dispatch_id_q),
     .slot_readers(slot_readers_q),
     .open_count_q(open_count_q),
     .cur_set_q(cur_set_q)

@@ -1,0 +1,8 @@
+../../rtl/bw_pkg.sv
+../../rtl/bw_timebase.sv
+../../rtl/bw_slice_table_latency.sv
+../../rtl/bw_slice_table_events.sv
+../../rtl/bw_slice_table.sv
+../../rtl/bw_trigger_matcher.sv
+../../rtl/sva/bw_slice_table_sva.sv
+tb_trigger_matcher.sv
