@@ -194,7 +194,7 @@ module bw_trigger_matcher
       end else if ((restart_q == '0) && (horizon_candidate_h2 > horizon_q)) begin
         horizon_q <= horizon_candidate_h2;
       end
-      horizon_delayed_q <= horizon_q;
+      horizon_delayed_q <= st_trig_start ? '0 : horizon_q;
     end
   end
 
@@ -584,10 +584,10 @@ module bw_trigger_matcher
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       floor_q <= '0;
-    end else if (floor_open) begin
-      floor_q <= '1;
     end else if (st_trig_start) begin
       floor_q <= '0;
+    end else if (floor_open) begin
+      floor_q <= '1;
     end else if (!((queue_count_q != '0) && !engine_busy)) begin
       floor_q <= floor_candidate;
     end

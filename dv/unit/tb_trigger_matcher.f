@@ -5,4 +5,5 @@
 ../../rtl/bw_slice_table.sv
 ../../rtl/bw_trigger_matcher.sv
 ../../rtl/sva/bw_slice_table_sva.sv
+../../rtl/sva/bw_trigger_matcher_sva.sv
 tb_trigger_matcher.sv

@@ -1,0 +1,109 @@
+// Trigger matcher checker
+
+module bw_trigger_matcher_sva
+  import bw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic st_trig_start,
+    input logic trig_st_ev_valid,
+    input rec_t trig_st_ev,
+    input logic st_trig_ev_ready,
+    input tick_time_t trig_st_floor,
+    input trig_events_t trig_mon_events,
+
+    // Internal state
+    input logic [$clog2(PendingTriggers):0] queue_count_q,
+    input logic judge_push,
+    input logic queue_pop,
+    input logic judge_valid_j1,
+    input tick_time_t horizon_q,
+    input slice_id_t event_id_q
+);
+
+  logic ev_wait;
+  rec_t ev_last_q;
+  tick_time_t horizon_last_q;
+  tick_time_t floor_last_q;
+
+  assign ev_wait = trig_st_ev_valid && !st_trig_ev_ready;
+
+  always_ff @(posedge clk) begin
+    ev_last_q <= trig_st_ev;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      horizon_last_q <= '0;
+      floor_last_q <= '1;
+    end else begin
+      horizon_last_q <= horizon_q;
+      floor_last_q <= trig_st_floor;
+    end
+  end
+
+  // Queue never holds more than the pending limit, and is never popped empty
+  a_queue_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_count_q) <= PendingTriggers);
+
+  a_no_push_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (32'(queue_count_q) == PendingTriggers) |-> !judge_push);
+
+  a_no_pop_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) (queue_count_q == '0) |-> !queue_pop);
+
+  // An event is offered only while its trigger is pending
+  a_event_has_trigger :
+  assert property (@(posedge clk) disable iff (!rst_n) trig_st_ev_valid |-> queue_count_q != '0);
+
+  // Events hold until taken
+  a_event_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || st_trig_start)
+    ev_wait |=> trig_st_ev_valid && (trig_st_ev == ev_last_q));
+
+  // Events are well formed
+  a_event_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trig_st_ev_valid |-> trig_st_ev.is_event && (trig_st_ev.mode == MODE_TRIGGERED) &&
+                         (trig_st_ev.slot_count != '0) && (32'(trig_st_ev.slot_count) <= NumSlots) &&
+                         (trig_st_ev.ticks != '0) && (trig_st_ev.slice_id == event_id_q));
+
+  // Each trigger has one outcome, judged or resolved
+  a_one_judge_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0({trig_mon_events.late, trig_mon_events.overflowed, judge_push}));
+
+  a_judge_needs_trigger :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (trig_mon_events.late || trig_mon_events.overflowed) |-> judge_valid_j1);
+
+  // The horizon never moves back within a run, and neither does the floor
+  a_horizon_monotonic :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !$past(st_trig_start) |-> horizon_q >= horizon_last_q);
+
+  a_floor_monotonic :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!$past(st_trig_start) && (floor_last_q != '1)) |->
+        trig_st_floor >= floor_last_q);
+
+endmodule
+
+bind bw_trigger_matcher bw_trigger_matcher_sva u_bw_trigger_matcher_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .st_trig_start(st_trig_start),
+    .trig_st_ev_valid(trig_st_ev_valid),
+    .trig_st_ev(trig_st_ev),
+    .st_trig_ev_ready(st_trig_ev_ready),
+    .trig_st_floor(trig_st_floor),
+    .trig_mon_events(trig_mon_events),
+    .queue_count_q(queue_count_q),
+    .judge_push(judge_push),
+    .queue_pop(queue_pop),
+    .judge_valid_j1(judge_valid_j1),
+    .horizon_q(horizon_q),
+    .event_id_q(event_id_q)
+);
