@@ -429,11 +429,21 @@ Triggered mode
 
 In a triggered epoch slices are built as in streaming mode but are not sent.
 Events are sent instead. The timing stream's TRIGGER messages carry a 24-bit
-timestamp, extended against local time like a front-end timestamp. The
-trigger horizon is local time minus ``TRIGGER_LATENCY`` ticks. A trigger at
-``T`` selects every accepted hit with a time in ``[T - before, T + after]``,
-where ``before`` and ``after`` come from the epoch of the slice that holds
-``T``.
+timestamp, which is extended against local time in the cycle the message is
+presented, like a front-end timestamp. A trigger at ``T`` selects every
+accepted hit with a time in ``[T - before, T + after]``, where ``before`` and
+``after`` come from the epoch of the slice that holds ``T``. TRIGGER messages
+must arrive in time order, as the timing system sends them.
+
+The trigger horizon is local time minus ``TRIGGER_LATENCY`` ticks, taken as
+zero while that is negative. It restarts at zero at each START and never
+moves back during a run: a TIME message that sets local time back leaves the
+horizon where it is until local time catches up.
+
+Each trigger is judged in the fourth cycle after its message is presented
+(message in cycle ``a``, judgement in cycle ``a + 4``). The checks below are
+made in the order of the table, and the first that applies gives the
+outcome.
 
 .. list-table:: Trigger outcomes
    :header-rows: 1
@@ -441,30 +451,123 @@ where ``before`` and ``after`` come from the epoch of the slice that holds
 
    * - Trigger
      - Outcome
-   * - ``T`` older than the horizon when it arrives
-     - Dropped, counted in TRIG_LATE, interrupt cause 10.
-   * - 64 triggers already pending
-     - Dropped, counted in TRIG_OVERFLOWED, interrupt cause 10, and the next
-       event sent has flag 5 set.
-   * - The slice that holds ``T`` is in a streaming epoch, or no run is
-       running
+   * - No run is running in cycle ``a + 4`` (never started, stopped or
+       stopping)
      - Ignored, counted in TRIG_IGNORED.
+   * - ``T`` below the horizon of cycle ``a``, or below zero
+     - Late: dropped, counted in TRIG_LATE, interrupt cause 10.
+   * - 64 triggers pending in cycle ``a + 4``
+     - Dropped, counted in TRIG_OVERFLOWED, interrupt cause 10, and the next
+       event handed to dispatch has flag 5 set.
    * - Otherwise
+     - Pending. It is resolved below.
+
+A trigger stays pending from its judgement until its event is handed to
+dispatch or it is ignored. Pending triggers are resolved one at a time in
+arrival order, so a trigger waits while an older one waits.
+
+.. list-table:: Resolution of a pending trigger
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Slice that holds ``T``
+     - Outcome
+   * - Not opened yet, while the run is running
+     - The trigger waits for the slice to open.
+   * - Not opened, and the run has stopped
+     - Ignored, counted in TRIG_IGNORED.
+   * - None, because ``T`` lies before the run start time or in a slice
+       already released
+     - Ignored, counted in TRIG_IGNORED.
+   * - A slice of a streaming epoch
+     - Ignored, counted in TRIG_IGNORED.
+   * - A slice of a triggered epoch
      - Accepted, counted in TRIG_ACCEPTED, and sent as one event with the
        next event ID.
 
 Event IDs are 32-bit, start at zero at each START and rise by one per
-accepted trigger. An event's window is clipped where it reaches a slice of a
-streaming epoch or the run start time, and the event then has flag 4 set.
-Hits are taken only from triggered-epoch slices. A hit inside several
-windows is sent in each of their events. Events leave in trigger order, each
-once every slice its window touches is complete.
+accepted trigger.
 
-A slice of a triggered epoch is kept until the horizon has passed its end
-plus the largest ``before`` of its own epoch and of every later epoch opened
-or armed while it is kept. A write to ``TRIGGER_LATENCY`` while a
-triggered slice is open or armed is refused with PSLVERR, so that the check
-made at commit time stays true.
+Event windows
+~~~~~~~~~~~~~
+
+The window of an accepted trigger covers the consecutive slices it touches,
+starting from the slice that holds ``T``. It is clipped in these cases, and
+the event then has flag 4 set:
+
+* Towards earlier slices, at the first covered slice whose predecessor is of
+  a streaming epoch, lies before the run start, or has been released. The
+  window then starts at that slice's start.
+* Towards later slices, at the last covered slice before a slice of a
+  streaming epoch, or at the last slice of a run that has stopped. The
+  window then ends at that slice's last tick.
+
+Hits are taken only from triggered-epoch slices, and a hit inside several
+windows is sent in each of their events. An event is handed to dispatch once
+every slice under its window is complete, in trigger order. The window can
+straddle slice boundaries and the boundary between two triggered epochs.
+
+.. list-table:: Event record fields
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Value
+   * - H0 epoch, H4 uplink count, H5 link mask
+     - Those of the slice that holds ``T``.
+   * - H1
+     - Event ID.
+   * - H2 and H3 start
+     - Window start after clipping.
+   * - H3 ``before``
+     - ``before`` of the slice that holds ``T``, also when the window is
+       clipped.
+   * - H4 length
+     - Window end minus window start plus one, after clipping.
+   * - H7
+     - Links dead at the close of any covered slice.
+   * - Flags 0 to 3
+     - Set when set on any covered slice.
+   * - Flag 4
+     - The window was clipped.
+   * - Flag 5
+     - A trigger was dropped by overflow after the previous event was
+       handed to dispatch, and no later than this one.
+
+Event records and slice records are two ID sequences, each dispatched in its
+own order. When an event and a slice record are ready in the same cycle, the
+block alternates between the two.
+
+Held slices
+~~~~~~~~~~~
+
+A slice of a triggered epoch is never sent as a slice record. It is kept
+until every event record that covers it has been sent and the release floor
+is at or after its end plus ``B``. The release floor is the horizon, or the
+``T`` of the oldest pending trigger when that is lower. ``B`` is the largest
+``before`` of the slice's own epoch and of every later triggered epoch that
+opened or was armed while the slice was kept. Slices are released in ID
+order, so a streaming slice after a kept triggered slice also waits. Once a
+stopped run has no pending trigger, its kept slices are released without
+waiting for the horizon.
+
+A trigger that arrives out of time order can find slices under its window
+already released. Its window is then clipped there, and no freed page is
+read.
+
+While a triggered-epoch slice is in the table (open or kept), the current
+epoch is triggered, or a triggered set is armed, a write to
+``TRIGGER_LATENCY`` is refused with PSLVERR and has no effect, so that the
+slot check made at commit time stays true.
+
+STOP, START and reset
+~~~~~~~~~~~~~~~~~~~~~
+
+Triggers presented after STOP are ignored. Triggers pending at STOP are
+resolved as above: a trigger whose slice never opens is ignored, and a
+window that reaches past the last slice of the run is clipped. A core reset
+drops every pending trigger without counting it and clears the counters.
+Event IDs and the horizon restart at each START.
 
 Uplink records
 --------------

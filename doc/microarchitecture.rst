@@ -80,7 +80,10 @@ Units
      - ``bw_buffer_mgr``
      - 1
    * - Slice table and reorder window
-     - ``bw_slice_table``
+     - ``bw_slice_table`` (with ``bw_slice_table_events``)
+     - 1
+   * - Trigger matcher
+     - ``bw_trigger_matcher``
      - 1
    * - Formatter lane
      - ``bw_formatter`` (with ``bw_formatter_walk`` and ``bw_formatter_emit``)
@@ -185,6 +188,48 @@ The table itself arms commits. The configuration unit hands it a validated
 set and a target, and the table accepts it only if the target has not opened
 and is not opening in the same cycle. The armed set applies when the target
 opens.
+
+Triggered slices and events
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``bw_timebase`` extends TRIGGER timestamps in the same two stages as TIME
+messages and hands the matcher a 48-bit ``T`` three cycles after the message,
+with a flag for a value below zero. The matcher keeps the horizon in three
+stages (subtract the latency in halves, select the high half, then a
+48-bit compare that only lets it rise) and judges each trigger against it.
+Pending triggers sit in a 64-entry flop queue of ``T`` values. The head stays
+in the queue until it is resolved, so the queue count is the pending count.
+
+Only the head is matched. It walks the slices one at a time through a lookup
+port of the slice table, which answers a registered copy of the slot one
+cycle after the request, with flags for opened, not yet released and
+complete. Each step takes four cycles: lookup, ``T`` minus the slice start
+in two 24-bit and 32-bit halves with the high half precomputed both ways,
+a classify stage that compares the small difference with the slice length,
+``before`` and ``after``, and the decision. A cursor remembers the slice of
+the previous trigger, so finding the next holder usually costs one or two
+steps. The walk goes back from the holder to the first covered slice, then
+forward over every covered slice, waiting at any that is not yet complete,
+and gathers the chain, dead and close flags on the way. Throughput is one
+event per four cycles per covered slice plus a few, far above any trigger
+rate the queue has to absorb.
+
+The slice table passes a complete triggered slice over in its dispatch
+order and keeps it. Events and slice records share the dispatch register,
+alternating when both wait. An event adds one reader to every covered slot
+when it loads, and a lane completion removes one from each slot of its
+``slot`` and ``slot_count``, so a slot's count is the number of records that
+still read it.
+
+``bw_slice_table_events`` keeps for every slot the largest ``before`` of its
+own and every later triggered epoch, raised in the cycle a triggered set
+opens or arms. For the next slice to release it forms end plus that value
+and compares it with the matcher's release floor, each step in its own stage.
+The floor is the horizon one cycle behind the judge's copy, or the head's
+``T`` when that is lower, so no trigger that can still be accepted lies below
+it. Every raise and every release restarts the three-stage compare, so a
+stale sum never frees a slice. The same module answers the lanes' slot views
+and drives ``st_cfg_trig_busy``.
 
 Formatter lanes and uplink scheduler
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
