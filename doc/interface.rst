@@ -458,7 +458,7 @@ outcome.
      - Late: dropped, counted in TRIG_LATE, interrupt cause 10.
    * - 64 triggers pending in cycle ``a + 4``
      - Dropped, counted in TRIG_OVERFLOWED, interrupt cause 10, and the next
-       event handed to dispatch has flag 5 set.
+       event formed has flag 5 set.
    * - Otherwise
      - Pending. It is resolved below.
 
@@ -531,8 +531,10 @@ straddle slice boundaries and the boundary between two triggered epochs.
    * - Flag 4
      - The window was clipped.
    * - Flag 5
-     - A trigger was dropped by overflow after the previous event was
-       handed to dispatch, and no later than this one.
+     - A trigger was dropped by overflow since the previous event was
+       formed. An event is formed when its last covered slice is complete,
+       and a drop judged in the cycle it is formed, or while it waits for
+       dispatch, goes to the next event.
 
 Event records and slice records are two ID sequences, each dispatched in its
 own order. When an event and a slice record are ready in the same cycle, the

@@ -516,7 +516,7 @@ module bw_trigger_matcher
     end
   end
 
-  // Note an overflow for the next event
+  // Note an overflow for the next event formed, because a waiting event must not change
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       overflow_seen_q <= 1'b0;
@@ -524,7 +524,7 @@ module bw_trigger_matcher
       overflow_seen_q <= 1'b0;
     end else if (judge_overflow) begin
       overflow_seen_q <= 1'b1;
-    end else if (ev_take) begin
+    end else if ((state_q == MATCH_SEND) && !ev_valid_q) begin
       overflow_seen_q <= 1'b0;
     end
   end

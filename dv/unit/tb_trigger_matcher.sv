@@ -151,6 +151,8 @@ module tb_trigger_matcher;
   event_model_t expected_events[$];
   slice_id_t next_event_id;
   bit overflow_flag;
+  int unsigned overflow_edges[$];
+  bit event_valid_last;
   int unsigned count_expected[4];
   int unsigned count_seen[4];
 
@@ -332,6 +334,8 @@ module tb_trigger_matcher;
     expected_events.delete();
     next_event_id = '0;
     overflow_flag = 1'b0;
+    overflow_edges.delete();
+    event_valid_last = 1'b0;
     foreach (count_expected[kind]) count_expected[kind] = 0;
     foreach (count_seen[kind]) count_seen[kind] = 0;
     flush_queue.delete();
@@ -399,6 +403,7 @@ module tb_trigger_matcher;
       stop_edge = NoEdge;
       next_event_id = '0;
       overflow_flag = 1'b0;
+      overflow_edges.delete();
       model_horizon = '0;
       horizon_hold = 1;
       last_sent = '0;
@@ -486,7 +491,7 @@ module tb_trigger_matcher;
           triggers[index].outcome = OUT_LATE;
         end else if (pending >= PendingTriggers) begin
           triggers[index].outcome = OUT_OVERFLOW;
-          overflow_flag = 1'b1;
+          overflow_edges.push_back(edge_count);
         end
         if (triggers[index].outcome != OUT_PENDING) begin
           count_expected[triggers[index].outcome - OUT_LATE]++;
@@ -595,6 +600,18 @@ module tb_trigger_matcher;
     end
   endfunction
 
+  // An event formed at the last edge carries the overflows judged before that edge
+  function automatic void observe_event_formed();
+    if (trig_st_ev_valid && !event_valid_last) begin
+      overflow_flag = 1'b0;
+      while (overflow_edges.size() != 0 && overflow_edges[0] + 2 <= edge_count) begin
+        overflow_flag = 1'b1;
+        void'(overflow_edges.pop_front());
+      end
+    end
+    event_valid_last = trig_st_ev_valid;
+  endfunction
+
   // Events as the table loads them
   function automatic void check_event_handover();
     event_model_t expected;
@@ -639,7 +656,6 @@ module tb_trigger_matcher;
     if (actual.flags.clipped) clipped_seen++;
     if (actual.slot_count > 1) multi_slice_seen++;
     next_event_id++;
-    overflow_flag = 1'b0;
     index = 0;
     foreach (triggers[position]) begin
       if (triggers[position].outcome == OUT_ACCEPTED && !triggers[position].handed && index == 0) begin
@@ -806,6 +822,7 @@ module tb_trigger_matcher;
       observe_window();
       count_outcomes();
       resolve_triggers();
+      observe_event_formed();
       check_event_handover();
       check_records_and_releases();
       drive_environment();
