@@ -507,6 +507,8 @@ module bw_buffer_mgr
           bm_fmt_rsp[lane].desc = bank_read_desc_s4[bank];
           bm_fmt_rsp[lane].data_uncorrectable = bank_data_uncorrectable_s4[bank];
           bm_fmt_rsp[lane].desc_uncorrectable = bank_desc_uncorrectable_s4[bank];
+          bm_fmt_rsp[lane].data_corrected = bank_data_corrected_s4[bank];
+          bm_fmt_rsp[lane].desc_corrected = bank_desc_corrected_s4[bank];
         end
       end
       chain_hit = chain_read_s4 && !chain_release_s4 && chain_lane_s4 == 2'(lane);

@@ -2,6 +2,7 @@
 
 module bw_formatter
   import bw_pkg::*;
+  import bw_formatter_pkg::*;
 (
 
     input logic clk,
@@ -18,6 +19,10 @@ module bw_formatter
     input logic bm_fmt_req_ready,
     input logic bm_fmt_rsp_valid,
     input rd_rsp_t bm_fmt_rsp,
+
+    // Slot lookup for event walks
+    output slot_t fmt_st_view_slot,
+    input slot_view_t st_fmt_view,
 
     // Beats to the uplink
     output logic fmt_us_tvalid,
@@ -38,18 +43,15 @@ module bw_formatter
   localparam int unsigned ChainBufDepth = 4;
   localparam int unsigned BlockCountW = 8;
 
-  // Page buffer side information
-  typedef struct packed {
-    logic data_bad;
-    logic desc_bad;
-    logic chain_end;
-  } page_info_t;
-
   // Record state
   logic busy_q;
   rec_t rec_q;
+  logic rec_truncated;
   link_mask_t rec_poison_q;
   logic rec_ecc_bad_q;
+  logic rec_ecc_fixed_q;
+  link_mask_t rec_bad_links_q;
+  link_mask_t rec_fixed_links_q;
   logic [31:0] rec_hit_items_q;
   logic [BlockCountW-1:0] rec_blocks_q;
   rec_flags_t rec_flags_final;
@@ -60,14 +62,19 @@ module bw_formatter
   logic req_slot_free;
   logic page_issue;
   logic chain_issue;
-  link_mask_t chain_req_mask_q;
-  link_t chain_req_link;
+  logic pair_move;
+  logic pairs_fmt_valid;
+  pair_t pairs_fmt_pair;
+  logic pairs_fmt_done;
   logic [BufCountW-1:0] page_reserved_q;
   logic [BufCountW-1:0] chain_reserved_q;
 
   // Responses
   logic rsp_page;
   logic rsp_chain;
+  page_tag_t rsp_tag;
+  logic rsp_past_window;
+  logic rsp_data_bad;
 
   // Page buffer
   page_data_t page_data_q[PageBufDepth];
@@ -79,6 +86,13 @@ module bw_formatter
   page_data_t page_head_data;
   page_info_t page_head_info;
   page_info_t rsp_page_info;
+  logic filter_fmt_page_pop;
+
+  // Filtered page
+  logic filter_emit_page_valid;
+  page_data_t filter_emit_page_data;
+  page_hits_t filter_emit_page_kept;
+  page_info_t filter_emit_page_info;
 
   // Chain walker
   logic walk_fmt_page_valid;
@@ -88,28 +102,15 @@ module bw_formatter
   link_t walk_fmt_chain_link;
   logic [ChainHitsW-1:0] walk_fmt_chain_hits;
   logic walk_fmt_chain_bad;
+  logic walk_fmt_chain_corrected;
+  logic walk_fmt_chain_last;
   logic walk_emit_block_valid;
-  link_t walk_emit_block_link;
-  logic [ChainHitsW-1:0] walk_emit_block_hits;
-  logic walk_emit_block_desc_bad;
+  block_job_t walk_emit_block;
   logic walk_emit_chains_taken;
 
   // Beat generator
   logic emit_walk_block_pop;
   logic emit_fmt_page_pop;
-  link_t emit_fmt_block_link;
-
-  // Lowest set bit of a link mask
-  function automatic link_t lowest_link(input link_mask_t mask);
-    link_t index;
-    index = '0;
-    for (int link = NumLinks - 1; link >= 0; link--) begin
-      if (mask[link]) begin
-        index = link_t'(link);
-      end
-    end
-    return index;
-  endfunction
 
   // Accept a record
   assign record_start = us_fmt_start_valid && !busy_q;
@@ -131,15 +132,30 @@ module bw_formatter
     end
   end
 
-  assign fmt_us_idle = !busy_q;
+  assign fmt_us_idle   = !busy_q;
+  assign rec_truncated = rec_q.flags.truncated && !rec_q.is_event;
 
-  // Choose the next read
+  // List the chains to read
+  bw_formatter_pairs u_pairs (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fmt_pairs_start (record_start),
+      .fmt_pairs_rec   (us_fmt_rec),
+      .fmt_st_view_slot(fmt_st_view_slot),
+      .st_fmt_view     (st_fmt_view),
+      .pairs_fmt_valid (pairs_fmt_valid),
+      .pairs_fmt_pair  (pairs_fmt_pair),
+      .fmt_pairs_pop   (pair_move),
+      .pairs_fmt_done  (pairs_fmt_done)
+  );
+
+  // Choose the next read, and pass a covered slice without a chain straight to the walker
   assign req_slot_free = !fmt_bm_req_valid || bm_fmt_req_ready;
   assign page_issue = walk_fmt_page_valid && req_slot_free &&
       page_reserved_q != BufCountW'(PageBufDepth);
-  assign chain_issue = !page_issue && busy_q && chain_req_mask_q != '0 && req_slot_free &&
-      chain_reserved_q != BufCountW'(ChainBufDepth);
-  assign chain_req_link = lowest_link(chain_req_mask_q);
+  assign pair_move = busy_q && pairs_fmt_valid && chain_reserved_q != BufCountW'(ChainBufDepth) &&
+      (!pairs_fmt_pair.has_chain || (!page_issue && req_slot_free));
+  assign chain_issue = pair_move && pairs_fmt_pair.has_chain;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -157,20 +173,9 @@ module bw_formatter
       fmt_bm_req.page <= walk_fmt_page;
     end else if (chain_issue) begin
       fmt_bm_req.kind <= RD_CHAIN;
-      fmt_bm_req.slot <= rec_q.slot;
-      fmt_bm_req.link <= chain_req_link;
+      fmt_bm_req.slot <= pairs_fmt_pair.slot;
+      fmt_bm_req.link <= pairs_fmt_pair.link;
       fmt_bm_req.page <= '0;
-    end
-  end
-
-  // Request chain descriptors in ascending link order
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chain_req_mask_q <= '0;
-    end else if (record_start) begin
-      chain_req_mask_q <= us_fmt_rec.chain_mask;
-    end else if (chain_issue) begin
-      chain_req_mask_q[chain_req_link] <= 1'b0;
     end
   end
 
@@ -178,7 +183,7 @@ module bw_formatter
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       page_reserved_q <= '0;
-    end else if (page_issue != emit_fmt_page_pop) begin
+    end else if (page_issue != filter_fmt_page_pop) begin
       page_reserved_q <= page_issue ? page_reserved_q + 1'b1 : page_reserved_q - 1'b1;
     end
   end
@@ -186,8 +191,8 @@ module bw_formatter
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chain_reserved_q <= '0;
-    end else if (chain_issue != walk_fmt_chain_pop) begin
-      chain_reserved_q <= chain_issue ? chain_reserved_q + 1'b1 : chain_reserved_q - 1'b1;
+    end else if (pair_move != walk_fmt_chain_pop) begin
+      chain_reserved_q <= pair_move ? chain_reserved_q + 1'b1 : chain_reserved_q - 1'b1;
     end
   end
 
@@ -195,10 +200,18 @@ module bw_formatter
   assign rsp_page = bm_fmt_rsp_valid && bm_fmt_rsp.kind == RD_PAGE;
   assign rsp_chain = bm_fmt_rsp_valid && bm_fmt_rsp.kind == RD_CHAIN;
 
+  // Stop an event walk at the first page that starts past the window
+  assign rsp_past_window = BoundW'(bm_fmt_rsp.desc.first_tick) >= rsp_tag.window.hi;
+  assign rsp_data_bad = bm_fmt_rsp.data_uncorrectable != '0;
+
   // Page buffer
-  assign rsp_page_info.data_bad = |bm_fmt_rsp.data_uncorrectable;
+  assign rsp_page_info.data_bad = rsp_data_bad;
   assign rsp_page_info.desc_bad = bm_fmt_rsp.desc_uncorrectable;
-  assign rsp_page_info.chain_end = bm_fmt_rsp.desc_uncorrectable || !bm_fmt_rsp.desc.next_valid;
+  assign rsp_page_info.chain_end = bm_fmt_rsp.desc_uncorrectable || !bm_fmt_rsp.desc.next_valid ||
+      rsp_past_window;
+  assign rsp_page_info.chain_last = rsp_page_info.chain_end || !rsp_tag.expects_next;
+  assign rsp_page_info.hits = rsp_tag.hits;
+  assign rsp_page_info.window = rsp_tag.window;
 
   always_ff @(posedge clk) begin
     if (rsp_page) begin
@@ -218,7 +231,7 @@ module bw_formatter
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       page_rd_ptr_q <= '0;
-    end else if (emit_fmt_page_pop) begin
+    end else if (filter_fmt_page_pop) begin
       page_rd_ptr_q <= page_rd_ptr_q + 1'b1;
     end
   end
@@ -226,7 +239,7 @@ module bw_formatter
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       page_count_q <= '0;
-    end else if (rsp_page != emit_fmt_page_pop) begin
+    end else if (rsp_page != filter_fmt_page_pop) begin
       page_count_q <= rsp_page ? page_count_q + 1'b1 : page_count_q - 1'b1;
     end
   end
@@ -240,31 +253,50 @@ module bw_formatter
       .PageBufDepth (PageBufDepth),
       .ChainBufDepth(ChainBufDepth)
   ) u_walk (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .fmt_walk_start          (record_start),
-      .fmt_walk_chain_mask     (us_fmt_rec.chain_mask),
-      .fmt_walk_truncated      (rec_q.flags.truncated),
-      .walk_fmt_page_valid     (walk_fmt_page_valid),
-      .walk_fmt_page_link      (walk_fmt_page_link),
-      .walk_fmt_page           (walk_fmt_page),
-      .fmt_walk_page_issue     (page_issue),
-      .fmt_walk_rsp_page       (rsp_page),
-      .fmt_walk_rsp_chain_end  (rsp_page_info.chain_end),
-      .fmt_walk_rsp_next_page  (bm_fmt_rsp.desc.next_page),
-      .fmt_walk_rsp_chain      (rsp_chain),
-      .fmt_walk_rsp_chain_desc (bm_fmt_rsp.chain),
-      .fmt_walk_rsp_desc_bad   (bm_fmt_rsp.desc_uncorrectable),
-      .walk_fmt_chain_pop      (walk_fmt_chain_pop),
-      .walk_fmt_chain_link     (walk_fmt_chain_link),
-      .walk_fmt_chain_hits     (walk_fmt_chain_hits),
-      .walk_fmt_chain_bad      (walk_fmt_chain_bad),
-      .walk_emit_block_valid   (walk_emit_block_valid),
-      .walk_emit_block_link    (walk_emit_block_link),
-      .walk_emit_block_hits    (walk_emit_block_hits),
-      .walk_emit_block_desc_bad(walk_emit_block_desc_bad),
-      .emit_walk_block_pop     (emit_walk_block_pop),
-      .walk_emit_chains_taken  (walk_emit_chains_taken)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .fmt_walk_truncated         (rec_truncated),
+      .fmt_walk_pairs_done        (pairs_fmt_done),
+      .fmt_walk_pair_push         (pair_move),
+      .fmt_walk_pair              (pairs_fmt_pair),
+      .walk_fmt_page_valid        (walk_fmt_page_valid),
+      .walk_fmt_page_link         (walk_fmt_page_link),
+      .walk_fmt_page              (walk_fmt_page),
+      .fmt_walk_page_issue        (page_issue),
+      .fmt_walk_rsp_page          (rsp_page),
+      .fmt_walk_rsp_chain_end     (rsp_page_info.chain_end),
+      .fmt_walk_rsp_next_page     (bm_fmt_rsp.desc.next_page),
+      .fmt_walk_rsp_chain         (rsp_chain),
+      .fmt_walk_rsp_chain_desc    (bm_fmt_rsp.chain),
+      .fmt_walk_rsp_desc_bad      (bm_fmt_rsp.desc_uncorrectable),
+      .fmt_walk_rsp_desc_corrected(bm_fmt_rsp.desc_corrected),
+      .walk_fmt_rsp_tag           (rsp_tag),
+      .walk_fmt_chain_pop         (walk_fmt_chain_pop),
+      .walk_fmt_chain_link        (walk_fmt_chain_link),
+      .walk_fmt_chain_hits        (walk_fmt_chain_hits),
+      .walk_fmt_chain_bad         (walk_fmt_chain_bad),
+      .walk_fmt_chain_corrected   (walk_fmt_chain_corrected),
+      .walk_fmt_chain_last        (walk_fmt_chain_last),
+      .walk_emit_block_valid      (walk_emit_block_valid),
+      .walk_emit_block            (walk_emit_block),
+      .emit_walk_block_pop        (emit_walk_block_pop),
+      .walk_emit_chains_taken     (walk_emit_chains_taken)
+  );
+
+  // Filter a whole page per cycle
+  bw_formatter_filter u_filter (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .fmt_filter_keep_all   (!rec_q.is_event),
+      .fmt_filter_page_valid (page_head_valid),
+      .fmt_filter_page_data  (page_head_data),
+      .fmt_filter_page_info  (page_head_info),
+      .filter_fmt_page_pop   (filter_fmt_page_pop),
+      .filter_emit_page_valid(filter_emit_page_valid),
+      .filter_emit_page_data (filter_emit_page_data),
+      .filter_emit_page_kept (filter_emit_page_kept),
+      .filter_emit_page_info (filter_emit_page_info),
+      .emit_filter_page_pop  (emit_fmt_page_pop)
   );
 
   // Report hits discarded with a truncated slice
@@ -272,7 +304,7 @@ module bw_formatter
     if (!rst_n) begin
       fmt_mon_trunc_valid <= 1'b0;
     end else begin
-      fmt_mon_trunc_valid <= walk_fmt_chain_pop && rec_q.flags.truncated;
+      fmt_mon_trunc_valid <= walk_fmt_chain_pop && rec_truncated;
     end
   end
 
@@ -292,31 +324,49 @@ module bw_formatter
       rec_hit_items_q <= '0;
       rec_blocks_q <= '0;
     end else if (walk_fmt_chain_pop) begin
-      rec_hit_items_q <= rec_hit_items_q + 32'(walk_fmt_chain_hits);
-      if (!rec_q.flags.truncated) begin
+      if (!rec_q.is_event) begin
+        rec_hit_items_q <= rec_hit_items_q + 32'(walk_fmt_chain_hits);
+      end
+      if (!rec_truncated && walk_fmt_chain_last) begin
         rec_blocks_q <= rec_blocks_q + 1'b1;
       end
     end
   end
 
-  // Collect uncorrectable errors and poisoned chains
+  // Collect errors per link, and the chains that must never be spliced back
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rec_poison_q  <= '0;
+      rec_poison_q <= '0;
+      rec_bad_links_q <= '0;
+      rec_fixed_links_q <= '0;
       rec_ecc_bad_q <= 1'b0;
+      rec_ecc_fixed_q <= 1'b0;
     end else if (record_start) begin
-      rec_poison_q  <= '0;
+      rec_poison_q <= '0;
+      rec_bad_links_q <= '0;
+      rec_fixed_links_q <= '0;
       rec_ecc_bad_q <= 1'b0;
+      rec_ecc_fixed_q <= 1'b0;
     end else begin
       if (walk_fmt_chain_pop && walk_fmt_chain_bad) begin
         rec_poison_q[walk_fmt_chain_link] <= 1'b1;
+        rec_bad_links_q[walk_fmt_chain_link] <= 1'b1;
         rec_ecc_bad_q <= 1'b1;
       end
-      if (emit_fmt_page_pop && page_head_info.desc_bad) begin
-        rec_poison_q[emit_fmt_block_link] <= 1'b1;
+      if (walk_fmt_chain_pop && walk_fmt_chain_corrected) begin
+        rec_fixed_links_q[walk_fmt_chain_link] <= 1'b1;
+        rec_ecc_fixed_q <= 1'b1;
       end
-      if (emit_fmt_page_pop && (page_head_info.desc_bad || page_head_info.data_bad)) begin
+      if (rsp_page && bm_fmt_rsp.desc_uncorrectable) begin
+        rec_poison_q[rsp_tag.link] <= 1'b1;
+      end
+      if (rsp_page && (bm_fmt_rsp.desc_uncorrectable || rsp_data_bad)) begin
+        rec_bad_links_q[rsp_tag.link] <= 1'b1;
         rec_ecc_bad_q <= 1'b1;
+      end
+      if (rsp_page && (bm_fmt_rsp.desc_corrected || bm_fmt_rsp.data_corrected)) begin
+        rec_fixed_links_q[rsp_tag.link] <= 1'b1;
+        rec_ecc_fixed_q <= 1'b1;
       end
     end
   end
@@ -324,35 +374,36 @@ module bw_formatter
   always_comb begin
     rec_flags_final = rec_q.flags;
     rec_flags_final.ecc_uncorrectable = rec_q.flags.ecc_uncorrectable || rec_ecc_bad_q;
+    rec_flags_final.ecc_corrected = rec_q.flags.ecc_corrected || rec_ecc_fixed_q;
   end
 
   // Build and send the beats
   bw_formatter_emit #(
       .BlockCountW(BlockCountW)
   ) u_emit (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .fmt_emit_start          (record_start),
-      .fmt_emit_end            (record_end),
-      .fmt_emit_rec            (rec_q),
-      .fmt_emit_flags          (rec_flags_final),
-      .fmt_emit_hit_items      (rec_hit_items_q),
-      .fmt_emit_blocks         (rec_blocks_q),
-      .walk_emit_block_valid   (walk_emit_block_valid),
-      .walk_emit_block_link    (walk_emit_block_link),
-      .walk_emit_block_hits    (walk_emit_block_hits),
-      .walk_emit_block_desc_bad(walk_emit_block_desc_bad),
-      .emit_walk_block_pop     (emit_walk_block_pop),
-      .walk_emit_chains_taken  (walk_emit_chains_taken),
-      .fmt_emit_page_valid     (page_head_valid),
-      .fmt_emit_page_data      (page_head_data),
-      .fmt_emit_page_chain_end (page_head_info.chain_end),
-      .emit_fmt_page_pop       (emit_fmt_page_pop),
-      .emit_fmt_block_link     (emit_fmt_block_link),
-      .fmt_us_tvalid           (fmt_us_tvalid),
-      .fmt_us_tdata            (fmt_us_tdata),
-      .fmt_us_tlast            (fmt_us_tlast),
-      .us_fmt_tready           (us_fmt_tready)
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .fmt_emit_start              (record_start),
+      .fmt_emit_end                (record_end),
+      .fmt_emit_rec                (rec_q),
+      .fmt_emit_flags              (rec_flags_final),
+      .fmt_emit_hit_items          (rec_hit_items_q),
+      .fmt_emit_blocks             (rec_blocks_q),
+      .fmt_emit_uncorrectable_links(rec_bad_links_q),
+      .fmt_emit_corrected_links    (rec_fixed_links_q),
+      .walk_emit_block_valid       (walk_emit_block_valid),
+      .walk_emit_block             (walk_emit_block),
+      .emit_walk_block_pop         (emit_walk_block_pop),
+      .walk_emit_chains_taken      (walk_emit_chains_taken),
+      .fmt_emit_page_valid         (filter_emit_page_valid),
+      .fmt_emit_page_data          (filter_emit_page_data),
+      .fmt_emit_page_kept          (filter_emit_page_kept),
+      .fmt_emit_page_info          (filter_emit_page_info),
+      .emit_fmt_page_pop           (emit_fmt_page_pop),
+      .fmt_us_tvalid               (fmt_us_tvalid),
+      .fmt_us_tdata                (fmt_us_tdata),
+      .fmt_us_tlast                (fmt_us_tlast),
+      .us_fmt_tready               (us_fmt_tready)
   );
 
   // Completion

@@ -2,6 +2,7 @@
 
 module bw_formatter_emit
   import bw_pkg::*;
+  import bw_formatter_pkg::*;
 #(
     parameter int unsigned BlockCountW = 8
 ) (
@@ -15,21 +16,21 @@ module bw_formatter_emit
     input rec_flags_t fmt_emit_flags,
     input logic [31:0] fmt_emit_hit_items,
     input logic [BlockCountW-1:0] fmt_emit_blocks,
+    input link_mask_t fmt_emit_uncorrectable_links,
+    input link_mask_t fmt_emit_corrected_links,
 
     // Block jobs
     input logic walk_emit_block_valid,
-    input link_t walk_emit_block_link,
-    input logic [ChainHitsW-1:0] walk_emit_block_hits,
-    input logic walk_emit_block_desc_bad,
+    input block_job_t walk_emit_block,
     output logic emit_walk_block_pop,
     input logic walk_emit_chains_taken,
 
-    // Page buffer head
+    // Filtered page
     input logic fmt_emit_page_valid,
     input page_data_t fmt_emit_page_data,
-    input logic fmt_emit_page_chain_end,
+    input page_hits_t fmt_emit_page_kept,
+    input page_info_t fmt_emit_page_info,
     output logic emit_fmt_page_pop,
-    output link_t emit_fmt_block_link,
 
     // Beats to the uplink
     output logic fmt_us_tvalid,
@@ -48,6 +49,7 @@ module bw_formatter_emit
     EMIT_IDLE,
     EMIT_HEADER,
     EMIT_BLOCKS,
+    EMIT_ERRORS,
     EMIT_LAST,
     EMIT_DRAIN
   } emit_state_e;
@@ -60,6 +62,8 @@ module bw_formatter_emit
   } beat_t;
 
   logic unused_rec_slot;
+  logic slice_blocks;
+  logic event_blocks;
 
   // Beat generator
   emit_state_e emit_state_q;
@@ -87,10 +91,41 @@ module bw_formatter_emit
   logic page_pop;
   logic header_fire;
   logic trailer_fire;
+  logic errors_fire;
   logic last_fire;
   logic [BeatW-1:0] header_beat;
   logic [ItemW-1:0] ctrl_item;
   logic [2**LinkW-1:0] dead_mask_padded;
+  logic [ItemW-1:0] trailer_hit_items;
+
+  // Event blocks, control item last
+  logic ev_carry_valid_q;
+  logic [ItemW-1:0] ev_carry_q;
+  page_hits_t ev_read_q;
+  logic ev_pages_done_q;
+  logic [ChainHitsW-1:0] ev_kept_q;
+  logic ev_page_bad_q;
+  logic ev_chain_bad_q;
+  logic [31:0] ev_total_q;
+  logic ev_wants_page;
+  logic ev_job_done;
+  page_hits_t ev_avail;
+  logic ev_take_one;
+  logic ev_take_two;
+  logic ev_to_carry;
+  logic ev_page_beat;
+  logic ev_ctrl_beat;
+  logic ev_page_step;
+  logic ev_job_step;
+  logic ev_fire;
+  logic ev_page_pop;
+  page_hits_t ev_read_next;
+  logic [PageHitsW-2:0] ev_second_index;
+  logic [ItemW-1:0] ev_first_item;
+  logic [ItemW-1:0] ev_second_item;
+  logic [ItemW-1:0] ev_ctrl_item;
+  logic [BeatW-1:0] ev_beat;
+  logic ev_all_done;
 
   // Output pipeline
   beat_t beat_s1_in;
@@ -106,20 +141,36 @@ module bw_formatter_emit
   logic [31:0] crc_q;
   logic [31:0] crc_beat_in;
   logic [31:0] crc_after_beat;
-  logic [31:0] crc_after_t2;
+  logic [31:0] crc_after_t4;
 
-  assign unused_rec_slot = ^{fmt_emit_rec.slot, fmt_emit_rec.slot_count, fmt_emit_rec.is_event,
-                             fmt_emit_rec.trigger_before};
+  assign unused_rec_slot = ^{
+    fmt_emit_rec.slot, fmt_emit_rec.slot_count, fmt_emit_page_info.hits, fmt_emit_page_info.window
+  };
+
+  assign event_blocks = emit_state_q == EMIT_BLOCKS && fmt_emit_rec.is_event;
+  assign slice_blocks = emit_state_q == EMIT_BLOCKS && !fmt_emit_rec.is_event;
 
   // Header beats
   always_comb begin
     unique case (emit_header_beat_q)
       2'd0: begin
         header_beat = {
-          fmt_emit_rec.slice_id, RecCodeHeader, 4'h0, RecFormatVersion, fmt_emit_rec.epoch
+          fmt_emit_rec.slice_id,
+          RecCodeHeader,
+          3'h0,
+          fmt_emit_rec.is_event,
+          RecFormatVersion,
+          fmt_emit_rec.epoch
         };
       end
-      2'd1: header_beat = {16'h0000, fmt_emit_rec.start[TimeW-1:32], fmt_emit_rec.start[31:0]};
+      2'd1: begin
+        header_beat = {
+          6'h00,
+          fmt_emit_rec.is_event ? fmt_emit_rec.trigger_before : trigger_ticks_t'(0),
+          fmt_emit_rec.start[TimeW-1:32],
+          fmt_emit_rec.start[31:0]
+        };
+      end
       2'd2: begin
         header_beat = {
           8'h00,
@@ -136,7 +187,8 @@ module bw_formatter_emit
           8'h00,
           fmt_emit_rec.dead_mask,
           8'h00,
-          fmt_emit_rec.flags.truncated ? link_mask_t'(0) : fmt_emit_rec.chain_mask
+          (fmt_emit_rec.flags.truncated && !fmt_emit_rec.is_event) ? link_mask_t'(0) :
+              fmt_emit_rec.chain_mask
         };
       end
     endcase
@@ -145,22 +197,23 @@ module bw_formatter_emit
   // Current block context, taken from the job queue on its first beat
   assign blk_start = !blk_active_q && walk_emit_block_valid;
   assign blk_carry = blk_start ? ctrl_item : blk_carry_q;
-  assign blk_remaining = blk_start ? walk_emit_block_hits : blk_remaining_q;
+  assign blk_remaining = blk_start ? walk_emit_block.hits : blk_remaining_q;
   assign blk_pair = blk_start ? '0 : blk_pair_q;
   assign blk_fill = blk_start ? 1'b0 : blk_fill_q;
-  assign blk_link = blk_start ? walk_emit_block_link : blk_link_q;
+  assign blk_link = blk_start ? walk_emit_block.link : blk_link_q;
 
   assign dead_mask_padded = {{(2 ** LinkW - NumLinks) {1'b0}}, fmt_emit_rec.dead_mask};
 
+  // A slice block leaves before its pages are read, so its error bits stay clear
   assign ctrl_item = {
     RecCodeLink,
     1'b0,
-    walk_emit_block_desc_bad,
     1'b0,
-    dead_mask_padded[walk_emit_block_link],
+    1'b0,
+    dead_mask_padded[walk_emit_block.link],
     3'b000,
-    walk_emit_block_link,
-    walk_emit_block_hits
+    walk_emit_block.link,
+    walk_emit_block.hits
   };
 
   // A beat holds the carried item and the even slot of the current pair
@@ -172,17 +225,18 @@ module bw_formatter_emit
   assign blk_remaining_next = blk_continues ? blk_remaining - ChainHitsW'(2) : '0;
   assign blk_all_done = !blk_active_q && !walk_emit_block_valid && walk_emit_chains_taken;
 
-  assign blk_fire = emit_state_q == EMIT_BLOCKS && s1_ready &&
+  assign blk_fire = slice_blocks && s1_ready &&
       (blk_active_q || walk_emit_block_valid) && (!blk_needs_page || fmt_emit_page_valid);
   assign page_pop = blk_fire && blk_needs_page &&
       (blk_pair == PairW'(HitsPerPage / 2 - 1) || blk_remaining <= ChainHitsW'(2));
 
-  assign emit_walk_block_pop = blk_fire && blk_start;
-  assign emit_fmt_page_pop = page_pop;
-  assign emit_fmt_block_link = blk_link;
+  assign emit_walk_block_pop = (blk_fire && blk_start) || (ev_job_step && ev_job_done);
+  assign emit_fmt_page_pop = page_pop || ev_page_pop;
 
   assign header_fire = emit_state_q == EMIT_HEADER && s1_ready;
-  assign trailer_fire = emit_state_q == EMIT_BLOCKS && s1_ready && blk_all_done;
+  assign trailer_fire = emit_state_q == EMIT_BLOCKS && s1_ready &&
+      (fmt_emit_rec.is_event ? ev_all_done : blk_all_done);
+  assign errors_fire = emit_state_q == EMIT_ERRORS && s1_ready;
   assign last_fire = emit_state_q == EMIT_LAST && s1_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -207,7 +261,111 @@ module bw_formatter_emit
       blk_link_q <= blk_link;
 
       // Pad the rest of a chain whose walk stopped early, so the block keeps its length
-      blk_fill_q <= blk_fill || (page_pop && fmt_emit_page_chain_end && blk_remaining_next != '0);
+      blk_fill_q <= blk_fill ||
+          (page_pop && fmt_emit_page_info.chain_end && blk_remaining_next != '0);
+    end
+  end
+
+  // Take kept hits from the page two at a time, or one beside the carried item
+  assign ev_wants_page = walk_emit_block_valid && walk_emit_block.has_pages && !ev_pages_done_q;
+  assign ev_job_done = !ev_wants_page;
+  assign ev_avail = fmt_emit_page_kept - ev_read_q;
+  assign ev_take_one = ev_carry_valid_q ? ev_avail != '0 : ev_avail == page_hits_t'(1);
+  assign ev_take_two = !ev_carry_valid_q && ev_avail > page_hits_t'(1);
+  assign ev_to_carry = !ev_carry_valid_q && ev_avail == page_hits_t'(1);
+  assign ev_page_beat = ev_take_two || (ev_carry_valid_q && ev_take_one);
+  assign ev_read_next = ev_read_q + (ev_take_two ? page_hits_t'(2) : page_hits_t'(ev_take_one));
+
+  // A page with nothing left to send goes in one cycle
+  assign ev_page_step = event_blocks && ev_wants_page && fmt_emit_page_valid &&
+      (!ev_page_beat || s1_ready);
+  assign ev_page_pop = ev_page_step && ev_read_next == fmt_emit_page_kept;
+
+  // Close the link with its control item once its last chain is done
+  assign ev_ctrl_beat = walk_emit_block.link_last;
+  assign ev_job_step = event_blocks && walk_emit_block_valid && ev_job_done &&
+      (!ev_ctrl_beat || s1_ready);
+  assign ev_fire = (ev_page_step && ev_page_beat) || (ev_job_step && ev_ctrl_beat);
+  assign ev_all_done = !walk_emit_block_valid && walk_emit_chains_taken;
+
+  assign ev_first_item = fmt_emit_page_data[ev_read_q[PageHitsW-2:0]*ItemW+:ItemW];
+  assign ev_second_index = ev_read_q[PageHitsW-2:0] + 1'b1;
+  assign ev_second_item = fmt_emit_page_data[ev_second_index*ItemW+:ItemW];
+
+  assign ev_ctrl_item = {
+    RecCodeLink,
+    1'b0,
+    ev_chain_bad_q || walk_emit_block.desc_bad,
+    ev_page_bad_q,
+    dead_mask_padded[walk_emit_block.link],
+    3'b000,
+    walk_emit_block.link,
+    ev_kept_q
+  };
+
+  always_comb begin
+    if (ev_job_step) begin
+      ev_beat = ev_carry_valid_q ? {ev_ctrl_item, ev_carry_q} : {PadItem, ev_ctrl_item};
+    end else if (ev_carry_valid_q) begin
+      ev_beat = {ev_first_item, ev_carry_q};
+    end else begin
+      ev_beat = {ev_second_item, ev_first_item};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_carry_valid_q <= 1'b0;
+      ev_carry_q <= '0;
+      ev_read_q <= '0;
+      ev_pages_done_q <= 1'b0;
+    end else if (fmt_emit_start) begin
+      ev_carry_valid_q <= 1'b0;
+      ev_read_q <= '0;
+      ev_pages_done_q <= 1'b0;
+    end else if (ev_page_step) begin
+      ev_carry_valid_q <= ev_to_carry || (ev_carry_valid_q && !ev_take_one);
+      if (ev_to_carry) begin
+        ev_carry_q <= ev_first_item;
+      end
+      ev_read_q <= ev_page_pop ? page_hits_t'(0) : ev_read_next;
+      if (ev_page_pop && fmt_emit_page_info.chain_last) begin
+        ev_pages_done_q <= 1'b1;
+      end
+    end else if (ev_job_step) begin
+      if (ev_ctrl_beat) begin
+        ev_carry_valid_q <= 1'b0;
+      end
+      ev_pages_done_q <= 1'b0;
+    end
+  end
+
+  // Count kept hits and errors per link and per record
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_kept_q <= '0;
+      ev_page_bad_q <= 1'b0;
+      ev_chain_bad_q <= 1'b0;
+      ev_total_q <= '0;
+    end else if (fmt_emit_start) begin
+      ev_kept_q <= '0;
+      ev_page_bad_q <= 1'b0;
+      ev_chain_bad_q <= 1'b0;
+      ev_total_q <= '0;
+    end else if (ev_page_pop) begin
+      ev_kept_q  <= ev_kept_q + ChainHitsW'(fmt_emit_page_kept);
+      ev_total_q <= ev_total_q + 32'(fmt_emit_page_kept);
+      if (fmt_emit_page_info.data_bad || fmt_emit_page_info.desc_bad) begin
+        ev_page_bad_q <= 1'b1;
+      end
+    end else if (ev_job_step) begin
+      if (ev_ctrl_beat) begin
+        ev_kept_q <= '0;
+        ev_page_bad_q <= 1'b0;
+        ev_chain_bad_q <= 1'b0;
+      end else if (walk_emit_block.desc_bad) begin
+        ev_chain_bad_q <= 1'b1;
+      end
     end
   end
 
@@ -234,6 +392,11 @@ module bw_formatter_emit
         end
         EMIT_BLOCKS: begin
           if (trailer_fire) begin
+            emit_state_q <= EMIT_ERRORS;
+          end
+        end
+        EMIT_ERRORS: begin
+          if (errors_fire) begin
             emit_state_q <= EMIT_LAST;
           end
         end
@@ -261,15 +424,21 @@ module bw_formatter_emit
       beat_s1_in.first = emit_header_beat_q == '0;
     end else if (blk_fire) begin
       beat_s1_in.data = {blk_high_item, blk_carry};
+    end else if (ev_fire) begin
+      beat_s1_in.data = ev_beat;
     end else if (trailer_fire) begin
-      beat_s1_in.data = {fmt_emit_hit_items, RecCodeTrailer, 12'h000, 8'h00, fmt_emit_flags};
+      beat_s1_in.data = {trailer_hit_items, RecCodeTrailer, 12'h000, 8'h00, fmt_emit_flags};
+    end else if (errors_fire) begin
+      beat_s1_in.data = {8'h00, fmt_emit_corrected_links, 8'h00, fmt_emit_uncorrectable_links};
     end else begin
       beat_s1_in.data = {32'h0000_0000, fmt_emit_rec.epoch, 8'h00, fmt_emit_blocks};
       beat_s1_in.last = 1'b1;
     end
   end
 
-  assign beat_s1_load = header_fire || blk_fire || trailer_fire || last_fire;
+  assign trailer_hit_items = fmt_emit_rec.is_event ? ev_total_q : fmt_emit_hit_items;
+  assign beat_s1_load = header_fire || blk_fire || ev_fire || trailer_fire || errors_fire ||
+      last_fire;
   assign s2_load = !beat_valid_s2 || us_fmt_tready;
   assign s1_ready = !beat_valid_s1 || s2_load;
   assign s1_to_s2 = beat_valid_s1 && s2_load;
@@ -301,10 +470,10 @@ module bw_formatter_emit
 
   bw_crc32 #(
       .DATA_W(ItemW)
-  ) u_crc_t2 (
+  ) u_crc_t4 (
       .crc_in (crc_q),
       .data   (beat_s1.data[ItemW-1:0]),
-      .crc_out(crc_after_t2)
+      .crc_out(crc_after_t4)
   );
 
   always_ff @(posedge clk) begin
@@ -313,7 +482,7 @@ module bw_formatter_emit
     end
   end
 
-  // Output stage, with the CRC placed in T3
+  // Output stage, with the CRC placed in T5
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_valid_s2 <= 1'b0;
@@ -324,7 +493,7 @@ module bw_formatter_emit
 
   always_ff @(posedge clk) begin
     if (s1_to_s2) begin
-      beat_data_s2 <= beat_s1.last ? {~crc_after_t2, beat_s1.data[ItemW-1:0]} : beat_s1.data;
+      beat_data_s2 <= beat_s1.last ? {~crc_after_t4, beat_s1.data[ItemW-1:0]} : beat_s1.data;
       beat_last_s2 <= beat_s1.last;
     end
   end

@@ -2,6 +2,7 @@
 
 module bw_formatter_walk
   import bw_pkg::*;
+  import bw_formatter_pkg::*;
 #(
     parameter int unsigned PageBufDepth = 4,
     parameter int unsigned ChainBufDepth = 4,
@@ -12,9 +13,12 @@ module bw_formatter_walk
     input logic rst_n,
 
     // Record
-    input logic fmt_walk_start,
-    input link_mask_t fmt_walk_chain_mask,
     input logic fmt_walk_truncated,
+    input logic fmt_walk_pairs_done,
+
+    // Chains in walk order, queued as their descriptor reads are issued
+    input logic  fmt_walk_pair_push,
+    input pair_t fmt_walk_pair,
 
     // Page reads
     output logic  walk_fmt_page_valid,
@@ -29,18 +33,20 @@ module bw_formatter_walk
     input logic fmt_walk_rsp_chain,
     input chain_desc_t fmt_walk_rsp_chain_desc,
     input logic fmt_walk_rsp_desc_bad,
+    input logic fmt_walk_rsp_desc_corrected,
+    output page_tag_t walk_fmt_rsp_tag,
 
     // Chain taken this cycle
     output logic walk_fmt_chain_pop,
     output link_t walk_fmt_chain_link,
     output logic [ChainHitsW-1:0] walk_fmt_chain_hits,
     output logic walk_fmt_chain_bad,
+    output logic walk_fmt_chain_corrected,
+    output logic walk_fmt_chain_last,
 
     // Block jobs
     output logic walk_emit_block_valid,
-    output link_t walk_emit_block_link,
-    output logic [ChainHitsW-1:0] walk_emit_block_hits,
-    output logic walk_emit_block_desc_bad,
+    output block_job_t walk_emit_block,
     input logic emit_walk_block_pop,
     output logic walk_emit_chains_taken
 );
@@ -57,22 +63,23 @@ module bw_formatter_walk
   // Chain descriptor as returned, with its ECC verdict
   typedef struct packed {
     logic desc_bad;
+    logic desc_corrected;
     chain_desc_t chain;
   } chain_entry_t;
 
-  // One block for the beat generator
-  typedef struct packed {
-    link_t link;
-    logic [ChainHitsW-1:0] hits;
-    logic desc_bad;
-  } block_job_t;
-
   // Chase tags
+  page_tag_t chase_tag_in;
+  page_tag_t chase_tag;
   logic chase_tag_valid;
-  logic [0:0] chase_tag;
   logic chase_tag_in_ready;
   logic [TagCountW-1:0] chase_tag_count;
   logic unused_buf_status;
+
+  // Chains waiting for the walker
+  logic pair_buf_valid;
+  logic pair_buf_in_ready;
+  pair_t pair_buf_out;
+  logic [ChainCountW-1:0] pair_buf_count;
 
   // Chain descriptor buffer
   chain_entry_t chain_buf_in;
@@ -85,9 +92,9 @@ module bw_formatter_walk
   walk_state_e walk_state_q;
   page_t walk_page_q;
   page_count_t walk_pages_left_q;
+  logic [ChainHitsW-1:0] walk_hits_left_q;
   link_t walk_link_q;
-  link_mask_t walk_pop_mask_q;
-  link_t walk_pop_link;
+  window_t walk_window_q;
   logic walk_take_chain;
   logic walk_chase_hit;
   logic walk_wants_page;
@@ -99,51 +106,66 @@ module bw_formatter_walk
 
   // Block jobs
   block_job_t block_buf_in;
-  block_job_t block_buf_out;
   logic block_buf_push;
   logic block_buf_in_ready;
   logic [BlockCountW-1:0] block_buf_count;
 
-  // Lowest set bit of a link mask
-  function automatic link_t lowest_link(input link_mask_t mask);
-    link_t index;
-    index = '0;
-    for (int link = NumLinks - 1; link >= 0; link--) begin
-      if (mask[link]) begin
-        index = link_t'(link);
-      end
-    end
-    return index;
-  endfunction
-
   // Mark the page reads whose next pointer the walker waits for
+  assign chase_tag_in.expects_next = walk_pages_left_q != page_count_t'(1);
+  assign chase_tag_in.hits = (walk_hits_left_q > ChainHitsW'(HitsPerPage)) ?
+      page_hits_t'(HitsPerPage) : page_hits_t'(walk_hits_left_q);
+  assign chase_tag_in.link = walk_link_q;
+  assign chase_tag_in.window = walk_window_q;
+
   bw_fifo #(
-      .WIDTH(1),
+      .WIDTH($bits(page_tag_t)),
       .DEPTH(PageBufDepth)
   ) u_chase_tags (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(fmt_walk_page_issue),
       .in_ready(chase_tag_in_ready),
-      .in_data(walk_pages_left_q != page_count_t'(1)),
+      .in_data(chase_tag_in),
       .out_valid(chase_tag_valid),
       .out_ready(fmt_walk_rsp_page),
       .out_data(chase_tag),
       .count(chase_tag_count)
   );
 
+  assign walk_fmt_rsp_tag = chase_tag;
+
   // The reservation counters of the lane already guarantee room in every buffer
   assign unused_buf_status = ^{
     chase_tag_valid,
     chase_tag_in_ready,
     chase_tag_count,
+    pair_buf_in_ready,
+    pair_buf_count,
+    pair_buf_out.slot,
     chain_buf_in_ready,
     chain_buf_count,
     block_buf_count
   };
 
+  // Chains in the order their descriptors return
+  bw_fifo #(
+      .WIDTH($bits(pair_t)),
+      .DEPTH(ChainBufDepth)
+  ) u_pair_buf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(fmt_walk_pair_push),
+      .in_ready(pair_buf_in_ready),
+      .in_data(fmt_walk_pair),
+      .out_valid(pair_buf_valid),
+      .out_ready(walk_take_chain),
+      .out_data(pair_buf_out),
+      .count(pair_buf_count)
+  );
+
   // Chain descriptor buffer
   assign chain_buf_in.desc_bad = fmt_walk_rsp_desc_bad;
+  assign chain_buf_in.desc_corrected = fmt_walk_rsp_desc_corrected;
   assign chain_buf_in.chain = fmt_walk_rsp_chain_desc;
 
   bw_fifo #(
@@ -156,33 +178,23 @@ module bw_formatter_walk
       .in_ready(chain_buf_in_ready),
       .in_data(chain_buf_in),
       .out_valid(chain_buf_valid),
-      .out_ready(walk_take_chain),
+      .out_ready(walk_take_chain && pair_buf_out.has_chain),
       .out_data(chain_buf_out),
       .count(chain_buf_count)
   );
 
-  // Take the next chain descriptor
-  assign walk_pop_link = lowest_link(walk_pop_mask_q);
-  assign walk_take_chain = walk_state_q == WALK_NEXT_CHAIN && chain_buf_valid &&
-      (fmt_walk_truncated || block_buf_in_ready);
-  assign walk_chain_bad = chain_buf_out.desc_bad;
-  assign walk_chain_hits = walk_chain_bad ? '0 : chain_buf_out.chain.hits;
+  // Take the next chain, and its descriptor when it has one
+  assign walk_take_chain = walk_state_q == WALK_NEXT_CHAIN && pair_buf_valid &&
+      (!pair_buf_out.has_chain || chain_buf_valid) && (fmt_walk_truncated || block_buf_in_ready);
+  assign walk_chain_bad = pair_buf_out.has_chain && chain_buf_out.desc_bad;
+  assign walk_chain_hits = (!pair_buf_out.has_chain || walk_chain_bad) ? '0 :
+      chain_buf_out.chain.hits;
 
   // Pages follow from the hit count, every page but the last being full
   assign walk_chain_pages = page_count_t'((17'(walk_chain_hits) + 17'd15) >> 4);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_pop_mask_q <= '0;
-    end else if (fmt_walk_start) begin
-      walk_pop_mask_q <= fmt_walk_chain_mask;
-    end else if (walk_take_chain) begin
-      walk_pop_mask_q[walk_pop_link] <= 1'b0;
-    end
-  end
-
   // Walk one chain at a time, issuing the next read straight from the response when possible
-  assign walk_chase_hit = walk_state_q == WALK_CHASE && fmt_walk_rsp_page && chase_tag[0];
+  assign walk_chase_hit = walk_state_q == WALK_CHASE && fmt_walk_rsp_page && chase_tag.expects_next;
   assign walk_wants_page = walk_state_q == WALK_ISSUE ||
       (walk_chase_hit && !fmt_walk_rsp_chain_end);
   assign walk_next_page = (walk_state_q == WALK_ISSUE) ? walk_page_q : fmt_walk_rsp_next_page;
@@ -223,14 +235,19 @@ module bw_formatter_walk
     if (!rst_n) begin
       walk_page_q <= '0;
       walk_pages_left_q <= '0;
+      walk_hits_left_q <= '0;
       walk_link_q <= '0;
+      walk_window_q <= '0;
     end else if (walk_take_chain) begin
       walk_page_q <= chain_buf_out.chain.head;
       walk_pages_left_q <= walk_chain_pages;
-      walk_link_q <= walk_pop_link;
+      walk_hits_left_q <= walk_chain_hits;
+      walk_link_q <= pair_buf_out.link;
+      walk_window_q <= pair_buf_out.window;
     end else begin
       if (fmt_walk_page_issue) begin
         walk_pages_left_q <= walk_pages_left_q - 1'b1;
+        walk_hits_left_q  <= walk_hits_left_q - ChainHitsW'(chase_tag_in.hits);
       end
       if (walk_chase_hit) begin
         walk_page_q <= fmt_walk_rsp_next_page;
@@ -243,15 +260,19 @@ module bw_formatter_walk
   assign walk_fmt_page = walk_next_page;
 
   assign walk_fmt_chain_pop = walk_take_chain;
-  assign walk_fmt_chain_link = walk_pop_link;
+  assign walk_fmt_chain_link = pair_buf_out.link;
   assign walk_fmt_chain_hits = walk_chain_hits;
   assign walk_fmt_chain_bad = walk_chain_bad;
+  assign walk_fmt_chain_corrected = pair_buf_out.has_chain && chain_buf_out.desc_corrected;
+  assign walk_fmt_chain_last = pair_buf_out.link_last;
 
-  // Queue one block per chain
+  // Queue one block job per chain
   assign block_buf_push = walk_take_chain && !fmt_walk_truncated;
-  assign block_buf_in.link = walk_pop_link;
+  assign block_buf_in.link = pair_buf_out.link;
   assign block_buf_in.hits = walk_chain_hits;
   assign block_buf_in.desc_bad = walk_chain_bad;
+  assign block_buf_in.has_pages = walk_chain_hits != '0;
+  assign block_buf_in.link_last = pair_buf_out.link_last;
 
   bw_fifo #(
       .WIDTH($bits(block_job_t)),
@@ -264,13 +285,10 @@ module bw_formatter_walk
       .in_data(block_buf_in),
       .out_valid(walk_emit_block_valid),
       .out_ready(emit_walk_block_pop),
-      .out_data(block_buf_out),
+      .out_data(walk_emit_block),
       .count(block_buf_count)
   );
 
-  assign walk_emit_block_link = block_buf_out.link;
-  assign walk_emit_block_hits = block_buf_out.hits;
-  assign walk_emit_block_desc_bad = block_buf_out.desc_bad;
-  assign walk_emit_chains_taken = walk_pop_mask_q == '0;
+  assign walk_emit_chains_taken = fmt_walk_pairs_done && !pair_buf_valid;
 
 endmodule

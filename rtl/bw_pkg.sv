@@ -64,7 +64,7 @@ package bw_pkg;
   localparam logic [3:0] RecCodeLink = 4'hC;
   localparam logic [3:0] RecCodePad = 4'hD;
   localparam logic [3:0] RecCodeTrailer = 4'hE;
-  localparam logic [7:0] RecFormatVersion = 8'h01;
+  localparam logic [7:0] RecFormatVersion = 8'h02;
   localparam int unsigned RecHeaderItems = 8;
 
   typedef logic [LinkW-1:0] link_t;
@@ -239,6 +239,8 @@ package bw_pkg;
     page_desc_t desc;
     logic [HitsPerPage/2-1:0] data_uncorrectable;
     logic desc_uncorrectable;
+    logic data_corrected;
+    logic desc_corrected;
   } rd_rsp_t;
 
   // Buffer occupancy and error reporting

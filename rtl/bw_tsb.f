@@ -24,7 +24,10 @@ bw_buffer_mgr_release.sv
 bw_buffer_mgr.sv
 bw_slice_table_latency.sv
 bw_slice_table.sv
+bw_formatter_pkg.sv
+bw_formatter_pairs.sv
 bw_formatter_walk.sv
+bw_formatter_filter.sv
 bw_formatter_emit.sv
 bw_formatter.sv
 bw_uplink_sched_slice.sv

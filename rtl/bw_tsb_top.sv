@@ -141,6 +141,9 @@ module bw_tsb_top
   lane_done_t [NumUplinks-1:0] fmt_st_done;
   logic [NumUplinks-1:0] fmt_mon_trunc_valid;
   trunc_count_t [NumUplinks-1:0] fmt_mon_trunc;
+  slot_t [NumUplinks-1:0] fmt_st_view_slot;
+  slot_view_t [NumUplinks-1:0] st_fmt_view;
+  logic unused_view_slot;
 
   // Configuration and monitor
   logic apb_cfg_req_valid;
@@ -319,6 +322,10 @@ module bw_tsb_top
       .st_mon_latency_ticks(st_mon_latency_ticks)
   );
 
+  // Tie off the slot views until the slice table answers lookups, because no event is dispatched yet
+  assign st_fmt_view = '0;
+  assign unused_view_slot = ^fmt_st_view_slot;
+
   // Formatter lanes, one per uplink
   for (genvar lane = 0; lane < NumUplinks; lane++) begin : g_lane
     bw_formatter u_formatter (
@@ -332,6 +339,8 @@ module bw_tsb_top
         .bm_fmt_req_ready(bm_fmt_req_ready[lane]),
         .bm_fmt_rsp_valid(bm_fmt_rsp_valid[lane]),
         .bm_fmt_rsp(bm_fmt_rsp[lane]),
+        .fmt_st_view_slot(fmt_st_view_slot[lane]),
+        .st_fmt_view(st_fmt_view[lane]),
         .fmt_us_tvalid(fmt_us_tvalid[lane]),
         .fmt_us_tdata(fmt_us_tdata[lane]),
         .fmt_us_tlast(fmt_us_tlast[lane]),

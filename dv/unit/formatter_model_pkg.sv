@@ -4,6 +4,8 @@ package formatter_model_pkg;
   import bw_pkg::*;
 
   localparam logic [31:0] ModelPadItem = 32'hD000_0000;
+  localparam logic [7:0] ModelFormatVersion = 8'h02;
+  localparam int unsigned MaxEventSlices = 4;
 
   // Bitwise reflected CRC-32 over items, each taken byte [7:0] first
   function automatic logic [31:0] model_crc32(input logic [31:0] items[$]);
@@ -26,23 +28,41 @@ package formatter_model_pkg;
     return crc ^ 32'hFFFF_FFFF;
   endfunction
 
+  // One covered slice as the slice table shows it
+  typedef struct {
+    tick_time_t start;
+    slice_ticks_t ticks;
+    link_mask_t chain_mask;
+    mode_e mode;
+  } model_view_t;
+
   // One dispatched record, its chains in the buffer model and its expected output
   class formatter_record;
     rec_t rec;
 
-    // Chains, per link
-    logic [31:0] hit_words[NumLinks][$];
-    page_t pages[NumLinks][$];
-    page_data_t page_data[NumLinks][$];
-    logic [HitsPerPage/2-1:0] page_data_bad[NumLinks][$];
-    bit page_desc_bad[NumLinks][$];
-    bit chain_bad[NumLinks];
+    // Covered slices, one for a slice record
+    model_view_t views[$];
+
+    // Chains, per covered slice and link
+    logic [31:0] hit_words[MaxEventSlices][NumLinks][$];
+    page_t pages[MaxEventSlices][NumLinks][$];
+    page_data_t page_data[MaxEventSlices][NumLinks][$];
+    logic [HitsPerPage/2-1:0] page_data_bad[MaxEventSlices][NumLinks][$];
+    bit page_desc_bad[MaxEventSlices][NumLinks][$];
+    bit page_corrected[MaxEventSlices][NumLinks][$];
+    bit chain_bad[MaxEventSlices][NumLinks];
+    bit chain_corrected[MaxEventSlices][NumLinks];
 
     // Expected output
     logic [BeatW-1:0] beats[$];
     link_mask_t poison_mask;
+    link_mask_t bad_links;
+    link_mask_t fixed_links;
     rec_flags_t final_flags;
     trunc_count_t trunc_reports[$];
+    int pages_expected;
+    int chains_expected;
+    int kept_hits;
 
     // Progress seen by the testbench
     int beats_seen;
@@ -50,9 +70,10 @@ package formatter_model_pkg;
     bit last_beat_left_lane;
     bit done_seen;
     int lane;
-    bit chain_read[NumLinks];
+    bit chain_read[MaxEventSlices][NumLinks];
     int first_block_cycle;
     int last_beat_cycle;
+    int start_cycle;
 
     function new();
       beats_seen = 0;
@@ -63,49 +84,207 @@ package formatter_model_pkg;
       poison_mask = '0;
       first_block_cycle = -1;
       last_beat_cycle = -1;
-      for (int link = 0; link < NumLinks; link++) begin
-        chain_bad[link]  = 0;
-        chain_read[link] = 0;
+      start_cycle = -1;
+      for (int slice = 0; slice < MaxEventSlices; slice++) begin
+        for (int link = 0; link < NumLinks; link++) begin
+          chain_bad[slice][link] = 0;
+          chain_corrected[slice][link] = 0;
+          chain_read[slice][link] = 0;
+        end
       end
     endfunction
 
     // Index of the first page whose descriptor cannot be trusted, or -1
-    function automatic int cut_page(int link);
-      for (int index = 0; index < page_desc_bad[link].size(); index++) begin
-        if (page_desc_bad[link][index]) begin
+    function automatic int cut_page(int slice, int link);
+      for (int index = 0; index < page_desc_bad[slice][link].size(); index++) begin
+        if (page_desc_bad[slice][link][index]) begin
           return index;
         end
       end
       return -1;
     endfunction
 
-    // Build the beats, done fields and truncation reports from the record format
-    function automatic void build();
-      logic [31:0] items[$];
-      logic [31:0] control;
-      int total_hits;
-      int block_count;
-      bit ecc_bad;
+    // Window bounds relative to a covered slice's start
+    function automatic longint window_low(int slice);
+      return longint'(rec.start) - longint'(views[slice].start);
+    endfunction
+
+    function automatic longint window_high(int slice);
+      return longint'(rec.start) + longint'(rec.ticks) - longint'(views[slice].start);
+    endfunction
+
+    // A covered slice is walked for a link when it is triggered and holds the link's chain
+    function automatic bit walks(int slice, int link);
+      return rec.is_event && views[slice].mode == MODE_TRIGGERED &&
+          views[slice].chain_mask[link] && rec.chain_mask[link];
+    endfunction
+
+    // Number of pages an event walk reads from one chain
+    function automatic int event_pages_read(int slice, int link);
+      longint high;
+      high = window_high(slice);
+      if (chain_bad[slice][link]) begin
+        return 0;
+      end
+      for (int page = 0; page < pages[slice][link].size(); page++) begin
+        if (page_desc_bad[slice][link][page] ||
+            longint'(page_data[slice][link][page][30:19]) >= high) begin
+          return page + 1;
+        end
+      end
+      return pages[slice][link].size();
+    endfunction
+
+    // Note the errors of one page read
+    function automatic void page_errors(int slice, int link, int page, ref bit block_bad);
+      if (page_data_bad[slice][link][page] != '0 || page_desc_bad[slice][link][page]) begin
+        bad_links[link] = 1'b1;
+        block_bad = 1;
+      end
+      if (page_desc_bad[slice][link][page]) begin
+        poison_mask[link] = 1'b1;
+      end
+      if (page_corrected[slice][link][page]) begin
+        fixed_links[link] = 1'b1;
+      end
+    endfunction
+
+    // Note the errors of one chain descriptor read
+    function automatic void chain_errors(int slice, int link);
+      if (chain_bad[slice][link]) begin
+        bad_links[link]   = 1'b1;
+        poison_mask[link] = 1'b1;
+      end
+      if (chain_corrected[slice][link]) begin
+        fixed_links[link] = 1'b1;
+      end
+    endfunction
+
+    // Kept hits, control item and pad of one event block
+    function automatic int event_block(int link, ref logic [31:0] items[$]);
+      bit chain_err;
+      bit page_err;
+      int kept;
+      int read;
+      longint low;
+      longint high;
+      logic [31:0] word;
+      longint tick;
+      int valid;
+
+      chain_err = 0;
+      page_err = 0;
+      kept = 0;
+      for (int slice = 0; slice < views.size(); slice++) begin
+        if (!walks(slice, link)) begin
+          continue;
+        end
+        chains_expected++;
+        chain_errors(slice, link);
+        if (chain_bad[slice][link]) begin
+          chain_err = 1;
+          continue;
+        end
+        low  = window_low(slice);
+        high = window_high(slice);
+        read = event_pages_read(slice, link);
+        pages_expected += read;
+        for (int page = 0; page < read; page++) begin
+          page_errors(slice, link, page, page_err);
+          valid = hit_words[slice][link].size() - page * HitsPerPage;
+          valid = (valid > HitsPerPage) ? HitsPerPage : valid;
+          for (int slot = 0; slot < valid; slot++) begin
+            word = page_data[slice][link][page][32*slot+:32];
+            tick = longint'(word[30:19]);
+            if (tick >= low && tick < high) begin
+              items.push_back({1'b0, tick_t'(tick - low), word[18:0]});
+              kept++;
+            end
+          end
+        end
+      end
+      items.push_back({
+                      RecCodeLink,
+                      1'b0,
+                      chain_err,
+                      page_err,
+                      rec.dead_mask[link],
+                      3'b000,
+                      link_t'(link),
+                      16'(kept)
+                      });
+      if (kept % 2 == 0) begin
+        items.push_back(ModelPadItem);
+      end
+      kept_hits += kept;
+      return kept;
+    endfunction
+
+    // Control item, hits and pad of one slice block
+    function automatic int slice_block(int link, ref logic [31:0] items[$]);
       int cut;
       int hits;
       int last_read_page;
+      bit block_bad;
+
+      chains_expected++;
+      chain_errors(0, link);
+      hits = chain_bad[0][link] ? 0 : hit_words[0][link].size();
+      if (rec.flags.truncated) begin
+        trunc_reports.push_back('{link: link_t'(link), hits: 16'(hits)});
+        return hits;
+      end
+
+      items.push_back({RecCodeLink, 3'b000, rec.dead_mask[link], 3'b000, link_t'(link), 16'(hits)});
+      cut = chain_bad[0][link] ? -1 : cut_page(0, link);
+      last_read_page = (cut >= 0) ? cut : pages[0][link].size() - 1;
+      if (!chain_bad[0][link]) begin
+        for (int page = 0; page <= last_read_page; page++) begin
+          page_errors(0, link, page, block_bad);
+          pages_expected++;
+        end
+      end
+      for (int hit = 0; hit < hits; hit++) begin
+        if (cut >= 0 && hit / HitsPerPage > cut) begin
+          items.push_back(ModelPadItem);
+        end else begin
+          items.push_back(hit_words[0][link][hit]);
+        end
+      end
+      if (hits % 2 == 0) begin
+        items.push_back(ModelPadItem);
+      end
+      return hits;
+    endfunction
+
+    // Build the beats, done fields and truncation reports from the record format
+    function automatic void build();
+      logic [31:0] items[$];
+      int total_hits;
+      int block_count;
+      bit slice_truncated;
 
       items.delete();
       trunc_reports.delete();
       beats.delete();
       poison_mask = '0;
-      ecc_bad = 0;
+      bad_links = '0;
+      fixed_links = '0;
       total_hits = 0;
       block_count = 0;
+      pages_expected = 0;
+      chains_expected = 0;
+      kept_hits = 0;
+      slice_truncated = rec.flags.truncated && !rec.is_event;
 
       // Header
-      items.push_back({RecCodeHeader, 4'h0, RecFormatVersion, rec.epoch});
+      items.push_back({RecCodeHeader, 3'h0, rec.is_event, ModelFormatVersion, rec.epoch});
       items.push_back(rec.slice_id);
       items.push_back(rec.start[31:0]);
-      items.push_back({16'h0000, rec.start[47:32]});
+      items.push_back({6'h00, rec.is_event ? rec.trigger_before : 10'h000, rec.start[47:32]});
       items.push_back({rec.mode, rec.uplinks, 7'h00, rec.ticks, rec.flags});
       items.push_back({8'h00, rec.link_mask});
-      items.push_back({8'h00, rec.flags.truncated ? link_mask_t'(0) : rec.chain_mask});
+      items.push_back({8'h00, slice_truncated ? link_mask_t'(0) : rec.chain_mask});
       items.push_back({8'h00, rec.dead_mask});
 
       // Link blocks, or only counts for a truncated slice
@@ -113,61 +292,28 @@ package formatter_model_pkg;
         if (!rec.chain_mask[link]) begin
           continue;
         end
-        hits = chain_bad[link] ? 0 : hit_words[link].size();
-        if (chain_bad[link]) begin
-          poison_mask[link] = 1'b1;
-          ecc_bad = 1;
+        if (rec.is_event) begin
+          total_hits += event_block(link, items);
+        end else begin
+          total_hits += slice_block(link, items);
         end
-        total_hits += hits;
-        if (rec.flags.truncated) begin
-          trunc_reports.push_back('{link: link_t'(link), hits: 16'(hits)});
-          continue;
-        end
-
-        block_count++;
-        control = {
-          RecCodeLink,
-          1'b0,
-          chain_bad[link],
-          1'b0,
-          rec.dead_mask[link],
-          3'b000,
-          link_t'(link),
-          16'(hits)
-        };
-        items.push_back(control);
-        cut = chain_bad[link] ? -1 : cut_page(link);
-        last_read_page = (cut >= 0) ? cut : pages[link].size() - 1;
-        if (cut >= 0) begin
-          poison_mask[link] = 1'b1;
-          ecc_bad = 1;
-        end
-        if (!chain_bad[link]) begin
-          for (int page = 0; page <= last_read_page; page++) begin
-            if (page_data_bad[link][page] != '0) begin
-              ecc_bad = 1;
-            end
-          end
-        end
-        for (int hit = 0; hit < hits; hit++) begin
-          if (cut >= 0 && hit / HitsPerPage > cut) begin
-            items.push_back(ModelPadItem);
-          end else begin
-            items.push_back(hit_words[link][hit]);
-          end
-        end
-        if (hits % 2 == 0) begin
-          items.push_back(ModelPadItem);
+        if (!slice_truncated) begin
+          block_count++;
         end
       end
 
       // Trailer
       final_flags = rec.flags;
-      if (ecc_bad) begin
+      if (bad_links != '0) begin
         final_flags.ecc_uncorrectable = 1'b1;
       end
-      items.push_back({RecCodeTrailer, 12'h000, 8'h00, final_flags});
+      if (fixed_links != '0) begin
+        final_flags.ecc_corrected = 1'b1;
+      end
+      items.push_back({RecCodeTrailer, 20'h00000, final_flags});
       items.push_back(32'(total_hits));
+      items.push_back({8'h00, bad_links});
+      items.push_back({8'h00, fixed_links});
       items.push_back({rec.epoch, 8'h00, 8'(block_count)});
       items.push_back(model_crc32(items));
 

@@ -25,6 +25,8 @@ module tb_buffer_mgr;
     page_desc_t desc;
     logic [CodewordsPerPage-1:0] data_unc;
     logic desc_unc;
+    logic data_cor;
+    logic desc_cor;
     slot_t owner;
   } lane_op_t;
 
@@ -293,6 +295,15 @@ module tb_buffer_mgr;
           rsp.desc_uncorrectable,
           op.desc_unc
           ));
+    check(rsp.data_corrected == op.data_cor && rsp.desc_corrected == op.desc_cor, $sformatf(
+          "lane %0d page %0d corrected flags %b%b, expected %b%b",
+          lane,
+          op.req.page,
+          rsp.data_corrected,
+          rsp.desc_corrected,
+          op.data_cor,
+          op.desc_cor
+          ));
     for (int codeword = 0; codeword < CodewordsPerPage; codeword++) begin
       if (!op.data_unc[codeword]) begin
         check(rsp.data[codeword*64+:64] == op.data[codeword*64+:64], $sformatf(
@@ -534,7 +545,8 @@ module tb_buffer_mgr;
   endtask
 
   task automatic queue_page_read(int lane, slot_t owner, page_t page,
-                                 logic [CodewordsPerPage-1:0] data_unc = '0, logic desc_unc = 1'b0);
+                                 logic [CodewordsPerPage-1:0] data_unc = '0, logic desc_unc = 1'b0,
+                                 logic data_cor = 1'b0, logic desc_cor = 1'b0);
     lane_op_t op;
     op = '0;
     op.req.kind = RD_PAGE;
@@ -545,6 +557,8 @@ module tb_buffer_mgr;
     op.desc = page_desc_m[page];
     op.data_unc = data_unc;
     op.desc_unc = desc_unc;
+    op.data_cor = data_cor;
+    op.desc_cor = desc_cor;
     op.owner = owner;
     reads_pending[owner]++;
     lane_q[lane].push_back(op);
@@ -988,7 +1002,7 @@ module tb_buffer_mgr;
 
     // Single data bit
     flip_data_bit(pages[0], 2, 17);
-    queue_page_read(1, 5'd3, pages[0]);
+    queue_page_read(1, 5'd3, pages[0], '0, 1'b0, 1'b1);
     wait_reads(5'd3);
     expected.push_back('{corrected: 1'b1, uncorrectable: 1'b0, page: pages[0]});
 
@@ -1001,19 +1015,19 @@ module tb_buffer_mgr;
 
     // Single descriptor bit, then a check bit
     flip_desc_bit(pages[2], 4);
-    queue_page_read(3, 5'd3, pages[2]);
+    queue_page_read(3, 5'd3, pages[2], '0, 1'b0, 1'b0, 1'b1);
     wait_reads(5'd3);
     expected.push_back('{corrected: 1'b1, uncorrectable: 1'b0, page: pages[2]});
     flip_desc_bit(pages[2], 4);
     flip_desc_bit(pages[2], 35);
-    queue_page_read(0, 5'd3, pages[2]);
+    queue_page_read(0, 5'd3, pages[2], '0, 1'b0, 1'b0, 1'b1);
     wait_reads(5'd3);
     expected.push_back('{corrected: 1'b1, uncorrectable: 1'b0, page: pages[2]});
 
     // Double descriptor bits next to a corrected data word
     flip_desc_bit(pages[0], 1);
     flip_desc_bit(pages[0], 20);
-    queue_page_read(0, 5'd3, pages[0], '0, 1'b1);
+    queue_page_read(0, 5'd3, pages[0], '0, 1'b1, 1'b1);
     queue_chain_read(0, 5'd3, 5'd5);
     wait_reads(5'd3);
     expected.push_back('{corrected: 1'b1, uncorrectable: 1'b1, page: pages[0]});
@@ -1060,7 +1074,7 @@ module tb_buffer_mgr;
     lane_gap = 0;
     for (int lane = 0; lane < Lanes; lane++) begin
       foreach (pages[index]) begin
-        queue_page_read(lane, 5'd12, pages[(index+8*lane)%pages.size()]);
+        queue_page_read(lane, 5'd12, pages[(index+8*lane)%pages.size()], '0, 1'b0, 1'b1);
       end
     end
     reads = Lanes * pages.size();

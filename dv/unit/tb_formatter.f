@@ -1,7 +1,10 @@
 ../../rtl/bw_pkg.sv
 ../../rtl/bw_fifo.sv
 ../../rtl/bw_crc32.sv
+../../rtl/bw_formatter_pkg.sv
+../../rtl/bw_formatter_pairs.sv
 ../../rtl/bw_formatter_walk.sv
+../../rtl/bw_formatter_filter.sv
 ../../rtl/bw_formatter_emit.sv
 ../../rtl/bw_formatter.sv
 ../../rtl/bw_uplink_sched_slice.sv

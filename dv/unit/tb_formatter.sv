@@ -37,6 +37,10 @@ module tb_formatter;
   logic [NumUplinks-1:0] fmt_mon_trunc_valid;
   trunc_count_t [NumUplinks-1:0] fmt_mon_trunc;
 
+  // Slot lookups
+  slot_t [NumUplinks-1:0] fmt_st_view_slot;
+  slot_view_t [NumUplinks-1:0] st_fmt_view;
+
   // Uplinks
   logic [NumUplinks-1:0][BeatW-1:0] up_tdata;
   logic [NumUplinks-1:0] up_tvalid;
@@ -56,11 +60,18 @@ module tb_formatter;
   int chain_bad_percent;
   int desc_bad_percent;
   int data_bad_percent;
+  int corrected_percent;
+  int event_percent;
+  int event_slices_max;
+  int streaming_view_percent;
+  int edge_hit_percent;
+  int event_ticks_max;
   int hits_max;
   int hits_min;
   int links_max;
   int uplinks_choice;
   bit measure_throughput;
+  bit measure_events;
   bit xoff_directed;
 
   // Bookkeeping
@@ -78,6 +89,18 @@ module tb_formatter;
   int stall_cycles_total;
   int throughput_records;
   int xoff_rise_starts;
+  int event_records;
+  int event_slices_seen[MaxEventSlices+1];
+  int streaming_views;
+  int whole_short_slices;
+  int edge_start_hits;
+  int edge_end_hits;
+  int empty_window_chains;
+  int fixed_records;
+  int event_pages_total;
+  int event_cycles_total;
+  int event_budget_total;
+  int slot_wraps;
   slice_id_t next_slice_id;
   epoch_t current_epoch;
   logic [2:0] current_uplinks;
@@ -90,6 +113,7 @@ module tb_formatter;
   formatter_record page_owner[int];
   int page_link[int];
   int page_index[int];
+  int page_slice[int];
   int free_pages[$];
 
   logic [NumUplinks-1:0] lane_busy;
@@ -137,6 +161,8 @@ module tb_formatter;
         .bm_fmt_req_ready(bm_fmt_req_ready[lane]),
         .bm_fmt_rsp_valid(bm_fmt_rsp_valid[lane]),
         .bm_fmt_rsp(bm_fmt_rsp[lane]),
+        .fmt_st_view_slot(fmt_st_view_slot[lane]),
+        .st_fmt_view(st_fmt_view[lane]),
         .fmt_us_tvalid(fmt_us_tvalid[lane]),
         .fmt_us_tdata(fmt_us_tdata[lane]),
         .fmt_us_tlast(fmt_us_tlast[lane]),
@@ -165,12 +191,159 @@ module tb_formatter;
 
   // Hand a page back to the pool
   function automatic void free_record(input formatter_record record);
-    for (int link = 0; link < NumLinks; link++) begin
-      for (int index = 0; index < record.pages[link].size(); index++) begin
-        page_owner.delete(int'(record.pages[link][index]));
-        free_pages.push_back(int'(record.pages[link][index]));
+    for (int slice = 0; slice < MaxEventSlices; slice++) begin
+      for (int link = 0; link < NumLinks; link++) begin
+        for (int index = 0; index < record.pages[slice][link].size(); index++) begin
+          page_owner.delete(int'(record.pages[slice][link][index]));
+          free_pages.push_back(int'(record.pages[slice][link][index]));
+        end
       end
     end
+  endfunction
+
+  // Store one chain of sorted ticks as pages with random faults
+  function automatic void place_chain(input formatter_record record, input int slice,
+                                      input int link, input int ticks[$]);
+    int page_total;
+    page_t page;
+    page_data_t data;
+    int hit;
+
+    foreach (ticks[index]) begin
+      record.hit_words[slice][link].push_back({1'b0, tick_t'(ticks[index]), payload_t'($urandom())
+                                              });
+    end
+    record.chain_bad[slice][link] = percent(chain_bad_percent);
+    record.chain_corrected[slice][link] = percent(corrected_percent);
+    page_total = (ticks.size() + HitsPerPage - 1) / HitsPerPage;
+    for (int index = 0; index < page_total; index++) begin
+      page = page_t'(free_pages.pop_front());
+      record.pages[slice][link].push_back(page);
+      page_owner[int'(page)] = record;
+      page_link[int'(page)]  = link;
+      page_index[int'(page)] = index;
+      page_slice[int'(page)] = slice;
+      record.page_desc_bad[slice][link].push_back(percent(desc_bad_percent));
+      record.page_data_bad[slice][link].push_back(percent(data_bad_percent
+                                                  ) ? 8'(1 << $urandom_range(7, 0)) : 8'h00);
+      record.page_corrected[slice][link].push_back(percent(corrected_percent));
+      for (int slot = 0; slot < HitsPerPage; slot++) begin
+        hit = index * HitsPerPage + slot;
+        data[32*slot+:32] = (hit < ticks.size()) ? record.hit_words[slice][link][hit] : $urandom();
+      end
+      record.page_data[slice][link].push_back(data);
+    end
+  endfunction
+
+  // Sorted hit ticks inside a slice, with optional ticks placed on given edges
+  function automatic void draw_ticks(input int slice_ticks, input int count, input int edges[$],
+                                     ref int ticks[$]);
+    ticks.delete();
+    for (int hit = 0; hit < count; hit++) begin
+      ticks.push_back($urandom_range(slice_ticks - 1, 0));
+    end
+    foreach (edges[index]) begin
+      if (edges[index] >= 0 && edges[index] < slice_ticks && percent(edge_hit_percent)) begin
+        ticks.push_back(edges[index]);
+      end
+    end
+    ticks.sort();
+  endfunction
+
+  // Make an event over consecutive covered slices, with views, chains and faults
+  function automatic formatter_record make_event(input formatter_record record);
+    int slices;
+    int first_offset;
+    int length;
+    int span;
+    int covered_start;
+    int ticks[$];
+    int edges[$];
+    int hits;
+    longint low;
+    longint high;
+    model_view_t view;
+    bit any_kept;
+
+    slices = $urandom_range(event_slices_max, 1);
+    record.rec.is_event = 1'b1;
+    record.rec.slot_count = slot_count_t'(slices);
+    record.rec.mode = MODE_TRIGGERED;
+    record.rec.trigger_before = trigger_ticks_t'($urandom());
+
+    // Consecutive slices, the inner ones wholly inside the window
+    covered_start = 0;
+    for (int slice = 0; slice < slices; slice++) begin
+      view.start = (slice == 0) ? {$urandom_range(16'hFFFF, 0), $urandom()} :
+          record.views[slice-1].start + tick_time_t'(record.views[slice-1].ticks);
+      view.ticks = slice_ticks_t'($urandom_range(event_ticks_max, MinSliceTicks));
+      if (slice > 0 && slice < slices - 1 && percent(50)) begin
+        view.ticks = slice_ticks_t'(MinSliceTicks);
+        whole_short_slices++;
+      end
+      view.mode = (slices > 1 && percent(streaming_view_percent)) ? MODE_STREAMING : MODE_TRIGGERED;
+      view.chain_mask = '0;
+      record.views.push_back(view);
+    end
+    if (slices == 1) begin
+      first_offset = $urandom_range(int'(record.views[0].ticks) - 1, 0);
+      length = $urandom_range(int'(record.views[0].ticks) - first_offset, 1);
+    end else begin
+      first_offset = $urandom_range(int'(record.views[0].ticks) - 1, 0);
+      span = 0;
+      for (int slice = 0; slice < slices - 1; slice++) begin
+        span += int'(record.views[slice].ticks);
+      end
+      length = span - first_offset + $urandom_range(int'(record.views[slices-1].ticks), 1);
+    end
+    record.rec.start = record.views[0].start + tick_time_t'(first_offset);
+    record.rec.ticks = slice_ticks_t'(length);
+
+    // Chains per covered slice; the event's links are those with a chain in a triggered slice
+    record.rec.chain_mask = '0;
+    for (int slice = 0; slice < slices; slice++) begin
+      if (record.views[slice].mode == MODE_STREAMING) begin
+        streaming_views++;
+      end
+      for (int pick = $urandom_range(links_max, 0); pick > 0; pick--) begin
+        record.views[slice].chain_mask[$urandom_range(NumLinks-1, 0)] = 1'b1;
+      end
+      record.views[slice].chain_mask &= record.rec.link_mask;
+      if (record.views[slice].mode == MODE_TRIGGERED) begin
+        record.rec.chain_mask |= record.views[slice].chain_mask;
+      end
+    end
+    for (int slice = 0; slice < slices; slice++) begin
+      low  = longint'(record.rec.start) - longint'(record.views[slice].start);
+      high = low + longint'(record.rec.ticks);
+      edges.delete();
+      edges.push_back(int'(low));
+      edges.push_back(int'(high) - 1);
+      edges.push_back(int'(high));
+      for (int link = 0; link < NumLinks; link++) begin
+        if (!record.views[slice].chain_mask[link]) begin
+          continue;
+        end
+        hits = $urandom_range(hits_max, hits_min);
+        draw_ticks(int'(record.views[slice].ticks), hits, edges, ticks);
+        any_kept = 0;
+        foreach (ticks[index]) begin
+          edge_start_hits += (ticks[index] == low);
+          edge_end_hits += (ticks[index] == high - 1 || ticks[index] == high);
+          any_kept |= ticks[index] >= low && ticks[index] < high;
+        end
+        if (!any_kept && record.walks(slice, link)) begin
+          empty_window_chains++;
+        end
+        place_chain(record, slice, link, ticks);
+      end
+    end
+    if (int'(record.rec.slot) + slices > NumSlots) begin
+      slot_wraps++;
+    end
+    event_slices_seen[slices]++;
+    event_records++;
+    return record;
   endfunction
 
   // Make a record with random chains and faults, and place its pages
@@ -178,16 +351,18 @@ module tb_formatter;
     formatter_record record;
     int hits;
     int tick;
-    int page_total;
     int links;
-    page_t page;
-    page_desc_t desc;
+    int ticks[$];
+    model_view_t view;
 
     record = new();
     if (percent(10)) begin
       current_epoch   = current_epoch + 1'b1;
       current_uplinks = (uplinks_choice != 0) ? 3'(uplinks_choice) : (percent(50) ? 3'd2 : 3'd4);
     end
+    record.rec.is_event = 1'b0;
+    record.rec.slot_count = slot_count_t'(1);
+    record.rec.trigger_before = trigger_ticks_t'($urandom());
     record.rec.slot = slot_t'(next_slice_id);
     record.rec.slice_id = next_slice_id;
     next_slice_id = next_slice_id + 1'b1;
@@ -214,47 +389,48 @@ module tb_formatter;
       truncated_records++;
     end
 
-    // Hits in time order, then pages of 16
-    for (int link = 0; link < NumLinks; link++) begin
-      if (!record.rec.chain_mask[link]) begin
-        continue;
-      end
-      hits = $urandom_range(hits_max, hits_min);
-      tick = $urandom_range(int'(record.rec.ticks) / 2, 0);
-      for (int hit = 0; hit < hits; hit++) begin
-        record.hit_words[link].push_back({1'b0, tick_t'(tick), payload_t'($urandom())});
-        if (tick < int'(record.rec.ticks) - 1 && percent(40)) begin
-          tick++;
+    if (percent(event_percent)) begin
+      void'(make_event(record));
+    end else begin
+      view.start = record.rec.start;
+      view.ticks = record.rec.ticks;
+      view.chain_mask = record.rec.chain_mask;
+      view.mode = MODE_STREAMING;
+      record.views.push_back(view);
+
+      // Hits in time order, then pages of 16
+      for (int link = 0; link < NumLinks; link++) begin
+        if (!record.rec.chain_mask[link]) begin
+          continue;
         end
-      end
-      record.chain_bad[link] = percent(chain_bad_percent);
-      page_total = (hits + HitsPerPage - 1) / HitsPerPage;
-      for (int index = 0; index < page_total; index++) begin
-        page = page_t'(free_pages.pop_front());
-        record.pages[link].push_back(page);
-        page_owner[int'(page)] = record;
-        page_link[int'(page)]  = link;
-        page_index[int'(page)] = index;
-        record.page_desc_bad[link].push_back(percent(desc_bad_percent));
-        record.page_data_bad[link].push_back(percent(data_bad_percent) ? 8'(1 << $urandom_range(7, 0
-                                             )) : 8'h00);
-      end
-      for (int index = 0; index < page_total; index++) begin
-        page_data_t data;
-        for (int slot = 0; slot < HitsPerPage; slot++) begin
-          int hit;
-          hit = index * HitsPerPage + slot;
-          data[32*slot+:32] = (hit < hits) ? record.hit_words[link][hit] : $urandom();
+        hits = $urandom_range(hits_max, hits_min);
+        tick = $urandom_range(int'(record.rec.ticks) / 2, 0);
+        ticks.delete();
+        for (int hit = 0; hit < hits; hit++) begin
+          ticks.push_back(tick);
+          if (tick < int'(record.rec.ticks) - 1 && percent(40)) begin
+            tick++;
+          end
         end
-        record.page_data[link].push_back(data);
+        place_chain(record, 0, link, ticks);
       end
     end
     record.build();
     if (record.poison_mask != '0) begin
       poisoned_records++;
     end
+    if (record.fixed_links != '0) begin
+      fixed_records++;
+    end
     records_made++;
     return record;
+  endfunction
+
+  // Covered slice index of a slot, or -1
+  function automatic int covered_index(input formatter_record record, input slot_t slot);
+    int index;
+    index = int'(slot_t'(slot - record.rec.slot));
+    return (index < int'(record.rec.slot_count)) ? index : -1;
   endfunction
 
   // Answer one read from the chains of the lane's record
@@ -264,6 +440,7 @@ module tb_formatter;
     formatter_record owner;
     int link;
     int index;
+    int slice;
 
     response = '0;
     response.kind = request.kind;
@@ -272,27 +449,39 @@ module tb_formatter;
       fail($sformatf("lane %0d read while it holds no record", lane));
       return response;
     end
-    if (request.slot != record.rec.slot) begin
-      fail($sformatf(
-           "lane %0d read slot %0d, record is in slot %0d", lane, request.slot, record.rec.slot));
-    end
     checks++;
 
     if (request.kind == RD_CHAIN) begin
-      link = int'(request.link);
-      if (!record.rec.chain_mask[link] || record.chain_read[link]) begin
-        fail($sformatf("lane %0d chain read of link %0d not expected", lane, link));
+      link  = int'(request.link);
+      slice = covered_index(record, request.slot);
+      if (slice < 0) begin
+        fail($sformatf(
+             "lane %0d chain read of slot %0d, record covers %0d from %0d",
+             lane,
+             request.slot,
+             record.rec.slot_count,
+             record.rec.slot
+             ));
         return response;
       end
-      record.chain_read[link] = 1;
-      if (record.chain_bad[link]) begin
+      if (!record.rec.chain_mask[link] || record.chain_read[slice][link] ||
+          (record.rec.is_event && !record.walks(
+              slice, link
+          ))) begin
+        fail($sformatf(
+             "lane %0d chain read of slot %0d link %0d not expected", lane, request.slot, link));
+        return response;
+      end
+      record.chain_read[slice][link] = 1;
+      response.desc_corrected = record.chain_corrected[slice][link];
+      if (record.chain_bad[slice][link]) begin
         response.chain = chain_desc_t'({$urandom(), $urandom()});
         response.desc_uncorrectable = 1'b1;
       end else begin
-        response.chain.head  = record.pages[link][0];
-        response.chain.tail  = record.pages[link][$];
-        response.chain.pages = ChainPagesW'(record.pages[link].size());
-        response.chain.hits  = ChainHitsW'(record.hit_words[link].size());
+        response.chain.head  = record.pages[slice][link][0];
+        response.chain.tail  = record.pages[slice][link][$];
+        response.chain.pages = ChainPagesW'(record.pages[slice][link].size());
+        response.chain.hits  = ChainHitsW'(record.hit_words[slice][link].size());
       end
       return response;
     end
@@ -305,27 +494,56 @@ module tb_formatter;
     owner = page_owner[int'(request.page)];
     link  = page_link[int'(request.page)];
     index = page_index[int'(request.page)];
-    if (owner != record || record.rec.flags.truncated) begin
+    slice = page_slice[int'(request.page)];
+    if (owner != record || (record.rec.flags.truncated && !record.rec.is_event)) begin
       fail($sformatf("lane %0d read page %0d of another record", lane, request.page));
       return response;
     end
-    if (record.cut_page(link) >= 0 && index > record.cut_page(link)) begin
+    if (record.cut_page(slice, link) >= 0 && index > record.cut_page(slice, link)) begin
       fail($sformatf("lane %0d read page %0d past an uncorrectable descriptor", lane, request.page
            ));
     end
-    response.data = record.page_data[link][index];
-    response.data_uncorrectable = record.page_data_bad[link][index];
-    response.desc.next_valid = index + 1 < record.pages[link].size();
-    response.desc.next_page = response.desc.next_valid ? record.pages[link][index+1] : '0;
-    response.desc.hit_count = 5'((index + 1 < record.pages[link].size()) ? HitsPerPage :
-        record.hit_words[link].size() - index * HitsPerPage);
-    response.desc.first_tick = record.page_data[link][index][30:19];
-    if (record.page_desc_bad[link][index]) begin
+    if (record.rec.is_event && index >= record.event_pages_read(slice, link)) begin
+      fail($sformatf("lane %0d read page %0d past the window end", lane, request.page));
+    end
+    response.data = record.page_data[slice][link][index];
+    response.data_uncorrectable = record.page_data_bad[slice][link][index];
+    response.desc.next_valid = index + 1 < record.pages[slice][link].size();
+    response.desc.next_page = response.desc.next_valid ? record.pages[slice][link][index+1] : '0;
+    response.desc.hit_count = 5'((index + 1 < record.pages[slice][link].size()) ? HitsPerPage :
+        record.hit_words[slice][link].size() - index * HitsPerPage);
+    response.desc.first_tick = record.page_data[slice][link][index][30:19];
+    if (record.page_corrected[slice][link][index]) begin
+      if ($urandom_range(1, 0) == 1) begin
+        response.data_corrected = 1'b1;
+      end else begin
+        response.desc_corrected = 1'b1;
+      end
+    end
+    if (record.page_desc_bad[slice][link][index]) begin
       response.desc = page_desc_t'($urandom());
       response.desc_uncorrectable = 1'b1;
     end
     return response;
   endfunction
+
+  // Slice table views, one cycle after the lookup
+  always @(posedge clk) begin
+    formatter_record record;
+    int slice;
+    for (int lane = 0; lane < NumUplinks; lane++) begin
+      record = lane_record[lane];
+      slice  = (record == null) ? -1 : covered_index(record, fmt_st_view_slot[lane]);
+      if (slice >= 0 && slice < record.views.size()) begin
+        st_fmt_view[lane].start <= record.views[slice].start;
+        st_fmt_view[lane].ticks <= record.views[slice].ticks;
+        st_fmt_view[lane].chain_mask <= record.views[slice].chain_mask;
+        st_fmt_view[lane].mode <= record.views[slice].mode;
+      end else begin
+        st_fmt_view[lane] <= slot_view_t'({$urandom(), $urandom(), $urandom()});
+      end
+    end
+  end
 
   // Cycle-by-cycle models and checks
   always @(posedge clk) begin
@@ -362,16 +580,22 @@ module tb_formatter;
           if (record == null || !record.last_beat_left_lane || record.done_seen) begin
             fail($sformatf("lane %0d done without a finished record", lane));
           end else begin
-            if (fmt_st_done[lane].slot != record.rec.slot ||
+            if (fmt_st_done[lane].is_event != record.rec.is_event ||
+                fmt_st_done[lane].slot != record.rec.slot ||
+                fmt_st_done[lane].slot_count != record.rec.slot_count ||
                 fmt_st_done[lane].poison_mask != record.poison_mask ||
                 fmt_st_done[lane].flags != record.final_flags) begin
               fail($sformatf(
-                   "slice %0d done slot %0d poison %h flags %h, expected %0d %h %h",
+                   "record %0d done event %0b slot %0d+%0d poison %h flags %h, expected %0b %0d+%0d %h %h",
                    record.rec.slice_id,
+                   fmt_st_done[lane].is_event,
                    fmt_st_done[lane].slot,
+                   fmt_st_done[lane].slot_count,
                    fmt_st_done[lane].poison_mask,
                    fmt_st_done[lane].flags,
+                   record.rec.is_event,
                    record.rec.slot,
+                   record.rec.slot_count,
                    record.poison_mask,
                    record.final_flags
                    ));
@@ -442,7 +666,8 @@ module tb_formatter;
         if (up_xoff[chosen]) begin
           xoff_rise_starts++;
         end
-        source_record.lane  = chosen;
+        source_record.lane = chosen;
+        source_record.start_cycle = cycle;
         lane_record[chosen] = source_record;
         uplink_expected[chosen].push_back(source_record);
         lane_busy[chosen] <= 1'b1;
@@ -542,6 +767,12 @@ module tb_formatter;
           uplink_current[uplink] = null;
           if (measure_throughput) begin
             throughput_records++;
+          end
+          if (measure_events && record.rec.is_event) begin
+            event_cycles_total += cycle - record.start_cycle;
+            event_pages_total += record.pages_expected;
+            event_budget_total += record.beats.size() +
+                record.pages_expected * (latency_max + 2) + record.chains_expected * 4 + 40;
           end
         end
       end
@@ -659,11 +890,18 @@ module tb_formatter;
     chain_bad_percent = 1;
     desc_bad_percent = 1;
     data_bad_percent = 2;
+    corrected_percent = 3;
+    event_percent = 30;
+    event_slices_max = 3;
+    streaming_view_percent = 20;
+    edge_hit_percent = 30;
+    event_ticks_max = 300;
     hits_min = 1;
     hits_max = 70;
     links_max = 14;
     uplinks_choice = 0;
     measure_throughput = 0;
+    measure_events = 0;
     xoff_directed = 0;
   endtask
 
@@ -709,6 +947,20 @@ module tb_formatter;
     stall_cycles_total = 0;
     throughput_records = 0;
     xoff_rise_starts = 0;
+    event_records = 0;
+    streaming_views = 0;
+    whole_short_slices = 0;
+    edge_start_hits = 0;
+    edge_end_hits = 0;
+    empty_window_chains = 0;
+    fixed_records = 0;
+    event_pages_total = 0;
+    event_cycles_total = 0;
+    event_budget_total = 0;
+    slot_wraps = 0;
+    foreach (event_slices_seen[index]) begin
+      event_slices_seen[index] = 0;
+    end
     records_to_send = 0;
     source_gap = 0;
     next_slice_id = 32'hFFFF_FFE0;
@@ -785,6 +1037,8 @@ module tb_formatter;
     chain_bad_percent = 0;
     desc_bad_percent = 0;
     data_bad_percent = 0;
+    corrected_percent = 0;
+    event_percent = 0;
     uplinks_choice = 2;
     source_gap_max = 0;
     measure_throughput = 1;
@@ -795,6 +1049,57 @@ module tb_formatter;
     if (throughput_records == 0 || stall_cycles_total != 0) begin
       fail($sformatf("lane stalled %0d cycles with tready high", stall_cycles_total));
     end
+
+    // Event records of every shape
+    set_defaults();
+    event_percent = 100;
+    corrected_percent = 5;
+    run_phase("events", 150);
+
+    event_slices_max = 3;
+    edge_hit_percent = 100;
+    streaming_view_percent = 40;
+    hits_min = 20;
+    hits_max = 120;
+    links_max = 8;
+    run_phase("event window edges", 120);
+
+    set_defaults();
+    event_percent = 60;
+    chain_bad_percent = 10;
+    desc_bad_percent = 8;
+    data_bad_percent = 10;
+    corrected_percent = 12;
+    run_phase("event and slice errors", 150);
+
+    // Event walk rate against the serial chase of each chain
+    set_defaults();
+    tready_always = 1;
+    xoff_enable = 0;
+    bm_ready_percent = 100;
+    latency_min = 3;
+    latency_max = 3;
+    chain_bad_percent = 0;
+    desc_bad_percent = 0;
+    data_bad_percent = 0;
+    corrected_percent = 0;
+    event_percent = 100;
+    event_ticks_max = 2000;
+    event_slices_max = 1;
+    hits_min = 100;
+    hits_max = 300;
+    links_max = 6;
+    source_gap_max = 0;
+    uplinks_choice = 2;
+    measure_events = 1;
+    run_phase("event walk rate", 16);
+    checks++;
+    $display("[%0d] event walk rate: %0d pages in %0d cycles, budget %0d cycles", cycle,
+             event_pages_total, event_cycles_total, event_budget_total);
+    if (event_pages_total == 0 || event_cycles_total > event_budget_total) begin
+      fail("event walk slower than one page per chase");
+    end
+    measure_events = 0;
 
     // Raise XOFF in the cycle a record is assigned to the uplink
     set_defaults();
@@ -859,9 +1164,23 @@ module tb_formatter;
              beats_checked, blocks_checked, truncated_records, poisoned_records);
     $display("most beats taken under XOFF %0d, records started as XOFF rose %0d", xoff_max_seen,
              xoff_rise_starts);
+    $display(
+        "events %0d over 1/2/3 slices %0d/%0d/%0d, streaming views %0d, whole short slices %0d",
+        event_records, event_slices_seen[1], event_slices_seen[2], event_slices_seen[3],
+        streaming_views, whole_short_slices);
+    $display("hits on the window start %0d and end %0d, chains with no hit in the window %0d",
+             edge_start_hits, edge_end_hits, empty_window_chains);
+    $display("records with corrected errors %0d, events whose slots wrap %0d", fixed_records,
+             slot_wraps);
     checks++;
     if (xoff_rise_starts == 0) begin
       fail("no record was started in the cycle XOFF rose on its uplink");
+    end
+    checks++;
+    if (event_slices_seen[2] == 0 || event_slices_seen[3] == 0 || streaming_views == 0 ||
+        whole_short_slices == 0 || edge_start_hits == 0 || edge_end_hits == 0 ||
+        empty_window_chains == 0 || fixed_records == 0 || slot_wraps == 0) begin
+      fail("an event case was never made");
     end
     if (errors == 0 && checks > 0 && records_received > 0) begin
       $display("TEST PASSED: %s", test_name);

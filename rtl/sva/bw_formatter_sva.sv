@@ -25,6 +25,15 @@ module bw_formatter_sva
     input logic chase_tag_in_ready,
     input logic [2:0] chase_tag_count,
     input logic chain_buf_in_ready,
+    input logic [2:0] pair_buf_count,
+    input logic pair_move,
+    input logic event_pair_push,
+    input logic event_pair_in_ready,
+    input logic keep_valid,
+    input logic pack_valid,
+    input logic event_page_wanted,
+    input logic event_page_spent,
+    input logic emit_page_pop,
     input logic [2:0] chain_buf_count,
     input logic [1:0] block_buf_count
 );
@@ -75,6 +84,12 @@ module bw_formatter_sva
   a_chain_count :
   assert property (@(posedge clk) disable iff (!rst_n) chain_buf_count <= chain_reserved_q);
 
+  a_pair_count :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_buf_count == chain_reserved_q);
+
+  a_event_pair_room :
+  assert property (@(posedge clk) disable iff (!rst_n) event_pair_push |-> event_pair_in_ready);
+
   a_block_count :
   assert property (@(posedge clk) disable iff (!rst_n) block_buf_count <= 2'd2);
 
@@ -92,6 +107,15 @@ module bw_formatter_sva
   a_idle_no_reads :
   assert property (@(posedge clk) disable iff (!rst_n)
       fmt_us_idle |-> !fmt_bm_req_valid && reads_in_flight_q == '0);
+
+  a_idle_no_pages :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fmt_us_idle |-> !keep_valid && !pack_valid && page_count_q == '0 && !pair_move);
+
+  // A filtered page with nothing left to send never holds the lane for a second cycle
+  a_spent_page_pops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      event_page_wanted && pack_valid && event_page_spent |-> emit_page_pop);
 
   // Beats to the scheduler
   a_beat_stable :
@@ -148,6 +172,15 @@ bind bw_formatter bw_formatter_sva u_formatter_sva (
     .chase_tag_in_ready(u_walk.chase_tag_in_ready),
     .chase_tag_count(u_walk.chase_tag_count),
     .chain_buf_in_ready(u_walk.chain_buf_in_ready),
+    .pair_buf_count(u_walk.pair_buf_count),
+    .pair_move(pair_move),
+    .event_pair_push(u_pairs.bound_valid_q),
+    .event_pair_in_ready(u_pairs.pair_buf_in_ready),
+    .keep_valid(u_filter.keep_valid_q),
+    .pack_valid(u_filter.pack_valid_q),
+    .event_page_wanted(u_emit.event_blocks && u_emit.ev_wants_page),
+    .event_page_spent(u_filter.pack_kept_q == u_emit.ev_read_q),
+    .emit_page_pop(emit_fmt_page_pop),
     .chain_buf_count(u_walk.chain_buf_count),
     .block_buf_count(u_walk.block_buf_count)
 );

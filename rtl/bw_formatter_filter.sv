@@ -1,0 +1,122 @@
+// Formatter page filter
+
+module bw_formatter_filter
+  import bw_pkg::*;
+  import bw_formatter_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Slice records keep every slot in place
+    input logic fmt_filter_keep_all,
+
+    // Page from the lane buffer
+    input logic fmt_filter_page_valid,
+    input page_data_t fmt_filter_page_data,
+    input page_info_t fmt_filter_page_info,
+    output logic filter_fmt_page_pop,
+
+    // Kept hits, packed from slot 0
+    output logic filter_emit_page_valid,
+    output page_data_t filter_emit_page_data,
+    output page_hits_t filter_emit_page_kept,
+    output page_info_t filter_emit_page_info,
+    input logic emit_filter_page_pop
+);
+
+  localparam int unsigned ItemW = HitWordW;
+  localparam int unsigned TickLsb = PayloadW;
+
+  // Keep stage
+  logic keep_load;
+  logic keep_valid_q;
+  page_data_t keep_data_q;
+  logic [HitsPerPage-1:0] keep_mask_q;
+  page_info_t keep_info_q;
+  page_data_t keep_data;
+  logic [HitsPerPage-1:0] keep_mask;
+
+  // Pack stage
+  logic pack_load;
+  logic pack_valid_q;
+  page_data_t pack_data_q;
+  page_hits_t pack_kept_q;
+  page_info_t pack_info_q;
+  page_data_t pack_data;
+  page_hits_t pack_kept;
+
+  // Test every slot against the window and move its tick to the window start
+  always_comb begin
+    logic [ItemW-1:0] item;
+    tick_t tick;
+    for (int slot = 0; slot < HitsPerPage; slot++) begin
+      item = fmt_filter_page_data[slot*ItemW+:ItemW];
+      tick = item[TickLsb+:TickW];
+      keep_mask[slot] = fmt_filter_keep_all || (PageHitsW'(slot) < fmt_filter_page_info.hits &&
+          BoundW'(tick) >= fmt_filter_page_info.window.lo &&
+          BoundW'(tick) < fmt_filter_page_info.window.hi);
+      keep_data[slot*ItemW+:ItemW] = {
+        item[ItemW-1], tick - fmt_filter_page_info.window.rebase, item[TickLsb-1:0]
+      };
+    end
+  end
+
+  assign pack_load = keep_valid_q && (!pack_valid_q || emit_filter_page_pop);
+  assign keep_load = fmt_filter_page_valid && (!keep_valid_q || pack_load);
+  assign filter_fmt_page_pop = keep_load;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      keep_valid_q <= 1'b0;
+    end else if (keep_load || pack_load) begin
+      keep_valid_q <= keep_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (keep_load) begin
+      keep_data_q <= keep_data;
+      keep_mask_q <= keep_mask;
+      keep_info_q <= fmt_filter_page_info;
+    end
+  end
+
+  // Pack the kept slots, each going to the number of kept slots below it
+  always_comb begin
+    page_hits_t position;
+    pack_data = '0;
+    position  = '0;
+    for (int slot = 0; slot < HitsPerPage; slot++) begin
+      for (int target = 0; target <= slot; target++) begin
+        if (keep_mask_q[slot] && position == PageHitsW'(target)) begin
+          pack_data[target*ItemW+:ItemW] = pack_data[target*ItemW+:ItemW] |
+              keep_data_q[slot*ItemW+:ItemW];
+        end
+      end
+      position = position + PageHitsW'(keep_mask_q[slot]);
+    end
+    pack_kept = position;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pack_valid_q <= 1'b0;
+    end else if (pack_load || emit_filter_page_pop) begin
+      pack_valid_q <= pack_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pack_load) begin
+      pack_data_q <= pack_data;
+      pack_kept_q <= pack_kept;
+      pack_info_q <= keep_info_q;
+    end
+  end
+
+  assign filter_emit_page_valid = pack_valid_q;
+  assign filter_emit_page_data  = pack_data_q;
+  assign filter_emit_page_kept  = pack_kept_q;
+  assign filter_emit_page_info  = pack_info_q;
+
+endmodule

@@ -1,0 +1,284 @@
+// Formatter chain list
+
+module bw_formatter_pairs
+  import bw_pkg::*;
+  import bw_formatter_pkg::*;
+#(
+    parameter int unsigned PairBufDepth = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Record
+    input logic fmt_pairs_start,
+    input rec_t fmt_pairs_rec,
+
+    // Slot lookup, answered one cycle later
+    output slot_t fmt_st_view_slot,
+    input slot_view_t st_fmt_view,
+
+    // Chains in walk order
+    output logic  pairs_fmt_valid,
+    output pair_t pairs_fmt_pair,
+    input  logic  fmt_pairs_pop,
+    output logic  pairs_fmt_done
+);
+
+  localparam int unsigned PairCountW = $clog2(PairBufDepth + 1);
+  localparam int unsigned CreditW = PairCountW + 1;
+
+  // Record state
+  logic is_event_q;
+  slot_t first_slot_q;
+  slot_count_t slot_count_q;
+  tick_time_t window_start_q;
+  slice_ticks_t window_ticks_q;
+  tick_time_t window_end_q;
+  logic window_end_load_q;
+
+  // Slice records
+  link_mask_t slice_mask_q;
+  link_t slice_link;
+  pair_t slice_pair;
+
+  // Event walk order
+  link_mask_t event_mask_q;
+  slot_count_t event_index_q;
+  link_t event_link;
+  logic event_index_last;
+  logic event_issue;
+  logic [CreditW-1:0] credits_used;
+
+  // Lookup stage
+  logic lookup_valid_q;
+  link_t lookup_link_q;
+  slot_t lookup_slot_q;
+  logic lookup_last_q;
+
+  // View stage
+  logic view_valid_q;
+  link_t view_link_q;
+  slot_t view_slot_q;
+  logic view_last_q;
+
+  // Bound stage
+  logic bound_valid_q;
+  link_t bound_link_q;
+  slot_t bound_slot_q;
+  logic bound_last_q;
+  logic bound_skip_q;
+  tick_time_t bound_lo_q;
+  tick_time_t bound_hi_q;
+  pair_t bound_pair;
+
+  // Event pair buffer
+  logic pair_buf_in_ready;
+  logic pair_buf_valid;
+  pair_t pair_buf_out;
+  logic [PairCountW-1:0] pair_buf_count;
+  logic unused_buf_status;
+  logic unused_view;
+  logic [2**LinkW-1:0] view_chain_padded;
+  logic unused_rec;
+
+  // Lowest set bit of a link mask
+  function automatic link_t lowest_link(input link_mask_t mask);
+    link_t index;
+    index = '0;
+    for (int link = NumLinks - 1; link >= 0; link--) begin
+      if (mask[link]) begin
+        index = link_t'(link);
+      end
+    end
+    return index;
+  endfunction
+
+  // Clamp a window bound taken relative to a slice start into 0 to 4,096
+  function automatic bound_t clamp_bound(input tick_time_t offset);
+    if (offset[TimeW-1]) begin
+      return '0;
+    end else if (offset[TimeW-2:TickW] != '0) begin
+      return BoundW'(MaxSliceTicks);
+    end
+    return BoundW'(offset[TickW-1:0]);
+  endfunction
+
+  // Latch the record
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      is_event_q <= 1'b0;
+      first_slot_q <= '0;
+      slot_count_q <= '0;
+      window_start_q <= '0;
+      window_ticks_q <= '0;
+    end else if (fmt_pairs_start) begin
+      is_event_q <= fmt_pairs_rec.is_event;
+      first_slot_q <= fmt_pairs_rec.slot;
+      slot_count_q <= fmt_pairs_rec.slot_count;
+      window_start_q <= fmt_pairs_rec.start;
+      window_ticks_q <= fmt_pairs_rec.ticks;
+    end
+  end
+
+  // Form the window end a cycle later, in a stage of its own
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_end_load_q <= 1'b0;
+    end else begin
+      window_end_load_q <= fmt_pairs_start;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_end_q <= '0;
+    end else if (window_end_load_q) begin
+      window_end_q <= window_start_q + TimeW'(window_ticks_q);
+    end
+  end
+
+  // Slice records read one chain per link of the slice
+  assign slice_link = lowest_link(slice_mask_q);
+
+  always_comb begin
+    slice_pair = '0;
+    slice_pair.link = slice_link;
+    slice_pair.slot = first_slot_q;
+    slice_pair.has_chain = 1'b1;
+    slice_pair.link_last = 1'b1;
+    slice_pair.window = WholeSlice;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slice_mask_q <= '0;
+    end else if (fmt_pairs_start) begin
+      slice_mask_q <= fmt_pairs_rec.is_event ? link_mask_t'(0) : fmt_pairs_rec.chain_mask;
+    end else if (fmt_pairs_pop && !is_event_q) begin
+      slice_mask_q[slice_link] <= 1'b0;
+    end
+  end
+
+  // Events visit every covered slice for each link, links in ascending order
+  assign event_link = lowest_link(event_mask_q);
+  assign event_index_last = event_index_q + 1'b1 >= slot_count_q;
+  assign credits_used = CreditW'(lookup_valid_q) + CreditW'(view_valid_q) +
+      CreditW'(bound_valid_q) + CreditW'(pair_buf_count);
+  assign event_issue = event_mask_q != '0 && !window_end_load_q &&
+      credits_used < CreditW'(PairBufDepth);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_mask_q  <= '0;
+      event_index_q <= '0;
+    end else if (fmt_pairs_start) begin
+      event_mask_q  <= fmt_pairs_rec.is_event ? fmt_pairs_rec.chain_mask : link_mask_t'(0);
+      event_index_q <= '0;
+    end else if (event_issue) begin
+      if (event_index_last) begin
+        event_mask_q[event_link] <= 1'b0;
+        event_index_q <= '0;
+      end else begin
+        event_index_q <= event_index_q + 1'b1;
+      end
+    end
+  end
+
+  // Look the slot up
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_valid_q <= 1'b0;
+      view_valid_q   <= 1'b0;
+      bound_valid_q  <= 1'b0;
+    end else begin
+      lookup_valid_q <= event_issue;
+      view_valid_q   <= lookup_valid_q;
+      bound_valid_q  <= view_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_link_q <= '0;
+      lookup_slot_q <= '0;
+      lookup_last_q <= 1'b0;
+    end else if (event_issue) begin
+      lookup_link_q <= event_link;
+      lookup_slot_q <= first_slot_q + SlotW'(event_index_q);
+      lookup_last_q <= event_index_last;
+    end
+  end
+
+  assign fmt_st_view_slot = lookup_slot_q;
+
+  always_ff @(posedge clk) begin
+    if (lookup_valid_q) begin
+      view_link_q <= lookup_link_q;
+      view_slot_q <= lookup_slot_q;
+      view_last_q <= lookup_last_q;
+    end
+  end
+
+  // Take both window bounds relative to the slice start
+  assign view_chain_padded = {{(2 ** LinkW - NumLinks) {1'b0}}, st_fmt_view.chain_mask};
+
+  always_ff @(posedge clk) begin
+    if (view_valid_q) begin
+      bound_link_q <= view_link_q;
+      bound_slot_q <= view_slot_q;
+      bound_last_q <= view_last_q;
+      bound_skip_q <= st_fmt_view.mode != MODE_TRIGGERED || !view_chain_padded[view_link_q];
+      bound_lo_q   <= window_start_q - st_fmt_view.start;
+      bound_hi_q   <= window_end_q - st_fmt_view.start;
+    end
+  end
+
+  assign unused_view = ^st_fmt_view.ticks;
+  assign unused_rec = ^{
+    fmt_pairs_rec.slice_id,
+    fmt_pairs_rec.epoch,
+    fmt_pairs_rec.trigger_before,
+    fmt_pairs_rec.mode,
+    fmt_pairs_rec.uplinks,
+    fmt_pairs_rec.link_mask,
+    fmt_pairs_rec.dead_mask,
+    fmt_pairs_rec.flags
+  };
+
+  // Clamp and queue
+  always_comb begin
+    bound_pair = '0;
+    bound_pair.link = bound_link_q;
+    bound_pair.slot = bound_slot_q;
+    bound_pair.has_chain = !bound_skip_q;
+    bound_pair.link_last = bound_last_q;
+    bound_pair.window.lo = clamp_bound(bound_lo_q);
+    bound_pair.window.hi = clamp_bound(bound_hi_q);
+    bound_pair.window.rebase = bound_lo_q[TickW-1:0];
+  end
+
+  bw_fifo #(
+      .WIDTH($bits(pair_t)),
+      .DEPTH(PairBufDepth)
+  ) u_pair_buf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(bound_valid_q),
+      .in_ready(pair_buf_in_ready),
+      .in_data(bound_pair),
+      .out_valid(pair_buf_valid),
+      .out_ready(fmt_pairs_pop && is_event_q),
+      .out_data(pair_buf_out),
+      .count(pair_buf_count)
+  );
+
+  // The credit count keeps the buffer from overflowing
+  assign unused_buf_status = pair_buf_in_ready;
+
+  // Offer the next chain
+  assign pairs_fmt_valid = is_event_q ? pair_buf_valid : slice_mask_q != '0;
+  assign pairs_fmt_pair = is_event_q ? pair_buf_out : slice_pair;
+  assign pairs_fmt_done = slice_mask_q == '0 && event_mask_q == '0 && !lookup_valid_q &&
+      !view_valid_q && !bound_valid_q && !pair_buf_valid;
+
+endmodule

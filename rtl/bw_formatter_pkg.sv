@@ -1,0 +1,58 @@
+// Formatter lane types
+
+package bw_formatter_pkg;
+  import bw_pkg::*;
+
+  // Slice-relative window bounds run from 0 to 4,096 inclusive
+  localparam int unsigned BoundW = TickW + 1;
+  localparam int unsigned PageHitsW = $clog2(HitsPerPage + 1);
+
+  typedef logic [BoundW-1:0] bound_t;
+  typedef logic [PageHitsW-1:0] page_hits_t;
+
+  // Hits kept from one chain: lo <= tick < hi, each rewritten to tick - rebase
+  typedef struct packed {
+    bound_t lo;
+    bound_t hi;
+    tick_t  rebase;
+  } window_t;
+
+  localparam window_t WholeSlice = '{lo: '0, hi: BoundW'(MaxSliceTicks), rebase: '0};
+
+  // One chain to walk, or a covered slice without one
+  typedef struct packed {
+    link_t link;
+    slot_t slot;
+    logic has_chain;
+    logic link_last;
+    window_t window;
+  } pair_t;
+
+  // Read tag, from page request to response
+  typedef struct packed {
+    logic expects_next;
+    page_hits_t hits;
+    link_t link;
+    window_t window;
+  } page_tag_t;
+
+  // Page in the lane buffers
+  typedef struct packed {
+    logic data_bad;
+    logic desc_bad;
+    logic chain_end;
+    logic chain_last;
+    page_hits_t hits;
+    window_t window;
+  } page_info_t;
+
+  // One chain for the beat generator
+  typedef struct packed {
+    link_t link;
+    logic [ChainHitsW-1:0] hits;
+    logic desc_bad;
+    logic has_pages;
+    logic link_last;
+  } block_job_t;
+
+endpackage
