@@ -83,7 +83,8 @@ Units
      - ``bw_slice_table``
      - 1
    * - Formatter lane
-     - ``bw_formatter`` (with ``bw_formatter_walk`` and ``bw_formatter_emit``)
+     - ``bw_formatter`` (with ``bw_formatter_pairs``, ``bw_formatter_walk``,
+       ``bw_formatter_filter`` and ``bw_formatter_emit``)
      - 4
    * - Uplink scheduler
      - ``bw_uplink_sched``
@@ -190,12 +191,61 @@ Formatter lanes and uplink scheduler
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The scheduler gives each record to the lowest-numbered idle lane among the
-record's enabled uplinks that is not in XOFF, so slice IDs rise on every
-uplink. A lane reads the chain descriptors of the record's links, then walks
-each chain page by page, reading the next descriptors ahead while it emits
-the current block, and sends header, blocks and trailer two items per beat.
-The CRC-32 runs in its own stage behind the beat generator. Each uplink has
-an AXI4-Stream register slice that holds a presented beat through XOFF.
+record's enabled uplinks that is not in XOFF, so IDs rise on every uplink.
+A lane works as a chain of five parts, each passing its work on through a
+small queue, so that the reads for the next chain go out while the current
+block is sent.
+
+.. list-table:: Formatter lane
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Work
+   * - ``bw_formatter_pairs``
+     - Lists the chains to read. A slice record has one per link of its chain
+       mask. An event has one per link and covered slice, links in ascending
+       order, and each covered slot is looked up in the slice table.
+   * - ``bw_formatter``
+     - Issues chain descriptor and page reads, one per cycle with page reads
+       first, reserves buffer room for every read in flight, and collects
+       errors per link.
+   * - ``bw_formatter_walk``
+     - Takes one chain at a time and follows its next pointers, issuing the
+       next page read from the response that carries the pointer.
+   * - ``bw_formatter_filter``
+     - Tests all 16 hits of a page against the window and packs the kept
+       hits, one page per cycle in two stages. Slice records pass through
+       unchanged.
+   * - ``bw_formatter_emit``
+     - Builds header, blocks and trailer two items per beat. The CRC-32 runs
+       in its own stage behind it.
+
+For an event, each covered slot is driven on ``fmt_st_view_slot`` and its
+``slot_view_t`` returns a cycle later. The lane skips a slice of a streaming
+epoch and a slice whose chain mask lacks the link. It then takes the window
+start and end relative to that slice start in a stage of their own (two
+48-bit subtractions), and clamps both to the range 0 to 4,096. From there
+on, a hit is kept when its 12-bit tick lies between the two bounds, and its
+tick is rewritten by a 12-bit subtraction. A chain walk stops at the first
+page whose descriptor gives a first tick at or past the upper bound, so you
+read at most one page per chain beyond the window.
+
+The control item of an event block comes last, so its count and error bits
+come from the pages actually sent. A slice block announces its count first,
+and an uncorrectable page descriptor is covered by pad items for the rest of
+the block. Errors from every read go into the link's bit of T2 or T3 and
+into record flags 7 or 6. A link whose chain or page descriptor was
+uncorrectable is set in the completion's poison mask, and the slice table
+applies that mask to every slice the record covered.
+
+Within one chain the walk waits for each page before it can read the next,
+so it reads one page per read latency plus one cycle. The filter and beat
+generator never hold a page that has nothing left to send for more than
+one cycle.
+
+Each uplink has an AXI4-Stream register slice that holds a presented beat
+through XOFF.
 
 Configuration and monitor
 ~~~~~~~~~~~~~~~~~~~~~~~~~
