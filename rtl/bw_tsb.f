@@ -27,7 +27,10 @@ bw_admission.sv
 bw_slice_table_events.sv
 bw_slice_table.sv
 bw_trigger_matcher.sv
+bw_formatter_pkg.sv
+bw_formatter_pairs.sv
 bw_formatter_walk.sv
+bw_formatter_filter.sv
 bw_formatter_emit.sv
 bw_formatter.sv
 bw_uplink_sched_slice.sv

@@ -438,6 +438,8 @@ module bw_tsb_top
         .bm_fmt_req_ready(bm_fmt_req_ready[lane]),
         .bm_fmt_rsp_valid(bm_fmt_rsp_valid[lane]),
         .bm_fmt_rsp(bm_fmt_rsp[lane]),
+        .fmt_st_view_slot(fmt_st_view_slot[lane]),
+        .st_fmt_view(st_fmt_view[lane]),
         .fmt_us_tvalid(fmt_us_tvalid[lane]),
         .fmt_us_tdata(fmt_us_tdata[lane]),
         .fmt_us_tlast(fmt_us_tlast[lane]),
@@ -562,7 +564,5 @@ module bw_tsb_top
   logic unused_adm_status;
   assign unused_adm_status = ^{adm_cfg_overload, adm_cfg_hold, adm_mon_events};
 
-  // Lanes look up no slot until their event walk drives the view
-  assign fmt_st_view_slot = '0;
 
 endmodule
