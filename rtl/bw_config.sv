@@ -40,7 +40,13 @@ module bw_config
     input logic mon_cfg_rsp_valid,
     input reg_rsp_t mon_cfg_rsp,
     output logic [3:0] cfg_mon_irq_events,
-    input occupancy_t bm_cfg_occupancy
+    input occupancy_t bm_cfg_occupancy,
+
+    // Link, admission and trigger status
+    input link_mask_t wm_cfg_dead_mask,
+    input logic adm_cfg_overload,
+    input link_mask_t adm_cfg_hold,
+    input logic st_cfg_trig_busy
 );
 
   typedef enum logic [1:0] {
@@ -123,6 +129,10 @@ module bw_config
   // Validation engine
   logic val_done;
   reason_e val_reason;
+
+  logic unused_status;
+
+  assign unused_status = ^{wm_cfg_dead_mask, adm_cfg_overload, adm_cfg_hold, st_cfg_trig_busy};
 
   // Merge a write under its byte strobes, keeping the implemented bits
   function automatic logic [31:0] merge_write(logic [31:0] current, logic [31:0] wdata,

@@ -28,7 +28,9 @@ module bw_monitor
     input ecc_event_t bm_mon_ecc,
     input logic st_mon_latency_valid,
     input logic [31:0] st_mon_latency_ticks,
-    input logic [NumLinks-1:0] wm_mon_timeout,
+    input link_mask_t wm_mon_timeout,
+    input adm_events_t adm_mon_events,
+    input trig_events_t trig_mon_events,
     input logic tbase_mon_tick,
 
     // Interrupt, core domain
@@ -124,7 +126,9 @@ module bw_monitor
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{cfg_mon_irq_events[3], bm_mon_occupancy.free};
+  assign unused_inputs = ^{
+    cfg_mon_irq_events[3], bm_mon_occupancy.free, adm_mon_events, trig_mon_events
+  };
 
   assign req_addr = cfg_mon_req.addr;
   assign req_wdata = cfg_mon_req.wdata;

@@ -156,8 +156,16 @@ module bw_tsb_top
   logic mon_cfg_rsp_valid;
   reg_rsp_t mon_cfg_rsp;
   logic [3:0] cfg_mon_irq_events;
-  logic [NumLinks-1:0] wm_mon_timeout;
   logic mon_irq;
+
+  // Watermark, admission and trigger status for registers
+  link_mask_t wm_mon_timeout;
+  link_mask_t wm_cfg_dead_mask;
+  adm_events_t adm_mon_events;
+  logic adm_cfg_overload;
+  link_mask_t adm_cfg_hold;
+  trig_events_t trig_mon_events;
+  logic st_cfg_trig_busy;
 
   bw_reset_sync u_core_reset_sync (
       .clk(clk),
@@ -410,7 +418,11 @@ module bw_tsb_top
       .mon_cfg_rsp_valid(mon_cfg_rsp_valid),
       .mon_cfg_rsp(mon_cfg_rsp),
       .cfg_mon_irq_events(cfg_mon_irq_events),
-      .bm_cfg_occupancy(bm_occupancy)
+      .bm_cfg_occupancy(bm_occupancy),
+      .wm_cfg_dead_mask(wm_cfg_dead_mask),
+      .adm_cfg_overload(adm_cfg_overload),
+      .adm_cfg_hold(adm_cfg_hold),
+      .st_cfg_trig_busy(st_cfg_trig_busy)
   );
 
   bw_monitor u_monitor (
@@ -434,6 +446,8 @@ module bw_tsb_top
       .st_mon_latency_valid(st_mon_latency_valid),
       .st_mon_latency_ticks(st_mon_latency_ticks),
       .wm_mon_timeout(wm_mon_timeout),
+      .adm_mon_events(adm_mon_events),
+      .trig_mon_events(trig_mon_events),
       .tbase_mon_tick(tbase_tick),
       .mon_irq(mon_irq)
   );
@@ -446,8 +460,15 @@ module bw_tsb_top
       .q(irq)
   );
 
-  // Tie off units of later releases
+  // Tie off nets of units not yet wired. Replace each line with the driving unit's output
+  // as that unit is connected.
   assign wm_mon_timeout = '0;
+  assign wm_cfg_dead_mask = '0;
+  assign adm_mon_events = '0;
+  assign adm_cfg_overload = 1'b0;
+  assign adm_cfg_hold = '0;
+  assign trig_mon_events = '0;
+  assign st_cfg_trig_busy = 1'b0;
 
   // Hold the front ends while the core is in reset
   assign fe_hold = {NumLinks{!core_rst_n}};
