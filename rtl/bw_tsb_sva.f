@@ -1,3 +1,4 @@
+sva/bw_sva_pkg.sv
 sva/bw_apb_bridge_sva.sv
 sva/bw_buffer_mgr_sva.sv
 sva/bw_config_sva.sv

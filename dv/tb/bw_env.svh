@@ -463,7 +463,7 @@ class bw_env;
 
   // Print the verdict as the last line
   function void finish();
-    if (bw_report::errors == 0 && bw_report::checks > 0) begin
+    if (bw_report::errors == 0 && bw_report::checks > 0 && bw_sva_pkg::failures == 0) begin
       $display("[%0d] %s: %0d checks, %0d records, %0d hits accepted", clock.cycle, name,
                bw_report::checks, scoreboard.records, model.hits.size());
       $display("TEST PASSED: %s", name);

@@ -310,7 +310,7 @@ module tb_env_selftest;
     check_frames();
     check_model();
     check_scoreboard();
-    if (bw_report::errors == 0 && bw_report::checks > 0) begin
+    if (bw_report::errors == 0 && bw_report::checks > 0 && bw_sva_pkg::failures == 0) begin
       $display("%0d checks", bw_report::checks);
       $display("TEST PASSED: %s", name);
     end else $fatal(1, "%s: %0d errors", name, bw_report::errors);

@@ -41,7 +41,7 @@ module bw_shape_verdict #(
       total_checks += checks[shape];
     end
     $display("%s: %0d checks, %0d errors", test_name, total_checks, total_errors);
-    if (total_errors == 0 && total_checks > 0) begin
+    if (total_errors == 0 && total_checks > 0 && bw_sva_pkg::failures == 0) begin
       $display("TEST PASSED: %s", test_name);
       $finish;
     end else begin

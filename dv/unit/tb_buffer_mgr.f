@@ -1,3 +1,4 @@
+../../rtl/sva/bw_sva_pkg.sv
 ../../rtl/bw_pkg.sv
 ../../rtl/sim_models/fakeram7_2048x39.sv
 ../../rtl/sim_models/fakeram7_256x32.sv

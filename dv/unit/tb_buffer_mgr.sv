@@ -1174,7 +1174,7 @@ module tb_buffer_mgr;
     test_random(6);
 
     $display("tb_buffer_mgr: %0d checks, %0d errors, %0d cycles", checks, errors, cycle);
-    if (errors == 0 && checks > 0) begin
+    if (errors == 0 && checks > 0 && bw_sva_pkg::failures == 0) begin
       $display("TEST PASSED: %s", test_name);
     end else begin
       $fatal(1, "tb_buffer_mgr failed with %0d errors", errors);

@@ -127,7 +127,7 @@ module tb_bw_crc16;
     end
 
     $display("%s: %0d checks, %0d errors", test_name, checks, errors);
-    if (errors == 0 && checks > 0) begin
+    if (errors == 0 && checks > 0 && bw_sva_pkg::failures == 0) begin
       $display("TEST PASSED: %s", test_name);
       $finish;
     end else begin

@@ -1,3 +1,4 @@
+../../rtl/sva/bw_sva_pkg.sv
 ../../rtl/bw_fifo.sv
 ../../rtl/sva/bw_fifo_sva.sv
 bw_fifo_exerciser.sv

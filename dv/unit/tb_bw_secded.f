@@ -1,3 +1,4 @@
+../../rtl/sva/bw_sva_pkg.sv
 ../../rtl/bw_secded64_enc.sv
 ../../rtl/bw_secded64_dec.sv
 ../../rtl/bw_secded32_enc.sv

@@ -863,7 +863,7 @@ module tb_formatter;
     if (xoff_rise_starts == 0) begin
       fail("no record was started in the cycle XOFF rose on its uplink");
     end
-    if (errors == 0 && checks > 0 && records_received > 0) begin
+    if (errors == 0 && checks > 0 && records_received > 0 && bw_sva_pkg::failures == 0) begin
       $display("TEST PASSED: %s", test_name);
     end else begin
       $fatal(1, "TEST FAILED: %s, %0d errors", test_name, errors);

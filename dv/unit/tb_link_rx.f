@@ -1,3 +1,4 @@
+../../rtl/sva/bw_sva_pkg.sv
 ../../rtl/bw_pkg.sv
 ../../rtl/bw_crc16.sv
 ../../rtl/bw_link_rx_fifo.sv

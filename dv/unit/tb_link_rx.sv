@@ -932,7 +932,7 @@ module tb_link_rx;
     end
 
     $display("[%0t] %0d items and %0d checks", $time, items_seen, checks);
-    if (errors == 0 && checks > 0) begin
+    if (errors == 0 && checks > 0 && bw_sva_pkg::failures == 0) begin
       $display("TEST PASSED: %s", test_name);
     end else begin
       $fatal(1, "TEST FAILED: %s with %0d errors", test_name, errors);

@@ -1442,8 +1442,7 @@ module tb_router;
              count_pa_truncated, chains_seen, writes_seen, count_closes, count_markers);
     check(count_pa_truncated > 0, "ready-queue starvation truncated nothing");
     check(count_stale > 0 && count_masked > 0 && count_truncated > 0, "a drop reason never hit");
-    errors += int'(u_router.u_bw_hit_router_sva.failures);
-    errors += int'(u_page_assembly.u_bw_page_assembly_sva.failures);
+    errors += int'(bw_sva_pkg::failures);
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED: %s", test_name);

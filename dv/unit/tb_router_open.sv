@@ -127,6 +127,7 @@ module tb_router_open;
     $display("placed %0d hits, %0d misplaced", placed, errors);
     if (placed == 0) $fatal(1, "no hit placed");
     if (errors != 0) $error("hits placed in the wrong slot");
+    else if (bw_sva_pkg::failures != 0) $error("%0d assertions failed", bw_sva_pkg::failures);
     else $display("TEST PASSED: %s", test_name);
     $finish;
   end

@@ -94,6 +94,7 @@ module tb_router_run_rise;
     $display("outcomes: %0d prerun, %0d masked, %0d other", prerun, masked, other);
     if (prerun == 0) $fatal(1, "no hit reached the router before the run");
     if (masked != 0) $error("hits of every link, all in the run's first slice, were counted MASKED");
+    else if (bw_sva_pkg::failures != 0) $error("%0d assertions failed", bw_sva_pkg::failures);
     else $display("TEST PASSED: tb_router_run_rise");
     $finish;
   end

@@ -1278,7 +1278,7 @@ module tb_slice_table;
     $display("%s: %0d records, %0d releases, %0d depth closes, %0d stop closes", test_name,
              records_seen, releases_seen, depth_closes, stop_closes);
     $display("%s: %0d checks, %0d errors", test_name, checks, errors);
-    if (errors == 0 && checks > 0) begin
+    if (errors == 0 && checks > 0 && bw_sva_pkg::failures == 0) begin
       $display("TEST PASSED: %s", test_name);
       $finish;
     end else begin

@@ -38,33 +38,41 @@ module bw_apb_bridge_sva
 
   // Check the master side of APB4
   a_enable_with_select :
-  assert property (@(posedge pclk) disable iff (!presetn) penable |-> psel);
+  assert property (@(posedge pclk) disable iff (!presetn) penable |-> psel)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_setup_before_access :
-  assert property (@(posedge pclk) disable iff (!presetn) $rose(penable) |-> $past(psel));
+  assert property (@(posedge pclk) disable iff (!presetn) $rose(penable) |-> $past(psel))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_access_held :
   assert property (@(posedge pclk) disable iff (!presetn)
-                   psel && penable && !pready |=> psel && penable);
+                   psel && penable && !pready |=> psel && penable)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_access_stable :
   assert property (@(posedge pclk) disable iff (!presetn) psel && penable && !pready |=> $stable(
       {paddr, pwrite, pwdata, pstrb}
-  ));
+  ))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // Check the slave side of APB4
   a_ready_in_access :
-  assert property (@(posedge pclk) disable iff (!presetn) pready |-> psel && penable);
+  assert property (@(posedge pclk) disable iff (!presetn) pready |-> psel && penable)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_error_with_ready :
-  assert property (@(posedge pclk) disable iff (!presetn) pslverr |-> pready);
+  assert property (@(posedge pclk) disable iff (!presetn) pslverr |-> pready)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_ready_single :
-  assert property (@(posedge pclk) disable iff (!presetn) pready |=> !pready);
+  assert property (@(posedge pclk) disable iff (!presetn) pready |=> !pready)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_rdata_quiet :
   assert property (@(posedge pclk) disable iff (!presetn)
-                   !pready || pwrite || pslverr |-> prdata == '0);
+                   !pready || pwrite || pslverr |-> prdata == '0)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // Keep one request in the crossing
   a_request_held :
@@ -72,16 +80,20 @@ module bw_apb_bridge_sva
       apb_req_q
   ) |-> $stable(
       apb_req_data_q
-  ));
+  ))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_request_after_ack :
-  assert property (@(posedge pclk) disable iff (!presetn) $rose(apb_req_q) |-> $past(!apb_ack));
+  assert property (@(posedge pclk) disable iff (!presetn) $rose(apb_req_q) |-> $past(!apb_ack))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_one_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) outstanding_q |-> !apb_cfg_req_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding_q |-> !apb_cfg_req_valid)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_apb_rsp_valid |-> outstanding_q);
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_apb_rsp_valid |-> outstanding_q)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
 endmodule
 

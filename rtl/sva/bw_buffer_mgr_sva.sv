@@ -79,7 +79,8 @@ module bw_buffer_mgr_sva
   a_conservation :
   assert property (@(posedge clk) disable iff (!rst_n)
                    32'(bm_mon_occupancy.used) + 32'(bm_mon_occupancy.free) +
-                   32'(bm_mon_occupancy.lost) == NumPages);
+                   32'(bm_mon_occupancy.lost) == NumPages)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // Free pages are the never-used pages plus the lists
   logic [PageCountW+2:0] list_total;
@@ -98,50 +99,61 @@ module bw_buffer_mgr_sva
 
   a_free_lists :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   32'(bm_mon_occupancy.free) == 32'(free_fresh_left) + 32'(list_total));
+                   32'(bm_mon_occupancy.free) == 32'(free_fresh_left) + 32'(list_total))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_queue_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   32'(free_queue_count) + 32'(free_chases_open) <= ReadyQueueDepth);
+                   32'(free_queue_count) + 32'(free_chases_open) <= ReadyQueueDepth)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_one_splice :
-  assert property (@(posedge clk) disable iff (!rst_n) splicing == 32'(free_splice_active));
+  assert property (@(posedge clk) disable iff (!rst_n) splicing == 32'(free_splice_active))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // A list longer than one page must continue past its head
   for (genvar list = 0; list < FreeLists; list++) begin : g_list
     a_list_linked :
     assert property (@(posedge clk) disable iff (!rst_n)
                      free_list_pop[list] && free_list_count[list] > page_count_t'(1) |->
-                     free_list_rsp_desc[list].next_valid);
+                     free_list_rsp_desc[list].next_valid)
+    else bw_sva_pkg::fail($sformatf("%m"));
   end
 
   // Every error event finds room
   a_ecc_no_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) (ecc_push & ~ecc_in_ready) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (ecc_push & ~ecc_in_ready) == '0)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // Ready queue handout
   a_take_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) pa_bm_page_take[1] |-> pa_bm_page_take[0]);
+  assert property (@(posedge clk) disable iff (!rst_n) pa_bm_page_take[1] |-> pa_bm_page_take[0])
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_take_valid0 :
-  assert property (@(posedge clk) disable iff (!rst_n) pa_bm_page_take[0] |-> bm_pa_page_valid[0]);
+  assert property (@(posedge clk) disable iff (!rst_n) pa_bm_page_take[0] |-> bm_pa_page_valid[0])
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_take_valid1 :
-  assert property (@(posedge clk) disable iff (!rst_n) pa_bm_page_take[1] |-> bm_pa_page_valid[1]);
+  assert property (@(posedge clk) disable iff (!rst_n) pa_bm_page_take[1] |-> bm_pa_page_valid[1])
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_valid_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) bm_pa_page_valid[1] |-> bm_pa_page_valid[0]);
+  assert property (@(posedge clk) disable iff (!rst_n) bm_pa_page_valid[1] |-> bm_pa_page_valid[0])
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_pages_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   bm_pa_page_valid[1] |-> bm_pa_page[0] != bm_pa_page[1]);
+                   bm_pa_page_valid[1] |-> bm_pa_page[0] != bm_pa_page[1])
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_page_held :
   assert property (@(posedge clk) disable iff (!rst_n)
                    bm_pa_page_valid[0] && !pa_bm_page_take[0] |=>
                    bm_pa_page_valid[0] && $stable(
       bm_pa_page[0]
-  ));
+  ))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // Flag a page taken while it is still owned
   always_comb begin
@@ -154,7 +166,8 @@ module bw_buffer_mgr_sva
   end
 
   a_no_double_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) !take_double);
+  assert property (@(posedge clk) disable iff (!rst_n) !take_double)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // Track ownership from take to release
   always_ff @(posedge clk or negedge rst_n) begin
@@ -232,10 +245,12 @@ module bw_buffer_mgr_sva
   end
 
   a_flush_after_writes :
-  assert property (@(posedge clk) disable iff (!rst_n) !flush_early);
+  assert property (@(posedge clk) disable iff (!rst_n) !flush_early)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_flush_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) !flush_slot_wrong);
+  assert property (@(posedge clk) disable iff (!rst_n) !flush_slot_wrong)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // Release completions match requests
   always_ff @(posedge clk or negedge rst_n) begin
@@ -259,7 +274,8 @@ module bw_buffer_mgr_sva
   end
 
   a_release_done :
-  assert property (@(posedge clk) disable iff (!rst_n) !done_unexpected);
+  assert property (@(posedge clk) disable iff (!rst_n) !done_unexpected)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // Responses only for accepted requests, in order
   for (genvar lane = 0; lane < NumUplinks; lane++) begin : g_lane
@@ -287,17 +303,20 @@ module bw_buffer_mgr_sva
     end
 
     a_rsp_for_request :
-    assert property (@(posedge clk) disable iff (!rst_n) !rsp_unexpected[lane]);
+    assert property (@(posedge clk) disable iff (!rst_n) !rsp_unexpected[lane])
+    else bw_sva_pkg::fail($sformatf("%m"));
 
     a_rsp_order :
-    assert property (@(posedge clk) disable iff (!rst_n) !rsp_kind_wrong[lane]);
+    assert property (@(posedge clk) disable iff (!rst_n) !rsp_kind_wrong[lane])
+    else bw_sva_pkg::fail($sformatf("%m"));
 
     a_req_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
                      fmt_bm_req_valid[lane] && !bm_fmt_req_ready[lane] |=>
                      fmt_bm_req_valid[lane] && $stable(
         fmt_bm_req[lane]
-    ));
+    ))
+    else bw_sva_pkg::fail($sformatf("%m"));
   end
 
   // Request stability on the write and release ports
@@ -305,13 +324,15 @@ module bw_buffer_mgr_sva
   assert property (@(posedge clk) disable iff (!rst_n)
                    pa_bm_wr_valid && !bm_pa_wr_ready |=> pa_bm_wr_valid && $stable(
       pa_bm_wr
-  ));
+  ))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_rel_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
                    st_bm_rel_valid && !bm_st_rel_ready |=> st_bm_rel_valid && $stable(
       st_bm_rel
-  ));
+  ))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
 endmodule
 

@@ -51,33 +51,41 @@ module bw_fifo_sva #(
 
   // Occupancy
   a_count_max :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= DEPTH)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_count_total :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) == pushes_q - pops_q);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) == pushes_q - pops_q)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_no_push_full :
-  assert property (@(posedge clk) disable iff (!rst_n) count == CountW'(DEPTH) |-> !in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) count == CountW'(DEPTH) |-> !in_ready)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_ready_not_full :
-  assert property (@(posedge clk) disable iff (!rst_n) count < CountW'(DEPTH) |-> in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) count < CountW'(DEPTH) |-> in_ready)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_no_pop_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) count == '0 |-> !out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) count == '0 |-> !out_valid)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_valid_not_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) count != '0 |-> out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) count != '0 |-> out_valid)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // Data order
   a_head_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   out_valid |-> out_data == shadow_q[shadow_head_q]);
+                   out_valid |-> out_data == shadow_q[shadow_head_q])
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
                    out_valid && !out_ready |=> out_valid && $stable(
       out_data
-  ));
+  ))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
 endmodule
 

@@ -51,47 +51,59 @@ module bw_formatter_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       fmt_bm_req_valid && !bm_fmt_req_ready |=> fmt_bm_req_valid && $stable(
       fmt_bm_req
-  ));
+  ))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_rsp_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bm_fmt_rsp_valid |-> reads_in_flight_q != '0);
+      bm_fmt_rsp_valid |-> reads_in_flight_q != '0)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_page_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bm_fmt_rsp_valid && bm_fmt_rsp_kind == RD_PAGE |-> page_count_q < 3'(PageBufDepth));
+      bm_fmt_rsp_valid && bm_fmt_rsp_kind == RD_PAGE |-> page_count_q < 3'(PageBufDepth))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_page_reserve :
   assert property (@(posedge clk) disable iff (!rst_n)
-      page_reserved_q <= 3'(PageBufDepth) && page_count_q <= page_reserved_q);
+      page_reserved_q <= 3'(PageBufDepth) && page_count_q <= page_reserved_q)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_chain_reserve :
-  assert property (@(posedge clk) disable iff (!rst_n) chain_reserved_q <= 3'(ChainBufDepth));
+  assert property (@(posedge clk) disable iff (!rst_n) chain_reserved_q <= 3'(ChainBufDepth))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_chain_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bm_fmt_rsp_valid && bm_fmt_rsp_kind == RD_CHAIN |-> chain_buf_in_ready);
+      bm_fmt_rsp_valid && bm_fmt_rsp_kind == RD_CHAIN |-> chain_buf_in_ready)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_chain_count :
-  assert property (@(posedge clk) disable iff (!rst_n) chain_buf_count <= chain_reserved_q);
+  assert property (@(posedge clk) disable iff (!rst_n) chain_buf_count <= chain_reserved_q)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_block_count :
-  assert property (@(posedge clk) disable iff (!rst_n) block_buf_count <= 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n) block_buf_count <= 2'd2)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_tag_room :
-  assert property (@(posedge clk) disable iff (!rst_n) page_issue |-> chase_tag_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) page_issue |-> chase_tag_in_ready)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_tag_per_page :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bm_fmt_rsp_valid && bm_fmt_rsp_kind == RD_PAGE |-> chase_tag_valid);
+      bm_fmt_rsp_valid && bm_fmt_rsp_kind == RD_PAGE |-> chase_tag_valid)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_tag_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chase_tag_count + page_count_q == page_reserved_q);
+      chase_tag_count + page_count_q == page_reserved_q)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_idle_no_reads :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fmt_us_idle |-> !fmt_bm_req_valid && reads_in_flight_q == '0);
+      fmt_us_idle |-> !fmt_bm_req_valid && reads_in_flight_q == '0)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // Beats to the scheduler
   a_beat_stable :
@@ -101,27 +113,33 @@ module bw_formatter_sva
       fmt_us_tdata
   ) && $stable(
       fmt_us_tlast
-  ));
+  ))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_idle_no_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) fmt_us_idle |-> !fmt_us_tvalid);
+  assert property (@(posedge clk) disable iff (!rst_n) fmt_us_idle |-> !fmt_us_tvalid)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // Skip the first edge of a reset, which a random start reaches before any asynchronous clear
   a_no_beat_in_reset :
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !fmt_us_tvalid);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !fmt_us_tvalid)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // Records
   a_start_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) us_fmt_start_valid |-> fmt_us_idle);
+  assert property (@(posedge clk) disable iff (!rst_n) us_fmt_start_valid |-> fmt_us_idle)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_done_after_last :
   assert property (@(posedge clk) disable iff (!rst_n) fmt_st_done_valid |-> $past(
       fmt_us_tvalid && us_fmt_tready && fmt_us_tlast
-  ));
+  ))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_idle_after_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fmt_us_tvalid && us_fmt_tready && fmt_us_tlast |=> fmt_us_idle);
+      fmt_us_tvalid && us_fmt_tready && fmt_us_tlast |=> fmt_us_idle)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
 endmodule
 

@@ -32,8 +32,6 @@ module bw_hit_router_sva
     input logic [$clog2(MaxDepth + 1)-1:0] open_count
 );
 
-  // Failures, read by testbenches at the end of a run
-  int unsigned failures;
 
   localparam int unsigned CloseSlots = 4;
 
@@ -104,10 +102,7 @@ module bw_hit_router_sva
                    (|rtr_pa_valid) && !pa_rtr_ready |=> rtr_pa_valid == $past(
       rtr_pa_valid
   ))
-  else begin
-    failures++;
-    $error("a_pa_stable");
-  end
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // Only a valid lane holds a defined item
   for (genvar lane = 0; lane < 2; lane++) begin : g_held
@@ -117,10 +112,7 @@ module bw_hit_router_sva
                      rtr_pa_item[lane] == $past(
         rtr_pa_item[lane]
     ))
-    else begin
-      failures++;
-      $error("a_pa_stable_item");
-    end
+    else bw_sva_pkg::fail($sformatf("%m"));
   end
 
   a_open_held :
@@ -129,10 +121,7 @@ module bw_hit_router_sva
                    st_rtr_open_valid && st_rtr_open == $past(
       st_rtr_open
   ))
-  else begin
-    failures++;
-    $error("a_open_held");
-  end
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_close_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -140,69 +129,45 @@ module bw_hit_router_sva
                    st_rtr_close_valid && st_rtr_close_slot == $past(
       st_rtr_close_slot
   ))
-  else begin
-    failures++;
-    $error("a_close_held");
-  end
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // Grants
   a_grants_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
                    can_grant && grant0_valid && grant1_valid |-> grant0_index != grant1_index)
-  else begin
-    failures++;
-    $error("a_grants_distinct");
-  end
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_grant_has_item :
   assert property (@(posedge clk) disable iff (!rst_n)
                    can_grant && grant0_valid |-> head_valid[grant0_index] &&
                    (!grant1_valid || head_valid[grant1_index]))
-  else begin
-    failures++;
-    $error("a_grant_has_item");
-  end
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // Tokens
   a_token_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (rtr_pa_valid[0] && rtr_pa_item[0].kind == RTR_CLOSE |-> !rtr_pa_valid[1]) and
                    (rtr_pa_valid[1] |-> rtr_pa_item[1].kind != RTR_CLOSE))
-  else begin
-    failures++;
-    $error("a_token_alone");
-  end
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_token_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
                    token_fire |-> close_count_q != '0 && rtr_pa_item[0].slot == close_slots_q[0])
-  else begin
-    failures++;
-    $error("a_token_in_order");
-  end
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_closes_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) close_fire |-> close_count_q < 2'd2)
-  else begin
-    failures++;
-    $error("a_closes_in_flight");
-  end
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_close_oldest :
   assert property (@(posedge clk) disable iff (!rst_n)
                    close_apply |-> open_count != '0 && oldest_slot == token_slot)
-  else begin
-    failures++;
-    $error("a_close_oldest");
-  end
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_window_room :
   assert property (@(posedge clk) disable iff (!rst_n)
                    st_rtr_open_valid && rtr_st_open_ready |-> 32'(open_count) < MaxDepth)
-  else begin
-    failures++;
-    $error("a_window_room");
-  end
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // Every placed item lies inside an open slice that has its link
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
@@ -219,20 +184,14 @@ module bw_hit_router_sva
                      slot_mask_q[rtr_pa_item[lane].slot][rtr_pa_item[lane].link] &&
                      from_start < TimeW'(slot_ticks_q[rtr_pa_item[lane].slot]) &&
                      from_start[TickW-1:0] == rtr_pa_item[lane].tick)
-    else begin
-      failures++;
-      $error("a_placed_in_slice");
-    end
+    else bw_sva_pkg::fail($sformatf("%m"));
 
     a_drop_not_placed :
     assert property (@(posedge clk) disable iff (!rst_n)
                      rtr_mon_valid[lane] |-> rtr_wm_valid[lane] &&
                      rtr_mon_event[lane].link == rtr_wm_time[lane].link &&
                      rtr_mon_event[lane].outcome != DROP_NONE && !rtr_pa_valid[lane])
-    else begin
-      failures++;
-      $error("a_drop_not_placed");
-    end
+    else bw_sva_pkg::fail($sformatf("%m"));
   end
 
 endmodule

@@ -71,51 +71,64 @@ module bw_link_rx_sva
 
   // Router handshake
   a_valid_held :
-  assert property (rx_rtr_valid && !rtr_rx_ready |=> rx_rtr_valid);
+  assert property (rx_rtr_valid && !rtr_rx_ready |=> rx_rtr_valid)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_item_stable :
-  assert property (rx_rtr_valid && !rtr_rx_ready |=> $stable(rx_rtr_item));
+  assert property (rx_rtr_valid && !rtr_rx_ready |=> $stable(rx_rtr_item))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_item_known :
-  assert property (rx_rtr_valid |-> !$isunknown(rx_rtr_item));
+  assert property (rx_rtr_valid |-> !$isunknown(rx_rtr_item))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // FIFO bounds
   a_fifo_bound :
-  assert property (fifo_total <= (CountW + 1)'(RxFifoDepth));
+  assert property (fifo_total <= (CountW + 1)'(RxFifoDepth))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_pending_bound :
-  assert property (fifo_pending_count <= CountW'(FrameMaxHits));
+  assert property (fifo_pending_count <= CountW'(FrameMaxHits))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_write_room :
-  assert property (fifo_write && !fifo_rollback |-> fifo_total < (CountW + 1)'(RxFifoDepth));
+  assert property (fifo_write && !fifo_rollback |-> fifo_total < (CountW + 1)'(RxFifoDepth))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_write_room_after_rollback :
-  assert property (fifo_write && fifo_rollback |-> fifo_visible_count < CountW'(RxFifoDepth));
+  assert property (fifo_write && fifo_rollback |-> fifo_visible_count < CountW'(RxFifoDepth))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_rollback_commit_marker :
-  assert property (fifo_commit && fifo_rollback |-> fifo_write);
+  assert property (fifo_commit && fifo_rollback |-> fifo_write)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // Only committed entries reach the router
   a_visible_committed :
-  assert property (32'(fifo_visible_count) == committed_total_q - popped_total_q);
+  assert property (32'(fifo_visible_count) == committed_total_q - popped_total_q)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_valid_committed :
-  assert property (rx_rtr_valid == (committed_total_q != popped_total_q));
+  assert property (rx_rtr_valid == (committed_total_q != popped_total_q))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // Items leave in time order while the link stays locked
   a_time_order :
   assert property (pop && (popped_total_q > order_from_q) |->
-                   rx_rtr_item.tick_time >= last_popped_time_q);
+                   rx_rtr_item.tick_time >= last_popped_time_q)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // Error events only while locked, lock loss exactly when lock falls
   a_events_locked :
   assert property ((rx_mon_events.crc_error || rx_mon_events.framing_error ||
                     rx_mon_events.timestamp_error || rx_mon_events.overflow) |-> $past(
       locked
-  ));
+  ))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_lock_loss_fell :
-  assert property (rx_mon_events.lock_loss == $fell(locked));
+  assert property (rx_mon_events.lock_loss == $fell(locked))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // Counters rise by one per event
   a_crc_count :
@@ -123,42 +136,48 @@ module bw_link_rx_sva
       rx_mon_counters.crc_errors
   ) + 16'($past(
       rx_mon_events.crc_error
-  )));
+  )))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_framing_count :
   assert property (rx_mon_counters.framing_errors == $past(
       rx_mon_counters.framing_errors
   ) + 16'($past(
       rx_mon_events.framing_error
-  )));
+  )))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_lock_loss_count :
   assert property (rx_mon_counters.lock_losses == $past(
       rx_mon_counters.lock_losses
   ) + 16'($past(
       rx_mon_events.lock_loss
-  )));
+  )))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_timestamp_count :
   assert property (rx_mon_counters.timestamp_errors == $past(
       rx_mon_counters.timestamp_errors
   ) + 16'($past(
       rx_mon_events.timestamp_error
-  )));
+  )))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_overflow_count :
   assert property (rx_mon_counters.overflows == $past(
       rx_mon_counters.overflows
   ) + 16'($past(
       rx_mon_events.overflow
-  )));
+  )))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_frames_count :
   assert property ($changed(
       rx_mon_counters.frames
   ) |-> rx_mon_counters.frames == $past(
       rx_mon_counters.frames
-  ) + 1'b1);
+  ) + 1'b1)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_hits_count :
   assert property ($changed(
@@ -167,7 +186,8 @@ module bw_link_rx_sva
       rx_mon_counters.frames
   ) && (rx_mon_counters.hits - $past(
       rx_mon_counters.hits
-  ) <= 32'(FrameMaxHits)));
+  ) <= 32'(FrameMaxHits)))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
 endmodule
 

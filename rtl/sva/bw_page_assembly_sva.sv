@@ -31,8 +31,6 @@ module bw_page_assembly_sva
     input logic [1:0][ChainPagesW-1:0] lane_chain_pages
 );
 
-  // Failures, read by testbenches at the end of a run
-  int unsigned failures;
 
   logic [NumPages-1:0] staged_q;
   logic [NumPages-1:0] staged_d;
@@ -89,29 +87,20 @@ module bw_page_assembly_sva
                    pa_bm_wr_valid && pa_bm_wr == $past(
       pa_bm_wr
   ))
-  else begin
-    failures++;
-    $error("a_wr_stable");
-  end
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_take_offered :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (pa_bm_page_take[0] |-> bm_pa_page_valid[0]) and
                    (pa_bm_page_take[1] |-> bm_pa_page_valid[1] && pa_bm_page_take[0]))
-  else begin
-    failures++;
-    $error("a_take_offered");
-  end
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_router_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (|rtr_pa_valid) && !pa_rtr_ready |=> rtr_pa_valid == $past(
       rtr_pa_valid
   ))
-  else begin
-    failures++;
-    $error("a_router_stable");
-  end
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // Only a valid lane holds a defined item
   for (genvar lane = 0; lane < 2; lane++) begin : g_held
@@ -121,69 +110,45 @@ module bw_page_assembly_sva
                      rtr_pa_item[lane] == $past(
         rtr_pa_item[lane]
     ))
-    else begin
-      failures++;
-      $error("a_router_stable_item");
-    end
+    else bw_sva_pkg::fail($sformatf("%m"));
   end
 
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_count_next) <= QUEUE_DEPTH)
-  else begin
-    failures++;
-    $error("a_queue_room");
-  end
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_walk_stops_input :
   assert property (@(posedge clk) disable iff (!rst_n) walk_busy |-> !pa_rtr_ready)
-  else begin
-    failures++;
-    $error("a_walk_stops_input");
-  end
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_lanes_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
                    lane_valid[0] && lane_valid[1] |-> lane_link[0] != lane_link[1])
-  else begin
-    failures++;
-    $error("a_lanes_distinct");
-  end
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_outcome_per_hit :
   assert property (@(posedge clk) disable iff (!rst_n) pa_mon_valid[0] || pa_mon_valid[1] |-> $past(
       pa_rtr_ready
   ))
-  else begin
-    failures++;
-    $error("a_outcome_per_hit");
-  end
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // No page is handed out twice while it is staged, and every page written was staged
   for (genvar index = 0; index < 2; index++) begin : g_take
     a_page_unique :
     assert property (@(posedge clk) disable iff (!rst_n)
                      pa_bm_page_take[index] |-> !staged_q[bm_pa_page[index]])
-    else begin
-      failures++;
-      $error("a_page_unique");
-    end
+    else bw_sva_pkg::fail($sformatf("%m"));
   end
 
   a_take_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
                    pa_bm_page_take[1] |-> bm_pa_page[0] != bm_pa_page[1])
-  else begin
-    failures++;
-    $error("a_take_distinct");
-  end
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_page_was_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
                    wr_fire && pa_bm_wr.kind == WR_PAGE |-> staged_q[pa_bm_wr.page])
-  else begin
-    failures++;
-    $error("a_page_was_taken");
-  end
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // A finalized chain holds exactly the hits and pages placed in it
   for (genvar lane = 0; lane < 2; lane++) begin : g_chain
@@ -192,10 +157,7 @@ module bw_page_assembly_sva
                      lane_finalize[lane] |->
                      lane_chain_hits[lane] == placed_q[lane_link[lane]] &&
                      lane_chain_pages[lane] == taken_q[lane_link[lane]])
-    else begin
-      failures++;
-      $error("a_chain_counts");
-    end
+    else bw_sva_pkg::fail($sformatf("%m"));
   end
 
 endmodule

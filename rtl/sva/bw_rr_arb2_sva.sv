@@ -21,23 +21,28 @@ module bw_rr_arb2_sva #(
   // Grants
   a_grant0_requested :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   grant0_valid |-> 32'(grant0_index) < N && req[grant0_index]);
+                   grant0_valid |-> 32'(grant0_index) < N && req[grant0_index])
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_grant1_requested :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   grant1_valid |-> 32'(grant1_index) < N && req[grant1_index]);
+                   grant1_valid |-> 32'(grant1_index) < N && req[grant1_index])
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_grant1_with_grant0 :
-  assert property (@(posedge clk) disable iff (!rst_n) grant1_valid |-> grant0_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) grant1_valid |-> grant0_valid)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_grants_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   grant1_valid |-> grant1_index != grant0_index);
+                   grant1_valid |-> grant1_index != grant0_index)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_work_conserving :
   assert property (@(posedge clk) disable iff (!rst_n) (req != '0 |-> grant0_valid) and($countones(
       req
-  ) > 1 |-> grant1_valid));
+  ) > 1 |-> grant1_valid))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // Count accepted rounds that pass over a waiting requester
   always_ff @(posedge clk or negedge rst_n) begin
@@ -62,7 +67,8 @@ module bw_rr_arb2_sva #(
   // A requester is granted within N accepted rounds
   for (genvar index = 0; index < N; index++) begin : g_starve
     a_no_starvation :
-    assert property (@(posedge clk) disable iff (!rst_n) 32'(wait_q[index]) < N);
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(wait_q[index]) < N)
+    else bw_sva_pkg::fail($sformatf("%m"));
   end
 
 endmodule

@@ -135,74 +135,90 @@ module bw_slice_table_sva
 
   // Window depth
   a_open_count_within_depth :
-  assert property (@(posedge clk) disable iff (!rst_n) open_count_q <= cur_set_q.depth);
+  assert property (@(posedge clk) disable iff (!rst_n) open_count_q <= cur_set_q.depth)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // Opens and closes in ID order, oldest first
   a_open_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    open_take |-> st_rtr_open.slice_id == expect_open_id_q);
+    open_take |-> st_rtr_open.slice_id == expect_open_id_q)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_open_slot_matches_id :
   assert property (@(posedge clk) disable iff (!rst_n)
-    open_take |-> st_rtr_open.slot == st_rtr_open.slice_id[SlotW-1:0]);
+    open_take |-> st_rtr_open.slot == st_rtr_open.slice_id[SlotW-1:0])
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_close_oldest :
   assert property (@(posedge clk) disable iff (!rst_n)
     close_take |-> (expect_close_id_q != expect_open_id_q) &&
-                   (slot_id_q[st_rtr_close_slot] == expect_close_id_q));
+                   (slot_id_q[st_rtr_close_slot] == expect_close_id_q))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // Dispatch and release in ID order
   a_dispatch_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
     rec_take |-> (st_us_rec.slice_id == expect_dispatch_id_q) &&
-                 (st_us_rec.slot == expect_dispatch_id_q[SlotW-1:0]));
+                 (st_us_rec.slot == expect_dispatch_id_q[SlotW-1:0]))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_release_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rel_take |-> st_bm_rel.slot == expect_release_id_q[SlotW-1:0]);
+    rel_take |-> st_bm_rel.slot == expect_release_id_q[SlotW-1:0])
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // Slot reuse only after release done
   a_open_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    open_take |-> !slot_in_use_q[st_rtr_open.slot]);
+    open_take |-> !slot_in_use_q[st_rtr_open.slot])
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_release_done_after_release :
   assert property (@(posedge clk) disable iff (!rst_n)
-    bm_st_rel_done_valid |-> slot_released_q[bm_st_rel_done_slot]);
+    bm_st_rel_done_valid |-> slot_released_q[bm_st_rel_done_slot])
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // Handshakes hold until taken
   a_open_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    open_wait |=> st_rtr_open_valid && (st_rtr_open == open_last_q));
+    open_wait |=> st_rtr_open_valid && (st_rtr_open == open_last_q))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_close_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    close_wait |=> st_rtr_close_valid && (st_rtr_close_slot == close_slot_last_q));
+    close_wait |=> st_rtr_close_valid && (st_rtr_close_slot == close_slot_last_q))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_rec_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rec_wait |=> st_us_rec_valid && (st_us_rec == rec_last_q));
+    rec_wait |=> st_us_rec_valid && (st_us_rec == rec_last_q))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_rel_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rel_wait |=> st_bm_rel_valid && (st_bm_rel == rel_last_q));
+    rel_wait |=> st_bm_rel_valid && (st_bm_rel == rel_last_q))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // One answer per arm request, two cycles later
   a_arm_answered :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_st_arm_valid |-> ##2 st_cfg_arm_done);
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_st_arm_valid |-> ##2 st_cfg_arm_done)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_arm_done_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) st_cfg_arm_done |-> arm_valid_past2);
+  assert property (@(posedge clk) disable iff (!rst_n) st_cfg_arm_done |-> arm_valid_past2)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_arm_accept_reason :
   assert property (@(posedge clk) disable iff (!rst_n)
-    st_cfg_arm_done |-> st_cfg_arm_accepted == (st_cfg_arm_reason == REASON_NONE));
+    st_cfg_arm_done |-> st_cfg_arm_accepted == (st_cfg_arm_reason == REASON_NONE))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // A lane completes at most once in NumUplinks cycles, so its queued completion is taken first
   for (genvar lane = 0; lane < NumUplinks; lane++) begin : g_lane
     a_done_spacing :
     assert property (@(posedge clk) disable iff (!rst_n)
-      fmt_st_done_valid[lane] |=> !fmt_st_done_valid[lane] [* NumUplinks]);
+      fmt_st_done_valid[lane] |=> !fmt_st_done_valid[lane] [* NumUplinks])
+    else bw_sva_pkg::fail($sformatf("%m"));
   end
 
 endmodule

@@ -93,27 +93,32 @@ module bw_uplink_sched_sva
 
   // Assignment
   a_start_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(us_fmt_start_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(us_fmt_start_valid))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_start_with_record :
   assert property (@(posedge clk) disable iff (!rst_n)
-      us_fmt_start_valid != '0 |-> st_us_rec_valid && us_st_rec_ready);
+      us_fmt_start_valid != '0 |-> st_us_rec_valid && us_st_rec_ready)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_accept_when_eligible :
   assert property (@(posedge clk) disable iff (!rst_n)
-      st_us_rec_valid && lane_eligible != '0 |-> us_st_rec_ready);
+      st_us_rec_valid && lane_eligible != '0 |-> us_st_rec_ready)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_lowest_eligible :
   assert property (@(posedge clk) disable iff (!rst_n)
       us_fmt_start_valid != '0 |->
       (us_fmt_start_valid & lane_eligible) != '0 &&
-      ((us_fmt_start_valid - 1'b1) & lane_eligible) == '0);
+      ((us_fmt_start_valid - 1'b1) & lane_eligible) == '0)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   for (genvar uplink = 0; uplink < NumUplinks; uplink++) begin : g_uplink
     // One record per lane
     a_one_record :
     assert property (@(posedge clk) disable iff (!rst_n)
-        us_fmt_start_valid[uplink] |-> !lane_busy_q[uplink]);
+        us_fmt_start_valid[uplink] |-> !lane_busy_q[uplink])
+    else bw_sva_pkg::fail($sformatf("%m"));
 
     // AXI4-Stream rules
     a_tvalid_held :
@@ -123,15 +128,18 @@ module bw_uplink_sched_sva
         up_tdata[uplink]
     ) && $stable(
         up_tlast[uplink]
-    ));
+    ))
+    else bw_sva_pkg::fail($sformatf("%m"));
 
     // Skip the first edge of a reset, which a random start reaches before any asynchronous clear
     a_no_tvalid_in_reset :
-    assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !up_tvalid[uplink]);
+    assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !up_tvalid[uplink])
+    else bw_sva_pkg::fail($sformatf("%m"));
 
     // XOFF response
     a_xoff_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) xoff_beats_q[uplink] <= 3'(XoffMaxBeats));
+    assert property (@(posedge clk) disable iff (!rst_n) xoff_beats_q[uplink] <= 3'(XoffMaxBeats))
+    else bw_sva_pkg::fail($sformatf("%m"));
 
     // Rising slice IDs
     a_id_rising :
@@ -139,7 +147,8 @@ module bw_uplink_sched_sva
         up_fire[uplink] && record_first_q[uplink] && id_known_q[uplink] |->
         $signed(
         up_tdata[uplink][63:32] - last_id_q[uplink]
-    ) > 0);
+    ) > 0)
+    else bw_sva_pkg::fail($sformatf("%m"));
   end
 
 endmodule
