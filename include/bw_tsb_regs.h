@@ -30,6 +30,8 @@
 #define BW_TSB_PAGES_FREE             0x084u
 #define BW_TSB_PAGES_LOST             0x088u
 #define BW_TSB_PAGES_PEAK             0x08Cu
+#define BW_TSB_DEAD_LINKS             0x090u
+#define BW_TSB_HOLD_LINKS             0x094u
 
 /* Byte offsets of the monitor registers */
 #define BW_TSB_LINK_SELECT            0x100u
@@ -58,6 +60,14 @@
 #define BW_TSB_IRQ_STATUS             0x1A0u
 #define BW_TSB_IRQ_ENABLE             0x1A4u
 #define BW_TSB_IRQ_PENDING            0x1A8u
+#define BW_TSB_OVERLOAD_ENTRIES       0x1C0u
+#define BW_TSB_HOLD_CYCLES            0x1C4u
+#define BW_TSB_SLICES_TRUNCATED       0x1C8u
+#define BW_TSB_FORCED_CLOSES          0x1CCu
+#define BW_TSB_TRIG_ACCEPTED          0x1D0u
+#define BW_TSB_TRIG_LATE              0x1D4u
+#define BW_TSB_TRIG_OVERFLOWED        0x1D8u
+#define BW_TSB_TRIG_IGNORED           0x1DCu
 
 /* Reset values other than zero */
 #define BW_TSB_ID_RESET               0x42575453u
@@ -88,7 +98,7 @@
 #define BW_TSB_STAGE_HIGH_MASK        0x00003FFFu
 #define BW_TSB_STAGE_LOW_MASK         0x00003FFFu
 #define BW_TSB_LINK_SELECT_MASK       0x0000001Fu
-#define BW_TSB_IRQ_MASK               0x000001FFu
+#define BW_TSB_IRQ_MASK               0x000007FFu
 
 /* CONTROL */
 #define BW_TSB_CONTROL_START_BIT      0u
@@ -101,6 +111,8 @@
 #define BW_TSB_STATUS_COMMIT_ARMED_BIT 3u
 #define BW_TSB_STATUS_OPEN_SLICES_LSB 8u
 #define BW_TSB_STATUS_OPEN_SLICES_WIDTH 5u
+#define BW_TSB_STATUS_OVERLOAD_BIT    16u
+#define BW_TSB_STATUS_HOLD_BIT        17u
 
 /* STAGE_TRIGGER */
 #define BW_TSB_STAGE_TRIGGER_BEFORE_LSB 0u
@@ -126,7 +138,6 @@
 #define BW_TSB_REASON_ARMED           7u
 #define BW_TSB_REASON_NOT_RUNNING     8u
 #define BW_TSB_REASON_RETAINED_PAGES  9u
-#define BW_TSB_REASON_MODE_UNAVAILABLE 10u
 
 /* EPOCH */
 #define BW_TSB_EPOCH_OPENED_LSB       0u
@@ -145,6 +156,8 @@
 #define BW_TSB_IRQ_RX_OVERFLOW_BIT    6u
 #define BW_TSB_IRQ_PAGES_LOST_BIT     7u
 #define BW_TSB_IRQ_LINK_TIMEOUT_BIT   8u
-#define BW_TSB_IRQ_WIDTH              9u
+#define BW_TSB_IRQ_OVERLOAD_BIT       9u
+#define BW_TSB_IRQ_TRIGGER_DROPPED_BIT 10u
+#define BW_TSB_IRQ_WIDTH              11u
 
 #endif /* BW_TSB_REGS_H */

@@ -116,6 +116,7 @@ module bw_config
   logic write_control;
   logic write_commit;
   logic commit_refused;
+  logic latency_refused;
   logic run_draining;
   logic start_request;
   logic stop_request;
@@ -129,10 +130,6 @@ module bw_config
   // Validation engine
   logic val_done;
   reason_e val_reason;
-
-  logic unused_status;
-
-  assign unused_status = ^{wm_cfg_dead_mask, adm_cfg_overload, adm_cfg_hold, st_cfg_trig_busy};
 
   // Merge a write under its byte strobes, keeping the implemented bits
   function automatic logic [31:0] merge_write(logic [31:0] current, logic [31:0] wdata,
@@ -160,6 +157,7 @@ module bw_config
   assign write_control = req_acts && (req_addr == AddrControl);
   assign write_commit = req_write && (req_addr == AddrCommit);
   assign commit_refused = write_commit && (job_q != JOB_IDLE);
+  assign latency_refused = req_write && (req_addr == AddrTriggerLatency) && st_cfg_trig_busy;
   assign peak_clear = req_acts && (req_addr == AddrPagesPeak);
 
   assign run_draining = run_started_q && !st_cfg_status.running && !st_cfg_status.drained;
@@ -193,8 +191,10 @@ module bw_config
           link_timeout_q <= merge_write(link_timeout_q, req_wdata, req_strb, MaskLinkTimeout);
         end
         AddrTriggerLatency: begin
-          trigger_latency_q <=
-              merge_write(trigger_latency_q, req_wdata, req_strb, MaskTriggerLatency);
+          if (!latency_refused) begin
+            trigger_latency_q <=
+                merge_write(trigger_latency_q, req_wdata, req_strb, MaskTriggerLatency);
+          end
         end
         default: begin
         end
@@ -445,6 +445,8 @@ module bw_config
         read_data[StatusCommitBusyBit] = (job_q != JOB_IDLE);
         read_data[StatusCommitArmedBit] = armed_q;
         read_data[StatusOpenSlicesLsb+:StatusOpenSlicesW] = st_cfg_status.open_count;
+        read_data[StatusOverloadBit] = adm_cfg_overload;
+        read_data[StatusHoldBit] = |adm_cfg_hold;
       end
       AddrStartTimeLo: read_data = start_time_lo_q;
       AddrStartTimeHi: read_data = start_time_hi_q;
@@ -477,6 +479,8 @@ module bw_config
       AddrPagesFree: read_data = 32'(bm_cfg_occupancy.free);
       AddrPagesLost: read_data = 32'(bm_cfg_occupancy.lost);
       AddrPagesPeak: read_data = 32'(pages_peak_q);
+      AddrDeadLinks: read_data = 32'(wm_cfg_dead_mask);
+      AddrHoldLinks: read_data = 32'(adm_cfg_hold);
       default: mapped = 1'b0;
     endcase
   end
@@ -492,7 +496,7 @@ module bw_config
 
   always_ff @(posedge clk) begin
     if (own_req) begin
-      rsp_q.error <= !mapped || commit_refused;
+      rsp_q.error <= !mapped || commit_refused || latency_refused;
       rsp_q.rdata <= (!mapped || apb_cfg_req.write) ? '0 : read_data;
     end else if (mon_cfg_rsp_valid) begin
       rsp_q <= mon_cfg_rsp;

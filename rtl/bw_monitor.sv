@@ -102,6 +102,18 @@ module bw_monitor
   page_t ecc_last_page_q;
   logic ecc_last_valid_q;
 
+  // Admission and trigger counters
+  adm_events_t adm_events_s1;
+  trig_events_t trig_events_s1;
+  logic [31:0] overload_entries_q;
+  logic [31:0] hold_cycles_q;
+  logic [31:0] slices_truncated_q;
+  logic [31:0] forced_closes_q;
+  logic [31:0] trig_accepted_q;
+  logic [31:0] trig_late_q;
+  logic [31:0] trig_overflowed_q;
+  logic [31:0] trig_ignored_q;
+
   // Interrupts
   logic [IrqW-1:0] irq_set;
   logic [IrqW-1:0] irq_status_q;
@@ -126,9 +138,7 @@ module bw_monitor
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{
-    cfg_mon_irq_events[3], bm_mon_occupancy.free, adm_mon_events, trig_mon_events
-  };
+  assign unused_inputs = ^{cfg_mon_irq_events[3], bm_mon_occupancy.free};
 
   assign req_addr = cfg_mon_req.addr;
   assign req_wdata = cfg_mon_req.wdata;
@@ -332,6 +342,61 @@ module bw_monitor
     end
   end
 
+  // Count admission and trigger events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adm_events_s1  <= '0;
+      trig_events_s1 <= '0;
+    end else begin
+      adm_events_s1  <= adm_mon_events;
+      trig_events_s1 <= trig_mon_events;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overload_entries_q <= '0;
+      hold_cycles_q <= '0;
+      slices_truncated_q <= '0;
+      forced_closes_q <= '0;
+    end else begin
+      if (adm_events_s1.overload_entered) begin
+        overload_entries_q <= overload_entries_q + 1'b1;
+      end
+      if (adm_events_s1.hold_active) begin
+        hold_cycles_q <= hold_cycles_q + 1'b1;
+      end
+      if (adm_events_s1.slice_truncated) begin
+        slices_truncated_q <= slices_truncated_q + 1'b1;
+      end
+      if (adm_events_s1.forced_close) begin
+        forced_closes_q <= forced_closes_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trig_accepted_q <= '0;
+      trig_late_q <= '0;
+      trig_overflowed_q <= '0;
+      trig_ignored_q <= '0;
+    end else begin
+      if (trig_events_s1.accepted) begin
+        trig_accepted_q <= trig_accepted_q + 1'b1;
+      end
+      if (trig_events_s1.late) begin
+        trig_late_q <= trig_late_q + 1'b1;
+      end
+      if (trig_events_s1.overflowed) begin
+        trig_overflowed_q <= trig_overflowed_q + 1'b1;
+      end
+      if (trig_events_s1.ignored) begin
+        trig_ignored_q <= trig_ignored_q + 1'b1;
+      end
+    end
+  end
+
   // Collect the interrupt causes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -367,6 +432,8 @@ module bw_monitor
     irq_set[IrqRxOverflowBit] = rx_overflow_s1;
     irq_set[IrqPagesLostBit] = pages_lost_s1;
     irq_set[IrqLinkTimeoutBit] = |timeout_s1;
+    irq_set[IrqOverloadBit] = adm_events_s1.overload_entered;
+    irq_set[IrqTriggerDroppedBit] = trig_events_s1.late || trig_events_s1.overflowed;
   end
 
   // Clear status bits written with one, under their byte strobes
@@ -441,6 +508,14 @@ module bw_monitor
       AddrIrqStatus: read_data = 32'(irq_status_q);
       AddrIrqEnable: read_data = irq_enable_q;
       AddrIrqPending: read_data = 32'(irq_status_q & irq_enable_q[IrqW-1:0]);
+      AddrOverloadEntries: read_data = overload_entries_q;
+      AddrHoldCycles: read_data = hold_cycles_q;
+      AddrSlicesTruncated: read_data = slices_truncated_q;
+      AddrForcedCloses: read_data = forced_closes_q;
+      AddrTrigAccepted: read_data = trig_accepted_q;
+      AddrTrigLate: read_data = trig_late_q;
+      AddrTrigOverflowed: read_data = trig_overflowed_q;
+      AddrTrigIgnored: read_data = trig_ignored_q;
       default: begin
         if (req_addr[11:6] == AddrHist[11:6] && req_addr[1:0] == 2'b00) begin
           read_data = hist_q[req_addr[2+:HistBinW]];

@@ -35,6 +35,8 @@ package bw_reg_pkg;
   localparam reg_addr_t AddrPagesFree = 12'h084;
   localparam reg_addr_t AddrPagesLost = 12'h088;
   localparam reg_addr_t AddrPagesPeak = 12'h08C;
+  localparam reg_addr_t AddrDeadLinks = 12'h090;
+  localparam reg_addr_t AddrHoldLinks = 12'h094;
 
   // Monitor registers, 0x100 to 0x1FF
   localparam reg_addr_t AddrMonitorBase = 12'h100;
@@ -63,6 +65,14 @@ package bw_reg_pkg;
   localparam reg_addr_t AddrIrqStatus = 12'h1A0;
   localparam reg_addr_t AddrIrqEnable = 12'h1A4;
   localparam reg_addr_t AddrIrqPending = 12'h1A8;
+  localparam reg_addr_t AddrOverloadEntries = 12'h1C0;
+  localparam reg_addr_t AddrHoldCycles = 12'h1C4;
+  localparam reg_addr_t AddrSlicesTruncated = 12'h1C8;
+  localparam reg_addr_t AddrForcedCloses = 12'h1CC;
+  localparam reg_addr_t AddrTrigAccepted = 12'h1D0;
+  localparam reg_addr_t AddrTrigLate = 12'h1D4;
+  localparam reg_addr_t AddrTrigOverflowed = 12'h1D8;
+  localparam reg_addr_t AddrTrigIgnored = 12'h1DC;
 
   // Reset values that are not zero
   localparam reg_data_t ResetId = 32'h4257_5453;
@@ -93,7 +103,7 @@ package bw_reg_pkg;
   localparam reg_data_t MaskStageHigh = 32'h0000_3FFF;
   localparam reg_data_t MaskStageLow = 32'h0000_3FFF;
   localparam reg_data_t MaskLinkSelect = 32'h0000_001F;
-  localparam reg_data_t MaskIrq = 32'h0000_01FF;
+  localparam reg_data_t MaskIrq = 32'h0000_07FF;
 
   // CONTROL
   localparam int unsigned ControlStartBit = 0;
@@ -106,6 +116,8 @@ package bw_reg_pkg;
   localparam int unsigned StatusCommitArmedBit = 3;
   localparam int unsigned StatusOpenSlicesLsb = 8;
   localparam int unsigned StatusOpenSlicesW = 5;
+  localparam int unsigned StatusOverloadBit = 16;
+  localparam int unsigned StatusHoldBit = 17;
 
   // STAGE_TRIGGER
   localparam int unsigned StageTriggerBeforeLsb = 0;
@@ -137,6 +149,8 @@ package bw_reg_pkg;
   localparam int unsigned IrqRxOverflowBit = 6;
   localparam int unsigned IrqPagesLostBit = 7;
   localparam int unsigned IrqLinkTimeoutBit = 8;
-  localparam int unsigned IrqW = 9;
+  localparam int unsigned IrqOverloadBit = 9;
+  localparam int unsigned IrqTriggerDroppedBit = 10;
+  localparam int unsigned IrqW = 11;
 
 endpackage

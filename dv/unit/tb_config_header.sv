@@ -81,6 +81,8 @@ module tb_config_header;
     expected["BW_TSB_PAGES_FREE"] = 32'(AddrPagesFree);
     expected["BW_TSB_PAGES_LOST"] = 32'(AddrPagesLost);
     expected["BW_TSB_PAGES_PEAK"] = 32'(AddrPagesPeak);
+    expected["BW_TSB_DEAD_LINKS"] = 32'(AddrDeadLinks);
+    expected["BW_TSB_HOLD_LINKS"] = 32'(AddrHoldLinks);
     expected["BW_TSB_LINK_SELECT"] = 32'(AddrLinkSelect);
     expected["BW_TSB_SNAP_PLACED"] = 32'(AddrSnapPlaced);
     expected["BW_TSB_SNAP_STALE"] = 32'(AddrSnapStale);
@@ -106,6 +108,14 @@ module tb_config_header;
     expected["BW_TSB_IRQ_STATUS"] = 32'(AddrIrqStatus);
     expected["BW_TSB_IRQ_ENABLE"] = 32'(AddrIrqEnable);
     expected["BW_TSB_IRQ_PENDING"] = 32'(AddrIrqPending);
+    expected["BW_TSB_OVERLOAD_ENTRIES"] = 32'(AddrOverloadEntries);
+    expected["BW_TSB_HOLD_CYCLES"] = 32'(AddrHoldCycles);
+    expected["BW_TSB_SLICES_TRUNCATED"] = 32'(AddrSlicesTruncated);
+    expected["BW_TSB_FORCED_CLOSES"] = 32'(AddrForcedCloses);
+    expected["BW_TSB_TRIG_ACCEPTED"] = 32'(AddrTrigAccepted);
+    expected["BW_TSB_TRIG_LATE"] = 32'(AddrTrigLate);
+    expected["BW_TSB_TRIG_OVERFLOWED"] = 32'(AddrTrigOverflowed);
+    expected["BW_TSB_TRIG_IGNORED"] = 32'(AddrTrigIgnored);
     expected["BW_TSB_ID_RESET"] = 32'(ResetId);
     expected["BW_TSB_VERSION_RESET"] = 32'(ResetVersion);
     expected["BW_TSB_LINK_TIMEOUT_RESET"] = 32'(ResetLinkTimeout);
@@ -141,6 +151,8 @@ module tb_config_header;
     expected["BW_TSB_STATUS_COMMIT_ARMED_BIT"] = 32'(StatusCommitArmedBit);
     expected["BW_TSB_STATUS_OPEN_SLICES_LSB"] = 32'(StatusOpenSlicesLsb);
     expected["BW_TSB_STATUS_OPEN_SLICES_WIDTH"] = 32'(StatusOpenSlicesW);
+    expected["BW_TSB_STATUS_OVERLOAD_BIT"] = 32'(StatusOverloadBit);
+    expected["BW_TSB_STATUS_HOLD_BIT"] = 32'(StatusHoldBit);
     expected["BW_TSB_STAGE_TRIGGER_BEFORE_LSB"] = 32'(StageTriggerBeforeLsb);
     expected["BW_TSB_STAGE_TRIGGER_AFTER_LSB"] = 32'(StageTriggerAfterLsb);
     expected["BW_TSB_STAGE_TRIGGER_WIDTH"] = 32'(StageTriggerW);
@@ -162,6 +174,8 @@ module tb_config_header;
     expected["BW_TSB_IRQ_RX_OVERFLOW_BIT"] = 32'(IrqRxOverflowBit);
     expected["BW_TSB_IRQ_PAGES_LOST_BIT"] = 32'(IrqPagesLostBit);
     expected["BW_TSB_IRQ_LINK_TIMEOUT_BIT"] = 32'(IrqLinkTimeoutBit);
+    expected["BW_TSB_IRQ_OVERLOAD_BIT"] = 32'(IrqOverloadBit);
+    expected["BW_TSB_IRQ_TRIGGER_DROPPED_BIT"] = 32'(IrqTriggerDroppedBit);
     expected["BW_TSB_IRQ_WIDTH"] = 32'(IrqW);
     expected["BW_TSB_REASON_NONE"] = 32'(REASON_NONE);
     expected["BW_TSB_REASON_RANGE"] = 32'(REASON_RANGE);
@@ -173,7 +187,6 @@ module tb_config_header;
     expected["BW_TSB_REASON_ARMED"] = 32'(REASON_ARMED);
     expected["BW_TSB_REASON_NOT_RUNNING"] = 32'(REASON_NOT_RUNNING);
     expected["BW_TSB_REASON_RETAINED_PAGES"] = 32'(REASON_RETAINED_PAGES);
-    expected["BW_TSB_REASON_MODE_UNAVAILABLE"] = 32'(REASON_MODE_UNAVAILABLE);
 
     defines = 0;
     path = header_path();
@@ -212,7 +225,7 @@ module tb_config_header;
     if (!$value$plusargs("TEST_NAME=%s", test_name)) begin
       test_name = "tb_config_header";
     end
-    if (errors == 0 && checks > 0) begin
+    if (errors == 0 && checks > 0 && bw_sva_pkg::failures == 0) begin
       $display("TEST PASSED: %s", test_name);
     end else begin
       $fatal(1, "%s failed with %0d errors", test_name, errors);

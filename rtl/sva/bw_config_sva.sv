@@ -7,6 +7,7 @@ module bw_config_sva
     input logic rst_n,
     input logic apb_cfg_req_valid,
     input logic cfg_apb_rsp_valid,
+    input reg_rsp_t cfg_apb_rsp,
     input logic cfg_mon_req_valid,
     input logic mon_cfg_rsp_valid,
     input logic cfg_st_start,
@@ -17,45 +18,68 @@ module bw_config_sva
     input logic arming,
     input logic val_done,
     input occupancy_t bm_cfg_occupancy,
-    input page_count_t pages_peak_q
+    input page_count_t pages_peak_q,
+    input logic latency_refused,
+    input logic [31:0] trigger_latency_q
 );
 
   localparam int unsigned MaxValidateCycles = 64;
 
   // Check the response timing
   a_monitor_answers :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_mon_req_valid |=> mon_cfg_rsp_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_mon_req_valid |=> mon_cfg_rsp_valid)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_monitor_asked :
   assert property (@(posedge clk) disable iff (!rst_n) mon_cfg_rsp_valid |-> $past(
       cfg_mon_req_valid
-  ));
+  ))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_register_answers :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   apb_cfg_req_valid |-> ##[1:2] cfg_apb_rsp_valid);
+                   apb_cfg_req_valid |-> ##[1:2] cfg_apb_rsp_valid)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // Bound the validation
   a_validate_bound :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       validating
-  ) |-> ##[1:MaxValidateCycles] val_done);
+  ) |-> ##[1:MaxValidateCycles] val_done)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_done_while_validating :
-  assert property (@(posedge clk) disable iff (!rst_n) val_done |-> validating);
+  assert property (@(posedge clk) disable iff (!rst_n) val_done |-> validating)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // Check the run control pulses
   a_start_loads_time :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_st_start |-> cfg_tbase_load);
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_st_start |-> cfg_tbase_load)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_start_or_arm :
-  assert property (@(posedge clk) disable iff (!rst_n) !(cfg_st_start && cfg_st_arm_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) !(cfg_st_start && cfg_st_arm_valid))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_arm_once :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_st_arm_valid |-> arming);
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_st_arm_valid |-> arming)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_arm_answer_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) st_cfg_arm_done |-> arming);
+  assert property (@(posedge clk) disable iff (!rst_n) st_cfg_arm_done |-> arming)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // Refuse a latency change while triggered slices depend on it
+  a_latency_refused_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   latency_refused |=> cfg_apb_rsp_valid && cfg_apb_rsp.error)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_latency_refused_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) latency_refused |=> $stable(
+      trigger_latency_q
+  ))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // Keep the peak at or above the occupancy
   a_peak_holds :
@@ -63,7 +87,8 @@ module bw_config_sva
       rst_n
   ) |-> pages_peak_q >= $past(
       bm_cfg_occupancy.used
-  ));
+  ))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
 endmodule
 
@@ -72,6 +97,7 @@ bind bw_config bw_config_sva u_bw_config_sva (
     .rst_n(rst_n),
     .apb_cfg_req_valid(apb_cfg_req_valid),
     .cfg_apb_rsp_valid(cfg_apb_rsp_valid),
+    .cfg_apb_rsp(cfg_apb_rsp),
     .cfg_mon_req_valid(cfg_mon_req_valid),
     .mon_cfg_rsp_valid(mon_cfg_rsp_valid),
     .cfg_st_start(cfg_st_start),
@@ -82,5 +108,7 @@ bind bw_config bw_config_sva u_bw_config_sva (
     .arming(job_q == JOB_ARM),
     .val_done(val_done),
     .bm_cfg_occupancy(bm_cfg_occupancy),
-    .pages_peak_q(pages_peak_q)
+    .pages_peak_q(pages_peak_q),
+    .latency_refused(latency_refused),
+    .trigger_latency_q(trigger_latency_q)
 );
