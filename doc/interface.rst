@@ -1009,9 +1009,9 @@ Start and stop
 ~~~~~~~~~~~~~~
 
 Write the staged registers and ``START_TIME_*`` and ``FIRST_SLICE_ID``, then
-write CONTROL.START. The staged set is validated with checks 1 to 5 below.
-If it is accepted, local time is loaded with ``START_TIME``, the run starts
-with epoch 0, COMMIT_STATUS shows done and accepted with epoch 0, and
+write CONTROL.START. The staged set is validated with checks 1 to 5 and 9
+below. If it is accepted, local time is loaded with ``START_TIME``, the run
+starts with epoch 0, COMMIT_STATUS shows done and accepted with epoch 0, and
 interrupt cause 0 is set. If it is refused, COMMIT_STATUS shows done, not
 accepted and the reason, cause 1 is set, and no run starts. START is ignored
 while a run is running or a stopped run is still draining.

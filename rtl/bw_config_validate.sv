@@ -169,8 +169,6 @@ module bw_config_validate
         finish = 1'b1;
         if (window_pages_q + acc_q + AccW'(ReadyQueueDepth) >= AccW'(cfg_val_set.low)) begin
           finish_reason = REASON_RETAINED_PAGES;
-        end else begin
-          finish_reason = REASON_MODE_UNAVAILABLE;
         end
       end
       default: begin

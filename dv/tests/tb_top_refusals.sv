@@ -198,17 +198,6 @@ module tb_top_refusals;
     set.high = 7000;
     expect_commit("triggered 4096-tick slices", set, newest + 40, 9);
 
-    // MODE_UNAVAILABLE
-    env.rc.write(RegTriggerLatency, 32'd0);
-    set = good;
-    set.link_mask = 24'h00_0001;
-    set.slice_ticks = 16;
-    set.window = 1;
-    set.uplinks = 2;
-    set.mode = 1;
-    expect_commit("triggered mode", set, newest + 40, 10);
-    env.rc.write(RegTriggerLatency, 32'd2000);
-
     // ARMED: arm two uplinks a few slices ahead, then commit again
     env.rc.read(RegNewestSlice, newest);
     set = good;

@@ -67,7 +67,7 @@ module tb_top_registers;
         12'h03C,
         12'h064,
         12'h06C,
-        12'h090,
+        12'h098,
         12'h0FC,
         12'h13C,
         12'h194,
