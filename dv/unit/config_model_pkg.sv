@@ -61,6 +61,8 @@ package config_model_pkg;
     table_out.push_back('{"PAGES_FREE", 'h084, ACCESS_RO, 8192, 0});
     table_out.push_back('{"PAGES_LOST", 'h088, ACCESS_RO, 0, 0});
     table_out.push_back('{"PAGES_PEAK", 'h08C, ACCESS_CLEAR, 0, 0});
+    table_out.push_back('{"DEAD_LINKS", 'h090, ACCESS_RO, 0, 0});
+    table_out.push_back('{"HOLD_LINKS", 'h094, ACCESS_RO, 0, 0});
     table_out.push_back('{"LINK_SELECT", 'h100, ACCESS_RW, 0, 'h0000_001F});
     table_out.push_back('{"SNAP_PLACED", 'h104, ACCESS_RO, 0, 0});
     table_out.push_back('{"SNAP_STALE", 'h108, ACCESS_RO, 0, 0});
@@ -84,9 +86,17 @@ package config_model_pkg;
     table_out.push_back('{"ECC_CORRECTED", 'h188, ACCESS_RO, 0, 0});
     table_out.push_back('{"ECC_UNCORRECTABLE", 'h18C, ACCESS_RO, 0, 0});
     table_out.push_back('{"ECC_LAST_PAGE", 'h190, ACCESS_RO, 0, 0});
-    table_out.push_back('{"IRQ_STATUS", 'h1A0, ACCESS_W1C, 0, 'h0000_01FF});
-    table_out.push_back('{"IRQ_ENABLE", 'h1A4, ACCESS_RW, 0, 'h0000_01FF});
+    table_out.push_back('{"IRQ_STATUS", 'h1A0, ACCESS_W1C, 0, 'h0000_07FF});
+    table_out.push_back('{"IRQ_ENABLE", 'h1A4, ACCESS_RW, 0, 'h0000_07FF});
     table_out.push_back('{"IRQ_PENDING", 'h1A8, ACCESS_RO, 0, 0});
+    table_out.push_back('{"OVERLOAD_ENTRIES", 'h1C0, ACCESS_RO, 0, 0});
+    table_out.push_back('{"HOLD_CYCLES", 'h1C4, ACCESS_RO, 0, 0});
+    table_out.push_back('{"SLICES_TRUNCATED", 'h1C8, ACCESS_RO, 0, 0});
+    table_out.push_back('{"FORCED_CLOSES", 'h1CC, ACCESS_RO, 0, 0});
+    table_out.push_back('{"TRIG_ACCEPTED", 'h1D0, ACCESS_RO, 0, 0});
+    table_out.push_back('{"TRIG_LATE", 'h1D4, ACCESS_RO, 0, 0});
+    table_out.push_back('{"TRIG_OVERFLOWED", 'h1D8, ACCESS_RO, 0, 0});
+    table_out.push_back('{"TRIG_IGNORED", 'h1DC, ACCESS_RO, 0, 0});
   endfunction
 
   // Validation arithmetic, kept in a class so that simulators do not inline it
@@ -141,11 +151,8 @@ package config_model_pkg;
       if (stage.window + stage.uplinks + held > 32) begin
         return 5;
       end
-      if (stage.mode != 0) begin
-        if (window_pages(stage) + links * slice_pages * held + 16 >= stage.low) begin
-          return 9;
-        end
-        return 10;
+      if (stage.mode != 0 && window_pages(stage) + links * slice_pages * held + 16 >= stage.low) begin
+        return 9;
       end
       return 0;
     endfunction

@@ -1,3 +1,4 @@
+../../rtl/sva/bw_sva_pkg.sv
 ../../rtl/bw_pkg.sv
 ../../rtl/bw_reg_pkg.sv
 ../../rtl/bw_sync.sv
@@ -8,6 +9,7 @@
 ../../rtl/bw_monitor.sv
 ../../rtl/sva/bw_apb_bridge_sva.sv
 ../../rtl/sva/bw_config_sva.sv
+../../rtl/sva/bw_monitor_sva.sv
 config_model_pkg.sv
 config_apb_if.sv
 config_apb_pkg.sv

@@ -66,6 +66,22 @@ module tb_config;
   logic [NumLinks-1:0] wm_mon_timeout;
   logic tbase_tick;
 
+  // Watermark, admission and trigger sources
+  link_mask_t wm_cfg_dead_mask;
+  logic adm_cfg_overload;
+  link_mask_t adm_cfg_hold;
+  logic st_cfg_trig_busy;
+  adm_events_t adm_events_drive;
+  trig_events_t trig_events_drive;
+  link_mask_t timeout_inject;
+  adm_events_t adm_events_inject;
+  trig_events_t trig_events_inject;
+  adm_events_t adm_mon_events;
+  trig_events_t trig_mon_events;
+  link_mask_t wm_mon_timeout_in;
+  bit inject_armed = 1'b0;
+  logic core_take;
+
 
   bw_reset_sync u_core_reset_sync (
       .clk(clk),
@@ -126,7 +142,11 @@ module tb_config;
       .mon_cfg_rsp_valid(mon_cfg_rsp_valid),
       .mon_cfg_rsp(mon_cfg_rsp),
       .cfg_mon_irq_events(cfg_mon_irq_events),
-      .bm_cfg_occupancy(bm_occupancy)
+      .bm_cfg_occupancy(bm_occupancy),
+      .wm_cfg_dead_mask(wm_cfg_dead_mask),
+      .adm_cfg_overload(adm_cfg_overload),
+      .adm_cfg_hold(adm_cfg_hold),
+      .st_cfg_trig_busy(st_cfg_trig_busy)
   );
 
   bw_monitor u_monitor (
@@ -149,10 +169,20 @@ module tb_config;
       .bm_mon_ecc(bm_mon_ecc),
       .st_mon_latency_valid(st_mon_latency_valid),
       .st_mon_latency_ticks(st_mon_latency_ticks),
-      .wm_mon_timeout(wm_mon_timeout),
+      .wm_mon_timeout(wm_mon_timeout_in),
+      .adm_mon_events(adm_mon_events),
+      .trig_mon_events(trig_mon_events),
       .tbase_mon_tick(tbase_tick),
       .mon_irq(mon_irq)
   );
+
+  // Raise the injected events in the cycle the bridge takes a request, so that they reach the
+  // interrupt status in the cycle that request acts
+  assign core_take = u_apb_bridge.core_take;
+  assign wm_mon_timeout_in = wm_mon_timeout | ((inject_armed && core_take) ? timeout_inject : '0);
+  assign adm_mon_events = adm_events_drive | ((inject_armed && core_take) ? adm_events_inject : '0);
+  assign trig_mon_events =
+      trig_events_drive | ((inject_armed && core_take) ? trig_events_inject : '0);
 
   bw_sync u_irq_sync (
       .clk(pclk),
@@ -177,6 +207,7 @@ module tb_config;
   reason_e stub_reason = REASON_NONE;
   int arm_countdown = -1;
   int drain_countdown = -1;
+  int stub_set_epoch = -1;
 
   always @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -188,6 +219,10 @@ module tb_config;
       drain_countdown = -1;
     end else begin
       st_cfg_arm_done <= 1'b0;
+      if (stub_set_epoch >= 0) begin
+        st_cfg_status.opened_epoch <= 16'(stub_set_epoch);
+        stub_set_epoch = -1;
+      end
       if (cfg_st_arm_valid) begin
         arm_count++;
         last_arm = cfg_st_arm;
@@ -284,6 +319,15 @@ module tb_config;
     st_mon_latency_ticks = '0;
     wm_mon_timeout = '0;
     tbase_tick = 1'b0;
+    wm_cfg_dead_mask = '0;
+    adm_cfg_overload = 1'b0;
+    adm_cfg_hold = '0;
+    st_cfg_trig_busy = 1'b0;
+    adm_events_drive = '0;
+    trig_events_drive = '0;
+    timeout_inject = '0;
+    adm_events_inject = '0;
+    trig_events_inject = '0;
   end
 
   // Tick once every 15 cycles, and count histogram bins while enabled
@@ -396,7 +440,7 @@ module tb_config;
   // Staged sets and run control
 
   int model_epoch = 0;
-  int reasons_seen[11];
+  int reasons_seen[16];
 
   function automatic stage_t default_stage();
     stage_t stage;
@@ -629,7 +673,7 @@ module tb_config;
         'h03C,
         'h064,
         'h06C,
-        'h090,
+        'h098,
         'h0FC,
         'h102,
         'h13C,
@@ -637,6 +681,8 @@ module tb_config;
         'h194,
         'h19C,
         'h1AC,
+        'h1BC,
+        'h1E0,
         'h1FC,
         'h200,
         'h41C,
@@ -863,16 +909,15 @@ module tb_config;
     commit(stage, 5100);
     apb.read('h00C, data);
     apb.check(data[3] == 1'b1, "STATUS.armed after an accepted commit");
-    @(posedge clk);
-    st_cfg_status.opened_epoch <= 16'(model_epoch);
+    stub_set_epoch = model_epoch;
     clk_cycles(4);
     apb.read('h00C, data);
     apb.check(data[3] == 1'b0, "STATUS.armed after the target opened");
     stub_open_target = 1'b1;
     apb.expect_read('h078, 32'(model_epoch), "EPOCH");
 
-    // Require every reason code to have come up
-    for (int reason = 0; reason <= 10; reason++) begin
+    // Require every reason code to have come up, 10 being reserved
+    for (int reason = 0; reason <= 9; reason++) begin
       apb.check(reasons_seen[reason] > 0, $sformatf("reason %0d never came up", reason));
     end
     $display("[%0t] slice table answers checked", $realtime);
@@ -1187,6 +1232,273 @@ module tb_config;
     $display("[%0t] ECC and interrupts checked", $realtime);
   endtask
 
+  // Admission, trigger and link status
+
+  longint unsigned model_overload_entries = 0;
+  longint unsigned model_hold_cycles = 0;
+  longint unsigned model_slices_truncated = 0;
+  longint unsigned model_forced_closes = 0;
+  longint unsigned model_trig_accepted = 0;
+  longint unsigned model_trig_late = 0;
+  longint unsigned model_trig_overflowed = 0;
+  longint unsigned model_trig_ignored = 0;
+  int unsigned clear_meets_cause[11];
+
+  // Count the cycles where a cause and its clear meet, to show that a test hit that case
+  always @(posedge clk) begin
+    for (int cause = 0; cause < 11; cause++) begin
+      if (u_monitor.irq_clear[cause] && u_monitor.irq_set[cause]) begin
+        clear_meets_cause[cause]++;
+      end
+    end
+  end
+
+  // Add one cycle of driven and injected events to the counter model
+  function automatic void count_events(adm_events_t adm, trig_events_t trig);
+    model_overload_entries += adm.overload_entered;
+    model_hold_cycles += adm.hold_active;
+    model_slices_truncated += adm.slice_truncated;
+    model_forced_closes += adm.forced_close;
+    model_trig_accepted += trig.accepted;
+    model_trig_late += trig.late;
+    model_trig_overflowed += trig.overflowed;
+    model_trig_ignored += trig.ignored;
+  endfunction
+
+  task automatic check_event_counters(input string when);
+    apb.expect_read('h1C0, 32'(model_overload_entries), {"OVERLOAD_ENTRIES ", when});
+    apb.expect_read('h1C4, 32'(model_hold_cycles), {"HOLD_CYCLES ", when});
+    apb.expect_read('h1C8, 32'(model_slices_truncated), {"SLICES_TRUNCATED ", when});
+    apb.expect_read('h1CC, 32'(model_forced_closes), {"FORCED_CLOSES ", when});
+    apb.expect_read('h1D0, 32'(model_trig_accepted), {"TRIG_ACCEPTED ", when});
+    apb.expect_read('h1D4, 32'(model_trig_late), {"TRIG_LATE ", when});
+    apb.expect_read('h1D8, 32'(model_trig_overflowed), {"TRIG_OVERFLOWED ", when});
+    apb.expect_read('h1DC, 32'(model_trig_ignored), {"TRIG_IGNORED ", when});
+  endtask
+
+  // Pulse events for one cycle
+  task automatic pulse_events(input adm_events_t adm, input trig_events_t trig,
+                              input link_mask_t timeouts = '0);
+    @(posedge clk);
+    adm_events_drive <= adm;
+    trig_events_drive <= trig;
+    wm_mon_timeout <= timeouts;
+    count_events(adm, trig);
+    for (int link = 0; link < NumLinks; link++) begin
+      model_timeouts[link] += timeouts[link];
+    end
+    @(posedge clk);
+    adm_events_drive <= '0;
+    trig_events_drive <= '0;
+    wm_mon_timeout <= '0;
+    clk_cycles(4);
+  endtask
+
+  task automatic test_link_status();
+    logic [31:0] data;
+    pick_ratio("dead links, hold and overload");
+    for (int round = 0; round < 8; round++) begin
+      link_mask_t dead = NumLinks'($urandom());
+      link_mask_t hold = (round % 3 == 0) ? '0 : NumLinks'($urandom());
+      bit overload = round[0];
+      @(posedge clk);
+      wm_cfg_dead_mask <= dead;
+      adm_cfg_hold <= hold;
+      adm_cfg_overload <= overload;
+      clk_cycles(2);
+      apb.expect_read('h090, 32'(dead), $sformatf("DEAD_LINKS, round %0d", round));
+      apb.expect_read('h094, 32'(hold), $sformatf("HOLD_LINKS, round %0d", round));
+      apb.read('h00C, data);
+      apb.check(data[16] == overload, $sformatf("STATUS.overload, round %0d", round));
+      apb.check(data[17] == (hold != '0), $sformatf("STATUS hold bit, round %0d", round));
+      apb.check(data[31:18] == '0 && data[15:13] == '0, "STATUS reserved bits");
+    end
+    @(posedge clk);
+    wm_cfg_dead_mask <= '0;
+    adm_cfg_hold <= '0;
+    adm_cfg_overload <= 1'b0;
+    clk_cycles(2);
+    apb.read('h00C, data);
+    apb.check(data[17:16] == 2'b00, "STATUS overload and hold bits after the inputs fell");
+    $display("[%0t] dead links, hold and overload checked", $realtime);
+  endtask
+
+  task automatic test_event_counters();
+    pick_ratio("admission and trigger counters");
+    check_event_counters("before any event");
+
+    // Drive every event at random, with hold held for runs of cycles
+    for (int cycle = 0; cycle < 600; cycle++) begin
+      adm_events_t adm;
+      trig_events_t trig;
+      adm.overload_entered = ($urandom_range(99) < 10);
+      adm.hold_active = (cycle % 97 < 40);
+      adm.slice_truncated = ($urandom_range(99) < 20);
+      adm.forced_close = ($urandom_range(99) < 5);
+      trig = trig_events_t'(4'($urandom()));
+      @(posedge clk);
+      adm_events_drive <= adm;
+      trig_events_drive <= trig;
+      count_events(adm, trig);
+    end
+    @(posedge clk);
+    adm_events_drive <= '0;
+    trig_events_drive <= '0;
+    clk_cycles(4);
+    check_event_counters("after random events");
+    $display("[%0t] admission and trigger counters checked", $realtime);
+  endtask
+
+  // Raise one cause, and check it with enable, irq and clear, then with a clear in its cycle
+  task automatic check_new_cause(input int cause, input string what, input adm_events_t adm,
+                                 input trig_events_t trig, input link_mask_t timeouts);
+    int unsigned meets_before = clear_meets_cause[cause];
+    logic [31:0] bit_value = 32'h1 << cause;
+
+    pulse_events(adm, trig, timeouts);
+    apb.expect_read('h1A0, bit_value, $sformatf("IRQ_STATUS after %s", what));
+    apb.expect_read('h1A8, 0, $sformatf("IRQ_PENDING after %s with nothing enabled", what));
+    apb.check(irq == 1'b0, $sformatf("irq after %s with nothing enabled", what));
+
+    // Enable it
+    apb.write('h1A4, bit_value);
+    apb.expect_read('h1A8, bit_value, $sformatf("IRQ_PENDING after %s", what));
+    repeat (8) @(posedge pclk);
+    apb.check(irq == 1'b1, $sformatf("irq low after %s", what));
+
+    // Clear it while the source raises it again in the clear's cycle
+    adm_events_inject = adm;
+    trig_events_inject = trig;
+    timeout_inject = timeouts;
+    inject_armed = 1'b1;
+    apb.write('h1A0, bit_value);
+    inject_armed = 1'b0;
+    count_events(adm, trig);
+    for (int link = 0; link < NumLinks; link++) begin
+      model_timeouts[link] += timeouts[link];
+    end
+    apb.check(clear_meets_cause[cause] == meets_before + 1, $sformatf(
+              "%s: the clear met the cause in %0d cycles, expected one", what,
+              clear_meets_cause[cause] - meets_before));
+    apb.expect_read('h1A0, bit_value, $sformatf("IRQ_STATUS after %s raised in its clear", what));
+
+    // Clear it for good
+    apb.write('h1A0, bit_value);
+    apb.expect_read('h1A0, 0, $sformatf("IRQ_STATUS after clearing %s", what));
+    apb.expect_read('h1A8, 0, $sformatf("IRQ_PENDING after clearing %s", what));
+    repeat (8) @(posedge pclk);
+    apb.check(irq == 1'b0, $sformatf("irq high after clearing %s", what));
+    apb.write('h1A4, 0);
+  endtask
+
+  task automatic test_new_causes();
+    adm_events_t adm;
+    trig_events_t trig;
+    pick_ratio("link timeout, overload and trigger causes");
+    apb.write('h1A0, 32'h7FF);
+    apb.write('h1A4, 0);
+    apb.expect_read('h1A0, 0, "IRQ_STATUS cleared");
+
+    // Raise no cause from the other events
+    adm = '{overload_entered: 1'b0, hold_active: 1'b1, slice_truncated: 1'b1, forced_close: 1'b1};
+    trig = '{accepted: 1'b1, late: 1'b0, overflowed: 1'b0, ignored: 1'b1};
+    pulse_events(adm, trig);
+    apb.expect_read('h1A0, 0, "IRQ_STATUS after events that raise no cause");
+
+    check_new_cause(8, "a link timeout", '0, '0, 24'h00_0800);
+    adm = '0;
+    adm.overload_entered = 1'b1;
+    check_new_cause(9, "overload entered", adm, '0, '0);
+    trig = '0;
+    trig.late = 1'b1;
+    check_new_cause(10, "a late trigger", '0, trig, '0);
+    trig = '0;
+    trig.overflowed = 1'b1;
+    check_new_cause(10, "a trigger overflow", '0, trig, '0);
+
+    // Keep the enable of the new causes under the byte strobes
+    apb.write('h1A4, 32'hFFFF_FFFF, 4'h2);
+    apb.expect_read('h1A4, 32'h700, "IRQ_ENABLE written in byte 1");
+    apb.write('h1A4, 0);
+    check_event_counters("after the cause checks");
+    check_snapshot(11);
+    $display("[%0t] link timeout, overload and trigger causes checked", $realtime);
+  endtask
+
+  task automatic test_trigger_latency_refusal();
+    logic [31:0] data;
+    bit slverr;
+    bit aborted;
+    logic [3:0] strobes[3] = '{4'hF, 4'h2, 4'h0};
+    pick_ratio("TRIGGER_LATENCY while triggered slices depend on it");
+    apb.write('h020, 1234);
+    apb.expect_read('h020, 1234, "TRIGGER_LATENCY written while free");
+
+    @(posedge clk);
+    st_cfg_trig_busy <= 1'b1;
+    clk_cycles(2);
+    foreach (strobes[index]) begin
+      apb.transfer(1'b1, 'h020, 32'h0000_0777, strobes[index], data, slverr, aborted);
+      apb.check(slverr, $sformatf("TRIGGER_LATENCY write with strobes %b while busy without PSLVERR",
+                                  strobes[index]));
+    end
+    apb.transfer(1'b0, 'h020, '0, '0, data, slverr, aborted);
+    apb.check(!slverr, "TRIGGER_LATENCY read while busy answered PSLVERR");
+    apb.check(data == 1234, $sformatf("TRIGGER_LATENCY 0x%0h after refused writes", data));
+    apb.check(cfg_trig_latency == 1234, "latency output changed by a refused write");
+    apb.transfer(1'b1, 'h044, 32'd5, 4'hF, data, slverr, aborted);
+    apb.check(!slverr, "STAGE_WINDOW write while the latency is locked answered PSLVERR");
+    apb.expect_read('h044, 5, "STAGE_WINDOW written while the latency is locked");
+
+    @(posedge clk);
+    st_cfg_trig_busy <= 1'b0;
+    clk_cycles(2);
+    apb.transfer(1'b1, 'h020, 32'h0000_0777, 4'hF, data, slverr, aborted);
+    apb.check(!slverr, "TRIGGER_LATENCY write after the lock fell answered PSLVERR");
+    apb.expect_read('h020, 32'h777, "TRIGGER_LATENCY after the lock fell");
+    apb.write('h020, 2000);
+    apb.write('h044, 8);
+    $display("[%0t] TRIGGER_LATENCY refusal checked", $realtime);
+  endtask
+
+  // Retained pages at its limit, worked by hand: 256-tick slices, window 2, four links, four
+  // uplinks, before 16, after 48 and latency 2,000 hold floor(2064 / 256) + 2 = 10 slices, so
+  // 2 * 4 * 17 + 4 * 17 * 10 + 16 = 832 pages must stay below LOW.
+  task automatic test_retained_pages();
+    stage_t stage = default_stage();
+    pick_ratio("retained pages");
+    stage.mode = 1;
+    stage.slice_ticks = 256;
+    stage.window = 2;
+    stage.link_mask = 'h00_000F;
+    stage.uplinks = 4;
+    stage.trigger_before = 16;
+    stage.trigger_after = 48;
+    stage.trigger_latency = 2000;
+    stage.high = 6144;
+
+    // Refuse and accept a triggered START at the limit
+    stage.low = 832;
+    apb.check(config_model::expected_reason(stage) == 9, "model: LOW 832 is not refused");
+    start_run(stage, 0, 0);
+    stage.low = 833;
+    apb.check(config_model::expected_reason(stage) == 0, "model: LOW 833 is refused");
+    start_run(stage, 0, 0);
+    stop_run();
+
+    // Refuse a COMMIT ahead of the slice table's own refusal
+    start_run(default_stage(), 0, 0);
+    stage.low = 832;
+    commit(stage, 500, 6);
+    stage.low = 833;
+    commit(stage, 501);
+    stage.low = 832;
+    stage.trigger_latency = 1791;
+    commit(stage, 502);
+    stop_run();
+    $display("[%0t] retained pages checked", $realtime);
+  endtask
+
   // Cut a COMMIT off with a pclk reset at several points
   task automatic test_apb_reset();
     logic [31:0] data;
@@ -1307,6 +1619,8 @@ module tb_config;
     test_access_types();
     test_unmapped();
     test_start_and_stop();
+    test_retained_pages();
+    test_trigger_latency_refusal();
     test_validation_edges();
     test_table_answers();
     test_commit_while_busy();
@@ -1314,6 +1628,9 @@ module tb_config;
     test_snapshot_consistency();
     test_histogram_and_latency();
     test_ecc_and_irq();
+    test_link_status();
+    test_event_counters();
+    test_new_causes();
     test_apb_reset();
     test_core_reset();
 
@@ -1321,7 +1638,7 @@ module tb_config;
       test_name = "tb_config";
     end
     $display("[%0t] %0d checks, %0d errors", $realtime, apb.checks, apb.errors);
-    if (apb.errors == 0 && apb.checks > 0) begin
+    if (apb.errors == 0 && apb.checks > 0 && bw_sva_pkg::failures == 0) begin
       $display("TEST PASSED: %s", test_name);
     end else begin
       $fatal(1, "%s failed with %0d errors", test_name, apb.errors);

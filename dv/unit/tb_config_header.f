@@ -1,3 +1,4 @@
+../../rtl/sva/bw_sva_pkg.sv
 ../../rtl/bw_pkg.sv
 ../../rtl/bw_reg_pkg.sv
 tb_config_header.sv
