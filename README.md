@@ -145,12 +145,6 @@ all of them.
   cycles after each window event, which relies on the router updating that
   request within 8 cycles (it needs about 3). No fault was found in it, but
   a handshake would not depend on the router's latency.
-- `tb_formatter` prints its pass line even after a concurrent assertion has
-  failed. The runner still fails such a run, because the simulator exits
-  with an error.
-- The slice-table stub in `tb_config` drives its status from two
-  processes, which Verilator reports as a multiple driver. It is in the
-  testbench only.
 - Coverage, formal proofs, synthesis and place and route targets are not
   built yet. Unit and top-level tests were built and run under Verilator by
   hand, but CI runs only the primitive tests under it.
