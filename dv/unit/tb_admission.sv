@@ -500,7 +500,7 @@ module tb_admission;
       fail("random traffic missed a case");
     end
     $display("%0d checks, %0d errors", checks, errors);
-    if (errors == 0 && checks > 0) begin
+    if (errors == 0 && checks > 0 && bw_sva_pkg::failures == 0) begin
       $display("TEST PASSED: %s", test_name);
       $finish;
     end else begin

@@ -1182,7 +1182,7 @@ module tb_formatter;
         empty_window_chains == 0 || fixed_records == 0 || slot_wraps == 0) begin
       fail("an event case was never made");
     end
-    if (errors == 0 && checks > 0 && records_received > 0) begin
+    if (errors == 0 && checks > 0 && records_received > 0 && bw_sva_pkg::failures == 0) begin
       $display("TEST PASSED: %s", test_name);
     end else begin
       $fatal(1, "TEST FAILED: %s, %0d errors", test_name, errors);

@@ -1364,7 +1364,7 @@ module tb_slice_table;
     checks++;
     if (views_checked == 0) fail("no slot view was checked");
     $display("%s: %0d checks, %0d errors", test_name, checks, errors);
-    if (errors == 0 && checks > 0) begin
+    if (errors == 0 && checks > 0 && bw_sva_pkg::failures == 0) begin
       $display("TEST PASSED: %s", test_name);
       $finish;
     end else begin

@@ -1,4 +1,5 @@
 ../../rtl/bw_pkg.sv
+../../rtl/sva/bw_sva_pkg.sv
 ../../rtl/bw_timebase.sv
 ../../rtl/bw_slice_table_latency.sv
 ../../rtl/bw_slice_table_events.sv

@@ -1192,7 +1192,7 @@ module tb_trigger_matcher;
     checks++;
     if (clipped_seen == 0 || multi_slice_seen == 0) fail("no clipped or multi-slice event");
     $display("%s: %0d checks, %0d errors", test_name, checks, errors);
-    if (errors == 0 && checks > 0) begin
+    if (errors == 0 && checks > 0 && bw_sva_pkg::failures == 0) begin
       $display("TEST PASSED: %s", test_name);
       $finish;
     end else begin

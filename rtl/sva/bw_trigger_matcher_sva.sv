@@ -45,49 +45,59 @@ module bw_trigger_matcher_sva
 
   // Queue never holds more than the pending limit, and is never popped empty
   a_queue_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_count_q) <= PendingTriggers);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_count_q) <= PendingTriggers)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_no_push_when_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (32'(queue_count_q) == PendingTriggers) |-> !judge_push);
+    (32'(queue_count_q) == PendingTriggers) |-> !judge_push)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_no_pop_when_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) (queue_count_q == '0) |-> !queue_pop);
+  assert property (@(posedge clk) disable iff (!rst_n) (queue_count_q == '0) |-> !queue_pop)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // An event is offered only while its trigger is pending
   a_event_has_trigger :
-  assert property (@(posedge clk) disable iff (!rst_n) trig_st_ev_valid |-> queue_count_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) trig_st_ev_valid |-> queue_count_q != '0)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // Events hold until taken
   a_event_stable :
   assert property (@(posedge clk) disable iff (!rst_n || st_trig_start)
-    ev_wait |=> trig_st_ev_valid && (trig_st_ev == ev_last_q));
+    ev_wait |=> trig_st_ev_valid && (trig_st_ev == ev_last_q))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // Events are well formed
   a_event_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
     trig_st_ev_valid |-> trig_st_ev.is_event && (trig_st_ev.mode == MODE_TRIGGERED) &&
                          (trig_st_ev.slot_count != '0) && (32'(trig_st_ev.slot_count) <= NumSlots) &&
-                         (trig_st_ev.ticks != '0) && (trig_st_ev.slice_id == event_id_q));
+                         (trig_st_ev.ticks != '0) && (trig_st_ev.slice_id == event_id_q))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // Each trigger has one outcome, judged or resolved
   a_one_judge_outcome :
   assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0({trig_mon_events.late, trig_mon_events.overflowed, judge_push}));
+    $onehot0({trig_mon_events.late, trig_mon_events.overflowed, judge_push}))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_judge_needs_trigger :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (trig_mon_events.late || trig_mon_events.overflowed) |-> judge_valid_j1);
+    (trig_mon_events.late || trig_mon_events.overflowed) |-> judge_valid_j1)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // The horizon never moves back within a run, and neither does the floor
   a_horizon_monotonic :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !$past(st_trig_start) |-> horizon_q >= horizon_last_q);
+    !$past(st_trig_start) |-> horizon_q >= horizon_last_q)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   a_floor_monotonic :
   assert property (@(posedge clk) disable iff (!rst_n)
     (!$past(st_trig_start) && (floor_last_q != '1)) |->
-        trig_st_floor >= floor_last_q);
+        trig_st_floor >= floor_last_q)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
 endmodule
 
