@@ -1,5 +1,25 @@
 // Top-level verification environment
 
+typedef class bw_env;
+
+// Extension point for tests and checkers kept in their own files. A hook sees
+// every cycle, every PHY word and every record, and can take a record that is
+// not a slice record (an event) away from the slice scoreboard.
+class bw_env_hook;
+  virtual function void cycle(bw_env env);
+  endfunction
+
+  virtual function void word(bw_env env, int unsigned link, tb_word_t word);
+  endfunction
+
+  virtual function bit take_record(bw_env env, bw_record record);
+    return 0;
+  endfunction
+
+  virtual function void core_reset(bw_env env);
+  endfunction
+endclass
+
 class bw_env;
   string name;
   virtual bw_phy_if phy;
@@ -27,6 +47,8 @@ class bw_env;
   bit check_hold = 1;
   longint unsigned reset_release_cycle;
   longint unsigned words_sent;
+  longint unsigned link_words[24];
+  bw_env_hook hooks[$];
 
   function new(string name, virtual bw_phy_if phy, virtual bw_uplink_if up,
                virtual bw_timing_if tim, virtual bw_apb_if apb, virtual bw_ctl_if ctl);
@@ -46,7 +68,22 @@ class bw_env;
       mirror[l] = new(l);
     end
     foreach (serializer[u]) serializer[u] = new(u);
+    apply_plusargs();
     $display("[0] %s: environment built", this.name);
+  endfunction
+
+  // Predict a block without the watermark tracker or the new record format
+  protected function void apply_plusargs();
+    int unsigned value;
+    if ($value$plusargs("bw_predict_watermark=%d", value)) model.predict_watermark = value != 0;
+    if ($value$plusargs("bw_record_format=%d", value)) scoreboard.format_version = value;
+    if (!model.predict_watermark || scoreboard.format_version != 2)
+      $display("[0] %s: watermark prediction %0d, record format %0d", name,
+               model.predict_watermark, scoreboard.format_version);
+  endfunction
+
+  function void add_hook(bw_env_hook hook);
+    hooks.push_back(hook);
   endfunction
 
   // Start the cycle loop, the watchdog and both resets
@@ -97,8 +134,10 @@ class bw_env;
       if (clock.guard != 0) clock.guard--;
       advance_time();
       drive_links();
+      if (!clock.core_in_reset) model.step(clock.cycle);
       drive_timing();
       drive_uplinks();
+      foreach (hooks[i]) hooks[i].cycle(this);
     end
   endtask
 
@@ -136,6 +175,8 @@ class bw_env;
         data[l]  = word.data;
         ctrl[l]  = word.ctrl;
         words_sent++;
+        link_words[l]++;
+        foreach (hooks[i]) hooks[i].word(this, l, word);
         if (!clock.core_in_reset) accept_word(l, word);
       end else if (clock.cycle[1:0] == 2'(l)) begin
         data[l] = $urandom;
@@ -149,6 +190,7 @@ class bw_env;
 
   // Pass a word to the receiver mirror and its output to the model
   protected function void accept_word(int unsigned l, tb_word_t word);
+    model.link_word(l, clock.cycle);
     mirror[l].word(word.data, word.ctrl, clock.now);
     foreach (mirror[l].out_hit_time[i])
     model.add_hit(l, mirror[l].out_hit_time[i], mirror[l].out_hit_payload[i], clock.cycle);
@@ -190,7 +232,12 @@ class bw_env;
           ready[u],
           xoff[u]
       );
-      if (record != null) scoreboard.add(record);
+      if (record != null) begin
+        bit taken;
+        taken = 0;
+        foreach (hooks[i]) if (!taken) taken = hooks[i].take_record(this, record);
+        if (!taken) scoreboard.add(record);
+      end
     end
     up.tready <= ready;
     up.xoff   <= xoff;
@@ -207,6 +254,7 @@ class bw_env;
     scoreboard.core_reset();
     foreach (mirror[l]) mirror[l].reset();
     foreach (serializer[u]) serializer[u].core_reset();
+    foreach (hooks[i]) hooks[i].core_reset(this);
     repeat (cycles) @(posedge phy.clk);
     ctl.rst_n <= 1'b1;
     @(posedge phy.clk);
@@ -285,12 +333,12 @@ class bw_env;
         if (model.must_place(k, hit.commit_cycle)) masked_min[hit.link]++;
         else masked_or_stale[hit.link]++;
       end else if (run.truncated.exists(k)) begin
-        if (model.must_place(k, hit.commit_cycle)) expected_truncated[hit.link]++;
+        if (model.must_place(k, hit.commit_cycle, hit.link)) expected_truncated[hit.link]++;
         else truncated_or_stale[hit.link]++;
       end else if (hit.found) expected_placed[hit.link]++;
       else begin
         stale_min[hit.link]++;
-        if (model.must_place(k, hit.commit_cycle))
+        if (model.must_place(k, hit.commit_cycle, hit.link))
           bw_report::error($sformatf(
                            "link %0d hit at %0h of slice %0d was never emitted",
                            hit.link,
@@ -387,7 +435,9 @@ class bw_env;
                        ));
       bw_report::check(stats.overflows == 0, $sformatf(
                        "link %0d: %0d receiver overflows", l, stats.overflows));
-      bw_report::check(stats.timeouts == 0, $sformatf("link %0d: %0d timeouts", l, stats.timeouts));
+      bw_report::check(stats.timeouts == model.timeouts[l], $sformatf(
+                       "link %0d: SNAP_TIMEOUTS %0d, expected %0d", l, stats.timeouts,
+                       model.timeouts[l]));
       bw_report::check(stats.locked == mirror[l].locked, $sformatf(
                        "link %0d: locked %0d, expected %0d", l, stats.locked, mirror[l].locked));
     end
@@ -405,12 +455,54 @@ class bw_env;
                        ));
     $display("[%0d] %s: %0d of %0d slices emitted, %0d hit items", clock.cycle, name, run.records,
              run.newest + 1, scoreboard.hit_items);
+    $display("[%0d] %s: closed by watermark %0d, depth %0d, forced %0d, stop %0d", clock.cycle, name,
+             close_count(CLOSE_WATERMARK), close_count(CLOSE_DEPTH), close_count(CLOSE_FORCED),
+             close_count(CLOSE_STOP));
+    scoreboard.check_close_delays(run);
+    $display("[%0d] %s: worst record start %0d cycles after its slice could close (slice %0d)",
+             clock.cycle, name, scoreboard.worst_close_delay,
+             run.first_id + scoreboard.worst_close_delay_slice);
     rc.read(RegPagesUsed, used);
     rc.read(RegPagesFree, free);
     rc.read(RegPagesLost, lost);
     bw_report::check(used + free + lost == 8192, $sformatf(
                      "pages used %0d + free %0d + lost %0d is not 8192", used, free, lost));
     bw_report::check(lost == 0, $sformatf("%0d pages lost", lost));
+  endtask
+
+  function int unsigned close_count(bw_close_e reason);
+    return scoreboard.closes.exists(reason) ? scoreboard.closes[reason] : 0;
+  endfunction
+
+  // Require that no slice closed by window depth or force, and that the given
+  // links lost no hit as stale
+  task check_watermark_closure(bit [23:0] links);
+    tb_link_stats_t stats;
+    bw_report::check(
+        close_count(CLOSE_WATERMARK) > 0 && close_count(CLOSE_DEPTH) == 0 &&
+                     close_count(CLOSE_FORCED) == 0, $sformatf(
+        "closed by watermark %0d, depth %0d, forced %0d: expected watermark closes only",
+        close_count(CLOSE_WATERMARK),
+        close_count(CLOSE_DEPTH),
+        close_count(CLOSE_FORCED)
+        ));
+    for (int l = 0; l < 24; l++) begin
+      if (!links[l]) continue;
+      rc.read_link_stats(l, stats);
+      bw_report::check(stats.stale == 0, $sformatf(
+                       "link %0d: %0d stale hits under watermark closure", l, stats.stale));
+    end
+  endtask
+
+  // Compare DEAD_LINKS with the model, away from any link's timeout or return
+  task check_dead_links(bit [23:0] expected);
+    bit [31:0] value;
+    rc.read(RegDeadLinks, value);
+    bw_report::check(model.dead_links() == expected, $sformatf(
+                     "model: links %06h dead, the test expects %06h", model.dead_links(), expected
+                     ));
+    bw_report::check(value[23:0] == expected && value[31:24] == 0, $sformatf(
+                     "DEAD_LINKS %08h, expected %06h", value, expected));
   endtask
 
   // Stage a set, start a run and start the links

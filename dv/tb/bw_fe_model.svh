@@ -104,6 +104,18 @@ class bw_fe_link;
   bit quiet;
   tb_time_t hits_from;
 
+  // Drive the PHY at one word per tick sustained, keeping this many words queued
+  bit full_rate;
+  int unsigned full_rate_backlog = 20;
+
+  // Silence from one local tick until another (0 for ever), as a front end that
+  // loses power: the words it has not sent yet are lost
+  tb_time_t silent_from;
+  tb_time_t silent_until;
+  bit silence_set;
+  bit silenced;
+  int unsigned silences;
+
   // Queued words and the frame being collected
   tb_word_t words[$];
   protected tb_time_t open_time[$];
@@ -148,6 +160,41 @@ class bw_fe_link;
 
   function bit busy();
     return words.size() != 0 || open_time.size() != 0;
+  endfunction
+
+  // Fall silent at local tick from_tick, and resume at until_tick unless it is 0
+  function void silence(tb_time_t from_tick, tb_time_t until_tick = 0);
+    silent_from = from_tick;
+    silent_until = until_tick;
+    silence_set = 1'b1;
+  endfunction
+
+  function void resume(tb_time_t at_tick);
+    silent_until = at_tick;
+  endfunction
+
+  // Tell whether the link is silent in this tick, dropping what it held on the way in
+  protected function bit silent_now(tb_time_t now);
+    bit inside_silence;
+    inside_silence = silence_set && now >= silent_from && (silent_until == 0 || now < silent_until);
+    if (inside_silence && !silenced) begin
+      silenced = 1'b1;
+      silences++;
+      words.delete();
+      open_time.delete();
+      open_payload.delete();
+    end else if (!inside_silence && silenced) begin
+      silenced = 1'b0;
+      preamble = 6;
+      ticks_since_word = 0;
+    end
+    return silenced;
+  endfunction
+
+  // Tell whether a hit is wanted in this tick
+  protected function bit want_hit();
+    if (full_rate) return words.size() < full_rate_backlog;
+    return source.step();
   endfunction
 
   protected function bit [3:0] reserved_bits();
@@ -252,7 +299,7 @@ class bw_fe_link;
   function void tick(tb_time_t now, longint unsigned cycle, bit hold);
     tb_time_t fe_time;
     if (credit < burst_words) credit++;
-    if (!running || silent) return;
+    if (!running || silent || silent_now(now)) return;
     ticks_since_word++;
     if (now < latency) return;
     fe_time = now - latency;
@@ -277,7 +324,7 @@ class bw_fe_link;
     end
 
     // Generate this tick's hit
-    if (preamble == 0 && !quiet && fe_time >= hits_from && source.step() && !held) begin
+    if (preamble == 0 && !quiet && fe_time >= hits_from && want_hit() && !held) begin
       open_time.push_back(fe_time);
       open_payload.push_back(19'($urandom));
     end
@@ -514,6 +561,13 @@ class bw_rx_mirror;
       end
       4'h5: begin
         tb_time_t value;
+
+        // Drop an open frame, then take the idle as usual
+        if (in_frame) begin
+          framing_error();
+          drop_frame();
+          if (!locked) return;
+        end
         if (timestamp_bad(data[23:0], local_time, value)) begin
           timestamp_errors++;
           bad_event();

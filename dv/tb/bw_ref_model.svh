@@ -1,4 +1,4 @@
-// Reference model of slices and hit outcomes
+// Reference model of slices, link liveness and hit outcomes
 
 // Error and check accounting shared by every component
 class bw_report;
@@ -17,6 +17,14 @@ class bw_report;
   endfunction
 endclass
 
+// Reasons a slice closes, as record flags 1 to 3 report them
+typedef enum int {
+  CLOSE_WATERMARK,
+  CLOSE_DEPTH,
+  CLOSE_FORCED,
+  CLOSE_STOP
+} bw_close_e;
+
 // One run, from START to drained
 class bw_run_info;
   int unsigned generation;
@@ -32,9 +40,33 @@ class bw_run_info;
   int newest;
   longint unsigned close_cycle[int];
   bit closed_by_stop[int];
+  bw_close_e close_reason[int];
+  bit reason_either[int];
+  bit [23:0] dead_at_close[int];
+  bit [23:0] dead_either[int];
   bit seen[int];
   bit truncated[int];
   int records;
+
+  // What each record reported, for the hit outcome rules
+  bw_close_e record_reason[int];
+  bit [23:0] record_dead[int];
+  longint unsigned record_first[int];
+  longint unsigned record_last[int];
+  int unsigned record_uplink[int];
+
+  // Link state of the run
+  tb_time_t link_time[24];
+  bit link_passed_any[24];
+  bit [23:0] dead;
+  bit [23:0] readmit_pending;
+  longint unsigned resume_cycle[24];
+  longint unsigned death_cycle[24];
+  int unsigned deaths;
+
+  // Closes that the other reason could still have made
+  int recent_watermark[$];
+  int recent_depth[$];
 endclass
 
 class bw_ref_model;
@@ -42,14 +74,36 @@ class bw_ref_model;
   bw_run_info run;
   tb_hit_t hits[$];
   int slice_hits[int][$];
-  int unsigned margin_cycles = 600;
   int unsigned markers;
+
+  // A hit whose slice closes by window depth, forced close or run stop within
+  // this many cycles after the hit reaches the receiver may be placed or stale.
+  // The same allowance covers a close whose reason, or a link whose liveness,
+  // changes that close in the block.
+  int unsigned depth_close_allowance_cycles = 600;
+
+  // Cycles from the cycle a slice may close to its close in the block. The
+  // specification states no figure for the watermark tracker yet.
+  int unsigned tracker_latency_cycles = 64;
+
+  // Close slices by the watermark and time links out, as the specification
+  // requires. Switched off, the model predicts window-depth closes only.
+  bit predict_watermark = 1;
+  longint unsigned link_timeout = 120_000;
+
+  // Per-link timeouts since the last core reset
+  int unsigned timeouts[24];
+  longint unsigned last_word_cycle[24];
+  bit [23:0] words_seen;
 
   // A core reset ends the run and every state behind it
   function void core_reset();
     generation++;
     run = null;
     slice_hits.delete();
+    foreach (timeouts[l]) timeouts[l] = 0;
+    words_seen = 0;
+    link_timeout = 120_000;
   endfunction
 
   function void run_started(tb_time_t start_time, bit [31:0] first_id, tb_param_set_t set,
@@ -102,10 +156,7 @@ class bw_ref_model;
     if (run == null || run.stopped) return;
     run.stopped = 1;
     run.stop_cycle = cycle;
-    for (int k = run.oldest; k <= run.newest; k++) begin
-      run.close_cycle[k] = cycle;
-      run.closed_by_stop[k] = 1;
-    end
+    for (int k = run.oldest; k <= run.newest; k++) close_slice(k, CLOSE_STOP, cycle);
   endfunction
 
   // Parameters of slice k
@@ -133,6 +184,10 @@ class bw_ref_model;
         tb_time_t'(k - run.first_index[epoch]) * run.sets[epoch].slice_ticks;
   endfunction
 
+  function tb_time_t slice_end(int k);
+    return slice_start(k + 1);
+  endfunction
+
   function int slice_of(tb_time_t value);
     int epoch;
     epoch = 0;
@@ -151,21 +206,100 @@ class bw_ref_model;
     end
   endfunction
 
-  protected function bit beyond_window(int unsigned link, tb_time_t value);
-    return value >= slice_start(run.newest + 1) && in_mask(run.newest + 1, link);
+  // Tell whether an item lies beyond the window whose newest slice is given
+  protected function bit beyond(int newest, int unsigned link, tb_time_t value);
+    return value >= slice_start(newest + 1) && in_mask(newest + 1, link);
   endfunction
 
-  // Close the oldest slice while an item lies beyond a full window
-  protected function void advance(int unsigned link, tb_time_t value, longint unsigned cycle);
-    bit beyond;
-    if (run == null || run.stopped || value < run.start_time) return;
-    beyond = beyond_window(link, value);
-    while (beyond) begin
-      run.close_cycle[run.oldest] = cycle;
-      run.oldest++;
-      fill_window();
-      beyond = beyond_window(link, value);
+  // Record a close with the links dead at that moment, then readmit
+  protected function void close_slice(int k, bw_close_e reason, longint unsigned cycle);
+    bit [23:0] mask;
+    bit [23:0] either;
+    longint unsigned previous;
+    mask = set_of(k).link_mask;
+    run.close_cycle[k] = cycle;
+    run.close_reason[k] = reason;
+    if (reason == CLOSE_STOP) run.closed_by_stop[k] = 1;
+    run.dead_at_close[k] = run.dead & mask;
+
+    // A link that resumed just after the previous close may be readmitted there
+    // by the block, whose close comes later than the model's.
+    either = 0;
+    previous = run.close_cycle.exists(k - 1) ? run.close_cycle[k-1] : run.start_cycle;
+    for (int l = 0; l < 24; l++)
+    if (run.readmit_pending[l] && run.resume_cycle[l] < previous + depth_close_allowance_cycles)
+      either[l] = 1;
+    run.dead_either[k] = either & mask;
+
+    // Readmit links that received a word since they died
+    for (int l = 0; l < 24; l++)
+    if (run.readmit_pending[l] && run.resume_cycle[l] < cycle) begin
+      run.dead[l] = 0;
+      run.readmit_pending[l] = 0;
     end
+
+    if (reason == CLOSE_WATERMARK) run.recent_watermark.push_back(k);
+    if (reason == CLOSE_DEPTH) run.recent_depth.push_back(k);
+  endfunction
+
+  protected function void close_oldest(bw_close_e reason, longint unsigned cycle);
+    close_slice(run.oldest, reason, cycle);
+    run.oldest++;
+    fill_window();
+  endfunction
+
+  // Every live link in the slice's mask has passed its end
+  function bit watermark_passed(int k);
+    bit [23:0] live;
+    tb_time_t slice_end_time;
+    live = set_of(k).link_mask & ~run.dead;
+    if (live == 0) return 0;
+    slice_end_time = slice_end(k);
+    for (int l = 0; l < 24; l++)
+    if (live[l] && (!run.link_passed_any[l] || run.link_time[l] < slice_end_time)) return 0;
+    return 1;
+  endfunction
+
+  protected function void close_by_watermark(longint unsigned cycle);
+    if (!predict_watermark) return;
+    while (run.oldest <= run.newest && watermark_passed(run.oldest))
+      close_oldest(CLOSE_WATERMARK, cycle);
+  endfunction
+
+  // A recent depth close the watermark would also have made in time
+  protected function void review_depth_closes(longint unsigned cycle);
+    if (!predict_watermark) return;
+    while (run.recent_depth.size() != 0 &&
+           run.close_cycle[run.recent_depth[0]] + depth_close_allowance_cycles < cycle)
+      void'(run.recent_depth.pop_front());
+    foreach (run.recent_depth[i])
+    if (watermark_passed(run.recent_depth[i])) run.reason_either[run.recent_depth[i]] = 1;
+  endfunction
+
+  // A recent watermark close that this item could have made a depth close
+  protected function void review_watermark_closes(int unsigned link, tb_time_t value,
+                                                  longint unsigned cycle);
+    while (run.recent_watermark.size() != 0 &&
+           run.close_cycle[run.recent_watermark[0]] + depth_close_allowance_cycles < cycle)
+      void'(run.recent_watermark.pop_front());
+    foreach (run.recent_watermark[i]) begin
+      int k;
+      int newest;
+      k = run.recent_watermark[i];
+      newest = k + int'(set_of(k + 1).window) - 1;
+      if (beyond(newest, link, value)) run.reason_either[k] = 1;
+    end
+  endfunction
+
+  // Take one item: close by depth, move the link's time, close by watermark
+  protected function void take_item(int unsigned link, tb_time_t value, longint unsigned cycle);
+    if (run == null || run.stopped || value < run.start_time) return;
+    review_watermark_closes(link, value, cycle);
+    while (beyond(run.newest, link, value)) close_oldest(CLOSE_DEPTH, cycle);
+    if (!run.link_passed_any[link] || value > run.link_time[link]) run.link_time[link] = value;
+    run.link_passed_any[link] = 1;
+    review_depth_closes(cycle);
+    close_by_watermark(cycle);
   endfunction
 
   function void add_hit(int unsigned link, tb_time_t value, bit [18:0] payload,
@@ -180,8 +314,9 @@ class bw_ref_model;
     if (run == null || value < run.start_time) hit.slice_index = -1;
     else if (run.stopped) hit.slice_index = -2;
     else begin
-      advance(link, value, cycle);
+      take_item(link, value, cycle);
       hit.slice_index = slice_of(value);
+      check_not_stale(hit);
     end
     hits.push_back(hit);
     if (hit.slice_index >= 0) slice_hits[hit.slice_index].push_back(hits.size() - 1);
@@ -189,12 +324,86 @@ class bw_ref_model;
 
   function void add_marker(int unsigned link, tb_time_t value, longint unsigned cycle);
     markers++;
-    advance(link, value, cycle);
+    take_item(link, value, cycle);
   endfunction
 
-  // Tell whether a hit of slice k must have been placed
-  function bit must_place(int k, longint unsigned commit_cycle);
+  // Under watermark closure a live link's hit can never find its slice closed,
+  // because the link passed the slice's end only after it.
+  protected function void check_not_stale(tb_hit_t hit);
+    int k;
+    k = hit.slice_index;
+    if (!run.close_cycle.exists(k) || run.close_reason[k] != CLOSE_WATERMARK) return;
+    if (!in_mask(k, hit.link) || run.dead_at_close[k][hit.link] || run.dead_either[k][hit.link])
+      return;
+    bw_report::error($sformatf(
+                     "model: link %0d hit at %0h is stale, slice %0d closed by watermark with the link live",
+                     hit.link,
+                     hit.tick_time,
+                     run.first_id + k
+                     ));
+  endfunction
+
+  // A PHY word reached a receiver
+  function void link_word(int unsigned link, longint unsigned cycle);
+    last_word_cycle[link] = cycle;
+    words_seen[link] = 1;
+    if (run == null || run.stopped || !run.dead[link] || run.readmit_pending[link]) return;
+    run.readmit_pending[link] = 1;
+    run.resume_cycle[link] = cycle;
+  endfunction
+
+  // Time links out once per cycle while the run is running
+  function void step(longint unsigned cycle);
+    bit died;
+    if (run == null || run.stopped || !predict_watermark) return;
+    died = 0;
+    for (int l = 0; l < 24; l++) begin
+      longint unsigned since;
+      since = (words_seen[l] && last_word_cycle[l] > run.start_cycle) ? last_word_cycle[l] :
+          run.start_cycle;
+      if (cycle < since + link_timeout) continue;
+      if (run.dead[l] && !run.readmit_pending[l]) continue;
+
+      // A dead link that fell silent again before its readmission stays dead
+      if (run.dead[l]) begin
+        run.readmit_pending[l] = 0;
+        continue;
+      end
+      run.dead[l] = 1;
+      run.death_cycle[l] = cycle;
+      run.deaths++;
+      timeouts[l]++;
+      died = 1;
+      mark_recent_closes(l, cycle);
+    end
+    if (died) begin
+      review_depth_closes(cycle);
+      close_by_watermark(cycle);
+    end
+  endfunction
+
+  // A link that died just after a close may have been dead at the block's close
+  protected function void mark_recent_closes(int unsigned link, longint unsigned cycle);
+    for (int k = run.oldest - 1; k >= 0; k--) begin
+      if (!run.close_cycle.exists(k) || run.close_cycle[k] + depth_close_allowance_cycles < cycle)
+        break;
+      if (in_mask(k, link)) run.dead_either[k][link] = 1;
+    end
+  endfunction
+
+  // Links dead now, as DEAD_LINKS must show them
+  function bit [23:0] dead_links();
+    if (run == null) return 0;
+    return run.dead;
+  endfunction
+
+  // Tell whether a hit of slice k must have been placed. Once the record has
+  // shown a watermark close, every hit of a link live at that close must be.
+  function bit must_place(int k, longint unsigned commit_cycle, int link = -1);
     if (!run.close_cycle.exists(k)) return 1;
-    return commit_cycle + margin_cycles < run.close_cycle[k];
+    if (link >= 0 && run.record_reason.exists(k) && run.record_reason[k] == CLOSE_WATERMARK &&
+        !run.record_dead[k][link])
+      return 1;
+    return commit_cycle + depth_close_allowance_cycles < run.close_cycle[k];
   endfunction
 endclass

@@ -27,6 +27,8 @@ localparam bit [11:0] RegPagesUsed = 12'h080;
 localparam bit [11:0] RegPagesFree = 12'h084;
 localparam bit [11:0] RegPagesLost = 12'h088;
 localparam bit [11:0] RegPagesPeak = 12'h08C;
+localparam bit [11:0] RegDeadLinks = 12'h090;
+localparam bit [11:0] RegHoldLinks = 12'h094;
 localparam bit [11:0] RegLinkSelect = 12'h100;
 localparam bit [11:0] RegSnapPlaced = 12'h104;
 localparam bit [11:0] RegHist = 12'h140;
@@ -35,6 +37,13 @@ localparam bit [11:0] RegWorstLatency = 12'h184;
 localparam bit [11:0] RegIrqStatus = 12'h1A0;
 localparam bit [11:0] RegIrqEnable = 12'h1A4;
 localparam bit [11:0] RegIrqPending = 12'h1A8;
+localparam bit [11:0] RegOverloadEntries = 12'h1C0;
+localparam bit [11:0] RegHoldCycles = 12'h1C4;
+localparam bit [11:0] RegSlicesTruncated = 12'h1C8;
+localparam bit [11:0] RegForcedCloses = 12'h1CC;
+
+// Interrupt cause of a link timeout
+localparam int unsigned IrqLinkTimeout = 8;
 
 // Time shared by the models: core cycles and local ticks
 class bw_clock_state;
@@ -114,6 +123,13 @@ class bw_run_control;
     bit error;
     access (1'b0, addr, 32'h0, 4'h0, data, error);
     bw_report::check(!error, $sformatf("APB read of %03h got PSLVERR", addr));
+  endtask
+
+  // Cycles without a PHY word before a link counts as dead
+  task set_link_timeout(int unsigned cycles);
+    write(RegLinkTimeout, cycles);
+    model.link_timeout = cycles;
+    if (verbose) $display("[%0d] link timeout %0d cycles", clock.cycle, cycles);
   endtask
 
   // Staged parameters

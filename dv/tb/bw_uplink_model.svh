@@ -108,19 +108,32 @@ endclass
 class bw_scoreboard;
   bw_ref_model model;
   bit allow_truncation;
+  bit allow_forced_close;
+  bit allow_ecc_errors;
   bit check_latency;
+  bit check_close_delay;
+  int unsigned record_start_allowance_cycles = 500;
   int unsigned records;
   int unsigned hit_items;
+  int unsigned closes[bw_close_e];
   bit [31:0] last_id[4];
   bit have_last_id[4];
   longint worst_latency;
   int worst_latency_slice;
   longint latencies[$];
+  longint worst_close_delay;
+  int worst_close_delay_slice;
   int unsigned debug_records;
+
+  // Record format of the block under test: 2 is the specification's. Format 1
+  // (two-beat trailer, no dead mask) is accepted only to check the environment
+  // against a block that predates it.
+  int unsigned format_version = 2;
 
   function new(bw_ref_model model);
     this.model = model;
     worst_latency = -1;
+    worst_close_delay = -1;
   endfunction
 
   function void core_reset();
@@ -133,28 +146,60 @@ class bw_scoreboard;
         "uplink %0d record ending at cycle %0d: %s", record.uplink, record.last_cycle, message));
   endfunction
 
+  // Decode the close reason from flags 1 to 3
+  static function bw_close_e reason_of(bit [7:0] flags);
+    if (flags[3]) return CLOSE_STOP;
+    if (flags[2]) return CLOSE_FORCED;
+    if (flags[1]) return CLOSE_DEPTH;
+    return CLOSE_WATERMARK;
+  endfunction
+
+  // Check the reported close reason against the model's
+  protected function void check_reason(bw_record record, bw_run_info run, int k, bit [7:0] flags);
+    bw_close_e seen;
+    bw_close_e expected;
+    bit [31:0] id;
+    id = run.first_id + k;
+    seen = reason_of(flags);
+    expected = run.close_reason[k];
+    bw_report::check($countones(flags[3:1]) <= 1, $sformatf(
+                     "slice %0d: flags %02h give more than one close reason", id, flags));
+    if (seen == expected) return;
+    if (seen == CLOSE_FORCED && allow_forced_close) return;
+    if (run.reason_either[k] && seen inside {CLOSE_WATERMARK, CLOSE_DEPTH} &&
+        expected inside {CLOSE_WATERMARK, CLOSE_DEPTH})
+      return;
+    fail(record, $sformatf("slice %0d: closed by %s, expected %s", id, seen.name(), expected.name()
+         ));
+  endfunction
+
   // Check one whole record
   function void add(bw_record record);
     bw_run_info run;
     tb_param_set_t set;
     int count;
+    int trailer;
     int k;
     int position;
     bit [31:0] id;
     bit [15:0] epoch;
     bit [7:0] flags;
+    bit [7:0] final_flags;
     bit [23:0] block_mask;
+    bit [23:0] dead_mask;
+    bit [23:0] uncorrectable;
+    bit [23:0] corrected;
     int blocks;
     int total_hits;
     tb_time_t start;
-    bit [7:0] expected_flags;
     int last_link;
 
     records++;
-    run   = model.run;
+    run = model.run;
     count = record.items.size();
+    trailer = (format_version == 2) ? 6 : 4;
     bw_report::checks++;
-    if (count < 12 || count % 2 != 0) begin
+    if (count < 8 + trailer || count % 2 != 0) begin
       fail(record, $sformatf("record of %0d items is too short or not whole beats", count));
       return;
     end
@@ -171,21 +216,26 @@ class bw_scoreboard;
 
     // Decode the header
     bw_report::check(
-        record.items[0][31:16] == 16'hF001, $sformatf(
-        "uplink %0d: H0 %08h is not a slice record header", record.uplink, record.items[0]));
+        record.items[0][31:16] == ((format_version == 2) ? 16'hF002 : 16'hF001), $sformatf(
+        "uplink %0d: H0 %08h is not a slice record header of format %0d",
+        record.uplink,
+        record.items[0],
+        format_version
+        ));
     epoch = record.items[0][15:0];
     id = record.items[1];
     start = {record.items[3][15:0], record.items[2]};
     flags = record.items[4][7:0];
+    dead_mask = record.items[7][23:0];
     bw_report::check(
         record.items[3][31:16] == 0 && record.items[4][27:21] == 0 &&
                      record.items[5][31:24] == 0 && record.items[6][31:24] == 0 &&
-                     record.items[7] == 0,
-        $sformatf("slice %0d: reserved header fields or H7 not zero", id));
+                     record.items[7][31:24] == 0 && flags[7:6] == 0,
+        $sformatf("slice %0d: reserved header fields, before or H4 flags 6 and 7 not zero", id));
     if (debug_records != 0) begin
       debug_records--;
-      $display("[%0d] record slice %0d on uplink %0d, %0d items", record.last_cycle, id,
-               record.uplink, count);
+      $display("[%0d] record slice %0d on uplink %0d, %0d items, flags %02h, dead %06h",
+               record.last_cycle, id, record.uplink, count, flags, dead_mask);
     end
 
     // Check slice order on this uplink
@@ -211,17 +261,31 @@ class bw_scoreboard;
     run.records++;
     set = model.set_of(k);
 
-    // Compare header fields with the slice's own parameter set
-    expected_flags = 0;
-    if (!run.close_cycle.exists(k))
+    // Compare the close reason and the dead links with the model
+    if (!run.close_cycle.exists(k)) begin
       fail(record, $sformatf("slice %0d emitted before it closed", id));
-    else expected_flags = run.closed_by_stop.exists(k) ? 8'h08 : 8'h02;
+      return;
+    end
+    check_reason(record, run, k, flags);
+    run.record_reason[k] = reason_of(flags);
+    if (closes.exists(run.record_reason[k])) closes[run.record_reason[k]]++;
+    else closes[run.record_reason[k]] = 1;
+    if (format_version == 1) dead_mask = run.dead_at_close[k];
+    run.record_dead[k] = dead_mask;
+    bw_report::check(
+        (dead_mask & ~run.dead_either[k]) == (run.dead_at_close[k] & ~run.dead_either[k]),
+        $sformatf(
+        "slice %0d: dead at close %06h, expected %06h (either on %06h)",
+        id,
+        dead_mask,
+        run.dead_at_close[k],
+        run.dead_either[k]
+        ));
     if (flags[0]) begin
       run.truncated[k] = 1;
       if (!allow_truncation) fail(record, $sformatf("slice %0d is truncated", id));
     end
-    bw_report::check((flags & 8'hFE) == expected_flags, $sformatf(
-                     "slice %0d: flags %02h, expected %02h", id, flags, expected_flags));
+    bw_report::check(flags[5:4] == 0, $sformatf("slice %0d: event flags in %02h", id, flags));
     bw_report::check(epoch == 16'(model.epoch_of(k)), $sformatf(
                      "slice %0d: epoch %0d, expected %0d", id, epoch, model.epoch_of(k)));
     bw_report::check(start == model.slice_start(k), $sformatf(
@@ -239,8 +303,36 @@ class bw_scoreboard;
     bw_report::check(
         record.items[5][23:0] == set.link_mask, $sformatf(
         "slice %0d: link mask %06h, expected %06h", id, record.items[5][23:0], set.link_mask));
+    bw_report::check((dead_mask & ~set.link_mask) == 0, $sformatf(
+                     "slice %0d: dead links %06h outside the mask", id, dead_mask));
     bw_report::check(record.uplink < set.uplinks, $sformatf(
                      "slice %0d on uplink %0d of %0d", id, record.uplink, set.uplinks));
+
+    // Read the error masks first, because pads may stand in for unreadable hits
+    uncorrectable = 0;
+    corrected = 0;
+    final_flags = record.items[count-trailer][7:0];
+    if (format_version == 2) begin
+      uncorrectable = record.items[count-4][23:0];
+      corrected = record.items[count-3][23:0];
+      bw_report::check(record.items[count-4][31:24] == 0 && record.items[count-3][31:24] == 0,
+                       $sformatf("slice %0d: T2 or T3 reserved bits set", id));
+      bw_report::check(
+          final_flags[7] == (uncorrectable != 0) && final_flags[6] == (corrected != 0), $sformatf(
+          "slice %0d: T0 flags %02h with uncorrectable %06h and corrected %06h",
+          id,
+          final_flags,
+          uncorrectable,
+          corrected
+          ));
+      if (!allow_ecc_errors)
+        bw_report::check(uncorrectable == 0 && corrected == 0, $sformatf(
+                         "slice %0d: ECC errors reported (T2 %06h, T3 %06h) with none injected",
+                         id,
+                         uncorrectable,
+                         corrected
+                         ));
+    end
 
     // Walk the link blocks
     position = 8;
@@ -248,7 +340,7 @@ class bw_scoreboard;
     total_hits = 0;
     block_mask = 0;
     last_link = -1;
-    while (position < count - 4) begin
+    while (position < count - trailer) begin
       bit [31:0] control;
       int link;
       int hits_in_block;
@@ -260,18 +352,26 @@ class bw_scoreboard;
       end
       link = control[20:16];
       hits_in_block = control[15:0];
-      bw_report::check(control[27:21] == 0 && link < 24, $sformatf(
+      bw_report::check(control[27:25] == 0 && control[23:21] == 0 && link < 24, $sformatf(
                        "slice %0d: block control item %08h has flags or a bad link", id, control));
+      if (format_version == 2)
+        bw_report::check(control[24] == dead_mask[link], $sformatf(
+                         "slice %0d: link %0d block dead bit %0d, H7 %06h",
+                         id,
+                         link,
+                         control[24],
+                         dead_mask
+                         ));
       if (link <= last_link)
         fail(record, $sformatf("slice %0d: link %0d block out of order", id, link));
       last_link = link;
       block_mask[link] = 1;
       blocks++;
-      if (position + 1 + hits_in_block > count - 4) begin
+      if (position + 1 + hits_in_block > count - trailer) begin
         fail(record, $sformatf("slice %0d: link %0d block runs into the trailer", id, link));
         return;
       end
-      check_block(record, run, k, link, position + 1, hits_in_block);
+      check_block(record, run, k, link, position + 1, hits_in_block, uncorrectable[link]);
       total_hits += hits_in_block;
       position += 1 + hits_in_block;
       if (position % 2 != 0) begin
@@ -288,7 +388,7 @@ class bw_scoreboard;
         tb_hit_t hit;
         hit = model.hits[model.slice_hits[k][j]];
         if (!block_mask[hit.link] && set.link_mask[hit.link] && !flags[0] && model.must_place(
-                k, hit.commit_cycle
+                k, hit.commit_cycle, hit.link
             ) && hit.commit_cycle < record.first_cycle) begin
           fail(record, $sformatf(
                "slice %0d: link %0d has no block but its hit at %0h is missing",
@@ -302,23 +402,35 @@ class bw_scoreboard;
     end
 
     // Check the trailer
-    bw_report::check(position == count - 4, $sformatf("slice %0d: trailer misplaced", id));
-    bw_report::check(record.items[count-4] == {4'hE, 20'h0, flags}, $sformatf(
-                     "slice %0d: T0 %08h, expected flags %02h", id, record.items[count-4], flags));
+    bw_report::check(position == count - trailer, $sformatf("slice %0d: trailer misplaced", id));
+    bw_report::check(
+        record.items[count-trailer] == {4'hE, 20'h0, final_flags} &&
+                     final_flags[5:0] == flags[5:0], $sformatf(
+        "slice %0d: T0 %08h, expected flags %02h", id, record.items[count-trailer], flags));
+    if (format_version == 1)
+      bw_report::check(final_flags == flags, $sformatf("slice %0d: T0 flags differ", id));
     if (!flags[0])
-      bw_report::check(record.items[count-3] == total_hits, $sformatf(
-                       "slice %0d: T1 %0d, expected %0d hits", id, record.items[count-3], total_hits
+      bw_report::check(record.items[count-trailer+1] == total_hits, $sformatf(
+                       "slice %0d: T1 %0d, expected %0d hits",
+                       id,
+                       record.items[count-trailer+1],
+                       total_hits
                        ));
     else begin
       bw_report::check(blocks == 0, $sformatf("truncated slice %0d has link blocks", id));
       bw_report::check(
-          record.items[count-3] <= (model.slice_hits.exists(k) ? model.slice_hits[k].size() : 0),
+          record.items[count-trailer+1] <=
+                       (model.slice_hits.exists(k) ? model.slice_hits[k].size() : 0),
           $sformatf(
-          "truncated slice %0d: T1 %0d is more than the hits sent for it", id, record.items[count-3]
+          "truncated slice %0d: T1 %0d is more than the hits sent for it",
+          id,
+          record.items[count-trailer+1]
           ));
     end
+    bw_report::check((uncorrectable & ~block_mask) == 0 && (corrected & ~block_mask) == 0,
+                     $sformatf("slice %0d: error masks name links without a block", id));
     bw_report::check(record.items[count-2] == {epoch, 8'h0, 8'(blocks)}, $sformatf(
-                     "slice %0d: T2 %08h, expected epoch %0d and %0d blocks",
+                     "slice %0d: T4 %08h, expected epoch %0d and %0d blocks",
                      id,
                      record.items[count-2],
                      epoch,
@@ -344,11 +456,48 @@ class bw_scoreboard;
         bw_report::check(latency <= limit, $sformatf(
                          "slice %0d: latency %0d ticks, limit %0d", id, latency, limit));
     end
+
+    // Keep when and where the record went, for the close delay
+    run.record_first[k] = record.first_cycle;
+    run.record_last[k] = record.last_cycle;
+    run.record_uplink[k] = record.uplink;
   endfunction
 
-  // Match one block's hits against the hits sent for that slice and link
-  protected function void check_block(bw_record record, bw_run_info run, int k, int link, int first,
-                                      int count);
+  // Measure from the cycle a slice could close, or its uplink or the record
+  // before it became free if later, to its first beat, and check the worst
+  function void check_close_delays(bw_run_info run);
+    longint limit;
+    limit = longint'(model.tracker_latency_cycles + record_start_allowance_cycles);
+    foreach (run.record_first[k]) begin
+      longint delay;
+      longint unsigned ready;
+      if (run.closed_by_stop.exists(k)) continue;
+      ready = run.close_cycle[k];
+      if (run.record_first.exists(k - 1) && run.record_first[k-1] > ready)
+        ready = run.record_first[k-1];
+      foreach (run.record_first[j])
+      if (j != k && run.record_uplink[j] == run.record_uplink[k] &&
+          run.record_first[j] < run.record_first[k] && run.record_last[j] + 1 > ready)
+        ready = run.record_last[j] + 1;
+      delay = longint'(run.record_first[k]) - longint'(ready);
+      if (delay > worst_close_delay) begin
+        worst_close_delay = delay;
+        worst_close_delay_slice = k;
+      end
+      if (check_close_delay)
+        bw_report::check(delay <= limit, $sformatf(
+                         "slice %0d: record started %0d cycles after it could, limit %0d",
+                         run.first_id + k,
+                         delay,
+                         limit
+                         ));
+    end
+  endfunction
+
+  // Match one block's hits against the hits sent for that slice and link. A
+  // block with an uncorrectable error may end in pads that stand in for hits.
+  protected function void check_block(bw_record record, bw_run_info run, int k, int link,
+                                      int first, int count, bit uncorrectable);
     int candidates[$];
     int cursor;
     tb_time_t start;
@@ -369,6 +518,12 @@ class bw_scoreboard;
       bit matched;
       item = record.items[first+i];
       matched = 0;
+      if (uncorrectable && item == 32'hD000_0000) begin
+        for (int j = i; j < count; j++)
+        bw_report::check(record.items[first+j] == 32'hD000_0000, $sformatf(
+                         "slice %0d link %0d: hit item after a pad", id, link));
+        return;
+      end
       if (item[31]) begin
         fail(record, $sformatf("slice %0d link %0d: item %08h is not a hit", id, link, item));
         return;
@@ -382,7 +537,8 @@ class bw_scoreboard;
           matched = 1;
           break;
         end
-        if (model.must_place(k, hit.commit_cycle)) begin
+        if (uncorrectable) continue;
+        if (model.must_place(k, hit.commit_cycle, link)) begin
           fail(record, $sformatf(
                "slice %0d link %0d: hit at %0h (tick %0d) missing",
                id,
@@ -393,17 +549,17 @@ class bw_scoreboard;
           return;
         end
       end
-      if (!matched) begin
+      if (!matched && !uncorrectable) begin
         fail(record, $sformatf(
              "slice %0d link %0d: hit item %08h was not sent or is out of order", id, link, item));
         return;
       end
     end
-    while (cursor < candidates.size()) begin
+    while (cursor < candidates.size() && !uncorrectable) begin
       tb_hit_t hit;
       hit = model.hits[candidates[cursor]];
       cursor++;
-      if (hit.commit_cycle < record.first_cycle && model.must_place(k, hit.commit_cycle)) begin
+      if (hit.commit_cycle < record.first_cycle && model.must_place(k, hit.commit_cycle, link)) begin
         fail(record, $sformatf(
              "slice %0d link %0d: hit at %0h (tick %0d) missing",
              id,

@@ -203,8 +203,8 @@ module tb_env_selftest;
     bw_report::check(model.slice_start(5) == 48'd1080, "slice start");
 
     // Placement rule around the close of slice 1 at cycle 400
-    bw_report::check(model.must_place(1, 400 - model.margin_cycles - 1), "early hit placed");
-    bw_report::check(!model.must_place(1, 400 - model.margin_cycles), "late hit either");
+    bw_report::check(model.must_place(1, 400 - model.depth_close_allowance_cycles - 1), "early hit placed");
+    bw_report::check(!model.must_place(1, 400 - model.depth_close_allowance_cycles), "late hit either");
 
     // Stop closes the rest
     model.run_stopped(900);
@@ -235,6 +235,68 @@ module tb_env_selftest;
     $display("window model cases done");
   endtask
 
+  // Work watermark closes, a timeout and a readmission through the model by hand
+  task automatic check_watermark();
+    bw_ref_model   model;
+    tb_param_set_t set;
+    int unsigned   errors_before;
+    model = new();
+    model.link_timeout = 1000;
+    set = tb_default_set();
+    set.slice_ticks = 16;
+    set.window = 2;
+    set.link_mask = 24'h00_0003;
+    model.run_started(48'd1000, 32'd0, set, 100);
+
+    // Slice 0 closes once both links have passed 1016, and not before
+    model.add_marker(0, 48'd1016, 200);
+    model.add_hit(1, 48'd1010, 19'h1, 210);
+    bw_report::check(!model.run.close_cycle.exists(0), "slice 0 closed with link 1 inside it");
+    model.add_marker(1, 48'd1020, 220);
+    bw_report::check(model.run.close_cycle.exists(0) && model.run.close_cycle[0] == 220 &&
+                     model.run.close_reason[0] == CLOSE_WATERMARK && model.run.newest == 2,
+                     "watermark close of slice 0");
+
+    // A live link's hit for a slice closed by watermark is an error of the model
+    errors_before = bw_report::errors;
+    bw_report::max_printed = 0;
+    model.add_hit(1, 48'd1012, 19'h2, 230);
+    bw_report::check(bw_report::errors == errors_before + 1, "stale hit of a live link not flagged");
+    bw_report::errors = errors_before;
+    bw_report::max_printed = 40;
+
+    // Link 1 falls silent and times out, which closes slice 1 without it
+    model.link_word(0, 300);
+    model.link_word(1, 300);
+    model.link_word(0, 800);
+    model.add_marker(0, 48'd1040, 800);
+    model.step(1299);
+    bw_report::check(model.dead_links()[1:0] == 0 && !model.run.close_cycle.exists(1),
+                     "link 1 dead too early");
+    model.step(1300);
+    bw_report::check(model.dead_links()[1:0] == 2'h2 && model.timeouts[1] == 1 &&
+                     model.run.close_cycle.exists(1) && model.run.close_cycle[1] == 1300 &&
+                     model.run.dead_at_close[1] == 24'h2, "timeout close of slice 1");
+
+    // It resumes, and is readmitted only at the next close
+    model.link_word(1, 1400);
+    model.step(1401);
+    bw_report::check(model.dead_links()[1:0] == 2'h2, "link 1 readmitted before a close");
+    model.link_word(0, 1500);
+    model.add_marker(0, 48'd1050, 1500);
+    bw_report::check(model.run.close_cycle.exists(2) && model.run.dead_at_close[2] == 24'h2 &&
+                     model.dead_links()[1:0] == 0 && model.timeouts[1] == 1,
+                     "readmission at the close of slice 2");
+
+    // Once readmitted, its old time holds slice 3 open
+    model.add_marker(0, 48'd1070, 1600);
+    bw_report::check(!model.run.close_cycle.exists(3), "slice 3 closed without link 1");
+    model.add_marker(1, 48'd1066, 1610);
+    bw_report::check(model.run.close_cycle.exists(3) && model.run.dead_at_close[3] == 0,
+                     "slice 3 closed once link 1 passed it");
+    $display("watermark model cases done");
+  endtask
+
   // Feed the scoreboard a record built by hand, then a corrupted copy
   task automatic check_scoreboard();
     bw_ref_model model;
@@ -259,7 +321,7 @@ module tb_env_selftest;
     record.first_cycle = 2100;
     record.last_cycle = 2110;
     record.items = '{
-        32'hF001_0000,
+        32'hF002_0000,
         32'hFFFF_FFFF,
         32'h0000_0100,
         32'h0000_0001,
@@ -275,10 +337,12 @@ module tb_env_selftest;
         32'hD000_0000,
         32'hE000_0002,
         32'd3,
+        32'h0000_0000,
+        32'h0000_0000,
         32'h0000_0002,
         32'h0
     };
-    record.items[17] = tb_crc32_items(record.items, 17);
+    record.items[19] = tb_crc32_items(record.items, 19);
     errors_before = bw_report::errors;
     scoreboard.add(record);
     bw_report::check(bw_report::errors == errors_before, "hand-built record rejected");
@@ -309,6 +373,7 @@ module tb_env_selftest;
     check_source(34.0, 1.0, 6.0, 1.0, 1);
     check_frames();
     check_model();
+    check_watermark();
     check_scoreboard();
     if (bw_report::errors == 0 && bw_report::checks > 0) begin
       $display("%0d checks", bw_report::checks);
