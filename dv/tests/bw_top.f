@@ -19,3 +19,9 @@ tb_top_commit_race.sv
 tb_top_registers.sv
 tb_top_deepen_commit.sv
 tb_top_stop_latency.sv
+tb_top_wm_wrap.sv
+tb_top_wm_epochs.sv
+tb_top_wm_dr2.sv
+tb_top_dead_start.sv
+tb_top_dead_midrun.sv
+tb_top_dr8.sv
