@@ -64,6 +64,53 @@ by ``dv/mutants/mutants.py``, each with the test that must catch it. These
 are deliberate test bugs, each applied only to a copy of the RTL under
 ``build/mutants``. ``make mutants`` runs them all.
 
+Watermark closure and link timeouts
+-----------------------------------
+
+The reference model closes slices by the watermark and times links out as
+the interface specification requires, and the scoreboard reads the record
+format with the three-beat trailer. The tests below check those rules at
+the top level. Each needs the units named beside it, and fails against a
+block without them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 38 30
+
+   * - Test
+     - Case
+     - Needs
+   * - ``tb_top_wm_wrap``
+     - A 24-bit timestamp wrap inside an open slice, every slice closed by
+       the watermark, no stale hit
+     - Watermark tracker, record format
+   * - ``tb_top_wm_epochs``
+     - A link disabled in mid-slice and re-enabled two epochs later, late
+       hits of the old epoch after a slice-length change, all placed
+     - Watermark tracker, record format
+   * - ``tb_top_wm_dr2``
+     - DR-2, the slowest link's hits straddling watermark closes a few
+       cycles apart, no stale hit
+     - Watermark tracker, record format
+   * - ``tb_top_dead_start``
+     - A link dead from the run start, slices closed at its timeout, H7,
+       SNAP_TIMEOUTS, DEAD_LINKS and interrupt cause 8
+     - Watermark tracker, record format, DEAD_LINKS
+   * - ``tb_top_dead_midrun``
+     - A link that dies in mid-run and comes back, counted once, readmitted
+       at the next close, dead masks of every record
+     - Watermark tracker, record format, DEAD_LINKS
+   * - ``tb_top_dr8``
+     - DR-8, a dead link in the staged mask at the WINDOW_PAGES limit
+     - Watermark tracker, DEAD_LINKS
+   * - ``tb_top_full_load*``
+     - DR-9 and DR-10, both latency clauses at link timeouts of 24,000 and
+       120,000 cycles, hit rate and peak occupancy
+     - Watermark tracker, record format
+
+Every other top-level test also runs under watermark closure once the
+tracker is merged, and reads the new record format.
+
 Cases waiting for units not yet built
 -------------------------------------
 
@@ -73,12 +120,6 @@ Cases waiting for units not yet built
 
    * - Unit
      - Case and expected outcome
-   * - Watermark tracker
-     - A slice closes once every live link in its mask has passed its end.
-       A link silent for ``LINK_TIMEOUT`` cycles leaves the minimum, is
-       counted in SNAP_TIMEOUTS, and is readmitted only when the oldest open
-       slice next closes. The slowest link's hits straddling a watermark
-       close a few cycles apart are never stale (DR-2 at the top level).
    * - Admission control
      - HOLD with an XOFF backlog and a 40 us slow link recovers with no hit
        lost (DR-3). HOLD at the validation limit with 16-tick slices and
