@@ -169,6 +169,11 @@ class bw_scoreboard;
     if (run.reason_either[k] && seen inside {CLOSE_WATERMARK, CLOSE_DEPTH} &&
         expected inside {CLOSE_WATERMARK, CLOSE_DEPTH})
       return;
+
+    // The block sets the order of a close and a STOP that meet
+    if ((seen == CLOSE_STOP || expected == CLOSE_STOP) && run.stopped &&
+        run.close_cycle[k] + model.depth_close_allowance_cycles > run.stop_cycle)
+      return;
     fail(record, $sformatf("slice %0d: closed by %s, expected %s", id, seen.name(), expected.name()
          ));
   endfunction
