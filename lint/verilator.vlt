@@ -16,12 +16,12 @@ lint_off -rule UNUSEDPARAM -file "*bw_reg_pkg.sv"
 // Checkers take whole ports and structs of the unit they watch and read only what their properties need
 lint_off -rule UNUSEDSIGNAL -file "*/sva/*"
 
-// Link activity, link times and the timeout and trigger-latency settings are for the watermark tracker and trigger matcher, which are not built yet
-lint_off -rule UNUSEDSIGNAL -file "*bw_tsb_top.sv" -match "*'rx_wm_activity'*"
-lint_off -rule UNUSEDSIGNAL -file "*bw_tsb_top.sv" -match "*'rtr_wm_valid'*"
-lint_off -rule UNUSEDSIGNAL -file "*bw_tsb_top.sv" -match "*'rtr_wm_time'*"
-lint_off -rule UNUSEDSIGNAL -file "*bw_tsb_top.sv" -match "*'cfg_wm_link_timeout'*"
+// The trigger-latency setting is for the trigger matcher, which is not built yet
 lint_off -rule UNUSEDSIGNAL -file "*bw_tsb_top.sv" -match "*'cfg_trig_latency'*"
+
+// The dead-link and passed masks are for the DEAD_LINKS register and admission control, which do not read them yet
+lint_off -rule UNUSEDSIGNAL -file "*bw_tsb_top.sv" -match "*'wm_cfg_dead_mask'*"
+lint_off -rule UNUSEDSIGNAL -file "*bw_tsb_top.sv" -match "*'wm_adm_passed'*"
 
 // Room in the ECC event queues is reserved before each read, so their ready is only read by the checker
 lint_off -rule UNUSEDSIGNAL -file "*bw_buffer_mgr.sv" -match "*'ecc_in_ready'*"

@@ -26,7 +26,9 @@ module bw_hit_router
     input logic st_rtr_started,
     input logic st_rtr_running,
     input tick_time_t st_rtr_run_start_time,
+    input window_tag_t st_rtr_window_tag,
     output logic rtr_st_beyond,
+    output window_tag_t rtr_st_beyond_tag,
 
     // Placed items and tokens to page assembly, lane 0 first
     output logic [1:0] rtr_pa_valid,
@@ -138,6 +140,9 @@ module bw_hit_router
   logic [NumLinks-1:0] head_eligible;
   logic beyond_d;
   logic beyond_q;
+  window_tag_t view_tag_q;
+  window_tag_t head_tag_q;
+  window_tag_t beyond_tag_q;
 
   // Arbiter
   logic advance;
@@ -191,11 +196,13 @@ module bw_hit_router
       started_q   <= 1'b0;
       run_start_q <= '0;
       next_mask_q <= '0;
+      view_tag_q  <= '0;
     end else begin
       running_q   <= st_rtr_running;
       started_q   <= st_rtr_started;
       run_start_q <= st_rtr_run_start_time;
       next_mask_q <= st_rtr_next_mask;
+      view_tag_q  <= st_rtr_window_tag;
     end
   end
 
@@ -360,21 +367,27 @@ module bw_hit_router
         (!head_beyond_q[link] || !running_q || (!next_mask_q[link] && !union_q[link]));
   end
 
-  // Ask for a slide. The request drops around every window event so that the slice table never
-  // acts twice on one waiting item.
+  // Ask for a slide, tagged with the window view it was computed against. The head flags were
+  // formed a cycle before the mask is used, so the request is only raised when the view did
+  // not change in between, and the slice table ignores it once its own tag has moved on.
   assign beyond_d = alive_q && running_q &&
       |(head_valid_q & head_fresh_q & head_beyond_q & next_mask_q) &&
-      !open_fire && !open_pending_q && !close_fire;
+      !open_fire && !open_pending_q && !close_fire && (head_tag_q == view_tag_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      head_tag_q <= '0;
       beyond_q <= 1'b0;
+      beyond_tag_q <= '0;
     end else begin
+      head_tag_q <= view_tag_q;
       beyond_q <= beyond_d;
+      beyond_tag_q <= view_tag_q;
     end
   end
 
   assign rtr_st_beyond = beyond_q;
+  assign rtr_st_beyond_tag = beyond_tag_q;
 
   // Grant two links. Grants stop while a close token is ahead of the outcome stage, so an item
   // behind the token is never classified against the old base.

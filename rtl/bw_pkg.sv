@@ -140,6 +140,10 @@ package bw_pkg;
     logic truncated;
   } win_open_t;
 
+  // Window view tag, slice table to router and back with a slide request
+  localparam int unsigned WindowTagW = 4;
+  typedef logic [WindowTagW-1:0] window_tag_t;
+
   // Router drop reasons
   typedef enum logic [2:0] {
     DROP_NONE = 3'd0,

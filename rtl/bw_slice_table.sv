@@ -2,12 +2,7 @@
 
 module bw_slice_table
   import bw_pkg::*;
-#(
-    // Cycles after a window change or an accepted arm during which rtr_st_beyond
-    // is ignored, because the router needs a few cycles to see the new window
-    // and next mask.
-    parameter int unsigned BeyondHoldoffCycles = 8
-) (
+(
 
     input logic clk,
     input logic rst_n,
@@ -36,7 +31,18 @@ module bw_slice_table
     output logic st_rtr_started,
     output logic st_rtr_running,
     output tick_time_t st_rtr_run_start_time,
+    output window_tag_t st_rtr_window_tag,
     input logic rtr_st_beyond,
+    input window_tag_t rtr_st_beyond_tag,
+
+    // Watermark tracker
+    output logic st_wm_run_start,
+    output logic st_wm_running,
+    output logic st_wm_oldest_valid,
+    output wm_slice_t st_wm_oldest,
+    input logic wm_st_close_valid,
+    input slice_id_t wm_st_close_id,
+    input link_mask_t wm_st_dead_mask,
 
     // Chain and truncation reports
     input logic  pa_st_chain_valid,
@@ -66,7 +72,6 @@ module bw_slice_table
     output logic [31:0] st_mon_latency_ticks
 );
 
-  localparam int unsigned HoldoffW = $clog2(BeyondHoldoffCycles + 1);
   localparam int unsigned ReadersW = 3;
   localparam int unsigned LatencyW = 32;
   localparam int unsigned TimeHighW = TimeW - SliceTicksW;
@@ -100,6 +105,7 @@ module bw_slice_table
   rec_flags_t slot_flags_q[NumSlots];
   link_mask_t slot_chain_mask_q[NumSlots];
   link_mask_t slot_poison_mask_q[NumSlots];
+  link_mask_t slot_dead_mask_q[NumSlots];
   logic [ReadersW-1:0] slot_readers_q[NumSlots];
 
   // Run state
@@ -138,13 +144,15 @@ module bw_slice_table
   slice_id_t oldest_id_q;
   slice_id_t newest_id_q;
   depth_t open_count_q;
-  logic [HoldoffW-1:0] holdoff_q;
+  window_tag_t window_tag_q;
   logic open_fire;
   logic open_take;
   logic close_fire;
   logic close_take;
   logic close_by_stop;
   logic close_by_depth;
+  logic close_by_watermark;
+  slot_t oldest_slot;
   logic window_full;
   logic beyond_seen;
   logic unclosed;
@@ -313,14 +321,19 @@ module bw_slice_table
     end
   end
 
-  // Close the oldest open slice
+  // Close the oldest open slice. A watermark result counts only for the slice it was computed
+  // for, and a slide request only for the window view the router computed it against.
   assign unclosed = (oldest_id_q != next_id_q);
-  assign beyond_seen = rtr_st_beyond && (holdoff_q == '0);
+  assign oldest_slot = oldest_id_q[SlotW-1:0];
+  assign beyond_seen = rtr_st_beyond && (rtr_st_beyond_tag == window_tag_q);
   assign close_by_stop = stopping;
-  assign close_by_depth = running && beyond_seen && next_ready_q && window_full;
+  assign close_by_watermark = running && wm_st_close_valid && (wm_st_close_id == oldest_id_q);
+  assign close_by_depth = running && beyond_seen && next_ready_q && window_full &&
+      !close_by_watermark;
 
   // A close waits while an open is offered, so the router never sees a close before its open
-  assign close_fire = !close_valid_q && !open_valid_q && unclosed && (close_by_stop || close_by_depth);
+  assign close_fire = !close_valid_q && !open_valid_q && unclosed &&
+      (close_by_stop || close_by_depth || close_by_watermark);
   assign close_take = close_valid_q && rtr_st_close_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -353,13 +366,13 @@ module bw_slice_table
     end
   end
 
+  // Tag the router's window view. The tag moves with every open the router takes and with
+  // every new next set, so the router's end and next mask change together with it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      holdoff_q <= '0;
-    end else if (open_take || close_take || arm_accept_s1) begin
-      holdoff_q <= HoldoffW'(BeyondHoldoffCycles);
-    end else if (holdoff_q != '0) begin
-      holdoff_q <= holdoff_q - 1'b1;
+      window_tag_q <= '0;
+    end else if (open_take || next_load) begin
+      window_tag_q <= window_tag_q + 1'b1;
     end
   end
 
@@ -467,7 +480,7 @@ module bw_slice_table
       rec_q.uplinks <= slot_info_q[dispatch_slot].set.uplinks;
       rec_q.link_mask <= slot_info_q[dispatch_slot].set.link_mask;
       rec_q.chain_mask <= slot_chain_mask_q[dispatch_slot];
-      rec_q.dead_mask <= '0;
+      rec_q.dead_mask <= slot_dead_mask_q[dispatch_slot];
       rec_q.flags <= slot_flags_q[dispatch_slot];
     end else if (rec_take) begin
       rec_valid_q <= 1'b0;
@@ -518,7 +531,7 @@ module bw_slice_table
     release_hit = '0;
     release_done_hit = '0;
     open_hit[next_slot] = open_fire;
-    close_decide_hit[oldest_id_q[SlotW-1:0]] = close_fire;
+    close_decide_hit[oldest_slot] = close_fire;
     close_take_hit[close_slot_q] = close_take;
     flush_hit[bm_st_flush_slot] = bm_st_flush_valid;
     chain_hit[pa_st_chain_slot] = pa_st_chain_valid;
@@ -598,6 +611,15 @@ module bw_slice_table
       end
     end
 
+    // Take the links dead at close
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_dead_mask_q[slot] <= '0;
+      end else if (close_decide_hit[slot]) begin
+        slot_dead_mask_q[slot] <= wm_st_dead_mask & slot_info_q[slot].set.link_mask;
+      end
+    end
+
     // Count readers and collect poisoned chains
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -662,6 +684,15 @@ module bw_slice_table
   assign st_rtr_started = started_q;
   assign st_rtr_running = running;
   assign st_rtr_run_start_time = run_start_time_q;
+  assign st_rtr_window_tag = window_tag_q;
+
+  assign st_wm_run_start = start_fire;
+  assign st_wm_running = running;
+  assign st_wm_oldest_valid = unclosed;
+  assign st_wm_oldest.slice_id = oldest_id_q;
+  assign st_wm_oldest.start = slot_info_q[oldest_slot].start;
+  assign st_wm_oldest.ticks = slot_info_q[oldest_slot].set.slice_ticks;
+  assign st_wm_oldest.link_mask = slot_info_q[oldest_slot].set.link_mask;
 
   assign st_bm_rel_valid = rel_valid_q;
   assign st_bm_rel = rel_q;

@@ -15,6 +15,7 @@ bw_timebase.sv
 bw_link_rx_fifo.sv
 bw_link_rx.sv
 bw_hit_router.sv
+bw_watermark.sv
 bw_page_assembly_wrq.sv
 bw_page_assembly.sv
 bw_buffer_mgr_arb.sv

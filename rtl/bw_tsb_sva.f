@@ -4,6 +4,7 @@ sva/bw_config_sva.sv
 sva/bw_fifo_sva.sv
 sva/bw_formatter_sva.sv
 sva/bw_hit_router_sva.sv
+sva/bw_watermark_sva.sv
 sva/bw_link_rx_sva.sv
 sva/bw_page_assembly_sva.sv
 sva/bw_rr_arb2_sva.sv

@@ -72,7 +72,9 @@ module bw_tsb_top
   logic st_rtr_started;
   logic st_rtr_running;
   tick_time_t st_rtr_run_start_time;
+  window_tag_t st_rtr_window_tag;
   logic rtr_st_beyond;
+  window_tag_t rtr_st_beyond_tag;
   logic [1:0] rtr_pa_valid;
   rtr_item_t [1:0] rtr_pa_item;
   logic pa_rtr_ready;
@@ -159,6 +161,17 @@ module bw_tsb_top
   logic [NumLinks-1:0] wm_mon_timeout;
   logic mon_irq;
 
+  // Watermark tracker
+  logic st_wm_run_start;
+  logic st_wm_running;
+  logic st_wm_oldest_valid;
+  wm_slice_t st_wm_oldest;
+  logic wm_st_close_valid;
+  slice_id_t wm_st_close_id;
+  link_mask_t wm_st_dead_mask;
+  link_mask_t wm_cfg_dead_mask;
+  link_mask_t wm_adm_passed;
+
   bw_reset_sync u_core_reset_sync (
       .clk(clk),
       .arst_n(rst_n),
@@ -217,7 +230,9 @@ module bw_tsb_top
       .st_rtr_started(st_rtr_started),
       .st_rtr_running(st_rtr_running),
       .st_rtr_run_start_time(st_rtr_run_start_time),
+      .st_rtr_window_tag(st_rtr_window_tag),
       .rtr_st_beyond(rtr_st_beyond),
+      .rtr_st_beyond_tag(rtr_st_beyond_tag),
       .rtr_pa_valid(rtr_pa_valid),
       .rtr_pa_item(rtr_pa_item),
       .pa_rtr_ready(pa_rtr_ready),
@@ -297,7 +312,16 @@ module bw_tsb_top
       .st_rtr_started(st_rtr_started),
       .st_rtr_running(st_rtr_running),
       .st_rtr_run_start_time(st_rtr_run_start_time),
+      .st_rtr_window_tag(st_rtr_window_tag),
       .rtr_st_beyond(rtr_st_beyond),
+      .rtr_st_beyond_tag(rtr_st_beyond_tag),
+      .st_wm_run_start(st_wm_run_start),
+      .st_wm_running(st_wm_running),
+      .st_wm_oldest_valid(st_wm_oldest_valid),
+      .st_wm_oldest(st_wm_oldest),
+      .wm_st_close_valid(wm_st_close_valid),
+      .wm_st_close_id(wm_st_close_id),
+      .wm_st_dead_mask(wm_st_dead_mask),
       .pa_st_chain_valid(pa_st_chain_valid),
       .pa_st_chain_slot(pa_st_chain_slot),
       .pa_st_chain_link(pa_st_chain_link),
@@ -317,6 +341,25 @@ module bw_tsb_top
       .fmt_st_done(fmt_st_done),
       .st_mon_latency_valid(st_mon_latency_valid),
       .st_mon_latency_ticks(st_mon_latency_ticks)
+  );
+
+  bw_watermark u_watermark (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .rtr_wm_valid(rtr_wm_valid),
+      .rtr_wm_time(rtr_wm_time),
+      .rx_wm_activity(rx_wm_activity),
+      .cfg_wm_link_timeout(cfg_wm_link_timeout),
+      .st_wm_run_start(st_wm_run_start),
+      .st_wm_running(st_wm_running),
+      .st_wm_oldest_valid(st_wm_oldest_valid),
+      .st_wm_oldest(st_wm_oldest),
+      .wm_st_close_valid(wm_st_close_valid),
+      .wm_st_close_id(wm_st_close_id),
+      .wm_st_dead_mask(wm_st_dead_mask),
+      .wm_cfg_dead_mask(wm_cfg_dead_mask),
+      .wm_adm_passed(wm_adm_passed),
+      .wm_mon_timeout(wm_mon_timeout)
   );
 
   // Formatter lanes, one per uplink
@@ -445,9 +488,6 @@ module bw_tsb_top
       .d(mon_irq),
       .q(irq)
   );
-
-  // Tie off units of later releases
-  assign wm_mon_timeout = '0;
 
   // Hold the front ends while the core is in reset
   assign fe_hold = {NumLinks{!core_rst_n}};

@@ -29,7 +29,9 @@ module tb_router;
   logic st_rtr_started;
   logic st_rtr_running;
   tick_time_t st_rtr_run_start_time;
+  window_tag_t st_rtr_window_tag;
   logic rtr_st_beyond;
+  window_tag_t rtr_st_beyond_tag;
   logic [1:0] rtr_pa_valid;
   rtr_item_t [1:0] rtr_pa_item;
   logic pa_rtr_ready;
@@ -69,7 +71,9 @@ module tb_router;
       .st_rtr_started(st_rtr_started),
       .st_rtr_running(st_rtr_running),
       .st_rtr_run_start_time(st_rtr_run_start_time),
+      .st_rtr_window_tag(st_rtr_window_tag),
       .rtr_st_beyond(rtr_st_beyond),
+      .rtr_st_beyond_tag(rtr_st_beyond_tag),
       .rtr_pa_valid(rtr_pa_valid),
       .rtr_pa_item(rtr_pa_item),
       .pa_rtr_ready(pa_rtr_ready),
@@ -175,6 +179,7 @@ module tb_router;
   int unsigned slice_ticks;
   int unsigned window_depth;
   link_mask_t next_mask;
+  window_tag_t window_tag;
   bit next_truncated;
   bit auto_open;
   bit auto_depth_close;
@@ -722,7 +727,8 @@ module tb_router;
       if (!cmd_current.is_close) cmd_current.open = next_open();
       cmd_active = 1;
     end else if (st_rtr_running) begin
-      if (auto_depth_close && rtr_st_beyond && table_open.size() == window_depth) begin
+      if (auto_depth_close && rtr_st_beyond && rtr_st_beyond_tag == st_rtr_window_tag &&
+          table_open.size() == window_depth) begin
         cmd_current.is_close = 1;
         cmd_active = 1;
       end else if (auto_watermark_close && watermark_passed()) begin
@@ -812,7 +818,12 @@ module tb_router;
     st_rtr_open <= cmd_current.open;
     st_rtr_close_valid <= cmd_active && cmd_current.is_close;
     st_rtr_close_slot <= (table_open.size() != 0) ? table_open[0].slot : '0;
+    // Move the window tag with every open taken and every new next mask, as the slice table does
+    if (next_mask != st_rtr_next_mask || (st_rtr_open_valid && rtr_st_open_ready)) begin
+      window_tag++;
+    end
     st_rtr_next_mask <= next_mask;
+    st_rtr_window_tag <= window_tag;
 
     bm_pa_page_valid[0] <= !starve && ready_queue.size() >= 1;
     bm_pa_page_valid[1] <= !starve && !trickle && ready_queue.size() >= 2;
@@ -1406,6 +1417,8 @@ module tb_router;
     st_rtr_close_valid = 1'b0;
     st_rtr_close_slot = '0;
     st_rtr_next_mask = '0;
+    window_tag = '0;
+    st_rtr_window_tag = '0;
     bm_pa_page_valid = '0;
     bm_pa_page = '0;
     bm_pa_wr_ready = 1'b0;

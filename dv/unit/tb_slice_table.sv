@@ -13,11 +13,12 @@ module tb_slice_table;
   localparam int unsigned SlidePatience = 40;
 
   // Close reason expected by the model
-  typedef enum logic [1:0] {
-    CLOSE_NONE   = 2'd0,
-    CLOSE_DEPTH  = 2'd1,
-    CLOSE_STOP   = 2'd2,
-    CLOSE_EITHER = 2'd3
+  typedef enum logic [2:0] {
+    CLOSE_NONE      = 3'd0,
+    CLOSE_DEPTH     = 3'd1,
+    CLOSE_STOP      = 3'd2,
+    CLOSE_EITHER    = 3'd3,
+    CLOSE_WATERMARK = 3'd4
   } close_reason_e;
 
   // What the model knows of one slice
@@ -28,6 +29,7 @@ module tb_slice_table;
     cfg_set_t set;
     link_mask_t chain_mask;
     link_mask_t poison_mask;
+    link_mask_t dead_mask;
     logic truncated;
     close_reason_e reason;
     logic closed;
@@ -85,7 +87,16 @@ module tb_slice_table;
   logic st_rtr_started;
   logic st_rtr_running;
   tick_time_t st_rtr_run_start_time;
+  window_tag_t st_rtr_window_tag;
   logic rtr_st_beyond;
+  window_tag_t rtr_st_beyond_tag;
+  logic st_wm_run_start;
+  logic st_wm_running;
+  logic st_wm_oldest_valid;
+  wm_slice_t st_wm_oldest;
+  logic wm_st_close_valid;
+  slice_id_t wm_st_close_id;
+  link_mask_t wm_st_dead_mask;
   logic pa_st_chain_valid;
   slot_t pa_st_chain_slot;
   link_t pa_st_chain_link;
@@ -115,6 +126,8 @@ module tb_slice_table;
   int unsigned trunc_permille;
   int unsigned poison_percent;
   int unsigned router_lag;
+  int unsigned stale_percent;
+  int unsigned watermark_percent;
   int unsigned flush_delay_max;
   int unsigned release_delay_max;
   int unsigned lane_min_cycles;
@@ -150,6 +163,10 @@ module tb_slice_table;
   bit item_beyond_last;
   bit item_waiting_last;
   logic [MaxLag-1:0] beyond_pipe;
+  window_tag_t beyond_tag_pipe[MaxLag];
+  bit watermark_valid_last;
+  slice_id_t watermark_id_last;
+  link_mask_t dead_mask_last;
   bit open_valid_last;
   bit close_valid_last;
   int unsigned open_rise_edge;
@@ -175,6 +192,8 @@ module tb_slice_table;
   int unsigned releases_seen;
   int unsigned depth_closes;
   int unsigned stop_closes;
+  int unsigned watermark_closes;
+  int unsigned stale_requests;
   int unsigned multi_done_cycles;
   int unsigned same_cycle_refusals;
   string test_name;
@@ -203,7 +222,16 @@ module tb_slice_table;
       .st_rtr_started(st_rtr_started),
       .st_rtr_running(st_rtr_running),
       .st_rtr_run_start_time(st_rtr_run_start_time),
+      .st_rtr_window_tag(st_rtr_window_tag),
       .rtr_st_beyond(rtr_st_beyond),
+      .rtr_st_beyond_tag(rtr_st_beyond_tag),
+      .st_wm_run_start(st_wm_run_start),
+      .st_wm_running(st_wm_running),
+      .st_wm_oldest_valid(st_wm_oldest_valid),
+      .st_wm_oldest(st_wm_oldest),
+      .wm_st_close_valid(wm_st_close_valid),
+      .wm_st_close_id(wm_st_close_id),
+      .wm_st_dead_mask(wm_st_dead_mask),
       .pa_st_chain_valid(pa_st_chain_valid),
       .pa_st_chain_slot(pa_st_chain_slot),
       .pa_st_chain_link(pa_st_chain_link),
@@ -345,6 +373,10 @@ module tb_slice_table;
     item_beyond_last = 1'b0;
     item_waiting_last = 1'b0;
     beyond_pipe = '0;
+    foreach (beyond_tag_pipe[stage]) beyond_tag_pipe[stage] = '0;
+    watermark_valid_last = 1'b0;
+    watermark_id_last = '0;
+    dead_mask_last = '0;
     open_valid_last = 1'b0;
     close_valid_last = 1'b0;
     finalize_queue.delete();
@@ -361,6 +393,10 @@ module tb_slice_table;
     rtr_st_open_ready <= 1'b0;
     rtr_st_close_ready <= 1'b0;
     rtr_st_beyond <= 1'b0;
+    rtr_st_beyond_tag <= '0;
+    wm_st_close_valid <= 1'b0;
+    wm_st_close_id <= '0;
+    wm_st_dead_mask <= '0;
     pa_st_chain_valid <= 1'b0;
     pa_st_chain_slot <= '0;
     pa_st_chain_link <= '0;
@@ -502,7 +538,11 @@ module tb_slice_table;
         fail("close offered with no open slice");
       end else begin
         id = window[0];
-        if (model_stop_edge == NoStop || edge_count + 1 < model_stop_edge) begin
+        if (watermark_valid_last && watermark_id_last == id &&
+            (model_stop_edge == NoStop || edge_count + 1 < model_stop_edge)) begin
+          reason = CLOSE_WATERMARK;
+          watermark_closes++;
+        end else if (model_stop_edge == NoStop || edge_count + 1 < model_stop_edge) begin
           reason = CLOSE_DEPTH;
         end else if (edge_count > model_stop_edge + 2) begin
           reason = CLOSE_STOP;
@@ -528,6 +568,7 @@ module tb_slice_table;
           stop_closes++;
         end
         slices[id].reason = reason;
+        slices[id].dead_mask = dead_mask_last & slices[id].set.link_mask;
       end
     end
     close_valid_last = st_rtr_close_valid;
@@ -565,7 +606,7 @@ module tb_slice_table;
     expect_equal("record uplinks", st_us_rec.uplinks, slice.set.uplinks);
     expect_equal("record link mask", st_us_rec.link_mask, slice.set.link_mask);
     expect_equal("record chain mask", st_us_rec.chain_mask, slice.chain_mask);
-    expect_equal("record dead mask", st_us_rec.dead_mask, 0);
+    expect_equal("record dead mask", st_us_rec.dead_mask, slice.dead_mask);
     flags = st_us_rec.flags;
     expect_equal("record truncated flag", flags.truncated, slice.truncated);
     expect_equal("record unused flags", {
@@ -580,9 +621,11 @@ module tb_slice_table;
       expect_equal("record close flags", {flags.closed_by_depth, flags.run_stop}, 2'b10);
       CLOSE_STOP:
       expect_equal("record close flags", {flags.closed_by_depth, flags.run_stop}, 2'b01);
+      CLOSE_WATERMARK:
+      expect_equal("record close flags", {flags.closed_by_depth, flags.run_stop}, 2'b00);
       default: begin
         checks++;
-        if (flags.closed_by_depth == flags.run_stop) fail("record needs exactly one close flag");
+        if (flags.closed_by_depth && flags.run_stop) fail("record has two close flags");
       end
     endcase
     slices[id].dispatched  = 1'b1;
@@ -701,6 +744,31 @@ module tb_slice_table;
     end
   endfunction
 
+  // Oldest open slice as the watermark tracker sees it: opened and not yet decided closed
+  function automatic void check_oldest();
+    int unsigned first;
+    first = st_rtr_close_valid ? 1 : 0;
+    checks++;
+    if (window.size() > first) begin
+      slice_id_t id;
+      id = window[first];
+      expect_equal("oldest valid", st_wm_oldest_valid, 1);
+      expect_equal("oldest ID", st_wm_oldest.slice_id, id);
+      expect_equal("oldest start", st_wm_oldest.start, slices[id].start);
+      expect_equal("oldest ticks", st_wm_oldest.ticks, slices[id].set.slice_ticks);
+      expect_equal("oldest mask", st_wm_oldest.link_mask, slices[id].set.link_mask);
+    end else if (st_rtr_open_valid) begin
+      expect_equal("oldest valid", st_wm_oldest_valid, 1);
+      expect_equal("oldest ID", st_wm_oldest.slice_id, st_rtr_open.slice_id);
+      expect_equal("oldest start", st_wm_oldest.start, st_rtr_open.start);
+      expect_equal("oldest ticks", st_wm_oldest.ticks, st_rtr_open.ticks);
+      expect_equal("oldest mask", st_wm_oldest.link_mask, st_rtr_open.link_mask);
+    end else begin
+      expect_equal("oldest valid", st_wm_oldest_valid, 0);
+    end
+    expect_equal("tracker running", st_wm_running, st_rtr_running);
+  endfunction
+
   // Router view of the waiting item
   function automatic void update_item();
     item_beyond_now = 1'b0;
@@ -728,8 +796,37 @@ module tb_slice_table;
     // Router
     rtr_st_open_ready  <= ($urandom_range(0, 99) < open_ready_percent);
     rtr_st_close_ready <= ($urandom_range(0, 99) < close_ready_percent);
+    // Tag the request with the view it was formed against, and now and then send a request
+    // from an older view, which the table must ignore
     beyond_pipe = {beyond_pipe[MaxLag-2:0], item_beyond_now};
-    rtr_st_beyond <= beyond_pipe[router_lag-1];
+    for (int stage = MaxLag - 1; stage > 0; stage--) beyond_tag_pipe[stage] = beyond_tag_pipe[stage-1];
+    beyond_tag_pipe[0] = st_rtr_window_tag;
+    if (!beyond_pipe[router_lag-1] && $urandom_range(0, 99) < stale_percent) begin
+      rtr_st_beyond <= 1'b1;
+      rtr_st_beyond_tag <= st_rtr_window_tag - window_tag_t'($urandom_range(1, 2 ** WindowTagW - 1));
+      stale_requests++;
+    end else begin
+      rtr_st_beyond <= beyond_pipe[router_lag-1];
+      rtr_st_beyond_tag <= beyond_tag_pipe[router_lag-1];
+    end
+
+    // Watermark results, mostly for the oldest slice, some for another one
+    watermark_valid_last = wm_st_close_valid;
+    watermark_id_last = wm_st_close_id;
+    dead_mask_last = wm_st_dead_mask;
+    wm_st_close_valid <= 1'b0;
+    if (window.size() != 0 && $urandom_range(0, 99) < watermark_percent) begin
+      wm_st_close_valid <= 1'b1;
+      unique case ($urandom_range(0, 5))
+        0: wm_st_close_id <= window[0] - 1;
+        1: wm_st_close_id <= window[$] + 1;
+        2: wm_st_close_id <= window[window.size()-1];
+        default: wm_st_close_id <= window[0];
+      endcase
+    end
+    if ($urandom_range(0, 15) == 0) begin
+      wm_st_dead_mask <= link_mask_t'($urandom) & link_mask_t'($urandom) & link_mask_t'($urandom);
+    end
 
     // Page assembly finalizes closed slices in order, then flushes them
     chain_used = 1'b0;
@@ -842,6 +939,7 @@ module tb_slice_table;
       observe_run_control();
       observe_inputs();
       check_arm_done();
+      check_oldest();
       check_window();
       check_open();
       check_close();
@@ -1195,6 +1293,7 @@ module tb_slice_table;
       chain_percent = $urandom_range(5, 60);
       trunc_permille = $urandom_range(0, 20);
       poison_percent = $urandom_range(0, 30);
+      watermark_percent = $urandom_range(2, 20);
       flush_delay_max = $urandom_range(1, 40);
       release_delay_max = $urandom_range(1, 40);
       start_run(slice_id_t'($urandom), {16'($urandom), 32'($urandom)}, random_set());
@@ -1207,6 +1306,7 @@ module tb_slice_table;
       stop_run();
       wait_drained(40_000);
     end
+    watermark_percent = 0;
   endtask
 
   // Phase 7: core reset in mid-traffic, then a start in the first cycle after it
@@ -1244,6 +1344,10 @@ module tb_slice_table;
     releases_seen = 0;
     depth_closes = 0;
     stop_closes = 0;
+    watermark_closes = 0;
+    stale_requests = 0;
+    stale_percent = 5;
+    watermark_percent = 0;
     multi_done_cycles = 0;
     same_cycle_refusals = 0;
     tick_phase = 0;
@@ -1275,8 +1379,13 @@ module tb_slice_table;
     phase_random(4, 40);
     phase_reset_mid_run();
 
-    $display("%s: %0d records, %0d releases, %0d depth closes, %0d stop closes", test_name,
-             records_seen, releases_seen, depth_closes, stop_closes);
+    $display("%s: %0d records, %0d releases, %0d depth, %0d stop and %0d watermark closes",
+             test_name, records_seen, releases_seen, depth_closes, stop_closes, watermark_closes);
+    $display("%s: %0d slide requests from an old view ignored", test_name, stale_requests);
+    checks++;
+    if (watermark_closes == 0 || stale_requests == 0) begin
+      fail("no watermark close or no request from an old view");
+    end
     $display("%s: %0d checks, %0d errors", test_name, checks, errors);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED: %s", test_name);
