@@ -1,0 +1,4 @@
+../../rtl/bw_pkg.sv
+../../rtl/bw_watermark.sv
+../../rtl/sva/bw_watermark_sva.sv
+tb_watermark.sv

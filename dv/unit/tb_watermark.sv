@@ -1,0 +1,680 @@
+// Watermark tracker unit test
+
+`timescale 1ns / 1ps
+
+module tb_watermark;
+  import bw_pkg::*;
+
+  localparam real ClockPeriod = 1.667;
+  localparam int unsigned WatchdogCycles = 400_000;
+  localparam int unsigned HistoryDepth = 8;
+  localparam int unsigned CloseLatency = 5;
+  localparam int unsigned DeadLatency = 3;
+  localparam int unsigned PassedLatency = 3;
+  localparam longint unsigned IdleMax = 64'hFFFF_FFFF;
+  localparam tick_time_t TimeOrigin = 48'h0000_3A00_0000;
+
+  // One cycle of the model's view: inputs, and the state they act on
+  typedef struct {
+    bit run_start;
+    bit oldest_valid;
+    wm_slice_t oldest;
+    link_mask_t dead;
+    bit seen[NumLinks];
+    longint unsigned link_time[NumLinks];
+  } history_t;
+
+  // An open slice of the slice table stub
+  typedef struct packed {
+    slice_id_t slice_id;
+    tick_time_t start;
+    slice_ticks_t ticks;
+    link_mask_t link_mask;
+  } open_slice_t;
+
+  logic clk;
+  logic rst_n;
+
+  // Device ports
+  logic [1:0] rtr_wm_valid;
+  link_time_t [1:0] rtr_wm_time;
+  logic [NumLinks-1:0] rx_wm_activity;
+  logic [31:0] cfg_wm_link_timeout;
+  logic st_wm_run_start;
+  logic st_wm_running;
+  logic st_wm_oldest_valid;
+  wm_slice_t st_wm_oldest;
+  logic wm_st_close_valid;
+  slice_id_t wm_st_close_id;
+  link_mask_t wm_st_dead_mask;
+  link_mask_t wm_cfg_dead_mask;
+  link_mask_t wm_adm_passed;
+  logic [NumLinks-1:0] wm_mon_timeout;
+
+  // Model state
+  history_t history[$];
+  bit seen[NumLinks];
+  longint unsigned link_time[NumLinks];
+  longint unsigned idle[NumLinks];
+  link_mask_t dead;
+  link_mask_t resumed;
+  link_mask_t timeout_pulse;
+  int unsigned cycles_since_reset;
+
+  // Slice table stub
+  open_slice_t open_slices[$];
+  slice_id_t next_id;
+  tick_time_t next_start;
+  int unsigned depth;
+  int unsigned close_percent;
+  int unsigned force_permille;
+  slice_ticks_t ticks_min;
+  slice_ticks_t ticks_max;
+  link_mask_t mask_choice;
+  bit table_auto;
+  bit request_close;
+  bit request_start;
+  bit running;
+
+  // Traffic
+  bit traffic_on;
+  link_mask_t silent_links;
+  longint unsigned lead[NumLinks];
+  int unsigned update_percent;
+  int unsigned activity_percent;
+  int unsigned backward_permille;
+  bit request_time_valid[2];
+  link_time_t request_time[2];
+  link_mask_t request_activity;
+  link_mask_t alive_links;
+
+  // Results
+  int unsigned errors;
+  int unsigned checks;
+  int unsigned watermark_closes;
+  int unsigned forced_closes;
+  int unsigned timeouts_seen;
+  int unsigned readmissions;
+  int unsigned cycle;
+  string test_name;
+
+  bw_watermark u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rtr_wm_valid(rtr_wm_valid),
+      .rtr_wm_time(rtr_wm_time),
+      .rx_wm_activity(rx_wm_activity),
+      .cfg_wm_link_timeout(cfg_wm_link_timeout),
+      .st_wm_run_start(st_wm_run_start),
+      .st_wm_running(st_wm_running),
+      .st_wm_oldest_valid(st_wm_oldest_valid),
+      .st_wm_oldest(st_wm_oldest),
+      .wm_st_close_valid(wm_st_close_valid),
+      .wm_st_close_id(wm_st_close_id),
+      .wm_st_dead_mask(wm_st_dead_mask),
+      .wm_cfg_dead_mask(wm_cfg_dead_mask),
+      .wm_adm_passed(wm_adm_passed),
+      .wm_mon_timeout(wm_mon_timeout)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #(ClockPeriod / 2) clk = !clk;
+  end
+
+  // Reporting
+  function automatic void fail(string message);
+    errors++;
+    $error("%s: %s (cycle %0d)", test_name, message, cycle);
+  endfunction
+
+  function automatic void expect_equal(string what, longint unsigned actual,
+                                       longint unsigned expected);
+    checks++;
+    if (actual != expected) begin
+      fail($sformatf("%s is 0x%0h, expected 0x%0h", what, actual, expected));
+    end
+  endfunction
+
+  // Model
+
+  function automatic void reset_model();
+    history_t empty;
+    empty.run_start = 1'b0;
+    empty.oldest_valid = 1'b0;
+    empty.oldest = '0;
+    empty.dead = '0;
+    for (int link = 0; link < NumLinks; link++) begin
+      seen[link] = 1'b0;
+      link_time[link] = 0;
+      idle[link] = 0;
+      empty.seen[link] = 1'b0;
+      empty.link_time[link] = 0;
+    end
+    history.delete();
+    repeat (HistoryDepth) history.push_front(empty);
+    dead = '0;
+    resumed = '0;
+    timeout_pulse = '0;
+    cycles_since_reset = 0;
+  endfunction
+
+  // A link has passed a slice when it has an item and its time is at or after the end
+  function automatic bit has_passed(history_t times, int link, wm_slice_t slice);
+    return times.seen[link] &&
+        times.link_time[link] >= longint'(slice.start) + longint'(slice.ticks);
+  endfunction
+
+  // History of k cycles ago, taken before this cycle is added
+  function automatic history_t ago(int unsigned cycles);
+    return history[cycles-1];
+  endfunction
+
+  function automatic bit run_start_within(int unsigned newest, int unsigned oldest);
+    for (int back = newest; back <= oldest; back++) begin
+      if (ago(back).run_start) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Predict this cycle's outputs
+  function automatic void check_outputs();
+    bit close_expected;
+    link_mask_t live;
+    link_mask_t passed_expected;
+    wm_slice_t slice;
+
+    // Close result from the slice five cycles ago, link times four ago and the dead mask
+    // three ago
+    slice = ago(CloseLatency).oldest;
+    live = slice.link_mask & ~ago(DeadLatency).dead;
+    close_expected = ago(CloseLatency).oldest_valid && !run_start_within(1, CloseLatency) &&
+        live != '0;
+    for (int link = 0; link < NumLinks; link++) begin
+      if (live[link] && !has_passed(ago(CloseLatency - 1), link, slice)) close_expected = 1'b0;
+    end
+    expect_equal("close valid", wm_st_close_valid, close_expected);
+    if (close_expected && wm_st_close_valid) expect_equal("close ID", wm_st_close_id, slice.slice_id);
+
+    // Passed links from the slice three cycles ago and link times two ago
+    passed_expected = '0;
+    slice = ago(PassedLatency).oldest;
+    if (ago(PassedLatency).oldest_valid && !run_start_within(2, PassedLatency)) begin
+      for (int link = 0; link < NumLinks; link++) begin
+        passed_expected[link] = has_passed(ago(PassedLatency - 1), link, slice);
+      end
+    end
+    expect_equal("passed links", wm_adm_passed, passed_expected);
+
+    expect_equal("dead links", wm_cfg_dead_mask, dead);
+    expect_equal("record dead links", wm_st_dead_mask, dead);
+    expect_equal("timeout pulses", wm_mon_timeout, timeout_pulse);
+    if (wm_st_close_valid) watermark_closes++;
+    timeouts_seen += $countones(wm_mon_timeout);
+  endfunction
+
+  // Apply this cycle's inputs to the model state of the next cycle
+  function automatic void step_model();
+    history_t now;
+    bit oldest_closed;
+    link_mask_t dead_set;
+    link_mask_t readmit;
+
+    now.run_start = st_wm_run_start;
+    now.oldest_valid = st_wm_oldest_valid;
+    now.oldest = st_wm_oldest;
+    now.dead = dead;
+    for (int link = 0; link < NumLinks; link++) begin
+      now.seen[link] = seen[link];
+      now.link_time[link] = link_time[link];
+    end
+    history.push_front(now);
+    void'(history.pop_back());
+
+    // The oldest slice closed when last cycle's valid slice is gone or replaced
+    oldest_closed = history[1].oldest_valid && !history[1].run_start &&
+        (!now.oldest_valid || now.oldest.slice_id != history[1].oldest.slice_id);
+
+    for (int link = 0; link < NumLinks; link++) begin
+      dead_set[link] = st_wm_running && !dead[link] && idle[link] >= longint'(cfg_wm_link_timeout);
+    end
+    readmit = oldest_closed ? (dead & resumed) : '0;
+    readmissions += $countones(readmit);
+
+    if (st_wm_run_start) begin
+      dead = '0;
+      resumed = '0;
+      timeout_pulse = '0;
+    end else begin
+      resumed = (dead | dead_set) & (resumed | rx_wm_activity) & ~readmit;
+      dead = (dead | dead_set) & ~readmit;
+      timeout_pulse = dead_set;
+    end
+
+    for (int link = 0; link < NumLinks; link++) begin
+      if (st_wm_run_start || rx_wm_activity[link]) idle[link] = 0;
+      else if (idle[link] < IdleMax) idle[link]++;
+    end
+
+    if (st_wm_run_start) begin
+      for (int link = 0; link < NumLinks; link++) seen[link] = 1'b0;
+    end else begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (rtr_wm_valid[lane]) begin
+          int link = int'(rtr_wm_time[lane].link);
+          if (!seen[link] || longint'(rtr_wm_time[lane].tick_time) >= link_time[link]) begin
+            seen[link] = 1'b1;
+            link_time[link] = rtr_wm_time[lane].tick_time;
+          end
+        end
+      end
+    end
+    cycles_since_reset++;
+  endfunction
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      reset_model();
+    end else begin
+      check_outputs();
+      step_model();
+    end
+  end
+
+  // Slice table stub and traffic, driven at the falling edge
+
+  function automatic open_slice_t make_slice();
+    open_slice_t slice;
+    slice.slice_id = next_id;
+    slice.start = next_start;
+    slice.ticks = slice_ticks_t'($urandom_range(ticks_min, ticks_max));
+    slice.link_mask = mask_choice;
+    next_id++;
+    next_start = next_start + tick_time_t'(slice.ticks);
+    return slice;
+  endfunction
+
+  function automatic tick_time_t oldest_end();
+    if (open_slices.size() == 0) return next_start;
+    return open_slices[0].start + tick_time_t'(open_slices[0].ticks);
+  endfunction
+
+  function automatic void table_step();
+    bit close_now;
+    st_wm_run_start = 1'b0;
+    if (request_start) begin
+      request_start = 1'b0;
+      st_wm_run_start = 1'b1;
+      st_wm_running = running;
+      st_wm_oldest_valid = 1'b0;
+      running = 1'b1;
+      open_slices.delete();
+      return;
+    end
+    close_now = 1'b0;
+    if (open_slices.size() != 0) begin
+      if (request_close) close_now = 1'b1;
+      if (table_auto && wm_st_close_valid && wm_st_close_id == open_slices[0].slice_id &&
+          $urandom_range(0, 99) < close_percent) begin
+        close_now = 1'b1;
+      end
+      if (table_auto && $urandom_range(0, 999) < force_permille) begin
+        close_now = 1'b1;
+        forced_closes++;
+      end
+    end
+    request_close = 1'b0;
+    if (close_now) void'(open_slices.pop_front());
+    if (running && open_slices.size() < depth) begin
+      open_slices.push_back(make_slice());
+    end
+    st_wm_running = running;
+    st_wm_oldest_valid = open_slices.size() != 0;
+    st_wm_oldest = '0;
+    if (open_slices.size() != 0) begin
+      st_wm_oldest.slice_id = open_slices[0].slice_id;
+      st_wm_oldest.start = open_slices[0].start;
+      st_wm_oldest.ticks = open_slices[0].ticks;
+      st_wm_oldest.link_mask = open_slices[0].link_mask;
+    end
+  endfunction
+
+  // Each link runs at its own lead over the oldest slice end, sometimes behind it
+  function automatic void traffic_step();
+    int picked[2];
+    int count;
+    count = 0;
+    for (int lane = 0; lane < 2; lane++) begin
+      int link;
+      if ($urandom_range(0, 99) >= update_percent) continue;
+      link = $urandom_range(0, NumLinks - 1);
+      if (silent_links[link] || (count == 1 && picked[0] == link)) continue;
+      picked[count] = link;
+      count++;
+      rtr_wm_valid[lane] = 1'b1;
+      rtr_wm_time[lane].link = link_t'(link);
+      if ($urandom_range(0, 999) < backward_permille) begin
+        rtr_wm_time[lane].tick_time = oldest_end() - tick_time_t'($urandom_range(1, 300));
+      end else begin
+        longint signed offset = longint'(lead[link]) - 64 + $urandom_range(0, 96);
+        rtr_wm_time[lane].tick_time = oldest_end() + tick_time_t'(offset);
+      end
+    end
+    for (int link = 0; link < NumLinks; link++) begin
+      if (!silent_links[link] && $urandom_range(0, 99) < activity_percent) begin
+        rx_wm_activity[link] = 1'b1;
+      end
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    rtr_wm_valid = '0;
+    rtr_wm_time = '0;
+    rx_wm_activity = '0;
+    table_step();
+    if (traffic_on) traffic_step();
+    for (int lane = 0; lane < 2; lane++) begin
+      if (request_time_valid[lane]) begin
+        rtr_wm_valid[lane] = 1'b1;
+        rtr_wm_time[lane]  = request_time[lane];
+        request_time_valid[lane] = 1'b0;
+      end
+    end
+    rx_wm_activity = rx_wm_activity | request_activity | alive_links;
+    request_activity = '0;
+  end
+
+  // Sequence helpers
+
+  // Wait into the given cycle. Requests made here apply to this cycle, and outputs read here
+  // are this cycle's.
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(posedge clk);
+    #(ClockPeriod / 4);
+  endtask
+
+  task automatic start_run(int unsigned window);
+    depth = window;
+    next_start = TimeOrigin + tick_time_t'($urandom_range(0, 1000));
+    wait_cycles(1);
+    request_start = 1'b1;
+    wait_cycles(2);
+  endtask
+
+  task automatic send_time(int lane, int link, tick_time_t value);
+    request_time_valid[lane] = 1'b1;
+    request_time[lane].link = link_t'(link);
+    request_time[lane].tick_time = value;
+  endtask
+
+  // Drive a time on every link of the mask, one lane each, over 12 cycles
+  task automatic send_all(link_mask_t mask, tick_time_t value);
+    for (int link = 0; link < NumLinks; link += 2) begin
+      if (mask[link]) send_time(0, link, value);
+      if (mask[link+1]) send_time(1, link + 1, value);
+      wait_cycles(1);
+    end
+  endtask
+
+  task automatic close_oldest();
+    request_close = 1'b1;
+    wait_cycles(2);
+  endtask
+
+  task automatic reset_device(int unsigned count);
+    @(negedge clk);
+    rst_n = 1'b0;
+    running = 1'b0;
+    open_slices.delete();
+    repeat (count) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait_cycles(1);
+  endtask
+
+  task automatic quiet_directed(int unsigned window, link_mask_t mask, int unsigned timeout);
+    traffic_on = 1'b0;
+    table_auto = 1'b0;
+    mask_choice = mask;
+    ticks_min = 64;
+    ticks_max = 64;
+    cfg_wm_link_timeout = timeout;
+    start_run(window);
+  endtask
+
+  // Phase 1: reset values
+  task automatic phase_reset_values();
+    $display("%s: reset values", test_name);
+    wait_cycles(3);
+    expect_equal("close after reset", wm_st_close_valid, 0);
+    expect_equal("dead after reset", wm_cfg_dead_mask, 0);
+    expect_equal("passed after reset", wm_adm_passed, 0);
+    expect_equal("timeouts after reset", wm_mon_timeout, 0);
+  endtask
+
+  // Phase 2: ties, a time equal to the end, and one live link a tick short
+  task automatic phase_ties();
+    tick_time_t slice_end;
+    $display("%s: ties in the minimum and a time equal to the end", test_name);
+    quiet_directed(1, 24'hFF_FFFF, 1_000_000);
+    slice_end = oldest_end();
+    send_all(24'hFF_FFFF, slice_end);
+    wait_cycles(2 * CloseLatency);
+    expect_equal("close with every link at the end", wm_st_close_valid, 1);
+    expect_equal("close ID with ties", wm_st_close_id, open_slices[0].slice_id);
+    expect_equal("passed with every link at the end", wm_adm_passed, 24'hFF_FFFF);
+    close_oldest();
+
+    // One link a tick short holds the slice
+    slice_end = oldest_end();
+    send_all(24'hFF_FFFF & ~24'h00_0100, slice_end + 5);
+    send_time(0, 8, slice_end - 1);
+    wait_cycles(2 * CloseLatency);
+    expect_equal("close with a link a tick short", wm_st_close_valid, 0);
+    send_time(1, 8, slice_end);
+    wait_cycles(CloseLatency + 1);
+    expect_equal("close once the link reaches the end", wm_st_close_valid, 1);
+    close_oldest();
+  endtask
+
+  // Phase 3: a base move in the same cycle as a link update
+  task automatic phase_base_move();
+    tick_time_t first_end;
+    tick_time_t second_end;
+    $display("%s: base move in the same cycle as a link update", test_name);
+    quiet_directed(2, 24'h00_000F, 1_000_000);
+    first_end = oldest_end();
+    second_end = first_end + 64;
+    send_all(24'h00_000E, second_end - 1);
+    send_time(0, 0, first_end);
+    wait_cycles(CloseLatency + 2);
+    expect_equal("first slice passed", wm_st_close_valid, 1);
+
+    // Close the oldest and, in the same cycle, move link 0 just short of the next end. The
+    // next slice must wait for it.
+    request_close = 1'b1;
+    send_time(0, 0, second_end - 1);
+    wait_cycles(2 * CloseLatency);
+    expect_equal("second slice held by the moved link", wm_st_close_valid, 0);
+    send_all(24'h00_000F, second_end);
+    wait_cycles(CloseLatency + 1);
+    expect_equal("second slice passed", wm_st_close_valid, 1);
+    expect_equal("second slice ID", wm_st_close_id, open_slices[0].slice_id);
+    close_oldest();
+  endtask
+
+  // Phase 4: a timeout exactly at the limit, then readmission at the next close
+  task automatic phase_timeout();
+    int unsigned limit;
+    tick_time_t slice_end;
+    $display("%s: timeout at the limit and readmission", test_name);
+    limit = 40;
+    quiet_directed(1, 24'h00_0003, limit);
+
+    // Only links 0 and 1 are watched, the others time out unseen
+
+    // Link 1 stays silent for the limit less one cycle, then speaks
+    alive_links = 24'h00_0001;
+    request_activity[1] = 1'b1;
+    wait_cycles(limit);
+    request_activity[1] = 1'b1;
+    wait_cycles(2);
+    expect_equal("dead after one cycle short of the limit", wm_cfg_dead_mask & 24'h00_0003, 0);
+
+    // Then for exactly the limit
+    request_activity[1] = 1'b1;
+    wait_cycles(limit + 1);
+    expect_equal("dead in the cycle the limit is reached", wm_cfg_dead_mask & 24'h00_0003, 0);
+    wait_cycles(1);
+    expect_equal("dead one cycle after the limit", wm_cfg_dead_mask & 24'h00_0003, 24'h00_0002);
+    expect_equal("timeout pulse", wm_mon_timeout & 24'h00_0003, 24'h00_0002);
+    wait_cycles(1);
+    expect_equal("timeout pulse length", wm_mon_timeout & 24'h00_0003, 0);
+
+    // The dead link leaves the minimum, so link 0 alone closes the slice
+    slice_end = oldest_end();
+    send_time(0, 0, slice_end);
+    wait_cycles(CloseLatency + 1);
+    expect_equal("close without the dead link", wm_st_close_valid, 1);
+
+    // It speaks again, stays dead until the next close, and is in that close's dead mask
+    request_activity[1] = 1'b1;
+    wait_cycles(4);
+    expect_equal("resumed link still dead before the close", wm_cfg_dead_mask & 24'h00_0003, 24'h00_0002);
+    close_oldest();
+    expect_equal("resumed link readmitted after the close", wm_cfg_dead_mask & 24'h00_0003, 0);
+
+    // Every link of the mask dead: no close
+    alive_links = '0;
+    wait_cycles(2 * limit);
+    expect_equal("every link dead", wm_cfg_dead_mask & 24'h00_0003, 24'h00_0003);
+    send_all(24'h00_0003, oldest_end() + 100);
+    wait_cycles(2 * CloseLatency);
+    expect_equal("close with no live link", wm_st_close_valid, 0);
+  endtask
+
+  // Phase 5: random traffic with slow and silent links
+  task automatic phase_random(int unsigned runs, int unsigned cycles);
+    $display("%s: %0d random runs", test_name, runs);
+    for (int run = 0; run < runs; run++) begin
+      traffic_on = 1'b0;
+      table_auto = 1'b1;
+      close_percent = $urandom_range(30, 100);
+      force_permille = $urandom_range(0, 8);
+      ticks_min = slice_ticks_t'($urandom_range(MinSliceTicks, 200));
+      ticks_max = ($urandom_range(0, 3) == 0) ? slice_ticks_t'(MaxSliceTicks) : ticks_min + 100;
+      do mask_choice = link_mask_t'($urandom) | link_mask_t'($urandom); while (mask_choice == '0);
+      silent_links = link_mask_t'($urandom) & link_mask_t'($urandom) & link_mask_t'($urandom);
+      update_percent = $urandom_range(30, 100);
+      activity_percent = $urandom_range(5, 60);
+      backward_permille = $urandom_range(0, 20);
+      for (int link = 0; link < NumLinks; link++) lead[link] = $urandom_range(0, 200);
+      cfg_wm_link_timeout = $urandom_range(20, 400);
+      start_run($urandom_range(1, MaxDepth));
+      traffic_on = 1'b1;
+      for (int step = 0; step < cycles; step += 500) begin
+        wait_cycles(500);
+        // Wake a silent link now and then, and change the limit during the run
+        if ($urandom_range(0, 2) == 0) silent_links = silent_links ^ (24'h1 << $urandom_range(0, 23));
+        if ($urandom_range(0, 4) == 0) cfg_wm_link_timeout = $urandom_range(20, 400);
+        if ($urandom_range(0, 9) == 0) mask_choice = mask_choice | (24'h1 << $urandom_range(0, 23));
+      end
+      traffic_on = 1'b0;
+      running = 1'b0;
+      wait_cycles(10);
+    end
+  endtask
+
+  // Phase 6: reset in mid-traffic, then a run started in the first cycle after it
+  task automatic phase_reset_mid_traffic();
+    $display("%s: reset in mid-traffic", test_name);
+    table_auto = 1'b1;
+    close_percent = 80;
+    force_permille = 2;
+    silent_links = 24'h80_0001;
+    cfg_wm_link_timeout = 60;
+    start_run(4);
+    traffic_on = 1'b1;
+    wait_cycles(700);
+    reset_device(3);
+    request_start = 1'b1;
+    wait_cycles(1500);
+    traffic_on = 1'b0;
+    running = 1'b0;
+    wait_cycles(10);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("TEST_NAME=%s", test_name)) test_name = "tb_watermark";
+    errors = 0;
+    checks = 0;
+    cycle = 0;
+    watermark_closes = 0;
+    forced_closes = 0;
+    timeouts_seen = 0;
+    readmissions = 0;
+    rst_n = 1'b0;
+    rtr_wm_valid = '0;
+    rtr_wm_time = '0;
+    rx_wm_activity = '0;
+    cfg_wm_link_timeout = 32'd120_000;
+    st_wm_run_start = 1'b0;
+    st_wm_running = 1'b0;
+    st_wm_oldest_valid = 1'b0;
+    st_wm_oldest = '0;
+    next_id = 32'hFFFF_FFFD;
+    next_start = TimeOrigin;
+    depth = 1;
+    close_percent = 100;
+    force_permille = 0;
+    ticks_min = 64;
+    ticks_max = 64;
+    mask_choice = '1;
+    table_auto = 1'b0;
+    request_close = 1'b0;
+    request_start = 1'b0;
+    running = 1'b0;
+    traffic_on = 1'b0;
+    silent_links = '0;
+    update_percent = 50;
+    activity_percent = 20;
+    backward_permille = 0;
+    request_time_valid = '{1'b0, 1'b0};
+    request_activity = '0;
+    alive_links = '0;
+    for (int link = 0; link < NumLinks; link++) lead[link] = 0;
+    reset_model();
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    phase_reset_values();
+    phase_ties();
+    phase_base_move();
+    phase_timeout();
+    phase_random(6, 6000);
+    phase_reset_mid_traffic();
+
+    $display("%s: %0d close results, %0d forced closes, %0d timeouts, %0d readmissions",
+             test_name, watermark_closes, forced_closes, timeouts_seen, readmissions);
+    checks++;
+    if (watermark_closes == 0 || timeouts_seen == 0 || readmissions == 0) begin
+      fail("random traffic did not close, time out and readmit");
+    end
+    errors += int'(u_dut.u_bw_watermark_sva.failures);
+    $display("%s: %0d checks, %0d errors", test_name, checks, errors);
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED: %s", test_name);
+      $finish;
+    end else begin
+      $fatal(1, "TEST FAILED: %s", test_name);
+    end
+  end
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "%s: watchdog expired after %0d cycles", test_name, WatchdogCycles);
+  end
+
+endmodule
