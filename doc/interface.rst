@@ -319,27 +319,68 @@ last hit has been written. In streaming mode records leave in slice-ID order.
 Link liveness and the watermark
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The time of a link is the time of the latest hit or idle of that link that
-has left the receiver buffer, so it never moves backwards. A link has passed
-a slice when its time is at or after the slice's end. Before its first item
-of a run a link has passed nothing.
+The time of a link is the latest time of the hits and idles of that link
+that have left the receiver buffer. An earlier time, which a link can send
+after a lock loss, is ignored, so the time never moves backwards. A link has
+passed a slice when its time is at or after the slice's end. Before its
+first item of a run a link has passed nothing.
+
+The oldest open slice closes by watermark when at least one link of its
+mask is live and every live link of its mask has passed its end. The live
+links of a slice are the links in its own mask that are not dead, so a link
+removed from the mask by a commit still holds every slice opened before the
+commit until it passes their end or times out. Slices of the new epoch
+ignore it. A slice with no live link closes only by window depth, forced
+close or run stop.
 
 A link is dead when its receiver has taken no PHY word for ``LINK_TIMEOUT``
-consecutive cycles while a run is running. A dead link leaves the watermark
-at once, counts one in SNAP_TIMEOUTS, raises interrupt cause 8 and is shown
-in DEAD_LINKS. A dead link that receives a word again is readmitted when the
-oldest open slice next closes, and not before. Until then its hits are placed
-in open slices as usual. The live links of a slice are the links in its mask
-that are not dead. A slice with no live link closes only by window depth,
-forced close or run stop.
+consecutive cycles while a run is running. The count starts again at every
+PHY word, whatever its type, and at run start. No link is declared dead
+while no run is running, and START clears every dead link. A dead link
+leaves the watermark at once, counts one in SNAP_TIMEOUTS, raises interrupt
+cause 8 and is shown in DEAD_LINKS.
+
+A dead link that takes a PHY word again is readmitted when the oldest open
+slice next closes, for any reason, and not before. Until then its hits are
+placed in open slices as usual. The slice whose close readmits the link
+still counts it as dead. A word that arrives in the cycle that close is
+decided, or later, waits for the following close.
 
 Every record carries in H7 the links of its slice's mask that were dead when
 it closed, and their link blocks have bit 24 set.
 
-A link removed from the mask by a commit stays in the masks of the slices
-opened before the commit, so those slices still wait for it to pass their
-end or to time out. Slices of the new epoch ignore it.
+.. list-table:: Watermark timing
+   :header-rows: 1
+   :widths: 60 40
 
+   * - Event
+     - Cycles
+   * - Last PHY word of a link in cycle ``p``, no word in cycles ``p+1`` to
+       ``p+LINK_TIMEOUT``: the link is dead, in DEAD_LINKS and counted as a
+       timeout, from cycle
+     - ``p + LINK_TIMEOUT + 3``
+   * - A word in cycle ``p + LINK_TIMEOUT`` or earlier
+     - the link stays live
+   * - From the link turning dead to the close of an oldest slice that waited
+       only for it
+     - 3
+   * - From an item leaving the receiver buffer to the close of the slice it
+       completes, when the router grants it at once
+     - 11
+   * - Added to the line above for each cycle the router's arbiter serves
+       other links (at most 11 with every link busy), each cycle page
+       assembly holds the router, and each window open while the item waits
+     - 1 each
+   * - From a close to the first watermark result for the next slice
+     - 6
+
+``LINK_TIMEOUT`` counts cycles of ``clk``. A write during a run applies from
+the cycle after the write, and is compared with the silence already
+counted. A link whose silence already reaches the new value is declared
+dead in the next cycle. A larger value does not revive a dead link.
+
+Hit outcomes
+~~~~~~~~~~~~
 Hit outcomes
 ~~~~~~~~~~~~
 
@@ -380,8 +421,11 @@ the slice closed by window depth, forced close or run stop. For those closes
 the order between a hit and the close is set by the block: a hit that
 reaches the window before the close is placed, one that reaches it after is
 stale. A test must allow either outcome for a hit whose slice closes by
-window depth within a few hundred cycles of the hit's arrival, and must then
-find it in exactly one of the two counters.
+window depth when its frame's trailer is presented at the PHY at most 506
+cycles before the trailer or idle of the item that causes the close, and
+must then find it in exactly one of the two counters. This allowance holds
+while page assembly does not hold the router, and grows by one cycle for
+every cycle it does.
 
 Idles are classified like hits but never counted.
 

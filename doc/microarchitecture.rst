@@ -82,6 +82,9 @@ Units
    * - Slice table and reorder window
      - ``bw_slice_table``
      - 1
+   * - Watermark tracker
+     - ``bw_watermark``
+     - 1
    * - Formatter lane
      - ``bw_formatter`` (with ``bw_formatter_walk`` and ``bw_formatter_emit``)
      - 4
@@ -123,6 +126,15 @@ with the end of the newest open slice. A head beyond the window is not
 granted, and if its link is in the next slice's mask the router asks the
 slice table to slide the window. This keeps a waiting item out of the
 in-order pipeline, so close tokens are never stuck behind it.
+
+The slide request carries a window tag. The slice table moves its tag with
+every open the router takes and with every new next-slice set, and sends
+it beside the next mask. The router registers the tag with the mask, and
+its window end moves in the same cycle as the tag. A request is raised only
+when the tag did not change between the head compare and the mask, and it
+returns the tag it was formed against. The table closes by window depth
+only while that tag equals its own, so a request formed against an older
+window is ignored whatever the router's latency.
 
 The subtract stage forms the offset and flags, and the classify stage
 compares the offset with the starts of all open slices in parallel. The
@@ -185,6 +197,68 @@ The table itself arms commits. The configuration unit hands it a validated
 set and a target, and the table accepts it only if the target has not opened
 and is not opening in the same cycle. The armed set applies when the target
 opens.
+
+Watermark tracker
+~~~~~~~~~~~~~~~~~
+
+The tracker takes the link times that the router reports as items leave
+classify, two per cycle, and keeps the latest full 48-bit time of each link.
+An earlier time (after a lock loss) is ignored, so a link time never moves
+backwards. Its base is the start of the oldest open slice, which the slice
+table presents with the slice's ID, length and mask. The end of that slice
+is then simply its length as an offset, so no 48-bit add is needed.
+
+.. list-table:: Tracker pipeline
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - Link time
+     - One 48-bit compare per link against its stored time, then the write
+   * - Offset
+     - Every link time minus the base, rebuilt every cycle, giving a 16-bit
+       offset and the before and beyond flags
+   * - Passed
+     - 16-bit compare of each offset with the slice length, then the live
+       mask (in the slice's mask and not dead)
+   * - Reduce
+     - AND of the ready bits and OR of the live bits in four groups of six
+   * - Result
+     - Close when every group is ready and some link is live, tagged with
+       the slice ID
+
+Because the offsets are rebuilt from full times every cycle, a base move
+between a link's report and its use cannot shift the link by a slice. The
+ID, length and mask travel down the pipeline with the offsets, and the
+slice table uses a result only if its ID is the oldest open slice. From a
+link time at the tracker's input to the close decision is 5 cycles, and
+from a base move to the first result for the new slice is 5 cycles.
+
+Each link has a 32-bit count of cycles since its receiver last took a PHY
+word, cleared by that activity and at run start. While a run is running, a
+count at or above ``LINK_TIMEOUT`` marks the link dead for the next cycle,
+with a one-cycle pulse to the monitor. A dead link that takes a word is
+marked resumed, and is readmitted in the cycle after the oldest slice's ID
+leaves the table's oldest entry. The slice table copies the dead mask,
+limited to the slice's mask, into the slot when it decides any close.
+
+Window-depth allowance
+^^^^^^^^^^^^^^^^^^^^^^
+
+A hit can only be stale under a window-depth close if it has not left the
+router's outcome stage when the close token does. From the cycle its
+frame's trailer is presented at the PHY, the hit waits at most:
+
+* 5 cycles in the receiver before its frame is visible,
+* 41 grants of its link (the router's head register and 39 entries of the
+  receiver buffer ahead of it, then the hit), at most 12 cycles apart
+  when all 24 links compete for two grants per cycle,
+* 3 cycles from the grant to the outcome stage,
+* 6 cycles of grant bubbles from the close token and the open of the
+  slice before.
+
+That is 5 + 41 x 12 + 3 + 6 = 506 cycles. The bound holds while page
+assembly does not hold the router, and every cycle it does adds one.
 
 Formatter lanes and uplink scheduler
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
