@@ -34,7 +34,8 @@ plan, and the row says so.
      - High
      - The router passes full 48-bit times and every unit subtracts its own
        base.
-     - ``tb_router``, hits of one link straddling a close over 13 gaps
+     - ``tb_router``, hits of one link straddling a close over 13 gaps,
+       and ``tb_watermark``, a base move in the same cycle as a link update
    * - DR-3
      - Under HOLD the open window alone stays above LOW, held links cannot
        advance, nothing closes and hold never clears.

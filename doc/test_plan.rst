@@ -40,6 +40,15 @@ Unit tests
      - Opens, closes, records, releases and latency against a window model,
        DR-5 swept across the opening cycle, ARMED and NOT_RUNNING, depth
        changes at a named slice, all slots held, and a reset in mid-traffic.
+       Watermark results for the oldest and for other slices, dead masks in
+       records, and slide requests tagged with an older window view.
+   * - ``tb_watermark``
+     - Every output in every cycle against a cycle model: ties in the
+       minimum, a time equal to the slice end, a base move in the same
+       cycle as a link update, a timeout at ``LINK_TIMEOUT`` - 1 and
+       ``LINK_TIMEOUT`` idle cycles, every link dead, readmission at the next
+       close, earlier times after a lock loss, random traffic with silent
+       links and limit changes, and a reset in mid-traffic.
    * - ``tb_formatter``
      - Every beat of every record on every uplink against a record model with
        its own CRC-32, the uplink assignment rule, XOFF response, lane

@@ -137,6 +137,11 @@ module bw_slice_table_sva
   a_open_count_within_depth :
   assert property (@(posedge clk) disable iff (!rst_n) open_count_q <= cur_set_q.depth);
 
+  // Dead links of a record lie in its mask
+  a_dead_in_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    st_us_rec_valid |-> (st_us_rec.dead_mask & ~st_us_rec.link_mask) == '0);
+
   // Opens and closes in ID order, oldest first
   a_open_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
