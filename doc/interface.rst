@@ -344,7 +344,9 @@ A dead link that takes a PHY word again is readmitted when the oldest open
 slice next closes, for any reason, and not before. Until then its hits are
 placed in open slices as usual. The slice whose close readmits the link
 still counts it as dead. A word that arrives in the cycle that close is
-decided, or later, waits for the following close.
+decided, or later, waits for the following close. The silence of a dead
+link is still counted from its last word, so a link readmitted after it has
+gone silent again for ``LINK_TIMEOUT`` cycles times out again at once.
 
 Every record carries in H7 the links of its slice's mask that were dead when
 it closed, and their link blocks have bit 24 set.
@@ -355,9 +357,9 @@ it closed, and their link blocks have bit 24 set.
 
    * - Event
      - Cycles
-   * - Last PHY word of a link in cycle ``p``, no word in cycles ``p+1`` to
-       ``p+LINK_TIMEOUT``: the link is dead, in DEAD_LINKS and counted as a
-       timeout, from cycle
+   * - Last PHY word of a link in cycle ``p`` (or the run start in
+       ``p+1``), and no word in cycles ``p+1`` to ``p+LINK_TIMEOUT``: the
+       link is dead and its timeout is counted from cycle
      - ``p + LINK_TIMEOUT + 3``
    * - A word in cycle ``p + LINK_TIMEOUT`` or earlier
      - the link stays live
