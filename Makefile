@@ -13,7 +13,7 @@ WAIVERS := lint/verilator.vlt
 
 TESTS ?=
 JOBS ?= $(shell nproc)
-EQUIV_ROWS ?= 14 17 22 25
+EQUIV_ROWS ?= 14 17 22 25 35
 TEST_TIMEOUT ?= 600
 
 VERILATOR ?= verilator

@@ -75,6 +75,15 @@ PROOFS = {
         "depth": 3,
         "engine": "smtbmc yices",
     },
+    "35": {
+        "top": "bw_watermark",
+        "files": ["rtl/bw_pkg.sv"],
+        "harness": "watermark_oldest_reset.sv",
+        "unequal": [r"gold\.(oldest_q|id_s[123]|ticks_s1|mask_s1|before_s1|beyond_s1|offset_s1|"
+                    r"ready_s2|live_s2|all_ready_s3|any_live_s3|close_id_s4)\b"],
+        "depth": 2,
+        "engine": "abc pdr",
+    },
 }
 
 FLOP_TYPES = {"$dff", "$dffe", "$adff", "$adffe", "$sdff", "$sdffe", "$sdffce", "$aldff", "$aldffe",

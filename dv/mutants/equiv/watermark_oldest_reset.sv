@@ -1,0 +1,131 @@
+// Watermark tracker miter for the oldest-slice reset value
+
+module equiv_miter
+  import bw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic [1:0] rtr_wm_valid,
+    input link_time_t [1:0] rtr_wm_time,
+    input logic [NumLinks-1:0] rx_wm_activity,
+    input logic [31:0] cfg_wm_link_timeout,
+    input logic st_wm_run_start,
+    input logic st_wm_running,
+    input logic st_wm_oldest_valid,
+    input wm_slice_t st_wm_oldest
+);
+
+  logic gold_close_valid;
+  slice_id_t gold_close_id;
+  link_mask_t gold_st_dead;
+  link_mask_t gold_cfg_dead;
+  link_mask_t gold_passed;
+  logic [NumLinks-1:0] gold_timeout;
+  logic gate_close_valid;
+  slice_id_t gate_close_id;
+  link_mask_t gate_st_dead;
+  link_mask_t gate_cfg_dead;
+  link_mask_t gate_passed;
+  logic [NumLinks-1:0] gate_timeout;
+
+  bw_watermark gold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rtr_wm_valid(rtr_wm_valid),
+      .rtr_wm_time(rtr_wm_time),
+      .rx_wm_activity(rx_wm_activity),
+      .cfg_wm_link_timeout(cfg_wm_link_timeout),
+      .st_wm_run_start(st_wm_run_start),
+      .st_wm_running(st_wm_running),
+      .st_wm_oldest_valid(st_wm_oldest_valid),
+      .st_wm_oldest(st_wm_oldest),
+      .wm_st_close_valid(gold_close_valid),
+      .wm_st_close_id(gold_close_id),
+      .wm_st_dead_mask(gold_st_dead),
+      .wm_cfg_dead_mask(gold_cfg_dead),
+      .wm_adm_passed(gold_passed),
+      .wm_mon_timeout(gold_timeout)
+  );
+
+  bw_watermark_mutant gate (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rtr_wm_valid(rtr_wm_valid),
+      .rtr_wm_time(rtr_wm_time),
+      .rx_wm_activity(rx_wm_activity),
+      .cfg_wm_link_timeout(cfg_wm_link_timeout),
+      .st_wm_run_start(st_wm_run_start),
+      .st_wm_running(st_wm_running),
+      .st_wm_oldest_valid(st_wm_oldest_valid),
+      .st_wm_oldest(st_wm_oldest),
+      .wm_st_close_valid(gate_close_valid),
+      .wm_st_close_id(gate_close_id),
+      .wm_st_dead_mask(gate_st_dead),
+      .wm_cfg_dead_mask(gate_cfg_dead),
+      .wm_adm_passed(gate_passed),
+      .wm_mon_timeout(gate_timeout)
+  );
+
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  // Reset in the first cycle only. A later reset puts both copies in the same state as the
+  // first one, so it adds nothing, and leaving it out keeps the induction small.
+  always_comb begin
+    if (!started_q) assume (!rst_n);
+    if (started_q) assume (rst_n);
+  end
+
+  // Compare every output where the slice table reads it. The close ID is read only with its
+  // valid.
+  always_comb begin
+    if (started_q && rst_n) begin
+      assert (gold_close_valid == gate_close_valid);
+      assert (!gold_close_valid || gold_close_id == gate_close_id);
+      assert (gold_st_dead == gate_st_dead);
+      assert (gold_cfg_dead == gate_cfg_dead);
+      assert (gold_passed == gate_passed);
+      assert (gold_timeout == gate_timeout);
+    end
+  end
+
+  // Relate the copies for induction. Only state derived from the oldest slice may differ, and
+  // only while its valid is low.
+  always_comb begin
+    if (started_q && rst_n) begin
+      assert (gold.oldest_valid_q == gate.oldest_valid_q);
+      assert (!gold.oldest_valid_q || gold.oldest_q == gate.oldest_q);
+      assert (gold.valid_s1 == gate.valid_s1);
+      assert (!gold.valid_s1 || (gold.id_s1 == gate.id_s1 && gold.ticks_s1 == gate.ticks_s1 &&
+                                 gold.mask_s1 == gate.mask_s1 &&
+                                 gold.before_s1 == gate.before_s1 &&
+                                 gold.beyond_s1 == gate.beyond_s1 &&
+                                 gold.offset_s1 == gate.offset_s1));
+      assert (gold.valid_s2 == gate.valid_s2);
+      assert (!gold.valid_s2 || (gold.id_s2 == gate.id_s2 && gold.ready_s2 == gate.ready_s2 &&
+                                 gold.live_s2 == gate.live_s2));
+      assert (gold.valid_s3 == gate.valid_s3);
+      assert (!gold.valid_s3 || (gold.id_s3 == gate.id_s3 &&
+                                 gold.all_ready_s3 == gate.all_ready_s3 &&
+                                 gold.any_live_s3 == gate.any_live_s3));
+      assert (gold.close_valid_s4 == gate.close_valid_s4);
+      assert (gold.link_seen_q == gate.link_seen_q);
+      assert (gold.link_time_q == gate.link_time_q);
+      assert (gold.seen_s1 == gate.seen_s1);
+      assert (gold.passed_s2 == gate.passed_s2);
+      assert (gold.dead_q == gate.dead_q);
+      assert (gold.resumed_q == gate.resumed_q);
+      assert (gold.timeout_q == gate.timeout_q);
+    end
+  end
+
+  for (genvar link = 0; link < NumLinks; link++) begin : g_idle
+    always_comb begin
+      if (started_q && rst_n) assert (gold.idle_q[link] == gate.idle_q[link]);
+    end
+  end
+
+endmodule
