@@ -90,7 +90,9 @@ module bw_tsb_top
   logic st_rtr_started;
   logic st_rtr_running;
   tick_time_t st_rtr_run_start_time;
+  window_tag_t st_rtr_window_tag;
   logic rtr_st_beyond;
+  window_tag_t rtr_st_beyond_tag;
   logic [1:0] rtr_pa_valid;
   rtr_item_t [1:0] rtr_pa_item;
   logic pa_rtr_ready;
@@ -177,7 +179,6 @@ module bw_tsb_top
   logic mon_irq;
 
   // Admission control
-  link_mask_t wm_adm_passed;
   logic adm_st_overload;
   logic adm_st_force;
   logic st_adm_active;
@@ -194,9 +195,18 @@ module bw_tsb_top
   link_mask_t adm_cfg_hold;
   adm_events_t adm_mon_events;
 
-  // Watermark status for registers
-  link_mask_t wm_mon_timeout;
+
+  // Watermark tracker
+  logic st_wm_run_start;
+  logic st_wm_running;
+  logic st_wm_oldest_valid;
+  wm_slice_t st_wm_oldest;
+  logic wm_st_close_valid;
+  slice_id_t wm_st_close_id;
+  link_mask_t wm_st_dead_mask;
   link_mask_t wm_cfg_dead_mask;
+  link_mask_t wm_mon_timeout;
+  link_mask_t wm_adm_passed;
 
   bw_reset_sync u_core_reset_sync (
       .clk(clk),
@@ -259,11 +269,13 @@ module bw_tsb_top
       .st_rtr_started(st_rtr_started),
       .st_rtr_running(st_rtr_running),
       .st_rtr_run_start_time(st_rtr_run_start_time),
+      .st_rtr_window_tag(st_rtr_window_tag),
       .rtr_st_beyond(rtr_st_beyond),
       .st_rtr_drop_waiting(st_rtr_drop_waiting),
       .rtr_st_drop_busy(rtr_st_drop_busy),
       .rtr_st_drop_valid(rtr_st_drop_valid),
       .rtr_st_drop_time(rtr_st_drop_time),
+      .rtr_st_beyond_tag(rtr_st_beyond_tag),
       .rtr_pa_valid(rtr_pa_valid),
       .rtr_pa_item(rtr_pa_item),
       .pa_rtr_ready(pa_rtr_ready),
@@ -343,7 +355,16 @@ module bw_tsb_top
       .st_rtr_started(st_rtr_started),
       .st_rtr_running(st_rtr_running),
       .st_rtr_run_start_time(st_rtr_run_start_time),
+      .st_rtr_window_tag(st_rtr_window_tag),
       .rtr_st_beyond(rtr_st_beyond),
+      .rtr_st_beyond_tag(rtr_st_beyond_tag),
+      .st_wm_run_start(st_wm_run_start),
+      .st_wm_running(st_wm_running),
+      .st_wm_oldest_valid(st_wm_oldest_valid),
+      .st_wm_oldest(st_wm_oldest),
+      .wm_st_close_valid(wm_st_close_valid),
+      .wm_st_close_id(wm_st_close_id),
+      .wm_st_dead_mask(wm_st_dead_mask),
       .pa_st_chain_valid(pa_st_chain_valid),
       .pa_st_chain_slot(pa_st_chain_slot),
       .pa_st_chain_link(pa_st_chain_link),
@@ -426,6 +447,25 @@ module bw_tsb_top
       .st_trig_ev_ready(st_trig_ev_ready),
       .trig_st_floor(trig_st_floor),
       .trig_mon_events(trig_mon_events)
+  );
+
+  bw_watermark u_watermark (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .rtr_wm_valid(rtr_wm_valid),
+      .rtr_wm_time(rtr_wm_time),
+      .rx_wm_activity(rx_wm_activity),
+      .cfg_wm_link_timeout(cfg_wm_link_timeout),
+      .st_wm_run_start(st_wm_run_start),
+      .st_wm_running(st_wm_running),
+      .st_wm_oldest_valid(st_wm_oldest_valid),
+      .st_wm_oldest(st_wm_oldest),
+      .wm_st_close_valid(wm_st_close_valid),
+      .wm_st_close_id(wm_st_close_id),
+      .wm_st_dead_mask(wm_st_dead_mask),
+      .wm_cfg_dead_mask(wm_cfg_dead_mask),
+      .wm_adm_passed(wm_adm_passed),
+      .wm_mon_timeout(wm_mon_timeout)
   );
 
   // Formatter lanes, one per uplink
@@ -562,13 +602,5 @@ module bw_tsb_top
       .d(mon_irq),
       .q(irq)
   );
-
-  // Tie off nets of units not yet wired. Replace each line with the driving unit's output
-  // as that unit is connected.
-  assign wm_mon_timeout = '0;
-  assign wm_cfg_dead_mask = '0;
-
-  // No link has passed the oldest open slice until the watermark tracker drives this
-  assign wm_adm_passed = '0;
 
 endmodule

@@ -1,0 +1,5 @@
+../../rtl/bw_pkg.sv
+../../rtl/sva/bw_sva_pkg.sv
+../../rtl/bw_watermark.sv
+../../rtl/sva/bw_watermark_sva.sv
+tb_watermark.sv
