@@ -68,18 +68,7 @@ class bw_env;
       mirror[l] = new(l);
     end
     foreach (serializer[u]) serializer[u] = new(u);
-    apply_plusargs();
     $display("[0] %s: environment built", this.name);
-  endfunction
-
-  // Predict a block without the watermark tracker or the new record format
-  protected function void apply_plusargs();
-    int unsigned value;
-    if ($value$plusargs("bw_predict_watermark=%d", value)) model.predict_watermark = value != 0;
-    if ($value$plusargs("bw_record_format=%d", value)) scoreboard.format_version = value;
-    if (!model.predict_watermark || scoreboard.format_version != 2)
-      $display("[0] %s: watermark prediction %0d, record format %0d", name,
-               model.predict_watermark, scoreboard.format_version);
   endfunction
 
   function void add_hook(bw_env_hook hook);

@@ -79,16 +79,13 @@ class bw_ref_model;
   // A hit whose slice closes by window depth, forced close or run stop within
   // this many cycles after the hit reaches the receiver may be placed or stale.
   // The same allowance covers a close whose reason, or a link whose liveness,
-  // changes that close in the block.
-  int unsigned depth_close_allowance_cycles = 600;
+  // changes that close in the block. The specification gives 506 cycles.
+  int unsigned depth_close_allowance_cycles = 506;
 
-  // Cycles from the cycle a slice may close to its close in the block. The
-  // specification states no figure for the watermark tracker yet.
-  int unsigned tracker_latency_cycles = 64;
-
-  // Close slices by the watermark and time links out, as the specification
-  // requires. Switched off, the model predicts window-depth closes only.
-  bit predict_watermark = 1;
+  // Cycles from the cycle a slice may close to its close in the block: 11 from
+  // the completing item, 11 more while every other link is served, and 3 after
+  // a link turns dead, as the watermark timing table gives them.
+  int unsigned tracker_latency_cycles = 25;
   longint unsigned link_timeout = 120_000;
 
   // Per-link timeouts since the last core reset
@@ -261,14 +258,12 @@ class bw_ref_model;
   endfunction
 
   protected function void close_by_watermark(longint unsigned cycle);
-    if (!predict_watermark) return;
     while (run.oldest <= run.newest && watermark_passed(run.oldest))
       close_oldest(CLOSE_WATERMARK, cycle);
   endfunction
 
   // A recent depth close the watermark would also have made in time
   protected function void review_depth_closes(longint unsigned cycle);
-    if (!predict_watermark) return;
     while (run.recent_depth.size() != 0 &&
            run.close_cycle[run.recent_depth[0]] + depth_close_allowance_cycles < cycle)
       void'(run.recent_depth.pop_front());
@@ -355,7 +350,7 @@ class bw_ref_model;
   // Time links out once per cycle while the run is running
   function void step(longint unsigned cycle);
     bit died;
-    if (run == null || run.stopped || !predict_watermark) return;
+    if (run == null || run.stopped) return;
     died = 0;
     for (int l = 0; l < 24; l++) begin
       longint unsigned since;

@@ -125,11 +125,6 @@ class bw_scoreboard;
   int worst_close_delay_slice;
   int unsigned debug_records;
 
-  // Record format of the block under test: 2 is the specification's. Format 1
-  // (two-beat trailer, no dead mask) is accepted only to check the environment
-  // against a block that predates it.
-  int unsigned format_version = 2;
-
   function new(bw_ref_model model);
     this.model = model;
     worst_latency = -1;
@@ -202,7 +197,7 @@ class bw_scoreboard;
     records++;
     run = model.run;
     count = record.items.size();
-    trailer = (format_version == 2) ? 6 : 4;
+    trailer = 6;
     bw_report::checks++;
     if (count < 8 + trailer || count % 2 != 0) begin
       fail(record, $sformatf("record of %0d items is too short or not whole beats", count));
@@ -221,11 +216,10 @@ class bw_scoreboard;
 
     // Decode the header
     bw_report::check(
-        record.items[0][31:16] == ((format_version == 2) ? 16'hF002 : 16'hF001), $sformatf(
-        "uplink %0d: H0 %08h is not a slice record header of format %0d",
+        record.items[0][31:16] == 16'hF002, $sformatf(
+        "uplink %0d: H0 %08h is not a slice record header of format 2",
         record.uplink,
-        record.items[0],
-        format_version
+        record.items[0]
         ));
     epoch = record.items[0][15:0];
     id = record.items[1];
@@ -275,7 +269,6 @@ class bw_scoreboard;
     run.record_reason[k] = reason_of(flags);
     if (closes.exists(run.record_reason[k])) closes[run.record_reason[k]]++;
     else closes[run.record_reason[k]] = 1;
-    if (format_version == 1) dead_mask = run.dead_at_close[k];
     run.record_dead[k] = dead_mask;
     bw_report::check(
         (dead_mask & ~run.dead_either[k]) == (run.dead_at_close[k] & ~run.dead_either[k]),
@@ -314,30 +307,26 @@ class bw_scoreboard;
                      "slice %0d on uplink %0d of %0d", id, record.uplink, set.uplinks));
 
     // Read the error masks first, because pads may stand in for unreadable hits
-    uncorrectable = 0;
-    corrected = 0;
     final_flags = record.items[count-trailer][7:0];
-    if (format_version == 2) begin
-      uncorrectable = record.items[count-4][23:0];
-      corrected = record.items[count-3][23:0];
-      bw_report::check(record.items[count-4][31:24] == 0 && record.items[count-3][31:24] == 0,
-                       $sformatf("slice %0d: T2 or T3 reserved bits set", id));
-      bw_report::check(
-          final_flags[7] == (uncorrectable != 0) && final_flags[6] == (corrected != 0), $sformatf(
-          "slice %0d: T0 flags %02h with uncorrectable %06h and corrected %06h",
-          id,
-          final_flags,
-          uncorrectable,
-          corrected
-          ));
-      if (!allow_ecc_errors)
-        bw_report::check(uncorrectable == 0 && corrected == 0, $sformatf(
-                         "slice %0d: ECC errors reported (T2 %06h, T3 %06h) with none injected",
-                         id,
-                         uncorrectable,
-                         corrected
-                         ));
-    end
+    uncorrectable = record.items[count-4][23:0];
+    corrected = record.items[count-3][23:0];
+    bw_report::check(record.items[count-4][31:24] == 0 && record.items[count-3][31:24] == 0,
+                     $sformatf("slice %0d: T2 or T3 reserved bits set", id));
+    bw_report::check(
+        final_flags[7] == (uncorrectable != 0) && final_flags[6] == (corrected != 0), $sformatf(
+        "slice %0d: T0 flags %02h with uncorrectable %06h and corrected %06h",
+        id,
+        final_flags,
+        uncorrectable,
+        corrected
+        ));
+    if (!allow_ecc_errors)
+      bw_report::check(uncorrectable == 0 && corrected == 0, $sformatf(
+                       "slice %0d: ECC errors reported (T2 %06h, T3 %06h) with none injected",
+                       id,
+                       uncorrectable,
+                       corrected
+                       ));
 
     // Walk the link blocks
     position = 8;
@@ -359,8 +348,7 @@ class bw_scoreboard;
       hits_in_block = control[15:0];
       bw_report::check(control[27:25] == 0 && control[23:21] == 0 && link < 24, $sformatf(
                        "slice %0d: block control item %08h has flags or a bad link", id, control));
-      if (format_version == 2)
-        bw_report::check(control[24] == dead_mask[link], $sformatf(
+      bw_report::check(control[24] == dead_mask[link], $sformatf(
                          "slice %0d: link %0d block dead bit %0d, H7 %06h",
                          id,
                          link,
@@ -412,8 +400,6 @@ class bw_scoreboard;
         record.items[count-trailer] == {4'hE, 20'h0, final_flags} &&
                      final_flags[5:0] == flags[5:0], $sformatf(
         "slice %0d: T0 %08h, expected flags %02h", id, record.items[count-trailer], flags));
-    if (format_version == 1)
-      bw_report::check(final_flags == flags, $sformatf("slice %0d: T0 flags differ", id));
     if (!flags[0])
       bw_report::check(record.items[count-trailer+1] == total_hits, $sformatf(
                        "slice %0d: T1 %0d, expected %0d hits",

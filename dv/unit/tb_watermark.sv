@@ -662,7 +662,6 @@ module tb_watermark;
     if (watermark_closes == 0 || timeouts_seen == 0 || readmissions == 0) begin
       fail("random traffic did not close, time out and readmit");
     end
-    errors += int'(u_dut.u_bw_watermark_sva.failures);
     $display("%s: %0d checks, %0d errors", test_name, checks, errors);
     if (errors == 0 && checks > 0 && bw_sva_pkg::failures == 0) begin
       $display("TEST PASSED: %s", test_name);
