@@ -25,6 +25,7 @@ class bw_env;
   longint unsigned watchdog_cycles = 2_000_000;
   longint unsigned progress_cycles = 100_000;
   bit check_hold = 1;
+  bit allow_overflows;
   longint unsigned reset_release_cycle;
   longint unsigned words_sent;
 
@@ -385,7 +386,7 @@ class bw_env;
                        stats.lock_losses,
                        mirror[l].lock_losses
                        ));
-      bw_report::check(stats.overflows == 0, $sformatf(
+      bw_report::check(allow_overflows || stats.overflows == 0, $sformatf(
                        "link %0d: %0d receiver overflows", l, stats.overflows));
       bw_report::check(stats.timeouts == 0, $sformatf("link %0d: %0d timeouts", l, stats.timeouts));
       bw_report::check(stats.locked == mirror[l].locked, $sformatf(

@@ -115,7 +115,13 @@ class bw_fe_link;
   protected int unsigned preamble;
   protected int unsigned credit;
 
-  // Hold reaction
+  // Hold reaction: stop hits within hold_reaction ticks, or never when ignore_hold
+  bit ignore_hold;
+  int unsigned hold_reaction = 80;
+  bit hold_worst_case;
+  int unsigned hits_per_tick = 1;
+  int unsigned held_ticks;
+  int unsigned hits_in_reaction;
   protected bit hold_pending;
   protected int unsigned hold_delay;
   protected bit held;
@@ -251,17 +257,17 @@ class bw_fe_link;
   // Advance one tick of the front end
   function void tick(tb_time_t now, longint unsigned cycle, bit hold);
     tb_time_t fe_time;
-    if (credit < burst_words) credit++;
+    for (int i = 0; i < hits_per_tick && credit < burst_words; i++) credit++;
     if (!running || silent) return;
     ticks_since_word++;
     if (now < latency) return;
     fe_time = now - latency;
 
     // React to hold within 80 ticks, and resync with idles after it
-    if (hold && !hold_seen) begin
+    if (hold && !hold_seen && !ignore_hold) begin
       hold_seen = 1'b1;
       hold_pending = 1'b1;
-      hold_delay = tb_range(0, 79);
+      hold_delay = hold_worst_case ? hold_reaction - 1 : tb_range(0, hold_reaction - 1);
     end
     if (!hold && hold_seen) begin
       hold_seen = 1'b0;
@@ -276,10 +282,16 @@ class bw_fe_link;
       end else hold_delay--;
     end
 
-    // Generate this tick's hit
+    if (held) held_ticks++;
+
+    // Generate this tick's hits, several at one time when flooding
     if (preamble == 0 && !quiet && fe_time >= hits_from && source.step() && !held) begin
-      open_time.push_back(fe_time);
-      open_payload.push_back(19'($urandom));
+      if (hold_seen) hits_in_reaction++;
+      for (int i = 0; i < hits_per_tick; i++) begin
+        if (open_time.size() == 16) close_frame(cycle);
+        open_time.push_back(fe_time);
+        open_payload.push_back(19'($urandom));
+      end
     end
 
     // Close the frame when full, old, held or quiet

@@ -9,4 +9,5 @@ package bw_tb_pkg;
   `include "bw_run_control.svh"
   `include "bw_uplink_model.svh"
   `include "bw_env.svh"
+  `include "bw_adm_model.svh"
 endpackage

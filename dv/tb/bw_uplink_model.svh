@@ -109,6 +109,8 @@ class bw_scoreboard;
   bw_ref_model model;
   bit allow_truncation;
   bit check_latency;
+  bit [7:0] unchecked_flags;
+  bit exempt[int];
   int unsigned records;
   int unsigned hit_items;
   bit [31:0] last_id[4];
@@ -210,6 +212,10 @@ class bw_scoreboard;
     run.seen[k] = 1;
     run.records++;
     set = model.set_of(k);
+    if (flags[0]) run.truncated[k] = 1;
+
+    // Leave records with injected errors to their own checker
+    if (exempt.exists(k)) return;
 
     // Compare header fields with the slice's own parameter set
     expected_flags = 0;
@@ -220,7 +226,8 @@ class bw_scoreboard;
       run.truncated[k] = 1;
       if (!allow_truncation) fail(record, $sformatf("slice %0d is truncated", id));
     end
-    bw_report::check((flags & 8'hFE) == expected_flags, $sformatf(
+    bw_report::check((flags & ~unchecked_flags & 8'hFE) == (expected_flags & ~unchecked_flags),
+                     $sformatf(
                      "slice %0d: flags %02h, expected %02h", id, flags, expected_flags));
     bw_report::check(epoch == 16'(model.epoch_of(k)), $sformatf(
                      "slice %0d: epoch %0d, expected %0d", id, epoch, model.epoch_of(k)));

@@ -1,0 +1,556 @@
+// Admission, ECC reporting and interrupt checks
+
+// Registers of admission control, ECC and interrupts
+class bw_adm_reg;
+  localparam bit [11:0] Status = 12'h00C;
+  localparam bit [11:0] PagesUsed = 12'h080;
+  localparam bit [11:0] PagesFree = 12'h084;
+  localparam bit [11:0] PagesLost = 12'h088;
+  localparam bit [11:0] PagesPeak = 12'h08C;
+  localparam bit [11:0] HoldLinks = 12'h094;
+  localparam bit [11:0] EccCorrected = 12'h188;
+  localparam bit [11:0] EccUncorrectable = 12'h18C;
+  localparam bit [11:0] EccLastPage = 12'h190;
+  localparam bit [11:0] IrqStatus = 12'h1A0;
+  localparam bit [11:0] IrqEnable = 12'h1A4;
+  localparam bit [11:0] IrqPending = 12'h1A8;
+  localparam bit [11:0] OverloadEntries = 12'h1C0;
+  localparam bit [11:0] HoldCycles = 12'h1C4;
+  localparam bit [11:0] SlicesTruncated = 12'h1C8;
+  localparam bit [11:0] ForcedCloses = 12'h1CC;
+
+  // Interrupt causes
+  localparam int CauseEccCorrected = 3;
+  localparam int CauseEccUncorrectable = 4;
+  localparam int CauseRxError = 5;
+  localparam int CausePagesLost = 7;
+  localparam int CauseOverload = 9;
+endclass
+
+// Requests to the page RAM probes, which flip bits in the macros' storage
+class bw_adm_ram;
+  static int unsigned probes;
+  static int unsigned request_bank;
+  static bit request_descriptor;
+  static int unsigned request_column;
+  static int unsigned request_row;
+  static int unsigned request_bit;
+  static event request;
+  static int unsigned served;
+
+  // Rows written in the first data column, in order, as {bank, row}
+  static bit [12:0] page_writes[$];
+
+  // Flip one stored bit of the row that holds page
+  static task flip(bit [12:0] page, bit descriptor, int unsigned column, int unsigned position);
+    int unsigned served_before;
+    served_before = served;
+    request_bank = page[12:11];
+    request_row = page[10:0];
+    request_descriptor = descriptor;
+    request_column = column;
+    request_bit = position;
+    ->request;
+    #1ps;
+    bw_report::check(served == served_before + 1, $sformatf(
+                     "RAM probe did not flip bit %0d of page %0d (%0d probes bound)", position,
+                     page, probes));
+  endtask
+endclass
+
+// One record as the uplink carried it, decoded in the new trailer format
+class bw_adm_record;
+  int unsigned uplink;
+  bit [31:0] items[$];
+  longint unsigned first_cycle;
+  longint unsigned last_cycle;
+  bit well_formed;
+  bit [31:0] id;
+  bit [15:0] epoch;
+  bit [7:0] header_flags;
+  bit [7:0] flags;
+  bit [23:0] block_mask;
+  bit [31:0] hit_total;
+  bit [23:0] uncorrectable_links;
+  bit [23:0] corrected_links;
+  int unsigned blocks;
+
+  // Decode header and the three-beat trailer
+  function void decode();
+    int count;
+    count = items.size();
+    well_formed = count >= 14 && count % 2 == 0 && items[0][31:28] == 4'hF &&
+        items[0][23:16] == 8'h02 && items[count-6][31:28] == 4'hE;
+    if (!well_formed) return;
+    epoch = items[0][15:0];
+    id = items[1];
+    header_flags = items[4][7:0];
+    block_mask = items[6][23:0];
+    flags = items[count-6][7:0];
+    hit_total = items[count-5];
+    uncorrectable_links = items[count-4][23:0];
+    corrected_links = items[count-3][23:0];
+    blocks = items[count-2][7:0];
+  endfunction
+endclass
+
+// Prediction of admission control from the model's hits and the records seen.
+// Pages are bounded from above by ceil(hits / 16) for every slice and link not
+// yet released, plus the ready queue, because the exact cycle of each page
+// allocation and release is set by the block.
+class bw_adm_monitor;
+  bw_env env;
+  string name;
+
+  // Settings
+  longint unsigned release_margin = 3000;
+  int unsigned page_slack = 40;
+  bit expect_no_truncation;
+  bit expect_no_forced_close = 1;
+  bit expect_overload;
+  bit expect_hold;
+  bit verbose = 1;
+
+  // Records seen on the uplinks
+  protected bw_adm_record current[4];
+  bw_adm_record records[$];
+  bit [31:0] last_id[4];
+  bit have_last_id[4];
+  int record_of_slice[int];
+  int unsigned truncated_records;
+  int unsigned forced_records;
+  int unsigned corrected_records;
+  int unsigned uncorrectable_records;
+  int unsigned malformed_records;
+
+  // Hold as seen on the pins
+  longint unsigned hold_cycles;
+  int unsigned hold_rises;
+  bit [23:0] hold_links_seen;
+  bit [23:0] last_hold;
+  longint unsigned hold_bad_policy;
+  longint unsigned hold_without_pressure;
+  longint unsigned hold_outside_mask;
+  protected int unsigned pressure_gap;
+
+  // Page and slot bounds, one sample per tick
+  protected int hits_scanned;
+  protected int unsigned link_hits[int][24];
+  protected int unsigned slice_pages[int];
+  protected longint unsigned release_due[int];
+  protected bit released[int];
+  protected int oldest_unreleased;
+  int pages_upper;
+  int pages_upper_peak;
+  int slots_upper_peak;
+  longint unsigned sample_cycles[$];
+  int page_samples[$];
+  int slot_samples[$];
+  int unsigned violations;
+
+  function new(bw_env env);
+    this.env  = env;
+    this.name = env.name;
+    env.check_hold = 0;
+    pages_upper = 16;
+  endfunction
+
+  // Sample the pins every cycle until the end of the test
+  task start();
+    fork
+      sample_loop();
+    join_none
+  endtask
+
+  protected function void fail(string message);
+    violations++;
+    bw_report::error($sformatf("admission: %s", message));
+  endfunction
+
+  protected task sample_loop();
+    forever begin
+      @(posedge env.phy.clk);
+      sample_hold();
+      sample_uplinks();
+      if (env.clock.phase == 0) sample_pages();
+    end
+  endtask
+
+  // Slot reserve assumed for the slot condition of overload
+  function int unsigned slot_reserve(int k);
+    tb_param_set_t set;
+    set = env.model.set_of(k);
+    return 80 / set.slice_ticks + 3;
+  endfunction
+
+  // Check hold against policy, mask and pressure
+  protected function void sample_hold();
+    bw_run_info run;
+    bit [23:0] hold;
+    bit [23:0] masks;
+    bit any_hold_policy;
+    int low;
+    hold = env.phy.hold;
+    if (env.clock.core_in_reset || !env.ctl.rst_n ||
+        env.clock.cycle < env.reset_release_cycle + 20) begin
+      last_hold = '0;
+      return;
+    end
+    if (hold != 0) hold_cycles++;
+    if (hold != 0 && last_hold == 0) hold_rises++;
+    hold_links_seen |= hold;
+    last_hold = hold;
+    if (hold == 0) begin
+      pressure_gap = 0;
+      return;
+    end
+    run = env.model.run;
+    if (run == null) begin
+      hold_without_pressure++;
+      return;
+    end
+
+    // Take policy, mask and LOW from every slice that may be the newest open one
+    masks = 0;
+    any_hold_policy = 0;
+    low = 8192;
+    for (int k = (oldest_unreleased > 0 ? oldest_unreleased : 0); k <= run.newest + 1; k++) begin
+      tb_param_set_t set;
+      set = env.model.set_of(k);
+      masks |= set.link_mask;
+      if (set.policy == 1'b0) begin
+        any_hold_policy = 1;
+        if (int'(set.low) < low) low = set.low;
+      end
+    end
+    if (!any_hold_policy) hold_bad_policy++;
+    if ((hold & ~masks) != 0) hold_outside_mask++;
+    if (pages_upper + int'(page_slack) < low &&
+        slots_used_upper() < 32 - int'(slot_reserve(run.newest)))
+      pressure_gap++;
+    else pressure_gap = 0;
+    if (pressure_gap > 30) hold_without_pressure++;
+  endfunction
+
+  // Collect beats into records and decode each whole one
+  protected function void sample_uplinks();
+    for (int u = 0; u < 4; u++) begin
+      if (env.clock.core_in_reset || !env.ctl.rst_n) begin
+        current[u] = null;
+        continue;
+      end
+      if (!(env.up.tvalid[u] && env.up.tready[u])) continue;
+      if (current[u] == null) begin
+        current[u] = new();
+        current[u].uplink = u;
+        current[u].first_cycle = env.clock.cycle;
+      end
+      current[u].items.push_back(env.up.tdata[u][31:0]);
+      current[u].items.push_back(env.up.tdata[u][63:32]);
+      if (current[u].items.size() == 6) note_forced_close(current[u]);
+      if (env.up.tlast[u]) begin
+        current[u].last_cycle = env.clock.cycle;
+        record_done(current[u]);
+        current[u] = null;
+      end
+    end
+  endfunction
+
+  protected function void record_done(bw_adm_record record);
+    bw_run_info run;
+    int k;
+    record.decode();
+    records.push_back(record);
+    run = env.model.run;
+
+    // Release the slice's pages in the bound whatever the trailer looks like
+    if (run != null && record.items[0][31:28] == 4'hF) begin
+      k = int'(record.items[1] - run.first_id);
+      release_due[k] = record.last_cycle + release_margin;
+    end
+    if (!record.well_formed) begin
+      malformed_records++;
+      if (malformed_records <= 3)
+        fail($sformatf("uplink %0d: record of %0d items has no format-2 header or trailer",
+                       record.uplink, record.items.size()));
+      return;
+    end
+    if (run == null) return;
+    record_of_slice[k] = records.size() - 1;
+    if (record.flags[0]) truncated_records++;
+    if (record.flags[2]) forced_records++;
+    if (record.flags[6]) corrected_records++;
+    if (record.flags[7]) uncorrectable_records++;
+    check_record(record, k);
+  endfunction
+
+  // A forced close ends a slice early, so its later hits may be stale. Move the
+  // model's close to the earliest cycle the slice could have opened, before the
+  // scoreboard sees the record.
+  protected function void note_forced_close(bw_adm_record record);
+    bw_run_info run;
+    int k;
+    run = env.model.run;
+    if (run == null || record.items[0][31:28] != 4'hF || !record.items[4][2]) return;
+    k = int'(record.items[1] - run.first_id);
+    if (k < 0 || k > run.newest) return;
+    run.close_cycle[k] = opening_lower_bound(k, env.model.set_of(k));
+  endfunction
+
+  // Check flags, trailer masks and truncation against the prediction
+  protected function void check_record(bw_adm_record record, int k);
+    tb_param_set_t set;
+    longint unsigned from_cycle;
+    int max_pages;
+    int max_slots;
+    int sent;
+    bit [31:0] id;
+    id = record.id;
+    set = env.model.set_of(k);
+    sent = 0;
+    if (env.model.slice_hits.exists(k)) sent = env.model.slice_hits[k].size();
+
+    // Header flags are a subset of the trailer flags, and ECC bits come only from reading
+    bw_report::check((record.header_flags & ~record.flags) == 0 && record.header_flags[7:6] == 0,
+                     $sformatf("slice %0d: H4 flags %02h against T0 flags %02h", id,
+                               record.header_flags, record.flags));
+    bw_report::check(record.flags[6] == (record.corrected_links != 0), $sformatf(
+                     "slice %0d: flag 6 is %0d with T3 %06h", id, record.flags[6],
+                     record.corrected_links));
+    bw_report::check(record.flags[7] == (record.uncorrectable_links != 0), $sformatf(
+                     "slice %0d: flag 7 is %0d with T2 %06h", id, record.flags[7],
+                     record.uncorrectable_links));
+    bw_report::check(((record.uncorrectable_links | record.corrected_links) & ~record.block_mask)
+                     == 0, $sformatf("slice %0d: T2 %06h or T3 %06h names a link without a block",
+                                     id, record.uncorrectable_links, record.corrected_links));
+    bw_report::check(record.blocks == $countones(record.block_mask), $sformatf(
+                     "slice %0d: T4 counts %0d blocks, H6 %06h", id, record.blocks,
+                     record.block_mask));
+
+    // A truncated slice has no blocks and reports at most the hits sent for it
+    if (record.flags[0]) begin
+      bw_report::check(record.items.size() == 14 && record.block_mask == 0 && record.blocks == 0,
+                       $sformatf("truncated slice %0d: %0d items, H6 %06h", id,
+                                 record.items.size(), record.block_mask));
+      bw_report::check(record.hit_total <= sent, $sformatf(
+                       "truncated slice %0d: T1 %0d is above the %0d hits sent", id,
+                       record.hit_total, sent));
+    end
+    if (!record.flags[0] && !record.flags[2]) return;
+
+    // Find the largest page and slot bounds while the slice could have opened
+    from_cycle = opening_lower_bound(k, set);
+    max_pages = 0;
+    max_slots = 0;
+    for (int i = sample_cycles.size() - 1; i >= 0 && sample_cycles[i] >= from_cycle; i--) begin
+      if (page_samples[i] > max_pages) max_pages = page_samples[i];
+      if (slot_samples[i] > max_slots) max_slots = slot_samples[i];
+    end
+    if (verbose)
+      $display("[%0d] %s: slice %0d flags %02h, pages at most %0d, slots at most %0d",
+               env.clock.cycle, name, id, record.flags, max_pages, max_slots);
+
+    // A slice may be truncated by overload under TRUNCATE, by a full buffer, or by a busy slot
+    if (record.flags[0]) begin
+      bit allowed;
+      allowed = max_pages >= 8192 - 16;
+      if (set.policy == 1'b1)
+        allowed |= max_pages >= int'(set.high) || max_slots >= 32 - int'(slot_reserve(k));
+      if (expect_no_truncation) fail($sformatf("slice %0d truncated", id));
+      else if (!allowed)
+        fail($sformatf(
+             "slice %0d truncated, but at most %0d pages (HIGH %0d) and %0d slots were in use",
+             id, max_pages, set.high, max_slots));
+    end
+
+    // A forced close needs overload
+    if (record.flags[2]) begin
+      if (expect_no_forced_close) fail($sformatf("slice %0d closed by a forced close", id));
+      else if (max_pages < int'(set.low) && max_slots < 32 - int'(slot_reserve(k)))
+        fail($sformatf("slice %0d forced closed with at most %0d pages, LOW %0d", id, max_pages,
+                       set.low));
+    end
+  endfunction
+
+  // A link's time never runs ahead of local time, so no slice opens before local
+  // time reaches the end of the slice D - 1 places before it
+  protected function longint unsigned opening_lower_bound(int k, tb_param_set_t set);
+    tb_time_t open_tick;
+    tb_time_t start;
+    longint ticks_ahead;
+    start = env.model.slice_start(k);
+    ticks_ahead = longint'(set.window) * set.slice_ticks;
+    open_tick = (start > tb_time_t'(ticks_ahead)) ? start - tb_time_t'(ticks_ahead) : 0;
+    if (env.clock.now <= open_tick) return env.clock.cycle;
+    return env.clock.cycle - 15 * (env.clock.now - open_tick) - 2000;
+  endfunction
+
+  function int slots_used_upper();
+    if (env.model.run == null) return 0;
+    return env.model.run.newest + 2 - oldest_unreleased;
+  endfunction
+
+  // Bring the page bound up to date once per tick
+  protected function void sample_pages();
+    bw_run_info run;
+    run = env.model.run;
+    if (run == null) return;
+
+    // Add the pages of new hits
+    while (hits_scanned < env.model.hits.size()) begin
+      tb_hit_t hit;
+      int k;
+      hit = env.model.hits[hits_scanned];
+      hits_scanned++;
+      k = hit.slice_index;
+      if (hit.generation != env.model.generation || k < 0) continue;
+      if (!env.model.in_mask(k, hit.link) || released.exists(k)) continue;
+      if (!link_hits.exists(k)) begin
+        int unsigned no_hits[24];
+        no_hits = '{default: 0};
+        link_hits[k] = no_hits;
+        slice_pages[k] = 0;
+      end
+      if (link_hits[k][hit.link] % 16 == 0) begin
+        slice_pages[k]++;
+        pages_upper++;
+      end
+      link_hits[k][hit.link]++;
+    end
+
+    // Release the pages of slices emitted long enough ago
+    foreach (release_due[k]) begin
+      if (release_due[k] > env.clock.cycle) continue;
+      if (slice_pages.exists(k)) pages_upper -= slice_pages[k];
+      released[k] = 1;
+      release_due.delete(k);
+      link_hits.delete(k);
+      slice_pages.delete(k);
+    end
+    while (released.exists(oldest_unreleased)) oldest_unreleased++;
+
+    if (pages_upper + int'(page_slack) > pages_upper_peak)
+      pages_upper_peak = pages_upper + page_slack;
+    if (slots_used_upper() > slots_upper_peak) slots_upper_peak = slots_used_upper();
+    sample_cycles.push_back(env.clock.cycle);
+    page_samples.push_back(pages_upper + page_slack);
+    slot_samples.push_back(slots_used_upper());
+  endfunction
+
+  // Read the status register and compare overload and hold with the pins
+  task poll_status();
+    bit [31:0] status;
+    bit [31:0] links;
+    bit [23:0] hold_before;
+    hold_before = env.phy.hold;
+    env.rc.read(bw_adm_reg::Status, status);
+    env.rc.read(bw_adm_reg::HoldLinks, links);
+    if (env.phy.hold == hold_before && hold_before != 0) begin
+      bw_report::check(links[23:0] == hold_before, $sformatf(
+                       "HOLD_LINKS %06h, fe_hold %06h", links[23:0], hold_before));
+      bw_report::check(status[17] && status[16], $sformatf(
+                       "STATUS %08h with fe_hold %06h, expected overload and hold", status, hold_before));
+    end else if (env.phy.hold == hold_before) begin
+      bw_report::check(links[23:0] == 0 && !status[17], $sformatf(
+                       "STATUS %08h and HOLD_LINKS %06h with fe_hold low", status, links));
+    end
+  endtask
+
+  // Check the counters and causes once the run has drained
+  task check_final();
+    bit [31:0] entries;
+    bit [31:0] hold_count;
+    bit [31:0] truncated;
+    bit [31:0] forced;
+    bit [31:0] irq_status;
+    longint difference;
+
+    env.rc.read(bw_adm_reg::OverloadEntries, entries);
+    env.rc.read(bw_adm_reg::HoldCycles, hold_count);
+    env.rc.read(bw_adm_reg::SlicesTruncated, truncated);
+    env.rc.read(bw_adm_reg::ForcedCloses, forced);
+    env.rc.read(bw_adm_reg::IrqStatus, irq_status);
+    $display(
+        "[%0d] %s: OVERLOAD_ENTRIES %0d, HOLD_CYCLES %0d (pins %0d, %0d rises), SLICES_TRUNCATED %0d (records %0d), FORCED_CLOSES %0d (records %0d), page bound peak %0d, slot bound peak %0d",
+        env.clock.cycle, name, entries, hold_count, hold_cycles, hold_rises, truncated,
+        truncated_records, forced, forced_records, pages_upper_peak, slots_upper_peak);
+
+    // Count each truncated and forced slice once
+    bw_report::check(truncated == truncated_records, $sformatf(
+                     "SLICES_TRUNCATED %0d, truncated records %0d", truncated, truncated_records));
+    bw_report::check(forced == forced_records, $sformatf(
+                     "FORCED_CLOSES %0d, forced records %0d", forced, forced_records));
+
+    // Count hold cycles as the pins showed them
+    difference = longint'(hold_count) - longint'(hold_cycles);
+    bw_report::check(difference >= -4 && difference <= 4 + 2 * hold_rises, $sformatf(
+                     "HOLD_CYCLES %0d, fe_hold raised for %0d cycles", hold_count, hold_cycles));
+
+    // Hold only under HOLD, on enabled links, while pages or slots are short
+    bw_report::check(hold_bad_policy == 0, $sformatf(
+                     "fe_hold raised for %0d cycles with no HOLD epoch open", hold_bad_policy));
+    bw_report::check(hold_outside_mask == 0, $sformatf(
+                     "fe_hold raised on a link outside the masks for %0d cycles",
+                     hold_outside_mask));
+    bw_report::check(hold_without_pressure == 0, $sformatf(
+                     "fe_hold raised for %0d cycles with pages below LOW and slots free",
+                     hold_without_pressure));
+
+    // Enter overload before any hold or forced close, and report it with cause 9
+    if (hold_rises != 0 || forced_records != 0)
+      bw_report::check(entries != 0, $sformatf(
+                       "OVERLOAD_ENTRIES 0 after %0d hold rises and %0d forced closes", hold_rises,
+                       forced_records));
+    bw_report::check(irq_status[bw_adm_reg::CauseOverload] == (entries != 0), $sformatf(
+                     "IRQ_STATUS %08h with OVERLOAD_ENTRIES %0d", irq_status, entries));
+    if (expect_overload) bw_report::check(entries != 0, "overload was never entered");
+    if (expect_hold) bw_report::check(hold_rises != 0, "fe_hold was never raised");
+    bw_report::check(malformed_records == 0, $sformatf("%0d records not in format 2",
+                                                       malformed_records));
+  endtask
+
+  // Every hit of a masked-in slice is in a record, in a truncated slice, or
+  // may be stale. A link whose receiver overflowed may also lose hits there.
+  task check_accounted(bit allow_overflow_loss = 0);
+    int unsigned unaccounted;
+    int unsigned in_truncated;
+    int unsigned overflowed;
+    int unsigned total;
+    bit link_overflowed[24];
+    bw_run_info run;
+    run = env.model.run;
+    if (allow_overflow_loss) begin
+      for (int l = 0; l < 24; l++) begin
+        tb_link_stats_t stats;
+        env.rc.read_link_stats(l, stats);
+        link_overflowed[l] = stats.overflows != 0;
+      end
+    end
+    foreach (env.model.hits[i]) begin
+      tb_hit_t hit;
+      hit = env.model.hits[i];
+      if (hit.generation != env.model.generation || hit.slice_index < 0) continue;
+      if (!env.model.in_mask(hit.slice_index, hit.link)) continue;
+      total++;
+      if (hit.found) continue;
+      if (run.truncated.exists(hit.slice_index)) begin
+        in_truncated++;
+        continue;
+      end
+      if (!env.model.must_place(hit.slice_index, hit.commit_cycle)) continue;
+      if (link_overflowed[hit.link]) begin
+        overflowed++;
+        continue;
+      end
+      unaccounted++;
+      if (unaccounted <= 5)
+        bw_report::error($sformatf("link %0d hit at %0h of slice %0d neither placed nor flagged",
+                                   hit.link, hit.tick_time, run.first_id + hit.slice_index));
+    end
+    bw_report::check(unaccounted == 0, $sformatf("%0d of %0d hits lost without a flag",
+                                                 unaccounted, total));
+    $display(
+        "[%0d] %s: %0d hits, %0d in truncated slices, %0d on overflowed links, %0d lost without a flag",
+        env.clock.cycle, name, total, in_truncated, overflowed, unaccounted);
+  endtask
+endclass

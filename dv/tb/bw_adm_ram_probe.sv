@@ -1,0 +1,74 @@
+// Page RAM probe for error injection
+
+module bw_adm_ram_probe (
+    input logic clk,
+    input logic ce_in,
+    input logic we_in,
+    input logic [10:0] addr_in,
+    ref logic [38:0] mem[2048]
+);
+  import bw_tb_pkg::*;
+
+  int bank = -1;
+  int column = -1;
+  bit descriptor;
+
+  // Return the number after the first occurrence of key in text, or -1
+  function automatic int index_after(string text, string key);
+    for (int i = 0; i + key.len() <= text.len(); i++) begin
+      if (text.substr(i, i + key.len() - 1) == key) begin
+        int value;
+        int j;
+        value = 0;
+        j = i + key.len();
+        if (j >= text.len() || text[j] < "0" || text[j] > "9") return -1;
+        while (j < text.len() && text[j] >= "0" && text[j] <= "9") begin
+          value = 10 * value + (text[j] - "0");
+          j++;
+        end
+        return value;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic bit contains(string text, string key);
+    for (int i = 0; i + key.len() <= text.len(); i++)
+    if (text.substr(i, i + key.len() - 1) == key) return 1;
+    return 0;
+  endfunction
+
+  // Place this macro from its instance path
+  initial begin
+    string path;
+    path = $sformatf("%m");
+    bank = index_after(path, "g_bank[");
+    column = index_after(path, "g_column[");
+    descriptor = contains(path, "desc");
+    if (bank >= 0 && column >= 0) bw_adm_ram::probes++;
+  end
+
+  // Flip the requested bit
+  always @(bw_adm_ram::request) begin
+    if (bank == int'(bw_adm_ram::request_bank) && descriptor == bw_adm_ram::request_descriptor &&
+        column == int'(bw_adm_ram::request_column)) begin
+      mem[bw_adm_ram::request_row][bw_adm_ram::request_bit] =
+          ~mem[bw_adm_ram::request_row][bw_adm_ram::request_bit];
+      bw_adm_ram::served++;
+    end
+  end
+
+  // Log page writes from the first data column
+  always @(posedge clk) begin
+    if (ce_in && we_in && !descriptor && column == 0 && bank >= 0)
+      bw_adm_ram::page_writes.push_back({2'(bank), addr_in});
+  end
+endmodule
+
+bind fakeram7_2048x39 bw_adm_ram_probe adm_probe (
+    .clk    (clk),
+    .ce_in  (ce_in),
+    .we_in  (we_in),
+    .addr_in(addr_in),
+    .mem    (mem)
+);
