@@ -9,6 +9,8 @@ module tb_top_reconfig;
 
   initial begin
     bw_env env;
+    bw_adm_monitor adm;
+    int unsigned uplinks;
     tb_param_set_t set;
     bit [31:0] newest;
     bit [31:0] value;
@@ -18,7 +20,9 @@ module tb_top_reconfig;
     int unsigned deepest[3];
 
     env = new("tb_top_reconfig", harness.phy, harness.up, harness.tim, harness.apb, harness.ctl);
+    adm = new(env);
     env.watchdog_cycles = 1_500_000;
+    env.scoreboard.allow_truncation = 1;
     env.start();
 
     // Slice lengths with the deepest window each allows below LOW
@@ -37,6 +41,7 @@ module tb_top_reconfig;
 
     // Commit a random set a few slices ahead, twenty times
     epoch = 0;
+    uplinks = 4;
     while (epoch < 20) begin
       int unsigned choice;
       bit accepted;
@@ -50,8 +55,12 @@ module tb_top_reconfig;
       env.rc.stage_slice_ticks(lengths[choice]);
       env.rc.stage_window(tb_range(2, deepest[choice]));
       env.rc.stage_link_mask(mask);
+      // Full load needs four uplinks, so keep a two-uplink epoch short and alone
+      uplinks = (uplinks == 4 && tb_chance(0.5)) ? 2 : 4;
+      env.rc.stage_uplinks(uplinks);
+      env.rc.stage_policy(tb_chance(0.5));
       env.rc.read(RegNewestSlice, newest);
-      env.rc.commit_at_slice(newest + tb_range(2, 4), accepted, reason);
+      env.rc.commit_at_slice(newest + ((uplinks == 2) ? 2 : tb_range(2, 4)), accepted, reason);
       if (!accepted) begin
         refused++;
         bw_report::check(reason == 6, $sformatf("commit refused with reason %0d", reason));
@@ -65,11 +74,15 @@ module tb_top_reconfig;
     // Run on under the last set, then stop and account for every hit
     env.wait_ticks(2000);
     env.stop_and_check();
-    env.check_no_loss();
+
+    // Two uplinks cannot carry full load for long, so an epoch may overload the
+    // buffer. Only then may hits be lost, and only in slices flagged truncated.
+    if (env.model.run.truncated.size() == 0) env.check_no_loss();
+    else adm.check_accounted();
     env.rc.read(RegEpoch, value);
     bw_report::check(value[15:0] == 20 && value[31:16] == 20, $sformatf("EPOCH %08h", value));
-    $display("[%0d] %0d commits applied, %0d refused as already open", env.clock.cycle, epoch,
-             refused);
+    $display("[%0d] %0d commits applied, %0d refused as already open, %0d slices truncated",
+             env.clock.cycle, epoch, refused, env.model.run.truncated.size());
     env.finish();
   end
 endmodule
