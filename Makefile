@@ -31,7 +31,7 @@ SIM_RUN = $(SIM_RUN_$(SIM))
 SIM_RANDOM_BUILD = $(SIM_RANDOM_BUILD_$(SIM))
 SIM_RANDOM_RUN = $(SIM_RANDOM_RUN_$(SIM))
 
-.PHONY: all check-tools lint lint-verilator lint-slang elab test test-verilator-units full-load mutants equiv clean
+.PHONY: all check-tools lint lint-verilator lint-slang elab test test-verilator-units full-load overload mutants equiv clean
 
 all: lint elab test
 
@@ -76,6 +76,9 @@ test-verilator-units:
 
 full-load:
 	$(MAKE) test TEST_LIST=dv/tests/full_load.list TEST_BUILD=$(CURDIR)/$(BUILD_DIR)/full-load
+
+overload:
+	$(MAKE) test TEST_LIST=dv/tests/overload.list TEST_BUILD=$(CURDIR)/$(BUILD_DIR)/overload TEST_TIMEOUT=1800
 
 clean:
 	rm -rf $(BUILD_DIR)

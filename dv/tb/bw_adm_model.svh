@@ -143,9 +143,11 @@ class bw_adm_monitor;
   int pages_upper;
   int pages_upper_peak;
   int slots_upper_peak;
+  bit may_overload;
   longint unsigned sample_cycles[$];
   int page_samples[$];
   int slot_samples[$];
+  bit overload_samples[$];
   int unsigned violations;
 
   function new(bw_env env);
@@ -189,7 +191,6 @@ class bw_adm_monitor;
     bit [23:0] hold;
     bit [23:0] masks;
     bit any_hold_policy;
-    int low;
     hold = env.phy.hold;
     if (env.clock.core_in_reset || !env.ctl.rst_n ||
         env.clock.cycle < env.reset_release_cycle + 20) begin
@@ -210,24 +211,18 @@ class bw_adm_monitor;
       return;
     end
 
-    // Take policy, mask and LOW from every slice that may be the newest open one
+    // Take policy and mask from every slice that may be the newest open one
     masks = 0;
     any_hold_policy = 0;
-    low = 8192;
-    for (int k = (oldest_unreleased > 0 ? oldest_unreleased : 0); k <= run.newest + 1; k++) begin
+    for (int k = oldest_unreleased; k <= run.newest + 1; k++) begin
       tb_param_set_t set;
       set = env.model.set_of(k);
       masks |= set.link_mask;
-      if (set.policy == 1'b0) begin
-        any_hold_policy = 1;
-        if (int'(set.low) < low) low = set.low;
-      end
+      if (set.policy == 1'b0) any_hold_policy = 1;
     end
     if (!any_hold_policy) hold_bad_policy++;
     if ((hold & ~masks) != 0) hold_outside_mask++;
-    if (pages_upper + int'(page_slack) < low &&
-        slots_used_upper() < 32 - int'(slot_reserve(run.newest)))
-      pressure_gap++;
+    if (!may_overload) pressure_gap++;
     else pressure_gap = 0;
     if (pressure_gap > 30) hold_without_pressure++;
   endfunction
@@ -303,6 +298,7 @@ class bw_adm_monitor;
     longint unsigned from_cycle;
     int max_pages;
     int max_slots;
+    bit overload;
     int sent;
     bit [31:0] id;
     id = record.id;
@@ -342,20 +338,21 @@ class bw_adm_monitor;
     from_cycle = opening_lower_bound(k, set);
     max_pages = 0;
     max_slots = 0;
+    overload = 0;
     for (int i = sample_cycles.size() - 1; i >= 0 && sample_cycles[i] >= from_cycle; i--) begin
       if (page_samples[i] > max_pages) max_pages = page_samples[i];
       if (slot_samples[i] > max_slots) max_slots = slot_samples[i];
+      overload |= overload_samples[i];
     end
     if (verbose)
-      $display("[%0d] %s: slice %0d flags %02h, pages at most %0d, slots at most %0d",
-               env.clock.cycle, name, id, record.flags, max_pages, max_slots);
+      $display("[%0d] %s: slice %0d flags %02h, pages at most %0d, slots at most %0d%s",
+               env.clock.cycle, name, id, record.flags, max_pages, max_slots,
+               overload ? ", overload possible" : "");
 
-    // A slice may be truncated by overload under TRUNCATE, by a full buffer, or by a busy slot
+    // A slice may be truncated by overload under TRUNCATE, or by a full buffer
     if (record.flags[0]) begin
       bit allowed;
-      allowed = max_pages >= 8192 - 16;
-      if (set.policy == 1'b1)
-        allowed |= max_pages >= int'(set.high) || max_slots >= 32 - int'(slot_reserve(k));
+      allowed = max_pages >= 8192 - 16 || (set.policy == 1'b1 && overload);
       if (expect_no_truncation) fail($sformatf("slice %0d truncated", id));
       else if (!allowed)
         fail($sformatf(
@@ -366,7 +363,7 @@ class bw_adm_monitor;
     // A forced close needs overload
     if (record.flags[2]) begin
       if (expect_no_forced_close) fail($sformatf("slice %0d closed by a forced close", id));
-      else if (max_pages < int'(set.low) && max_slots < 32 - int'(slot_reserve(k)))
+      else if (!overload)
         fail($sformatf("slice %0d forced closed with at most %0d pages, LOW %0d", id, max_pages,
                        set.low));
     end
@@ -429,12 +426,34 @@ class bw_adm_monitor;
     end
     while (released.exists(oldest_unreleased)) oldest_unreleased++;
 
+    update_overload(run);
     if (pages_upper + int'(page_slack) > pages_upper_peak)
       pages_upper_peak = pages_upper + page_slack;
     if (slots_used_upper() > slots_upper_peak) slots_upper_peak = slots_used_upper();
     sample_cycles.push_back(env.clock.cycle);
     page_samples.push_back(pages_upper + page_slack);
     slot_samples.push_back(slots_used_upper());
+    overload_samples.push_back(may_overload);
+  endfunction
+
+  // Overload may be on from the time the page bound reaches the lowest HIGH,
+  // or the slot bound the reserve, until the page bound falls below the lowest
+  // LOW with slots free, taking every epoch that may hold the newest open slice
+  protected function void update_overload(bw_run_info run);
+    int high;
+    int low;
+    bit slots_short;
+    high = 8192;
+    low = 8192;
+    for (int k = oldest_unreleased; k <= run.newest + 1; k++) begin
+      tb_param_set_t set;
+      set = env.model.set_of(k);
+      if (int'(set.high) < high) high = set.high;
+      if (int'(set.low) < low) low = set.low;
+    end
+    slots_short = slots_used_upper() >= 32 - int'(slot_reserve(run.newest + 1));
+    if (pages_upper + int'(page_slack) >= high || slots_short) may_overload = 1;
+    else if (pages_upper + int'(page_slack) < low) may_overload = 0;
   endfunction
 
   // Read the status register and compare overload and hold with the pins

@@ -19,3 +19,6 @@ tb_top_commit_race.sv
 tb_top_registers.sv
 tb_top_deepen_commit.sv
 tb_top_stop_latency.sv
+bw_adm_test.sv
+tb_top_admission.sv
+tb_top_irq.sv

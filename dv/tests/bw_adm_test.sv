@@ -1,0 +1,242 @@
+// Admission control under overload, shared by the admission tests
+
+`timescale 1ps / 1ps
+
+module bw_adm_test #(
+    parameter string Name = "tb_top_adm_r2_truncate",
+    parameter string Scenario = "r2",
+    parameter bit Policy = 1'b1,
+    parameter bit IgnoreHold = 1'b0,
+    parameter int unsigned Slices = 1000
+);
+  import bw_tb_pkg::*;
+
+  localparam bit Hold = 1'b0;
+  localparam bit Truncate = 1'b1;
+
+  bw_tb_harness harness ();
+
+  bw_env env;
+  bw_adm_monitor adm;
+
+  // Wait a number of ticks, polling the status registers on the way
+  task automatic run_ticks(int unsigned ticks, int unsigned poll_ticks = 500);
+    while (ticks != 0) begin
+      int unsigned step;
+      step = (ticks < poll_ticks) ? ticks : poll_ticks;
+      env.wait_ticks(step);
+      ticks -= step;
+      adm.poll_status();
+    end
+  endtask
+
+  // Wait until an uplink is in the middle of a record, then hold it in XOFF
+  task automatic xoff_mid_record(int unsigned u, longint unsigned cycles);
+    int unsigned beats;
+    longint unsigned waited;
+    beats = 0;
+    waited = 0;
+    while (beats < 8) begin
+      @(posedge harness.clk);
+      waited++;
+      if (waited == 200_000) $fatal(1, "%s: uplink %0d carried no record", Name, u);
+      if (harness.up.tvalid[u] && harness.up.tready[u]) beats++;
+      if (harness.up.tvalid[u] && harness.up.tready[u] && harness.up.tlast[u]) beats = 0;
+    end
+    env.serializer[u].force_xoff = 1;
+    $display("[%0d] %s: uplink %0d in XOFF for %0d cycles", env.clock.cycle, Name, u, cycles);
+    env.wait_cycles(cycles);
+    env.serializer[u].force_xoff = 0;
+    $display("[%0d] %s: uplink %0d XOFF released", env.clock.cycle, Name, u);
+  endtask
+
+  task automatic all_xoff(int unsigned ticks);
+    foreach (env.serializer[u]) env.serializer[u].force_xoff = 1;
+    $display("[%0d] %s: every uplink in XOFF for %0d ticks", env.clock.cycle, Name, ticks);
+    run_ticks(ticks, 200);
+    foreach (env.serializer[u]) env.serializer[u].force_xoff = 0;
+    $display("[%0d] %s: XOFF released", env.clock.cycle, Name);
+  endtask
+
+  function automatic int unsigned held_link_ticks();
+    int unsigned total;
+    foreach (env.fe[l]) total += env.fe[l].held_ticks;
+    return total;
+  endfunction
+
+  initial begin
+    tb_param_set_t set;
+    bit [31:0] peak;
+    bit strict_counts;
+
+    env = new(Name, harness.phy, harness.up, harness.tim, harness.apb, harness.ctl);
+    adm = new(env);
+    env.watchdog_cycles = 1_500_000;
+    env.scoreboard.allow_truncation = (Policy == Truncate) || IgnoreHold;
+    env.allow_overflows = 1;
+    strict_counts = 1;
+    set = tb_default_set();
+    set.policy = Policy;
+    foreach (env.fe[l]) env.fe[l].ignore_hold = IgnoreHold;
+    adm.expect_no_truncation = (Policy == Hold) && !IgnoreHold;
+    env.start();
+    adm.start();
+
+    case (Scenario)
+      // One uplink in XOFF for 300 us at half load keeps a slot busy
+      "r2": begin
+        env.set_traffic(24'hFF_FFFF, 34.0, 1.0, 6.0, 1.0, 2);
+        env.set_skew(20, 1);
+        adm.expect_overload = 1;
+        adm.expect_hold = (Policy == Hold);
+        env.start_run(set, 48'h0000_0200_0000, 32'd100);
+        run_ticks(12 * 256);
+        xoff_mid_record(0, 180_000);
+        run_ticks(24 * 256);
+      end
+
+      // Two uplinks at full load with equal latency: hold must stop the overload
+      "r3": begin
+        set.uplinks = 2;
+        set.high = 7000;
+        env.watchdog_cycles = 2_500_000;
+        env.set_traffic(24'hFF_FFFF, 34.0, 1.0, 6.0, 1.0);
+        env.set_skew(0, 1);
+        foreach (env.fe[l]) env.fe[l].burst_words = 40;
+        adm.expect_overload = 1;
+        adm.expect_hold = 1;
+        env.start_run(set, 48'h0000_0300_0000, 32'd0);
+        run_ticks(110 * 256);
+      end
+
+      // XOFF backlog with one link 40 us behind
+      "dr3": begin
+        env.set_traffic(24'hFF_FFFF, 34.0, 1.0, 6.0, 1.0);
+        env.set_skew(20, 2);
+        env.fe[7].latency = 1600;
+        foreach (env.fe[l]) env.fe[l].burst_words = 40;
+        adm.expect_overload = 1;
+        adm.expect_hold = (Policy == Hold);
+        env.start_run(set, 48'h0000_0400_0000, 32'd500);
+        run_ticks(8 * 256);
+        all_xoff(6000);
+        run_ticks(16 * 256);
+      end
+
+      // 16-tick slices at the headroom limit, front ends reacting at the full 80 ticks
+      "dr4": begin
+        set.slice_ticks = 16;
+        set.window = 16;
+        set.high = 8192 - 16 - 24 * (9 + 5);
+        set.low = 4096;
+        env.set_traffic(24'hFF_FFFF, 34.0, 1.0, 6.0, 1.0);
+        env.set_skew(8, 1);
+        foreach (env.fe[l]) begin
+          env.fe[l].burst_words = 40;
+          env.fe[l].hold_worst_case = 1;
+        end
+        adm.expect_overload = 1;
+        adm.expect_hold = (Policy == Hold) && !IgnoreHold;
+        adm.expect_no_forced_close = 0;
+        env.start_run(set, 48'h0000_0500_0000, 32'hFFFF_FF00);
+        run_ticks(40 * 16);
+        all_xoff(3000);
+        run_ticks(200 * 16);
+
+        // Front ends that ignore hold overflow their receivers under HOLD
+        if (IgnoreHold && Policy == Hold) strict_counts = 0;
+      end
+
+      // Full load on four uplinks stays below HIGH
+      "dr10": begin
+        env.set_traffic(24'hFF_FFFF, 34.0, 1.0, 6.0, 1.0);
+        env.set_skew(1600, 4);
+        foreach (env.fe[l]) env.fe[l].burst_words = 40;
+        env.allow_overflows = 0;
+        adm.expect_no_truncation = 1;
+        env.start_run(set, 48'h0000_0600_0000, 32'd0);
+        env.rc.write(RegPagesPeak, 32'h0);
+        run_ticks(30 * 256);
+      end
+
+      // Eight flooding links fill the buffer inside one open slice, at a
+      // different point of each slice
+      "close_fill": begin
+        set.slice_ticks = 1024;
+        set.window = 1;
+        set.link_mask = 24'h00_00FF;
+        set.low = 600;
+        set.high = 700;
+        env.set_traffic(24'h00_00FF, 200.0, 1.0, 60.0, 1.0);
+        env.set_skew(4, 1);
+        foreach (env.fe[l]) begin
+          env.fe[l].burst_words = 60;
+          env.fe[l].hits_per_tick = 3;
+        end
+        env.scoreboard.unchecked_flags = 8'h06;
+        adm.expect_no_forced_close = 0;
+        adm.expect_overload = 1;
+        env.start_run(set, 48'h0000_0700_0000, 32'd900);
+        for (int i = 0; i < 12; i++) begin
+          int unsigned offset;
+          offset = tb_range(0, 1023);
+          run_ticks(offset, 256);
+          foreach (env.fe[l]) env.fe[l].quiet = (i % 2 == 1);
+          run_ticks(1024 - offset, 256);
+        end
+        foreach (env.fe[l]) env.fe[l].quiet = 0;
+      end
+
+      // Bursty sources at 60% mean load on two uplinks
+      "overload": begin
+        set.uplinks = 2;
+        env.watchdog_cycles = 64'(Slices + 60) * 256 * 15 + 400_000;
+        env.progress_cycles = 500_000;
+        env.set_traffic(24'hFF_FFFF, 30.0, 2.0, 20.0, 2.0);
+        env.set_skew(1600, 4);
+        foreach (env.fe[l]) env.fe[l].burst_words = 40;
+        adm.verbose = 0;
+        env.start_run(set, 48'h0000_0800_0000, 32'd0);
+        run_ticks(Slices * 256, 2560);
+      end
+
+      default: $fatal(1, "%s: unknown scenario %s", Name, Scenario);
+    endcase
+
+    // Stop, drain and account for every hit
+    adm.poll_status();
+    env.quiesce_links();
+    env.rc.run_stop();
+    env.rc.wait_drained(8000);
+    env.check_run_complete();
+    if (strict_counts) env.check_counters();
+    adm.check_final();
+    adm.check_accounted(!strict_counts);
+    if (adm.expect_no_truncation && Scenario != "close_fill") env.check_no_loss();
+
+    // Report the scenario's figures
+    env.rc.read(RegPagesPeak, peak);
+    $display("[%0d] %s: %0d records, %0d truncated, %0d forced, peak %0d pages, %0d link-ticks held",
+             env.clock.cycle, Name, env.model.run.records, adm.truncated_records,
+             adm.forced_records, peak[13:0], held_link_ticks());
+    if (Scenario == "dr10")
+      bw_report::check(peak[13:0] < 6144, $sformatf("PAGES_PEAK %0d is not below 75%% (6144)",
+                                                  peak[13:0]));
+    if (Scenario == "overload") begin
+      int unsigned truncated;
+      truncated = env.model.run.truncated.size();
+      $display("Overload result: %s, %0d slices of 256 ticks, %0d truncated (%0.2f%%, target below 1%%), %0d hits, %0d errors",
+               Policy ? "TRUNCATE" : "HOLD", env.model.run.records, truncated,
+               100.0 * truncated / env.model.run.records, env.model.hits.size(),
+               bw_report::errors);
+      bw_report::check(env.model.run.records >= Slices, $sformatf("only %0d slices emitted",
+                                                                env.model.run.records));
+      if (Policy == Truncate)
+        bw_report::check(100 * truncated < env.model.run.records, $sformatf(
+                         "%0d of %0d slices truncated, target below 1 in 100", truncated,
+                         env.model.run.records));
+      else env.check_no_loss();
+    end
+    env.finish();
+  end
+endmodule

@@ -1,0 +1,3 @@
+-F bw_top.f
+../tb/bw_adm_ram_probe.sv
+tb_top_ecc.sv

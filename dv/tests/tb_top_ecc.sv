@@ -1,0 +1,275 @@
+// Bit errors written into the page RAM, and their report in records and registers
+
+`timescale 1ps / 1ps
+
+module tb_top_ecc;
+  import bw_tb_pkg::*;
+
+  bw_tb_harness harness ();
+
+  localparam bit [31:0] FirstId = 32'd300;
+
+  typedef int index_queue_t[$];
+
+  bw_env env;
+  bw_adm_monitor adm;
+  tb_param_set_t set;
+  int unsigned corrected;
+  int unsigned uncorrectable;
+
+  function automatic tb_time_t slice_start(int k);
+    return env.model.slice_start(k);
+  endfunction
+
+  // Send hits on one link inside slice k and return the pages written for them
+  task automatic burst(int unsigned link, int k, output bit [12:0] pages[$]);
+    int unsigned mark;
+    while (env.clock.now < slice_start(k) + 8) env.wait_ticks(1);
+    mark = bw_adm_ram::page_writes.size();
+    env.fe[link].quiet = 0;
+    env.wait_ticks(80);
+    env.fe[link].quiet = 1;
+
+    // Wait until the window has moved two slices past k
+    while (env.clock.now < slice_start(k + 3) + 40) env.wait_ticks(4);
+    pages.delete();
+    for (int i = mark; i < bw_adm_ram::page_writes.size(); i++) begin
+      bit seen;
+      seen = 0;
+      foreach (pages[j]) if (pages[j] == bw_adm_ram::page_writes[i]) seen = 1;
+      if (!seen) pages.push_back(bw_adm_ram::page_writes[i]);
+    end
+    $display("[%0d] tb_top_ecc: slice %0d link %0d, %0d hits in %0d pages", env.clock.cycle,
+             FirstId + k, link, link_hits(k, link).size(), pages.size());
+    bw_report::check(pages.size() == 3, $sformatf("slice %0d: %0d pages written, expected 3",
+                                                  FirstId + k, pages.size()));
+  endtask
+
+  // Indexes of the model's hits of one link in slice k, in sending order
+  function automatic index_queue_t link_hits(int k, int unsigned link);
+    index_queue_t result;
+    if (env.model.slice_hits.exists(k))
+      for (int j = 0; j < env.model.slice_hits[k].size(); j++)
+      if (env.model.hits[env.model.slice_hits[k][j]].link == link)
+        result.push_back(env.model.slice_hits[k][j]);
+    return result;
+  endfunction
+
+  // Let slice k out and wait for its record
+  task automatic emit(int k, output bw_adm_record record);
+    int unsigned waited;
+    foreach (env.serializer[u]) env.serializer[u].force_xoff = 0;
+    waited = 0;
+    while (!env.model.run.seen.exists(k) && waited < 400) begin
+      env.wait_ticks(4);
+      waited++;
+    end
+    env.wait_cycles(20);
+    foreach (env.serializer[u]) env.serializer[u].force_xoff = 1;
+    record = null;
+    if (adm.record_of_slice.exists(k)) record = adm.records[adm.record_of_slice[k]];
+    bw_report::check(env.model.run.seen.exists(k), $sformatf("slice %0d was not emitted",
+                                                             FirstId + k));
+    bw_report::check(record != null, $sformatf("slice %0d has no format-2 record", FirstId + k));
+  endtask
+
+  // Check flags and trailer masks of one record
+  function automatic void check_flags(bw_adm_record record, bit [7:0] flags, bit [23:0] t2,
+                                      bit [23:0] t3);
+    if (record == null) return;
+    bw_report::check(record.well_formed, $sformatf("slice %0d: record not in format 2",
+                                                   record.id));
+    bw_report::check(record.flags[7:6] == flags[7:6] && !record.flags[0], $sformatf(
+                     "slice %0d: flags %02h, expected ECC bits %02h", record.id, record.flags,
+                     flags));
+    bw_report::check(record.uncorrectable_links == t2 && record.corrected_links == t3, $sformatf(
+                     "slice %0d: T2 %06h T3 %06h, expected %06h and %06h", record.id,
+                     record.uncorrectable_links, record.corrected_links, t2, t3));
+  endfunction
+
+  // Check a block whose page errors could not be corrected. Items of the
+  // faulty page may differ from the hits sent in up to two bits each; pad
+  // items may stand in for hits from the faulty page on, and then to the end.
+  function automatic void check_damaged_block(bw_adm_record record, int k, int unsigned link,
+                                              int unsigned bad_page, bit descriptor);
+    index_queue_t hits;
+    int position;
+    int count;
+    int differing;
+    bit padding;
+    if (record == null || !record.well_formed) return;
+    hits = link_hits(k, link);
+    position = 8;
+    while (position < record.items.size() - 6 && record.items[position][20:16] != link) begin
+      position += 1 + record.items[position][15:0];
+      if (position % 2 != 0) position++;
+    end
+    if (position >= record.items.size() - 6) begin
+      bw_report::error($sformatf("slice %0d: no block for link %0d", record.id, link));
+      return;
+    end
+    count = record.items[position][15:0];
+    bw_report::check(record.items[position][31:28] == 4'hC && count == hits.size(), $sformatf(
+                     "slice %0d link %0d: control item %08h, expected %0d hits", record.id, link,
+                     record.items[position], hits.size()));
+    bw_report::check(record.items[position][26:25] == 2'b00, $sformatf(
+                     "slice %0d link %0d: control item %08h has error bits", record.id, link,
+                     record.items[position]));
+    bw_report::check(record.hit_total == hits.size(), $sformatf(
+                     "slice %0d: T1 %0d, expected %0d", record.id, record.hit_total, hits.size()));
+    differing = 0;
+    padding = 0;
+    for (int i = 0; i < hits.size() && i < count; i++) begin
+      tb_hit_t hit;
+      bit [31:0] expected;
+      bit [31:0] item;
+      int page;
+      hit = env.model.hits[hits[i]];
+      expected = {1'b0, 12'(hit.tick_time - slice_start(k)), hit.payload};
+      item = record.items[position+1+i];
+      page = i / 16;
+      env.model.hits[hits[i]].found = 1;
+      if (descriptor) begin
+        if (item == 32'hD000_0000 && page >= int'(bad_page)) padding = 1;
+        else if (padding || item != expected || page > int'(bad_page))
+          bw_report::error($sformatf(
+                           "slice %0d link %0d item %0d: %08h, expected %08h%s", record.id, link,
+                           i, item, expected, page >= int'(bad_page) ? " or a pad" : ""));
+      end else if (item != expected) begin
+        differing++;
+        if (page != int'(bad_page) || $countones(item ^ expected) > 2)
+          bw_report::error($sformatf("slice %0d link %0d item %0d: %08h, expected %08h",
+                                     record.id, link, i, item, expected));
+      end
+    end
+    if (descriptor)
+      bw_report::check(padding, $sformatf("slice %0d link %0d: no pad after the bad descriptor",
+                                          record.id, link));
+    else
+      bw_report::check(differing <= 2, $sformatf("slice %0d link %0d: %0d items differ",
+                                                 record.id, link, differing));
+  endfunction
+
+  // Compare the ECC registers and causes, then clear the causes
+  task automatic check_registers(string label, int unsigned lost_min, int unsigned lost_max,
+                                 bit [12:0] page, bit [31:0] causes, int unsigned extra = 0);
+    bit [31:0] value;
+    bit [31:0] status;
+    bit [31:0] pending;
+    bit [31:0] ecc_causes;
+    env.rc.read(bw_adm_reg::EccCorrected, value);
+    bw_report::check(value >= corrected && value <= corrected + extra, $sformatf(
+                     "%s: ECC_CORRECTED %0d, expected %0d", label, value, corrected));
+    env.rc.read(bw_adm_reg::EccUncorrectable, value);
+    bw_report::check(value == uncorrectable, $sformatf("%s: ECC_UNCORRECTABLE %0d, expected %0d",
+                                                       label, value, uncorrectable));
+    env.rc.read(bw_adm_reg::EccLastPage, value);
+    bw_report::check(value == {1'b1, 18'h0, page}, $sformatf(
+                     "%s: ECC_LAST_PAGE %08h, expected page %0d", label, value, page));
+    env.rc.read(bw_adm_reg::PagesLost, value);
+    bw_report::check(value >= lost_min && value <= lost_max, $sformatf(
+                     "%s: PAGES_LOST %0d, expected %0d to %0d", label, value, lost_min, lost_max));
+    ecc_causes = 32'h98;
+    env.rc.read(bw_adm_reg::IrqStatus, status);
+    bw_report::check((status & ecc_causes) == causes, $sformatf(
+                     "%s: IRQ_STATUS %08h, expected ECC causes %03h", label, status, causes));
+    env.rc.read(bw_adm_reg::IrqPending, pending);
+    bw_report::check(pending == (status & 32'h98), $sformatf(
+                     "%s: IRQ_PENDING %08h with IRQ_STATUS %08h", label, pending, status));
+    env.wait_cycles(40);
+    bw_report::check(harness.apb.irq == (pending != 0), $sformatf("%s: irq is %0d", label,
+                                                                  harness.apb.irq));
+    env.rc.write(bw_adm_reg::IrqStatus, ecc_causes);
+  endtask
+
+  initial begin
+    bit [12:0] pages[$];
+    bw_adm_record record;
+    bit [31:0] used;
+    bit [31:0] free;
+    bit [31:0] lost;
+    bit [12:0] page_c;
+
+    env = new("tb_top_ecc", harness.phy, harness.up, harness.tim, harness.apb, harness.ctl);
+    adm = new(env);
+    env.watchdog_cycles = 1_200_000;
+    env.scoreboard.unchecked_flags = 8'hC0;
+    env.start();
+    adm.start();
+    bw_report::check(bw_adm_ram::probes == 64, $sformatf(
+                     "%0d page RAM probes bound, expected 64", bw_adm_ram::probes));
+
+    // Two links send steady hits in chosen slices only, and idles throughout
+    set = tb_default_set();
+    set.window = 2;
+    set.link_mask = 24'h00_0220;
+    env.set_traffic(24'h00_0220, 1.0, 1.0, 0.0, 1.0, 2);
+    foreach (env.serializer[u]) env.serializer[u].force_xoff = 1;
+    env.rc.write(bw_adm_reg::IrqEnable, 32'h98);
+    env.start_run(set, 48'h0000_0A00_0000, FirstId);
+    env.fe[5].quiet = 1;
+    env.fe[9].quiet = 1;
+
+    // Correct one bit in a hit data word
+    burst(5, 2, pages);
+    bw_adm_ram::flip(pages[0], 0, 0, 5);
+    emit(2, record);
+    check_flags(record, 8'h40, 24'h0, 24'h00_0020);
+    corrected++;
+    check_registers("data, one bit", 0, 0, pages[0], 32'h08);
+
+    // Detect two bits in one hit data word
+    burst(9, 6, pages);
+    env.scoreboard.exempt[6] = 1;
+    bw_adm_ram::flip(pages[1], 0, 0, 5);
+    bw_adm_ram::flip(pages[1], 0, 0, 6);
+    emit(6, record);
+    check_flags(record, 8'h80, 24'h00_0200, 24'h0);
+    check_damaged_block(record, 6, 9, 1, 0);
+    uncorrectable++;
+    check_registers("data, two bits", 0, 0, pages[1], 32'h10);
+
+    // Detect two bits in the middle page's descriptor, which loses the chain
+    burst(9, 10, pages);
+    env.scoreboard.exempt[10] = 1;
+    bw_adm_ram::flip(pages[1], 1, 0, 3);
+    bw_adm_ram::flip(pages[1], 1, 0, 4);
+    emit(10, record);
+    check_flags(record, 8'h80, 24'h00_0200, 24'h0);
+    check_damaged_block(record, 10, 9, 1, 1);
+    uncorrectable++;
+    check_registers("descriptor, two bits", 2, 3, pages[1], 32'h90);
+
+    // Correct one bit in the head page's descriptor. A free-list chase may
+    // read it again once the chain is released, so one more count is allowed.
+    burst(5, 14, pages);
+    page_c = pages[0];
+    bw_adm_ram::flip(page_c, 1, 0, 3);
+    emit(14, record);
+    check_flags(record, 8'h40, 24'h0, 24'h00_0020);
+    corrected++;
+    check_registers("descriptor, one bit", 2, 3, page_c, 32'h08, 1);
+
+    // A clean slice afterwards carries no error flags
+    burst(5, 18, pages);
+    emit(18, record);
+    check_flags(record, 8'h00, 24'h0, 24'h0);
+
+    // Drain and check the page count
+    foreach (env.serializer[u]) env.serializer[u].force_xoff = 0;
+    env.quiesce_links();
+    env.rc.run_stop();
+    env.rc.wait_drained(4000);
+    for (int k = 0; k <= env.model.run.newest; k++)
+      bw_report::check(env.model.run.seen.exists(k), $sformatf("slice %0d was never emitted",
+                                                               FirstId + k));
+    env.rc.read(bw_adm_reg::PagesUsed, used);
+    env.rc.read(bw_adm_reg::PagesFree, free);
+    env.rc.read(bw_adm_reg::PagesLost, lost);
+    bw_report::check(used + free + lost == 8192 && used <= 16, $sformatf(
+                     "pages used %0d + free %0d + lost %0d after the run", used, free, lost));
+    env.check_counters();
+    adm.check_final();
+    env.finish();
+  end
+endmodule
