@@ -56,6 +56,37 @@ Unit tests
    * - ``*_random_init``
      - The unit or the top started from random register values.
 
+Admission control, ECC reporting and interrupts
+-----------------------------------------------
+
+These top-level tests check admission control, ECC reporting and the
+interrupt registers against the admission monitor described in
+``dv/tests/README.rst``. Each needs the units named in the table before it
+can pass, and stays on the known-issues list until then.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Units it needs
+   * - ``tb_top_adm_r2_*``
+     - Admission control with the slot condition, HOLD_LINKS, the admission
+       counters, the format-2 trailer
+   * - ``tb_top_adm_r3_hold``, ``tb_top_adm_dr3_*``, ``tb_top_adm_dr4_*``
+     - Admission control, the admission counters, the format-2 trailer
+   * - ``tb_top_adm_close_fill_*``
+     - Admission control with the forced close, the format-2 trailer
+   * - ``tb_top_adm_dr10_*``, ``tb_top_overload*``
+     - The admission counters and the format-2 trailer, and for the overload
+       runs admission control
+   * - ``tb_top_ecc``
+     - ECC reporting in the format-2 trailer (T2, T3, flags 6 and 7)
+   * - ``tb_top_irq``
+     - Interrupt causes 9 and 10
+   * - ``tb_top_reconfig``
+     - Draws uplink count and loss policy with every commit. Runs now
+
 Mutants
 -------
 
