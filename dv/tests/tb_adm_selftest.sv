@@ -1,0 +1,100 @@
+// Front-end hold reaction, checked without the design
+
+`timescale 1ps / 1ps
+
+module tb_adm_selftest;
+  import bw_tb_pkg::*;
+
+  // Run a front end through one hold episode and measure its reaction
+  task automatic hold_episode(bit ignore, bit worst_case, output int stop_ticks,
+                              output int unsigned idles_held, output int resume_ticks);
+    bw_fe_link fe;
+    tb_time_t now;
+    tb_time_t hold_from;
+    tb_time_t hold_to;
+    tb_time_t last_hit;
+    tb_time_t first_after;
+    bit have_after;
+    int unsigned seen_hits;
+    fe = new(0);
+    fe.source = new(1.0, 1.0, 0.0, 1.0, 1);
+    fe.keep_good_hits = 1;
+    fe.ignore_hold = ignore;
+    fe.hold_worst_case = worst_case;
+    fe.start(0);
+    hold_from = 200 + tb_range(0, 15);
+    hold_to = hold_from + 400;
+    idles_held = 0;
+    have_after = 0;
+    seen_hits = 0;
+    last_hit = 0;
+    for (now = 1; now < hold_to + 200; now++) begin
+      fe.tick(now, 15 * now, now >= hold_from && now < hold_to);
+
+      // Take the hits of closed frames and count idles sent while held
+      while (seen_hits < fe.good_time.size()) begin
+        tb_time_t value;
+        value = fe.good_time[seen_hits];
+        seen_hits++;
+        if (value < hold_to && value > last_hit) last_hit = value;
+        if (value >= hold_to && !have_after) begin
+          first_after = value;
+          have_after = 1;
+        end
+      end
+      foreach (fe.words[i])
+      if (fe.words[i].ctrl && fe.words[i].data[31:28] == 4'h5 && now >= hold_from + 80 &&
+          now < hold_to)
+        idles_held++;
+      fe.words.delete();
+    end
+    stop_ticks = int'(last_hit) - int'(hold_from);
+    resume_ticks = have_after ? int'(first_after) - int'(hold_to) : -1;
+  endtask
+
+  initial begin
+    int stop_ticks;
+    int resume_ticks;
+    int unsigned idles_held;
+    int worst;
+    int best;
+    real mean;
+
+    // Stop within 80 ticks at a random point, keep sending idles, resume
+    worst = -1;
+    best = 1000;
+    mean = 0;
+    for (int trial = 0; trial < 40; trial++) begin
+      hold_episode(0, 0, stop_ticks, idles_held, resume_ticks);
+      if (stop_ticks > worst) worst = stop_ticks;
+      if (stop_ticks < best) best = stop_ticks;
+      mean += stop_ticks / 40.0;
+      bw_report::check(stop_ticks < 80, $sformatf("hits went on %0d ticks after hold",
+                                                  stop_ticks));
+      bw_report::check(idles_held >= 10, $sformatf("%0d idles while held", idles_held));
+      bw_report::check(resume_ticks >= 0 && resume_ticks < 40, $sformatf(
+                       "hits resumed %0d ticks after hold fell", resume_ticks));
+    end
+    $display("Hold reaction: last hit %0d to %0d ticks after hold, mean %0.1f", best, worst, mean);
+    bw_report::check(worst >= 60 && best <= 20, "hold reaction delays are not spread over 80 ticks");
+
+    // React at the full 80 ticks in the worst case
+    hold_episode(0, 1, stop_ticks, idles_held, resume_ticks);
+    $display("Hold reaction, worst case: last hit %0d ticks after hold", stop_ticks);
+    bw_report::check(stop_ticks >= 78 && stop_ticks < 80, $sformatf(
+                     "worst-case reaction stopped hits after %0d ticks", stop_ticks));
+
+    // Ignore hold altogether
+    hold_episode(1, 0, stop_ticks, idles_held, resume_ticks);
+    $display("Hold ignored: last hit %0d ticks after hold rose", stop_ticks);
+    bw_report::check(stop_ticks >= 398, $sformatf("a front end ignoring hold stopped after %0d ticks",
+                                                  stop_ticks));
+
+    if (bw_report::errors == 0 && bw_report::checks > 0) begin
+      $display("tb_adm_selftest: %0d checks", bw_report::checks);
+      $display("TEST PASSED: tb_adm_selftest");
+      $finish;
+    end
+    $fatal(1, "tb_adm_selftest: %0d errors in %0d checks", bw_report::errors, bw_report::checks);
+  end
+endmodule
