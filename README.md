@@ -58,6 +58,7 @@ These work in this release and are covered by the tests named in
 | Peak buffer occupancy at full load | below 75% | 33.5% (2,741 pages) | `make full-load` |
 | Worst slice latency, all links live | window + 4 periods = 3,072 ticks | 2,555 ticks | `make full-load` |
 | Worst slice latency, one link silent | link timeout + 1 period = 8,256 ticks | 2,515 ticks (no timeout close in this release) | `make full-load` |
+| Slices truncated, 2 uplinks, bursty sources at 60% mean load, 1,000 slices | below 1 in 100 | 0 of 1,003 (peak 1,916 pages), measured before admission control is merged | `make overload` |
 | Mutants killed | 30, at most 2 waived | 24 killed, 3 proved equivalent, 2 waived, 1 open | `make mutants`, `make equiv` |
 
 The full-load run drives every link at about 0.97 PHY words per tick,
@@ -92,6 +93,7 @@ says which tool runs each step.
 | `make test-verilator-units` | The primitive tests under Verilator. |
 | `make test TESTS=regex` | Only the tests whose names match. |
 | `make full-load` | The two 300-slice full-load runs of `dv/tests/full_load.list`. |
+| `make overload` | The two 1,000-slice overload runs of `dv/tests/overload.list`, under TRUNCATE and HOLD. |
 | `make mutants` | Each row of `dv/mutants/mutants.tsv` applied to a copy of the RTL and run against its test. |
 | `make equiv` | The equivalence proofs of the surviving mutants that have one. |
 
