@@ -135,7 +135,7 @@ class bw_adm_monitor;
 
   // Page and slot bounds, one sample per tick
   protected int hits_scanned;
-  protected int unsigned link_hits[int][24];
+  protected int unsigned link_hits[longint];
   protected int unsigned slice_pages[int];
   protected longint unsigned release_due[int];
   protected bit released[int];
@@ -397,22 +397,20 @@ class bw_adm_monitor;
     while (hits_scanned < env.model.hits.size()) begin
       tb_hit_t hit;
       int k;
+      longint key;
       hit = env.model.hits[hits_scanned];
       hits_scanned++;
       k = hit.slice_index;
       if (hit.generation != env.model.generation || k < 0) continue;
       if (!env.model.in_mask(k, hit.link) || released.exists(k)) continue;
-      if (!link_hits.exists(k)) begin
-        int unsigned no_hits[24];
-        no_hits = '{default: 0};
-        link_hits[k] = no_hits;
-        slice_pages[k] = 0;
-      end
-      if (link_hits[k][hit.link] % 16 == 0) begin
+      key = 24 * longint'(k) + hit.link;
+      if (!slice_pages.exists(k)) slice_pages[k] = 0;
+      if (!link_hits.exists(key)) link_hits[key] = 0;
+      if (link_hits[key] % 16 == 0) begin
         slice_pages[k]++;
         pages_upper++;
       end
-      link_hits[k][hit.link]++;
+      link_hits[key]++;
     end
 
     // Release the pages of slices emitted long enough ago
@@ -421,7 +419,7 @@ class bw_adm_monitor;
       if (slice_pages.exists(k)) pages_upper -= slice_pages[k];
       released[k] = 1;
       release_due.delete(k);
-      link_hits.delete(k);
+      for (int l = 0; l < 24; l++) link_hits.delete(24 * longint'(k) + l);
       slice_pages.delete(k);
     end
     while (released.exists(oldest_unreleased)) oldest_unreleased++;
