@@ -118,7 +118,8 @@ Cases waiting for units not yet built
        XOFF for 300 us with slot 4 busy raises overload, and under TRUNCATE
        the waiting hits are counted and their slices flagged (R-2). A
        sustained overload under HOLD with two uplinks keeps every enabled
-       link held while closed slices drain (R-3).
+       link held while closed slices drain (R-3). The tests are written and
+       listed above as known issues.
    * - Trigger matcher
      - A trigger just after an epoch boundary whose later epoch has a
        larger ``before`` finds the old slice's hits (DR-7). A trigger window
@@ -128,4 +129,4 @@ Cases waiting for units not yet built
        after 48, against the uplink rate.
    * - Forced close
      - The buffer filling on the cycle a slice closes, with no closed slice
-       holding pages.
+       holding pages (``tb_top_adm_close_fill_*``, a known issue).
