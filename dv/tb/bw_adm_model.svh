@@ -375,11 +375,13 @@ class bw_adm_monitor;
     tb_time_t open_tick;
     tb_time_t start;
     longint ticks_ahead;
+    longint earliest;
     start = env.model.slice_start(k);
     ticks_ahead = longint'(set.window) * set.slice_ticks;
     open_tick = (start > tb_time_t'(ticks_ahead)) ? start - tb_time_t'(ticks_ahead) : 0;
     if (env.clock.now <= open_tick) return env.clock.cycle;
-    return env.clock.cycle - 15 * (env.clock.now - open_tick) - 2000;
+    earliest = longint'(env.clock.cycle) - 15 * longint'(env.clock.now - open_tick) - 2000;
+    return (earliest < 0) ? 0 : longint'(earliest);
   endfunction
 
   function int slots_used_upper();
