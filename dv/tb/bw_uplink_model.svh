@@ -113,6 +113,8 @@ class bw_scoreboard;
   bit check_latency;
   bit check_close_delay;
   int unsigned record_start_allowance_cycles = 500;
+  bit [7:0] unchecked_flags;
+  bit exempt[int];
   int unsigned records;
   int unsigned hit_items;
   int unsigned closes[bw_close_e];
@@ -150,6 +152,16 @@ class bw_scoreboard;
   endfunction
 
   // Check the reported close reason against the model's
+  // Record flag of a close reason, none for the watermark
+  protected function bit [7:0] reason_flag(bw_close_e reason);
+    case (reason)
+      CLOSE_DEPTH: return 8'h02;
+      CLOSE_FORCED: return 8'h04;
+      CLOSE_STOP: return 8'h08;
+      default: return 8'h00;
+    endcase
+  endfunction
+
   protected function void check_reason(bw_record record, bw_run_info run, int k, bit [7:0] flags);
     bw_close_e seen;
     bw_close_e expected;
@@ -161,6 +173,10 @@ class bw_scoreboard;
                      "slice %0d: flags %02h give more than one close reason", id, flags));
     if (seen == expected) return;
     if (seen == CLOSE_FORCED && allow_forced_close) return;
+
+    // A test may leave the depth, forced or stop flag unchecked
+    if ((|(reason_flag(seen) & unchecked_flags)) || (|(reason_flag(expected) & unchecked_flags)))
+      return;
     if (run.reason_either[k] && seen inside {CLOSE_WATERMARK, CLOSE_DEPTH} &&
         expected inside {CLOSE_WATERMARK, CLOSE_DEPTH})
       return;
@@ -259,6 +275,10 @@ class bw_scoreboard;
     run.seen[k] = 1;
     run.records++;
     set = model.set_of(k);
+    if (flags[0]) run.truncated[k] = 1;
+
+    // Leave records with injected errors to their own checker
+    if (exempt.exists(k)) return;
 
     // Compare the close reason and the dead links with the model
     if (!run.close_cycle.exists(k)) begin
@@ -283,7 +303,8 @@ class bw_scoreboard;
       run.truncated[k] = 1;
       if (!allow_truncation) fail(record, $sformatf("slice %0d is truncated", id));
     end
-    bw_report::check(flags[5:4] == 0, $sformatf("slice %0d: event flags in %02h", id, flags));
+    bw_report::check((flags[5:4] & ~unchecked_flags[5:4]) == 0, $sformatf(
+                     "slice %0d: event flags in %02h", id, flags));
     bw_report::check(epoch == 16'(model.epoch_of(k)), $sformatf(
                      "slice %0d: epoch %0d, expected %0d", id, epoch, model.epoch_of(k)));
     bw_report::check(start == model.slice_start(k), $sformatf(

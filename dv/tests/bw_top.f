@@ -25,3 +25,6 @@ tb_top_wm_dr2.sv
 tb_top_dead_start.sv
 tb_top_dead_midrun.sv
 tb_top_dr8.sv
+bw_adm_test.sv
+tb_top_admission.sv
+tb_top_irq.sv
