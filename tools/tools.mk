@@ -26,3 +26,14 @@ endef
 
 # Commands that make check-tools looks for on PATH
 PROPRIETARY_TOOLS = $(POPPY) $(GATESYN)
+
+# Synthesis for make synth, at the slow corner of the ASAP7 platform in $FLOW_HOME
+SYNTH_THREADS ?= $(shell nproc)
+
+# The exit status goes through a file because the log is also shown as it is written
+define synth_command
+rm -rf $(4) && mkdir -p $(4)
+{ $(GATESYN) tools/synth.tcl $(1) $(2) $(3) $(4) $(SYNTH_THREADS) 2>&1; echo $$? > $(4)/exit_status; } | tee $(4)/synth.log
+test "$$(cat $(4)/exit_status)" = 0 || { echo "synth: synthesis failed, see $(4)/synth.log"; exit 1; }
+python3 tools/synth_summary.py $(4) rtl $(1)
+endef
