@@ -7,6 +7,7 @@ BUILD_DIR := build
 
 RTL_LIST := rtl/bw_tsb.f
 SVA_LIST := rtl/bw_tsb_sva.f
+SDC := syn/bw_tsb_top.sdc
 MODEL_LIST := rtl/bw_sim_models.f
 MODEL_FILES := $(addprefix rtl/,$(shell grep -v '^\s*\(#\|$$\)' $(MODEL_LIST)))
 WAIVERS := lint/verilator.vlt
@@ -31,7 +32,7 @@ SIM_RUN = $(SIM_RUN_$(SIM))
 SIM_RANDOM_BUILD = $(SIM_RANDOM_BUILD_$(SIM))
 SIM_RANDOM_RUN = $(SIM_RANDOM_RUN_$(SIM))
 
-.PHONY: all check-tools lint lint-verilator lint-slang elab test test-verilator-units full-load mutants equiv clean
+.PHONY: all check-tools lint lint-verilator lint-slang elab synth test test-verilator-units full-load mutants equiv clean
 
 all: lint elab test
 
@@ -58,6 +59,11 @@ lint-slang:
 elab:
 	@echo "elab: synthesis lint of $(TOP)"
 	$(call elab_command,$(TOP),$(MODEL_FILES),$(RTL_LIST))
+
+synth:
+	@test -n "$$FLOW_HOME" || { echo "synth: FLOW_HOME must name the OpenROAD-flow-scripts folder"; exit 1; }
+	@echo "synth: $(TOP) at the slow corner into $(BUILD_DIR)/synth"
+	$(call synth_command,$(TOP),$(RTL_LIST),$(SDC),$(BUILD_DIR)/synth)
 
 test:
 	@test -n '$(SIM_RUN)' || { echo "test: unknown simulator '$(SIM)'"; exit 1; }
