@@ -40,15 +40,19 @@ module bw_buffer_mgr_bank
 
   localparam int unsigned DescW = $bits(page_desc_t);
 
-  logic [RowDataW-1:0] ram_data_s2;
-  logic [DescCodewordW-1:0] ram_desc_s2;
+  logic access_en_s2;
+  logic access_data_we_s2;
+  logic access_desc_we_s2;
+  logic [RowW-1:0] access_row_s2;
+  logic [RowDataW-1:0] access_data_s2;
+  logic [DescCodewordW-1:0] access_desc_s2;
   logic tag_valid_s2;
   logic tag_chase_s2;
   logic [1:0] tag_index_s2;
   page_t tag_page_s2;
 
-  logic [RowDataW-1:0] raw_data_s3;
-  logic [DescCodewordW-1:0] raw_desc_s3;
+  logic [RowDataW-1:0] ram_data_s3;
+  logic [DescCodewordW-1:0] ram_desc_s3;
   logic tag_valid_s3;
   logic tag_chase_s3;
   logic [1:0] tag_index_s3;
@@ -61,6 +65,40 @@ module bw_buffer_mgr_bank
   logic desc_single_s3;
   logic desc_double_s3;
 
+  // Register the access in front of the macros. The arbiter and row mux leave no time for the
+  // fan-out to 16 macros in the grant cycle, so the decode moves onto the RAM output stage to
+  // keep the read latency.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      access_en_s2 <= 1'b0;
+      access_data_we_s2 <= 1'b0;
+      access_desc_we_s2 <= 1'b0;
+      tag_valid_s2 <= 1'b0;
+    end else begin
+      access_en_s2 <= access_en_s1;
+      access_data_we_s2 <= access_en_s1 && access_data_we_s1;
+      access_desc_we_s2 <= access_en_s1 && access_desc_we_s1;
+      tag_valid_s2 <= tag_valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (access_en_s1) begin
+      access_row_s2 <= access_row_s1;
+    end
+    if (access_data_we_s1) begin
+      access_data_s2 <= access_data_s1;
+    end
+    if (access_desc_we_s1) begin
+      access_desc_s2 <= access_desc_s1;
+    end
+    if (tag_valid_s1) begin
+      tag_chase_s2 <= tag_chase_s1;
+      tag_index_s2 <= tag_index_s1;
+      tag_page_s2  <= tag_page_s1;
+    end
+  end
+
   // Data and descriptor RAMs share address and enable
   bw_ram_1p #(
       .DEPTH(RowsPerBank),
@@ -68,11 +106,11 @@ module bw_buffer_mgr_bank
   ) u_data_ram (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (access_en_s1),
-      .we   (access_data_we_s1),
-      .addr (access_row_s1),
-      .wdata(access_data_s1),
-      .rdata(ram_data_s2)
+      .en   (access_en_s2),
+      .we   (access_data_we_s2),
+      .addr (access_row_s2),
+      .wdata(access_data_s2),
+      .rdata(ram_data_s3)
   );
 
   bw_ram_1p #(
@@ -81,39 +119,26 @@ module bw_buffer_mgr_bank
   ) u_desc_ram (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (access_en_s1),
-      .we   (access_desc_we_s1),
-      .addr (access_row_s1),
-      .wdata(access_desc_s1),
-      .rdata(ram_desc_s2)
+      .en   (access_en_s2),
+      .we   (access_desc_we_s2),
+      .addr (access_row_s2),
+      .wdata(access_desc_s2),
+      .rdata(ram_desc_s3)
   );
 
   // Carry the read tag alongside the RAM
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_valid_s2  <= 1'b0;
       tag_valid_s3  <= 1'b0;
       read_valid_s4 <= 1'b0;
     end else begin
-      tag_valid_s2  <= tag_valid_s1;
       tag_valid_s3  <= tag_valid_s2;
       read_valid_s4 <= tag_valid_s3;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (tag_valid_s1) begin
-      tag_chase_s2 <= tag_chase_s1;
-      tag_index_s2 <= tag_index_s1;
-      tag_page_s2  <= tag_page_s1;
-    end
-  end
-
-  // Register the raw read words
-  always_ff @(posedge clk) begin
     if (tag_valid_s2) begin
-      raw_data_s3  <= ram_data_s2;
-      raw_desc_s3  <= ram_desc_s2;
       tag_chase_s3 <= tag_chase_s2;
       tag_index_s3 <= tag_index_s2;
       tag_page_s3  <= tag_page_s2;
@@ -123,7 +148,7 @@ module bw_buffer_mgr_bank
   // Correct the hit codewords
   for (genvar codeword = 0; codeword < CodewordsPerPage; codeword++) begin : g_data_dec
     bw_secded64_dec u_dec (
-        .codeword_in (raw_data_s3[codeword*DataCodewordW+:DataCodewordW]),
+        .codeword_in (ram_data_s3[codeword*DataCodewordW+:DataCodewordW]),
         .data_out    (fixed_data_s3[codeword*64+:64]),
         .single_error(data_single_s3[codeword]),
         .double_error(data_double_s3[codeword]),
@@ -133,7 +158,7 @@ module bw_buffer_mgr_bank
 
   // Correct the page descriptor
   bw_secded32_dec u_desc_dec (
-      .codeword_in (raw_desc_s3),
+      .codeword_in (ram_desc_s3),
       .data_out    (fixed_desc_s3),
       .single_error(desc_single_s3),
       .double_error(desc_double_s3),
