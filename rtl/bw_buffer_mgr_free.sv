@@ -111,6 +111,7 @@ module bw_buffer_mgr_free
   logic [PushSources-1:0][PushCountW-1:0] push_offset;
   logic [PushCountW-1:0] push_count;
   logic [1:0] pop_count;
+  logic [QueueCountW-1:0] queue_pushed;
 
   logic [SumW-1:0] abandon_pages;
   page_count_t poison_pages;
@@ -238,6 +239,9 @@ module bw_buffer_mgr_free
 
   assign pop_count = {1'b0, pa_bm_page_take[0]} + {1'b0, pa_bm_page_take[1]};
 
+  // Add the pushes first and let the takes, which arrive late, pick the result
+  assign queue_pushed = queue_count_q + QueueCountW'(push_count);
+
   // Write the ready queue
   always_ff @(posedge clk) begin
     for (int source = 0; source < PushSources; source++) begin
@@ -255,7 +259,13 @@ module bw_buffer_mgr_free
     end else begin
       queue_read_q  <= queue_read_q + QueueW'(pop_count);
       queue_write_q <= queue_write_q + QueueW'(push_count);
-      queue_count_q <= queue_count_q + QueueCountW'(push_count) - QueueCountW'(pop_count);
+      if (pa_bm_page_take == 2'b11) begin
+        queue_count_q <= queue_pushed - QueueCountW'(2);
+      end else if (pa_bm_page_take != 2'b00) begin
+        queue_count_q <= queue_pushed - QueueCountW'(1);
+      end else begin
+        queue_count_q <= queue_pushed;
+      end
     end
   end
 
