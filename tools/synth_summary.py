@@ -87,6 +87,7 @@ def parse_groups(folder):
 def parse_paths(folder):
     paths = []
     current = None
+    port_line = re.compile(r"\s*-?[0-9.]+\s+-?[0-9.]+\s+[v^]\s+\d+\s+[0-9.]+\s+[0-9.]+\s+\S+ \(port\) \S+")
     cell_line = re.compile(r"\s*-?[0-9.]+\s+-?[0-9.]+\s+[v^]\s+\d+\s+[0-9.]+\s+[0-9.]+\s+(\S+ -> \S+)\s+\((\S+)\)\s+\S+")
     for line in read_report(folder, "failing_paths.rpt"):
         if line.startswith("Endpoint "):
@@ -103,6 +104,10 @@ def parse_paths(folder):
                 raise ReportError(f"failing_paths.rpt: cannot parse: {line}")
             current["start"] = match.group(1)
         elif re.match(r"\s+delay\s+time\s+fanout", line):
+            continue
+        elif re.fullmatch(r"\s*-?[0-9.]+\s+-?[0-9.]+\s+input delay and latency", line):
+            continue
+        elif port_line.fullmatch(line):
             continue
         elif re.search(r"\s(arrival at|required|slack)\b", line):
             if "slack" in line and not re.fullmatch(r"\s*-?[0-9.]+\s+slack \((violated|met)\)", line):
