@@ -162,7 +162,9 @@ reset. Chases walk the lists into a 16-entry ready queue that hands out two
 page numbers per cycle. A list has one owner at a time: a release splices a
 chain onto a list that no chase is reading, and keeps the list until its
 tail write has reached the bank. Each bank arbitrates round-robin between
-page writes, lane reads, chases and release writes.
+page writes, lane reads, chases and release writes. The granted access is
+registered in front of the macros, and the SECDED decode works on the RAM
+output in the stage after it, so a read returns four cycles after its grant.
 
 The chain descriptor RAM holds head, tail, page count and hit count for each
 slot and link (768 entries). Page writes, chain descriptor writes and flush
