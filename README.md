@@ -65,6 +65,30 @@ close to the one word per tick the link carries. With a header and trailer
 around every 16 hits that is about 0.84 hits per tick, so the measured occupancy lies below the specification's
 estimate of about 47%, which assumes one hit per tick.
 
+### Synthesis
+
+`make synth` synthesizes the whole `bw_tsb_top` for ASAP7 at the slow
+corner (RVT cells, SS libraries) against the 600 MHz clock of
+`syn/bw_tsb_top.sdc`. The page banks and the chain descriptor RAM are
+mapped to the PDK's `fakeram7_2048x39` and `fakeram7_256x32` macros through
+`bw_ram_1p`, and the macros are timed from their Liberty models. The netlist
+slack is timed with ideal clocks, wire loads by fan-out and no buffering,
+so nets that drive many macro pins or wide enables are timed unbuffered.
+The layout estimate times the same netlist with the buffers, clock tree and
+wires that place and route are expected to add. Neither is a sign-off
+figure.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Cells (flops) | none | 567,195 (142,709) | `make synth` |
+| Cell area | none | 301,839 um² | `make synth` |
+| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -199 ps | `make synth` |
+| Total negative setup slack, netlist | 0 ps | -413,847 ps | `make synth` |
+| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | -70 ps | `make synth` |
+| Failing path groups | 0 | 14 | `make synth` |
+
+The paths that still fail are listed in the known issues.
+
 ## Mutants
 
 `dv/mutants/mutants.tsv` holds 30 one-line faults drawn across the units,
@@ -94,6 +118,7 @@ says which tool runs each step.
 | `make full-load` | The two 300-slice full-load runs of `dv/tests/full_load.list`. |
 | `make mutants` | Each row of `dv/mutants/mutants.tsv` applied to a copy of the RTL and run against its test. |
 | `make equiv` | The equivalence proofs of the surviving mutants that have one. |
+| `make synth` | Synthesis of `bw_tsb_top` at the slow corner of ASAP7 into `build/synth/`. It prints cells, area, worst setup slack and the failing paths by module, and fails if synthesis or a report fails. `FLOW_HOME` must name the OpenROAD-flow-scripts folder that holds the ASAP7 platform. |
 
 The runner prints a line as each test starts and finishes, and ends with
 `N passed, N failed`. Logs are in `build/test/<name>/`. A test passes only
@@ -151,6 +176,31 @@ all of them.
 - The slice-table stub in `tb_config` drives its status from two
   processes, which Verilator reports as a multiple driver. It is in the
   testbench only.
-- Coverage, formal proofs, synthesis and place and route targets are not
+- Synthesis misses the 600 MHz clock at the slow corner. These path groups
+  fail in `make synth` on the netlist, each given with its worst slack. The
+  slacks move by up to about 200 ps from one RTL change to the next, because
+  synthesis trades spare time for area over the whole design.
+  - In page assembly, the hits into the staging pages (`words_q`, -172 ps),
+    the write queue entries (`u_wrq.entry_q`, -109 ps, and `u_wrq.count_q`,
+    -6 ps) and the input ready flag (`ready_q`, -66 ps). Each runs in one
+    cycle from the close walk or a router item through the per-link state
+    mux, the page and truncation decisions of both lanes and the queue
+    offsets. Per-link state has to be read and written in different stages,
+    with a bypass, to meet the clock.
+  - In the monitor, the per-link increments (`incs_s2`, -199 ps) and the
+    counter add (`counters_q`, -54 ps).
+  - In the formatter lanes, the CRC-32 of one beat (`u_emit.crc_q`,
+    -110 ps) and the beat build from the block buffer count
+    (`u_emit.beat_s1`, -3 ps).
+  - In the receiver buffers, the visible count after a trailer check
+    (`u_fifo.visible_count_q`, -68 ps).
+  - In the configuration unit, the commit target and validation start
+    decoded from the APB request (`snap_target_q`, -35 ps, and
+    `u_validate.step_q`, -32 ps).
+  - In the local time, the path from the TIME timestamp port into the
+    difference from local time (`time_diff_s1`, -26 ps).
+  - In the receivers, the frame time increment (`frame_high_inc_q`, -22 ps).
+  - In the slice table, the latency end time (`u_latency.end_s2`, -2 ps).
+- Coverage, formal proofs and place and route targets are not
   built yet. Unit and top-level tests were built and run under Verilator by
   hand, but CI runs only the primitive tests under it.
