@@ -20,34 +20,50 @@ module bw_rr_arb2 #(
 
   logic [IndexW-1:0] pointer_q;
   logic [N-1:0] at_or_after_pointer;
-  logic [N-1:0] req_rest;
+  logic [N-1:0] req_upper;
+  logic [N-1:0] req_lower;
+  logic [N-1:0] upper_first;
+  logic [N-1:0] upper_second;
+  logic [N-1:0] lower_first;
+  logic [N-1:0] lower_second;
+  logic upper_any;
+  logic upper_two;
+  logic lower_any;
+  logic lower_two;
+  logic [N-1:0] grant0_onehot;
+  logic [N-1:0] grant1_onehot;
   logic [IndexW-1:0] last_index;
 
-  // Find the first requester at or after the pointer, wrapping round
-  function automatic logic [IndexW:0] first_from(input logic [N-1:0] requests,
-                                                 input logic [N-1:0] upper_mask);
-    logic [N-1:0] upper;
-    logic found;
-    logic upper_found;
-    logic [IndexW-1:0] index;
-    logic [IndexW-1:0] upper_index;
+  // Mark the first and second requesters of a vector, in ascending order
+  function automatic logic [2*N+1:0] first_two(input logic [N-1:0] requests);
+    logic [N-1:0] first;
+    logic [N-1:0] second;
+    logic seen_one;
+    logic seen_two;
 
-    upper = requests & upper_mask;
-    found = 1'b0;
-    upper_found = 1'b0;
-    index = '0;
-    upper_index = '0;
+    first = '0;
+    second = '0;
+    seen_one = 1'b0;
+    seen_two = 1'b0;
     for (int unsigned position = 0; position < N; position++) begin
-      if (requests[position] && !found) begin
-        found = 1'b1;
-        index = IndexW'(position);
-      end
-      if (upper[position] && !upper_found) begin
-        upper_found = 1'b1;
-        upper_index = IndexW'(position);
+      first[position] = requests[position] && !seen_one;
+      second[position] = requests[position] && seen_one && !seen_two;
+      seen_two = seen_two || (requests[position] && seen_one);
+      seen_one = seen_one || requests[position];
+    end
+    return {seen_one, seen_two, first, second};
+  endfunction
+
+  // Turn a one-hot vector into its index
+  function automatic logic [IndexW-1:0] index_of(input logic [N-1:0] onehot);
+    logic [IndexW-1:0] index;
+    index = '0;
+    for (int unsigned position = 0; position < N; position++) begin
+      if (onehot[position]) begin
+        index = index | IndexW'(position);
       end
     end
-    return {found, upper_found ? upper_index : index};
+    return index;
   endfunction
 
   always_comb begin
@@ -56,15 +72,31 @@ module bw_rr_arb2 #(
     end
   end
 
-  // Pick two grants
-  assign {grant0_valid, grant0_index} = first_from(req, at_or_after_pointer);
+  // Search the part at or after the pointer and the part below it side by side, so the second
+  // grant does not wait for the first
+  assign req_upper = req & at_or_after_pointer;
+  assign req_lower = req & ~at_or_after_pointer;
+  assign {upper_any, upper_two, upper_first, upper_second} = first_two(req_upper);
+  assign {lower_any, lower_two, lower_first, lower_second} = first_two(req_lower);
 
+  // Pick two grants in wrapped order
   always_comb begin
-    req_rest = req;
-    req_rest[grant0_index] = 1'b0;
+    if (upper_two) begin
+      grant0_onehot = upper_first;
+      grant1_onehot = upper_second;
+    end else if (upper_any) begin
+      grant0_onehot = upper_first;
+      grant1_onehot = lower_first;
+    end else begin
+      grant0_onehot = lower_first;
+      grant1_onehot = lower_second;
+    end
   end
 
-  assign {grant1_valid, grant1_index} = first_from(req_rest, at_or_after_pointer);
+  assign grant0_valid = upper_any || lower_any;
+  assign grant1_valid = upper_two || (upper_any && lower_any) || lower_two;
+  assign grant0_index = index_of(grant0_onehot);
+  assign grant1_index = index_of(grant1_onehot);
 
   // Move the pointer past the last grant taken
   assign last_index = grant1_valid ? grant1_index : grant0_index;
