@@ -80,11 +80,11 @@ figure.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cells (flops) | none | 567,195 (142,709) | `make synth` |
-| Cell area | none | 301,839 um² | `make synth` |
-| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -199 ps | `make synth` |
-| Total negative setup slack, netlist | 0 ps | -413,847 ps | `make synth` |
-| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | -70 ps | `make synth` |
+| Cells (flops) | none | 566,533 (142,709) | `make synth` |
+| Cell area | none | 301,747 um² | `make synth` |
+| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -183 ps | `make synth` |
+| Total negative setup slack, netlist | 0 ps | -50,273 ps | `make synth` |
+| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | -58 ps | `make synth` |
 | Failing path groups | 0 | 14 | `make synth` |
 
 The paths that still fail are listed in the known issues.
@@ -180,27 +180,23 @@ all of them.
   fail in `make synth` on the netlist, each given with its worst slack. The
   slacks move by up to about 200 ps from one RTL change to the next, because
   synthesis trades spare time for area over the whole design.
-  - In page assembly, the hits into the staging pages (`words_q`, -172 ps),
-    the write queue entries (`u_wrq.entry_q`, -109 ps, and `u_wrq.count_q`,
-    -6 ps) and the input ready flag (`ready_q`, -66 ps). Each runs in one
-    cycle from the close walk or a router item through the per-link state
-    mux, the page and truncation decisions of both lanes and the queue
-    offsets. Per-link state has to be read and written in different stages,
-    with a bypass, to meet the clock.
-  - In the monitor, the per-link increments (`incs_s2`, -199 ps) and the
-    counter add (`counters_q`, -54 ps).
-  - In the formatter lanes, the CRC-32 of one beat (`u_emit.crc_q`,
-    -110 ps) and the beat build from the block buffer count
-    (`u_emit.beat_s1`, -3 ps).
+  - In the monitor, the per-link increments (`incs_s2`, -183 ps) and the
+    counter add (`counters_q`, -53 ps).
   - In the receiver buffers, the visible count after a trailer check
-    (`u_fifo.visible_count_q`, -68 ps).
-  - In the configuration unit, the commit target and validation start
-    decoded from the APB request (`snap_target_q`, -35 ps, and
-    `u_validate.step_q`, -32 ps).
-  - In the local time, the path from the TIME timestamp port into the
-    difference from local time (`time_diff_s1`, -26 ps).
-  - In the receivers, the frame time increment (`frame_high_inc_q`, -22 ps).
-  - In the slice table, the latency end time (`u_latency.end_s2`, -2 ps).
+    (`u_fifo.visible_count_q`, -82 ps).
+  - In page assembly, the chain state (`chain_q`, -80 ps), the hits into the
+    staging pages (`words_q`, -74 ps) and the write queue entries
+    (`u_wrq.entry_q`, -60 ps). Each runs in one cycle from the close walk or
+    a router item through the per-link state mux, the page and truncation
+    decisions of both lanes and the queue offsets. Per-link state has to be
+    read and written in different stages, with a bypass, to meet the clock.
+  - In the free lists, the free and lost page counts after chase results
+    (`u_free.free_q`, -75 ps, and `u_free.lost_q`, -4 ps).
+  - In the formatter lanes, the CRC-32 of one beat (`u_emit.crc_q`, -68 ps)
+    and the beat build from the block buffer (`u_emit.beat_s1`, -28 ps).
+  - In validation, the held-slice count (`remain_q`, -59 ps) and the
+    shift-and-add products (`acc_q`, -41 ps, `headroom_q`, -30 ps, and
+    `window_pages_q`, -29 ps).
 - Coverage, formal proofs and place and route targets are not
   built yet. Unit and top-level tests were built and run under Verilator by
   hand, but CI runs only the primitive tests under it.
