@@ -66,6 +66,30 @@ close to the one word per tick the link carries. With a header and trailer
 around every 16 hits that is about 0.84 hits per tick, so the measured occupancy lies below the specification's
 estimate of about 47%, which assumes one hit per tick.
 
+### Synthesis
+
+`make synth` synthesizes the whole `bw_tsb_top` for ASAP7 at the slow
+corner (RVT cells, SS libraries) against the 600 MHz clock of
+`syn/bw_tsb_top.sdc`. The page banks and the chain descriptor RAM are
+mapped to the PDK's `fakeram7_2048x39` and `fakeram7_256x32` macros through
+`bw_ram_1p`, and the macros are timed from their Liberty models. The netlist
+slack is timed with ideal clocks, wire loads by fan-out and no buffering,
+so nets that drive many macro pins or wide enables are timed unbuffered.
+The layout estimate times the same netlist with the buffers, clock tree and
+wires that place and route are expected to add. Neither is a sign-off
+figure.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Cells (flops) | none | 566,533 (142,709) | `make synth` |
+| Cell area | none | 301,747 um² | `make synth` |
+| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -183 ps | `make synth` |
+| Total negative setup slack, netlist | 0 ps | -50,273 ps | `make synth` |
+| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | -58 ps | `make synth` |
+| Failing path groups | 0 | 14 | `make synth` |
+
+The paths that still fail are listed in the known issues.
+
 ## Mutants
 
 `dv/mutants/mutants.tsv` holds 30 one-line faults drawn across the units,
@@ -96,6 +120,7 @@ says which tool runs each step.
 | `make overload` | The two 1,000-slice overload runs of `dv/tests/overload.list`, under TRUNCATE and HOLD. |
 | `make mutants` | Each row of `dv/mutants/mutants.tsv` applied to a copy of the RTL and run against its test. |
 | `make equiv` | The equivalence proofs of the surviving mutants that have one. |
+| `make synth` | Synthesis of `bw_tsb_top` at the slow corner of ASAP7 into `build/synth/`. It prints cells, area, worst setup slack and the failing paths by module, and fails if synthesis or a report fails. `FLOW_HOME` must name the OpenROAD-flow-scripts folder that holds the ASAP7 platform. |
 
 The runner prints a line as each test starts and finishes, and ends with
 `N passed, N failed`. Logs are in `build/test/<name>/`. A test passes only
@@ -147,6 +172,27 @@ all of them.
   cycles after each window event, which relies on the router updating that
   request within 8 cycles (it needs about 3). No fault was found in it, but
   a handshake would not depend on the router's latency.
-- Coverage, formal proofs, synthesis and place and route targets are not
+- Synthesis misses the 600 MHz clock at the slow corner. These path groups
+  fail in `make synth` on the netlist, each given with its worst slack. The
+  slacks move by up to about 200 ps from one RTL change to the next, because
+  synthesis trades spare time for area over the whole design.
+  - In the monitor, the per-link increments (`incs_s2`, -183 ps) and the
+    counter add (`counters_q`, -53 ps).
+  - In the receiver buffers, the visible count after a trailer check
+    (`u_fifo.visible_count_q`, -82 ps).
+  - In page assembly, the chain state (`chain_q`, -80 ps), the hits into the
+    staging pages (`words_q`, -74 ps) and the write queue entries
+    (`u_wrq.entry_q`, -60 ps). Each runs in one cycle from the close walk or
+    a router item through the per-link state mux, the page and truncation
+    decisions of both lanes and the queue offsets. Per-link state has to be
+    read and written in different stages, with a bypass, to meet the clock.
+  - In the free lists, the free and lost page counts after chase results
+    (`u_free.free_q`, -75 ps, and `u_free.lost_q`, -4 ps).
+  - In the formatter lanes, the CRC-32 of one beat (`u_emit.crc_q`, -68 ps)
+    and the beat build from the block buffer (`u_emit.beat_s1`, -28 ps).
+  - In validation, the held-slice count (`remain_q`, -59 ps) and the
+    shift-and-add products (`acc_q`, -41 ps, `headroom_q`, -30 ps, and
+    `window_pages_q`, -29 ps).
+- Coverage, formal proofs and place and route targets are not
   built yet. Unit and top-level tests were built and run under Verilator by
   hand, but CI runs only the primitive tests under it.
