@@ -5,9 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in
 it. They worked concrete cases through it and reported only faults they
 could show. A second reading of the plan against the requirements added the
 R cases. Each row gives the failing case, its severity, the fix taken into
-the design, and the test or run that covers it. Where the unit concerned is
-not built yet, the rule is in the specification and the case is in the test
-plan, and the row says so.
+the design, and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -35,7 +33,9 @@ plan, and the row says so.
      - The router passes full 48-bit times and every unit subtracts its own
        base.
      - ``tb_router``, hits of one link straddling a close over 13 gaps,
-       and ``tb_watermark``, a base move in the same cycle as a link update
+       ``tb_watermark``, a base move in the same cycle as a link update, and
+       ``tb_top_wm_dr2``, the slowest link's hits straddling a watermark
+       close a few cycles apart with no stale hit
    * - DR-3
      - Under HOLD the open window alone stays above LOW, held links cannot
        advance, nothing closes and hold never clears.
@@ -84,14 +84,18 @@ plan, and the row says so.
        pushes the window over the threshold.
      - Medium
      - Validation counts every link in the staged mask.
-     - ``tb_config`` (the link count comes from the staged mask)
+     - ``tb_config`` (the link count comes from the staged mask) and
+       ``tb_top_dr8``, a dead link in the staged mask at the limit, refused
+       with WINDOW_PAGES
    * - DR-9
      - A full 256-tick slice needs 3.0 periods on one uplink, so a slice that
        waited the whole link timeout cannot leave within one more period.
      - High
      - Figure corrected, target kept as written.
-     - ``tb_top_full_load_silent`` measures the clause without timeout
-       closes, which wait for the watermark tracker
+     - ``tb_top_full_load_silent_t24k`` and ``tb_top_full_load_silent``
+       measure the clause under watermark closure with one link silent, at
+       the smallest link timeout and at 8,000 ticks (``make full-load``).
+       The miss is a known issue
    * - DR-10
      - The buffer budget ignored slices under emission.
      - Medium
@@ -112,7 +116,7 @@ plan, and the row says so.
      - The slice table was counted as a small array.
      - Low
      - It is about 9.3 kbit of flops.
-     - None yet. Synthesis has not been run from the repository
+     - ``make synth`` reports the flops of the whole design
    * - R-1
      - Extension against the oldest open slice goes wrong by 2^24 ticks
        after the window stands still for 0.21 s.
