@@ -110,6 +110,8 @@ class bw_scoreboard;
   bit allow_truncation;
   bit allow_forced_close;
   bit allow_ecc_errors;
+  bit [23:0] injected_corrected[int];
+  bit [23:0] injected_uncorrectable[int];
   bit check_latency;
   bit check_close_delay;
   int unsigned record_start_allowance_cycles = 500;
@@ -205,6 +207,8 @@ class bw_scoreboard;
     bit [23:0] dead_mask;
     bit [23:0] uncorrectable;
     bit [23:0] corrected;
+    bit [23:0] expected_uncorrectable;
+    bit [23:0] expected_corrected;
     int blocks;
     int total_hits;
     tb_time_t start;
@@ -341,13 +345,19 @@ class bw_scoreboard;
         uncorrectable,
         corrected
         ));
-    if (!allow_ecc_errors)
-      bw_report::check(uncorrectable == 0 && corrected == 0, $sformatf(
-                       "slice %0d: ECC errors reported (T2 %06h, T3 %06h) with none injected",
-                       id,
-                       uncorrectable,
-                       corrected
-                       ));
+    if (!allow_ecc_errors) begin
+      expected_uncorrectable = injected_uncorrectable.exists(k) ? injected_uncorrectable[k] : '0;
+      expected_corrected = injected_corrected.exists(k) ? injected_corrected[k] : '0;
+      bw_report::check(
+          uncorrectable == expected_uncorrectable && corrected == expected_corrected, $sformatf(
+          "slice %0d: ECC errors reported (T2 %06h, T3 %06h), injected %06h and %06h",
+          id,
+          uncorrectable,
+          corrected,
+          expected_uncorrectable,
+          expected_corrected
+          ));
+    end
 
     // Walk the link blocks
     position = 8;

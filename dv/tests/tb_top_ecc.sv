@@ -212,6 +212,7 @@ module tb_top_ecc;
 
     // Correct one bit in a hit data word
     burst(5, 2, pages);
+    env.scoreboard.injected_corrected[2] = 24'h00_0020;
     bw_adm_ram::flip(pages[0], 0, 0, 5);
     emit(2, record);
     check_flags(record, 8'h40, 24'h0, 24'h00_0020);
@@ -243,6 +244,7 @@ module tb_top_ecc;
     // Correct one bit in the head page's descriptor. A free-list chase may
     // read it again once the chain is released, so one more count is allowed.
     burst(5, 14, pages);
+    env.scoreboard.injected_corrected[14] = 24'h00_0020;
     page_c = pages[0];
     bw_adm_ram::flip(page_c, 1, 0, 3);
     emit(14, record);
