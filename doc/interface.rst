@@ -443,6 +443,48 @@ state uses about 47% of the pages: the open window holds about 37.5%, and
 slices being emitted and the 40 us link skew add the rest. ``STAGE_HIGH`` can
 be set above that figure.
 
+Memory errors
+~~~~~~~~~~~~~
+
+Each page holds its 16 hits as eight 64-bit words and its page descriptor
+(next page, hit count, first tick) as a 32-bit word, and every word is
+stored with a SECDED code. A page is written whole, descriptor included,
+when its hits are stored. A release later rewrites only the descriptor of
+the chain's last page. The per-link chain descriptors of a slice (head,
+tail, page and hit count) are held without a code, so an error in one goes
+undetected.
+
+The block checks a page's words in two kinds of read:
+
+* The formatter reads every word of each page it reads for a record. These
+  include the words past the last hit of a block's last page and, for an
+  event, the page past the window at which a chain walk stops.
+* The free list reads the descriptor of each released page before it hands
+  the page out again. The hit words are not checked in this read.
+
+A corrected word is used as corrected but is not written back. A single-bit
+error therefore stays in the RAM until the page is written again, and each
+read in between corrects it and counts it again. For example, a corrected
+descriptor error that a record reported counts once more in ECC_CORRECTED
+when the free list reads that descriptor, unless the page was the chain's
+last page, whose descriptor the release rewrote. The free list reads it some
+time after the release, once the page reaches the head of its list, so you
+cannot tell in advance whether a register read comes before or after it.
+
+Each read adds at most one to ECC_CORRECTED and at most one to
+ECC_UNCORRECTABLE, however many of its words had errors, sets ECC_LAST_PAGE
+to its page and raises interrupt cause 3, 4 or both. A read with both a
+corrected and an uncorrectable word counts in both. Reads of several banks
+can find errors in the same cycle, and then every one is counted and
+ECC_LAST_PAGE ends on one of them that the block chooses.
+
+A record reports only the errors of the reads made for it (T2, T3 and record
+flags 6 and 7), so a record whose pages hold no error has none of these set.
+A link's chain whose page descriptor was uncorrectable in a record read is
+never returned to the free lists, and its pages are counted in PAGES_LOST.
+An uncorrectable descriptor met by the free list ends that list, and the
+pages still on it are counted in PAGES_LOST.
+
 Admission control
 ~~~~~~~~~~~~~~~~~
 
@@ -768,10 +810,9 @@ follows it if needed.
    * - Item
      - Fields
    * - Control
-     - [31:28] = 0xC, [27] zero, [26] the link's chain descriptor was
-       uncorrectable, [25] the block met an uncorrectable error in a page,
-       [24] link dead at close, [23:21] zero, [20:16] link, [15:0] hit
-       items in the block.
+     - [31:28] = 0xC, [27:26] zero, [25] the block met an uncorrectable
+       error in a page, [24] link dead at close, [23:21] zero, [20:16]
+       link, [15:0] hit items in the block.
    * - Hit
      - [31] = 0, [30:19] tick relative to the slice start (for an event,
        relative to the window start), [18:0] pixel payload.
@@ -790,9 +831,9 @@ cannot be followed, so the remaining hit positions of the block are filled
 with pad items and the block keeps the length its control item announced.
 Hit data with an uncorrectable codeword is sent as read. Either error sets
 the link's bit in T2 and record flag 7. A corrected error sets the link's
-bit in T3 and record flag 6. Bits 25 and 26 of a slice record's control
-item are always zero, since the control item leaves first. In an event
-record they report the block's errors directly.
+bit in T3 and record flag 6. Bit 25 of a slice record's control item is
+always zero, since the control item leaves first. In an event record it
+reports the block's uncorrectable errors directly.
 
 .. list-table:: Record flags (H4 and T0 bits [7:0])
    :header-rows: 1

@@ -186,9 +186,10 @@ registered in front of the macros, and the SECDED decode works on the RAM
 output in the stage after it, so a read returns four cycles after its grant.
 
 The chain descriptor RAM holds head, tail, page count and hit count for each
-slot and link (768 entries). Page writes, chain descriptor writes and flush
-tokens share one ordered write path, so a flush completes only after every
-write of its slice has landed.
+slot and link (768 entries) without a code, so the formatter never sees an
+uncorrectable chain descriptor in the block. Page writes, chain descriptor
+writes and flush tokens share one ordered write path, so a flush completes
+only after every write of its slice has landed.
 
 Slice table
 ~~~~~~~~~~~

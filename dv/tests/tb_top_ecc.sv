@@ -239,7 +239,7 @@ module tb_top_ecc;
     check_flags(record, 8'h80, 24'h00_0200, 24'h0);
     check_damaged_block(record, 10, 9, 1, 1);
     uncorrectable++;
-    check_registers("descriptor, two bits", 2, 3, pages[1], 32'h90);
+    check_registers("descriptor, two bits", 3, 3, pages[1], 32'h90);
 
     // Correct one bit in the head page's descriptor. A free-list chase may
     // read it again once the chain is released, so one more count is allowed.
@@ -250,7 +250,7 @@ module tb_top_ecc;
     emit(14, record);
     check_flags(record, 8'h40, 24'h0, 24'h00_0020);
     corrected++;
-    check_registers("descriptor, one bit", 2, 3, page_c, 32'h08, 1);
+    check_registers("descriptor, one bit", 3, 3, page_c, 32'h08, 1);
 
     // A clean slice afterwards carries no error flags
     burst(5, 18, pages);
