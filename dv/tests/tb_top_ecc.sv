@@ -212,6 +212,7 @@ module tb_top_ecc;
 
     // Correct one bit in a hit data word
     burst(5, 2, pages);
+    env.scoreboard.injected_corrected[2] = 24'h00_0020;
     bw_adm_ram::flip(pages[0], 0, 0, 5);
     emit(2, record);
     check_flags(record, 8'h40, 24'h0, 24'h00_0020);
@@ -238,17 +239,18 @@ module tb_top_ecc;
     check_flags(record, 8'h80, 24'h00_0200, 24'h0);
     check_damaged_block(record, 10, 9, 1, 1);
     uncorrectable++;
-    check_registers("descriptor, two bits", 2, 3, pages[1], 32'h90);
+    check_registers("descriptor, two bits", 3, 3, pages[1], 32'h90);
 
     // Correct one bit in the head page's descriptor. A free-list chase may
     // read it again once the chain is released, so one more count is allowed.
     burst(5, 14, pages);
+    env.scoreboard.injected_corrected[14] = 24'h00_0020;
     page_c = pages[0];
     bw_adm_ram::flip(page_c, 1, 0, 3);
     emit(14, record);
     check_flags(record, 8'h40, 24'h0, 24'h00_0020);
     corrected++;
-    check_registers("descriptor, one bit", 2, 3, page_c, 32'h08, 1);
+    check_registers("descriptor, one bit", 3, 3, page_c, 32'h08, 1);
 
     // A clean slice afterwards carries no error flags
     burst(5, 18, pages);
