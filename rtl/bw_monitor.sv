@@ -58,13 +58,32 @@ module bw_monitor
   typedef struct packed {
     logic [EventIncW-1:0] placed;
     logic [TruncIncW-1:0] discarded;
-    logic [TruncIncW:0] placed_delta;
     logic [EventIncW-1:0] stale;
     logic [EventIncW-1:0] masked;
     logic [TruncIncW-1:0] truncated;
     logic [EventIncW-1:0] prerun;
     logic timeout;
   } link_incs_t;
+
+  typedef struct packed {
+    logic [TruncIncW-1:0] truncated;
+    logic [TruncIncW:0] placed_delta;
+  } link_net_t;
+
+  // Add a signed delta to a counter. The upper part only steps by one, so it is chosen from
+  // precomputed values by the lower carry, which keeps synthesis from building one 32-bit ripple.
+  function automatic logic [31:0] add_split(input logic [31:0] count,
+                                            input logic [TruncIncW:0] delta);
+    logic [TruncIncW+1:0] low;
+    logic [31-(TruncIncW+1):0] high;
+    low = {1'b0, count[TruncIncW:0]} + {1'b0, delta};
+    unique case ({delta[TruncIncW], low[TruncIncW+1]})
+      2'b10: high = count[31:TruncIncW+1] - 1'b1;
+      2'b01: high = count[31:TruncIncW+1] + 1'b1;
+      default: high = count[31:TruncIncW+1];
+    endcase
+    return {high, low[TruncIncW:0]};
+  endfunction
 
   // Event capture, stage 1
   logic [1:0] rtr_valid_s1;
@@ -75,10 +94,12 @@ module bw_monitor
   trunc_count_t [NumUplinks-1:0] trunc_s1;
   logic [NumLinks-1:0] timeout_s1;
 
-  // Per-link increments, stage 2
+  // Per-link increments, stages 2 and 3
   link_incs_t incs[NumLinks];
   logic [ChainHitsW-1:0] lane_hits[NumLinks][NumUplinks];
   link_incs_t incs_s2[NumLinks];
+  link_net_t net[NumLinks];
+  link_net_t net_s3[NumLinks];
   link_counters_t counters_q[NumLinks];
 
   // Snapshot
@@ -202,11 +223,6 @@ module bw_monitor
       // Add the lane counts as a balanced tree
       incs[link].discarded = (TruncIncW'(lane_hits[link][0]) + TruncIncW'(lane_hits[link][1])) +
           (TruncIncW'(lane_hits[link][2]) + TruncIncW'(lane_hits[link][3]));
-      incs[link].truncated = incs[link].truncated + incs[link].discarded;
-
-      // Net the placed count here, so the counter stage stays a two-input add
-      incs[link].placed_delta = (TruncIncW + 1)'(incs[link].placed) -
-          (TruncIncW + 1)'(incs[link].discarded);
     end
   end
 
@@ -220,6 +236,26 @@ module bw_monitor
     end
   end
 
+  // Net the placed and truncated counts in a stage of its own, so the counter stage stays a
+  // two-input add. Only these two counters take the extra cycle.
+  always_comb begin
+    for (int link = 0; link < NumLinks; link++) begin
+      net[link].truncated = incs_s2[link].truncated + incs_s2[link].discarded;
+      net[link].placed_delta = (TruncIncW + 1)'(incs_s2[link].placed) -
+          (TruncIncW + 1)'(incs_s2[link].discarded);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int link = 0; link < NumLinks; link++) begin
+        net_s3[link] <= '0;
+      end
+    end else begin
+      net_s3 <= net;
+    end
+  end
+
   // Add the increments
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -229,12 +265,12 @@ module bw_monitor
     end else begin
       for (int link = 0; link < NumLinks; link++) begin
         // Move hits of a truncated slice from placed to truncated, where they were counted first
-        counters_q[link].placed <= counters_q[link].placed + 32'($signed(
-            incs_s2[link].placed_delta
-        ));
+        counters_q[link].placed <= add_split(counters_q[link].placed, net_s3[link].placed_delta);
         counters_q[link].stale <= counters_q[link].stale + 32'(incs_s2[link].stale);
         counters_q[link].masked <= counters_q[link].masked + 32'(incs_s2[link].masked);
-        counters_q[link].truncated <= counters_q[link].truncated + 32'(incs_s2[link].truncated);
+        counters_q[link].truncated <= add_split(
+            counters_q[link].truncated, {1'b0, net_s3[link].truncated}
+        );
         counters_q[link].prerun <= counters_q[link].prerun + 32'(incs_s2[link].prerun);
         counters_q[link].timeouts <= counters_q[link].timeouts + 32'(incs_s2[link].timeout);
       end
