@@ -26,6 +26,7 @@ module bw_formatter_filter
 
   localparam int unsigned ItemW = HitWordW;
   localparam int unsigned TickLsb = PayloadW;
+  localparam int unsigned PrefixLevels = $clog2(HitsPerPage);
 
   // Keep stage
   logic keep_load;
@@ -37,6 +38,8 @@ module bw_formatter_filter
   logic [HitsPerPage-1:0] keep_mask;
 
   // Pack stage
+  logic [HitsPerPage-1:0] kept_shifted;
+  page_hits_t kept_below[HitsPerPage];
   logic pack_load;
   logic pack_valid_q;
   page_data_t pack_data_q;
@@ -81,21 +84,41 @@ module bw_formatter_filter
     end
   end
 
+  // Count the kept slots below each slot with a log-depth prefix sum. A running count here
+  // became a 16-step ripple in synthesis.
+  assign kept_shifted = {keep_mask_q[HitsPerPage-2:0], 1'b0};
+
+  always_comb begin
+    page_hits_t level_in[HitsPerPage];
+    page_hits_t level_out[HitsPerPage];
+    for (int slot = 0; slot < HitsPerPage; slot++) begin
+      level_in[slot] = PageHitsW'(kept_shifted[slot]);
+    end
+    for (int level = 0; level < PrefixLevels; level++) begin
+      for (int slot = 0; slot < HitsPerPage; slot++) begin
+        level_out[slot] = level_in[slot];
+        if (slot >= (1 << level)) begin
+          level_out[slot] = level_in[slot] + level_in[slot-(1<<level)];
+        end
+      end
+      level_in = level_out;
+    end
+    kept_below = level_in;
+  end
+
   // Pack the kept slots, each going to the number of kept slots below it
   always_comb begin
-    page_hits_t position;
     pack_data = '0;
-    position  = '0;
     for (int slot = 0; slot < HitsPerPage; slot++) begin
       for (int target = 0; target <= slot; target++) begin
-        if (keep_mask_q[slot] && position == PageHitsW'(target)) begin
+        if (keep_mask_q[slot] && kept_below[slot] == PageHitsW'(target)) begin
           pack_data[target*ItemW+:ItemW] = pack_data[target*ItemW+:ItemW] |
               keep_data_q[slot*ItemW+:ItemW];
         end
       end
-      position = position + PageHitsW'(keep_mask_q[slot]);
     end
-    pack_kept = position;
+    pack_kept = kept_below[HitsPerPage-1] +
+        PageHitsW'(keep_mask_q[HitsPerPage-1]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
