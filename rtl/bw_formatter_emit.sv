@@ -57,7 +57,6 @@ module bw_formatter_emit
   // Beat on its way to the CRC stage
   typedef struct packed {
     logic [BeatW-1:0] data;
-    logic first;
     logic last;
   } beat_t;
 
@@ -139,7 +138,7 @@ module bw_formatter_emit
   logic [BeatW-1:0] beat_data_s2;
   logic beat_last_s2;
   logic [31:0] crc_q;
-  logic [31:0] crc_beat_in;
+  logic [31:0] crc_next;
   logic [31:0] crc_after_beat;
   logic [31:0] crc_after_t4;
 
@@ -417,11 +416,9 @@ module bw_formatter_emit
 
   // Beat generator stage
   always_comb begin
-    beat_s1_in.first = 1'b0;
-    beat_s1_in.last  = 1'b0;
+    beat_s1_in.last = 1'b0;
     if (header_fire) begin
-      beat_s1_in.data  = header_beat;
-      beat_s1_in.first = emit_header_beat_q == '0;
+      beat_s1_in.data = header_beat;
     end else if (blk_fire) begin
       beat_s1_in.data = {blk_high_item, blk_carry};
     end else if (ev_fire) begin
@@ -458,12 +455,10 @@ module bw_formatter_emit
   end
 
   // CRC stage
-  assign crc_beat_in = beat_s1.first ? CrcInit : crc_q;
-
   bw_crc32 #(
       .DATA_W(BeatW)
   ) u_crc_beat (
-      .crc_in (crc_beat_in),
+      .crc_in (crc_q),
       .data   (beat_s1.data),
       .crc_out(crc_after_beat)
   );
@@ -476,9 +471,14 @@ module bw_formatter_emit
       .crc_out(crc_after_t4)
   );
 
-  always_ff @(posedge clk) begin
-    if (s1_to_s2) begin
-      crc_q <= crc_after_beat;
+  // Restart the CRC after a record's last beat, so no select sits in front of the XOR tree
+  assign crc_next = beat_s1.last ? CrcInit : crc_after_beat;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_q <= CrcInit;
+    end else if (s1_to_s2) begin
+      crc_q <= crc_next;
     end
   end
 
