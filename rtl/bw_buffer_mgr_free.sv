@@ -115,6 +115,8 @@ module bw_buffer_mgr_free
 
   logic [SumW-1:0] abandon_pages;
   page_count_t poison_pages;
+  page_count_t free_taken;
+  page_count_t free_spliced;
   page_count_t splice_done_pages;
 
   // Route chase results to their lists
@@ -372,6 +374,10 @@ module bw_buffer_mgr_free
   assign poison_pages = (rel_free_valid && rel_free_poisoned) ? page_count_t'(rel_free_pages) : '0;
   assign splice_done_pages = bank_free_splice_req_grant ? splice_pages_q : '0;
 
+  // Form the free count with and without the splice, so the late bank grant only selects
+  assign free_taken = free_q - page_count_t'(push_count) - page_count_t'(abandon_pages);
+  assign free_spliced = free_taken + splice_pages_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       used_q <= '0;
@@ -379,8 +385,7 @@ module bw_buffer_mgr_free
       lost_q <= '0;
     end else begin
       used_q <= used_q + page_count_t'(push_count) - splice_done_pages - poison_pages;
-      free_q <= free_q - page_count_t'(push_count) - page_count_t'(abandon_pages) +
-          splice_done_pages;
+      free_q <= bank_free_splice_req_grant ? free_spliced : free_taken;
       lost_q <= lost_q + page_count_t'(abandon_pages) + poison_pages;
     end
   end
