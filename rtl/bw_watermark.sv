@@ -102,14 +102,18 @@ module bw_watermark
   for (genvar link = 0; link < NumLinks; link++) begin : g_time
     logic lane0_hit;
     logic lane1_hit;
+    logic lane0_later;
+    logic lane1_later;
 
     assign lane0_hit = rtr_wm_valid[0] && rtr_wm_time[0].link == LinkW'(link);
     assign lane1_hit = rtr_wm_valid[1] && rtr_wm_time[1].link == LinkW'(link);
     assign link_new_time[link] = lane0_hit ? rtr_wm_time[0].tick_time : rtr_wm_time[1].tick_time;
 
-    // A lock loss can send a link back in time, so an earlier item is ignored
-    assign link_load[link] = (lane0_hit || lane1_hit) &&
-        (!link_seen_q[link] || link_new_time[link] >= link_time_q[link]);
+    // A lock loss can send a link back in time, so an earlier item is ignored. Both lanes are
+    // compared, so the lane choice does not sit in front of the 48-bit compare.
+    assign lane0_later = !link_seen_q[link] || rtr_wm_time[0].tick_time >= link_time_q[link];
+    assign lane1_later = !link_seen_q[link] || rtr_wm_time[1].tick_time >= link_time_q[link];
+    assign link_load[link] = (lane0_hit && lane0_later) || (lane1_hit && lane1_later);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
