@@ -81,12 +81,12 @@ figure.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cells (flops) | none | 566,533 (142,709) | `make synth` |
-| Cell area | none | 301,747 um² | `make synth` |
-| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -183 ps | `make synth` |
-| Total negative setup slack, netlist | 0 ps | -50,273 ps | `make synth` |
-| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | -58 ps | `make synth` |
-| Failing path groups | 0 | 14 | `make synth` |
+| Cells (flops) | none | 672,212 (163,973) | `make synth` |
+| Cell area | none | 318,196 um² | `make synth` |
+| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -247 ps | `make synth` |
+| Total negative setup slack, netlist | 0 ps | -1,512,959 ps | `make synth` |
+| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +45 ps | `make synth` |
+| Failing path groups | 0 | 26 | `make synth` |
 
 The paths that still fail are listed in the known issues.
 
@@ -172,27 +172,42 @@ all of them.
   cycles after each window event, which relies on the router updating that
   request within 8 cycles (it needs about 3). No fault was found in it, but
   a handshake would not depend on the router's latency.
-- Synthesis misses the 600 MHz clock at the slow corner. These path groups
-  fail in `make synth` on the netlist, each given with its worst slack. The
-  slacks move by up to about 200 ps from one RTL change to the next, because
-  synthesis trades spare time for area over the whole design.
-  - In the monitor, the per-link increments (`incs_s2`, -183 ps) and the
-    counter add (`counters_q`, -53 ps).
-  - In the receiver buffers, the visible count after a trailer check
-    (`u_fifo.visible_count_q`, -82 ps).
-  - In page assembly, the chain state (`chain_q`, -80 ps), the hits into the
-    staging pages (`words_q`, -74 ps) and the write queue entries
-    (`u_wrq.entry_q`, -60 ps). Each runs in one cycle from the close walk or
-    a router item through the per-link state mux, the page and truncation
-    decisions of both lanes and the queue offsets. Per-link state has to be
-    read and written in different stages, with a bypass, to meet the clock.
-  - In the free lists, the free and lost page counts after chase results
-    (`u_free.free_q`, -75 ps, and `u_free.lost_q`, -4 ps).
-  - In the formatter lanes, the CRC-32 of one beat (`u_emit.crc_q`, -68 ps)
-    and the beat build from the block buffer (`u_emit.beat_s1`, -28 ps).
-  - In validation, the held-slice count (`remain_q`, -59 ps) and the
-    shift-and-add products (`acc_q`, -41 ps, `headroom_q`, -30 ps, and
-    `window_pages_q`, -29 ps).
+- Synthesis misses the 600 MHz clock at the slow corner on the netlist,
+  although the layout estimate meets it. These path groups fail in
+  `make synth`, each given with its worst slack. The slacks move by up to
+  about 200 ps from one RTL change to the next, because synthesis trades
+  spare time for area over the whole design and often builds ripple adders
+  where it sees spare time.
+  - In page assembly, the hits into the staging pages (`words_q`, -247 ps),
+    the write queue entries (`u_wrq.entry_q`, -118 ps), the chain state
+    (`chain_q`, -10 ps) and the router ready (`ready_q`, -5 ps). Each runs
+    in one cycle from a router item through the per-link state mux, the
+    page and truncation decisions of both lanes and the queue offsets.
+    Per-link state has to be read and written in different stages, with a
+    bypass, to meet the clock.
+  - In the receiver buffers, the entry writes (`u_fifo.entry_q`, -228 ps),
+    the visible count (`u_fifo.visible_count_q`, -206 ps) and the commit and
+    write indexes (-153 ps and -76 ps). Each starts at the visible count and
+    runs through the buffer-full test of the receiver, which adds the
+    visible and pending counts as a ripple adder.
+  - In the formatter lanes, the beat build from the event read buffer
+    (`u_emit.beat_s1`, -139 ps), the block buffer count and read pointer
+    (`u_walk.u_block_buf`, -101 ps and -38 ps), the pair bounds
+    (`u_pairs.bound_lo_q`, -38 ps, and `bound_hi_q`, -29 ps) and the record
+    hit count (`rec_hit_items_q`, -31 ps).
+  - In the watermark tracker, the link time load (`link_time_q`, -125 ps,
+    and `link_seen_q`, -68 ps), the 48-bit compare of each router lane's
+    time with the link's time behind the lane's link decode.
+  - In the monitor, the counter add (`counters_q`, -75 ps) and the per-link
+    lane sums (`incs_s2`, -52 ps).
+  - In the hit router, the window base and end (`base_q`, -71 ps, and
+    `end_q`, -9 ps) and the classify input (`item_s1`, -68 ps).
+  - In the trigger matcher, the window borrow (`rel_high_borrow_d1`,
+    -59 ps) and the look-up ID (`look_id_q`, -53 ps).
+  - In the slice table, the emitted epoch of the latency unit
+    (`u_latency.emitted_epoch_q`, -49 ps) and the slot reader counts
+    (`slot_readers_q`, -23 ps).
+  - In validation, the held-slice count (`remain_q`, -51 ps).
 - Coverage, formal proofs and place and route targets are not
   built yet. Unit and top-level tests were built and run under Verilator by
   hand, but CI runs only the primitive tests under it.
