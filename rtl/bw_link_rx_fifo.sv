@@ -36,11 +36,6 @@ module bw_link_rx_fifo
   logic [IndexW-1:0] write_next;
   logic [CountW-1:0] pending_kept;
   logic [CountW-1:0] pending_written;
-  logic [CountW-1:0] visible_pending_sum;
-  logic [2:0][CountW-1:0] visible_only;
-  logic [2:0][CountW-1:0] visible_pending;
-  logic [1:0] visible_step;
-  logic [CountW-1:0] visible_next;
 
   function automatic logic [IndexW-1:0] next_index(input logic [IndexW-1:0] index);
     return (index == IndexW'(RxFifoDepth - 1)) ? '0 : index + 1'b1;
@@ -53,7 +48,6 @@ module bw_link_rx_fifo
   assign write_next = write_valid ? next_index(write_base) : write_base;
   assign pending_kept = rollback ? '0 : pending_count_q;
   assign pending_written = pending_kept + CountW'(write_valid);
-  assign visible_pending_sum = visible_count_q + pending_count_q;
 
   // Store entries
   always_ff @(posedge clk) begin
@@ -98,30 +92,11 @@ module bw_link_rx_fifo
     end
   end
 
-  // Form every candidate count from the registers alone, so the late pop, commit, rollback and
-  // write only select one
-  always_comb begin
-    for (int step = 0; step < 3; step++) begin
-      visible_only[step] = visible_count_q + CountW'(step) - 1'b1;
-      visible_pending[step] = visible_pending_sum + CountW'(step) - 1'b1;
-    end
-  end
-
-  always_comb begin
-    unique case ({commit && write_valid, pop})
-      2'b01: visible_step = 2'd0;
-      2'b10: visible_step = 2'd2;
-      default: visible_step = 2'd1;
-    endcase
-    visible_next = (commit && !rollback) ? visible_pending[visible_step] :
-        visible_only[visible_step];
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       visible_count_q <= '0;
     end else if (pop || commit) begin
-      visible_count_q <= visible_next;
+      visible_count_q <= visible_count_q - CountW'(pop) + (commit ? pending_written : '0);
     end
   end
 
