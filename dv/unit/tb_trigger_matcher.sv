@@ -101,6 +101,8 @@ module tb_trigger_matcher;
   logic st_rtr_running;
   tick_time_t st_rtr_run_start_time;
   logic rtr_st_beyond;
+  window_tag_t st_rtr_window_tag;
+  window_tag_t rtr_st_beyond_tag;
   logic pa_st_chain_valid;
   slot_t pa_st_chain_slot;
   link_t pa_st_chain_link;
@@ -235,8 +237,8 @@ module tb_trigger_matcher;
       .st_rtr_running(st_rtr_running),
       .st_rtr_run_start_time(st_rtr_run_start_time),
       .rtr_st_beyond(rtr_st_beyond),
-      .st_rtr_window_tag(),
-      .rtr_st_beyond_tag('0),
+      .st_rtr_window_tag(st_rtr_window_tag),
+      .rtr_st_beyond_tag(rtr_st_beyond_tag),
       .st_wm_run_start(),
       .st_wm_running(),
       .st_wm_oldest_valid(),
@@ -758,10 +760,13 @@ module tb_trigger_matcher;
     link_t link;
     tick_time_t newest_end;
 
-    // Slide when local time has passed the newest open slice by the front-end lag
+    // Slide when local time has passed the newest open slice by the front-end lag, tagged with
+    // the window view in force now. A request formed as an open is taken carries the old tag and
+    // is ignored, as the router's would be.
     newest_end = (window.size() != 0) ? slice_end(window[$]) : '0;
     rtr_st_beyond <= !window_frozen && (window.size() != 0) &&
         (model_time >= newest_end + tick_time_t'(front_lag));
+    rtr_st_beyond_tag <= st_rtr_window_tag;
 
     // Report chains, sometimes a truncation, then flush in close order
     pa_st_chain_valid <= 1'b0;
@@ -827,6 +832,7 @@ module tb_trigger_matcher;
     if (!rst_n) begin
       reset_models();
       rtr_st_beyond <= 1'b0;
+      rtr_st_beyond_tag <= '0;
       pa_st_chain_valid <= 1'b0;
       pa_st_trunc_valid <= 1'b0;
       bm_st_flush_valid <= 1'b0;
