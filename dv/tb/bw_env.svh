@@ -155,7 +155,7 @@ class bw_env;
     if (mirror[l].out_marker) model.add_marker(l, mirror[l].out_marker_time, clock.cycle);
   endfunction
 
-  protected function void drive_timing();
+  protected virtual function void drive_timing();
     bit send;
     send = timing_enabled && clock.guard == 0 && !clock.core_in_reset && clock.phase == 0;
     if (send && clock.now % time_interval == 0) begin
@@ -190,10 +190,14 @@ class bw_env;
           ready[u],
           xoff[u]
       );
-      if (record != null) scoreboard.add(record);
+      if (record != null) take_record(record);
     end
     up.tready <= ready;
     up.xoff   <= xoff;
+  endfunction
+
+  protected virtual function void take_record(bw_record record);
+    scoreboard.add(record);
   endfunction
 
   // Core reset alone, in the middle of whatever runs

@@ -8,5 +8,8 @@ package bw_tb_pkg;
   `include "bw_fe_model.svh"
   `include "bw_run_control.svh"
   `include "bw_uplink_model.svh"
+  `include "bw_timing_model.svh"
+  `include "bw_event_model.svh"
   `include "bw_env.svh"
+  `include "bw_trig_env.svh"
 endpackage

@@ -1,0 +1,654 @@
+// Reference model of triggers and event records
+
+typedef enum int {
+  TRIG_PENDING,
+  TRIG_ACCEPTED,
+  TRIG_LATE,
+  TRIG_OVERFLOWED,
+  TRIG_IGNORED
+} tb_trigger_outcome_e;
+
+// One trigger and what the specification makes of it
+class bw_trigger;
+  int index;
+  tb_time_t trigger_time;
+  longint unsigned cycle;
+  tb_time_t horizon;
+  tb_trigger_outcome_e outcome;
+  int pending_floor;
+  bit [31:0] event_id;
+  bw_record record;
+
+  // Window after clipping
+  int slice;
+  int first_slice;
+  int last_slice;
+  tb_time_t window_start;
+  tb_time_t window_end;
+  bit clipped;
+endclass
+
+class bw_event_model;
+  bw_ref_model model;
+  bw_clock_state clock;
+
+  int unsigned trigger_latency = 2000;
+  int unsigned horizon_margin = 3;
+  int unsigned pending_limit = 64;
+  bit allow_truncation;
+  bit verbose;
+
+  // Triggers of the current run, in the order they were sent
+  bw_trigger triggers[$];
+  bw_trigger by_id[int];
+  protected int resolve_cursor;
+  protected bit [31:0] next_id;
+  protected tb_time_t horizon;
+  protected longint unsigned start_cycle;
+  protected bit running;
+
+  // Counter predictions since the last core reset
+  int unsigned accepted;
+  int unsigned late;
+  int unsigned overflowed;
+  int unsigned ignored;
+
+  // Hits seen in events: 1 present, 2 absent
+  byte hit_state[int];
+
+  // Per-uplink order and throughput
+  bit [31:0] last_id[4];
+  bit have_last_id[4];
+  int unsigned events;
+  int unsigned event_hit_items;
+  longint unsigned event_beats;
+  longint unsigned first_event_cycle;
+  longint unsigned last_event_cycle;
+  int unsigned debug_events;
+
+  function new(bw_ref_model model, bw_clock_state clock);
+    this.model = model;
+    this.clock = clock;
+  endfunction
+
+  function void core_reset();
+    triggers.delete();
+    by_id.delete();
+    hit_state.delete();
+    resolve_cursor = 0;
+    next_id = 0;
+    horizon = 0;
+    running = 0;
+    accepted = 0;
+    late = 0;
+    overflowed = 0;
+    ignored = 0;
+    trigger_latency = 2000;
+    foreach (have_last_id[u]) have_last_id[u] = 0;
+  endfunction
+
+  // A START was accepted: event IDs and the horizon restart
+  function void run_started(longint unsigned cycle);
+    resolve_all();
+    triggers.delete();
+    by_id.delete();
+    hit_state.delete();
+    resolve_cursor = 0;
+    next_id = 0;
+    horizon = 0;
+    start_cycle = cycle;
+    running = 1;
+    foreach (have_last_id[u]) have_last_id[u] = 0;
+  endfunction
+
+  // Judge a trigger as the block does four cycles after it is presented
+  function void trigger_sent(tb_trigger_msg_t message);
+    bw_trigger trigger;
+    tb_time_t now_horizon;
+    trigger = new();
+    trigger.index = triggers.size();
+    trigger.trigger_time = message.trigger_time;
+    trigger.cycle = message.cycle;
+    now_horizon = message.local_time > trigger_latency ? message.local_time - trigger_latency : 0;
+    if (now_horizon > horizon) horizon = now_horizon;
+    trigger.horizon = horizon;
+    trigger.outcome = TRIG_PENDING;
+
+    if (!running || model.run == null || model.run.stopped) trigger.outcome = TRIG_IGNORED;
+    else if (trigger.trigger_time + horizon_margin < horizon) trigger.outcome = TRIG_LATE;
+    else if (trigger.trigger_time < horizon + horizon_margin)
+      bw_report::error($sformatf(
+                       "event model: trigger at %0h lies within %0d ticks of the horizon %0h",
+                       trigger.trigger_time,
+                       horizon_margin,
+                       horizon
+                       ));
+    else begin
+      trigger.pending_floor = pending_floor();
+      if (trigger.pending_floor >= int'(pending_limit)) trigger.outcome = TRIG_OVERFLOWED;
+    end
+
+    case (trigger.outcome)
+      TRIG_IGNORED: ignored++;
+      TRIG_LATE: late++;
+      TRIG_OVERFLOWED: overflowed++;
+      default: ;
+    endcase
+    if (verbose)
+      $display("[%0d] trigger %0d at %0h, horizon %0h: %s", message.cycle, trigger.index,
+               trigger.trigger_time, horizon, trigger.outcome.name());
+    triggers.push_back(trigger);
+  endfunction
+
+  // Count triggers that cannot have been handed to dispatch yet
+  protected function int pending_floor();
+    int count;
+    for (int i = resolve_cursor; i < triggers.size(); i++) begin
+      if (triggers[i].outcome != TRIG_PENDING && triggers[i].outcome != TRIG_ACCEPTED) continue;
+      if (triggers[i].record != null) continue;
+      if (window_open(triggers[i])) count++;
+    end
+    return count;
+  endfunction
+
+  // A window whose slices have not all closed, or whose slice has not opened
+  protected function bit window_open(bw_trigger trigger);
+    int k;
+    if (trigger.trigger_time < model.run.start_time) return 0;
+    k = model.slice_of(trigger.trigger_time);
+    if (k > model.run.newest) return 1;
+    if (model.set_of(k).mode == 1'b0) return 0;
+    compute_window(trigger);
+    return !model.run.close_cycle.exists(trigger.last_slice);
+  endfunction
+
+  // Find the slices and the clipped window of a trigger in a triggered slice
+  function void compute_window(bw_trigger trigger);
+    tb_param_set_t set;
+    longint low;
+    tb_time_t high;
+    int first;
+    int last;
+    bw_run_info run;
+    run = model.run;
+    trigger.slice = model.slice_of(trigger.trigger_time);
+    set = model.set_of(trigger.slice);
+    low = longint'(trigger.trigger_time) - longint'(set.trigger_before);
+    high = trigger.trigger_time + set.trigger_after;
+    trigger.clipped = 0;
+
+    // Walk back to the slice holding the window start
+    first = trigger.slice;
+    while (low < longint'(model.slice_start(first))) begin
+      if (first == 0 || model.set_of(first - 1).mode == 1'b0) begin
+        low = longint'(model.slice_start(first));
+        trigger.clipped = 1;
+        break;
+      end
+      first--;
+    end
+
+    // Walk forward to the slice holding the window end
+    last = trigger.slice;
+    while (high >= model.slice_start(last + 1)) begin
+      if (model.set_of(last + 1).mode == 1'b0 || (run.stopped && last + 1 > run.newest)) begin
+        high = model.slice_start(last + 1) - 1;
+        trigger.clipped = 1;
+        break;
+      end
+      last++;
+    end
+    trigger.first_slice = first;
+    trigger.last_slice = last;
+    trigger.window_start = tb_time_t'(low);
+    trigger.window_end = high;
+  endfunction
+
+  // Resolve pending triggers in arrival order and number the accepted ones
+  function void resolve_pending();
+    bw_run_info run;
+    run = model.run;
+    while (resolve_cursor < triggers.size()) begin
+      bw_trigger trigger;
+      int k;
+      trigger = triggers[resolve_cursor];
+      if (trigger.outcome != TRIG_PENDING) begin
+        resolve_cursor++;
+        continue;
+      end
+      if (run == null || trigger.trigger_time < run.start_time) begin
+        trigger.outcome = TRIG_IGNORED;
+        ignored++;
+        resolve_cursor++;
+        continue;
+      end
+      k = model.slice_of(trigger.trigger_time);
+      if (k > run.newest && !run.stopped) break;
+      if (k > run.newest || model.set_of(k).mode == 1'b0) begin
+        trigger.outcome = TRIG_IGNORED;
+        ignored++;
+        resolve_cursor++;
+        continue;
+      end
+      trigger.outcome  = TRIG_ACCEPTED;
+      trigger.event_id = next_id;
+      by_id[next_id]   = trigger;
+      next_id++;
+      accepted++;
+      resolve_cursor++;
+    end
+  endfunction
+
+  // Resolve what a stopped run left pending
+  function void resolve_all();
+    if (model.run == null) return;
+    resolve_pending();
+  endfunction
+
+  function int unsigned accepted_in_run();
+    return next_id;
+  endfunction
+
+  // A slice record must never come from a triggered epoch
+  function void check_slice_record(bw_record record);
+    int k;
+    if (model.run == null || record.items.size() < 2) return;
+    k = int'(record.items[1] - model.run.first_id);
+    if (k < 0 || k > model.run.newest) return;
+    bw_report::check(model.set_of(k).mode == 1'b0, $sformatf(
+                     "slice %0d of a triggered epoch was sent as a slice record", record.items[1]));
+  endfunction
+
+  protected function void fail(bw_record record, string message);
+    bw_report::error($sformatf(
+                     "uplink %0d event ending at cycle %0d: %s",
+                     record.uplink,
+                     record.last_cycle,
+                     message
+                     ));
+  endfunction
+
+  // Check one event record against its trigger
+  function void add(bw_record record);
+    int count;
+    bit [31:0] id;
+    bw_trigger trigger;
+    tb_param_set_t set;
+    bit [15:0] epoch;
+    bit [7:0] flags;
+    bit [7:0] flags_must;
+    bit [7:0] flags_may;
+    tb_time_t start;
+    bit [23:0] block_mask;
+    bit [23:0] blocks_must;
+    bit [23:0] blocks_may;
+    int position;
+    int trailer;
+    int blocks;
+    int total_hits;
+    int last_link;
+    bw_run_info run;
+
+    run   = model.run;
+    count = record.items.size();
+    events++;
+    event_beats += count / 2;
+    if (first_event_cycle == 0) first_event_cycle = record.first_cycle;
+    last_event_cycle = record.last_cycle;
+    bw_report::checks++;
+    if (count < 14 || count % 2 != 0) begin
+      fail(record, $sformatf("event of %0d items is too short or not whole beats", count));
+      return;
+    end
+    trailer = count - 6;
+
+    // Check the CRC with a bitwise CRC-32 over H0 to T4
+    bw_report::check(tb_crc32_items(record.items, count - 1) == record.items[count-1], $sformatf(
+                     "uplink %0d: event CRC-32 %08h, expected %08h",
+                     record.uplink,
+                     record.items[count-1],
+                     tb_crc32_items(
+                         record.items, count - 1
+                     )
+                     ));
+
+    // Find the trigger behind the event ID
+    id = record.items[1];
+    if (have_last_id[record.uplink])
+      bw_report::check(
+          tb_id_after(id, last_id[record.uplink]), $sformatf(
+          "uplink %0d: event %0d after event %0d", record.uplink, id, last_id[record.uplink]));
+    last_id[record.uplink] = id;
+    have_last_id[record.uplink] = 1;
+    if (run == null) begin
+      fail(record, $sformatf("event %0d sent with no run", id));
+      return;
+    end
+    resolve_pending();
+    if (!by_id.exists(id)) begin
+      fail(record, $sformatf("event %0d matches no accepted trigger (%0d accepted)", id, next_id));
+      return;
+    end
+    trigger = by_id[id];
+    if (trigger.record != null) begin
+      fail(record, $sformatf("event %0d sent twice", id));
+      return;
+    end
+    trigger.record = record;
+    compute_window(trigger);
+    set = model.set_of(trigger.slice);
+    if (debug_events != 0) begin
+      debug_events--;
+      $display("[%0d] event %0d on uplink %0d for trigger at %0h, slices %0d to %0d, %0d items",
+               record.last_cycle, id, record.uplink, trigger.trigger_time,
+               run.first_id + trigger.first_slice, run.first_id + trigger.last_slice, count);
+    end
+
+    // Check the header against the slice that holds T
+    epoch = 16'(model.epoch_of(trigger.slice));
+    flags = record.items[trailer][7:0];
+    start = {record.items[3][15:0], record.items[2]};
+    bw_report::check(record.items[0] == {4'hF, 4'h1, 8'h02, epoch}, $sformatf(
+                     "event %0d: H0 %08h, expected epoch %0d", id, record.items[0], epoch));
+    bw_report::check(start == trigger.window_start && record.items[3][31:26] == 0 &&
+                     record.items[3][25:16] == 10'(set.trigger_before), $sformatf(
+                     "event %0d: window start %0h before %0d, expected %0h and %0d",
+                     id,
+                     start,
+                     record.items[3][25:16],
+                     trigger.window_start,
+                     set.trigger_before
+                     ));
+    bw_report::check(
+        record.items[4][31:8] == {
+          1'b1, 3'(set.uplinks), 7'h0, 13'(trigger.window_end - trigger.window_start + 1)
+        } && record.items[4][7:6] == 0 && record.items[4][5:0] == flags[5:0],
+        $sformatf(
+        "event %0d: H4 %08h, expected %0d uplinks, length %0d and flags %02h",
+        id,
+        record.items[4],
+        set.uplinks,
+        trigger.window_end - trigger.window_start + 1,
+        flags & 8'h3F
+        ));
+    bw_report::check(record.items[5] == {8'h0, set.link_mask}, $sformatf(
+                     "event %0d: H5 %08h, expected mask %06h", id, record.items[5], set.link_mask));
+    bw_report::check(record.items[7] == 0, $sformatf(
+                     "event %0d: H7 %08h, but no link timed out", id, record.items[7]));
+    bw_report::check(record.uplink < set.uplinks, $sformatf(
+                     "event %0d on uplink %0d of %0d", id, record.uplink, set.uplinks));
+
+    // Expected flags from the covered slices
+    flags_must = trigger.clipped ? 8'h10 : 8'h00;
+    flags_may  = 8'h20;
+    if (allow_truncation) flags_may |= 8'h07;
+    for (int k = trigger.first_slice; k <= trigger.last_slice; k++) begin
+      if (!run.close_cycle.exists(k))
+        fail(record, $sformatf("event %0d: slice %0d has not closed", id, run.first_id + k));
+      else if (run.closed_by_stop.exists(k)) flags_must |= 8'h08;
+      else flags_may |= 8'h02;
+    end
+    bw_report::check((flags & flags_must) == flags_must && (flags & ~(flags_must | flags_may)) == 0,
+                     $sformatf(
+                     "event %0d: flags %02h, required %02h, allowed %02h",
+                     id,
+                     flags,
+                     flags_must,
+                     flags_must | flags_may
+                     ));
+
+    // Links that must, and that may, have a block
+    blocks_must = 0;
+    blocks_may  = 0;
+    for (int k = trigger.first_slice; k <= trigger.last_slice; k++) begin
+      if (!model.slice_hits.exists(k)) continue;
+      for (int j = 0; j < model.slice_hits[k].size(); j++) begin
+        tb_hit_t hit;
+        hit = model.hits[model.slice_hits[k][j]];
+        if (!model.in_mask(k, hit.link) || hit.commit_cycle >= record.first_cycle) continue;
+        blocks_may[hit.link] = 1;
+        if (model.must_place(k, hit.commit_cycle)) blocks_must[hit.link] = 1;
+      end
+    end
+
+    // Walk the link blocks: hits, then the control item, then a pad
+    position = 8;
+    blocks = 0;
+    total_hits = 0;
+    block_mask = 0;
+    last_link = -1;
+    while (position < trailer) begin
+      int first;
+      int link;
+      bit [31:0] control;
+      first = position;
+      while (position < trailer && record.items[position][31] == 1'b0) position++;
+      if (position >= trailer) begin
+        fail(record, $sformatf("event %0d: hit items run into the trailer", id));
+        return;
+      end
+      control = record.items[position];
+      if (control[31:28] != 4'hC) begin
+        fail(record, $sformatf("event %0d: item %0d (%08h) is not a control item", id, position,
+                               control));
+        return;
+      end
+      link = control[20:16];
+      bw_report::check(control[27:21] == 0 && link < 24 && control[15:0] == position - first,
+                       $sformatf(
+                       "event %0d: control item %08h after %0d hit items", id, control,
+                       position - first
+                       ));
+      if (link <= last_link)
+        fail(record, $sformatf("event %0d: link %0d block out of order", id, link));
+      last_link = link;
+      if (link < 24) block_mask[link] = 1;
+      blocks++;
+      total_hits += position - first;
+      if (link < 24) check_block(record, trigger, link, first, position - first);
+      position++;
+      if (position % 2 != 0) begin
+        bw_report::check(record.items[position] == 32'hD000_0000, $sformatf(
+                         "event %0d: pad item %08h after link %0d", id, record.items[position], link
+                         ));
+        position++;
+      end
+    end
+    bw_report::check(position == trailer, $sformatf("event %0d: trailer misplaced", id));
+    bw_report::check((block_mask & blocks_must) == blocks_must &&
+                     (block_mask & ~blocks_may) == 0 && record.items[6] == {8'h0, block_mask},
+                     $sformatf(
+                     "event %0d: H6 %08h, blocks %06h, required %06h, allowed %06h",
+                     id,
+                     record.items[6],
+                     block_mask,
+                     blocks_must,
+                     blocks_may
+                     ));
+
+    // Check the trailer
+    bw_report::check(record.items[trailer] == {4'hE, 20'h0, flags} && flags[7:6] == 0, $sformatf(
+                     "event %0d: T0 %08h", id, record.items[trailer]));
+    bw_report::check(record.items[trailer+1] == total_hits, $sformatf(
+                     "event %0d: T1 %0d, expected %0d hits", id, record.items[trailer+1], total_hits
+                     ));
+    bw_report::check(record.items[trailer+2] == 0 && record.items[trailer+3] == 0, $sformatf(
+                     "event %0d: T2 %08h T3 %08h, expected no ECC error",
+                     id,
+                     record.items[trailer+2],
+                     record.items[trailer+3]
+                     ));
+    bw_report::check(record.items[trailer+4] == {epoch, 8'h0, 8'(blocks)}, $sformatf(
+                     "event %0d: T4 %08h, expected epoch %0d and %0d blocks",
+                     id,
+                     record.items[trailer+4],
+                     epoch,
+                     blocks
+                     ));
+    event_hit_items += total_hits;
+  endfunction
+
+  // Match one block's hits with the hits inside the window, slice by slice
+  protected function void check_block(bw_record record, bw_trigger trigger, int link, int first,
+                                      int count);
+    int candidates[$];
+    int candidate_slice[$];
+    int cursor;
+    bit [31:0] id;
+    id = trigger.event_id;
+    for (int k = trigger.first_slice; k <= trigger.last_slice; k++) begin
+      if (!model.slice_hits.exists(k) || !model.in_mask(k, link)) continue;
+      for (int j = 0; j < model.slice_hits[k].size(); j++) begin
+        tb_hit_t hit;
+        hit = model.hits[model.slice_hits[k][j]];
+        if (hit.link != link || hit.tick_time < trigger.window_start ||
+            hit.tick_time > trigger.window_end)
+          continue;
+        candidates.push_back(model.slice_hits[k][j]);
+        candidate_slice.push_back(k);
+      end
+    end
+
+    cursor = 0;
+    for (int i = 0; i < count; i++) begin
+      bit [31:0] item;
+      bit matched;
+      item = record.items[first+i];
+      matched = 0;
+      while (cursor < candidates.size()) begin
+        int index;
+        tb_hit_t hit;
+        index = candidates[cursor];
+        hit = model.hits[index];
+        cursor++;
+        if (item[30:19] == 12'(hit.tick_time - trigger.window_start) &&
+            item[18:0] == hit.payload) begin
+          observe(record, index, 1);
+          matched = 1;
+          break;
+        end
+        if (!skip_allowed(record, index, candidate_slice[cursor-1])) return;
+      end
+      if (!matched) begin
+        fail(record, $sformatf(
+             "event %0d link %0d: hit item %08h is not in the window or out of order", id, link,
+             item));
+        return;
+      end
+    end
+    while (cursor < candidates.size()) begin
+      cursor++;
+      if (!skip_allowed(record, candidates[cursor-1], candidate_slice[cursor-1])) return;
+    end
+  endfunction
+
+  // A hit inside the window but not in the event must be one the block could drop
+  protected function bit skip_allowed(bw_record record, int index, int k);
+    tb_hit_t hit;
+    hit = model.hits[index];
+    if (hit.commit_cycle < record.first_cycle && model.must_place(k, hit.commit_cycle) &&
+        !(allow_truncation && model.run.truncated.exists(k))) begin
+      fail(record, $sformatf(
+           "event %0d link %0d: hit at %0h (window tick %0d) missing",
+           record.items[1],
+           hit.link,
+           hit.tick_time,
+           hit.tick_time - by_id[record.items[1]].window_start
+           ));
+      return 0;
+    end
+    observe(record, index, 2);
+    return 1;
+  endfunction
+
+  // A hit is placed or not, so it is in every event whose window holds it, or in none
+  protected function void observe(bw_record record, int index, byte state);
+    if (hit_state.exists(index) && hit_state[index] != state)
+      fail(record, $sformatf(
+           "event %0d: link %0d hit at %0h is in one event and missing from another",
+           record.items[1],
+           model.hits[index].link,
+           model.hits[index].tick_time
+           ));
+    hit_state[index] = state;
+    if (state == 1) model.hits[index].found = 1;
+  endfunction
+
+  // After the run has drained: every accepted trigger sent, flag 5 where due
+  function void check_run_end();
+    int flagged[$];
+    int range_low[$];
+    int range_high[$];
+    int accepted_count;
+    resolve_all();
+    accepted_count = int'(next_id);
+    foreach (triggers[i]) begin
+      if (triggers[i].outcome == TRIG_PENDING)
+        bw_report::error($sformatf(
+                         "trigger %0d at %0h was never resolved", i, triggers[i].trigger_time));
+      if (triggers[i].outcome == TRIG_ACCEPTED)
+        bw_report::check(triggers[i].record != null, $sformatf(
+                         "event %0d for the trigger at %0h was never sent",
+                         triggers[i].event_id,
+                         triggers[i].trigger_time
+                         ));
+    end
+
+    // Flag 5 goes on the first event handed to dispatch after each overflow
+    for (int e = 0; e < accepted_count; e++)
+    if (by_id[e].record != null && by_id[e].record.items[by_id[e].record.items.size()-6][5])
+      flagged.push_back(e);
+    foreach (triggers[i]) begin
+      int low;
+      int high;
+      longint unsigned judged;
+      bit found;
+      if (triggers[i].outcome != TRIG_OVERFLOWED) continue;
+      judged = triggers[i].cycle + 4;
+      low = 0;
+      high = accepted_count;
+      for (int e = 0; e < accepted_count; e++) begin
+        if (by_id[e].record != null && by_id[e].record.first_cycle < judged) low = e + 1;
+        if (high == accepted_count && earliest_dispatch(by_id[e]) > judged) high = e;
+      end
+      range_low.push_back(low);
+      range_high.push_back(high);
+      found = 0;
+      foreach (flagged[f]) if (flagged[f] >= low && flagged[f] <= high) found = 1;
+      bw_report::check(found || low >= accepted_count, $sformatf(
+                       "overflow of the trigger at %0h: no event %0d to %0d has flag 5",
+                       triggers[i].trigger_time,
+                       low,
+                       high
+                       ));
+    end
+    foreach (flagged[f]) begin
+      bit explained;
+      explained = 0;
+      foreach (range_low[r]) if (flagged[f] >= range_low[r] && flagged[f] <= range_high[r]) explained = 1;
+      bw_report::check(explained, $sformatf("event %0d has flag 5 after no overflow", flagged[f]));
+    end
+  endfunction
+
+  // No event is handed to dispatch before its trigger is judged and its slices closed
+  protected function longint unsigned earliest_dispatch(bw_trigger trigger);
+    longint unsigned earliest;
+    earliest = trigger.cycle + 4;
+    if (model.run.close_cycle.exists(trigger.last_slice) &&
+        model.run.close_cycle[trigger.last_slice] > earliest)
+      earliest = model.run.close_cycle[trigger.last_slice];
+    return earliest;
+  endfunction
+
+  // Print throughput against the beat rate of the uplinks
+  function void report_rate(int unsigned uplinks);
+    real seconds;
+    real beats_possible;
+    if (events < 2 || last_event_cycle <= first_event_cycle) return;
+    seconds = real'(last_event_cycle - first_event_cycle) / 600.0e6;
+    beats_possible = real'(last_event_cycle - first_event_cycle) / 3.75 * uplinks;
+    $display("events: %0d in %0.1f us, %0.0f events per second, %0.1f beats per event, %0.1f%% of %0d uplinks",
+             events, seconds * 1.0e6, real'(events) / seconds, real'(event_beats) / events,
+             100.0 * real'(event_beats) / beats_possible, uplinks);
+  endfunction
+endclass

@@ -1,0 +1,259 @@
+// Trigger and event model self-test without the design
+
+`timescale 1ps / 1ps
+
+module tb_trig_selftest;
+  import bw_tb_pkg::*;
+
+  localparam tb_time_t Start = 48'h0000_0000_1000;
+
+  bw_ref_model model;
+  bw_clock_state clock;
+
+  function automatic tb_param_set_t triggered_set();
+    tb_param_set_t set;
+    set = tb_default_set();
+    set.slice_ticks = 64;
+    set.window = 2;
+    set.link_mask = 24'h00_0003;
+    set.mode = 1'b1;
+    set.trigger_before = 16;
+    set.trigger_after = 48;
+    set.uplinks = 2;
+    return set;
+  endfunction
+
+  function automatic tb_trigger_msg_t message(tb_time_t trigger_time, longint unsigned cycle,
+                                              tb_time_t local_time);
+    tb_trigger_msg_t result;
+    result.trigger_time = trigger_time;
+    result.cycle = cycle;
+    result.local_time = local_time;
+    return result;
+  endfunction
+
+  // Build the event of a trigger at the start of slice 1, as the specification lays it out
+  function automatic bw_record event_record();
+    bw_record record;
+    record = new();
+    record.uplink = 1;
+    record.first_cycle = 3000;
+    record.last_cycle = 3010;
+    record.items = '{
+        32'hF102_0000,
+        32'h0000_0000,
+        Start[31:0] + 32'd48,
+        {6'h0, 10'd16, 16'h0},
+        {1'b1, 3'd2, 7'h0, 13'd65, 8'h02},
+        32'h0000_0003,
+        32'h0000_0003,
+        32'h0000_0000,
+        {1'b0, 12'd12, 19'h11111},
+        {1'b0, 12'd22, 19'h22222},
+        32'hC000_0002,
+        32'hD000_0000,
+        {1'b0, 12'd52, 19'h44444},
+        32'hC001_0001,
+        32'hE000_0002,
+        32'd3,
+        32'h0,
+        32'h0,
+        32'h0000_0002,
+        32'h0
+    };
+    record.items[19] = tb_crc32_items(record.items, 19);
+    return record;
+  endfunction
+
+  // Start a triggered run with four hits, then close its first three slices
+  function automatic bw_event_model triggered_run();
+    bw_event_model events;
+    model = new();
+    clock = new();
+    events = new(model, clock);
+    model.run_started(Start, 32'd0, triggered_set(), 100);
+    events.run_started(100);
+    model.add_hit(0, Start + 60, 19'h11111, 200);
+    model.add_hit(0, Start + 70, 19'h22222, 210);
+    model.add_hit(0, Start + 130, 19'h33333, 220);
+    model.add_hit(1, Start + 100, 19'h44444, 230);
+    events.trigger_sent(message(Start + 64, 500, Start + 80));
+    model.add_marker(0, Start + 64 * 5, 2000);
+    model.add_marker(1, Start + 64 * 5, 2000);
+    return events;
+  endfunction
+
+  // Feed a record and count the errors it raises, printing none
+  function automatic int unsigned errors_of(bw_event_model events, bw_record record);
+    int unsigned errors_before;
+    int unsigned max_printed;
+    errors_before = bw_report::errors;
+    max_printed = bw_report::max_printed;
+    bw_report::max_printed = 0;
+    events.add(record);
+    bw_report::max_printed = max_printed;
+    errors_before = bw_report::errors - errors_before;
+    bw_report::errors -= errors_before;
+    return errors_before;
+  endfunction
+
+  // Check a hand-built event, then corrupted copies of it
+  task automatic check_event_record();
+    bw_event_model events;
+    bw_record record;
+    int unsigned errors;
+    events = triggered_run();
+    events.add(event_record());
+    bw_report::check(events.accepted == 1 && model.hits[0].found && model.hits[1].found &&
+                     !model.hits[2].found && model.hits[3].found, "hand-built event not matched");
+
+    // Corrupt one field at a time, each in a fresh run
+    for (int fault = 0; fault < 7; fault++) begin
+      events = triggered_run();
+      record = event_record();
+      case (fault)
+        0: record.items[8][19] = ~record.items[8][19];
+        1: record.items[3][16] = 1'b1;
+        2: record.items[4][8] = 1'b0;
+        3: record.items[14][4] = 1'b1;
+        4: record.items[1] = 32'd1;
+        5: record.items[13] = 32'hC002_0001;
+        default: begin
+          record.items = '{
+              record.items[0],
+              record.items[1],
+              record.items[2],
+              record.items[3],
+              record.items[4],
+              record.items[5],
+              32'h0000_0001,
+              record.items[7],
+              record.items[8],
+              record.items[9],
+              record.items[10],
+              record.items[11],
+              32'hE000_0002,
+              32'd2,
+              32'h0,
+              32'h0,
+              32'h0000_0001,
+              32'h0
+          };
+        end
+      endcase
+      record.items[record.items.size()-1] = tb_crc32_items(record.items, record.items.size() - 1);
+      errors = errors_of(events, record);
+      bw_report::check(errors != 0, $sformatf("corrupted event %0d was accepted", fault));
+    end
+
+    // A wrong CRC alone
+    events = triggered_run();
+    record = event_record();
+    record.items[19] ^= 32'h1;
+    bw_report::check(errors_of(events, record) == 1, "event CRC error not caught once");
+
+    // A hit in one event and not in an overlapping one
+    events = triggered_run();
+    events.trigger_sent(message(Start + 64, 510, Start + 82));
+    events.add(event_record());
+    record = event_record();
+    record.items[1] = 32'd1;
+    record.items[6] = 32'h0000_0002;
+    record.items = '{
+        record.items[0],
+        record.items[1],
+        record.items[2],
+        record.items[3],
+        record.items[4],
+        record.items[5],
+        record.items[6],
+        record.items[7],
+        record.items[12],
+        record.items[13],
+        32'hE000_0002,
+        32'd1,
+        32'h0,
+        32'h0,
+        32'h0000_0001,
+        32'h0
+    };
+    record.items[15] = tb_crc32_items(record.items, 15);
+    bw_report::check(errors_of(events, record) >= 1, "hit missing from the second event accepted");
+    $display("event record cases done");
+  endtask
+
+  // Trigger outcomes: late, ignored in a streaming epoch, clipped, overflowed
+  task automatic check_outcomes();
+    bw_event_model events;
+    tb_param_set_t streaming;
+    tb_param_set_t triggered;
+    bw_trigger trigger;
+    model = new();
+    clock = new();
+    events = new(model, clock);
+    streaming = tb_default_set();
+    streaming.slice_ticks = 64;
+    streaming.window = 2;
+    streaming.link_mask = 24'h00_0003;
+    triggered = triggered_set();
+    model.run_started(Start, 32'd0, streaming, 100);
+    events.run_started(100);
+    model.commit_accepted(32'd4, triggered);
+
+    // Late, then one ignored in a streaming slice
+    events.trigger_sent(message(Start + 10, 200, Start + 2100));
+    bw_report::check(events.late == 1, "trigger 2,090 ticks old not late");
+    events.trigger_sent(message(Start + 200, 210, Start + 2100));
+    model.add_marker(0, Start + 64 * 40, 300);
+    events.resolve_pending();
+    bw_report::check(events.ignored == 1 && events.accepted == 0, $sformatf(
+                     "streaming trigger: ignored %0d accepted %0d", events.ignored, events.accepted
+                     ));
+
+    // Clipped at the streaming slice before the epoch
+    trigger = new();
+    trigger.trigger_time = Start + 64 * 4 + 5;
+    events.compute_window(trigger);
+    bw_report::check(
+        trigger.clipped && trigger.window_start == Start + 64 * 4 &&
+                     trigger.window_end == Start + 64 * 4 + 53 && trigger.first_slice == 4 &&
+                     trigger.last_slice == 4,
+        $sformatf(
+        "window at the epoch start: %0h to %0h, clipped %0d",
+        trigger.window_start,
+        trigger.window_end,
+        trigger.clipped
+        ));
+
+    // A window straddling slices 5 and 6
+    trigger.trigger_time = Start + 64 * 6 + 3;
+    events.compute_window(trigger);
+    bw_report::check(!trigger.clipped && trigger.first_slice == 5 && trigger.last_slice == 6 &&
+                     trigger.window_start == Start + 64 * 6 - 13, "window across slices 5 and 6");
+
+    // Sixty-five open windows: the last overflows
+    model = new();
+    events = new(model, clock);
+    model.run_started(Start, 32'd0, triggered_set(), 100);
+    events.run_started(100);
+    for (int i = 0; i < 65; i++) events.trigger_sent(message(Start + 20, 200 + i, Start + 20));
+    bw_report::check(events.overflowed == 1 && events.triggers[64].outcome == TRIG_OVERFLOWED &&
+                     events.triggers[63].outcome == TRIG_PENDING, $sformatf(
+                     "65 pending triggers: %0d overflowed", events.overflowed));
+    $display("trigger outcome cases done");
+  endtask
+
+  initial begin
+    string name;
+    name = "tb_trig_selftest";
+    void'($value$plusargs("TEST_NAME=%s", name));
+    $display("%s: trigger model self-test", name);
+    check_event_record();
+    check_outcomes();
+    if (bw_report::errors == 0 && bw_report::checks > 0) begin
+      $display("%0d checks", bw_report::checks);
+      $display("TEST PASSED: %s", name);
+    end else $fatal(1, "%s: %0d errors", name, bw_report::errors);
+    $finish;
+  end
+endmodule
