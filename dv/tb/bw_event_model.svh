@@ -53,8 +53,9 @@ class bw_event_model;
   int unsigned overflowed;
   int unsigned ignored;
 
-  // Hits seen in events: 1 present, 2 absent
+  // Hits seen in events: 1 present, 2 absent, and how many events hold each
   byte hit_state[int];
+  int unsigned hit_events[int];
 
   // Per-uplink order and throughput
   bit [31:0] last_id[4];
@@ -75,6 +76,7 @@ class bw_event_model;
     triggers.delete();
     by_id.delete();
     hit_state.delete();
+    hit_events.delete();
     resolve_cursor = 0;
     next_id = 0;
     horizon = 0;
@@ -93,6 +95,7 @@ class bw_event_model;
     triggers.delete();
     by_id.delete();
     hit_state.delete();
+    hit_events.delete();
     resolve_cursor = 0;
     next_id = 0;
     horizon = 0;
@@ -571,7 +574,11 @@ class bw_event_model;
            model.hits[index].tick_time
            ));
     hit_state[index] = state;
-    if (state == 1) model.hits[index].found = 1;
+    if (state == 1) begin
+      model.hits[index].found = 1;
+      if (hit_events.exists(index)) hit_events[index]++;
+      else hit_events[index] = 1;
+    end
   endfunction
 
   // After the run has drained: every accepted trigger sent, flag 5 where due
@@ -638,6 +645,12 @@ class bw_event_model;
         model.run.close_cycle[trigger.last_slice] > earliest)
       earliest = model.run.close_cycle[trigger.last_slice];
     return earliest;
+  endfunction
+
+  function int unsigned hits_in_events(int unsigned count);
+    int unsigned total;
+    foreach (hit_events[i]) if (hit_events[i] >= count) total++;
+    return total;
   endfunction
 
   // Print throughput against the beat rate of the uplinks

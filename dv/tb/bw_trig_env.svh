@@ -43,7 +43,7 @@ class bw_trig_env extends bw_env;
   task start_run(tb_param_set_t set, tb_time_t start_time, bit [31:0] first_id);
     timing.restart();
     super.start_run(set, start_time, first_id);
-    events.run_started(model.run.start_cycle);
+    if (model.run != null) events.run_started(model.run.start_cycle);
   endtask
 
   // Write TRIGGER_LATENCY and report whether it was refused

@@ -19,3 +19,10 @@ tb_top_commit_race.sv
 tb_top_registers.sv
 tb_top_deepen_commit.sv
 tb_top_stop_latency.sv
+tb_top_trig_windows.sv
+tb_top_trig_overflow.sv
+tb_top_trig_straddle.sv
+tb_top_trig_refusals.sv
+tb_top_trig_switch.sv
+tb_top_trig_throughput.sv
+tb_top_reconfig_modes.sv
