@@ -72,7 +72,8 @@ plan, and the row says so.
      - High
      - Hold triggered slices until the horizon passes their end plus the
        largest ``before`` of their own and every later epoch.
-     - Triggered mode is not built yet
+     - ``tb_top_trig_straddle``, trigger of the later epoch after the horizon
+       has passed the old slice's end plus 16
    * - DR-8
      - The occupancy check counts only live links, and a readmitted link
        pushes the window over the threshold.
@@ -99,7 +100,9 @@ plan, and the row says so.
      - Medium
      - Slot check includes the trigger latency. Lanes filter a page per
        cycle and walk chains ahead.
-     - Check 5 is in validation. Triggered mode is not built yet
+     - ``tb_top_trig_refusals`` (code 5 at 32 and 33 slots and with 16-tick
+       slices), ``tb_top_trig_throughput`` (events per second at 512-tick
+       slices)
    * - DR-12
      - The slice table was counted as a small array.
      - Low
@@ -138,5 +141,5 @@ plan, and the row says so.
        fit the buffer.
      - High
      - Check 9 adds the held slices' pages to the window's.
-     - Triggered mode is refused in this release (code 10). The case is in
-       the test plan
+     - ``tb_top_trig_refusals``, code 9 at 156 pages against LOW 156 and
+       157, and with 24 links in a START and a COMMIT

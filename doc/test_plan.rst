@@ -64,6 +64,43 @@ by ``dv/mutants/mutants.py``, each with the test that must catch it. These
 are deliberate test bugs, each applied only to a copy of the RTL under
 ``build/mutants``. ``make mutants`` runs them all.
 
+Triggered mode at the top level
+-------------------------------
+
+The event model in ``dv/tb`` predicts every trigger's outcome and every
+event record from the specification, and the tests below compare the block
+with it. They fail until the trigger matcher and the event records of the
+formatter lanes are merged, and stay in ``dv/tests.list`` as known issues
+until then.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case and expected outcome
+   * - ``tb_top_trig_straddle``
+     - A window straddling a slice and an epoch boundary, in both
+       directions. DR-7: the old slice's hits are in the event.
+   * - ``tb_top_trig_windows``
+     - Run edges clipped with flag 4, hits in two and three events, empty
+       windows, whole short slices, a late trigger, a streaming trigger
+       ignored.
+   * - ``tb_top_trig_overflow``
+     - The 65th pending trigger dropped and counted, flag 5 on the next
+       event only.
+   * - ``tb_top_trig_refusals``
+     - Codes 5 and 9 at their limits (DR-11, R-5), and the TRIGGER_LATENCY
+       lock.
+   * - ``tb_top_trig_switch``
+     - Streaming to triggered and back, each at its named slice.
+   * - ``tb_top_trig_throughput``
+     - Events per second at 512-tick slices, ``before`` 16 and ``after`` 48,
+       against the uplink rate (DR-11).
+   * - ``tb_top_reconfig_modes``
+     - Twenty random commits over all six staged fields under full load,
+       with no hit lost, duplicated or put in the wrong epoch.
+
 Cases waiting for units not yet built
 -------------------------------------
 
@@ -88,13 +125,6 @@ Cases waiting for units not yet built
        the waiting hits are counted and their slices flagged (R-2). A
        sustained overload under HOLD with two uplinks keeps every enabled
        link held while closed slices drain (R-3).
-   * - Trigger matcher
-     - A trigger just after an epoch boundary whose later epoch has a
-       larger ``before`` finds the old slice's hits (DR-7). A trigger window
-       straddling a slice and an epoch boundary. Validation refuses
-       retained pages that do not fit (R-5, code 9) and too many held slices
-       (DR-11, code 5). Events per second at 512-tick slices, before 16 and
-       after 48, against the uplink rate.
    * - Forced close
      - The buffer filling on the cycle a slice closes, with no closed slice
        holding pages.
