@@ -601,7 +601,8 @@ class bw_event_model;
                          ));
     end
 
-    // Flag 5 goes on the first event handed to dispatch after each overflow
+    // Flag 5 goes on the first event formed after the cycle of each overflow,
+    // no earlier than its last slice closes and no later than its first beat
     for (int e = 0; e < accepted_count; e++)
     if (by_id[e].record != null && by_id[e].record.items[by_id[e].record.items.size()-6][5])
       flagged.push_back(e);
@@ -615,7 +616,7 @@ class bw_event_model;
       low = 0;
       high = accepted_count;
       for (int e = 0; e < accepted_count; e++) begin
-        if (by_id[e].record != null && by_id[e].record.first_cycle < judged) low = e + 1;
+        if (by_id[e].record != null && by_id[e].record.first_cycle <= judged) low = e + 1;
         if (high == accepted_count && earliest_dispatch(by_id[e]) > judged) high = e;
       end
       range_low.push_back(low);
@@ -637,7 +638,7 @@ class bw_event_model;
     end
   endfunction
 
-  // No event is handed to dispatch before its trigger is judged and its slices closed
+  // No event is formed before its trigger is judged and its slices closed
   protected function longint unsigned earliest_dispatch(bw_trigger trigger);
     longint unsigned earliest;
     earliest = trigger.cycle + 4;
