@@ -1,3 +1,4 @@
+../../rtl/sva/bw_sva_pkg.sv
 ../../rtl/bw_pkg.sv
 +incdir+../tb
 ../tb/bw_tb_if.sv
