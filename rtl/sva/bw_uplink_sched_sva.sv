@@ -28,8 +28,9 @@ module bw_uplink_sched_sva
   logic [NumUplinks-1:0] xoff_seen_q;
   logic [NumUplinks-1:0][2:0] xoff_beats_q;
   logic [NumUplinks-1:0] record_first_q;
-  logic [NumUplinks-1:0] id_known_q;
-  logic [NumUplinks-1:0][SliceIdW-1:0] last_id_q;
+  logic [NumUplinks-1:0] record_event;
+  logic [NumUplinks-1:0][1:0] id_known_q;
+  logic [NumUplinks-1:0][1:0][SliceIdW-1:0] last_id_q;
   logic [NumUplinks-1:0] lane_busy_q;
 
   assign up_fire = up_tvalid & up_tready;
@@ -57,7 +58,14 @@ module bw_uplink_sched_sva
     end
   end
 
-  // Track the slice ID (H1) of each record per uplink
+  // Take the record type from H0 of a first beat
+  always_comb begin
+    for (int uplink = 0; uplink < NumUplinks; uplink++) begin
+      record_event[uplink] = (up_tdata[uplink][27:24] == 4'd1);
+    end
+  end
+
+  // Track the slice ID or event ID (H1) of each record per uplink, one sequence per record type
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       record_first_q <= '1;
@@ -68,8 +76,8 @@ module bw_uplink_sched_sva
         if (up_fire[uplink]) begin
           record_first_q[uplink] <= up_tlast[uplink];
           if (record_first_q[uplink]) begin
-            id_known_q[uplink] <= 1'b1;
-            last_id_q[uplink]  <= up_tdata[uplink][63:32];
+            id_known_q[uplink][record_event[uplink]] <= 1'b1;
+            last_id_q[uplink][record_event[uplink]]  <= up_tdata[uplink][63:32];
           end
         end
       end
@@ -141,12 +149,12 @@ module bw_uplink_sched_sva
     assert property (@(posedge clk) disable iff (!rst_n) xoff_beats_q[uplink] <= 3'(XoffMaxBeats))
     else bw_sva_pkg::fail($sformatf("%m"));
 
-    // Rising slice IDs
+    // Rising slice IDs and rising event IDs
     a_id_rising :
     assert property (@(posedge clk) disable iff (!rst_n)
-        up_fire[uplink] && record_first_q[uplink] && id_known_q[uplink] |->
+        up_fire[uplink] && record_first_q[uplink] && id_known_q[uplink][record_event[uplink]] |->
         $signed(
-        up_tdata[uplink][63:32] - last_id_q[uplink]
+        up_tdata[uplink][63:32] - last_id_q[uplink][record_event[uplink]]
     ) > 0)
     else bw_sva_pkg::fail($sformatf("%m"));
   end
