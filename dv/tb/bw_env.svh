@@ -187,7 +187,7 @@ class bw_env;
     if (mirror[l].out_marker) model.add_marker(l, mirror[l].out_marker_time, clock.cycle);
   endfunction
 
-  protected function void drive_timing();
+  protected virtual function void drive_timing();
     bit send;
     send = timing_enabled && clock.guard == 0 && !clock.core_in_reset && clock.phase == 0;
     if (send && clock.now % time_interval == 0) begin
@@ -226,11 +226,15 @@ class bw_env;
         bit taken;
         taken = 0;
         foreach (hooks[i]) if (!taken) taken = hooks[i].take_record(this, record);
-        if (!taken) scoreboard.add(record);
+        if (!taken) take_record(record);
       end
     end
     up.tready <= ready;
     up.xoff   <= xoff;
+  endfunction
+
+  protected virtual function void take_record(bw_record record);
+    scoreboard.add(record);
   endfunction
 
   // Core reset alone, in the middle of whatever runs

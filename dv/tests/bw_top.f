@@ -28,3 +28,10 @@ tb_top_dr8.sv
 bw_adm_test.sv
 tb_top_admission.sv
 tb_top_irq.sv
+tb_top_trig_windows.sv
+tb_top_trig_overflow.sv
+tb_top_trig_straddle.sv
+tb_top_trig_refusals.sv
+tb_top_trig_switch.sv
+tb_top_trig_throughput.sv
+tb_top_reconfig_modes.sv
