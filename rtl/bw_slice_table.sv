@@ -753,9 +753,10 @@ module bw_slice_table
   assign open_truncated = (adm_st_overload && (next_set_q.policy == POLICY_TRUNCATE)) ||
       next_dropped_q;
 
-  // Drop waiting hits while the next slot is busy under TRUNCATE
+  // Drop waiting hits while the next slot is busy under TRUNCATE. Each reported drop makes the
+  // next set reload, so the drop must not wait for it or the receivers overflow at full load.
   assign drop_d = running && adm_st_overload && (cur_set_q.policy == POLICY_TRUNCATE) &&
-      next_ready_q && !next_slot_free && !open_valid_q;
+      !next_slot_free && !open_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

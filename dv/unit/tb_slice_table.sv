@@ -111,9 +111,9 @@ module tb_slice_table;
   logic st_adm_truncated;
   logic st_adm_forced;
   logic st_rtr_drop_waiting;
-  logic rtr_st_drop_busy;
-  logic rtr_st_drop_valid;
-  tick_time_t rtr_st_drop_time;
+  logic rtr_st_drop_busy = 1'b0;
+  logic rtr_st_drop_valid = 1'b0;
+  tick_time_t rtr_st_drop_time = '0;
   logic bm_st_flush_valid;
   slot_t bm_st_flush_slot;
   logic st_bm_rel_valid;
@@ -303,11 +303,6 @@ module tb_slice_table;
     clk = 1'b0;
     forever #(ClockPeriod / 2) clk = !clk;
   end
-
-  // Admission inputs stay quiet, and the router never drops waiting hits here
-  assign rtr_st_drop_busy = 1'b0;
-  assign rtr_st_drop_valid = 1'b0;
-  assign rtr_st_drop_time = '0;
 
   // Reporting
   function automatic void fail(string message);
@@ -1364,6 +1359,51 @@ module tb_slice_table;
     if (multi_done_cycles == 0) fail("no cycle with several lane completions");
   endtask
 
+  // Phase 5b: under TRUNCATE overload with every slot busy, waiting hits are dropped for as
+  // long as the next slot stays busy, even while the router reports drops every cycle
+  task automatic phase_drop_waiting();
+    cfg_set_t set;
+    int unsigned low_cycles;
+    $display("%s: waiting hits dropped while the next slot is busy", test_name);
+    set_traffic(90, 1, 20);
+    release_ready_percent = 100;
+    release_delay_max = 1;
+    set = make_set(16, 16, 24'hFF_FFFF, 4);
+    set.policy = POLICY_TRUNCATE;
+    start_run(32'h0000_0100, 48'h0000_0010_0000, set);
+    wait_quiet(40);
+    record_stall = 1'b1;
+    fork
+      slide(40, 3000);
+      begin
+        wait_cycles(600);
+        expect_equal("slots in use before the drops", model_slot_busy, 32'hFFFF_FFFF);
+        adm_st_overload <= 1'b1;
+        wait_cycles(4);
+        expect_equal("drop waiting under overload", st_rtr_drop_waiting, 1);
+
+        // Report a dropped hit in every cycle, as a router draining full receivers does
+        low_cycles = 0;
+        for (int i = 0; i < 40; i++) begin
+          @(posedge clk);
+          rtr_st_drop_valid <= 1'b1;
+          rtr_st_drop_busy  <= 1'b1;
+          if (!st_rtr_drop_waiting) low_cycles++;
+        end
+        expect_equal("cycles without drops while the slot is busy", low_cycles, 0);
+        @(posedge clk);
+        rtr_st_drop_valid <= 1'b0;
+        rtr_st_drop_busy  <= 1'b0;
+        adm_st_overload   <= 1'b0;
+        wait_cycles(4);
+        expect_equal("drop waiting after overload", st_rtr_drop_waiting, 0);
+        record_stall = 1'b0;
+      end
+    join
+    stop_run();
+    wait_drained(20_000);
+  endtask
+
   // Phase 6: random runs with random commits
   task automatic phase_random(int unsigned runs, int unsigned slides);
     reason_e reason;
@@ -1459,6 +1499,7 @@ module tb_slice_table;
     phase_commit_sweep();
     phase_commit_rules();
     phase_slot_pressure();
+    phase_drop_waiting();
     phase_random(4, 40);
     phase_reset_mid_run();
 
