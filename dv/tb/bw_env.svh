@@ -139,8 +139,38 @@ class bw_env;
       bw_report::check(up.tvalid == 0, "tvalid high while the core is in reset");
       bw_report::check(&phy.hold, "fe_hold not asserted on every link during core reset");
     end else if (check_hold && ctl.rst_n && clock.cycle > reset_release_cycle + 20) begin
-      bw_report::check(phy.hold == 0, $sformatf("fe_hold %06h raised outside reset", phy.hold));
+      check_hold_rules();
     end
+  endfunction
+
+  // Hold is raised only during a run, under a HOLD epoch and on links of the
+  // masks of slices that may be the newest open one. The model opens slices
+  // ahead of the block, so those reach 32 slices back from its oldest.
+  protected function void check_hold_rules();
+    bw_run_info run;
+    bit [23:0] masks;
+    bit any_hold_policy;
+    int first;
+    if (phy.hold == 0) return;
+    model.note_admission(clock.cycle);
+    run = model.run;
+    if (run == null || (run.drained && clock.cycle > run.drained_cycle + 4)) begin
+      bw_report::check(0, $sformatf("fe_hold %06h raised outside a run", phy.hold));
+      return;
+    end
+    masks = 0;
+    any_hold_policy = 0;
+    first = (run.oldest > 32) ? run.oldest - 32 : 0;
+    for (int k = first; k <= run.newest + 1; k++) begin
+      tb_param_set_t set;
+      set = model.set_of(k);
+      masks |= set.link_mask;
+      if (set.policy == 1'b0) any_hold_policy = 1;
+    end
+    bw_report::check(any_hold_policy, $sformatf(
+                     "fe_hold %06h raised with no HOLD epoch open", phy.hold));
+    bw_report::check((phy.hold & ~masks) == 0, $sformatf(
+                     "fe_hold %06h raised outside the masks %06h", phy.hold, masks));
   endfunction
 
   protected function void advance_time();
@@ -514,14 +544,22 @@ class bw_env;
     check_counters();
   endtask
 
-  // Require that every hit sent after the run start was placed
-  function void check_no_loss();
+  // Require that every hit sent after the run start was placed. Under admission
+  // control a hit whose slice closed by force or depth around it may be stale.
+  function void check_no_loss(bit allow_admission_stale = 0);
     int unsigned lost;
     int unsigned total;
+    int unsigned may_be_stale;
     foreach (model.hits[i]) begin
       if (model.hits[i].generation != model.generation || model.hits[i].slice_index < 0) continue;
       if (!model.in_mask(model.hits[i].slice_index, model.hits[i].link)) continue;
       total++;
+      if (!model.hits[i].found && allow_admission_stale &&
+          !model.must_place(model.hits[i].slice_index, model.hits[i].commit_cycle,
+                            model.hits[i].link)) begin
+        may_be_stale++;
+        continue;
+      end
       if (!model.hits[i].found) begin
         lost++;
         if (lost <= 10)
@@ -530,6 +568,9 @@ class bw_env;
               "link %0d hit at %0h was not placed", model.hits[i].link, model.hits[i].tick_time));
       end
     end
+    if (allow_admission_stale)
+      $display("[%0d] %s: %0d of %0d hits not placed in slices closed by force or depth",
+               clock.cycle, name, may_be_stale, total);
     bw_report::check(lost == 0, $sformatf("%0d of %0d hits lost", lost, total));
   endfunction
 

@@ -257,6 +257,7 @@ class bw_run_control;
       polls++;
     end while (!status[1] && polls < max_polls);
     bw_report::check(status[1], "STATUS never showed drained");
+    if (status[1]) model.run_drained(clock.cycle);
     if (verbose) $display("[%0d] run drained after %0d polls", clock.cycle, polls);
   endtask
 

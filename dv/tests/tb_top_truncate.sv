@@ -29,6 +29,10 @@ module tb_top_truncate;
     foreach (env.fe[l]) env.fe[l].burst_words = 40;
     env.scoreboard.allow_truncation = 1;
 
+    // The block raises hold past HIGH. Front ends that ignore it fill the buffer, so slices are
+    // truncated for want of a page.
+    foreach (env.fe[l]) env.fe[l].ignore_hold = 1;
+
     // Hold every uplink in XOFF so that closed slices keep their pages
     foreach (env.serializer[u]) env.serializer[u].force_xoff = 1;
     env.start_run(set, 48'h0000_0900_0000, 32'd40);
