@@ -520,6 +520,24 @@ Forced close
    finished closing, so only a slice that leaves no pages behind is
    followed at once by another.
 
+A forced close follows the close rules of window depth for the hits of the
+closed slice: one that reaches the window before the close is placed, and one
+that reaches it after is stale. This holds under HOLD too. A test must allow
+either outcome for a hit whose slice is force-closed after the earliest cycle
+that slice could have opened.
+
+While the next slice cannot open because its slot is in use, hits and idles
+beyond the newest open slice wait in their receivers under HOLD. Once slots
+are free again, the block sets the order in which the links' waiting items
+leave their receivers, so the oldest open slice can then close by window
+depth where the items' PHY order would give a watermark close, or the other
+way round. A hit of a link still waiting when its slice closes by window
+depth is stale. A test must allow either close reason, and either outcome
+for the hits, for a slice that closes while overload is set or within 1,000
+cycles after it clears. The 1,000 cycles cover the 40 entries of each of the
+24 receivers at the router's two items per cycle, plus the allowance of
+506 cycles for a depth close.
+
 A slice is counted once in SLICES_TRUNCATED, when it is first marked, at its
 open or when a hit of it finds no page.
 

@@ -153,7 +153,6 @@ class bw_adm_monitor;
   function new(bw_env env);
     this.env  = env;
     this.name = env.name;
-    env.check_hold = 0;
     pages_upper = 16;
   endfunction
 
@@ -279,8 +278,8 @@ class bw_adm_monitor;
     check_record(record, k);
   endfunction
 
-  // A forced close ends a slice early, so its later hits may be stale. Move the
-  // model's close to the earliest cycle the slice could have opened, before the
+  // A forced close ends a slice early, so its later hits may be stale. Close the
+  // slice in the model at the earliest cycle it could have opened, before the
   // scoreboard sees the record.
   protected function void note_forced_close(bw_adm_record record);
     bw_run_info run;
@@ -289,7 +288,7 @@ class bw_adm_monitor;
     if (run == null || record.items[0][31:28] != 4'hF || !record.items[4][2]) return;
     k = int'(record.items[1] - run.first_id);
     if (k < 0 || k > run.newest) return;
-    run.close_cycle[k] = opening_lower_bound(k, env.model.set_of(k));
+    env.model.admission_close(k, opening_lower_bound(k, env.model.set_of(k)));
   endfunction
 
   // Check flags, trailer masks and truncation against the prediction
@@ -454,6 +453,7 @@ class bw_adm_monitor;
     slots_short = slots_used_upper() >= 32 - int'(slot_reserve(run.newest + 1));
     if (pages_upper + int'(page_slack) >= high || slots_short) may_overload = 1;
     else if (pages_upper + int'(page_slack) < low) may_overload = 0;
+    if (may_overload) env.model.note_admission(env.clock.cycle);
   endfunction
 
   // Read the status register and compare overload and hold with the pins

@@ -44,6 +44,9 @@ class bw_run_info;
   bit reason_either[int];
   bit [23:0] dead_at_close[int];
   bit [23:0] dead_either[int];
+  bit admission_either[int];
+  bit drained;
+  longint unsigned drained_cycle;
   bit seen[int];
   bit truncated[int];
   int records;
@@ -88,6 +91,12 @@ class bw_ref_model;
   int unsigned tracker_latency_cycles = 25;
   longint unsigned link_timeout = 120_000;
 
+  // Cycles after overload during which items may still wait in the receivers,
+  // as the specification gives them for admission control
+  int unsigned admission_drain_cycles = 1000;
+  longint unsigned admission_until;
+  bit admission_seen;
+
   // Per-link timeouts since the last core reset
   int unsigned timeouts[24];
   longint unsigned last_word_cycle[24];
@@ -115,8 +124,48 @@ class bw_ref_model;
     run.epoch_start.push_back(start_time);
     run.oldest = 0;
     run.newest = -1;
+    admission_seen = 0;
     fill_window();
     slice_hits.delete();
+  endfunction
+
+  function void run_drained(longint unsigned cycle);
+    if (run == null || run.drained) return;
+    run.drained = 1;
+    run.drained_cycle = cycle;
+  endfunction
+
+  // Overload may be set. While it is, and for a while after, items wait in the
+  // receivers and the block sets the order between watermark and depth closes.
+  function void note_admission(longint unsigned cycle);
+    if (run == null) return;
+    if (!admission_seen || cycle + admission_drain_cycles > admission_until) begin
+      admission_until = cycle + admission_drain_cycles;
+    end
+    if (!admission_seen) begin
+      admission_seen = 1;
+      for (int k = run.oldest - 1; k >= 0; k--) begin
+        if (!run.close_cycle.exists(k) ||
+            run.close_cycle[k] + depth_close_allowance_cycles < cycle)
+          break;
+        run.admission_either[k] = 1;
+      end
+    end
+  endfunction
+
+  // The block closed slice k by a forced close, no later than the given cycle.
+  // Slices before it that the model still holds open closed before it in the
+  // block for a reason the model cannot know.
+  function void admission_close(int k, longint unsigned cycle);
+    if (run == null || k < 0) return;
+    while (run.oldest < k && run.oldest <= run.newest) begin
+      run.admission_either[run.oldest] = 1;
+      close_oldest(CLOSE_WATERMARK, cycle);
+    end
+    if (run.oldest == k && k <= run.newest) close_oldest(CLOSE_FORCED, cycle);
+    if (!run.close_cycle.exists(k)) return;
+    run.close_reason[k] = CLOSE_FORCED;
+    if (cycle < run.close_cycle[k]) run.close_cycle[k] = cycle;
   endfunction
 
   // Apply an accepted commit from its target slice on
@@ -227,6 +276,7 @@ class bw_ref_model;
     if (run.readmit_pending[l] && run.resume_cycle[l] < previous + depth_close_allowance_cycles)
       either[l] = 1;
     run.dead_either[k] = either & mask;
+    if (admission_seen && cycle <= admission_until) run.admission_either[k] = 1;
 
     // Readmit links that received a word since they died
     for (int l = 0; l < 24; l++)
@@ -330,6 +380,7 @@ class bw_ref_model;
     if (!run.close_cycle.exists(k) || run.close_reason[k] != CLOSE_WATERMARK) return;
     if (!in_mask(k, hit.link) || run.dead_at_close[k][hit.link] || run.dead_either[k][hit.link])
       return;
+    if (run.admission_either.exists(k)) return;
     bw_report::error($sformatf(
                      "model: link %0d hit at %0h is stale, slice %0d closed by watermark with the link live",
                      hit.link,
@@ -399,6 +450,7 @@ class bw_ref_model;
     if (link >= 0 && run.record_reason.exists(k) && run.record_reason[k] == CLOSE_WATERMARK &&
         !run.record_dead[k][link])
       return 1;
+    if (run.admission_either.exists(k)) return 0;
     return commit_cycle + depth_close_allowance_cycles < run.close_cycle[k];
   endfunction
 endclass

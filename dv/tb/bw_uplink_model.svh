@@ -181,6 +181,11 @@ class bw_scoreboard;
         expected inside {CLOSE_WATERMARK, CLOSE_DEPTH})
       return;
 
+    // Items that waited in the receivers under overload leave them in an order the block sets
+    if (run.admission_either.exists(k) && seen inside {CLOSE_WATERMARK, CLOSE_DEPTH} &&
+        expected inside {CLOSE_WATERMARK, CLOSE_DEPTH})
+      return;
+
     // The block sets the order of a close and a STOP that meet
     if ((seen == CLOSE_STOP || expected == CLOSE_STOP) && run.stopped &&
         run.close_cycle[k] + model.depth_close_allowance_cycles > run.stop_cycle)

@@ -79,6 +79,9 @@ module bw_adm_test #(
     set.policy = Policy;
     foreach (env.fe[l]) env.fe[l].ignore_hold = IgnoreHold;
     adm.expect_no_truncation = (Policy == Hold) && !IgnoreHold;
+
+    // A forced close may follow any overload under either policy, and its late hits may be stale
+    adm.expect_no_forced_close = (Scenario == "dr10") || (Scenario == "overload");
     env.start();
     adm.start();
 
@@ -137,7 +140,6 @@ module bw_adm_test #(
         end
         adm.expect_overload = 1;
         adm.expect_hold = (Policy == Hold) && !IgnoreHold;
-        adm.expect_no_forced_close = 0;
         env.start_run(set, 48'h0000_0500_0000, 32'hFFFF_FF00);
         run_ticks(40 * 16);
         all_xoff(3000);
@@ -174,7 +176,6 @@ module bw_adm_test #(
           env.fe[l].hits_per_tick = 3;
         end
         env.scoreboard.unchecked_flags = 8'h06;
-        adm.expect_no_forced_close = 0;
         adm.expect_overload = 1;
         env.start_run(set, 48'h0000_0700_0000, 32'd900);
         for (int i = 0; i < 12; i++) begin
@@ -212,7 +213,7 @@ module bw_adm_test #(
     if (strict_counts) env.check_counters();
     adm.check_final();
     adm.check_accounted(!strict_counts);
-    if (adm.expect_no_truncation && Scenario != "close_fill") env.check_no_loss();
+    if (adm.expect_no_truncation && Scenario != "close_fill") env.check_no_loss(1);
 
     // Report the scenario's figures
     env.rc.read(RegPagesPeak, peak);
