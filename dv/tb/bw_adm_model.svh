@@ -556,7 +556,7 @@ class bw_adm_monitor;
         in_truncated++;
         continue;
       end
-      if (!env.model.must_place(hit.slice_index, hit.commit_cycle)) continue;
+      if (!env.model.must_place(hit.slice_index, hit.commit_cycle, hit.link)) continue;
       if (link_overflowed[hit.link]) begin
         overflowed++;
         continue;

@@ -109,6 +109,7 @@ class bw_scoreboard;
   bw_ref_model model;
   bit allow_truncation;
   bit allow_forced_close;
+  bit allow_overflow_loss;
   bit allow_ecc_errors;
   bit check_latency;
   bit check_close_delay;
@@ -408,7 +409,7 @@ class bw_scoreboard;
         hit = model.hits[model.slice_hits[k][j]];
         if (!block_mask[hit.link] && set.link_mask[hit.link] && !flags[0] && model.must_place(
                 k, hit.commit_cycle, hit.link
-            ) && hit.commit_cycle < record.first_cycle) begin
+            ) && hit.commit_cycle < record.first_cycle && !allow_overflow_loss) begin
           fail(record, $sformatf(
                "slice %0d: link %0d has no block but its hit at %0h is missing",
                id,
@@ -554,7 +555,7 @@ class bw_scoreboard;
           matched = 1;
           break;
         end
-        if (uncorrectable) continue;
+        if (uncorrectable || allow_overflow_loss) continue;
         if (model.must_place(k, hit.commit_cycle, link)) begin
           fail(record, $sformatf(
                "slice %0d link %0d: hit at %0h (tick %0d) missing",
@@ -572,7 +573,7 @@ class bw_scoreboard;
         return;
       end
     end
-    while (cursor < candidates.size() && !uncorrectable) begin
+    while (cursor < candidates.size() && !uncorrectable && !allow_overflow_loss) begin
       tb_hit_t hit;
       hit = model.hits[candidates[cursor]];
       cursor++;

@@ -78,6 +78,11 @@ module bw_adm_test #(
     set = tb_default_set();
     set.policy = Policy;
     foreach (env.fe[l]) env.fe[l].ignore_hold = IgnoreHold;
+
+    // Front ends that ignore hold overflow their receivers, whose lost frames the model cannot
+    // see, so records are not required to hold every hit and the accounting check reads the
+    // overflow counts instead
+    env.scoreboard.allow_overflow_loss = IgnoreHold && (Policy == Hold);
     adm.expect_no_truncation = (Policy == Hold) && !IgnoreHold;
 
     // A forced close may follow any overload under either policy, and its late hits may be stale
