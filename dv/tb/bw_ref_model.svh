@@ -138,12 +138,12 @@ class bw_ref_model;
   // Overload may be set. While it is, and for a while after, items wait in the
   // receivers and the block sets the order between watermark and depth closes.
   function void note_admission(longint unsigned cycle);
+    bit new_episode;
     if (run == null) return;
-    if (!admission_seen || cycle + admission_drain_cycles > admission_until) begin
-      admission_until = cycle + admission_drain_cycles;
-    end
-    if (!admission_seen) begin
-      admission_seen = 1;
+    new_episode = !admission_seen || cycle > admission_until;
+
+    // The block closes later than the model, so recent closes may fall inside it
+    if (new_episode) begin
       for (int k = run.oldest - 1; k >= 0; k--) begin
         if (!run.close_cycle.exists(k) ||
             run.close_cycle[k] + depth_close_allowance_cycles < cycle)
@@ -151,6 +151,9 @@ class bw_ref_model;
         run.admission_either[k] = 1;
       end
     end
+    if (new_episode || cycle + admission_drain_cycles > admission_until)
+      admission_until = cycle + admission_drain_cycles;
+    admission_seen = 1;
   endfunction
 
   // The block closed slice k by a forced close, no later than the given cycle.
