@@ -109,6 +109,7 @@ class bw_scoreboard;
   bw_ref_model model;
   bit allow_truncation;
   bit allow_forced_close;
+  bit allow_overflow_loss;
   bit allow_ecc_errors;
   bit [23:0] injected_corrected[int];
   bit [23:0] injected_uncorrectable[int];
@@ -180,6 +181,11 @@ class bw_scoreboard;
     if ((|(reason_flag(seen) & unchecked_flags)) || (|(reason_flag(expected) & unchecked_flags)))
       return;
     if (run.reason_either[k] && seen inside {CLOSE_WATERMARK, CLOSE_DEPTH} &&
+        expected inside {CLOSE_WATERMARK, CLOSE_DEPTH})
+      return;
+
+    // Items that waited in the receivers under overload leave them in an order the block sets
+    if (run.admission_either.exists(k) && seen inside {CLOSE_WATERMARK, CLOSE_DEPTH} &&
         expected inside {CLOSE_WATERMARK, CLOSE_DEPTH})
       return;
 
@@ -413,7 +419,7 @@ class bw_scoreboard;
         hit = model.hits[model.slice_hits[k][j]];
         if (!block_mask[hit.link] && set.link_mask[hit.link] && !flags[0] && model.must_place(
                 k, hit.commit_cycle, hit.link
-            ) && hit.commit_cycle < record.first_cycle) begin
+            ) && hit.commit_cycle < record.first_cycle && !allow_overflow_loss) begin
           fail(record, $sformatf(
                "slice %0d: link %0d has no block but its hit at %0h is missing",
                id,
@@ -559,7 +565,7 @@ class bw_scoreboard;
           matched = 1;
           break;
         end
-        if (uncorrectable) continue;
+        if (uncorrectable || allow_overflow_loss) continue;
         if (model.must_place(k, hit.commit_cycle, link)) begin
           fail(record, $sformatf(
                "slice %0d link %0d: hit at %0h (tick %0d) missing",
@@ -577,7 +583,7 @@ class bw_scoreboard;
         return;
       end
     end
-    while (cursor < candidates.size() && !uncorrectable) begin
+    while (cursor < candidates.size() && !uncorrectable && !allow_overflow_loss) begin
       tb_hit_t hit;
       hit = model.hits[candidates[cursor]];
       cursor++;
