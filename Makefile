@@ -14,7 +14,7 @@ WAIVERS := lint/verilator.vlt
 
 TESTS ?=
 JOBS ?= $(shell nproc)
-EQUIV_ROWS ?= 14 17 22 25 43
+EQUIV_ROWS ?= 14 17 22 25 39 40 43
 TEST_TIMEOUT ?= 600
 
 VERILATOR ?= verilator

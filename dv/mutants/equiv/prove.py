@@ -21,7 +21,8 @@ WORK = ROOT / "build" / "equiv"
 # Proof settings per row
 #   unequal:   flops, matched by cell name and output, that the two copies may hold unequal
 #   converge:  cycles after a reset from which the unequal flops must agree as well
-#   helper:    formal-only checks of the unequal flops, added inside the generated miter
+#   helper:    formal-only checks of the unequal flops, added inside the generated miter, and
+#              any assumption on the inputs that they need
 #   cut:       signals whose copies are proved equal, after which both copies read the original
 #   harness:   a complete hand-written miter, used instead of the generated one
 #   undefined: "zero" to read undefined bits as zero
@@ -83,6 +84,22 @@ PROOFS = {
                     r"ready_s2|live_s2|all_ready_s3|any_live_s3|close_id_s4)\b"],
         "depth": 2,
         "engine": "abc pdr",
+    },
+    "39": {
+        "top": "bw_trigger_matcher",
+        "files": ["rtl/bw_pkg.sv"],
+        "unequal": [r"gold\.cursor_q\b"],
+        "helper": "matcher_cursor_reset.sv",
+        "depth": 2,
+        "engine": "smtbmc yices",
+    },
+    "40": {
+        "top": "bw_trigger_matcher",
+        "files": ["rtl/bw_pkg.sv"],
+        "unequal": [r"gold\.last_end_room_q\b"],
+        "helper": "matcher_end_room_reset.sv",
+        "depth": 2,
+        "engine": "smtbmc yices",
     },
 }
 
