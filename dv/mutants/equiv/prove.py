@@ -30,14 +30,14 @@ PROOFS = {
     # A killed row, run to show that the miter finds a real difference
     "13": {
         "top": "bw_slice_table",
-        "files": ["rtl/bw_pkg.sv", "rtl/bw_slice_table_latency.sv"],
+        "files": ["rtl/bw_pkg.sv", "rtl/bw_slice_table_latency.sv", "rtl/bw_slice_table_events.sv"],
         "unequal": [r"gold\.slot_flags_q\b"],
         "depth": 12,
         "engine": "smtbmc yices",
     },
     "14": {
         "top": "bw_slice_table",
-        "files": ["rtl/bw_pkg.sv", "rtl/bw_slice_table_latency.sv"],
+        "files": ["rtl/bw_pkg.sv", "rtl/bw_slice_table_latency.sv", "rtl/bw_slice_table_events.sv"],
         "undefined": "zero",
         "depth": 2,
         "engine": "smtbmc yices",
@@ -45,8 +45,8 @@ PROOFS = {
     "17": {
         "top": "bw_hit_router",
         "files": ["rtl/bw_pkg.sv", "rtl/bw_rr_arb2.sv"],
-        "unequal": [r"gold\.started_q\b", r"item_s1\[\d\]\.started\b", r"gold\.item_s2 \[(1|100)\]$",
-                    r"gold\.item_s3 \[(33|164)\]$"],
+        "unequal": [r"gold\.started_q\b", r"item_s1\[\d\]\.started\b", r"gold\.item_s2 \[(2|102)\]$",
+                    r"gold\.item_s3 \[(34|166)\]$"],
         "helper": "router_started.sv",
         "depth": 2,
         "engine": "smtbmc yices",
