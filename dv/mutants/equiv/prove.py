@@ -28,10 +28,9 @@ WORK = ROOT / "build" / "equiv"
 #   undefined: "zero" to read undefined bits as zero
 PROOFS = {
     # A killed row, run to show that the miter finds a real difference
-    "13": {
+    "11": {
         "top": "bw_slice_table",
         "files": ["rtl/bw_pkg.sv", "rtl/bw_slice_table_latency.sv", "rtl/bw_slice_table_events.sv"],
-        "unequal": [r"gold\.slot_flags_q\b"],
         "depth": 12,
         "engine": "smtbmc yices",
     },
