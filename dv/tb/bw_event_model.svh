@@ -15,7 +15,11 @@ class bw_trigger;
   longint unsigned cycle;
   tb_time_t horizon;
   tb_trigger_outcome_e outcome;
-  int pending_floor;
+  longint unsigned judged;
+  bit admission_known;
+  bit took_slot;
+  bit by_stream;
+  bit overflow_or_ignored;
   bit [31:0] event_id;
   bw_record record;
 
@@ -42,6 +46,9 @@ class bw_event_model;
   bw_trigger triggers[$];
   bw_trigger by_id[int];
   protected int resolve_cursor;
+  protected int admit_cursor;
+  protected int live_floor;
+  protected bit records_changed;
   protected bit [31:0] next_id;
   protected tb_time_t horizon;
   protected longint unsigned start_cycle;
@@ -52,6 +59,15 @@ class bw_event_model;
   int unsigned late;
   int unsigned overflowed;
   int unsigned ignored;
+  int unsigned overflowed_or_ignored;
+
+  // How the overflow check was decided
+  int unsigned admitted_by_bounds;
+  int unsigned overflowed_by_bounds;
+  int unsigned decided_by_stream;
+
+  // Event records waiting for their trigger, by event ID
+  bw_record received[int];
 
   // Hits seen in events: 1 present, 2 absent, and how many events hold each
   byte hit_state[int];
@@ -77,7 +93,10 @@ class bw_event_model;
     by_id.delete();
     hit_state.delete();
     hit_events.delete();
+    received.delete();
     resolve_cursor = 0;
+    admit_cursor = 0;
+    live_floor = 0;
     next_id = 0;
     horizon = 0;
     running = 0;
@@ -85,6 +104,10 @@ class bw_event_model;
     late = 0;
     overflowed = 0;
     ignored = 0;
+    overflowed_or_ignored = 0;
+    admitted_by_bounds = 0;
+    overflowed_by_bounds = 0;
+    decided_by_stream = 0;
     trigger_latency = 2000;
     foreach (have_last_id[u]) have_last_id[u] = 0;
   endfunction
@@ -96,7 +119,10 @@ class bw_event_model;
     by_id.delete();
     hit_state.delete();
     hit_events.delete();
+    received.delete();
     resolve_cursor = 0;
+    admit_cursor = 0;
+    live_floor = 0;
     next_id = 0;
     horizon = 0;
     start_cycle = cycle;
@@ -112,11 +138,13 @@ class bw_event_model;
     trigger.index = triggers.size();
     trigger.trigger_time = message.trigger_time;
     trigger.cycle = message.cycle;
+    trigger.judged = message.cycle + 4;
     now_horizon = message.local_time > trigger_latency ? message.local_time - trigger_latency : 0;
     if (now_horizon > horizon) horizon = now_horizon;
     trigger.horizon = horizon;
     trigger.outcome = TRIG_PENDING;
 
+    // Settle the first two rows now, and leave the pending count to advance()
     if (!running || model.run == null || model.run.stopped) trigger.outcome = TRIG_IGNORED;
     else if (trigger.trigger_time + horizon_margin < horizon) trigger.outcome = TRIG_LATE;
     else if (trigger.trigger_time < horizon + horizon_margin)
@@ -126,43 +154,74 @@ class bw_event_model;
                        horizon_margin,
                        horizon
                        ));
-    else begin
-      trigger.pending_floor = pending_floor();
-      if (trigger.pending_floor >= int'(pending_limit)) trigger.outcome = TRIG_OVERFLOWED;
-    end
-
     case (trigger.outcome)
       TRIG_IGNORED: ignored++;
       TRIG_LATE: late++;
-      TRIG_OVERFLOWED: overflowed++;
       default: ;
     endcase
+    if (trigger.outcome != TRIG_PENDING) trigger.admission_known = 1;
     if (verbose)
       $display("[%0d] trigger %0d at %0h, horizon %0h: %s", message.cycle, trigger.index,
                trigger.trigger_time, horizon, trigger.outcome.name());
     triggers.push_back(trigger);
   endfunction
 
-  // Count triggers that cannot have been handed to dispatch yet
-  protected function int pending_floor();
-    int count;
-    for (int i = resolve_cursor; i < triggers.size(); i++) begin
-      if (triggers[i].outcome != TRIG_PENDING && triggers[i].outcome != TRIG_ACCEPTED) continue;
-      if (triggers[i].record != null) continue;
-      if (window_open(triggers[i])) count++;
+  // Bound the triggers pending in the judgement cycle of a trigger.
+  // The interface leaves the cycle of the handoff to dispatch to the block (a
+  // trigger stays pending "until its event is handed to dispatch or it is
+  // ignored"), so an accepted trigger counts as certain until its last slice
+  // closes and as possible until its first beat. An ignored one stays possible
+  // until a later event starts, since triggers are resolved in arrival order.
+  protected function void pending_bounds(bw_trigger trigger, output int low, output int high);
+    longint unsigned judged;
+    bw_run_info run;
+    run = model.run;
+    judged = trigger.judged;
+    low = 0;
+    high = 0;
+    for (int i = live_floor; i < trigger.index; i++) begin
+      bw_trigger older;
+      older = triggers[i];
+      case (older.outcome)
+        TRIG_ACCEPTED: begin
+          compute_window(older);
+          if (!run.close_cycle.exists(older.last_slice) || run.close_cycle[older.last_slice] > judged)
+            low++;
+          if (older.record == null || older.record.first_cycle > judged) high++;
+        end
+        TRIG_PENDING: begin
+          high++;
+          if (older.trigger_time >= run.start_time && !run.stopped &&
+              model.slice_of(older.trigger_time) > run.newest)
+            low++;
+        end
+        TRIG_IGNORED: if (older.took_slot && !resolved_by(older, judged)) high++;
+        default: ;
+      endcase
     end
-    return count;
   endfunction
 
-  // A window whose slices have not all closed, or whose slice has not opened
-  protected function bit window_open(bw_trigger trigger);
-    int k;
-    if (trigger.trigger_time < model.run.start_time) return 0;
-    k = model.slice_of(trigger.trigger_time);
-    if (k > model.run.newest) return 1;
-    if (model.set_of(k).mode == 1'b0) return 0;
-    compute_window(trigger);
-    return !model.run.close_cycle.exists(trigger.last_slice);
+  // A later trigger's event started by the given cycle, so this one was resolved
+  protected function bit resolved_by(bw_trigger trigger, longint unsigned cycle);
+    for (int i = trigger.index + 1; i < triggers.size(); i++)
+    if (triggers[i].outcome == TRIG_ACCEPTED && triggers[i].record != null &&
+        triggers[i].record.first_cycle <= cycle)
+      return 1;
+    return 0;
+  endfunction
+
+  // Drop triggers from the bound sums once they can hold no slot in later judgements
+  protected function void advance_live_floor(longint unsigned cycle);
+    while (live_floor < resolve_cursor) begin
+      bw_trigger older;
+      older = triggers[live_floor];
+      if (older.outcome == TRIG_ACCEPTED &&
+          (older.record == null || older.record.first_cycle > cycle))
+        break;
+      if (older.outcome == TRIG_IGNORED && older.took_slot && !resolved_by(older, cycle))
+        break;
+      live_floor++;
+    end
   endfunction
 
   // Find the slices and the clipped window of a trigger in a triggered slice
@@ -207,45 +266,169 @@ class bw_event_model;
     trigger.window_end = high;
   endfunction
 
-  // Resolve pending triggers in arrival order and number the accepted ones
-  function void resolve_pending();
-    bw_run_info run;
-    run = model.run;
-    while (resolve_cursor < triggers.size()) begin
-      bw_trigger trigger;
-      int k;
-      trigger = triggers[resolve_cursor];
-      if (trigger.outcome != TRIG_PENDING) begin
-        resolve_cursor++;
-        continue;
-      end
-      if (run == null || trigger.trigger_time < run.start_time) begin
-        trigger.outcome = TRIG_IGNORED;
-        ignored++;
-        resolve_cursor++;
-        continue;
-      end
-      k = model.slice_of(trigger.trigger_time);
-      if (k > run.newest && !run.stopped) break;
-      if (k > run.newest || model.set_of(k).mode == 1'b0) begin
-        trigger.outcome = TRIG_IGNORED;
-        ignored++;
-        resolve_cursor++;
-        continue;
-      end
-      trigger.outcome  = TRIG_ACCEPTED;
-      trigger.event_id = next_id;
-      by_id[next_id]   = trigger;
-      next_id++;
-      accepted++;
-      resolve_cursor++;
-    end
+  // Decide the pending count of the oldest trigger not yet judged by it
+  protected function bit admit_next(bit final_pass);
+    bw_trigger trigger;
+    int low;
+    int high;
+    while (admit_cursor < triggers.size() && triggers[admit_cursor].admission_known) admit_cursor++;
+    if (admit_cursor >= triggers.size()) return 0;
+    trigger = triggers[admit_cursor];
+    if (trigger.by_stream && !records_changed && !final_pass) return 0;
+    if (!final_pass && clock.cycle <= trigger.judged) return 0;
+    advance_live_floor(trigger.judged);
+    pending_bounds(trigger, low, high);
+    if (high < int'(pending_limit)) begin
+      trigger.admission_known = 1;
+      trigger.took_slot = 1;
+      trigger.by_stream = 0;
+      admitted_by_bounds++;
+    end else if (low >= int'(pending_limit)) begin
+      trigger.admission_known = 1;
+      trigger.by_stream = 0;
+      trigger.outcome = TRIG_OVERFLOWED;
+      overflowed++;
+      overflowed_by_bounds++;
+    end else trigger.by_stream = 1;
+    if (verbose)
+      $display("[%0d] trigger %0d judged at %0d: %0d to %0d pending%s", clock.cycle, trigger.index,
+               trigger.judged, low, high, trigger.by_stream ? ", left to the events" : "");
+    return trigger.admission_known;
   endfunction
 
-  // Resolve what a stopped run left pending
-  function void resolve_all();
+  // Tell whether an event record carries the window of a trigger
+  protected function bit window_matches(bw_trigger trigger, bw_record record);
+    if (record.items.size() < 8) return 0;
+    compute_window(trigger);
+    return {record.items[3][15:0], record.items[2]} == trigger.window_start &&
+        record.items[4][20:8] == 13'(trigger.window_end - trigger.window_start + 1) &&
+        record.items[0][15:0] == 16'(model.epoch_of(trigger.slice));
+  endfunction
+
+  // Take the outcome of a trigger the bounds left open from the event with the next ID
+  protected function bit decide_from_stream(bw_trigger trigger, bit final_pass);
+    bw_record record;
+    if (!received.exists(next_id)) begin
+      if (!final_pass) return 0;
+      trigger.outcome = TRIG_OVERFLOWED;
+    end else begin
+      record = received[next_id];
+      if (window_matches(trigger, record)) trigger.outcome = TRIG_ACCEPTED;
+      else begin
+        bit later;
+        later = 0;
+        for (int i = trigger.index + 1; i < triggers.size() && !later; i++)
+        if (triggers[i].outcome == TRIG_PENDING &&
+            triggers[i].trigger_time >= model.run.start_time &&
+            model.slice_of(triggers[i].trigger_time) <= model.run.newest &&
+            model.set_of(model.slice_of(triggers[i].trigger_time)).mode == 1'b1 &&
+            window_matches(triggers[i], record))
+          later = 1;
+        if (later) trigger.outcome = TRIG_OVERFLOWED;
+        else begin
+          bw_report::error($sformatf(
+                           "event %0d matches neither the trigger at %0h nor a later one",
+                           next_id,
+                           trigger.trigger_time
+                           ));
+          trigger.outcome = TRIG_ACCEPTED;
+        end
+      end
+    end
+    trigger.admission_known = 1;
+    decided_by_stream++;
+    if (trigger.outcome == TRIG_OVERFLOWED) begin
+      overflowed++;
+      return 1;
+    end
+    trigger.took_slot = 1;
+    return 1;
+  endfunction
+
+  // Resolve pending triggers in arrival order and number the accepted ones
+  protected function bit resolve_next(bit final_pass);
+    bw_run_info run;
+    bw_trigger trigger;
+    int k;
+    run = model.run;
+    if (resolve_cursor >= triggers.size()) return 0;
+    trigger = triggers[resolve_cursor];
+    if (trigger.outcome != TRIG_PENDING) begin
+      resolve_cursor++;
+      return 1;
+    end
+    if (!trigger.admission_known && !trigger.by_stream) return 0;
+
+    // Ignore a trigger outside the triggered slices
+    if (run == null || trigger.trigger_time < run.start_time) begin
+      ignore(trigger);
+      return 1;
+    end
+    k = model.slice_of(trigger.trigger_time);
+    if (k > run.newest && !run.stopped) return 0;
+    if (k > run.newest || model.set_of(k).mode == 1'b0) begin
+      ignore(trigger);
+      return 1;
+    end
+
+    // Accept it, or learn from the events that it was dropped
+    if (!trigger.admission_known) begin
+      if (!decide_from_stream(trigger, final_pass)) return 0;
+      if (trigger.outcome == TRIG_OVERFLOWED) begin
+        resolve_cursor++;
+        return 1;
+      end
+    end
+    trigger.outcome  = TRIG_ACCEPTED;
+    trigger.event_id = next_id;
+    by_id[next_id]   = trigger;
+    next_id++;
+    accepted++;
+    resolve_cursor++;
+    if (received.exists(trigger.event_id)) begin
+      check_event(trigger, received[trigger.event_id]);
+      received.delete(trigger.event_id);
+    end
+    return 1;
+  endfunction
+
+  // A trigger the bounds left open and that would be ignored counts as either
+  protected function void ignore(bw_trigger trigger);
+    trigger.outcome = TRIG_IGNORED;
+    if (trigger.admission_known) ignored++;
+    else begin
+      trigger.admission_known = 1;
+      trigger.overflow_or_ignored = 1;
+      trigger.took_slot = 1;
+      overflowed_or_ignored++;
+      decided_by_stream++;
+    end
+    resolve_cursor++;
+  endfunction
+
+  // Judge and resolve as far as what has been seen allows
+  protected function void advance(bit final_pass);
+    bit progress;
     if (model.run == null) return;
-    resolve_pending();
+    do begin
+      progress = admit_next(final_pass);
+      while (resolve_next(final_pass)) progress = 1;
+    end while (progress);
+    records_changed = 0;
+  endfunction
+
+  // Advance once per cycle, as judgement cycles pass
+  function void tick();
+    if (admit_cursor < triggers.size() && clock.cycle > triggers[admit_cursor].judged) advance(0);
+  endfunction
+
+  function void resolve_pending();
+    advance(0);
+  endfunction
+
+  // Resolve what a drained or stopped run left, with every event received
+  function void resolve_all();
+    advance(1);
   endfunction
 
   function int unsigned accepted_in_run();
@@ -271,11 +454,62 @@ class bw_event_model;
                      ));
   endfunction
 
-  // Check one event record against its trigger
+  // Take one event record and check it once its trigger is known
   function void add(bw_record record);
     int count;
     bit [31:0] id;
-    bw_trigger trigger;
+    count = record.items.size();
+    events++;
+    event_beats += count / 2;
+    if (first_event_cycle == 0) first_event_cycle = record.first_cycle;
+    last_event_cycle = record.last_cycle;
+    bw_report::checks++;
+    if (count < 14 || count % 2 != 0) begin
+      fail(record, $sformatf("event of %0d items is too short or not whole beats", count));
+      return;
+    end
+
+    // Check the CRC with a bitwise CRC-32 over H0 to T4
+    bw_report::check(tb_crc32_items(record.items, count - 1) == record.items[count-1], $sformatf(
+                     "uplink %0d: event CRC-32 %08h, expected %08h",
+                     record.uplink,
+                     record.items[count-1],
+                     tb_crc32_items(
+                         record.items, count - 1
+                     )
+                     ));
+
+    // Check the order on the uplink
+    id = record.items[1];
+    if (have_last_id[record.uplink])
+      bw_report::check(
+          tb_id_after(id, last_id[record.uplink]), $sformatf(
+          "uplink %0d: event %0d after event %0d", record.uplink, id, last_id[record.uplink]));
+    last_id[record.uplink] = id;
+    have_last_id[record.uplink] = 1;
+    if (model.run == null) begin
+      fail(record, $sformatf("event %0d sent with no run", id));
+      return;
+    end
+
+    // Hold the record until its trigger is numbered
+    if (received.exists(id) || by_id.exists(id) && by_id[id].record != null) begin
+      fail(record, $sformatf("event %0d sent twice", id));
+      return;
+    end
+    if (by_id.exists(id)) begin
+      check_event(by_id[id], record);
+      return;
+    end
+    received[id] = record;
+    records_changed = 1;
+    advance(0);
+  endfunction
+
+  // Check one event record against its trigger
+  protected function void check_event(bw_trigger trigger, bw_record record);
+    int count;
+    bit [31:0] id;
     tb_param_set_t set;
     bit [15:0] epoch;
     bit [7:0] flags;
@@ -292,51 +526,10 @@ class bw_event_model;
     int last_link;
     bw_run_info run;
 
-    run   = model.run;
+    run = model.run;
     count = record.items.size();
-    events++;
-    event_beats += count / 2;
-    if (first_event_cycle == 0) first_event_cycle = record.first_cycle;
-    last_event_cycle = record.last_cycle;
-    bw_report::checks++;
-    if (count < 14 || count % 2 != 0) begin
-      fail(record, $sformatf("event of %0d items is too short or not whole beats", count));
-      return;
-    end
     trailer = count - 6;
-
-    // Check the CRC with a bitwise CRC-32 over H0 to T4
-    bw_report::check(tb_crc32_items(record.items, count - 1) == record.items[count-1], $sformatf(
-                     "uplink %0d: event CRC-32 %08h, expected %08h",
-                     record.uplink,
-                     record.items[count-1],
-                     tb_crc32_items(
-                         record.items, count - 1
-                     )
-                     ));
-
-    // Find the trigger behind the event ID
     id = record.items[1];
-    if (have_last_id[record.uplink])
-      bw_report::check(
-          tb_id_after(id, last_id[record.uplink]), $sformatf(
-          "uplink %0d: event %0d after event %0d", record.uplink, id, last_id[record.uplink]));
-    last_id[record.uplink] = id;
-    have_last_id[record.uplink] = 1;
-    if (run == null) begin
-      fail(record, $sformatf("event %0d sent with no run", id));
-      return;
-    end
-    resolve_pending();
-    if (!by_id.exists(id)) begin
-      fail(record, $sformatf("event %0d matches no accepted trigger (%0d accepted)", id, next_id));
-      return;
-    end
-    trigger = by_id[id];
-    if (trigger.record != null) begin
-      fail(record, $sformatf("event %0d sent twice", id));
-      return;
-    end
     trigger.record = record;
     compute_window(trigger);
     set = model.set_of(trigger.slice);
@@ -589,6 +782,9 @@ class bw_event_model;
     int accepted_count;
     resolve_all();
     accepted_count = int'(next_id);
+    foreach (received[id])
+      fail(received[id], $sformatf("event %0d matches no accepted trigger (%0d accepted)", id,
+                                   next_id));
     foreach (triggers[i]) begin
       if (triggers[i].outcome == TRIG_PENDING)
         bw_report::error($sformatf(
@@ -611,7 +807,7 @@ class bw_event_model;
       int high;
       longint unsigned judged;
       bit found;
-      if (triggers[i].outcome != TRIG_OVERFLOWED) continue;
+      if (triggers[i].outcome != TRIG_OVERFLOWED && !triggers[i].overflow_or_ignored) continue;
       judged = triggers[i].cycle + 4;
       low = 0;
       high = accepted_count;
@@ -623,7 +819,7 @@ class bw_event_model;
       range_high.push_back(high);
       found = 0;
       foreach (flagged[f]) if (flagged[f] >= low && flagged[f] <= high) found = 1;
-      bw_report::check(found || low >= accepted_count, $sformatf(
+      bw_report::check(found || low >= accepted_count || triggers[i].overflow_or_ignored, $sformatf(
                        "overflow of the trigger at %0h: no event %0d to %0d has flag 5",
                        triggers[i].trigger_time,
                        low,

@@ -23,6 +23,7 @@ class bw_trig_env extends bw_env;
     timing.enabled = timing_enabled;
     timing.time_interval = time_interval;
     if (timing.step(message)) events.trigger_sent(message);
+    events.tick();
   endfunction
 
   // Send event records to the event model and slice records to the scoreboard
@@ -71,29 +72,47 @@ class bw_trig_env extends bw_env;
     while (clock.now < tick) @(posedge phy.clk);
   endtask
 
-  // Compare the trigger counters and interrupt cause 10 with the model
+  // Compare the trigger counters and interrupt cause 10 with the model.
+  // A trigger whose pending count the bounds left open, and that would have
+  // been ignored, leaves no event, so it may count as overflowed or ignored.
   task check_trigger_counters();
     bit [31:0] value[4];
     bit [31:0] irq;
-    int unsigned expected[4];
+    int unsigned either;
+    int unsigned dropped;
     string names[4];
     events.resolve_all();
-    expected = '{events.accepted, events.late, events.overflowed, events.ignored};
+    either = events.overflowed_or_ignored;
     names = '{"TRIG_ACCEPTED", "TRIG_LATE", "TRIG_OVERFLOWED", "TRIG_IGNORED"};
-    for (int i = 0; i < 4; i++) begin
-      rc.read(RegTrigAccepted + 12'(4 * i), value[i]);
-      bw_report::check(value[i] == expected[i], $sformatf(
-                       "%s %0d, expected %0d", names[i], value[i], expected[i]));
-    end
-    rc.read(RegIrqStatus, irq);
-    bw_report::check(irq[IrqTriggerDropped] == (events.late + events.overflowed != 0), $sformatf(
-                     "IRQ_STATUS %08h with %0d late and %0d overflowed triggers",
-                     irq,
-                     events.late,
-                     events.overflowed
+    for (int i = 0; i < 4; i++) rc.read(RegTrigAccepted + 12'(4 * i), value[i]);
+    bw_report::check(value[0] == events.accepted, $sformatf(
+                     "%s %0d, expected %0d", names[0], value[0], events.accepted));
+    bw_report::check(value[1] == events.late, $sformatf(
+                     "%s %0d, expected %0d", names[1], value[1], events.late));
+    bw_report::check(value[2] >= events.overflowed && value[2] <= events.overflowed + either,
+                     $sformatf(
+                     "%s %0d, expected %0d to %0d", names[2], value[2], events.overflowed,
+                     events.overflowed + either
                      ));
+    bw_report::check(value[3] >= events.ignored && value[3] <= events.ignored + either &&
+                     value[2] + value[3] == events.overflowed + events.ignored + either,
+                     $sformatf(
+                     "%s %0d, expected %0d to %0d with %0d overflowed",
+                     names[3],
+                     value[3],
+                     events.ignored,
+                     events.ignored + either,
+                     value[2]
+                     ));
+    rc.read(RegIrqStatus, irq);
+    dropped = events.late + (either != 0 ? value[2] : events.overflowed);
+    bw_report::check(irq[IrqTriggerDropped] == (dropped != 0), $sformatf(
+                     "IRQ_STATUS %08h with %0d triggers late or overflowed", irq, dropped));
     $display("[%0d] %s: triggers accepted %0d, late %0d, overflowed %0d, ignored %0d", clock.cycle,
              name, value[0], value[1], value[2], value[3]);
+    $display("[%0d] %s: overflow check exact for %0d admitted and %0d dropped, %0d from the events",
+             clock.cycle, name, events.admitted_by_bounds, events.overflowed_by_bounds,
+             events.decided_by_stream);
   endtask
 
   // Compare every link's hit outcomes, with triggered hits judged by the events

@@ -70,6 +70,7 @@ module tb_trig_selftest;
     bw_event_model events;
     model = new();
     clock = new();
+    clock.cycle = 1000;
     events = new(model, clock);
     model.run_started(Start, 32'd0, triggered_set(), 100);
     events.run_started(100);
@@ -83,7 +84,7 @@ module tb_trig_selftest;
     return events;
   endfunction
 
-  // Feed a record and count the errors it raises, printing none
+  // Feed a record, end the run and count the errors raised, printing none
   function automatic int unsigned errors_of(bw_event_model events, bw_record record);
     int unsigned errors_before;
     int unsigned max_printed;
@@ -91,6 +92,7 @@ module tb_trig_selftest;
     max_printed = bw_report::max_printed;
     bw_report::max_printed = 0;
     events.add(record);
+    events.check_run_end();
     bw_report::max_printed = max_printed;
     errors_before = bw_report::errors - errors_before;
     bw_report::errors -= errors_before;
@@ -190,6 +192,7 @@ module tb_trig_selftest;
     bw_trigger trigger;
     model = new();
     clock = new();
+    clock.cycle = 1000;
     events = new(model, clock);
     streaming = tb_default_set();
     streaming.slice_ticks = 64;
@@ -237,9 +240,26 @@ module tb_trig_selftest;
     model.run_started(Start, 32'd0, triggered_set(), 100);
     events.run_started(100);
     for (int i = 0; i < 65; i++) events.trigger_sent(message(Start + 20, 200 + i, Start + 20));
+    events.resolve_pending();
     bw_report::check(events.overflowed == 1 && events.triggers[64].outcome == TRIG_OVERFLOWED &&
-                     events.triggers[63].outcome == TRIG_PENDING, $sformatf(
+                     events.triggers[63].outcome == TRIG_ACCEPTED, $sformatf(
                      "65 pending triggers: %0d overflowed", events.overflowed));
+
+    // The same with the windows closed: the count is open until the events say
+    model = new();
+    events = new(model, clock);
+    model.run_started(Start, 32'd0, triggered_set(), 100);
+    events.run_started(100);
+    model.run.close_cycle[0] = 150;
+    model.run.close_cycle[1] = 160;
+    for (int i = 0; i < 65; i++) events.trigger_sent(message(Start + 20, 200 + i, Start + 20));
+    events.resolve_pending();
+    bw_report::check(events.overflowed == 0 && events.triggers[64].outcome == TRIG_PENDING,
+                     "65th trigger decided before any event was seen");
+    events.resolve_all();
+    bw_report::check(events.overflowed == 1 && events.decided_by_stream == 1 &&
+                     events.triggers[64].outcome == TRIG_OVERFLOWED, $sformatf(
+                     "65th trigger with no event 64: %0d overflowed", events.overflowed));
     $display("trigger outcome cases done");
   endtask
 
