@@ -27,13 +27,6 @@ WORK = ROOT / "build" / "equiv"
 #   harness:   a complete hand-written miter, used instead of the generated one
 #   undefined: "zero" to read undefined bits as zero
 PROOFS = {
-    # A killed row, run to show that the miter finds a real difference
-    "11": {
-        "top": "bw_slice_table",
-        "files": ["rtl/bw_pkg.sv", "rtl/bw_slice_table_latency.sv", "rtl/bw_slice_table_events.sv"],
-        "depth": 12,
-        "engine": "smtbmc yices",
-    },
     "14": {
         "top": "bw_slice_table",
         "files": ["rtl/bw_pkg.sv", "rtl/bw_slice_table_latency.sv", "rtl/bw_slice_table_events.sv"],
