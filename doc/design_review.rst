@@ -44,7 +44,7 @@ the design, and the test or run that covers it.
        only on links past the oldest open slice, and a forced close.
      - Check 2 in ``tb_config``. ``tb_top_adm_dr3_hold`` and
        ``tb_top_adm_dr3_truncate``, every uplink in XOFF with link 7 40 us
-       behind, known issues until admission control lands
+       behind
    * - DR-4
      - With 16-tick slices the hold headroom is too small, a hit waits for a
        page inside the pipeline, and the close tokens queue behind it.
@@ -54,8 +54,9 @@ the design, and the test or run that covers it.
      - Check 4 in ``tb_config``, truncation in ``tb_router`` and
        ``tb_top_truncate``. ``tb_top_adm_dr4_hold`` at the headroom limit
        with an 80-tick reaction, ``tb_top_adm_dr4_hold_ignored`` and
-       ``tb_top_adm_dr4_truncate`` with front ends that ignore hold, known
-       issues until admission control lands
+       ``tb_top_adm_dr4_truncate`` with front ends that ignore hold. The
+       first and the last are known issues, because hits resumed after a
+       long XOFF overflow the receivers while the window catches up
    * - DR-5
      - Validation arms a commit for slice N in the cycle N opens, so the set
        applies one slice late or blocks later commits.
@@ -104,7 +105,7 @@ the design, and the test or run that covers it.
        above it.
      - ``tb_top_full_load``, peak occupancy, and ``tb_top_adm_dr10_hold`` and
        ``tb_top_adm_dr10_truncate``, no overload at full load under either
-       policy, known issues until the admission counters land
+       policy
    * - DR-11
      - With short slices and a long trigger latency the held slices exceed
        32 slots, and lanes scanning two hits per cycle are too slow for
@@ -135,15 +136,15 @@ the design, and the test or run that covers it.
        unreleased slice to the next slice, so overload is raised. Under
        TRUNCATE, waiting hits are dropped and their slices flagged.
      - ``tb_top_adm_r2_hold`` and ``tb_top_adm_r2_truncate``, uplink 0 in
-       XOFF for 300 us at half load, known issues until admission control
-       lands
+       XOFF for 300 us at half load
    * - R-3
      - HOLD drops at every close, so a sustained overload is never stopped.
      - High
      - During overload, hold every enabled link while a closed slice can
        drain. Exempt links inside the oldest open slice only when none can.
-     - ``tb_top_adm_r3_hold``, two uplinks at full load with HIGH 7,000, a
-       known issue until admission control lands
+     - ``tb_top_adm_r3_hold``, two uplinks at full load with HIGH 7,000.
+       Hold stops the overload, but forced closes still make some late hits
+       stale (a known issue)
    * - R-4
      - A masked link with a fast clock slides the window and makes good hits
        stale.

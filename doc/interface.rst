@@ -555,8 +555,11 @@ TRUNCATE
    taken into account.
 
 Forced close
-   While overloaded, under either policy, with no closed slice able to
-   drain, the oldest open slice is closed and its record has flag 2 set. A
+   While overloaded, under either policy, once no closed slice has been able
+   to drain for eight cycles in a row, the oldest open slice is closed and
+   its record has flag 2 set. The eight cycles let overload, which follows
+   the page count of two cycles earlier, see the pages the last draining
+   slice gave back, so a drain that ends the overload never forces a close. A
    close that window depth makes in the same cycle is flagged as a depth
    close instead. The next forced close waits until the closed slice has
    finished closing, so only a slice that leaves no pages behind is

@@ -185,25 +185,3 @@ with it.
    * - ``tb_top_reconfig_modes``
      - Twenty random commits over all six staged fields under full load,
        with no hit lost, duplicated or put in the wrong epoch.
-
-Cases waiting for units not yet built
--------------------------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Unit
-     - Case and expected outcome
-   * - Admission control
-     - HOLD with an XOFF backlog and a 40 us slow link recovers with no hit
-       lost (DR-3). HOLD at the validation limit with 16-tick slices and
-       front ends reacting in 2 us loses nothing, and front ends that ignore
-       hold give whole truncated slices and no hang (DR-4). One uplink in
-       XOFF for 300 us with slot 4 busy raises overload, and under TRUNCATE
-       the waiting hits are counted and their slices flagged (R-2). A
-       sustained overload under HOLD with two uplinks keeps every enabled
-       link held while closed slices drain (R-3).
-   * - Forced close
-     - The buffer filling on the cycle a slice closes, with no closed slice
-       holding pages (``tb_top_adm_close_fill_*``, a known issue).

@@ -44,6 +44,10 @@ module bw_admission
   localparam int unsigned TicksForThree = (HoldReactionTicks + 2) / 3;
   localparam int unsigned TicksForFour = (HoldReactionTicks + 3) / 4;
 
+  // A forced close waits until nothing has drained for this many cycles, so the page count that
+  // overload follows already holds the pages the last draining slice gave back
+  localparam int unsigned DrainSettleCycles = 8;
+
   // Threshold compares
   logic active_s1;
   logic high_reached_s1;
@@ -55,6 +59,7 @@ module bw_admission
   logic overload_q;
   logic overload_d;
   logic force_q;
+  logic [DrainSettleCycles-2:0] undrained_q;
   link_mask_t hold_q;
   link_mask_t hold_d;
   adm_events_t events_q;
@@ -117,6 +122,15 @@ module bw_admission
     end
   end
 
+  // Count the cycles in which no closed slice could drain
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      undrained_q <= '0;
+    end else begin
+      undrained_q <= {undrained_q[DrainSettleCycles-3:0], !st_adm_drainable};
+    end
+  end
+
   // Assert hold on every link while the core is in reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -124,7 +138,7 @@ module bw_admission
       force_q <= 1'b0;
     end else begin
       hold_q  <= hold_d;
-      force_q <= st_adm_active && overload_q && !st_adm_drainable;
+      force_q <= st_adm_active && overload_q && !st_adm_drainable && (&undrained_q);
     end
   end
 

@@ -50,6 +50,7 @@ module tb_admission;
   sample_t model_sample;
   logic model_overload;
   logic model_force;
+  int unsigned model_undrained;
   link_mask_t model_hold;
   adm_events_t model_events;
 
@@ -125,6 +126,7 @@ module tb_admission;
     model_sample = '0;
     model_overload = 1'b0;
     model_force = 1'b0;
+    model_undrained = 0;
     model_hold = '1;
     model_events = '0;
     model_events.hold_active = 1'b1;
@@ -161,7 +163,9 @@ module tb_admission;
     model_events.hold_active = hold_next != '0;
     model_events.slice_truncated = inputs.truncated;
     model_events.forced_close = inputs.forced;
-    model_force = overloaded_now && !inputs.drainable;
+    // A forced close needs eight cycles in a row with nothing to drain
+    model_undrained = inputs.drainable ? 0 : model_undrained + 1;
+    model_force = overloaded_now && (model_undrained >= 8);
     model_hold = hold_next;
     model_overload = overload_next;
 
@@ -335,6 +339,8 @@ module tb_admission;
     st_adm_drainable = 1'b0;
     wait_cycles(1);
     expect_equal("hold with nothing to drain", fe_hold, mask & passed);
+    expect_equal("no forced close before the drain settles", adm_st_force, 0);
+    wait_cycles(7);
     expect_equal("forced close requested", adm_st_force, 1);
     wm_adm_passed = '1;
     wait_cycles(1);
@@ -350,7 +356,7 @@ module tb_admission;
     // TRUNCATE holds nothing, but still asks for the forced close
     st_adm_set.policy = POLICY_TRUNCATE;
     st_adm_drainable = 1'b0;
-    wait_cycles(1);
+    wait_cycles(8);
     expect_equal("hold under TRUNCATE", fe_hold, '0);
     expect_equal("forced close under TRUNCATE", adm_st_force, 1);
     bm_adm_used = page_count_t'(16);
