@@ -16,14 +16,21 @@ TESTS ?=
 JOBS ?= $(shell nproc)
 EQUIV_ROWS ?= 14 17 22 25 43
 TEST_TIMEOUT ?= 600
+BUILD_TIMEOUT ?= 1800
 
 VERILATOR ?= verilator
 SLANG ?= slang
 
 # Open-source simulator for make test SIM=verilator
+VERILATOR_BUILD_JOBS ?= 4
+VERILATOR_CXX_OPT ?= -O1
+
+# Keep each module its own C++ class, so the 24 receivers and the other
+# repeated units are compiled once. This cuts the C++ build by about a sixth.
 SIM_BUILD_verilator = $(VERILATOR) --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
-	-F @LIST@ --top-module @TOP@ -Mdir @DIR@/obj -o sim
-SIM_RUN_verilator = @DIR@/obj/sim +verilator+seed+@SEED@ +TEST_NAME=@NAME@
+	-fno-inline -j $(VERILATOR_BUILD_JOBS) -MAKEFLAGS "OPT_FAST=$(VERILATOR_CXX_OPT) OPT_GLOBAL=$(VERILATOR_CXX_OPT)" \
+	-F @LIST@ --top-module @TOP@ -Mdir @BUILD@/obj -o sim
+SIM_RUN_verilator = @BUILD@/obj/sim +verilator+seed+@SEED@ +TEST_NAME=@NAME@
 SIM_RANDOM_BUILD_verilator = --x-initial unique --x-assign unique
 SIM_RANDOM_RUN_verilator = +verilator+rand+reset+2
 
@@ -69,7 +76,8 @@ test:
 	@test -n '$(SIM_RUN)' || { echo "test: unknown simulator '$(SIM)'"; exit 1; }
 	@SIM_BUILD='$(SIM_BUILD)' SIM_RUN='$(SIM_RUN)' \
 	SIM_RANDOM_BUILD='$(SIM_RANDOM_BUILD)' SIM_RANDOM_RUN='$(SIM_RANDOM_RUN)' \
-	TESTS='$(TESTS)' JOBS='$(JOBS)' TEST_TIMEOUT='$(TEST_TIMEOUT)' dv/run_tests.sh
+	TESTS='$(TESTS)' JOBS='$(JOBS)' TEST_TIMEOUT='$(TEST_TIMEOUT)' BUILD_TIMEOUT='$(BUILD_TIMEOUT)' \
+	dv/run_tests.sh
 
 mutants:
 	python3 dv/mutants/mutants.py run

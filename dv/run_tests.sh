@@ -9,6 +9,7 @@ build_root=${TEST_BUILD:-$root/build/test}
 pattern=${TESTS:-}
 jobs=${JOBS:-$(nproc)}
 time_limit=${TEST_TIMEOUT:-600}
+build_limit=${BUILD_TIMEOUT:-$time_limit}
 sim_build=${SIM_BUILD:-}
 sim_run=${SIM_RUN:-}
 random_build=${SIM_RANDOM_BUILD:-}
@@ -61,44 +62,66 @@ while read -r name list top seed rest; do
 done <"$test_list"
 
 total=${#names[@]}
-echo "run_tests: $total tests, $jobs in parallel, ${time_limit} s limit each"
 
 # Fill in the command templates for one test
 expand() {
-  local command=$1 index=$2 dir=$3
+  local command=$1 index=$2 dir=$3 build=$4
   command=${command//@LIST@/${lists[$index]}}
   command=${command//@TOP@/${tops[$index]}}
   command=${command//@SEED@/${seeds[$index]}}
   command=${command//@NAME@/${names[$index]}}
   command=${command//@DIR@/$dir}
+  command=${command//@BUILD@/$build}
   command=${command//@MODULE@/${random_modules[$index]}}
   printf '%s' "$command"
 }
 
-# Build and run one test, leaving its outcome in result
-run_one() {
-  local index=$1
-  local name=${names[$index]}
-  local dir=$build_root/$name
-  local started=$SECONDS
-  local outcome status last_line
-  local build_command=$sim_build run_command=$sim_run
-
-  # Start the named module from random register values
-  if [[ -n ${random_modules[$index]} ]]; then
-    build_command+=" $random_build"
-    run_command+=" $random_run"
+# Give tests that expand to the same build command one shared build, so a
+# seed or a random-init module alone does not cost another compile
+build_of=()
+build_dirs=()
+build_tests=()
+declare -A build_index=()
+for index in "${!names[@]}"; do
+  command=$sim_build
+  [[ -n ${random_modules[$index]} ]] && command+=" $random_build"
+  key=$(expand "$command" "$index" "" @BUILD@)
+  if [[ -z ${build_index[$key]+set} ]]; then
+    label=${tops[$index]}
+    [[ -n ${random_modules[$index]} ]] && label+=_random
+    for other in "${build_dirs[@]}"; do
+      if [[ $other == "$build_root/build/$label" ]]; then
+        label+=_${#build_dirs[@]}
+        break
+      fi
+    done
+    build_index[$key]=${#build_dirs[@]}
+    build_dirs+=("$build_root/build/$label")
+    build_tests+=("$index")
   fi
+  build_of[$index]=${build_index[$key]}
+done
 
+builds=${#build_dirs[@]}
+echo "run_tests: $total tests, $builds builds, $jobs in parallel, ${build_limit} s limit for each build and ${time_limit} s for each run"
+
+# Compile one shared build, leaving its outcome in result
+build_one() {
+  local number=$1
+  local index=${build_tests[$number]}
+  local dir=${build_dirs[$number]}
+  local started=$SECONDS
+  local outcome=passed status command=$sim_build
+
+  [[ -n ${random_modules[$index]} ]] && command+=" $random_build"
   rm -rf "$dir"
   mkdir -p "$dir"
-  outcome=passed
 
   if [[ ! -f ${lists[$index]} ]]; then
     echo "missing file list ${lists[$index]}" >"$dir/build.log"
     outcome=build-error
   elif [[ -n $sim_build ]]; then
-    (cd "$dir" && timeout "$time_limit" bash -c "$(expand "$build_command" "$index" "$dir")") \
+    (cd "$dir" && timeout "$build_limit" bash -c "$(expand "$command" "$index" "$dir" "$dir")") \
       >"$dir/build.log" 2>&1 </dev/null
     status=$?
     if ((status == 124)); then
@@ -108,8 +131,32 @@ run_one() {
     fi
   fi
 
+  echo "$outcome" >"$dir/result"
+  echo "run_tests: built $(basename "$dir"): $outcome ($((SECONDS - started)) s)"
+}
+
+# Run one test on its build, leaving its outcome in result
+run_one() {
+  local index=$1
+  local name=${names[$index]}
+  local dir=$build_root/$name
+  local build=${build_dirs[${build_of[$index]}]}
+  local started=$SECONDS
+  local outcome status last_line
+  local run_command=$sim_run
+
+  # Start the named module from random register values
+  if [[ -n ${random_modules[$index]} ]]; then
+    run_command+=" $random_run"
+  fi
+
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp "$build/build.log" "$dir/build.log" 2>/dev/null
+  outcome=$(cat "$build/result" 2>/dev/null || echo build-error)
+
   if [[ $outcome == passed ]]; then
-    (cd "$dir" && timeout "$time_limit" bash -c "$(expand "$run_command" "$index" "$dir")") \
+    (cd "$dir" && timeout "$time_limit" bash -c "$(expand "$run_command" "$index" "$dir" "$build")") \
       >"$dir/sim.log" 2>&1 </dev/null
     status=$?
     last_line=$(grep -E '^TEST (PASSED|FAILED)' "$dir/sim.log" | tail -n 1)
@@ -124,6 +171,21 @@ run_one() {
   echo "run_tests: finished $name: $outcome ($((SECONDS - started)) s)"
 }
 
+# Compile every build
+running=0
+for number in "${!build_dirs[@]}"; do
+  if ((running >= jobs)); then
+    wait -n
+    running=$((running - 1))
+  fi
+  index=${build_tests[$number]}
+  echo "run_tests: [$((number + 1))/$builds] building $(basename "${build_dirs[$number]}") from ${lists[$index]#"$root"/}"
+  build_one "$number" &
+  running=$((running + 1))
+done
+wait
+
+# Run every test
 running=0
 for index in "${!names[@]}"; do
   if ((running >= jobs)); then
