@@ -113,7 +113,7 @@ says which tool runs each step.
 | `make lint` | Verilator `-Wall` and slang on the design, then on the design with its checkers. Waivers are in `lint/verilator.vlt`, each with its reason. |
 | `make elab` | Synthesis lint of `bw_tsb_top`. Latches, combinational loops and undriven or multiply driven nets fail. |
 | `make test` | Every test in `dv/tests.list`, in parallel, with the default simulator. This is the test command. |
-| `make test SIM=verilator` | The same list under Verilator. |
+| `make test SIM=verilator` | The same list under Verilator, with the C++ compiled at `-O1` on four jobs per build (`VERILATOR_CXX_OPT`, `VERILATOR_BUILD_JOBS`). |
 | `make test-verilator-units` | The primitive tests under Verilator. |
 | `make test TESTS=regex` | Only the tests whose names match. |
 | `make full-load` | The two 300-slice full-load runs of `dv/tests/full_load.list`. |
@@ -122,8 +122,14 @@ says which tool runs each step.
 | `make equiv` | The equivalence proofs of the surviving mutants that have one. |
 | `make synth` | Synthesis of `bw_tsb_top` at the slow corner of ASAP7 into `build/synth/`. It prints cells, area, worst setup slack and the failing paths by module, and fails if synthesis or a report fails. `FLOW_HOME` must name the OpenROAD-flow-scripts folder that holds the ASAP7 platform. |
 
-The runner prints a line as each test starts and finishes, and ends with
-`N passed, N failed`. Logs are in `build/test/<name>/`. A test passes only
+The runner first compiles one build for each file list, top and set of
+random-init build options, so tests that differ only in their seed or
+random-init module share a build, and then runs every test on its build. It
+prints a line as each build and test starts and finishes, and ends with
+`N passed, N failed`. Builds are in `build/test/build/` and the logs of each
+test in `build/test/<name>/`. A build is stopped after `BUILD_TIMEOUT`
+seconds (1,800) and a run after `TEST_TIMEOUT` seconds (600), and either
+counts as a failure. A test passes only
 when the simulator exits 0 and the last `TEST` line of its log is
 `TEST PASSED: <name>`. A line of `dv/tests.list` reads
 `name file-list top seed`, optionally followed by `random-init=MODULE`,
