@@ -171,7 +171,20 @@ run_one() {
   echo "run_tests: finished $name: $outcome ($((SECONDS - started)) s)"
 }
 
-# Compile every build
+# Build and then run the tests of one build, one after another
+build_and_run() {
+  local number=$1 index note
+  build_one "$number"
+  for index in "${!names[@]}"; do
+    ((build_of[index] == number)) || continue
+    note=""
+    [[ -n ${random_modules[$index]} ]] && note=", random start of ${random_modules[$index]}"
+    echo "run_tests: [$((index + 1))/$total] starting ${names[$index]} (seed ${seeds[$index]}$note)"
+    run_one "$index"
+  done
+}
+
+# Start each build as a job slot frees, so runs overlap the builds still going
 running=0
 for number in "${!build_dirs[@]}"; do
   if ((running >= jobs)); then
@@ -180,22 +193,7 @@ for number in "${!build_dirs[@]}"; do
   fi
   index=${build_tests[$number]}
   echo "run_tests: [$((number + 1))/$builds] building $(basename "${build_dirs[$number]}") from ${lists[$index]#"$root"/}"
-  build_one "$number" &
-  running=$((running + 1))
-done
-wait
-
-# Run every test
-running=0
-for index in "${!names[@]}"; do
-  if ((running >= jobs)); then
-    wait -n
-    running=$((running - 1))
-  fi
-  note=""
-  [[ -n ${random_modules[$index]} ]] && note=", random start of ${random_modules[$index]}"
-  echo "run_tests: [$((index + 1))/$total] starting ${names[$index]} (seed ${seeds[$index]}$note)"
-  run_one "$index" &
+  build_and_run "$number" &
   running=$((running + 1))
 done
 wait

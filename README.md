@@ -124,7 +124,8 @@ says which tool runs each step.
 
 The runner first compiles one build for each file list, top and set of
 random-init build options, so tests that differ only in their seed or
-random-init module share a build, and then runs every test on its build. It
+random-init module share a build, and runs the tests of each build as soon
+as it is ready. It
 prints a line as each build and test starts and finishes, and ends with
 `N passed, N failed`. Builds are in `build/test/build/` and the logs of each
 test in `build/test/<name>/`. A build is stopped after `BUILD_TIMEOUT`
