@@ -201,5 +201,8 @@ all of them.
     shift-and-add products (`acc_q`, -41 ps, `headroom_q`, -30 ps, and
     `window_pages_q`, -29 ps).
 - Coverage, formal proofs and place and route targets are not
-  built yet. Unit and top-level tests were built and run under Verilator by
-  hand, but CI runs only the primitive tests under it.
+  built yet. CI runs only the primitive tests under Verilator. The whole
+  list under Verilator needs 72 builds, 40 of them of the full top level,
+  and took about 8,950 s of CPU time (about 19 minutes on 8 idle cores),
+  which is over the CI budget. The tests that fail under Verilator fail the
+  same way under the default simulator.
