@@ -3,31 +3,35 @@
 Birdwing-TSB is a 24-link streaming time-slice builder for the data
 concentrator of a hybrid pixel tracker. It takes hits from 24 front-end
 links at 1.28 Gb/s each, sorts them into time-slices of a programmed number
-of 40 MHz ticks inside a 512 KiB shared page buffer, and sends each slice
-whole on one of two or four 64-bit AXI4-Stream uplinks. The core runs on
-one 600 MHz clock. Run control is over APB4.
+of 40 MHz ticks inside a 512 KiB shared page buffer, and sends each slice,
+or in triggered mode each event, whole on one of two or four 64-bit
+AXI4-Stream uplinks. The core runs on one 600 MHz clock. Run control is
+over APB4.
 
 ```
- 24 x PHY --> link receivers --> hit router (2 items/cycle) --> page assembly --+
-                  |                  ^   |                                      |
-             local time              |   v                                      v
-                  ^            slice table <------ flush done ------ buffer manager
- timing stream ---+              |   |   +----- release ----------->  (4 SRAM banks)
-                                 v   |                                          |
- 4 x AXI4-Stream <-- uplink scheduler <-- formatter lanes (4) <-- page reads ---+
-                       APB4 (pclk) --> bridge --> configuration, monitor --> irq
+ 24 x PHY --> link receivers --> hit router (2 items/cycle) --> page assembly
+                  |                   ^   |                           |
+                  v                   |   v                           v
+             watermark -------> slice table <--- trigger matcher   buffer manager
+                                 |    ^   |            ^           (4 SRAM banks)
+                                 |    |   |      timing stream          |
+                                 |    |   +--> admission --> fe_hold    |
+                                 v    |                                 v
+  4 x AXI4-Stream <-- uplink scheduler <-- formatter lanes (4) <-- page reads
+                      APB4 (pclk) --> bridge --> configuration, monitor --> irq
 ```
 
 The interface, with every port, format and register, is in
 [doc/interface.rst](doc/interface.rst). The design is described in
-[doc/microarchitecture.rst](doc/microarchitecture.rst), and the design
-review table is in [doc/design_review.rst](doc/design_review.rst). Software
-uses the register header [include/bw_tsb_regs.h](include/bw_tsb_regs.h).
+[doc/microarchitecture.rst](doc/microarchitecture.rst), the design review
+table is in [doc/design_review.rst](doc/design_review.rst), and the test
+plan is in [doc/test_plan.rst](doc/test_plan.rst). Software uses the
+register header [include/bw_tsb_regs.h](include/bw_tsb_regs.h).
 
 ## Features
 
 These work in this release and are covered by the tests named in
-`dv/tests.list`.
+`dv/tests.list`, apart from the known issues at the end.
 
 - Link receivers with frame lock, header, hit, trailer and idle decoding,
   CRC-16 and hit-count checks, frames held uncommitted until their trailer
@@ -39,32 +43,56 @@ These work in this release and are covered by the tests named in
 - Page assembly into one 16-hit staging page per link, and a buffer manager
   with 8,192 pages in four SECDED-protected banks, linked free lists with one
   owner each, a two-per-cycle ready queue, chain descriptors and a release
-  engine.
-- A slice table of 32 slots with up to 16 open slices, closure by window
-  depth and by run stop, in-order dispatch, release, and commits armed at a
-  named slice with epoch numbering.
-- Four formatter lanes building header, per-link blocks and trailer with
-  CRC-32, and an uplink scheduler that gives each record whole to the lowest
-  idle uplink not in XOFF.
-- APB4 registers with shadow sets validated by the six checks of the
-  specification, run start and stop, status, per-link counter snapshots, an
-  occupancy histogram, worst latency, ECC counters and interrupts.
+  engine. Corrected and uncorrectable errors are reported per link block in
+  the record trailer and counted.
+- A watermark tracker that keeps every link's time against its own base and
+  closes the oldest slice once every live link of its mask has passed its
+  end, with dead-link timeout, readmission at the next close and per-record
+  dead masks. Window depth, forced close and run stop remain as the other
+  close reasons.
+- A slice table of 32 slots with up to 16 open slices, in-order dispatch,
+  release, and commits armed at a named slice with epoch numbering.
+- Admission control with HOLD and TRUNCATE policies, hysteresis between
+  `HIGH` and `LOW`, a slot reserve, dropped waiting hits while the slot ring
+  is full, and a forced close.
+- Triggered mode: a 64-entry trigger queue against a trigger horizon, event
+  windows that straddle slice and epoch boundaries, clipping, and a hit
+  copied into every event whose window holds it. Triggered slices are held
+  until no later trigger can reach them.
+- Four formatter lanes building slice and event records with header,
+  per-link blocks and a three-beat trailer with CRC-32, and an uplink
+  scheduler that gives each record whole to the lowest idle uplink not in
+  XOFF.
+- APB4 registers with shadow sets validated by the checks of the
+  specification, run start and stop, status, per-link counter snapshots,
+  dead and held links, admission and trigger counters, an occupancy
+  histogram, worst latency, ECC counters and eleven interrupt causes.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Hits lost at full load, 4 uplinks, 256-tick slices, 300 slices | 0 | 0 | `make full-load` |
-| Peak buffer occupancy at full load | below 75% | 33.5% (2,741 pages) | `make full-load` |
-| Worst slice latency, all links live | window + 4 periods = 3,072 ticks | 2,555 ticks | `make full-load` |
-| Worst slice latency, one link silent | link timeout + 1 period = 8,256 ticks | 2,515 ticks (no timeout close in this release) | `make full-load` |
-| Slices truncated, 2 uplinks, bursty sources at 60% mean load, 1,000 slices | below 1 in 100 | 0 of 1,003 (peak 1,916 pages), measured before admission control is merged | `make overload` |
-| Mutants killed | 30, at most 2 waived | 24 killed, 3 proved equivalent, 2 waived, 1 open | `make mutants`, `make equiv` |
+| Hits lost at full load, 4 uplinks, 256-tick slices, 302 slices | 0 | 0 of 1,624,008 | `make full-load` |
+| Hit rate at full load | 1.6 hits per cycle (one hit per link and tick) | 1.409 hits per cycle, links at 0.99 PHY words per tick | `make full-load` |
+| Peak buffer occupancy at full load | below 75% | 31.7% (2,595 pages) | `make full-load` |
+| Worst slice latency, all links live | window + 4 periods = 3,072 ticks | 2,321 ticks | `make full-load` |
+| Worst slice latency, one link silent, `LINK_TIMEOUT` 120,000 cycles (8,000 ticks) | timeout + 1 period = 8,256 ticks | 2,566 ticks | `make full-load` |
+| Worst slice latency, one link silent, `LINK_TIMEOUT` 24,000 cycles (40 us) | timeout + 1 period = 1,856 ticks | 2,289 ticks, missed (known issue) | `make full-load` |
+| Slices truncated, 2 uplinks, bursty sources at 60% mean load, TRUNCATE | below 1 in 100 | 0 of 1,004 | `make overload` |
+| Hits lost on the same load under HOLD | 0 | 0 of 3,671,306 | `make overload` |
+| Reconfiguration, 20 random commits of slice length, window, mask, uplink count and policy under full load | no hit lost, duplicated or in the wrong epoch | met (`tb_top_reconfig`) | `make test` |
+| Reconfiguration over all six fields, mode included | the same | not shown, known issue (`tb_top_reconfig_modes`) | `make test` |
+| Triggered readout, 512-tick slices, before 16, after 48, full load | none stated | 620,529 events per second at the offered trigger rate, 64.4% of the four uplinks' beat rate (`tb_top_trig_throughput`) | `make test` |
+| Tests of `dv/tests.list` under the second simulator | every test passes | 97 of 102 pass. `tb_top_ecc` fails (known issue) and the four known-issue tests fail as they do under the default simulator | `make test SIM=verilator` |
+| Mutants | every row killed or proved equivalent, at most 2 waived | 40 rows: 31 killed, 6 proved equivalent, 2 waived, 1 open (known issue) | `make mutants`, `make equiv` |
 
-The full-load run drives every link at about 0.97 PHY words per tick,
-close to the one word per tick the link carries. With a header and trailer
-around every 16 hits that is about 0.84 hits per tick, so the measured occupancy lies below the specification's
-estimate of about 47%, which assumes one hit per tick.
+The full-load runs drive every link at one PHY word per tick. With a header
+and a trailer around every 16 hits, that is 0.88 hits per link and tick, so
+the hit rate and the occupancy lie below the requirements' figures, which
+assume one hit per tick. At the 60% load of `make overload` the buffer peaks
+at 1,725 pages and overload is never entered, so that run shows the
+truncation target met but does not exercise admission control. The
+admission tests in `dv/tests.list` do.
 
 ### Synthesis
 
@@ -81,26 +109,28 @@ figure.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cells (flops) | none | 672,212 (163,973) | `make synth` |
-| Cell area | none | 318,196 um² | `make synth` |
-| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -247 ps | `make synth` |
-| Total negative setup slack, netlist | 0 ps | -1,512,959 ps | `make synth` |
-| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +45 ps | `make synth` |
-| Failing path groups | 0 | 26 | `make synth` |
+| Cells (flops) | none | 670,756 (163,980) | `make synth` |
+| Cell area | none | 317,975 um² | `make synth` |
+| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -160 ps | `make synth` |
+| Total negative setup slack, netlist | 0 ps | -62,873 ps | `make synth` |
+| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +62 ps | `make synth` |
+| Failing path groups, netlist | 0 | 12 | `make synth` |
 
 The paths that still fail are listed in the known issues.
 
 ## Mutants
 
-`dv/mutants/mutants.tsv` holds 30 one-line faults drawn across the units,
-with the old text, the new text and the test that must catch each. They are
-deliberate test bugs, each applied only to a copy of the RTL under
-`build/mutants`. Of the six that survive their tests, rows 17, 22 and 25 are
-proved equivalent by `make equiv` (row 25 gives the same validation result,
-at most one cycle earlier, and validation latency is not specified). Rows
-14 and 16 are waived with their reasons in the table. Row 20 is open, see
-the known issues. How the proofs work is described in
-[dv/mutants/equiv/README.rst](dv/mutants/equiv/README.rst).
+`dv/mutants/mutants.tsv` holds one-line faults drawn across the units by
+`dv/mutants/mutants.py`, with the old text, the new text and the test that
+must catch each. They are deliberate test bugs, each applied only to a copy
+of the RTL under `build/mutants`. Rows 1 to 32 were drawn with the first
+units, and the watermark tracker, admission control and the trigger matcher
+added four each (rows 33 to 44). A row leaves the table only when its line
+is gone from the RTL (rows 2, 3, 4 and 13). Of the nine rows that
+survive their tests, rows 17, 22, 25, 39, 40 and 43 are proved equivalent
+by `make equiv`, rows 14 and 16 are waived with their reasons in the table,
+and row 20 is open (see the known issues). How the proofs
+work is described in [dv/mutants/equiv/README.rst](dv/mutants/equiv/README.rst).
 
 ## Running the checks
 
@@ -116,7 +146,7 @@ says which tool runs each step.
 | `make test SIM=verilator` | The same list under Verilator, with the C++ compiled at `-O1` on four jobs per build (`VERILATOR_CXX_OPT`, `VERILATOR_BUILD_JOBS`). |
 | `make test-verilator-units` | The primitive tests under Verilator. |
 | `make test TESTS=regex` | Only the tests whose names match. |
-| `make full-load` | The two 300-slice full-load runs of `dv/tests/full_load.list`. |
+| `make full-load` | The four 300-slice full-load runs of `dv/tests/full_load.list`, all links live and one link silent, at link timeouts of 120,000 and 24,000 cycles. |
 | `make overload` | The two 1,000-slice overload runs of `dv/tests/overload.list`, under TRUNCATE and HOLD. |
 | `make mutants` | Each row of `dv/mutants/mutants.tsv` applied to a copy of the RTL and run against its test. |
 | `make equiv` | The equivalence proofs of the surviving mutants that have one. |
@@ -125,13 +155,11 @@ says which tool runs each step.
 The runner first compiles one build for each file list, top and set of
 random-init build options, so tests that differ only in their seed or
 random-init module share a build, and runs the tests of each build as soon
-as it is ready. It
-prints a line as each build and test starts and finishes, and ends with
+as it is ready. It prints a line as each build and test starts and finishes, and ends with
 `N passed, N failed`. Builds are in `build/test/build/` and the logs of each
 test in `build/test/<name>/`. A build is stopped after `BUILD_TIMEOUT`
 seconds (1,800) and a run after `TEST_TIMEOUT` seconds (600), and either
-counts as a failure. A test passes only
-when the simulator exits 0 and the last `TEST` line of its log is
+counts as a failure. A test passes only when the simulator exits 0 and the last `TEST` line of its log is
 `TEST PASSED: <name>`. A line of `dv/tests.list` reads
 `name file-list top seed`, optionally followed by `random-init=MODULE`,
 which starts that module from random register values, and then by
@@ -143,81 +171,90 @@ all of them.
 
 ## Known issues
 
-- The watermark tracker is not built. Slices close only by window depth
-  and by run stop, `LINK_TIMEOUT` has no effect, SNAP_TIMEOUTS stays zero
-  and no link is ever marked dead.
-- The trigger matcher is not built. Triggered mode is refused at validation
-  with reason 10, TRIGGER messages are ignored, and TRIGGER_LATENCY is used
-  only by validation.
-- Admission control is not built. `fe_hold` is asserted only while the core
-  is in reset, STAGE_HIGH, STAGE_LOW and STAGE_POLICY are used only by
-  validation, and a full buffer truncates the slice whose hit found no page.
-  The second review's slot-ring and hold cases (R-2, R-3 in
-  doc/design_review.rst) wait for this unit. Until then, an uplink held in
-  XOFF long enough to keep the next slice's slot busy stops the window, the
-  receiver buffers overflow (counted in SNAP_OVERFLOWS), and the slices that
-  lose those frames carry no truncated flag. The forced close is not built
-  either.
-- Record flag 6 (corrected error) is never set, because page reads do not
-  report corrections to the lanes. Corrections are counted in
-  ECC_CORRECTED.
-- A link block's control item is sent before its pages are read, so an
-  uncorrectable page descriptor found later is reported by pad items in the
-  rest of the block and record flag 7, not in the block's own flags.
-- The silent-link latency clause is measured without timeout closes,
-  because the watermark tracker is not built. At full load no design that
-  keeps whole-slice emission on one 10.24 Gb/s uplink can meet that clause
-  (a 256-tick slice takes 3.0 periods to send).
-- Receiver buffer overflow is tested in the receiver's own testbench only.
-  The top-level scoreboard cannot tell which frames a receiver dropped.
+- The silent-link latency clause is missed at the smallest link timeout.
+  With `LINK_TIMEOUT` at 24,000 cycles (40 us) the worst slice leaves 2,289
+  ticks after its final tick against a target of 1,856 (`make full-load`,
+  `tb_top_full_load_silent_t24k`). A full 256-tick slice takes 3.0 periods
+  to send on one 10.24 Gb/s uplink, so no design that keeps whole-slice
+  emission can leave a slice that waited the whole timeout within one more
+  period. The clause is met at 8,000 ticks. The short CI version of the run
+  is listed as a known issue for the same reason.
+- Synthesis misses the 600 MHz clock on the netlist at the slow corner after
+  two rounds of RTL fixes (`make synth`). The layout estimate meets it, but
+  these path groups fail on the netlist, each with its worst slack. The
+  slacks move by up to about 200 ps from one RTL change to the next,
+  because synthesis trades spare time for area over the whole design, and
+  other groups (the router's window update, the watermark tracker's link
+  time load) failed by up to 188 ps in earlier runs of this release.
+  - Formatter lanes: the beat build from the block buffer
+    (`u_emit.beat_s1`, -160 ps).
+  - Trigger matcher: the slice lookup ID of a walk (`look_id_q`, -136 ps).
+  - Page assembly: the hits into the staging pages (`words_q`, -99 ps), the
+    write queue entries (`u_wrq.entry_q`, -97 ps) and the chain state
+    (`chain_q`, -64 ps). Per-link state has to be read and written in
+    different stages, with a bypass, to meet the clock.
+  - Monitor: the per-link increments (`incs_s2`, -75 ps) and the counter
+    add (`counters_q`, -40 ps).
+  - Receiver buffers: the visible count after a trailer check
+    (`u_fifo.visible_count_q`, -68 ps) and the entry writes (-22 ps).
+  - Validation: the shift-and-add products (`acc_q`, -44 ps, `headroom_q`
+    and `window_pages_q`, -35 ps).
+- After every uplink has been in XOFF for 3,000 ticks with 16-tick slices,
+  overload clears while the window still lags the links by about 2,200
+  ticks. The window catches up by window-depth closes at about 40 cycles a
+  slice, and hits the front ends send in the meantime overflow the receiver
+  buffers. They are counted in SNAP_OVERFLOWS but their slices are not
+  flagged, which breaks the rule that a waiting hit is never lost
+  (`tb_top_adm_dr4_hold` and `tb_top_adm_dr4_truncate`, listed as known
+  issues).
+- Under HOLD, the sustained overload of review case R-3 is stopped by hold,
+  but one forced close still happens and makes 1,587 of about 446,000 hits
+  stale (`tb_top_adm_r3_hold`, which allows it). The specification allows a
+  forced close under either policy. Whether HOLD should be lossless there is
+  open.
+- A forced close can follow another at once when overload comes from the
+  slot ring alone and the closed slices hold no pages, closing open slices
+  one at a time until a slot frees.
+- The formatter's event walk reads one page per read latency of the buffer
+  (about five cycles) rather than the one page per cycle that review case
+  DR-11 budgets for. Under full load with many triggers the queue of 64
+  pending triggers stays full and triggers overflow (350 of 901 in
+  `tb_top_reconfig_modes`). The throughput figure above is at the offered
+  trigger rate, not the block's limit.
+- The reconfiguration target over all six staged fields is not shown.
+  `tb_top_reconfig_modes` applies 20 commits (11 of them triggered) under
+  full load, and its event IDs and trigger counters agree with the model,
+  but in a TRUNCATE epoch with two uplinks the events back up, the held
+  triggered slices fill the buffer and are truncated, and the test has no
+  admission model to tell when that is allowed. It is listed as a known
+  issue. `tb_top_reconfig` shows the target for the five streaming fields.
+- The event model checks H7 of an event record as zero and allows flag 1
+  rather than predicting both from the covered slices' close reasons.
+- The chain descriptor RAM holds no error code, so an error in a chain
+  descriptor is not detected. Control item bits 26 and 27 are always zero.
+- A slice record's link block announces its hit count before the pages are
+  read, so an uncorrectable page descriptor found later is reported by pad
+  items in the rest of the block, the link's bit in T2 and record flag 7.
+- The top-level scoreboard cannot tell which frames a receiver dropped, so
+  receiver overflow is checked exactly only in the receiver's own testbench.
+- `make overload` at 60% mean load never enters overload (peak 1,725
+  pages), so it meets the truncation target without exercising admission
+  control. The admission tests in the CI list do exercise it.
 - Mutant row 20 (the reset value of the page assembly's close-walk slot)
-  survives its test and has no proof yet. Its proof passes the base case to
-  depth 3, but the induction step does not finish in 20 minutes. The row is
-  marked as a known issue in the table, so it is reported without failing
-  CI.
-- The slice table ignores the router's request to slide the window for 8
-  cycles after each window event, which relies on the router updating that
-  request within 8 cycles (it needs about 3). No fault was found in it, but
-  a handshake would not depend on the router's latency.
-- Synthesis misses the 600 MHz clock at the slow corner on the netlist,
-  although the layout estimate meets it. These path groups fail in
-  `make synth`, each given with its worst slack. The slacks move by up to
-  about 200 ps from one RTL change to the next, because synthesis trades
-  spare time for area over the whole design and often builds ripple adders
-  where it sees spare time.
-  - In page assembly, the hits into the staging pages (`words_q`, -247 ps),
-    the write queue entries (`u_wrq.entry_q`, -118 ps), the chain state
-    (`chain_q`, -10 ps) and the router ready (`ready_q`, -5 ps). Each runs
-    in one cycle from a router item through the per-link state mux, the
-    page and truncation decisions of both lanes and the queue offsets.
-    Per-link state has to be read and written in different stages, with a
-    bypass, to meet the clock.
-  - In the receiver buffers, the entry writes (`u_fifo.entry_q`, -228 ps),
-    the visible count (`u_fifo.visible_count_q`, -206 ps) and the commit and
-    write indexes (-153 ps and -76 ps). Each starts at the visible count and
-    runs through the buffer-full test of the receiver, which adds the
-    visible and pending counts as a ripple adder.
-  - In the formatter lanes, the beat build from the event read buffer
-    (`u_emit.beat_s1`, -139 ps), the block buffer count and read pointer
-    (`u_walk.u_block_buf`, -101 ps and -38 ps), the pair bounds
-    (`u_pairs.bound_lo_q`, -38 ps, and `bound_hi_q`, -29 ps) and the record
-    hit count (`rec_hit_items_q`, -31 ps).
-  - In the watermark tracker, the link time load (`link_time_q`, -125 ps,
-    and `link_seen_q`, -68 ps), the 48-bit compare of each router lane's
-    time with the link's time behind the lane's link decode.
-  - In the monitor, the counter add (`counters_q`, -75 ps) and the per-link
-    lane sums (`incs_s2`, -52 ps).
-  - In the hit router, the window base and end (`base_q`, -71 ps, and
-    `end_q`, -9 ps) and the classify input (`item_s1`, -68 ps).
-  - In the trigger matcher, the window borrow (`rel_high_borrow_d1`,
-    -59 ps) and the look-up ID (`look_id_q`, -53 ps).
-  - In the slice table, the emitted epoch of the latency unit
-    (`u_latency.emitted_epoch_q`, -49 ps) and the slot reader counts
-    (`slot_readers_q`, -23 ps).
-  - In validation, the held-slice count (`remain_q`, -51 ps).
-- Coverage, formal proofs and place and route targets are not
-  built yet. CI runs only the primitive tests under Verilator. The whole
-  list under Verilator needs 72 builds, 40 of them of the full top level,
-  and took about 8,950 s of CPU time (about 19 minutes on 8 idle cores),
-  which is over the CI budget. The tests that fail under Verilator fail the
-  same way under the default simulator.
+  survives its test and has no proof. Its proof passes the base case to
+  depth 3, but the induction step does not finish in 20 minutes. Rows 14
+  and 16 use the two waivers without a full proof, with their reasons in
+  the table.
+- `bw_slice_table.sv` has grown to about 900 lines with the watermark,
+  admission and triggered paths and should be split further.
+- `tb_buffer_mgr` waits a fixed 20 cycles for error events, and its
+  splice-and-chase race case is hit only a few times per seed.
+- `tb_top_ecc` fails under Verilator (`make test SIM=verilator`): the hit
+  of slice 302 that carries an injected single-bit error is missing from its
+  record. It passes under the default simulator. Whether the test's RAM
+  probe or the design is at fault has not been found yet.
+- CI runs only the primitive tests under Verilator. The whole list there
+  needs 72 builds, 40 of them of the full top level, and about 8,950 s of
+  CPU time (about 19 minutes on 8 idle cores), which is over the CI budget.
+- Line and branch coverage, formal proofs and place and route targets are
+  not built yet.
