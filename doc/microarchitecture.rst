@@ -226,6 +226,9 @@ ID order. A per-slot term marks slots that are closing, or closed with a
 chain, and their OR tells admission whether a closed slice can drain. The
 forced close is a fourth close reason, gated again by the table's own drain
 state so that a request still in flight never closes a second slice.
+Admission asks for it only after nothing has drained for eight cycles,
+because overload follows the page count two cycles late and would otherwise
+still be set in the cycles just after the drain that clears it.
 
 A slice that opens under overload with the TRUNCATE policy carries the
 truncated bit in its open event, and the router drops its hits. While the
