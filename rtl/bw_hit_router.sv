@@ -155,7 +155,6 @@ module bw_hit_router
   logic beyond_q;
   window_tag_t view_tag_q;
   window_tag_t head_tag_q;
-  window_tag_t beyond_tag_q;
 
   // Arbiter
   logic advance;
@@ -404,16 +403,15 @@ module bw_hit_router
     if (!rst_n) begin
       head_tag_q <= '0;
       beyond_q <= 1'b0;
-      beyond_tag_q <= '0;
     end else begin
       head_tag_q <= view_tag_q;
       beyond_q <= beyond_d;
-      beyond_tag_q <= view_tag_q;
     end
   end
 
   assign rtr_st_beyond = beyond_q;
-  assign rtr_st_beyond_tag = beyond_tag_q;
+  // head_tag_q now holds the view the request was formed against
+  assign rtr_st_beyond_tag = head_tag_q;
 
   // Grant two links. Grants stop while a close token is ahead of the outcome stage, so an item
   // behind the token is never classified against the old base.

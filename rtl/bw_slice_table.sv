@@ -231,7 +231,6 @@ module bw_slice_table
   tick_time_t slot_start[NumSlots];
   epoch_t slot_epoch[NumSlots];
   cfg_set_t slot_set[NumSlots];
-  link_mask_t slot_dead_mask[NumSlots];
   slot_mask_t slot_complete;
   logic hold_done;
 
@@ -795,7 +794,6 @@ module bw_slice_table
     assign slot_set[slot] = slot_info_q[slot].set;
     assign slot_complete[slot] = (slot_state_q[slot] == SLOT_COMPLETE) ||
         (slot_state_q[slot] == SLOT_DISPATCHED);
-    assign slot_dead_mask[slot] = slot_dead_mask_q[slot];
   end
 
   bw_slice_table_events u_events (
@@ -805,7 +803,7 @@ module bw_slice_table
       .slot_epoch(slot_epoch),
       .slot_set(slot_set),
       .slot_chain_mask(slot_chain_mask_q),
-      .slot_dead_mask(slot_dead_mask),
+      .slot_dead_mask(slot_dead_mask_q),
       .slot_flags(slot_flags_q),
       .slot_complete(slot_complete),
       .slot_busy(slot_busy),
