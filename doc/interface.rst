@@ -520,12 +520,23 @@ target slice opens.
      - PAGES_USED is at or above ``HIGH``, or the free slots are at or below
        the reserve.
    * - Cleared
-     - PAGES_USED is below ``LOW`` and the free slots are above the reserve.
+     - PAGES_USED is below ``LOW``, the free slots are above the reserve, no
+       hit or idle of a link in the next slice's mask waits beyond the newest
+       open slice, and the next slice to open starts after the latest hit
+       dropped while waiting (see TRUNCATE).
    * - Latency
-     - Overload (STATUS bit 16) follows the page count and free slots of two
-       cycles earlier. ``fe_hold`` follows overload one cycle later, so it
-       rises in the third cycle after PAGES_USED reaches ``HIGH`` and falls
-       in the third cycle after it falls below ``LOW``.
+     - Overload (STATUS bit 16) follows the page count, free slots and
+       waiting items of two cycles earlier. ``fe_hold`` follows overload one
+       cycle later, so it rises in the third cycle after PAGES_USED reaches
+       ``HIGH`` and, when nothing else keeps overload set, falls in the third
+       cycle after it falls below ``LOW``.
+
+The waiting items keep overload set after a long stall. When every uplink
+has been in XOFF, the window can end up thousands of ticks behind the
+links, and it then catches up by one window-depth close at a time. Overload
+stays set until it has caught up, so under HOLD the front ends stay held
+and under TRUNCATE the waiting hits are dropped, and no receiver buffer
+overflows while the window moves.
 
 A closed slice can drain while it is closing, or while it has been
 completed, emitted or is being released and still holds at least one page
@@ -544,10 +555,12 @@ HOLD
 
 TRUNCATE
    ``fe_hold`` stays low. A slice that opens while overload is set and whose
-   own policy is TRUNCATE is truncated whole. When the next slice cannot
-   open because its slot is still in use, hits of links in the next slice's
-   mask or an open slice's mask that wait beyond the newest open slice are
-   dropped and counted as TRUNCATED, and idles waiting there are dropped.
+   own policy is TRUNCATE is truncated whole. While overload is set and the
+   next slice cannot open, because the window is full or its slot is still
+   in use, hits of links in the next slice's mask or an open slice's mask
+   that wait beyond the newest open slice are dropped and counted as
+   TRUNCATED, and idles waiting there are dropped. A dropped item still
+   advances its link's time for the watermark.
    The block keeps the latest time of a hit dropped this way since START.
    Every slice that later opens with its start at or before that time is
    truncated, including a slice between two dropped hits that got none
@@ -555,9 +568,12 @@ TRUNCATE
    taken into account.
 
 Forced close
-   While overloaded, under either policy, once no closed slice has been able
-   to drain for eight cycles in a row, the oldest open slice is closed and
-   its record has flag 2 set. The eight cycles let overload, which follows
+   While overloaded, under either policy, once PAGES_USED has been at or
+   above ``LOW`` and no closed slice has been able to drain for eight cycles
+   in a row, the oldest open slice is closed and its record has flag 2 set.
+   Overload that comes only from the slot ring or from waiting items never
+   forces a close, because closing an open slice frees neither a slot nor
+   a page. The eight cycles let overload, which follows
    the page count of two cycles earlier, see the pages the last draining
    slice gave back, so a drain that ends the overload never forces a close. A
    close that window depth makes in the same cycle is flagged as a depth
