@@ -4,8 +4,7 @@ module bw_adm_ram_probe (
     input logic clk,
     input logic ce_in,
     input logic we_in,
-    input logic [10:0] addr_in,
-    ref logic [38:0] mem[2048]
+    input logic [10:0] addr_in
 );
   import bw_tb_pkg::*;
 
@@ -48,12 +47,14 @@ module bw_adm_ram_probe (
     if (bank >= 0 && column >= 0) bw_adm_ram::probes++;
   end
 
-  // Flip the requested bit
+  // Flip the requested bit. The storage is reached by an upward name and not through a ref
+  // port, because Verilator passes an unpacked ref port by value when modules are not inlined,
+  // and the flip then copies the probe's stale array over the whole macro.
   always @(bw_adm_ram::request) begin
     if (bank == int'(bw_adm_ram::request_bank) && descriptor == bw_adm_ram::request_descriptor &&
         column == int'(bw_adm_ram::request_column)) begin
-      mem[bw_adm_ram::request_row][bw_adm_ram::request_bit] =
-          ~mem[bw_adm_ram::request_row][bw_adm_ram::request_bit];
+      fakeram7_2048x39.mem[bw_adm_ram::request_row][bw_adm_ram::request_bit] =
+          ~fakeram7_2048x39.mem[bw_adm_ram::request_row][bw_adm_ram::request_bit];
       bw_adm_ram::served++;
     end
   end
@@ -69,6 +70,5 @@ bind fakeram7_2048x39 bw_adm_ram_probe adm_probe (
     .clk    (clk),
     .ce_in  (ce_in),
     .we_in  (we_in),
-    .addr_in(addr_in),
-    .mem    (mem)
+    .addr_in(addr_in)
 );
