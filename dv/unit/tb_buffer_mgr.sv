@@ -10,6 +10,9 @@ module tb_buffer_mgr;
   localparam int unsigned DataColumns = 15;
   localparam int unsigned MacroWidth = 39;
   localparam int unsigned WaitLimit = 40000;
+  localparam int unsigned EccEventLimit = 1000;
+  localparam int unsigned RaceChainPages = 2;
+  localparam int unsigned RaceMinimumPerRound = NumLinks / 2;
   localparam real MinRate = 0.2;
 
   typedef enum {
@@ -88,9 +91,12 @@ module tb_buffer_mgr;
   int writes_landed_pages;
 
   // Free-list coverage, read from inside the design
-  int dr1_splice_after_chase;
-  int dr1_chase_after_splice;
+  int splices_locked;
+  int splice_met_chase;
+  int chase_after_splice;
+  bit claim_met_chase;
   logic [1:0] list_state_last[4];
+  localparam logic [1:0] ListChaseReq = 2'd1;
   localparam logic [1:0] ListChaseWait = 2'd2;
   localparam logic [1:0] ListSplice = 2'd3;
 
@@ -249,17 +255,31 @@ module tb_buffer_mgr;
              ));
       end
 
-      // Count splices and chases meeting on one list
-      for (int list = 0; list < 4; list++) begin
-        if (list_state_last[list] == ListChaseWait && u_dut.u_free.splice_lock &&
-            u_dut.u_free.splice_target_q == 2'(list)) begin
-          dr1_splice_after_chase++;
+      // Count splices that claimed a list while its chase was reading the head
+      if (u_dut.u_free.splice_claim) begin
+        logic [1:0] target_state;
+        target_state = 2'(u_dut.u_free.list_state_q[u_dut.u_free.splice_target_q]);
+        if (target_state == ListChaseReq || target_state == ListChaseWait) begin
+          claim_met_chase = 1'b1;
         end
+      end
+      if (u_dut.u_free.splice_lock) begin
+        splices_locked++;
+        if (claim_met_chase) begin
+          splice_met_chase++;
+        end
+        claim_met_chase = 1'b0;
+      end
+
+      // Count chases started on a list just after its splice landed
+      for (int list = 0; list < 4; list++) begin
         if (list_state_last[list] == ListSplice && u_dut.u_free.chase_start[list]) begin
-          dr1_chase_after_splice++;
+          chase_after_splice++;
         end
         list_state_last[list] = 2'(u_dut.u_free.list_state_q[list]);
       end
+    end else begin
+      claim_met_chase = 1'b0;
     end
   end
 
@@ -451,6 +471,25 @@ module tb_buffer_mgr;
       waited++;
       if (waited > WaitLimit) begin
         $fatal(1, "timed out waiting for %0d reads of slot %0d", reads_pending[slot], slot);
+      end
+    end
+  endtask
+
+  task automatic wait_ecc_events(int count, string label);
+    int waited;
+    waited = 0;
+    while (ecc_seen.size() < count) begin
+      @(negedge clk);
+      waited++;
+      if (waited > EccEventLimit) begin
+        fail($sformatf(
+             "%s: %0d ECC events after %0d cycles, expected %0d",
+             label,
+             ecc_seen.size(),
+             EccEventLimit,
+             count
+             ));
+        return;
       end
     end
   endtask
@@ -725,12 +764,12 @@ module tb_buffer_mgr;
   // Churn short chains so splices and chases meet on the same lists.
   // Run this after every never-used page is gone, so each allocation is a chase.
   task automatic test_free_list_race(int rounds);
-    int splice_after_chase;
-    int chase_after_splice;
+    int met_before;
+    int chased_before;
     $display("[%0d] free-list race: 8 streams x %0d rounds of release and allocation", cycle,
              rounds);
-    splice_after_chase = dr1_splice_after_chase;
-    chase_after_splice = dr1_chase_after_splice;
+    met_before = splice_met_chase;
+    chased_before = chase_after_splice;
     take_rate = 100;
     write_gap = 0;
     for (int stream = 0; stream < 8; stream++) begin
@@ -745,11 +784,93 @@ module tb_buffer_mgr;
     end
     wait fork;
     check_idle("free-list race");
-    $display("[%0d] splice locked a list just after its chase: %0d, chase after splice: %0d",
-             cycle, dr1_splice_after_chase - splice_after_chase,
-             dr1_chase_after_splice - chase_after_splice);
-    check(dr1_splice_after_chase > splice_after_chase, "no splice followed a chase on one list");
-    check(dr1_chase_after_splice > chase_after_splice, "no chase followed a splice on one list");
+    $display("[%0d] free-list race: %0d splices met a chase, %0d chases followed a splice", cycle,
+             splice_met_chase - met_before, chase_after_splice - chased_before);
+    check(splice_met_chase > met_before, "no splice met a chase on its list");
+    check(chase_after_splice > chased_before, "no chase followed a splice on one list");
+  endtask
+
+  // Write the held pages as chains of one slot, spread over the links
+  task automatic write_race_slot(slot_t slot, ref page_t pages[$], output link_mask_t chain_mask,
+                                 output page_t chain_pages[NumLinks][$]);
+    int flushes;
+    chain_mask = '0;
+    for (int index = 0; index < pages.size(); index++) begin
+      chain_pages[index%NumLinks].push_back(pages[index]);
+    end
+    pages.delete();
+    for (int link = 0; link < NumLinks; link++) begin
+      if (chain_pages[link].size() != 0) begin
+        chain_mask[link] = 1'b1;
+        build_chain(slot, link_t'(link), chain_pages[link]);
+        queue_chain_write(slot, link_t'(link));
+      end
+    end
+    flushes = flush_count[slot];
+    queue_flush(slot);
+    wait_flush(slot, flushes);
+  endtask
+
+  // Release a whole slot of short chains while pages are taken as fast as the lists can be
+  // chased. Every list is then busy reading its head, so each splice has to claim a list
+  // under chase and wait for that chase to end (review case DR-1).
+  task automatic test_splice_chase_race(int rounds);
+    page_t pages[$];
+    int met_before;
+    int locked_before;
+    int met;
+    int locked;
+    $display("[%0d] splice and chase: %0d rounds of chain releases during allocation", cycle,
+             rounds);
+    check(u_dut.u_free.fresh_left == '0, $sformatf(
+          "%0d never-used pages left, so allocation does not chase", u_dut.u_free.fresh_left));
+    met_before = splice_met_chase;
+    locked_before = splices_locked;
+    take_rate = 100;
+    write_gap = 0;
+    wait_pages(NumLinks * RaceChainPages, pages);
+
+    for (int round = 0; round < rounds; round++) begin
+      page_t chain_pages[NumLinks][$];
+      link_mask_t chain_mask;
+      slot_t slot;
+      int round_met;
+      int round_locked;
+
+      slot = slot_t'(20 + round % 4);
+      write_race_slot(slot, pages, chain_mask, chain_pages);
+
+      // Keep taking pages until every chain of the slot is spliced
+      round_met = splice_met_chase;
+      round_locked = splices_locked;
+      take_demand = NumPages;
+      release_slot(slot, chain_mask, '0, chain_pages);
+      take_demand = 0;
+      wait_cycles(2);
+      while (taken_pages.size() != 0) pages.push_back(taken_pages.pop_front());
+      $display("[%0d] splice and chase round %0d: %0d of %0d splices met a chase, %0d pages taken",
+               cycle, round, splice_met_chase - round_met, splices_locked - round_locked,
+               pages.size());
+    end
+
+    // Return the pages still held
+    begin
+      page_t chain_pages[NumLinks][$];
+      link_mask_t chain_mask;
+      write_race_slot(5'd24, pages, chain_mask, chain_pages);
+      release_slot(5'd24, chain_mask, '0, chain_pages);
+    end
+    check_idle("splice and chase");
+
+    met = splice_met_chase - met_before;
+    locked = splices_locked - locked_before;
+    $display("[%0d] splice and chase: %0d of %0d splices met a chase, at least %0d required",
+             cycle, met, locked, RaceMinimumPerRound * rounds);
+    check(met >= RaceMinimumPerRound * rounds, $sformatf(
+          "only %0d splices met a chase on their list, expected at least %0d",
+          met,
+          RaceMinimumPerRound * rounds
+          ));
   endtask
 
   // Four lanes and the write path on one bank
@@ -962,7 +1083,7 @@ module tb_buffer_mgr;
       wait_pages(1, extra);
       waited++;
     end
-    wait_cycles(10);
+    wait_ecc_events(2, "abandoned list");
     check(int'(bm_mon_occupancy.lost) == lost_expected, $sformatf(
           "lost %0d after the abandoned list, expected %0d", bm_mon_occupancy.lost, lost_expected));
     found_corrected = 1'b0;
@@ -977,11 +1098,11 @@ module tb_buffer_mgr;
     end
     check(found_corrected, "no corrected event for the chased page");
     check(found_uncorrectable, "no uncorrectable event for the abandoned list");
-    check(ecc_seen.size() == 2, $sformatf("%0d ECC events, expected 2", ecc_seen.size()));
 
     // None of the lost pages may come back
     wait_pages(300, extra);
     check_idle("abandoned list");
+    check(ecc_seen.size() == 2, $sformatf("%0d ECC events, expected 2", ecc_seen.size()));
   endtask
 
   // Single and double errors in hit data and descriptors
@@ -1005,6 +1126,7 @@ module tb_buffer_mgr;
     queue_page_read(1, 5'd3, pages[0], '0, 1'b0, 1'b1);
     wait_reads(5'd3);
     expected.push_back('{corrected: 1'b1, uncorrectable: 1'b0, page: pages[0]});
+    wait_ecc_events(expected.size(), "single data bit");
 
     // Double data bits in one codeword
     flip_data_bit(pages[1], 5, 3);
@@ -1012,17 +1134,20 @@ module tb_buffer_mgr;
     queue_page_read(2, 5'd3, pages[1], 8'b0010_0000);
     wait_reads(5'd3);
     expected.push_back('{corrected: 1'b0, uncorrectable: 1'b1, page: pages[1]});
+    wait_ecc_events(expected.size(), "double data bits");
 
     // Single descriptor bit, then a check bit
     flip_desc_bit(pages[2], 4);
     queue_page_read(3, 5'd3, pages[2], '0, 1'b0, 1'b0, 1'b1);
     wait_reads(5'd3);
     expected.push_back('{corrected: 1'b1, uncorrectable: 1'b0, page: pages[2]});
+    wait_ecc_events(expected.size(), "single descriptor bit");
     flip_desc_bit(pages[2], 4);
     flip_desc_bit(pages[2], 35);
     queue_page_read(0, 5'd3, pages[2], '0, 1'b0, 1'b0, 1'b1);
     wait_reads(5'd3);
     expected.push_back('{corrected: 1'b1, uncorrectable: 1'b0, page: pages[2]});
+    wait_ecc_events(expected.size(), "descriptor check bit");
 
     // Double descriptor bits next to a corrected data word
     flip_desc_bit(pages[0], 1);
@@ -1031,10 +1156,8 @@ module tb_buffer_mgr;
     queue_chain_read(0, 5'd3, 5'd5);
     wait_reads(5'd3);
     expected.push_back('{corrected: 1'b1, uncorrectable: 1'b1, page: pages[0]});
+    wait_ecc_events(expected.size(), "double descriptor bits");
 
-    wait_cycles(10);
-    check(ecc_seen.size() == expected.size(), $sformatf(
-          "%0d ECC events, expected %0d", ecc_seen.size(), expected.size()));
     foreach (expected[index]) begin
       if (index < ecc_seen.size()) begin
         check(ecc_seen[index] == expected[index], $sformatf(
@@ -1045,6 +1168,8 @@ module tb_buffer_mgr;
     // The poisoned chain is lost for good
     release_slot(5'd3, 24'h20, 24'h20, chain_pages);
     check_idle("poisoned chain");
+    check(ecc_seen.size() == expected.size(), $sformatf(
+          "%0d ECC events, expected %0d", ecc_seen.size(), expected.size()));
     wait_pages(200, pages);
     check_idle("after the poisoned chain");
   endtask
@@ -1079,7 +1204,7 @@ module tb_buffer_mgr;
     end
     reads = Lanes * pages.size();
     wait_reads(5'd12);
-    wait_cycles(20);
+    wait_ecc_events(reads, "ECC storm");
     corrected = 0;
     foreach (ecc_seen[index]) begin
       if (ecc_seen[index].corrected && !ecc_seen[index].uncorrectable) begin
@@ -1092,6 +1217,8 @@ module tb_buffer_mgr;
     lane_gap = 30;
     release_slot(5'd12, 24'h4, '0, chain_pages);
     check_idle("ECC storm");
+    check(ecc_seen.size() == reads, $sformatf(
+          "%0d ECC events after the storm, expected %0d", ecc_seen.size(), reads));
   endtask
 
   // Core reset in the middle of traffic
@@ -1181,6 +1308,7 @@ module tb_buffer_mgr;
     test_throughput();
     test_all_pages();
     test_free_list_race(40);
+    test_splice_chase_race(16);
     test_abandoned_list();
     test_ecc_reads();
     test_ecc_storm();
