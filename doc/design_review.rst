@@ -23,8 +23,10 @@ the design, and the test or run that covers it.
      - High
      - One owner per list. A splice goes only to a list no chase is reading
        and holds it until its tail write has landed.
-     - ``tb_buffer_mgr``, release and allocation on one list back to back,
-       with the no-double-ownership assertion of ``bw_buffer_mgr_sva``
+     - ``tb_buffer_mgr``, whole slots of chains released while pages are
+       taken at full rate, so that at least half of each round's splices
+       claim a list under chase, with the no-double-ownership assertion of
+       ``bw_buffer_mgr_sva``
    * - DR-2
      - The slowest link's next hit was made relative to a base that moved
        before the hit reached the watermark, so the link looks a slice ahead
