@@ -32,6 +32,29 @@ class bw_trigger;
   bit clipped;
 endclass
 
+// What admission control may have done to a slice, as far as a test can bound it.
+// This default allows no truncation and no forced close.
+class bw_event_admission;
+  virtual function bit may_truncate(int k, longint unsigned until_cycle);
+    return 0;
+  endfunction
+
+  virtual function bit may_force(int k, longint unsigned until_cycle);
+    return 0;
+  endfunction
+
+  // A hit of the slice may have found no free page, so hits placed before may remain
+  virtual function bit may_lack_page(int k, longint unsigned until_cycle);
+    return 0;
+  endfunction
+
+  // A hit may have been classified while the window lagged behind it, over
+  // slices whose masks all leave its link out, which makes it MASKED
+  virtual function bit may_mask(int k, int unsigned link, longint unsigned commit_cycle);
+    return 0;
+  endfunction
+endclass
+
 class bw_event_model;
   bw_ref_model model;
   bw_clock_state clock;
@@ -39,7 +62,7 @@ class bw_event_model;
   int unsigned trigger_latency = 2000;
   int unsigned horizon_margin = 3;
   int unsigned pending_limit = 64;
-  bit allow_truncation;
+  bw_event_admission admission;
   bit verbose;
 
   // Triggers of the current run, in the order they were sent
@@ -73,6 +96,21 @@ class bw_event_model;
   byte hit_state[int];
   int unsigned hit_events[int];
 
+  // What the events showed of each triggered slice: truncation (1 not
+  // truncated, 2 truncated), the close reasons still possible as a mask of
+  // bw_close_e values, and the dead links at its close
+  byte slice_truncation[int];
+  bit [3:0] reasons_left[int];
+  bit [23:0] dead_known[int];
+  bit [23:0] dead_value[int];
+  int unsigned events_with_dead;
+  int unsigned events_dead_required;
+  int unsigned events_flags_required;
+
+  // Evidence of the event under check, by slice
+  protected bit event_has_hit[int];
+  protected bit event_missing[int];
+
   // Per-uplink order and throughput
   bit [31:0] last_id[4];
   bit have_last_id[4];
@@ -86,6 +124,14 @@ class bw_event_model;
   function new(bw_ref_model model, bw_clock_state clock);
     this.model = model;
     this.clock = clock;
+    admission = new();
+  endfunction
+
+  protected function void forget_slices();
+    slice_truncation.delete();
+    reasons_left.delete();
+    dead_known.delete();
+    dead_value.delete();
   endfunction
 
   function void core_reset();
@@ -94,6 +140,7 @@ class bw_event_model;
     hit_state.delete();
     hit_events.delete();
     received.delete();
+    forget_slices();
     resolve_cursor = 0;
     admit_cursor = 0;
     live_floor = 0;
@@ -120,6 +167,7 @@ class bw_event_model;
     hit_state.delete();
     hit_events.delete();
     received.delete();
+    forget_slices();
     resolve_cursor = 0;
     admit_cursor = 0;
     live_floor = 0;
@@ -513,8 +561,6 @@ class bw_event_model;
     tb_param_set_t set;
     bit [15:0] epoch;
     bit [7:0] flags;
-    bit [7:0] flags_must;
-    bit [7:0] flags_may;
     tb_time_t start;
     bit [23:0] block_mask;
     bit [23:0] blocks_must;
@@ -569,45 +615,17 @@ class bw_event_model;
         ));
     bw_report::check(record.items[5] == {8'h0, set.link_mask}, $sformatf(
                      "event %0d: H5 %08h, expected mask %06h", id, record.items[5], set.link_mask));
-    bw_report::check(record.items[7] == 0, $sformatf(
-                     "event %0d: H7 %08h, but no link timed out", id, record.items[7]));
     bw_report::check(record.uplink < set.uplinks, $sformatf(
                      "event %0d on uplink %0d of %0d", id, record.uplink, set.uplinks));
-
-    // Expected flags from the covered slices
-    flags_must = trigger.clipped ? 8'h10 : 8'h00;
-    flags_may  = 8'h20;
-    if (allow_truncation) flags_may |= 8'h07;
-    for (int k = trigger.first_slice; k <= trigger.last_slice; k++) begin
-      if (!run.close_cycle.exists(k))
-        fail(record, $sformatf("event %0d: slice %0d has not closed", id, run.first_id + k));
-      else if (run.closed_by_stop.exists(k)) flags_must |= 8'h08;
-      else flags_may |= 8'h02;
-    end
-    bw_report::check((flags & flags_must) == flags_must && (flags & ~(flags_must | flags_may)) == 0,
-                     $sformatf(
-                     "event %0d: flags %02h, required %02h, allowed %02h",
-                     id,
-                     flags,
-                     flags_must,
-                     flags_must | flags_may
-                     ));
-
-    // Links that must, and that may, have a block
-    blocks_must = 0;
-    blocks_may  = 0;
-    for (int k = trigger.first_slice; k <= trigger.last_slice; k++) begin
-      if (!model.slice_hits.exists(k)) continue;
-      for (int j = 0; j < model.slice_hits[k].size(); j++) begin
-        tb_hit_t hit;
-        hit = model.hits[model.slice_hits[k][j]];
-        if (!model.in_mask(k, hit.link) || hit.commit_cycle >= record.first_cycle) continue;
-        blocks_may[hit.link] = 1;
-        if (model.must_place(k, hit.commit_cycle)) blocks_must[hit.link] = 1;
-      end
+    for (int k = trigger.first_slice; k <= trigger.last_slice; k++)
+    if (!run.close_cycle.exists(k)) begin
+      fail(record, $sformatf("event %0d: slice %0d has not closed", id, run.first_id + k));
+      return;
     end
 
     // Walk the link blocks: hits, then the control item, then a pad
+    event_has_hit.delete();
+    event_missing.delete();
     position = 8;
     blocks = 0;
     total_hits = 0;
@@ -630,11 +648,19 @@ class bw_event_model;
         return;
       end
       link = control[20:16];
-      bw_report::check(control[27:21] == 0 && link < 24 && control[15:0] == position - first,
-                       $sformatf(
+      bw_report::check(control[27:25] == 0 && control[23:21] == 0 && link < 24 &&
+                       control[15:0] == position - first, $sformatf(
                        "event %0d: control item %08h after %0d hit items", id, control,
                        position - first
                        ));
+      if (link < 24)
+        bw_report::check(control[24] == record.items[7][link], $sformatf(
+                         "event %0d: link %0d block dead bit %0d, H7 %06h",
+                         id,
+                         link,
+                         control[24],
+                         record.items[7][23:0]
+                         ));
       if (link <= last_link)
         fail(record, $sformatf("event %0d: link %0d block out of order", id, link));
       last_link = link;
@@ -651,6 +677,26 @@ class bw_event_model;
       end
     end
     bw_report::check(position == trailer, $sformatf("event %0d: trailer misplaced", id));
+
+    // Check truncation, close reasons and dead links against the covered slices
+    check_slice_flags(trigger, record, flags);
+    check_dead_links(trigger, record);
+
+    // Links that must, and that may, have a block. A truncated slice may have
+    // no chains, so only slices known to be whole require blocks.
+    blocks_must = 0;
+    blocks_may  = 0;
+    for (int k = trigger.first_slice; k <= trigger.last_slice; k++) begin
+      if (!model.slice_hits.exists(k)) continue;
+      for (int j = 0; j < model.slice_hits[k].size(); j++) begin
+        tb_hit_t hit;
+        hit = model.hits[model.slice_hits[k][j]];
+        if (!model.in_mask(k, hit.link) || hit.commit_cycle >= record.first_cycle) continue;
+        blocks_may[hit.link] = 1;
+        if (model.must_place(k, hit.commit_cycle) && truncation_of(k) == 1)
+          blocks_must[hit.link] = 1;
+      end
+    end
     bw_report::check((block_mask & blocks_must) == blocks_must &&
                      (block_mask & ~blocks_may) == 0 && record.items[6] == {8'h0, block_mask},
                      $sformatf(
@@ -719,6 +765,7 @@ class bw_event_model;
         cursor++;
         if (item[30:19] == 12'(hit.tick_time - trigger.window_start) &&
             item[18:0] == hit.payload) begin
+          event_has_hit[candidate_slice[cursor-1]] = 1;
           observe(record, index, 1);
           matched = 1;
           break;
@@ -738,23 +785,185 @@ class bw_event_model;
     end
   endfunction
 
-  // A hit inside the window but not in the event must be one the block could drop
+  // A hit inside the window but not in the event must be one the block could
+  // drop, or one of a slice that admission control may have truncated
   protected function bit skip_allowed(bw_record record, int index, int k);
     tb_hit_t hit;
     hit = model.hits[index];
     if (hit.commit_cycle < record.first_cycle && model.must_place(k, hit.commit_cycle) &&
-        !(allow_truncation && model.run.truncated.exists(k))) begin
-      fail(record, $sformatf(
-           "event %0d link %0d: hit at %0h (window tick %0d) missing",
-           record.items[1],
-           hit.link,
-           hit.tick_time,
-           hit.tick_time - by_id[record.items[1]].window_start
-           ));
-      return 0;
+        !admission.may_mask(k, hit.link, hit.commit_cycle)) begin
+      if (truncation_of(k) == 1 || truncation_of(k) == 0 &&
+          !admission.may_truncate(k, record.first_cycle)) begin
+        fail(record, $sformatf(
+             "event %0d link %0d: hit at %0h (window tick %0d) of slice %0d missing",
+             record.items[1],
+             hit.link,
+             hit.tick_time,
+             hit.tick_time - by_id[record.items[1]].window_start,
+             model.run.first_id + k
+             ));
+        return 0;
+      end
+      event_missing[k] = 1;
     end
     observe(record, index, 2);
     return 1;
+  endfunction
+
+  function byte truncation_of(int k);
+    return slice_truncation.exists(k) ? slice_truncation[k] : 0;
+  endfunction
+
+  // Close reasons a covered slice may have had in the block, as a mask of
+  // bw_close_e values. The rules follow the slice scoreboard: either of
+  // watermark and window depth within the allowance or under admission
+  // control, any order with a STOP that meets the close, and a forced close
+  // only while admission control may have been in overload.
+  function bit [3:0] reasons_possible(int k, longint unsigned until_cycle);
+    bw_run_info run;
+    bw_close_e reason;
+    bit [3:0] possible;
+    run = model.run;
+    reason = run.close_reason[k];
+    possible = 4'b0001 << int'(reason);
+    if (reason inside {CLOSE_WATERMARK, CLOSE_DEPTH} &&
+        (run.reason_either.exists(k) && run.reason_either[k] || run.admission_either.exists(k)))
+      possible |= 4'b0011;
+    if (run.stopped && run.close_cycle[k] + model.depth_close_allowance_cycles > run.stop_cycle)
+      possible |= (reason == CLOSE_STOP) ? 4'b1011 : 4'b1000;
+    if (admission.may_force(k, until_cycle)) possible |= 4'b0100;
+    if (reasons_left.exists(k) && (possible & reasons_left[k]) != 0) possible &= reasons_left[k];
+    return possible;
+  endfunction
+
+  // Flags 0 to 3 are the union over the covered slices. A flag that only one
+  // slice can explain tells that slice's state, and a clear flag tells it for
+  // every covered slice, so later events are held to what earlier ones showed.
+  protected function void check_slice_flags(bw_trigger trigger, bw_record record, bit [7:0] flags);
+    bit [7:0] must;
+    bit [7:0] may;
+    bit [3:0] reasons[int];
+    bit [1:0] truncation[int];
+    int explaining;
+    int last_explaining;
+    bit [31:0] id;
+    id = record.items[1];
+    must = trigger.clipped ? 8'h10 : 8'h00;
+    may = 8'h20;
+
+    // Gather what each slice may have been: truncation as {may be, may not be}
+    for (int k = trigger.first_slice; k <= trigger.last_slice; k++) begin
+      reasons[k] = reasons_possible(k, record.first_cycle);
+      case (truncation_of(k))
+        1: truncation[k] = 2'b01;
+        2: truncation[k] = 2'b10;
+        default: truncation[k] = {admission.may_truncate(k, record.first_cycle), 1'b1};
+      endcase
+      if (event_has_hit.exists(k)) truncation[k] &= 2'b01;
+      if (event_missing.exists(k)) truncation[k] &= 2'b10;
+      if (truncation[k] == 0)
+        fail(record, $sformatf("event %0d: slice %0d both has hits in the event and lost some",
+                               id, model.run.first_id + k));
+      if (truncation[k] == 2'b10) must[0] = 1;
+      if (truncation[k][1]) may[0] = 1;
+      for (int reason = 1; reason < 4; reason++) begin
+        if (reasons[k] == 4'b0001 << reason) must[reason] = 1;
+        if (reasons[k][reason]) may[reason] = 1;
+      end
+    end
+    bw_report::check((flags & must) == must && (flags & ~(must | may)) == 0, $sformatf(
+                     "event %0d: flags %02h, required %02h, allowed %02h", id, flags, must,
+                     must | may));
+    if (must[3:0] != 0) events_flags_required++;
+
+    // Learn from the flags what the slices were
+    explaining = 0;
+    for (int k = trigger.first_slice; k <= trigger.last_slice; k++) begin
+      if (!flags[0]) truncation[k] &= 2'b01;
+      if (truncation[k][1]) begin
+        explaining++;
+        last_explaining = k;
+      end
+    end
+    if (flags[0] && explaining == 1) truncation[last_explaining] = 2'b10;
+    for (int k = trigger.first_slice; k <= trigger.last_slice; k++)
+    if (truncation[k] == 2'b01) slice_truncation[k] = 1;
+    else if (truncation[k] == 2'b10) slice_truncation[k] = 2;
+    for (int reason = 1; reason < 4; reason++) begin
+      explaining = 0;
+      for (int k = trigger.first_slice; k <= trigger.last_slice; k++) begin
+        if (!flags[reason]) reasons[k][reason] = 0;
+        if (reasons[k][reason]) begin
+          explaining++;
+          last_explaining = k;
+        end
+      end
+      if (flags[reason] && explaining == 1) reasons[last_explaining] = 4'b0001 << reason;
+    end
+    for (int k = trigger.first_slice; k <= trigger.last_slice; k++)
+    if (reasons[k] != 0) reasons_left[k] = reasons[k];
+  endfunction
+
+  // H7 holds the links dead at the close of any covered slice. The model knows
+  // each close's dead links, and a link whose timeout or return lies within the
+  // allowance of that close may be either.
+  protected function void check_dead_links(bw_trigger trigger, bw_record record);
+    bit [23:0] must;
+    bit [23:0] may;
+    bit [23:0] seen;
+    bit [23:0] slice_must[int];
+    bit [23:0] slice_may[int];
+    bw_run_info run;
+    run = model.run;
+    seen = record.items[7][23:0];
+    must = 0;
+    may = 0;
+    for (int k = trigger.first_slice; k <= trigger.last_slice; k++) begin
+      bit [23:0] dead;
+      bit [23:0] either;
+      dead = run.dead_at_close[k];
+      either = run.dead_either.exists(k) ? run.dead_either[k] : '0;
+      slice_must[k] = dead & ~either;
+      slice_may[k] = dead | either;
+      if (dead_known.exists(k)) begin
+        slice_must[k] = (slice_must[k] & ~dead_known[k]) | (dead_value[k] & dead_known[k]);
+        slice_may[k] = (slice_may[k] & ~dead_known[k]) | (dead_value[k] & dead_known[k]);
+      end
+      must |= slice_must[k];
+      may |= slice_may[k];
+    end
+    bw_report::check(record.items[7][31:24] == 0 && (seen & must) == must && (seen & ~may) == 0,
+                     $sformatf(
+                     "event %0d: H7 %08h, required %06h, allowed %06h",
+                     record.items[1],
+                     record.items[7],
+                     must,
+                     may
+                     ));
+    if (seen != 0) events_with_dead++;
+    if (must != 0) events_dead_required++;
+
+    // Learn each slice's dead links where the event settles them
+    for (int l = 0; l < 24; l++) begin
+      int explaining;
+      int last_explaining;
+      explaining = 0;
+      for (int k = trigger.first_slice; k <= trigger.last_slice; k++)
+      if (slice_may[k][l]) begin
+        explaining++;
+        last_explaining = k;
+      end
+      for (int k = trigger.first_slice; k <= trigger.last_slice; k++) begin
+        if (!dead_known.exists(k)) begin
+          dead_known[k] = 0;
+          dead_value[k] = 0;
+        end
+        if (!seen[l] || explaining == 1 && k == last_explaining) begin
+          dead_known[k][l] = 1;
+          dead_value[k][l] = seen[l];
+        end
+      end
+    end
   endfunction
 
   // A hit is placed or not, so it is in every event whose window holds it, or in none
@@ -832,6 +1041,8 @@ class bw_event_model;
       foreach (range_low[r]) if (flagged[f] >= range_low[r] && flagged[f] <= range_high[r]) explained = 1;
       bw_report::check(explained, $sformatf("event %0d has flag 5 after no overflow", flagged[f]));
     end
+    $display("[%0d] event model: %0d events, %0d with close flags required, %0d with dead links required, %0d with dead links",
+             clock.cycle, events, events_flags_required, events_dead_required, events_with_dead);
   endfunction
 
   // No event is formed before its trigger is judged and its slices closed
