@@ -6,15 +6,299 @@ localparam bit [11:0] RegTrigOverflowed = 12'h1D8;
 localparam bit [11:0] RegTrigIgnored = 12'h1DC;
 localparam int IrqTriggerDropped = 10;
 
+// Bounds of admission control for runs that mix streaming and triggered
+// epochs. Pages in use are bounded from above by ceil(h / 16) for every slice
+// and link not yet released, plus the ready queue and a slack. A streaming
+// slice counts until some time after its record, a triggered slice until some
+// time after the horizon has passed its end plus the largest before of its
+// own and every later triggered epoch and every trigger before that has been
+// sent as an event. Slices are released in ID order. Overload may be on from
+// the tick that bound reaches HIGH, or the slot bound the reserve, until it
+// falls below LOW with slots free, and for a while after, because waiting
+// items keep overload set until the window has caught up.
+class bw_trig_admission extends bw_event_admission;
+  bw_env env;
+  bw_event_model events;
+
+  // Settings
+  longint unsigned release_margin = 3000;
+  int unsigned page_slack = 40;
+
+  // The window catches up by one close at a time, up to the 32 slices of the
+  // slot ring at 60 cycles each, after the 1,000 cycles in which the
+  // receivers drain
+  longint unsigned catch_up_cycles = 1000 + 32 * 60;
+
+  // Page and slot bounds
+  protected int hits_scanned;
+  protected int unsigned link_hits[longint];
+  protected int unsigned slice_pages[int];
+  protected longint unsigned release_due[int];
+  protected longint unsigned record_last[int];
+  protected int release_cursor;
+  protected longint unsigned last_due;
+  protected int trigger_cursor;
+  int oldest_unreleased;
+  int pages_upper;
+  int pages_upper_peak;
+  int slots_upper_peak;
+  protected bit pressure;
+  protected bit pressure_seen;
+  protected longint unsigned pressure_cycle;
+  bit may_overload;
+  longint unsigned overload_ticks;
+
+  // One sample per tick
+  protected longint unsigned sample_cycles[$];
+  protected bit sample_overload[$];
+  protected bit sample_truncate_policy[$];
+  protected int sample_pages[$];
+  protected int sample_low[$];
+
+  function new(bw_env env, bw_event_model events);
+    this.env = env;
+    this.events = events;
+    restart();
+  endfunction
+
+  function void restart();
+    hits_scanned = env.model.hits.size();
+    link_hits.delete();
+    slice_pages.delete();
+    release_due.delete();
+    record_last.delete();
+    release_cursor = 0;
+    last_due = 0;
+    trigger_cursor = 0;
+    oldest_unreleased = 0;
+    pages_upper = 16;
+    pressure = 0;
+    pressure_seen = 0;
+    may_overload = 0;
+    sample_cycles.delete();
+    sample_overload.delete();
+    sample_truncate_policy.delete();
+    sample_pages.delete();
+    sample_low.delete();
+  endfunction
+
+  // A streaming slice's record has ended
+  function void record_seen(int k, bw_record record);
+    record_last[k] = record.last_cycle;
+  endfunction
+
+  function int slots_used_upper();
+    if (env.model.run == null) return 0;
+    return env.model.run.newest + 2 - oldest_unreleased;
+  endfunction
+
+  // Bring the bounds up to date, once per tick
+  function void sample();
+    bw_run_info run;
+    tb_param_set_t set;
+    int high;
+    int low;
+    int reserve;
+    bit truncate_policy;
+    run = env.model.run;
+    if (run == null) return;
+    scan_hits();
+    schedule_releases(run);
+    release_slices();
+
+    // Take thresholds, reserve and policy from every slice that may be the newest open one
+    high = 8192;
+    low = 8192;
+    reserve = 0;
+    truncate_policy = 0;
+    for (int k = oldest_unreleased; k <= run.newest + 1; k++) begin
+      set = env.model.set_of(k);
+      if (int'(set.high) < high) high = set.high;
+      if (int'(set.low) < low) low = set.low;
+      if (80 / int'(set.slice_ticks) + 3 > reserve) reserve = 80 / set.slice_ticks + 3;
+      if (set.policy == 1'b1) truncate_policy = 1;
+    end
+    if (pages_upper + int'(page_slack) >= high || slots_used_upper() >= 32 - reserve) pressure = 1;
+    else if (pages_upper + int'(page_slack) < low) pressure = 0;
+    if (pressure) begin
+      pressure_seen = 1;
+      pressure_cycle = env.clock.cycle;
+    end
+    may_overload = pressure || pressure_seen && env.clock.cycle <= pressure_cycle + catch_up_cycles;
+    if (may_overload) begin
+      overload_ticks++;
+      env.model.note_admission(env.clock.cycle);
+    end
+    if (pages_upper + int'(page_slack) > pages_upper_peak)
+      pages_upper_peak = pages_upper + page_slack;
+    if (slots_used_upper() > slots_upper_peak) slots_upper_peak = slots_used_upper();
+    sample_cycles.push_back(env.clock.cycle);
+    sample_overload.push_back(may_overload);
+    sample_truncate_policy.push_back(truncate_policy);
+    sample_pages.push_back(pages_upper + page_slack);
+    sample_low.push_back(low);
+  endfunction
+
+  // Add a page for every 16th hit of a slice and link in its mask
+  protected function void scan_hits();
+    while (hits_scanned < env.model.hits.size()) begin
+      tb_hit_t hit;
+      int k;
+      longint key;
+      hit = env.model.hits[hits_scanned];
+      hits_scanned++;
+      k = hit.slice_index;
+      if (hit.generation != env.model.generation || k < 0 || k < oldest_unreleased) continue;
+      if (!env.model.in_mask(k, hit.link)) continue;
+      key = 24 * longint'(k) + hit.link;
+      if (!slice_pages.exists(k)) slice_pages[k] = 0;
+      if (!link_hits.exists(key)) link_hits[key] = 0;
+      if (link_hits[key] % 16 == 0) begin
+        slice_pages[k]++;
+        pages_upper++;
+      end
+      link_hits[key]++;
+    end
+  endfunction
+
+  // Give each slice, in ID order, the cycle by which it has surely been released
+  protected function void schedule_releases(bw_run_info run);
+    while (release_cursor <= run.newest) begin
+      int k;
+      longint unsigned ready;
+      k = release_cursor;
+      if (env.model.set_of(k).mode == 1'b0) begin
+        if (!record_last.exists(k)) break;
+        ready = record_last[k];
+      end else begin
+        if (!triggered_done(run, k)) break;
+        ready = env.clock.cycle;
+      end
+      if (ready + release_margin > last_due) last_due = ready + release_margin;
+      release_due[k] = last_due;
+      release_cursor++;
+    end
+  endfunction
+
+  // No trigger can reach a kept slice any more, and every event that could has been sent
+  protected function bit triggered_done(bw_run_info run, int k);
+    tb_time_t floor;
+    tb_time_t horizon;
+    int unsigned largest;
+    largest = 0;
+    for (int e = env.model.epoch_of(k); e < run.sets.size(); e++)
+    if (run.sets[e].mode == 1'b1 && run.sets[e].trigger_before > largest)
+      largest = run.sets[e].trigger_before;
+    floor = env.model.slice_end(k) + largest;
+    horizon = (env.clock.now > events.trigger_latency) ? env.clock.now - events.trigger_latency : 0;
+    if (horizon < floor && !run.stopped) return 0;
+    while (trigger_cursor < events.triggers.size()) begin
+      bw_trigger trigger;
+      trigger = events.triggers[trigger_cursor];
+      if (trigger.outcome == TRIG_PENDING) break;
+      if (trigger.outcome == TRIG_ACCEPTED && trigger.record == null) break;
+      trigger_cursor++;
+    end
+    return trigger_cursor >= events.triggers.size() ||
+        events.triggers[trigger_cursor].trigger_time >= floor;
+  endfunction
+
+  protected function void release_slices();
+    while (release_due.exists(oldest_unreleased) &&
+           release_due[oldest_unreleased] <= env.clock.cycle) begin
+      int k;
+      k = oldest_unreleased;
+      if (slice_pages.exists(k)) pages_upper -= slice_pages[k];
+      for (int l = 0; l < 24; l++) link_hits.delete(24 * longint'(k) + l);
+      slice_pages.delete(k);
+      release_due.delete(k);
+      oldest_unreleased++;
+    end
+  endfunction
+
+  // No link runs ahead of local time, so slice k opens no earlier than local
+  // time reaching its start less D periods, with 2,000 cycles for TIME steps
+  function longint unsigned opening_lower_bound(int k);
+    tb_param_set_t set;
+    tb_time_t open_tick;
+    tb_time_t start;
+    longint ticks_ahead;
+    longint earliest;
+    set = env.model.set_of(k);
+    start = env.model.slice_start(k);
+    ticks_ahead = longint'(set.window) * set.slice_ticks;
+    open_tick = (start > tb_time_t'(ticks_ahead)) ? start - tb_time_t'(ticks_ahead) : 0;
+    if (env.clock.now <= open_tick) return env.clock.cycle;
+    earliest = longint'(env.clock.cycle) - 15 * longint'(env.clock.now - open_tick) - 2000;
+    return (earliest < 0) ? 0 : longint'(earliest);
+  endfunction
+
+  // A slice is truncated at its open while overload is set, under its own
+  // TRUNCATE policy or after a waiting hit of it was dropped under the newest
+  // slice's TRUNCATE policy, or when a hit of it finds no page. All of these
+  // happen between its earliest opening and its close, which comes before
+  // the given cycle.
+  virtual function bit may_truncate(int k, longint unsigned until_cycle);
+    bit own_policy;
+    longint unsigned from_cycle;
+    own_policy = env.model.set_of(k).policy;
+    from_cycle = opening_lower_bound(k);
+    for (int i = sample_cycles.size() - 1; i >= 0 && sample_cycles[i] + 15 >= from_cycle; i--) begin
+      if (sample_cycles[i] > until_cycle) continue;
+      if (sample_overload[i] && (own_policy || sample_truncate_policy[i])) return 1;
+      if (sample_pages[i] >= 8192 - 16) return 1;
+    end
+    return 0;
+  endfunction
+
+  virtual function bit may_lack_page(int k, longint unsigned until_cycle);
+    longint unsigned from_cycle;
+    from_cycle = opening_lower_bound(k);
+    for (int i = sample_cycles.size() - 1; i >= 0 && sample_cycles[i] + 15 >= from_cycle; i--)
+    if (sample_cycles[i] <= until_cycle && sample_pages[i] >= 8192 - 16) return 1;
+    return 0;
+  endfunction
+
+  // The window lags behind the links only while the slot ring is short, which
+  // is overload, and a hit waits in its receiver for up to 1,000 cycles after
+  // that. The hit's link must be outside the mask of some slice before its own.
+  virtual function bit may_mask(int k, int unsigned link, longint unsigned commit_cycle);
+    bit outside;
+    outside = 0;
+    for (int j = (k > 33) ? k - 33 : 0; j < k && !outside; j++)
+    if (!env.model.in_mask(j, link)) outside = 1;
+    if (!outside) return 0;
+    for (int i = sample_cycles.size() - 1; i >= 0 && sample_cycles[i] + 15 >= commit_cycle; i--)
+    if (sample_cycles[i] <= commit_cycle + 1000 && sample_overload[i]) return 1;
+    return 0;
+  endfunction
+
+  // A forced close needs overload with the pages at or above LOW
+  virtual function bit may_force(int k, longint unsigned until_cycle);
+    longint unsigned from_cycle;
+    from_cycle = opening_lower_bound(k);
+    for (int i = sample_cycles.size() - 1; i >= 0 && sample_cycles[i] + 15 >= from_cycle; i--)
+    if (sample_cycles[i] <= until_cycle && sample_overload[i] && sample_pages[i] >= sample_low[i])
+      return 1;
+    return 0;
+  endfunction
+endclass
+
 class bw_trig_env extends bw_env;
   bw_timing_model timing;
   bw_event_model events;
+  bw_trig_admission admission;
 
   function new(string name, virtual bw_phy_if phy, virtual bw_uplink_if up,
                virtual bw_timing_if tim, virtual bw_apb_if apb, virtual bw_ctl_if ctl);
     super.new(name, phy, up, tim, apb, ctl);
     timing = new(tim, clock);
     events = new(model, clock);
+    admission = new(this, events);
+    events.admission = admission;
+
+    // Slice records are truncated only where admission control allows it, checked here
+    scoreboard.allow_truncation = 1;
   endfunction
 
   // Let the timing model drive the stream and tell the event model
@@ -24,6 +308,7 @@ class bw_trig_env extends bw_env;
     timing.time_interval = time_interval;
     if (timing.step(message)) events.trigger_sent(message);
     events.tick();
+    if (clock.phase == 0 && !clock.core_in_reset) admission.sample();
   endfunction
 
   // Send event records to the event model and slice records to the scoreboard
@@ -31,13 +316,40 @@ class bw_trig_env extends bw_env;
     if (record.items.size() != 0 && record.items[0][27:24] == 4'h1) events.add(record);
     else begin
       events.check_slice_record(record);
+      check_slice_admission(record);
       scoreboard.add(record);
+    end
+  endfunction
+
+  // Judge a slice record's truncation and forced close against admission control.
+  // A forced close ends the slice early, so the model closes it at the earliest
+  // cycle it could have opened before the scoreboard checks its hits.
+  protected function void check_slice_admission(bw_record record);
+    bw_run_info run;
+    bit [7:0] flags;
+    int k;
+    run = model.run;
+    if (run == null || record.items.size() < 8 + 6) return;
+    k = int'(record.items[1] - run.first_id);
+    if (k < 0 || k > run.newest) return;
+    admission.record_seen(k, record);
+    flags = record.items[record.items.size()-6][7:0];
+    if (flags[0])
+      bw_report::check(admission.may_truncate(k, record.first_cycle), $sformatf(
+                       "slice %0d truncated while admission control cannot have been in overload",
+                       record.items[1]));
+    if (flags[2]) begin
+      bw_report::check(admission.may_force(k, record.first_cycle), $sformatf(
+                       "slice %0d forced closed while admission control cannot have been in overload with LOW pages",
+                       record.items[1]));
+      model.admission_close(k, admission.opening_lower_bound(k));
     end
   endfunction
 
   task core_reset(int unsigned cycles);
     super.core_reset(cycles);
     events.core_reset();
+    admission.restart();
     timing.restart();
   endtask
 
@@ -45,6 +357,7 @@ class bw_trig_env extends bw_env;
     timing.restart();
     super.start_run(set, start_time, first_id);
     if (model.run != null) events.run_started(model.run.start_cycle);
+    admission.restart();
   endtask
 
   // Write TRIGGER_LATENCY and report whether it was refused
@@ -115,56 +428,133 @@ class bw_trig_env extends bw_env;
              events.decided_by_stream);
   endtask
 
-  // Compare every link's hit outcomes, with triggered hits judged by the events
+  // Tell whether a slice was, or may have been, truncated
+  function bit slice_truncated(int k);
+    if (model.set_of(k).mode == 1'b0) return model.run.truncated.exists(k);
+    return events.truncation_of(k) == 2;
+  endfunction
+
+  function bit slice_may_be_truncated(int k);
+    if (model.set_of(k).mode == 1'b0) return model.run.truncated.exists(k);
+    case (events.truncation_of(k))
+      1: return 0;
+      2: return 1;
+      default: return admission.may_truncate(k, clock.cycle);
+    endcase
+  endfunction
+
+  // Outcomes a hit may have, as a mask of OutcomePlaced and the rest
+  localparam int OutcomePlaced = 0;
+  localparam int OutcomeStale = 1;
+  localparam int OutcomeMasked = 2;
+  localparam int OutcomeTruncated = 3;
+  localparam int OutcomePrerun = 4;
+
+  protected function bit [4:0] hit_outcomes(int index);
+    tb_hit_t hit;
+    bw_run_info run;
+    bit [4:0] outcomes;
+    bit must;
+    bit lagged;
+    int k;
+    run = model.run;
+    hit = model.hits[index];
+    k = hit.slice_index;
+    if (k == -1) return 5'b1 << OutcomePrerun;
+    if (k == -2) return (hit.tick_time < run.start_time) ? 5'b1 << OutcomePrerun : 5'b1 << OutcomeStale;
+    if (k > run.newest) return 5'b1 << OutcomeMasked;
+    must = model.must_place(k, hit.commit_cycle);
+
+    // A hit dropped while waiting counts as truncated even outside its slice's mask
+    if (!model.in_mask(k, hit.link)) begin
+      outcomes = 5'b1 << OutcomeMasked;
+      if (!must) outcomes[OutcomeStale] = 1;
+      if (slice_may_be_truncated(k)) outcomes[OutcomeTruncated] = 1;
+      return outcomes;
+    end
+
+    // Streaming slices: the record tells
+    lagged = admission.may_mask(k, hit.link, hit.commit_cycle);
+    if (model.set_of(k).mode == 1'b0) begin
+      if (run.truncated.exists(k)) begin
+        outcomes = 5'b1 << OutcomeTruncated;
+        if (!model.must_place(k, hit.commit_cycle, hit.link)) outcomes[OutcomeStale] = 1;
+        if (lagged) outcomes[OutcomeMasked] = 1;
+        return outcomes;
+      end
+      if (hit.found) return 5'b1 << OutcomePlaced;
+      if (lagged) return (5'b1 << OutcomeMasked) | (must ? 5'b0 : 5'b1 << OutcomeStale);
+      if (must)
+        bw_report::error($sformatf(
+                         "link %0d hit at %0h of slice %0d was never sent",
+                         hit.link,
+                         hit.tick_time,
+                         run.first_id + k
+                         ));
+      return 5'b1 << OutcomeStale;
+    end
+
+    // Triggered slices: the events tell where a window held the hit. Hits placed in
+    // a slice before a hit of it found no page may still count as placed, because
+    // a triggered slice is never emitted as a record.
+    outcomes = 0;
+    if (!must) outcomes[OutcomeStale] = 1;
+    if (lagged) outcomes[OutcomeMasked] = 1;
+    if (slice_truncated(k)) begin
+      outcomes[OutcomeTruncated] = 1;
+      if (admission.may_lack_page(k, clock.cycle)) outcomes[OutcomePlaced] = 1;
+      return outcomes;
+    end
+    if (events.hit_state.exists(index)) begin
+      if (hit.found) return 5'b1 << OutcomePlaced;
+      if (slice_may_be_truncated(k)) begin
+        outcomes[OutcomeTruncated] = 1;
+        if (admission.may_lack_page(k, clock.cycle)) outcomes[OutcomePlaced] = 1;
+      end else if (must && !lagged)
+        bw_report::error($sformatf(
+                         "link %0d hit at %0h of slice %0d was never sent",
+                         hit.link,
+                         hit.tick_time,
+                         run.first_id + k
+                         ));
+      if (outcomes == 0) outcomes[OutcomeStale] = 1;
+      return outcomes;
+    end
+    outcomes[OutcomePlaced] = 1;
+    if (slice_may_be_truncated(k)) outcomes[OutcomeTruncated] = 1;
+    return outcomes;
+  endfunction
+
+  // Compare every link's hit outcomes, with triggered hits judged by the events.
+  // A hit with one possible outcome sets both bounds of its counter, and one with
+  // several raises the upper bound of each.
   task check_link_outcomes();
     tb_link_stats_t stats;
-    int unsigned placed[24];
-    int unsigned placed_or_stale[24];
-    int unsigned stale[24];
-    int unsigned masked[24];
-    int unsigned masked_or_stale[24];
-    int unsigned prerun[24];
-    bw_run_info run;
-    run = model.run;
+    int unsigned low[24][5];
+    int unsigned high[24][5];
+    int unsigned seen[5];
+    string names[5];
+    names = '{"SNAP_PLACED", "SNAP_STALE", "SNAP_MASKED", "SNAP_TRUNCATED", "SNAP_PRERUN"};
 
     // Classify every hit of this reset generation
     foreach (model.hits[i]) begin
-      tb_hit_t hit;
-      int k;
-      hit = model.hits[i];
-      if (hit.generation != model.generation) continue;
-      k = hit.slice_index;
-      if (k == -1) prerun[hit.link]++;
-      else if (k == -2) begin
-        if (hit.tick_time < run.start_time) prerun[hit.link]++;
-        else stale[hit.link]++;
-      end else if (k > run.newest) masked[hit.link]++;
-      else if (!model.in_mask(k, hit.link)) begin
-        if (model.must_place(k, hit.commit_cycle)) masked[hit.link]++;
-        else masked_or_stale[hit.link]++;
-      end else if (model.set_of(k).mode == 1'b0 || events.hit_state.exists(i)) begin
-        if (hit.found) placed[hit.link]++;
-        else begin
-          stale[hit.link]++;
-          if (model.must_place(k, hit.commit_cycle))
-            bw_report::error($sformatf(
-                             "link %0d hit at %0h of slice %0d was never sent",
-                             hit.link,
-                             hit.tick_time,
-                             run.first_id + k
-                             ));
-        end
-      end else if (model.must_place(k, hit.commit_cycle)) placed[hit.link]++;
-      else placed_or_stale[hit.link]++;
+      bit [4:0] outcomes;
+      int link;
+      if (model.hits[i].generation != model.generation) continue;
+      link = model.hits[i].link;
+      outcomes = hit_outcomes(i);
+      for (int o = 0; o < 5; o++) begin
+        if (!outcomes[o]) continue;
+        high[link][o]++;
+        if ($countones(outcomes) == 1) low[link][o]++;
+      end
     end
 
     // Read each link's snapshot and compare
     for (int l = 0; l < 24; l++) begin
       int unsigned outcomes;
-      int unsigned either;
       rc.read_link_stats(l, stats);
       outcomes = stats.placed + stats.stale + stats.masked + stats.truncated + stats.prerun;
-      either = placed_or_stale[l] + masked_or_stale[l];
       bw_report::check(stats.hits == mirror[l].hits && outcomes == stats.hits, $sformatf(
                        "link %0d: SNAP_HITS %0d, outcomes %0d, hits sent %0d",
                        l,
@@ -179,36 +569,16 @@ class bw_trig_env extends bw_env;
                        mirror[l].frames,
                        stats.overflows
                        ));
-      bw_report::check(stats.prerun == prerun[l] && stats.truncated == 0, $sformatf(
-                       "link %0d: SNAP_PRERUN %0d, expected %0d, SNAP_TRUNCATED %0d",
-                       l,
-                       stats.prerun,
-                       prerun[l],
-                       stats.truncated
-                       ));
-      bw_report::check(stats.placed >= placed[l] && stats.placed <= placed[l] + placed_or_stale[l],
-                       $sformatf(
-                       "link %0d: SNAP_PLACED %0d, expected %0d to %0d",
-                       l,
-                       stats.placed,
-                       placed[l],
-                       placed[l] + placed_or_stale[l]
-                       ));
-      bw_report::check(stats.stale >= stale[l] && stats.stale <= stale[l] + either, $sformatf(
-                       "link %0d: SNAP_STALE %0d, expected %0d to %0d",
-                       l,
-                       stats.stale,
-                       stale[l],
-                       stale[l] + either
-                       ));
-      bw_report::check(
-          stats.masked >= masked[l] && stats.masked <= masked[l] + masked_or_stale[l], $sformatf(
-          "link %0d: SNAP_MASKED %0d, expected %0d to %0d",
-          l,
-          stats.masked,
-          masked[l],
-          masked[l] + masked_or_stale[l]
-          ));
+      seen = '{stats.placed, stats.stale, stats.masked, stats.truncated, stats.prerun};
+      for (int o = 0; o < 5; o++)
+        bw_report::check(seen[o] >= low[l][o] && seen[o] <= high[l][o], $sformatf(
+                         "link %0d: %s %0d, expected %0d to %0d",
+                         l,
+                         names[o],
+                         seen[o],
+                         low[l][o],
+                         high[l][o]
+                         ));
     end
   endtask
 
@@ -237,38 +607,88 @@ class bw_trig_env extends bw_env;
                      "pages used %0d, free %0d, lost %0d after the run drained", used, free, lost));
   endtask
 
-  // Every hit of the run placed: in its slice record, or in every event whose window holds it
+  // Every hit of the run placed: in its slice record, or in every event whose
+  // window holds it. Otherwise its slice was truncated where admission control
+  // allowed it, or it was stale under a close that admission control made.
   function void check_no_loss_events();
     int unsigned lost;
     int unsigned streaming;
     int unsigned in_events;
     int unsigned outside;
+    int unsigned truncated;
+    int unsigned admission_stale;
+    int unsigned lagged;
     foreach (model.hits[i]) begin
       tb_hit_t hit;
+      int k;
       hit = model.hits[i];
-      if (hit.generation != model.generation || hit.slice_index < 0) continue;
-      if (hit.slice_index > model.run.newest || !model.in_mask(hit.slice_index, hit.link)) continue;
-      if (model.set_of(hit.slice_index).mode == 1'b0) streaming++;
+      k = hit.slice_index;
+      if (hit.generation != model.generation || k < 0) continue;
+      if (k > model.run.newest || !model.in_mask(k, hit.link)) continue;
+      if (model.set_of(k).mode == 1'b0) streaming++;
       else if (events.hit_state.exists(i)) in_events++;
       else begin
         outside++;
         continue;
       end
-      if (!hit.found) begin
+      if (hit.found) continue;
+      if (slice_truncated(k)) truncated++;
+      else if (admission.may_mask(k, hit.link, hit.commit_cycle)) lagged++;
+      else if (model.run.admission_either.exists(k) &&
+               !model.must_place(k, hit.commit_cycle, hit.link))
+        admission_stale++;
+      else begin
         lost++;
         if (lost <= 10)
           bw_report::error($sformatf(
                            "link %0d hit at %0h of slice %0d was not placed",
                            hit.link,
                            hit.tick_time,
-                           model.run.first_id + hit.slice_index
+                           model.run.first_id + k
                            ));
       end
     end
     bw_report::check(lost == 0, $sformatf("%0d hits lost", lost));
     $display("[%0d] %s: %0d hits in slice records, %0d in events, %0d in no event window",
              clock.cycle, name, streaming, in_events, outside);
+    $display("[%0d] %s: %0d hits of truncated slices, %0d stale under admission control, %0d masked behind a lagging window, %0d lost",
+             clock.cycle, name, truncated, admission_stale, lagged, lost);
   endfunction
+
+  // The page bound must hold: PAGES_USED now, and PAGES_PEAK over the run
+  task check_page_bound(bit peak = 0);
+    bit [31:0] value;
+    int bound;
+    bound = peak ? admission.pages_upper_peak : admission.pages_upper + int'(admission.page_slack);
+    rc.read(peak ? bw_adm_reg::PagesPeak : bw_adm_reg::PagesUsed, value);
+    bw_report::check(int'(value) <= bound, $sformatf(
+                     "%s %0d above the bound of %0d pages", peak ? "PAGES_PEAK" : "PAGES_USED",
+                     value, bound));
+    if (peak)
+      $display("[%0d] %s: PAGES_PEAK %0d against a bound of %0d", clock.cycle, name, value, bound);
+  endtask
+
+  // SLICES_TRUNCATED counts the slice records and events that showed truncation,
+  // and may count kept slices whose truncation no event showed
+  task check_truncation_count();
+    bit [31:0] value;
+    int unsigned known;
+    int unsigned unknown;
+    bw_run_info run;
+    run = model.run;
+    for (int k = 0; k <= run.newest; k++) begin
+      if (slice_truncated(k)) known++;
+      else if (model.set_of(k).mode == 1'b1 && events.truncation_of(k) == 0 &&
+               admission.may_truncate(k, clock.cycle))
+        unknown++;
+    end
+    rc.read(bw_adm_reg::SlicesTruncated, value);
+    bw_report::check(value >= known && value <= known + unknown, $sformatf(
+                     "SLICES_TRUNCATED %0d, expected %0d to %0d", value, known, known + unknown));
+    $display("[%0d] %s: SLICES_TRUNCATED %0d, %0d slices seen truncated, %0d kept slices unseen, page bound peak %0d, slot bound peak %0d, overload possible for %0d ticks",
+             clock.cycle, name, value, known, unknown, admission.pages_upper_peak,
+             admission.slots_upper_peak, admission.overload_ticks);
+  endtask
 
   // Quiesce, stop, drain and check slices, events and counters
   task stop_and_check_events(int unsigned drain_polls = 2000);
