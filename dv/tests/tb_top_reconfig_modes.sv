@@ -28,6 +28,8 @@ module tb_top_reconfig_modes;
     bw_trig_env env;
     tb_param_set_t set;
     bit [31:0] newest;
+    bit [31:0] target;
+    bit [31:0] model_next;
     bit [31:0] value;
     int unsigned epoch;
     int unsigned refused;
@@ -77,7 +79,13 @@ module tb_top_reconfig_modes;
       set.window = tb_range(depth > 2 ? 2 : 1, depth);
       env.rc.stage_set(set);
       env.rc.read(RegNewestSlice, newest);
-      env.rc.commit_at_slice(newest + tb_range(2, 4), accepted, reason);
+
+      // The model opens slices ahead of the block while the window lags, and
+      // cannot move a slice it has opened into a new epoch, so aim past it
+      target = newest + tb_range(2, 4);
+      model_next = env.model.run.first_id + env.model.run.newest + 2;
+      if (tb_id_after(model_next, target)) target = model_next;
+      env.rc.commit_at_slice(target, accepted, reason);
       if (!accepted) begin
         refused++;
         bw_report::check(reason == 6, $sformatf("commit refused with reason %0d", reason));
@@ -91,6 +99,7 @@ module tb_top_reconfig_modes;
                set.mode ? $sformatf("triggered %0d/%0d", set.trigger_before, set.trigger_after) :
                "streaming", set.uplinks, set.policy);
       env.rc.wait_epoch(epoch);
+      env.check_page_bound();
     end
 
     // Run on, then stop and account for every hit
@@ -98,6 +107,8 @@ module tb_top_reconfig_modes;
     env.timing.trigger_chance = 0.0;
     env.stop_and_check_events(4000);
     env.check_no_loss_events();
+    env.check_truncation_count();
+    env.check_page_bound(1);
     env.rc.read(RegEpoch, value);
     bw_report::check(value[15:0] == 20, $sformatf("EPOCH %08h", value));
     $display("[%0d] %0d commits applied (%0d triggered), %0d refused as already open",
