@@ -240,11 +240,10 @@ class bw_trig_admission extends bw_event_admission;
   // the given cycle.
   virtual function bit may_truncate(int k, longint unsigned until_cycle);
     bit own_policy;
-    longint unsigned from_cycle;
     own_policy = env.model.set_of(k).policy;
-    from_cycle = opening_lower_bound(k);
-    for (int i = sample_cycles.size() - 1; i >= 0 && sample_cycles[i] + 15 >= from_cycle; i--) begin
-      if (sample_cycles[i] > until_cycle) continue;
+    for (int i = first_sample(opening_lower_bound(k));
+         i < sample_cycles.size() && sample_cycles[i] <= until_cycle;
+         i++) begin
       if (sample_overload[i] && (own_policy || sample_truncate_policy[i])) return 1;
       if (sample_pages[i] >= 8192 - 16) return 1;
     end
@@ -252,10 +251,10 @@ class bw_trig_admission extends bw_event_admission;
   endfunction
 
   virtual function bit may_lack_page(int k, longint unsigned until_cycle);
-    longint unsigned from_cycle;
-    from_cycle = opening_lower_bound(k);
-    for (int i = sample_cycles.size() - 1; i >= 0 && sample_cycles[i] + 15 >= from_cycle; i--)
-    if (sample_cycles[i] <= until_cycle && sample_pages[i] >= 8192 - 16) return 1;
+    for (int i = first_sample(opening_lower_bound(k));
+         i < sample_cycles.size() && sample_cycles[i] <= until_cycle;
+         i++)
+    if (sample_pages[i] >= 8192 - 16) return 1;
     return 0;
   endfunction
 
@@ -268,18 +267,34 @@ class bw_trig_admission extends bw_event_admission;
     for (int j = (k > 33) ? k - 33 : 0; j < k && !outside; j++)
     if (!env.model.in_mask(j, link)) outside = 1;
     if (!outside) return 0;
-    for (int i = sample_cycles.size() - 1; i >= 0 && sample_cycles[i] + 15 >= commit_cycle; i--)
-    if (sample_cycles[i] <= commit_cycle + 1000 && sample_overload[i]) return 1;
+    for (int i = first_sample(commit_cycle);
+         i < sample_cycles.size() && sample_cycles[i] <= commit_cycle + 1000;
+         i++)
+    if (sample_overload[i]) return 1;
     return 0;
+  endfunction
+
+  // Find the first sample that covers a cycle
+  protected function int first_sample(longint unsigned cycle);
+    int low;
+    int high;
+    low = 0;
+    high = sample_cycles.size();
+    while (low < high) begin
+      int middle;
+      middle = (low + high) / 2;
+      if (sample_cycles[middle] + 15 >= cycle) high = middle;
+      else low = middle + 1;
+    end
+    return low;
   endfunction
 
   // A forced close needs overload with the pages at or above LOW
   virtual function bit may_force(int k, longint unsigned until_cycle);
-    longint unsigned from_cycle;
-    from_cycle = opening_lower_bound(k);
-    for (int i = sample_cycles.size() - 1; i >= 0 && sample_cycles[i] + 15 >= from_cycle; i--)
-    if (sample_cycles[i] <= until_cycle && sample_overload[i] && sample_pages[i] >= sample_low[i])
-      return 1;
+    for (int i = first_sample(opening_lower_bound(k));
+         i < sample_cycles.size() && sample_cycles[i] <= until_cycle;
+         i++)
+    if (sample_overload[i] && sample_pages[i] >= sample_low[i]) return 1;
     return 0;
   endfunction
 endclass
@@ -434,16 +449,34 @@ class bw_trig_env extends bw_env;
     return events.truncation_of(k) == 2;
   endfunction
 
+  // Keep the answers of one cycle, because every hit of a slice asks
+  protected bit may_truncate_memo[int];
+  protected longint unsigned memo_cycle;
+
   function bit slice_may_be_truncated(int k);
     if (model.set_of(k).mode == 1'b0) return model.run.truncated.exists(k);
     case (events.truncation_of(k))
       1: return 0;
       2: return 1;
-      default: return admission.may_truncate(k, clock.cycle);
+      default: begin
+        if (memo_cycle != clock.cycle) begin
+          may_truncate_memo.delete();
+          memo_cycle = clock.cycle;
+        end
+        if (!may_truncate_memo.exists(k)) may_truncate_memo[k] = admission.may_truncate(k, clock.cycle);
+        return may_truncate_memo[k];
+      end
     endcase
   endfunction
 
-  // Outcomes a hit may have, as a mask of OutcomePlaced and the rest
+  protected bit may_lack_page_memo[int];
+
+  function bit slice_may_lack_page(int k);
+    if (!may_lack_page_memo.exists(k)) may_lack_page_memo[k] = admission.may_lack_page(k, clock.cycle);
+    return may_lack_page_memo[k];
+  endfunction
+
+  // Hit outcomes, as bit positions of a mask
   localparam int OutcomePlaced = 0;
   localparam int OutcomeStale = 1;
   localparam int OutcomeMasked = 2;
@@ -502,14 +535,14 @@ class bw_trig_env extends bw_env;
     if (lagged) outcomes[OutcomeMasked] = 1;
     if (slice_truncated(k)) begin
       outcomes[OutcomeTruncated] = 1;
-      if (admission.may_lack_page(k, clock.cycle)) outcomes[OutcomePlaced] = 1;
+      if (slice_may_lack_page(k)) outcomes[OutcomePlaced] = 1;
       return outcomes;
     end
     if (events.hit_state.exists(index)) begin
       if (hit.found) return 5'b1 << OutcomePlaced;
       if (slice_may_be_truncated(k)) begin
         outcomes[OutcomeTruncated] = 1;
-        if (admission.may_lack_page(k, clock.cycle)) outcomes[OutcomePlaced] = 1;
+        if (slice_may_lack_page(k)) outcomes[OutcomePlaced] = 1;
       end else if (must && !lagged)
         bw_report::error($sformatf(
                          "link %0d hit at %0h of slice %0d was never sent",
@@ -537,6 +570,7 @@ class bw_trig_env extends bw_env;
     names = '{"SNAP_PLACED", "SNAP_STALE", "SNAP_MASKED", "SNAP_TRUNCATED", "SNAP_PRERUN"};
 
     // Classify every hit of this reset generation
+    may_lack_page_memo.delete();
     foreach (model.hits[i]) begin
       bit [4:0] outcomes;
       int link;
