@@ -80,7 +80,9 @@ Units
      - ``bw_buffer_mgr``
      - 1
    * - Slice table and reorder window
-     - ``bw_slice_table`` (with ``bw_slice_table_events``)
+     - ``bw_slice_table`` (with ``bw_slice_table_commit``,
+       ``bw_slice_table_window``, ``bw_slice_table_slots``,
+       ``bw_slice_table_events`` and ``bw_slice_table_latency``)
      - 1
    * - Trigger matcher
      - ``bw_trigger_matcher``
@@ -207,6 +209,16 @@ The table itself arms commits. The configuration unit hands it a validated
 set and a target, and the table accepts it only if the target has not opened
 and is not opening in the same cycle. The armed set applies when the target
 opens.
+
+``bw_slice_table`` keeps the run state and the admission terms, and wires
+five submodules. ``bw_slice_table_commit`` arms commits and prepares the next
+slice's ID, start, set and epoch. ``bw_slice_table_window`` offers opens and
+closes to the router and decides when the oldest open slice closes.
+``bw_slice_table_slots`` holds the slot array and dispatches and releases
+slices. ``bw_slice_table_events`` holds triggered slices and answers the
+matcher's and lanes' slot lookups (see below), and
+``bw_slice_table_latency`` measures each slice's latency from its lane
+completions. The slot state and record types are in ``bw_slice_table_pkg``.
 
 Admission control
 ~~~~~~~~~~~~~~~~~

@@ -23,9 +23,13 @@ bw_buffer_mgr_bank.sv
 bw_buffer_mgr_free.sv
 bw_buffer_mgr_release.sv
 bw_buffer_mgr.sv
+bw_slice_table_pkg.sv
 bw_slice_table_latency.sv
 bw_admission.sv
 bw_slice_table_events.sv
+bw_slice_table_commit.sv
+bw_slice_table_window.sv
+bw_slice_table_slots.sv
 bw_slice_table.sv
 bw_trigger_matcher.sv
 bw_formatter_pkg.sv

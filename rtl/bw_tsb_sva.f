@@ -12,5 +12,6 @@ sva/bw_monitor_sva.sv
 sva/bw_page_assembly_sva.sv
 sva/bw_rr_arb2_sva.sv
 sva/bw_slice_table_sva.sv
+sva/bw_slice_table_slots_sva.sv
 sva/bw_uplink_sched_sva.sv
 sva/bw_trigger_matcher_sva.sv

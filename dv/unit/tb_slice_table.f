@@ -1,7 +1,12 @@
 ../../rtl/sva/bw_sva_pkg.sv
 ../../rtl/bw_pkg.sv
+../../rtl/bw_slice_table_pkg.sv
 ../../rtl/bw_slice_table_latency.sv
 ../../rtl/bw_slice_table_events.sv
+../../rtl/bw_slice_table_commit.sv
+../../rtl/bw_slice_table_window.sv
+../../rtl/bw_slice_table_slots.sv
 ../../rtl/bw_slice_table.sv
 ../../rtl/sva/bw_slice_table_sva.sv
+../../rtl/sva/bw_slice_table_slots_sva.sv
 tb_slice_table.sv

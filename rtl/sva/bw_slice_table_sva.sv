@@ -32,10 +32,6 @@ module bw_slice_table_sva
 
     // Internal state
     input logic start_fire,
-    input logic rec_load,
-    input logic slice_skip,
-    input logic event_load,
-    input logic [2:0] slot_readers[NumSlots],
     input depth_t open_count_q,
     input cfg_set_t cur_set_q,
 
@@ -188,22 +184,6 @@ module bw_slice_table_sva
                                           (st_us_rec.slot == st_us_rec.slice_id[SlotW-1:0]))
   else bw_sva_pkg::fail($sformatf("%m"));
 
-  // One record loads at a time, and no slice is passed over while its record loads
-  a_one_load :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rec_load && event_load))
-  else bw_sva_pkg::fail($sformatf("%m"));
-
-  a_skip_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rec_load && slice_skip))
-  else bw_sva_pkg::fail($sformatf("%m"));
-
-  // Reader counts never wrap
-  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_readers
-    a_readers_below_wrap :
-    assert property (@(posedge clk) disable iff (!rst_n) slot_readers[slot] != '1)
-    else bw_sva_pkg::fail($sformatf("%m"));
-  end
-
   a_release_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
     rel_take |-> st_bm_rel.slot == expect_release_id_q[SlotW-1:0])
@@ -309,10 +289,6 @@ bind bw_slice_table bw_slice_table_sva u_bw_slice_table_sva (
     .us_st_rec_ready(us_st_rec_ready),
     .fmt_st_done_valid(fmt_st_done_valid),
     .start_fire(start_fire),
-    .rec_load(rec_load),
-    .slice_skip(slice_skip),
-    .event_load(event_load),
-    .slot_readers(slot_readers_q),
     .open_count_q(open_count_q),
     .cur_set_q(cur_set_q),
     .slot_busy(slot_busy),

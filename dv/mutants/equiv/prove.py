@@ -28,8 +28,8 @@ WORK = ROOT / "build" / "equiv"
 #   undefined: "zero" to read undefined bits as zero
 PROOFS = {
     "14": {
-        "top": "bw_slice_table",
-        "files": ["rtl/bw_pkg.sv", "rtl/bw_slice_table_latency.sv", "rtl/bw_slice_table_events.sv"],
+        "top": "bw_slice_table_slots",
+        "files": ["rtl/bw_pkg.sv", "rtl/bw_slice_table_pkg.sv"],
         "undefined": "zero",
         "depth": 2,
         "engine": "smtbmc yices",

@@ -1,0 +1,224 @@
+// Slice table commits and parameter sets
+
+module bw_slice_table_commit
+  import bw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Run control and commits
+    input run_start_t cfg_st_run,
+    input cfg_set_t cfg_st_set,
+    input logic cfg_st_arm_valid,
+    input arm_req_t cfg_st_arm,
+    output logic st_cfg_arm_done,
+    output logic st_cfg_arm_accepted,
+    output reason_e st_cfg_arm_reason,
+    input logic rtr_st_drop_valid,
+
+    // Run state and opens
+    input logic st_commit_start,
+    input logic st_commit_stop,
+    input logic st_commit_started,
+    input logic st_commit_running,
+    input logic st_commit_open,
+
+    // Next slice
+    output logic commit_st_next_ready,
+    output logic commit_st_next_load,
+    output slice_id_t commit_st_next_id,
+    output tick_time_t commit_st_next_start,
+    output cfg_set_t commit_st_next_set,
+    output epoch_t commit_st_next_epoch,
+
+    // Newest open slice and its set
+    output slice_id_t commit_st_newest_id,
+    output cfg_set_t commit_st_cur_set,
+    output epoch_t commit_st_cur_epoch,
+
+    // Armed set and this cycle's accepted arm
+    output logic commit_st_armed,
+    output mode_e commit_st_armed_mode,
+    output logic commit_st_arm_accept,
+    output mode_e commit_st_arm_mode,
+    output trigger_ticks_t commit_st_arm_before
+);
+
+  localparam int unsigned TimeHighW = TimeW - SliceTicksW;
+
+  // Parameter sets and commits
+  cfg_set_t cur_set_q;
+  epoch_t cur_epoch_q;
+  logic armed_q;
+  slice_id_t armed_target_q;
+  cfg_set_t armed_set_q;
+
+  // Next slice, prepared a cycle ahead of its open
+  slice_id_t next_id_q;
+  tick_time_t next_start_q;
+  cfg_set_t next_set_q;
+  epoch_t next_epoch_q;
+  logic next_armed_q;
+  logic next_ready_q;
+  logic next_armed_d;
+  logic next_load;
+  slice_id_t newest_id_q;
+  logic [SliceTicksW:0] start_low_sum;
+  logic [TimeHighW-1:0] start_high_sum;
+
+  // Commit arming
+  logic arm_valid_s1;
+  arm_req_t arm_s1;
+  slice_id_t arm_distance_s1;
+  logic arm_target_opened_s1;
+  logic arm_busy_s1;
+  logic arm_accept_s1;
+  reason_e arm_reason_s1;
+  logic arm_done_q;
+  logic arm_accepted_q;
+  reason_e arm_reason_q;
+
+  // Pick the set for the next slice
+  assign next_armed_d = armed_q && (armed_target_q == next_id_q);
+  assign next_load = !next_ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_set_q   <= '0;
+      next_epoch_q <= '0;
+      next_armed_q <= 1'b0;
+    end else if (next_load) begin
+      next_set_q   <= next_armed_d ? armed_set_q : cur_set_q;
+      next_epoch_q <= cur_epoch_q + EpochW'(next_armed_d);
+      next_armed_q <= next_armed_d;
+    end
+  end
+
+  // Invalidate the prepared set whenever its inputs change
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_ready_q <= 1'b0;
+    end else begin
+      next_ready_q <= !(st_commit_open || arm_accept_s1 || st_commit_start || rtr_st_drop_valid);
+    end
+  end
+
+  // Advance the start by a short add and an increment to keep the carry chain out of a 48-bit add
+  assign start_low_sum = {1'b0, next_start_q[SliceTicksW-1:0]} + {1'b0, next_set_q.slice_ticks};
+  assign start_high_sum = next_start_q[TimeW-1:SliceTicksW] + TimeHighW'(start_low_sum[SliceTicksW]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_id_q <= '0;
+      next_start_q <= '0;
+      newest_id_q <= '0;
+      cur_set_q <= '0;
+      cur_epoch_q <= '0;
+    end else if (st_commit_start) begin
+      next_id_q <= cfg_st_run.first_slice_id;
+      next_start_q <= cfg_st_run.start_time;
+      cur_set_q <= cfg_st_set;
+      cur_epoch_q <= '0;
+    end else if (st_commit_open) begin
+      next_id_q <= next_id_q + 1'b1;
+      next_start_q <= {start_high_sum, start_low_sum[SliceTicksW-1:0]};
+      newest_id_q <= next_id_q;
+      cur_set_q <= next_set_q;
+      cur_epoch_q <= next_epoch_q;
+    end
+  end
+
+  // Register the arm request
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_valid_s1 <= 1'b0;
+    end else begin
+      arm_valid_s1 <= cfg_st_arm_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cfg_st_arm_valid) begin
+      arm_s1 <= cfg_st_arm;
+    end
+  end
+
+  // Decide the arm against this cycle's open, in the order of the reason codes
+  assign arm_distance_s1 = arm_s1.target - next_id_q;
+  assign arm_target_opened_s1 = st_commit_started &&
+      (arm_distance_s1[SliceIdW-1] || (st_commit_open && (arm_s1.target == next_id_q)));
+  assign arm_busy_s1 = armed_q && !(st_commit_open && next_armed_q);
+
+  always_comb begin
+    arm_reason_s1 = REASON_NONE;
+    if (arm_target_opened_s1) begin
+      arm_reason_s1 = REASON_TARGET_OPENED;
+    end else if (arm_busy_s1) begin
+      arm_reason_s1 = REASON_ARMED;
+    end else if (!st_commit_running) begin
+      arm_reason_s1 = REASON_NOT_RUNNING;
+    end
+  end
+
+  assign arm_accept_s1 = arm_valid_s1 && (arm_reason_s1 == REASON_NONE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_done_q <= 1'b0;
+      arm_accepted_q <= 1'b0;
+      arm_reason_q <= REASON_NONE;
+    end else begin
+      arm_done_q <= arm_valid_s1;
+      if (arm_valid_s1) begin
+        arm_accepted_q <= arm_accept_s1;
+        arm_reason_q   <= arm_reason_s1;
+      end
+    end
+  end
+
+  // Hold the armed set until its target opens
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q <= 1'b0;
+    end else if (st_commit_start || st_commit_stop) begin
+      armed_q <= 1'b0;
+    end else if (arm_accept_s1) begin
+      armed_q <= 1'b1;
+    end else if (st_commit_open && next_armed_q) begin
+      armed_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_target_q <= '0;
+      armed_set_q <= '0;
+    end else if (arm_accept_s1) begin
+      armed_target_q <= arm_s1.target;
+      armed_set_q <= arm_s1.set;
+    end
+  end
+
+  // Outputs
+  assign st_cfg_arm_done = arm_done_q;
+  assign st_cfg_arm_accepted = arm_accepted_q;
+  assign st_cfg_arm_reason = arm_reason_q;
+
+  assign commit_st_next_ready = next_ready_q;
+  assign commit_st_next_load = next_load;
+  assign commit_st_next_id = next_id_q;
+  assign commit_st_next_start = next_start_q;
+  assign commit_st_next_set = next_set_q;
+  assign commit_st_next_epoch = next_epoch_q;
+
+  assign commit_st_newest_id = newest_id_q;
+  assign commit_st_cur_set = cur_set_q;
+  assign commit_st_cur_epoch = cur_epoch_q;
+
+  assign commit_st_armed = armed_q;
+  assign commit_st_armed_mode = armed_set_q.mode;
+  assign commit_st_arm_accept = arm_accept_s1;
+  assign commit_st_arm_mode = arm_s1.set.mode;
+  assign commit_st_arm_before = arm_s1.set.trigger_before;
+
+endmodule

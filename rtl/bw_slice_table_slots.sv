@@ -1,0 +1,359 @@
+// Slice table slots, dispatch and release
+
+module bw_slice_table_slots
+  import bw_pkg::*;
+  import bw_slice_table_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Run start
+    input slice_id_t st_slots_first_id,
+    input logic st_slots_start,
+
+    // Open of the next slice
+    input logic st_slots_open,
+    input slot_t st_slots_next_slot,
+    input slice_id_t st_slots_next_id,
+    input tick_time_t st_slots_next_start,
+    input epoch_t st_slots_next_epoch,
+    input cfg_set_t st_slots_next_set,
+    input logic st_slots_open_truncated,
+
+    // Close of the oldest slice
+    input logic st_slots_close_fire,
+    input slot_t st_slots_oldest_slot,
+    input logic st_slots_close_by_depth,
+    input logic st_slots_close_by_stop,
+    input logic st_slots_close_by_force,
+    input logic st_slots_close_take,
+    input slot_t st_slots_close_slot,
+    input link_mask_t wm_st_dead_mask,
+
+    // Chain, truncation and flush reports
+    input logic  pa_st_chain_valid,
+    input slot_t pa_st_chain_slot,
+    input link_t pa_st_chain_link,
+    input logic  pa_st_trunc_valid,
+    input slot_t pa_st_trunc_slot,
+    input logic  bm_st_flush_valid,
+    input slot_t bm_st_flush_slot,
+
+    // Dispatch
+    input logic trig_st_ev_valid,
+    input rec_t trig_st_ev,
+    output logic st_trig_ev_ready,
+    output logic st_us_rec_valid,
+    output rec_t st_us_rec,
+    input logic us_st_rec_ready,
+    input logic [NumUplinks-1:0] fmt_st_done_valid,
+    input lane_done_t [NumUplinks-1:0] fmt_st_done,
+
+    // Release
+    input logic st_slots_hold_done,
+    input slot_mask_t st_slots_latency_pending,
+    output logic st_bm_rel_valid,
+    output release_req_t st_bm_rel,
+    input logic bm_st_rel_ready,
+    input logic bm_st_rel_done_valid,
+    input slot_t bm_st_rel_done_slot,
+    output logic slots_st_rel_load,
+    output slice_id_t slots_st_release_id,
+
+    // Slot contents
+    output slot_state_e [NumSlots-1:0] slots_st_state,
+    output slot_info_t [NumSlots-1:0] slots_st_info,
+    output rec_flags_t [NumSlots-1:0] slots_st_flags,
+    output link_mask_t [NumSlots-1:0] slots_st_chain_mask,
+    output link_mask_t [NumSlots-1:0] slots_st_dead_mask,
+    output slot_mask_t slots_st_busy
+);
+
+  // Slot array
+  slot_state_e slot_state_q[NumSlots];
+  slot_info_t slot_info_q[NumSlots];
+  rec_flags_t slot_flags_q[NumSlots];
+  link_mask_t slot_chain_mask_q[NumSlots];
+  link_mask_t slot_poison_mask_q[NumSlots];
+  link_mask_t slot_dead_mask_q[NumSlots];
+  logic [ReadersW-1:0] slot_readers_q[NumSlots];
+
+  // Dispatch of slice records and events
+  slice_id_t dispatch_id_q;
+  slot_t dispatch_slot;
+  logic rec_valid_q;
+  rec_t rec_q;
+  logic rec_load;
+  logic rec_take;
+  logic slice_ready;
+  logic slice_skip;
+  logic event_turn_q;
+  logic event_load;
+
+  // Release
+  slice_id_t release_id_q;
+  slot_t release_slot;
+  logic rel_valid_q;
+  release_req_t rel_q;
+  logic rel_load;
+  logic rel_take;
+
+  // Per-slot events, one-hot
+  slot_mask_t open_hit;
+  slot_mask_t close_decide_hit;
+  slot_mask_t close_take_hit;
+  slot_mask_t flush_hit;
+  slot_mask_t chain_hit;
+  slot_mask_t trunc_hit;
+  slot_mask_t dispatch_hit;
+  slot_mask_t event_hit;
+  slot_mask_t release_hit;
+  slot_mask_t release_done_hit;
+
+  // A record covers slot_count slots from its first, modulo 32
+  function automatic logic slot_covered(slot_t slot, slot_t first, slot_count_t count);
+    slot_t distance;
+    distance = slot - first;
+    return slot_count_t'(distance) < count;
+  endfunction
+
+  // Dispatch complete slices in ID order, passing over triggered ones, which only events read
+  assign dispatch_slot = dispatch_id_q[SlotW-1:0];
+  assign slice_ready = (slot_state_q[dispatch_slot] == SLOT_COMPLETE) &&
+      (slot_info_q[dispatch_slot].set.mode == MODE_STREAMING);
+  assign slice_skip = (slot_state_q[dispatch_slot] == SLOT_COMPLETE) &&
+      (slot_info_q[dispatch_slot].set.mode == MODE_TRIGGERED);
+
+  // Alternate between slice records and events when both wait
+  assign event_load = !rec_valid_q && trig_st_ev_valid && (!slice_ready || event_turn_q);
+  assign rec_load = !rec_valid_q && slice_ready && !event_load;
+  assign rec_take = rec_valid_q && us_st_rec_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_turn_q <= 1'b0;
+    end else if (event_load || rec_load) begin
+      event_turn_q <= rec_load;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dispatch_id_q <= '0;
+    end else if (st_slots_start) begin
+      dispatch_id_q <= st_slots_first_id;
+    end else if (rec_load || slice_skip) begin
+      dispatch_id_q <= dispatch_id_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_valid_q <= 1'b0;
+      rec_q <= '0;
+    end else if (event_load) begin
+      rec_valid_q <= 1'b1;
+      rec_q <= trig_st_ev;
+    end else if (rec_load) begin
+      rec_valid_q <= 1'b1;
+      rec_q.is_event <= 1'b0;
+      rec_q.slot <= dispatch_slot;
+      rec_q.slot_count <= slot_count_t'(1);
+      rec_q.trigger_before <= slot_info_q[dispatch_slot].set.trigger_before;
+      rec_q.slice_id <= slot_info_q[dispatch_slot].slice_id;
+      rec_q.epoch <= slot_info_q[dispatch_slot].epoch;
+      rec_q.start <= slot_info_q[dispatch_slot].start;
+      rec_q.ticks <= slot_info_q[dispatch_slot].set.slice_ticks;
+      rec_q.mode <= slot_info_q[dispatch_slot].set.mode;
+      rec_q.uplinks <= slot_info_q[dispatch_slot].set.uplinks;
+      rec_q.link_mask <= slot_info_q[dispatch_slot].set.link_mask;
+      rec_q.chain_mask <= slot_chain_mask_q[dispatch_slot];
+      rec_q.dead_mask <= slot_dead_mask_q[dispatch_slot];
+      rec_q.flags <= slot_flags_q[dispatch_slot];
+    end else if (rec_take) begin
+      rec_valid_q <= 1'b0;
+    end
+  end
+
+  // Release in ID order once the reader count is back to zero
+  assign release_slot = release_id_q[SlotW-1:0];
+
+  // Wait for the latency read of the slice before its slot can be reused, and keep a
+  // triggered slice until no pending or later trigger can reach it
+  assign rel_load = !rel_valid_q && (slot_state_q[release_slot] == SLOT_DISPATCHED) &&
+      (slot_readers_q[release_slot] == '0) && !st_slots_latency_pending[release_slot] &&
+      ((slot_info_q[release_slot].set.mode == MODE_STREAMING) || st_slots_hold_done);
+  assign rel_take = rel_valid_q && bm_st_rel_ready;
+
+  // Advance at the load, so the matcher never looks up a slice being released
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_id_q <= '0;
+    end else if (st_slots_start) begin
+      release_id_q <= st_slots_first_id;
+    end else if (rel_load) begin
+      release_id_q <= release_id_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_valid_q <= 1'b0;
+      rel_q <= '0;
+    end else if (rel_load) begin
+      rel_valid_q <= 1'b1;
+      rel_q.slot <= release_slot;
+      rel_q.chain_mask <= slot_chain_mask_q[release_slot];
+      rel_q.poison_mask <= slot_poison_mask_q[release_slot];
+    end else if (rel_take) begin
+      rel_valid_q <= 1'b0;
+    end
+  end
+
+  // Decode slot events
+  always_comb begin
+    open_hit = '0;
+    close_decide_hit = '0;
+    close_take_hit = '0;
+    flush_hit = '0;
+    chain_hit = '0;
+    trunc_hit = '0;
+    dispatch_hit = '0;
+    event_hit = '0;
+    release_hit = '0;
+    release_done_hit = '0;
+    open_hit[st_slots_next_slot] = st_slots_open;
+    close_decide_hit[st_slots_oldest_slot] = st_slots_close_fire;
+    close_take_hit[st_slots_close_slot] = st_slots_close_take;
+    flush_hit[bm_st_flush_slot] = bm_st_flush_valid;
+    chain_hit[pa_st_chain_slot] = pa_st_chain_valid;
+    trunc_hit[pa_st_trunc_slot] = pa_st_trunc_valid;
+    dispatch_hit[dispatch_slot] = rec_load || slice_skip;
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      event_hit[slot] = event_load &&
+          slot_covered(SlotW'(slot), trig_st_ev.slot, trig_st_ev.slot_count);
+    end
+    release_hit[rel_q.slot] = rel_take;
+    release_done_hit[bm_st_rel_done_slot] = bm_st_rel_done_valid;
+  end
+
+  // Slot state and per-slot records
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot
+    slot_state_e state_d;
+    logic [ReadersW-1:0] done_count;
+    link_mask_t done_poison;
+
+    always_comb begin
+      state_d = slot_state_q[slot];
+      unique case (slot_state_q[slot])
+        SLOT_FREE: if (open_hit[slot]) state_d = SLOT_OPEN;
+        SLOT_OPEN: if (close_take_hit[slot]) state_d = SLOT_CLOSING;
+        SLOT_CLOSING: if (flush_hit[slot]) state_d = SLOT_COMPLETE;
+        SLOT_COMPLETE: if (dispatch_hit[slot]) state_d = SLOT_DISPATCHED;
+        SLOT_DISPATCHED: if (release_hit[slot]) state_d = SLOT_RELEASING;
+        SLOT_RELEASING: if (release_done_hit[slot]) state_d = SLOT_FREE;
+        default: state_d = SLOT_FREE;
+      endcase
+    end
+
+    // Count lane completions for this slot
+    always_comb begin
+      done_count  = '0;
+      done_poison = '0;
+      for (int lane = 0; lane < NumUplinks; lane++) begin
+        if (fmt_st_done_valid[lane] && slot_covered(
+                SlotW'(slot), fmt_st_done[lane].slot, fmt_st_done[lane].slot_count
+            )) begin
+          done_count  = done_count + 1'b1;
+          done_poison = done_poison | fmt_st_done[lane].poison_mask;
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_state_q[slot] <= SLOT_FREE;
+      end else begin
+        slot_state_q[slot] <= state_d;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (open_hit[slot]) begin
+        slot_info_q[slot].slice_id <= st_slots_next_id;
+        slot_info_q[slot].start <= st_slots_next_start;
+        slot_info_q[slot].epoch <= st_slots_next_epoch;
+        slot_info_q[slot].set <= st_slots_next_set;
+      end
+    end
+
+    // Record flags and chains while the slice fills
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_flags_q[slot] <= '0;
+        slot_chain_mask_q[slot] <= '0;
+      end else if (open_hit[slot]) begin
+        slot_flags_q[slot] <= '{truncated: st_slots_open_truncated, default: 1'b0};
+        slot_chain_mask_q[slot] <= '0;
+      end else begin
+        if (close_decide_hit[slot]) begin
+          slot_flags_q[slot].closed_by_depth <= st_slots_close_by_depth;
+          slot_flags_q[slot].run_stop <= st_slots_close_by_stop;
+          slot_flags_q[slot].forced <= st_slots_close_by_force;
+        end
+        if (trunc_hit[slot]) begin
+          slot_flags_q[slot].truncated <= 1'b1;
+        end
+        if (chain_hit[slot]) begin
+          slot_chain_mask_q[slot][pa_st_chain_link] <= 1'b1;
+        end
+      end
+    end
+
+    // Take the links dead at close
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_dead_mask_q[slot] <= '0;
+      end else if (close_decide_hit[slot]) begin
+        slot_dead_mask_q[slot] <= wm_st_dead_mask & slot_info_q[slot].set.link_mask;
+      end
+    end
+
+    // Count readers and collect poisoned chains
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_readers_q[slot] <= '0;
+        slot_poison_mask_q[slot] <= '0;
+      end else if (open_hit[slot]) begin
+        slot_readers_q[slot] <= '0;
+        slot_poison_mask_q[slot] <= '0;
+      end else begin
+        if ((dispatch_hit[slot] && !slice_skip) || event_hit[slot] || (done_count != '0)) begin
+          slot_readers_q[slot] <= slot_readers_q[slot] +
+              ReadersW'((dispatch_hit[slot] && !slice_skip) || event_hit[slot]) - done_count;
+        end
+        if (done_count != '0) begin
+          slot_poison_mask_q[slot] <= slot_poison_mask_q[slot] | done_poison;
+        end
+      end
+    end
+
+    // Show the slot to the rest of the table
+    assign slots_st_state[slot] = slot_state_q[slot];
+    assign slots_st_info[slot] = slot_info_q[slot];
+    assign slots_st_flags[slot] = slot_flags_q[slot];
+    assign slots_st_chain_mask[slot] = slot_chain_mask_q[slot];
+    assign slots_st_dead_mask[slot] = slot_dead_mask_q[slot];
+    assign slots_st_busy[slot] = (slot_state_q[slot] != SLOT_FREE);
+  end
+
+  // Outputs
+  assign st_trig_ev_ready = event_load;
+  assign st_us_rec_valid = rec_valid_q;
+  assign st_us_rec = rec_q;
+  assign st_bm_rel_valid = rel_valid_q;
+  assign st_bm_rel = rel_q;
+  assign slots_st_rel_load = rel_load;
+  assign slots_st_release_id = release_id_q;
+
+endmodule

@@ -1,0 +1,169 @@
+// Slice table window and close decision
+
+module bw_slice_table_window
+  import bw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Run state
+    input slice_id_t st_window_first_id,
+    input logic st_window_start,
+    input logic st_window_running,
+    input logic st_window_stopping,
+
+    // Open of the next slice
+    input logic st_window_open,
+    input logic st_window_open_take,
+    input slot_t st_window_next_slot,
+    input slice_id_t st_window_next_id,
+    input tick_time_t st_window_next_start,
+    input slice_ticks_t st_window_next_ticks,
+    input link_mask_t st_window_next_mask,
+    input logic st_window_next_ready,
+    input logic st_window_next_load,
+    input logic st_window_open_truncated,
+    input logic st_window_full,
+
+    // Close requests
+    input logic rtr_st_beyond,
+    input window_tag_t rtr_st_beyond_tag,
+    input logic wm_st_close_valid,
+    input slice_id_t wm_st_close_id,
+    input logic adm_st_force,
+    input logic st_window_drainable,
+    input logic rtr_st_close_ready,
+
+    // Router window events
+    output logic window_st_open_valid,
+    output win_open_t window_st_open,
+    output logic window_st_close_valid,
+    output slot_t window_st_close_slot,
+    output window_tag_t window_st_tag,
+
+    // Oldest open slice and the close taken this cycle
+    output logic window_st_unclosed,
+    output slice_id_t window_st_oldest_id,
+    output slot_t window_st_oldest_slot,
+    output depth_t window_st_open_count,
+    output logic window_st_close_fire,
+    output logic window_st_close_take,
+    output logic window_st_close_by_stop,
+    output logic window_st_close_by_depth,
+    output logic window_st_close_by_force
+);
+
+  // Window
+  slice_id_t oldest_id_q;
+  depth_t open_count_q;
+  window_tag_t window_tag_q;
+  logic close_fire;
+  logic close_take;
+  logic close_by_stop;
+  logic close_by_depth;
+  logic close_by_watermark;
+  logic close_by_force;
+  slot_t oldest_slot;
+  logic beyond_seen;
+  logic unclosed;
+
+  // Router window events
+  logic open_valid_q;
+  win_open_t open_q;
+  logic close_valid_q;
+  slot_t close_slot_q;
+
+  // Offer the open to the router
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_valid_q <= 1'b0;
+      open_q <= '0;
+    end else if (st_window_open) begin
+      open_valid_q <= 1'b1;
+      open_q.slot <= st_window_next_slot;
+      open_q.slice_id <= st_window_next_id;
+      open_q.start <= st_window_next_start;
+      open_q.ticks <= st_window_next_ticks;
+      open_q.link_mask <= st_window_next_mask;
+      open_q.truncated <= st_window_open_truncated;
+    end else if (st_window_open_take) begin
+      open_valid_q <= 1'b0;
+    end
+  end
+
+  // Close the oldest open slice. A watermark result counts only for the slice it was computed
+  // for, and a slide request only for the window view the router computed it against.
+  assign unclosed = (oldest_id_q != st_window_next_id);
+  assign oldest_slot = oldest_id_q[SlotW-1:0];
+  assign beyond_seen = rtr_st_beyond && (rtr_st_beyond_tag == window_tag_q);
+  assign close_by_stop = st_window_stopping;
+  assign close_by_watermark = st_window_running && wm_st_close_valid &&
+      (wm_st_close_id == oldest_id_q);
+  assign close_by_depth = st_window_running && beyond_seen && st_window_next_ready &&
+      st_window_full && !close_by_watermark;
+  assign close_by_force = st_window_running && adm_st_force && !st_window_drainable &&
+      !close_by_depth && !close_by_watermark;
+
+  // A close waits while an open is offered, so the router never sees a close before its open
+  assign close_fire = !close_valid_q && !open_valid_q && unclosed &&
+      (close_by_stop || close_by_depth || close_by_watermark || close_by_force);
+  assign close_take = close_valid_q && rtr_st_close_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      oldest_id_q <= '0;
+    end else if (st_window_start) begin
+      oldest_id_q <= st_window_first_id;
+    end else if (close_fire) begin
+      oldest_id_q <= oldest_id_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_valid_q <= 1'b0;
+      close_slot_q  <= '0;
+    end else if (close_fire) begin
+      close_valid_q <= 1'b1;
+      close_slot_q  <= oldest_id_q[SlotW-1:0];
+    end else if (close_take) begin
+      close_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_count_q <= '0;
+    end else if (st_window_open != close_take) begin
+      open_count_q <= st_window_open ? open_count_q + 1'b1 : open_count_q - 1'b1;
+    end
+  end
+
+  // Tag the router's window view. The tag moves with every open the router takes and with
+  // every new next set, so the router's end and next mask change together with it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_tag_q <= '0;
+    end else if (st_window_open_take || st_window_next_load) begin
+      window_tag_q <= window_tag_q + 1'b1;
+    end
+  end
+
+  // Outputs
+  assign window_st_open_valid = open_valid_q;
+  assign window_st_open = open_q;
+  assign window_st_close_valid = close_valid_q;
+  assign window_st_close_slot = close_slot_q;
+  assign window_st_tag = window_tag_q;
+
+  assign window_st_unclosed = unclosed;
+  assign window_st_oldest_id = oldest_id_q;
+  assign window_st_oldest_slot = oldest_slot;
+  assign window_st_open_count = open_count_q;
+  assign window_st_close_fire = close_fire;
+  assign window_st_close_take = close_take;
+  assign window_st_close_by_stop = close_by_stop;
+  assign window_st_close_by_depth = close_by_depth;
+  assign window_st_close_by_force = close_by_force;
+
+endmodule
