@@ -81,6 +81,7 @@ module bw_slice_table_slots
   // Dispatch of slice records and events
   slice_id_t dispatch_id_q;
   slot_t dispatch_slot;
+  logic dispatch_complete;
   logic rec_valid_q;
   rec_t rec_q;
   logic rec_load;
@@ -119,10 +120,9 @@ module bw_slice_table_slots
 
   // Dispatch complete slices in ID order, passing over triggered ones, which only events read
   assign dispatch_slot = dispatch_id_q[SlotW-1:0];
-  assign slice_ready = (slot_state_q[dispatch_slot] == SLOT_COMPLETE) &&
-      (slot_info_q[dispatch_slot].set.mode == MODE_STREAMING);
-  assign slice_skip = (slot_state_q[dispatch_slot] == SLOT_COMPLETE) &&
-      (slot_info_q[dispatch_slot].set.mode == MODE_TRIGGERED);
+  assign dispatch_complete = (slot_state_q[dispatch_slot] == SLOT_COMPLETE);
+  assign slice_ready = dispatch_complete && (slot_info_q[dispatch_slot].set.mode == MODE_STREAMING);
+  assign slice_skip = dispatch_complete && (slot_info_q[dispatch_slot].set.mode == MODE_TRIGGERED);
 
   // Alternate between slice records and events when both wait
   assign event_load = !rec_valid_q && trig_st_ev_valid && (!slice_ready || event_turn_q);
