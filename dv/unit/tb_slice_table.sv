@@ -62,7 +62,7 @@ module tb_slice_table;
   // Clock, reset and local time
   logic clk;
   logic rst_n;
-  tick_time_t local_time;
+  tick_time_t tbase_st_local_time;
   int unsigned tick_phase;
   int unsigned edge_count;
 
@@ -131,8 +131,12 @@ module tb_slice_table;
   logic st_trig_start;
   logic st_trig_running;
   slice_id_t st_trig_keep_id;
+  slice_id_t trig_st_look_id;
   trig_look_t st_trig_look;
+  logic trig_st_ev_valid;
+  rec_t trig_st_ev;
   logic st_trig_ev_ready;
+  tick_time_t trig_st_floor;
   logic st_cfg_trig_busy;
   slot_t [NumUplinks-1:0] fmt_st_view_slot;
   slot_view_t [NumUplinks-1:0] st_fmt_view;
@@ -220,84 +224,13 @@ module tb_slice_table;
   int unsigned same_cycle_refusals;
   string test_name;
 
-  bw_slice_table u_dut (
-      .clk(clk),
-      .rst_n(rst_n),
-      .cfg_st_start(cfg_st_start),
-      .cfg_st_run(cfg_st_run),
-      .cfg_st_set(cfg_st_set),
-      .cfg_st_stop(cfg_st_stop),
-      .cfg_st_arm_valid(cfg_st_arm_valid),
-      .cfg_st_arm(cfg_st_arm),
-      .st_cfg_arm_done(st_cfg_arm_done),
-      .st_cfg_arm_accepted(st_cfg_arm_accepted),
-      .st_cfg_arm_reason(st_cfg_arm_reason),
-      .st_cfg_status(st_cfg_status),
-      .tbase_st_local_time(local_time),
-      .st_rtr_open_valid(st_rtr_open_valid),
-      .rtr_st_open_ready(rtr_st_open_ready),
-      .st_rtr_open(st_rtr_open),
-      .st_rtr_close_valid(st_rtr_close_valid),
-      .rtr_st_close_ready(rtr_st_close_ready),
-      .st_rtr_close_slot(st_rtr_close_slot),
-      .st_rtr_next_mask(st_rtr_next_mask),
-      .st_rtr_started(st_rtr_started),
-      .st_rtr_running(st_rtr_running),
-      .st_rtr_run_start_time(st_rtr_run_start_time),
-      .st_rtr_window_tag(st_rtr_window_tag),
-      .rtr_st_beyond(rtr_st_beyond),
-      .rtr_st_beyond_tag(rtr_st_beyond_tag),
-      .st_wm_run_start(st_wm_run_start),
-      .st_wm_running(st_wm_running),
-      .st_wm_oldest_valid(st_wm_oldest_valid),
-      .st_wm_oldest(st_wm_oldest),
-      .wm_st_close_valid(wm_st_close_valid),
-      .wm_st_close_id(wm_st_close_id),
-      .wm_st_dead_mask(wm_st_dead_mask),
-      .pa_st_chain_valid(pa_st_chain_valid),
-      .pa_st_chain_slot(pa_st_chain_slot),
-      .pa_st_chain_link(pa_st_chain_link),
-      .pa_st_trunc_valid(pa_st_trunc_valid),
-      .pa_st_trunc_slot(pa_st_trunc_slot),
-      .adm_st_overload(adm_st_overload),
-      .adm_st_force(adm_st_force),
-      .st_adm_active(st_adm_active),
-      .st_adm_set(st_adm_set),
-      .st_adm_free_slots(st_adm_free_slots),
-      .st_adm_drainable(st_adm_drainable),
-      .st_adm_truncated(st_adm_truncated),
-      .st_adm_forced(st_adm_forced),
-      .st_rtr_drop_waiting(st_rtr_drop_waiting),
-      .rtr_st_drop_busy(rtr_st_drop_busy),
-      .rtr_st_drop_valid(rtr_st_drop_valid),
-      .rtr_st_drop_time(rtr_st_drop_time),
-      .bm_st_flush_valid(bm_st_flush_valid),
-      .bm_st_flush_slot(bm_st_flush_slot),
-      .st_bm_rel_valid(st_bm_rel_valid),
-      .st_bm_rel(st_bm_rel),
-      .bm_st_rel_ready(bm_st_rel_ready),
-      .bm_st_rel_done_valid(bm_st_rel_done_valid),
-      .bm_st_rel_done_slot(bm_st_rel_done_slot),
-      .st_us_rec_valid(st_us_rec_valid),
-      .st_us_rec(st_us_rec),
-      .us_st_rec_ready(us_st_rec_ready),
-      .fmt_st_done_valid(fmt_st_done_valid),
-      .fmt_st_done(fmt_st_done),
-      .st_trig_start(st_trig_start),
-      .st_trig_running(st_trig_running),
-      .st_trig_keep_id(st_trig_keep_id),
-      .trig_st_look_id('0),
-      .st_trig_look(st_trig_look),
-      .trig_st_ev_valid(1'b0),
-      .trig_st_ev('0),
-      .st_trig_ev_ready(st_trig_ev_ready),
-      .trig_st_floor('1),
-      .st_cfg_trig_busy(st_cfg_trig_busy),
-      .fmt_st_view_slot(fmt_st_view_slot),
-      .st_fmt_view(st_fmt_view),
-      .st_mon_latency_valid(st_mon_latency_valid),
-      .st_mon_latency_ticks(st_mon_latency_ticks)
-  );
+  // Leave the triggered path idle
+  assign trig_st_look_id = '0;
+  assign trig_st_ev_valid = 1'b0;
+  assign trig_st_ev = '0;
+  assign trig_st_floor = '1;
+
+  `include "bw_slice_table_instance.svh"
 
   initial begin
     clk = 1'b0;
@@ -729,7 +662,7 @@ module tb_slice_table;
         slices[id].done = 1'b1;
         slices[id].poison_mask = fmt_st_done[lane].poison_mask;
         begin
-          logic [31:0] difference = local_time[31:0] - 32'(slice_end(id));
+          logic [31:0] difference = tbase_st_local_time[31:0] - 32'(slice_end(id));
           // A record done before its slice ends counts as zero
           latency_expected.push_back(difference[31] ? 32'd0 : difference);
         end
@@ -996,7 +929,7 @@ module tb_slice_table;
   always @(posedge clk) begin
     if (tick_phase == CyclesPerTick - 1) begin
       tick_phase <= 0;
-      local_time <= local_time + 1'b1;
+      tbase_st_local_time <= tbase_st_local_time + 1'b1;
     end else begin
       tick_phase <= tick_phase + 1;
     end
@@ -1474,7 +1407,7 @@ module tb_slice_table;
     views_checked = 0;
     fmt_st_view_slot = '0;
     view_slot_last = '0;
-    local_time = 48'h0000_0000_0100;
+    tbase_st_local_time = 48'h0000_0000_0100;
     rst_n = 1'b0;
     cfg_st_start = 1'b0;
     cfg_st_stop = 1'b0;

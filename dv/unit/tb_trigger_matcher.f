@@ -1,3 +1,4 @@
++incdir+.
 ../../rtl/bw_pkg.sv
 ../../rtl/sva/bw_sva_pkg.sv
 ../../rtl/bw_timebase.sv

@@ -123,6 +123,29 @@ module tb_trigger_matcher;
   slot_view_t [NumUplinks-1:0] st_fmt_view;
   logic st_mon_latency_valid;
   logic [31:0] st_mon_latency_ticks;
+  tick_time_t tbase_st_local_time;
+  logic rtr_st_open_ready;
+  logic rtr_st_close_ready;
+  logic st_wm_run_start;
+  logic st_wm_running;
+  logic st_wm_oldest_valid;
+  wm_slice_t st_wm_oldest;
+  logic wm_st_close_valid;
+  slice_id_t wm_st_close_id;
+  link_mask_t wm_st_dead_mask;
+  logic adm_st_overload;
+  logic adm_st_force;
+  logic st_adm_active;
+  cfg_set_t st_adm_set;
+  slot_count_t st_adm_free_slots;
+  logic st_adm_drainable;
+  logic st_adm_truncated;
+  logic st_adm_forced;
+  logic st_rtr_drop_waiting;
+  logic rtr_st_drop_busy;
+  logic rtr_st_drop_valid;
+  tick_time_t rtr_st_drop_time;
+  slot_t [NumUplinks-1:0] fmt_st_view_slot;
 
   // Environment settings
   int unsigned front_lag;
@@ -212,84 +235,21 @@ module tb_trigger_matcher;
       .trig_mon_events(trig_mon_events)
   );
 
-  bw_slice_table u_table (
-      .clk(clk),
-      .rst_n(rst_n),
-      .cfg_st_start(cfg_st_start),
-      .cfg_st_run(cfg_st_run),
-      .cfg_st_set(cfg_st_set),
-      .cfg_st_stop(cfg_st_stop),
-      .cfg_st_arm_valid(cfg_st_arm_valid),
-      .cfg_st_arm(cfg_st_arm),
-      .st_cfg_arm_done(st_cfg_arm_done),
-      .st_cfg_arm_accepted(st_cfg_arm_accepted),
-      .st_cfg_arm_reason(st_cfg_arm_reason),
-      .st_cfg_status(st_cfg_status),
-      .tbase_st_local_time(tbase_local_time),
-      .st_rtr_open_valid(st_rtr_open_valid),
-      .rtr_st_open_ready(1'b1),
-      .st_rtr_open(st_rtr_open),
-      .st_rtr_close_valid(st_rtr_close_valid),
-      .rtr_st_close_ready(1'b1),
-      .st_rtr_close_slot(st_rtr_close_slot),
-      .st_rtr_next_mask(st_rtr_next_mask),
-      .st_rtr_started(st_rtr_started),
-      .st_rtr_running(st_rtr_running),
-      .st_rtr_run_start_time(st_rtr_run_start_time),
-      .rtr_st_beyond(rtr_st_beyond),
-      .st_rtr_window_tag(st_rtr_window_tag),
-      .rtr_st_beyond_tag(rtr_st_beyond_tag),
-      .st_wm_run_start(),
-      .st_wm_running(),
-      .st_wm_oldest_valid(),
-      .st_wm_oldest(),
-      .wm_st_close_valid(1'b0),
-      .wm_st_close_id('0),
-      .wm_st_dead_mask('0),
-      .pa_st_chain_valid(pa_st_chain_valid),
-      .pa_st_chain_slot(pa_st_chain_slot),
-      .pa_st_chain_link(pa_st_chain_link),
-      .pa_st_trunc_valid(pa_st_trunc_valid),
-      .pa_st_trunc_slot(pa_st_trunc_slot),
-      .bm_st_flush_valid(bm_st_flush_valid),
-      .bm_st_flush_slot(bm_st_flush_slot),
-      .st_bm_rel_valid(st_bm_rel_valid),
-      .st_bm_rel(st_bm_rel),
-      .bm_st_rel_ready(bm_st_rel_ready),
-      .bm_st_rel_done_valid(bm_st_rel_done_valid),
-      .bm_st_rel_done_slot(bm_st_rel_done_slot),
-      .st_us_rec_valid(st_us_rec_valid),
-      .st_us_rec(st_us_rec),
-      .us_st_rec_ready(us_st_rec_ready),
-      .fmt_st_done_valid(fmt_st_done_valid),
-      .fmt_st_done(fmt_st_done),
-      .adm_st_overload(1'b0),
-      .adm_st_force(1'b0),
-      .st_adm_active(),
-      .st_adm_set(),
-      .st_adm_free_slots(),
-      .st_adm_drainable(),
-      .st_adm_truncated(),
-      .st_adm_forced(),
-      .st_rtr_drop_waiting(),
-      .rtr_st_drop_busy(1'b0),
-      .rtr_st_drop_valid(1'b0),
-      .rtr_st_drop_time('0),
-      .st_trig_start(st_trig_start),
-      .st_trig_running(st_trig_running),
-      .st_trig_keep_id(st_trig_keep_id),
-      .trig_st_look_id(trig_st_look_id),
-      .st_trig_look(st_trig_look),
-      .trig_st_ev_valid(trig_st_ev_valid),
-      .trig_st_ev(trig_st_ev),
-      .st_trig_ev_ready(st_trig_ev_ready),
-      .trig_st_floor(trig_st_floor),
-      .st_cfg_trig_busy(st_cfg_trig_busy),
-      .fmt_st_view_slot('0),
-      .st_fmt_view(st_fmt_view),
-      .st_mon_latency_valid(st_mon_latency_valid),
-      .st_mon_latency_ticks(st_mon_latency_ticks)
-  );
+  // Run the table without watermark, admission or lane views
+  assign tbase_st_local_time = tbase_local_time;
+  assign rtr_st_open_ready = 1'b1;
+  assign rtr_st_close_ready = 1'b1;
+  assign wm_st_close_valid = 1'b0;
+  assign wm_st_close_id = '0;
+  assign wm_st_dead_mask = '0;
+  assign adm_st_overload = 1'b0;
+  assign adm_st_force = 1'b0;
+  assign rtr_st_drop_busy = 1'b0;
+  assign rtr_st_drop_valid = 1'b0;
+  assign rtr_st_drop_time = '0;
+  assign fmt_st_view_slot = '0;
+
+  `include "bw_slice_table_instance.svh"
 
   initial begin
     clk = 1'b0;
