@@ -245,8 +245,6 @@ all of them.
   depth 3, but the induction step does not finish in 20 minutes. Rows 14
   and 16 use the two waivers without a full proof, with their reasons in
   the table.
-- `bw_slice_table.sv` has grown to about 900 lines with the watermark,
-  admission and triggered paths and should be split further.
 - `tb_buffer_mgr` waits a fixed 20 cycles for error events, and its
   splice-and-chase race case is hit only a few times per seed.
 - `tb_top_ecc` fails under Verilator (`make test SIM=verilator`): the hit
