@@ -411,7 +411,9 @@ Every hit of a good frame ends in exactly one of these counters of its link.
        because the hit was dropped while waiting for its slice's slot (see
        Admission control). Hits already placed in that slice move from
        PLACED to TRUNCATED when the slice is emitted, so until then they are
-       counted as placed.
+       counted as placed. A slice of a triggered epoch is never emitted as a
+       record, so its hits placed before it was truncated stay PLACED and
+       are sent in every event whose window holds them.
    * - PLACED
      - Otherwise. The hit appears in its slice's record (streaming mode) or
        in every event whose window holds it (triggered mode).
