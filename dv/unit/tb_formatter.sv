@@ -100,6 +100,12 @@ module tb_formatter;
   int event_pages_total;
   int event_cycles_total;
   int event_budget_total;
+  int walk_reads_total;
+  int walk_cycles_total;
+  int walk_reads[NumUplinks];
+  int walk_first_cycle[NumUplinks];
+  int walk_last_cycle[NumUplinks];
+  bit walk_measured[NumUplinks];
   int slot_wraps;
   slice_id_t next_slice_id;
   epoch_t current_epoch;
@@ -668,7 +674,9 @@ module tb_formatter;
         end
         source_record.lane = chosen;
         source_record.start_cycle = cycle;
-        lane_record[chosen] = source_record;
+        flush_walk_rate(chosen);
+        walk_measured[chosen] = measure_events && source_record.rec.is_event;
+        lane_record[chosen]   = source_record;
         uplink_expected[chosen].push_back(source_record);
         lane_busy[chosen] <= 1'b1;
       end
@@ -781,6 +789,16 @@ module tb_formatter;
     xoff_prev <= up_xoff;
   end
 
+  // Add up the page reads of the last event record on a lane
+  function automatic void flush_walk_rate(input int lane);
+    if (walk_measured[lane] && walk_reads[lane] > 0) begin
+      walk_reads_total += walk_reads[lane];
+      walk_cycles_total += walk_last_cycle[lane] - walk_first_cycle[lane] + 1;
+    end
+    walk_measured[lane] = 0;
+    walk_reads[lane] = 0;
+  endfunction
+
   // Buffer read ports: random ready, random latency, responses in order
   always @(posedge clk) begin
     rd_rsp_t response;
@@ -796,6 +814,15 @@ module tb_formatter;
         continue;
       end
       if (fmt_bm_req_valid[lane] && bm_fmt_req_ready[lane]) begin
+        // Count page reads from the first to the last of an event record
+        if (fmt_bm_req[lane].kind == RD_PAGE && lane_record[lane] != null &&
+            lane_record[lane].rec.is_event) begin
+          if (walk_reads[lane] == 0) begin
+            walk_first_cycle[lane] = cycle;
+          end
+          walk_last_cycle[lane] = cycle;
+          walk_reads[lane]++;
+        end
         response = serve_read(lane, fmt_bm_req[lane]);
         due = cycle + $urandom_range(latency_max, latency_min);
         if (due <= last_due[lane]) begin
@@ -957,6 +984,8 @@ module tb_formatter;
     event_pages_total = 0;
     event_cycles_total = 0;
     event_budget_total = 0;
+    walk_reads_total = 0;
+    walk_cycles_total = 0;
     slot_wraps = 0;
     foreach (event_slices_seen[index]) begin
       event_slices_seen[index] = 0;
@@ -1096,6 +1125,12 @@ module tb_formatter;
     checks++;
     $display("[%0d] event walk rate: %0d pages in %0d cycles, budget %0d cycles", cycle,
              event_pages_total, event_cycles_total, event_budget_total);
+    for (int lane = 0; lane < NumUplinks; lane++) begin
+      flush_walk_rate(lane);
+    end
+    $display("[%0d] event walk rate: %0d page reads in %0d walking cycles, %0.3f pages per cycle",
+             cycle, walk_reads_total, walk_cycles_total,
+             real'(walk_reads_total) / real'(walk_cycles_total > 0 ? walk_cycles_total : 1));
     if (event_pages_total == 0 || event_cycles_total > event_budget_total) begin
       fail("event walk slower than one page per chase");
     end
