@@ -37,8 +37,6 @@ module bw_formatter
     output trunc_count_t fmt_mon_trunc
 );
 
-  localparam int unsigned PageBufDepth = 4;
-  localparam int unsigned PageBufPtrW = 2;
   localparam int unsigned BufCountW = 3;
   localparam int unsigned ChainBufDepth = 4;
   localparam int unsigned BlockCountW = 8;
@@ -66,27 +64,19 @@ module bw_formatter
   logic pairs_fmt_valid;
   pair_t pairs_fmt_pair;
   logic pairs_fmt_done;
-  logic [BufCountW-1:0] page_reserved_q;
   logic [BufCountW-1:0] chain_reserved_q;
 
   // Responses
   logic rsp_page;
   logic rsp_chain;
-  page_tag_t rsp_tag;
-  logic rsp_past_window;
+  link_t rsp_link;
   logic rsp_data_bad;
 
-  // Page buffer
-  page_data_t page_data_q[PageBufDepth];
-  page_info_t page_info_q[PageBufDepth];
-  logic [PageBufPtrW-1:0] page_wr_ptr_q;
-  logic [PageBufPtrW-1:0] page_rd_ptr_q;
-  logic [BufCountW-1:0] page_count_q;
-  logic page_head_valid;
-  page_data_t page_head_data;
-  page_info_t page_head_info;
-  page_info_t rsp_page_info;
-  logic filter_fmt_page_pop;
+  // Pages in walk order
+  logic walk_filter_page_valid;
+  page_data_t walk_filter_page_data;
+  page_info_t walk_filter_page_info;
+  logic filter_walk_page_pop;
 
   // Filtered page
   logic filter_emit_page_valid;
@@ -98,6 +88,7 @@ module bw_formatter
   logic walk_fmt_page_valid;
   link_t walk_fmt_page_link;
   page_t walk_fmt_page;
+  logic walk_fmt_page_oldest;
   logic walk_fmt_chain_pop;
   link_t walk_fmt_chain_link;
   logic [ChainHitsW-1:0] walk_fmt_chain_hits;
@@ -149,13 +140,15 @@ module bw_formatter
       .pairs_fmt_done  (pairs_fmt_done)
   );
 
-  // Choose the next read, and pass a covered slice without a chain straight to the walker
+  // Choose the next read, and pass a covered slice without a chain straight to the walker. A
+  // descriptor read goes ahead of the pages of later chains, because the walker reads pages
+  // nearly every cycle and the chain buffer bounds how many descriptors can be ahead.
   assign req_slot_free = !fmt_bm_req_valid || bm_fmt_req_ready;
-  assign page_issue = walk_fmt_page_valid && req_slot_free &&
-      page_reserved_q != BufCountW'(PageBufDepth);
   assign pair_move = busy_q && pairs_fmt_valid && chain_reserved_q != BufCountW'(ChainBufDepth) &&
-      (!pairs_fmt_pair.has_chain || (!page_issue && req_slot_free));
+      (!pairs_fmt_pair.has_chain || (req_slot_free &&
+      !(walk_fmt_page_valid && walk_fmt_page_oldest)));
   assign chain_issue = pair_move && pairs_fmt_pair.has_chain;
+  assign page_issue = walk_fmt_page_valid && req_slot_free && !chain_issue;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -179,15 +172,7 @@ module bw_formatter
     end
   end
 
-  // Reserve buffer space for every read in flight
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      page_reserved_q <= '0;
-    end else if (page_issue != filter_fmt_page_pop) begin
-      page_reserved_q <= page_issue ? page_reserved_q + 1'b1 : page_reserved_q - 1'b1;
-    end
-  end
-
+  // Reserve a descriptor buffer entry for every chain read in flight
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chain_reserved_q <= '0;
@@ -200,87 +185,42 @@ module bw_formatter
   assign rsp_page = bm_fmt_rsp_valid && bm_fmt_rsp.kind == RD_PAGE;
   assign rsp_chain = bm_fmt_rsp_valid && bm_fmt_rsp.kind == RD_CHAIN;
 
-  // Stop an event walk at the first page that starts past the window
-  assign rsp_past_window = BoundW'(bm_fmt_rsp.desc.first_tick) >= rsp_tag.window.hi;
   assign rsp_data_bad = bm_fmt_rsp.data_uncorrectable != '0;
-
-  // Page buffer
-  assign rsp_page_info.data_bad = rsp_data_bad;
-  assign rsp_page_info.desc_bad = bm_fmt_rsp.desc_uncorrectable;
-  assign rsp_page_info.chain_end = bm_fmt_rsp.desc_uncorrectable || !bm_fmt_rsp.desc.next_valid ||
-      rsp_past_window;
-  assign rsp_page_info.chain_last = rsp_page_info.chain_end || !rsp_tag.expects_next;
-  assign rsp_page_info.hits = rsp_tag.hits;
-  assign rsp_page_info.window = rsp_tag.window;
-
-  always_ff @(posedge clk) begin
-    if (rsp_page) begin
-      page_data_q[page_wr_ptr_q] <= bm_fmt_rsp.data;
-      page_info_q[page_wr_ptr_q] <= rsp_page_info;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      page_wr_ptr_q <= '0;
-    end else if (rsp_page) begin
-      page_wr_ptr_q <= page_wr_ptr_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      page_rd_ptr_q <= '0;
-    end else if (filter_fmt_page_pop) begin
-      page_rd_ptr_q <= page_rd_ptr_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      page_count_q <= '0;
-    end else if (rsp_page != filter_fmt_page_pop) begin
-      page_count_q <= rsp_page ? page_count_q + 1'b1 : page_count_q - 1'b1;
-    end
-  end
-
-  assign page_head_valid = page_count_q != '0;
-  assign page_head_data  = page_data_q[page_rd_ptr_q];
-  assign page_head_info  = page_info_q[page_rd_ptr_q];
 
   // Walk the chains and queue their blocks
   bw_formatter_walk #(
-      .PageBufDepth (PageBufDepth),
       .ChainBufDepth(ChainBufDepth)
   ) u_walk (
-      .clk                        (clk),
-      .rst_n                      (rst_n),
-      .fmt_walk_truncated         (rec_truncated),
-      .fmt_walk_pairs_done        (pairs_fmt_done),
-      .fmt_walk_pair_push         (pair_move),
-      .fmt_walk_pair              (pairs_fmt_pair),
-      .walk_fmt_page_valid        (walk_fmt_page_valid),
-      .walk_fmt_page_link         (walk_fmt_page_link),
-      .walk_fmt_page              (walk_fmt_page),
-      .fmt_walk_page_issue        (page_issue),
-      .fmt_walk_rsp_page          (rsp_page),
-      .fmt_walk_rsp_chain_end     (rsp_page_info.chain_end),
-      .fmt_walk_rsp_next_page     (bm_fmt_rsp.desc.next_page),
-      .fmt_walk_rsp_chain         (rsp_chain),
-      .fmt_walk_rsp_chain_desc    (bm_fmt_rsp.chain),
-      .fmt_walk_rsp_desc_bad      (bm_fmt_rsp.desc_uncorrectable),
-      .fmt_walk_rsp_desc_corrected(bm_fmt_rsp.desc_corrected),
-      .walk_fmt_rsp_tag           (rsp_tag),
-      .walk_fmt_chain_pop         (walk_fmt_chain_pop),
-      .walk_fmt_chain_link        (walk_fmt_chain_link),
-      .walk_fmt_chain_hits        (walk_fmt_chain_hits),
-      .walk_fmt_chain_bad         (walk_fmt_chain_bad),
-      .walk_fmt_chain_corrected   (walk_fmt_chain_corrected),
-      .walk_fmt_chain_last        (walk_fmt_chain_last),
-      .walk_emit_block_valid      (walk_emit_block_valid),
-      .walk_emit_block            (walk_emit_block),
-      .emit_walk_block_pop        (emit_walk_block_pop),
-      .walk_emit_chains_taken     (walk_emit_chains_taken)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .fmt_walk_truncated      (rec_truncated),
+      .fmt_walk_is_event       (rec_q.is_event),
+      .fmt_walk_pairs_done     (pairs_fmt_done),
+      .fmt_walk_pair_push      (pair_move),
+      .fmt_walk_pair           (pairs_fmt_pair),
+      .walk_fmt_page_valid     (walk_fmt_page_valid),
+      .walk_fmt_page_link      (walk_fmt_page_link),
+      .walk_fmt_page           (walk_fmt_page),
+      .walk_fmt_page_oldest    (walk_fmt_page_oldest),
+      .fmt_walk_page_issue     (page_issue),
+      .fmt_walk_rsp_page       (rsp_page),
+      .fmt_walk_rsp_chain      (rsp_chain),
+      .fmt_walk_rsp            (bm_fmt_rsp),
+      .walk_fmt_rsp_link       (rsp_link),
+      .walk_fmt_chain_pop      (walk_fmt_chain_pop),
+      .walk_fmt_chain_link     (walk_fmt_chain_link),
+      .walk_fmt_chain_hits     (walk_fmt_chain_hits),
+      .walk_fmt_chain_bad      (walk_fmt_chain_bad),
+      .walk_fmt_chain_corrected(walk_fmt_chain_corrected),
+      .walk_fmt_chain_last     (walk_fmt_chain_last),
+      .walk_emit_block_valid   (walk_emit_block_valid),
+      .walk_emit_block         (walk_emit_block),
+      .emit_walk_block_pop     (emit_walk_block_pop),
+      .walk_filter_page_valid  (walk_filter_page_valid),
+      .walk_filter_page_data   (walk_filter_page_data),
+      .walk_filter_page_info   (walk_filter_page_info),
+      .filter_walk_page_pop    (filter_walk_page_pop),
+      .walk_emit_chains_taken  (walk_emit_chains_taken)
   );
 
   // Filter a whole page per cycle
@@ -288,10 +228,10 @@ module bw_formatter
       .clk                   (clk),
       .rst_n                 (rst_n),
       .fmt_filter_keep_all   (!rec_q.is_event),
-      .fmt_filter_page_valid (page_head_valid),
-      .fmt_filter_page_data  (page_head_data),
-      .fmt_filter_page_info  (page_head_info),
-      .filter_fmt_page_pop   (filter_fmt_page_pop),
+      .fmt_filter_page_valid (walk_filter_page_valid),
+      .fmt_filter_page_data  (walk_filter_page_data),
+      .fmt_filter_page_info  (walk_filter_page_info),
+      .filter_fmt_page_pop   (filter_walk_page_pop),
       .filter_emit_page_valid(filter_emit_page_valid),
       .filter_emit_page_data (filter_emit_page_data),
       .filter_emit_page_kept (filter_emit_page_kept),
@@ -358,14 +298,14 @@ module bw_formatter
         rec_ecc_fixed_q <= 1'b1;
       end
       if (rsp_page && bm_fmt_rsp.desc_uncorrectable) begin
-        rec_poison_q[rsp_tag.link] <= 1'b1;
+        rec_poison_q[rsp_link] <= 1'b1;
       end
       if (rsp_page && (bm_fmt_rsp.desc_uncorrectable || rsp_data_bad)) begin
-        rec_bad_links_q[rsp_tag.link] <= 1'b1;
+        rec_bad_links_q[rsp_link] <= 1'b1;
         rec_ecc_bad_q <= 1'b1;
       end
       if (rsp_page && (bm_fmt_rsp.desc_corrected || bm_fmt_rsp.data_corrected)) begin
-        rec_fixed_links_q[rsp_tag.link] <= 1'b1;
+        rec_fixed_links_q[rsp_link] <= 1'b1;
         rec_ecc_fixed_q <= 1'b1;
       end
     end

@@ -49,15 +49,19 @@ module bw_formatter_filter
   page_hits_t pack_kept;
 
   // Test every slot against the window and move its tick to the window start
+  assign keep_mask = fmt_filter_keep_all ? '1 : page_keep_mask(
+      fmt_filter_page_data,
+      fmt_filter_page_info.hits,
+      fmt_filter_page_info.window.lo,
+      fmt_filter_page_info.window.hi
+  );
+
   always_comb begin
     logic [ItemW-1:0] item;
     tick_t tick;
     for (int slot = 0; slot < HitsPerPage; slot++) begin
       item = fmt_filter_page_data[slot*ItemW+:ItemW];
       tick = item[TickLsb+:TickW];
-      keep_mask[slot] = fmt_filter_keep_all || (PageHitsW'(slot) < fmt_filter_page_info.hits &&
-          BoundW'(tick) >= fmt_filter_page_info.window.lo &&
-          BoundW'(tick) < fmt_filter_page_info.window.hi);
       keep_data[slot*ItemW+:ItemW] = {
         item[ItemW-1], tick - fmt_filter_page_info.window.rebase, item[TickLsb-1:0]
       };
@@ -89,7 +93,7 @@ module bw_formatter_filter
   assign kept_shifted = {keep_mask_q[HitsPerPage-2:0], 1'b0};
 
   always_comb begin
-    page_hits_t level_in[HitsPerPage];
+    page_hits_t level_in [HitsPerPage];
     page_hits_t level_out[HitsPerPage];
     for (int slot = 0; slot < HitsPerPage; slot++) begin
       level_in[slot] = PageHitsW'(kept_shifted[slot]);
@@ -117,8 +121,7 @@ module bw_formatter_filter
         end
       end
     end
-    pack_kept = kept_below[HitsPerPage-1] +
-        PageHitsW'(keep_mask_q[HitsPerPage-1]);
+    pack_kept = kept_below[HitsPerPage-1] + PageHitsW'(keep_mask_q[HitsPerPage-1]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -7,8 +7,13 @@ package bw_formatter_pkg;
   localparam int unsigned BoundW = TickW + 1;
   localparam int unsigned PageHitsW = $clog2(HitsPerPage + 1);
 
+  // Chains walked at once by a lane, enough to cover the read latency
+  localparam int unsigned WalkChases = 8;
+  localparam int unsigned ChaseW = $clog2(WalkChases);
+
   typedef logic [BoundW-1:0] bound_t;
   typedef logic [PageHitsW-1:0] page_hits_t;
+  typedef logic [ChaseW-1:0] chase_t;
 
   // Hits kept from one chain: lo <= tick < hi, each rewritten to tick - rebase
   typedef struct packed {
@@ -30,6 +35,7 @@ package bw_formatter_pkg;
 
   // Read tag, from page request to response
   typedef struct packed {
+    chase_t chase;
     logic expects_next;
     page_hits_t hits;
     link_t link;
@@ -54,5 +60,17 @@ package bw_formatter_pkg;
     logic has_pages;
     logic link_last;
   } block_job_t;
+
+  // Slots of a page whose hits lie inside the window
+  function automatic logic [HitsPerPage-1:0] page_keep_mask(
+      input page_data_t data, input page_hits_t hits, input bound_t lo, input bound_t hi);
+    tick_t tick;
+    logic [HitsPerPage-1:0] mask;
+    for (int slot = 0; slot < HitsPerPage; slot++) begin
+      tick = data[slot*HitWordW+PayloadW+:TickW];
+      mask[slot] = PageHitsW'(slot) < hits && BoundW'(tick) >= lo && BoundW'(tick) < hi;
+    end
+    return mask;
+  endfunction
 
 endpackage

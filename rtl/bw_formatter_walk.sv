@@ -4,16 +4,15 @@ module bw_formatter_walk
   import bw_pkg::*;
   import bw_formatter_pkg::*;
 #(
-    parameter int unsigned PageBufDepth = 4,
-    parameter int unsigned ChainBufDepth = 4,
-    localparam int unsigned TagCountW = $clog2(PageBufDepth + 1),
-    localparam int unsigned ChainCountW = $clog2(ChainBufDepth + 1)
+    parameter  int unsigned ChainBufDepth = 4,
+    localparam int unsigned ChainCountW   = $clog2(ChainBufDepth + 1)
 ) (
     input logic clk,
     input logic rst_n,
 
     // Record
     input logic fmt_walk_truncated,
+    input logic fmt_walk_is_event,
     input logic fmt_walk_pairs_done,
 
     // Chains in walk order, queued as their descriptor reads are issued
@@ -24,17 +23,14 @@ module bw_formatter_walk
     output logic  walk_fmt_page_valid,
     output link_t walk_fmt_page_link,
     output page_t walk_fmt_page,
+    output logic  walk_fmt_page_oldest,
     input  logic  fmt_walk_page_issue,
 
-    // Responses
+    // Responses, in request order
     input logic fmt_walk_rsp_page,
-    input logic fmt_walk_rsp_chain_end,
-    input page_t fmt_walk_rsp_next_page,
     input logic fmt_walk_rsp_chain,
-    input chain_desc_t fmt_walk_rsp_chain_desc,
-    input logic fmt_walk_rsp_desc_bad,
-    input logic fmt_walk_rsp_desc_corrected,
-    output page_tag_t walk_fmt_rsp_tag,
+    input rd_rsp_t fmt_walk_rsp,
+    output link_t walk_fmt_rsp_link,
 
     // Chain taken this cycle
     output logic walk_fmt_chain_pop,
@@ -44,6 +40,12 @@ module bw_formatter_walk
     output logic walk_fmt_chain_corrected,
     output logic walk_fmt_chain_last,
 
+    // Pages in walk order
+    output logic walk_filter_page_valid,
+    output page_data_t walk_filter_page_data,
+    output page_info_t walk_filter_page_info,
+    input logic filter_walk_page_pop,
+
     // Block jobs
     output logic walk_emit_block_valid,
     output block_job_t walk_emit_block,
@@ -51,14 +53,17 @@ module bw_formatter_walk
     output logic walk_emit_chains_taken
 );
 
-  localparam int unsigned BlockBufDepth = 2;
+  localparam int unsigned StoreDepth = 8;
+  localparam int unsigned StoreW = $clog2(StoreDepth);
+  localparam int unsigned StoreCountW = $clog2(StoreDepth + 1);
+  localparam int unsigned HeadReserve = 2;
+  localparam int unsigned TagDepth = WalkChases;
+  localparam int unsigned TagCountW = $clog2(TagDepth + 1);
+  localparam int unsigned BlockBufDepth = 16;
   localparam int unsigned BlockCountW = $clog2(BlockBufDepth + 1);
 
-  typedef enum logic [1:0] {
-    WALK_NEXT_CHAIN,
-    WALK_ISSUE,
-    WALK_CHASE
-  } walk_state_e;
+  typedef logic [StoreW-1:0] store_ptr_t;
+  typedef logic [StoreCountW-1:0] store_count_t;
 
   // Chain descriptor as returned, with its ECC verdict
   typedef struct packed {
@@ -67,13 +72,14 @@ module bw_formatter_walk
     chain_desc_t chain;
   } chain_entry_t;
 
-  // Chase tags
-  page_tag_t chase_tag_in;
-  page_tag_t chase_tag;
-  logic chase_tag_valid;
-  logic chase_tag_in_ready;
-  logic [TagCountW-1:0] chase_tag_count;
-  logic unused_buf_status;
+  // One chain being walked
+  typedef struct packed {
+    page_t page;
+    page_count_t pages_left;
+    logic [ChainHitsW-1:0] hits_left;
+    link_t link;
+    window_t window;
+  } chase_state_t;
 
   // Chains waiting for the walker
   logic pair_buf_valid;
@@ -88,63 +94,115 @@ module bw_formatter_walk
   logic chain_buf_in_ready;
   logic [ChainCountW-1:0] chain_buf_count;
 
-  // Walker
-  walk_state_e walk_state_q;
-  page_t walk_page_q;
-  page_count_t walk_pages_left_q;
-  logic [ChainHitsW-1:0] walk_hits_left_q;
-  link_t walk_link_q;
-  window_t walk_window_q;
-  logic walk_take_chain;
-  logic walk_chase_hit;
-  logic walk_wants_page;
-  page_t walk_next_page;
-  walk_state_e walk_after_issue;
-  logic walk_chain_bad;
-  logic [ChainHitsW-1:0] walk_chain_hits;
-  page_count_t walk_chain_pages;
+  // Chain take
+  logic take_chain;
+  logic take_bad;
+  logic take_walks;
+  logic [ChainHitsW-1:0] take_hits;
+  page_count_t take_pages;
+
+  // Chases, allocated in walk order around a ring
+  chase_state_t chase_q[WalkChases];
+  logic [WalkChases-1:0] chase_busy_q;
+  logic [WalkChases-1:0] chase_ready_q;
+  logic [WalkChases-1:0] chase_bad_q;
+  chase_t chase_head_q;
+  chase_t chase_tail_q;
+  chase_t chase_next;
+  logic [WalkChases-1:0] chase_parked;
+  logic [WalkChases-1:0] chase_eligible;
+  logic chase_alloc;
+  logic chase_retire;
+
+  // Read issue
+  logic pick_any;
+  chase_t pick_chase;
+  logic chase_bypass;
+  logic issue_any;
+  chase_t issue_chase;
+  chase_state_t issue_state;
+  page_tag_t issue_tag;
+
+  // Read tags
+  page_tag_t rsp_tag;
+  logic tag_valid;
+  logic tag_in_ready;
+  logic [TagCountW-1:0] tag_count;
+
+  // Response stage
+  logic rsp_past_window;
+  logic rsp_data_bad;
+  page_info_t rsp_info;
+  store_ptr_t rsp_slot;
+  logic [HitsPerPage-1:0] rsp_keep_mask;
+
+  // Skip stage
+  logic skip_valid_q;
+  chase_t skip_chase_q;
+  store_ptr_t skip_slot_q;
+  logic skip_keep_any_q;
+  logic skip_chain_last_q;
+  logic skip_data_bad_q;
+  logic skip_page;
+  logic skip_append;
+
+  // Page store, one list per chase
+  page_data_t store_data_q[StoreDepth];
+  page_info_t store_info_q[StoreDepth];
+  store_ptr_t store_next_q[StoreDepth];
+  logic [StoreDepth-1:0] store_carry_bad_q;
+  logic [StoreDepth-1:0] store_free_q;
+  store_count_t store_reserved_q;
+  store_ptr_t list_head_q[WalkChases];
+  store_ptr_t list_tail_q[WalkChases];
+  store_count_t list_count_q[WalkChases];
+  logic head_room;
+  logic other_room;
+
+  // Output stage
+  logic drain;
+  store_ptr_t drain_slot;
+  page_info_t drain_info;
+  logic out_valid_q;
+  page_data_t out_data_q;
+  page_info_t out_info_q;
 
   // Block jobs
   block_job_t block_buf_in;
   logic block_buf_push;
   logic block_buf_in_ready;
   logic [BlockCountW-1:0] block_buf_count;
+  logic unused_buf_status;
 
-  // Mark the page reads whose next pointer the walker waits for
-  assign chase_tag_in.expects_next = walk_pages_left_q != page_count_t'(1);
-  assign chase_tag_in.hits = (walk_hits_left_q > ChainHitsW'(HitsPerPage)) ?
-      page_hits_t'(HitsPerPage) : page_hits_t'(walk_hits_left_q);
-  assign chase_tag_in.link = walk_link_q;
-  assign chase_tag_in.window = walk_window_q;
+  // Lowest set bit of a free mask
+  function automatic store_ptr_t lowest_free(input logic [StoreDepth-1:0] mask);
+    store_ptr_t index;
+    index = '0;
+    for (int slot = StoreDepth - 1; slot >= 0; slot--) begin
+      if (mask[slot]) begin
+        index = store_ptr_t'(slot);
+      end
+    end
+    return index;
+  endfunction
 
-  bw_fifo #(
-      .WIDTH($bits(page_tag_t)),
-      .DEPTH(PageBufDepth)
-  ) u_chase_tags (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(fmt_walk_page_issue),
-      .in_ready(chase_tag_in_ready),
-      .in_data(chase_tag_in),
-      .out_valid(chase_tag_valid),
-      .out_ready(fmt_walk_rsp_page),
-      .out_data(chase_tag),
-      .count(chase_tag_count)
-  );
-
-  assign walk_fmt_rsp_tag = chase_tag;
-
-  // The reservation counters of the lane already guarantee room in every buffer
+  // The tag, pair and chain reservations of the lane guarantee room in these buffers
   assign unused_buf_status = ^{
-    chase_tag_valid,
-    chase_tag_in_ready,
-    chase_tag_count,
+    tag_valid,
+    tag_in_ready,
+    tag_count,
     pair_buf_in_ready,
     pair_buf_count,
     pair_buf_out.slot,
     chain_buf_in_ready,
     chain_buf_count,
-    block_buf_count
+    block_buf_count,
+    fmt_walk_rsp.kind,
+    fmt_walk_rsp.chain.tail,
+    fmt_walk_rsp.chain.pages,
+    fmt_walk_rsp.desc.hit_count,
+    fmt_walk_rsp.desc.spare,
+    fmt_walk_rsp.data_corrected
   };
 
   // Chains in the order their descriptors return
@@ -158,15 +216,14 @@ module bw_formatter_walk
       .in_ready(pair_buf_in_ready),
       .in_data(fmt_walk_pair),
       .out_valid(pair_buf_valid),
-      .out_ready(walk_take_chain),
+      .out_ready(take_chain),
       .out_data(pair_buf_out),
       .count(pair_buf_count)
   );
 
-  // Chain descriptor buffer
-  assign chain_buf_in.desc_bad = fmt_walk_rsp_desc_bad;
-  assign chain_buf_in.desc_corrected = fmt_walk_rsp_desc_corrected;
-  assign chain_buf_in.chain = fmt_walk_rsp_chain_desc;
+  assign chain_buf_in.desc_bad = fmt_walk_rsp.desc_uncorrectable;
+  assign chain_buf_in.desc_corrected = fmt_walk_rsp.desc_corrected;
+  assign chain_buf_in.chain = fmt_walk_rsp.chain;
 
   bw_fifo #(
       .WIDTH($bits(chain_entry_t)),
@@ -178,100 +235,329 @@ module bw_formatter_walk
       .in_ready(chain_buf_in_ready),
       .in_data(chain_buf_in),
       .out_valid(chain_buf_valid),
-      .out_ready(walk_take_chain && pair_buf_out.has_chain),
+      .out_ready(take_chain && pair_buf_out.has_chain),
       .out_data(chain_buf_out),
       .count(chain_buf_count)
   );
 
-  // Take the next chain, and its descriptor when it has one
-  assign walk_take_chain = walk_state_q == WALK_NEXT_CHAIN && pair_buf_valid &&
-      (!pair_buf_out.has_chain || chain_buf_valid) && (fmt_walk_truncated || block_buf_in_ready);
-  assign walk_chain_bad = pair_buf_out.has_chain && chain_buf_out.desc_bad;
-  assign walk_chain_hits = (!pair_buf_out.has_chain || walk_chain_bad) ? '0 :
-      chain_buf_out.chain.hits;
+  // Take the next chain with its descriptor, and give it a chase when it has pages to read
+  assign take_bad = pair_buf_out.has_chain && chain_buf_out.desc_bad;
+  assign take_hits = (!pair_buf_out.has_chain || take_bad) ? '0 : chain_buf_out.chain.hits;
+  assign take_walks = !fmt_walk_truncated && take_hits != '0;
+  assign take_chain = pair_buf_valid && (!pair_buf_out.has_chain || chain_buf_valid) &&
+      (fmt_walk_truncated || block_buf_in_ready) && (!take_walks || !chase_busy_q[chase_tail_q]);
+  assign chase_alloc = take_chain && take_walks;
 
   // Pages follow from the hit count, every page but the last being full
-  assign walk_chain_pages = page_count_t'((17'(walk_chain_hits) + 17'd15) >> 4);
+  assign take_pages = page_count_t'((17'(take_hits) + 17'd15) >> 4);
 
-  // Walk one chain at a time, issuing the next read straight from the response when possible
-  assign walk_chase_hit = walk_state_q == WALK_CHASE && fmt_walk_rsp_page && chase_tag.expects_next;
-  assign walk_wants_page = walk_state_q == WALK_ISSUE ||
-      (walk_chase_hit && !fmt_walk_rsp_chain_end);
-  assign walk_next_page = (walk_state_q == WALK_ISSUE) ? walk_page_q : fmt_walk_rsp_next_page;
-  assign walk_after_issue = (walk_pages_left_q == page_count_t'(1)) ? WALK_NEXT_CHAIN : WALK_CHASE;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_state_q <= WALK_NEXT_CHAIN;
-    end else begin
-      unique case (walk_state_q)
-        WALK_NEXT_CHAIN: begin
-          if (walk_take_chain && !fmt_walk_truncated && walk_chain_hits != '0) begin
-            walk_state_q <= WALK_ISSUE;
-          end
-        end
-        WALK_ISSUE: begin
-          if (fmt_walk_page_issue) begin
-            walk_state_q <= walk_after_issue;
-          end
-        end
-        WALK_CHASE: begin
-          if (walk_chase_hit) begin
-            if (fmt_walk_rsp_chain_end) begin
-              walk_state_q <= WALK_NEXT_CHAIN;
-            end else if (fmt_walk_page_issue) begin
-              walk_state_q <= walk_after_issue;
-            end else begin
-              walk_state_q <= WALK_ISSUE;
-            end
-          end
-        end
-        default: walk_state_q <= WALK_NEXT_CHAIN;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_page_q <= '0;
-      walk_pages_left_q <= '0;
-      walk_hits_left_q <= '0;
-      walk_link_q <= '0;
-      walk_window_q <= '0;
-    end else if (walk_take_chain) begin
-      walk_page_q <= chain_buf_out.chain.head;
-      walk_pages_left_q <= walk_chain_pages;
-      walk_hits_left_q <= walk_chain_hits;
-      walk_link_q <= pair_buf_out.link;
-      walk_window_q <= pair_buf_out.window;
-    end else begin
-      if (fmt_walk_page_issue) begin
-        walk_pages_left_q <= walk_pages_left_q - 1'b1;
-        walk_hits_left_q  <= walk_hits_left_q - ChainHitsW'(chase_tag_in.hits);
-      end
-      if (walk_chase_hit) begin
-        walk_page_q <= fmt_walk_rsp_next_page;
-      end
-    end
-  end
-
-  assign walk_fmt_page_valid = walk_wants_page;
-  assign walk_fmt_page_link = walk_link_q;
-  assign walk_fmt_page = walk_next_page;
-
-  assign walk_fmt_chain_pop = walk_take_chain;
+  assign walk_fmt_chain_pop = take_chain;
   assign walk_fmt_chain_link = pair_buf_out.link;
-  assign walk_fmt_chain_hits = walk_chain_hits;
-  assign walk_fmt_chain_bad = walk_chain_bad;
+  assign walk_fmt_chain_hits = take_hits;
+  assign walk_fmt_chain_bad = take_bad;
   assign walk_fmt_chain_corrected = pair_buf_out.has_chain && chain_buf_out.desc_corrected;
   assign walk_fmt_chain_last = pair_buf_out.link_last;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chase_tail_q <= '0;
+    end else if (chase_alloc) begin
+      chase_tail_q <= chase_tail_q + 1'b1;
+    end
+  end
+
+  // Keep room for the oldest chain. The next chain reads on so its pages are ready when the
+  // oldest one ends, and every later chain stops at its first stored page.
+  assign head_room  = store_reserved_q < store_count_t'(StoreDepth);
+  assign other_room = store_reserved_q < store_count_t'(StoreDepth - HeadReserve);
+  assign chase_next = chase_head_q + 1'b1;
+
+  always_comb begin
+    for (int chase = 0; chase < WalkChases; chase++) begin
+      chase_parked[chase] = chase_t'(chase) != chase_next && (list_count_q[chase] != '0 ||
+          (skip_valid_q && skip_chase_q == chase_t'(chase) && !skip_page));
+      chase_eligible[chase] = chase_busy_q[chase] && chase_ready_q[chase] &&
+          ((chase_t'(chase) == chase_head_q) ? head_room : (!chase_parked[chase] && other_room));
+    end
+  end
+
+  // Read for the oldest chain that can go
+  always_comb begin
+    chase_t chase;
+    pick_any   = 1'b0;
+    pick_chase = chase_head_q;
+    for (int offset = WalkChases - 1; offset >= 0; offset--) begin
+      chase = chase_head_q + chase_t'(offset);
+      if (chase_eligible[chase]) begin
+        pick_any   = 1'b1;
+        pick_chase = chase;
+      end
+    end
+  end
+
+  // Read the oldest chain's next page straight from the response, because that chain alone
+  // sets the pace of a slice record
+  assign chase_bypass = fmt_walk_rsp_page && rsp_tag.chase == chase_head_q &&
+      !rsp_info.chain_last && head_room;
+  assign issue_any = chase_bypass || pick_any;
+  assign issue_chase = chase_bypass ? chase_head_q : pick_chase;
+
+  assign issue_state = chase_q[issue_chase];
+  assign issue_tag.chase = issue_chase;
+  assign issue_tag.expects_next = issue_state.pages_left != page_count_t'(1);
+  assign issue_tag.hits = (issue_state.hits_left > ChainHitsW'(HitsPerPage)) ?
+      page_hits_t'(HitsPerPage) : page_hits_t'(issue_state.hits_left);
+  assign issue_tag.link = issue_state.link;
+  assign issue_tag.window = issue_state.window;
+
+  assign walk_fmt_page_valid = issue_any;
+  assign walk_fmt_page_link = issue_state.link;
+  assign walk_fmt_page_oldest = issue_chase == chase_head_q;
+  assign walk_fmt_page = chase_bypass ? fmt_walk_rsp.desc.next_page : issue_state.page;
+
+  bw_fifo #(
+      .WIDTH($bits(page_tag_t)),
+      .DEPTH(TagDepth)
+  ) u_tags (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(fmt_walk_page_issue),
+      .in_ready(tag_in_ready),
+      .in_data(issue_tag),
+      .out_valid(tag_valid),
+      .out_ready(fmt_walk_rsp_page),
+      .out_data(rsp_tag),
+      .count(tag_count)
+  );
+
+  assign walk_fmt_rsp_link = rsp_tag.link;
+
+  // Stop an event walk at the first page that starts past the window
+  assign rsp_past_window = BoundW'(fmt_walk_rsp.desc.first_tick) >= rsp_tag.window.hi;
+  assign rsp_data_bad = fmt_walk_rsp.data_uncorrectable != '0;
+
+  assign rsp_info.data_bad = rsp_data_bad;
+  assign rsp_info.desc_bad = fmt_walk_rsp.desc_uncorrectable;
+  assign rsp_info.chain_end = fmt_walk_rsp.desc_uncorrectable || !fmt_walk_rsp.desc.next_valid ||
+      rsp_past_window;
+  assign rsp_info.chain_last = rsp_info.chain_end || !rsp_tag.expects_next;
+  assign rsp_info.hits = rsp_tag.hits;
+  assign rsp_info.window = rsp_tag.window;
+
+  assign rsp_slot = lowest_free(store_free_q);
+  assign rsp_keep_mask = page_keep_mask(
+      fmt_walk_rsp.data, rsp_tag.hits, rsp_tag.window.lo, rsp_tag.window.hi
+  );
+
+  // Chase state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chase_busy_q  <= '0;
+      chase_ready_q <= '0;
+    end else begin
+      if (chase_alloc) begin
+        chase_busy_q[chase_tail_q]  <= 1'b1;
+        chase_ready_q[chase_tail_q] <= 1'b1;
+      end
+      if (chase_retire) begin
+        chase_busy_q[chase_head_q] <= 1'b0;
+      end
+      if (fmt_walk_rsp_page && !rsp_info.chain_last) begin
+        chase_ready_q[rsp_tag.chase] <= 1'b1;
+      end
+      if (fmt_walk_page_issue) begin
+        chase_ready_q[issue_chase] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int chase = 0; chase < WalkChases; chase++) begin
+        chase_q[chase] <= '0;
+      end
+    end else begin
+      for (int chase = 0; chase < WalkChases; chase++) begin
+        if (chase_alloc && chase_tail_q == chase_t'(chase)) begin
+          chase_q[chase].page <= chain_buf_out.chain.head;
+          chase_q[chase].pages_left <= take_pages;
+          chase_q[chase].hits_left <= take_hits;
+          chase_q[chase].link <= pair_buf_out.link;
+          chase_q[chase].window <= pair_buf_out.window;
+        end else begin
+          if (fmt_walk_page_issue && issue_chase == chase_t'(chase)) begin
+            chase_q[chase].pages_left <= chase_q[chase].pages_left - 1'b1;
+            chase_q[chase].hits_left  <= chase_q[chase].hits_left - ChainHitsW'(issue_tag.hits);
+          end
+          if (fmt_walk_rsp_page && rsp_tag.chase == chase_t'(chase)) begin
+            chase_q[chase].page <= fmt_walk_rsp.desc.next_page;
+          end
+        end
+      end
+    end
+  end
+
+  // Write every page into a free slot, and test in the next cycle whether the filter keeps any
+  // of its hits
+  always_ff @(posedge clk) begin
+    if (fmt_walk_rsp_page) begin
+      store_data_q[rsp_slot] <= fmt_walk_rsp.data;
+      store_info_q[rsp_slot] <= rsp_info;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skip_valid_q <= 1'b0;
+    end else begin
+      skip_valid_q <= fmt_walk_rsp_page;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skip_chase_q <= '0;
+      skip_slot_q <= '0;
+      skip_keep_any_q <= 1'b0;
+      skip_chain_last_q <= 1'b0;
+      skip_data_bad_q <= 1'b0;
+    end else if (fmt_walk_rsp_page) begin
+      skip_chase_q <= rsp_tag.chase;
+      skip_slot_q <= rsp_slot;
+      skip_keep_any_q <= rsp_keep_mask != '0;
+      skip_chain_last_q <= rsp_info.chain_last;
+      skip_data_bad_q <= rsp_data_bad;
+    end
+  end
+
+  // Drop an event page that keeps no hit and is not the last of its walk. Its uncorrectable
+  // data flag moves to the chain's next stored page, so the link block still reports it.
+  assign skip_page   = skip_valid_q && fmt_walk_is_event && !skip_keep_any_q && !skip_chain_last_q;
+  assign skip_append = skip_valid_q && !skip_page;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chase_bad_q <= '0;
+      store_carry_bad_q <= '0;
+    end else begin
+      if (chase_alloc) begin
+        chase_bad_q[chase_tail_q] <= 1'b0;
+      end
+      if (skip_page && skip_data_bad_q) begin
+        chase_bad_q[skip_chase_q] <= 1'b1;
+      end
+      if (skip_append) begin
+        chase_bad_q[skip_chase_q] <= 1'b0;
+        store_carry_bad_q[skip_slot_q] <= chase_bad_q[skip_chase_q];
+      end
+    end
+  end
+
+  // Count slots held by reads in flight and by stored pages
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_reserved_q <= '0;
+    end else if (fmt_walk_page_issue || skip_page || drain) begin
+      store_reserved_q <= store_reserved_q + store_count_t'(fmt_walk_page_issue) -
+          store_count_t'(skip_page) - store_count_t'(drain);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_free_q <= '1;
+    end else begin
+      if (fmt_walk_rsp_page) begin
+        store_free_q[rsp_slot] <= 1'b0;
+      end
+      if (skip_page) begin
+        store_free_q[skip_slot_q] <= 1'b1;
+      end
+      if (drain) begin
+        store_free_q[drain_slot] <= 1'b1;
+      end
+    end
+  end
+
+  // Link kept pages behind their chain, and unlink the oldest chain's first page
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int chase = 0; chase < WalkChases; chase++) begin
+        list_head_q[chase]  <= '0;
+        list_tail_q[chase]  <= '0;
+        list_count_q[chase] <= '0;
+      end
+    end else begin
+      for (int chase = 0; chase < WalkChases; chase++) begin
+        logic append;
+        logic unlink;
+        append = skip_append && skip_chase_q == chase_t'(chase);
+        unlink = drain && chase_head_q == chase_t'(chase);
+        if (append && (list_count_q[chase] == '0 ||
+                       (unlink && list_count_q[chase] == store_count_t'(1)))) begin
+          list_head_q[chase] <= skip_slot_q;
+        end else if (unlink) begin
+          list_head_q[chase] <= store_next_q[list_head_q[chase]];
+        end
+        if (append) begin
+          list_tail_q[chase] <= skip_slot_q;
+        end
+        if (append != unlink) begin
+          list_count_q[chase] <= append ? list_count_q[chase] + 1'b1 : list_count_q[chase] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (skip_append && list_count_q[skip_chase_q] != '0) begin
+      store_next_q[list_tail_q[skip_chase_q]] <= skip_slot_q;
+    end
+  end
+
+  // Move the oldest chain's pages to the filter, and free its chase after the last one
+  assign drain_slot = list_head_q[chase_head_q];
+  assign drain = list_count_q[chase_head_q] != '0 && (!out_valid_q || filter_walk_page_pop);
+  assign chase_retire = drain && drain_info.chain_last;
+
+  always_comb begin
+    drain_info = store_info_q[drain_slot];
+    drain_info.data_bad = drain_info.data_bad || store_carry_bad_q[drain_slot];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chase_head_q <= '0;
+    end else if (chase_retire) begin
+      chase_head_q <= chase_head_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else if (drain || filter_walk_page_pop) begin
+      out_valid_q <= drain;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (drain) begin
+      out_data_q <= store_data_q[drain_slot];
+      out_info_q <= drain_info;
+    end
+  end
+
+  assign walk_filter_page_valid = out_valid_q;
+  assign walk_filter_page_data = out_data_q;
+  assign walk_filter_page_info = out_info_q;
+
   // Queue one block job per chain
-  assign block_buf_push = walk_take_chain && !fmt_walk_truncated;
+  assign block_buf_push = take_chain && !fmt_walk_truncated;
   assign block_buf_in.link = pair_buf_out.link;
-  assign block_buf_in.hits = walk_chain_hits;
-  assign block_buf_in.desc_bad = walk_chain_bad;
-  assign block_buf_in.has_pages = walk_chain_hits != '0;
+  assign block_buf_in.hits = take_hits;
+  assign block_buf_in.desc_bad = take_bad;
+  assign block_buf_in.has_pages = take_hits != '0;
   assign block_buf_in.link_last = pair_buf_out.link_last;
 
   bw_fifo #(

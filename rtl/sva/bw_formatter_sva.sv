@@ -2,6 +2,7 @@
 
 module bw_formatter_sva
   import bw_pkg::*;
+  import bw_formatter_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -17,13 +18,37 @@ module bw_formatter_sva
     input logic fmt_us_tlast,
     input logic us_fmt_tready,
     input logic fmt_st_done_valid,
-    input logic [2:0] page_count_q,
-    input logic [2:0] page_reserved_q,
     input logic [2:0] chain_reserved_q,
     input logic page_issue,
-    input logic chase_tag_valid,
-    input logic chase_tag_in_ready,
-    input logic [2:0] chase_tag_count,
+    input logic tag_valid,
+    input logic tag_in_ready,
+    input logic [3:0] tag_count,
+    input page_tag_t rsp_tag,
+    input logic [WalkChases-1:0] chase_busy_q,
+    input logic [WalkChases-1:0] chase_ready_q,
+    input chase_t chase_head_q,
+    input chase_t chase_tail_q,
+    input logic chase_alloc,
+    input logic chase_retire,
+    input chase_t issue_chase,
+    input logic chase_bypass,
+    input logic [WalkChases-1:0] chase_parked,
+    input logic [3:0] store_reserved_q,
+    input logic [7:0] store_free_q,
+    input logic [2:0] rsp_slot,
+    input logic skip_valid_q,
+    input chase_t skip_chase_q,
+    input logic skip_page,
+    input logic skip_chain_last_q,
+    input logic skip_keep_any_q,
+    input logic walk_is_event,
+    input logic [WalkChases-1:0][3:0] list_count,
+    input logic drain,
+    input logic drain_chain_last,
+    input logic walk_page_valid,
+    input page_data_t walk_page_data,
+    input page_info_t walk_page_info,
+    input logic walk_page_pop,
     input logic chain_buf_in_ready,
     input logic [2:0] pair_buf_count,
     input logic pair_move,
@@ -35,16 +60,66 @@ module bw_formatter_sva
     input logic event_page_spent,
     input logic emit_page_pop,
     input logic [2:0] chain_buf_count,
-    input logic [1:0] block_buf_count
+    input logic [4:0] block_buf_count
 );
 
-  localparam int unsigned PageBufDepth = 4;
+  localparam int unsigned StoreDepth = 8;
+  localparam int unsigned HeadReserve = 2;
   localparam int unsigned ChainBufDepth = 4;
+  localparam int unsigned BlockBufDepth = 16;
 
   logic [7:0] reads_in_flight_q;
   logic req_fire;
+  logic [3:0] stored_pages;
+  logic [3:0] slots_taken;
+  logic [WalkChases-1:0] chase_in_flight_q;
+  logic [7:0] chase_order_q[WalkChases];
+  logic [7:0] alloc_order_q;
+  logic [7:0] drain_order_q;
 
   assign req_fire = fmt_bm_req_valid && bm_fmt_req_ready;
+
+  // Count the pages each chase holds in the store, and the slots in use
+  always_comb begin
+    stored_pages = '0;
+    for (int chase = 0; chase < WalkChases; chase++) begin
+      stored_pages = stored_pages + list_count[chase];
+    end
+    slots_taken = 4'(StoreDepth - $countones(store_free_q));
+  end
+
+  // Mark the chases with a page read in flight
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chase_in_flight_q <= '0;
+    end else begin
+      if (bm_fmt_rsp_valid && bm_fmt_rsp_kind == RD_PAGE) begin
+        chase_in_flight_q[rsp_tag.chase] <= 1'b0;
+      end
+      if (page_issue) begin
+        chase_in_flight_q[issue_chase] <= 1'b1;
+      end
+    end
+  end
+
+  // Number chains as they get a chase, and as their last page leaves the store
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_order_q <= '0;
+      drain_order_q <= '0;
+      for (int chase = 0; chase < WalkChases; chase++) begin
+        chase_order_q[chase] <= '0;
+      end
+    end else begin
+      if (chase_alloc) begin
+        chase_order_q[chase_tail_q] <= alloc_order_q;
+        alloc_order_q <= alloc_order_q + 1'b1;
+      end
+      if (chase_retire) begin
+        drain_order_q <= drain_order_q + 1'b1;
+      end
+    end
+  end
 
   // Count reads between request and response
   always_ff @(posedge clk or negedge rst_n) begin
@@ -64,18 +139,88 @@ module bw_formatter_sva
   else bw_sva_pkg::fail($sformatf("%m"));
 
   a_rsp_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      bm_fmt_rsp_valid |-> reads_in_flight_q != '0)
+  assert property (@(posedge clk) disable iff (!rst_n) bm_fmt_rsp_valid |-> reads_in_flight_q != '0)
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  // Page store
   a_page_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bm_fmt_rsp_valid && bm_fmt_rsp_kind == RD_PAGE |-> page_count_q < 3'(PageBufDepth))
+      bm_fmt_rsp_valid && bm_fmt_rsp_kind == RD_PAGE |-> store_free_q[rsp_slot])
   else bw_sva_pkg::fail($sformatf("%m"));
 
-  a_page_reserve :
+  a_store_reserve :
   assert property (@(posedge clk) disable iff (!rst_n)
-      page_reserved_q <= 3'(PageBufDepth) && page_count_q <= page_reserved_q)
+      store_reserved_q <= 4'(StoreDepth) && slots_taken <= store_reserved_q)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_store_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slots_taken == stored_pages + 4'(skip_valid_q))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_store_reads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_reserved_q == stored_pages + 4'(skip_valid_q) + 4'(tag_count))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // A later chain only reads while it holds no page, and within the slots left to the oldest
+  a_later_chain_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      page_issue && issue_chase != chase_head_q |->
+      !chase_parked[issue_chase] && store_reserved_q < 4'(StoreDepth - HeadReserve))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // One page read in flight per chase, and only for a chase in use
+  a_chase_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      page_issue |-> chase_busy_q[issue_chase] && (chase_bypass ?
+      issue_chase == chase_head_q && chase_in_flight_q[issue_chase] &&
+      rsp_tag.chase == issue_chase && bm_fmt_rsp_valid && bm_fmt_rsp_kind == RD_PAGE :
+      chase_ready_q[issue_chase] && !chase_in_flight_q[issue_chase]))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_chase_rsp_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bm_fmt_rsp_valid && bm_fmt_rsp_kind == RD_PAGE |->
+      chase_busy_q[rsp_tag.chase] && chase_in_flight_q[rsp_tag.chase])
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_chase_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) chase_alloc |-> !chase_busy_q[chase_tail_q])
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // Only a page that keeps no hit and is not the last of its walk is dropped
+  a_skip_event_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skip_page |-> walk_is_event && !skip_chain_last_q && !skip_keep_any_q)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // Pages leave in chain order, the oldest chain's pages first
+  a_drain_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain |-> chase_busy_q[chase_head_q] && chase_order_q[chase_head_q] == drain_order_q)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_retire_last_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chase_retire |-> drain && drain_chain_last && list_count[chase_head_q] == 4'd1 &&
+      !chase_ready_q[chase_head_q] && !chase_in_flight_q[chase_head_q] &&
+      !(skip_valid_q && skip_chase_q == chase_head_q && !skip_page))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // Page handshake to the filter
+  a_walk_page_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_page_valid && !walk_page_pop |=>
+      walk_page_valid && $stable(
+      walk_page_data
+  ) && $stable(
+      walk_page_info
+  ))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_walk_page_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_page_pop |-> walk_page_valid)
   else bw_sva_pkg::fail($sformatf("%m"));
 
   a_chain_reserve :
@@ -100,21 +245,16 @@ module bw_formatter_sva
   else bw_sva_pkg::fail($sformatf("%m"));
 
   a_block_count :
-  assert property (@(posedge clk) disable iff (!rst_n) block_buf_count <= 2'd2)
+  assert property (@(posedge clk) disable iff (!rst_n) block_buf_count <= 5'(BlockBufDepth))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   a_tag_room :
-  assert property (@(posedge clk) disable iff (!rst_n) page_issue |-> chase_tag_in_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) page_issue |-> tag_in_ready)
   else bw_sva_pkg::fail($sformatf("%m"));
 
   a_tag_per_page :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bm_fmt_rsp_valid && bm_fmt_rsp_kind == RD_PAGE |-> chase_tag_valid)
-  else bw_sva_pkg::fail($sformatf("%m"));
-
-  a_tag_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      chase_tag_count + page_count_q == page_reserved_q)
+      bm_fmt_rsp_valid && bm_fmt_rsp_kind == RD_PAGE |-> tag_valid)
   else bw_sva_pkg::fail($sformatf("%m"));
 
   a_idle_no_reads :
@@ -124,7 +264,8 @@ module bw_formatter_sva
 
   a_idle_no_pages :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fmt_us_idle |-> !keep_valid && !pack_valid && page_count_q == '0 && !pair_move)
+      fmt_us_idle |-> !keep_valid && !pack_valid && !walk_page_valid && stored_pages == '0 &&
+      store_reserved_q == '0 && chase_busy_q == '0 && !pair_move)
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // A filtered page with nothing left to send never holds the lane for a second cycle
@@ -186,13 +327,46 @@ bind bw_formatter bw_formatter_sva u_formatter_sva (
     .fmt_us_tlast(fmt_us_tlast),
     .us_fmt_tready(us_fmt_tready),
     .fmt_st_done_valid(fmt_st_done_valid),
-    .page_count_q(page_count_q),
-    .page_reserved_q(page_reserved_q),
     .chain_reserved_q(chain_reserved_q),
     .page_issue(page_issue),
-    .chase_tag_valid(u_walk.chase_tag_valid),
-    .chase_tag_in_ready(u_walk.chase_tag_in_ready),
-    .chase_tag_count(u_walk.chase_tag_count),
+    .tag_valid(u_walk.tag_valid),
+    .tag_in_ready(u_walk.tag_in_ready),
+    .tag_count(u_walk.tag_count),
+    .rsp_tag(u_walk.rsp_tag),
+    .chase_busy_q(u_walk.chase_busy_q),
+    .chase_ready_q(u_walk.chase_ready_q),
+    .chase_head_q(u_walk.chase_head_q),
+    .chase_tail_q(u_walk.chase_tail_q),
+    .chase_alloc(u_walk.chase_alloc),
+    .chase_retire(u_walk.chase_retire),
+    .issue_chase(u_walk.issue_chase),
+    .chase_bypass(u_walk.chase_bypass),
+    .chase_parked(u_walk.chase_parked),
+    .store_reserved_q(u_walk.store_reserved_q),
+    .store_free_q(u_walk.store_free_q),
+    .rsp_slot(u_walk.rsp_slot),
+    .skip_valid_q(u_walk.skip_valid_q),
+    .skip_chase_q(u_walk.skip_chase_q),
+    .skip_page(u_walk.skip_page),
+    .skip_chain_last_q(u_walk.skip_chain_last_q),
+    .skip_keep_any_q(u_walk.skip_keep_any_q),
+    .walk_is_event(u_walk.fmt_walk_is_event),
+    .list_count({
+      u_walk.list_count_q[7],
+      u_walk.list_count_q[6],
+      u_walk.list_count_q[5],
+      u_walk.list_count_q[4],
+      u_walk.list_count_q[3],
+      u_walk.list_count_q[2],
+      u_walk.list_count_q[1],
+      u_walk.list_count_q[0]
+    }),
+    .drain(u_walk.drain),
+    .drain_chain_last(u_walk.drain_info.chain_last),
+    .walk_page_valid(walk_filter_page_valid),
+    .walk_page_data(walk_filter_page_data),
+    .walk_page_info(walk_filter_page_info),
+    .walk_page_pop(filter_walk_page_pop),
     .chain_buf_in_ready(u_walk.chain_buf_in_ready),
     .pair_buf_count(u_walk.pair_buf_count),
     .pair_move(pair_move),
