@@ -66,6 +66,7 @@ module tb_formatter;
   int streaming_view_percent;
   int edge_hit_percent;
   int event_ticks_max;
+  int event_window_max;
   int hits_max;
   int hits_min;
   int links_max;
@@ -101,6 +102,7 @@ module tb_formatter;
   int event_cycles_total;
   int event_budget_total;
   int walk_reads_total;
+  int event_beats_total;
   int walk_cycles_total;
   int walk_reads[NumUplinks];
   int walk_first_cycle[NumUplinks];
@@ -293,7 +295,11 @@ module tb_formatter;
     end
     if (slices == 1) begin
       first_offset = $urandom_range(int'(record.views[0].ticks) - 1, 0);
-      length = $urandom_range(int'(record.views[0].ticks) - first_offset, 1);
+      length = int'(record.views[0].ticks) - first_offset;
+      if (event_window_max > 0 && length > event_window_max) begin
+        length = event_window_max;
+      end
+      length = $urandom_range(length, 1);
     end else begin
       first_offset = $urandom_range(int'(record.views[0].ticks) - 1, 0);
       span = 0;
@@ -779,6 +785,7 @@ module tb_formatter;
           if (measure_events && record.rec.is_event) begin
             event_cycles_total += cycle - record.start_cycle;
             event_pages_total += record.pages_expected;
+            event_beats_total += record.beats.size();
             event_budget_total += record.beats.size() +
                 record.pages_expected * (latency_max + 2) + record.chains_expected * 4 + 40;
           end
@@ -923,6 +930,7 @@ module tb_formatter;
     streaming_view_percent = 20;
     edge_hit_percent = 30;
     event_ticks_max = 300;
+    event_window_max = 0;
     hits_min = 1;
     hits_max = 70;
     links_max = 14;
@@ -1134,6 +1142,43 @@ module tb_formatter;
     if (event_pages_total == 0 || event_cycles_total > event_budget_total) begin
       fail("event walk slower than one page per chase");
     end
+    measure_events = 0;
+
+    // Page reads per cycle with many long chains and short windows, where most pages lie
+    // before the window
+    set_defaults();
+    tready_always = 1;
+    xoff_enable = 0;
+    bm_ready_percent = 100;
+    latency_min = 4;
+    latency_max = 4;
+    chain_bad_percent = 0;
+    desc_bad_percent = 0;
+    data_bad_percent = 0;
+    corrected_percent = 0;
+    event_percent = 100;
+    event_ticks_max = 512;
+    event_window_max = 65;
+    event_slices_max = 1;
+    hits_min = 400;
+    hits_max = 512;
+    links_max = 24;
+    source_gap_max = 0;
+    uplinks_choice = 2;
+    measure_events = 1;
+    walk_reads_total = 0;
+    walk_cycles_total = 0;
+    event_beats_total = 0;
+    event_cycles_total = 0;
+    run_phase("event walk rate, short windows", 12);
+    for (int lane = 0; lane < NumUplinks; lane++) begin
+      flush_walk_rate(lane);
+    end
+    $display("[%0d] short windows: %0d page reads in %0d walking cycles, %0.3f pages per cycle",
+             cycle, walk_reads_total, walk_cycles_total,
+             real'(walk_reads_total) / real'(walk_cycles_total > 0 ? walk_cycles_total : 1));
+    $display("[%0d] short windows: %0d beats in %0d cycles from record start to last beat", cycle,
+             event_beats_total, event_cycles_total);
     measure_events = 0;
 
     // Raise XOFF in the cycle a record is assigned to the uplink
