@@ -367,12 +367,12 @@ block is sent.
        mask. An event has one per link and covered slice, links in ascending
        order, and each covered slot is looked up in the slice table.
    * - ``bw_formatter``
-     - Issues chain descriptor and page reads, one per cycle with page reads
-       first, reserves buffer room for every read in flight, and collects
+     - Issues chain descriptor and page reads, one per cycle, reserves
+       descriptor buffer room for every chain read in flight, and collects
        errors per link.
    * - ``bw_formatter_walk``
-     - Takes one chain at a time and follows its next pointers, issuing the
-       next page read from the response that carries the pointer.
+     - Walks up to eight chains at once, each following its own next
+       pointers, and hands their pages to the filter in walk order.
    * - ``bw_formatter_filter``
      - Tests all 16 hits of a page against the window and packs the kept
        hits, one page per cycle in two stages. Slice records pass through
@@ -400,9 +400,61 @@ uncorrectable is set in the completion's poison mask, and the slice table
 applies that mask to every slice the record covered.
 
 Within one chain the walk waits for each page before it can read the next,
-so it reads one page per read latency plus one cycle. The filter and beat
-generator never hold a page that has nothing left to send for more than
-one cycle.
+so a lane reads a page every cycle only by walking several chains at once.
+Each chain of the record that has pages gets a chase when it leaves the
+descriptor buffer. The eight chases are allocated in walk order around a
+ring, and the oldest one is the chain whose block is being sent. A chase has
+at most one page read in flight, and its page number, pages left, hits left,
+link and window are held in the chase. Page read tags carry the chase
+number, since responses return in request order.
+
+Every response is written into one of eight page slots (4,096 bits of
+flops). In the next cycle an event page whose hits all fall outside the
+window is dropped, unless it is the last page of its walk, because its next
+pointer is all the walk needs from it. Pages before the window therefore
+hold a slot only while their read is in flight and for one cycle after. If
+a dropped page had uncorrectable hit data, the flag moves to the next page
+the chain keeps, so the block's control item still reports it. A kept page
+joins its chase's list, and the lists are drained into the filter oldest
+chase first. The last page of a walk frees its chase.
+
+A slot is reserved when a read is issued. The table gives the order in
+which a lane's reads go out and the room each needs. These rules keep the
+oldest chain moving and stop later chains from filling the slots with pages
+that must wait.
+
+.. list-table:: Page read order in a lane
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Read
+     - Rule
+   * - Oldest chain
+     - Goes first. Its next page is read straight from the response that
+       carries the pointer, so it reads one page per read latency plus one
+       cycle. It may use every slot.
+   * - Chain descriptor
+     - Goes ahead of the other page reads while the descriptor buffer (four
+       entries) has room.
+   * - Next chain
+     - Reads on while at least three slots are free, so its pages are ready
+       when the oldest chain ends.
+   * - Later chains
+     - Oldest first, while at least three slots are free, and only while the
+       chain holds no kept page.
+
+A slice record drops no page. Its later chains are read ahead by the same
+rules, so a block's first pages are ready when the block before it ends. The filter and beat generator
+never hold a page that has nothing left to send for more than one cycle.
+
+The formatter testbench reports the page reads per cycle of each lane from
+the first to the last page read of an event record. With a read latency of
+four cycles, event windows of at most 65 ticks and chains of 400 to 512
+hits, a lane reads 0.31 to 0.43 pages per cycle over the testbench's five
+seeds, against 0.16 to 0.17 when it walked one chain at a time. The rest of each walk is spent on the oldest
+chain alone, whose pages before the window must be read one after another
+before its block can be sent, and on kept pages, which are read no faster
+than they are sent.
 
 Each uplink has an AXI4-Stream register slice that holds a presented beat
 through XOFF.
