@@ -66,6 +66,7 @@ module tb_formatter;
   int streaming_view_percent;
   int edge_hit_percent;
   int event_ticks_max;
+  int event_window_max;
   int hits_max;
   int hits_min;
   int links_max;
@@ -100,6 +101,13 @@ module tb_formatter;
   int event_pages_total;
   int event_cycles_total;
   int event_budget_total;
+  int walk_reads_total;
+  int event_beats_total;
+  int walk_cycles_total;
+  int walk_reads[NumUplinks];
+  int walk_first_cycle[NumUplinks];
+  int walk_last_cycle[NumUplinks];
+  bit walk_measured[NumUplinks];
   int slot_wraps;
   slice_id_t next_slice_id;
   epoch_t current_epoch;
@@ -287,7 +295,11 @@ module tb_formatter;
     end
     if (slices == 1) begin
       first_offset = $urandom_range(int'(record.views[0].ticks) - 1, 0);
-      length = $urandom_range(int'(record.views[0].ticks) - first_offset, 1);
+      length = int'(record.views[0].ticks) - first_offset;
+      if (event_window_max > 0 && length > event_window_max) begin
+        length = event_window_max;
+      end
+      length = $urandom_range(length, 1);
     end else begin
       first_offset = $urandom_range(int'(record.views[0].ticks) - 1, 0);
       span = 0;
@@ -668,7 +680,9 @@ module tb_formatter;
         end
         source_record.lane = chosen;
         source_record.start_cycle = cycle;
-        lane_record[chosen] = source_record;
+        flush_walk_rate(chosen);
+        walk_measured[chosen] = measure_events && source_record.rec.is_event;
+        lane_record[chosen]   = source_record;
         uplink_expected[chosen].push_back(source_record);
         lane_busy[chosen] <= 1'b1;
       end
@@ -771,6 +785,7 @@ module tb_formatter;
           if (measure_events && record.rec.is_event) begin
             event_cycles_total += cycle - record.start_cycle;
             event_pages_total += record.pages_expected;
+            event_beats_total += record.beats.size();
             event_budget_total += record.beats.size() +
                 record.pages_expected * (latency_max + 2) + record.chains_expected * 4 + 40;
           end
@@ -780,6 +795,16 @@ module tb_formatter;
 
     xoff_prev <= up_xoff;
   end
+
+  // Add up the page reads of the last event record on a lane
+  function automatic void flush_walk_rate(input int lane);
+    if (walk_measured[lane] && walk_reads[lane] > 0) begin
+      walk_reads_total += walk_reads[lane];
+      walk_cycles_total += walk_last_cycle[lane] - walk_first_cycle[lane] + 1;
+    end
+    walk_measured[lane] = 0;
+    walk_reads[lane] = 0;
+  endfunction
 
   // Buffer read ports: random ready, random latency, responses in order
   always @(posedge clk) begin
@@ -796,6 +821,15 @@ module tb_formatter;
         continue;
       end
       if (fmt_bm_req_valid[lane] && bm_fmt_req_ready[lane]) begin
+        // Count page reads from the first to the last of an event record
+        if (fmt_bm_req[lane].kind == RD_PAGE && lane_record[lane] != null &&
+            lane_record[lane].rec.is_event) begin
+          if (walk_reads[lane] == 0) begin
+            walk_first_cycle[lane] = cycle;
+          end
+          walk_last_cycle[lane] = cycle;
+          walk_reads[lane]++;
+        end
         response = serve_read(lane, fmt_bm_req[lane]);
         due = cycle + $urandom_range(latency_max, latency_min);
         if (due <= last_due[lane]) begin
@@ -896,6 +930,7 @@ module tb_formatter;
     streaming_view_percent = 20;
     edge_hit_percent = 30;
     event_ticks_max = 300;
+    event_window_max = 0;
     hits_min = 1;
     hits_max = 70;
     links_max = 14;
@@ -957,6 +992,8 @@ module tb_formatter;
     event_pages_total = 0;
     event_cycles_total = 0;
     event_budget_total = 0;
+    walk_reads_total = 0;
+    walk_cycles_total = 0;
     slot_wraps = 0;
     foreach (event_slices_seen[index]) begin
       event_slices_seen[index] = 0;
@@ -1096,9 +1133,52 @@ module tb_formatter;
     checks++;
     $display("[%0d] event walk rate: %0d pages in %0d cycles, budget %0d cycles", cycle,
              event_pages_total, event_cycles_total, event_budget_total);
+    for (int lane = 0; lane < NumUplinks; lane++) begin
+      flush_walk_rate(lane);
+    end
+    $display("[%0d] event walk rate: %0d page reads in %0d walking cycles, %0.3f pages per cycle",
+             cycle, walk_reads_total, walk_cycles_total,
+             real'(walk_reads_total) / real'(walk_cycles_total > 0 ? walk_cycles_total : 1));
     if (event_pages_total == 0 || event_cycles_total > event_budget_total) begin
       fail("event walk slower than one page per chase");
     end
+    measure_events = 0;
+
+    // Page reads per cycle with many long chains and short windows, where most pages lie
+    // before the window
+    set_defaults();
+    tready_always = 1;
+    xoff_enable = 0;
+    bm_ready_percent = 100;
+    latency_min = 4;
+    latency_max = 4;
+    chain_bad_percent = 0;
+    desc_bad_percent = 0;
+    data_bad_percent = 0;
+    corrected_percent = 0;
+    event_percent = 100;
+    event_ticks_max = 512;
+    event_window_max = 65;
+    event_slices_max = 1;
+    hits_min = 400;
+    hits_max = 512;
+    links_max = 24;
+    source_gap_max = 0;
+    uplinks_choice = 2;
+    measure_events = 1;
+    walk_reads_total = 0;
+    walk_cycles_total = 0;
+    event_beats_total = 0;
+    event_cycles_total = 0;
+    run_phase("event walk rate, short windows", 12);
+    for (int lane = 0; lane < NumUplinks; lane++) begin
+      flush_walk_rate(lane);
+    end
+    $display("[%0d] short windows: %0d page reads in %0d walking cycles, %0.3f pages per cycle",
+             cycle, walk_reads_total, walk_cycles_total,
+             real'(walk_reads_total) / real'(walk_cycles_total > 0 ? walk_cycles_total : 1));
+    $display("[%0d] short windows: %0d beats in %0d cycles from record start to last beat", cycle,
+             event_beats_total, event_cycles_total);
     measure_events = 0;
 
     // Raise XOFF in the cycle a record is assigned to the uplink
