@@ -97,7 +97,9 @@ endclass
 // Prediction of admission control from the model's hits and the records seen.
 // Pages are bounded from above by ceil(hits / 16) for every slice and link not
 // yet released, plus the ready queue, because the exact cycle of each page
-// allocation and release is set by the block.
+// allocation and release is set by the block. The block's newest open slice is
+// bounded from below by the records that have started and the slots released,
+// because overload stays set while items wait beyond it.
 class bw_adm_monitor;
   bw_env env;
   string name;
@@ -148,7 +150,33 @@ class bw_adm_monitor;
   int page_samples[$];
   int slot_samples[$];
   bit overload_samples[$];
+  bit forcible_samples[$];
   int unsigned violations;
+
+  // Catch-up after a stall: first beats seen, the newest open slice's lower
+  // bound, and the latest hit that may have been dropped while waiting
+  protected int started_slices[$];
+  protected longint unsigned started_cycles[$];
+  protected int started_highest = -1;
+  protected tb_time_t link_hit_time[24];
+  protected bit link_hit_seen[24];
+  // Page bound changes per slice, and the forced closes to judge once every
+  // record is known
+  protected longint unsigned page_event_cycles[$];
+  protected int page_event_slices[$];
+  protected int page_event_deltas[$];
+  protected int forced_slices[$];
+  int untruncated_page_peak = 8192;
+  protected longint unsigned forced_from[$];
+  protected longint unsigned forced_until[$];
+
+  int newest_lower;
+  bit may_wait;
+  bit may_force;
+  bit drop_possible;
+  tb_time_t drop_time_upper;
+  longint unsigned catch_up_cycles;
+  longint unsigned wait_cycles;
 
   function new(bw_env env);
     this.env  = env;
@@ -163,9 +191,12 @@ class bw_adm_monitor;
     join_none
   endtask
 
+  // Show every admission failure, even past the error print limit
   protected function void fail(string message);
     violations++;
     bw_report::error($sformatf("admission: %s", message));
+    if (bw_report::errors > bw_report::max_printed)
+      $display("[%0d] %s: admission: %s", env.clock.cycle, name, message);
   endfunction
 
   protected task sample_loop();
@@ -241,6 +272,7 @@ class bw_adm_monitor;
       end
       current[u].items.push_back(env.up.tdata[u][31:0]);
       current[u].items.push_back(env.up.tdata[u][63:32]);
+      if (current[u].items.size() == 2) note_record_start(current[u]);
       if (current[u].items.size() == 6) note_forced_close(current[u]);
       if (env.up.tlast[u]) begin
         current[u].last_cycle = env.clock.cycle;
@@ -278,6 +310,15 @@ class bw_adm_monitor;
     check_record(record, k);
   endfunction
 
+  // A slice whose record has started is closed in the block
+  protected function void note_record_start(bw_adm_record record);
+    bw_run_info run;
+    run = env.model.run;
+    if (run == null || record.items[0][31:28] != 4'hF) return;
+    started_slices.push_back(int'(record.items[1] - run.first_id));
+    started_cycles.push_back(record.first_cycle);
+  endfunction
+
   // A forced close ends a slice early, so its later hits may be stale. Close the
   // slice in the model at the earliest cycle it could have opened, before the
   // scoreboard sees the record.
@@ -298,6 +339,7 @@ class bw_adm_monitor;
     int max_pages;
     int max_slots;
     bit overload;
+    bit forcible;
     int sent;
     bit [31:0] id;
     id = record.id;
@@ -333,20 +375,24 @@ class bw_adm_monitor;
     end
     if (!record.flags[0] && !record.flags[2]) return;
 
-    // Find the largest page and slot bounds while the slice could have opened
+    // Find the largest page and slot bounds from the slice's earliest opening to
+    // the tick after its record started
     from_cycle = opening_lower_bound(k, set);
     max_pages = 0;
     max_slots = 0;
     overload = 0;
+    forcible = 0;
     for (int i = sample_cycles.size() - 1; i >= 0 && sample_cycles[i] >= from_cycle; i--) begin
+      if (sample_cycles[i] > record.first_cycle + 15) continue;
       if (page_samples[i] > max_pages) max_pages = page_samples[i];
       if (slot_samples[i] > max_slots) max_slots = slot_samples[i];
       overload |= overload_samples[i];
+      forcible |= forcible_samples[i];
     end
     if (verbose)
-      $display("[%0d] %s: slice %0d flags %02h, pages at most %0d, slots at most %0d%s",
+      $display("[%0d] %s: slice %0d flags %02h, pages at most %0d, slots at most %0d%s%s",
                env.clock.cycle, name, id, record.flags, max_pages, max_slots,
-               overload ? ", overload possible" : "");
+               overload ? ", overload possible" : "", forcible ? ", pages may reach LOW" : "");
 
     // A slice may be truncated by overload under TRUNCATE, or by a full buffer
     if (record.flags[0]) begin
@@ -359,12 +405,19 @@ class bw_adm_monitor;
              id, max_pages, set.high, max_slots));
     end
 
-    // A forced close needs overload
+    // A forced close needs overload with the pages at or above LOW. The bound
+    // is judged again at the end, without the pages of truncated slices.
     if (record.flags[2]) begin
       if (expect_no_forced_close) fail($sformatf("slice %0d closed by a forced close", id));
-      else if (!overload)
-        fail($sformatf("slice %0d forced closed with at most %0d pages, LOW %0d", id, max_pages,
-                       set.low));
+      else if (!forcible)
+        fail($sformatf("slice %0d forced closed with at most %0d pages, LOW %0d%s", id,
+                       max_pages, set.low,
+                       overload ? ", overload only from slots or waiting items" : ""));
+      else begin
+        forced_slices.push_back(k);
+        forced_from.push_back(from_cycle);
+        forced_until.push_back(record.first_cycle + 15);
+      end
     end
   endfunction
 
@@ -381,6 +434,58 @@ class bw_adm_monitor;
     if (env.clock.now <= open_tick) return env.clock.cycle;
     earliest = longint'(env.clock.cycle) - 15 * longint'(env.clock.now - open_tick) - 2000;
     return (earliest < 0) ? 0 : longint'(earliest);
+  endfunction
+
+  protected function void note_page_event(int k, int delta);
+    page_event_cycles.push_back(env.clock.cycle);
+    page_event_slices.push_back(k);
+    page_event_deltas.push_back(delta);
+  endfunction
+
+  // A slice truncated at its opening holds no page, and only a full buffer can
+  // truncate a slice after it has placed hits. Unless the page bound without
+  // truncated slices comes near a full buffer, that bound applies to every
+  // forced close, which needs the pages at or above LOW while overload may be set.
+  function void check_forced_closes();
+    int event_index;
+    int pages;
+    int peak;
+    int window_peak[];
+    bit forcible[];
+    bw_run_info run;
+    run = env.model.run;
+    if (run == null) return;
+    forcible = new[forced_slices.size()];
+    window_peak = new[forced_slices.size()];
+    event_index = 0;
+    pages = 16 + int'(page_slack);
+    peak = pages;
+    foreach (sample_cycles[i]) begin
+      while (event_index < page_event_cycles.size() &&
+             page_event_cycles[event_index] <= sample_cycles[i]) begin
+        if (!run.truncated.exists(page_event_slices[event_index]))
+          pages += page_event_deltas[event_index];
+        event_index++;
+      end
+      if (pages > peak) peak = pages;
+      foreach (forced_slices[f]) begin
+        tb_param_set_t set;
+        if (sample_cycles[i] < forced_from[f] || sample_cycles[i] > forced_until[f]) continue;
+        set = env.model.set_of(forced_slices[f]);
+        if (pages > window_peak[f]) window_peak[f] = pages;
+        if (overload_samples[i] && pages >= int'(set.low)) forcible[f] = 1;
+      end
+    end
+    untruncated_page_peak = peak;
+    $display("[%0d] %s: page bound without truncated slices peaks at %0d", env.clock.cycle, name,
+             peak);
+    if (peak >= 8192 - 16) return;
+    foreach (forced_slices[f])
+    if (!forcible[f])
+      fail($sformatf(
+           "slice %0d forced closed, but without truncated slices at most %0d pages, LOW %0d",
+           run.first_id + forced_slices[f], window_peak[f],
+           env.model.set_of(forced_slices[f]).low));
   endfunction
 
   function int slots_used_upper();
@@ -403,6 +508,9 @@ class bw_adm_monitor;
       hits_scanned++;
       k = hit.slice_index;
       if (hit.generation != env.model.generation || k < 0) continue;
+      if (!link_hit_seen[hit.link] || hit.tick_time > link_hit_time[hit.link])
+        link_hit_time[hit.link] = hit.tick_time;
+      link_hit_seen[hit.link] = 1;
       if (!env.model.in_mask(k, hit.link) || released.exists(k)) continue;
       key = 24 * longint'(k) + hit.link;
       if (!slice_pages.exists(k)) slice_pages[k] = 0;
@@ -410,6 +518,7 @@ class bw_adm_monitor;
       if (link_hits[key] % 16 == 0) begin
         slice_pages[k]++;
         pages_upper++;
+        note_page_event(k, 1);
       end
       link_hits[key]++;
     end
@@ -417,7 +526,10 @@ class bw_adm_monitor;
     // Release the pages of slices emitted long enough ago
     foreach (release_due[k]) begin
       if (release_due[k] > env.clock.cycle) continue;
-      if (slice_pages.exists(k)) pages_upper -= slice_pages[k];
+      if (slice_pages.exists(k)) begin
+        pages_upper -= slice_pages[k];
+        note_page_event(k, -slice_pages[k]);
+      end
       released[k] = 1;
       release_due.delete(k);
       for (int l = 0; l < 24; l++) link_hits.delete(24 * longint'(k) + l);
@@ -425,6 +537,7 @@ class bw_adm_monitor;
     end
     while (released.exists(oldest_unreleased)) oldest_unreleased++;
 
+    update_newest_lower(run);
     update_overload(run);
     if (pages_upper + int'(page_slack) > pages_upper_peak)
       pages_upper_peak = pages_upper + page_slack;
@@ -433,26 +546,79 @@ class bw_adm_monitor;
     page_samples.push_back(pages_upper + page_slack);
     slot_samples.push_back(slots_used_upper());
     overload_samples.push_back(may_overload);
+    forcible_samples.push_back(may_force);
   endfunction
 
-  // Overload may be on from the time the page bound reaches the lowest HIGH,
-  // or the slot bound the reserve, until the page bound falls below the lowest
-  // LOW with slots free, taking every epoch that may hold the newest open slice
+  // The block opens slices up to the window depth past the last slice whose
+  // record has started, as far as released slots allow. The record's first
+  // beat is taken 30 cycles late to cover the opening itself.
+  protected function void update_newest_lower(bw_run_info run);
+    int window_limit;
+    int slot_limit;
+    while (started_cycles.size() != 0 && started_cycles[0] + 30 <= env.clock.cycle) begin
+      if (started_slices[0] > started_highest) started_highest = started_slices[0];
+      void'(started_slices.pop_front());
+      void'(started_cycles.pop_front());
+    end
+    window_limit = started_highest + int'(env.model.set_of(started_highest + 1).window);
+    slot_limit = oldest_unreleased + 31;
+    newest_lower = (window_limit < slot_limit) ? window_limit : slot_limit;
+    if (newest_lower > run.newest) newest_lower = run.newest;
+  endfunction
+
+  // Overload may be set from the time the page bound reaches the lowest HIGH,
+  // or the slot bound the reserve. It may stay set until the page bound falls
+  // below the lowest LOW with slots free, no item of a link in the masks may
+  // wait beyond the newest open slice, and the next slice to open starts
+  // after every hit that may have been dropped while waiting.
   protected function void update_overload(bw_run_info run);
     int high;
     int low;
+    int pages;
     bit slots_short;
+    bit pressure;
+    bit truncate_policy;
+    bit drop_pending;
+    bit [23:0] masks;
+    tb_time_t next_start;
     high = 8192;
     low = 8192;
+    masks = 0;
+    truncate_policy = 0;
     for (int k = oldest_unreleased; k <= run.newest + 1; k++) begin
       tb_param_set_t set;
       set = env.model.set_of(k);
       if (int'(set.high) < high) high = set.high;
       if (int'(set.low) < low) low = set.low;
+      masks |= set.link_mask;
+      if (set.policy == 1'b1) truncate_policy = 1;
     end
+    pages = pages_upper + int'(page_slack);
     slots_short = slots_used_upper() >= 32 - int'(slot_reserve(run.newest + 1));
-    if (pages_upper + int'(page_slack) >= high || slots_short) may_overload = 1;
-    else if (pages_upper + int'(page_slack) < low) may_overload = 0;
+    pressure = pages >= high || slots_short;
+    if (pressure) may_overload = 1;
+
+    // Find items that may wait beyond the newest open slice
+    next_start = env.model.slice_start(newest_lower + 1);
+    may_wait = 0;
+    for (int l = 0; l < 24; l++)
+    if (masks[l] && run.link_passed_any[l] && run.link_time[l] >= next_start) may_wait = 1;
+
+    // Under TRUNCATE such hits may be dropped while overload is set
+    if (may_overload && truncate_policy) begin
+      for (int l = 0; l < 24; l++) begin
+        if (!masks[l] || !link_hit_seen[l] || link_hit_time[l] < next_start) continue;
+        if (!drop_possible || link_hit_time[l] > drop_time_upper)
+          drop_time_upper = link_hit_time[l];
+        drop_possible = 1;
+      end
+    end
+    drop_pending = drop_possible && next_start <= drop_time_upper;
+
+    if (!pressure && pages < low && !may_wait && !drop_pending) may_overload = 0;
+    if (may_overload && may_wait) wait_cycles += 15;
+    if (may_overload && !pressure && pages < low) catch_up_cycles += 15;
+    may_force = may_overload && pages >= low;
     if (may_overload) env.model.note_admission(env.clock.cycle);
   endfunction
 
@@ -489,10 +655,12 @@ class bw_adm_monitor;
     env.rc.read(bw_adm_reg::SlicesTruncated, truncated);
     env.rc.read(bw_adm_reg::ForcedCloses, forced);
     env.rc.read(bw_adm_reg::IrqStatus, irq_status);
+    check_forced_closes();
     $display(
-        "[%0d] %s: OVERLOAD_ENTRIES %0d, HOLD_CYCLES %0d (pins %0d, %0d rises), SLICES_TRUNCATED %0d (records %0d), FORCED_CLOSES %0d (records %0d), page bound peak %0d, slot bound peak %0d",
+        "[%0d] %s: OVERLOAD_ENTRIES %0d, HOLD_CYCLES %0d (pins %0d, %0d rises), SLICES_TRUNCATED %0d (records %0d), FORCED_CLOSES %0d (records %0d), page bound peak %0d, slot bound peak %0d, items may wait for %0d cycles of overload, %0d of them kept by waiting items alone",
         env.clock.cycle, name, entries, hold_count, hold_cycles, hold_rises, truncated,
-        truncated_records, forced, forced_records, pages_upper_peak, slots_upper_peak);
+        truncated_records, forced, forced_records, pages_upper_peak, slots_upper_peak,
+        wait_cycles, catch_up_cycles);
 
     // Count each truncated and forced slice once
     bw_report::check(truncated == truncated_records, $sformatf(
@@ -528,9 +696,66 @@ class bw_adm_monitor;
                                                        malformed_records));
   endtask
 
+  // Slices opened during overload, and those up to the latest hit dropped while
+  // waiting, form one run of consecutive truncated slices per overload entry.
+  // A slice truncated because a hit found no page would break that, so the
+  // page bound of check_forced_closes must stay below a full buffer. Run this
+  // after check_final.
+  task check_truncated_runs();
+    bit [31:0] entries;
+    bit in_run;
+    int runs;
+    int first;
+    int last;
+    int latest_slice;
+    tb_time_t latest_lost;
+    bit any_lost;
+    bw_run_info run;
+    run = env.model.run;
+    env.rc.read(bw_adm_reg::OverloadEntries, entries);
+    runs = 0;
+    in_run = 0;
+    first = -1;
+    last = -1;
+    for (int k = 0; k <= run.newest; k++) begin
+      if (!run.truncated.exists(k)) begin
+        in_run = 0;
+        continue;
+      end
+      if (!in_run) runs++;
+      in_run = 1;
+      if (first < 0) first = k;
+      last = k;
+    end
+
+    // Find the latest hit lost in a truncated slice
+    any_lost = 0;
+    latest_lost = 0;
+    foreach (env.model.hits[i]) begin
+      tb_hit_t hit;
+      hit = env.model.hits[i];
+      if (hit.generation != env.model.generation || hit.slice_index < 0 || hit.found) continue;
+      if (!run.truncated.exists(hit.slice_index)) continue;
+      if (!any_lost || hit.tick_time > latest_lost) latest_lost = hit.tick_time;
+      any_lost = 1;
+    end
+    latest_slice = any_lost ? env.model.slice_of(latest_lost) : -1;
+    $display(
+        "[%0d] %s: truncated slices %0d to %0d in %0d runs, %0d overload entries, latest hit lost in them at %0h (slice %0d)",
+        env.clock.cycle, name, run.first_id + first, run.first_id + last, runs, entries,
+        latest_lost, run.first_id + latest_slice);
+    bw_report::checks += 2;
+    if (untruncated_page_peak >= 8192 - 16)
+      fail($sformatf(
+           "page bound reached %0d, so a slice may have been truncated for want of a page",
+           untruncated_page_peak));
+    if (runs > entries)
+      fail($sformatf("%0d runs of truncated slices from %0d overload entries", runs, entries));
+  endtask
+
   // Every hit of a masked-in slice is in a record, in a truncated slice, or
   // may be stale. A link whose receiver overflowed may also lose hits there.
-  task check_accounted(bit allow_overflow_loss = 0);
+  task check_accounted(bit allow_overflow_loss = 0, bit allow_stale = 1);
     int unsigned unaccounted;
     int unsigned in_truncated;
     int unsigned overflowed;
@@ -556,7 +781,8 @@ class bw_adm_monitor;
         in_truncated++;
         continue;
       end
-      if (!env.model.must_place(hit.slice_index, hit.commit_cycle, hit.link)) continue;
+      if (allow_stale && !env.model.must_place(hit.slice_index, hit.commit_cycle, hit.link))
+        continue;
       if (link_overflowed[hit.link]) begin
         overflowed++;
         continue;
