@@ -68,6 +68,7 @@ module bw_adm_test #(
     tb_param_set_t set;
     bit [31:0] peak;
     bit strict_counts;
+    bit strict_hold;
 
     env = new(Name, harness.phy, harness.up, harness.tim, harness.apb, harness.ctl);
     adm = new(env);
@@ -85,8 +86,15 @@ module bw_adm_test #(
     env.scoreboard.allow_overflow_loss = IgnoreHold && (Policy == Hold);
     adm.expect_no_truncation = (Policy == Hold) && !IgnoreHold;
 
-    // A forced close may follow any overload under either policy, and its late hits may be stale
-    adm.expect_no_forced_close = (Scenario == "dr10") || (Scenario == "overload");
+    // Under HOLD, validation keeps the open window below LOW, so front ends that obey hold
+    // within 80 ticks leave no forced close once the closed slices have drained. These runs
+    // allow no forced close and no lost hit at all.
+    strict_hold = (Policy == Hold) && !IgnoreHold &&
+        (Scenario == "r3" || Scenario == "dr4");
+
+    // Elsewhere a forced close may follow an overload with the pages at or above LOW, under
+    // either policy, and its late hits may be stale
+    adm.expect_no_forced_close = (Scenario == "dr10") || (Scenario == "overload") || strict_hold;
     env.start();
     adm.start();
 
@@ -218,7 +226,11 @@ module bw_adm_test #(
     if (strict_counts) env.check_counters();
     adm.check_final();
     adm.check_accounted(!strict_counts);
-    if (adm.expect_no_truncation && Scenario != "close_fill") env.check_no_loss(1);
+    if (adm.expect_no_truncation && Scenario != "close_fill") env.check_no_loss(!strict_hold);
+
+    // Under TRUNCATE, slices truncated for overload come in one run per overload entry
+    if (Policy == Truncate && Scenario inside {"r2", "dr3", "dr4"})
+      adm.check_truncated_runs();
 
     // Report the scenario's figures
     env.rc.read(RegPagesPeak, peak);
