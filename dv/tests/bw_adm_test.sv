@@ -90,7 +90,7 @@ module bw_adm_test #(
     // within 80 ticks leave no forced close once the closed slices have drained. These runs
     // allow no forced close and no lost hit at all.
     strict_hold = (Policy == Hold) && !IgnoreHold &&
-        (Scenario == "r3" || Scenario == "dr4");
+        (Scenario == "r3" || Scenario == "dr4" || Scenario == "catchup");
 
     // Elsewhere a forced close may follow an overload with the pages at or above LOW, under
     // either policy, and its late hits may be stale
@@ -162,6 +162,46 @@ module bw_adm_test #(
         if (IgnoreHold && Policy == Hold) strict_counts = 0;
       end
 
+      // Every uplink in XOFF for 5,000 ticks at full load, so the window falls
+      // about 78 slices behind and must catch up before overload clears
+      "catchup": begin
+        set.slice_ticks = 64;
+        set.window = 4;
+        env.set_traffic(24'hFF_FFFF, 34.0, 1.0, 6.0, 1.0);
+        env.set_skew(8, 1);
+        foreach (env.fe[l]) begin
+          env.fe[l].full_rate = 1;
+          env.fe[l].burst_words = 40;
+        end
+        adm.expect_overload = 1;
+        adm.expect_hold = (Policy == Hold);
+        env.start_run(set, 48'h0000_0900_0000, 32'd7000);
+        run_ticks(10 * 64);
+        all_xoff(5000);
+        run_ticks(60 * 64);
+      end
+
+      // Link 7 stays silent in the mask, so slices close only by window depth and
+      // the window is full whenever the links cross into the next slice. XOFF on
+      // every uplink then brings the pages to HIGH with slots to spare.
+      "full_window": begin
+        set.slice_ticks = 64;
+        set.window = 4;
+        set.low = 700;
+        set.high = 1100;
+        env.set_traffic(24'hFF_FF7F, 34.0, 1.0, 6.0, 1.0);
+        env.set_skew(4, 1);
+        foreach (env.fe[l]) begin
+          env.fe[l].full_rate = 1;
+          env.fe[l].burst_words = 40;
+        end
+        adm.expect_overload = 1;
+        env.start_run(set, 48'h0000_0A00_0000, 32'd64);
+        run_ticks(12 * 64);
+        all_xoff(900);
+        run_ticks(30 * 64);
+      end
+
       // Full load on four uplinks stays below HIGH
       "dr10": begin
         env.set_traffic(24'hFF_FFFF, 34.0, 1.0, 6.0, 1.0);
@@ -225,12 +265,20 @@ module bw_adm_test #(
     env.check_run_complete();
     if (strict_counts) env.check_counters();
     adm.check_final();
-    adm.check_accounted(!strict_counts);
+    adm.check_accounted(!strict_counts, Scenario != "full_window");
     if (adm.expect_no_truncation && Scenario != "close_fill") env.check_no_loss(!strict_hold);
 
     // Under TRUNCATE, slices truncated for overload come in one run per overload entry
-    if (Policy == Truncate && Scenario inside {"r2", "dr3", "dr4"})
+    if (Policy == Truncate && Scenario inside {"r2", "dr3", "dr4", "catchup", "full_window"})
       adm.check_truncated_runs();
+
+    // The pages alone must have set overload with the window full
+    if (Scenario == "full_window") begin
+      bw_report::check(adm.truncated_records != 0, "no slice truncated");
+      bw_report::check(adm.slots_upper_peak < 32 - int'(adm.slot_reserve(0)), $sformatf(
+                       "slot bound reached %0d, so overload may have come from slots",
+                       adm.slots_upper_peak));
+    end
 
     // Report the scenario's figures
     env.rc.read(RegPagesPeak, peak);

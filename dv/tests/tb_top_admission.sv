@@ -42,6 +42,26 @@ module tb_top_adm_dr4_truncate;
   ) test ();
 endmodule
 
+module tb_top_adm_catchup_hold;
+  bw_adm_test #(.Name("tb_top_adm_catchup_hold"), .Scenario("catchup"), .Policy(1'b0)) test ();
+endmodule
+
+module tb_top_adm_catchup_truncate;
+  bw_adm_test #(
+      .Name("tb_top_adm_catchup_truncate"),
+      .Scenario("catchup"),
+      .Policy(1'b1)
+  ) test ();
+endmodule
+
+module tb_top_adm_full_window_truncate;
+  bw_adm_test #(
+      .Name("tb_top_adm_full_window_truncate"),
+      .Scenario("full_window"),
+      .Policy(1'b1)
+  ) test ();
+endmodule
+
 module tb_top_adm_dr10_hold;
   bw_adm_test #(.Name("tb_top_adm_dr10_hold"), .Scenario("dr10"), .Policy(1'b0)) test ();
 endmodule
