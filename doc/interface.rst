@@ -408,8 +408,8 @@ Every hit of a good frame ends in exactly one of these counters of its link.
    * - TRUNCATED
      - The hit's slice is truncated, because a hit of it found no free page,
        or because it opened during overload under the TRUNCATE policy, or
-       because the hit was dropped while waiting for its slice's slot (see
-       Admission control). Hits already placed in that slice move from
+       because the hit was dropped while it waited beyond the window during
+       overload under TRUNCATE (see Admission control). Hits already placed in that slice move from
        PLACED to TRUNCATED when the slice is emitted, so until then they are
        counted as placed. A slice of a triggered epoch is never emitted as a
        record, so its hits placed before it was truncated stay PLACED and
@@ -420,6 +420,8 @@ Every hit of a good frame ends in exactly one of these counters of its link.
 
 A hit that lies beyond the newest open slice while the run is running waits
 in its receiver until the window has moved, so it is never lost by waiting.
+The only exception is the drop of waiting hits under TRUNCATE, which counts
+them as TRUNCATED.
 Under watermark closure a hit is never stale unless its link was dead or
 the slice closed by window depth, forced close or run stop. For those closes
 the order between a hit and the close is set by the block: a hit that
