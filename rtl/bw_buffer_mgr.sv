@@ -49,6 +49,8 @@ module bw_buffer_mgr
   localparam int unsigned ReadsInFlight = 3;
   localparam int unsigned EccDepth = 8;
   localparam int unsigned EccCountW = $clog2(EccDepth + 1);
+  localparam int unsigned EccSourceChain = NumBanks;
+  localparam int unsigned EccSources = NumBanks + 1;
 
   // Bank clients, in arbiter order
   localparam int unsigned BankClientWrite = 0;
@@ -56,12 +58,6 @@ module bw_buffer_mgr
   localparam int unsigned BankClientChase = BankClientLane + NumUplinks;
   localparam int unsigned BankClientSplice = BankClientChase + NumLists;
   localparam int unsigned BankClients = BankClientSplice + 1;
-
-  // Chain RAM clients, in arbiter order
-  localparam int unsigned ChainClientWrite = 0;
-  localparam int unsigned ChainClientLane = 1;
-  localparam int unsigned ChainClientRelease = ChainClientLane + NumUplinks;
-  localparam int unsigned ChainClients = ChainClientRelease + 1;
 
   typedef struct packed {
     wr_kind_e kind;
@@ -113,6 +109,7 @@ module bw_buffer_mgr
   logic rel_chain_req_poisoned;
   logic chain_rel_req_grant;
   logic chain_rel_rsp_valid;
+  logic chain_rel_rsp_uncorrectable;
   logic rel_free_valid;
   page_t rel_free_head;
   page_t rel_free_tail;
@@ -135,40 +132,23 @@ module bw_buffer_mgr
   logic [NumBanks-1:0] bank_desc_corrected_s4;
 
   // Chain descriptor RAM
-  logic [ChainClients-1:0] chain_req;
-  logic [ChainClients-1:0] chain_grant;
-  logic chain_en_s1;
-  logic chain_we_s1;
-  logic [ChainAddrW-1:0] chain_addr_s1;
-  logic chain_read_s1;
-  logic chain_release_s1;
-  logic chain_poisoned_s1;
-  logic [1:0] chain_lane_s1;
-  chain_desc_t chain_rdata_s2;
-  logic chain_read_s2;
-  logic chain_release_s2;
-  logic chain_poisoned_s2;
-  logic [1:0] chain_lane_s2;
-  chain_desc_t chain_data_s3;
-  logic chain_read_s3;
-  logic chain_release_s3;
-  logic chain_poisoned_s3;
-  logic [1:0] chain_lane_s3;
-  chain_desc_t chain_data_s4;
-  logic chain_read_s4;
-  logic chain_release_s4;
-  logic chain_poisoned_s4;
-  logic [1:0] chain_lane_s4;
+  logic chain_rsp_valid_s4;
+  logic chain_rsp_release_s4;
+  logic [1:0] chain_rsp_lane_s4;
+  logic chain_rsp_poisoned_s4;
+  chain_desc_t chain_rsp_desc_s4;
+  logic chain_rsp_corrected_s4;
+  logic chain_rsp_uncorrectable_s4;
 
-  // Error events
-  logic [NumBanks-1:0] ecc_push;
-  logic [NumBanks-1:0] ecc_in_ready;
-  logic [NumBanks-1:0][EccCountW-1:0] ecc_count;
-  logic [NumBanks-1:0] ecc_room;
-  ecc_event_t [NumBanks-1:0] ecc_in;
-  ecc_event_t [NumBanks-1:0] ecc_out;
-  logic [NumBanks-1:0] ecc_valid;
-  logic [NumBanks-1:0] ecc_grant;
+  // Error events, one source per bank and one for the chain RAM
+  logic [EccSources-1:0] ecc_push;
+  logic [EccSources-1:0] ecc_in_ready;
+  logic [EccSources-1:0][EccCountW-1:0] ecc_count;
+  logic [EccSources-1:0] ecc_room;
+  ecc_event_t [EccSources-1:0] ecc_in;
+  ecc_event_t [EccSources-1:0] ecc_out;
+  logic [EccSources-1:0] ecc_valid;
+  logic [EccSources-1:0] ecc_grant;
   ecc_event_t ecc_q;
 
   // Encode page writes on entry
@@ -258,10 +238,6 @@ module bw_buffer_mgr
     logic tag_chase_s1;
     logic [1:0] tag_index_s1;
     page_t tag_page_s1;
-
-    // Hold back reads unless the error queue has room for every read in flight, so no event is
-    // lost when several banks report errors at once.
-    assign ecc_room[bank] = ecc_count[bank] <= EccCountW'(EccDepth - ReadsInFlight - 1);
 
     always_comb begin
       bank_req[bank] = '0;
@@ -364,22 +340,6 @@ module bw_buffer_mgr
 
     assign ecc_push[bank] = bank_read_valid_s4[bank] &&
         (ecc_in[bank].corrected || ecc_in[bank].uncorrectable);
-
-    // Queue error events per bank
-    bw_fifo #(
-        .WIDTH($bits(ecc_event_t)),
-        .DEPTH(EccDepth)
-    ) u_ecc_fifo (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (ecc_push[bank]),
-        .in_ready (ecc_in_ready[bank]),
-        .in_data  (ecc_in[bank]),
-        .out_valid(ecc_valid[bank]),
-        .out_ready(ecc_grant[bank]),
-        .out_data (ecc_out[bank]),
-        .count    (ecc_count[bank])
-    );
   end
 
   // Collect grants per client
@@ -400,96 +360,65 @@ module bw_buffer_mgr
     end
   end
 
-  // Arbitrate the chain descriptor RAM
-  always_comb begin
-    chain_req = '0;
-    chain_req[ChainClientWrite] = wr_chain_req;
-    for (int lane = 0; lane < NumUplinks; lane++) begin
-      chain_req[ChainClientLane+lane] = lane_chain_req[lane];
-    end
-    chain_req[ChainClientRelease] = rel_chain_req_valid;
-  end
-
-  bw_buffer_mgr_arb #(
-      .N(ChainClients)
-  ) u_chain_arb (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .req  (chain_req),
-      .grant(chain_grant)
+  // Chain descriptor RAM with its own decode stage
+  bw_buffer_mgr_chain u_chain (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .wr_chain_req_valid        (wr_chain_req),
+      .wr_chain_req_addr         (wr_head_q.chain_addr),
+      .wr_chain_req_desc         (wr_head_q.chain),
+      .chain_wr_req_grant        (wr_chain_grant),
+      .lane_chain_req_valid      (lane_chain_req),
+      .lane_chain_req_addr       (lane_chain_addr),
+      .chain_lane_req_grant      (lane_chain_grant),
+      .rel_chain_req_valid       (rel_chain_req_valid),
+      .rel_chain_req_addr        (rel_chain_req_addr),
+      .rel_chain_req_poisoned    (rel_chain_req_poisoned),
+      .chain_rel_req_grant       (chain_rel_req_grant),
+      .chain_rsp_valid_s4        (chain_rsp_valid_s4),
+      .chain_rsp_release_s4      (chain_rsp_release_s4),
+      .chain_rsp_lane_s4         (chain_rsp_lane_s4),
+      .chain_rsp_poisoned_s4     (chain_rsp_poisoned_s4),
+      .chain_rsp_desc_s4         (chain_rsp_desc_s4),
+      .chain_rsp_corrected_s4    (chain_rsp_corrected_s4),
+      .chain_rsp_uncorrectable_s4(chain_rsp_uncorrectable_s4),
+      .ecc_chain_room            (ecc_room[EccSourceChain])
   );
 
-  assign wr_chain_grant = chain_grant[ChainClientWrite];
-  assign lane_chain_grant = chain_grant[ChainClientRelease-1:ChainClientLane];
-  assign chain_rel_req_grant = chain_grant[ChainClientRelease];
+  assign chain_rel_rsp_valid = chain_rsp_valid_s4 && chain_rsp_release_s4;
+  assign chain_rel_rsp_uncorrectable = chain_rsp_uncorrectable_s4;
 
+  // Report a chain descriptor error against the head page it names
   always_comb begin
-    chain_addr_s1 = wr_head_q.chain_addr;
-    chain_lane_s1 = '0;
-    for (int lane = 0; lane < NumUplinks; lane++) begin
-      if (chain_grant[ChainClientLane+lane]) begin
-        chain_addr_s1 = lane_chain_addr[lane];
-        chain_lane_s1 = 2'(lane);
-      end
-    end
-    if (chain_grant[ChainClientRelease]) begin
-      chain_addr_s1 = rel_chain_req_addr;
-    end
+    ecc_in[EccSourceChain] = '0;
+    ecc_in[EccSourceChain].page = chain_rsp_desc_s4.head;
+    ecc_in[EccSourceChain].corrected = chain_rsp_corrected_s4;
+    ecc_in[EccSourceChain].uncorrectable = chain_rsp_uncorrectable_s4;
   end
 
-  assign chain_en_s1 = chain_grant != '0;
-  assign chain_we_s1 = chain_grant[ChainClientWrite];
-  assign chain_read_s1 = chain_en_s1 && !chain_we_s1;
-  assign chain_release_s1 = chain_grant[ChainClientRelease];
-  assign chain_poisoned_s1 = rel_chain_req_poisoned;
+  assign ecc_push[EccSourceChain] = chain_rsp_valid_s4 &&
+      (chain_rsp_corrected_s4 || chain_rsp_uncorrectable_s4);
 
-  bw_ram_1p #(
-      .DEPTH(ChainEntries),
-      .WIDTH(ChainDescW)
-  ) u_chain_ram (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (chain_en_s1),
-      .we   (chain_we_s1),
-      .addr (chain_addr_s1),
-      .wdata(wr_head_q.chain),
-      .rdata(chain_rdata_s2)
-  );
+  // Queue error events per source. Reads are held back unless the queue has room for every read
+  // in flight, so no event is lost when several sources report errors at once.
+  for (genvar source = 0; source < EccSources; source++) begin : g_ecc
+    assign ecc_room[source] = ecc_count[source] <= EccCountW'(EccDepth - ReadsInFlight - 1);
 
-  // Delay chain reads to the bank read latency
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chain_read_s2 <= 1'b0;
-      chain_read_s3 <= 1'b0;
-      chain_read_s4 <= 1'b0;
-    end else begin
-      chain_read_s2 <= chain_read_s1;
-      chain_read_s3 <= chain_read_s2;
-      chain_read_s4 <= chain_read_s3;
-    end
+    bw_fifo #(
+        .WIDTH($bits(ecc_event_t)),
+        .DEPTH(EccDepth)
+    ) u_ecc_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (ecc_push[source]),
+        .in_ready (ecc_in_ready[source]),
+        .in_data  (ecc_in[source]),
+        .out_valid(ecc_valid[source]),
+        .out_ready(ecc_grant[source]),
+        .out_data (ecc_out[source]),
+        .count    (ecc_count[source])
+    );
   end
-
-  always_ff @(posedge clk) begin
-    if (chain_read_s1) begin
-      chain_release_s2  <= chain_release_s1;
-      chain_poisoned_s2 <= chain_poisoned_s1;
-      chain_lane_s2     <= chain_lane_s1;
-    end
-    if (chain_read_s2) begin
-      chain_data_s3     <= chain_rdata_s2;
-      chain_release_s3  <= chain_release_s2;
-      chain_poisoned_s3 <= chain_poisoned_s2;
-      chain_lane_s3     <= chain_lane_s2;
-    end
-    if (chain_read_s3) begin
-      chain_data_s4     <= chain_data_s3;
-      chain_release_s4  <= chain_release_s3;
-      chain_poisoned_s4 <= chain_poisoned_s3;
-      chain_lane_s4     <= chain_lane_s3;
-    end
-  end
-
-  assign chain_rel_rsp_valid = chain_read_s4 && chain_release_s4;
 
   // Return lane responses
   for (genvar lane = 0; lane < NumUplinks; lane++) begin : g_lane_rsp
@@ -511,9 +440,11 @@ module bw_buffer_mgr
           bm_fmt_rsp[lane].desc_corrected = bank_desc_corrected_s4[bank];
         end
       end
-      chain_hit = chain_read_s4 && !chain_release_s4 && chain_lane_s4 == 2'(lane);
+      chain_hit = chain_rsp_valid_s4 && !chain_rsp_release_s4 && chain_rsp_lane_s4 == 2'(lane);
       if (chain_hit) begin
-        bm_fmt_rsp[lane].chain = chain_data_s4;
+        bm_fmt_rsp[lane].chain = chain_rsp_desc_s4;
+        bm_fmt_rsp[lane].desc_uncorrectable = chain_rsp_uncorrectable_s4;
+        bm_fmt_rsp[lane].desc_corrected = chain_rsp_corrected_s4;
       end
       bm_fmt_rsp[lane].kind = page_hit ? RD_PAGE : RD_CHAIN;
     end
@@ -552,33 +483,34 @@ module bw_buffer_mgr
 
   // Release engine
   bw_buffer_mgr_release u_release (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .st_bm_rel_valid       (st_bm_rel_valid),
-      .st_bm_rel             (st_bm_rel),
-      .bm_st_rel_ready       (bm_st_rel_ready),
-      .bm_st_rel_done_valid  (bm_st_rel_done_valid),
-      .bm_st_rel_done_slot   (bm_st_rel_done_slot),
-      .rel_chain_req_valid   (rel_chain_req_valid),
-      .rel_chain_req_addr    (rel_chain_req_addr),
-      .rel_chain_req_poisoned(rel_chain_req_poisoned),
-      .chain_rel_req_grant   (chain_rel_req_grant),
-      .chain_rel_rsp_valid   (chain_rel_rsp_valid),
-      .chain_rel_rsp_head    (chain_data_s4.head),
-      .chain_rel_rsp_tail    (chain_data_s4.tail),
-      .chain_rel_rsp_pages   (chain_data_s4.pages),
-      .chain_rel_rsp_poisoned(chain_poisoned_s4),
-      .rel_free_valid        (rel_free_valid),
-      .rel_free_head         (rel_free_head),
-      .rel_free_tail         (rel_free_tail),
-      .rel_free_pages        (rel_free_pages),
-      .rel_free_poisoned     (rel_free_poisoned),
-      .free_rel_ready        (free_rel_ready)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .st_bm_rel_valid            (st_bm_rel_valid),
+      .st_bm_rel                  (st_bm_rel),
+      .bm_st_rel_ready            (bm_st_rel_ready),
+      .bm_st_rel_done_valid       (bm_st_rel_done_valid),
+      .bm_st_rel_done_slot        (bm_st_rel_done_slot),
+      .rel_chain_req_valid        (rel_chain_req_valid),
+      .rel_chain_req_addr         (rel_chain_req_addr),
+      .rel_chain_req_poisoned     (rel_chain_req_poisoned),
+      .chain_rel_req_grant        (chain_rel_req_grant),
+      .chain_rel_rsp_valid        (chain_rel_rsp_valid),
+      .chain_rel_rsp_head         (chain_rsp_desc_s4.head),
+      .chain_rel_rsp_tail         (chain_rsp_desc_s4.tail),
+      .chain_rel_rsp_pages        (chain_rsp_desc_s4.pages),
+      .chain_rel_rsp_poisoned     (chain_rsp_poisoned_s4),
+      .chain_rel_rsp_uncorrectable(chain_rel_rsp_uncorrectable),
+      .rel_free_valid             (rel_free_valid),
+      .rel_free_head              (rel_free_head),
+      .rel_free_tail              (rel_free_tail),
+      .rel_free_pages             (rel_free_pages),
+      .rel_free_poisoned          (rel_free_poisoned),
+      .free_rel_ready             (free_rel_ready)
   );
 
   // Report one error event per cycle
   bw_buffer_mgr_arb #(
-      .N(NumBanks)
+      .N(EccSources)
   ) u_ecc_arb (
       .clk  (clk),
       .rst_n(rst_n),
@@ -591,9 +523,9 @@ module bw_buffer_mgr
       ecc_q <= '0;
     end else begin
       ecc_q <= '0;
-      for (int bank = 0; bank < NumBanks; bank++) begin
-        if (ecc_grant[bank]) begin
-          ecc_q <= ecc_out[bank];
+      for (int source = 0; source < EccSources; source++) begin
+        if (ecc_grant[source]) begin
+          ecc_q <= ecc_out[source];
         end
       end
     end

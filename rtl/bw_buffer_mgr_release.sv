@@ -25,6 +25,7 @@ module bw_buffer_mgr_release
     input page_t chain_rel_rsp_tail,
     input logic [ChainPagesW-1:0] chain_rel_rsp_pages,
     input logic chain_rel_rsp_poisoned,
+    input logic chain_rel_rsp_uncorrectable,
 
     // Chains handed to the free lists
     output logic rel_free_valid,
@@ -52,6 +53,8 @@ module bw_buffer_mgr_release
   logic [EntryW-1:0] buffer_out;
   logic accept;
   logic finish;
+  logic rsp_drop;
+  logic [ChainPagesW-1:0] rsp_pages;
 
   assign bm_st_rel_ready = !busy_q;
   assign accept = st_bm_rel_valid && !busy_q;
@@ -108,6 +111,11 @@ module bw_buffer_mgr_release
     end
   end
 
+  // Drop a chain whose descriptor is uncorrectable without counting its pages, because neither
+  // its pointers nor its page count can be trusted
+  assign rsp_drop  = chain_rel_rsp_poisoned || chain_rel_rsp_uncorrectable;
+  assign rsp_pages = chain_rel_rsp_uncorrectable ? '0 : chain_rel_rsp_pages;
+
   // Queue descriptors for the splice
   bw_fifo #(
       .WIDTH(EntryW),
@@ -117,9 +125,7 @@ module bw_buffer_mgr_release
       .rst_n(rst_n),
       .in_valid(chain_rel_rsp_valid),
       .in_ready(),
-      .in_data({
-        chain_rel_rsp_poisoned, chain_rel_rsp_head, chain_rel_rsp_tail, chain_rel_rsp_pages
-      }),
+      .in_data({rsp_drop, chain_rel_rsp_head, chain_rel_rsp_tail, rsp_pages}),
       .out_valid(rel_free_valid),
       .out_ready(free_rel_ready),
       .out_data(buffer_out),

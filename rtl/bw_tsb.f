@@ -22,6 +22,7 @@ bw_buffer_mgr_arb.sv
 bw_buffer_mgr_bank.sv
 bw_buffer_mgr_free.sv
 bw_buffer_mgr_release.sv
+bw_buffer_mgr_chain.sv
 bw_buffer_mgr.sv
 bw_slice_table_pkg.sv
 bw_slice_table_latency.sv

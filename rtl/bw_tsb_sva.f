@@ -2,6 +2,7 @@ sva/bw_sva_pkg.sv
 sva/bw_admission_sva.sv
 sva/bw_apb_bridge_sva.sv
 sva/bw_buffer_mgr_sva.sv
+sva/bw_buffer_mgr_chain_sva.sv
 sva/bw_config_sva.sv
 sva/bw_fifo_sva.sv
 sva/bw_formatter_sva.sv

@@ -12,7 +12,9 @@
 ../../rtl/bw_buffer_mgr_bank.sv
 ../../rtl/bw_buffer_mgr_free.sv
 ../../rtl/bw_buffer_mgr_release.sv
+../../rtl/bw_buffer_mgr_chain.sv
 ../../rtl/bw_buffer_mgr.sv
 ../../rtl/sva/bw_fifo_sva.sv
 ../../rtl/sva/bw_buffer_mgr_sva.sv
+../../rtl/sva/bw_buffer_mgr_chain_sva.sv
 tb_buffer_mgr.sv

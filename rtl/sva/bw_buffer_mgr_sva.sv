@@ -43,9 +43,9 @@ module bw_buffer_mgr_sva
     input logic [4:0] free_queue_count,
     input logic [4:0] free_chases_open,
 
-    // Error event queues
-    input logic [NumBanks-1:0] ecc_push,
-    input logic [NumBanks-1:0] ecc_in_ready
+    // Error event queues, one per bank and one for the chain RAM
+    input logic [NumBanks:0] ecc_push,
+    input logic [NumBanks:0] ecc_in_ready
 );
 
   localparam int unsigned ChainEntries = NumSlots * NumLinks;
