@@ -9,6 +9,12 @@ module tb_buffer_mgr;
   localparam int unsigned CodewordsPerPage = HitsPerPage / 2;
   localparam int unsigned DataColumns = 15;
   localparam int unsigned MacroWidth = 39;
+  localparam int unsigned ChainMacroDepth = 256;
+  localparam int unsigned ChainMacroWidth = 32;
+  localparam int unsigned ChainMacroRows = NumSlots * NumLinks / ChainMacroDepth;
+  localparam int unsigned ChainMacroColumns = 2;
+  localparam int unsigned ChainCheckW = 8;
+  localparam int unsigned ChainStoredW = ChainDescW + ChainCheckW;
   localparam int unsigned WaitLimit = 40000;
   localparam int unsigned EccEventLimit = 1000;
   localparam int unsigned RaceChainPages = 2;
@@ -107,6 +113,13 @@ module tb_buffer_mgr;
   int poke_column;
   int poke_row;
   int poke_bit;
+  bit chain_poke_go;
+  int chain_poke_row;
+  int chain_poke_column;
+  int chain_poke_address;
+  int chain_poke_bit;
+  logic [63:0] code_probe_data;
+  logic [71:0] code_probe_codeword;
 
   bw_buffer_mgr u_dut (
       .clk                 (clk),
@@ -157,6 +170,42 @@ module tb_buffer_mgr;
       end
     end
   end
+
+  // Flip one stored bit of a chain descriptor. The word holds the descriptor in bits [53:0] and
+  // the check bits in [61:54], two macro columns wide and tiled over three macro rows.
+  for (genvar row = 0; row < ChainMacroRows; row++) begin : g_chain_poke
+    for (genvar column = 0; column < ChainMacroColumns; column++) begin : g_column
+      always @(chain_poke_go) begin
+        if (chain_poke_row == row && chain_poke_column == column) begin
+          u_dut.u_chain.u_chain_ram.g_macros.g_row[row].g_column[column].g_256x32.u_macro.mem[chain_poke_address][chain_poke_bit] =
+              !u_dut.u_chain.u_chain_ram.g_macros.g_row[row].g_column[column].g_256x32.u_macro.mem[chain_poke_address][chain_poke_bit];
+        end
+      end
+    end
+  end
+
+  task automatic flip_chain_bit(slot_t slot, link_t link, int bit_index);
+    int entry;
+    entry = int'(slot) * NumLinks + int'(link);
+    chain_poke_row = entry / ChainMacroDepth;
+    chain_poke_address = entry % ChainMacroDepth;
+    chain_poke_column = bit_index / ChainMacroWidth;
+    chain_poke_bit = bit_index % ChainMacroWidth;
+    chain_poke_go = !chain_poke_go;
+    #0.1;
+  endtask
+
+  // Check bits of one data word, from the shared (72,64) encoder
+  bw_secded64_enc u_code_probe (
+      .data_in     (code_probe_data),
+      .codeword_out(code_probe_codeword)
+  );
+
+  task automatic code_column(int data_bit, output logic [ChainCheckW-1:0] column);
+    code_probe_data = 64'd1 << data_bit;
+    #0.1;
+    column = code_probe_codeword[64+:ChainCheckW];
+  endtask
 
   task automatic flip_data_bit(page_t page, int codeword, int bit_index);
     int row_bit;
@@ -291,14 +340,26 @@ module tb_buffer_mgr;
     check(rsp.kind == op.req.kind, $sformatf(
           "lane %0d response kind %0d, expected %0d", lane, rsp.kind, op.req.kind));
     if (op.req.kind == RD_CHAIN) begin
-      check(rsp.chain == op.chain, $sformatf(
-            "lane %0d chain (%0d,%0d) read %h, expected %h",
+      check(rsp.desc_uncorrectable == op.desc_unc && rsp.desc_corrected == op.desc_cor, $sformatf(
+            "lane %0d chain (%0d,%0d) flags %b%b, expected %b%b",
             lane,
             op.req.slot,
             op.req.link,
-            rsp.chain,
-            op.chain
+            rsp.desc_uncorrectable,
+            rsp.desc_corrected,
+            op.desc_unc,
+            op.desc_cor
             ));
+      if (!op.desc_unc) begin
+        check(rsp.chain == op.chain, $sformatf(
+              "lane %0d chain (%0d,%0d) read %h, expected %h",
+              lane,
+              op.req.slot,
+              op.req.link,
+              rsp.chain,
+              op.chain
+              ));
+      end
       return;
     end
     check(rsp.data_uncorrectable == op.data_unc, $sformatf(
@@ -570,7 +631,8 @@ module tb_buffer_mgr;
   endtask
 
   // Queue lane reads and their expected results
-  task automatic queue_chain_read(int lane, slot_t slot, link_t link);
+  task automatic queue_chain_read(int lane, slot_t slot, link_t link, logic desc_unc = 1'b0,
+                                  logic desc_cor = 1'b0);
     lane_op_t op;
     op = '0;
     op.req.kind = RD_CHAIN;
@@ -578,6 +640,8 @@ module tb_buffer_mgr;
     op.req.link = link;
     op.req.page = page_t'($urandom);
     op.chain = chain_m[slot][link];
+    op.desc_unc = desc_unc;
+    op.desc_cor = desc_cor;
     op.owner = slot;
     reads_pending[slot]++;
     lane_q[lane].push_back(op);
@@ -604,13 +668,15 @@ module tb_buffer_mgr;
   endtask
 
   // Return a slot's chains and update the model
+  // A chain whose descriptor is uncorrectable (stranded) is neither spliced nor counted as lost,
+  // so its pages stay used.
   task automatic release_slot(slot_t slot, link_mask_t chain_mask, link_mask_t poison_mask,
-                              page_t chain_pages[NumLinks][$]);
+                              page_t chain_pages[NumLinks][$], link_mask_t stranded_mask = '0);
     release_req_t rel;
     int count_before;
     count_before = rel_done_count[slot];
     for (int link = 0; link < NumLinks; link++) begin
-      if (chain_mask[link]) begin
+      if (chain_mask[link] && !stranded_mask[link]) begin
         for (int index = 0; index < chain_pages[link].size(); index++) begin
           page_state[chain_pages[link][index]] = poison_mask[link] ? PAGE_LOST : PAGE_POOL;
         end
@@ -1221,6 +1287,165 @@ module tb_buffer_mgr;
           "%0d ECC events after the storm, expected %0d", ecc_seen.size(), reads));
   endtask
 
+  // Error event of a chain read, reported against the head page as decoded. An uncorrectable
+  // word is not corrected, so its head is the stored head with the flips in it.
+  function automatic ecc_event_t chain_event(slot_t slot, link_t link, bit uncorrectable,
+                                             logic [ChainStoredW-1:0] flips);
+    ecc_event_t  result;
+    chain_desc_t read_back;
+    read_back = chain_m[slot][link];
+    if (uncorrectable) begin
+      read_back = read_back ^ chain_desc_t'(flips[ChainDescW-1:0]);
+    end
+    result = '0;
+    result.corrected = !uncorrectable;
+    result.uncorrectable = uncorrectable;
+    result.page = read_back.head;
+    return result;
+  endfunction
+
+  // Read one chain with the given stored bits flipped, then repair it
+  task automatic read_damaged_chain(int lane, slot_t slot, link_t link,
+                                    logic [ChainStoredW-1:0] flips, bit uncorrectable,
+                                    ref ecc_event_t expected[$]);
+    for (int index = 0; index < ChainStoredW; index++) begin
+      if (flips[index]) begin
+        flip_chain_bit(slot, link, index);
+      end
+    end
+    queue_chain_read(lane, slot, link, uncorrectable, !uncorrectable);
+    wait_reads(slot);
+    expected.push_back(chain_event(slot, link, uncorrectable, flips));
+    wait_ecc_events(expected.size(), $sformatf("chain flips %h", flips));
+    for (int index = 0; index < ChainStoredW; index++) begin
+      if (flips[index]) begin
+        flip_chain_bit(slot, link, index);
+      end
+    end
+  endtask
+
+  // Single, double and aliased triple errors in chain descriptors, seen by lanes and by the
+  // release engine
+  task automatic test_chain_ecc();
+    localparam slot_t Slot = 5'd9;
+    page_t pages[$];
+    page_t extra[$];
+    page_t chain_pages[NumLinks][$];
+    ecc_event_t expected[$];
+    logic [ChainStoredW-1:0] flips;
+    logic [ChainCheckW-1:0] pad_column;
+    logic [ChainCheckW-1:0] columns[ChainDescW];
+    int flushes;
+    int first_seen;
+    bit found;
+    $display("[%0d] ECC: errors in chain descriptors", cycle);
+    ecc_seen.delete();
+    take_rate = 100;
+    write_gap = 0;
+
+    // Three chains of one slot
+    wait_pages(6, pages);
+    repeat (2) chain_pages[2].push_back(pages.pop_front());
+    repeat (3) chain_pages[7].push_back(pages.pop_front());
+    chain_pages[11].push_back(pages.pop_front());
+    foreach (chain_pages[link]) begin
+      if (chain_pages[link].size() != 0) begin
+        build_chain(Slot, link_t'(link), chain_pages[link]);
+        queue_chain_write(Slot, link_t'(link));
+      end
+    end
+    flushes = flush_count[Slot];
+    queue_flush(Slot);
+    wait_flush(Slot, flushes);
+
+    // Every stored bit alone is corrected
+    for (int index = 0; index < ChainStoredW; index++) begin
+      read_damaged_chain(index % Lanes, Slot, 5'd2, ChainStoredW'(1) << index, 1'b0, expected);
+    end
+    $display("[%0d] chain ECC: %0d single-bit reads corrected", cycle, ChainStoredW);
+
+    // Pairs in the descriptor, across it and the check bits, and in the check bits
+    read_damaged_chain(0, Slot, 5'd7, (ChainStoredW'(1) << 0) | (ChainStoredW'(1) << 1), 1'b1,
+                       expected);
+    read_damaged_chain(1, Slot, 5'd7, (ChainStoredW'(1) << 41) | (ChainStoredW'(1) << 53), 1'b1,
+                       expected);
+    read_damaged_chain(2, Slot, 5'd7, (ChainStoredW'(1) << 20) | (ChainStoredW'(1) << 58), 1'b1,
+                       expected);
+    read_damaged_chain(3, Slot, 5'd7, (ChainStoredW'(1) << 54) | (ChainStoredW'(1) << 61), 1'b1,
+                       expected);
+    for (int round = 0; round < 8; round++) begin
+      int first;
+      int second;
+      first  = $urandom % ChainStoredW;
+      second = (first + 1 + $urandom % (ChainStoredW - 1)) % ChainStoredW;
+      read_damaged_chain(round % Lanes, Slot, 5'd7,
+                         (ChainStoredW'(1) << first) | (ChainStoredW'(1) << second), 1'b1,
+                         expected);
+    end
+    $display("[%0d] chain ECC: 12 double-bit reads uncorrectable", cycle);
+
+    // Three flips whose syndrome names a padding bit of the shortened code
+    code_column(ChainDescW, pad_column);
+    for (int index = 0; index < ChainDescW; index++) begin
+      code_column(index, columns[index]);
+    end
+    found = 1'b0;
+    for (int first = 0; first < ChainDescW && !found; first++) begin
+      for (int second = first + 1; second < ChainDescW && !found; second++) begin
+        logic [ChainCheckW-1:0] rest;
+        rest = pad_column ^ columns[first] ^ columns[second];
+        if ($onehot(rest)) begin
+          found = 1'b1;
+          flips = (ChainStoredW'(1) << first) | (ChainStoredW'(1) << second) |
+              (ChainStoredW'(rest) << ChainDescW);
+        end
+      end
+    end
+    check(found, "no three flips alias a padding bit");
+    if (found) begin
+      read_damaged_chain(1, Slot, 5'd11, flips, 1'b1, expected);
+      $display("[%0d] chain ECC: flips %h alias a padding bit and read uncorrectable", cycle,
+               flips);
+    end
+
+    // The release engine corrects link 11 and strands links 2 and 7. The lane that read link 2
+    // poisoned it, and nothing read link 7 before its release.
+    flip_chain_bit(Slot, 5'd11, 30);
+    flip_chain_bit(Slot, 5'd2, 3);
+    flip_chain_bit(Slot, 5'd2, 45);
+    flip_chain_bit(Slot, 5'd7, 14);
+    flip_chain_bit(Slot, 5'd7, 60);
+    queue_chain_read(0, Slot, 5'd2, 1'b1, 1'b0);
+    wait_reads(Slot);
+    expected.push_back(chain_event(
+                       Slot, 5'd2, 1'b1, (ChainStoredW'(1) << 3) | (ChainStoredW'(1) << 45)));
+    wait_ecc_events(expected.size(), "chain read before release");
+    first_seen = ecc_seen.size();
+    release_slot(Slot, 24'h00_0884, 24'h00_0004, chain_pages, 24'h00_0084);
+    expected.push_back(chain_event(
+                       Slot, 5'd2, 1'b1, (ChainStoredW'(1) << 3) | (ChainStoredW'(1) << 45)));
+    expected.push_back(chain_event(
+                       Slot, 5'd7, 1'b1, (ChainStoredW'(1) << 14) | (ChainStoredW'(1) << 60)));
+    expected.push_back(chain_event(Slot, 5'd11, 1'b0, ChainStoredW'(1) << 30));
+    wait_ecc_events(expected.size(), "release reads");
+    check(ecc_seen.size() - first_seen == 3, $sformatf(
+          "%0d ECC events from the release, expected 3", ecc_seen.size() - first_seen));
+    check_idle("stranded chains");
+
+    foreach (expected[index]) begin
+      if (index < ecc_seen.size()) begin
+        check(ecc_seen[index] == expected[index], $sformatf(
+              "chain ECC event %0d is %p, expected %p", index, ecc_seen[index], expected[index]));
+      end
+    end
+
+    // The stranded pages never come back
+    wait_pages(300, extra);
+    check_idle("after the stranded chains");
+    check(ecc_seen.size() == expected.size(), $sformatf(
+          "%0d chain ECC events, expected %0d", ecc_seen.size(), expected.size()));
+  endtask
+
   // Core reset in the middle of traffic
   task automatic test_reset_in_traffic();
     wr_req_t flush;
@@ -1287,6 +1512,8 @@ module tb_buffer_mgr;
     checks = 0;
     cycle = 0;
     poke_go = 1'b0;
+    chain_poke_go = 1'b0;
+    code_probe_data = '0;
     take_rate = 70;
     write_gap = 20;
     lane_gap = 30;
@@ -1312,6 +1539,7 @@ module tb_buffer_mgr;
     test_abandoned_list();
     test_ecc_reads();
     test_ecc_storm();
+    test_chain_ecc();
     test_reset_in_traffic();
     test_random(6);
 
