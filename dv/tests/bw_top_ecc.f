@@ -1,3 +1,4 @@
 -F bw_top.f
 ../tb/bw_adm_ram_probe.sv
+../tb/bw_chain_ram_probe.sv
 tb_top_ecc.sv

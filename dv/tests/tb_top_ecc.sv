@@ -8,6 +8,8 @@ module tb_top_ecc;
   bw_tb_harness harness ();
 
   localparam bit [31:0] FirstId = 32'd300;
+  localparam int unsigned Slots = 32;
+  localparam int unsigned ReadyQueuePages = 16;
 
   typedef int index_queue_t[$];
 
@@ -16,6 +18,7 @@ module tb_top_ecc;
   tb_param_set_t set;
   int unsigned corrected;
   int unsigned uncorrectable;
+  int unsigned stranded;
 
   function automatic tb_time_t slice_start(int k);
     return env.model.slice_start(k);
@@ -41,8 +44,8 @@ module tb_top_ecc;
     end
     $display("[%0d] tb_top_ecc: slice %0d link %0d, %0d hits in %0d pages", env.clock.cycle,
              FirstId + k, link, link_hits(k, link).size(), pages.size());
-    bw_report::check(pages.size() == 3, $sformatf("slice %0d: %0d pages written, expected 3",
-                                                  FirstId + k, pages.size()));
+    bw_report::check(pages.size() == 3, $sformatf(
+                     "slice %0d: %0d pages written, expected 3", FirstId + k, pages.size()));
   endtask
 
   // Indexes of the model's hits of one link in slice k, in sending order
@@ -60,7 +63,9 @@ module tb_top_ecc;
     int unsigned waited;
     foreach (env.serializer[u]) env.serializer[u].force_xoff = 0;
     waited = 0;
-    while (!env.model.run.seen.exists(k) && waited < 400) begin
+    while (!env.model.run.seen.exists(
+        k
+    ) && waited < 400) begin
       env.wait_ticks(4);
       waited++;
     end
@@ -68,8 +73,8 @@ module tb_top_ecc;
     foreach (env.serializer[u]) env.serializer[u].force_xoff = 1;
     record = null;
     if (adm.record_of_slice.exists(k)) record = adm.records[adm.record_of_slice[k]];
-    bw_report::check(env.model.run.seen.exists(k), $sformatf("slice %0d was not emitted",
-                                                             FirstId + k));
+    bw_report::check(env.model.run.seen.exists(k), $sformatf(
+                     "slice %0d was not emitted", FirstId + k));
     bw_report::check(record != null, $sformatf("slice %0d has no format-2 record", FirstId + k));
   endtask
 
@@ -77,14 +82,18 @@ module tb_top_ecc;
   function automatic void check_flags(bw_adm_record record, bit [7:0] flags, bit [23:0] t2,
                                       bit [23:0] t3);
     if (record == null) return;
-    bw_report::check(record.well_formed, $sformatf("slice %0d: record not in format 2",
-                                                   record.id));
+    bw_report::check(record.well_formed, $sformatf("slice %0d: record not in format 2", record.id));
     bw_report::check(record.flags[7:6] == flags[7:6] && !record.flags[0], $sformatf(
-                     "slice %0d: flags %02h, expected ECC bits %02h", record.id, record.flags,
-                     flags));
+                     "slice %0d: flags %02h, expected ECC bits %02h", record.id, record.flags, flags
+                     ));
     bw_report::check(record.uncorrectable_links == t2 && record.corrected_links == t3, $sformatf(
-                     "slice %0d: T2 %06h T3 %06h, expected %06h and %06h", record.id,
-                     record.uncorrectable_links, record.corrected_links, t2, t3));
+                     "slice %0d: T2 %06h T3 %06h, expected %06h and %06h",
+                     record.id,
+                     record.uncorrectable_links,
+                     record.corrected_links,
+                     t2,
+                     t3
+                     ));
   endfunction
 
   // Check a block whose page errors could not be corrected. Items of the
@@ -110,15 +119,22 @@ module tb_top_ecc;
     end
     count = record.items[position][15:0];
     bw_report::check(record.items[position][31:28] == 4'hC && count == hits.size(), $sformatf(
-                     "slice %0d link %0d: control item %08h, expected %0d hits", record.id, link,
-                     record.items[position], hits.size()));
+                     "slice %0d link %0d: control item %08h, expected %0d hits",
+                     record.id,
+                     link,
+                     record.items[position],
+                     hits.size()
+                     ));
     bw_report::check(record.items[position][26:25] == 2'b00, $sformatf(
-                     "slice %0d link %0d: control item %08h has error bits", record.id, link,
-                     record.items[position]));
+                     "slice %0d link %0d: control item %08h has error bits",
+                     record.id,
+                     link,
+                     record.items[position]
+                     ));
     bw_report::check(record.hit_total == hits.size(), $sformatf(
                      "slice %0d: T1 %0d, expected %0d", record.id, record.hit_total, hits.size()));
     differing = 0;
-    padding = 0;
+    padding   = 0;
     for (int i = 0; i < hits.size() && i < count; i++) begin
       tb_hit_t hit;
       bit [31:0] expected;
@@ -133,22 +149,88 @@ module tb_top_ecc;
         if (item == 32'hD000_0000 && page >= int'(bad_page)) padding = 1;
         else if (padding || item != expected || page > int'(bad_page))
           bw_report::error($sformatf(
-                           "slice %0d link %0d item %0d: %08h, expected %08h%s", record.id, link,
-                           i, item, expected, page >= int'(bad_page) ? " or a pad" : ""));
+                           "slice %0d link %0d item %0d: %08h, expected %08h%s",
+                           record.id,
+                           link,
+                           i,
+                           item,
+                           expected,
+                           page >= int'(bad_page) ? " or a pad" : ""
+                           ));
       end else if (item != expected) begin
         differing++;
         if (page != int'(bad_page) || $countones(item ^ expected) > 2)
-          bw_report::error($sformatf("slice %0d link %0d item %0d: %08h, expected %08h",
-                                     record.id, link, i, item, expected));
+          bw_report::error(
+              $sformatf(
+              "slice %0d link %0d item %0d: %08h, expected %08h", record.id, link, i, item, expected
+              ));
       end
     end
     if (descriptor)
-      bw_report::check(padding, $sformatf("slice %0d link %0d: no pad after the bad descriptor",
-                                          record.id, link));
+      bw_report::check(padding, $sformatf(
+                       "slice %0d link %0d: no pad after the bad descriptor", record.id, link));
     else
-      bw_report::check(differing <= 2, $sformatf("slice %0d link %0d: %0d items differ",
-                                                 record.id, link, differing));
+      bw_report::check(differing <= 2, $sformatf(
+                       "slice %0d link %0d: %0d items differ", record.id, link, differing));
   endfunction
+
+  // Check the block of a link whose chain descriptor was uncorrectable: a control item with no
+  // hits and no error bits, then a pad. Its hits count as placed, because T2 reports them.
+  function automatic void check_lost_block(bw_adm_record record, int k, int unsigned link);
+    index_queue_t hits;
+    int position;
+    if (record == null || !record.well_formed) return;
+    hits = link_hits(k, link);
+    position = 8;
+    while (position < record.items.size() - 6 && record.items[position][20:16] != link) begin
+      position += 1 + record.items[position][15:0];
+      if (position % 2 != 0) position++;
+    end
+    if (position >= record.items.size() - 6) begin
+      bw_report::error($sformatf("slice %0d: no block for link %0d", record.id, link));
+      return;
+    end
+    bw_report::check(record.items[position] == {4'hC, 7'h00, 5'(link), 16'h0000}, $sformatf(
+                     "slice %0d link %0d: control item %08h, expected an empty block",
+                     record.id,
+                     link,
+                     record.items[position]
+                     ));
+    bw_report::check(record.items[position+1] == 32'hD000_0000, $sformatf(
+                     "slice %0d link %0d: item %08h after the control item, expected a pad",
+                     record.id,
+                     link,
+                     record.items[position+1]
+                     ));
+    bw_report::check(record.block_mask == 24'(1) << link && record.blocks == 1, $sformatf(
+                     "slice %0d: H6 %06h with %0d blocks, expected link %0d alone",
+                     record.id,
+                     record.block_mask,
+                     record.blocks,
+                     link
+                     ));
+    bw_report::check(record.hit_total == 0, $sformatf(
+                     "slice %0d: T1 %0d, expected 0", record.id, record.hit_total));
+    $display("[%0d] tb_top_ecc: slice %0d link %0d sent as an empty block, %0d hits unreadable",
+             env.clock.cycle, record.id, link, hits.size());
+    foreach (hits[i]) env.model.hits[hits[i]].found = 1;
+  endfunction
+
+  // Poll an error counter until it reaches its expected value. The release engine reads a
+  // chain descriptor some time after the record that read it.
+  task automatic wait_counter(string label, bit [11:0] address, int unsigned expected);
+    bit [31:0] value;
+    int unsigned polls;
+    polls = 0;
+    env.rc.read(address, value);
+    while (value < expected && polls < 80) begin
+      env.wait_cycles(50);
+      env.rc.read(address, value);
+      polls++;
+    end
+    $display("[%0d] tb_top_ecc: %s counter at %0d after %0d polls", env.clock.cycle, label, value,
+             polls);
+  endtask
 
   // Compare the ECC registers and causes, then clear the causes
   task automatic check_registers(string label, int unsigned lost_min, int unsigned lost_max,
@@ -161,8 +243,8 @@ module tb_top_ecc;
     bw_report::check(value >= corrected && value <= corrected + extra, $sformatf(
                      "%s: ECC_CORRECTED %0d, expected %0d", label, value, corrected));
     env.rc.read(bw_adm_reg::EccUncorrectable, value);
-    bw_report::check(value == uncorrectable, $sformatf("%s: ECC_UNCORRECTABLE %0d, expected %0d",
-                                                       label, value, uncorrectable));
+    bw_report::check(value == uncorrectable, $sformatf(
+                     "%s: ECC_UNCORRECTABLE %0d, expected %0d", label, value, uncorrectable));
     env.rc.read(bw_adm_reg::EccLastPage, value);
     bw_report::check(value == {1'b1, 18'h0, page}, $sformatf(
                      "%s: ECC_LAST_PAGE %08h, expected page %0d", label, value, page));
@@ -177,8 +259,8 @@ module tb_top_ecc;
     bw_report::check(pending == (status & 32'h98), $sformatf(
                      "%s: IRQ_PENDING %08h with IRQ_STATUS %08h", label, pending, status));
     env.wait_cycles(40);
-    bw_report::check(harness.apb.irq == (pending != 0), $sformatf("%s: irq is %0d", label,
-                                                                  harness.apb.irq));
+    bw_report::check(harness.apb.irq == (pending != 0), $sformatf(
+                     "%s: irq is %0d", label, harness.apb.irq));
     env.rc.write(bw_adm_reg::IrqStatus, ecc_causes);
   endtask
 
@@ -198,6 +280,8 @@ module tb_top_ecc;
     adm.start();
     bw_report::check(bw_adm_ram::probes == 64, $sformatf(
                      "%0d page RAM probes bound, expected 64", bw_adm_ram::probes));
+    bw_report::check(bw_chain_ram::probes == 6, $sformatf(
+                     "%0d chain RAM probes bound, expected 6", bw_chain_ram::probes));
 
     // Two links send steady hits in chosen slices only, and idles throughout
     set = tb_default_set();
@@ -241,20 +325,45 @@ module tb_top_ecc;
     uncorrectable++;
     check_registers("descriptor, two bits", 3, 3, pages[1], 32'h90);
 
-    // Correct one bit in the head page's descriptor. A free-list chase may
-    // read it again once the chain is released, so one more count is allowed.
+    // Correct one bit in the head field of a chain descriptor. The lane and then the release
+    // engine read it, and each read counts.
     burst(5, 14, pages);
     env.scoreboard.injected_corrected[14] = 24'h00_0020;
+    bw_chain_ram::flip((FirstId + 14) % Slots, 5, 45);
+    emit(14, record);
+    check_flags(record, 8'h40, 24'h0, 24'h00_0020);
+    corrected += 2;
+    wait_counter("chain descriptor, one bit", bw_adm_reg::EccCorrected, corrected);
+    check_registers("chain descriptor, one bit", 3, 3, pages[0], 32'h08);
+
+    // Detect two bits in a chain descriptor. The block is sent empty, and the chain is neither
+    // spliced back nor counted as lost, so its three pages stay used.
+    burst(9, 18, pages);
+    env.scoreboard.exempt[18] = 1;
+    bw_chain_ram::flip((FirstId + 18) % Slots, 9, 2);
+    bw_chain_ram::flip((FirstId + 18) % Slots, 9, 57);
+    emit(18, record);
+    check_flags(record, 8'h80, 24'h00_0200, 24'h0);
+    check_lost_block(record, 18, 9);
+    uncorrectable += 2;
+    stranded += pages.size();
+    wait_counter("chain descriptor, two bits", bw_adm_reg::EccUncorrectable, uncorrectable);
+    check_registers("chain descriptor, two bits", 3, 3, pages[0], 32'h10);
+
+    // Correct one bit in the head page's descriptor. A free-list chase may
+    // read it again once the chain is released, so one more count is allowed.
+    burst(5, 22, pages);
+    env.scoreboard.injected_corrected[22] = 24'h00_0020;
     page_c = pages[0];
     bw_adm_ram::flip(page_c, 1, 0, 3);
-    emit(14, record);
+    emit(22, record);
     check_flags(record, 8'h40, 24'h0, 24'h00_0020);
     corrected++;
     check_registers("descriptor, one bit", 3, 3, page_c, 32'h08, 1);
 
     // A clean slice afterwards carries no error flags
-    burst(5, 18, pages);
-    emit(18, record);
+    burst(5, 26, pages);
+    emit(26, record);
     check_flags(record, 8'h00, 24'h0, 24'h0);
 
     // Drain and check the page count
@@ -263,13 +372,18 @@ module tb_top_ecc;
     env.rc.run_stop();
     env.rc.wait_drained(4000);
     for (int k = 0; k <= env.model.run.newest; k++)
-      bw_report::check(env.model.run.seen.exists(k), $sformatf("slice %0d was never emitted",
-                                                               FirstId + k));
+    bw_report::check(env.model.run.seen.exists(k), $sformatf(
+                     "slice %0d was never emitted", FirstId + k));
     env.rc.read(bw_adm_reg::PagesUsed, used);
     env.rc.read(bw_adm_reg::PagesFree, free);
     env.rc.read(bw_adm_reg::PagesLost, lost);
-    bw_report::check(used + free + lost == 8192 && used <= 16, $sformatf(
-                     "pages used %0d + free %0d + lost %0d after the run", used, free, lost));
+    bw_report::check(used + free + lost == 8192 && used == ReadyQueuePages + stranded, $sformatf(
+                     "pages used %0d + free %0d + lost %0d after the run, expected %0d used",
+                     used,
+                     free,
+                     lost,
+                     ReadyQueuePages + stranded
+                     ));
     env.check_counters();
     adm.check_final();
     env.finish();
