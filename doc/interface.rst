@@ -449,43 +449,82 @@ Memory errors
 ~~~~~~~~~~~~~
 
 Each page holds its 16 hits as eight 64-bit words and its page descriptor
-(next page, hit count, first tick) as a 32-bit word, and every word is
-stored with a SECDED code. A page is written whole, descriptor included,
-when its hits are stored. A release later rewrites only the descriptor of
-the chain's last page. The per-link chain descriptors of a slice (head,
-tail, page and hit count) are held without a code, so an error in one goes
-undetected.
+(next page, hit count, first tick) as a 32-bit word. Each chain descriptor
+(the head page, tail page, page count and hit count of one link's chain in
+one slice) is a word of its own. Every word is stored with a SECDED code. A
+page is written whole, descriptor included, when its hits are stored, and a
+release later rewrites only the descriptor of the chain's last page. A chain
+descriptor is written once, before its slice is complete.
 
-The block checks a page's words in two kinds of read:
+The block checks words in four kinds of read:
 
 * The formatter reads every word of each page it reads for a record. These
   include the words past the last hit of a block's last page and, for an
   event, the page past the window at which a chain walk stops.
+* The formatter reads the chain descriptor of each chain that a record
+  covers, once per record.
+* The release engine reads the chain descriptor of each chain of a slice
+  when the slice is released.
 * The free list reads the descriptor of each released page before it hands
   the page out again. The hit words are not checked in this read.
 
 A corrected word is used as corrected but is not written back. A single-bit
-error therefore stays in the RAM until the page is written again, and each
+error therefore stays in the RAM until the word is written again, and each
 read in between corrects it and counts it again. For example, a corrected
-descriptor error that a record reported counts once more in ECC_CORRECTED
-when the free list reads that descriptor, unless the page was the chain's
-last page, whose descriptor the release rewrote. The free list reads it some
-time after the release, once the page reaches the head of its list, so you
-cannot tell in advance whether a register read comes before or after it.
+page descriptor error that a record reported counts once more in
+ECC_CORRECTED when the free list reads that descriptor, unless the page was
+the chain's last page, whose descriptor the release rewrote. The free list
+reads it some time after the release, once the page reaches the head of its
+list, so you cannot tell in advance whether a register read comes before or
+after it. A chain descriptor error that a slice record reported is counted
+once more when the slice is released, after the record's last beat, and an
+error in a triggered slice's chain descriptor is counted once by every event
+record that covers the slice and once at its release.
 
 Each read adds at most one to ECC_CORRECTED and at most one to
 ECC_UNCORRECTABLE, however many of its words had errors, sets ECC_LAST_PAGE
 to its page and raises interrupt cause 3, 4 or both. A read with both a
-corrected and an uncorrectable word counts in both. Reads of several banks
-can find errors in the same cycle, and then every one is counted and
-ECC_LAST_PAGE ends on one of them that the block chooses.
+corrected and an uncorrectable word counts in both. For a chain descriptor
+read, ECC_LAST_PAGE is set to the chain's head page as decoded. That is the
+true head page after a corrected error. After an uncorrectable error the
+head field may itself hold a flipped bit, so ECC_LAST_PAGE can then name
+another page. Reads of several banks and of the chain descriptors can find
+errors in the same cycle, and then every one is counted and ECC_LAST_PAGE
+ends on one of them that the block chooses.
 
 A record reports only the errors of the reads made for it (T2, T3 and record
-flags 6 and 7), so a record whose pages hold no error has none of these set.
-A link's chain whose page descriptor was uncorrectable in a record read is
-never returned to the free lists, and its pages are counted in PAGES_LOST.
-An uncorrectable descriptor met by the free list ends that list, and the
-pages still on it are counted in PAGES_LOST.
+flags 6 and 7), so a record whose pages and chain descriptors hold no error
+has none of these set. A corrected chain descriptor sets the link's bit in
+T3 and record flag 6, and the link's block is sent in full. An uncorrectable
+chain descriptor sets the link's bit in T2 and record flag 7, and none of
+that chain's hits are sent:
+
+* In a slice record, the link's block is a control item with a hit count of
+  zero and bits [27:25] zero, followed by a pad item. The link stays in H6,
+  the block is counted in T4, and T1 leaves out the chain's hits. A
+  truncated slice's record has no blocks, and its T1 and the link's
+  SNAP_TRUNCATED count leave out the chain's hits.
+* In an event record, the chain adds no hits to the link's block, and bit 26
+  of the link's control item is set. The link's hits from other covered
+  slices are sent as usual.
+
+A link's chain whose page descriptor or chain descriptor was uncorrectable
+in a record read is never returned to the free lists, and in an event
+record this applies to the link's chain in every covered slice. Its pages
+are counted in PAGES_LOST by the page count that the release engine reads
+from its chain descriptor. An uncorrectable descriptor met by the free list
+ends that list, and the pages still on it are counted in PAGES_LOST.
+
+When the release engine finds a chain descriptor uncorrectable, the chain
+is not returned to the free lists either. This is the usual outcome for a
+chain descriptor that a record found uncorrectable, because the error stays
+in the RAM, and it also happens when no record found it. The page count
+cannot be trusted, so the chain's pages are not counted in PAGES_LOST and
+interrupt cause 7 is not raised for them. They stay counted in PAGES_USED,
+where they also count toward ``HIGH`` and ``LOW``, until a core reset.
+PAGES_USED + PAGES_FREE + PAGES_LOST = 8,192 still holds, but PAGES_USED
+then includes pages that no slice holds. Interrupt cause 4 is raised for
+the read as for any uncorrectable word.
 
 Admission control
 ~~~~~~~~~~~~~~~~~
@@ -849,9 +888,10 @@ follows it if needed.
    * - Item
      - Fields
    * - Control
-     - [31:28] = 0xC, [27:26] zero, [25] the block met an uncorrectable
-       error in a page, [24] link dead at close, [23:21] zero, [20:16]
-       link, [15:0] hit items in the block.
+     - [31:28] = 0xC, [27] zero, [26] in an event record, a chain
+       descriptor of the link was uncorrectable (zero in a slice record),
+       [25] the block met an uncorrectable error in a page, [24] link dead
+       at close, [23:21] zero, [20:16] link, [15:0] hit items in the block.
    * - Hit
      - [31] = 0, [30:19] tick relative to the slice start (for an event,
        relative to the window start), [18:0] pixel payload.

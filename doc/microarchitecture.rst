@@ -188,10 +188,32 @@ registered in front of the macros, and the SECDED decode works on the RAM
 output in the stage after it, so a read returns four cycles after its grant.
 
 The chain descriptor RAM holds head, tail, page count and hit count for each
-slot and link (768 entries) without a code, so the formatter never sees an
-uncorrectable chain descriptor in the block. Page writes, chain descriptor
+slot and link (768 entries of 54 bits). Page writes, chain descriptor
 writes and flush tokens share one ordered write path, so a flush completes
 only after every write of its slice has landed.
+
+Each chain descriptor is stored with the (72,64) code shortened to its 54
+bits. The ten padding bits are zero in every write, so they are not stored
+and the decoder takes them as zero. The stored word holds the head page in
+bits [53:41], the tail page in [40:28], the page count in [27:16], the hit
+count in [15:0] and the eight check bits in [61:54]. It still fits the two
+columns of ``fakeram7_256x32`` macros (three rows, six macros) that the word
+without a code used, so the code costs no macro. It takes 8 of the 10 spare
+bits of each word, an encoder on the write data and a decoder stage.
+
+``bw_buffer_mgr_chain`` arbitrates page assembly, the four lanes and the
+release engine round-robin and encodes the written descriptor. The RAM word
+is registered and then decoded in a stage of its own, so a chain read still
+returns four cycles after its grant, in the same cycle as a bank read would.
+A syndrome that names a padding bit can only come from three or more flips,
+and it is reported as uncorrectable. Every corrected or uncorrectable read
+queues an error event, reported against the head page as decoded, in a queue
+of its own beside the four banks' queues, and chain reads wait while that
+queue lacks room for every read in flight. A lane receives the verdict in
+the ``desc_corrected`` and ``desc_uncorrectable`` fields of its response.
+The release engine hands a chain whose descriptor is uncorrectable to the
+free lists as poisoned with a page count of zero, so it is neither spliced
+nor counted as lost.
 
 Slice table
 ~~~~~~~~~~~

@@ -34,8 +34,9 @@ Unit tests
        masked fast link.
    * - ``tb_buffer_mgr``
      - Page and chain contents read back by four lanes, all 8,192 pages
-       cycled, DR-1, bank conflicts, ECC injection in data and descriptors,
-       poisoned chains and an abandoned free list.
+       cycled, DR-1, bank conflicts, ECC injection in data, page
+       descriptors and chain descriptors, poisoned and stranded chains and an
+       abandoned free list.
    * - ``tb_slice_table``
      - Opens, closes, records, releases and latency against a window model,
        DR-5 swept across the opening cycle, ARMED and NOT_RUNNING, depth
@@ -90,7 +91,8 @@ can pass, and stays on the known-issues list until then.
      - The admission counters and the format-2 trailer, and for the overload
        runs admission control
    * - ``tb_top_ecc``
-     - ECC reporting in the format-2 trailer (T2, T3, flags 6 and 7)
+     - ECC reporting in the format-2 trailer (T2, T3, flags 6 and 7) for
+       page and chain descriptor errors
    * - ``tb_top_irq``
      - Interrupt causes 9 and 10
    * - ``tb_top_reconfig``
