@@ -19,6 +19,12 @@ module bw_admission
     input logic st_adm_drainable,
     input logic st_adm_truncated,
     input logic st_adm_forced,
+    input logic st_adm_drop_ahead,
+
+    // Links of the next slice's mask with items waiting beyond the newest open slice, and the
+    // dead links, whose waits are ignored
+    input link_mask_t rtr_adm_waiting,
+    input link_mask_t wm_adm_dead,
 
     // Links that have passed the oldest open slice's end
     input link_mask_t wm_adm_passed,
@@ -48,11 +54,22 @@ module bw_admission
   // overload follows already holds the pages the last draining slice gave back
   localparam int unsigned DrainSettleCycles = 8;
 
+  // Overload clears only after no live link has waited for this many cycles. A link stops
+  // waiting when one of its items is found inside the window, and its next item, which may lie
+  // beyond it, is compared a few cycles later, so a short quiet spell does not show that the
+  // window has caught up.
+  localparam int unsigned WaitSettleCycles = 16;
+  localparam int unsigned WaitCountW = $clog2(WaitSettleCycles + 1);
+
   // Threshold compares
   logic active_s1;
   logic high_reached_s1;
   logic below_low_s1;
   logic slots_low_s1;
+  logic drop_ahead_s1;
+  logic [WaitCountW-1:0] unwaited_s1;
+  link_mask_t waiting_live;
+  logic wait_settled;
   slot_count_t reserve;
 
   // Overload and hold
@@ -86,20 +103,37 @@ module bw_admission
       high_reached_s1 <= 1'b0;
       below_low_s1 <= 1'b0;
       slots_low_s1 <= 1'b0;
+      drop_ahead_s1 <= 1'b0;
     end else begin
       active_s1 <= st_adm_active;
       high_reached_s1 <= bm_adm_used >= st_adm_set.high;
       below_low_s1 <= bm_adm_used < st_adm_set.low;
       slots_low_s1 <= st_adm_free_slots <= reserve;
+      drop_ahead_s1 <= st_adm_drop_ahead;
     end
   end
+
+  // Count the cycles since a live link last waited, up to the settle time
+  assign waiting_live = rtr_adm_waiting & ~wm_adm_dead;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unwaited_s1 <= '0;
+    end else if (waiting_live != '0) begin
+      unwaited_s1 <= '0;
+    end else if (!wait_settled) begin
+      unwaited_s1 <= unwaited_s1 + 1'b1;
+    end
+  end
+
+  assign wait_settled = (unwaited_s1 == WaitCountW'(WaitSettleCycles));
 
   // Set and clear overload with hysteresis
   always_comb begin
     if (!active_s1) begin
       overload_d = 1'b0;
     end else if (overload_q) begin
-      overload_d = !(below_low_s1 && !slots_low_s1);
+      overload_d = !(below_low_s1 && !slots_low_s1 && wait_settled && !drop_ahead_s1);
     end else begin
       overload_d = high_reached_s1 || slots_low_s1;
     end
@@ -114,15 +148,17 @@ module bw_admission
   end
 
   // Hold every enabled link while a closed slice can drain, else only links past the oldest
-  // open slice, so that slice can still close
+  // open slice, so that slice can still close. A link with items waiting beyond the window has
+  // passed it too, although the watermark has not seen those items yet.
   always_comb begin
     hold_d = '0;
     if (st_adm_active && overload_q && (st_adm_set.policy == POLICY_HOLD)) begin
-      hold_d = st_adm_set.link_mask & (st_adm_drainable ? '1 : wm_adm_passed);
+      hold_d = st_adm_set.link_mask & (st_adm_drainable ? '1 : (wm_adm_passed | waiting_live));
     end
   end
 
-  // Count the cycles in which no closed slice could drain
+  // Count the cycles in which no closed slice could drain. Only page overload forces a close,
+  // because closing an open slice frees neither a slot nor a waiting head.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       undrained_q <= '0;
@@ -138,7 +174,8 @@ module bw_admission
       force_q <= 1'b0;
     end else begin
       hold_q  <= hold_d;
-      force_q <= st_adm_active && overload_q && !st_adm_drainable && (&undrained_q);
+      force_q <= st_adm_active && overload_q && !below_low_s1 && !st_adm_drainable &&
+          (&undrained_q);
     end
   end
 

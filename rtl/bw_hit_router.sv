@@ -11,6 +11,7 @@ module bw_hit_router
     input logic [NumLinks-1:0] rx_rtr_valid,
     output logic [NumLinks-1:0] rtr_rx_ready,
     input rx_item_t [NumLinks-1:0] rx_rtr_item,
+    input logic [NumLinks-1:0] rx_rtr_overflow,
 
     // Window events from the slice table
     input logic st_rtr_open_valid,
@@ -29,6 +30,9 @@ module bw_hit_router
     input window_tag_t st_rtr_window_tag,
     output logic rtr_st_beyond,
     output window_tag_t rtr_st_beyond_tag,
+
+    // Links with items waiting beyond the window, to admission
+    output link_mask_t rtr_adm_waiting,
 
     // Waiting hits dropped while the next slot is busy
     input logic st_rtr_drop_waiting,
@@ -155,6 +159,9 @@ module bw_hit_router
   logic beyond_q;
   window_tag_t view_tag_q;
   window_tag_t head_tag_q;
+  logic [NumLinks-1:0] lag_q;
+  logic [NumLinks-1:0] overflowed_q;
+  link_mask_t waiting_q;
 
   // Arbiter
   logic advance;
@@ -412,6 +419,42 @@ module bw_hit_router
   assign rtr_st_beyond = beyond_q;
   // head_tag_q now holds the view the request was formed against
   assign rtr_st_beyond_tag = head_tag_q;
+
+  // Track the links whose items wait beyond the window, for admission
+  for (genvar link = 0; link < NumLinks; link++) begin : g_lag
+    // Remember an overflow until the receiver runs empty. The items it lost may lie beyond the
+    // window, so until then a head inside the window does not show that the link caught up.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        overflowed_q[link] <= 1'b0;
+      end else if (rx_rtr_overflow[link]) begin
+        overflowed_q[link] <= 1'b1;
+      end else if (!head_valid_q[link] && !rx_rtr_valid[link]) begin
+        overflowed_q[link] <= 1'b0;
+      end
+    end
+
+    // Count a link as waiting from a head beyond the window to a later head inside it
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lag_q[link] <= 1'b0;
+      end else if (!running_q) begin
+        lag_q[link] <= 1'b0;
+      end else if (head_valid_q[link] && head_fresh_q[link]) begin
+        lag_q[link] <= head_beyond_q[link] || (lag_q[link] && overflowed_q[link]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_q <= '0;
+    end else begin
+      waiting_q <= lag_q & next_mask_q;
+    end
+  end
+
+  assign rtr_adm_waiting = waiting_q;
 
   // Grant two links. Grants stop while a close token is ahead of the outcome stage, so an item
   // behind the token is never classified against the old base.

@@ -60,6 +60,7 @@ module bw_slice_table
     output logic st_adm_drainable,
     output logic st_adm_truncated,
     output logic st_adm_forced,
+    output logic st_adm_drop_ahead,
     output logic st_rtr_drop_waiting,
     input logic rtr_st_drop_busy,
     input logic rtr_st_drop_valid,
@@ -786,6 +787,9 @@ module bw_slice_table
       next_dropped_q <= drop_seen_q && (next_start_q <= drop_last_q);
     end
   end
+
+  // Keep overload set while the next slice starts at or before a dropped hit
+  assign st_adm_drop_ahead = next_dropped_q;
 
   // Triggered hold, matcher lookups and lane views
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_view

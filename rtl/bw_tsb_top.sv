@@ -75,6 +75,7 @@ module bw_tsb_top
   logic [NumLinks-1:0] rx_rtr_valid;
   logic [NumLinks-1:0] rtr_rx_ready;
   rx_item_t [NumLinks-1:0] rx_rtr_item;
+  logic [NumLinks-1:0] rx_rtr_overflow;
   logic [NumLinks-1:0] rx_wm_activity;
   rx_events_t [NumLinks-1:0] rx_mon_events;
   rx_counters_t [NumLinks-1:0] rx_mon_counters;
@@ -187,6 +188,8 @@ module bw_tsb_top
   logic st_adm_drainable;
   logic st_adm_truncated;
   logic st_adm_forced;
+  logic st_adm_drop_ahead;
+  link_mask_t rtr_adm_waiting;
   logic st_rtr_drop_waiting;
   logic rtr_st_drop_busy;
   logic rtr_st_drop_valid;
@@ -251,6 +254,8 @@ module bw_tsb_top
         .rx_mon_events(rx_mon_events[link]),
         .rx_mon_counters(rx_mon_counters[link])
     );
+
+    assign rx_rtr_overflow[link] = rx_mon_events[link].overflow;
   end
 
   bw_hit_router u_hit_router (
@@ -259,6 +264,7 @@ module bw_tsb_top
       .rx_rtr_valid(rx_rtr_valid),
       .rtr_rx_ready(rtr_rx_ready),
       .rx_rtr_item(rx_rtr_item),
+      .rx_rtr_overflow(rx_rtr_overflow),
       .st_rtr_open_valid(st_rtr_open_valid),
       .rtr_st_open_ready(rtr_st_open_ready),
       .st_rtr_open(st_rtr_open),
@@ -271,6 +277,7 @@ module bw_tsb_top
       .st_rtr_run_start_time(st_rtr_run_start_time),
       .st_rtr_window_tag(st_rtr_window_tag),
       .rtr_st_beyond(rtr_st_beyond),
+      .rtr_adm_waiting(rtr_adm_waiting),
       .st_rtr_drop_waiting(st_rtr_drop_waiting),
       .rtr_st_drop_busy(rtr_st_drop_busy),
       .rtr_st_drop_valid(rtr_st_drop_valid),
@@ -378,6 +385,7 @@ module bw_tsb_top
       .st_adm_drainable(st_adm_drainable),
       .st_adm_truncated(st_adm_truncated),
       .st_adm_forced(st_adm_forced),
+      .st_adm_drop_ahead(st_adm_drop_ahead),
       .st_rtr_drop_waiting(st_rtr_drop_waiting),
       .rtr_st_drop_busy(rtr_st_drop_busy),
       .rtr_st_drop_valid(rtr_st_drop_valid),
@@ -420,6 +428,9 @@ module bw_tsb_top
       .st_adm_drainable(st_adm_drainable),
       .st_adm_truncated(st_adm_truncated),
       .st_adm_forced(st_adm_forced),
+      .st_adm_drop_ahead(st_adm_drop_ahead),
+      .rtr_adm_waiting(rtr_adm_waiting),
+      .wm_adm_dead(wm_cfg_dead_mask),
       .wm_adm_passed(wm_adm_passed),
       .adm_st_overload(adm_st_overload),
       .adm_st_force(adm_st_force),

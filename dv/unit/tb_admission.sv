@@ -7,6 +7,8 @@ module tb_admission;
 
   localparam real ClockPeriod = 1.667;
   localparam int unsigned HoldReactionTicks = 80;
+  localparam int unsigned DrainCycles = 8;
+  localparam int unsigned QuietCycles = 16;
   localparam int unsigned RandomCycles = 40_000;
 
   // Inputs of one cycle, as the model sees them
@@ -18,6 +20,9 @@ module tb_admission;
     logic drainable;
     logic truncated;
     logic forced;
+    logic drop_ahead;
+    link_mask_t waiting;
+    link_mask_t dead;
     link_mask_t passed;
   } adm_inputs_t;
 
@@ -27,6 +32,7 @@ module tb_admission;
     logic high_reached;
     logic below_low;
     logic slots_low;
+    logic drop_ahead;
   } sample_t;
 
   logic clk;
@@ -38,6 +44,9 @@ module tb_admission;
   logic st_adm_drainable;
   logic st_adm_truncated;
   logic st_adm_forced;
+  logic st_adm_drop_ahead;
+  link_mask_t rtr_adm_waiting;
+  link_mask_t wm_adm_dead;
   link_mask_t wm_adm_passed;
   logic adm_st_overload;
   logic adm_st_force;
@@ -51,6 +60,7 @@ module tb_admission;
   logic model_overload;
   logic model_force;
   int unsigned model_undrained;
+  int unsigned model_quiet;
   link_mask_t model_hold;
   adm_events_t model_events;
 
@@ -63,6 +73,9 @@ module tb_admission;
   int unsigned exempt_cycles;
   int unsigned force_cycles;
   int unsigned slot_overloads;
+  int unsigned wait_holds;
+  int unsigned drop_holds;
+  int unsigned low_page_refusals;
   string test_name;
 
   bw_admission u_dut (
@@ -75,6 +88,9 @@ module tb_admission;
       .st_adm_drainable(st_adm_drainable),
       .st_adm_truncated(st_adm_truncated),
       .st_adm_forced(st_adm_forced),
+      .st_adm_drop_ahead(st_adm_drop_ahead),
+      .rtr_adm_waiting(rtr_adm_waiting),
+      .wm_adm_dead(wm_adm_dead),
       .wm_adm_passed(wm_adm_passed),
       .adm_st_overload(adm_st_overload),
       .adm_st_force(adm_st_force),
@@ -117,6 +133,9 @@ module tb_admission;
     inputs.drainable = st_adm_drainable;
     inputs.truncated = st_adm_truncated;
     inputs.forced = st_adm_forced;
+    inputs.drop_ahead = st_adm_drop_ahead;
+    inputs.waiting = rtr_adm_waiting;
+    inputs.dead = wm_adm_dead;
     inputs.passed = wm_adm_passed;
     return inputs;
   endfunction
@@ -127,34 +146,39 @@ module tb_admission;
     model_overload = 1'b0;
     model_force = 1'b0;
     model_undrained = 0;
+    model_quiet = 0;
     model_hold = '1;
     model_events = '0;
     model_events.hold_active = 1'b1;
   endfunction
 
-  // Advance the model by one cycle. Overload follows the occupancy and slots two cycles later,
-  // and fe_hold and the forced-close request follow overload one cycle later.
+  // Advance the model by one cycle. Overload follows the occupancy, slots, waiting links and
+  // dropped hits two cycles later, and fe_hold and the forced-close request follow overload one
+  // cycle later. Overload clears only after 16 cycles in a row with no live link waiting.
   function automatic void model_step(adm_inputs_t inputs);
     logic overload_next;
     link_mask_t hold_next;
     link_mask_t exempt_links;
     logic overloaded_now;
+    logic caught_up;
 
+    caught_up = model_quiet >= QuietCycles && !model_sample.drop_ahead;
     if (!model_sample.active) begin
       overload_next = 1'b0;
     end else if (!model_overload) begin
       overload_next = model_sample.high_reached || model_sample.slots_low;
     end else begin
-      overload_next = !model_sample.below_low || model_sample.slots_low;
+      overload_next = !(model_sample.below_low && !model_sample.slots_low && caught_up);
     end
 
+    // A live waiting link has passed the oldest open slice too
     overloaded_now = inputs.active && model_overload;
     hold_next = '0;
     if (overloaded_now && inputs.set.policy == POLICY_HOLD) begin
       if (inputs.drainable) begin
         hold_next = inputs.set.link_mask;
       end else begin
-        exempt_links = ~inputs.passed;
+        exempt_links = ~(inputs.passed | (inputs.waiting & ~inputs.dead));
         hold_next = inputs.set.link_mask & ~exempt_links;
       end
     end
@@ -163,9 +187,11 @@ module tb_admission;
     model_events.hold_active = hold_next != '0;
     model_events.slice_truncated = inputs.truncated;
     model_events.forced_close = inputs.forced;
-    // A forced close needs eight cycles in a row with nothing to drain
+
+    // A forced close needs the page count at or above LOW, as overload sees it, and eight cycles
+    // in a row with nothing to drain
     model_undrained = inputs.drainable ? 0 : model_undrained + 1;
-    model_force = overloaded_now && (model_undrained >= 8);
+    model_force = overloaded_now && !model_sample.below_low && (model_undrained >= DrainCycles);
     model_hold = hold_next;
     model_overload = overload_next;
 
@@ -173,6 +199,8 @@ module tb_admission;
     model_sample.high_reached = inputs.used >= inputs.set.high;
     model_sample.below_low = inputs.used < inputs.set.low;
     model_sample.slots_low = 32'(inputs.free_slots) <= slot_reserve(32'(inputs.set.slice_ticks));
+    model_sample.drop_ahead = inputs.drop_ahead;
+    model_quiet = ((inputs.waiting & ~inputs.dead) != '0) ? 0 : model_quiet + 1;
   endfunction
 
   // Compare every output with the model before each edge, then advance the model
@@ -190,6 +218,14 @@ module tb_admission;
       if (adm_mon_events.overload_entered) overload_entries++;
       if (fe_hold != '0) hold_cycles++;
       if (adm_st_force) force_cycles++;
+      if (model_overload && model_sample.below_low && !model_sample.slots_low) begin
+        if (model_quiet < QuietCycles) wait_holds++;
+        else if (model_sample.drop_ahead) drop_holds++;
+      end
+      if (model_overload && model_sample.below_low && model_undrained + 1 >= DrainCycles &&
+          !st_adm_drainable) begin
+        low_page_refusals++;
+      end
       model_step(current_inputs());
       if (model_sample.slots_low && !model_sample.high_reached) slot_overloads++;
       if (model_hold != '0 && !st_adm_drainable) exempt_cycles++;
@@ -218,6 +254,9 @@ module tb_admission;
     st_adm_drainable = 1'b1;
     st_adm_truncated = 1'b0;
     st_adm_forced = 1'b0;
+    st_adm_drop_ahead = 1'b0;
+    rtr_adm_waiting = '0;
+    wm_adm_dead = '0;
     wm_adm_passed = '0;
   endtask
 
@@ -364,6 +403,126 @@ module tb_admission;
     expect_equal("forced close after overload", adm_st_force, 0);
   endtask
 
+  // Overload stays set while a live link waits beyond the window or the next slice starts at or
+  // before a dropped hit, and clears 16 cycles after the last waiting cycle
+  task automatic test_caught_up();
+    link_mask_t mask = 24'h0F_F0FF;
+    $display("[%0d] overload kept while links wait or drops lie ahead", edge_count);
+    idle_inputs();
+    st_adm_active = 1'b1;
+    st_adm_set.link_mask = mask;
+    bm_adm_used = page_count_t'(7000);
+    rtr_adm_waiting = 24'h00_0100;
+    wait_cycles(4);
+    expect_equal("overload at HIGH", adm_cfg_overload, 1);
+
+    // Pages below LOW, a link still waiting
+    bm_adm_used = page_count_t'(100);
+    wait_cycles(40);
+    expect_equal("overload while a link waits", adm_cfg_overload, 1);
+
+    // Release the wait and find the exact cycle overload clears
+    rtr_adm_waiting = '0;
+    wait_cycles(QuietCycles);
+    expect_equal("overload 16 cycles after the wait", adm_cfg_overload, 1);
+    @(negedge clk);
+    expect_equal("overload 17 cycles after the wait", adm_cfg_overload, 0);
+    @(negedge clk);
+    expect_equal("hold after overload cleared", fe_hold, '0);
+
+    // A wait of one cycle, just before the pages fall, delays the clear as long
+    bm_adm_used = page_count_t'(7000);
+    wait_cycles(4);
+    rtr_adm_waiting = 24'h80_0000;
+    @(negedge clk);
+    rtr_adm_waiting = '0;
+    bm_adm_used = page_count_t'(100);
+    wait_cycles(QuietCycles);
+    expect_equal("overload after a short wait", adm_cfg_overload, 1);
+    @(negedge clk);
+    expect_equal("overload cleared after a short wait", adm_cfg_overload, 0);
+
+    // A dead link does not keep overload set
+    bm_adm_used = page_count_t'(7000);
+    wait_cycles(4);
+    rtr_adm_waiting = 24'h00_0003;
+    wm_adm_dead = 24'h00_0003;
+    bm_adm_used = page_count_t'(100);
+    wait_cycles(QuietCycles + 4);
+    expect_equal("overload with only dead links waiting", adm_cfg_overload, 0);
+    wm_adm_dead = 24'h00_0001;
+    wait_cycles(4);
+    rtr_adm_waiting = '0;
+    wm_adm_dead = '0;
+
+    // A dropped hit at or after the next start keeps overload set
+    bm_adm_used = page_count_t'(7000);
+    st_adm_drop_ahead = 1'b1;
+    wait_cycles(4);
+    bm_adm_used = page_count_t'(100);
+    wait_cycles(QuietCycles + 10);
+    expect_equal("overload while a dropped hit lies ahead", adm_cfg_overload, 1);
+    st_adm_drop_ahead = 1'b0;
+    @(negedge clk);
+    expect_equal("overload 1 cycle after the drops", adm_cfg_overload, 1);
+    @(negedge clk);
+    expect_equal("overload 2 cycles after the drops", adm_cfg_overload, 0);
+
+    // With nothing to drain, waiting links stay held beside the passed ones
+    bm_adm_used = page_count_t'(7000);
+    wm_adm_passed = 24'h00_000F;
+    rtr_adm_waiting = 24'h00_F000;
+    st_adm_drainable = 1'b0;
+    wait_cycles(4);
+    expect_equal("hold on passed and waiting links", fe_hold, mask & 24'h00_F00F);
+    st_adm_drainable = 1'b1;
+    @(negedge clk);
+    expect_equal("hold on every link with a drain", fe_hold, mask);
+    rtr_adm_waiting = '0;
+    wm_adm_passed = '0;
+    bm_adm_used = page_count_t'(100);
+    wait_cycles(QuietCycles + 4);
+    expect_equal("overload at the end", adm_cfg_overload, 0);
+  endtask
+
+  // Only page overload forces a close
+  task automatic test_force_pages();
+    $display("[%0d] forced close needs PAGES_USED at or above LOW", edge_count);
+    idle_inputs();
+    st_adm_active = 1'b1;
+    st_adm_drainable = 1'b0;
+
+    // Overload from the slot ring alone
+    bm_adm_used = page_count_t'(4095);
+    st_adm_free_slots = slot_count_t'(1);
+    wait_cycles(20);
+    expect_equal("overload from slots", adm_cfg_overload, 1);
+    expect_equal("no forced close below LOW", adm_st_force, 0);
+
+    // Pages reach LOW: the request follows two cycles later
+    bm_adm_used = page_count_t'(4096);
+    @(negedge clk);
+    expect_equal("forced close 1 cycle after LOW", adm_st_force, 0);
+    @(negedge clk);
+    expect_equal("forced close 2 cycles after LOW", adm_st_force, 1);
+    bm_adm_used = page_count_t'(4095);
+    @(negedge clk);
+    expect_equal("forced close 1 cycle after LOW-1", adm_st_force, 1);
+    @(negedge clk);
+    expect_equal("forced close 2 cycles after LOW-1", adm_st_force, 0);
+
+    // Overload from waiting links alone
+    st_adm_free_slots = slot_count_t'(24);
+    rtr_adm_waiting = 24'h00_0010;
+    wait_cycles(20);
+    expect_equal("overload from a waiting link", adm_cfg_overload, 1);
+    expect_equal("no forced close from a waiting link", adm_st_force, 0);
+    rtr_adm_waiting = '0;
+    st_adm_drainable = 1'b1;
+    wait_cycles(QuietCycles + 4);
+    expect_equal("overload once nothing waits", adm_cfg_overload, 0);
+  endtask
+
   task automatic test_epoch_change();
     $display("[%0d] policy and thresholds change with the newest slice", edge_count);
     idle_inputs();
@@ -451,6 +610,12 @@ module tb_admission;
       end
       if ($urandom_range(99) < 3) st_adm_drainable = !st_adm_drainable;
       if ($urandom_range(99) < 10) wm_adm_passed = link_mask_t'($urandom());
+      if ($urandom_range(99) < 4) begin
+        rtr_adm_waiting = ($urandom_range(2) == 0) ? link_mask_t'(1 << $urandom_range(23)) : '0;
+      end
+      if ($urandom_range(999) < 5) wm_adm_dead = link_mask_t'(1 << $urandom_range(23));
+      if ($urandom_range(999) < 5) wm_adm_dead = '0;
+      if ($urandom_range(999) < 3) st_adm_drop_ahead = !st_adm_drop_ahead;
       st_adm_truncated = $urandom_range(99) < 2;
       st_adm_forced = $urandom_range(99) < 2;
 
@@ -467,6 +632,8 @@ module tb_admission;
     end
     st_adm_truncated = 1'b0;
     st_adm_forced = 1'b0;
+    rtr_adm_waiting = '0;
+    st_adm_drop_ahead = 1'b0;
   endtask
 
   initial begin
@@ -479,6 +646,9 @@ module tb_admission;
     exempt_cycles = 0;
     force_cycles = 0;
     slot_overloads = 0;
+    wait_holds = 0;
+    drop_holds = 0;
+    low_page_refusals = 0;
     model_reset();
     idle_inputs();
 
@@ -491,6 +661,8 @@ module tb_admission;
     test_hysteresis();
     test_slot_reserve();
     test_exemption();
+    test_caught_up();
+    test_force_pages();
     test_epoch_change();
     test_events();
     apply_reset();
@@ -501,8 +673,10 @@ module tb_admission;
 
     $display("overload entries %0d, hold cycles %0d, exempt cycles %0d, force cycles %0d", overload_entries,
              hold_cycles, exempt_cycles, force_cycles);
+    $display("cycles held by waiting links %0d, by dropped hits %0d, forced closes refused below LOW %0d",
+             wait_holds, drop_holds, low_page_refusals);
     if (overload_entries < 10 || hold_cycles == 0 || exempt_cycles == 0 || force_cycles == 0 ||
-        slot_overloads == 0) begin
+        slot_overloads == 0 || wait_holds == 0 || drop_holds == 0 || low_page_refusals == 0) begin
       fail("random traffic missed a case");
     end
     $display("%0d checks, %0d errors", checks, errors);

@@ -25,6 +25,8 @@ module tb_router_run_rise;
   logic rtr_st_drop_valid;
   tick_time_t rtr_st_drop_time;
   window_tag_t rtr_st_beyond_tag;
+  link_mask_t rtr_adm_waiting;
+  logic [NumLinks-1:0] rx_rtr_overflow = '0;
   logic [1:0] rtr_pa_valid;
   rtr_item_t [1:0] rtr_pa_item;
   logic pa_rtr_ready;

@@ -267,6 +267,7 @@ module tb_slice_table;
       .st_adm_drainable(st_adm_drainable),
       .st_adm_truncated(st_adm_truncated),
       .st_adm_forced(st_adm_forced),
+      .st_adm_drop_ahead(),
       .st_rtr_drop_waiting(st_rtr_drop_waiting),
       .rtr_st_drop_busy(rtr_st_drop_busy),
       .rtr_st_drop_valid(rtr_st_drop_valid),

@@ -271,6 +271,7 @@ module tb_trigger_matcher;
       .st_adm_drainable(),
       .st_adm_truncated(),
       .st_adm_forced(),
+      .st_adm_drop_ahead(),
       .st_rtr_drop_waiting(),
       .rtr_st_drop_busy(1'b0),
       .rtr_st_drop_valid(1'b0),

@@ -5,9 +5,13 @@ module bw_admission_sva
 (
     input logic clk,
     input logic rst_n,
+    input page_count_t bm_adm_used,
     input logic st_adm_active,
     input cfg_set_t st_adm_set,
     input logic st_adm_drainable,
+    input logic st_adm_drop_ahead,
+    input link_mask_t rtr_adm_waiting,
+    input link_mask_t wm_adm_dead,
     input link_mask_t wm_adm_passed,
     input logic adm_st_overload,
     input logic adm_st_force,
@@ -16,6 +20,23 @@ module bw_admission_sva
     input link_mask_t adm_cfg_hold,
     input adm_events_t adm_mon_events
 );
+
+  localparam int unsigned QuietCycles = 16;
+  localparam int unsigned DrainCycles = 8;
+
+  // Cycles without a waiting live link and without a drain, newest in bit 0
+  logic [QuietCycles:0] quiet_history;
+  logic [DrainCycles-1:0] undrained_history;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_history <= '0;
+      undrained_history <= '0;
+    end else begin
+      quiet_history <= {quiet_history[QuietCycles-1:0], (rtr_adm_waiting & ~wm_adm_dead) == '0};
+      undrained_history <= {undrained_history[DrainCycles-2:0], !st_adm_drainable};
+    end
+  end
 
   // Hold every link while the core is in reset. Start from the second edge in reset, because a
   // random start can find the reset already low with no edge to act on.
@@ -51,12 +72,43 @@ module bw_admission_sva
   a_hold_exempt :
   assert property (@(posedge clk) disable iff (!rst_n)
     st_adm_active && adm_st_overload && st_adm_set.policy == POLICY_HOLD && !st_adm_drainable
-    |=> fe_hold == $past(st_adm_set.link_mask & wm_adm_passed))
+    |=> fe_hold == $past(st_adm_set.link_mask & (wm_adm_passed | (rtr_adm_waiting & ~wm_adm_dead))))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   a_truncate_holds_nothing :
   assert property (@(posedge clk) disable iff (!rst_n)
     rst_n && st_adm_set.policy == POLICY_TRUNCATE |=> fe_hold == '0)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // Overload clears during a run only below LOW, after 16 cycles with no live link waiting and
+  // with the next slice past every dropped hit, all as seen two cycles before
+  a_clear_below_low :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && adm_st_overload ##1 !adm_st_overload && $past(st_adm_active, 2)
+    |-> $past(bm_adm_used, 2) < $past(st_adm_set.low, 2))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_clear_after_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && adm_st_overload ##1 !adm_st_overload && $past(st_adm_active, 2)
+    |-> (&quiet_history[QuietCycles:1]))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_clear_past_drops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && adm_st_overload ##1 !adm_st_overload && $past(st_adm_active, 2)
+    |-> !$past(st_adm_drop_ahead, 2))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // A forced close needs page overload and eight cycles without a drain
+  a_force_needs_pages :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && adm_st_force |-> $past(bm_adm_used, 2) >= $past(st_adm_set.low, 2))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_force_needs_no_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && adm_st_force |-> (&undrained_history))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // Events
@@ -81,9 +133,13 @@ endmodule
 bind bw_admission bw_admission_sva u_bw_admission_sva (
     .clk(clk),
     .rst_n(rst_n),
+    .bm_adm_used(bm_adm_used),
     .st_adm_active(st_adm_active),
     .st_adm_set(st_adm_set),
     .st_adm_drainable(st_adm_drainable),
+    .st_adm_drop_ahead(st_adm_drop_ahead),
+    .rtr_adm_waiting(rtr_adm_waiting),
+    .wm_adm_dead(wm_adm_dead),
     .wm_adm_passed(wm_adm_passed),
     .adm_st_overload(adm_st_overload),
     .adm_st_force(adm_st_force),
