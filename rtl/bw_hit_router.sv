@@ -34,7 +34,7 @@ module bw_hit_router
     // Links with items waiting beyond the window, to admission
     output link_mask_t rtr_adm_waiting,
 
-    // Waiting hits dropped while the next slot is busy
+    // Waiting hits dropped while the next slice cannot open
     input logic st_rtr_drop_waiting,
     output logic rtr_st_drop_busy,
     output logic rtr_st_drop_valid,
@@ -153,6 +153,9 @@ module bw_hit_router
   logic [NumLinks-1:0] head_eligible;
   logic [NumLinks-1:0] head_waiting;
   logic drop_ok;
+  logic drop_direct;
+  logic [NumLinks-1:0] link_in_flight;
+  logic [NumLinks-1:0] head_droppable;
   logic grant0_waiting;
   logic grant1_waiting;
   logic beyond_d;
@@ -166,6 +169,7 @@ module bw_hit_router
   // Arbiter
   logic advance;
   logic can_grant;
+  logic arb_accept;
   logic [NumLinks-1:0] arb_req;
   logic grant0_valid;
   link_t grant0_index;
@@ -202,9 +206,15 @@ module bw_hit_router
 
   // Dropped waiting hits
   logic [Lanes-1:0] out_drop;
+  logic [Lanes-1:0] pair_valid_q;
+  tick_time_t [Lanes-1:0] pair_time_q;
   logic drop_later1;
   logic drop_valid_q;
   tick_time_t drop_time_q;
+
+  // Waiting heads dropped at the arbiter while the pipeline is stalled
+  logic [Lanes-1:0] direct_valid;
+  logic [Lanes-1:0] direct_hit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -357,7 +367,7 @@ module bw_hit_router
   for (genvar link = 0; link < NumLinks; link++) begin : g_head
     assign rtr_rx_ready[link] = alive_q && !head_valid_q[link];
     assign head_load[link] = rx_rtr_valid[link] && rtr_rx_ready[link];
-    assign head_pop[link] = can_grant &&
+    assign head_pop[link] = arb_accept &&
         ((grant0_valid && grant0_index == LinkW'(link)) ||
          (grant1_valid && grant1_index == LinkW'(link)));
 
@@ -393,11 +403,36 @@ module bw_hit_router
         (next_mask_q[link] || union_q[link]);
     assign head_eligible[link] = head_valid_q[link] && head_fresh_q[link] &&
         (!head_waiting[link] || drop_ok);
+    assign head_droppable[link] = head_valid_q[link] && head_fresh_q[link] && head_waiting[link] &&
+        !link_in_flight[link];
   end
 
-  // Drop waiting heads only while no open is on its way, so the window they are judged against
-  // is the one the slice table sees
-  assign drop_ok = alive_q && st_rtr_drop_waiting && !st_rtr_open_valid && !open_pending_q;
+  // Drop waiting heads only while no open of an untruncated slice is on its way, so the window
+  // they are judged against is the one the slice table sees. A head that a truncated slice would
+  // take is dropped as TRUNCATED either way.
+  assign drop_ok = alive_q && st_rtr_drop_waiting &&
+      !(st_rtr_open_valid && !st_rtr_open.truncated) && !(open_pending_q && !open_q.truncated);
+
+  // Keep dropping while no item can be granted, as when page assembly holds the pipeline for a
+  // whole close walk, because the receivers overflow otherwise. The drops report in place of the
+  // outcome stage, so they wait while it reports an item. A link with an item in the subtract or
+  // classify stage waits too, so its watermark times stay in order.
+  always_comb begin
+    link_in_flight = '0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (valid_s1[lane] && item_s1[lane].kind != RTR_CLOSE) begin
+        link_in_flight[item_s1[lane].link] = 1'b1;
+      end
+      if (valid_s2[lane] && item_s2[lane].kind != RTR_CLOSE) begin
+        link_in_flight[item_s2[lane].link] = 1'b1;
+      end
+      if (valid_s3[lane] && item_s3[lane].kind != RTR_CLOSE) begin
+        link_in_flight[item_s3[lane].link] = 1'b1;
+      end
+    end
+  end
+
+  assign drop_direct = drop_ok && !can_grant && (!advance || out_wm_valid == '0);
 
   // Ask for a slide, tagged with the window view it was computed against. The head flags were
   // formed a cycle before the mask is used, so the request is only raised when the view did
@@ -461,7 +496,8 @@ module bw_hit_router
   assign advance = !(|valid_s4) || pa_rtr_ready;
   assign can_grant = alive_q && advance && !close_pending_q && !token_in_flight;
   assign insert_token = advance && close_pending_q && !token_in_flight;
-  assign arb_req = can_grant ? head_eligible : '0;
+  assign arb_accept = can_grant || drop_direct;
+  assign arb_req = can_grant ? head_eligible : (drop_direct ? head_droppable : '0);
 
   bw_rr_arb2 #(
       .N(NumLinks)
@@ -469,7 +505,7 @@ module bw_hit_router
       .clk(clk),
       .rst_n(rst_n),
       .req(arb_req),
-      .accept(can_grant),
+      .accept(arb_accept),
       .grant0_valid(grant0_valid),
       .grant0_index(grant0_index),
       .grant1_valid(grant1_valid),
@@ -703,20 +739,29 @@ module bw_hit_router
   assign rtr_pa_valid = valid_s4;
   assign rtr_pa_item  = item_s4;
 
-  // Report times and drops once per item
+  // Report times and drops once per item, from the outcome stage or from a direct drop
+  assign direct_valid = {drop_direct && grant1_valid, drop_direct && grant0_valid};
+  assign direct_hit[0] = direct_valid[0] && grant0_item.kind == ITEM_HIT;
+  assign direct_hit[1] = direct_valid[1] && grant1_item.kind == ITEM_HIT;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wm_valid_q  <= '0;
       mon_valid_q <= '0;
     end else begin
-      wm_valid_q  <= advance ? out_wm_valid : '0;
-      mon_valid_q <= advance ? out_mon_valid : '0;
+      wm_valid_q  <= drop_direct ? direct_valid : (advance ? out_wm_valid : '0);
+      mon_valid_q <= drop_direct ? direct_hit : (advance ? out_mon_valid : '0);
     end
   end
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      if (advance && out_wm_valid[lane]) begin
+      if (drop_direct && direct_valid[lane]) begin
+        wm_time_q[lane].link <= (lane == 0) ? grant0_index : grant1_index;
+        wm_time_q[lane].tick_time <= (lane == 0) ? grant0_item.tick_time : grant1_item.tick_time;
+        mon_event_q[lane].link <= (lane == 0) ? grant0_index : grant1_index;
+        mon_event_q[lane].outcome <= DROP_TRUNCATED;
+      end else if (advance && out_wm_valid[lane]) begin
         wm_time_q[lane].link <= item_s3[lane].link;
         wm_time_q[lane].tick_time <= item_s3[lane].tick_time;
         mon_event_q[lane].link <= item_s3[lane].link;
@@ -725,24 +770,45 @@ module bw_hit_router
     end
   end
 
-  // Report the latest dropped waiting hit of each cycle
-  assign drop_later1 = !out_drop[0] || (item_s3[1].tick_time > item_s3[0].tick_time);
+  // Collect the dropped waiting hits of each cycle. A direct drop and an outcome-stage drop
+  // never share a cycle. The later of the two is picked in the next stage, because the compare
+  // does not fit behind the arbiter.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_valid_q <= '0;
+    end else begin
+      pair_valid_q <= drop_direct ? direct_hit : (advance ? out_drop : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (drop_direct) begin
+      pair_time_q[0] <= grant0_item.tick_time;
+      pair_time_q[1] <= grant1_item.tick_time;
+    end else if (advance) begin
+      pair_time_q[0] <= item_s3[0].tick_time;
+      pair_time_q[1] <= item_s3[1].tick_time;
+    end
+  end
+
+  // Report the latest of them
+  assign drop_later1 = !pair_valid_q[0] || (pair_time_q[1] > pair_time_q[0]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drop_valid_q <= 1'b0;
       drop_time_q  <= '0;
     end else begin
-      drop_valid_q <= advance && |out_drop;
-      if (advance && |out_drop) begin
-        drop_time_q <= (out_drop[1] && drop_later1) ? item_s3[1].tick_time : item_s3[0].tick_time;
+      drop_valid_q <= |pair_valid_q;
+      if (|pair_valid_q) begin
+        drop_time_q <= (pair_valid_q[1] && drop_later1) ? pair_time_q[1] : pair_time_q[0];
       end
     end
   end
 
   assign rtr_st_drop_valid = drop_valid_q;
   assign rtr_st_drop_time = drop_time_q;
-  assign rtr_st_drop_busy = drop_valid_q ||
+  assign rtr_st_drop_busy = drop_valid_q || |pair_valid_q ||
       |(valid_s1 & {item_s1[1].wait_drop, item_s1[0].wait_drop}) ||
       |(valid_s2 & {item_s2[1].wait_drop, item_s2[0].wait_drop}) ||
       |(valid_s3 & {item_s3[1].wait_drop, item_s3[0].wait_drop});

@@ -194,6 +194,7 @@ module bw_slice_table
   logic drainable;
   slot_mask_t slot_drainable;
   slot_count_t busy_count_q;
+  logic depth_stale_q;
   logic drop_d;
   logic drop_q;
   logic drop_seen_q;
@@ -753,10 +754,22 @@ module bw_slice_table
   assign open_truncated = (adm_st_overload && (next_set_q.policy == POLICY_TRUNCATE)) ||
       next_dropped_q;
 
-  // Drop waiting hits while the next slot is busy under TRUNCATE. Each reported drop makes the
-  // next set reload, so the drop must not wait for it or the receivers overflow at full load.
+  // Drop waiting hits under TRUNCATE while the next slice cannot open. Each reported drop makes
+  // the next set reload, so the drop must not wait for it or the receivers overflow at full load.
+  // The depth of the next set is out of date in the cycle after an open, a commit or START. An
+  // open on its way stops the drops only when its slice is not truncated, because the router may
+  // still place hits in it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      depth_stale_q <= 1'b0;
+    end else begin
+      depth_stale_q <= open_fire || arm_accept_s1 || start_fire;
+    end
+  end
+
   assign drop_d = running && adm_st_overload && (cur_set_q.policy == POLICY_TRUNCATE) &&
-      !next_slot_free && !open_valid_q;
+      (!next_slot_free || (window_full && !depth_stale_q)) &&
+      !(open_valid_q && !open_q.truncated);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

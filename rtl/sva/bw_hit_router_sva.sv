@@ -29,7 +29,8 @@ module bw_hit_router_sva
     input logic close_apply,
     input slot_t oldest_slot,
     input slot_t token_slot,
-    input logic [$clog2(MaxDepth + 1)-1:0] open_count
+    input logic [$clog2(MaxDepth + 1)-1:0] open_count,
+    input logic drop_direct
 );
 
 
@@ -38,6 +39,17 @@ module bw_hit_router_sva
   logic [1:0] close_count_q;
   slot_t [CloseSlots-1:0] close_slots_q;
   logic close_fire;
+
+  // Reports of waiting heads dropped at the arbiter while the pipeline was stalled
+  logic direct_report;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      direct_report <= 1'b0;
+    end else begin
+      direct_report <= drop_direct && (grant0_valid || grant1_valid);
+    end
+  end
   logic [NumSlots-1:0] slot_open_q;
   tick_time_t [NumSlots-1:0] slot_start_q;
   slice_ticks_t [NumSlots-1:0] slot_ticks_q;
@@ -177,7 +189,7 @@ module bw_hit_router_sva
 
     a_placed_in_slice :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     rtr_wm_valid[lane] && rtr_pa_valid[lane] |->
+                     rtr_wm_valid[lane] && rtr_pa_valid[lane] && !direct_report |->
                      rtr_pa_item[lane].kind != RTR_CLOSE &&
                      rtr_pa_item[lane].link == rtr_wm_time[lane].link &&
                      slot_open_q[rtr_pa_item[lane].slot] &&
@@ -190,7 +202,15 @@ module bw_hit_router_sva
     assert property (@(posedge clk) disable iff (!rst_n)
                      rtr_mon_valid[lane] |-> rtr_wm_valid[lane] &&
                      rtr_mon_event[lane].link == rtr_wm_time[lane].link &&
-                     rtr_mon_event[lane].outcome != DROP_NONE && !rtr_pa_valid[lane])
+                     rtr_mon_event[lane].outcome != DROP_NONE &&
+                     (!rtr_pa_valid[lane] || direct_report))
+    else bw_sva_pkg::fail($sformatf("%m"));
+
+    // A waiting hit dropped at the arbiter is truncated
+    a_direct_drop_truncated :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     direct_report && rtr_mon_valid[lane] |->
+                     rtr_mon_event[lane].outcome == DROP_TRUNCATED)
     else bw_sva_pkg::fail($sformatf("%m"));
   end
 
@@ -216,10 +236,11 @@ bind bw_hit_router bw_hit_router_sva u_bw_hit_router_sva (
     .grant0_index(grant0_index),
     .grant1_valid(grant1_valid),
     .grant1_index(grant1_index),
-    .can_grant(can_grant),
+    .can_grant(arb_accept),
     .head_valid(head_valid_q),
     .close_apply(close_apply),
     .oldest_slot(window_q[0].slot),
     .token_slot(item_s3[0].close_slot),
-    .open_count(count_q)
+    .open_count(count_q),
+    .drop_direct(drop_direct)
 );
