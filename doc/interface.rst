@@ -408,7 +408,7 @@ Every hit of a good frame ends in exactly one of these counters of its link.
    * - TRUNCATED
      - The hit's slice is truncated, because a hit of it found no free page,
        or because it opened during overload under the TRUNCATE policy, or
-       because the hit was dropped while waiting for its slice's slot (see
+       because the hit was dropped while waiting for its slice to open (see
        Admission control). Hits already placed in that slice move from
        PLACED to TRUNCATED when the slice is emitted, so until then they are
        counted as placed.
@@ -417,7 +417,8 @@ Every hit of a good frame ends in exactly one of these counters of its link.
        in every event whose window holds it (triggered mode).
 
 A hit that lies beyond the newest open slice while the run is running waits
-in its receiver until the window has moved, so it is never lost by waiting.
+in its receiver until the window has moved, so it is never lost by waiting
+unless the TRUNCATE policy drops it (see Admission control).
 Under watermark closure a hit is never stale unless its link was dead or
 the slice closed by window depth, forced close or run stop. For those closes
 the order between a hit and the close is set by the block: a hit that
@@ -519,24 +520,35 @@ target slice opens.
    * - Set
      - PAGES_USED is at or above ``HIGH``, or the free slots are at or below
        the reserve.
+   * - Waiting link
+     - A link in the next slice's mask whose oldest item, hit or idle, has
+       been found beyond the newest open slice, until an item of it is found
+       inside the window. Once its receiver has overflowed, only an item that
+       arrived after the receiver ran empty ends the wait, because the items
+       the receiver lost may lie beyond the window. A dead link is not
+       waiting.
    * - Cleared
      - PAGES_USED is below ``LOW``, the free slots are above the reserve, no
-       hit or idle of a link in the next slice's mask waits beyond the newest
-       open slice, and the next slice to open starts after the latest hit
-       dropped while waiting (see TRUNCATE).
+       link has been waiting in the last 16 cycles, and the next slice to
+       open starts after the latest hit dropped while waiting (see
+       TRUNCATE).
    * - Latency
-     - Overload (STATUS bit 16) follows the page count, free slots and
-       waiting items of two cycles earlier. ``fe_hold`` follows overload one
-       cycle later, so it rises in the third cycle after PAGES_USED reaches
-       ``HIGH`` and, when nothing else keeps overload set, falls in the third
-       cycle after it falls below ``LOW``.
+     - Overload (STATUS bit 16) follows the page count, free slots, waiting
+       links and dropped hits of two cycles earlier. It clears in cycle ``t``
+       only if no link was waiting in cycles ``t - 17`` to ``t - 2``.
+       ``fe_hold`` follows overload one cycle later, so it rises in the third
+       cycle after PAGES_USED reaches ``HIGH`` and, when nothing else keeps
+       overload set, falls in the third cycle after it falls below ``LOW``.
 
-The waiting items keep overload set after a long stall. When every uplink
+Waiting links keep overload set after a long stall. When every uplink
 has been in XOFF, the window can end up thousands of ticks behind the
 links, and it then catches up by one window-depth close at a time. Overload
 stays set until it has caught up, so under HOLD the front ends stay held
 and under TRUNCATE the waiting hits are dropped, and no receiver buffer
-overflows while the window moves.
+overflows while the window moves. While the window cannot move at all, for
+example while every slot holds a record for an uplink in XOFF, a held link
+keeps sending idles that fill its receiver. The later idles are then lost
+and counted in OVERFLOWS, but no hit is lost this way.
 
 A closed slice can drain while it is closing, or while it has been
 completed, emitted or is being released and still holds at least one page
@@ -545,13 +557,13 @@ chain.
 HOLD
    While overloaded, ``fe_hold[l]`` is raised on every link in the newest
    open slice's mask as long as a closed slice can drain. When none can,
-   only the links that have passed the oldest open slice's end stay held,
-   so the links still inside that slice can close it. ``fe_hold`` is
-   registered, changes one cycle after the overload, mask or drain state
-   it follows, and is asserted on every link while the core is in reset. A
-   held front end stops hits within 80 ticks and keeps sending idles.
-   Validation check 4 keeps room for what the links deliver in those 80
-   ticks, so no hit is lost to the hold reaction.
+   only the links that have passed the oldest open slice's end, or are
+   waiting, stay held, so the links still inside that slice can close it.
+   ``fe_hold`` is registered, changes one cycle after the overload, mask or
+   drain state it follows, and is asserted on every link while the core is
+   in reset. A held front end stops hits within 80 ticks and keeps sending
+   idles. Validation check 4 keeps room for what the links deliver in those
+   80 ticks, so no hit is lost to the hold reaction.
 
 TRUNCATE
    ``fe_hold`` stays low. A slice that opens while overload is set and whose
@@ -568,18 +580,19 @@ TRUNCATE
    taken into account.
 
 Forced close
-   While overloaded, under either policy, once PAGES_USED has been at or
-   above ``LOW`` and no closed slice has been able to drain for eight cycles
-   in a row, the oldest open slice is closed and its record has flag 2 set.
-   Overload that comes only from the slot ring or from waiting items never
-   forces a close, because closing an open slice frees neither a slot nor
-   a page. The eight cycles let overload, which follows
-   the page count of two cycles earlier, see the pages the last draining
-   slice gave back, so a drain that ends the overload never forces a close. A
-   close that window depth makes in the same cycle is flagged as a depth
-   close instead. The next forced close waits until the closed slice has
-   finished closing, so only a slice that leaves no pages behind is
-   followed at once by another.
+   Under either policy the block asks for a forced close in cycle ``t`` when
+   overload was set in cycle ``t - 1``, PAGES_USED was at or above ``LOW``
+   in cycle ``t - 2`` and no closed slice could drain in cycles ``t - 8`` to
+   ``t - 1``. The oldest open slice is then closed while the request stands
+   and still no closed slice can drain, and its record has flag 2 set.
+   Overload that comes only from the slot ring or from waiting links never
+   forces a close, because closing an open slice frees neither a slot nor a
+   page. The eight cycles let overload, which follows the page count of two
+   cycles earlier, see the pages the last draining slice gave back, so a
+   drain that ends the overload never forces a close. A close that window
+   depth makes in the same cycle is flagged as a depth close instead. The
+   next forced close waits until the closed slice has finished closing, so
+   only a slice that leaves no pages behind is followed at once by another.
 
 A forced close follows the close rules of window depth for the hits of the
 closed slice: one that reaches the window before the close is placed, and one

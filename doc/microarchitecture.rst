@@ -214,10 +214,11 @@ Admission control
 ``bw_admission`` is three register stages. The first compares the buffer's
 page count with ``HIGH`` and ``LOW`` and the free slots with the reserve,
 which is picked from the newest slice's length by four constant compares
-rather than a divide. The second holds overload with its hysteresis. The
-third registers ``fe_hold``, the forced-close request and the monitor
-events. The ``fe_hold`` flops reset to ones, so the front ends are held
-while the core is in reset.
+rather than a divide. It also registers the slice table's dropped-hit flag
+and counts the cycles since a live link last waited, up to 16. The second
+holds overload with its hysteresis. The third registers ``fe_hold``, the
+forced-close request and the monitor events. The ``fe_hold`` flops reset to
+ones, so the front ends are held while the core is in reset.
 
 The slice table supplies the rest. It counts busy slots up at each open and
 down at each freed slot, which equals the distance from the oldest
@@ -226,22 +227,53 @@ ID order. A per-slot term marks slots that are closing, or closed with a
 chain, and their OR tells admission whether a closed slice can drain. The
 forced close is a fourth close reason, gated again by the table's own drain
 state so that a request still in flight never closes a second slice.
-Admission asks for it only after nothing has drained for eight cycles,
-because overload follows the page count two cycles late and would otherwise
-still be set in the cycles just after the drain that clears it.
+Admission asks for it only while the page count it registered is at or
+above ``LOW``, and only after nothing has drained for eight cycles, because
+overload follows the page count two cycles late and would otherwise still
+be set in the cycles just after the drain that clears it. Overload held by
+the slot ring alone, as with two uplinks at full load while the records of
+slices opened under hold wait for emission, therefore never forces a close.
+
+The router keeps one waiting flag per link for admission. The flag is set
+when the link's head is compared beyond the window end and cleared when a
+later head is compared inside it. A receiver overflow is remembered until
+the receiver has run empty, and while it is, a head inside the window does
+not clear the flag, because the idles lost in the overflow lay beyond the
+window. Without this, a link held through a long stall would look caught up
+as soon as the old idles left its receiver. The flags are masked with the
+next slice's mask and registered, and admission ignores dead links. Overload
+stays set until 16 cycles have passed with no live link waiting, which
+covers the few cycles between a link's last head inside the window and the
+compare of its next head. A waiting link has passed the oldest open slice's
+end, so HOLD keeps it held even when nothing can drain.
 
 A slice that opens under overload with the TRUNCATE policy carries the
 truncated bit in its open event, and the router drops its hits. While the
-next slot is busy under TRUNCATE, the table raises ``st_rtr_drop_waiting``.
-The router then grants heads that wait beyond the window, with a flag that
-turns their beyond-window outcome into TRUNCATED, and reports the latest
-dropped hit time of each cycle. It holds ``rtr_st_drop_busy`` while a
-flagged item is in its pipeline. The table keeps the latest reported time,
+next slice cannot open under TRUNCATE, because the window is full or its
+slot is busy, the table raises ``st_rtr_drop_waiting``. The window test uses
+the next set's depth, which is out of date for one cycle after an open, a
+commit or START, so the drops wait for that cycle. The router then grants
+heads that wait beyond the window, with a flag that turns their
+beyond-window outcome into TRUNCATED, and reports the latest dropped hit
+time of each cycle one stage later, so the 48-bit compare of the two lanes
+has a cycle of its own. It holds ``rtr_st_drop_busy`` while a flagged item
+or a report is on its way. The table keeps the latest reported time,
 compares the next slice's start with it in the cycle the next slice is
 prepared (a 48-bit compare in a stage of its own), and does not open while
-the router is busy or a report is pending. Heads are only dropped while no
-open is on its way, so the router judges them against the window the table
-sees.
+the router is busy or a report is pending. The result also keeps overload
+set. Heads are only dropped while no open of an untruncated slice is on its
+way, so the router judges them against the window the table sees. A head
+that a truncated slice would take is dropped as TRUNCATED either way.
+
+Page assembly stops taking items for a whole close walk of at least 25
+cycles. A window that catches up after a stall closes its next slice as soon
+as the previous walk ends, so the router pipeline would stand still for most
+of the catch-up while the receivers overflow. While drops are asked for, the
+router therefore also drops waiting heads straight from the arbiter whenever
+it cannot grant into the pipeline and the outcome stage reports nothing.
+Such a drop reports its time, event and dropped-hit time on the outcome
+stage's ports. A link with an item still in the subtract or classify stage
+is skipped, so every link's times reach the watermark in order.
 
 Triggered slices and events
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
