@@ -60,6 +60,7 @@ module bw_slice_table
     output logic st_adm_drainable,
     output logic st_adm_truncated,
     output logic st_adm_forced,
+    output logic st_adm_drop_ahead,
     output logic st_rtr_drop_waiting,
     input logic rtr_st_drop_busy,
     input logic rtr_st_drop_valid,
@@ -172,6 +173,7 @@ module bw_slice_table
   logic drainable;
   slot_mask_t slot_drainable;
   slot_count_t busy_count_q;
+  logic depth_stale_q;
   logic drop_d;
   logic drop_q;
   logic drop_seen_q;
@@ -393,10 +395,22 @@ module bw_slice_table
   assign open_truncated = (adm_st_overload && (next_set_q.policy == POLICY_TRUNCATE)) ||
       next_dropped_q;
 
-  // Drop waiting hits while the next slot is busy under TRUNCATE. Each reported drop makes the
-  // next set reload, so the drop must not wait for it or the receivers overflow at full load.
+  // Drop waiting hits under TRUNCATE while the next slice cannot open. Each reported drop makes
+  // the next set reload, so the drop must not wait for it or the receivers overflow at full load.
+  // The depth of the next set is out of date in the cycle after an open, a commit or START. An
+  // open on its way stops the drops only when its slice is not truncated, because the router may
+  // still place hits in it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      depth_stale_q <= 1'b0;
+    end else begin
+      depth_stale_q <= open_fire || arm_accept_s1 || start_fire;
+    end
+  end
+
   assign drop_d = running && adm_st_overload && (cur_set_q.policy == POLICY_TRUNCATE) &&
-      !next_slot_free && !open_valid_q;
+      (!next_slot_free || (window_full && !depth_stale_q)) &&
+      !(open_valid_q && !open_q.truncated);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -427,6 +441,9 @@ module bw_slice_table
       next_dropped_q <= drop_seen_q && (next_start_q <= drop_last_q);
     end
   end
+
+  // Keep overload set while the next slice starts at or before a dropped hit
+  assign st_adm_drop_ahead = next_dropped_q;
 
   // Triggered hold, matcher lookups and lane views
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_view
