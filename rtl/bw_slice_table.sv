@@ -410,7 +410,7 @@ module bw_slice_table
 
   assign drop_d = running && adm_st_overload && (cur_set_q.policy == POLICY_TRUNCATE) &&
       (!next_slot_free || (window_full && !depth_stale_q)) &&
-      !(open_valid_q && !open_q.truncated);
+      !(open_valid_q && !st_rtr_open.truncated);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
