@@ -416,7 +416,10 @@ The configuration unit holds the staged and static registers and validates a
 staged set with a small shift-and-add engine over several cycles. The
 monitor keeps per-link counters, takes a consistent snapshot of one link on
 request, and keeps the occupancy histogram, worst latency, ECC counts and
-interrupt registers.
+interrupt registers. Hit outcomes and truncation counts are sorted by link
+and the lane counts added in pairs in one stage, the pairs are netted into
+the placed and truncated deltas in the next, and every per-link counter adds
+its increment in the third, so all counters of one cycle change together.
 
 Flow control and ordering
 -------------------------

@@ -38,8 +38,22 @@ module bw_monitor
 );
 
   localparam int unsigned EventIncW = 2;
+  localparam int unsigned PairIncW = ChainHitsW + 1;
   localparam int unsigned TruncIncW = ChainHitsW + 3;
+  localparam int unsigned AddLowW = 10;
+  localparam int unsigned AddMidW = TruncIncW + 1 - AddLowW;
   localparam int unsigned HistBinW = $clog2(HistBins);
+
+  // Admission and trigger counters
+  localparam int unsigned EventCounters = 8;
+  localparam int unsigned CountOverloadEntries = 0;
+  localparam int unsigned CountHoldCycles = 1;
+  localparam int unsigned CountSlicesTruncated = 2;
+  localparam int unsigned CountForcedCloses = 3;
+  localparam int unsigned CountTrigAccepted = 4;
+  localparam int unsigned CountTrigLate = 5;
+  localparam int unsigned CountTrigOverflowed = 6;
+  localparam int unsigned CountTrigIgnored = 7;
 
   if (NumUplinks != 4) begin : g_bad_lanes
     $error("bw_monitor: the truncation adder tree expects four lanes");
@@ -57,32 +71,42 @@ module bw_monitor
 
   typedef struct packed {
     logic [EventIncW-1:0] placed;
-    logic [TruncIncW-1:0] discarded;
+    logic [1:0][PairIncW-1:0] discarded;
     logic [EventIncW-1:0] stale;
     logic [EventIncW-1:0] masked;
-    logic [TruncIncW-1:0] truncated;
+    logic [EventIncW:0] truncated;
     logic [EventIncW-1:0] prerun;
     logic timeout;
   } link_incs_t;
 
   typedef struct packed {
+    logic [EventIncW-1:0] stale;
+    logic [EventIncW-1:0] masked;
+    logic [EventIncW-1:0] prerun;
+    logic timeout;
     logic [TruncIncW-1:0] truncated;
     logic [TruncIncW:0] placed_delta;
   } link_net_t;
 
-  // Add a signed delta to a counter. The upper part only steps by one, so it is chosen from
-  // precomputed values by the lower carry, which keeps synthesis from building one 32-bit ripple.
+  // Add a signed delta to a counter. The low bits are added in two carry-select parts, and the
+  // upper part only steps by one, so synthesis never builds one long ripple.
   function automatic logic [31:0] add_split(input logic [31:0] count,
                                             input logic [TruncIncW:0] delta);
-    logic [TruncIncW+1:0] low;
+    logic [AddLowW:0] low;
+    logic [AddMidW:0] mid_carry_clear;
+    logic [AddMidW:0] mid_carry_set;
+    logic [AddMidW:0] mid;
     logic [31-(TruncIncW+1):0] high;
-    low = {1'b0, count[TruncIncW:0]} + {1'b0, delta};
-    unique case ({delta[TruncIncW], low[TruncIncW+1]})
+    low = {1'b0, count[AddLowW-1:0]} + {1'b0, delta[AddLowW-1:0]};
+    mid_carry_clear = {1'b0, count[TruncIncW:AddLowW]} + {1'b0, delta[TruncIncW:AddLowW]};
+    mid_carry_set = {1'b0, count[TruncIncW:AddLowW]} + {1'b0, delta[TruncIncW:AddLowW]} + 1'b1;
+    mid = low[AddLowW] ? mid_carry_set : mid_carry_clear;
+    unique case ({delta[TruncIncW], mid[AddMidW]})
       2'b10: high = count[31:TruncIncW+1] - 1'b1;
       2'b01: high = count[31:TruncIncW+1] + 1'b1;
       default: high = count[31:TruncIncW+1];
     endcase
-    return {high, low[TruncIncW:0]};
+    return {high, mid[AddMidW-1:0], low[AddLowW-1:0]};
   endfunction
 
   // Event capture, stage 1
@@ -126,14 +150,8 @@ module bw_monitor
   // Admission and trigger counters
   adm_events_t adm_events_s1;
   trig_events_t trig_events_s1;
-  logic [31:0] overload_entries_q;
-  logic [31:0] hold_cycles_q;
-  logic [31:0] slices_truncated_q;
-  logic [31:0] forced_closes_q;
-  logic [31:0] trig_accepted_q;
-  logic [31:0] trig_late_q;
-  logic [31:0] trig_overflowed_q;
-  logic [31:0] trig_ignored_q;
+  logic [EventCounters-1:0] count_events;
+  logic [31:0] event_counts_q[EventCounters];
 
   // Interrupts
   logic [IrqW-1:0] irq_set;
@@ -220,9 +238,9 @@ module bw_monitor
         end
       end
 
-      // Add the lane counts as a balanced tree
-      incs[link].discarded = (TruncIncW'(lane_hits[link][0]) + TruncIncW'(lane_hits[link][1])) +
-          (TruncIncW'(lane_hits[link][2]) + TruncIncW'(lane_hits[link][3]));
+      // Add the lane counts in pairs, and the pairs in the next stage
+      incs[link].discarded[0] = PairIncW'(lane_hits[link][0]) + PairIncW'(lane_hits[link][1]);
+      incs[link].discarded[1] = PairIncW'(lane_hits[link][2]) + PairIncW'(lane_hits[link][3]);
     end
   end
 
@@ -237,12 +255,19 @@ module bw_monitor
   end
 
   // Net the placed and truncated counts in a stage of its own, so the counter stage stays a
-  // two-input add. Only these two counters take the extra cycle.
+  // two-input add. The other counts wait beside them, so a snapshot sees every count of a
+  // cycle together.
   always_comb begin
     for (int link = 0; link < NumLinks; link++) begin
-      net[link].truncated = incs_s2[link].truncated + incs_s2[link].discarded;
+      net[link].stale = incs_s2[link].stale;
+      net[link].masked = incs_s2[link].masked;
+      net[link].prerun = incs_s2[link].prerun;
+      net[link].timeout = incs_s2[link].timeout;
+      net[link].truncated = TruncIncW'(incs_s2[link].truncated) +
+          TruncIncW'(incs_s2[link].discarded[0]) + TruncIncW'(incs_s2[link].discarded[1]);
       net[link].placed_delta = (TruncIncW + 1)'(incs_s2[link].placed) -
-          (TruncIncW + 1)'(incs_s2[link].discarded);
+          (TruncIncW + 1)'(incs_s2[link].discarded[0]) -
+          (TruncIncW + 1)'(incs_s2[link].discarded[1]);
     end
   end
 
@@ -266,13 +291,13 @@ module bw_monitor
       for (int link = 0; link < NumLinks; link++) begin
         // Move hits of a truncated slice from placed to truncated, where they were counted first
         counters_q[link].placed <= add_split(counters_q[link].placed, net_s3[link].placed_delta);
-        counters_q[link].stale <= counters_q[link].stale + 32'(incs_s2[link].stale);
-        counters_q[link].masked <= counters_q[link].masked + 32'(incs_s2[link].masked);
+        counters_q[link].stale <= counters_q[link].stale + 32'(net_s3[link].stale);
+        counters_q[link].masked <= counters_q[link].masked + 32'(net_s3[link].masked);
         counters_q[link].truncated <= add_split(
             counters_q[link].truncated, {1'b0, net_s3[link].truncated}
         );
-        counters_q[link].prerun <= counters_q[link].prerun + 32'(incs_s2[link].prerun);
-        counters_q[link].timeouts <= counters_q[link].timeouts + 32'(incs_s2[link].timeout);
+        counters_q[link].prerun <= counters_q[link].prerun + 32'(net_s3[link].prerun);
+        counters_q[link].timeouts <= counters_q[link].timeouts + 32'(net_s3[link].timeout);
       end
     end
   end
@@ -389,46 +414,27 @@ module bw_monitor
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      overload_entries_q <= '0;
-      hold_cycles_q <= '0;
-      slices_truncated_q <= '0;
-      forced_closes_q <= '0;
-    end else begin
-      if (adm_events_s1.overload_entered) begin
-        overload_entries_q <= overload_entries_q + 1'b1;
-      end
-      if (adm_events_s1.hold_active) begin
-        hold_cycles_q <= hold_cycles_q + 1'b1;
-      end
-      if (adm_events_s1.slice_truncated) begin
-        slices_truncated_q <= slices_truncated_q + 1'b1;
-      end
-      if (adm_events_s1.forced_close) begin
-        forced_closes_q <= forced_closes_q + 1'b1;
-      end
-    end
+  always_comb begin
+    count_events[CountOverloadEntries] = adm_events_s1.overload_entered;
+    count_events[CountHoldCycles] = adm_events_s1.hold_active;
+    count_events[CountSlicesTruncated] = adm_events_s1.slice_truncated;
+    count_events[CountForcedCloses] = adm_events_s1.forced_close;
+    count_events[CountTrigAccepted] = trig_events_s1.accepted;
+    count_events[CountTrigLate] = trig_events_s1.late;
+    count_events[CountTrigOverflowed] = trig_events_s1.overflowed;
+    count_events[CountTrigIgnored] = trig_events_s1.ignored;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      trig_accepted_q <= '0;
-      trig_late_q <= '0;
-      trig_overflowed_q <= '0;
-      trig_ignored_q <= '0;
+      for (int index = 0; index < EventCounters; index++) begin
+        event_counts_q[index] <= '0;
+      end
     end else begin
-      if (trig_events_s1.accepted) begin
-        trig_accepted_q <= trig_accepted_q + 1'b1;
-      end
-      if (trig_events_s1.late) begin
-        trig_late_q <= trig_late_q + 1'b1;
-      end
-      if (trig_events_s1.overflowed) begin
-        trig_overflowed_q <= trig_overflowed_q + 1'b1;
-      end
-      if (trig_events_s1.ignored) begin
-        trig_ignored_q <= trig_ignored_q + 1'b1;
+      for (int index = 0; index < EventCounters; index++) begin
+        if (count_events[index]) begin
+          event_counts_q[index] <= event_counts_q[index] + 1'b1;
+        end
       end
     end
   end
@@ -544,14 +550,14 @@ module bw_monitor
       AddrIrqStatus: read_data = 32'(irq_status_q);
       AddrIrqEnable: read_data = irq_enable_q;
       AddrIrqPending: read_data = 32'(irq_status_q & irq_enable_q[IrqW-1:0]);
-      AddrOverloadEntries: read_data = overload_entries_q;
-      AddrHoldCycles: read_data = hold_cycles_q;
-      AddrSlicesTruncated: read_data = slices_truncated_q;
-      AddrForcedCloses: read_data = forced_closes_q;
-      AddrTrigAccepted: read_data = trig_accepted_q;
-      AddrTrigLate: read_data = trig_late_q;
-      AddrTrigOverflowed: read_data = trig_overflowed_q;
-      AddrTrigIgnored: read_data = trig_ignored_q;
+      AddrOverloadEntries: read_data = event_counts_q[CountOverloadEntries];
+      AddrHoldCycles: read_data = event_counts_q[CountHoldCycles];
+      AddrSlicesTruncated: read_data = event_counts_q[CountSlicesTruncated];
+      AddrForcedCloses: read_data = event_counts_q[CountForcedCloses];
+      AddrTrigAccepted: read_data = event_counts_q[CountTrigAccepted];
+      AddrTrigLate: read_data = event_counts_q[CountTrigLate];
+      AddrTrigOverflowed: read_data = event_counts_q[CountTrigOverflowed];
+      AddrTrigIgnored: read_data = event_counts_q[CountTrigIgnored];
       default: begin
         if (req_addr[11:6] == AddrHist[11:6] && req_addr[1:0] == 2'b00) begin
           read_data = hist_q[req_addr[2+:HistBinW]];

@@ -69,12 +69,12 @@ bind bw_monitor bw_monitor_sva u_bw_monitor_sva (
     .irq_status_q(irq_status_q),
     .adm_events_s1(adm_events_s1),
     .trig_events_s1(trig_events_s1),
-    .overload_entries_q(overload_entries_q),
-    .hold_cycles_q(hold_cycles_q),
-    .slices_truncated_q(slices_truncated_q),
-    .forced_closes_q(forced_closes_q),
-    .trig_accepted_q(trig_accepted_q),
-    .trig_late_q(trig_late_q),
-    .trig_overflowed_q(trig_overflowed_q),
-    .trig_ignored_q(trig_ignored_q)
+    .overload_entries_q(event_counts_q[CountOverloadEntries]),
+    .hold_cycles_q(event_counts_q[CountHoldCycles]),
+    .slices_truncated_q(event_counts_q[CountSlicesTruncated]),
+    .forced_closes_q(event_counts_q[CountForcedCloses]),
+    .trig_accepted_q(event_counts_q[CountTrigAccepted]),
+    .trig_late_q(event_counts_q[CountTrigLate]),
+    .trig_overflowed_q(event_counts_q[CountTrigOverflowed]),
+    .trig_ignored_q(event_counts_q[CountTrigIgnored])
 );
