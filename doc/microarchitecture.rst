@@ -120,7 +120,9 @@ with its trailer before any of its hits becomes visible. Hits are written
 into the link buffer as uncommitted entries and the commit pointer moves
 only when the trailer's count and CRC-16 match. A failing frame is rolled
 back by restoring the write pointer. Idles become time markers in the same
-buffer, in order with hits. Timestamp extension and the plausibility check
+buffer, in order with hits. Every count that a commit, rollback or pop can
+leave is formed from the buffer's registers, so the frame decision only
+selects one. Timestamp extension and the plausibility check
 are pipelined over two stages so that no 48-bit add feeds a compare in the
 same cycle.
 

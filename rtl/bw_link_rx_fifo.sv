@@ -36,6 +36,15 @@ module bw_link_rx_fifo
   logic [IndexW-1:0] write_next;
   logic [CountW-1:0] pending_kept;
   logic [CountW-1:0] pending_written;
+  logic [RxFifoDepth-1:0] entry_at_write;
+  logic [RxFifoDepth-1:0] entry_at_commit;
+  logic [CountW-1:0] visible_less;
+  logic [CountW-1:0] visible_more;
+  logic [CountW-1:0] visible_pending;
+  logic [CountW-1:0] visible_pending_less;
+  logic [CountW-1:0] visible_pending_more;
+  logic visible_grows;
+  logic [CountW-1:0] visible_next;
 
   function automatic logic [IndexW-1:0] next_index(input logic [IndexW-1:0] index);
     return (index == IndexW'(RxFifoDepth - 1)) ? '0 : index + 1'b1;
@@ -49,10 +58,18 @@ module bw_link_rx_fifo
   assign pending_kept = rollback ? '0 : pending_count_q;
   assign pending_written = pending_kept + CountW'(write_valid);
 
+  // Decode both write positions ahead of the late rollback
+  always_comb begin
+    for (int i = 0; i < RxFifoDepth; i++) begin
+      entry_at_write[i]  = write_index_q == IndexW'(i);
+      entry_at_commit[i] = commit_index_q == IndexW'(i);
+    end
+  end
+
   // Store entries
   always_ff @(posedge clk) begin
     for (int i = 0; i < RxFifoDepth; i++) begin
-      if (write_valid && (write_base == IndexW'(i))) begin
+      if (write_valid && (rollback ? entry_at_commit[i] : entry_at_write[i])) begin
         entry_q[i] <= write_item;
       end
     end
@@ -92,11 +109,36 @@ module bw_link_rx_fifo
     end
   end
 
+  // Form every visible count a cycle can give from the registers alone, so the late commit,
+  // rollback, write and pop only select one
+  assign visible_less = visible_count_q - 1'b1;
+  assign visible_more = visible_count_q + 1'b1;
+  assign visible_pending = visible_count_q + pending_count_q;
+  assign visible_pending_less = visible_pending - 1'b1;
+  assign visible_pending_more = visible_pending + 1'b1;
+  assign visible_grows = commit && write_valid;
+
+  always_comb begin
+    if (commit && !rollback) begin
+      unique case ({visible_grows, pop})
+        2'b10: visible_next = visible_pending_more;
+        2'b01: visible_next = visible_pending_less;
+        default: visible_next = visible_pending;
+      endcase
+    end else begin
+      unique case ({visible_grows, pop})
+        2'b10: visible_next = visible_more;
+        2'b01: visible_next = visible_less;
+        default: visible_next = visible_count_q;
+      endcase
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       visible_count_q <= '0;
     end else if (pop || commit) begin
-      visible_count_q <= visible_count_q - CountW'(pop) + (commit ? pending_written : '0);
+      visible_count_q <= visible_next;
     end
   end
 
