@@ -167,6 +167,17 @@ flush token down the ordered write path. When a hit finds no page ready, its
 slice is truncated and the hit dropped, so no item ever waits for a page
 inside the pipeline.
 
+The per-link state is read and written in different stages. The read stage
+takes each accepted item's chain state and truncated flag from the flops,
+and the decide stage places the hit, takes pages and writes the state back.
+When the decide stage writes the chain of a link that the read stage is
+reading in the same cycle, the read stage takes the new value from the
+decide stage instead. The staging words are read in the decide stage
+itself, because only that stage writes them. Writes leave through a
+16-entry queue. The router is held while the entries already in the queue,
+plus two for every item and walk step in either stage and four more, would
+not fit, so the bound needs no decision of the decide stage.
+
 Buffer manager
 ~~~~~~~~~~~~~~
 

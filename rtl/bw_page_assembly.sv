@@ -35,9 +35,10 @@ module bw_page_assembly
 );
 
   localparam int unsigned Lanes = 2;
-  localparam int unsigned QueueDepth = 8;
+  localparam int unsigned QueueDepth = 16;
   localparam int unsigned Pushes = 2 * Lanes;
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
+  localparam int unsigned ClaimW = QueueCountW + 1;
   localparam int unsigned FillW = $clog2(HitsPerPage + 1);
   localparam int unsigned WordW = $clog2(HitsPerPage);
   localparam int unsigned WalkW = $clog2(NumLinks + 1);
@@ -82,8 +83,25 @@ module bw_page_assembly
   logic walk_flush;
   logic walk_start;
 
-  // Lanes
+  // Read stage
   logic [Lanes-1:0] lane_accept;
+  logic [Lanes-1:0] read_valid;
+  link_t [Lanes-1:0] read_link;
+  chain_state_t [Lanes-1:0] read_chain;
+  logic [Lanes-1:0] read_slot_trunc;
+  logic [ClaimW-1:0] queue_claimed;
+  logic [ClaimW-1:0] read_pushes;
+
+  // Decide stage registers
+  logic [Lanes-1:0] valid_s2;
+  rtr_item_t [Lanes-1:0] item_s2;
+  link_t [Lanes-1:0] link_s2;
+  chain_state_t [Lanes-1:0] chain_s2;
+  logic [Lanes-1:0] slot_trunc_s2;
+  logic walk_step_s2;
+  logic walk_flush_s2;
+
+  // Decide stage
   logic [Lanes-1:0] lane_valid;
   link_t [Lanes-1:0] lane_link;
   rtr_item_t [Lanes-1:0] lane_item;
@@ -103,12 +121,14 @@ module bw_page_assembly
   logic [Lanes-1:0] lane_page_full;
   logic [Lanes-1:0][WordW-1:0] lane_word_index;
   logic [Lanes-1:0][HitWordW-1:0] lane_word;
+  logic [Lanes-1:0] lane_start_chain;
+  logic [Lanes-1:0] lane_chain_write;
+  chain_state_t [Lanes-1:0] lane_chain_next;
 
   // Write queue
   logic [Pushes-1:0] push_valid;
   wr_req_t [Pushes-1:0] push_data;
   logic [QueueCountW-1:0] queue_count;
-  logic [QueueCountW-1:0] queue_count_next;
   logic wr_fire;
 
   // Outcome reports
@@ -129,15 +149,19 @@ module bw_page_assembly
   assign pa_rtr_ready = ready_q;
   assign lane_accept = rtr_pa_valid & {Lanes{ready_q}};
 
-  // Step the close walk
+  // Count the queue entries already claimed. The decide stage may push two entries per lane or
+  // walk step and one per flush, and its pushes are bounded from its registers alone, so no
+  // decision of that stage reaches the read stage through the queue count.
+  assign queue_claimed = ClaimW'(queue_count) +
+      ClaimW'(2 * (32'(valid_s2[0]) + 32'(valid_s2[1]) + 32'(walk_step_s2))) +
+      ClaimW'(walk_flush_s2);
+
+  // Step the close walk, one link per cycle, while the queue has room for a finalize
   assign walk_link = walk_index_q[LinkW-1:0];
-  assign walk_match = walk_index_q < WalkW'(NumLinks) && lane_chain[0].active &&
-      lane_chain[0].slot == walk_slot_q;
   assign walk_step = walk_busy_q && walk_index_q < WalkW'(NumLinks) &&
-      (!walk_match || queue_count <= QueueCountW'(QueueDepth - 2));
-  assign walk_finalize = walk_step && walk_match;
+      queue_claimed <= ClaimW'(QueueDepth - 2);
   assign walk_flush = walk_busy_q && walk_index_q == WalkW'(NumLinks) &&
-      queue_count < QueueCountW'(QueueDepth);
+      queue_claimed < ClaimW'(QueueDepth);
   assign walk_start = lane_accept[0] && rtr_pa_item[0].kind == RTR_CLOSE;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -156,23 +180,74 @@ module bw_page_assembly
     end
   end
 
-  // Select each lane's link. Lane 0 carries the walk while input is stopped, and the state is
-  // read through one-hot muxes because only 24 of 32 indexes exist.
+  // Read each lane's chain state. Lane 0 carries the walk while input is stopped, and the state
+  // is read through one-hot muxes because only 24 of 32 indexes exist. A chain that the decide
+  // stage writes in this cycle is taken from that stage instead.
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      lane_item[lane]  = rtr_pa_item[lane];
-      lane_link[lane]  = rtr_pa_item[lane].link;
-      lane_valid[lane] = lane_accept[lane] && rtr_pa_item[lane].kind != RTR_CLOSE;
+      read_link[lane]  = rtr_pa_item[lane].link;
+      read_valid[lane] = lane_accept[lane] && rtr_pa_item[lane].kind != RTR_CLOSE;
     end
     if (walk_busy_q) begin
-      lane_link[0] = walk_link;
+      read_link[0] = walk_link;
     end
     for (int lane = 0; lane < Lanes; lane++) begin
-      lane_chain[lane] = '0;
+      read_chain[lane] = '0;
+      for (int link = 0; link < NumLinks; link++) begin
+        if (read_link[lane] == LinkW'(link)) begin
+          read_chain[lane] = read_chain[lane] | chain_q[link];
+        end
+      end
+      if (lane_chain_write[0] && lane_link[0] == read_link[lane]) begin
+        read_chain[lane] = lane_chain_next[0];
+      end else if (lane_chain_write[1] && lane_link[1] == read_link[lane]) begin
+        read_chain[lane] = lane_chain_next[1];
+      end
+    end
+  end
+
+  // Read each lane's truncated flag, with the decide stage's marks and flush applied
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      read_slot_trunc[lane] = slot_trunc_q[rtr_pa_item[lane].slot] ||
+          (lane_trunc_new[0] && lane_item[0].slot == rtr_pa_item[lane].slot) ||
+          (lane_trunc_new[1] && lane_item[1].slot == rtr_pa_item[lane].slot);
+      if (walk_flush_s2 && walk_slot_q == rtr_pa_item[lane].slot) begin
+        read_slot_trunc[lane] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2 <= '0;
+      item_s2 <= '0;
+      link_s2 <= '0;
+      chain_s2 <= '0;
+      slot_trunc_s2 <= '0;
+      walk_step_s2 <= 1'b0;
+      walk_flush_s2 <= 1'b0;
+    end else begin
+      valid_s2 <= read_valid;
+      item_s2 <= rtr_pa_item;
+      link_s2 <= read_link;
+      chain_s2 <= read_chain;
+      slot_trunc_s2 <= read_slot_trunc;
+      walk_step_s2 <= walk_step;
+      walk_flush_s2 <= walk_flush;
+    end
+  end
+
+  // Select the decide stage's lanes
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      lane_item[lane]  = item_s2[lane];
+      lane_link[lane]  = link_s2[lane];
+      lane_valid[lane] = valid_s2[lane];
+      lane_chain[lane] = chain_s2[lane];
       lane_words[lane] = '0;
       for (int link = 0; link < NumLinks; link++) begin
         if (lane_link[lane] == LinkW'(link)) begin
-          lane_chain[lane] = lane_chain[lane] | chain_q[link];
           lane_words[lane] = lane_words[lane] | words_q[link];
         end
       end
@@ -180,6 +255,10 @@ module bw_page_assembly
       lane_word[lane]   = {1'b0, lane_item[lane].tick, lane_item[lane].payload};
     end
   end
+
+  // Finalize a chain of the walked link that is still in the closed slot
+  assign walk_match = lane_chain[0].active && lane_chain[0].slot == walk_slot_q;
+  assign walk_finalize = walk_step_s2 && walk_match;
 
   // Decide each lane. A hit that needs a page and finds none truncates its slot, and lane 1 sees
   // a truncation made by lane 0 in the same cycle.
@@ -189,7 +268,7 @@ module bw_page_assembly
           lane_chain[lane].slot != lane_item[lane].slot;
       lane_keep[lane] = lane_valid[lane] && lane_chain[lane].active && !lane_finalize[lane];
       lane_page_full[lane] = lane_chain[lane].fill == FillW'(HitsPerPage);
-      lane_slot_trunc[lane] = slot_trunc_q[lane_item[lane].slot];
+      lane_slot_trunc[lane] = slot_trunc_s2[lane];
     end
     lane_finalize[0] = lane_finalize[0] || walk_finalize;
 
@@ -249,7 +328,7 @@ module bw_page_assembly
       push_valid[2*lane+1] = lane_finalize[lane];
     end
 
-    if (walk_flush) begin
+    if (walk_flush_s2) begin
       push_data[0] = '0;
       push_data[0].kind = WR_FLUSH;
       push_data[0].slot = walk_slot_q;
@@ -268,13 +347,15 @@ module bw_page_assembly
       .out_valid(pa_bm_wr_valid),
       .out_ready(bm_pa_wr_ready),
       .out_data(pa_bm_wr),
-      .count(queue_count),
-      .count_next(queue_count_next)
+      .count(queue_count)
   );
 
-  // Stop input during a walk and while the queue lacks room for two finalizes
+  // Stop input during a walk, and while the queue lacks room for what the decide stage and the
+  // read stage may push plus two finalizes per lane
+  assign read_pushes = ClaimW'(2 * (32'(read_valid[0]) + 32'(read_valid[1]) + 32'(walk_step))) +
+      ClaimW'(walk_flush);
   assign ready_d = alive_q && !(walk_start || (walk_busy_q && !walk_flush)) &&
-      queue_count_next <= QueueCountW'(QueueDepth - Pushes);
+      queue_claimed + read_pushes <= ClaimW'(QueueDepth - Pushes);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -284,72 +365,65 @@ module bw_page_assembly
     end
   end
 
-  // Update chain state
+  // Form each lane's new chain state
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      lane_start_chain[lane] = lane_take[lane] &&
+          (lane_finalize[lane] || !lane_chain[lane].active);
+      lane_chain_write[lane] = lane_finalize[lane] || lane_placed[lane];
+      lane_chain_next[lane] = lane_chain[lane];
+      if (lane_finalize[lane]) begin
+        lane_chain_next[lane].active = 1'b0;
+      end
+      if (lane_placed[lane]) begin
+        if (lane_start_chain[lane]) begin
+          lane_chain_next[lane].active = 1'b1;
+          lane_chain_next[lane].slot = lane_item[lane].slot;
+          lane_chain_next[lane].head = lane_new_page[lane];
+          lane_chain_next[lane].page = lane_new_page[lane];
+          lane_chain_next[lane].fill = FillW'(1);
+          lane_chain_next[lane].first_tick = lane_item[lane].tick;
+          lane_chain_next[lane].pages = ChainPagesW'(1);
+          lane_chain_next[lane].hits = ChainHitsW'(1);
+        end else if (lane_take[lane]) begin
+          lane_chain_next[lane].page = lane_new_page[lane];
+          lane_chain_next[lane].fill = FillW'(1);
+          lane_chain_next[lane].first_tick = lane_item[lane].tick;
+          lane_chain_next[lane].pages = lane_chain[lane].pages + 1'b1;
+          lane_chain_next[lane].hits = lane_chain[lane].hits + 1'b1;
+        end else begin
+          lane_chain_next[lane].fill = lane_chain[lane].fill + 1'b1;
+          lane_chain_next[lane].hits = lane_chain[lane].hits + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Write the chain state and the hit of the lane that holds each link
   for (genvar link = 0; link < NumLinks; link++) begin : g_link
     logic [Lanes-1:0] hit_lane;
-    logic [Lanes-1:0] placed_lane;
-    logic finalize;
-    logic new_page;
-    logic start_chain;
-    logic [Lanes-1:0] take_lane;
-    slot_t item_slot;
-    tick_t item_tick;
-    chain_state_t chain_d;
-    logic [WordW-1:0] word_index;
-    logic [HitWordW-1:0] word;
 
     always_comb begin
       for (int lane = 0; lane < Lanes; lane++) begin
         hit_lane[lane] = lane_link[lane] == LinkW'(link);
-        placed_lane[lane] = hit_lane[lane] && lane_placed[lane];
-        take_lane[lane] = hit_lane[lane] && lane_take[lane];
-      end
-      finalize = (hit_lane[0] && lane_finalize[0]) || (hit_lane[1] && lane_finalize[1]);
-      item_slot = placed_lane[1] ? lane_item[1].slot : lane_item[0].slot;
-      item_tick = placed_lane[1] ? lane_item[1].tick : lane_item[0].tick;
-      new_page = |take_lane;
-      word_index = placed_lane[1] ? lane_word_index[1] : lane_word_index[0];
-      word = placed_lane[1] ? lane_word[1] : lane_word[0];
-      start_chain = new_page && (finalize || !chain_q[link].active);
-
-      chain_d = chain_q[link];
-      if (finalize) begin
-        chain_d.active = 1'b0;
-      end
-      if (|placed_lane) begin
-        if (start_chain) begin
-          chain_d.active = 1'b1;
-          chain_d.slot = item_slot;
-          chain_d.head = placed_lane[1] ? lane_new_page[1] : lane_new_page[0];
-          chain_d.page = chain_d.head;
-          chain_d.fill = FillW'(1);
-          chain_d.first_tick = item_tick;
-          chain_d.pages = ChainPagesW'(1);
-          chain_d.hits = ChainHitsW'(1);
-        end else if (new_page) begin
-          chain_d.page = placed_lane[1] ? lane_new_page[1] : lane_new_page[0];
-          chain_d.fill = FillW'(1);
-          chain_d.first_tick = item_tick;
-          chain_d.pages = chain_q[link].pages + 1'b1;
-          chain_d.hits = chain_q[link].hits + 1'b1;
-        end else begin
-          chain_d.fill = chain_q[link].fill + 1'b1;
-          chain_d.hits = chain_q[link].hits + 1'b1;
-        end
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         chain_q[link] <= '0;
-      end else if (finalize || (|placed_lane)) begin
-        chain_q[link] <= chain_d;
+      end else if (hit_lane[0] && lane_chain_write[0]) begin
+        chain_q[link] <= lane_chain_next[0];
+      end else if (hit_lane[1] && lane_chain_write[1]) begin
+        chain_q[link] <= lane_chain_next[1];
       end
     end
 
     always_ff @(posedge clk) begin
-      if (|placed_lane) begin
-        words_q[link][word_index] <= word;
+      if (hit_lane[0] && lane_placed[0]) begin
+        words_q[link][lane_word_index[0]] <= lane_word[0];
+      end else if (hit_lane[1] && lane_placed[1]) begin
+        words_q[link][lane_word_index[1]] <= lane_word[1];
       end
     end
   end
@@ -364,7 +438,7 @@ module bw_page_assembly
         trunc_unreported_d[lane_item[lane].slot] = 1'b1;
       end
     end
-    if (walk_flush) begin
+    if (walk_flush_s2) begin
       slot_trunc_d[walk_slot_q] = 1'b0;
     end
     if (trunc_report_valid_q) begin

@@ -19,8 +19,7 @@ module bw_page_assembly_wrq
     input logic out_ready,
     output wr_req_t out_data,
 
-    output logic [CountW-1:0] count,
-    output logic [CountW-1:0] count_next
+    output logic [CountW-1:0] count
 );
 
   localparam int unsigned PtrW = $clog2(DEPTH);
@@ -29,6 +28,7 @@ module bw_page_assembly_wrq
   logic [PtrW-1:0] wr_ptr_q;
   logic [PtrW-1:0] rd_ptr_q;
   logic [CountW-1:0] count_q;
+  logic [CountW-1:0] count_next;
   logic [PUSHES-1:0][PtrW-1:0] push_slot;
   logic [CountW-1:0] push_count;
   logic pop;

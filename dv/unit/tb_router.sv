@@ -218,6 +218,7 @@ module tb_router;
   slot_t pa_slot[NumLinks];
   int pa_fill[NumLinks];
   bit pa_trunc[NumSlots];
+  rtr_item_t accepted_pa[$];
   bit trunc_reported[NumSlots];
   drop_e expected_pa_mon[NumLinks][$];
   logic [31:0] expected_words[NumSlots][NumLinks][$];
@@ -403,6 +404,10 @@ module tb_router;
     int pages_offered;
     pages_offered = int'(bm_pa_page_valid[0]) + int'(bm_pa_page_valid[0] && bm_pa_page_valid[1]);
 
+    // Page assembly decides an item in the cycle after it was accepted, against the pages
+    // offered in that cycle
+    decide_page_assembly(pages_offered);
+
     if (!pa_rtr_ready) return;
 
     if (rtr_pa_valid[0] && rtr_pa_item[0].kind == RTR_CLOSE) begin
@@ -421,13 +426,7 @@ module tb_router;
         check(oldest.slot == slot, $sformatf(
               "close token for slot %0d, oldest is %0d", slot, oldest.slot));
       end
-      for (int link = 0; link < NumLinks; link++) begin
-        if (pa_active[link] && pa_slot[link] == slot) pa_active[link] = 0;
-      end
-      expect_trunc_report[slot].push_back(pa_trunc[slot]);
-      pa_trunc[slot] = 0;
-      flush_order.push_back(slot);
-      count_closes++;
+      accepted_pa.push_back(rtr_pa_item[0]);
       return;
     end
 
@@ -436,7 +435,6 @@ module tb_router;
         int link = int'(rtr_pa_item[lane].link);
         rtr_item_t item = rtr_pa_item[lane];
         expected_pa_t expected;
-        bit switch_chain;
 
         check(item.kind != RTR_CLOSE, "close token on lane 1");
         if (expected_pa[link].size() == 0) begin
@@ -457,31 +455,53 @@ module tb_router;
             expected.slot,
             expected.tick
             ));
+        accepted_pa.push_back(item);
+      end
+    end
+  endtask
 
-        switch_chain = pa_active[link] && pa_slot[link] != item.slot;
-        if (switch_chain) pa_active[link] = 0;
+  // Run the page assembly model on the items accepted in the previous cycle, in lane order
+  task automatic decide_page_assembly(int pages_offered);
+    while (accepted_pa.size() != 0) begin
+      rtr_item_t item = accepted_pa.pop_front();
+      int link = int'(item.link);
+      bit switch_chain;
 
-        if (item.kind == RTR_HIT) begin
-          bit need_page;
-          need_page = !pa_active[link] || pa_fill[link] == HitsPerPage;
-          if (pa_trunc[item.slot]) begin
-            expected_pa_mon[link].push_back(DROP_TRUNCATED);
-          end else if (need_page && pages_offered == 0) begin
-            pa_trunc[item.slot] = 1;
-            expected_pa_mon[link].push_back(DROP_TRUNCATED);
-          end else begin
-            if (need_page) pages_offered--;
-            if (!pa_active[link]) begin
-              pa_active[link] = 1;
-              pa_slot[link] = item.slot;
-              pa_fill[link] = 0;
-              chain_pending[item.slot][link] = 1;
-            end
-            if (pa_fill[link] == HitsPerPage) pa_fill[link] = 0;
-            pa_fill[link]++;
-            expected_words[item.slot][link].push_back({1'b0, item.tick, item.payload});
-            expected_pa_mon[link].push_back(DROP_NONE);
+      if (item.kind == RTR_CLOSE) begin
+        slot_t slot = item.slot;
+        for (int link_index = 0; link_index < NumLinks; link_index++) begin
+          if (pa_active[link_index] && pa_slot[link_index] == slot) pa_active[link_index] = 0;
+        end
+        expect_trunc_report[slot].push_back(pa_trunc[slot]);
+        pa_trunc[slot] = 0;
+        flush_order.push_back(slot);
+        count_closes++;
+        continue;
+      end
+
+      switch_chain = pa_active[link] && pa_slot[link] != item.slot;
+      if (switch_chain) pa_active[link] = 0;
+
+      if (item.kind == RTR_HIT) begin
+        bit need_page;
+        need_page = !pa_active[link] || pa_fill[link] == HitsPerPage;
+        if (pa_trunc[item.slot]) begin
+          expected_pa_mon[link].push_back(DROP_TRUNCATED);
+        end else if (need_page && pages_offered == 0) begin
+          pa_trunc[item.slot] = 1;
+          expected_pa_mon[link].push_back(DROP_TRUNCATED);
+        end else begin
+          if (need_page) pages_offered--;
+          if (!pa_active[link]) begin
+            pa_active[link] = 1;
+            pa_slot[link] = item.slot;
+            pa_fill[link] = 0;
+            chain_pending[item.slot][link] = 1;
           end
+          if (pa_fill[link] == HitsPerPage) pa_fill[link] = 0;
+          pa_fill[link]++;
+          expected_words[item.slot][link].push_back({1'b0, item.tick, item.payload});
+          expected_pa_mon[link].push_back(DROP_NONE);
         end
       end
     end
@@ -869,6 +889,7 @@ module tb_router;
           busy = 1;
         end
       end
+      if (accepted_pa.size() != 0) busy = 1;
       if (!busy && manual_cmds.size() == 0 && !cmd_active) break;
       @(negedge clk);
       waited++;
@@ -1379,6 +1400,7 @@ module tb_router;
     table_open.delete();
     close_order.delete();
     flush_order.delete();
+    accepted_pa.delete();
     auto_open = 0;
     auto_depth_close = 0;
     auto_watermark_close = 0;

@@ -3,7 +3,8 @@
 module bw_page_assembly_sva
   import bw_pkg::*;
 #(
-    parameter  int unsigned QUEUE_DEPTH = 8,
+    parameter  int unsigned QUEUE_DEPTH = 16,
+    parameter  int unsigned CHAIN_W = 1,
     localparam int unsigned QueueCountW = $clog2(QUEUE_DEPTH + 1)
 ) (
     input logic clk,
@@ -21,14 +22,19 @@ module bw_page_assembly_sva
     input logic [1:0] pa_mon_valid,
 
     input logic walk_busy,
-    input logic [QueueCountW-1:0] queue_count_next,
+    input logic [QueueCountW-1:0] queue_count,
     input link_t [1:0] lane_link,
     input logic [1:0] lane_valid,
     input logic [1:0] lane_placed,
     input logic [1:0] lane_take,
     input logic [1:0] lane_finalize,
     input logic [1:0][ChainHitsW-1:0] lane_chain_hits,
-    input logic [1:0][ChainPagesW-1:0] lane_chain_pages
+    input logic [1:0][ChainPagesW-1:0] lane_chain_pages,
+    input logic [1:0] lane_read,
+    input logic [1:0][CHAIN_W-1:0] lane_chain,
+    input logic [1:0][CHAIN_W-1:0] lane_chain_stored,
+    input logic [1:0] lane_slot_trunc,
+    input logic [1:0] lane_slot_trunc_stored
 );
 
 
@@ -114,7 +120,7 @@ module bw_page_assembly_sva
   end
 
   a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_count_next) <= QUEUE_DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_count) <= QUEUE_DEPTH)
   else bw_sva_pkg::fail($sformatf("%m"));
 
   a_walk_stops_input :
@@ -126,9 +132,10 @@ module bw_page_assembly_sva
                    lane_valid[0] && lane_valid[1] |-> lane_link[0] != lane_link[1])
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  // An outcome leaves two cycles after its item was accepted
   a_outcome_per_hit :
   assert property (@(posedge clk) disable iff (!rst_n) pa_mon_valid[0] || pa_mon_valid[1] |-> $past(
-      pa_rtr_ready
+      pa_rtr_ready, 2
   ))
   else bw_sva_pkg::fail($sformatf("%m"));
 
@@ -150,6 +157,20 @@ module bw_page_assembly_sva
                    wr_fire && pa_bm_wr.kind == WR_PAGE |-> staged_q[pa_bm_wr.page])
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  // The decide stage works on the chain state and truncated flag that the read stage took with
+  // its bypass, which must equal what is stored once the writes before it have landed
+  for (genvar lane = 0; lane < 2; lane++) begin : g_bypass
+    a_chain_bypass :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     lane_read[lane] |-> lane_chain[lane] == lane_chain_stored[lane])
+    else bw_sva_pkg::fail($sformatf("%m"));
+
+    a_trunc_bypass :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     lane_valid[lane] |-> lane_slot_trunc[lane] == lane_slot_trunc_stored[lane])
+    else bw_sva_pkg::fail($sformatf("%m"));
+  end
+
   // A finalized chain holds exactly the hits and pages placed in it
   for (genvar lane = 0; lane < 2; lane++) begin : g_chain
     a_chain_counts :
@@ -163,7 +184,8 @@ module bw_page_assembly_sva
 endmodule
 
 bind bw_page_assembly bw_page_assembly_sva #(
-    .QUEUE_DEPTH(QueueDepth)
+    .QUEUE_DEPTH(QueueDepth),
+    .CHAIN_W($bits(chain_state_t))
 ) u_bw_page_assembly_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -178,12 +200,17 @@ bind bw_page_assembly bw_page_assembly_sva #(
     .bm_pa_wr_ready(bm_pa_wr_ready),
     .pa_mon_valid(pa_mon_valid),
     .walk_busy(walk_busy_q),
-    .queue_count_next(queue_count_next),
+    .queue_count(queue_count),
     .lane_link(lane_link),
     .lane_valid(lane_valid),
     .lane_placed(lane_placed),
     .lane_take(lane_take),
     .lane_finalize(lane_finalize),
     .lane_chain_hits({lane_chain[1].hits, lane_chain[0].hits}),
-    .lane_chain_pages({lane_chain[1].pages, lane_chain[0].pages})
+    .lane_chain_pages({lane_chain[1].pages, lane_chain[0].pages}),
+    .lane_read({valid_s2[1], valid_s2[0] || walk_step_s2}),
+    .lane_chain(chain_s2),
+    .lane_chain_stored({chain_q[link_s2[1]], chain_q[link_s2[0]]}),
+    .lane_slot_trunc(slot_trunc_s2),
+    .lane_slot_trunc_stored({slot_trunc_q[item_s2[1].slot], slot_trunc_q[item_s2[0].slot]})
 );
