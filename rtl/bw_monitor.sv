@@ -88,25 +88,27 @@ module bw_monitor
     logic [TruncIncW:0] placed_delta;
   } link_net_t;
 
-  // Add a signed delta to a counter. The low bits are added in two carry-select parts, and the
-  // upper part only steps by one, so synthesis never builds one long ripple.
-  function automatic logic [31:0] add_split(input logic [31:0] count,
+  // Add a signed delta to a counter held as a partial sum and a carry out of its low bits. The
+  // carry is registered and added to the upper bits in the next cycle, so no add crosses the
+  // whole delta in one cycle. The upper part above the delta only steps by one.
+  function automatic logic [32:0] add_split(input logic [31:0] count, input logic carry,
                                             input logic [TruncIncW:0] delta);
     logic [AddLowW:0] low;
-    logic [AddMidW:0] mid_carry_clear;
-    logic [AddMidW:0] mid_carry_set;
     logic [AddMidW:0] mid;
     logic [31-(TruncIncW+1):0] high;
     low = {1'b0, count[AddLowW-1:0]} + {1'b0, delta[AddLowW-1:0]};
-    mid_carry_clear = {1'b0, count[TruncIncW:AddLowW]} + {1'b0, delta[TruncIncW:AddLowW]};
-    mid_carry_set = {1'b0, count[TruncIncW:AddLowW]} + {1'b0, delta[TruncIncW:AddLowW]} + 1'b1;
-    mid = low[AddLowW] ? mid_carry_set : mid_carry_clear;
+    mid = {1'b0, count[TruncIncW:AddLowW]} + {1'b0, delta[TruncIncW:AddLowW]} + AddMidW'(carry);
     unique case ({delta[TruncIncW], mid[AddMidW]})
       2'b10: high = count[31:TruncIncW+1] - 1'b1;
       2'b01: high = count[31:TruncIncW+1] + 1'b1;
       default: high = count[31:TruncIncW+1];
     endcase
-    return {high, mid[AddMidW-1:0], low[AddLowW-1:0]};
+    return {low[AddLowW], high, mid[AddMidW-1:0], low[AddLowW-1:0]};
+  endfunction
+
+  // Give a counter's value from its partial sum and the carry still to be added
+  function automatic logic [31:0] add_carry(input logic [31:0] count, input logic carry);
+    return {count[31:AddLowW] + (32 - AddLowW)'(carry), count[AddLowW-1:0]};
   endfunction
 
   // Event capture, stage 1
@@ -125,6 +127,8 @@ module bw_monitor
   link_net_t net[NumLinks];
   link_net_t net_s3[NumLinks];
   link_counters_t counters_q[NumLinks];
+  logic [NumLinks-1:0] placed_carry_q;
+  logic [NumLinks-1:0] truncated_carry_q;
 
   // Snapshot
   logic [LinkW-1:0] link_select_q;
@@ -287,14 +291,18 @@ module bw_monitor
       for (int link = 0; link < NumLinks; link++) begin
         counters_q[link] <= '0;
       end
+      placed_carry_q <= '0;
+      truncated_carry_q <= '0;
     end else begin
       for (int link = 0; link < NumLinks; link++) begin
         // Move hits of a truncated slice from placed to truncated, where they were counted first
-        counters_q[link].placed <= add_split(counters_q[link].placed, net_s3[link].placed_delta);
+        {placed_carry_q[link], counters_q[link].placed} <= add_split(
+            counters_q[link].placed, placed_carry_q[link], net_s3[link].placed_delta
+        );
         counters_q[link].stale <= counters_q[link].stale + 32'(net_s3[link].stale);
         counters_q[link].masked <= counters_q[link].masked + 32'(net_s3[link].masked);
-        counters_q[link].truncated <= add_split(
-            counters_q[link].truncated, {1'b0, net_s3[link].truncated}
+        {truncated_carry_q[link], counters_q[link].truncated} <= add_split(
+            counters_q[link].truncated, truncated_carry_q[link], {1'b0, net_s3[link].truncated}
         );
         counters_q[link].prerun <= counters_q[link].prerun + 32'(net_s3[link].prerun);
         counters_q[link].timeouts <= counters_q[link].timeouts + 32'(net_s3[link].timeout);
@@ -321,6 +329,12 @@ module bw_monitor
     end else if (snap_take) begin
       if (32'(snap_link) < NumLinks) begin
         snap_counters_q <= counters_q[snap_link];
+        snap_counters_q.placed <= add_carry(
+            counters_q[snap_link].placed, placed_carry_q[snap_link]
+        );
+        snap_counters_q.truncated <= add_carry(
+            counters_q[snap_link].truncated, truncated_carry_q[snap_link]
+        );
         snap_rx_q <= rx_mon_counters[snap_link];
       end else begin
         snap_counters_q <= '0;

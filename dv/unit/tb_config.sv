@@ -1044,23 +1044,32 @@ module tb_config;
           model_stale[9]++;
           model_masked[9]++;
           model_placed[9]++;
+          // Move a random number of hits from placed to truncated, so the counters' low bits
+          // carry often while snapshots are taken
+          begin
+            int unsigned hits = $urandom_range(65535);
+            fmt_mon_trunc_valid <= 4'b0001;
+            fmt_mon_trunc[0] <= '{link: 5'd9, hits: 16'(hits)};
+            model_truncated[9] += hits;
+            model_placed[9] -= hits;
+          end
         end
         @(posedge clk);
         quiet_sources();
       end
       begin
-        logic [31:0] base[3];
-        for (int round = 0; round < 4; round++) begin
+        logic [31:0] base[4];
+        for (int round = 0; round < 8; round++) begin
           apb.write('h100, 9);
           for (int index = 0; index < 14; index++) begin
             apb.read('h104 + 4 * index, values[index]);
           end
           if (round == 0) begin
-            base = '{values[0], values[1], values[2]};
+            base = '{values[0], values[1], values[2], values[3]};
           end else begin
             apb.check(
-                values[1] - base[1] == values[0] - base[0] &&
-                  values[2] - base[2] == values[0] - base[0],
+                values[1] - base[1] == (values[0] + values[3]) - (base[0] + base[3]) &&
+                  values[2] - base[2] == values[1] - base[1],
                 "monitor counters of one snapshot come from different cycles");
           end
           apb.check(
