@@ -122,7 +122,9 @@ only when the trailer's count and CRC-16 match. A failing frame is rolled
 back by restoring the write pointer. Idles become time markers in the same
 buffer, in order with hits. Every count that a commit, rollback or pop can
 leave is formed from the buffer's registers, so the frame decision only
-selects one. Timestamp extension and the plausibility check
+selects one. The buffer keeps the total of visible and uncommitted entries
+in a register of its own, so the full flag that the frame decision reads is
+a compare of one register. Timestamp extension and the plausibility check
 are pipelined over two stages so that no 48-bit add feeds a compare in the
 same cycle.
 

@@ -162,7 +162,6 @@ module bw_link_rx
   logic fifo_commit;
   logic fifo_rollback;
   logic [FifoCountW-1:0] fifo_visible_count;
-  logic [FifoCountW-1:0] fifo_pending_count;
   logic fifo_full;
   logic fifo_full_for_idle;
 
@@ -327,7 +326,6 @@ module bw_link_rx
   assign timestamp_bad = implausible_s4 || (accepted_valid_q && behind_accepted);
 
   // Check FIFO room. An idle inside a frame finds the room left after the rollback.
-  assign fifo_full = (fifo_visible_count + fifo_pending_count) == FifoCountW'(RxFifoDepth);
   assign fifo_full_for_idle = (frame_state_q == FRAME_OPEN) ?
       (fifo_visible_count == FifoCountW'(RxFifoDepth)) : fifo_full;
 
@@ -567,7 +565,7 @@ module bw_link_rx
       .commit(fifo_commit),
       .rollback(fifo_rollback),
       .visible_count(fifo_visible_count),
-      .pending_count(fifo_pending_count),
+      .full(fifo_full),
       .out_valid(rx_rtr_valid),
       .out_ready(rtr_rx_ready),
       .out_item(rx_rtr_item)

@@ -15,7 +15,7 @@ module bw_link_rx_fifo
     input logic commit,
     input logic rollback,
     output logic [CountW-1:0] visible_count,
-    output logic [CountW-1:0] pending_count,
+    output logic full,
 
     // Router side
     output logic out_valid,
@@ -30,6 +30,7 @@ module bw_link_rx_fifo
   logic [IndexW-1:0] write_index_q;
   logic [CountW-1:0] visible_count_q;
   logic [CountW-1:0] pending_count_q;
+  logic [CountW-1:0] total_count_q;
 
   logic pop;
   logic [IndexW-1:0] write_base;
@@ -45,6 +46,9 @@ module bw_link_rx_fifo
   logic [CountW-1:0] visible_pending_more;
   logic visible_grows;
   logic [CountW-1:0] visible_next;
+  logic [CountW-1:0] total_less;
+  logic [CountW-1:0] total_more;
+  logic [CountW-1:0] total_next;
 
   function automatic logic [IndexW-1:0] next_index(input logic [IndexW-1:0] index);
     return (index == IndexW'(RxFifoDepth - 1)) ? '0 : index + 1'b1;
@@ -142,8 +146,37 @@ module bw_link_rx_fifo
     end
   end
 
+  // Keep the visible and uncommitted total in a register of its own, so the full flag is a
+  // compare of one register rather than an add in front of the frame decision
+  assign total_less = total_count_q - 1'b1;
+  assign total_more = total_count_q + 1'b1;
+
+  always_comb begin
+    if (rollback) begin
+      unique case ({write_valid, pop})
+        2'b10: total_next = visible_more;
+        2'b01: total_next = visible_less;
+        default: total_next = visible_count_q;
+      endcase
+    end else begin
+      unique case ({write_valid, pop})
+        2'b10: total_next = total_more;
+        2'b01: total_next = total_less;
+        default: total_next = total_count_q;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      total_count_q <= '0;
+    end else if (write_valid || rollback || pop) begin
+      total_count_q <= total_next;
+    end
+  end
+
+  assign full = total_count_q == CountW'(RxFifoDepth);
   assign visible_count = visible_count_q;
-  assign pending_count = pending_count_q;
   assign out_valid = (visible_count_q != '0);
 
   // Select the head entry. The loop keeps the read inside the 40 entries.

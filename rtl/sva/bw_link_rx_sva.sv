@@ -19,7 +19,9 @@ module bw_link_rx_sva
     input logic fifo_commit,
     input logic fifo_rollback,
     input logic [CountW-1:0] fifo_visible_count,
-    input logic [CountW-1:0] fifo_pending_count
+    input logic [CountW-1:0] fifo_pending_count,
+    input logic fifo_full,
+    input logic [CountW-1:0] fifo_total_count
 );
 
   default clocking cb @(posedge clk);
@@ -85,6 +87,15 @@ module bw_link_rx_sva
   // FIFO bounds
   a_fifo_bound :
   assert property (fifo_total <= (CountW + 1)'(RxFifoDepth))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // The buffer keeps its own total for the full flag
+  a_fifo_total :
+  assert property ((CountW + 1)'(fifo_total_count) == fifo_total)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_fifo_full :
+  assert property (fifo_full == (fifo_total == (CountW + 1)'(RxFifoDepth)))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   a_pending_bound :
@@ -204,5 +215,7 @@ bind bw_link_rx bw_link_rx_sva u_link_rx_sva (
     .fifo_commit(fifo_commit),
     .fifo_rollback(fifo_rollback),
     .fifo_visible_count(fifo_visible_count),
-    .fifo_pending_count(fifo_pending_count)
+    .fifo_pending_count(u_fifo.pending_count_q),
+    .fifo_full(fifo_full),
+    .fifo_total_count(u_fifo.total_count_q)
 );
