@@ -32,6 +32,11 @@ Unit tests
        chain, traffic at 1.6 items per cycle, write-path back-pressure, an
        empty ready queue, closes while traffic flows, DR-2, DR-6 and the
        masked fast link.
+   * - ``tb_page_assembly``
+     - Page assembly alone, driven with items of a few links so that one link
+       is often accepted in consecutive cycles: every outcome, page and chain,
+       hits of a slot right after its truncation, scarce pages, a slow write
+       path and closes while traffic flows.
    * - ``tb_buffer_mgr``
      - Page and chain contents read back by four lanes, all 8,192 pages
        cycled, DR-1, bank conflicts, ECC injection in data and descriptors,
