@@ -436,8 +436,10 @@ and the lane counts added in pairs in one stage, the pairs are netted into
 the placed and truncated deltas in the next, and every per-link counter adds
 its increment in the third, so all counters of one cycle change together.
 The placed and truncated counters take large deltas, so the carry out of
-their low ten bits is registered and added to the upper bits in the next
-cycle. A snapshot adds a carry that is still pending.
+their low ten bits is registered and added to the middle bits in the next
+cycle, and their upper twelve bits, which only step by one, keep their
+values plus and minus one in registers. A snapshot adds a carry that is
+still pending.
 
 Flow control and ordering
 -------------------------

@@ -42,6 +42,7 @@ module bw_monitor
   localparam int unsigned TruncIncW = ChainHitsW + 3;
   localparam int unsigned AddLowW = 10;
   localparam int unsigned AddMidW = TruncIncW + 1 - AddLowW;
+  localparam int unsigned AddHighW = 32 - (TruncIncW + 1);
   localparam int unsigned HistBinW = $clog2(HistBins);
 
   // Admission and trigger counters
@@ -69,6 +70,14 @@ module bw_monitor
     logic [31:0] timeouts;
   } link_counters_t;
 
+  // Per-link counters that step by small amounts
+  typedef struct packed {
+    logic [31:0] stale;
+    logic [31:0] masked;
+    logic [31:0] prerun;
+    logic [31:0] timeouts;
+  } link_counts_t;
+
   typedef struct packed {
     logic [EventIncW-1:0] placed;
     logic [1:0][PairIncW-1:0] discarded;
@@ -78,6 +87,15 @@ module bw_monitor
     logic [EventIncW-1:0] prerun;
     logic timeout;
   } link_incs_t;
+
+  // A counter that takes large deltas, as a partial sum, the carry still to be added above its
+  // low bits, and its upper bits plus and minus one
+  typedef struct packed {
+    logic [31:0] count;
+    logic carry;
+    logic [AddHighW-1:0] high_up;
+    logic [AddHighW-1:0] high_down;
+  } split_sum_t;
 
   typedef struct packed {
     logic [EventIncW-1:0] stale;
@@ -89,21 +107,38 @@ module bw_monitor
   } link_net_t;
 
   // Add a signed delta to a counter held as a partial sum and a carry out of its low bits. The
-  // carry is registered and added to the upper bits in the next cycle, so no add crosses the
-  // whole delta in one cycle. The upper part above the delta only steps by one.
-  function automatic logic [32:0] add_split(input logic [31:0] count, input logic carry,
-                                            input logic [TruncIncW:0] delta);
+  // carry is registered and added to the middle bits in the next cycle. The upper bits only step
+  // by one, so they keep their neighbours one up and one down in registers, and the late carry
+  // out of the middle bits only selects.
+  function automatic split_sum_t add_split(input split_sum_t sum, input logic [TruncIncW:0] delta);
+    split_sum_t result;
     logic [AddLowW:0] low;
     logic [AddMidW:0] mid;
-    logic [31-(TruncIncW+1):0] high;
-    low = {1'b0, count[AddLowW-1:0]} + {1'b0, delta[AddLowW-1:0]};
-    mid = {1'b0, count[TruncIncW:AddLowW]} + {1'b0, delta[TruncIncW:AddLowW]} + AddMidW'(carry);
+    logic [AddHighW-1:0] high;
+    high = sum.count[31:TruncIncW+1];
+    low = {1'b0, sum.count[AddLowW-1:0]} + {1'b0, delta[AddLowW-1:0]};
+    mid = {1'b0, sum.count[TruncIncW:AddLowW]} + {1'b0, delta[TruncIncW:AddLowW]} +
+        AddMidW'(sum.carry);
+    result.carry = low[AddLowW];
+    result.count[TruncIncW:0] = {mid[AddMidW-1:0], low[AddLowW-1:0]};
     unique case ({delta[TruncIncW], mid[AddMidW]})
-      2'b10: high = count[31:TruncIncW+1] - 1'b1;
-      2'b01: high = count[31:TruncIncW+1] + 1'b1;
-      default: high = count[31:TruncIncW+1];
+      2'b10: begin
+        result.count[31:TruncIncW+1] = sum.high_down;
+        result.high_up = high;
+        result.high_down = sum.high_down - 1'b1;
+      end
+      2'b01: begin
+        result.count[31:TruncIncW+1] = sum.high_up;
+        result.high_up = sum.high_up + 1'b1;
+        result.high_down = high;
+      end
+      default: begin
+        result.count[31:TruncIncW+1] = high;
+        result.high_up = sum.high_up;
+        result.high_down = sum.high_down;
+      end
     endcase
-    return {low[AddLowW], high, mid[AddMidW-1:0], low[AddLowW-1:0]};
+    return result;
   endfunction
 
   // Give a counter's value from its partial sum and the carry still to be added
@@ -126,9 +161,9 @@ module bw_monitor
   link_incs_t incs_s2[NumLinks];
   link_net_t net[NumLinks];
   link_net_t net_s3[NumLinks];
-  link_counters_t counters_q[NumLinks];
-  logic [NumLinks-1:0] placed_carry_q;
-  logic [NumLinks-1:0] truncated_carry_q;
+  link_counts_t counters_q[NumLinks];
+  split_sum_t placed_sum_q[NumLinks];
+  split_sum_t truncated_sum_q[NumLinks];
 
   // Snapshot
   logic [LinkW-1:0] link_select_q;
@@ -290,20 +325,16 @@ module bw_monitor
     if (!rst_n) begin
       for (int link = 0; link < NumLinks; link++) begin
         counters_q[link] <= '0;
+        placed_sum_q[link] <= '{count: '0, carry: 1'b0, high_up: AddHighW'(1), high_down: '1};
+        truncated_sum_q[link] <= '{count: '0, carry: 1'b0, high_up: AddHighW'(1), high_down: '1};
       end
-      placed_carry_q <= '0;
-      truncated_carry_q <= '0;
     end else begin
       for (int link = 0; link < NumLinks; link++) begin
         // Move hits of a truncated slice from placed to truncated, where they were counted first
-        {placed_carry_q[link], counters_q[link].placed} <= add_split(
-            counters_q[link].placed, placed_carry_q[link], net_s3[link].placed_delta
-        );
+        placed_sum_q[link] <= add_split(placed_sum_q[link], net_s3[link].placed_delta);
         counters_q[link].stale <= counters_q[link].stale + 32'(net_s3[link].stale);
         counters_q[link].masked <= counters_q[link].masked + 32'(net_s3[link].masked);
-        {truncated_carry_q[link], counters_q[link].truncated} <= add_split(
-            counters_q[link].truncated, truncated_carry_q[link], {1'b0, net_s3[link].truncated}
-        );
+        truncated_sum_q[link] <= add_split(truncated_sum_q[link], {1'b0, net_s3[link].truncated});
         counters_q[link].prerun <= counters_q[link].prerun + 32'(net_s3[link].prerun);
         counters_q[link].timeouts <= counters_q[link].timeouts + 32'(net_s3[link].timeout);
       end
@@ -328,13 +359,16 @@ module bw_monitor
       snap_rx_q <= '0;
     end else if (snap_take) begin
       if (32'(snap_link) < NumLinks) begin
-        snap_counters_q <= counters_q[snap_link];
         snap_counters_q.placed <= add_carry(
-            counters_q[snap_link].placed, placed_carry_q[snap_link]
+            placed_sum_q[snap_link].count, placed_sum_q[snap_link].carry
         );
+        snap_counters_q.stale <= counters_q[snap_link].stale;
+        snap_counters_q.masked <= counters_q[snap_link].masked;
         snap_counters_q.truncated <= add_carry(
-            counters_q[snap_link].truncated, truncated_carry_q[snap_link]
+            truncated_sum_q[snap_link].count, truncated_sum_q[snap_link].carry
         );
+        snap_counters_q.prerun <= counters_q[snap_link].prerun;
+        snap_counters_q.timeouts <= counters_q[snap_link].timeouts;
         snap_rx_q <= rx_mon_counters[snap_link];
       end else begin
         snap_counters_q <= '0;
