@@ -124,7 +124,9 @@ buffer, in order with hits. Every count that a commit, rollback or pop can
 leave is formed from the buffer's registers, so the frame decision only
 selects one. The buffer keeps the total of visible and uncommitted entries
 in a register of its own, so the full flag that the frame decision reads is
-a compare of one register. Timestamp extension and the plausibility check
+a compare of one register. A write is registered and stored in the
+entries in the next cycle, and a head entry still in that register is read
+from it. Timestamp extension and the plausibility check
 are pipelined over two stages so that no 48-bit add feeds a compare in the
 same cycle.
 

@@ -37,8 +37,10 @@ module bw_link_rx_fifo
   logic [IndexW-1:0] write_next;
   logic [CountW-1:0] pending_kept;
   logic [CountW-1:0] pending_written;
-  logic [RxFifoDepth-1:0] entry_at_write;
-  logic [RxFifoDepth-1:0] entry_at_commit;
+  logic store_valid_q;
+  logic [IndexW-1:0] store_index_q;
+  rx_item_t store_item_q;
+  rx_item_t entry_item;
   logic [CountW-1:0] visible_less;
   logic [CountW-1:0] visible_more;
   logic [CountW-1:0] visible_pending;
@@ -62,19 +64,31 @@ module bw_link_rx_fifo
   assign pending_kept = rollback ? '0 : pending_count_q;
   assign pending_written = pending_kept + CountW'(write_valid);
 
-  // Decode both write positions ahead of the late rollback
-  always_comb begin
-    for (int i = 0; i < RxFifoDepth; i++) begin
-      entry_at_write[i]  = write_index_q == IndexW'(i);
-      entry_at_commit[i] = commit_index_q == IndexW'(i);
+  // Register each write and store it in the next cycle. The frame decision arrives late, and
+  // the enables of all 40 entries would otherwise hang on it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_valid_q <= 1'b0;
+      store_index_q <= '0;
+    end else begin
+      store_valid_q <= write_valid;
+      if (write_valid) begin
+        store_index_q <= write_base;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_valid) begin
+      store_item_q <= write_item;
     end
   end
 
   // Store entries
   always_ff @(posedge clk) begin
     for (int i = 0; i < RxFifoDepth; i++) begin
-      if (write_valid && (rollback ? entry_at_commit[i] : entry_at_write[i])) begin
-        entry_q[i] <= write_item;
+      if (store_valid_q && store_index_q == IndexW'(i)) begin
+        entry_q[i] <= store_item_q;
       end
     end
   end
@@ -179,14 +193,17 @@ module bw_link_rx_fifo
   assign visible_count = visible_count_q;
   assign out_valid = (visible_count_q != '0);
 
-  // Select the head entry. The loop keeps the read inside the 40 entries.
+  // Select the head entry. The loop keeps the read inside the 40 entries, and a head that is
+  // still on its way to the entries is taken from the store register.
   always_comb begin
-    out_item = entry_q[0];
+    entry_item = entry_q[0];
     for (int i = 1; i < RxFifoDepth; i++) begin
       if (read_index_q == IndexW'(i)) begin
-        out_item = entry_q[i];
+        entry_item = entry_q[i];
       end
     end
   end
+
+  assign out_item = (store_valid_q && store_index_q == read_index_q) ? store_item_q : entry_item;
 
 endmodule
