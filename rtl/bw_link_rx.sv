@@ -28,7 +28,6 @@ module bw_link_rx
 
   localparam int unsigned HalfW = TimeW / 2;
   localparam int unsigned HitOffsetHighW = TimeW - HitOffsetW;
-  localparam int unsigned FifoCountW = $clog2(RxFifoDepth + 1);
   localparam int unsigned LockCountW = $clog2(LockGoodWords);
   localparam int unsigned BadCountW = $clog2(LockBadEvents + 2);
   localparam int unsigned CrcW = 16;
@@ -161,7 +160,7 @@ module bw_link_rx
   rx_item_t fifo_write_item;
   logic fifo_commit;
   logic fifo_rollback;
-  logic [FifoCountW-1:0] fifo_visible_count;
+  logic fifo_visible_full;
   logic fifo_full;
   logic fifo_full_for_idle;
 
@@ -327,7 +326,7 @@ module bw_link_rx
 
   // Check FIFO room. An idle inside a frame finds the room left after the rollback.
   assign fifo_full_for_idle = (frame_state_q == FRAME_OPEN) ?
-      (fifo_visible_count == FifoCountW'(RxFifoDepth)) : fifo_full;
+      fifo_visible_full : fifo_full;
 
   // Flag a hit past the frame limit or with a decreasing offset
   assign hit_malformed = (frame_hits_q == FrameHitCountW'(FrameMaxHits)) ||
@@ -564,7 +563,7 @@ module bw_link_rx
       .write_item(fifo_write_item),
       .commit(fifo_commit),
       .rollback(fifo_rollback),
-      .visible_count(fifo_visible_count),
+      .visible_full(fifo_visible_full),
       .full(fifo_full),
       .out_valid(rx_rtr_valid),
       .out_ready(rtr_rx_ready),
