@@ -89,6 +89,10 @@ module bw_page_assembly
   link_t [Lanes-1:0] read_link;
   chain_state_t [Lanes-1:0] read_chain;
   logic [Lanes-1:0] read_slot_trunc;
+  logic [Lanes-1:0] read_slot_differs;
+  logic [Lanes-1:0] read_page_full;
+  logic read_walk_match;
+  logic read_same_slot;
   logic [ClaimW-1:0] queue_claimed;
   logic [ClaimW-1:0] read_pushes;
 
@@ -98,10 +102,15 @@ module bw_page_assembly
   link_t [Lanes-1:0] link_s2;
   chain_state_t [Lanes-1:0] chain_s2;
   logic [Lanes-1:0] slot_trunc_s2;
+  logic [Lanes-1:0] slot_differs_s2;
+  logic [Lanes-1:0] page_full_s2;
+  logic walk_match_s2;
+  logic same_slot_s2;
   logic walk_step_s2;
   logic walk_flush_s2;
 
   // Decide stage
+  logic [Lanes-1:0] lane_live;
   logic [Lanes-1:0] lane_valid;
   link_t [Lanes-1:0] lane_link;
   rtr_item_t [Lanes-1:0] lane_item;
@@ -181,8 +190,8 @@ module bw_page_assembly
   end
 
   // Read each lane's chain state. Lane 0 carries the walk while input is stopped, and the state
-  // is read through one-hot muxes because only 24 of 32 indexes exist. A chain that the decide
-  // stage writes in this cycle is taken from that stage instead.
+  // is read through one-hot muxes because only 24 of 32 indexes exist. The chain of a link that
+  // the decide stage holds is taken from that stage's new state instead, written or not.
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       read_link[lane]  = rtr_pa_item[lane].link;
@@ -198,12 +207,22 @@ module bw_page_assembly
           read_chain[lane] = read_chain[lane] | chain_q[link];
         end
       end
-      if (lane_chain_write[0] && lane_link[0] == read_link[lane]) begin
+      if (lane_live[0] && lane_link[0] == read_link[lane]) begin
         read_chain[lane] = lane_chain_next[0];
-      end else if (lane_chain_write[1] && lane_link[1] == read_link[lane]) begin
+      end else if (lane_live[1] && lane_link[1] == read_link[lane]) begin
         read_chain[lane] = lane_chain_next[1];
       end
     end
+  end
+
+  // Compare the chain state for the decide stage ahead of time
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      read_slot_differs[lane] = read_chain[lane].slot != rtr_pa_item[lane].slot;
+      read_page_full[lane] = read_chain[lane].fill == FillW'(HitsPerPage);
+    end
+    read_walk_match = read_chain[0].slot == walk_slot_q;
+    read_same_slot = rtr_pa_item[0].slot == rtr_pa_item[1].slot;
   end
 
   // Read each lane's truncated flag, with the decide stage's marks and flush applied
@@ -225,6 +244,10 @@ module bw_page_assembly
       link_s2 <= '0;
       chain_s2 <= '0;
       slot_trunc_s2 <= '0;
+      slot_differs_s2 <= '0;
+      page_full_s2 <= '0;
+      walk_match_s2 <= 1'b0;
+      same_slot_s2 <= 1'b0;
       walk_step_s2 <= 1'b0;
       walk_flush_s2 <= 1'b0;
     end else begin
@@ -233,12 +256,18 @@ module bw_page_assembly
       link_s2 <= read_link;
       chain_s2 <= read_chain;
       slot_trunc_s2 <= read_slot_trunc;
+      slot_differs_s2 <= read_slot_differs;
+      page_full_s2 <= read_page_full;
+      walk_match_s2 <= read_walk_match;
+      same_slot_s2 <= read_same_slot;
       walk_step_s2 <= walk_step;
       walk_flush_s2 <= walk_flush;
     end
   end
 
-  // Select the decide stage's lanes
+  // Select the decide stage's lanes. A live lane holds the stored state of its link.
+  assign lane_live = {valid_s2[1], valid_s2[0] || walk_step_s2};
+
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       lane_item[lane]  = item_s2[lane];
@@ -257,7 +286,7 @@ module bw_page_assembly
   end
 
   // Finalize a chain of the walked link that is still in the closed slot
-  assign walk_match = lane_chain[0].active && lane_chain[0].slot == walk_slot_q;
+  assign walk_match = lane_chain[0].active && walk_match_s2;
   assign walk_finalize = walk_step_s2 && walk_match;
 
   // Decide each lane. A hit that needs a page and finds none truncates its slot, and lane 1 sees
@@ -265,9 +294,9 @@ module bw_page_assembly
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       lane_finalize[lane] = lane_valid[lane] && lane_chain[lane].active &&
-          lane_chain[lane].slot != lane_item[lane].slot;
+          slot_differs_s2[lane];
       lane_keep[lane] = lane_valid[lane] && lane_chain[lane].active && !lane_finalize[lane];
-      lane_page_full[lane] = lane_chain[lane].fill == FillW'(HitsPerPage);
+      lane_page_full[lane] = page_full_s2[lane];
       lane_slot_trunc[lane] = slot_trunc_s2[lane];
     end
     lane_finalize[0] = lane_finalize[0] || walk_finalize;
@@ -280,7 +309,7 @@ module bw_page_assembly
     lane_trunc_new[0] = lane_need_page[0] && !lane_offered[0];
 
     lane_slot_trunc[1] = lane_slot_trunc[1] ||
-        (lane_trunc_new[0] && lane_item[0].slot == lane_item[1].slot);
+        (lane_trunc_new[0] && same_slot_s2);
     lane_need_page[1] = lane_is_hit[1] && !lane_slot_trunc[1] &&
         (!lane_keep[1] || lane_page_full[1]);
     lane_offered[1] = lane_take[0] ? bm_pa_page_valid[1] : bm_pa_page_valid[0];

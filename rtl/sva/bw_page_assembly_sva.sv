@@ -208,7 +208,7 @@ bind bw_page_assembly bw_page_assembly_sva #(
     .lane_finalize(lane_finalize),
     .lane_chain_hits({lane_chain[1].hits, lane_chain[0].hits}),
     .lane_chain_pages({lane_chain[1].pages, lane_chain[0].pages}),
-    .lane_read({valid_s2[1], valid_s2[0] || walk_step_s2}),
+    .lane_read(lane_live),
     .lane_chain(chain_s2),
     .lane_chain_stored({chain_q[link_s2[1]], chain_q[link_s2[0]]}),
     .lane_slot_trunc(slot_trunc_s2),
