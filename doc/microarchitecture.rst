@@ -122,12 +122,12 @@ only when the trailer's count and CRC-16 match. A failing frame is rolled
 back by restoring the write pointer. Idles become time markers in the same
 buffer, in order with hits. Every count that a commit, rollback or pop can
 leave is formed from the buffer's registers, so the frame decision only
-selects one. The buffer counts its visible entries, and its visible and
-uncommitted entries together, as level codes in which bit ``i`` is set while
-more than ``i`` entries are counted. A step of one is a shift, so the frame
-decision only selects between neighbouring bits, and the full flags are
-single bits. A write is registered and stored in the entries in the next
-cycle, and a head entry still in that register is read from it. Timestamp extension and the plausibility check
+selects one. The full flag that the frame decision reads is a register. The
+total of visible and uncommitted entries only steps by one, or falls to the
+visible count at a rollback, so the next flag is selected from compares of
+the present counts with the limit and one below it. A write is registered
+and stored in the entries in the next cycle, and a head entry still in that
+register is read from it. Timestamp extension and the plausibility check
 are pipelined over two stages so that no 48-bit add feeds a compare in the
 same cycle.
 

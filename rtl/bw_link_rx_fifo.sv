@@ -3,7 +3,8 @@
 module bw_link_rx_fifo
   import bw_pkg::*;
 #(
-    localparam int unsigned IndexW = $clog2(RxFifoDepth)
+    localparam int unsigned IndexW = $clog2(RxFifoDepth),
+    localparam int unsigned CountW = $clog2(RxFifoDepth + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,18 +28,31 @@ module bw_link_rx_fifo
   logic [IndexW-1:0] read_index_q;
   logic [IndexW-1:0] commit_index_q;
   logic [IndexW-1:0] write_index_q;
-  logic [RxFifoDepth-1:0] visible_level_q;
-  logic [RxFifoDepth-1:0] total_level_q;
+  logic [CountW-1:0] visible_count_q;
+  logic [CountW-1:0] pending_count_q;
+  logic full_q;
 
   logic pop;
   logic [IndexW-1:0] write_base;
   logic [IndexW-1:0] write_next;
+  logic [CountW-1:0] pending_kept;
+  logic [CountW-1:0] pending_written;
   logic store_valid_q;
   logic [IndexW-1:0] store_index_q;
   rx_item_t store_item_q;
   rx_item_t entry_item;
-  logic [RxFifoDepth-1:0] visible_next;
-  logic [RxFifoDepth-1:0] total_next;
+  logic [CountW-1:0] visible_less;
+  logic [CountW-1:0] visible_more;
+  logic [CountW-1:0] visible_pending;
+  logic [CountW-1:0] visible_pending_less;
+  logic [CountW-1:0] visible_pending_more;
+  logic visible_grows;
+  logic [CountW-1:0] visible_next;
+  logic visible_at_limit;
+  logic visible_below_limit;
+  logic total_at_limit;
+  logic total_below_limit;
+  logic full_next;
 
   function automatic logic [IndexW-1:0] next_index(input logic [IndexW-1:0] index);
     return (index == IndexW'(RxFifoDepth - 1)) ? '0 : index + 1'b1;
@@ -49,6 +63,8 @@ module bw_link_rx_fifo
   // Apply a rollback before the write of the same cycle
   assign write_base = rollback ? commit_index_q : write_index_q;
   assign write_next = write_valid ? next_index(write_base) : write_base;
+  assign pending_kept = rollback ? '0 : pending_count_q;
+  assign pending_written = pending_kept + CountW'(write_valid);
 
   // Register each write and store it in the next cycle. The frame decision arrives late, and
   // the enables of all 40 entries would otherwise hang on it.
@@ -104,46 +120,77 @@ module bw_link_rx_fifo
     end
   end
 
-  // Count the visible entries and the visible plus uncommitted ones as level codes, in which bit
-  // i is set while more than i entries are counted. A step of one is then a shift, so the late
-  // frame decision only selects between neighbouring bits and never feeds an adder.
-  function automatic logic [RxFifoDepth-1:0] step_level(input logic [RxFifoDepth-1:0] level,
-                                                        input logic up, input logic down);
-    if (up && !down) begin
-      return {level[RxFifoDepth-2:0], 1'b1};
-    end else if (down && !up) begin
-      return {1'b0, level[RxFifoDepth-1:1]};
+  // Count visible and uncommitted entries
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_count_q <= '0;
+    end else if (write_valid || commit || rollback) begin
+      pending_count_q <= commit ? '0 : pending_written;
     end
-    return level;
-  endfunction
+  end
 
-  // A commit makes every uncommitted entry visible, and a rollback drops them
+  // Form every visible count a cycle can give from the registers alone, so the late commit,
+  // rollback, write and pop only select one
+  assign visible_less = visible_count_q - 1'b1;
+  assign visible_more = visible_count_q + 1'b1;
+  assign visible_pending = visible_count_q + pending_count_q;
+  assign visible_pending_less = visible_pending - 1'b1;
+  assign visible_pending_more = visible_pending + 1'b1;
+  assign visible_grows = commit && write_valid;
+
   always_comb begin
     if (commit && !rollback) begin
-      visible_next = step_level(total_level_q, write_valid, pop);
+      unique case ({visible_grows, pop})
+        2'b10: visible_next = visible_pending_more;
+        2'b01: visible_next = visible_pending_less;
+        default: visible_next = visible_pending;
+      endcase
     end else begin
-      visible_next = step_level(visible_level_q, commit && write_valid, pop);
-    end
-    if (rollback) begin
-      total_next = step_level(visible_level_q, write_valid, pop);
-    end else begin
-      total_next = step_level(total_level_q, write_valid, pop);
+      unique case ({visible_grows, pop})
+        2'b10: visible_next = visible_more;
+        2'b01: visible_next = visible_less;
+        default: visible_next = visible_count_q;
+      endcase
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      visible_level_q <= '0;
-      total_level_q <= '0;
-    end else begin
-      visible_level_q <= visible_next;
-      total_level_q <= total_next;
+      visible_count_q <= '0;
+    end else if (pop || commit) begin
+      visible_count_q <= visible_next;
     end
   end
 
-  assign visible_full = visible_level_q[RxFifoDepth-1];
-  assign full = total_level_q[RxFifoDepth-1];
-  assign out_valid = visible_level_q[0];
+  // Register the full flag. The visible and uncommitted total only steps by one, or falls to the
+  // visible count at a rollback, so it reaches the limit next cycle only from the limit or one
+  // below. The late decision then only selects between flags formed from the registers.
+  assign visible_at_limit = visible_count_q == CountW'(RxFifoDepth);
+  assign visible_below_limit = visible_count_q == CountW'(RxFifoDepth - 1);
+  assign total_at_limit = visible_pending == CountW'(RxFifoDepth);
+  assign total_below_limit = visible_pending == CountW'(RxFifoDepth - 1);
+
+  always_comb begin
+    if (rollback) begin
+      full_next = (visible_at_limit && write_valid == pop) ||
+          (visible_below_limit && write_valid && !pop);
+    end else begin
+      full_next = (total_at_limit && write_valid == pop) ||
+          (total_below_limit && write_valid && !pop);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      full_q <= 1'b0;
+    end else begin
+      full_q <= full_next;
+    end
+  end
+
+  assign visible_full = visible_at_limit;
+  assign full = full_q;
+  assign out_valid = (visible_count_q != '0);
 
   // Select the head entry. The loop keeps the read inside the 40 entries, and a head that is
   // still on its way to the entries is taken from the store register.

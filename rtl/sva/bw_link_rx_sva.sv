@@ -18,8 +18,8 @@ module bw_link_rx_sva
     input logic fifo_write,
     input logic fifo_commit,
     input logic fifo_rollback,
-    input logic [RxFifoDepth-1:0] fifo_visible_level,
-    input logic [RxFifoDepth-1:0] fifo_total_level,
+    input logic [CountW-1:0] fifo_visible_count,
+    input logic [CountW-1:0] fifo_pending_count,
     input logic fifo_visible_full,
     input logic fifo_full
 );
@@ -36,12 +36,6 @@ module bw_link_rx_sva
   tick_time_t last_popped_time_q;
   logic [CountW:0] fifo_total;
   logic [CountW-1:0] committed_now;
-  logic [CountW-1:0] fifo_visible_count;
-  logic [CountW-1:0] fifo_pending_count;
-
-  // Count the buffer's level codes
-  assign fifo_visible_count = CountW'($countones(fifo_visible_level));
-  assign fifo_pending_count = CountW'($countones(fifo_total_level)) - fifo_visible_count;
 
   assign pop = rx_rtr_valid && rtr_rx_ready;
   assign fifo_total = fifo_visible_count + fifo_pending_count;
@@ -95,13 +89,7 @@ module bw_link_rx_sva
   assert property (fifo_total <= (CountW + 1)'(RxFifoDepth))
   else bw_sva_pkg::fail($sformatf("%m"));
 
-  // The buffer counts in level codes, with the visible entries inside the total
-  a_fifo_levels :
-  assert property (((({1'b0, fifo_visible_level} + 1'b1) & {1'b0, fifo_visible_level}) == '0) &&
-                   ((({1'b0, fifo_total_level} + 1'b1) & {1'b0, fifo_total_level}) == '0) &&
-                   ((fifo_visible_level & ~fifo_total_level) == '0))
-  else bw_sva_pkg::fail($sformatf("%m"));
-
+  // The buffer registers its full flag ahead of time
   a_fifo_visible_full :
   assert property (fifo_visible_full == (fifo_visible_count == CountW'(RxFifoDepth)))
   else bw_sva_pkg::fail($sformatf("%m"));
@@ -226,8 +214,8 @@ bind bw_link_rx bw_link_rx_sva u_link_rx_sva (
     .fifo_write(fifo_write),
     .fifo_commit(fifo_commit),
     .fifo_rollback(fifo_rollback),
-    .fifo_visible_level(u_fifo.visible_level_q),
-    .fifo_total_level(u_fifo.total_level_q),
+    .fifo_visible_count(u_fifo.visible_count_q),
+    .fifo_pending_count(u_fifo.pending_count_q),
     .fifo_visible_full(fifo_visible_full),
     .fifo_full(fifo_full)
 );
