@@ -109,12 +109,12 @@ figure.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cells (flops) | none | 670,756 (163,980) | `make synth` |
-| Cell area | none | 317,975 um² | `make synth` |
-| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -160 ps | `make synth` |
-| Total negative setup slack, netlist | 0 ps | -62,873 ps | `make synth` |
-| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +62 ps | `make synth` |
-| Failing path groups, netlist | 0 | 12 | `make synth` |
+| Cells (flops) | none | 697,647 (172,370) | `make synth` |
+| Cell area | none | 322,512 um² | `make synth` |
+| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -98 ps | `make synth` |
+| Total negative setup slack, netlist | 0 ps | -2,742 ps | `make synth` |
+| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +39 ps | `make synth` |
+| Failing path groups, netlist | 0 | 17 | `make synth` |
 
 The paths that still fail are listed in the known issues.
 
@@ -179,26 +179,30 @@ all of them.
   emission can leave a slice that waited the whole timeout within one more
   period. The clause is met at 8,000 ticks. The short CI version of the run
   is listed as a known issue for the same reason.
-- Synthesis misses the 600 MHz clock on the netlist at the slow corner after
-  two rounds of RTL fixes (`make synth`). The layout estimate meets it, but
-  these path groups fail on the netlist, each with its worst slack. The
-  slacks move by up to about 200 ps from one RTL change to the next,
-  because synthesis trades spare time for area over the whole design, and
-  other groups (the router's window update, the watermark tracker's link
-  time load) failed by up to 188 ps in earlier runs of this release.
-  - Formatter lanes: the beat build from the block buffer
-    (`u_emit.beat_s1`, -160 ps).
-  - Trigger matcher: the slice lookup ID of a walk (`look_id_q`, -136 ps).
-  - Page assembly: the hits into the staging pages (`words_q`, -99 ps), the
-    write queue entries (`u_wrq.entry_q`, -97 ps) and the chain state
-    (`chain_q`, -64 ps). Per-link state has to be read and written in
-    different stages, with a bypass, to meet the clock.
-  - Monitor: the per-link increments (`incs_s2`, -75 ps) and the counter
-    add (`counters_q`, -40 ps).
-  - Receiver buffers: the visible count after a trailer check
-    (`u_fifo.visible_count_q`, -68 ps) and the entry writes (-22 ps).
-  - Validation: the shift-and-add products (`acc_q`, -44 ps, `headroom_q`
-    and `window_pages_q`, -35 ps).
+- Synthesis misses the 600 MHz clock on the netlist at the slow corner
+  (`make synth`). The layout estimate meets it, but these path groups fail
+  on the netlist, each with its worst slack. The slacks move by up to about
+  200 ps from one RTL change to the next, because synthesis trades spare
+  time for area over the whole design, so groups that pass in one run can
+  fail in the next. The page assembly, monitor and receiver buffer groups
+  pass after their per-link state, counter adds and buffer counts were
+  pipelined.
+  - Trigger matcher: the relative time of a trigger
+    (`rel_high_borrow_d1`, -98 ps, `rel_high_d1`, -15 ps).
+  - Local time: the time load (`local_time_q`, -85 ps) and the trigger time
+    (`trig_time_s3`, -61 ps).
+  - Validation: the shift-and-add products (`window_pages_q` and
+    `headroom_q`, -66 ps, `acc_q`, -57 ps, `remain_q`, -30 ps).
+  - Router: the granted item (`item_s1`, -65 ps).
+  - Formatter lanes: the event window bounds (`u_pairs.bound_hi_q`, -44 ps,
+    `u_pairs.bound_lo_q`, -35 ps), the record hit count
+    (`rec_hit_items_q`, -34 ps) and the filter mask
+    (`u_filter.keep_mask_q`, -31 ps).
+  - Slice table: the emitted epoch (`u_latency.emitted_epoch_q`, -42 ps)
+    and the trigger hold bound (`u_events.hold_low_p1`, -34 ps).
+  - Receivers: the incremented frame time (`frame_high_inc_q`, -32 ps), a
+    40-bit increment from one register to the next.
+  - Buffer manager: the free count (`u_free.free_q`, -21 ps).
 - After every uplink has been in XOFF for 3,000 ticks with 16-tick slices,
   overload clears while the window still lags the links by about 2,200
   ticks. The window catches up by window-depth closes at about 40 cycles a
