@@ -122,7 +122,14 @@ with its trailer before any of its hits becomes visible. Hits are written
 into the link buffer as uncommitted entries and the commit pointer moves
 only when the trailer's count and CRC-16 match. A failing frame is rolled
 back by restoring the write pointer. Idles become time markers in the same
-buffer, in order with hits. Timestamp extension and the plausibility check
+buffer, in order with hits. Every count that a commit, rollback or pop can
+leave is formed from the buffer's registers, so the frame decision only
+selects one. The full flag that the frame decision reads is a register. The
+total of visible and uncommitted entries only steps by one, or falls to the
+visible count at a rollback, so the next flag is selected from compares of
+the present counts with the limit and one below it. A write is registered
+and stored in the entries in the next cycle, and a head entry still in that
+register is read from it. Timestamp extension and the plausibility check
 are pipelined over two stages so that no 48-bit add feeds a compare in the
 same cycle.
 
@@ -166,6 +173,17 @@ page. A close token finalizes every chain still in its slot and then sends a
 flush token down the ordered write path. When a hit finds no page ready, its
 slice is truncated and the hit dropped, so no item ever waits for a page
 inside the pipeline.
+
+The per-link state is read and written in different stages. The read stage
+takes each accepted item's chain state and truncated flag from the flops,
+and the decide stage places the hit, takes pages and writes the state back.
+When the decide stage writes the chain of a link that the read stage is
+reading in the same cycle, the read stage takes the new value from the
+decide stage instead. The staging words are read in the decide stage
+itself, because only that stage writes them. Writes leave through a
+16-entry queue. The router is held while the entries already in the queue,
+plus two for every item and walk step in either stage and four more, would
+not fit, so the bound needs no decision of the decide stage.
 
 Buffer manager
 ~~~~~~~~~~~~~~
@@ -534,7 +552,15 @@ The configuration unit holds the staged and static registers and validates a
 staged set with a small shift-and-add engine over several cycles. The
 monitor keeps per-link counters, takes a consistent snapshot of one link on
 request, and keeps the occupancy histogram, worst latency, ECC counts and
-interrupt registers.
+interrupt registers. Hit outcomes and truncation counts are sorted by link
+and the lane counts added in pairs in one stage, the pairs are netted into
+the placed and truncated deltas in the next, and every per-link counter adds
+its increment in the third, so all counters of one cycle change together.
+The placed and truncated counters take large deltas, so the carry out of
+their low ten bits is registered and added to the middle bits in the next
+cycle, and their upper twelve bits, which only step by one, keep their
+values plus and minus one in registers. A snapshot adds a carry that is
+still pending.
 
 Flow control and ordering
 -------------------------

@@ -14,8 +14,8 @@ module bw_link_rx_fifo
     input rx_item_t write_item,
     input logic commit,
     input logic rollback,
-    output logic [CountW-1:0] visible_count,
-    output logic [CountW-1:0] pending_count,
+    output logic visible_full,
+    output logic full,
 
     // Router side
     output logic out_valid,
@@ -30,12 +30,29 @@ module bw_link_rx_fifo
   logic [IndexW-1:0] write_index_q;
   logic [CountW-1:0] visible_count_q;
   logic [CountW-1:0] pending_count_q;
+  logic full_q;
 
   logic pop;
   logic [IndexW-1:0] write_base;
   logic [IndexW-1:0] write_next;
   logic [CountW-1:0] pending_kept;
   logic [CountW-1:0] pending_written;
+  logic store_valid_q;
+  logic [IndexW-1:0] store_index_q;
+  rx_item_t store_item_q;
+  rx_item_t entry_item;
+  logic [CountW-1:0] visible_less;
+  logic [CountW-1:0] visible_more;
+  logic [CountW-1:0] visible_pending;
+  logic [CountW-1:0] visible_pending_less;
+  logic [CountW-1:0] visible_pending_more;
+  logic visible_grows;
+  logic [CountW-1:0] visible_next;
+  logic visible_at_limit;
+  logic visible_below_limit;
+  logic total_at_limit;
+  logic total_below_limit;
+  logic full_next;
 
   function automatic logic [IndexW-1:0] next_index(input logic [IndexW-1:0] index);
     return (index == IndexW'(RxFifoDepth - 1)) ? '0 : index + 1'b1;
@@ -49,11 +66,31 @@ module bw_link_rx_fifo
   assign pending_kept = rollback ? '0 : pending_count_q;
   assign pending_written = pending_kept + CountW'(write_valid);
 
+  // Register each write and store it in the next cycle. The frame decision arrives late, and
+  // the enables of all 40 entries would otherwise hang on it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_valid_q <= 1'b0;
+      store_index_q <= '0;
+    end else begin
+      store_valid_q <= write_valid;
+      if (write_valid) begin
+        store_index_q <= write_base;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_valid) begin
+      store_item_q <= write_item;
+    end
+  end
+
   // Store entries
   always_ff @(posedge clk) begin
     for (int i = 0; i < RxFifoDepth; i++) begin
-      if (write_valid && (write_base == IndexW'(i))) begin
-        entry_q[i] <= write_item;
+      if (store_valid_q && store_index_q == IndexW'(i)) begin
+        entry_q[i] <= store_item_q;
       end
     end
   end
@@ -92,26 +129,80 @@ module bw_link_rx_fifo
     end
   end
 
+  // Form every visible count a cycle can give from the registers alone, so the late commit,
+  // rollback, write and pop only select one
+  assign visible_less = visible_count_q - 1'b1;
+  assign visible_more = visible_count_q + 1'b1;
+  assign visible_pending = visible_count_q + pending_count_q;
+  assign visible_pending_less = visible_pending - 1'b1;
+  assign visible_pending_more = visible_pending + 1'b1;
+  assign visible_grows = commit && write_valid;
+
+  always_comb begin
+    if (commit && !rollback) begin
+      unique case ({visible_grows, pop})
+        2'b10: visible_next = visible_pending_more;
+        2'b01: visible_next = visible_pending_less;
+        default: visible_next = visible_pending;
+      endcase
+    end else begin
+      unique case ({visible_grows, pop})
+        2'b10: visible_next = visible_more;
+        2'b01: visible_next = visible_less;
+        default: visible_next = visible_count_q;
+      endcase
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       visible_count_q <= '0;
     end else if (pop || commit) begin
-      visible_count_q <= visible_count_q - CountW'(pop) + (commit ? pending_written : '0);
+      visible_count_q <= visible_next;
     end
   end
 
-  assign visible_count = visible_count_q;
-  assign pending_count = pending_count_q;
+  // Register the full flag. The visible and uncommitted total only steps by one, or falls to the
+  // visible count at a rollback, so it reaches the limit next cycle only from the limit or one
+  // below. The late decision then only selects between flags formed from the registers.
+  assign visible_at_limit = visible_count_q == CountW'(RxFifoDepth);
+  assign visible_below_limit = visible_count_q == CountW'(RxFifoDepth - 1);
+  assign total_at_limit = visible_pending == CountW'(RxFifoDepth);
+  assign total_below_limit = visible_pending == CountW'(RxFifoDepth - 1);
+
+  always_comb begin
+    if (rollback) begin
+      full_next = (visible_at_limit && write_valid == pop) ||
+          (visible_below_limit && write_valid && !pop);
+    end else begin
+      full_next = (total_at_limit && write_valid == pop) ||
+          (total_below_limit && write_valid && !pop);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      full_q <= 1'b0;
+    end else begin
+      full_q <= full_next;
+    end
+  end
+
+  assign visible_full = visible_at_limit;
+  assign full = full_q;
   assign out_valid = (visible_count_q != '0);
 
-  // Select the head entry. The loop keeps the read inside the 40 entries.
+  // Select the head entry. The loop keeps the read inside the 40 entries, and a head that is
+  // still on its way to the entries is taken from the store register.
   always_comb begin
-    out_item = entry_q[0];
+    entry_item = entry_q[0];
     for (int i = 1; i < RxFifoDepth; i++) begin
       if (read_index_q == IndexW'(i)) begin
-        out_item = entry_q[i];
+        entry_item = entry_q[i];
       end
     end
   end
+
+  assign out_item = (store_valid_q && store_index_q == read_index_q) ? store_item_q : entry_item;
 
 endmodule

@@ -38,8 +38,23 @@ module bw_monitor
 );
 
   localparam int unsigned EventIncW = 2;
+  localparam int unsigned PairIncW = ChainHitsW + 1;
   localparam int unsigned TruncIncW = ChainHitsW + 3;
+  localparam int unsigned AddLowW = 10;
+  localparam int unsigned AddMidW = TruncIncW + 1 - AddLowW;
+  localparam int unsigned AddHighW = 32 - (TruncIncW + 1);
   localparam int unsigned HistBinW = $clog2(HistBins);
+
+  // Admission and trigger counters
+  localparam int unsigned EventCounters = 8;
+  localparam int unsigned CountOverloadEntries = 0;
+  localparam int unsigned CountHoldCycles = 1;
+  localparam int unsigned CountSlicesTruncated = 2;
+  localparam int unsigned CountForcedCloses = 3;
+  localparam int unsigned CountTrigAccepted = 4;
+  localparam int unsigned CountTrigLate = 5;
+  localparam int unsigned CountTrigOverflowed = 6;
+  localparam int unsigned CountTrigIgnored = 7;
 
   if (NumUplinks != 4) begin : g_bad_lanes
     $error("bw_monitor: the truncation adder tree expects four lanes");
@@ -55,34 +70,80 @@ module bw_monitor
     logic [31:0] timeouts;
   } link_counters_t;
 
+  // Per-link counters that step by small amounts
+  typedef struct packed {
+    logic [31:0] stale;
+    logic [31:0] masked;
+    logic [31:0] prerun;
+    logic [31:0] timeouts;
+  } link_counts_t;
+
   typedef struct packed {
     logic [EventIncW-1:0] placed;
-    logic [TruncIncW-1:0] discarded;
+    logic [1:0][PairIncW-1:0] discarded;
     logic [EventIncW-1:0] stale;
     logic [EventIncW-1:0] masked;
-    logic [TruncIncW-1:0] truncated;
+    logic [EventIncW:0] truncated;
     logic [EventIncW-1:0] prerun;
     logic timeout;
   } link_incs_t;
 
+  // A counter that takes large deltas, as a partial sum, the carry still to be added above its
+  // low bits, and its upper bits plus and minus one
   typedef struct packed {
+    logic [31:0] count;
+    logic carry;
+    logic [AddHighW-1:0] high_up;
+    logic [AddHighW-1:0] high_down;
+  } split_sum_t;
+
+  typedef struct packed {
+    logic [EventIncW-1:0] stale;
+    logic [EventIncW-1:0] masked;
+    logic [EventIncW-1:0] prerun;
+    logic timeout;
     logic [TruncIncW-1:0] truncated;
     logic [TruncIncW:0] placed_delta;
   } link_net_t;
 
-  // Add a signed delta to a counter. The upper part only steps by one, so it is chosen from
-  // precomputed values by the lower carry, which keeps synthesis from building one 32-bit ripple.
-  function automatic logic [31:0] add_split(input logic [31:0] count,
-                                            input logic [TruncIncW:0] delta);
-    logic [TruncIncW+1:0] low;
-    logic [31-(TruncIncW+1):0] high;
-    low = {1'b0, count[TruncIncW:0]} + {1'b0, delta};
-    unique case ({delta[TruncIncW], low[TruncIncW+1]})
-      2'b10: high = count[31:TruncIncW+1] - 1'b1;
-      2'b01: high = count[31:TruncIncW+1] + 1'b1;
-      default: high = count[31:TruncIncW+1];
+  // Add a signed delta to a counter held as a partial sum and a carry out of its low bits. The
+  // carry is registered and added to the middle bits in the next cycle. The upper bits only step
+  // by one, so they keep their neighbours one up and one down in registers, and the late carry
+  // out of the middle bits only selects.
+  function automatic split_sum_t add_split(input split_sum_t sum, input logic [TruncIncW:0] delta);
+    split_sum_t result;
+    logic [AddLowW:0] low;
+    logic [AddMidW:0] mid;
+    logic [AddHighW-1:0] high;
+    high = sum.count[31:TruncIncW+1];
+    low = {1'b0, sum.count[AddLowW-1:0]} + {1'b0, delta[AddLowW-1:0]};
+    mid = {1'b0, sum.count[TruncIncW:AddLowW]} + {1'b0, delta[TruncIncW:AddLowW]} +
+        AddMidW'(sum.carry);
+    result.carry = low[AddLowW];
+    result.count[TruncIncW:0] = {mid[AddMidW-1:0], low[AddLowW-1:0]};
+    unique case ({delta[TruncIncW], mid[AddMidW]})
+      2'b10: begin
+        result.count[31:TruncIncW+1] = sum.high_down;
+        result.high_up = high;
+        result.high_down = sum.high_down - 1'b1;
+      end
+      2'b01: begin
+        result.count[31:TruncIncW+1] = sum.high_up;
+        result.high_up = sum.high_up + 1'b1;
+        result.high_down = high;
+      end
+      default: begin
+        result.count[31:TruncIncW+1] = high;
+        result.high_up = sum.high_up;
+        result.high_down = sum.high_down;
+      end
     endcase
-    return {high, low[TruncIncW:0]};
+    return result;
+  endfunction
+
+  // Give a counter's value from its partial sum and the carry still to be added
+  function automatic logic [31:0] add_carry(input logic [31:0] count, input logic carry);
+    return {count[31:AddLowW] + (32 - AddLowW)'(carry), count[AddLowW-1:0]};
   endfunction
 
   // Event capture, stage 1
@@ -100,7 +161,9 @@ module bw_monitor
   link_incs_t incs_s2[NumLinks];
   link_net_t net[NumLinks];
   link_net_t net_s3[NumLinks];
-  link_counters_t counters_q[NumLinks];
+  link_counts_t counters_q[NumLinks];
+  split_sum_t placed_sum_q[NumLinks];
+  split_sum_t truncated_sum_q[NumLinks];
 
   // Snapshot
   logic [LinkW-1:0] link_select_q;
@@ -126,14 +189,8 @@ module bw_monitor
   // Admission and trigger counters
   adm_events_t adm_events_s1;
   trig_events_t trig_events_s1;
-  logic [31:0] overload_entries_q;
-  logic [31:0] hold_cycles_q;
-  logic [31:0] slices_truncated_q;
-  logic [31:0] forced_closes_q;
-  logic [31:0] trig_accepted_q;
-  logic [31:0] trig_late_q;
-  logic [31:0] trig_overflowed_q;
-  logic [31:0] trig_ignored_q;
+  logic [EventCounters-1:0] count_events;
+  logic [31:0] event_counts_q[EventCounters];
 
   // Interrupts
   logic [IrqW-1:0] irq_set;
@@ -220,9 +277,9 @@ module bw_monitor
         end
       end
 
-      // Add the lane counts as a balanced tree
-      incs[link].discarded = (TruncIncW'(lane_hits[link][0]) + TruncIncW'(lane_hits[link][1])) +
-          (TruncIncW'(lane_hits[link][2]) + TruncIncW'(lane_hits[link][3]));
+      // Add the lane counts in pairs, and the pairs in the next stage
+      incs[link].discarded[0] = PairIncW'(lane_hits[link][0]) + PairIncW'(lane_hits[link][1]);
+      incs[link].discarded[1] = PairIncW'(lane_hits[link][2]) + PairIncW'(lane_hits[link][3]);
     end
   end
 
@@ -237,12 +294,19 @@ module bw_monitor
   end
 
   // Net the placed and truncated counts in a stage of its own, so the counter stage stays a
-  // two-input add. Only these two counters take the extra cycle.
+  // two-input add. The other counts wait beside them, so a snapshot sees every count of a
+  // cycle together.
   always_comb begin
     for (int link = 0; link < NumLinks; link++) begin
-      net[link].truncated = incs_s2[link].truncated + incs_s2[link].discarded;
+      net[link].stale = incs_s2[link].stale;
+      net[link].masked = incs_s2[link].masked;
+      net[link].prerun = incs_s2[link].prerun;
+      net[link].timeout = incs_s2[link].timeout;
+      net[link].truncated = TruncIncW'(incs_s2[link].truncated) +
+          TruncIncW'(incs_s2[link].discarded[0]) + TruncIncW'(incs_s2[link].discarded[1]);
       net[link].placed_delta = (TruncIncW + 1)'(incs_s2[link].placed) -
-          (TruncIncW + 1)'(incs_s2[link].discarded);
+          (TruncIncW + 1)'(incs_s2[link].discarded[0]) -
+          (TruncIncW + 1)'(incs_s2[link].discarded[1]);
     end
   end
 
@@ -261,18 +325,18 @@ module bw_monitor
     if (!rst_n) begin
       for (int link = 0; link < NumLinks; link++) begin
         counters_q[link] <= '0;
+        placed_sum_q[link] <= '{count: '0, carry: 1'b0, high_up: AddHighW'(1), high_down: '1};
+        truncated_sum_q[link] <= '{count: '0, carry: 1'b0, high_up: AddHighW'(1), high_down: '1};
       end
     end else begin
       for (int link = 0; link < NumLinks; link++) begin
         // Move hits of a truncated slice from placed to truncated, where they were counted first
-        counters_q[link].placed <= add_split(counters_q[link].placed, net_s3[link].placed_delta);
-        counters_q[link].stale <= counters_q[link].stale + 32'(incs_s2[link].stale);
-        counters_q[link].masked <= counters_q[link].masked + 32'(incs_s2[link].masked);
-        counters_q[link].truncated <= add_split(
-            counters_q[link].truncated, {1'b0, net_s3[link].truncated}
-        );
-        counters_q[link].prerun <= counters_q[link].prerun + 32'(incs_s2[link].prerun);
-        counters_q[link].timeouts <= counters_q[link].timeouts + 32'(incs_s2[link].timeout);
+        placed_sum_q[link] <= add_split(placed_sum_q[link], net_s3[link].placed_delta);
+        counters_q[link].stale <= counters_q[link].stale + 32'(net_s3[link].stale);
+        counters_q[link].masked <= counters_q[link].masked + 32'(net_s3[link].masked);
+        truncated_sum_q[link] <= add_split(truncated_sum_q[link], {1'b0, net_s3[link].truncated});
+        counters_q[link].prerun <= counters_q[link].prerun + 32'(net_s3[link].prerun);
+        counters_q[link].timeouts <= counters_q[link].timeouts + 32'(net_s3[link].timeout);
       end
     end
   end
@@ -295,7 +359,16 @@ module bw_monitor
       snap_rx_q <= '0;
     end else if (snap_take) begin
       if (32'(snap_link) < NumLinks) begin
-        snap_counters_q <= counters_q[snap_link];
+        snap_counters_q.placed <= add_carry(
+            placed_sum_q[snap_link].count, placed_sum_q[snap_link].carry
+        );
+        snap_counters_q.stale <= counters_q[snap_link].stale;
+        snap_counters_q.masked <= counters_q[snap_link].masked;
+        snap_counters_q.truncated <= add_carry(
+            truncated_sum_q[snap_link].count, truncated_sum_q[snap_link].carry
+        );
+        snap_counters_q.prerun <= counters_q[snap_link].prerun;
+        snap_counters_q.timeouts <= counters_q[snap_link].timeouts;
         snap_rx_q <= rx_mon_counters[snap_link];
       end else begin
         snap_counters_q <= '0;
@@ -389,46 +462,27 @@ module bw_monitor
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      overload_entries_q <= '0;
-      hold_cycles_q <= '0;
-      slices_truncated_q <= '0;
-      forced_closes_q <= '0;
-    end else begin
-      if (adm_events_s1.overload_entered) begin
-        overload_entries_q <= overload_entries_q + 1'b1;
-      end
-      if (adm_events_s1.hold_active) begin
-        hold_cycles_q <= hold_cycles_q + 1'b1;
-      end
-      if (adm_events_s1.slice_truncated) begin
-        slices_truncated_q <= slices_truncated_q + 1'b1;
-      end
-      if (adm_events_s1.forced_close) begin
-        forced_closes_q <= forced_closes_q + 1'b1;
-      end
-    end
+  always_comb begin
+    count_events[CountOverloadEntries] = adm_events_s1.overload_entered;
+    count_events[CountHoldCycles] = adm_events_s1.hold_active;
+    count_events[CountSlicesTruncated] = adm_events_s1.slice_truncated;
+    count_events[CountForcedCloses] = adm_events_s1.forced_close;
+    count_events[CountTrigAccepted] = trig_events_s1.accepted;
+    count_events[CountTrigLate] = trig_events_s1.late;
+    count_events[CountTrigOverflowed] = trig_events_s1.overflowed;
+    count_events[CountTrigIgnored] = trig_events_s1.ignored;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      trig_accepted_q <= '0;
-      trig_late_q <= '0;
-      trig_overflowed_q <= '0;
-      trig_ignored_q <= '0;
+      for (int index = 0; index < EventCounters; index++) begin
+        event_counts_q[index] <= '0;
+      end
     end else begin
-      if (trig_events_s1.accepted) begin
-        trig_accepted_q <= trig_accepted_q + 1'b1;
-      end
-      if (trig_events_s1.late) begin
-        trig_late_q <= trig_late_q + 1'b1;
-      end
-      if (trig_events_s1.overflowed) begin
-        trig_overflowed_q <= trig_overflowed_q + 1'b1;
-      end
-      if (trig_events_s1.ignored) begin
-        trig_ignored_q <= trig_ignored_q + 1'b1;
+      for (int index = 0; index < EventCounters; index++) begin
+        if (count_events[index]) begin
+          event_counts_q[index] <= event_counts_q[index] + 1'b1;
+        end
       end
     end
   end
@@ -544,14 +598,14 @@ module bw_monitor
       AddrIrqStatus: read_data = 32'(irq_status_q);
       AddrIrqEnable: read_data = irq_enable_q;
       AddrIrqPending: read_data = 32'(irq_status_q & irq_enable_q[IrqW-1:0]);
-      AddrOverloadEntries: read_data = overload_entries_q;
-      AddrHoldCycles: read_data = hold_cycles_q;
-      AddrSlicesTruncated: read_data = slices_truncated_q;
-      AddrForcedCloses: read_data = forced_closes_q;
-      AddrTrigAccepted: read_data = trig_accepted_q;
-      AddrTrigLate: read_data = trig_late_q;
-      AddrTrigOverflowed: read_data = trig_overflowed_q;
-      AddrTrigIgnored: read_data = trig_ignored_q;
+      AddrOverloadEntries: read_data = event_counts_q[CountOverloadEntries];
+      AddrHoldCycles: read_data = event_counts_q[CountHoldCycles];
+      AddrSlicesTruncated: read_data = event_counts_q[CountSlicesTruncated];
+      AddrForcedCloses: read_data = event_counts_q[CountForcedCloses];
+      AddrTrigAccepted: read_data = event_counts_q[CountTrigAccepted];
+      AddrTrigLate: read_data = event_counts_q[CountTrigLate];
+      AddrTrigOverflowed: read_data = event_counts_q[CountTrigOverflowed];
+      AddrTrigIgnored: read_data = event_counts_q[CountTrigIgnored];
       default: begin
         if (req_addr[11:6] == AddrHist[11:6] && req_addr[1:0] == 2'b00) begin
           read_data = hist_q[req_addr[2+:HistBinW]];
