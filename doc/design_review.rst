@@ -43,7 +43,9 @@ the design, and the test or run that covers it.
        advance, nothing closes and hold never clears.
      - High
      - Validation keeps the window's worst case below LOW (check 2). Hold
-       only on links past the oldest open slice, and a forced close.
+       only on links past the oldest open slice or waiting beyond the
+       window, and a forced close when pages are at or above LOW and nothing
+       drains.
      - Check 2 in ``tb_config``. ``tb_top_adm_dr3_hold`` and
        ``tb_top_adm_dr3_truncate``, every uplink in XOFF with link 7 40 us
        behind
@@ -52,13 +54,17 @@ the design, and the test or run that covers it.
        page inside the pipeline, and the close tokens queue behind it.
      - High
      - Headroom formula of check 4. A hit that finds no page truncates its
-       slice and never waits.
+       slice and never waits. After a long stall, overload stays set until
+       the window has caught up with the waiting links, so the front ends
+       stay held (HOLD) or the waiting hits are dropped and counted
+       (TRUNCATE) while the window moves.
      - Check 4 in ``tb_config``, truncation in ``tb_router`` and
        ``tb_top_truncate``. ``tb_top_adm_dr4_hold`` at the headroom limit
-       with an 80-tick reaction, ``tb_top_adm_dr4_hold_ignored`` and
-       ``tb_top_adm_dr4_truncate`` with front ends that ignore hold. The
-       first and the last are known issues, because hits resumed after a
-       long XOFF overflow the receivers while the window catches up
+       with an 80-tick reaction and every uplink in XOFF for 3,000 ticks,
+       ``tb_top_adm_dr4_hold_ignored`` and ``tb_top_adm_dr4_truncate`` with
+       front ends that ignore hold, and ``tb_top_adm_catchup_hold`` and
+       ``tb_top_adm_catchup_truncate`` with 64-tick slices and a 5,000-tick
+       XOFF
    * - DR-5
      - Validation arms a commit for slice N in the cycle N opens, so the set
        applies one slice late or blocks later commits.
@@ -136,17 +142,19 @@ the design, and the test or run that covers it.
      - High
      - Admission counts free slots as 32 minus the distance from the oldest
        unreleased slice to the next slice, so overload is raised. Under
-       TRUNCATE, waiting hits are dropped and their slices flagged.
+       TRUNCATE, waiting hits are dropped while the window is full or the
+       next slot busy, and their slices are flagged.
      - ``tb_top_adm_r2_hold`` and ``tb_top_adm_r2_truncate``, uplink 0 in
-       XOFF for 300 us at half load
+       XOFF for 300 us at half load, and ``tb_top_adm_full_window_truncate``
    * - R-3
      - HOLD drops at every close, so a sustained overload is never stopped.
      - High
      - During overload, hold every enabled link while a closed slice can
        drain. Exempt links inside the oldest open slice only when none can.
-     - ``tb_top_adm_r3_hold``, two uplinks at full load with HIGH 7,000.
-       Hold stops the overload, but forced closes still make some late hits
-       stale (a known issue)
+       A forced close needs the pages at or above LOW, so an overload held
+       only by the slot ring never closes a slice early.
+     - ``tb_top_adm_r3_hold``, two uplinks at full load with HIGH 7,000,
+       with no forced close, no truncation and no lost hit
    * - R-4
      - A masked link with a fast clock slides the window and makes good hits
        stale.
