@@ -111,6 +111,7 @@ class bw_adm_monitor;
   bit expect_no_forced_close = 1;
   bit expect_overload;
   bit expect_hold;
+  bit expect_no_overload;
   bit verbose = 1;
 
   // Records seen on the uplinks
@@ -692,6 +693,11 @@ class bw_adm_monitor;
                      "IRQ_STATUS %08h with OVERLOAD_ENTRIES %0d", irq_status, entries));
     if (expect_overload) bw_report::check(entries != 0, "overload was never entered");
     if (expect_hold) bw_report::check(hold_rises != 0, "fe_hold was never raised");
+    if (expect_no_overload) begin
+      bw_report::check(entries == 0, $sformatf("OVERLOAD_ENTRIES %0d, none expected", entries));
+      bw_report::check(hold_rises == 0, $sformatf("fe_hold raised %0d times, never expected",
+                                                  hold_rises));
+    end
     bw_report::check(malformed_records == 0, $sformatf("%0d records not in format 2",
                                                        malformed_records));
   endtask

@@ -209,6 +209,7 @@ module bw_adm_test #(
         foreach (env.fe[l]) env.fe[l].burst_words = 40;
         env.allow_overflows = 0;
         adm.expect_no_truncation = 1;
+        adm.expect_no_overload = 1;
         env.start_run(set, 48'h0000_0600_0000, 32'd0);
         env.rc.write(RegPagesPeak, 32'h0);
         run_ticks(30 * 256);
