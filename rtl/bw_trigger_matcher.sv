@@ -81,6 +81,8 @@ module bw_trigger_matcher
   logic step_decide;
   slice_id_t cursor_q;
   slice_id_t look_id_q;
+  slice_id_t look_up_q;
+  slice_id_t look_down_q;
   logic find_back_q;
   tick_time_t trigger_time_q;
   logic [HighW-1:0] trigger_high_dec_q;
@@ -337,6 +339,17 @@ module bw_trigger_matcher
   assign ev_take = ev_valid_q && st_trig_ev_ready;
   assign queue_pop = ev_take || ignore_fire;
 
+  // Form the neighbor IDs ahead of the decide step, so no adder follows the decision
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      look_up_q   <= slice_id_t'(1);
+      look_down_q <= '1;
+    end else begin
+      look_up_q   <= look_id_q + 1'b1;
+      look_down_q <= look_id_q - 1'b1;
+    end
+  end
+
   // Walk the slices
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -370,15 +383,15 @@ module bw_trigger_matcher
               look_id_q <= st_trig_keep_id;
               cursor_q  <= st_trig_keep_id;
             end else if (t_below_d2) begin
-              look_id_q   <= look_id_q - 1'b1;
+              look_id_q   <= look_down_q;
               find_back_q <= 1'b1;
             end else if (t_beyond_d2) begin
-              look_id_q <= look_id_q + 1'b1;
-              cursor_q  <= look_id_q + 1'b1;
+              look_id_q <= look_up_q;
+              cursor_q  <= look_up_q;
             end else if (window_start_below_d2) begin
               state_q   <= MATCH_BACK;
               cursor_q  <= look_id_q;
-              look_id_q <= look_id_q - 1'b1;
+              look_id_q <= look_down_q;
             end else begin
               state_q  <= MATCH_FORWARD;
               cursor_q <= look_id_q;
@@ -391,9 +404,9 @@ module bw_trigger_matcher
               state_q <= MATCH_FORWARD;
             end
             if (back_clip) begin
-              look_id_q <= look_id_q + 1'b1;
+              look_id_q <= look_up_q;
             end else if (window_start_below_d2) begin
-              look_id_q <= look_id_q - 1'b1;
+              look_id_q <= look_down_q;
             end
           end
         end
@@ -402,7 +415,7 @@ module bw_trigger_matcher
             if (finish_fire || forward_clip) begin
               state_q <= MATCH_SEND;
             end else if (look_present && look_d2.complete) begin
-              look_id_q <= look_id_q + 1'b1;
+              look_id_q <= look_up_q;
             end
           end
         end

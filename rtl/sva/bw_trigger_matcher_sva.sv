@@ -19,7 +19,11 @@ module bw_trigger_matcher_sva
     input logic queue_pop,
     input logic judge_valid_j1,
     input tick_time_t horizon_q,
-    input slice_id_t event_id_q
+    input slice_id_t event_id_q,
+    input logic step_decide,
+    input slice_id_t look_id_q,
+    input slice_id_t look_up_q,
+    input slice_id_t look_down_q
 );
 
   logic ev_wait;
@@ -99,6 +103,12 @@ module bw_trigger_matcher_sva
         trig_st_floor >= floor_last_q)
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  // A walk step takes its neighbor IDs from registers formed a cycle ahead
+  a_look_neighbors :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    step_decide |-> (look_up_q == look_id_q + 1'b1) && (look_down_q == look_id_q - 1'b1))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
 endmodule
 
 bind bw_trigger_matcher bw_trigger_matcher_sva u_bw_trigger_matcher_sva (
@@ -115,5 +125,9 @@ bind bw_trigger_matcher bw_trigger_matcher_sva u_bw_trigger_matcher_sva (
     .queue_pop(queue_pop),
     .judge_valid_j1(judge_valid_j1),
     .horizon_q(horizon_q),
-    .event_id_q(event_id_q)
+    .event_id_q(event_id_q),
+    .step_decide(step_decide),
+    .look_id_q(look_id_q),
+    .look_up_q(look_up_q),
+    .look_down_q(look_down_q)
 );
