@@ -19,7 +19,6 @@ module bw_config_validate
   localparam int unsigned AccW = 20;
   localparam int unsigned MulBits = 5;
   localparam int unsigned MulIndexW = $clog2(MulBits);
-  localparam int unsigned MulW = 2 ** MulIndexW;
   localparam int unsigned CountW = 5;
   localparam int unsigned SlicePagesW = 9;
   localparam int unsigned LinkPagesW = 13;
@@ -49,21 +48,19 @@ module bw_config_validate
 
   val_step_e step_q;
   logic [MulIndexW-1:0] bit_q;
+  logic [MulBits-1:0] multiplier_q;
+  logic [AccW-1:0] multiplicand_q;
   logic [AccW-1:0] acc_q;
   logic [AccW-1:0] acc_next;
   logic [AccW-1:0] addend;
-  logic [MulW-1:0] multiplier;
-  logic [AccW-1:0] multiplicand;
   logic mul_last;
   logic [CountW-1:0] links_q;
-  logic [SlicePagesW-1:0] slice_pages_q;
   logic [LinkPagesW-1:0] link_pages_q;
   logic [AccW-1:0] window_pages_q;
-  logic [AccW-1:0] headroom_q;
   logic [BoundaryW-1:0] boundaries_q;
   logic [SliceTicksW:0] boundary_ticks_q;
   logic [RemainW-1:0] remain_q;
-  logic [HeldW-1:0] held_q;
+  logic held_more;
   logic [HeldW:0] held_limit;
   logic done_q;
   reason_e reason_q;
@@ -92,37 +89,12 @@ module bw_config_validate
       ((cfg_val_set.uplinks == 3'd2) || (cfg_val_set.uplinks == 3'd4)) &&
       (cfg_val_set.high <= PageCountW'(TotalPages)) && (cfg_val_set.low != '0);
 
-  // Select the operands of the current product
-  always_comb begin
-    multiplier   = '0;
-    multiplicand = '0;
-    case (step_q)
-      VAL_LINK_PAGES: begin
-        multiplier   = MulW'(links_q);
-        multiplicand = AccW'(slice_pages_q);
-      end
-      VAL_WINDOW_PAGES: begin
-        multiplier   = MulW'(cfg_val_set.depth);
-        multiplicand = AccW'(link_pages_q);
-      end
-      VAL_HEADROOM: begin
-        multiplier   = MulW'(links_q);
-        multiplicand = AccW'(RxFifoPages + HoldHitPages + 1) + AccW'(boundaries_q);
-      end
-      VAL_RETAINED: begin
-        multiplier   = MulW'(held_q);
-        multiplicand = AccW'(link_pages_q);
-      end
-      default: begin
-        multiplier = '0;
-      end
-    endcase
-  end
-
-  // Add one shifted partial product per cycle
-  assign addend = multiplier[bit_q] ? multiplicand << bit_q : '0;
+  // Add one partial product per cycle
+  assign addend = multiplier_q[0] ? multiplicand_q : '0;
   assign acc_next = acc_q + addend;
   assign mul_last = (bit_q == MulIndexW'(MulBits - 1));
+  assign held_more = remain_q >= RemainW'(cfg_val_set.slice_ticks);
+
   // Count the slots left for held slices. The difference wraps above 32 when D + U is
   // too large.
   assign held_limit = (HeldW + 1)'(MaxSlots) - (HeldW + 1)'(cfg_val_set.depth) -
@@ -138,7 +110,7 @@ module bw_config_validate
         finish_reason = REASON_RANGE;
       end
       VAL_CHECK_WINDOW: begin
-        if (window_pages_q + AccW'(ReadyQueueDepth) >= AccW'(cfg_val_set.low)) begin
+        if (window_pages_q >= AccW'(cfg_val_set.low)) begin
           finish = 1'b1;
           finish_reason = REASON_WINDOW_PAGES;
         end else if (cfg_val_set.low >= cfg_val_set.high) begin
@@ -147,7 +119,7 @@ module bw_config_validate
         end
       end
       VAL_CHECK_HEADROOM: begin
-        if (AccW'(cfg_val_set.high) + headroom_q + AccW'(ReadyQueueDepth) > AccW'(TotalPages)) begin
+        if (acc_q > AccW'(TotalPages)) begin
           finish = 1'b1;
           finish_reason = REASON_HEADROOM;
         end
@@ -159,15 +131,14 @@ module bw_config_validate
         end
       end
       VAL_HELD: begin
-        if (remain_q >= RemainW'(cfg_val_set.slice_ticks) &&
-            ((HeldW + 1)'(held_q) == held_limit)) begin
+        if (held_more && ((HeldW + 1)'(multiplier_q) == held_limit)) begin
           finish = 1'b1;
           finish_reason = REASON_SLOTS;
         end
       end
       VAL_CHECK_RETAINED: begin
         finish = 1'b1;
-        if (window_pages_q + acc_q + AccW'(ReadyQueueDepth) >= AccW'(cfg_val_set.low)) begin
+        if (acc_q >= AccW'(cfg_val_set.low)) begin
           finish_reason = REASON_RETAINED_PAGES;
         end
       end
@@ -182,7 +153,6 @@ module bw_config_validate
     if (!rst_n) begin
       step_q <= VAL_IDLE;
       bit_q  <= '0;
-      acc_q  <= '0;
     end else if (step_q == VAL_IDLE) begin
       if (cfg_val_start) begin
         step_q <= VAL_RANGE;
@@ -194,22 +164,16 @@ module bw_config_validate
         VAL_RANGE: begin
           step_q <= VAL_LINK_PAGES;
           bit_q  <= '0;
-          acc_q  <= '0;
         end
         VAL_LINK_PAGES, VAL_WINDOW_PAGES, VAL_HEADROOM, VAL_RETAINED: begin
           bit_q <= bit_q + 1'b1;
-          acc_q <= acc_next;
           if (mul_last) begin
             bit_q <= '0;
-            acc_q <= '0;
             case (step_q)
               VAL_LINK_PAGES: step_q <= VAL_WINDOW_PAGES;
               VAL_WINDOW_PAGES: step_q <= VAL_CHECK_WINDOW;
               VAL_HEADROOM: step_q <= VAL_CHECK_HEADROOM;
-              default: begin
-                step_q <= VAL_CHECK_RETAINED;
-                acc_q  <= acc_next;
-              end
+              default: step_q <= VAL_CHECK_RETAINED;
             endcase
           end
         end
@@ -231,11 +195,56 @@ module bw_config_validate
     end
   end
 
+  // Load each product's operands in the step before it, and the accumulator with the terms
+  // its check adds, so every check compares one register. The multiplier register counts
+  // the held slices, because the retained product multiplies by that count.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      multiplier_q <= '0;
+      multiplicand_q <= '0;
+      acc_q <= '0;
+    end else begin
+      case (step_q)
+        VAL_RANGE: begin
+          multiplier_q <= MulBits'(link_count);
+          multiplicand_q <= AccW'(SlicePagesW'(cfg_val_set.slice_ticks >> 4) + 1'b1);
+          acc_q <= '0;
+        end
+        VAL_LINK_PAGES, VAL_WINDOW_PAGES, VAL_HEADROOM, VAL_RETAINED: begin
+          multiplier_q <= multiplier_q >> 1;
+          multiplicand_q <= multiplicand_q << 1;
+          acc_q <= acc_next;
+          if (step_q == VAL_LINK_PAGES && mul_last) begin
+            multiplier_q <= MulBits'(cfg_val_set.depth);
+            multiplicand_q <= AccW'(LinkPagesW'(acc_next));
+            acc_q <= AccW'(ReadyQueueDepth);
+          end
+        end
+        VAL_BOUNDARIES: begin
+          multiplier_q <= MulBits'(links_q);
+          multiplicand_q <= AccW'(RxFifoPages + HoldHitPages + 1) + AccW'(boundaries_q);
+          acc_q <= AccW'(cfg_val_set.high) + AccW'(ReadyQueueDepth);
+        end
+        VAL_SLOTS: begin
+          multiplier_q <= MulBits'(2);
+        end
+        VAL_HELD: begin
+          if (held_more) begin
+            multiplier_q <= multiplier_q + 1'b1;
+          end
+          multiplicand_q <= AccW'(link_pages_q);
+          acc_q <= window_pages_q;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
   // Keep the intermediate results
   always_ff @(posedge clk) begin
     if (step_q == VAL_RANGE) begin
       links_q <= link_count;
-      slice_pages_q <= SlicePagesW'(cfg_val_set.slice_ticks >> 4) + 1'b1;
     end
   end
 
@@ -245,15 +254,10 @@ module bw_config_validate
     end
   end
 
+  // Keep the window pages with the ready queue added
   always_ff @(posedge clk) begin
     if (step_q == VAL_WINDOW_PAGES && mul_last) begin
       window_pages_q <= acc_next;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (step_q == VAL_HEADROOM && mul_last) begin
-      headroom_q <= acc_next;
     end
   end
 
@@ -274,10 +278,8 @@ module bw_config_validate
     if (step_q == VAL_SLOTS) begin
       remain_q <= RemainW'(cfg_val_trig_latency) + RemainW'(cfg_val_set.trigger_before) +
           RemainW'(cfg_val_set.trigger_after);
-      held_q <= HeldW'(2);
-    end else if (step_q == VAL_HELD && remain_q >= RemainW'(cfg_val_set.slice_ticks)) begin
+    end else if (step_q == VAL_HELD && held_more) begin
       remain_q <= remain_q - RemainW'(cfg_val_set.slice_ticks);
-      held_q   <= held_q + 1'b1;
     end
   end
 
