@@ -119,7 +119,8 @@ module bw_formatter_emit
   logic ev_fire;
   logic ev_page_pop;
   page_hits_t ev_read_next;
-  logic [PageHitsW-2:0] ev_second_index;
+  logic ev_page_spent;
+  page_data_t ev_page_data_next;
   logic [ItemW-1:0] ev_first_item;
   logic [ItemW-1:0] ev_second_item;
   logic [ItemW-1:0] ev_ctrl_item;
@@ -129,6 +130,7 @@ module bw_formatter_emit
   // Output pipeline
   beat_t beat_s1_in;
   logic beat_s1_load;
+  logic blk_beat;
   logic beat_valid_s1;
   beat_t beat_s1;
   logic s1_ready;
@@ -278,7 +280,9 @@ module bw_formatter_emit
   // A page with nothing left to send goes in one cycle
   assign ev_page_step = event_blocks && ev_wants_page && fmt_emit_page_valid &&
       (!ev_page_beat || s1_ready);
-  assign ev_page_pop = ev_page_step && ev_read_next == fmt_emit_page_kept;
+  assign ev_page_spent = ev_carry_valid_q ? ev_avail <= page_hits_t'(1) :
+      ev_avail <= page_hits_t'(2);
+  assign ev_page_pop = ev_page_step && ev_page_spent;
 
   // Close the link with its control item once its last chain is done
   assign ev_ctrl_beat = walk_emit_block.link_last;
@@ -287,9 +291,11 @@ module bw_formatter_emit
   assign ev_fire = (ev_page_step && ev_page_beat) || (ev_job_step && ev_ctrl_beat);
   assign ev_all_done = !walk_emit_block_valid && walk_emit_chains_taken;
 
+  // Index the second item in a copy of the page moved down one item, so no add sits in front
+  // of the select
+  assign ev_page_data_next = fmt_emit_page_data >> ItemW;
   assign ev_first_item = fmt_emit_page_data[ev_read_q[PageHitsW-2:0]*ItemW+:ItemW];
-  assign ev_second_index = ev_read_q[PageHitsW-2:0] + 1'b1;
-  assign ev_second_item = fmt_emit_page_data[ev_second_index*ItemW+:ItemW];
+  assign ev_second_item = ev_page_data_next[ev_read_q[PageHitsW-2:0]*ItemW+:ItemW];
 
   assign ev_ctrl_item = {
     RecCodeLink,
@@ -303,7 +309,7 @@ module bw_formatter_emit
   };
 
   always_comb begin
-    if (ev_job_step) begin
+    if (!ev_wants_page) begin
       ev_beat = ev_carry_valid_q ? {ev_ctrl_item, ev_carry_q} : {PadItem, ev_ctrl_item};
     end else if (ev_carry_valid_q) begin
       ev_beat = {ev_first_item, ev_carry_q};
@@ -414,23 +420,34 @@ module bw_formatter_emit
     end
   end
 
-  // Beat generator stage
+  // Beat generator stage. The beat is chosen by state and the job queue alone, because the
+  // fire conditions that decide whether it is taken are too slow for the select.
+  assign blk_beat = fmt_emit_rec.is_event ? walk_emit_block_valid :
+      blk_active_q || walk_emit_block_valid;
+
   always_comb begin
     beat_s1_in.last = 1'b0;
-    if (header_fire) begin
-      beat_s1_in.data = header_beat;
-    end else if (blk_fire) begin
-      beat_s1_in.data = {blk_high_item, blk_carry};
-    end else if (ev_fire) begin
-      beat_s1_in.data = ev_beat;
-    end else if (trailer_fire) begin
-      beat_s1_in.data = {trailer_hit_items, RecCodeTrailer, 12'h000, 8'h00, fmt_emit_flags};
-    end else if (errors_fire) begin
-      beat_s1_in.data = {8'h00, fmt_emit_corrected_links, 8'h00, fmt_emit_uncorrectable_links};
-    end else begin
-      beat_s1_in.data = {32'h0000_0000, fmt_emit_rec.epoch, 8'h00, fmt_emit_blocks};
-      beat_s1_in.last = 1'b1;
-    end
+    case (emit_state_q)
+      EMIT_HEADER: begin
+        beat_s1_in.data = header_beat;
+      end
+      EMIT_BLOCKS: begin
+        if (!blk_beat) begin
+          beat_s1_in.data = {trailer_hit_items, RecCodeTrailer, 12'h000, 8'h00, fmt_emit_flags};
+        end else if (fmt_emit_rec.is_event) begin
+          beat_s1_in.data = ev_beat;
+        end else begin
+          beat_s1_in.data = {blk_high_item, blk_carry};
+        end
+      end
+      EMIT_ERRORS: begin
+        beat_s1_in.data = {8'h00, fmt_emit_corrected_links, 8'h00, fmt_emit_uncorrectable_links};
+      end
+      default: begin
+        beat_s1_in.data = {32'h0000_0000, fmt_emit_rec.epoch, 8'h00, fmt_emit_blocks};
+        beat_s1_in.last = 1'b1;
+      end
+    endcase
   end
 
   assign trailer_hit_items = fmt_emit_rec.is_event ? ev_total_q : fmt_emit_hit_items;
@@ -448,8 +465,9 @@ module bw_formatter_emit
     end
   end
 
+  // Load the beat whenever the stage can take one, and let its valid tell whether it counts
   always_ff @(posedge clk) begin
-    if (beat_s1_load) begin
+    if (s1_ready) begin
       beat_s1 <= beat_s1_in;
     end
   end
