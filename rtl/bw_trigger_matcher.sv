@@ -260,7 +260,8 @@ module bw_trigger_matcher
     end
   end
 
-  // Subtract the slice start from T, halves in parallel
+  // Subtract the slice start from T, halves in parallel, with T's high half less one formed
+  // in the step before
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rel_low_d1 <= '0;
@@ -270,7 +271,7 @@ module bw_trigger_matcher
     end else if (step_q == 2'd1) begin
       rel_low_d1 <= {1'b0, trigger_time_q[LowW-1:0]} - {1'b0, st_trig_look.start[LowW-1:0]};
       rel_high_d1 <= trigger_time_q[TimeW-1:LowW] - st_trig_look.start[TimeW-1:LowW];
-      rel_high_borrow_d1 <= trigger_time_q[TimeW-1:LowW] - st_trig_look.start[TimeW-1:LowW] - 1'b1;
+      rel_high_borrow_d1 <= trigger_high_dec_q - st_trig_look.start[TimeW-1:LowW];
       look_d1 <= st_trig_look;
     end
   end

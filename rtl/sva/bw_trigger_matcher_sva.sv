@@ -2,7 +2,9 @@
 
 module bw_trigger_matcher_sva
   import bw_pkg::*;
-(
+#(
+    parameter int unsigned LowW = 16
+) (
     input logic clk,
     input logic rst_n,
 
@@ -23,7 +25,11 @@ module bw_trigger_matcher_sva
     input logic step_decide,
     input slice_id_t look_id_q,
     input slice_id_t look_up_q,
-    input slice_id_t look_down_q
+    input slice_id_t look_down_q,
+    input logic [1:0] step_q,
+    input logic engine_busy,
+    input tick_time_t trigger_time_q,
+    input logic [TimeW-LowW-1:0] trigger_high_dec_q
 );
 
   logic ev_wait;
@@ -109,9 +115,17 @@ module bw_trigger_matcher_sva
     step_decide |-> (look_up_q == look_id_q + 1'b1) && (look_down_q == look_id_q - 1'b1))
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  // The slice start subtract takes T's high half less one from a register
+  a_trigger_high_dec :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    engine_busy && (step_q == 2'd1) |-> trigger_high_dec_q == trigger_time_q[TimeW-1:LowW] - 1'b1)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
 endmodule
 
-bind bw_trigger_matcher bw_trigger_matcher_sva u_bw_trigger_matcher_sva (
+bind bw_trigger_matcher bw_trigger_matcher_sva #(
+    .LowW(LowW)
+) u_bw_trigger_matcher_sva (
     .clk(clk),
     .rst_n(rst_n),
     .st_trig_start(st_trig_start),
@@ -129,5 +143,9 @@ bind bw_trigger_matcher bw_trigger_matcher_sva u_bw_trigger_matcher_sva (
     .step_decide(step_decide),
     .look_id_q(look_id_q),
     .look_up_q(look_up_q),
-    .look_down_q(look_down_q)
+    .look_down_q(look_down_q),
+    .step_q(step_q),
+    .engine_busy(engine_busy),
+    .trigger_time_q(trigger_time_q),
+    .trigger_high_dec_q(trigger_high_dec_q)
 );
