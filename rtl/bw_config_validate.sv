@@ -273,11 +273,13 @@ module bw_config_validate
     end
   end
 
-  // Count held slices by repeated subtraction, stopping at the slot limit
+  // Count held slices by repeated subtraction, stopping at the slot limit. The sum of latency,
+  // before and after is formed over two steps.
   always_ff @(posedge clk) begin
-    if (step_q == VAL_SLOTS) begin
-      remain_q <= RemainW'(cfg_val_trig_latency) + RemainW'(cfg_val_set.trigger_before) +
-          RemainW'(cfg_val_set.trigger_after);
+    if (step_q == VAL_CHECK_HEADROOM) begin
+      remain_q <= RemainW'(cfg_val_trig_latency) + RemainW'(cfg_val_set.trigger_before);
+    end else if (step_q == VAL_SLOTS) begin
+      remain_q <= remain_q + RemainW'(cfg_val_set.trigger_after);
     end else if (step_q == VAL_HELD && held_more) begin
       remain_q <= remain_q - RemainW'(cfg_val_set.slice_ticks);
     end
