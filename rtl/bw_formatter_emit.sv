@@ -42,6 +42,7 @@ module bw_formatter_emit
   localparam int unsigned ItemW = 32;
   localparam int unsigned PairW = 3;
   localparam int unsigned HeaderBeatW = 2;
+  localparam int unsigned TotalLowW = 8;
   localparam logic [ItemW-1:0] PadItem = {RecCodePad, 28'h000_0000};
   localparam logic [31:0] CrcInit = 32'hFFFF_FFFF;
 
@@ -106,6 +107,7 @@ module bw_formatter_emit
   logic ev_page_bad_q;
   logic ev_chain_bad_q;
   logic [31:0] ev_total_q;
+  logic ev_total_carry_q;
   logic ev_wants_page;
   logic ev_job_done;
   page_hits_t ev_avail;
@@ -351,15 +353,12 @@ module bw_formatter_emit
       ev_kept_q <= '0;
       ev_page_bad_q <= 1'b0;
       ev_chain_bad_q <= 1'b0;
-      ev_total_q <= '0;
     end else if (fmt_emit_start) begin
       ev_kept_q <= '0;
       ev_page_bad_q <= 1'b0;
       ev_chain_bad_q <= 1'b0;
-      ev_total_q <= '0;
     end else if (ev_page_pop) begin
-      ev_kept_q  <= ev_kept_q + ChainHitsW'(fmt_emit_page_kept);
-      ev_total_q <= ev_total_q + 32'(fmt_emit_page_kept);
+      ev_kept_q <= ev_kept_q + ChainHitsW'(fmt_emit_page_kept);
       if (fmt_emit_page_info.data_bad || fmt_emit_page_info.desc_bad) begin
         ev_page_bad_q <= 1'b1;
       end
@@ -370,6 +369,27 @@ module bw_formatter_emit
         ev_chain_bad_q <= 1'b0;
       end else if (walk_emit_block.desc_bad) begin
         ev_chain_bad_q <= 1'b1;
+      end
+    end
+  end
+
+  // Add the carry out of the record count's low byte a cycle later. The trailer reads the count
+  // two cycles after the last page at the earliest, so the carry has landed by then.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_total_q <= '0;
+      ev_total_carry_q <= 1'b0;
+    end else if (fmt_emit_start) begin
+      ev_total_q <= '0;
+      ev_total_carry_q <= 1'b0;
+    end else begin
+      ev_total_carry_q <= 1'b0;
+      if (ev_page_pop) begin
+        {ev_total_carry_q, ev_total_q[TotalLowW-1:0]} <=
+            ev_total_q[TotalLowW-1:0] + (TotalLowW + 1)'(fmt_emit_page_kept);
+      end
+      if (ev_total_carry_q) begin
+        ev_total_q[31:TotalLowW] <= ev_total_q[31:TotalLowW] + 1'b1;
       end
     end
   end

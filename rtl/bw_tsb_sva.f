@@ -5,6 +5,7 @@ sva/bw_buffer_mgr_sva.sv
 sva/bw_config_sva.sv
 sva/bw_fifo_sva.sv
 sva/bw_formatter_sva.sv
+sva/bw_formatter_emit_sva.sv
 sva/bw_hit_router_sva.sv
 sva/bw_watermark_sva.sv
 sva/bw_link_rx_sva.sv

@@ -11,6 +11,7 @@
 ../../rtl/bw_uplink_sched_slice.sv
 ../../rtl/bw_uplink_sched.sv
 ../../rtl/sva/bw_formatter_sva.sv
+../../rtl/sva/bw_formatter_emit_sva.sv
 ../../rtl/sva/bw_uplink_sched_sva.sv
 formatter_model_pkg.sv
 tb_formatter.sv
