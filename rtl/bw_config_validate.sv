@@ -60,6 +60,9 @@ module bw_config_validate
   logic [BoundaryW-1:0] boundaries_q;
   logic [SliceTicksW:0] boundary_ticks_q;
   logic [RemainW-1:0] remain_q;
+  logic [RemainW-1:0] latency_before_q;
+  logic [RemainW-1:0] held_ticks_q;
+  logic [AccW-1:0] high_reserve_q;
   logic held_more;
   logic [HeldW:0] held_limit;
   logic done_q;
@@ -223,7 +226,7 @@ module bw_config_validate
         VAL_BOUNDARIES: begin
           multiplier_q <= MulBits'(links_q);
           multiplicand_q <= AccW'(RxFifoPages + HoldHitPages + 1) + AccW'(boundaries_q);
-          acc_q <= AccW'(cfg_val_set.high) + AccW'(ReadyQueueDepth);
+          acc_q <= high_reserve_q;
         end
         VAL_SLOTS: begin
           multiplier_q <= MulBits'(2);
@@ -273,13 +276,18 @@ module bw_config_validate
     end
   end
 
-  // Count held slices by repeated subtraction, stopping at the slot limit. The sum of latency,
-  // before and after is formed over two steps.
+  // Add the fixed terms of the set in every cycle, so no adder waits for the step select. The
+  // set is stable from the start, and the sums are read many steps later.
   always_ff @(posedge clk) begin
-    if (step_q == VAL_CHECK_HEADROOM) begin
-      remain_q <= RemainW'(cfg_val_trig_latency) + RemainW'(cfg_val_set.trigger_before);
-    end else if (step_q == VAL_SLOTS) begin
-      remain_q <= remain_q + RemainW'(cfg_val_set.trigger_after);
+    latency_before_q <= RemainW'(cfg_val_trig_latency) + RemainW'(cfg_val_set.trigger_before);
+    held_ticks_q <= latency_before_q + RemainW'(cfg_val_set.trigger_after);
+    high_reserve_q <= AccW'(cfg_val_set.high) + AccW'(ReadyQueueDepth);
+  end
+
+  // Count held slices by repeated subtraction, stopping at the slot limit
+  always_ff @(posedge clk) begin
+    if (step_q == VAL_SLOTS) begin
+      remain_q <= held_ticks_q;
     end else if (step_q == VAL_HELD && held_more) begin
       remain_q <= remain_q - RemainW'(cfg_val_set.slice_ticks);
     end

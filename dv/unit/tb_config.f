@@ -9,6 +9,7 @@
 ../../rtl/bw_monitor.sv
 ../../rtl/sva/bw_apb_bridge_sva.sv
 ../../rtl/sva/bw_config_sva.sv
+../../rtl/sva/bw_config_validate_sva.sv
 ../../rtl/sva/bw_monitor_sva.sv
 config_model_pkg.sv
 config_apb_if.sv

@@ -136,6 +136,9 @@ module equiv_miter
       assert (gold_busy_q == (gold.step_q != StepIdle || gold.done_q));
       assert (gate_busy_q == (gate.step_q != StepIdle || gate.done_q));
       assert (same || passing || lagging);
+      assert (gold.latency_before_q == gate.latency_before_q);
+      assert (gold.held_ticks_q == gate.held_ticks_q);
+      assert (gold.high_reserve_q == gate.high_reserve_q);
       if (gold.step_q != StepIdle && gold.step_q != StepRange) assert (gold.range_ok);
       if (gate.step_q != StepIdle && gate.step_q != StepRange) assert (gate.range_ok);
     end
