@@ -260,7 +260,9 @@ cycle after the request, with flags for opened, not yet released and
 complete. Each step takes four cycles: lookup, ``T`` minus the slice start
 in two 24-bit and 32-bit halves with the high half precomputed both ways,
 a classify stage that compares the small difference with the slice length,
-``before`` and ``after``, and the decision. A cursor remembers the slice of
+``before`` and ``after``, and the decision. The decision takes the next lookup
+ID from registers that hold the current one plus and minus one, so no adder
+follows it. A cursor remembers the slice of
 the previous trigger, so finding the next holder usually costs one or two
 steps. The walk goes back from the holder to the first covered slice, then
 forward over every covered slice, waiting at any that is not yet complete,
@@ -413,7 +415,10 @@ Configuration and monitor
 The APB bridge carries each access into the core domain with a handshake
 through synchronizers, and answers with PSLVERR while the core is in reset.
 The configuration unit holds the staged and static registers and validates a
-staged set with a small shift-and-add engine over several cycles. The
+staged set with a small shift-and-add engine over several cycles. Each
+product's operands are loaded in the step before it, and the accumulator
+starts from the terms that its check adds, so every check compares one
+register with a threshold. The
 monitor keeps per-link counters, takes a consistent snapshot of one link on
 request, and keeps the occupancy histogram, worst latency, ECC counts and
 interrupt registers.
