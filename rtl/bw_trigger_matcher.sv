@@ -39,6 +39,8 @@ module bw_trigger_matcher
   localparam int unsigned LowW = 16;
   localparam int unsigned HighW = TimeW - LowW;
   localparam int unsigned RelW = LowW + 3;
+  localparam int unsigned IdHalfW = $bits(slice_id_t) / 2;
+  localparam int unsigned HighHalfW = HighW / 2;
   localparam int unsigned RestartCycles = 3;
 
   typedef enum logic [2:0] {
@@ -83,9 +85,12 @@ module bw_trigger_matcher
   slice_id_t look_id_q;
   slice_id_t look_up_q;
   slice_id_t look_down_q;
+  logic look_up_carry_q;
+  logic look_down_borrow_q;
   logic find_back_q;
   tick_time_t trigger_time_q;
   logic [HighW-1:0] trigger_high_dec_q;
+  logic trigger_high_borrow_q;
   logic [LowW:0] window_low_q;
   tick_time_t window_start;
 
@@ -260,8 +265,8 @@ module bw_trigger_matcher
     end
   end
 
-  // Subtract the slice start from T, halves in parallel, with T's high half less one formed
-  // in the step before
+  // Subtract the slice start from T, halves in parallel. Adding the complement of the start's
+  // high half gives the high difference less one with a two-input adder.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rel_low_d1 <= '0;
@@ -271,7 +276,7 @@ module bw_trigger_matcher
     end else if (step_q == 2'd1) begin
       rel_low_d1 <= {1'b0, trigger_time_q[LowW-1:0]} - {1'b0, st_trig_look.start[LowW-1:0]};
       rel_high_d1 <= trigger_time_q[TimeW-1:LowW] - st_trig_look.start[TimeW-1:LowW];
-      rel_high_borrow_d1 <= trigger_high_dec_q - st_trig_look.start[TimeW-1:LowW];
+      rel_high_borrow_d1 <= trigger_time_q[TimeW-1:LowW] + ~st_trig_look.start[TimeW-1:LowW];
       look_d1 <= st_trig_look;
     end
   end
@@ -340,14 +345,22 @@ module bw_trigger_matcher
   assign ev_take = ev_valid_q && st_trig_ev_ready;
   assign queue_pop = ev_take || ignore_fire;
 
-  // Form the neighbor IDs ahead of the decide step, so no adder follows the decision
+  // Form the neighbor IDs ahead of the decide step, so no adder follows the decision. The low
+  // halves settle a cycle after the ID moves and the high halves a cycle later, while the next
+  // decision comes three cycles after it at the earliest.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      look_up_q   <= slice_id_t'(1);
+      look_up_q <= slice_id_t'(1);
       look_down_q <= '1;
+      look_up_carry_q <= 1'b0;
+      look_down_borrow_q <= 1'b1;
     end else begin
-      look_up_q   <= look_id_q + 1'b1;
-      look_down_q <= look_id_q - 1'b1;
+      {look_up_carry_q, look_up_q[IdHalfW-1:0]} <= {1'b0, look_id_q[IdHalfW-1:0]} + 1'b1;
+      {look_down_borrow_q, look_down_q[IdHalfW-1:0]} <= {1'b0, look_id_q[IdHalfW-1:0]} - 1'b1;
+      look_up_q[$bits(slice_id_t)-1:IdHalfW] <=
+          look_id_q[$bits(slice_id_t)-1:IdHalfW] + look_up_carry_q;
+      look_down_q[$bits(slice_id_t)-1:IdHalfW] <=
+          look_id_q[$bits(slice_id_t)-1:IdHalfW] - look_down_borrow_q;
     end
   end
 
@@ -484,14 +497,19 @@ module bw_trigger_matcher
     end
   end
 
-  // Form the unclipped window start, T - before, low half first
+  // Form the unclipped window start, T - before, low half first. T's high half less one takes
+  // two cycles, long before an event is offered.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_low_q <= '0;
       trigger_high_dec_q <= '0;
+      trigger_high_borrow_q <= 1'b0;
     end else if (engine_busy) begin
       window_low_q <= {1'b0, trigger_time_q[LowW-1:0]} - {1'b0, LowW'(event_before_q)};
-      trigger_high_dec_q <= trigger_time_q[TimeW-1:LowW] - 1'b1;
+      {trigger_high_borrow_q, trigger_high_dec_q[HighHalfW-1:0]} <=
+          {1'b0, trigger_time_q[LowW+HighHalfW-1:LowW]} - 1'b1;
+      trigger_high_dec_q[HighW-1:HighHalfW] <=
+          trigger_time_q[TimeW-1:LowW+HighHalfW] - trigger_high_borrow_q;
     end
   end
 

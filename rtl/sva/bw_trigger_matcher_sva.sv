@@ -26,8 +26,7 @@ module bw_trigger_matcher_sva
     input slice_id_t look_id_q,
     input slice_id_t look_up_q,
     input slice_id_t look_down_q,
-    input logic [1:0] step_q,
-    input logic engine_busy,
+    input logic sending,
     input tick_time_t trigger_time_q,
     input logic [TimeW-LowW-1:0] trigger_high_dec_q
 );
@@ -115,10 +114,10 @@ module bw_trigger_matcher_sva
     step_decide |-> (look_up_q == look_id_q + 1'b1) && (look_down_q == look_id_q - 1'b1))
   else bw_sva_pkg::fail($sformatf("%m"));
 
-  // The slice start subtract takes T's high half less one from a register
+  // T's high half less one has settled when the event is formed
   a_trigger_high_dec :
   assert property (@(posedge clk) disable iff (!rst_n)
-    engine_busy && (step_q == 2'd1) |-> trigger_high_dec_q == trigger_time_q[TimeW-1:LowW] - 1'b1)
+    sending |-> trigger_high_dec_q == trigger_time_q[TimeW-1:LowW] - 1'b1)
   else bw_sva_pkg::fail($sformatf("%m"));
 
 endmodule
@@ -144,8 +143,7 @@ bind bw_trigger_matcher bw_trigger_matcher_sva #(
     .look_id_q(look_id_q),
     .look_up_q(look_up_q),
     .look_down_q(look_down_q),
-    .step_q(step_q),
-    .engine_busy(engine_busy),
+    .sending(state_q == MATCH_SEND),
     .trigger_time_q(trigger_time_q),
     .trigger_high_dec_q(trigger_high_dec_q)
 );
