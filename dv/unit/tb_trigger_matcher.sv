@@ -1098,6 +1098,31 @@ module tb_trigger_matcher;
     finish_run("overflow");
   endtask
 
+  // Directed: windows across a 2^32-tick boundary while slice IDs cross 2^16, where the
+  // matcher's split subtractions borrow between halves
+  task automatic phase_carries();
+    tick_time_t boundary;
+    $display("%s: windows across a 2^32-tick boundary", test_name);
+    cfg_trig_latency = 16'd120;
+    boundary = 48'h0001_0000_0000;
+    start_run(32'h0000_FFF8, boundary - 48'd512, make_set(64, 3, MODE_TRIGGERED, 50, 30));
+    wait_cycles(50);
+
+    // Windows across the boundary, with T below it and then above it
+    wait_time(boundary + 50);
+    send_trigger(boundary - 10);
+    wait_time(boundary + 100);
+    send_trigger(boundary + 5);
+    send_trigger(boundary + 30);
+    send_trigger(boundary + 49);
+
+    // A window just above it
+    wait_time(boundary + 150);
+    send_trigger(boundary + 60);
+    wait_time(boundary + 500);
+    finish_run("carries");
+  endtask
+
   // Random runs with random commits and trigger bursts
   task automatic phase_random(int unsigned runs, int unsigned bursts);
     cfg_set_t set;
@@ -1200,6 +1225,7 @@ module tb_trigger_matcher;
     phase_epochs();
     phase_overflow();
     phase_reset();
+    phase_carries();
     phase_random(3, 12);
 
     $display("%s: %0d events, %0d clipped, %0d over several slices, %0d releases checked",
