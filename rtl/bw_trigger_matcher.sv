@@ -41,6 +41,7 @@ module bw_trigger_matcher
   localparam int unsigned RelW = LowW + 3;
   localparam int unsigned IdHalfW = $bits(slice_id_t) / 2;
   localparam int unsigned HighHalfW = HighW / 2;
+  localparam int unsigned TopW = HighW - LowW;
   localparam int unsigned RestartCycles = 3;
 
   typedef enum logic [2:0] {
@@ -96,8 +97,11 @@ module bw_trigger_matcher
 
   // Relative time of the looked-up slice, T minus its start
   logic [LowW:0] rel_low_d1;
-  logic [HighW-1:0] rel_high_d1;
-  logic [HighW-1:0] rel_high_borrow_d1;
+  logic [LowW:0] rel_mid_d1;
+  logic [LowW:0] rel_mid_borrow_d1;
+  logic [TopW-1:0] rel_top_d1;
+  logic [TopW-1:0] rel_top_borrow_d1;
+  logic [LowW:0] rel_mid;
   trig_look_t look_d1;
   logic [HighW-1:0] rel_high;
   logic rel_negative;
@@ -265,24 +269,31 @@ module bw_trigger_matcher
     end
   end
 
-  // Subtract the slice start from T, halves in parallel. Adding the complement of the start's
-  // high half gives the high difference less one with a two-input adder.
+  // Subtract the slice start from T in three pieces in parallel, each upper piece both with and
+  // without a borrow. Adding the complement of the start gives the difference less one.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rel_low_d1 <= '0;
-      rel_high_d1 <= '0;
-      rel_high_borrow_d1 <= '0;
+      rel_mid_d1 <= '0;
+      rel_mid_borrow_d1 <= '0;
+      rel_top_d1 <= '0;
+      rel_top_borrow_d1 <= '0;
       look_d1 <= '0;
     end else if (step_q == 2'd1) begin
       rel_low_d1 <= {1'b0, trigger_time_q[LowW-1:0]} - {1'b0, st_trig_look.start[LowW-1:0]};
-      rel_high_d1 <= trigger_time_q[TimeW-1:LowW] - st_trig_look.start[TimeW-1:LowW];
-      rel_high_borrow_d1 <= trigger_time_q[TimeW-1:LowW] + ~st_trig_look.start[TimeW-1:LowW];
+      rel_mid_d1 <= {1'b0, trigger_time_q[2*LowW-1:LowW]} -
+          {1'b0, st_trig_look.start[2*LowW-1:LowW]};
+      rel_mid_borrow_d1 <= {1'b0, trigger_time_q[2*LowW-1:LowW]} +
+          {1'b1, ~st_trig_look.start[2*LowW-1:LowW]};
+      rel_top_d1 <= trigger_time_q[TimeW-1:2*LowW] - st_trig_look.start[TimeW-1:2*LowW];
+      rel_top_borrow_d1 <= trigger_time_q[TimeW-1:2*LowW] + ~st_trig_look.start[TimeW-1:2*LowW];
       look_d1 <= st_trig_look;
     end
   end
 
   // Classify T and the window edges against the slice
-  assign rel_high = rel_low_d1[LowW] ? rel_high_borrow_d1 : rel_high_d1;
+  assign rel_mid = rel_low_d1[LowW] ? rel_mid_borrow_d1 : rel_mid_d1;
+  assign rel_high = {rel_mid[LowW] ? rel_top_borrow_d1 : rel_top_d1, rel_mid[LowW-1:0]};
   assign rel_negative = rel_high[HighW-1];
   assign rel_big = rel_negative ? (rel_high != '1) : (rel_high != '0);
   assign rel_signed = {{(RelW - LowW) {rel_negative}}, rel_low_d1[LowW-1:0]};
