@@ -258,7 +258,7 @@ Only the head is matched. It walks the slices one at a time through a lookup
 port of the slice table, which answers a registered copy of the slot one
 cycle after the request, with flags for opened, not yet released and
 complete. Each step takes four cycles: lookup, ``T`` minus the slice start
-in two 24-bit and 32-bit halves with the high half precomputed both ways,
+in three 16-bit pieces with each upper piece precomputed both ways,
 a classify stage that compares the small difference with the slice length,
 ``before`` and ``after``, and the decision. The decision takes the next lookup
 ID from registers that hold the current one plus and minus one, so no adder
