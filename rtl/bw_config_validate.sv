@@ -50,9 +50,9 @@ module bw_config_validate
   logic [MulIndexW-1:0] bit_q;
   logic [MulBits-1:0] multiplier_q;
   logic [AccW-1:0] multiplicand_q;
+  logic [AccW-1:0] partial_q;
   logic [AccW-1:0] acc_q;
   logic [AccW-1:0] acc_next;
-  logic [AccW-1:0] addend;
   logic mul_last;
   logic [CountW-1:0] links_q;
   logic [LinkPagesW-1:0] link_pages_q;
@@ -69,6 +69,8 @@ module bw_config_validate
   reason_e reason_q;
 
   logic [CountW-1:0] link_count;
+  logic [SlicePagesW-1:0] slice_pages;
+  logic [AccW-1:0] hold_pages;
   logic unused_policy;
   logic range_ok;
   logic finish;
@@ -92,9 +94,12 @@ module bw_config_validate
       ((cfg_val_set.uplinks == 3'd2) || (cfg_val_set.uplinks == 3'd4)) &&
       (cfg_val_set.high <= PageCountW'(TotalPages)) && (cfg_val_set.low != '0);
 
+  // Pages per link for one slice, and for the hold headroom
+  assign slice_pages = SlicePagesW'(cfg_val_set.slice_ticks >> 4) + 1'b1;
+  assign hold_pages = AccW'(RxFifoPages + HoldHitPages + 1) + AccW'(boundaries_q);
+
   // Add one partial product per cycle
-  assign addend = multiplier_q[0] ? multiplicand_q : '0;
-  assign acc_next = acc_q + addend;
+  assign acc_next = acc_q + partial_q;
   assign mul_last = (bit_q == MulIndexW'(MulBits - 1));
   assign held_more = remain_q >= RemainW'(cfg_val_set.slice_ticks);
 
@@ -199,33 +204,40 @@ module bw_config_validate
   end
 
   // Load each product's operands in the step before it, and the accumulator with the terms
-  // its check adds, so every check compares one register. The multiplier register counts
-  // the held slices, because the retained product multiplies by that count.
+  // its check adds, so every check compares one register. The partial product of the next
+  // step is formed a step ahead, so the accumulator's adder starts from a register. The
+  // multiplier register counts the held slices, because the retained product multiplies by
+  // that count.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       multiplier_q <= '0;
       multiplicand_q <= '0;
+      partial_q <= '0;
       acc_q <= '0;
     end else begin
       case (step_q)
         VAL_RANGE: begin
           multiplier_q <= MulBits'(link_count);
-          multiplicand_q <= AccW'(SlicePagesW'(cfg_val_set.slice_ticks >> 4) + 1'b1);
+          multiplicand_q <= AccW'(slice_pages);
+          partial_q <= link_count[0] ? AccW'(slice_pages) : '0;
           acc_q <= '0;
         end
         VAL_LINK_PAGES, VAL_WINDOW_PAGES, VAL_HEADROOM, VAL_RETAINED: begin
           multiplier_q <= multiplier_q >> 1;
           multiplicand_q <= multiplicand_q << 1;
+          partial_q <= multiplier_q[1] ? multiplicand_q << 1 : '0;
           acc_q <= acc_next;
           if (step_q == VAL_LINK_PAGES && mul_last) begin
             multiplier_q <= MulBits'(cfg_val_set.depth);
             multiplicand_q <= AccW'(LinkPagesW'(acc_next));
+            partial_q <= cfg_val_set.depth[0] ? AccW'(LinkPagesW'(acc_next)) : '0;
             acc_q <= AccW'(ReadyQueueDepth);
           end
         end
         VAL_BOUNDARIES: begin
           multiplier_q <= MulBits'(links_q);
-          multiplicand_q <= AccW'(RxFifoPages + HoldHitPages + 1) + AccW'(boundaries_q);
+          multiplicand_q <= hold_pages;
+          partial_q <= links_q[0] ? hold_pages : '0;
           acc_q <= high_reserve_q;
         end
         VAL_SLOTS: begin
@@ -236,6 +248,7 @@ module bw_config_validate
             multiplier_q <= multiplier_q + 1'b1;
           end
           multiplicand_q <= AccW'(link_pages_q);
+          partial_q <= (multiplier_q[0] ^ held_more) ? AccW'(link_pages_q) : '0;
           acc_q <= window_pages_q;
         end
         default: begin

@@ -13,7 +13,11 @@ module bw_config_validate_sva
     input logic held_read,
     input logic high_read,
     input logic [RemainW-1:0] held_ticks_q,
-    input logic [AccW-1:0] high_reserve_q
+    input logic [AccW-1:0] high_reserve_q,
+    input logic product_step,
+    input logic multiplier_bit,
+    input logic [AccW-1:0] multiplicand_q,
+    input logic [AccW-1:0] partial_q
 );
 
   // The free-running sums are current when a step reads them
@@ -26,6 +30,12 @@ module bw_config_validate_sva
   a_high_reserve_current :
   assert property (@(posedge clk) disable iff (!rst_n)
     high_read |-> high_reserve_q == AccW'(cfg_val_set.high) + AccW'(ReadyQueueDepth))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // Each product step adds the partial product of its multiplier bit
+  a_partial_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    product_step |-> partial_q == (multiplier_bit ? multiplicand_q : '0))
   else bw_sva_pkg::fail($sformatf("%m"));
 
 endmodule
@@ -41,5 +51,10 @@ bind bw_config_validate bw_config_validate_sva #(
     .held_read(step_q == VAL_SLOTS),
     .high_read(step_q == VAL_BOUNDARIES),
     .held_ticks_q(held_ticks_q),
-    .high_reserve_q(high_reserve_q)
+    .high_reserve_q(high_reserve_q),
+    .product_step(step_q == VAL_LINK_PAGES || step_q == VAL_WINDOW_PAGES ||
+                  step_q == VAL_HEADROOM || step_q == VAL_RETAINED),
+    .multiplier_bit(multiplier_q[0]),
+    .multiplicand_q(multiplicand_q),
+    .partial_q(partial_q)
 );

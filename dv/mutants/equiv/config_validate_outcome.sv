@@ -103,15 +103,15 @@ module equiv_miter
   localparam logic [3:0] StepCheckRetained = 4'd11;
 
 `define EQUIV_STATE(copy) \
-    {copy.step_q, copy.bit_q, copy.multiplier_q, copy.multiplicand_q, copy.acc_q, copy.links_q, \
+    {copy.step_q, copy.bit_q, copy.multiplier_q, copy.multiplicand_q, copy.partial_q, copy.acc_q, copy.links_q, \
      copy.link_pages_q, copy.window_pages_q, copy.boundaries_q, copy.boundary_ticks_q, \
      copy.remain_q, copy.done_q, copy.reason_q}
 `define EQUIV_STATE_NO_STEP(copy) \
-    {copy.bit_q, copy.multiplier_q, copy.multiplicand_q, copy.acc_q, copy.links_q, \
+    {copy.bit_q, copy.multiplier_q, copy.multiplicand_q, copy.partial_q, copy.acc_q, copy.links_q, \
      copy.link_pages_q, copy.window_pages_q, copy.boundaries_q, copy.boundary_ticks_q, \
      copy.remain_q, copy.done_q, copy.reason_q}
 
-  localparam int unsigned StateW = 129;
+  localparam int unsigned StateW = 149;
 
   logic [StateW-1:0] gate_state_q;
   logic gate_busy_prev_q;
