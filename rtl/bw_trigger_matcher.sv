@@ -39,6 +39,9 @@ module bw_trigger_matcher
   localparam int unsigned LowW = 16;
   localparam int unsigned HighW = TimeW - LowW;
   localparam int unsigned RelW = LowW + 3;
+  localparam int unsigned IdHalfW = $bits(slice_id_t) / 2;
+  localparam int unsigned HighHalfW = HighW / 2;
+  localparam int unsigned TopW = HighW - LowW;
   localparam int unsigned RestartCycles = 3;
 
   typedef enum logic [2:0] {
@@ -81,16 +84,24 @@ module bw_trigger_matcher
   logic step_decide;
   slice_id_t cursor_q;
   slice_id_t look_id_q;
+  slice_id_t look_up_q;
+  slice_id_t look_down_q;
+  logic look_up_carry_q;
+  logic look_down_borrow_q;
   logic find_back_q;
   tick_time_t trigger_time_q;
   logic [HighW-1:0] trigger_high_dec_q;
+  logic trigger_high_borrow_q;
   logic [LowW:0] window_low_q;
   tick_time_t window_start;
 
   // Relative time of the looked-up slice, T minus its start
   logic [LowW:0] rel_low_d1;
-  logic [HighW-1:0] rel_high_d1;
-  logic [HighW-1:0] rel_high_borrow_d1;
+  logic [LowW:0] rel_mid_d1;
+  logic [LowW:0] rel_mid_borrow_d1;
+  logic [TopW-1:0] rel_top_d1;
+  logic [TopW-1:0] rel_top_borrow_d1;
+  logic [LowW:0] rel_mid;
   trig_look_t look_d1;
   logic [HighW-1:0] rel_high;
   logic rel_negative;
@@ -258,23 +269,31 @@ module bw_trigger_matcher
     end
   end
 
-  // Subtract the slice start from T, halves in parallel
+  // Subtract the slice start from T in three pieces in parallel, each upper piece both with and
+  // without a borrow. Adding the complement of the start gives the difference less one.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rel_low_d1 <= '0;
-      rel_high_d1 <= '0;
-      rel_high_borrow_d1 <= '0;
+      rel_mid_d1 <= '0;
+      rel_mid_borrow_d1 <= '0;
+      rel_top_d1 <= '0;
+      rel_top_borrow_d1 <= '0;
       look_d1 <= '0;
     end else if (step_q == 2'd1) begin
       rel_low_d1 <= {1'b0, trigger_time_q[LowW-1:0]} - {1'b0, st_trig_look.start[LowW-1:0]};
-      rel_high_d1 <= trigger_time_q[TimeW-1:LowW] - st_trig_look.start[TimeW-1:LowW];
-      rel_high_borrow_d1 <= trigger_time_q[TimeW-1:LowW] - st_trig_look.start[TimeW-1:LowW] - 1'b1;
+      rel_mid_d1 <= {1'b0, trigger_time_q[2*LowW-1:LowW]} -
+          {1'b0, st_trig_look.start[2*LowW-1:LowW]};
+      rel_mid_borrow_d1 <= {1'b0, trigger_time_q[2*LowW-1:LowW]} +
+          {1'b1, ~st_trig_look.start[2*LowW-1:LowW]};
+      rel_top_d1 <= trigger_time_q[TimeW-1:2*LowW] - st_trig_look.start[TimeW-1:2*LowW];
+      rel_top_borrow_d1 <= trigger_time_q[TimeW-1:2*LowW] + ~st_trig_look.start[TimeW-1:2*LowW];
       look_d1 <= st_trig_look;
     end
   end
 
   // Classify T and the window edges against the slice
-  assign rel_high = rel_low_d1[LowW] ? rel_high_borrow_d1 : rel_high_d1;
+  assign rel_mid = rel_low_d1[LowW] ? rel_mid_borrow_d1 : rel_mid_d1;
+  assign rel_high = {rel_mid[LowW] ? rel_top_borrow_d1 : rel_top_d1, rel_mid[LowW-1:0]};
   assign rel_negative = rel_high[HighW-1];
   assign rel_big = rel_negative ? (rel_high != '1) : (rel_high != '0);
   assign rel_signed = {{(RelW - LowW) {rel_negative}}, rel_low_d1[LowW-1:0]};
@@ -337,6 +356,25 @@ module bw_trigger_matcher
   assign ev_take = ev_valid_q && st_trig_ev_ready;
   assign queue_pop = ev_take || ignore_fire;
 
+  // Form the neighbor IDs ahead of the decide step, so no adder follows the decision. The low
+  // halves settle a cycle after the ID moves and the high halves a cycle later, while the next
+  // decision comes three cycles after it at the earliest.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      look_up_q <= slice_id_t'(1);
+      look_down_q <= '1;
+      look_up_carry_q <= 1'b0;
+      look_down_borrow_q <= 1'b1;
+    end else begin
+      {look_up_carry_q, look_up_q[IdHalfW-1:0]} <= {1'b0, look_id_q[IdHalfW-1:0]} + 1'b1;
+      {look_down_borrow_q, look_down_q[IdHalfW-1:0]} <= {1'b0, look_id_q[IdHalfW-1:0]} - 1'b1;
+      look_up_q[$bits(slice_id_t)-1:IdHalfW] <=
+          look_id_q[$bits(slice_id_t)-1:IdHalfW] + look_up_carry_q;
+      look_down_q[$bits(slice_id_t)-1:IdHalfW] <=
+          look_id_q[$bits(slice_id_t)-1:IdHalfW] - look_down_borrow_q;
+    end
+  end
+
   // Walk the slices
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -370,15 +408,15 @@ module bw_trigger_matcher
               look_id_q <= st_trig_keep_id;
               cursor_q  <= st_trig_keep_id;
             end else if (t_below_d2) begin
-              look_id_q   <= look_id_q - 1'b1;
+              look_id_q   <= look_down_q;
               find_back_q <= 1'b1;
             end else if (t_beyond_d2) begin
-              look_id_q <= look_id_q + 1'b1;
-              cursor_q  <= look_id_q + 1'b1;
+              look_id_q <= look_up_q;
+              cursor_q  <= look_up_q;
             end else if (window_start_below_d2) begin
               state_q   <= MATCH_BACK;
               cursor_q  <= look_id_q;
-              look_id_q <= look_id_q - 1'b1;
+              look_id_q <= look_down_q;
             end else begin
               state_q  <= MATCH_FORWARD;
               cursor_q <= look_id_q;
@@ -391,9 +429,9 @@ module bw_trigger_matcher
               state_q <= MATCH_FORWARD;
             end
             if (back_clip) begin
-              look_id_q <= look_id_q + 1'b1;
+              look_id_q <= look_up_q;
             end else if (window_start_below_d2) begin
-              look_id_q <= look_id_q - 1'b1;
+              look_id_q <= look_down_q;
             end
           end
         end
@@ -402,7 +440,7 @@ module bw_trigger_matcher
             if (finish_fire || forward_clip) begin
               state_q <= MATCH_SEND;
             end else if (look_present && look_d2.complete) begin
-              look_id_q <= look_id_q + 1'b1;
+              look_id_q <= look_up_q;
             end
           end
         end
@@ -470,14 +508,19 @@ module bw_trigger_matcher
     end
   end
 
-  // Form the unclipped window start, T - before, low half first
+  // Form the unclipped window start, T - before, low half first. T's high half less one takes
+  // two cycles, long before an event is offered.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_low_q <= '0;
       trigger_high_dec_q <= '0;
+      trigger_high_borrow_q <= 1'b0;
     end else if (engine_busy) begin
       window_low_q <= {1'b0, trigger_time_q[LowW-1:0]} - {1'b0, LowW'(event_before_q)};
-      trigger_high_dec_q <= trigger_time_q[TimeW-1:LowW] - 1'b1;
+      {trigger_high_borrow_q, trigger_high_dec_q[HighHalfW-1:0]} <=
+          {1'b0, trigger_time_q[LowW+HighHalfW-1:LowW]} - 1'b1;
+      trigger_high_dec_q[HighW-1:HighHalfW] <=
+          trigger_time_q[TimeW-1:LowW+HighHalfW] - trigger_high_borrow_q;
     end
   end
 

@@ -2,7 +2,9 @@
 
 module bw_trigger_matcher_sva
   import bw_pkg::*;
-(
+#(
+    parameter int unsigned LowW = 16
+) (
     input logic clk,
     input logic rst_n,
 
@@ -19,7 +21,14 @@ module bw_trigger_matcher_sva
     input logic queue_pop,
     input logic judge_valid_j1,
     input tick_time_t horizon_q,
-    input slice_id_t event_id_q
+    input slice_id_t event_id_q,
+    input logic step_decide,
+    input slice_id_t look_id_q,
+    input slice_id_t look_up_q,
+    input slice_id_t look_down_q,
+    input logic sending,
+    input tick_time_t trigger_time_q,
+    input logic [TimeW-LowW-1:0] trigger_high_dec_q
 );
 
   logic ev_wait;
@@ -99,9 +108,23 @@ module bw_trigger_matcher_sva
         trig_st_floor >= floor_last_q)
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  // A walk step takes its neighbor IDs from registers formed a cycle ahead
+  a_look_neighbors :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    step_decide |-> (look_up_q == look_id_q + 1'b1) && (look_down_q == look_id_q - 1'b1))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // T's high half less one has settled when the event is formed
+  a_trigger_high_dec :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sending |-> trigger_high_dec_q == trigger_time_q[TimeW-1:LowW] - 1'b1)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
 endmodule
 
-bind bw_trigger_matcher bw_trigger_matcher_sva u_bw_trigger_matcher_sva (
+bind bw_trigger_matcher bw_trigger_matcher_sva #(
+    .LowW(LowW)
+) u_bw_trigger_matcher_sva (
     .clk(clk),
     .rst_n(rst_n),
     .st_trig_start(st_trig_start),
@@ -115,5 +138,12 @@ bind bw_trigger_matcher bw_trigger_matcher_sva u_bw_trigger_matcher_sva (
     .queue_pop(queue_pop),
     .judge_valid_j1(judge_valid_j1),
     .horizon_q(horizon_q),
-    .event_id_q(event_id_q)
+    .event_id_q(event_id_q),
+    .step_decide(step_decide),
+    .look_id_q(look_id_q),
+    .look_up_q(look_up_q),
+    .look_down_q(look_down_q),
+    .sending(state_q == MATCH_SEND),
+    .trigger_time_q(trigger_time_q),
+    .trigger_high_dec_q(trigger_high_dec_q)
 );
