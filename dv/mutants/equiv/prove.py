@@ -77,6 +77,14 @@ PROOFS = {
         "depth": 2,
         "engine": "abc pdr",
     },
+    "53": {
+        "top": "bw_formatter_walk",
+        "files": ["rtl/bw_pkg.sv", "rtl/bw_formatter_pkg.sv", "rtl/bw_fifo.sv"],
+        "harness": "formatter_walk_chase_reset.sv",
+        "unequal": [r"gold\.chase_q\b"],
+        "depth": 2,
+        "engine": "smtbmc yices",
+    },
     "39": {
         "top": "bw_trigger_matcher",
         "files": ["rtl/bw_pkg.sv"],
