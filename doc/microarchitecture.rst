@@ -452,21 +452,25 @@ that must wait.
      - Reads on while at least three slots are free, so its pages are ready
        when the oldest chain ends.
    * - Later chains
-     - Oldest first, while at least three slots are free, and only while the
-       chain holds no kept page.
+     - Oldest first, only while the chain holds no kept page, and only while
+       three slots stay free besides those the next chain still needs to hold
+       two pages.
 
 A slice record drops no page. Its later chains are read ahead by the same
-rules, so a block's first pages are ready when the block before it ends. The filter and beat generator
-never hold a page that has nothing left to send for more than one cycle.
+rules, so the first two pages of a block are stored or in flight when the
+block before it ends. One page is not enough, because a page read takes
+longer to reach the beat generator than the eight beats of a full page. The
+filter and beat generator never hold a page that has nothing left to send
+for more than one cycle.
 
 The formatter testbench reports the page reads per cycle of each lane from
 the first to the last page read of an event record. With a read latency of
 four cycles, event windows of at most 65 ticks and chains of 400 to 512
-hits, a lane reads 0.31 to 0.43 pages per cycle over the testbench's five
-seeds, against 0.16 to 0.17 when it walked one chain at a time. The rest of each walk is spent on the oldest
-chain alone, whose pages before the window must be read one after another
-before its block can be sent, and on kept pages, which are read no faster
-than they are sent.
+hits, a lane reads 0.25 to 0.40 pages per cycle over the testbench's five
+seeds, against 0.16 to 0.17 when it walked one chain at a time. The rest of
+each walk is spent on the oldest chain alone, whose pages before the window
+must be read one after another before its block can be sent, and on kept
+pages, which are read no faster than they are sent.
 
 Each uplink has an AXI4-Stream register slice that holds a presented beat
 through XOFF.

@@ -57,6 +57,7 @@ module bw_formatter_walk
   localparam int unsigned StoreW = $clog2(StoreDepth);
   localparam int unsigned StoreCountW = $clog2(StoreDepth + 1);
   localparam int unsigned HeadReserve = 2;
+  localparam int unsigned NextLead = 2;
   localparam int unsigned TagDepth = WalkChases;
   localparam int unsigned TagCountW = $clog2(TagDepth + 1);
   localparam int unsigned BlockBufDepth = 16;
@@ -106,10 +107,13 @@ module bw_formatter_walk
   logic [WalkChases-1:0] chase_busy_q;
   logic [WalkChases-1:0] chase_ready_q;
   logic [WalkChases-1:0] chase_bad_q;
+  logic [WalkChases-1:0] chase_reading_q;
   chase_t chase_head_q;
   chase_t chase_tail_q;
   chase_t chase_next;
   logic [WalkChases-1:0] chase_parked;
+  store_count_t next_held;
+  store_count_t next_missing;
   logic [WalkChases-1:0] chase_eligible;
   logic chase_alloc;
   logic chase_retire;
@@ -158,6 +162,7 @@ module bw_formatter_walk
   store_count_t list_count_q[WalkChases];
   logic head_room;
   logic other_room;
+  logic later_room;
 
   // Output stage
   logic drain;
@@ -268,16 +273,33 @@ module bw_formatter_walk
 
   // Keep room for the oldest chain. The next chain reads on so its pages are ready when the
   // oldest one ends, and every later chain stops at its first stored page.
-  assign head_room  = store_reserved_q < store_count_t'(StoreDepth);
+  assign head_room = store_reserved_q < store_count_t'(StoreDepth);
   assign other_room = store_reserved_q < store_count_t'(StoreDepth - HeadReserve);
   assign chase_next = chase_head_q + 1'b1;
+
+  // Count the pages the next chain holds or has in flight
+  assign next_held = list_count_q[chase_next] +
+      store_count_t'(chase_reading_q[chase_next] && !chase_ready_q[chase_next]) +
+      store_count_t'(skip_valid_q && skip_chase_q == chase_next);
+
+  // Later chains leave room for two pages of the next chain. A block's first page lasts fewer
+  // beats than a page read takes to reach the beat generator, so one page is not enough.
+  assign next_missing = (chase_busy_q[chase_next] && chase_reading_q[chase_next] &&
+      next_held < store_count_t'(NextLead)) ? store_count_t'(NextLead) - next_held : '0;
+  assign later_room = store_reserved_q + next_missing < store_count_t'(StoreDepth - HeadReserve);
 
   always_comb begin
     for (int chase = 0; chase < WalkChases; chase++) begin
       chase_parked[chase] = chase_t'(chase) != chase_next && (list_count_q[chase] != '0 ||
           (skip_valid_q && skip_chase_q == chase_t'(chase) && !skip_page));
-      chase_eligible[chase] = chase_busy_q[chase] && chase_ready_q[chase] &&
-          ((chase_t'(chase) == chase_head_q) ? head_room : (!chase_parked[chase] && other_room));
+      chase_eligible[chase] = chase_busy_q[chase] && chase_ready_q[chase];
+      if (chase_t'(chase) == chase_head_q) begin
+        chase_eligible[chase] = chase_eligible[chase] && head_room;
+      end else if (chase_t'(chase) == chase_next) begin
+        chase_eligible[chase] = chase_eligible[chase] && other_room;
+      end else begin
+        chase_eligible[chase] = chase_eligible[chase] && !chase_parked[chase] && later_room;
+      end
     end
   end
 
@@ -352,18 +374,23 @@ module bw_formatter_walk
   // Chase state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chase_busy_q  <= '0;
-      chase_ready_q <= '0;
+      chase_busy_q    <= '0;
+      chase_ready_q   <= '0;
+      chase_reading_q <= '0;
     end else begin
       if (chase_alloc) begin
-        chase_busy_q[chase_tail_q]  <= 1'b1;
-        chase_ready_q[chase_tail_q] <= 1'b1;
+        chase_busy_q[chase_tail_q]    <= 1'b1;
+        chase_ready_q[chase_tail_q]   <= 1'b1;
+        chase_reading_q[chase_tail_q] <= 1'b1;
       end
       if (chase_retire) begin
         chase_busy_q[chase_head_q] <= 1'b0;
       end
       if (fmt_walk_rsp_page && !rsp_info.chain_last) begin
         chase_ready_q[rsp_tag.chase] <= 1'b1;
+      end
+      if (fmt_walk_rsp_page && rsp_info.chain_last) begin
+        chase_reading_q[rsp_tag.chase] <= 1'b0;
       end
       if (fmt_walk_page_issue) begin
         chase_ready_q[issue_chase] <= 1'b0;

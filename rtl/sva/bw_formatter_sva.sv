@@ -65,6 +65,7 @@ module bw_formatter_sva
 
   localparam int unsigned StoreDepth = 8;
   localparam int unsigned HeadReserve = 2;
+  localparam int unsigned NextLead = 2;
   localparam int unsigned ChainBufDepth = 4;
   localparam int unsigned BlockBufDepth = 16;
 
@@ -73,6 +74,9 @@ module bw_formatter_sva
   logic [3:0] stored_pages;
   logic [3:0] slots_taken;
   logic [WalkChases-1:0] chase_in_flight_q;
+  chase_t next_chase;
+  logic next_reading;
+  logic [3:0] next_pages;
   logic [7:0] chase_order_q[WalkChases];
   logic [7:0] alloc_order_q;
   logic [7:0] drain_order_q;
@@ -168,6 +172,21 @@ module bw_formatter_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       page_issue && issue_chase != chase_head_q |->
       !chase_parked[issue_chase] && store_reserved_q < 4'(StoreDepth - HeadReserve))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // Pages of the next chain, stored, in the skip stage or in flight
+  assign next_chase = chase_head_q + 1'b1;
+  assign next_reading = chase_busy_q[next_chase] &&
+      (chase_ready_q[next_chase] || chase_in_flight_q[next_chase]);
+  assign next_pages = list_count[next_chase] + 4'(chase_in_flight_q[next_chase]) +
+      4'(skip_valid_q && skip_chase_q == next_chase);
+
+  // A later chain leaves the next chain room for two pages while it still reads
+  a_next_chain_lead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      page_issue && issue_chase != chase_head_q && issue_chase != next_chase && next_reading &&
+      next_pages < 4'(NextLead) |->
+      store_reserved_q + 4'(NextLead) - next_pages < 4'(StoreDepth - HeadReserve))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // One page read in flight per chase, and only for a chase in use
