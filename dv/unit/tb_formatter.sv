@@ -1087,6 +1087,23 @@ module tb_formatter;
       fail($sformatf("lane stalled %0d cycles with tready high", stall_cycles_total));
     end
 
+    // Two-page blocks behind many chains at the longest read latency. The next chain must have
+    // its second page ready when its block starts, while later chains each hold a first page.
+    latency_min = 6;
+    latency_max = 6;
+    hits_min = 17;
+    hits_max = 32;
+    throughput_records = 0;
+    stall_cycles_total = 0;
+    run_phase("throughput, two-page blocks", 24);
+    checks++;
+    $display("[%0d] two-page blocks: %0d records, %0d stall cycles after the first block beat",
+             cycle, throughput_records, stall_cycles_total);
+    if (throughput_records == 0 || stall_cycles_total != 0) begin
+      fail($sformatf(
+           "lane stalled %0d cycles with tready high on two-page blocks", stall_cycles_total));
+    end
+
     // Event records of every shape
     set_defaults();
     event_percent = 100;
