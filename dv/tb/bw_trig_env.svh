@@ -643,7 +643,9 @@ class bw_trig_env extends bw_env;
 
   // Every hit of the run placed: in its slice record, or in every event whose
   // window holds it. Otherwise its slice was truncated where admission control
-  // allowed it, or it was stale under a close that admission control made.
+  // allowed it, or it was stale under a close that admission control made, or it
+  // reached the router so near its slice's close that the close may come first (a
+  // dead link, or the depth-close allowance).
   function void check_no_loss_events();
     int unsigned lost;
     int unsigned streaming;
@@ -651,6 +653,7 @@ class bw_trig_env extends bw_env;
     int unsigned outside;
     int unsigned truncated;
     int unsigned admission_stale;
+    int unsigned close_stale;
     int unsigned lagged;
     foreach (model.hits[i]) begin
       tb_hit_t hit;
@@ -671,6 +674,7 @@ class bw_trig_env extends bw_env;
       else if (model.run.admission_either.exists(k) &&
                !model.must_place(k, hit.commit_cycle, hit.link))
         admission_stale++;
+      else if (!model.must_place(k, hit.commit_cycle, hit.link)) close_stale++;
       else begin
         lost++;
         if (lost <= 10)
@@ -685,8 +689,8 @@ class bw_trig_env extends bw_env;
     bw_report::check(lost == 0, $sformatf("%0d hits lost", lost));
     $display("[%0d] %s: %0d hits in slice records, %0d in events, %0d in no event window",
              clock.cycle, name, streaming, in_events, outside);
-    $display("[%0d] %s: %0d hits of truncated slices, %0d stale under admission control, %0d masked behind a lagging window, %0d lost",
-             clock.cycle, name, truncated, admission_stale, lagged, lost);
+    $display("[%0d] %s: %0d hits of truncated slices, %0d stale under admission control, %0d stale near their slice's close, %0d masked behind a lagging window, %0d lost",
+             clock.cycle, name, truncated, admission_stale, close_stale, lagged, lost);
   endfunction
 
   // The page bound must hold: PAGES_USED now, and PAGES_PEAK over the run
