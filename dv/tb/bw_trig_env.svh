@@ -596,7 +596,9 @@ class bw_trig_env extends bw_env;
                        outcomes,
                        mirror[l].hits
                        ));
-      bw_report::check(stats.frames == mirror[l].frames && stats.overflows == 0, $sformatf(
+      // Held links may lose idles to overflow while the window cannot move, but never a
+      // frame, so every frame sent must be counted whatever the overflow count
+      bw_report::check(stats.frames == mirror[l].frames, $sformatf(
                        "link %0d: SNAP_FRAMES %0d, expected %0d, %0d overflows",
                        l,
                        stats.frames,
