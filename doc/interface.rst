@@ -619,6 +619,11 @@ TRUNCATE
    truncated, including a slice between two dropped hits that got none
    itself. The next slice does not open until every dropped hit has been
    taken into account.
+   The drops go on after a commit to HOLD for as long as the next slice to
+   open starts at or before that time, because that slice is truncated
+   anyway. After a long stall under TRUNCATE the window can lag thousands of
+   ticks behind links that were never held, and their receivers would fill
+   before the hold of the HOLD epoch reached the front ends.
 
 Forced close
    Under either policy the block asks for a forced close in cycle ``t`` when
@@ -642,11 +647,11 @@ either outcome for a hit whose slice is force-closed after the earliest cycle
 that slice could have opened.
 
 While the next slice cannot open because its slot is in use, hits and idles
-beyond the newest open slice wait in their receivers under HOLD. Once slots
-are free again, the block sets the order in which the links' waiting items
-leave their receivers, so the oldest open slice can then close by window
-depth where the items' PHY order would give a watermark close, or the other
-way round. A hit of a link still waiting when its slice closes by window
+beyond the newest open slice wait in their receivers under HOLD, apart from
+the drops that go on after TRUNCATE. Once slots are free again, the block
+sets the order in which the links' waiting items leave their receivers, so
+the oldest open slice can then close by window depth where the items' PHY
+order would give a watermark close, or the other way round. A hit of a link still waiting when its slice closes by window
 depth is stale. A test must allow either close reason, and either outcome
 for the hits, for a slice that closes while overload is set or within 1,000
 cycles after it clears. The 1,000 cycles cover the 40 entries of each of the

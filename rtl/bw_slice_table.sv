@@ -400,6 +400,11 @@ module bw_slice_table
   // The depth of the next set is out of date in the cycle after an open, a commit or START. An
   // open on its way stops the drops only when its slice is not truncated, because the router may
   // still place hits in it.
+  //
+  // Keep dropping under HOLD while the next slice starts at or before an earlier dropped hit.
+  // That slice is truncated anyway, and after a long stall under TRUNCATE the window lags far
+  // behind links that were never held, so their receivers overflow before the hold of a new HOLD
+  // epoch reaches the front ends.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       depth_stale_q <= 1'b0;
@@ -408,7 +413,8 @@ module bw_slice_table
     end
   end
 
-  assign drop_d = running && adm_st_overload && (cur_set_q.policy == POLICY_TRUNCATE) &&
+  assign drop_d = running && adm_st_overload &&
+      ((cur_set_q.policy == POLICY_TRUNCATE) || next_dropped_q) &&
       (!next_slot_free || (window_full && !depth_stale_q)) &&
       !(open_valid_q && !st_rtr_open.truncated);
 
