@@ -45,7 +45,11 @@ module bw_slice_table_sva
     input logic st_adm_forced,
     input logic st_adm_drainable,
     input logic drop_q,
-    input logic rtr_st_drop_busy
+    input logic rtr_st_drop_busy,
+    input logic running,
+    input logic depth_stale_q,
+    input logic next_dropped_q,
+    input logic next_slot_free
 );
 
   logic open_take;
@@ -259,6 +263,24 @@ module bw_slice_table_sva
   assert property (@(posedge clk) disable iff (!rst_n) st_adm_forced |-> !st_adm_drainable)
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  // While overload is set and the window is full, waiting hits are dropped under TRUNCATE, and
+  // under either policy while the next slice is truncated by an earlier drop. An open on its way
+  // to the router stops the drops only when its slice is not truncated.
+  a_drop_when_window_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    running && adm_st_overload &&
+    ((cur_set_q.policy == POLICY_TRUNCATE) || next_dropped_q) &&
+    (open_count_q >= next_set_q.depth) && !depth_stale_q &&
+    !(st_rtr_open_valid && !st_rtr_open.truncated) |=> drop_q)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // Waiting hits are dropped only while the next slice cannot open
+  a_drop_only_when_blocked :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_q |-> $past(
+      running && adm_st_overload && ((open_count_q >= next_set_q.depth) || !next_slot_free)
+  ))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
   a_no_open_while_dropping :
   assert property (@(posedge clk) disable iff (!rst_n) open_fire |-> !drop_q && !rtr_st_drop_busy)
   else bw_sva_pkg::fail($sformatf("%m"));
@@ -300,5 +322,9 @@ bind bw_slice_table bw_slice_table_sva u_bw_slice_table_sva (
     .st_adm_forced(st_adm_forced),
     .st_adm_drainable(st_adm_drainable),
     .drop_q(drop_q),
-    .rtr_st_drop_busy(rtr_st_drop_busy)
+    .rtr_st_drop_busy(rtr_st_drop_busy),
+    .running(running),
+    .depth_stale_q(depth_stale_q),
+    .next_dropped_q(next_dropped_q),
+    .next_slot_free(next_slot_free)
 );
