@@ -8,6 +8,7 @@ module tb_router;
   localparam int unsigned ReadyDepth = ReadyQueueDepth;
   localparam int unsigned CooldownCycles = 1;
   localparam int unsigned QuietCycles = 8;
+  localparam int unsigned WaitSettleCycles = 8;
 
   // Link held far behind the window in random traffic, left out of the watermark as if dead
   localparam int SlowLink = 1;
@@ -19,6 +20,8 @@ module tb_router;
   logic [NumLinks-1:0] rx_rtr_valid;
   logic [NumLinks-1:0] rtr_rx_ready;
   rx_item_t [NumLinks-1:0] rx_rtr_item;
+  logic [NumLinks-1:0] rx_rtr_overflow;
+  link_mask_t rtr_adm_waiting;
   logic st_rtr_open_valid;
   logic rtr_st_open_ready;
   win_open_t st_rtr_open;
@@ -65,7 +68,7 @@ module tb_router;
       .rx_rtr_valid(rx_rtr_valid),
       .rtr_rx_ready(rtr_rx_ready),
       .rx_rtr_item(rx_rtr_item),
-      .rx_rtr_overflow('0),
+      .rx_rtr_overflow(rx_rtr_overflow),
       .st_rtr_open_valid(st_rtr_open_valid),
       .rtr_st_open_ready(rtr_st_open_ready),
       .st_rtr_open(st_rtr_open),
@@ -83,7 +86,7 @@ module tb_router;
       .rtr_st_drop_valid(rtr_st_drop_valid),
       .rtr_st_drop_time(rtr_st_drop_time),
       .rtr_st_beyond_tag(rtr_st_beyond_tag),
-      .rtr_adm_waiting(),
+      .rtr_adm_waiting(rtr_adm_waiting),
       .rtr_pa_valid(rtr_pa_valid),
       .rtr_pa_item(rtr_pa_item),
       .pa_rtr_ready(pa_rtr_ready),
@@ -203,6 +206,13 @@ module tb_router;
   int drop_reports;
   int drop_busy_cycles;
   longint unsigned drop_latest;
+
+  // Latest dropped hit time expected from each cycle's outcome reports, one cycle later
+  bit cycle_drop_seen;
+  longint unsigned cycle_drop_latest;
+  bit drop_report_due;
+  longint unsigned drop_report_time;
+  int drop_reports_checked;
 
   // Ready queue
   int page_pool[$];
@@ -330,6 +340,12 @@ module tb_router;
         result = model.classify(sent.item.tick_time, link);
         if (result.outcome == CLASS_WAIT && drop_waiting_on) begin
           result.outcome = CLASS_TRUNCATED;
+          if (sent.item.kind == ITEM_HIT) begin
+            if (!cycle_drop_seen || sent.item.tick_time > cycle_drop_latest) begin
+              cycle_drop_latest = sent.item.tick_time;
+            end
+            cycle_drop_seen = 1;
+          end
         end else if (result.outcome == CLASS_WAIT) begin
           if (cycle >= quiet_until) begin
             fail($sformatf(
@@ -813,7 +829,18 @@ module tb_router;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      // Every cycle that reports dropped waiting hits is followed by one report of the latest
+      check(rtr_st_drop_valid == drop_report_due, $sformatf(
+            "drop report %0d, expected %0d", rtr_st_drop_valid, drop_report_due));
+      if (rtr_st_drop_valid && drop_report_due) begin
+        drop_reports_checked++;
+        check(rtr_st_drop_time == TimeW'(drop_report_time), $sformatf(
+              "drop report time %0d, expected %0d", rtr_st_drop_time, drop_report_time));
+      end
+      cycle_drop_seen = 0;
       check_router_outputs();
+      drop_report_due  = cycle_drop_seen;
+      drop_report_time = cycle_drop_latest;
       if (rtr_st_drop_valid) begin
         drop_reports++;
         if (rtr_st_drop_time > drop_latest) drop_latest = rtr_st_drop_time;
@@ -1318,6 +1345,206 @@ module tb_router;
     stop_run();
   endtask
 
+  // Links the specification counts as waiting: in the next mask, with the oldest item beyond
+  // the window, and after an overflow until an item arrives behind an empty receiver
+  function automatic link_mask_t model_waiting(link_mask_t lagging);
+    return lagging & next_mask;
+  endfunction
+
+  task automatic expect_waiting(link_mask_t expected, string name);
+    wait_cycles(WaitSettleCycles);
+    check(rtr_adm_waiting == expected, $sformatf(
+          "%s: waiting links %06h, expected %06h", name, rtr_adm_waiting, expected));
+  endtask
+
+  // Check the flag of one link in every cycle of a stretch
+  task automatic keep_waiting(int link, bit expected, int cycles, string name);
+    int wrong = 0;
+    repeat (cycles) begin
+      @(negedge clk);
+      if (rtr_adm_waiting[link] != expected) wrong++;
+    end
+    check(wrong == 0, $sformatf(
+          "%s: link %0d waiting flag differs from %0d in %0d of %0d cycles",
+          name,
+          link,
+          expected,
+          wrong,
+          cycles
+          ));
+  endtask
+
+  task automatic pulse_overflow(int link);
+    @(negedge clk);
+    rx_rtr_overflow[link] = 1'b1;
+    @(negedge clk);
+    rx_rtr_overflow[link] = 1'b0;
+  endtask
+
+  task automatic test_waiting_flags();
+    longint unsigned base = 11_000_000;
+    longint unsigned far;
+    link_mask_t lagging;
+    int placed_before;
+    $display("[%0d] waiting links: beyond heads, overflow memory, silent links", cycle);
+    start_run(base, 64, 4);
+    for (int index = 0; index < 4; index++) open_slice();
+    wait_commands();
+    far = base + 4 * 64;
+    expect_waiting('0, "silent links");
+
+    // A head beyond the window waits, one inside is placed
+    push_hit(12, far + 5);
+    push_hit(13, base + 10);
+    lagging = '0;
+    lagging[12] = 1'b1;
+    expect_waiting(model_waiting(lagging), "head beyond the window");
+    check(sent_queue[12].size() == 1, "beyond hit did not wait");
+    keep_waiting(12, 1'b1, 40, "head beyond the window");
+
+    // A link outside the next mask waits at the arbiter but is not counted
+    next_mask[20]   = 1'b0;
+    model.next_mask = next_mask;
+    push_hit(20, far + 7);
+    lagging[20] = 1'b1;
+    expect_waiting(model_waiting(lagging), "head beyond the window outside the next mask");
+    check(sent_queue[20].size() == 1, "beyond hit outside the next mask did not wait");
+
+    // A marker beyond the window waits like a hit
+    push_item(21, ITEM_MARKER, far + 2, '0);
+    lagging[21] = 1'b1;
+    expect_waiting(model_waiting(lagging), "marker beyond the window");
+
+    // Slide the window over them, and every wait ends
+    next_mask = '1;
+    model.next_mask = next_mask;
+    close_oldest();
+    open_slice();
+    wait_commands();
+    wait_idle(2000);
+    expect_waiting('0, "heads inside the window after a slide");
+
+    // An overflow while waiting keeps the wait through the items already received
+    far = table_open[table_open.size()-1].start + 64;
+    placed_before = link_outcome[14][int'(DROP_NONE)];
+    push_hit(14, far + 3);
+    expect_waiting(24'h00_4000, "second head beyond the window");
+    pulse_overflow(14);
+    push_hit(14, far + 4);
+    close_oldest();
+    open_slice();
+    wait_commands();
+    wait_idle(2000);
+    check(link_outcome[14][int'(DROP_NONE)] == placed_before + 2, $sformatf(
+          "link 14 placed %0d hits, expected 2", link_outcome[14][int'(DROP_NONE)] - placed_before
+          ));
+    keep_waiting(14, 1'b1, 40, "overflowed link with its items placed");
+
+    // The receiver has run empty, so the next item inside the window ends the wait
+    push_hit(14, far + 20);
+    expect_waiting('0, "item after the receiver ran empty");
+
+    // An overflow of a link that is not waiting starts no wait
+    pulse_overflow(15);
+    push_hit(15, far + 30);
+    push_hit(15, far + 31);
+    wait_idle(2000);
+    keep_waiting(15, 1'b0, 40, "overflow of a link inside the window");
+
+    // A wait ends with the run
+    push_hit(16, far + 64 + 5);
+    expect_waiting(24'h01_0000, "head beyond the window before the stop");
+    stop_run(0);
+    expect_waiting('0, "after the stop");
+  endtask
+
+  // Waiting heads dropped at the arbiter while page assembly holds the pipeline
+  task automatic test_direct_drop();
+    longint unsigned base = 12_000_000;
+    longint unsigned far;
+    longint unsigned latest;
+    int truncated_before[3];
+    int placed_before;
+    int stalls_broken;
+    int checked_before;
+    $display("[%0d] waiting heads dropped at the arbiter behind a stalled pipeline", cycle);
+    start_run(base, 64, 4);
+    for (int index = 0; index < 4; index++) open_slice();
+    wait_commands();
+    far = base + 4 * 64;
+
+    // Close the write path and fill page assembly's queue with full pages
+    write_ready_percent = 0;
+    for (int link = 0; link < 18; link++) begin
+      for (int hit = 0; hit < 20; hit++) push_hit(link, base + 64 + hit);
+    end
+    begin
+      int waited = 0;
+      int low_run = 0;
+      while (low_run < 30 && waited < 5000) begin
+        @(negedge clk);
+        waited++;
+        low_run = pa_rtr_ready ? 0 : low_run + 1;
+      end
+      check(low_run == 30, "page assembly did not hold the pipeline");
+    end
+
+    // Heads beyond the window wait with no drop request
+    for (int link = 0; link < 3; link++) begin
+      truncated_before[link] = link_outcome[20+link][int'(DROP_TRUNCATED)];
+    end
+    placed_before = link_outcome[19][int'(DROP_NONE)];
+    push_hit(19, base + 100);
+    push_hit(20, far + 9);
+    push_hit(21, far + 40);
+    push_hit(22, far + 1);
+    push_item(23, ITEM_MARKER, far + 50, '0);
+    latest = far + 40;
+    wait_cycles(60);
+    for (int link = 19; link < 24; link++) begin
+      check(sent_queue[link].size() == 1, $sformatf(
+            "link %0d head left before the drop request", link));
+    end
+
+    // Raise the request while the pipeline stays held
+    drop_reports = 0;
+    drop_latest = 0;
+    checked_before = drop_reports_checked;
+    stalls_broken = 0;
+    drop_waiting_on = 1;
+    @(negedge clk);
+    st_rtr_drop_waiting = 1'b1;
+    repeat (100) begin
+      @(negedge clk);
+      if (pa_rtr_ready) stalls_broken++;
+    end
+    check(stalls_broken == 0, "pipeline moved during the direct drops");
+    for (int link = 0; link < 3; link++) begin
+      check(link_outcome[20+link][int'(DROP_TRUNCATED)] == truncated_before[link] + 1, $sformatf(
+            "waiting head of link %0d not dropped as truncated", 20 + link));
+    end
+    for (int link = 20; link < 24; link++) begin
+      check(sent_queue[link].size() == 0, $sformatf("waiting head of link %0d still held", link));
+    end
+    check(sent_queue[19].size() == 1 && link_outcome[19][int'(DROP_NONE)] == placed_before,
+          "head inside the window left the arbiter while the pipeline was held");
+    check(drop_reports >= 1 && drop_reports <= 3, $sformatf(
+          "%0d drop reports for 3 hits", drop_reports));
+    check(drop_reports_checked - checked_before == drop_reports, "a drop report was not checked");
+    check(drop_latest == latest, $sformatf(
+          "latest dropped time %0d, expected %0d", drop_latest, latest));
+
+    // Open the write path, and the held head is placed
+    st_rtr_drop_waiting = 1'b0;
+    wait_cycles(4);
+    drop_waiting_on = 0;
+    write_ready_percent = 100;
+    wait_idle(5000);
+    check(link_outcome[19][int'(DROP_NONE)] == placed_before + 1,
+          "head inside the window not placed after the stall");
+    stop_run();
+  endtask
+
   // Random traffic at 1.6 items per cycle with every stress in turn
   task automatic test_random_traffic();
     longint unsigned start_cycle;
@@ -1408,6 +1635,7 @@ module tb_router;
     auto_watermark_close = 0;
     traffic_on = 0;
     random_masks = 0;
+    drop_report_due = 0;
     starve = 0;
     trickle = 0;
     for (int slot = 0; slot < NumSlots; slot++) begin
@@ -1526,6 +1754,9 @@ module tb_router;
     st_rtr_next_mask = '0;
     st_rtr_drop_waiting = 1'b0;
     drop_waiting_on = 0;
+    drop_report_due = 0;
+    drop_reports_checked = 0;
+    rx_rtr_overflow = '0;
     window_tag = '0;
     st_rtr_window_tag = '0;
     bm_pa_page_valid = '0;
@@ -1552,6 +1783,8 @@ module tb_router;
     test_restart_earlier();
     test_truncation();
     test_drop_waiting();
+    test_waiting_flags();
+    test_direct_drop();
     test_random_traffic();
     test_after_stop();
     test_reset_mid_traffic();
