@@ -383,8 +383,6 @@ dead in the next cycle. A larger value does not revive a dead link.
 
 Hit outcomes
 ~~~~~~~~~~~~
-Hit outcomes
-~~~~~~~~~~~~
 
 Every hit of a good frame ends in exactly one of these counters of its link.
 

@@ -302,7 +302,10 @@ end, so HOLD keeps it held even when nothing can drain.
 A slice that opens under overload with the TRUNCATE policy carries the
 truncated bit in its open event, and the router drops its hits. While the
 next slice cannot open under TRUNCATE, because the window is full or its
-slot is busy, the table raises ``st_rtr_drop_waiting``. The window test uses
+slot is busy, the table raises ``st_rtr_drop_waiting``. It keeps doing so
+under HOLD while the next slice starts at or before the latest dropped hit,
+because that slice is truncated anyway and the front ends take up to 80
+ticks to react to a hold raised after a commit to HOLD. The window test uses
 the next set's depth, which is out of date for one cycle after an open, a
 commit or START, so the drops wait for that cycle. The router then grants
 heads that wait beyond the window, with a flag that turns their
