@@ -287,7 +287,11 @@ The link's last accepted time is updated only by a committed frame (its last
 hit, or its header when it has no hits) and by a time marker written to the
 receiver buffer. Each timestamp is extended against local time in the cycle
 the word is presented. The receiver buffer holds 40 entries, one committed
-frame plus one frame being received plus idles.
+frame plus one frame being received plus idles. A word is checked against
+the buffer in the fourth cycle after it is presented. The buffer is full
+when it holds 40 entries, committed or not, at the start of that cycle.
+Entries of a frame that the word itself drops are not counted, and an entry
+that the router takes in the same cycle makes no room for the word.
 
 Time-slices
 -----------
