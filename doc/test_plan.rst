@@ -24,9 +24,10 @@ Unit tests
        run under both simulators.
    * - ``tb_link_rx``
      - Every frame error, lock and loss of lock, overflow under
-       back-pressure, timestamp regression and plausibility, a 24-bit wrap,
-       a link resuming after 12,000,000 ticks of silence, and a reset in
-       mid-frame.
+       back-pressure, hits, idles and rollbacks that meet a router take in
+       the cycle they are checked at 38, 39 and 40 of 40 entries, timestamp
+       regression and plausibility, a 24-bit wrap, a link resuming after
+       12,000,000 ticks of silence, and a reset in mid-frame.
    * - ``tb_router``
      - Router and page assembly together: every hit's outcome and every
        chain, traffic at 1.6 items per cycle, write-path back-pressure, an

@@ -13,6 +13,8 @@ module tb_link_rx;
   localparam int BadEventsToUnlock = 4;
   localparam int TicksCycles = 15;
   localparam int DrainCycles = 12;
+  localparam int JudgeCycles = 4;
+  localparam int FillLevels[3] = '{38, 39, 40};
   localparam longint TimeMask = (64'd1 << 48) - 1;
 
   typedef enum {
@@ -24,8 +26,17 @@ module tb_link_rx;
   typedef enum {
     READY_RANDOM,
     READY_LOW,
-    READY_HIGH
+    READY_HIGH,
+    READY_DIRECTED
   } ready_mode_e;
+
+  // Words that follow the filled buffer in the full-level cases
+  typedef enum {
+    BURST_HITS,
+    BURST_IDLES,
+    BURST_IDLE_IN_FRAME,
+    BURST_HEADER_IN_FRAME
+  } burst_e;
 
   typedef enum {
     FAULT_NONE,
@@ -48,6 +59,14 @@ module tb_link_rx;
     bit ctrl;
     bit [31:0] data;
   } fe_word_t;
+
+  // A word waiting for the cycle the receiver judges it
+  typedef struct {
+    bit ctrl;
+    bit [31:0] data;
+    longint local_now;
+    longint due;
+  } judge_word_t;
 
   // Counters kept by the model
   typedef struct {
@@ -107,10 +126,17 @@ module tb_link_rx;
   bit m_accepted_valid;
   model_counts_t m_counts;
   rx_item_t expected_q[$];
+  judge_word_t judge_q[$];
+  int judge_delay = 0;
 
   // Testbench state
   ready_mode_e ready_mode = READY_RANDOM;
   int ready_percent = 60;
+  bit ready_directed = 1'b0;
+  longint cycle_count = 0;
+  int hit_pop_cover[int];
+  int idle_pop_cover[int];
+  int rollback_pop_cover[int];
   int tick_phase = 0;
   longint gen_time = 0;
   longint words_sent = 0;
@@ -171,6 +197,7 @@ module tb_link_rx;
     m_accepted_valid = 0;
     m_counts = '{default: 0};
     expected_q.delete();
+    judge_q.delete();
   endfunction
 
   function automatic bit timestamp_error(bit [23:0] timestamp, longint local_now,
@@ -313,6 +340,35 @@ module tb_link_rx;
     end
   endfunction
 
+  // Judge the words whose decision cycle has come. With a delay the model sees the buffer as
+  // the receiver does in the fourth cycle after a word, after the router's earlier takes.
+  function automatic void judge_words();
+    judge_word_t word;
+    bit popping = rtr_rx_ready && expected_q.size() != 0;
+    while (judge_q.size() != 0 && judge_q[0].due <= cycle_count) begin
+      word = judge_q.pop_front();
+      if (word.due != cycle_count) begin
+        fail($sformatf("word 0x%08h judged %0d cycles late", word.data, cycle_count - word.due));
+      end
+      if (judge_delay != 0 && popping && m_locked) note_pop_cover(word.ctrl, word.data);
+      model_word(word.ctrl, word.data, word.local_now);
+    end
+  endfunction
+
+  // Note the fill level a word meets while the router takes an entry in the same cycle
+  function automatic void count_level(ref int counts[int], input int level);
+    counts[level] = counts.exists(level) ? counts[level] + 1 : 1;
+  endfunction
+
+  function automatic void note_pop_cover(bit ctrl, bit [31:0] data);
+    int visible = expected_q.size();
+    if (!ctrl && m_frame == FRAME_IN) count_level(hit_pop_cover, visible + m_frame_items.size());
+    if (ctrl && data[31:28] == 4'h5) count_level(idle_pop_cover, visible);
+    if (ctrl && data[31:28] inside {4'h5, 4'hA} && m_frame == FRAME_IN) begin
+      count_level(rollback_pop_cover, visible);
+    end
+  endfunction
+
   // Drive one cycle, with or without a word
   task automatic step(bit valid, bit ctrl = 0, bit [31:0] data = '0);
     @(negedge clk);
@@ -328,14 +384,17 @@ module tb_link_rx;
     unique case (ready_mode)
       READY_LOW:  rtr_rx_ready = 1'b0;
       READY_HIGH: rtr_rx_ready = 1'b1;
+      READY_DIRECTED: rtr_rx_ready = ready_directed;
       default: begin
         rtr_rx_ready = ($urandom_range(0, 99) < ready_percent) || (expected_q.size() >= 8);
       end
     endcase
     if (valid && rst_n) begin
       words_sent++;
-      model_word(ctrl, data, local_time);
+      judge_q.push_back('{ctrl: ctrl, data: data, local_now: local_time,
+                          due: cycle_count + judge_delay});
     end
+    judge_words();
   endtask
 
   task automatic gap(int cycles);
@@ -360,6 +419,7 @@ module tb_link_rx;
     local_time   = value & TimeMask;
     tick_phase   = 0;
     phy_rx_valid = 1'b0;
+    judge_words();
   endtask
 
   // Word builders
@@ -505,6 +565,8 @@ module tb_link_rx;
 
   // Watch the outputs
   rx_item_t expected;
+
+  always @(posedge clk) cycle_count++;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -655,6 +717,96 @@ module tb_link_rx;
     expect_step(name, start_count, error_count(kind), delta);
     expect_step({name, " frames"}, frames_before, m_counts.frames, frames_delta);
     recover();
+  endtask
+
+  // Fill the buffer with committed frames ending in an idle
+  task automatic fill_visible(int entries);
+    int remaining = entries;
+    while (remaining > 0) begin
+      if (remaining > MaxHits) begin
+        send_frame(MaxHits, FAULT_NONE, 0);
+        remaining -= MaxHits;
+      end else if (remaining > 1) begin
+        send_frame(remaining - 1, FAULT_NONE, 0);
+        remaining = 1;
+      end else begin
+        send_idle(0);
+        remaining = 0;
+      end
+    end
+  endtask
+
+  // Fill the buffer to a level, send a burst back to back, and let the router take entries
+  // in the cycles given relative to the cycle the first burst word is judged
+  task automatic full_level_case(int level, burst_e burst, int open_hits, int pop_from, int pops);
+    string name = $sformatf("level %0d, %s after %0d open hits, %0d pops from %0d", level,
+                            burst.name(), open_hits, pops, pop_from);
+    fe_word_t frame[$];
+    fe_word_t words[$];
+    fe_word_t next_frame[$];
+    int steps;
+    int pop_step;
+
+    ready_mode = READY_DIRECTED;
+    ready_directed = 1'b0;
+    gap(DrainCycles);
+    judge_delay = JudgeCycles;
+
+    // Committed entries, then the open frame's uncommitted hits
+    fill_visible(level - open_hits);
+    if (burst != BURST_IDLES) begin
+      build_frame(next_time(), open_hits + 4, frame, 1);
+      gen_time += frame_span(frame);
+      send_range(frame, 0, open_hits, 0);
+    end
+    gap(JudgeCycles);
+    check_equal({name, ": fill level in model"}, expected_q.size() + m_frame_items.size(), level);
+
+    // Build the burst
+    unique case (burst)
+      BURST_HITS: begin
+        for (int i = open_hits + 1; i < frame.size(); i++) words.push_back(frame[i]);
+        words.push_back(idle_word(next_time()));
+      end
+      BURST_IDLES: begin
+        repeat (3) words.push_back(idle_word(next_time()));
+      end
+      BURST_IDLE_IN_FRAME: begin
+        words.push_back(idle_word(next_time()));
+        words.push_back(idle_word(next_time()));
+      end
+      default: begin
+        build_frame(next_time(), 3, next_frame, 1);
+        gen_time += frame_span(next_frame);
+        words = next_frame;
+      end
+    endcase
+
+    // Send it with the takes placed around the judging cycles
+    steps = words.size();
+    if (JudgeCycles + pop_from + pops > steps) steps = JudgeCycles + pop_from + pops;
+    for (int i = 0; i < steps; i++) begin
+      pop_step = i - JudgeCycles - pop_from;
+      ready_directed = (pop_step >= 0 && pop_step < pops);
+      if (i < words.size()) step(1, words[i].ctrl, words[i].data);
+      else step(0);
+    end
+    ready_directed = 1'b0;
+    gap(JudgeCycles);
+    judge_delay = 0;
+
+    check_counters(name);
+    drain(name);
+  endtask
+
+  // Report a cover point of the full-level cases that was never reached
+  task automatic check_pop_cover(string name, int counts[int], int level);
+    checks++;
+    if (!counts.exists(level)) begin
+      fail($sformatf("no %s judged at %0d entries while the router took one", name, level));
+    end else begin
+      $display("[%0t] %s at %0d entries with a take: %0d", $time, name, level, counts[level]);
+    end
   endtask
 
   initial begin
@@ -836,6 +988,28 @@ module tb_link_rx;
     expect_step("idle after rollback", start_count, m_counts.overflows, 0);
     check_equal("marker after rollback", expected_q[expected_q.size()-1].kind, ITEM_MARKER);
     drain("idle in a full frame");
+
+    // Writes and takes in the same cycle at 38, 39 and 40 of 40 entries
+    $display("[%0t] full levels", $time);
+    recover();
+    drain("before full levels");
+    foreach (FillLevels[i]) begin
+      for (int burst = BURST_HITS; burst <= BURST_HEADER_IN_FRAME; burst++) begin
+        for (int open_hits = 0; open_hits <= 2; open_hits++) begin
+          if (burst == BURST_IDLES && open_hits != 0) continue;
+          for (int pop_from = -1; pop_from <= 3; pop_from++) begin
+            full_level_case(FillLevels[i], burst_e'(burst), open_hits, pop_from, 1);
+          end
+          full_level_case(FillLevels[i], burst_e'(burst), open_hits, 0, 4);
+        end
+      end
+    end
+    foreach (FillLevels[i]) begin
+      check_pop_cover("hit", hit_pop_cover, FillLevels[i]);
+      check_pop_cover("idle", idle_pop_cover, FillLevels[i]);
+      check_pop_cover("rollback", rollback_pop_cover, FillLevels[i]);
+    end
+    ready_mode = READY_LOW;
 
     // Local time crosses 2^24 while frames straddle the wrap
     $display("[%0t] timestamp wrap", $time);
