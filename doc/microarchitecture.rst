@@ -104,7 +104,7 @@ Units
      - ``bw_apb_bridge``, ``bw_config``
      - 1
    * - Counters, histogram and interrupts
-     - ``bw_monitor``
+     - ``bw_monitor`` (with ``bw_monitor_links`` and ``bw_monitor_stats``)
      - 1
 
 Shared pieces are ``bw_pkg`` (widths, packed structs and enums),
@@ -569,7 +569,10 @@ The placed and truncated counters take large deltas, so the carry out of
 their low ten bits is registered and added to the middle bits in the next
 cycle, and their upper twelve bits, which only step by one, keep their
 values plus and minus one in registers. A snapshot adds a carry that is
-still pending.
+still pending. The per-link counters and their snapshot sit in
+``bw_monitor_links``, the histogram, latency, ECC, admission and trigger
+counters and the interrupt registers sit in ``bw_monitor_stats``, and
+``bw_monitor`` decodes the register accesses and answers them.
 
 Flow control and ordering
 -------------------------

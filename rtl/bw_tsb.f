@@ -44,5 +44,7 @@ bw_uplink_sched.sv
 bw_apb_bridge.sv
 bw_config_validate.sv
 bw_config.sv
+bw_monitor_links.sv
+bw_monitor_stats.sv
 bw_monitor.sv
 bw_tsb_top.sv

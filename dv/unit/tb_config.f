@@ -6,6 +6,8 @@
 ../../rtl/bw_apb_bridge.sv
 ../../rtl/bw_config_validate.sv
 ../../rtl/bw_config.sv
+../../rtl/bw_monitor_links.sv
+../../rtl/bw_monitor_stats.sv
 ../../rtl/bw_monitor.sv
 ../../rtl/sva/bw_apb_bridge_sva.sv
 ../../rtl/sva/bw_config_sva.sv

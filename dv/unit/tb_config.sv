@@ -1256,7 +1256,7 @@ module tb_config;
   // Count the cycles where a cause and its clear meet, to show that a test hit that case
   always @(posedge clk) begin
     for (int cause = 0; cause < 11; cause++) begin
-      if (u_monitor.irq_clear[cause] && u_monitor.irq_set[cause]) begin
+      if (u_monitor.u_stats.irq_clear[cause] && u_monitor.u_stats.irq_set[cause]) begin
         clear_meets_cause[cause]++;
       end
     end

@@ -62,7 +62,7 @@ module bw_monitor_sva
 
 endmodule
 
-bind bw_monitor bw_monitor_sva u_bw_monitor_sva (
+bind bw_monitor_stats bw_monitor_sva u_bw_monitor_sva (
     .clk(clk),
     .rst_n(rst_n),
     .irq_set(irq_set),

@@ -1,0 +1,321 @@
+// Per-link counters and snapshot
+
+module bw_monitor_links
+  import bw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Link select and snapshot
+    input logic link_select_write,
+    input logic [LinkW-1:0] link_select_wdata,
+    input logic snapshot_take,
+    output logic [LinkW-1:0] link_select,
+
+    // Event sources
+    input rx_counters_t [NumLinks-1:0] rx_mon_counters,
+    input logic [1:0] rtr_mon_valid,
+    input hit_event_t [1:0] rtr_mon_event,
+    input logic [1:0] pa_mon_valid,
+    input hit_event_t [1:0] pa_mon_event,
+    input logic [NumUplinks-1:0] fmt_mon_trunc_valid,
+    input trunc_count_t [NumUplinks-1:0] fmt_mon_trunc,
+    input link_mask_t wm_mon_timeout,
+    output logic [NumLinks-1:0] link_timeout_s1,
+
+    // Snapshot of the selected link
+    output logic [31:0] snap_placed,
+    output logic [31:0] snap_stale,
+    output logic [31:0] snap_masked,
+    output logic [31:0] snap_truncated,
+    output logic [31:0] snap_prerun,
+    output logic [31:0] snap_timeouts,
+    output rx_counters_t snap_rx
+);
+
+  localparam int unsigned EventIncW = 2;
+  localparam int unsigned PairIncW = ChainHitsW + 1;
+  localparam int unsigned TruncIncW = ChainHitsW + 3;
+  localparam int unsigned AddLowW = 10;
+  localparam int unsigned AddMidW = TruncIncW + 1 - AddLowW;
+  localparam int unsigned AddHighW = 32 - (TruncIncW + 1);
+
+  if (NumUplinks != 4) begin : g_bad_lanes
+    $error("bw_monitor_links: the truncation adder tree expects four lanes");
+  end
+
+  // Per-link counters
+  typedef struct packed {
+    logic [31:0] placed;
+    logic [31:0] stale;
+    logic [31:0] masked;
+    logic [31:0] truncated;
+    logic [31:0] prerun;
+    logic [31:0] timeouts;
+  } link_counters_t;
+
+  // Per-link counters that step by small amounts
+  typedef struct packed {
+    logic [31:0] stale;
+    logic [31:0] masked;
+    logic [31:0] prerun;
+    logic [31:0] timeouts;
+  } link_counts_t;
+
+  typedef struct packed {
+    logic [EventIncW-1:0] placed;
+    logic [1:0][PairIncW-1:0] discarded;
+    logic [EventIncW-1:0] stale;
+    logic [EventIncW-1:0] masked;
+    logic [EventIncW:0] truncated;
+    logic [EventIncW-1:0] prerun;
+    logic timeout;
+  } link_incs_t;
+
+  // A counter that takes large deltas, as a partial sum, the carry still to be added above its
+  // low bits, and its upper bits plus and minus one
+  typedef struct packed {
+    logic [31:0] count;
+    logic carry;
+    logic [AddHighW-1:0] high_up;
+    logic [AddHighW-1:0] high_down;
+  } split_sum_t;
+
+  typedef struct packed {
+    logic [EventIncW-1:0] stale;
+    logic [EventIncW-1:0] masked;
+    logic [EventIncW-1:0] prerun;
+    logic timeout;
+    logic [TruncIncW-1:0] truncated;
+    logic [TruncIncW:0] placed_delta;
+  } link_net_t;
+
+  // Add a signed delta to a counter held as a partial sum and a carry out of its low bits. The
+  // carry is registered and added to the middle bits in the next cycle. The upper bits only step
+  // by one, so they keep their neighbours one up and one down in registers, and the late carry
+  // out of the middle bits only selects.
+  function automatic split_sum_t add_split(input split_sum_t sum, input logic [TruncIncW:0] delta);
+    split_sum_t result;
+    logic [AddLowW:0] low;
+    logic [AddMidW:0] mid;
+    logic [AddHighW-1:0] high;
+    high = sum.count[31:TruncIncW+1];
+    low = {1'b0, sum.count[AddLowW-1:0]} + {1'b0, delta[AddLowW-1:0]};
+    mid = {1'b0, sum.count[TruncIncW:AddLowW]} + {1'b0, delta[TruncIncW:AddLowW]} +
+        AddMidW'(sum.carry);
+    result.carry = low[AddLowW];
+    result.count[TruncIncW:0] = {mid[AddMidW-1:0], low[AddLowW-1:0]};
+    unique case ({delta[TruncIncW], mid[AddMidW]})
+      2'b10: begin
+        result.count[31:TruncIncW+1] = sum.high_down;
+        result.high_up = high;
+        result.high_down = sum.high_down - 1'b1;
+      end
+      2'b01: begin
+        result.count[31:TruncIncW+1] = sum.high_up;
+        result.high_up = sum.high_up + 1'b1;
+        result.high_down = high;
+      end
+      default: begin
+        result.count[31:TruncIncW+1] = high;
+        result.high_up = sum.high_up;
+        result.high_down = sum.high_down;
+      end
+    endcase
+    return result;
+  endfunction
+
+  // Give a counter's value from its partial sum and the carry still to be added
+  function automatic logic [31:0] add_carry(input logic [31:0] count, input logic carry);
+    return {count[31:AddLowW] + (32 - AddLowW)'(carry), count[AddLowW-1:0]};
+  endfunction
+
+  // Event capture, stage 1
+  logic [1:0] rtr_valid_s1;
+  hit_event_t [1:0] rtr_event_s1;
+  logic [1:0] pa_valid_s1;
+  hit_event_t [1:0] pa_event_s1;
+  logic [NumUplinks-1:0] trunc_valid_s1;
+  trunc_count_t [NumUplinks-1:0] trunc_s1;
+  logic [NumLinks-1:0] timeout_s1;
+
+  // Per-link increments, stages 2 and 3
+  link_incs_t incs[NumLinks];
+  logic [ChainHitsW-1:0] lane_hits[NumLinks][NumUplinks];
+  link_incs_t incs_s2[NumLinks];
+  link_net_t net[NumLinks];
+  link_net_t net_s3[NumLinks];
+  link_counts_t counters_q[NumLinks];
+  split_sum_t placed_sum_q[NumLinks];
+  split_sum_t truncated_sum_q[NumLinks];
+
+  // Snapshot
+  logic [LinkW-1:0] link_select_q;
+  link_counters_t snap_counters_q;
+  rx_counters_t snap_rx_q;
+  logic [LinkW-1:0] snap_link;
+
+  // Register the events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtr_valid_s1 <= '0;
+      pa_valid_s1 <= '0;
+      trunc_valid_s1 <= '0;
+      timeout_s1 <= '0;
+    end else begin
+      rtr_valid_s1 <= rtr_mon_valid;
+      pa_valid_s1 <= pa_mon_valid;
+      trunc_valid_s1 <= fmt_mon_trunc_valid;
+      timeout_s1 <= wm_mon_timeout;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rtr_event_s1 <= rtr_mon_event;
+    pa_event_s1 <= pa_mon_event;
+    trunc_s1 <= fmt_mon_trunc;
+  end
+
+  assign link_timeout_s1 = timeout_s1;
+
+  // Sort the events by link
+  always_comb begin
+    for (int link = 0; link < NumLinks; link++) begin
+      incs[link] = '0;
+      incs[link].timeout = timeout_s1[link];
+      for (int port = 0; port < 2; port++) begin
+        if (rtr_valid_s1[port] && rtr_event_s1[port].link == LinkW'(link)) begin
+          case (rtr_event_s1[port].outcome)
+            DROP_STALE: incs[link].stale = incs[link].stale + 1'b1;
+            DROP_MASKED: incs[link].masked = incs[link].masked + 1'b1;
+            DROP_TRUNCATED: incs[link].truncated = incs[link].truncated + 1'b1;
+            DROP_PRERUN: incs[link].prerun = incs[link].prerun + 1'b1;
+            default: begin
+            end
+          endcase
+        end
+        if (pa_valid_s1[port] && pa_event_s1[port].link == LinkW'(link)) begin
+          case (pa_event_s1[port].outcome)
+            DROP_NONE: incs[link].placed = incs[link].placed + 1'b1;
+            DROP_TRUNCATED: incs[link].truncated = incs[link].truncated + 1'b1;
+            default: begin
+            end
+          endcase
+        end
+      end
+      for (int lane = 0; lane < NumUplinks; lane++) begin
+        lane_hits[link][lane] = '0;
+        if (trunc_valid_s1[lane] && trunc_s1[lane].link == LinkW'(link)) begin
+          lane_hits[link][lane] = trunc_s1[lane].hits;
+        end
+      end
+
+      // Add the lane counts in pairs, and the pairs in the next stage
+      incs[link].discarded[0] = PairIncW'(lane_hits[link][0]) + PairIncW'(lane_hits[link][1]);
+      incs[link].discarded[1] = PairIncW'(lane_hits[link][2]) + PairIncW'(lane_hits[link][3]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int link = 0; link < NumLinks; link++) begin
+        incs_s2[link] <= '0;
+      end
+    end else begin
+      incs_s2 <= incs;
+    end
+  end
+
+  // Net the placed and truncated counts in a stage of its own, so the counter stage stays a
+  // two-input add. The other counts wait beside them, so a snapshot sees every count of a
+  // cycle together.
+  always_comb begin
+    for (int link = 0; link < NumLinks; link++) begin
+      net[link].stale = incs_s2[link].stale;
+      net[link].masked = incs_s2[link].masked;
+      net[link].prerun = incs_s2[link].prerun;
+      net[link].timeout = incs_s2[link].timeout;
+      net[link].truncated = TruncIncW'(incs_s2[link].truncated) +
+          TruncIncW'(incs_s2[link].discarded[0]) + TruncIncW'(incs_s2[link].discarded[1]);
+      net[link].placed_delta = (TruncIncW + 1)'(incs_s2[link].placed) -
+          (TruncIncW + 1)'(incs_s2[link].discarded[0]) -
+          (TruncIncW + 1)'(incs_s2[link].discarded[1]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int link = 0; link < NumLinks; link++) begin
+        net_s3[link] <= '0;
+      end
+    end else begin
+      net_s3 <= net;
+    end
+  end
+
+  // Add the increments
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int link = 0; link < NumLinks; link++) begin
+        counters_q[link] <= '0;
+        placed_sum_q[link] <= '{count: '0, carry: 1'b0, high_up: AddHighW'(1), high_down: '1};
+        truncated_sum_q[link] <= '{count: '0, carry: 1'b0, high_up: AddHighW'(1), high_down: '1};
+      end
+    end else begin
+      for (int link = 0; link < NumLinks; link++) begin
+        // Move hits of a truncated slice from placed to truncated, where they were counted first
+        placed_sum_q[link] <= add_split(placed_sum_q[link], net_s3[link].placed_delta);
+        counters_q[link].stale <= counters_q[link].stale + 32'(net_s3[link].stale);
+        counters_q[link].masked <= counters_q[link].masked + 32'(net_s3[link].masked);
+        truncated_sum_q[link] <= add_split(truncated_sum_q[link], {1'b0, net_s3[link].truncated});
+        counters_q[link].prerun <= counters_q[link].prerun + 32'(net_s3[link].prerun);
+        counters_q[link].timeouts <= counters_q[link].timeouts + 32'(net_s3[link].timeout);
+      end
+    end
+  end
+
+  // Take a snapshot of one link
+  assign snap_link = link_select_write ? link_select_wdata : link_select_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_select_q <= '0;
+    end else if (link_select_write) begin
+      link_select_q <= link_select_wdata;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_counters_q <= '0;
+      snap_rx_q <= '0;
+    end else if (snapshot_take) begin
+      if (32'(snap_link) < NumLinks) begin
+        snap_counters_q.placed <= add_carry(
+            placed_sum_q[snap_link].count, placed_sum_q[snap_link].carry
+        );
+        snap_counters_q.stale <= counters_q[snap_link].stale;
+        snap_counters_q.masked <= counters_q[snap_link].masked;
+        snap_counters_q.truncated <= add_carry(
+            truncated_sum_q[snap_link].count, truncated_sum_q[snap_link].carry
+        );
+        snap_counters_q.prerun <= counters_q[snap_link].prerun;
+        snap_counters_q.timeouts <= counters_q[snap_link].timeouts;
+        snap_rx_q <= rx_mon_counters[snap_link];
+      end else begin
+        snap_counters_q <= '0;
+        snap_rx_q <= '0;
+      end
+    end
+  end
+
+  assign link_select = link_select_q;
+  assign snap_placed = snap_counters_q.placed;
+  assign snap_stale = snap_counters_q.stale;
+  assign snap_masked = snap_counters_q.masked;
+  assign snap_truncated = snap_counters_q.truncated;
+  assign snap_prerun = snap_counters_q.prerun;
+  assign snap_timeouts = snap_counters_q.timeouts;
+  assign snap_rx = snap_rx_q;
+
+endmodule

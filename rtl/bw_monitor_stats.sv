@@ -1,0 +1,306 @@
+// Histogram, latency, ECC, event counters and interrupts
+
+module bw_monitor_stats
+  import bw_pkg::*;
+  import bw_reg_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Register writes
+    input logic hist_clear,
+    input logic worst_clear,
+    input logic irq_status_write,
+    input logic irq_enable_write,
+    input logic [31:0] reg_wdata,
+    input logic [3:0] reg_strb,
+
+    // Event sources
+    input logic [3:0] cfg_mon_irq_events,
+    input rx_events_t [NumLinks-1:0] rx_mon_events,
+    input occupancy_t bm_mon_occupancy,
+    input ecc_event_t bm_mon_ecc,
+    input logic st_mon_latency_valid,
+    input logic [31:0] st_mon_latency_ticks,
+    input logic [NumLinks-1:0] link_timeout_s1,
+    input adm_events_t adm_mon_events,
+    input trig_events_t trig_mon_events,
+    input logic tbase_mon_tick,
+
+    // Registers
+    output logic [HistBins-1:0][31:0] hist_bins,
+    output logic [31:0] worst_latency,
+    output logic [31:0] ecc_corrected,
+    output logic [31:0] ecc_uncorrectable,
+    output page_t ecc_last_page,
+    output logic ecc_last_valid,
+    output logic [31:0] overload_entries,
+    output logic [31:0] hold_cycles,
+    output logic [31:0] slices_truncated,
+    output logic [31:0] forced_closes,
+    output logic [31:0] trig_accepted,
+    output logic [31:0] trig_late,
+    output logic [31:0] trig_overflowed,
+    output logic [31:0] trig_ignored,
+    output logic [IrqW-1:0] irq_status,
+    output logic [31:0] irq_enable,
+
+    // Interrupt, core domain
+    output logic mon_irq
+);
+
+  localparam int unsigned HistBinW = $clog2(HistBins);
+
+  // Admission and trigger counters
+  localparam int unsigned EventCounters = 8;
+  localparam int unsigned CountOverloadEntries = 0;
+  localparam int unsigned CountHoldCycles = 1;
+  localparam int unsigned CountSlicesTruncated = 2;
+  localparam int unsigned CountForcedCloses = 3;
+  localparam int unsigned CountTrigAccepted = 4;
+  localparam int unsigned CountTrigLate = 5;
+  localparam int unsigned CountTrigOverflowed = 6;
+  localparam int unsigned CountTrigIgnored = 7;
+
+  // Histogram, latency and ECC
+  logic tick_s1;
+  logic [HistBinW-1:0] bin_s1;
+  logic [31:0] hist_q[HistBins];
+  logic latency_valid_s1;
+  logic [31:0] latency_s1;
+  logic [31:0] worst_latency_q;
+  logic [31:0] ecc_corrected_q;
+  logic [31:0] ecc_uncorrectable_q;
+  page_t ecc_last_page_q;
+  logic ecc_last_valid_q;
+
+  // Admission and trigger counters
+  adm_events_t adm_events_s1;
+  trig_events_t trig_events_s1;
+  logic [EventCounters-1:0] count_events;
+  logic [31:0] event_counts_q[EventCounters];
+
+  // Interrupts
+  logic [IrqW-1:0] irq_set;
+  logic [IrqW-1:0] irq_status_q;
+  logic [31:0] irq_enable_q;
+  logic [IrqW-1:0] irq_clear;
+  logic rx_error_s1;
+  logic rx_overflow_s1;
+  page_count_t pages_lost_q;
+  logic pages_lost_s1;
+  logic irq_q;
+
+  logic unused_inputs;
+
+  assign unused_inputs = ^{cfg_mon_irq_events[3], bm_mon_occupancy.free};
+
+  // Sample the occupancy once per tick
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_s1 <= 1'b0;
+      bin_s1  <= '0;
+    end else begin
+      tick_s1 <= tbase_mon_tick;
+      bin_s1 <= bm_mon_occupancy.used[PageCountW-1] ? HistBinW'(HistBins - 1) :
+          bm_mon_occupancy.used[PageCountW-2-:HistBinW];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int bin = 0; bin < HistBins; bin++) begin
+        hist_q[bin] <= '0;
+      end
+    end else if (hist_clear) begin
+      for (int bin = 0; bin < HistBins; bin++) begin
+        hist_q[bin] <= '0;
+      end
+    end else if (tick_s1) begin
+      hist_q[bin_s1] <= hist_q[bin_s1] + 1'b1;
+    end
+  end
+
+  // Keep the worst latency
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      latency_valid_s1 <= 1'b0;
+      latency_s1 <= '0;
+    end else begin
+      latency_valid_s1 <= st_mon_latency_valid;
+      if (st_mon_latency_valid) begin
+        latency_s1 <= st_mon_latency_ticks;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      worst_latency_q <= '0;
+    end else if (worst_clear) begin
+      worst_latency_q <= latency_valid_s1 ? latency_s1 : '0;
+    end else if (latency_valid_s1 && latency_s1 > worst_latency_q) begin
+      worst_latency_q <= latency_s1;
+    end
+  end
+
+  // Count ECC events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_corrected_q <= '0;
+      ecc_uncorrectable_q <= '0;
+      ecc_last_page_q <= '0;
+      ecc_last_valid_q <= 1'b0;
+    end else begin
+      if (bm_mon_ecc.corrected) begin
+        ecc_corrected_q <= ecc_corrected_q + 1'b1;
+      end
+      if (bm_mon_ecc.uncorrectable) begin
+        ecc_uncorrectable_q <= ecc_uncorrectable_q + 1'b1;
+      end
+      if (bm_mon_ecc.corrected || bm_mon_ecc.uncorrectable) begin
+        ecc_last_page_q  <= bm_mon_ecc.page;
+        ecc_last_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  // Count admission and trigger events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adm_events_s1  <= '0;
+      trig_events_s1 <= '0;
+    end else begin
+      adm_events_s1  <= adm_mon_events;
+      trig_events_s1 <= trig_mon_events;
+    end
+  end
+
+  always_comb begin
+    count_events[CountOverloadEntries] = adm_events_s1.overload_entered;
+    count_events[CountHoldCycles] = adm_events_s1.hold_active;
+    count_events[CountSlicesTruncated] = adm_events_s1.slice_truncated;
+    count_events[CountForcedCloses] = adm_events_s1.forced_close;
+    count_events[CountTrigAccepted] = trig_events_s1.accepted;
+    count_events[CountTrigLate] = trig_events_s1.late;
+    count_events[CountTrigOverflowed] = trig_events_s1.overflowed;
+    count_events[CountTrigIgnored] = trig_events_s1.ignored;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int index = 0; index < EventCounters; index++) begin
+        event_counts_q[index] <= '0;
+      end
+    end else begin
+      for (int index = 0; index < EventCounters; index++) begin
+        if (count_events[index]) begin
+          event_counts_q[index] <= event_counts_q[index] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Collect the interrupt causes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_error_s1 <= 1'b0;
+      rx_overflow_s1 <= 1'b0;
+      pages_lost_q <= '0;
+      pages_lost_s1 <= 1'b0;
+    end else begin
+      rx_error_s1 <= 1'b0;
+      rx_overflow_s1 <= 1'b0;
+      for (int link = 0; link < NumLinks; link++) begin
+        if (rx_mon_events[link].crc_error || rx_mon_events[link].framing_error ||
+            rx_mon_events[link].lock_loss || rx_mon_events[link].timestamp_error) begin
+          rx_error_s1 <= 1'b1;
+        end
+        if (rx_mon_events[link].overflow) begin
+          rx_overflow_s1 <= 1'b1;
+        end
+      end
+      pages_lost_q  <= bm_mon_occupancy.lost;
+      pages_lost_s1 <= bm_mon_occupancy.lost > pages_lost_q;
+    end
+  end
+
+  always_comb begin
+    irq_set = '0;
+    irq_set[IrqCommitAcceptedBit] = cfg_mon_irq_events[0];
+    irq_set[IrqCommitRefusedBit] = cfg_mon_irq_events[1];
+    irq_set[IrqRunDrainedBit] = cfg_mon_irq_events[2];
+    irq_set[IrqEccCorrectedBit] = bm_mon_ecc.corrected;
+    irq_set[IrqEccUncorrectableBit] = bm_mon_ecc.uncorrectable;
+    irq_set[IrqRxErrorBit] = rx_error_s1;
+    irq_set[IrqRxOverflowBit] = rx_overflow_s1;
+    irq_set[IrqPagesLostBit] = pages_lost_s1;
+    irq_set[IrqLinkTimeoutBit] = |link_timeout_s1;
+    irq_set[IrqOverloadBit] = adm_events_s1.overload_entered;
+    irq_set[IrqTriggerDroppedBit] = trig_events_s1.late || trig_events_s1.overflowed;
+  end
+
+  // Clear status bits written with one, under their byte strobes
+  always_comb begin
+    irq_clear = '0;
+    if (irq_status_write) begin
+      for (int bit_index = 0; bit_index < IrqW; bit_index++) begin
+        irq_clear[bit_index] = reg_wdata[bit_index] && reg_strb[bit_index/8];
+      end
+    end
+  end
+
+  // A cause raised in the cycle of a clear stays set
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_enable_q <= '0;
+    end else if (irq_enable_write) begin
+      for (int lane = 0; lane < 4; lane++) begin
+        if (reg_strb[lane]) begin
+          irq_enable_q[lane*8+:8] <= reg_wdata[lane*8+:8] & MaskIrq[lane*8+:8];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= |(irq_status_q & irq_enable_q[IrqW-1:0]);
+    end
+  end
+
+  assign mon_irq = irq_q;
+
+  always_comb begin
+    for (int bin = 0; bin < HistBins; bin++) begin
+      hist_bins[bin] = hist_q[bin];
+    end
+  end
+
+  assign worst_latency = worst_latency_q;
+  assign ecc_corrected = ecc_corrected_q;
+  assign ecc_uncorrectable = ecc_uncorrectable_q;
+  assign ecc_last_page = ecc_last_page_q;
+  assign ecc_last_valid = ecc_last_valid_q;
+  assign overload_entries = event_counts_q[CountOverloadEntries];
+  assign hold_cycles = event_counts_q[CountHoldCycles];
+  assign slices_truncated = event_counts_q[CountSlicesTruncated];
+  assign forced_closes = event_counts_q[CountForcedCloses];
+  assign trig_accepted = event_counts_q[CountTrigAccepted];
+  assign trig_late = event_counts_q[CountTrigLate];
+  assign trig_overflowed = event_counts_q[CountTrigOverflowed];
+  assign trig_ignored = event_counts_q[CountTrigIgnored];
+  assign irq_status = irq_status_q;
+  assign irq_enable = irq_enable_q;
+
+endmodule
