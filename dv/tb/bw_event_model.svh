@@ -55,6 +55,28 @@ class bw_event_admission;
   endfunction
 endclass
 
+// A bit error that a test wrote into the chain of one slice and link
+typedef enum int {
+  ECC_DATA_CORRECTED,
+  ECC_DATA_UNCORRECTABLE,
+  ECC_PAGE_CORRECTED,
+  ECC_PAGE_UNCORRECTABLE,
+  ECC_CHAIN_CORRECTED,
+  ECC_CHAIN_UNCORRECTABLE
+} tb_ecc_fault_e;
+
+class bw_ecc_fault;
+  int slice;
+  int unsigned link;
+  tb_ecc_fault_e kind;
+
+  // Index of the page in the chain, for errors in hit words or a page descriptor
+  int page;
+
+  // Event records whose reads met the error
+  int unsigned reads;
+endclass
+
 class bw_event_model;
   bw_ref_model model;
   bw_clock_state clock;
@@ -111,6 +133,9 @@ class bw_event_model;
   protected bit event_has_hit[int];
   protected bit event_missing[int];
 
+  // Bit errors in the RAMs of this run
+  bw_ecc_fault ecc_faults[$];
+
   // Per-uplink order and throughput
   bit [31:0] last_id[4];
   bit have_last_id[4];
@@ -135,6 +160,7 @@ class bw_event_model;
   endfunction
 
   function void core_reset();
+    ecc_faults.delete();
     triggers.delete();
     by_id.delete();
     hit_state.delete();
@@ -162,6 +188,7 @@ class bw_event_model;
   // A START was accepted: event IDs and the horizon restart
   function void run_started(longint unsigned cycle);
     resolve_all();
+    ecc_faults.delete();
     triggers.delete();
     by_id.delete();
     hit_state.delete();
@@ -554,6 +581,92 @@ class bw_event_model;
     advance(0);
   endfunction
 
+  // Note a bit error written into the chain of slice k and a link
+  function bw_ecc_fault add_ecc_fault(int k, int unsigned link, tb_ecc_fault_e kind, int page = 0);
+    bw_ecc_fault fault;
+    fault = new();
+    fault.slice = k;
+    fault.link = link;
+    fault.kind = kind;
+    fault.page = page;
+    ecc_faults.push_back(fault);
+    return fault;
+  endfunction
+
+  protected function bw_ecc_fault find_fault(int k, int unsigned link, tb_ecc_fault_e kind);
+    foreach (ecc_faults[i])
+    if (ecc_faults[i].slice == k && ecc_faults[i].link == link && ecc_faults[i].kind == kind)
+      return ecc_faults[i];
+    return null;
+  endfunction
+
+  // First page of a chain that the walk cannot follow past, or a large number
+  protected function int unreadable_from(int k, int unsigned link);
+    bw_ecc_fault fault;
+    fault = find_fault(k, link, ECC_PAGE_UNCORRECTABLE);
+    return fault == null ? 1 << 30 : fault.page;
+  endfunction
+
+  // Time of the first hit of a page of one link's chain in slice k
+  protected function bit page_first_tick(int k, int unsigned link, int page, output tb_time_t tick);
+    int position;
+    position = 0;
+    if (!model.slice_hits.exists(k)) return 0;
+    for (int j = 0; j < model.slice_hits[k].size(); j++) begin
+      tb_hit_t hit;
+      hit = model.hits[model.slice_hits[k][j]];
+      if (hit.link != link) continue;
+      if (position == 16 * page) begin
+        tick = hit.tick_time;
+        return 1;
+      end
+      position++;
+    end
+    return 0;
+  endfunction
+
+  // Tell whether an event reads the word an error lies in. The event reads the chain
+  // descriptor of every covered chain. Its walk reads pages from the head and stops after
+  // the first page whose first hit lies past the window, or at a page descriptor that is
+  // uncorrectable, and reads nothing of a chain whose chain descriptor is uncorrectable.
+  function bit event_reads(bw_trigger trigger, bw_ecc_fault fault);
+    tb_time_t tick;
+    if (fault.slice < trigger.first_slice || fault.slice > trigger.last_slice) return 0;
+    if (fault.kind inside {ECC_CHAIN_CORRECTED, ECC_CHAIN_UNCORRECTABLE}) return 1;
+    if (find_fault(fault.slice, fault.link, ECC_CHAIN_UNCORRECTABLE) != null) return 0;
+    if (fault.page > unreadable_from(fault.slice, fault.link)) return 0;
+    if (fault.page == 0) return 1;
+    if (!page_first_tick(fault.slice, fault.link, fault.page - 1, tick)) return 0;
+    return tick <= trigger.window_end;
+  endfunction
+
+  // Predict T2, T3 and control item bits 25 and 26 of an event from the errors it reads
+  protected function void predict_ecc(bw_trigger trigger, output bit [23:0] uncorrectable,
+                                      output bit [23:0] corrected, output bit [23:0] page_bad,
+                                      output bit [23:0] chain_bad);
+    uncorrectable = 0;
+    corrected = 0;
+    page_bad = 0;
+    chain_bad = 0;
+    foreach (ecc_faults[i]) begin
+      bw_ecc_fault fault;
+      fault = ecc_faults[i];
+      if (!event_reads(trigger, fault)) continue;
+      fault.reads++;
+      case (fault.kind)
+        ECC_DATA_CORRECTED, ECC_PAGE_CORRECTED, ECC_CHAIN_CORRECTED: corrected[fault.link] = 1;
+        ECC_CHAIN_UNCORRECTABLE: begin
+          uncorrectable[fault.link] = 1;
+          chain_bad[fault.link] = 1;
+        end
+        default: begin
+          uncorrectable[fault.link] = 1;
+          page_bad[fault.link] = 1;
+        end
+      endcase
+    end
+  endfunction
+
   // Check one event record against its trigger
   protected function void check_event(bw_trigger trigger, bw_record record);
     int count;
@@ -571,6 +684,10 @@ class bw_event_model;
     int total_hits;
     int last_link;
     bw_run_info run;
+    bit [23:0] uncorrectable;
+    bit [23:0] corrected;
+    bit [23:0] page_bad;
+    bit [23:0] chain_bad;
 
     run = model.run;
     count = record.items.size();
@@ -623,6 +740,9 @@ class bw_event_model;
       return;
     end
 
+    // Predict the memory errors this event reads
+    predict_ecc(trigger, uncorrectable, corrected, page_bad, chain_bad);
+
     // Walk the link blocks: hits, then the control item, then a pad
     event_has_hit.delete();
     event_missing.delete();
@@ -648,11 +768,20 @@ class bw_event_model;
         return;
       end
       link = control[20:16];
-      bw_report::check(control[27:25] == 0 && control[23:21] == 0 && link < 24 &&
+      bw_report::check(control[27] == 0 && control[23:21] == 0 && link < 24 &&
                        control[15:0] == position - first, $sformatf(
                        "event %0d: control item %08h after %0d hit items", id, control,
                        position - first
                        ));
+      if (link < 24)
+        bw_report::check(control[26:25] == {chain_bad[link], page_bad[link]}, $sformatf(
+                         "event %0d: link %0d control item %08h, expected bits [26:25] %0b%0b",
+                         id,
+                         link,
+                         control,
+                         chain_bad[link],
+                         page_bad[link]
+                         ));
       if (link < 24)
         bw_report::check(control[24] == record.items[7][link], $sformatf(
                          "event %0d: link %0d block dead bit %0d, H7 %06h",
@@ -679,7 +808,7 @@ class bw_event_model;
     bw_report::check(position == trailer, $sformatf("event %0d: trailer misplaced", id));
 
     // Check truncation, close reasons and dead links against the covered slices
-    check_slice_flags(trigger, record, flags);
+    check_slice_flags(trigger, record, {2'b00, flags[5:0]});
     check_dead_links(trigger, record);
 
     // Links that must, and that may, have a block. A truncated slice may have
@@ -709,16 +838,25 @@ class bw_event_model;
                      ));
 
     // Check the trailer
-    bw_report::check(record.items[trailer] == {4'hE, 20'h0, flags} && flags[7:6] == 0, $sformatf(
-                     "event %0d: T0 %08h", id, record.items[trailer]));
+    bw_report::check(record.items[trailer] == {4'hE, 20'h0, flags} &&
+                     flags[7:6] == {uncorrectable != 0, corrected != 0}, $sformatf(
+                     "event %0d: T0 %08h, expected ECC flags %0b%0b",
+                     id,
+                     record.items[trailer],
+                     uncorrectable != 0,
+                     corrected != 0
+                     ));
     bw_report::check(record.items[trailer+1] == total_hits, $sformatf(
                      "event %0d: T1 %0d, expected %0d hits", id, record.items[trailer+1], total_hits
                      ));
-    bw_report::check(record.items[trailer+2] == 0 && record.items[trailer+3] == 0, $sformatf(
-                     "event %0d: T2 %08h T3 %08h, expected no ECC error",
+    bw_report::check(record.items[trailer+2] == {8'h0, uncorrectable} &&
+                     record.items[trailer+3] == {8'h0, corrected}, $sformatf(
+                     "event %0d: T2 %08h T3 %08h, expected %06h and %06h",
                      id,
                      record.items[trailer+2],
-                     record.items[trailer+3]
+                     record.items[trailer+3],
+                     uncorrectable,
+                     corrected
                      ));
     bw_report::check(record.items[trailer+4] == {epoch, 8'h0, 8'(blocks)}, $sformatf(
                      "event %0d: T4 %08h, expected epoch %0d and %0d blocks",
@@ -735,19 +873,38 @@ class bw_event_model;
                                       int count);
     int candidates[$];
     int candidate_slice[$];
+    bit candidate_unreadable[$];
+    bit candidate_damaged[$];
     int cursor;
     bit [31:0] id;
     id = trigger.event_id;
     for (int k = trigger.first_slice; k <= trigger.last_slice; k++) begin
+      int position;
+      int unreadable;
+      int damaged;
+      bw_ecc_fault fault;
       if (!model.slice_hits.exists(k) || !model.in_mask(k, link)) continue;
+
+      // Leave out a chain with an uncorrectable chain descriptor. Hits from an
+      // uncorrectable page descriptor on may be missing, and hits of a page with an
+      // uncorrectable data word may be sent as read.
+      if (find_fault(k, link, ECC_CHAIN_UNCORRECTABLE) != null) continue;
+      unreadable = unreadable_from(k, link);
+      fault = find_fault(k, link, ECC_DATA_UNCORRECTABLE);
+      damaged = fault == null ? -1 : fault.page;
+      position = 0;
       for (int j = 0; j < model.slice_hits[k].size(); j++) begin
         tb_hit_t hit;
+        int page;
         hit = model.hits[model.slice_hits[k][j]];
-        if (hit.link != link || hit.tick_time < trigger.window_start ||
-            hit.tick_time > trigger.window_end)
-          continue;
+        if (hit.link != link) continue;
+        page = position / 16;
+        position++;
+        if (hit.tick_time < trigger.window_start || hit.tick_time > trigger.window_end) continue;
         candidates.push_back(model.slice_hits[k][j]);
         candidate_slice.push_back(k);
+        candidate_unreadable.push_back(page >= unreadable);
+        candidate_damaged.push_back(page == damaged);
       end
     end
 
@@ -764,12 +921,16 @@ class bw_event_model;
         hit = model.hits[index];
         cursor++;
         if (item[30:19] == 12'(hit.tick_time - trigger.window_start) &&
-            item[18:0] == hit.payload) begin
+            item[18:0] == hit.payload ||
+            candidate_damaged[cursor-1] &&
+            $countones(item[30:0] ^ {12'(hit.tick_time - trigger.window_start), hit.payload}) <= 2)
+        begin
           event_has_hit[candidate_slice[cursor-1]] = 1;
           observe(record, index, 1);
           matched = 1;
           break;
         end
+        if (candidate_unreadable[cursor-1]) continue;
         if (!skip_allowed(record, index, candidate_slice[cursor-1])) return;
       end
       if (!matched) begin
@@ -781,6 +942,7 @@ class bw_event_model;
     end
     while (cursor < candidates.size()) begin
       cursor++;
+      if (candidate_unreadable[cursor-1]) continue;
       if (!skip_allowed(record, candidates[cursor-1], candidate_slice[cursor-1])) return;
     end
   endfunction
