@@ -2,3 +2,4 @@
 ../tb/bw_adm_ram_probe.sv
 ../tb/bw_chain_ram_probe.sv
 tb_top_ecc.sv
+tb_top_trig_ecc.sv
