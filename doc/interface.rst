@@ -928,7 +928,10 @@ In a slice record the control item is sent before the link's pages are read.
 When a page descriptor turns out to be uncorrectable, the rest of the chain
 cannot be followed, so the remaining hit positions of the block are filled
 with pad items and the block keeps the length its control item announced.
-Hit data with an uncorrectable codeword is sent as read. Either error sets
+In an event record the walk of that chain ends at the page whose descriptor
+is uncorrectable: the page's own hits inside the window are sent, and no
+later page of that chain is read. Hit data with an uncorrectable codeword is
+sent as read. Either error sets
 the link's bit in T2 and record flag 7. A corrected error sets the link's
 bit in T3 and record flag 6. Bit 25 of a slice record's control item is
 always zero, since the control item leaves first. In an event record it
