@@ -61,6 +61,7 @@ module bw_slice_table
     output logic st_adm_truncated,
     output logic st_adm_forced,
     output logic st_adm_drop_ahead,
+    output link_mask_t st_adm_armed_mask,
     output logic st_rtr_drop_waiting,
     input logic rtr_st_drop_busy,
     input logic rtr_st_drop_valid,
@@ -138,6 +139,7 @@ module bw_slice_table
   epoch_t cur_epoch_q;
   logic armed_q;
   mode_e armed_mode;
+  link_mask_t armed_mask;
   logic arm_accept_s1;
   mode_e arm_mode_s1;
   trigger_ticks_t arm_before_s1;
@@ -267,6 +269,7 @@ module bw_slice_table
       .commit_st_cur_epoch(cur_epoch_q),
       .commit_st_armed(armed_q),
       .commit_st_armed_mode(armed_mode),
+      .commit_st_armed_mask(armed_mask),
       .commit_st_arm_accept(arm_accept_s1),
       .commit_st_arm_mode(arm_mode_s1),
       .commit_st_arm_before(arm_before_s1)
@@ -558,6 +561,7 @@ module bw_slice_table
   assign st_adm_set = cur_set_q;
   assign st_adm_free_slots = slot_count_t'(NumSlots) - busy_count_q;
   assign st_adm_drainable = drainable;
+  assign st_adm_armed_mask = armed_q ? armed_mask : '0;
   assign st_adm_truncated = (open_fire && open_truncated) ||
       (pa_st_trunc_valid && !slot_flags_q[pa_st_trunc_slot].truncated);
   assign st_adm_forced = close_fire && close_by_force;

@@ -39,6 +39,7 @@ module bw_slice_table_commit
     // Armed set and this cycle's accepted arm
     output logic commit_st_armed,
     output mode_e commit_st_armed_mode,
+    output link_mask_t commit_st_armed_mask,
     output logic commit_st_arm_accept,
     output mode_e commit_st_arm_mode,
     output trigger_ticks_t commit_st_arm_before
@@ -217,6 +218,7 @@ module bw_slice_table_commit
 
   assign commit_st_armed = armed_q;
   assign commit_st_armed_mode = armed_set_q.mode;
+  assign commit_st_armed_mask = armed_set_q.link_mask;
   assign commit_st_arm_accept = arm_accept_s1;
   assign commit_st_arm_mode = arm_s1.set.mode;
   assign commit_st_arm_before = arm_s1.set.trigger_before;

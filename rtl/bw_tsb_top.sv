@@ -189,6 +189,7 @@ module bw_tsb_top
   logic st_adm_truncated;
   logic st_adm_forced;
   logic st_adm_drop_ahead;
+  link_mask_t st_adm_armed_mask;
   link_mask_t rtr_adm_waiting;
   logic st_rtr_drop_waiting;
   logic rtr_st_drop_busy;
@@ -386,6 +387,7 @@ module bw_tsb_top
       .st_adm_truncated(st_adm_truncated),
       .st_adm_forced(st_adm_forced),
       .st_adm_drop_ahead(st_adm_drop_ahead),
+      .st_adm_armed_mask(st_adm_armed_mask),
       .st_rtr_drop_waiting(st_rtr_drop_waiting),
       .rtr_st_drop_busy(rtr_st_drop_busy),
       .rtr_st_drop_valid(rtr_st_drop_valid),
@@ -429,6 +431,7 @@ module bw_tsb_top
       .st_adm_truncated(st_adm_truncated),
       .st_adm_forced(st_adm_forced),
       .st_adm_drop_ahead(st_adm_drop_ahead),
+      .st_adm_armed_mask(st_adm_armed_mask),
       .rtr_adm_waiting(rtr_adm_waiting),
       .wm_adm_dead(wm_cfg_dead_mask),
       .wm_adm_passed(wm_adm_passed),

@@ -21,6 +21,7 @@ module tb_admission;
     logic truncated;
     logic forced;
     logic drop_ahead;
+    link_mask_t armed_mask;
     link_mask_t waiting;
     link_mask_t dead;
     link_mask_t passed;
@@ -45,6 +46,7 @@ module tb_admission;
   logic st_adm_truncated;
   logic st_adm_forced;
   logic st_adm_drop_ahead;
+  link_mask_t st_adm_armed_mask;
   link_mask_t rtr_adm_waiting;
   link_mask_t wm_adm_dead;
   link_mask_t wm_adm_passed;
@@ -76,6 +78,7 @@ module tb_admission;
   int unsigned wait_holds;
   int unsigned drop_holds;
   int unsigned low_page_refusals;
+  int unsigned armed_holds;
   string test_name;
 
   bw_admission u_dut (
@@ -89,6 +92,7 @@ module tb_admission;
       .st_adm_truncated(st_adm_truncated),
       .st_adm_forced(st_adm_forced),
       .st_adm_drop_ahead(st_adm_drop_ahead),
+      .st_adm_armed_mask(st_adm_armed_mask),
       .rtr_adm_waiting(rtr_adm_waiting),
       .wm_adm_dead(wm_adm_dead),
       .wm_adm_passed(wm_adm_passed),
@@ -134,6 +138,7 @@ module tb_admission;
     inputs.truncated = st_adm_truncated;
     inputs.forced = st_adm_forced;
     inputs.drop_ahead = st_adm_drop_ahead;
+    inputs.armed_mask = st_adm_armed_mask;
     inputs.waiting = rtr_adm_waiting;
     inputs.dead = wm_adm_dead;
     inputs.passed = wm_adm_passed;
@@ -171,15 +176,16 @@ module tb_admission;
       overload_next = !(model_sample.below_low && !model_sample.slots_low && caught_up);
     end
 
-    // A live waiting link has passed the oldest open slice too
+    // A live waiting link has passed the oldest open slice too. Links of an armed commit's mask
+    // are held like those of the newest slice's mask.
     overloaded_now = inputs.active && model_overload;
     hold_next = '0;
     if (overloaded_now && inputs.set.policy == POLICY_HOLD) begin
       if (inputs.drainable) begin
-        hold_next = inputs.set.link_mask;
+        hold_next = inputs.set.link_mask | inputs.armed_mask;
       end else begin
         exempt_links = ~(inputs.passed | (inputs.waiting & ~inputs.dead));
-        hold_next = inputs.set.link_mask & ~exempt_links;
+        hold_next = (inputs.set.link_mask | inputs.armed_mask) & ~exempt_links;
       end
     end
 
@@ -229,6 +235,7 @@ module tb_admission;
       model_step(current_inputs());
       if (model_sample.slots_low && !model_sample.high_reached) slot_overloads++;
       if (model_hold != '0 && !st_adm_drainable) exempt_cycles++;
+      if ((model_hold & ~st_adm_set.link_mask) != '0) armed_holds++;
     end
   end
 
@@ -255,6 +262,7 @@ module tb_admission;
     st_adm_truncated = 1'b0;
     st_adm_forced = 1'b0;
     st_adm_drop_ahead = 1'b0;
+    st_adm_armed_mask = '0;
     rtr_adm_waiting = '0;
     wm_adm_dead = '0;
     wm_adm_passed = '0;
@@ -485,6 +493,49 @@ module tb_admission;
     expect_equal("overload at the end", adm_cfg_overload, 0);
   endtask
 
+  // A commit armed for a later slice adds its links to the held ones, until its target opens
+  task automatic test_armed_mask();
+    link_mask_t mask = 24'hFF_FFBF;
+    link_mask_t armed = 24'h7B_FFFF;
+    link_mask_t passed = 24'h00_0041;
+    $display("[%0d] links of an armed commit are held too", edge_count);
+    idle_inputs();
+    st_adm_active = 1'b1;
+    st_adm_set.link_mask = mask;
+    bm_adm_used = page_count_t'(7000);
+    wait_cycles(4);
+    expect_equal("hold with nothing armed", fe_hold, mask);
+
+    // Arm a set that adds link 6 and drops links 18 and 23
+    st_adm_armed_mask = armed;
+    @(negedge clk);
+    expect_equal("hold in the cycle after the arm", fe_hold, mask | armed);
+    st_adm_drainable = 1'b0;
+    wm_adm_passed = passed;
+    @(negedge clk);
+    expect_equal("armed links held only once passed with nothing to drain", fe_hold,
+                 (mask | armed) & passed);
+    st_adm_drainable = 1'b1;
+    wm_adm_passed = '0;
+
+    // The target opens, so the armed set becomes the newest slice's
+    st_adm_set.link_mask = armed;
+    st_adm_armed_mask = '0;
+    @(negedge clk);
+    expect_equal("hold once the target opened", fe_hold, armed);
+
+    // TRUNCATE in the newest slice holds nothing, whatever is armed
+    st_adm_armed_mask = mask;
+    st_adm_set.policy = POLICY_TRUNCATE;
+    @(negedge clk);
+    expect_equal("armed links under TRUNCATE", fe_hold, '0);
+    st_adm_set.policy = POLICY_HOLD;
+    bm_adm_used = page_count_t'(100);
+    wait_cycles(QuietCycles + 4);
+    expect_equal("overload at the end", adm_cfg_overload, 0);
+    expect_equal("hold at the end", fe_hold, '0);
+  endtask
+
   // Only page overload forces a close
   task automatic test_force_pages();
     $display("[%0d] forced close needs PAGES_USED at or above LOW", edge_count);
@@ -616,6 +667,9 @@ module tb_admission;
       if ($urandom_range(999) < 5) wm_adm_dead = link_mask_t'(1 << $urandom_range(23));
       if ($urandom_range(999) < 5) wm_adm_dead = '0;
       if ($urandom_range(999) < 3) st_adm_drop_ahead = !st_adm_drop_ahead;
+      if ($urandom_range(999) < 3) begin
+        st_adm_armed_mask = ($urandom_range(1) == 0) ? link_mask_t'($urandom()) : '0;
+      end
       st_adm_truncated = $urandom_range(99) < 2;
       st_adm_forced = $urandom_range(99) < 2;
 
@@ -634,6 +688,7 @@ module tb_admission;
     st_adm_forced = 1'b0;
     rtr_adm_waiting = '0;
     st_adm_drop_ahead = 1'b0;
+    st_adm_armed_mask = '0;
   endtask
 
   initial begin
@@ -649,6 +704,7 @@ module tb_admission;
     wait_holds = 0;
     drop_holds = 0;
     low_page_refusals = 0;
+    armed_holds = 0;
     model_reset();
     idle_inputs();
 
@@ -662,6 +718,7 @@ module tb_admission;
     test_slot_reserve();
     test_exemption();
     test_caught_up();
+    test_armed_mask();
     test_force_pages();
     test_epoch_change();
     test_events();
@@ -675,8 +732,10 @@ module tb_admission;
              hold_cycles, exempt_cycles, force_cycles);
     $display("cycles held by waiting links %0d, by dropped hits %0d, forced closes refused below LOW %0d",
              wait_holds, drop_holds, low_page_refusals);
+    $display("cycles with links held only through an armed commit %0d", armed_holds);
     if (overload_entries < 10 || hold_cycles == 0 || exempt_cycles == 0 || force_cycles == 0 ||
-        slot_overloads == 0 || wait_holds == 0 || drop_holds == 0 || low_page_refusals == 0) begin
+        slot_overloads == 0 || wait_holds == 0 || drop_holds == 0 || low_page_refusals == 0 ||
+        armed_holds == 0) begin
       fail("random traffic missed a case");
     end
     $display("%0d checks, %0d errors", checks, errors);

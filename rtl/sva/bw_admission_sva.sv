@@ -10,6 +10,7 @@ module bw_admission_sva
     input cfg_set_t st_adm_set,
     input logic st_adm_drainable,
     input logic st_adm_drop_ahead,
+    input link_mask_t st_adm_armed_mask,
     input link_mask_t rtr_adm_waiting,
     input link_mask_t wm_adm_dead,
     input link_mask_t wm_adm_passed,
@@ -27,6 +28,7 @@ module bw_admission_sva
   // Cycles without a waiting live link and without a drain, newest in bit 0
   logic [QuietCycles:0] quiet_history;
   logic [DrainCycles-1:0] undrained_history;
+  link_mask_t hold_links;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -57,22 +59,25 @@ module bw_admission_sva
     rst_n && !adm_st_overload |=> fe_hold == '0 && !adm_st_force)
   else bw_sva_pkg::fail($sformatf("%m"));
 
-  // Hold only enabled links, and exempt links inside the oldest slice only with nothing to drain
+  // Hold only links of the newest slice's or an armed commit's mask, and exempt links inside the
+  // oldest slice only with nothing to drain
+  assign hold_links = st_adm_set.link_mask | st_adm_armed_mask;
+
   a_hold_in_mask :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n |=> (fe_hold & ~$past(st_adm_set.link_mask)) == '0)
+    rst_n |=> (fe_hold & ~$past(hold_links)) == '0)
   else bw_sva_pkg::fail($sformatf("%m"));
 
   a_hold_every_link :
   assert property (@(posedge clk) disable iff (!rst_n)
     st_adm_active && adm_st_overload && st_adm_set.policy == POLICY_HOLD && st_adm_drainable
-    |=> fe_hold == $past(st_adm_set.link_mask))
+    |=> fe_hold == $past(hold_links))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   a_hold_exempt :
   assert property (@(posedge clk) disable iff (!rst_n)
     st_adm_active && adm_st_overload && st_adm_set.policy == POLICY_HOLD && !st_adm_drainable
-    |=> fe_hold == $past(st_adm_set.link_mask & (wm_adm_passed | (rtr_adm_waiting & ~wm_adm_dead))))
+    |=> fe_hold == $past(hold_links & (wm_adm_passed | (rtr_adm_waiting & ~wm_adm_dead))))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   a_truncate_holds_nothing :
@@ -138,6 +143,7 @@ bind bw_admission bw_admission_sva u_bw_admission_sva (
     .st_adm_set(st_adm_set),
     .st_adm_drainable(st_adm_drainable),
     .st_adm_drop_ahead(st_adm_drop_ahead),
+    .st_adm_armed_mask(st_adm_armed_mask),
     .rtr_adm_waiting(rtr_adm_waiting),
     .wm_adm_dead(wm_adm_dead),
     .wm_adm_passed(wm_adm_passed),
