@@ -595,14 +595,22 @@ chain.
 
 HOLD
    While overloaded, ``fe_hold[l]`` is raised on every link in the newest
-   open slice's mask as long as a closed slice can drain. When none can,
-   only the links that have passed the oldest open slice's end, or are
-   waiting, stay held, so the links still inside that slice can close it.
-   ``fe_hold`` is registered, changes one cycle after the overload, mask or
+   open slice's mask, and in the mask of a commit armed for a later slice,
+   as long as a closed slice can drain. When none can, only those links
+   that have passed the oldest open slice's end, or are waiting, stay held,
+   so the links still inside that slice can close it. ``fe_hold`` is
+   registered, changes one cycle after the overload, mask, armed commit or
    drain state it follows, and is asserted on every link while the core is
    in reset. A held front end stops hits within 80 ticks and keeps sending
    idles. Validation check 4 keeps room for what the links deliver in those
    80 ticks, so no hit is lost to the hold reaction.
+
+   A link that the armed set adds to the newest slice's mask is therefore
+   held while the commit is armed. Its items wait beyond the window from the
+   open of the slice before the target, and while overload keeps the window
+   from moving, a link that ran unheld until then would fill its receiver
+   with hits before its front end reacts. Note that a commit accepted less
+   than 80 ticks before that open cannot give this protection in full.
 
 TRUNCATE
    ``fe_hold`` stays low. A slice that opens while overload is set and whose

@@ -299,6 +299,13 @@ covers the few cycles between a link's last head inside the window and the
 compare of its next head. A waiting link has passed the oldest open slice's
 end, so HOLD keeps it held even when nothing can drain.
 
+The table also passes the link mask of an armed commit, zero while none is
+armed, and HOLD treats those links like the newest slice's own. A link that
+the commit enables has then stopped its hits by the time the slice before
+the target opens, which is when its items start to wait. Held from that
+open only, a link that was out of every open mask would be far ahead of a
+stalled window and would overflow its receiver within the 80-tick reaction.
+
 A slice that opens under overload with the TRUNCATE policy carries the
 truncated bit in its open event, and the router drops its hits. While the
 next slice cannot open under TRUNCATE, because the window is full or its
