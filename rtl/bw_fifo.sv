@@ -1,9 +1,10 @@
 // First-word fall-through FIFO
 
 module bw_fifo #(
-    parameter  int unsigned WIDTH  = 32,
-    parameter  int unsigned DEPTH  = 4,
-    localparam int unsigned CountW = $clog2(DEPTH + 1)
+    parameter  int unsigned WIDTH    = 32,
+    parameter  int unsigned DEPTH    = 4,
+    parameter  bit          HEAD_REG = 1'b0,
+    localparam int unsigned CountW   = $clog2(DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -69,7 +70,25 @@ module bw_fifo #(
     end
   end
 
-  assign out_data = mem[rd_ptr_q];
+  // Keep a copy of the oldest entry in a register when asked, so the read side sees no select.
+  // The ring itself is unchanged, and the copy loads the entry behind the head on a pop.
+  if (HEAD_REG) begin : g_head
+    logic [ PtrW-1:0] rd_next;
+    logic [WIDTH-1:0] head_q;
+
+    assign rd_next = (rd_ptr_q == LastPtr) ? '0 : rd_ptr_q + 1'b1;
+
+    always_ff @(posedge clk) begin
+      if (count_q == '0 || pop) begin
+        head_q <= (count_q <= CountW'(1)) ? in_data : mem[rd_next];
+      end
+    end
+
+    assign out_data = head_q;
+  end else begin : g_ring
+    assign out_data = mem[rd_ptr_q];
+  end
+
   assign count = count_q;
 
 endmodule
