@@ -76,6 +76,7 @@ module bw_formatter
   logic walk_filter_page_valid;
   page_data_t walk_filter_page_data;
   page_info_t walk_filter_page_info;
+  logic [HitsPerPage-1:0] walk_filter_page_keep;
   logic filter_walk_page_pop;
 
   // Filtered page
@@ -219,6 +220,7 @@ module bw_formatter
       .walk_filter_page_valid  (walk_filter_page_valid),
       .walk_filter_page_data   (walk_filter_page_data),
       .walk_filter_page_info   (walk_filter_page_info),
+      .walk_filter_page_keep   (walk_filter_page_keep),
       .filter_walk_page_pop    (filter_walk_page_pop),
       .walk_emit_chains_taken  (walk_emit_chains_taken)
   );
@@ -231,6 +233,7 @@ module bw_formatter
       .fmt_filter_page_valid (walk_filter_page_valid),
       .fmt_filter_page_data  (walk_filter_page_data),
       .fmt_filter_page_info  (walk_filter_page_info),
+      .fmt_filter_page_keep  (walk_filter_page_keep),
       .filter_fmt_page_pop   (filter_walk_page_pop),
       .filter_emit_page_valid(filter_emit_page_valid),
       .filter_emit_page_data (filter_emit_page_data),

@@ -14,6 +14,7 @@ module bw_formatter_filter
     input logic fmt_filter_page_valid,
     input page_data_t fmt_filter_page_data,
     input page_info_t fmt_filter_page_info,
+    input logic [HitsPerPage-1:0] fmt_filter_page_keep,
     output logic filter_fmt_page_pop,
 
     // Kept hits, packed from slot 0
@@ -33,28 +34,30 @@ module bw_formatter_filter
   logic keep_valid_q;
   page_data_t keep_data_q;
   logic [HitsPerPage-1:0] keep_mask_q;
+  page_hits_t keep_below_q[HitsPerPage];
+  page_hits_t keep_count_q;
   page_info_t keep_info_q;
   page_data_t keep_data;
   logic [HitsPerPage-1:0] keep_mask;
-
-  // Pack stage
   logic [HitsPerPage-1:0] kept_shifted;
   page_hits_t kept_below[HitsPerPage];
+  page_hits_t kept_count;
+
+  // Pack stage, with a spare entry
   logic pack_load;
+  logic pack_free;
   logic pack_valid_q;
   page_data_t pack_data_q;
   page_hits_t pack_kept_q;
   page_info_t pack_info_q;
   page_data_t pack_data;
-  page_hits_t pack_kept;
+  logic spare_valid_q;
+  page_data_t spare_data_q;
+  page_hits_t spare_kept_q;
+  page_info_t spare_info_q;
 
-  // Test every slot against the window and move its tick to the window start
-  assign keep_mask = fmt_filter_keep_all ? '1 : page_keep_mask(
-      fmt_filter_page_data,
-      fmt_filter_page_info.hits,
-      fmt_filter_page_info.window.lo,
-      fmt_filter_page_info.window.hi
-  );
+  // Take the window test made as the page was stored, and move each tick to the window start
+  assign keep_mask = fmt_filter_keep_all ? '1 : fmt_filter_page_keep;
 
   always_comb begin
     logic [ItemW-1:0] item;
@@ -68,29 +71,9 @@ module bw_formatter_filter
     end
   end
 
-  assign pack_load = keep_valid_q && (!pack_valid_q || emit_filter_page_pop);
-  assign keep_load = fmt_filter_page_valid && (!keep_valid_q || pack_load);
-  assign filter_fmt_page_pop = keep_load;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      keep_valid_q <= 1'b0;
-    end else if (keep_load || pack_load) begin
-      keep_valid_q <= keep_load;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (keep_load) begin
-      keep_data_q <= keep_data;
-      keep_mask_q <= keep_mask;
-      keep_info_q <= fmt_filter_page_info;
-    end
-  end
-
   // Count the kept slots below each slot with a log-depth prefix sum. A running count here
   // became a 16-step ripple in synthesis.
-  assign kept_shifted = {keep_mask_q[HitsPerPage-2:0], 1'b0};
+  assign kept_shifted = {keep_mask[HitsPerPage-2:0], 1'b0};
 
   always_comb begin
     page_hits_t level_in [HitsPerPage];
@@ -110,33 +93,78 @@ module bw_formatter_filter
     kept_below = level_in;
   end
 
+  assign kept_count = kept_below[HitsPerPage-1] + PageHitsW'(keep_mask[HitsPerPage-1]);
+
+  // The pack stage takes a page whenever its spare entry is empty, so no load here waits on
+  // the beat generator
+  assign pack_load = keep_valid_q && !spare_valid_q;
+  assign keep_load = fmt_filter_page_valid && (!keep_valid_q || pack_load);
+  assign filter_fmt_page_pop = keep_load;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      keep_valid_q <= 1'b0;
+    end else if (keep_load || pack_load) begin
+      keep_valid_q <= keep_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (keep_load) begin
+      keep_data_q  <= keep_data;
+      keep_mask_q  <= keep_mask;
+      keep_below_q <= kept_below;
+      keep_count_q <= kept_count;
+      keep_info_q  <= fmt_filter_page_info;
+    end
+  end
+
   // Pack the kept slots, each going to the number of kept slots below it
   always_comb begin
     pack_data = '0;
     for (int slot = 0; slot < HitsPerPage; slot++) begin
       for (int target = 0; target <= slot; target++) begin
-        if (keep_mask_q[slot] && kept_below[slot] == PageHitsW'(target)) begin
+        if (keep_mask_q[slot] && keep_below_q[slot] == PageHitsW'(target)) begin
           pack_data[target*ItemW+:ItemW] = pack_data[target*ItemW+:ItemW] |
               keep_data_q[slot*ItemW+:ItemW];
         end
       end
     end
-    pack_kept = kept_below[HitsPerPage-1] + PageHitsW'(keep_mask_q[HitsPerPage-1]);
   end
+
+  // Fill the output entry from the spare first
+  assign pack_free = !pack_valid_q || emit_filter_page_pop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pack_valid_q <= 1'b0;
-    end else if (pack_load || emit_filter_page_pop) begin
-      pack_valid_q <= pack_load;
+    end else if (pack_free) begin
+      pack_valid_q <= spare_valid_q || pack_load;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pack_load) begin
-      pack_data_q <= pack_data;
-      pack_kept_q <= pack_kept;
-      pack_info_q <= keep_info_q;
+    if (pack_free) begin
+      pack_data_q <= spare_valid_q ? spare_data_q : pack_data;
+      pack_kept_q <= spare_valid_q ? spare_kept_q : keep_count_q;
+      pack_info_q <= spare_valid_q ? spare_info_q : keep_info_q;
+    end
+  end
+
+  // Park a page in the spare entry when the output entry stays full
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spare_valid_q <= 1'b0;
+    end else begin
+      spare_valid_q <= spare_valid_q ? !pack_free : pack_load && !pack_free;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pack_load && pack_valid_q) begin
+      spare_data_q <= pack_data;
+      spare_kept_q <= keep_count_q;
+      spare_info_q <= keep_info_q;
     end
   end
 

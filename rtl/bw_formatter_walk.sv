@@ -44,6 +44,7 @@ module bw_formatter_walk
     output logic walk_filter_page_valid,
     output page_data_t walk_filter_page_data,
     output page_info_t walk_filter_page_info,
+    output logic [HitsPerPage-1:0] walk_filter_page_keep,
     input logic filter_walk_page_pop,
 
     // Block jobs
@@ -58,6 +59,7 @@ module bw_formatter_walk
   localparam int unsigned StoreCountW = $clog2(StoreDepth + 1);
   localparam int unsigned HeadReserve = 2;
   localparam int unsigned NextLead = 2;
+  localparam int unsigned LaterRoom = StoreDepth - HeadReserve;
   localparam int unsigned TagDepth = WalkChases;
   localparam int unsigned TagCountW = $clog2(TagDepth + 1);
   localparam int unsigned BlockBufDepth = 16;
@@ -111,6 +113,9 @@ module bw_formatter_walk
   chase_t chase_head_q;
   chase_t chase_tail_q;
   chase_t chase_next;
+  chase_t chase_next_q;
+  logic [WalkChases-1:0] head_onehot;
+  logic [WalkChases-1:0] next_onehot;
   logic [WalkChases-1:0] chase_parked;
   store_count_t next_held;
   store_count_t next_missing;
@@ -118,12 +123,18 @@ module bw_formatter_walk
   logic chase_alloc;
   logic chase_retire;
 
+  // Read fields of every chase, formed before one is picked
+  page_hits_t chase_page_hits[WalkChases];
+  logic [WalkChases-1:0] chase_expects_next;
+
   // Read issue
   logic pick_any;
   chase_t pick_chase;
+  logic [WalkChases-1:0] pick_onehot;
   logic chase_bypass;
   logic issue_any;
   chase_t issue_chase;
+  logic [WalkChases-1:0] issue_onehot;
   chase_state_t issue_state;
   page_tag_t issue_tag;
 
@@ -153,10 +164,12 @@ module bw_formatter_walk
   // Page store, one list per chase
   page_data_t store_data_q[StoreDepth];
   page_info_t store_info_q[StoreDepth];
+  logic [HitsPerPage-1:0] store_keep_q[StoreDepth];
   store_ptr_t store_next_q[StoreDepth];
   logic [StoreDepth-1:0] store_carry_bad_q;
   logic [StoreDepth-1:0] store_free_q;
   store_count_t store_reserved_q;
+  store_count_t store_reserved_kept;
   store_ptr_t list_head_q[WalkChases];
   store_ptr_t list_tail_q[WalkChases];
   store_count_t list_count_q[WalkChases];
@@ -171,6 +184,7 @@ module bw_formatter_walk
   logic out_valid_q;
   page_data_t out_data_q;
   page_info_t out_info_q;
+  logic [HitsPerPage-1:0] out_keep_q;
 
   // Block jobs
   block_job_t block_buf_in;
@@ -213,7 +227,8 @@ module bw_formatter_walk
   // Chains in the order their descriptors return
   bw_fifo #(
       .WIDTH($bits(pair_t)),
-      .DEPTH(ChainBufDepth)
+      .DEPTH(ChainBufDepth),
+      .HEAD_REG(1'b1)
   ) u_pair_buf (
       .clk(clk),
       .rst_n(rst_n),
@@ -232,7 +247,8 @@ module bw_formatter_walk
 
   bw_fifo #(
       .WIDTH($bits(chain_entry_t)),
-      .DEPTH(ChainBufDepth)
+      .DEPTH(ChainBufDepth),
+      .HEAD_REG(1'b1)
   ) u_chain_buf (
       .clk(clk),
       .rst_n(rst_n),
@@ -273,9 +289,16 @@ module bw_formatter_walk
 
   // Keep room for the oldest chain. The next chain reads on so its pages are ready when the
   // oldest one ends, and every later chain stops at its first stored page.
-  assign head_room = store_reserved_q < store_count_t'(StoreDepth);
+  assign head_room  = store_reserved_q < store_count_t'(StoreDepth);
   assign other_room = store_reserved_q < store_count_t'(StoreDepth - HeadReserve);
-  assign chase_next = chase_head_q + 1'b1;
+  assign chase_next = chase_next_q;
+
+  always_comb begin
+    for (int chase = 0; chase < WalkChases; chase++) begin
+      head_onehot[chase] = chase_head_q == chase_t'(chase);
+      next_onehot[chase] = chase_next_q == chase_t'(chase);
+    end
+  end
 
   // Count the pages the next chain holds or has in flight
   assign next_held = list_count_q[chase_next] +
@@ -286,16 +309,22 @@ module bw_formatter_walk
   // beats than a page read takes to reach the beat generator, so one page is not enough.
   assign next_missing = (chase_busy_q[chase_next] && chase_reading_q[chase_next] &&
       next_held < store_count_t'(NextLead)) ? store_count_t'(NextLead) - next_held : '0;
-  assign later_room = store_reserved_q + next_missing < store_count_t'(StoreDepth - HeadReserve);
+  always_comb begin
+    unique case (next_missing)
+      store_count_t'(0): later_room = store_reserved_q < store_count_t'(LaterRoom);
+      store_count_t'(1): later_room = store_reserved_q < store_count_t'(LaterRoom - 1);
+      default: later_room = store_reserved_q < store_count_t'(LaterRoom - NextLead);
+    endcase
+  end
 
   always_comb begin
     for (int chase = 0; chase < WalkChases; chase++) begin
-      chase_parked[chase] = chase_t'(chase) != chase_next && (list_count_q[chase] != '0 ||
+      chase_parked[chase] = !next_onehot[chase] && (list_count_q[chase] != '0 ||
           (skip_valid_q && skip_chase_q == chase_t'(chase) && !skip_page));
       chase_eligible[chase] = chase_busy_q[chase] && chase_ready_q[chase];
-      if (chase_t'(chase) == chase_head_q) begin
+      if (head_onehot[chase]) begin
         chase_eligible[chase] = chase_eligible[chase] && head_room;
-      end else if (chase_t'(chase) == chase_next) begin
+      end else if (next_onehot[chase]) begin
         chase_eligible[chase] = chase_eligible[chase] && other_room;
       end else begin
         chase_eligible[chase] = chase_eligible[chase] && !chase_parked[chase] && later_room;
@@ -303,16 +332,18 @@ module bw_formatter_walk
     end
   end
 
-  // Read for the oldest chain that can go
+  // Read for the oldest chain that can go, in one-hot form so no decode follows the pick
   always_comb begin
     chase_t chase;
-    pick_any   = 1'b0;
-    pick_chase = chase_head_q;
+    pick_any    = 1'b0;
+    pick_chase  = chase_head_q;
+    pick_onehot = head_onehot;
     for (int offset = WalkChases - 1; offset >= 0; offset--) begin
       chase = chase_head_q + chase_t'(offset);
       if (chase_eligible[chase]) begin
-        pick_any   = 1'b1;
-        pick_chase = chase;
+        pick_any    = 1'b1;
+        pick_chase  = chase;
+        pick_onehot = WalkChases'(1) << chase;
       end
     end
   end
@@ -323,18 +354,37 @@ module bw_formatter_walk
       !rsp_info.chain_last && head_room;
   assign issue_any = chase_bypass || pick_any;
   assign issue_chase = chase_bypass ? chase_head_q : pick_chase;
+  assign issue_onehot = chase_bypass ? head_onehot : pick_onehot;
 
-  assign issue_state = chase_q[issue_chase];
+  always_comb begin
+    for (int chase = 0; chase < WalkChases; chase++) begin
+      chase_expects_next[chase] = chase_q[chase].pages_left != page_count_t'(1);
+      chase_page_hits[chase] = (chase_q[chase].hits_left > ChainHitsW'(HitsPerPage)) ?
+          page_hits_t'(HitsPerPage) : page_hits_t'(chase_q[chase].hits_left);
+    end
+  end
+
+  // Select the fields of the issued chase with a one-hot mux
+  always_comb begin
+    issue_state = '0;
+    issue_tag.expects_next = 1'b0;
+    issue_tag.hits = '0;
+    for (int chase = 0; chase < WalkChases; chase++) begin
+      if (issue_onehot[chase]) begin
+        issue_state = issue_state | chase_q[chase];
+        issue_tag.expects_next = issue_tag.expects_next | chase_expects_next[chase];
+        issue_tag.hits = issue_tag.hits | chase_page_hits[chase];
+      end
+    end
+  end
+
   assign issue_tag.chase = issue_chase;
-  assign issue_tag.expects_next = issue_state.pages_left != page_count_t'(1);
-  assign issue_tag.hits = (issue_state.hits_left > ChainHitsW'(HitsPerPage)) ?
-      page_hits_t'(HitsPerPage) : page_hits_t'(issue_state.hits_left);
   assign issue_tag.link = issue_state.link;
   assign issue_tag.window = issue_state.window;
 
   assign walk_fmt_page_valid = issue_any;
   assign walk_fmt_page_link = issue_state.link;
-  assign walk_fmt_page_oldest = issue_chase == chase_head_q;
+  assign walk_fmt_page_oldest = chase_bypass || !pick_any || |(chase_eligible & head_onehot);
   assign walk_fmt_page = chase_bypass ? fmt_walk_rsp.desc.next_page : issue_state.page;
 
   bw_fifo #(
@@ -393,7 +443,11 @@ module bw_formatter_walk
         chase_reading_q[rsp_tag.chase] <= 1'b0;
       end
       if (fmt_walk_page_issue) begin
-        chase_ready_q[issue_chase] <= 1'b0;
+        for (int chase = 0; chase < WalkChases; chase++) begin
+          if (issue_onehot[chase]) begin
+            chase_ready_q[chase] <= 1'b0;
+          end
+        end
       end
     end
   end
@@ -412,9 +466,10 @@ module bw_formatter_walk
           chase_q[chase].link <= pair_buf_out.link;
           chase_q[chase].window <= pair_buf_out.window;
         end else begin
-          if (fmt_walk_page_issue && issue_chase == chase_t'(chase)) begin
+          if (fmt_walk_page_issue && issue_onehot[chase]) begin
             chase_q[chase].pages_left <= chase_q[chase].pages_left - 1'b1;
-            chase_q[chase].hits_left  <= chase_q[chase].hits_left - ChainHitsW'(issue_tag.hits);
+            chase_q[chase].hits_left  <= chase_q[chase].hits_left -
+                ChainHitsW'(chase_page_hits[chase]);
           end
           if (fmt_walk_rsp_page && rsp_tag.chase == chase_t'(chase)) begin
             chase_q[chase].page <= fmt_walk_rsp.desc.next_page;
@@ -424,12 +479,13 @@ module bw_formatter_walk
     end
   end
 
-  // Write every page into a free slot, and test in the next cycle whether the filter keeps any
-  // of its hits
+  // Write every page into a free slot with the hits its window keeps, and test in the next
+  // cycle whether it keeps any
   always_ff @(posedge clk) begin
     if (fmt_walk_rsp_page) begin
       store_data_q[rsp_slot] <= fmt_walk_rsp.data;
       store_info_q[rsp_slot] <= rsp_info;
+      store_keep_q[rsp_slot] <= rsp_keep_mask;
     end
   end
 
@@ -480,13 +536,15 @@ module bw_formatter_walk
     end
   end
 
-  // Count slots held by reads in flight and by stored pages
+  // Count slots held by reads in flight and by stored pages. The late read issue only picks
+  // between two sums.
+  assign store_reserved_kept = store_reserved_q - store_count_t'(skip_page) - store_count_t'(drain);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       store_reserved_q <= '0;
     end else if (fmt_walk_page_issue || skip_page || drain) begin
-      store_reserved_q <= store_reserved_q + store_count_t'(fmt_walk_page_issue) -
-          store_count_t'(skip_page) - store_count_t'(drain);
+      store_reserved_q <= fmt_walk_page_issue ? store_reserved_kept + 1'b1 : store_reserved_kept;
     end
   end
 
@@ -555,8 +613,10 @@ module bw_formatter_walk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chase_head_q <= '0;
+      chase_next_q <= chase_t'(1);
     end else if (chase_retire) begin
-      chase_head_q <= chase_head_q + 1'b1;
+      chase_head_q <= chase_next_q;
+      chase_next_q <= chase_next_q + 1'b1;
     end
   end
 
@@ -572,12 +632,14 @@ module bw_formatter_walk
     if (drain) begin
       out_data_q <= store_data_q[drain_slot];
       out_info_q <= drain_info;
+      out_keep_q <= store_keep_q[drain_slot];
     end
   end
 
   assign walk_filter_page_valid = out_valid_q;
   assign walk_filter_page_data = out_data_q;
   assign walk_filter_page_info = out_info_q;
+  assign walk_filter_page_keep = out_keep_q;
 
   // Queue one block job per chain
   assign block_buf_push = take_chain && !fmt_walk_truncated;
@@ -589,7 +651,8 @@ module bw_formatter_walk
 
   bw_fifo #(
       .WIDTH($bits(block_job_t)),
-      .DEPTH(BlockBufDepth)
+      .DEPTH(BlockBufDepth),
+      .HEAD_REG(1'b1)
   ) u_block_buf (
       .clk(clk),
       .rst_n(rst_n),
