@@ -26,6 +26,7 @@ module bw_formatter_pairs
 
   localparam int unsigned PairCountW = $clog2(PairBufDepth + 1);
   localparam int unsigned CreditW = PairCountW + 1;
+  localparam int unsigned TimeLowW = TimeW / 2;
 
   // Record state
   logic is_event_q;
@@ -91,6 +92,19 @@ module bw_formatter_pairs
       end
     end
     return index;
+  endfunction
+
+  // Subtract two times with the upper half formed for both borrows, so the half adds run side by
+  // side. A full-width subtract did not fit the cycle.
+  function automatic tick_time_t time_difference(input tick_time_t minuend,
+                                                 input tick_time_t subtrahend);
+    logic [TimeLowW:0] low;
+    logic [TimeW-TimeLowW-1:0] high;
+    logic [TimeW-TimeLowW-1:0] high_borrowed;
+    low = {1'b0, minuend[TimeLowW-1:0]} - {1'b0, subtrahend[TimeLowW-1:0]};
+    high = minuend[TimeW-1:TimeLowW] - subtrahend[TimeW-1:TimeLowW];
+    high_borrowed = minuend[TimeW-1:TimeLowW] + ~subtrahend[TimeW-1:TimeLowW];
+    return {low[TimeLowW] ? high_borrowed : high, low[TimeLowW-1:0]};
   endfunction
 
   // Clamp a window bound taken relative to a slice start into 0 to 4,096
@@ -228,8 +242,8 @@ module bw_formatter_pairs
       bound_slot_q <= view_slot_q;
       bound_last_q <= view_last_q;
       bound_skip_q <= st_fmt_view.mode != MODE_TRIGGERED || !view_chain_padded[view_link_q];
-      bound_lo_q   <= window_start_q - st_fmt_view.start;
-      bound_hi_q   <= window_end_q - st_fmt_view.start;
+      bound_lo_q   <= time_difference(window_start_q, st_fmt_view.start);
+      bound_hi_q   <= time_difference(window_end_q, st_fmt_view.start);
     end
   end
 
