@@ -132,6 +132,12 @@ module bw_hit_router
   link_mask_t union_d;
   offset_t [MaxDepth-1:0] start_offset_q;
   logic window_update;
+  logic close_waiting;
+  tick_time_t open_end;
+  window_slice_t [MaxDepth-1:0] window_next[2];
+  logic [CountW-1:0] count_next[2];
+  tick_time_t end_next[2];
+  link_mask_t union_next[2];
 
   // Window events
   logic open_fire;
@@ -284,39 +290,49 @@ module bw_hit_router
   end
 
   // Apply the close when its token leaves the outcome stage
-  assign close_apply = advance && valid_s3[0] && item_s3[0].kind == RTR_CLOSE;
+  assign close_waiting = valid_s3[0] && item_s3[0].kind == RTR_CLOSE;
+  assign close_apply = advance && close_waiting;
 
-  // Next window
-  always_comb begin
-    window_d = window_q;
-    count_d = count_q;
-    end_d = end_q;
+  assign open_end = open_q.start + TimeW'(open_q.ticks);
 
-    if (close_apply) begin
-      for (int index = 0; index < MaxDepth - 1; index++) begin
-        window_d[index] = window_q[index+1];
+  // Form the next window both with and without the close, so the stall only picks between them
+  for (genvar closing = 0; closing < 2; closing++) begin : g_next
+    always_comb begin
+      window_next[closing] = window_q;
+      count_next[closing] = count_q;
+      end_next[closing] = end_q;
+
+      if (closing != 0) begin
+        for (int index = 0; index < MaxDepth - 1; index++) begin
+          window_next[closing][index] = window_q[index+1];
+        end
+        window_next[closing][MaxDepth-1] = '0;
+        count_next[closing] = count_q - 1'b1;
       end
-      window_d[MaxDepth-1] = '0;
-      count_d = count_q - 1'b1;
+
+      if (open_pending_q) begin
+        window_next[closing][count_next[closing][$clog2(MaxDepth)-1:0]] = open_q;
+        count_next[closing] = count_next[closing] + 1'b1;
+        end_next[closing] = open_end;
+      end else if (run_rise && count_q == '0) begin
+        end_next[closing] = st_rtr_run_start_time;
+      end
     end
 
-    if (open_pending_q) begin
-      window_d[count_d[$clog2(MaxDepth)-1:0]] = open_q;
-      count_d = count_d + 1'b1;
-      end_d = open_q.start + TimeW'(open_q.ticks);
-    end else if (run_rise && count_q == '0) begin
-      end_d = st_rtr_run_start_time;
+    always_comb begin
+      union_next[closing] = '0;
+      for (int index = 0; index < MaxDepth; index++) begin
+        if (32'(index) < 32'(count_next[closing])) begin
+          union_next[closing] = union_next[closing] | window_next[closing][index].link_mask;
+        end
+      end
     end
   end
 
-  always_comb begin
-    union_d = '0;
-    for (int index = 0; index < MaxDepth; index++) begin
-      if (32'(index) < 32'(count_d)) begin
-        union_d = union_d | window_d[index].link_mask;
-      end
-    end
-  end
+  assign window_d = window_next[close_apply];
+  assign count_d = count_next[close_apply];
+  assign end_d = end_next[close_apply];
+  assign union_d = union_next[close_apply];
 
   assign window_update = close_apply || open_pending_q || (run_rise && count_q == '0);
 
