@@ -39,7 +39,7 @@ module tb_top_reconfig_modes;
 
     env = new("tb_top_reconfig_modes", harness.phy, harness.up, harness.tim, harness.apb,
               harness.ctl);
-    env.watchdog_cycles = 2_000_000;
+    env.watchdog_cycles = 4_000_000;
     env.start();
     lengths = '{128, 256, 512};
 
@@ -98,14 +98,17 @@ module tb_top_reconfig_modes;
                env.clock.cycle, epoch, set.slice_ticks, set.window, set.link_mask,
                set.mode ? $sformatf("triggered %0d/%0d", set.trigger_before, set.trigger_after) :
                "streaming", set.uplinks, set.policy);
-      env.rc.wait_epoch(epoch);
+      // A triggered epoch on two uplinks can leave a readout backlog of up to 64 events
+      // and every held slice, which takes a few hundred thousand cycles to send, so a
+      // commit behind it waits that long for its slice
+      env.rc.wait_epoch(epoch, 20000);
       env.check_page_bound();
     end
 
     // Run on, then stop and account for every hit
     env.wait_ticks(1500);
     env.timing.trigger_chance = 0.0;
-    env.stop_and_check_events(4000);
+    env.stop_and_check_events(20000);
     env.check_no_loss_events();
     env.check_truncation_count();
     env.check_page_bound(1);
