@@ -470,9 +470,11 @@ block is sent.
      - Walks up to eight chains at once, each following its own next
        pointers, and hands their pages to the filter in walk order.
    * - ``bw_formatter_filter``
-     - Tests all 16 hits of a page against the window and packs the kept
-       hits, one page per cycle in two stages. Slice records pass through
-       unchanged.
+     - Takes the window test that the walker made when it stored the page,
+       counts the kept hits in its first stage and packs them in its second,
+       one page per cycle. Its output stage has a spare entry, so the walker
+       and the filter do not wait on the beat generator. Slice records pass
+       through unchanged.
    * - ``bw_formatter_emit``
      - Builds header, blocks and trailer two items per beat. The CRC-32 runs
        in its own stage behind it.
