@@ -7,35 +7,11 @@ module bw_adm_ram_probe (
     input logic [10:0] addr_in
 );
   import bw_tb_pkg::*;
+  import bw_ram_probe_pkg::*;
 
   int bank = -1;
   int column = -1;
   bit descriptor;
-
-  // Return the number after the first occurrence of key in text, or -1
-  function automatic int index_after(string text, string key);
-    for (int i = 0; i + key.len() <= text.len(); i++) begin
-      if (text.substr(i, i + key.len() - 1) == key) begin
-        int value;
-        int j;
-        value = 0;
-        j = i + key.len();
-        if (j >= text.len() || text[j] < "0" || text[j] > "9") return -1;
-        while (j < text.len() && text[j] >= "0" && text[j] <= "9") begin
-          value = 10 * value + (text[j] - "0");
-          j++;
-        end
-        return value;
-      end
-    end
-    return -1;
-  endfunction
-
-  function automatic bit contains(string text, string key);
-    for (int i = 0; i + key.len() <= text.len(); i++)
-    if (text.substr(i, i + key.len() - 1) == key) return 1;
-    return 0;
-  endfunction
 
   // Place this macro from its instance path
   initial begin

@@ -39,25 +39,6 @@ package bw_chain_ram;
                      probes
                      ));
   endtask
-
-  // Return the number after the first occurrence of key in text, or -1
-  function automatic int index_after(string text, string key);
-    for (int i = 0; i + key.len() <= text.len(); i++) begin
-      if (text.substr(i, i + key.len() - 1) == key) begin
-        int value;
-        int j;
-        value = 0;
-        j = i + key.len();
-        if (j >= text.len() || text[j] < "0" || text[j] > "9") return -1;
-        while (j < text.len() && text[j] >= "0" && text[j] <= "9") begin
-          value = 10 * value + (text[j] - "0");
-          j++;
-        end
-        return value;
-      end
-    end
-    return -1;
-  endfunction
 endpackage
 
 module bw_chain_ram_probe;
@@ -68,9 +49,9 @@ module bw_chain_ram_probe;
   initial begin
     string path;
     path = $sformatf("%m");
-    if (bw_chain_ram::index_after(path, "u_chain_ram.g_macros.g_row[") >= 0) begin
-      row = bw_chain_ram::index_after(path, "g_row[");
-      column = bw_chain_ram::index_after(path, "g_column[");
+    if (bw_ram_probe_pkg::index_after(path, "u_chain_ram.g_macros.g_row[") >= 0) begin
+      row = bw_ram_probe_pkg::index_after(path, "g_row[");
+      column = bw_ram_probe_pkg::index_after(path, "g_column[");
       if (row >= 0 && column >= 0) bw_chain_ram::probes++;
     end
   end

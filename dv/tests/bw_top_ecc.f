@@ -1,4 +1,5 @@
 -F bw_top.f
+../tb/bw_ram_probe_pkg.sv
 ../tb/bw_adm_ram_probe.sv
 ../tb/bw_chain_ram_probe.sv
 tb_top_ecc.sv
