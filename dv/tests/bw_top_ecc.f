@@ -1,3 +1,4 @@
++incdir+.
 -F bw_top.f
 ../tb/bw_ram_probe_pkg.sv
 ../tb/bw_adm_ram_probe.sv

@@ -8,24 +8,14 @@ module tb_top_ecc;
   bw_tb_harness harness ();
 
   localparam bit [31:0] FirstId = 32'd300;
-  localparam int unsigned Slots = 32;
-  localparam int unsigned ReadyQueuePages = 16;
-
-  typedef int index_queue_t[$];
 
   bw_env env;
   bw_adm_monitor adm;
-  tb_param_set_t set;
-  int unsigned corrected;
-  int unsigned uncorrectable;
-  int unsigned stranded;
 
-  function automatic tb_time_t slice_start(int k);
-    return env.model.slice_start(k);
-  endfunction
+  `include "bw_ecc_test.svh"
 
   // Send hits on one link inside slice k and return the pages written for them
-  task automatic burst(int unsigned link, int k, output bit [12:0] pages[$]);
+  task automatic burst(int unsigned link, int k, output page_queue_t pages);
     int unsigned mark;
     while (env.clock.now < slice_start(k) + 8) env.wait_ticks(1);
     mark = bw_adm_ram::page_writes.size();
@@ -35,28 +25,12 @@ module tb_top_ecc;
 
     // Wait until the window has moved two slices past k
     while (env.clock.now < slice_start(k + 3) + 40) env.wait_ticks(4);
-    pages.delete();
-    for (int i = mark; i < bw_adm_ram::page_writes.size(); i++) begin
-      bit seen;
-      seen = 0;
-      foreach (pages[j]) if (pages[j] == bw_adm_ram::page_writes[i]) seen = 1;
-      if (!seen) pages.push_back(bw_adm_ram::page_writes[i]);
-    end
+    pages = pages_written_since(mark);
     $display("[%0d] tb_top_ecc: slice %0d link %0d, %0d hits in %0d pages", env.clock.cycle,
              FirstId + k, link, link_hits(k, link).size(), pages.size());
     bw_report::check(pages.size() == 3, $sformatf(
                      "slice %0d: %0d pages written, expected 3", FirstId + k, pages.size()));
   endtask
-
-  // Indexes of the model's hits of one link in slice k, in sending order
-  function automatic index_queue_t link_hits(int k, int unsigned link);
-    index_queue_t result;
-    if (env.model.slice_hits.exists(k))
-      for (int j = 0; j < env.model.slice_hits[k].size(); j++)
-      if (env.model.hits[env.model.slice_hits[k][j]].link == link)
-        result.push_back(env.model.slice_hits[k][j]);
-    return result;
-  endfunction
 
   // Let slice k out and wait for its record
   task automatic emit(int k, output bw_adm_record record);
@@ -232,40 +206,8 @@ module tb_top_ecc;
              polls);
   endtask
 
-  // Compare the ECC registers and causes, then clear the causes
-  task automatic check_registers(string label, int unsigned lost_min, int unsigned lost_max,
-                                 bit [12:0] page, bit [31:0] causes, int unsigned extra = 0);
-    bit [31:0] value;
-    bit [31:0] status;
-    bit [31:0] pending;
-    bit [31:0] ecc_causes;
-    env.rc.read(bw_adm_reg::EccCorrected, value);
-    bw_report::check(value >= corrected && value <= corrected + extra, $sformatf(
-                     "%s: ECC_CORRECTED %0d, expected %0d", label, value, corrected));
-    env.rc.read(bw_adm_reg::EccUncorrectable, value);
-    bw_report::check(value == uncorrectable, $sformatf(
-                     "%s: ECC_UNCORRECTABLE %0d, expected %0d", label, value, uncorrectable));
-    env.rc.read(bw_adm_reg::EccLastPage, value);
-    bw_report::check(value == {1'b1, 18'h0, page}, $sformatf(
-                     "%s: ECC_LAST_PAGE %08h, expected page %0d", label, value, page));
-    env.rc.read(bw_adm_reg::PagesLost, value);
-    bw_report::check(value >= lost_min && value <= lost_max, $sformatf(
-                     "%s: PAGES_LOST %0d, expected %0d to %0d", label, value, lost_min, lost_max));
-    ecc_causes = 32'h98;
-    env.rc.read(bw_adm_reg::IrqStatus, status);
-    bw_report::check((status & ecc_causes) == causes, $sformatf(
-                     "%s: IRQ_STATUS %08h, expected ECC causes %03h", label, status, causes));
-    env.rc.read(bw_adm_reg::IrqPending, pending);
-    bw_report::check(pending == (status & 32'h98), $sformatf(
-                     "%s: IRQ_PENDING %08h with IRQ_STATUS %08h", label, pending, status));
-    env.wait_cycles(40);
-    bw_report::check(harness.apb.irq == (pending != 0), $sformatf(
-                     "%s: irq is %0d", label, harness.apb.irq));
-    env.rc.write(bw_adm_reg::IrqStatus, ecc_causes);
-  endtask
-
   initial begin
-    bit [12:0] pages[$];
+    page_queue_t pages;
     bw_adm_record record;
     bit [31:0] used;
     bit [31:0] free;
@@ -278,21 +220,12 @@ module tb_top_ecc;
     env.scoreboard.unchecked_flags = 8'hC0;
     env.start();
     adm.start();
-    bw_report::check(bw_adm_ram::probes == 64, $sformatf(
-                     "%0d page RAM probes bound, expected 64", bw_adm_ram::probes));
-    bw_report::check(bw_chain_ram::probes == 6, $sformatf(
-                     "%0d chain RAM probes bound, expected 6", bw_chain_ram::probes));
+    check_probes();
 
     // Two links send steady hits in chosen slices only, and idles throughout
-    set = tb_default_set();
-    set.window = 2;
-    set.link_mask = 24'h00_0220;
-    env.set_traffic(24'h00_0220, 1.0, 1.0, 0.0, 1.0, 2);
+    stage_two_links();
     foreach (env.serializer[u]) env.serializer[u].force_xoff = 1;
-    env.rc.write(bw_adm_reg::IrqEnable, 32'h98);
-    env.start_run(set, 48'h0000_0A00_0000, FirstId);
-    env.fe[5].quiet = 1;
-    env.fe[9].quiet = 1;
+    start_two_links(48'h0000_0A00_0000);
 
     // Correct one bit in a hit data word
     burst(5, 2, pages);
@@ -301,7 +234,7 @@ module tb_top_ecc;
     emit(2, record);
     check_flags(record, 8'h40, 24'h0, 24'h00_0020);
     corrected++;
-    check_registers("data, one bit", 0, 0, pages[0], 32'h08);
+    check_registers("data, one bit", 0, pages[0], 32'h08);
 
     // Detect two bits in one hit data word
     burst(9, 6, pages);
@@ -312,7 +245,7 @@ module tb_top_ecc;
     check_flags(record, 8'h80, 24'h00_0200, 24'h0);
     check_damaged_block(record, 6, 9, 1, 0);
     uncorrectable++;
-    check_registers("data, two bits", 0, 0, pages[1], 32'h10);
+    check_registers("data, two bits", 0, pages[1], 32'h10);
 
     // Detect two bits in the middle page's descriptor, which loses the chain
     burst(9, 10, pages);
@@ -323,7 +256,7 @@ module tb_top_ecc;
     check_flags(record, 8'h80, 24'h00_0200, 24'h0);
     check_damaged_block(record, 10, 9, 1, 1);
     uncorrectable++;
-    check_registers("descriptor, two bits", 3, 3, pages[1], 32'h90);
+    check_registers("descriptor, two bits", 3, pages[1], 32'h90);
 
     // Correct one bit in the head field of a chain descriptor. The lane and then the release
     // engine read it, and each read counts.
@@ -334,7 +267,7 @@ module tb_top_ecc;
     check_flags(record, 8'h40, 24'h0, 24'h00_0020);
     corrected += 2;
     wait_counter("chain descriptor, one bit", bw_adm_reg::EccCorrected, corrected);
-    check_registers("chain descriptor, one bit", 3, 3, pages[0], 32'h08);
+    check_registers("chain descriptor, one bit", 3, pages[0], 32'h08);
 
     // Detect two bits in a chain descriptor. The block is sent empty, and the chain is neither
     // spliced back nor counted as lost, so its three pages stay used.
@@ -348,7 +281,7 @@ module tb_top_ecc;
     uncorrectable += 2;
     stranded += pages.size();
     wait_counter("chain descriptor, two bits", bw_adm_reg::EccUncorrectable, uncorrectable);
-    check_registers("chain descriptor, two bits", 3, 3, pages[0], 32'h10);
+    check_registers("chain descriptor, two bits", 3, pages[0], 32'h10);
 
     // Correct one bit in the head page's descriptor. A free-list chase may
     // read it again once the chain is released, so one more count is allowed.
@@ -359,7 +292,7 @@ module tb_top_ecc;
     emit(22, record);
     check_flags(record, 8'h40, 24'h0, 24'h00_0020);
     corrected++;
-    check_registers("descriptor, one bit", 3, 3, page_c, 32'h08, 1);
+    check_registers("descriptor, one bit", 3, page_c, 32'h08, 1);
 
     // A clean slice afterwards carries no error flags
     burst(5, 26, pages);

@@ -8,37 +8,17 @@ module tb_top_trig_ecc;
   bw_tb_harness harness ();
 
   localparam bit [31:0] FirstId = 32'd700;
-  localparam int unsigned Slots = 32;
-  localparam int unsigned ReadyQueuePages = 16;
   localparam int unsigned Before = 64;
   localparam int unsigned After = 64;
   localparam int unsigned Latency = 1500;
-  localparam bit [31:0] EccCauses = 32'h98;
 
-  typedef bit [12:0] page_queue_t[$];
   typedef bit [31:0] item_queue_t[$];
 
-  bw_trig_env env;
-  tb_param_set_t set;
-  int unsigned corrected;
-  int unsigned uncorrectable;
+  bw_trig_env  env;
   int unsigned lost;
-  int unsigned stranded;
   int unsigned extra;
 
-  function automatic tb_time_t slice_start(int k);
-    return env.model.slice_start(k);
-  endfunction
-
-  // Hit indexes of one link in slice k, in sending order
-  function automatic item_queue_t link_hits(int k, int unsigned link);
-    item_queue_t result;
-    if (env.model.slice_hits.exists(k))
-      for (int j = 0; j < env.model.slice_hits[k].size(); j++)
-      if (env.model.hits[env.model.slice_hits[k][j]].link == link)
-        result.push_back(env.model.slice_hits[k][j]);
-    return result;
-  endfunction
+  `include "bw_ecc_test.svh"
 
   function automatic int unsigned pages_of(int k, int unsigned link);
     return (link_hits(k, link).size() + 15) / 16;
@@ -64,13 +44,7 @@ module tb_top_trig_ecc;
       waited++;
     end
     env.wait_cycles(300);
-    pages.delete();
-    for (int i = mark; i < bw_adm_ram::page_writes.size(); i++) begin
-      bit seen;
-      seen = 0;
-      foreach (pages[j]) if (pages[j] == bw_adm_ram::page_writes[i]) seen = 1;
-      if (!seen) pages.push_back(bw_adm_ram::page_writes[i]);
-    end
+    pages = pages_written_since(mark);
     $display("[%0d] tb_top_trig_ecc: slice %0d closed, %0d pages written: %p", env.clock.cycle,
              FirstId + k, pages.size(), pages);
     bw_report::check(
@@ -111,8 +85,8 @@ module tb_top_trig_ecc;
   // Hit items the specification puts in an event for one link's chain in slice k
   function automatic item_queue_t window_items(bw_trigger trigger, int k, int unsigned link,
                                                int first_page = 0, int end_page = 1 << 30);
-    item_queue_t hits;
-    item_queue_t result;
+    index_queue_t hits;
+    item_queue_t  result;
     hits = link_hits(k, link);
     foreach (hits[i]) begin
       tb_hit_t hit;
@@ -219,38 +193,6 @@ module tb_top_trig_ecc;
     return seen.size();
   endfunction
 
-  // Compare the ECC registers and causes, then clear the causes
-  task automatic check_registers(string label, bit [12:0] page, bit [31:0] causes);
-    bit [31:0] value;
-    bit [31:0] status;
-    bit [31:0] pending;
-    env.rc.read(bw_adm_reg::EccCorrected, value);
-    bw_report::check(
-        value >= corrected && value <= corrected + extra, $sformatf(
-        "%s: ECC_CORRECTED %0d, expected %0d to %0d", label, value, corrected, corrected + extra));
-    env.rc.read(bw_adm_reg::EccUncorrectable, value);
-    bw_report::check(value == uncorrectable, $sformatf(
-                     "%s: ECC_UNCORRECTABLE %0d, expected %0d", label, value, uncorrectable));
-    env.rc.read(bw_adm_reg::EccLastPage, value);
-    bw_report::check(value == {1'b1, 18'h0, page}, $sformatf(
-                     "%s: ECC_LAST_PAGE %08h, expected page %0d", label, value, page));
-    env.rc.read(bw_adm_reg::PagesLost, value);
-    bw_report::check(value == lost, $sformatf("%s: PAGES_LOST %0d, expected %0d", label, value, lost
-                     ));
-    env.rc.read(bw_adm_reg::IrqStatus, status);
-    bw_report::check((status & EccCauses) == causes, $sformatf(
-                     "%s: IRQ_STATUS %08h, expected ECC causes %03h", label, status, causes));
-    env.rc.read(bw_adm_reg::IrqPending, pending);
-    bw_report::check(pending == (status & EccCauses), $sformatf(
-                     "%s: IRQ_PENDING %08h with IRQ_STATUS %08h", label, pending, status));
-    env.wait_cycles(40);
-    bw_report::check(harness.apb.irq == (pending != 0), $sformatf(
-                     "%s: irq is %0d", label, harness.apb.irq));
-    env.rc.write(bw_adm_reg::IrqStatus, EccCauses);
-    $display("[%0d] tb_top_trig_ecc: %s: corrected %0d, uncorrectable %0d, lost %0d checked",
-             env.clock.cycle, label, corrected, uncorrectable, lost);
-  endtask
-
   // Wait until the horizon has passed slice k's end plus before, so that it has been released
   task automatic wait_release(int k);
     env.wait_until(slice_start(k + 1) + Before + Latency + 40);
@@ -268,7 +210,7 @@ module tb_top_trig_ecc;
 
   initial begin
     page_queue_t pages;
-    item_queue_t hits;
+    index_queue_t hits;
     item_queue_t expected;
     item_queue_t sent;
     bw_trigger first_event;
@@ -289,25 +231,16 @@ module tb_top_trig_ecc;
     env.watchdog_cycles = 1_500_000;
     env.events.debug_events = 20;
     env.start();
-    bw_report::check(bw_adm_ram::probes == 64, $sformatf(
-                     "%0d page RAM probes bound, expected 64", bw_adm_ram::probes));
-    bw_report::check(bw_chain_ram::probes == 6, $sformatf(
-                     "%0d chain RAM probes bound, expected 6", bw_chain_ram::probes));
+    check_probes();
 
     // Triggered from the start, two links with hits in chosen slices only
-    set = tb_default_set();
-    set.window = 2;
-    set.link_mask = 24'h00_0220;
+    stage_two_links();
     set.mode = 1'b1;
     set.trigger_before = Before;
     set.trigger_after = After;
-    env.set_traffic(24'h00_0220, 1.0, 1.0, 0.0, 1.0, 2);
     env.set_trigger_latency(Latency, refused);
     bw_report::check(!refused, "TRIGGER_LATENCY refused before the run");
-    env.rc.write(bw_adm_reg::IrqEnable, EccCauses);
-    env.start_run(set, 48'h0000_0B00_0000, FirstId);
-    env.fe[5].quiet = 1;
-    env.fe[9].quiet = 1;
+    start_two_links(48'h0000_0B00_0000);
 
     // Correct one bit in a hit word that two overlapping events read
     k = env.model.slice_of(env.clock.now) + 2;
@@ -327,9 +260,9 @@ module tb_top_trig_ecc;
     check_hits(second_event, 5, sent, window_items(second_event, k, 5));
     check_reads(fault, 2, "data, one bit");
     corrected += 2;
-    check_registers("data, one bit, two events", pages[0], 32'h08);
+    check_registers("data, one bit, two events", lost, pages[0], 32'h08, extra);
     wait_release(k);
-    check_registers("data, one bit, released", pages[0], 32'h00);
+    check_registers("data, one bit, released", lost, pages[0], 32'h00, extra);
 
     // Detect two bits in the second page's hit word. The first event's walk stops at that
     // page, past its window, and still reads it.
@@ -364,9 +297,9 @@ module tb_top_trig_ecc;
                      "data, two bits: %0d items differ, expected 1 or 2", differing));
     check_reads(fault, 2, "data, two bits");
     uncorrectable += 2;
-    check_registers("data, two bits, two events", pages[1], 32'h10);
+    check_registers("data, two bits, two events", lost, pages[1], 32'h10, extra);
     wait_release(k);
-    check_registers("data, two bits, released", pages[1], 32'h00);
+    check_registers("data, two bits, released", lost, pages[1], 32'h00, extra);
 
     // Detect two bits in a page descriptor of an event that covers two slices. The link's
     // chains in both are kept from the free lists and counted as lost.
@@ -399,10 +332,10 @@ module tb_top_trig_ecc;
                      "descriptor, two bits: hit %0d of the next slice wrong", i));
     check_reads(fault, 1, "descriptor, two bits");
     uncorrectable++;
-    check_registers("descriptor, two bits, event", pages[1], 32'h10);
+    check_registers("descriptor, two bits, event", lost, pages[1], 32'h10, extra);
     wait_release(k + 1);
     lost += pages_of(k, 9) + pages_of(k + 1, 9);
-    check_registers("descriptor, two bits, released", pages[1], 32'h80);
+    check_registers("descriptor, two bits, released", lost, pages[1], 32'h80, extra);
 
     // Correct one bit in the head field of a chain descriptor that two events read
     k = env.model.slice_of(env.clock.now) + 2;
@@ -421,10 +354,10 @@ module tb_top_trig_ecc;
     check_hits(second_event, 5, sent, window_items(second_event, k, 5));
     check_reads(fault, 2, "chain descriptor, one bit");
     corrected += 2;
-    check_registers("chain descriptor, one bit, two events", pages[0], 32'h08);
+    check_registers("chain descriptor, one bit, two events", lost, pages[0], 32'h08, extra);
     wait_release(k);
     corrected++;
-    check_registers("chain descriptor, one bit, released", pages[0], 32'h08);
+    check_registers("chain descriptor, one bit, released", lost, pages[0], 32'h08, extra);
 
     // Detect two bits outside the head field of a chain descriptor. The event leaves out
     // that chain's hits and keeps the link's other chain, which is lost. The bad chain
@@ -449,12 +382,12 @@ module tb_top_trig_ecc;
     check_hits(first_event, 5, sent, window_items(first_event, k + 1, 5));
     check_reads(fault, 1, "chain descriptor, two bits");
     uncorrectable++;
-    check_registers("chain descriptor, two bits, event", pages[0], 32'h10);
+    check_registers("chain descriptor, two bits, event", lost, pages[0], 32'h10, extra);
     wait_release(k + 1);
     uncorrectable++;
     lost += pages_of(k + 1, 9);
     stranded += pages_of(k, 9);
-    check_registers("chain descriptor, two bits, released", pages[0], 32'h90);
+    check_registers("chain descriptor, two bits, released", lost, pages[0], 32'h90, extra);
 
     // Correct one bit in the head page's descriptor. A free-list chase may read it again
     // once the chain is released, so one more count is allowed from here on.
@@ -471,14 +404,15 @@ module tb_top_trig_ecc;
     check_hits(first_event, 5, sent, window_items(first_event, k, 5));
     check_reads(fault, 1, "descriptor, one bit");
     corrected++;
-    check_registers("descriptor, one bit, event", pages[0], 32'h08);
+    check_registers("descriptor, one bit, event", lost, pages[0], 32'h08, extra);
     wait_release(k);
     extra = 1;
     env.rc.read(bw_adm_reg::EccCorrected, value);
     if (value == corrected + 1) begin
       corrected++;
-      check_registers("descriptor, one bit, released and read by the free list", pages[0], 32'h08);
-    end else check_registers("descriptor, one bit, released", pages[0], 32'h00);
+      check_registers("descriptor, one bit, released and read by the free list", lost, pages[0],
+                      32'h08, extra);
+    end else check_registers("descriptor, one bit, released", lost, pages[0], 32'h00, extra);
 
     // A clean event afterwards reports no error
     k = env.model.slice_of(env.clock.now) + 2;
