@@ -260,13 +260,22 @@ class bw_trig_admission extends bw_event_admission;
 
   // The window lags behind the links only while the slot ring is short, which
   // is overload, and a hit waits in its receiver for up to 1,000 cycles after
-  // that. The hit's link must be outside the mask of some slice before its own.
+  // that. A hit beyond the window is masked when its link is in neither the
+  // next slice's mask nor an open slice's mask, whatever its own slice's mask,
+  // so the next slice must leave the link out. Links that are not held run
+  // ahead of a stalled window by any number of slices, so that slice may lie
+  // anywhere before the hit's own, but not at or before a slice whose record
+  // had begun, because the block had then opened it.
   virtual function bit may_mask(int k, int unsigned link, longint unsigned commit_cycle);
-    bit outside;
-    outside = 0;
-    for (int j = (k > 33) ? k - 33 : 0; j < k && !outside; j++)
-    if (!env.model.in_mask(j, link)) outside = 1;
-    if (!outside) return 0;
+    int outside;
+    bw_run_info run;
+    run = env.model.run;
+    outside = -1;
+    for (int e = env.model.epoch_of(k) - 1; e >= 0 && outside < 0; e--)
+    if (!run.sets[e].link_mask[link]) outside = run.first_index[e+1] - 1;
+    if (outside < 0) return 0;
+    for (int j = outside; j < k; j++)
+    if (run.record_first.exists(j) && run.record_first[j] <= commit_cycle) return 0;
     for (int i = first_sample(commit_cycle);
          i < sample_cycles.size() && sample_cycles[i] <= commit_cycle + 1000;
          i++)
