@@ -42,9 +42,9 @@ These work in this release and are covered by the tests named in
   places or drops each hit as stale, masked, truncated or pre-run.
 - Page assembly into one 16-hit staging page per link, and a buffer manager
   with 8,192 pages in four SECDED-protected banks, linked free lists with one
-  owner each, a two-per-cycle ready queue, chain descriptors and a release
-  engine. Corrected and uncorrectable errors are reported per link block in
-  the record trailer and counted.
+  owner each, a two-per-cycle ready queue, SECDED-protected chain
+  descriptors and a release engine. Corrected and uncorrectable errors are
+  reported per link block in the record trailer and counted.
 - A watermark tracker that keeps every link's time against its own base and
   closes the oldest slice once every live link of its mask has passed its
   end, with dead-link timeout, readmission at the next close and per-record
@@ -53,16 +53,19 @@ These work in this release and are covered by the tests named in
 - A slice table of 32 slots with up to 16 open slices, in-order dispatch,
   release, and commits armed at a named slice with epoch numbering.
 - Admission control with HOLD and TRUNCATE policies, hysteresis between
-  `HIGH` and `LOW`, a slot reserve, dropped waiting hits while the slot ring
-  is full, and a forced close.
+  `HIGH` and `LOW`, a slot reserve, and overload held until the window has
+  caught up with the links after a stall. Under TRUNCATE, hits that wait
+  beyond a full window or a busy slot are dropped and counted. Under HOLD,
+  links past the oldest open slice, links that wait and links of an armed
+  commit are held. A forced close needs the pages at or above `LOW`.
 - Triggered mode: a 64-entry trigger queue against a trigger horizon, event
   windows that straddle slice and epoch boundaries, clipping, and a hit
   copied into every event whose window holds it. Triggered slices are held
   until no later trigger can reach them.
 - Four formatter lanes building slice and event records with header,
-  per-link blocks and a three-beat trailer with CRC-32, and an uplink
-  scheduler that gives each record whole to the lowest idle uplink not in
-  XOFF.
+  per-link blocks and a three-beat trailer with CRC-32, each walking up to
+  eight page chains at once, and an uplink scheduler that gives each record
+  whole to the lowest idle uplink not in XOFF.
 - APB4 registers with shadow sets validated by the checks of the
   specification, run start and stop, status, per-link counter snapshots,
   dead and held links, admission and trigger counters, an occupancy
@@ -77,12 +80,13 @@ These work in this release and are covered by the tests named in
 | Peak buffer occupancy at full load | below 75% | 31.7% (2,595 pages) | `make full-load` |
 | Worst slice latency, all links live | window + 4 periods = 3,072 ticks | 2,321 ticks | `make full-load` |
 | Worst slice latency, one link silent, `LINK_TIMEOUT` 120,000 cycles (8,000 ticks) | timeout + 1 period = 8,256 ticks | 2,566 ticks | `make full-load` |
-| Worst slice latency, one link silent, `LINK_TIMEOUT` 24,000 cycles (40 us) | timeout + 1 period = 1,856 ticks | 2,289 ticks, missed (known issue) | `make full-load` |
+| Worst slice latency, one link silent, `LINK_TIMEOUT` 24,000 cycles (40 us) | timeout + 1 period = 1,856 ticks | 2,290 ticks, missed (known issue) | `make full-load` |
 | Slices truncated, 2 uplinks, bursty sources at 60% mean load, TRUNCATE | below 1 in 100 | 0 of 1,004 | `make overload` |
-| Hits lost on the same load under HOLD | 0 | 0 of 3,671,306 | `make overload` |
+| Hits lost on the same load under HOLD | 0 | 0 of 3,688,329 | `make overload` |
 | Reconfiguration, 20 random commits of slice length, window, mask, uplink count and policy under full load | no hit lost, duplicated or in the wrong epoch | met (`tb_top_reconfig`) | `make test` |
-| Reconfiguration over all six fields, mode included | the same | not shown, known issue (`tb_top_reconfig_modes`) | `make test` |
-| Triggered readout, 512-tick slices, before 16, after 48, full load | none stated | 620,529 events per second at the offered trigger rate, 64.4% of the four uplinks' beat rate (`tb_top_trig_throughput`) | `make test` |
+| Reconfiguration over all six fields, mode included, at three seeds | the same | met (`tb_top_reconfig_modes`, `_seed2`, `_seed3`) | `make test` |
+| Triggered readout, 512-tick slices, before 16, after 48, full load | none stated | 586,599 events per second at the offered trigger rate, 62.7% of the four uplinks' beat rate (`tb_top_trig_throughput`) | `make test` |
+| Page reads per cycle of a lane walking an event, read latency 4 | 1 (review case DR-11) | 0.25 to 0.40 over the five seeds of `tb_formatter`, missed (known issue) | `make test` |
 | Tests of `dv/tests.list` under the second simulator | every test passes | 97 of 102 pass. `tb_top_ecc` fails (known issue) and the four known-issue tests fail as they do under the default simulator | `make test SIM=verilator` |
 | Mutants | every row killed or proved equivalent, at most 2 waived | 40 rows: 31 killed, 6 proved equivalent, 2 waived, 1 open (known issue) | `make mutants`, `make equiv` |
 
@@ -90,7 +94,7 @@ The full-load runs drive every link at one PHY word per tick. With a header
 and a trailer around every 16 hits, that is 0.88 hits per link and tick, so
 the hit rate and the occupancy lie below the requirements' figures, which
 assume one hit per tick. At the 60% load of `make overload` the buffer peaks
-at 1,725 pages and overload is never entered, so that run shows the
+at 1,660 pages and overload is never entered, so that run shows the
 truncation target met but does not exercise admission control. The
 admission tests in `dv/tests.list` do.
 
@@ -109,12 +113,12 @@ figure.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cells (flops) | none | 697,647 (172,370) | `make synth` |
-| Cell area | none | 322,512 um² | `make synth` |
-| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -98 ps | `make synth` |
-| Total negative setup slack, netlist | 0 ps | -2,742 ps | `make synth` |
-| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +39 ps | `make synth` |
-| Failing path groups, netlist | 0 | 17 | `make synth` |
+| Cells (flops) | none | 767,236 (191,508) | `make synth` |
+| Cell area | none | 333,350 um² | `make synth` |
+| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -119 ps | `make synth` |
+| Total negative setup slack, netlist | 0 ps | -21,982 ps | `make synth` |
+| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | -1 ps | `make synth` |
+| Failing path groups, netlist | 0 | 14 | `make synth` |
 
 The paths that still fail are listed in the known issues.
 
@@ -125,11 +129,13 @@ The paths that still fail are listed in the known issues.
 must catch each. They are deliberate test bugs, each applied only to a copy
 of the RTL under `build/mutants`. Rows 1 to 32 were drawn with the first
 units, and the watermark tracker, admission control and the trigger matcher
-added four each (rows 33 to 44). A row leaves the table only when its line
-is gone from the RTL (rows 2, 3, 4 and 13). Of the nine rows that
-survive their tests, rows 17, 22, 25, 39, 40 and 43 are proved equivalent
-by `make equiv`, rows 14 and 16 are waived with their reasons in the table,
-and row 20 is open (see the known issues). How the proofs
+added four each (rows 33 to 44). Later draws added four rows for admission
+control (45 to 48), four for the chain walker (50 to 53) and three for the
+chain descriptor code (54 to 56). A row leaves the table only when its line
+is gone from the RTL (rows 2, 3, 4, 13 and 32). Of the ten rows that
+survive their tests, rows 17, 22, 25, 39, 40, 43 and 53 are proved
+equivalent by `make equiv`, rows 14 and 16 are waived with their reasons
+in the table, and row 20 is open (see the known issues). How the proofs
 work is described in [dv/mutants/equiv/README.rst](dv/mutants/equiv/README.rst).
 
 ## Running the checks
@@ -172,76 +178,61 @@ all of them.
 ## Known issues
 
 - The silent-link latency clause is missed at the smallest link timeout.
-  With `LINK_TIMEOUT` at 24,000 cycles (40 us) the worst slice leaves 2,289
+  With `LINK_TIMEOUT` at 24,000 cycles (40 us) the worst slice leaves 2,290
   ticks after its final tick against a target of 1,856 (`make full-load`,
   `tb_top_full_load_silent_t24k`). A full 256-tick slice takes 3.0 periods
   to send on one 10.24 Gb/s uplink, so no design that keeps whole-slice
   emission can leave a slice that waited the whole timeout within one more
   period. The clause is met at 8,000 ticks. The short CI version of the run
   is listed as a known issue for the same reason.
-- Synthesis misses the 600 MHz clock on the netlist at the slow corner
-  (`make synth`). The layout estimate meets it, but these path groups fail
-  on the netlist, each with its worst slack. The slacks move by up to about
-  200 ps from one RTL change to the next, because synthesis trades spare
-  time for area over the whole design, so groups that pass in one run can
-  fail in the next. The page assembly, monitor and receiver buffer groups
-  pass after their per-link state, counter adds and buffer counts were
-  pipelined.
-  - Trigger matcher: the relative time of a trigger
-    (`rel_high_borrow_d1`, -98 ps, `rel_high_d1`, -15 ps).
-  - Local time: the time load (`local_time_q`, -85 ps) and the trigger time
-    (`trig_time_s3`, -61 ps).
-  - Validation: the shift-and-add products (`window_pages_q` and
-    `headroom_q`, -66 ps, `acc_q`, -57 ps, `remain_q`, -30 ps).
-  - Router: the granted item (`item_s1`, -65 ps).
-  - Formatter lanes: the event window bounds (`u_pairs.bound_hi_q`, -44 ps,
-    `u_pairs.bound_lo_q`, -35 ps), the record hit count
-    (`rec_hit_items_q`, -34 ps) and the filter mask
-    (`u_filter.keep_mask_q`, -31 ps).
-  - Slice table: the emitted epoch (`u_latency.emitted_epoch_q`, -42 ps)
-    and the trigger hold bound (`u_events.hold_low_p1`, -34 ps).
-  - Receivers: the incremented frame time (`frame_high_inc_q`, -32 ps), a
-    40-bit increment from one register to the next.
-  - Buffer manager: the free count (`u_free.free_q`, -21 ps).
-- After every uplink has been in XOFF for 3,000 ticks with 16-tick slices,
-  overload clears while the window still lags the links by about 2,200
-  ticks. The window catches up by window-depth closes at about 40 cycles a
-  slice, and hits the front ends send in the meantime overflow the receiver
-  buffers. They are counted in SNAP_OVERFLOWS but their slices are not
-  flagged, which breaks the rule that a waiting hit is never lost
-  (`tb_top_adm_dr4_hold` and `tb_top_adm_dr4_truncate`, listed as known
-  issues).
-- Under HOLD, the sustained overload of review case R-3 is stopped by hold,
-  but one forced close still happens and makes 1,587 of about 446,000 hits
-  stale (`tb_top_adm_r3_hold`, which allows it). The specification allows a
-  forced close under either policy. Whether HOLD should be lossless there is
-  open.
-- A forced close can follow another at once when overload comes from the
-  slot ring alone and the closed slices hold no pages, closing open slices
-  one at a time until a slot frees.
-- The formatter's event walk reads one page per read latency of the buffer
-  (about five cycles) rather than the one page per cycle that review case
-  DR-11 budgets for. Under full load with many triggers the queue of 64
-  pending triggers stays full and triggers overflow (350 of 901 in
-  `tb_top_reconfig_modes`). The throughput figure above is at the offered
-  trigger rate, not the block's limit.
-- The reconfiguration target over all six staged fields is not shown.
-  `tb_top_reconfig_modes` applies 20 commits (11 of them triggered) under
-  full load, and its event IDs and trigger counters agree with the model,
-  but in a TRUNCATE epoch with two uplinks the events back up, the held
-  triggered slices fill the buffer and are truncated, and the test has no
-  admission model to tell when that is allowed. It is listed as a known
-  issue. `tb_top_reconfig` shows the target for the five streaming fields.
-- The event model checks H7 of an event record as zero and allows flag 1
-  rather than predicting both from the covered slices' close reasons.
-- The chain descriptor RAM holds no error code, so an error in a chain
-  descriptor is not detected. Control item bits 26 and 27 are always zero.
+- Synthesis misses the 600 MHz clock at the slow corner (`make synth`), on
+  the netlist by 119 ps and on the layout estimate by 1 ps. The slacks move
+  by up to about 200 ps from one RTL change to the next, because synthesis
+  trades spare time for area over the whole design, so groups that pass in
+  one run can fail in the next. These groups fail, each with its worst
+  slack:
+  - Router: the watermark and pair times and the granted item
+    (`wm_time_q` and `pair_time_q`, -119 ps, `item_s1`, -114 ps, 35 logic
+    levels from `item_s2`), and the monitor and pair valids (-30 and
+    -24 ps). The grant still depends on the page assembly stall through
+    the arbiter request.
+  - Formatter lanes: the record hit count (`rec_hit_items_q`, -97 ps), the
+    chain walker's chase state (`u_walk.chase_q`, -80 ps), the read tag
+    queue (`u_walk.u_tags.mem`, -40 ps), the read request (`fmt_bm_req`,
+    -43 ps), the walker's output page (`out_info_q` and `out_data_q`,
+    -10 ps) and the event window bound (`u_pairs.bound_hi_q`, -11 ps).
+  - Buffer manager: the lost page count (`u_free.lost_q`, -30 ps).
+  - Configuration: the commit target snapshot (`snap_target_q`, -6 ps).
+- A lane walking an event reads 0.25 to 0.40 pages per cycle
+  (`tb_formatter`), not the one page per cycle that review case DR-11
+  budgets for. The walker follows up to eight chains at once, up from one,
+  which doubled the rate, but the oldest chain's pages before the window
+  must still be read one after another, and later chains stop at their
+  first kept page to keep the page slots free. Under full load with many
+  triggers the queue of 64 pending triggers fills and triggers overflow
+  (584 in `tb_top_reconfig_modes_seed3`). The throughput figure above is at
+  the offered trigger rate, not the block's limit.
+- A commit accepted less than 80 ticks before the slice ahead of its target
+  opens can still lose hits of a link that the commit adds to the mask,
+  because hold reaches that link's front end too late. The specification
+  states this limit.
+- A link that a commit adds back to the mask can have hits that belong to
+  the new epoch counted as MASKED while the window lags behind it, because
+  the next slice to open still leaves the link out. The specification
+  allows it, but it sits badly with the reconfiguration target.
+- The pages of a chain whose chain descriptor is uncorrectable when the
+  slice is released stay counted in PAGES_USED until a core reset, because
+  their count cannot be trusted. Repeated errors of this kind can hold
+  admission control in overload.
 - A slice record's link block announces its hit count before the pages are
   read, so an uncorrectable page descriptor found later is reported by pad
   items in the rest of the block, the link's bit in T2 and record flag 7.
 - The top-level scoreboard cannot tell which frames a receiver dropped, so
   receiver overflow is checked exactly only in the receiver's own testbench.
-- `make overload` at 60% mean load never enters overload (peak 1,725
+- The triggered-mode checks allow a truncation only where admission control
+  could have made it, but never require one, and their page bound is loose
+  (8,864 pages against a measured peak of 7,164 in one run).
+- `make overload` at 60% mean load never enters overload (peak 1,660
   pages), so it meets the truncation target without exercising admission
   control. The admission tests in the CI list do exercise it.
 - Mutant row 20 (the reset value of the page assembly's close-walk slot)
@@ -249,14 +240,8 @@ all of them.
   depth 3, but the induction step does not finish in 20 minutes. Rows 14
   and 16 use the two waivers without a full proof, with their reasons in
   the table.
-- `tb_buffer_mgr` waits a fixed 20 cycles for error events, and its
-  splice-and-chase race case is hit only a few times per seed.
-- `tb_top_ecc` fails under Verilator (`make test SIM=verilator`): the hit
-  of slice 302 that carries an injected single-bit error is missing from its
-  record. It passes under the default simulator. Whether the test's RAM
-  probe or the design is at fault has not been found yet.
+- `bw_hit_router.sv` holds about 680 lines of logic, above the 600-line
+  guide, and should be split.
 - CI runs only the primitive tests under Verilator. The whole list there
-  needs 72 builds, 40 of them of the full top level, and about 8,950 s of
-  CPU time (about 19 minutes on 8 idle cores), which is over the CI budget.
-- Line and branch coverage, formal proofs and place and route targets are
-  not built yet.
+  needs about 9,000 s of CPU time, which is over the CI budget.
+- Formal proofs and place and route targets are not built yet.
