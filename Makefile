@@ -34,12 +34,20 @@ SIM_RUN_verilator = @BUILD@/obj/sim +verilator+seed+@SEED@ +TEST_NAME=@NAME@
 SIM_RANDOM_BUILD_verilator = --x-initial unique --x-assign unique
 SIM_RANDOM_RUN_verilator = +verilator+rand+reset+2
 
+# Line and cover-point coverage under Verilator, on the tests named in
+# COVERAGE_TESTS. Toggle coverage stays off.
+COVERAGE_DIR := $(BUILD_DIR)/coverage
+COVERAGE_TESTS ?= dv/coverage/tests.list
+COVERAGE_EXCLUSIONS ?= dv/coverage/exclusions.tsv
+COVERAGE_FLAGS := --coverage-line --coverage-user
+COVERAGE_TIMEOUT ?= 1800
+
 SIM_BUILD = $(SIM_BUILD_$(SIM))
 SIM_RUN = $(SIM_RUN_$(SIM))
 SIM_RANDOM_BUILD = $(SIM_RANDOM_BUILD_$(SIM))
 SIM_RANDOM_RUN = $(SIM_RANDOM_RUN_$(SIM))
 
-.PHONY: all check-tools lint lint-verilator lint-slang elab synth test test-verilator-units full-load overload mutants equiv clean
+.PHONY: all check-tools lint lint-verilator lint-slang elab synth test test-verilator-units full-load overload coverage mutants equiv clean
 
 all: lint elab test
 
@@ -78,6 +86,15 @@ test:
 	SIM_RANDOM_BUILD='$(SIM_RANDOM_BUILD)' SIM_RANDOM_RUN='$(SIM_RANDOM_RUN)' \
 	TESTS='$(TESTS)' JOBS='$(JOBS)' TEST_TIMEOUT='$(TEST_TIMEOUT)' BUILD_TIMEOUT='$(BUILD_TIMEOUT)' \
 	dv/run_tests.sh
+
+coverage:
+	python3 dv/coverage/coverage.py select $(COVERAGE_TESTS) $(COVERAGE_DIR)
+	@SIM_BUILD='$(SIM_BUILD_verilator) $(COVERAGE_FLAGS)' SIM_RUN='$(SIM_RUN_verilator)' \
+	SIM_RANDOM_BUILD='$(SIM_RANDOM_BUILD_verilator)' SIM_RANDOM_RUN='$(SIM_RANDOM_RUN_verilator)' \
+	TEST_LIST='$(COVERAGE_DIR)/tests.list' TEST_BUILD='$(CURDIR)/$(COVERAGE_DIR)/test' TESTS= \
+	JOBS='$(JOBS)' TEST_TIMEOUT='$(COVERAGE_TIMEOUT)' BUILD_TIMEOUT='$(BUILD_TIMEOUT)' \
+	dv/run_tests.sh
+	python3 dv/coverage/coverage.py report $(COVERAGE_DIR) $(COVERAGE_EXCLUSIONS)
 
 mutants:
 	python3 dv/mutants/mutants.py run
