@@ -112,6 +112,67 @@ by ``dv/mutants/mutants.py``, each with the test that must catch it. These
 are deliberate test bugs, each applied only to a copy of the RTL under
 ``build/mutants``. ``make mutants`` runs them all.
 
+Coverage
+--------
+
+``make coverage`` runs the tests named in ``dv/coverage/tests.list`` under
+Verilator with line coverage, which also counts the arms of every ``if``
+and ``? :`` as branch points, and reports the covered points of each RTL
+module. The target is 90% of the lines and 90% of the branches. The
+assertion checkers in ``rtl/sva`` and the RAM macro models in
+``rtl/sim_models`` are excluded, and ``dv/coverage/exclusions.tsv`` gives
+the reason for every exclusion. How the points are counted and why these
+tests were chosen is described in ``dv/coverage/README.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Figure
+     - Target
+     - Measured with the default selection
+   * - Lines of the RTL
+     - 90%
+     - 969 of 970 points (99.9%)
+   * - Branches of the RTL
+     - 90%
+     - 1,153 of 1,158 points (99.6%)
+   * - Cover points of this plan
+     - every point hit
+     - Not measured. The testbench holds no cover property or covergroup
+       yet.
+
+The default selection did not reach these points of the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 15 50
+
+   * - Source line
+     - Point
+     - Case not reached
+   * - ``rtl/bw_formatter_pairs.sv:98``, ``:100``
+     - line, branch
+     - An event window bound more than 4,095 ticks past its slice start,
+       which is clamped to 4,096
+   * - ``rtl/bw_watermark.sv:225``
+     - branch
+     - A link idle counter that has saturated
+   * - ``rtl/bw_apb_bridge.sv:169``
+     - branch
+     - An APB access waiting for the core when the core domain enters
+       reset, which ends it with PSLVERR
+   * - ``rtl/bw_monitor_stats.sv:141``
+     - branch
+     - A slice latency that arrives in the cycle the worst latency is
+       cleared
+   * - ``rtl/bw_config_validate.sv:138``
+     - branch
+     - Code 5 (SLOTS) in a streaming set. The range check leaves it
+       unreachable, because a depth of at most 16 and at most four uplinks
+       never exceed 32 slots. The line is not excluded, because its other
+       arm is reached.
+
 Watermark closure and link timeouts
 -----------------------------------
 
