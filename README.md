@@ -88,6 +88,7 @@ These work in this release and are covered by the tests named in
 | Triggered readout, 512-tick slices, before 16, after 48, full load | none stated | 586,599 events per second at the offered trigger rate, 62.7% of the four uplinks' beat rate (`tb_top_trig_throughput`) | `make test` |
 | Page reads per cycle of a lane walking an event, read latency 4 | 1 (review case DR-11) | 0.25 to 0.40 over the five seeds of `tb_formatter`, missed (known issue) | `make test` |
 | Tests of `dv/tests.list` under the second simulator | every test passes | 97 of 102 pass. `tb_top_ecc` fails (known issue) and the four known-issue tests fail as they do under the default simulator | `make test SIM=verilator` |
+| Line and branch coverage of `rtl/`, the 64 tests of `dv/coverage/tests.list` under Verilator | 90% each | lines 969 of 970 (99.9%), branches 1,153 of 1,158 (99.6%), exclusions with reasons in `dv/coverage/exclusions.tsv` | `make coverage` |
 | Mutants | every row killed or proved equivalent, at most 2 waived | 40 rows: 31 killed, 6 proved equivalent, 2 waived, 1 open (known issue) | `make mutants`, `make equiv` |
 
 The full-load runs drive every link at one PHY word per tick. With a header
@@ -156,6 +157,7 @@ says which tool runs each step.
 | `make overload` | The two 1,000-slice overload runs of `dv/tests/overload.list`, under TRUNCATE and HOLD. |
 | `make mutants` | Each row of `dv/mutants/mutants.tsv` applied to a copy of the RTL and run against its test. |
 | `make equiv` | The equivalence proofs of the surviving mutants that have one. |
+| `make coverage` | Line and branch coverage of the RTL under Verilator over the tests of `dv/coverage/tests.list`, reported per module against the 90% target (see [dv/coverage/README.rst](dv/coverage/README.rst)). |
 | `make synth` | Synthesis of `bw_tsb_top` at the slow corner of ASAP7 into `build/synth/`. It prints cells, area, worst setup slack and the failing paths by module, and fails if synthesis or a report fails. `FLOW_HOME` must name the OpenROAD-flow-scripts folder that holds the ASAP7 platform. |
 
 The runner first compiles one build for each file list, top and set of
@@ -244,4 +246,9 @@ all of them.
   guide, and should be split.
 - CI runs only the primitive tests under Verilator. The whole list there
   needs about 9,000 s of CPU time, which is over the CI budget.
+- Verilator counts a line point per block of statements rather than per
+  source line, so the line figure of `make coverage` is coarser than its
+  name suggests. The testbench has no cover properties or covergroups yet,
+  so the test plan's cover points are not measured. The coverage run takes
+  about 99 CPU-minutes and is not part of CI.
 - Formal proofs and place and route targets are not built yet.
