@@ -89,7 +89,7 @@ These work in this release and are covered by the tests named in
 | Page reads per cycle of a lane walking an event, read latency 4 | 1 (review case DR-11) | 0.25 to 0.40 over the five seeds of `tb_formatter`, missed (known issue) | `make test` |
 | Tests of `dv/tests.list` under the second simulator | every test passes | 97 of 102 pass. `tb_top_ecc` fails (known issue) and the four known-issue tests fail as they do under the default simulator | `make test SIM=verilator` |
 | Line and branch coverage of `rtl/`, the 64 tests of `dv/coverage/tests.list` under Verilator | 90% each | lines 969 of 970 (99.9%), branches 1,153 of 1,158 (99.6%), exclusions with reasons in `dv/coverage/exclusions.tsv` | `make coverage` |
-| Mutants | every row killed or proved equivalent, at most 2 waived | 40 rows: 31 killed, 6 proved equivalent, 2 waived, 1 open (known issue) | `make mutants`, `make equiv` |
+| Mutants | every row killed or proved equivalent, at most 2 waived | 50 rows: 40 killed, 7 proved equivalent, 2 waived, 1 open (known issue) | `make mutants`, `make equiv` |
 
 The full-load runs drive every link at one PHY word per tick. With a header
 and a trailer around every 16 hits, that is 0.88 hits per link and tick, so
