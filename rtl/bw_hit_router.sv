@@ -468,7 +468,7 @@ module bw_hit_router
   end
 
   assign rtr_st_beyond = beyond_q;
-  // head_tag_q now holds the view the request was formed against
+  // head_tag_q holds the view the request was formed against
   assign rtr_st_beyond_tag = head_tag_q;
 
   // Track the links whose items wait beyond the window, for admission
