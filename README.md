@@ -87,7 +87,7 @@ These work in this release and are covered by the tests named in
 | Reconfiguration over all six fields, mode included, at three seeds | the same | met (`tb_top_reconfig_modes`, `_seed2`, `_seed3`) | `make test` |
 | Triggered readout, 512-tick slices, before 16, after 48, full load | none stated | 586,599 events per second at the offered trigger rate, 62.7% of the four uplinks' beat rate (`tb_top_trig_throughput`) | `make test` |
 | Page reads per cycle of a lane walking an event, read latency 4 | 1 (review case DR-11) | 0.25 to 0.40 over the five seeds of `tb_formatter`, missed (known issue) | `make test` |
-| Tests of `dv/tests.list` under the second simulator | every test passes | 97 of 102 pass. `tb_top_ecc` fails (known issue) and the four known-issue tests fail as they do under the default simulator | `make test SIM=verilator` |
+| Tests of `dv/tests.list` under the second simulator | every test passes | 109 of 111 pass. `tb_top_reconfig_modes` fails (known issue) and the DR-9 known-issue test fails as it does under the default simulator | `make test SIM=verilator` |
 | Line and branch coverage of `rtl/`, the 64 tests of `dv/coverage/tests.list` under Verilator | 90% each | lines 969 of 970 (99.9%), branches 1,153 of 1,158 (99.6%), exclusions with reasons in `dv/coverage/exclusions.tsv` | `make coverage` |
 | Mutants | every row killed or proved equivalent, at most 2 waived | 50 rows: 40 killed, 7 proved equivalent, 2 waived, 1 open (known issue) | `make mutants`, `make equiv` |
 
@@ -244,6 +244,12 @@ all of them.
   the table.
 - `bw_hit_router.sv` holds about 680 lines of logic, above the 600-line
   guide, and should be split.
+- `tb_top_reconfig_modes` (seed 1) fails under Verilator
+  (`make test SIM=verilator`): the hit at tick 16 of link 1 in slice 65706,
+  in a streaming HOLD epoch with 128-tick slices, is missing from its
+  record. The second simulator draws a different random commit schedule
+  from the same seed, so this run is not the one that passes under the
+  default simulator. The cause has not been found yet.
 - CI runs only the primitive tests under Verilator. The whole list there
   needs about 9,000 s of CPU time, which is over the CI budget.
 - Verilator counts a line point per block of statements rather than per
