@@ -70,6 +70,21 @@ module tb_top_ecc;
                      ));
   endfunction
 
+  // Find the control item of a link's block, past the header, or report its absence
+  function automatic int find_block(bw_adm_record record, int unsigned link);
+    int position;
+    position = 8;
+    while (position < record.items.size() - 6 && record.items[position][20:16] != link) begin
+      position += 1 + record.items[position][15:0];
+      if (position % 2 != 0) position++;
+    end
+    if (position >= record.items.size() - 6) begin
+      bw_report::error($sformatf("slice %0d: no block for link %0d", record.id, link));
+      return -1;
+    end
+    return position;
+  endfunction
+
   // Check a block whose page errors could not be corrected. Items of the
   // faulty page may differ from the hits sent in up to two bits each; pad
   // items may stand in for hits from the faulty page on, and then to the end.
@@ -82,15 +97,8 @@ module tb_top_ecc;
     bit padding;
     if (record == null || !record.well_formed) return;
     hits = link_hits(k, link);
-    position = 8;
-    while (position < record.items.size() - 6 && record.items[position][20:16] != link) begin
-      position += 1 + record.items[position][15:0];
-      if (position % 2 != 0) position++;
-    end
-    if (position >= record.items.size() - 6) begin
-      bw_report::error($sformatf("slice %0d: no block for link %0d", record.id, link));
-      return;
-    end
+    position = find_block(record, link);
+    if (position < 0) return;
     count = record.items[position][15:0];
     bw_report::check(record.items[position][31:28] == 4'hC && count == hits.size(), $sformatf(
                      "slice %0d link %0d: control item %08h, expected %0d hits",
@@ -155,15 +163,8 @@ module tb_top_ecc;
     int position;
     if (record == null || !record.well_formed) return;
     hits = link_hits(k, link);
-    position = 8;
-    while (position < record.items.size() - 6 && record.items[position][20:16] != link) begin
-      position += 1 + record.items[position][15:0];
-      if (position % 2 != 0) position++;
-    end
-    if (position >= record.items.size() - 6) begin
-      bw_report::error($sformatf("slice %0d: no block for link %0d", record.id, link));
-      return;
-    end
+    position = find_block(record, link);
+    if (position < 0) return;
     bw_report::check(record.items[position] == {4'hC, 7'h00, 5'(link), 16'h0000}, $sformatf(
                      "slice %0d link %0d: control item %08h, expected an empty block",
                      record.id,
