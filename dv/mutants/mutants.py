@@ -151,6 +151,23 @@ def mutate(seed, path, number):
     return text.strip(), new.strip()
 
 
+def changed_lines(path, revision):
+    """Line numbers of a file that were added or changed since a revision."""
+    result = subprocess.run(
+        ["git", "diff", "--unified=0", revision, "--", path],
+        cwd=ROOT,
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.MULTILINE):
+        start = int(match.group(1))
+        count = int(match.group(2)) if match.group(2) is not None else 1
+        numbers.update(range(start, start + count))
+    return numbers
+
+
 def draw(args):
     rows = read_table()
     taken = {(row["file"], int(row["line"])) for row in rows}
@@ -164,6 +181,10 @@ def draw(args):
         control, other = [], []
         for path in files:
             file_control, file_other = classify(path)
+            if args.changed_since:
+                changed = changed_lines(path, args.changed_since)
+                file_control = [number for number in file_control if number in changed]
+                file_other = [number for number in file_other if number in changed]
             control += [f"{path}:{number}" for number in file_control if (path, number) not in taken]
             other += [f"{path}:{number}" for number in file_other if (path, number) not in taken]
         wanted_control = args.count // 2
@@ -297,6 +318,8 @@ def main():
     draw_parser.add_argument("--count", type=int, required=True, help="rows per unit")
     draw_parser.add_argument("--seed", required=True, help="seed of the shuf random source")
     draw_parser.add_argument("--test", required=True, help="test name from dv/tests.list")
+    draw_parser.add_argument("--changed-since", metavar="REV",
+                             help="draw only from lines added or changed since this revision")
     run_parser = commands.add_parser("run", help="apply each row to a copy and run its test")
     run_parser.add_argument("--ids", help="comma-separated row ids (default: all)")
     run_parser.add_argument("--jobs", type=int, default=int(os.environ.get("MUTANT_JOBS", os.cpu_count() or 1)),
