@@ -37,3 +37,34 @@ rm -rf $(4) && mkdir -p $(4)
 test "$$(cat $(4)/exit_status)" = 0 || { echo "synth: synthesis failed, see $(4)/synth.log"; exit 1; }
 python3 tools/synth_summary.py $(4) rtl $(1)
 endef
+
+# Unit synthesis, layout and equivalence for make pnr and make lec
+LAYPNR ?= laypnr
+EQCHECK ?= eqcheck
+PNR_CORES ?= 3
+PNR_SYNTH_THREADS ?= 3
+
+define unit_synth_command
+rm -rf $(4) && mkdir -p $(4)
+{ $(GATESYN) tools/unit_synth.tcl $(1) $(2) $(3) $(4) $(PNR_SYNTH_THREADS) 2>&1; echo $$? > $(4)/exit_status; } | tee $(4)/synth.log
+test "$$(cat $(4)/exit_status)" = 0 || { echo "pnr: synthesis of $(1) failed, see $(4)/synth.log"; exit 1; }
+! grep -E '^(Warning|ERROR).*\[SDC-' $(4)/synth.log || { echo "pnr: a constraint of $(3) was not applied"; exit 1; }
+endef
+
+# The flow runs in a make of its own, so this make's command line variables
+# are kept away from it
+define pnr_flow_command
+rm -rf $(3) && mkdir -p $(3)
+@echo "pnr: laying out $(1) into $(3), log in $(3)/flow.log"
+MAKEFLAGS= $(MAKE) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	WORK_HOME=$(3) UNIT=$(1) UNIT_NETLIST=$(2) \
+	OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) finish > $(3)/flow.log 2>&1 \
+	|| { tail -n 20 $(3)/flow.log; echo "pnr: layout of $(1) failed, see $(3)/flow.log"; exit 1; }
+endef
+
+define lec_command
+GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) python3 tools/unit_lec.py $(1) $(2) $(3) $(4)/results/asap7/$(1)/base/6_final.v $(5) $(4)/lec
+endef
+
+# Gate-level runs take the kit's cell models with their timing checks off
+GLS_FLAGS_poppy = -nospecify

@@ -1,0 +1,84 @@
+# Unit synthesis for layout
+
+# Take the arguments and the platform folder
+if {[llength $argv] != 5} {
+  puts stderr "unit_synth: expected TOP FILE_LIST SDC OUT_DIR THREADS, got '$argv'"
+  exit 2
+}
+lassign $argv top file_list sdc_file out_dir threads
+
+if {![info exists env(FLOW_HOME)] || $env(FLOW_HOME) eq ""} {
+  puts stderr "unit_synth: FLOW_HOME is not set"
+  exit 2
+}
+set platform [file join $env(FLOW_HOME) platforms asap7]
+set lib_dir [file join $platform lib NLDM]
+
+# Read the file list, one source a line, relative to the list's folder
+proc read_file_list {list_file} {
+  set base [file dirname $list_file]
+  set channel [open $list_file r]
+  set files {}
+  foreach line [split [read $channel] "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [string index $line 0] eq "#"} {
+      continue
+    }
+    lappend files [file join $base $line]
+  }
+  close $channel
+  return $files
+}
+
+file mkdir $out_dir
+set_thread_count $threads
+
+# Load the slow-corner cells
+puts "unit_synth: reading the slow-corner libraries"
+set cell_libs {}
+foreach group {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz
+               OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib
+               SIMPLE_RVT_SS_nldm_211120.lib.gz} {
+  set library [file join $lib_dir asap7sc7p5t_$group]
+  if {![file exists $library]} {
+    puts stderr "unit_synth: library $library is missing"
+    exit 2
+  }
+  lappend cell_libs $library
+}
+read_liberty {*}$cell_libs
+
+# Keep the cells the platform keeps out of its own flow
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# Give the wire estimate the platform's layers and RC values
+read_lef [file join $platform lef asap7_tech_1x_201209.lef] \
+    [file join $platform lef asap7sc7p5t_28_R_1x_220121a.lef]
+flow_source [file join $platform setRC.tcl]
+
+# Registers keep the polarity of the RTL, so the equivalence check can pair them
+set_design_rules -same_polarity
+
+# Read the unit and its constraints
+puts "unit_synth: reading $top from [file tail $file_list]"
+read_rtl -top $top -ignore_assertions {*}[read_file_list $file_list]
+read_sdc $sdc_file
+
+# Resets are unbuffered until placement, so only their layout is timed
+foreach reset_port {rst_n presetn} {
+  if {[llength [get_ports -quiet $reset_port]] > 0} {
+    set_false_path -from [get_ports $reset_port]
+  }
+}
+
+puts "unit_synth: synthesizing $top"
+synthesize -effort medium -stages [file join $out_dir stages]
+
+# Write the netlist and the reports
+puts "unit_synth: writing $out_dir/$top.v"
+write_netlist [file join $out_dir $top.v]
+report_results > [file join $out_dir results.rpt]
+report_design_area > [file join $out_dir area.rpt]
+report_worst_slack -max > [file join $out_dir worst_slack.rpt]
+report_estimate -path_count 4 > [file join $out_dir estimate.rpt]
+puts "unit_synth: done"
