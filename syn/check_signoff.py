@@ -1,0 +1,132 @@
+#!/usr/bin/env python3
+"""Sign-off check of a unit layout from the flow's reports."""
+
+import os
+import re
+import sys
+
+PLATFORM = "asap7"
+VARIANT = "base"
+CORNERS = ("WC", "BC")
+
+
+def read_figures(report):
+    figures = {"untimed": [], "unloaded": []}
+    for number, line in enumerate(open(report), 1):
+        words = line.split()
+        if not words:
+            continue
+        if words[0] == "port" and len(words) == 3 and words[1] in ("untimed_max", "untimed_min", "unloaded"):
+            figures["unloaded" if words[1] == "unloaded" else "untimed"].append(f"{words[2]} ({words[1]})")
+            continue
+        if words[0] == "slack" and len(words) == 4:
+            key = f"{words[1]} {words[2]}"
+            value = words[3]
+        elif words[0] in ("nets", "area") and len(words) == 3:
+            key = f"{words[0]} {words[1]}"
+            value = words[2]
+        elif words[0] in ("utilization", "cells") and len(words) == 2:
+            key = words[0]
+            value = words[1]
+        else:
+            raise ValueError(f"{report}:{number}: cannot parse '{line.strip()}'")
+        try:
+            figures[key] = float(value)
+        except ValueError:
+            raise ValueError(f"{report}:{number}: '{value}' is not a number") from None
+    return figures
+
+
+def count_drc(report):
+    # The router writes one 'violation type' record per violation
+    lines = [line for line in open(report) if line.strip()]
+    count = sum(1 for line in lines if re.match(r"\s*violation type", line))
+    if lines and count == 0:
+        raise ValueError(f"{report}: no violation record found in {len(lines)} lines")
+    return count
+
+
+def check(work_dir):
+    unit = os.path.basename(os.path.normpath(work_dir))
+    reports = os.path.join(work_dir, "reports", PLATFORM, unit, VARIANT)
+    results = os.path.join(work_dir, "results", PLATFORM, unit, VARIANT)
+    errors = []
+    figures = {}
+
+    # Collect the reports
+    needed = {
+        "signoff": os.path.join(reports, "6_signoff.rpt"),
+        "drc": os.path.join(reports, "5_route_drc.rpt"),
+        "netlist": os.path.join(results, "6_final.v"),
+        "layout": os.path.join(results, "6_final.gds"),
+    }
+    for name, path in needed.items():
+        if not os.path.isfile(path):
+            errors.append(f"{path} is missing")
+    if errors:
+        return unit, None, errors
+
+    try:
+        figures = read_figures(needed["signoff"])
+        figures["drc"] = count_drc(needed["drc"])
+    except ValueError as error:
+        return unit, None, [str(error)]
+
+    # Check every figure
+    expected = [f"{check} {corner}" for corner in CORNERS for check in ("setup", "hold")]
+    expected += ["nets routed", "nets unrouted", "area cells", "area core", "utilization", "cells"]
+    for key in expected:
+        if key not in figures:
+            errors.append(f"{key} is not in {needed['signoff']}")
+    for corner in CORNERS:
+        for kind in ("setup", "hold"):
+            slack = figures.get(f"{kind} {corner}")
+            if slack is not None and slack < 0:
+                errors.append(f"negative {kind} slack at {corner}: {slack:.1f} ps")
+    if figures.get("nets unrouted", 0) > 0:
+        errors.append(f"{figures['nets unrouted']:.0f} nets are not routed")
+    if figures.get("nets routed", 0) == 0:
+        errors.append("no routed net is reported")
+    if figures["untimed"]:
+        errors.append(f"{len(figures['untimed'])} ports without a timed path: "
+                      + ", ".join(figures["untimed"][:8]))
+    if figures["unloaded"]:
+        print(f"signoff: {unit}: inputs that nothing reads, not timed: " + ", ".join(figures["unloaded"][:8]))
+    if figures["drc"] > 0:
+        errors.append(f"{figures['drc']} router DRC violations in {needed['drc']}")
+    return unit, figures, errors
+
+
+def row(unit, figures):
+    if figures is None:
+        return f"{unit:<20} no figures"
+    return (f"{unit:<20} {figures.get('cells', 0):>7.0f} {figures.get('area cells', 0):>9.1f} "
+            f"{figures.get('utilization', 0):>5.1f} "
+            + " ".join(f"{figures.get(f'{kind} {corner}', float('nan')):>8.1f}"
+                       for corner in CORNERS for kind in ("setup", "hold"))
+            + f" {figures.get('drc', 0):>4.0f}")
+
+
+def main():
+    if len(sys.argv) < 2:
+        print("signoff: expected one or more unit layout folders")
+        return 1
+    header = (f"{'unit':<20} {'cells':>7} {'area um2':>9} {'util':>5} "
+              + " ".join(f"{kind + ' ' + corner:>8}" for corner in CORNERS for kind in ("setup", "hold"))
+              + f" {'drc':>4}")
+    print(f"signoff: {header}")
+    failed = 0
+    for work_dir in sys.argv[1:]:
+        unit, figures, errors = check(work_dir)
+        print(f"signoff: {row(unit, figures)}")
+        for error in errors:
+            print(f"signoff: {unit}: {error}")
+        if errors:
+            failed += 1
+    passed = len(sys.argv) - 1 - failed
+    print(f"signoff: {passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

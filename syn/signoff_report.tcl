@@ -1,0 +1,90 @@
+# Sign-off figures after extraction
+
+set report_file [file join $::env(REPORTS_DIR) 6_signoff.rpt]
+set report [open $report_file w]
+
+# Worst setup and hold slack at each corner
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set worst ""
+    foreach path [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1] {
+      set slack [get_property $path slack]
+      if {$worst eq "" || $slack < $worst} {
+        set worst $slack
+      }
+    }
+    if {$worst eq ""} {
+      set worst none
+    }
+    puts $report "slack $check $corner $worst"
+  }
+}
+
+# Name every port that lacks a timed path in either direction, unless
+# nothing inside reads it
+set clock_ports {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clock_ports [get_full_name $source]
+  }
+}
+foreach port [concat [all_inputs] [all_outputs]] {
+  set name [get_full_name $port]
+  if {$name in $clock_ports} {
+    continue
+  }
+  set term [[ord::get_db_block] findBTerm $name]
+  set net [$term getNet]
+  if {[get_property $port direction] eq "input" && [llength [$net getITerms]] == 0} {
+    puts $report "port unloaded $name"
+    continue
+  }
+  foreach delay {max min} {
+    set slack [get_property $port slack_$delay]
+    if {![string is double -strict $slack] || abs($slack) > 1e20} {
+      puts $report "port untimed_$delay $name"
+    }
+  }
+}
+
+# Count signal nets with two or more pins and no wire
+set block [ord::get_db_block]
+set unrouted 0
+set routed 0
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  } else {
+    incr routed
+  }
+}
+puts $report "nets routed $routed"
+puts $report "nets unrouted $unrouted"
+
+# Cell area against the core
+set dbu [$block getDbUnitsPerMicron]
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / ($dbu * $dbu)}]
+set cell_area 0.0
+set cell_count 0
+foreach instance [$block getInsts] {
+  set master [$instance getMaster]
+  if {[$master isFiller]} {
+    continue
+  }
+  set cell_area [expr {$cell_area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+  incr cell_count
+}
+puts $report [format "area cells %.3f" $cell_area]
+puts $report [format "area core %.3f" $core_area]
+puts $report [format "utilization %.1f" [expr {100.0 * $cell_area / $core_area}]]
+puts $report "cells $cell_count"
+
+close $report
+puts "signoff: figures written to $report_file"
