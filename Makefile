@@ -47,7 +47,13 @@ SIM_RUN = $(SIM_RUN_$(SIM))
 SIM_RANDOM_BUILD = $(SIM_RANDOM_BUILD_$(SIM))
 SIM_RANDOM_RUN = $(SIM_RANDOM_RUN_$(SIM))
 
-.PHONY: all check-tools lint lint-verilator lint-slang elab synth test test-verilator-units full-load overload coverage mutants equiv clean
+# Units laid out at full size, each from its own constraints in syn/
+PNR_UNITS := bw_timebase bw_apb_bridge bw_admission bw_trigger_matcher bw_monitor
+UNIT ?= $(PNR_UNITS)
+PNR_DIR := $(BUILD_DIR)/pnr
+SYNTH_UNITS_DIR := $(BUILD_DIR)/synth-units
+
+.PHONY: all check-tools lint lint-verilator lint-slang elab synth pnr lec test test-verilator-units full-load overload coverage mutants equiv clean
 
 all: lint elab test
 
@@ -79,6 +85,23 @@ synth:
 	@test -n "$$FLOW_HOME" || { echo "synth: FLOW_HOME must name the OpenROAD-flow-scripts folder"; exit 1; }
 	@echo "synth: $(TOP) at the slow corner into $(BUILD_DIR)/synth"
 	$(call synth_command,$(TOP),$(RTL_LIST),$(SDC),$(BUILD_DIR)/synth)
+
+pnr: $(addprefix pnr-,$(UNIT))
+	python3 syn/check_signoff.py $(addprefix $(PNR_DIR)/,$(UNIT))
+
+lec: $(addprefix lec-,$(UNIT))
+
+pnr-%:
+	@test -n "$$FLOW_HOME" || { echo "pnr: FLOW_HOME must name the OpenROAD-flow-scripts folder"; exit 1; }
+	@echo "pnr: synthesis of $* into $(SYNTH_UNITS_DIR)/$*"
+	$(call unit_synth_command,$*,$(RTL_LIST),syn/$*.sdc,$(SYNTH_UNITS_DIR)/$*)
+	$(call pnr_flow_command,$*,$(CURDIR)/$(SYNTH_UNITS_DIR)/$*/$*.v,$(CURDIR)/$(PNR_DIR)/$*)
+	python3 syn/check_signoff.py $(PNR_DIR)/$*
+	$(MAKE) --no-print-directory lec-$*
+
+lec-%:
+	@test -n "$$FLOW_HOME" || { echo "lec: FLOW_HOME must name the OpenROAD-flow-scripts folder"; exit 1; }
+	$(call lec_command,$*,$(RTL_LIST),syn/$*.sdc,$(PNR_DIR)/$*,$(SYNTH_UNITS_DIR)/$*/stages)
 
 test:
 	@test -n '$(SIM_RUN)' || { echo "test: unknown simulator '$(SIM)'"; exit 1; }
