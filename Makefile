@@ -53,7 +53,16 @@ UNIT ?= $(PNR_UNITS)
 PNR_DIR := $(BUILD_DIR)/pnr
 SYNTH_UNITS_DIR := $(BUILD_DIR)/synth-units
 
-.PHONY: all check-tools lint lint-verilator lint-slang elab synth pnr lec test test-verilator-units full-load overload coverage mutants equiv clean
+# Gate-level tests of the synthesized top, with the kit's functional cell models
+GLS_NETLIST := $(BUILD_DIR)/synth/$(TOP).v
+GLS_LIST := dv/gls/tests.list
+GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CELLS = $(addprefix $(GLS_CELL_DIR)/,asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v \
+	asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
+GLS_FILES = $(GLS_FLAGS_$(SIM)) $(GLS_CELLS) $(CURDIR)/$(GLS_NETLIST)
+GLS_TIMEOUT ?= 3600
+
+.PHONY: all check-tools lint lint-verilator lint-slang elab synth pnr lec gls test test-verilator-units full-load overload coverage mutants equiv clean
 
 all: lint elab test
 
@@ -102,6 +111,16 @@ pnr-%:
 lec-%:
 	@test -n "$$FLOW_HOME" || { echo "lec: FLOW_HOME must name the OpenROAD-flow-scripts folder"; exit 1; }
 	$(call lec_command,$*,$(RTL_LIST),syn/$*.sdc,$(PNR_DIR)/$*,$(SYNTH_UNITS_DIR)/$*/stages)
+
+$(GLS_NETLIST): $(RTL_LIST) $(wildcard rtl/*.sv) $(SDC)
+	$(MAKE) synth
+
+gls: $(GLS_NETLIST)
+	@test -n "$$FLOW_HOME" || { echo "gls: FLOW_HOME must name the OpenROAD-flow-scripts folder"; exit 1; }
+	@SIM_BUILD='$(SIM_BUILD) $(GLS_FILES)' SIM_RUN='$(SIM_RUN) $(GLS_FILES)' \
+	TEST_LIST='$(GLS_LIST)' TEST_BUILD='$(CURDIR)/$(BUILD_DIR)/gls' TESTS='$(TESTS)' \
+	JOBS='$(JOBS)' TEST_TIMEOUT='$(GLS_TIMEOUT)' BUILD_TIMEOUT='$(BUILD_TIMEOUT)' \
+	dv/run_tests.sh
 
 test:
 	@test -n '$(SIM_RUN)' || { echo "test: unknown simulator '$(SIM)'"; exit 1; }
