@@ -11,13 +11,16 @@ CORNERS = ("WC", "BC")
 
 
 def read_figures(report):
-    figures = {"untimed": [], "unloaded": []}
+    figures = {"untimed": [], "unloaded": [], "constant": []}
     for number, line in enumerate(open(report), 1):
         words = line.split()
         if not words:
             continue
-        if words[0] == "port" and len(words) == 3 and words[1] in ("untimed_max", "untimed_min", "unloaded"):
-            figures["unloaded" if words[1] == "unloaded" else "untimed"].append(f"{words[2]} ({words[1]})")
+        if words[0] == "port" and len(words) == 3 and words[1] in ("untimed_max", "untimed_min"):
+            figures["untimed"].append(f"{words[2]} ({words[1]})")
+            continue
+        if words[0] == "port" and len(words) == 3 and words[1] in ("unloaded", "constant"):
+            figures[words[1]].append(words[2])
             continue
         if words[0] == "slack" and len(words) == 4:
             key = f"{words[1]} {words[2]}"
@@ -91,7 +94,11 @@ def check(work_dir):
         errors.append(f"{len(figures['untimed'])} ports without a timed path: "
                       + ", ".join(figures["untimed"][:8]))
     if figures["unloaded"]:
-        print(f"signoff: {unit}: inputs that nothing reads, not timed: " + ", ".join(figures["unloaded"][:8]))
+        print(f"signoff: {unit}: {len(figures['unloaded'])} inputs that nothing reads, not timed: "
+              + ", ".join(figures["unloaded"][:8]))
+    if figures["constant"]:
+        print(f"signoff: {unit}: {len(figures['constant'])} outputs tied to a constant, not timed: "
+              + ", ".join(figures["constant"][:8]))
     if figures["drc"] > 0:
         errors.append(f"{figures['drc']} router DRC violations in {needed['drc']}")
     return unit, figures, errors

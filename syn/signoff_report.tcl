@@ -20,6 +20,23 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Tell whether a net is driven only by cells without inputs (tie cells)
+proc driven_by_constant {net} {
+  set drivers 0
+  foreach iterm [$net getITerms] {
+    if {![$iterm isOutputSignal]} {
+      continue
+    }
+    incr drivers
+    foreach pin [[$iterm getInst] getITerms] {
+      if {[$pin isInputSignal]} {
+        return 0
+      }
+    }
+  }
+  return [expr {$drivers > 0}]
+}
+
 # Name every port that lacks a timed path in either direction, unless
 # nothing inside reads it
 set clock_ports {}
@@ -37,6 +54,10 @@ foreach port [concat [all_inputs] [all_outputs]] {
   set net [$term getNet]
   if {[get_property $port direction] eq "input" && [llength [$net getITerms]] == 0} {
     puts $report "port unloaded $name"
+    continue
+  }
+  if {[get_property $port direction] eq "output" && [driven_by_constant $net]} {
+    puts $report "port constant $name"
     continue
   }
   foreach delay {max min} {
