@@ -254,3 +254,12 @@ with it.
    * - ``tb_top_reconfig_modes``
      - Twenty random commits over all six staged fields under full load,
        with no hit lost, duplicated or put in the wrong epoch.
+
+Gate-level tests
+----------------
+
+``make gls`` runs the tests of ``dv/gls/tests.list`` on the synthesized
+netlist of the whole top: a short streaming run with a commit, checked
+against the reference model, and a reset from an unknown state that
+requires every control output to be known once reset ends. They are
+described with their results in ``doc/signoff.rst``.

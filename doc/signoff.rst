@@ -1,0 +1,301 @@
+Sign-off
+========
+
+The whole block synthesizes to about 767,000 cells (``make synth``), far
+above the 40,000 cells that one layout run handles in reasonable time, so
+the block is laid out unit by unit. Every unit is synthesized, placed and
+routed at full size on ASAP7 at the 1,667 ps core clock, with the slow (WC)
+and fast (BC) corners timed together. The routed netlist of each unit is
+then proved equal to its RTL. The synthesized netlist of the whole top runs
+two gate-level tests in the simulator.
+
+Five units are laid out today: the local time unit, the APB bridge,
+admission control, the trigger matcher and the monitor. The others (link
+receivers, hit router, page assembly, buffer manager, slice table,
+watermark tracker, formatter lanes, uplink scheduler and configuration)
+join the list once their RTL settles, because a layout of RTL that is still
+changing must be redone, and because the port budgets of a unit are taken
+from the RTL of its neighbours. The tools that run each step are listed in
+``tools/README.rst``.
+
+Running the flow
+----------------
+
+You need ``FLOW_HOME`` set to the OpenROAD-flow-scripts folder that holds
+the ASAP7 platform.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Result
+   * - ``make pnr``
+     - Synthesis, layout, the report check and the equivalence proof of
+       every unit in ``PNR_UNITS``, then one table of their figures.
+   * - ``make pnr UNIT=bw_admission``
+     - The same for one unit (or a list in quotes).
+   * - ``make lec UNIT=bw_admission``
+     - The equivalence proof alone, on the routed netlist of an earlier
+       ``make pnr``.
+   * - ``make gls``
+     - The gate-level tests of ``dv/gls/tests.list`` on
+       ``build/synth/bw_tsb_top.v``, which ``make synth`` writes. The
+       netlist is synthesized again first if the RTL is newer.
+
+Synthesis of a unit goes to ``build/synth-units/<unit>/`` and its layout
+to ``build/pnr/<unit>/``. Layout uses three cores (``PNR_CORES``) and
+synthesis three threads (``PNR_SYNTH_THREADS``). A unit that fails a step
+stops there. Give ``make -k pnr`` to carry on with the other units.
+
+Layout settings
+---------------
+
+``syn/config.mk`` holds the settings of every unit and takes the unit's
+name and netlist from the command line. The die is sized for 50% core
+utilization with a 2 um margin, placement density is 0.65, and the flow
+uses its own power grid and tap cells for ASAP7. The macro halo is 2 um on
+each side, although none of these units holds a macro. The synthesized
+netlist replaces the flow's own synthesis.
+
+Each unit has its own constraints file, ``syn/<unit>.sdc``, because every
+port has its own budget. Every port gets a maximum and a minimum delay,
+taken from what drives or loads it in ``bw_tsb_top``. A port is placed in
+one of the classes below after a look at the neighbour's RTL. The resets
+are timed as data pins (recovery and removal) in layout, but not during
+synthesis, because they are unbuffered until placement.
+
+.. list-table:: Port budget classes
+   :header-rows: 1
+
+   * - Class
+     - Maximum delay
+     - Used where
+   * - register
+     - 417 ps (a quarter of the cycle)
+     - The neighbour launches from a flop or captures into a flop right at
+       the port. The quarter covers its flop and the route between units.
+   * - logic
+     - 834 ps (half the cycle)
+     - The neighbour has logic between its flop and the port, so the cycle
+       is split evenly.
+   * - tree
+     - 834 ps (half the cycle)
+     - One flop drives many units across the die through a buffer tree,
+       as for the core reset and local time.
+   * - pin
+     - 723 ps (a third of the cycle plus a tenth)
+     - A chip pin, with the third of the cycle that ``syn/bw_tsb_top.sdc``
+       gives outside the chip and a tenth for the route from the pin.
+   * - APB pin
+     - 3,500 ps on ``pclk``
+     - An APB pin, with a third of the 10 ns APB cycle as at the top and
+       the same route allowance.
+
+Minimum input delays are 20 ps, because no neighbour flop switches sooner
+than that after the edge at the fast corner. Minimum output delays are
+-20 ps, so an output must hold for 20 ps after the edge, which covers the
+hold time of the neighbour's flop and the clock skew between units. Chip
+pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
+
+.. list-table:: Port classes of each unit
+   :header-rows: 1
+
+   * - Unit
+     - Inputs
+     - Outputs
+   * - ``bw_timebase``
+     - ``tim_*`` are pins. ``cfg_tbase_*`` come from configuration flops.
+       ``rst_n`` comes through the reset tree.
+     - ``tbase_local_time`` and ``tbase_trig_*`` are subtracted or compared
+       before a flop (logic). ``tbase_tick`` goes into a monitor flop
+       (register).
+   * - ``bw_apb_bridge``
+     - APB inputs are pins. ``cfg_apb_rsp*`` come from configuration
+       flops. ``rst_n`` comes through the reset tree, and ``presetn`` from
+       its synchronizer on ``pclk`` (register).
+     - APB outputs are pins. ``apb_cfg_req*`` are decoded by the
+       configuration unit (logic).
+   * - ``bw_admission``
+     - ``bm_adm_used``, ``st_adm_set``, ``st_adm_drop_ahead``,
+       ``rtr_adm_waiting`` and ``wm_adm_*`` come from flops. The other
+       ``st_adm_*`` are decoded in the slice table (logic). ``rst_n`` comes
+       through the reset tree.
+     - ``adm_st_*`` and ``adm_cfg_*`` feed logic. ``adm_mon_events`` goes
+       into monitor flops (register). ``fe_hold`` goes to the pins.
+   * - ``bw_trigger_matcher``
+     - ``tbase_trig_*``, ``cfg_trig_latency``, ``st_trig_keep_id`` and
+       ``st_trig_look`` come from flops. ``st_trig_start``,
+       ``st_trig_running`` and ``st_trig_ev_ready`` are decoded in the slice
+       table (logic). ``tbase_local_time`` and ``rst_n`` come through trees.
+     - ``trig_st_*`` feed slice table logic. ``trig_mon_events`` goes into
+       monitor flops (register).
+   * - ``bw_monitor``
+     - ``cfg_mon_req_valid``, ``trig_mon_events`` and ``tbase_mon_tick`` are
+       decoded in their units (logic). ``rst_n`` comes through the reset
+       tree. Every other input comes from a flop.
+     - ``mon_cfg_rsp*`` and ``mon_irq`` go into flops (register).
+
+Note that ``trig_st_ev_valid`` comes back as ``st_trig_ev_ready`` through
+the slice table's logic in the same cycle, so that loop is covered only by
+the two halves of its budget. ``mon_irq`` goes to a synchronizer on
+``pclk`` and is timed against ``clk`` only to keep it short.
+
+Checks
+------
+
+A hook of the flow (``syn/signoff_report.tcl``) runs after the final
+extraction and writes ``6_signoff.rpt``: the worst setup and hold slack at
+each corner, every port without a timed path in either direction, the
+routed and unrouted signal nets, and the cell and core areas.
+``syn/check_signoff.py`` reads it with the router's DRC report
+``5_route_drc.rpt``, and a unit fails on any of these:
+
+- A negative setup or hold slack at WC or BC.
+- A port without a timed maximum or minimum path. Inputs that nothing
+  inside reads and outputs driven by a tie cell have no path, so they are
+  listed in the output and not counted (``pprot``, unused fields of the
+  slice table's structs and two constant bits of ``trig_st_ev``).
+- A signal net with two or more pins and no wire, or no routed net at all.
+- A DRC violation in the router's report, or a line there that it cannot
+  read.
+- A missing report, netlist or layout, or a line of ``6_signoff.rpt`` that
+  it cannot read.
+
+Equivalence
+-----------
+
+The routed netlist of each unit is proved equal to the RTL by the
+equivalence checker, guided by the inner stages that synthesis writes.
+Registers are free to be merged or moved, and the netlist must act as the
+RTL from every power-up state, so no reset is assumed. Only a proof passes.
+A difference, no answer within 30 minutes, or a missing file fails. In the
+APB bridge, which has two clocks, glitches and the clock crossing itself
+are not checked by the proof.
+
+Gate-level tests
+----------------
+
+``dv/gls/gls.f`` holds the testbench side of the gate-level tests, and
+``make gls`` adds the kit's functional cell models, the RAM macro models and
+the netlist. Every register starts unknown.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``tb_gls_stream``
+     - 64-tick slices from four links over two uplinks, a commit to 32-tick
+       slices two slices ahead, then stop and drain. Every record is
+       compared with the reference model.
+   * - ``tb_gls_reset``
+     - Both resets from an unknown state. ``fe_hold`` is all ones and
+       ``up_tvalid`` is zero at the end of reset. From release on,
+       ``fe_hold``, ``up_tvalid``, ``up_tlast``, ``pready``, ``pslverr`` and
+       ``irq`` must be known at every edge of either clock, and a read of
+       the identity register must return its value.
+
+Results
+-------
+
+Cells and area are counted after layout, without fill cells, so they
+include tap cells, buffers and the clock tree. Utilization is that cell
+area over the core area. Every unit routed with no unrouted net, and its
+routed netlist was proved equal to its RTL (``make pnr``, which runs
+``make lec``).
+
+.. list-table:: Unit layouts at 1,667 ps (``make pnr``), slacks in ps
+   :header-rows: 1
+
+   * - Unit
+     - Cells after synthesis
+     - Cells after layout
+     - Cell area (um²)
+     - Utilization
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+   * - ``bw_timebase``
+     - 964
+     - 1,384
+     - 172.0
+     - 60.8%
+     - 103.8
+     - 25.3
+     - 533.8
+     - 14.7
+     - 0
+   * - ``bw_apb_bridge``
+     - 554
+     - 851
+     - 104.9
+     - 61.9%
+     - 667.4
+     - 10.3
+     - 751.1
+     - 7.4
+     - 0
+   * - ``bw_admission``
+     - 294
+     - 588
+     - 57.3
+     - 78.8%
+     - 557.6
+     - 13.4
+     - 707.4
+     - 12.1
+     - 0
+   * - ``bw_trigger_matcher``
+     - 16,616
+     - 21,415
+     - 2,940.8
+     - 57.3%
+     - 61.7
+     - 51.8
+     - 276.2
+     - 16.3
+     - 0
+   * - ``bw_monitor``
+     - 35,869
+     - 47,818
+     - 7,296.0
+     - 57.1%
+     - 113.3
+     - 53.9
+     - 589.3
+     - 19.8
+     - 0
+
+The small units fill more of their core than the 50% asked for, because
+the tap cells and the port buffers are a larger share of a small die.
+
+.. list-table:: Gate-level tests (``make gls``)
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - ``tb_gls_stream``
+     - Passes. 10 records and 1,203 hits match the model, in 144 s of
+       run time on the whole synthesized top.
+   * - ``tb_gls_reset``
+     - Fails, and is listed as a known issue. ``up_tlast`` has no reset in
+       the uplink register slice, so it stays unknown after reset until the
+       first beat. The same test fails the same way on the RTL. Every other
+       control output is known from release on, and the identity read
+       returns its value.
+
+Not run
+-------
+
+These steps are not part of the flow yet:
+
+- Layout of the nine units whose RTL is still changing, and any timing of
+  the paths between units other than through the port budgets above.
+- A DRC check beyond the router's own, because no ASAP7 sign-off deck is
+  installed with the flow, and LVS.
+- Gate-level tests with delays. The cell models run without their timing
+  checks, and the routed netlists of the units are not simulated.
+- An equivalence proof of the whole top, which is synthesized but not laid
+  out.
