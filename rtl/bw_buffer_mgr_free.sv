@@ -4,6 +4,8 @@ module bw_buffer_mgr_free
   import bw_pkg::*;
 #(
     parameter int unsigned NumLists = 4,
+    parameter int unsigned Pages = NumPages,
+    parameter int unsigned QueueDepth = ReadyQueueDepth,
     localparam int unsigned ListW = $clog2(NumLists),
     localparam int unsigned DescCodewordW = 39
 ) (
@@ -43,8 +45,8 @@ module bw_buffer_mgr_free
     output occupancy_t free_mon_occupancy
 );
 
-  localparam int unsigned QueueW = $clog2(ReadyQueueDepth);
-  localparam int unsigned QueueCountW = $clog2(ReadyQueueDepth + 1);
+  localparam int unsigned QueueW = $clog2(QueueDepth);
+  localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   localparam int unsigned PushSources = NumLists + 2;
   localparam int unsigned PushCountW = $clog2(PushSources + 1);
   localparam int unsigned SumW = PageCountW + 3;
@@ -71,7 +73,7 @@ module bw_buffer_mgr_free
   page_t fresh_page1;
 
   // Ready queue
-  page_t [ReadyQueueDepth-1:0] queue_page_q;
+  page_t [QueueDepth-1:0] queue_page_q;
   logic [QueueW-1:0] queue_read_q;
   logic [QueueW-1:0] queue_write_q;
   logic [QueueCountW-1:0] queue_count_q;
@@ -148,7 +150,7 @@ module bw_buffer_mgr_free
     end
   end
 
-  assign queue_room = QueueCountW'(ReadyQueueDepth) - queue_count_q - chases_open;
+  assign queue_room = QueueCountW'(QueueDepth) - queue_count_q - chases_open;
 
   // Keep the splice target list away from new chases
   assign splice_claim = rel_free_valid && !rel_free_poisoned && rel_free_pages != '0 &&
@@ -191,7 +193,7 @@ module bw_buffer_mgr_free
   end
 
   // Fill the rest of the queue from never-used pages
-  assign fresh_left = page_count_t'(NumPages) - fresh_taken_q;
+  assign fresh_left = page_count_t'(Pages) - fresh_taken_q;
   assign fresh_room = queue_room - QueueCountW'(chase_start != '0);
 
   always_comb begin
@@ -381,7 +383,7 @@ module bw_buffer_mgr_free
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       used_q <= '0;
-      free_q <= page_count_t'(NumPages);
+      free_q <= page_count_t'(Pages);
       lost_q <= '0;
     end else begin
       used_q <= used_q + page_count_t'(push_count) - splice_done_pages - poison_pages;
