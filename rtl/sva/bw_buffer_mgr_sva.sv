@@ -42,6 +42,11 @@ module bw_buffer_mgr_sva
     input logic free_splice_active,
     input logic [4:0] free_queue_count,
     input logic [4:0] free_chases_open,
+    input page_t [FreeLists-1:0] free_list_head,
+    input logic [$clog2(FreeLists)-1:0] free_splice_target,
+    input logic [38:0] free_splice_desc,
+    input logic [FreeLists+1:0] free_push_valid,
+    input page_t [FreeLists+1:0] free_push_page,
 
     // Error event queues, one per bank and one for the chain RAM
     input logic [NumBanks:0] ecc_push,
@@ -55,6 +60,7 @@ module bw_buffer_mgr_sva
   page_t next_page_q[NumPages];
   chain_desc_t chain_q[ChainEntries];
   logic [NumPages-1:0] owned_q;
+  logic [NumPages-1:0] queued_q;
 
   logic wr_accept;
   logic rel_accept;
@@ -168,6 +174,53 @@ module bw_buffer_mgr_sva
   a_no_double_owner :
   assert property (@(posedge clk) disable iff (!rst_n) !take_double)
   else bw_sva_pkg::fail($sformatf("%m"));
+
+  // A splice links its chain in front of the list it holds, and the list stays put meanwhile
+  page_desc_t splice_link;
+
+  assign splice_link = page_desc_t'(free_splice_desc[31:0]);
+
+  a_splice_links_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   free_splice_active |->
+                   splice_link.next_page == free_list_head[free_splice_target] &&
+                   splice_link.next_valid == (free_list_count[free_splice_target] != '0))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // A page enters the ready queue only from a free list or the never-used pages, so it is
+  // neither queued nor owned at that moment
+  logic push_held;
+
+  always_comb begin
+    push_held = 1'b0;
+    for (int source = 0; source < FreeLists + 2; source++) begin
+      if (free_push_valid[source] &&
+          (queued_q[free_push_page[source]] || owned_q[free_push_page[source]])) begin
+        push_held = 1'b1;
+      end
+    end
+  end
+
+  a_push_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !push_held)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_q <= '0;
+    end else begin
+      for (int index = 0; index < 2; index++) begin
+        if (pa_bm_page_take[index]) begin
+          queued_q[bm_pa_page[index]] <= 1'b0;
+        end
+      end
+      for (int source = 0; source < FreeLists + 2; source++) begin
+        if (free_push_valid[source]) begin
+          queued_q[free_push_page[source]] <= 1'b1;
+        end
+      end
+    end
+  end
 
   // Track ownership from take to release
   always_ff @(posedge clk or negedge rst_n) begin
@@ -367,6 +420,11 @@ bind bw_buffer_mgr bw_buffer_mgr_sva u_bw_buffer_mgr_sva (
     .free_splice_active  (u_free.splice_active_q),
     .free_queue_count    (u_free.queue_count_q),
     .free_chases_open    (u_free.chases_open),
+    .free_list_head      (u_free.list_head_q),
+    .free_splice_target  (u_free.splice_target_q),
+    .free_splice_desc    (u_free.splice_desc_q),
+    .free_push_valid     (u_free.push_valid),
+    .free_push_page      (u_free.push_page),
     .ecc_push            (ecc_push),
     .ecc_in_ready        (ecc_in_ready)
 );

@@ -9,7 +9,16 @@ module bw_slice_table_slots_sva
     input logic rec_load,
     input logic slice_skip,
     input logic event_load,
-    input logic [ReadersW-1:0] slot_readers[NumSlots]
+    input logic [ReadersW-1:0] slot_readers[NumSlots],
+
+    input logic st_slots_start,
+    input slice_id_t st_slots_first_id,
+    input logic st_slots_open,
+    input slice_id_t st_slots_next_id,
+    input mode_e st_slots_next_mode,
+    input logic st_us_rec_valid,
+    input rec_t st_us_rec,
+    input logic us_st_rec_ready
 );
 
   // One record loads at a time, and no slice is passed over while its record loads
@@ -28,6 +37,62 @@ module bw_slice_table_slots_sva
     else bw_sva_pkg::fail($sformatf("%m"));
   end
 
+  // Mode of every slice opened since the run start, and the next slice to open
+  logic [NumSlots-1:0] streaming_q;
+  logic started_q;
+  slice_id_t open_next_q;
+  slice_id_t expect_q;
+  logic rec_take;
+
+  assign rec_take = st_us_rec_valid && us_st_rec_ready && !st_us_rec.is_event;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      streaming_q <= '0;
+      started_q <= 1'b0;
+      open_next_q <= '0;
+      expect_q <= '0;
+    end else begin
+      if (st_slots_start) begin
+        started_q <= 1'b1;
+        open_next_q <= st_slots_first_id;
+        expect_q <= st_slots_first_id;
+      end else if (rec_take) begin
+        expect_q <= st_us_rec.slice_id + 1'b1;
+      end
+      if (st_slots_open) begin
+        streaming_q[st_slots_next_id[SlotW-1:0]] <= st_slots_next_mode == MODE_STREAMING;
+        open_next_q <= st_slots_next_id + 1'b1;
+      end
+    end
+  end
+
+  // Find the oldest streaming slice not yet dispatched
+  logic expect_found;
+  slice_id_t expect_span;
+  slot_t expect_step;
+
+  assign expect_span = open_next_q - expect_q;
+
+  always_comb begin
+    expect_found = 1'b0;
+    expect_step  = '0;
+    for (int step = 0; step < NumSlots; step++) begin
+      if (!expect_found && slice_id_t'(step) < expect_span &&
+          streaming_q[expect_q[SlotW-1:0]+SlotW'(step)]) begin
+        expect_found = 1'b1;
+        expect_step  = SlotW'(step);
+      end
+    end
+  end
+
+  // Slice records leave in ID order, and no streaming slice is passed over
+  a_dispatch_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rec_take && started_q |->
+                   expect_found && st_us_rec.slice_id == expect_q + slice_id_t'(expect_step))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
 endmodule
 
 bind bw_slice_table_slots bw_slice_table_slots_sva u_bw_slice_table_slots_sva (
@@ -36,5 +101,13 @@ bind bw_slice_table_slots bw_slice_table_slots_sva u_bw_slice_table_slots_sva (
     .rec_load(rec_load),
     .slice_skip(slice_skip),
     .event_load(event_load),
-    .slot_readers(slot_readers_q)
+    .slot_readers(slot_readers_q),
+    .st_slots_start(st_slots_start),
+    .st_slots_first_id(st_slots_first_id),
+    .st_slots_open(st_slots_open),
+    .st_slots_next_id(st_slots_next_id),
+    .st_slots_next_mode(st_slots_next_set.mode),
+    .st_us_rec_valid(st_us_rec_valid),
+    .st_us_rec(st_us_rec),
+    .us_st_rec_ready(us_st_rec_ready)
 );

@@ -9,6 +9,7 @@ module bw_uplink_sched_sva
     input logic [2:0] st_us_rec_uplinks,
     input logic us_st_rec_ready,
     input logic [NumUplinks-1:0] us_fmt_start_valid,
+    input rec_t us_fmt_rec,
     input logic [NumUplinks-1:0] fmt_us_idle,
     input logic [NumUplinks-1:0] fmt_us_tvalid,
     input logic [NumUplinks-1:0] fmt_us_tlast,
@@ -32,6 +33,8 @@ module bw_uplink_sched_sva
   logic [NumUplinks-1:0][1:0] id_known_q;
   logic [NumUplinks-1:0][1:0][SliceIdW-1:0] last_id_q;
   logic [NumUplinks-1:0] lane_busy_q;
+  logic [NumUplinks-1:0] start_seen_q;
+  slice_id_t [NumUplinks-1:0] start_last_q;
 
   assign up_fire = up_tvalid & up_tready;
 
@@ -99,6 +102,21 @@ module bw_uplink_sched_sva
     end
   end
 
+  // Slice ID of the last slice record started on each lane
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_seen_q <= '0;
+      start_last_q <= '0;
+    end else begin
+      for (int lane = 0; lane < NumUplinks; lane++) begin
+        if (us_fmt_start_valid[lane] && !us_fmt_rec.is_event) begin
+          start_seen_q[lane] <= 1'b1;
+          start_last_q[lane] <= us_fmt_rec.slice_id;
+        end
+      end
+    end
+  end
+
   // Assignment
   a_start_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(us_fmt_start_valid))
@@ -149,6 +167,15 @@ module bw_uplink_sched_sva
     assert property (@(posedge clk) disable iff (!rst_n) xoff_beats_q[uplink] <= 3'(XoffMaxBeats))
     else bw_sva_pkg::fail($sformatf("%m"));
 
+    // Slice records reach each lane in rising ID order
+    a_start_rising :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        us_fmt_start_valid[uplink] && !us_fmt_rec.is_event && start_seen_q[uplink] |->
+        $signed(
+        us_fmt_rec.slice_id - start_last_q[uplink]
+    ) > 0)
+    else bw_sva_pkg::fail($sformatf("%m"));
+
     // Rising slice IDs and rising event IDs
     a_id_rising :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -168,6 +195,7 @@ bind bw_uplink_sched bw_uplink_sched_sva u_uplink_sched_sva (
     .st_us_rec_uplinks(st_us_rec.uplinks),
     .us_st_rec_ready(us_st_rec_ready),
     .us_fmt_start_valid(us_fmt_start_valid),
+    .us_fmt_rec(us_fmt_rec),
     .fmt_us_idle(fmt_us_idle),
     .fmt_us_tvalid(fmt_us_tvalid),
     .fmt_us_tlast(fmt_us_tlast),
