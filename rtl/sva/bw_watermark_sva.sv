@@ -15,6 +15,10 @@ module bw_watermark_sva
     input link_mask_t wm_cfg_dead_mask,
     input link_mask_t wm_adm_passed,
     input logic [NumLinks-1:0] wm_mon_timeout,
+    input logic [NumLinks-1:0] rx_wm_activity,
+    input logic [31:0] cfg_wm_link_timeout,
+    input logic st_wm_oldest_valid,
+    input wm_slice_t st_wm_oldest,
 
     // Internal state
     input logic oldest_valid_q,
@@ -25,6 +29,7 @@ module bw_watermark_sva
 );
 
   localparam int unsigned ResultDelay = 4;
+  localparam int unsigned CloseBound = 8;
 
   // Router lanes carry different links
   a_lanes_distinct :
@@ -34,50 +39,148 @@ module bw_watermark_sva
 
   // A result belongs to the oldest slice the pipeline started from
   a_result_tag :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   wm_st_close_valid |-> $past(oldest_valid_q, ResultDelay) &&
-                   $past(oldest_q.slice_id, ResultDelay) == wm_st_close_id)
+  assert property (@(posedge clk) disable iff (!rst_n) wm_st_close_valid |-> $past(
+      oldest_valid_q, ResultDelay
+  ) && $past(
+      oldest_q.slice_id, ResultDelay
+  ) == wm_st_close_id)
   else bw_sva_pkg::fail($sformatf("%m"));
 
   a_outputs_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !$isunknown({wm_st_close_valid, wm_cfg_dead_mask, wm_adm_passed,
-                                wm_mon_timeout}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {wm_st_close_valid, wm_cfg_dead_mask, wm_adm_passed, wm_mon_timeout}
+  ))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   a_passed_needs_slice :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   wm_adm_passed != '0 |-> $past(oldest_valid_q, 2))
+  assert property (@(posedge clk) disable iff (!rst_n) wm_adm_passed != '0 |-> $past(
+      oldest_valid_q, 2
+  ))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   for (genvar link = 0; link < NumLinks; link++) begin : g_link
     // A link dies only by a timeout pulse while running
     a_dead_by_timeout :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     wm_cfg_dead_mask[link] && !$past(wm_cfg_dead_mask[link]) |->
-                     wm_mon_timeout[link] && $past(st_wm_running))
+    assert property (@(posedge clk) disable iff (!rst_n) wm_cfg_dead_mask[link] && !$past(
+        wm_cfg_dead_mask[link]
+    ) |-> wm_mon_timeout[link] && $past(
+        st_wm_running
+    ))
     else bw_sva_pkg::fail($sformatf("%m"));
 
     a_timeout_once :
     assert property (@(posedge clk) disable iff (!rst_n)
                      wm_mon_timeout[link] |-> wm_cfg_dead_mask[link] &&
-                     !$past(wm_cfg_dead_mask[link]))
+                     !$past(
+        wm_cfg_dead_mask[link]
+    ))
     else bw_sva_pkg::fail($sformatf("%m"));
 
     // Readmission only when the oldest slice closes, or at a new run
     a_readmit_at_close :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     !wm_cfg_dead_mask[link] && $past(wm_cfg_dead_mask[link]) |->
-                     $past(oldest_closed || st_wm_run_start))
+    assert property (@(posedge clk) disable iff (!rst_n) !wm_cfg_dead_mask[link] && $past(
+        wm_cfg_dead_mask[link]
+    ) |-> $past(
+        oldest_closed || st_wm_run_start
+    ))
     else bw_sva_pkg::fail($sformatf("%m"));
 
     // The time of a link never moves backwards within a run
     a_time_forward :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     link_seen_q[link] && $past(link_seen_q[link]) |->
-                     link_time_q[link] >= $past(link_time_q[link]))
+    assert property (@(posedge clk) disable iff (!rst_n) link_seen_q[link] && $past(
+        link_seen_q[link]
+    ) |-> link_time_q[link] >= $past(
+        link_time_q[link]
+    ))
     else bw_sva_pkg::fail($sformatf("%m"));
   end
+
+  // Latest time, idle cycles and liveness of every link, kept from the ports
+  tick_time_t [NumLinks-1:0] latest_q;
+  link_mask_t latest_seen_q;
+  logic [31:0] idle_q[NumLinks];
+  link_mask_t dead_q;
+  link_mask_t resumed_q;
+  logic oldest_moved;
+  link_mask_t link_done;
+  link_mask_t link_live;
+  logic closable;
+  logic [7:0] waited_q;
+
+  assign oldest_moved = oldest_valid_q &&
+      (!st_wm_oldest_valid || st_wm_oldest.slice_id != oldest_q.slice_id);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      latest_q <= '0;
+      latest_seen_q <= '0;
+      dead_q <= '0;
+      resumed_q <= '0;
+      for (int link = 0; link < NumLinks; link++) idle_q[link] <= '0;
+    end else begin
+      for (int link = 0; link < NumLinks; link++) begin
+        link_mask_t timed_out;
+        timed_out = '0;
+        timed_out[link] = st_wm_running && !dead_q[link] && idle_q[link] >= cfg_wm_link_timeout;
+
+        if (st_wm_run_start || rx_wm_activity[link]) idle_q[link] <= '0;
+        else if (idle_q[link] != '1) idle_q[link] <= idle_q[link] + 1'b1;
+
+        if (st_wm_run_start) begin
+          latest_seen_q[link] <= 1'b0;
+          dead_q[link] <= 1'b0;
+          resumed_q[link] <= 1'b0;
+        end else begin
+          for (int lane = 0; lane < 2; lane++) begin
+            if (rtr_wm_valid[lane] && rtr_wm_time[lane].link == LinkW'(link) &&
+                (!latest_seen_q[link] || rtr_wm_time[lane].tick_time >= latest_q[link])) begin
+              latest_seen_q[link] <= 1'b1;
+              latest_q[link] <= rtr_wm_time[lane].tick_time;
+            end
+          end
+          if (oldest_moved && (dead_q[link] || timed_out[link]) && resumed_q[link]) begin
+            dead_q[link] <= 1'b0;
+            resumed_q[link] <= 1'b0;
+          end else begin
+            dead_q[link] <= dead_q[link] || timed_out[link];
+            resumed_q[link] <= (dead_q[link] || timed_out[link]) &&
+                (resumed_q[link] || rx_wm_activity[link]);
+          end
+        end
+      end
+    end
+  end
+
+  // Every link of the oldest slice has passed its end or timed out, and one is still live
+  always_comb begin
+    for (int link = 0; link < NumLinks; link++) begin
+      logic passed;
+      passed = latest_seen_q[link] && latest_q[link] >= st_wm_oldest.start &&
+          latest_q[link] - st_wm_oldest.start >= tick_time_t'(st_wm_oldest.ticks);
+      link_done[link] = !st_wm_oldest.link_mask[link] || passed ||
+          idle_q[link] >= cfg_wm_link_timeout;
+      link_live[link] = st_wm_oldest.link_mask[link] && !dead_q[link] &&
+          !(idle_q[link] >= cfg_wm_link_timeout);
+    end
+  end
+
+  assign closable = st_wm_running && st_wm_oldest_valid && (&link_done) && (link_live != '0);
+
+  // Count the cycles the oldest slice waits for its close report
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waited_q <= '0;
+    end else if (!closable || oldest_moved || st_wm_run_start ||
+                 (wm_st_close_valid && wm_st_close_id == st_wm_oldest.slice_id)) begin
+      waited_q <= '0;
+    end else if (waited_q != '1) begin
+      waited_q <= waited_q + 1'b1;
+    end
+  end
+
+  a_close_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(waited_q) < CloseBound)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
 endmodule
 
@@ -93,6 +196,10 @@ bind bw_watermark bw_watermark_sva u_bw_watermark_sva (
     .wm_cfg_dead_mask(wm_cfg_dead_mask),
     .wm_adm_passed(wm_adm_passed),
     .wm_mon_timeout(wm_mon_timeout),
+    .rx_wm_activity(rx_wm_activity),
+    .cfg_wm_link_timeout(cfg_wm_link_timeout),
+    .st_wm_oldest_valid(st_wm_oldest_valid),
+    .st_wm_oldest(st_wm_oldest),
     .oldest_valid_q(oldest_valid_q),
     .oldest_q(oldest_q),
     .oldest_closed(oldest_closed),
