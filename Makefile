@@ -47,7 +47,7 @@ SIM_RUN = $(SIM_RUN_$(SIM))
 SIM_RANDOM_BUILD = $(SIM_RANDOM_BUILD_$(SIM))
 SIM_RANDOM_RUN = $(SIM_RANDOM_RUN_$(SIM))
 
-.PHONY: all check-tools lint lint-verilator lint-slang elab synth test test-verilator-units full-load overload coverage mutants equiv clean
+.PHONY: all check-tools lint lint-verilator lint-slang elab synth test test-verilator-units full-load overload coverage mutants equiv formal clean
 
 all: lint elab test
 
@@ -101,6 +101,14 @@ mutants:
 
 equiv:
 	python3 dv/mutants/equiv/prove.py $(EQUIV_ROWS)
+
+# Proofs of dv/formal, at most FORMAL_JOBS at once
+FORMAL_BUILD ?= $(CURDIR)/$(BUILD_DIR)/formal
+FORMAL_JOBS ?= 3
+FORMAL_PROOFS ?=
+
+formal:
+	python3 dv/formal/run_formal.py --build '$(FORMAL_BUILD)' --jobs $(FORMAL_JOBS) $(FORMAL_PROOFS)
 
 test-verilator-units:
 	$(MAKE) test SIM=verilator TESTS='^tb_bw_' TEST_BUILD=$(CURDIR)/$(BUILD_DIR)/test-verilator

@@ -1,0 +1,27 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 16
+cover: mode cover
+cover: depth 16
+
+[engines]
+bmc: smtbmc bitwuzla
+cover: smtbmc yices
+
+[script]
+# Keep unpacked arrays as flops. Inferred memories get one write port per writer, and the
+# priority logic between them swamps the solvers.
+read_slang bw_pkg.sv bw_slice_table_window.sv bw_watermark.sv bw_closure_formal.sv --top bw_closure_formal --no-implicit-memories
+prep -top bw_closure_formal
+flatten
+opt -full
+
+[files]
+../../rtl/bw_pkg.sv
+../../rtl/bw_slice_table_window.sv
+../../rtl/bw_watermark.sv
+bw_closure_formal.sv
