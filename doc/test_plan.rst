@@ -112,6 +112,38 @@ by ``dv/mutants/mutants.py``, each with the test that must catch it. These
 are deliberate test bugs, each applied only to a copy of the RTL under
 ``build/mutants``. ``make mutants`` runs them all.
 
+Formal proofs
+-------------
+
+``make formal`` proves the properties below with SymbiYosys, each on a
+harness that runs one or two units at a small size, as described in
+``dv/formal/README.rst``. Every property also runs in simulation as a
+concurrent assertion of the named checker, so the unit and top-level tests
+check it as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 44 38
+
+   * - Proof
+     - Property
+     - Checker in simulation
+   * - ``free_list``
+     - Every page is in exactly one place (never used, on one free list,
+       in the ready queue, in a chain or lost), no page is handed out twice,
+       and used, free and lost pages add up to the page count. This is the
+       formal check of review case DR-1.
+     - ``bw_buffer_mgr_sva``
+   * - ``slice_order``
+     - Slice records leave the slice table in ID order with no streaming
+       slice passed over, and each lane receives rising slice IDs.
+     - ``bw_slice_table_slots_sva``, ``bw_uplink_sched_sva``
+   * - ``closure``
+     - The oldest open slice closes within 7 cycles once every link of its
+       mask has passed its end or has been silent for ``LINK_TIMEOUT``
+       cycles, while one link never sends again.
+     - ``bw_watermark_sva``
+
 Coverage
 --------
 
