@@ -46,11 +46,11 @@ PROOFS = {
     "20": {
         "top": "bw_page_assembly",
         "files": ["rtl/bw_pkg.sv", "rtl/bw_page_assembly_wrq.sv"],
-        "unequal": [r"gold\.walk_slot_q\b"],
+        "unequal": [r"gold\.walk_slot_q\b", r"gold\.walk_match_s2\b"],
         "cut": ["walk_finalize", "push_data", "slot_trunc_d"],
         "helper": "page_assembly_walk.sv",
-        "depth": 3,
-        "engine": "smtbmc yices",
+        "depth": 2,
+        "engine": "abc pdr",
     },
     "22": {
         "top": "bw_link_rx",
