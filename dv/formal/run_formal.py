@@ -29,7 +29,7 @@ PROOFS = [
 ]
 
 # Commands every proof needs, and the solvers named by the engines
-TOOLS = ["sby", "yosys", "yosys-abc", "yosys-smtbmc", "yices-smt2"]
+TOOLS = ["sby", "yosys", "yosys-abc", "yosys-smtbmc", "yices-smt2", "bitwuzla"]
 
 
 def progress(message):
