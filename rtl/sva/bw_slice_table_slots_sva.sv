@@ -37,13 +37,17 @@ module bw_slice_table_slots_sva
     else bw_sva_pkg::fail($sformatf("%m"));
   end
 
-  // Mode of every slice opened since the run start, and the next slice to open
+  // Mode of every slice opened since the run start, and the next slice to open. The expected
+  // slice steps over triggered slices as soon as they open, so the search below never spans
+  // more slots than the table holds.
   logic [NumSlots-1:0] streaming_q;
   logic started_q;
   slice_id_t open_next_q;
   slice_id_t expect_q;
+  slice_id_t expect_span;
   logic rec_take;
 
+  assign expect_span = open_next_q - expect_q;
   assign rec_take = st_us_rec_valid && us_st_rec_ready && !st_us_rec.is_event;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -59,6 +63,8 @@ module bw_slice_table_slots_sva
         expect_q <= st_slots_first_id;
       end else if (rec_take) begin
         expect_q <= st_us_rec.slice_id + 1'b1;
+      end else if (expect_span != '0 && !streaming_q[expect_q[SlotW-1:0]]) begin
+        expect_q <= expect_q + 1'b1;
       end
       if (st_slots_open) begin
         streaming_q[st_slots_next_id[SlotW-1:0]] <= st_slots_next_mode == MODE_STREAMING;
@@ -68,11 +74,8 @@ module bw_slice_table_slots_sva
   end
 
   // Find the oldest streaming slice not yet dispatched
-  logic expect_found;
-  slice_id_t expect_span;
+  logic  expect_found;
   slot_t expect_step;
-
-  assign expect_span = open_next_q - expect_q;
 
   always_comb begin
     expect_found = 1'b0;
