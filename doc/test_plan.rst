@@ -115,7 +115,7 @@ are deliberate test bugs, each applied only to a copy of the RTL under
 Formal proofs
 -------------
 
-``make formal`` proves the properties below with SymbiYosys, each on a
+``make formal`` checks the properties below with SymbiYosys, each on a
 harness that runs one or two units at a small size, as described in
 ``dv/formal/README.rst``. Every property also runs in simulation as a
 concurrent assertion of the named checker, so the unit and top-level tests

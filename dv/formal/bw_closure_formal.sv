@@ -296,9 +296,33 @@ module bw_closure_formal
     end
   end
 
+  // Tracker and window state that the bound rests on
+  logic tracker_consistent;
+
+  always_comb begin
+    tracker_consistent = 1'b1;
+    for (int link = 0; link < Links; link++) begin
+      if (idle_q[link] != '1 && 32'(idle_q[link]) != u_watermark.idle_q[link]) begin
+        tracker_consistent = 1'b0;
+      end
+      if (seen_q[link] != u_watermark.link_seen_q[link]) tracker_consistent = 1'b0;
+      if (seen_q[link] && latest_q[link] != u_watermark.link_time_q[link]) begin
+        tracker_consistent = 1'b0;
+      end
+      if (link_t'(link) != silent_link && u_watermark.dead_q[link]) tracker_consistent = 1'b0;
+    end
+    if ((u_watermark.dead_q >> Links) != '0) tracker_consistent = 1'b0;
+    if (32'(window_open_count) != 32'(next_id_q - window_oldest_id) + 32'(window_close_valid)) begin
+      tracker_consistent = 1'b0;
+    end
+    if (32'(next_id_q - window_oldest_id) > Depth) tracker_consistent = 1'b0;
+    if (!running_q && (window_unclosed || window_open_valid)) tracker_consistent = 1'b0;
+  end
+
   // Properties
   always_comb begin
     if (rst_n) begin
+      a_tracker_consistent : assert (tracker_consistent);
       a_closed_in_time : assert (32'(waited_q) < CloseBound);
       c_longest_wait : cover (32'(waited_q) == CloseBound - 1);
     end

@@ -298,6 +298,8 @@ module bw_slice_order_formal
       expect_q <= first_id;
     end else if (rec_take) begin
       expect_q <= st_us_rec.slice_id + 1'b1;
+    end else if (expect_span != '0 && !streaming_q[expect_q[SlotW-1:0]]) begin
+      expect_q <= expect_q + 1'b1;
     end
   end
 

@@ -1,16 +1,16 @@
 [tasks]
-bmc
+kind
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 16
 cover: mode cover
 cover: depth 16
+kind: mode prove
+kind: depth 12
 
 [engines]
-bmc: smtbmc bitwuzla
 cover: smtbmc yices
+kind: smtbmc bitwuzla
 
 [script]
 # Keep unpacked arrays as flops. Inferred memories get one write port per writer, and the

@@ -24,7 +24,7 @@ PROOFS = [
     {"name": "free_list_cover", "sby": "free_list.sby", "task": "cover", "limit": 300},
     {"name": "slice_order", "sby": "slice_order.sby", "task": "bmc", "limit": 400},
     {"name": "slice_order_cover", "sby": "slice_order.sby", "task": "cover", "limit": 300},
-    {"name": "closure", "sby": "closure.sby", "task": "bmc", "limit": 300},
+    {"name": "closure", "sby": "closure.sby", "task": "kind", "limit": 300},
     {"name": "closure_cover", "sby": "closure.sby", "task": "cover", "limit": 300},
 ]
 
