@@ -132,16 +132,18 @@ check it as well.
      - Every page is in exactly one place (never used, on one free list,
        in the ready queue, in a chain or lost), no page is handed out twice,
        and used, free and lost pages add up to the page count. This is the
-       formal check of review case DR-1.
+       formal check of review case DR-1. Bounded, depth 12, 4 pages.
      - ``bw_buffer_mgr_sva``
    * - ``slice_order``
      - Slice records leave the slice table in ID order with no streaming
-       slice passed over, and each lane receives rising slice IDs.
+       slice passed over, and each lane receives rising slice IDs. Bounded,
+       depth 10.
      - ``bw_slice_table_slots_sva``, ``bw_uplink_sched_sva``
    * - ``closure``
      - The oldest open slice closes within 7 cycles once every link of its
        mask has passed its end or has been silent for ``LINK_TIMEOUT``
-       cycles, while one link never sends again.
+       cycles, while one link never sends again. Proved by k-induction with
+       three links under proof and ``LINK_TIMEOUT`` at 4 cycles.
      - ``bw_watermark_sva``
 
 Coverage
