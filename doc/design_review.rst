@@ -27,6 +27,7 @@ the design, and the test or run that covers it.
        taken at full rate, so that at least half of each round's splices
        claim a list under chase, with the no-double-ownership assertion of
        ``bw_buffer_mgr_sva``, and the ``free_list`` proof of ``make formal``
+       (k-induction at 4 pages and 2 free lists)
    * - DR-2
      - The slowest link's next hit was made relative to a base that moved
        before the hit reached the watermark, so the link looks a slice ahead

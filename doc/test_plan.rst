@@ -132,7 +132,8 @@ check it as well.
      - Every page is in exactly one place (never used, on one free list,
        in the ready queue, in a chain or lost), no page is handed out twice,
        and used, free and lost pages add up to the page count. This is the
-       formal check of review case DR-1. Bounded, depth 12, 4 pages.
+       formal check of review case DR-1. Proved by k-induction with 4 pages,
+       2 free lists and a 4-entry ready queue.
      - ``bw_buffer_mgr_sva``
    * - ``slice_order``
      - Slice records leave the slice table in ID order with no streaming

@@ -1,15 +1,15 @@
 [tasks]
-bmc
+kind
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 12
+kind: mode prove
+kind: depth 1
 cover: mode cover
 cover: depth 12
 
 [engines]
-bmc: smtbmc yices
+kind: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

@@ -20,7 +20,7 @@ ROOT = HERE.parents[1]
 #   task:    the task of that file to run, whose mode and depth are reported
 #   limit:   wall-clock limit in seconds, after which the proof fails
 PROOFS = [
-    {"name": "free_list", "sby": "free_list.sby", "task": "bmc", "limit": 600},
+    {"name": "free_list", "sby": "free_list.sby", "task": "kind", "limit": 300},
     {"name": "free_list_cover", "sby": "free_list.sby", "task": "cover", "limit": 300},
     {"name": "slice_order", "sby": "slice_order.sby", "task": "bmc", "limit": 400},
     {"name": "slice_order_cover", "sby": "slice_order.sby", "task": "cover", "limit": 300},
