@@ -14,7 +14,7 @@ WAIVERS := lint/verilator.vlt
 
 TESTS ?=
 JOBS ?= $(shell nproc)
-EQUIV_ROWS ?= 14 17 22 25 39 40 43 53
+EQUIV_ROWS ?= 14 17 20 22 25 39 40 43 53
 TEST_TIMEOUT ?= 600
 BUILD_TIMEOUT ?= 1800
 
@@ -62,7 +62,7 @@ GLS_CELLS = $(addprefix $(GLS_CELL_DIR)/,asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7
 GLS_FILES = $(GLS_FLAGS_$(SIM)) $(GLS_CELLS) $(CURDIR)/$(GLS_NETLIST)
 GLS_TIMEOUT ?= 3600
 
-.PHONY: all check-tools lint lint-verilator lint-slang elab synth pnr lec gls test test-verilator-units full-load overload coverage mutants equiv clean
+.PHONY: all check-tools lint lint-verilator lint-slang elab synth pnr lec gls test test-verilator-units full-load overload coverage mutants equiv formal clean
 
 all: lint elab test
 
@@ -143,6 +143,14 @@ mutants:
 
 equiv:
 	python3 dv/mutants/equiv/prove.py $(EQUIV_ROWS)
+
+# Proofs of dv/formal, at most FORMAL_JOBS at once
+FORMAL_BUILD ?= $(CURDIR)/$(BUILD_DIR)/formal
+FORMAL_JOBS ?= 3
+FORMAL_PROOFS ?=
+
+formal:
+	python3 dv/formal/run_formal.py --build '$(FORMAL_BUILD)' --jobs $(FORMAL_JOBS) $(FORMAL_PROOFS)
 
 test-verilator-units:
 	$(MAKE) test SIM=verilator TESTS='^tb_bw_' TEST_BUILD=$(CURDIR)/$(BUILD_DIR)/test-verilator
