@@ -2,6 +2,7 @@
 
 module bw_hit_router
   import bw_pkg::*;
+  import bw_hit_router_pkg::*;
 (
 
     input logic clk,
@@ -53,17 +54,7 @@ module bw_hit_router
     output logic [1:0] rtr_mon_valid,
     output hit_event_t [1:0] rtr_mon_event
 );
-
-  localparam int unsigned Lanes = 2;
-  localparam int unsigned CountW = $clog2(MaxDepth + 1);
-
-  typedef struct packed {
-    slot_t slot;
-    tick_time_t start;
-    slice_ticks_t ticks;
-    link_mask_t link_mask;
-    logic truncated;
-  } window_slice_t;
+  localparam int unsigned Lanes = RouterLanes;
 
   // Granted item, subtract stage input
   typedef struct packed {
@@ -116,64 +107,56 @@ module bw_hit_router
   logic started_q;
   tick_time_t run_start_q;
   link_mask_t next_mask_q;
+  window_tag_t view_tag_q;
   logic run_rise;
 
   // Window copy
   window_slice_t [MaxDepth-1:0] window_q;
-  window_slice_t [MaxDepth-1:0] window_d;
-  logic [CountW-1:0] count_q;
-  logic [CountW-1:0] count_d;
-  logic [MaxDepth-1:0] slice_valid_q;
-  logic [MaxDepth-1:0] start_valid_q;
+  // Read only by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  window_count_t count_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   tick_time_t base_q;
   tick_time_t end_q;
-  tick_time_t end_d;
   link_mask_t union_q;
-  link_mask_t union_d;
   offset_t [MaxDepth-1:0] start_offset_q;
+  logic [MaxDepth-1:0] start_valid_q;
   logic window_update;
-  logic close_waiting;
-  tick_time_t open_end;
-  window_slice_t [MaxDepth-1:0] window_next[2];
-  logic [CountW-1:0] count_next[2];
-  tick_time_t end_next[2];
-  link_mask_t union_next[2];
+  logic open_fire;
+  logic open_pending;
+  logic open_truncated;
 
   // Window events
-  logic open_fire;
-  logic open_pending_q;
-  window_slice_t open_q;
   logic close_fire;
   logic close_pending_q;
   slot_t close_slot_q;
+  logic close_waiting;
   logic close_apply;
   logic token_in_flight;
+  logic [2:0] token_s;
+  logic token_queued;
 
   // Link heads
-  logic [NumLinks-1:0] head_valid_q;
-  rx_item_t [NumLinks-1:0] head_item_q;
-  logic [NumLinks-1:0] head_load;
+  // Read only by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumLinks-1:0] head_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  rx_item_t [NumLinks-1:0] head_item;
   logic [NumLinks-1:0] head_pop;
-  logic [NumLinks-1:0] head_beyond_q;
-  logic [NumLinks-1:0] head_fresh_q;
-  logic [NumLinks-1:0] head_eligible;
   logic [NumLinks-1:0] head_waiting;
+  logic [NumLinks-1:0] head_eligible;
+  logic [NumLinks-1:0] head_droppable;
+  logic [NumLinks-1:0] link_in_flight;
+  logic [NumLinks-1:0] link_in_flight_d;
   logic drop_ok;
   logic drop_direct;
-  logic [NumLinks-1:0] link_in_flight;
-  logic [NumLinks-1:0] head_droppable;
   logic grant0_waiting;
   logic grant1_waiting;
-  logic beyond_d;
-  logic beyond_q;
-  window_tag_t view_tag_q;
-  window_tag_t head_tag_q;
-  logic [NumLinks-1:0] lag_q;
-  logic [NumLinks-1:0] overflowed_q;
-  link_mask_t waiting_q;
 
   // Arbiter
-  logic advance;
+  logic credit_available;
+  logic credit_take;
+  logic credit_return;
   logic can_grant;
   logic arb_accept;
   logic [NumLinks-1:0] arb_req;
@@ -188,14 +171,15 @@ module bw_hit_router
   // Pipeline
   logic [Lanes-1:0] valid_s1;
   grant_item_t [Lanes-1:0] item_s1;
+  logic credit_s1;
   logic [Lanes-1:0] valid_s2;
   offset_item_t [Lanes-1:0] item_s2;
   offset_item_t [Lanes-1:0] item_s2_d;
+  logic credit_s2;
   logic [Lanes-1:0] valid_s3;
   class_item_t [Lanes-1:0] item_s3;
   class_item_t [Lanes-1:0] item_s3_d;
-  logic [Lanes-1:0] valid_s4;
-  rtr_item_t [Lanes-1:0] item_s4;
+  logic credit_s3;
 
   // Outcome stage results
   logic [Lanes-1:0] out_pa_valid;
@@ -218,7 +202,7 @@ module bw_hit_router
   logic drop_valid_q;
   tick_time_t drop_time_q;
 
-  // Waiting heads dropped at the arbiter while the pipeline is stalled
+  // Waiting heads dropped at the arbiter while nothing can be granted
   logic [Lanes-1:0] direct_valid;
   logic [Lanes-1:0] direct_hit;
 
@@ -249,33 +233,36 @@ module bw_hit_router
 
   assign run_rise = st_rtr_running && !running_q;
 
-  // Accept window events
-  assign token_in_flight = (valid_s1[0] && item_s1[0].kind == RTR_CLOSE) ||
-                           (valid_s2[0] && item_s2[0].kind == RTR_CLOSE) ||
-                           (valid_s3[0] && item_s3[0].kind == RTR_CLOSE);
+  // Keep the window copy
+  bw_hit_router_window u_window (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alive(alive_q),
+      .st_rtr_open_valid(st_rtr_open_valid),
+      .rtr_st_open_ready(rtr_st_open_ready),
+      .st_rtr_open(st_rtr_open),
+      .run_rise(run_rise),
+      .run_start_time(st_rtr_run_start_time),
+      .close_apply(close_apply),
+      .window_open_fire(open_fire),
+      .window_open_pending(open_pending),
+      .window_open_truncated(open_truncated),
+      .window_update(window_update),
+      .window_slices(window_q),
+      .window_count(count_q),
+      .window_base(base_q),
+      .window_end(end_q),
+      .window_union(union_q),
+      .window_start_offset(start_offset_q),
+      .window_start_valid(start_valid_q)
+  );
 
-  assign rtr_st_open_ready = alive_q && !open_pending_q && count_q < CountW'(MaxDepth);
-  assign rtr_st_close_ready = alive_q && !close_pending_q && !token_in_flight;
-  assign open_fire = st_rtr_open_valid && rtr_st_open_ready;
+  // Accept closes. A close waits while another token is on its way, so at most two are
+  // outstanding, one of them at the output.
+  assign token_in_flight = |token_s;
+
+  assign rtr_st_close_ready = alive_q && !close_pending_q && !token_in_flight && !token_queued;
   assign close_fire = st_rtr_close_valid && rtr_st_close_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open_pending_q <= 1'b0;
-    end else begin
-      open_pending_q <= open_fire;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (open_fire) begin
-      open_q.slot <= st_rtr_open.slot;
-      open_q.start <= st_rtr_open.start;
-      open_q.ticks <= st_rtr_open.ticks;
-      open_q.link_mask <= st_rtr_open.link_mask;
-      open_q.truncated <= st_rtr_open.truncated;
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -290,228 +277,84 @@ module bw_hit_router
   end
 
   // Apply the close when its token leaves the outcome stage
-  assign close_waiting = valid_s3[0] && item_s3[0].kind == RTR_CLOSE;
-  assign close_apply = advance && close_waiting;
+  assign close_waiting = token_s[2];
+  assign close_apply   = close_waiting;
 
-  assign open_end = open_q.start + TimeW'(open_q.ticks);
+  // Hold the link heads
+  bw_hit_router_heads u_heads (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rx_rtr_valid(rx_rtr_valid),
+      .rtr_rx_ready(rtr_rx_ready),
+      .rx_rtr_item(rx_rtr_item),
+      .rx_rtr_overflow(rx_rtr_overflow),
+      .alive(alive_q),
+      .running(running_q),
+      .next_mask(next_mask_q),
+      .window_union(union_q),
+      .window_end(end_q),
+      .window_update(window_update),
+      .window_changing(open_fire || open_pending || close_fire),
+      .view_tag(view_tag_q),
+      .head_pop(head_pop),
+      .drop_ok(drop_ok),
+      .link_in_flight(link_in_flight),
+      .head_valid(head_valid),
+      .head_item(head_item),
+      .head_waiting(head_waiting),
+      .head_eligible(head_eligible),
+      .head_droppable(head_droppable),
+      .rtr_st_beyond(rtr_st_beyond),
+      .rtr_st_beyond_tag(rtr_st_beyond_tag),
+      .rtr_adm_waiting(rtr_adm_waiting)
+  );
 
-  // Form the next window both with and without the close, so the stall only picks between them
-  for (genvar closing = 0; closing < 2; closing++) begin : g_next
-    always_comb begin
-      window_next[closing] = window_q;
-      count_next[closing] = count_q;
-      end_next[closing] = end_q;
-
-      if (closing != 0) begin
-        for (int index = 0; index < MaxDepth - 1; index++) begin
-          window_next[closing][index] = window_q[index+1];
-        end
-        window_next[closing][MaxDepth-1] = '0;
-        count_next[closing] = count_q - 1'b1;
-      end
-
-      if (open_pending_q) begin
-        window_next[closing][count_next[closing][$clog2(MaxDepth)-1:0]] = open_q;
-        count_next[closing] = count_next[closing] + 1'b1;
-        end_next[closing] = open_end;
-      end else if (run_rise && count_q == '0) begin
-        end_next[closing] = st_rtr_run_start_time;
-      end
-    end
-
-    always_comb begin
-      union_next[closing] = '0;
-      for (int index = 0; index < MaxDepth; index++) begin
-        if (32'(index) < 32'(count_next[closing])) begin
-          union_next[closing] = union_next[closing] | window_next[closing][index].link_mask;
-        end
-      end
-    end
-  end
-
-  assign window_d = window_next[close_apply];
-  assign count_d = count_next[close_apply];
-  assign end_d = end_next[close_apply];
-  assign union_d = union_next[close_apply];
-
-  assign window_update = close_apply || open_pending_q || (run_rise && count_q == '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      window_q <= '0;
-      count_q <= '0;
-      end_q <= '0;
-      base_q <= '0;
-      slice_valid_q <= '0;
-      union_q <= '0;
-    end else if (window_update) begin
-      window_q <= window_d;
-      count_q <= count_d;
-      end_q <= end_d;
-      base_q <= (count_d != '0) ? window_d[0].start : end_d;
-      for (int index = 0; index < MaxDepth; index++) begin
-        slice_valid_q[index] <= 32'(index) < 32'(count_d);
-      end
-      union_q <= union_d;
-    end
-  end
-
-  // Form slice starts as offsets from the base, one cycle behind the window. The classify stage
-  // reads them one cycle after the subtract stage read the base, so the two always agree. Only
-  // the low 16 bits are needed because a start lies at most 61,440 ticks past the base.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      start_offset_q <= '0;
-    end else begin
-      for (int index = 0; index < MaxDepth; index++) begin
-        start_offset_q[index] <= window_q[index].start[OffsetW-1:0] - base_q[OffsetW-1:0];
-      end
-    end
-  end
-
-  // Delay the valid bits with the offsets, so a slice just opened is not selected against the
-  // stale offset of its entry
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      start_valid_q <= '0;
-    end else begin
-      start_valid_q <= slice_valid_q;
-    end
-  end
-
-  // Load link heads
-  for (genvar link = 0; link < NumLinks; link++) begin : g_head
-    assign rtr_rx_ready[link] = alive_q && !head_valid_q[link];
-    assign head_load[link] = rx_rtr_valid[link] && rtr_rx_ready[link];
+  for (genvar link = 0; link < NumLinks; link++) begin : g_pop
     assign head_pop[link] = arb_accept &&
         ((grant0_valid && grant0_index == LinkW'(link)) ||
          (grant1_valid && grant1_index == LinkW'(link)));
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        head_valid_q[link] <= 1'b0;
-      end else if (head_load[link] || head_pop[link]) begin
-        head_valid_q[link] <= head_load[link];
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (head_load[link]) begin
-        head_item_q[link] <= rx_rtr_item[link];
-      end
-    end
-
-    // Compare the head with the window end. The flag is fresh only when neither the head nor the
-    // window changed since it was computed.
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        head_beyond_q[link] <= 1'b0;
-        head_fresh_q[link]  <= 1'b0;
-      end else begin
-        head_beyond_q[link] <= head_item_q[link].tick_time >= end_q;
-        head_fresh_q[link]  <= head_valid_q[link] && !head_pop[link] && !window_update;
-      end
-    end
-
-    // A head beyond the window waits while running, unless no slice can ever take its link or
-    // waiting hits are being dropped
-    assign head_waiting[link] = head_beyond_q[link] && running_q &&
-        (next_mask_q[link] || union_q[link]);
-    assign head_eligible[link] = head_valid_q[link] && head_fresh_q[link] &&
-        (!head_waiting[link] || drop_ok);
-    assign head_droppable[link] = head_valid_q[link] && head_fresh_q[link] && head_waiting[link] &&
-        !link_in_flight[link];
   end
 
   // Drop waiting heads only while no open of an untruncated slice is on its way, so the window
   // they are judged against is the one the slice table sees. A head that a truncated slice would
   // take is dropped as TRUNCATED either way.
   assign drop_ok = alive_q && st_rtr_drop_waiting &&
-      !(st_rtr_open_valid && !st_rtr_open.truncated) && !(open_pending_q && !open_q.truncated);
+      !(st_rtr_open_valid && !st_rtr_open.truncated) && !(open_pending && !open_truncated);
 
-  // Keep dropping while no item can be granted, as when page assembly holds the pipeline for a
+  // Keep dropping while no item can be granted, as when page assembly holds the router for a
   // whole close walk, because the receivers overflow otherwise. The drops report in place of the
-  // outcome stage, so they wait while it reports an item. A link with an item in the subtract or
-  // classify stage waits too, so its watermark times stay in order.
+  // outcome stage, so they wait while it reports an item. A link with an item in the classify or
+  // outcome stage waits too, so its watermark times stay in order. The set is registered from the
+  // two stages before, and a link granted in the last cycle has no head to drop.
   always_comb begin
-    link_in_flight = '0;
+    link_in_flight_d = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
       if (valid_s1[lane] && item_s1[lane].kind != RTR_CLOSE) begin
-        link_in_flight[item_s1[lane].link] = 1'b1;
+        link_in_flight_d[item_s1[lane].link] = 1'b1;
       end
       if (valid_s2[lane] && item_s2[lane].kind != RTR_CLOSE) begin
-        link_in_flight[item_s2[lane].link] = 1'b1;
-      end
-      if (valid_s3[lane] && item_s3[lane].kind != RTR_CLOSE) begin
-        link_in_flight[item_s3[lane].link] = 1'b1;
-      end
-    end
-  end
-
-  assign drop_direct = drop_ok && !can_grant && (!advance || out_wm_valid == '0);
-
-  // Ask for a slide, tagged with the window view it was computed against. The head flags were
-  // formed a cycle before the mask is used, so the request is only raised when the view did
-  // not change in between, and the slice table ignores it once its own tag has moved on.
-  assign beyond_d = alive_q && running_q &&
-      |(head_valid_q & head_fresh_q & head_beyond_q & next_mask_q) &&
-      !open_fire && !open_pending_q && !close_fire && (head_tag_q == view_tag_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_tag_q <= '0;
-      beyond_q <= 1'b0;
-    end else begin
-      head_tag_q <= view_tag_q;
-      beyond_q <= beyond_d;
-    end
-  end
-
-  assign rtr_st_beyond = beyond_q;
-  // head_tag_q holds the view the request was formed against
-  assign rtr_st_beyond_tag = head_tag_q;
-
-  // Track the links whose items wait beyond the window, for admission
-  for (genvar link = 0; link < NumLinks; link++) begin : g_lag
-    // Remember an overflow until the receiver runs empty. The items it lost may lie beyond the
-    // window, so until then a head inside the window does not show that the link caught up.
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        overflowed_q[link] <= 1'b0;
-      end else if (rx_rtr_overflow[link]) begin
-        overflowed_q[link] <= 1'b1;
-      end else if (!head_valid_q[link] && !rx_rtr_valid[link]) begin
-        overflowed_q[link] <= 1'b0;
-      end
-    end
-
-    // Count a link as waiting from a head beyond the window to a later head inside it
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        lag_q[link] <= 1'b0;
-      end else if (!running_q) begin
-        lag_q[link] <= 1'b0;
-      end else if (head_valid_q[link] && head_fresh_q[link]) begin
-        lag_q[link] <= head_beyond_q[link] || (lag_q[link] && overflowed_q[link]);
+        link_in_flight_d[item_s2[lane].link] = 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      waiting_q <= '0;
+      link_in_flight <= '0;
     end else begin
-      waiting_q <= lag_q & next_mask_q;
+      link_in_flight <= link_in_flight_d;
     end
   end
 
-  assign rtr_adm_waiting = waiting_q;
+  assign drop_direct = drop_ok && !can_grant && out_wm_valid == '0;
 
-  // Grant two links. Grants stop while a close token is ahead of the outcome stage, so an item
-  // behind the token is never classified against the old base.
-  assign advance = !(|valid_s4) || pa_rtr_ready;
-  assign can_grant = alive_q && advance && !close_pending_q && !token_in_flight;
-  assign insert_token = advance && close_pending_q && !token_in_flight;
+  // Grant two links while the output buffer has a credit. Every such cycle takes one, whether
+  // it grants or not, so the grant never waits for this cycle's page assembly ready. Grants stop
+  // while a close token is ahead of the outcome stage, so an item behind the token is never
+  // classified against the old base.
+  assign credit_take = alive_q && credit_available && !token_in_flight;
+  assign can_grant = credit_take && !close_pending_q;
+  assign insert_token = credit_take && close_pending_q;
   assign arb_accept = can_grant || drop_direct;
   assign arb_req = can_grant ? head_eligible : (drop_direct ? head_droppable : '0);
 
@@ -530,10 +373,14 @@ module bw_hit_router
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s1 <= '0;
-    end else if (advance) begin
+      valid_s1   <= '0;
+      credit_s1  <= 1'b0;
+      token_s[0] <= 1'b0;
+    end else begin
+      token_s[0]  <= insert_token;
       valid_s1[0] <= insert_token || (can_grant && grant0_valid);
       valid_s1[1] <= can_grant && grant1_valid;
+      credit_s1   <= credit_take;
     end
   end
 
@@ -545,48 +392,45 @@ module bw_hit_router
     grant1_waiting = 1'b0;
     for (int link = 0; link < NumLinks; link++) begin
       if (grant0_index == LinkW'(link)) begin
-        grant0_item = grant0_item | head_item_q[link];
+        grant0_item = grant0_item | head_item[link];
         grant0_waiting = grant0_waiting | head_waiting[link];
       end
       if (grant1_index == LinkW'(link)) begin
-        grant1_item = grant1_item | head_item_q[link];
+        grant1_item = grant1_item | head_item[link];
         grant1_waiting = grant1_waiting | head_waiting[link];
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
-      if (insert_token) begin
-        item_s1[0].kind <= RTR_CLOSE;
-        item_s1[0].link <= '0;
-        item_s1[0].close_slot <= close_slot_q;
-        item_s1[0].tick_time <= '0;
-        item_s1[0].payload <= '0;
-        item_s1[0].started <= started_q;
-        item_s1[0].running <= running_q;
-        item_s1[0].wait_drop <= 1'b0;
-      end else begin
-        item_s1[0].kind <= (grant0_item.kind == ITEM_MARKER) ? RTR_MARKER : RTR_HIT;
-        item_s1[0].link <= grant0_index;
-        item_s1[0].close_slot <= '0;
-        item_s1[0].tick_time <= grant0_item.tick_time;
-        item_s1[0].payload <= grant0_item.payload;
-        item_s1[0].started <= started_q;
-        item_s1[0].running <= running_q;
-        item_s1[0].wait_drop <= grant0_waiting;
-      end
-      item_s1[1].kind <= (grant1_item.kind == ITEM_MARKER) ? RTR_MARKER : RTR_HIT;
-      item_s1[1].link <= grant1_index;
-      item_s1[1].close_slot <= '0;
-      item_s1[1].tick_time <= grant1_item.tick_time;
-      item_s1[1].payload <= grant1_item.payload;
-      item_s1[1].started <= started_q;
-      item_s1[1].running <= running_q;
-      item_s1[1].wait_drop <= grant1_waiting;
+    if (insert_token) begin
+      item_s1[0].kind <= RTR_CLOSE;
+      item_s1[0].link <= '0;
+      item_s1[0].close_slot <= close_slot_q;
+      item_s1[0].tick_time <= '0;
+      item_s1[0].payload <= '0;
+      item_s1[0].started <= started_q;
+      item_s1[0].running <= running_q;
+      item_s1[0].wait_drop <= 1'b0;
+    end else begin
+      item_s1[0].kind <= (grant0_item.kind == ITEM_MARKER) ? RTR_MARKER : RTR_HIT;
+      item_s1[0].link <= grant0_index;
+      item_s1[0].close_slot <= '0;
+      item_s1[0].tick_time <= grant0_item.tick_time;
+      item_s1[0].payload <= grant0_item.payload;
+      item_s1[0].started <= started_q;
+      item_s1[0].running <= running_q;
+      item_s1[0].wait_drop <= grant0_waiting;
     end
+    item_s1[1].kind <= (grant1_item.kind == ITEM_MARKER) ? RTR_MARKER : RTR_HIT;
+    item_s1[1].link <= grant1_index;
+    item_s1[1].close_slot <= '0;
+    item_s1[1].tick_time <= grant1_item.tick_time;
+    item_s1[1].payload <= grant1_item.payload;
+    item_s1[1].started <= started_q;
+    item_s1[1].running <= running_q;
+    item_s1[1].wait_drop <= grant1_waiting;
   end
-
 
   // Subtract the base and form the flags
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_subtract
@@ -613,16 +457,18 @@ module bw_hit_router
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s2 <= '0;
-    end else if (advance) begin
-      valid_s2 <= valid_s1;
+      valid_s2   <= '0;
+      credit_s2  <= 1'b0;
+      token_s[1] <= 1'b0;
+    end else begin
+      token_s[1] <= token_s[0];
+      valid_s2   <= valid_s1;
+      credit_s2  <= credit_s1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
-      item_s2 <= item_s2_d;
-    end
+    item_s2 <= item_s2_d;
   end
 
   // Compare offsets with every open slice
@@ -658,16 +504,18 @@ module bw_hit_router
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s3 <= '0;
-    end else if (advance) begin
-      valid_s3 <= valid_s2;
+      valid_s3   <= '0;
+      credit_s3  <= 1'b0;
+      token_s[2] <= 1'b0;
+    end else begin
+      token_s[2] <= token_s[1];
+      valid_s3   <= valid_s2;
+      credit_s3  <= credit_s2;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
-      item_s3 <= item_s3_d;
-    end
+    item_s3 <= item_s3_d;
   end
 
   // Decide the outcome
@@ -737,26 +585,25 @@ module bw_hit_router
     end
   end
 
-  // Hold the page assembly lanes
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s4 <= '0;
-    end else if (advance) begin
-      valid_s4 <= out_pa_valid;
-    end
-  end
+  // Buffer the items for page assembly and give back the credit of a cycle that pushed nothing
+  assign credit_return = credit_s3 && out_pa_valid == '0;
 
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      item_s4 <= out_pa_item;
-    end
-  end
-
-  assign rtr_pa_valid = valid_s4;
-  assign rtr_pa_item  = item_s4;
+  bw_hit_router_skid u_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .credit_take(credit_take),
+      .credit_return(credit_return),
+      .credit_available(credit_available),
+      .push_valid(out_pa_valid),
+      .push_item(out_pa_item),
+      .rtr_pa_valid(rtr_pa_valid),
+      .rtr_pa_item(rtr_pa_item),
+      .pa_rtr_ready(pa_rtr_ready),
+      .skid_token_queued(token_queued)
+  );
 
   // Report times and drops once per item, from the outcome stage or from a direct drop
-  assign direct_valid = {drop_direct && grant1_valid, drop_direct && grant0_valid};
+  assign direct_valid  = {drop_direct && grant1_valid, drop_direct && grant0_valid};
   assign direct_hit[0] = direct_valid[0] && grant0_item.kind == ITEM_HIT;
   assign direct_hit[1] = direct_valid[1] && grant1_item.kind == ITEM_HIT;
 
@@ -765,8 +612,8 @@ module bw_hit_router
       wm_valid_q  <= '0;
       mon_valid_q <= '0;
     end else begin
-      wm_valid_q  <= drop_direct ? direct_valid : (advance ? out_wm_valid : '0);
-      mon_valid_q <= drop_direct ? direct_hit : (advance ? out_mon_valid : '0);
+      wm_valid_q  <= drop_direct ? direct_valid : out_wm_valid;
+      mon_valid_q <= drop_direct ? direct_hit : out_mon_valid;
     end
   end
 
@@ -777,7 +624,7 @@ module bw_hit_router
         wm_time_q[lane].tick_time <= (lane == 0) ? grant0_item.tick_time : grant1_item.tick_time;
         mon_event_q[lane].link <= (lane == 0) ? grant0_index : grant1_index;
         mon_event_q[lane].outcome <= DROP_TRUNCATED;
-      end else if (advance && out_wm_valid[lane]) begin
+      end else if (out_wm_valid[lane]) begin
         wm_time_q[lane].link <= item_s3[lane].link;
         wm_time_q[lane].tick_time <= item_s3[lane].tick_time;
         mon_event_q[lane].link <= item_s3[lane].link;
@@ -793,7 +640,7 @@ module bw_hit_router
     if (!rst_n) begin
       pair_valid_q <= '0;
     end else begin
-      pair_valid_q <= drop_direct ? direct_hit : (advance ? out_drop : '0);
+      pair_valid_q <= drop_direct ? direct_hit : out_drop;
     end
   end
 
@@ -801,7 +648,7 @@ module bw_hit_router
     if (drop_direct) begin
       pair_time_q[0] <= grant0_item.tick_time;
       pair_time_q[1] <= grant1_item.tick_time;
-    end else if (advance) begin
+    end else begin
       pair_time_q[0] <= item_s3[0].tick_time;
       pair_time_q[1] <= item_s3[1].tick_time;
     end
@@ -829,8 +676,8 @@ module bw_hit_router
       |(valid_s2 & {item_s2[1].wait_drop, item_s2[0].wait_drop}) ||
       |(valid_s3 & {item_s3[1].wait_drop, item_s3[0].wait_drop});
 
-  assign rtr_wm_valid  = wm_valid_q;
-  assign rtr_wm_time   = wm_time_q;
+  assign rtr_wm_valid = wm_valid_q;
+  assign rtr_wm_time = wm_time_q;
   assign rtr_mon_valid = mon_valid_q;
   assign rtr_mon_event = mon_event_q;
 

@@ -14,6 +14,10 @@ bw_rr_arb2.sv
 bw_timebase.sv
 bw_link_rx_fifo.sv
 bw_link_rx.sv
+bw_hit_router_pkg.sv
+bw_hit_router_window.sv
+bw_hit_router_heads.sv
+bw_hit_router_skid.sv
 bw_hit_router.sv
 bw_watermark.sv
 bw_page_assembly_wrq.sv

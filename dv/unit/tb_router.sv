@@ -131,6 +131,7 @@ module tb_router;
   // Router expectations
   expected_pa_t expected_pa[NumLinks][$];
   slot_t close_order[$];
+  slot_t applied_closes[$];
   longint unsigned wm_last[NumLinks];
   bit wm_seen[NumLinks];
   longint unsigned quiet_until;
@@ -357,6 +358,23 @@ module tb_router;
     end
   endtask
 
+  // Close the model's oldest slice when the router applies a close. The token then waits in the
+  // router's output buffer until page assembly takes it, while the items behind it are already
+  // classified against the new window.
+  task automatic apply_router_close();
+    model_slice_t oldest;
+    if (!u_router.close_apply) return;
+    check(close_order.size() != 0, "close applied that was never requested");
+    check(model.open_slices.size() != 0, "close applied with no open slice");
+    if (close_order.size() != 0 && model.open_slices.size() != 0) begin
+      slot_t requested = close_order.pop_front();
+      oldest = model.close_oldest();
+      check(oldest.slot == requested, $sformatf(
+            "close applied to slot %0d, requested %0d", oldest.slot, requested));
+      applied_closes.push_back(requested);
+    end
+  endtask
+
   // Page assembly model, run on every item the router hands over
 
   task automatic accept_router_items();
@@ -367,20 +385,12 @@ module tb_router;
     if (!pa_rtr_ready) return;
 
     if (rtr_pa_valid[0] && rtr_pa_item[0].kind == RTR_CLOSE) begin
-      model_slice_t oldest;
       slot_t slot = rtr_pa_item[0].slot;
       check(!rtr_pa_valid[1], "close token shares the cycle with an item");
-      check(close_order.size() != 0, "close token that was never requested");
-      if (close_order.size() != 0) begin
-        slot_t requested = close_order.pop_front();
-        check(requested == slot, $sformatf("close token for slot %0d, expected %0d", slot, requested
-              ));
-      end
-      check(model.open_slices.size() != 0, "close token with no open slice");
-      if (model.open_slices.size() != 0) begin
-        oldest = model.close_oldest();
-        check(oldest.slot == slot, $sformatf(
-              "close token for slot %0d, oldest is %0d", slot, oldest.slot));
+      check(applied_closes.size() != 0, "close token that never left the outcome stage");
+      if (applied_closes.size() != 0) begin
+        slot_t applied = applied_closes.pop_front();
+        check(applied == slot, $sformatf("close token for slot %0d, expected %0d", slot, applied));
       end
       accepted_pa.push_back(rtr_pa_item[0]);
       return;
@@ -548,6 +558,7 @@ module tb_router;
       end
       cycle_drop_seen = 0;
       check_router_outputs();
+      apply_router_close();
       drop_report_due  = cycle_drop_seen;
       drop_report_time = cycle_drop_latest;
       if (rtr_st_drop_valid) begin
@@ -1340,6 +1351,7 @@ module tb_router;
     cooldown   = 0;
     table_open.delete();
     close_order.delete();
+    applied_closes.delete();
     flush_order.delete();
     accepted_pa.delete();
     auto_open = 0;

@@ -1,7 +1,12 @@
 ../../rtl/sva/bw_sva_pkg.sv
 ../../rtl/bw_pkg.sv
 ../../rtl/bw_rr_arb2.sv
+../../rtl/bw_hit_router_pkg.sv
+../../rtl/bw_hit_router_window.sv
+../../rtl/bw_hit_router_heads.sv
+../../rtl/bw_hit_router_skid.sv
 ../../rtl/bw_hit_router.sv
 ../../rtl/sva/bw_hit_router_sva.sv
+../../rtl/sva/bw_hit_router_skid_sva.sv
 ../../rtl/sva/bw_rr_arb2_sva.sv
 tb_router_run_rise.sv

@@ -30,7 +30,13 @@ module bw_hit_router_sva
     input slot_t oldest_slot,
     input slot_t token_slot,
     input logic [$clog2(MaxDepth + 1)-1:0] open_count,
-    input logic drop_direct
+    input logic drop_direct,
+    input logic [1:0] out_pa_valid,
+    input rtr_item_t [1:0] out_pa_item,
+    input tick_time_t [1:0] out_time,
+    input logic [1:0] out_mon_valid,
+    input logic token_flag,
+    input logic token_at_outcome
 );
 
 
@@ -176,34 +182,40 @@ module bw_hit_router_sva
                    close_apply |-> open_count != '0 && oldest_slot == token_slot)
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  a_token_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) token_flag == token_at_outcome)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
   a_window_room :
   assert property (@(posedge clk) disable iff (!rst_n)
                    st_rtr_open_valid && rtr_st_open_ready |-> 32'(open_count) < MaxDepth)
   else bw_sva_pkg::fail($sformatf("%m"));
 
-  // Every placed item lies inside an open slice that has its link
+  // Every item placed by the outcome stage lies inside an open slice that has its link
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
     logic [TimeW-1:0] from_start;
 
-    assign from_start = rtr_wm_time[lane].tick_time - slot_start_q[rtr_pa_item[lane].slot];
+    assign from_start = out_time[lane] - slot_start_q[out_pa_item[lane].slot];
 
     a_placed_in_slice :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     rtr_wm_valid[lane] && rtr_pa_valid[lane] && !direct_report |->
-                     rtr_pa_item[lane].kind != RTR_CLOSE &&
-                     rtr_pa_item[lane].link == rtr_wm_time[lane].link &&
-                     slot_open_q[rtr_pa_item[lane].slot] &&
-                     slot_mask_q[rtr_pa_item[lane].slot][rtr_pa_item[lane].link] &&
-                     from_start < TimeW'(slot_ticks_q[rtr_pa_item[lane].slot]) &&
-                     from_start[TickW-1:0] == rtr_pa_item[lane].tick)
+                     out_pa_valid[lane] && out_pa_item[lane].kind != RTR_CLOSE |->
+                     slot_open_q[out_pa_item[lane].slot] &&
+                     slot_mask_q[out_pa_item[lane].slot][out_pa_item[lane].link] &&
+                     from_start < TimeW'(slot_ticks_q[out_pa_item[lane].slot]) &&
+                     from_start[TickW-1:0] == out_pa_item[lane].tick)
     else bw_sva_pkg::fail($sformatf("%m"));
 
     a_drop_not_placed :
     assert property (@(posedge clk) disable iff (!rst_n)
+                     out_mon_valid[lane] |-> !out_pa_valid[lane])
+    else bw_sva_pkg::fail($sformatf("%m"));
+
+    a_drop_reported :
+    assert property (@(posedge clk) disable iff (!rst_n)
                      rtr_mon_valid[lane] |-> rtr_wm_valid[lane] &&
                      rtr_mon_event[lane].link == rtr_wm_time[lane].link &&
-                     rtr_mon_event[lane].outcome != DROP_NONE &&
-                     (!rtr_pa_valid[lane] || direct_report))
+                     rtr_mon_event[lane].outcome != DROP_NONE)
     else bw_sva_pkg::fail($sformatf("%m"));
 
     // A waiting hit dropped at the arbiter is truncated
@@ -237,10 +249,16 @@ bind bw_hit_router bw_hit_router_sva u_bw_hit_router_sva (
     .grant1_valid(grant1_valid),
     .grant1_index(grant1_index),
     .can_grant(arb_accept),
-    .head_valid(head_valid_q),
+    .head_valid(head_valid),
     .close_apply(close_apply),
     .oldest_slot(window_q[0].slot),
     .token_slot(item_s3[0].close_slot),
     .open_count(count_q),
-    .drop_direct(drop_direct)
+    .drop_direct(drop_direct),
+    .out_pa_valid(out_pa_valid),
+    .out_pa_item(out_pa_item),
+    .out_time({item_s3[1].tick_time, item_s3[0].tick_time}),
+    .out_mon_valid(out_mon_valid),
+    .token_flag(token_s[2]),
+    .token_at_outcome(valid_s3[0] && item_s3[0].kind == RTR_CLOSE)
 );

@@ -1,0 +1,151 @@
+// Hit router link heads
+
+module bw_hit_router_heads
+  import bw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Receiver FIFOs
+    input logic [NumLinks-1:0] rx_rtr_valid,
+    output logic [NumLinks-1:0] rtr_rx_ready,
+    input rx_item_t [NumLinks-1:0] rx_rtr_item,
+    input logic [NumLinks-1:0] rx_rtr_overflow,
+
+    // Run and window state
+    input logic alive,
+    input logic running,
+    input link_mask_t next_mask,
+    input link_mask_t window_union,
+    input tick_time_t window_end,
+    input logic window_update,
+    input logic window_changing,
+    input window_tag_t view_tag,
+
+    // Arbiter side
+    input logic [NumLinks-1:0] head_pop,
+    input logic drop_ok,
+    input logic [NumLinks-1:0] link_in_flight,
+    output logic [NumLinks-1:0] head_valid,
+    output rx_item_t [NumLinks-1:0] head_item,
+    output logic [NumLinks-1:0] head_waiting,
+    output logic [NumLinks-1:0] head_eligible,
+    output logic [NumLinks-1:0] head_droppable,
+
+    // Slide requests and waiting links
+    output logic rtr_st_beyond,
+    output window_tag_t rtr_st_beyond_tag,
+    output link_mask_t rtr_adm_waiting
+);
+
+  logic [NumLinks-1:0] head_valid_q;
+  rx_item_t [NumLinks-1:0] head_item_q;
+  logic [NumLinks-1:0] head_load;
+  logic [NumLinks-1:0] head_beyond_q;
+  logic [NumLinks-1:0] head_fresh_q;
+  logic [NumLinks-1:0] lag_q;
+  logic [NumLinks-1:0] overflowed_q;
+  link_mask_t waiting_q;
+  window_tag_t head_tag_q;
+  logic beyond_d;
+  logic beyond_q;
+
+  // Load link heads
+  for (genvar link = 0; link < NumLinks; link++) begin : g_head
+    assign rtr_rx_ready[link] = alive && !head_valid_q[link];
+    assign head_load[link] = rx_rtr_valid[link] && rtr_rx_ready[link];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_valid_q[link] <= 1'b0;
+      end else if (head_load[link] || head_pop[link]) begin
+        head_valid_q[link] <= head_load[link];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (head_load[link]) begin
+        head_item_q[link] <= rx_rtr_item[link];
+      end
+    end
+
+    // Compare the head with the window end. The flag is fresh only when neither the head nor the
+    // window changed since it was computed.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_beyond_q[link] <= 1'b0;
+        head_fresh_q[link]  <= 1'b0;
+      end else begin
+        head_beyond_q[link] <= head_item_q[link].tick_time >= window_end;
+        head_fresh_q[link]  <= head_valid_q[link] && !head_pop[link] && !window_update;
+      end
+    end
+
+    // A head beyond the window waits while running, unless no slice can ever take its link or
+    // waiting hits are being dropped
+    assign head_waiting[link] = head_beyond_q[link] && running &&
+        (next_mask[link] || window_union[link]);
+    assign head_eligible[link] = head_valid_q[link] && head_fresh_q[link] &&
+        (!head_waiting[link] || drop_ok);
+    assign head_droppable[link] = head_valid_q[link] && head_fresh_q[link] && head_waiting[link] &&
+        !link_in_flight[link];
+  end
+
+  // Ask for a slide, tagged with the window view it was computed against. The head flags were
+  // formed a cycle before the mask is used, so the request is only raised when the view did
+  // not change in between, and the slice table ignores it once its own tag has moved on.
+  assign beyond_d = alive && running && |(head_valid_q & head_fresh_q & head_beyond_q & next_mask) &&
+      !window_changing && (head_tag_q == view_tag);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_tag_q <= '0;
+      beyond_q   <= 1'b0;
+    end else begin
+      head_tag_q <= view_tag;
+      beyond_q   <= beyond_d;
+    end
+  end
+
+  assign rtr_st_beyond = beyond_q;
+  assign rtr_st_beyond_tag = head_tag_q;
+
+  // Track the links whose items wait beyond the window, for admission
+  for (genvar link = 0; link < NumLinks; link++) begin : g_lag
+    // Remember an overflow until the receiver runs empty. The items it lost may lie beyond the
+    // window, so until then a head inside the window does not show that the link caught up.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        overflowed_q[link] <= 1'b0;
+      end else if (rx_rtr_overflow[link]) begin
+        overflowed_q[link] <= 1'b1;
+      end else if (!head_valid_q[link] && !rx_rtr_valid[link]) begin
+        overflowed_q[link] <= 1'b0;
+      end
+    end
+
+    // Count a link as waiting from a head beyond the window to a later head inside it
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lag_q[link] <= 1'b0;
+      end else if (!running) begin
+        lag_q[link] <= 1'b0;
+      end else if (head_valid_q[link] && head_fresh_q[link]) begin
+        lag_q[link] <= head_beyond_q[link] || (lag_q[link] && overflowed_q[link]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_q <= '0;
+    end else begin
+      waiting_q <= lag_q & next_mask;
+    end
+  end
+
+  assign rtr_adm_waiting = waiting_q;
+  assign head_valid = head_valid_q;
+  assign head_item = head_item_q;
+
+endmodule

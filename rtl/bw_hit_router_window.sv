@@ -1,0 +1,182 @@
+// Hit router window copy
+
+module bw_hit_router_window
+  import bw_pkg::*;
+  import bw_hit_router_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Slice opens from the slice table
+    input logic alive,
+    input logic st_rtr_open_valid,
+    output logic rtr_st_open_ready,
+    // The router classifies by start and length and never needs the slice ID
+    /* verilator lint_off UNUSEDSIGNAL */
+    input win_open_t st_rtr_open,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic run_rise,
+    input tick_time_t run_start_time,
+
+    // Close token leaving the outcome stage
+    input logic close_apply,
+
+    // Window state
+    output logic window_open_fire,
+    output logic window_open_pending,
+    output logic window_open_truncated,
+    output logic window_update,
+    output window_slice_t [MaxDepth-1:0] window_slices,
+    output window_count_t window_count,
+    output tick_time_t window_base,
+    output tick_time_t window_end,
+    output link_mask_t window_union,
+    output offset_t [MaxDepth-1:0] window_start_offset,
+    output logic [MaxDepth-1:0] window_start_valid
+);
+
+  logic open_fire;
+  logic open_pending_q;
+  window_slice_t open_q;
+  tick_time_t open_end;
+
+  window_slice_t [MaxDepth-1:0] window_q;
+  window_slice_t [MaxDepth-1:0] window_d;
+  window_count_t count_q;
+  window_count_t count_d;
+  logic [MaxDepth-1:0] slice_valid_q;
+  logic [MaxDepth-1:0] start_valid_q;
+  tick_time_t base_q;
+  tick_time_t end_q;
+  tick_time_t end_d;
+  link_mask_t union_q;
+  link_mask_t union_d;
+  offset_t [MaxDepth-1:0] start_offset_q;
+  logic update;
+
+  window_slice_t [MaxDepth-1:0] window_next[2];
+  window_count_t count_next[2];
+  tick_time_t end_next[2];
+  link_mask_t union_next[2];
+
+  // Accept opens while the window has room
+  assign rtr_st_open_ready = alive && !open_pending_q && count_q < WindowCountW'(MaxDepth);
+  assign open_fire = st_rtr_open_valid && rtr_st_open_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_pending_q <= 1'b0;
+    end else begin
+      open_pending_q <= open_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (open_fire) begin
+      open_q.slot <= st_rtr_open.slot;
+      open_q.start <= st_rtr_open.start;
+      open_q.ticks <= st_rtr_open.ticks;
+      open_q.link_mask <= st_rtr_open.link_mask;
+      open_q.truncated <= st_rtr_open.truncated;
+    end
+  end
+
+  assign open_end = open_q.start + TimeW'(open_q.ticks);
+
+  // Form the next window both with and without the close, so the close only picks between them
+  for (genvar closing = 0; closing < 2; closing++) begin : g_next
+    always_comb begin
+      window_next[closing] = window_q;
+      count_next[closing] = count_q;
+      end_next[closing] = end_q;
+
+      if (closing != 0) begin
+        for (int index = 0; index < MaxDepth - 1; index++) begin
+          window_next[closing][index] = window_q[index+1];
+        end
+        window_next[closing][MaxDepth-1] = '0;
+        count_next[closing] = count_q - 1'b1;
+      end
+
+      if (open_pending_q) begin
+        window_next[closing][count_next[closing][$clog2(MaxDepth)-1:0]] = open_q;
+        count_next[closing] = count_next[closing] + 1'b1;
+        end_next[closing] = open_end;
+      end else if (run_rise && count_q == '0) begin
+        end_next[closing] = run_start_time;
+      end
+    end
+
+    always_comb begin
+      union_next[closing] = '0;
+      for (int index = 0; index < MaxDepth; index++) begin
+        if (32'(index) < 32'(count_next[closing])) begin
+          union_next[closing] = union_next[closing] | window_next[closing][index].link_mask;
+        end
+      end
+    end
+  end
+
+  assign window_d = window_next[close_apply];
+  assign count_d = count_next[close_apply];
+  assign end_d = end_next[close_apply];
+  assign union_d = union_next[close_apply];
+
+  assign update = close_apply || open_pending_q || (run_rise && count_q == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_q <= '0;
+      count_q <= '0;
+      end_q <= '0;
+      base_q <= '0;
+      slice_valid_q <= '0;
+      union_q <= '0;
+    end else if (update) begin
+      window_q <= window_d;
+      count_q <= count_d;
+      end_q <= end_d;
+      base_q <= (count_d != '0) ? window_d[0].start : end_d;
+      for (int index = 0; index < MaxDepth; index++) begin
+        slice_valid_q[index] <= 32'(index) < 32'(count_d);
+      end
+      union_q <= union_d;
+    end
+  end
+
+  // Form slice starts as offsets from the base, one cycle behind the window. The classify stage
+  // reads them one cycle after the subtract stage read the base, so the two always agree. Only
+  // the low 16 bits are needed because a start lies at most 61,440 ticks past the base.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_offset_q <= '0;
+    end else begin
+      for (int index = 0; index < MaxDepth; index++) begin
+        start_offset_q[index] <= window_q[index].start[OffsetW-1:0] - base_q[OffsetW-1:0];
+      end
+    end
+  end
+
+  // Delay the valid bits with the offsets, so a slice just opened is not selected against the
+  // stale offset of its entry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_valid_q <= '0;
+    end else begin
+      start_valid_q <= slice_valid_q;
+    end
+  end
+
+  assign window_open_fire = open_fire;
+  assign window_open_pending = open_pending_q;
+  assign window_open_truncated = open_q.truncated;
+  assign window_update = update;
+  assign window_slices = window_q;
+  assign window_count = count_q;
+  assign window_base = base_q;
+  assign window_end = end_q;
+  assign window_union = union_q;
+  assign window_start_offset = start_offset_q;
+  assign window_start_valid = start_valid_q;
+
+endmodule
