@@ -38,26 +38,24 @@ module bw_hit_router_window
   logic open_fire;
   logic open_pending_q;
   window_slice_t open_q;
-  tick_time_t open_end;
+  tick_time_t open_end_q;
 
   window_slice_t [MaxDepth-1:0] window_q;
   window_slice_t [MaxDepth-1:0] window_d;
   window_count_t count_q;
   window_count_t count_d;
   logic [MaxDepth-1:0] slice_valid_q;
+  logic [MaxDepth-1:0] slice_valid_d;
   logic [MaxDepth-1:0] start_valid_q;
+  logic [MaxDepth-1:0] insert_at;
   tick_time_t base_q;
   tick_time_t end_q;
   tick_time_t end_d;
   link_mask_t union_q;
   link_mask_t union_d;
+  link_mask_t union_rest;
   offset_t [MaxDepth-1:0] start_offset_q;
   logic update;
-
-  window_slice_t [MaxDepth-1:0] window_next[2];
-  window_count_t count_next[2];
-  tick_time_t end_next[2];
-  link_mask_t union_next[2];
 
   // Accept opens while the window has room
   assign rtr_st_open_ready = alive && !open_pending_q && count_q < WindowCountW'(MaxDepth);
@@ -71,6 +69,7 @@ module bw_hit_router_window
     end
   end
 
+  // Register the open with its end, so the window update needs no adder
   always_ff @(posedge clk) begin
     if (open_fire) begin
       open_q.slot <= st_rtr_open.slot;
@@ -78,49 +77,56 @@ module bw_hit_router_window
       open_q.ticks <= st_rtr_open.ticks;
       open_q.link_mask <= st_rtr_open.link_mask;
       open_q.truncated <= st_rtr_open.truncated;
+      open_end_q <= st_rtr_open.start + TimeW'(st_rtr_open.ticks);
     end
   end
 
-  assign open_end = open_q.start + TimeW'(open_q.ticks);
-
-  // Form the next window both with and without the close, so the close only picks between them
-  for (genvar closing = 0; closing < 2; closing++) begin : g_next
-    always_comb begin
-      window_next[closing] = window_q;
-      count_next[closing] = count_q;
-      end_next[closing] = end_q;
-
-      if (closing != 0) begin
-        for (int index = 0; index < MaxDepth - 1; index++) begin
-          window_next[closing][index] = window_q[index+1];
-        end
-        window_next[closing][MaxDepth-1] = '0;
-        count_next[closing] = count_q - 1'b1;
-      end
-
-      if (open_pending_q) begin
-        window_next[closing][count_next[closing][$clog2(MaxDepth)-1:0]] = open_q;
-        count_next[closing] = count_next[closing] + 1'b1;
-        end_next[closing] = open_end;
-      end else if (run_rise && count_q == '0) begin
-        end_next[closing] = run_start_time;
-      end
+  // Find the first free entry from the valid bits, which fill from entry 0
+  always_comb begin
+    for (int index = 0; index < MaxDepth; index++) begin
+      insert_at[index] = !slice_valid_q[index] && (index == 0 || slice_valid_q[index-1]);
     end
+  end
 
-    always_comb begin
-      union_next[closing] = '0;
-      for (int index = 0; index < MaxDepth; index++) begin
-        if (32'(index) < 32'(count_next[closing])) begin
-          union_next[closing] = union_next[closing] | window_next[closing][index].link_mask;
+  // Shift out the closed slice and write the opened one into the first free entry
+  always_comb begin
+    for (int index = 0; index < MaxDepth; index++) begin
+      if (close_apply) begin
+        if (index == MaxDepth - 1) begin
+          window_d[index] = '0;
+          slice_valid_d[index] = 1'b0;
+        end else begin
+          window_d[index] = open_pending_q && insert_at[index+1] ? open_q : window_q[index+1];
+          slice_valid_d[index] = slice_valid_q[index+1] || (open_pending_q && insert_at[index+1]);
         end
+      end else begin
+        window_d[index] = open_pending_q && insert_at[index] ? open_q : window_q[index];
+        slice_valid_d[index] = slice_valid_q[index] || (open_pending_q && insert_at[index]);
       end
     end
   end
 
-  assign window_d = window_next[close_apply];
-  assign count_d = count_next[close_apply];
-  assign end_d = end_next[close_apply];
-  assign union_d = union_next[close_apply];
+  // Form the union of the masks left after a close from the valid bits
+  always_comb begin
+    union_rest = '0;
+    for (int index = 1; index < MaxDepth; index++) begin
+      if (slice_valid_q[index]) begin
+        union_rest = union_rest | window_q[index].link_mask;
+      end
+    end
+  end
+
+  assign union_d = (close_apply ? union_rest : union_q) | (open_pending_q ? open_q.link_mask : '0);
+  assign count_d = count_q - WindowCountW'(close_apply) + WindowCountW'(open_pending_q);
+
+  always_comb begin
+    end_d = end_q;
+    if (open_pending_q) begin
+      end_d = open_end_q;
+    end else if (run_rise && count_q == '0) begin
+      end_d = run_start_time;
+    end
+  end
 
   assign update = close_apply || open_pending_q || (run_rise && count_q == '0);
 
@@ -136,10 +142,8 @@ module bw_hit_router_window
       window_q <= window_d;
       count_q <= count_d;
       end_q <= end_d;
-      base_q <= (count_d != '0) ? window_d[0].start : end_d;
-      for (int index = 0; index < MaxDepth; index++) begin
-        slice_valid_q[index] <= 32'(index) < 32'(count_d);
-      end
+      base_q <= slice_valid_d[0] ? window_d[0].start : end_d;
+      slice_valid_q <= slice_valid_d;
       union_q <= union_d;
     end
   end
