@@ -78,6 +78,7 @@ module bw_hit_router
     offset_t offset;
     logic before_window;
     logic beyond_window;
+    logic behind_chain;
     logic prerun;
     logic running;
     logic wait_drop;
@@ -93,6 +94,7 @@ module bw_hit_router
     offset_t offset;
     logic before_window;
     logic beyond_window;
+    logic behind_chain;
     logic prerun;
     logic running;
     logic wait_drop;
@@ -180,6 +182,12 @@ module bw_hit_router
   class_item_t [Lanes-1:0] item_s3;
   class_item_t [Lanes-1:0] item_s3_d;
   logic credit_s3;
+
+  // Start of the newest slice each link placed an item in since the run started
+  logic [NumLinks-1:0] chain_valid_q;
+  tick_time_t [NumLinks-1:0] chain_start_q;
+  logic [Lanes-1:0] chain_update;
+  tick_time_t [Lanes-1:0] chain_update_start;
 
   // Outcome stage results
   logic [Lanes-1:0] out_pa_valid;
@@ -435,8 +443,22 @@ module bw_hit_router
   // Subtract the base and form the flags
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_subtract
     logic [TimeW:0] from_base;
+    logic chain_valid;
+    tick_time_t chain_start;
 
     assign from_base = {1'b0, item_s1[lane].tick_time} - {1'b0, base_q};
+
+    // Read the link's newest slice through a one-hot mux, since only 24 of 32 indexes exist
+    always_comb begin
+      chain_valid = 1'b0;
+      chain_start = '0;
+      for (int link = 0; link < NumLinks; link++) begin
+        if (item_s1[lane].link == LinkW'(link)) begin
+          chain_valid = chain_valid | chain_valid_q[link];
+          chain_start = chain_start | chain_start_q[link];
+        end
+      end
+    end
 
     always_comb begin
       item_s2_d[lane].kind = item_s1[lane].kind;
@@ -447,6 +469,8 @@ module bw_hit_router
       item_s2_d[lane].offset = from_base[OffsetW-1:0];
       item_s2_d[lane].before_window = from_base[TimeW];
       item_s2_d[lane].beyond_window = item_s1[lane].tick_time >= end_q;
+      // An item before the link's newest slice would reopen a chain that may be final
+      item_s2_d[lane].behind_chain = chain_valid && item_s1[lane].tick_time < chain_start;
       // Judge the run state as it was at the grant, so an item taken as the run starts is
       // classified the way its eligibility was decided
       item_s2_d[lane].prerun = !item_s1[lane].started || item_s1[lane].tick_time < run_start_q;
@@ -492,6 +516,7 @@ module bw_hit_router
       item_s3_d[lane].offset = item_s2[lane].offset;
       item_s3_d[lane].before_window = item_s2[lane].before_window;
       item_s3_d[lane].beyond_window = item_s2[lane].beyond_window;
+      item_s3_d[lane].behind_chain = item_s2[lane].behind_chain;
       item_s3_d[lane].prerun = item_s2[lane].prerun;
       item_s3_d[lane].running = item_s2[lane].running;
       item_s3_d[lane].wait_drop = item_s2[lane].wait_drop;
@@ -521,18 +546,21 @@ module bw_hit_router
   // Decide the outcome
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_outcome
     slot_t selected_slot;
+    tick_time_t selected_time;
     tick_t selected_start;
-    logic  selected_in_mask;
-    logic  selected_truncated;
-    logic  is_item;
+    logic selected_in_mask;
+    logic selected_truncated;
+    logic is_item;
 
     always_comb begin
       selected_slot = '0;
+      selected_time = '0;
       selected_start = '0;
       selected_truncated = 1'b0;
       for (int index = 0; index < MaxDepth; index++) begin
         if (item_s3[lane].select[index]) begin
           selected_slot = selected_slot | window_q[index].slot;
+          selected_time = selected_time | window_q[index].start;
           selected_start = selected_start | start_offset_q[index][TickW-1:0];
           selected_truncated = selected_truncated | window_q[index].truncated;
         end
@@ -545,6 +573,8 @@ module bw_hit_router
     always_comb begin
       if (item_s3[lane].prerun) begin
         out_outcome[lane] = DROP_PRERUN;
+      end else if (item_s3[lane].behind_chain) begin
+        out_outcome[lane] = DROP_STALE;
       end else if (item_s3[lane].beyond_window && !item_s3[lane].running) begin
         out_outcome[lane] = DROP_STALE;
       end else if (item_s3[lane].beyond_window) begin
@@ -561,6 +591,8 @@ module bw_hit_router
     end
 
     assign out_placed[lane] = is_item && out_outcome[lane] == DROP_NONE;
+    assign chain_update[lane] = out_placed[lane];
+    assign chain_update_start[lane] = selected_time;
     assign out_drop[lane] = is_item && item_s3[lane].kind == RTR_HIT &&
         item_s3[lane].wait_drop && item_s3[lane].beyond_window && item_s3[lane].running &&
         !item_s3[lane].prerun;
@@ -581,6 +613,34 @@ module bw_hit_router
         out_pa_item[lane].slot = selected_slot;
         out_pa_item[lane].tick = item_s3[lane].offset[TickW-1:0] - selected_start;
         out_pa_item[lane].payload = item_s3[lane].payload;
+      end
+    end
+  end
+
+  // Remember the newest slice of each link. A link is granted again three cycles after its last
+  // grant at the earliest, when its previous item has left this stage.
+  for (genvar link = 0; link < NumLinks; link++) begin : g_chain
+    logic [Lanes-1:0] hit_link;
+
+    for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+      assign hit_link[lane] = chain_update[lane] && item_s3[lane].link == LinkW'(link);
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        chain_valid_q[link] <= 1'b0;
+      end else if (run_rise) begin
+        chain_valid_q[link] <= 1'b0;
+      end else if (|hit_link) begin
+        chain_valid_q[link] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (hit_link[1]) begin
+        chain_start_q[link] <= chain_update_start[1];
+      end else if (hit_link[0]) begin
+        chain_start_q[link] <= chain_update_start[0];
       end
     end
   end

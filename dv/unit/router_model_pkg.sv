@@ -46,6 +46,10 @@ package router_model_pkg;
     longint unsigned run_start;
     link_mask_t next_mask;
 
+    // Start of the newest slice each link had an item placed in since the run started
+    bit newest_valid[NumLinks];
+    longint unsigned newest_start[NumLinks];
+
     function new();
       last_end  = 0;
       started   = 0;
@@ -59,6 +63,7 @@ package router_model_pkg;
       running   = 1;
       run_start = start_time;
       if (open_slices.size() == 0) last_end = start_time;
+      foreach (newest_valid[link]) newest_valid[link] = 0;
     endfunction
 
     function void stop_run();
@@ -80,7 +85,7 @@ package router_model_pkg;
       return mask;
     endfunction
 
-    // Classify one item of a link at time tick_time
+    // Classify one item of a link at time tick_time, and note where a placed item went
     function class_result_t classify(longint unsigned tick_time, int link);
       class_result_t result;
       result.slot = '0;
@@ -88,6 +93,12 @@ package router_model_pkg;
 
       if (!started || tick_time < run_start) begin
         result.outcome = CLASS_PRERUN;
+        return result;
+      end
+
+      // An item older than its link's newest slice is stale, so no chain is started twice
+      if (newest_valid[link] && tick_time < newest_start[link]) begin
+        result.outcome = CLASS_STALE;
         return result;
       end
 
@@ -110,7 +121,11 @@ package router_model_pkg;
           result.tick = int'(tick_time - open_slices[index].start);
           if (!open_slices[index].link_mask[link]) result.outcome = CLASS_MASKED;
           else if (open_slices[index].truncated) result.outcome = CLASS_TRUNCATED;
-          else result.outcome = CLASS_PLACED;
+          else begin
+            result.outcome = CLASS_PLACED;
+            newest_valid[link] = 1;
+            newest_start[link] = open_slices[index].start;
+          end
           return result;
         end
       end

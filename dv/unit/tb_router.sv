@@ -225,6 +225,11 @@ module tb_router;
     items_generated++;
   endfunction
 
+  // Let the next item go back in time, as after a lock loss in the receiver
+  function automatic void forget_time(int link);
+    last_time[link] = 0;
+  endfunction
+
   function automatic void push_hit(int link, longint unsigned tick_time);
     push_item(link, ITEM_HIT, tick_time, payload_t'($urandom));
   endfunction
@@ -736,6 +741,35 @@ module tb_router;
     wait_idle(5000);
     check(count_prerun == NumLinks + 8, $sformatf(
           "prerun count %0d, expected %0d", count_prerun, NumLinks + 8));
+    stop_run();
+  endtask
+
+  // Items sent again into an older open slice after a lock loss
+  task automatic test_replay();
+    longint unsigned base;
+    int stale_before;
+    $display("[%0d] CT-3: items behind the link's newest slice are stale", cycle);
+    base = 300_000;
+    start_run(base, 64, 4);
+    for (int index = 0; index < 4; index++) open_slice();
+    wait_commands();
+    stale_before = link_outcome[3][int'(DROP_STALE)];
+    push_hit(3, base + 130);
+    forget_time(3);
+    push_hit(3, base + 10);
+    push_item(3, ITEM_MARKER, base + 70, '0);
+    push_hit(3, base + 127);
+    push_hit(3, base + 128);
+    push_hit(3, base + 200);
+    forget_time(3);
+    push_hit(3, base + 150);
+    push_hit(4, base + 10);
+    wait_idle(5000);
+    check(link_outcome[3][int'(DROP_STALE)] == stale_before + 3, $sformatf(
+          "replay: link 3 stale count %0d, expected %0d",
+          link_outcome[3][int'(DROP_STALE)],
+          stale_before + 3
+          ));
     stop_run();
   endtask
 
@@ -1501,6 +1535,7 @@ module tb_router;
 
     test_prerun();
     test_late_hit();
+    test_replay();
     test_far_hit();
     test_straddle();
     test_masked_fast_link();
