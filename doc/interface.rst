@@ -374,8 +374,9 @@ it closed, and their link blocks have bit 24 set.
        completes, when the router grants it at once
      - 11
    * - Added to the line above for each cycle the router's arbiter serves
-       other links (at most 11 with every link busy), each cycle page
-       assembly holds the router, and each window open while the item waits
+       other links (at most 11 with every link busy), each cycle the router
+       grants nothing because page assembly has held its output buffer full,
+       and each window open while the item waits
      - 1 each
    * - From a close to the first watermark result for the next slice
      - 6
@@ -402,7 +403,9 @@ Every hit of a good frame ends in exactly one of these counters of its link.
    * - STALE
      - The hit time is before the oldest open slice, or no run is running
        (stopped or stopping) and the hit lies beyond the newest open slice
-       or no slice is open.
+       or no slice is open, or the hit's slice is older than the newest
+       slice in which a hit or idle of the same link was placed since the
+       run started.
    * - MASKED
      - The hit's slice does not have the link in its mask, or the hit lies
        beyond the window and its link is in neither the next slice's mask
@@ -431,10 +434,20 @@ stale. A test must allow either outcome for a hit whose slice closes by
 window depth when its frame's trailer is presented at the PHY at most 506
 cycles before the trailer or idle of the item that causes the close, and
 must then find it in exactly one of the two counters. This allowance holds
-while page assembly does not hold the router, and grows by one cycle for
-every cycle it does.
+while the router can grant, and grows by one cycle for every cycle that page
+assembly keeps the router's output buffer full.
 
-Idles are classified like hits but never counted.
+The last STALE rule applies after a lock loss, when a front end can send
+hits again from an earlier time. Such a hit would otherwise start a second
+page chain for a slice and link whose chain may already be complete. For
+example, with 256-tick slices a link whose hits have reached slice ``s + 4``
+and that then resends from 1,000 ticks earlier has every resent hit before
+the start of ``s + 4`` counted as STALE, even where its slice is still open.
+The rule compares slice starts, so it also holds across a change of slice
+length.
+
+Idles are classified like hits but never counted. An idle counts as placed
+for the STALE rule where a hit at its time would be placed.
 
 Free pages
 ~~~~~~~~~~
