@@ -6,7 +6,7 @@ POPPY_FLAGS ?= --timescale 1ns/1ps
 
 # Compile-only pass, so the runner can tell a build error from a failing test
 SIM_BUILD_poppy = $(POPPY) sim --lint-only $(POPPY_FLAGS) -F @LIST@ --top @TOP@
-SIM_RUN_poppy = $(POPPY) sim $(POPPY_FLAGS) -F @LIST@ --top @TOP@ --seed @SEED@ +TEST_NAME=@NAME@
+SIM_RUN_poppy = $(POPPY) sim $(POPPY_FLAGS) -F @LIST@ --top @TOP@ --seed @SEED@ +SEED=@SEED@ +TEST_NAME=@NAME@
 
 # Extra options for tests marked random-init=MODULE
 SIM_RANDOM_BUILD_poppy =
