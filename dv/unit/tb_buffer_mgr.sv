@@ -555,6 +555,42 @@ module tb_buffer_mgr;
     end
   endtask
 
+  // Wait until no request, error event or free-list step is in flight, so that counts are final
+  function automatic bit block_quiet();
+    bit quiet;
+    quiet = write_q.size() == 0 && !pa_bm_wr_valid && release_q.size() == 0 &&
+        !st_bm_rel_valid && !u_dut.u_release.busy_q;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      quiet &= lane_q[lane].size() == 0 && lane_expect[lane].size() == 0;
+    end
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      quiet &= reads_pending[slot] == 0;
+    end
+    for (int source = 0; source <= NumBanks; source++) begin
+      quiet &= u_dut.ecc_count[source] == '0;
+    end
+    quiet &= u_dut.u_free.chases_open == '0 && !u_dut.u_free.splice_active_q;
+    quiet &= u_dut.u_free.queue_count_q == 5'(ReadyQueueDepth) ||
+        (u_dut.u_free.fresh_left == '0 && u_dut.u_free.list_count_q == '0);
+    return quiet;
+  endfunction
+
+  task automatic wait_quiet(string label);
+    int waited;
+    int settled;
+    waited  = 0;
+    settled = 0;
+    while (settled < 2) begin
+      @(negedge clk);
+      settled = block_quiet() ? settled + 1 : 0;
+      waited++;
+      if (waited > WaitLimit) begin
+        fail($sformatf("%s: the block never went quiet", label));
+        return;
+      end
+    end
+  endtask
+
   task automatic wait_writes_drained();
     int waited;
     waited = 0;
@@ -757,7 +793,7 @@ module tb_buffer_mgr;
   // Compare occupancy with the model once the block is idle
   task automatic check_idle(string label);
     int queued;
-    wait_cycles(60);
+    wait_quiet(label);
     queued = NumPages - lost_expected - held_count;
     if (queued > ReadyQueueDepth) begin
       queued = ReadyQueueDepth;
@@ -1079,7 +1115,7 @@ module tb_buffer_mgr;
     wait_pages(NumPages - held_count - lost_expected, pages);
     $display("[%0d] %s: took %0d pages", cycle, label, pages.size());
     if (check_empty) begin
-      wait_cycles(20);
+      wait_quiet(label);
       check(bm_pa_page_valid == 2'b00, "ready queue not empty with every page out");
       check(int'(bm_mon_occupancy.free) == 0, $sformatf(
             "free %0d with every page out", bm_mon_occupancy.free));
@@ -1133,7 +1169,7 @@ module tb_buffer_mgr;
     queue_flush(5'd0);
     wait_flush(5'd0, flushes);
     release_slot(5'd0, 24'h1, '0, chain_pages);
-    wait_cycles(10);
+    wait_quiet("abandoned list spliced");
 
     // Break page 4 once and page 9 twice while they sit on the list
     flip_desc_bit(pages[4], 12);
