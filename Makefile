@@ -30,7 +30,7 @@ VERILATOR_CXX_OPT ?= -O1
 SIM_BUILD_verilator = $(VERILATOR) --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
 	-fno-inline -j $(VERILATOR_BUILD_JOBS) -MAKEFLAGS "OPT_FAST=$(VERILATOR_CXX_OPT) OPT_GLOBAL=$(VERILATOR_CXX_OPT)" \
 	-F @LIST@ --top-module @TOP@ -Mdir @BUILD@/obj -o sim
-SIM_RUN_verilator = @BUILD@/obj/sim +verilator+seed+@SEED@ +TEST_NAME=@NAME@
+SIM_RUN_verilator = @BUILD@/obj/sim +verilator+seed+@SEED@ +SEED=@SEED@ +TEST_NAME=@NAME@
 SIM_RANDOM_BUILD_verilator = --x-initial unique --x-assign unique
 SIM_RANDOM_RUN_verilator = +verilator+rand+reset+2
 

@@ -169,3 +169,15 @@ the design, and the test or run that covers it.
      - Check 9 adds the held slices' pages to the window's.
      - ``tb_top_trig_refusals``, code 9 at 156 pages against LOW 156 and
        157, and with 24 links in a START and a COMMIT
+   * - R-6
+     - A commit that adds a link, accepted less than 80 ticks before the
+       slice ahead of its target opens, lets that link's items wait beyond
+       the window before hold reaches its front end, so its receiver can
+       overflow with hits under HOLD.
+     - Medium
+     - Validation refuses such a commit with code 11 when its target is
+       within the slot reserve of the set in force from the newest open
+       slice.
+     - ``tb_config``, code 11 at the limit and one slice beyond for ten
+       slice lengths, and ``tb_top_refusals``, a link added back 3 and 4
+       slices ahead of 64-tick slices

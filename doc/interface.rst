@@ -626,8 +626,10 @@ HOLD
    held while the commit is armed. Its items wait beyond the window from the
    open of the slice before the target, and while overload keeps the window
    from moving, a link that ran unheld until then would fill its receiver
-   with hits before its front end reacts. Note that a commit accepted less
-   than 80 ticks before that open cannot give this protection in full.
+   with hits before its front end reacts. Validation refuses a commit that
+   adds a link too close to its target (code 11), so the hold reaches the
+   front end while the window still has 80 ticks or more to move before
+   that open.
 
 TRUNCATE
    ``fe_hold`` stays low. A slice that opens while overload is set and whose
@@ -1462,15 +1464,32 @@ interrupt cause 0 or 1.
    * - 10
      - (reserved)
      - Not used.
+   * - 11
+     - TARGET_NEAR
+     - The staged mask holds a link that the last accepted set leaves out,
+       and ``N`` is 1 to ``R`` slices after NEWEST_SLICE, where
+       ``R = ceil(80 / L') + 1`` for the slice length ``L'`` of the last
+       accepted set.
 
 Here ``n`` is the number of links in the staged mask (dead links included),
 ``L`` the slice ticks, ``D`` the window, ``U`` the uplink count, and 16 the
 depth of the page ready queue. In ``n * (9 + B)``, 3 pages are one receiver
 buffer, 5 pages are 80 ticks of hits after a hold, and ``B + 1`` pages cover
 the slice boundaries those 80 ticks can cross. Checks run in the order of the
-table, except that code 9 is checked before the set is handed to
-the slice table, so it comes ahead of codes 6 to 8. The first check that
-fails gives the reason. Codes 6 to 8 apply only to COMMIT.
+table, except that codes 9 and 11 are checked before the set is handed to
+the slice table, so they come ahead of codes 6 to 8. The first check that
+fails gives the reason. Codes 6 to 8 and 11 apply only to COMMIT.
+
+Code 11 keeps a commit that adds a link far enough ahead of its target for
+``fe_hold`` to reach that link's front end in time (see HOLD under Admission
+control). ``R`` is the slot reserve of the set in force, and every slice up
+to ``N - 1`` has that set's length ``L'``, so at least ``ceil(80 / L')``
+slices, 80 ticks or more of slice time, must open after the commit before
+slice ``N - 1`` can open. NEWEST_SLICE is taken as it stands when validation
+ends, and the difference ``N`` minus NEWEST_SLICE is read modulo 2^32. Code
+11 is not checked while no run is running or once slice ``N`` has opened,
+and those commits get codes 8 and 6 from the slice table. A commit that
+keeps or shrinks the mask is never refused with code 11.
 
 Requests that meet
 ------------------

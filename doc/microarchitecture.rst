@@ -570,7 +570,12 @@ The configuration unit holds the staged and static registers and validates a
 staged set with a small shift-and-add engine over several cycles. Each
 product's operands are loaded in the step before it, and the accumulator
 starts from the terms that its check adds, so every check compares one
-register with a threshold. The
+register with a threshold. While a commit validates, the unit registers
+NEWEST_SLICE, subtracts it from the target in the next stage and compares
+the distance with the slot reserve of the last accepted set in the stage
+after, which is kept as the boundary count of that set's own validation plus
+one. A set that adds a link and lands within the reserve is refused with
+code 11 instead of being handed to the slice table. The
 monitor keeps per-link counters, takes a consistent snapshot of one link on
 request, and keeps the occupancy histogram, worst latency, ECC counts and
 interrupt registers. Hit outcomes and truncation counts are sorted by link

@@ -63,8 +63,9 @@ Unit tests
        mid-record.
    * - ``tb_config``
      - Every register's reset value and access type, byte strobes, every
-       reason code at values just inside and outside its limit, START and
-       COMMIT sequences, COMMIT while validating, the snapshot rule, monitor
+       reason code at values just inside and outside its limit, code 11 at
+       the slot reserve and one slice beyond it for ten slice lengths, START
+       and COMMIT sequences, COMMIT while validating, the snapshot rule, monitor
        counting with simultaneous events, interrupts, and each reset alone
        in mid-access.
    * - ``tb_config_header``
@@ -253,4 +254,6 @@ with it.
        against the uplink rate (DR-11).
    * - ``tb_top_reconfig_modes``
      - Twenty random commits over all six staged fields under full load,
-       with no hit lost, duplicated or put in the wrong epoch.
+       with no hit lost, duplicated or put in the wrong epoch. The test draws
+       its whole commit schedule from the seed before the run, with a
+       generator of its own, so both simulators run the same schedule.

@@ -138,6 +138,7 @@
 #define BW_TSB_REASON_ARMED           7u
 #define BW_TSB_REASON_NOT_RUNNING     8u
 #define BW_TSB_REASON_RETAINED_PAGES  9u
+#define BW_TSB_REASON_TARGET_NEAR    11u
 
 /* EPOCH */
 #define BW_TSB_EPOCH_OPENED_LSB       0u

@@ -49,6 +49,8 @@ module bw_config
     input logic st_cfg_trig_busy
 );
 
+  localparam int unsigned ReserveW = 3;
+
   typedef enum logic [1:0] {
     JOB_IDLE,
     JOB_VALIDATE,
@@ -91,6 +93,15 @@ module bw_config
   epoch_t accepted_epoch_q;
   page_count_t pages_peak_q;
 
+  // Set in force ahead of a commit's target, and the target's distance
+  link_mask_t cur_mask_q;
+  logic [ReserveW-1:0] cur_reserve_q;
+  slice_id_t newest_q;
+  slice_id_t target_distance_q;
+  logic target_near_q;
+  logic adds_links;
+  logic arm_ready;
+
   // Pulsed outputs
   logic start_q;
   logic stop_q;
@@ -130,6 +141,7 @@ module bw_config
   // Validation engine
   logic val_done;
   reason_e val_reason;
+  logic [ReserveW-1:0] val_boundaries;
 
   // Merge a write under its byte strobes, keeping the implemented bits
   function automatic logic [31:0] merge_write(logic [31:0] current, logic [31:0] wdata,
@@ -293,8 +305,43 @@ module bw_config
       .cfg_val_set(snap_set_q),
       .cfg_val_trig_latency(snap_trigger_latency_q),
       .val_cfg_done(val_done),
-      .val_cfg_reason(val_reason)
+      .val_cfg_reason(val_reason),
+      .val_cfg_boundaries(val_boundaries)
   );
+
+  // Keep the mask and slot reserve of the last accepted set
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_mask_q <= '0;
+      cur_reserve_q <= '0;
+    end else if (job_finish && job_accepted) begin
+      cur_mask_q <= snap_set_q.link_mask;
+      cur_reserve_q <= val_boundaries + 1'b1;
+    end
+  end
+
+  // Measure the target against the newest open slice while validating, from registers only
+  assign adds_links = (snap_set_q.link_mask & ~cur_mask_q) != '0;
+
+  always_ff @(posedge clk) begin
+    if (job_q == JOB_VALIDATE) begin
+      newest_q <= st_cfg_status.newest_slice_id;
+      target_distance_q <= snap_target_q - newest_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_near_q <= 1'b0;
+    end else begin
+      target_near_q <= (job_q == JOB_VALIDATE) && !snap_is_start_q && st_cfg_status.running &&
+          adds_links && target_distance_q != '0 &&
+          target_distance_q <= SliceIdW'(cur_reserve_q);
+    end
+  end
+
+  assign arm_ready = val_done && (val_reason == REASON_NONE) && !snap_is_start_q &&
+      !target_near_q;
 
   // Sequence a START or COMMIT
   always_ff @(posedge clk or negedge rst_n) begin
@@ -309,7 +356,7 @@ module bw_config
         end
         JOB_VALIDATE: begin
           if (val_done) begin
-            job_q <= (val_reason == REASON_NONE && !snap_is_start_q) ? JOB_ARM : JOB_IDLE;
+            job_q <= arm_ready ? JOB_ARM : JOB_IDLE;
           end
         end
         default: begin
@@ -326,10 +373,11 @@ module bw_config
     job_finish   = 1'b0;
     job_accepted = 1'b0;
     job_reason   = REASON_NONE;
-    if (job_q == JOB_VALIDATE && val_done && (val_reason != REASON_NONE || snap_is_start_q)) begin
+    if (job_q == JOB_VALIDATE && val_done && !arm_ready) begin
       job_finish   = 1'b1;
-      job_accepted = (val_reason == REASON_NONE);
-      job_reason   = val_reason;
+      job_accepted = (val_reason == REASON_NONE) && snap_is_start_q;
+      job_reason   = (val_reason == REASON_NONE && !snap_is_start_q) ? REASON_TARGET_NEAR :
+          val_reason;
     end else if (job_q == JOB_ARM && st_cfg_arm_done) begin
       job_finish   = 1'b1;
       job_accepted = st_cfg_arm_accepted;
@@ -346,8 +394,7 @@ module bw_config
     end else begin
       start_q <= job_finish && job_accepted && snap_is_start_q;
       stop_q <= stop_request;
-      arm_valid_q <= (job_q == JOB_VALIDATE) && val_done && (val_reason == REASON_NONE) &&
-          !snap_is_start_q;
+      arm_valid_q <= (job_q == JOB_VALIDATE) && arm_ready;
     end
   end
 

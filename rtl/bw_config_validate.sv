@@ -2,7 +2,9 @@
 
 module bw_config_validate
   import bw_pkg::*;
-(
+#(
+    localparam int unsigned BoundaryW = 3
+) (
     input logic clk,
     input logic rst_n,
 
@@ -13,7 +15,10 @@ module bw_config_validate
 
     // Outcome
     output logic val_cfg_done,
-    output reason_e val_cfg_reason
+    output reason_e val_cfg_reason,
+
+    // Slice boundaries that 80 ticks can cross, held until the next start
+    output logic [BoundaryW-1:0] val_cfg_boundaries
 );
 
   localparam int unsigned AccW = 20;
@@ -23,7 +28,6 @@ module bw_config_validate
   localparam int unsigned SlicePagesW = 9;
   localparam int unsigned LinkPagesW = 13;
   localparam int unsigned HeldW = 5;
-  localparam int unsigned BoundaryW = 3;
   localparam int unsigned RemainW = 17;
   localparam int unsigned TotalPages = NumPages;
   localparam int unsigned HoldReactionTicks = 79;
@@ -319,7 +323,8 @@ module bw_config_validate
     end
   end
 
-  assign val_cfg_done   = done_q;
+  assign val_cfg_done = done_q;
   assign val_cfg_reason = reason_q;
+  assign val_cfg_boundaries = boundaries_q;
 
 endmodule

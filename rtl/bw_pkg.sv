@@ -367,7 +367,8 @@ package bw_pkg;
     REASON_ARMED = 4'd7,
     REASON_NOT_RUNNING = 4'd8,
     REASON_RETAINED_PAGES = 4'd9,
-    REASON_MODE_UNAVAILABLE = 4'd10
+    REASON_MODE_UNAVAILABLE = 4'd10,
+    REASON_TARGET_NEAR = 4'd11
   } reason_e;
 
   // Slice table status for registers

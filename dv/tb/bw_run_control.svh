@@ -45,6 +45,30 @@ localparam bit [11:0] RegForcedCloses = 12'h1CC;
 // Interrupt cause of a link timeout
 localparam int unsigned IrqLinkTimeout = 8;
 
+// COMMIT_STATUS reason codes
+localparam int unsigned ReasonNone = 0;
+localparam int unsigned ReasonTargetOpened = 6;
+localparam int unsigned ReasonArmed = 7;
+localparam int unsigned ReasonNotRunning = 8;
+localparam int unsigned ReasonTargetNear = 11;
+
+function automatic string tb_reason_name(int unsigned reason);
+  case (reason)
+    0: return "none";
+    1: return "RANGE";
+    2: return "WINDOW_PAGES";
+    3: return "LOW_HIGH";
+    4: return "HEADROOM";
+    5: return "SLOTS";
+    6: return "TARGET_OPENED";
+    7: return "ARMED";
+    8: return "NOT_RUNNING";
+    9: return "RETAINED_PAGES";
+    11: return "TARGET_NEAR";
+    default: return "unknown";
+  endcase
+endfunction
+
 // Time shared by the models: core cycles and local ticks
 class bw_clock_state;
   longint unsigned cycle;
@@ -206,11 +230,12 @@ class bw_run_control;
     wait_commit_done(accepted, reason, epoch);
     if (verbose)
       $display(
-          "[%0d] commit for slice %0d: %s, reason %0d, epoch %0d",
+          "[%0d] commit for slice %0d: %s, reason %0d (%s), epoch %0d",
           clock.cycle,
           target,
           accepted ? "accepted" : "refused",
           reason,
+          tb_reason_name(reason),
           epoch
       );
     if (accepted) model.commit_accepted(target, snapshot);

@@ -52,9 +52,9 @@ module tb_top_epochs;
     commit_ahead(2, 3);
     env.wait_ticks(2 * 256);
 
-    // Re-enable link 5 two epochs after it was disabled
+    // Re-enable link 5 two epochs after it was disabled, past the slot reserve
     env.rc.stage_link_mask(24'hFF_FFFF);
-    commit_ahead(2, 4);
+    commit_ahead(3, 4);
     env.wait_ticks(4 * 256);
     env.stop_and_check();
 

@@ -18,6 +18,8 @@ module tb_top_reconfig;
     int unsigned refused;
     int unsigned lengths[3];
     int unsigned deepest[3];
+    bit [23:0] current_mask;
+    int unsigned current_ticks;
 
     env = new("tb_top_reconfig", harness.phy, harness.up, harness.tim, harness.apb, harness.ctl);
     adm = new(env);
@@ -42,10 +44,13 @@ module tb_top_reconfig;
     // Commit a random set a few slices ahead, twenty times
     epoch = 0;
     uplinks = 4;
+    current_mask = set.link_mask;
+    current_ticks = set.slice_ticks;
     while (epoch < 20) begin
       int unsigned choice;
       bit accepted;
       int unsigned reason;
+      int unsigned ahead;
       bit [23:0] mask;
       env.wait_ticks(tb_range(50, 400));
       choice = tb_range(0, 2);
@@ -60,14 +65,22 @@ module tb_top_reconfig;
       env.rc.stage_uplinks(uplinks);
       env.rc.stage_policy(tb_chance(0.5));
       env.rc.read(RegNewestSlice, newest);
-      env.rc.commit_at_slice(newest + ((uplinks == 2) ? 2 : tb_range(2, 4)), accepted, reason);
+      ahead = (uplinks == 2) ? 2 : tb_range(2, 4);
+
+      // Aim a set that adds a link past the slot reserve of the set in force
+      if ((mask & ~current_mask) != 0 && ahead <= (80 + current_ticks - 1) / current_ticks + 1)
+        ahead = (80 + current_ticks - 1) / current_ticks + 2;
+      env.rc.commit_at_slice(newest + ahead, accepted, reason);
       if (!accepted) begin
         refused++;
-        bw_report::check(reason == 6, $sformatf("commit refused with reason %0d", reason));
+        bw_report::check(reason == ReasonTargetOpened || reason == ReasonTargetNear, $sformatf(
+                         "commit refused with reason %0d", reason));
         bw_report::check(refused < 5, "too many commits refused");
         continue;
       end
       epoch++;
+      current_mask = mask;
+      current_ticks = lengths[choice];
       env.rc.wait_epoch(epoch);
     end
 

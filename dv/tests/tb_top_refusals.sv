@@ -245,6 +245,36 @@ module tb_top_refusals;
       expect_read(RegStageUplinks, 32'd2, "STAGE_UPLINKS after the commit");
     end
     env.wait_ticks(6 * 64);
+
+    // TARGET_NEAR: take link 0 out, then add it back at the slot reserve of 64-tick slices,
+    // ceil(80 / 64) + 1 = 3 slices after the newest, and one slice beyond it
+    set = good;
+    set.link_mask = 24'hFF_FFFE;
+    env.rc.read(RegNewestSlice, newest);
+    expect_commit("link 0 left out", set, newest + 8, 0);
+    env.rc.wait_epoch(3);
+    set.link_mask = 24'hFF_FFFF;
+    env.rc.read(RegNewestSlice, newest);
+    expect_commit("link 0 added 3 slices ahead", set, newest + 3, ReasonTargetNear);
+    begin
+      bit accepted;
+      int unsigned reason;
+      bit [31:0] after;
+
+      // Try again if a slice opened during the commit, which makes it near
+      for (int attempt = 0; attempt < 4 && !accepted; attempt++) begin
+        env.rc.read(RegNewestSlice, newest);
+        env.rc.commit_at_slice(newest + 4, accepted, reason);
+        env.rc.read(RegNewestSlice, after);
+        if (!accepted)
+          bw_report::check(reason == ReasonTargetNear && after != newest, $sformatf(
+                           "link 0 added 4 slices ahead: refused with reason %0d, newest %0d to %0d",
+                           reason, newest, after));
+      end
+      bw_report::check(accepted, "link 0 added 4 slices ahead was never accepted");
+    end
+    env.rc.wait_epoch(4);
+    env.wait_ticks(6 * 64);
     env.rc.staged = good;
     env.stop_and_check();
     env.finish();

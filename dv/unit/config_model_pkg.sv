@@ -157,6 +157,21 @@ package config_model_pkg;
       return 0;
     endfunction
 
+    // Slices that can open while a front end reacts to hold, plus one
+    static function int unsigned slot_reserve(stage_t stage);
+      return (80 + stage.slice_ticks - 1) / stage.slice_ticks + 1;
+    endfunction
+
+    // Tell whether a commit that validated is refused as too near its target
+    static function bit target_near(stage_t current, stage_t staged, int unsigned target,
+                                    int unsigned newest, bit running);
+      int unsigned distance = target - newest;
+      if (!running || (staged.link_mask & ~current.link_mask & 'hFF_FFFF) == 0) begin
+        return 1'b0;
+      end
+      return distance != 0 && distance <= slot_reserve(current);
+    endfunction
+
     // Find the largest HIGH that passes the headroom check
     static function int unsigned headroom_high(stage_t stage);
       return 8192 - count_links(stage.link_mask) * (9 + boundaries(stage)) - 16;

@@ -441,6 +441,8 @@ module tb_config;
 
   int model_epoch = 0;
   int reasons_seen[16];
+  int unsigned status_reason_seen;
+  stage_t model_current;
 
   function automatic stage_t default_stage();
     stage_t stage;
@@ -498,6 +500,7 @@ module tb_config;
     apb.check(status[2] == (expected == 0), $sformatf(
               "%s: accepted %0d, expected reason %0d", what, status[2], expected));
     reasons_seen[expected]++;
+    status_reason_seen = status[7:4];
     apb.check(status[7:4] == 4'(expected), $sformatf(
               "%s: reason %0d, expected %0d", what, status[7:4], expected));
     apb.check(status[31:16] == 16'(model_epoch), $sformatf(
@@ -529,6 +532,7 @@ module tb_config;
     apb.write('h008, 32'h1);
     if (expected == 0) begin
       model_epoch = 0;
+      model_current = stage;
     end
     check_outcome(expected, "START");
     apb.check(start_count == starts_before + (expected == 0), "START pulse count");
@@ -543,22 +547,26 @@ module tb_config;
 
   task automatic commit(input stage_t stage, input int unsigned target,
                         input int unsigned table_reason = 0);
-    int unsigned expected = config_model::expected_reason(stage);
+    int unsigned validated = config_model::expected_reason(stage);
+    int unsigned expected;
     int arms_before = arm_count;
     write_stage(stage);
     stub_accept = (table_reason == 0);
     stub_reason = reason_e'(table_reason);
-    apb.write('h070, target);
-    if (expected == 0) begin
-      expected = table_reason;
+    if (validated == 0 && config_model::target_near(
+            model_current, stage, target, st_cfg_status.newest_slice_id, st_cfg_status.running
+        )) begin
+      validated = 11;
     end
+    apb.write('h070, target);
+    expected = (validated == 0) ? table_reason : validated;
     if (expected == 0) begin
       model_epoch++;
+      model_current = stage;
     end
     check_outcome(expected, $sformatf("COMMIT to %0d", target));
-    apb.check(arm_count == arms_before + (config_model::expected_reason(stage) == 0),
-              "arm request count");
-    if (config_model::expected_reason(stage) == 0) begin
+    apb.check(arm_count == arms_before + (validated == 0), "arm request count");
+    if (validated == 0) begin
       apb.check(last_arm.target == target, "arm target");
       apb.check(set_matches(last_arm.set, stage), "arm set differs from the staged set");
     end
@@ -916,11 +924,80 @@ module tb_config;
     stub_open_target = 1'b1;
     apb.expect_read('h078, 32'(model_epoch), "EPOCH");
 
-    // Require every reason code to have come up, 10 being reserved
-    for (int reason = 0; reason <= 9; reason++) begin
-      apb.check(reasons_seen[reason] > 0, $sformatf("reason %0d never came up", reason));
-    end
     $display("[%0t] slice table answers checked", $realtime);
+  endtask
+
+  // Commit a set that adds link 3 at a given distance from the newest slice and check the
+  // outcome against the expected one, not the model's
+  task automatic commit_at_distance(input stage_t stage, input int unsigned distance,
+                                    input int unsigned expected);
+    int unsigned target = st_cfg_status.newest_slice_id + distance;
+    apb.check(config_model::target_near(
+              model_current, stage, target, st_cfg_status.newest_slice_id, 1'b1) == (expected == 11),
+              $sformatf("model disagrees at distance %0d", distance));
+    commit(stage, target, 0);
+    apb.check(status_reason_seen == expected, $sformatf(
+              "distance %0d with %0d-tick slices: reason %0d, expected %0d", distance,
+              model_current.slice_ticks, status_reason_seen, expected));
+  endtask
+
+  // Refuse a commit that adds a link within the slot reserve of the newest open slice, worked
+  // by hand from ceil(80 / L) + 1 for the slice length of the set in force
+  task automatic test_target_near();
+    int unsigned ticks[10] = '{16, 19, 20, 26, 27, 39, 40, 79, 80, 4096};
+    int unsigned reserve[10] = '{6, 6, 5, 5, 4, 4, 3, 3, 2, 2};
+    stage_t base = default_stage();
+    stage_t stage;
+    pick_ratio("commits near their target");
+    if (st_cfg_status.running) begin
+      stop_run();
+    end
+    base.window = 1;
+    base.link_mask = 'h00_0007;
+    foreach (ticks[index]) begin
+      base.slice_ticks = ticks[index];
+      start_run(base, 32'hFFFF_FFFE, 0);
+
+      // Add link 3 at the limit, then one slice beyond it
+      stage = base;
+      stage.link_mask = 'h00_000F;
+      commit_at_distance(stage, reserve[index], 11);
+      commit_at_distance(stage, 1, 11);
+      commit_at_distance(stage, reserve[index] + 1, 0);
+
+      // Keep or shrink the mask at the next slice
+      stage = base;
+      commit_at_distance(stage, 1, 0);
+      stage.link_mask = 'h00_0003;
+      commit_at_distance(stage, 1, 0);
+      stop_run();
+    end
+
+    // Take the reserve from the set in force, not the staged length
+    base.slice_ticks = 16;
+    start_run(base, 200, 0);
+    stage = base;
+    stage.slice_ticks = 4096;
+    stage.link_mask = 'h00_000F;
+    commit_at_distance(stage, 6, 11);
+    commit_at_distance(stage, 7, 0);
+
+    // Leave an opened target and a stopped run to the slice table
+    stage = base;
+    stage.link_mask = 'h00_00FF;
+    commit(stage, st_cfg_status.newest_slice_id, 6);
+    commit(stage, st_cfg_status.newest_slice_id - 1, 6);
+    stop_run();
+    commit(stage, st_cfg_status.newest_slice_id + 1, 8);
+    start_run(default_stage(), 0, 0);
+
+    // Require every reason code to have come up, 10 being reserved
+    for (int reason = 0; reason <= 11; reason++) begin
+      if (reason != 10) begin
+        apb.check(reasons_seen[reason] > 0, $sformatf("reason %0d never came up", reason));
+      end
+    end
+    $display("[%0t] commits near their target checked", $realtime);
   endtask
 
   task automatic test_commit_while_busy();
@@ -1632,6 +1709,7 @@ module tb_config;
     test_trigger_latency_refusal();
     test_validation_edges();
     test_table_answers();
+    test_target_near();
     test_commit_while_busy();
     test_monitor_counters();
     test_snapshot_consistency();

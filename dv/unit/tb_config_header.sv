@@ -187,6 +187,7 @@ module tb_config_header;
     expected["BW_TSB_REASON_ARMED"] = 32'(REASON_ARMED);
     expected["BW_TSB_REASON_NOT_RUNNING"] = 32'(REASON_NOT_RUNNING);
     expected["BW_TSB_REASON_RETAINED_PAGES"] = 32'(REASON_RETAINED_PAGES);
+    expected["BW_TSB_REASON_TARGET_NEAR"] = 32'(REASON_TARGET_NEAR);
 
     defines = 0;
     path = header_path();

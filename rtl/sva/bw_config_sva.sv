@@ -17,6 +17,7 @@ module bw_config_sva
     input logic validating,
     input logic arming,
     input logic val_done,
+    input logic val_accepted,
     input occupancy_t bm_cfg_occupancy,
     input page_count_t pages_peak_q,
     input logic latency_refused,
@@ -46,6 +47,14 @@ module bw_config_sva
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       validating
   ) |-> ##[1:MaxValidateCycles] val_done)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // The distance to the target takes three cycles of validation to be current
+  a_distance_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   val_done && val_accepted |-> $past(
+      validating, 3
+  ))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   a_done_while_validating :
@@ -107,6 +116,7 @@ bind bw_config bw_config_sva u_bw_config_sva (
     .validating(job_q == JOB_VALIDATE),
     .arming(job_q == JOB_ARM),
     .val_done(val_done),
+    .val_accepted(val_reason == REASON_NONE),
     .bm_cfg_occupancy(bm_cfg_occupancy),
     .pages_peak_q(pages_peak_q),
     .latency_refused(latency_refused),
