@@ -181,3 +181,13 @@ the design, and the test or run that covers it.
      - ``tb_config``, code 11 at the limit and one slice beyond for ten
        slice lengths, and ``tb_top_refusals``, a link added back 3 and 4
        slices ahead of 64-tick slices
+   * - R-7
+     - Pages of a chain whose chain descriptor is uncorrectable at release
+       stay counted in PAGES_USED until a core reset, and repeated errors can
+       hold admission control in overload.
+     - Medium
+     - A START with no run running or draining restarts the free pages from
+       the never-used counter, so every page comes back.
+     - ``tb_buffer_mgr``, restarts with stranded and lost pages and during
+       chases, and ``tb_top_ecc``, a stranded chain, STOP, START and a
+       full-load run after it

@@ -461,6 +461,15 @@ state uses about 47% of the pages: the open window holds about 37.5%, and
 slices being emitted and the 40 us link skew add the rest. ``STAGE_HIGH`` can
 be set above that figure.
 
+A START that is acted on finds no slice holding a page, so the block first
+gives every page back. The free lists and the ready queue are emptied and
+pages are handed out from the never-used pages again, as after a core reset.
+PAGES_USED then reads the 16 pages of the ready queue, PAGES_FREE 8,176 and
+PAGES_LOST 0. This returns the pages counted in PAGES_LOST and the pages
+that an uncorrectable chain descriptor left counted in PAGES_USED (see
+Memory errors). It happens before the staged set is validated, so a refused
+START gives the pages back too.
+
 Memory errors
 ~~~~~~~~~~~~~
 
@@ -537,9 +546,10 @@ chain descriptor that a record found uncorrectable, because the error stays
 in the RAM, and it also happens when no record found it. The page count
 cannot be trusted, so the chain's pages are not counted in PAGES_LOST and
 interrupt cause 7 is not raised for them. They stay counted in PAGES_USED,
-where they also count toward ``HIGH`` and ``LOW``, until a core reset.
-PAGES_USED + PAGES_FREE + PAGES_LOST = 8,192 still holds, but PAGES_USED
-then includes pages that no slice holds. Interrupt cause 4 is raised for
+where they also count toward ``HIGH`` and ``LOW``, until the next START or a
+core reset gives every page back (see Free pages). PAGES_USED + PAGES_FREE +
+PAGES_LOST = 8,192 still holds, but until then PAGES_USED includes pages
+that no slice holds. Interrupt cause 4 is raised for
 the read as for any uncorrectable word.
 
 Admission control
@@ -1404,8 +1414,9 @@ write CONTROL.START. The staged set is validated with checks 1 to 5 and 9
 below. If it is accepted, local time is loaded with ``START_TIME``, the run
 starts with epoch 0, COMMIT_STATUS shows done and accepted with epoch 0, and
 interrupt cause 0 is set. If it is refused, COMMIT_STATUS shows done, not
-accepted and the reason, cause 1 is set, and no run starts. START is ignored
-while a run is running or a stopped run is still draining.
+accepted and the reason, cause 1 is set, and no run starts. Either way the
+pages are given back first (see Free pages). START is ignored while a run is
+running or a stopped run is still draining.
 
 CONTROL.STOP closes every open slice. When every slice of the run has been
 emitted and its pages freed, STATUS.drained is set and cause 2 is set. STOP

@@ -205,6 +205,15 @@ page writes, lane reads, chases and release writes. The granted access is
 registered in front of the macros, and the SECDED decode works on the RAM
 output in the stage after it, so a read returns four cycles after its grant.
 
+A START that the configuration unit acts on restarts the free pages. The
+restart waits for the chases in flight and any splice to finish, starts no
+new one meanwhile, and then empties the lists and the ready queue, sets the
+never-used counter to zero and the page counts to 8,192 free. No slice
+holds a page then, so pages stranded by an uncorrectable chain descriptor
+and pages of abandoned lists come back. The request leaves the configuration
+unit when START is written, ahead of validation, so the ready queue is full
+again long before the first slice opens.
+
 The chain descriptor RAM holds head, tail, page count and hit count for each
 slot and link (768 entries of 54 bits). Page writes, chain descriptor
 writes and flush tokens share one ordered write path, so a flush completes

@@ -42,7 +42,9 @@ Unit tests
      - Page and chain contents read back by four lanes, all 8,192 pages
        cycled, DR-1, bank conflicts, ECC injection in data, page
        descriptors and chain descriptors, poisoned and stranded chains and an
-       abandoned free list.
+       abandoned free list. A restart with stranded and lost pages, and one
+       while chases refill the ready queue, each followed by every page taken
+       once.
    * - ``tb_slice_table``
      - Opens, closes, records, releases and latency against a window model,
        DR-5 swept across the opening cycle, ARMED and NOT_RUNNING, depth
@@ -99,7 +101,8 @@ can pass, and stays on the known-issues list until then.
        runs admission control
    * - ``tb_top_ecc``
      - ECC reporting in the format-2 trailer (T2, T3, flags 6 and 7) for
-       page and chain descriptor errors
+       page and chain descriptor errors, and the stranded chain's pages given
+       back at the next START, with a full-load run after it
    * - ``tb_top_irq``
      - Interrupt causes 9 and 10
    * - ``tb_top_reconfig``

@@ -26,6 +26,9 @@ module bw_buffer_mgr
     output logic bm_st_rel_done_valid,
     output slot_t bm_st_rel_done_slot,
 
+    // Free page restart at run start
+    input logic cfg_bm_restart,
+
     // Lane reads
     input logic [NumUplinks-1:0] fmt_bm_req_valid,
     input rd_req_t [NumUplinks-1:0] fmt_bm_req,
@@ -474,6 +477,7 @@ module bw_buffer_mgr
       .rel_free_pages                   (rel_free_pages),
       .rel_free_poisoned                (rel_free_poisoned),
       .free_rel_ready                   (free_rel_ready),
+      .cfg_bm_restart                   (cfg_bm_restart),
       .free_bank_splice_req_valid       (splice_req_valid),
       .free_bank_splice_req_page        (splice_req_page),
       .free_bank_splice_req_desc        (splice_req_desc),

@@ -34,6 +34,9 @@ module bw_buffer_mgr_free
     input logic rel_free_poisoned,
     output logic free_rel_ready,
 
+    // Give every page back, with no slice holding one
+    input logic cfg_bm_restart,
+
     // Tail descriptor write of a splice
     output logic free_bank_splice_req_valid,
     output page_t free_bank_splice_req_page,
@@ -87,6 +90,10 @@ module bw_buffer_mgr_free
   page_count_t used_q;
   page_count_t free_q;
   page_count_t lost_q;
+
+  // Restart of the free pages
+  logic restart_pending_q;
+  logic restart;
 
   logic [NumLists-1:0] list_rsp_valid;
   page_desc_t [NumLists-1:0] list_rsp_desc;
@@ -150,15 +157,28 @@ module bw_buffer_mgr_free
 
   assign queue_room = QueueCountW'(ReadyQueueDepth) - queue_count_q - chases_open;
 
+  // Wait for chases and the splice in flight, and start no new ones, before a restart
+  assign restart = restart_pending_q && chases_open == '0 && !splice_active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_pending_q <= 1'b0;
+    end else if (cfg_bm_restart) begin
+      restart_pending_q <= 1'b1;
+    end else if (restart) begin
+      restart_pending_q <= 1'b0;
+    end
+  end
+
   // Keep the splice target list away from new chases
   assign splice_claim = rel_free_valid && !rel_free_poisoned && rel_free_pages != '0 &&
-      !splice_active_q;
+      !splice_active_q && !restart_pending_q;
   assign splice_lock = splice_claim && list_state_q[splice_target_q] == LIST_IDLE;
 
   always_comb begin
     for (int list = 0; list < NumLists; list++) begin
       chase_candidate[list] = list_state_q[list] == LIST_IDLE && list_count_q[list] != '0 &&
-          !(splice_claim && splice_target_q == ListW'(list));
+          !(splice_claim && splice_target_q == ListW'(list)) && !restart_pending_q;
     end
   end
 
@@ -212,6 +232,8 @@ module bw_buffer_mgr_free
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fresh_taken_q <= '0;
+    end else if (restart) begin
+      fresh_taken_q <= '0;
     end else if (fresh_push != 2'd0) begin
       fresh_taken_q <= fresh_taken_q + page_count_t'(fresh_push);
     end
@@ -255,6 +277,10 @@ module bw_buffer_mgr_free
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      queue_read_q  <= '0;
+      queue_write_q <= '0;
+      queue_count_q <= '0;
+    end else if (restart) begin
       queue_read_q  <= '0;
       queue_write_q <= '0;
       queue_count_q <= '0;
@@ -325,6 +351,9 @@ module bw_buffer_mgr_free
         list_state_q[list] <= LIST_IDLE;
         list_head_q[list]  <= '0;
         list_count_q[list] <= '0;
+      end else if (restart) begin
+        list_state_q[list] <= LIST_IDLE;
+        list_count_q[list] <= '0;
       end else begin
         unique case (list_state_q[list])
           LIST_IDLE: begin
@@ -380,6 +409,10 @@ module bw_buffer_mgr_free
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      used_q <= '0;
+      free_q <= page_count_t'(NumPages);
+      lost_q <= '0;
+    end else if (restart) begin
       used_q <= '0;
       free_q <= page_count_t'(NumPages);
       lost_q <= '0;

@@ -19,6 +19,7 @@ module bw_config
     output run_start_t cfg_st_run,
     output cfg_set_t cfg_st_set,
     output logic cfg_st_stop,
+    output logic cfg_bm_restart,
     output logic cfg_st_arm_valid,
     output arm_req_t cfg_st_arm,
     input logic st_cfg_arm_done,
@@ -105,6 +106,7 @@ module bw_config
   // Pulsed outputs
   logic start_q;
   logic stop_q;
+  logic restart_q;
   logic arm_valid_q;
   logic irq_accepted_q;
   logic irq_refused_q;
@@ -390,16 +392,19 @@ module bw_config
     if (!rst_n) begin
       start_q <= 1'b0;
       stop_q <= 1'b0;
+      restart_q <= 1'b0;
       arm_valid_q <= 1'b0;
     end else begin
       start_q <= job_finish && job_accepted && snap_is_start_q;
       stop_q <= stop_request;
+      restart_q <= start_request;
       arm_valid_q <= (job_q == JOB_VALIDATE) && arm_ready;
     end
   end
 
   assign cfg_st_start = start_q;
   assign cfg_st_stop = stop_q;
+  assign cfg_bm_restart = restart_q;
   assign cfg_st_run.first_slice_id = snap_first_slice_id_q;
   assign cfg_st_run.start_time = snap_start_time_q;
   assign cfg_st_set = snap_set_q;

@@ -138,6 +138,7 @@ module bw_tsb_top
   run_start_t cfg_st_run;
   cfg_set_t cfg_st_set;
   logic cfg_st_stop;
+  logic cfg_bm_restart;
   logic cfg_st_arm_valid;
   arm_req_t cfg_st_arm;
   logic st_cfg_arm_done;
@@ -330,6 +331,7 @@ module bw_tsb_top
       .bm_st_rel_ready(bm_st_rel_ready),
       .bm_st_rel_done_valid(bm_st_rel_done_valid),
       .bm_st_rel_done_slot(bm_st_rel_done_slot),
+      .cfg_bm_restart(cfg_bm_restart),
       .fmt_bm_req_valid(fmt_bm_req_valid),
       .fmt_bm_req(fmt_bm_req),
       .bm_fmt_req_ready(bm_fmt_req_ready),
@@ -560,6 +562,7 @@ module bw_tsb_top
       .cfg_st_run(cfg_st_run),
       .cfg_st_set(cfg_st_set),
       .cfg_st_stop(cfg_st_stop),
+      .cfg_bm_restart(cfg_bm_restart),
       .cfg_st_arm_valid(cfg_st_arm_valid),
       .cfg_st_arm(cfg_st_arm),
       .st_cfg_arm_done(st_cfg_arm_done),

@@ -217,7 +217,7 @@ module tb_top_ecc;
 
     env = new("tb_top_ecc", harness.phy, harness.up, harness.tim, harness.apb, harness.ctl);
     adm = new(env);
-    env.watchdog_cycles = 1_200_000;
+    env.watchdog_cycles = 2_000_000;
     env.scoreboard.unchecked_flags = 8'hC0;
     env.start();
     adm.start();
@@ -318,7 +318,41 @@ module tb_top_ecc;
                      lost,
                      ReadyQueuePages + stranded
                      ));
-    env.check_counters();
+
+    // Start again. The stranded pages and the lost ones come back, and the run after it, at full
+    // load on every link, loses no page.
+    env.scoreboard.exempt.delete();
+    env.scoreboard.injected_corrected.delete();
+    set = tb_default_set();
+    env.set_traffic(24'hFF_FFFF, 34.0, 1.0, 6.0, 1.0);
+    env.set_skew(20, 1);
+    begin
+      bit accepted;
+      int unsigned reason;
+      env.rc.stage_set(set);
+      env.rc.run_start(48'h0000_0B00_0000, FirstId + 1000, accepted, reason);
+      bw_report::check(accepted, $sformatf("second START refused with reason %0d", reason));
+    end
+    env.rc.read(bw_adm_reg::PagesUsed, used);
+    env.rc.read(bw_adm_reg::PagesFree, free);
+    env.rc.read(bw_adm_reg::PagesLost, lost);
+    $display("[%0d] tb_top_ecc: after START, pages used %0d, free %0d, lost %0d", env.clock.cycle,
+             used, free, lost);
+    bw_report::check(used == ReadyQueuePages && free == 8192 - ReadyQueuePages && lost == 0,
+                     $sformatf("pages used %0d, free %0d, lost %0d after START", used, free,
+                               lost));
+    env.start_links(48'h0000_0B00_0000);
+    env.wait_ticks(30 * 256);
+    env.stop_and_check(4000);
+    env.check_no_loss();
+    env.rc.read(bw_adm_reg::PagesUsed, used);
+    env.rc.read(bw_adm_reg::PagesFree, free);
+    env.rc.read(bw_adm_reg::PagesLost, lost);
+    $display("[%0d] tb_top_ecc: after the second run, pages used %0d, free %0d, lost %0d",
+             env.clock.cycle, used, free, lost);
+    bw_report::check(used == ReadyQueuePages && free == 8192 - ReadyQueuePages && lost == 0,
+                     $sformatf("pages used %0d, free %0d, lost %0d after the second run", used,
+                               free, lost));
     adm.check_final();
     env.finish();
   end

@@ -46,6 +46,7 @@ module tb_buffer_mgr;
   logic [1:0] bm_pa_page_valid;
   page_t [1:0] bm_pa_page;
   logic [1:0] pa_bm_page_take;
+  logic cfg_bm_restart;
   logic pa_bm_wr_valid;
   wr_req_t pa_bm_wr;
   logic bm_pa_wr_ready;
@@ -137,6 +138,7 @@ module tb_buffer_mgr;
       .bm_st_rel_ready     (bm_st_rel_ready),
       .bm_st_rel_done_valid(bm_st_rel_done_valid),
       .bm_st_rel_done_slot (bm_st_rel_done_slot),
+      .cfg_bm_restart      (cfg_bm_restart),
       .fmt_bm_req_valid    (fmt_bm_req_valid),
       .fmt_bm_req          (fmt_bm_req),
       .bm_fmt_req_ready    (bm_fmt_req_ready),
@@ -559,7 +561,8 @@ module tb_buffer_mgr;
   function automatic bit block_quiet();
     bit quiet;
     quiet = write_q.size() == 0 && !pa_bm_wr_valid && release_q.size() == 0 &&
-        !st_bm_rel_valid && !u_dut.u_release.busy_q;
+        !st_bm_rel_valid && !u_dut.u_release.busy_q && !cfg_bm_restart &&
+        !u_dut.u_free.restart_pending_q;
     for (int lane = 0; lane < Lanes; lane++) begin
       quiet &= lane_q[lane].size() == 0 && lane_expect[lane].size() == 0;
     end
@@ -1482,6 +1485,77 @@ module tb_buffer_mgr;
           "%0d chain ECC events, expected %0d", ecc_seen.size(), expected.size()));
   endtask
 
+  // Take a few pages, optionally wait for a chase to refill the ready queue, then restart the
+  // free pages and the model with them
+  task automatic restart_free_pages(bit during_chase);
+    int waited;
+    take_demand += 8;
+    waited = 0;
+    while (take_demand > 0 || (during_chase && u_dut.u_free.chases_open == '0)) begin
+      @(negedge clk);
+      waited++;
+      if (waited > WaitLimit) begin
+        $fatal(1, "no chase started after taking pages");
+      end
+    end
+    cfg_bm_restart = 1'b1;
+    @(negedge clk);
+    cfg_bm_restart = 1'b0;
+    for (int page = 0; page < NumPages; page++) begin
+      page_state[page] = PAGE_POOL;
+    end
+    held_count = 0;
+    lost_expected = 0;
+    taken_pages.delete();
+    check_idle(during_chase ? "after a restart during chases" : "after the restart");
+  endtask
+
+  // Pages stranded by an uncorrectable chain descriptor, and pages lost with an abandoned list,
+  // come back at a restart, which hands every page out fresh again
+  task automatic test_restart();
+    localparam slot_t Slot = 5'd21;
+    page_t pages[$];
+    page_t chain_pages[NumLinks][$];
+    int flushes;
+    int stranded;
+    $display("[%0d] restart with stranded and lost pages", cycle);
+    take_rate = 100;
+    write_gap = 0;
+
+    // Strand a three-page chain at its release
+    ecc_seen.delete();
+    wait_pages(3, pages);
+    chain_pages[4] = pages;
+    build_chain(Slot, 5'd4, pages);
+    queue_chain_write(Slot, 5'd4);
+    flushes = flush_count[Slot];
+    queue_flush(Slot);
+    wait_flush(Slot, flushes);
+    flip_chain_bit(Slot, 5'd4, 6);
+    flip_chain_bit(Slot, 5'd4, 33);
+    release_slot(Slot, 24'h00_0010, '0, chain_pages, 24'h00_0010);
+    wait_ecc_events(1, "stranded chain");
+    check_idle("before the restart");
+    stranded = held_count;
+    check(stranded >= 3 && lost_expected > 0, $sformatf(
+          "%0d pages stranded and %0d lost before the restart, expected some of each", stranded,
+          lost_expected));
+
+    // Restart with pages stranded and lost
+    restart_free_pages(1'b0);
+    check(int'(bm_mon_occupancy.used) == ReadyQueueDepth && int'(bm_mon_occupancy.lost) == 0,
+          $sformatf("used %0d and lost %0d after the restart", bm_mon_occupancy.used,
+                    bm_mon_occupancy.lost));
+
+    // Every page can be taken once and released again, which leaves no never-used page
+    fill_and_release("all pages after the restart", 1'b1);
+
+    // Restart while chases refill the ready queue from the lists, which must finish first
+    restart_free_pages(1'b1);
+    fill_and_release("all pages after a restart during chases", 1'b1);
+    check(ecc_seen.size() == 1, $sformatf("%0d ECC events, expected 1", ecc_seen.size()));
+  endtask
+
   // Core reset in the middle of traffic
   task automatic test_reset_in_traffic();
     wr_req_t flush;
@@ -1554,6 +1628,7 @@ module tb_buffer_mgr;
     write_gap = 20;
     lane_gap = 30;
     pa_bm_page_take = '0;
+    cfg_bm_restart = 1'b0;
     pa_bm_wr_valid = 1'b0;
     pa_bm_wr = '0;
     st_bm_rel_valid = 1'b0;
@@ -1576,6 +1651,7 @@ module tb_buffer_mgr;
     test_ecc_reads();
     test_ecc_storm();
     test_chain_ecc();
+    test_restart();
     test_reset_in_traffic();
     test_random(6);
 

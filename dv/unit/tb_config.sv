@@ -33,6 +33,7 @@ module tb_config;
   run_start_t cfg_st_run;
   cfg_set_t cfg_st_set;
   logic cfg_st_stop;
+  logic cfg_bm_restart;
   logic cfg_st_arm_valid;
   arm_req_t cfg_st_arm;
   logic st_cfg_arm_done;
@@ -127,6 +128,7 @@ module tb_config;
       .cfg_st_run(cfg_st_run),
       .cfg_st_set(cfg_st_set),
       .cfg_st_stop(cfg_st_stop),
+      .cfg_bm_restart(cfg_bm_restart),
       .cfg_st_arm_valid(cfg_st_arm_valid),
       .cfg_st_arm(cfg_st_arm),
       .st_cfg_arm_done(st_cfg_arm_done),
@@ -196,6 +198,7 @@ module tb_config;
   int arm_count = 0;
   int start_count = 0;
   int stop_count = 0;
+  int restart_count = 0;
   int load_count = 0;
   arm_req_t last_arm;
   run_start_t last_run;
@@ -253,6 +256,9 @@ module tb_config;
         st_cfg_status.opened_epoch <= '0;
         st_cfg_status.newest_slice_id <= cfg_st_run.first_slice_id;
         st_cfg_status.open_count <= cfg_st_set.depth;
+      end
+      if (cfg_bm_restart) begin
+        restart_count++;
       end
       if (cfg_st_stop) begin
         stop_count++;
@@ -525,6 +531,7 @@ module tb_config;
     int unsigned expected = config_model::expected_reason(stage);
     int starts_before = start_count;
     int loads_before = load_count;
+    int restarts_before = restart_count;
     write_stage(stage);
     apb.write('h010, start_time[31:0]);
     apb.write('h014, start_time[47:32]);
@@ -536,6 +543,7 @@ module tb_config;
     end
     check_outcome(expected, "START");
     apb.check(start_count == starts_before + (expected == 0), "START pulse count");
+    apb.check(restart_count == restarts_before + 1, "free page restarts for one START");
     apb.check(load_count == loads_before + (expected == 0), "local time load count");
     if (expected == 0) begin
       apb.check(set_matches(last_start_set, stage), "START set differs from the staged set");
@@ -743,9 +751,11 @@ module tb_config;
     apb.check(data[12:8] == 5'd8, "STATUS open slices");
 
     // Ignore START while running
+    data = restart_count;
     apb.write('h008, 32'h1);
     clk_cycles(80);
     apb.check(start_count == 1, $sformatf("START while running acted, %0d starts", start_count));
+    apb.check(restart_count == data, "START while running restarted the free pages");
 
     // Stop, drain and raise cause 2
     stop_run();

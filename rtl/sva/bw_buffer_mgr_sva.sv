@@ -42,6 +42,7 @@ module bw_buffer_mgr_sva
     input logic free_splice_active,
     input logic [4:0] free_queue_count,
     input logic [4:0] free_chases_open,
+    input logic free_restart,
 
     // Error event queues, one per bank and one for the chain RAM
     input logic [NumBanks:0] ecc_push,
@@ -102,6 +103,13 @@ module bw_buffer_mgr_sva
                    32'(bm_mon_occupancy.free) == 32'(free_fresh_left) + 32'(list_total))
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  // A restart finds nothing in flight and hands out no page in its cycle
+  a_restart_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   free_restart |-> pa_bm_page_take == 2'b00 && !st_bm_rel_valid &&
+                   writes_accepted_q == writes_landed_q && release_slot_q.size() == 0)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
   a_queue_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
                    32'(free_queue_count) + 32'(free_chases_open) <= ReadyQueueDepth)
@@ -149,7 +157,7 @@ module bw_buffer_mgr_sva
 
   a_page_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   bm_pa_page_valid[0] && !pa_bm_page_take[0] |=>
+                   bm_pa_page_valid[0] && !pa_bm_page_take[0] && !free_restart |=>
                    bm_pa_page_valid[0] && $stable(
       bm_pa_page[0]
   ))
@@ -172,6 +180,8 @@ module bw_buffer_mgr_sva
   // Track ownership from take to release
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      owned_q <= '0;
+    end else if (free_restart) begin
       owned_q <= '0;
     end else begin
       if (rel_accept) begin
@@ -367,6 +377,7 @@ bind bw_buffer_mgr bw_buffer_mgr_sva u_bw_buffer_mgr_sva (
     .free_splice_active  (u_free.splice_active_q),
     .free_queue_count    (u_free.queue_count_q),
     .free_chases_open    (u_free.chases_open),
+    .free_restart        (u_free.restart),
     .ecc_push            (ecc_push),
     .ecc_in_ready        (ecc_in_ready)
 );
