@@ -214,6 +214,14 @@ and pages of abandoned lists come back. The request leaves the configuration
 unit when START is written, ahead of validation, so the ready queue is full
 again long before the first slice opens.
 
+Chase results are registered before a list uses them, so the bank's ECC
+decode ends at a flop and the page counts and the ready queue start from
+one, at the cost of one cycle per chase. The never-used pages keep an entry
+for a chase whenever a list could start one, whether or not a splice claims
+it, so their push depends on neither the release engine nor the round robin.
+The free count is formed for each number of never-used pages pushed, and the
+push and the late bank grant only select among them.
+
 The chain descriptor RAM holds head, tail, page count and hit count for each
 slot and link (768 entries of 54 bits). Page writes, chain descriptor
 writes and flush tokens share one ordered write path, so a flush completes
@@ -584,7 +592,9 @@ NEWEST_SLICE, subtracts it from the target in the next stage and compares
 the distance with the slot reserve of the last accepted set in the stage
 after, which is kept as the boundary count of that set's own validation plus
 one. A set that adds a link and lands within the reserve is refused with
-code 11 instead of being handed to the slice table. The
+code 11 instead of being handed to the slice table. The COMMIT target
+register follows the write data whenever no job runs, so it needs no
+address decode. The
 monitor keeps per-link counters, takes a consistent snapshot of one link on
 request, and keeps the occupancy histogram, worst latency, ECC counts and
 interrupt registers. Hit outcomes and truncation counts are sorted by link

@@ -95,9 +95,12 @@ module bw_buffer_mgr_free
   logic restart_pending_q;
   logic restart;
 
-  logic [NumLists-1:0] list_rsp_valid;
-  page_desc_t [NumLists-1:0] list_rsp_desc;
-  logic [NumLists-1:0] list_rsp_bad;
+  logic [NumLists-1:0] chase_rsp_valid;
+  page_desc_t [NumLists-1:0] chase_rsp_desc;
+  logic [NumLists-1:0] chase_rsp_bad;
+  logic [NumLists-1:0] list_rsp_valid_q;
+  page_desc_t [NumLists-1:0] list_rsp_desc_q;
+  logic [NumLists-1:0] list_rsp_bad_q;
   logic [NumLists-1:0] list_pop;
   logic [NumLists-1:0] list_abandon;
   logic [NumLists-1:0] chase_candidate;
@@ -105,6 +108,7 @@ module bw_buffer_mgr_free
   logic [QueueCountW-1:0] chases_open;
   logic [QueueCountW-1:0] queue_room;
   logic [QueueCountW-1:0] fresh_room;
+  logic chase_possible;
   logic [1:0] fresh_push;
 
   logic splice_claim;
@@ -117,33 +121,54 @@ module bw_buffer_mgr_free
   page_t [PushSources-1:0] push_page;
   logic [PushSources-1:0][PushCountW-1:0] push_offset;
   logic [PushCountW-1:0] push_count;
+  logic [2:0] popped;
   logic [1:0] pop_count;
   logic [QueueCountW-1:0] queue_pushed;
 
   logic [SumW-1:0] abandon_pages;
   page_count_t poison_pages;
-  page_count_t free_taken;
-  page_count_t free_spliced;
+  page_count_t free_base;
+  page_count_t [2:0] free_taken;
+  page_count_t [2:0] free_spliced;
   page_count_t splice_done_pages;
 
   // Route chase results to their lists
   always_comb begin
-    list_rsp_valid = '0;
-    list_rsp_desc  = '0;
-    list_rsp_bad   = '0;
+    chase_rsp_valid = '0;
+    chase_rsp_desc  = '0;
+    chase_rsp_bad   = '0;
     for (int bank = 0; bank < NumBanks; bank++) begin
       for (int list = 0; list < NumLists; list++) begin
         if (bank_free_chase_rsp_valid[bank] && bank_free_chase_rsp_list[bank] == ListW'(list)) begin
-          list_rsp_valid[list] = 1'b1;
-          list_rsp_desc[list]  = bank_free_chase_rsp_desc[bank];
-          list_rsp_bad[list]   = bank_free_chase_rsp_uncorrectable[bank];
+          chase_rsp_valid[list] = 1'b1;
+          chase_rsp_desc[list]  = bank_free_chase_rsp_desc[bank];
+          chase_rsp_bad[list]   = bank_free_chase_rsp_uncorrectable[bank];
         end
       end
     end
   end
 
-  assign list_pop = list_rsp_valid & ~list_rsp_bad;
-  assign list_abandon = list_rsp_valid & list_rsp_bad;
+  // Register the results, so the bank's ECC decode ends at a flop and the ready queue and the
+  // page counts start from one. A chase takes one cycle longer.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_rsp_valid_q <= '0;
+    end else begin
+      list_rsp_valid_q <= chase_rsp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int list = 0; list < NumLists; list++) begin
+      if (chase_rsp_valid[list]) begin
+        list_rsp_desc_q[list] <= chase_rsp_desc[list];
+        list_rsp_bad_q[list]  <= chase_rsp_bad[list];
+      end
+    end
+  end
+
+  assign list_pop = list_rsp_valid_q & ~list_rsp_bad_q;
+  assign list_abandon = list_rsp_valid_q & list_rsp_bad_q;
 
   // Reserve a queue entry for every chase in flight
   always_comb begin
@@ -212,7 +237,20 @@ module bw_buffer_mgr_free
 
   // Fill the rest of the queue from never-used pages
   assign fresh_left = page_count_t'(NumPages) - fresh_taken_q;
-  assign fresh_room = queue_room - QueueCountW'(chase_start != '0);
+  // Keep an entry for a chase whenever a list could start one, even one that a splice claims this
+  // cycle. The never-used pages then wait for neither the release nor the round robin, at the
+  // cost of an entry left empty for a cycle.
+  always_comb begin
+    chase_possible = 1'b0;
+    for (int list = 0; list < NumLists; list++) begin
+      if (list_state_q[list] == LIST_IDLE && list_count_q[list] != '0) begin
+        chase_possible = 1'b1;
+      end
+    end
+  end
+
+  assign fresh_room = queue_room - QueueCountW'(queue_room != '0 && chase_possible &&
+      !restart_pending_q);
 
   always_comb begin
     if (fresh_room >= QueueCountW'(2) && fresh_left >= page_count_t'(2)) begin
@@ -374,7 +412,7 @@ module bw_buffer_mgr_free
               list_count_q[list] <= '0;
             end else if (list_pop[list]) begin
               list_state_q[list] <= LIST_IDLE;
-              list_head_q[list]  <= list_rsp_desc[list].next_page;
+              list_head_q[list]  <= list_rsp_desc_q[list].next_page;
               list_count_q[list] <= list_count_q[list] - 1'b1;
             end
           end
@@ -404,8 +442,21 @@ module bw_buffer_mgr_free
   assign splice_done_pages = bank_free_splice_req_grant ? splice_pages_q : '0;
 
   // Form the free count with and without the splice, so the late bank grant only selects
-  assign free_taken = free_q - page_count_t'(push_count) - page_count_t'(abandon_pages);
-  assign free_spliced = free_taken + splice_pages_q;
+  // Form the free count for every number of never-used pages pushed, from the registered chase
+  // results, so the fresh push and the late bank grant only select
+  always_comb begin
+    popped = '0;
+    for (int list = 0; list < NumLists; list++) begin
+      popped = popped + 3'(list_pop[list]);
+    end
+  end
+
+  assign free_base = free_q - page_count_t'(popped) - page_count_t'(abandon_pages);
+
+  for (genvar pushed = 0; pushed < 3; pushed++) begin : g_counts
+    assign free_taken[pushed]   = free_base - page_count_t'(pushed);
+    assign free_spliced[pushed] = free_base - page_count_t'(pushed) + splice_pages_q;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -418,7 +469,7 @@ module bw_buffer_mgr_free
       lost_q <= '0;
     end else begin
       used_q <= used_q + page_count_t'(push_count) - splice_done_pages - poison_pages;
-      free_q <= bank_free_splice_req_grant ? free_spliced : free_taken;
+      free_q <= bank_free_splice_req_grant ? free_spliced[fresh_push] : free_taken[fresh_push];
       lost_q <= lost_q + page_count_t'(abandon_pages) + poison_pages;
     end
   end

@@ -282,7 +282,6 @@ module bw_config
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snap_set_q <= '0;
-      snap_target_q <= '0;
       snap_first_slice_id_q <= '0;
       snap_start_time_q <= '0;
       snap_trigger_latency_q <= '0;
@@ -294,9 +293,17 @@ module bw_config
       if (start_request) begin
         snap_first_slice_id_q <= first_slice_id_q;
         snap_start_time_q <= {start_time_hi_q[15:0], start_time_lo_q};
-      end else begin
-        snap_target_q <= req_wdata;
       end
+    end
+  end
+
+  // Follow the write data while idle, so the target needs no address decode. The job holds it
+  // from the cycle it starts.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_target_q <= '0;
+    end else if (job_q == JOB_IDLE) begin
+      snap_target_q <= req_wdata;
     end
   end
 
@@ -342,8 +349,7 @@ module bw_config
     end
   end
 
-  assign arm_ready = val_done && (val_reason == REASON_NONE) && !snap_is_start_q &&
-      !target_near_q;
+  assign arm_ready = val_done && (val_reason == REASON_NONE) && !snap_is_start_q && !target_near_q;
 
   // Sequence a START or COMMIT
   always_ff @(posedge clk or negedge rst_n) begin
@@ -376,7 +382,7 @@ module bw_config
     job_accepted = 1'b0;
     job_reason   = REASON_NONE;
     if (job_q == JOB_VALIDATE && val_done && !arm_ready) begin
-      job_finish   = 1'b1;
+      job_finish = 1'b1;
       job_accepted = (val_reason == REASON_NONE) && snap_is_start_q;
       job_reason   = (val_reason == REASON_NONE && !snap_is_start_q) ? REASON_TARGET_NEAR :
           val_reason;

@@ -373,7 +373,7 @@ bind bw_buffer_mgr bw_buffer_mgr_sva u_bw_buffer_mgr_sva (
     .free_list_count     (u_free.list_count_q),
     .free_list_state     (u_free.list_state_q),
     .free_list_pop       (u_free.list_pop),
-    .free_list_rsp_desc  (u_free.list_rsp_desc),
+    .free_list_rsp_desc  (u_free.list_rsp_desc_q),
     .free_splice_active  (u_free.splice_active_q),
     .free_queue_count    (u_free.queue_count_q),
     .free_chases_open    (u_free.chases_open),

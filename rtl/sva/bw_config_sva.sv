@@ -51,8 +51,7 @@ module bw_config_sva
 
   // The distance to the target takes three cycles of validation to be current
   a_distance_current :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   val_done && val_accepted |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) val_done && val_accepted |-> $past(
       validating, 3
   ))
   else bw_sva_pkg::fail($sformatf("%m"));
