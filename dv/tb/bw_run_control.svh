@@ -235,7 +235,9 @@ class bw_run_control;
           target,
           accepted ? "accepted" : "refused",
           reason,
-          tb_reason_name(reason),
+          tb_reason_name(
+              reason
+          ),
           epoch
       );
     if (accepted) model.commit_accepted(target, snapshot);

@@ -339,8 +339,7 @@ module tb_top_ecc;
     $display("[%0d] tb_top_ecc: after START, pages used %0d, free %0d, lost %0d", env.clock.cycle,
              used, free, lost);
     bw_report::check(used == ReadyQueuePages && free == 8192 - ReadyQueuePages && lost == 0,
-                     $sformatf("pages used %0d, free %0d, lost %0d after START", used, free,
-                               lost));
+                     $sformatf("pages used %0d, free %0d, lost %0d after START", used, free, lost));
     env.start_links(48'h0000_0B00_0000);
     env.wait_ticks(30 * 256);
     env.stop_and_check(4000);
@@ -351,8 +350,8 @@ module tb_top_ecc;
     $display("[%0d] tb_top_ecc: after the second run, pages used %0d, free %0d, lost %0d",
              env.clock.cycle, used, free, lost);
     bw_report::check(used == ReadyQueuePages && free == 8192 - ReadyQueuePages && lost == 0,
-                     $sformatf("pages used %0d, free %0d, lost %0d after the second run", used,
-                               free, lost));
+                     $sformatf(
+                     "pages used %0d, free %0d, lost %0d after the second run", used, free, lost));
     adm.check_final();
     env.finish();
   end

@@ -269,7 +269,10 @@ module tb_top_refusals;
         if (!accepted)
           bw_report::check(reason == ReasonTargetNear && after != newest, $sformatf(
                            "link 0 added 4 slices ahead: refused with reason %0d, newest %0d to %0d",
-                           reason, newest, after));
+                           reason,
+                           newest,
+                           after
+                           ));
       end
       bw_report::check(accepted, "link 0 added 4 slices ahead was never accepted");
     end

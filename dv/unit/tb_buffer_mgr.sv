@@ -1538,14 +1538,16 @@ module tb_buffer_mgr;
     check_idle("before the restart");
     stranded = held_count;
     check(stranded >= 3 && lost_expected > 0, $sformatf(
-          "%0d pages stranded and %0d lost before the restart, expected some of each", stranded,
-          lost_expected));
+          "%0d pages stranded and %0d lost before the restart, expected some of each",
+          stranded,
+          lost_expected
+          ));
 
     // Restart with pages stranded and lost
     restart_free_pages(1'b0);
     check(int'(bm_mon_occupancy.used) == ReadyQueueDepth && int'(bm_mon_occupancy.lost) == 0,
-          $sformatf("used %0d and lost %0d after the restart", bm_mon_occupancy.used,
-                    bm_mon_occupancy.lost));
+          $sformatf(
+          "used %0d and lost %0d after the restart", bm_mon_occupancy.used, bm_mon_occupancy.lost));
 
     // Every page can be taken once and released again, which leaves no never-used page
     fill_and_release("all pages after the restart", 1'b1);
