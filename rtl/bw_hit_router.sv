@@ -32,6 +32,13 @@ module bw_hit_router
     output logic rtr_st_beyond,
     output window_tag_t rtr_st_beyond_tag,
 
+    // Commit arms on their way to the slice table, and the armed mask
+    input logic cfg_st_arm_valid,
+    input slice_id_t cfg_st_arm_target,
+    input logic st_cfg_arm_done,
+    input logic st_cfg_arm_accepted,
+    input link_mask_t st_rtr_armed_mask,
+
     // Links with items waiting beyond the window, to admission
     output link_mask_t rtr_adm_waiting,
 
@@ -78,7 +85,8 @@ module bw_hit_router
     offset_t offset;
     logic before_window;
     logic beyond_window;
-    logic behind_chain;
+    logic chain_valid;
+    tick_time_t chain_start;
     logic prerun;
     logic running;
     logic wait_drop;
@@ -109,6 +117,8 @@ module bw_hit_router
   logic started_q;
   tick_time_t run_start_q;
   link_mask_t next_mask_q;
+  link_mask_t armed_mask_q;
+  logic mask_changing;
   window_tag_t view_tag_q;
   logic run_rise;
 
@@ -127,6 +137,16 @@ module bw_hit_router
   logic open_fire;
   logic open_pending;
   logic open_truncated;
+  logic window_valid;
+  slice_id_t newest_id;
+  slice_ticks_t newest_ticks;
+
+  // Armed commit
+  logic target_armed;
+  logic target_known;
+  logic target_bound_valid;
+  logic target_changing;
+  tick_time_t target_bound;
 
   // Window events
   logic close_fire;
@@ -151,7 +171,10 @@ module bw_hit_router
   logic [NumLinks-1:0] link_in_flight;
   logic [NumLinks-1:0] link_in_flight_d;
   logic drop_ok;
+  logic drop_ok_q;
+  logic drop_mode;
   logic drop_direct;
+  logic grant_fire;
   logic grant0_waiting;
   logic grant1_waiting;
 
@@ -225,21 +248,28 @@ module bw_hit_router
   // Register run state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      running_q   <= 1'b0;
-      started_q   <= 1'b0;
+      running_q <= 1'b0;
+      started_q <= 1'b0;
       run_start_q <= '0;
       next_mask_q <= '0;
-      view_tag_q  <= '0;
+      armed_mask_q <= '0;
+      view_tag_q <= '0;
     end else begin
-      running_q   <= st_rtr_running;
-      started_q   <= st_rtr_started;
+      running_q <= st_rtr_running;
+      started_q <= st_rtr_started;
       run_start_q <= st_rtr_run_start_time;
       next_mask_q <= st_rtr_next_mask;
-      view_tag_q  <= st_rtr_window_tag;
+      armed_mask_q <= st_rtr_armed_mask;
+      view_tag_q <= st_rtr_window_tag;
     end
   end
 
   assign run_rise = st_rtr_running && !running_q;
+
+  // A head's wait judgement is registered, so a mask that changes makes it stale. Outside a run
+  // no head waits, and the run start moves the window.
+  assign mask_changing = running_q &&
+      (st_rtr_next_mask != next_mask_q || st_rtr_armed_mask != armed_mask_q);
 
   // Keep the window copy
   bw_hit_router_window u_window (
@@ -262,7 +292,30 @@ module bw_hit_router
       .window_end(end_q),
       .window_union(union_q),
       .window_start_offset(start_offset_q),
-      .window_start_valid(start_valid_q)
+      .window_start_valid(start_valid_q),
+      .window_valid(window_valid),
+      .window_newest_id(newest_id),
+      .window_newest_ticks(newest_ticks)
+  );
+
+  // Find the start of an armed commit's target slice
+  bw_hit_router_target u_target (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_st_arm_valid(cfg_st_arm_valid),
+      .cfg_st_arm_target(cfg_st_arm_target),
+      .st_cfg_arm_done(st_cfg_arm_done),
+      .st_cfg_arm_accepted(st_cfg_arm_accepted),
+      .st_rtr_armed_mask(armed_mask_q),
+      .window_valid(window_valid),
+      .window_newest_id(newest_id),
+      .window_newest_ticks(newest_ticks),
+      .window_end(end_q),
+      .target_armed(target_armed),
+      .target_known(target_known),
+      .target_bound_valid(target_bound_valid),
+      .target_changing(target_changing),
+      .target_bound(target_bound)
   );
 
   // Accept closes. A close waits while another token is on its way, so at most two are
@@ -303,9 +356,16 @@ module bw_hit_router
       .window_end(end_q),
       .window_update(window_update),
       .window_changing(open_fire || open_pending || close_fire),
+      .mask_changing(mask_changing),
       .view_tag(view_tag_q),
+      .target_armed(target_armed),
+      .target_known(target_known),
+      .target_bound_valid(target_bound_valid),
+      .target_changing(target_changing),
+      .target_bound(target_bound),
+      .armed_mask(armed_mask_q),
       .head_pop(head_pop),
-      .drop_ok(drop_ok),
+      .drop_ok(drop_ok_q),
       .link_in_flight(link_in_flight),
       .head_valid(head_valid),
       .head_item(head_item),
@@ -354,7 +414,19 @@ module bw_hit_router
     end
   end
 
-  assign drop_direct = drop_ok && !can_grant && out_wm_valid == '0;
+  // Request the heads with last cycle's drop permission, so the arbiter does not wait for the
+  // slice table's open, and take the grants only if the permission still holds. A grant that
+  // a withdrawn permission could have given a waiting head is dropped whole, with its credit.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_ok_q <= 1'b0;
+    end else begin
+      drop_ok_q <= drop_ok;
+    end
+  end
+
+  assign drop_mode = drop_ok_q && !can_grant && out_wm_valid == '0;
+  assign drop_direct = drop_mode && drop_ok;
 
   // Grant two links while the output buffer has a credit. Every such cycle takes one, whether
   // it grants or not, so the grant never waits for this cycle's page assembly ready. Grants stop
@@ -363,8 +435,9 @@ module bw_hit_router
   assign credit_take = alive_q && credit_available && !token_in_flight;
   assign can_grant = credit_take && !close_pending_q;
   assign insert_token = credit_take && close_pending_q;
-  assign arb_accept = can_grant || drop_direct;
-  assign arb_req = can_grant ? head_eligible : (drop_direct ? head_droppable : '0);
+  assign grant_fire = can_grant && (drop_ok || !drop_ok_q);
+  assign arb_accept = grant_fire || drop_direct;
+  assign arb_req = can_grant ? head_eligible : (drop_mode ? head_droppable : '0);
 
   bw_rr_arb2 #(
       .N(NumLinks)
@@ -386,8 +459,8 @@ module bw_hit_router
       token_s[0] <= 1'b0;
     end else begin
       token_s[0]  <= insert_token;
-      valid_s1[0] <= insert_token || (can_grant && grant0_valid);
-      valid_s1[1] <= can_grant && grant1_valid;
+      valid_s1[0] <= insert_token || (grant_fire && grant0_valid);
+      valid_s1[1] <= grant_fire && grant1_valid;
       credit_s1   <= credit_take;
     end
   end
@@ -469,8 +542,8 @@ module bw_hit_router
       item_s2_d[lane].offset = from_base[OffsetW-1:0];
       item_s2_d[lane].before_window = from_base[TimeW];
       item_s2_d[lane].beyond_window = item_s1[lane].tick_time >= end_q;
-      // An item before the link's newest slice would reopen a chain that may be final
-      item_s2_d[lane].behind_chain = chain_valid && item_s1[lane].tick_time < chain_start;
+      item_s2_d[lane].chain_valid = chain_valid;
+      item_s2_d[lane].chain_start = chain_start;
       // Judge the run state as it was at the grant, so an item taken as the run starts is
       // classified the way its eligibility was decided
       item_s2_d[lane].prerun = !item_s1[lane].started || item_s1[lane].tick_time < run_start_q;
@@ -516,7 +589,9 @@ module bw_hit_router
       item_s3_d[lane].offset = item_s2[lane].offset;
       item_s3_d[lane].before_window = item_s2[lane].before_window;
       item_s3_d[lane].beyond_window = item_s2[lane].beyond_window;
-      item_s3_d[lane].behind_chain = item_s2[lane].behind_chain;
+      // An item before the link's newest slice would reopen a chain that may be final
+      item_s3_d[lane].behind_chain = item_s2[lane].chain_valid &&
+          item_s2[lane].tick_time < item_s2[lane].chain_start;
       item_s3_d[lane].prerun = item_s2[lane].prerun;
       item_s3_d[lane].running = item_s2[lane].running;
       item_s3_d[lane].wait_drop = item_s2[lane].wait_drop;

@@ -20,7 +20,16 @@ module bw_hit_router_heads
     input tick_time_t window_end,
     input logic window_update,
     input logic window_changing,
+    input logic mask_changing,
     input window_tag_t view_tag,
+
+    // Armed commit
+    input logic target_armed,
+    input logic target_known,
+    input logic target_bound_valid,
+    input logic target_changing,
+    input tick_time_t target_bound,
+    input link_mask_t armed_mask,
 
     // Arbiter side
     input logic [NumLinks-1:0] head_pop,
@@ -43,6 +52,10 @@ module bw_hit_router_heads
   logic [NumLinks-1:0] head_load;
   logic [NumLinks-1:0] head_beyond_q;
   logic [NumLinks-1:0] head_fresh_q;
+  logic [NumLinks-1:0] wait_q;
+  logic [NumLinks-1:0] wait_d;
+  logic [NumLinks-1:0] undecided_q;
+  logic [NumLinks-1:0] undecided_d;
   logic [NumLinks-1:0] lag_q;
   logic [NumLinks-1:0] overflowed_q;
   link_mask_t waiting_q;
@@ -74,21 +87,44 @@ module bw_hit_router_heads
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         head_beyond_q[link] <= 1'b0;
-        head_fresh_q[link]  <= 1'b0;
+        wait_q[link] <= 1'b0;
+        undecided_q[link] <= 1'b0;
+        head_fresh_q[link] <= 1'b0;
       end else begin
         head_beyond_q[link] <= head_item_q[link].tick_time >= window_end;
-        head_fresh_q[link]  <= head_valid_q[link] && !head_pop[link] && !window_update;
+        wait_q[link] <= wait_d[link];
+        undecided_q[link] <= undecided_d[link];
+        head_fresh_q[link] <= head_valid_q[link] && !head_pop[link] && !window_update &&
+            !target_changing && !mask_changing;
+      end
+    end
+
+    // Judge a head beyond the window by the mask its own slice opens with, the armed commit's
+    // from the commit's target on. The search for the target's start only moves forward, so a
+    // head before the slice it has reached is judged at once. A later head whose link only one of
+    // the two masks has is held back until the search ends, because its outcome depends on it.
+    // The judgement is registered with the head compare, and a changed mask clears the freshness.
+    always_comb begin
+      logic at_bound;
+      at_bound = head_item_q[link].tick_time >= target_bound;
+      wait_d[link] = next_mask[link];
+      undecided_d[link] = 1'b0;
+      if (target_armed && target_known && at_bound) begin
+        wait_d[link] = armed_mask[link];
+      end else if (target_armed && !target_known && (at_bound || !target_bound_valid)) begin
+        wait_d[link] = next_mask[link] || armed_mask[link];
+        undecided_d[link] = next_mask[link] != armed_mask[link];
       end
     end
 
     // A head beyond the window waits while running, unless no slice can ever take its link or
     // waiting hits are being dropped
     assign head_waiting[link] = head_beyond_q[link] && running &&
-        (next_mask[link] || window_union[link]);
+        (wait_q[link] || window_union[link]);
     assign head_eligible[link] = head_valid_q[link] && head_fresh_q[link] &&
-        (!head_waiting[link] || drop_ok);
+        !(head_beyond_q[link] && undecided_q[link]) && (!head_waiting[link] || drop_ok);
     assign head_droppable[link] = head_valid_q[link] && head_fresh_q[link] && head_waiting[link] &&
-        !link_in_flight[link];
+        !undecided_q[link] && !link_in_flight[link];
   end
 
   // Ask for a slide, tagged with the window view it was computed against. The head flags were

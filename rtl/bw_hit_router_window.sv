@@ -11,10 +11,7 @@ module bw_hit_router_window
     input logic alive,
     input logic st_rtr_open_valid,
     output logic rtr_st_open_ready,
-    // The router classifies by start and length and never needs the slice ID
-    /* verilator lint_off UNUSEDSIGNAL */
     input win_open_t st_rtr_open,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic run_rise,
     input tick_time_t run_start_time,
 
@@ -32,13 +29,22 @@ module bw_hit_router_window
     output tick_time_t window_end,
     output link_mask_t window_union,
     output offset_t [MaxDepth-1:0] window_start_offset,
-    output logic [MaxDepth-1:0] window_start_valid
+    output logic [MaxDepth-1:0] window_start_valid,
+
+    // Newest slice opened, for the start of an armed commit's target
+    output logic window_valid,
+    output slice_id_t window_newest_id,
+    output slice_ticks_t window_newest_ticks
 );
 
   logic open_fire;
   logic open_pending_q;
   window_slice_t open_q;
   tick_time_t open_end_q;
+  slice_id_t open_id_q;
+  slice_id_t newest_id_q;
+  logic newest_valid_q;
+  slice_ticks_t newest_ticks_q;
 
   window_slice_t [MaxDepth-1:0] window_q;
   window_slice_t [MaxDepth-1:0] window_d;
@@ -78,6 +84,7 @@ module bw_hit_router_window
       open_q.link_mask <= st_rtr_open.link_mask;
       open_q.truncated <= st_rtr_open.truncated;
       open_end_q <= st_rtr_open.start + TimeW'(st_rtr_open.ticks);
+      open_id_q <= st_rtr_open.slice_id;
     end
   end
 
@@ -148,6 +155,28 @@ module bw_hit_router_window
     end
   end
 
+  // Keep the newest slice's ID and length. They stay valid while the window is empty, because
+  // the window end is then still the end of that slice.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      newest_valid_q <= 1'b0;
+    end else if (open_pending_q) begin
+      newest_valid_q <= 1'b1;
+    end else if (run_rise) begin
+      newest_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      newest_id_q <= '0;
+      newest_ticks_q <= '0;
+    end else if (open_pending_q) begin
+      newest_id_q <= open_id_q;
+      newest_ticks_q <= open_q.ticks;
+    end
+  end
+
   // Form slice starts as offsets from the base, one cycle behind the window. The classify stage
   // reads them one cycle after the subtract stage read the base, so the two always agree. Only
   // the low 16 bits are needed because a start lies at most 61,440 ticks past the base.
@@ -182,5 +211,8 @@ module bw_hit_router_window
   assign window_union = union_q;
   assign window_start_offset = start_offset_q;
   assign window_start_valid = start_valid_q;
+  assign window_valid = newest_valid_q;
+  assign window_newest_id = newest_id_q;
+  assign window_newest_ticks = newest_ticks_q;
 
 endmodule

@@ -47,6 +47,13 @@ module tb_router;
   logic [1:0] rtr_mon_valid;
   hit_event_t [1:0] rtr_mon_event;
 
+  // Commits are not armed in this testbench
+  logic cfg_st_arm_valid = 1'b0;
+  slice_id_t cfg_st_arm_target = '0;
+  logic st_cfg_arm_done = 1'b0;
+  logic st_cfg_arm_accepted = 1'b0;
+  link_mask_t st_rtr_armed_mask = '0;
+
   bw_hit_router u_router (
       .clk(clk),
       .rst_n(rst_n),
@@ -66,6 +73,11 @@ module tb_router;
       .st_rtr_run_start_time(st_rtr_run_start_time),
       .st_rtr_window_tag(st_rtr_window_tag),
       .rtr_st_beyond(rtr_st_beyond),
+      .cfg_st_arm_valid(cfg_st_arm_valid),
+      .cfg_st_arm_target(cfg_st_arm_target),
+      .st_cfg_arm_done(st_cfg_arm_done),
+      .st_cfg_arm_accepted(st_cfg_arm_accepted),
+      .st_rtr_armed_mask(st_rtr_armed_mask),
       .st_rtr_drop_waiting(st_rtr_drop_waiting),
       .rtr_st_drop_busy(rtr_st_drop_busy),
       .rtr_st_drop_valid(rtr_st_drop_valid),

@@ -27,6 +27,13 @@ module tb_router_open;
   window_tag_t rtr_st_beyond_tag;
   link_mask_t rtr_adm_waiting;
   logic [NumLinks-1:0] rx_rtr_overflow = '0;
+
+  // No commit is armed here
+  logic cfg_st_arm_valid = 1'b0;
+  slice_id_t cfg_st_arm_target = '0;
+  logic st_cfg_arm_done = 1'b0;
+  logic st_cfg_arm_accepted = 1'b0;
+  link_mask_t st_rtr_armed_mask = '0;
   logic [1:0] rtr_pa_valid;
   rtr_item_t [1:0] rtr_pa_item;
   logic pa_rtr_ready;

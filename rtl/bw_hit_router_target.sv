@@ -1,0 +1,119 @@
+// Hit router armed commit start
+
+module bw_hit_router_target
+  import bw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Commit arms seen on their way to the slice table, and the armed mask
+    input logic cfg_st_arm_valid,
+    input slice_id_t cfg_st_arm_target,
+    input logic st_cfg_arm_done,
+    input logic st_cfg_arm_accepted,
+    input link_mask_t st_rtr_armed_mask,
+
+    // Newest slice opened
+    input logic window_valid,
+    input slice_id_t window_newest_id,
+    input slice_ticks_t window_newest_ticks,
+    input tick_time_t window_end,
+
+    // Start of the armed commit's target slice once known, and before that the start of the
+    // slice the search has reached, which no earlier slice can be the target's
+    output logic target_armed,
+    output logic target_known,
+    output logic target_bound_valid,
+    output logic target_changing,
+    output tick_time_t target_bound
+);
+
+  localparam int unsigned TimeHighW = TimeW - SliceTicksW;
+
+  slice_id_t request_target_q;
+  slice_id_t target_id_q;
+  logic armed;
+  logic known_q;
+  logic cursor_valid_q;
+  slice_id_t cursor_id_q;
+  tick_time_t cursor_start_q;
+  slice_ticks_t cursor_ticks_q;
+  tick_time_t target_start_q;
+  logic arm_taken;
+  logic cursor_load;
+  logic cursor_step;
+  logic cursor_done;
+  logic [SliceTicksW:0] low_sum;
+  logic [TimeHighW-1:0] high_sum;
+
+  // Keep the target of the request, which the slice table answers two cycles later. Validation
+  // takes several cycles, so a second request never arrives before the answer.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_target_q <= '0;
+    end else if (cfg_st_arm_valid) begin
+      request_target_q <= cfg_st_arm_target;
+    end
+  end
+
+  assign arm_taken = st_cfg_arm_done && st_cfg_arm_accepted;
+  assign armed = st_rtr_armed_mask != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_id_q <= '0;
+    end else if (arm_taken) begin
+      target_id_q <= request_target_q;
+    end
+  end
+
+  // Step from the slice after the newest open one to the target, one slice per cycle. Every
+  // slice before the target has the newest slice's length, because only one commit is armed.
+  assign cursor_load = armed && !known_q && !cursor_valid_q && window_valid;
+  assign cursor_done = armed && !known_q && cursor_valid_q && cursor_id_q == target_id_q;
+  assign cursor_step = armed && !known_q && cursor_valid_q && cursor_id_q != target_id_q;
+
+  assign low_sum = {1'b0, cursor_start_q[SliceTicksW-1:0]} + {1'b0, cursor_ticks_q};
+  assign high_sum = cursor_start_q[TimeW-1:SliceTicksW] + TimeHighW'(low_sum[SliceTicksW]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cursor_valid_q <= 1'b0;
+      known_q <= 1'b0;
+    end else if (arm_taken || !armed) begin
+      cursor_valid_q <= 1'b0;
+      known_q <= 1'b0;
+    end else begin
+      if (cursor_load) begin
+        cursor_valid_q <= 1'b1;
+      end
+      if (cursor_done) begin
+        known_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cursor_load) begin
+      cursor_id_q <= window_newest_id + 1'b1;
+      cursor_start_q <= window_end;
+      cursor_ticks_q <= window_newest_ticks;
+    end else if (cursor_step) begin
+      cursor_id_q <= cursor_id_q + 1'b1;
+      cursor_start_q <= {high_sum, low_sum[SliceTicksW-1:0]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cursor_done) begin
+      target_start_q <= cursor_start_q;
+    end
+  end
+
+  assign target_armed = armed;
+  assign target_known = known_q;
+  assign target_bound_valid = known_q || cursor_valid_q;
+  assign target_changing = cursor_done || arm_taken;
+  assign target_bound = known_q ? target_start_q : cursor_start_q;
+
+endmodule
