@@ -358,6 +358,19 @@ class bw_fe_link;
     end
   endfunction
 
+  // Lose lock with four words of an unknown type, then relock and send from a
+  // clock the given ticks further behind, as a front end that resends after a
+  // reset. The frame being collected is dropped, because its later times would
+  // make the resent frames look like a timestamp regression.
+  function void rewind(int unsigned ticks);
+    for (int i = 0; i < 4; i++) push_word({4'h3, 4'h0, 24'h0}, 1'b1, last_release);
+    open_time.delete();
+    open_payload.delete();
+    latency += ticks;
+    have_last_time = 0;
+    preamble = 6;
+  endfunction
+
   // Offer one word to the PHY in this cycle
   function bit transmit(longint unsigned cycle, output tb_word_t word);
     if (words.size() == 0 || credit == 0) return 1'b0;
@@ -455,6 +468,7 @@ class bw_rx_mirror;
       lock_losses++;
       in_frame   = 0;
       discarding = 0;
+      have_accepted = 0;
     end
   endfunction
 
