@@ -37,3 +37,4 @@ tb_top_trig_throughput.sv
 tb_top_reconfig_modes.sv
 tb_top_trig_dead.sv
 tb_top_replay.sv
+tb_top_readmit.sv
