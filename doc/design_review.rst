@@ -169,6 +169,18 @@ the design, and the test or run that covers it.
      - Check 9 adds the held slices' pages to the window's.
      - ``tb_top_trig_refusals``, code 9 at 156 pages against LOW 156 and
        157, and with 24 links in a START and a COMMIT
+   * - CT-3
+     - After a lock loss a front end resends hits 1,000 ticks back into a
+       slot whose chain for that link is already final. Page assembly
+       starts a second chain for the same slot and link, whose descriptor
+       overwrites the first, so pages leak and placed hits vanish.
+     - High
+     - The router keeps, per link, the start of the newest slice it placed
+       an item of that link in, and counts an item before it as stale.
+     - ``tb_router``, items sent again into older open slices, and
+       ``tb_top_replay``, a lock loss with the front end resending from
+       1,000 ticks back into open slices, with every counter, the records
+       and the pages checked
    * - R-6
      - A commit that adds a link, accepted less than 80 ticks before the
        slice ahead of its target opens, lets that link's items wait beyond

@@ -408,8 +408,8 @@ Every hit of a good frame ends in exactly one of these counters of its link.
        run started.
    * - MASKED
      - The hit's slice does not have the link in its mask, or the hit lies
-       beyond the window and its link is in neither the next slice's mask
-       nor any open slice's mask.
+       beyond the window and its link is neither in the mask its own slice
+       will open with nor in any open slice's mask.
    * - TRUNCATED
      - The hit's slice is truncated, because a hit of it found no free page,
        or because it opened during overload under the TRUNCATE policy, or
@@ -425,7 +425,18 @@ Every hit of a good frame ends in exactly one of these counters of its link.
 
 A hit that lies beyond the newest open slice while the run is running waits
 in its receiver until the window has moved, so it is never lost by waiting
-unless the TRUNCATE policy drops it (see Admission control).
+unless the TRUNCATE policy drops it (see Admission control). It waits when
+its link is in the mask its own slice will open with or in an open slice's
+mask. The mask its slice will open with is that of the armed commit when the
+hit lies at or after the start of the commit's target slice, and the next
+slice's otherwise. A link that a commit adds back to the mask therefore has
+the hits of the new epoch wait, however far the window lags behind them.
+After a commit is armed the block steps from the next slice to the target,
+one slice per cycle, to find the target's start. A hit beyond the window
+that this search has not yet passed, and whose link is in only one of the
+two masks, waits until the search ends and is then judged as above. It is
+not dropped while it waits. A commit armed after a hit beyond the window
+was counted MASKED does not change that outcome.
 Under watermark closure a hit is never stale unless its link was dead or
 the slice closed by window depth, forced close or run stop. For those closes
 the order between a hit and the close is set by the block: a hit that
@@ -645,9 +656,9 @@ TRUNCATE
    ``fe_hold`` stays low. A slice that opens while overload is set and whose
    own policy is TRUNCATE is truncated whole. While overload is set and the
    next slice cannot open, because the window is full or its slot is still
-   in use, hits of links in the next slice's mask or an open slice's mask
-   that wait beyond the newest open slice are dropped and counted as
-   TRUNCATED, and idles waiting there are dropped. A dropped item still
+   in use, hits that wait beyond the newest open slice (see Hit outcomes)
+   are dropped and counted as TRUNCATED, and idles waiting there are
+   dropped. A dropped item still
    advances its link's time for the watermark.
    The block keeps the latest time of a hit dropped this way since START.
    Every slice that later opens with its start at or before that time is

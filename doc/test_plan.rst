@@ -31,8 +31,10 @@ Unit tests
    * - ``tb_router``
      - Router and page assembly together: every hit's outcome and every
        chain, traffic at 1.6 items per cycle, write-path back-pressure, an
-       empty ready queue, closes while traffic flows, DR-2, DR-6 and the
-       masked fast link.
+       empty ready queue, closes while traffic flows, DR-2, DR-6, the
+       masked fast link, and hits and an idle sent again into older open
+       slices after a lock loss (CT-3). The checker of the router's output
+       buffer holds its credits, bounds and the order of every item.
    * - ``tb_page_assembly``
      - Page assembly alone, driven with items of a few links so that one link
        is often accepted in consecutive cycles: every outcome, page and chain,
