@@ -218,7 +218,10 @@ Chase results are registered before a list uses them, so the bank's ECC
 decode ends at a flop and the page counts and the ready queue start from
 one, at the cost of one cycle per chase. The never-used pages keep an entry
 for a chase whenever a list could start one, whether or not a splice claims
-it, so their push depends on neither the release engine nor the round robin.
+it, and take their room from the previous cycle's queue, chases and pushes,
+so their push starts from registers and depends on neither the release
+engine nor the round robin. Takes and chase results only add room, which is
+used a cycle later.
 The free count is formed for each number of never-used pages pushed, and the
 push and the late bank grant only select among them.
 

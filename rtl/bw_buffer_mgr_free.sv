@@ -108,7 +108,9 @@ module bw_buffer_mgr_free
   logic [QueueCountW-1:0] chases_open;
   logic [QueueCountW-1:0] queue_room;
   logic [QueueCountW-1:0] fresh_room;
+  logic [QueueCountW-1:0] fresh_room_q;
   logic chase_possible;
+  logic chase_reserve;
   logic [1:0] fresh_push;
 
   logic splice_claim;
@@ -237,6 +239,7 @@ module bw_buffer_mgr_free
 
   // Fill the rest of the queue from never-used pages
   assign fresh_left = page_count_t'(NumPages) - fresh_taken_q;
+
   // Keep an entry for a chase whenever a list could start one, even one that a splice claims this
   // cycle. The never-used pages then wait for neither the release nor the round robin, at the
   // cost of an entry left empty for a cycle.
@@ -249,8 +252,24 @@ module bw_buffer_mgr_free
     end
   end
 
-  assign fresh_room = queue_room - QueueCountW'(queue_room != '0 && chase_possible &&
-      !restart_pending_q);
+  assign chase_reserve = chase_possible && !restart_pending_q;
+
+  // Take the room for never-used pages from the previous cycle's queue, chases and pushes, so it
+  // starts from a register. Takes and chase results of that cycle only add room, so the queue is
+  // never overfilled, and the room they add is used a cycle later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_room_q <= '0;
+    end else if (restart) begin
+      fresh_room_q <= '0;
+    end else begin
+      fresh_room_q <= queue_room - QueueCountW'(fresh_push) -
+          QueueCountW'(queue_room != '0 && chase_reserve);
+    end
+  end
+
+  assign fresh_room = (fresh_room_q > QueueCountW'(chase_reserve)) ?
+      fresh_room_q - QueueCountW'(chase_reserve) : '0;
 
   always_comb begin
     if (fresh_room >= QueueCountW'(2) && fresh_left >= page_count_t'(2)) begin

@@ -234,8 +234,11 @@ module bw_hit_router
   tick_time_t drop_time_q;
 
   // Waiting heads dropped at the arbiter while nothing can be granted
-  logic [Lanes-1:0] direct_valid;
+  logic [Lanes-1:0] direct_valid_q;
+  link_t [Lanes-1:0] direct_index_q;
+  rx_item_t [Lanes-1:0] direct_item;
   logic [Lanes-1:0] direct_hit;
+  logic s2_items;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -425,7 +428,10 @@ module bw_hit_router
     end
   end
 
-  assign drop_mode = drop_ok_q && !can_grant && out_wm_valid == '0;
+  // A direct drop reports a cycle later, in place of the outcome stage, so both stages ahead of
+  // it must be free of items
+  assign s2_items = (valid_s2[0] && item_s2[0].kind != RTR_CLOSE) || valid_s2[1];
+  assign drop_mode = drop_ok_q && !can_grant && out_wm_valid == '0 && !s2_items;
   assign drop_direct = drop_mode && drop_ok;
 
   // Grant two links while the output buffer has a credit. Every such cycle takes one, whether
@@ -737,27 +743,49 @@ module bw_hit_router
       .skid_token_queued(token_queued)
   );
 
-  // Report times and drops once per item, from the outcome stage or from a direct drop
-  assign direct_valid  = {drop_direct && grant1_valid, drop_direct && grant0_valid};
-  assign direct_hit[0] = direct_valid[0] && grant0_item.kind == ITEM_HIT;
-  assign direct_hit[1] = direct_valid[1] && grant1_item.kind == ITEM_HIT;
+  // Register the direct drops and read their items a cycle later. The popped head stays in its
+  // register for that cycle, because the receiver refills it only at the end of it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      direct_valid_q <= '0;
+      direct_index_q <= '0;
+    end else begin
+      direct_valid_q <= {drop_direct && grant1_valid, drop_direct && grant0_valid};
+      if (drop_direct) begin
+        direct_index_q <= {grant1_index, grant0_index};
+      end
+    end
+  end
 
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      direct_item[lane] = '0;
+      for (int link = 0; link < NumLinks; link++) begin
+        if (direct_index_q[lane] == LinkW'(link)) begin
+          direct_item[lane] = direct_item[lane] | head_item[link];
+        end
+      end
+      direct_hit[lane] = direct_valid_q[lane] && direct_item[lane].kind == ITEM_HIT;
+    end
+  end
+
+  // Report times and drops once per item, from the outcome stage or from a direct drop
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wm_valid_q  <= '0;
       mon_valid_q <= '0;
     end else begin
-      wm_valid_q  <= drop_direct ? direct_valid : out_wm_valid;
-      mon_valid_q <= drop_direct ? direct_hit : out_mon_valid;
+      wm_valid_q  <= (direct_valid_q != '0) ? direct_valid_q : out_wm_valid;
+      mon_valid_q <= (direct_valid_q != '0) ? direct_hit : out_mon_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      if (drop_direct && direct_valid[lane]) begin
-        wm_time_q[lane].link <= (lane == 0) ? grant0_index : grant1_index;
-        wm_time_q[lane].tick_time <= (lane == 0) ? grant0_item.tick_time : grant1_item.tick_time;
-        mon_event_q[lane].link <= (lane == 0) ? grant0_index : grant1_index;
+      if (direct_valid_q[lane]) begin
+        wm_time_q[lane].link <= direct_index_q[lane];
+        wm_time_q[lane].tick_time <= direct_item[lane].tick_time;
+        mon_event_q[lane].link <= direct_index_q[lane];
         mon_event_q[lane].outcome <= DROP_TRUNCATED;
       end else if (out_wm_valid[lane]) begin
         wm_time_q[lane].link <= item_s3[lane].link;
@@ -775,14 +803,14 @@ module bw_hit_router
     if (!rst_n) begin
       pair_valid_q <= '0;
     end else begin
-      pair_valid_q <= drop_direct ? direct_hit : out_drop;
+      pair_valid_q <= (direct_valid_q != '0) ? direct_hit : out_drop;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (drop_direct) begin
-      pair_time_q[0] <= grant0_item.tick_time;
-      pair_time_q[1] <= grant1_item.tick_time;
+    if (direct_valid_q != '0) begin
+      pair_time_q[0] <= direct_item[0].tick_time;
+      pair_time_q[1] <= direct_item[1].tick_time;
     end else begin
       pair_time_q[0] <= item_s3[0].tick_time;
       pair_time_q[1] <= item_s3[1].tick_time;
@@ -806,7 +834,7 @@ module bw_hit_router
 
   assign rtr_st_drop_valid = drop_valid_q;
   assign rtr_st_drop_time = drop_time_q;
-  assign rtr_st_drop_busy = drop_valid_q || |pair_valid_q ||
+  assign rtr_st_drop_busy = drop_valid_q || |pair_valid_q || |direct_valid_q ||
       |(valid_s1 & {item_s1[1].wait_drop, item_s1[0].wait_drop}) ||
       |(valid_s2 & {item_s2[1].wait_drop, item_s2[0].wait_drop}) ||
       |(valid_s3 & {item_s3[1].wait_drop, item_s3[0].wait_drop});

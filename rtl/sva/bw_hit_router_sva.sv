@@ -53,7 +53,7 @@ module bw_hit_router_sva
     if (!rst_n) begin
       direct_report <= 1'b0;
     end else begin
-      direct_report <= drop_direct && (grant0_valid || grant1_valid);
+      direct_report <= drop_direct;
     end
   end
   logic [NumSlots-1:0] slot_open_q;
@@ -254,7 +254,7 @@ bind bw_hit_router bw_hit_router_sva u_bw_hit_router_sva (
     .oldest_slot(window_q[0].slot),
     .token_slot(item_s3[0].close_slot),
     .open_count(count_q),
-    .drop_direct(drop_direct),
+    .drop_direct(direct_valid_q != '0),
     .out_pa_valid(out_pa_valid),
     .out_pa_item(out_pa_item),
     .out_time({item_s3[1].tick_time, item_s3[0].tick_time}),
