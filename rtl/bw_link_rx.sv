@@ -112,6 +112,7 @@ module bw_link_rx
   logic word_valid_s4;
   word_kind_e word_kind_s4;
   tick_time_t word_time_s4;
+  logic [HitOffsetHighW-1:0] word_high_inc_s4;
   logic implausible_s4;
   logic [HitOffsetW-1:0] hit_offset_s4;
   payload_t hit_payload_s4;
@@ -293,6 +294,8 @@ module bw_link_rx
     if (word_valid_s3) begin
       word_kind_s4 <= word_kind_s3;
       word_time_s4 <= word_time_s3;
+      // Increment the high part here, so a frame start only loads it
+      word_high_inc_s4 <= word_time_s3[TimeW-1:HitOffsetW] + 1'b1;
       implausible_s4 <= implausible_s3;
       hit_offset_s4 <= hit_offset_s3;
       hit_payload_s4 <= hit_payload_s3;
@@ -499,7 +502,7 @@ module bw_link_rx
   always_ff @(posedge clk) begin
     if (frame_start) begin
       frame_time_q <= word_time_s4;
-      frame_high_inc_q <= word_time_s4[TimeW-1:HitOffsetW] + 1'b1;
+      frame_high_inc_q <= word_high_inc_s4;
     end
   end
 
