@@ -133,6 +133,29 @@ register is read from it. Timestamp extension and the plausibility check
 are pipelined over two stages so that no 48-bit add feeds a compare in the
 same cycle.
 
+The buffer holds 40 entries of 68 bits: the item kind, the 48-bit tick time
+and the 19-bit payload. Hits stay uncommitted until their trailer has been
+checked, so the buffer must hold a whole frame of 16 hits while it is being
+received, behind a committed frame of 16 hits that the router has not yet
+taken. The other 8 entries take the idles that arrive meanwhile and the
+bursts in which the PHY delivers words in consecutive cycles. The depth also
+sets the window-depth allowance (see below), because a hit can have 39
+entries ahead of it. The 24 buffers take 65,280 flops, about a third of the
+block's registers.
+
+The time is stored whole. The hits of one frame could share their header's
+time and keep only their 8-bit offset, but every idle carries a time of its
+own, and a held link that keeps sending idles fills the buffer with them, so
+a store of frame and idle times would still need 40 entries. Storing only
+the low bits of each time and rebuilding the rest against local time after
+the buffer fails for an entry that waits longer than half the range of the
+stored bits, and an entry can wait without limit while every uplink is in
+XOFF. A short difference from the previous entry with an escape for large
+steps needs a side store for the escapes, which either has 40 entries or
+makes the buffer full before 40 entries, against the overflow rule of the
+specification. None of these saves flops without changing what is seen at
+the ports, so the entry keeps its 68 bits.
+
 Hit router
 ~~~~~~~~~~
 
@@ -160,6 +183,51 @@ when the token passes classify, with bubbles behind it so that no item is
 classified against a stale base. A hit is placed, or dropped and counted as
 stale, masked, truncated or pre-run. The item's full time goes to the
 watermark interface when it leaves classify.
+
+The pipeline never stalls. Items for page assembly go into a six-entry
+output buffer whose last entry drives the page assembly port. Every cycle in
+which the arbiter may grant takes one credit of the buffer, and the outcome
+stage gives the credit back when that cycle pushed nothing, so the grant
+depends only on the credit register and never on this cycle's ready. Six
+entries cover the five cycles from a credit taken to the buffer entry freed
+when page assembly takes it, so the router keeps its two items per cycle
+while page assembly is ready. While page assembly holds the buffer full for
+a close walk, grants stop and waiting heads are dropped at the arbiter
+under TRUNCATE as before. A close is accepted only while no token waits
+behind the buffer's output register, so at most two closes are outstanding.
+
+The router keeps, for each link, the start of the newest slice in which it
+placed an item of that link since the run started. The subtract stage
+compares the item time with it in parallel with the base subtraction, and
+an item before it is stale. After a lock loss a front end can send times
+from before its newest slice, and without this rule page assembly would
+start a second chain for a slot and link whose chain may already be final.
+A link is granted again no sooner than three cycles after its last grant,
+when its previous item has left the outcome stage, so the per-link start
+needs no bypass.
+
+A head beyond the window is judged by the mask its own slice will open
+with. The router takes the target of each commit request on its way to the
+slice table, and once the table has armed it, steps from the slice after
+the newest one opened to the target, one slice per cycle, adding the newest
+slice's length. Every slice before the target has that length, because only
+one commit is armed at a time. Each head is compared with the target's
+start, and a head at or after it waits if its link is in the armed mask,
+and otherwise if its link is in the next slice's mask. While the search
+runs, the head is compared with the slice it has reached instead, so a head
+before it is judged at once, and a later head whose link is in only one of
+the masks is held back until the search ends. The search runs far faster
+than time, so it passes the heads within a few cycles. Slide requests still
+follow the next slice's mask.
+
+Nothing that the slice table changes in a cycle reaches the arbiter request
+in that cycle. The wait judgement of each head is registered with its
+window compare, and a changed next or armed mask clears the head's
+freshness for a cycle. The permission to drop waiting heads is registered
+too, and a grant is taken only if the present permission still allows it,
+so a withdrawn permission costs one grant cycle. A head dropped at the
+arbiter is reported a cycle later, read from the head register, which the
+receiver refills only at the end of that cycle.
 
 Page assembly
 ~~~~~~~~~~~~~
@@ -460,8 +528,9 @@ frame's trailer is presented at the PHY, the hit waits at most:
 * 6 cycles of grant bubbles from the close token and the open of the
   slice before.
 
-That is 5 + 41 x 12 + 3 + 6 = 506 cycles. The bound holds while page
-assembly does not hold the router, and every cycle it does adds one.
+That is 5 + 41 x 12 + 3 + 6 = 506 cycles. The bound holds while the
+router has a credit of its output buffer, and every cycle without one adds
+one.
 
 Formatter lanes and uplink scheduler
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
