@@ -43,6 +43,9 @@ module bw_hit_router_target
   logic cursor_load;
   logic cursor_step;
   logic cursor_done;
+  logic phase_q;
+  logic match_q;
+  tick_time_t next_start_q;
   logic [SliceTicksW:0] low_sum;
   logic [TimeHighW-1:0] high_sum;
 
@@ -67,11 +70,12 @@ module bw_hit_router_target
     end
   end
 
-  // Step from the slice after the newest open one to the target, one slice per cycle. Every
-  // slice before the target has the newest slice's length, because only one commit is armed.
+  // Step from the slice after the newest one opened to the target, one slice every two cycles:
+  // the compare and the add of one cycle are used in the next. Every slice before the target has
+  // the newest slice's length, because only one commit is armed.
   assign cursor_load = armed && !known_q && !cursor_valid_q && window_valid;
-  assign cursor_done = armed && !known_q && cursor_valid_q && cursor_id_q == target_id_q;
-  assign cursor_step = armed && !known_q && cursor_valid_q && cursor_id_q != target_id_q;
+  assign cursor_done = armed && !known_q && cursor_valid_q && phase_q && match_q;
+  assign cursor_step = armed && !known_q && cursor_valid_q && phase_q && !match_q;
 
   assign low_sum = {1'b0, cursor_start_q[SliceTicksW-1:0]} + {1'b0, cursor_ticks_q};
   assign high_sum = cursor_start_q[TimeW-1:SliceTicksW] + TimeHighW'(low_sum[SliceTicksW]);
@@ -80,9 +84,11 @@ module bw_hit_router_target
     if (!rst_n) begin
       cursor_valid_q <= 1'b0;
       known_q <= 1'b0;
+      phase_q <= 1'b0;
     end else if (arm_taken || !armed) begin
       cursor_valid_q <= 1'b0;
       known_q <= 1'b0;
+      phase_q <= 1'b0;
     end else begin
       if (cursor_load) begin
         cursor_valid_q <= 1'b1;
@@ -90,7 +96,13 @@ module bw_hit_router_target
       if (cursor_done) begin
         known_q <= 1'b1;
       end
+      phase_q <= cursor_valid_q && !phase_q;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    match_q <= cursor_id_q == target_id_q;
+    next_start_q <= {high_sum, low_sum[SliceTicksW-1:0]};
   end
 
   always_ff @(posedge clk) begin
@@ -100,7 +112,7 @@ module bw_hit_router_target
       cursor_ticks_q <= window_newest_ticks;
     end else if (cursor_step) begin
       cursor_id_q <= cursor_id_q + 1'b1;
-      cursor_start_q <= {high_sum, low_sum[SliceTicksW-1:0]};
+      cursor_start_q <= next_start_q;
     end
   end
 
