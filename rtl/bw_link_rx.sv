@@ -169,7 +169,7 @@ module bw_link_rx
   rx_events_t events_all;
   rx_events_t events_s5;
   logic frame_accept_s5;
-  logic [FrameHitCountW-1:0] frame_hits_s5;
+  logic [31:0] hits_sum_s5;
   rx_counters_t counters_q;
 
   // Register the PHY word with the local time it arrived at
@@ -328,8 +328,7 @@ module bw_link_rx
   assign timestamp_bad = implausible_s4 || (accepted_valid_q && behind_accepted);
 
   // Check FIFO room. An idle inside a frame finds the room left after the rollback.
-  assign fifo_full_for_idle = (frame_state_q == FRAME_OPEN) ?
-      fifo_visible_full : fifo_full;
+  assign fifo_full_for_idle = (frame_state_q == FRAME_OPEN) ? fifo_visible_full : fifo_full;
 
   // Flag a hit past the frame limit or with a decreasing offset
   assign hit_malformed = (frame_hits_q == FrameHitCountW'(FrameMaxHits)) ||
@@ -589,9 +588,11 @@ module bw_link_rx
     end
   end
 
+  // Add the frame's hits to the count a cycle ahead. Frames are accepted at least two cycles
+  // apart, so the count does not change between the add and its use.
   always_ff @(posedge clk) begin
     if (frame_accept) begin
-      frame_hits_s5 <= frame_hits_q;
+      hits_sum_s5 <= counters_q.hits + 32'(frame_hits_q);
     end
   end
 
@@ -601,7 +602,7 @@ module bw_link_rx
     end else begin
       if (frame_accept_s5) begin
         counters_q.frames <= counters_q.frames + 1'b1;
-        counters_q.hits   <= counters_q.hits + 32'(frame_hits_s5);
+        counters_q.hits   <= hits_sum_s5;
       end
       if (events_s5.crc_error) begin
         counters_q.crc_errors <= counters_q.crc_errors + 1'b1;
