@@ -432,7 +432,7 @@ hit lies at or after the start of the commit's target slice, and the next
 slice's otherwise. A link that a commit adds back to the mask therefore has
 the hits of the new epoch wait, however far the window lags behind them.
 After a commit is armed the block steps from the next slice to the target,
-one slice per cycle, to find the target's start. A hit beyond the window
+one slice every two cycles, to find the target's start. A hit beyond the window
 that this search has not yet passed, and whose link is in only one of the
 two masks, waits until the search ends and is then judged as above. It is
 not dropped while it waits. A commit armed after a hit beyond the window

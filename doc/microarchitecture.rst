@@ -140,8 +140,8 @@ received, behind a committed frame of 16 hits that the router has not yet
 taken. The other 8 entries take the idles that arrive meanwhile and the
 bursts in which the PHY delivers words in consecutive cycles. The depth also
 sets the window-depth allowance (see below), because a hit can have 39
-entries ahead of it. The 24 buffers take 65,280 flops, about a third of the
-block's registers.
+entries ahead of it. The 24 buffers hold 40 x 68 x 24 = 65,280 bits in
+flops, about a third of the registers that ``make synth`` reports.
 
 The time is stored whole. The hits of one frame could share their header's
 time and keep only their 8-bit offset, but every idle carries a time of its
@@ -209,8 +209,8 @@ needs no bypass.
 A head beyond the window is judged by the mask its own slice will open
 with. The router takes the target of each commit request on its way to the
 slice table, and once the table has armed it, steps from the slice after
-the newest one opened to the target, one slice per cycle, adding the newest
-slice's length. Every slice before the target has that length, because only
+the newest one opened to the target, one slice every two cycles, adding the
+newest slice's length. Every slice before the target has that length, because only
 one commit is armed at a time. Each head is compared with the target's
 start, and a head at or after it waits if its link is in the armed mask,
 and otherwise if its link is in the next slice's mask. While the search
