@@ -63,52 +63,6 @@ module bw_hit_router
 );
   localparam int unsigned Lanes = RouterLanes;
 
-  // Granted item, subtract stage input
-  typedef struct packed {
-    rtr_kind_e kind;
-    link_t link;
-    slot_t close_slot;
-    tick_time_t tick_time;
-    payload_t payload;
-    logic started;
-    logic running;
-    logic wait_drop;
-  } grant_item_t;
-
-  // Offset and flags, classify stage input
-  typedef struct packed {
-    rtr_kind_e kind;
-    link_t link;
-    slot_t close_slot;
-    tick_time_t tick_time;
-    payload_t payload;
-    offset_t offset;
-    logic before_window;
-    logic beyond_window;
-    logic chain_valid;
-    tick_time_t chain_start;
-    logic prerun;
-    logic running;
-    logic wait_drop;
-  } offset_item_t;
-
-  // Selected slice, outcome stage input
-  typedef struct packed {
-    rtr_kind_e kind;
-    link_t link;
-    slot_t close_slot;
-    tick_time_t tick_time;
-    payload_t payload;
-    offset_t offset;
-    logic before_window;
-    logic beyond_window;
-    logic behind_chain;
-    logic prerun;
-    logic running;
-    logic wait_drop;
-    logic [MaxDepth-1:0] select;
-    logic [MaxDepth-1:0] in_mask;
-  } class_item_t;
 
   logic alive_q;
 
@@ -199,18 +153,10 @@ module bw_hit_router
   logic credit_s1;
   logic [Lanes-1:0] valid_s2;
   offset_item_t [Lanes-1:0] item_s2;
-  offset_item_t [Lanes-1:0] item_s2_d;
   logic credit_s2;
   logic [Lanes-1:0] valid_s3;
   class_item_t [Lanes-1:0] item_s3;
-  class_item_t [Lanes-1:0] item_s3_d;
   logic credit_s3;
-
-  // Start of the newest slice each link placed an item in since the run started
-  logic [NumLinks-1:0] chain_valid_q;
-  tick_time_t [NumLinks-1:0] chain_start_q;
-  logic [Lanes-1:0] chain_update;
-  tick_time_t [Lanes-1:0] chain_update_start;
 
   // Outcome stage results
   logic [Lanes-1:0] out_pa_valid;
@@ -218,7 +164,6 @@ module bw_hit_router
   logic [Lanes-1:0] out_wm_valid;
   logic [Lanes-1:0] out_mon_valid;
   drop_e [Lanes-1:0] out_outcome;
-  logic [Lanes-1:0] out_placed;
 
   logic [Lanes-1:0] wm_valid_q;
   link_time_t [Lanes-1:0] wm_time_q;
@@ -519,210 +464,41 @@ module bw_hit_router
     item_s1[1].wait_drop <= grant1_waiting;
   end
 
-  // Subtract the base and form the flags
-  for (genvar lane = 0; lane < Lanes; lane++) begin : g_subtract
-    logic [TimeW:0] from_base;
-    logic chain_valid;
-    tick_time_t chain_start;
+  // Classify the granted items
+  bw_hit_router_stages u_stages (
+      .clk(clk),
+      .rst_n(rst_n),
+      .run_rise(run_rise),
+      .run_start_q(run_start_q),
+      .base_q(base_q),
+      .end_q(end_q),
+      .window_q(window_q),
+      .start_offset_q(start_offset_q),
+      .start_valid_q(start_valid_q),
+      .valid_s1(valid_s1),
+      .item_s1(item_s1),
+      .valid_s2(valid_s2),
+      .item_s2(item_s2),
+      .valid_s3(valid_s3),
+      .item_s3(item_s3),
+      .out_outcome(out_outcome),
+      .out_pa_valid(out_pa_valid),
+      .out_pa_item(out_pa_item),
+      .out_wm_valid(out_wm_valid),
+      .out_mon_valid(out_mon_valid),
+      .out_drop(out_drop)
+  );
 
-    assign from_base = {1'b0, item_s1[lane].tick_time} - {1'b0, base_q};
-
-    // Read the link's newest slice through a one-hot mux, since only 24 of 32 indexes exist
-    always_comb begin
-      chain_valid = 1'b0;
-      chain_start = '0;
-      for (int link = 0; link < NumLinks; link++) begin
-        if (item_s1[lane].link == LinkW'(link)) begin
-          chain_valid = chain_valid | chain_valid_q[link];
-          chain_start = chain_start | chain_start_q[link];
-        end
-      end
-    end
-
-    always_comb begin
-      item_s2_d[lane].kind = item_s1[lane].kind;
-      item_s2_d[lane].link = item_s1[lane].link;
-      item_s2_d[lane].close_slot = item_s1[lane].close_slot;
-      item_s2_d[lane].tick_time = item_s1[lane].tick_time;
-      item_s2_d[lane].payload = item_s1[lane].payload;
-      item_s2_d[lane].offset = from_base[OffsetW-1:0];
-      item_s2_d[lane].before_window = from_base[TimeW];
-      item_s2_d[lane].beyond_window = item_s1[lane].tick_time >= end_q;
-      item_s2_d[lane].chain_valid = chain_valid;
-      item_s2_d[lane].chain_start = chain_start;
-      // Judge the run state as it was at the grant, so an item taken as the run starts is
-      // classified the way its eligibility was decided
-      item_s2_d[lane].prerun = !item_s1[lane].started || item_s1[lane].tick_time < run_start_q;
-      item_s2_d[lane].running = item_s1[lane].running;
-      item_s2_d[lane].wait_drop = item_s1[lane].wait_drop;
-    end
-  end
-
+  // Move the close token flags and credits with the stages
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s2   <= '0;
-      credit_s2  <= 1'b0;
-      token_s[1] <= 1'b0;
+      token_s[2:1] <= '0;
+      credit_s2 <= 1'b0;
+      credit_s3 <= 1'b0;
     end else begin
-      token_s[1] <= token_s[0];
-      valid_s2   <= valid_s1;
-      credit_s2  <= credit_s1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    item_s2 <= item_s2_d;
-  end
-
-  // Compare offsets with every open slice
-  for (genvar lane = 0; lane < Lanes; lane++) begin : g_classify
-    logic [MaxDepth:0] at_or_after;
-    link_mask_t link_bit;
-
-    assign link_bit = link_mask_t'(1) << item_s2[lane].link;
-
-    always_comb begin
-      at_or_after = '0;
-      for (int index = 0; index < MaxDepth; index++) begin
-        at_or_after[index] = start_valid_q[index] && item_s2[lane].offset >= start_offset_q[index];
-      end
-
-      item_s3_d[lane].kind = item_s2[lane].kind;
-      item_s3_d[lane].link = item_s2[lane].link;
-      item_s3_d[lane].close_slot = item_s2[lane].close_slot;
-      item_s3_d[lane].tick_time = item_s2[lane].tick_time;
-      item_s3_d[lane].payload = item_s2[lane].payload;
-      item_s3_d[lane].offset = item_s2[lane].offset;
-      item_s3_d[lane].before_window = item_s2[lane].before_window;
-      item_s3_d[lane].beyond_window = item_s2[lane].beyond_window;
-      // An item before the link's newest slice would reopen a chain that may be final
-      item_s3_d[lane].behind_chain = item_s2[lane].chain_valid &&
-          item_s2[lane].tick_time < item_s2[lane].chain_start;
-      item_s3_d[lane].prerun = item_s2[lane].prerun;
-      item_s3_d[lane].running = item_s2[lane].running;
-      item_s3_d[lane].wait_drop = item_s2[lane].wait_drop;
-      for (int index = 0; index < MaxDepth; index++) begin
-        item_s3_d[lane].select[index]  = at_or_after[index] && !at_or_after[index+1];
-        item_s3_d[lane].in_mask[index] = |(window_q[index].link_mask & link_bit);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s3   <= '0;
-      credit_s3  <= 1'b0;
-      token_s[2] <= 1'b0;
-    end else begin
-      token_s[2] <= token_s[1];
-      valid_s3   <= valid_s2;
-      credit_s3  <= credit_s2;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    item_s3 <= item_s3_d;
-  end
-
-  // Decide the outcome
-  for (genvar lane = 0; lane < Lanes; lane++) begin : g_outcome
-    slot_t selected_slot;
-    tick_time_t selected_time;
-    tick_t selected_start;
-    logic selected_in_mask;
-    logic selected_truncated;
-    logic is_item;
-
-    always_comb begin
-      selected_slot = '0;
-      selected_time = '0;
-      selected_start = '0;
-      selected_truncated = 1'b0;
-      for (int index = 0; index < MaxDepth; index++) begin
-        if (item_s3[lane].select[index]) begin
-          selected_slot = selected_slot | window_q[index].slot;
-          selected_time = selected_time | window_q[index].start;
-          selected_start = selected_start | start_offset_q[index][TickW-1:0];
-          selected_truncated = selected_truncated | window_q[index].truncated;
-        end
-      end
-      selected_in_mask = |(item_s3[lane].select & item_s3[lane].in_mask);
-    end
-
-    assign is_item = valid_s3[lane] && item_s3[lane].kind != RTR_CLOSE;
-
-    always_comb begin
-      if (item_s3[lane].prerun) begin
-        out_outcome[lane] = DROP_PRERUN;
-      end else if (item_s3[lane].behind_chain) begin
-        out_outcome[lane] = DROP_STALE;
-      end else if (item_s3[lane].beyond_window && !item_s3[lane].running) begin
-        out_outcome[lane] = DROP_STALE;
-      end else if (item_s3[lane].beyond_window) begin
-        out_outcome[lane] = item_s3[lane].wait_drop ? DROP_TRUNCATED : DROP_MASKED;
-      end else if (item_s3[lane].before_window || item_s3[lane].select == '0) begin
-        out_outcome[lane] = DROP_STALE;
-      end else if (!selected_in_mask) begin
-        out_outcome[lane] = DROP_MASKED;
-      end else if (selected_truncated) begin
-        out_outcome[lane] = DROP_TRUNCATED;
-      end else begin
-        out_outcome[lane] = DROP_NONE;
-      end
-    end
-
-    assign out_placed[lane] = is_item && out_outcome[lane] == DROP_NONE;
-    assign chain_update[lane] = out_placed[lane];
-    assign chain_update_start[lane] = selected_time;
-    assign out_drop[lane] = is_item && item_s3[lane].kind == RTR_HIT &&
-        item_s3[lane].wait_drop && item_s3[lane].beyond_window && item_s3[lane].running &&
-        !item_s3[lane].prerun;
-    assign out_wm_valid[lane] = is_item;
-    assign out_mon_valid[lane] = is_item && item_s3[lane].kind == RTR_HIT &&
-        out_outcome[lane] != DROP_NONE;
-    assign out_pa_valid[lane] = out_placed[lane] ||
-        (valid_s3[lane] && item_s3[lane].kind == RTR_CLOSE);
-
-    always_comb begin
-      out_pa_item[lane].kind = item_s3[lane].kind;
-      out_pa_item[lane].link = item_s3[lane].link;
-      if (item_s3[lane].kind == RTR_CLOSE) begin
-        out_pa_item[lane].slot = item_s3[lane].close_slot;
-        out_pa_item[lane].tick = '0;
-        out_pa_item[lane].payload = '0;
-      end else begin
-        out_pa_item[lane].slot = selected_slot;
-        out_pa_item[lane].tick = item_s3[lane].offset[TickW-1:0] - selected_start;
-        out_pa_item[lane].payload = item_s3[lane].payload;
-      end
-    end
-  end
-
-  // Remember the newest slice of each link. A link is granted again three cycles after its last
-  // grant at the earliest, when its previous item has left this stage.
-  for (genvar link = 0; link < NumLinks; link++) begin : g_chain
-    logic [Lanes-1:0] hit_link;
-
-    for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-      assign hit_link[lane] = chain_update[lane] && item_s3[lane].link == LinkW'(link);
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        chain_valid_q[link] <= 1'b0;
-      end else if (run_rise) begin
-        chain_valid_q[link] <= 1'b0;
-      end else if (|hit_link) begin
-        chain_valid_q[link] <= 1'b1;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (hit_link[1]) begin
-        chain_start_q[link] <= chain_update_start[1];
-      end else if (hit_link[0]) begin
-        chain_start_q[link] <= chain_update_start[0];
-      end
+      token_s[2:1] <= token_s[1:0];
+      credit_s2 <= credit_s1;
+      credit_s3 <= credit_s2;
     end
   end
 

@@ -22,4 +22,52 @@ package bw_hit_router_pkg;
     logic truncated;
   } window_slice_t;
 
+
+  // Granted item, subtract stage input
+  typedef struct packed {
+    rtr_kind_e kind;
+    link_t link;
+    slot_t close_slot;
+    tick_time_t tick_time;
+    payload_t payload;
+    logic started;
+    logic running;
+    logic wait_drop;
+  } grant_item_t;
+
+  // Offset and flags, classify stage input
+  typedef struct packed {
+    rtr_kind_e kind;
+    link_t link;
+    slot_t close_slot;
+    tick_time_t tick_time;
+    payload_t payload;
+    offset_t offset;
+    logic before_window;
+    logic beyond_window;
+    logic chain_valid;
+    tick_time_t chain_start;
+    logic prerun;
+    logic running;
+    logic wait_drop;
+  } offset_item_t;
+
+  // Selected slice, outcome stage input
+  typedef struct packed {
+    rtr_kind_e kind;
+    link_t link;
+    slot_t close_slot;
+    tick_time_t tick_time;
+    payload_t payload;
+    offset_t offset;
+    logic before_window;
+    logic beyond_window;
+    logic behind_chain;
+    logic prerun;
+    logic running;
+    logic wait_drop;
+    logic [MaxDepth-1:0] select;
+    logic [MaxDepth-1:0] in_mask;
+  } class_item_t;
+
 endpackage

@@ -19,6 +19,7 @@ bw_hit_router_window.sv
 bw_hit_router_heads.sv
 bw_hit_router_skid.sv
 bw_hit_router_target.sv
+bw_hit_router_stages.sv
 bw_hit_router.sv
 bw_watermark.sv
 bw_page_assembly_wrq.sv

@@ -7,6 +7,7 @@
 ../../rtl/bw_hit_router_heads.sv
 ../../rtl/bw_hit_router_skid.sv
 ../../rtl/bw_hit_router_target.sv
+../../rtl/bw_hit_router_stages.sv
 ../../rtl/bw_hit_router.sv
 ../../rtl/bw_page_assembly_wrq.sv
 ../../rtl/bw_page_assembly.sv

@@ -6,6 +6,7 @@
 ../../rtl/bw_hit_router_heads.sv
 ../../rtl/bw_hit_router_skid.sv
 ../../rtl/bw_hit_router_target.sv
+../../rtl/bw_hit_router_stages.sv
 ../../rtl/bw_hit_router.sv
 ../../rtl/sva/bw_hit_router_sva.sv
 ../../rtl/sva/bw_hit_router_skid_sva.sv

@@ -1,0 +1,249 @@
+// Hit router subtract, classify and outcome stages
+
+module bw_hit_router_stages
+  import bw_pkg::*;
+  import bw_hit_router_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Run and window state
+    input logic run_rise,
+    input tick_time_t run_start_q,
+    input tick_time_t base_q,
+    input tick_time_t end_q,
+    input window_slice_t [MaxDepth-1:0] window_q,
+    input offset_t [MaxDepth-1:0] start_offset_q,
+    input logic [MaxDepth-1:0] start_valid_q,
+
+    // Granted items
+    input logic [RouterLanes-1:0] valid_s1,
+    input grant_item_t [RouterLanes-1:0] item_s1,
+
+    // Stage registers, for the checks ahead of the arbiter
+    output logic [RouterLanes-1:0] valid_s2,
+    output offset_item_t [RouterLanes-1:0] item_s2,
+    output logic [RouterLanes-1:0] valid_s3,
+    output class_item_t [RouterLanes-1:0] item_s3,
+
+    // Outcome of each lane
+    output drop_e [RouterLanes-1:0] out_outcome,
+    output logic [RouterLanes-1:0] out_pa_valid,
+    output rtr_item_t [RouterLanes-1:0] out_pa_item,
+    output logic [RouterLanes-1:0] out_wm_valid,
+    output logic [RouterLanes-1:0] out_mon_valid,
+    output logic [RouterLanes-1:0] out_drop
+);
+
+  localparam int unsigned Lanes = RouterLanes;
+
+  offset_item_t [Lanes-1:0] item_s2_d;
+  class_item_t [Lanes-1:0] item_s3_d;
+  logic [Lanes-1:0] out_placed;
+
+  // Start of the newest slice each link placed an item in since the run started
+  logic [NumLinks-1:0] chain_valid_q;
+  tick_time_t [NumLinks-1:0] chain_start_q;
+  logic [Lanes-1:0] chain_update;
+  tick_time_t [Lanes-1:0] chain_update_start;
+
+  // Subtract the base and form the flags
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_subtract
+    logic [TimeW:0] from_base;
+    logic chain_valid;
+    tick_time_t chain_start;
+
+    assign from_base = {1'b0, item_s1[lane].tick_time} - {1'b0, base_q};
+
+    // Read the link's newest slice through a one-hot mux, since only 24 of 32 indexes exist
+    always_comb begin
+      chain_valid = 1'b0;
+      chain_start = '0;
+      for (int link = 0; link < NumLinks; link++) begin
+        if (item_s1[lane].link == LinkW'(link)) begin
+          chain_valid = chain_valid | chain_valid_q[link];
+          chain_start = chain_start | chain_start_q[link];
+        end
+      end
+    end
+
+    always_comb begin
+      item_s2_d[lane].kind = item_s1[lane].kind;
+      item_s2_d[lane].link = item_s1[lane].link;
+      item_s2_d[lane].close_slot = item_s1[lane].close_slot;
+      item_s2_d[lane].tick_time = item_s1[lane].tick_time;
+      item_s2_d[lane].payload = item_s1[lane].payload;
+      item_s2_d[lane].offset = from_base[OffsetW-1:0];
+      item_s2_d[lane].before_window = from_base[TimeW];
+      item_s2_d[lane].beyond_window = item_s1[lane].tick_time >= end_q;
+      item_s2_d[lane].chain_valid = chain_valid;
+      item_s2_d[lane].chain_start = chain_start;
+      // Judge the run state as it was at the grant, so an item taken as the run starts is
+      // classified the way its eligibility was decided
+      item_s2_d[lane].prerun = !item_s1[lane].started || item_s1[lane].tick_time < run_start_q;
+      item_s2_d[lane].running = item_s1[lane].running;
+      item_s2_d[lane].wait_drop = item_s1[lane].wait_drop;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2 <= '0;
+    end else begin
+      valid_s2 <= valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    item_s2 <= item_s2_d;
+  end
+
+  // Compare offsets with every open slice
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_classify
+    logic [MaxDepth:0] at_or_after;
+    link_mask_t link_bit;
+
+    assign link_bit = link_mask_t'(1) << item_s2[lane].link;
+
+    always_comb begin
+      at_or_after = '0;
+      for (int index = 0; index < MaxDepth; index++) begin
+        at_or_after[index] = start_valid_q[index] && item_s2[lane].offset >= start_offset_q[index];
+      end
+
+      item_s3_d[lane].kind = item_s2[lane].kind;
+      item_s3_d[lane].link = item_s2[lane].link;
+      item_s3_d[lane].close_slot = item_s2[lane].close_slot;
+      item_s3_d[lane].tick_time = item_s2[lane].tick_time;
+      item_s3_d[lane].payload = item_s2[lane].payload;
+      item_s3_d[lane].offset = item_s2[lane].offset;
+      item_s3_d[lane].before_window = item_s2[lane].before_window;
+      item_s3_d[lane].beyond_window = item_s2[lane].beyond_window;
+      // An item before the link's newest slice would reopen a chain that may be final
+      item_s3_d[lane].behind_chain = item_s2[lane].chain_valid &&
+          item_s2[lane].tick_time < item_s2[lane].chain_start;
+      item_s3_d[lane].prerun = item_s2[lane].prerun;
+      item_s3_d[lane].running = item_s2[lane].running;
+      item_s3_d[lane].wait_drop = item_s2[lane].wait_drop;
+      for (int index = 0; index < MaxDepth; index++) begin
+        item_s3_d[lane].select[index]  = at_or_after[index] && !at_or_after[index+1];
+        item_s3_d[lane].in_mask[index] = |(window_q[index].link_mask & link_bit);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s3 <= '0;
+    end else begin
+      valid_s3 <= valid_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    item_s3 <= item_s3_d;
+  end
+
+  // Decide the outcome
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_outcome
+    slot_t selected_slot;
+    tick_time_t selected_time;
+    tick_t selected_start;
+    logic selected_in_mask;
+    logic selected_truncated;
+    logic is_item;
+
+    always_comb begin
+      selected_slot = '0;
+      selected_time = '0;
+      selected_start = '0;
+      selected_truncated = 1'b0;
+      for (int index = 0; index < MaxDepth; index++) begin
+        if (item_s3[lane].select[index]) begin
+          selected_slot = selected_slot | window_q[index].slot;
+          selected_time = selected_time | window_q[index].start;
+          selected_start = selected_start | start_offset_q[index][TickW-1:0];
+          selected_truncated = selected_truncated | window_q[index].truncated;
+        end
+      end
+      selected_in_mask = |(item_s3[lane].select & item_s3[lane].in_mask);
+    end
+
+    assign is_item = valid_s3[lane] && item_s3[lane].kind != RTR_CLOSE;
+
+    always_comb begin
+      if (item_s3[lane].prerun) begin
+        out_outcome[lane] = DROP_PRERUN;
+      end else if (item_s3[lane].behind_chain) begin
+        out_outcome[lane] = DROP_STALE;
+      end else if (item_s3[lane].beyond_window && !item_s3[lane].running) begin
+        out_outcome[lane] = DROP_STALE;
+      end else if (item_s3[lane].beyond_window) begin
+        out_outcome[lane] = item_s3[lane].wait_drop ? DROP_TRUNCATED : DROP_MASKED;
+      end else if (item_s3[lane].before_window || item_s3[lane].select == '0) begin
+        out_outcome[lane] = DROP_STALE;
+      end else if (!selected_in_mask) begin
+        out_outcome[lane] = DROP_MASKED;
+      end else if (selected_truncated) begin
+        out_outcome[lane] = DROP_TRUNCATED;
+      end else begin
+        out_outcome[lane] = DROP_NONE;
+      end
+    end
+
+    assign out_placed[lane] = is_item && out_outcome[lane] == DROP_NONE;
+    assign chain_update[lane] = out_placed[lane];
+    assign chain_update_start[lane] = selected_time;
+    assign out_drop[lane] = is_item && item_s3[lane].kind == RTR_HIT &&
+        item_s3[lane].wait_drop && item_s3[lane].beyond_window && item_s3[lane].running &&
+        !item_s3[lane].prerun;
+    assign out_wm_valid[lane] = is_item;
+    assign out_mon_valid[lane] = is_item && item_s3[lane].kind == RTR_HIT &&
+        out_outcome[lane] != DROP_NONE;
+    assign out_pa_valid[lane] = out_placed[lane] ||
+        (valid_s3[lane] && item_s3[lane].kind == RTR_CLOSE);
+
+    always_comb begin
+      out_pa_item[lane].kind = item_s3[lane].kind;
+      out_pa_item[lane].link = item_s3[lane].link;
+      if (item_s3[lane].kind == RTR_CLOSE) begin
+        out_pa_item[lane].slot = item_s3[lane].close_slot;
+        out_pa_item[lane].tick = '0;
+        out_pa_item[lane].payload = '0;
+      end else begin
+        out_pa_item[lane].slot = selected_slot;
+        out_pa_item[lane].tick = item_s3[lane].offset[TickW-1:0] - selected_start;
+        out_pa_item[lane].payload = item_s3[lane].payload;
+      end
+    end
+  end
+
+  // Remember the newest slice of each link. A link is granted again three cycles after its last
+  // grant at the earliest, when its previous item has left this stage.
+  for (genvar link = 0; link < NumLinks; link++) begin : g_chain
+    logic [Lanes-1:0] hit_link;
+
+    for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+      assign hit_link[lane] = chain_update[lane] && item_s3[lane].link == LinkW'(link);
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        chain_valid_q[link] <= 1'b0;
+      end else if (run_rise) begin
+        chain_valid_q[link] <= 1'b0;
+      end else if (|hit_link) begin
+        chain_valid_q[link] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (hit_link[1]) begin
+        chain_start_q[link] <= chain_update_start[1];
+      end else if (hit_link[0]) begin
+        chain_start_q[link] <= chain_update_start[0];
+      end
+    end
+  end
+
+endmodule
