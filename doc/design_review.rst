@@ -170,3 +170,37 @@ the design, and the test or run that covers it.
      - Check 9 adds the held slices' pages to the window's.
      - ``tb_top_trig_refusals``, code 9 at 156 pages against LOW 156 and
        157, and with 24 links in a START and a COMMIT
+   * - CT-3
+     - After a lock loss a front end resends hits 1,000 ticks back into a
+       slot whose chain for that link is already final. Page assembly
+       starts a second chain for the same slot and link, whose descriptor
+       overwrites the first, so pages leak and placed hits vanish.
+     - High
+     - The router keeps, per link, the start of the newest slice it placed
+       an item of that link in, and counts an item before it as stale.
+     - ``tb_router``, items sent again into older open slices, and
+       ``tb_top_replay``, a lock loss with the front end resending from
+       1,000 ticks back into open slices, with every counter, the records
+       and the pages checked
+   * - R-6
+     - A commit that adds a link, accepted less than 80 ticks before the
+       slice ahead of its target opens, lets that link's items wait beyond
+       the window before hold reaches its front end, so its receiver can
+       overflow with hits under HOLD.
+     - Medium
+     - Validation refuses such a commit with code 11 when its target is
+       within the slot reserve of the set in force from the newest open
+       slice.
+     - ``tb_config``, code 11 at the limit and one slice beyond for ten
+       slice lengths, and ``tb_top_refusals``, a link added back 3 and 4
+       slices ahead of 64-tick slices
+   * - R-7
+     - Pages of a chain whose chain descriptor is uncorrectable at release
+       stay counted in PAGES_USED until a core reset, and repeated errors can
+       hold admission control in overload.
+     - Medium
+     - A START with no run running or draining restarts the free pages from
+       the never-used counter, so every page comes back.
+     - ``tb_buffer_mgr``, restarts with stranded and lost pages and during
+       chases, and ``tb_top_ecc``, a stranded chain, STOP, START and a
+       full-load run after it

@@ -374,8 +374,9 @@ it closed, and their link blocks have bit 24 set.
        completes, when the router grants it at once
      - 11
    * - Added to the line above for each cycle the router's arbiter serves
-       other links (at most 11 with every link busy), each cycle page
-       assembly holds the router, and each window open while the item waits
+       other links (at most 11 with every link busy), each cycle the router
+       grants nothing because page assembly has held its output buffer full,
+       and each window open while the item waits
      - 1 each
    * - From a close to the first watermark result for the next slice
      - 6
@@ -402,11 +403,13 @@ Every hit of a good frame ends in exactly one of these counters of its link.
    * - STALE
      - The hit time is before the oldest open slice, or no run is running
        (stopped or stopping) and the hit lies beyond the newest open slice
-       or no slice is open.
+       or no slice is open, or the hit's slice is older than the newest
+       slice in which a hit or idle of the same link was placed since the
+       run started.
    * - MASKED
      - The hit's slice does not have the link in its mask, or the hit lies
-       beyond the window and its link is in neither the next slice's mask
-       nor any open slice's mask.
+       beyond the window and its link is neither in the mask its own slice
+       will open with nor in any open slice's mask.
    * - TRUNCATED
      - The hit's slice is truncated, because a hit of it found no free page,
        or because it opened during overload under the TRUNCATE policy, or
@@ -422,7 +425,18 @@ Every hit of a good frame ends in exactly one of these counters of its link.
 
 A hit that lies beyond the newest open slice while the run is running waits
 in its receiver until the window has moved, so it is never lost by waiting
-unless the TRUNCATE policy drops it (see Admission control).
+unless the TRUNCATE policy drops it (see Admission control). It waits when
+its link is in the mask its own slice will open with or in an open slice's
+mask. The mask its slice will open with is that of the armed commit when the
+hit lies at or after the start of the commit's target slice, and the next
+slice's otherwise. A link that a commit adds back to the mask therefore has
+the hits of the new epoch wait, however far the window lags behind them.
+After a commit is armed the block steps from the next slice to the target,
+one slice every two cycles, to find the target's start. A hit beyond the window
+that this search has not yet passed, and whose link is in only one of the
+two masks, waits until the search ends and is then judged as above. It is
+not dropped while it waits. A commit armed after a hit beyond the window
+was counted MASKED does not change that outcome.
 Under watermark closure a hit is never stale unless its link was dead or
 the slice closed by window depth, forced close or run stop. For those closes
 the order between a hit and the close is set by the block: a hit that
@@ -431,10 +445,20 @@ stale. A test must allow either outcome for a hit whose slice closes by
 window depth when its frame's trailer is presented at the PHY at most 506
 cycles before the trailer or idle of the item that causes the close, and
 must then find it in exactly one of the two counters. This allowance holds
-while page assembly does not hold the router, and grows by one cycle for
-every cycle it does.
+while the router can grant, and grows by one cycle for every cycle that page
+assembly keeps the router's output buffer full.
 
-Idles are classified like hits but never counted.
+The last STALE rule applies after a lock loss, when a front end can send
+hits again from an earlier time. Such a hit would otherwise start a second
+page chain for a slice and link whose chain may already be complete. For
+example, with 256-tick slices a link whose hits have reached slice ``s + 4``
+and that then resends from 1,000 ticks earlier has every resent hit before
+the start of ``s + 4`` counted as STALE, even where its slice is still open.
+The rule compares slice starts, so it also holds across a change of slice
+length.
+
+Idles are classified like hits but never counted. An idle counts as placed
+for the STALE rule where a hit at its time would be placed.
 
 Free pages
 ~~~~~~~~~~
@@ -447,6 +471,15 @@ At full load (24 links, 256-tick slices, window 8, four uplinks) the steady
 state uses about 47% of the pages: the open window holds about 37.5%, and
 slices being emitted and the 40 us link skew add the rest. ``STAGE_HIGH`` can
 be set above that figure.
+
+A START that is acted on finds no slice holding a page, so the block first
+gives every page back. The free lists and the ready queue are emptied and
+pages are handed out from the never-used pages again, as after a core reset.
+PAGES_USED then reads the 16 pages of the ready queue, PAGES_FREE 8,176 and
+PAGES_LOST 0. This returns the pages counted in PAGES_LOST and the pages
+that an uncorrectable chain descriptor left counted in PAGES_USED (see
+Memory errors). It happens before the staged set is validated, so a refused
+START gives the pages back too.
 
 Memory errors
 ~~~~~~~~~~~~~
@@ -524,9 +557,10 @@ chain descriptor that a record found uncorrectable, because the error stays
 in the RAM, and it also happens when no record found it. The page count
 cannot be trusted, so the chain's pages are not counted in PAGES_LOST and
 interrupt cause 7 is not raised for them. They stay counted in PAGES_USED,
-where they also count toward ``HIGH`` and ``LOW``, until a core reset.
-PAGES_USED + PAGES_FREE + PAGES_LOST = 8,192 still holds, but PAGES_USED
-then includes pages that no slice holds. Interrupt cause 4 is raised for
+where they also count toward ``HIGH`` and ``LOW``, until the next START or a
+core reset gives every page back (see Free pages). PAGES_USED + PAGES_FREE +
+PAGES_LOST = 8,192 still holds, but until then PAGES_USED includes pages
+that no slice holds. Interrupt cause 4 is raised for
 the read as for any uncorrectable word.
 
 Admission control
@@ -613,16 +647,18 @@ HOLD
    held while the commit is armed. Its items wait beyond the window from the
    open of the slice before the target, and while overload keeps the window
    from moving, a link that ran unheld until then would fill its receiver
-   with hits before its front end reacts. Note that a commit accepted less
-   than 80 ticks before that open cannot give this protection in full.
+   with hits before its front end reacts. Validation refuses a commit that
+   adds a link too close to its target (code 11), so the hold reaches the
+   front end while the window still has 80 ticks or more to move before
+   that open.
 
 TRUNCATE
    ``fe_hold`` stays low. A slice that opens while overload is set and whose
    own policy is TRUNCATE is truncated whole. While overload is set and the
    next slice cannot open, because the window is full or its slot is still
-   in use, hits of links in the next slice's mask or an open slice's mask
-   that wait beyond the newest open slice are dropped and counted as
-   TRUNCATED, and idles waiting there are dropped. A dropped item still
+   in use, hits that wait beyond the newest open slice (see Hit outcomes)
+   are dropped and counted as TRUNCATED, and idles waiting there are
+   dropped. A dropped item still
    advances its link's time for the watermark.
    The block keeps the latest time of a hit dropped this way since START.
    Every slice that later opens with its start at or before that time is
@@ -1389,8 +1425,9 @@ write CONTROL.START. The staged set is validated with checks 1 to 5 and 9
 below. If it is accepted, local time is loaded with ``START_TIME``, the run
 starts with epoch 0, COMMIT_STATUS shows done and accepted with epoch 0, and
 interrupt cause 0 is set. If it is refused, COMMIT_STATUS shows done, not
-accepted and the reason, cause 1 is set, and no run starts. START is ignored
-while a run is running or a stopped run is still draining.
+accepted and the reason, cause 1 is set, and no run starts. Either way the
+pages are given back first (see Free pages). START is ignored while a run is
+running or a stopped run is still draining.
 
 CONTROL.STOP closes every open slice. When every slice of the run has been
 emitted and its pages freed, STATUS.drained is set and cause 2 is set. STOP
@@ -1449,15 +1486,32 @@ interrupt cause 0 or 1.
    * - 10
      - (reserved)
      - Not used.
+   * - 11
+     - TARGET_NEAR
+     - The staged mask holds a link that the last accepted set leaves out,
+       and ``N`` is 1 to ``R`` slices after NEWEST_SLICE, where
+       ``R = ceil(80 / L') + 1`` for the slice length ``L'`` of the last
+       accepted set.
 
 Here ``n`` is the number of links in the staged mask (dead links included),
 ``L`` the slice ticks, ``D`` the window, ``U`` the uplink count, and 16 the
 depth of the page ready queue. In ``n * (9 + B)``, 3 pages are one receiver
 buffer, 5 pages are 80 ticks of hits after a hold, and ``B + 1`` pages cover
 the slice boundaries those 80 ticks can cross. Checks run in the order of the
-table, except that code 9 is checked before the set is handed to
-the slice table, so it comes ahead of codes 6 to 8. The first check that
-fails gives the reason. Codes 6 to 8 apply only to COMMIT.
+table, except that codes 9 and 11 are checked before the set is handed to
+the slice table, so they come ahead of codes 6 to 8. The first check that
+fails gives the reason. Codes 6 to 8 and 11 apply only to COMMIT.
+
+Code 11 keeps a commit that adds a link far enough ahead of its target for
+``fe_hold`` to reach that link's front end in time (see HOLD under Admission
+control). ``R`` is the slot reserve of the set in force, and every slice up
+to ``N - 1`` has that set's length ``L'``, so at least ``ceil(80 / L')``
+slices, 80 ticks or more of slice time, must open after the commit before
+slice ``N - 1`` can open. NEWEST_SLICE is taken as it stands when validation
+ends, and the difference ``N`` minus NEWEST_SLICE is read modulo 2^32. Code
+11 is not checked while no run is running or once slice ``N`` has opened,
+and those commits get codes 8 and 6 from the slice table. A commit that
+keeps or shrinks the mask is never refused with code 11.
 
 Requests that meet
 ------------------

@@ -31,8 +31,10 @@ Unit tests
    * - ``tb_router``
      - Router and page assembly together: every hit's outcome and every
        chain, traffic at 1.6 items per cycle, write-path back-pressure, an
-       empty ready queue, closes while traffic flows, DR-2, DR-6 and the
-       masked fast link.
+       empty ready queue, closes while traffic flows, DR-2, DR-6, the
+       masked fast link, and hits and an idle sent again into older open
+       slices after a lock loss (CT-3). The checker of the router's output
+       buffer holds its credits, bounds and the order of every item.
    * - ``tb_page_assembly``
      - Page assembly alone, driven with items of a few links so that one link
        is often accepted in consecutive cycles: every outcome, page and chain,
@@ -42,7 +44,9 @@ Unit tests
      - Page and chain contents read back by four lanes, all 8,192 pages
        cycled, DR-1, bank conflicts, ECC injection in data, page
        descriptors and chain descriptors, poisoned and stranded chains and an
-       abandoned free list.
+       abandoned free list. A restart with stranded and lost pages, and one
+       while chases refill the ready queue, each followed by every page taken
+       once.
    * - ``tb_slice_table``
      - Opens, closes, records, releases and latency against a window model,
        DR-5 swept across the opening cycle, ARMED and NOT_RUNNING, depth
@@ -63,8 +67,9 @@ Unit tests
        mid-record.
    * - ``tb_config``
      - Every register's reset value and access type, byte strobes, every
-       reason code at values just inside and outside its limit, START and
-       COMMIT sequences, COMMIT while validating, the snapshot rule, monitor
+       reason code at values just inside and outside its limit, code 11 at
+       the slot reserve and one slice beyond it for ten slice lengths, START
+       and COMMIT sequences, COMMIT while validating, the snapshot rule, monitor
        counting with simultaneous events, interrupts, and each reset alone
        in mid-access.
    * - ``tb_config_header``
@@ -98,7 +103,8 @@ can pass, and stays on the known-issues list until then.
        runs admission control
    * - ``tb_top_ecc``
      - ECC reporting in the format-2 trailer (T2, T3, flags 6 and 7) for
-       page and chain descriptor errors
+       page and chain descriptor errors, and the stranded chain's pages given
+       back at the next START, with a full-load run after it
    * - ``tb_top_irq``
      - Interrupt causes 9 and 10
    * - ``tb_top_reconfig``
@@ -288,7 +294,9 @@ with it.
        against the uplink rate (DR-11).
    * - ``tb_top_reconfig_modes``
      - Twenty random commits over all six staged fields under full load,
-       with no hit lost, duplicated or put in the wrong epoch.
+       with no hit lost, duplicated or put in the wrong epoch. The test draws
+       its whole commit schedule from the seed before the run, with a
+       generator of its own, so both simulators run the same schedule.
 
 Gate-level tests
 ----------------

@@ -36,6 +36,9 @@ module bw_buffer_mgr_free
     input logic rel_free_poisoned,
     output logic free_rel_ready,
 
+    // Give every page back, with no slice holding one
+    input logic cfg_bm_restart,
+
     // Tail descriptor write of a splice
     output logic free_bank_splice_req_valid,
     output page_t free_bank_splice_req_page,
@@ -90,9 +93,16 @@ module bw_buffer_mgr_free
   page_count_t free_q;
   page_count_t lost_q;
 
-  logic [NumLists-1:0] list_rsp_valid;
-  page_desc_t [NumLists-1:0] list_rsp_desc;
-  logic [NumLists-1:0] list_rsp_bad;
+  // Restart of the free pages
+  logic restart_pending_q;
+  logic restart;
+
+  logic [NumLists-1:0] chase_rsp_valid;
+  page_desc_t [NumLists-1:0] chase_rsp_desc;
+  logic [NumLists-1:0] chase_rsp_bad;
+  logic [NumLists-1:0] list_rsp_valid_q;
+  page_desc_t [NumLists-1:0] list_rsp_desc_q;
+  logic [NumLists-1:0] list_rsp_bad_q;
   logic [NumLists-1:0] list_pop;
   logic [NumLists-1:0] list_abandon;
   logic [NumLists-1:0] chase_candidate;
@@ -100,6 +110,9 @@ module bw_buffer_mgr_free
   logic [QueueCountW-1:0] chases_open;
   logic [QueueCountW-1:0] queue_room;
   logic [QueueCountW-1:0] fresh_room;
+  logic [QueueCountW-1:0] fresh_room_q;
+  logic chase_possible;
+  logic chase_reserve;
   logic [1:0] fresh_push;
 
   logic splice_claim;
@@ -112,33 +125,54 @@ module bw_buffer_mgr_free
   page_t [PushSources-1:0] push_page;
   logic [PushSources-1:0][PushCountW-1:0] push_offset;
   logic [PushCountW-1:0] push_count;
+  logic [2:0] popped;
   logic [1:0] pop_count;
   logic [QueueCountW-1:0] queue_pushed;
 
   logic [SumW-1:0] abandon_pages;
   page_count_t poison_pages;
-  page_count_t free_taken;
-  page_count_t free_spliced;
+  page_count_t free_base;
+  page_count_t [2:0] free_taken;
+  page_count_t [2:0] free_spliced;
   page_count_t splice_done_pages;
 
   // Route chase results to their lists
   always_comb begin
-    list_rsp_valid = '0;
-    list_rsp_desc  = '0;
-    list_rsp_bad   = '0;
+    chase_rsp_valid = '0;
+    chase_rsp_desc  = '0;
+    chase_rsp_bad   = '0;
     for (int bank = 0; bank < NumBanks; bank++) begin
       for (int list = 0; list < NumLists; list++) begin
         if (bank_free_chase_rsp_valid[bank] && bank_free_chase_rsp_list[bank] == ListW'(list)) begin
-          list_rsp_valid[list] = 1'b1;
-          list_rsp_desc[list]  = bank_free_chase_rsp_desc[bank];
-          list_rsp_bad[list]   = bank_free_chase_rsp_uncorrectable[bank];
+          chase_rsp_valid[list] = 1'b1;
+          chase_rsp_desc[list]  = bank_free_chase_rsp_desc[bank];
+          chase_rsp_bad[list]   = bank_free_chase_rsp_uncorrectable[bank];
         end
       end
     end
   end
 
-  assign list_pop = list_rsp_valid & ~list_rsp_bad;
-  assign list_abandon = list_rsp_valid & list_rsp_bad;
+  // Register the results, so the bank's ECC decode ends at a flop and the ready queue and the
+  // page counts start from one. A chase takes one cycle longer.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_rsp_valid_q <= '0;
+    end else begin
+      list_rsp_valid_q <= chase_rsp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int list = 0; list < NumLists; list++) begin
+      if (chase_rsp_valid[list]) begin
+        list_rsp_desc_q[list] <= chase_rsp_desc[list];
+        list_rsp_bad_q[list]  <= chase_rsp_bad[list];
+      end
+    end
+  end
+
+  assign list_pop = list_rsp_valid_q & ~list_rsp_bad_q;
+  assign list_abandon = list_rsp_valid_q & list_rsp_bad_q;
 
   // Reserve a queue entry for every chase in flight
   always_comb begin
@@ -152,15 +186,28 @@ module bw_buffer_mgr_free
 
   assign queue_room = QueueCountW'(QueueDepth) - queue_count_q - chases_open;
 
+  // Wait for chases and the splice in flight, and start no new ones, before a restart
+  assign restart = restart_pending_q && chases_open == '0 && !splice_active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_pending_q <= 1'b0;
+    end else if (cfg_bm_restart) begin
+      restart_pending_q <= 1'b1;
+    end else if (restart) begin
+      restart_pending_q <= 1'b0;
+    end
+  end
+
   // Keep the splice target list away from new chases
   assign splice_claim = rel_free_valid && !rel_free_poisoned && rel_free_pages != '0 &&
-      !splice_active_q;
+      !splice_active_q && !restart_pending_q;
   assign splice_lock = splice_claim && list_state_q[splice_target_q] == LIST_IDLE;
 
   always_comb begin
     for (int list = 0; list < NumLists; list++) begin
       chase_candidate[list] = list_state_q[list] == LIST_IDLE && list_count_q[list] != '0 &&
-          !(splice_claim && splice_target_q == ListW'(list));
+          !(splice_claim && splice_target_q == ListW'(list)) && !restart_pending_q;
     end
   end
 
@@ -194,7 +241,37 @@ module bw_buffer_mgr_free
 
   // Fill the rest of the queue from never-used pages
   assign fresh_left = page_count_t'(Pages) - fresh_taken_q;
-  assign fresh_room = queue_room - QueueCountW'(chase_start != '0);
+
+  // Keep an entry for a chase whenever a list could start one, even one that a splice claims this
+  // cycle. The never-used pages then wait for neither the release nor the round robin, at the
+  // cost of an entry left empty for a cycle.
+  always_comb begin
+    chase_possible = 1'b0;
+    for (int list = 0; list < NumLists; list++) begin
+      if (list_state_q[list] == LIST_IDLE && list_count_q[list] != '0) begin
+        chase_possible = 1'b1;
+      end
+    end
+  end
+
+  assign chase_reserve = chase_possible && !restart_pending_q;
+
+  // Take the room for never-used pages from the previous cycle's queue, chases and pushes, so it
+  // starts from a register. Takes and chase results of that cycle only add room, so the queue is
+  // never overfilled, and the room they add is used a cycle later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_room_q <= '0;
+    end else if (restart) begin
+      fresh_room_q <= '0;
+    end else begin
+      fresh_room_q <= queue_room - QueueCountW'(fresh_push) -
+          QueueCountW'(queue_room != '0 && chase_reserve);
+    end
+  end
+
+  assign fresh_room = (fresh_room_q > QueueCountW'(chase_reserve)) ?
+      fresh_room_q - QueueCountW'(chase_reserve) : '0;
 
   always_comb begin
     if (fresh_room >= QueueCountW'(2) && fresh_left >= page_count_t'(2)) begin
@@ -213,6 +290,8 @@ module bw_buffer_mgr_free
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fresh_taken_q <= '0;
+    end else if (restart) begin
       fresh_taken_q <= '0;
     end else if (fresh_push != 2'd0) begin
       fresh_taken_q <= fresh_taken_q + page_count_t'(fresh_push);
@@ -257,6 +336,10 @@ module bw_buffer_mgr_free
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      queue_read_q  <= '0;
+      queue_write_q <= '0;
+      queue_count_q <= '0;
+    end else if (restart) begin
       queue_read_q  <= '0;
       queue_write_q <= '0;
       queue_count_q <= '0;
@@ -327,6 +410,9 @@ module bw_buffer_mgr_free
         list_state_q[list] <= LIST_IDLE;
         list_head_q[list]  <= '0;
         list_count_q[list] <= '0;
+      end else if (restart) begin
+        list_state_q[list] <= LIST_IDLE;
+        list_count_q[list] <= '0;
       end else begin
         unique case (list_state_q[list])
           LIST_IDLE: begin
@@ -347,7 +433,7 @@ module bw_buffer_mgr_free
               list_count_q[list] <= '0;
             end else if (list_pop[list]) begin
               list_state_q[list] <= LIST_IDLE;
-              list_head_q[list]  <= list_rsp_desc[list].next_page;
+              list_head_q[list]  <= list_rsp_desc_q[list].next_page;
               list_count_q[list] <= list_count_q[list] - 1'b1;
             end
           end
@@ -377,17 +463,34 @@ module bw_buffer_mgr_free
   assign splice_done_pages = bank_free_splice_req_grant ? splice_pages_q : '0;
 
   // Form the free count with and without the splice, so the late bank grant only selects
-  assign free_taken = free_q - page_count_t'(push_count) - page_count_t'(abandon_pages);
-  assign free_spliced = free_taken + splice_pages_q;
+  // Form the free count for every number of never-used pages pushed, from the registered chase
+  // results, so the fresh push and the late bank grant only select
+  always_comb begin
+    popped = '0;
+    for (int list = 0; list < NumLists; list++) begin
+      popped = popped + 3'(list_pop[list]);
+    end
+  end
+
+  assign free_base = free_q - page_count_t'(popped) - page_count_t'(abandon_pages);
+
+  for (genvar pushed = 0; pushed < 3; pushed++) begin : g_counts
+    assign free_taken[pushed]   = free_base - page_count_t'(pushed);
+    assign free_spliced[pushed] = free_base - page_count_t'(pushed) + splice_pages_q;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       used_q <= '0;
       free_q <= page_count_t'(Pages);
       lost_q <= '0;
+    end else if (restart) begin
+      used_q <= '0;
+      free_q <= page_count_t'(Pages);
+      lost_q <= '0;
     end else begin
       used_q <= used_q + page_count_t'(push_count) - splice_done_pages - poison_pages;
-      free_q <= bank_free_splice_req_grant ? free_spliced : free_taken;
+      free_q <= bank_free_splice_req_grant ? free_spliced[fresh_push] : free_taken[fresh_push];
       lost_q <= lost_q + page_count_t'(abandon_pages) + poison_pages;
     end
   end

@@ -46,6 +46,7 @@ module tb_buffer_mgr;
   logic [1:0] bm_pa_page_valid;
   page_t [1:0] bm_pa_page;
   logic [1:0] pa_bm_page_take;
+  logic cfg_bm_restart;
   logic pa_bm_wr_valid;
   wr_req_t pa_bm_wr;
   logic bm_pa_wr_ready;
@@ -137,6 +138,7 @@ module tb_buffer_mgr;
       .bm_st_rel_ready     (bm_st_rel_ready),
       .bm_st_rel_done_valid(bm_st_rel_done_valid),
       .bm_st_rel_done_slot (bm_st_rel_done_slot),
+      .cfg_bm_restart      (cfg_bm_restart),
       .fmt_bm_req_valid    (fmt_bm_req_valid),
       .fmt_bm_req          (fmt_bm_req),
       .bm_fmt_req_ready    (bm_fmt_req_ready),
@@ -555,6 +557,43 @@ module tb_buffer_mgr;
     end
   endtask
 
+  // Wait until no request, error event or free-list step is in flight, so that counts are final
+  function automatic bit block_quiet();
+    bit quiet;
+    quiet = write_q.size() == 0 && !pa_bm_wr_valid && release_q.size() == 0 &&
+        !st_bm_rel_valid && !u_dut.u_release.busy_q && !cfg_bm_restart &&
+        !u_dut.u_free.restart_pending_q;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      quiet &= lane_q[lane].size() == 0 && lane_expect[lane].size() == 0;
+    end
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      quiet &= reads_pending[slot] == 0;
+    end
+    for (int source = 0; source <= NumBanks; source++) begin
+      quiet &= u_dut.ecc_count[source] == '0;
+    end
+    quiet &= u_dut.u_free.chases_open == '0 && !u_dut.u_free.splice_active_q;
+    quiet &= u_dut.u_free.queue_count_q == 5'(ReadyQueueDepth) ||
+        (u_dut.u_free.fresh_left == '0 && u_dut.u_free.list_count_q == '0);
+    return quiet;
+  endfunction
+
+  task automatic wait_quiet(string label);
+    int waited;
+    int settled;
+    waited  = 0;
+    settled = 0;
+    while (settled < 2) begin
+      @(negedge clk);
+      settled = block_quiet() ? settled + 1 : 0;
+      waited++;
+      if (waited > WaitLimit) begin
+        fail($sformatf("%s: the block never went quiet", label));
+        return;
+      end
+    end
+  endtask
+
   task automatic wait_writes_drained();
     int waited;
     waited = 0;
@@ -757,7 +796,7 @@ module tb_buffer_mgr;
   // Compare occupancy with the model once the block is idle
   task automatic check_idle(string label);
     int queued;
-    wait_cycles(60);
+    wait_quiet(label);
     queued = NumPages - lost_expected - held_count;
     if (queued > ReadyQueueDepth) begin
       queued = ReadyQueueDepth;
@@ -1079,7 +1118,7 @@ module tb_buffer_mgr;
     wait_pages(NumPages - held_count - lost_expected, pages);
     $display("[%0d] %s: took %0d pages", cycle, label, pages.size());
     if (check_empty) begin
-      wait_cycles(20);
+      wait_quiet(label);
       check(bm_pa_page_valid == 2'b00, "ready queue not empty with every page out");
       check(int'(bm_mon_occupancy.free) == 0, $sformatf(
             "free %0d with every page out", bm_mon_occupancy.free));
@@ -1133,7 +1172,7 @@ module tb_buffer_mgr;
     queue_flush(5'd0);
     wait_flush(5'd0, flushes);
     release_slot(5'd0, 24'h1, '0, chain_pages);
-    wait_cycles(10);
+    wait_quiet("abandoned list spliced");
 
     // Break page 4 once and page 9 twice while they sit on the list
     flip_desc_bit(pages[4], 12);
@@ -1446,6 +1485,79 @@ module tb_buffer_mgr;
           "%0d chain ECC events, expected %0d", ecc_seen.size(), expected.size()));
   endtask
 
+  // Take a few pages, optionally wait for a chase to refill the ready queue, then restart the
+  // free pages and the model with them
+  task automatic restart_free_pages(bit during_chase);
+    int waited;
+    take_demand += 8;
+    waited = 0;
+    while (take_demand > 0 || (during_chase && u_dut.u_free.chases_open == '0)) begin
+      @(negedge clk);
+      waited++;
+      if (waited > WaitLimit) begin
+        $fatal(1, "no chase started after taking pages");
+      end
+    end
+    cfg_bm_restart = 1'b1;
+    @(negedge clk);
+    cfg_bm_restart = 1'b0;
+    for (int page = 0; page < NumPages; page++) begin
+      page_state[page] = PAGE_POOL;
+    end
+    held_count = 0;
+    lost_expected = 0;
+    taken_pages.delete();
+    check_idle(during_chase ? "after a restart during chases" : "after the restart");
+  endtask
+
+  // Pages stranded by an uncorrectable chain descriptor, and pages lost with an abandoned list,
+  // come back at a restart, which hands every page out fresh again
+  task automatic test_restart();
+    localparam slot_t Slot = 5'd21;
+    page_t pages[$];
+    page_t chain_pages[NumLinks][$];
+    int flushes;
+    int stranded;
+    $display("[%0d] restart with stranded and lost pages", cycle);
+    take_rate = 100;
+    write_gap = 0;
+
+    // Strand a three-page chain at its release
+    ecc_seen.delete();
+    wait_pages(3, pages);
+    chain_pages[4] = pages;
+    build_chain(Slot, 5'd4, pages);
+    queue_chain_write(Slot, 5'd4);
+    flushes = flush_count[Slot];
+    queue_flush(Slot);
+    wait_flush(Slot, flushes);
+    flip_chain_bit(Slot, 5'd4, 6);
+    flip_chain_bit(Slot, 5'd4, 33);
+    release_slot(Slot, 24'h00_0010, '0, chain_pages, 24'h00_0010);
+    wait_ecc_events(1, "stranded chain");
+    check_idle("before the restart");
+    stranded = held_count;
+    check(stranded >= 3 && lost_expected > 0, $sformatf(
+          "%0d pages stranded and %0d lost before the restart, expected some of each",
+          stranded,
+          lost_expected
+          ));
+
+    // Restart with pages stranded and lost
+    restart_free_pages(1'b0);
+    check(int'(bm_mon_occupancy.used) == ReadyQueueDepth && int'(bm_mon_occupancy.lost) == 0,
+          $sformatf(
+          "used %0d and lost %0d after the restart", bm_mon_occupancy.used, bm_mon_occupancy.lost));
+
+    // Every page can be taken once and released again, which leaves no never-used page
+    fill_and_release("all pages after the restart", 1'b1);
+
+    // Restart while chases refill the ready queue from the lists, which must finish first
+    restart_free_pages(1'b1);
+    fill_and_release("all pages after a restart during chases", 1'b1);
+    check(ecc_seen.size() == 1, $sformatf("%0d ECC events, expected 1", ecc_seen.size()));
+  endtask
+
   // Core reset in the middle of traffic
   task automatic test_reset_in_traffic();
     wr_req_t flush;
@@ -1518,6 +1630,7 @@ module tb_buffer_mgr;
     write_gap = 20;
     lane_gap = 30;
     pa_bm_page_take = '0;
+    cfg_bm_restart = 1'b0;
     pa_bm_wr_valid = 1'b0;
     pa_bm_wr = '0;
     st_bm_rel_valid = 1'b0;
@@ -1540,6 +1653,7 @@ module tb_buffer_mgr;
     test_ecc_reads();
     test_ecc_storm();
     test_chain_ecc();
+    test_restart();
     test_reset_in_traffic();
     test_random(6);
 

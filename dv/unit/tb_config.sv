@@ -33,6 +33,7 @@ module tb_config;
   run_start_t cfg_st_run;
   cfg_set_t cfg_st_set;
   logic cfg_st_stop;
+  logic cfg_bm_restart;
   logic cfg_st_arm_valid;
   arm_req_t cfg_st_arm;
   logic st_cfg_arm_done;
@@ -127,6 +128,7 @@ module tb_config;
       .cfg_st_run(cfg_st_run),
       .cfg_st_set(cfg_st_set),
       .cfg_st_stop(cfg_st_stop),
+      .cfg_bm_restart(cfg_bm_restart),
       .cfg_st_arm_valid(cfg_st_arm_valid),
       .cfg_st_arm(cfg_st_arm),
       .st_cfg_arm_done(st_cfg_arm_done),
@@ -196,6 +198,7 @@ module tb_config;
   int arm_count = 0;
   int start_count = 0;
   int stop_count = 0;
+  int restart_count = 0;
   int load_count = 0;
   arm_req_t last_arm;
   run_start_t last_run;
@@ -253,6 +256,9 @@ module tb_config;
         st_cfg_status.opened_epoch <= '0;
         st_cfg_status.newest_slice_id <= cfg_st_run.first_slice_id;
         st_cfg_status.open_count <= cfg_st_set.depth;
+      end
+      if (cfg_bm_restart) begin
+        restart_count++;
       end
       if (cfg_st_stop) begin
         stop_count++;
@@ -441,6 +447,8 @@ module tb_config;
 
   int model_epoch = 0;
   int reasons_seen[16];
+  int unsigned status_reason_seen;
+  stage_t model_current;
 
   function automatic stage_t default_stage();
     stage_t stage;
@@ -498,6 +506,7 @@ module tb_config;
     apb.check(status[2] == (expected == 0), $sformatf(
               "%s: accepted %0d, expected reason %0d", what, status[2], expected));
     reasons_seen[expected]++;
+    status_reason_seen = status[7:4];
     apb.check(status[7:4] == 4'(expected), $sformatf(
               "%s: reason %0d, expected %0d", what, status[7:4], expected));
     apb.check(status[31:16] == 16'(model_epoch), $sformatf(
@@ -522,6 +531,7 @@ module tb_config;
     int unsigned expected = config_model::expected_reason(stage);
     int starts_before = start_count;
     int loads_before = load_count;
+    int restarts_before = restart_count;
     write_stage(stage);
     apb.write('h010, start_time[31:0]);
     apb.write('h014, start_time[47:32]);
@@ -529,9 +539,11 @@ module tb_config;
     apb.write('h008, 32'h1);
     if (expected == 0) begin
       model_epoch = 0;
+      model_current = stage;
     end
     check_outcome(expected, "START");
     apb.check(start_count == starts_before + (expected == 0), "START pulse count");
+    apb.check(restart_count == restarts_before + 1, "free page restarts for one START");
     apb.check(load_count == loads_before + (expected == 0), "local time load count");
     if (expected == 0) begin
       apb.check(set_matches(last_start_set, stage), "START set differs from the staged set");
@@ -543,22 +555,26 @@ module tb_config;
 
   task automatic commit(input stage_t stage, input int unsigned target,
                         input int unsigned table_reason = 0);
-    int unsigned expected = config_model::expected_reason(stage);
+    int unsigned validated = config_model::expected_reason(stage);
+    int unsigned expected;
     int arms_before = arm_count;
     write_stage(stage);
     stub_accept = (table_reason == 0);
     stub_reason = reason_e'(table_reason);
-    apb.write('h070, target);
-    if (expected == 0) begin
-      expected = table_reason;
+    if (validated == 0 && config_model::target_near(
+            model_current, stage, target, st_cfg_status.newest_slice_id, st_cfg_status.running
+        )) begin
+      validated = 11;
     end
+    apb.write('h070, target);
+    expected = (validated == 0) ? table_reason : validated;
     if (expected == 0) begin
       model_epoch++;
+      model_current = stage;
     end
     check_outcome(expected, $sformatf("COMMIT to %0d", target));
-    apb.check(arm_count == arms_before + (config_model::expected_reason(stage) == 0),
-              "arm request count");
-    if (config_model::expected_reason(stage) == 0) begin
+    apb.check(arm_count == arms_before + (validated == 0), "arm request count");
+    if (validated == 0) begin
       apb.check(last_arm.target == target, "arm target");
       apb.check(set_matches(last_arm.set, stage), "arm set differs from the staged set");
     end
@@ -735,9 +751,11 @@ module tb_config;
     apb.check(data[12:8] == 5'd8, "STATUS open slices");
 
     // Ignore START while running
+    data = restart_count;
     apb.write('h008, 32'h1);
     clk_cycles(80);
     apb.check(start_count == 1, $sformatf("START while running acted, %0d starts", start_count));
+    apb.check(restart_count == data, "START while running restarted the free pages");
 
     // Stop, drain and raise cause 2
     stop_run();
@@ -916,11 +934,80 @@ module tb_config;
     stub_open_target = 1'b1;
     apb.expect_read('h078, 32'(model_epoch), "EPOCH");
 
-    // Require every reason code to have come up, 10 being reserved
-    for (int reason = 0; reason <= 9; reason++) begin
-      apb.check(reasons_seen[reason] > 0, $sformatf("reason %0d never came up", reason));
-    end
     $display("[%0t] slice table answers checked", $realtime);
+  endtask
+
+  // Commit a set that adds link 3 at a given distance from the newest slice and check the
+  // outcome against the expected one, not the model's
+  task automatic commit_at_distance(input stage_t stage, input int unsigned distance,
+                                    input int unsigned expected);
+    int unsigned target = st_cfg_status.newest_slice_id + distance;
+    apb.check(config_model::target_near(
+              model_current, stage, target, st_cfg_status.newest_slice_id, 1'b1) == (expected == 11),
+              $sformatf("model disagrees at distance %0d", distance));
+    commit(stage, target, 0);
+    apb.check(status_reason_seen == expected, $sformatf(
+              "distance %0d with %0d-tick slices: reason %0d, expected %0d", distance,
+              model_current.slice_ticks, status_reason_seen, expected));
+  endtask
+
+  // Refuse a commit that adds a link within the slot reserve of the newest open slice, worked
+  // by hand from ceil(80 / L) + 1 for the slice length of the set in force
+  task automatic test_target_near();
+    int unsigned ticks[10] = '{16, 19, 20, 26, 27, 39, 40, 79, 80, 4096};
+    int unsigned reserve[10] = '{6, 6, 5, 5, 4, 4, 3, 3, 2, 2};
+    stage_t base = default_stage();
+    stage_t stage;
+    pick_ratio("commits near their target");
+    if (st_cfg_status.running) begin
+      stop_run();
+    end
+    base.window = 1;
+    base.link_mask = 'h00_0007;
+    foreach (ticks[index]) begin
+      base.slice_ticks = ticks[index];
+      start_run(base, 32'hFFFF_FFFE, 0);
+
+      // Add link 3 at the limit, then one slice beyond it
+      stage = base;
+      stage.link_mask = 'h00_000F;
+      commit_at_distance(stage, reserve[index], 11);
+      commit_at_distance(stage, 1, 11);
+      commit_at_distance(stage, reserve[index] + 1, 0);
+
+      // Keep or shrink the mask at the next slice
+      stage = base;
+      commit_at_distance(stage, 1, 0);
+      stage.link_mask = 'h00_0003;
+      commit_at_distance(stage, 1, 0);
+      stop_run();
+    end
+
+    // Take the reserve from the set in force, not the staged length
+    base.slice_ticks = 16;
+    start_run(base, 200, 0);
+    stage = base;
+    stage.slice_ticks = 4096;
+    stage.link_mask = 'h00_000F;
+    commit_at_distance(stage, 6, 11);
+    commit_at_distance(stage, 7, 0);
+
+    // Leave an opened target and a stopped run to the slice table
+    stage = base;
+    stage.link_mask = 'h00_00FF;
+    commit(stage, st_cfg_status.newest_slice_id, 6);
+    commit(stage, st_cfg_status.newest_slice_id - 1, 6);
+    stop_run();
+    commit(stage, st_cfg_status.newest_slice_id + 1, 8);
+    start_run(default_stage(), 0, 0);
+
+    // Require every reason code to have come up, 10 being reserved
+    for (int reason = 0; reason <= 11; reason++) begin
+      if (reason != 10) begin
+        apb.check(reasons_seen[reason] > 0, $sformatf("reason %0d never came up", reason));
+      end
+    end
+    $display("[%0t] commits near their target checked", $realtime);
   endtask
 
   task automatic test_commit_while_busy();
@@ -1632,6 +1719,7 @@ module tb_config;
     test_trigger_latency_refusal();
     test_validation_edges();
     test_table_answers();
+    test_target_near();
     test_commit_while_busy();
     test_monitor_counters();
     test_snapshot_consistency();

@@ -47,6 +47,13 @@ module tb_router;
   logic [1:0] rtr_mon_valid;
   hit_event_t [1:0] rtr_mon_event;
 
+  // Commits are not armed in this testbench
+  logic cfg_st_arm_valid = 1'b0;
+  slice_id_t cfg_st_arm_target = '0;
+  logic st_cfg_arm_done = 1'b0;
+  logic st_cfg_arm_accepted = 1'b0;
+  link_mask_t st_rtr_armed_mask = '0;
+
   bw_hit_router u_router (
       .clk(clk),
       .rst_n(rst_n),
@@ -66,6 +73,11 @@ module tb_router;
       .st_rtr_run_start_time(st_rtr_run_start_time),
       .st_rtr_window_tag(st_rtr_window_tag),
       .rtr_st_beyond(rtr_st_beyond),
+      .cfg_st_arm_valid(cfg_st_arm_valid),
+      .cfg_st_arm_target(cfg_st_arm_target),
+      .st_cfg_arm_done(st_cfg_arm_done),
+      .st_cfg_arm_accepted(st_cfg_arm_accepted),
+      .st_rtr_armed_mask(st_rtr_armed_mask),
       .st_rtr_drop_waiting(st_rtr_drop_waiting),
       .rtr_st_drop_busy(rtr_st_drop_busy),
       .rtr_st_drop_valid(rtr_st_drop_valid),
@@ -131,6 +143,7 @@ module tb_router;
   // Router expectations
   expected_pa_t expected_pa[NumLinks][$];
   slot_t close_order[$];
+  slot_t applied_closes[$];
   longint unsigned wm_last[NumLinks];
   bit wm_seen[NumLinks];
   longint unsigned quiet_until;
@@ -222,6 +235,11 @@ module tb_router;
     source_queue[link].push_back(item);
     if (tick_time > last_time[link]) last_time[link] = tick_time;
     items_generated++;
+  endfunction
+
+  // Let the next item go back in time, as after a lock loss in the receiver
+  function automatic void forget_time(int link);
+    last_time[link] = 0;
   endfunction
 
   function automatic void push_hit(int link, longint unsigned tick_time);
@@ -357,6 +375,23 @@ module tb_router;
     end
   endtask
 
+  // Close the model's oldest slice when the router applies a close. The token then waits in the
+  // router's output buffer until page assembly takes it, while the items behind it are already
+  // classified against the new window.
+  task automatic apply_router_close();
+    model_slice_t oldest;
+    if (!u_router.close_apply) return;
+    check(close_order.size() != 0, "close applied that was never requested");
+    check(model.open_slices.size() != 0, "close applied with no open slice");
+    if (close_order.size() != 0 && model.open_slices.size() != 0) begin
+      slot_t requested = close_order.pop_front();
+      oldest = model.close_oldest();
+      check(oldest.slot == requested, $sformatf(
+            "close applied to slot %0d, requested %0d", oldest.slot, requested));
+      applied_closes.push_back(requested);
+    end
+  endtask
+
   // Page assembly model, run on every item the router hands over
 
   task automatic accept_router_items();
@@ -367,20 +402,12 @@ module tb_router;
     if (!pa_rtr_ready) return;
 
     if (rtr_pa_valid[0] && rtr_pa_item[0].kind == RTR_CLOSE) begin
-      model_slice_t oldest;
       slot_t slot = rtr_pa_item[0].slot;
       check(!rtr_pa_valid[1], "close token shares the cycle with an item");
-      check(close_order.size() != 0, "close token that was never requested");
-      if (close_order.size() != 0) begin
-        slot_t requested = close_order.pop_front();
-        check(requested == slot, $sformatf("close token for slot %0d, expected %0d", slot, requested
-              ));
-      end
-      check(model.open_slices.size() != 0, "close token with no open slice");
-      if (model.open_slices.size() != 0) begin
-        oldest = model.close_oldest();
-        check(oldest.slot == slot, $sformatf(
-              "close token for slot %0d, oldest is %0d", slot, oldest.slot));
+      check(applied_closes.size() != 0, "close token that never left the outcome stage");
+      if (applied_closes.size() != 0) begin
+        slot_t applied = applied_closes.pop_front();
+        check(applied == slot, $sformatf("close token for slot %0d, expected %0d", slot, applied));
       end
       accepted_pa.push_back(rtr_pa_item[0]);
       return;
@@ -548,6 +575,7 @@ module tb_router;
       end
       cycle_drop_seen = 0;
       check_router_outputs();
+      apply_router_close();
       drop_report_due  = cycle_drop_seen;
       drop_report_time = cycle_drop_latest;
       if (rtr_st_drop_valid) begin
@@ -725,6 +753,35 @@ module tb_router;
     wait_idle(5000);
     check(count_prerun == NumLinks + 8, $sformatf(
           "prerun count %0d, expected %0d", count_prerun, NumLinks + 8));
+    stop_run();
+  endtask
+
+  // Items sent again into an older open slice after a lock loss
+  task automatic test_replay();
+    longint unsigned base;
+    int stale_before;
+    $display("[%0d] CT-3: items behind the link's newest slice are stale", cycle);
+    base = 300_000;
+    start_run(base, 64, 4);
+    for (int index = 0; index < 4; index++) open_slice();
+    wait_commands();
+    stale_before = link_outcome[3][int'(DROP_STALE)];
+    push_hit(3, base + 130);
+    forget_time(3);
+    push_hit(3, base + 10);
+    push_item(3, ITEM_MARKER, base + 70, '0);
+    push_hit(3, base + 127);
+    push_hit(3, base + 128);
+    push_hit(3, base + 200);
+    forget_time(3);
+    push_hit(3, base + 150);
+    push_hit(4, base + 10);
+    wait_idle(5000);
+    check(link_outcome[3][int'(DROP_STALE)] == stale_before + 3, $sformatf(
+          "replay: link 3 stale count %0d, expected %0d",
+          link_outcome[3][int'(DROP_STALE)],
+          stale_before + 3
+          ));
     stop_run();
   endtask
 
@@ -1340,6 +1397,7 @@ module tb_router;
     cooldown   = 0;
     table_open.delete();
     close_order.delete();
+    applied_closes.delete();
     flush_order.delete();
     accepted_pa.delete();
     auto_open = 0;
@@ -1489,6 +1547,7 @@ module tb_router;
 
     test_prerun();
     test_late_hit();
+    test_replay();
     test_far_hit();
     test_straddle();
     test_masked_fast_link();

@@ -47,6 +47,7 @@ module bw_buffer_mgr_sva
     input logic [38:0] free_splice_desc,
     input logic [FreeLists+1:0] free_push_valid,
     input page_t [FreeLists+1:0] free_push_page,
+    input logic free_restart,
 
     // Error event queues, one per bank and one for the chain RAM
     input logic [NumBanks:0] ecc_push,
@@ -108,6 +109,13 @@ module bw_buffer_mgr_sva
                    32'(bm_mon_occupancy.free) == 32'(free_fresh_left) + 32'(list_total))
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  // A restart finds nothing in flight and hands out no page in its cycle
+  a_restart_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   free_restart |-> pa_bm_page_take == 2'b00 && !st_bm_rel_valid &&
+                   writes_accepted_q == writes_landed_q && release_slot_q.size() == 0)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
   a_queue_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
                    32'(free_queue_count) + 32'(free_chases_open) <= ReadyQueueDepth)
@@ -155,7 +163,7 @@ module bw_buffer_mgr_sva
 
   a_page_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   bm_pa_page_valid[0] && !pa_bm_page_take[0] |=>
+                   bm_pa_page_valid[0] && !pa_bm_page_take[0] && !free_restart |=>
                    bm_pa_page_valid[0] && $stable(
       bm_pa_page[0]
   ))
@@ -208,6 +216,8 @@ module bw_buffer_mgr_sva
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queued_q <= '0;
+    end else if (free_restart) begin
+      queued_q <= '0;
     end else begin
       for (int index = 0; index < 2; index++) begin
         if (pa_bm_page_take[index]) begin
@@ -225,6 +235,8 @@ module bw_buffer_mgr_sva
   // Track ownership from take to release
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      owned_q <= '0;
+    end else if (free_restart) begin
       owned_q <= '0;
     end else begin
       if (rel_accept) begin
@@ -416,7 +428,7 @@ bind bw_buffer_mgr bw_buffer_mgr_sva u_bw_buffer_mgr_sva (
     .free_list_count     (u_free.list_count_q),
     .free_list_state     (u_free.list_state_q),
     .free_list_pop       (u_free.list_pop),
-    .free_list_rsp_desc  (u_free.list_rsp_desc),
+    .free_list_rsp_desc  (u_free.list_rsp_desc_q),
     .free_splice_active  (u_free.splice_active_q),
     .free_queue_count    (u_free.queue_count_q),
     .free_chases_open    (u_free.chases_open),
@@ -425,6 +437,7 @@ bind bw_buffer_mgr bw_buffer_mgr_sva u_bw_buffer_mgr_sva (
     .free_splice_desc    (u_free.splice_desc_q),
     .free_push_valid     (u_free.push_valid),
     .free_push_page      (u_free.push_page),
+    .free_restart        (u_free.restart),
     .ecc_push            (ecc_push),
     .ecc_in_ready        (ecc_in_ready)
 );

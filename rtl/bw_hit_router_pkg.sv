@@ -1,0 +1,73 @@
+// Hit router types
+
+package bw_hit_router_pkg;
+  import bw_pkg::*;
+
+  localparam int unsigned RouterLanes = 2;
+  localparam int unsigned WindowCountW = $clog2(MaxDepth + 1);
+
+  // Entries of the output buffer, which absorbs every item granted before page assembly stopped
+  localparam int unsigned SkidEntries = 6;
+  localparam int unsigned SkidCountW = $clog2(SkidEntries + 1);
+
+  typedef logic [WindowCountW-1:0] window_count_t;
+  typedef logic [SkidCountW-1:0] skid_count_t;
+
+  // One open slice of the router's window copy
+  typedef struct packed {
+    slot_t slot;
+    tick_time_t start;
+    slice_ticks_t ticks;
+    link_mask_t link_mask;
+    logic truncated;
+  } window_slice_t;
+
+
+  // Granted item, subtract stage input
+  typedef struct packed {
+    rtr_kind_e kind;
+    link_t link;
+    slot_t close_slot;
+    tick_time_t tick_time;
+    payload_t payload;
+    logic started;
+    logic running;
+    logic wait_drop;
+  } grant_item_t;
+
+  // Offset and flags, classify stage input
+  typedef struct packed {
+    rtr_kind_e kind;
+    link_t link;
+    slot_t close_slot;
+    tick_time_t tick_time;
+    payload_t payload;
+    offset_t offset;
+    logic before_window;
+    logic beyond_window;
+    logic chain_valid;
+    tick_time_t chain_start;
+    logic prerun;
+    logic running;
+    logic wait_drop;
+  } offset_item_t;
+
+  // Selected slice, outcome stage input
+  typedef struct packed {
+    rtr_kind_e kind;
+    link_t link;
+    slot_t close_slot;
+    tick_time_t tick_time;
+    payload_t payload;
+    offset_t offset;
+    logic before_window;
+    logic beyond_window;
+    logic behind_chain;
+    logic prerun;
+    logic running;
+    logic wait_drop;
+    logic [MaxDepth-1:0] select;
+    logic [MaxDepth-1:0] in_mask;
+  } class_item_t;
+
+endpackage
