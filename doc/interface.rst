@@ -317,8 +317,10 @@ free. Only the oldest open slice closes, for one of these reasons:
    (see Admission control).
 4. Run stop: every open slice closes, oldest first, and no new slice opens.
 
-Each slice is emitted once, whole, as one record, after it has closed and its
-last hit has been written. In streaming mode records leave in slice-ID order.
+Each slice is emitted once, whole, as one record on one uplink, and records
+are dispatched in slice-ID order. A streaming slice's record can start while
+the slice is still open (see Early dispatch), but its trailer leaves only
+after the slice has closed and its last hit has been written.
 
 Link liveness and the watermark
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -352,8 +354,10 @@ decided, or later, waits for the following close. The silence of a dead
 link is still counted from its last word, so a link readmitted after it has
 gone silent again for ``LINK_TIMEOUT`` cycles times out again at once.
 
-Every record carries in H7 the links of its slice's mask that were dead when
-it closed, and their link blocks have bit 24 set.
+Every record carries in T5 the links of its slice's mask that were dead
+when it closed. In an event record H7 carries them too, and their link
+blocks have bit 24 set. In a slice record bit 24 is always zero, because a
+block can leave before the slice closes.
 
 .. list-table:: Watermark timing
    :header-rows: 1
@@ -384,6 +388,90 @@ it closed, and their link blocks have bit 24 set.
 the cycle after the write, and is compared with the silence already
 counted. A link whose silence already reaches the new value is declared
 dead in the next cycle. A larger value does not revive a dead link.
+
+Early dispatch
+~~~~~~~~~~~~~~
+
+A streaming slice is dispatched to an uplink before it closes when its
+close is forecast to come within the time its record needs to leave. Link
+blocks of complete links then leave while the slice waits for the rest, so
+the record ends about one block after the close rather than a whole slice
+emission after it. The slice still closes by the usual rules, its record
+is still one whole record on one uplink, and the trailer leaves only after
+the close.
+
+Only the next slice in dispatch order is considered, and only while it is
+open, belongs to a streaming epoch and the run is running. A closed slice is
+dispatched as soon as it is complete, as before. The forecast ``F``, in
+cycles, is the smaller of two terms:
+
+* ``A``, the largest over the links that are live, in the slice's mask and
+  have not passed the slice's end, of the smaller of ``15 x (E - t)`` and
+  ``LINK_TIMEOUT - s``. Here ``E`` is the slice's end, ``t`` the link's time
+  and ``s`` the cycles of silence already counted for the link. ``A`` is
+  zero when no such link exists.
+* ``B``, the time the leading link needs to force window-depth closes up to
+  this slice, ``15 x (N + k x L - t_lead)``, where ``N`` is the end of the
+  newest open slice, ``k`` the number of open slices older than this one,
+  ``L`` this slice's length and ``t_lead`` the latest time of any live link
+  in the next slice's mask. ``B`` counts only while the window is full, and
+  is zero when it would be negative.
+
+The emission time ``D`` is 30 cycles for every page the slice holds, the
+time one page of 16 hits takes on a 10.24 Gb/s uplink. The slice is
+dispatched early when ``F <= D``, from a forecast at most 8 cycles old. The
+rule is a forecast. A wrong one can cost latency or hold an uplink longer
+than needed, but it never changes what a record contains.
+
+Once dispatched, the record's header leaves at once. A link's block is sent
+only after that link's chain for the slice is final: a later hit or idle of
+the link has ended the chain, or the slice has closed, and every write of
+the chain has reached the buffer. Blocks are sent in an order the block
+chooses, each naming its link, and no link appears twice. The trailer
+follows the last block once the slice is complete. The lane waits without
+holding a buffer read port, so other lanes read at full rate meanwhile.
+
+.. list-table:: A started record meets a close or an error
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Outcome
+   * - Watermark, window depth, forced close or run stop
+     - The slice closes as usual. The blocks of the links still missing
+       follow, and T0 carries flag 1, 2 or 3 as for any record. H4 shows
+       only the flags known when the header left.
+   * - Truncation (a hit of the slice finds no free page)
+     - Blocks that have started are sent whole. Once the slice is complete
+       no further block starts. The hits of the chains not sent are
+       discarded with their pages and counted as TRUNCATED for their links.
+       T0 carries flag 0, T1 counts the hit items of the blocks sent plus
+       the hits discarded, and T4 lists the links whose blocks were sent.
+   * - Uncorrectable chain or page descriptor, uncorrectable hit data
+     - As for any slice record (see Memory errors).
+   * - XOFF on the uplink that carries it
+     - The record pauses and resumes on the same uplink. It never moves.
+   * - A commit whose target is the next slice
+     - None. The record keeps its own slice's parameters.
+   * - A link falls silent after its block has left
+     - None for the block. T5 lists the link if it is dead when the slice
+       closes.
+   * - Core reset
+     - The record ends without TLAST, as any record does.
+
+Latency bounds
+~~~~~~~~~~~~~~
+
+With every link live, a slice's last word leaves within window depth plus
+four slice periods after its final tick. With one link silent it leaves
+within ``LINK_TIMEOUT`` plus one slice period. The second bound has a limit
+that no design can remove: a link's timeout starts only when its last word
+arrives, and that word can lag the link's time by the link's own latency.
+A slice that waits for a silent link therefore closes at the earlier of the
+timeout plus the silent link's lag and the window-depth close, and its last
+word leaves one block and the trailer after that. With 40 us of skew at
+full load and the silent link at the largest lag, this exceeds
+``LINK_TIMEOUT`` plus one period at the smallest timeout of 24,000 cycles.
 
 Hit outcomes
 ~~~~~~~~~~~~
@@ -503,8 +591,8 @@ chain descriptor sets the link's bit in T2 and record flag 7, and none of
 that chain's hits are sent:
 
 * In a slice record, the link's block is a control item with a hit count of
-  zero and bits [27:25] zero, followed by a pad item. The link stays in H6,
-  the block is counted in T4, and T1 leaves out the chain's hits. A
+  zero and bits [27:25] zero, followed by a pad item. The link stays in T4,
+  the block is counted in T6, and T1 leaves out the chain's hits. A
   truncated slice's record has no blocks, and its T1 and the link's
   SNAP_TRUNCATED count leave out the chain's hits.
 * In an event record, the chain adds no hits to the link's block, and bit 26
@@ -860,7 +948,7 @@ trailer layout.
      - Fields
    * - H0
      - [31:28] = 0xF, [27:24] record type (0 slice, 1 event), [23:16] =
-       0x02 (format version), [15:0] epoch (for an event, the epoch of the
+       0x03 (format version), [15:0] epoch (for an event, the epoch of the
        slice that holds the trigger).
    * - H1
      - Slice ID, or event ID.
@@ -878,10 +966,11 @@ trailer layout.
      - [23:0] link mask of the slice (for an event, of the slice that holds
        the trigger), [31:24] zero.
    * - H6
-     - [23:0] links with a block in this record, [31:24] zero.
+     - In an event record, [23:0] links with a block in this record. Zero
+       in a slice record.
    * - H7
-     - [23:0] links dead at close (for an event, at the close of any
-       covered slice), [31:24] zero.
+     - In an event record, [23:0] links dead at the close of any covered
+       slice. Zero in a slice record.
    * - Link block
      - See below.
    * - T0
@@ -896,12 +985,18 @@ trailer layout.
    * - T3
      - [23:0] links whose block had a corrected error, [31:24] zero.
    * - T4
-     - [31:16] epoch, [15:8] zero, [7:0] number of link blocks.
+     - [23:0] links with a block in this record, [31:24] zero.
    * - T5
+     - [23:0] links dead at close (for an event, at the close of any
+       covered slice), [31:24] zero.
+   * - T6
+     - [31:16] epoch, [15:8] zero, [7:0] number of link blocks.
+   * - T7
      - CRC-32.
 
-The header takes four beats and the trailer three. The last beat holds T4
-and T5.
+The header takes four beats and the trailer four. The last beat holds T6
+and T7. Fields that can change while a slice record is under way (the links
+with a block and the links dead at close) are sent only in the trailer.
 
 In a slice record, a link block is a control item, the link's hit items,
 and a pad item if the block would otherwise end in the middle of a beat. In
@@ -918,8 +1013,9 @@ follows it if needed.
    * - Control
      - [31:28] = 0xC, [27] zero, [26] in an event record, a chain
        descriptor of the link was uncorrectable (zero in a slice record),
-       [25] the block met an uncorrectable error in a page, [24] link dead
-       at close, [23:21] zero, [20:16] link, [15:0] hit items in the block.
+       [25] the block met an uncorrectable error in a page, [24] in an
+       event record, link dead at close (zero in a slice record), [23:21]
+       zero, [20:16] link, [15:0] hit items in the block.
    * - Hit
      - [31] = 0, [30:19] tick relative to the slice start (for an event,
        relative to the window start), [18:0] pixel payload.
@@ -927,8 +1023,10 @@ follows it if needed.
      - 0xD000_0000.
 
 A slice record has a block for each link with at least one placed hit in
-the slice, in ascending link order, and hits appear in the order the link
-sent them. A truncated slice has no blocks. An event record has a block for
+the slice, in an order the block chooses (see Early dispatch), and hits
+appear in the order the link sent them. No link has two blocks. A slice
+that was truncated before its record started has no blocks, and one
+truncated after it started keeps the blocks already sent. An event record has a block for
 each link with a chain in any triggered slice its window touches, in
 ascending link order, even when no hit of that link falls in the window.
 
@@ -970,8 +1068,8 @@ reports the block's uncorrectable errors directly.
 
 The CRC-32 is the IEEE 802.3 CRC in its usual reflected form (the one zlib
 computes), with initial value 0xFFFFFFFF and final XOR 0xFFFFFFFF. It covers
-the record's bytes from H0 up to and including T4, taking each beat's bytes
-from bits [7:0] up to bits [63:56]. T5 is not covered.
+the record's bytes from H0 up to and including T6, taking each beat's bytes
+from bits [7:0] up to bits [63:56]. T7 is not covered.
 
 Uplink assignment and XOFF
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -290,9 +290,12 @@ package bw_pkg;
 
   // Dispatched record, slice table to uplink scheduler and lanes. For an event, slot is the
   // first covered slice, slot_count the number of consecutive covered slices, slice_id the
-  // event ID, start the window start and ticks the window length.
+  // event ID, start the window start and ticks the window length. An early record is a
+  // streaming slice dispatched before close: chain_mask then holds the chains already final,
+  // and dead_mask and flags are those known at dispatch.
   typedef struct packed {
     logic is_event;
+    logic early;
     slot_t slot;
     slot_count_t slot_count;
     slice_id_t slice_id;
@@ -307,6 +310,21 @@ package bw_pkg;
     link_mask_t dead_mask;
     rec_flags_t flags;
   } rec_t;
+
+  // Chain made final, buffer manager to slice table and lanes, the cycle after its chain
+  // descriptor write lands
+  typedef struct packed {
+    slot_t slot;
+    link_t link;
+  } chain_final_t;
+
+  // Slice complete, slice table to lanes, for a record dispatched before close
+  typedef struct packed {
+    slot_t slot;
+    link_mask_t chain_mask;
+    link_mask_t dead_mask;
+    rec_flags_t flags;
+  } slice_done_t;
 
   // Lane completion, lane to slice table. Every covered slice loses one reader.
   typedef struct packed {
