@@ -26,6 +26,10 @@ module bw_buffer_mgr
     output logic bm_st_rel_done_valid,
     output slot_t bm_st_rel_done_slot,
 
+    // Chain made final, to the slice table and every lane
+    output logic bm_chain_final_valid,
+    output chain_final_t bm_chain_final,
+
     // Lane reads
     input logic [NumUplinks-1:0] fmt_bm_req_valid,
     input rd_req_t [NumUplinks-1:0] fmt_bm_req,
@@ -67,6 +71,7 @@ module bw_buffer_mgr
     logic [ChainAddrW-1:0] chain_addr;
     chain_desc_t chain;
     slot_t slot;
+    link_t link;
   } wr_entry_t;
 
   // Write path
@@ -83,7 +88,9 @@ module bw_buffer_mgr
   logic wr_page_grant;
   logic wr_chain_grant;
   logic wr_land;
+  logic wr_chain_land;
   logic flush_valid_q;
+  logic chain_final_valid_q;
 
   // Lane requests
   logic [NumUplinks-1:0] lane_page_req;
@@ -170,6 +177,7 @@ module bw_buffer_mgr
       ChainAddrW'({pa_bm_wr.slot, 3'b0}) + ChainAddrW'(pa_bm_wr.link);
   assign wr_entry_in.chain = pa_bm_wr.chain;
   assign wr_entry_in.slot = pa_bm_wr.slot;
+  assign wr_entry_in.link = pa_bm_wr.link;
 
   // Hold the write path head in flops, with one skid entry behind it
   assign bm_pa_wr_ready = !wr_skid_valid_q;
@@ -218,6 +226,27 @@ module bw_buffer_mgr
   end
 
   assign bm_st_flush_valid = flush_valid_q;
+
+  // Report a chain final once its descriptor write lands. The path retires in order, so every
+  // page of the chain reached its bank before.
+  assign wr_chain_land = wr_chain_req && wr_chain_grant;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chain_final_valid_q <= 1'b0;
+    end else begin
+      chain_final_valid_q <= wr_chain_land;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_chain_land) begin
+      bm_chain_final.slot <= wr_head_q.slot;
+      bm_chain_final.link <= wr_head_q.link;
+    end
+  end
+
+  assign bm_chain_final_valid = chain_final_valid_q;
 
   // Sort lane requests by target
   for (genvar lane = 0; lane < NumUplinks; lane++) begin : g_lane_req

@@ -29,6 +29,10 @@ module bw_page_assembly
     output logic  pa_st_trunc_valid,
     output slot_t pa_st_trunc_slot,
 
+    // Pages started, per slot
+    output logic  [1:0] pa_st_page_valid,
+    output slot_t [1:0] pa_st_page_slot,
+
     // Hit outcomes
     output logic [1:0] pa_mon_valid,
     output hit_event_t [1:0] pa_mon_event
@@ -146,6 +150,8 @@ module bw_page_assembly
   logic chain_report_valid_q;
   slot_t chain_report_slot_q;
   link_t chain_report_link_q;
+  logic [Lanes-1:0] page_report_valid_q;
+  slot_t [Lanes-1:0] page_report_slot_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -519,6 +525,26 @@ module bw_page_assembly
   assign pa_st_chain_valid = chain_report_valid_q;
   assign pa_st_chain_slot  = chain_report_slot_q;
   assign pa_st_chain_link  = chain_report_link_q;
+
+  // Report every page taken, with the slot of the hit that starts it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      page_report_valid_q <= '0;
+    end else begin
+      page_report_valid_q <= lane_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (lane_take[lane]) begin
+        page_report_slot_q[lane] <= lane_item[lane].slot;
+      end
+    end
+  end
+
+  assign pa_st_page_valid = page_report_valid_q;
+  assign pa_st_page_slot  = page_report_slot_q;
 
   // Report hit outcomes
   always_ff @(posedge clk or negedge rst_n) begin

@@ -114,6 +114,8 @@ module bw_tsb_top
   link_t pa_st_chain_link;
   logic pa_st_trunc_valid;
   slot_t pa_st_trunc_slot;
+  logic [1:0] pa_st_page_valid;
+  slot_t [1:0] pa_st_page_slot;
   logic [1:0] pa_mon_valid;
   hit_event_t [1:0] pa_mon_event;
 
@@ -125,6 +127,8 @@ module bw_tsb_top
   logic bm_st_rel_ready;
   logic bm_st_rel_done_valid;
   slot_t bm_st_rel_done_slot;
+  logic bm_chain_final_valid;
+  chain_final_t bm_chain_final;
   logic [NumUplinks-1:0] fmt_bm_req_valid;
   rd_req_t [NumUplinks-1:0] fmt_bm_req;
   logic [NumUplinks-1:0] bm_fmt_req_ready;
@@ -310,6 +314,8 @@ module bw_tsb_top
       .pa_st_chain_link(pa_st_chain_link),
       .pa_st_trunc_valid(pa_st_trunc_valid),
       .pa_st_trunc_slot(pa_st_trunc_slot),
+      .pa_st_page_valid(pa_st_page_valid),
+      .pa_st_page_slot(pa_st_page_slot),
       .pa_mon_valid(pa_mon_valid),
       .pa_mon_event(pa_mon_event)
   );
@@ -330,6 +336,8 @@ module bw_tsb_top
       .bm_st_rel_ready(bm_st_rel_ready),
       .bm_st_rel_done_valid(bm_st_rel_done_valid),
       .bm_st_rel_done_slot(bm_st_rel_done_slot),
+      .bm_chain_final_valid(bm_chain_final_valid),
+      .bm_chain_final(bm_chain_final),
       .fmt_bm_req_valid(fmt_bm_req_valid),
       .fmt_bm_req(fmt_bm_req),
       .bm_fmt_req_ready(bm_fmt_req_ready),
@@ -419,6 +427,13 @@ module bw_tsb_top
       .st_mon_latency_valid(st_mon_latency_valid),
       .st_mon_latency_ticks(st_mon_latency_ticks)
   );
+
+  // Leave the chain final and page reports open until the slice table and lanes take them
+  logic unused_early_reports;
+
+  assign unused_early_reports = ^{
+    pa_st_page_valid, pa_st_page_slot, bm_chain_final_valid, bm_chain_final
+  };
 
   bw_admission u_admission (
       .clk(clk),

@@ -11,6 +11,8 @@ slot_t pa_st_chain_slot;
 link_t pa_st_chain_link;
 logic pa_st_trunc_valid;
 slot_t pa_st_trunc_slot;
+logic [1:0] pa_st_page_valid;
+slot_t [1:0] pa_st_page_slot;
 logic [1:0] pa_mon_valid;
 hit_event_t [1:0] pa_mon_event;
 
@@ -31,6 +33,8 @@ bw_page_assembly u_page_assembly (
     .pa_st_chain_link(pa_st_chain_link),
     .pa_st_trunc_valid(pa_st_trunc_valid),
     .pa_st_trunc_slot(pa_st_trunc_slot),
+    .pa_st_page_valid(pa_st_page_valid),
+    .pa_st_page_slot(pa_st_page_slot),
     .pa_mon_valid(pa_mon_valid),
     .pa_mon_event(pa_mon_event)
 );

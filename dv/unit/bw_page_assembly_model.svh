@@ -21,6 +21,14 @@ logic [31:0] expected_words[NumSlots][NumLinks][$];
 bit chain_pending[NumSlots][NumLinks];
 bit chain_written[NumSlots][NumLinks];
 bit chain_reported[NumSlots][NumLinks];
+int pages_reported[NumSlots];
+
+// Forget the page reports of slices lost in a reset
+always @(negedge rst_n) begin
+  foreach (pages_reported[slot]) begin
+    pages_reported[slot] = 0;
+  end
+end
 slot_t flush_order[$];
 bit expect_trunc_report[NumSlots][$];
 slot_t last_trunc_slots[$];
@@ -72,6 +80,8 @@ task automatic decide_page_assembly();
       end else begin
         if (need_page) pages_offered--;
         if (!pa_active[link]) begin
+          check(!chain_pending[item.slot][link], $sformatf(
+                "link %0d starts a second chain in slot %0d", link, item.slot));
           pa_active[link] = 1;
           pa_slot[link] = item.slot;
           pa_fill[link] = 0;
@@ -196,6 +206,8 @@ task automatic sink_write();
     end
     WR_CHAIN: begin
       chains_seen++;
+      check(!(pa_active[request.link] && pa_slot[request.link] == request.slot), $sformatf(
+            "chain %0d/%0d written while it still grows", request.slot, request.link));
       check(chain_pending[request.slot][request.link], $sformatf(
             "chain %0d/%0d written with no hit placed", request.slot, request.link));
       check(!chain_written[request.slot][request.link], $sformatf(
@@ -240,6 +252,13 @@ task automatic sink_write();
               ));
       end
       trunc_reported[slot] = 0;
+      check(pages_reported[slot] == slot_pages[slot].size(), $sformatf(
+            "slot %0d had %0d pages started reported, its chains hold %0d",
+            slot,
+            pages_reported[slot],
+            slot_pages[slot].size()
+            ));
+      pages_reported[slot] = 0;
       for (int index = 0; index < slot_pages[slot].size(); index++) begin
         int page = slot_pages[slot][index];
         staged[page]  = 0;
@@ -257,6 +276,11 @@ task automatic take_reports();
     check(!chain_reported[pa_st_chain_slot][pa_st_chain_link], $sformatf(
           "chain %0d/%0d reported twice", pa_st_chain_slot, pa_st_chain_link));
     chain_reported[pa_st_chain_slot][pa_st_chain_link] = 1;
+  end
+  for (int lane = 0; lane < 2; lane++) begin
+    if (pa_st_page_valid[lane]) begin
+      pages_reported[pa_st_page_slot[lane]]++;
+    end
   end
   if (pa_st_trunc_valid) begin
     check(!trunc_reported[pa_st_trunc_slot], $sformatf(

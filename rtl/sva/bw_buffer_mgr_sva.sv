@@ -25,6 +25,12 @@ module bw_buffer_mgr_sva
     input logic bm_st_rel_done_valid,
     input slot_t bm_st_rel_done_slot,
 
+    input logic bm_chain_final_valid,
+    input chain_final_t bm_chain_final,
+    input logic wr_chain_land,
+    input slot_t wr_head_slot,
+    input link_t wr_head_link,
+
     input logic [NumUplinks-1:0] fmt_bm_req_valid,
     input rd_req_t [NumUplinks-1:0] fmt_bm_req,
     input logic [NumUplinks-1:0] bm_fmt_req_ready,
@@ -319,6 +325,39 @@ module bw_buffer_mgr_sva
     else bw_sva_pkg::fail($sformatf("%m"));
   end
 
+  // Chain final reports. A chain is final once per slice, and a slot is released before it
+  // opens again.
+  logic [NumSlots-1:0][NumLinks-1:0] final_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      final_seen_q <= '0;
+    end else begin
+      if (bm_chain_final_valid) begin
+        final_seen_q[bm_chain_final.slot][bm_chain_final.link] <= 1'b1;
+      end
+      if (rel_accept) begin
+        final_seen_q[st_bm_rel.slot] <= '0;
+      end
+    end
+  end
+
+  a_final_after_land :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   bm_chain_final_valid |-> $past(wr_chain_land) &&
+                   bm_chain_final.slot == $past(wr_head_slot) &&
+                   bm_chain_final.link == $past(wr_head_link))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_land_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_chain_land |=> bm_chain_final_valid)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_final_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   bm_chain_final_valid |-> !final_seen_q[bm_chain_final.slot][bm_chain_final.link])
+  else bw_sva_pkg::fail($sformatf("%m"));
+
   // Request stability on the write and release ports
   a_wr_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -353,6 +392,11 @@ bind bw_buffer_mgr bw_buffer_mgr_sva u_bw_buffer_mgr_sva (
     .bm_st_rel_ready     (bm_st_rel_ready),
     .bm_st_rel_done_valid(bm_st_rel_done_valid),
     .bm_st_rel_done_slot (bm_st_rel_done_slot),
+    .bm_chain_final_valid(bm_chain_final_valid),
+    .bm_chain_final      (bm_chain_final),
+    .wr_chain_land       (wr_chain_land),
+    .wr_head_slot        (wr_head_q.slot),
+    .wr_head_link        (wr_head_q.link),
     .fmt_bm_req_valid    (fmt_bm_req_valid),
     .fmt_bm_req          (fmt_bm_req),
     .bm_fmt_req_ready    (bm_fmt_req_ready),
