@@ -58,7 +58,7 @@ class bw_adm_ram;
   endtask
 endclass
 
-// One record as the uplink carried it, decoded in the new trailer format
+// One record as the uplink carried it, decoded in format 3
 class bw_adm_record;
   int unsigned uplink;
   bit [31:0] items[$];
@@ -73,24 +73,29 @@ class bw_adm_record;
   bit [31:0] hit_total;
   bit [23:0] uncorrectable_links;
   bit [23:0] corrected_links;
+  bit [23:0] dead_links;
   int unsigned blocks;
 
-  // Decode header and the three-beat trailer
+  // Decode header and the four-beat trailer
   function void decode();
     int count;
+    int trailer;
     count = items.size();
-    well_formed = count >= 14 && count % 2 == 0 && items[0][31:28] == 4'hF &&
-        items[0][23:16] == 8'h02 && items[count-6][31:28] == 4'hE;
+    trailer = count - TbTrailerItems;
+    well_formed = count >= TbHeaderItems + TbTrailerItems && count % 2 == 0 &&
+        items[0][31:28] == 4'hF && items[0][23:16] == TbRecordFormat &&
+        items[trailer][31:28] == 4'hE;
     if (!well_formed) return;
     epoch = items[0][15:0];
     id = items[1];
     header_flags = items[4][7:0];
-    block_mask = items[6][23:0];
-    flags = items[count-6][7:0];
-    hit_total = items[count-5];
-    uncorrectable_links = items[count-4][23:0];
-    corrected_links = items[count-3][23:0];
-    blocks = items[count-2][7:0];
+    flags = items[trailer][7:0];
+    hit_total = items[trailer+1];
+    uncorrectable_links = items[trailer+2][23:0];
+    corrected_links = items[trailer+3][23:0];
+    block_mask = items[trailer+4][23:0];
+    dead_links = items[trailer+5][23:0];
+    blocks = items[trailer+6][7:0];
   endfunction
 endclass
 
@@ -98,8 +103,10 @@ endclass
 // Pages are bounded from above by ceil(hits / 16) for every slice and link not
 // yet released, plus the ready queue, because the exact cycle of each page
 // allocation and release is set by the block. The block's newest open slice is
-// bounded from below by the records that have started and the slots released,
+// bounded from below by the records that have ended and the slots released,
 // because overload stays set while items wait beyond it.
+typedef class bw_adm_hook;
+
 class bw_adm_monitor;
   bw_env env;
   string name;
@@ -154,7 +161,7 @@ class bw_adm_monitor;
   bit forcible_samples[$];
   int unsigned violations;
 
-  // Catch-up after a stall: first beats seen, the newest open slice's lower
+  // Catch-up after a stall: last beats seen, the newest open slice's lower
   // bound, and the latest hit that may have been dropped while waiting
   protected int started_slices[$];
   protected longint unsigned started_cycles[$];
@@ -180,9 +187,12 @@ class bw_adm_monitor;
   longint unsigned wait_cycles;
 
   function new(bw_env env);
+    bw_adm_hook hook;
     this.env  = env;
     this.name = env.name;
     pages_upper = 16;
+    hook = new(this);
+    env.add_hook(hook);
   endfunction
 
   // Sample the pins every cycle until the end of the test
@@ -276,10 +286,11 @@ class bw_adm_monitor;
       end
       current[u].items.push_back(env.up.tdata[u][31:0]);
       current[u].items.push_back(env.up.tdata[u][63:32]);
-      if (current[u].items.size() == 2) note_record_start(current[u]);
-      if (current[u].items.size() == 6) note_forced_close(current[u]);
+      if (current[u].items.size() == 6 && current[u].items[4][2])
+        note_forced_close(current[u].items[0], current[u].items[1]);
       if (env.up.tlast[u]) begin
         current[u].last_cycle = env.clock.cycle;
+        note_record_closed(current[u]);
         record_done(current[u]);
         current[u] = null;
       end
@@ -301,7 +312,7 @@ class bw_adm_monitor;
     if (!record.well_formed) begin
       malformed_records++;
       if (malformed_records <= 3)
-        fail($sformatf("uplink %0d: record of %0d items has no format-2 header or trailer",
+        fail($sformatf("uplink %0d: record of %0d items has no format-3 header or trailer",
                        record.uplink, record.items.size()));
       return;
     end
@@ -314,24 +325,26 @@ class bw_adm_monitor;
     check_record(record, k);
   endfunction
 
-  // A slice whose record has started is closed in the block
-  protected function void note_record_start(bw_adm_record record);
+  // A slice whose record has ended is closed in the block. A record can start
+  // before its slice closes, so only its last beat says so.
+  protected function void note_record_closed(bw_adm_record record);
     bw_run_info run;
     run = env.model.run;
     if (run == null || record.items[0][31:28] != 4'hF) return;
     started_slices.push_back(int'(record.items[1] - run.first_id));
-    started_cycles.push_back(record.first_cycle);
+    started_cycles.push_back(record.last_cycle);
   endfunction
 
   // A forced close ends a slice early, so its later hits may be stale. Close the
   // slice in the model at the earliest cycle it could have opened, before the
-  // scoreboard sees the record.
-  protected function void note_forced_close(bw_adm_record record);
+  // scoreboard sees the record. The header shows the flag only when the close
+  // came before the record started, so the trailer is looked at too.
+  function void note_forced_close(bit [31:0] header, bit [31:0] id);
     bw_run_info run;
     int k;
     run = env.model.run;
-    if (run == null || record.items[0][31:28] != 4'hF || !record.items[4][2]) return;
-    k = int'(record.items[1] - run.first_id);
+    if (run == null || header[31:28] != 4'hF) return;
+    k = int'(id - run.first_id);
     if (k < 0 || k > run.newest) return;
     env.model.admission_close(k, opening_lower_bound(k, env.model.set_of(k)));
   endfunction
@@ -365,14 +378,17 @@ class bw_adm_monitor;
                      == 0, $sformatf("slice %0d: T2 %06h or T3 %06h names a link without a block",
                                      id, record.uncorrectable_links, record.corrected_links));
     bw_report::check(record.blocks == $countones(record.block_mask), $sformatf(
-                     "slice %0d: T4 counts %0d blocks, H6 %06h", id, record.blocks,
+                     "slice %0d: T6 counts %0d blocks, T4 %06h", id, record.blocks,
                      record.block_mask));
 
-    // A truncated slice has no blocks and reports at most the hits sent for it
-    if (record.flags[0]) begin
-      bw_report::check(record.items.size() == 14 && record.block_mask == 0 && record.blocks == 0,
-                       $sformatf("truncated slice %0d: %0d items, H6 %06h", id,
+    // A slice truncated before its record started has no blocks, and a
+    // truncated record reports at most the hits sent for its slice
+    if (record.header_flags[0])
+      bw_report::check(record.items.size() == TbHeaderItems + TbTrailerItems &&
+                       record.block_mask == 0 && record.blocks == 0,
+                       $sformatf("truncated slice %0d: %0d items, T4 %06h", id,
                                  record.items.size(), record.block_mask));
+    if (record.flags[0]) begin
       bw_report::check(record.hit_total <= sent, $sformatf(
                        "truncated slice %0d: T1 %0d is above the %0d hits sent", id,
                        record.hit_total, sent));
@@ -380,14 +396,15 @@ class bw_adm_monitor;
     if (!record.flags[0] && !record.flags[2]) return;
 
     // Find the largest page and slot bounds from the slice's earliest opening to
-    // the tick after its record started
+    // the tick after its record ended, because a record can start before its
+    // slice closes
     from_cycle = opening_lower_bound(k, set);
     max_pages = 0;
     max_slots = 0;
     overload = 0;
     forcible = 0;
     for (int i = sample_cycles.size() - 1; i >= 0 && sample_cycles[i] >= from_cycle; i--) begin
-      if (sample_cycles[i] > record.first_cycle + 15) continue;
+      if (sample_cycles[i] > record.last_cycle + 15) continue;
       if (page_samples[i] > max_pages) max_pages = page_samples[i];
       if (slot_samples[i] > max_slots) max_slots = slot_samples[i];
       overload |= overload_samples[i];
@@ -420,7 +437,7 @@ class bw_adm_monitor;
       else begin
         forced_slices.push_back(k);
         forced_from.push_back(from_cycle);
-        forced_until.push_back(record.first_cycle + 15);
+        forced_until.push_back(record.last_cycle + 15);
       end
     end
   endfunction
@@ -554,8 +571,8 @@ class bw_adm_monitor;
   endfunction
 
   // The block opens slices up to the window depth past the last slice whose
-  // record has started, as far as released slots allow. The record's first
-  // beat is taken 30 cycles late to cover the opening itself.
+  // record has ended, as far as released slots allow. The record's last beat
+  // is taken 30 cycles late to cover the opening itself.
   protected function void update_newest_lower(bw_run_info run);
     int window_limit;
     int slot_limit;
@@ -701,7 +718,7 @@ class bw_adm_monitor;
       bw_report::check(hold_rises == 0, $sformatf("fe_hold raised %0d times, never expected",
                                                   hold_rises));
     end
-    bw_report::check(malformed_records == 0, $sformatf("%0d records not in format 2",
+    bw_report::check(malformed_records == 0, $sformatf("%0d records not in format 3",
                                                        malformed_records));
   endtask
 
@@ -807,4 +824,22 @@ class bw_adm_monitor;
         "[%0d] %s: %0d hits, %0d in truncated slices, %0d on overflowed links, %0d lost without a flag",
         env.clock.cycle, name, total, in_truncated, overflowed, unaccounted);
   endtask
+endclass
+
+// Close a force-closed slice in the model before the scoreboard sees its record
+class bw_adm_hook extends bw_env_hook;
+  bw_adm_monitor monitor;
+
+  function new(bw_adm_monitor monitor);
+    this.monitor = monitor;
+  endfunction
+
+  virtual function bit take_record(bw_env env, bw_record record);
+    int count;
+    count = record.items.size();
+    if (count >= TbHeaderItems + TbTrailerItems && record.items[0][27:24] == 4'h0 &&
+        record.items[count-TbTrailerItems][2])
+      monitor.note_forced_close(record.items[0], record.items[1]);
+    return 0;
+  endfunction
 endclass

@@ -356,11 +356,11 @@ class bw_env;
       else if (!model.in_mask(k, hit.link)) begin
         if (model.must_place(k, hit.commit_cycle)) masked_min[hit.link]++;
         else masked_or_stale[hit.link]++;
-      end else if (run.truncated.exists(k)) begin
+      end else if (hit.found) expected_placed[hit.link]++;
+      else if (run.truncated.exists(k)) begin
         if (model.must_place(k, hit.commit_cycle, hit.link)) expected_truncated[hit.link]++;
         else truncated_or_stale[hit.link]++;
-      end else if (hit.found) expected_placed[hit.link]++;
-      else begin
+      end else begin
         stale_min[hit.link]++;
         if (model.must_place(k, hit.commit_cycle, hit.link))
           bw_report::error($sformatf(

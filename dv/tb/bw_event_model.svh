@@ -539,12 +539,12 @@ class bw_event_model;
     if (first_event_cycle == 0) first_event_cycle = record.first_cycle;
     last_event_cycle = record.last_cycle;
     bw_report::checks++;
-    if (count < 14 || count % 2 != 0) begin
+    if (count < TbHeaderItems + TbTrailerItems || count % 2 != 0) begin
       fail(record, $sformatf("event of %0d items is too short or not whole beats", count));
       return;
     end
 
-    // Check the CRC with a bitwise CRC-32 over H0 to T4
+    // Check the CRC with a bitwise CRC-32 over H0 to T6
     bw_report::check(tb_crc32_items(record.items, count - 1) == record.items[count-1], $sformatf(
                      "uplink %0d: event CRC-32 %08h, expected %08h",
                      record.uplink,
@@ -691,7 +691,7 @@ class bw_event_model;
 
     run = model.run;
     count = record.items.size();
-    trailer = count - 6;
+    trailer = count - TbTrailerItems;
     id = record.items[1];
     trigger.record = record;
     compute_window(trigger);
@@ -707,7 +707,7 @@ class bw_event_model;
     epoch = 16'(model.epoch_of(trigger.slice));
     flags = record.items[trailer][7:0];
     start = {record.items[3][15:0], record.items[2]};
-    bw_report::check(record.items[0] == {4'hF, 4'h1, 8'h02, epoch}, $sformatf(
+    bw_report::check(record.items[0] == {4'hF, 4'h1, TbRecordFormat, epoch}, $sformatf(
                      "event %0d: H0 %08h, expected epoch %0d", id, record.items[0], epoch));
     bw_report::check(start == trigger.window_start && record.items[3][31:26] == 0 &&
                      record.items[3][25:16] == 10'(set.trigger_before), $sformatf(
@@ -746,7 +746,7 @@ class bw_event_model;
     // Walk the link blocks: hits, then the control item, then a pad
     event_has_hit.delete();
     event_missing.delete();
-    position = 8;
+    position = TbHeaderItems;
     blocks = 0;
     total_hits = 0;
     block_mask = 0;
@@ -858,10 +858,19 @@ class bw_event_model;
                      uncorrectable,
                      corrected
                      ));
-    bw_report::check(record.items[trailer+4] == {epoch, 8'h0, 8'(blocks)}, $sformatf(
-                     "event %0d: T4 %08h, expected epoch %0d and %0d blocks",
+    bw_report::check(record.items[trailer+4] == record.items[6] &&
+                     record.items[trailer+5] == record.items[7], $sformatf(
+                     "event %0d: T4 %08h and T5 %08h differ from H6 %08h and H7 %08h",
                      id,
                      record.items[trailer+4],
+                     record.items[trailer+5],
+                     record.items[6],
+                     record.items[7]
+                     ));
+    bw_report::check(record.items[trailer+6] == {epoch, 8'h0, 8'(blocks)}, $sformatf(
+                     "event %0d: T6 %08h, expected epoch %0d and %0d blocks",
+                     id,
+                     record.items[trailer+6],
                      epoch,
                      blocks
                      ));
@@ -1171,7 +1180,7 @@ class bw_event_model;
     // Flag 5 goes on the first event formed after the cycle of each overflow,
     // no earlier than its last slice closes and no later than its first beat
     for (int e = 0; e < accepted_count; e++)
-    if (by_id[e].record != null && by_id[e].record.items[by_id[e].record.items.size()-6][5])
+    if (by_id[e].record != null && by_id[e].record.items[by_id[e].record.items.size()-TbTrailerItems][5])
       flagged.push_back(e);
     foreach (triggers[i]) begin
       int low;

@@ -57,6 +57,9 @@ class bw_run_info;
   longint unsigned record_first[int];
   longint unsigned record_last[int];
   int unsigned record_uplink[int];
+  bit record_early[int];
+  longint record_latency[int];
+  int record_largest_block[int];
 
   // Link state of the run
   tb_time_t link_time[24];

@@ -2,6 +2,11 @@
 
 typedef longint unsigned tb_time_t;
 
+// Record layout of format 3: four header beats, four trailer beats
+localparam bit [7:0] TbRecordFormat = 8'h03;
+localparam int TbHeaderItems = 8;
+localparam int TbTrailerItems = 8;
+
 // One transmitted link word
 typedef struct {
   bit [31:0] data;

@@ -388,17 +388,17 @@ class bw_trig_env extends bw_env;
     bit [7:0] flags;
     int k;
     run = model.run;
-    if (run == null || record.items.size() < 8 + 6) return;
+    if (run == null || record.items.size() < TbHeaderItems + TbTrailerItems) return;
     k = int'(record.items[1] - run.first_id);
     if (k < 0 || k > run.newest) return;
     admission.record_seen(k, record);
-    flags = record.items[record.items.size()-6][7:0];
+    flags = record.items[record.items.size()-TbTrailerItems][7:0];
     if (flags[0])
-      bw_report::check(admission.may_truncate(k, record.first_cycle), $sformatf(
+      bw_report::check(admission.may_truncate(k, record.last_cycle), $sformatf(
                        "slice %0d truncated while admission control cannot have been in overload",
                        record.items[1]));
     if (flags[2]) begin
-      bw_report::check(admission.may_force(k, record.first_cycle), $sformatf(
+      bw_report::check(admission.may_force(k, record.last_cycle), $sformatf(
                        "slice %0d forced closed while admission control cannot have been in overload with LOW pages",
                        record.items[1]));
       model.admission_close(k, admission.opening_lower_bound(k));

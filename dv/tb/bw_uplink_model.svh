@@ -121,6 +121,9 @@ class bw_scoreboard;
   int unsigned records;
   int unsigned hit_items;
   int unsigned closes[bw_close_e];
+  int unsigned early_records;
+  int unsigned early_closes[bw_close_e];
+  int unsigned truncated_late_records;
   bit [31:0] last_id[4];
   bit have_last_id[4];
   longint worst_latency;
@@ -180,8 +183,8 @@ class bw_scoreboard;
     // A test may leave the depth, forced or stop flag unchecked
     if ((|(reason_flag(seen) & unchecked_flags)) || (|(reason_flag(expected) & unchecked_flags)))
       return;
-    if (run.reason_either[k] && seen inside {CLOSE_WATERMARK, CLOSE_DEPTH} &&
-        expected inside {CLOSE_WATERMARK, CLOSE_DEPTH})
+    if (run.reason_either.exists(k) && run.reason_either[k] &&
+        seen inside {CLOSE_WATERMARK, CLOSE_DEPTH} && expected inside {CLOSE_WATERMARK, CLOSE_DEPTH})
       return;
 
     // Items that waited in the receivers under overload leave them in an order the block sets
@@ -207,8 +210,8 @@ class bw_scoreboard;
     int position;
     bit [31:0] id;
     bit [15:0] epoch;
+    bit [7:0] header_flags;
     bit [7:0] flags;
-    bit [7:0] final_flags;
     bit [23:0] block_mask;
     bit [23:0] dead_mask;
     bit [23:0] uncorrectable;
@@ -217,15 +220,18 @@ class bw_scoreboard;
     bit [23:0] expected_corrected;
     int blocks;
     int total_hits;
+    int largest_block;
+    int unsent_hits;
+    bit truncated_late;
+    bit early;
     tb_time_t start;
-    int last_link;
 
     records++;
     run = model.run;
     count = record.items.size();
-    trailer = 6;
+    trailer = count - TbTrailerItems;
     bw_report::checks++;
-    if (count < 8 + trailer || count % 2 != 0) begin
+    if (count < TbHeaderItems + TbTrailerItems || count % 2 != 0) begin
       fail(record, $sformatf("record of %0d items is too short or not whole beats", count));
       return;
     end
@@ -240,27 +246,47 @@ class bw_scoreboard;
                      )
                      ));
 
-    // Decode the header
-    bw_report::check(
-        record.items[0][31:16] == 16'hF002, $sformatf(
-        "uplink %0d: H0 %08h is not a slice record header of format 2",
-        record.uplink,
-        record.items[0]
-        ));
+    // Refuse any other record type or format
+    if (record.items[0][31:16] != {4'hF, 4'h0, TbRecordFormat}) begin
+      fail(record, $sformatf("H0 %08h is not a slice record header of format 3", record.items[0]));
+      return;
+    end
+
+    // Decode the header and trailer
     epoch = record.items[0][15:0];
     id = record.items[1];
     start = {record.items[3][15:0], record.items[2]};
-    flags = record.items[4][7:0];
-    dead_mask = record.items[7][23:0];
+    header_flags = record.items[4][7:0];
+    flags = record.items[trailer][7:0];
+    uncorrectable = record.items[trailer+2][23:0];
+    corrected = record.items[trailer+3][23:0];
+    dead_mask = record.items[trailer+5][23:0];
     bw_report::check(
         record.items[3][31:16] == 0 && record.items[4][27:21] == 0 &&
-                     record.items[5][31:24] == 0 && record.items[6][31:24] == 0 &&
-                     record.items[7][31:24] == 0 && flags[7:6] == 0,
-        $sformatf("slice %0d: reserved header fields, before or H4 flags 6 and 7 not zero", id));
+                     record.items[5][31:24] == 0 && record.items[6] == 0 &&
+                     record.items[7] == 0 && header_flags[7:6] == 0,
+        $sformatf(
+        "slice %0d: H6 %08h, H7 %08h, or reserved fields, before or H4 flags 6 and 7 not zero",
+        id,
+        record.items[6],
+        record.items[7]
+        ));
+    bw_report::check(
+        record.items[trailer][31:8] == {4'hE, 20'h0} && record.items[trailer+2][31:24] == 0 &&
+                     record.items[trailer+3][31:24] == 0 && record.items[trailer+4][31:24] == 0 &&
+                     record.items[trailer+5][31:24] == 0,
+        $sformatf(
+        "slice %0d: T0 %08h or reserved bits of T2 to T5 set", id, record.items[trailer]));
+    bw_report::check((header_flags[5:0] & ~flags[5:0]) == 0, $sformatf(
+                     "slice %0d: H4 flags %02h are not a subset of T0 flags %02h",
+                     id,
+                     header_flags,
+                     flags
+                     ));
     if (debug_records != 0) begin
       debug_records--;
-      $display("[%0d] record slice %0d on uplink %0d, %0d items, flags %02h, dead %06h",
-               record.last_cycle, id, record.uplink, count, flags, dead_mask);
+      $display("[%0d] record slice %0d on uplink %0d, %0d items, flags %02h to %02h, dead %06h",
+               record.last_cycle, id, record.uplink, count, header_flags, flags, dead_mask);
     end
 
     // Check slice order on this uplink
@@ -290,29 +316,52 @@ class bw_scoreboard;
     // Leave records with injected errors to their own checker
     if (exempt.exists(k)) return;
 
-    // Compare the close reason and the dead links with the model
+    // The trailer leaves only after the close
     if (!run.close_cycle.exists(k)) begin
       fail(record, $sformatf("slice %0d emitted before it closed", id));
       return;
     end
+
+    // A record whose first beat came before the model's close was dispatched
+    // early. One that started well after the close knew every flag at its start.
+    early = record.first_cycle < run.close_cycle[k];
+    run.record_early[k] = early;
+    if (early) early_records++;
+    if (!early && run.close_reason[k] != CLOSE_FORCED && !run.admission_either.exists(k) &&
+        run.close_cycle[k] + model.depth_close_allowance_cycles +
+        model.tracker_latency_cycles < record.first_cycle)
+      bw_report::check(header_flags[5:0] == flags[5:0], $sformatf(
+                       "slice %0d: H4 flags %02h, T0 flags %02h, but the record started late",
+                       id,
+                       header_flags,
+                       flags
+                       ));
+
+    // Compare the close reason and the dead links with the model
     check_reason(record, run, k, flags);
     run.record_reason[k] = reason_of(flags);
     if (closes.exists(run.record_reason[k])) closes[run.record_reason[k]]++;
     else closes[run.record_reason[k]] = 1;
+    if (early) begin
+      if (early_closes.exists(run.record_reason[k])) early_closes[run.record_reason[k]]++;
+      else early_closes[run.record_reason[k]] = 1;
+    end
     run.record_dead[k] = dead_mask;
     bw_report::check(
         (dead_mask & ~run.dead_either[k]) == (run.dead_at_close[k] & ~run.dead_either[k]),
         $sformatf(
-        "slice %0d: dead at close %06h, expected %06h (either on %06h)",
+        "slice %0d: T5 dead at close %06h, expected %06h (either on %06h)",
         id,
         dead_mask,
         run.dead_at_close[k],
         run.dead_either[k]
         ));
+    truncated_late = flags[0] && !header_flags[0];
     if (flags[0]) begin
       run.truncated[k] = 1;
       if (!allow_truncation) fail(record, $sformatf("slice %0d is truncated", id));
     end
+    if (truncated_late) truncated_late_records++;
     bw_report::check((flags[5:4] & ~unchecked_flags[5:4]) == 0, $sformatf(
                      "slice %0d: event flags in %02h", id, flags));
     bw_report::check(epoch == 16'(model.epoch_of(k)), $sformatf(
@@ -337,17 +386,12 @@ class bw_scoreboard;
     bw_report::check(record.uplink < set.uplinks, $sformatf(
                      "slice %0d on uplink %0d of %0d", id, record.uplink, set.uplinks));
 
-    // Read the error masks first, because pads may stand in for unreadable hits
-    final_flags = record.items[count-trailer][7:0];
-    uncorrectable = record.items[count-4][23:0];
-    corrected = record.items[count-3][23:0];
-    bw_report::check(record.items[count-4][31:24] == 0 && record.items[count-3][31:24] == 0,
-                     $sformatf("slice %0d: T2 or T3 reserved bits set", id));
+    // Compare the error masks with the errors injected
     bw_report::check(
-        final_flags[7] == (uncorrectable != 0) && final_flags[6] == (corrected != 0), $sformatf(
+        flags[7] == (uncorrectable != 0) && flags[6] == (corrected != 0), $sformatf(
         "slice %0d: T0 flags %02h with uncorrectable %06h and corrected %06h",
         id,
-        final_flags,
+        flags,
         uncorrectable,
         corrected
         ));
@@ -365,13 +409,13 @@ class bw_scoreboard;
           ));
     end
 
-    // Walk the link blocks
-    position = 8;
+    // Walk the link blocks, which come in any order and name their link
+    position = TbHeaderItems;
     blocks = 0;
     total_hits = 0;
+    largest_block = 0;
     block_mask = 0;
-    last_link = -1;
-    while (position < count - trailer) begin
+    while (position < trailer) begin
       bit [31:0] control;
       int link;
       int hits_in_block;
@@ -383,26 +427,28 @@ class bw_scoreboard;
       end
       link = control[20:16];
       hits_in_block = control[15:0];
-      bw_report::check(control[27:25] == 0 && control[23:21] == 0 && link < 24, $sformatf(
-                       "slice %0d: block control item %08h has flags or a bad link", id, control));
-      bw_report::check(control[24] == dead_mask[link], $sformatf(
-                         "slice %0d: link %0d block dead bit %0d, H7 %06h",
-                         id,
-                         link,
-                         control[24],
-                         dead_mask
-                         ));
-      if (link <= last_link)
-        fail(record, $sformatf("slice %0d: link %0d block out of order", id, link));
-      last_link = link;
+      bw_report::check(control[27:24] == 0 && control[23:21] == 0 && link < 24, $sformatf(
+                       "slice %0d: block control item %08h has flags, a dead bit or a bad link",
+                       id,
+                       control
+                       ));
+      if (link >= 24) begin
+        fail(record, $sformatf("slice %0d: block for link %0d", id, link));
+        return;
+      end
+      if (block_mask[link]) fail(record, $sformatf("slice %0d: link %0d has two blocks", id, link));
+      if (hits_in_block == 0 && !uncorrectable[link])
+        fail(record, $sformatf("slice %0d: empty block for link %0d", id, link));
       block_mask[link] = 1;
       blocks++;
-      if (position + 1 + hits_in_block > count - trailer) begin
+      if (position + 1 + hits_in_block > trailer) begin
         fail(record, $sformatf("slice %0d: link %0d block runs into the trailer", id, link));
         return;
       end
-      check_block(record, run, k, link, position + 1, hits_in_block, uncorrectable[link]);
+      check_block(record, run, k, link, position + 1, hits_in_block, uncorrectable[link],
+                  truncated_late);
       total_hits += hits_in_block;
+      if ((hits_in_block + 2) / 2 > largest_block) largest_block = (hits_in_block + 2) / 2;
       position += 1 + hits_in_block;
       if (position % 2 != 0) begin
         bw_report::check(record.items[position] == 32'hD000_0000, $sformatf(
@@ -411,71 +457,89 @@ class bw_scoreboard;
         position++;
       end
     end
+    bw_report::check(position == trailer, $sformatf("slice %0d: trailer misplaced", id));
 
-    // Links with hits that must have been placed but have no block
+    // Links with hits that must have been placed but have no block, and the
+    // hits of links without a block, which a late truncation discards
+    unsent_hits = 0;
     if (model.slice_hits.exists(k)) begin
+      bit reported;
+      reported = 0;
       for (int j = 0; j < model.slice_hits[k].size(); j++) begin
         tb_hit_t hit;
         hit = model.hits[model.slice_hits[k][j]];
-        if (!block_mask[hit.link] && set.link_mask[hit.link] && !flags[0] && model.must_place(
-                k, hit.commit_cycle, hit.link
-            ) && hit.commit_cycle < record.first_cycle && !allow_overflow_loss) begin
+        if (block_mask[hit.link] || !set.link_mask[hit.link]) continue;
+        unsent_hits++;
+        if (!reported && !flags[0] && model.must_place(k, hit.commit_cycle, hit.link) &&
+            hit.commit_cycle < record.last_cycle && !allow_overflow_loss) begin
           fail(record, $sformatf(
                "slice %0d: link %0d has no block but its hit at %0h is missing",
                id,
                hit.link,
                hit.tick_time
                ));
-          break;
+          reported = 1;
         end
       end
     end
 
-    // Check the trailer
-    bw_report::check(position == count - trailer, $sformatf("slice %0d: trailer misplaced", id));
-    bw_report::check(
-        record.items[count-trailer] == {4'hE, 20'h0, final_flags} &&
-                     final_flags[5:0] == flags[5:0], $sformatf(
-        "slice %0d: T0 %08h, expected flags %02h", id, record.items[count-trailer], flags));
+    // Check the hit count, which a truncation extends by the hits discarded
     if (!flags[0])
-      bw_report::check(record.items[count-trailer+1] == total_hits, $sformatf(
+      bw_report::check(record.items[trailer+1] == total_hits, $sformatf(
                        "slice %0d: T1 %0d, expected %0d hits",
                        id,
-                       record.items[count-trailer+1],
+                       record.items[trailer+1],
                        total_hits
                        ));
-    else begin
-      bw_report::check(blocks == 0, $sformatf("truncated slice %0d has link blocks", id));
+    else if (header_flags[0]) begin
+      bw_report::check(blocks == 0, $sformatf("slice %0d truncated at its start has blocks", id));
       bw_report::check(
-          record.items[count-trailer+1] <=
+          record.items[trailer+1] <=
                        (model.slice_hits.exists(k) ? model.slice_hits[k].size() : 0),
           $sformatf(
           "truncated slice %0d: T1 %0d is more than the hits sent for it",
           id,
-          record.items[count-trailer+1]
+          record.items[trailer+1]
           ));
-    end
+    end else
+      bw_report::check(
+          record.items[trailer+1] >= total_hits &&
+                       record.items[trailer+1] <= total_hits + unsent_hits,
+          $sformatf(
+          "slice %0d truncated after its start: T1 %0d, expected %0d sent plus up to %0d discarded",
+          id,
+          record.items[trailer+1],
+          total_hits,
+          unsent_hits
+          ));
+
+    // Check the trailer masks and counts against the blocks
     bw_report::check((uncorrectable & ~block_mask) == 0 && (corrected & ~block_mask) == 0,
                      $sformatf("slice %0d: error masks name links without a block", id));
-    bw_report::check(record.items[count-2] == {epoch, 8'h0, 8'(blocks)}, $sformatf(
-                     "slice %0d: T4 %08h, expected epoch %0d and %0d blocks",
+    bw_report::check(
+        record.items[trailer+4][23:0] == block_mask, $sformatf(
+        "slice %0d: T4 block mask %06h, blocks seen %06h",
+        id,
+        record.items[trailer+4],
+        block_mask
+        ));
+    bw_report::check(record.items[trailer+6] == {epoch, 8'h0, 8'(blocks)}, $sformatf(
+                     "slice %0d: T6 %08h, expected epoch %0d and %0d blocks",
                      id,
-                     record.items[count-2],
+                     record.items[trailer+6],
                      epoch,
                      blocks
                      ));
-    bw_report::check(
-        record.items[6][23:0] == block_mask, $sformatf(
-        "slice %0d: block mask %06h, blocks seen %06h", id, record.items[6][23:0], block_mask));
     hit_items += total_hits;
 
-    // Measure latency against window depth plus four periods
+    // Measure latency from the slice's final tick to the tick of the last beat
     begin
       longint latency;
       longint limit;
-      latency = longint'(record.last_tick) - longint'(start + set.slice_ticks);
+      latency = longint'(record.last_tick) - longint'(start + set.slice_ticks - 1);
       limit   = longint'((set.window + 4) * set.slice_ticks);
       latencies.push_back(latency);
+      run.record_latency[k] = latency;
       if (latency > worst_latency) begin
         worst_latency = latency;
         worst_latency_slice = k;
@@ -485,10 +549,11 @@ class bw_scoreboard;
                          "slice %0d: latency %0d ticks, limit %0d", id, latency, limit));
     end
 
-    // Keep when and where the record went, for the close delay
+    // Keep when and where the record went, for the close delay and the bounds
     run.record_first[k] = record.first_cycle;
     run.record_last[k] = record.last_cycle;
     run.record_uplink[k] = record.uplink;
+    run.record_largest_block[k] = largest_block;
   endfunction
 
   // Measure from the cycle a slice could close, or its uplink or the record
@@ -524,8 +589,10 @@ class bw_scoreboard;
 
   // Match one block's hits against the hits sent for that slice and link. A
   // block with an uncorrectable error may end in pads that stand in for hits.
+  // A block of a slice truncated after its record started holds the hits
+  // stored before the truncation, so it may lack the link's last hits.
   protected function void check_block(bw_record record, bw_run_info run, int k, int link,
-                                      int first, int count, bit uncorrectable);
+                                      int first, int count, bit uncorrectable, bit truncated_late);
     int candidates[$];
     int cursor;
     tb_time_t start;
@@ -583,11 +650,12 @@ class bw_scoreboard;
         return;
       end
     end
-    while (cursor < candidates.size() && !uncorrectable && !allow_overflow_loss) begin
+    while (cursor < candidates.size() && !uncorrectable && !allow_overflow_loss &&
+           !truncated_late) begin
       tb_hit_t hit;
       hit = model.hits[candidates[cursor]];
       cursor++;
-      if (hit.commit_cycle < record.first_cycle && model.must_place(k, hit.commit_cycle, link)) begin
+      if (hit.commit_cycle < record.last_cycle && model.must_place(k, hit.commit_cycle, link)) begin
         fail(record, $sformatf(
              "slice %0d link %0d: hit at %0h (tick %0d) missing",
              id,

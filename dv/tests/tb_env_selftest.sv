@@ -297,15 +297,12 @@ module tb_env_selftest;
     $display("watermark model cases done");
   endtask
 
-  // Feed the scoreboard a record built by hand, then a corrupted copy
-  task automatic check_scoreboard();
-    bw_ref_model model;
-    bw_scoreboard scoreboard;
-    bw_record record;
+  // Start a model with one 16-tick slice: link 1 has hits at ticks 3, 5 and
+  // optionally 7, link 0 one at tick 15, and an idle at the end closes it by depth
+  function automatic bw_ref_model slice_model(bit third_hit = 0);
+    bw_ref_model   model;
     tb_param_set_t set;
-    int unsigned errors_before;
     model = new();
-    scoreboard = new(model);
     set = tb_default_set();
     set.slice_ticks = 16;
     set.window = 1;
@@ -314,51 +311,200 @@ module tb_env_selftest;
     model.run_started(48'h0001_0000_0100, 32'hFFFF_FFFF, set, 0);
     model.add_hit(1, 48'h0001_0000_0103, 19'h12345, 10);
     model.add_hit(1, 48'h0001_0000_0105, 19'h00001, 10);
+    if (third_hit) model.add_hit(1, 48'h0001_0000_0107, 19'h00777, 11);
     model.add_hit(0, 48'h0001_0000_010F, 19'h7FFFF, 12);
     model.add_marker(0, 48'h0001_0000_0110, 2000);
+    return model;
+  endfunction
+
+  // Lay out a slice record in format 3 from its blocks, with the trailer filled in
+  function automatic bw_record slice_record(bit [31:0] blocks[$], bit [7:0] header_flags,
+                                            bit [7:0] flags, int unsigned hits,
+                                            bit [23:0] block_mask, int unsigned block_count);
+    bw_record record;
     record = new();
     record.uplink = 1;
     record.first_cycle = 2100;
     record.last_cycle = 2110;
     record.items = '{
-        32'hF002_0000,
+        32'hF003_0000,
         32'hFFFF_FFFF,
         32'h0000_0100,
         32'h0000_0001,
-        32'h2000_1002,
+        {24'h2000_10, header_flags},
         32'h0000_0003,
-        32'h0000_0003,
         32'h0000_0000,
-        32'hC000_0001,
-        {1'b0, 12'd15, 19'h7FFFF},
-        32'hC001_0002,
-        {1'b0, 12'd3, 19'h12345},
-        {1'b0, 12'd5, 19'h00001},
-        32'hD000_0000,
-        32'hE000_0002,
-        32'd3,
-        32'h0000_0000,
-        32'h0000_0000,
-        32'h0000_0002,
-        32'h0
+        32'h0000_0000
     };
-    record.items[19] = tb_crc32_items(record.items, 19);
-    errors_before = bw_report::errors;
-    scoreboard.add(record);
-    bw_report::check(bw_report::errors == errors_before, "hand-built record rejected");
-    bw_report::check(model.hits[0].found && model.hits[1].found && model.hits[2].found,
-                     "hand-built record hits not matched");
+    foreach (blocks[i]) record.items.push_back(blocks[i]);
+    record.items.push_back({4'hE, 20'h0, flags});
+    record.items.push_back(hits);
+    record.items.push_back(32'h0);
+    record.items.push_back(32'h0);
+    record.items.push_back({8'h0, block_mask});
+    record.items.push_back(32'h0);
+    record.items.push_back({16'h0, 8'h0, 8'(block_count)});
+    record.items.push_back(32'h0);
+    seal(record);
+    return record;
+  endfunction
 
-    // A corrupted payload must be caught, twice: CRC and hit match
-    model.run.seen.delete();
-    scoreboard.have_last_id[1] = 0;
-    record.items[11][0] = ~record.items[11][0];
+  function automatic void seal(bw_record record);
+    record.items[record.items.size()-1] = tb_crc32_items(record.items, record.items.size() - 1);
+  endfunction
+
+  // Blocks of link 1 (hits at 3 and 5, then a pad) and link 0 (one hit at 15)
+  function automatic bit [31:0] link1_block(int index);
+    bit [31:0] items[4];
+    items = '{32'hC001_0002, {1'b0, 12'd3, 19'h12345}, {1'b0, 12'd5, 19'h00001}, 32'hD000_0000};
+    return items[index];
+  endfunction
+
+  function automatic bit [31:0] link0_block(int index);
+    bit [31:0] items[2];
+    items = '{32'hC000_0001, {1'b0, 12'd15, 19'h7FFFF}};
+    return items[index];
+  endfunction
+
+  function automatic void push_link1(ref bit [31:0] blocks[$]);
+    for (int i = 0; i < 4; i++) blocks.push_back(link1_block(i));
+  endfunction
+
+  function automatic void push_link0(ref bit [31:0] blocks[$]);
+    for (int i = 0; i < 2; i++) blocks.push_back(link0_block(i));
+  endfunction
+
+  // Score a record against its model and return the errors raised, printing none
+  function automatic int unsigned record_errors(bw_ref_model model, bw_record record,
+                                                bit allow_truncation = 0);
+    bw_scoreboard  scoreboard;
+    int unsigned   errors_before;
+    int unsigned   max_printed;
+    scoreboard = new(model);
+    scoreboard.allow_truncation = allow_truncation;
+    errors_before = bw_report::errors;
+    max_printed = bw_report::max_printed;
     bw_report::max_printed = 0;
     scoreboard.add(record);
-    bw_report::check(bw_report::errors == errors_before + 2, $sformatf(
-                     "corrupted record gave %0d errors", bw_report::errors - errors_before));
-    bw_report::errors = errors_before;
-    bw_report::max_printed = 40;
+    bw_report::max_printed = max_printed;
+    errors_before = bw_report::errors - errors_before;
+    bw_report::errors -= errors_before;
+    return errors_before;
+  endfunction
+
+  // Feed the scoreboard records built by hand, then corrupted copies
+  task automatic check_scoreboard();
+    bw_ref_model model;
+    bw_scoreboard scoreboard;
+    bw_record record;
+    bit [31:0] blocks[$];
+    int unsigned errors;
+
+    // Blocks in either order are accepted and every hit is matched
+    model = slice_model();
+    push_link1(blocks);
+    push_link0(blocks);
+    record = slice_record(blocks, 8'h02, 8'h02, 3, 24'h3, 2);
+    bw_report::check(record_errors(model, record) == 0, "hand-built record rejected");
+    bw_report::check(model.hits[0].found && model.hits[1].found && model.hits[2].found,
+                     "hand-built record hits not matched");
+    bw_report::check(!model.run.record_early[0], "record after the close taken as early");
+    blocks.delete();
+    push_link0(blocks);
+    push_link1(blocks);
+    model = slice_model();
+    bw_report::check(record_errors(model, slice_record(blocks, 8'h02, 8'h02, 3, 24'h3, 2)) == 0,
+                     "blocks in ascending order rejected");
+
+    // A corrupted payload is caught twice, by the CRC and the hit match
+    model  = slice_model();
+    record = slice_record(blocks, 8'h02, 8'h02, 3, 24'h3, 2);
+    record.items[14][0] = ~record.items[14][0];
+    errors = record_errors(model, record);
+    bw_report::check(errors == 2, $sformatf("corrupted record gave %0d errors", errors));
+
+    // Each wrong field is caught with the CRC resealed
+    for (int fault = 0; fault < 12; fault++) begin
+      int trailer;
+      model = slice_model();
+      record = slice_record(blocks, 8'h02, 8'h02, 3, 24'h3, 2);
+      trailer = record.items.size() - TbTrailerItems;
+      case (fault)
+        0: record.items[0][23:16] = 8'h02;
+        1: record.items[6] = 32'h0000_0003;
+        2: record.items[7] = 32'h0000_0001;
+        3: record.items[8][24] = 1'b1;
+        4: record.items[trailer+4] = 32'h0000_0001;
+        5: record.items[trailer+5] = 32'h0000_0002;
+        6: record.items[trailer+6] = 32'h0000_0003;
+        7: record.items[trailer+1] = 32'd4;
+        8: record.items[4][7:0] = 8'h04;
+        9: begin
+          blocks.delete();
+          push_link1(blocks);
+          push_link1(blocks);
+          record = slice_record(blocks, 8'h02, 8'h02, 4, 24'h2, 2);
+        end
+        10: begin
+          blocks.delete();
+          push_link1(blocks);
+          record = slice_record(blocks, 8'h02, 8'h02, 2, 24'h2, 1);
+        end
+        default: begin
+          record.items.delete(trailer + 5);
+          record.items.delete(trailer + 4);
+        end
+      endcase
+      seal(record);
+      errors = record_errors(model, record);
+      bw_report::check(errors != 0, $sformatf("corrupted record %0d was accepted", fault));
+      blocks.delete();
+      push_link0(blocks);
+      push_link1(blocks);
+    end
+
+    // An early record may show fewer flags in H4 than in T0, a late one may not
+    model = slice_model();
+    record = slice_record(blocks, 8'h00, 8'h02, 3, 24'h3, 2);
+    record.first_cycle = 1900;
+    bw_report::check(record_errors(model, record) == 0,
+                     "early record with the depth flag in T0 only");
+    bw_report::check(model.run.record_early[0], "early record not seen as early");
+    model = slice_model();
+    record = slice_record(blocks, 8'h00, 8'h02, 3, 24'h3, 2);
+    record.first_cycle = 3000;
+    record.last_cycle = 3010;
+    bw_report::check(record_errors(model, record) != 0, "late record without its flag in H4");
+
+    // A truncation after the start keeps whole blocks and counts the rest in T1
+    blocks.delete();
+    push_link1(blocks);
+    model = slice_model(1);
+    bw_report::check(record_errors(model, slice_record(blocks, 8'h02, 8'h03, 3, 24'h2, 1), 1) == 0,
+                     "late truncation with a sent prefix of link 1 and link 0 discarded");
+    model = slice_model(1);
+    bw_report::check(record_errors(model, slice_record(blocks, 8'h02, 8'h03, 1, 24'h2, 1), 1) != 0,
+                     "late truncation with T1 below the hits sent");
+    model = slice_model(1);
+    bw_report::check(record_errors(model, slice_record(blocks, 8'h02, 8'h03, 5, 24'h2, 1), 1) != 0,
+                     "late truncation with T1 above the hits sent and discarded");
+    model = slice_model(1);
+    bw_report::check(record_errors(model, slice_record(blocks, 8'h02, 8'h02, 2, 24'h2, 1)) != 0,
+                     "untruncated record missing the last hit of link 1");
+    blocks.delete();
+    blocks = '{32'hC001_0002, {1'b0, 12'd3, 19'h12345}, {1'b0, 12'd7, 19'h00777}, 32'hD000_0000};
+    model = slice_model(1);
+    bw_report::check(record_errors(model, slice_record(blocks, 8'h02, 8'h03, 3, 24'h2, 1), 1) != 0,
+                     "late truncation with a hit missing inside the block");
+    blocks.delete();
+    push_link1(blocks);
+    model = slice_model(1);
+    bw_report::check(record_errors(model, slice_record(blocks, 8'h03, 8'h03, 3, 24'h2, 1), 1) != 0,
+                     "slice truncated at its start with a block");
+    blocks.delete();
+    model = slice_model(1);
+    bw_report::check(record_errors(model, slice_record(blocks, 8'h03, 8'h03, 4, 24'h0, 0), 1) == 0,
+                     "slice truncated at its start without blocks");
     $display("scoreboard cases done");
   endtask
 

@@ -49,14 +49,14 @@ module tb_top_ecc;
     if (adm.record_of_slice.exists(k)) record = adm.records[adm.record_of_slice[k]];
     bw_report::check(env.model.run.seen.exists(k), $sformatf(
                      "slice %0d was not emitted", FirstId + k));
-    bw_report::check(record != null, $sformatf("slice %0d has no format-2 record", FirstId + k));
+    bw_report::check(record != null, $sformatf("slice %0d has no format-3 record", FirstId + k));
   endtask
 
   // Check flags and trailer masks of one record
   function automatic void check_flags(bw_adm_record record, bit [7:0] flags, bit [23:0] t2,
                                       bit [23:0] t3);
     if (record == null) return;
-    bw_report::check(record.well_formed, $sformatf("slice %0d: record not in format 2", record.id));
+    bw_report::check(record.well_formed, $sformatf("slice %0d: record not in format 3", record.id));
     bw_report::check(record.flags[7:6] == flags[7:6] && !record.flags[0], $sformatf(
                      "slice %0d: flags %02h, expected ECC bits %02h", record.id, record.flags, flags
                      ));
@@ -73,12 +73,13 @@ module tb_top_ecc;
   // Find the control item of a link's block, past the header, or report its absence
   function automatic int find_block(bw_adm_record record, int unsigned link);
     int position;
-    position = 8;
-    while (position < record.items.size() - 6 && record.items[position][20:16] != link) begin
+    position = TbHeaderItems;
+    while (position < record.items.size() - TbTrailerItems &&
+           record.items[position][20:16] != link) begin
       position += 1 + record.items[position][15:0];
       if (position % 2 != 0) position++;
     end
-    if (position >= record.items.size() - 6) begin
+    if (position >= record.items.size() - TbTrailerItems) begin
       bw_report::error($sformatf("slice %0d: no block for link %0d", record.id, link));
       return -1;
     end
@@ -178,7 +179,7 @@ module tb_top_ecc;
                      record.items[position+1]
                      ));
     bw_report::check(record.block_mask == 24'(1) << link && record.blocks == 1, $sformatf(
-                     "slice %0d: H6 %06h with %0d blocks, expected link %0d alone",
+                     "slice %0d: T4 %06h with %0d blocks, expected link %0d alone",
                      record.id,
                      record.block_mask,
                      record.blocks,

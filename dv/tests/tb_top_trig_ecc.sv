@@ -108,8 +108,8 @@ module tb_top_trig_ecc;
     hits.delete();
     control = 0;
     if (record == null) return 0;
-    trailer  = record.items.size() - 6;
-    position = 8;
+    trailer  = record.items.size() - TbTrailerItems;
+    position = TbHeaderItems;
     while (position < trailer) begin
       int first;
       first = position;
@@ -135,7 +135,7 @@ module tb_top_trig_ecc;
     hits.delete();
     if (trigger == null || trigger.record == null) return;
     record  = trigger.record;
-    trailer = record.items.size() - 6;
+    trailer = record.items.size() - TbTrailerItems;
     bw_report::check(record.items[trailer+2] == {8'h0, t2} && record.items[trailer+3] == {8'h0, t3},
                      $sformatf(
                      "event %0d: T2 %08h T3 %08h, expected %06h and %06h",

@@ -54,7 +54,7 @@ module tb_top_trig_overflow;
       bw_record record;
       record = env.events.by_id[e].record;
       if (record == null) continue;
-      flags = record.items[record.items.size()-6];
+      flags = record.items[record.items.size()-TbTrailerItems];
       bw_report::check(flags[5] == (e == 0), $sformatf("event %0d: T0 %08h", e, flags));
     end
     env.finish();

@@ -134,9 +134,9 @@ module tb_top_trig_windows;
     // First tick: clipped at the run start
     trigger = trigger_at(first_tick);
     bw_report::check(item(trigger, 2) == Start[31:0] && item(trigger, 4)[20:8] == 49 &&
-                     item(trigger, -6)[4], $sformatf(
+                     item(trigger, -TbTrailerItems)[4], $sformatf(
                      "first-tick event: H2 %08h H4 %08h T0 %08h",
-                     item(trigger, 2), item(trigger, 4), item(trigger, -6)));
+                     item(trigger, 2), item(trigger, 4), item(trigger, -TbTrailerItems)));
 
     // Overlaps: hits in two and in three events
     $display("[%0d] hits in two or more events %0d, in three %0d", env.clock.cycle,
@@ -147,12 +147,13 @@ module tb_top_trig_windows;
 
     // Empty windows: blocks without hits, then no blocks at all
     trigger = trigger_at(quiet_from + 40);
-    bw_report::check(item(trigger, -5) == 0 && item(trigger, 6) != 0, $sformatf(
+    bw_report::check(item(trigger, 1 - TbTrailerItems) == 0 && item(trigger, 6) != 0, $sformatf(
                      "event in the gap after hits: T1 %0d, H6 %08h",
-                     item(trigger, -5), item(trigger, 6)));
+                     item(trigger, 1 - TbTrailerItems), item(trigger, 6)));
     trigger = trigger_at(quiet_from + 250);
-    bw_report::check(item(trigger, -5) == 0 && item(trigger, 6) == 0, $sformatf(
-                     "event inside the gap: T1 %0d, H6 %08h", item(trigger, -5), item(trigger, 6)));
+    bw_report::check(item(trigger, 1 - TbTrailerItems) == 0 && item(trigger, 6) == 0, $sformatf(
+                     "event inside the gap: T1 %0d, H6 %08h",
+                     item(trigger, 1 - TbTrailerItems), item(trigger, 6)));
 
     // Short slices: the window covers at least two whole slices
     trigger = trigger_at(short_trigger);
@@ -167,8 +168,9 @@ module tb_top_trig_windows;
 
     // Last tick: clipped at the last slice, closed by run stop
     trigger = trigger_at(last_tick);
-    bw_report::check(item(trigger, 4)[20:8] == 17 && item(trigger, -6)[4:3] == 2'b11, $sformatf(
-                     "last-tick event: H4 %08h T0 %08h", item(trigger, 4), item(trigger, -6)));
+    bw_report::check(
+        item(trigger, 4)[20:8] == 17 && item(trigger, -TbTrailerItems)[4:3] == 2'b11, $sformatf(
+        "last-tick event: H4 %08h T0 %08h", item(trigger, 4), item(trigger, -TbTrailerItems)));
     env.finish();
   end
 endmodule

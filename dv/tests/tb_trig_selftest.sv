@@ -32,37 +32,53 @@ module tb_trig_selftest;
     return result;
   endfunction
 
-  // Build the event of a trigger at the start of slice 1, as the specification lays it out
-  function automatic bw_record event_record();
+  // Lay out an event record in format 3 from its blocks, with the trailer filled in
+  function automatic bw_record event_layout(bit [31:0] blocks[$], bit [23:0] block_mask,
+                                            int unsigned hits, int unsigned block_count);
     bw_record record;
     record = new();
     record.uplink = 1;
     record.first_cycle = 3000;
     record.last_cycle = 3010;
     record.items = '{
-        32'hF102_0000,
+        32'hF103_0000,
         32'h0000_0000,
         Start[31:0] + 32'd48,
         {6'h0, 10'd16, 16'h0},
         {1'b1, 3'd2, 7'h0, 13'd65, 8'h02},
         32'h0000_0003,
-        32'h0000_0003,
-        32'h0000_0000,
+        {8'h0, block_mask},
+        32'h0000_0000
+    };
+    foreach (blocks[i]) record.items.push_back(blocks[i]);
+    record.items.push_back(32'hE000_0002);
+    record.items.push_back(hits);
+    record.items.push_back(32'h0);
+    record.items.push_back(32'h0);
+    record.items.push_back({8'h0, block_mask});
+    record.items.push_back(32'h0);
+    record.items.push_back(block_count);
+    record.items.push_back(32'h0);
+    seal(record);
+    return record;
+  endfunction
+
+  function automatic void seal(bw_record record);
+    record.items[record.items.size()-1] = tb_crc32_items(record.items, record.items.size() - 1);
+  endfunction
+
+  // Build the event of a trigger at the start of slice 1, as the specification lays it out
+  function automatic bw_record event_record();
+    bit [31:0] blocks[$];
+    blocks = '{
         {1'b0, 12'd12, 19'h11111},
         {1'b0, 12'd22, 19'h22222},
         32'hC000_0002,
         32'hD000_0000,
         {1'b0, 12'd52, 19'h44444},
-        32'hC001_0001,
-        32'hE000_0002,
-        32'd3,
-        32'h0,
-        32'h0,
-        32'h0000_0002,
-        32'h0
+        32'hC001_0001
     };
-    record.items[19] = tb_crc32_items(record.items, 19);
-    return record;
+    return event_layout(blocks, 24'h3, 3, 2);
   endfunction
 
   // Start a triggered run with four hits, then close its first three slices
@@ -110,40 +126,29 @@ module tb_trig_selftest;
                      !model.hits[2].found && model.hits[3].found, "hand-built event not matched");
 
     // Corrupt one field at a time, each in a fresh run
-    for (int fault = 0; fault < 7; fault++) begin
+    for (int fault = 0; fault < 11; fault++) begin
+      int trailer;
       events = triggered_run();
       record = event_record();
+      trailer = record.items.size() - TbTrailerItems;
       case (fault)
         0: record.items[8][19] = ~record.items[8][19];
         1: record.items[3][16] = 1'b1;
         2: record.items[4][8] = 1'b0;
-        3: record.items[14][4] = 1'b1;
+        3: record.items[trailer][4] = 1'b1;
         4: record.items[1] = 32'd1;
         5: record.items[13] = 32'hC002_0001;
+        6: record.items[0][23:16] = 8'h02;
+        7: record.items[trailer+4] = 32'h0000_0001;
+        8: record.items[trailer+5] = 32'h0000_0002;
+        9: record.items[trailer+6] = 32'h0000_0003;
         default: begin
-          record.items = '{
-              record.items[0],
-              record.items[1],
-              record.items[2],
-              record.items[3],
-              record.items[4],
-              record.items[5],
-              32'h0000_0001,
-              record.items[7],
-              record.items[8],
-              record.items[9],
-              record.items[10],
-              record.items[11],
-              32'hE000_0002,
-              32'd2,
-              32'h0,
-              32'h0,
-              32'h0000_0001,
-              32'h0
-          };
+          bit [31:0] blocks[$];
+          blocks = '{record.items[8], record.items[9], record.items[10], record.items[11]};
+          record = event_layout(blocks, 24'h1, 2, 1);
         end
       endcase
-      record.items[record.items.size()-1] = tb_crc32_items(record.items, record.items.size() - 1);
+      seal(record);
       errors = errors_of(events, record);
       bw_report::check(errors != 0, $sformatf("corrupted event %0d was accepted", fault));
     end
@@ -151,35 +156,20 @@ module tb_trig_selftest;
     // A wrong CRC alone
     events = triggered_run();
     record = event_record();
-    record.items[19] ^= 32'h1;
+    record.items[record.items.size()-1] ^= 32'h1;
     bw_report::check(errors_of(events, record) == 1, "event CRC error not caught once");
 
     // A hit in one event and not in an overlapping one
     events = triggered_run();
     events.trigger_sent(message(Start + 64, 510, Start + 82));
     events.add(event_record());
-    record = event_record();
+    begin
+      bit [31:0] blocks[$];
+      blocks = '{{1'b0, 12'd52, 19'h44444}, 32'hC001_0001};
+      record = event_layout(blocks, 24'h2, 1, 1);
+    end
     record.items[1] = 32'd1;
-    record.items[6] = 32'h0000_0002;
-    record.items = '{
-        record.items[0],
-        record.items[1],
-        record.items[2],
-        record.items[3],
-        record.items[4],
-        record.items[5],
-        record.items[6],
-        record.items[7],
-        record.items[12],
-        record.items[13],
-        32'hE000_0002,
-        32'd1,
-        32'h0,
-        32'h0,
-        32'h0000_0001,
-        32'h0
-    };
-    record.items[15] = tb_crc32_items(record.items, 15);
+    seal(record);
     bw_report::check(errors_of(events, record) >= 1, "hit missing from the second event accepted");
     $display("event record cases done");
   endtask
