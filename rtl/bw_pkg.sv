@@ -318,6 +318,24 @@ package bw_pkg;
     link_t link;
   } chain_final_t;
 
+  // Dispatch candidate, slice table to watermark tracker, for the close forecast. Older counts
+  // the open slices ahead of it, and newest_end and next_mask describe the window's far side.
+  typedef struct packed {
+    slice_id_t slice_id;
+    tick_time_t start;
+    slice_ticks_t ticks;
+    link_mask_t link_mask;
+    depth_t older;
+    logic window_full;
+    tick_time_t newest_end;
+    link_mask_t next_mask;
+  } wm_candidate_t;
+
+  // Close forecast in cycles, saturated. The largest emission time is 8,192 pages of 30 cycles,
+  // well below the saturated value, so a saturated forecast never allows an early dispatch.
+  localparam int unsigned ForecastW = 20;
+  typedef logic [ForecastW-1:0] forecast_t;
+
   // Slice complete, slice table to lanes, for a record dispatched before close
   typedef struct packed {
     slot_t slot;

@@ -43,13 +43,22 @@ module bw_slice_table
     input logic wm_st_close_valid,
     input slice_id_t wm_st_close_id,
     input link_mask_t wm_st_dead_mask,
+    output logic st_wm_cand_valid,
+    output wm_candidate_t st_wm_cand,
+    input logic wm_st_forecast_valid,
+    input slice_id_t wm_st_forecast_id,
+    input forecast_t wm_st_forecast,
 
-    // Chain and truncation reports
-    input logic  pa_st_chain_valid,
+    // Chain, page and truncation reports
+    input logic pa_st_chain_valid,
     input slot_t pa_st_chain_slot,
     input link_t pa_st_chain_link,
-    input logic  pa_st_trunc_valid,
+    input logic pa_st_trunc_valid,
     input slot_t pa_st_trunc_slot,
+    input logic [1:0] pa_st_page_valid,
+    input slot_t [1:0] pa_st_page_slot,
+    input logic bm_chain_final_valid,
+    input chain_final_t bm_chain_final,
 
     // Admission control
     input logic adm_st_overload,
@@ -82,6 +91,8 @@ module bw_slice_table
     input logic us_st_rec_ready,
     input logic [NumUplinks-1:0] fmt_st_done_valid,
     input lane_done_t [NumUplinks-1:0] fmt_st_done,
+    output logic st_fmt_done_valid,
+    output slice_done_t st_fmt_done,
 
     // Trigger matcher
     output logic st_trig_start,
@@ -198,6 +209,11 @@ module bw_slice_table
   link_mask_t slot_dead_mask[NumSlots];
   slot_mask_t slot_complete;
   logic hold_done;
+
+  // Early dispatch candidate
+  logic cand_valid;
+  slice_id_t dispatch_id;
+  slot_t dispatch_slot;
 
   // Lane completion and latency
   slot_t lat_st_pick_slot;
@@ -329,6 +345,7 @@ module bw_slice_table
       .rst_n(rst_n),
       .st_slots_first_id(cfg_st_run.first_slice_id),
       .st_slots_start(start_fire),
+      .st_slots_running(running),
       .st_slots_open(open_fire),
       .st_slots_next_slot(next_slot),
       .st_slots_next_id(next_id_q),
@@ -344,6 +361,11 @@ module bw_slice_table
       .st_slots_close_take(close_take),
       .st_slots_close_slot(close_slot_q),
       .wm_st_dead_mask(wm_st_dead_mask),
+      .st_slots_oldest_id(oldest_id_q),
+      .st_slots_open_pending(open_valid_q),
+      .wm_st_forecast_valid(wm_st_forecast_valid),
+      .wm_st_forecast_id(wm_st_forecast_id),
+      .wm_st_forecast(wm_st_forecast),
       .pa_st_chain_valid(pa_st_chain_valid),
       .pa_st_chain_slot(pa_st_chain_slot),
       .pa_st_chain_link(pa_st_chain_link),
@@ -351,6 +373,10 @@ module bw_slice_table
       .pa_st_trunc_slot(pa_st_trunc_slot),
       .bm_st_flush_valid(bm_st_flush_valid),
       .bm_st_flush_slot(bm_st_flush_slot),
+      .pa_st_page_valid(pa_st_page_valid),
+      .pa_st_page_slot(pa_st_page_slot),
+      .bm_chain_final_valid(bm_chain_final_valid),
+      .bm_chain_final(bm_chain_final),
       .trig_st_ev_valid(trig_st_ev_valid),
       .trig_st_ev(trig_st_ev),
       .st_trig_ev_ready(st_trig_ev_ready),
@@ -359,6 +385,10 @@ module bw_slice_table
       .us_st_rec_ready(us_st_rec_ready),
       .fmt_st_done_valid(fmt_st_done_valid),
       .fmt_st_done(fmt_st_done),
+      .slots_st_cand_valid(cand_valid),
+      .slots_st_dispatch_id(dispatch_id),
+      .st_fmt_done_valid(st_fmt_done_valid),
+      .st_fmt_done(st_fmt_done),
       .st_slots_hold_done(hold_done),
       .st_slots_latency_pending(lat_st_pending_slots),
       .st_bm_rel_valid(st_bm_rel_valid),
@@ -556,6 +586,18 @@ module bw_slice_table
   assign st_wm_oldest.start = slot_info_q[oldest_slot].start;
   assign st_wm_oldest.ticks = slot_info_q[oldest_slot].set.slice_ticks;
   assign st_wm_oldest.link_mask = slot_info_q[oldest_slot].set.link_mask;
+
+  // Show the dispatch candidate and the far side of the window to the tracker
+  assign dispatch_slot = dispatch_id[SlotW-1:0];
+  assign st_wm_cand_valid = cand_valid;
+  assign st_wm_cand.slice_id = dispatch_id;
+  assign st_wm_cand.start = slot_info_q[dispatch_slot].start;
+  assign st_wm_cand.ticks = slot_info_q[dispatch_slot].set.slice_ticks;
+  assign st_wm_cand.link_mask = slot_info_q[dispatch_slot].set.link_mask;
+  assign st_wm_cand.older = depth_t'(dispatch_id - oldest_id_q);
+  assign st_wm_cand.window_full = window_full;
+  assign st_wm_cand.newest_end = next_start_q;
+  assign st_wm_cand.next_mask = next_set_q.link_mask;
 
   assign st_adm_active = running || stopping;
   assign st_adm_set = cur_set_q;

@@ -10,6 +10,7 @@ module bw_slice_table_slots
     // Run start
     input slice_id_t st_slots_first_id,
     input logic st_slots_start,
+    input logic st_slots_running,
 
     // Open of the next slice
     input logic st_slots_open,
@@ -30,14 +31,27 @@ module bw_slice_table_slots
     input slot_t st_slots_close_slot,
     input link_mask_t wm_st_dead_mask,
 
+    // Oldest open slice and an open on its way to the router
+    input slice_id_t st_slots_oldest_id,
+    input logic st_slots_open_pending,
+
+    // Close forecast of the dispatch candidate
+    input logic wm_st_forecast_valid,
+    input slice_id_t wm_st_forecast_id,
+    input forecast_t wm_st_forecast,
+
     // Chain, truncation and flush reports
-    input logic  pa_st_chain_valid,
+    input logic pa_st_chain_valid,
     input slot_t pa_st_chain_slot,
     input link_t pa_st_chain_link,
-    input logic  pa_st_trunc_valid,
+    input logic pa_st_trunc_valid,
     input slot_t pa_st_trunc_slot,
-    input logic  bm_st_flush_valid,
+    input logic bm_st_flush_valid,
     input slot_t bm_st_flush_slot,
+    input logic [1:0] pa_st_page_valid,
+    input slot_t [1:0] pa_st_page_slot,
+    input logic bm_chain_final_valid,
+    input chain_final_t bm_chain_final,
 
     // Dispatch
     input logic trig_st_ev_valid,
@@ -48,6 +62,12 @@ module bw_slice_table_slots
     input logic us_st_rec_ready,
     input logic [NumUplinks-1:0] fmt_st_done_valid,
     input lane_done_t [NumUplinks-1:0] fmt_st_done,
+    output logic slots_st_cand_valid,
+    output slice_id_t slots_st_dispatch_id,
+
+    // Slice complete, for records handed over before close
+    output logic st_fmt_done_valid,
+    output slice_done_t st_fmt_done,
 
     // Release
     input logic st_slots_hold_done,
@@ -77,6 +97,11 @@ module bw_slice_table_slots
   link_mask_t slot_poison_mask_q[NumSlots];
   link_mask_t slot_dead_mask_q[NumSlots];
   logic [ReadersW-1:0] slot_readers_q[NumSlots];
+  page_count_t slot_pages_q[NumSlots];
+  link_mask_t slot_final_mask_q[NumSlots];
+  logic slot_early_q[NumSlots];
+  logic slot_handed_q[NumSlots];
+  logic [1:0] page_count[NumSlots];
 
   // Dispatch of slice records and events
   slice_id_t dispatch_id_q;
@@ -90,6 +115,25 @@ module bw_slice_table_slots
   logic slice_skip;
   logic event_turn_q;
   logic event_load;
+
+  // Early dispatch
+  logic cand_open;
+  slice_id_t cand_oldest_distance;
+  page_count_t cand_pages_q;
+  slice_id_t cand_pages_id_q;
+  forecast_t emit_cycles_q;
+  slice_id_t emit_id_q;
+  logic early_ok;
+  logic early_load;
+  link_mask_t load_final;
+  link_mask_t rec_final;
+  logic rec_early_take;
+  logic rec_complete;
+
+  // Done events
+  logic done_fire;
+  logic done_valid_q;
+  slice_done_t done_q;
 
   // Release
   slice_id_t release_id_q;
@@ -110,6 +154,9 @@ module bw_slice_table_slots
   slot_mask_t event_hit;
   slot_mask_t release_hit;
   slot_mask_t release_done_hit;
+  slot_mask_t final_hit;
+  slot_mask_t early_hit;
+  slot_mask_t handed_hit;
 
   // A record covers slot_count slots from its first, modulo 32
   function automatic logic slot_covered(slot_t slot, slot_t first, slot_count_t count);
@@ -124,9 +171,38 @@ module bw_slice_table_slots
   assign slice_ready = dispatch_complete && (slot_info_q[dispatch_slot].set.mode == MODE_STREAMING);
   assign slice_skip = dispatch_complete && (slot_info_q[dispatch_slot].set.mode == MODE_TRIGGERED);
 
+  // The next slice in dispatch order is a candidate for early dispatch while it is open in a
+  // streaming epoch and the run is running. A close decided in this cycle ends its chance.
+  assign cand_oldest_distance = dispatch_id_q - st_slots_oldest_id;
+  assign cand_open = st_slots_running && !st_slots_open_pending &&
+      (slot_state_q[dispatch_slot] == SLOT_OPEN) && !cand_oldest_distance[SliceIdW-1] &&
+      !(st_slots_close_fire && (st_slots_oldest_slot == dispatch_slot)) &&
+      (slot_info_q[dispatch_slot].set.mode == MODE_STREAMING);
+
+  // Emission time of the candidate, 30 cycles a page as 32p - 2p, tagged with its slice
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_pages_q <= '0;
+      cand_pages_id_q <= '0;
+      emit_cycles_q <= '0;
+      emit_id_q <= '0;
+    end else begin
+      cand_pages_q <= slot_pages_q[dispatch_slot];
+      cand_pages_id_q <= dispatch_id_q;
+      emit_cycles_q <= ForecastW'({cand_pages_q, 5'b0}) - ForecastW'({cand_pages_q, 1'b0});
+      emit_id_q <= cand_pages_id_q;
+    end
+  end
+
+  // Dispatch early when the close is forecast within the emission time. Both results must be
+  // for this slice, because the pointer moves at every load.
+  assign early_ok = cand_open && wm_st_forecast_valid && (wm_st_forecast_id == dispatch_id_q) &&
+      (emit_id_q == dispatch_id_q) && (wm_st_forecast <= emit_cycles_q);
+
   // Alternate between slice records and events when both wait
-  assign event_load = !rec_valid_q && trig_st_ev_valid && (!slice_ready || event_turn_q);
-  assign rec_load = !rec_valid_q && slice_ready && !event_load;
+  assign event_load = !rec_valid_q && trig_st_ev_valid && (!(slice_ready || early_ok) || event_turn_q);
+  assign rec_load = !rec_valid_q && (slice_ready || early_ok) && !event_load;
+  assign early_load = rec_load && !slice_ready;
   assign rec_take = rec_valid_q && us_st_rec_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -147,6 +223,16 @@ module bw_slice_table_slots
     end
   end
 
+  // Chains made final in this cycle, for the record being loaded and for the one that waits
+  assign load_final = (bm_chain_final_valid && (bm_chain_final.slot == dispatch_slot)) ?
+      link_mask_t'(1) << bm_chain_final.link : '0;
+  assign rec_final = (bm_chain_final_valid && (bm_chain_final.slot == rec_q.slot)) ?
+      link_mask_t'(1) << bm_chain_final.link : '0;
+  assign rec_complete = bm_st_flush_valid && (bm_st_flush_slot == rec_q.slot);
+  assign rec_early_take = rec_take && rec_q.early;
+
+  // An early record waiting for a lane takes every chain made final meanwhile. When its slice
+  // completes first, it leaves as an ordinary record with the final masks and flags.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_valid_q <= 1'b0;
@@ -154,9 +240,11 @@ module bw_slice_table_slots
     end else if (event_load) begin
       rec_valid_q <= 1'b1;
       rec_q <= trig_st_ev;
+      rec_q.early <= 1'b0;
     end else if (rec_load) begin
       rec_valid_q <= 1'b1;
       rec_q.is_event <= 1'b0;
+      rec_q.early <= early_load;
       rec_q.slot <= dispatch_slot;
       rec_q.slot_count <= slot_count_t'(1);
       rec_q.trigger_before <= slot_info_q[dispatch_slot].set.trigger_before;
@@ -167,11 +255,43 @@ module bw_slice_table_slots
       rec_q.mode <= slot_info_q[dispatch_slot].set.mode;
       rec_q.uplinks <= slot_info_q[dispatch_slot].set.uplinks;
       rec_q.link_mask <= slot_info_q[dispatch_slot].set.link_mask;
-      rec_q.chain_mask <= slot_chain_mask_q[dispatch_slot];
-      rec_q.dead_mask <= slot_dead_mask_q[dispatch_slot];
+      if (early_load) begin
+        rec_q.chain_mask <= slot_final_mask_q[dispatch_slot] | load_final;
+        rec_q.dead_mask  <= wm_st_dead_mask & slot_info_q[dispatch_slot].set.link_mask;
+      end else begin
+        rec_q.chain_mask <= slot_chain_mask_q[dispatch_slot];
+        rec_q.dead_mask  <= slot_dead_mask_q[dispatch_slot];
+      end
       rec_q.flags <= slot_flags_q[dispatch_slot];
     end else if (rec_take) begin
       rec_valid_q <= 1'b0;
+    end else if (rec_valid_q && rec_q.early && rec_complete) begin
+      rec_q.early <= 1'b0;
+      rec_q.chain_mask <= slot_chain_mask_q[rec_q.slot];
+      rec_q.dead_mask <= slot_dead_mask_q[rec_q.slot];
+      rec_q.flags <= slot_flags_q[rec_q.slot];
+    end else if (rec_valid_q && rec_q.early) begin
+      rec_q.chain_mask <= rec_q.chain_mask | rec_final;
+    end
+  end
+
+  // Announce the completion of a slice whose record a lane took before close, one cycle after
+  // its flush, so it comes strictly after the handover and after every chain-final report
+  assign done_fire = bm_st_flush_valid &&
+      (slot_handed_q[bm_st_flush_slot] || (rec_early_take && (rec_q.slot == bm_st_flush_slot)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_valid_q <= 1'b0;
+      done_q <= '0;
+    end else begin
+      done_valid_q <= done_fire;
+      if (done_fire) begin
+        done_q.slot <= bm_st_flush_slot;
+        done_q.chain_mask <= slot_chain_mask_q[bm_st_flush_slot];
+        done_q.dead_mask <= slot_dead_mask_q[bm_st_flush_slot];
+        done_q.flags <= slot_flags_q[bm_st_flush_slot];
+      end
     end
   end
 
@@ -222,6 +342,9 @@ module bw_slice_table_slots
     event_hit = '0;
     release_hit = '0;
     release_done_hit = '0;
+    final_hit = '0;
+    early_hit = '0;
+    handed_hit = '0;
     open_hit[st_slots_next_slot] = st_slots_open;
     close_decide_hit[st_slots_oldest_slot] = st_slots_close_fire;
     close_take_hit[st_slots_close_slot] = st_slots_close_take;
@@ -235,6 +358,17 @@ module bw_slice_table_slots
     end
     release_hit[rel_q.slot] = rel_take;
     release_done_hit[bm_st_rel_done_slot] = bm_st_rel_done_valid;
+    final_hit[bm_chain_final.slot] = bm_chain_final_valid;
+    early_hit[dispatch_slot] = early_load;
+    handed_hit[rec_q.slot] = rec_early_take;
+  end
+
+  // Pages started per slot, up to two in a cycle
+  always_comb begin
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      page_count[slot] = 2'((pa_st_page_valid[0] && (pa_st_page_slot[0] == SlotW'(slot)))) +
+          2'((pa_st_page_valid[1] && (pa_st_page_slot[1] == SlotW'(slot))));
+    end
   end
 
   // Slot state and per-slot records
@@ -248,7 +382,9 @@ module bw_slice_table_slots
       unique case (slot_state_q[slot])
         SLOT_FREE: if (open_hit[slot]) state_d = SLOT_OPEN;
         SLOT_OPEN: if (close_take_hit[slot]) state_d = SLOT_CLOSING;
-        SLOT_CLOSING: if (flush_hit[slot]) state_d = SLOT_COMPLETE;
+        SLOT_CLOSING: begin
+          if (flush_hit[slot]) state_d = slot_early_q[slot] ? SLOT_DISPATCHED : SLOT_COMPLETE;
+        end
         SLOT_COMPLETE: if (dispatch_hit[slot]) state_d = SLOT_DISPATCHED;
         SLOT_DISPATCHED: if (release_hit[slot]) state_d = SLOT_RELEASING;
         SLOT_RELEASING: if (release_done_hit[slot]) state_d = SLOT_FREE;
@@ -310,6 +446,34 @@ module bw_slice_table_slots
       end
     end
 
+    // Count pages and final chains while the slice fills, and mark a record that left early
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_pages_q[slot] <= '0;
+        slot_final_mask_q[slot] <= '0;
+        slot_early_q[slot] <= 1'b0;
+        slot_handed_q[slot] <= 1'b0;
+      end else if (open_hit[slot]) begin
+        slot_pages_q[slot] <= '0;
+        slot_final_mask_q[slot] <= '0;
+        slot_early_q[slot] <= 1'b0;
+        slot_handed_q[slot] <= 1'b0;
+      end else begin
+        if (page_count[slot] != '0) begin
+          slot_pages_q[slot] <= slot_pages_q[slot] + PageCountW'(page_count[slot]);
+        end
+        if (final_hit[slot]) begin
+          slot_final_mask_q[slot][bm_chain_final.link] <= 1'b1;
+        end
+        if (early_hit[slot]) begin
+          slot_early_q[slot] <= 1'b1;
+        end
+        if (handed_hit[slot]) begin
+          slot_handed_q[slot] <= 1'b1;
+        end
+      end
+    end
+
     // Take the links dead at close
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -355,5 +519,9 @@ module bw_slice_table_slots
   assign st_bm_rel = rel_q;
   assign slots_st_rel_load = rel_load;
   assign slots_st_release_id = release_id_q;
+  assign slots_st_cand_valid = cand_open;
+  assign slots_st_dispatch_id = dispatch_id_q;
+  assign st_fmt_done_valid = done_valid_q;
+  assign st_fmt_done = done_q;
 
 endmodule

@@ -212,6 +212,11 @@ module bw_tsb_top
   logic wm_st_close_valid;
   slice_id_t wm_st_close_id;
   link_mask_t wm_st_dead_mask;
+  logic st_wm_cand_valid;
+  wm_candidate_t st_wm_cand;
+  logic wm_st_forecast_valid;
+  slice_id_t wm_st_forecast_id;
+  forecast_t wm_st_forecast;
   link_mask_t wm_cfg_dead_mask;
   link_mask_t wm_mon_timeout;
   link_mask_t wm_adm_passed;
@@ -381,11 +386,20 @@ module bw_tsb_top
       .wm_st_close_valid(wm_st_close_valid),
       .wm_st_close_id(wm_st_close_id),
       .wm_st_dead_mask(wm_st_dead_mask),
+      .st_wm_cand_valid(st_wm_cand_valid),
+      .st_wm_cand(st_wm_cand),
+      .wm_st_forecast_valid(wm_st_forecast_valid),
+      .wm_st_forecast_id(wm_st_forecast_id),
+      .wm_st_forecast(wm_st_forecast),
       .pa_st_chain_valid(pa_st_chain_valid),
       .pa_st_chain_slot(pa_st_chain_slot),
       .pa_st_chain_link(pa_st_chain_link),
       .pa_st_trunc_valid(pa_st_trunc_valid),
       .pa_st_trunc_slot(pa_st_trunc_slot),
+      .pa_st_page_valid(pa_st_page_valid),
+      .pa_st_page_slot(pa_st_page_slot),
+      .bm_chain_final_valid(bm_chain_final_valid),
+      .bm_chain_final(bm_chain_final),
       .adm_st_overload(adm_st_overload),
       .adm_st_force(adm_st_force),
       .st_adm_active(st_adm_active),
@@ -412,6 +426,8 @@ module bw_tsb_top
       .us_st_rec_ready(us_st_rec_ready),
       .fmt_st_done_valid(fmt_st_done_valid),
       .fmt_st_done(fmt_st_done),
+      .st_fmt_done_valid(),
+      .st_fmt_done(),
       .st_trig_start(st_trig_start),
       .st_trig_running(st_trig_running),
       .st_trig_keep_id(st_trig_keep_id),
@@ -427,13 +443,6 @@ module bw_tsb_top
       .st_mon_latency_valid(st_mon_latency_valid),
       .st_mon_latency_ticks(st_mon_latency_ticks)
   );
-
-  // Leave the chain final and page reports open until the slice table and lanes take them
-  logic unused_early_reports;
-
-  assign unused_early_reports = ^{
-    pa_st_page_valid, pa_st_page_slot, bm_chain_final_valid, bm_chain_final
-  };
 
   bw_admission u_admission (
       .clk(clk),
@@ -492,6 +501,11 @@ module bw_tsb_top
       .wm_st_close_valid(wm_st_close_valid),
       .wm_st_close_id(wm_st_close_id),
       .wm_st_dead_mask(wm_st_dead_mask),
+      .st_wm_cand_valid(st_wm_cand_valid),
+      .st_wm_cand(st_wm_cand),
+      .wm_st_forecast_valid(wm_st_forecast_valid),
+      .wm_st_forecast_id(wm_st_forecast_id),
+      .wm_st_forecast(wm_st_forecast),
       .wm_cfg_dead_mask(wm_cfg_dead_mask),
       .wm_adm_passed(wm_adm_passed),
       .wm_mon_timeout(wm_mon_timeout)

@@ -26,6 +26,13 @@ module bw_watermark
     output slice_id_t wm_st_close_id,
     output link_mask_t wm_st_dead_mask,
 
+    // Dispatch candidate and its close forecast, tagged like the close result
+    input logic st_wm_cand_valid,
+    input wm_candidate_t st_wm_cand,
+    output logic wm_st_forecast_valid,
+    output slice_id_t wm_st_forecast_id,
+    output forecast_t wm_st_forecast,
+
     // Liveness for registers, admission and the monitor
     output link_mask_t wm_cfg_dead_mask,
     output link_mask_t wm_adm_passed,
@@ -35,6 +42,14 @@ module bw_watermark
   localparam int unsigned IdleW = 32;
   localparam int unsigned GroupSize = 6;
   localparam int unsigned Groups = NumLinks / GroupSize;
+
+  // Forecast widths. Link offsets within 2^17 ticks of the base are kept exactly, which covers
+  // the whole window, and anything further away saturates the forecast.
+  localparam int unsigned NearW = 18;
+  localparam int unsigned LeftW = 20;
+  localparam int unsigned TreeGroup = 4;
+  localparam int unsigned TreeGroups = NumLinks / TreeGroup;
+  localparam forecast_t ForecastMax = '1;
 
   // Oldest open slice, the base of every offset
   logic oldest_valid_q;
@@ -73,6 +88,67 @@ module bw_watermark
   logic close_valid_s4;
   slice_id_t close_id_s4;
 
+  // Forecast, candidate and window view
+  logic cand_valid_q;
+  wm_candidate_t cand_q;
+  logic fc_valid_s1;
+  slice_id_t fc_id_s1;
+  link_mask_t fc_mask_s1;
+  link_mask_t fc_next_mask_s1;
+  logic fc_full_s1;
+  logic [NearW-1:0] fc_end_s1;
+  logic [NearW-1:0] fc_newest_s1;
+  logic [NearW-1:0] fc_depth_ticks_s1;
+  logic [NumLinks-1:0] near_s1;
+  logic [NearW-1:0] near_offset_s1[NumLinks];
+
+  // Forecast, ticks left per link
+  logic fc_valid_s2;
+  slice_id_t fc_id_s2;
+  link_mask_t fc_mask_s2;
+  link_mask_t fc_next_mask_s2;
+  logic fc_full_s2;
+  link_mask_t fc_seen_s2;
+  link_mask_t fc_ahead_s2;
+  link_mask_t fc_behind_s2;
+  logic signed [LeftW-1:0] end_left_s2[NumLinks];
+  logic signed [LeftW-1:0] depth_left_s2[NumLinks];
+
+  // Forecast, terms per link
+  logic fc_valid_s3;
+  slice_id_t fc_id_s3;
+  link_mask_t fc_mask_s3;
+  link_mask_t fc_next_mask_s3;
+  logic fc_full_s3;
+  link_mask_t fc_seen_s3;
+  link_mask_t fc_waiting_s3;
+  forecast_t end_cycles_s3[NumLinks];
+  forecast_t silence_left_s3[NumLinks];
+  forecast_t depth_cycles_s3[NumLinks];
+
+  // Forecast, reduction trees
+  logic fc_valid_s4;
+  slice_id_t fc_id_s4;
+  logic fc_full_s4;
+  forecast_t end_term_s4[NumLinks];
+  forecast_t lead_term_s4[NumLinks];
+  forecast_t end_groups[TreeGroups][TreeGroup];
+  forecast_t lead_groups[TreeGroups][TreeGroup];
+  logic fc_valid_s5;
+  slice_id_t fc_id_s5;
+  logic fc_full_s5;
+  forecast_t end_group_s5[TreeGroups];
+  forecast_t lead_group_s5[TreeGroups];
+  logic fc_valid_s6;
+  slice_id_t fc_id_s6;
+  logic fc_full_s6;
+  forecast_t end_max_s6;
+  forecast_t lead_min_s6;
+  logic fc_valid_s7;
+  slice_id_t fc_id_s7;
+  forecast_t forecast_s7;
+  logic [TimeW-NearW-1:0] unused_cand_high;
+
   // Liveness
   logic [IdleW-1:0] idle_q[NumLinks];
   link_mask_t dead_q;
@@ -80,6 +156,49 @@ module bw_watermark
   link_mask_t resumed_q;
   link_mask_t readmit;
   link_mask_t timeout_q;
+
+  // Largest of four, from six parallel compares. Ties go to the lower index.
+  function automatic forecast_t largest_of_four(forecast_t values[TreeGroup]);
+    logic [TreeGroup-1:0] wins;
+    forecast_t result;
+    for (int i = 0; i < TreeGroup; i++) begin
+      wins[i] = 1'b1;
+      for (int j = 0; j < TreeGroup; j++) begin
+        if ((j < i) && (values[j] >= values[i])) wins[i] = 1'b0;
+        if ((j > i) && (values[j] > values[i])) wins[i] = 1'b0;
+      end
+    end
+    result = '0;
+    for (int i = 0; i < TreeGroup; i++) begin
+      if (wins[i]) result = result | values[i];
+    end
+    return result;
+  endfunction
+
+  // Largest of six, from fifteen parallel compares
+  function automatic forecast_t largest_of_six(forecast_t values[TreeGroups]);
+    logic [TreeGroups-1:0] wins;
+    forecast_t result;
+    for (int i = 0; i < TreeGroups; i++) begin
+      wins[i] = 1'b1;
+      for (int j = 0; j < TreeGroups; j++) begin
+        if ((j < i) && (values[j] >= values[i])) wins[i] = 1'b0;
+        if ((j > i) && (values[j] > values[i])) wins[i] = 1'b0;
+      end
+    end
+    result = '0;
+    for (int i = 0; i < TreeGroups; i++) begin
+      if (wins[i]) result = result | values[i];
+    end
+    return result;
+  endfunction
+
+  // Fifteen times a tick count, as 16n - n, saturated
+  function automatic forecast_t cycles_of(logic [LeftW-1:0] ticks);
+    logic [LeftW+3:0] product;
+    product = {ticks, 4'b0} - {4'b0, ticks};
+    return (product[LeftW+3:ForecastW] != '0) ? ForecastMax : product[ForecastW-1:0];
+  endfunction
 
   // Register the oldest open slice
   always_ff @(posedge clk or negedge rst_n) begin
@@ -137,15 +256,26 @@ module bw_watermark
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        seen_s1[link] <= 1'b0;
+        seen_s1[link]   <= 1'b0;
         before_s1[link] <= 1'b0;
         beyond_s1[link] <= 1'b0;
         offset_s1[link] <= '0;
       end else begin
-        seen_s1[link] <= link_seen_q[link] && !st_wm_run_start;
+        seen_s1[link]   <= link_seen_q[link] && !st_wm_run_start;
         before_s1[link] <= from_base[TimeW];
         beyond_s1[link] <= |from_base[TimeW-1:OffsetW];
         offset_s1[link] <= from_base[OffsetW-1:0];
+      end
+    end
+
+    // Keep the offset exactly while it lies within 2^17 ticks of the base, for the forecast
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        near_s1[link] <= 1'b0;
+        near_offset_s1[link] <= '0;
+      end else begin
+        near_s1[link] <= (from_base[TimeW:NearW-1] == '0) || (from_base[TimeW:NearW-1] == '1);
+        near_offset_s1[link] <= from_base[NearW-1:0];
       end
     end
   end
@@ -199,7 +329,7 @@ module bw_watermark
       id_s3 <= id_s2;
       for (int group = 0; group < Groups; group++) begin
         all_ready_s3[group] <= &ready_s2[group*GroupSize+:GroupSize];
-        any_live_s3[group] <= |live_s2[group*GroupSize+:GroupSize];
+        any_live_s3[group]  <= |live_s2[group*GroupSize+:GroupSize];
       end
     end
   end
@@ -212,6 +342,253 @@ module bw_watermark
     end else begin
       close_valid_s4 <= valid_s3 && !st_wm_run_start && (&all_ready_s3) && (|any_live_s3);
       close_id_s4 <= id_s3;
+    end
+  end
+
+  // Register the dispatch candidate
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_valid_q <= 1'b0;
+      cand_q <= '0;
+    end else begin
+      cand_valid_q <= st_wm_cand_valid && !st_wm_run_start;
+      if (st_wm_cand_valid) begin
+        cand_q <= st_wm_cand;
+      end
+    end
+  end
+
+  // Place the candidate's end, the window's far end and the depth-close distance against the
+  // base. Every one lies within 2^17 ticks of it, so low bits are enough.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fc_valid_s1 <= 1'b0;
+      fc_id_s1 <= '0;
+      fc_mask_s1 <= '0;
+      fc_next_mask_s1 <= '0;
+      fc_full_s1 <= 1'b0;
+      fc_end_s1 <= '0;
+      fc_newest_s1 <= '0;
+      fc_depth_ticks_s1 <= '0;
+    end else begin
+      fc_valid_s1 <= cand_valid_q && oldest_valid_q && !st_wm_run_start;
+      fc_id_s1 <= cand_q.slice_id;
+      fc_mask_s1 <= cand_q.link_mask;
+      fc_next_mask_s1 <= cand_q.next_mask;
+      fc_full_s1 <= cand_q.window_full;
+      fc_end_s1 <= cand_q.start[NearW-1:0] - oldest_q.start[NearW-1:0] + NearW'(cand_q.ticks);
+      fc_newest_s1 <= cand_q.newest_end[NearW-1:0] - oldest_q.start[NearW-1:0];
+
+      // Older slices times the candidate's length, by shift and add
+      fc_depth_ticks_s1 <= (cand_q.older[0] ? NearW'(cand_q.ticks) : '0) +
+          (cand_q.older[1] ? NearW'({cand_q.ticks, 1'b0}) : '0) +
+          (cand_q.older[2] ? NearW'({cand_q.ticks, 2'b0}) : '0) +
+          (cand_q.older[3] ? NearW'({cand_q.ticks, 3'b0}) : '0);
+    end
+  end
+
+  assign unused_cand_high = cand_q.start[TimeW-1:NearW] ^ cand_q.newest_end[TimeW-1:NearW] ^
+      (TimeW - NearW)'(cand_q.older[DepthW-1]);
+
+  // Ticks from each link to the candidate's end and to the depth close
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fc_valid_s2 <= 1'b0;
+      fc_id_s2 <= '0;
+      fc_mask_s2 <= '0;
+      fc_next_mask_s2 <= '0;
+      fc_full_s2 <= 1'b0;
+      fc_seen_s2 <= '0;
+      fc_ahead_s2 <= '0;
+      fc_behind_s2 <= '0;
+    end else begin
+      fc_valid_s2 <= fc_valid_s1 && !st_wm_run_start;
+      fc_id_s2 <= fc_id_s1;
+      fc_mask_s2 <= fc_mask_s1;
+      fc_next_mask_s2 <= fc_next_mask_s1;
+      fc_full_s2 <= fc_full_s1;
+      fc_seen_s2 <= seen_s1;
+      for (int link = 0; link < NumLinks; link++) begin
+        fc_ahead_s2[link]  <= !near_s1[link] && !before_s1[link];
+        fc_behind_s2[link] <= !near_s1[link] && before_s1[link];
+      end
+    end
+  end
+
+  for (genvar link = 0; link < NumLinks; link++) begin : g_left
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        end_left_s2[link]   <= '0;
+        depth_left_s2[link] <= '0;
+      end else begin
+        end_left_s2[link] <= $signed(
+            LeftW'(fc_end_s1)
+        ) - $signed(
+            {{(LeftW - NearW) {near_offset_s1[link][NearW-1]}}, near_offset_s1[link]}
+        );
+        depth_left_s2[link] <= $signed(
+            LeftW'(fc_newest_s1)
+        ) + $signed(
+            LeftW'(fc_depth_ticks_s1)
+        ) - $signed(
+            {{(LeftW - NearW) {near_offset_s1[link][NearW-1]}}, near_offset_s1[link]}
+        );
+      end
+    end
+  end
+
+  // Per link: cycles to the end, cycles of silence left and cycles to the depth close. A link
+  // with no item yet is taken as far behind, and one far behind saturates its term.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fc_valid_s3 <= 1'b0;
+      fc_id_s3 <= '0;
+      fc_mask_s3 <= '0;
+      fc_next_mask_s3 <= '0;
+      fc_full_s3 <= 1'b0;
+      fc_seen_s3 <= '0;
+      fc_waiting_s3 <= '0;
+    end else begin
+      fc_valid_s3 <= fc_valid_s2 && !st_wm_run_start;
+      fc_id_s3 <= fc_id_s2;
+      fc_mask_s3 <= fc_mask_s2;
+      fc_next_mask_s3 <= fc_next_mask_s2;
+      fc_full_s3 <= fc_full_s2;
+      fc_seen_s3 <= fc_seen_s2;
+      for (int link = 0; link < NumLinks; link++) begin
+        fc_waiting_s3[link] <= !fc_seen_s2[link] || fc_behind_s2[link] ||
+            (!fc_ahead_s2[link] && (end_left_s2[link] > 0));
+      end
+    end
+  end
+
+  for (genvar link = 0; link < NumLinks; link++) begin : g_terms
+    logic [IdleW:0] silence_left;
+
+    assign silence_left = {1'b0, cfg_wm_link_timeout} - {1'b0, idle_q[link]};
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        end_cycles_s3[link]   <= '0;
+        silence_left_s3[link] <= '0;
+        depth_cycles_s3[link] <= '0;
+      end else begin
+        if (!fc_seen_s2[link] || fc_behind_s2[link]) begin
+          end_cycles_s3[link] <= ForecastMax;
+        end else begin
+          end_cycles_s3[link] <= cycles_of(end_left_s2[link]);
+        end
+
+        if (silence_left[IdleW]) begin
+          silence_left_s3[link] <= '0;
+        end else if (silence_left[IdleW-1:ForecastW] != '0) begin
+          silence_left_s3[link] <= ForecastMax;
+        end else begin
+          silence_left_s3[link] <= silence_left[ForecastW-1:0];
+        end
+
+        if (fc_ahead_s2[link] || (depth_left_s2[link] <= 0)) begin
+          depth_cycles_s3[link] <= '0;
+        end else if (fc_behind_s2[link]) begin
+          depth_cycles_s3[link] <= ForecastMax;
+        end else begin
+          depth_cycles_s3[link] <= cycles_of(depth_left_s2[link]);
+        end
+      end
+    end
+  end
+
+  // Keep the terms of the links that count. The depth term is held as its complement, so the
+  // same largest-value tree finds the leading link.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fc_valid_s4 <= 1'b0;
+      fc_id_s4 <= '0;
+      fc_full_s4 <= 1'b0;
+      for (int link = 0; link < NumLinks; link++) begin
+        end_term_s4[link]  <= '0;
+        lead_term_s4[link] <= '0;
+      end
+    end else begin
+      fc_valid_s4 <= fc_valid_s3 && !st_wm_run_start;
+      fc_id_s4 <= fc_id_s3;
+      fc_full_s4 <= fc_full_s3;
+      for (int link = 0; link < NumLinks; link++) begin
+        if (fc_mask_s3[link] && !dead_q[link] && fc_waiting_s3[link]) begin
+          end_term_s4[link] <= (end_cycles_s3[link] < silence_left_s3[link]) ?
+              end_cycles_s3[link] : silence_left_s3[link];
+        end else begin
+          end_term_s4[link] <= '0;
+        end
+        if (fc_next_mask_s3[link] && !dead_q[link] && fc_seen_s3[link]) begin
+          lead_term_s4[link] <= ~depth_cycles_s3[link];
+        end else begin
+          lead_term_s4[link] <= '0;
+        end
+      end
+    end
+  end
+
+  // Reduce in groups of four, then across the six groups
+  always_comb begin
+    for (int group = 0; group < TreeGroups; group++) begin
+      for (int member = 0; member < TreeGroup; member++) begin
+        end_groups[group][member]  = end_term_s4[group*TreeGroup+member];
+        lead_groups[group][member] = lead_term_s4[group*TreeGroup+member];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fc_valid_s5 <= 1'b0;
+      fc_id_s5 <= '0;
+      fc_full_s5 <= 1'b0;
+      for (int group = 0; group < TreeGroups; group++) begin
+        end_group_s5[group]  <= '0;
+        lead_group_s5[group] <= '0;
+      end
+    end else begin
+      fc_valid_s5 <= fc_valid_s4 && !st_wm_run_start;
+      fc_id_s5 <= fc_id_s4;
+      fc_full_s5 <= fc_full_s4;
+      for (int group = 0; group < TreeGroups; group++) begin
+        end_group_s5[group]  <= largest_of_four(end_groups[group]);
+        lead_group_s5[group] <= largest_of_four(lead_groups[group]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fc_valid_s6 <= 1'b0;
+      fc_id_s6 <= '0;
+      fc_full_s6 <= 1'b0;
+      end_max_s6 <= '0;
+      lead_min_s6 <= '0;
+    end else begin
+      fc_valid_s6 <= fc_valid_s5 && !st_wm_run_start;
+      fc_id_s6 <= fc_id_s5;
+      fc_full_s6 <= fc_full_s5;
+      end_max_s6 <= largest_of_six(end_group_s5);
+      lead_min_s6 <= ~largest_of_six(lead_group_s5);
+    end
+  end
+
+  // The depth term counts only while the window is full
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fc_valid_s7 <= 1'b0;
+      fc_id_s7 <= '0;
+      forecast_s7 <= '0;
+    end else begin
+      fc_valid_s7 <= fc_valid_s6 && !st_wm_run_start;
+      fc_id_s7 <= fc_id_s6;
+      if (fc_full_s6 && (lead_min_s6 < end_max_s6)) begin
+        forecast_s7 <= lead_min_s6;
+      end else begin
+        forecast_s7 <= end_max_s6;
+      end
     end
   end
 
@@ -256,5 +633,8 @@ module bw_watermark
   assign wm_cfg_dead_mask = dead_q;
   assign wm_adm_passed = passed_s2;
   assign wm_mon_timeout = timeout_q;
+  assign wm_st_forecast_valid = fc_valid_s7;
+  assign wm_st_forecast_id = fc_id_s7;
+  assign wm_st_forecast = forecast_s7;
 
 endmodule

@@ -1,5 +1,18 @@
 // Slice table instance of the unit testbenches
 
+// Early dispatch ports. A testbench that does not drive them leaves them idle.
+logic [1:0] pa_st_page_valid = '0;
+slot_t [1:0] pa_st_page_slot = '0;
+logic bm_chain_final_valid = 1'b0;
+chain_final_t bm_chain_final = '0;
+logic wm_st_forecast_valid = 1'b0;
+slice_id_t wm_st_forecast_id = '0;
+forecast_t wm_st_forecast = '0;
+logic st_wm_cand_valid;
+wm_candidate_t st_wm_cand;
+logic st_fmt_done_valid;
+slice_done_t st_fmt_done;
+
 bw_slice_table u_table (
     .clk(clk),
     .rst_n(rst_n),
@@ -34,11 +47,20 @@ bw_slice_table u_table (
     .wm_st_close_valid(wm_st_close_valid),
     .wm_st_close_id(wm_st_close_id),
     .wm_st_dead_mask(wm_st_dead_mask),
+    .st_wm_cand_valid(st_wm_cand_valid),
+    .st_wm_cand(st_wm_cand),
+    .wm_st_forecast_valid(wm_st_forecast_valid),
+    .wm_st_forecast_id(wm_st_forecast_id),
+    .wm_st_forecast(wm_st_forecast),
     .pa_st_chain_valid(pa_st_chain_valid),
     .pa_st_chain_slot(pa_st_chain_slot),
     .pa_st_chain_link(pa_st_chain_link),
     .pa_st_trunc_valid(pa_st_trunc_valid),
     .pa_st_trunc_slot(pa_st_trunc_slot),
+    .pa_st_page_valid(pa_st_page_valid),
+    .pa_st_page_slot(pa_st_page_slot),
+    .bm_chain_final_valid(bm_chain_final_valid),
+    .bm_chain_final(bm_chain_final),
     .adm_st_overload(adm_st_overload),
     .adm_st_force(adm_st_force),
     .st_adm_active(st_adm_active),
@@ -65,6 +87,8 @@ bw_slice_table u_table (
     .us_st_rec_ready(us_st_rec_ready),
     .fmt_st_done_valid(fmt_st_done_valid),
     .fmt_st_done(fmt_st_done),
+    .st_fmt_done_valid(st_fmt_done_valid),
+    .st_fmt_done(st_fmt_done),
     .st_trig_start(st_trig_start),
     .st_trig_running(st_trig_running),
     .st_trig_keep_id(st_trig_keep_id),

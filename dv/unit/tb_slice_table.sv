@@ -11,6 +11,8 @@ module tb_slice_table;
   localparam int unsigned MaxLag = 4;
   localparam int unsigned OpenPatience = 24;
   localparam int unsigned SlidePatience = 40;
+  localparam int unsigned CyclesPerPage = 30;
+  localparam int unsigned ForecastLag = 8;
 
   // Close reason expected by the model
   typedef enum logic [2:0] {
@@ -38,6 +40,18 @@ module tb_slice_table;
     logic done;
     logic released;
     logic freed;
+    link_mask_t final_mask;
+    logic [15:0] pages_now;
+    logic [15:0] pages_prev1;
+    logic [15:0] pages_prev2;
+    logic close_offered;
+    logic early_presented;
+    logic early_taken;
+    logic early_truncated;
+    link_mask_t early_dead_mask;
+    logic done_event;
+    logic [31:0] flush_edge;
+    logic [31:0] trunc_edge;
   } slice_model_t;
 
   typedef struct packed {
@@ -209,6 +223,29 @@ module tb_slice_table;
   int unsigned slide_starve;
   int unsigned settle_count;
 
+  // Early dispatch models: page and final reports, the tracker's forecast and the done events
+  int unsigned page_percent;
+  int unsigned final_percent;
+  int unsigned forecast_percent;
+  int unsigned forecast_spread;
+  bit forecast_hold;
+  forecast_t forecast_value;
+  bit rec_valid_last;
+  slice_id_t present_next_id;
+  int unsigned last_load_edge;
+  bit early_expected_last;
+  slice_id_t early_expected_id;
+  link_mask_t dead_prev;
+  bit cand_hist_valid[ForecastLag];
+  slice_id_t cand_hist_id[ForecastLag];
+  pending_t done_due[$];
+  bit [NumUplinks-1:0] lane_wait_done;
+  int unsigned early_records;
+  int unsigned early_converted;
+  int unsigned done_events;
+  int unsigned early_expected_count;
+  int unsigned cand_checked;
+
   // Results
   int unsigned errors;
   int unsigned checks;
@@ -364,9 +401,21 @@ module tb_slice_table;
     release_list.delete();
     lane_busy = '0;
     latency_expected.delete();
-    open_starve  = 0;
+    open_starve = 0;
     slide_starve = 0;
     settle_count = 0;
+    rec_valid_last = 1'b0;
+    present_next_id = '0;
+    last_load_edge = 0;
+    early_expected_last = 1'b0;
+    early_expected_id = '0;
+    dead_prev = '0;
+    foreach (cand_hist_valid[lag]) begin
+      cand_hist_valid[lag] = 1'b0;
+      cand_hist_id[lag] = '0;
+    end
+    done_due.delete();
+    lane_wait_done = '0;
   endfunction
 
   function automatic void drive_idle();
@@ -390,6 +439,13 @@ module tb_slice_table;
     us_st_rec_ready <= 1'b0;
     fmt_st_done_valid <= '0;
     fmt_st_done <= '0;
+    pa_st_page_valid <= '0;
+    pa_st_page_slot <= '0;
+    bm_chain_final_valid <= 1'b0;
+    bm_chain_final <= '0;
+    wm_st_forecast_valid <= 1'b0;
+    wm_st_forecast_id <= '0;
+    wm_st_forecast <= '0;
   endfunction
 
   // Run control as the device samples it
@@ -407,6 +463,8 @@ module tb_slice_table;
       model_next_open_id = cfg_st_run.first_slice_id;
       model_next_dispatch_id = cfg_st_run.first_slice_id;
       model_next_release_id = cfg_st_run.first_slice_id;
+      present_next_id = cfg_st_run.first_slice_id;
+      last_load_edge = 0;
       model_next_start = cfg_st_run.start_time;
       model_run_start = cfg_st_run.start_time;
       model_set = cfg_st_set;
@@ -494,6 +552,8 @@ module tb_slice_table;
            ));
     end
     slice = '0;
+    slice.flush_edge = 32'hFFFF_FFFF;
+    slice.trunc_edge = 32'hFFFF_FFFF;
     slice.slot = id[SlotW-1:0];
     slice.start = model_next_start;
     slice.epoch = epoch;
@@ -548,6 +608,7 @@ module tb_slice_table;
           stop_closes++;
         end
         slices[id].reason = reason;
+        slices[id].close_offered = 1'b1;
         slices[id].dead_mask = dead_mask_last & slices[id].set.link_mask;
       end
     end
@@ -576,6 +637,12 @@ module tb_slice_table;
       return;
     end
     slice = slices[id];
+    if (st_us_rec.early) begin
+      check_early_record(id);
+      return;
+    end
+    if (slice.early_presented) early_converted++;
+    expect_equal("record early", st_us_rec.early, 0);
     checks++;
     if (!slice.flushed) fail($sformatf("slice %0h dispatched before its flush", id));
     expect_equal("record slot", st_us_rec.slot, slice.slot);
@@ -619,6 +686,202 @@ module tb_slice_table;
     if (lane_align) lane_finish[lane] = (lane_finish[lane] | 15) + 1;
   endfunction
 
+  // An early record carries the chains final before the handover, the links dead and the flags
+  // known at its load, and no close flag. Its lane waits for the done event.
+  function automatic void check_early_record(slice_id_t id);
+    slice_model_t slice;
+    int unsigned  lane;
+    slice = slices[id];
+    early_records++;
+    checks++;
+    if (!slice.early_presented)
+      fail($sformatf("slice %0h handed over early but not loaded early", id));
+    checks++;
+    if (slice.flushed && slice.flush_edge != edge_count) begin
+      fail($sformatf("slice %0h handed over early after it completed", id));
+    end
+    expect_equal("early record slot", st_us_rec.slot, slice.slot);
+    expect_equal("early record epoch", st_us_rec.epoch, slice.epoch);
+    expect_equal("early record start", st_us_rec.start, slice.start);
+    expect_equal("early record ticks", st_us_rec.ticks, slice.set.slice_ticks);
+    expect_equal("early record mode", st_us_rec.mode, MODE_STREAMING);
+    expect_equal("early record uplinks", st_us_rec.uplinks, slice.set.uplinks);
+    expect_equal("early record link mask", st_us_rec.link_mask, slice.set.link_mask);
+    expect_equal("early record chain mask", st_us_rec.chain_mask, slice.final_mask);
+    expect_equal("early record dead mask", st_us_rec.dead_mask, slice.early_dead_mask);
+    expect_equal("early record flags", st_us_rec.flags, {7'b0, slice.early_truncated});
+    slices[id].dispatched  = 1'b1;
+    slices[id].early_taken = 1'b1;
+    model_next_dispatch_id = id + 1;
+    if (slice.flushed) begin
+      done_due.push_back('{slice_id: id, slot: slice.slot, due: edge_count + 1});
+    end
+
+    do lane = $urandom_range(0, NumUplinks - 1); while (lane_busy[lane]);
+    lane_busy[lane] = 1'b1;
+    lane_slice[lane] = id;
+    lane_wait_done[lane] = 1'b1;
+    lane_finish[lane] = NoStop;
+  endfunction
+
+  // Early loads: a record loaded in the last cycle is early exactly when the rule held then
+  function automatic void check_early_load();
+    slice_id_t id;
+    bit offered_now;
+    if (early_expected_last) begin
+      id = early_expected_id;
+      offered_now = st_rtr_close_valid && !close_valid_last && window.size() != 0 &&
+          window[0] == id;
+      checks++;
+      if (!(st_us_rec_valid && !rec_valid_last && st_us_rec.slice_id == id && st_us_rec.early) &&
+          !offered_now) begin
+        fail($sformatf("slice %0h met the early rule but was not dispatched early", id));
+      end
+    end
+    if (st_us_rec_valid && !rec_valid_last) begin
+      id = st_us_rec.slice_id;
+      last_load_edge = edge_count - 1;
+      present_next_id = id + 1;
+      if (st_us_rec.early) begin
+        checks++;
+        if (!(early_expected_last && early_expected_id == id)) begin
+          fail($sformatf("slice %0h dispatched early against the rule", id));
+        end
+        if (slices.exists(id)) begin
+          slices[id].early_presented = 1'b1;
+          slices[id].early_dead_mask = dead_prev & slices[id].set.link_mask;
+          slices[id].early_truncated = slices[id].trunc_edge < edge_count - 1;
+        end
+      end
+    end
+    rec_valid_last = st_us_rec_valid;
+  endfunction
+
+  // The rule in this cycle: the next slice in dispatch order is open, streaming, the run runs,
+  // the record register is free, and the forecast for it is within 30 cycles a page. The pages
+  // and the pointer are taken two cycles back, as the table's emission-time stages do.
+  function automatic void predict_early(bit running_now);
+    slice_id_t id;
+    bit expected;
+    id = present_next_id;
+    expected = running_now && !st_us_rec_valid && (edge_count - last_load_edge > 2) &&
+        slices.exists(id) && !st_rtr_open_valid && wm_st_forecast_valid && wm_st_forecast_id == id;
+    if (expected) begin
+      expected = !slices[id].close_offered && !slices[id].closed &&
+          slices[id].set.mode == MODE_STREAMING &&
+          32'(wm_st_forecast) <= CyclesPerPage * 32'(slices[id].pages_prev2);
+    end
+    early_expected_last = expected;
+    early_expected_id   = id;
+    if (expected) early_expected_count++;
+  endfunction
+
+  // Done events: one per record handed over early, the cycle after its flush, with the final
+  // chain mask, dead mask and flags
+  function automatic void check_done();
+    if (st_fmt_done_valid) begin
+      bit found;
+      found = 1'b0;
+      foreach (slices[id]) begin
+        if (!found && slices[id].slot == st_fmt_done.slot && slices[id].early_taken &&
+            !slices[id].done_event) begin
+          rec_flags_t flags;
+          found = 1'b1;
+          done_events++;
+          slices[id].done_event = 1'b1;
+          expect_equal("done one cycle after the flush", slices[id].flush_edge, edge_count - 1);
+          expect_equal("done chain mask", st_fmt_done.chain_mask, slices[id].chain_mask);
+          expect_equal("done dead mask", st_fmt_done.dead_mask, slices[id].dead_mask);
+          flags = st_fmt_done.flags;
+          expect_equal("done truncated flag", flags.truncated, slices[id].truncated);
+          unique case (slices[id].reason)
+            CLOSE_DEPTH:
+            expect_equal("done close flags", {flags.closed_by_depth, flags.run_stop}, 2'b10);
+            CLOSE_STOP:
+            expect_equal("done close flags", {flags.closed_by_depth, flags.run_stop}, 2'b01);
+            CLOSE_WATERMARK:
+            expect_equal("done close flags", {flags.closed_by_depth, flags.run_stop}, 2'b00);
+            default: begin
+              checks++;
+              if (flags.closed_by_depth && flags.run_stop) fail("done event has two close flags");
+            end
+          endcase
+          for (int lane = 0; lane < NumUplinks; lane++) begin
+            if (lane_busy[lane] && lane_wait_done[lane] && lane_slice[lane] == id) begin
+              lane_wait_done[lane] = 1'b0;
+              lane_finish[lane] = edge_count + $urandom_range(lane_min_cycles, lane_max_cycles);
+            end
+          end
+        end
+      end
+      checks++;
+      if (!found) fail($sformatf("done event for slot %0d with no early record", st_fmt_done.slot));
+    end
+    foreach (done_due[i]) begin
+      checks++;
+      if (done_due[i].due <= edge_count && !slices[done_due[i].slice_id].done_event) begin
+        fail($sformatf("no done event for slice %0h after its flush", done_due[i].slice_id));
+      end
+    end
+    done_due = done_due.find(entry) with (entry.due > edge_count);
+  endfunction
+
+  // Page and final reports of this cycle, taken after the record checks
+  function automatic void observe_reports();
+    foreach (window[index]) begin
+      slice_id_t id;
+      id = window[index];
+      slices[id].pages_prev2 = slices[id].pages_prev1;
+      slices[id].pages_prev1 = slices[id].pages_now;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (pa_st_page_valid[lane] && pa_st_page_slot[lane] == slices[id].slot) begin
+          slices[id].pages_now++;
+        end
+      end
+    end
+    if (bm_chain_final_valid) begin
+      foreach (slices[id]) begin
+        if (slices[id].slot == bm_chain_final.slot && !slices[id].flushed) begin
+          slices[id].final_mask[bm_chain_final.link] = 1'b1;
+        end
+      end
+    end
+    if (pa_st_trunc_valid) begin
+      foreach (slices[id]) begin
+        if (slices[id].slot == pa_st_trunc_slot && !slices[id].flushed &&
+            slices[id].trunc_edge == 32'hFFFF_FFFF && !slices[id].freed) begin
+          slices[id].trunc_edge = edge_count;
+        end
+      end
+    end
+    dead_prev = wm_st_dead_mask;
+  endfunction
+
+  // The table shows the next slice in dispatch order to the tracker
+  function automatic void check_candidate();
+    slice_id_t id;
+    if (!st_wm_cand_valid) return;
+    id = present_next_id;
+    cand_checked++;
+    expect_equal("candidate ID", st_wm_cand.slice_id, id);
+    if (!slices.exists(id)) begin
+      fail($sformatf("candidate %0h never opened", id));
+      return;
+    end
+    expect_equal("candidate start", st_wm_cand.start, slices[id].start);
+    expect_equal("candidate ticks", st_wm_cand.ticks, slices[id].set.slice_ticks);
+    expect_equal("candidate mask", st_wm_cand.link_mask, slices[id].set.link_mask);
+    expect_equal("candidate mode", slices[id].set.mode, MODE_STREAMING);
+    checks++;
+    if (slices[id].closed) fail($sformatf("closed slice %0h shown as a candidate", id));
+    if (!st_rtr_close_valid && window.size() != 0) begin
+      expect_equal("candidate older slices", st_wm_cand.older, id - window[0]);
+    end
+    if (!st_rtr_open_valid) begin
+      expect_equal("candidate newest end", st_wm_cand.newest_end, model_next_start);
+    end
+  endfunction
+
   // Releases: ID order, after the lane, with the chain and poison masks
   function automatic void check_release();
     slice_id_t id;
@@ -647,6 +910,10 @@ module tb_slice_table;
       foreach (slices[id]) begin
         if (slices[id].closed && !slices[id].flushed && slices[id].slot == bm_st_flush_slot) begin
           slices[id].flushed = 1'b1;
+          slices[id].flush_edge = edge_count;
+          if (slices[id].early_taken) begin
+            done_due.push_back('{slice_id: id, slot: slices[id].slot, due: edge_count + 1});
+          end
           break;
         end
       end
@@ -805,11 +1072,14 @@ module tb_slice_table;
     // Tag the request with the view it was formed against, and now and then send a request
     // from an older view, which the table must ignore
     beyond_pipe = {beyond_pipe[MaxLag-2:0], item_beyond_now};
-    for (int stage = MaxLag - 1; stage > 0; stage--) beyond_tag_pipe[stage] = beyond_tag_pipe[stage-1];
+    for (int stage = MaxLag - 1; stage > 0; stage--)
+      beyond_tag_pipe[stage] = beyond_tag_pipe[stage-1];
     beyond_tag_pipe[0] = st_rtr_window_tag;
     if (!beyond_pipe[router_lag-1] && $urandom_range(0, 99) < stale_percent) begin
       rtr_st_beyond <= 1'b1;
-      rtr_st_beyond_tag <= st_rtr_window_tag - window_tag_t'($urandom_range(1, 2 ** WindowTagW - 1));
+      rtr_st_beyond_tag <= st_rtr_window_tag - window_tag_t'($urandom_range(
+          1, 2 ** WindowTagW - 1
+      ));
       stale_requests++;
     end else begin
       rtr_st_beyond <= beyond_pipe[router_lag-1];
@@ -823,7 +1093,9 @@ module tb_slice_table;
     wm_st_close_valid <= 1'b0;
     if (window.size() != 0 && $urandom_range(0, 99) < watermark_percent) begin
       wm_st_close_valid <= 1'b1;
-      unique case ($urandom_range(0, 5))
+      unique case ($urandom_range(
+          0, 5
+      ))
         0: wm_st_close_id <= window[0] - 1;
         1: wm_st_close_id <= window[$] + 1;
         2: wm_st_close_id <= window[window.size()-1];
@@ -882,6 +1154,64 @@ module tb_slice_table;
       slices[id].truncated = 1'b1;
     end
 
+    // Page assembly starts pages in open slices, up to two a cycle
+    for (int lane = 0; lane < 2; lane++) begin
+      pa_st_page_valid[lane] <= 1'b0;
+      if (window.size() != 0 && $urandom_range(0, 99) < page_percent) begin
+        pa_st_page_valid[lane] <= 1'b1;
+        pa_st_page_slot[lane]  <= slices[window[$urandom_range(0, window.size()-1)]].slot;
+      end
+    end
+
+    // The buffer manager reports chains final until their slice's flush is on its way
+    bm_chain_final_valid <= 1'b0;
+    if ($urandom_range(0, 99) < final_percent) begin
+      slice_id_t candidates[$];
+      foreach (window[index]) candidates.push_back(window[index]);
+      foreach (finalize_queue[index]) candidates.push_back(finalize_queue[index].slice_id);
+      if (candidates.size() != 0) begin
+        slice_id_t id;
+        id = candidates[$urandom_range(0, candidates.size()-1)];
+        if (slices[id].chain_mask != '0) begin
+          bm_chain_final_valid <= 1'b1;
+          bm_chain_final.slot  <= slices[id].slot;
+          bm_chain_final.link  <= pick_link(slices[id].chain_mask);
+        end
+      end
+    end
+
+    // The tracker answers the candidate of a few cycles back, now and then for the wrong
+    // slice, with a forecast around the candidate's emission time
+    for (int lag = ForecastLag - 1; lag > 0; lag--) begin
+      cand_hist_valid[lag] = cand_hist_valid[lag-1];
+      cand_hist_id[lag] = cand_hist_id[lag-1];
+    end
+    cand_hist_valid[0] = st_wm_cand_valid;
+    cand_hist_id[0] = st_wm_cand.slice_id;
+    if (forecast_hold) begin
+      wm_st_forecast_valid <= st_wm_cand_valid;
+      wm_st_forecast_id <= st_wm_cand.slice_id;
+      wm_st_forecast <= forecast_value;
+    end else begin
+      int unsigned lag;
+      lag = $urandom_range(1, ForecastLag - 1);
+      wm_st_forecast_valid <= 1'b0;
+      if (cand_hist_valid[lag] && $urandom_range(0, 99) < forecast_percent) begin
+        slice_id_t id;
+        longint signed value;
+        id = cand_hist_id[lag];
+        if ($urandom_range(0, 19) == 0) id = id + 1;
+        value = 0;
+        if (slices.exists(id)) value = CyclesPerPage * slices[id].pages_now;
+        value = value + $urandom_range(0, 2 * forecast_spread) - forecast_spread;
+        if (value < 0) value = 0;
+        if (value > 1_000_000) value = 1_000_000;
+        wm_st_forecast_valid <= 1'b1;
+        wm_st_forecast_id <= id;
+        wm_st_forecast <= forecast_t'(value);
+      end
+    end
+
     // Buffer manager flushes in order and finishes releases in any order
     bm_st_flush_valid <= 1'b0;
     if (flush_queue.size() != 0 && flush_queue[0].due <= edge_count) begin
@@ -905,7 +1235,7 @@ module tb_slice_table;
     // Lanes finish out of order
     for (int lane = 0; lane < NumUplinks; lane++) begin
       fmt_st_done_valid[lane] <= 1'b0;
-      if (lane_busy[lane] && lane_finish[lane] <= edge_count) begin
+      if (lane_busy[lane] && !lane_wait_done[lane] && lane_finish[lane] <= edge_count) begin
         slice_id_t  id;
         lane_done_t done;
         id = lane_slice[lane];
@@ -943,14 +1273,21 @@ module tb_slice_table;
       reset_models();
       drive_idle();
     end else begin
+      bit running_now;
+      running_now = model_running;
       observe_run_control();
       observe_inputs();
       check_arm_done();
       check_oldest();
       check_window();
+      check_early_load();
+      check_candidate();
       check_open();
       check_close();
       check_record();
+      check_done();
+      predict_early(running_now);
+      observe_reports();
       check_release();
       check_latency();
       check_views();
@@ -1081,6 +1418,15 @@ module tb_slice_table;
       if (!(slices[id].dispatched && slices[id].done && slices[id].released &&
             slices[id].freed)) begin
         fail($sformatf("slice %0h did not complete its life", id));
+      end
+      checks++;
+      if (slices[id].early_taken != slices[id].done_event) begin
+        fail($sformatf(
+             "slice %0h handed over early %0d with %0d done events",
+             id,
+             slices[id].early_taken,
+             slices[id].done_event
+             ));
       end
     end
   endtask
@@ -1353,6 +1699,10 @@ module tb_slice_table;
       watermark_percent = $urandom_range(2, 20);
       flush_delay_max = $urandom_range(1, 40);
       release_delay_max = $urandom_range(1, 40);
+      page_percent = $urandom_range(0, 60);
+      final_percent = $urandom_range(0, 50);
+      forecast_percent = $urandom_range(0, 90);
+      forecast_spread = $urandom_range(0, 300);
       start_run(slice_id_t'($urandom), {16'($urandom), 32'($urandom)}, random_set());
       for (int step = 0; step < slides; step++) begin
         if ($urandom_range(0, 3) == 0) begin
@@ -1364,6 +1714,72 @@ module tb_slice_table;
       wait_drained(40_000);
     end
     watermark_percent = 0;
+    page_percent = 0;
+    final_percent = 0;
+    forecast_percent = 0;
+  endtask
+
+  // Phase 6b: early dispatch. A forecast above the emission time keeps the slices back, one at
+  // zero sends each open slice early, a slice completing while its early record waits leaves
+  // as an ordinary record, and a stop closes several slices whose records are under way.
+  task automatic phase_early();
+    cfg_set_t set;
+    int unsigned count_before;
+    slice_id_t waiting_id;
+    $display("%s: early dispatch", test_name);
+    set_traffic(90, 2, 40);
+    page_percent = 40;
+    final_percent = 30;
+    chain_percent = 40;
+    trunc_permille = 0;
+    set = make_set(64, 4, 24'hFF_FFFF, 4);
+    forecast_hold = 1'b1;
+    forecast_value = forecast_t'(1_000_000);
+    start_run(32'h0000_3000, 48'h0000_0200_0000, set);
+    wait_quiet(40);
+    count_before = early_records;
+    slide(6, 600);
+    wait_quiet(60);
+    expect_equal("early records with a distant close", early_records, count_before);
+
+    // Forecast within the emission time
+    forecast_value = '0;
+    wait_cycles(60);
+    checks++;
+    if (early_records < count_before + 3) fail("open slices were not dispatched early");
+    slide(6, 2000);
+    wait_quiet(60);
+
+    // Hold the record of the next slice to open until that slice completes
+    record_stall = 1'b1;
+    count_before = early_converted;
+    slide(1, 2000);
+    wait_cycles(40);
+    checks++;
+    if (!(st_us_rec_valid && st_us_rec.early)) begin
+      fail("no early record waits for a lane");
+    end else begin
+      waiting_id = st_us_rec.slice_id;
+      slide(set.depth, 4000);
+      wait_cycles(200);
+      checks++;
+      if (!(st_us_rec_valid && !st_us_rec.early && st_us_rec.slice_id == waiting_id)) begin
+        fail("waiting record did not become ordinary");
+      end
+    end
+    record_stall = 1'b0;
+    wait_cycles(20);
+    expect_equal("records turned ordinary", early_converted, count_before + 1);
+
+    // Stop with several early records under way
+    wait_cycles(80);
+    checks++;
+    if ($countones(lane_wait_done) < 2) fail("fewer than two early records under way at the stop");
+    stop_run();
+    wait_drained(20_000);
+    forecast_hold = 1'b0;
+    page_percent  = 0;
+    final_percent = 0;
   endtask
 
   // Phase 7: core reset in mid-traffic, then a start in the first cycle after it
@@ -1422,6 +1838,17 @@ module tb_slice_table;
     record_stall = 1'b0;
     lane_align = 1'b0;
     chain_percent = 30;
+    page_percent = 0;
+    final_percent = 0;
+    forecast_percent = 0;
+    forecast_spread = 0;
+    forecast_hold = 1'b0;
+    forecast_value = '0;
+    early_records = 0;
+    early_converted = 0;
+    done_events = 0;
+    early_expected_count = 0;
+    cand_checked = 0;
     trunc_permille = 5;
     poison_percent = 10;
     flush_delay_max = 12;
@@ -1437,6 +1864,7 @@ module tb_slice_table;
     phase_commit_rules();
     phase_slot_pressure();
     phase_drop_waiting();
+    phase_early();
     phase_random(4, 40);
     phase_reset_mid_run();
 
@@ -1444,6 +1872,12 @@ module tb_slice_table;
              test_name, records_seen, releases_seen, depth_closes, stop_closes, watermark_closes);
     $display("%s: %0d slide requests from an old view ignored", test_name, stale_requests);
     $display("%s: %0d slot views checked", test_name, views_checked);
+    $display("%s: %0d early records, %0d turned ordinary, %0d done events, %0d candidates checked",
+             test_name, early_records, early_converted, done_events, cand_checked);
+    checks++;
+    if (early_records == 0 || early_converted == 0 || done_events == 0 || cand_checked == 0) begin
+      fail("no early record, conversion, done event or candidate was seen");
+    end
     checks++;
     if (views_checked == 0) fail("no slot view was checked");
     checks++;

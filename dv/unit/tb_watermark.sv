@@ -11,6 +11,12 @@ module tb_watermark;
   localparam int unsigned CloseLatency = 5;
   localparam int unsigned DeadLatency = 3;
   localparam int unsigned PassedLatency = 3;
+  // Forecast ages: candidate and base 8 cycles back, link times 7, silence counts 5, dead links 4
+  localparam int unsigned ForecastCandAge = 8;
+  localparam int unsigned ForecastTimeAge = 7;
+  localparam int unsigned ForecastSilenceAge = 5;
+  localparam int unsigned ForecastDeadAge = 4;
+  localparam longint unsigned ForecastSaturated = 64'd1_048_575;
   localparam longint unsigned IdleMax = 64'hFFFF_FFFF;
   localparam tick_time_t TimeOrigin = 48'h0000_3A00_0000;
 
@@ -22,6 +28,10 @@ module tb_watermark;
     link_mask_t dead;
     bit seen[NumLinks];
     longint unsigned link_time[NumLinks];
+    longint unsigned idle[NumLinks];
+    longint unsigned timeout;
+    bit cand_valid;
+    wm_candidate_t cand;
   } history_t;
 
   // An open slice of the slice table stub
@@ -50,6 +60,11 @@ module tb_watermark;
   link_mask_t wm_cfg_dead_mask;
   link_mask_t wm_adm_passed;
   logic [NumLinks-1:0] wm_mon_timeout;
+  logic st_wm_cand_valid;
+  wm_candidate_t st_wm_cand;
+  logic wm_st_forecast_valid;
+  slice_id_t wm_st_forecast_id;
+  forecast_t wm_st_forecast;
 
   // Model state
   history_t history[$];
@@ -95,7 +110,19 @@ module tb_watermark;
   int unsigned forced_closes;
   int unsigned timeouts_seen;
   int unsigned readmissions;
+  int unsigned forecasts_checked;
+  int unsigned forecast_from_end;
+  int unsigned forecast_from_silence;
+  int unsigned forecast_from_depth;
+  int unsigned forecast_zero;
   int unsigned cycle;
+
+  // Candidate choice of the slice table stub
+  bit cand_auto;
+  int unsigned cand_pick;
+  link_mask_t cand_next_mask;
+  bit cand_full;
+  string last_term;
   string test_name;
 
   bw_watermark u_dut (
@@ -114,7 +141,12 @@ module tb_watermark;
       .wm_st_dead_mask(wm_st_dead_mask),
       .wm_cfg_dead_mask(wm_cfg_dead_mask),
       .wm_adm_passed(wm_adm_passed),
-      .wm_mon_timeout(wm_mon_timeout)
+      .wm_mon_timeout(wm_mon_timeout),
+      .st_wm_cand_valid(st_wm_cand_valid),
+      .st_wm_cand(st_wm_cand),
+      .wm_st_forecast_valid(wm_st_forecast_valid),
+      .wm_st_forecast_id(wm_st_forecast_id),
+      .wm_st_forecast(wm_st_forecast)
   );
 
   initial begin
@@ -144,12 +176,16 @@ module tb_watermark;
     empty.oldest_valid = 1'b0;
     empty.oldest = '0;
     empty.dead = '0;
+    empty.timeout = 0;
+    empty.cand_valid = 1'b0;
+    empty.cand = '0;
     for (int link = 0; link < NumLinks; link++) begin
       seen[link] = 1'b0;
       link_time[link] = 0;
       idle[link] = 0;
       empty.seen[link] = 1'b0;
       empty.link_time[link] = 0;
+      empty.idle[link] = 0;
     end
     history.delete();
     repeat (HistoryDepth) history.push_front(empty);
@@ -177,6 +213,93 @@ module tb_watermark;
     return 1'b0;
   endfunction
 
+  function automatic longint unsigned saturate(longint signed value);
+    if (value < 0) return 0;
+    if (value > longint'(ForecastSaturated)) return ForecastSaturated;
+    return value;
+  endfunction
+
+  // Close forecast from the rule: the larger over the waiting live links of the candidate's
+  // mask of the cycles to its end or, if fewer, the silence left, and, while the window is full,
+  // the smaller of that and the cycles the leading link needs to force depth closes up to it
+  function automatic void check_forecast();
+    history_t view;
+    history_t times;
+    history_t silence;
+    wm_candidate_t cand;
+    bit valid_expected;
+    longint signed cand_end;
+    longint signed depth_end;
+    longint unsigned end_term;
+    longint unsigned depth_term;
+    longint unsigned expected;
+    link_mask_t dead_now;
+    bit any_lead;
+    longint signed lead;
+    string term;
+
+    view = ago(ForecastCandAge);
+    times = ago(ForecastTimeAge);
+    cand = view.cand;
+    valid_expected = view.cand_valid && view.oldest_valid && !run_start_within(1, ForecastCandAge);
+    expect_equal("forecast valid", wm_st_forecast_valid, valid_expected);
+    if (!(valid_expected && wm_st_forecast_valid)) return;
+    expect_equal("forecast ID", wm_st_forecast_id, cand.slice_id);
+
+    silence = ago(ForecastSilenceAge);
+    dead_now = ago(ForecastDeadAge).dead;
+    cand_end = longint'(cand.start) + longint'(cand.ticks);
+    end_term = 0;
+    term = "zero";
+    for (int link = 0; link < NumLinks; link++) begin
+      longint unsigned link_term;
+      longint signed   silence_left;
+      if (!cand.link_mask[link] || dead_now[link]) continue;
+      if (times.seen[link] && longint'(times.link_time[link]) >= cand_end) continue;
+      silence_left = longint'(silence.timeout) - longint'(silence.idle[link]);
+      link_term = saturate(silence_left);
+      if (times.seen[link]) begin
+        longint unsigned to_end;
+        to_end = saturate(15 * (cand_end - longint'(times.link_time[link])));
+        if (to_end < link_term) link_term = to_end;
+      end
+      if (link_term > end_term) begin
+        end_term = link_term;
+        term = (times.seen[link] && saturate(15 * (cand_end - longint'(times.link_time[link]))) <=
+                saturate(silence_left)) ? "end" : "silence";
+      end
+    end
+
+    expected = end_term;
+    if (cand.window_full) begin
+      any_lead = 1'b0;
+      lead = 0;
+      for (int link = 0; link < NumLinks; link++) begin
+        if (cand.next_mask[link] && !dead_now[link] && times.seen[link]) begin
+          if (!any_lead || longint'(times.link_time[link]) > lead) begin
+            lead = longint'(times.link_time[link]);
+          end
+          any_lead = 1'b1;
+        end
+      end
+      if (any_lead) begin
+        depth_end  = longint'(cand.newest_end) + longint'(cand.older) * longint'(cand.ticks);
+        depth_term = saturate(15 * (depth_end - lead));
+        if (depth_term < expected) begin
+          expected = depth_term;
+          term = "depth";
+        end
+      end
+    end
+    expect_equal("forecast", wm_st_forecast, expected);
+    forecasts_checked++;
+    last_term = term;
+    if (expected == 0) forecast_zero++;
+    else if (term == "end") forecast_from_end++;
+    else if (term == "silence") forecast_from_silence++;
+    else if (term == "depth") forecast_from_depth++;
+  endfunction
+
   // Predict this cycle's outputs
   function automatic void check_outputs();
     bit close_expected;
@@ -194,7 +317,8 @@ module tb_watermark;
       if (live[link] && !has_passed(ago(CloseLatency - 1), link, slice)) close_expected = 1'b0;
     end
     expect_equal("close valid", wm_st_close_valid, close_expected);
-    if (close_expected && wm_st_close_valid) expect_equal("close ID", wm_st_close_id, slice.slice_id);
+    if (close_expected && wm_st_close_valid)
+      expect_equal("close ID", wm_st_close_id, slice.slice_id);
 
     // Passed links from the slice three cycles ago and link times two ago
     passed_expected = '0;
@@ -211,6 +335,7 @@ module tb_watermark;
     expect_equal("timeout pulses", wm_mon_timeout, timeout_pulse);
     if (wm_st_close_valid) watermark_closes++;
     timeouts_seen += $countones(wm_mon_timeout);
+    check_forecast();
   endfunction
 
   // Apply this cycle's inputs to the model state of the next cycle
@@ -224,9 +349,13 @@ module tb_watermark;
     now.oldest_valid = st_wm_oldest_valid;
     now.oldest = st_wm_oldest;
     now.dead = dead;
+    now.timeout = cfg_wm_link_timeout;
+    now.cand_valid = st_wm_cand_valid;
+    now.cand = st_wm_cand;
     for (int link = 0; link < NumLinks; link++) begin
       now.seen[link] = seen[link];
       now.link_time[link] = link_time[link];
+      now.idle[link] = idle[link];
     end
     history.push_front(now);
     void'(history.pop_back());
@@ -316,7 +445,9 @@ module tb_watermark;
     if (open_slices.size() != 0) begin
       if (request_close) close_now = 1'b1;
       if (table_auto && wm_st_close_valid && wm_st_close_id == open_slices[0].slice_id &&
-          $urandom_range(0, 99) < close_percent) begin
+          $urandom_range(
+              0, 99
+          ) < close_percent) begin
         close_now = 1'b1;
       end
       if (table_auto && $urandom_range(0, 999) < force_permille) begin
@@ -338,6 +469,31 @@ module tb_watermark;
       st_wm_oldest.ticks = open_slices[0].ticks;
       st_wm_oldest.link_mask = open_slices[0].link_mask;
     end
+    drive_candidate();
+  endfunction
+
+  // Offer one of the open slices as the dispatch candidate, with the window's far side
+  function automatic void drive_candidate();
+    int unsigned pick;
+    st_wm_cand_valid = 1'b0;
+    st_wm_cand = '0;
+    if (open_slices.size() == 0) return;
+    if (cand_auto) begin
+      if ($urandom_range(0, 99) < 3) cand_pick = $urandom_range(0, open_slices.size() - 1);
+      if ($urandom_range(0, 99) < 3) cand_next_mask = link_mask_t'($urandom);
+      if ($urandom_range(0, 99) < 3) cand_full = $urandom_range(0, 1);
+      if ($urandom_range(0, 99) < 5) return;
+    end
+    pick = (cand_pick < open_slices.size()) ? cand_pick : open_slices.size() - 1;
+    st_wm_cand_valid = 1'b1;
+    st_wm_cand.slice_id = open_slices[pick].slice_id;
+    st_wm_cand.start = open_slices[pick].start;
+    st_wm_cand.ticks = open_slices[pick].ticks;
+    st_wm_cand.link_mask = open_slices[pick].link_mask;
+    st_wm_cand.older = depth_t'(pick);
+    st_wm_cand.window_full = cand_full;
+    st_wm_cand.newest_end = open_slices[$].start + tick_time_t'(open_slices[$].ticks);
+    st_wm_cand.next_mask = cand_next_mask;
   endfunction
 
   // Each link runs at its own lead over the oldest slice end, sometimes behind it
@@ -377,11 +533,11 @@ module tb_watermark;
     for (int lane = 0; lane < 2; lane++) begin
       if (request_time_valid[lane]) begin
         rtr_wm_valid[lane] = 1'b1;
-        rtr_wm_time[lane]  = request_time[lane];
+        rtr_wm_time[lane] = request_time[lane];
         request_time_valid[lane] = 1'b0;
       end
     end
-    rx_wm_activity = rx_wm_activity | request_activity | alive_links;
+    rx_wm_activity   = rx_wm_activity | request_activity | alive_links;
     request_activity = '0;
   end
 
@@ -424,7 +580,7 @@ module tb_watermark;
 
   task automatic reset_device(int unsigned count);
     @(negedge clk);
-    rst_n = 1'b0;
+    rst_n   = 1'b0;
     running = 1'b0;
     open_slices.delete();
     repeat (count) @(posedge clk);
@@ -484,7 +640,7 @@ module tb_watermark;
     tick_time_t second_end;
     $display("%s: base move in the same cycle as a link update", test_name);
     quiet_directed(2, 24'h00_000F, 1_000_000);
-    first_end = oldest_end();
+    first_end  = oldest_end();
     second_end = first_end + 64;
     send_all(24'h00_000E, second_end - 1);
     send_time(0, 0, first_end);
@@ -507,7 +663,7 @@ module tb_watermark;
   // Phase 4: a timeout exactly at the limit, then readmission at the next close
   task automatic phase_timeout();
     int unsigned limit;
-    tick_time_t slice_end;
+    tick_time_t  slice_end;
     $display("%s: timeout at the limit and readmission", test_name);
     limit = 40;
     quiet_directed(1, 24'h00_0003, limit);
@@ -541,7 +697,8 @@ module tb_watermark;
     // It speaks again, stays dead until the next close, and is in that close's dead mask
     request_activity[1] = 1'b1;
     wait_cycles(4);
-    expect_equal("resumed link still dead before the close", wm_cfg_dead_mask & 24'h00_0003, 24'h00_0002);
+    expect_equal("resumed link still dead before the close", wm_cfg_dead_mask & 24'h00_0003,
+                 24'h00_0002);
     close_oldest();
     expect_equal("resumed link readmitted after the close", wm_cfg_dead_mask & 24'h00_0003, 0);
 
@@ -554,7 +711,68 @@ module tb_watermark;
     expect_equal("close with no live link", wm_st_close_valid, 0);
   endtask
 
-  // Phase 5: random traffic with slow and silent links
+  // Phase 5: the forecast of a candidate behind the oldest slice, from each of its terms
+  task automatic phase_forecast();
+    tick_time_t cand_end;
+    tick_time_t first_start;
+    $display("%s: forecast from the end, silence and depth terms", test_name);
+    cand_auto = 1'b0;
+    cand_pick = 1;
+    cand_full = 1'b0;
+    cand_next_mask = 24'h00_0002;
+    alive_links = 24'h00_0007;
+    quiet_directed(4, 24'h00_0007, 1_000_000);
+    wait_cycles(10);
+    first_start = open_slices[0].start;
+    cand_end = first_start + 128;
+
+    // End term: link 0 is 10 ticks short of the candidate's end, link 2 is 3 short
+    send_time(0, 0, cand_end - 10);
+    send_time(1, 1, cand_end + 5);
+    wait_cycles(1);
+    send_time(0, 2, cand_end - 3);
+    wait_cycles(12);
+    expect_equal("forecast from the end term", wm_st_forecast, 150);
+    expect_equal("forecast candidate", wm_st_forecast_id, open_slices[1].slice_id);
+
+    // Silence term: link 0 falls 1,000 ticks short, but only 2,000 cycles of silence remain
+    send_time(0, 0, cand_end + 20);
+    wait_cycles(1);
+    cfg_wm_link_timeout = 2000;
+    send_time(0, 0, cand_end - 1000);
+    wait_cycles(12);
+    expect_equal("backward time ignored", wm_st_forecast, 45);
+    quiet_directed(4, 24'h00_0007, 2000);
+    wait_cycles(10);
+    first_start = open_slices[0].start;
+    cand_end = first_start + 128;
+    send_time(0, 0, cand_end - 1000);
+    send_time(1, 1, cand_end + 5);
+    wait_cycles(1);
+    send_time(0, 2, cand_end - 3);
+    wait_cycles(12);
+    expect_equal("forecast from the silence term", wm_st_forecast, 2000);
+
+    // Depth term: with the window full, link 1 leads 20 ticks short of the fourth open slice's
+    // end plus one slice length
+    cand_full = 1'b1;
+    send_time(1, 1, first_start + 256 + 64 - 20);
+    wait_cycles(12);
+    expect_equal("forecast from the depth term", wm_st_forecast, 300);
+
+    // Every live link past the end: zero
+    cand_full = 1'b0;
+    send_time(0, 0, cand_end);
+    send_time(1, 2, cand_end + 1);
+    wait_cycles(12);
+    expect_equal("forecast with every link past the end", wm_st_forecast, 0);
+    alive_links = '0;
+    cand_auto = 1'b1;
+    running = 1'b0;
+    wait_cycles(10);
+  endtask
+
+  // Phase 6: random traffic with slow and silent links
   task automatic phase_random(int unsigned runs, int unsigned cycles);
     $display("%s: %0d random runs", test_name, runs);
     for (int run = 0; run < runs; run++) begin
@@ -576,7 +794,8 @@ module tb_watermark;
       for (int step = 0; step < cycles; step += 500) begin
         wait_cycles(500);
         // Wake a silent link now and then, and change the limit during the run
-        if ($urandom_range(0, 2) == 0) silent_links = silent_links ^ (24'h1 << $urandom_range(0, 23));
+        if ($urandom_range(0, 2) == 0)
+          silent_links = silent_links ^ (24'h1 << $urandom_range(0, 23));
         if ($urandom_range(0, 4) == 0) cfg_wm_link_timeout = $urandom_range(20, 400);
         if ($urandom_range(0, 9) == 0) mask_choice = mask_choice | (24'h1 << $urandom_range(0, 23));
       end
@@ -586,7 +805,7 @@ module tb_watermark;
     end
   endtask
 
-  // Phase 6: reset in mid-traffic, then a run started in the first cycle after it
+  // Phase 7: reset in mid-traffic, then a run started in the first cycle after it
   task automatic phase_reset_mid_traffic();
     $display("%s: reset in mid-traffic", test_name);
     table_auto = 1'b1;
@@ -614,6 +833,18 @@ module tb_watermark;
     forced_closes = 0;
     timeouts_seen = 0;
     readmissions = 0;
+    forecasts_checked = 0;
+    forecast_from_end = 0;
+    forecast_from_silence = 0;
+    forecast_from_depth = 0;
+    forecast_zero = 0;
+    cand_auto = 1'b1;
+    cand_pick = 0;
+    cand_next_mask = '1;
+    cand_full = 1'b0;
+    last_term = "";
+    st_wm_cand_valid = 1'b0;
+    st_wm_cand = '0;
     rst_n = 1'b0;
     rtr_wm_valid = '0;
     rtr_wm_time = '0;
@@ -653,11 +884,21 @@ module tb_watermark;
     phase_ties();
     phase_base_move();
     phase_timeout();
+    phase_forecast();
     phase_random(6, 6000);
     phase_reset_mid_traffic();
 
-    $display("%s: %0d close results, %0d forced closes, %0d timeouts, %0d readmissions",
-             test_name, watermark_closes, forced_closes, timeouts_seen, readmissions);
+    $display("%s: %0d close results, %0d forced closes, %0d timeouts, %0d readmissions", test_name,
+             watermark_closes, forced_closes, timeouts_seen, readmissions);
+    $display(
+        "%s: %0d forecasts checked, %0d from the end term, %0d from silence, %0d from depth, %0d zero",
+        test_name, forecasts_checked, forecast_from_end, forecast_from_silence,
+        forecast_from_depth, forecast_zero);
+    checks++;
+    if (forecast_from_end == 0 || forecast_from_silence == 0 || forecast_from_depth == 0 ||
+        forecast_zero == 0) begin
+      fail("random traffic did not produce a forecast from every term");
+    end
     checks++;
     if (watermark_closes == 0 || timeouts_seen == 0 || readmissions == 0) begin
       fail("random traffic did not close, time out and readmit");

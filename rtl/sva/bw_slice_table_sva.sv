@@ -30,6 +30,14 @@ module bw_slice_table_sva
     input logic us_st_rec_ready,
     input logic [NumUplinks-1:0] fmt_st_done_valid,
 
+    // Early dispatch
+    input logic bm_st_flush_valid,
+    input slot_t bm_st_flush_slot,
+    input logic bm_chain_final_valid,
+    input chain_final_t bm_chain_final,
+    input logic st_fmt_done_valid,
+    input slice_done_t st_fmt_done,
+
     // Internal state
     input logic start_fire,
     input depth_t open_count_q,
@@ -74,6 +82,9 @@ module bw_slice_table_sva
   slice_id_t slot_id_q[NumSlots];
   slot_mask_t slot_in_use_q;
   slot_mask_t slot_released_q;
+  slot_mask_t slot_flushed_q;
+  slot_mask_t slot_handed_q;
+  logic rec_grows;
 
   assign open_take = st_rtr_open_valid && rtr_st_open_ready;
   assign close_take = st_rtr_close_valid && rtr_st_close_ready;
@@ -153,6 +164,81 @@ module bw_slice_table_sva
     end
   end
 
+  // Follow flushes and early handovers per slot, from open to the next open
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_flushed_q <= '0;
+      slot_handed_q  <= '0;
+    end else begin
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        if (open_take && (st_rtr_open.slot == SlotW'(slot))) begin
+          slot_flushed_q[slot] <= 1'b0;
+          slot_handed_q[slot]  <= 1'b0;
+        end else begin
+          if (bm_st_flush_valid && (bm_st_flush_slot == SlotW'(slot))) begin
+            slot_flushed_q[slot] <= 1'b1;
+          end
+          if (rec_take && st_us_rec.early && (st_us_rec.slot == SlotW'(slot))) begin
+            slot_handed_q[slot] <= 1'b1;
+          end else if (st_fmt_done_valid && (st_fmt_done.slot == SlotW'(slot))) begin
+            slot_handed_q[slot] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // An early record waiting for a lane may only gain final chains, or turn into an ordinary
+  // record when its slice completes
+  assign rec_grows = rec_last_q.early &&
+      ((st_us_rec.chain_mask & rec_last_q.chain_mask) == rec_last_q.chain_mask) &&
+      ({st_us_rec.is_event, st_us_rec.slot, st_us_rec.slice_id, st_us_rec.epoch,
+        st_us_rec.start, st_us_rec.ticks, st_us_rec.mode, st_us_rec.uplinks,
+        st_us_rec.link_mask} ==
+       {rec_last_q.is_event, rec_last_q.slot, rec_last_q.slice_id, rec_last_q.epoch,
+        rec_last_q.start, rec_last_q.ticks, rec_last_q.mode, rec_last_q.uplinks,
+        rec_last_q.link_mask});
+
+  // An early record is a streaming slice record, never one of a triggered epoch or an event
+  a_early_streaming :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    st_us_rec_valid && st_us_rec.early |-> !st_us_rec.is_event &&
+                                          (st_us_rec.mode == MODE_STREAMING))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // An early record is handed over only while its slice is incomplete
+  a_early_incomplete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rec_take && st_us_rec.early |-> !slot_flushed_q[st_us_rec.slot])
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // A done event follows the flush and an earlier early handover, once per handover
+  a_done_after_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    st_fmt_done_valid |-> slot_flushed_q[st_fmt_done.slot])
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_done_once_per_handover :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    st_fmt_done_valid |-> slot_handed_q[st_fmt_done.slot])
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // Every handed-over early record gets its done event within a cycle of the flush
+  a_done_for_every_handover :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bm_st_flush_valid && slot_handed_q[bm_st_flush_slot] |=>
+      st_fmt_done_valid && (st_fmt_done.slot == $past(
+      bm_st_flush_slot
+  )))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // Chains become final only before their slice is complete, so a done event follows them all
+  a_final_before_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bm_chain_final_valid |-> !slot_flushed_q[bm_chain_final.slot] &&
+                             !(bm_st_flush_valid && (bm_st_flush_slot == bm_chain_final.slot)))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
   // Window depth
   a_open_count_within_depth :
   assert property (@(posedge clk) disable iff (!rst_n) open_count_q <= cur_set_q.depth)
@@ -217,7 +303,7 @@ module bw_slice_table_sva
 
   a_rec_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rec_wait |=> st_us_rec_valid && (st_us_rec == rec_last_q))
+    rec_wait |=> st_us_rec_valid && ((st_us_rec == rec_last_q) || rec_grows))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   a_rel_stable :
@@ -310,6 +396,12 @@ bind bw_slice_table bw_slice_table_sva u_bw_slice_table_sva (
     .st_us_rec(st_us_rec),
     .us_st_rec_ready(us_st_rec_ready),
     .fmt_st_done_valid(fmt_st_done_valid),
+    .bm_st_flush_valid(bm_st_flush_valid),
+    .bm_st_flush_slot(bm_st_flush_slot),
+    .bm_chain_final_valid(bm_chain_final_valid),
+    .bm_chain_final(bm_chain_final),
+    .st_fmt_done_valid(st_fmt_done_valid),
+    .st_fmt_done(st_fmt_done),
     .start_fire(start_fire),
     .open_count_q(open_count_q),
     .cur_set_q(cur_set_q),
