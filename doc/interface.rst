@@ -423,6 +423,30 @@ dispatched early when ``F <= D``, from a forecast at most 8 cycles old. The
 rule is a forecast. A wrong one can cost latency or hold an uplink longer
 than needed, but it never changes what a record contains.
 
+.. list-table:: Early dispatch timing
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Term of the rule in cycle ``c``
+     - Taken from cycle
+   * - Candidate, window and base (``E``, ``N``, ``k``, ``L``, masks)
+     - ``c - 8``
+   * - Link times ``t`` and ``t_lead``, as the watermark tracker holds them
+     - ``c - 7``
+   * - Silence counts ``s`` and ``LINK_TIMEOUT``
+     - ``c - 5``
+   * - Dead links
+     - ``c - 4``
+   * - Pages counted in ``D``: those started before cycle
+     - ``c - 2``
+
+The router hands a link time to the tracker 6 cycles after its item left
+the receiver buffer when it grants the item at once, and the tracker holds
+it from the next cycle. When the rule holds in cycle ``c`` and no record waits
+for a lane, the record is offered to the uplink scheduler in cycle
+``c + 1``. After any record is loaded in cycle ``c``, the next early
+dispatch can be decided in cycle ``c + 3`` at the earliest.
+
 Once dispatched, the record's header leaves at once. A link's block is sent
 only after that link's chain for the slice is final: a later hit or idle of
 the link has ended the chain, or the slice has closed, and every write of

@@ -260,6 +260,79 @@ matcher's and lanes' slot lookups (see below), and
 ``bw_slice_table_latency`` measures each slice's latency from its lane
 completions. The slot state and record types are in ``bw_slice_table_pkg``.
 
+Early dispatch
+^^^^^^^^^^^^^^
+
+The dispatch pointer can hand over the next slice in ID order while that
+slice is still open. ``bw_slice_table_slots`` keeps two more items per slot,
+both cleared when the slot opens: the number of pages started for the slice,
+counted from page assembly's two page reports per cycle, and the mask of
+chains already final, set by the buffer manager's chain-final reports. The
+emission time ``D`` of the candidate is formed in two register stages, the
+first selecting its page count and the second taking ``32p - 2p``. Each
+stage carries the slice ID it was formed for.
+
+The table shows the candidate to the watermark tracker with its start,
+length and mask, the number of open slices older than it, the window-full
+flag, the end of the newest open slice and the next slice's mask. The
+tracker answers with the forecast ``F`` tagged with the candidate's ID. The
+slice is handed over early in a cycle when all of these hold:
+
+* it is open (its close has not been decided, also not in this cycle) and
+  no open is on its way to the router,
+* it belongs to a streaming epoch and the run is running,
+* the record register is free and no event takes its turn,
+* both ``F`` and ``D`` carry its ID, and ``F <= D``.
+
+An early record carries the chains final up to the cycle before it is
+loaded, plus any reported in that cycle, and while it waits for a lane it
+takes every further chain-final report of its slot. A chain reported in the
+cycle a lane takes the record is left to the lane, which sees the report
+itself. If the slice completes while its record still waits, the record is
+turned into an ordinary one with the full chain mask, the dead mask at close
+and the final flags, so the lane needs no done event for it.
+
+A slot whose record left early goes straight from closing to dispatched at
+its flush. When its record was taken by a lane in or before the flush cycle,
+the table registers a done event (``slice_done_t``: slot, full chain mask,
+dead mask at close, final flags) and broadcasts it to every lane in the next
+cycle. The buffer manager reports a chain final the cycle after its
+descriptor write lands, and the flush leaves the same in-order write path
+after it, so the done event comes at least two cycles after the slot's last
+chain-final report and strictly after the handover. Release and the reader
+count work as for an ordinary record: the reader is added at the load and
+removed by the lane's completion after its last beat.
+
+.. list-table:: Early dispatch timing in the slice table
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Step
+     - Cycles
+   * - Page report to the emission time that counts it
+     - 3
+   * - Pointer move (any load) to the first cycle an early load of the
+       next slice can happen
+     - 3
+   * - Chain-final report to the loaded or waiting record that holds it
+     - 1
+   * - Flush of a slice whose record left early to its done event
+     - 1
+
+At full load the figures work out as follows, from the rule alone rather
+than from a run. A full 256-tick slice holds 24 x 256 hits in 384 pages, so
+``D`` is 11,520 cycles, or 768 ticks (3.0 periods). One link's block is 16
+pages, 480 cycles (an eighth of a period). With 40 us of skew
+(1,600 ticks, 6.25 periods) and depth 8, the slice closes when its slowest
+link passes its end, and the end term of the forecast reaches ``D`` about
+3.0 periods before that, once that link is within 768 ticks of the end. The
+window is full in steady state, so the depth term also counts, and it only
+brings the dispatch forward while the leading link is nearer a depth close
+than the slowest link is to the end. The record then holds its uplink from
+the dispatch to the close plus one block, about 3.1 periods, against an
+emission time of 3.0 periods, and the blocks of the 23 complete links
+(11,040 cycles) fill the wait.
+
 Admission control
 ~~~~~~~~~~~~~~~~~
 
@@ -416,6 +489,56 @@ ID, length and mask travel down the pipeline with the offsets, and the
 slice table uses a result only if its ID is the oldest open slice. From a
 link time at the tracker's input to the close decision is 5 cycles, and
 from a base move to the first result for the new slice is 5 cycles.
+
+Close forecast
+^^^^^^^^^^^^^^
+
+Beside the close pipeline the tracker forms the forecast ``F`` for the
+dispatch candidate that the slice table shows it. Every time it needs lies
+within 2^17 ticks of the base while the candidate is in the window, so the
+candidate's end, the newest end and the link offsets are taken from their
+low 18 bits. A link offset outside that range only marks the link as far
+ahead (past every end) or far behind (its term saturates). Times are turned
+into cycles as ``16n - n``, and ``k x L`` of the depth term is a shift and
+add of four terms, because ``k`` is at most 15. Every term saturates at
+2^20 - 1 cycles, which lies above the largest emission time, so saturation
+never changes a decision.
+
+.. list-table:: Forecast pipeline
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - Candidate
+     - Register the candidate and the window's far side
+   * - Offsets
+     - Candidate end and depth-close end against the base, ``k x L`` by
+       shift and add, and each link's 18-bit offset with its near flag
+   * - Ticks left
+     - Per link, the ticks to the candidate's end and to the depth-close end
+   * - Terms
+     - Per link, 15 times each, the silence left (``LINK_TIMEOUT`` minus the
+       count) and whether the link is still short of the end
+   * - Select
+     - The smaller of the end and silence terms for each live waiting link in
+       the candidate's mask (zero for the others), and the depth term for each
+       live link of the next mask with an item
+   * - Groups of four
+     - Largest end term and smallest depth term of each group, from six
+       parallel compares each
+   * - Across groups
+     - The same over the six groups, from fifteen compares
+   * - Result
+     - ``F``, the end term, or the depth term when the window is full and it is
+       smaller, tagged with the candidate's ID
+
+The forecast seen by the slice table in cycle ``c`` is built from the
+candidate and base of cycle ``c - 8``, the link times held in cycle
+``c - 7``, the silence counts of cycle ``c - 5`` and the dead links of cycle
+``c - 4``. A link time therefore reaches a dispatch decision at most 8 cycles
+after the tracker takes it. The depth term uses the smallest distance over
+the live links of the next mask, which is the distance of the leading link.
+The minimum reuses the largest-value tree on complemented values.
 
 Each link has a 32-bit count of cycles since its receiver last took a PHY
 word, cleared by that activity and at run start. While a run is running, a
