@@ -20,6 +20,12 @@ module bw_formatter
     input logic bm_fmt_rsp_valid,
     input rd_rsp_t bm_fmt_rsp,
 
+    // Chains made final, and slices completed after an early record started
+    input logic bm_fmt_final_valid,
+    input chain_final_t bm_fmt_final,
+    input logic st_fmt_done_valid,
+    input slice_done_t st_fmt_done,
+
     // Slot lookup for event walks
     output slot_t fmt_st_view_slot,
     input slot_view_t st_fmt_view,
@@ -41,20 +47,40 @@ module bw_formatter
   localparam int unsigned ChainBufDepth = 4;
   localparam int unsigned BlockCountW = 8;
 
+  localparam int unsigned ItemsLowW = ChainHitsW;
+
   // Record state
   logic busy_q;
   rec_t rec_q;
-  logic rec_truncated;
+  logic rec_waiting_q;
+  link_mask_t rec_dead_q;
+  rec_flags_t rec_close_flags_q;
   link_mask_t rec_poison_q;
   logic rec_ecc_bad_q;
   logic rec_ecc_fixed_q;
   link_mask_t rec_bad_links_q;
   link_mask_t rec_fixed_links_q;
+  link_mask_t rec_block_links_q;
   logic [31:0] rec_hit_items_q;
+  logic rec_hit_carry_q;
   logic [BlockCountW-1:0] rec_blocks_q;
   rec_flags_t rec_flags_final;
   logic record_start;
   logic record_end;
+
+  // Final and done events of the record's slice
+  logic final_at_start;
+  logic final_in_record;
+  logic slice_final;
+  logic slice_done;
+
+  // Chain taken, a cycle later
+  logic chain_pop_q;
+  link_t chain_link_q;
+  logic [ChainHitsW-1:0] chain_hits_q;
+  logic chain_drop_q;
+  logic chain_last_q;
+  logic totals_settled;
 
   // Read requests
   logic req_slot_free;
@@ -96,6 +122,7 @@ module bw_formatter
   logic walk_fmt_chain_bad;
   logic walk_fmt_chain_corrected;
   logic walk_fmt_chain_last;
+  logic walk_fmt_chain_drop;
   logic walk_emit_block_valid;
   block_job_t walk_emit_block;
   logic walk_emit_chains_taken;
@@ -124,21 +151,57 @@ module bw_formatter
     end
   end
 
-  assign fmt_us_idle   = !busy_q;
-  assign rec_truncated = rec_q.flags.truncated && !rec_q.is_event;
+  assign fmt_us_idle = !busy_q;
+
+  // Take the final events of an early record's slice until its done event. A final event in the
+  // cycle the record arrives is not in its chain mask, so it is matched against the arriving
+  // record.
+  assign final_at_start = bm_fmt_final_valid && record_start && us_fmt_rec.early &&
+      !us_fmt_rec.is_event && bm_fmt_final.slot == us_fmt_rec.slot;
+  assign final_in_record = bm_fmt_final_valid && rec_waiting_q && bm_fmt_final.slot == rec_q.slot;
+  assign slice_final = final_at_start || final_in_record;
+  assign slice_done = st_fmt_done_valid && rec_waiting_q && st_fmt_done.slot == rec_q.slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_waiting_q <= 1'b0;
+    end else if (record_start || slice_done) begin
+      rec_waiting_q <= record_start && us_fmt_rec.early && !us_fmt_rec.is_event;
+    end
+  end
+
+  // Keep the fields that can change until the slice is complete for the trailer. The header
+  // still shows those known at the start.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_dead_q <= '0;
+      rec_close_flags_q <= '0;
+    end else if (record_start) begin
+      rec_dead_q <= us_fmt_rec.dead_mask;
+      rec_close_flags_q <= us_fmt_rec.flags;
+    end else if (slice_done) begin
+      rec_dead_q <= st_fmt_done.dead_mask;
+      rec_close_flags_q <= st_fmt_done.flags;
+    end
+  end
 
   // List the chains to read
   bw_formatter_pairs u_pairs (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .fmt_pairs_start (record_start),
-      .fmt_pairs_rec   (us_fmt_rec),
-      .fmt_st_view_slot(fmt_st_view_slot),
-      .st_fmt_view     (st_fmt_view),
-      .pairs_fmt_valid (pairs_fmt_valid),
-      .pairs_fmt_pair  (pairs_fmt_pair),
-      .fmt_pairs_pop   (pair_move),
-      .pairs_fmt_done  (pairs_fmt_done)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .fmt_pairs_start         (record_start),
+      .fmt_pairs_rec           (us_fmt_rec),
+      .fmt_pairs_final_valid   (slice_final),
+      .fmt_pairs_final_link    (bm_fmt_final.link),
+      .fmt_pairs_done_valid    (slice_done),
+      .fmt_pairs_done_mask     (st_fmt_done.chain_mask),
+      .fmt_pairs_done_truncated(st_fmt_done.flags.truncated),
+      .fmt_st_view_slot        (fmt_st_view_slot),
+      .st_fmt_view             (st_fmt_view),
+      .pairs_fmt_valid         (pairs_fmt_valid),
+      .pairs_fmt_pair          (pairs_fmt_pair),
+      .fmt_pairs_pop           (pair_move),
+      .pairs_fmt_done          (pairs_fmt_done)
   );
 
   // Choose the next read, and pass a covered slice without a chain straight to the walker. A
@@ -194,7 +257,6 @@ module bw_formatter
   ) u_walk (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .fmt_walk_truncated      (rec_truncated),
       .fmt_walk_is_event       (rec_q.is_event),
       .fmt_walk_pairs_done     (pairs_fmt_done),
       .fmt_walk_pair_push      (pair_move),
@@ -214,6 +276,7 @@ module bw_formatter
       .walk_fmt_chain_bad      (walk_fmt_chain_bad),
       .walk_fmt_chain_corrected(walk_fmt_chain_corrected),
       .walk_fmt_chain_last     (walk_fmt_chain_last),
+      .walk_fmt_chain_drop     (walk_fmt_chain_drop),
       .walk_emit_block_valid   (walk_emit_block_valid),
       .walk_emit_block         (walk_emit_block),
       .emit_walk_block_pop     (emit_walk_block_pop),
@@ -242,39 +305,72 @@ module bw_formatter
       .emit_filter_page_pop  (emit_fmt_page_pop)
   );
 
-  // Report hits discarded with a truncated slice
+  // Register the chain taken, so the record totals start from flops
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fmt_mon_trunc_valid <= 1'b0;
+      chain_pop_q <= 1'b0;
     end else begin
-      fmt_mon_trunc_valid <= walk_fmt_chain_pop && rec_truncated;
+      chain_pop_q <= walk_fmt_chain_pop;
     end
   end
 
   always_ff @(posedge clk) begin
     if (walk_fmt_chain_pop) begin
-      fmt_mon_trunc.link <= walk_fmt_chain_link;
-      fmt_mon_trunc.hits <= walk_fmt_chain_hits;
+      chain_link_q <= walk_fmt_chain_link;
+      chain_hits_q <= walk_fmt_chain_hits;
+      chain_drop_q <= walk_fmt_chain_drop;
+      chain_last_q <= walk_fmt_chain_last;
     end
   end
 
-  // Record totals
+  // Report hits discarded with a truncated slice
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fmt_mon_trunc_valid <= 1'b0;
+    end else begin
+      fmt_mon_trunc_valid <= chain_pop_q && chain_drop_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chain_pop_q) begin
+      fmt_mon_trunc.link <= chain_link_q;
+      fmt_mon_trunc.hits <= chain_hits_q;
+    end
+  end
+
+  // Record totals. The hit count adds its upper half a cycle after the lower one, and the
+  // trailer waits for both.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_hit_items_q <= '0;
+      rec_hit_carry_q <= 1'b0;
       rec_blocks_q <= '0;
+      rec_block_links_q <= '0;
     end else if (record_start) begin
       rec_hit_items_q <= '0;
+      rec_hit_carry_q <= 1'b0;
       rec_blocks_q <= '0;
-    end else if (walk_fmt_chain_pop) begin
-      if (!rec_q.is_event) begin
-        rec_hit_items_q <= rec_hit_items_q + 32'(walk_fmt_chain_hits);
+      rec_block_links_q <= '0;
+    end else begin
+      rec_hit_carry_q <= 1'b0;
+      if (chain_pop_q && !rec_q.is_event) begin
+        {rec_hit_carry_q, rec_hit_items_q[ItemsLowW-1:0]} <=
+            rec_hit_items_q[ItemsLowW-1:0] + (ItemsLowW + 1)'(chain_hits_q);
       end
-      if (!rec_truncated && walk_fmt_chain_last) begin
-        rec_blocks_q <= rec_blocks_q + 1'b1;
+      if (rec_hit_carry_q) begin
+        rec_hit_items_q[31:ItemsLowW] <= rec_hit_items_q[31:ItemsLowW] + 1'b1;
+      end
+      if (chain_pop_q && !chain_drop_q) begin
+        rec_block_links_q[chain_link_q] <= 1'b1;
+        if (chain_last_q) begin
+          rec_blocks_q <= rec_blocks_q + 1'b1;
+        end
       end
     end
   end
+
+  assign totals_settled = !chain_pop_q && !rec_hit_carry_q;
 
   // Collect errors per link, and the chains that must never be spliced back
   always_ff @(posedge clk or negedge rst_n) begin
@@ -315,9 +411,9 @@ module bw_formatter
   end
 
   always_comb begin
-    rec_flags_final = rec_q.flags;
-    rec_flags_final.ecc_uncorrectable = rec_q.flags.ecc_uncorrectable || rec_ecc_bad_q;
-    rec_flags_final.ecc_corrected = rec_q.flags.ecc_corrected || rec_ecc_fixed_q;
+    rec_flags_final = rec_close_flags_q;
+    rec_flags_final.ecc_uncorrectable = rec_close_flags_q.ecc_uncorrectable || rec_ecc_bad_q;
+    rec_flags_final.ecc_corrected = rec_close_flags_q.ecc_corrected || rec_ecc_fixed_q;
   end
 
   // Build and send the beats
@@ -334,6 +430,9 @@ module bw_formatter
       .fmt_emit_blocks             (rec_blocks_q),
       .fmt_emit_uncorrectable_links(rec_bad_links_q),
       .fmt_emit_corrected_links    (rec_fixed_links_q),
+      .fmt_emit_block_links        (rec_block_links_q),
+      .fmt_emit_dead_links         (rec_dead_q),
+      .fmt_emit_totals_settled     (totals_settled),
       .walk_emit_block_valid       (walk_emit_block_valid),
       .walk_emit_block             (walk_emit_block),
       .emit_walk_block_pop         (emit_walk_block_pop),

@@ -18,6 +18,9 @@ module bw_formatter_emit
     input logic [BlockCountW-1:0] fmt_emit_blocks,
     input link_mask_t fmt_emit_uncorrectable_links,
     input link_mask_t fmt_emit_corrected_links,
+    input link_mask_t fmt_emit_block_links,
+    input link_mask_t fmt_emit_dead_links,
+    input logic fmt_emit_totals_settled,
 
     // Block jobs
     input logic walk_emit_block_valid,
@@ -51,6 +54,7 @@ module bw_formatter_emit
     EMIT_HEADER,
     EMIT_BLOCKS,
     EMIT_ERRORS,
+    EMIT_LINKS,
     EMIT_LAST,
     EMIT_DRAIN
   } emit_state_e;
@@ -92,6 +96,7 @@ module bw_formatter_emit
   logic header_fire;
   logic trailer_fire;
   logic errors_fire;
+  logic links_fire;
   logic last_fire;
   logic [BeatW-1:0] header_beat;
   logic [ItemW-1:0] ctrl_item;
@@ -144,10 +149,14 @@ module bw_formatter_emit
   logic [31:0] crc_q;
   logic [31:0] crc_next;
   logic [31:0] crc_after_beat;
-  logic [31:0] crc_after_t4;
+  logic [31:0] crc_after_t6;
 
   assign unused_rec_slot = ^{
-    fmt_emit_rec.slot, fmt_emit_rec.slot_count, fmt_emit_page_info.hits, fmt_emit_page_info.window
+    fmt_emit_rec.early,
+    fmt_emit_rec.slot,
+    fmt_emit_rec.slot_count,
+    fmt_emit_page_info.hits,
+    fmt_emit_page_info.window
   };
 
   assign event_blocks = emit_state_q == EMIT_BLOCKS && fmt_emit_rec.is_event;
@@ -185,13 +194,13 @@ module bw_formatter_emit
           fmt_emit_rec.flags
         };
       end
+      // Links with a block and dead links go in the trailer of a slice record
       default: begin
         header_beat = {
           8'h00,
-          fmt_emit_rec.dead_mask,
+          fmt_emit_rec.is_event ? fmt_emit_rec.dead_mask : link_mask_t'(0),
           8'h00,
-          (fmt_emit_rec.flags.truncated && !fmt_emit_rec.is_event) ? link_mask_t'(0) :
-              fmt_emit_rec.chain_mask
+          fmt_emit_rec.is_event ? fmt_emit_rec.chain_mask : link_mask_t'(0)
         };
       end
     endcase
@@ -207,16 +216,10 @@ module bw_formatter_emit
 
   assign dead_mask_padded = {{(2 ** LinkW - NumLinks) {1'b0}}, fmt_emit_rec.dead_mask};
 
-  // A slice block leaves before its pages are read, so its error bits stay clear
+  // A slice block leaves before its pages are read and may leave before close, so its error
+  // and dead bits stay clear
   assign ctrl_item = {
-    RecCodeLink,
-    1'b0,
-    1'b0,
-    1'b0,
-    dead_mask_padded[walk_emit_block.link],
-    3'b000,
-    walk_emit_block.link,
-    walk_emit_block.hits
+    RecCodeLink, 1'b0, 1'b0, 1'b0, 1'b0, 3'b000, walk_emit_block.link, walk_emit_block.hits
   };
 
   // A beat holds the carried item and the even slot of the current pair
@@ -237,9 +240,10 @@ module bw_formatter_emit
   assign emit_fmt_page_pop = page_pop || ev_page_pop;
 
   assign header_fire = emit_state_q == EMIT_HEADER && s1_ready;
-  assign trailer_fire = emit_state_q == EMIT_BLOCKS && s1_ready &&
+  assign trailer_fire = emit_state_q == EMIT_BLOCKS && s1_ready && fmt_emit_totals_settled &&
       (fmt_emit_rec.is_event ? ev_all_done : blk_all_done);
   assign errors_fire = emit_state_q == EMIT_ERRORS && s1_ready;
+  assign links_fire = emit_state_q == EMIT_LINKS && s1_ready;
   assign last_fire = emit_state_q == EMIT_LAST && s1_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -422,6 +426,11 @@ module bw_formatter_emit
         end
         EMIT_ERRORS: begin
           if (errors_fire) begin
+            emit_state_q <= EMIT_LINKS;
+          end
+        end
+        EMIT_LINKS: begin
+          if (links_fire) begin
             emit_state_q <= EMIT_LAST;
           end
         end
@@ -463,6 +472,9 @@ module bw_formatter_emit
       EMIT_ERRORS: begin
         beat_s1_in.data = {8'h00, fmt_emit_corrected_links, 8'h00, fmt_emit_uncorrectable_links};
       end
+      EMIT_LINKS: begin
+        beat_s1_in.data = {8'h00, fmt_emit_dead_links, 8'h00, fmt_emit_block_links};
+      end
       default: begin
         beat_s1_in.data = {32'h0000_0000, fmt_emit_rec.epoch, 8'h00, fmt_emit_blocks};
         beat_s1_in.last = 1'b1;
@@ -472,7 +484,7 @@ module bw_formatter_emit
 
   assign trailer_hit_items = fmt_emit_rec.is_event ? ev_total_q : fmt_emit_hit_items;
   assign beat_s1_load = header_fire || blk_fire || ev_fire || trailer_fire || errors_fire ||
-      last_fire;
+      links_fire || last_fire;
   assign s2_load = !beat_valid_s2 || us_fmt_tready;
   assign s1_ready = !beat_valid_s1 || s2_load;
   assign s1_to_s2 = beat_valid_s1 && s2_load;
@@ -503,10 +515,10 @@ module bw_formatter_emit
 
   bw_crc32 #(
       .DATA_W(ItemW)
-  ) u_crc_t4 (
+  ) u_crc_t6 (
       .crc_in (crc_q),
       .data   (beat_s1.data[ItemW-1:0]),
-      .crc_out(crc_after_t4)
+      .crc_out(crc_after_t6)
   );
 
   // Restart the CRC after a record's last beat, so no select sits in front of the XOR tree
@@ -520,7 +532,7 @@ module bw_formatter_emit
     end
   end
 
-  // Output stage, with the CRC placed in T5
+  // Output stage, with the CRC placed in T7
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_valid_s2 <= 1'b0;
@@ -531,7 +543,7 @@ module bw_formatter_emit
 
   always_ff @(posedge clk) begin
     if (s1_to_s2) begin
-      beat_data_s2 <= beat_s1.last ? {~crc_after_t4, beat_s1.data[ItemW-1:0]} : beat_s1.data;
+      beat_data_s2 <= beat_s1.last ? {~crc_after_t6, beat_s1.data[ItemW-1:0]} : beat_s1.data;
       beat_last_s2 <= beat_s1.last;
     end
   end

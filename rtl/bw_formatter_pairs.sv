@@ -13,6 +13,13 @@ module bw_formatter_pairs
     input logic fmt_pairs_start,
     input rec_t fmt_pairs_rec,
 
+    // Chains of the record's slice made final, and the slice complete
+    input logic fmt_pairs_final_valid,
+    input link_t fmt_pairs_final_link,
+    input logic fmt_pairs_done_valid,
+    input link_mask_t fmt_pairs_done_mask,
+    input logic fmt_pairs_done_truncated,
+
     // Slot lookup, answered one cycle later
     output slot_t fmt_st_view_slot,
     input slot_view_t st_fmt_view,
@@ -38,8 +45,16 @@ module bw_formatter_pairs
   logic window_end_load_q;
 
   // Slice records
-  link_mask_t slice_mask_q;
+  logic slice_waiting_q;
+  logic slice_drop_q;
+  link_mask_t slice_known_q;
+  link_mask_t slice_pending_q;
+  link_mask_t slice_new;
+  link_mask_t slice_final_onehot;
   link_t slice_link;
+  logic slice_pick_load;
+  logic slice_pick_valid_q;
+  link_t slice_pick_link_q;
   pair_t slice_pair;
 
   // Event walk order
@@ -151,26 +166,75 @@ module bw_formatter_pairs
     end
   end
 
-  // Slice records read one chain per link of the slice
-  assign slice_link = lowest_link(slice_mask_q);
-
+  // Slice records read one chain per link, each once it is final. An early record learns its
+  // chains from final events and from the done event, and drops the chains it has not started
+  // once the done event says the slice was truncated.
   always_comb begin
-    slice_pair = '0;
-    slice_pair.link = slice_link;
-    slice_pair.slot = first_slot_q;
-    slice_pair.has_chain = 1'b1;
-    slice_pair.link_last = 1'b1;
-    slice_pair.window = WholeSlice;
+    slice_final_onehot = '0;
+    for (int link = 0; link < NumLinks; link++) begin
+      slice_final_onehot[link] = fmt_pairs_final_valid && fmt_pairs_final_link == link_t'(link);
+    end
   end
+
+  assign slice_new = (slice_final_onehot |
+      (fmt_pairs_done_valid ? fmt_pairs_done_mask : link_mask_t'(0))) & ~slice_known_q;
+
+  assign slice_link = lowest_link(slice_pending_q);
+  assign slice_pick_load = (!slice_pick_valid_q || fmt_pairs_pop) && slice_pending_q != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slice_mask_q <= '0;
+      slice_waiting_q <= 1'b0;
+      slice_drop_q <= 1'b0;
+      slice_known_q <= '0;
+      slice_pending_q <= '0;
     end else if (fmt_pairs_start) begin
-      slice_mask_q <= fmt_pairs_rec.is_event ? link_mask_t'(0) : fmt_pairs_rec.chain_mask;
-    end else if (fmt_pairs_pop && !is_event_q) begin
-      slice_mask_q[slice_link] <= 1'b0;
+      slice_waiting_q <= fmt_pairs_rec.early && !fmt_pairs_rec.is_event;
+      slice_drop_q <= fmt_pairs_rec.flags.truncated && !fmt_pairs_rec.is_event;
+      slice_known_q <= fmt_pairs_rec.is_event ? link_mask_t'(0) :
+          fmt_pairs_rec.chain_mask | slice_final_onehot;
+      slice_pending_q <= fmt_pairs_rec.is_event ? link_mask_t'(0) :
+          fmt_pairs_rec.chain_mask | slice_final_onehot;
+    end else begin
+      if (fmt_pairs_done_valid) begin
+        slice_waiting_q <= 1'b0;
+        if (fmt_pairs_done_truncated) begin
+          slice_drop_q <= 1'b1;
+        end
+      end
+      slice_known_q <= slice_known_q | slice_new;
+      if (slice_pick_load) begin
+        slice_pending_q <= (slice_pending_q & ~(link_mask_t'(1) << slice_link)) | slice_new;
+      end else begin
+        slice_pending_q <= slice_pending_q | slice_new;
+      end
     end
+  end
+
+  // Hold the next chain in a register, so the read request is not formed behind the pick. A
+  // chain whose read starts once the slice is known to be truncated is dropped.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slice_pick_valid_q <= 1'b0;
+      slice_pick_link_q  <= '0;
+    end else if (fmt_pairs_start) begin
+      slice_pick_valid_q <= 1'b0;
+    end else if (!slice_pick_valid_q || fmt_pairs_pop) begin
+      slice_pick_valid_q <= slice_pick_load;
+      if (slice_pick_load) begin
+        slice_pick_link_q <= slice_link;
+      end
+    end
+  end
+
+  always_comb begin
+    slice_pair = '0;
+    slice_pair.link = slice_pick_link_q;
+    slice_pair.slot = first_slot_q;
+    slice_pair.has_chain = 1'b1;
+    slice_pair.link_last = 1'b1;
+    slice_pair.drop = slice_drop_q || (fmt_pairs_done_valid && fmt_pairs_done_truncated);
+    slice_pair.window = WholeSlice;
   end
 
   // Events visit every covered slice for each link, links in ascending order
@@ -256,7 +320,13 @@ module bw_formatter_pairs
     fmt_pairs_rec.uplinks,
     fmt_pairs_rec.link_mask,
     fmt_pairs_rec.dead_mask,
-    fmt_pairs_rec.flags
+    fmt_pairs_rec.flags.ecc_uncorrectable,
+    fmt_pairs_rec.flags.ecc_corrected,
+    fmt_pairs_rec.flags.trigger_overflow,
+    fmt_pairs_rec.flags.clipped,
+    fmt_pairs_rec.flags.run_stop,
+    fmt_pairs_rec.flags.forced,
+    fmt_pairs_rec.flags.closed_by_depth
   };
 
   // Clamp and queue
@@ -290,9 +360,10 @@ module bw_formatter_pairs
   assign unused_buf_status = pair_buf_in_ready;
 
   // Offer the next chain
-  assign pairs_fmt_valid = is_event_q ? pair_buf_valid : slice_mask_q != '0;
+  assign pairs_fmt_valid = is_event_q ? pair_buf_valid : slice_pick_valid_q;
   assign pairs_fmt_pair = is_event_q ? pair_buf_out : slice_pair;
-  assign pairs_fmt_done = slice_mask_q == '0 && event_mask_q == '0 && !lookup_valid_q &&
-      !view_valid_q && !bound_valid_q && !pair_buf_valid;
+  assign pairs_fmt_done = !slice_waiting_q && slice_pending_q == '0 && !slice_pick_valid_q &&
+      event_mask_q == '0 && !lookup_valid_q && !view_valid_q && !bound_valid_q &&
+      !pair_buf_valid;
 
 endmodule

@@ -24,12 +24,14 @@ package bw_formatter_pkg;
 
   localparam window_t WholeSlice = '{lo: '0, hi: BoundW'(MaxSliceTicks), rebase: '0};
 
-  // One chain to walk, or a covered slice without one
+  // One chain to walk, or a covered slice without one. A dropped chain of a truncated slice is
+  // read for its hit count only.
   typedef struct packed {
     link_t link;
     slot_t slot;
     logic has_chain;
     logic link_last;
+    logic drop;
     window_t window;
   } pair_t;
 

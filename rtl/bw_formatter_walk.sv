@@ -11,7 +11,6 @@ module bw_formatter_walk
     input logic rst_n,
 
     // Record
-    input logic fmt_walk_truncated,
     input logic fmt_walk_is_event,
     input logic fmt_walk_pairs_done,
 
@@ -39,6 +38,7 @@ module bw_formatter_walk
     output logic walk_fmt_chain_bad,
     output logic walk_fmt_chain_corrected,
     output logic walk_fmt_chain_last,
+    output logic walk_fmt_chain_drop,
 
     // Pages in walk order
     output logic walk_filter_page_valid,
@@ -264,9 +264,9 @@ module bw_formatter_walk
   // Take the next chain with its descriptor, and give it a chase when it has pages to read
   assign take_bad = pair_buf_out.has_chain && chain_buf_out.desc_bad;
   assign take_hits = (!pair_buf_out.has_chain || take_bad) ? '0 : chain_buf_out.chain.hits;
-  assign take_walks = !fmt_walk_truncated && take_hits != '0;
+  assign take_walks = !pair_buf_out.drop && take_hits != '0;
   assign take_chain = pair_buf_valid && (!pair_buf_out.has_chain || chain_buf_valid) &&
-      (fmt_walk_truncated || block_buf_in_ready) && (!take_walks || !chase_busy_q[chase_tail_q]);
+      (pair_buf_out.drop || block_buf_in_ready) && (!take_walks || !chase_busy_q[chase_tail_q]);
   assign chase_alloc = take_chain && take_walks;
 
   // Pages follow from the hit count, every page but the last being full
@@ -278,6 +278,7 @@ module bw_formatter_walk
   assign walk_fmt_chain_bad = take_bad;
   assign walk_fmt_chain_corrected = pair_buf_out.has_chain && chain_buf_out.desc_corrected;
   assign walk_fmt_chain_last = pair_buf_out.link_last;
+  assign walk_fmt_chain_drop = pair_buf_out.drop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -642,7 +643,7 @@ module bw_formatter_walk
   assign walk_filter_page_keep = out_keep_q;
 
   // Queue one block job per chain
-  assign block_buf_push = take_chain && !fmt_walk_truncated;
+  assign block_buf_push = take_chain && !pair_buf_out.drop;
   assign block_buf_in.link = pair_buf_out.link;
   assign block_buf_in.hits = take_hits;
   assign block_buf_in.desc_bad = take_bad;

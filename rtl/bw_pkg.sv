@@ -66,7 +66,7 @@ package bw_pkg;
   localparam logic [3:0] RecCodeLink = 4'hC;
   localparam logic [3:0] RecCodePad = 4'hD;
   localparam logic [3:0] RecCodeTrailer = 4'hE;
-  localparam logic [7:0] RecFormatVersion = 8'h02;
+  localparam logic [7:0] RecFormatVersion = 8'h03;
   localparam int unsigned RecHeaderItems = 8;
 
   typedef logic [LinkW-1:0] link_t;

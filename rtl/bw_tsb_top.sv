@@ -153,6 +153,8 @@ module bw_tsb_top
   logic us_st_rec_ready;
   logic st_mon_latency_valid;
   logic [31:0] st_mon_latency_ticks;
+  logic st_fmt_done_valid;
+  slice_done_t st_fmt_done;
 
   // Formatter lanes and scheduler
   logic [NumUplinks-1:0] us_fmt_start_valid;
@@ -426,8 +428,8 @@ module bw_tsb_top
       .us_st_rec_ready(us_st_rec_ready),
       .fmt_st_done_valid(fmt_st_done_valid),
       .fmt_st_done(fmt_st_done),
-      .st_fmt_done_valid(),
-      .st_fmt_done(),
+      .st_fmt_done_valid(st_fmt_done_valid),
+      .st_fmt_done(st_fmt_done),
       .st_trig_start(st_trig_start),
       .st_trig_running(st_trig_running),
       .st_trig_keep_id(st_trig_keep_id),
@@ -524,6 +526,10 @@ module bw_tsb_top
         .bm_fmt_req_ready(bm_fmt_req_ready[lane]),
         .bm_fmt_rsp_valid(bm_fmt_rsp_valid[lane]),
         .bm_fmt_rsp(bm_fmt_rsp[lane]),
+        .bm_fmt_final_valid(bm_chain_final_valid),
+        .bm_fmt_final(bm_chain_final),
+        .st_fmt_done_valid(st_fmt_done_valid),
+        .st_fmt_done(st_fmt_done),
         .fmt_st_view_slot(fmt_st_view_slot[lane]),
         .st_fmt_view(st_fmt_view[lane]),
         .fmt_us_tvalid(fmt_us_tvalid[lane]),

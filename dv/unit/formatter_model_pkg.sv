@@ -4,7 +4,7 @@ package formatter_model_pkg;
   import bw_pkg::*;
 
   localparam logic [31:0] ModelPadItem = 32'hD000_0000;
-  localparam logic [7:0] ModelFormatVersion = 8'h02;
+  localparam logic [7:0] ModelFormatVersion = 8'h03;
   localparam int unsigned MaxEventSlices = 4;
 
   // Bitwise reflected CRC-32 over items, each taken byte [7:0] first
@@ -39,6 +39,25 @@ package formatter_model_pkg;
   // One dispatched record, its chains in the buffer model and its expected output
   class formatter_record;
     rec_t rec;
+
+    // Slice as it is complete. An early record learns these from its final and done events.
+    link_mask_t full_mask;
+    rec_flags_t close_flags;
+    link_mask_t close_dead;
+
+    // Final and done events of an early record, as driven
+    link_mask_t final_known;
+    int final_pending[$];
+    int handover_cycle;
+    int last_final_cycle;
+    bit done_driven;
+    bit handed_over;
+
+    // Block order seen on the uplink, and the chains the lane dropped
+    int block_order[$];
+    link_mask_t drop_seen;
+    link_mask_t page_read_links;
+    logic [BeatW-1:0] beats_received[$];
 
     // Covered slices, one for a slice record
     model_view_t views[$];
@@ -76,6 +95,16 @@ package formatter_model_pkg;
     int start_cycle;
 
     function new();
+      full_mask = '0;
+      close_flags = '0;
+      close_dead = '0;
+      final_known = '0;
+      handover_cycle = -1;
+      last_final_cycle = -1;
+      done_driven = 0;
+      handed_over = 0;
+      drop_seen = '0;
+      page_read_links = '0;
       beats_seen = 0;
       trunc_seen = 0;
       last_beat_left_lane = 0;
@@ -220,6 +249,24 @@ package formatter_model_pkg;
       return kept;
     endfunction
 
+    // Hits a slice chain's descriptor announces
+    function automatic int chain_hits(int link);
+      return chain_bad[0][link] ? 0 : hit_words[0][link].size();
+    endfunction
+
+    // Items of a slice block, control item and pad included
+    function automatic int slice_block_items(int link);
+      return chain_hits(link) + ((chain_hits(link) % 2 == 0) ? 2 : 1);
+    endfunction
+
+    // A chain read for its count only, its hits discarded with a truncated slice
+    function automatic int slice_drop(int link);
+      chains_expected++;
+      chain_errors(0, link);
+      trunc_reports.push_back('{link: link_t'(link), hits: 16'(chain_hits(link))});
+      return chain_hits(link);
+    endfunction
+
     // Control item, hits and pad of one slice block
     function automatic int slice_block(int link, ref logic [31:0] items[$]);
       int cut;
@@ -229,13 +276,8 @@ package formatter_model_pkg;
 
       chains_expected++;
       chain_errors(0, link);
-      hits = chain_bad[0][link] ? 0 : hit_words[0][link].size();
-      if (rec.flags.truncated) begin
-        trunc_reports.push_back('{link: link_t'(link), hits: 16'(hits)});
-        return hits;
-      end
-
-      items.push_back({RecCodeLink, 3'b000, rec.dead_mask[link], 3'b000, link_t'(link), 16'(hits)});
+      hits = chain_hits(link);
+      items.push_back({RecCodeLink, 3'b000, 1'b0, 3'b000, link_t'(link), 16'(hits)});
       cut = chain_bad[0][link] ? -1 : cut_page(0, link);
       last_read_page = (cut >= 0) ? cut : pages[0][link].size() - 1;
       if (!chain_bad[0][link]) begin
@@ -257,12 +299,14 @@ package formatter_model_pkg;
       return hits;
     endfunction
 
-    // Build the beats, done fields and truncation reports from the record format
+    // Build the beats, done fields and truncation reports from the record format. A slice
+    // record sends the blocks of block_order in that order and drops the chains in drop_seen.
     function automatic void build();
       logic [31:0] items[$];
       int total_hits;
       int block_count;
-      bit slice_truncated;
+      link_mask_t block_links;
+      link_mask_t dead_links;
 
       items.delete();
       trunc_reports.delete();
@@ -272,10 +316,10 @@ package formatter_model_pkg;
       fixed_links = '0;
       total_hits = 0;
       block_count = 0;
+      block_links = '0;
       pages_expected = 0;
       chains_expected = 0;
       kept_hits = 0;
-      slice_truncated = rec.flags.truncated && !rec.is_event;
 
       // Header
       items.push_back({RecCodeHeader, 3'h0, rec.is_event, ModelFormatVersion, rec.epoch});
@@ -284,26 +328,35 @@ package formatter_model_pkg;
       items.push_back({6'h00, rec.is_event ? rec.trigger_before : 10'h000, rec.start[47:32]});
       items.push_back({rec.mode, rec.uplinks, 7'h00, rec.ticks, rec.flags});
       items.push_back({8'h00, rec.link_mask});
-      items.push_back({8'h00, slice_truncated ? link_mask_t'(0) : rec.chain_mask});
-      items.push_back({8'h00, rec.dead_mask});
+      items.push_back({8'h00, rec.is_event ? rec.chain_mask : link_mask_t'(0)});
+      items.push_back({8'h00, rec.is_event ? rec.dead_mask : link_mask_t'(0)});
 
-      // Link blocks, or only counts for a truncated slice
-      for (int link = 0; link < NumLinks; link++) begin
-        if (!rec.chain_mask[link]) begin
-          continue;
+      // Link blocks in ascending order for an event, in the order sent for a slice
+      if (rec.is_event) begin
+        for (int link = 0; link < NumLinks; link++) begin
+          if (rec.chain_mask[link]) begin
+            total_hits += event_block(link, items);
+            block_count++;
+          end
         end
-        if (rec.is_event) begin
-          total_hits += event_block(link, items);
-        end else begin
-          total_hits += slice_block(link, items);
-        end
-        if (!slice_truncated) begin
+        block_links = rec.chain_mask;
+        dead_links  = rec.dead_mask;
+      end else begin
+        foreach (block_order[index]) begin
+          total_hits += slice_block(block_order[index], items);
+          block_links[block_order[index]] = 1'b1;
           block_count++;
         end
+        for (int link = 0; link < NumLinks; link++) begin
+          if (drop_seen[link]) begin
+            total_hits += slice_drop(link);
+          end
+        end
+        dead_links = close_dead;
       end
 
       // Trailer
-      final_flags = rec.flags;
+      final_flags = rec.is_event ? rec.flags : close_flags;
       if (bad_links != '0) begin
         final_flags.ecc_uncorrectable = 1'b1;
       end
@@ -314,12 +367,66 @@ package formatter_model_pkg;
       items.push_back(32'(total_hits));
       items.push_back({8'h00, bad_links});
       items.push_back({8'h00, fixed_links});
+      items.push_back({8'h00, block_links});
+      items.push_back({8'h00, dead_links});
       items.push_back({rec.epoch, 8'h00, 8'(block_count)});
       items.push_back(model_crc32(items));
 
       for (int index = 0; index < items.size(); index += 2) begin
         beats.push_back({items[index+1], items[index]});
       end
+    endfunction
+
+    // Blocks as a lane sends them when no chain is dropped: every chain, lowest link first,
+    // or none for a slice truncated before its record started
+    function automatic void plan_whole();
+      block_order.delete();
+      drop_seen = '0;
+      if (!rec.is_event) begin
+        for (int link = 0; link < NumLinks; link++) begin
+          if (full_mask[link] && close_flags.truncated) begin
+            drop_seen[link] = 1'b1;
+          end else if (full_mask[link]) begin
+            block_order.push_back(link);
+          end
+        end
+      end
+    endfunction
+
+    // Read the block order from the items received, and check the blocks against the chains.
+    // Returns an empty string when the order is consistent.
+    function automatic string take_order();
+      logic [31:0] items[$];
+      link_mask_t sent;
+      int position;
+      int link;
+
+      foreach (beats_received[index]) begin
+        items.push_back(beats_received[index][31:0]);
+        items.push_back(beats_received[index][63:32]);
+      end
+      block_order.delete();
+      sent = '0;
+      position = RecHeaderItems;
+      while (position < items.size() && items[position][31:28] == RecCodeLink) begin
+        link = int'(items[position][20:16]);
+        if (link >= NumLinks || !full_mask[link] || sent[link] || drop_seen[link]) begin
+          return $sformatf("block for link %0d not expected", link);
+        end
+        sent[link] = 1'b1;
+        block_order.push_back(link);
+        position += slice_block_items(link);
+      end
+      if ((sent | drop_seen) != full_mask) begin
+        return $sformatf("links %h neither sent nor dropped", full_mask & ~(sent | drop_seen));
+      end
+      if (drop_seen != '0 && !close_flags.truncated) begin
+        return $sformatf("links %h dropped from a slice that is not truncated", drop_seen);
+      end
+      if ((page_read_links & ~sent) != '0) begin
+        return $sformatf("pages read for links %h that sent no block", page_read_links & ~sent);
+      end
+      return "";
     endfunction
   endclass
 

@@ -37,6 +37,12 @@ module tb_formatter;
   logic [NumUplinks-1:0] fmt_mon_trunc_valid;
   trunc_count_t [NumUplinks-1:0] fmt_mon_trunc;
 
+  // Chain final and slice done broadcasts
+  logic bm_fmt_final_valid;
+  chain_final_t bm_fmt_final;
+  logic st_fmt_done_valid;
+  slice_done_t st_fmt_done;
+
   // Slot lookups
   slot_t [NumUplinks-1:0] fmt_st_view_slot;
   slot_view_t [NumUplinks-1:0] st_fmt_view;
@@ -74,6 +80,11 @@ module tb_formatter;
   bit measure_throughput;
   bit measure_events;
   bit xoff_directed;
+  int early_percent;
+  int late_truncate_percent;
+  int final_percent;
+  int done_percent;
+  int noise_percent;
 
   // Bookkeeping
   int errors;
@@ -109,12 +120,20 @@ module tb_formatter;
   int walk_last_cycle[NumUplinks];
   bit walk_measured[NumUplinks];
   int slot_wraps;
+  int early_records;
+  int handover_finals;
+  int waiting_finals;
+  int late_truncations;
+  int split_truncations;
+  int noise_events;
   slice_id_t next_slice_id;
   epoch_t current_epoch;
   logic [2:0] current_uplinks;
   int source_gap;
 
   formatter_record source_record;
+  formatter_record early_live[$];
+  formatter_record final_record;
   formatter_record lane_record[NumUplinks];
   formatter_record uplink_expected[NumUplinks][$];
   formatter_record uplink_current[NumUplinks];
@@ -169,6 +188,10 @@ module tb_formatter;
         .bm_fmt_req_ready(bm_fmt_req_ready[lane]),
         .bm_fmt_rsp_valid(bm_fmt_rsp_valid[lane]),
         .bm_fmt_rsp(bm_fmt_rsp[lane]),
+        .bm_fmt_final_valid(bm_fmt_final_valid),
+        .bm_fmt_final(bm_fmt_final),
+        .st_fmt_done_valid(st_fmt_done_valid),
+        .st_fmt_done(st_fmt_done),
         .fmt_st_view_slot(fmt_st_view_slot[lane]),
         .st_fmt_view(st_fmt_view[lane]),
         .fmt_us_tvalid(fmt_us_tvalid[lane]),
@@ -358,6 +381,37 @@ module tb_formatter;
     return record;
   endfunction
 
+  // Turn a slice record into one dispatched before close: some chains are final at dispatch,
+  // the rest follow as final events, and the close may add flags, dead links and a truncation
+  function automatic void make_early(input formatter_record record);
+    record.rec.early = 1'b1;
+    record.rec.flags.truncated = percent(2);
+    record.rec.flags.closed_by_depth = 1'b0;
+    record.rec.flags.run_stop = 1'b0;
+    record.rec.chain_mask = '0;
+    for (int link = 0; link < NumLinks; link++) begin
+      if (record.full_mask[link]) begin
+        if (percent(40)) begin
+          record.rec.chain_mask[link] = 1'b1;
+        end else begin
+          record.final_pending.push_back(link);
+        end
+      end
+    end
+    record.final_pending.shuffle();
+    record.rec.dead_mask = link_mask_t'($urandom()) & record.rec.link_mask;
+    record.close_flags = record.rec.flags;
+    record.close_flags.closed_by_depth = percent(30);
+    record.close_flags.run_stop = percent(5);
+    if (percent(late_truncate_percent)) begin
+      record.close_flags.truncated = 1'b1;
+      late_truncations++;
+    end
+    record.close_dead = link_mask_t'($urandom()) & record.rec.link_mask;
+    early_live.push_back(record);
+    early_records++;
+  endfunction
+
   // Make a record with random chains and faults, and place its pages
   function automatic formatter_record make_record();
     formatter_record record;
@@ -400,6 +454,10 @@ module tb_formatter;
     if (record.rec.flags.truncated) begin
       truncated_records++;
     end
+    record.rec.early   = 1'b0;
+    record.full_mask   = record.rec.chain_mask;
+    record.close_flags = record.rec.flags;
+    record.close_dead  = record.rec.dead_mask;
 
     if (percent(event_percent)) begin
       void'(make_event(record));
@@ -426,8 +484,16 @@ module tb_formatter;
         end
         place_chain(record, 0, link, ticks);
       end
+      if (percent(early_percent)) begin
+        make_early(record);
+      end
     end
+    record.final_known = record.rec.chain_mask;
+    record.plan_whole();
     record.build();
+
+    // The lane's truncation reports and the uplink decide which chains were dropped
+    record.drop_seen = '0;
     if (record.poison_mask != '0) begin
       poisoned_records++;
     end
@@ -476,8 +542,8 @@ module tb_formatter;
              ));
         return response;
       end
-      if (!record.rec.chain_mask[link] || record.chain_read[slice][link] ||
-          (record.rec.is_event && !record.walks(
+      if ((record.rec.is_event ? !record.rec.chain_mask[link] : !record.final_known[link]) ||
+          record.chain_read[slice][link] || (record.rec.is_event && !record.walks(
               slice, link
           ))) begin
         fail($sformatf(
@@ -507,9 +573,14 @@ module tb_formatter;
     link  = page_link[int'(request.page)];
     index = page_index[int'(request.page)];
     slice = page_slice[int'(request.page)];
-    if (owner != record || (record.rec.flags.truncated && !record.rec.is_event)) begin
-      fail($sformatf("lane %0d read page %0d of another record", lane, request.page));
+    if (owner != record || (record.rec.flags.truncated && !record.rec.is_event) ||
+        record.drop_seen[link]) begin
+      fail($sformatf(
+           "lane %0d read page %0d of another record or a dropped chain", lane, request.page));
       return response;
+    end
+    if (!record.rec.is_event) begin
+      record.page_read_links[link] = 1'b1;
     end
     if (record.cut_page(slice, link) >= 0 && index > record.cut_page(slice, link)) begin
       fail($sformatf("lane %0d read page %0d past an uncorrectable descriptor", lane, request.page
@@ -570,20 +641,27 @@ module tb_formatter;
       for (int lane = 0; lane < NumUplinks; lane++) begin
         record = lane_record[lane];
         if (fmt_mon_trunc_valid[lane]) begin
+          int link;
           checks++;
-          if (record == null || record.trunc_seen >= record.trunc_reports.size()) begin
-            fail($sformatf("lane %0d truncation report not expected", lane));
+          link = int'(fmt_mon_trunc[lane].link);
+          if (record == null || record.rec.is_event || !record.close_flags.truncated ||
+              link >= NumLinks || !record.full_mask[link] || record.drop_seen[link]) begin
+            fail($sformatf("lane %0d truncation report for link %0d not expected", lane, link));
+          end else if (record.rec.early && !record.rec.flags.truncated && !record.done_driven) begin
+            fail($sformatf("lane %0d dropped link %0d before the done event", lane, link));
           end else begin
-            if (fmt_mon_trunc[lane] != record.trunc_reports[record.trunc_seen]) begin
+            if (int'(fmt_mon_trunc[lane].hits) != record.chain_hits(link)) begin
               fail($sformatf(
-                   "lane %0d truncation report link %0d hits %0d, expected %0d/%0d",
+                   "lane %0d truncation report link %0d hits %0d, expected %0d",
                    lane,
-                   fmt_mon_trunc[lane].link,
+                   link,
                    fmt_mon_trunc[lane].hits,
-                   record.trunc_reports[record.trunc_seen].link,
-                   record.trunc_reports[record.trunc_seen].hits
+                   record.chain_hits(
+                       link
+                   )
                    ));
             end
+            record.drop_seen[link] = 1'b1;
             record.trunc_seen++;
           end
         end
@@ -592,6 +670,16 @@ module tb_formatter;
           if (record == null || !record.last_beat_left_lane || record.done_seen) begin
             fail($sformatf("lane %0d done without a finished record", lane));
           end else begin
+            // The flags and poisoned links do not depend on the block order
+            if (!record.rec.is_event) begin
+              record.block_order.delete();
+              for (int link = 0; link < NumLinks; link++) begin
+                if (record.full_mask[link] && !record.drop_seen[link]) begin
+                  record.block_order.push_back(link);
+                end
+              end
+              record.build();
+            end
             if (fmt_st_done[lane].is_event != record.rec.is_event ||
                 fmt_st_done[lane].slot != record.rec.slot ||
                 fmt_st_done[lane].slot_count != record.rec.slot_count ||
@@ -612,12 +700,20 @@ module tb_formatter;
                    record.final_flags
                    ));
             end
-            if (record.trunc_seen != record.trunc_reports.size()) begin
+            if (!record.rec.is_event && record.rec.flags.truncated &&
+                record.drop_seen != record.full_mask) begin
               fail($sformatf(
-                   "slice %0d missed %0d truncation reports",
+                   "slice %0d truncated at dispatch dropped links %h of %h",
                    record.rec.slice_id,
-                   record.trunc_reports.size() - record.trunc_seen
+                   record.drop_seen,
+                   record.full_mask
                    ));
+            end
+            if (record.rec.early && !record.done_driven) begin
+              fail($sformatf("slice %0d finished before its done event", record.rec.slice_id));
+            end
+            if (record.drop_seen != '0 && record.drop_seen != record.full_mask) begin
+              split_truncations++;
             end
             record.done_seen = 1;
             records_done++;
@@ -680,6 +776,7 @@ module tb_formatter;
         end
         source_record.lane = chosen;
         source_record.start_cycle = cycle;
+        source_record.handover_cycle = cycle;
         flush_walk_rate(chosen);
         walk_measured[chosen] = measure_events && source_record.rec.is_event;
         lane_record[chosen]   = source_record;
@@ -692,7 +789,7 @@ module tb_formatter;
         st_us_rec_valid <= 1'b0;
         if (source_gap > 0) begin
           source_gap--;
-        end else if (records_to_send > 0) begin
+        end else if (records_to_send > 0 && !slot_held(slot_t'(next_slice_id))) begin
           source_record = make_record();
           st_us_rec <= source_record.rec;
           st_us_rec_valid <= 1'b1;
@@ -700,6 +797,23 @@ module tb_formatter;
           source_gap = $urandom_range(source_gap_max, 0);
         end
       end
+
+      // A final event of the offered record joins its chain mask from the next cycle, unless the
+      // record was handed over in the cycle of the event
+      if (bm_fmt_final_valid && final_record != null) begin
+        record = final_record;
+        record.final_known[bm_fmt_final.link] = 1'b1;
+        record.last_final_cycle = cycle;
+        if (record.handover_cycle == cycle) begin
+          handover_finals++;
+        end else if (record.handover_cycle < 0) begin
+          record.rec.chain_mask[bm_fmt_final.link] = 1'b1;
+          st_us_rec.chain_mask[bm_fmt_final.link] <= 1'b1;
+        end else begin
+          waiting_finals++;
+        end
+      end
+      drive_early_events();
 
       // Uplink scoreboard
       for (int uplink = 0; uplink < NumUplinks; uplink++) begin
@@ -744,8 +858,41 @@ module tb_formatter;
         record = uplink_current[uplink];
         checks++;
         beats_checked++;
-        if (up_tdata[uplink] !== record.beats[record.beats_seen] ||
-            up_tlast[uplink] !== (record.beats_seen == record.beats.size() - 1)) begin
+
+        // A slice record's block order is known only at its end, so its beats are compared then
+        record.beats_received.push_back(up_tdata[uplink]);
+        if (!record.rec.is_event && (up_tlast[uplink] || record.beats_seen > 40000)) begin
+          string problem;
+          problem = record.take_order();
+          if (problem != "") begin
+            fail($sformatf("uplink %0d slice %0d: %s", uplink, record.rec.slice_id, problem));
+          end
+          record.build();
+          if (record.beats_received.size() != record.beats.size()) begin
+            fail($sformatf(
+                 "uplink %0d slice %0d has %0d beats, expected %0d",
+                 uplink,
+                 record.rec.slice_id,
+                 record.beats_received.size(),
+                 record.beats.size()
+                 ));
+          end
+          foreach (record.beats_received[index]) begin
+            if (index < record.beats.size() && record.beats_received[index] !== record.beats[index]
+                ) begin
+              fail($sformatf(
+                   "uplink %0d slice %0d beat %0d: %h, expected %h",
+                   uplink,
+                   record.rec.slice_id,
+                   index,
+                   record.beats_received[index],
+                   record.beats[index]
+                   ));
+            end
+          end
+        end
+        if (record.rec.is_event && (up_tdata[uplink] !== record.beats[record.beats_seen] ||
+            up_tlast[uplink] !== (record.beats_seen == record.beats.size() - 1))) begin
           fail($sformatf(
                "uplink %0d slice %0d beat %0d: %h last %0b, expected %h last %0b",
                uplink,
@@ -766,8 +913,9 @@ module tb_formatter;
         end
         uplink_beat_cycle[uplink] = cycle;
         record.beats_seen++;
-        if (up_tlast[uplink] || record.beats_seen == record.beats.size()) begin
-          if (record.beats_seen != record.beats.size()) begin
+        if (up_tlast[uplink] || (record.rec.is_event && record.beats_seen == record.beats.size()) ||
+            record.beats_seen > 40000) begin
+          if (record.rec.is_event && record.beats_seen != record.beats.size()) begin
             fail($sformatf(
                  "slice %0d ended after %0d of %0d beats",
                  record.rec.slice_id,
@@ -776,7 +924,9 @@ module tb_formatter;
                  ));
           end
           record.last_beat_cycle = cycle;
-          blocks_checked += $countones(record.rec.chain_mask);
+          blocks_checked += record.rec.is_event ? $countones(
+              record.rec.chain_mask
+          ) : record.block_order.size();
           records_received++;
           uplink_current[uplink] = null;
           if (measure_throughput) begin
@@ -795,6 +945,88 @@ module tb_formatter;
 
     xoff_prev <= up_xoff;
   end
+
+  // A slot is held from its offer until its lane is done, as the slice table holds it. The
+  // record made in this cycle counts as offered.
+  function automatic bit slot_held(input slot_t slot);
+    for (int lane = 0; lane < NumUplinks; lane++) begin
+      if (lane_record[lane] != null && !lane_record[lane].done_seen && covered_index(
+              lane_record[lane], slot
+          ) >= 0) begin
+        return 1;
+      end
+    end
+    return source_record != null && source_record.handover_cycle < 0 && covered_index(
+        source_record, slot
+    ) >= 0;
+  endfunction
+
+  // Drive the next final event and done event. Final events of records already sent or not yet
+  // made go to slots far from any record in flight.
+  function automatic void drive_early_events();
+    formatter_record candidates[$];
+    formatter_record record;
+    int link;
+    slot_t slot;
+
+    bm_fmt_final_valid <= 1'b0;
+    bm_fmt_final <= chain_final_t'($urandom());
+    final_record = null;
+    foreach (early_live[index]) begin
+      if (early_live[index].final_pending.size() != 0) begin
+        candidates.push_back(early_live[index]);
+      end
+    end
+    if (candidates.size() != 0 && percent(final_percent)) begin
+      record = candidates[$urandom_range(candidates.size()-1, 0)];
+      link   = record.final_pending.pop_front();
+      bm_fmt_final_valid <= 1'b1;
+      bm_fmt_final <= '{slot: record.rec.slot, link: link_t'(link)};
+      final_record = record;
+    end else if (percent(noise_percent)) begin
+      slot = slot_t'($urandom());
+      if (!slot_held(slot)) begin
+        bm_fmt_final_valid <= 1'b1;
+        bm_fmt_final <= '{slot: slot, link: link_t'($urandom_range(NumLinks - 1, 0))};
+        noise_events++;
+      end
+    end
+
+    // A done event only after the handover and after the slice's last final event
+    st_fmt_done_valid <= 1'b0;
+    st_fmt_done <= slice_done_t'({$urandom(), $urandom(), $urandom()});
+    candidates.delete();
+    foreach (early_live[index]) begin
+      if (early_live[index].handover_cycle >= 0 && early_live[index].final_pending.size() == 0 &&
+          early_live[index] != final_record) begin
+        candidates.push_back(early_live[index]);
+      end
+    end
+    if (candidates.size() != 0 && percent(done_percent)) begin
+      record = candidates[$urandom_range(candidates.size()-1, 0)];
+      st_fmt_done_valid <= 1'b1;
+      st_fmt_done <= '{
+          slot: record.rec.slot,
+          chain_mask: record.full_mask,
+          dead_mask: record.close_dead,
+          flags: record.close_flags
+      };
+      record.done_driven = 1;
+      foreach (early_live[index]) begin
+        if (early_live[index] == record) begin
+          early_live.delete(index);
+          break;
+        end
+      end
+    end else if (percent(noise_percent)) begin
+      slot = slot_t'($urandom());
+      if (!slot_held(slot)) begin
+        st_fmt_done_valid <= 1'b1;
+        st_fmt_done.slot  <= slot;
+        noise_events++;
+      end
+    end
+  endfunction
 
   // Add up the page reads of the last event record on a lane
   function automatic void flush_walk_rate(input int lane);
@@ -889,6 +1121,10 @@ module tb_formatter;
       free_record(source_record);
     end
     source_record = null;
+    early_live.delete();
+    final_record = null;
+    bm_fmt_final_valid = 1'b0;
+    st_fmt_done_valid = 1'b0;
     lane_busy = '0;
   endfunction
 
@@ -938,6 +1174,11 @@ module tb_formatter;
     measure_throughput = 0;
     measure_events = 0;
     xoff_directed = 0;
+    early_percent = 30;
+    late_truncate_percent = 20;
+    final_percent = 30;
+    done_percent = 20;
+    noise_percent = 10;
   endtask
 
   task automatic run_phase(input string name, input int count);
@@ -995,6 +1236,17 @@ module tb_formatter;
     walk_reads_total = 0;
     walk_cycles_total = 0;
     slot_wraps = 0;
+    early_records = 0;
+    handover_finals = 0;
+    waiting_finals = 0;
+    late_truncations = 0;
+    split_truncations = 0;
+    noise_events = 0;
+    final_record = null;
+    bm_fmt_final_valid = 1'b0;
+    bm_fmt_final = '0;
+    st_fmt_done_valid = 1'b0;
+    st_fmt_done = '0;
     foreach (event_slices_seen[index]) begin
       event_slices_seen[index] = 0;
     end
@@ -1078,6 +1330,7 @@ module tb_formatter;
     event_percent = 0;
     uplinks_choice = 2;
     source_gap_max = 0;
+    early_percent = 0;
     measure_throughput = 1;
     run_phase("throughput", 24);
     checks++;
@@ -1103,6 +1356,31 @@ module tb_formatter;
       fail($sformatf(
            "lane stalled %0d cycles with tready high on two-page blocks", stall_cycles_total));
     end
+
+    // Records dispatched before close, with final events before, at and after the handover
+    set_defaults();
+    event_percent = 0;
+    early_percent = 100;
+    run_phase("early records", 200);
+
+    final_percent = 3;
+    done_percent = 5;
+    links_max = 24;
+    hits_max = 20;
+    run_phase("early records, slow final events", 60);
+
+    set_defaults();
+    event_percent = 0;
+    early_percent = 100;
+    late_truncate_percent = 70;
+    final_percent = 60;
+    done_percent = 90;
+    hits_min = 30;
+    hits_max = 120;
+    links_max = 20;
+    chain_bad_percent = 5;
+    desc_bad_percent = 3;
+    run_phase("early records truncated after the start", 120);
 
     // Event records of every shape
     set_defaults();
@@ -1269,6 +1547,16 @@ module tb_formatter;
              edge_start_hits, edge_end_hits, empty_window_chains);
     $display("records with corrected errors %0d, events whose slots wrap %0d", fixed_records,
              slot_wraps);
+    $display("early records %0d, final events at the handover %0d and after it %0d", early_records,
+             handover_finals, waiting_finals);
+    $display(
+        "truncated after the start %0d, with blocks both sent and dropped %0d, stray events %0d",
+        late_truncations, split_truncations, noise_events);
+    checks++;
+    if (early_records == 0 || handover_finals == 0 || waiting_finals == 0 ||
+        split_truncations == 0 || noise_events == 0) begin
+      fail("an early record case was never made");
+    end
     checks++;
     if (xoff_rise_starts == 0) begin
       fail("no record was started in the cycle XOFF rose on its uplink");

@@ -7,7 +7,18 @@ module bw_formatter_sva
     input logic clk,
     input logic rst_n,
     input logic us_fmt_start_valid,
+    input rec_t us_fmt_rec,
     input logic fmt_us_idle,
+    input logic bm_fmt_final_valid,
+    input chain_final_t bm_fmt_final,
+    input logic st_fmt_done_valid,
+    input slice_done_t st_fmt_done,
+    input logic block_start,
+    input link_t block_link,
+    input logic trailer_start,
+    input logic pair_move,
+    input logic pair_has_chain,
+    input logic pair_drop,
     input logic fmt_bm_req_valid,
     input rd_req_t fmt_bm_req,
     input logic bm_fmt_req_ready,
@@ -51,7 +62,6 @@ module bw_formatter_sva
     input logic walk_page_pop,
     input logic chain_buf_in_ready,
     input logic [2:0] pair_buf_count,
-    input logic pair_move,
     input logic event_pair_push,
     input logic event_pair_in_ready,
     input logic keep_valid,
@@ -82,6 +92,99 @@ module bw_formatter_sva
   logic [7:0] drain_order_q;
 
   assign req_fire = fmt_bm_req_valid && bm_fmt_req_ready;
+
+  // Follow the record from the ports: its slot, the chains known final and those read
+  logic record_start;
+  logic record_final;
+  logic record_done;
+  logic record_chain_read;
+  logic slice_busy_q;
+  logic early_q;
+  logic done_q;
+  logic truncated_q;
+  slot_t slot_q;
+  link_mask_t known_q;
+  link_mask_t read_q;
+  link_mask_t blocks_q;
+
+  assign record_start = us_fmt_start_valid && fmt_us_idle;
+  assign record_final = bm_fmt_final_valid && (record_start ?
+      us_fmt_rec.early && !us_fmt_rec.is_event && bm_fmt_final.slot == us_fmt_rec.slot :
+      slice_busy_q && early_q && !done_q && bm_fmt_final.slot == slot_q);
+  assign record_done = st_fmt_done_valid && slice_busy_q && early_q && !done_q &&
+      st_fmt_done.slot == slot_q;
+  assign record_chain_read = req_fire && fmt_bm_req.kind == RD_CHAIN && slice_busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slice_busy_q <= 1'b0;
+      early_q <= 1'b0;
+      done_q <= 1'b0;
+      truncated_q <= 1'b0;
+      slot_q <= '0;
+      known_q <= '0;
+      read_q <= '0;
+      blocks_q <= '0;
+    end else if (record_start) begin
+      slice_busy_q <= !us_fmt_rec.is_event;
+      early_q <= us_fmt_rec.early;
+      done_q <= 1'b0;
+      truncated_q <= us_fmt_rec.flags.truncated;
+      slot_q <= us_fmt_rec.slot;
+      known_q <= us_fmt_rec.chain_mask |
+          (record_final ? link_mask_t'(1) << bm_fmt_final.link : link_mask_t'(0));
+      read_q <= '0;
+      blocks_q <= '0;
+    end else begin
+      if (fmt_us_tvalid && us_fmt_tready && fmt_us_tlast) begin
+        slice_busy_q <= 1'b0;
+      end
+      if (record_final) begin
+        known_q[bm_fmt_final.link] <= 1'b1;
+      end
+      if (record_done) begin
+        done_q <= 1'b1;
+        truncated_q <= truncated_q || st_fmt_done.flags.truncated;
+        known_q <= known_q | st_fmt_done.chain_mask;
+      end
+      if (record_chain_read) begin
+        read_q[fmt_bm_req.link] <= 1'b1;
+      end
+      if (block_start && slice_busy_q) begin
+        blocks_q[block_link] <= 1'b1;
+      end
+    end
+  end
+
+  // A slice record reads a chain only once it is final, and reads it once
+  a_chain_read_final :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_chain_read |-> known_q[fmt_bm_req.link] && !read_q[fmt_bm_req.link])
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_block_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_start && slice_busy_q |-> !blocks_q[block_link] && read_q[block_link])
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // The trailer of an early record waits for the done event
+  a_trailer_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trailer_start && slice_busy_q && early_q |-> done_q)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // No block starts once the slice is known to be truncated
+  a_no_block_after_truncation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pair_move && pair_has_chain && slice_busy_q && (truncated_q || record_done &&
+      st_fmt_done.flags.truncated) |-> pair_drop)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // The done event names no chain that was not reported final
+  a_done_chains_final :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_done |-> (st_fmt_done.chain_mask & ~known_q) == '0)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // Count the pages each chase holds in the store, and the slots in use
   always_comb begin
@@ -335,7 +438,17 @@ bind bw_formatter bw_formatter_sva u_formatter_sva (
     .clk(clk),
     .rst_n(rst_n),
     .us_fmt_start_valid(us_fmt_start_valid),
+    .us_fmt_rec(us_fmt_rec),
     .fmt_us_idle(fmt_us_idle),
+    .bm_fmt_final_valid(bm_fmt_final_valid),
+    .bm_fmt_final(bm_fmt_final),
+    .st_fmt_done_valid(st_fmt_done_valid),
+    .st_fmt_done(st_fmt_done),
+    .block_start(u_emit.blk_fire && u_emit.blk_start),
+    .block_link(u_emit.walk_emit_block.link),
+    .trailer_start(u_emit.trailer_fire),
+    .pair_has_chain(pairs_fmt_pair.has_chain),
+    .pair_drop(pairs_fmt_pair.drop),
     .fmt_bm_req_valid(fmt_bm_req_valid),
     .fmt_bm_req(fmt_bm_req),
     .bm_fmt_req_ready(bm_fmt_req_ready),
