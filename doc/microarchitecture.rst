@@ -278,7 +278,7 @@ flag, the end of the newest open slice and the next slice's mask. The
 tracker answers with the forecast ``F`` tagged with the candidate's ID. The
 slice is handed over early in a cycle when all of these hold:
 
-* it is open (its close has not been decided, also not in this cycle) and
+* it is open (its close has not been decided in an earlier cycle) and
   no open is on its way to the router,
 * it belongs to a streaming epoch and the run is running,
 * the record register is free and no event takes its turn,

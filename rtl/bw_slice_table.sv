@@ -361,7 +361,6 @@ module bw_slice_table
       .st_slots_close_take(close_take),
       .st_slots_close_slot(close_slot_q),
       .wm_st_dead_mask(wm_st_dead_mask),
-      .st_slots_oldest_id(oldest_id_q),
       .st_slots_open_pending(open_valid_q),
       .wm_st_forecast_valid(wm_st_forecast_valid),
       .wm_st_forecast_id(wm_st_forecast_id),

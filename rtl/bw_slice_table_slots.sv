@@ -31,8 +31,7 @@ module bw_slice_table_slots
     input slot_t st_slots_close_slot,
     input link_mask_t wm_st_dead_mask,
 
-    // Oldest open slice and an open on its way to the router
-    input slice_id_t st_slots_oldest_id,
+    // An open on its way to the router
     input logic st_slots_open_pending,
 
     // Close forecast of the dispatch candidate
@@ -99,6 +98,7 @@ module bw_slice_table_slots
   logic [ReadersW-1:0] slot_readers_q[NumSlots];
   page_count_t slot_pages_q[NumSlots];
   link_mask_t slot_final_mask_q[NumSlots];
+  logic slot_closing_q[NumSlots];
   logic slot_early_q[NumSlots];
   logic slot_handed_q[NumSlots];
   logic [1:0] page_count[NumSlots];
@@ -118,7 +118,6 @@ module bw_slice_table_slots
 
   // Early dispatch
   logic cand_open;
-  slice_id_t cand_oldest_distance;
   page_count_t cand_pages_q;
   slice_id_t cand_pages_id_q;
   forecast_t emit_cycles_q;
@@ -172,11 +171,10 @@ module bw_slice_table_slots
   assign slice_skip = dispatch_complete && (slot_info_q[dispatch_slot].set.mode == MODE_TRIGGERED);
 
   // The next slice in dispatch order is a candidate for early dispatch while it is open in a
-  // streaming epoch and the run is running. A close decided in this cycle ends its chance.
-  assign cand_oldest_distance = dispatch_id_q - st_slots_oldest_id;
+  // streaming epoch and the run is running. A per-slot flag marks a decided close, so no ID
+  // compare sits in this path, and a close decided in this cycle does not stop the load.
   assign cand_open = st_slots_running && !st_slots_open_pending &&
-      (slot_state_q[dispatch_slot] == SLOT_OPEN) && !cand_oldest_distance[SliceIdW-1] &&
-      !(st_slots_close_fire && (st_slots_oldest_slot == dispatch_slot)) &&
+      (slot_state_q[dispatch_slot] == SLOT_OPEN) && !slot_closing_q[dispatch_slot] &&
       (slot_info_q[dispatch_slot].set.mode == MODE_STREAMING);
 
   // Emission time of the candidate, 30 cycles a page as 32p - 2p, tagged with its slice
@@ -451,14 +449,19 @@ module bw_slice_table_slots
       if (!rst_n) begin
         slot_pages_q[slot] <= '0;
         slot_final_mask_q[slot] <= '0;
+        slot_closing_q[slot] <= 1'b0;
         slot_early_q[slot] <= 1'b0;
         slot_handed_q[slot] <= 1'b0;
       end else if (open_hit[slot]) begin
         slot_pages_q[slot] <= '0;
         slot_final_mask_q[slot] <= '0;
+        slot_closing_q[slot] <= 1'b0;
         slot_early_q[slot] <= 1'b0;
         slot_handed_q[slot] <= 1'b0;
       end else begin
+        if (close_decide_hit[slot]) begin
+          slot_closing_q[slot] <= 1'b1;
+        end
         if (page_count[slot] != '0) begin
           slot_pages_q[slot] <= slot_pages_q[slot] + PageCountW'(page_count[slot]);
         end

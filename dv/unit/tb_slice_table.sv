@@ -1076,9 +1076,10 @@ module tb_slice_table;
       beyond_tag_pipe[stage] = beyond_tag_pipe[stage-1];
     beyond_tag_pipe[0] = st_rtr_window_tag;
     if (!beyond_pipe[router_lag-1] && $urandom_range(0, 99) < stale_percent) begin
+      // Stay clear of the next tag too, which the table can reach in this same cycle
       rtr_st_beyond <= 1'b1;
       rtr_st_beyond_tag <= st_rtr_window_tag - window_tag_t'($urandom_range(
-          1, 2 ** WindowTagW - 1
+          1, 2 ** WindowTagW - 2
       ));
       stale_requests++;
     end else begin
@@ -1194,16 +1195,23 @@ module tb_slice_table;
       wm_st_forecast <= forecast_value;
     end else begin
       int unsigned lag;
+      int unsigned draw;
+      int unsigned wrong;
+      int unsigned offset;
+      // Draw every cycle, so the stream does not depend on what the table shows
       lag = $urandom_range(1, ForecastLag - 1);
+      draw = $urandom_range(0, 99);
+      wrong = $urandom_range(0, 19);
+      offset = $urandom_range(0, 2 * forecast_spread);
       wm_st_forecast_valid <= 1'b0;
-      if (cand_hist_valid[lag] && $urandom_range(0, 99) < forecast_percent) begin
+      if (cand_hist_valid[lag] && draw < forecast_percent) begin
         slice_id_t id;
         longint signed value;
         id = cand_hist_id[lag];
-        if ($urandom_range(0, 19) == 0) id = id + 1;
+        if (wrong == 0) id = id + 1;
         value = 0;
         if (slices.exists(id)) value = CyclesPerPage * slices[id].pages_now;
-        value = value + $urandom_range(0, 2 * forecast_spread) - forecast_spread;
+        value = value + offset - forecast_spread;
         if (value < 0) value = 0;
         if (value > 1_000_000) value = 1_000_000;
         wm_st_forecast_valid <= 1'b1;
@@ -1703,6 +1711,8 @@ module tb_slice_table;
       final_percent = $urandom_range(0, 50);
       forecast_percent = $urandom_range(0, 90);
       forecast_spread = $urandom_range(0, 300);
+      forecast_hold = ($urandom_range(0, 1) == 0);
+      forecast_value = forecast_t'($urandom_range(0, 2000));
       start_run(slice_id_t'($urandom), {16'($urandom), 32'($urandom)}, random_set());
       for (int step = 0; step < slides; step++) begin
         if ($urandom_range(0, 3) == 0) begin
@@ -1717,6 +1727,7 @@ module tb_slice_table;
     page_percent = 0;
     final_percent = 0;
     forecast_percent = 0;
+    forecast_hold = 1'b0;
   endtask
 
   // Phase 6b: early dispatch. A forecast above the emission time keeps the slices back, one at
@@ -1874,6 +1885,7 @@ module tb_slice_table;
     $display("%s: %0d slot views checked", test_name, views_checked);
     $display("%s: %0d early records, %0d turned ordinary, %0d done events, %0d candidates checked",
              test_name, early_records, early_converted, done_events, cand_checked);
+    $display("%s: early rule met in %0d cycles", test_name, early_expected_count);
     checks++;
     if (early_records == 0 || early_converted == 0 || done_events == 0 || cand_checked == 0) begin
       fail("no early record, conversion, done event or candidate was seen");
