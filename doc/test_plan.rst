@@ -48,14 +48,22 @@ Unit tests
        DR-5 swept across the opening cycle, ARMED and NOT_RUNNING, depth
        changes at a named slice, all slots held, and a reset in mid-traffic.
        Watermark results for the oldest and for other slices, dead masks in
-       records, and slide requests tagged with an older window view.
+       records, and slide requests tagged with an older window view. Early
+       dispatch against the rule in every cycle, in both directions: a
+       forecast above the emission time, one at zero, a slice completing while
+       its early record waits, and a stop with several early records under
+       way. Early records carry the chains final before the handover, and
+       every one gets exactly one done event, the cycle after its flush.
    * - ``tb_watermark``
      - Every output in every cycle against a cycle model: ties in the
        minimum, a time equal to the slice end, a base move in the same
        cycle as a link update, a timeout at ``LINK_TIMEOUT`` - 1 and
        ``LINK_TIMEOUT`` idle cycles, every link dead, readmission at the next
        close, earlier times after a lock loss, random traffic with silent
-       links and limit changes, and a reset in mid-traffic.
+       links and limit changes, and a reset in mid-traffic. The close
+       forecast in every cycle against the rule, with directed values from
+       the end term, the silence term and the depth term, and zero once every
+       live link has passed the end.
    * - ``tb_formatter``
      - Every beat of every record on every uplink against a record model with
        its own CRC-32, the uplink assignment rule, XOFF response, lane
