@@ -82,8 +82,13 @@ module bw_formatter
   logic chain_last_q;
   logic totals_settled;
 
-  // Read requests
-  logic req_slot_free;
+  // Read requests, with a spare entry behind the one presented
+  logic req_room;
+  logic req_head_free;
+  logic req_issue;
+  rd_req_t req_issue_data;
+  logic req_spare_valid_q;
+  rd_req_t req_spare_q;
   logic page_issue;
   logic chain_issue;
   logic pair_move;
@@ -206,33 +211,50 @@ module bw_formatter
 
   // Choose the next read, and pass a covered slice without a chain straight to the walker. A
   // descriptor read goes ahead of the pages of later chains, because the walker reads pages
-  // nearly every cycle and the chain buffer bounds how many descriptors can be ahead.
-  assign req_slot_free = !fmt_bm_req_valid || bm_fmt_req_ready;
+  // nearly every cycle and the chain buffer bounds how many descriptors can be ahead. A read is
+  // issued while the spare request entry is empty, so the choice never waits on the buffer's
+  // grant in the same cycle.
+  assign req_room = !req_spare_valid_q;
   assign pair_move = busy_q && pairs_fmt_valid && chain_reserved_q != BufCountW'(ChainBufDepth) &&
-      (!pairs_fmt_pair.has_chain || (req_slot_free &&
-      !(walk_fmt_page_valid && walk_fmt_page_oldest)));
+      (!pairs_fmt_pair.has_chain || (req_room && !(walk_fmt_page_valid && walk_fmt_page_oldest)));
   assign chain_issue = pair_move && pairs_fmt_pair.has_chain;
-  assign page_issue = walk_fmt_page_valid && req_slot_free && !chain_issue;
+  assign page_issue = walk_fmt_page_valid && req_room && !chain_issue;
+  assign req_issue = page_issue || chain_issue;
+
+  always_comb begin
+    req_issue_data = '0;
+    if (page_issue) begin
+      req_issue_data.kind = RD_PAGE;
+      req_issue_data.slot = rec_q.slot;
+      req_issue_data.link = walk_fmt_page_link;
+      req_issue_data.page = walk_fmt_page;
+    end else begin
+      req_issue_data.kind = RD_CHAIN;
+      req_issue_data.slot = pairs_fmt_pair.slot;
+      req_issue_data.link = pairs_fmt_pair.link;
+    end
+  end
+
+  // Present the oldest request, and park a new one behind it while the buffer holds it back
+  assign req_head_free = !fmt_bm_req_valid || bm_fmt_req_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fmt_bm_req_valid <= 1'b0;
-    end else if (req_slot_free) begin
-      fmt_bm_req_valid <= page_issue || chain_issue;
+      fmt_bm_req_valid  <= 1'b0;
+      req_spare_valid_q <= 1'b0;
+    end else if (req_head_free) begin
+      fmt_bm_req_valid  <= req_spare_valid_q || req_issue;
+      req_spare_valid_q <= 1'b0;
+    end else if (req_issue) begin
+      req_spare_valid_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (page_issue) begin
-      fmt_bm_req.kind <= RD_PAGE;
-      fmt_bm_req.slot <= rec_q.slot;
-      fmt_bm_req.link <= walk_fmt_page_link;
-      fmt_bm_req.page <= walk_fmt_page;
-    end else if (chain_issue) begin
-      fmt_bm_req.kind <= RD_CHAIN;
-      fmt_bm_req.slot <= pairs_fmt_pair.slot;
-      fmt_bm_req.link <= pairs_fmt_pair.link;
-      fmt_bm_req.page <= '0;
+    if (req_head_free) begin
+      fmt_bm_req <= req_spare_valid_q ? req_spare_q : req_issue_data;
+    end else if (req_issue) begin
+      req_spare_q <= req_issue_data;
     end
   end
 

@@ -34,6 +34,15 @@ module bw_formatter_pairs
   localparam int unsigned PairCountW = $clog2(PairBufDepth + 1);
   localparam int unsigned CreditW = PairCountW + 1;
   localparam int unsigned TimeLowW = TimeW / 2;
+  localparam int unsigned TimeHighW = TimeW - TimeLowW;
+
+  // Difference of two times in halves, the upper half formed for both borrows
+  typedef struct packed {
+    logic borrow;
+    logic [TimeHighW-1:0] high;
+    logic [TimeHighW-1:0] high_borrowed;
+    logic [TimeLowW-1:0] low;
+  } split_difference_t;
 
   // Record state
   logic is_event_q;
@@ -77,14 +86,24 @@ module bw_formatter_pairs
   slot_t view_slot_q;
   logic view_last_q;
 
+  // Read stage, the view taken into local flops
+  logic read_valid_q;
+  link_t read_link_q;
+  slot_t read_slot_q;
+  logic read_last_q;
+  logic read_skip_q;
+  tick_time_t read_start_q;
+
   // Bound stage
   logic bound_valid_q;
   link_t bound_link_q;
   slot_t bound_slot_q;
   logic bound_last_q;
   logic bound_skip_q;
-  tick_time_t bound_lo_q;
-  tick_time_t bound_hi_q;
+  split_difference_t bound_lo_q;
+  split_difference_t bound_hi_q;
+  tick_time_t bound_lo;
+  tick_time_t bound_hi;
   pair_t bound_pair;
 
   // Event pair buffer
@@ -109,17 +128,23 @@ module bw_formatter_pairs
     return index;
   endfunction
 
-  // Subtract two times with the upper half formed for both borrows, so the half adds run side by
-  // side. A full-width subtract did not fit the cycle.
-  function automatic tick_time_t time_difference(input tick_time_t minuend,
-                                                 input tick_time_t subtrahend);
+  // Subtract two times with the upper half formed for both borrows, so the half subtracts run
+  // side by side. The borrow picks the upper half in the next stage, because a full-width
+  // subtract did not fit the cycle and the picked one left no margin.
+  function automatic split_difference_t split_difference(input tick_time_t minuend,
+                                                         input tick_time_t subtrahend);
+    split_difference_t difference;
     logic [TimeLowW:0] low;
-    logic [TimeW-TimeLowW-1:0] high;
-    logic [TimeW-TimeLowW-1:0] high_borrowed;
     low = {1'b0, minuend[TimeLowW-1:0]} - {1'b0, subtrahend[TimeLowW-1:0]};
-    high = minuend[TimeW-1:TimeLowW] - subtrahend[TimeW-1:TimeLowW];
-    high_borrowed = minuend[TimeW-1:TimeLowW] + ~subtrahend[TimeW-1:TimeLowW];
-    return {low[TimeLowW] ? high_borrowed : high, low[TimeLowW-1:0]};
+    difference.borrow = low[TimeLowW];
+    difference.low = low[TimeLowW-1:0];
+    difference.high = minuend[TimeW-1:TimeLowW] - subtrahend[TimeW-1:TimeLowW];
+    difference.high_borrowed = minuend[TimeW-1:TimeLowW] + ~subtrahend[TimeW-1:TimeLowW];
+    return difference;
+  endfunction
+
+  function automatic tick_time_t join_difference(input split_difference_t difference);
+    return {difference.borrow ? difference.high_borrowed : difference.high, difference.low};
   endfunction
 
   // Clamp a window bound taken relative to a slice start into 0 to 4,096
@@ -241,7 +266,7 @@ module bw_formatter_pairs
   assign event_link = lowest_link(event_mask_q);
   assign event_index_last = event_index_q + 1'b1 >= slot_count_q;
   assign credits_used = CreditW'(lookup_valid_q) + CreditW'(view_valid_q) +
-      CreditW'(bound_valid_q) + CreditW'(pair_buf_count);
+      CreditW'(read_valid_q) + CreditW'(bound_valid_q) + CreditW'(pair_buf_count);
   assign event_issue = event_mask_q != '0 && !window_end_load_q &&
       credits_used < CreditW'(PairBufDepth);
 
@@ -267,11 +292,13 @@ module bw_formatter_pairs
     if (!rst_n) begin
       lookup_valid_q <= 1'b0;
       view_valid_q   <= 1'b0;
+      read_valid_q   <= 1'b0;
       bound_valid_q  <= 1'b0;
     end else begin
       lookup_valid_q <= event_issue;
       view_valid_q   <= lookup_valid_q;
-      bound_valid_q  <= view_valid_q;
+      read_valid_q   <= view_valid_q;
+      bound_valid_q  <= read_valid_q;
     end
   end
 
@@ -297,17 +324,29 @@ module bw_formatter_pairs
     end
   end
 
-  // Take both window bounds relative to the slice start
+  // Take the view into local flops first, because it comes from the slice table across the
+  // block and the subtracts below fill the next cycle
   assign view_chain_padded = {{(2 ** LinkW - NumLinks) {1'b0}}, st_fmt_view.chain_mask};
 
   always_ff @(posedge clk) begin
     if (view_valid_q) begin
-      bound_link_q <= view_link_q;
-      bound_slot_q <= view_slot_q;
-      bound_last_q <= view_last_q;
-      bound_skip_q <= st_fmt_view.mode != MODE_TRIGGERED || !view_chain_padded[view_link_q];
-      bound_lo_q   <= time_difference(window_start_q, st_fmt_view.start);
-      bound_hi_q   <= time_difference(window_end_q, st_fmt_view.start);
+      read_link_q  <= view_link_q;
+      read_slot_q  <= view_slot_q;
+      read_last_q  <= view_last_q;
+      read_skip_q  <= st_fmt_view.mode != MODE_TRIGGERED || !view_chain_padded[view_link_q];
+      read_start_q <= st_fmt_view.start;
+    end
+  end
+
+  // Take both window bounds relative to the slice start
+  always_ff @(posedge clk) begin
+    if (read_valid_q) begin
+      bound_link_q <= read_link_q;
+      bound_slot_q <= read_slot_q;
+      bound_last_q <= read_last_q;
+      bound_skip_q <= read_skip_q;
+      bound_lo_q   <= split_difference(window_start_q, read_start_q);
+      bound_hi_q   <= split_difference(window_end_q, read_start_q);
     end
   end
 
@@ -330,15 +369,18 @@ module bw_formatter_pairs
   };
 
   // Clamp and queue
+  assign bound_lo = join_difference(bound_lo_q);
+  assign bound_hi = join_difference(bound_hi_q);
+
   always_comb begin
     bound_pair = '0;
     bound_pair.link = bound_link_q;
     bound_pair.slot = bound_slot_q;
     bound_pair.has_chain = !bound_skip_q;
     bound_pair.link_last = bound_last_q;
-    bound_pair.window.lo = clamp_bound(bound_lo_q);
-    bound_pair.window.hi = clamp_bound(bound_hi_q);
-    bound_pair.window.rebase = bound_lo_q[TickW-1:0];
+    bound_pair.window.lo = clamp_bound(bound_lo);
+    bound_pair.window.hi = clamp_bound(bound_hi);
+    bound_pair.window.rebase = bound_lo_q.low[TickW-1:0];
   end
 
   bw_fifo #(
@@ -363,7 +405,7 @@ module bw_formatter_pairs
   assign pairs_fmt_valid = is_event_q ? pair_buf_valid : slice_pick_valid_q;
   assign pairs_fmt_pair = is_event_q ? pair_buf_out : slice_pair;
   assign pairs_fmt_done = !slice_waiting_q && slice_pending_q == '0 && !slice_pick_valid_q &&
-      event_mask_q == '0 && !lookup_valid_q && !view_valid_q && !bound_valid_q &&
-      !pair_buf_valid;
+      event_mask_q == '0 && !lookup_valid_q && !view_valid_q && !read_valid_q &&
+      !bound_valid_q && !pair_buf_valid;
 
 endmodule

@@ -179,6 +179,7 @@ module bw_formatter_walk
 
   // Output stage
   logic drain;
+  logic out_load;
   store_ptr_t drain_slot;
   page_info_t drain_info;
   logic out_valid_q;
@@ -629,8 +630,12 @@ module bw_formatter_walk
     end
   end
 
+  // Load the page whenever the stage is free, so the wide enable does not wait for the list
+  // count, and let the valid tell whether a page was drained
+  assign out_load = !out_valid_q || filter_walk_page_pop;
+
   always_ff @(posedge clk) begin
-    if (drain) begin
+    if (out_load) begin
       out_data_q <= store_data_q[drain_slot];
       out_info_q <= drain_info;
       out_keep_q <= store_keep_q[drain_slot];
