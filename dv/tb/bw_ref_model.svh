@@ -60,6 +60,7 @@ class bw_run_info;
   bit record_early[int];
   longint record_latency[int];
   int record_largest_block[int];
+  int record_beats[int];
 
   // Link state of the run
   tb_time_t link_time[24];
@@ -209,6 +210,22 @@ class bw_ref_model;
     run.stopped = 1;
     run.stop_cycle = cycle;
     for (int k = run.oldest; k <= run.newest; k++) close_slice(k, CLOSE_STOP, cycle);
+  endfunction
+
+  // The block had opened only up to slice newest when the run stopped. Slices
+  // the model opened beyond it never opened, and their hits, which waited
+  // beyond the window, are stale.
+  function void stopped_at_newest(int newest);
+    if (run == null || !run.stopped || newest >= run.newest || newest < run.oldest - 1) return;
+    for (int k = newest + 1; k <= run.newest; k++) begin
+      if (slice_hits.exists(k))
+        foreach (slice_hits[k][j]) hits[slice_hits[k][j]].slice_index = -2;
+      slice_hits.delete(k);
+      run.close_cycle.delete(k);
+      run.closed_by_stop.delete(k);
+      run.close_reason.delete(k);
+    end
+    run.newest = newest;
   endfunction
 
   // Parameters of slice k

@@ -7,6 +7,15 @@ localparam bit [7:0] TbRecordFormat = 8'h03;
 localparam int TbHeaderItems = 8;
 localparam int TbTrailerItems = 8;
 
+// Ways one link of a full-load run falls silent
+typedef enum int {
+  SILENCE_NONE,
+  SILENCE_FROM_START,
+  SILENCE_MID_RUN,
+  SILENCE_LAGGING,
+  SILENCE_AT_SLICE_END
+} bw_silence_e;
+
 // One transmitted link word
 typedef struct {
   bit [31:0] data;

@@ -554,6 +554,7 @@ class bw_scoreboard;
     run.record_last[k] = record.last_cycle;
     run.record_uplink[k] = record.uplink;
     run.record_largest_block[k] = largest_block;
+    run.record_beats[k] = count / 2;
   endfunction
 
   // Measure from the cycle a slice could close, or its uplink or the record

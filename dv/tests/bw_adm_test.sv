@@ -286,6 +286,11 @@ module bw_adm_test #(
     $display("[%0d] %s: %0d records, %0d truncated, %0d forced, peak %0d pages, %0d link-ticks held",
              env.clock.cycle, Name, env.model.run.records, adm.truncated_records,
              adm.forced_records, peak[13:0], held_link_ticks());
+    $display("[%0d] %s: %0d early records, %0d of them forced closed, %0d truncated after they started",
+             env.clock.cycle, Name, env.scoreboard.early_records,
+             env.scoreboard.early_closes.exists(CLOSE_FORCED) ?
+             env.scoreboard.early_closes[CLOSE_FORCED] : 0,
+             env.scoreboard.truncated_late_records);
     if (Scenario == "dr10")
       bw_report::check(peak[13:0] < 6144, $sformatf("PAGES_PEAK %0d is not below 75%% (6144)",
                                                   peak[13:0]));

@@ -1,26 +1,90 @@
-// Full-load target run, shared by the long and the short test
+// Full-load target run, shared by the long and the short tests
 
 `timescale 1ps / 1ps
 
-module bw_full_load_test #(
+module bw_full_load_test
+  import bw_tb_pkg::*;
+#(
     parameter string Name = "tb_top_full_load",
     parameter int unsigned Slices = 300,
-    parameter bit SilentLink = 0,
-    parameter int unsigned LinkTimeout = 120_000
+    parameter bw_silence_e Silence = SILENCE_NONE,
+    parameter int unsigned SilentLink = 23,
+    parameter int unsigned LinkTimeout = 120_000,
+    parameter int unsigned MaxLag = 1600,
+    parameter int unsigned LaggingMinLag = 1200
 );
-  import bw_tb_pkg::*;
+
+  // Cycles per serializer beat (3.75), times four
+  localparam int unsigned BeatCyclesTimes4 = 15;
+
+  // Cycles allowed from a close to the first beat of the blocks it releases:
+  // the flush, the chain's last writes and the lane's reads
+  localparam int unsigned BoundSlackCycles = 200;
 
   bw_tb_harness harness ();
 
+  bw_env env;
+  tb_param_set_t set;
+  tb_time_t start_time;
+  tb_time_t silence_tick;
+
+  // Latency clause of a slice: every link live, waiting for the silent link, or
+  // closed by the live links after the silent link had died
+  typedef enum int {
+    CLAUSE_LIVE,
+    CLAUSE_WAITING,
+    CLAUSE_AFTER_DEATH
+  } clause_e;
+
+  // Sort slice k by whether the silent link had passed its end and whether the
+  // close came later than the link's death
+  function automatic clause_e clause_of(int k);
+    bw_run_info run;
+    run = env.model.run;
+    if (Silence == SILENCE_NONE) return CLAUSE_LIVE;
+    if (run.link_passed_any[SilentLink] && run.link_time[SilentLink] >= env.model.slice_end(k))
+      return CLAUSE_LIVE;
+    if (env.model.timeouts[SilentLink] != 0 &&
+        run.death_cycle[SilentLink] + env.model.tracker_latency_cycles < run.close_cycle[k])
+      return CLAUSE_AFTER_DEATH;
+    return CLAUSE_WAITING;
+  endfunction
+
+  // Cycle by which the specification's silent-link bound lets the record of slice k
+  // end: its close, at the earlier of the timeout after the silent link's last word
+  // and the window-depth close, then one block and the trailer
+  function automatic longint unsigned silent_bound_cycle(int k);
+    bw_run_info run;
+    longint unsigned close_allowance;
+    longint unsigned emission;
+    run = env.model.run;
+    close_allowance = (run.close_reason[k] == CLOSE_WATERMARK) ?
+        env.model.tracker_latency_cycles : env.model.depth_close_allowance_cycles;
+    emission = (longint'(run.record_largest_block[k] + TbTrailerItems / 2) * BeatCyclesTimes4 + 3)
+        / 4 + BoundSlackCycles;
+    return run.close_cycle[k] + close_allowance + emission;
+  endfunction
+
   initial begin
-    bw_env env;
-    tb_param_set_t set;
-    tb_time_t start_time;
     bit [31:0] peak;
     bit [31:0] worst_register;
     bit [31:0] value;
-    int unsigned limit;
-    int unsigned over_limit;
+    int unsigned live_limit;
+    int unsigned silent_limit;
+    int unsigned live_over;
+    int unsigned silent_over;
+    int unsigned bound_over;
+    int unsigned live_slices;
+    int unsigned silent_slices;
+    int unsigned waiting_slices;
+    int unsigned after_death_slices;
+    int unsigned after_death_over;
+    longint live_worst;
+    longint silent_worst;
+    int live_worst_slice;
+    int silent_worst_slice;
+    longint bound_margin;
+    int bound_margin_slice;
     real mean_latency;
     real hit_rate;
     real word_rate;
@@ -35,6 +99,7 @@ module bw_full_load_test #(
     longint unsigned hist_total;
     tb_time_t hist_start;
     tb_time_t hist_end;
+    bw_run_info run;
 
     env = new(Name, harness.phy, harness.up, harness.tim, harness.apb, harness.ctl);
     env.watchdog_cycles = 64'(Slices + 40) * 256 * 15 + 200_000;
@@ -42,15 +107,41 @@ module bw_full_load_test #(
 
     // Drive every link at one word per tick, with up to 40 us of skew
     set = tb_default_set();
-    env.set_traffic(SilentLink ? 24'h7F_FFFF : 24'hFF_FFFF, 34.0, 1.0, 6.0, 1.0);
-    env.set_skew(1600, 4);
+    env.set_traffic(Silence == SILENCE_FROM_START ? ~(24'(1) << SilentLink) : 24'hFF_FFFF, 34.0,
+                    1.0, 6.0, 1.0);
+    env.set_skew(MaxLag, 4);
     foreach (env.fe[l]) begin
       env.fe[l].full_rate = 1;
       env.fe[l].burst_words = 40;
     end
-    env.scoreboard.check_latency = !SilentLink;
+
+    // Put the silent link at the largest lag and keep every other link behind as well
+    if (Silence == SILENCE_LAGGING)
+      foreach (env.fe[l]) env.fe[l].latency = (l == SilentLink) ? MaxLag : tb_range(
+          LaggingMinLag, MaxLag);
+    if (Silence != SILENCE_NONE)
+      $display("[%0d] %s: link %0d lags %0d ticks, the least lag of the others is %0d ticks",
+               env.clock.cycle, Name, SilentLink, env.fe[SilentLink].latency, least_lag());
+    env.scoreboard.check_latency = Silence == SILENCE_NONE;
     env.rc.set_link_timeout(LinkTimeout);
     start_time = 48'h0000_1000_0000;
+
+    // Silence the link half way through the run, at a drawn tick or at a slice's last tick
+    if (Silence inside {SILENCE_MID_RUN, SILENCE_LAGGING}) begin
+      silence_tick = start_time + tb_time_t'(Slices / 2) * set.slice_ticks +
+          tb_range(0, set.slice_ticks - 1) + env.fe[SilentLink].latency;
+      env.fe[SilentLink].silence(silence_tick);
+    end
+    if (Silence == SILENCE_AT_SLICE_END) begin
+      silence_tick = start_time + tb_time_t'(Slices / 2) * set.slice_ticks +
+          env.fe[SilentLink].latency;
+      env.fe[SilentLink].silence(silence_tick);
+    end
+    if (Silence != SILENCE_NONE && Silence != SILENCE_FROM_START)
+      $display("[%0d] %s: link %0d falls silent at local tick %0h, its own tick %0h",
+               env.clock.cycle, Name, SilentLink, silence_tick,
+               silence_tick - env.fe[SilentLink].latency);
+
     env.start_run(set, start_time, 32'd0);
     env.rc.write(RegPagesPeak, 32'h0);
     env.rc.write(RegWorstLatency, 32'h0);
@@ -68,6 +159,7 @@ module bw_full_load_test #(
     env.stop_and_check();
     env.rc.read(RegPagesPeak, peak);
     env.rc.read(RegWorstLatency, worst_register);
+    run = env.model.run;
 
     // Check that the histogram covers the run and stays at or below the peak bin
     hist_total = 0;
@@ -88,36 +180,116 @@ module bw_full_load_test #(
         ));
     env.check_no_loss();
 
-    // Check the occupancy target and the latency of every slice closed by depth
-    limit = (set.window + 4) * set.slice_ticks;
-
-    // Take the link timeout plus one period as the target with link 23 silent
-    if (SilentLink) limit = LinkTimeout / 15 + set.slice_ticks;
-    over_limit = 0;
+    // Sort each slice closed before the stop under its latency clause. A slice the
+    // silent link had passed saw every link live.
+    live_limit = (set.window + 4) * set.slice_ticks;
+    silent_limit = LinkTimeout / 15 + set.slice_ticks;
+    live_over = 0;
+    silent_over = 0;
+    bound_over = 0;
+    live_slices = 0;
+    silent_slices = 0;
+    waiting_slices = 0;
+    after_death_slices = 0;
+    after_death_over = 0;
+    live_worst = -1;
+    silent_worst = -1;
+    live_worst_slice = -1;
+    silent_worst_slice = -1;
+    bound_margin = longint'(1) << 62;
+    bound_margin_slice = -1;
     mean_latency = 0;
     slices_measured = 0;
-    foreach (env.scoreboard.latencies[i]) begin
-      if (env.model.run.closed_by_stop.exists(i)) continue;
+    foreach (run.record_latency[k]) begin
+      longint latency;
+      if (run.closed_by_stop.exists(k)) continue;
+      latency = run.record_latency[k];
       slices_measured++;
-      mean_latency += env.scoreboard.latencies[i];
-      if (env.scoreboard.latencies[i] > limit) over_limit++;
+      mean_latency += latency;
+      if (clause_of(k) == CLAUSE_LIVE) begin
+        live_slices++;
+        if (latency > live_worst) begin
+          live_worst = latency;
+          live_worst_slice = k;
+        end
+        if (latency > live_limit) live_over++;
+        continue;
+      end
+      silent_slices++;
+      if (latency > silent_worst) begin
+        silent_worst = latency;
+        silent_worst_slice = k;
+      end
+      if (latency > silent_limit) silent_over++;
+      if (clause_of(k) == CLAUSE_AFTER_DEATH) begin
+        after_death_slices++;
+        if (latency > silent_limit) after_death_over++;
+        continue;
+      end
+      waiting_slices++;
+
+      // Compare the record's last beat with the specification's silent-link bound
+      begin
+        longint margin;
+        margin = longint'(silent_bound_cycle(k)) - longint'(run.record_last[k]);
+        if (margin < bound_margin) begin
+          bound_margin = margin;
+          bound_margin_slice = k;
+        end
+        if (margin < 0) begin
+          bound_over++;
+          if (bound_over <= 5)
+            $display(
+                "[%0d] %s: slice %0d: last beat at cycle %0d, %0d cycles past the silent-link bound (close at %0d by %s, first beat %0d cycles from the close, %0d beats in %0d cycles, largest block %0d beats)",
+                env.clock.cycle, Name, run.first_id + k, run.record_last[k], -margin,
+                run.close_cycle[k], run.close_reason[k].name(),
+                longint'(run.record_first[k]) - longint'(run.close_cycle[k]), run.record_beats[k],
+                run.record_last[k] - run.record_first[k] + 1, run.record_largest_block[k]);
+        end
+      end
     end
     if (slices_measured != 0) mean_latency /= slices_measured;
-    bw_report::check(over_limit == 0, $sformatf("%0d slices over the latency limit", over_limit));
+
+    // Judge the clauses. A slice that waited for a lagging silent link is held to
+    // the specification's bound and only reported against the link timeout plus
+    // one period.
+    bw_report::check(live_over == 0, $sformatf(
+                     "%0d slices with every link live over %0d ticks", live_over, live_limit));
+    if (Silence != SILENCE_LAGGING)
+      bw_report::check(silent_over == 0, $sformatf(
+                       "%0d slices with one link silent over %0d ticks", silent_over,
+                       silent_limit));
+    else
+      bw_report::check(after_death_over == 0, $sformatf(
+                       "%0d slices closed after the silent link died over %0d ticks",
+                       after_death_over, silent_limit));
+    if (Silence == SILENCE_LAGGING)
+      bw_report::check(bound_over == 0, $sformatf(
+                       "%0d slices over the silent-link bound", bound_over));
+
+    // A link silent from the start dies before the slowest live link passes the
+    // first slice at the smallest timeout, so then no slice waits for it
+    if (Silence != SILENCE_NONE && Silence != SILENCE_FROM_START)
+      bw_report::check(waiting_slices != 0, "no slice waited for the silent link");
+    if (Silence != SILENCE_NONE) begin
+      bw_report::check(env.scoreboard.early_records != 0, "no record was dispatched early");
+    end
     bw_report::check(peak[13:0] < 6144, $sformatf(
                      "PAGES_PEAK %0d is not below 75%% (6144)", peak[13:0]));
-    bw_report::check(slices_measured + 8 >= Slices, $sformatf(
+    bw_report::check(slices_measured + open_at_stop() >= Slices, $sformatf(
                      "only %0d slices were closed before the stop", slices_measured));
-    if (SilentLink)
-      bw_report::check(
-          env.model.timeouts[23] == ((Slices * set.slice_ticks * 15 > LinkTimeout) ? 1 : 0),
-          $sformatf("silent link 23 timed out %0d times", env.model.timeouts[23]));
+    check_timeouts();
     bw_report::check(
-        worst_register <= env.scoreboard.worst_latency + 2 &&
-                     worst_register + 2 >= env.scoreboard.worst_latency,
+        worst_register + 1 <= env.scoreboard.worst_latency + 2 &&
+                     worst_register + 3 >= env.scoreboard.worst_latency,
         $sformatf(
-        "WORST_LATENCY %0d ticks, measured %0d", worst_register, env.scoreboard.worst_latency));
-    live_links = SilentLink ? 23.0 : 24.0;
+        "WORST_LATENCY %0d ticks from the slice end, measured %0d from the final tick",
+        worst_register,
+        env.scoreboard.worst_latency
+        ));
+
+    // Report the figures
+    live_links = (Silence == SILENCE_FROM_START) ? 23.0 : 24.0;
     hit_rate   = real'(env.model.hits.size()) / (live_links * Slices * set.slice_ticks);
     word_rate  = real'(words_during) / (live_links * Slices * set.slice_ticks);
     $display(
@@ -127,21 +299,68 @@ module bw_full_load_test #(
         "Full load: %0.3f hits per cycle against the requirements' 1.6 (one hit per link and tick), link timeout %0d cycles",
         hits_per_cycle, LinkTimeout);
     $display(
-        "Full load: closed by watermark %0d, depth %0d, stop %0d, worst record start %0d cycles after its slice could close",
+        "Full load: closed by watermark %0d, depth %0d, stop %0d, %0d records dispatched early (%0d closed by depth), worst record start %0d cycles after its slice could close",
         env.close_count(CLOSE_WATERMARK), env.close_count(CLOSE_DEPTH),
-        env.close_count(CLOSE_STOP), env.scoreboard.worst_close_delay);
+        env.close_count(CLOSE_STOP), env.scoreboard.early_records,
+        env.scoreboard.early_closes.exists(CLOSE_DEPTH) ? env.scoreboard.early_closes[CLOSE_DEPTH] : 0,
+        env.scoreboard.worst_close_delay);
     $display(
-        "Full load: latency over %0d slices closed before the stop: mean %0.0f ticks, worst %0d ticks (slice %0d), WORST_LATENCY %0d, target %0d, %0d over",
-        slices_measured, mean_latency, env.scoreboard.worst_latency,
-        env.scoreboard.worst_latency_slice, worst_register, limit, over_limit);
+        "Full load: latency from the final tick over %0d slices closed before the stop: mean %0.0f ticks, WORST_LATENCY %0d",
+        slices_measured, mean_latency, worst_register);
     $display(
-        "Full load result: %0d slices, peak %0d pages (%0.1f%%, target below 75%%), worst latency %0d ticks (target %0d, %s), %0.3f hits per cycle, %0d errors",
-        env.model.run.records, peak[13:0], 100.0 * peak[13:0] / 8192.0,
-        env.scoreboard.worst_latency, limit,
-        SilentLink ? "link timeout plus one period" : "window depth plus four periods",
-        hits_per_cycle, bw_report::errors);
+        "Full load: every link live, %0d slices, worst %0d ticks (slice %0d), target window depth plus four periods = %0d, %0d over",
+        live_slices, live_worst, live_worst_slice, live_limit, live_over);
+    if (Silence != SILENCE_NONE) begin
+      $display(
+          "Full load: link %0d silent, %0d slices, worst %0d ticks (slice %0d), target link timeout plus one period = %0d, %0d over%s",
+          SilentLink, silent_slices, silent_worst, silent_worst_slice, silent_limit, silent_over,
+          (Silence == SILENCE_LAGGING) ? " (slices that waited for the link are not judged on it)" : "");
+      $display(
+          "Full load: %0d slices waited for link %0d, silent-link bound of the specification, least margin %0d cycles (slice %0d), %0d over, and %0d closed after it died",
+          waiting_slices, SilentLink, bound_margin, bound_margin_slice, bound_over,
+          after_death_slices);
+    end
+    $display(
+        "Full load result: %0d slices, peak %0d pages (%0.1f%%, target below 75%%), worst latency %0d ticks with every link live (target %0d), %0d ticks waiting for a silent link (target %0d), %0.3f hits per cycle, %0d errors",
+        env.model.run.records, peak[13:0], 100.0 * peak[13:0] / 8192.0, live_worst, live_limit,
+        silent_worst, silent_limit, hits_per_cycle, bw_report::errors);
     env.finish();
   end
+
+  // Slices that may still be open at the stop: the window, and in the lagging
+  // case the slices that every link still lags behind
+  function automatic int unsigned open_at_stop();
+    if (Silence != SILENCE_LAGGING) return set.window;
+    return set.window + (LaggingMinLag + set.slice_ticks - 1) / set.slice_ticks;
+  endfunction
+
+  // Least lag of the links other than the silent one
+  function automatic int unsigned least_lag();
+    int unsigned least;
+    least = MaxLag;
+    foreach (env.fe[l]) if (l != SilentLink && env.fe[l].latency < least) least = env.fe[l].latency;
+    return least;
+  endfunction
+
+  // A link times out once if its silence outlasts the timeout before the stop
+  task automatic check_timeouts();
+    bw_run_info run;
+    longint unsigned since;
+    longint unsigned silence;
+    run = env.model.run;
+    if (Silence == SILENCE_NONE) return;
+    since = (Silence == SILENCE_FROM_START) ? run.start_cycle :
+        env.model.last_word_cycle[SilentLink];
+    silence = run.stop_cycle - since;
+    if (silence > LinkTimeout + 100)
+      bw_report::check(env.model.timeouts[SilentLink] == 1, $sformatf(
+                       "silent link %0d timed out %0d times in %0d cycles of silence", SilentLink,
+                       env.model.timeouts[SilentLink], silence));
+    else if (silence + 100 < LinkTimeout)
+      bw_report::check(env.model.timeouts[SilentLink] == 0, $sformatf(
+                       "silent link %0d timed out %0d times in %0d cycles of silence", SilentLink,
+                       env.model.timeouts[SilentLink], silence));
+  endtask
 endmodule
 
 module tb_top_full_load;
@@ -160,50 +379,139 @@ endmodule
 
 module tb_top_full_load_silent;
   bw_full_load_test #(
-      .Name("tb_top_full_load_silent"),
-      .Slices(300),
-      .SilentLink(1)
+      .Name   ("tb_top_full_load_silent"),
+      .Slices (300),
+      .Silence(bw_tb_pkg::SILENCE_FROM_START)
   ) test ();
 endmodule
 
 module tb_top_full_load_silent_short;
   bw_full_load_test #(
-      .Name("tb_top_full_load_silent_short"),
-      .Slices(30),
-      .SilentLink(1)
+      .Name   ("tb_top_full_load_silent_short"),
+      .Slices (30),
+      .Silence(bw_tb_pkg::SILENCE_FROM_START)
   ) test ();
 endmodule
 
 module tb_top_full_load_t24k;
   bw_full_load_test #(
-      .Name("tb_top_full_load_t24k"),
-      .Slices(300),
+      .Name       ("tb_top_full_load_t24k"),
+      .Slices     (300),
       .LinkTimeout(24_000)
   ) test ();
 endmodule
 
 module tb_top_full_load_silent_t24k;
   bw_full_load_test #(
-      .Name("tb_top_full_load_silent_t24k"),
-      .Slices(300),
-      .SilentLink(1),
+      .Name       ("tb_top_full_load_silent_t24k"),
+      .Slices     (300),
+      .Silence    (bw_tb_pkg::SILENCE_FROM_START),
       .LinkTimeout(24_000)
   ) test ();
 endmodule
 
 module tb_top_full_load_t24k_short;
   bw_full_load_test #(
-      .Name("tb_top_full_load_t24k_short"),
-      .Slices(30),
+      .Name       ("tb_top_full_load_t24k_short"),
+      .Slices     (30),
       .LinkTimeout(24_000)
   ) test ();
 endmodule
 
 module tb_top_full_load_silent_t24k_short;
   bw_full_load_test #(
-      .Name("tb_top_full_load_silent_t24k_short"),
-      .Slices(30),
-      .SilentLink(1),
+      .Name       ("tb_top_full_load_silent_t24k_short"),
+      .Slices     (30),
+      .Silence    (bw_tb_pkg::SILENCE_FROM_START),
+      .LinkTimeout(24_000)
+  ) test ();
+endmodule
+
+module tb_top_full_load_midrun;
+  bw_full_load_test #(
+      .Name   ("tb_top_full_load_midrun"),
+      .Slices (300),
+      .Silence(bw_tb_pkg::SILENCE_MID_RUN)
+  ) test ();
+endmodule
+
+module tb_top_full_load_midrun_t24k;
+  bw_full_load_test #(
+      .Name       ("tb_top_full_load_midrun_t24k"),
+      .Slices     (300),
+      .Silence    (bw_tb_pkg::SILENCE_MID_RUN),
+      .LinkTimeout(24_000)
+  ) test ();
+endmodule
+
+module tb_top_full_load_midrun_short;
+  bw_full_load_test #(
+      .Name   ("tb_top_full_load_midrun_short"),
+      .Slices (30),
+      .Silence(bw_tb_pkg::SILENCE_MID_RUN)
+  ) test ();
+endmodule
+
+module tb_top_full_load_midrun_t24k_short;
+  bw_full_load_test #(
+      .Name       ("tb_top_full_load_midrun_t24k_short"),
+      .Slices     (30),
+      .Silence    (bw_tb_pkg::SILENCE_MID_RUN),
+      .LinkTimeout(24_000)
+  ) test ();
+endmodule
+
+module tb_top_full_load_lagging;
+  bw_full_load_test #(
+      .Name   ("tb_top_full_load_lagging"),
+      .Slices (300),
+      .Silence(bw_tb_pkg::SILENCE_LAGGING)
+  ) test ();
+endmodule
+
+module tb_top_full_load_lagging_t24k;
+  bw_full_load_test #(
+      .Name       ("tb_top_full_load_lagging_t24k"),
+      .Slices     (300),
+      .Silence    (bw_tb_pkg::SILENCE_LAGGING),
+      .LinkTimeout(24_000)
+  ) test ();
+endmodule
+
+module tb_top_full_load_lagging_short;
+  bw_full_load_test #(
+      .Name   ("tb_top_full_load_lagging_short"),
+      .Slices (30),
+      .Silence(bw_tb_pkg::SILENCE_LAGGING)
+  ) test ();
+endmodule
+
+module tb_top_full_load_lagging_t24k_short;
+  bw_full_load_test #(
+      .Name       ("tb_top_full_load_lagging_t24k_short"),
+      .Slices     (30),
+      .Silence    (bw_tb_pkg::SILENCE_LAGGING),
+      .LinkTimeout(24_000)
+  ) test ();
+endmodule
+
+// Silence at a slice's last tick, of the link with no lag and of the last link
+module tb_top_ct_silent_end_link0;
+  bw_full_load_test #(
+      .Name       ("tb_top_ct_silent_end_link0"),
+      .Slices     (40),
+      .Silence    (bw_tb_pkg::SILENCE_AT_SLICE_END),
+      .SilentLink (0),
+      .LinkTimeout(24_000)
+  ) test ();
+endmodule
+
+module tb_top_ct_silent_end_link23;
+  bw_full_load_test #(
+      .Name       ("tb_top_ct_silent_end_link23"),
+      .Slices     (40),
+      .Silence    (bw_tb_pkg::SILENCE_AT_SLICE_END),
+      .SilentLink (23),
       .LinkTimeout(24_000)
   ) test ();
 endmodule

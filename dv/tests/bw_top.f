@@ -36,3 +36,5 @@ tb_top_trig_switch.sv
 tb_top_trig_throughput.sv
 tb_top_reconfig_modes.sv
 tb_top_trig_dead.sv
+tb_top_ct_events.sv
+tb_top_ct_stop.sv
