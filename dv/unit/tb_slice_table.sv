@@ -1761,6 +1761,19 @@ module tb_slice_table;
     slide(6, 2000);
     wait_quiet(60);
 
+    // A forecast of exactly ten pages: each slice goes in the cycle its emission time reaches it
+    forecast_value = forecast_t'(10 * CyclesPerPage);
+    count_before   = early_records;
+    repeat (8) begin
+      wait_cycles(120);
+      slide(1, 4000);
+    end
+    wait_quiet(60);
+    checks++;
+    if (early_records < count_before + 4) fail("slices were not dispatched at ten pages");
+    forecast_value = '0;
+    wait_quiet(60);
+
     // Hold the record of the next slice to open until that slice completes
     record_stall = 1'b1;
     count_before = early_converted;

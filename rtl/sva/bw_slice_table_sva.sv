@@ -267,7 +267,7 @@ module bw_slice_table_sva
                    (slot_id_q[st_rtr_close_slot] == expect_close_id_q))
   else bw_sva_pkg::fail($sformatf("%m"));
 
-  // Dispatch and release in ID order
+  // Dispatch, early records included, and release in ID order
   a_dispatch_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
     (rec_take && !st_us_rec.is_event) |-> !dispatch_distance[SliceIdW-1] &&
