@@ -4,8 +4,10 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in
 it. They worked concrete cases through it and reported only faults they
 could show. A second reading of the plan against the requirements added the
-R cases. Each row gives the failing case, its severity, the fix taken into
-the design, and the test or run that covers it.
+R cases. Cut-through dispatch, which changed the architecture later, was
+reviewed the same way, and its cases are the CT rows. Each row gives the
+failing case, its severity, the fix taken into the design, and the test or
+run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -99,13 +101,18 @@ the design, and the test or run that covers it.
        with WINDOW_PAGES
    * - DR-9
      - A full 256-tick slice needs 3.0 periods on one uplink, so a slice that
-       waited the whole link timeout cannot leave within one more period.
+       waited the whole link timeout cannot leave within one more period
+       when its record starts only after the close.
      - High
-     - Figure corrected, target kept as written.
-     - ``tb_top_full_load_silent_t24k`` and ``tb_top_full_load_silent``
-       measure the clause under watermark closure with one link silent, at
-       the smallest link timeout and at 8,000 ticks (``make full-load``).
-       The miss is a known issue
+     - Figure corrected, target kept as written. Cut-through dispatch
+       starts a streaming slice's record before the close when the close is
+       forecast within the record's emission time (format 3), so the record
+       ends about one block after the close.
+     - ``tb_top_full_load_silent``, ``tb_top_full_load_silent_t24k``,
+       ``tb_top_full_load_midrun`` and ``tb_top_full_load_midrun_t24k``
+       judge the clause for every slice closed while one link is silent, at
+       8,000 ticks and at the smallest link timeout (``make full-load``), and
+       their short versions run in ``make test``
    * - DR-10
      - The buffer budget ignored slices under emission.
      - Medium
@@ -169,3 +176,61 @@ the design, and the test or run that covers it.
      - Check 9 adds the held slices' pages to the window's.
      - ``tb_top_trig_refusals``, code 9 at 156 pages against LOW 156 and
        157, and with 24 links in a START and a COMMIT
+   * - CT-1
+     - A link 40 us behind falls silent at a slice's last tick. Slices close
+       by window depth 1,792 ticks after their end, but a dispatch rule that
+       waits for a fixed fraction of the timeout starts them later than
+       that, so a slice is sent whole after its close and leaves 2,368
+       ticks after its final tick.
+     - High
+     - Dispatch on a forecast of the close, the earlier of the latest
+       missing link's ticks to the slice end (or to its timeout, if fewer)
+       and the leading link's ticks to a depth close, against the slice's
+       own emission time.
+     - ``tb_top_ct_silent_end_link0`` and ``tb_top_ct_silent_end_link23``,
+       a link silent from a slice's last tick at the smallest timeout, and
+       ``tb_top_full_load_midrun_t24k``, a link silent in mid-run with its
+       lag drawn like the others'
+   * - CT-2
+     - The silent link's timeout starts only when its last word arrives,
+       which can be 40 us after the link's own time. With every link 30 us
+       behind, the slice closes 2,800 ticks after its final tick against a
+       target of 1,856, whatever the dispatch rule.
+     - High (budget)
+     - None in the design. The specification gives the bound, the earlier of
+       the timeout plus the silent link's lag and the depth close, plus one
+       block and the trailer.
+     - ``tb_top_full_load_lagging_t24k`` and ``tb_top_full_load_lagging``,
+       the silent link at 40 us and every other link 30 to 40 us behind,
+       judged against that bound and reported against the link timeout plus
+       one period (``make full-load``)
+   * - CT-3
+     - After a lock loss the front end resends hits 1,000 ticks back into a
+       slot whose chain for the link is already final and sent. A second
+       chain for the same slot and link overwrites the first descriptor, so
+       16 pages leak and the hits are counted placed but never sent.
+     - High
+     - A hit whose slot is older than its link's current chain is stale.
+     - No top-level test yet. It needs a front end that replays earlier
+       timestamps after a lock loss
+   * - CT-4
+     - A record starts while a live link is still short of the slice end,
+       where the requirements say a slice is emitted after every live link
+       has passed its end.
+     - High (ruling)
+     - The slice stays open until then and is still one record on one
+       uplink whose trailer leaves only after the close, so no back end can
+       use it earlier.
+     - Every slice record of every top-level test: its last beat must come
+       after the model's close, and the record must arrive whole on one
+       uplink. ``tb_top_ct_events`` holds an early record's uplink in XOFF
+   * - CT-5
+     - A link passes the end, its block leaves with the dead bit clear, and
+       the link is dead when the slice closes by depth. The trailer says
+       dead and the block says live.
+     - Medium
+     - In format 3 the dead bit of a slice record's block is zero, and only
+       T5 reports the link.
+     - Every slice record (bit 24 zero, T5 against the model's dead links at
+       close), and ``tb_top_ct_events``, a link that dies after its block
+       has left, listed in T5

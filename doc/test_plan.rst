@@ -96,16 +96,16 @@ can pass, and stays on the known-issues list until then.
      - Units it needs
    * - ``tb_top_adm_r2_*``
      - Admission control with the slot condition, HOLD_LINKS, the admission
-       counters, the format-2 trailer
+       counters, the format-3 trailer
    * - ``tb_top_adm_r3_hold``, ``tb_top_adm_dr3_*``, ``tb_top_adm_dr4_*``
-     - Admission control, the admission counters, the format-2 trailer
+     - Admission control, the admission counters, the format-3 trailer
    * - ``tb_top_adm_close_fill_*``
-     - Admission control with the forced close, the format-2 trailer
+     - Admission control with the forced close, the format-3 trailer
    * - ``tb_top_adm_dr10_*``, ``tb_top_overload*``
-     - The admission counters and the format-2 trailer, and for the overload
+     - The admission counters and the format-3 trailer, and for the overload
        runs admission control
    * - ``tb_top_ecc``
-     - ECC reporting in the format-2 trailer (T2, T3, flags 6 and 7) for
+     - ECC reporting in the format-3 trailer (T2, T3, flags 6 and 7) for
        page and chain descriptor errors
    * - ``tb_top_irq``
      - Interrupt causes 9 and 10
@@ -185,8 +185,8 @@ Watermark closure and link timeouts
 -----------------------------------
 
 The reference model closes slices by the watermark and times links out as
-the interface specification requires, and the scoreboard reads the record
-format with the three-beat trailer. The tests below check those rules at
+the interface specification requires, and the scoreboard reads record
+format 3 with its four-beat trailer. The tests below check those rules at
 the top level. Each needs the units named beside it, and fails against a
 block without them.
 
@@ -221,9 +221,9 @@ block without them.
      - DR-8, a dead link in the staged mask at the WINDOW_PAGES limit
      - Watermark tracker, DEAD_LINKS
    * - ``tb_top_full_load*``
-     - DR-9 and DR-10, both latency clauses at link timeouts of 24,000 and
-       120,000 cycles, hit rate and peak occupancy
-     - Watermark tracker, record format
+     - DR-9 and DR-10, the latency clauses at link timeouts of 24,000 and
+       120,000 cycles, hit rate and peak occupancy (see Cut-through dispatch)
+     - Watermark tracker, record format, early dispatch
 
 Every other top-level test also runs under watermark closure once the
 tracker is merged, and reads the new record format.
@@ -262,3 +262,95 @@ with it.
    * - ``tb_top_reconfig_modes``
      - Twenty random commits over all six staged fields under full load,
        with no hit lost, duplicated or put in the wrong epoch.
+
+Cut-through dispatch
+--------------------
+
+A streaming slice's record can start before the slice closes, so the
+scoreboard takes link blocks in any order, refuses a link that appears
+twice, and requires H6, H7 and bit 24 of every control item to be zero in a
+slice record. It compares T4 with the blocks seen and with the model's links
+that have placed hits, T5 with the model's dead links at the close, and T6
+with the block count, and it checks the CRC-32 over H0 to T6 with its own
+bitwise CRC. A record in any other format is an error. The record's last
+beat must come after the model's close, and the H4 flags must be a subset of
+the T0 flags. A record whose first beat comes before the model's close is
+counted as early.
+
+A slice truncated after its record started keeps the blocks already sent.
+Each such block must hold the link's hits in order with none missing, up to
+the link's last hit stored before the truncation. T1 must lie between the
+hits of the blocks sent and that figure plus the hits of the links without
+a block, and the counters must show the hits of a sent block as PLACED and
+the others as TRUNCATED.
+
+Latency is measured for every slice closed before the stop, from its final
+tick to the tick of its record's last beat. Each slice is judged under one
+clause.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Slice
+     - Limit
+   * - The silent link had passed its end, or no link is silent
+     - Window depth plus four periods, 3,072 ticks
+   * - One link silent
+     - ``LINK_TIMEOUT`` plus one period, 1,856 ticks at 24,000 cycles and
+       8,256 ticks at 120,000 cycles
+   * - Waiting for a silent link at the largest lag, every other link 30 to
+       40 us behind
+     - The specification's bound: the model's close (within 25 cycles of a
+       watermark close, or 506 cycles of a depth close), then the record's
+       largest block and the four trailer beats at 3.75 cycles a beat, plus
+       200 cycles for the flush and the lane's reads. The previous limit is
+       reported only.
+
+A slice waits for the silent link when that link had not passed its end and
+its close did not come after the link died. The same bound is printed for
+the other silent-link runs but not judged there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Case
+   * - ``tb_top_full_load``, ``_t24k``
+     - Every link live at full load with 40 us of skew.
+   * - ``tb_top_full_load_silent``, ``_silent_t24k``
+     - Link 23 silent from the start.
+   * - ``tb_top_full_load_midrun``, ``_midrun_t24k``
+     - Link 23 falls silent half way through the run at a drawn tick, its
+       lag drawn like the others'.
+   * - ``tb_top_full_load_lagging``, ``_lagging_t24k``
+     - Link 23 at 40 us falls silent half way through the run, and no other
+       link lags less than 30 us (CT-2).
+   * - ``tb_top_ct_silent_end_link0``, ``_link23``
+     - Link 0 (no lag) or link 23 (drawn lag) silent from the last tick of
+       slice 19, 40 slices at a timeout of 24,000 cycles (CT-1).
+   * - ``tb_top_ct_events``
+     - Slice 12 waits for a link 500 ticks behind that falls silent at its
+       last tick. Its record must start before the close. A commit for the
+       next slice to open changes the uplink count right after the start,
+       link 5 falls silent as soon as its block has left, and the uplink is
+       held in XOFF for 1,500 cycles while the other blocks leave. The slice
+       must close by window depth with link 5 dead in T5 and the record whole
+       on its first uplink.
+   * - ``tb_top_ct_stop``
+     - 20-tick slices, window 16, link 23 silent so that slices close only
+       by depth. STOP is written once all four uplinks carry records of
+       slices the model holds open, and at least four early records must
+       close by run stop.
+
+Every ``*_short`` full-load test runs the same case over 30 slices in
+``make test``, and the 300-slice runs are in ``make full-load``. The
+self-tests ``tb_env_selftest`` and ``tb_trig_selftest`` feed hand-built
+format-3 slice and event records to the scoreboard and the event model,
+with blocks in either order, a late truncation, and one wrong field at a
+time, each of which must be caught.
+
+Not yet covered at the top level: an early record that meets a forced
+close or a truncation, and a lock loss that replays earlier hits into a
+final chain (CT-3).
