@@ -264,10 +264,11 @@ Early dispatch
 ^^^^^^^^^^^^^^
 
 The dispatch pointer can hand over the next slice in ID order while that
-slice is still open. ``bw_slice_table_slots`` keeps two more items per slot,
-both cleared when the slot opens: the number of pages started for the slice,
-counted from page assembly's two page reports per cycle, and the mask of
-chains already final, set by the buffer manager's chain-final reports. The
+slice is still open. ``bw_slice_table_slots`` keeps more state per slot,
+all cleared when the slot opens: the number of pages started for the slice,
+counted from page assembly's two page reports per cycle, the mask of chains
+already final, set by the buffer manager's chain-final reports, and flags for
+a decided close, an early load and an early handover. The
 emission time ``D`` of the candidate is formed in two register stages, the
 first selecting its page count and the second taking ``32p - 2p``. Each
 stage carries the slice ID it was formed for.
@@ -320,18 +321,19 @@ removed by the lane's completion after its last beat.
      - 1
 
 At full load the figures work out as follows, from the rule alone rather
-than from a run. A full 256-tick slice holds 24 x 256 hits in 384 pages, so
-``D`` is 11,520 cycles, or 768 ticks (3.0 periods). One link's block is 16
-pages, 480 cycles (an eighth of a period). With 40 us of skew
-(1,600 ticks, 6.25 periods) and depth 8, the slice closes when its slowest
-link passes its end, and the end term of the forecast reaches ``D`` about
-3.0 periods before that, once that link is within 768 ticks of the end. The
-window is full in steady state, so the depth term also counts, and it only
-brings the dispatch forward while the leading link is nearer a depth close
-than the slowest link is to the end. The record then holds its uplink from
-the dispatch to the close plus one block, about 3.1 periods, against an
-emission time of 3.0 periods, and the blocks of the 23 complete links
-(11,040 cycles) fill the wait.
+than from a run. Take one link 40 us (1,600 ticks, 6.25 periods) behind the
+other 23, with 256-tick slices and depth 8. A full slice is 24 x 256 hits in
+384 pages, and its emission time on one uplink is 11,520 cycles (768 ticks,
+3.0 periods). While the slow link has not reached the slice, the other 23
+links have written their 368 pages, so ``D`` is 11,040 cycles (736 ticks).
+The end term of the forecast falls to ``D`` when the slow link is 736 ticks
+short of the end, about 2.9 periods before the close. From then on the 23
+complete blocks (480 cycles each) leave while the slice waits, and the slow
+link's block and the trailer follow the close. The record holds its uplink
+for about 2.9 periods plus one block, about 3.0 periods, which is the
+emission time of the whole slice. The window is full in steady state, so the
+depth term counts too, and because ``F`` is the smaller of the two terms it
+can only bring the dispatch earlier.
 
 Admission control
 ~~~~~~~~~~~~~~~~~
