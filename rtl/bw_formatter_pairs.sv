@@ -52,6 +52,8 @@ module bw_formatter_pairs
   slice_ticks_t window_ticks_q;
   tick_time_t window_end_q;
   logic window_end_load_q;
+  logic window_end_high_load_q;
+  logic window_end_carry_q;
 
   // Slice records
   logic slice_waiting_q;
@@ -174,20 +176,28 @@ module bw_formatter_pairs
     end
   end
 
-  // Form the window end a cycle later, in a stage of its own
+  // Form the window end in two stages of its own, the lower half first. The bound stage reads
+  // it no earlier than four cycles after the first slot lookup.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_end_load_q <= 1'b0;
+      window_end_high_load_q <= 1'b0;
     end else begin
       window_end_load_q <= fmt_pairs_start;
+      window_end_high_load_q <= window_end_load_q;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_end_q <= '0;
+      window_end_carry_q <= 1'b0;
     end else if (window_end_load_q) begin
-      window_end_q <= window_start_q + TimeW'(window_ticks_q);
+      {window_end_carry_q, window_end_q[TimeLowW-1:0]} <=
+          {1'b0, window_start_q[TimeLowW-1:0]} + (TimeLowW + 1)'(window_ticks_q);
+    end else if (window_end_high_load_q) begin
+      window_end_q[TimeW-1:TimeLowW] <= window_start_q[TimeW-1:TimeLowW] +
+          TimeHighW'(window_end_carry_q);
     end
   end
 

@@ -139,6 +139,8 @@ module bw_formatter_walk
   page_tag_t issue_tag;
 
   // Read tags
+  logic tag_push_q;
+  page_tag_t tag_push_data_q;
   page_tag_t rsp_tag;
   logic tag_valid;
   logic tag_in_ready;
@@ -389,15 +391,31 @@ module bw_formatter_walk
   assign walk_fmt_page_oldest = chase_bypass || !pick_any || |(chase_eligible & head_onehot);
   assign walk_fmt_page = chase_bypass ? fmt_walk_rsp.desc.next_page : issue_state.page;
 
+  // Queue each tag a cycle after its read is issued, so the queue write does not follow the
+  // issue decision. The response comes at least four cycles after the issue.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_push_q <= 1'b0;
+    end else begin
+      tag_push_q <= fmt_walk_page_issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fmt_walk_page_issue) begin
+      tag_push_data_q <= issue_tag;
+    end
+  end
+
   bw_fifo #(
       .WIDTH($bits(page_tag_t)),
       .DEPTH(TagDepth)
   ) u_tags (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(fmt_walk_page_issue),
+      .in_valid(tag_push_q),
       .in_ready(tag_in_ready),
-      .in_data(issue_tag),
+      .in_data(tag_push_data_q),
       .out_valid(tag_valid),
       .out_ready(fmt_walk_rsp_page),
       .out_data(rsp_tag),

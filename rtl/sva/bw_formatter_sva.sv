@@ -31,6 +31,7 @@ module bw_formatter_sva
     input logic fmt_st_done_valid,
     input logic [2:0] chain_reserved_q,
     input logic page_issue,
+    input logic tag_push,
     input logic tag_valid,
     input logic tag_in_ready,
     input logic [3:0] tag_count,
@@ -267,7 +268,7 @@ module bw_formatter_sva
 
   a_store_reads :
   assert property (@(posedge clk) disable iff (!rst_n)
-      store_reserved_q == stored_pages + 4'(skip_valid_q) + 4'(tag_count))
+      store_reserved_q == stored_pages + 4'(skip_valid_q) + 4'(tag_count) + 4'(tag_push))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // A later chain only reads while it holds no page, and within the slots left to the oldest
@@ -371,7 +372,7 @@ module bw_formatter_sva
   else bw_sva_pkg::fail($sformatf("%m"));
 
   a_tag_room :
-  assert property (@(posedge clk) disable iff (!rst_n) page_issue |-> tag_in_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) tag_push |-> tag_in_ready)
   else bw_sva_pkg::fail($sformatf("%m"));
 
   a_tag_per_page :
@@ -461,6 +462,7 @@ bind bw_formatter bw_formatter_sva u_formatter_sva (
     .fmt_st_done_valid(fmt_st_done_valid),
     .chain_reserved_q(chain_reserved_q),
     .page_issue(page_issue),
+    .tag_push(u_walk.tag_push_q),
     .tag_valid(u_walk.tag_valid),
     .tag_in_ready(u_walk.tag_in_ready),
     .tag_count(u_walk.tag_count),
