@@ -492,10 +492,19 @@ within ``LINK_TIMEOUT`` plus one slice period. The second bound has a limit
 that no design can remove: a link's timeout starts only when its last word
 arrives, and that word can lag the link's time by the link's own latency.
 A slice that waits for a silent link therefore closes at the earlier of the
-timeout plus the silent link's lag and the window-depth close, and its last
-word leaves one block and the trailer after that. With 40 us of skew at
-full load and the silent link at the largest lag, this exceeds
-``LINK_TIMEOUT`` plus one period at the smallest timeout of 24,000 cycles.
+timeout plus the silent link's lag and the window-depth close.
+
+Up to ``UPLINKS`` slices that wait for the same close can be under way
+early, one on each uplink, and the last word of each leaves one block and
+the trailer after the close. A further slice that waits for the same close
+starts only when an uplink frees, because an uplink carries one record at a
+time and records start in ID order, and it then needs its whole emission
+time (30 cycles per page) after it starts. So the ``k``-th waiting slice
+(counting from 0) leaves about ``floor(k / UPLINKS)`` emission times after
+the close. With 40 us of skew at full load and the silent link at the
+largest lag, about six slices wait for the same close, and the later ones
+exceed ``LINK_TIMEOUT`` plus one period at the smallest timeout of 24,000
+cycles.
 
 Hit outcomes
 ~~~~~~~~~~~~
