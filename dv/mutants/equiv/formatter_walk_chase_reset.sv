@@ -6,7 +6,6 @@ module equiv_miter
 (
     input logic clk,
     input logic rst_n,
-    input logic fmt_walk_truncated,
     input logic fmt_walk_is_event,
     input logic fmt_walk_pairs_done,
     input logic fmt_walk_pair_push,
@@ -34,6 +33,7 @@ module equiv_miter
     logic chain_bad;
     logic chain_corrected;
     logic chain_last;
+    logic chain_drop;
     logic filter_valid;
     page_data_t filter_data;
     page_info_t filter_info;
@@ -48,7 +48,6 @@ module equiv_miter
   bw_formatter_walk gold (
       .clk(clk),
       .rst_n(rst_n),
-      .fmt_walk_truncated(fmt_walk_truncated),
       .fmt_walk_is_event(fmt_walk_is_event),
       .fmt_walk_pairs_done(fmt_walk_pairs_done),
       .fmt_walk_pair_push(fmt_walk_pair_push),
@@ -68,6 +67,7 @@ module equiv_miter
       .walk_fmt_chain_bad(gold_out.chain_bad),
       .walk_fmt_chain_corrected(gold_out.chain_corrected),
       .walk_fmt_chain_last(gold_out.chain_last),
+      .walk_fmt_chain_drop(gold_out.chain_drop),
       .walk_filter_page_valid(gold_out.filter_valid),
       .walk_filter_page_data(gold_out.filter_data),
       .walk_filter_page_info(gold_out.filter_info),
@@ -81,7 +81,6 @@ module equiv_miter
   bw_formatter_walk_mutant gate (
       .clk(clk),
       .rst_n(rst_n),
-      .fmt_walk_truncated(fmt_walk_truncated),
       .fmt_walk_is_event(fmt_walk_is_event),
       .fmt_walk_pairs_done(fmt_walk_pairs_done),
       .fmt_walk_pair_push(fmt_walk_pair_push),
@@ -101,6 +100,7 @@ module equiv_miter
       .walk_fmt_chain_bad(gate_out.chain_bad),
       .walk_fmt_chain_corrected(gate_out.chain_corrected),
       .walk_fmt_chain_last(gate_out.chain_last),
+      .walk_fmt_chain_drop(gate_out.chain_drop),
       .walk_filter_page_valid(gate_out.filter_valid),
       .walk_filter_page_data(gate_out.filter_data),
       .walk_filter_page_info(gate_out.filter_info),
@@ -140,6 +140,7 @@ module equiv_miter
       assert (gold_out.chain_bad == gate_out.chain_bad);
       assert (gold_out.chain_corrected == gate_out.chain_corrected);
       assert (gold_out.chain_last == gate_out.chain_last);
+      assert (gold_out.chain_drop == gate_out.chain_drop);
       assert (gold_out.filter_valid == gate_out.filter_valid);
       assert (gold_out.filter_data == gate_out.filter_data);
       assert (gold_out.filter_info == gate_out.filter_info);
@@ -177,6 +178,11 @@ module equiv_miter
       assert (gold.u_tags.count_q <= 4'(TagDepth));
       assert (gold.u_tags.wr_ptr_q == gold.u_tags.rd_ptr_q + gold.u_tags.count_q[2:0]);
     end
+  end
+
+  // A tag waiting to enter the queue belongs to a loaded chase too
+  always_comb begin
+    if (started_q && gold.tag_push_q) assert (loaded_q[gold.tag_push_data_q.chase]);
   end
 
   for (genvar entry = 0; entry < TagDepth; entry++) begin : g_tag
