@@ -199,11 +199,14 @@ run that covers it.
      - High (budget)
      - None in the design. The specification gives the bound, the earlier of
        the timeout plus the silent link's lag and the depth close, plus one
-       block and the trailer.
+       block and the trailer. About six slices wait for the same timeout,
+       and those beyond the four uplinks start only after the close, so they
+       leave a whole emission time later.
      - ``tb_top_full_load_lagging_t24k`` and ``tb_top_full_load_lagging``,
        the silent link at 40 us and every other link 30 to 40 us behind,
-       judged against that bound and reported against the link timeout plus
-       one period (``make full-load``)
+       judged against that bound and against the link timeout plus one
+       period (``make full-load``). The miss of the latter at 24,000 cycles
+       is a known issue
    * - CT-3
      - After a lock loss the front end resends hits 1,000 ticks back into a
        slot whose chain for the link is already final and sent. A second

@@ -301,15 +301,18 @@ clause.
        8,256 ticks at 120,000 cycles
    * - Waiting for a silent link at the largest lag, every other link 30 to
        40 us behind
-     - The specification's bound: the model's close (within 25 cycles of a
-       watermark close, or 506 cycles of a depth close), then the record's
-       largest block and the four trailer beats at 3.75 cycles a beat, plus
-       200 cycles for the flush and the lane's reads. The previous limit is
-       reported only.
+     - The previous limit, and the specification's bound: the model's close
+       (within 25 cycles of a watermark close, or 506 cycles of a depth
+       close), then the record's largest block and the four trailer beats at
+       3.75 cycles a beat, plus 200 cycles for the flush and the lane's
+       reads. Of the waiting slices that close in the same cycle, the first
+       four get that bound, and each further four one more emission time of
+       30 cycles a page of the slice, plus 5% for the control, pad, header
+       and trailer beats.
 
 A slice waits for the silent link when that link had not passed its end and
-its close did not come after the link died. The same bound is printed for
-the other silent-link runs but not judged there.
+its close did not come after the link died. The specification's bound is
+printed for the other silent-link runs but not judged there.
 
 .. list-table::
    :header-rows: 1

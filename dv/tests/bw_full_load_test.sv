@@ -21,6 +21,10 @@ module bw_full_load_test
   // the flush, the chain's last writes and the lane's reads
   localparam int unsigned BoundSlackCycles = 200;
 
+  // Allowance on a whole emission time, whose 30 cycles a page leave out the
+  // control, pad, header and trailer beats
+  localparam int unsigned EmissionSlackPercent = 5;
+
   bw_tb_harness harness ();
 
   bw_env env;
@@ -50,18 +54,45 @@ module bw_full_load_test
     return CLAUSE_WAITING;
   endfunction
 
+  // Pages the model's hits fill in slice k, one chain per link
+  function automatic int unsigned slice_pages(int k);
+    int unsigned hits[24];
+    int unsigned pages;
+    if (!env.model.slice_hits.exists(k)) return 0;
+    foreach (env.model.slice_hits[k][j]) hits[env.model.hits[env.model.slice_hits[k][j]].link]++;
+    pages = 0;
+    foreach (hits[l]) pages += (hits[l] + 15) / 16;
+    return pages;
+  endfunction
+
+  // Place of slice k among the waiting slices that close in the same cycle
+  function automatic int unsigned place_at_close(int k);
+    int unsigned place;
+    bw_run_info run;
+    run = env.model.run;
+    place = 0;
+    for (int j = k - 1; j >= 0 && run.close_cycle.exists(j); j--)
+    if (run.close_cycle[j] == run.close_cycle[k] && clause_of(j) == CLAUSE_WAITING) place++;
+    return place;
+  endfunction
+
   // Cycle by which the specification's silent-link bound lets the record of slice k
-  // end: its close, at the earlier of the timeout after the silent link's last word
-  // and the window-depth close, then one block and the trailer
+  // end. It closes at the earlier of the timeout after the silent link's last word
+  // and the window-depth close. Up to one waiting slice per uplink then ends one
+  // block and the trailer later, and each further group of waiting slices that
+  // closed in the same cycle one more emission time of 30 cycles a page.
   function automatic longint unsigned silent_bound_cycle(int k);
     bw_run_info run;
     longint unsigned close_allowance;
     longint unsigned emission;
+    int unsigned rounds;
     run = env.model.run;
     close_allowance = (run.close_reason[k] == CLOSE_WATERMARK) ?
         env.model.tracker_latency_cycles : env.model.depth_close_allowance_cycles;
     emission = (longint'(run.record_largest_block[k] + TbTrailerItems / 2) * BeatCyclesTimes4 + 3)
         / 4 + BoundSlackCycles;
+    rounds = place_at_close(k) / env.model.set_of(k).uplinks;
+    emission += longint'(rounds) * (30 * slice_pages(k) * (100 + EmissionSlackPercent) / 100);
     return run.close_cycle[k] + close_allowance + emission;
   endfunction
 
@@ -250,19 +281,11 @@ module bw_full_load_test
     end
     if (slices_measured != 0) mean_latency /= slices_measured;
 
-    // Judge the clauses. A slice that waited for a lagging silent link is held to
-    // the specification's bound and only reported against the link timeout plus
-    // one period.
+    // Judge the clauses, and in the lagging case also the specification's bound
     bw_report::check(live_over == 0, $sformatf(
                      "%0d slices with every link live over %0d ticks", live_over, live_limit));
-    if (Silence != SILENCE_LAGGING)
-      bw_report::check(silent_over == 0, $sformatf(
-                       "%0d slices with one link silent over %0d ticks", silent_over,
-                       silent_limit));
-    else
-      bw_report::check(after_death_over == 0, $sformatf(
-                       "%0d slices closed after the silent link died over %0d ticks",
-                       after_death_over, silent_limit));
+    bw_report::check(silent_over == 0, $sformatf(
+                     "%0d slices with one link silent over %0d ticks", silent_over, silent_limit));
     if (Silence == SILENCE_LAGGING)
       bw_report::check(bound_over == 0, $sformatf(
                        "%0d slices over the silent-link bound", bound_over));
@@ -312,13 +335,12 @@ module bw_full_load_test
         live_slices, live_worst, live_worst_slice, live_limit, live_over);
     if (Silence != SILENCE_NONE) begin
       $display(
-          "Full load: link %0d silent, %0d slices, worst %0d ticks (slice %0d), target link timeout plus one period = %0d, %0d over%s",
-          SilentLink, silent_slices, silent_worst, silent_worst_slice, silent_limit, silent_over,
-          (Silence == SILENCE_LAGGING) ? " (slices that waited for the link are not judged on it)" : "");
+          "Full load: link %0d silent, %0d slices, worst %0d ticks (slice %0d), target link timeout plus one period = %0d, %0d over",
+          SilentLink, silent_slices, silent_worst, silent_worst_slice, silent_limit, silent_over);
       $display(
-          "Full load: %0d slices waited for link %0d, silent-link bound of the specification, least margin %0d cycles (slice %0d), %0d over, and %0d closed after it died",
+          "Full load: %0d slices waited for link %0d, silent-link bound of the specification, least margin %0d cycles (slice %0d), %0d over%s, and %0d closed after it died",
           waiting_slices, SilentLink, bound_margin, bound_margin_slice, bound_over,
-          after_death_slices);
+          (Silence == SILENCE_LAGGING) ? "" : " (reported, not judged)", after_death_slices);
     end
     $display(
         "Full load result: %0d slices, peak %0d pages (%0.1f%%, target below 75%%), worst latency %0d ticks with every link live (target %0d), %0d ticks waiting for a silent link (target %0d), %0.3f hits per cycle, %0d errors",

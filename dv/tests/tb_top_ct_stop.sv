@@ -29,6 +29,23 @@ module tb_top_ct_stop;
     return count;
   endfunction
 
+  // Highest slice whose record has begun on any uplink
+  function automatic int started_highest();
+    int highest;
+    bw_run_info run;
+    run = env.model.run;
+    highest = -1;
+    foreach (run.record_first[k]) if (k > highest) highest = k;
+    foreach (env.serializer[u]) begin
+      bw_record record;
+      record = env.serializer[u].current;
+      if (record != null && record.items.size() >= 2 &&
+          int'(record.items[1] - run.first_id) > highest)
+        highest = int'(record.items[1] - run.first_id);
+    end
+    return highest;
+  endfunction
+
   initial begin
     tb_param_set_t set;
     int unsigned waited;
@@ -72,9 +89,20 @@ module tb_top_ct_stop;
                      "never saw %0d records of open slices in flight at once", WantedEarly));
     env.rc.run_stop();
 
-    // The model opens slices ahead of the block, so take the newest the block opened
+    // The model opens slices ahead of the block, so take the newest the block
+    // opened, which must lie between the last slice with a record under way and
+    // the model's newest
     env.rc.read(RegNewestSlice, newest);
-    env.model.stopped_at_newest(int'(newest - env.model.run.first_id));
+    run = env.model.run;
+    bw_report::check(
+        int'(newest - run.first_id) <= run.newest &&
+                     int'(newest - run.first_id) >= started_highest(), $sformatf(
+        "NEWEST_SLICE %0d after the stop, expected %0d to %0d",
+        newest,
+        run.first_id + started_highest(),
+        run.first_id + run.newest
+        ));
+    env.model.stopped_at_newest(int'(newest - run.first_id));
     env.rc.wait_drained();
     env.check_run_complete();
     env.quiesce_links();
