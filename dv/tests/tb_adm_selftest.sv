@@ -1,4 +1,4 @@
-// Front-end hold reaction, checked without the design
+// Front-end hold reaction and record decoding, checked without the design
 
 `timescale 1ps / 1ps
 
@@ -52,6 +52,48 @@ module tb_adm_selftest;
     resume_ticks = have_after ? int'(first_after) - int'(hold_to) : -1;
   endtask
 
+  // Decode a format-3 record built by hand, then one in the old layout
+  task automatic check_decode();
+    bw_adm_record record;
+    record = new();
+    record.items = '{
+        32'hF003_0007,
+        32'd42,
+        32'h0,
+        32'h0,
+        32'h4000_1001,
+        32'h00FF_FFFF,
+        32'h0,
+        32'h0,
+        32'hC005_0001,
+        {1'b0, 12'd9, 19'h12345},
+        32'hE000_00C3,
+        32'd17,
+        32'h0000_0020,
+        32'h0000_0020,
+        32'h0000_0020,
+        32'h0000_0100,
+        32'h0007_0001,
+        32'h0
+    };
+    record.decode();
+    bw_report::check(record.well_formed && record.id == 42 && record.epoch == 7 &&
+                     record.header_flags == 8'h01 && record.flags == 8'hC3 &&
+                     record.hit_total == 17 && record.uncorrectable_links == 24'h20 &&
+                     record.corrected_links == 24'h20 && record.block_mask == 24'h20 &&
+                     record.dead_links == 24'h100 && record.blocks == 1,
+                     "format-3 record decoded wrongly");
+    record.items[0][23:16] = 8'h02;
+    record.decode();
+    bw_report::check(!record.well_formed, "record of format 2 taken as format 3");
+    record.items[0][23:16] = 8'h03;
+    record.items.delete(12);
+    record.items.delete(12);
+    record.decode();
+    bw_report::check(!record.well_formed, "record with a three-beat trailer taken as format 3");
+    $display("record decode cases done");
+  endtask
+
   initial begin
     int stop_ticks;
     int resume_ticks;
@@ -59,6 +101,8 @@ module tb_adm_selftest;
     int worst;
     int best;
     real mean;
+
+    check_decode();
 
     // Stop within 80 ticks at a random point, keep sending idles, resume
     worst = -1;
