@@ -91,6 +91,7 @@ module bw_slice_table
     input logic us_st_rec_ready,
     input logic [NumUplinks-1:0] fmt_st_done_valid,
     input lane_done_t [NumUplinks-1:0] fmt_st_done,
+    input logic [NumUplinks-1:0] us_st_last_beat,
     output logic st_fmt_done_valid,
     output slice_done_t st_fmt_done,
 
@@ -548,6 +549,7 @@ module bw_slice_table
       .st_lat_local_time(tbase_st_local_time[LatencyW-1:0]),
       .fmt_st_done_valid(fmt_st_done_valid),
       .fmt_st_done(fmt_st_done),
+      .us_st_last_beat(us_st_last_beat),
       .lat_st_pick_slot(lat_st_pick_slot),
       .st_lat_pick_start(st_lat_pick_start),
       .st_lat_pick_ticks(st_lat_pick_ticks),

@@ -10,9 +10,10 @@ module bw_slice_table_latency
     input logic st_lat_run_start,
     input logic [LatencyW-1:0] st_lat_local_time,
 
-    // Lane completions
+    // Lane completions, and the last beat of each record leaving its uplink
     input logic [NumUplinks-1:0] fmt_st_done_valid,
     input lane_done_t [NumUplinks-1:0] fmt_st_done,
+    input logic [NumUplinks-1:0] us_st_last_beat,
 
     // Slot of the completion taken this cycle, and its slice
     output slot_t lat_st_pick_slot,
@@ -28,6 +29,7 @@ module bw_slice_table_latency
     output logic [LatencyW-1:0] st_mon_latency_ticks
 );
 
+  logic [NumUplinks-1:0] waiting_q;
   logic [NumUplinks-1:0] pending_q;
   slot_t slot_q[NumUplinks];
   logic [LatencyW-1:0] time_q[NumUplinks];
@@ -70,17 +72,34 @@ module bw_slice_table_latency
         lat_st_pick_slot = slot_q[lane];
         pick_time = time_q[lane];
       end
-      if (pending_q[lane]) begin
+      if (pending_q[lane] || waiting_q[lane]) begin
         lat_st_pending_slots[slot_q[lane]] = 1'b1;
       end
     end
   end
 
+  // Take the time when the record's last beat leaves the uplink. The lane completes when that
+  // beat enters the uplink's register slice, which can hold it through XOFF, and the beat never
+  // leaves before the completion, so the first last beat at or after it is the record's own.
   for (genvar lane = 0; lane < NumUplinks; lane++) begin : g_lane
+    logic beat_now;
+
+    assign beat_now = us_st_last_beat[lane] && (fmt_st_done_valid[lane] || waiting_q[lane]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        waiting_q[lane] <= 1'b0;
+      end else if (beat_now) begin
+        waiting_q[lane] <= 1'b0;
+      end else if (fmt_st_done_valid[lane]) begin
+        waiting_q[lane] <= 1'b1;
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         pending_q[lane] <= 1'b0;
-      end else if (fmt_st_done_valid[lane]) begin
+      end else if (beat_now) begin
         pending_q[lane] <= 1'b1;
       end else if (pick[lane]) begin
         pending_q[lane] <= 1'b0;
@@ -90,6 +109,8 @@ module bw_slice_table_latency
     always_ff @(posedge clk) begin
       if (fmt_st_done_valid[lane]) begin
         slot_q[lane] <= fmt_st_done[lane].slot;
+      end
+      if (beat_now) begin
         time_q[lane] <= st_lat_local_time;
       end
     end

@@ -155,6 +155,7 @@ module bw_tsb_top
   logic [31:0] st_mon_latency_ticks;
   logic st_fmt_done_valid;
   slice_done_t st_fmt_done;
+  logic [NumUplinks-1:0] us_st_last_beat;
 
   // Formatter lanes and scheduler
   logic [NumUplinks-1:0] us_fmt_start_valid;
@@ -428,6 +429,7 @@ module bw_tsb_top
       .us_st_rec_ready(us_st_rec_ready),
       .fmt_st_done_valid(fmt_st_done_valid),
       .fmt_st_done(fmt_st_done),
+      .us_st_last_beat(us_st_last_beat),
       .st_fmt_done_valid(st_fmt_done_valid),
       .st_fmt_done(st_fmt_done),
       .st_trig_start(st_trig_start),
@@ -560,7 +562,8 @@ module bw_tsb_top
       .up_tvalid(up_tvalid),
       .up_tlast(up_tlast),
       .up_tready(up_tready),
-      .up_xoff(up_xoff)
+      .up_xoff(up_xoff),
+      .us_st_last_beat(us_st_last_beat)
   );
 
   bw_apb_bridge u_apb_bridge (

@@ -26,7 +26,10 @@ module bw_uplink_sched
     output logic [NumUplinks-1:0] up_tvalid,
     output logic [NumUplinks-1:0] up_tlast,
     input logic [NumUplinks-1:0] up_tready,
-    input logic [NumUplinks-1:0] up_xoff
+    input logic [NumUplinks-1:0] up_xoff,
+
+    // Last beat of a record taken by the back end, for the latency measure
+    output logic [NumUplinks-1:0] us_st_last_beat
 );
 
   logic [NumUplinks-1:0] xoff_q;
@@ -58,6 +61,8 @@ module bw_uplink_sched
   assign us_st_rec_ready = lane_eligible != '0;
   assign us_fmt_start_valid = st_us_rec_valid ? lane_choice : '0;
   assign us_fmt_rec = st_us_rec;
+
+  assign us_st_last_beat = up_tvalid & up_tready & up_tlast;
 
   // One register slice per uplink
   for (genvar uplink = 0; uplink < NumUplinks; uplink++) begin : g_uplink

@@ -13,6 +13,14 @@ wm_candidate_t st_wm_cand;
 logic st_fmt_done_valid;
 slice_done_t st_fmt_done;
 
+// Last beats on the uplinks. Unless the testbench drives its own, each comes with its lane's
+// completion.
+logic last_beat_own = 1'b0;
+logic [NumUplinks-1:0] last_beat = '0;
+logic [NumUplinks-1:0] us_st_last_beat;
+
+assign us_st_last_beat = last_beat_own ? last_beat : fmt_st_done_valid;
+
 bw_slice_table u_table (
     .clk(clk),
     .rst_n(rst_n),
@@ -87,6 +95,7 @@ bw_slice_table u_table (
     .us_st_rec_ready(us_st_rec_ready),
     .fmt_st_done_valid(fmt_st_done_valid),
     .fmt_st_done(fmt_st_done),
+    .us_st_last_beat(us_st_last_beat),
     .st_fmt_done_valid(st_fmt_done_valid),
     .st_fmt_done(st_fmt_done),
     .st_trig_start(st_trig_start),

@@ -240,6 +240,10 @@ module tb_slice_table;
   slice_id_t cand_hist_id[ForecastLag];
   pending_t done_due[$];
   bit [NumUplinks-1:0] lane_wait_done;
+  bit [NumUplinks-1:0] beat_pending;
+  bit [NumUplinks-1:0] beat_wait;
+  int unsigned beat_due[NumUplinks];
+  int unsigned late_beats;
   int unsigned early_records;
   int unsigned early_converted;
   int unsigned done_events;
@@ -416,6 +420,8 @@ module tb_slice_table;
     end
     done_due.delete();
     lane_wait_done = '0;
+    beat_pending = '0;
+    beat_wait = '0;
   endfunction
 
   function automatic void drive_idle();
@@ -929,14 +935,23 @@ module tb_slice_table;
         dones++;
         slices[id].done = 1'b1;
         slices[id].poison_mask = fmt_st_done[lane].poison_mask;
-        begin
-          logic [31:0] difference = tbase_st_local_time[31:0] - 32'(slice_end(id));
-          // A record done before its slice ends counts as zero
-          latency_expected.push_back(difference[31] ? 32'd0 : difference);
-        end
+        beat_wait[lane] = 1'b1;
+      end
+
+      // Latency runs to the record's last beat on the uplink, at or after the completion
+      if (us_st_last_beat[lane] && beat_wait[lane]) begin
+        slice_id_t id;
+        logic [31:0] difference;
+        id = done_slice[lane];
+        difference = tbase_st_local_time[31:0] - 32'(slice_end(id));
+        // A record done before its slice ends counts as zero
+        latency_expected.push_back(difference[31] ? 32'd0 : difference);
         if (!epoch_before(slices[id].epoch, model_emitted_epoch)) begin
           model_emitted_epoch = slices[id].epoch;
         end
+        if (!fmt_st_done_valid[lane]) late_beats++;
+        beat_wait[lane] = 1'b0;
+        lane_busy[lane] = 1'b0;
       end
     end
     if (dones > 1) multi_done_cycles++;
@@ -1256,7 +1271,16 @@ module tb_slice_table;
         fmt_st_done_valid[lane] <= 1'b1;
         fmt_st_done[lane] <= done;
         done_slice[lane] = id;
-        lane_busy[lane]  = 1'b0;
+        lane_finish[lane] = NoStop;
+        beat_pending[lane] = 1'b1;
+        beat_due[lane] = edge_count + (($urandom_range(0, 1) == 0) ? 0 : $urandom_range(1, 40));
+      end
+
+      // The last beat leaves with the completion or some cycles later, as under XOFF
+      last_beat[lane] <= 1'b0;
+      if (beat_pending[lane] && beat_due[lane] <= edge_count) begin
+        last_beat[lane] <= 1'b1;
+        beat_pending[lane] = 1'b0;
       end
     end
     us_st_rec_ready <= !record_stall && (lane_busy != '1) && ($urandom_range(
@@ -1861,6 +1885,8 @@ module tb_slice_table;
     cfg_st_arm = '0;
     record_stall = 1'b0;
     lane_align = 1'b0;
+    last_beat_own = 1'b1;
+    late_beats = 0;
     chain_percent = 30;
     page_percent = 0;
     final_percent = 0;
@@ -1899,6 +1925,9 @@ module tb_slice_table;
     $display("%s: %0d early records, %0d turned ordinary, %0d done events, %0d candidates checked",
              test_name, early_records, early_converted, done_events, cand_checked);
     $display("%s: early rule met in %0d cycles", test_name, early_expected_count);
+    $display("%s: %0d last beats after their completion", test_name, late_beats);
+    checks++;
+    if (late_beats == 0) fail("no last beat came after its completion");
     checks++;
     if (early_records == 0 || early_converted == 0 || done_events == 0 || cand_checked == 0) begin
       fail("no early record, conversion, done event or candidate was seen");
