@@ -257,8 +257,12 @@ closes to the router and decides when the oldest open slice closes.
 ``bw_slice_table_slots`` holds the slot array and dispatches and releases
 slices. ``bw_slice_table_events`` holds triggered slices and answers the
 matcher's and lanes' slot lookups (see below), and
-``bw_slice_table_latency`` measures each slice's latency from its lane
-completions. The slot state and record types are in ``bw_slice_table_pkg``.
+``bw_slice_table_latency`` measures each slice's latency at the last beat
+of its record on the uplink. The lane completes when that beat enters the
+uplink's register slice, which can hold it through XOFF, so the module keeps
+the completion until the uplink scheduler reports the beat taken and only
+then reads local time. The slot is not released before that. The slot state
+and record types are in ``bw_slice_table_pkg``.
 
 Early dispatch
 ^^^^^^^^^^^^^^
