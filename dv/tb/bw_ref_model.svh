@@ -219,7 +219,7 @@ class bw_ref_model;
     if (run == null || !run.stopped || newest >= run.newest || newest < run.oldest - 1) return;
     for (int k = newest + 1; k <= run.newest; k++) begin
       if (slice_hits.exists(k))
-        foreach (slice_hits[k][j]) hits[slice_hits[k][j]].slice_index = -2;
+        for (int j = 0; j < slice_hits[k].size(); j++) hits[slice_hits[k][j]].slice_index = -2;
       slice_hits.delete(k);
       run.close_cycle.delete(k);
       run.closed_by_stop.delete(k);

@@ -59,7 +59,8 @@ module bw_full_load_test
     int unsigned hits[24];
     int unsigned pages;
     if (!env.model.slice_hits.exists(k)) return 0;
-    foreach (env.model.slice_hits[k][j]) hits[env.model.hits[env.model.slice_hits[k][j]].link]++;
+    for (int j = 0; j < env.model.slice_hits[k].size(); j++)
+      hits[env.model.hits[env.model.slice_hits[k][j]].link]++;
     pages = 0;
     foreach (hits[l]) pages += (hits[l] + 15) / 16;
     return pages;
