@@ -33,15 +33,21 @@ module bw_formatter_pairs
 
   localparam int unsigned PairCountW = $clog2(PairBufDepth + 1);
   localparam int unsigned CreditW = PairCountW + 1;
-  localparam int unsigned TimeLowW = TimeW / 2;
-  localparam int unsigned TimeHighW = TimeW - TimeLowW;
+  localparam int unsigned PartW = TimeW / 3;
 
-  // Difference of two times in halves, the upper half formed for both borrows
+  typedef logic [PartW-1:0] part_t;
+
+  // Difference of two times in three parts, each upper part formed for both borrows with its
+  // own borrow out
   typedef struct packed {
-    logic borrow;
-    logic [TimeHighW-1:0] high;
-    logic [TimeHighW-1:0] high_borrowed;
-    logic [TimeLowW-1:0] low;
+    logic  low_borrow;
+    logic  mid_borrow;
+    logic  mid_borrow_in_borrow;
+    part_t high;
+    part_t high_borrowed;
+    part_t mid;
+    part_t mid_borrowed;
+    part_t low;
   } split_difference_t;
 
   // Record state
@@ -51,8 +57,7 @@ module bw_formatter_pairs
   tick_time_t window_start_q;
   slice_ticks_t window_ticks_q;
   tick_time_t window_end_q;
-  logic window_end_load_q;
-  logic window_end_high_load_q;
+  logic [2:0] window_end_load_q;
   logic window_end_carry_q;
 
   // Slice records
@@ -130,23 +135,37 @@ module bw_formatter_pairs
     return index;
   endfunction
 
-  // Subtract two times with the upper half formed for both borrows, so the half subtracts run
-  // side by side. The borrow picks the upper half in the next stage, because a full-width
-  // subtract did not fit the cycle and the picked one left no margin.
+  // Subtract two times in 16-bit parts that run side by side, and pick the upper parts by the
+  // borrows in the next stage. Synthesis builds each part as a ripple of full adders, and a
+  // 24-bit ripple did not fit the cycle.
   function automatic split_difference_t split_difference(input tick_time_t minuend,
                                                          input tick_time_t subtrahend);
     split_difference_t difference;
-    logic [TimeLowW:0] low;
-    low = {1'b0, minuend[TimeLowW-1:0]} - {1'b0, subtrahend[TimeLowW-1:0]};
-    difference.borrow = low[TimeLowW];
-    difference.low = low[TimeLowW-1:0];
-    difference.high = minuend[TimeW-1:TimeLowW] - subtrahend[TimeW-1:TimeLowW];
-    difference.high_borrowed = minuend[TimeW-1:TimeLowW] + ~subtrahend[TimeW-1:TimeLowW];
+    logic [PartW:0] low;
+    logic [PartW:0] mid;
+    logic [PartW:0] mid_borrowed;
+    low = {1'b0, minuend[PartW-1:0]} - {1'b0, subtrahend[PartW-1:0]};
+    mid = {1'b0, minuend[2*PartW-1:PartW]} - {1'b0, subtrahend[2*PartW-1:PartW]};
+    mid_borrowed = {1'b0, minuend[2*PartW-1:PartW]} + {1'b1, ~subtrahend[2*PartW-1:PartW]};
+    difference.low_borrow = low[PartW];
+    difference.low = low[PartW-1:0];
+    difference.mid_borrow = mid[PartW];
+    difference.mid = mid[PartW-1:0];
+    difference.mid_borrow_in_borrow = mid_borrowed[PartW];
+    difference.mid_borrowed = mid_borrowed[PartW-1:0];
+    difference.high = minuend[TimeW-1:2*PartW] - subtrahend[TimeW-1:2*PartW];
+    difference.high_borrowed = minuend[TimeW-1:2*PartW] + ~subtrahend[TimeW-1:2*PartW];
     return difference;
   endfunction
 
   function automatic tick_time_t join_difference(input split_difference_t difference);
-    return {difference.borrow ? difference.high_borrowed : difference.high, difference.low};
+    logic high_borrow;
+    high_borrow = difference.low_borrow ? difference.mid_borrow_in_borrow : difference.mid_borrow;
+    return {
+      high_borrow ? difference.high_borrowed : difference.high,
+      difference.low_borrow ? difference.mid_borrowed : difference.mid,
+      difference.low
+    };
   endfunction
 
   // Clamp a window bound taken relative to a slice start into 0 to 4,096
@@ -176,15 +195,13 @@ module bw_formatter_pairs
     end
   end
 
-  // Form the window end in two stages of its own, the lower half first. The bound stage reads
-  // it no earlier than four cycles after the first slot lookup.
+  // Form the window end in three stages of its own, one 16-bit part each, lowest first. It is
+  // complete a cycle before the bound stage first reads it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_end_load_q <= 1'b0;
-      window_end_high_load_q <= 1'b0;
+      window_end_load_q <= '0;
     end else begin
-      window_end_load_q <= fmt_pairs_start;
-      window_end_high_load_q <= window_end_load_q;
+      window_end_load_q <= {window_end_load_q[1:0], fmt_pairs_start};
     end
   end
 
@@ -192,12 +209,14 @@ module bw_formatter_pairs
     if (!rst_n) begin
       window_end_q <= '0;
       window_end_carry_q <= 1'b0;
-    end else if (window_end_load_q) begin
-      {window_end_carry_q, window_end_q[TimeLowW-1:0]} <=
-          {1'b0, window_start_q[TimeLowW-1:0]} + (TimeLowW + 1)'(window_ticks_q);
-    end else if (window_end_high_load_q) begin
-      window_end_q[TimeW-1:TimeLowW] <= window_start_q[TimeW-1:TimeLowW] +
-          TimeHighW'(window_end_carry_q);
+    end else if (window_end_load_q[0]) begin
+      {window_end_carry_q, window_end_q[PartW-1:0]} <=
+          {1'b0, window_start_q[PartW-1:0]} + (PartW + 1)'(window_ticks_q);
+    end else if (window_end_load_q[1]) begin
+      {window_end_carry_q, window_end_q[2*PartW-1:PartW]} <=
+          {1'b0, window_start_q[2*PartW-1:PartW]} + (PartW + 1)'(window_end_carry_q);
+    end else if (window_end_load_q[2]) begin
+      window_end_q[TimeW-1:2*PartW] <= window_start_q[TimeW-1:2*PartW] + PartW'(window_end_carry_q);
     end
   end
 
@@ -277,7 +296,7 @@ module bw_formatter_pairs
   assign event_index_last = event_index_q + 1'b1 >= slot_count_q;
   assign credits_used = CreditW'(lookup_valid_q) + CreditW'(view_valid_q) +
       CreditW'(read_valid_q) + CreditW'(bound_valid_q) + CreditW'(pair_buf_count);
-  assign event_issue = event_mask_q != '0 && !window_end_load_q &&
+  assign event_issue = event_mask_q != '0 && !window_end_load_q[0] &&
       credits_used < CreditW'(PairBufDepth);
 
   always_ff @(posedge clk or negedge rst_n) begin

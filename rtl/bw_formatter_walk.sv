@@ -119,6 +119,9 @@ module bw_formatter_walk
   logic [WalkChases-1:0] chase_parked;
   store_count_t next_held;
   store_count_t next_missing;
+  store_count_t next_missing_q;
+  logic next_missing_stale_q;
+  store_count_t next_missing_used;
   logic [WalkChases-1:0] chase_eligible;
   logic chase_alloc;
   logic chase_retire;
@@ -133,6 +136,7 @@ module bw_formatter_walk
   logic [WalkChases-1:0] pick_onehot;
   logic chase_bypass;
   logic issue_any;
+  logic [WalkChases-1:0] issue_step_q;
   chase_t issue_chase;
   logic [WalkChases-1:0] issue_onehot;
   chase_state_t issue_state;
@@ -313,8 +317,23 @@ module bw_formatter_walk
   // beats than a page read takes to reach the beat generator, so one page is not enough.
   assign next_missing = (chase_busy_q[chase_next] && chase_reading_q[chase_next] &&
       next_held < store_count_t'(NextLead)) ? store_count_t'(NextLead) - next_held : '0;
+
+  // Take the count from the previous cycle, off the read pick. It can only have fallen since,
+  // unless a chase was allocated or retired or a page dropped, and then the full lead is kept.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_missing_q <= '0;
+      next_missing_stale_q <= 1'b1;
+    end else begin
+      next_missing_q <= next_missing;
+      next_missing_stale_q <= chase_alloc || chase_retire || skip_page;
+    end
+  end
+
+  assign next_missing_used = next_missing_stale_q ? store_count_t'(NextLead) : next_missing_q;
+
   always_comb begin
-    unique case (next_missing)
+    unique case (next_missing_used)
       store_count_t'(0): later_room = store_reserved_q < store_count_t'(LaterRoom);
       store_count_t'(1): later_room = store_reserved_q < store_count_t'(LaterRoom - 1);
       default: later_room = store_reserved_q < store_count_t'(LaterRoom - NextLead);
@@ -472,6 +491,16 @@ module bw_formatter_walk
     end
   end
 
+  // Count a read off its chase a cycle after the issue, so the chase state does not wait for
+  // the issue decision. A chase has one read in flight, and its response comes later still.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_step_q <= '0;
+    end else begin
+      issue_step_q <= fmt_walk_page_issue ? issue_onehot : '0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int chase = 0; chase < WalkChases; chase++) begin
@@ -486,7 +515,7 @@ module bw_formatter_walk
           chase_q[chase].link <= pair_buf_out.link;
           chase_q[chase].window <= pair_buf_out.window;
         end else begin
-          if (fmt_walk_page_issue && issue_onehot[chase]) begin
+          if (issue_step_q[chase]) begin
             chase_q[chase].pages_left <= chase_q[chase].pages_left - 1'b1;
             chase_q[chase].hits_left  <= chase_q[chase].hits_left -
                 ChainHitsW'(chase_page_hits[chase]);
