@@ -174,6 +174,14 @@ flush token down the ordered write path. When a hit finds no page ready, its
 slice is truncated and the hit dropped, so no item ever waits for a page
 inside the pipeline.
 
+A chain descriptor is written only when its chain is finalized, by a later
+hit or marker of the link or by the close of its slot, and never while the
+chain still grows. The descriptor write therefore marks the chain final.
+Every page taken from the ready queue is also reported to the slice table on
+``pa_st_page_valid`` with the slot of the hit that starts it, up to two per
+cycle and one cycle after the take, so the table can count the pages each
+slice holds.
+
 The per-link state is read and written in different stages. The read stage
 takes each accepted item's chain state and truncated flag from the flops,
 and the decide stage places the hit, takes pages and writes the state back.
@@ -209,6 +217,15 @@ The chain descriptor RAM holds head, tail, page count and hit count for each
 slot and link (768 entries of 54 bits). Page writes, chain descriptor
 writes and flush tokens share one ordered write path, so a flush completes
 only after every write of its slice has landed.
+
+The cycle after a chain descriptor write is granted at the chain RAM, the
+manager broadcasts ``bm_chain_final_valid`` with the slot and link
+(``chain_final_t``) to the slice table and to every lane. The write path
+retires in order, so every page write of the chain was granted at its bank
+earlier, and any lane read granted after the report reaches the macros
+after those writes. The checker asserts that each landed descriptor write
+is reported in the next cycle with its slot and link, and that a slot and
+link are reported final at most once between two releases of the slot.
 
 Each chain descriptor is stored with the (72,64) code shortened to its 54
 bits. The ten padding bits are zero in every write, so they are not stored
@@ -588,13 +605,15 @@ block is sent.
    * - Module
      - Work
    * - ``bw_formatter_pairs``
-     - Lists the chains to read. A slice record has one per link of its chain
-       mask. An event has one per link and covered slice, links in ascending
-       order, and each covered slot is looked up in the slice table.
+     - Lists the chains to read. A slice record has one per link whose chain
+       is final, lowest pending link first. An event has one per link and
+       covered slice, links in ascending order, and each covered slot is
+       looked up in the slice table.
    * - ``bw_formatter``
      - Issues chain descriptor and page reads, one per cycle, reserves
-       descriptor buffer room for every chain read in flight, and collects
-       errors per link.
+       descriptor buffer room for every chain read in flight, takes the
+       final and done events of its record's slice, and collects errors and
+       totals per record.
    * - ``bw_formatter_walk``
      - Walks up to eight chains at once, each following its own next
        pointers, and hands their pages to the filter in walk order.
@@ -609,10 +628,13 @@ block is sent.
        in its own stage behind it.
 
 For an event, each covered slot is driven on ``fmt_st_view_slot`` and its
-``slot_view_t`` returns a cycle later. The lane skips a slice of a streaming
-epoch and a slice whose chain mask lacks the link. It then takes the window
-start and end relative to that slice start in a stage of their own (two
-48-bit subtractions), and clamps both to the range 0 to 4,096. From there
+``slot_view_t`` returns a cycle later, into local flops. The lane skips a
+slice of a streaming epoch and a slice whose chain mask lacks the link. It
+then takes the window start and end relative to that slice start in a stage
+of their own, as two 24-bit halves with the upper half formed for both
+borrows, picks the upper half in the next stage and clamps both bounds to the
+range 0 to 4,096. The window end itself is formed in two stages after the
+record starts, lower half first. From there
 on, a hit is kept when its 12-bit tick lies between the two bounds, and its
 tick is rewritten by a 12-bit subtraction. A chain walk stops at the first
 page whose descriptor gives a first tick at or past the upper bound, so you
@@ -681,14 +703,122 @@ for more than one cycle.
 The formatter testbench reports the page reads per cycle of each lane from
 the first to the last page read of an event record. With a read latency of
 four cycles, event windows of at most 65 ticks and chains of 400 to 512
-hits, a lane reads 0.25 to 0.40 pages per cycle over the testbench's five
-seeds, against 0.16 to 0.17 when it walked one chain at a time. The rest of
+hits, a lane reads 0.31 to 0.41 pages per cycle over the testbench's five
+seeds (``make test TESTS=^tb_formatter``), against 0.16 to 0.17 when it
+walked one chain at a time. The rest of
 each walk is spent on the oldest chain alone, whose pages before the window
 must be read one after another before its block can be sent, and on kept
 pages, which are read no faster than they are sent.
 
 Each uplink has an AXI4-Stream register slice that holds a presented beat
 through XOFF.
+
+Records in format 3
+^^^^^^^^^^^^^^^^^^^
+
+The header goes out as soon as a lane takes its record. In a slice record
+H6 and H7 are zero, and the trailer's four beats carry the fields that can
+change until the slice is complete: T4 lists the links whose block was sent,
+T5 the links dead at close, T6 the epoch and block count, and T7 the CRC-32
+over H0 to T6. The lane keeps the dead mask and flags of the trailer apart
+from the record, so H4 still shows the flags known at the start.
+
+A slice record's block for a link starts only once the link's chain is
+known to be final. ``bw_formatter_pairs`` keeps a mask of such links not yet
+started and hands the lowest one to a pick register, from which the
+descriptor read is issued. An
+ordinary record (``early`` clear) fills the mask from its chain mask, so its
+blocks leave in ascending link order. An early record starts with the chains
+final up to the cycle before the handover and adds each ``bm_chain_final``
+report of its slot until its done event. A report in the cycle the record
+arrives is compared with the arriving record's slot, because the slice
+table left it out of the chain mask. A second mask of the links already
+known keeps a link from being listed twice. While no chain is pending, the
+lane issues no read, so the other lanes have the buffer's read ports to
+themselves.
+
+The done event (``st_fmt_done``) of an early record ends its wait. It adds
+any chain of its mask not yet known, replaces the trailer's dead mask and
+flags, and lets the trailer follow the last block. The trailer waits for the
+record totals as well, which are added from a registered copy of each chain
+taken, the hit count's upper half one cycle after its lower half.
+
+When the done event says the slice was truncated, the blocks already started
+(their descriptor read issued) are sent whole, and every later chain is read
+for its hit count only. Those hits go out on the lane's truncated-count
+report and into T1, and the link stays out of T4 and the block count. The
+same drop applies to every chain of a record truncated before it started.
+
+.. list-table:: Lane checks for records in format 3
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Assertion
+     - Rule
+   * - ``a_chain_read_final``
+     - A slice record reads a chain descriptor only for a link known final
+       from its ports, and only once.
+   * - ``a_block_once``
+     - No link has two blocks in a record.
+   * - ``a_trailer_after_done``
+     - The trailer of an early record starts only after its done event.
+   * - ``a_no_block_after_truncation``
+     - No block starts once the slice is known to be truncated.
+   * - ``a_done_chains_final``
+     - The done event names no chain that was not reported final.
+
+Timing
+^^^^^^
+
+A read is issued while the spare entry behind the presented request is
+empty, so the lane's choice of read never waits on the buffer's grant in the
+same cycle, and reads still go out one per cycle while the grant keeps up.
+The read tag enters its queue a cycle after the issue, and a chase counts
+its read off a cycle after the issue. The room that later chains leave for
+the next chain is taken from the previous cycle's count, and the full lead
+of two pages is kept in a cycle after a chase was allocated or retired or a
+page was dropped, so the rule only gets stricter. The walker loads its
+output page whenever that stage is free, so the wide load enable depends on
+no list count. The record totals start from a registered copy of each chain
+taken. The window end and both window bounds are formed in 16-bit parts,
+because synthesis builds each part as a ripple of full adders.
+
+The oldest chain's next read still leaves in the cycle its page arrives.
+Registering the response first would cost one cycle per page of that chain,
+and the testbench's throughput phases then stall 15 and 21 cycles with
+``tready`` high, so it was not done.
+
+.. list-table:: Lane timing at the slow corner, whole design (``make synth``)
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Path
+     - Layout estimate
+     - Unbuffered
+   * - CRC-32 stage of the beat generator
+     - +6 ps
+     - met
+   * - Read tag queue, response, oldest chain's next read, request register
+     - +9 ps
+     - -199 ps
+   * - Read tag, issued with the request
+     - met
+     - -144 ps
+   * - Slot reservation count and chase count-off
+     - met
+     - -127 ps
+   * - Pending chain mask and walker's chain queue
+     - met
+     - -10 ps
+   * - Record hit count, chase state, walker output page, window bounds
+     - met
+     - met
+
+The layout estimate adds the buffers, clock tree and wires that layout is
+expected to add, while the unbuffered slacks time wide fan-outs without
+buffers and are pessimistic. The lane meets the 1,667 ps clock by the
+estimate, but its two worst groups keep less than 10 ps of the 50 ps margin
+aimed at. No timing after placement was run on these changes.
 
 Configuration and monitor
 ~~~~~~~~~~~~~~~~~~~~~~~~~
