@@ -45,12 +45,15 @@ Unit tests
        abandoned free list.
    * - ``tb_slice_table``
      - Opens, closes, records, releases and latency against a window model,
+       with each record's last beat on the uplink at or after its lane's
+       completion,
        DR-5 swept across the opening cycle, ARMED and NOT_RUNNING, depth
        changes at a named slice, all slots held, and a reset in mid-traffic.
        Watermark results for the oldest and for other slices, dead masks in
        records, and slide requests tagged with an older window view. Early
        dispatch against the rule in every cycle, in both directions: a
-       forecast above the emission time, one at zero, a slice completing while
+       forecast above the emission time, one at zero, one of exactly ten
+       pages, a slice completing while
        its early record waits, and a stop with several early records under
        way. Early records carry the chains final before the handover, and
        every one gets exactly one done event, the cycle after its flush.
