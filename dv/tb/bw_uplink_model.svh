@@ -136,7 +136,9 @@ class bw_scoreboard;
   function new(bw_ref_model model);
     this.model = model;
     worst_latency = -1;
-    worst_close_delay = -1;
+
+    // Start below any delay, because an early record starts before its slice can close
+    worst_close_delay = -(longint'(1) << 62);
   endfunction
 
   function void core_reset();
@@ -323,8 +325,10 @@ class bw_scoreboard;
     end
 
     // A record whose first beat came before the model's close was dispatched
-    // early. One that started well after the close knew every flag at its start.
-    early = record.first_cycle < run.close_cycle[k];
+    // early. The model moves a forced close back to the slice's earliest
+    // opening, so there only a header without the forced flag tells. One that
+    // started well after the close knew every flag at its start.
+    early = flags[2] ? !header_flags[2] : record.first_cycle < run.close_cycle[k];
     run.record_early[k] = early;
     if (early) early_records++;
     if (!early && run.close_reason[k] != CLOSE_FORCED && !run.admission_either.exists(k) &&
