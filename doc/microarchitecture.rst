@@ -766,6 +766,10 @@ same drop applies to every chain of a record truncated before it started.
      - No block starts once the slice is known to be truncated.
    * - ``a_done_chains_final``
      - The done event names no chain that was not reported final.
+   * - ``a_known_chains``
+     - The lane knows exactly the chains its ports reported final, the one
+       reported in the handover cycle included. A missed report would only
+       delay its block until the done event, so no output check sees it.
 
 Timing
 ^^^^^^

@@ -19,6 +19,7 @@ module bw_formatter_sva
     input logic pair_move,
     input logic pair_has_chain,
     input logic pair_drop,
+    input link_mask_t pairs_known,
     input logic fmt_bm_req_valid,
     input rd_req_t fmt_bm_req,
     input logic bm_fmt_req_ready,
@@ -179,6 +180,12 @@ module bw_formatter_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       pair_move && pair_has_chain && slice_busy_q && (truncated_q || record_done &&
       st_fmt_done.flags.truncated) |-> pair_drop)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // The lane knows exactly the chains its ports reported final, the one in the handover cycle
+  // included. A missed report would only delay its block until the done event.
+  a_known_chains :
+  assert property (@(posedge clk) disable iff (!rst_n) slice_busy_q |-> pairs_known == known_q)
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // The done event names no chain that was not reported final
@@ -450,6 +457,7 @@ bind bw_formatter bw_formatter_sva u_formatter_sva (
     .trailer_start(u_emit.trailer_fire),
     .pair_has_chain(pairs_fmt_pair.has_chain),
     .pair_drop(pairs_fmt_pair.drop),
+    .pairs_known(u_pairs.slice_known_q),
     .fmt_bm_req_valid(fmt_bm_req_valid),
     .fmt_bm_req(fmt_bm_req),
     .bm_fmt_req_ready(bm_fmt_req_ready),
