@@ -357,6 +357,9 @@ format-3 slice and event records to the scoreboard and the event model,
 with blocks in either order, a late truncation, and one wrong field at a
 time, each of which must be caught.
 
-Not yet covered at the top level: an early record that meets a forced
-close or a truncation, and a lock loss that replays earlier hits into a
-final chain (CT-3).
+The admission tests print how many early records a forced close or a late
+truncation met. In ``tb_top_adm_close_fill_truncate`` a forced close meets
+early records, and the scoreboard checks them as any other. No top-level
+test yet truncates a slice after its record has started, so that rule is
+checked only by the self-test, and no test yet replays earlier hits into a
+final chain after a lock loss (CT-3).
