@@ -1,4 +1,4 @@
-// Early record meeting XOFF, a commit, a depth close and a link that dies after its block
+// Early record meeting XOFF, a commit and a dying link
 
 `timescale 1ps / 1ps
 

@@ -1,4 +1,4 @@
-// Run stop meeting four records dispatched before their slices closed
+// Run stop with four early records
 
 `timescale 1ps / 1ps
 
