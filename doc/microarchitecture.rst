@@ -794,35 +794,34 @@ and the testbench's throughput phases then stall 15 and 21 cycles with
 
 .. list-table:: Lane timing at the slow corner, whole design (``make synth``)
    :header-rows: 1
-   :widths: 50 25 25
+   :widths: 60 20 20
 
    * - Path
      - Layout estimate
      - Unbuffered
-   * - CRC-32 stage of the beat generator
-     - +6 ps
+   * - Oldest chain's next read, from the chase and the response to the
+       request register
+     - +7 ps
      - met
-   * - Read tag queue, response, oldest chain's next read, request register
-     - +9 ps
-     - -199 ps
-   * - Read tag, issued with the request
+   * - Spare request entry, from the response
+     - +10 ps
      - met
-     - -144 ps
-   * - Slot reservation count and chase count-off
+   * - Page drop test of an event page, from the read tag queue
+     - +15 ps
      - met
-     - -127 ps
-   * - Pending chain mask and walker's chain queue
-     - met
-     - -10 ps
-   * - Record hit count, chase state, walker output page, window bounds
-     - met
+   * - Every other register path of the lane, the CRC-32 stage included
+     - over +44 ps
      - met
 
 The layout estimate adds the buffers, clock tree and wires that layout is
 expected to add, while the unbuffered slacks time wide fan-outs without
-buffers and are pessimistic. The lane meets the 1,667 ps clock by the
-estimate, but its two worst groups keep less than 10 ps of the 50 ps margin
-aimed at. No timing after placement was run on these changes.
+buffers and are pessimistic. The CRC-32 stage is built from one XOR
+reduction per output bit, because the bit-serial form synthesized into XOR
+chains about twenty gates deep. The lane meets the 1,667 ps clock by the
+estimate, but the three groups listed first keep less than the 50 ps margin
+aimed at, and the unbuffered slacks of those groups vary from run to run
+(down to -199 ps in one run before the last changes). No timing after
+placement was run on these changes.
 
 Configuration and monitor
 ~~~~~~~~~~~~~~~~~~~~~~~~~
