@@ -99,7 +99,8 @@ module bw_watermark
   logic [NearW-1:0] fc_end_s1;
   logic [NearW-1:0] fc_newest_s1;
   logic [NearW-1:0] fc_depth_ticks_s1;
-  logic [NumLinks-1:0] near_s1;
+  logic [NumLinks-1:0] far_ahead_s1;
+  logic [NumLinks-1:0] far_behind_s1;
   logic [NearW-1:0] near_offset_s1[NumLinks];
 
   // Forecast, ticks left per link
@@ -268,13 +269,16 @@ module bw_watermark
       end
     end
 
-    // Keep the offset exactly while it lies within 2^17 ticks of the base, for the forecast
+    // Keep the offset exactly while it lies within 2^17 ticks of the base, for the forecast.
+    // Load only with a valid base, so nothing here depends on a base that was never set.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        near_s1[link] <= 1'b0;
+        far_ahead_s1[link]   <= 1'b0;
+        far_behind_s1[link]  <= 1'b0;
         near_offset_s1[link] <= '0;
-      end else begin
-        near_s1[link] <= (from_base[TimeW:NearW-1] == '0) || (from_base[TimeW:NearW-1] == '1);
+      end else if (oldest_valid_q) begin
+        far_ahead_s1[link]   <= !from_base[TimeW] && (from_base[TimeW-1:NearW-1] != '0);
+        far_behind_s1[link]  <= from_base[TimeW] && (from_base[TimeW-1:NearW-1] != '1);
         near_offset_s1[link] <= from_base[NearW-1:0];
       end
     end
@@ -376,8 +380,10 @@ module bw_watermark
       fc_mask_s1 <= cand_q.link_mask;
       fc_next_mask_s1 <= cand_q.next_mask;
       fc_full_s1 <= cand_q.window_full;
-      fc_end_s1 <= cand_q.start[NearW-1:0] - oldest_q.start[NearW-1:0] + NearW'(cand_q.ticks);
-      fc_newest_s1 <= cand_q.newest_end[NearW-1:0] - oldest_q.start[NearW-1:0];
+      if (cand_valid_q && oldest_valid_q) begin
+        fc_end_s1 <= cand_q.start[NearW-1:0] - oldest_q.start[NearW-1:0] + NearW'(cand_q.ticks);
+        fc_newest_s1 <= cand_q.newest_end[NearW-1:0] - oldest_q.start[NearW-1:0];
+      end
 
       // Older slices times the candidate's length, by shift and add
       fc_depth_ticks_s1 <= (cand_q.older[0] ? NearW'(cand_q.ticks) : '0) +
@@ -408,10 +414,8 @@ module bw_watermark
       fc_next_mask_s2 <= fc_next_mask_s1;
       fc_full_s2 <= fc_full_s1;
       fc_seen_s2 <= seen_s1;
-      for (int link = 0; link < NumLinks; link++) begin
-        fc_ahead_s2[link]  <= !near_s1[link] && !before_s1[link];
-        fc_behind_s2[link] <= !near_s1[link] && before_s1[link];
-      end
+      fc_ahead_s2 <= far_ahead_s1;
+      fc_behind_s2 <= far_behind_s1;
     end
   end
 

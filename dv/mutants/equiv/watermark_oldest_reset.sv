@@ -12,7 +12,9 @@ module equiv_miter
     input logic st_wm_run_start,
     input logic st_wm_running,
     input logic st_wm_oldest_valid,
-    input wm_slice_t st_wm_oldest
+    input wm_slice_t st_wm_oldest,
+    input logic st_wm_cand_valid,
+    input wm_candidate_t st_wm_cand
 );
 
   logic gold_close_valid;
@@ -21,12 +23,18 @@ module equiv_miter
   link_mask_t gold_cfg_dead;
   link_mask_t gold_passed;
   logic [NumLinks-1:0] gold_timeout;
+  logic gold_forecast_valid;
+  slice_id_t gold_forecast_id;
+  forecast_t gold_forecast;
   logic gate_close_valid;
   slice_id_t gate_close_id;
   link_mask_t gate_st_dead;
   link_mask_t gate_cfg_dead;
   link_mask_t gate_passed;
   logic [NumLinks-1:0] gate_timeout;
+  logic gate_forecast_valid;
+  slice_id_t gate_forecast_id;
+  forecast_t gate_forecast;
 
   bw_watermark gold (
       .clk(clk),
@@ -42,6 +50,11 @@ module equiv_miter
       .wm_st_close_valid(gold_close_valid),
       .wm_st_close_id(gold_close_id),
       .wm_st_dead_mask(gold_st_dead),
+      .st_wm_cand_valid(st_wm_cand_valid),
+      .st_wm_cand(st_wm_cand),
+      .wm_st_forecast_valid(gold_forecast_valid),
+      .wm_st_forecast_id(gold_forecast_id),
+      .wm_st_forecast(gold_forecast),
       .wm_cfg_dead_mask(gold_cfg_dead),
       .wm_adm_passed(gold_passed),
       .wm_mon_timeout(gold_timeout)
@@ -61,6 +74,11 @@ module equiv_miter
       .wm_st_close_valid(gate_close_valid),
       .wm_st_close_id(gate_close_id),
       .wm_st_dead_mask(gate_st_dead),
+      .st_wm_cand_valid(st_wm_cand_valid),
+      .st_wm_cand(st_wm_cand),
+      .wm_st_forecast_valid(gate_forecast_valid),
+      .wm_st_forecast_id(gate_forecast_id),
+      .wm_st_forecast(gate_forecast),
       .wm_cfg_dead_mask(gate_cfg_dead),
       .wm_adm_passed(gate_passed),
       .wm_mon_timeout(gate_timeout)
@@ -89,6 +107,9 @@ module equiv_miter
       assert (gold_cfg_dead == gate_cfg_dead);
       assert (gold_passed == gate_passed);
       assert (gold_timeout == gate_timeout);
+      assert (gold_forecast_valid == gate_forecast_valid);
+      assert (!gold_forecast_valid || (gold_forecast_id == gate_forecast_id &&
+                                       gold_forecast == gate_forecast));
     end
   end
 
@@ -125,6 +146,33 @@ module equiv_miter
   for (genvar link = 0; link < NumLinks; link++) begin : g_idle
     always_comb begin
       if (started_q && rst_n) assert (gold.idle_q[link] == gate.idle_q[link]);
+    end
+  end
+
+  // The forecast pipeline loads from the oldest slice only while it is valid, so both copies
+  // hold it equal at every cycle.
+  always_comb begin
+    if (started_q && rst_n) begin
+      assert (gold.cand_valid_q == gate.cand_valid_q);
+      assert (gold.cand_q == gate.cand_q);
+      assert (gold.fc_valid_s1 == gate.fc_valid_s1);
+      assert (gold.fc_end_s1 == gate.fc_end_s1);
+      assert (gold.fc_newest_s1 == gate.fc_newest_s1);
+      assert (gold.far_ahead_s1 == gate.far_ahead_s1);
+      assert (gold.far_behind_s1 == gate.far_behind_s1);
+      assert (gold.fc_valid_s7 == gate.fc_valid_s7);
+      assert (gold.fc_id_s7 == gate.fc_id_s7);
+      assert (gold.forecast_s7 == gate.forecast_s7);
+    end
+  end
+
+  for (genvar link = 0; link < NumLinks; link++) begin : g_forecast
+    always_comb begin
+      if (started_q && rst_n) begin
+        assert (gold.near_offset_s1[link] == gate.near_offset_s1[link]);
+        assert (gold.end_left_s2[link] == gate.end_left_s2[link]);
+        assert (gold.depth_left_s2[link] == gate.depth_left_s2[link]);
+      end
     end
   end
 
