@@ -123,6 +123,7 @@ module bw_slice_table_slots
   forecast_t emit_cycles_q;
   slice_id_t emit_id_q;
   logic early_ok;
+  logic slice_offer;
   logic early_load;
   link_mask_t load_final;
   link_mask_t rec_final;
@@ -198,8 +199,9 @@ module bw_slice_table_slots
       (emit_id_q == dispatch_id_q) && (wm_st_forecast <= emit_cycles_q);
 
   // Alternate between slice records and events when both wait
-  assign event_load = !rec_valid_q && trig_st_ev_valid && (!(slice_ready || early_ok) || event_turn_q);
-  assign rec_load = !rec_valid_q && (slice_ready || early_ok) && !event_load;
+  assign slice_offer = slice_ready || early_ok;
+  assign event_load = !rec_valid_q && trig_st_ev_valid && (!slice_offer || event_turn_q);
+  assign rec_load = !rec_valid_q && slice_offer && !event_load;
   assign early_load = rec_load && !slice_ready;
   assign rec_take = rec_valid_q && us_st_rec_ready;
 

@@ -891,7 +891,7 @@ module tb_watermark;
     $display("%s: %0d close results, %0d forced closes, %0d timeouts, %0d readmissions", test_name,
              watermark_closes, forced_closes, timeouts_seen, readmissions);
     $display(
-        "%s: %0d forecasts checked, %0d from the end term, %0d from silence, %0d from depth, %0d zero",
+        "%s: %0d forecasts checked, %0d from the end, %0d from silence, %0d from depth, %0d zero",
         test_name, forecasts_checked, forecast_from_end, forecast_from_silence,
         forecast_from_depth, forecast_zero);
     checks++;
