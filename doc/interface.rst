@@ -401,8 +401,13 @@ is still one whole record on one uplink, and the trailer leaves only after
 the close.
 
 Only the next slice in dispatch order is considered, and only while it is
-open, belongs to a streaming epoch and the run is running. A closed slice is
-dispatched as soon as it is complete, as before. The forecast ``F``, in
+open, belongs to a streaming epoch and the run is running. No slice is
+dispatched early while a slice of a triggered epoch is in the table, the
+current epoch is triggered or a triggered set is armed (the condition under
+which ``TRIGGER_LATENCY`` writes are refused). An early record holds its
+uplink until its slice closes, and the event records that free held
+triggered slices need the uplinks too. A closed slice is dispatched as soon
+as it is complete, as before. The forecast ``F``, in
 cycles, is the smaller of two terms:
 
 * ``A``, the largest over the links that are live, in the slice's mask and

@@ -302,7 +302,8 @@ slice is handed over early in a cycle when all of these hold:
 
 * it is open (its close has not been decided in an earlier cycle) and
   no open is on its way to the router,
-* it belongs to a streaming epoch and the run is running,
+* it belongs to a streaming epoch, the run is running, and no triggered
+  slice or set is in the table (``st_cfg_trig_busy`` is low),
 * the record register is free and no event takes its turn,
 * both ``F`` and ``D`` carry its ID, and ``F <= D``.
 

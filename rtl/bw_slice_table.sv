@@ -363,6 +363,7 @@ module bw_slice_table
       .st_slots_close_slot(close_slot_q),
       .wm_st_dead_mask(wm_st_dead_mask),
       .st_slots_open_pending(open_valid_q),
+      .st_slots_trig_busy(st_cfg_trig_busy),
       .wm_st_forecast_valid(wm_st_forecast_valid),
       .wm_st_forecast_id(wm_st_forecast_id),
       .wm_st_forecast(wm_st_forecast),
