@@ -359,7 +359,13 @@ time, each of which must be caught.
 
 The admission tests print how many early records a forced close or a late
 truncation met. In ``tb_top_adm_close_fill_truncate`` a forced close meets
-early records, and the scoreboard checks them as any other. No top-level
-test yet truncates a slice after its record has started, so that rule is
-checked only by the self-test, and no test yet replays earlier hits into a
+early records, and the scoreboard checks them as any other.
+``tb_top_adm_late_truncate`` runs one open slice of 4,096 ticks at full
+load under TRUNCATE, with LOW 6,200 and HIGH 7,900. The slice's record
+starts early while the record of the slice before it still drains, so no
+forced close comes, and the buffer runs out under the started record. The
+test requires at least one slice truncated after its record started, with
+T1, T4 and the per-link counters as above. With a window of one no block
+has left by then, so the rule that blocks already sent stay whole is
+checked only by the self-test. No test yet replays earlier hits into a
 final chain after a lock loss (CT-3).

@@ -255,6 +255,26 @@ module bw_adm_test #(
         run_ticks(Slices * 256, 2560);
       end
 
+      // One open slice of 4,096 ticks at full load. Its record starts early while
+      // the record of the slice before it still drains on another uplink, so no
+      // forced close comes, and the buffer runs out under the started record.
+      "late_truncate": begin
+        set.slice_ticks = 4096;
+        set.window = 1;
+        set.low = 6200;
+        set.high = 7900;
+        env.set_traffic(24'hFF_FFFF, 34.0, 1.0, 6.0, 1.0);
+        env.set_skew(0, 4);
+        foreach (env.fe[l]) begin
+          env.fe[l].full_rate = 1;
+          env.fe[l].burst_words = 40;
+        end
+        env.watchdog_cycles = 4_000_000;
+        adm.expect_overload = 1;
+        env.start_run(set, 48'h0000_0900_0000, 32'd0);
+        run_ticks(3 * 4096);
+      end
+
       default: $fatal(1, "%s: unknown scenario %s", Name, Scenario);
     endcase
 
@@ -291,6 +311,9 @@ module bw_adm_test #(
              env.scoreboard.early_closes.exists(CLOSE_FORCED) ?
              env.scoreboard.early_closes[CLOSE_FORCED] : 0,
              env.scoreboard.truncated_late_records);
+    if (Scenario == "late_truncate")
+      bw_report::check(env.scoreboard.truncated_late_records != 0,
+                       "no slice was truncated after its record started");
     if (Scenario == "dr10")
       bw_report::check(peak[13:0] < 6144, $sformatf("PAGES_PEAK %0d is not below 75%% (6144)",
                                                   peak[13:0]));

@@ -105,3 +105,11 @@ module tb_top_overload_short;
       .Slices(100)
   ) test ();
 endmodule
+
+module tb_top_adm_late_truncate;
+  bw_adm_test #(
+      .Name("tb_top_adm_late_truncate"),
+      .Scenario("late_truncate"),
+      .Policy(1'b1)
+  ) test ();
+endmodule
