@@ -242,6 +242,14 @@ flush token down the ordered write path. When a hit finds no page ready, its
 slice is truncated and the hit dropped, so no item ever waits for a page
 inside the pipeline.
 
+A chain descriptor is written only when its chain is finalized, by a later
+hit or marker of the link or by the close of its slot, and never while the
+chain still grows. The descriptor write therefore marks the chain final.
+Every page taken from the ready queue is also reported to the slice table on
+``pa_st_page_valid`` with the slot of the hit that starts it, up to two per
+cycle and one cycle after the take, so the table can count the pages each
+slice holds.
+
 The per-link state is read and written in different stages. The read stage
 takes each accepted item's chain state and truncated flag from the flops,
 and the decide stage places the hit, takes pages and writes the state back.
@@ -298,6 +306,15 @@ slot and link (768 entries of 54 bits). Page writes, chain descriptor
 writes and flush tokens share one ordered write path, so a flush completes
 only after every write of its slice has landed.
 
+The cycle after a chain descriptor write is granted at the chain RAM, the
+manager broadcasts ``bm_chain_final_valid`` with the slot and link
+(``chain_final_t``) to the slice table and to every lane. The write path
+retires in order, so every page write of the chain was granted at its bank
+earlier, and any lane read granted after the report reaches the macros
+after those writes. The checker asserts that each landed descriptor write
+is reported in the next cycle with its slot and link, and that a slot and
+link are reported final at most once between two releases of the slot.
+
 Each chain descriptor is stored with the (72,64) code shortened to its 54
 bits. The ten padding bits are zero in every write, so they are not stored
 and the decoder takes them as zero. The stored word holds the head page in
@@ -345,8 +362,88 @@ closes to the router and decides when the oldest open slice closes.
 ``bw_slice_table_slots`` holds the slot array and dispatches and releases
 slices. ``bw_slice_table_events`` holds triggered slices and answers the
 matcher's and lanes' slot lookups (see below), and
-``bw_slice_table_latency`` measures each slice's latency from its lane
-completions. The slot state and record types are in ``bw_slice_table_pkg``.
+``bw_slice_table_latency`` measures each slice's latency at the last beat
+of its record on the uplink. The lane completes when that beat enters the
+uplink's register slice, which can hold it through XOFF, so the module keeps
+the completion until the uplink scheduler reports the beat taken and only
+then reads local time. The slot is not released before that. The slot state
+and record types are in ``bw_slice_table_pkg``.
+
+Early dispatch
+^^^^^^^^^^^^^^
+
+The dispatch pointer can hand over the next slice in ID order while that
+slice is still open. ``bw_slice_table_slots`` keeps more state per slot,
+all cleared when the slot opens: the number of pages started for the slice,
+counted from page assembly's two page reports per cycle, the mask of chains
+already final, set by the buffer manager's chain-final reports, and flags for
+a decided close, an early load and an early handover. The
+emission time ``D`` of the candidate is formed in two register stages, the
+first selecting its page count and the second taking ``32p - 2p``. Each
+stage carries the slice ID it was formed for.
+
+The table shows the candidate to the watermark tracker with its start,
+length and mask, the number of open slices older than it, the window-full
+flag, the end of the newest open slice and the next slice's mask. The
+tracker answers with the forecast ``F`` tagged with the candidate's ID. The
+slice is handed over early in a cycle when all of these hold:
+
+* it is open (its close has not been decided in an earlier cycle) and
+  no open is on its way to the router,
+* it belongs to a streaming epoch, the run is running, and no triggered
+  slice or set is in the table (``st_cfg_trig_busy`` is low),
+* the record register is free and no event takes its turn,
+* both ``F`` and ``D`` carry its ID, and ``F <= D``.
+
+An early record carries the chains final up to the cycle before it is
+loaded, plus any reported in that cycle, and while it waits for a lane it
+takes every further chain-final report of its slot. A chain reported in the
+cycle a lane takes the record is left to the lane, which sees the report
+itself. If the slice completes while its record still waits, the record is
+turned into an ordinary one with the full chain mask, the dead mask at close
+and the final flags, so the lane needs no done event for it.
+
+A slot whose record left early goes straight from closing to dispatched at
+its flush. When its record was taken by a lane in or before the flush cycle,
+the table registers a done event (``slice_done_t``: slot, full chain mask,
+dead mask at close, final flags) and broadcasts it to every lane in the next
+cycle. The buffer manager reports a chain final the cycle after its
+descriptor write lands, and the flush leaves the same in-order write path
+after it, so the done event comes at least two cycles after the slot's last
+chain-final report and strictly after the handover. Release and the reader
+count work as for an ordinary record: the reader is added at the load and
+removed by the lane's completion after its last beat.
+
+.. list-table:: Early dispatch timing in the slice table
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Step
+     - Cycles
+   * - Page report to the emission time that counts it
+     - 3
+   * - Pointer move (any load) to the first cycle an early load of the
+       next slice can happen
+     - 3
+   * - Chain-final report to the loaded or waiting record that holds it
+     - 1
+   * - Flush of a slice whose record left early to its done event
+     - 1
+
+At full load the figures work out as follows, from the rule alone rather
+than from a run. Take one link 40 us (1,600 ticks, 6.25 periods) behind the
+other 23, with 256-tick slices and depth 8. A full slice is 24 x 256 hits in
+384 pages, and its emission time on one uplink is 11,520 cycles (768 ticks,
+3.0 periods). While the slow link has not reached the slice, the other 23
+links have written their 368 pages, so ``D`` is 11,040 cycles (736 ticks).
+The end term of the forecast falls to ``D`` when the slow link is 736 ticks
+short of the end, about 2.9 periods before the close. From then on the 23
+complete blocks (480 cycles each) leave while the slice waits, and the slow
+link's block and the trailer follow the close. The record holds its uplink
+for about 2.9 periods plus one block, about 3.0 periods, which is the
+emission time of the whole slice. The window is full in steady state, so the
+depth term counts too, and because ``F`` is the smaller of the two terms it
+can only bring the dispatch earlier.
 
 Admission control
 ~~~~~~~~~~~~~~~~~
@@ -505,6 +602,56 @@ slice table uses a result only if its ID is the oldest open slice. From a
 link time at the tracker's input to the close decision is 5 cycles, and
 from a base move to the first result for the new slice is 5 cycles.
 
+Close forecast
+^^^^^^^^^^^^^^
+
+Beside the close pipeline the tracker forms the forecast ``F`` for the
+dispatch candidate that the slice table shows it. Every time it needs lies
+within 2^17 ticks of the base while the candidate is in the window, so the
+candidate's end, the newest end and the link offsets are taken from their
+low 18 bits. A link offset outside that range only marks the link as far
+ahead (past every end) or far behind (its term saturates). Times are turned
+into cycles as ``16n - n``, and ``k x L`` of the depth term is a shift and
+add of four terms, because ``k`` is at most 15. Every term saturates at
+2^20 - 1 cycles, which lies above the largest emission time, so saturation
+never changes a decision.
+
+.. list-table:: Forecast pipeline
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - Candidate
+     - Register the candidate and the window's far side
+   * - Offsets
+     - Candidate end and depth-close end against the base, ``k x L`` by
+       shift and add, and each link's 18-bit offset with its near flag
+   * - Ticks left
+     - Per link, the ticks to the candidate's end and to the depth-close end
+   * - Terms
+     - Per link, 15 times each, the silence left (``LINK_TIMEOUT`` minus the
+       count) and whether the link is still short of the end
+   * - Select
+     - The smaller of the end and silence terms for each live waiting link in
+       the candidate's mask (zero for the others), and the depth term for each
+       live link of the next mask with an item
+   * - Groups of four
+     - Largest end term and smallest depth term of each group, from six
+       parallel compares each
+   * - Across groups
+     - The same over the six groups, from fifteen compares
+   * - Result
+     - ``F``, the end term, or the depth term when the window is full and it is
+       smaller, tagged with the candidate's ID
+
+The forecast seen by the slice table in cycle ``c`` is built from the
+candidate and base of cycle ``c - 8``, the link times held in cycle
+``c - 7``, the silence counts of cycle ``c - 5`` and the dead links of cycle
+``c - 4``. A link time therefore reaches a dispatch decision at most 8 cycles
+after the tracker takes it. The depth term uses the smallest distance over
+the live links of the next mask, which is the distance of the leading link.
+The minimum reuses the largest-value tree on complemented values.
+
 Each link has a 32-bit count of cycles since its receiver last took a PHY
 word, cleared by that activity and at run start. While a run is running, a
 count at or above ``LINK_TIMEOUT`` marks the link dead for the next cycle,
@@ -548,13 +695,15 @@ block is sent.
    * - Module
      - Work
    * - ``bw_formatter_pairs``
-     - Lists the chains to read. A slice record has one per link of its chain
-       mask. An event has one per link and covered slice, links in ascending
-       order, and each covered slot is looked up in the slice table.
+     - Lists the chains to read. A slice record has one per link whose chain
+       is final, lowest pending link first. An event has one per link and
+       covered slice, links in ascending order, and each covered slot is
+       looked up in the slice table.
    * - ``bw_formatter``
      - Issues chain descriptor and page reads, one per cycle, reserves
-       descriptor buffer room for every chain read in flight, and collects
-       errors per link.
+       descriptor buffer room for every chain read in flight, takes the
+       final and done events of its record's slice, and collects errors and
+       totals per record.
    * - ``bw_formatter_walk``
      - Walks up to eight chains at once, each following its own next
        pointers, and hands their pages to the filter in walk order.
@@ -569,10 +718,13 @@ block is sent.
        in its own stage behind it.
 
 For an event, each covered slot is driven on ``fmt_st_view_slot`` and its
-``slot_view_t`` returns a cycle later. The lane skips a slice of a streaming
-epoch and a slice whose chain mask lacks the link. It then takes the window
-start and end relative to that slice start in a stage of their own (two
-48-bit subtractions), and clamps both to the range 0 to 4,096. From there
+``slot_view_t`` returns a cycle later, into local flops. The lane skips a
+slice of a streaming epoch and a slice whose chain mask lacks the link. It
+then takes the window start and end relative to that slice start in a stage
+of their own, as two 24-bit halves with the upper half formed for both
+borrows, picks the upper half in the next stage and clamps both bounds to the
+range 0 to 4,096. The window end itself is formed in two stages after the
+record starts, lower half first. From there
 on, a hit is kept when its 12-bit tick lies between the two bounds, and its
 tick is rewritten by a 12-bit subtraction. A chain walk stops at the first
 page whose descriptor gives a first tick at or past the upper bound, so you
@@ -641,14 +793,125 @@ for more than one cycle.
 The formatter testbench reports the page reads per cycle of each lane from
 the first to the last page read of an event record. With a read latency of
 four cycles, event windows of at most 65 ticks and chains of 400 to 512
-hits, a lane reads 0.25 to 0.40 pages per cycle over the testbench's five
-seeds, against 0.16 to 0.17 when it walked one chain at a time. The rest of
+hits, a lane reads 0.31 to 0.41 pages per cycle over the testbench's five
+seeds (``make test TESTS=^tb_formatter``), against 0.16 to 0.17 when it
+walked one chain at a time. The rest of
 each walk is spent on the oldest chain alone, whose pages before the window
 must be read one after another before its block can be sent, and on kept
 pages, which are read no faster than they are sent.
 
 Each uplink has an AXI4-Stream register slice that holds a presented beat
 through XOFF.
+
+Records in format 3
+^^^^^^^^^^^^^^^^^^^
+
+The header goes out as soon as a lane takes its record. In a slice record
+H6 and H7 are zero, and the trailer's four beats carry the fields that can
+change until the slice is complete: T4 lists the links whose block was sent,
+T5 the links dead at close, T6 the epoch and block count, and T7 the CRC-32
+over H0 to T6. The lane keeps the dead mask and flags of the trailer apart
+from the record, so H4 still shows the flags known at the start.
+
+A slice record's block for a link starts only once the link's chain is
+known to be final. ``bw_formatter_pairs`` keeps a mask of such links not yet
+started and hands the lowest one to a pick register, from which the
+descriptor read is issued. An
+ordinary record (``early`` clear) fills the mask from its chain mask, so its
+blocks leave in ascending link order. An early record starts with the chains
+final up to the cycle before the handover and adds each ``bm_chain_final``
+report of its slot until its done event. A report in the cycle the record
+arrives is compared with the arriving record's slot, because the slice
+table left it out of the chain mask. A second mask of the links already
+known keeps a link from being listed twice. While no chain is pending, the
+lane issues no read, so the other lanes have the buffer's read ports to
+themselves.
+
+The done event (``st_fmt_done``) of an early record ends its wait. It adds
+any chain of its mask not yet known, replaces the trailer's dead mask and
+flags, and lets the trailer follow the last block. The trailer waits for the
+record totals as well, which are added from a registered copy of each chain
+taken, the hit count's upper half one cycle after its lower half.
+
+When the done event says the slice was truncated, the blocks already started
+(their descriptor read issued) are sent whole, and every later chain is read
+for its hit count only. Those hits go out on the lane's truncated-count
+report and into T1, and the link stays out of T4 and the block count. The
+same drop applies to every chain of a record truncated before it started.
+
+.. list-table:: Lane checks for records in format 3
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Assertion
+     - Rule
+   * - ``a_chain_read_final``
+     - A slice record reads a chain descriptor only for a link known final
+       from its ports, and only once.
+   * - ``a_block_once``
+     - No link has two blocks in a record.
+   * - ``a_trailer_after_done``
+     - The trailer of an early record starts only after its done event.
+   * - ``a_no_block_after_truncation``
+     - No block starts once the slice is known to be truncated.
+   * - ``a_done_chains_final``
+     - The done event names no chain that was not reported final.
+   * - ``a_known_chains``
+     - The lane knows exactly the chains its ports reported final, the one
+       reported in the handover cycle included. A missed report would only
+       delay its block until the done event, so no output check sees it.
+
+Timing
+^^^^^^
+
+A read is issued while the spare entry behind the presented request is
+empty, so the lane's choice of read never waits on the buffer's grant in the
+same cycle, and reads still go out one per cycle while the grant keeps up.
+The read tag enters its queue a cycle after the issue, and a chase counts
+its read off a cycle after the issue. The room that later chains leave for
+the next chain is taken from the previous cycle's count, and the full lead
+of two pages is kept in a cycle after a chase was allocated or retired or a
+page was dropped, so the rule only gets stricter. The walker loads its
+output page whenever that stage is free, so the wide load enable depends on
+no list count. The record totals start from a registered copy of each chain
+taken. The window end and both window bounds are formed in 16-bit parts,
+because synthesis builds each part as a ripple of full adders.
+
+The oldest chain's next read still leaves in the cycle its page arrives.
+Registering the response first would cost one cycle per page of that chain,
+and the testbench's throughput phases then stall 15 and 21 cycles with
+``tready`` high, so it was not done.
+
+.. list-table:: Lane timing at the slow corner, whole design (``make synth``)
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Path
+     - Layout estimate
+     - Unbuffered
+   * - Oldest chain's next read, from the chase and the response to the
+       request register
+     - +7 ps
+     - met
+   * - Spare request entry, from the response
+     - +10 ps
+     - met
+   * - Page drop test of an event page, from the read tag queue
+     - +15 ps
+     - met
+   * - Every other register path of the lane, the CRC-32 stage included
+     - over +44 ps
+     - met
+
+The layout estimate adds the buffers, clock tree and wires that layout is
+expected to add, while the unbuffered slacks time wide fan-outs without
+buffers and are pessimistic. The CRC-32 stage is built from one XOR
+reduction per output bit, because the bit-serial form synthesized into XOR
+chains about twenty gates deep. The lane meets the 1,667 ps clock by the
+estimate, but the three groups listed first keep less than the 50 ps margin
+aimed at, and the unbuffered slacks of those groups vary from run to run
+(down to -199 ps in one run before the last changes). No timing after
+placement was run on these changes.
 
 Configuration and monitor
 ~~~~~~~~~~~~~~~~~~~~~~~~~

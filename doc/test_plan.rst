@@ -49,17 +49,28 @@ Unit tests
        once.
    * - ``tb_slice_table``
      - Opens, closes, records, releases and latency against a window model,
+       with each record's last beat on the uplink at or after its lane's
+       completion,
        DR-5 swept across the opening cycle, ARMED and NOT_RUNNING, depth
        changes at a named slice, all slots held, and a reset in mid-traffic.
        Watermark results for the oldest and for other slices, dead masks in
-       records, and slide requests tagged with an older window view.
+       records, and slide requests tagged with an older window view. Early
+       dispatch against the rule in every cycle, in both directions: a
+       forecast above the emission time, one at zero, one of exactly ten
+       pages, a slice completing while
+       its early record waits, and a stop with several early records under
+       way. Early records carry the chains final before the handover, and
+       every one gets exactly one done event, the cycle after its flush.
    * - ``tb_watermark``
      - Every output in every cycle against a cycle model: ties in the
        minimum, a time equal to the slice end, a base move in the same
        cycle as a link update, a timeout at ``LINK_TIMEOUT`` - 1 and
        ``LINK_TIMEOUT`` idle cycles, every link dead, readmission at the next
        close, earlier times after a lock loss, random traffic with silent
-       links and limit changes, and a reset in mid-traffic.
+       links and limit changes, and a reset in mid-traffic. The close
+       forecast in every cycle against the rule, with directed values from
+       the end term, the silence term and the depth term, and zero once every
+       live link has passed the end.
    * - ``tb_formatter``
      - Every beat of every record on every uplink against a record model with
        its own CRC-32, the uplink assignment rule, XOFF response, lane
@@ -93,16 +104,16 @@ can pass, and stays on the known-issues list until then.
      - Units it needs
    * - ``tb_top_adm_r2_*``
      - Admission control with the slot condition, HOLD_LINKS, the admission
-       counters, the format-2 trailer
+       counters, the format-3 trailer
    * - ``tb_top_adm_r3_hold``, ``tb_top_adm_dr3_*``, ``tb_top_adm_dr4_*``
-     - Admission control, the admission counters, the format-2 trailer
+     - Admission control, the admission counters, the format-3 trailer
    * - ``tb_top_adm_close_fill_*``
-     - Admission control with the forced close, the format-2 trailer
+     - Admission control with the forced close, the format-3 trailer
    * - ``tb_top_adm_dr10_*``, ``tb_top_overload*``
-     - The admission counters and the format-2 trailer, and for the overload
+     - The admission counters and the format-3 trailer, and for the overload
        runs admission control
    * - ``tb_top_ecc``
-     - ECC reporting in the format-2 trailer (T2, T3, flags 6 and 7) for
+     - ECC reporting in the format-3 trailer (T2, T3, flags 6 and 7) for
        page and chain descriptor errors, and the stranded chain's pages given
        back at the next START, with a full-load run after it
    * - ``tb_top_irq``
@@ -218,8 +229,8 @@ Watermark closure and link timeouts
 -----------------------------------
 
 The reference model closes slices by the watermark and times links out as
-the interface specification requires, and the scoreboard reads the record
-format with the three-beat trailer. The tests below check those rules at
+the interface specification requires, and the scoreboard reads record
+format 3 with its four-beat trailer. The tests below check those rules at
 the top level. Each needs the units named beside it, and fails against a
 block without them.
 
@@ -254,9 +265,9 @@ block without them.
      - DR-8, a dead link in the staged mask at the WINDOW_PAGES limit
      - Watermark tracker, DEAD_LINKS
    * - ``tb_top_full_load*``
-     - DR-9 and DR-10, both latency clauses at link timeouts of 24,000 and
-       120,000 cycles, hit rate and peak occupancy
-     - Watermark tracker, record format
+     - DR-9 and DR-10, the latency clauses at link timeouts of 24,000 and
+       120,000 cycles, hit rate and peak occupancy (see Cut-through dispatch)
+     - Watermark tracker, record format, early dispatch
 
 Every other top-level test also runs under watermark closure once the
 tracker is merged, and reads the new record format.
@@ -297,6 +308,111 @@ with it.
        with no hit lost, duplicated or put in the wrong epoch. The test draws
        its whole commit schedule from the seed before the run, with a
        generator of its own, so both simulators run the same schedule.
+
+
+Cut-through dispatch
+--------------------
+
+A streaming slice's record can start before the slice closes, so the
+scoreboard takes link blocks in any order, refuses a link that appears
+twice, and requires H6, H7 and bit 24 of every control item to be zero in a
+slice record. It compares T4 with the blocks seen and with the model's links
+that have placed hits, T5 with the model's dead links at the close, and T6
+with the block count, and it checks the CRC-32 over H0 to T6 with its own
+bitwise CRC. A record in any other format is an error. The record's last
+beat must come after the model's close, and the H4 flags must be a subset of
+the T0 flags. A record whose first beat comes before the model's close is
+counted as early.
+
+A slice truncated after its record started keeps the blocks already sent.
+Each such block must hold the link's hits in order with none missing, up to
+the link's last hit stored before the truncation. T1 must lie between the
+hits of the blocks sent and that figure plus the hits of the links without
+a block, and the counters must show the hits of a sent block as PLACED and
+the others as TRUNCATED.
+
+Latency is measured for every slice closed before the stop, from its final
+tick to the tick of its record's last beat. Each slice is judged under one
+clause.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Slice
+     - Limit
+   * - The silent link had passed its end, or no link is silent
+     - Window depth plus four periods, 3,072 ticks
+   * - One link silent
+     - ``LINK_TIMEOUT`` plus one period, 1,856 ticks at 24,000 cycles and
+       8,256 ticks at 120,000 cycles
+   * - Waiting for a silent link at the largest lag, every other link 30 to
+       40 us behind
+     - The previous limit, and the specification's bound: the model's close
+       (within 25 cycles of a watermark close, or 506 cycles of a depth
+       close), then the record's largest block and the four trailer beats at
+       3.75 cycles a beat, plus 200 cycles for the flush and the lane's
+       reads. Of the waiting slices that close in the same cycle, the first
+       four get that bound, and each further four one more emission time of
+       30 cycles a page of the slice, plus 5% for the control, pad, header
+       and trailer beats.
+
+A slice waits for the silent link when that link had not passed its end and
+its close did not come after the link died. The specification's bound is
+printed for the other silent-link runs but not judged there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Case
+   * - ``tb_top_full_load``, ``_t24k``
+     - Every link live at full load with 40 us of skew.
+   * - ``tb_top_full_load_silent``, ``_silent_t24k``
+     - Link 23 silent from the start.
+   * - ``tb_top_full_load_midrun``, ``_midrun_t24k``
+     - Link 23 falls silent half way through the run at a drawn tick, its
+       lag drawn like the others'.
+   * - ``tb_top_full_load_lagging``, ``_lagging_t24k``
+     - Link 23 at 40 us falls silent half way through the run, and no other
+       link lags less than 30 us (CT-2).
+   * - ``tb_top_ct_silent_end_link0``, ``_link23``
+     - Link 0 (no lag) or link 23 (drawn lag) silent from the last tick of
+       slice 19, 40 slices at a timeout of 24,000 cycles (CT-1).
+   * - ``tb_top_ct_events``
+     - Slice 12 waits for a link 500 ticks behind that falls silent at its
+       last tick. Its record must start before the close. A commit for the
+       next slice to open changes the uplink count right after the start,
+       link 5 falls silent as soon as its block has left, and the uplink is
+       held in XOFF for 1,500 cycles while the other blocks leave. The slice
+       must close by window depth with link 5 dead in T5 and the record whole
+       on its first uplink.
+   * - ``tb_top_ct_stop``
+     - 20-tick slices, window 16, link 23 silent so that slices close only
+       by depth. STOP is written once all four uplinks carry records of
+       slices the model holds open, and at least four early records must
+       close by run stop.
+
+Every ``*_short`` full-load test runs the same case over 30 slices in
+``make test``, and the 300-slice runs are in ``make full-load``. The
+self-tests ``tb_env_selftest`` and ``tb_trig_selftest`` feed hand-built
+format-3 slice and event records to the scoreboard and the event model,
+with blocks in either order, a late truncation, and one wrong field at a
+time, each of which must be caught.
+
+The admission tests print how many early records a forced close or a late
+truncation met. In ``tb_top_adm_close_fill_truncate`` a forced close meets
+early records, and the scoreboard checks them as any other.
+``tb_top_adm_late_truncate`` runs one open slice of 4,096 ticks at full
+load under TRUNCATE, with LOW 6,200 and HIGH 7,900. The slice's record
+starts early while the record of the slice before it still drains, so no
+forced close comes, and the buffer runs out under the started record. The
+test requires at least one slice truncated after its record started, with
+T1, T4 and the per-link counters as above. With a window of one no block
+has left by then, so the rule that blocks already sent stay whole is
+checked only by the self-test. ``tb_top_replay`` replays earlier hits into
+final chains after a lock loss (CT-3).
 
 Gate-level tests
 ----------------

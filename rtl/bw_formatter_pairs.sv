@@ -13,6 +13,13 @@ module bw_formatter_pairs
     input logic fmt_pairs_start,
     input rec_t fmt_pairs_rec,
 
+    // Chains of the record's slice made final, and the slice complete
+    input logic fmt_pairs_final_valid,
+    input link_t fmt_pairs_final_link,
+    input logic fmt_pairs_done_valid,
+    input link_mask_t fmt_pairs_done_mask,
+    input logic fmt_pairs_done_truncated,
+
     // Slot lookup, answered one cycle later
     output slot_t fmt_st_view_slot,
     input slot_view_t st_fmt_view,
@@ -26,7 +33,22 @@ module bw_formatter_pairs
 
   localparam int unsigned PairCountW = $clog2(PairBufDepth + 1);
   localparam int unsigned CreditW = PairCountW + 1;
-  localparam int unsigned TimeLowW = TimeW / 2;
+  localparam int unsigned PartW = TimeW / 3;
+
+  typedef logic [PartW-1:0] part_t;
+
+  // Difference of two times in three parts, each upper part formed for both borrows with its
+  // own borrow out
+  typedef struct packed {
+    logic  low_borrow;
+    logic  mid_borrow;
+    logic  mid_borrow_in_borrow;
+    part_t high;
+    part_t high_borrowed;
+    part_t mid;
+    part_t mid_borrowed;
+    part_t low;
+  } split_difference_t;
 
   // Record state
   logic is_event_q;
@@ -35,11 +57,20 @@ module bw_formatter_pairs
   tick_time_t window_start_q;
   slice_ticks_t window_ticks_q;
   tick_time_t window_end_q;
-  logic window_end_load_q;
+  logic [2:0] window_end_load_q;
+  logic window_end_carry_q;
 
   // Slice records
-  link_mask_t slice_mask_q;
+  logic slice_waiting_q;
+  logic slice_drop_q;
+  link_mask_t slice_known_q;
+  link_mask_t slice_pending_q;
+  link_mask_t slice_new;
+  link_mask_t slice_final_onehot;
   link_t slice_link;
+  logic slice_pick_load;
+  logic slice_pick_valid_q;
+  link_t slice_pick_link_q;
   pair_t slice_pair;
 
   // Event walk order
@@ -62,14 +93,24 @@ module bw_formatter_pairs
   slot_t view_slot_q;
   logic view_last_q;
 
+  // Read stage, the view taken into local flops
+  logic read_valid_q;
+  link_t read_link_q;
+  slot_t read_slot_q;
+  logic read_last_q;
+  logic read_skip_q;
+  tick_time_t read_start_q;
+
   // Bound stage
   logic bound_valid_q;
   link_t bound_link_q;
   slot_t bound_slot_q;
   logic bound_last_q;
   logic bound_skip_q;
-  tick_time_t bound_lo_q;
-  tick_time_t bound_hi_q;
+  split_difference_t bound_lo_q;
+  split_difference_t bound_hi_q;
+  tick_time_t bound_lo;
+  tick_time_t bound_hi;
   pair_t bound_pair;
 
   // Event pair buffer
@@ -94,17 +135,37 @@ module bw_formatter_pairs
     return index;
   endfunction
 
-  // Subtract two times with the upper half formed for both borrows, so the half adds run side by
-  // side. A full-width subtract did not fit the cycle.
-  function automatic tick_time_t time_difference(input tick_time_t minuend,
-                                                 input tick_time_t subtrahend);
-    logic [TimeLowW:0] low;
-    logic [TimeW-TimeLowW-1:0] high;
-    logic [TimeW-TimeLowW-1:0] high_borrowed;
-    low = {1'b0, minuend[TimeLowW-1:0]} - {1'b0, subtrahend[TimeLowW-1:0]};
-    high = minuend[TimeW-1:TimeLowW] - subtrahend[TimeW-1:TimeLowW];
-    high_borrowed = minuend[TimeW-1:TimeLowW] + ~subtrahend[TimeW-1:TimeLowW];
-    return {low[TimeLowW] ? high_borrowed : high, low[TimeLowW-1:0]};
+  // Subtract two times in 16-bit parts that run side by side, and pick the upper parts by the
+  // borrows in the next stage. Synthesis builds each part as a ripple of full adders, and a
+  // 24-bit ripple did not fit the cycle.
+  function automatic split_difference_t split_difference(input tick_time_t minuend,
+                                                         input tick_time_t subtrahend);
+    split_difference_t difference;
+    logic [PartW:0] low;
+    logic [PartW:0] mid;
+    logic [PartW:0] mid_borrowed;
+    low = {1'b0, minuend[PartW-1:0]} - {1'b0, subtrahend[PartW-1:0]};
+    mid = {1'b0, minuend[2*PartW-1:PartW]} - {1'b0, subtrahend[2*PartW-1:PartW]};
+    mid_borrowed = {1'b0, minuend[2*PartW-1:PartW]} + {1'b1, ~subtrahend[2*PartW-1:PartW]};
+    difference.low_borrow = low[PartW];
+    difference.low = low[PartW-1:0];
+    difference.mid_borrow = mid[PartW];
+    difference.mid = mid[PartW-1:0];
+    difference.mid_borrow_in_borrow = mid_borrowed[PartW];
+    difference.mid_borrowed = mid_borrowed[PartW-1:0];
+    difference.high = minuend[TimeW-1:2*PartW] - subtrahend[TimeW-1:2*PartW];
+    difference.high_borrowed = minuend[TimeW-1:2*PartW] + ~subtrahend[TimeW-1:2*PartW];
+    return difference;
+  endfunction
+
+  function automatic tick_time_t join_difference(input split_difference_t difference);
+    logic high_borrow;
+    high_borrow = difference.low_borrow ? difference.mid_borrow_in_borrow : difference.mid_borrow;
+    return {
+      high_borrow ? difference.high_borrowed : difference.high,
+      difference.low_borrow ? difference.mid_borrowed : difference.mid,
+      difference.low
+    };
   endfunction
 
   // Clamp a window bound taken relative to a slice start into 0 to 4,096
@@ -134,51 +195,108 @@ module bw_formatter_pairs
     end
   end
 
-  // Form the window end a cycle later, in a stage of its own
+  // Form the window end in three stages of its own, one 16-bit part each, lowest first. It is
+  // complete a cycle before the bound stage first reads it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_end_load_q <= 1'b0;
+      window_end_load_q <= '0;
     end else begin
-      window_end_load_q <= fmt_pairs_start;
+      window_end_load_q <= {window_end_load_q[1:0], fmt_pairs_start};
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_end_q <= '0;
-    end else if (window_end_load_q) begin
-      window_end_q <= window_start_q + TimeW'(window_ticks_q);
+      window_end_carry_q <= 1'b0;
+    end else if (window_end_load_q[0]) begin
+      {window_end_carry_q, window_end_q[PartW-1:0]} <=
+          {1'b0, window_start_q[PartW-1:0]} + (PartW + 1)'(window_ticks_q);
+    end else if (window_end_load_q[1]) begin
+      {window_end_carry_q, window_end_q[2*PartW-1:PartW]} <=
+          {1'b0, window_start_q[2*PartW-1:PartW]} + (PartW + 1)'(window_end_carry_q);
+    end else if (window_end_load_q[2]) begin
+      window_end_q[TimeW-1:2*PartW] <= window_start_q[TimeW-1:2*PartW] + PartW'(window_end_carry_q);
     end
   end
 
-  // Slice records read one chain per link of the slice
-  assign slice_link = lowest_link(slice_mask_q);
-
+  // Slice records read one chain per link, each once it is final. An early record learns its
+  // chains from final events and from the done event, and drops the chains it has not started
+  // once the done event says the slice was truncated.
   always_comb begin
-    slice_pair = '0;
-    slice_pair.link = slice_link;
-    slice_pair.slot = first_slot_q;
-    slice_pair.has_chain = 1'b1;
-    slice_pair.link_last = 1'b1;
-    slice_pair.window = WholeSlice;
+    slice_final_onehot = '0;
+    for (int link = 0; link < NumLinks; link++) begin
+      slice_final_onehot[link] = fmt_pairs_final_valid && fmt_pairs_final_link == link_t'(link);
+    end
   end
+
+  assign slice_new = (slice_final_onehot |
+      (fmt_pairs_done_valid ? fmt_pairs_done_mask : link_mask_t'(0))) & ~slice_known_q;
+
+  assign slice_link = lowest_link(slice_pending_q);
+  assign slice_pick_load = (!slice_pick_valid_q || fmt_pairs_pop) && slice_pending_q != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slice_mask_q <= '0;
+      slice_waiting_q <= 1'b0;
+      slice_drop_q <= 1'b0;
+      slice_known_q <= '0;
+      slice_pending_q <= '0;
     end else if (fmt_pairs_start) begin
-      slice_mask_q <= fmt_pairs_rec.is_event ? link_mask_t'(0) : fmt_pairs_rec.chain_mask;
-    end else if (fmt_pairs_pop && !is_event_q) begin
-      slice_mask_q[slice_link] <= 1'b0;
+      slice_waiting_q <= fmt_pairs_rec.early && !fmt_pairs_rec.is_event;
+      slice_drop_q <= fmt_pairs_rec.flags.truncated && !fmt_pairs_rec.is_event;
+      slice_known_q <= fmt_pairs_rec.is_event ? link_mask_t'(0) :
+          fmt_pairs_rec.chain_mask | slice_final_onehot;
+      slice_pending_q <= fmt_pairs_rec.is_event ? link_mask_t'(0) :
+          fmt_pairs_rec.chain_mask | slice_final_onehot;
+    end else begin
+      if (fmt_pairs_done_valid) begin
+        slice_waiting_q <= 1'b0;
+        if (fmt_pairs_done_truncated) begin
+          slice_drop_q <= 1'b1;
+        end
+      end
+      slice_known_q <= slice_known_q | slice_new;
+      if (slice_pick_load) begin
+        slice_pending_q <= (slice_pending_q & ~(link_mask_t'(1) << slice_link)) | slice_new;
+      end else begin
+        slice_pending_q <= slice_pending_q | slice_new;
+      end
     end
+  end
+
+  // Hold the next chain in a register, so the read request is not formed behind the pick. A
+  // chain whose read starts once the slice is known to be truncated is dropped.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slice_pick_valid_q <= 1'b0;
+      slice_pick_link_q  <= '0;
+    end else if (fmt_pairs_start) begin
+      slice_pick_valid_q <= 1'b0;
+    end else if (!slice_pick_valid_q || fmt_pairs_pop) begin
+      slice_pick_valid_q <= slice_pick_load;
+      if (slice_pick_load) begin
+        slice_pick_link_q <= slice_link;
+      end
+    end
+  end
+
+  always_comb begin
+    slice_pair = '0;
+    slice_pair.link = slice_pick_link_q;
+    slice_pair.slot = first_slot_q;
+    slice_pair.has_chain = 1'b1;
+    slice_pair.link_last = 1'b1;
+    slice_pair.drop = slice_drop_q || (fmt_pairs_done_valid && fmt_pairs_done_truncated);
+    slice_pair.window = WholeSlice;
   end
 
   // Events visit every covered slice for each link, links in ascending order
   assign event_link = lowest_link(event_mask_q);
   assign event_index_last = event_index_q + 1'b1 >= slot_count_q;
   assign credits_used = CreditW'(lookup_valid_q) + CreditW'(view_valid_q) +
-      CreditW'(bound_valid_q) + CreditW'(pair_buf_count);
-  assign event_issue = event_mask_q != '0 && !window_end_load_q &&
+      CreditW'(read_valid_q) + CreditW'(bound_valid_q) + CreditW'(pair_buf_count);
+  assign event_issue = event_mask_q != '0 && !window_end_load_q[0] &&
       credits_used < CreditW'(PairBufDepth);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -203,11 +321,13 @@ module bw_formatter_pairs
     if (!rst_n) begin
       lookup_valid_q <= 1'b0;
       view_valid_q   <= 1'b0;
+      read_valid_q   <= 1'b0;
       bound_valid_q  <= 1'b0;
     end else begin
       lookup_valid_q <= event_issue;
       view_valid_q   <= lookup_valid_q;
-      bound_valid_q  <= view_valid_q;
+      read_valid_q   <= view_valid_q;
+      bound_valid_q  <= read_valid_q;
     end
   end
 
@@ -233,17 +353,29 @@ module bw_formatter_pairs
     end
   end
 
-  // Take both window bounds relative to the slice start
+  // Take the view into local flops first, because it comes from the slice table across the
+  // block and the subtracts below fill the next cycle
   assign view_chain_padded = {{(2 ** LinkW - NumLinks) {1'b0}}, st_fmt_view.chain_mask};
 
   always_ff @(posedge clk) begin
     if (view_valid_q) begin
-      bound_link_q <= view_link_q;
-      bound_slot_q <= view_slot_q;
-      bound_last_q <= view_last_q;
-      bound_skip_q <= st_fmt_view.mode != MODE_TRIGGERED || !view_chain_padded[view_link_q];
-      bound_lo_q   <= time_difference(window_start_q, st_fmt_view.start);
-      bound_hi_q   <= time_difference(window_end_q, st_fmt_view.start);
+      read_link_q  <= view_link_q;
+      read_slot_q  <= view_slot_q;
+      read_last_q  <= view_last_q;
+      read_skip_q  <= st_fmt_view.mode != MODE_TRIGGERED || !view_chain_padded[view_link_q];
+      read_start_q <= st_fmt_view.start;
+    end
+  end
+
+  // Take both window bounds relative to the slice start
+  always_ff @(posedge clk) begin
+    if (read_valid_q) begin
+      bound_link_q <= read_link_q;
+      bound_slot_q <= read_slot_q;
+      bound_last_q <= read_last_q;
+      bound_skip_q <= read_skip_q;
+      bound_lo_q   <= split_difference(window_start_q, read_start_q);
+      bound_hi_q   <= split_difference(window_end_q, read_start_q);
     end
   end
 
@@ -256,19 +388,28 @@ module bw_formatter_pairs
     fmt_pairs_rec.uplinks,
     fmt_pairs_rec.link_mask,
     fmt_pairs_rec.dead_mask,
-    fmt_pairs_rec.flags
+    fmt_pairs_rec.flags.ecc_uncorrectable,
+    fmt_pairs_rec.flags.ecc_corrected,
+    fmt_pairs_rec.flags.trigger_overflow,
+    fmt_pairs_rec.flags.clipped,
+    fmt_pairs_rec.flags.run_stop,
+    fmt_pairs_rec.flags.forced,
+    fmt_pairs_rec.flags.closed_by_depth
   };
 
   // Clamp and queue
+  assign bound_lo = join_difference(bound_lo_q);
+  assign bound_hi = join_difference(bound_hi_q);
+
   always_comb begin
     bound_pair = '0;
     bound_pair.link = bound_link_q;
     bound_pair.slot = bound_slot_q;
     bound_pair.has_chain = !bound_skip_q;
     bound_pair.link_last = bound_last_q;
-    bound_pair.window.lo = clamp_bound(bound_lo_q);
-    bound_pair.window.hi = clamp_bound(bound_hi_q);
-    bound_pair.window.rebase = bound_lo_q[TickW-1:0];
+    bound_pair.window.lo = clamp_bound(bound_lo);
+    bound_pair.window.hi = clamp_bound(bound_hi);
+    bound_pair.window.rebase = bound_lo_q.low[TickW-1:0];
   end
 
   bw_fifo #(
@@ -290,9 +431,10 @@ module bw_formatter_pairs
   assign unused_buf_status = pair_buf_in_ready;
 
   // Offer the next chain
-  assign pairs_fmt_valid = is_event_q ? pair_buf_valid : slice_mask_q != '0;
+  assign pairs_fmt_valid = is_event_q ? pair_buf_valid : slice_pick_valid_q;
   assign pairs_fmt_pair = is_event_q ? pair_buf_out : slice_pair;
-  assign pairs_fmt_done = slice_mask_q == '0 && event_mask_q == '0 && !lookup_valid_q &&
-      !view_valid_q && !bound_valid_q && !pair_buf_valid;
+  assign pairs_fmt_done = !slice_waiting_q && slice_pending_q == '0 && !slice_pick_valid_q &&
+      event_mask_q == '0 && !lookup_valid_q && !view_valid_q && !read_valid_q &&
+      !bound_valid_q && !pair_buf_valid;
 
 endmodule

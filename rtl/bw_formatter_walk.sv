@@ -11,7 +11,6 @@ module bw_formatter_walk
     input logic rst_n,
 
     // Record
-    input logic fmt_walk_truncated,
     input logic fmt_walk_is_event,
     input logic fmt_walk_pairs_done,
 
@@ -39,6 +38,7 @@ module bw_formatter_walk
     output logic walk_fmt_chain_bad,
     output logic walk_fmt_chain_corrected,
     output logic walk_fmt_chain_last,
+    output logic walk_fmt_chain_drop,
 
     // Pages in walk order
     output logic walk_filter_page_valid,
@@ -119,6 +119,9 @@ module bw_formatter_walk
   logic [WalkChases-1:0] chase_parked;
   store_count_t next_held;
   store_count_t next_missing;
+  store_count_t next_missing_q;
+  logic next_missing_stale_q;
+  store_count_t next_missing_used;
   logic [WalkChases-1:0] chase_eligible;
   logic chase_alloc;
   logic chase_retire;
@@ -133,12 +136,15 @@ module bw_formatter_walk
   logic [WalkChases-1:0] pick_onehot;
   logic chase_bypass;
   logic issue_any;
+  logic [WalkChases-1:0] issue_step_q;
   chase_t issue_chase;
   logic [WalkChases-1:0] issue_onehot;
   chase_state_t issue_state;
   page_tag_t issue_tag;
 
   // Read tags
+  logic tag_push_q;
+  page_tag_t tag_push_data_q;
   page_tag_t rsp_tag;
   logic tag_valid;
   logic tag_in_ready;
@@ -179,6 +185,7 @@ module bw_formatter_walk
 
   // Output stage
   logic drain;
+  logic out_load;
   store_ptr_t drain_slot;
   page_info_t drain_info;
   logic out_valid_q;
@@ -264,9 +271,9 @@ module bw_formatter_walk
   // Take the next chain with its descriptor, and give it a chase when it has pages to read
   assign take_bad = pair_buf_out.has_chain && chain_buf_out.desc_bad;
   assign take_hits = (!pair_buf_out.has_chain || take_bad) ? '0 : chain_buf_out.chain.hits;
-  assign take_walks = !fmt_walk_truncated && take_hits != '0;
+  assign take_walks = !pair_buf_out.drop && take_hits != '0;
   assign take_chain = pair_buf_valid && (!pair_buf_out.has_chain || chain_buf_valid) &&
-      (fmt_walk_truncated || block_buf_in_ready) && (!take_walks || !chase_busy_q[chase_tail_q]);
+      (pair_buf_out.drop || block_buf_in_ready) && (!take_walks || !chase_busy_q[chase_tail_q]);
   assign chase_alloc = take_chain && take_walks;
 
   // Pages follow from the hit count, every page but the last being full
@@ -278,6 +285,7 @@ module bw_formatter_walk
   assign walk_fmt_chain_bad = take_bad;
   assign walk_fmt_chain_corrected = pair_buf_out.has_chain && chain_buf_out.desc_corrected;
   assign walk_fmt_chain_last = pair_buf_out.link_last;
+  assign walk_fmt_chain_drop = pair_buf_out.drop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -309,8 +317,23 @@ module bw_formatter_walk
   // beats than a page read takes to reach the beat generator, so one page is not enough.
   assign next_missing = (chase_busy_q[chase_next] && chase_reading_q[chase_next] &&
       next_held < store_count_t'(NextLead)) ? store_count_t'(NextLead) - next_held : '0;
+
+  // Take the count from the previous cycle, off the read pick. It can only have fallen since,
+  // unless a chase was allocated or retired or a page dropped, and then the full lead is kept.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_missing_q <= '0;
+      next_missing_stale_q <= 1'b1;
+    end else begin
+      next_missing_q <= next_missing;
+      next_missing_stale_q <= chase_alloc || chase_retire || skip_page;
+    end
+  end
+
+  assign next_missing_used = next_missing_stale_q ? store_count_t'(NextLead) : next_missing_q;
+
   always_comb begin
-    unique case (next_missing)
+    unique case (next_missing_used)
       store_count_t'(0): later_room = store_reserved_q < store_count_t'(LaterRoom);
       store_count_t'(1): later_room = store_reserved_q < store_count_t'(LaterRoom - 1);
       default: later_room = store_reserved_q < store_count_t'(LaterRoom - NextLead);
@@ -387,15 +410,31 @@ module bw_formatter_walk
   assign walk_fmt_page_oldest = chase_bypass || !pick_any || |(chase_eligible & head_onehot);
   assign walk_fmt_page = chase_bypass ? fmt_walk_rsp.desc.next_page : issue_state.page;
 
+  // Queue each tag a cycle after its read is issued, so the queue write does not follow the
+  // issue decision. The response comes at least four cycles after the issue.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_push_q <= 1'b0;
+    end else begin
+      tag_push_q <= fmt_walk_page_issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fmt_walk_page_issue) begin
+      tag_push_data_q <= issue_tag;
+    end
+  end
+
   bw_fifo #(
       .WIDTH($bits(page_tag_t)),
       .DEPTH(TagDepth)
   ) u_tags (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(fmt_walk_page_issue),
+      .in_valid(tag_push_q),
       .in_ready(tag_in_ready),
-      .in_data(issue_tag),
+      .in_data(tag_push_data_q),
       .out_valid(tag_valid),
       .out_ready(fmt_walk_rsp_page),
       .out_data(rsp_tag),
@@ -452,6 +491,16 @@ module bw_formatter_walk
     end
   end
 
+  // Count a read off its chase a cycle after the issue, so the chase state does not wait for
+  // the issue decision. A chase has one read in flight, and its response comes later still.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_step_q <= '0;
+    end else begin
+      issue_step_q <= fmt_walk_page_issue ? issue_onehot : '0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int chase = 0; chase < WalkChases; chase++) begin
@@ -466,7 +515,7 @@ module bw_formatter_walk
           chase_q[chase].link <= pair_buf_out.link;
           chase_q[chase].window <= pair_buf_out.window;
         end else begin
-          if (fmt_walk_page_issue && issue_onehot[chase]) begin
+          if (issue_step_q[chase]) begin
             chase_q[chase].pages_left <= chase_q[chase].pages_left - 1'b1;
             chase_q[chase].hits_left  <= chase_q[chase].hits_left -
                 ChainHitsW'(chase_page_hits[chase]);
@@ -628,8 +677,12 @@ module bw_formatter_walk
     end
   end
 
+  // Load the page whenever the stage is free, so the wide enable does not wait for the list
+  // count, and let the valid tell whether a page was drained
+  assign out_load = !out_valid_q || filter_walk_page_pop;
+
   always_ff @(posedge clk) begin
-    if (drain) begin
+    if (out_load) begin
       out_data_q <= store_data_q[drain_slot];
       out_info_q <= drain_info;
       out_keep_q <= store_keep_q[drain_slot];
@@ -642,7 +695,7 @@ module bw_formatter_walk
   assign walk_filter_page_keep = out_keep_q;
 
   // Queue one block job per chain
-  assign block_buf_push = take_chain && !fmt_walk_truncated;
+  assign block_buf_push = take_chain && !pair_buf_out.drop;
   assign block_buf_in.link = pair_buf_out.link;
   assign block_buf_in.hits = take_hits;
   assign block_buf_in.desc_bad = take_bad;

@@ -66,7 +66,7 @@ package bw_pkg;
   localparam logic [3:0] RecCodeLink = 4'hC;
   localparam logic [3:0] RecCodePad = 4'hD;
   localparam logic [3:0] RecCodeTrailer = 4'hE;
-  localparam logic [7:0] RecFormatVersion = 8'h02;
+  localparam logic [7:0] RecFormatVersion = 8'h03;
   localparam int unsigned RecHeaderItems = 8;
 
   typedef logic [LinkW-1:0] link_t;
@@ -290,9 +290,12 @@ package bw_pkg;
 
   // Dispatched record, slice table to uplink scheduler and lanes. For an event, slot is the
   // first covered slice, slot_count the number of consecutive covered slices, slice_id the
-  // event ID, start the window start and ticks the window length.
+  // event ID, start the window start and ticks the window length. An early record is a
+  // streaming slice dispatched before close: chain_mask then holds the chains already final,
+  // and dead_mask and flags are those known at dispatch.
   typedef struct packed {
     logic is_event;
+    logic early;
     slot_t slot;
     slot_count_t slot_count;
     slice_id_t slice_id;
@@ -307,6 +310,39 @@ package bw_pkg;
     link_mask_t dead_mask;
     rec_flags_t flags;
   } rec_t;
+
+  // Chain made final, buffer manager to slice table and lanes, the cycle after its chain
+  // descriptor write lands
+  typedef struct packed {
+    slot_t slot;
+    link_t link;
+  } chain_final_t;
+
+  // Dispatch candidate, slice table to watermark tracker, for the close forecast. Older counts
+  // the open slices ahead of it, and newest_end and next_mask describe the window's far side.
+  typedef struct packed {
+    slice_id_t slice_id;
+    tick_time_t start;
+    slice_ticks_t ticks;
+    link_mask_t link_mask;
+    depth_t older;
+    logic window_full;
+    tick_time_t newest_end;
+    link_mask_t next_mask;
+  } wm_candidate_t;
+
+  // Close forecast in cycles, saturated. The largest emission time is 8,192 pages of 30 cycles,
+  // well below the saturated value, so a saturated forecast never allows an early dispatch.
+  localparam int unsigned ForecastW = 20;
+  typedef logic [ForecastW-1:0] forecast_t;
+
+  // Slice complete, slice table to lanes, for a record dispatched before close
+  typedef struct packed {
+    slot_t slot;
+    link_mask_t chain_mask;
+    link_mask_t dead_mask;
+    rec_flags_t flags;
+  } slice_done_t;
 
   // Lane completion, lane to slice table. Every covered slice loses one reader.
   typedef struct packed {

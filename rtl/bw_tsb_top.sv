@@ -114,6 +114,8 @@ module bw_tsb_top
   link_t pa_st_chain_link;
   logic pa_st_trunc_valid;
   slot_t pa_st_trunc_slot;
+  logic [1:0] pa_st_page_valid;
+  slot_t [1:0] pa_st_page_slot;
   logic [1:0] pa_mon_valid;
   hit_event_t [1:0] pa_mon_event;
 
@@ -125,6 +127,8 @@ module bw_tsb_top
   logic bm_st_rel_ready;
   logic bm_st_rel_done_valid;
   slot_t bm_st_rel_done_slot;
+  logic bm_chain_final_valid;
+  chain_final_t bm_chain_final;
   logic [NumUplinks-1:0] fmt_bm_req_valid;
   rd_req_t [NumUplinks-1:0] fmt_bm_req;
   logic [NumUplinks-1:0] bm_fmt_req_ready;
@@ -150,6 +154,9 @@ module bw_tsb_top
   logic us_st_rec_ready;
   logic st_mon_latency_valid;
   logic [31:0] st_mon_latency_ticks;
+  logic st_fmt_done_valid;
+  slice_done_t st_fmt_done;
+  logic [NumUplinks-1:0] us_st_last_beat;
 
   // Formatter lanes and scheduler
   logic [NumUplinks-1:0] us_fmt_start_valid;
@@ -209,6 +216,11 @@ module bw_tsb_top
   logic wm_st_close_valid;
   slice_id_t wm_st_close_id;
   link_mask_t wm_st_dead_mask;
+  logic st_wm_cand_valid;
+  wm_candidate_t st_wm_cand;
+  logic wm_st_forecast_valid;
+  slice_id_t wm_st_forecast_id;
+  forecast_t wm_st_forecast;
   link_mask_t wm_cfg_dead_mask;
   link_mask_t wm_mon_timeout;
   link_mask_t wm_adm_passed;
@@ -316,6 +328,8 @@ module bw_tsb_top
       .pa_st_chain_link(pa_st_chain_link),
       .pa_st_trunc_valid(pa_st_trunc_valid),
       .pa_st_trunc_slot(pa_st_trunc_slot),
+      .pa_st_page_valid(pa_st_page_valid),
+      .pa_st_page_slot(pa_st_page_slot),
       .pa_mon_valid(pa_mon_valid),
       .pa_mon_event(pa_mon_event)
   );
@@ -337,6 +351,8 @@ module bw_tsb_top
       .bm_st_rel_done_valid(bm_st_rel_done_valid),
       .bm_st_rel_done_slot(bm_st_rel_done_slot),
       .cfg_bm_restart(cfg_bm_restart),
+      .bm_chain_final_valid(bm_chain_final_valid),
+      .bm_chain_final(bm_chain_final),
       .fmt_bm_req_valid(fmt_bm_req_valid),
       .fmt_bm_req(fmt_bm_req),
       .bm_fmt_req_ready(bm_fmt_req_ready),
@@ -380,11 +396,20 @@ module bw_tsb_top
       .wm_st_close_valid(wm_st_close_valid),
       .wm_st_close_id(wm_st_close_id),
       .wm_st_dead_mask(wm_st_dead_mask),
+      .st_wm_cand_valid(st_wm_cand_valid),
+      .st_wm_cand(st_wm_cand),
+      .wm_st_forecast_valid(wm_st_forecast_valid),
+      .wm_st_forecast_id(wm_st_forecast_id),
+      .wm_st_forecast(wm_st_forecast),
       .pa_st_chain_valid(pa_st_chain_valid),
       .pa_st_chain_slot(pa_st_chain_slot),
       .pa_st_chain_link(pa_st_chain_link),
       .pa_st_trunc_valid(pa_st_trunc_valid),
       .pa_st_trunc_slot(pa_st_trunc_slot),
+      .pa_st_page_valid(pa_st_page_valid),
+      .pa_st_page_slot(pa_st_page_slot),
+      .bm_chain_final_valid(bm_chain_final_valid),
+      .bm_chain_final(bm_chain_final),
       .adm_st_overload(adm_st_overload),
       .adm_st_force(adm_st_force),
       .st_adm_active(st_adm_active),
@@ -411,6 +436,9 @@ module bw_tsb_top
       .us_st_rec_ready(us_st_rec_ready),
       .fmt_st_done_valid(fmt_st_done_valid),
       .fmt_st_done(fmt_st_done),
+      .us_st_last_beat(us_st_last_beat),
+      .st_fmt_done_valid(st_fmt_done_valid),
+      .st_fmt_done(st_fmt_done),
       .st_trig_start(st_trig_start),
       .st_trig_running(st_trig_running),
       .st_trig_keep_id(st_trig_keep_id),
@@ -484,6 +512,11 @@ module bw_tsb_top
       .wm_st_close_valid(wm_st_close_valid),
       .wm_st_close_id(wm_st_close_id),
       .wm_st_dead_mask(wm_st_dead_mask),
+      .st_wm_cand_valid(st_wm_cand_valid),
+      .st_wm_cand(st_wm_cand),
+      .wm_st_forecast_valid(wm_st_forecast_valid),
+      .wm_st_forecast_id(wm_st_forecast_id),
+      .wm_st_forecast(wm_st_forecast),
       .wm_cfg_dead_mask(wm_cfg_dead_mask),
       .wm_adm_passed(wm_adm_passed),
       .wm_mon_timeout(wm_mon_timeout)
@@ -502,6 +535,10 @@ module bw_tsb_top
         .bm_fmt_req_ready(bm_fmt_req_ready[lane]),
         .bm_fmt_rsp_valid(bm_fmt_rsp_valid[lane]),
         .bm_fmt_rsp(bm_fmt_rsp[lane]),
+        .bm_fmt_final_valid(bm_chain_final_valid),
+        .bm_fmt_final(bm_chain_final),
+        .st_fmt_done_valid(st_fmt_done_valid),
+        .st_fmt_done(st_fmt_done),
         .fmt_st_view_slot(fmt_st_view_slot[lane]),
         .st_fmt_view(st_fmt_view[lane]),
         .fmt_us_tvalid(fmt_us_tvalid[lane]),
@@ -532,7 +569,8 @@ module bw_tsb_top
       .up_tvalid(up_tvalid),
       .up_tlast(up_tlast),
       .up_tready(up_tready),
-      .up_xoff(up_xoff)
+      .up_xoff(up_xoff),
+      .us_st_last_beat(us_st_last_beat)
   );
 
   bw_apb_bridge u_apb_bridge (

@@ -38,3 +38,5 @@ tb_top_reconfig_modes.sv
 tb_top_trig_dead.sv
 tb_top_replay.sv
 tb_top_readmit.sv
+tb_top_ct_events.sv
+tb_top_ct_stop.sv

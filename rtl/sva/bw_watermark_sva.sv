@@ -19,17 +19,23 @@ module bw_watermark_sva
     input logic [31:0] cfg_wm_link_timeout,
     input logic st_wm_oldest_valid,
     input wm_slice_t st_wm_oldest,
+    input logic wm_st_forecast_valid,
+    input slice_id_t wm_st_forecast_id,
+    input forecast_t wm_st_forecast,
 
     // Internal state
     input logic oldest_valid_q,
     input wm_slice_t oldest_q,
     input logic oldest_closed,
     input tick_time_t [NumLinks-1:0] link_time_q,
-    input logic [NumLinks-1:0] link_seen_q
+    input logic [NumLinks-1:0] link_seen_q,
+    input logic cand_valid_q,
+    input wm_candidate_t cand_q
 );
 
   localparam int unsigned ResultDelay = 4;
   localparam int unsigned CloseBound = 8;
+  localparam int unsigned ForecastDelay = 7;
 
   // Router lanes carry different links
   a_lanes_distinct :
@@ -44,6 +50,25 @@ module bw_watermark_sva
   ) && $past(
       oldest_q.slice_id, ResultDelay
   ) == wm_st_close_id)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // A forecast belongs to the candidate its pipeline started from, with the base of that cycle
+  a_forecast_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) wm_st_forecast_valid |-> $past(
+      cand_valid_q, ForecastDelay
+  ) && $past(
+      oldest_valid_q, ForecastDelay
+  ) && $past(
+      cand_q.slice_id, ForecastDelay
+  ) == wm_st_forecast_id)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_forecast_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      wm_st_forecast_valid
+  ) && (wm_st_forecast_valid -> !$isunknown(
+      {wm_st_forecast_id, wm_st_forecast}
+  )))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   a_outputs_known :
@@ -200,9 +225,14 @@ bind bw_watermark bw_watermark_sva u_bw_watermark_sva (
     .cfg_wm_link_timeout(cfg_wm_link_timeout),
     .st_wm_oldest_valid(st_wm_oldest_valid),
     .st_wm_oldest(st_wm_oldest),
+    .wm_st_forecast_valid(wm_st_forecast_valid),
+    .wm_st_forecast_id(wm_st_forecast_id),
+    .wm_st_forecast(wm_st_forecast),
     .oldest_valid_q(oldest_valid_q),
     .oldest_q(oldest_q),
     .oldest_closed(oldest_closed),
     .link_time_q(link_time_q),
-    .link_seen_q(link_seen_q)
+    .link_seen_q(link_seen_q),
+    .cand_valid_q(cand_valid_q),
+    .cand_q(cand_q)
 );
