@@ -47,13 +47,21 @@ module bw_uplink_sched_slice
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_last <= 1'b0;
+    end else if (out_from_skid) begin
+      out_last <= skid_last_q;
+    end else if (out_from_input) begin
+      out_last <= in_last;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (out_from_skid) begin
       out_data <= skid_data_q;
-      out_last <= skid_last_q;
     end else if (out_from_input) begin
       out_data <= in_data;
-      out_last <= in_last;
     end
   end
 
@@ -68,10 +76,17 @@ module bw_uplink_sched_slice
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_last_q <= 1'b0;
+    end else if (in_fire && !out_from_input) begin
+      skid_last_q <= in_last;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (in_fire && !out_from_input) begin
       skid_data_q <= in_data;
-      skid_last_q <= in_last;
     end
   end
 
