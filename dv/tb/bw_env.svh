@@ -51,6 +51,9 @@ class bw_env;
   longint unsigned link_words[24];
   bw_env_hook hooks[$];
 
+  // Newest environment, for checkers and cover points that join it
+  static bw_env last_built;
+
   function new(string name, virtual bw_phy_if phy, virtual bw_uplink_if up,
                virtual bw_timing_if tim, virtual bw_apb_if apb, virtual bw_ctl_if ctl);
     this.name = name;
@@ -69,6 +72,7 @@ class bw_env;
       mirror[l] = new(l);
     end
     foreach (serializer[u]) serializer[u] = new(u);
+    last_built = this;
     $display("[0] %s: environment built", this.name);
   endfunction
 

@@ -84,4 +84,6 @@ module bw_tb_harness;
       .pslverr      (apb.pslverr),
       .irq          (apb.irq)
   );
+
+  bw_tb_cover cover_points (.clk(clk));
 endmodule
