@@ -104,6 +104,47 @@ can pass, and stays on the known-issues list until then.
    * - ``tb_top_reconfig``
      - Draws uplink count and loss policy with every commit. Runs now
 
+Resets
+------
+
+Each reset is tested alone, in mid-traffic, with an APB access in the first
+cycle after it ends. The outcomes checked are those of the reset table and
+the access rules of the interface specification. The unit tests reset their
+own unit in mid-operation as well (``tb_link_rx``, ``tb_slice_table``,
+``tb_watermark``, ``tb_formatter``, ``tb_router``, ``tb_buffer_mgr`` and
+``tb_config``, which resets each domain alone in mid-access).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Case and expected outcome
+   * - ``tb_top_core_reset``
+     - Core reset while records leave on every uplink. Accesses during the
+       reset get PSLVERR, the access in the first ``pclk`` cycle after the
+       reset is served, the core comes back idle with reset values, and a
+       new run accounts for every hit.
+   * - ``tb_top_apb_reset``
+     - APB reset with a staged write cut off, which takes effect once or not
+       at all. ``irq`` is low during the reset and returns after it, the run
+       carries on, and every hit is accounted for.
+   * - ``tb_top_core_reset_edges``
+     - Three core resets, each in mid-traffic with records in flight. A
+       write in flight when the reset asserts ends with PSLVERR and leaves
+       the register at its reset value, and a read whose setup phase is
+       sampled at the first ``pclk`` edge after ``rst_n`` rises is served.
+       A write started at least 20 ``pclk`` cycles before the release gets
+       PSLVERR and has no effect, and one started about 5 cycles before it
+       is held and served. TRIGGER messages presented during a whole reset
+       are not counted. A new run then accounts for every hit.
+   * - ``tb_top_apb_reset_edges``
+     - APB resets in mid-traffic, each released in the same ``pclk`` cycle
+       as the setup phase of the next access. A read and a write there are
+       served. A write presented while ``presetn`` is low has no effect. A
+       COMMIT cut off by the reset acts once or not at all, never twice.
+       The run carries on and every hit is accounted for.
+
 Mutants
 -------
 

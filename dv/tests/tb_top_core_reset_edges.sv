@@ -1,0 +1,173 @@
+// Core reset edges in mid-traffic
+
+`timescale 1ps / 1ps
+
+module tb_top_core_reset_edges;
+  import bw_tb_pkg::*;
+
+  localparam int unsigned ResetCycles = 300;
+  localparam int unsigned AccessLimit = 40;
+
+  // One pclk period rounded up to whole clk cycles (10.3 ns against 1.67 ns)
+  localparam int unsigned PclkCycles = 7;
+  localparam bit [31:0] IdValue = 32'h4257_5453;
+  localparam bit [11:0] RegTrigIgnored = 12'h1DC;
+  localparam bit [11:0] RegTrigLate = 12'h1D4;
+
+  bw_tb_harness harness ();
+
+  bw_env env;
+  logic [23:0] trigger_timestamp;
+
+  // Drive one APB transfer from now, so its setup is sampled at the next pclk
+  // edge, and tell whether it ended while the core pin was in reset
+  task automatic access_now(input bit write, input bit [11:0] address, input bit [31:0] data,
+                            output bit [31:0] rdata, output bit error, output bit done_in_reset);
+    int unsigned waited;
+    harness.apb.psel <= 1'b1;
+    harness.apb.penable <= 1'b0;
+    harness.apb.pwrite <= write;
+    harness.apb.paddr <= address;
+    harness.apb.pwdata <= data;
+    harness.apb.pstrb <= write ? 4'hF : 4'h0;
+    @(posedge harness.pclk);
+    harness.apb.penable <= 1'b1;
+    waited = 0;
+    do begin
+      @(posedge harness.pclk);
+      waited++;
+    end while (!harness.apb.pready && waited < AccessLimit);
+    rdata = harness.apb.prdata;
+    error = harness.apb.pslverr;
+    done_in_reset = !harness.ctl.rst_n;
+    harness.apb.psel <= 1'b0;
+    harness.apb.penable <= 1'b0;
+    bw_report::check(harness.apb.pready, $sformatf(
+                     "APB access to %03h got no PREADY in %0d pclk cycles", address, AccessLimit));
+  endtask
+
+  // Present TRIGGER messages on the timing port until the core pin leaves reset
+  task automatic triggers_during_reset(output int unsigned sent);
+    sent = 0;
+    trigger_timestamp = 24'(env.clock.now);
+    force harness.tim.timestamp = trigger_timestamp;
+    while (!harness.ctl.rst_n) begin
+      @(posedge harness.clk);
+      if (!harness.ctl.rst_n) begin
+        force harness.tim.valid = 1'b1;
+        force harness.tim.kind = 1'b1;
+        trigger_timestamp = 24'(env.clock.now);
+        sent++;
+      end
+    end
+    release harness.tim.valid;
+    release harness.tim.kind;
+    release harness.tim.timestamp;
+  endtask
+
+  // Stream on every link with records in flight
+  task automatic stream_run(bit [31:0] first_id);
+    tb_param_set_t set;
+    set = tb_default_set();
+    set.slice_ticks = 128;
+    set.window = 4;
+    env.set_traffic(24'hFF_FFFF, 30.0, 1.0, 30.0, 1.0);
+    env.set_skew(200, 4);
+    env.start_run(set, env.clock.now + 300, first_id);
+    env.wait_ticks(8 * 128);
+  endtask
+
+  // Expect a register's value after a reset
+  task automatic expect_register(bit [11:0] address, bit [31:0] expected, string what);
+    bit [31:0] value;
+    env.rc.read(address, value);
+    bw_report::check(value == expected, $sformatf(
+                     "%s: %03h reads %0d, expected %0d", what, address, value, expected));
+  endtask
+
+  initial begin
+    bit [31:0] value;
+    bit error;
+    bit in_reset;
+    int unsigned sent;
+
+    env = new("tb_top_core_reset_edges", harness.phy, harness.up, harness.tim, harness.apb,
+              harness.ctl);
+    env.watchdog_cycles = 900_000;
+    env.start();
+
+    // Reset with a staged write in flight, then read in the first pclk cycle after it
+    stream_run(32'd40);
+    $display("[%0d] case 1: write in flight at the reset, read in the first cycle after",
+             env.clock.cycle);
+    fork
+      begin
+        access_now(1'b1, RegStageWindow, 32'd3, value, error, in_reset);
+        $display("[%0d] write cut by the reset: PSLVERR %0d, ended in reset %0d", env.clock.cycle,
+                 error, in_reset);
+        if (in_reset) bw_report::check(error, "access that ended in core reset got no PSLVERR");
+      end
+      begin
+        env.wait_cycles(3);
+        env.core_reset(ResetCycles);
+      end
+      begin
+        @(posedge harness.ctl.rst_n);
+        bw_report::check(!harness.apb.psel, "write cut by the reset still open at the release");
+        access_now(1'b0, RegId, 32'h0, value, error, in_reset);
+        bw_report::check(
+            !error && value == IdValue, $sformatf(
+            "read in the first cycle after core reset: PSLVERR %0d, ID %08h", error, value));
+        $display("[%0d] read in the first pclk cycle after release: PSLVERR %0d", env.clock.cycle,
+                 error);
+      end
+    join
+    expect_register(RegStageWindow, 8, "write cut by core reset");
+
+    // Start accesses well before the release and just before it
+    stream_run(32'd400);
+    $display("[%0d] case 2: accesses 20 and 5 pclk cycles before the release", env.clock.cycle);
+    fork
+      env.core_reset(ResetCycles);
+      begin
+        @(negedge harness.ctl.rst_n);
+        env.wait_cycles(ResetCycles - 20 * PclkCycles);
+        access_now(1'b1, RegStageWindow, 32'd3, value, error, in_reset);
+        bw_report::check(error, "write started 20 pclk cycles before the release got no PSLVERR");
+      end
+    join
+    expect_register(RegStageWindow, 8, "write refused in core reset");
+    fork
+      env.core_reset(ResetCycles);
+      begin
+        @(negedge harness.ctl.rst_n);
+        env.wait_cycles(ResetCycles - 5 * PclkCycles);
+        access_now(1'b1, RegStageWindow, 32'd5, value, error, in_reset);
+        bw_report::check(!error, "write started 5 pclk cycles before the release got PSLVERR");
+      end
+    join
+    expect_register(RegStageWindow, 5, "write held over the release");
+    env.rc.write(RegStageWindow, 32'd8);
+
+    // Present triggers all through a reset in mid-traffic, and expect none counted
+    stream_run(32'd800);
+    $display("[%0d] case 3: triggers presented during core reset", env.clock.cycle);
+    fork
+      env.core_reset(ResetCycles);
+      begin
+        @(negedge harness.ctl.rst_n);
+        triggers_during_reset(sent);
+      end
+    join
+    $display("[%0d] %0d triggers presented during the reset", env.clock.cycle, sent);
+    expect_register(RegTrigIgnored, 0, "triggers presented in core reset");
+    expect_register(RegTrigLate, 0, "triggers presented in core reset");
+
+    // Check that a new run after the resets accounts for every hit
+    env.rc.staged = tb_default_set();
+    stream_run(32'hFFFF_FFF0);
+    env.wait_ticks(4 * 128);
+    env.stop_and_check();
+    env.finish();
+  end
+endmodule
