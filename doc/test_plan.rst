@@ -144,6 +144,10 @@ own unit in mid-operation as well (``tb_link_rx``, ``tb_slice_table``,
        served. A write presented while ``presetn`` is low has no effect. A
        COMMIT cut off by the reset acts once or not at all, never twice.
        The run carries on and every hit is accounted for.
+   * - ``tb_top_core_reset_triggers``
+     - Core reset in a triggered run with 40 triggers pending. Every trigger
+       counter reads zero after it, the buffer is idle, and a new triggered
+       run accepts exactly its two triggers with every event checked.
 
 Mutants
 -------

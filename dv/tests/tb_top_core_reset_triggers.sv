@@ -1,0 +1,81 @@
+// Core reset in a triggered run with triggers pending
+
+`timescale 1ps / 1ps
+
+module tb_top_core_reset_triggers;
+  import bw_tb_pkg::*;
+
+  localparam int unsigned Pending = 40;
+
+  bw_tb_harness harness ();
+
+  bw_trig_env env;
+
+  // Expect every trigger counter to read zero
+  task automatic expect_trigger_counters_clear();
+    bit [31:0] value;
+    for (int i = 0; i < 4; i++) begin
+      env.rc.read(RegTrigAccepted + 12'(4 * i), value);
+      bw_report::check(
+          value == 0, $sformatf(
+          "trigger counter %03h reads %0d after core reset", RegTrigAccepted + 12'(4 * i), value));
+    end
+  endtask
+
+  task automatic start_triggered(bit [31:0] first_id);
+    tb_param_set_t set;
+    bit refused;
+    set = tb_default_set();
+    set.slice_ticks = 64;
+    set.window = 4;
+    set.link_mask = 24'h00_00FF;
+    set.mode = 1'b1;
+    set.trigger_before = 16;
+    set.trigger_after = 48;
+    env.set_traffic(24'h00_00FF, 20.0, 1.0, 10.0, 1.0);
+    env.set_skew(10, 1);
+    env.set_trigger_latency(300, refused);
+    bw_report::check(!refused, "TRIGGER_LATENCY refused before the run");
+    env.start_run(set, env.clock.now + 200, first_id);
+    env.wait_ticks(400);
+  endtask
+
+  initial begin
+    tb_time_t base;
+    int unsigned pending;
+
+    env = new("tb_top_core_reset_triggers", harness.phy, harness.up, harness.tim, harness.apb,
+              harness.ctl);
+    env.watchdog_cycles = 600_000;
+    env.start();
+
+    // Queue triggers whose windows end ahead of local time, then reset the core
+    start_triggered(32'd0);
+    base = env.clock.now - 8;
+    for (int i = 0; i < Pending; i++)
+    env.timing.schedule(base + tb_time_t'(i / 8), env.clock.cycle);
+    env.wait_triggers_sent();
+    pending = 0;
+    foreach (env.events.triggers[i]) if (env.events.triggers[i].record == null) pending++;
+    $display("[%0d] %0d of %0d triggers without an event at the reset", env.clock.cycle, pending,
+             env.events.triggers.size());
+    bw_report::check(pending != 0, "no trigger was pending at the reset");
+    env.core_reset(300);
+
+    // Pending triggers are dropped uncounted and the counters are clear
+    env.wait_ticks(200);
+    expect_trigger_counters_clear();
+    env.check_pages_idle();
+
+    // A new triggered run accounts for every trigger and hit
+    start_triggered(32'd500);
+    env.send_trigger(env.clock.now - 100);
+    env.wait_ticks(200);
+    env.send_trigger(env.clock.now - 100);
+    env.wait_ticks(400);
+    env.stop_and_check_events();
+    bw_report::check(env.events.accepted == 2, $sformatf(
+                     "model: %0d triggers accepted", env.events.accepted));
+    env.finish();
+  end
+endmodule
