@@ -1,0 +1,3 @@
++incdir+.
+-F bw_top.f
+tb_top_xoff_mid_record.sv
