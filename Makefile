@@ -39,6 +39,7 @@ SIM_RANDOM_RUN_verilator = +verilator+rand+reset+2
 COVERAGE_DIR := $(BUILD_DIR)/coverage
 COVERAGE_TESTS ?= dv/coverage/tests.list
 COVERAGE_EXCLUSIONS ?= dv/coverage/exclusions.tsv
+COVERAGE_UNREACHED ?= dv/coverage/unreached.tsv
 COVERAGE_FLAGS := --coverage-line --coverage-user
 COVERAGE_TIMEOUT ?= 1800
 
@@ -94,7 +95,7 @@ coverage:
 	TEST_LIST='$(COVERAGE_DIR)/tests.list' TEST_BUILD='$(CURDIR)/$(COVERAGE_DIR)/test' TESTS= \
 	JOBS='$(JOBS)' TEST_TIMEOUT='$(COVERAGE_TIMEOUT)' BUILD_TIMEOUT='$(BUILD_TIMEOUT)' \
 	dv/run_tests.sh
-	python3 dv/coverage/coverage.py report $(COVERAGE_DIR) $(COVERAGE_EXCLUSIONS)
+	python3 dv/coverage/coverage.py report $(COVERAGE_DIR) $(COVERAGE_EXCLUSIONS) $(COVERAGE_UNREACHED)
 
 mutants:
 	python3 dv/mutants/mutants.py run

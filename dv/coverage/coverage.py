@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL from Verilator runs."""
+"""Line and branch coverage of the RTL and the testbench's cover points from Verilator runs."""
 
 import argparse
 import fnmatch
@@ -15,6 +15,7 @@ TEST_LIST = ROOT / "dv" / "tests.list"
 TARGET = 90.0
 MEASURED_TYPES = ("line", "branch")
 COVER_TYPES = ("user", "covergroup")
+ANONYMOUS_GROUP = "__vlAnonCG_"
 WORST_SHOWN = 6
 UNCOVERED_SHOWN = 4
 
@@ -165,6 +166,37 @@ def excluded_by(rows, file_name, line):
     return None
 
 
+def cover_name(fields):
+    """Name of a cover point, the same in every test: group.coverpoint.bin for a
+    covergroup bin, the property name for a cover property."""
+    if fields["t"] == "covergroup":
+        if "h" not in fields:
+            raise CoverageError(f"covergroup point without a name in {fields['f']}:{fields['l']}")
+        name = fields["h"]
+        if name.startswith(ANONYMOUS_GROUP):
+            name = name[len(ANONYMOUS_GROUP):]
+        return name
+    if "o" not in fields:
+        raise CoverageError(f"cover property without a name in {fields['f']}:{fields['l']}")
+    return fields["o"]
+
+
+def read_unreached(path):
+    """Cover points known not to be reached by the selection: name and reason."""
+    rows = {}
+    for number, text in enumerate(path.read_text().splitlines(), start=1):
+        if not text.strip() or text.startswith("#"):
+            continue
+        fields = text.split("\t")
+        if len(fields) != 2 or not all(field.strip() for field in fields):
+            raise CoverageError(f"{path}:{number}: expected a point and a reason separated by a tab")
+        name, reason = (field.strip() for field in fields)
+        if name in rows:
+            raise CoverageError(f"{path}:{number}: {name} is listed twice")
+        rows[name] = reason
+    return rows
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -227,9 +259,10 @@ def report(args):
         if kind not in MEASURED_TYPES:
             if kind not in COVER_TYPES:
                 raise CoverageError(f"point of unexpected type '{kind}' in {fields['f']}")
-            where = repo_path(fields["f"]) or fields["f"]
-            name = fields.get("bin") or fields.get("o", "")
-            user_points[(where, int(fields["l"]), fields.get("n", ""), kind, name)] += count
+            where = repo_path(fields["f"])
+            if where is None or not where.startswith("dv/"):
+                continue
+            user_points[(cover_name(fields), where, int(fields["l"]))] += count
             continue
         file_name = repo_path(fields["f"])
         if file_name is None or not file_name.startswith("rtl/"):
@@ -306,18 +339,38 @@ def report(args):
         for file_name, line, kind, comment in sorted(uncovered[module])[:UNCOVERED_SHOWN]:
             print(f"    {file_name}:{line} {kind} {comment}")
 
-    # Cover points of the testbench and checkers
+    # Cover points of the testbench, each hit or listed with the reason it is not
+    unreached = read_unreached(Path(args.unreached))
+    points = defaultdict(int)
+    places = {}
+    for (name, where, line), count in user_points.items():
+        points[name] += count
+        places[name] = f"{where}:{line}"
     print()
-    if user_points:
-        hit = sum(1 for count in user_points.values() if count)
-        print(f"Cover points: {hit} of {len(user_points)} hit")
-        for (file_name, line, _, kind, name), count in sorted(user_points.items()):
-            if not count:
-                print(f"  not hit: {file_name}:{line} {kind} {name}")
-    else:
-        print("Cover points: none, the built testbench and checkers hold no cover property or covergroup")
+    cover_failures = []
+    if not points:
+        cover_failures.append("the merged data holds no cover point of the testbench")
+    hit = sum(1 for count in points.values() if count)
+    print(f"Cover points ({hit} of {len(points)} hit):")
+    for name in sorted(points):
+        count = points[name]
+        note = ""
+        if not count and name in unreached:
+            note = f"  not reached: {unreached[name]}"
+        elif not count:
+            note = "  NOT REACHED, no reason given"
+            cover_failures.append(f"{name} not reached and not in {args.unreached}")
+        elif name in unreached:
+            note = "  listed as not reached"
+            cover_failures.append(f"{name} is hit but listed in {args.unreached}")
+        print(f"  {name:52} {count:>9}{note}")
+    for name in sorted(set(unreached) - set(points)):
+        cover_failures.append(f"{name} in {args.unreached} is not a cover point")
+    with (work / "cover_points.txt").open("w") as handle:
+        for name in sorted(points):
+            handle.write(f"{name}\t{places[name]}\t{points[name]}\n")
 
-    # Summary against the target, which a shortfall does not fail
+    # Summary against the targets
     print()
     started = work / "started"
     if started.is_file():
@@ -325,7 +378,16 @@ def report(args):
         progress(f"{len(names)} tests built and run in {elapsed / 60:.1f} minutes")
     progress(shortfall("lines", *all_lines))
     progress(shortfall("branches", *all_branches))
+    for failure in cover_failures:
+        progress(f"cover points: {failure}")
+    progress(f"cover points: {hit} of {len(points)} hit, {len(points) - hit} not reached")
     progress(f"merged data in {merged.relative_to(ROOT)}, lcov file in {info.relative_to(ROOT)}")
+
+    # One line per target for the summary of CI, then fail on any miss
+    results = [percent(*all_lines) >= TARGET, percent(*all_branches) >= TARGET, not cover_failures]
+    progress(f"result: {sum(results)} of {len(results)} targets met")
+    if not all(results):
+        raise CoverageError("a coverage target is not met")
 
 
 def main():
@@ -337,6 +399,7 @@ def main():
     report_parser = commands.add_parser("report", help="merge the data and report per module")
     report_parser.add_argument("work", help="coverage build folder")
     report_parser.add_argument("exclusions", help="exclusion file")
+    report_parser.add_argument("unreached", help="file of cover points not reached, with reasons")
     args = parser.parse_args()
     try:
         if args.command == "select":
