@@ -306,9 +306,9 @@ reason given, which ``dv/coverage/unreached.tsv`` repeats.
      - No selected test starts a TRUNCATE run while its links already
        send hits.
    * - ``cg_outcome.cx_outcome_policy.stale_x_truncate``
-     - No hit of tb_top_adm_r2_truncate, the only selected TRUNCATE run,
-       arrives after its slice closed. Hits that wait beyond the window
-       are counted as truncated there.
+     - No hit of a TRUNCATE slice arrives after the slice closed in the
+       selected runs. In tb_top_adm_r2_truncate the hits that wait beyond
+       the window are counted as truncated instead.
    * - ``cg_outcome.cx_outcome_policy.truncated_x_hold``
      - A HOLD slice is truncated only when a hit finds no free page,
        which needs front ends that ignore hold (tb_top_truncate,
