@@ -380,7 +380,7 @@ class bw_ref_model;
     hit.generation = generation;
     hit.found = 0;
     if (run == null || value < run.start_time) hit.slice_index = -1;
-    else if (run.stopped) hit.slice_index = -2;
+    else if (run.stopped) hit.slice_index = stopped_slice(value);
     else begin
       take_item(link, value, cycle);
       hit.slice_index = slice_of(value);
@@ -388,6 +388,14 @@ class bw_ref_model;
     end
     hits.push_back(hit);
     if (hit.slice_index >= 0) slice_hits[hit.slice_index].push_back(hits.size() - 1);
+  endfunction
+
+  // Keep a hit taken after STOP in its slice while the stop closes that slice, because the
+  // block closes the open slices one at a time and places a hit that reaches one before its close
+  protected function int stopped_slice(tb_time_t value);
+    int k;
+    k = slice_of(value);
+    return run.closed_by_stop.exists(k) ? k : -2;
   endfunction
 
   function void add_marker(int unsigned link, tb_time_t value, longint unsigned cycle);

@@ -212,6 +212,9 @@ module tb_env_selftest;
                      ) && !model.run.closed_by_stop.exists(3), "stop closes open slices only");
     model.add_hit(0, 48'd1100, 19'h5, 950);
     bw_report::check(model.hits[4].slice_index == -2, "hit after stop");
+    model.add_hit(1, 48'd1085, 19'h6, 960);
+    bw_report::check(model.hits[5].slice_index == 5 && !model.must_place(5, 960),
+                     "hit after stop in a slice the stop closes is placed or stale");
 
     // Deepen the window and lengthen slices from slice 3, then shrink it to one from slice 6
     model = new();
