@@ -501,13 +501,17 @@ ticks to react to a hold raised after a commit to HOLD. The window test uses
 the next set's depth, which is out of date for one cycle after an open, a
 commit or START, so the drops wait for that cycle. The router then grants
 heads that wait beyond the window, with a flag that turns their
-beyond-window outcome into TRUNCATED, and reports the latest dropped hit
-time of each cycle one stage later, so the 48-bit compare of the two lanes
-has a cycle of its own. It holds ``rtr_st_drop_busy`` while a flagged item
-or a report is on its way. The table keeps the latest reported time,
-compares the next slice's start with it in the cycle the next slice is
-prepared (a 48-bit compare in a stage of its own), and does not open while
-the router is busy or a report is pending. The result also keeps overload
+beyond-window outcome into TRUNCATED. It reports the latest dropped hit time
+of each cycle three cycles after the heads leave the arbiter, so the 48-bit
+compare of the two lanes has a cycle of its own. Granted heads are reported
+from the classify stage input, a cycle ahead of their outcome, because each
+close stops the drops until the next slice opens and that open waits for
+the report. Heads dropped at the arbiter are reported a cycle after their
+outcome. It holds ``rtr_st_drop_busy`` while a flagged item ahead of the
+classify stage or a report is on its way. The table keeps the latest
+reported time, compares the next slice's start with it in the cycle the
+next slice is prepared (a 48-bit compare in a stage of its own), and does
+not open while the router is busy or a report is pending. The result also keeps overload
 set. Heads are only dropped while no open of an untruncated slice is on its
 way, so the router judges them against the window the table sees. A head
 that a truncated slice would take is dropped as TRUNCATED either way.

@@ -154,7 +154,10 @@ module bw_hit_router
   logic [Lanes-1:0] valid_s2;
   offset_item_t [Lanes-1:0] item_s2;
   logic credit_s2;
+  // Read only by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [Lanes-1:0] valid_s3;
+  /* verilator lint_on UNUSEDSIGNAL */
   class_item_t [Lanes-1:0] item_s3;
   logic credit_s3;
 
@@ -171,10 +174,11 @@ module bw_hit_router
   hit_event_t [Lanes-1:0] mon_event_q;
 
   // Dropped waiting hits
-  logic [Lanes-1:0] out_drop;
+  logic [Lanes-1:0] drop_s2;
   logic [Lanes-1:0] pair_valid_q;
   tick_time_t [Lanes-1:0] pair_time_q;
   logic drop_later1;
+  logic drop_s2_later1;
   logic drop_valid_q;
   tick_time_t drop_time_q;
 
@@ -486,7 +490,7 @@ module bw_hit_router
       .out_pa_item(out_pa_item),
       .out_wm_valid(out_wm_valid),
       .out_mon_valid(out_mon_valid),
-      .out_drop(out_drop)
+      .drop_s2(drop_s2)
   );
 
   // Move the close token flags and credits with the stages
@@ -572,14 +576,13 @@ module bw_hit_router
     end
   end
 
-  // Collect the dropped waiting hits of each cycle. A direct drop and an outcome-stage drop
-  // never share a cycle. The later of the two is picked in the next stage, because the compare
-  // does not fit behind the arbiter.
+  // Collect the direct drops of each cycle. The later of the two is picked in the next stage,
+  // because the compare does not fit behind the arbiter.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pair_valid_q <= '0;
     end else begin
-      pair_valid_q <= (direct_valid_q != '0) ? direct_hit : out_drop;
+      pair_valid_q <= direct_hit;
     end
   end
 
@@ -587,23 +590,25 @@ module bw_hit_router
     if (direct_valid_q != '0) begin
       pair_time_q[0] <= direct_item[0].tick_time;
       pair_time_q[1] <= direct_item[1].tick_time;
-    end else begin
-      pair_time_q[0] <= item_s3[0].tick_time;
-      pair_time_q[1] <= item_s3[1].tick_time;
     end
   end
 
-  // Report the latest of them
+  // Report the latest drop of each cycle, taking the granted drops from the classify stage input
+  // so the next slice can open two cycles sooner after a close. Grants and direct drops never
+  // share an arbiter cycle, so both reach this stage three cycles after their pop and never meet.
   assign drop_later1 = !pair_valid_q[0] || (pair_time_q[1] > pair_time_q[0]);
+  assign drop_s2_later1 = !drop_s2[0] || (item_s2[1].tick_time > item_s2[0].tick_time);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drop_valid_q <= 1'b0;
       drop_time_q  <= '0;
     end else begin
-      drop_valid_q <= |pair_valid_q;
+      drop_valid_q <= |pair_valid_q || |drop_s2;
       if (|pair_valid_q) begin
         drop_time_q <= (pair_valid_q[1] && drop_later1) ? pair_time_q[1] : pair_time_q[0];
+      end else if (|drop_s2) begin
+        drop_time_q <= (drop_s2[1] && drop_s2_later1) ? item_s2[1].tick_time : item_s2[0].tick_time;
       end
     end
   end
@@ -612,8 +617,7 @@ module bw_hit_router
   assign rtr_st_drop_time = drop_time_q;
   assign rtr_st_drop_busy = drop_valid_q || |pair_valid_q || |direct_valid_q ||
       |(valid_s1 & {item_s1[1].wait_drop, item_s1[0].wait_drop}) ||
-      |(valid_s2 & {item_s2[1].wait_drop, item_s2[0].wait_drop}) ||
-      |(valid_s3 & {item_s3[1].wait_drop, item_s3[0].wait_drop});
+      |(valid_s2 & {item_s2[1].wait_drop, item_s2[0].wait_drop});
 
   assign rtr_wm_valid = wm_valid_q;
   assign rtr_wm_time = wm_time_q;

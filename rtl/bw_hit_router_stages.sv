@@ -32,7 +32,9 @@ module bw_hit_router_stages
     output rtr_item_t [RouterLanes-1:0] out_pa_item,
     output logic [RouterLanes-1:0] out_wm_valid,
     output logic [RouterLanes-1:0] out_mon_valid,
-    output logic [RouterLanes-1:0] out_drop
+
+    // Waiting hits that the outcome stage will drop, a stage ahead
+    output logic [RouterLanes-1:0] drop_s2
 );
 
   localparam int unsigned Lanes = RouterLanes;
@@ -132,6 +134,14 @@ module bw_hit_router_stages
     end
   end
 
+  // Find the waiting hits to drop from the classify stage input. Every flag that decides the drop
+  // is passed on unchanged, and a hit beyond the window is never behind its link's newest slice.
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_drop
+    assign drop_s2[lane] = valid_s2[lane] && item_s2[lane].kind == RTR_HIT &&
+        item_s2[lane].wait_drop && item_s2[lane].beyond_window && item_s2[lane].running &&
+        !item_s2[lane].prerun;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s3 <= '0;
@@ -194,9 +204,6 @@ module bw_hit_router_stages
     assign out_placed[lane] = is_item && out_outcome[lane] == DROP_NONE;
     assign chain_update[lane] = out_placed[lane];
     assign chain_update_start[lane] = selected_time;
-    assign out_drop[lane] = is_item && item_s3[lane].kind == RTR_HIT &&
-        item_s3[lane].wait_drop && item_s3[lane].beyond_window && item_s3[lane].running &&
-        !item_s3[lane].prerun;
     assign out_wm_valid[lane] = is_item;
     assign out_mon_valid[lane] = is_item && item_s3[lane].kind == RTR_HIT &&
         out_outcome[lane] != DROP_NONE;

@@ -184,11 +184,15 @@ module tb_router;
   int drop_busy_cycles;
   longint unsigned drop_latest;
 
-  // Latest dropped hit time expected from each cycle's outcome reports, one cycle later
+  // Latest dropped hit time expected from each cycle's outcome reports. A report of hits dropped
+  // at the arbiter comes one cycle after their outcome reports, and a report of granted hits one
+  // cycle before them.
   bit cycle_drop_seen;
   longint unsigned cycle_drop_latest;
   bit drop_report_due;
   longint unsigned drop_report_time;
+  bit drop_report_early;
+  longint unsigned drop_early_time;
   int drop_reports_checked;
 
   // Ready queue stimulus
@@ -565,17 +569,32 @@ module tb_router;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      // Every cycle that reports dropped waiting hits is followed by one report of the latest
-      check(rtr_st_drop_valid == drop_report_due, $sformatf(
-            "drop report %0d, expected %0d", rtr_st_drop_valid, drop_report_due));
-      if (rtr_st_drop_valid && drop_report_due) begin
-        drop_reports_checked++;
-        check(rtr_st_drop_time == TimeW'(drop_report_time), $sformatf(
-              "drop report time %0d, expected %0d", rtr_st_drop_time, drop_report_time));
-      end
+      // Match every cycle that reports dropped waiting hits with one report of the latest, in
+      // the cycle after it or, for granted hits, in the cycle before it
       cycle_drop_seen = 0;
       check_router_outputs();
       apply_router_close();
+      if (drop_report_early) begin
+        check(cycle_drop_seen, "drop report with no dropped hit a cycle before or after it");
+        if (cycle_drop_seen) begin
+          drop_reports_checked++;
+          check(drop_early_time == cycle_drop_latest, $sformatf(
+                "drop report time %0d, expected %0d", drop_early_time, cycle_drop_latest));
+        end
+        cycle_drop_seen = 0;
+      end
+      drop_report_early = 0;
+      if (drop_report_due) begin
+        check(rtr_st_drop_valid, "drop report 0, expected 1");
+        if (rtr_st_drop_valid) begin
+          drop_reports_checked++;
+          check(rtr_st_drop_time == TimeW'(drop_report_time), $sformatf(
+                "drop report time %0d, expected %0d", rtr_st_drop_time, drop_report_time));
+        end
+      end else if (rtr_st_drop_valid) begin
+        drop_report_early = 1;
+        drop_early_time   = rtr_st_drop_time;
+      end
       drop_report_due  = cycle_drop_seen;
       drop_report_time = cycle_drop_latest;
       if (rtr_st_drop_valid) begin
@@ -1406,6 +1425,7 @@ module tb_router;
     traffic_on = 0;
     random_masks = 0;
     drop_report_due = 0;
+    drop_report_early = 0;
     starve = 0;
     trickle = 0;
     for (int slot = 0; slot < NumSlots; slot++) begin
@@ -1525,6 +1545,7 @@ module tb_router;
     st_rtr_drop_waiting = 1'b0;
     drop_waiting_on = 0;
     drop_report_due = 0;
+    drop_report_early = 0;
     drop_reports_checked = 0;
     rx_rtr_overflow = '0;
     window_tag = '0;

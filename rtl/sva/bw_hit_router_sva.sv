@@ -36,7 +36,9 @@ module bw_hit_router_sva
     input tick_time_t [1:0] out_time,
     input logic [1:0] out_mon_valid,
     input logic token_flag,
-    input logic token_at_outcome
+    input logic token_at_outcome,
+    input logic [1:0] direct_drop_pair,
+    input logic [1:0] granted_drop
 );
 
 
@@ -226,6 +228,11 @@ module bw_hit_router_sva
     else bw_sva_pkg::fail($sformatf("%m"));
   end
 
+  // Direct and granted drops reach the drop report in different cycles
+  a_drop_sources_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(|direct_drop_pair && |granted_drop))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
 endmodule
 
 bind bw_hit_router bw_hit_router_sva u_bw_hit_router_sva (
@@ -260,5 +267,7 @@ bind bw_hit_router bw_hit_router_sva u_bw_hit_router_sva (
     .out_time({item_s3[1].tick_time, item_s3[0].tick_time}),
     .out_mon_valid(out_mon_valid),
     .token_flag(token_s[2]),
-    .token_at_outcome(valid_s3[0] && item_s3[0].kind == RTR_CLOSE)
+    .token_at_outcome(valid_s3[0] && item_s3[0].kind == RTR_CLOSE),
+    .direct_drop_pair(pair_valid_q),
+    .granted_drop(drop_s2)
 );
