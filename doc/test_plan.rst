@@ -279,8 +279,9 @@ dispatch of a record before its slice closes has no cover points here.
        has flag 0, placed when the record holds it, and stale otherwise,
        under the slice's own policy. A hit before the run start is pre-run
        under the policy of the run's first set, or of the staged set when
-       no run has started. A hit after STOP is stale. Hits of triggered
-       slices are not counted here.
+       no run has started. A hit after STOP is stale unless its slice is
+       one that the stop closes, where the record decides as above. Hits of
+       triggered slices are not counted here.
    * - ``cg_overload``
      - entry, exit, each crossed with the two policies
      - A change of STATUS bit 16 between two reads of STATUS during a run,
