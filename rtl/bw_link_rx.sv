@@ -31,6 +31,7 @@ module bw_link_rx
   localparam int unsigned LockCountW = $clog2(LockGoodWords);
   localparam int unsigned BadCountW = $clog2(LockBadEvents + 2);
   localparam int unsigned CrcW = 16;
+  localparam int unsigned HitsLowW = 8;
   localparam logic [CrcW-1:0] CrcInit = 16'hFFFF;
 
   // Front-end word fields
@@ -89,6 +90,7 @@ module bw_link_rx
   logic [HalfW-1:0] local_high_s2;
   logic [HalfW-1:0] local_high_inc_s2;
   logic [HalfW-1:0] local_high_dec_s2;
+  logic [HalfW-1:0] local_high_inc2_s2;
   logic [HitOffsetW-1:0] hit_offset_s2;
   payload_t hit_payload_s2;
   logic [FrameHitCountW-1:0] trailer_count_s2;
@@ -106,7 +108,10 @@ module bw_link_rx
   payload_t hit_payload_s3;
   logic [FrameHitCountW-1:0] trailer_count_s3;
   logic crc_match_s3;
+  logic [HalfW-1:0] word_time_high_inc_s3;
+  logic [HalfW-HitOffsetW:0] word_middle_inc_s3;
   logic [HalfW-1:0] word_time_high;
+  logic [HalfW-1:0] word_time_high_inc;
 
   // Decision stage
   logic word_valid_s4;
@@ -170,6 +175,8 @@ module bw_link_rx
   rx_events_t events_s5;
   logic frame_accept_s5;
   logic [31:0] hits_sum_s5;
+  logic [HitsLowW:0] hits_low_sum;
+  logic [31-HitsLowW:0] hits_high_inc_q;
   rx_counters_t counters_q;
 
   // Register the PHY word with the local time it arrived at
@@ -242,6 +249,7 @@ module bw_link_rx
       local_high_s2 <= local_time_s1[TimeW-1:HalfW];
       local_high_inc_s2 <= local_time_s1[TimeW-1:HalfW] + 1'b1;
       local_high_dec_s2 <= local_time_s1[TimeW-1:HalfW] - 1'b1;
+      local_high_inc2_s2 <= local_time_s1[TimeW-1:HalfW] + HalfW'(2);
       hit_offset_s2 <= word_data_s1[FeOffsetLsb+:HitOffsetW];
       hit_payload_s2 <= word_data_s1[PayloadW-1:0];
       trailer_count_s2 <= word_data_s1[FeCountLsb+:FrameHitCountW];
@@ -252,10 +260,13 @@ module bw_link_rx
   // Pick the upper half nearest local time and check plausibility
   always_comb begin
     word_time_high = local_high_s2;
+    word_time_high_inc = local_high_inc_s2;
     if (time_borrow_s2 && !time_diff_s2[TimestampW-1]) begin
       word_time_high = local_high_inc_s2;
+      word_time_high_inc = local_high_inc2_s2;
     end else if (!time_borrow_s2 && time_diff_s2[TimestampW-1]) begin
       word_time_high = local_high_dec_s2;
+      word_time_high_inc = local_high_s2;
     end
   end
 
@@ -271,6 +282,8 @@ module bw_link_rx
     if (word_valid_s2) begin
       word_kind_s3 <= word_kind_s2;
       word_time_s3 <= {word_time_high, timestamp_s2};
+      word_time_high_inc_s3 <= word_time_high_inc;
+      word_middle_inc_s3 <= {1'b0, timestamp_s2[TimestampW-1:HitOffsetW]} + 1'b1;
       implausible_s3 <= time_diff_s2[TimestampW-1] ? (time_diff_s2 < BehindLimit)
                                                    : (time_diff_s2 > AheadLimit);
       hit_offset_s3 <= hit_offset_s2;
@@ -294,8 +307,10 @@ module bw_link_rx
     if (word_valid_s3) begin
       word_kind_s4 <= word_kind_s3;
       word_time_s4 <= word_time_s3;
-      // Increment the high part here, so a frame start only loads it
-      word_high_inc_s4 <= word_time_s3[TimeW-1:HitOffsetW] + 1'b1;
+      // Take the high part plus one from increments of the previous stage
+      word_high_inc_s4 <= word_middle_inc_s3[HalfW-HitOffsetW] ?
+          {word_time_high_inc_s3, word_middle_inc_s3[HalfW-HitOffsetW-1:0]} :
+          {word_time_s3[TimeW-1:HalfW], word_middle_inc_s3[HalfW-HitOffsetW-1:0]};
       implausible_s4 <= implausible_s3;
       hit_offset_s4 <= hit_offset_s3;
       hit_payload_s4 <= hit_payload_s3;
@@ -546,8 +561,9 @@ module bw_link_rx
   assign fifo_write  = hit_accept || marker_accept;
   assign fifo_commit = frame_accept || marker_accept;
 
+  // Form the item from the word type, so the late accept only enables the write
   always_comb begin
-    if (marker_accept) begin
+    if (word_kind_s4 == WORD_IDLE) begin
       fifo_write_item.kind = ITEM_MARKER;
       fifo_write_item.tick_time = word_time_s4;
       fifo_write_item.payload = '0;
@@ -589,10 +605,24 @@ module bw_link_rx
   end
 
   // Add the frame's hits to the count a cycle ahead. Frames are accepted at least two cycles
-  // apart, so the count does not change between the add and its use.
+  // apart, so the count does not change between the add and its use. The upper part plus one is
+  // kept in a register beside the count, so the add only carries into a select.
+  assign hits_low_sum = {1'b0, counters_q.hits[HitsLowW-1:0]} + (HitsLowW + 1)'(frame_hits_q);
+
   always_ff @(posedge clk) begin
     if (frame_accept) begin
-      hits_sum_s5 <= counters_q.hits + 32'(frame_hits_q);
+      hits_sum_s5 <= {
+        hits_low_sum[HitsLowW] ? hits_high_inc_q : counters_q.hits[31:HitsLowW],
+        hits_low_sum[HitsLowW-1:0]
+      };
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hits_high_inc_q <= (32 - HitsLowW)'(1);
+    end else if (frame_accept_s5) begin
+      hits_high_inc_q <= hits_sum_s5[31:HitsLowW] + 1'b1;
     end
   end
 

@@ -35,6 +35,8 @@ module bw_link_rx_fifo
   logic pop;
   logic [IndexW-1:0] write_base;
   logic [IndexW-1:0] write_next;
+  logic [IndexW-1:0] write_plus;
+  logic [IndexW-1:0] commit_plus;
   logic [CountW-1:0] pending_kept;
   logic [CountW-1:0] pending_written;
   logic store_valid_q;
@@ -60,9 +62,21 @@ module bw_link_rx_fifo
 
   assign pop = out_valid && out_ready;
 
-  // Apply a rollback before the write of the same cycle
+  // Apply a rollback before the write of the same cycle. Both next indexes come from the
+  // registers, so the late write and rollback only select.
+  assign write_plus = next_index(write_index_q);
+  assign commit_plus = next_index(commit_index_q);
   assign write_base = rollback ? commit_index_q : write_index_q;
-  assign write_next = write_valid ? next_index(write_base) : write_base;
+
+  always_comb begin
+    unique case ({rollback, write_valid})
+      2'b11: write_next = commit_plus;
+      2'b10: write_next = commit_index_q;
+      2'b01: write_next = write_plus;
+      default: write_next = write_index_q;
+    endcase
+  end
+
   assign pending_kept = rollback ? '0 : pending_count_q;
   assign pending_written = pending_kept + CountW'(write_valid);
 
@@ -80,10 +94,10 @@ module bw_link_rx_fifo
     end
   end
 
+  // Load the item every cycle, so the late write decision drives no enables here. Only a
+  // registered write reads it.
   always_ff @(posedge clk) begin
-    if (write_valid) begin
-      store_item_q <= write_item;
-    end
+    store_item_q <= write_item;
   end
 
   // Store entries
