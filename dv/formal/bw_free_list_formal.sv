@@ -30,7 +30,10 @@ module bw_free_list_formal
     // Chain release
     input logic env_release,
     input logic env_release_chain,
-    input logic env_release_poisoned
+    input logic env_release_poisoned,
+
+    // Free page restart at START
+    input logic env_restart
 );
 
   typedef logic [IndexW-1:0] index_t;
@@ -101,6 +104,7 @@ module bw_free_list_formal
       .rel_free_pages                   (rel_free_pages),
       .rel_free_poisoned                (release_poisoned_q),
       .free_rel_ready                   (free_rel_ready),
+      .cfg_bm_restart                   (env_restart),
       .free_bank_splice_req_valid       (free_bank_splice_req_valid),
       .free_bank_splice_req_page        (free_bank_splice_req_page),
       .free_bank_splice_req_desc        (free_bank_splice_req_desc),
@@ -137,6 +141,17 @@ module bw_free_list_formal
     for (int take = 0; take < 2; take++) begin
       if (env_take[take] && release_valid_q) assume (env_take_chain[take] != release_chain_q);
     end
+  end
+
+  // Pulse a restart only with no run going, as the configuration unit does. Every slice has
+  // been released by then, and no page is taken or chain offered until the restart is done.
+  logic restart_quiet;
+
+  assign restart_quiet = env_restart || u_free.restart_pending_q;
+
+  always_comb begin
+    if (env_restart) assume (!release_valid_q);
+    if (restart_quiet) assume (env_take == 2'b00 && !env_release);
   end
 
   // Grant only requests, one access per bank and cycle
@@ -325,8 +340,13 @@ module bw_free_list_formal
     end
   end
 
+  // Forget chains still held at a restart, which are those stranded by a bad chain descriptor,
+  // because no slice holds a page when it happens
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      chain_pages_q <= '0;
+      lost_q <= '0;
+    end else if (u_free.restart) begin
       chain_pages_q <= '0;
       lost_q <= '0;
     end else begin
@@ -411,6 +431,8 @@ module bw_free_list_formal
   logic splice_consistent;
   logic reads_consistent;
   logic queue_consistent;
+  logic fresh_room_consistent;
+  logic restart_consistent;
 
   always_comb begin
     lists_consistent  = 1'b1;
@@ -435,6 +457,16 @@ module bw_free_list_formal
           end
         end
       end
+      if (u_free.list_rsp_valid_q[list]) begin
+        reads = reads + 1'b1;
+        if (u_free.list_rsp_desc_q[list].next_valid != next_valid_q[index_of(
+                u_free.list_head_q[list]
+            )] || u_free.list_rsp_desc_q[list].next_page != next_page_q[index_of(
+                u_free.list_head_q[list]
+            )]) begin
+          reads_consistent = 1'b0;
+        end
+      end
       if (reads != 3'(state == ListChaseWait)) reads_consistent = 1'b0;
       if ((state == ListChaseRequest || state == ListChaseWait) &&
           u_free.list_count_q[list] == '0) begin
@@ -457,7 +489,8 @@ module bw_free_list_formal
           u_free.list_state_q[u_free.splice_target_q] != ListSplice ||
           desc.next_valid != (u_free.list_count_q[u_free.splice_target_q] != '0) ||
           desc.next_page != u_free.list_head_q[u_free.splice_target_q] ||
-          u_free.splice_desc_q != u_free.splice_codeword) begin
+          u_free.splice_desc_q != u_free.splice_codeword ||
+          u_free.free_spliced_q != u_free.free_q + u_free.splice_pages_q) begin
         splice_consistent = 1'b0;
       end
     end
@@ -465,17 +498,26 @@ module bw_free_list_formal
     queue_consistent = u_free.queue_write_q == u_free.queue_read_q + QueueW'(u_free.queue_count_q) &&
         32'(u_free.queue_count_q) + 32'(u_free.chases_open) <= QueueDepth &&
         32'(u_free.fresh_taken_q) <= Pages;
+
+    fresh_room_consistent = 32'(u_free.fresh_room_q) + 32'(u_free.queue_count_q) +
+        32'(u_free.chases_open) <= QueueDepth;
+
+    restart_consistent = !u_free.restart_pending_q || !release_valid_q;
   end
 
-  // Mark lists whose splice landed or whose head was popped in the last cycle
+  // Mark lists whose splice landed or whose head was popped in the last cycle, and the pages
+  // that the last restart gave back
   logic [Lists-1:0] splice_landed_q;
   logic [Lists-1:0] popped_q;
+  logic [Pages-1:0] returned_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       splice_landed_q <= '0;
       popped_q <= '0;
+      returned_q <= '0;
     end else begin
+      if (u_free.restart) returned_q <= lost_q | on_chain[0] | on_chain[1];
       for (int list = 0; list < Lists; list++) begin
         splice_landed_q[list] <= env_splice_grant && u_free.splice_target_q == ListW'(list);
       end
@@ -501,10 +543,15 @@ module bw_free_list_formal
       a_reads_consistent : assert (reads_consistent);
       a_splice_consistent : assert (splice_consistent);
       a_queue_consistent : assert (queue_consistent);
+      a_fresh_room_consistent : assert (fresh_room_consistent);
+      a_restart_consistent : assert (restart_consistent);
       c_page_reused : cover (u_free.list_pop != '0);
       c_splice_during_chase : cover (env_splice_grant && read_valid_q != '0);
       c_chase_after_splice : cover ((splice_landed_q & u_free.chase_start) != '0);
       c_splice_after_pop : cover (u_free.splice_lock && popped_q[u_free.splice_target_q]);
+      c_restart_waits : cover (u_free.restart_pending_q && u_free.chases_open != '0);
+      c_restart_returns : cover (u_free.restart && held != '0 && lost_count != '0);
+      c_page_returned : cover (env_take[0] && returned_q[index_of(bm_pa_page[0])]);
     end
   end
 

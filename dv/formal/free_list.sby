@@ -6,7 +6,7 @@ cover
 kind: mode prove
 kind: depth 1
 cover: mode cover
-cover: depth 12
+cover: depth 16
 
 [engines]
 kind: smtbmc bitwuzla
