@@ -53,6 +53,7 @@ module bw_buffer_mgr_free
   localparam int unsigned PushSources = NumLists + 2;
   localparam int unsigned PushCountW = $clog2(PushSources + 1);
   localparam int unsigned SumW = PageCountW + 3;
+  localparam int unsigned Ranks = (PushSources < QueueDepth) ? PushSources : QueueDepth;
 
   typedef enum logic [1:0] {
     LIST_IDLE,
@@ -125,16 +126,24 @@ module bw_buffer_mgr_free
   page_t [PushSources-1:0] push_page;
   logic [PushSources-1:0][PushCountW-1:0] push_offset;
   logic [PushCountW-1:0] push_count;
+  logic [PushSources-1:0] rank_listed;
+  page_t [PushSources-1:0] rank_listed_page;
+  page_t [QueueDepth-1:0] rank_page;
   logic [2:0] popped;
   logic [1:0] pop_count;
   logic [QueueCountW-1:0] queue_pushed;
 
   logic [SumW-1:0] abandon_pages;
   page_count_t poison_pages;
-  page_count_t free_base;
+  page_count_t free_spliced_q;
+  page_count_t removed_pages;
+  page_count_t used_base;
   page_count_t [2:0] free_taken;
   page_count_t [2:0] free_spliced;
-  page_count_t splice_done_pages;
+  page_count_t [2:0] free_locked;
+  page_count_t [2:0] used_kept;
+  page_count_t [2:0] used_released;
+  logic [2:0] fresh_pushed;
 
   // Route chase results to their lists
   always_comb begin
@@ -325,11 +334,39 @@ module bw_buffer_mgr_free
   // Add the pushes first and let the takes, which arrive late, pick the result
   assign queue_pushed = queue_count_q + QueueCountW'(push_count);
 
-  // Write the ready queue
+  // Line the pushes up by rank. Never-used pages follow the chase pops, so the page at each
+  // rank does not wait for the fresh push, and only the write enables count the pushes.
+  always_comb begin
+    rank_listed = '0;
+    rank_listed_page = '0;
+    for (int rank = 0; rank < PushSources; rank++) begin
+      for (int list = 0; list < NumLists; list++) begin
+        if (list_pop[list] && push_offset[list] == PushCountW'(rank)) begin
+          rank_listed[rank] = 1'b1;
+          rank_listed_page[rank] = rank_listed_page[rank] | push_page[list];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    rank_page = '0;
+    for (int rank = 0; rank < Ranks; rank++) begin
+      if (rank_listed[rank]) begin
+        rank_page[rank] = rank_listed_page[rank];
+      end else if (push_offset[NumLists] == PushCountW'(rank)) begin
+        rank_page[rank] = push_page[NumLists];
+      end else begin
+        rank_page[rank] = push_page[NumLists+1];
+      end
+    end
+  end
+
+  // Write the ready queue at its distance from the write index
   always_ff @(posedge clk) begin
-    for (int source = 0; source < PushSources; source++) begin
-      if (push_valid[source]) begin
-        queue_page_q[queue_write_q+QueueW'(push_offset[source])] <= push_page[source];
+    for (int entry = 0; entry < QueueDepth; entry++) begin
+      if (32'(QueueW'(QueueW'(entry) - queue_write_q)) < 32'(push_count)) begin
+        queue_page_q[entry] <= rank_page[QueueW'(entry)-queue_write_q];
       end
     end
   end
@@ -460,11 +497,7 @@ module bw_buffer_mgr_free
   end
 
   assign poison_pages = (rel_free_valid && rel_free_poisoned) ? page_count_t'(rel_free_pages) : '0;
-  assign splice_done_pages = bank_free_splice_req_grant ? splice_pages_q : '0;
 
-  // Form the free count with and without the splice, so the late bank grant only selects
-  // Form the free count for every number of never-used pages pushed, from the registered chase
-  // results, so the fresh push and the late bank grant only select
   always_comb begin
     popped = '0;
     for (int list = 0; list < NumLists; list++) begin
@@ -472,11 +505,40 @@ module bw_buffer_mgr_free
     end
   end
 
-  assign free_base = free_q - page_count_t'(popped) - page_count_t'(abandon_pages);
+  // Keep the free count with the locked splice added in a register of its own. It is exact while
+  // a splice is active and unused at other times. Every count is formed for each number of
+  // never-used pages pushed, so the fresh push and the late bank grant only select.
+  assign removed_pages = page_count_t'(popped) + page_count_t'(abandon_pages);
+  assign used_base = used_q + page_count_t'(popped) - poison_pages;
 
   for (genvar pushed = 0; pushed < 3; pushed++) begin : g_counts
-    assign free_taken[pushed]   = free_base - page_count_t'(pushed);
-    assign free_spliced[pushed] = free_base - page_count_t'(pushed) + splice_pages_q;
+    assign free_taken[pushed] = free_q - removed_pages - page_count_t'(pushed);
+    assign free_spliced[pushed] = free_spliced_q - removed_pages - page_count_t'(pushed);
+    assign free_locked[pushed] = free_q + page_count_t'(rel_free_pages) - removed_pages -
+        page_count_t'(pushed);
+    assign used_kept[pushed] = used_base + page_count_t'(pushed);
+    assign used_released[pushed] = used_base + page_count_t'(pushed) - splice_pages_q;
+  end
+
+  // Decode the fresh push
+  always_comb begin
+    unique case (fresh_push)
+      2'd2: fresh_pushed = 3'b100;
+      2'd1: fresh_pushed = 3'b010;
+      default: fresh_pushed = 3'b001;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_spliced_q <= page_count_t'(Pages);
+    end else begin
+      for (int pushed = 0; pushed < 3; pushed++) begin
+        if (fresh_pushed[pushed]) begin
+          free_spliced_q <= splice_lock ? free_locked[pushed] : free_spliced[pushed];
+        end
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -489,8 +551,12 @@ module bw_buffer_mgr_free
       free_q <= page_count_t'(Pages);
       lost_q <= '0;
     end else begin
-      used_q <= used_q + page_count_t'(push_count) - splice_done_pages - poison_pages;
-      free_q <= bank_free_splice_req_grant ? free_spliced[fresh_push] : free_taken[fresh_push];
+      for (int pushed = 0; pushed < 3; pushed++) begin
+        if (fresh_pushed[pushed]) begin
+          used_q <= bank_free_splice_req_grant ? used_released[pushed] : used_kept[pushed];
+          free_q <= bank_free_splice_req_grant ? free_spliced[pushed] : free_taken[pushed];
+        end
+      end
       lost_q <= lost_q + page_count_t'(abandon_pages) + poison_pages;
     end
   end
