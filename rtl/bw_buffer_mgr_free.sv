@@ -126,24 +126,19 @@ module bw_buffer_mgr_free
   page_t [PushSources-1:0] push_page;
   logic [PushSources-1:0][PushCountW-1:0] push_offset;
   logic [PushCountW-1:0] push_count;
-  logic [PushSources-1:0] rank_listed;
-  page_t [PushSources-1:0] rank_listed_page;
-  page_t [QueueDepth-1:0] rank_page;
   logic [2:0] popped;
   logic [1:0] pop_count;
   logic [QueueCountW-1:0] queue_pushed;
+  logic [PushSources-1:0] rank_listed;
+  page_t [PushSources-1:0] rank_listed_page;
+  page_t [QueueDepth-1:0] rank_page;
 
   logic [SumW-1:0] abandon_pages;
   page_count_t poison_pages;
-  page_count_t free_spliced_q;
-  page_count_t removed_pages;
-  page_count_t used_base;
+  page_count_t free_base;
   page_count_t [2:0] free_taken;
   page_count_t [2:0] free_spliced;
-  page_count_t [2:0] free_locked;
-  page_count_t [2:0] used_kept;
-  page_count_t [2:0] used_released;
-  logic [2:0] fresh_pushed;
+  page_count_t splice_done_pages;
 
   // Route chase results to their lists
   always_comb begin
@@ -497,7 +492,11 @@ module bw_buffer_mgr_free
   end
 
   assign poison_pages = (rel_free_valid && rel_free_poisoned) ? page_count_t'(rel_free_pages) : '0;
+  assign splice_done_pages = bank_free_splice_req_grant ? splice_pages_q : '0;
 
+  // Form the free count for every number of never-used pages pushed, with and without the
+  // splice, from the registered chase results, so the fresh push and the late bank grant only
+  // select
   always_comb begin
     popped = '0;
     for (int list = 0; list < NumLists; list++) begin
@@ -505,40 +504,11 @@ module bw_buffer_mgr_free
     end
   end
 
-  // Keep the free count with the locked splice added in a register of its own. It is exact while
-  // a splice is active and unused at other times. Every count is formed for each number of
-  // never-used pages pushed, so the fresh push and the late bank grant only select.
-  assign removed_pages = page_count_t'(popped) + page_count_t'(abandon_pages);
-  assign used_base = used_q + page_count_t'(popped) - poison_pages;
+  assign free_base = free_q - page_count_t'(popped) - page_count_t'(abandon_pages);
 
   for (genvar pushed = 0; pushed < 3; pushed++) begin : g_counts
-    assign free_taken[pushed] = free_q - removed_pages - page_count_t'(pushed);
-    assign free_spliced[pushed] = free_spliced_q - removed_pages - page_count_t'(pushed);
-    assign free_locked[pushed] = free_q + page_count_t'(rel_free_pages) - removed_pages -
-        page_count_t'(pushed);
-    assign used_kept[pushed] = used_base + page_count_t'(pushed);
-    assign used_released[pushed] = used_base + page_count_t'(pushed) - splice_pages_q;
-  end
-
-  // Decode the fresh push
-  always_comb begin
-    unique case (fresh_push)
-      2'd2: fresh_pushed = 3'b100;
-      2'd1: fresh_pushed = 3'b010;
-      default: fresh_pushed = 3'b001;
-    endcase
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_spliced_q <= page_count_t'(Pages);
-    end else begin
-      for (int pushed = 0; pushed < 3; pushed++) begin
-        if (fresh_pushed[pushed]) begin
-          free_spliced_q <= splice_lock ? free_locked[pushed] : free_spliced[pushed];
-        end
-      end
-    end
+    assign free_taken[pushed]   = free_base - page_count_t'(pushed);
+    assign free_spliced[pushed] = free_base - page_count_t'(pushed) + splice_pages_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -551,12 +521,8 @@ module bw_buffer_mgr_free
       free_q <= page_count_t'(Pages);
       lost_q <= '0;
     end else begin
-      for (int pushed = 0; pushed < 3; pushed++) begin
-        if (fresh_pushed[pushed]) begin
-          used_q <= bank_free_splice_req_grant ? used_released[pushed] : used_kept[pushed];
-          free_q <= bank_free_splice_req_grant ? free_spliced[pushed] : free_taken[pushed];
-        end
-      end
+      used_q <= used_q + page_count_t'(push_count) - splice_done_pages - poison_pages;
+      free_q <= bank_free_splice_req_grant ? free_spliced[fresh_push] : free_taken[fresh_push];
       lost_q <= lost_q + page_count_t'(abandon_pages) + poison_pages;
     end
   end
