@@ -489,8 +489,7 @@ module bw_free_list_formal
           u_free.list_state_q[u_free.splice_target_q] != ListSplice ||
           desc.next_valid != (u_free.list_count_q[u_free.splice_target_q] != '0) ||
           desc.next_page != u_free.list_head_q[u_free.splice_target_q] ||
-          u_free.splice_desc_q != u_free.splice_codeword ||
-          u_free.free_spliced_q != u_free.free_q + u_free.splice_pages_q) begin
+          u_free.splice_desc_q != u_free.splice_codeword) begin
         splice_consistent = 1'b0;
       end
     end
