@@ -277,14 +277,11 @@ the tap cells and the port buffers are a larger share of a small die.
    * - Test
      - Result
    * - ``tb_gls_stream``
-     - Passes. 10 records and 1,203 hits match the model, in 144 s of
-       run time on the whole synthesized top.
+     - Passes. 10 records and 1,112 hits match the model, in 69 s of run
+       time on the whole synthesized top.
    * - ``tb_gls_reset``
-     - Fails, and is listed as a known issue. ``up_tlast`` has no reset in
-       the uplink register slice, so it stays unknown after reset until the
-       first beat. The same test fails the same way on the RTL. Every other
-       control output is known from release on, and the identity read
-       returns its value.
+     - Passes. Every control output is known from the release of reset on,
+       and the identity read returns its value.
 
 Not run
 -------
