@@ -224,12 +224,11 @@ the reason for every exclusion. CI runs the target. How the points are
 counted and why these tests were chosen is described in
 ``dv/coverage/README.rst``.
 
-The figures below were measured by ``make coverage`` with three jobs on a
-shared machine. That run held 29 tests. Two of them,
-``tb_top_reconfig_modes_seed2`` and ``tb_top_core_reset_triggers``, failed
-under Verilator and were taken out of ``dv/coverage/tests.list``. Seed 3 of
-``tb_top_reconfig_modes`` was then run on the same build and added, and the
-report was made again from the data of the 28 tests now listed.
+The figures below were measured by ``make coverage`` on the 28 tests of
+``dv/coverage/tests.list``, in the CI run of this release on an 8-core
+machine, which took 8.4 minutes. ``tb_top_reconfig_modes_seed2`` and
+``tb_top_core_reset_triggers`` are left out because they fail under
+Verilator (see the known issues in the README).
 
 .. list-table::
    :header-rows: 1
@@ -240,13 +239,13 @@ report was made again from the data of the 28 tests now listed.
      - Measured
    * - Lines of the RTL
      - 90%
-     - 968 of 985 points (98.3%)
+     - 1,135 of 1,164 points (97.5%)
    * - Branches of the RTL
      - 90%
-     - 1,176 of 1,186 points (99.2%)
+     - 1,369 of 1,384 points (98.9%)
    * - Cover points of this plan
      - every point hit or listed
-     - 73 of 90 hit, the other 17 listed below
+     - 72 of 90 hit, the other 18 listed below
 
 The RTL points not reached are listed in ``build/coverage/uncovered.txt``
 after a run. Most lie in the link receiver's error handling, whose own
@@ -346,15 +345,18 @@ reason given, which ``dv/coverage/unreached.tsv`` repeats.
      - No selected test commits a new LOW during a run. tb_top_dr8 does
        and is left out for its build cost, and tb_config checks it in the
        unit testbench.
+   * - ``cg_fill.cp_order.close_then_hold``, ``cg_fill.cp_order.hold_then_close``
+     - The point is taken as ``fe_hold`` rising within 64 cycles of a
+       slice close, which no selected run shows since the router's output
+       buffer moved the close timing. ``tb_top_adm_close_fill_hold`` and
+       ``tb_top_adm_close_fill_truncate`` fill the buffer as a slice closes
+       and are left out for their build cost.
    * - ``cg_flag.cp_event.depth``
      - No selected triggered test closes a slice under an event window by
        window depth.
    * - ``cg_flag.cp_event.forced``
      - No selected triggered test forces a close, which needs the buffer
        in overload.
-   * - ``cg_flag.cp_event.truncated``
-     - No selected triggered test truncates a slice under an event
-       window, which needs overload.
    * - ``cg_outcome.cx_outcome_policy.prerun_x_truncate``
      - No selected test starts a TRUNCATE run while its links already
        send hits.

@@ -575,9 +575,9 @@ package bw_cover_pkg;
       bit event_record;
       bit [7:0] flags;
       count = record.items.size();
-      if (count < 14) return 0;
+      if (count < 16) return 0;
       event_record = record.items[0][27:24] == 4'h1;
-      flags = record.items[count-6][7:0];
+      flags = record.items[count-8][7:0];
       for (int f = 0; f < 8; f++) begin
         if (!flags[f]) continue;
         if (event_record) cg_flag.sample(-1, f);
