@@ -248,14 +248,14 @@ routed netlist was proved equal to its RTL (``make pnr``, which runs
      - 12.1
      - 0
    * - ``bw_trigger_matcher``
-     - 16,616
-     - 21,415
-     - 2,940.8
-     - 57.3%
-     - 61.7
-     - 51.8
-     - 276.2
-     - 16.3
+     - 16,617
+     - 21,491
+     - 2,948.4
+     - 57.5%
+     - 86.1
+     - 55.1
+     - 300.4
+     - 19.1
      - 0
    * - ``bw_monitor``
      - 35,869

@@ -98,8 +98,8 @@ These work in this release and are covered by the tests named in
 | Worst slice latency, the silent link at the largest lag and every other link 30 to 40 us behind, 120,000 cycles | 8,256 ticks | 3,050 ticks, met, but two slices pass the specification's own bound (known issue) | `make full-load` |
 | The same at 24,000 cycles | 1,856 ticks | 3,028 ticks, missed (known issue, review case CT-2) | `make full-load` |
 | Records started before their slice closed, every link live | none stated | 296 of 302 | `make full-load` |
-| Slices truncated, 2 uplinks, bursty sources at 60% mean load, TRUNCATE | below 1 in 100 | 0 of 1,004 (not rerun since early dispatch) | `make overload` |
-| Hits lost on the same load under HOLD | 0 | 0 of 3,688,329 (not rerun since early dispatch) | `make overload` |
+| Slices truncated, 2 uplinks, bursty sources at 60% mean load, TRUNCATE | below 1 in 100 | 0 of 1,004 | `make overload` |
+| Hits lost on the same load under HOLD | 0 | 0 of 3,684,502 | `make overload` |
 | Reconfiguration, 20 random commits of slice length, window, mask, uplink count and policy under full load | no hit lost, duplicated or in the wrong epoch | met (`tb_top_reconfig`) | `make test` |
 | Reconfiguration over all six fields, mode included, with the schedule drawn from the seed before the run | the same | met at seeds 2 and 3, seed 1 fails (known issue) | `make test` |
 | Tests of `dv/tests.list` | every test passes | 126 of 128 pass. `tb_top_full_load_lagging_t24k_short` and `tb_top_reconfig_modes` fail and are listed as known issues | `make test` |
@@ -156,7 +156,7 @@ The others join once their RTL settles and meets the clock in `make synth`.
 | `bw_timebase` | 1,384 | 172.0 | 60.8% | 103.8 / 533.8 | 25.3 / 14.7 | 0 | proved |
 | `bw_apb_bridge` | 851 | 104.9 | 61.9% | 667.4 / 751.1 | 10.3 / 7.4 | 0 | proved |
 | `bw_admission` | 588 | 57.3 | 78.8% | 557.6 / 707.4 | 13.4 / 12.1 | 0 | proved |
-| `bw_trigger_matcher` | 21,415 | 2,940.8 | 57.3% | 61.7 / 276.2 | 51.8 / 16.3 | 0 | proved |
+| `bw_trigger_matcher` | 21,491 | 2,948.4 | 57.5% | 86.1 / 300.4 | 55.1 / 19.1 | 0 | proved |
 | `bw_monitor` | 47,818 | 7,296.0 | 57.1% | 113.3 / 589.3 | 53.9 / 19.8 | 0 | proved |
 
 Every net of these units is routed. `make gls` runs the synthesized
@@ -315,8 +315,8 @@ run outside CI.
 - Only five units are laid out. The others wait until their RTL meets the
   clock. The unit constraints have no clock uncertainty, and the smallest
   hold margin is 7.4 ps.
-- `make overload` was not rerun since early dispatch, and at 60% mean load it
-  never enters overload, so the admission tests carry the overload checks.
+- `make overload` at 60% mean load never enters overload, so the admission
+  tests carry the overload checks.
 - In `tb_top_adm_dr4_truncate` the fullest receiver buffer peaks at 38 of
   its 40 entries while the window catches up after a long XOFF.
 - The top-level scoreboard cannot tell which frames a receiver dropped, so
