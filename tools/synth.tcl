@@ -1,56 +1,26 @@
 # Synthesis at the slow corner
 
 # Take the arguments and the platform folder
-if {[llength $argv] != 5} {
-  puts stderr "synth: expected TOP FILE_LIST SDC OUT_DIR THREADS, got '$argv'"
-  exit 2
-}
+source [file join [file dirname [info script]] synth_common.tcl]
+set platform [synth_setup synth $argv]
 lassign $argv top file_list sdc_file out_dir threads
-
-if {![info exists env(FLOW_HOME)] || $env(FLOW_HOME) eq ""} {
-  puts stderr "synth: FLOW_HOME is not set"
-  exit 2
-}
-set platform [file join $env(FLOW_HOME) platforms asap7]
 set lib_dir [file join $platform lib NLDM]
-
-# Read the file list, one source a line, relative to the list's folder
-proc read_file_list {list_file} {
-  set base [file dirname $list_file]
-  set channel [open $list_file r]
-  set files {}
-  foreach line [split [read $channel] "\n"] {
-    set line [string trim $line]
-    if {$line eq "" || [string index $line 0] eq "#"} {
-      continue
-    }
-    lappend files [file join $base $line]
-  }
-  close $channel
-  return $files
-}
 
 file mkdir $out_dir
 set_thread_count $threads
 
 # Load the slow-corner cells, then the RAM macros
 puts "synth: reading the slow-corner libraries"
-set cell_libs {}
-foreach group {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz
-               OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib
-               SIMPLE_RVT_SS_nldm_211120.lib.gz} {
-  lappend cell_libs [file join $lib_dir asap7sc7p5t_$group]
-}
+set cell_libs [slow_cell_libraries synth $lib_dir]
 set macros {fakeram7_2048x39 fakeram7_256x32}
 set macro_libs {}
 foreach macro $macros {
-  lappend macro_libs [file join $lib_dir $macro.lib]
-}
-foreach library [concat $cell_libs $macro_libs] {
+  set library [file join $lib_dir $macro.lib]
   if {![file exists $library]} {
     puts stderr "synth: library $library is missing"
     exit 2
   }
+  lappend macro_libs $library
 }
 read_liberty {*}$cell_libs
 read_liberty {*}$macro_libs

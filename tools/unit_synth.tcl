@@ -1,51 +1,17 @@
 # Unit synthesis for layout
 
 # Take the arguments and the platform folder
-if {[llength $argv] != 5} {
-  puts stderr "unit_synth: expected TOP FILE_LIST SDC OUT_DIR THREADS, got '$argv'"
-  exit 2
-}
+source [file join [file dirname [info script]] synth_common.tcl]
+set platform [synth_setup unit_synth $argv]
 lassign $argv top file_list sdc_file out_dir threads
-
-if {![info exists env(FLOW_HOME)] || $env(FLOW_HOME) eq ""} {
-  puts stderr "unit_synth: FLOW_HOME is not set"
-  exit 2
-}
-set platform [file join $env(FLOW_HOME) platforms asap7]
 set lib_dir [file join $platform lib NLDM]
-
-# Read the file list, one source a line, relative to the list's folder
-proc read_file_list {list_file} {
-  set base [file dirname $list_file]
-  set channel [open $list_file r]
-  set files {}
-  foreach line [split [read $channel] "\n"] {
-    set line [string trim $line]
-    if {$line eq "" || [string index $line 0] eq "#"} {
-      continue
-    }
-    lappend files [file join $base $line]
-  }
-  close $channel
-  return $files
-}
 
 file mkdir $out_dir
 set_thread_count $threads
 
 # Load the slow-corner cells
 puts "unit_synth: reading the slow-corner libraries"
-set cell_libs {}
-foreach group {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz
-               OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib
-               SIMPLE_RVT_SS_nldm_211120.lib.gz} {
-  set library [file join $lib_dir asap7sc7p5t_$group]
-  if {![file exists $library]} {
-    puts stderr "unit_synth: library $library is missing"
-    exit 2
-  }
-  lappend cell_libs $library
-}
+set cell_libs [slow_cell_libraries unit_synth $lib_dir]
 read_liberty {*}$cell_libs
 
 # Keep the cells the platform keeps out of its own flow
