@@ -643,6 +643,17 @@ class bw_adm_monitor;
     if (may_overload) env.model.note_admission(env.clock.cycle);
   endfunction
 
+  // Wait a number of ticks, polling the status registers on the way
+  task run_ticks(int unsigned ticks, int unsigned poll_ticks = 500);
+    while (ticks != 0) begin
+      int unsigned step;
+      step = (ticks < poll_ticks) ? ticks : poll_ticks;
+      env.wait_ticks(step);
+      ticks -= step;
+      poll_status();
+    end
+  endtask
+
   // Read the status register and compare overload and hold with the pins
   task poll_status();
     bit [31:0] status;

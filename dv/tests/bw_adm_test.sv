@@ -19,17 +19,6 @@ module bw_adm_test #(
   bw_env env;
   bw_adm_monitor adm;
 
-  // Wait a number of ticks, polling the status registers on the way
-  task automatic run_ticks(int unsigned ticks, int unsigned poll_ticks = 500);
-    while (ticks != 0) begin
-      int unsigned step;
-      step = (ticks < poll_ticks) ? ticks : poll_ticks;
-      env.wait_ticks(step);
-      ticks -= step;
-      adm.poll_status();
-    end
-  endtask
-
   // Wait until an uplink is in the middle of a record, then hold it in XOFF
   task automatic xoff_mid_record(int unsigned u, longint unsigned cycles);
     int unsigned beats;
@@ -53,7 +42,7 @@ module bw_adm_test #(
   task automatic all_xoff(int unsigned ticks);
     foreach (env.serializer[u]) env.serializer[u].force_xoff = 1;
     $display("[%0d] %s: every uplink in XOFF for %0d ticks", env.clock.cycle, Name, ticks);
-    run_ticks(ticks, 200);
+    adm.run_ticks(ticks, 200);
     foreach (env.serializer[u]) env.serializer[u].force_xoff = 0;
     $display("[%0d] %s: XOFF released", env.clock.cycle, Name);
   endtask
@@ -106,9 +95,9 @@ module bw_adm_test #(
         adm.expect_overload = 1;
         adm.expect_hold = (Policy == Hold);
         env.start_run(set, 48'h0000_0200_0000, 32'd100);
-        run_ticks(12 * 256);
+        adm.run_ticks(12 * 256);
         xoff_mid_record(0, 180_000);
-        run_ticks(24 * 256);
+        adm.run_ticks(24 * 256);
       end
 
       // Two uplinks at full load with equal latency: hold must stop the overload
@@ -122,7 +111,7 @@ module bw_adm_test #(
         adm.expect_overload = 1;
         adm.expect_hold = 1;
         env.start_run(set, 48'h0000_0300_0000, 32'd0);
-        run_ticks(110 * 256);
+        adm.run_ticks(110 * 256);
       end
 
       // XOFF backlog with one link 40 us behind
@@ -134,9 +123,9 @@ module bw_adm_test #(
         adm.expect_overload = 1;
         adm.expect_hold = (Policy == Hold);
         env.start_run(set, 48'h0000_0400_0000, 32'd500);
-        run_ticks(8 * 256);
+        adm.run_ticks(8 * 256);
         all_xoff(6000);
-        run_ticks(16 * 256);
+        adm.run_ticks(16 * 256);
       end
 
       // 16-tick slices at the headroom limit, front ends reacting at the full 80 ticks
@@ -154,9 +143,9 @@ module bw_adm_test #(
         adm.expect_overload = 1;
         adm.expect_hold = (Policy == Hold) && !IgnoreHold;
         env.start_run(set, 48'h0000_0500_0000, 32'hFFFF_FF00);
-        run_ticks(40 * 16);
+        adm.run_ticks(40 * 16);
         all_xoff(3000);
-        run_ticks(200 * 16);
+        adm.run_ticks(200 * 16);
 
         // Front ends that ignore hold overflow their receivers under HOLD
         if (IgnoreHold && Policy == Hold) strict_counts = 0;
@@ -176,9 +165,9 @@ module bw_adm_test #(
         adm.expect_overload = 1;
         adm.expect_hold = (Policy == Hold);
         env.start_run(set, 48'h0000_0900_0000, 32'd7000);
-        run_ticks(10 * 64);
+        adm.run_ticks(10 * 64);
         all_xoff(5000);
-        run_ticks(60 * 64);
+        adm.run_ticks(60 * 64);
       end
 
       // Link 7 stays silent in the mask, so slices close only by window depth and
@@ -197,9 +186,9 @@ module bw_adm_test #(
         end
         adm.expect_overload = 1;
         env.start_run(set, 48'h0000_0A00_0000, 32'd64);
-        run_ticks(12 * 64);
+        adm.run_ticks(12 * 64);
         all_xoff(900);
-        run_ticks(30 * 64);
+        adm.run_ticks(30 * 64);
       end
 
       // Full load on four uplinks stays below HIGH
@@ -212,7 +201,7 @@ module bw_adm_test #(
         adm.expect_no_overload = 1;
         env.start_run(set, 48'h0000_0600_0000, 32'd0);
         env.rc.write(RegPagesPeak, 32'h0);
-        run_ticks(30 * 256);
+        adm.run_ticks(30 * 256);
       end
 
       // Eight flooding links fill the buffer inside one open slice, at a
@@ -235,9 +224,9 @@ module bw_adm_test #(
         for (int i = 0; i < 12; i++) begin
           int unsigned offset;
           offset = tb_range(0, 1023);
-          run_ticks(offset, 256);
+          adm.run_ticks(offset, 256);
           foreach (env.fe[l]) env.fe[l].quiet = (i % 2 == 1);
-          run_ticks(1024 - offset, 256);
+          adm.run_ticks(1024 - offset, 256);
         end
         foreach (env.fe[l]) env.fe[l].quiet = 0;
       end
@@ -252,7 +241,7 @@ module bw_adm_test #(
         foreach (env.fe[l]) env.fe[l].burst_words = 40;
         adm.verbose = 0;
         env.start_run(set, 48'h0000_0800_0000, 32'd0);
-        run_ticks(Slices * 256, 2560);
+        adm.run_ticks(Slices * 256, 2560);
       end
 
       // One open slice of 4,096 ticks at full load. Its record starts early while
@@ -272,7 +261,7 @@ module bw_adm_test #(
         env.watchdog_cycles = 4_000_000;
         adm.expect_overload = 1;
         env.start_run(set, 48'h0000_0900_0000, 32'd0);
-        run_ticks(3 * 4096);
+        adm.run_ticks(3 * 4096);
       end
 
       default: $fatal(1, "%s: unknown scenario %s", Name, Scenario);

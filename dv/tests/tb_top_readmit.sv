@@ -19,16 +19,6 @@ module bw_readmit_test #(
   bw_env env;
   bw_adm_monitor adm;
 
-  task automatic run_ticks(int unsigned ticks, int unsigned poll_ticks = 200);
-    while (ticks != 0) begin
-      int unsigned step;
-      step = (ticks < poll_ticks) ? ticks : poll_ticks;
-      env.wait_ticks(step);
-      ticks -= step;
-      adm.poll_status();
-    end
-  endtask
-
   initial begin
     tb_param_set_t set;
     tb_link_stats_t stats;
@@ -70,12 +60,12 @@ module bw_readmit_test #(
       env.fe[l].burst_words = 40;
     end
     env.start_run(set, StartTime, FirstId);
-    run_ticks(10 * SliceTicks);
+    adm.run_ticks(10 * SliceTicks, 200);
 
     // Stop every uplink, so the window falls behind the links
     foreach (env.serializer[u]) env.serializer[u].force_xoff = 1;
     $display("[%0d] %s: every uplink in XOFF", env.clock.cycle, Name);
-    run_ticks(3000);
+    adm.run_ticks(3000, 200);
 
     // Add the link back from a slice 12 slices ahead of the links, far beyond the window
     env.rc.read(RegNewestSlice, newest);
@@ -92,10 +82,10 @@ module bw_readmit_test #(
     bw_report::check(accepted, $sformatf("commit refused with reason %0d", reason));
 
     // Keep the window behind the target until the link has long passed it
-    run_ticks(2500);
+    adm.run_ticks(2500, 200);
     foreach (env.serializer[u]) env.serializer[u].force_xoff = 0;
     $display("[%0d] %s: XOFF released", env.clock.cycle, Name);
-    run_ticks(60 * SliceTicks);
+    adm.run_ticks(60 * SliceTicks, 200);
 
     // Stop, drain and account for every hit
     // The monitor learns of the commit only when its status read returns, while the block holds
