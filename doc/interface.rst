@@ -339,20 +339,43 @@ commit until it passes their end or times out. Slices of the new epoch
 ignore it. A slice with no live link closes only by window depth, forced
 close or run stop.
 
-A link is dead when its receiver has taken no PHY word for ``LINK_TIMEOUT``
-consecutive cycles while a run is running. The count starts again at every
-PHY word, whatever its type, and at run start. No link is declared dead
-while no run is running, and START clears every dead link. A dead link
+A link is dead when two conditions hold together while a run is running:
+its age has reached ``LINK_TIMEOUT`` and its receiver has taken no PHY word for
+the silence limit of 1,024 cycles. The age measures how far the link's own
+time has fallen behind, and the silence limit keeps a link that is still
+sending from being declared dead however far behind it is. A dead link
 leaves the watermark at once, counts one in SNAP_TIMEOUTS, raises interrupt
-cause 8 and is shown in DEAD_LINKS.
+cause 8 and is shown in DEAD_LINKS. No link is declared dead while no run is
+running, and START clears every dead link.
+
+The age is kept in cycles from the link's newest time, which is taken at the
+receiver input, before the receiver buffer. It is updated by these words and
+by no other:
+
+* An idle that is accepted as a time marker, with its extended timestamp.
+* A trailer that passes its hit count and CRC-16 checks, with the time of the
+  frame's last hit, or its header time when the frame has no hits. A frame
+  dropped only because the receiver buffer was full counts too, and a frame
+  dropped for any other error does not.
+
+When such a word is presented in cycle ``p`` with time ``t`` and ``t`` is
+later than the link's newest time so far in the run, ``t`` becomes the
+newest time and the age is set to ``15 x (L - t)``, where ``L`` is the local
+time against which the word was extended. A time ahead of local time sets
+the age to zero. The age then grows by one every cycle. A reload of local
+time by a TIME message does not change it, and a time that is not later than
+the newest one does not reset it. At START every link's age and silence
+start from zero and its newest time is forgotten, so until its first time of
+the run a link's age counts from the run start. The silence count starts
+again at every PHY word, whatever its type, and at START.
 
 A dead link that takes a PHY word again is readmitted when the oldest open
 slice next closes, for any reason, and not before. Until then its hits are
 placed in open slices as usual. The slice whose close readmits the link
 still counts it as dead. A word that arrives in the cycle that close is
-decided, or later, waits for the following close. The silence of a dead
-link is still counted from its last word, so a link readmitted after it has
-gone silent again for ``LINK_TIMEOUT`` cycles times out again at once.
+decided, or later, waits for the following close. A readmitted link whose
+age has still reached ``LINK_TIMEOUT`` and whose silence has again reached the
+limit is declared dead again at once.
 
 Every record carries in T5 the links of its slice's mask that were dead
 when it closed. In an event record H7 carries them too, and their link
@@ -365,12 +388,14 @@ block can leave before the slice closes.
 
    * - Event
      - Cycles
-   * - Last PHY word of a link in cycle ``p`` (or the run start in
-       ``p+1``), and no word in cycles ``p+1`` to ``p+LINK_TIMEOUT``: the
-       link is dead and its timeout is counted from cycle
-     - ``p + LINK_TIMEOUT + 3``
-   * - A word in cycle ``p + LINK_TIMEOUT`` or earlier
-     - the link stays live
+   * - Newest time of a link taken from a word presented in cycle ``p``
+       with lag ``15 x (L - t) = a`` cycles, the last PHY word in cycle
+       ``q >= p``, and no later newest time or word: the link is dead from
+       cycle
+     - ``max(p + LINK_TIMEOUT - a, q + 1,024) + 3``
+   * - No newest time in the run, started in cycle ``r``, and the last PHY
+       word in cycle ``q`` (or none, ``q = r``)
+     - ``max(r + LINK_TIMEOUT, q + 1,024) + 3``
    * - From the link turning dead to the close of an oldest slice that waited
        only for it
      - 3
@@ -386,9 +411,22 @@ block can leave before the slice closes.
      - 6
 
 ``LINK_TIMEOUT`` counts cycles of ``clk``. A write during a run applies from
-the cycle after the write, and is compared with the silence already
-counted. A link whose silence already reaches the new value is declared
-dead in the next cycle. A larger value does not revive a dead link.
+the cycle after the write, and is compared with the age already counted. A
+link whose age has already reached the new value and whose silence has reached
+the limit is declared dead in the next cycle. A larger value does not revive
+a dead link.
+
+``LINK_TIMEOUT`` must be at least ``15 x lag + 1,024`` cycles, where ``lag`` is
+the largest lag in ticks, over the live links, between a newest time and the
+local time at which its trailer or idle is presented. The lag includes the
+front end's own latency with its jitter and backlog, a frame's span and its
+time on the wire. The silence limit covers the receiver buffer's drain, so a
+link's last frame leaves the buffer before the link can be declared dead.
+For front ends that lag by up to 40 us (1,600 ticks) with up to 100 ticks
+more for jitter, backlog, span and wire time, the smallest value is
+``15 x 1,700 + 1,024 = 26,524`` cycles. A smaller value is not refused,
+but then a link that falls silent is declared dead only at its last word plus
+the silence limit, later than its newest time plus ``LINK_TIMEOUT``.
 
 Early dispatch
 ~~~~~~~~~~~~~~
@@ -403,18 +441,25 @@ the close.
 
 Only the next slice in dispatch order is considered, and only while it is
 open, belongs to a streaming epoch and the run is running. No slice is
-dispatched early while a slice of a triggered epoch is in the table, the
-current epoch is triggered or a triggered set is armed (the condition under
-which ``TRIGGER_LATENCY`` writes are refused). An early record holds its
-uplink until its slice closes, and the event records that free held
-triggered slices need the uplinks too. A closed slice is dispatched as soon
+dispatched early while a slice of a triggered epoch is in the table. A
+triggered set that is armed but whose target slice has not opened does not
+stop early dispatch, so the streaming slices before the switch keep their
+latency. An early record holds its uplink until its slice closes, and the
+event records that free held triggered slices need the uplinks too. Once a
+triggered target slice has opened, every early record in flight belongs to
+an older streaming slice. Only the oldest open slice closes, so each of
+those slices closes before any triggered slice does, and no event can be
+dispatched before the triggered slices under its window are complete. An
+event therefore never waits for an early record whose slice is still open. A closed slice is dispatched as soon
 as it is complete, as before. The forecast ``F``, in
 cycles, is the smaller of two terms:
 
 * ``A``, the largest over the links that are live, in the slice's mask and
   have not passed the slice's end, of the smaller of ``15 x (E - t)`` and
-  ``LINK_TIMEOUT - s``. Here ``E`` is the slice's end, ``t`` the link's time
-  and ``s`` the cycles of silence already counted for the link. ``A`` is
+  the cycles left until the link would be declared dead,
+  ``max(LINK_TIMEOUT - g, 1,024 - s)``. Here ``E`` is the slice's end,
+  ``t`` the link's time, ``g`` its age and ``s`` the cycles of silence
+  already counted for it. ``A`` is
   zero when no such link exists.
 * ``B``, the time the leading link needs to force window-depth closes up to
   this slice, ``15 x (N + k x L - t_lead)``, where ``N`` is the end of the
@@ -439,7 +484,7 @@ than needed, but it never changes what a record contains.
      - ``c - 8``
    * - Link times ``t`` and ``t_lead``, as the watermark tracker holds them
      - ``c - 7``
-   * - Silence counts ``s`` and ``LINK_TIMEOUT``
+   * - Ages ``g``, silence counts ``s`` and ``LINK_TIMEOUT``
      - ``c - 5``
    * - Dead links
      - ``c - 4``
@@ -494,23 +539,28 @@ Latency bounds
 
 With every link live, a slice's last word leaves within window depth plus
 four slice periods after its final tick. With one link silent it leaves
-within ``LINK_TIMEOUT`` plus one slice period. The second bound has a limit
-that no design can remove: a link's timeout starts only when its last word
-arrives, and that word can lag the link's time by the link's own latency.
-A slice that waits for a silent link therefore closes at the earlier of the
-timeout plus the silent link's lag and the window-depth close.
+within ``LINK_TIMEOUT`` plus one slice period, whatever the silent link's
+lag, when ``LINK_TIMEOUT`` meets its limit (see Link liveness and the
+watermark). Both bounds hold at full load with 40 us of skew and four
+uplinks, and a test judges every record against them.
 
-Up to ``UPLINKS`` slices that wait for the same close can be under way
-early, one on each uplink, and the last word of each leaves one block and
-the trailer after the close. A further slice that waits for the same close
-starts only when an uplink frees, because an uplink carries one record at a
-time and records start in ID order, and it then needs its whole emission
-time (30 cycles per page) after it starts. So the ``k``-th waiting slice
-(counting from 0) leaves about ``floor(k / UPLINKS)`` emission times after
-the close. With 40 us of skew at full load and the silent link at the
-largest lag, about six slices wait for the same close, and the later ones
-exceed ``LINK_TIMEOUT`` plus one period at the smallest timeout of 24,000
-cycles.
+The silent-link bound follows from the age. A slice that waits for the
+silent link ends after the link's newest time, and the link's age reaches
+``LINK_TIMEOUT`` by ``LINK_TIMEOUT`` cycles after local time passes that
+newest time. Its last word has by then waited the silence limit, so the
+link is declared dead and the slice closes within a few cycles. The slice's
+record was dispatched early, so only the blocks still missing and the
+trailer leave after the close.
+
+Several slices can wait for the same dead declaration. They close in ID
+order within a few hundred cycles of it, and their final ticks lie one slice
+period apart, so each later slice has one more period of its bound left.
+Up to ``UPLINKS`` of them are under way early, one on each uplink, and
+these finish one block and the trailer after their closes. A further one
+starts when one of those frees and then needs its whole emission time (30
+cycles per page, about three periods for a full 256-tick slice on one
+uplink). Its final tick lies at least ``UPLINKS`` periods after the first
+waiting slice's, so with four uplinks it still leaves within its bound.
 
 Hit outcomes
 ~~~~~~~~~~~~
@@ -1246,8 +1296,9 @@ Register map
      - LINK_TIMEOUT
      - RW
      - 120,000
-     - Cycles without a PHY word before a link counts as dead. Values
-       below 24,000 (40 us) are outside the specification.
+     - Age in cycles at which a silent link counts as dead (see Link
+       liveness and the watermark). Values below 26,524 are outside the
+       specification for front ends that lag by up to 40 us.
    * - 0x020
      - TRIGGER_LATENCY
      - RW
