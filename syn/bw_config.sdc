@@ -1,0 +1,53 @@
+# Configuration and epoch controller constraints, ASAP7 units (ps)
+
+set core_period 1667
+create_clock -name clk -period $core_period [get_ports clk]
+
+# Port budgets at the top, the same classes as the other units
+set from_register [expr {round($core_period * 0.25)}]
+set from_logic [expr {round($core_period * 0.5)}]
+set from_tree [expr {round($core_period * 0.5)}]
+set to_register [expr {round($core_period * 0.25)}]
+set to_logic [expr {round($core_period * 0.5)}]
+set input_hold 20
+set output_hold -20
+
+proc constrain_inputs {ports max min {clock clk}} {
+  set_input_delay -clock $clock -max $max [get_ports $ports]
+  set_input_delay -clock $clock -min $min [get_ports $ports]
+}
+
+proc constrain_outputs {ports max min {clock clk}} {
+  set_output_delay -clock $clock -max $max [get_ports $ports]
+  set_output_delay -clock $clock -min $min [get_ports $ports]
+}
+
+# Register requests, from the bridge's flops
+constrain_inputs {apb_cfg_req_valid apb_cfg_req*} $from_register $input_hold
+
+# Responses, into the bridge's flops
+constrain_outputs {cfg_apb_rsp_valid cfg_apb_rsp*} $to_register $output_hold
+
+# Monitor window: the request passes through, and its valid is decoded here
+constrain_outputs {cfg_mon_req_valid cfg_mon_req*} $to_logic $output_hold
+
+# Monitor response, decoded by the monitor's read multiplexer before its port
+constrain_inputs {mon_cfg_rsp_valid mon_cfg_rsp*} $from_logic $input_hold
+
+# Slice table arm result, run state and trigger hold, partly decoded there
+constrain_inputs {st_cfg_arm_done st_cfg_arm_accepted st_cfg_arm_reason* st_cfg_status* st_cfg_trig_busy} $from_logic $input_hold
+
+# Page count, dead links, overload and hold, some through logic in their units
+constrain_inputs {bm_cfg_occupancy* wm_cfg_dead_mask* adm_cfg_overload adm_cfg_hold*} $from_logic $input_hold
+
+# Reset, from the core reset synchronizer
+constrain_inputs rst_n $from_tree $input_hold
+
+# Run control, sets and arm requests, from flops here into the slice table,
+# the buffer manager, local time, the tracker and the matcher, which fan
+# them out through logic
+constrain_outputs {cfg_st_start cfg_st_run* cfg_st_set* cfg_st_stop cfg_bm_restart cfg_st_arm_valid cfg_st_arm*} $to_logic $output_hold
+constrain_outputs {cfg_tbase_load cfg_tbase_time* cfg_wm_link_timeout* cfg_trig_latency*} $to_logic $output_hold
+
+# Interrupt events, into the monitor's flops
+constrain_outputs cfg_mon_irq_events* $to_register $output_hold
