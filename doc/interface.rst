@@ -549,8 +549,17 @@ silent link ends after the link's newest time, and the link's age reaches
 ``LINK_TIMEOUT`` by ``LINK_TIMEOUT`` cycles after local time passes that
 newest time. Its last word has by then waited the silence limit, so the
 link is declared dead and the slice closes within a few cycles. The slice's
-record was dispatched early, so only the blocks still missing and the
-trailer leave after the close.
+record is normally under way by then, so only the blocks still missing and
+the trailer leave after the close.
+
+A record that starts before its slice closes ends at the later of two
+times: one block and the trailer after the close, and its own first beat
+plus its emission time (30 cycles per page of the whole record). The
+forecast counts only the pages that the slice holds when it is judged, so
+the record of a slice that is still filling can start later than its whole
+emission needs, and then ends after the first of the two times. This costs
+latency only in slices that close by window depth long before the silent
+link could be declared dead.
 
 Several slices can wait for the same dead declaration. They close in ID
 order within a few hundred cycles of it, and their final ticks lie one slice
