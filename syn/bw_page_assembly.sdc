@@ -1,0 +1,52 @@
+# Page assembly constraints, ASAP7 units (ps)
+
+set core_period 1667
+create_clock -name clk -period $core_period [get_ports clk]
+
+# Port budgets at the top, the same classes as the other units
+set from_register [expr {round($core_period * 0.25)}]
+set from_logic [expr {round($core_period * 0.5)}]
+set from_tree [expr {round($core_period * 0.5)}]
+set to_register [expr {round($core_period * 0.25)}]
+set to_logic [expr {round($core_period * 0.5)}]
+set input_hold 20
+set output_hold -20
+
+proc constrain_inputs {ports max min {clock clk}} {
+  set_input_delay -clock $clock -max $max [get_ports $ports]
+  set_input_delay -clock $clock -min $min [get_ports $ports]
+}
+
+proc constrain_outputs {ports max min {clock clk}} {
+  set_output_delay -clock $clock -max $max [get_ports $ports]
+  set_output_delay -clock $clock -min $min [get_ports $ports]
+}
+
+# Items and tokens, from the router's output buffer flops (out_valid_q)
+constrain_inputs {rtr_pa_valid* rtr_pa_item*} $from_register $input_hold
+
+# Ready, into the router's output buffer fire and free logic
+constrain_outputs pa_rtr_ready $to_logic $output_hold
+
+# Ready queue page numbers, read through the queue's index multiplexer. The
+# pattern also takes the valid flags, which the next line sets again.
+constrain_inputs bm_pa_page* $from_logic $input_hold
+
+# Ready queue valid flags, one compare on the queue count flop, and the write
+# path ready, the inverse of the write skid flop
+constrain_inputs {bm_pa_page_valid* bm_pa_wr_ready} $from_register $input_hold
+
+# Page takes, into the ready queue's pop logic
+constrain_outputs pa_bm_page_take* $to_logic $output_hold
+
+# Ordered writes, into the buffer manager's write skid and arbiters
+constrain_outputs {pa_bm_wr_valid pa_bm_wr*} $to_logic $output_hold
+
+# Chain, truncation and page reports, into the slice table's event logic
+constrain_outputs {pa_st_chain_valid pa_st_chain_slot* pa_st_chain_link* pa_st_trunc_valid pa_st_trunc_slot* pa_st_page_valid* pa_st_page_slot*} $to_logic $output_hold
+
+# Hit outcomes, into the monitor's first flops
+constrain_outputs {pa_mon_valid* pa_mon_event*} $to_register $output_hold
+
+# Reset, from the core reset synchronizer
+constrain_inputs rst_n $from_tree $input_hold
