@@ -190,6 +190,10 @@ Word format
 
 Each link carries 32-bit words with a control flag. A link delivers at most
 one word per tick on average, but words can come in every cycle in bursts.
+Over any ``k`` ticks (``15 x k`` cycles) a front end must send no more than
+``k + 24`` words, so a burst at one word per cycle is at most 24 words above
+the average. This also holds just after ``fe_hold`` falls (see Admission
+control).
 
 .. list-table:: Link words
    :header-rows: 1
@@ -791,7 +795,8 @@ target slice opens.
        only if no link was waiting in cycles ``t - 17`` to ``t - 2``.
        ``fe_hold`` follows overload one cycle later, so it rises in the third
        cycle after PAGES_USED reaches ``HIGH`` and, when nothing else keeps
-       overload set, falls in the third cycle after it falls below ``LOW``.
+       overload set and no receiver buffer keeps the link held (see HOLD),
+       falls in the third cycle after it falls below ``LOW``.
 
 Waiting links keep overload set after a long stall. When every uplink
 has been in XOFF, the window can end up thousands of ticks behind the
@@ -828,8 +833,24 @@ HOLD
    front end while the window still has 80 ticks or more to move before
    that open.
 
+   A held link stays held until its receiver buffer can take a whole burst.
+   While a run is running or stopping, ``fe_hold[l]`` is raised in cycle
+   ``t`` when it was raised in cycle ``t - 1`` and the receiver buffer of
+   link ``l`` held more than 12 entries, committed or not, at the start of
+   cycle ``t - 2``. This applies whatever overload, the policy and the masks
+   are doing in cycle ``t - 1``, and it never raises ``fe_hold`` on a link
+   that is not already held. The 28 free entries take the largest burst a
+   front end may send once ``fe_hold`` falls (24 words at one word per
+   cycle, see Word format), plus the words presented between the start of
+   cycle ``t - 2`` and the cycle the front end first sees ``fe_hold`` low.
+   The rule matters after a long stall, in which a held link's receiver can
+   fill with idles that the router then takes at one item every 12 cycles.
+   If ``fe_hold`` fell with the overload, a whole frame sent at one word per
+   cycle would overflow that receiver and be lost.
+
 TRUNCATE
-   ``fe_hold`` stays low. A slice that opens while overload is set and whose
+   ``fe_hold`` is not raised, apart from a link held under HOLD that stays
+   held while its receiver buffer is above 12 entries (see HOLD). A slice that opens while overload is set and whose
    own policy is TRUNCATE is truncated whole. While overload is set and the
    next slice cannot open, because the window is full or its slot is still
    in use, hits that wait beyond the newest open slice (see Hit outcomes)
