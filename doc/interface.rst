@@ -850,8 +850,9 @@ HOLD
 
 TRUNCATE
    ``fe_hold`` is not raised, apart from a link held under HOLD that stays
-   held while its receiver buffer is above 12 entries (see HOLD). A slice that opens while overload is set and whose
-   own policy is TRUNCATE is truncated whole. While overload is set and the
+   held while its receiver buffer is above 12 entries (see HOLD). A slice
+   that opens while overload is set and whose own policy is TRUNCATE is
+   truncated whole. While overload is set and the
    next slice cannot open, because the window is full or its slot is still
    in use, hits that wait beyond the newest open slice (see Hit outcomes)
    are dropped and counted as TRUNCATED, and idles waiting there are

@@ -484,6 +484,16 @@ covers the few cycles between a link's last head inside the window and the
 compare of its next head. A waiting link has passed the oldest open slice's
 end, so HOLD keeps it held even when nothing can drain.
 
+Each receiver registers its fill level, committed and uncommitted entries
+together, and admission keeps a held link held while that level is above 12
+during a run. The hold then falls only when the receiver has room for a
+front end's largest burst (24 words) and the few words already on their
+way. After a stall in which a held link's receiver filled with idles, the
+router takes them at one item every 12 cycles, so without this term a frame
+sent at one word per cycle just after overload cleared would overflow the
+receiver. The term only extends a hold and never raises one, so it cannot
+hold a link that the exemption above has released.
+
 The table also passes the link mask of an armed commit, zero while none is
 armed, and HOLD treats those links like the newest slice's own. A link that
 the commit enables has then stopped its hits by the time the slice before

@@ -2,7 +2,9 @@
 
 module bw_admission
   import bw_pkg::*;
-(
+#(
+    localparam int unsigned RxLevelW = $clog2(RxFifoDepth + 1)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -31,6 +33,9 @@ module bw_admission
 
     // Links that have passed the oldest open slice's end
     input link_mask_t wm_adm_passed,
+
+    // Receiver buffer fill levels, registered in each receiver
+    input logic [NumLinks-1:0][RxLevelW-1:0] rx_adm_level,
 
     // Overload and forced close to the slice table
     output logic adm_st_overload,
@@ -64,6 +69,10 @@ module bw_admission
   localparam int unsigned WaitSettleCycles = 16;
   localparam int unsigned WaitCountW = $clog2(WaitSettleCycles + 1);
 
+  // A held link is released only at or below this fill level. The free entries take a front
+  // end's largest burst of 24 words plus the words already on their way while hold falls.
+  localparam int unsigned ResumeLevel = 12;
+
   // Threshold compares
   logic active_s1;
   logic high_reached_s1;
@@ -82,6 +91,7 @@ module bw_admission
   logic [DrainSettleCycles-2:0] undrained_q;
   link_mask_t hold_q;
   link_mask_t hold_d;
+  link_mask_t rx_crowded;
   adm_events_t events_q;
 
   // Slot reserve, ceil(80 / L) + 1 by range of L
@@ -150,6 +160,13 @@ module bw_admission
     end
   end
 
+  // Keep a link held while its receiver is too full to take a burst at the PHY's peak rate.
+  // After a long stall the receiver can hold 40 idles that the router takes at one per 12
+  // cycles, and a frame sent as hold falls would overflow it.
+  for (genvar link = 0; link < NumLinks; link++) begin : g_crowded
+    assign rx_crowded[link] = rx_adm_level[link] > RxLevelW'(ResumeLevel);
+  end
+
   // Hold every enabled link while a closed slice can drain, else only links past the oldest
   // open slice, so that slice can still close. A link with items waiting beyond the window has
   // passed it too, although the watermark has not seen those items yet.
@@ -163,6 +180,9 @@ module bw_admission
       hold_d = st_adm_set.link_mask & (st_adm_drainable ? '1 : (wm_adm_passed | waiting_live));
       hold_d = hold_d |
           (st_adm_armed_mask & (st_adm_drainable ? '1 : (wm_adm_passed | waiting_live)));
+    end
+    if (st_adm_active) begin
+      hold_d = hold_d | (hold_q & rx_crowded);
     end
   end
 

@@ -20,6 +20,9 @@ module bw_link_rx
     input logic rtr_rx_ready,
     output rx_item_t rx_rtr_item,
 
+    // Receiver buffer fill level
+    output logic [$clog2(RxFifoDepth + 1)-1:0] rx_adm_level,
+
     // Activity and statistics
     output logic rx_wm_activity,
     output rx_events_t rx_mon_events,
@@ -583,6 +586,7 @@ module bw_link_rx
       .rollback(fifo_rollback),
       .visible_full(fifo_visible_full),
       .full(fifo_full),
+      .level(rx_adm_level),
       .out_valid(rx_rtr_valid),
       .out_ready(rtr_rx_ready),
       .out_item(rx_rtr_item)

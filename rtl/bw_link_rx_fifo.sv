@@ -17,6 +17,9 @@ module bw_link_rx_fifo
     output logic visible_full,
     output logic full,
 
+    // Entries held, committed or not, at the start of the previous cycle
+    output logic [CountW-1:0] level,
+
     // Router side
     output logic out_valid,
     input logic out_ready,
@@ -31,6 +34,7 @@ module bw_link_rx_fifo
   logic [CountW-1:0] visible_count_q;
   logic [CountW-1:0] pending_count_q;
   logic full_q;
+  logic [CountW-1:0] level_q;
 
   logic pop;
   logic [IndexW-1:0] write_base;
@@ -202,6 +206,16 @@ module bw_link_rx_fifo
     end
   end
 
+  // Register the fill level for admission
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_q <= '0;
+    end else begin
+      level_q <= visible_pending;
+    end
+  end
+
+  assign level = level_q;
   assign visible_full = visible_at_limit;
   assign full = full_q;
   assign out_valid = (visible_count_q != '0);

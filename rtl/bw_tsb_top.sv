@@ -79,6 +79,7 @@ module bw_tsb_top
   logic [NumLinks-1:0] rx_wm_activity;
   rx_events_t [NumLinks-1:0] rx_mon_events;
   rx_counters_t [NumLinks-1:0] rx_mon_counters;
+  logic [NumLinks-1:0][$clog2(RxFifoDepth + 1)-1:0] rx_adm_level;
 
   // Router
   logic st_rtr_open_valid;
@@ -264,6 +265,7 @@ module bw_tsb_top
         .rx_rtr_valid(rx_rtr_valid[link]),
         .rtr_rx_ready(rtr_rx_ready[link]),
         .rx_rtr_item(rx_rtr_item[link]),
+        .rx_adm_level(rx_adm_level[link]),
         .rx_wm_activity(rx_wm_activity[link]),
         .rx_mon_events(rx_mon_events[link]),
         .rx_mon_counters(rx_mon_counters[link])
@@ -470,6 +472,7 @@ module bw_tsb_top
       .rtr_adm_waiting(rtr_adm_waiting),
       .wm_adm_dead(wm_cfg_dead_mask),
       .wm_adm_passed(wm_adm_passed),
+      .rx_adm_level(rx_adm_level),
       .adm_st_overload(adm_st_overload),
       .adm_st_force(adm_st_force),
       .fe_hold(fe_hold),

@@ -10,6 +10,10 @@ module tb_admission;
   localparam int unsigned DrainCycles = 8;
   localparam int unsigned QuietCycles = 16;
   localparam int unsigned RandomCycles = 40_000;
+  localparam int unsigned RxLevelW = $clog2(RxFifoDepth + 1);
+  localparam int unsigned ResumeLevel = 12;
+
+  typedef logic [NumLinks-1:0][RxLevelW-1:0] rx_levels_t;
 
   // Inputs of one cycle, as the model sees them
   typedef struct packed {
@@ -25,6 +29,7 @@ module tb_admission;
     link_mask_t waiting;
     link_mask_t dead;
     link_mask_t passed;
+    rx_levels_t levels;
   } adm_inputs_t;
 
   // Model state
@@ -50,6 +55,7 @@ module tb_admission;
   link_mask_t rtr_adm_waiting;
   link_mask_t wm_adm_dead;
   link_mask_t wm_adm_passed;
+  rx_levels_t rx_adm_level;
   logic adm_st_overload;
   logic adm_st_force;
   link_mask_t fe_hold;
@@ -64,6 +70,7 @@ module tb_admission;
   int unsigned model_undrained;
   int unsigned model_quiet;
   link_mask_t model_hold;
+  link_mask_t model_overload_hold;
   adm_events_t model_events;
 
   // Scoreboard
@@ -79,6 +86,8 @@ module tb_admission;
   int unsigned drop_holds;
   int unsigned low_page_refusals;
   int unsigned armed_holds;
+  int unsigned kept_holds;
+  int unsigned kept_releases;
   string test_name;
 
   bw_admission u_dut (
@@ -96,6 +105,7 @@ module tb_admission;
       .rtr_adm_waiting(rtr_adm_waiting),
       .wm_adm_dead(wm_adm_dead),
       .wm_adm_passed(wm_adm_passed),
+      .rx_adm_level(rx_adm_level),
       .adm_st_overload(adm_st_overload),
       .adm_st_force(adm_st_force),
       .fe_hold(fe_hold),
@@ -142,6 +152,7 @@ module tb_admission;
     inputs.waiting = rtr_adm_waiting;
     inputs.dead = wm_adm_dead;
     inputs.passed = wm_adm_passed;
+    inputs.levels = rx_adm_level;
     return inputs;
   endfunction
 
@@ -153,6 +164,7 @@ module tb_admission;
     model_undrained = 0;
     model_quiet = 0;
     model_hold = '1;
+    model_overload_hold = '0;
     model_events = '0;
     model_events.hold_active = 1'b1;
   endfunction
@@ -164,6 +176,7 @@ module tb_admission;
     logic overload_next;
     link_mask_t hold_next;
     link_mask_t exempt_links;
+    link_mask_t kept_links;
     logic overloaded_now;
     logic caught_up;
 
@@ -188,6 +201,21 @@ module tb_admission;
         hold_next = (inputs.set.link_mask | inputs.armed_mask) & ~exempt_links;
       end
     end
+
+    // During a run a held link stays held while its receiver held more than 12 entries, whatever
+    // overload, the policy and the masks do
+    kept_links = '0;
+    if (inputs.active) begin
+      for (int link = 0; link < NumLinks; link++) begin
+        kept_links[link] = model_hold[link] && (int'(inputs.levels[link]) > ResumeLevel);
+        if (model_hold[link] && !hold_next[link] && int'(inputs.levels[link]) == ResumeLevel) begin
+          kept_releases++;
+        end
+      end
+    end
+    if ((kept_links & ~hold_next) != '0) kept_holds++;
+    model_overload_hold = hold_next;
+    hold_next = hold_next | kept_links;
 
     model_events.overload_entered = overload_next && !model_overload;
     model_events.hold_active = hold_next != '0;
@@ -235,7 +263,7 @@ module tb_admission;
       model_step(current_inputs());
       if (model_sample.slots_low && !model_sample.high_reached) slot_overloads++;
       if (model_hold != '0 && !st_adm_drainable) exempt_cycles++;
-      if ((model_hold & ~st_adm_set.link_mask) != '0) armed_holds++;
+      if ((model_overload_hold & ~st_adm_set.link_mask) != '0) armed_holds++;
     end
   end
 
@@ -266,6 +294,7 @@ module tb_admission;
     rtr_adm_waiting = '0;
     wm_adm_dead = '0;
     wm_adm_passed = '0;
+    rx_adm_level = '0;
   endtask
 
   task automatic wait_cycles(int unsigned count);
@@ -536,6 +565,64 @@ module tb_admission;
     expect_equal("hold at the end", fe_hold, '0);
   endtask
 
+  // A held link stays held while its receiver holds more than 12 entries, and is released in the
+  // cycle after its level reaches 12. A link that was not held is never raised this way.
+  task automatic test_receiver_level();
+    link_mask_t mask = 24'h00_FF7F;
+    $display("[%0d] held links kept until their receiver can take a burst", edge_count);
+    idle_inputs();
+    st_adm_active = 1'b1;
+    st_adm_set.link_mask = mask;
+    bm_adm_used = page_count_t'(7000);
+    wait_cycles(4);
+    expect_equal("hold under overload", fe_hold, mask);
+
+    // Fill the receivers of links 2, 3, 5 and 7 (7 is outside the mask, so never held)
+    rx_adm_level[2] = RxLevelW'(ResumeLevel);
+    rx_adm_level[3] = RxLevelW'(ResumeLevel + 1);
+    rx_adm_level[5] = RxLevelW'(RxFifoDepth);
+    rx_adm_level[7] = RxLevelW'(RxFifoDepth);
+    bm_adm_used = page_count_t'(100);
+    wait_cycles(2);
+    expect_equal("overload clears", adm_cfg_overload, 0);
+    expect_equal("hold in the cycle overload clears", fe_hold, mask);
+    @(negedge clk);
+    expect_equal("hold kept on links 3 and 5", fe_hold, 24'h00_0028);
+    wait_cycles(20);
+    expect_equal("hold still kept on links 3 and 5", fe_hold, 24'h00_0028);
+
+    // Link 3 drains to 12 and is released at the next edge. A later rise does not raise it again.
+    rx_adm_level[3] = RxLevelW'(ResumeLevel);
+    @(negedge clk);
+    expect_equal("link 3 released at 12 entries", fe_hold, 24'h00_0020);
+    rx_adm_level[3] = RxLevelW'(RxFifoDepth);
+    wait_cycles(3);
+    expect_equal("link 3 not raised again", fe_hold, 24'h00_0020);
+
+    // The kept hold outlives a switch to TRUNCATE and a mask without the link
+    st_adm_set.policy = POLICY_TRUNCATE;
+    st_adm_set.link_mask = 24'h00_000F;
+    wait_cycles(3);
+    expect_equal("link 5 kept under TRUNCATE, outside the mask", fe_hold, 24'h00_0020);
+
+    // Overload comes back under TRUNCATE, and the kept link stays held alone
+    bm_adm_used = page_count_t'(7000);
+    wait_cycles(4);
+    expect_equal("overload under TRUNCATE", adm_cfg_overload, 1);
+    expect_equal("only the kept link held under TRUNCATE", fe_hold, 24'h00_0020);
+    bm_adm_used = page_count_t'(100);
+    st_adm_set.policy = POLICY_HOLD;
+    st_adm_set.link_mask = mask;
+    wait_cycles(4);
+
+    // The end of a run releases a kept link at once
+    st_adm_active = 1'b0;
+    @(negedge clk);
+    expect_equal("kept link released at the end of the run", fe_hold, '0);
+    rx_adm_level = '0;
+    wait_cycles(2);
+  endtask
+
   // Only page overload forces a close
   task automatic test_force_pages();
     $display("[%0d] forced close needs PAGES_USED at or above LOW", edge_count);
@@ -666,6 +753,14 @@ module tb_admission;
       end
       if ($urandom_range(999) < 5) wm_adm_dead = link_mask_t'(1 << $urandom_range(23));
       if ($urandom_range(999) < 5) wm_adm_dead = '0;
+      if ($urandom_range(99) < 20) begin
+        int unsigned link = $urandom_range(NumLinks - 1);
+        int unsigned level = int'(rx_adm_level[link]);
+        if ($urandom_range(99) < 2) level = $urandom_range(RxFifoDepth);
+        else if ($urandom_range(99) < 45 && level < RxFifoDepth) level++;
+        else if (level > 0) level--;
+        rx_adm_level[link] = RxLevelW'(level);
+      end
       if ($urandom_range(999) < 3) st_adm_drop_ahead = !st_adm_drop_ahead;
       if ($urandom_range(999) < 3) begin
         st_adm_armed_mask = ($urandom_range(1) == 0) ? link_mask_t'($urandom()) : '0;
@@ -705,6 +800,8 @@ module tb_admission;
     drop_holds = 0;
     low_page_refusals = 0;
     armed_holds = 0;
+    kept_holds = 0;
+    kept_releases = 0;
     model_reset();
     idle_inputs();
 
@@ -719,6 +816,7 @@ module tb_admission;
     test_exemption();
     test_caught_up();
     test_armed_mask();
+    test_receiver_level();
     test_force_pages();
     test_epoch_change();
     test_events();
@@ -733,9 +831,11 @@ module tb_admission;
     $display("cycles held by waiting links %0d, by dropped hits %0d, forced closes refused below LOW %0d",
              wait_holds, drop_holds, low_page_refusals);
     $display("cycles with links held only through an armed commit %0d", armed_holds);
+    $display("cycles with links kept held by their receiver level %0d, releases at 12 entries %0d",
+             kept_holds, kept_releases);
     if (overload_entries < 10 || hold_cycles == 0 || exempt_cycles == 0 || force_cycles == 0 ||
         slot_overloads == 0 || wait_holds == 0 || drop_holds == 0 || low_page_refusals == 0 ||
-        armed_holds == 0) begin
+        armed_holds == 0 || kept_holds == 0 || kept_releases == 0) begin
       fail("random traffic missed a case");
     end
     $display("%0d checks, %0d errors", checks, errors);

@@ -2,7 +2,9 @@
 
 module bw_admission_sva
   import bw_pkg::*;
-(
+#(
+    localparam int unsigned RxLevelW = $clog2(RxFifoDepth + 1)
+) (
     input logic clk,
     input logic rst_n,
     input page_count_t bm_adm_used,
@@ -14,6 +16,7 @@ module bw_admission_sva
     input link_mask_t rtr_adm_waiting,
     input link_mask_t wm_adm_dead,
     input link_mask_t wm_adm_passed,
+    input logic [NumLinks-1:0][RxLevelW-1:0] rx_adm_level,
     input logic adm_st_overload,
     input logic adm_st_force,
     input link_mask_t fe_hold,
@@ -24,11 +27,14 @@ module bw_admission_sva
 
   localparam int unsigned QuietCycles = 16;
   localparam int unsigned DrainCycles = 8;
+  localparam int unsigned ResumeLevel = 12;
 
   // Cycles without a waiting live link and without a drain, newest in bit 0
   logic [QuietCycles:0] quiet_history;
   logic [DrainCycles-1:0] undrained_history;
   link_mask_t hold_links;
+  link_mask_t rx_crowded;
+  link_mask_t kept_links;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -56,7 +62,20 @@ module bw_admission_sva
   // disable iff sees the reset release one edge early.
   a_hold_needs_overload :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && !adm_st_overload |=> fe_hold == '0 && !adm_st_force)
+    rst_n && !adm_st_overload |=> fe_hold == $past(kept_links) && !adm_st_force)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // Held links whose receiver holds more than 12 entries stay held during a run, whatever else
+  // changes
+  for (genvar link = 0; link < NumLinks; link++) begin : g_crowded
+    assign rx_crowded[link] = rx_adm_level[link] > RxLevelW'(ResumeLevel);
+  end
+
+  assign kept_links = st_adm_active ? (fe_hold & rx_crowded) : '0;
+
+  a_hold_kept_while_crowded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n |=> (fe_hold & $past(kept_links)) == $past(kept_links))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // Hold only links of the newest slice's or an armed commit's mask, and exempt links inside the
@@ -65,24 +84,25 @@ module bw_admission_sva
 
   a_hold_in_mask :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n |=> (fe_hold & ~$past(hold_links)) == '0)
+    rst_n |=> (fe_hold & ~$past(hold_links | kept_links)) == '0)
   else bw_sva_pkg::fail($sformatf("%m"));
 
   a_hold_every_link :
   assert property (@(posedge clk) disable iff (!rst_n)
     st_adm_active && adm_st_overload && st_adm_set.policy == POLICY_HOLD && st_adm_drainable
-    |=> fe_hold == $past(hold_links))
+    |=> fe_hold == $past(hold_links | kept_links))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   a_hold_exempt :
   assert property (@(posedge clk) disable iff (!rst_n)
     st_adm_active && adm_st_overload && st_adm_set.policy == POLICY_HOLD && !st_adm_drainable
-    |=> fe_hold == $past(hold_links & (wm_adm_passed | (rtr_adm_waiting & ~wm_adm_dead))))
+    |=> fe_hold == $past(
+        (hold_links & (wm_adm_passed | (rtr_adm_waiting & ~wm_adm_dead))) | kept_links))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   a_truncate_holds_nothing :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && st_adm_set.policy == POLICY_TRUNCATE |=> fe_hold == '0)
+    rst_n && st_adm_set.policy == POLICY_TRUNCATE |=> fe_hold == $past(kept_links))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // Overload clears during a run only below LOW, after 16 cycles with no live link waiting and
@@ -147,6 +167,7 @@ bind bw_admission bw_admission_sva u_bw_admission_sva (
     .rtr_adm_waiting(rtr_adm_waiting),
     .wm_adm_dead(wm_adm_dead),
     .wm_adm_passed(wm_adm_passed),
+    .rx_adm_level(rx_adm_level),
     .adm_st_overload(adm_st_overload),
     .adm_st_force(adm_st_force),
     .fe_hold(fe_hold),
