@@ -315,8 +315,9 @@ free. Only the oldest open slice closes, for one of these reasons:
 
 1. Watermark: every live link in the slice's mask has passed the slice's
    end. This is the normal way a slice closes.
-2. Window depth: a hit or idle of a link in the next slice's mask lies beyond
-   the newest open slice while the window is full.
+2. Window depth: a hit or idle lies beyond the newest open slice while the
+   window is full, and its link is in the next slice's mask or in the mask
+   its own slice will open with (see Hit outcomes).
 3. Forced: admission control is in overload and no closed slice holds pages
    (see Admission control).
 4. Run stop: every open slice closes, oldest first, and no new slice opens.
@@ -611,12 +612,17 @@ mask. The mask its slice will open with is that of the armed commit when the
 hit lies at or after the start of the commit's target slice, and the next
 slice's otherwise. A link that a commit adds back to the mask therefore has
 the hits of the new epoch wait, however far the window lags behind them.
+They also count for a window-depth close, so the window moves towards them
+even when every link of the current mask is dead and no slice closes by
+watermark.
 After a commit is armed the block steps from the next slice to the target,
 one slice every two cycles, to find the target's start. A hit beyond the window
 that this search has not yet passed, and whose link is in only one of the
 two masks, waits until the search ends and is then judged as above. It is
-not dropped while it waits. A commit armed after a hit beyond the window
-was counted MASKED does not change that outcome.
+not dropped while it waits, and until the search ends it counts for a
+window-depth close only when its link is in the next slice's mask. A commit
+armed after a hit beyond the window was counted MASKED does not change that
+outcome.
 Under watermark closure a hit is never stale unless its link was dead or
 the slice closed by window depth, forced close or run stop. For those closes
 the order between a hit and the close is set by the block: a hit that

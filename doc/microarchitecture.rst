@@ -162,8 +162,8 @@ Hit router
 Each cycle the router grants up to two items from two different links in
 round-robin order. Before the arbiter, each link's head item is compared
 with the end of the newest open slice. A head beyond the window is not
-granted, and if its link is in the next slice's mask the router asks the
-slice table to slide the window. This keeps a waiting item out of the
+granted, and if its link is in the next slice's mask or in the mask of its
+own slice (below) the router asks the slice table to slide the window. This keeps a waiting item out of the
 in-order pipeline, so close tokens are never stuck behind it.
 
 The slide request carries a window tag. The slice table moves its tag with
@@ -217,8 +217,14 @@ and otherwise if its link is in the next slice's mask. While the search
 runs, the head is compared with the slice it has reached instead, so a head
 before it is judged at once, and a later head whose link is in only one of
 the masks is held back until the search ends. The search runs far faster
-than time, so it passes the heads within a few cycles. Slide requests still
-follow the next slice's mask.
+than time, so it passes the heads within a few cycles.
+
+A head that waits by the armed mask also asks for a slide. A link that a
+commit adds back may be in none of the open slices' masks, and when every
+link of the current mask is dead no watermark close comes, so without the
+request the window would stay where it is while that link's receiver
+fills. A head held back by the search asks only by the next slice's mask
+until it is judged.
 
 Nothing that the slice table changes in a cycle reaches the arbiter request
 in that cycle. The wait judgement of each head is registered with its
@@ -491,8 +497,10 @@ front end's largest burst (24 words) and the few words already on their
 way. After a stall in which a held link's receiver filled with idles, the
 router takes them at one item every 12 cycles, so without this term a frame
 sent at one word per cycle just after overload cleared would overflow the
-receiver. The term only extends a hold and never raises one, so it cannot
-hold a link that the exemption above has released.
+receiver. The term only extends a hold and never raises one. It can keep a
+link inside the oldest open slice held while nothing can drain, but that
+receiver still empties, into the open window or, for items beyond it,
+through a window-depth close, so the hold always ends.
 
 The table also passes the link mask of an armed commit, zero while none is
 armed, and HOLD treats those links like the newest slice's own. A link that

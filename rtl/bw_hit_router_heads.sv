@@ -60,6 +60,7 @@ module bw_hit_router_heads
   logic [NumLinks-1:0] overflowed_q;
   link_mask_t waiting_q;
   window_tag_t head_tag_q;
+  link_mask_t slide_links;
   logic beyond_d;
   logic beyond_q;
 
@@ -127,10 +128,17 @@ module bw_hit_router_heads
         !undecided_q[link] && !link_in_flight[link];
   end
 
-  // Ask for a slide, tagged with the window view it was computed against. The head flags were
-  // formed a cycle before the mask is used, so the request is only raised when the view did
-  // not change in between, and the slice table ignores it once its own tag has moved on.
-  assign beyond_d = alive && running && |(head_valid_q & head_fresh_q & head_beyond_q & next_mask) &&
+  // Ask for a slide for a head of the next slice's mask or of the mask its own slice opens with.
+  // A link that an armed commit adds back may be in no open slice's mask, and with every link of
+  // the current mask dead nothing else would move the window. A head still waiting for the target
+  // search asks only by the next slice's mask until it is judged.
+  assign slide_links = next_mask | (wait_q & ~undecided_q);
+
+  // Tag the request with the window view it was computed against. The head flags were formed a
+  // cycle before the mask is used, so the request is only raised when the view did not change in
+  // between, and the slice table ignores it once its own tag has moved on.
+  assign beyond_d = alive && running &&
+      |(head_valid_q & head_fresh_q & head_beyond_q & slide_links) &&
       !window_changing && (head_tag_q == view_tag);
 
   always_ff @(posedge clk or negedge rst_n) begin
