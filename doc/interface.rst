@@ -974,6 +974,20 @@ A trigger stays pending from its judgement until its event is handed to
 dispatch or it is ignored. Pending triggers are resolved one at a time in
 arrival order, so a trigger waits while an older one waits.
 
+The count of pending triggers in cycle ``a + 4`` includes every trigger
+judged pending in an earlier cycle whose event has not been handed to
+dispatch, and which has not been ignored, before that cycle. A trigger whose
+event is handed over, or that is ignored, in cycle ``a + 4`` itself still
+counts. With 64 pending, the trigger judged in the cycle an entry leaves is
+therefore dropped, and a trigger judged in the next cycle takes the entry and
+fills the queue again. The timing stream carries one message per cycle, so
+two triggers never meet on the last entry. The rows of the table above are
+checked before the slice holding ``T`` is looked at, so a late trigger is
+counted late however many are pending, and a trigger that lies in a
+streaming epoch is dropped by overflow, not ignored, when it finds 64
+pending. The cycle in which a trigger is handed over or ignored is set by
+the block.
+
 .. list-table:: Resolution of a pending trigger
    :header-rows: 1
    :widths: 35 65
@@ -1759,6 +1773,10 @@ Requests that meet
    * - A page is released onto a free list that is handing out a page
      - Both complete, in an order the block chooses. No page is handed out
        twice and none is lost.
+   * - A trigger is judged in the cycle a pending trigger's event is handed
+       to dispatch, or a pending trigger is ignored
+     - The leaving trigger still counts as pending, so with 64 pending the
+       new trigger is dropped (see Triggered mode).
    * - START and STOP in one write
      - STOP is ignored, START is acted on.
    * - LINK_SELECT written while counters move

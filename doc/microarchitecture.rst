@@ -554,6 +554,9 @@ stages (subtract the latency in halves, select the high half, then a
 48-bit compare that only lets it rise) and judges each trigger against it.
 Pending triggers sit in a 64-entry flop queue of ``T`` values. The head stays
 in the queue until it is resolved, so the queue count is the pending count.
+The judge compares the registered count with 64 and does not look at the
+pop of the same cycle, so an entry that leaves in the judgement cycle still
+counts, and the trigger of the next cycle takes it.
 
 Only the head is matched. It walks the slices one at a time through a lookup
 port of the slice table, which answers a registered copy of the slot one

@@ -41,6 +41,7 @@ module tb_trigger_matcher;
     tick_time_t horizon;
     outcome_e outcome;
     logic handed;
+    logic holds_entry;
   } trigger_model_t;
 
   typedef struct {
@@ -178,6 +179,10 @@ module tb_trigger_matcher;
   slice_id_t next_event_id;
   bit overflow_flag;
   int unsigned overflow_edges[$];
+  bit handed_last_edge;
+  bit freed_by_ignore;
+  bit judged_ignore;
+  int unsigned ignore_credits;
   bit event_valid_last;
   int unsigned count_expected[4];
   int unsigned count_seen[4];
@@ -199,6 +204,12 @@ module tb_trigger_matcher;
   int unsigned clipped_seen;
   int unsigned multi_slice_seen;
   int unsigned releases_checked;
+  int unsigned free_drops;
+  int unsigned free_refills;
+  int unsigned full_lates;
+  int unsigned full_streaming_drops;
+  int unsigned free_streaming_drops;
+  int unsigned ignore_free_drops;
   string test_name;
 
   bw_timebase u_timebase (
@@ -319,6 +330,9 @@ module tb_trigger_matcher;
     next_event_id = '0;
     overflow_flag = 1'b0;
     overflow_edges.delete();
+    handed_last_edge = 1'b0;
+    freed_by_ignore = 1'b0;
+    ignore_credits = 0;
     event_valid_last = 1'b0;
     foreach (count_expected[kind]) count_expected[kind] = 0;
     foreach (count_seen[kind]) count_seen[kind] = 0;
@@ -458,9 +472,18 @@ module tb_trigger_matcher;
   // Judge each trigger as the specification says, in arrival order
   function automatic void judge_triggers();
     int unsigned pending;
+    bit expect_late;
+    bit expect_overflow;
+    bit handover;
+    bit ignore_free;
+    expect_late = 1'b0;
+    expect_overflow = 1'b0;
+    ignore_free = trig_mon_events.ignored && !judged_now();
+    handover = (trig_st_ev_valid && st_trig_ev_ready) || ignore_free;
+    judged_ignore = 1'b0;
     pending = 0;
     foreach (triggers[index]) begin
-      if ((triggers[index].outcome == OUT_PENDING ||
+      if ((triggers[index].outcome == OUT_PENDING || triggers[index].holds_entry ||
            (triggers[index].outcome == OUT_ACCEPTED && !triggers[index].handed)) &&
           triggers[index].arrival + JudgeDelay < edge_count) begin
         pending++;
@@ -470,6 +493,7 @@ module tb_trigger_matcher;
       if (triggers[index].arrival + JudgeDelay == edge_count) begin
         if (!model_running) begin
           triggers[index].outcome = OUT_IGNORED;
+          judged_ignore = 1'b1;
         end else if (triggers[index].negative ||
                      triggers[index].trigger_time < triggers[index].horizon) begin
           triggers[index].outcome = OUT_LATE;
@@ -480,8 +504,86 @@ module tb_trigger_matcher;
         if (triggers[index].outcome != OUT_PENDING) begin
           count_expected[triggers[index].outcome - OUT_LATE]++;
         end
+        expect_late = triggers[index].outcome == OUT_LATE;
+        expect_overflow = triggers[index].outcome == OUT_OVERFLOW;
+
+        // Note the cases where the judgement meets a full queue or an entry leaving it
+        if (pending >= PendingTriggers && expect_late) full_lates++;
+        if (expect_overflow && in_streaming_slice(triggers[index].trigger_time)) begin
+          if (handover) free_streaming_drops++;
+          else full_streaming_drops++;
+        end else if (expect_overflow && handover) begin
+          free_drops++;
+        end
+        if (expect_overflow && ignore_free) ignore_free_drops++;
+        if (pending == PendingTriggers - 1 && triggers[index].outcome == OUT_PENDING &&
+            handed_last_edge) begin
+          free_refills++;
+        end
       end
     end
+
+    // The judgement is seen at the edge it is made, so the outcome pulses must match exactly
+    expect_equal("late pulse", trig_mon_events.late, expect_late);
+    expect_equal("overflow pulse", trig_mon_events.overflowed, expect_overflow);
+    handed_last_edge = handover;
+
+    // An ignored pulse that is not a judgement marks the cycle a resolved trigger leaves the
+    // queue. The specification leaves that cycle to the block, so the model takes it from the
+    // pulse, after this edge's judgement.
+    freed_by_ignore = 1'b0;
+    if (trig_mon_events.ignored && !judged_ignore) begin
+      freed_by_ignore = 1'b1;
+      ignore_credits++;
+      release_ignored();
+    end
+  endfunction
+
+  // Resolve a trigger as ignored. It keeps its queue entry until the block shows the resolution.
+  function automatic void resolve_ignored(int unsigned position);
+    triggers[position].outcome = OUT_IGNORED;
+    triggers[position].holds_entry = 1'b1;
+    count_expected[OUT_IGNORED - OUT_LATE]++;
+    release_ignored();
+  endfunction
+
+  function automatic void release_ignored();
+    foreach (triggers[index]) begin
+      if (ignore_credits != 0 && triggers[index].holds_entry) begin
+        triggers[index].holds_entry = 1'b0;
+        ignore_credits--;
+      end
+    end
+  endfunction
+
+  // A trigger is judged at this edge while no run is running, so an ignored pulse now is its own
+  function automatic bit judged_now();
+    if (model_running) return 1'b0;
+    foreach (triggers[index]) begin
+      if (triggers[index].arrival + JudgeDelay == edge_count) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A trigger whose T lies in an opened slice of a streaming epoch, or at or after an armed
+  // streaming set's target
+  function automatic bit in_streaming_slice(tick_time_t trigger_time);
+    foreach (slices[id]) begin
+      if (trigger_time >= slices[id].start && trigger_time < slice_end(id)) begin
+        return slices[id].set.mode == MODE_STREAMING;
+      end
+    end
+    return armed_set.size() != 0 && armed_set[0].mode == MODE_STREAMING &&
+        window.size() != 0 && trigger_time >= slice_end(window[$]);
+  endfunction
+
+  // Triggers resolve one at a time in arrival order, so one that is ignored still waits for
+  // every older accepted trigger to be handed over
+  function automatic bit older_unhanded(int unsigned position);
+    for (int unsigned index = 0; index < position; index++) begin
+      if (triggers[index].outcome == OUT_ACCEPTED && !triggers[index].handed) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // Resolve the oldest queued trigger once the slices it needs are known
@@ -508,8 +610,8 @@ module tb_trigger_matcher;
       // Find the slice that holds T
       found = 1'b0;
       if (trigger.trigger_time < model_run_start) begin
-        triggers[resolved_index].outcome = OUT_IGNORED;
-        count_expected[OUT_IGNORED - OUT_LATE]++;
+        if (older_unhanded(resolved_index)) return;
+        resolve_ignored(resolved_index);
         continue;
       end
       foreach (slices[id]) begin
@@ -521,13 +623,13 @@ module tb_trigger_matcher;
       end
       if (!found) begin
         if (model_running || edge_count < stop_edge + StopMargin) return;
-        triggers[resolved_index].outcome = OUT_IGNORED;
-        count_expected[OUT_IGNORED - OUT_LATE]++;
+        if (older_unhanded(resolved_index)) return;
+        resolve_ignored(resolved_index);
         continue;
       end
       if (slices[holder].set.mode == MODE_STREAMING) begin
-        triggers[resolved_index].outcome = OUT_IGNORED;
-        count_expected[OUT_IGNORED - OUT_LATE]++;
+        if (older_unhanded(resolved_index)) return;
+        resolve_ignored(resolved_index);
         continue;
       end
 
@@ -868,6 +970,32 @@ module tb_trigger_matcher;
     tim_valid <= 1'b0;
   endtask
 
+  // Present one TRIGGER message in each of the next cycles, all at one time, until the count is
+  // reached or, with a nonzero limit, that many cycles after an entry first leaves the queue
+  task automatic send_stream(tick_time_t trigger_time, int unsigned count, int unsigned after_handover);
+    int unsigned sent;
+    int unsigned countdown;
+    bit counting;
+    if (trigger_time > last_sent) last_sent = trigger_time;
+    sent = 0;
+    counting = 1'b0;
+    countdown = after_handover;
+    @(posedge clk);
+    while (sent < count && !(counting && countdown == 0)) begin
+      tim_valid <= 1'b1;
+      tim_kind <= 1'b1;
+      tim_timestamp <= trigger_time[TimestampW-1:0];
+      sent++;
+      @(posedge clk);
+      if (after_handover != 0 && ((trig_st_ev_valid && st_trig_ev_ready) ||
+                                  trig_mon_events.ignored)) begin
+        counting = 1'b1;
+      end
+      if (counting && countdown != 0) countdown--;
+    end
+    tim_valid <= 1'b0;
+  endtask
+
   // Note a trigger in the cycle the timebase takes it
   function automatic void observe_trigger();
     trigger_model_t trigger;
@@ -877,6 +1005,7 @@ module tb_trigger_matcher;
     trigger.horizon = model_horizon;
     trigger.outcome = OUT_PENDING;
     trigger.handed = 1'b0;
+    trigger.holds_entry = 1'b0;
     triggers.push_back(trigger);
   endfunction
 
@@ -884,7 +1013,7 @@ module tb_trigger_matcher;
     int unsigned pending;
     pending = 0;
     foreach (triggers[index]) begin
-      if (triggers[index].outcome == OUT_PENDING ||
+      if (triggers[index].outcome == OUT_PENDING || triggers[index].holds_entry ||
           (triggers[index].outcome == OUT_ACCEPTED && !triggers[index].handed)) begin
         pending++;
       end
@@ -928,6 +1057,14 @@ module tb_trigger_matcher;
     expect_equal({phase, ": overflow count"}, count_seen[1], count_expected[1]);
     expect_equal({phase, ": ignored count"}, count_seen[2], count_expected[2]);
     expect_equal({phase, ": accepted count"}, count_seen[3], count_expected[3]);
+    expect_equal({phase, ": ignored pulses without a resolved trigger"}, ignore_credits, 0);
+    foreach (triggers[index]) begin
+      if (triggers[index].holds_entry) begin
+        fail($sformatf("%s: trigger at %0h resolved as ignored but never left the queue", phase,
+                       triggers[index].trigger_time));
+        triggers[index].holds_entry = 1'b0;
+      end
+    end
     $display("%s: %s done, %0d events, %0d late, %0d overflowed, %0d ignored", test_name, phase,
              count_seen[3], count_seen[0], count_seen[1], count_seen[2]);
   endtask
@@ -1059,6 +1196,81 @@ module tb_trigger_matcher;
     finish_run("overflow");
   endtask
 
+  // Directed: triggers judged in the cycle the queue fills and in the cycles an entry leaves it,
+  // including late triggers and triggers in a streaming epoch
+  task automatic phase_queue_edges();
+    tick_time_t base;
+    tick_time_t held_time;
+    tick_time_t streaming_time;
+    slice_id_t target;
+    int unsigned late_before;
+    int unsigned overflow_before;
+    $display("%s: triggers meeting a full queue and its frees", test_name);
+    cfg_trig_latency = 16'd1000;
+    ready_percent = 100;
+    base = 48'h0000_0600_0000;
+    start_run(32'h0000_2000, base, make_set(64, 3, MODE_TRIGGERED, 4, 4));
+    wait_time(base + 1200);
+
+    // Freeze the window, so the head's window never completes, and fill the queue in consecutive
+    // cycles. The 65th and 66th are judged once the queue is full.
+    window_frozen = 1'b1;
+    wait_cycles(40);
+    late_before = count_seen[0];
+    overflow_before = count_seen[1];
+    held_time = slice_end(window[$]) - 20;
+    send_stream(held_time, PendingTriggers + 2, 0);
+    wait_cycles(10);
+    expect_equal("overflows once full", count_seen[1] - overflow_before, 2);
+
+    // A late trigger meets the full queue and is counted late
+    send_trigger(model_horizon - 5);
+    last_sent = held_time;
+    wait_cycles(10);
+    expect_equal("late while full", count_seen[0] - late_before, 1);
+    expect_equal("no overflow for a late trigger", count_seen[1] - overflow_before, 2);
+
+    // Let the window move while a trigger is judged every cycle. Each handover frees one entry,
+    // which the trigger of the next cycle takes, and the one judged with the handover is dropped.
+    window_frozen = 1'b0;
+    send_stream(held_time, 4000, 24);
+    wait_cycles(10);
+
+    // Arm a streaming set and judge triggers in its epoch every cycle across further handovers
+    target = model_next_id + 4;
+    arm(target, make_set(64, 3, MODE_STREAMING, 0, 0));
+    streaming_time = slice_end(window[$]) + 64 * 4 + 10;
+    send_stream(streaming_time, 4000, 24);
+    wait_cycles(10);
+    while (!slices.exists(target)) @(posedge clk);
+    wait_time(model_time + 1200);
+
+    // Fill the queue with streaming-epoch triggers whose slice has not opened, then judge one
+    // every cycle while the block ignores them one by one
+    while (pending_count() != 0) @(posedge clk);
+    window_frozen = 1'b1;
+    wait_cycles(40);
+    streaming_time = slice_end(window[$]) + 100;
+    send_stream(streaming_time, PendingTriggers + 2, 0);
+    wait_cycles(10);
+    window_frozen = 1'b0;
+    send_stream(streaming_time, 4000, 40);
+    wait_time(model_time + 1200);
+    finish_run("queue edges");
+    $display("%s: %0d dropped at a handover, %0d taken just after one, %0d late while full",
+             test_name, free_drops, free_refills, full_lates);
+    $display("%s: streaming-epoch triggers dropped while full %0d, as an entry left %0d", test_name,
+             full_streaming_drops, free_streaming_drops);
+    $display("%s: triggers dropped in the cycle an ignored one left %0d", test_name,
+             ignore_free_drops);
+    checks++;
+    if (free_drops == 0 || free_refills == 0 || full_lates == 0 || full_streaming_drops == 0 ||
+        free_streaming_drops == 0 || ignore_free_drops == 0) begin
+      fail("a queue edge case was not reached");
+    end
+    ready_percent = 80;
+  endtask
+
   // Directed: windows across a 2^32-tick boundary while slice IDs cross 2^16, where the
   // matcher's split subtractions borrow between halves
   task automatic phase_carries();
@@ -1156,6 +1368,12 @@ module tb_trigger_matcher;
     clipped_seen = 0;
     multi_slice_seen = 0;
     releases_checked = 0;
+    free_drops = 0;
+    free_refills = 0;
+    full_lates = 0;
+    full_streaming_drops = 0;
+    free_streaming_drops = 0;
+    ignore_free_drops = 0;
     model_time = '0;
     model_phase = 0;
     rst_n = 1'b0;
@@ -1185,6 +1403,7 @@ module tb_trigger_matcher;
     phase_basic();
     phase_epochs();
     phase_overflow();
+    phase_queue_edges();
     phase_reset();
     phase_carries();
     phase_random(3, 12);
