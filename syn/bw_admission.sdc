@@ -48,6 +48,9 @@ constrain_inputs {st_adm_active st_adm_free_slots* st_adm_drainable st_adm_trunc
 # Router and watermark flops (waiting_q, dead_q, passed_s2)
 constrain_inputs {rtr_adm_waiting* wm_adm_dead* wm_adm_passed*} $from_register $input_hold
 
+# Receiver buffer fill levels (level_q in each receiver)
+constrain_inputs rx_adm_level* $from_register $input_hold
+
 # Reset, from the core reset synchronizer
 constrain_inputs rst_n $from_tree $input_hold
 
