@@ -847,8 +847,10 @@ HOLD
    are doing in cycle ``t - 1``, and it never raises ``fe_hold`` on a link
    that is not already held. The 28 free entries take the largest burst a
    front end may send once ``fe_hold`` falls (24 words at one word per
-   cycle, see Word format), plus the words presented between the start of
-   cycle ``t - 2`` and the cycle the front end first sees ``fe_hold`` low.
+   cycle, see Word format), plus the words presented from cycle ``t - 6``
+   on, whose checks come after the level was taken, until the front end
+   first sees ``fe_hold`` low. Over those two ticks the Word format bound
+   allows at most 26 words.
    The rule matters after a long stall, in which a held link's receiver can
    fill with idles that the router then takes at one item every 12 cycles.
    If ``fe_hold`` fell with the overload, a whole frame sent at one word per
