@@ -20,6 +20,7 @@ class bw_trigger;
   bit took_slot;
   bit by_stream;
   bit overflow_or_ignored;
+  longint unsigned drop_latest;
   bit [31:0] event_id;
   bw_record record;
 
@@ -110,6 +111,7 @@ class bw_event_model;
   int unsigned admitted_by_bounds;
   int unsigned overflowed_by_bounds;
   int unsigned decided_by_stream;
+  int unsigned twin_drops;
 
   // Event records waiting for their trigger, by event ID
   bw_record received[int];
@@ -181,6 +183,7 @@ class bw_event_model;
     admitted_by_bounds = 0;
     overflowed_by_bounds = 0;
     decided_by_stream = 0;
+    twin_drops = 0;
     trigger_latency = 2000;
     foreach (have_last_id[u]) have_last_id[u] = 0;
   endfunction
@@ -380,6 +383,60 @@ class bw_event_model;
         record.items[0][15:0] == 16'(model.epoch_of(trigger.slice));
   endfunction
 
+  // Triggers at the same time carry the same window, so an event that matches
+  // one of them matches them all. When fewer such events came than triggers,
+  // drop this one if the later ones can still take every event, and keep the
+  // drop open over their judgements, because the stream cannot tell which
+  // trigger found the queue full.
+  protected function bit share_window(bw_trigger trigger, bit final_pass);
+    bw_trigger twins[$];
+    int matching;
+    int later_possible;
+    for (int i = trigger.index + 1;
+         i < triggers.size() && triggers[i].trigger_time == trigger.trigger_time;
+         i++)
+    if (triggers[i].outcome == TRIG_PENDING) twins.push_back(triggers[i]);
+    if (twins.size() == 0) begin
+      trigger.outcome = TRIG_ACCEPTED;
+      return 1;
+    end
+
+    // Count the events of this window from the next ID on
+    matching = 0;
+    while (matching <= twins.size()) begin
+      if (!received.exists(next_id + matching)) begin
+        if (!final_pass) return 0;
+        break;
+      end
+      if (!window_matches(trigger, received[next_id+matching])) break;
+      matching++;
+    end
+    if (matching > twins.size()) begin
+      trigger.outcome = TRIG_ACCEPTED;
+      return 1;
+    end
+
+    // Count the later twins that can still be admitted without this one
+    later_possible = 0;
+    foreach (twins[t]) begin
+      int low;
+      int high;
+      if (twins[t].admission_known) begin
+        if (twins[t].took_slot) later_possible++;
+        continue;
+      end
+      if (!final_pass && clock.cycle <= twins[t].judged) return 0;
+      pending_bounds(twins[t], low, high);
+      if (low < int'(pending_limit)) later_possible++;
+    end
+    if (later_possible >= matching) begin
+      trigger.outcome = TRIG_OVERFLOWED;
+      trigger.drop_latest = twins[$].judged;
+      twin_drops++;
+    end else trigger.outcome = TRIG_ACCEPTED;
+    return 1;
+  endfunction
+
   // Take the outcome of a trigger the bounds left open from the event with the next ID
   protected function bit decide_from_stream(bw_trigger trigger, bit final_pass);
     bw_record record;
@@ -388,8 +445,9 @@ class bw_event_model;
       trigger.outcome = TRIG_OVERFLOWED;
     end else begin
       record = received[next_id];
-      if (window_matches(trigger, record)) trigger.outcome = TRIG_ACCEPTED;
-      else begin
+      if (window_matches(trigger, record)) begin
+        if (!share_window(trigger, final_pass)) return 0;
+      end else begin
         bit later;
         later = 0;
         for (int i = trigger.index + 1; i < triggers.size() && !later; i++)
@@ -1186,14 +1244,16 @@ class bw_event_model;
       int low;
       int high;
       longint unsigned judged;
+      longint unsigned latest;
       bit found;
       if (triggers[i].outcome != TRIG_OVERFLOWED && !triggers[i].overflow_or_ignored) continue;
       judged = triggers[i].cycle + 4;
+      latest = triggers[i].drop_latest > judged ? triggers[i].drop_latest : judged;
       low = 0;
       high = accepted_count;
       for (int e = 0; e < accepted_count; e++) begin
         if (by_id[e].record != null && by_id[e].record.first_cycle <= judged) low = e + 1;
-        if (high == accepted_count && earliest_dispatch(by_id[e]) > judged) high = e;
+        if (high == accepted_count && earliest_dispatch(by_id[e]) > latest) high = e;
       end
       range_low.push_back(low);
       range_high.push_back(high);

@@ -482,9 +482,9 @@ class bw_trig_env extends bw_env;
                      "IRQ_STATUS %08h with %0d triggers late or overflowed", irq, dropped));
     $display("[%0d] %s: triggers accepted %0d, late %0d, overflowed %0d, ignored %0d", clock.cycle,
              name, value[0], value[1], value[2], value[3]);
-    $display("[%0d] %s: overflow check exact for %0d admitted and %0d dropped, %0d from the events",
+    $display("[%0d] %s: overflow check exact for %0d admitted and %0d dropped, %0d from the events, %0d drops among triggers at one time",
              clock.cycle, name, events.admitted_by_bounds, events.overflowed_by_bounds,
-             events.decided_by_stream);
+             events.decided_by_stream, events.twin_drops);
   endtask
 
   // Tell whether a slice was, or may have been, truncated
