@@ -63,7 +63,7 @@ GLS_CELLS = $(addprefix $(GLS_CELL_DIR)/,asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7
 GLS_FILES = $(GLS_FLAGS_$(SIM)) $(GLS_CELLS) $(CURDIR)/$(GLS_NETLIST)
 GLS_TIMEOUT ?= 3600
 
-.PHONY: all check-tools lint lint-verilator lint-slang elab synth pnr lec gls test test-verilator-units full-load overload coverage mutants equiv formal clean
+.PHONY: all check-tools lint lint-verilator lint-slang elab synth pnr lec gls test test-verilator-units full-load overload trig-rate coverage mutants equiv formal clean
 
 all: lint elab test
 
@@ -161,6 +161,9 @@ full-load:
 
 overload:
 	$(MAKE) test TEST_LIST=dv/tests/overload.list TEST_BUILD=$(CURDIR)/$(BUILD_DIR)/overload TEST_TIMEOUT=1800
+
+trig-rate:
+	$(MAKE) test TEST_LIST=dv/tests/trig_rate.list TEST_BUILD=$(CURDIR)/$(BUILD_DIR)/trig-rate TEST_TIMEOUT=3600
 
 clean:
 	rm -rf $(BUILD_DIR)
