@@ -48,6 +48,9 @@ class bw_trig_admission extends bw_event_admission;
   bit may_overload;
   longint unsigned overload_ticks;
 
+  // Cycle by which each epoch's commit had surely been armed
+  protected longint unsigned armed_by[$];
+
   // One sample per tick
   protected longint unsigned sample_cycles[$];
   protected bit sample_overload[$];
@@ -80,6 +83,7 @@ class bw_trig_admission extends bw_event_admission;
     sample_truncate_policy.delete();
     sample_pages.delete();
     sample_low.delete();
+    armed_by.delete();
   endfunction
 
   // A streaming slice's record has ended
@@ -258,29 +262,26 @@ class bw_trig_admission extends bw_event_admission;
     return 0;
   endfunction
 
-  // The window lags behind the links only while the slot ring is short, which
-  // is overload, and a hit waits in its receiver for up to 1,000 cycles after
-  // that. A hit beyond the window is masked when its link is in neither the
-  // next slice's mask nor an open slice's mask, whatever its own slice's mask,
-  // so the next slice must leave the link out. Links that are not held run
-  // ahead of a stalled window by any number of slices, so that slice may lie
-  // anywhere before the hit's own, but not at or before a slice whose record
-  // had begun, because the block had then opened it.
+  // A hit beyond the window is masked when its link is in neither the mask its
+  // own slice will open with nor an open slice's mask. Once a commit is armed,
+  // that mask is the armed one for every slice from its target on, so a link
+  // that the commit adds back has its hits wait. The hit must therefore have
+  // been presented before the commit that followed an epoch leaving the link
+  // out was armed. The arm is taken as the cycle the test saw the commit
+  // accepted, which is no earlier than the block's arm.
   virtual function bit may_mask(int k, int unsigned link, longint unsigned commit_cycle);
-    int outside;
     bw_run_info run;
     run = env.model.run;
-    outside = -1;
-    for (int e = env.model.epoch_of(k) - 1; e >= 0 && outside < 0; e--)
-    if (!run.sets[e].link_mask[link]) outside = run.first_index[e+1] - 1;
-    if (outside < 0) return 0;
-    for (int j = outside; j < k; j++)
-    if (run.record_first.exists(j) && run.record_first[j] <= commit_cycle) return 0;
-    for (int i = first_sample(commit_cycle);
-         i < sample_cycles.size() && sample_cycles[i] <= commit_cycle + 1000;
-         i++)
-    if (sample_overload[i]) return 1;
+    for (int e = env.model.epoch_of(k) - 1; e >= 0; e--)
+    if (!run.sets[e].link_mask[link] && e + 1 < armed_by.size() && commit_cycle < armed_by[e+1])
+      return 1;
     return 0;
+  endfunction
+
+  // Note the cycle each commit was seen accepted, as the model takes it
+  function void note_commits();
+    if (env.model.run == null) return;
+    while (armed_by.size() < env.model.run.sets.size()) armed_by.push_back(env.clock.cycle);
   endfunction
 
   // Find the first sample that covers a cycle
@@ -334,6 +335,7 @@ class bw_trig_env extends bw_env;
     timing.enabled = timing_enabled;
     timing.time_interval = time_interval;
     if (timing.step(message)) events.trigger_sent(message);
+    admission.note_commits();
     events.tick();
     if (clock.phase == 0 && !clock.core_in_reset) admission.sample();
     if (!clock.core_in_reset && ctl.rst_n && clock.cycle > reset_release_cycle + 20)
@@ -735,7 +737,7 @@ class bw_trig_env extends bw_env;
     bw_report::check(lost == 0, $sformatf("%0d hits lost", lost));
     $display("[%0d] %s: %0d hits in slice records, %0d in events, %0d in no event window",
              clock.cycle, name, streaming, in_events, outside);
-    $display("[%0d] %s: %0d hits of truncated slices, %0d stale under admission control, %0d stale near their slice's close, %0d masked behind a lagging window, %0d lost",
+    $display("[%0d] %s: %0d hits of truncated slices, %0d stale under admission control, %0d stale near their slice's close, %0d masked before a commit added their link back, %0d lost",
              clock.cycle, name, truncated, admission_stale, close_stale, lagged, lost);
   endfunction
 
