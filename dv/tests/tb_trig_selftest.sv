@@ -253,6 +253,54 @@ module tb_trig_selftest;
     $display("trigger outcome cases done");
   endtask
 
+  // Two triggers at one time, the first judged with 64 pending and the second
+  // after ten events have started: the first is the one dropped, although
+  // the one event left for the pair carries the first trigger's window too
+  task automatic check_twins();
+    bw_event_model events;
+    bw_record record;
+    int unsigned errors;
+    int first;
+    events = triggered_run();
+    for (int i = 1; i < 64; i++) events.trigger_sent(message(Start + 64, 2100 + i, Start + 80));
+    first = events.triggers.size();
+    events.trigger_sent(message(Start + 64, 2200, Start + 80));
+    events.trigger_sent(message(Start + 64, 2400, Start + 80));
+    clock.cycle = 100_000;
+
+    // Send the 64 events of the full queue, ten of them before the second twin
+    for (int e = 0; e < 64; e++) begin
+      record = event_record();
+      record.items[1] = e;
+      record.first_cycle = (e < 10) ? 2300 : 3000 + 20 * e;
+      record.last_cycle = record.first_cycle + 10;
+      seal(record);
+      events.add(record);
+    end
+
+    // One more event for the pair, with flag 5 for the drop
+    record = event_record();
+    record.items[1] = 64;
+    record.items[4][5] = 1'b1;
+    record.items[record.items.size()-TbTrailerItems][5] = 1'b1;
+    record.first_cycle = 5000;
+    record.last_cycle = 5010;
+    seal(record);
+    errors = errors_of(events, record);
+    bw_report::check(errors == 0 && events.triggers[first].outcome == TRIG_OVERFLOWED &&
+                     events.triggers[first+1].outcome == TRIG_ACCEPTED &&
+                     events.triggers[first+1].event_id == 64 && events.twin_drops == 1,
+                     $sformatf(
+                     "twins: %0d errors, first %s, second %s as event %0d, %0d twin drops",
+                     errors,
+                     events.triggers[first].outcome.name(),
+                     events.triggers[first+1].outcome.name(),
+                     events.triggers[first+1].event_id,
+                     events.twin_drops
+                     ));
+    $display("twin trigger case done");
+  endtask
+
   initial begin
     string name;
     name = "tb_trig_selftest";
@@ -260,6 +308,7 @@ module tb_trig_selftest;
     $display("%s: trigger model self-test", name);
     check_event_record();
     check_outcomes();
+    check_twins();
     if (bw_report::errors == 0 && bw_report::checks > 0) begin
       $display("%0d checks", bw_report::checks);
       $display("TEST PASSED: %s", name);
