@@ -91,7 +91,9 @@ run that covers it.
      - Hold triggered slices until the horizon passes their end plus the
        largest ``before`` of their own and every later epoch.
      - ``tb_top_trig_straddle``, trigger of the later epoch after the horizon
-       has passed the old slice's end plus 16
+       has passed the old slice's end plus 16, and ``tb_top_reconfig_modes``
+       at seeds 1 to 3, random triggered epochs with ``before`` of 0 to 200
+       ticks under full load
    * - DR-8
      - The occupancy check counts only live links, and a readmitted link
        pushes the window over the threshold.
@@ -131,7 +133,8 @@ run that covers it.
        cycle and walk chains ahead.
      - ``tb_top_trig_refusals`` (code 5 at 32 and 33 slots and with 16-tick
        slices), ``tb_top_trig_throughput`` (events per second at 512-tick
-       slices)
+       slices), and ``tb_top_trig_rate`` (``make trig-rate``, the trigger
+       rate sustained at full load on four uplinks with the queue full)
    * - DR-12
      - The slice table was counted as a small array.
      - Low

@@ -471,6 +471,13 @@ with it.
    * - ``tb_top_trig_overflow``
      - The 65th pending trigger dropped and counted, flag 5 on the next
        event only.
+   * - ``tb_top_trig_queue_edges``
+     - 64 triggers fill the queue and 3,000 more follow, one in every cycle
+       the timing stream has free, each with a time of its own. The trigger
+       judged one cycle after the queue fills is dropped. As the first
+       events are handed to dispatch, a trigger is judged in every cycle an
+       entry frees, and at least four stream triggers must be accepted right
+       after a dropped one. The event model decides each outcome.
    * - ``tb_top_trig_refusals``
      - Codes 5 and 9 at their limits (DR-11, R-5), and the TRIGGER_LATENCY
        lock.
@@ -479,11 +486,32 @@ with it.
    * - ``tb_top_trig_throughput``
      - Events per second at 512-tick slices, ``before`` 16 and ``after`` 48,
        against the uplink rate (DR-11).
+   * - ``tb_top_trig_rate``
+     - The trigger rate the block sustains at full load on four uplinks with
+       the same settings (DR-11). Triggers every 16 ticks keep the queue
+       full for 3,072 ticks, and the triggers admitted in that time give the
+       rate. After the queue drains, triggers at 90% of that rate for 3,072
+       ticks must all be admitted. ``make trig-rate`` runs it and prints the
+       figure.
    * - ``tb_top_reconfig_modes``
      - Twenty random commits over all six staged fields under full load,
        with no hit lost, duplicated or put in the wrong epoch. The test draws
        its whole commit schedule from the seed before the run, with a
        generator of its own, so both simulators run the same schedule.
+       It runs at seeds 1 to 3.
+
+The specification leaves the cycle in which an event is handed to dispatch
+to the block, so the model bounds the pending count at each judgement. An
+accepted trigger is surely pending until its last covered slice closes and
+may be pending until the first beat of its event. When the bounds leave the
+outcome open, the next event decides it. Triggers with the same time carry
+the same window, so the model decides them as a group from the number of
+their events, and the flag 5 check then accepts the drop at any of their
+judgements.
+
+A hit of a link that a commit adds back may be MASKED only if its frame
+was presented before that commit was seen accepted. Once the commit is
+armed, its hits wait beyond the window.
 
 
 Cut-through dispatch
