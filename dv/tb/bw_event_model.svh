@@ -1091,7 +1091,7 @@ class bw_event_model;
       if (event_has_hit.exists(k)) truncation[k] &= 2'b01;
       if (event_missing.exists(k)) truncation[k] &= 2'b10;
       if (truncation[k] == 0)
-        fail(record, $sformatf("event %0d: slice %0d both has hits in the event and lost some",
+        fail(record, $sformatf("event %0d: slice %0d has hits in the event but was truncated or lost some",
                                id, model.run.first_id + k));
       if (truncation[k] == 2'b10) must[0] = 1;
       if (truncation[k][1]) may[0] = 1;

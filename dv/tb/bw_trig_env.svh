@@ -33,6 +33,7 @@ class bw_trig_admission extends bw_event_admission;
   protected int hits_scanned;
   protected int unsigned link_hits[longint];
   protected int unsigned slice_pages[int];
+  protected bit slice_capped[int];
   protected longint unsigned release_due[int];
   protected longint unsigned record_last[int];
   protected int release_cursor;
@@ -51,6 +52,9 @@ class bw_trig_admission extends bw_event_admission;
   // Cycle by which each epoch's commit had surely been armed
   protected longint unsigned armed_by[$];
 
+  // Slices that surely opened while overload was set, under their own TRUNCATE policy
+  bit required[int];
+
   // One sample per tick
   protected longint unsigned sample_cycles[$];
   protected bit sample_overload[$];
@@ -68,6 +72,7 @@ class bw_trig_admission extends bw_event_admission;
     hits_scanned = env.model.hits.size();
     link_hits.delete();
     slice_pages.delete();
+    slice_capped.delete();
     release_due.delete();
     record_last.delete();
     release_cursor = 0;
@@ -84,11 +89,26 @@ class bw_trig_admission extends bw_event_admission;
     sample_pages.delete();
     sample_low.delete();
     armed_by.delete();
+    required.delete();
   endfunction
 
-  // A streaming slice's record has ended
+  // A streaming slice's record has ended. A truncated record tells in T1 how
+  // many hits had pages, and a slice truncated at its open had none, so cap
+  // the slice's pages there.
   function void record_seen(int k, bw_record record);
+    int trailer;
+    int unsigned cap;
     record_last[k] = record.last_cycle;
+    trailer = record.items.size() - TbTrailerItems;
+    if (trailer < TbHeaderItems || !record.items[trailer][0] || k < oldest_unreleased) return;
+    cap = record.items[trailer+1] / 16 + ((record.items[trailer+1] == 0) ? 0 :
+        $countones(env.model.set_of(k).link_mask));
+    if (!slice_pages.exists(k)) slice_pages[k] = 0;
+    if (slice_pages[k] > cap) begin
+      pages_upper -= int'(slice_pages[k] - cap);
+      slice_pages[k] = cap;
+    end
+    slice_capped[k] = 1;
   endfunction
 
   function int slots_used_upper();
@@ -153,7 +173,7 @@ class bw_trig_admission extends bw_event_admission;
       hits_scanned++;
       k = hit.slice_index;
       if (hit.generation != env.model.generation || k < 0 || k < oldest_unreleased) continue;
-      if (!env.model.in_mask(k, hit.link)) continue;
+      if (!env.model.in_mask(k, hit.link) || slice_capped.exists(k)) continue;
       key = 24 * longint'(k) + hit.link;
       if (!slice_pages.exists(k)) slice_pages[k] = 0;
       if (!link_hits.exists(key)) link_hits[key] = 0;
@@ -215,6 +235,7 @@ class bw_trig_admission extends bw_event_admission;
       if (slice_pages.exists(k)) pages_upper -= slice_pages[k];
       for (int l = 0; l < 24; l++) link_hits.delete(24 * longint'(k) + l);
       slice_pages.delete(k);
+      slice_capped.delete(k);
       release_due.delete(k);
       oldest_unreleased++;
     end
@@ -244,6 +265,7 @@ class bw_trig_admission extends bw_event_admission;
   // the given cycle.
   virtual function bit may_truncate(int k, longint unsigned until_cycle);
     bit own_policy;
+    if (required.exists(k)) return 1;
     own_policy = env.model.set_of(k).policy;
     for (int i = first_sample(opening_lower_bound(k));
          i < sample_cycles.size() && sample_cycles[i] <= until_cycle;
@@ -308,6 +330,15 @@ class bw_trig_admission extends bw_event_admission;
     return 0;
   endfunction
 endclass
+
+// Overload entries, STATUS and the newest opened slice, read in that order at
+// the start of a span and in the reverse order at its end
+typedef struct {
+  bit [31:0] entries;
+  bit [31:0] status;
+  bit [31:0] newest;
+  longint unsigned cycle;
+} tb_overload_snapshot_t;
 
 class bw_trig_env extends bw_env;
   bw_timing_model timing;
@@ -382,6 +413,57 @@ class bw_trig_env extends bw_env;
     end
   endfunction
 
+  // Start a span in which overload may be shown to hold throughout
+  task overload_span_start(output tb_overload_snapshot_t start);
+    rc.read(RegOverloadEntries, start.entries);
+    rc.read(RegStatus, start.status);
+    rc.read(RegNewestSlice, start.newest);
+    start.cycle = clock.cycle;
+  endtask
+
+  // End the span. Overload set at both STATUS reads with no entry between them
+  // held throughout, so every slice opened after the first NEWEST_SLICE read
+  // and by the second opened while overload was set, and must be truncated
+  // whole if its own policy is TRUNCATE.
+  task overload_span_end(tb_overload_snapshot_t start, output int unsigned required_count);
+    tb_overload_snapshot_t finish;
+    required_count = 0;
+    rc.read(RegNewestSlice, finish.newest);
+    rc.read(RegStatus, finish.status);
+    rc.read(RegOverloadEntries, finish.entries);
+    finish.cycle = clock.cycle;
+    $display("[%0d] %s: overload %0d to %0d, entries %0d to %0d, slices %0d to %0d opened",
+             clock.cycle, name, start.status[16], finish.status[16], start.entries,
+             finish.entries, start.newest + 1, finish.newest);
+    if (!start.status[16] || !finish.status[16] || start.entries != finish.entries) return;
+    for (bit [31:0] id = start.newest + 1; tb_id_after(id, start.newest) &&
+         !tb_id_after(id, finish.newest); id++) begin
+      int k;
+      k = int'(id - model.run.first_id);
+      if (k < 0 || k > model.run.newest || model.set_of(k).policy != 1'b1) continue;
+      require_truncation(k);
+      required_count++;
+    end
+  endtask
+
+  // Note a slice that must be truncated whole, and check what was already seen of it
+  function void require_truncation(int k);
+    bw_run_info run;
+    run = model.run;
+    admission.required[k] = 1;
+    if (model.set_of(k).mode == 1'b0) begin
+      if (run.seen.exists(k))
+        bw_report::check(run.truncated.exists(k), $sformatf(
+                         "slice %0d opened during overload under TRUNCATE but was sent whole",
+                         run.first_id + k));
+      return;
+    end
+    bw_report::check(events.truncation_of(k) != 1, $sformatf(
+                     "triggered slice %0d opened during overload under TRUNCATE but an event showed it whole",
+                     run.first_id + k));
+    events.slice_truncation[k] = 2;
+  endfunction
+
   // Judge a slice record's truncation and forced close against admission control.
   // A forced close ends the slice early, so the model closes it at the earliest
   // cycle it could have opened before the scoreboard checks its hits.
@@ -395,6 +477,10 @@ class bw_trig_env extends bw_env;
     if (k < 0 || k > run.newest) return;
     admission.record_seen(k, record);
     flags = record.items[record.items.size()-TbTrailerItems][7:0];
+    if (admission.required.exists(k))
+      bw_report::check(flags[0], $sformatf(
+                       "slice %0d opened during overload under TRUNCATE but was sent whole",
+                       record.items[1]));
     if (flags[0])
       bw_report::check(admission.may_truncate(k, record.last_cycle), $sformatf(
                        "slice %0d truncated while admission control cannot have been in overload",
