@@ -38,6 +38,7 @@ tb_top_reconfig_modes.sv
 tb_top_trig_dead.sv
 tb_top_trig_queue_edges.sv
 tb_top_trig_rate.sv
+tb_top_trig_overload.sv
 tb_top_replay.sv
 tb_top_readmit.sv
 tb_top_ct_events.sv
