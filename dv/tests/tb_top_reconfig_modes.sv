@@ -105,6 +105,9 @@ module tb_top_reconfig_modes;
     int unsigned triggered_epochs;
     int unsigned next_step;
     bit latency_refused;
+    tb_overload_snapshot_t span;
+    int unsigned required;
+    int unsigned truncations_required;
 
     // Draw and print the whole schedule before anything runs
     if (!$value$plusargs("SEED=%d", seed)) $fatal(1, "tb_top_reconfig_modes needs +SEED=N");
@@ -149,7 +152,12 @@ module tb_top_reconfig_modes;
       set = schedule[next_step].set;
       ahead = schedule[next_step].ahead;
       next_step++;
+
+      // Wait, and take the slices that opened while overload held as required truncations
+      env.overload_span_start(span);
       env.wait_ticks(schedule[next_step-1].wait_ticks);
+      env.overload_span_end(span, required);
+      truncations_required += required;
       env.rc.stage_set(set);
       env.rc.read(RegNewestSlice, newest);
 
@@ -191,8 +199,8 @@ module tb_top_reconfig_modes;
     env.check_page_bound(1);
     env.rc.read(RegEpoch, value);
     bw_report::check(value[15:0] == Commits, $sformatf("EPOCH %08h", value));
-    $display("[%0d] %0d commits applied (%0d triggered), %0d refused", env.clock.cycle, epoch,
-             triggered_epochs, refused);
+    $display("[%0d] %0d commits applied (%0d triggered), %0d refused, %0d slices required truncated",
+             env.clock.cycle, epoch, triggered_epochs, refused, truncations_required);
     env.finish();
   end
 endmodule
