@@ -493,12 +493,20 @@ with it.
        rate. After the queue drains, triggers at 90% of that rate for 3,072
        ticks must all be admitted. ``make trig-rate`` runs it and prints the
        figure.
+   * - ``tb_top_trig_overload``
+     - Full load on 256-tick triggered slices under TRUNCATE with LOW 2,100
+       and HIGH 2,600. Every uplink is held in XOFF, so events wait and the
+       held slices keep their pages until overload is set. The slices that
+       open while STATUS shows overload throughout must be truncated whole,
+       so none of their hits may appear in an event, and at least two must
+       open. XOFF is then released and the run drains.
    * - ``tb_top_reconfig_modes``
      - Twenty random commits over all six staged fields under full load,
        with no hit lost, duplicated or put in the wrong epoch. The test draws
        its whole commit schedule from the seed before the run, with a
        generator of its own, so both simulators run the same schedule.
-       It runs at seeds 1 to 3.
+       Each wait before a commit is an overload span (see below). It runs
+       at seeds 1 to 3.
 
 The specification leaves the cycle in which an event is handed to dispatch
 to the block, so the model bounds the pending count at each judgement. An
@@ -512,6 +520,18 @@ judgements.
 A hit of a link that a commit adds back may be MASKED only if its frame
 was presented before that commit was seen accepted. Once the commit is
 armed, its hits wait beyond the window.
+
+The environment learns where overload surely held from the registers. It
+reads OVERLOAD_ENTRIES, STATUS and NEWEST_SLICE at the start of a span and
+the same three in reverse order at its end. When both STATUS reads show
+overload and the entry count has not moved, overload held throughout, and
+every slice opened in between under its own TRUNCATE policy must be
+truncated. Elsewhere truncation is only allowed where the page bound says
+overload was possible. That bound counts the 16 pages of the ready queue,
+a slack of 40 pages, and a page for each started group of 16 hits of every
+slice and link until the slice is surely released. A truncated slice record
+caps its slice at T1 / 16 pages plus one per link of its mask, and at none
+when T1 is zero.
 
 
 Cut-through dispatch
