@@ -446,16 +446,18 @@ the close.
 
 Only the next slice in dispatch order is considered, and only while it is
 open, belongs to a streaming epoch and the run is running. No slice is
-dispatched early while a slice of a triggered epoch is in the table. A
-triggered set that is armed but whose target slice has not opened does not
-stop early dispatch, so the streaming slices before the switch keep their
-latency. An early record holds its uplink until its slice closes, and the
-event records that free held triggered slices need the uplinks too. Once a
-triggered target slice has opened, every early record in flight belongs to
-an older streaming slice. Only the oldest open slice closes, so each of
-those slices closes before any triggered slice does, and no event can be
-dispatched before the triggered slices under its window are complete. An
-event therefore never waits for an early record whose slice is still open. A closed slice is dispatched as soon
+dispatched early while a slice of a triggered epoch older than it is in
+the table. Triggered slices newer than it, and a triggered set that is
+armed, do not stop early dispatch, so the streaming slices before a switch
+to triggered mode keep their latency, including those still open when the
+switch's target slice opens. An early record holds its uplink until its
+slice closes, and the event records that free held triggered slices need
+the uplinks too. Every triggered slice in the table is then newer than
+every slice with an early record. Only the oldest open slice closes, so
+each slice with an early record closes before any of those triggered slices
+does, and no event can be dispatched before the triggered slices under its
+window are complete. An event therefore never waits for an early record
+whose slice is still open. A closed slice is dispatched as soon
 as it is complete, as before. The forecast ``F``, in
 cycles, is the smaller of two terms:
 
