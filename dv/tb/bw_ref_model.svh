@@ -74,6 +74,14 @@ class bw_run_info;
   // Closes that the other reason could still have made
   int recent_watermark[$];
   int recent_depth[$];
+
+  // Newest slice each link placed a hit or idle in, and the hits found older
+  int placed_newest[24];
+  int unsigned behind_newest[24];
+
+  function new();
+    foreach (placed_newest[l]) placed_newest[l] = -1;
+  endfunction
 endclass
 
 class bw_ref_model;
@@ -275,9 +283,23 @@ class bw_ref_model;
     end
   endfunction
 
-  // Tell whether an item lies beyond the window whose newest slice is given
+  // Tell whether an item lies beyond the window whose newest slice is given and
+  // moves it. Its link must be in the mask its own slice will open with, which
+  // is the next slice's mask before an armed commit's target.
   protected function bit beyond(int newest, int unsigned link, tb_time_t value);
-    return value >= slice_start(newest + 1) && in_mask(newest + 1, link);
+    if (value < slice_start(newest + 1)) return 0;
+    return in_mask(newest + 1, link) || in_mask(slice_of(value), link);
+  endfunction
+
+  // Tell whether an item of slice k would be placed there now
+  protected function bit placeable(int k, int unsigned link);
+    return k >= run.oldest && k <= run.newest && in_mask(k, link) &&
+        k >= run.placed_newest[link];
+  endfunction
+
+  // Note an item the block places, for the stale rule of later ones
+  protected function void note_placed(int k, int unsigned link);
+    if (placeable(k, link)) run.placed_newest[link] = k;
   endfunction
 
   // Record a close with the links dead at that moment, then readmit
@@ -384,7 +406,13 @@ class bw_ref_model;
     else begin
       take_item(link, value, cycle);
       hit.slice_index = slice_of(value);
-      check_not_stale(hit);
+      if (hit.slice_index < run.placed_newest[link]) begin
+        hit.slice_index = -2;
+        run.behind_newest[link]++;
+      end else begin
+        check_not_stale(hit);
+        note_placed(hit.slice_index, link);
+      end
     end
     hits.push_back(hit);
     if (hit.slice_index >= 0) slice_hits[hit.slice_index].push_back(hits.size() - 1);
@@ -401,6 +429,7 @@ class bw_ref_model;
   function void add_marker(int unsigned link, tb_time_t value, longint unsigned cycle);
     markers++;
     take_item(link, value, cycle);
+    if (run != null && !run.stopped && value >= run.start_time) note_placed(slice_of(value), link);
   endfunction
 
   // Under watermark closure a live link's hit can never find its slice closed,
