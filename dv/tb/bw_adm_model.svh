@@ -253,7 +253,7 @@ class bw_adm_monitor;
     end
 
     // Take policy and mask from every slice that may be the newest open one,
-    // and the mask of every later epoch, whose commit may be armed
+    // and the mask of a commit armed for a later slice, from its COMMIT write on
     masks = 0;
     any_hold_policy = 0;
     for (int k = oldest_unreleased; k <= run.newest + 1; k++) begin
@@ -262,8 +262,7 @@ class bw_adm_monitor;
       masks |= set.link_mask;
       if (set.policy == 1'b0) any_hold_policy = 1;
     end
-    for (int e = env.model.epoch_of(run.newest + 1) + 1; e < run.sets.size(); e++)
-      masks |= run.sets[e].link_mask;
+    masks |= env.model.armed_masks();
     if (!any_hold_policy) hold_bad_policy++;
     if ((hold & ~masks) != 0) hold_outside_mask++;
     if (!may_overload) pressure_gap++;

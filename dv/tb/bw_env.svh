@@ -148,8 +148,9 @@ class bw_env;
   endfunction
 
   // Hold is raised only during a run, under a HOLD epoch and on links of the
-  // masks of slices that may be the newest open one. The model opens slices
-  // ahead of the block, so those reach 32 slices back from its oldest.
+  // masks of slices that may be the newest open one or of an armed commit. The
+  // model opens slices ahead of the block, so those reach 32 slices back from
+  // its oldest.
   protected function void check_hold_rules();
     bw_run_info run;
     bit [23:0] masks;
@@ -171,6 +172,7 @@ class bw_env;
       masks |= set.link_mask;
       if (set.policy == 1'b0) any_hold_policy = 1;
     end
+    masks |= model.armed_masks();
     bw_report::check(any_hold_policy, $sformatf(
                      "fe_hold %06h raised with no HOLD epoch open", phy.hold));
     bw_report::check((phy.hold & ~masks) == 0, $sformatf(

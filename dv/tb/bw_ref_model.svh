@@ -109,6 +109,10 @@ class bw_ref_model;
   longint unsigned admission_until;
   bit admission_seen;
 
+  // A commit written and not yet read back
+  bit commit_in_flight;
+  tb_param_set_t commit_in_flight_set;
+
   // Per-link timeouts since the last core reset
   int unsigned timeouts[24];
   longint unsigned last_word_cycle[24];
@@ -211,6 +215,27 @@ class bw_ref_model;
 
     // Open at once what a deeper window for the next slice allows
     fill_window();
+  endfunction
+
+  // A COMMIT write arms its set in the block before the run control reads the
+  // outcome, so the block may act on its mask from the write on
+  function void commit_written(tb_param_set_t set);
+    commit_in_flight = 1;
+    commit_in_flight_set = set;
+  endfunction
+
+  function void commit_settled();
+    commit_in_flight = 0;
+  endfunction
+
+  // Masks of the sets armed for slices after the next one, known or in flight
+  function bit [23:0] armed_masks();
+    bit [23:0] masks;
+    masks = commit_in_flight ? commit_in_flight_set.link_mask : 0;
+    if (run == null) return masks;
+    for (int e = epoch_of(run.newest + 1) + 1; e < run.sets.size(); e++)
+      masks |= run.sets[e].link_mask;
+    return masks;
   endfunction
 
   function void run_stopped(longint unsigned cycle);

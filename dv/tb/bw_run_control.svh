@@ -226,8 +226,10 @@ class bw_run_control;
     tb_param_set_t snapshot;
     int unsigned   epoch;
     snapshot = staged;
+    model.commit_written(snapshot);
     write(RegCommit, target);
     wait_commit_done(accepted, reason, epoch);
+    model.commit_settled();
     if (verbose)
       $display(
           "[%0d] commit for slice %0d: %s, reason %0d (%s), epoch %0d",

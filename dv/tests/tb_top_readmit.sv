@@ -10,6 +10,7 @@ module bw_readmit_test #(
 
   localparam bit Hold = 1'b0;
   localparam int unsigned AddedLink = 9;
+  localparam int unsigned LagTicks = 150;
   localparam int unsigned SliceTicks = 64;
   localparam bit [31:0] FirstId = 32'd3000;
   localparam tb_time_t StartTime = 48'h0000_0B00_0000;
@@ -28,16 +29,15 @@ module bw_readmit_test #(
     bit [31:0] newest;
     int unsigned old_epoch_hits;
     int unsigned new_epoch_hits;
-    longint unsigned commit_start;
-    longint unsigned commit_cycles;
+    longint unsigned released_cycle;
+    int target_index;
+    int unsigned reaction_hits;
+    int unsigned reaction_placed;
 
     env = new(Name, harness.phy, harness.up, harness.tim, harness.apb, harness.ctl);
     adm = new(env);
     env.watchdog_cycles = 2_000_000;
 
-    // The environment's hold check takes the masks of the open and next slices only, while a
-    // link of a commit armed for a later slice is held too
-    env.check_hold = 0;
     env.scoreboard.allow_truncation = (Policy != Hold);
     env.allow_overflows = 1;
     adm.expect_no_truncation = (Policy == Hold);
@@ -47,18 +47,21 @@ module bw_readmit_test #(
     env.start();
     adm.start();
 
-    // Full load on every link, with the added link left out of the first epoch
+    // Full load on every link, with the added link left out of the first epoch. It
+    // runs 150 ticks ahead of the others and takes the full 80 ticks to obey hold.
     set = tb_default_set();
     set.policy = Policy;
     set.slice_ticks = SliceTicks;
     set.window = 4;
     set.link_mask = 24'hFF_FFFF & ~(24'h1 << AddedLink);
     env.set_traffic(24'hFF_FFFF, 34.0, 1.0, 6.0, 1.0);
-    env.set_skew(8, 1);
     foreach (env.fe[l]) begin
-      env.fe[l].full_rate   = 1;
+      env.fe[l].latency = (l == AddedLink) ? 0 : LagTicks;
+      env.fe[l].jitter = 1;
+      env.fe[l].full_rate = 1;
       env.fe[l].burst_words = 40;
     end
+    env.fe[AddedLink].hold_worst_case = 1;
     env.start_run(set, StartTime, FirstId);
     adm.run_ticks(10 * SliceTicks, 200);
 
@@ -67,38 +70,33 @@ module bw_readmit_test #(
     $display("[%0d] %s: every uplink in XOFF", env.clock.cycle, Name);
     adm.run_ticks(3000, 200);
 
-    // Add the link back from a slice 12 slices ahead of the links, far beyond the window
-    env.rc.read(RegNewestSlice, newest);
-    target = FirstId + 32'((env.clock.now - StartTime) / SliceTicks) + 32'd12;
-    $display("[%0d] %s: newest open slice %0d, links at slice %0d, commit for slice %0d",
-             env.clock.cycle, Name, newest, target - 12, target);
-    bw_report::check(target > newest + 20, $sformatf(
-                     "window at slice %0d does not lag behind target %0d", newest, target));
+    // Add the link back from the slice after its own, far beyond the window, just after it
+    // crosses a slice boundary. The hits it sends before it obeys hold then reach the target
+    // slice while the window lags behind, and must wait there rather than count as masked.
     set.link_mask = 24'hFF_FFFF;
     env.rc.stage_set(set);
-    commit_start = env.clock.cycle;
+    env.rc.read(RegNewestSlice, newest);
+    while ((env.clock.now - StartTime) % SliceTicks != 16) env.wait_cycles(1);
+    target = FirstId + 32'((env.clock.now - StartTime) / SliceTicks) + 32'd1;
+    target_index = int'(target - FirstId);
+    $display("[%0d] %s: newest open slice %0d, model at slice %0d, commit for slice %0d",
+             env.clock.cycle, Name, newest, FirstId + env.model.run.newest, target);
+    bw_report::check(target > newest + 20, $sformatf(
+                     "window at slice %0d does not lag behind target %0d", newest, target));
+    bw_report::check(target_index > env.model.run.newest, $sformatf(
+                     "target %0d is not beyond the model's newest slice %0d", target,
+                     FirstId + env.model.run.newest));
     env.rc.commit_at_slice(target, accepted, reason);
-    commit_cycles = env.clock.cycle - commit_start;
     bw_report::check(accepted, $sformatf("commit refused with reason %0d", reason));
 
     // Keep the window behind the target until the link has long passed it
     adm.run_ticks(2500, 200);
     foreach (env.serializer[u]) env.serializer[u].force_xoff = 0;
+    released_cycle = env.clock.cycle;
     $display("[%0d] %s: XOFF released", env.clock.cycle, Name);
     adm.run_ticks(60 * SliceTicks, 200);
 
     // Stop, drain and account for every hit
-    // The monitor learns of the commit only when its status read returns, while the block holds
-    // the added link from the arm on. Allow that many cycles of hold outside its masks.
-    $display("[%0d] %s: hold outside the known masks for %0d cycles, commit took %0d",
-             env.clock.cycle, Name, adm.hold_outside_mask, commit_cycles);
-    bw_report::check(adm.hold_outside_mask <= commit_cycles, $sformatf(
-                     "hold outside the masks for %0d cycles, more than the %0d of the commit",
-                     adm.hold_outside_mask,
-                     commit_cycles
-                     ));
-    adm.hold_outside_mask = 0;
-
     adm.poll_status();
     env.quiesce_links();
     env.rc.run_stop();
@@ -118,6 +116,10 @@ module bw_readmit_test #(
         continue;
       if (env.model.in_mask(hit.slice_index, AddedLink)) new_epoch_hits++;
       else old_epoch_hits++;
+      if (hit.slice_index >= target_index && hit.commit_cycle < released_cycle) begin
+        reaction_hits++;
+        if (hit.found) reaction_placed++;
+      end
     end
     env.rc.read_link_stats(AddedLink, stats);
     $display(
@@ -126,6 +128,16 @@ module bw_readmit_test #(
         stats.placed, stats.truncated, stats.stale);
     bw_report::check(new_epoch_hits > 1000, $sformatf(
                      "only %0d hits of the added link in later slices", new_epoch_hits));
+
+    // Hits of the target slice on sent during the stall waited for the window under HOLD
+    $display("[%0d] %s: link %0d sent %0d hits of the target slice on during the stall, %0d placed",
+             env.clock.cycle, Name, AddedLink, reaction_hits, reaction_placed);
+    if (Policy == Hold) begin
+      bw_report::check(reaction_hits != 0, "no hit of the added link reached the target slice in the stall");
+      bw_report::check(reaction_placed == reaction_hits, $sformatf(
+                       "%0d of %0d hits of the added link sent in the stall are missing from their records",
+                       reaction_hits - reaction_placed, reaction_hits));
+    end
     bw_report::check(stats.masked <= old_epoch_hits, $sformatf(
                      "link %0d SNAP_MASKED %0d, above its %0d hits of first-epoch slices",
                      AddedLink,
