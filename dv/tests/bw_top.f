@@ -40,3 +40,5 @@ tb_top_replay.sv
 tb_top_readmit.sv
 tb_top_ct_events.sv
 tb_top_ct_stop.sv
+tb_top_hold_release_burst.sv
+tb_top_addback_all_dead.sv
