@@ -190,6 +190,10 @@ Word format
 
 Each link carries 32-bit words with a control flag. A link delivers at most
 one word per tick on average, but words can come in every cycle in bursts.
+Over any ``k`` ticks (``15 x k`` cycles) a front end must send no more than
+``k + 24`` words, so a burst at one word per cycle is at most 24 words above
+the average. This also holds just after ``fe_hold`` falls (see Admission
+control).
 
 .. list-table:: Link words
    :header-rows: 1
@@ -311,8 +315,9 @@ free. Only the oldest open slice closes, for one of these reasons:
 
 1. Watermark: every live link in the slice's mask has passed the slice's
    end. This is the normal way a slice closes.
-2. Window depth: a hit or idle of a link in the next slice's mask lies beyond
-   the newest open slice while the window is full.
+2. Window depth: a hit or idle lies beyond the newest open slice while the
+   window is full, and its link is in the next slice's mask or in the mask
+   its own slice will open with (see Hit outcomes).
 3. Forced: admission control is in overload and no closed slice holds pages
    (see Admission control).
 4. Run stop: every open slice closes, oldest first, and no new slice opens.
@@ -607,12 +612,17 @@ mask. The mask its slice will open with is that of the armed commit when the
 hit lies at or after the start of the commit's target slice, and the next
 slice's otherwise. A link that a commit adds back to the mask therefore has
 the hits of the new epoch wait, however far the window lags behind them.
+They also count for a window-depth close, so the window moves towards them
+even when every link of the current mask is dead and no slice closes by
+watermark.
 After a commit is armed the block steps from the next slice to the target,
 one slice every two cycles, to find the target's start. A hit beyond the window
 that this search has not yet passed, and whose link is in only one of the
 two masks, waits until the search ends and is then judged as above. It is
-not dropped while it waits. A commit armed after a hit beyond the window
-was counted MASKED does not change that outcome.
+not dropped while it waits, and until the search ends it counts for a
+window-depth close only when its link is in the next slice's mask. A commit
+armed after a hit beyond the window was counted MASKED does not change that
+outcome.
 Under watermark closure a hit is never stale unless its link was dead or
 the slice closed by window depth, forced close or run stop. For those closes
 the order between a hit and the close is set by the block: a hit that
@@ -791,7 +801,8 @@ target slice opens.
        only if no link was waiting in cycles ``t - 17`` to ``t - 2``.
        ``fe_hold`` follows overload one cycle later, so it rises in the third
        cycle after PAGES_USED reaches ``HIGH`` and, when nothing else keeps
-       overload set, falls in the third cycle after it falls below ``LOW``.
+       overload set and no receiver buffer keeps the link held (see HOLD),
+       falls in the third cycle after it falls below ``LOW``.
 
 Waiting links keep overload set after a long stall. When every uplink
 has been in XOFF, the window can end up thousands of ticks behind the
@@ -828,9 +839,26 @@ HOLD
    front end while the window still has 80 ticks or more to move before
    that open.
 
+   A held link stays held until its receiver buffer can take a whole burst.
+   While a run is running or stopping, ``fe_hold[l]`` is raised in cycle
+   ``t`` when it was raised in cycle ``t - 1`` and the receiver buffer of
+   link ``l`` held more than 12 entries, committed or not, at the start of
+   cycle ``t - 2``. This applies whatever overload, the policy and the masks
+   are doing in cycle ``t - 1``, and it never raises ``fe_hold`` on a link
+   that is not already held. The 28 free entries take the largest burst a
+   front end may send once ``fe_hold`` falls (24 words at one word per
+   cycle, see Word format), plus the words presented between the start of
+   cycle ``t - 2`` and the cycle the front end first sees ``fe_hold`` low.
+   The rule matters after a long stall, in which a held link's receiver can
+   fill with idles that the router then takes at one item every 12 cycles.
+   If ``fe_hold`` fell with the overload, a whole frame sent at one word per
+   cycle would overflow that receiver and be lost.
+
 TRUNCATE
-   ``fe_hold`` stays low. A slice that opens while overload is set and whose
-   own policy is TRUNCATE is truncated whole. While overload is set and the
+   ``fe_hold`` is not raised, apart from a link held under HOLD that stays
+   held while its receiver buffer is above 12 entries (see HOLD). A slice
+   that opens while overload is set and whose own policy is TRUNCATE is
+   truncated whole. While overload is set and the
    next slice cannot open, because the window is full or its slot is still
    in use, hits that wait beyond the newest open slice (see Hit outcomes)
    are dropped and counted as TRUNCATED, and idles waiting there are
