@@ -142,6 +142,12 @@ class bw_adm_monitor;
   longint unsigned hold_without_pressure;
   longint unsigned hold_outside_mask;
   protected int unsigned pressure_gap;
+  int unsigned hold_after_overload_reads;
+
+  // A link held when overload clears stays held while its receiver holds more
+  // than 12 entries. With all 24 receivers full the router needs 480 cycles to
+  // drain them at two items per cycle.
+  localparam int unsigned ReceiverDrainCycles = 480;
 
   // Page and slot bounds, one sample per tick
   protected int hits_scanned;
@@ -230,9 +236,11 @@ class bw_adm_monitor;
   protected function void sample_hold();
     bw_run_info run;
     bit [23:0] hold;
+    bit [23:0] previous;
     bit [23:0] masks;
     bit any_hold_policy;
     hold = env.phy.hold;
+    previous = last_hold;
     if (env.clock.core_in_reset || !env.ctl.rst_n ||
         env.clock.cycle < env.reset_release_cycle + 20) begin
       last_hold = '0;
@@ -267,7 +275,8 @@ class bw_adm_monitor;
     if ((hold & ~masks) != 0) hold_outside_mask++;
     if (!may_overload) pressure_gap++;
     else pressure_gap = 0;
-    if (pressure_gap > 30) hold_without_pressure++;
+    if ((hold & ~previous) != 0 && pressure_gap > 30) hold_without_pressure++;
+    else if (pressure_gap > 30 + ReceiverDrainCycles) hold_without_pressure++;
   endfunction
 
   // Collect beats into records and decode each whole one
@@ -653,7 +662,8 @@ class bw_adm_monitor;
     end
   endtask
 
-  // Read the status register and compare overload and hold with the pins
+  // Read the status register and compare hold with the pins. Overload may be
+  // clear while a receiver keeps its link held.
   task poll_status();
     bit [31:0] status;
     bit [31:0] links;
@@ -664,8 +674,9 @@ class bw_adm_monitor;
     if (env.phy.hold == hold_before && hold_before != 0) begin
       bw_report::check(links[23:0] == hold_before, $sformatf(
                        "HOLD_LINKS %06h, fe_hold %06h", links[23:0], hold_before));
-      bw_report::check(status[17] && status[16], $sformatf(
-                       "STATUS %08h with fe_hold %06h, expected overload and hold", status, hold_before));
+      bw_report::check(status[17], $sformatf(
+                       "STATUS %08h with fe_hold %06h, expected hold", status, hold_before));
+      if (!status[16]) hold_after_overload_reads++;
     end else if (env.phy.hold == hold_before) begin
       bw_report::check(links[23:0] == 0 && !status[17], $sformatf(
                        "STATUS %08h and HOLD_LINKS %06h with fe_hold low", status, links));
@@ -688,10 +699,10 @@ class bw_adm_monitor;
     env.rc.read(bw_adm_reg::IrqStatus, irq_status);
     check_forced_closes();
     $display(
-        "[%0d] %s: OVERLOAD_ENTRIES %0d, HOLD_CYCLES %0d (pins %0d, %0d rises), SLICES_TRUNCATED %0d (records %0d), FORCED_CLOSES %0d (records %0d), page bound peak %0d, slot bound peak %0d, items may wait for %0d cycles of overload, %0d of them kept by waiting items alone",
+        "[%0d] %s: OVERLOAD_ENTRIES %0d, HOLD_CYCLES %0d (pins %0d, %0d rises), SLICES_TRUNCATED %0d (records %0d), FORCED_CLOSES %0d (records %0d), page bound peak %0d, slot bound peak %0d, items may wait for %0d cycles of overload, %0d of them kept by waiting items alone, %0d status reads with hold kept after overload",
         env.clock.cycle, name, entries, hold_count, hold_cycles, hold_rises, truncated,
         truncated_records, forced, forced_records, pages_upper_peak, slots_upper_peak,
-        wait_cycles, catch_up_cycles);
+        wait_cycles, catch_up_cycles, hold_after_overload_reads);
 
     // Count each truncated and forced slice once
     bw_report::check(truncated == truncated_records, $sformatf(

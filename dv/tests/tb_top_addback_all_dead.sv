@@ -92,7 +92,8 @@ module tb_top_addback_all_dead;
       env.rc.read(RegNewestSlice, newest);
       polls++;
     end while (newest < target + 1 && polls < 200);
-    $display("[%0d] %s: newest open slice %0d, two periods into slice %0d", env.clock.cycle, Name,
+    $display("[%0d] %s: newest open slice %0d, two periods after slice %0d started",
+             env.clock.cycle, Name,
              newest, target);
     bw_report::check(newest > target, $sformatf(
                      "window stands at slice %0d, behind the added link in slice %0d", newest,

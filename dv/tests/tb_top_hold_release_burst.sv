@@ -11,7 +11,8 @@ module tb_top_hold_release_burst;
   localparam tb_time_t StartTime = 48'h0000_0C00_0000;
   localparam int unsigned IdleTicks = 4;
   localparam int unsigned FillTicks = 140;
-  localparam int unsigned FrameHits = 16;
+  localparam int unsigned FrameHits[2] = '{16, 4};
+  localparam int unsigned BurstHits = 20;
 
   bw_tb_harness harness ();
 
@@ -25,26 +26,32 @@ module tb_top_hold_release_burst;
   longint unsigned burst_cycle[24];
   int unsigned bursts;
 
-  // Queue a good frame of 16 hits at the front end's current tick. The link is
-  // quiet, so only an idle or two can be queued before it.
-  function automatic void send_frame(int unsigned link);
+  // Queue the largest burst a front end may send, a frame of 16 hits and one of
+  // 4 hits (24 words), at its current tick. The link is quiet, so at most an
+  // idle or two are queued before it, and its credit allows 24 words at once.
+  function automatic void send_burst(int unsigned link);
     tb_time_t frame_time;
-    bit [31:0] frame_words[$];
-    bit [15:0] crc;
+    int unsigned index;
     frame_time = env.clock.now - env.fe[link].latency;
-    frame_words.push_back({4'hA, 4'h0, frame_time[23:0]});
-    for (int i = 0; i < FrameHits; i++)
-      frame_words.push_back({8'd0, 5'd0, burst_payload(link, i)});
-    crc = 16'hFFFF;
-    foreach (frame_words[i]) crc = tb_crc16_word(crc, frame_words[i]);
-    frame_words.push_back({4'hE, 7'd0, 5'(FrameHits), crc});
-
-    foreach (frame_words[i]) begin
-      tb_word_t word;
-      word.data = frame_words[i];
-      word.ctrl = (i == 0) || (i == frame_words.size() - 1);
-      word.release_cycle = env.clock.cycle;
-      env.fe[link].words.push_back(word);
+    index = 0;
+    foreach (FrameHits[f]) begin
+      bit [31:0] frame_words[$];
+      bit [15:0] crc;
+      frame_words.push_back({4'hA, 4'h0, frame_time[23:0]});
+      for (int i = 0; i < FrameHits[f]; i++) begin
+        frame_words.push_back({8'd0, 5'd0, burst_payload(link, index)});
+        index++;
+      end
+      crc = 16'hFFFF;
+      foreach (frame_words[i]) crc = tb_crc16_word(crc, frame_words[i]);
+      frame_words.push_back({4'hE, 7'd0, 5'(FrameHits[f]), crc});
+      foreach (frame_words[i]) begin
+        tb_word_t word;
+        word.data = frame_words[i];
+        word.ctrl = (i == 0) || (i == frame_words.size() - 1);
+        word.release_cycle = env.clock.cycle;
+        env.fe[link].words.push_back(word);
+      end
     end
     burst_time[link] = frame_time;
     burst_cycle[link] = env.clock.cycle;
@@ -53,17 +60,18 @@ module tb_top_hold_release_burst;
   endfunction
 
   function automatic bit [18:0] burst_payload(int unsigned link, int unsigned index);
-    return {3'b101, 5'(link), 7'h55, 4'(index)};
+    return {3'b101, 5'(link), 6'h15, 5'(index)};
   endfunction
 
-  // Send the burst in the cycle the link's hold is first seen low
+  // Send the burst in the cycle the link's hold is first seen low, the worst
+  // case the receiver hold rule must cover
   initial begin
     bit [23:0] last_hold;
     forever begin
       @(posedge harness.clk);
       if (watch_falls) begin
         for (int l = 0; l < 24; l++)
-        if (last_hold[l] && !env.phy.hold[l] && !burst_sent[l]) send_frame(l);
+        if (last_hold[l] && !env.phy.hold[l] && !burst_sent[l]) send_burst(l);
       end
       last_hold = env.phy.hold;
     end
@@ -74,6 +82,8 @@ module tb_top_hold_release_burst;
     int unsigned found;
     int unsigned missing;
     longint unsigned released_cycle;
+    bit [31:0] status;
+    int unsigned hold_kept_reads;
     longint unsigned blocked_words[24];
     longint unsigned fewest_waiting = 40;
     bit [31:0] newest;
@@ -140,6 +150,15 @@ module tb_top_hold_release_burst;
     foreach (env.serializer[u]) env.serializer[u].force_xoff = 0;
     released_cycle = env.clock.cycle;
     $display("[%0d] %s: XOFF released", env.clock.cycle, Name);
+
+    // Overload clears first, and hold stays up while the receivers drain
+    repeat (40) begin
+      env.rc.read(bw_adm_reg::Status, status);
+      if (status[17] && !status[16]) hold_kept_reads++;
+    end
+    $display("[%0d] %s: %0d of 40 STATUS reads show hold kept with overload clear",
+             env.clock.cycle, Name, hold_kept_reads);
+    bw_report::check(hold_kept_reads != 0, "hold never outlasted overload after the stall");
     adm.run_ticks(3 * SliceTicks, 100);
     watch_falls = 0;
     $display("[%0d] %s: %0d bursts sent, links %06h", env.clock.cycle, Name, bursts, burst_sent);
@@ -170,19 +189,19 @@ module tb_top_hold_release_burst;
       hit = env.model.hits[i];
       if (hit.generation != env.model.generation || !burst_sent[hit.link]) continue;
       if (hit.tick_time != burst_time[hit.link] || hit.payload[18:16] != 3'b101 ||
-          hit.payload[10:4] != 7'h55 || hit.payload[15:11] != 5'(hit.link))
+          hit.payload[10:5] != 6'h15 || hit.payload[15:11] != 5'(hit.link))
         continue;
       if (hit.found) found++;
       else begin
         missing++;
         if (missing <= 8)
           bw_report::error($sformatf("link %0d burst hit %0d at %0h was lost", hit.link,
-                                     hit.payload[3:0], hit.tick_time));
+                                     hit.payload[4:0], hit.tick_time));
       end
     end
     $display("[%0d] %s: %0d burst hits placed, %0d lost", env.clock.cycle, Name, found, missing);
-    bw_report::check(found + missing == bursts * FrameHits, $sformatf(
-                     "%0d burst hits decoded, %0d sent", found + missing, bursts * FrameHits));
+    bw_report::check(found + missing == bursts * BurstHits, $sformatf(
+                     "%0d burst hits decoded, %0d sent", found + missing, bursts * BurstHits));
     bw_report::check(missing == 0, $sformatf("%0d burst hits lost", missing));
     env.finish();
   end
