@@ -42,3 +42,4 @@ tb_top_ct_events.sv
 tb_top_ct_stop.sv
 tb_top_hold_release_burst.sv
 tb_top_addback_all_dead.sv
+tb_top_adm_late_blocks.sv
