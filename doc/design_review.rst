@@ -60,14 +60,18 @@ run that covers it.
        slice and never waits. After a long stall, overload stays set until
        the window has caught up with the waiting links, so the front ends
        stay held (HOLD) or the waiting hits are dropped and counted
-       (TRUNCATE) while the window moves.
+       (TRUNCATE) while the window moves. A held link then stays held while
+       its receiver holds more than 12 entries, so the largest burst a
+       front end may send when hold falls fits.
      - Check 4 in ``tb_config``, truncation in ``tb_router`` and
        ``tb_top_truncate``. ``tb_top_adm_dr4_hold`` at the headroom limit
        with an 80-tick reaction and every uplink in XOFF for 3,000 ticks,
        ``tb_top_adm_dr4_hold_ignored`` and ``tb_top_adm_dr4_truncate`` with
        front ends that ignore hold, and ``tb_top_adm_catchup_hold`` and
        ``tb_top_adm_catchup_truncate`` with 64-tick slices and a 5,000-tick
-       XOFF
+       XOFF, and ``tb_top_hold_release_burst``, receivers holding about 35
+       idles when the stall ends and a 24-word burst sent in the cycle each
+       hold falls
    * - DR-5
      - Validation arms a commit for slice N in the cycle N opens, so the set
        applies one slice late or blocks later commits.
@@ -167,9 +171,12 @@ run that covers it.
      - A masked link with a fast clock slides the window and makes good hits
        stale.
      - Medium
-     - Only links in the next slice's mask slide the window. A beyond item
-       of a link in no open or next mask is dropped as masked.
-     - ``tb_router``, masked fast link
+     - Only links in the next slice's mask, or in the mask the item's own
+       slice will open with, slide the window. A beyond item of a link in
+       neither mask and in no open mask is dropped as masked.
+     - ``tb_router``, masked fast link, and ``tb_top_addback_all_dead``, a
+       link added back while every link of the mask is dead moves the
+       window by depth closes
    * - R-5
      - Validation accepts triggered settings whose retained slices cannot
        fit the buffer.
@@ -218,8 +225,9 @@ run that covers it.
        an item of that link in, and counts an item before it as stale.
      - ``tb_router``, items sent again into older open slices, and
        ``tb_top_replay``, a lock loss with the front end resending from
-       1,000 ticks back into open slices, with every counter, the records
-       and the pages checked
+       1,000 ticks back into open slices, with the stale hits predicted by
+       the reference model and every counter, the records and the pages
+       checked
    * - CT-4
      - A record starts while a live link is still short of the slice end,
        where the requirements say a slice is emitted after every live link
@@ -251,8 +259,10 @@ run that covers it.
        within the slot reserve of the set in force from the newest open
        slice.
      - ``tb_config``, code 11 at the limit and one slice beyond for ten
-       slice lengths, and ``tb_top_refusals``, a link added back 3 and 4
-       slices ahead of 64-tick slices
+       slice lengths, ``tb_top_refusals``, a link added back 3 and 4
+       slices ahead of 64-tick slices, and ``tb_top_readmit_hold``, a link
+       added back during a stall whose hits before it obeys hold reach the
+       target slice, wait and are placed
    * - R-7
      - Pages of a chain whose chain descriptor is uncorrectable at release
        stay counted in PAGES_USED until a core reset, and repeated errors can

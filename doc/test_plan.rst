@@ -586,9 +586,66 @@ starts early while the record of the slice before it still drains, so no
 forced close comes, and the buffer runs out under the started record. The
 test requires at least one slice truncated after its record started, with
 T1, T4 and the per-link counters as above. With a window of one no block
-has left by then, so the rule that blocks already sent stay whole is
-checked only by the self-test. ``tb_top_replay`` replays earlier hits into
-final chains after a lock loss (CT-3).
+has left by then. ``tb_top_adm_late_blocks`` covers that case with
+2,048-tick slices, a window of two, LOW 6,300 and HIGH 7,900, and link 23
+1,900 ticks behind the others at three quarters of full load, so a slice
+stays open while the blocks of the links that have passed its end leave.
+Once three blocks of a record have started, every uplink goes into XOFF and
+every link to full rate, and the test reads PAGES_PEAK until it shows 8,192
+pages. No hit can find the buffer empty before that, so a block whose
+control item left before the last read below 8,192 left before the buffer
+ran out. At least one record truncated after it started must have such a
+block, each such block must hold every hit of its link in the slice, and
+the scoreboard checks the rest of the record, T1, T4 and the counters as
+above.
+
+Hold, commits and window slides
+-------------------------------
+
+The reference model counts a hit as stale when its slice is older than the
+newest slice in which a hit or idle of its link was placed, and it lets an
+item beyond the window move the window when its link is in the next slice's
+mask or in the mask its own slice will open with. The hold checks of the
+environment and of the admission monitor take the mask of a commit from its
+COMMIT write on, because the block may hold the commit's links from the arm,
+before the run control has read the outcome. A link held when overload
+clears may stay held for up to 480 cycles while its receiver drains, and no
+link may be newly raised then.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case and expected outcome
+   * - ``tb_top_replay``
+     - CT-3. Link 5 loses lock and resends from 1,000 ticks back while link
+       17 keeps the window open 1,500 ticks behind. At least 100 resent hits
+       are older than the link's newest placed slice, the model counts them
+       stale, and every counter, record and page agrees with it.
+   * - ``tb_top_readmit_hold``, ``tb_top_readmit_truncate``
+     - Link 9, outside the first epoch's mask, runs 150 ticks ahead of the
+       others. During a 5,500-tick XOFF on every uplink a commit adds it
+       back from the slice after its own, just after it crosses a slice
+       boundary, so the hits it sends before it obeys hold reach the target
+       slice while the window lags far behind. Under HOLD those hits must
+       wait and be placed, and SNAP_MASKED of link 9 must not exceed its
+       hits of first-epoch slices. Both hold checks stay on.
+   * - ``tb_top_hold_release_burst``
+     - HOLD, 256-tick slices, window 2, links sending an idle every 4
+       ticks. Every uplink is in XOFF until the next slice cannot open, and
+       is released 140 ticks into it, with at least 26 idles waiting in
+       every receiver. In the cycle each link's hold falls its front end
+       sends the largest burst the specification allows, a 16-hit and a
+       4-hit frame at one word per cycle. Hold must outlast overload in at
+       least one STATUS read, every burst hit must be placed, and no
+       receiver may overflow.
+   * - ``tb_top_addback_all_dead``
+     - Links 0 to 3 form the mask and die with a 6,000-cycle timeout, while
+       link 9 sends outside it. The window must stand still, and a commit
+       then adds link 9 back from three slices ahead of it. Its hits must
+       move the window by depth closes, and every one from the target slice
+       on must be placed with no receiver overflow.
 
 Gate-level tests
 ----------------
