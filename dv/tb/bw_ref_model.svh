@@ -309,8 +309,8 @@ class bw_ref_model;
   endfunction
 
   // Tell whether an item lies beyond the window whose newest slice is given and
-  // moves it. Its link must be in the mask its own slice will open with, which
-  // is the next slice's mask before an armed commit's target.
+  // moves it. Its link must be in the next slice's mask or in the mask its own
+  // slice will open with, an armed commit's included.
   protected function bit beyond(int newest, int unsigned link, tb_time_t value);
     if (value < slice_start(newest + 1)) return 0;
     return in_mask(newest + 1, link) || in_mask(slice_of(value), link);
@@ -322,7 +322,9 @@ class bw_ref_model;
         k >= run.placed_newest[link];
   endfunction
 
-  // Note an item the block places, for the stale rule of later ones
+  // Note an item the block places, for the stale rule of later ones. A hit of a
+  // slice truncated later counts too, because the model learns of a truncation
+  // only from the record.
   protected function void note_placed(int k, int unsigned link);
     if (placeable(k, link)) run.placed_newest[link] = k;
   endfunction
