@@ -74,6 +74,14 @@ class bw_run_info;
   // Closes that the other reason could still have made
   int recent_watermark[$];
   int recent_depth[$];
+
+  // Newest slice each link placed a hit or idle in, and the hits found older
+  int placed_newest[24];
+  int unsigned behind_newest[24];
+
+  function new();
+    foreach (placed_newest[l]) placed_newest[l] = -1;
+  endfunction
 endclass
 
 class bw_ref_model;
@@ -100,6 +108,10 @@ class bw_ref_model;
   int unsigned admission_drain_cycles = 1000;
   longint unsigned admission_until;
   bit admission_seen;
+
+  // A commit written and not yet read back
+  bit commit_in_flight;
+  tb_param_set_t commit_in_flight_set;
 
   // Per-link timeouts since the last core reset
   int unsigned timeouts[24];
@@ -205,6 +217,27 @@ class bw_ref_model;
     fill_window();
   endfunction
 
+  // A COMMIT write arms its set in the block before the run control reads the
+  // outcome, so the block may act on its mask from the write on
+  function void commit_written(tb_param_set_t set);
+    commit_in_flight = 1;
+    commit_in_flight_set = set;
+  endfunction
+
+  function void commit_settled();
+    commit_in_flight = 0;
+  endfunction
+
+  // Masks of the sets armed for slices after the next one, known or in flight
+  function bit [23:0] armed_masks();
+    bit [23:0] masks;
+    masks = commit_in_flight ? commit_in_flight_set.link_mask : 0;
+    if (run == null) return masks;
+    for (int e = epoch_of(run.newest + 1) + 1; e < run.sets.size(); e++)
+      masks |= run.sets[e].link_mask;
+    return masks;
+  endfunction
+
   function void run_stopped(longint unsigned cycle);
     if (run == null || run.stopped) return;
     run.stopped = 1;
@@ -275,9 +308,25 @@ class bw_ref_model;
     end
   endfunction
 
-  // Tell whether an item lies beyond the window whose newest slice is given
+  // Tell whether an item lies beyond the window whose newest slice is given and
+  // moves it. Its link must be in the next slice's mask or in the mask its own
+  // slice will open with, an armed commit's included.
   protected function bit beyond(int newest, int unsigned link, tb_time_t value);
-    return value >= slice_start(newest + 1) && in_mask(newest + 1, link);
+    if (value < slice_start(newest + 1)) return 0;
+    return in_mask(newest + 1, link) || in_mask(slice_of(value), link);
+  endfunction
+
+  // Tell whether an item of slice k would be placed there now
+  protected function bit placeable(int k, int unsigned link);
+    return k >= run.oldest && k <= run.newest && in_mask(k, link) &&
+        k >= run.placed_newest[link];
+  endfunction
+
+  // Note an item the block places, for the stale rule of later ones. A hit of a
+  // slice truncated later counts too, because the model learns of a truncation
+  // only from the record.
+  protected function void note_placed(int k, int unsigned link);
+    if (placeable(k, link)) run.placed_newest[link] = k;
   endfunction
 
   // Record a close with the links dead at that moment, then readmit
@@ -384,7 +433,13 @@ class bw_ref_model;
     else begin
       take_item(link, value, cycle);
       hit.slice_index = slice_of(value);
-      check_not_stale(hit);
+      if (hit.slice_index < run.placed_newest[link]) begin
+        hit.slice_index = -2;
+        run.behind_newest[link]++;
+      end else begin
+        check_not_stale(hit);
+        note_placed(hit.slice_index, link);
+      end
     end
     hits.push_back(hit);
     if (hit.slice_index >= 0) slice_hits[hit.slice_index].push_back(hits.size() - 1);
@@ -401,6 +456,7 @@ class bw_ref_model;
   function void add_marker(int unsigned link, tb_time_t value, longint unsigned cycle);
     markers++;
     take_item(link, value, cycle);
+    if (run != null && !run.stopped && value >= run.start_time) note_placed(slice_of(value), link);
   endfunction
 
   // Under watermark closure a live link's hit can never find its slice closed,

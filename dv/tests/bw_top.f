@@ -43,3 +43,6 @@ tb_top_replay.sv
 tb_top_readmit.sv
 tb_top_ct_events.sv
 tb_top_ct_stop.sv
+tb_top_hold_release_burst.sv
+tb_top_addback_all_dead.sv
+tb_top_adm_late_blocks.sv
