@@ -390,8 +390,9 @@ slice is handed over early in a cycle when all of these hold:
 
 * it is open (its close has not been decided in an earlier cycle) and
   no open is on its way to the router,
-* it belongs to a streaming epoch, the run is running, and no triggered
-  slice or set is in the table (``st_cfg_trig_busy`` is low),
+* it belongs to a streaming epoch, the run is running, and no slice of a
+  triggered epoch is in the table. A triggered set that is only armed does
+  not count,
 * the record register is free and no event takes its turn,
 * both ``F`` and ``D`` carry its ID, and ``F <= D``.
 
@@ -568,7 +569,14 @@ The floor is the horizon one cycle behind the judge's copy, or the head's
 ``T`` when that is lower, so no trigger that can still be accepted lies below
 it. Every raise and every release restarts the three-stage compare, so a
 stale sum never frees a slice. The same module answers the lanes' slot views
-and drives ``st_cfg_trig_busy``.
+and drives ``st_cfg_trig_busy``, which refuses a ``TRIGGER_LATENCY`` write while
+a triggered set is current or armed or a triggered slice is held.
+
+For early dispatch the module registers a second flag that is set exactly
+while a triggered slice is in the table. It is formed from the slots held
+in triggered epochs, less any whose release completes in that cycle, plus a
+triggered slice opening in that cycle, so the flop shows the table of the
+next cycle without a decode in the dispatch decision.
 
 Watermark tracker
 ~~~~~~~~~~~~~~~~~

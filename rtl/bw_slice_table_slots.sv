@@ -31,9 +31,9 @@ module bw_slice_table_slots
     input slot_t st_slots_close_slot,
     input link_mask_t wm_st_dead_mask,
 
-    // An open on its way to the router, and triggered slices or sets in the table
+    // An open on its way to the router, and triggered slices in the table
     input logic st_slots_open_pending,
-    input logic st_slots_trig_busy,
+    input logic st_slots_trig_slices,
 
     // Close forecast of the dispatch candidate
     input logic wm_st_forecast_valid,
@@ -176,10 +176,10 @@ module bw_slice_table_slots
   // streaming epoch and the run is running. A per-slot flag marks a decided close, so no ID
   // compare sits in this path, and a close decided in this cycle does not stop the load.
   //
-  // Hold early dispatch while any triggered slice or set is in the table. An early record keeps
-  // its lane until its slice closes, and with every lane taken the events that free held
-  // triggered slices could not leave, so no slot would free for the opens that let it close.
-  assign cand_open = st_slots_running && !st_slots_open_pending && !st_slots_trig_busy &&
+  // Hold early dispatch while a slice of a triggered epoch is in the table. An armed triggered
+  // set does not hold it, because every early record then belongs to a streaming slice older
+  // than the target, and those close before any triggered slice does.
+  assign cand_open = st_slots_running && !st_slots_open_pending && !st_slots_trig_slices &&
       (slot_state_q[dispatch_slot] == SLOT_OPEN) && !slot_closing_q[dispatch_slot] &&
       (slot_info_q[dispatch_slot].set.mode == MODE_STREAMING);
 

@@ -193,6 +193,7 @@ module tb_slice_table;
   arm_model_t armed_queue[$];
   int unsigned model_stop_edge;
   bit [NumSlots-1:0] model_slot_busy;
+  bit [NumSlots-1:0] model_slot_triggered;
   arm_model_t arm_queue[$];
 
   // Router, page assembly, buffer and lane models
@@ -249,6 +250,12 @@ module tb_slice_table;
   int unsigned done_events;
   int unsigned early_expected_count;
   int unsigned cand_checked;
+  int unsigned early_loads;
+
+  // Triggered slices in the table, and how long the trigger-latency guard has had a reason
+  bit trig_slices_now;
+  int unsigned trig_quiet_cycles;
+  int unsigned trig_held_cycles;
 
   // Results
   int unsigned errors;
@@ -388,6 +395,10 @@ module tb_slice_table;
     armed_queue.delete();
     model_stop_edge = NoStop;
     model_slot_busy = '0;
+    model_slot_triggered = '0;
+    trig_slices_now = 1'b0;
+    trig_quiet_cycles = 0;
+    trig_held_cycles = 0;
     arm_queue.delete();
     window.delete();
     item_valid = 1'b0;
@@ -566,6 +577,7 @@ module tb_slice_table;
     slice.set = set;
     slices[id] = slice;
     model_slot_busy[id[SlotW-1:0]] = 1'b1;
+    model_slot_triggered[id[SlotW-1:0]] = set.mode == MODE_TRIGGERED;
     if (next_is_armed()) void'(armed_queue.pop_front());
     model_set = set;
     model_epoch = epoch;
@@ -626,6 +638,21 @@ module tb_slice_table;
     slices[id].closed = 1'b1;
     finalize_queue.push_back('{slice_id: id, slot: slices[id].slot,
                              wait_cycles: $urandom_range(0, 6), reports: $urandom_range(0, 3)});
+  endfunction
+
+  // Triggered slices get no slice record. The table passes over each once it is complete.
+  function automatic void skip_triggered();
+    slice_id_t id;
+    id = model_next_dispatch_id;
+    while (slices.exists(
+        id
+    ) && slices[id].set.mode == MODE_TRIGGERED && slices[id].flushed) begin
+      slices[id].dispatched = 1'b1;
+      slices[id].done = 1'b1;
+      if (present_next_id == id) present_next_id++;
+      id++;
+    end
+    model_next_dispatch_id = id;
   endfunction
 
   // Records: order, fields and flags
@@ -749,6 +776,7 @@ module tb_slice_table;
       last_load_edge = edge_count - 1;
       present_next_id = id + 1;
       if (st_us_rec.early) begin
+        early_loads++;
         checks++;
         if (!(early_expected_last && early_expected_id == id)) begin
           fail($sformatf("slice %0h dispatched early against the rule", id));
@@ -764,13 +792,15 @@ module tb_slice_table;
   endfunction
 
   // The rule in this cycle: the next slice in dispatch order is open, streaming, the run runs,
-  // the record register is free, and the forecast for it is within 30 cycles a page. The pages
-  // and the pointer are taken two cycles back, as the table's emission-time stages do.
+  // no slice of a triggered epoch is in the table, the record register is free, and the forecast
+  // for it is within 30 cycles a page. The pages and the pointer are taken two cycles back, as
+  // the table's emission-time stages do.
   function automatic void predict_early(bit running_now);
     slice_id_t id;
     bit expected;
     id = present_next_id;
-    expected = running_now && !st_us_rec_valid && (edge_count - last_load_edge > 2) &&
+    expected = running_now && !trig_slices_now && !st_us_rec_valid &&
+        (edge_count - last_load_edge > 2) &&
         slices.exists(id) && !st_rtr_open_valid && wm_st_forecast_valid && wm_st_forecast_id == id;
     if (expected) begin
       expected = !slices[id].close_offered && !slices[id].closed &&
@@ -994,9 +1024,32 @@ module tb_slice_table;
     end
   endfunction
 
-  // Streaming sets never raise the trigger-latency guard
-  function automatic void check_trig_idle();
-    expect_equal("trigger busy", st_cfg_trig_busy, 0);
+  // The trigger-latency guard rises for a triggered set armed, current or in the table, and
+  // falls once none is left. Both are judged a few cycles after the model's view settles.
+  function automatic void check_trig_guard();
+    bit armed_triggered;
+    bit pending_triggered;
+    armed_triggered   = 1'b0;
+    pending_triggered = 1'b0;
+    foreach (armed_queue[index]) begin
+      if (armed_queue[index].set.mode == MODE_TRIGGERED) armed_triggered = 1'b1;
+    end
+    foreach (arm_queue[index]) begin
+      if (arm_queue[index].set.mode == MODE_TRIGGERED) pending_triggered = 1'b1;
+    end
+    if (armed_triggered || trig_slices_now ||
+        (model_running && model_set.mode == MODE_TRIGGERED)) begin
+      trig_held_cycles++;
+    end else begin
+      trig_held_cycles = 0;
+    end
+    if (trig_held_cycles == 0 && !pending_triggered && model_set.mode != MODE_TRIGGERED) begin
+      trig_quiet_cycles++;
+    end else begin
+      trig_quiet_cycles = 0;
+    end
+    if (trig_held_cycles > 3) expect_equal("trigger-latency guard", st_cfg_trig_busy, 1);
+    if (trig_quiet_cycles > 3) expect_equal("trigger-latency guard", st_cfg_trig_busy, 0);
     expect_equal("event ready without an event", st_trig_ev_ready, 0);
     expect_equal("matcher run state", st_trig_running, st_cfg_status.running);
   endfunction
@@ -1307,6 +1360,7 @@ module tb_slice_table;
     end else begin
       bit running_now;
       running_now = model_running;
+      trig_slices_now = (model_slot_busy & model_slot_triggered) != '0;
       observe_run_control();
       observe_inputs();
       check_arm_done();
@@ -1316,6 +1370,7 @@ module tb_slice_table;
       check_candidate();
       check_open();
       check_close();
+      skip_triggered();
       check_record();
       check_done();
       predict_early(running_now);
@@ -1323,7 +1378,7 @@ module tb_slice_table;
       check_release();
       check_latency();
       check_views();
-      check_trig_idle();
+      check_trig_guard();
       update_item();
       drive_models();
     end
@@ -1830,6 +1885,70 @@ module tb_slice_table;
     final_percent = 0;
   endtask
 
+  // Phase 6c: a triggered commit armed far ahead leaves early dispatch running until its target
+  // opens, the triggered slices then hold it, and a later streaming epoch gets it back once they
+  // have left the table
+  task automatic phase_early_triggered();
+    cfg_set_t set;
+    cfg_set_t triggered;
+    slice_id_t target;
+    slice_id_t back;
+    int unsigned count_before;
+    $display("%s: early dispatch around a triggered epoch", test_name);
+    set_traffic(90, 2, 40);
+    page_percent = 40;
+    final_percent = 30;
+    chain_percent = 40;
+    trunc_permille = 0;
+    set = make_set(64, 4, 24'hFF_FFFF, 4);
+    triggered = make_set(64, 4, 24'hFF_FFFF, 4);
+    triggered.mode = MODE_TRIGGERED;
+    forecast_hold = 1'b1;
+    forecast_value = '0;
+    start_run(32'h0000_5000, 48'h0000_0300_0000, set);
+    wait_quiet(40);
+
+    // Arm the switch far ahead
+    target = model_next_open_id + 24;
+    expect_arm(target, triggered, REASON_NONE);
+    wait_cycles(6);
+    expect_equal("trigger-latency guard with a triggered set armed", st_cfg_trig_busy, 1);
+    count_before = early_loads;
+    slide(8, 2000);
+    wait_quiet(60);
+    checks++;
+    if (early_loads < count_before + 4) begin
+      fail("early dispatch stopped while a triggered set was only armed");
+    end
+
+    // Open the target, then commit back to streaming a few slices later
+    while (id_before(model_next_open_id, target + 1)) slide(1, 2000);
+    wait_quiet(20);
+    expect_equal("triggered slice in the table", trig_slices_now, 1);
+    back = model_next_open_id + 3;
+    expect_arm(back, set, REASON_NONE);
+    count_before = early_loads;
+    slide(4, 2000);
+    wait_quiet(60);
+    expect_equal("early loads with a triggered slice in the table", early_loads, count_before);
+
+    // Early dispatch returns once every triggered slice has left
+    while (id_before(model_next_open_id, back + set.depth + 2)) slide(1, 4000);
+    wait_quiet(100);
+    expect_equal("triggered slices left", trig_slices_now, 0);
+    count_before = early_loads;
+    slide(4, 2000);
+    wait_quiet(60);
+    checks++;
+    if (early_loads < count_before + 2)
+      fail("early dispatch did not return after the triggered epoch");
+    stop_run();
+    wait_drained(20_000);
+    forecast_hold = 1'b0;
+    page_percent  = 0;
+    final_percent = 0;
+  endtask
+
   // Phase 7: core reset in mid-traffic, then a start in the first cycle after it
   task automatic phase_reset_mid_run();
     cfg_set_t set;
@@ -1899,6 +2018,7 @@ module tb_slice_table;
     done_events = 0;
     early_expected_count = 0;
     cand_checked = 0;
+    early_loads = 0;
     trunc_permille = 5;
     poison_percent = 10;
     flush_delay_max = 12;
@@ -1915,6 +2035,7 @@ module tb_slice_table;
     phase_slot_pressure();
     phase_drop_waiting();
     phase_early();
+    phase_early_triggered();
     phase_random(4, 40);
     phase_reset_mid_run();
 

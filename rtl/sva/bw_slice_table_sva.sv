@@ -2,6 +2,7 @@
 
 module bw_slice_table_sva
   import bw_pkg::*;
+  import bw_slice_table_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -40,6 +41,7 @@ module bw_slice_table_sva
 
     // Internal state
     input logic start_fire,
+    input slot_info_t [NumSlots-1:0] slot_info_q,
     input depth_t open_count_q,
     input cfg_set_t cur_set_q,
 
@@ -85,6 +87,9 @@ module bw_slice_table_sva
   slot_mask_t slot_flushed_q;
   slot_mask_t slot_handed_q;
   logic rec_grows;
+  slot_mask_t slot_triggered;
+  logic rec_valid_last_q;
+  logic trig_slices_last_q;
 
   assign open_take = st_rtr_open_valid && rtr_st_open_ready;
   assign close_take = st_rtr_close_valid && rtr_st_close_ready;
@@ -204,6 +209,27 @@ module bw_slice_table_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     st_us_rec_valid && st_us_rec.early |-> !st_us_rec.is_event &&
                                           (st_us_rec.mode == MODE_STREAMING))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // Mark the slots that hold a slice of a triggered epoch
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_triggered
+    assign slot_triggered[slot] = slot_busy[slot] && (slot_info_q[slot].set.mode == MODE_TRIGGERED);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_valid_last_q   <= 1'b0;
+      trig_slices_last_q <= 1'b0;
+    end else begin
+      rec_valid_last_q   <= st_us_rec_valid;
+      trig_slices_last_q <= slot_triggered != '0;
+    end
+  end
+
+  // No record is loaded early while a slice of a triggered epoch is in the table
+  a_early_no_triggered_slice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    st_us_rec_valid && st_us_rec.early && !rec_valid_last_q |-> !trig_slices_last_q)
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // An early record is handed over only while its slice is incomplete
@@ -403,6 +429,7 @@ bind bw_slice_table bw_slice_table_sva u_bw_slice_table_sva (
     .st_fmt_done_valid(st_fmt_done_valid),
     .st_fmt_done(st_fmt_done),
     .start_fire(start_fire),
+    .slot_info_q(slot_info_q),
     .open_count_q(open_count_q),
     .cur_set_q(cur_set_q),
     .slot_busy(slot_busy),
