@@ -109,7 +109,15 @@ module bw_slice_table_slots
   slot_t dispatch_slot;
   logic dispatch_complete;
   logic rec_valid_q;
-  rec_t rec_q;
+  logic rec_event_q;
+  logic rec_early_q;
+  slot_t rec_slot_q;
+  slot_info_t rec_info_q;
+  link_mask_t rec_chain_mask_q;
+  link_mask_t rec_dead_mask_q;
+  rec_flags_t rec_flags_q;
+  rec_t rec_event_copy_q;
+  rec_t rec_out;
   logic rec_load;
   logic rec_take;
   logic slice_ready;
@@ -130,6 +138,10 @@ module bw_slice_table_slots
   link_mask_t rec_final;
   logic rec_early_take;
   logic rec_complete;
+
+  // Reader counts raised by last cycle's loads
+  slot_mask_t reader_add;
+  slot_mask_t reader_add_q;
 
   // Done events
   logic done_fire;
@@ -231,59 +243,99 @@ module bw_slice_table_slots
   // Chains made final in this cycle, for the record being loaded and for the one that waits
   assign load_final = (bm_chain_final_valid && (bm_chain_final.slot == dispatch_slot)) ?
       link_mask_t'(1) << bm_chain_final.link : '0;
-  assign rec_final = (bm_chain_final_valid && (bm_chain_final.slot == rec_q.slot)) ?
+  assign rec_final = (bm_chain_final_valid && (bm_chain_final.slot == rec_slot_q)) ?
       link_mask_t'(1) << bm_chain_final.link : '0;
-  assign rec_complete = bm_st_flush_valid && (bm_st_flush_slot == rec_q.slot);
-  assign rec_early_take = rec_take && rec_q.early;
+  assign rec_complete = bm_st_flush_valid && (bm_st_flush_slot == rec_slot_q);
+  assign rec_early_take = rec_take && rec_early_q;
+
+  // Follow the candidate and the matcher's event while the record register is free, so the wide
+  // fields load on a registered enable. The choice between them is made in the few control
+  // flops below, late in the cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_slot_q <= '0;
+      rec_info_q <= '0;
+      rec_event_copy_q <= '0;
+    end else if (!rec_valid_q) begin
+      rec_slot_q <= dispatch_slot;
+      rec_info_q <= slot_info_q[dispatch_slot];
+      rec_event_copy_q <= trig_st_ev;
+    end
+  end
 
   // An early record waiting for a lane takes every chain made final meanwhile. When its slice
   // completes first, it leaves as an ordinary record with the final masks and flags.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rec_chain_mask_q <= '0;
+      rec_dead_mask_q <= '0;
+      rec_flags_q <= '0;
+    end else if (!rec_valid_q) begin
+      if (slice_ready) begin
+        rec_chain_mask_q <= slot_chain_mask_q[dispatch_slot];
+        rec_dead_mask_q  <= slot_dead_mask_q[dispatch_slot];
+      end else begin
+        rec_chain_mask_q <= slot_final_mask_q[dispatch_slot] | load_final;
+        rec_dead_mask_q  <= wm_st_dead_mask & slot_info_q[dispatch_slot].set.link_mask;
+      end
+      rec_flags_q <= slot_flags_q[dispatch_slot];
+    end else if (rec_early_q && rec_complete) begin
+      rec_chain_mask_q <= slot_chain_mask_q[rec_slot_q];
+      rec_dead_mask_q <= slot_dead_mask_q[rec_slot_q];
+      rec_flags_q <= slot_flags_q[rec_slot_q];
+    end else if (rec_early_q) begin
+      rec_chain_mask_q <= rec_chain_mask_q | rec_final;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       rec_valid_q <= 1'b0;
-      rec_q <= '0;
+      rec_event_q <= 1'b0;
+      rec_early_q <= 1'b0;
     end else if (event_load) begin
       rec_valid_q <= 1'b1;
-      rec_q <= trig_st_ev;
-      rec_q.early <= 1'b0;
+      rec_event_q <= 1'b1;
+      rec_early_q <= 1'b0;
     end else if (rec_load) begin
       rec_valid_q <= 1'b1;
-      rec_q.is_event <= 1'b0;
-      rec_q.early <= early_load;
-      rec_q.slot <= dispatch_slot;
-      rec_q.slot_count <= slot_count_t'(1);
-      rec_q.trigger_before <= slot_info_q[dispatch_slot].set.trigger_before;
-      rec_q.slice_id <= slot_info_q[dispatch_slot].slice_id;
-      rec_q.epoch <= slot_info_q[dispatch_slot].epoch;
-      rec_q.start <= slot_info_q[dispatch_slot].start;
-      rec_q.ticks <= slot_info_q[dispatch_slot].set.slice_ticks;
-      rec_q.mode <= slot_info_q[dispatch_slot].set.mode;
-      rec_q.uplinks <= slot_info_q[dispatch_slot].set.uplinks;
-      rec_q.link_mask <= slot_info_q[dispatch_slot].set.link_mask;
-      if (early_load) begin
-        rec_q.chain_mask <= slot_final_mask_q[dispatch_slot] | load_final;
-        rec_q.dead_mask  <= wm_st_dead_mask & slot_info_q[dispatch_slot].set.link_mask;
-      end else begin
-        rec_q.chain_mask <= slot_chain_mask_q[dispatch_slot];
-        rec_q.dead_mask  <= slot_dead_mask_q[dispatch_slot];
-      end
-      rec_q.flags <= slot_flags_q[dispatch_slot];
+      rec_event_q <= 1'b0;
+      rec_early_q <= early_load;
     end else if (rec_take) begin
       rec_valid_q <= 1'b0;
-    end else if (rec_valid_q && rec_q.early && rec_complete) begin
-      rec_q.early <= 1'b0;
-      rec_q.chain_mask <= slot_chain_mask_q[rec_q.slot];
-      rec_q.dead_mask <= slot_dead_mask_q[rec_q.slot];
-      rec_q.flags <= slot_flags_q[rec_q.slot];
-    end else if (rec_valid_q && rec_q.early) begin
-      rec_q.chain_mask <= rec_q.chain_mask | rec_final;
+    end else if (rec_valid_q && rec_early_q && rec_complete) begin
+      rec_early_q <= 1'b0;
+    end
+  end
+
+  // Present the event or the slice record
+  always_comb begin
+    if (rec_event_q) begin
+      rec_out = rec_event_copy_q;
+      rec_out.early = 1'b0;
+    end else begin
+      rec_out = '0;
+      rec_out.early = rec_early_q;
+      rec_out.slot = rec_slot_q;
+      rec_out.slot_count = slot_count_t'(1);
+      rec_out.trigger_before = rec_info_q.set.trigger_before;
+      rec_out.slice_id = rec_info_q.slice_id;
+      rec_out.epoch = rec_info_q.epoch;
+      rec_out.start = rec_info_q.start;
+      rec_out.ticks = rec_info_q.set.slice_ticks;
+      rec_out.mode = rec_info_q.set.mode;
+      rec_out.uplinks = rec_info_q.set.uplinks;
+      rec_out.link_mask = rec_info_q.set.link_mask;
+      rec_out.chain_mask = rec_chain_mask_q;
+      rec_out.dead_mask = rec_dead_mask_q;
+      rec_out.flags = rec_flags_q;
     end
   end
 
   // Announce the completion of a slice whose record a lane took before close, one cycle after
   // its flush, so it comes strictly after the handover and after every chain-final report
   assign done_fire = bm_st_flush_valid &&
-      (slot_handed_q[bm_st_flush_slot] || (rec_early_take && (rec_q.slot == bm_st_flush_slot)));
+      (slot_handed_q[bm_st_flush_slot] || (rec_early_take && (rec_slot_q == bm_st_flush_slot)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -304,9 +356,11 @@ module bw_slice_table_slots
   assign release_slot = release_id_q[SlotW-1:0];
 
   // Wait for the latency read of the slice before its slot can be reused, and keep a
-  // triggered slice until no pending or later trigger can reach it
+  // triggered slice until no pending or later trigger can reach it. A reader added in the last
+  // cycle is not counted yet.
   assign rel_load = !rel_valid_q && (slot_state_q[release_slot] == SLOT_DISPATCHED) &&
-      (slot_readers_q[release_slot] == '0) && !st_slots_latency_pending[release_slot] &&
+      (slot_readers_q[release_slot] == '0) && !reader_add_q[release_slot] &&
+      !st_slots_latency_pending[release_slot] &&
       ((slot_info_q[release_slot].set.mode == MODE_STREAMING) || st_slots_hold_done);
   assign rel_take = rel_valid_q && bm_st_rel_ready;
 
@@ -365,7 +419,18 @@ module bw_slice_table_slots
     release_done_hit[bm_st_rel_done_slot] = bm_st_rel_done_valid;
     final_hit[bm_chain_final.slot] = bm_chain_final_valid;
     early_hit[dispatch_slot] = early_load;
-    handed_hit[rec_q.slot] = rec_early_take;
+    handed_hit[rec_slot_q] = rec_early_take;
+  end
+
+  // Count a new reader a cycle after its load, off the path of the dispatch decision
+  assign reader_add = (dispatch_hit & {NumSlots{!slice_skip}}) | event_hit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reader_add_q <= '0;
+    end else begin
+      reader_add_q <= reader_add;
+    end
   end
 
   // Pages started per slot, up to two in a cycle
@@ -502,9 +567,8 @@ module bw_slice_table_slots
         slot_readers_q[slot] <= '0;
         slot_poison_mask_q[slot] <= '0;
       end else begin
-        if ((dispatch_hit[slot] && !slice_skip) || event_hit[slot] || (done_count != '0)) begin
-          slot_readers_q[slot] <= slot_readers_q[slot] +
-              ReadersW'((dispatch_hit[slot] && !slice_skip) || event_hit[slot]) - done_count;
+        if (reader_add_q[slot] || (done_count != '0)) begin
+          slot_readers_q[slot] <= slot_readers_q[slot] + ReadersW'(reader_add_q[slot]) - done_count;
         end
         if (done_count != '0) begin
           slot_poison_mask_q[slot] <= slot_poison_mask_q[slot] | done_poison;
@@ -524,7 +588,7 @@ module bw_slice_table_slots
   // Outputs
   assign st_trig_ev_ready = event_load;
   assign st_us_rec_valid = rec_valid_q;
-  assign st_us_rec = rec_q;
+  assign st_us_rec = rec_out;
   assign st_bm_rel_valid = rel_valid_q;
   assign st_bm_rel = rel_q;
   assign slots_st_rel_load = rel_load;
