@@ -65,6 +65,11 @@ module bw_slice_table_events
   trigger_ticks_t arm_before;
   trigger_ticks_t raise_before;
   logic raise_valid;
+  logic raise_valid_q;
+  trigger_ticks_t raise_before_q;
+  logic open_fire_q;
+  slot_t open_slot_q;
+  trigger_ticks_t open_before_q;
 
   slot_t hold_slot;
   logic [HoldStages-1:0] hold_valid_q;
@@ -88,14 +93,32 @@ module bw_slice_table_events
   assign raise_before = (open_before > arm_before) ? open_before : arm_before;
   assign raise_valid  = st_open_fire || st_arm_accept;
 
+  // Apply each raise a cycle later, so the open decision does not reach 32 compares. The hold
+  // below waits for both cycles.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      raise_valid_q <= 1'b0;
+      raise_before_q <= '0;
+      open_fire_q <= 1'b0;
+      open_slot_q <= '0;
+      open_before_q <= '0;
+    end else begin
+      raise_valid_q <= raise_valid;
+      raise_before_q <= raise_before;
+      open_fire_q <= st_open_fire;
+      open_slot_q <= st_open_slot;
+      open_before_q <= open_before;
+    end
+  end
+
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_before
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         before_max_q[slot] <= '0;
-      end else if (st_open_fire && (st_open_slot == SlotW'(slot))) begin
-        before_max_q[slot] <= open_before;
-      end else if (raise_valid && (raise_before > before_max_q[slot])) begin
-        before_max_q[slot] <= raise_before;
+      end else if (open_fire_q && (open_slot_q == SlotW'(slot))) begin
+        before_max_q[slot] <= open_before_q;
+      end else if (raise_valid_q && (raise_before_q > before_max_q[slot])) begin
+        before_max_q[slot] <= raise_before_q;
       end
     end
   end
@@ -107,7 +130,7 @@ module bw_slice_table_events
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_valid_q <= '0;
-    end else if (raise_valid || st_rel_load) begin
+    end else if (raise_valid || raise_valid_q || st_rel_load) begin
       hold_valid_q <= '0;
     end else begin
       hold_valid_q <= {hold_valid_q[HoldStages-2:0], 1'b1};
@@ -131,7 +154,8 @@ module bw_slice_table_events
     end
   end
 
-  assign ev_st_hold_done = hold_valid_q[HoldStages-1] && hold_done_p3 && !raise_valid;
+  assign ev_st_hold_done = hold_valid_q[HoldStages-1] && hold_done_p3 && !raise_valid &&
+      !raise_valid_q;
 
   // Answer the matcher's lookup
   assign look_next_distance = trig_st_look_id - st_next_id;
