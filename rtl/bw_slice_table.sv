@@ -119,6 +119,7 @@ module bw_slice_table
   import bw_slice_table_pkg::*;
 
   localparam int unsigned LatencyW = 32;
+  localparam int unsigned PartW = 16;
 
   typedef enum logic [1:0] {
     RUN_IDLE = 2'd0,
@@ -165,6 +166,7 @@ module bw_slice_table
   logic next_load;
   slot_t next_slot;
   logic next_slot_free;
+  logic next_free_q;
 
   // Window
   slice_id_t oldest_id_q;
@@ -192,6 +194,7 @@ module bw_slice_table
   logic drop_q;
   logic drop_seen_q;
   tick_time_t drop_last_q;
+  logic drop_later;
   logic next_dropped_q;
 
   // Router window events
@@ -215,7 +218,7 @@ module bw_slice_table
   // Early dispatch candidate
   logic cand_valid;
   slice_id_t dispatch_id;
-  slot_t dispatch_slot;
+  slot_info_t cand_info;
 
   // Lane completion and latency
   slot_t lat_st_pick_slot;
@@ -225,6 +228,7 @@ module bw_slice_table
   slot_mask_t lat_st_pending_slots;
   epoch_t lat_st_emitted_epoch;
   logic unused_local_time_high;
+  logic unused_cand_fields;
 
   // Run control
   assign running = (run_state_q == RUN_RUNNING);
@@ -293,9 +297,20 @@ module bw_slice_table
       .commit_st_arm_before(arm_before_s1)
   );
 
+  // Register whether the next slice's slot is free, with a release completing in this cycle
+  // counted. The flag is a cycle old after an open or START, when next_ready_q holds the open
+  // back anyway, so the open decision needs no slot decode.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_free_q <= 1'b0;
+    end else begin
+      next_free_q <= next_slot_free || (bm_st_rel_done_valid && (bm_st_rel_done_slot == next_slot));
+    end
+  end
+
   // Open the next slice
   assign window_full = (open_count_q >= next_set_q.depth);
-  assign open_fire = running && next_ready_q && !open_valid_q && !window_full && next_slot_free &&
+  assign open_fire = running && next_ready_q && !open_valid_q && !window_full && next_free_q &&
       !drop_q && !rtr_st_drop_busy;
   assign open_take = open_valid_q && rtr_st_open_ready;
 
@@ -389,6 +404,7 @@ module bw_slice_table
       .fmt_st_done(fmt_st_done),
       .slots_st_cand_valid(cand_valid),
       .slots_st_dispatch_id(dispatch_id),
+      .slots_st_cand_info(cand_info),
       .st_fmt_done_valid(st_fmt_done_valid),
       .st_fmt_done(st_fmt_done),
       .st_slots_hold_done(hold_done),
@@ -461,14 +477,21 @@ module bw_slice_table
     end
   end
 
-  // Keep the latest dropped hit time. Every slice that opens at or before it is truncated.
+  // Keep the latest dropped hit time. Every slice that opens at or before it is truncated. The
+  // compare is formed in 16-bit parts, because synthesis builds each part as a ripple.
+  assign drop_later = (rtr_st_drop_time[TimeW-1:2*PartW] > drop_last_q[TimeW-1:2*PartW]) ||
+      ((rtr_st_drop_time[TimeW-1:2*PartW] == drop_last_q[TimeW-1:2*PartW]) &&
+       ((rtr_st_drop_time[2*PartW-1:PartW] > drop_last_q[2*PartW-1:PartW]) ||
+        ((rtr_st_drop_time[2*PartW-1:PartW] == drop_last_q[2*PartW-1:PartW]) &&
+         (rtr_st_drop_time[PartW-1:0] > drop_last_q[PartW-1:0]))));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drop_seen_q <= 1'b0;
       drop_last_q <= '0;
     end else if (start_fire) begin
       drop_seen_q <= 1'b0;
-    end else if (rtr_st_drop_valid && (!drop_seen_q || (rtr_st_drop_time > drop_last_q))) begin
+    end else if (rtr_st_drop_valid && (!drop_seen_q || drop_later)) begin
       drop_seen_q <= 1'b1;
       drop_last_q <= rtr_st_drop_time;
     end
@@ -594,12 +617,14 @@ module bw_slice_table
   assign st_wm_oldest.link_mask = slot_info_q[oldest_slot].set.link_mask;
 
   // Show the dispatch candidate and the far side of the window to the tracker
-  assign dispatch_slot = dispatch_id[SlotW-1:0];
   assign st_wm_cand_valid = cand_valid;
   assign st_wm_cand.slice_id = dispatch_id;
-  assign st_wm_cand.start = slot_info_q[dispatch_slot].start;
-  assign st_wm_cand.ticks = slot_info_q[dispatch_slot].set.slice_ticks;
-  assign st_wm_cand.link_mask = slot_info_q[dispatch_slot].set.link_mask;
+  assign st_wm_cand.start = cand_info.start;
+  assign st_wm_cand.ticks = cand_info.set.slice_ticks;
+  assign st_wm_cand.link_mask = cand_info.set.link_mask;
+
+  // The tracker needs no ID or epoch from the candidate copy
+  assign unused_cand_fields = ^{cand_info.slice_id, cand_info.epoch};
   assign st_wm_cand.older = depth_t'(dispatch_id - oldest_id_q);
   assign st_wm_cand.window_full = window_full;
   assign st_wm_cand.newest_end = next_start_q;

@@ -58,7 +58,7 @@ module bw_slice_table_events
 
   localparam int unsigned LowW = 16;
   localparam int unsigned HighW = TimeW - LowW;
-  localparam int unsigned HoldStages = 3;
+  localparam int unsigned HoldStages = 4;
 
   trigger_ticks_t before_max_q[NumSlots];
   trigger_ticks_t open_before;
@@ -73,6 +73,9 @@ module bw_slice_table_events
 
   slot_t hold_slot;
   logic [HoldStages-1:0] hold_valid_q;
+  tick_time_t hold_start_p0;
+  slice_ticks_t hold_ticks_p0;
+  trigger_ticks_t hold_before_p0;
   logic [LowW:0] hold_low_p1;
   logic [HighW-1:0] hold_high_p1;
   logic [HighW-1:0] hold_high_inc_p1;
@@ -123,8 +126,8 @@ module bw_slice_table_events
     end
   end
 
-  // Form end plus largest before of the next slice to release, then compare with the floor.
-  // Restart on every raise and release, so no stale sum frees a slice.
+  // Select the next slice to release, form its end plus largest before, then compare with the
+  // floor. Restart on every raise and release, so no stale sum frees a slice.
   assign hold_slot = st_keep_id[SlotW-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -139,16 +142,22 @@ module bw_slice_table_events
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      hold_start_p0 <= '0;
+      hold_ticks_p0 <= '0;
+      hold_before_p0 <= '0;
       hold_low_p1 <= '0;
       hold_high_p1 <= '0;
       hold_high_inc_p1 <= '0;
       hold_need_p2 <= '0;
       hold_done_p3 <= 1'b0;
     end else begin
-      hold_low_p1 <= {1'b0, slot_start[hold_slot][LowW-1:0]} +
-          (LowW + 1)'(slot_set[hold_slot].slice_ticks) + (LowW + 1)'(before_max_q[hold_slot]);
-      hold_high_p1 <= slot_start[hold_slot][TimeW-1:LowW];
-      hold_high_inc_p1 <= slot_start[hold_slot][TimeW-1:LowW] + 1'b1;
+      hold_start_p0 <= slot_start[hold_slot];
+      hold_ticks_p0 <= slot_set[hold_slot].slice_ticks;
+      hold_before_p0 <= before_max_q[hold_slot];
+      hold_low_p1 <= {1'b0, hold_start_p0[LowW-1:0]} + (LowW + 1)'(hold_ticks_p0) +
+          (LowW + 1)'(hold_before_p0);
+      hold_high_p1 <= hold_start_p0[TimeW-1:LowW];
+      hold_high_inc_p1 <= hold_start_p0[TimeW-1:LowW] + 1'b1;
       hold_need_p2 <= {hold_low_p1[LowW] ? hold_high_inc_p1 : hold_high_p1, hold_low_p1[LowW-1:0]};
       hold_done_p3 <= (trig_st_floor >= hold_need_p2);
     end

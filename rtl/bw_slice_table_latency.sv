@@ -41,6 +41,7 @@ module bw_slice_table_latency
   logic [LatencyW-1:0] start_s1;
   slice_ticks_t ticks_s1;
   logic [LatencyW-1:0] time_s1;
+  epoch_t epoch_s1;
   logic valid_s2;
   logic [LatencyW-1:0] end_s2;
   logic [LatencyW-1:0] time_s2;
@@ -130,6 +131,7 @@ module bw_slice_table_latency
       start_s1 <= st_lat_pick_start;
       ticks_s1 <= st_lat_pick_ticks;
       time_s1  <= pick_time;
+      epoch_s1 <= st_lat_pick_epoch;
     end
   end
 
@@ -166,16 +168,17 @@ module bw_slice_table_latency
     end
   end
 
-  // Keep the newest emitted epoch in serial-number order, because lanes finish out of order
-  assign emitted_distance = st_lat_pick_epoch - emitted_epoch_q;
+  // Keep the newest emitted epoch in serial-number order, because lanes finish out of order.
+  // The epoch is compared from its stage register, off the slot read.
+  assign emitted_distance = epoch_s1 - emitted_epoch_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       emitted_epoch_q <= '0;
     end else if (st_lat_run_start) begin
       emitted_epoch_q <= '0;
-    end else if (pick_valid && !emitted_distance[EpochW-1]) begin
-      emitted_epoch_q <= st_lat_pick_epoch;
+    end else if (valid_s1 && !emitted_distance[EpochW-1]) begin
+      emitted_epoch_q <= epoch_s1;
     end
   end
 

@@ -64,6 +64,7 @@ module bw_slice_table_slots
     input lane_done_t [NumUplinks-1:0] fmt_st_done,
     output logic slots_st_cand_valid,
     output slice_id_t slots_st_dispatch_id,
+    output slot_info_t slots_st_cand_info,
 
     // Slice complete, for records handed over before close
     output logic st_fmt_done_valid,
@@ -107,6 +108,17 @@ module bw_slice_table_slots
   // Dispatch of slice records and events
   slice_id_t dispatch_id_q;
   slot_t dispatch_slot;
+  slot_mask_t dispatch_onehot_q;
+  logic dispatch_move;
+  slot_info_t cand_info_q;
+  logic cand_fresh_q;
+  slot_mask_t slot_complete;
+  slot_mask_t slot_candidate;
+  page_count_t dispatch_pages;
+  link_mask_t dispatch_chain_mask;
+  link_mask_t dispatch_final_mask;
+  link_mask_t dispatch_dead_mask;
+  rec_flags_t dispatch_flags;
   logic dispatch_complete;
   logic rec_valid_q;
   logic rec_event_q;
@@ -139,9 +151,11 @@ module bw_slice_table_slots
   logic rec_early_take;
   logic rec_complete;
 
-  // Reader counts raised by last cycle's loads
+  // Reader counts raised by last cycle's loads, and lowered by last cycle's lane completions
   slot_mask_t reader_add;
   slot_mask_t reader_add_q;
+  logic [NumUplinks-1:0] lane_done_valid_q;
+  lane_done_t [NumUplinks-1:0] lane_done_q;
 
   // Done events
   logic done_fire;
@@ -178,11 +192,57 @@ module bw_slice_table_slots
     return slot_count_t'(distance) < count;
   endfunction
 
-  // Dispatch complete slices in ID order, passing over triggered ones, which only events read
+  // Keep the dispatch slot one-hot, and a copy of its slot information a cycle old. The copy is
+  // stale in the cycle after the pointer moves or its slot opens, and no dispatch decision is
+  // taken then. That costs a skipped triggered slice one cycle and nothing else, because the
+  // record register or the emission time holds every other decision longer.
   assign dispatch_slot = dispatch_id_q[SlotW-1:0];
-  assign dispatch_complete = (slot_state_q[dispatch_slot] == SLOT_COMPLETE);
-  assign slice_ready = dispatch_complete && (slot_info_q[dispatch_slot].set.mode == MODE_STREAMING);
-  assign slice_skip = dispatch_complete && (slot_info_q[dispatch_slot].set.mode == MODE_TRIGGERED);
+  assign dispatch_move = rec_load || slice_skip;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dispatch_onehot_q <= slot_mask_t'(1);
+    end else if (st_slots_start) begin
+      dispatch_onehot_q <= slot_mask_t'(1) << st_slots_first_id[SlotW-1:0];
+    end else if (dispatch_move) begin
+      dispatch_onehot_q <= {dispatch_onehot_q[NumSlots-2:0], dispatch_onehot_q[NumSlots-1]};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_info_q  <= '0;
+      cand_fresh_q <= 1'b0;
+    end else begin
+      cand_info_q  <= slot_info_q[dispatch_slot];
+      cand_fresh_q <= !st_slots_start && !dispatch_move && ((open_hit & dispatch_onehot_q) == '0);
+    end
+  end
+
+  // Select the dispatch slot's state, pages, masks and flags
+  always_comb begin
+    dispatch_pages = '0;
+    dispatch_chain_mask = '0;
+    dispatch_final_mask = '0;
+    dispatch_dead_mask = '0;
+    dispatch_flags = '0;
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      slot_complete[slot]  = slot_state_q[slot] == SLOT_COMPLETE;
+      slot_candidate[slot] = (slot_state_q[slot] == SLOT_OPEN) && !slot_closing_q[slot];
+      if (dispatch_onehot_q[slot]) begin
+        dispatch_pages = dispatch_pages | slot_pages_q[slot];
+        dispatch_chain_mask = dispatch_chain_mask | slot_chain_mask_q[slot];
+        dispatch_final_mask = dispatch_final_mask | slot_final_mask_q[slot];
+        dispatch_dead_mask = dispatch_dead_mask | slot_dead_mask_q[slot];
+        dispatch_flags = dispatch_flags | slot_flags_q[slot];
+      end
+    end
+  end
+
+  // Dispatch complete slices in ID order, passing over triggered ones, which only events read
+  assign dispatch_complete = cand_fresh_q && ((dispatch_onehot_q & slot_complete) != '0);
+  assign slice_ready = dispatch_complete && (cand_info_q.set.mode == MODE_STREAMING);
+  assign slice_skip = dispatch_complete && (cand_info_q.set.mode == MODE_TRIGGERED);
 
   // The next slice in dispatch order is a candidate for early dispatch while it is open in a
   // streaming epoch and the run is running. A per-slot flag marks a decided close, so no ID
@@ -192,8 +252,8 @@ module bw_slice_table_slots
   // set does not hold it, because every early record then belongs to a streaming slice older
   // than the target, and those close before any triggered slice does.
   assign cand_open = st_slots_running && !st_slots_open_pending && !st_slots_trig_slices &&
-      (slot_state_q[dispatch_slot] == SLOT_OPEN) && !slot_closing_q[dispatch_slot] &&
-      (slot_info_q[dispatch_slot].set.mode == MODE_STREAMING);
+      cand_fresh_q && ((dispatch_onehot_q & slot_candidate) != '0) &&
+      (cand_info_q.set.mode == MODE_STREAMING);
 
   // Emission time of the candidate, 30 cycles a page as 32p - 2p, tagged with its slice
   always_ff @(posedge clk or negedge rst_n) begin
@@ -203,7 +263,7 @@ module bw_slice_table_slots
       emit_cycles_q <= '0;
       emit_id_q <= '0;
     end else begin
-      cand_pages_q <= slot_pages_q[dispatch_slot];
+      cand_pages_q <= dispatch_pages;
       cand_pages_id_q <= dispatch_id_q;
       emit_cycles_q <= ForecastW'({cand_pages_q, 5'b0}) - ForecastW'({cand_pages_q, 1'b0});
       emit_id_q <= cand_pages_id_q;
@@ -235,7 +295,7 @@ module bw_slice_table_slots
       dispatch_id_q <= '0;
     end else if (st_slots_start) begin
       dispatch_id_q <= st_slots_first_id;
-    end else if (rec_load || slice_skip) begin
+    end else if (dispatch_move) begin
       dispatch_id_q <= dispatch_id_q + 1'b1;
     end
   end
@@ -258,7 +318,7 @@ module bw_slice_table_slots
       rec_event_copy_q <= '0;
     end else if (!rec_valid_q) begin
       rec_slot_q <= dispatch_slot;
-      rec_info_q <= slot_info_q[dispatch_slot];
+      rec_info_q <= cand_info_q;
       rec_event_copy_q <= trig_st_ev;
     end
   end
@@ -272,13 +332,13 @@ module bw_slice_table_slots
       rec_flags_q <= '0;
     end else if (!rec_valid_q) begin
       if (slice_ready) begin
-        rec_chain_mask_q <= slot_chain_mask_q[dispatch_slot];
-        rec_dead_mask_q  <= slot_dead_mask_q[dispatch_slot];
+        rec_chain_mask_q <= dispatch_chain_mask;
+        rec_dead_mask_q  <= dispatch_dead_mask;
       end else begin
-        rec_chain_mask_q <= slot_final_mask_q[dispatch_slot] | load_final;
-        rec_dead_mask_q  <= wm_st_dead_mask & slot_info_q[dispatch_slot].set.link_mask;
+        rec_chain_mask_q <= dispatch_final_mask | load_final;
+        rec_dead_mask_q  <= wm_st_dead_mask & cand_info_q.set.link_mask;
       end
-      rec_flags_q <= slot_flags_q[dispatch_slot];
+      rec_flags_q <= dispatch_flags;
     end else if (rec_early_q && rec_complete) begin
       rec_chain_mask_q <= slot_chain_mask_q[rec_slot_q];
       rec_dead_mask_q <= slot_dead_mask_q[rec_slot_q];
@@ -410,7 +470,7 @@ module bw_slice_table_slots
     flush_hit[bm_st_flush_slot] = bm_st_flush_valid;
     chain_hit[pa_st_chain_slot] = pa_st_chain_valid;
     trunc_hit[pa_st_trunc_slot] = pa_st_trunc_valid;
-    dispatch_hit[dispatch_slot] = rec_load || slice_skip;
+    dispatch_hit = dispatch_onehot_q & {NumSlots{dispatch_move}};
     for (int slot = 0; slot < NumSlots; slot++) begin
       event_hit[slot] = event_load &&
           slot_covered(SlotW'(slot), trig_st_ev.slot, trig_st_ev.slot_count);
@@ -418,7 +478,7 @@ module bw_slice_table_slots
     release_hit[rel_q.slot] = rel_take;
     release_done_hit[bm_st_rel_done_slot] = bm_st_rel_done_valid;
     final_hit[bm_chain_final.slot] = bm_chain_final_valid;
-    early_hit[dispatch_slot] = early_load;
+    early_hit = dispatch_onehot_q & {NumSlots{early_load}};
     handed_hit[rec_slot_q] = rec_early_take;
   end
 
@@ -430,6 +490,17 @@ module bw_slice_table_slots
       reader_add_q <= '0;
     end else begin
       reader_add_q <= reader_add;
+    end
+  end
+
+  // Take lane completions into local flops, because each decodes against every slot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_done_valid_q <= '0;
+      lane_done_q <= '0;
+    end else begin
+      lane_done_valid_q <= fmt_st_done_valid;
+      lane_done_q <= fmt_st_done;
     end
   end
 
@@ -467,11 +538,11 @@ module bw_slice_table_slots
       done_count  = '0;
       done_poison = '0;
       for (int lane = 0; lane < NumUplinks; lane++) begin
-        if (fmt_st_done_valid[lane] && slot_covered(
-                SlotW'(slot), fmt_st_done[lane].slot, fmt_st_done[lane].slot_count
+        if (lane_done_valid_q[lane] && slot_covered(
+                SlotW'(slot), lane_done_q[lane].slot, lane_done_q[lane].slot_count
             )) begin
           done_count  = done_count + 1'b1;
-          done_poison = done_poison | fmt_st_done[lane].poison_mask;
+          done_poison = done_poison | lane_done_q[lane].poison_mask;
         end
       end
     end
@@ -595,6 +666,7 @@ module bw_slice_table_slots
   assign slots_st_release_id = release_id_q;
   assign slots_st_cand_valid = cand_open;
   assign slots_st_dispatch_id = dispatch_id_q;
+  assign slots_st_cand_info = cand_info_q;
   assign st_fmt_done_valid = done_valid_q;
   assign st_fmt_done = done_q;
 

@@ -10,6 +10,12 @@ module bw_slice_table_slots_sva
     input logic slice_skip,
     input logic event_load,
     input logic [ReadersW-1:0] slot_readers[NumSlots],
+    input slice_id_t dispatch_id_q,
+    input slot_mask_t dispatch_onehot_q,
+    input logic cand_fresh_q,
+    input slot_info_t cand_info_q,
+    input slot_info_t slot_info[NumSlots],
+    input slot_mask_t slot_busy,
 
     input logic st_slots_start,
     input slice_id_t st_slots_first_id,
@@ -28,6 +34,18 @@ module bw_slice_table_slots_sva
 
   a_skip_alone :
   assert property (@(posedge clk) disable iff (!rst_n) !(rec_load && slice_skip))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // The one-hot dispatch slot follows the dispatch ID, and a fresh copy of a slot in use is exact
+  a_dispatch_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   dispatch_onehot_q == slot_mask_t'(1) << dispatch_id_q[SlotW-1:0])
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_candidate_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cand_fresh_q && slot_busy[dispatch_id_q[SlotW-1:0]] |->
+                   cand_info_q == slot_info[dispatch_id_q[SlotW-1:0]])
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // Reader counts never wrap
@@ -105,6 +123,12 @@ bind bw_slice_table_slots bw_slice_table_slots_sva u_bw_slice_table_slots_sva (
     .slice_skip(slice_skip),
     .event_load(event_load),
     .slot_readers(slot_readers_q),
+    .dispatch_id_q(dispatch_id_q),
+    .dispatch_onehot_q(dispatch_onehot_q),
+    .cand_fresh_q(cand_fresh_q),
+    .cand_info_q(cand_info_q),
+    .slot_info(slot_info_q),
+    .slot_busy(slots_st_busy),
     .st_slots_start(st_slots_start),
     .st_slots_first_id(st_slots_first_id),
     .st_slots_open(st_slots_open),

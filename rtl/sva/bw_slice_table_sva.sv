@@ -59,7 +59,9 @@ module bw_slice_table_sva
     input logic running,
     input logic depth_stale_q,
     input logic next_dropped_q,
-    input logic next_slot_free
+    input logic next_slot_free,
+    input logic next_ready_q,
+    input logic next_free_q
 );
 
   logic open_take;
@@ -393,6 +395,11 @@ module bw_slice_table_sva
   ))
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  // The registered free flag of the next slot is exact whenever an open can fire
+  a_next_free_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) next_ready_q |-> next_free_q == next_slot_free)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
   a_no_open_while_dropping :
   assert property (@(posedge clk) disable iff (!rst_n) open_fire |-> !drop_q && !rtr_st_drop_busy)
   else bw_sva_pkg::fail($sformatf("%m"));
@@ -445,5 +452,7 @@ bind bw_slice_table bw_slice_table_sva u_bw_slice_table_sva (
     .running(running),
     .depth_stale_q(depth_stale_q),
     .next_dropped_q(next_dropped_q),
-    .next_slot_free(next_slot_free)
+    .next_slot_free(next_slot_free),
+    .next_ready_q(next_ready_q),
+    .next_free_q(next_free_q)
 );
