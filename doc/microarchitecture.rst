@@ -412,8 +412,8 @@ cycle. The buffer manager reports a chain final the cycle after its
 descriptor write lands, and the flush leaves the same in-order write path
 after it, so the done event comes at least two cycles after the slot's last
 chain-final report and strictly after the handover. Release and the reader
-count work as for an ordinary record: the reader is added at the load and
-removed by the lane's completion after its last beat.
+count work as for an ordinary record: the reader is added in the cycle after
+the load and removed in the cycle after the lane's completion.
 
 .. list-table:: Early dispatch timing in the slice table
    :header-rows: 1
@@ -567,8 +567,10 @@ opens or arms. For the next slice to release it forms end plus that value
 and compares it with the matcher's release floor, each step in its own stage.
 The floor is the horizon one cycle behind the judge's copy, or the head's
 ``T`` when that is lower, so no trigger that can still be accepted lies below
-it. Every raise and every release restarts the three-stage compare, so a
-stale sum never frees a slice. The same module answers the lanes' slot views
+it. A raise is applied to the stored values in the cycle after the open or
+arm. Every raise, in both of its cycles, and every release restarts the
+four-stage compare (select, add, carry, compare), so a stale sum never frees
+a slice. The same module answers the lanes' slot views
 and drives ``st_cfg_trig_busy``, which refuses a ``TRIGGER_LATENCY`` write while
 a triggered set is current or armed or a triggered slice is held.
 

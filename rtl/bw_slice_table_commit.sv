@@ -65,6 +65,7 @@ module bw_slice_table_commit
   logic next_load;
   slice_id_t newest_id_q;
   logic [SliceTicksW:0] start_low_sum;
+  logic [TimeHighW-1:0] start_high_inc;
   logic [TimeHighW-1:0] start_high_sum;
 
   // Commit arming
@@ -104,9 +105,12 @@ module bw_slice_table_commit
     end
   end
 
-  // Advance the start by a short add and an increment to keep the carry chain out of a 48-bit add
+  // Advance the start by a short add and an increment formed beside it, chosen by the carry,
+  // to keep the carry chain out of a 48-bit add
   assign start_low_sum = {1'b0, next_start_q[SliceTicksW-1:0]} + {1'b0, next_set_q.slice_ticks};
-  assign start_high_sum = next_start_q[TimeW-1:SliceTicksW] + TimeHighW'(start_low_sum[SliceTicksW]);
+  assign start_high_inc = next_start_q[TimeW-1:SliceTicksW] + 1'b1;
+  assign start_high_sum = start_low_sum[SliceTicksW] ? start_high_inc :
+      next_start_q[TimeW-1:SliceTicksW];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

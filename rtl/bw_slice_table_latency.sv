@@ -29,6 +29,8 @@ module bw_slice_table_latency
     output logic [LatencyW-1:0] st_mon_latency_ticks
 );
 
+  localparam int unsigned PartW = 16;
+
   logic [NumUplinks-1:0] waiting_q;
   logic [NumUplinks-1:0] pending_q;
   slot_t slot_q[NumUplinks];
@@ -42,6 +44,8 @@ module bw_slice_table_latency
   slice_ticks_t ticks_s1;
   logic [LatencyW-1:0] time_s1;
   epoch_t epoch_s1;
+  logic [PartW:0] end_low_sum;
+  logic [LatencyW-PartW-1:0] end_high_inc;
   logic valid_s2;
   logic [LatencyW-1:0] end_s2;
   logic [LatencyW-1:0] time_s2;
@@ -144,9 +148,16 @@ module bw_slice_table_latency
     end
   end
 
+  // Add the length to the low half and pick the high half or its increment by the carry, so no
+  // 32-bit carry chain is built
+  assign end_low_sum  = {1'b0, start_s1[PartW-1:0]} + (PartW + 1)'(ticks_s1);
+  assign end_high_inc = start_s1[LatencyW-1:PartW] + 1'b1;
+
   always_ff @(posedge clk) begin
     if (valid_s1) begin
-      end_s2  <= start_s1 + LatencyW'(ticks_s1);
+      end_s2 <= {
+        end_low_sum[PartW] ? end_high_inc : start_s1[LatencyW-1:PartW], end_low_sum[PartW-1:0]
+      };
       time_s2 <= time_s1;
     end
   end
