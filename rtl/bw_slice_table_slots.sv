@@ -154,8 +154,7 @@ module bw_slice_table_slots
   // Reader counts raised by last cycle's loads, and lowered by last cycle's lane completions
   slot_mask_t reader_add;
   slot_mask_t reader_add_q;
-  logic [NumUplinks-1:0] lane_done_valid_q;
-  lane_done_t [NumUplinks-1:0] lane_done_q;
+  link_mask_t [NumUplinks-1:0] lane_poison_q;
 
   // Done events
   logic done_fire;
@@ -493,14 +492,14 @@ module bw_slice_table_slots
     end
   end
 
-  // Take lane completions into local flops, because each decodes against every slot
+  // Take the poisoned chains of lane completions, whose slots each slot decodes below
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lane_done_valid_q <= '0;
-      lane_done_q <= '0;
+      lane_poison_q <= '0;
     end else begin
-      lane_done_valid_q <= fmt_st_done_valid;
-      lane_done_q <= fmt_st_done;
+      for (int lane = 0; lane < NumUplinks; lane++) begin
+        lane_poison_q[lane] <= fmt_st_done[lane].poison_mask;
+      end
     end
   end
 
@@ -515,6 +514,7 @@ module bw_slice_table_slots
   // Slot state and per-slot records
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot
     slot_state_e state_d;
+    logic [NumUplinks-1:0] lane_cover_q;
     logic [ReadersW-1:0] done_count;
     link_mask_t done_poison;
 
@@ -533,16 +533,25 @@ module bw_slice_table_slots
       endcase
     end
 
-    // Count lane completions for this slot
+    // Decode lane completions against this slot as they are taken, then count them
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lane_cover_q <= '0;
+      end else begin
+        for (int lane = 0; lane < NumUplinks; lane++) begin
+          lane_cover_q[lane] <= fmt_st_done_valid[lane] &&
+              slot_covered(SlotW'(slot), fmt_st_done[lane].slot, fmt_st_done[lane].slot_count);
+        end
+      end
+    end
+
     always_comb begin
       done_count  = '0;
       done_poison = '0;
       for (int lane = 0; lane < NumUplinks; lane++) begin
-        if (lane_done_valid_q[lane] && slot_covered(
-                SlotW'(slot), lane_done_q[lane].slot, lane_done_q[lane].slot_count
-            )) begin
+        if (lane_cover_q[lane]) begin
           done_count  = done_count + 1'b1;
-          done_poison = done_poison | lane_done_q[lane].poison_mask;
+          done_poison = done_poison | lane_poison_q[lane];
         end
       end
     end
