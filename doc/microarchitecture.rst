@@ -446,6 +446,79 @@ emission time of the whole slice. The window is full in steady state, so the
 depth term counts too, and because ``F`` is the smaller of the two terms it
 can only bring the dispatch earlier.
 
+Timing
+^^^^^^
+
+The open, dispatch and release decisions each drive a few hundred flops, so
+none of them waits on a decode of a slot number. The dispatch slot is kept
+one-hot beside the dispatch ID, and the slot information of the dispatch
+slot is copied into a register every cycle. The copy is a cycle old after
+the pointer moves, after START and after the dispatch slot opens, and no
+dispatch decision is taken in that cycle. Only a passed-over triggered slice
+pays for it, with one cycle, because in every other case the record register
+is still full or the emission time does not yet carry the new ID.
+
+The wide fields of the record register follow the candidate and the
+matcher's event in every cycle the register is free, so they load on a
+registered enable. Only the valid, event and early flags take the late
+decision, and the registered event flag selects which fields leave. Reader
+counts change in the cycle after the load or lane completion that changes
+them, with the lane completions first taken into registers, and a release
+waits while a reader of its slot is being added.
+
+The free flag of the next slot is registered. It is a cycle old only after
+an open or START, when the table does not open anyway, so the open decision
+needs no decode. A raise of the largest ``before`` is applied a cycle after
+its open or arm, and the triggered hold selects the next slice's fields in a
+stage of its own. The 32-bit slice end of the latency stage and the 48-bit
+start of the next slice are a short add and an increment chosen by the
+carry, and the compare of dropped hit times is formed in 16-bit parts.
+
+In the previous release the record load from the dispatch ID missed the
+clock by 208 ps on the netlist and the reader counts by 109 ps. The table
+below is from the last ``make synth`` of the whole design after these
+changes, timed without buffering at the slow corner.
+
+.. list-table:: Slice table timing at the slow corner, whole design (``make synth``)
+   :header-rows: 1
+   :widths: 50 30 20
+
+   * - Path
+     - Registers
+     - Netlist slack
+   * - Reader counts, from the lane completions
+     - ``slot_readers_q``
+     - -24 ps
+   * - Latency, completion time less slice end
+     - ``latency_ticks_q``
+     - +66 ps
+   * - Slot state, from the dispatch decision
+     - ``slot_state_q``
+     - +91 ps
+   * - Dispatch pointer
+     - ``dispatch_id_q``
+     - +166 ps
+   * - Triggered hold, add stage
+     - ``hold_high_inc_p1``
+     - +175 ps
+   * - Release pointer
+     - ``release_id_q``
+     - +177 ps
+   * - Start of the next slice
+     - ``next_start_q``
+     - +180 ps
+   * - Record register, every field
+     - ``rec_*``
+     - +408 ps
+   * - Every other register path of the table
+     - the rest
+     - over +190 ps
+
+That run still decoded the registered lane completions against every slot
+in the cycle of the count. They are now decoded into a flag per slot and
+lane as they are taken, so the count starts from those flags. This last
+change has not been through ``make synth``.
+
 Admission control
 ~~~~~~~~~~~~~~~~~
 
@@ -570,9 +643,9 @@ The floor is the horizon one cycle behind the judge's copy, or the head's
 it. A raise is applied to the stored values in the cycle after the open or
 arm. Every raise, in both of its cycles, and every release restarts the
 four-stage compare (select, add, carry, compare), so a stale sum never frees
-a slice. The same module answers the lanes' slot views
-and drives ``st_cfg_trig_busy``, which refuses a ``TRIGGER_LATENCY`` write while
-a triggered set is current or armed or a triggered slice is held.
+a slice. The same module answers the lanes' slot views and drives
+``st_cfg_trig_busy``, which refuses a ``TRIGGER_LATENCY`` write while a
+triggered set is current or armed or a triggered slice is held.
 
 For early dispatch the module registers a second flag that is set exactly
 while a triggered slice is in the table. It is formed from the slots held
