@@ -396,8 +396,9 @@ slice is handed over early in a cycle when all of these hold:
 
 * it is open (its close has not been decided in an earlier cycle) and
   no open is on its way to the router,
-* it belongs to a streaming epoch, the run is running, and no triggered
-  slice or set is in the table (``st_cfg_trig_busy`` is low),
+* it belongs to a streaming epoch, the run is running, and no slice of a
+  triggered epoch is in the table. A triggered set that is only armed does
+  not count,
 * the record register is free and no event takes its turn,
 * both ``F`` and ``D`` carry its ID, and ``F <= D``.
 
@@ -417,8 +418,8 @@ cycle. The buffer manager reports a chain final the cycle after its
 descriptor write lands, and the flush leaves the same in-order write path
 after it, so the done event comes at least two cycles after the slot's last
 chain-final report and strictly after the handover. Release and the reader
-count work as for an ordinary record: the reader is added at the load and
-removed by the lane's completion after its last beat.
+count work as for an ordinary record: the reader is added in the cycle after
+the load and removed in the cycle after the lane's completion.
 
 .. list-table:: Early dispatch timing in the slice table
    :header-rows: 1
@@ -450,6 +451,79 @@ for about 2.9 periods plus one block, about 3.0 periods, which is the
 emission time of the whole slice. The window is full in steady state, so the
 depth term counts too, and because ``F`` is the smaller of the two terms it
 can only bring the dispatch earlier.
+
+Timing
+^^^^^^
+
+The open, dispatch and release decisions each drive a few hundred flops, so
+none of them waits on a decode of a slot number. The dispatch slot is kept
+one-hot beside the dispatch ID, and the slot information of the dispatch
+slot is copied into a register every cycle. The copy is a cycle old after
+the pointer moves, after START and after the dispatch slot opens, and no
+dispatch decision is taken in that cycle. Only a passed-over triggered slice
+pays for it, with one cycle, because in every other case the record register
+is still full or the emission time does not yet carry the new ID.
+
+The wide fields of the record register follow the candidate and the
+matcher's event in every cycle the register is free, so they load on a
+registered enable. Only the valid, event and early flags take the late
+decision, and the registered event flag selects which fields leave. Reader
+counts change in the cycle after the load or lane completion that changes
+them, with the lane completions first taken into registers, and a release
+waits while a reader of its slot is being added.
+
+The free flag of the next slot is registered. It is a cycle old only after
+an open or START, when the table does not open anyway, so the open decision
+needs no decode. A raise of the largest ``before`` is applied a cycle after
+its open or arm, and the triggered hold selects the next slice's fields in a
+stage of its own. The 32-bit slice end of the latency stage and the 48-bit
+start of the next slice are a short add and an increment chosen by the
+carry, and the compare of dropped hit times is formed in 16-bit parts.
+
+In the previous release the record load from the dispatch ID missed the
+clock by 208 ps on the netlist and the reader counts by 109 ps. The table
+below is from the last ``make synth`` of the whole design after these
+changes, timed without buffering at the slow corner.
+
+.. list-table:: Slice table timing at the slow corner, whole design (``make synth``)
+   :header-rows: 1
+   :widths: 50 30 20
+
+   * - Path
+     - Registers
+     - Netlist slack
+   * - Reader counts, from the lane completions
+     - ``slot_readers_q``
+     - -24 ps
+   * - Latency, completion time less slice end
+     - ``latency_ticks_q``
+     - +66 ps
+   * - Slot state, from the dispatch decision
+     - ``slot_state_q``
+     - +91 ps
+   * - Dispatch pointer
+     - ``dispatch_id_q``
+     - +166 ps
+   * - Triggered hold, add stage
+     - ``hold_high_inc_p1``
+     - +175 ps
+   * - Release pointer
+     - ``release_id_q``
+     - +177 ps
+   * - Start of the next slice
+     - ``next_start_q``
+     - +180 ps
+   * - Record register, every field
+     - ``rec_*``
+     - +408 ps
+   * - Every other register path of the table
+     - the rest
+     - over +190 ps
+
+That run still decoded the registered lane completions against every slot
+in the cycle of the count. They are now decoded into a flag per slot and
+lane as they are taken, so the count starts from those flags. This last
+change has not been through ``make synth``.
 
 Admission control
 ~~~~~~~~~~~~~~~~~
@@ -587,9 +661,18 @@ opens or arms. For the next slice to release it forms end plus that value
 and compares it with the matcher's release floor, each step in its own stage.
 The floor is the horizon one cycle behind the judge's copy, or the head's
 ``T`` when that is lower, so no trigger that can still be accepted lies below
-it. Every raise and every release restarts the three-stage compare, so a
-stale sum never frees a slice. The same module answers the lanes' slot views
-and drives ``st_cfg_trig_busy``.
+it. A raise is applied to the stored values in the cycle after the open or
+arm. Every raise, in both of its cycles, and every release restarts the
+four-stage compare (select, add, carry, compare), so a stale sum never frees
+a slice. The same module answers the lanes' slot views and drives
+``st_cfg_trig_busy``, which refuses a ``TRIGGER_LATENCY`` write while a
+triggered set is current or armed or a triggered slice is held.
+
+For early dispatch the module registers a second flag that is set exactly
+while a triggered slice is in the table. It is formed from the slots held
+in triggered epochs, less any whose release completes in that cycle, plus a
+triggered slice opening in that cycle, so the flop shows the table of the
+next cycle without a decode in the dispatch decision.
 
 Watermark tracker
 ~~~~~~~~~~~~~~~~~

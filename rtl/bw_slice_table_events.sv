@@ -39,8 +39,13 @@ module bw_slice_table_events
     input tick_time_t trig_st_floor,
     output logic ev_st_hold_done,
 
+    // Release completions, and triggered slices in the table for early dispatch
+    input  logic  bm_st_rel_done_valid,
+    input  slot_t bm_st_rel_done_slot,
+    output logic  ev_st_trig_slices,
+
     // Matcher lookup
-    input slice_id_t trig_st_look_id,
+    input  slice_id_t  trig_st_look_id,
     output trig_look_t st_trig_look,
 
     // Lane views
@@ -53,16 +58,24 @@ module bw_slice_table_events
 
   localparam int unsigned LowW = 16;
   localparam int unsigned HighW = TimeW - LowW;
-  localparam int unsigned HoldStages = 3;
+  localparam int unsigned HoldStages = 4;
 
   trigger_ticks_t before_max_q[NumSlots];
   trigger_ticks_t open_before;
   trigger_ticks_t arm_before;
   trigger_ticks_t raise_before;
   logic raise_valid;
+  logic raise_valid_q;
+  trigger_ticks_t raise_before_q;
+  logic open_fire_q;
+  slot_t open_slot_q;
+  trigger_ticks_t open_before_q;
 
   slot_t hold_slot;
   logic [HoldStages-1:0] hold_valid_q;
+  tick_time_t hold_start_p0;
+  slice_ticks_t hold_ticks_p0;
+  trigger_ticks_t hold_before_p0;
   logic [LowW:0] hold_low_p1;
   logic [HighW-1:0] hold_high_p1;
   logic [HighW-1:0] hold_high_inc_p1;
@@ -73,34 +86,54 @@ module bw_slice_table_events
   slice_id_t look_keep_distance;
   slot_t look_slot;
   slot_mask_t slot_triggered;
+  slot_mask_t slot_triggered_kept;
   logic busy_d;
+  logic slices_d;
 
   // Raise the largest before of every held slice when a triggered set opens or arms
-  assign open_before = (st_open_fire && (st_open_mode == MODE_TRIGGERED)) ? st_open_before : '0;
-  assign arm_before = (st_arm_accept && (st_arm_mode == MODE_TRIGGERED)) ? st_arm_before : '0;
+  assign open_before  = (st_open_fire && (st_open_mode == MODE_TRIGGERED)) ? st_open_before : '0;
+  assign arm_before   = (st_arm_accept && (st_arm_mode == MODE_TRIGGERED)) ? st_arm_before : '0;
   assign raise_before = (open_before > arm_before) ? open_before : arm_before;
-  assign raise_valid = st_open_fire || st_arm_accept;
+  assign raise_valid  = st_open_fire || st_arm_accept;
+
+  // Apply each raise a cycle later, so the open decision does not reach 32 compares. The hold
+  // below waits for both cycles.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      raise_valid_q <= 1'b0;
+      raise_before_q <= '0;
+      open_fire_q <= 1'b0;
+      open_slot_q <= '0;
+      open_before_q <= '0;
+    end else begin
+      raise_valid_q <= raise_valid;
+      raise_before_q <= raise_before;
+      open_fire_q <= st_open_fire;
+      open_slot_q <= st_open_slot;
+      open_before_q <= open_before;
+    end
+  end
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_before
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         before_max_q[slot] <= '0;
-      end else if (st_open_fire && (st_open_slot == SlotW'(slot))) begin
-        before_max_q[slot] <= open_before;
-      end else if (raise_valid && (raise_before > before_max_q[slot])) begin
-        before_max_q[slot] <= raise_before;
+      end else if (open_fire_q && (open_slot_q == SlotW'(slot))) begin
+        before_max_q[slot] <= open_before_q;
+      end else if (raise_valid_q && (raise_before_q > before_max_q[slot])) begin
+        before_max_q[slot] <= raise_before_q;
       end
     end
   end
 
-  // Form end plus largest before of the next slice to release, then compare with the floor.
-  // Restart on every raise and release, so no stale sum frees a slice.
+  // Select the next slice to release, form its end plus largest before, then compare with the
+  // floor. Restart on every raise and release, so no stale sum frees a slice.
   assign hold_slot = st_keep_id[SlotW-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_valid_q <= '0;
-    end else if (raise_valid || st_rel_load) begin
+    end else if (raise_valid || raise_valid_q || st_rel_load) begin
       hold_valid_q <= '0;
     end else begin
       hold_valid_q <= {hold_valid_q[HoldStages-2:0], 1'b1};
@@ -109,22 +142,29 @@ module bw_slice_table_events
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      hold_start_p0 <= '0;
+      hold_ticks_p0 <= '0;
+      hold_before_p0 <= '0;
       hold_low_p1 <= '0;
       hold_high_p1 <= '0;
       hold_high_inc_p1 <= '0;
       hold_need_p2 <= '0;
       hold_done_p3 <= 1'b0;
     end else begin
-      hold_low_p1 <= {1'b0, slot_start[hold_slot][LowW-1:0]} +
-          (LowW + 1)'(slot_set[hold_slot].slice_ticks) + (LowW + 1)'(before_max_q[hold_slot]);
-      hold_high_p1 <= slot_start[hold_slot][TimeW-1:LowW];
-      hold_high_inc_p1 <= slot_start[hold_slot][TimeW-1:LowW] + 1'b1;
+      hold_start_p0 <= slot_start[hold_slot];
+      hold_ticks_p0 <= slot_set[hold_slot].slice_ticks;
+      hold_before_p0 <= before_max_q[hold_slot];
+      hold_low_p1 <= {1'b0, hold_start_p0[LowW-1:0]} + (LowW + 1)'(hold_ticks_p0) +
+          (LowW + 1)'(hold_before_p0);
+      hold_high_p1 <= hold_start_p0[TimeW-1:LowW];
+      hold_high_inc_p1 <= hold_start_p0[TimeW-1:LowW] + 1'b1;
       hold_need_p2 <= {hold_low_p1[LowW] ? hold_high_inc_p1 : hold_high_p1, hold_low_p1[LowW-1:0]};
       hold_done_p3 <= (trig_st_floor >= hold_need_p2);
     end
   end
 
-  assign ev_st_hold_done = hold_valid_q[HoldStages-1] && hold_done_p3 && !raise_valid;
+  assign ev_st_hold_done = hold_valid_q[HoldStages-1] && hold_done_p3 && !raise_valid &&
+      !raise_valid_q;
 
   // Answer the matcher's lookup
   assign look_next_distance = trig_st_look_id - st_next_id;
@@ -174,6 +214,24 @@ module bw_slice_table_events
       st_cfg_trig_busy <= 1'b0;
     end else begin
       st_cfg_trig_busy <= busy_d;
+    end
+  end
+
+  // Show the triggered slices of the next cycle: those kept past this cycle's release
+  // completion, and one opening now. Only a slice in the table stops early dispatch, never an
+  // armed set.
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_kept
+    assign slot_triggered_kept[slot] = slot_triggered[slot] &&
+        !(bm_st_rel_done_valid && (bm_st_rel_done_slot == SlotW'(slot)));
+  end
+
+  assign slices_d = (slot_triggered_kept != '0) || (st_open_fire && (st_open_mode == MODE_TRIGGERED));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_st_trig_slices <= 1'b0;
+    end else begin
+      ev_st_trig_slices <= slices_d;
     end
   end
 

@@ -29,6 +29,8 @@ module bw_slice_table_latency
     output logic [LatencyW-1:0] st_mon_latency_ticks
 );
 
+  localparam int unsigned PartW = 16;
+
   logic [NumUplinks-1:0] waiting_q;
   logic [NumUplinks-1:0] pending_q;
   slot_t slot_q[NumUplinks];
@@ -41,6 +43,9 @@ module bw_slice_table_latency
   logic [LatencyW-1:0] start_s1;
   slice_ticks_t ticks_s1;
   logic [LatencyW-1:0] time_s1;
+  epoch_t epoch_s1;
+  logic [PartW:0] end_low_sum;
+  logic [LatencyW-PartW-1:0] end_high_inc;
   logic valid_s2;
   logic [LatencyW-1:0] end_s2;
   logic [LatencyW-1:0] time_s2;
@@ -130,6 +135,7 @@ module bw_slice_table_latency
       start_s1 <= st_lat_pick_start;
       ticks_s1 <= st_lat_pick_ticks;
       time_s1  <= pick_time;
+      epoch_s1 <= st_lat_pick_epoch;
     end
   end
 
@@ -142,9 +148,16 @@ module bw_slice_table_latency
     end
   end
 
+  // Add the length to the low half and pick the high half or its increment by the carry, so no
+  // 32-bit carry chain is built
+  assign end_low_sum  = {1'b0, start_s1[PartW-1:0]} + (PartW + 1)'(ticks_s1);
+  assign end_high_inc = start_s1[LatencyW-1:PartW] + 1'b1;
+
   always_ff @(posedge clk) begin
     if (valid_s1) begin
-      end_s2  <= start_s1 + LatencyW'(ticks_s1);
+      end_s2 <= {
+        end_low_sum[PartW] ? end_high_inc : start_s1[LatencyW-1:PartW], end_low_sum[PartW-1:0]
+      };
       time_s2 <= time_s1;
     end
   end
@@ -166,16 +179,17 @@ module bw_slice_table_latency
     end
   end
 
-  // Keep the newest emitted epoch in serial-number order, because lanes finish out of order
-  assign emitted_distance = st_lat_pick_epoch - emitted_epoch_q;
+  // Keep the newest emitted epoch in serial-number order, because lanes finish out of order.
+  // The epoch is compared from its stage register, off the slot read.
+  assign emitted_distance = epoch_s1 - emitted_epoch_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       emitted_epoch_q <= '0;
     end else if (st_lat_run_start) begin
       emitted_epoch_q <= '0;
-    end else if (pick_valid && !emitted_distance[EpochW-1]) begin
-      emitted_epoch_q <= st_lat_pick_epoch;
+    end else if (valid_s1 && !emitted_distance[EpochW-1]) begin
+      emitted_epoch_q <= epoch_s1;
     end
   end
 

@@ -31,9 +31,9 @@ module bw_slice_table_slots
     input slot_t st_slots_close_slot,
     input link_mask_t wm_st_dead_mask,
 
-    // An open on its way to the router, and triggered slices or sets in the table
+    // An open on its way to the router, and triggered slices in the table
     input logic st_slots_open_pending,
-    input logic st_slots_trig_busy,
+    input logic st_slots_trig_slices,
 
     // Close forecast of the dispatch candidate
     input logic wm_st_forecast_valid,
@@ -64,6 +64,7 @@ module bw_slice_table_slots
     input lane_done_t [NumUplinks-1:0] fmt_st_done,
     output logic slots_st_cand_valid,
     output slice_id_t slots_st_dispatch_id,
+    output slot_info_t slots_st_cand_info,
 
     // Slice complete, for records handed over before close
     output logic st_fmt_done_valid,
@@ -107,9 +108,28 @@ module bw_slice_table_slots
   // Dispatch of slice records and events
   slice_id_t dispatch_id_q;
   slot_t dispatch_slot;
+  slot_mask_t dispatch_onehot_q;
+  logic dispatch_move;
+  slot_info_t cand_info_q;
+  logic cand_fresh_q;
+  slot_mask_t slot_complete;
+  slot_mask_t slot_candidate;
+  page_count_t dispatch_pages;
+  link_mask_t dispatch_chain_mask;
+  link_mask_t dispatch_final_mask;
+  link_mask_t dispatch_dead_mask;
+  rec_flags_t dispatch_flags;
   logic dispatch_complete;
   logic rec_valid_q;
-  rec_t rec_q;
+  logic rec_event_q;
+  logic rec_early_q;
+  slot_t rec_slot_q;
+  slot_info_t rec_info_q;
+  link_mask_t rec_chain_mask_q;
+  link_mask_t rec_dead_mask_q;
+  rec_flags_t rec_flags_q;
+  rec_t rec_event_copy_q;
+  rec_t rec_out;
   logic rec_load;
   logic rec_take;
   logic slice_ready;
@@ -130,6 +150,11 @@ module bw_slice_table_slots
   link_mask_t rec_final;
   logic rec_early_take;
   logic rec_complete;
+
+  // Reader counts raised by last cycle's loads, and lowered by last cycle's lane completions
+  slot_mask_t reader_add;
+  slot_mask_t reader_add_q;
+  link_mask_t [NumUplinks-1:0] lane_poison_q;
 
   // Done events
   logic done_fire;
@@ -166,22 +191,68 @@ module bw_slice_table_slots
     return slot_count_t'(distance) < count;
   endfunction
 
-  // Dispatch complete slices in ID order, passing over triggered ones, which only events read
+  // Keep the dispatch slot one-hot, and a copy of its slot information a cycle old. The copy is
+  // stale in the cycle after the pointer moves or its slot opens, and no dispatch decision is
+  // taken then. That costs a skipped triggered slice one cycle and nothing else, because the
+  // record register or the emission time holds every other decision longer.
   assign dispatch_slot = dispatch_id_q[SlotW-1:0];
-  assign dispatch_complete = (slot_state_q[dispatch_slot] == SLOT_COMPLETE);
-  assign slice_ready = dispatch_complete && (slot_info_q[dispatch_slot].set.mode == MODE_STREAMING);
-  assign slice_skip = dispatch_complete && (slot_info_q[dispatch_slot].set.mode == MODE_TRIGGERED);
+  assign dispatch_move = rec_load || slice_skip;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dispatch_onehot_q <= slot_mask_t'(1);
+    end else if (st_slots_start) begin
+      dispatch_onehot_q <= slot_mask_t'(1) << st_slots_first_id[SlotW-1:0];
+    end else if (dispatch_move) begin
+      dispatch_onehot_q <= {dispatch_onehot_q[NumSlots-2:0], dispatch_onehot_q[NumSlots-1]};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_info_q  <= '0;
+      cand_fresh_q <= 1'b0;
+    end else begin
+      cand_info_q  <= slot_info_q[dispatch_slot];
+      cand_fresh_q <= !st_slots_start && !dispatch_move && ((open_hit & dispatch_onehot_q) == '0);
+    end
+  end
+
+  // Select the dispatch slot's state, pages, masks and flags
+  always_comb begin
+    dispatch_pages = '0;
+    dispatch_chain_mask = '0;
+    dispatch_final_mask = '0;
+    dispatch_dead_mask = '0;
+    dispatch_flags = '0;
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      slot_complete[slot]  = slot_state_q[slot] == SLOT_COMPLETE;
+      slot_candidate[slot] = (slot_state_q[slot] == SLOT_OPEN) && !slot_closing_q[slot];
+      if (dispatch_onehot_q[slot]) begin
+        dispatch_pages = dispatch_pages | slot_pages_q[slot];
+        dispatch_chain_mask = dispatch_chain_mask | slot_chain_mask_q[slot];
+        dispatch_final_mask = dispatch_final_mask | slot_final_mask_q[slot];
+        dispatch_dead_mask = dispatch_dead_mask | slot_dead_mask_q[slot];
+        dispatch_flags = dispatch_flags | slot_flags_q[slot];
+      end
+    end
+  end
+
+  // Dispatch complete slices in ID order, passing over triggered ones, which only events read
+  assign dispatch_complete = cand_fresh_q && ((dispatch_onehot_q & slot_complete) != '0);
+  assign slice_ready = dispatch_complete && (cand_info_q.set.mode == MODE_STREAMING);
+  assign slice_skip = dispatch_complete && (cand_info_q.set.mode == MODE_TRIGGERED);
 
   // The next slice in dispatch order is a candidate for early dispatch while it is open in a
   // streaming epoch and the run is running. A per-slot flag marks a decided close, so no ID
   // compare sits in this path, and a close decided in this cycle does not stop the load.
   //
-  // Hold early dispatch while any triggered slice or set is in the table. An early record keeps
-  // its lane until its slice closes, and with every lane taken the events that free held
-  // triggered slices could not leave, so no slot would free for the opens that let it close.
-  assign cand_open = st_slots_running && !st_slots_open_pending && !st_slots_trig_busy &&
-      (slot_state_q[dispatch_slot] == SLOT_OPEN) && !slot_closing_q[dispatch_slot] &&
-      (slot_info_q[dispatch_slot].set.mode == MODE_STREAMING);
+  // Hold early dispatch while a slice of a triggered epoch is in the table. An armed triggered
+  // set does not hold it, because every early record then belongs to a streaming slice older
+  // than the target, and those close before any triggered slice does.
+  assign cand_open = st_slots_running && !st_slots_open_pending && !st_slots_trig_slices &&
+      cand_fresh_q && ((dispatch_onehot_q & slot_candidate) != '0) &&
+      (cand_info_q.set.mode == MODE_STREAMING);
 
   // Emission time of the candidate, 30 cycles a page as 32p - 2p, tagged with its slice
   always_ff @(posedge clk or negedge rst_n) begin
@@ -191,7 +262,7 @@ module bw_slice_table_slots
       emit_cycles_q <= '0;
       emit_id_q <= '0;
     end else begin
-      cand_pages_q <= slot_pages_q[dispatch_slot];
+      cand_pages_q <= dispatch_pages;
       cand_pages_id_q <= dispatch_id_q;
       emit_cycles_q <= ForecastW'({cand_pages_q, 5'b0}) - ForecastW'({cand_pages_q, 1'b0});
       emit_id_q <= cand_pages_id_q;
@@ -223,7 +294,7 @@ module bw_slice_table_slots
       dispatch_id_q <= '0;
     end else if (st_slots_start) begin
       dispatch_id_q <= st_slots_first_id;
-    end else if (rec_load || slice_skip) begin
+    end else if (dispatch_move) begin
       dispatch_id_q <= dispatch_id_q + 1'b1;
     end
   end
@@ -231,59 +302,99 @@ module bw_slice_table_slots
   // Chains made final in this cycle, for the record being loaded and for the one that waits
   assign load_final = (bm_chain_final_valid && (bm_chain_final.slot == dispatch_slot)) ?
       link_mask_t'(1) << bm_chain_final.link : '0;
-  assign rec_final = (bm_chain_final_valid && (bm_chain_final.slot == rec_q.slot)) ?
+  assign rec_final = (bm_chain_final_valid && (bm_chain_final.slot == rec_slot_q)) ?
       link_mask_t'(1) << bm_chain_final.link : '0;
-  assign rec_complete = bm_st_flush_valid && (bm_st_flush_slot == rec_q.slot);
-  assign rec_early_take = rec_take && rec_q.early;
+  assign rec_complete = bm_st_flush_valid && (bm_st_flush_slot == rec_slot_q);
+  assign rec_early_take = rec_take && rec_early_q;
+
+  // Follow the candidate and the matcher's event while the record register is free, so the wide
+  // fields load on a registered enable. The choice between them is made in the few control
+  // flops below, late in the cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_slot_q <= '0;
+      rec_info_q <= '0;
+      rec_event_copy_q <= '0;
+    end else if (!rec_valid_q) begin
+      rec_slot_q <= dispatch_slot;
+      rec_info_q <= cand_info_q;
+      rec_event_copy_q <= trig_st_ev;
+    end
+  end
 
   // An early record waiting for a lane takes every chain made final meanwhile. When its slice
   // completes first, it leaves as an ordinary record with the final masks and flags.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rec_chain_mask_q <= '0;
+      rec_dead_mask_q <= '0;
+      rec_flags_q <= '0;
+    end else if (!rec_valid_q) begin
+      if (slice_ready) begin
+        rec_chain_mask_q <= dispatch_chain_mask;
+        rec_dead_mask_q  <= dispatch_dead_mask;
+      end else begin
+        rec_chain_mask_q <= dispatch_final_mask | load_final;
+        rec_dead_mask_q  <= wm_st_dead_mask & cand_info_q.set.link_mask;
+      end
+      rec_flags_q <= dispatch_flags;
+    end else if (rec_early_q && rec_complete) begin
+      rec_chain_mask_q <= slot_chain_mask_q[rec_slot_q];
+      rec_dead_mask_q <= slot_dead_mask_q[rec_slot_q];
+      rec_flags_q <= slot_flags_q[rec_slot_q];
+    end else if (rec_early_q) begin
+      rec_chain_mask_q <= rec_chain_mask_q | rec_final;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       rec_valid_q <= 1'b0;
-      rec_q <= '0;
+      rec_event_q <= 1'b0;
+      rec_early_q <= 1'b0;
     end else if (event_load) begin
       rec_valid_q <= 1'b1;
-      rec_q <= trig_st_ev;
-      rec_q.early <= 1'b0;
+      rec_event_q <= 1'b1;
+      rec_early_q <= 1'b0;
     end else if (rec_load) begin
       rec_valid_q <= 1'b1;
-      rec_q.is_event <= 1'b0;
-      rec_q.early <= early_load;
-      rec_q.slot <= dispatch_slot;
-      rec_q.slot_count <= slot_count_t'(1);
-      rec_q.trigger_before <= slot_info_q[dispatch_slot].set.trigger_before;
-      rec_q.slice_id <= slot_info_q[dispatch_slot].slice_id;
-      rec_q.epoch <= slot_info_q[dispatch_slot].epoch;
-      rec_q.start <= slot_info_q[dispatch_slot].start;
-      rec_q.ticks <= slot_info_q[dispatch_slot].set.slice_ticks;
-      rec_q.mode <= slot_info_q[dispatch_slot].set.mode;
-      rec_q.uplinks <= slot_info_q[dispatch_slot].set.uplinks;
-      rec_q.link_mask <= slot_info_q[dispatch_slot].set.link_mask;
-      if (early_load) begin
-        rec_q.chain_mask <= slot_final_mask_q[dispatch_slot] | load_final;
-        rec_q.dead_mask  <= wm_st_dead_mask & slot_info_q[dispatch_slot].set.link_mask;
-      end else begin
-        rec_q.chain_mask <= slot_chain_mask_q[dispatch_slot];
-        rec_q.dead_mask  <= slot_dead_mask_q[dispatch_slot];
-      end
-      rec_q.flags <= slot_flags_q[dispatch_slot];
+      rec_event_q <= 1'b0;
+      rec_early_q <= early_load;
     end else if (rec_take) begin
       rec_valid_q <= 1'b0;
-    end else if (rec_valid_q && rec_q.early && rec_complete) begin
-      rec_q.early <= 1'b0;
-      rec_q.chain_mask <= slot_chain_mask_q[rec_q.slot];
-      rec_q.dead_mask <= slot_dead_mask_q[rec_q.slot];
-      rec_q.flags <= slot_flags_q[rec_q.slot];
-    end else if (rec_valid_q && rec_q.early) begin
-      rec_q.chain_mask <= rec_q.chain_mask | rec_final;
+    end else if (rec_valid_q && rec_early_q && rec_complete) begin
+      rec_early_q <= 1'b0;
+    end
+  end
+
+  // Present the event or the slice record
+  always_comb begin
+    if (rec_event_q) begin
+      rec_out = rec_event_copy_q;
+      rec_out.early = 1'b0;
+    end else begin
+      rec_out = '0;
+      rec_out.early = rec_early_q;
+      rec_out.slot = rec_slot_q;
+      rec_out.slot_count = slot_count_t'(1);
+      rec_out.trigger_before = rec_info_q.set.trigger_before;
+      rec_out.slice_id = rec_info_q.slice_id;
+      rec_out.epoch = rec_info_q.epoch;
+      rec_out.start = rec_info_q.start;
+      rec_out.ticks = rec_info_q.set.slice_ticks;
+      rec_out.mode = rec_info_q.set.mode;
+      rec_out.uplinks = rec_info_q.set.uplinks;
+      rec_out.link_mask = rec_info_q.set.link_mask;
+      rec_out.chain_mask = rec_chain_mask_q;
+      rec_out.dead_mask = rec_dead_mask_q;
+      rec_out.flags = rec_flags_q;
     end
   end
 
   // Announce the completion of a slice whose record a lane took before close, one cycle after
   // its flush, so it comes strictly after the handover and after every chain-final report
   assign done_fire = bm_st_flush_valid &&
-      (slot_handed_q[bm_st_flush_slot] || (rec_early_take && (rec_q.slot == bm_st_flush_slot)));
+      (slot_handed_q[bm_st_flush_slot] || (rec_early_take && (rec_slot_q == bm_st_flush_slot)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -304,9 +415,11 @@ module bw_slice_table_slots
   assign release_slot = release_id_q[SlotW-1:0];
 
   // Wait for the latency read of the slice before its slot can be reused, and keep a
-  // triggered slice until no pending or later trigger can reach it
+  // triggered slice until no pending or later trigger can reach it. A reader added in the last
+  // cycle is not counted yet.
   assign rel_load = !rel_valid_q && (slot_state_q[release_slot] == SLOT_DISPATCHED) &&
-      (slot_readers_q[release_slot] == '0) && !st_slots_latency_pending[release_slot] &&
+      (slot_readers_q[release_slot] == '0) && !reader_add_q[release_slot] &&
+      !st_slots_latency_pending[release_slot] &&
       ((slot_info_q[release_slot].set.mode == MODE_STREAMING) || st_slots_hold_done);
   assign rel_take = rel_valid_q && bm_st_rel_ready;
 
@@ -356,7 +469,7 @@ module bw_slice_table_slots
     flush_hit[bm_st_flush_slot] = bm_st_flush_valid;
     chain_hit[pa_st_chain_slot] = pa_st_chain_valid;
     trunc_hit[pa_st_trunc_slot] = pa_st_trunc_valid;
-    dispatch_hit[dispatch_slot] = rec_load || slice_skip;
+    dispatch_hit = dispatch_onehot_q & {NumSlots{dispatch_move}};
     for (int slot = 0; slot < NumSlots; slot++) begin
       event_hit[slot] = event_load &&
           slot_covered(SlotW'(slot), trig_st_ev.slot, trig_st_ev.slot_count);
@@ -364,8 +477,30 @@ module bw_slice_table_slots
     release_hit[rel_q.slot] = rel_take;
     release_done_hit[bm_st_rel_done_slot] = bm_st_rel_done_valid;
     final_hit[bm_chain_final.slot] = bm_chain_final_valid;
-    early_hit[dispatch_slot] = early_load;
-    handed_hit[rec_q.slot] = rec_early_take;
+    early_hit = dispatch_onehot_q & {NumSlots{early_load}};
+    handed_hit[rec_slot_q] = rec_early_take;
+  end
+
+  // Count a new reader a cycle after its load, off the path of the dispatch decision
+  assign reader_add = (dispatch_hit & {NumSlots{!slice_skip}}) | event_hit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reader_add_q <= '0;
+    end else begin
+      reader_add_q <= reader_add;
+    end
+  end
+
+  // Take the poisoned chains of lane completions, whose slots each slot decodes below
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_poison_q <= '0;
+    end else begin
+      for (int lane = 0; lane < NumUplinks; lane++) begin
+        lane_poison_q[lane] <= fmt_st_done[lane].poison_mask;
+      end
+    end
   end
 
   // Pages started per slot, up to two in a cycle
@@ -379,6 +514,7 @@ module bw_slice_table_slots
   // Slot state and per-slot records
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot
     slot_state_e state_d;
+    logic [NumUplinks-1:0] lane_cover_q;
     logic [ReadersW-1:0] done_count;
     link_mask_t done_poison;
 
@@ -397,16 +533,25 @@ module bw_slice_table_slots
       endcase
     end
 
-    // Count lane completions for this slot
+    // Decode lane completions against this slot as they are taken, then count them
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lane_cover_q <= '0;
+      end else begin
+        for (int lane = 0; lane < NumUplinks; lane++) begin
+          lane_cover_q[lane] <= fmt_st_done_valid[lane] &&
+              slot_covered(SlotW'(slot), fmt_st_done[lane].slot, fmt_st_done[lane].slot_count);
+        end
+      end
+    end
+
     always_comb begin
       done_count  = '0;
       done_poison = '0;
       for (int lane = 0; lane < NumUplinks; lane++) begin
-        if (fmt_st_done_valid[lane] && slot_covered(
-                SlotW'(slot), fmt_st_done[lane].slot, fmt_st_done[lane].slot_count
-            )) begin
+        if (lane_cover_q[lane]) begin
           done_count  = done_count + 1'b1;
-          done_poison = done_poison | fmt_st_done[lane].poison_mask;
+          done_poison = done_poison | lane_poison_q[lane];
         end
       end
     end
@@ -502,9 +647,8 @@ module bw_slice_table_slots
         slot_readers_q[slot] <= '0;
         slot_poison_mask_q[slot] <= '0;
       end else begin
-        if ((dispatch_hit[slot] && !slice_skip) || event_hit[slot] || (done_count != '0)) begin
-          slot_readers_q[slot] <= slot_readers_q[slot] +
-              ReadersW'((dispatch_hit[slot] && !slice_skip) || event_hit[slot]) - done_count;
+        if (reader_add_q[slot] || (done_count != '0)) begin
+          slot_readers_q[slot] <= slot_readers_q[slot] + ReadersW'(reader_add_q[slot]) - done_count;
         end
         if (done_count != '0) begin
           slot_poison_mask_q[slot] <= slot_poison_mask_q[slot] | done_poison;
@@ -524,13 +668,14 @@ module bw_slice_table_slots
   // Outputs
   assign st_trig_ev_ready = event_load;
   assign st_us_rec_valid = rec_valid_q;
-  assign st_us_rec = rec_q;
+  assign st_us_rec = rec_out;
   assign st_bm_rel_valid = rel_valid_q;
   assign st_bm_rel = rel_q;
   assign slots_st_rel_load = rel_load;
   assign slots_st_release_id = release_id_q;
   assign slots_st_cand_valid = cand_open;
   assign slots_st_dispatch_id = dispatch_id_q;
+  assign slots_st_cand_info = cand_info_q;
   assign st_fmt_done_valid = done_valid_q;
   assign st_fmt_done = done_q;
 
