@@ -9,13 +9,14 @@ and fast (BC) corners timed together. The routed netlist of each unit is
 then proved equal to its RTL. The synthesized netlist of the whole top runs
 two gate-level tests in the simulator.
 
-Five units are laid out today: the local time unit, the APB bridge,
-admission control, the trigger matcher and the monitor. The others (link
-receivers, hit router, page assembly, buffer manager, slice table,
-watermark tracker, formatter lanes, uplink scheduler and configuration)
-join the list once their RTL settles, because a layout of RTL that is still
-changing must be redone, and because the port budgets of a unit are taken
-from the RTL of its neighbours. The tools that run each step are listed in
+Seven units are laid out today: the local time unit, the APB bridge,
+admission control, the trigger matcher, the monitor, the configuration
+controller and page assembly. The others (link receivers, hit router,
+buffer manager, slice table, watermark tracker, formatter lanes and uplink
+scheduler) join the list once their RTL settles and meets the clock in
+``make synth``, because a layout of RTL that is still changing must be
+redone, and because the port budgets of a unit are taken from the RTL of
+its neighbours. The tools that run each step are listed in
 ``tools/README.rst``.
 
 Running the flow
@@ -134,10 +135,27 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
        decoded in their units (logic). ``rst_n`` comes through the reset
        tree. Every other input comes from a flop.
      - ``mon_cfg_rsp*`` and ``mon_irq`` go into flops (register).
+   * - ``bw_config``
+     - ``apb_cfg_req*`` come from bridge flops (register). ``mon_cfg_rsp*``,
+       ``st_cfg_*``, ``bm_cfg_occupancy``, ``wm_cfg_dead_mask`` and
+       ``adm_cfg_*`` are taken as decoded in their units (logic).
+       ``rst_n`` comes through the reset tree.
+     - ``cfg_apb_rsp*`` and ``cfg_mon_irq_events`` go into flops
+       (register). ``cfg_mon_req*`` is decoded by the monitor, and every
+       other output, each driven by a flop here, feeds logic.
+   * - ``bw_page_assembly``
+     - ``rtr_pa_*`` come from the router's output buffer flops.
+       ``bm_pa_page_valid`` is one compare on the ready queue's count flop
+       and ``bm_pa_wr_ready`` the inverse of a flop (register).
+       ``bm_pa_page`` is read through the queue's index multiplexer (logic).
+       ``rst_n`` comes through the reset tree.
+     - ``pa_mon_*`` go into monitor flops (register). Every other output
+       feeds logic.
 
-Note that ``trig_st_ev_valid`` comes back as ``st_trig_ev_ready`` through
-the slice table's logic in the same cycle, so that loop is covered only by
-the two halves of its budget. ``mon_irq`` goes to a synchronizer on
+Two paths leave a unit and come back in the same cycle, so each is covered
+only by the two halves of its budget. ``bm_pa_page_valid`` comes back as
+``pa_bm_page_take`` through page assembly's logic, and ``trig_st_ev_valid``
+comes back as ``st_trig_ev_ready`` through the slice table's logic. ``mon_irq`` goes to a synchronizer on
 ``pclk`` and is timed against ``clk`` only to keep it short.
 
 Checks
