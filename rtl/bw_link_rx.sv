@@ -12,8 +12,9 @@ module bw_link_rx
     input logic [31:0] phy_rx_data,
     input logic phy_rx_ctrl,
 
-    // Local time for timestamp extension
+    // Local time for timestamp extension, and the run start that forgets the newest time
     input tick_time_t tbase_rx_local_time,
+    input logic st_rx_run_start,
 
     // Items to the router
     output logic rx_rtr_valid,
@@ -22,6 +23,8 @@ module bw_link_rx
 
     // Activity and statistics
     output logic rx_wm_activity,
+    output logic rx_wm_capture,
+    output age_t rx_wm_age,
     output rx_events_t rx_mon_events,
     output rx_counters_t rx_mon_counters
 );
@@ -33,6 +36,13 @@ module bw_link_rx
   localparam int unsigned CrcW = 16;
   localparam int unsigned HitsLowW = 8;
   localparam logic [CrcW-1:0] CrcInit = 16'hFFFF;
+
+  // A lag of 2^29 ticks or more saturates the age. The tracker loads the age eight cycles after
+  // the word is presented, two cycles after the point its silence count restarts from, so the
+  // loaded age carries those cycles already.
+  localparam int unsigned LagW = 29;
+  localparam int unsigned LagHighW = LagW - HalfW;
+  localparam logic [3:0] CaptureAge = 4'd7;
 
   // Front-end word fields
   localparam int unsigned FeTypeLsb = 28;
@@ -54,7 +64,8 @@ module bw_link_rx
   typedef enum logic [1:0] {
     FRAME_OUT,
     FRAME_OPEN,
-    FRAME_SKIP
+    FRAME_SKIP,
+    FRAME_DROP
   } frame_state_e;
 
   // Halves of a 48-bit less-than, registered before they are combined
@@ -88,6 +99,7 @@ module bw_link_rx
   timestamp_t time_diff_s2;
   logic time_borrow_s2;
   logic [HalfW-1:0] local_high_s2;
+  logic [HalfW-1:0] local_low_s2;
   logic [HalfW-1:0] local_high_inc_s2;
   logic [HalfW-1:0] local_high_dec_s2;
   logic [HalfW-1:0] local_high_inc2_s2;
@@ -108,6 +120,7 @@ module bw_link_rx
   payload_t hit_payload_s3;
   logic [FrameHitCountW-1:0] trailer_count_s3;
   logic crc_match_s3;
+  tick_time_t local_time_s3;
   logic [HalfW-1:0] word_time_high_inc_s3;
   logic [HalfW-HitOffsetW:0] word_middle_inc_s3;
   logic [HalfW-1:0] word_time_high;
@@ -123,6 +136,7 @@ module bw_link_rx
   payload_t hit_payload_s4;
   logic [FrameHitCountW-1:0] trailer_count_s4;
   logic crc_match_s4;
+  tick_time_t local_time_s4;
   time_compare_t behind_accepted_s4;
   time_compare_t behind_marker_s4;
   time_compare_t behind_frame_s4;
@@ -149,6 +163,8 @@ module bw_link_rx
   frame_state_e frame_state_d;
   logic frame_start;
   logic hit_accept;
+  logic hit_dropped;
+  logic frame_dropped_good;
   logic marker_accept;
   logic frame_accept;
   logic timestamp_bad;
@@ -178,6 +194,32 @@ module bw_link_rx
   logic [HitsLowW:0] hits_low_sum;
   logic [31-HitsLowW:0] hits_high_inc_q;
   rx_counters_t counters_q;
+
+  // Newest time capture
+  logic capture;
+  logic capture_valid_s5;
+  tick_time_t capture_time_s5;
+  tick_time_t capture_local_s5;
+  logic capture_valid_s6;
+  tick_time_t capture_time_s6;
+  time_compare_t after_newest_s6;
+  time_compare_t after_previous_s6;
+  logic [HalfW-1:0] lag_low_s6;
+  logic lag_borrow_s6;
+  logic [HalfW:0] lag_high_s6;
+  logic [HalfW:0] lag_high_dec_s6;
+  logic capture_later;
+  logic newest_valid_q;
+  logic previous_loaded_q;
+  tick_time_t newest_time_q;
+  logic [HalfW:0] lag_high;
+  logic capture_valid_s7;
+  logic lag_ahead_s7;
+  logic lag_far_s7;
+  logic [LagW-1:0] lag_ticks_s7;
+  logic [AgeW:0] lag_cycles;
+  logic capture_valid_s8;
+  age_t capture_age_s8;
 
   // Register the PHY word with the local time it arrived at
   always_ff @(posedge clk or negedge rst_n) begin
@@ -247,6 +289,7 @@ module bw_link_rx
       {time_borrow_s2, time_diff_s2} <=
           {1'b0, word_data_s1[TimestampW-1:0]} - {1'b0, local_time_s1[HalfW-1:0]};
       local_high_s2 <= local_time_s1[TimeW-1:HalfW];
+      local_low_s2 <= local_time_s1[HalfW-1:0];
       local_high_inc_s2 <= local_time_s1[TimeW-1:HalfW] + 1'b1;
       local_high_dec_s2 <= local_time_s1[TimeW-1:HalfW] - 1'b1;
       local_high_inc2_s2 <= local_time_s1[TimeW-1:HalfW] + HalfW'(2);
@@ -290,6 +333,7 @@ module bw_link_rx
       hit_payload_s3 <= hit_payload_s2;
       trailer_count_s3 <= trailer_count_s2;
       crc_match_s3 <= crc_match_s2;
+      local_time_s3 <= {local_high_s2, local_low_s2};
     end
   end
 
@@ -316,6 +360,7 @@ module bw_link_rx
       hit_payload_s4 <= hit_payload_s3;
       trailer_count_s4 <= trailer_count_s3;
       crc_match_s4 <= crc_match_s3;
+      local_time_s4 <= local_time_s3;
       behind_accepted_s4 <= compare_time(word_time_s3, accepted_time_q);
       behind_marker_s4 <= compare_time(word_time_s3, word_time_s4);
       behind_frame_s4 <= compare_time(word_time_s3, frame_last_time_q);
@@ -354,6 +399,8 @@ module bw_link_rx
     frame_state_d = frame_state_q;
     frame_start = 1'b0;
     hit_accept = 1'b0;
+    hit_dropped = 1'b0;
+    frame_dropped_good = 1'b0;
     marker_accept = 1'b0;
     frame_accept = 1'b0;
     fifo_rollback = 1'b0;
@@ -410,6 +457,8 @@ module bw_link_rx
             end else begin
               frame_accept = 1'b1;
             end
+          end else if (frame_state_q == FRAME_DROP) begin
+            frame_dropped_good = (trailer_count_s4 == frame_hits_q) && crc_match_s4;
           end
         end
 
@@ -431,9 +480,18 @@ module bw_link_rx
             end else if (fifo_full) begin
               events_d.overflow = 1'b1;
               fifo_rollback = 1'b1;
-              frame_state_d = FRAME_SKIP;
+              hit_dropped = 1'b1;
+              frame_state_d = FRAME_DROP;
             end else begin
               hit_accept = 1'b1;
+            end
+          end else if (frame_state_q == FRAME_DROP) begin
+            // Follow a frame dropped for a full buffer to its trailer, whose checks decide
+            // whether its time still counts for the link's age
+            if (hit_malformed) begin
+              frame_state_d = FRAME_SKIP;
+            end else begin
+              hit_dropped = 1'b1;
             end
           end
         end
@@ -507,7 +565,7 @@ module bw_link_rx
     end else if (frame_start) begin
       frame_hits_q  <= '0;
       last_offset_q <= '0;
-    end else if (hit_accept) begin
+    end else if (hit_accept || hit_dropped) begin
       frame_hits_q  <= frame_hits_q + 1'b1;
       last_offset_q <= hit_offset_s4;
     end
@@ -523,7 +581,7 @@ module bw_link_rx
   always_ff @(posedge clk) begin
     if (frame_start) begin
       frame_last_time_q <= word_time_s4;
-    end else if (hit_accept) begin
+    end else if (hit_accept || hit_dropped) begin
       frame_last_time_q <= hit_time;
     end
   end
@@ -653,7 +711,119 @@ module bw_link_rx
     end
   end
 
-  assign rx_mon_events   = events_s5;
+  assign rx_mon_events = events_s5;
   assign rx_mon_counters = counters_q;
+
+  // Capture the newest time from a good idle or a good trailer, with the local time it met
+  assign capture = marker_accept || frame_accept || frame_dropped_good;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_valid_s5 <= 1'b0;
+    end else begin
+      capture_valid_s5 <= capture && !st_rx_run_start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture) begin
+      capture_time_s5  <= (word_kind_s4 == WORD_IDLE) ? word_time_s4 : frame_last_time_q;
+      capture_local_s5 <= local_time_s4;
+    end
+  end
+
+  // Compare with the newest time and with the capture ahead, and take the lag in halves
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_valid_s6 <= 1'b0;
+    end else begin
+      capture_valid_s6 <= capture_valid_s5 && !st_rx_run_start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture_valid_s5) begin
+      capture_time_s6 <= capture_time_s5;
+      after_newest_s6 <= compare_time(newest_time_q, capture_time_s5);
+      after_previous_s6 <= compare_time(capture_time_s6, capture_time_s5);
+      {lag_borrow_s6, lag_low_s6} <=
+          {1'b0, capture_local_s5[HalfW-1:0]} - {1'b0, capture_time_s5[HalfW-1:0]};
+      lag_high_s6 <= {1'b0, capture_local_s5[TimeW-1:HalfW]} -
+          {1'b0, capture_time_s5[TimeW-1:HalfW]};
+      lag_high_dec_s6 <= {1'b0, capture_local_s5[TimeW-1:HalfW]} +
+          ~{1'b0, capture_time_s5[TimeW-1:HalfW]};
+    end
+  end
+
+  // Keep a time only when it is later than the newest one of the run
+  assign capture_later = capture_valid_s6 && (!newest_valid_q || time_less(
+      previous_loaded_q ? after_previous_s6 : after_newest_s6
+  ));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      newest_valid_q <= 1'b0;
+      previous_loaded_q <= 1'b0;
+    end else if (st_rx_run_start) begin
+      newest_valid_q <= 1'b0;
+      previous_loaded_q <= 1'b0;
+    end else begin
+      previous_loaded_q <= capture_later;
+      if (capture_later) begin
+        newest_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture_later) begin
+      newest_time_q <= capture_time_s6;
+    end
+  end
+
+  // Join the lag halves, then clamp a time ahead to zero and mark a lag too large to keep
+  assign lag_high = lag_borrow_s6 ? lag_high_dec_s6 : lag_high_s6;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_valid_s7 <= 1'b0;
+    end else begin
+      capture_valid_s7 <= capture_later && !st_rx_run_start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture_later) begin
+      lag_ahead_s7 <= lag_high[HalfW];
+      lag_far_s7   <= lag_high[HalfW-1:LagHighW] != '0;
+      lag_ticks_s7 <= {lag_high[LagHighW-1:0], lag_low_s6};
+    end
+  end
+
+  // Multiply the lag by 15 as 16 x lag - lag, with the cycles to the tracker in the low bits
+  assign lag_cycles = {lag_ticks_s7, CaptureAge} - {4'b0, lag_ticks_s7};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_valid_s8 <= 1'b0;
+    end else begin
+      capture_valid_s8 <= capture_valid_s7 && !st_rx_run_start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture_valid_s7) begin
+      if (lag_ahead_s7) begin
+        capture_age_s8 <= AgeW'(CaptureAge);
+      end else if (lag_far_s7 || lag_cycles[AgeW]) begin
+        capture_age_s8 <= '1;
+      end else begin
+        capture_age_s8 <= lag_cycles[AgeW-1:0];
+      end
+    end
+  end
+
+  assign rx_wm_capture = capture_valid_s8;
+  assign rx_wm_age = capture_age_s8;
 
 endmodule

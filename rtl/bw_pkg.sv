@@ -132,6 +132,11 @@ package bw_pkg;
     logic overflow;
   } rx_events_t;
 
+  // Link age in cycles, receiver to watermark tracker, and the silence that must go with it
+  localparam int unsigned AgeW = 32;
+  localparam int unsigned SilenceLimit = 1024;
+  typedef logic [AgeW-1:0] age_t;
+
   // Window events, slice table to router
   typedef struct packed {
     slot_t slot;

@@ -77,6 +77,8 @@ module bw_tsb_top
   rx_item_t [NumLinks-1:0] rx_rtr_item;
   logic [NumLinks-1:0] rx_rtr_overflow;
   logic [NumLinks-1:0] rx_wm_activity;
+  logic [NumLinks-1:0] rx_wm_capture;
+  age_t [NumLinks-1:0] rx_wm_age;
   rx_events_t [NumLinks-1:0] rx_mon_events;
   rx_counters_t [NumLinks-1:0] rx_mon_counters;
 
@@ -261,10 +263,13 @@ module bw_tsb_top
         .phy_rx_data(phy_rx_data[link]),
         .phy_rx_ctrl(phy_rx_ctrl[link]),
         .tbase_rx_local_time(tbase_local_time),
+        .st_rx_run_start(st_wm_run_start),
         .rx_rtr_valid(rx_rtr_valid[link]),
         .rtr_rx_ready(rtr_rx_ready[link]),
         .rx_rtr_item(rx_rtr_item[link]),
         .rx_wm_activity(rx_wm_activity[link]),
+        .rx_wm_capture(rx_wm_capture[link]),
+        .rx_wm_age(rx_wm_age[link]),
         .rx_mon_events(rx_mon_events[link]),
         .rx_mon_counters(rx_mon_counters[link])
     );
@@ -504,6 +509,8 @@ module bw_tsb_top
       .rtr_wm_valid(rtr_wm_valid),
       .rtr_wm_time(rtr_wm_time),
       .rx_wm_activity(rx_wm_activity),
+      .rx_wm_capture(rx_wm_capture),
+      .rx_wm_age(rx_wm_age),
       .cfg_wm_link_timeout(cfg_wm_link_timeout),
       .st_wm_run_start(st_wm_run_start),
       .st_wm_running(st_wm_running),

@@ -11,8 +11,10 @@ module bw_watermark
     input logic [1:0] rtr_wm_valid,
     input link_time_t [1:0] rtr_wm_time,
 
-    // Receiver activity and the timeout register
+    // Receiver activity, newest time captures and the timeout register
     input logic [NumLinks-1:0] rx_wm_activity,
+    input logic [NumLinks-1:0] rx_wm_capture,
+    input age_t [NumLinks-1:0] rx_wm_age,
     input logic [31:0] cfg_wm_link_timeout,
 
     // Run and oldest open slice from the slice table
@@ -39,7 +41,8 @@ module bw_watermark
     output logic [NumLinks-1:0] wm_mon_timeout
 );
 
-  localparam int unsigned IdleW = 32;
+  localparam int unsigned SilenceW = $clog2(SilenceLimit) + 1;
+  localparam int unsigned HalfW = TimeW / 2;
   localparam int unsigned GroupSize = 6;
   localparam int unsigned Groups = NumLinks / GroupSize;
 
@@ -124,8 +127,10 @@ module bw_watermark
   link_mask_t fc_seen_s3;
   link_mask_t fc_waiting_s3;
   forecast_t end_cycles_s3[NumLinks];
+  forecast_t age_left_s3[NumLinks];
   forecast_t silence_left_s3[NumLinks];
   forecast_t depth_cycles_s3[NumLinks];
+  forecast_t link_term[NumLinks];
 
   // Forecast, reduction trees
   logic fc_valid_s4;
@@ -151,7 +156,9 @@ module bw_watermark
   logic [TimeW-NearW-1:0] unused_cand_high;
 
   // Liveness
-  logic [IdleW-1:0] idle_q[NumLinks];
+  logic run_start_q;
+  age_t age_q[NumLinks];
+  logic [SilenceW-1:0] silence_q[NumLinks];
   link_mask_t dead_q;
   link_mask_t dead_set;
   link_mask_t resumed_q;
@@ -250,10 +257,26 @@ module bw_watermark
 
   // Rebase every link time on the oldest start. The times are kept whole and rebased every
   // cycle, so an update that lands after a base move is measured against the new base.
+  // Subtract in halves. The upper half is formed with and without the borrow of the lower,
+  // and each flag is reduced from both before the borrow picks one, so no flag waits for a
+  // 49-bit carry.
   for (genvar link = 0; link < NumLinks; link++) begin : g_offset
-    logic [TimeW:0] from_base;
+    logic [HalfW:0] low;
+    logic [HalfW:0] high;
+    logic [HalfW:0] high_dec;
+    logic borrow;
+    logic behind;
+    logic high_any;
+    logic high_all;
 
-    assign from_base = {1'b0, link_time_q[link]} - {1'b0, oldest_q.start};
+    assign low = {1'b0, link_time_q[link][HalfW-1:0]} - {1'b0, oldest_q.start[HalfW-1:0]};
+    assign high = {1'b0, link_time_q[link][TimeW-1:HalfW]} - {1'b0, oldest_q.start[TimeW-1:HalfW]};
+    assign high_dec = {1'b0, link_time_q[link][TimeW-1:HalfW]} +
+        ~{1'b0, oldest_q.start[TimeW-1:HalfW]};
+    assign borrow = low[HalfW];
+    assign behind = borrow ? high_dec[HalfW] : high[HalfW];
+    assign high_any = borrow ? (high_dec[HalfW-1:0] != '0) : (high[HalfW-1:0] != '0);
+    assign high_all = borrow ? (high_dec[HalfW-1:0] == '1) : (high[HalfW-1:0] == '1);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -263,9 +286,9 @@ module bw_watermark
         offset_s1[link] <= '0;
       end else begin
         seen_s1[link]   <= link_seen_q[link] && !st_wm_run_start;
-        before_s1[link] <= from_base[TimeW];
-        beyond_s1[link] <= |from_base[TimeW-1:OffsetW];
-        offset_s1[link] <= from_base[OffsetW-1:0];
+        before_s1[link] <= behind;
+        beyond_s1[link] <= high_any || (low[HalfW-1:OffsetW] != '0);
+        offset_s1[link] <= low[OffsetW-1:0];
       end
     end
 
@@ -277,9 +300,9 @@ module bw_watermark
         far_behind_s1[link]  <= 1'b0;
         near_offset_s1[link] <= '0;
       end else if (oldest_valid_q) begin
-        far_ahead_s1[link]   <= !from_base[TimeW] && (from_base[TimeW-1:NearW-1] != '0);
-        far_behind_s1[link]  <= from_base[TimeW] && (from_base[TimeW-1:NearW-1] != '1);
-        near_offset_s1[link] <= from_base[NearW-1:0];
+        far_ahead_s1[link]   <= !behind && (high_any || (low[HalfW-1:NearW-1] != '0));
+        far_behind_s1[link]  <= behind && (!high_all || (low[HalfW-1:NearW-1] != '1));
+        near_offset_s1[link] <= low[NearW-1:0];
       end
     end
   end
@@ -467,13 +490,14 @@ module bw_watermark
   end
 
   for (genvar link = 0; link < NumLinks; link++) begin : g_terms
-    logic [IdleW:0] silence_left;
+    logic [AgeW:0] age_left;
 
-    assign silence_left = {1'b0, cfg_wm_link_timeout} - {1'b0, idle_q[link]};
+    assign age_left = {1'b0, cfg_wm_link_timeout} - {1'b0, age_q[link]};
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         end_cycles_s3[link]   <= '0;
+        age_left_s3[link]     <= '0;
         silence_left_s3[link] <= '0;
         depth_cycles_s3[link] <= '0;
       end else begin
@@ -483,13 +507,14 @@ module bw_watermark
           end_cycles_s3[link] <= cycles_of(end_left_s2[link]);
         end
 
-        if (silence_left[IdleW]) begin
-          silence_left_s3[link] <= '0;
-        end else if (silence_left[IdleW-1:ForecastW] != '0) begin
-          silence_left_s3[link] <= ForecastMax;
+        if (age_left[AgeW]) begin
+          age_left_s3[link] <= '0;
+        end else if (age_left[AgeW-1:ForecastW] != '0) begin
+          age_left_s3[link] <= ForecastMax;
         end else begin
-          silence_left_s3[link] <= silence_left[ForecastW-1:0];
+          age_left_s3[link] <= age_left[ForecastW-1:0];
         end
+        silence_left_s3[link] <= ForecastW'(SilenceLimit) - ForecastW'(silence_q[link]);
 
         if (fc_ahead_s2[link] || (depth_left_s2[link] <= 0)) begin
           depth_cycles_s3[link] <= '0;
@@ -500,6 +525,20 @@ module bw_watermark
         end
       end
     end
+  end
+
+  // Take the smaller of the cycles to the end and the cycles until the link would be dead,
+  // which is the larger of the age and silence terms. The three compares run side by side.
+  for (genvar link = 0; link < NumLinks; link++) begin : g_link_term
+    logic end_below_age;
+    logic end_below_silence;
+    logic age_below_silence;
+
+    assign end_below_age = end_cycles_s3[link] < age_left_s3[link];
+    assign end_below_silence = end_cycles_s3[link] < silence_left_s3[link];
+    assign age_below_silence = age_left_s3[link] < silence_left_s3[link];
+    assign link_term[link] = (end_below_age || end_below_silence) ? end_cycles_s3[link] :
+        age_below_silence ? silence_left_s3[link] : age_left_s3[link];
   end
 
   // Keep the terms of the links that count. The depth term is held as its complement, so the
@@ -519,8 +558,7 @@ module bw_watermark
       fc_full_s4 <= fc_full_s3;
       for (int link = 0; link < NumLinks; link++) begin
         if (fc_mask_s3[link] && !dead_q[link] && fc_waiting_s3[link]) begin
-          end_term_s4[link] <= (end_cycles_s3[link] < silence_left_s3[link]) ?
-              end_cycles_s3[link] : silence_left_s3[link];
+          end_term_s4[link] <= link_term[link];
         end else begin
           end_term_s4[link] <= '0;
         end
@@ -596,19 +634,42 @@ module bw_watermark
     end
   end
 
-  // Count cycles since each receiver's last PHY word
-  for (genvar link = 0; link < NumLinks; link++) begin : g_idle
+  // Hold age and silence at zero for the cycle after START too, so the run start counts as a
+  // word and a capture of that cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_start_q <= 1'b0;
+    end else begin
+      run_start_q <= st_wm_run_start;
+    end
+  end
+
+  // Age each link from its newest time, and count cycles since its last PHY word
+  for (genvar link = 0; link < NumLinks; link++) begin : g_age
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        idle_q[link] <= '0;
-      end else if (st_wm_run_start || rx_wm_activity[link]) begin
-        idle_q[link] <= '0;
-      end else if (idle_q[link] != '1) begin
-        idle_q[link] <= idle_q[link] + 1'b1;
+        age_q[link] <= '0;
+      end else if (st_wm_run_start || run_start_q) begin
+        age_q[link] <= '0;
+      end else if (rx_wm_capture[link]) begin
+        age_q[link] <= rx_wm_age[link];
+      end else if (age_q[link] != '1) begin
+        age_q[link] <= age_q[link] + 1'b1;
       end
     end
 
-    assign dead_set[link] = st_wm_running && !dead_q[link] && idle_q[link] >= cfg_wm_link_timeout;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        silence_q[link] <= '0;
+      end else if (st_wm_run_start || run_start_q || rx_wm_activity[link]) begin
+        silence_q[link] <= '0;
+      end else if (!silence_q[link][SilenceW-1]) begin
+        silence_q[link] <= silence_q[link] + 1'b1;
+      end
+    end
+
+    assign dead_set[link] = st_wm_running && !dead_q[link] &&
+        age_q[link] >= cfg_wm_link_timeout && silence_q[link][SilenceW-1];
   end
 
   // Readmit a dead link that has sent a word when the oldest slice closes

@@ -16,11 +16,17 @@ module tb_link_rx;
   localparam int JudgeCycles = 4;
   localparam int FillLevels[3] = '{38, 39, 40};
   localparam longint TimeMask = (64'd1 << 48) - 1;
+  // A capture leaves the receiver eight cycles after its word, carrying the seven cycles the
+  // tracker's age has already grown by then
+  localparam int CaptureCycles = 8;
+  localparam longint CaptureAgeOffset = 7;
+  localparam longint AgeMax = (64'd1 << 32) - 1;
 
   typedef enum {
     FRAME_NONE,
     FRAME_IN,
-    FRAME_DROPPED
+    FRAME_DROPPED,
+    FRAME_FULL
   } model_frame_e;
 
   typedef enum {
@@ -68,6 +74,13 @@ module tb_link_rx;
     longint due;
   } judge_word_t;
 
+  // A newest-time capture the tracker should see
+  typedef struct {
+    longint due;
+    longint age;
+    longint word_time;
+  } capture_t;
+
   // Counters kept by the model
   typedef struct {
     longint frames;
@@ -89,6 +102,9 @@ module tb_link_rx;
   logic rtr_rx_ready = 1'b0;
   rx_item_t rx_rtr_item;
   logic rx_wm_activity;
+  logic rx_wm_capture;
+  age_t rx_wm_age;
+  logic st_rx_run_start = 1'b0;
   rx_events_t rx_mon_events;
   rx_counters_t rx_mon_counters;
 
@@ -101,10 +117,13 @@ module tb_link_rx;
       .phy_rx_data(phy_rx_data),
       .phy_rx_ctrl(phy_rx_ctrl),
       .tbase_rx_local_time(local_time),
+      .st_rx_run_start(st_rx_run_start),
       .rx_rtr_valid(rx_rtr_valid),
       .rtr_rx_ready(rtr_rx_ready),
       .rx_rtr_item(rx_rtr_item),
       .rx_wm_activity(rx_wm_activity),
+      .rx_wm_capture(rx_wm_capture),
+      .rx_wm_age(rx_wm_age),
       .rx_mon_events(rx_mon_events),
       .rx_mon_counters(rx_mon_counters)
   );
@@ -128,6 +147,14 @@ module tb_link_rx;
   rx_item_t expected_q[$];
   judge_word_t judge_q[$];
   int judge_delay = 0;
+  bit m_newest_valid;
+  longint m_newest_time;
+  longint m_word_cycle;
+  int m_full_hits;
+  longint m_full_time;
+  capture_t capture_q[$];
+  longint m_captures;
+  longint captures_seen = 0;
 
   // Testbench state
   ready_mode_e ready_mode = READY_RANDOM;
@@ -198,6 +225,25 @@ module tb_link_rx;
     m_counts = '{default: 0};
     expected_q.delete();
     judge_q.delete();
+    m_newest_valid = 0;
+    capture_q.delete();
+    m_captures = 0;
+  endfunction
+
+  // A good idle or trailer offers its time. Only a time later than the newest of the run sets
+  // the age, to 15 cycles per tick of lag behind the local time the word met.
+  function automatic void model_capture(longint word_time, longint local_now);
+    longint lag;
+    longint age;
+    if (m_newest_valid && word_time <= m_newest_time) return;
+    m_newest_valid = 1;
+    m_newest_time = word_time;
+    lag = local_now - word_time;
+    if (lag < 0) lag = 0;
+    age = (lag >= (64'd1 << 32)) ? AgeMax : 15 * lag + CaptureAgeOffset;
+    if (age > AgeMax) age = AgeMax;
+    capture_q.push_back('{due: m_word_cycle + CaptureCycles, age: age, word_time: word_time});
+    m_captures++;
   endfunction
 
   function automatic bit timestamp_error(bit [23:0] timestamp, longint local_now,
@@ -269,6 +315,7 @@ module tb_link_rx;
         m_accepted_time = word_time;
         m_accepted_valid = 1;
         good = 1;
+        model_capture(word_time, local_now);
       end
     end else if (is_trailer) begin
       if (m_frame == FRAME_NONE) begin
@@ -291,7 +338,10 @@ module tb_link_rx;
           end
           m_accepted_valid = 1;
           good = 1;
+          model_capture(m_accepted_time, local_now);
         end
+      end else if (m_frame == FRAME_FULL) begin
+        if (word[20:16] == m_full_hits && word[15:0] == m_crc) model_capture(m_full_time, local_now);
       end
       m_frame_items.delete();
       m_frame = FRAME_NONE;
@@ -313,11 +363,27 @@ module tb_link_rx;
         m_frame = FRAME_DROPPED;
       end else if (expected_q.size() + m_frame_items.size() >= FifoDepth) begin
         m_counts.overflows++;
+        m_full_hits = m_frame_items.size() + 1;
+        m_full_time = (m_frame_time + offset) & TimeMask;
+        m_last_offset = offset;
+        m_crc = crc16_word(m_crc, word);
         m_frame_items.delete();
-        m_frame = FRAME_DROPPED;
+        m_frame = FRAME_FULL;
       end else begin
         m_frame_items.push_back('{kind: ITEM_HIT, tick_time: (m_frame_time + offset) & TimeMask,
                                 payload: word[18:0]});
+        m_last_offset = offset;
+        m_crc = crc16_word(m_crc, word);
+      end
+    end else if (m_frame == FRAME_FULL) begin
+      int offset = word[31:24];
+
+      // A frame dropped for a full buffer is followed silently to its trailer
+      if (m_full_hits == MaxHits || offset < m_last_offset) begin
+        m_frame = FRAME_DROPPED;
+      end else begin
+        m_full_hits++;
+        m_full_time = (m_frame_time + offset) & TimeMask;
         m_last_offset = offset;
         m_crc = crc16_word(m_crc, word);
       end
@@ -351,6 +417,7 @@ module tb_link_rx;
         fail($sformatf("word 0x%08h judged %0d cycles late", word.data, cycle_count - word.due));
       end
       if (judge_delay != 0 && popping && m_locked) note_pop_cover(word.ctrl, word.data);
+      m_word_cycle = word.due - judge_delay;
       model_word(word.ctrl, word.data, word.local_now);
     end
   endfunction
@@ -568,6 +635,29 @@ module tb_link_rx;
 
   always @(posedge clk) cycle_count++;
 
+  // Compare newest-time captures, judged at the falling edge against the model's cycle
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (rx_wm_capture) begin
+        captures_seen++;
+        checks++;
+        if (capture_q.size() == 0 || capture_q[0].due != cycle_count) begin
+          fail($sformatf("unexpected capture with age %0d", rx_wm_age));
+        end else begin
+          if (rx_wm_age !== 32'(capture_q[0].age)) begin
+            fail($sformatf("capture of time 0x%012h has age %0d, expected %0d",
+                           capture_q[0].word_time, rx_wm_age, capture_q[0].age));
+          end
+          void'(capture_q.pop_front());
+        end
+      end
+      if (capture_q.size() != 0 && capture_q[0].due < cycle_count) begin
+        fail($sformatf("capture of time 0x%012h missing", capture_q[0].word_time));
+        void'(capture_q.pop_front());
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (rx_wm_activity) activity_seen++;
@@ -669,6 +759,160 @@ module tb_link_rx;
     items_seen = 0;
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
+  endtask
+
+  // Pulse the run start with nothing in flight, which forgets the newest time
+  task automatic run_start();
+    gap(DrainCycles);
+    @(negedge clk);
+    st_rx_run_start = 1'b1;
+    @(negedge clk);
+    st_rx_run_start = 1'b0;
+    m_newest_valid = 0;
+  endtask
+
+  // Send one word with no gap and check how many newest times the model took from it
+  task automatic expect_captures(string name, fe_word_t words[$], longint delta);
+    longint start_count = m_captures;
+    send_all(words, 0);
+    expect_step({"captures from ", name}, start_count, m_captures, delta);
+  endtask
+
+  // Which words set the newest time, and the age they carry
+  task automatic newest_time_cases();
+    fe_word_t words[$];
+    fe_word_t one[$];
+    longint start_count;
+    longint overflow_count;
+    longint crc_count;
+    longint frame_time;
+
+    $display("[%0t] newest-time captures", $time);
+    ready_mode = READY_HIGH;
+    set_local_time(48'h0000_0300_0000);
+    gen_time = local_time - 200;
+    run_start();
+    repeat (BadEventsToUnlock) send(unknown_word(), 0);
+    check_equal("lock lost before the captures", m_locked, 0);
+    start_count = m_captures;
+    acquire_lock();
+    expect_step("captures while locking", start_count, m_captures, 0);
+
+    // Good idle, good frame and a frame with no hits
+    gen_time = longint'(local_time) - 300;
+    one = '{idle_word(gen_time)};
+    expect_captures("a good idle", one, 1);
+    check_equal("age of an idle 300 ticks behind",
+                capture_q[capture_q.size()-1].age >= 15 * 299 + CaptureAgeOffset, 1);
+    build_frame(next_time(), 6, words);
+    gen_time += frame_span(words);
+    expect_captures("a good frame", words, 1);
+    check_equal("time of a good frame", m_newest_time, gen_time);
+    build_frame(next_time() + 1, 0, words);
+    gen_time += 1;
+    expect_captures("a frame with no hits", words, 1);
+    check_equal("time of an empty frame", m_newest_time, gen_time);
+
+    // Frames that fail their checks
+    build_frame(next_time() + 2, 4, words);
+    words[words.size()-1].data[3] = !words[words.size()-1].data[3];
+    expect_captures("a CRC failure", words, 0);
+    build_frame(next_time() + 2, 4, words);
+    words[words.size()-1].data[20:16] = 5'd5;
+    expect_captures("a count failure", words, 0);
+    one = '{idle_word(next_time() + 2)};
+    expect_captures("the idle that clears the bad run", one, 1);
+
+    // Timestamp errors, then a time equal to the newest one
+    build_frame(m_accepted_time - 20, 3, words);
+    expect_captures("a frame behind the accepted time", words, 0);
+    one = '{idle_word(m_accepted_time - 3)};
+    expect_captures("an idle behind the accepted time", one, 0);
+    one = '{idle_word(longint'(local_time) + AheadTicks + 50)};
+    expect_captures("an implausible idle", one, 0);
+    one = '{idle_word(m_newest_time)};
+    expect_captures("an idle at the newest time", one, 0);
+    check_equal("idle at the newest time accepted", m_accepted_time, m_newest_time);
+
+    // A time ahead of local time carries no lag
+    gen_time = longint'(local_time) + 100;
+    one = '{idle_word(gen_time)};
+    expect_captures("an idle ahead of local time", one, 1);
+    check_equal("age of a time ahead", capture_q[capture_q.size()-1].age, CaptureAgeOffset);
+    drain("newest-time checks");
+
+    // A frame dropped only for a full buffer still counts, one with a bad CRC does not
+    $display("[%0t] newest time of frames dropped for a full buffer", $time);
+    ready_mode = READY_LOW;
+    gap(DrainCycles);
+    set_local_time(gen_time + 10);
+    send_frame(MaxHits, FAULT_NONE, 0);
+    send_frame(MaxHits, FAULT_NONE, 0);
+    send_frame(7, FAULT_NONE, 0);
+    overflow_count = m_counts.overflows;
+    crc_count = m_counts.crc_errors;
+    build_frame(next_time() + 1, 5, words);
+    gen_time += 1 + frame_span(words);
+    expect_captures("a good frame dropped for a full buffer", words, 1);
+    expect_step("overflow of the dropped frame", overflow_count, m_counts.overflows, 1);
+    check_equal("time of the dropped frame", m_newest_time, gen_time);
+    build_frame(next_time() + 1, 5, words);
+    words[words.size()-1].data[0] = !words[words.size()-1].data[0];
+    expect_captures("a dropped frame with a bad CRC", words, 0);
+    build_frame(next_time() + 1, 5, words);
+    words[words.size()-1].data[20:16] = 5'd4;
+    expect_captures("a dropped frame with a bad count", words, 0);
+    build_frame(next_time() + 1, 5, words, 20);
+    words[3].data[31:24] = 8'd0;
+    retrailer(words);
+    expect_captures("a dropped frame with a decreasing offset", words, 0);
+    expect_step("dropped frames count no CRC error", crc_count, m_counts.crc_errors, 0);
+    ready_mode = READY_RANDOM;
+    drain("dropped frames");
+
+    // After a lock loss the front end resends from 1,000 ticks back: accepted, but older
+    $display("[%0t] resend after a lock loss", $time);
+    ready_mode = READY_HIGH;
+    repeat (BadEventsToUnlock) send(unknown_word(), 0);
+    check_equal("lock lost", m_locked, 0);
+    acquire_lock();
+    frame_time = m_newest_time - 1000;
+    build_frame(frame_time, 4, words);
+    start_count = m_counts.frames;
+    expect_captures("a resent frame behind the newest time", words, 0);
+    expect_step("resent frame accepted", start_count, m_counts.frames, 1);
+    build_frame(m_newest_time + 1, 2, words);
+    gen_time = m_newest_time + 1 + frame_span(words);
+    expect_captures("the first frame past the newest time", words, 1);
+
+    // TIME reloads between header and trailer: a lag that fits, and one that saturates
+    build_frame(next_time() + 1, 3, words);
+    gen_time += 1 + frame_span(words);
+    send_range(words, 0, 3, 0);
+    set_local_time(local_time + 48'd100_000);
+    one = '{words[4]};
+    expect_captures("a trailer after a forward reload", one, 1);
+    check_equal("age after a forward reload", capture_q[capture_q.size()-1].age,
+                15 * (longint'(local_time) - gen_time) + CaptureAgeOffset);
+    gen_time = local_time - 10;
+    build_frame(next_time() + 1, 3, words);
+    gen_time += 1 + frame_span(words);
+    send_range(words, 0, 3, 0);
+    set_local_time(local_time + (48'd1 << 30));
+    one = '{words[4]};
+    expect_captures("a trailer after a far reload", one, 1);
+    check_equal("saturated age", capture_q[capture_q.size()-1].age, AgeMax);
+    gen_time = local_time - 10;
+    drain("reloads");
+
+    // START forgets the newest time, so an older time counts again
+    frame_time = m_newest_time - 500;
+    run_start();
+    build_frame(frame_time, 2, words);
+    expect_captures("a frame after START", words, 1);
+    gap(DrainCycles);
+    check_equal("every capture left the receiver", capture_q.size(), 0);
+    drain("START");
   endtask
 
   task automatic acquire_lock();
@@ -1085,6 +1329,8 @@ module tb_link_rx;
     send_idle();
     drain("relock after reset");
 
+    newest_time_cases();
+
     // Random faults with lock losses
     $display("[%0t] random faults", $time);
     ready_mode = READY_RANDOM;
@@ -1105,7 +1351,8 @@ module tb_link_rx;
       drain($sformatf("back-pressure burst %0d", burst));
     end
 
-    $display("[%0t] %0d items and %0d checks", $time, items_seen, checks);
+    $display("[%0t] %0d items, %0d newest-time captures and %0d checks", $time, items_seen,
+             captures_seen, checks);
     if (errors == 0 && checks > 0 && bw_sva_pkg::failures == 0) begin
       $display("TEST PASSED: %s", test_name);
     end else begin

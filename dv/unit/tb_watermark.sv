@@ -11,13 +11,18 @@ module tb_watermark;
   localparam int unsigned CloseLatency = 5;
   localparam int unsigned DeadLatency = 3;
   localparam int unsigned PassedLatency = 3;
-  // Forecast ages: candidate and base 8 cycles back, link times 7, silence counts 5, dead links 4
+  // Forecast ages: candidate and base 8 cycles back, link times 7, ages and silence counts 5,
+  // dead links 4
   localparam int unsigned ForecastCandAge = 8;
   localparam int unsigned ForecastTimeAge = 7;
   localparam int unsigned ForecastSilenceAge = 5;
   localparam int unsigned ForecastDeadAge = 4;
   localparam longint unsigned ForecastSaturated = 64'd1_048_575;
-  localparam longint unsigned IdleMax = 64'hFFFF_FFFF;
+  localparam longint unsigned AgeMax = 64'hFFFF_FFFF;
+  localparam longint unsigned Silence = 1024;
+  // A capture reaches the tracker eight cycles after its word and carries the lag plus seven
+  localparam int unsigned CaptureCycles = 8;
+  localparam longint unsigned CaptureAgeOffset = 7;
   localparam tick_time_t TimeOrigin = 48'h0000_3A00_0000;
 
   // One cycle of the model's view: inputs, and the state they act on
@@ -28,7 +33,8 @@ module tb_watermark;
     link_mask_t dead;
     bit seen[NumLinks];
     longint unsigned link_time[NumLinks];
-    longint unsigned idle[NumLinks];
+    longint unsigned age[NumLinks];
+    longint unsigned silence[NumLinks];
     longint unsigned timeout;
     bit cand_valid;
     wm_candidate_t cand;
@@ -49,6 +55,8 @@ module tb_watermark;
   logic [1:0] rtr_wm_valid;
   link_time_t [1:0] rtr_wm_time;
   logic [NumLinks-1:0] rx_wm_activity;
+  logic [NumLinks-1:0] rx_wm_capture;
+  age_t [NumLinks-1:0] rx_wm_age;
   logic [31:0] cfg_wm_link_timeout;
   logic st_wm_run_start;
   logic st_wm_running;
@@ -70,7 +78,9 @@ module tb_watermark;
   history_t history[$];
   bit seen[NumLinks];
   longint unsigned link_time[NumLinks];
-  longint unsigned idle[NumLinks];
+  longint unsigned age[NumLinks];
+  longint unsigned silence[NumLinks];
+  bit start_held;
   link_mask_t dead;
   link_mask_t resumed;
   link_mask_t timeout_pulse;
@@ -102,6 +112,12 @@ module tb_watermark;
   link_time_t request_time[2];
   link_mask_t request_activity;
   link_mask_t alive_links;
+  link_mask_t request_capture;
+  age_t request_age[NumLinks];
+  int unsigned capture_permille;
+  longint unsigned age_ceiling;
+  int unsigned start_cycle;
+  int unsigned dead_cycle[NumLinks];
 
   // Results
   int unsigned errors;
@@ -131,6 +147,8 @@ module tb_watermark;
       .rtr_wm_valid(rtr_wm_valid),
       .rtr_wm_time(rtr_wm_time),
       .rx_wm_activity(rx_wm_activity),
+      .rx_wm_capture(rx_wm_capture),
+      .rx_wm_age(rx_wm_age),
       .cfg_wm_link_timeout(cfg_wm_link_timeout),
       .st_wm_run_start(st_wm_run_start),
       .st_wm_running(st_wm_running),
@@ -182,17 +200,25 @@ module tb_watermark;
     for (int link = 0; link < NumLinks; link++) begin
       seen[link] = 1'b0;
       link_time[link] = 0;
-      idle[link] = 0;
+      age[link] = 0;
+      silence[link] = 0;
       empty.seen[link] = 1'b0;
       empty.link_time[link] = 0;
-      empty.idle[link] = 0;
+      empty.age[link] = 0;
+      empty.silence[link] = 0;
     end
     history.delete();
     repeat (HistoryDepth) history.push_front(empty);
     dead = '0;
     resumed = '0;
     timeout_pulse = '0;
+    start_held = 1'b0;
     cycles_since_reset = 0;
+  endfunction
+
+  // A link is dead when its age has reached the timeout and its silence the limit
+  function automatic bit expired(int link, longint unsigned timeout);
+    return age[link] >= timeout && silence[link] >= Silence;
   endfunction
 
   // A link has passed a slice when it has an item and its time is at or after the end
@@ -220,7 +246,8 @@ module tb_watermark;
   endfunction
 
   // Close forecast from the rule: the larger over the waiting live links of the candidate's
-  // mask of the cycles to its end or, if fewer, the silence left, and, while the window is full,
+  // mask of the cycles to its end or, if fewer, the cycles until the link would be dead (the
+  // larger of the age and silence terms), and, while the window is full,
   // the smaller of that and the cycles the leading link needs to force depth closes up to it
   function automatic void check_forecast();
     history_t view;
@@ -253,11 +280,13 @@ module tb_watermark;
     term = "zero";
     for (int link = 0; link < NumLinks; link++) begin
       longint unsigned link_term;
-      longint signed   silence_left;
+      longint unsigned age_left;
+      longint unsigned silence_left;
       if (!cand.link_mask[link] || dead_now[link]) continue;
       if (times.seen[link] && longint'(times.link_time[link]) >= cand_end) continue;
-      silence_left = longint'(silence.timeout) - longint'(silence.idle[link]);
-      link_term = saturate(silence_left);
+      age_left = saturate(longint'(silence.timeout) - longint'(silence.age[link]));
+      silence_left = Silence - silence.silence[link];
+      link_term = (age_left > silence_left) ? age_left : silence_left;
       if (times.seen[link]) begin
         longint unsigned to_end;
         to_end = saturate(15 * (cand_end - longint'(times.link_time[link])));
@@ -266,7 +295,7 @@ module tb_watermark;
       if (link_term > end_term) begin
         end_term = link_term;
         term = (times.seen[link] && saturate(15 * (cand_end - longint'(times.link_time[link]))) <=
-                saturate(silence_left)) ? "end" : "silence";
+                link_term) ? "end" : "silence";
       end
     end
 
@@ -355,7 +384,8 @@ module tb_watermark;
     for (int link = 0; link < NumLinks; link++) begin
       now.seen[link] = seen[link];
       now.link_time[link] = link_time[link];
-      now.idle[link] = idle[link];
+      now.age[link] = age[link];
+      now.silence[link] = silence[link];
     end
     history.push_front(now);
     void'(history.pop_back());
@@ -365,7 +395,7 @@ module tb_watermark;
         (!now.oldest_valid || now.oldest.slice_id != history[1].oldest.slice_id);
 
     for (int link = 0; link < NumLinks; link++) begin
-      dead_set[link] = st_wm_running && !dead[link] && idle[link] >= longint'(cfg_wm_link_timeout);
+      dead_set[link] = st_wm_running && !dead[link] && expired(link, cfg_wm_link_timeout);
     end
     readmit = oldest_closed ? (dead & resumed) : '0;
     readmissions += $countones(readmit);
@@ -380,10 +410,15 @@ module tb_watermark;
       timeout_pulse = dead_set;
     end
 
+    // START and the cycle after it count as a word and a capture with no lag
     for (int link = 0; link < NumLinks; link++) begin
-      if (st_wm_run_start || rx_wm_activity[link]) idle[link] = 0;
-      else if (idle[link] < IdleMax) idle[link]++;
+      if (st_wm_run_start || start_held) age[link] = 0;
+      else if (rx_wm_capture[link]) age[link] = rx_wm_age[link];
+      else if (age[link] < AgeMax) age[link]++;
+      if (st_wm_run_start || start_held || rx_wm_activity[link]) silence[link] = 0;
+      else if (silence[link] < Silence) silence[link]++;
     end
+    start_held = st_wm_run_start;
 
     if (st_wm_run_start) begin
       for (int link = 0; link < NumLinks; link++) seen[link] = 1'b0;
@@ -435,6 +470,7 @@ module tb_watermark;
     if (request_start) begin
       request_start = 1'b0;
       st_wm_run_start = 1'b1;
+      start_cycle = cycle;
       st_wm_running = running;
       st_wm_oldest_valid = 1'b0;
       running = 1'b1;
@@ -521,6 +557,10 @@ module tb_watermark;
       if (!silent_links[link] && $urandom_range(0, 99) < activity_percent) begin
         rx_wm_activity[link] = 1'b1;
       end
+      if (!silent_links[link] && $urandom_range(0, 999) < capture_permille) begin
+        rx_wm_capture[link] = 1'b1;
+        rx_wm_age[link] = age_t'(CaptureAgeOffset + $urandom_range(0, 32'(age_ceiling)));
+      end
     end
   endfunction
 
@@ -528,6 +568,8 @@ module tb_watermark;
     rtr_wm_valid = '0;
     rtr_wm_time = '0;
     rx_wm_activity = '0;
+    rx_wm_capture = '0;
+    for (int link = 0; link < NumLinks; link++) rx_wm_age[link] = age_t'($urandom);
     table_step();
     if (traffic_on) traffic_step();
     for (int lane = 0; lane < 2; lane++) begin
@@ -539,6 +581,19 @@ module tb_watermark;
     end
     rx_wm_activity   = rx_wm_activity | request_activity | alive_links;
     request_activity = '0;
+    for (int link = 0; link < NumLinks; link++) begin
+      if (request_capture[link]) begin
+        rx_wm_capture[link] = 1'b1;
+        rx_wm_age[link] = request_age[link];
+      end
+    end
+    request_capture = '0;
+
+    // Note the cycle each link turns dead, as seen between edges
+    for (int link = 0; link < NumLinks; link++) begin
+      if (!wm_cfg_dead_mask[link]) dead_cycle[link] = 0;
+      else if (dead_cycle[link] == 0) dead_cycle[link] = cycle;
+    end
   end
 
   // Sequence helpers
@@ -660,55 +715,155 @@ module tb_watermark;
     close_oldest();
   endtask
 
-  // Phase 4: a timeout exactly at the limit, then readmission at the next close
+  // Death cycle from the watermark timing table: newest time taken from a word presented in
+  // cycle p with lag a, last word in cycle q, or no newest time in a run started in cycle r
+  function automatic longint unsigned death_by_capture(
+      longint unsigned p, longint unsigned a, longint unsigned q, longint unsigned timeout);
+    longint unsigned by_age = p + timeout - a;
+    longint unsigned by_silence = q + Silence;
+    return ((by_age > by_silence) ? by_age : by_silence) + 3;
+  endfunction
+
+  // Present a word of a link: activity next cycle, and its capture, if any, eight cycles on
+  task automatic word_with_capture(int link, longint unsigned lag_cycles, output int unsigned p);
+    p = cycle - 1;
+    request_activity[link] = 1'b1;
+    wait_cycles(CaptureCycles - 1);
+    request_capture[link] = 1'b1;
+    request_age[link] = age_t'(lag_cycles + CaptureAgeOffset);
+    wait_cycles(1);
+  endtask
+
+  task automatic wait_dead(int link, int unsigned limit);
+    for (int unsigned waited = 0; waited < limit && !wm_cfg_dead_mask[link]; waited++) begin
+      wait_cycles(1);
+    end
+
+    // Let the falling edge note the cycle
+    wait_cycles(1);
+  endtask
+
+  // Phase 4: deaths at the table's cycles, readmission and the timeout cases of the review
   task automatic phase_timeout();
-    int unsigned limit;
-    tick_time_t  slice_end;
-    $display("%s: timeout at the limit and readmission", test_name);
-    limit = 40;
-    quiet_directed(1, 24'h00_0003, limit);
+    int unsigned p;
+    int unsigned q;
+    int unsigned r;
+    int unsigned write_cycle;
+    longint unsigned expected;
+    $display("%s: deaths at the table's cycles and readmission", test_name);
 
-    // Only links 0 and 1 are watched, the others time out unseen
-
-    // Link 1 stays silent for the limit less one cycle, then speaks
+    // No newest time in the run: link 1 silent from START, link 0 sends words all along
     alive_links = 24'h00_0001;
-    request_activity[1] = 1'b1;
-    wait_cycles(limit);
-    request_activity[1] = 1'b1;
-    wait_cycles(2);
-    expect_equal("dead after one cycle short of the limit", wm_cfg_dead_mask & 24'h00_0003, 0);
-
-    // Then for exactly the limit
-    request_activity[1] = 1'b1;
-    wait_cycles(limit + 1);
-    expect_equal("dead in the cycle the limit is reached", wm_cfg_dead_mask & 24'h00_0003, 0);
-    wait_cycles(1);
-    expect_equal("dead one cycle after the limit", wm_cfg_dead_mask & 24'h00_0003, 24'h00_0002);
-    expect_equal("timeout pulse", wm_mon_timeout & 24'h00_0003, 24'h00_0002);
-    wait_cycles(1);
+    quiet_directed(1, 24'h00_0003, 40);
+    r = start_cycle;
+    expected = timeouts_seen;
+    wait_dead(1, 2 * Silence);
+    expect_equal("death with no newest time", dead_cycle[1], r + Silence + 3);
+    expect_equal("one timeout pulse per silent link", timeouts_seen - expected, NumLinks - 1);
     expect_equal("timeout pulse length", wm_mon_timeout & 24'h00_0003, 0);
+    expect_equal("link with words stays live", wm_cfg_dead_mask[0], 0);
+
+    // START clears the dead link, and the age then counts from the run start
+    cfg_wm_link_timeout = 3000;
+    start_run(1);
+    r = start_cycle;
+    expect_equal("START clears dead links", wm_cfg_dead_mask & 24'h00_0003, 0);
+    wait_dead(1, 4000);
+    expect_equal("death by age from START", dead_cycle[1], r + 3000 + 3);
+
+    // Age decides: a capture with a lag of 100 cycles and a timeout of 3,000
+    start_run(1);
+    word_with_capture(1, 100, p);
+    wait_dead(1, 4000);
+    expect_equal("death by age", dead_cycle[1], death_by_capture(p, 100, p, 3000));
+
+    // Silence decides (the drain of the review's AT-3): age past the timeout, words go on
+    cfg_wm_link_timeout = 40;
+    start_run(1);
+    word_with_capture(1, 100, p);
+    wait_cycles(50);
+    q = cycle - 1;
+    request_activity[1] = 1'b1;
+    wait_dead(1, 2000);
+    expect_equal("death by silence", dead_cycle[1], death_by_capture(p, 100, q, 40));
+
+    // A word one cycle before the silence limit keeps the link live
+    start_run(1);
+    wait_cycles(Silence - 1);
+    request_activity[1] = 1'b1;
+    wait_cycles(4);
+    expect_equal("live with a word inside the limit", wm_cfg_dead_mask[1], 0);
+    q = cycle - 5;
+    wait_dead(1, 2000);
+    expect_equal("death after the last word", dead_cycle[1], death_by_capture(0, 0, q, 0));
+
+    // The review's AT-1: at the smallest timeout a link lagging more than it, with a word every
+    // few hundred cycles, is never declared dead
+    $display("%s: a lasting resend at the smallest timeout", test_name);
+    cfg_wm_link_timeout = 26_524;
+    start_run(1);
+    for (int word = 0; word < 80; word++) begin
+      word_with_capture(1, 15 * 2_200 + $urandom_range(0, 15 * 300), p);
+      wait_cycles($urandom_range(100, 800));
+      if (wm_cfg_dead_mask[1]) break;
+    end
+    expect_equal("lagging link that keeps sending", wm_cfg_dead_mask[1], 0);
+    expect_equal("its age is past the timeout", age[1] >= 26_524, 1);
+
+    // The review's AT-2: a run started ahead of the first TIME message leaves every age at zero,
+    // so nothing dies before LINK_TIMEOUT, and words keep the link live however far behind
+    start_run(1);
+    r = start_cycle;
+    wait_cycles(Silence + 10);
+    expect_equal("no death at the run start", wm_cfg_dead_mask & 24'h00_0003, 0);
+    wait_dead(1, 30_000);
+    expect_equal("death by age from a run start", dead_cycle[1], r + 26_524 + 3);
+
+    // LINK_TIMEOUT written down during a run takes effect at once
+    cfg_wm_link_timeout = 100_000;
+    start_run(1);
+    wait_cycles(Silence + 2000);
+    expect_equal("silent link under a large timeout", wm_cfg_dead_mask[1], 0);
+    write_cycle = cycle;
+    cfg_wm_link_timeout = 2000;
+    wait_dead(1, 10);
+    expect_equal("death after a timeout write", dead_cycle[1], write_cycle + 1);
+    cfg_wm_link_timeout = 100_000;
+    wait_cycles(3);
+    expect_equal("a larger timeout does not revive", wm_cfg_dead_mask[1], 1);
 
     // The dead link leaves the minimum, so link 0 alone closes the slice
-    slice_end = oldest_end();
-    send_time(0, 0, slice_end);
+    send_time(0, 0, oldest_end());
     wait_cycles(CloseLatency + 1);
     expect_equal("close without the dead link", wm_st_close_valid, 1);
 
     // It speaks again, stays dead until the next close, and is in that close's dead mask
-    request_activity[1] = 1'b1;
+    word_with_capture(1, 0, p);
     wait_cycles(4);
     expect_equal("resumed link still dead before the close", wm_cfg_dead_mask & 24'h00_0003,
                  24'h00_0002);
     close_oldest();
     expect_equal("resumed link readmitted after the close", wm_cfg_dead_mask & 24'h00_0003, 0);
 
+    // A readmitted link whose age and silence are past their limits dies again at once
+    cfg_wm_link_timeout = 40;
+    wait_dead(1, 2 * Silence);
+    expect_equal("dead again after the silence", wm_cfg_dead_mask[1], 1);
+    request_activity[1] = 1'b1;
+    wait_cycles(Silence + 10);
+    expected = readmissions;
+    close_oldest();
+    expect_equal("readmitted at the close", readmissions - expected, 1);
+    expect_equal("readmitted and dead again at once", wm_cfg_dead_mask[1], 1);
+
     // Every link of the mask dead: no close
     alive_links = '0;
-    wait_cycles(2 * limit);
+    wait_cycles(Silence + 10);
     expect_equal("every link dead", wm_cfg_dead_mask & 24'h00_0003, 24'h00_0003);
     send_all(24'h00_0003, oldest_end() + 100);
     wait_cycles(2 * CloseLatency);
     expect_equal("close with no live link", wm_st_close_valid, 0);
+    cfg_wm_link_timeout = 1_000_000;
   endtask
 
   // Phase 5: the forecast of a candidate behind the oldest slice, from each of its terms
@@ -742,7 +897,7 @@ module tb_watermark;
     send_time(0, 0, cand_end - 1000);
     wait_cycles(12);
     expect_equal("backward time ignored", wm_st_forecast, 45);
-    quiet_directed(4, 24'h00_0007, 2000);
+    quiet_directed(4, 24'h00_0007, 500);
     wait_cycles(10);
     first_start = open_slices[0].start;
     cand_end = first_start + 128;
@@ -751,7 +906,14 @@ module tb_watermark;
     wait_cycles(1);
     send_time(0, 2, cand_end - 3);
     wait_cycles(12);
-    expect_equal("forecast from the silence term", wm_st_forecast, 2000);
+    expect_equal("forecast from the silence term", wm_st_forecast, Silence);
+
+    // Age term: a capture 3,000 cycles old against a timeout of 5,000
+    cfg_wm_link_timeout = 5000;
+    request_capture[0] = 1'b1;
+    request_age[0] = age_t'(3000 + CaptureAgeOffset);
+    wait_cycles(12);
+    expect_equal("forecast from the age term", wm_st_forecast >= 1980 && wm_st_forecast <= 1993, 1);
 
     // Depth term: with the window full, link 1 leads 20 ticks short of the fourth open slice's
     // end plus one slice length
@@ -788,7 +950,9 @@ module tb_watermark;
       activity_percent = $urandom_range(5, 60);
       backward_permille = $urandom_range(0, 20);
       for (int link = 0; link < NumLinks; link++) lead[link] = $urandom_range(0, 200);
-      cfg_wm_link_timeout = $urandom_range(20, 400);
+      cfg_wm_link_timeout = $urandom_range(20, 3000);
+      capture_permille = $urandom_range(0, 30);
+      age_ceiling = $urandom_range(0, 3000);
       start_run($urandom_range(1, MaxDepth));
       traffic_on = 1'b1;
       for (int step = 0; step < cycles; step += 500) begin
@@ -796,7 +960,7 @@ module tb_watermark;
         // Wake a silent link now and then, and change the limit during the run
         if ($urandom_range(0, 2) == 0)
           silent_links = silent_links ^ (24'h1 << $urandom_range(0, 23));
-        if ($urandom_range(0, 4) == 0) cfg_wm_link_timeout = $urandom_range(20, 400);
+        if ($urandom_range(0, 4) == 0) cfg_wm_link_timeout = $urandom_range(20, 3000);
         if ($urandom_range(0, 9) == 0) mask_choice = mask_choice | (24'h1 << $urandom_range(0, 23));
       end
       traffic_on = 1'b0;
@@ -874,6 +1038,14 @@ module tb_watermark;
     request_time_valid = '{1'b0, 1'b0};
     request_activity = '0;
     alive_links = '0;
+    request_capture = '0;
+    capture_permille = 10;
+    age_ceiling = 100;
+    start_cycle = 0;
+    for (int link = 0; link < NumLinks; link++) begin
+      request_age[link] = '0;
+      dead_cycle[link]  = 0;
+    end
     for (int link = 0; link < NumLinks; link++) lead[link] = 0;
     reset_model();
     repeat (4) @(posedge clk);

@@ -13,8 +13,13 @@ module bw_link_rx_sva
     input rx_item_t rx_rtr_item,
     input rx_events_t rx_mon_events,
     input rx_counters_t rx_mon_counters,
+    input logic rx_wm_activity,
+    input logic rx_wm_capture,
+    input age_t rx_wm_age,
 
     input logic locked,
+    input logic newest_valid,
+    input tick_time_t newest_time,
     input logic fifo_write,
     input logic fifo_commit,
     input logic fifo_rollback,
@@ -28,6 +33,10 @@ module bw_link_rx_sva
   endclocking
 
   default disable iff (!rst_n);
+
+  // A capture leaves eight cycles after its word, with at least the cycles already spent
+  localparam int unsigned CaptureDelay = 7;
+  localparam int unsigned CaptureAgeMin = 7;
 
   logic pop;
   logic [31:0] committed_total_q;
@@ -200,6 +209,23 @@ module bw_link_rx_sva
   ) <= 32'(FrameMaxHits)))
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  // A newest time comes from a word of this link and never moves backwards within a run
+  a_capture_has_word :
+  assert property (rx_wm_capture |-> $past(rx_wm_activity, CaptureDelay))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_capture_known :
+  assert property (!$isunknown(rx_wm_capture) && (rx_wm_capture -> !$isunknown(rx_wm_age)))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_capture_age_floor :
+  assert property (rx_wm_capture |-> rx_wm_age >= AgeW'(CaptureAgeMin))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_newest_forward :
+  assert property (newest_valid && $past(newest_valid) |-> newest_time >= $past(newest_time))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
 endmodule
 
 bind bw_link_rx bw_link_rx_sva u_link_rx_sva (
@@ -210,7 +236,12 @@ bind bw_link_rx bw_link_rx_sva u_link_rx_sva (
     .rx_rtr_item(rx_rtr_item),
     .rx_mon_events(rx_mon_events),
     .rx_mon_counters(rx_mon_counters),
+    .rx_wm_activity(rx_wm_activity),
+    .rx_wm_capture(rx_wm_capture),
+    .rx_wm_age(rx_wm_age),
     .locked(locked_q),
+    .newest_valid(newest_valid_q),
+    .newest_time(newest_time_q),
     .fifo_write(fifo_write),
     .fifo_commit(fifo_commit),
     .fifo_rollback(fifo_rollback),

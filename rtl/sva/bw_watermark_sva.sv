@@ -16,6 +16,8 @@ module bw_watermark_sva
     input link_mask_t wm_adm_passed,
     input logic [NumLinks-1:0] wm_mon_timeout,
     input logic [NumLinks-1:0] rx_wm_activity,
+    input logic [NumLinks-1:0] rx_wm_capture,
+    input age_t [NumLinks-1:0] rx_wm_age,
     input logic [31:0] cfg_wm_link_timeout,
     input logic st_wm_oldest_valid,
     input wm_slice_t st_wm_oldest,
@@ -120,10 +122,14 @@ module bw_watermark_sva
     else bw_sva_pkg::fail($sformatf("%m"));
   end
 
-  // Latest time, idle cycles and liveness of every link, kept from the ports
+  // Latest time, age, silence and liveness of every link, kept from the ports
   tick_time_t [NumLinks-1:0] latest_q;
   link_mask_t latest_seen_q;
-  logic [31:0] idle_q[NumLinks];
+  logic start_q;
+  age_t age_q[NumLinks];
+  logic [31:0] silence_q[NumLinks];
+  link_mask_t expired;
+  link_mask_t overdue_q;
   link_mask_t dead_q;
   link_mask_t resumed_q;
   logic oldest_moved;
@@ -135,21 +141,37 @@ module bw_watermark_sva
   assign oldest_moved = oldest_valid_q &&
       (!st_wm_oldest_valid || st_wm_oldest.slice_id != oldest_q.slice_id);
 
+  // A link whose age has reached the timeout and whose silence has reached the limit
+  always_comb begin
+    for (int link = 0; link < NumLinks; link++) begin
+      expired[link] = age_q[link] >= cfg_wm_link_timeout && silence_q[link] >= SilenceLimit;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       latest_q <= '0;
       latest_seen_q <= '0;
       dead_q <= '0;
       resumed_q <= '0;
-      for (int link = 0; link < NumLinks; link++) idle_q[link] <= '0;
+      start_q <= 1'b0;
+      for (int link = 0; link < NumLinks; link++) begin
+        age_q[link] <= '0;
+        silence_q[link] <= '0;
+      end
     end else begin
+      start_q <= st_wm_run_start;
       for (int link = 0; link < NumLinks; link++) begin
         link_mask_t timed_out;
         timed_out = '0;
-        timed_out[link] = st_wm_running && !dead_q[link] && idle_q[link] >= cfg_wm_link_timeout;
+        timed_out[link] = st_wm_running && !dead_q[link] && expired[link];
 
-        if (st_wm_run_start || rx_wm_activity[link]) idle_q[link] <= '0;
-        else if (idle_q[link] != '1) idle_q[link] <= idle_q[link] + 1'b1;
+        if (st_wm_run_start || start_q) age_q[link] <= '0;
+        else if (rx_wm_capture[link]) age_q[link] <= rx_wm_age[link];
+        else if (age_q[link] != '1) age_q[link] <= age_q[link] + 1'b1;
+
+        if (st_wm_run_start || start_q || rx_wm_activity[link]) silence_q[link] <= '0;
+        else if (silence_q[link] != '1) silence_q[link] <= silence_q[link] + 1'b1;
 
         if (st_wm_run_start) begin
           latest_seen_q[link] <= 1'b0;
@@ -182,10 +204,8 @@ module bw_watermark_sva
       logic passed;
       passed = latest_seen_q[link] && latest_q[link] >= st_wm_oldest.start &&
           latest_q[link] - st_wm_oldest.start >= tick_time_t'(st_wm_oldest.ticks);
-      link_done[link] = !st_wm_oldest.link_mask[link] || passed ||
-          idle_q[link] >= cfg_wm_link_timeout;
-      link_live[link] = st_wm_oldest.link_mask[link] && !dead_q[link] &&
-          !(idle_q[link] >= cfg_wm_link_timeout);
+      link_done[link] = !st_wm_oldest.link_mask[link] || passed || expired[link];
+      link_live[link] = st_wm_oldest.link_mask[link] && !dead_q[link] && !expired[link];
     end
   end
 
@@ -201,6 +221,29 @@ module bw_watermark_sva
     end else if (waited_q != '1) begin
       waited_q <= waited_q + 1'b1;
     end
+  end
+
+  // Count the cycles a running link stays live after it has expired
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overdue_q <= '0;
+    end else begin
+      overdue_q <= (st_wm_running && !st_wm_run_start) ? (expired & ~wm_cfg_dead_mask) : '0;
+    end
+  end
+
+  for (genvar link = 0; link < NumLinks; link++) begin : g_liveness
+    // No link dies while it has taken a PHY word within the silence limit, or while it is young
+    a_dead_only_expired :
+    assert property (@(posedge clk) disable iff (!rst_n) wm_mon_timeout[link] |-> $past(
+        expired[link]
+    ))
+    else bw_sva_pkg::fail($sformatf("%m"));
+
+    // A running link that has expired is dead in the next cycle
+    a_expired_dead :
+    assert property (@(posedge clk) disable iff (!rst_n) overdue_q[link] |-> wm_cfg_dead_mask[link])
+    else bw_sva_pkg::fail($sformatf("%m"));
   end
 
   a_close_in_time :
@@ -222,6 +265,8 @@ bind bw_watermark bw_watermark_sva u_bw_watermark_sva (
     .wm_adm_passed(wm_adm_passed),
     .wm_mon_timeout(wm_mon_timeout),
     .rx_wm_activity(rx_wm_activity),
+    .rx_wm_capture(rx_wm_capture),
+    .rx_wm_age(rx_wm_age),
     .cfg_wm_link_timeout(cfg_wm_link_timeout),
     .st_wm_oldest_valid(st_wm_oldest_valid),
     .st_wm_oldest(st_wm_oldest),

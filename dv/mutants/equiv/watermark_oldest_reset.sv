@@ -8,6 +8,8 @@ module equiv_miter
     input logic [1:0] rtr_wm_valid,
     input link_time_t [1:0] rtr_wm_time,
     input logic [NumLinks-1:0] rx_wm_activity,
+    input logic [NumLinks-1:0] rx_wm_capture,
+    input age_t [NumLinks-1:0] rx_wm_age,
     input logic [31:0] cfg_wm_link_timeout,
     input logic st_wm_run_start,
     input logic st_wm_running,
@@ -42,6 +44,8 @@ module equiv_miter
       .rtr_wm_valid(rtr_wm_valid),
       .rtr_wm_time(rtr_wm_time),
       .rx_wm_activity(rx_wm_activity),
+      .rx_wm_capture(rx_wm_capture),
+      .rx_wm_age(rx_wm_age),
       .cfg_wm_link_timeout(cfg_wm_link_timeout),
       .st_wm_run_start(st_wm_run_start),
       .st_wm_running(st_wm_running),
@@ -66,6 +70,8 @@ module equiv_miter
       .rtr_wm_valid(rtr_wm_valid),
       .rtr_wm_time(rtr_wm_time),
       .rx_wm_activity(rx_wm_activity),
+      .rx_wm_capture(rx_wm_capture),
+      .rx_wm_age(rx_wm_age),
       .cfg_wm_link_timeout(cfg_wm_link_timeout),
       .st_wm_run_start(st_wm_run_start),
       .st_wm_running(st_wm_running),
@@ -140,12 +146,16 @@ module equiv_miter
       assert (gold.dead_q == gate.dead_q);
       assert (gold.resumed_q == gate.resumed_q);
       assert (gold.timeout_q == gate.timeout_q);
+      assert (gold.run_start_q == gate.run_start_q);
     end
   end
 
-  for (genvar link = 0; link < NumLinks; link++) begin : g_idle
+  for (genvar link = 0; link < NumLinks; link++) begin : g_age
     always_comb begin
-      if (started_q && rst_n) assert (gold.idle_q[link] == gate.idle_q[link]);
+      if (started_q && rst_n) begin
+        assert (gold.age_q[link] == gate.age_q[link]);
+        assert (gold.silence_q[link] == gate.silence_q[link]);
+      end
     end
   end
 
