@@ -30,6 +30,7 @@ module bw_link_rx
 );
 
   localparam int unsigned HalfW = TimeW / 2;
+  localparam int unsigned StampHalfW = TimestampW / 2;
   localparam int unsigned HitOffsetHighW = TimeW - HitOffsetW;
   localparam int unsigned LockCountW = $clog2(LockGoodWords);
   localparam int unsigned BadCountW = $clog2(LockBadEvents + 2);
@@ -37,12 +38,15 @@ module bw_link_rx
   localparam int unsigned HitsLowW = 8;
   localparam logic [CrcW-1:0] CrcInit = 16'hFFFF;
 
-  // A lag of 2^29 ticks or more saturates the age. The tracker loads the age eight cycles after
-  // the word is presented, two cycles after the point its silence count restarts from, so the
-  // loaded age carries those cycles already.
+  // The lag is taken in three 16-bit parts. A lag of 2^29 ticks or more saturates the age, and
+  // so does any lag at or above AgeSaturateTicks, where 15 x lag + CaptureAge passes 2^32 - 1.
+  // The tracker loads the age nine cycles after the word is presented, two cycles after the
+  // point its silence count restarts from, so the loaded age carries those cycles already.
+  localparam int unsigned PartW = 16;
   localparam int unsigned LagW = 29;
-  localparam int unsigned LagHighW = LagW - HalfW;
-  localparam logic [3:0] CaptureAge = 4'd7;
+  localparam int unsigned LowW = 20;
+  localparam logic [3:0] CaptureAge = 4'd8;
+  localparam logic [LagW-1:0] AgeSaturateTicks = LagW'(286_331_153);
 
   // Front-end word fields
   localparam int unsigned FeTypeLsb = 28;
@@ -96,8 +100,11 @@ module bw_link_rx
   logic word_valid_s2;
   word_kind_e word_kind_s2;
   timestamp_t timestamp_s2;
-  timestamp_t time_diff_s2;
-  logic time_borrow_s2;
+  logic [StampHalfW:0] diff_low_s2;
+  logic [StampHalfW:0] diff_high_s2;
+  logic [StampHalfW:0] diff_high_dec_s2;
+  timestamp_t time_diff;
+  logic time_borrow;
   logic [HalfW-1:0] local_high_s2;
   logic [HalfW-1:0] local_low_s2;
   logic [HalfW-1:0] local_high_inc_s2;
@@ -196,30 +203,43 @@ module bw_link_rx
   rx_counters_t counters_q;
 
   // Newest time capture
-  logic capture;
+  logic capture_idle;
+  logic capture_trailer;
   logic capture_valid_s5;
+  logic capture_idle_s5;
+  logic capture_idle_bad_s5;
+  logic capture_idle_full_s5;
+  logic capture_trailer_s5;
   tick_time_t capture_time_s5;
   tick_time_t capture_local_s5;
   logic capture_valid_s6;
   tick_time_t capture_time_s6;
   time_compare_t after_newest_s6;
   time_compare_t after_previous_s6;
-  logic [HalfW-1:0] lag_low_s6;
-  logic lag_borrow_s6;
-  logic [HalfW:0] lag_high_s6;
-  logic [HalfW:0] lag_high_dec_s6;
+  logic [PartW:0] lag_low_s6;
+  logic [PartW:0] lag_middle_s6;
+  logic [PartW:0] lag_middle_dec_s6;
+  logic [PartW:0] lag_high_s6;
+  logic [PartW:0] lag_high_dec_s6;
   logic capture_later;
   logic newest_valid_q;
   logic previous_loaded_q;
   tick_time_t newest_time_q;
-  logic [HalfW:0] lag_high;
+  logic [PartW:0] lag_middle;
+  logic [PartW:0] lag_high;
   logic capture_valid_s7;
   logic lag_ahead_s7;
   logic lag_far_s7;
   logic [LagW-1:0] lag_ticks_s7;
-  logic [AgeW:0] lag_cycles;
   logic capture_valid_s8;
-  age_t capture_age_s8;
+  logic lag_ahead_s8;
+  logic lag_saturate_s8;
+  logic [LowW:0] cycles_low_s8;
+  logic [AgeW-LowW-1:0] cycles_high_a_s8;
+  logic [LagW-LowW-1:0] cycles_high_b_s8;
+  logic [AgeW-LowW-1:0] cycles_high;
+  logic capture_valid_s9;
+  age_t capture_age_s9;
 
   // Register the PHY word with the local time it arrived at
   always_ff @(posedge clk or negedge rst_n) begin
@@ -273,7 +293,7 @@ module bw_link_rx
     end
   end
 
-  // Take the 24-bit difference from local time
+  // Take the 24-bit difference from local time in two halves
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       word_valid_s2 <= 1'b0;
@@ -286,8 +306,11 @@ module bw_link_rx
     if (word_valid_s1) begin
       word_kind_s2 <= word_kind_s1;
       timestamp_s2 <= word_data_s1[TimestampW-1:0];
-      {time_borrow_s2, time_diff_s2} <=
-          {1'b0, word_data_s1[TimestampW-1:0]} - {1'b0, local_time_s1[HalfW-1:0]};
+      diff_low_s2 <= {1'b0, word_data_s1[StampHalfW-1:0]} - {1'b0, local_time_s1[StampHalfW-1:0]};
+      diff_high_s2 <= {1'b0, word_data_s1[TimestampW-1:StampHalfW]} -
+          {1'b0, local_time_s1[TimestampW-1:StampHalfW]};
+      diff_high_dec_s2 <= {1'b0, word_data_s1[TimestampW-1:StampHalfW]} +
+          ~{1'b0, local_time_s1[TimestampW-1:StampHalfW]};
       local_high_s2 <= local_time_s1[TimeW-1:HalfW];
       local_low_s2 <= local_time_s1[HalfW-1:0];
       local_high_inc_s2 <= local_time_s1[TimeW-1:HalfW] + 1'b1;
@@ -300,14 +323,22 @@ module bw_link_rx
     end
   end
 
-  // Pick the upper half nearest local time and check plausibility
+  // Join the difference halves by the low borrow, then pick the upper half nearest local time
+  // and check plausibility
+  assign time_diff = {
+    diff_low_s2[StampHalfW] ? diff_high_dec_s2[StampHalfW-1:0] : diff_high_s2[StampHalfW-1:0],
+    diff_low_s2[StampHalfW-1:0]
+  };
+  assign time_borrow = diff_low_s2[StampHalfW] ? diff_high_dec_s2[StampHalfW] :
+      diff_high_s2[StampHalfW];
+
   always_comb begin
     word_time_high = local_high_s2;
     word_time_high_inc = local_high_inc_s2;
-    if (time_borrow_s2 && !time_diff_s2[TimestampW-1]) begin
+    if (time_borrow && !time_diff[TimestampW-1]) begin
       word_time_high = local_high_inc_s2;
       word_time_high_inc = local_high_inc2_s2;
-    end else if (!time_borrow_s2 && time_diff_s2[TimestampW-1]) begin
+    end else if (!time_borrow && time_diff[TimestampW-1]) begin
       word_time_high = local_high_dec_s2;
       word_time_high_inc = local_high_s2;
     end
@@ -327,8 +358,8 @@ module bw_link_rx
       word_time_s3 <= {word_time_high, timestamp_s2};
       word_time_high_inc_s3 <= word_time_high_inc;
       word_middle_inc_s3 <= {1'b0, timestamp_s2[TimestampW-1:HitOffsetW]} + 1'b1;
-      implausible_s3 <= time_diff_s2[TimestampW-1] ? (time_diff_s2 < BehindLimit)
-                                                   : (time_diff_s2 > AheadLimit);
+      implausible_s3 <= time_diff[TimestampW-1] ? (time_diff < BehindLimit)
+                                                   : (time_diff > AheadLimit);
       hit_offset_s3 <= hit_offset_s2;
       hit_payload_s3 <= hit_payload_s2;
       trailer_count_s3 <= trailer_count_s2;
@@ -714,25 +745,35 @@ module bw_link_rx
   assign rx_mon_events = events_s5;
   assign rx_mon_counters = counters_q;
 
-  // Capture the newest time from a good idle or a good trailer, with the local time it met
-  assign capture = marker_accept || frame_accept || frame_dropped_good;
+  // Capture the newest time from a good idle or a good trailer, with the local time it met. The
+  // idle's checks are registered apart and joined in the next stage, so the late frame decision
+  // only reaches one flop.
+  assign capture_idle = word_valid_s4 && locked_q && (word_kind_s4 == WORD_IDLE);
+  assign capture_trailer = frame_accept || frame_dropped_good;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      capture_valid_s5 <= 1'b0;
+      capture_idle_s5 <= 1'b0;
+      capture_trailer_s5 <= 1'b0;
     end else begin
-      capture_valid_s5 <= capture && !st_rx_run_start;
+      capture_idle_s5 <= capture_idle && !st_rx_run_start;
+      capture_trailer_s5 <= capture_trailer && !st_rx_run_start;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (capture) begin
+    capture_idle_bad_s5  <= timestamp_bad;
+    capture_idle_full_s5 <= fifo_full_for_idle;
+    if (word_valid_s4) begin
       capture_time_s5  <= (word_kind_s4 == WORD_IDLE) ? word_time_s4 : frame_last_time_q;
       capture_local_s5 <= local_time_s4;
     end
   end
 
-  // Compare with the newest time and with the capture ahead, and take the lag in halves
+  assign capture_valid_s5 = capture_trailer_s5 ||
+      (capture_idle_s5 && !capture_idle_bad_s5 && !capture_idle_full_s5);
+
+  // Compare with the newest time and with the capture ahead, and take the lag in three parts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       capture_valid_s6 <= 1'b0;
@@ -746,12 +787,15 @@ module bw_link_rx
       capture_time_s6 <= capture_time_s5;
       after_newest_s6 <= compare_time(newest_time_q, capture_time_s5);
       after_previous_s6 <= compare_time(capture_time_s6, capture_time_s5);
-      {lag_borrow_s6, lag_low_s6} <=
-          {1'b0, capture_local_s5[HalfW-1:0]} - {1'b0, capture_time_s5[HalfW-1:0]};
-      lag_high_s6 <= {1'b0, capture_local_s5[TimeW-1:HalfW]} -
-          {1'b0, capture_time_s5[TimeW-1:HalfW]};
-      lag_high_dec_s6 <= {1'b0, capture_local_s5[TimeW-1:HalfW]} +
-          ~{1'b0, capture_time_s5[TimeW-1:HalfW]};
+      lag_low_s6 <= {1'b0, capture_local_s5[PartW-1:0]} - {1'b0, capture_time_s5[PartW-1:0]};
+      lag_middle_s6 <= {1'b0, capture_local_s5[2*PartW-1:PartW]} -
+          {1'b0, capture_time_s5[2*PartW-1:PartW]};
+      lag_middle_dec_s6 <= {1'b0, capture_local_s5[2*PartW-1:PartW]} +
+          ~{1'b0, capture_time_s5[2*PartW-1:PartW]};
+      lag_high_s6 <= {1'b0, capture_local_s5[TimeW-1:2*PartW]} -
+          {1'b0, capture_time_s5[TimeW-1:2*PartW]};
+      lag_high_dec_s6 <= {1'b0, capture_local_s5[TimeW-1:2*PartW]} +
+          ~{1'b0, capture_time_s5[TimeW-1:2*PartW]};
     end
   end
 
@@ -781,8 +825,9 @@ module bw_link_rx
     end
   end
 
-  // Join the lag halves, then clamp a time ahead to zero and mark a lag too large to keep
-  assign lag_high = lag_borrow_s6 ? lag_high_dec_s6 : lag_high_s6;
+  // Let the borrows pick the parts, then clamp a time ahead to zero and mark a lag too large
+  assign lag_middle = lag_low_s6[PartW] ? lag_middle_dec_s6 : lag_middle_s6;
+  assign lag_high   = lag_middle[PartW] ? lag_high_dec_s6 : lag_high_s6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -794,15 +839,15 @@ module bw_link_rx
 
   always_ff @(posedge clk) begin
     if (capture_later) begin
-      lag_ahead_s7 <= lag_high[HalfW];
-      lag_far_s7   <= lag_high[HalfW-1:LagHighW] != '0;
-      lag_ticks_s7 <= {lag_high[LagHighW-1:0], lag_low_s6};
+      lag_ahead_s7 <= lag_high[PartW];
+      lag_far_s7   <= (lag_high[PartW-1:0] != '0) || (lag_middle[PartW-1:LagW-PartW] != '0);
+      lag_ticks_s7 <= {lag_middle[LagW-PartW-1:0], lag_low_s6[PartW-1:0]};
     end
   end
 
-  // Multiply the lag by 15 as 16 x lag - lag, with the cycles to the tracker in the low bits
-  assign lag_cycles = {lag_ticks_s7, CaptureAge} - {4'b0, lag_ticks_s7};
-
+  // Multiply the lag by 15 as 16 x lag - lag, with the cycles to the tracker in the low bits.
+  // The low 20 bits are formed here and the upper 12 in the next stage, where a product past
+  // 32 bits is already marked to saturate.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       capture_valid_s8 <= 1'b0;
@@ -813,17 +858,38 @@ module bw_link_rx
 
   always_ff @(posedge clk) begin
     if (capture_valid_s7) begin
-      if (lag_ahead_s7) begin
-        capture_age_s8 <= AgeW'(CaptureAge);
-      end else if (lag_far_s7 || lag_cycles[AgeW]) begin
-        capture_age_s8 <= '1;
+      lag_ahead_s8 <= lag_ahead_s7;
+      lag_saturate_s8 <= lag_far_s7 || (lag_ticks_s7 >= AgeSaturateTicks);
+      cycles_low_s8 <= {1'b0, lag_ticks_s7[LowW-5:0], CaptureAge} - {1'b0, lag_ticks_s7[LowW-1:0]};
+      cycles_high_a_s8 <= lag_ticks_s7[AgeW-LowW+PartW-1:PartW];
+      cycles_high_b_s8 <= lag_ticks_s7[LagW-1:LowW];
+    end
+  end
+
+  assign cycles_high = cycles_high_a_s8 - (AgeW - LowW)'(cycles_high_b_s8) -
+      (AgeW - LowW)'(cycles_low_s8[LowW]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_valid_s9 <= 1'b0;
+    end else begin
+      capture_valid_s9 <= capture_valid_s8 && !st_rx_run_start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture_valid_s8) begin
+      if (lag_ahead_s8) begin
+        capture_age_s9 <= AgeW'(CaptureAge);
+      end else if (lag_saturate_s8) begin
+        capture_age_s9 <= '1;
       end else begin
-        capture_age_s8 <= lag_cycles[AgeW-1:0];
+        capture_age_s9 <= {cycles_high[AgeW-LowW-1:0], cycles_low_s8[LowW-1:0]};
       end
     end
   end
 
-  assign rx_wm_capture = capture_valid_s8;
-  assign rx_wm_age = capture_age_s8;
+  assign rx_wm_capture = capture_valid_s9;
+  assign rx_wm_age = capture_age_s9;
 
 endmodule

@@ -42,7 +42,9 @@ module bw_watermark
 );
 
   localparam int unsigned SilenceW = $clog2(SilenceLimit) + 1;
-  localparam int unsigned HalfW = TimeW / 2;
+  localparam int unsigned PartW = 16;
+  localparam int unsigned TimeoutHighW = AgeW - ForecastW;
+  localparam int unsigned AgePartW = ForecastW / 2;
   localparam int unsigned GroupSize = 6;
   localparam int unsigned Groups = NumLinks / GroupSize;
 
@@ -257,26 +259,46 @@ module bw_watermark
 
   // Rebase every link time on the oldest start. The times are kept whole and rebased every
   // cycle, so an update that lands after a base move is measured against the new base.
-  // Subtract in halves. The upper half is formed with and without the borrow of the lower,
-  // and each flag is reduced from both before the borrow picks one, so no flag waits for a
-  // 49-bit carry.
+  // Subtract in three 16-bit parts. The upper two are formed with and without the borrow of the
+  // part below, and each flag is reduced from both before the borrows pick one, so no flag
+  // waits for a 49-bit carry.
   for (genvar link = 0; link < NumLinks; link++) begin : g_offset
-    logic [HalfW:0] low;
-    logic [HalfW:0] high;
-    logic [HalfW:0] high_dec;
-    logic borrow;
+    logic [PartW:0] low;
+    logic [PartW:0] middle_plain;
+    logic [PartW:0] middle_dec;
+    logic [PartW:0] high_plain;
+    logic [PartW:0] high_dec;
+    logic middle_borrow;
     logic behind;
+    logic middle_any;
+    logic middle_upper_any;
+    logic middle_upper_all;
     logic high_any;
     logic high_all;
+    logic [NearW-PartW-1:0] middle_low;
 
-    assign low = {1'b0, link_time_q[link][HalfW-1:0]} - {1'b0, oldest_q.start[HalfW-1:0]};
-    assign high = {1'b0, link_time_q[link][TimeW-1:HalfW]} - {1'b0, oldest_q.start[TimeW-1:HalfW]};
-    assign high_dec = {1'b0, link_time_q[link][TimeW-1:HalfW]} +
-        ~{1'b0, oldest_q.start[TimeW-1:HalfW]};
-    assign borrow = low[HalfW];
-    assign behind = borrow ? high_dec[HalfW] : high[HalfW];
-    assign high_any = borrow ? (high_dec[HalfW-1:0] != '0) : (high[HalfW-1:0] != '0);
-    assign high_all = borrow ? (high_dec[HalfW-1:0] == '1) : (high[HalfW-1:0] == '1);
+    assign low = {1'b0, link_time_q[link][PartW-1:0]} - {1'b0, oldest_q.start[PartW-1:0]};
+    assign middle_plain = {1'b0, link_time_q[link][2*PartW-1:PartW]} -
+        {1'b0, oldest_q.start[2*PartW-1:PartW]};
+    assign middle_dec = {1'b0, link_time_q[link][2*PartW-1:PartW]} +
+        ~{1'b0, oldest_q.start[2*PartW-1:PartW]};
+    assign high_plain = {1'b0, link_time_q[link][TimeW-1:2*PartW]} -
+        {1'b0, oldest_q.start[TimeW-1:2*PartW]};
+    assign high_dec = {1'b0, link_time_q[link][TimeW-1:2*PartW]} +
+        ~{1'b0, oldest_q.start[TimeW-1:2*PartW]};
+
+    // Pick by the borrows
+    assign middle_borrow = low[PartW] ? middle_dec[PartW] : middle_plain[PartW];
+    assign middle_any = low[PartW] ? (middle_dec[PartW-1:0] != '0) :
+        (middle_plain[PartW-1:0] != '0);
+    assign middle_upper_any = low[PartW] ? (middle_dec[PartW-1:NearW-PartW-1] != '0) :
+        (middle_plain[PartW-1:NearW-PartW-1] != '0);
+    assign middle_upper_all = low[PartW] ? (middle_dec[PartW-1:NearW-PartW-1] == '1) :
+        (middle_plain[PartW-1:NearW-PartW-1] == '1);
+    assign middle_low = low[PartW] ? middle_dec[NearW-PartW-1:0] : middle_plain[NearW-PartW-1:0];
+    assign behind = middle_borrow ? high_dec[PartW] : high_plain[PartW];
+    assign high_any = middle_borrow ? (high_dec[PartW-1:0] != '0) : (high_plain[PartW-1:0] != '0);
+    assign high_all = middle_borrow ? (high_dec[PartW-1:0] == '1) : (high_plain[PartW-1:0] == '1);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -287,7 +309,7 @@ module bw_watermark
       end else begin
         seen_s1[link]   <= link_seen_q[link] && !st_wm_run_start;
         before_s1[link] <= behind;
-        beyond_s1[link] <= high_any || (low[HalfW-1:OffsetW] != '0);
+        beyond_s1[link] <= high_any || middle_any;
         offset_s1[link] <= low[OffsetW-1:0];
       end
     end
@@ -300,9 +322,9 @@ module bw_watermark
         far_behind_s1[link]  <= 1'b0;
         near_offset_s1[link] <= '0;
       end else if (oldest_valid_q) begin
-        far_ahead_s1[link]   <= !behind && (high_any || (low[HalfW-1:NearW-1] != '0));
-        far_behind_s1[link]  <= behind && (!high_all || (low[HalfW-1:NearW-1] != '1));
-        near_offset_s1[link] <= low[NearW-1:0];
+        far_ahead_s1[link]   <= !behind && (high_any || middle_upper_any);
+        far_behind_s1[link]  <= behind && (!high_all || !middle_upper_all);
+        near_offset_s1[link] <= {middle_low, low[PartW-1:0]};
       end
     end
   end
@@ -489,10 +511,40 @@ module bw_watermark
     end
   end
 
+  // The age left is LINK_TIMEOUT minus the age, clamped at zero and saturated. Only its low
+  // 20 bits are subtracted, in two 10-bit parts with the upper one formed for either borrow.
+  // The upper 12 bits are compared beside that subtract, and the compares with its borrow
+  // decide the clamp and the saturation.
   for (genvar link = 0; link < NumLinks; link++) begin : g_terms
-    logic [AgeW:0] age_left;
+    logic [AgePartW:0] age_left_bottom;
+    logic [AgePartW:0] age_left_top;
+    logic [AgePartW:0] age_left_top_dec;
+    logic [AgePartW:0] age_left_top_picked;
+    logic [ForecastW:0] age_left_low;
+    logic [TimeoutHighW-1:0] timeout_high;
+    logic [TimeoutHighW-1:0] age_high;
+    logic high_below;
+    logic high_equal;
+    logic high_one_above;
+    logic age_clamp;
+    logic age_saturate;
 
-    assign age_left = {1'b0, cfg_wm_link_timeout} - {1'b0, age_q[link]};
+    assign age_left_bottom = {1'b0, cfg_wm_link_timeout[AgePartW-1:0]} -
+        {1'b0, age_q[link][AgePartW-1:0]};
+    assign age_left_top = {1'b0, cfg_wm_link_timeout[ForecastW-1:AgePartW]} -
+        {1'b0, age_q[link][ForecastW-1:AgePartW]};
+    assign age_left_top_dec = {1'b0, cfg_wm_link_timeout[ForecastW-1:AgePartW]} +
+        ~{1'b0, age_q[link][ForecastW-1:AgePartW]};
+    assign age_left_top_picked = age_left_bottom[AgePartW] ? age_left_top_dec : age_left_top;
+    assign age_left_low = {age_left_top_picked, age_left_bottom[AgePartW-1:0]};
+    assign timeout_high = cfg_wm_link_timeout[AgeW-1:ForecastW];
+    assign age_high = age_q[link][AgeW-1:ForecastW];
+    assign high_below = timeout_high < age_high;
+    assign high_equal = timeout_high == age_high;
+    assign high_one_above = timeout_high == age_high + 1'b1;
+    assign age_clamp = high_below || (high_equal && age_left_low[ForecastW]);
+    assign age_saturate = !high_below && !high_equal &&
+        !(high_one_above && age_left_low[ForecastW]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -507,12 +559,12 @@ module bw_watermark
           end_cycles_s3[link] <= cycles_of(end_left_s2[link]);
         end
 
-        if (age_left[AgeW]) begin
+        if (age_clamp) begin
           age_left_s3[link] <= '0;
-        end else if (age_left[AgeW-1:ForecastW] != '0) begin
+        end else if (age_saturate) begin
           age_left_s3[link] <= ForecastMax;
         end else begin
-          age_left_s3[link] <= age_left[ForecastW-1:0];
+          age_left_s3[link] <= age_left_low[ForecastW-1:0];
         end
         silence_left_s3[link] <= ForecastW'(SilenceLimit) - ForecastW'(silence_q[link]);
 

@@ -16,10 +16,10 @@ module tb_link_rx;
   localparam int JudgeCycles = 4;
   localparam int FillLevels[3] = '{38, 39, 40};
   localparam longint TimeMask = (64'd1 << 48) - 1;
-  // A capture leaves the receiver eight cycles after its word, carrying the seven cycles the
+  // A capture leaves the receiver nine cycles after its word, carrying the eight cycles the
   // tracker's age has already grown by then
-  localparam int CaptureCycles = 8;
-  localparam longint CaptureAgeOffset = 7;
+  localparam int CaptureCycles = 9;
+  localparam longint CaptureAgeOffset = 8;
   localparam longint AgeMax = (64'd1 << 32) - 1;
 
   typedef enum {

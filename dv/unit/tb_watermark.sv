@@ -20,9 +20,9 @@ module tb_watermark;
   localparam longint unsigned ForecastSaturated = 64'd1_048_575;
   localparam longint unsigned AgeMax = 64'hFFFF_FFFF;
   localparam longint unsigned Silence = 1024;
-  // A capture reaches the tracker eight cycles after its word and carries the lag plus seven
-  localparam int unsigned CaptureCycles = 8;
-  localparam longint unsigned CaptureAgeOffset = 7;
+  // A capture reaches the tracker nine cycles after its word and carries the lag plus eight
+  localparam int unsigned CaptureCycles = 9;
+  localparam longint unsigned CaptureAgeOffset = 8;
   localparam tick_time_t TimeOrigin = 48'h0000_3A00_0000;
 
   // One cycle of the model's view: inputs, and the state they act on

@@ -34,9 +34,9 @@ module bw_link_rx_sva
 
   default disable iff (!rst_n);
 
-  // A capture leaves eight cycles after its word, with at least the cycles already spent
-  localparam int unsigned CaptureDelay = 7;
-  localparam int unsigned CaptureAgeMin = 7;
+  // A capture leaves nine cycles after its word, with at least the cycles already spent
+  localparam int unsigned CaptureDelay = 8;
+  localparam int unsigned CaptureAgeMin = 8;
 
   logic pop;
   logic [31:0] committed_total_q;
