@@ -11,10 +11,12 @@ module bw_closure_formal
     input logic clk,
     input logic rst_n,
 
-    // Router link times and receiver activity
+    // Router link times, receiver activity and newest-time captures
     input logic [1:0] env_time_valid,
     input link_time_t [1:0] env_time,
     input logic [NumLinks-1:0] env_activity,
+    input logic [NumLinks-1:0] env_capture,
+    input age_t [NumLinks-1:0] env_age,
 
     // The silent link stops for good once this rises
     input logic env_silence,
@@ -34,7 +36,7 @@ module bw_closure_formal
     input link_t env_silent_link
 );
 
-  localparam int unsigned IdleW = 8;
+  localparam int unsigned SilenceW = $clog2(SilenceLimit) + 1;
 
   // Times stay in a range small enough for the solvers, which still holds several slices
   localparam int unsigned TicksLimit = 64;
@@ -59,10 +61,12 @@ module bw_closure_formal
   // Start in reset, then start the run once
   logic first_q = 1'b1;
   logic second_q = 1'b0;
+  logic third_q = 1'b0;
 
   always_ff @(posedge clk) begin
     first_q  <= 1'b0;
     second_q <= first_q;
+    third_q  <= second_q;
   end
 
   always_comb begin
@@ -99,26 +103,35 @@ module bw_closure_formal
       end
     end
     if (env_time_valid == 2'b11) assume (env_time[0].link != env_time[1].link);
-    if (silent_q || env_silence) assume (!env_activity[silent_link]);
+    if (silent_q || env_silence) assume (!env_activity[silent_link] && !env_capture[silent_link]);
   end
 
-  // Count idle cycles of every link and keep the live ones inside the timeout
-  logic [Links-1:0][IdleW-1:0] idle_q;
+  // Age and silence of every link. The run start counts as a word and a capture, in its own
+  // cycle and the next. A live link may lag by any age but keeps inside the silence limit.
+  age_t [Links-1:0] age_q;
+  logic [Links-1:0][SilenceW-1:0] silence_q;
+  logic [Links-1:0] expired;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      idle_q <= '0;
+      age_q <= '0;
+      silence_q <= '0;
     end else begin
       for (int link = 0; link < Links; link++) begin
-        if (second_q || env_activity[link]) idle_q[link] <= '0;
-        else if (idle_q[link] != '1) idle_q[link] <= idle_q[link] + 1'b1;
+        if (second_q || third_q) age_q[link] <= '0;
+        else if (env_capture[link]) age_q[link] <= env_age[link];
+        else if (age_q[link] != '1) age_q[link] <= age_q[link] + 1'b1;
+
+        if (second_q || third_q || env_activity[link]) silence_q[link] <= '0;
+        else if (32'(silence_q[link]) < SilenceLimit) silence_q[link] <= silence_q[link] + 1'b1;
       end
     end
   end
 
   always_comb begin
     for (int link = 0; link < Links; link++) begin
-      if (link_t'(link) != silent_link) assume (32'(idle_q[link]) + 1 < Timeout);
+      expired[link] = age_q[link] >= age_t'(Timeout) && 32'(silence_q[link]) >= SilenceLimit;
+      if (link_t'(link) != silent_link) assume (32'(silence_q[link]) + 1 < SilenceLimit);
     end
   end
 
@@ -190,11 +203,14 @@ module bw_closure_formal
 
   // Keep the links outside the proof active and without times, so synthesis drops their logic
   logic [NumLinks-1:0] activity;
+  logic [NumLinks-1:0] capture;
   link_time_t [1:0] link_time;
 
   always_comb begin
     activity = '1;
     activity[Links-1:0] = env_activity[Links-1:0];
+    capture = '1;
+    capture[Links-1:0] = env_capture[Links-1:0];
     link_time = env_time;
     for (int lane = 0; lane < 2; lane++) begin
       link_time[lane].link = link_t'(env_time[lane].link[1:0]);
@@ -212,6 +228,8 @@ module bw_closure_formal
       .rtr_wm_valid       (env_time_valid),
       .rtr_wm_time        (link_time),
       .rx_wm_activity     (activity),
+      .rx_wm_capture      (capture),
+      .rx_wm_age          (env_age),
       .cfg_wm_link_timeout(32'(Timeout)),
       .st_wm_run_start    (second_q),
       .st_wm_running      (running_q),
@@ -276,8 +294,7 @@ module bw_closure_formal
       logic passed;
       passed = seen_q[link] && latest_q[link] >= oldest_start_q &&
           latest_q[link] - oldest_start_q >= tick_time_t'(slice_ticks);
-      link_done[link] = !link_mask[link] || passed ||
-          (link_t'(link) == silent_link && 32'(idle_q[link]) >= Timeout);
+      link_done[link] = !link_mask[link] || passed || (link_t'(link) == silent_link && expired[link]);
     end
   end
 
@@ -302,9 +319,8 @@ module bw_closure_formal
   always_comb begin
     tracker_consistent = 1'b1;
     for (int link = 0; link < Links; link++) begin
-      if (idle_q[link] != '1 && 32'(idle_q[link]) != u_watermark.idle_q[link]) begin
-        tracker_consistent = 1'b0;
-      end
+      if (age_q[link] != u_watermark.age_q[link]) tracker_consistent = 1'b0;
+      if (silence_q[link] != u_watermark.silence_q[link]) tracker_consistent = 1'b0;
       if (seen_q[link] != u_watermark.link_seen_q[link]) tracker_consistent = 1'b0;
       if (seen_q[link] && latest_q[link] != u_watermark.link_time_q[link]) begin
         tracker_consistent = 1'b0;
@@ -312,6 +328,7 @@ module bw_closure_formal
       if (link_t'(link) != silent_link && u_watermark.dead_q[link]) tracker_consistent = 1'b0;
     end
     if ((u_watermark.dead_q >> Links) != '0) tracker_consistent = 1'b0;
+    if (u_watermark.run_start_q != third_q) tracker_consistent = 1'b0;
     if (32'(window_open_count) != 32'(next_id_q - window_oldest_id) + 32'(window_close_valid)) begin
       tracker_consistent = 1'b0;
     end
