@@ -156,6 +156,60 @@ makes the buffer full before 40 entries, against the overflow rule of the
 specification. None of these saves flops without changing what is seen at
 the ports, so the entry keeps its 68 bits.
 
+Newest time
+^^^^^^^^^^^
+
+The receiver also reports, for the tracker's dead-link rule, every word that
+sets the link's newest time. This is taken at the receiver input, beside
+the frame decision, and not from the buffer, so a stalled router or a full
+buffer never ages a link. A capture is offered by an idle accepted as a
+time marker (with its extended time) and by a trailer whose count and CRC-16
+pass (with the time of the frame's last hit, or the header time when the
+frame has no hits). A frame dropped for a full buffer is followed to its
+trailer in a frame state of its own, counting its hits and running its CRC
+without writing them, and its trailer offers a capture when both checks
+pass. No error is counted for it beyond the one overflow. Every word that
+fails a check offers nothing, so a corrupt header never moves the newest
+time.
+
+Each word carries the local time it was extended against through the
+decode stages, so the lag is taken against exactly that time even when a
+TIME message reloads local time meanwhile.
+
+.. list-table:: Capture pipeline
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - Capture
+     - Register the time and the word's local time for every word, and the
+       idle's checks apart from the trailer's result, so the late frame
+       decision only reaches the valid bit
+   * - Compare
+     - Compare the time, in halves, with the newest time and with the
+       capture one stage ahead, and subtract the time from local time in
+       three 16-bit parts, the upper two with and without the borrow
+   * - Newest
+     - Keep the time only if it is later than the newest time of the run,
+       picking the compare against the capture ahead when that one was kept
+   * - Lag
+     - Let the borrows pick the parts. A time ahead of local time gives a
+       lag of zero, and a lag of 2^29 ticks or more is marked to saturate
+   * - Low product
+     - The low 20 bits of ``16 x lag - lag`` with the constant 8 in the low
+       four bits, and a compare of the lag with 286,331,153 ticks, from
+       which the product passes 32 bits
+   * - Age
+     - The upper 12 bits, or 2^32 - 1 when marked to saturate, to the
+       tracker
+
+The receiver forgets its newest time at START (``st_rx_run_start``) and drops
+the captures still in its pipeline. It keeps the newest time through a lock
+loss, so a front end that resends older hits after a lock loss does not
+reset its age. The capture reaches the tracker 9 cycles after its word was
+presented, and the constant 8 stands for the cycles the age has already
+grown by then (see the tracker below).
+
 Hit router
 ~~~~~~~~~~
 
@@ -589,7 +643,9 @@ is then simply its length as an offset, so no 48-bit add is needed.
      - One 48-bit compare per link against its stored time, then the write
    * - Offset
      - Every link time minus the base, rebuilt every cycle, giving a 16-bit
-       offset and the before and beyond flags
+       offset and the before and beyond flags. The subtract is split into
+       three 16-bit parts, the upper two formed with and without the borrow,
+       and each flag is reduced from both before the borrows select it
    * - Passed
      - 16-bit compare of each offset with the slice length, then the live
        mask (in the slice's mask and not dead)
@@ -633,12 +689,16 @@ never changes a decision.
    * - Ticks left
      - Per link, the ticks to the candidate's end and to the depth-close end
    * - Terms
-     - Per link, 15 times each, the silence left (``LINK_TIMEOUT`` minus the
-       count) and whether the link is still short of the end
+     - Per link, 15 times each, the age left (``LINK_TIMEOUT`` minus the age,
+       clamped at zero), the silence left (1,024 minus the silence count) and
+       whether the link is still short of the end. Only the low 20 bits of
+       the age left are subtracted, and compares of the upper 12 bits decide
+       the clamp and the saturation beside it
    * - Select
-     - The smaller of the end and silence terms for each live waiting link in
-       the candidate's mask (zero for the others), and the depth term for each
-       live link of the next mask with an item
+     - For each live waiting link in the candidate's mask, the smaller of the
+       end term and the larger of the age and silence terms, from three
+       compares side by side (zero for the other links). The depth term for
+       each live link of the next mask with an item
    * - Groups of four
      - Largest end term and smallest depth term of each group, from six
        parallel compares each
@@ -650,19 +710,60 @@ never changes a decision.
 
 The forecast seen by the slice table in cycle ``c`` is built from the
 candidate and base of cycle ``c - 8``, the link times held in cycle
-``c - 7``, the silence counts of cycle ``c - 5`` and the dead links of cycle
+``c - 7``, the ages and silence counts of cycle ``c - 5`` and the dead links of cycle
 ``c - 4``. A link time therefore reaches a dispatch decision at most 8 cycles
 after the tracker takes it. The depth term uses the smallest distance over
 the live links of the next mask, which is the distance of the leading link.
 The minimum reuses the largest-value tree on complemented values.
 
-Each link has a 32-bit count of cycles since its receiver last took a PHY
-word, cleared by that activity and at run start. While a run is running, a
-count at or above ``LINK_TIMEOUT`` marks the link dead for the next cycle,
-with a one-cycle pulse to the monitor. A dead link that takes a word is
-marked resumed, and is readmitted in the cycle after the oldest slice's ID
-leaves the table's oldest entry. The slice table copies the dead mask,
+Link liveness
+^^^^^^^^^^^^^
+
+Each link has two counters. The age is 32 bits. It is loaded from each
+receiver capture, grows by one every cycle and saturates. The silence count
+is 11 bits. It is cleared by every PHY word the receiver takes, counts up,
+and stops at 1,024. START clears both, and holds them at zero in the
+following cycle too, so the run start acts as a word and a capture with no
+lag presented in the START cycle. Local time is not an input of the
+tracker, so a TIME reload never moves an age.
+
+While a run is running, a link whose age is at or above ``LINK_TIMEOUT`` and
+whose silence count has reached 1,024 is marked dead for the next cycle,
+with a one-cycle pulse to the monitor. Both compares read registers, and
+``LINK_TIMEOUT`` is compared as it stands, so a write takes effect in the
+next cycle. A dead link that takes a word is marked resumed, and is
+readmitted in the cycle after the oldest slice's ID leaves the table's
+oldest entry. If its age and silence are still at their limits it is marked
+dead again in the following cycle. The slice table copies the dead mask,
 limited to the slice's mask, into the slot when it decides any close.
+
+The counters hold the age and silence two cycles behind the specification's
+definition, which counts from the cycle the word is presented. A word
+presented in cycle ``p`` clears the silence count in cycle ``p + 2``, and a
+capture from it loads ``15 x lag + 8`` in cycle ``p + 10``, which is the
+specification's age less two. The compare and the dead register add one
+more cycle each, which gives the ``+ 3`` of the specification's death
+cycles. You can check a death against this as follows.
+
+.. list-table:: Death cycle
+   :header-rows: 1
+
+   * - Last newest time and word
+     - Dead from cycle
+   * - Newest time from a word in cycle ``p`` with lag ``a`` cycles, last
+       word in cycle ``q``
+     - ``max(p + LINK_TIMEOUT - a, q + 1,024) + 3``
+   * - No newest time since START in cycle ``r``, last word in cycle ``q``
+       (``q = r`` if none)
+     - ``max(r + LINK_TIMEOUT, q + 1,024) + 3``
+
+The unit testbench checks both rows cycle for cycle, together with the
+review's AT-1 case (a link that lags past the smallest timeout of 26,524
+cycles but keeps sending is never declared dead), a timeout written down
+during a run, readmission and a readmitted link that dies again at once.
+The bound checker asserts that a link is declared dead only while its age
+and silence are at their limits, and that a running link whose age and
+silence are at their limits is dead in the next cycle.
 
 Window-depth allowance
 ^^^^^^^^^^^^^^^^^^^^^^
