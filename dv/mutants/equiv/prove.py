@@ -80,6 +80,16 @@ PROOFS = {
         "depth": 2,
         "engine": "abc pdr",
     },
+    "59": {
+        "top": "bw_watermark",
+        "files": ["rtl/bw_pkg.sv"],
+        "harness": "watermark_forecast_load.sv",
+        "unequal": [r"gold\.(fc_end_s1|fc_newest_s1|end_left_s2|depth_left_s2|end_cycles_s3|"
+                    r"depth_cycles_s3|fc_waiting_s3|end_term_s4|lead_term_s4|end_group_s5|"
+                    r"lead_group_s5|end_max_s6|lead_min_s6|forecast_s7)\b"],
+        "depth": 2,
+        "engine": "smtbmc yices",
+    },
     "53": {
         "top": "bw_formatter_walk",
         "files": ["rtl/bw_pkg.sv", "rtl/bw_formatter_pkg.sv", "rtl/bw_fifo.sv"],
@@ -221,7 +231,11 @@ def parse_flops(lines):
     for number, line in enumerate(lines):
         words = line.split()
         if words[:1] == ["cell"]:
-            cell = {"first": number, "type": words[1], "name": words[2]}
+            # Take the cell's attribute lines with it, or a removed cell leaves them dangling
+            first = number
+            while first > 0 and lines[first - 1].split()[:1] == ["attribute"]:
+                first -= 1
+            cell = {"first": first, "type": words[1], "name": words[2]}
         elif words[:1] == ["end"] and cell:
             if cell["type"] in FLOP_TYPES and "Q" in cell:
                 cell["last"] = number
