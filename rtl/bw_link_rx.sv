@@ -136,6 +136,7 @@ module bw_link_rx
   // Decision stage
   logic word_valid_s4;
   word_kind_e word_kind_s4;
+  logic word_idle_s4;
   tick_time_t word_time_s4;
   logic [HitOffsetHighW-1:0] word_high_inc_s4;
   logic implausible_s4;
@@ -381,6 +382,7 @@ module bw_link_rx
   always_ff @(posedge clk) begin
     if (word_valid_s3) begin
       word_kind_s4 <= word_kind_s3;
+      word_idle_s4 <= word_kind_s3 == WORD_IDLE;
       word_time_s4 <= word_time_s3;
       // Take the high part plus one from increments of the previous stage
       word_high_inc_s4 <= word_middle_inc_s3[HalfW-HitOffsetW] ?
@@ -747,8 +749,9 @@ module bw_link_rx
 
   // Capture the newest time from a good idle or a good trailer, with the local time it met. The
   // idle's checks are registered apart and joined in the next stage, so the late frame decision
-  // only reaches one flop.
-  assign capture_idle = word_valid_s4 && locked_q && (word_kind_s4 == WORD_IDLE);
+  // only reaches one flop. The capture reads its own copy of the idle decode, to keep the load
+  // off the word type that the frame decision reads.
+  assign capture_idle = word_valid_s4 && locked_q && word_idle_s4;
   assign capture_trailer = frame_accept || frame_dropped_good;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -765,7 +768,7 @@ module bw_link_rx
     capture_idle_bad_s5  <= timestamp_bad;
     capture_idle_full_s5 <= fifo_full_for_idle;
     if (word_valid_s4) begin
-      capture_time_s5  <= (word_kind_s4 == WORD_IDLE) ? word_time_s4 : frame_last_time_q;
+      capture_time_s5  <= word_idle_s4 ? word_time_s4 : frame_last_time_q;
       capture_local_s5 <= local_time_s4;
     end
   end
@@ -838,7 +841,7 @@ module bw_link_rx
   end
 
   always_ff @(posedge clk) begin
-    if (capture_later) begin
+    if (capture_valid_s6) begin
       lag_ahead_s7 <= lag_high[PartW];
       lag_far_s7   <= (lag_high[PartW-1:0] != '0) || (lag_middle[PartW-1:LagW-PartW] != '0);
       lag_ticks_s7 <= {lag_middle[LagW-PartW-1:0], lag_low_s6[PartW-1:0]};
