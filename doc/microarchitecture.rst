@@ -741,24 +741,12 @@ The counters hold the age and silence two cycles behind the specification's
 definition, which counts from the cycle the word is presented. A word
 presented in cycle ``p`` clears the silence count in cycle ``p + 2``, and a
 capture from it loads ``15 x lag + 8`` in cycle ``p + 10``, which is the
-specification's age less two. The compare and the dead register add one
-more cycle each, which gives the ``+ 3`` of the specification's death
-cycles. You can check a death against this as follows.
+specification's age less two. The dead register adds one more cycle, which
+gives the ``+ 3`` of the death cycles in the specification's watermark
+timing table.
 
-.. list-table:: Death cycle
-   :header-rows: 1
-
-   * - Last newest time and word
-     - Dead from cycle
-   * - Newest time from a word in cycle ``p`` with lag ``a`` cycles, last
-       word in cycle ``q``
-     - ``max(p + LINK_TIMEOUT - a, q + 1,024) + 3``
-   * - No newest time since START in cycle ``r``, last word in cycle ``q``
-       (``q = r`` if none)
-     - ``max(r + LINK_TIMEOUT, q + 1,024) + 3``
-
-The unit testbench checks both rows cycle for cycle, together with the
-review's AT-1 case (a link that lags past the smallest timeout of 26,524
+The unit testbench checks both death rows of that table cycle for cycle,
+with the review's AT-1 case (a link that lags past the smallest timeout of 26,524
 cycles but keeps sending is never declared dead), a timeout written down
 during a run, readmission and a readmitted link that dies again at once.
 The bound checker asserts that a link is declared dead only while its age
