@@ -126,18 +126,22 @@ module bw_buffer_mgr_free
   page_t [PushSources-1:0] push_page;
   logic [PushSources-1:0][PushCountW-1:0] push_offset;
   logic [PushCountW-1:0] push_count;
-  logic [2:0] popped;
+  logic [2:0] rsp_pops;
+  logic [2:0] list_pops_q;
   logic [1:0] pop_count;
   logic [QueueCountW-1:0] queue_pushed;
   logic [PushSources-1:0] rank_listed;
   page_t [PushSources-1:0] rank_listed_page;
   page_t [QueueDepth-1:0] rank_page;
 
-  logic [SumW-1:0] abandon_pages;
+  logic [SumW-1:0] rsp_abandon_pages;
+  logic [SumW-1:0] abandon_pages_q;
   page_count_t poison_pages;
   page_count_t free_base;
   page_count_t [2:0] free_taken;
   page_count_t [2:0] free_spliced;
+  page_count_t free_taken_pick;
+  page_count_t free_spliced_pick;
   page_count_t splice_done_pages;
 
   // Route chase results to their lists
@@ -481,13 +485,28 @@ module bw_buffer_mgr_free
     end
   end
 
-  // Count pages moved between used, free and lost
+  // Count the pops and abandoned pages of each chase result as it is registered, so the free
+  // count starts from flops. A list under chase keeps its page count until its result is used.
   always_comb begin
-    abandon_pages = '0;
+    rsp_pops = '0;
+    rsp_abandon_pages = '0;
     for (int list = 0; list < NumLists; list++) begin
-      if (list_abandon[list]) begin
-        abandon_pages = abandon_pages + SumW'(list_count_q[list]);
+      if (chase_rsp_valid[list] && !chase_rsp_bad[list]) begin
+        rsp_pops = rsp_pops + 1'b1;
       end
+      if (chase_rsp_valid[list] && chase_rsp_bad[list]) begin
+        rsp_abandon_pages = rsp_abandon_pages + SumW'(list_count_q[list]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_pops_q <= '0;
+      abandon_pages_q <= '0;
+    end else begin
+      list_pops_q <= rsp_pops;
+      abandon_pages_q <= rsp_abandon_pages;
     end
   end
 
@@ -495,20 +514,26 @@ module bw_buffer_mgr_free
   assign splice_done_pages = bank_free_splice_req_grant ? splice_pages_q : '0;
 
   // Form the free count for every number of never-used pages pushed, with and without the
-  // splice, from the registered chase results, so the fresh push and the late bank grant only
-  // select
-  always_comb begin
-    popped = '0;
-    for (int list = 0; list < NumLists; list++) begin
-      popped = popped + 3'(list_pop[list]);
-    end
-  end
-
-  assign free_base = free_q - page_count_t'(popped) - page_count_t'(abandon_pages);
+  // splice, so the fresh push and the late bank grant only select
+  assign free_base = free_q - page_count_t'(list_pops_q) - page_count_t'(abandon_pages_q);
 
   for (genvar pushed = 0; pushed < 3; pushed++) begin : g_counts
     assign free_taken[pushed]   = free_base - page_count_t'(pushed);
     assign free_spliced[pushed] = free_base - page_count_t'(pushed) + splice_pages_q;
+  end
+
+  // Select by the push count bits. The count never exceeds two, so bit 1 alone means two.
+  always_comb begin
+    if (fresh_push[1]) begin
+      free_taken_pick   = free_taken[2];
+      free_spliced_pick = free_spliced[2];
+    end else if (fresh_push[0]) begin
+      free_taken_pick   = free_taken[1];
+      free_spliced_pick = free_spliced[1];
+    end else begin
+      free_taken_pick   = free_taken[0];
+      free_spliced_pick = free_spliced[0];
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -522,8 +547,8 @@ module bw_buffer_mgr_free
       lost_q <= '0;
     end else begin
       used_q <= used_q + page_count_t'(push_count) - splice_done_pages - poison_pages;
-      free_q <= bank_free_splice_req_grant ? free_spliced[fresh_push] : free_taken[fresh_push];
-      lost_q <= lost_q + page_count_t'(abandon_pages) + poison_pages;
+      free_q <= bank_free_splice_req_grant ? free_spliced_pick : free_taken_pick;
+      lost_q <= lost_q + page_count_t'(abandon_pages_q) + poison_pages;
     end
   end
 

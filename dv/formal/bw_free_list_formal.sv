@@ -433,6 +433,7 @@ module bw_free_list_formal
   logic queue_consistent;
   logic fresh_room_consistent;
   logic restart_consistent;
+  logic counts_ahead_consistent;
 
   always_comb begin
     lists_consistent  = 1'b1;
@@ -502,6 +503,20 @@ module bw_free_list_formal
         32'(u_free.chases_open) <= QueueDepth;
 
     restart_consistent = !u_free.restart_pending_q || !release_valid_q;
+
+    begin
+      logic [2:0] pops;
+      logic [PageCountW+2:0] abandoned;
+      pops = '0;
+      abandoned = '0;
+      for (int list = 0; list < Lists; list++) begin
+        pops = pops + 3'(u_free.list_pop[list]);
+        if (u_free.list_abandon[list])
+          abandoned = abandoned + (PageCountW + 3)'(u_free.list_count_q[list]);
+      end
+      counts_ahead_consistent = u_free.list_pops_q == pops && u_free.abandon_pages_q == abandoned &&
+          u_free.fresh_push != 2'd3;
+    end
   end
 
   // Mark lists whose splice landed or whose head was popped in the last cycle, and the pages
@@ -544,6 +559,7 @@ module bw_free_list_formal
       a_queue_consistent : assert (queue_consistent);
       a_fresh_room_consistent : assert (fresh_room_consistent);
       a_restart_consistent : assert (restart_consistent);
+      a_counts_ahead_consistent : assert (counts_ahead_consistent);
       c_page_reused : cover (u_free.list_pop != '0);
       c_splice_during_chase : cover (env_splice_grant && read_valid_q != '0);
       c_chase_after_splice : cover ((splice_landed_q & u_free.chase_start) != '0);

@@ -54,6 +54,10 @@ module bw_buffer_mgr_sva
     input logic [FreeLists+1:0] free_push_valid,
     input page_t [FreeLists+1:0] free_push_page,
     input logic free_restart,
+    input logic [1:0] free_fresh_push,
+    input logic [FreeLists-1:0] free_list_abandon,
+    input logic [2:0] free_list_pops,
+    input logic [PageCountW+2:0] free_abandon_pages,
 
     // Error event queues, one per bank and one for the chain RAM
     input logic [NumBanks:0] ecc_push,
@@ -129,6 +133,34 @@ module bw_buffer_mgr_sva
 
   a_one_splice :
   assert property (@(posedge clk) disable iff (!rst_n) splicing == 32'(free_splice_active))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // Never-used pages come at most two a cycle
+  a_fresh_push_max :
+  assert property (@(posedge clk) disable iff (!rst_n) free_fresh_push <= 2'd2)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // Pops and abandoned pages counted a cycle ahead match the lists they come from
+  logic [2:0] list_pops;
+  logic [PageCountW+2:0] abandon_pages;
+
+  always_comb begin
+    list_pops = '0;
+    abandon_pages = '0;
+    for (int list = 0; list < FreeLists; list++) begin
+      list_pops = list_pops + 3'(free_list_pop[list]);
+      if (free_list_abandon[list]) begin
+        abandon_pages = abandon_pages + (PageCountW + 3)'(free_list_count[list]);
+      end
+    end
+  end
+
+  a_pops_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) free_list_pops == list_pops)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_abandon_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) free_abandon_pages == abandon_pages)
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // A list longer than one page must continue past its head
@@ -482,6 +514,10 @@ bind bw_buffer_mgr bw_buffer_mgr_sva u_bw_buffer_mgr_sva (
     .free_push_valid     (u_free.push_valid),
     .free_push_page      (u_free.push_page),
     .free_restart        (u_free.restart),
+    .free_fresh_push     (u_free.fresh_push),
+    .free_list_abandon   (u_free.list_abandon),
+    .free_list_pops      (u_free.list_pops_q),
+    .free_abandon_pages  (u_free.abandon_pages_q),
     .ecc_push            (ecc_push),
     .ecc_in_ready        (ecc_in_ready)
 );
