@@ -42,17 +42,16 @@ module bw_buffer_mgr_bank
 
   logic access_en_s2;
   logic access_data_we_s2;
-  logic access_desc_we_s2;
   logic [RowW-1:0] access_row_s2;
   logic [RowDataW-1:0] access_data_s2;
-  logic [DescCodewordW-1:0] access_desc_s2;
+  logic [DescCodewordW-1:0] ram_desc_s2;
   logic tag_valid_s2;
   logic tag_chase_s2;
   logic [1:0] tag_index_s2;
   page_t tag_page_s2;
 
   logic [RowDataW-1:0] ram_data_s3;
-  logic [DescCodewordW-1:0] ram_desc_s3;
+  logic [DescCodewordW-1:0] desc_codeword_s3;
   logic tag_valid_s3;
   logic tag_chase_s3;
   logic [1:0] tag_index_s3;
@@ -65,19 +64,17 @@ module bw_buffer_mgr_bank
   logic desc_single_s3;
   logic desc_double_s3;
 
-  // Register the access in front of the macros. The arbiter and row mux leave no time for the
-  // fan-out to 16 macros in the grant cycle, so the decode moves onto the RAM output stage to
-  // keep the read latency.
+  // Register the access in front of the data macros. The arbiter and row mux leave no time for
+  // the fan-out to 16 macros in the grant cycle, so the data decode moves onto the RAM output
+  // stage to keep the read latency.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       access_en_s2 <= 1'b0;
       access_data_we_s2 <= 1'b0;
-      access_desc_we_s2 <= 1'b0;
       tag_valid_s2 <= 1'b0;
     end else begin
       access_en_s2 <= access_en_s1;
       access_data_we_s2 <= access_en_s1 && access_data_we_s1;
-      access_desc_we_s2 <= access_en_s1 && access_desc_we_s1;
       tag_valid_s2 <= tag_valid_s1;
     end
   end
@@ -89,9 +86,6 @@ module bw_buffer_mgr_bank
     if (access_data_we_s1) begin
       access_data_s2 <= access_data_s1;
     end
-    if (access_desc_we_s1) begin
-      access_desc_s2 <= access_desc_s1;
-    end
     if (tag_valid_s1) begin
       tag_chase_s2 <= tag_chase_s1;
       tag_index_s2 <= tag_index_s1;
@@ -99,7 +93,7 @@ module bw_buffer_mgr_bank
     end
   end
 
-  // Data and descriptor RAMs share address and enable
+  // Read the data a cycle after the grant
   bw_ram_1p #(
       .DEPTH(RowsPerBank),
       .WIDTH(RowDataW)
@@ -113,17 +107,19 @@ module bw_buffer_mgr_bank
       .rdata(ram_data_s3)
   );
 
+  // Read the descriptor in the grant cycle and register its word before the decode. Its single
+  // macro needs no fan-out stage, and each RAM still sees the accesses in grant order.
   bw_ram_1p #(
       .DEPTH(RowsPerBank),
       .WIDTH(DescCodewordW)
   ) u_desc_ram (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (access_en_s2),
-      .we   (access_desc_we_s2),
-      .addr (access_row_s2),
-      .wdata(access_desc_s2),
-      .rdata(ram_desc_s3)
+      .en   (access_en_s1),
+      .we   (access_en_s1 && access_desc_we_s1),
+      .addr (access_row_s1),
+      .wdata(access_desc_s1),
+      .rdata(ram_desc_s2)
   );
 
   // Carry the read tag alongside the RAM
@@ -141,7 +137,8 @@ module bw_buffer_mgr_bank
     if (tag_valid_s2) begin
       tag_chase_s3 <= tag_chase_s2;
       tag_index_s3 <= tag_index_s2;
-      tag_page_s3  <= tag_page_s2;
+      tag_page_s3 <= tag_page_s2;
+      desc_codeword_s3 <= ram_desc_s2;
     end
   end
 
@@ -158,7 +155,7 @@ module bw_buffer_mgr_bank
 
   // Correct the page descriptor
   bw_secded32_dec u_desc_dec (
-      .codeword_in (ram_desc_s3),
+      .codeword_in (desc_codeword_s3),
       .data_out    (fixed_desc_s3),
       .single_error(desc_single_s3),
       .double_error(desc_double_s3),
