@@ -137,12 +137,18 @@ module bw_hit_router
   logic credit_take;
   logic credit_return;
   logic can_grant;
-  logic arb_accept;
-  logic [NumLinks-1:0] arb_req;
+  link_t grant_pointer_q;
+  link_t drop_pointer_q;
+  link_picks_t grant_picks;
+  link_picks_t drop_picks;
   logic grant0_valid;
   link_t grant0_index;
   logic grant1_valid;
   link_t grant1_index;
+  logic drop0_valid;
+  link_t drop0_index;
+  logic drop1_valid;
+  link_t drop1_index;
   logic insert_token;
   rx_item_t grant0_item;
   rx_item_t grant1_item;
@@ -329,11 +335,8 @@ module bw_hit_router
       .rtr_adm_waiting(rtr_adm_waiting)
   );
 
-  for (genvar link = 0; link < NumLinks; link++) begin : g_pop
-    assign head_pop[link] = arb_accept &&
-        ((grant0_valid && grant0_index == LinkW'(link)) ||
-         (grant1_valid && grant1_index == LinkW'(link)));
-  end
+  assign head_pop = (grant_fire ? (grant_picks.first | grant_picks.second) : '0) |
+      (drop_direct ? (drop_picks.first | drop_picks.second) : '0);
 
   // Drop waiting heads only while no open of an untruncated slice is on its way, so the window
   // they are judged against is the one the slice table sees. A head that a truncated slice would
@@ -391,21 +394,35 @@ module bw_hit_router
   assign can_grant = credit_take && !close_pending_q;
   assign insert_token = credit_take && close_pending_q;
   assign grant_fire = can_grant && (drop_ok || !drop_ok_q);
-  assign arb_accept = grant_fire || drop_direct;
-  assign arb_req = can_grant ? head_eligible : (drop_mode ? head_droppable : '0);
 
-  bw_rr_arb2 #(
-      .N(NumLinks)
-  ) u_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(arb_req),
-      .accept(arb_accept),
-      .grant0_valid(grant0_valid),
-      .grant0_index(grant0_index),
-      .grant1_valid(grant1_valid),
-      .grant1_index(grant1_index)
-  );
+  // Give grants and direct drops a round robin each. The heads' requests then reach the item
+  // mux without passing the credit and token checks, which arrive too late to gate them. The
+  // picks stay one-hot, so the item mux and the pops need no decode.
+  assign grant_picks = round_robin_two(head_eligible, grant_pointer_q);
+  assign drop_picks = round_robin_two(head_droppable, drop_pointer_q);
+
+  assign grant0_valid = grant_picks.first_valid;
+  assign grant0_index = link_index(grant_picks.first);
+  assign grant1_valid = grant_picks.second_valid;
+  assign grant1_index = link_index(grant_picks.second);
+  assign drop0_valid = drop_picks.first_valid;
+  assign drop0_index = link_index(drop_picks.first);
+  assign drop1_valid = drop_picks.second_valid;
+  assign drop1_index = link_index(drop_picks.second);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_pointer_q <= '0;
+      drop_pointer_q  <= '0;
+    end else begin
+      if (grant_fire && grant0_valid) begin
+        grant_pointer_q <= pointer_after(grant_picks);
+      end
+      if (drop_direct && drop0_valid) begin
+        drop_pointer_q <= pointer_after(drop_picks);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -420,18 +437,18 @@ module bw_hit_router
     end
   end
 
-  // Select the granted heads with one-hot muxes, since only 24 of 32 indexes exist
+  // Select the granted heads with one-hot muxes
   always_comb begin
     grant0_item = '0;
     grant1_item = '0;
     grant0_waiting = 1'b0;
     grant1_waiting = 1'b0;
     for (int link = 0; link < NumLinks; link++) begin
-      if (grant0_index == LinkW'(link)) begin
+      if (grant_picks.first[link]) begin
         grant0_item = grant0_item | head_item[link];
         grant0_waiting = grant0_waiting | head_waiting[link];
       end
-      if (grant1_index == LinkW'(link)) begin
+      if (grant_picks.second[link]) begin
         grant1_item = grant1_item | head_item[link];
         grant1_waiting = grant1_waiting | head_waiting[link];
       end
@@ -530,9 +547,9 @@ module bw_hit_router
       direct_valid_q <= '0;
       direct_index_q <= '0;
     end else begin
-      direct_valid_q <= {drop_direct && grant1_valid, drop_direct && grant0_valid};
+      direct_valid_q <= {drop_direct && drop1_valid, drop_direct && drop0_valid};
       if (drop_direct) begin
-        direct_index_q <= {grant1_index, grant0_index};
+        direct_index_q <= {drop1_index, drop0_index};
       end
     end
   end
