@@ -216,22 +216,23 @@ module bw_formatter
   // grant in the same cycle.
   assign req_room = !req_spare_valid_q;
   assign pair_move = busy_q && pairs_fmt_valid && chain_reserved_q != BufCountW'(ChainBufDepth) &&
-      (!pairs_fmt_pair.has_chain || (req_room && !(walk_fmt_page_valid && walk_fmt_page_oldest)));
+      (!pairs_fmt_pair.has_chain || (req_room && !walk_fmt_page_oldest));
   assign chain_issue = pair_move && pairs_fmt_pair.has_chain;
   assign page_issue = walk_fmt_page_valid && req_room && !chain_issue;
   assign req_issue = page_issue || chain_issue;
 
+  // Pick the request fields by the chain issue, which settles before the page issue
   always_comb begin
     req_issue_data = '0;
-    if (page_issue) begin
+    if (chain_issue) begin
+      req_issue_data.kind = RD_CHAIN;
+      req_issue_data.slot = pairs_fmt_pair.slot;
+      req_issue_data.link = pairs_fmt_pair.link;
+    end else begin
       req_issue_data.kind = RD_PAGE;
       req_issue_data.slot = rec_q.slot;
       req_issue_data.link = walk_fmt_page_link;
       req_issue_data.page = walk_fmt_page;
-    end else begin
-      req_issue_data.kind = RD_CHAIN;
-      req_issue_data.slot = pairs_fmt_pair.slot;
-      req_issue_data.link = pairs_fmt_pair.link;
     end
   end
 

@@ -161,8 +161,12 @@ module bw_formatter_walk
   logic skip_valid_q;
   chase_t skip_chase_q;
   store_ptr_t skip_slot_q;
+  // Read only by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic skip_keep_any_q;
   logic skip_chain_last_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic skip_drop_q;
   logic skip_data_bad_q;
   logic skip_page;
   logic skip_append;
@@ -407,7 +411,7 @@ module bw_formatter_walk
 
   assign walk_fmt_page_valid = issue_any;
   assign walk_fmt_page_link = issue_state.link;
-  assign walk_fmt_page_oldest = chase_bypass || !pick_any || |(chase_eligible & head_onehot);
+  assign walk_fmt_page_oldest = chase_bypass || |(chase_eligible & head_onehot);
   assign walk_fmt_page = chase_bypass ? fmt_walk_rsp.desc.next_page : issue_state.page;
 
   // Queue each tag a cycle after its read is issued, so the queue write does not follow the
@@ -552,19 +556,23 @@ module bw_formatter_walk
       skip_slot_q <= '0;
       skip_keep_any_q <= 1'b0;
       skip_chain_last_q <= 1'b0;
+      skip_drop_q <= 1'b0;
       skip_data_bad_q <= 1'b0;
     end else if (fmt_walk_rsp_page) begin
       skip_chase_q <= rsp_tag.chase;
       skip_slot_q <= rsp_slot;
       skip_keep_any_q <= rsp_keep_mask != '0;
       skip_chain_last_q <= rsp_info.chain_last;
+      skip_drop_q <= fmt_walk_is_event && rsp_keep_mask == '0 && !rsp_info.chain_last;
       skip_data_bad_q <= rsp_data_bad;
     end
   end
 
   // Drop an event page that keeps no hit and is not the last of its walk. Its uncorrectable
-  // data flag moves to the chain's next stored page, so the link block still reports it.
-  assign skip_page   = skip_valid_q && fmt_walk_is_event && !skip_keep_any_q && !skip_chain_last_q;
+  // data flag moves to the chain's next stored page, so the link block still reports it. The
+  // decision is registered with the response, because the record's mode reaches too much logic
+  // to join it here.
+  assign skip_page   = skip_valid_q && skip_drop_q;
   assign skip_append = skip_valid_q && !skip_page;
 
   always_ff @(posedge clk or negedge rst_n) begin

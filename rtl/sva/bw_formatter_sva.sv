@@ -32,6 +32,8 @@ module bw_formatter_sva
     input logic fmt_st_done_valid,
     input logic [2:0] chain_reserved_q,
     input logic page_issue,
+    input logic walk_offer_valid,
+    input logic walk_offer_oldest,
     input logic tag_push,
     input logic tag_valid,
     input logic tag_in_ready,
@@ -300,6 +302,11 @@ module bw_formatter_sva
       store_reserved_q + 4'(NextLead) - next_pages < 4'(StoreDepth - HeadReserve))
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  // The oldest-chain flag of a page read comes only with the read
+  a_oldest_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_offer_oldest |-> walk_offer_valid)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
   // One page read in flight per chase, and only for a chase in use
   a_chase_one_read :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -319,10 +326,10 @@ module bw_formatter_sva
   assert property (@(posedge clk) disable iff (!rst_n) chase_alloc |-> !chase_busy_q[chase_tail_q])
   else bw_sva_pkg::fail($sformatf("%m"));
 
-  // Only a page that keeps no hit and is not the last of its walk is dropped
+  // Exactly the event pages that keep no hit and are not the last of their walk are dropped
   a_skip_event_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-      skip_page |-> walk_is_event && !skip_chain_last_q && !skip_keep_any_q)
+      skip_page == (skip_valid_q && walk_is_event && !skip_chain_last_q && !skip_keep_any_q))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // Pages leave in chain order, the oldest chain's pages first
@@ -470,6 +477,8 @@ bind bw_formatter bw_formatter_sva u_formatter_sva (
     .fmt_st_done_valid(fmt_st_done_valid),
     .chain_reserved_q(chain_reserved_q),
     .page_issue(page_issue),
+    .walk_offer_valid(walk_fmt_page_valid),
+    .walk_offer_oldest(walk_fmt_page_oldest),
     .tag_push(u_walk.tag_push_q),
     .tag_valid(u_walk.tag_valid),
     .tag_in_ready(u_walk.tag_in_ready),
