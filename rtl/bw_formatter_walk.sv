@@ -114,8 +114,8 @@ module bw_formatter_walk
   chase_t chase_tail_q;
   chase_t chase_next;
   chase_t chase_next_q;
-  logic [WalkChases-1:0] head_onehot;
-  logic [WalkChases-1:0] next_onehot;
+  logic [WalkChases-1:0] head_onehot_q;
+  logic [WalkChases-1:0] next_onehot_q;
   logic [WalkChases-1:0] chase_parked;
   store_count_t next_held;
   store_count_t next_missing;
@@ -301,16 +301,9 @@ module bw_formatter_walk
 
   // Keep room for the oldest chain. The next chain reads on so its pages are ready when the
   // oldest one ends, and every later chain stops at its first stored page.
-  assign head_room  = store_reserved_q < store_count_t'(StoreDepth);
+  assign head_room = store_reserved_q < store_count_t'(StoreDepth);
   assign other_room = store_reserved_q < store_count_t'(StoreDepth - HeadReserve);
   assign chase_next = chase_next_q;
-
-  always_comb begin
-    for (int chase = 0; chase < WalkChases; chase++) begin
-      head_onehot[chase] = chase_head_q == chase_t'(chase);
-      next_onehot[chase] = chase_next_q == chase_t'(chase);
-    end
-  end
 
   // Count the pages the next chain holds or has in flight
   assign next_held = list_count_q[chase_next] +
@@ -346,12 +339,12 @@ module bw_formatter_walk
 
   always_comb begin
     for (int chase = 0; chase < WalkChases; chase++) begin
-      chase_parked[chase] = !next_onehot[chase] && (list_count_q[chase] != '0 ||
+      chase_parked[chase] = !next_onehot_q[chase] && (list_count_q[chase] != '0 ||
           (skip_valid_q && skip_chase_q == chase_t'(chase) && !skip_page));
       chase_eligible[chase] = chase_busy_q[chase] && chase_ready_q[chase];
-      if (head_onehot[chase]) begin
+      if (head_onehot_q[chase]) begin
         chase_eligible[chase] = chase_eligible[chase] && head_room;
-      end else if (next_onehot[chase]) begin
+      end else if (next_onehot_q[chase]) begin
         chase_eligible[chase] = chase_eligible[chase] && other_room;
       end else begin
         chase_eligible[chase] = chase_eligible[chase] && !chase_parked[chase] && later_room;
@@ -364,7 +357,7 @@ module bw_formatter_walk
     chase_t chase;
     pick_any    = 1'b0;
     pick_chase  = chase_head_q;
-    pick_onehot = head_onehot;
+    pick_onehot = head_onehot_q;
     for (int offset = WalkChases - 1; offset >= 0; offset--) begin
       chase = chase_head_q + chase_t'(offset);
       if (chase_eligible[chase]) begin
@@ -381,7 +374,7 @@ module bw_formatter_walk
       !rsp_info.chain_last && head_room;
   assign issue_any = chase_bypass || pick_any;
   assign issue_chase = chase_bypass ? chase_head_q : pick_chase;
-  assign issue_onehot = chase_bypass ? head_onehot : pick_onehot;
+  assign issue_onehot = chase_bypass ? head_onehot_q : pick_onehot;
 
   always_comb begin
     for (int chase = 0; chase < WalkChases; chase++) begin
@@ -411,7 +404,7 @@ module bw_formatter_walk
 
   assign walk_fmt_page_valid = issue_any;
   assign walk_fmt_page_link = issue_state.link;
-  assign walk_fmt_page_oldest = chase_bypass || |(chase_eligible & head_onehot);
+  assign walk_fmt_page_oldest = chase_bypass || |(chase_eligible & head_onehot_q);
   assign walk_fmt_page = chase_bypass ? fmt_walk_rsp.desc.next_page : issue_state.page;
 
   // Queue each tag a cycle after its read is issued, so the queue write does not follow the
@@ -667,13 +660,18 @@ module bw_formatter_walk
     drain_info.data_bad = drain_info.data_bad || store_carry_bad_q[drain_slot];
   end
 
+  // Keep one-hot copies of the oldest and next chase, so the read pick needs no decode
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chase_head_q <= '0;
-      chase_next_q <= chase_t'(1);
+      chase_head_q  <= '0;
+      chase_next_q  <= chase_t'(1);
+      head_onehot_q <= WalkChases'(1);
+      next_onehot_q <= WalkChases'(2);
     end else if (chase_retire) begin
-      chase_head_q <= chase_next_q;
-      chase_next_q <= chase_next_q + 1'b1;
+      chase_head_q  <= chase_next_q;
+      chase_next_q  <= chase_next_q + 1'b1;
+      head_onehot_q <= next_onehot_q;
+      next_onehot_q <= {next_onehot_q[WalkChases-2:0], next_onehot_q[WalkChases-1]};
     end
   end
 

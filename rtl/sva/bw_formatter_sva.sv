@@ -42,6 +42,8 @@ module bw_formatter_sva
     input logic [WalkChases-1:0] chase_busy_q,
     input logic [WalkChases-1:0] chase_ready_q,
     input chase_t chase_head_q,
+    input logic [WalkChases-1:0] head_onehot_q,
+    input logic [WalkChases-1:0] next_onehot_q,
     input chase_t chase_tail_q,
     input logic chase_alloc,
     input logic chase_retire,
@@ -302,6 +304,13 @@ module bw_formatter_sva
       store_reserved_q + 4'(NextLead) - next_pages < 4'(StoreDepth - HeadReserve))
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  // One-hot copies of the oldest and next chase
+  a_chase_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_onehot_q == WalkChases'(1) << chase_head_q &&
+      next_onehot_q == WalkChases'(1) << chase_t'(chase_head_q + 1'b1))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
   // The oldest-chain flag of a page read comes only with the read
   a_oldest_offered :
   assert property (@(posedge clk) disable iff (!rst_n) walk_offer_oldest |-> walk_offer_valid)
@@ -487,6 +496,8 @@ bind bw_formatter bw_formatter_sva u_formatter_sva (
     .chase_busy_q(u_walk.chase_busy_q),
     .chase_ready_q(u_walk.chase_ready_q),
     .chase_head_q(u_walk.chase_head_q),
+    .head_onehot_q(u_walk.head_onehot_q),
+    .next_onehot_q(u_walk.next_onehot_q),
     .chase_tail_q(u_walk.chase_tail_q),
     .chase_alloc(u_walk.chase_alloc),
     .chase_retire(u_walk.chase_retire),
