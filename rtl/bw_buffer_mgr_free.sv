@@ -52,7 +52,6 @@ module bw_buffer_mgr_free
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   localparam int unsigned PushSources = NumLists + 2;
   localparam int unsigned PushCountW = $clog2(PushSources + 1);
-  localparam int unsigned SumW = PageCountW + 3;
   localparam int unsigned Ranks = (PushSources < QueueDepth) ? PushSources : QueueDepth;
 
   typedef enum logic [1:0] {
@@ -134,8 +133,8 @@ module bw_buffer_mgr_free
   page_t [PushSources-1:0] rank_listed_page;
   page_t [QueueDepth-1:0] rank_page;
 
-  logic [SumW-1:0] rsp_abandon_pages;
-  logic [SumW-1:0] abandon_pages_q;
+  page_count_t rsp_abandon_pages;
+  page_count_t abandon_pages_q;
   page_count_t poison_pages;
   page_count_t free_base;
   page_count_t [2:0] free_taken;
@@ -486,7 +485,8 @@ module bw_buffer_mgr_free
   end
 
   // Count the pops and abandoned pages of each chase result as it is registered, so the free
-  // count starts from flops. A list under chase keeps its page count until its result is used.
+  // count starts from flops. A list under chase keeps its page count until its result is used,
+  // and the lists together never hold more than every page.
   always_comb begin
     rsp_pops = '0;
     rsp_abandon_pages = '0;
@@ -495,7 +495,7 @@ module bw_buffer_mgr_free
         rsp_pops = rsp_pops + 1'b1;
       end
       if (chase_rsp_valid[list] && chase_rsp_bad[list]) begin
-        rsp_abandon_pages = rsp_abandon_pages + SumW'(list_count_q[list]);
+        rsp_abandon_pages = rsp_abandon_pages + list_count_q[list];
       end
     end
   end
@@ -515,7 +515,7 @@ module bw_buffer_mgr_free
 
   // Form the free count for every number of never-used pages pushed, with and without the
   // splice, so the fresh push and the late bank grant only select
-  assign free_base = free_q - page_count_t'(list_pops_q) - page_count_t'(abandon_pages_q);
+  assign free_base = free_q - page_count_t'(list_pops_q) - abandon_pages_q;
 
   for (genvar pushed = 0; pushed < 3; pushed++) begin : g_counts
     assign free_taken[pushed]   = free_base - page_count_t'(pushed);
@@ -548,7 +548,7 @@ module bw_buffer_mgr_free
     end else begin
       used_q <= used_q + page_count_t'(push_count) - splice_done_pages - poison_pages;
       free_q <= bank_free_splice_req_grant ? free_spliced_pick : free_taken_pick;
-      lost_q <= lost_q + page_count_t'(abandon_pages_q) + poison_pages;
+      lost_q <= lost_q + abandon_pages_q + poison_pages;
     end
   end
 

@@ -416,10 +416,10 @@ module bw_hit_router
       drop_pointer_q  <= '0;
     end else begin
       if (grant_fire && grant0_valid) begin
-        grant_pointer_q <= pointer_after(grant_picks);
+        grant_pointer_q <= pointer_after(grant1_valid ? grant_picks.second : grant_picks.first);
       end
       if (drop_direct && drop0_valid) begin
-        drop_pointer_q <= pointer_after(drop_picks);
+        drop_pointer_q <= pointer_after(drop1_valid ? drop_picks.second : drop_picks.first);
       end
     end
   end

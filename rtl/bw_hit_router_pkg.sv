@@ -106,11 +106,8 @@ package bw_hit_router_pkg;
     return index;
   endfunction
 
-  // Pointer past the last pick. Rotating the one-hot pick wraps the last link to link 0.
-  function automatic link_t pointer_after(input link_picks_t picks);
-    link_mask_t last;
-
-    last = picks.second_valid ? picks.second : picks.first;
+  // Pointer past the last pick taken. Rotating the one-hot pick wraps the last link to link 0.
+  function automatic link_t pointer_after(input link_mask_t last);
     return link_index({last[NumLinks-2:0], last[NumLinks-1]});
   endfunction
 

@@ -514,7 +514,8 @@ module bw_free_list_formal
         if (u_free.list_abandon[list])
           abandoned = abandoned + (PageCountW + 3)'(u_free.list_count_q[list]);
       end
-      counts_ahead_consistent = u_free.list_pops_q == pops && u_free.abandon_pages_q == abandoned &&
+      counts_ahead_consistent = u_free.list_pops_q == pops &&
+          32'(u_free.abandon_pages_q) == 32'(abandoned) &&
           u_free.fresh_push != 2'd3;
     end
   end

@@ -57,7 +57,7 @@ module bw_buffer_mgr_sva
     input logic [1:0] free_fresh_push,
     input logic [FreeLists-1:0] free_list_abandon,
     input logic [2:0] free_list_pops,
-    input logic [PageCountW+2:0] free_abandon_pages,
+    input page_count_t free_abandon_pages,
 
     // Error event queues, one per bank and one for the chain RAM
     input logic [NumBanks:0] ecc_push,
@@ -160,7 +160,8 @@ module bw_buffer_mgr_sva
   else bw_sva_pkg::fail($sformatf("%m"));
 
   a_abandon_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) free_abandon_pages == abandon_pages)
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (PageCountW + 3)'(free_abandon_pages) == abandon_pages)
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // A list longer than one page must continue past its head
