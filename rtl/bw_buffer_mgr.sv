@@ -133,6 +133,7 @@ module bw_buffer_mgr
   logic [NumBanks-1:0] bank_read_valid_s4;
   logic [NumBanks-1:0] bank_read_chase_s4;
   logic [NumBanks-1:0][1:0] bank_read_index_s4;
+  logic [NumBanks-1:0][NumUplinks-1:0] bank_read_lanes_s4;
   page_t [NumBanks-1:0] bank_read_page_s4;
   page_data_t [NumBanks-1:0] bank_read_data_s4;
   page_desc_t [NumBanks-1:0] bank_read_desc_s4;
@@ -144,7 +145,7 @@ module bw_buffer_mgr
   // Chain descriptor RAM
   logic chain_rsp_valid_s4;
   logic chain_rsp_release_s4;
-  logic [1:0] chain_rsp_lane_s4;
+  logic [NumUplinks-1:0] chain_rsp_lanes_s4;
   logic chain_rsp_poisoned_s4;
   chain_desc_t chain_rsp_desc_s4;
   logic chain_rsp_corrected_s4;
@@ -345,6 +346,7 @@ module bw_buffer_mgr
         .read_valid_s4             (bank_read_valid_s4[bank]),
         .read_chase_s4             (bank_read_chase_s4[bank]),
         .read_index_s4             (bank_read_index_s4[bank]),
+        .read_lanes_s4             (bank_read_lanes_s4[bank]),
         .read_page_s4              (bank_read_page_s4[bank]),
         .read_data_s4              (bank_read_data_s4[bank]),
         .read_desc_s4              (bank_read_desc_s4[bank]),
@@ -409,7 +411,8 @@ module bw_buffer_mgr
       .chain_rel_req_grant       (chain_rel_req_grant),
       .chain_rsp_valid_s4        (chain_rsp_valid_s4),
       .chain_rsp_release_s4      (chain_rsp_release_s4),
-      .chain_rsp_lane_s4         (chain_rsp_lane_s4),
+      .chain_rsp_lane_s4         (),
+      .chain_rsp_lanes_s4        (chain_rsp_lanes_s4),
       .chain_rsp_poisoned_s4     (chain_rsp_poisoned_s4),
       .chain_rsp_desc_s4         (chain_rsp_desc_s4),
       .chain_rsp_corrected_s4    (chain_rsp_corrected_s4),
@@ -461,8 +464,7 @@ module bw_buffer_mgr
       page_hit = 1'b0;
       bm_fmt_rsp[lane] = '0;
       for (int bank = 0; bank < NumBanks; bank++) begin
-        if (bank_read_valid_s4[bank] && !bank_read_chase_s4[bank] &&
-            bank_read_index_s4[bank] == 2'(lane)) begin
+        if (bank_read_lanes_s4[bank][lane]) begin
           page_hit = 1'b1;
           bm_fmt_rsp[lane].data = bank_read_data_s4[bank];
           bm_fmt_rsp[lane].desc = bank_read_desc_s4[bank];
@@ -472,7 +474,7 @@ module bw_buffer_mgr
           bm_fmt_rsp[lane].desc_corrected = bank_desc_corrected_s4[bank];
         end
       end
-      chain_hit = chain_rsp_valid_s4 && !chain_rsp_release_s4 && chain_rsp_lane_s4 == 2'(lane);
+      chain_hit = chain_rsp_lanes_s4[lane];
       if (chain_hit) begin
         bm_fmt_rsp[lane].chain = chain_rsp_desc_s4;
         bm_fmt_rsp[lane].desc_uncorrectable = chain_rsp_uncorrectable_s4;

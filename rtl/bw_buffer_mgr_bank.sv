@@ -29,6 +29,7 @@ module bw_buffer_mgr_bank
     output logic read_valid_s4,
     output logic read_chase_s4,
     output logic [1:0] read_index_s4,
+    output logic [NumUplinks-1:0] read_lanes_s4,
     output page_t read_page_s4,
     output page_data_t read_data_s4,
     output page_desc_t read_desc_s4,
@@ -122,14 +123,17 @@ module bw_buffer_mgr_bank
       .rdata(ram_desc_s2)
   );
 
-  // Carry the read tag alongside the RAM
+  // Carry the read tag alongside the RAM. The lane of a page read is also kept one-hot, so the
+  // response mux selects straight from a flop.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_valid_s3  <= 1'b0;
       read_valid_s4 <= 1'b0;
+      read_lanes_s4 <= '0;
     end else begin
       tag_valid_s3  <= tag_valid_s2;
       read_valid_s4 <= tag_valid_s3;
+      read_lanes_s4 <= (tag_valid_s3 && !tag_chase_s3) ? NumUplinks'(1) << tag_index_s3 : '0;
     end
   end
 

@@ -29,6 +29,7 @@ module bw_buffer_mgr_chain
     output logic chain_rsp_valid_s4,
     output logic chain_rsp_release_s4,
     output logic [1:0] chain_rsp_lane_s4,
+    output logic [NumUplinks-1:0] chain_rsp_lanes_s4,
     output logic chain_rsp_poisoned_s4,
     output chain_desc_t chain_rsp_desc_s4,
     output logic chain_rsp_corrected_s4,
@@ -154,10 +155,12 @@ module bw_buffer_mgr_chain
       read_s2 <= 1'b0;
       read_s3 <= 1'b0;
       chain_rsp_valid_s4 <= 1'b0;
+      chain_rsp_lanes_s4 <= '0;
     end else begin
       read_s2 <= access_read_s1;
       read_s3 <= read_s2;
       chain_rsp_valid_s4 <= read_s3;
+      chain_rsp_lanes_s4 <= (read_s3 && !release_s3) ? NumUplinks'(1) << lane_s3 : '0;
     end
   end
 

@@ -20,6 +20,7 @@ module bw_buffer_mgr_chain_sva
     input logic chain_rsp_valid_s4,
     input logic chain_rsp_release_s4,
     input logic [1:0] chain_rsp_lane_s4,
+    input logic [NumUplinks-1:0] chain_rsp_lanes_s4,
     input chain_desc_t chain_rsp_desc_s4,
     input logic chain_rsp_corrected_s4,
     input logic chain_rsp_uncorrectable_s4,
@@ -89,6 +90,13 @@ module bw_buffer_mgr_chain_sva
   )))
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  // The one-hot lane of a response names its reader
+  a_lanes_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chain_rsp_lanes_s4 == ((chain_rsp_valid_s4 && !chain_rsp_release_s4) ?
+                                          NumUplinks'(1) << chain_rsp_lane_s4 : '0))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
   a_no_stray_response :
   assert property (@(posedge clk) disable iff (!rst_n) chain_rsp_valid_s4 |-> $past(
       access_read_s1, 3
@@ -126,6 +134,7 @@ bind bw_buffer_mgr_chain bw_buffer_mgr_chain_sva u_bw_buffer_mgr_chain_sva (
     .chain_rsp_valid_s4        (chain_rsp_valid_s4),
     .chain_rsp_release_s4      (chain_rsp_release_s4),
     .chain_rsp_lane_s4         (chain_rsp_lane_s4),
+    .chain_rsp_lanes_s4        (chain_rsp_lanes_s4),
     .chain_rsp_desc_s4         (chain_rsp_desc_s4),
     .chain_rsp_corrected_s4    (chain_rsp_corrected_s4),
     .chain_rsp_uncorrectable_s4(chain_rsp_uncorrectable_s4),

@@ -59,6 +59,12 @@ module bw_buffer_mgr_sva
     input logic [2:0] free_list_pops,
     input page_count_t free_abandon_pages,
 
+    // Bank reads and their one-hot lanes
+    input logic [NumBanks-1:0] bank_read_valid,
+    input logic [NumBanks-1:0] bank_read_chase,
+    input logic [NumBanks-1:0][1:0] bank_read_index,
+    input logic [NumBanks-1:0][NumUplinks-1:0] bank_read_lanes,
+
     // Error event queues, one per bank and one for the chain RAM
     input logic [NumBanks:0] ecc_push,
     input logic [NumBanks:0] ecc_in_ready
@@ -163,6 +169,15 @@ module bw_buffer_mgr_sva
   assert property (@(posedge clk) disable iff (!rst_n)
                    (PageCountW + 3)'(free_abandon_pages) == abandon_pages)
   else bw_sva_pkg::fail($sformatf("%m"));
+
+  // The one-hot lane of a bank read names its reader
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
+    a_lanes_onehot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     bank_read_lanes[bank] == ((bank_read_valid[bank] && !bank_read_chase[bank]) ?
+                                               NumUplinks'(1) << bank_read_index[bank] : '0))
+    else bw_sva_pkg::fail($sformatf("%m"));
+  end
 
   // A list longer than one page must continue past its head
   for (genvar list = 0; list < FreeLists; list++) begin : g_list
@@ -519,6 +534,10 @@ bind bw_buffer_mgr bw_buffer_mgr_sva u_bw_buffer_mgr_sva (
     .free_list_abandon   (u_free.list_abandon),
     .free_list_pops      (u_free.list_pops_q),
     .free_abandon_pages  (u_free.abandon_pages_q),
+    .bank_read_valid     (bank_read_valid_s4),
+    .bank_read_chase     (bank_read_chase_s4),
+    .bank_read_index     (bank_read_index_s4),
+    .bank_read_lanes     (bank_read_lanes_s4),
     .ecc_push            (ecc_push),
     .ecc_in_ready        (ecc_in_ready)
 );
