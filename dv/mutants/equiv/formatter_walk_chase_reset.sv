@@ -180,6 +180,15 @@ module equiv_miter
     end
   end
 
+  // Keep the one-hot copies of the oldest and next chase consistent with their numbers
+  always_comb begin
+    if (started_q) begin
+      assert (gold.head_onehot_q == WalkChases'(1) << gold.chase_head_q);
+      assert (gold.next_onehot_q == WalkChases'(1) << gold.chase_next_q);
+      assert (gold.chase_next_q == gold.chase_head_q + 1'b1);
+    end
+  end
+
   // A tag waiting to enter the queue belongs to a loaded chase too
   always_comb begin
     if (started_q && gold.tag_push_q) assert (loaded_q[gold.tag_push_data_q.chase]);
