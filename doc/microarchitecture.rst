@@ -166,6 +166,14 @@ granted, and if its link is in the next slice's mask the router asks the
 slice table to slide the window. This keeps a waiting item out of the
 in-order pipeline, so close tokens are never stuck behind it.
 
+Grants and the drops of waiting heads each have a round-robin pointer of
+their own, which moves only when a pick of its kind is taken. Both searches
+run every cycle on the heads' requests as they stand, and the credit, token
+and drop checks only decide which picks are taken, because they arrive too
+late to gate the requests. Each search finds the two lowest requesters at
+and after the pointer and before it from prefix counts, and its picks stay
+one-hot, so the item mux and the head pops need no decode.
+
 The slide request carries a window tag. The slice table moves its tag with
 every open the router takes and with every new next-slice set, and sends
 it beside the next mask. The router registers the tag with the mask, and
@@ -278,8 +286,11 @@ page numbers per cycle. A list has one owner at a time: a release splices a
 chain onto a list that no chase is reading, and keeps the list until its
 tail write has reached the bank. Each bank arbitrates round-robin between
 page writes, lane reads, chases and release writes. The granted access is
-registered in front of the macros, and the SECDED decode works on the RAM
-output in the stage after it, so a read returns four cycles after its grant.
+registered in front of the data macros, and the data decode works on the RAM
+output in the stage after it. The descriptor macro takes the access in the
+grant cycle instead, because a single macro needs no fan-out stage, and its
+word is registered before the decode. Each RAM still sees the accesses in
+grant order, and a read returns four cycles after its grant.
 
 A START that the configuration unit acts on restarts the free pages. The
 restart waits for the chases in flight and any splice to finish, starts no
@@ -299,7 +310,11 @@ so their push starts from registers and depends on neither the release
 engine nor the round robin. Takes and chase results only add room, which is
 used a cycle later.
 The free count is formed for each number of never-used pages pushed, and the
-push and the late bank grant only select among them.
+push and the late bank grant only select among them. The pops and the pages
+of an abandoned list are counted when the chase results are registered,
+which is exact because a list under chase keeps its page count until its
+result is used. At most two never-used pages are pushed in a cycle, which
+the checker asserts, so bit 1 of the push count alone selects two.
 
 The chain descriptor RAM holds head, tail, page count and hit count for each
 slot and link (768 entries of 54 bits). Page writes, chain descriptor
@@ -875,47 +890,54 @@ The read tag enters its queue a cycle after the issue, and a chase counts
 its read off a cycle after the issue. The room that later chains leave for
 the next chain is taken from the previous cycle's count, and the full lead
 of two pages is kept in a cycle after a chase was allocated or retired or a
-page was dropped, so the rule only gets stricter. The walker loads its
-output page whenever that stage is free, so the wide load enable depends on
-no list count. The record totals start from a registered copy of each chain
-taken. The window end and both window bounds are formed in 16-bit parts,
-because synthesis builds each part as a ripple of full adders.
+page was dropped, so the rule only gets stricter. The request fields are
+chosen by the descriptor read's issue, which settles before the page read's,
+and the walker's oldest-chain flag is raised only with a page read on offer.
+The drop test of an event page is registered with its response, record mode
+included, because the mode fans out too widely to join it a cycle later. The
+walker loads its output page whenever that stage is free, so the wide load
+enable depends on no list count. The record totals start from a registered
+copy of each chain taken. The window end and both window bounds are formed
+in 16-bit parts, because synthesis builds each part as a ripple of full
+adders.
 
 The oldest chain's next read still leaves in the cycle its page arrives.
 Registering the response first would cost one cycle per page of that chain,
 and the testbench's throughput phases then stall 15 and 21 cycles with
 ``tready`` high, so it was not done.
 
-.. list-table:: Lane timing at the slow corner, whole design (``make synth``)
+.. list-table:: Lane timing at the slow corner, whole design (``make synth``), unbuffered
    :header-rows: 1
-   :widths: 60 20 20
+   :widths: 70 30
 
    * - Path
-     - Layout estimate
-     - Unbuffered
-   * - Oldest chain's next read, from the chase and the response to the
-       request register
-     - +7 ps
-     - met
-   * - Spare request entry, from the response
-     - +10 ps
-     - met
-   * - Page drop test of an event page, from the read tag queue
-     - +15 ps
-     - met
+     - Worst slack
+   * - Filter pack stage, from the walker's block buffer count
+     - -170 ps
+   * - Request register and spare request entry, from the bank response
+     - -155 ps
+   * - Read tag, page drop test, walker pair buffer and chase state, from
+       the bank response
+     - -126 ps
+   * - Store reservation, lists and chase state, from the filter's spare
+       entry
+     - -102 ps
    * - Every other register path of the lane, the CRC-32 stage included
-     - over +44 ps
-     - met
+     - over -50 ps
 
 The layout estimate adds the buffers, clock tree and wires that layout is
 expected to add, while the unbuffered slacks time wide fan-outs without
-buffers and are pessimistic. The CRC-32 stage is built from one XOR
+buffers and are pessimistic. By the estimate the whole design meets the
+1,667 ps clock with 4 ps to spare, its worst path in the watermark tracker,
+so every lane path meets it too. The unbuffered slacks of the lane miss the
+50 ps margin aimed at, and they move by more than 150 ps between runs with
+no change to the paths concerned. The CRC-32 stage is built from one XOR
 reduction per output bit, because the bit-serial form synthesized into XOR
-chains about twenty gates deep. The lane meets the 1,667 ps clock by the
-estimate, but the three groups listed first keep less than the 50 ps margin
-aimed at, and the unbuffered slacks of those groups vary from run to run
-(down to -199 ps in one run before the last changes). No timing after
-placement was run on these changes.
+chains about twenty gates deep. The bank response now reaches the lanes
+through a one-hot lane select registered in the bank, which takes five gate
+levels off the response paths in the table. That change was made after the
+synthesis run above and has not been timed. No timing after placement was
+run on these changes.
 
 Configuration and monitor
 ~~~~~~~~~~~~~~~~~~~~~~~~~
