@@ -137,18 +137,18 @@ module bw_hit_router
   logic credit_take;
   logic credit_return;
   logic can_grant;
-  link_t grant_pointer_q;
-  link_t drop_pointer_q;
-  link_picks_t grant_picks;
-  link_picks_t drop_picks;
   logic grant0_valid;
   link_t grant0_index;
+  link_mask_t grant0_onehot;
   logic grant1_valid;
   link_t grant1_index;
+  link_mask_t grant1_onehot;
   logic drop0_valid;
   link_t drop0_index;
+  link_mask_t drop0_onehot;
   logic drop1_valid;
   link_t drop1_index;
+  link_mask_t drop1_onehot;
   logic insert_token;
   rx_item_t grant0_item;
   rx_item_t grant1_item;
@@ -335,8 +335,8 @@ module bw_hit_router
       .rtr_adm_waiting(rtr_adm_waiting)
   );
 
-  assign head_pop = (grant_fire ? (grant_picks.first | grant_picks.second) : '0) |
-      (drop_direct ? (drop_picks.first | drop_picks.second) : '0);
+  assign head_pop = (grant_fire ? (grant0_onehot | grant1_onehot) : '0) |
+      (drop_direct ? (drop0_onehot | drop1_onehot) : '0);
 
   // Drop waiting heads only while no open of an untruncated slice is on its way, so the window
   // they are judged against is the one the slice table sees. A head that a truncated slice would
@@ -397,32 +397,36 @@ module bw_hit_router
 
   // Give grants and direct drops a round robin each. The heads' requests then reach the item
   // mux without passing the credit and token checks, which arrive too late to gate them. The
-  // picks stay one-hot, so the item mux and the pops need no decode.
-  assign grant_picks = round_robin_two(head_eligible, grant_pointer_q);
-  assign drop_picks = round_robin_two(head_droppable, drop_pointer_q);
+  // one-hot grants drive the item mux and the pops without a decode.
+  bw_rr_arb2 #(
+      .N(NumLinks)
+  ) u_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(head_eligible),
+      .accept(grant_fire),
+      .grant0_valid(grant0_valid),
+      .grant0_index(grant0_index),
+      .grant0_onehot(grant0_onehot),
+      .grant1_valid(grant1_valid),
+      .grant1_index(grant1_index),
+      .grant1_onehot(grant1_onehot)
+  );
 
-  assign grant0_valid = grant_picks.first_valid;
-  assign grant0_index = link_index(grant_picks.first);
-  assign grant1_valid = grant_picks.second_valid;
-  assign grant1_index = link_index(grant_picks.second);
-  assign drop0_valid = drop_picks.first_valid;
-  assign drop0_index = link_index(drop_picks.first);
-  assign drop1_valid = drop_picks.second_valid;
-  assign drop1_index = link_index(drop_picks.second);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      grant_pointer_q <= '0;
-      drop_pointer_q  <= '0;
-    end else begin
-      if (grant_fire && grant0_valid) begin
-        grant_pointer_q <= pointer_after(grant1_valid ? grant_picks.second : grant_picks.first);
-      end
-      if (drop_direct && drop0_valid) begin
-        drop_pointer_q <= pointer_after(drop1_valid ? drop_picks.second : drop_picks.first);
-      end
-    end
-  end
+  bw_rr_arb2 #(
+      .N(NumLinks)
+  ) u_drop_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(head_droppable),
+      .accept(drop_direct),
+      .grant0_valid(drop0_valid),
+      .grant0_index(drop0_index),
+      .grant0_onehot(drop0_onehot),
+      .grant1_valid(drop1_valid),
+      .grant1_index(drop1_index),
+      .grant1_onehot(drop1_onehot)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -444,11 +448,11 @@ module bw_hit_router
     grant0_waiting = 1'b0;
     grant1_waiting = 1'b0;
     for (int link = 0; link < NumLinks; link++) begin
-      if (grant_picks.first[link]) begin
+      if (grant0_onehot[link]) begin
         grant0_item = grant0_item | head_item[link];
         grant0_waiting = grant0_waiting | head_waiting[link];
       end
-      if (grant_picks.second[link]) begin
+      if (grant1_onehot[link]) begin
         grant1_item = grant1_item | head_item[link];
         grant1_waiting = grant1_waiting | head_waiting[link];
       end

@@ -12,8 +12,10 @@ module bw_rr_arb2 #(
 
     output logic grant0_valid,
     output logic [IndexW-1:0] grant0_index,
+    output logic [N-1:0] grant0_onehot,
     output logic grant1_valid,
-    output logic [IndexW-1:0] grant1_index
+    output logic [IndexW-1:0] grant1_index,
+    output logic [N-1:0] grant1_onehot
 );
 
   localparam logic [IndexW-1:0] LastIndex = IndexW'(N - 1);
@@ -30,28 +32,36 @@ module bw_rr_arb2 #(
   logic upper_two;
   logic lower_any;
   logic lower_two;
-  logic [N-1:0] grant0_onehot;
-  logic [N-1:0] grant1_onehot;
   logic [IndexW-1:0] last_index;
 
-  // Mark the first and second requesters of a vector, in ascending order
+  // Mark the first and second requesters of a vector, in ascending order. Prefix counts of one
+  // and of two requesters at or below each position take a number of levels that grows with
+  // the log of N, where a scan from position 0 would take one per requester.
   function automatic logic [2*N+1:0] first_two(input logic [N-1:0] requests);
+    logic [N-1:0] one;
+    logic [N-1:0] two;
+    logic [N-1:0] one_next;
+    logic [N-1:0] two_next;
     logic [N-1:0] first;
     logic [N-1:0] second;
-    logic seen_one;
-    logic seen_two;
 
-    first = '0;
-    second = '0;
-    seen_one = 1'b0;
-    seen_two = 1'b0;
-    for (int unsigned position = 0; position < N; position++) begin
-      first[position] = requests[position] && !seen_one;
-      second[position] = requests[position] && seen_one && !seen_two;
-      seen_two = seen_two || (requests[position] && seen_one);
-      seen_one = seen_one || requests[position];
+    one = requests;
+    two = '0;
+    for (int unsigned span = 1; span < N; span = span * 2) begin
+      one_next = one;
+      two_next = two;
+      for (int unsigned position = span; position < N; position++) begin
+        one_next[position] = one[position] || one[position-span];
+        two_next[position] = two[position] || two[position-span] ||
+            (one[position] && one[position-span]);
+      end
+      one = one_next;
+      two = two_next;
     end
-    return {seen_one, seen_two, first, second};
+
+    first  = requests & ~(one << 1);
+    second = requests & (one << 1) & ~(two << 1);
+    return {one[N-1], two[N-1], first, second};
   endfunction
 
   // Turn a one-hot vector into its index
@@ -99,7 +109,7 @@ module bw_rr_arb2 #(
   assign grant1_index = index_of(grant1_onehot);
 
   // Move the pointer past the last grant taken
-  assign last_index = grant1_valid ? grant1_index : grant0_index;
+  assign last_index   = grant1_valid ? grant1_index : grant0_index;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -20,20 +20,24 @@ module bw_rr_arb2_exerciser #(
   logic accept;
   logic grant0_valid;
   logic [IndexW-1:0] grant0_index;
+  logic [N-1:0] grant0_onehot;
   logic grant1_valid;
   logic [IndexW-1:0] grant1_index;
+  logic [N-1:0] grant1_onehot;
 
   bw_rr_arb2 #(
       .N(N)
   ) u_dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .req         (req),
-      .accept      (accept),
-      .grant0_valid(grant0_valid),
-      .grant0_index(grant0_index),
-      .grant1_valid(grant1_valid),
-      .grant1_index(grant1_index)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req          (req),
+      .accept       (accept),
+      .grant0_valid (grant0_valid),
+      .grant0_index (grant0_index),
+      .grant0_onehot(grant0_onehot),
+      .grant1_valid (grant1_valid),
+      .grant1_index (grant1_index),
+      .grant1_onehot(grant1_onehot)
   );
 
   task automatic expect_equal(input string what, input int observed, input int expected);
@@ -41,6 +45,19 @@ module bw_rr_arb2_exerciser #(
     if (observed != expected) begin
       errors++;
       $error("%s: %s is %0d, expected %0d (req %b)", LABEL, what, observed, expected, req);
+    end
+  endtask
+
+  // A one-hot grant has the expected requester's bit alone, or no bit without that grant
+  task automatic expect_onehot(input string what, input logic [N-1:0] observed,
+                               input int expected_grants[$], input int rank);
+    logic [N-1:0] expected;
+    expected = '0;
+    if (expected_grants.size() > rank) expected[expected_grants[rank]] = 1'b1;
+    checks++;
+    if (observed != expected) begin
+      errors++;
+      $error("%s: %s is %b, expected %b (req %b)", LABEL, what, observed, expected, req);
     end
   endtask
 
@@ -102,6 +119,8 @@ module bw_rr_arb2_exerciser #(
       if (expected_grants.size() > 1) begin
         expect_equal("grant1_index", int'(grant1_index), expected_grants[1]);
       end
+      expect_onehot("grant0_onehot", grant0_onehot, expected_grants, 0);
+      expect_onehot("grant1_onehot", grant1_onehot, expected_grants, 1);
 
       if (accept && expected_grants.size() > 0) begin
         pointer = (expected_grants[$] + 1) % N;

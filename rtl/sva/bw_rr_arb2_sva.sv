@@ -10,8 +10,10 @@ module bw_rr_arb2_sva #(
     input logic accept,
     input logic grant0_valid,
     input logic [IndexW-1:0] grant0_index,
+    input logic [N-1:0] grant0_onehot,
     input logic grant1_valid,
-    input logic [IndexW-1:0] grant1_index
+    input logic [IndexW-1:0] grant1_index,
+    input logic [N-1:0] grant1_onehot
 );
 
   localparam int unsigned WaitW = $clog2(N + 1) + 1;
@@ -27,6 +29,17 @@ module bw_rr_arb2_sva #(
   a_grant1_requested :
   assert property (@(posedge clk) disable iff (!rst_n)
                    grant1_valid |-> 32'(grant1_index) < N && req[grant1_index])
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // One-hot grants name the same requester as the indexes
+  a_grant0_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   grant0_onehot == (grant0_valid ? N'(1) << grant0_index : '0))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_grant1_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   grant1_onehot == (grant1_valid ? N'(1) << grant1_index : '0))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   a_grant1_with_grant0 :
@@ -76,12 +89,14 @@ endmodule
 bind bw_rr_arb2 bw_rr_arb2_sva #(
     .N(N)
 ) u_bw_rr_arb2_sva (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .req         (req),
-    .accept      (accept),
-    .grant0_valid(grant0_valid),
-    .grant0_index(grant0_index),
-    .grant1_valid(grant1_valid),
-    .grant1_index(grant1_index)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .req          (req),
+    .accept       (accept),
+    .grant0_valid (grant0_valid),
+    .grant0_index (grant0_index),
+    .grant0_onehot(grant0_onehot),
+    .grant1_valid (grant1_valid),
+    .grant1_index (grant1_index),
+    .grant1_onehot(grant1_onehot)
 );
