@@ -31,6 +31,10 @@ module bw_ram_1p #(
   localparam int unsigned RowSlots = 2 ** RowW;
   localparam int unsigned TiledW = Columns * MacroWidth;
 
+  // Read flag copies, one for each group of output bits
+  localparam int unsigned SelectGroupW = 8;
+  localparam int unsigned SelectCopies = (WIDTH + SelectGroupW - 1) / SelectGroupW;
+
   if (UseFlops) begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
     logic unused_rst_n;
@@ -57,7 +61,7 @@ module bw_ram_1p #(
     logic [MacroAddrW-1:0] tile_addr;
     logic [RowW-1:0] row_sel;
     logic [RowW-1:0] row_sel_q;
-    logic read_q;
+    (* keep *) logic [SelectCopies-1:0] read_q;
     logic [WIDTH-1:0] hold_q;
     logic [WIDTH-1:0] read_data;
 
@@ -101,12 +105,14 @@ module bw_ram_1p #(
       end
     end
 
-    // Remember which row was read
+    // Remember which row was read. The read flag selects every output bit, so it is kept in one
+    // copy per group of eight bits, and no copy drives more than a group's mux and hold enable.
+    // The copies carry keep, because synthesis merges equal registers back into one otherwise.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        read_q <= 1'b0;
+        read_q <= '0;
       end else begin
-        read_q <= en && !we;
+        read_q <= {SelectCopies{en && !we}};
       end
     end
 
@@ -120,12 +126,18 @@ module bw_ram_1p #(
 
     // Hold the last read word because the macros leave rd_out undefined after a write or an idle cycle
     always_ff @(posedge clk) begin
-      if (read_q) begin
-        hold_q <= read_data;
+      for (int bit_index = 0; bit_index < WIDTH; bit_index++) begin
+        if (read_q[bit_index/SelectGroupW]) begin
+          hold_q[bit_index] <= read_data[bit_index];
+        end
       end
     end
 
-    assign rdata = read_q ? read_data : hold_q;
+    always_comb begin
+      for (int bit_index = 0; bit_index < WIDTH; bit_index++) begin
+        rdata[bit_index] = read_q[bit_index/SelectGroupW] ? read_data[bit_index] : hold_q[bit_index];
+      end
+    end
 
   end else begin : g_unsupported
     $error("bw_ram_1p: no macro tiling for DEPTH %0d", DEPTH);
