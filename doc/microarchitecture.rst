@@ -114,6 +114,15 @@ simulation models of the PDK macros), ``bw_sync`` and ``bw_reset_sync``,
 and ``bw_rr_arb2``. Assertions sit in ``bw_*_sva`` checkers bound to each
 unit.
 
+The RAM wrapper returns a read word in the cycle after the read and holds
+it until the next read, because the macros leave their output undefined
+after a write or an idle cycle. Its read flag selects between the macro
+output and the held word for every bit, so it is kept in one copy per eight
+output bits, each marked keep so that synthesis does not merge them. The
+two-grant arbiter finds the first two requesters at and after its pointer
+and before it from prefix counts, and gives each grant both as an index and
+one-hot.
+
 Link receiver
 ~~~~~~~~~~~~~
 
@@ -170,9 +179,8 @@ Grants and the drops of waiting heads each have a round-robin pointer of
 their own, which moves only when a pick of its kind is taken. Both searches
 run every cycle on the heads' requests as they stand, and the credit, token
 and drop checks only decide which picks are taken, because they arrive too
-late to gate the requests. Each search finds the two lowest requesters at
-and after the pointer and before it from prefix counts, and its picks stay
-one-hot, so the item mux and the head pops need no decode.
+late to gate the requests. The one-hot grants drive the item mux and the
+head pops without a decode.
 
 The slide request carries a window tag. The slice table moves its tag with
 every open the router takes and with every new next-slice set, and sends
@@ -935,8 +943,9 @@ no change to the paths concerned. The CRC-32 stage is built from one XOR
 reduction per output bit, because the bit-serial form synthesized into XOR
 chains about twenty gates deep. The bank response now reaches the lanes
 through a one-hot lane select registered in the bank, which takes five gate
-levels off the response paths in the table. That change was made after the
-synthesis run above and has not been timed. No timing after placement was
+levels off the response paths in the table. That change, the copies of the
+RAM wrapper's read flag and the prefix search in the shared arbiter were
+made after the synthesis run above and have not been timed. No timing after placement was
 run on these changes.
 
 Configuration and monitor
