@@ -53,6 +53,7 @@ module bw_buffer_mgr_free
   localparam int unsigned PushSources = NumLists + 2;
   localparam int unsigned PushCountW = $clog2(PushSources + 1);
   localparam int unsigned Ranks = (PushSources < QueueDepth) ? PushSources : QueueDepth;
+  localparam int unsigned ListPairs = NumLists / 2;
 
   typedef enum logic [1:0] {
     LIST_IDLE,
@@ -133,6 +134,8 @@ module bw_buffer_mgr_free
   page_t [PushSources-1:0] rank_listed_page;
   page_t [QueueDepth-1:0] rank_page;
 
+  page_count_t [ListPairs-1:0] pair_pages_q;
+  page_count_t [ListPairs-1:0] pair_abandon_pages;
   page_count_t rsp_abandon_pages;
   page_count_t abandon_pages_q;
   page_count_t poison_pages;
@@ -484,19 +487,46 @@ module bw_buffer_mgr_free
     end
   end
 
+  if (NumLists % 2 != 0) begin : g_odd_lists
+    $error("bw_buffer_mgr_free: NumLists must be even");
+  end
+
+  // Add the page counts of each pair of lists a cycle ahead. Lists under chase keep their counts
+  // until their results are used, so the sum still holds when both results are bad.
+  always_ff @(posedge clk) begin
+    for (int pair = 0; pair < ListPairs; pair++) begin
+      pair_pages_q[pair] <= list_count_q[2*pair] + list_count_q[2*pair+1];
+    end
+  end
+
   // Count the pops and abandoned pages of each chase result as it is registered, so the free
-  // count starts from flops. A list under chase keeps its page count until its result is used,
-  // and the lists together never hold more than every page.
+  // count starts from flops. The late error flags only select among counts and pair sums, and
+  // the lists together never hold more than every page.
   always_comb begin
     rsp_pops = '0;
-    rsp_abandon_pages = '0;
     for (int list = 0; list < NumLists; list++) begin
       if (chase_rsp_valid[list] && !chase_rsp_bad[list]) begin
         rsp_pops = rsp_pops + 1'b1;
       end
-      if (chase_rsp_valid[list] && chase_rsp_bad[list]) begin
-        rsp_abandon_pages = rsp_abandon_pages + list_count_q[list];
-      end
+    end
+  end
+
+  always_comb begin
+    rsp_abandon_pages = '0;
+    for (int pair = 0; pair < ListPairs; pair++) begin
+      logic low_bad;
+      logic high_bad;
+      low_bad  = chase_rsp_valid[2*pair] && chase_rsp_bad[2*pair];
+      high_bad = chase_rsp_valid[2*pair+1] && chase_rsp_bad[2*pair+1];
+      unique case ({
+        high_bad, low_bad
+      })
+        2'b11:   pair_abandon_pages[pair] = pair_pages_q[pair];
+        2'b10:   pair_abandon_pages[pair] = list_count_q[2*pair+1];
+        2'b01:   pair_abandon_pages[pair] = list_count_q[2*pair];
+        default: pair_abandon_pages[pair] = '0;
+      endcase
+      rsp_abandon_pages = rsp_abandon_pages + pair_abandon_pages[pair];
     end
   end
 

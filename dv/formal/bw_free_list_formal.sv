@@ -517,6 +517,14 @@ module bw_free_list_formal
       counts_ahead_consistent = u_free.list_pops_q == pops &&
           32'(u_free.abandon_pages_q) == 32'(abandoned) &&
           u_free.fresh_push != 2'd3;
+      for (int pair = 0; pair < Lists / 2; pair++) begin
+        if (u_free.list_state_q[2*pair] inside {ListChaseRequest, ListChaseWait} &&
+            u_free.list_state_q[2*pair+1] inside {ListChaseRequest, ListChaseWait} &&
+            32'(u_free.pair_pages_q[pair]) !=
+            32'(u_free.list_count_q[2*pair]) + 32'(u_free.list_count_q[2*pair+1])) begin
+          counts_ahead_consistent = 1'b0;
+        end
+      end
     end
   end
 
