@@ -321,7 +321,8 @@ The free count is formed for each number of never-used pages pushed, and the
 push and the late bank grant only select among them. The pops and the pages
 of an abandoned list are counted when the chase results are registered,
 which is exact because a list under chase keeps its page count until its
-result is used. At most two never-used pages are pushed in a cycle, which
+result is used. The late error flags of the results only select among the
+lists' counts and the sums of pairs of counts added a cycle before. At most two never-used pages are pushed in a cycle, which
 the checker asserts, so bit 1 of the push count alone selects two.
 
 The chain descriptor RAM holds head, tail, page count and hit count for each
@@ -944,8 +945,9 @@ reduction per output bit, because the bit-serial form synthesized into XOR
 chains about twenty gates deep. The bank response now reaches the lanes
 through a one-hot lane select registered in the bank, which takes five gate
 levels off the response paths in the table. That change, the copies of the
-RAM wrapper's read flag and the prefix search in the shared arbiter were
-made after the synthesis run above and have not been timed. No timing after placement was
+RAM wrapper's read flag, the prefix search in the shared arbiter and the
+pair sums of the abandoned-page count were made after the synthesis run
+above and have not been timed with the whole design. No timing after placement was
 run on these changes.
 
 Configuration and monitor
