@@ -114,8 +114,8 @@ module bw_formatter_walk
   chase_t chase_tail_q;
   chase_t chase_next;
   chase_t chase_next_q;
-  logic [WalkChases-1:0] head_onehot;
-  logic [WalkChases-1:0] next_onehot;
+  logic [WalkChases-1:0] head_onehot_q;
+  logic [WalkChases-1:0] next_onehot_q;
   logic [WalkChases-1:0] chase_parked;
   store_count_t next_held;
   store_count_t next_missing;
@@ -161,8 +161,12 @@ module bw_formatter_walk
   logic skip_valid_q;
   chase_t skip_chase_q;
   store_ptr_t skip_slot_q;
+  // Read only by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic skip_keep_any_q;
   logic skip_chain_last_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic skip_drop_q;
   logic skip_data_bad_q;
   logic skip_page;
   logic skip_append;
@@ -297,16 +301,9 @@ module bw_formatter_walk
 
   // Keep room for the oldest chain. The next chain reads on so its pages are ready when the
   // oldest one ends, and every later chain stops at its first stored page.
-  assign head_room  = store_reserved_q < store_count_t'(StoreDepth);
+  assign head_room = store_reserved_q < store_count_t'(StoreDepth);
   assign other_room = store_reserved_q < store_count_t'(StoreDepth - HeadReserve);
   assign chase_next = chase_next_q;
-
-  always_comb begin
-    for (int chase = 0; chase < WalkChases; chase++) begin
-      head_onehot[chase] = chase_head_q == chase_t'(chase);
-      next_onehot[chase] = chase_next_q == chase_t'(chase);
-    end
-  end
 
   // Count the pages the next chain holds or has in flight
   assign next_held = list_count_q[chase_next] +
@@ -342,12 +339,12 @@ module bw_formatter_walk
 
   always_comb begin
     for (int chase = 0; chase < WalkChases; chase++) begin
-      chase_parked[chase] = !next_onehot[chase] && (list_count_q[chase] != '0 ||
+      chase_parked[chase] = !next_onehot_q[chase] && (list_count_q[chase] != '0 ||
           (skip_valid_q && skip_chase_q == chase_t'(chase) && !skip_page));
       chase_eligible[chase] = chase_busy_q[chase] && chase_ready_q[chase];
-      if (head_onehot[chase]) begin
+      if (head_onehot_q[chase]) begin
         chase_eligible[chase] = chase_eligible[chase] && head_room;
-      end else if (next_onehot[chase]) begin
+      end else if (next_onehot_q[chase]) begin
         chase_eligible[chase] = chase_eligible[chase] && other_room;
       end else begin
         chase_eligible[chase] = chase_eligible[chase] && !chase_parked[chase] && later_room;
@@ -360,7 +357,7 @@ module bw_formatter_walk
     chase_t chase;
     pick_any    = 1'b0;
     pick_chase  = chase_head_q;
-    pick_onehot = head_onehot;
+    pick_onehot = head_onehot_q;
     for (int offset = WalkChases - 1; offset >= 0; offset--) begin
       chase = chase_head_q + chase_t'(offset);
       if (chase_eligible[chase]) begin
@@ -377,7 +374,7 @@ module bw_formatter_walk
       !rsp_info.chain_last && head_room;
   assign issue_any = chase_bypass || pick_any;
   assign issue_chase = chase_bypass ? chase_head_q : pick_chase;
-  assign issue_onehot = chase_bypass ? head_onehot : pick_onehot;
+  assign issue_onehot = chase_bypass ? head_onehot_q : pick_onehot;
 
   always_comb begin
     for (int chase = 0; chase < WalkChases; chase++) begin
@@ -407,7 +404,7 @@ module bw_formatter_walk
 
   assign walk_fmt_page_valid = issue_any;
   assign walk_fmt_page_link = issue_state.link;
-  assign walk_fmt_page_oldest = chase_bypass || !pick_any || |(chase_eligible & head_onehot);
+  assign walk_fmt_page_oldest = chase_bypass || |(chase_eligible & head_onehot_q);
   assign walk_fmt_page = chase_bypass ? fmt_walk_rsp.desc.next_page : issue_state.page;
 
   // Queue each tag a cycle after its read is issued, so the queue write does not follow the
@@ -552,19 +549,23 @@ module bw_formatter_walk
       skip_slot_q <= '0;
       skip_keep_any_q <= 1'b0;
       skip_chain_last_q <= 1'b0;
+      skip_drop_q <= 1'b0;
       skip_data_bad_q <= 1'b0;
     end else if (fmt_walk_rsp_page) begin
       skip_chase_q <= rsp_tag.chase;
       skip_slot_q <= rsp_slot;
       skip_keep_any_q <= rsp_keep_mask != '0;
       skip_chain_last_q <= rsp_info.chain_last;
+      skip_drop_q <= fmt_walk_is_event && rsp_keep_mask == '0 && !rsp_info.chain_last;
       skip_data_bad_q <= rsp_data_bad;
     end
   end
 
   // Drop an event page that keeps no hit and is not the last of its walk. Its uncorrectable
-  // data flag moves to the chain's next stored page, so the link block still reports it.
-  assign skip_page   = skip_valid_q && fmt_walk_is_event && !skip_keep_any_q && !skip_chain_last_q;
+  // data flag moves to the chain's next stored page, so the link block still reports it. The
+  // decision is registered with the response, because the record's mode reaches too much logic
+  // to join it here.
+  assign skip_page   = skip_valid_q && skip_drop_q;
   assign skip_append = skip_valid_q && !skip_page;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -659,13 +660,18 @@ module bw_formatter_walk
     drain_info.data_bad = drain_info.data_bad || store_carry_bad_q[drain_slot];
   end
 
+  // Keep one-hot copies of the oldest and next chase, so the read pick needs no decode
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chase_head_q <= '0;
-      chase_next_q <= chase_t'(1);
+      chase_head_q  <= '0;
+      chase_next_q  <= chase_t'(1);
+      head_onehot_q <= WalkChases'(1);
+      next_onehot_q <= WalkChases'(2);
     end else if (chase_retire) begin
-      chase_head_q <= chase_next_q;
-      chase_next_q <= chase_next_q + 1'b1;
+      chase_head_q  <= chase_next_q;
+      chase_next_q  <= chase_next_q + 1'b1;
+      head_onehot_q <= next_onehot_q;
+      next_onehot_q <= {next_onehot_q[WalkChases-2:0], next_onehot_q[WalkChases-1]};
     end
   end
 

@@ -54,6 +54,16 @@ module bw_buffer_mgr_sva
     input logic [FreeLists+1:0] free_push_valid,
     input page_t [FreeLists+1:0] free_push_page,
     input logic free_restart,
+    input logic [1:0] free_fresh_push,
+    input logic [FreeLists-1:0] free_list_abandon,
+    input logic [2:0] free_list_pops,
+    input page_count_t free_abandon_pages,
+
+    // Bank reads and their one-hot lanes
+    input logic [NumBanks-1:0] bank_read_valid,
+    input logic [NumBanks-1:0] bank_read_chase,
+    input logic [NumBanks-1:0][1:0] bank_read_index,
+    input logic [NumBanks-1:0][NumUplinks-1:0] bank_read_lanes,
 
     // Error event queues, one per bank and one for the chain RAM
     input logic [NumBanks:0] ecc_push,
@@ -130,6 +140,44 @@ module bw_buffer_mgr_sva
   a_one_splice :
   assert property (@(posedge clk) disable iff (!rst_n) splicing == 32'(free_splice_active))
   else bw_sva_pkg::fail($sformatf("%m"));
+
+  // Never-used pages come at most two a cycle
+  a_fresh_push_max :
+  assert property (@(posedge clk) disable iff (!rst_n) free_fresh_push <= 2'd2)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // Pops and abandoned pages counted a cycle ahead match the lists they come from
+  logic [2:0] list_pops;
+  logic [PageCountW+2:0] abandon_pages;
+
+  always_comb begin
+    list_pops = '0;
+    abandon_pages = '0;
+    for (int list = 0; list < FreeLists; list++) begin
+      list_pops = list_pops + 3'(free_list_pop[list]);
+      if (free_list_abandon[list]) begin
+        abandon_pages = abandon_pages + (PageCountW + 3)'(free_list_count[list]);
+      end
+    end
+  end
+
+  a_pops_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) free_list_pops == list_pops)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_abandon_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (PageCountW + 3)'(free_abandon_pages) == abandon_pages)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // The one-hot lane of a bank read names its reader
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
+    a_lanes_onehot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     bank_read_lanes[bank] == ((bank_read_valid[bank] && !bank_read_chase[bank]) ?
+                                               NumUplinks'(1) << bank_read_index[bank] : '0))
+    else bw_sva_pkg::fail($sformatf("%m"));
+  end
 
   // A list longer than one page must continue past its head
   for (genvar list = 0; list < FreeLists; list++) begin : g_list
@@ -482,6 +530,14 @@ bind bw_buffer_mgr bw_buffer_mgr_sva u_bw_buffer_mgr_sva (
     .free_push_valid     (u_free.push_valid),
     .free_push_page      (u_free.push_page),
     .free_restart        (u_free.restart),
+    .free_fresh_push     (u_free.fresh_push),
+    .free_list_abandon   (u_free.list_abandon),
+    .free_list_pops      (u_free.list_pops_q),
+    .free_abandon_pages  (u_free.abandon_pages_q),
+    .bank_read_valid     (bank_read_valid_s4),
+    .bank_read_chase     (bank_read_chase_s4),
+    .bank_read_index     (bank_read_index_s4),
+    .bank_read_lanes     (bank_read_lanes_s4),
     .ecc_push            (ecc_push),
     .ecc_in_ready        (ecc_in_ready)
 );
