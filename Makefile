@@ -14,7 +14,7 @@ WAIVERS := lint/verilator.vlt
 
 TESTS ?=
 JOBS ?= $(shell nproc)
-EQUIV_ROWS ?= 14 17 20 22 25 39 40 43 53
+EQUIV_ROWS ?= 14 17 20 22 25 39 40 43 53 64
 TEST_TIMEOUT ?= 600
 BUILD_TIMEOUT ?= 1800
 

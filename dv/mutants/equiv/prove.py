@@ -55,6 +55,12 @@ PROOFS = {
         "depth": 2,
         "engine": "abc pdr",
     },
+    "64": {
+        "top": "bw_page_assembly",
+        "files": ["rtl/bw_pkg.sv", "rtl/bw_page_assembly_wrq.sv"],
+        "depth": 2,
+        "engine": "smtbmc yices",
+    },
     "22": {
         "top": "bw_link_rx",
         "files": ["rtl/bw_pkg.sv", "rtl/bw_crc16.sv", "rtl/bw_link_rx_fifo.sv"],
