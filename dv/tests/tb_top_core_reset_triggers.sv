@@ -32,12 +32,30 @@ module tb_top_core_reset_triggers;
     set.mode = 1'b1;
     set.trigger_before = 16;
     set.trigger_after = 48;
-    env.set_traffic(24'h00_00FF, 20.0, 1.0, 10.0, 1.0);
-    env.set_skew(10, 1);
     env.set_trigger_latency(300, refused);
     bw_report::check(!refused, "TRIGGER_LATENCY refused before the run");
     env.start_run(set, env.clock.now + 200, first_id);
     env.wait_ticks(400);
+  endtask
+
+  // Expect no receiver error on any link, since the front ends inject none
+  task automatic expect_no_receiver_errors();
+    tb_link_stats_t stats;
+    for (int l = 0; l < 24; l++) begin
+      env.rc.read_link_stats(l, stats);
+      bw_report::check(
+          stats.timestamp_errors == env.mirror[l].timestamp_errors &&
+                       stats.lock_losses == env.mirror[l].lock_losses &&
+                       stats.timestamp_errors == 0 && stats.lock_losses == 0,
+          $sformatf(
+          "link %0d: %0d timestamp errors and %0d lock losses, expected none (mirror %0d and %0d)",
+          l,
+          stats.timestamp_errors,
+          stats.lock_losses,
+          env.mirror[l].timestamp_errors,
+          env.mirror[l].lock_losses
+          ));
+    end
   endtask
 
   initial begin
@@ -48,6 +66,11 @@ module tb_top_core_reset_triggers;
               harness.ctl);
     env.watchdog_cycles = 600_000;
     env.start();
+
+    // Set the traffic once for both runs. A skew drawn again while the links send
+    // would move a front end's clock back inside an open frame and break its offsets.
+    env.set_traffic(24'h00_00FF, 20.0, 1.0, 10.0, 1.0);
+    env.set_skew(10, 1);
 
     // Queue triggers whose windows end ahead of local time, then reset the core
     start_triggered(32'd0);
@@ -74,6 +97,7 @@ module tb_top_core_reset_triggers;
     env.send_trigger(env.clock.now - 100);
     env.wait_ticks(400);
     env.stop_and_check_events();
+    expect_no_receiver_errors();
     bw_report::check(env.events.accepted == 2, $sformatf(
                      "model: %0d triggers accepted", env.events.accepted));
     env.finish();
