@@ -256,8 +256,7 @@ Cover points
 
 The cover points are covergroups in ``dv/tb/bw_cover_pkg.sv``. They watch
 the ports of ``bw_tsb_top`` and the testbench's own transactions and model
-state, and no signal inside the design. Each bin is one point. Early
-dispatch of a record before its slice closes has no cover points here.
+state, and no signal inside the design. Each bin is one point.
 
 .. list-table::
    :header-rows: 1
@@ -269,6 +268,12 @@ dispatch of a record before its slice closes has no cover points here.
    * - ``cg_close``
      - watermark, depth, forced, stop
      - The close reason of every slice record, from flags 1 to 3 of T0.
+   * - ``cg_early``
+     - watermark, depth, forced, stop, truncation
+     - Every slice record that the scoreboard counts as early, because its
+       first beat came before the model's close (or, for a forced close,
+       its H4 lacks flag 2). The close reason is read from flags 1 to 3 of
+       T0, and truncation is flag 0 set in T0 but not in H4.
    * - ``cg_outcome``
      - placed, stale, masked, truncated, prerun, each crossed with the
        HOLD and TRUNCATE policies

@@ -40,6 +40,15 @@ package bw_cover_pkg;
     RESET_APB_FIRST_CYCLE
   } bw_cover_reset_e;
 
+  // What an early record met after its first beat
+  typedef enum int {
+    EARLY_WATERMARK,
+    EARLY_DEPTH,
+    EARLY_FORCED,
+    EARLY_STOP,
+    EARLY_TRUNCATION
+  } bw_cover_early_e;
+
   localparam int unsigned ScanCycles = 64;
   localparam int unsigned NearCloseCycles = 64;
 
@@ -88,6 +97,12 @@ package bw_cover_pkg;
     protected int trigger_cursor;
     protected bw_trigger first_trigger;
 
+    // Slice records taken this cycle, judged once the scoreboard has seen them
+    protected bw_run_info record_runs[$];
+    protected int record_slices[$];
+    protected bit [7:0] record_header_flags[$];
+    protected bit [7:0] record_flags[$];
+
     covergroup cg_close with function sample (int reason);
       option.per_instance = 0;
       cp_reason: coverpoint reason {
@@ -95,6 +110,17 @@ package bw_cover_pkg;
         bins depth = {CLOSE_DEPTH};
         bins forced = {CLOSE_FORCED};
         bins stop = {CLOSE_STOP};
+      }
+    endgroup
+
+    covergroup cg_early with function sample (int meeting);
+      option.per_instance = 0;
+      cp_meeting: coverpoint meeting {
+        bins watermark = {EARLY_WATERMARK};
+        bins depth = {EARLY_DEPTH};
+        bins forced = {EARLY_FORCED};
+        bins stop = {EARLY_STOP};
+        bins truncation = {EARLY_TRUNCATION};
       }
     endgroup
 
@@ -229,6 +255,7 @@ package bw_cover_pkg;
 
     function new();
       cg_close = new();
+      cg_early = new();
       cg_outcome = new();
       cg_overload = new();
       cg_refusal = new();
@@ -412,6 +439,7 @@ package bw_cover_pkg;
     virtual function void cycle(bw_env env);
       bit rst_n;
       rst_n = env.ctl.rst_n;
+      sample_early_records();
 
       // Note a core reset in mid-run, in mid-record or with triggers pending
       if (!rst_n && rst_n_before) begin
@@ -584,8 +612,46 @@ package bw_cover_pkg;
         else cg_flag.sample(f, -1);
       end
       if (event_record) sample_window(record);
-      else cg_close.sample(bw_scoreboard::reason_of(flags));
+      else begin
+        cg_close.sample(bw_scoreboard::reason_of(flags));
+        note_slice_record(record, flags);
+      end
       return 0;
+    endfunction
+
+    // Keep a slice record until the scoreboard has decided whether it started early
+    protected function void note_slice_record(bw_record record, bit [7:0] flags);
+      bw_run_info run;
+      run = env.model.run;
+      if (run == null) return;
+      record_runs.push_back(run);
+      record_slices.push_back(int'(record.items[1] - run.first_id));
+      record_header_flags.push_back(record.items[4][7:0]);
+      record_flags.push_back(flags);
+    endfunction
+
+    // Sample the close, and a truncation after the first beat, of every early record
+    protected function void sample_early_records();
+      foreach (record_slices[i]) begin
+        bw_run_info run;
+        bw_close_e reason;
+        int k;
+        run = record_runs[i];
+        k   = record_slices[i];
+        if (!run.record_early.exists(k) || !run.record_early[k]) continue;
+        reason = bw_scoreboard::reason_of(record_flags[i]);
+        case (reason)
+          CLOSE_DEPTH: cg_early.sample(EARLY_DEPTH);
+          CLOSE_FORCED: cg_early.sample(EARLY_FORCED);
+          CLOSE_STOP: cg_early.sample(EARLY_STOP);
+          default: cg_early.sample(EARLY_WATERMARK);
+        endcase
+        if (record_flags[i][0] && !record_header_flags[i][0]) cg_early.sample(EARLY_TRUNCATION);
+      end
+      record_runs.delete();
+      record_slices.delete();
+      record_header_flags.delete();
+      record_flags.delete();
     endfunction
 
     protected function void sample_window(bw_record record);
