@@ -224,11 +224,9 @@ the reason for every exclusion. CI runs the target. How the points are
 counted and why these tests were chosen is described in
 ``dv/coverage/README.rst``.
 
-The figures below were measured by ``make coverage`` on the 28 tests of
-``dv/coverage/tests.list``, in the CI run of this release on an 8-core
-machine, which took 8.4 minutes. ``tb_top_reconfig_modes_seed2`` and
-``tb_top_core_reset_triggers`` are left out because they fail under
-Verilator (see the known issues in the README).
+The figures below were measured by ``make coverage`` on the 31 tests of
+``dv/coverage/tests.list`` with ``JOBS=3`` on a shared 8-core machine,
+which took 35.4 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -245,7 +243,7 @@ Verilator (see the known issues in the README).
      - 1,369 of 1,384 points (98.9%)
    * - Cover points of this plan
      - every point hit or listed
-     - 72 of 90 hit, the other 18 listed below
+     - 85 of 95 hit, the other 10 listed below
 
 The RTL points not reached are listed in ``build/coverage/uncovered.txt``
 after a run. Most lie in the link receiver's error handling, whose own
@@ -350,15 +348,16 @@ reason given, which ``dv/coverage/unreached.tsv`` repeats.
      - No selected test commits a new LOW during a run. tb_top_dr8 does
        and is left out for its build cost, and tb_config checks it in the
        unit testbench.
-   * - ``cg_fill.cp_order.close_then_hold``, ``cg_fill.cp_order.hold_then_close``
-     - The point is taken as ``fe_hold`` rising within 64 cycles of a
-       slice close, which no selected run shows since the router's output
-       buffer moved the close timing. ``tb_top_adm_close_fill_hold`` and
-       ``tb_top_adm_close_fill_truncate`` fill the buffer as a slice closes
-       and are left out for their build cost.
-   * - ``cg_flag.cp_event.depth``
-     - No selected triggered test closes a slice under an event window by
-       window depth.
+   * - ``cg_early.cp_meeting.truncation``
+     - No selected test runs out of pages under a record that started
+       before its slice closed. tb_top_adm_late_truncate does and is left
+       out for its build cost.
+   * - ``cg_fill.cp_order.hold_then_close``
+     - The point is taken as fe_hold rising within 64 cycles before a
+       slice close. Only tb_top_reconfig_modes_seed2 shows the other
+       order in the selection. tb_top_adm_close_fill_hold fills the
+       buffer as a slice closes and reaches neither order, and
+       tb_top_adm_close_fill_truncate is left out for its build cost.
    * - ``cg_flag.cp_event.forced``
      - No selected triggered test forces a close, which needs the buffer
        in overload.
@@ -374,37 +373,15 @@ reason given, which ``dv/coverage/unreached.tsv`` repeats.
        which needs front ends that ignore hold (tb_top_truncate,
        tb_top_adm_dr4_hold_ignored). They are left out for their build
        cost.
-   * - ``cg_overload.cp_policy.truncate``
-     - As for cg_overload.cx_change_policy.entry_x_truncate.
    * - ``cg_overload.cx_change_policy.entry_x_truncate``
-     - tb_top_adm_r2_truncate enters and leaves overload while its uplink
-       0 is held in XOFF for 180,000 cycles between two STATUS polls, so
-       no STATUS read sees overload set. The point samples STATUS reads
-       only.
-   * - ``cg_overload.cx_change_policy.exit_x_truncate``
-     - As for cg_overload.cx_change_policy.entry_x_truncate.
-   * - ``cg_refusal.cp_commit.headroom``
-     - tb_top_refusals refuses code 4 at START only.
-       tb_top_commit_refusals refuses it at COMMIT and is left out for
-       its build cost.
-   * - ``cg_refusal.cp_commit.low_high``
-     - tb_top_refusals refuses code 3 at START only.
-       tb_top_commit_refusals refuses it at COMMIT and is left out for
-       its build cost.
-   * - ``cg_refusal.cp_commit.range``
-     - tb_top_refusals refuses code 1 at START only.
-       tb_top_commit_refusals refuses it at COMMIT and is left out for
-       its build cost.
-   * - ``cg_refusal.cp_commit.slots``
-     - tb_top_refusals refuses code 5 at START only.
-       tb_top_commit_refusals refuses it at COMMIT and is left out for
-       its build cost.
+     - No selected run has a STATUS read that sees overload set, after
+       one that saw it clear, while the newest slice the model has opened
+       is of a TRUNCATE epoch. tb_top_adm_r2_truncate enters and leaves
+       overload while its uplink 0 is held in XOFF for 180,000 cycles
+       between two STATUS polls. The point samples STATUS reads only.
    * - ``cg_refusal.cp_start.retained_pages``
      - tb_top_refusals refuses code 9 at COMMIT only, and no selected
        test starts a triggered run that retains too many pages.
-   * - ``cg_reset.cp_kind.core_triggers_pending``
-     - Only tb_top_core_reset_triggers reaches it, and it fails under
-       Verilator.
 
 Watermark closure and link timeouts
 -----------------------------------
