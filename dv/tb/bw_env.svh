@@ -41,6 +41,14 @@ class bw_env;
   int unsigned time_interval = 64;
   real trigger_chance = 0.0;
 
+  // Local time of the block, ahead of the true tick by local_offset ticks. A TIME
+  // message carries the true tick plus time_jump and loads local time two cycles on.
+  longint time_jump;
+  longint local_offset;
+  protected longint loaded_offset;
+  protected longint unsigned load_cycle;
+  protected bit load_pending;
+
   // Watchdog and progress
   longint unsigned watchdog_cycles = 2_000_000;
   longint unsigned progress_cycles = 100_000;
@@ -127,6 +135,7 @@ class bw_env;
       check_reset_outputs();
       if (clock.guard != 0) clock.guard--;
       advance_time();
+      follow_local_time();
       drive_links();
       if (!clock.core_in_reset) model.step(clock.cycle);
       drive_timing();
@@ -185,6 +194,16 @@ class bw_env;
     foreach (fe[l]) fe[l].tick(clock.now, clock.cycle, phy.hold[l]);
   endfunction
 
+  function tb_time_t local_time();
+    return tb_time_t'(longint'(clock.now) + local_offset);
+  endfunction
+
+  protected function void follow_local_time();
+    if (!load_pending || clock.cycle < load_cycle) return;
+    local_offset = loaded_offset;
+    load_pending = 0;
+  endfunction
+
   protected function void drive_links();
     bit [23:0] valid;
     bit [23:0][31:0] data;
@@ -215,7 +234,9 @@ class bw_env;
   // Pass a word to the receiver mirror and its output to the model
   protected function void accept_word(int unsigned l, tb_word_t word);
     model.link_word(l, clock.cycle);
-    mirror[l].word(word.data, word.ctrl, clock.now);
+    mirror[l].word(word.data, word.ctrl, local_time());
+    if (mirror[l].out_newest)
+      model.link_time_word(l, mirror[l].out_newest_time, local_time(), clock.cycle);
     foreach (mirror[l].out_hit_time[i])
     model.add_hit(l, mirror[l].out_hit_time[i], mirror[l].out_hit_payload[i], clock.cycle);
     if (mirror[l].out_marker) model.add_marker(l, mirror[l].out_marker_time, clock.cycle);
@@ -227,7 +248,10 @@ class bw_env;
     if (send && clock.now % time_interval == 0) begin
       tim.valid <= 1'b1;
       tim.kind <= 1'b0;
-      tim.timestamp <= clock.now[23:0];
+      tim.timestamp <= 24'(longint'(clock.now) + time_jump);
+      loaded_offset = time_jump;
+      load_cycle = clock.cycle + 2;
+      load_pending = 1;
     end else if (send && tb_chance(trigger_chance)) begin
       tim.valid <= 1'b1;
       tim.kind <= 1'b1;
@@ -540,6 +564,8 @@ class bw_env;
     rc.stage_set(set);
     rc.run_start(start_time, first_id, accepted, reason);
     bw_report::check(accepted, $sformatf("run start refused with reason %0d", reason));
+    local_offset = 0;
+    load_pending = 0;
     start_links(start_time);
   endtask
 

@@ -82,7 +82,8 @@ typedef enum {
   FE_ERR_HEADER_IN_FRAME,
   FE_ERR_TIMESTAMP,
   FE_ERR_ORDER,
-  FE_ERR_EXTRA_HIT
+  FE_ERR_EXTRA_HIT,
+  FE_ERR_HEADER_AHEAD
 } fe_error_e;
 
 // One front-end chip and its PHY
@@ -116,6 +117,14 @@ class bw_fe_link;
   bit silenced;
   int unsigned silences;
 
+  // Fall silent for good right after the trailer of the first frame built at or
+  // after a local tick, optionally with that frame's header 4,096 ticks ahead
+  tb_time_t last_frame_from;
+  bit last_frame_armed;
+  bit last_frame_header_ahead;
+  bit ended;
+  tb_time_t last_frame_time;
+
   // Queued words and the frame being collected
   tb_word_t words[$];
   protected tb_time_t open_time[$];
@@ -126,6 +135,7 @@ class bw_fe_link;
   protected int unsigned ticks_since_word;
   protected int unsigned preamble;
   protected int unsigned credit;
+  protected tb_time_t now_tick;
 
   // Hold reaction: stop hits within hold_reaction ticks, or never when ignore_hold
   bit ignore_hold;
@@ -177,6 +187,12 @@ class bw_fe_link;
 
   function void resume(tb_time_t at_tick);
     silent_until = at_tick;
+  endfunction
+
+  function void end_with_frame(tb_time_t from_tick, bit header_ahead = 0);
+    last_frame_from = from_tick;
+    last_frame_header_ahead = header_ahead;
+    last_frame_armed = 1'b1;
   endfunction
 
   // Tell whether the link is silent in this tick, dropping what it held on the way in
@@ -244,6 +260,12 @@ class bw_fe_link;
 
     frame_time = open_time[0];
     kind = pick_error(open_time.size());
+    if (last_frame_armed && now_tick >= last_frame_from) begin
+      last_frame_armed = 1'b0;
+      ended = 1'b1;
+      last_frame_time = frame_time;
+      if (last_frame_header_ahead) kind = FE_ERR_HEADER_AHEAD;
+    end
     if (kind != FE_ERR_NONE) errors_injected++;
     if (kind_count.exists(kind)) kind_count[kind]++;
     else kind_count[kind] = 1;
@@ -284,6 +306,9 @@ class bw_fe_link;
     if (kind == FE_ERR_CRC) crc = crc ^ 16'(tb_range(1, 16'hFFFF));
     if (kind == FE_ERR_COUNT) count = (count == 16) ? 5'd15 : count + 5'd1;
 
+    // Move the header ahead after the CRC, as a bit flipped on the wire would
+    if (kind == FE_ERR_HEADER_AHEAD) header[23:0] = header[23:0] + 24'd4096;
+
     // Queue the words, with any stray words ahead of the frame
     if (kind == FE_ERR_STRAY) push_word({8'd0, 5'd0, 19'($urandom)}, 1'b0, release_cycle);
     if (kind == FE_ERR_BAD_TYPE) push_word({4'h3, 4'h0, frame_time[23:0]}, 1'b1, release_cycle);
@@ -305,7 +330,8 @@ class bw_fe_link;
   function void tick(tb_time_t now, longint unsigned cycle, bit hold);
     tb_time_t fe_time;
     for (int i = 0; i < hits_per_tick && credit < burst_words; i++) credit++;
-    if (!running || silent || silent_now(now)) return;
+    now_tick = now;
+    if (!running || silent || ended || silent_now(now)) return;
     ticks_since_word++;
     if (now < latency) return;
     fe_time = now - latency;
@@ -409,11 +435,14 @@ class bw_rx_mirror;
   int unsigned lock_losses;
   int unsigned timestamp_errors;
 
-  // Decoded output, taken by the owner after each word
+  // Decoded output, taken by the owner after each word: hits, a time marker, and a
+  // newest time for the link's age (a good trailer's last hit or header, or a marker)
   tb_time_t out_hit_time[$];
   bit [18:0] out_hit_payload[$];
   bit out_marker;
   tb_time_t out_marker_time;
+  bit out_newest;
+  tb_time_t out_newest_time;
 
   function new(int unsigned link);
     this.link = link;
@@ -491,6 +520,7 @@ class bw_rx_mirror;
     out_hit_time.delete();
     out_hit_payload.delete();
     out_marker = 0;
+    out_newest = 0;
 
     // Count control words towards lock
     if (!locked) begin
@@ -576,6 +606,8 @@ class bw_rx_mirror;
           frames++;
           hits += frame_count;
           bad_run = 0;
+          out_newest = 1;
+          out_newest_time = (pending_time.size() != 0) ? pending_time[$] : frame_time;
           accept_time(frame_time);
           foreach (pending_time[i]) begin
             out_hit_time.push_back(pending_time[i]);
@@ -602,6 +634,8 @@ class bw_rx_mirror;
           bad_run = 0;
           out_marker = 1;
           out_marker_time = value;
+          out_newest = 1;
+          out_newest_time = value;
         end
       end
       default: begin

@@ -65,6 +65,12 @@ class bw_run_info;
   // Link state of the run
   tb_time_t link_time[24];
   bit link_passed_any[24];
+
+  // Age of each link: its newest time of the run, taken at the receiver input, and
+  // the cycle from which its age counts, the capture cycle less the lag at capture
+  tb_time_t newest_time[24];
+  bit have_newest[24];
+  longint age_origin[24];
   bit [23:0] dead;
   bit [23:0] readmit_pending;
   longint unsigned resume_cycle[24];
@@ -94,6 +100,7 @@ class bw_ref_model;
   // a link turns dead, as the watermark timing table gives them.
   int unsigned tracker_latency_cycles = 25;
   longint unsigned link_timeout = 120_000;
+  int unsigned silence_limit_cycles = 1024;
 
   // Cycles after overload during which items may still wait in the receivers,
   // as the specification gives them for admission control
@@ -128,6 +135,7 @@ class bw_ref_model;
     run.epoch_start.push_back(start_time);
     run.oldest = 0;
     run.newest = -1;
+    foreach (run.age_origin[l]) run.age_origin[l] = longint'(cycle);
     admission_seen = 0;
     fill_window();
     slice_hits.delete();
@@ -429,24 +437,48 @@ class bw_ref_model;
     run.resume_cycle[link] = cycle;
   endfunction
 
-  // Time links out once per cycle while the run is running
+  // A receiver took a good trailer or an idle it accepted as a time marker. Only a
+  // time later than the newest of the run restarts the age, from the lag against
+  // the local time the word was extended with.
+  function void link_time_word(int unsigned link, tb_time_t value, tb_time_t local_time,
+                               longint unsigned cycle);
+    if (run == null || run.stopped) return;
+    if (run.have_newest[link] && value <= run.newest_time[link]) return;
+    run.newest_time[link] = value;
+    run.have_newest[link] = 1;
+    run.age_origin[link] = longint'(cycle);
+    if (value < local_time) run.age_origin[link] -= 15 * longint'(local_time - value);
+  endfunction
+
+  // Cycles since a link's age started, and since its last word or the run start
+  function longint link_age(int unsigned link, longint unsigned cycle);
+    return longint'(cycle) - run.age_origin[link];
+  endfunction
+
+  function longint unsigned quiet_from(int unsigned link);
+    if (words_seen[link] && last_word_cycle[link] > run.start_cycle) return last_word_cycle[link];
+    return run.start_cycle;
+  endfunction
+
+  // First cycle at which a link meets both conditions of the dead-link rule, if
+  // neither a later time nor a word comes first
+  function longint unsigned dead_from(int unsigned link);
+    longint by_age;
+    longint by_silence;
+    by_age = run.age_origin[link] + longint'(link_timeout);
+    by_silence = longint'(quiet_from(link) + silence_limit_cycles);
+    return (by_age > by_silence) ? by_age : by_silence;
+  endfunction
+
+  // Declare links dead once per cycle while the run is running
   function void step(longint unsigned cycle);
     bit died;
     if (run == null || run.stopped) return;
     died = 0;
     for (int l = 0; l < 24; l++) begin
-      longint unsigned since;
-      since = (words_seen[l] && last_word_cycle[l] > run.start_cycle) ? last_word_cycle[l] :
-          run.start_cycle;
-      if (cycle < since + link_timeout) continue;
-      if (run.dead[l] && !run.readmit_pending[l]) continue;
-
-      // A dead link that fell silent again before its readmission stays dead
-      if (run.dead[l]) begin
-        run.readmit_pending[l] = 0;
-        continue;
-      end
+      if (run.dead[l] || cycle < dead_from(l)) continue;
       run.dead[l] = 1;
+      run.readmit_pending[l] = 0;
       run.death_cycle[l] = cycle;
       run.deaths++;
       timeouts[l]++;

@@ -244,7 +244,7 @@ module tb_env_selftest;
     tb_param_set_t set;
     int unsigned   errors_before;
     model = new();
-    model.link_timeout = 1000;
+    model.link_timeout = 3000;
     set = tb_default_set();
     set.slice_ticks = 16;
     set.window = 2;
@@ -268,35 +268,49 @@ module tb_env_selftest;
     bw_report::errors = errors_before;
     bw_report::max_printed = 40;
 
-    // Link 1 falls silent and times out, which closes slice 1 without it
+    // Link 1 takes a newest time 10 ticks behind local time, then only words, so
+    // its age runs from 150 cycles before the capture and reaches the timeout last
     model.link_word(0, 300);
+    model.link_time_word(0, 48'd1040, 48'd1040, 300);
     model.link_word(1, 300);
-    model.link_word(0, 800);
-    model.add_marker(0, 48'd1040, 800);
-    model.step(1299);
+    model.link_time_word(1, 48'd1022, 48'd1032, 300);
+    model.link_word(1, 900);
+    model.link_time_word(1, 48'd1021, 48'd1040, 900);
+    model.link_word(1, 2000);
+    model.link_word(0, 2500);
+    model.add_marker(0, 48'd1040, 2500);
+    bw_report::check(model.dead_from(1) == 3150 && model.link_age(1, 3150) == 3000,
+                     "age of link 1 from its capture, not from an older time or a word");
+    model.step(3149);
     bw_report::check(model.dead_links()[1:0] == 0 && !model.run.close_cycle.exists(1),
                      "link 1 dead too early");
-    model.step(1300);
+    model.step(3150);
     bw_report::check(model.dead_links()[1:0] == 2'h2 && model.timeouts[1] == 1 &&
-                     model.run.close_cycle.exists(1) && model.run.close_cycle[1] == 1300 &&
+                     model.run.close_cycle.exists(1) && model.run.close_cycle[1] == 3150 &&
                      model.run.dead_at_close[1] == 24'h2, "timeout close of slice 1");
 
     // It resumes, and is readmitted only at the next close
-    model.link_word(1, 1400);
-    model.step(1401);
+    model.link_word(1, 3400);
+    model.step(3401);
     bw_report::check(model.dead_links()[1:0] == 2'h2, "link 1 readmitted before a close");
-    model.link_word(0, 1500);
-    model.add_marker(0, 48'd1050, 1500);
+    model.link_word(0, 3500);
+    model.add_marker(0, 48'd1050, 3500);
     bw_report::check(model.run.close_cycle.exists(2) && model.run.dead_at_close[2] == 24'h2 &&
                      model.dead_links()[1:0] == 0 && model.timeouts[1] == 1,
                      "readmission at the close of slice 2");
 
-    // Once readmitted, its old time holds slice 3 open
-    model.add_marker(0, 48'd1070, 1600);
-    bw_report::check(!model.run.close_cycle.exists(3), "slice 3 closed without link 1");
-    model.add_marker(1, 48'd1066, 1610);
-    bw_report::check(model.run.close_cycle.exists(3) && model.run.dead_at_close[3] == 0,
-                     "slice 3 closed once link 1 passed it");
+    // Once readmitted, its old time holds slice 3 open while it sends
+    model.link_word(0, 3600);
+    model.add_marker(0, 48'd1070, 3600);
+    model.step(4423);
+    bw_report::check(!model.run.close_cycle.exists(3) && model.dead_links()[1:0] == 0,
+                     "slice 3 closed without link 1, or link 1 dead while it sends");
+
+    // Its age is still past the timeout, so the silence limit alone kills it again
+    model.step(4424);
+    bw_report::check(model.dead_links()[1:0] == 2'h2 && model.timeouts[1] == 2 &&
+                     model.run.close_cycle.exists(3) && model.run.dead_at_close[3] == 24'h2,
+                     "readmitted link 1 dead again once silent for the limit");
     $display("watermark model cases done");
   endtask
 
