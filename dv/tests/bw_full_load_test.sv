@@ -282,14 +282,13 @@ module bw_full_load_test
     end
     if (slices_measured != 0) mean_latency /= slices_measured;
 
-    // Judge the clauses, and in the lagging case also the specification's bound
+    // Judge the clauses and the specification's silent-link bound
     bw_report::check(live_over == 0, $sformatf(
                      "%0d slices with every link live over %0d ticks", live_over, live_limit));
     bw_report::check(silent_over == 0, $sformatf(
                      "%0d slices with one link silent over %0d ticks", silent_over, silent_limit));
-    if (Silence == SILENCE_LAGGING)
-      bw_report::check(bound_over == 0, $sformatf(
-                       "%0d slices over the silent-link bound", bound_over));
+    bw_report::check(bound_over == 0, $sformatf(
+                     "%0d slices over the silent-link bound", bound_over));
 
     // A link silent from the start dies before the slowest live link passes the
     // first slice at the smallest timeout, so then no slice waits for it
@@ -339,9 +338,9 @@ module bw_full_load_test
           "Full load: link %0d silent, %0d slices, worst %0d ticks (slice %0d), target link timeout plus one period = %0d, %0d over",
           SilentLink, silent_slices, silent_worst, silent_worst_slice, silent_limit, silent_over);
       $display(
-          "Full load: %0d slices waited for link %0d, silent-link bound of the specification, least margin %0d cycles (slice %0d), %0d over%s, and %0d closed after it died",
+          "Full load: %0d slices waited for link %0d, silent-link bound of the specification, least margin %0d cycles (slice %0d), %0d over, and %0d closed after it died",
           waiting_slices, SilentLink, bound_margin, bound_margin_slice, bound_over,
-          (Silence == SILENCE_LAGGING) ? "" : " (reported, not judged)", after_death_slices);
+          after_death_slices);
     end
     $display(
         "Full load result: %0d slices, peak %0d pages (%0.1f%%, target below 75%%), worst latency %0d ticks with every link live (target %0d), %0d ticks waiting for a silent link (target %0d), %0.3f hits per cycle, %0d errors",
@@ -365,24 +364,32 @@ module bw_full_load_test
     return least;
   endfunction
 
-  // A link times out once if its silence outlasts the timeout before the stop
+  // The silent link dies once if the run outlasts its dead-link bound: its own time
+  // at the silence plus the timeout, or its last word plus the silence limit. The
+  // bound is estimated from the link's latency, so a margin covers its backlog.
   task automatic check_timeouts();
     bw_run_info run;
-    longint unsigned since;
-    longint unsigned silence;
+    longint unsigned due;
+    longint unsigned after_last_word;
+    longint unsigned margin;
     run = env.model.run;
     if (Silence == SILENCE_NONE) return;
-    since = (Silence == SILENCE_FROM_START) ? run.start_cycle :
-        env.model.last_word_cycle[SilentLink];
-    silence = run.stop_cycle - since;
-    if (silence > LinkTimeout + 100)
+    margin = 1500;
+    if (Silence == SILENCE_FROM_START) due = run.start_cycle + LinkTimeout;
+    else begin
+      after_last_word = env.model.silence_limit_cycles;
+      if (LinkTimeout > 15 * env.fe[SilentLink].latency + after_last_word)
+        after_last_word = LinkTimeout - 15 * env.fe[SilentLink].latency;
+      due = env.model.last_word_cycle[SilentLink] + after_last_word;
+    end
+    if (run.stop_cycle > due + margin)
       bw_report::check(env.model.timeouts[SilentLink] == 1, $sformatf(
-                       "silent link %0d timed out %0d times in %0d cycles of silence", SilentLink,
-                       env.model.timeouts[SilentLink], silence));
-    else if (silence + 100 < LinkTimeout)
+                       "silent link %0d timed out %0d times, due once by cycle %0d",
+                       SilentLink, env.model.timeouts[SilentLink], due));
+    else if (run.stop_cycle + margin < due)
       bw_report::check(env.model.timeouts[SilentLink] == 0, $sformatf(
-                       "silent link %0d timed out %0d times in %0d cycles of silence", SilentLink,
-                       env.model.timeouts[SilentLink], silence));
+                       "silent link %0d timed out %0d times, not due before cycle %0d",
+                       SilentLink, env.model.timeouts[SilentLink], due));
   endtask
 endmodule
 
@@ -416,37 +423,37 @@ module tb_top_full_load_silent_short;
   ) test ();
 endmodule
 
-module tb_top_full_load_t24k;
+module tb_top_full_load_t26k;
   bw_full_load_test #(
-      .Name       ("tb_top_full_load_t24k"),
+      .Name       ("tb_top_full_load_t26k"),
       .Slices     (300),
-      .LinkTimeout(24_000)
+      .LinkTimeout(26_524)
   ) test ();
 endmodule
 
-module tb_top_full_load_silent_t24k;
+module tb_top_full_load_silent_t26k;
   bw_full_load_test #(
-      .Name       ("tb_top_full_load_silent_t24k"),
+      .Name       ("tb_top_full_load_silent_t26k"),
       .Slices     (300),
       .Silence    (bw_tb_pkg::SILENCE_FROM_START),
-      .LinkTimeout(24_000)
+      .LinkTimeout(26_524)
   ) test ();
 endmodule
 
-module tb_top_full_load_t24k_short;
+module tb_top_full_load_t26k_short;
   bw_full_load_test #(
-      .Name       ("tb_top_full_load_t24k_short"),
+      .Name       ("tb_top_full_load_t26k_short"),
       .Slices     (30),
-      .LinkTimeout(24_000)
+      .LinkTimeout(26_524)
   ) test ();
 endmodule
 
-module tb_top_full_load_silent_t24k_short;
+module tb_top_full_load_silent_t26k_short;
   bw_full_load_test #(
-      .Name       ("tb_top_full_load_silent_t24k_short"),
+      .Name       ("tb_top_full_load_silent_t26k_short"),
       .Slices     (30),
       .Silence    (bw_tb_pkg::SILENCE_FROM_START),
-      .LinkTimeout(24_000)
+      .LinkTimeout(26_524)
   ) test ();
 endmodule
 
@@ -458,12 +465,12 @@ module tb_top_full_load_midrun;
   ) test ();
 endmodule
 
-module tb_top_full_load_midrun_t24k;
+module tb_top_full_load_midrun_t26k;
   bw_full_load_test #(
-      .Name       ("tb_top_full_load_midrun_t24k"),
+      .Name       ("tb_top_full_load_midrun_t26k"),
       .Slices     (300),
       .Silence    (bw_tb_pkg::SILENCE_MID_RUN),
-      .LinkTimeout(24_000)
+      .LinkTimeout(26_524)
   ) test ();
 endmodule
 
@@ -475,12 +482,12 @@ module tb_top_full_load_midrun_short;
   ) test ();
 endmodule
 
-module tb_top_full_load_midrun_t24k_short;
+module tb_top_full_load_midrun_t26k_short;
   bw_full_load_test #(
-      .Name       ("tb_top_full_load_midrun_t24k_short"),
+      .Name       ("tb_top_full_load_midrun_t26k_short"),
       .Slices     (30),
       .Silence    (bw_tb_pkg::SILENCE_MID_RUN),
-      .LinkTimeout(24_000)
+      .LinkTimeout(26_524)
   ) test ();
 endmodule
 
@@ -492,12 +499,12 @@ module tb_top_full_load_lagging;
   ) test ();
 endmodule
 
-module tb_top_full_load_lagging_t24k;
+module tb_top_full_load_lagging_t26k;
   bw_full_load_test #(
-      .Name       ("tb_top_full_load_lagging_t24k"),
+      .Name       ("tb_top_full_load_lagging_t26k"),
       .Slices     (300),
       .Silence    (bw_tb_pkg::SILENCE_LAGGING),
-      .LinkTimeout(24_000)
+      .LinkTimeout(26_524)
   ) test ();
 endmodule
 
@@ -509,12 +516,12 @@ module tb_top_full_load_lagging_short;
   ) test ();
 endmodule
 
-module tb_top_full_load_lagging_t24k_short;
+module tb_top_full_load_lagging_t26k_short;
   bw_full_load_test #(
-      .Name       ("tb_top_full_load_lagging_t24k_short"),
+      .Name       ("tb_top_full_load_lagging_t26k_short"),
       .Slices     (30),
       .Silence    (bw_tb_pkg::SILENCE_LAGGING),
-      .LinkTimeout(24_000)
+      .LinkTimeout(26_524)
   ) test ();
 endmodule
 
@@ -525,7 +532,7 @@ module tb_top_ct_silent_end_link0;
       .Slices     (40),
       .Silence    (bw_tb_pkg::SILENCE_AT_SLICE_END),
       .SilentLink (0),
-      .LinkTimeout(24_000)
+      .LinkTimeout(26_524)
   ) test ();
 endmodule
 
@@ -535,6 +542,6 @@ module tb_top_ct_silent_end_link23;
       .Slices     (40),
       .Silence    (bw_tb_pkg::SILENCE_AT_SLICE_END),
       .SilentLink (23),
-      .LinkTimeout(24_000)
+      .LinkTimeout(26_524)
   ) test ();
 endmodule
