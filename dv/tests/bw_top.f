@@ -40,3 +40,9 @@ tb_top_replay.sv
 tb_top_readmit.sv
 tb_top_ct_events.sv
 tb_top_ct_stop.sv
+tb_top_dead_resend.sv
+tb_top_dead_time_ahead.sv
+tb_top_dead_time_jump.sv
+tb_top_dead_last_frame.sv
+tb_top_dead_bad_header.sv
+tb_top_dead_trig_armed.sv
