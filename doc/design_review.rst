@@ -5,7 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in
 it. They worked concrete cases through it and reported only faults they
 could show. A second reading of the plan against the requirements added the
 R cases. Cut-through dispatch, which changed the architecture later, was
-reviewed the same way, and its cases are the CT rows. Each row gives the
+reviewed the same way, and its cases are the CT rows. The dead-link timeout
+by age, which replaced the timeout from a link's last word, was reviewed
+again, and its cases are the AT rows. Each row gives the
 failing case, its severity, the fix taken into the design, and the test or
 run that covers it.
 
@@ -109,11 +111,11 @@ run that covers it.
        starts a streaming slice's record before the close when the close is
        forecast within the record's emission time (format 3), so the record
        ends about one block after the close.
-     - ``tb_top_full_load_silent``, ``tb_top_full_load_silent_t24k``,
-       ``tb_top_full_load_midrun`` and ``tb_top_full_load_midrun_t24k``
+     - ``tb_top_full_load_silent``, ``tb_top_full_load_silent_t26k``,
+       ``tb_top_full_load_midrun`` and ``tb_top_full_load_midrun_t26k``
        judge the clause for every slice closed while one link is silent, at
-       8,000 ticks and at the smallest link timeout (``make full-load``), and
-       their short versions run in ``make test``
+       120,000 cycles and at the smallest link timeout of 26,524 cycles
+       (``make full-load``), and their short versions run in ``make test``
    * - DR-10
      - The buffer budget ignored slices under emission.
      - Medium
@@ -190,24 +192,24 @@ run that covers it.
        own emission time.
      - ``tb_top_ct_silent_end_link0`` and ``tb_top_ct_silent_end_link23``,
        a link silent from a slice's last tick at the smallest timeout, and
-       ``tb_top_full_load_midrun_t24k``, a link silent in mid-run with its
+       ``tb_top_full_load_midrun_t26k``, a link silent in mid-run with its
        lag drawn like the others'
    * - CT-2
      - The silent link's timeout starts only when its last word arrives,
        which can be 40 us after the link's own time. With every link 30 us
        behind, the slice closes 2,800 ticks after its final tick against a
        target of 1,856, whatever the dispatch rule.
-     - High (budget)
-     - None in the design. The specification gives the bound, the earlier of
-       the timeout plus the silent link's lag and the depth close, plus one
-       block and the trailer. About six slices wait for the same timeout,
-       and those beyond the four uplinks start only after the close, so they
-       leave a whole emission time later.
-     - ``tb_top_full_load_lagging_t24k`` and ``tb_top_full_load_lagging``,
+     - High
+     - The timeout counts a link's age from its own newest time, taken at
+       the receiver input, together with a silence limit of 1,024 cycles
+       (AT-1 to AT-4). A slice that waits for a silent link then closes
+       about ``LINK_TIMEOUT`` after the link's newest time, whatever its
+       lag, and its early record ends one block and the trailer later.
+     - ``tb_top_full_load_lagging`` and ``tb_top_full_load_lagging_t26k``,
        the silent link at 40 us and every other link 30 to 40 us behind,
-       judged against that bound and against the link timeout plus one
-       period (``make full-load``). The miss of the latter at 24,000 cycles
-       is a known issue
+       every record judged against the link timeout plus one period and
+       against the specification's silent-link bound (``make full-load``),
+       and the short version of each in ``make test``
    * - CT-3
      - After a lock loss a front end resends hits 1,000 ticks back into a
        slot whose chain for that link is already final. Page assembly
@@ -263,3 +265,73 @@ run that covers it.
      - ``tb_buffer_mgr``, restarts with stranded and lost pages and during
        chases, and ``tb_top_ecc``, a stranded chain, STOP, START and a
        full-load run after it
+   * - AT-1
+     - Link 5 lags 1,200 ticks, loses lock, and its front end resends from
+       1,000 ticks back and keeps the shift. Its age stays at 2,200 ticks or
+       more, above a timeout of 1,800 ticks, so a rule on age alone kills it
+       at every close and all its later hits are stale. A timeout written
+       down during a run, jitter or a burst backlog do the same to a link
+       near the limit.
+     - High
+     - A link is dead only when its age has reached ``LINK_TIMEOUT`` and it
+       has also taken no PHY word for 1,024 cycles.
+     - ``tb_top_dead_resend``, link 5 at 1,200 ticks resending from 1,000
+       ticks back while the timeout is written down to 26,524 cycles. Its
+       age stays above 33,000 cycles, it is never dead, and no hit of any
+       link is stale
+   * - AT-2
+     - The run start time lies 10,000 ticks ahead of the timing stream with
+       a timeout of 8,000 ticks. Until the first TIME message every link
+       looks older than the timeout and all 24 die, so the first slice
+       closes by depth with every link dead. A TIME jump forward during a
+       run does the same, and a jump back postpones a silent link's death.
+     - High
+     - The silence limit of AT-1, and an age kept as the lag at capture
+       plus the cycles since, which a reload of local time does not move.
+     - ``tb_top_dead_time_ahead``, the start 10,000 ticks ahead and the
+       first TIME message 3,000 ticks late, with no link dead and every
+       slice closed by the watermark. ``tb_top_dead_time_jump``, a link 400
+       ticks behind silent twice at 26,524 cycles, with local time moved
+       3,000 ticks ahead after the first silence and 3,000 ticks behind
+       after the second, and DEAD_LINKS read 200 cycles either side of the
+       death that its age sets
+   * - AT-3
+     - A link lags 1,600 ticks and sends a 24-tick frame, with a timeout
+       just over 1,640 ticks. The last frame's trailer arrives at an age of
+       1,641 ticks while its hits still wait in the receiver, so the link is
+       dead first, a slice that every other link has passed closes, and
+       those hits are stale.
+     - High
+     - The specification's smallest ``LINK_TIMEOUT`` covers the largest lag
+       with jitter, backlog, the frame's span and its time on the wire
+       (26,524 cycles for 40 us), and the silence limit covers the
+       receiver's drain.
+     - ``tb_top_dead_last_frame``, a link 1,660 ticks behind at one word per
+       tick among 23 busy links ends on a whole frame at 26,524 cycles, and
+       every hit of that frame is placed
+   * - AT-4
+     - The last frame before a silence has a header that is plausible but
+       4,096 ticks ahead, and its CRC drops the frame. If the header set the
+       link's newest time, the link would die 4,096 ticks late and the
+       waiting slice would close by depth.
+     - Medium
+     - A frame's time counts only once its trailer passes the hit count and
+       CRC-16 checks, or when the frame is dropped only for a full receiver
+       buffer.
+     - ``tb_top_dead_bad_header``, that frame with a window of 2,048 ticks,
+       DEAD_LINKS read either side of the death set by the last good time,
+       and every slice closed by the watermark
+   * - AT-5
+     - A commit to a triggered epoch armed 1,000 slices ahead turns early
+       dispatch off. A slice that waits for a silent link closes within the
+       timeout but then needs its whole emission of 3.0 periods.
+     - Medium
+     - Early dispatch stops only while a slice of a triggered epoch is in
+       the table, and the specification argues why lanes held by early
+       records cannot starve the events.
+     - ``tb_top_dead_trig_armed``, full load with 40 us of skew at 26,524
+       cycles, a triggered commit armed 40 slices ahead and one link silent
+       from slice 12. Every streaming slice before the target is judged
+       against both latency clauses, the slices that waited for the silent
+       link must have started early, and after the switch events are sent
+       and the run drains with every page back

@@ -441,9 +441,51 @@ block without them.
      - DR-8, a dead link in the staged mask at the WINDOW_PAGES limit
      - Watermark tracker, DEAD_LINKS
    * - ``tb_top_full_load*``
-     - DR-9 and DR-10, the latency clauses at link timeouts of 24,000 and
+     - DR-9 and DR-10, the latency clauses at link timeouts of 26,524 and
        120,000 cycles, hit rate and peak occupancy (see Cut-through dispatch)
      - Watermark tracker, record format, early dispatch
+   * - ``tb_top_dead_resend``
+     - AT-1, link 5 at 1,200 ticks loses lock and resends from 1,000 ticks
+       back for good, with the timeout written down to 26,524 cycles during
+       the run. Its age must stay above the timeout, and it must never be
+       dead, in DEAD_LINKS (read 20 times), SNAP_TIMEOUTS or any T5. No
+       slice may close by depth and no hit may be stale. The hits of the
+       resent interval are left out, because ``tb_top_replay`` covers
+       them, and the run is stopped while idles still flow.
+     - Age and silence limit
+   * - ``tb_top_dead_time_ahead``
+     - AT-2, the run start 10,000 ticks ahead of the front ends and the
+       first TIME message held back 3,000 ticks, at 120,000 cycles. Every
+       link's age must pass the timeout before that message, no link may
+       die, and every slice must close by the watermark with T5 zero.
+     - Age and silence limit, local time
+   * - ``tb_top_dead_time_jump``
+     - AT-2, link 9 at 400 ticks falls silent twice at 26,524 cycles. TIME
+       messages move local time 3,000 ticks ahead after the first silence
+       and 3,000 ticks behind after the second. The model's death must come
+       from the link's age, DEAD_LINKS must read live 200 cycles before it
+       and dead 200 cycles after, and SNAP_TIMEOUTS must read 2.
+     - Age kept across reloads of local time
+   * - ``tb_top_dead_last_frame``
+     - AT-3, link 14 at 1,660 ticks and one word per tick, among 23 busy
+       links, ends on a whole frame at 26,524 cycles. Every hit of that
+       frame must be placed, the link must have no stale hit and one
+       timeout, and no slice may close by depth.
+     - Silence limit over the receiver's drain
+   * - ``tb_top_dead_bad_header``
+     - AT-4, link 11 ends on a frame whose header lies 4,096 ticks ahead and
+       fails its CRC. DEAD_LINKS must follow the death that the last good
+       time sets, with one CRC error and one timeout, and every slice must
+       close by the watermark.
+     - Newest time from good trailers only
+   * - ``tb_top_dead_trig_armed``
+     - AT-5, full load with 40 us of skew at 26,524 cycles, a triggered
+       commit armed for slice 40 right after the start, and link 23 silent
+       from slice 12. Every streaming slice before the switch is judged
+       against both latency clauses, at least one slice that closed by the
+       link's death must have started early, and the triggered epoch must
+       send events and drain with every page back.
+     - Early dispatch while a triggered set is armed
 
 Every other top-level test also runs under watermark closure once the
 tracker is merged, and reads the new record format.
@@ -520,10 +562,9 @@ clause.
    * - The silent link had passed its end, or no link is silent
      - Window depth plus four periods, 3,072 ticks
    * - One link silent
-     - ``LINK_TIMEOUT`` plus one period, 1,856 ticks at 24,000 cycles and
+     - ``LINK_TIMEOUT`` plus one period, 2,024 ticks at 26,524 cycles and
        8,256 ticks at 120,000 cycles
-   * - Waiting for a silent link at the largest lag, every other link 30 to
-       40 us behind
+   * - Waiting for the silent link
      - The previous limit, and the specification's bound: the model's close
        (within 25 cycles of a watermark close, or 506 cycles of a depth
        close), then the record's largest block and the four trailer beats at
@@ -534,8 +575,10 @@ clause.
        and trailer beats.
 
 A slice waits for the silent link when that link had not passed its end and
-its close did not come after the link died. The specification's bound is
-printed for the other silent-link runs but not judged there.
+its close did not come after the link died. Both limits are judged in every
+silent-link run. The silent link must also time out exactly once when the
+run outlasts its dead-link bound, estimated from its latency with a margin
+of 1,500 cycles for its backlog.
 
 .. list-table::
    :header-rows: 1
@@ -543,19 +586,19 @@ printed for the other silent-link runs but not judged there.
 
    * - Test
      - Case
-   * - ``tb_top_full_load``, ``_t24k``
+   * - ``tb_top_full_load``, ``_t26k``
      - Every link live at full load with 40 us of skew.
-   * - ``tb_top_full_load_silent``, ``_silent_t24k``
+   * - ``tb_top_full_load_silent``, ``_silent_t26k``
      - Link 23 silent from the start.
-   * - ``tb_top_full_load_midrun``, ``_midrun_t24k``
+   * - ``tb_top_full_load_midrun``, ``_midrun_t26k``
      - Link 23 falls silent half way through the run at a drawn tick, its
        lag drawn like the others'.
-   * - ``tb_top_full_load_lagging``, ``_lagging_t24k``
+   * - ``tb_top_full_load_lagging``, ``_lagging_t26k``
      - Link 23 at 40 us falls silent half way through the run, and no other
        link lags less than 30 us (CT-2).
    * - ``tb_top_ct_silent_end_link0``, ``_link23``
      - Link 0 (no lag) or link 23 (drawn lag) silent from the last tick of
-       slice 19, 40 slices at a timeout of 24,000 cycles (CT-1).
+       slice 19, 40 slices at a timeout of 26,524 cycles (CT-1).
    * - ``tb_top_ct_events``
      - Slice 12 waits for a link 500 ticks behind that falls silent at its
        last tick. Its record must start before the close. A commit for the
