@@ -87,6 +87,7 @@ module tb_env_selftest;
     int unsigned framing_min;
     int unsigned framing_max;
     int unsigned markers;
+    int unsigned captures;
     tb_time_t last_marker;
     longint unsigned cycle;
     fe = new(3);
@@ -103,7 +104,8 @@ module tb_env_selftest;
         FE_ERR_HEADER_IN_FRAME,
         FE_ERR_TIMESTAMP,
         FE_ERR_ORDER,
-        FE_ERR_EXTRA_HIT
+        FE_ERR_EXTRA_HIT,
+        FE_ERR_HEADER_AHEAD
     };
     fe.keep_good_hits = 1;
     now = 48'h0000_00FF_F000;
@@ -129,6 +131,17 @@ module tb_env_selftest;
             markers++;
             last_marker = mirror.out_marker_time;
           end
+
+          // Take a newest time from each good frame's last hit and from each marker only
+          if (mirror.out_hit_time.size() != 0)
+            bw_report::check(mirror.out_newest &&
+                             mirror.out_newest_time == mirror.out_hit_time[$],
+                             "newest time of a good frame is not its last hit");
+          else if (mirror.out_marker)
+            bw_report::check(mirror.out_newest && mirror.out_newest_time == mirror.out_marker_time,
+                             "newest time of a marker is not its time");
+          else bw_report::check(!mirror.out_newest, "newest time taken from a dropped word");
+          if (mirror.out_newest) captures++;
         end
       end
     end
@@ -157,7 +170,11 @@ module tb_env_selftest;
           fe.good_payload[i]
           ));
     end
-    bw_report::check(mirror.crc_errors == fe.kind_count[FE_ERR_CRC], "CRC error count");
+    bw_report::check(mirror.crc_errors == fe.kind_count[FE_ERR_CRC] +
+                     fe.kind_count[FE_ERR_HEADER_AHEAD], "CRC error count");
+    bw_report::check(captures == mirror.frames + markers && fe.kind_count[FE_ERR_HEADER_AHEAD] > 10,
+                     $sformatf("%0d newest times from %0d good frames and %0d markers", captures,
+                               mirror.frames, markers));
     bw_report::check(mirror.timestamp_errors == fe.kind_count[FE_ERR_TIMESTAMP],
                      "timestamp error count");
     bw_report::check(mirror.framing_min == framing_min && mirror.framing_max == framing_max,
