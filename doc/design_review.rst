@@ -332,6 +332,6 @@ run that covers it.
      - ``tb_top_dead_trig_armed``, full load with 40 us of skew at 26,524
        cycles, a triggered commit armed 40 slices ahead and one link silent
        from slice 12. Every streaming slice before the target is judged
-       against both latency clauses, the slices that waited for the silent
-       link must have started early, and after the switch events are sent
+       against both latency clauses, slices that the silent link had not
+       passed must have started early, and after the switch events are sent
        and the run drains with every page back

@@ -482,8 +482,8 @@ block without them.
      - AT-5, full load with 40 us of skew at 26,524 cycles, a triggered
        commit armed for slice 40 right after the start, and link 23 silent
        from slice 12. Every streaming slice before the switch is judged
-       against both latency clauses, at least one slice that closed by the
-       link's death must have started early, and the triggered epoch must
+       against both latency clauses, at least one slice that the silent link
+       had not passed must have started early, and the triggered epoch must
        send events and drain with every page back.
      - Early dispatch while a triggered set is armed
 

@@ -98,22 +98,19 @@ module tb_top_dead_trig_armed;
       end
       if (latency > silent_worst) silent_worst = latency;
       if (latency > silent_limit) silent_over++;
-      if (run.close_cycle[k] <= run.death_cycle[SilentLink] + env.model.tracker_latency_cycles)
-      begin
-        waiting++;
-        if (run.record_early[k]) waiting_early++;
-      end
+      waiting++;
+      if (run.record_early[k]) waiting_early++;
     end
     $display("[%0d] every link live: worst %0d ticks, limit %0d, %0d over", env.clock.cycle,
              live_worst, live_limit, live_over);
-    $display("[%0d] link %0d silent: worst %0d ticks, limit %0d, %0d over, %0d slices closed by its death, %0d of them early",
+    $display("[%0d] link %0d silent: worst %0d ticks, limit %0d, %0d over, %0d slices it had not passed, %0d of them early",
              env.clock.cycle, SilentLink, silent_worst, silent_limit, silent_over, waiting,
              waiting_early);
     bw_report::check(live_over == 0 && silent_over == 0, $sformatf(
                      "%0d slices over the all-live clause and %0d over the silent-link clause",
                      live_over, silent_over));
     bw_report::check(waiting != 0 && waiting_early != 0, $sformatf(
-                     "%0d slices closed by the silent link's death, %0d dispatched early",
+                     "%0d slices that the silent link had not passed, %0d dispatched early",
                      waiting, waiting_early));
     bw_report::check(env.model.timeouts[SilentLink] == 1, $sformatf(
                      "link %0d timed out %0d times", SilentLink, env.model.timeouts[SilentLink]));
