@@ -290,9 +290,13 @@ module bw_full_load_test
     bw_report::check(bound_over == 0, $sformatf(
                      "%0d slices over the silent-link bound", bound_over));
 
-    // A link silent from the start dies before the slowest live link passes the
-    // first slice at the smallest timeout, so then no slice waits for it
-    if (Silence != SILENCE_NONE && Silence != SILENCE_FROM_START)
+    // A slice waits for the silent link alone only when it dies after the slowest live
+    // link passes the slice's end. At a timeout below the largest lag plus one period
+    // the live links come later, so every slice it had not passed closes after it died.
+    if (Silence != SILENCE_NONE)
+      bw_report::check(silent_slices != 0, "no slice was judged with the link silent");
+    if (Silence != SILENCE_NONE && Silence != SILENCE_FROM_START &&
+        LinkTimeout / 15 > MaxLag + set.slice_ticks)
       bw_report::check(waiting_slices != 0, "no slice waited for the silent link");
     if (Silence != SILENCE_NONE) begin
       bw_report::check(env.scoreboard.early_records != 0, "no record was dispatched early");
