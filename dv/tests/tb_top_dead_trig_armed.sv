@@ -97,7 +97,15 @@ module tb_top_dead_trig_armed;
         continue;
       end
       if (latency > silent_worst) silent_worst = latency;
-      if (latency > silent_limit) silent_over++;
+      if (latency > silent_limit) begin
+        silent_over++;
+        if (silent_over <= 8)
+          $display("[%0d] slice %0d: %0d ticks with link %0d silent, closed by %s at cycle %0d, %s, record from cycle %0d to %0d",
+                   env.clock.cycle, run.first_id + k, latency, SilentLink,
+                   run.close_reason[k].name(), run.close_cycle[k],
+                   run.record_early[k] ? "early" : "after the close", run.record_first[k],
+                   run.record_last[k]);
+      end
       waiting++;
       if (run.record_early[k]) waiting_early++;
     end
