@@ -78,23 +78,31 @@ module bw_full_load_test
   endfunction
 
   // Cycle by which the specification's silent-link bound lets the record of slice k
-  // end. It closes at the earlier of the timeout after the silent link's last word
-  // and the window-depth close. Up to one waiting slice per uplink then ends one
-  // block and the trailer later, and each further group of waiting slices that
-  // closed in the same cycle one more emission time of 30 cycles a page.
+  // end. The slice closes at the silent link's death or at the window-depth close.
+  // A record started before the close ends at the later of one block and the trailer
+  // after the close and its own first beat plus its whole emission time of 30 cycles
+  // a page. Up to one waiting slice per uplink closing in the same cycle is under way
+  // early, and each further group needs one more emission time after the close.
   function automatic longint unsigned silent_bound_cycle(int k);
     bw_run_info run;
     longint unsigned close_allowance;
+    longint unsigned after_close;
     longint unsigned emission;
+    longint unsigned from_start;
     int unsigned rounds;
     run = env.model.run;
     close_allowance = (run.close_reason[k] == CLOSE_WATERMARK) ?
         env.model.tracker_latency_cycles : env.model.depth_close_allowance_cycles;
-    emission = (longint'(run.record_largest_block[k] + TbTrailerItems / 2) * BeatCyclesTimes4 + 3)
-        / 4 + BoundSlackCycles;
+    after_close = (longint'(run.record_largest_block[k] + TbTrailerItems / 2) * BeatCyclesTimes4 +
+                   3) / 4 + BoundSlackCycles;
+    emission = 30 * slice_pages(k) * (100 + EmissionSlackPercent) / 100;
+    if (run.record_early[k]) begin
+      from_start = run.record_first[k] + emission + BoundSlackCycles;
+      after_close += run.close_cycle[k] + close_allowance;
+      return (from_start > after_close) ? from_start : after_close;
+    end
     rounds = place_at_close(k) / env.model.set_of(k).uplinks;
-    emission += longint'(rounds) * (30 * slice_pages(k) * (100 + EmissionSlackPercent) / 100);
-    return run.close_cycle[k] + close_allowance + emission;
+    return run.close_cycle[k] + close_allowance + after_close + longint'(rounds) * emission;
   endfunction
 
   initial begin
