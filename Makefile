@@ -49,7 +49,7 @@ SIM_RANDOM_BUILD = $(SIM_RANDOM_BUILD_$(SIM))
 SIM_RANDOM_RUN = $(SIM_RANDOM_RUN_$(SIM))
 
 # Units laid out at full size, each from its own constraints in syn/
-PNR_UNITS := bw_timebase bw_apb_bridge bw_admission bw_trigger_matcher bw_monitor
+PNR_UNITS := bw_timebase bw_apb_bridge bw_admission bw_trigger_matcher bw_monitor bw_config bw_page_assembly
 UNIT ?= $(PNR_UNITS)
 PNR_DIR := $(BUILD_DIR)/pnr
 SYNTH_UNITS_DIR := $(BUILD_DIR)/synth-units
@@ -63,7 +63,7 @@ GLS_CELLS = $(addprefix $(GLS_CELL_DIR)/,asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7
 GLS_FILES = $(GLS_FLAGS_$(SIM)) $(GLS_CELLS) $(CURDIR)/$(GLS_NETLIST)
 GLS_TIMEOUT ?= 3600
 
-.PHONY: all check-tools lint lint-verilator lint-slang elab synth pnr lec gls test test-verilator-units full-load overload coverage mutants equiv formal clean
+.PHONY: all check-tools lint lint-verilator lint-slang elab synth pnr lec gls test test-verilator-units full-load overload trig-rate coverage mutants equiv formal clean
 
 all: lint elab test
 
@@ -161,6 +161,9 @@ full-load:
 
 overload:
 	$(MAKE) test TEST_LIST=dv/tests/overload.list TEST_BUILD=$(CURDIR)/$(BUILD_DIR)/overload TEST_TIMEOUT=1800
+
+trig-rate:
+	$(MAKE) test TEST_LIST=dv/tests/trig_rate.list TEST_BUILD=$(CURDIR)/$(BUILD_DIR)/trig-rate TEST_TIMEOUT=3600
 
 clean:
 	rm -rf $(BUILD_DIR)
