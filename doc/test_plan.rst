@@ -617,10 +617,12 @@ clause.
        (within 25 cycles of a watermark close, or 506 cycles of a depth
        close), then the record's largest block and the four trailer beats at
        3.75 cycles a beat, plus 200 cycles for the flush and the lane's
-       reads. Of the waiting slices that close in the same cycle, the first
-       four get that bound, and each further four one more emission time of
-       30 cycles a page of the slice, plus 5% for the control, pad, header
-       and trailer beats.
+       reads. A record that started before the close may end instead at its
+       first beat plus the emission time of the whole record, 30 cycles a
+       page plus 5% for the control, pad, header and trailer beats and the
+       same 200 cycles, when that is later. Of the waiting slices that close
+       in the same cycle and start after it, the first four get the first
+       bound, and each further four one more emission time.
 
 A slice waits for the silent link when that link had not passed its end and
 its close did not come after the link died. Both limits are judged in every
