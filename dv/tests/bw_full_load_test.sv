@@ -349,10 +349,14 @@ module bw_full_load_test
       $display(
           "Full load: link %0d silent, %0d slices, worst %0d ticks (slice %0d), target link timeout plus one period = %0d, %0d over",
           SilentLink, silent_slices, silent_worst, silent_worst_slice, silent_limit, silent_over);
-      $display(
-          "Full load: %0d slices waited for link %0d, silent-link bound of the specification, least margin %0d cycles (slice %0d), %0d over, and %0d closed after it died",
-          waiting_slices, SilentLink, bound_margin, bound_margin_slice, bound_over,
-          after_death_slices);
+      if (waiting_slices != 0)
+        $display(
+            "Full load: %0d slices waited for link %0d, silent-link bound of the specification, least margin %0d cycles (slice %0d), %0d over, and %0d closed after it died",
+            waiting_slices, SilentLink, bound_margin, bound_margin_slice, bound_over,
+            after_death_slices);
+      else
+        $display("Full load: no slice waited for link %0d alone, and %0d closed after it died",
+                 SilentLink, after_death_slices);
     end
     $display(
         "Full load result: %0d slices, peak %0d pages (%0.1f%%, target below 75%%), worst latency %0d ticks with every link live (target %0d), %0d ticks waiting for a silent link (target %0d), %0.3f hits per cycle, %0d errors",
