@@ -78,23 +78,31 @@ module bw_full_load_test
   endfunction
 
   // Cycle by which the specification's silent-link bound lets the record of slice k
-  // end. It closes at the earlier of the timeout after the silent link's last word
-  // and the window-depth close. Up to one waiting slice per uplink then ends one
-  // block and the trailer later, and each further group of waiting slices that
-  // closed in the same cycle one more emission time of 30 cycles a page.
+  // end. The slice closes at the silent link's death or at the window-depth close.
+  // A record started before the close ends at the later of one block and the trailer
+  // after the close and its own first beat plus its whole emission time of 30 cycles
+  // a page. Up to one waiting slice per uplink closing in the same cycle is under way
+  // early, and each further group needs one more emission time after the close.
   function automatic longint unsigned silent_bound_cycle(int k);
     bw_run_info run;
     longint unsigned close_allowance;
+    longint unsigned after_close;
     longint unsigned emission;
+    longint unsigned from_start;
     int unsigned rounds;
     run = env.model.run;
     close_allowance = (run.close_reason[k] == CLOSE_WATERMARK) ?
         env.model.tracker_latency_cycles : env.model.depth_close_allowance_cycles;
-    emission = (longint'(run.record_largest_block[k] + TbTrailerItems / 2) * BeatCyclesTimes4 + 3)
-        / 4 + BoundSlackCycles;
+    after_close = (longint'(run.record_largest_block[k] + TbTrailerItems / 2) * BeatCyclesTimes4 +
+                   3) / 4 + BoundSlackCycles;
+    emission = 30 * slice_pages(k) * (100 + EmissionSlackPercent) / 100;
+    if (run.record_early[k]) begin
+      from_start = run.record_first[k] + emission + BoundSlackCycles;
+      after_close += run.close_cycle[k] + close_allowance;
+      return (from_start > after_close) ? from_start : after_close;
+    end
     rounds = place_at_close(k) / env.model.set_of(k).uplinks;
-    emission += longint'(rounds) * (30 * slice_pages(k) * (100 + EmissionSlackPercent) / 100);
-    return run.close_cycle[k] + close_allowance + emission;
+    return run.close_cycle[k] + close_allowance + after_close + longint'(rounds) * emission;
   endfunction
 
   initial begin
@@ -282,18 +290,21 @@ module bw_full_load_test
     end
     if (slices_measured != 0) mean_latency /= slices_measured;
 
-    // Judge the clauses, and in the lagging case also the specification's bound
+    // Judge the clauses and the specification's silent-link bound
     bw_report::check(live_over == 0, $sformatf(
                      "%0d slices with every link live over %0d ticks", live_over, live_limit));
     bw_report::check(silent_over == 0, $sformatf(
                      "%0d slices with one link silent over %0d ticks", silent_over, silent_limit));
-    if (Silence == SILENCE_LAGGING)
-      bw_report::check(bound_over == 0, $sformatf(
-                       "%0d slices over the silent-link bound", bound_over));
+    bw_report::check(bound_over == 0, $sformatf(
+                     "%0d slices over the silent-link bound", bound_over));
 
-    // A link silent from the start dies before the slowest live link passes the
-    // first slice at the smallest timeout, so then no slice waits for it
-    if (Silence != SILENCE_NONE && Silence != SILENCE_FROM_START)
+    // A slice waits for the silent link alone only when it dies after the slowest live
+    // link passes the slice's end. At a timeout below the largest lag plus one period
+    // the live links come later, so every slice it had not passed closes after it died.
+    if (Silence != SILENCE_NONE)
+      bw_report::check(silent_slices != 0, "no slice was judged with the link silent");
+    if (Silence != SILENCE_NONE && Silence != SILENCE_FROM_START &&
+        LinkTimeout / 15 > MaxLag + set.slice_ticks)
       bw_report::check(waiting_slices != 0, "no slice waited for the silent link");
     if (Silence != SILENCE_NONE) begin
       bw_report::check(env.scoreboard.early_records != 0, "no record was dispatched early");
@@ -338,10 +349,14 @@ module bw_full_load_test
       $display(
           "Full load: link %0d silent, %0d slices, worst %0d ticks (slice %0d), target link timeout plus one period = %0d, %0d over",
           SilentLink, silent_slices, silent_worst, silent_worst_slice, silent_limit, silent_over);
-      $display(
-          "Full load: %0d slices waited for link %0d, silent-link bound of the specification, least margin %0d cycles (slice %0d), %0d over%s, and %0d closed after it died",
-          waiting_slices, SilentLink, bound_margin, bound_margin_slice, bound_over,
-          (Silence == SILENCE_LAGGING) ? "" : " (reported, not judged)", after_death_slices);
+      if (waiting_slices != 0)
+        $display(
+            "Full load: %0d slices waited for link %0d, silent-link bound of the specification, least margin %0d cycles (slice %0d), %0d over, and %0d closed after it died",
+            waiting_slices, SilentLink, bound_margin, bound_margin_slice, bound_over,
+            after_death_slices);
+      else
+        $display("Full load: no slice waited for link %0d alone, and %0d closed after it died",
+                 SilentLink, after_death_slices);
     end
     $display(
         "Full load result: %0d slices, peak %0d pages (%0.1f%%, target below 75%%), worst latency %0d ticks with every link live (target %0d), %0d ticks waiting for a silent link (target %0d), %0.3f hits per cycle, %0d errors",
@@ -365,24 +380,32 @@ module bw_full_load_test
     return least;
   endfunction
 
-  // A link times out once if its silence outlasts the timeout before the stop
+  // The silent link dies once if the run outlasts its dead-link bound: its own time
+  // at the silence plus the timeout, or its last word plus the silence limit. The
+  // bound is estimated from the link's latency, so a margin covers its backlog.
   task automatic check_timeouts();
     bw_run_info run;
-    longint unsigned since;
-    longint unsigned silence;
+    longint unsigned due;
+    longint unsigned after_last_word;
+    longint unsigned margin;
     run = env.model.run;
     if (Silence == SILENCE_NONE) return;
-    since = (Silence == SILENCE_FROM_START) ? run.start_cycle :
-        env.model.last_word_cycle[SilentLink];
-    silence = run.stop_cycle - since;
-    if (silence > LinkTimeout + 100)
+    margin = 1500;
+    if (Silence == SILENCE_FROM_START) due = run.start_cycle + LinkTimeout;
+    else begin
+      after_last_word = env.model.silence_limit_cycles;
+      if (LinkTimeout > 15 * env.fe[SilentLink].latency + after_last_word)
+        after_last_word = LinkTimeout - 15 * env.fe[SilentLink].latency;
+      due = env.model.last_word_cycle[SilentLink] + after_last_word;
+    end
+    if (run.stop_cycle > due + margin)
       bw_report::check(env.model.timeouts[SilentLink] == 1, $sformatf(
-                       "silent link %0d timed out %0d times in %0d cycles of silence", SilentLink,
-                       env.model.timeouts[SilentLink], silence));
-    else if (silence + 100 < LinkTimeout)
+                       "silent link %0d timed out %0d times, due once by cycle %0d",
+                       SilentLink, env.model.timeouts[SilentLink], due));
+    else if (run.stop_cycle + margin < due)
       bw_report::check(env.model.timeouts[SilentLink] == 0, $sformatf(
-                       "silent link %0d timed out %0d times in %0d cycles of silence", SilentLink,
-                       env.model.timeouts[SilentLink], silence));
+                       "silent link %0d timed out %0d times, not due before cycle %0d",
+                       SilentLink, env.model.timeouts[SilentLink], due));
   endtask
 endmodule
 
@@ -416,37 +439,37 @@ module tb_top_full_load_silent_short;
   ) test ();
 endmodule
 
-module tb_top_full_load_t24k;
+module tb_top_full_load_t26k;
   bw_full_load_test #(
-      .Name       ("tb_top_full_load_t24k"),
+      .Name       ("tb_top_full_load_t26k"),
       .Slices     (300),
-      .LinkTimeout(24_000)
+      .LinkTimeout(26_524)
   ) test ();
 endmodule
 
-module tb_top_full_load_silent_t24k;
+module tb_top_full_load_silent_t26k;
   bw_full_load_test #(
-      .Name       ("tb_top_full_load_silent_t24k"),
+      .Name       ("tb_top_full_load_silent_t26k"),
       .Slices     (300),
       .Silence    (bw_tb_pkg::SILENCE_FROM_START),
-      .LinkTimeout(24_000)
+      .LinkTimeout(26_524)
   ) test ();
 endmodule
 
-module tb_top_full_load_t24k_short;
+module tb_top_full_load_t26k_short;
   bw_full_load_test #(
-      .Name       ("tb_top_full_load_t24k_short"),
+      .Name       ("tb_top_full_load_t26k_short"),
       .Slices     (30),
-      .LinkTimeout(24_000)
+      .LinkTimeout(26_524)
   ) test ();
 endmodule
 
-module tb_top_full_load_silent_t24k_short;
+module tb_top_full_load_silent_t26k_short;
   bw_full_load_test #(
-      .Name       ("tb_top_full_load_silent_t24k_short"),
+      .Name       ("tb_top_full_load_silent_t26k_short"),
       .Slices     (30),
       .Silence    (bw_tb_pkg::SILENCE_FROM_START),
-      .LinkTimeout(24_000)
+      .LinkTimeout(26_524)
   ) test ();
 endmodule
 
@@ -458,12 +481,12 @@ module tb_top_full_load_midrun;
   ) test ();
 endmodule
 
-module tb_top_full_load_midrun_t24k;
+module tb_top_full_load_midrun_t26k;
   bw_full_load_test #(
-      .Name       ("tb_top_full_load_midrun_t24k"),
+      .Name       ("tb_top_full_load_midrun_t26k"),
       .Slices     (300),
       .Silence    (bw_tb_pkg::SILENCE_MID_RUN),
-      .LinkTimeout(24_000)
+      .LinkTimeout(26_524)
   ) test ();
 endmodule
 
@@ -475,12 +498,12 @@ module tb_top_full_load_midrun_short;
   ) test ();
 endmodule
 
-module tb_top_full_load_midrun_t24k_short;
+module tb_top_full_load_midrun_t26k_short;
   bw_full_load_test #(
-      .Name       ("tb_top_full_load_midrun_t24k_short"),
+      .Name       ("tb_top_full_load_midrun_t26k_short"),
       .Slices     (30),
       .Silence    (bw_tb_pkg::SILENCE_MID_RUN),
-      .LinkTimeout(24_000)
+      .LinkTimeout(26_524)
   ) test ();
 endmodule
 
@@ -492,12 +515,12 @@ module tb_top_full_load_lagging;
   ) test ();
 endmodule
 
-module tb_top_full_load_lagging_t24k;
+module tb_top_full_load_lagging_t26k;
   bw_full_load_test #(
-      .Name       ("tb_top_full_load_lagging_t24k"),
+      .Name       ("tb_top_full_load_lagging_t26k"),
       .Slices     (300),
       .Silence    (bw_tb_pkg::SILENCE_LAGGING),
-      .LinkTimeout(24_000)
+      .LinkTimeout(26_524)
   ) test ();
 endmodule
 
@@ -509,12 +532,12 @@ module tb_top_full_load_lagging_short;
   ) test ();
 endmodule
 
-module tb_top_full_load_lagging_t24k_short;
+module tb_top_full_load_lagging_t26k_short;
   bw_full_load_test #(
-      .Name       ("tb_top_full_load_lagging_t24k_short"),
+      .Name       ("tb_top_full_load_lagging_t26k_short"),
       .Slices     (30),
       .Silence    (bw_tb_pkg::SILENCE_LAGGING),
-      .LinkTimeout(24_000)
+      .LinkTimeout(26_524)
   ) test ();
 endmodule
 
@@ -525,7 +548,7 @@ module tb_top_ct_silent_end_link0;
       .Slices     (40),
       .Silence    (bw_tb_pkg::SILENCE_AT_SLICE_END),
       .SilentLink (0),
-      .LinkTimeout(24_000)
+      .LinkTimeout(26_524)
   ) test ();
 endmodule
 
@@ -535,6 +558,6 @@ module tb_top_ct_silent_end_link23;
       .Slices     (40),
       .Silence    (bw_tb_pkg::SILENCE_AT_SLICE_END),
       .SilentLink (23),
-      .LinkTimeout(24_000)
+      .LinkTimeout(26_524)
   ) test ();
 endmodule

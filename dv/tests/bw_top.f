@@ -46,3 +46,9 @@ tb_top_ct_stop.sv
 tb_top_hold_release_burst.sv
 tb_top_addback_all_dead.sv
 tb_top_adm_late_blocks.sv
+tb_top_dead_resend.sv
+tb_top_dead_time_ahead.sv
+tb_top_dead_time_jump.sv
+tb_top_dead_last_frame.sv
+tb_top_dead_bad_header.sv
+tb_top_dead_trig_armed.sv
