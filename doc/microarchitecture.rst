@@ -397,10 +397,19 @@ slice is handed over early in a cycle when all of these hold:
 * it is open (its close has not been decided in an earlier cycle) and
   no open is on its way to the router,
 * it belongs to a streaming epoch, the run is running, and no slice of a
-  triggered epoch is in the table. A triggered set that is only armed does
-  not count,
+  triggered epoch older than it is in the table. Triggered slices newer than
+  it and a triggered set that is only armed do not count,
 * the record register is free and no event takes its turn,
 * both ``F`` and ``D`` carry its ID, and ``F <= D``.
+
+The dispatch pointer passes a triggered slice only by skipping it once it
+is complete, which takes its slot to the dispatched state. A triggered slice
+older than the candidate is therefore a triggered slot that is dispatched or
+being released, and no ID compare or ring mask is needed to find one. A flop
+holds the OR of those slots, less any whose release completes in the cycle,
+plus a skip in the cycle, so it shows the table of the next cycle and the
+rule is exact in every cycle it is used. A checker compares the flop with
+the slot IDs against the dispatch ID in every cycle.
 
 An early record carries the chains final up to the cycle before it is
 loaded, plus any reported in that cycle, and while it waits for a lane it
@@ -667,12 +676,6 @@ four-stage compare (select, add, carry, compare), so a stale sum never frees
 a slice. The same module answers the lanes' slot views and drives
 ``st_cfg_trig_busy``, which refuses a ``TRIGGER_LATENCY`` write while a
 triggered set is current or armed or a triggered slice is held.
-
-For early dispatch the module registers a second flag that is set exactly
-while a triggered slice is in the table. It is formed from the slots held
-in triggered epochs, less any whose release completes in that cycle, plus a
-triggered slice opening in that cycle, so the flop shows the table of the
-next cycle without a decode in the dispatch decision.
 
 Watermark tracker
 ~~~~~~~~~~~~~~~~~

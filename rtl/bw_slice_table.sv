@@ -213,7 +213,6 @@ module bw_slice_table
   link_mask_t slot_dead_mask[NumSlots];
   slot_mask_t slot_complete;
   logic hold_done;
-  logic trig_slices;
 
   // Early dispatch candidate
   logic cand_valid;
@@ -379,7 +378,6 @@ module bw_slice_table
       .st_slots_close_slot(close_slot_q),
       .wm_st_dead_mask(wm_st_dead_mask),
       .st_slots_open_pending(open_valid_q),
-      .st_slots_trig_slices(trig_slices),
       .wm_st_forecast_valid(wm_st_forecast_valid),
       .wm_st_forecast_id(wm_st_forecast_id),
       .wm_st_forecast(wm_st_forecast),
@@ -549,9 +547,6 @@ module bw_slice_table
       .st_rel_load(rel_load),
       .trig_st_floor(trig_st_floor),
       .ev_st_hold_done(hold_done),
-      .bm_st_rel_done_valid(bm_st_rel_done_valid),
-      .bm_st_rel_done_slot(bm_st_rel_done_slot),
-      .ev_st_trig_slices(trig_slices),
       .trig_st_look_id(trig_st_look_id),
       .st_trig_look(st_trig_look),
       .fmt_st_view_slot(fmt_st_view_slot),

@@ -39,11 +39,6 @@ module bw_slice_table_events
     input tick_time_t trig_st_floor,
     output logic ev_st_hold_done,
 
-    // Release completions, and triggered slices in the table for early dispatch
-    input  logic  bm_st_rel_done_valid,
-    input  slot_t bm_st_rel_done_slot,
-    output logic  ev_st_trig_slices,
-
     // Matcher lookup
     input  slice_id_t  trig_st_look_id,
     output trig_look_t st_trig_look,
@@ -86,9 +81,7 @@ module bw_slice_table_events
   slice_id_t look_keep_distance;
   slot_t look_slot;
   slot_mask_t slot_triggered;
-  slot_mask_t slot_triggered_kept;
   logic busy_d;
-  logic slices_d;
 
   // Raise the largest before of every held slice when a triggered set opens or arms
   assign open_before  = (st_open_fire && (st_open_mode == MODE_TRIGGERED)) ? st_open_before : '0;
@@ -214,24 +207,6 @@ module bw_slice_table_events
       st_cfg_trig_busy <= 1'b0;
     end else begin
       st_cfg_trig_busy <= busy_d;
-    end
-  end
-
-  // Show the triggered slices of the next cycle: those kept past this cycle's release
-  // completion, and one opening now. Only a slice in the table stops early dispatch, never an
-  // armed set.
-  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_kept
-    assign slot_triggered_kept[slot] = slot_triggered[slot] &&
-        !(bm_st_rel_done_valid && (bm_st_rel_done_slot == SlotW'(slot)));
-  end
-
-  assign slices_d = (slot_triggered_kept != '0) || (st_open_fire && (st_open_mode == MODE_TRIGGERED));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ev_st_trig_slices <= 1'b0;
-    end else begin
-      ev_st_trig_slices <= slices_d;
     end
   end
 

@@ -31,9 +31,8 @@ module bw_slice_table_slots
     input slot_t st_slots_close_slot,
     input link_mask_t wm_st_dead_mask,
 
-    // An open on its way to the router, and triggered slices in the table
+    // An open on its way to the router
     input logic st_slots_open_pending,
-    input logic st_slots_trig_slices,
 
     // Close forecast of the dispatch candidate
     input logic wm_st_forecast_valid,
@@ -150,6 +149,7 @@ module bw_slice_table_slots
   link_mask_t rec_final;
   logic rec_early_take;
   logic rec_complete;
+  logic trig_older_q;
 
   // Reader counts raised by last cycle's loads, and lowered by last cycle's lane completions
   slot_mask_t reader_add;
@@ -247,10 +247,10 @@ module bw_slice_table_slots
   // streaming epoch and the run is running. A per-slot flag marks a decided close, so no ID
   // compare sits in this path, and a close decided in this cycle does not stop the load.
   //
-  // Hold early dispatch while a slice of a triggered epoch is in the table. An armed triggered
-  // set does not hold it, because every early record then belongs to a streaming slice older
-  // than the target, and those close before any triggered slice does.
-  assign cand_open = st_slots_running && !st_slots_open_pending && !st_slots_trig_slices &&
+  // Hold early dispatch while a triggered slice older than the candidate is in the table. Newer
+  // triggered slices and an armed set do not hold it, because every slice with an early record
+  // then closes before any triggered slice in the table does.
+  assign cand_open = st_slots_running && !st_slots_open_pending && !trig_older_q &&
       cand_fresh_q && ((dispatch_onehot_q & slot_candidate) != '0) &&
       (cand_info_q.set.mode == MODE_STREAMING);
 
@@ -663,6 +663,25 @@ module bw_slice_table_slots
     assign slots_st_chain_mask[slot] = slot_chain_mask_q[slot];
     assign slots_st_dead_mask[slot] = slot_dead_mask_q[slot];
     assign slots_st_busy[slot] = (slot_state_q[slot] != SLOT_FREE);
+  end
+
+  // Mark triggered slots that the dispatch pointer has passed
+  slot_mask_t slot_trig_passed;
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_trig_passed
+    assign slot_trig_passed[slot] = (slot_info_q[slot].set.mode == MODE_TRIGGERED) &&
+        ((slot_state_q[slot] == SLOT_DISPATCHED) || (slot_state_q[slot] == SLOT_RELEASING));
+  end
+
+  // Flag a triggered slice older than the dispatch pointer for the next cycle. The pointer
+  // passes a triggered slice only by skipping it, so such a slice is one dispatched or being
+  // released, or the one skipped now. No ID compare is needed.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trig_older_q <= 1'b0;
+    end else begin
+      trig_older_q <= slice_skip || ((slot_trig_passed & ~release_done_hit) != '0);
+    end
   end
 
   // Outputs

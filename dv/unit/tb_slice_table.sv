@@ -194,6 +194,7 @@ module tb_slice_table;
   int unsigned model_stop_edge;
   bit [NumSlots-1:0] model_slot_busy;
   bit [NumSlots-1:0] model_slot_triggered;
+  slice_id_t model_slot_id[NumSlots];
   arm_model_t arm_queue[$];
 
   // Router, page assembly, buffer and lane models
@@ -230,6 +231,7 @@ module tb_slice_table;
   int unsigned forecast_percent;
   int unsigned forecast_spread;
   bit forecast_hold;
+  bit forecast_model;
   forecast_t forecast_value;
   bit rec_valid_last;
   slice_id_t present_next_id;
@@ -254,6 +256,9 @@ module tb_slice_table;
 
   // Triggered slices in the table, and how long the trigger-latency guard has had a reason
   bit trig_slices_now;
+  bit [NumSlots-1:0] slot_busy_now;
+  int unsigned early_newer_triggered;
+  int unsigned early_older_blocked;
   int unsigned trig_quiet_cycles;
   int unsigned trig_held_cycles;
 
@@ -273,11 +278,10 @@ module tb_slice_table;
   int unsigned same_cycle_refusals;
   string test_name;
 
-  // Leave the triggered path idle
+  // Leave the triggered path idle. The release floor is lowered only to keep triggered slices.
   assign trig_st_look_id = '0;
   assign trig_st_ev_valid = 1'b0;
   assign trig_st_ev = '0;
-  assign trig_st_floor = '1;
 
   `include "bw_slice_table_instance.svh"
 
@@ -396,7 +400,9 @@ module tb_slice_table;
     model_stop_edge = NoStop;
     model_slot_busy = '0;
     model_slot_triggered = '0;
+    foreach (model_slot_id[slot]) model_slot_id[slot] = '0;
     trig_slices_now = 1'b0;
+    slot_busy_now = '0;
     trig_quiet_cycles = 0;
     trig_held_cycles = 0;
     arm_queue.delete();
@@ -578,6 +584,7 @@ module tb_slice_table;
     slices[id] = slice;
     model_slot_busy[id[SlotW-1:0]] = 1'b1;
     model_slot_triggered[id[SlotW-1:0]] = set.mode == MODE_TRIGGERED;
+    model_slot_id[id[SlotW-1:0]] = id;
     if (next_is_armed()) void'(armed_queue.pop_front());
     model_set = set;
     model_epoch = epoch;
@@ -792,23 +799,35 @@ module tb_slice_table;
   endfunction
 
   // The rule in this cycle: the next slice in dispatch order is open, streaming, the run runs,
-  // no slice of a triggered epoch is in the table, the record register is free, and the forecast
-  // for it is within 30 cycles a page. The pages and the pointer are taken two cycles back, as
-  // the table's emission-time stages do.
+  // no slice of a triggered epoch older than it is in the table, the record register is free,
+  // and the forecast for it is within 30 cycles a page. The pages and the pointer are taken two
+  // cycles back, as the table's emission-time stages do.
   function automatic void predict_early(bit running_now);
     slice_id_t id;
     bit expected;
+    bit older_triggered;
+    bit newer_triggered;
     id = present_next_id;
-    expected = running_now && !trig_slices_now && !st_us_rec_valid &&
-        (edge_count - last_load_edge > 2) &&
+    older_triggered = 1'b0;
+    newer_triggered = 1'b0;
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      if (slot_busy_now[slot] && model_slot_triggered[slot]) begin
+        if (id_before(model_slot_id[slot], id)) older_triggered = 1'b1;
+        else newer_triggered = 1'b1;
+      end
+    end
+    expected = running_now && !st_us_rec_valid && (edge_count - last_load_edge > 2) &&
         slices.exists(id) && !st_rtr_open_valid && wm_st_forecast_valid && wm_st_forecast_id == id;
     if (expected) begin
       expected = !slices[id].close_offered && !slices[id].closed &&
           slices[id].set.mode == MODE_STREAMING &&
           32'(wm_st_forecast) <= CyclesPerPage * 32'(slices[id].pages_prev2);
     end
+    if (expected && older_triggered) early_older_blocked++;
+    if (expected && !older_triggered && newer_triggered) early_newer_triggered++;
+    expected = expected && !older_triggered;
     early_expected_last = expected;
-    early_expected_id   = id;
+    early_expected_id = id;
     if (expected) early_expected_count++;
   endfunction
 
@@ -1257,7 +1276,12 @@ module tb_slice_table;
     end
     cand_hist_valid[0] = st_wm_cand_valid;
     cand_hist_id[0] = st_wm_cand.slice_id;
-    if (forecast_hold) begin
+    if (forecast_model) begin
+      // Answer the model's own candidate, also while the table hides it from the tracker
+      wm_st_forecast_valid <= 1'b1;
+      wm_st_forecast_id <= present_next_id;
+      wm_st_forecast <= forecast_value;
+    end else if (forecast_hold) begin
       wm_st_forecast_valid <= st_wm_cand_valid;
       wm_st_forecast_id <= st_wm_cand.slice_id;
       wm_st_forecast <= forecast_value;
@@ -1361,6 +1385,7 @@ module tb_slice_table;
       bit running_now;
       running_now = model_running;
       trig_slices_now = (model_slot_busy & model_slot_triggered) != '0;
+      slot_busy_now = model_slot_busy;
       observe_run_control();
       observe_inputs();
       check_arm_done();
@@ -1885,15 +1910,17 @@ module tb_slice_table;
     final_percent = 0;
   endtask
 
-  // Phase 6c: a triggered commit armed far ahead leaves early dispatch running until its target
-  // opens, the triggered slices then hold it, and a later streaming epoch gets it back once they
-  // have left the table
+  // Phase 6c: a triggered commit armed far ahead leaves early dispatch running. Once its target
+  // opens, the streaming slices older than the target still go early, the triggered slices hold
+  // back a later streaming epoch while they are kept, and early dispatch returns once they leave.
   task automatic phase_early_triggered();
     cfg_set_t set;
     cfg_set_t triggered;
     slice_id_t target;
     slice_id_t back;
     int unsigned count_before;
+    int unsigned newer_before;
+    int unsigned blocked_before;
     $display("%s: early dispatch around a triggered epoch", test_name);
     set_traffic(90, 2, 40);
     page_percent = 40;
@@ -1921,32 +1948,58 @@ module tb_slice_table;
       fail("early dispatch stopped while a triggered set was only armed");
     end
 
-    // Open the target, then commit back to streaming a few slices later
+    // Keep the slices before the target back until it opens, then let them go early. The
+    // forecast answers the model's candidate from here on, so a load the rule allows or forbids
+    // is judged even while the table hides the candidate from the tracker.
+    $display("%s: streaming slices older than the triggered target", test_name);
+    forecast_hold  = 1'b0;
+    forecast_model = 1'b1;
+    forecast_value = forecast_t'(1_000_000);
     while (id_before(model_next_open_id, target + 1)) slide(1, 2000);
     wait_quiet(20);
     expect_equal("triggered slice in the table", trig_slices_now, 1);
+    checks++;
+    if (!id_before(present_next_id, target)) fail("no streaming slice left open before the target");
+    count_before   = early_loads;
+    newer_before   = early_newer_triggered;
+    forecast_value = '0;
+    wait_cycles(200);
+    checks++;
+    if (early_loads < count_before + 2 || early_newer_triggered == newer_before) begin
+      fail("slices older than the triggered target were not dispatched early");
+    end
+
+    // Keep the triggered slices with a low release floor and commit back to streaming
+    $display("%s: streaming slices behind kept triggered slices", test_name);
+    trig_st_floor <= '0;
     back = model_next_open_id + 3;
     expect_arm(back, set, REASON_NONE);
-    count_before = early_loads;
-    slide(4, 2000);
-    wait_quiet(60);
-    expect_equal("early loads with a triggered slice in the table", early_loads, count_before);
-
-    // Early dispatch returns once every triggered slice has left
+    count_before   = early_loads;
+    blocked_before = early_older_blocked;
     while (id_before(model_next_open_id, back + set.depth + 2)) slide(1, 4000);
-    wait_quiet(100);
-    expect_equal("triggered slices left", trig_slices_now, 0);
+    wait_cycles(200);
+    expect_equal("triggered slices kept", trig_slices_now, 1);
+    expect_equal("early loads behind a kept triggered slice", early_loads, count_before);
+    checks++;
+    if (early_older_blocked == blocked_before) begin
+      fail("the early rule was never held back by a kept triggered slice");
+    end
+
+    // Early dispatch returns in the cycle the last kept triggered slice is freed
+    trig_st_floor <= '1;
+    while (trig_slices_now) @(posedge clk);
     count_before = early_loads;
     slide(4, 2000);
     wait_quiet(60);
     checks++;
-    if (early_loads < count_before + 2)
+    if (early_loads < count_before + 2) begin
       fail("early dispatch did not return after the triggered epoch");
+    end
     stop_run();
     wait_drained(20_000);
-    forecast_hold = 1'b0;
-    page_percent  = 0;
-    final_percent = 0;
+    forecast_model = 1'b0;
+    page_percent   = 0;
+    final_percent  = 0;
   endtask
 
   // Phase 7: core reset in mid-traffic, then a start in the first cycle after it
@@ -1995,6 +2048,7 @@ module tb_slice_table;
     fmt_st_view_slot = '0;
     view_slot_last = '0;
     tbase_st_local_time = 48'h0000_0000_0100;
+    trig_st_floor = '1;
     rst_n = 1'b0;
     cfg_st_start = 1'b0;
     cfg_st_stop = 1'b0;
@@ -2012,7 +2066,10 @@ module tb_slice_table;
     forecast_percent = 0;
     forecast_spread = 0;
     forecast_hold = 1'b0;
+    forecast_model = 1'b0;
     forecast_value = '0;
+    early_newer_triggered = 0;
+    early_older_blocked = 0;
     early_records = 0;
     early_converted = 0;
     done_events = 0;
@@ -2045,7 +2102,10 @@ module tb_slice_table;
     $display("%s: %0d slot views checked", test_name, views_checked);
     $display("%s: %0d early records, %0d turned ordinary, %0d done events, %0d candidates checked",
              test_name, early_records, early_converted, done_events, cand_checked);
-    $display("%s: early rule met in %0d cycles", test_name, early_expected_count);
+    $display("%s: early rule met in %0d cycles, %0d of them with a newer triggered slice kept",
+             test_name, early_expected_count, early_newer_triggered);
+    $display("%s: early rule held back by an older triggered slice in %0d cycles", test_name,
+             early_older_blocked);
     $display("%s: %0d last beats after their completion", test_name, late_beats);
     checks++;
     if (late_beats == 0) fail("no last beat came after its completion");

@@ -16,6 +16,7 @@ module bw_slice_table_slots_sva
     input slot_info_t cand_info_q,
     input slot_info_t slot_info[NumSlots],
     input slot_mask_t slot_busy,
+    input logic trig_older_q,
 
     input logic st_slots_start,
     input slice_id_t st_slots_first_id,
@@ -46,6 +47,21 @@ module bw_slice_table_slots_sva
   assert property (@(posedge clk) disable iff (!rst_n)
                    cand_fresh_q && slot_busy[dispatch_id_q[SlotW-1:0]] |->
                    cand_info_q == slot_info[dispatch_id_q[SlotW-1:0]])
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // The early dispatch hold names exactly the cycles with a triggered slice older than the
+  // dispatch ID in the table
+  slot_mask_t slot_trig_older;
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_trig_older
+    slice_id_t distance;
+    assign distance = slot_info[slot].slice_id - dispatch_id_q;
+    assign slot_trig_older[slot] = slot_busy[slot] &&
+        (slot_info[slot].set.mode == MODE_TRIGGERED) && distance[SliceIdW-1];
+  end
+
+  a_trig_older_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) trig_older_q == (slot_trig_older != '0))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // Reader counts never wrap
@@ -129,6 +145,7 @@ bind bw_slice_table_slots bw_slice_table_slots_sva u_bw_slice_table_slots_sva (
     .cand_info_q(cand_info_q),
     .slot_info(slot_info_q),
     .slot_busy(slots_st_busy),
+    .trig_older_q(trig_older_q),
     .st_slots_start(st_slots_start),
     .st_slots_first_id(st_slots_first_id),
     .st_slots_open(st_slots_open),

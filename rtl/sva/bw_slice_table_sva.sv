@@ -90,8 +90,10 @@ module bw_slice_table_sva
   slot_mask_t slot_handed_q;
   logic rec_grows;
   slot_mask_t slot_triggered;
+  slot_mask_t slot_triggered_last_q;
+  slice_id_t slot_trig_id_last_q[NumSlots];
+  slot_mask_t slot_trig_older;
   logic rec_valid_last_q;
-  logic trig_slices_last_q;
 
   assign open_take = st_rtr_open_valid && rtr_st_open_ready;
   assign close_take = st_rtr_close_valid && rtr_st_close_ready;
@@ -220,18 +222,31 @@ module bw_slice_table_sva
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rec_valid_last_q   <= 1'b0;
-      trig_slices_last_q <= 1'b0;
+      rec_valid_last_q <= 1'b0;
+      slot_triggered_last_q <= '0;
     end else begin
-      rec_valid_last_q   <= st_us_rec_valid;
-      trig_slices_last_q <= slot_triggered != '0;
+      rec_valid_last_q <= st_us_rec_valid;
+      slot_triggered_last_q <= slot_triggered;
     end
   end
 
-  // No record is loaded early while a slice of a triggered epoch is in the table
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      slot_trig_id_last_q[slot] <= slot_info_q[slot].slice_id;
+    end
+  end
+
+  // Compare each triggered slice of the load cycle with the slice loaded early
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_trig_older
+    slice_id_t distance;
+    assign distance = slot_trig_id_last_q[slot] - st_us_rec.slice_id;
+    assign slot_trig_older[slot] = slot_triggered_last_q[slot] && distance[SliceIdW-1];
+  end
+
+  // No record is loaded early while a slice of a triggered epoch older than it is in the table
   a_early_no_triggered_slice :
   assert property (@(posedge clk) disable iff (!rst_n)
-    st_us_rec_valid && st_us_rec.early && !rec_valid_last_q |-> !trig_slices_last_q)
+    st_us_rec_valid && st_us_rec.early && !rec_valid_last_q |-> (slot_trig_older == '0))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // An early record is handed over only while its slice is incomplete
