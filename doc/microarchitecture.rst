@@ -531,8 +531,11 @@ changes, timed without buffering at the slow corner.
 
 That run still decoded the registered lane completions against every slot
 in the cycle of the count. They are now decoded into a flag per slot and
-lane as they are taken, so the count starts from those flags. This last
-change has not been through ``make synth``.
+lane as they are taken, so the count starts from those flags. A later run of
+``make synth``, with that change and the early dispatch flag for older
+triggered slices, has no failing end in the slice table. Only failing ends
+are listed by that run, so the positive slacks above are from the earlier
+one.
 
 Admission control
 ~~~~~~~~~~~~~~~~~
