@@ -339,9 +339,13 @@ run that covers it.
        dispatch off. A slice that waits for a silent link closes within the
        timeout but then needs its whole emission of 3.0 periods.
      - Medium
-     - Early dispatch stops only while a slice of a triggered epoch is in
-       the table, and the specification argues why lanes held by early
-       records cannot starve the events.
+     - Early dispatch stops only while a slice of a triggered epoch older
+       than the candidate is in the table, and the specification argues why
+       lanes held by early records cannot starve the events. A first version
+       that stopped it for any triggered slice in the table failed the test
+       below, because the streaming slices still open when the target slice
+       opened were sent only after their close and ended 2,211 to 2,219
+       ticks after their final tick against 2,024.
      - ``tb_top_dead_trig_armed``, full load with 40 us of skew at 26,524
        cycles, a triggered commit armed 40 slices ahead and one link silent
        from slice 12. Every streaming slice before the target is judged

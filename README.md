@@ -38,7 +38,9 @@ These work in this release and are covered by the tests named in
 - Link receivers with frame lock, header, hit, trailer and idle decoding,
   CRC-16 and hit-count checks, frames held uncommitted until their trailer
   checks, 48-bit timestamp extension against local time, plausibility and
-  regression checks, idles as time markers, and per-link counters.
+  regression checks, idles as time markers, and per-link counters. Each
+  receiver takes its link's newest time at its input from good idles and
+  good trailers, for the dead-link timeout.
 - A hit router that takes two items per cycle from different links, forms
   window offsets with before and beyond flags in a stage of its own, and
   places or drops each hit as stale, masked, truncated or pre-run. Its
@@ -55,26 +57,36 @@ These work in this release and are covered by the tests named in
   including pages stranded by an uncorrectable chain descriptor.
 - A watermark tracker that keeps every link's time against its own base and
   closes the oldest slice once every live link of its mask has passed its
-  end, with dead-link timeout, readmission at the next close and per-record
-  dead masks, and a pipelined forecast of the next slice's close. Window
+  end, and a pipelined forecast of the next slice's close. A link is dead
+  once its age, counted in cycles from its own newest time, reaches
+  `LINK_TIMEOUT` and it has sent no word for 1,024 cycles, so a silent link
+  is declared dead at the same delay after its last time whatever its lag,
+  while a link that keeps sending is never declared dead. Readmission
+  follows at the next close, and every record carries its dead mask. Window
   depth, forced close and run stop remain as the other close reasons.
 - Early dispatch of streaming slices: a slice whose close is forecast within
   its own emission time is handed to an uplink while it is still open, the
   blocks of links whose chains are final leave while it waits, and the
   trailer follows the close. Records are in format 3, with blocks in an
   order the lane chooses among the chains already final, and the links with
-  a block and the links dead at close in the trailer.
+  a block and the links dead at close in the trailer. Early dispatch stops
+  only while a triggered slice older than the candidate is in the table, so
+  streaming slices before a switch to triggered mode keep their latency.
 - A slice table of 32 slots with up to 16 open slices, in-order dispatch,
   release, and commits armed at a named slice with epoch numbering.
   Validation refuses a commit that adds a link too close to its target
   (code 11), so hold always reaches that link's front end in time.
 - Admission control with HOLD and TRUNCATE policies, hysteresis between
   `HIGH` and `LOW`, a slot reserve, and overload held until the window has
-  caught up with the links after a stall.
+  caught up with the links after a stall. A held link stays held while its
+  receiver buffer holds more than 12 entries, so the buffer can take a front
+  end's largest burst when hold falls. A link that a commit adds back asks
+  for the window to slide like any other waiting link.
 - Triggered mode: a 64-entry trigger queue against a trigger horizon, event
   windows that straddle slice and epoch boundaries, clipping, and a hit
   copied into every event whose window holds it. Triggered slices are held
-  until no later trigger can reach them.
+  until no later trigger can reach them. The outcome of a trigger that meets
+  a full queue in the cycle an entry frees is specified and tested.
 - Four formatter lanes building slice and event records with header,
   per-link blocks and a four-beat trailer with CRC-32, each walking up to
   eight page chains at once, and an uplink scheduler that gives each record
@@ -197,7 +209,8 @@ tool runs each step.
 | `make test SIM=verilator` | The same list under Verilator, with the C++ compiled at `-O1` on four jobs per build (`VERILATOR_CXX_OPT`, `VERILATOR_BUILD_JOBS`). |
 | `make test-verilator-units` | The primitive tests under Verilator. |
 | `make test TESTS=regex` | Only the tests whose names match. |
-| `make full-load` | The eight 300-slice full-load runs of `dv/tests/full_load.list`: all links live, one link silent from the start, one falling silent in mid-run and one silent at the largest lag, each at link timeouts of 120,000 and 24,000 cycles. |
+| `make full-load` | The eight 300-slice full-load runs of `dv/tests/full_load.list`: all links live, one link silent from the start, one falling silent in mid-run and one silent at the largest lag, each at link timeouts of 120,000 cycles and 26,524 cycles, the smallest the specification allows for 40 us of skew. |
+| `make trig-rate` | The triggered-mode run of `dv/tests/trig_rate.list` that measures the highest trigger rate the block takes at full load before its queue overflows. |
 | `make overload` | The two 1,000-slice overload runs of `dv/tests/overload.list`, under TRUNCATE and HOLD. |
 | `make mutants` | Each row of `dv/mutants/mutants.tsv` applied to a copy of the RTL and run against its test. |
 | `make equiv` | The equivalence proofs of the surviving mutants that have one. |
@@ -225,8 +238,8 @@ reported on its own line without failing the run. CI runs `.ci/run`, which
 runs lint, elab, the tests, the primitive tests under Verilator, the
 mutants, the equivalence proofs, the formal proofs and the coverage step,
 and ends with one `N passed, N failed` line over all of them. `make pnr`,
-`make lec`, `make gls`, `make synth`, `make full-load` and `make overload`
-run outside CI.
+`make lec`, `make gls`, `make synth`, `make full-load`, `make overload` and
+`make trig-rate` run outside CI.
 
 ## Known issues
 
