@@ -7,8 +7,8 @@ module tb_top_ct_events;
 
   localparam int unsigned Slice = 12;
   localparam int unsigned LaggingLink = 22;
-  localparam int unsigned LaggingLag = 500;
-  localparam int unsigned OtherLag = 100;
+  localparam int unsigned LaggingLag = 3200;
+  localparam int unsigned OtherLag = 1200;
   localparam int unsigned DyingLink = 5;
   localparam int unsigned XoffCycles = 1500;
 
@@ -61,9 +61,12 @@ module tb_top_ct_events;
     env.watchdog_cycles = 2_000_000;
     env.start();
 
-    // Full-rate links a little behind. One lags further and falls silent at the
-    // slice's last tick, so the slice waits for it while its record starts, and
-    // the link that dies runs ahead, so its block is the first to leave.
+    // Full-rate links 1,200 ticks behind, so the depth close of the slice comes
+    // about 1,900 ticks after the dying link falls silent, later than its timeout
+    // of 1,768 ticks. One link lags beyond the window but keeps sending, so it
+    // stays live by the silence limit and never passes the slice's end before
+    // that close. The dying link runs ahead, so its block is among the first to
+    // leave.
     set = tb_default_set();
     env.set_traffic(24'hFF_FFFF, 34.0, 1.0, 6.0, 1.0);
     env.set_skew(0, 4);
@@ -74,19 +77,21 @@ module tb_top_ct_events;
     end
     env.fe[LaggingLink].latency = LaggingLag;
     env.fe[DyingLink].latency = 0;
-    env.rc.set_link_timeout(24_000);
+    env.rc.set_link_timeout(26_524);
     start_time = 48'h0000_2000_0000;
     slice_end = start_time + tb_time_t'(Slice + 1) * set.slice_ticks;
-    env.fe[LaggingLink].silence(slice_end + LaggingLag);
     env.start_run(set, start_time, 32'd0);
 
-    // Find the slice's record while the model still holds the slice open
+    // Find the slice's record while the model still holds the slice open.
+    // Every slice waits for the lagging link and closes by depth, and a record
+    // starts only once an uplink is freed by an earlier close, so allow up to
+    // ten periods past the slice's start.
     waited = 0;
     do begin
       env.wait_cycles(1);
       uplink = uplink_of(Slice);
       waited++;
-    end while (uplink < 0 && waited < (Slice + 4) * set.slice_ticks * 15);
+    end while (uplink < 0 && waited < (Slice + 10) * set.slice_ticks * 15);
     record_seen_cycle = env.clock.cycle;
     bw_report::check(uplink >= 0, $sformatf("slice %0d never started a record", Slice));
     if (uplink < 0) env.finish();
@@ -127,7 +132,7 @@ module tb_top_ct_events;
     $display("[%0d] tb_top_ct_events: uplink %0d in XOFF from cycle %0d", env.clock.cycle, uplink,
              xoff_from);
 
-    // Let both links time out and the slices behind them close, then stop
+    // Let the dying link time out and the slices behind it close, then stop
     env.wait_ticks(2600);
     env.stop_and_check();
 
@@ -148,9 +153,11 @@ module tb_top_ct_events;
     bw_report::check(run.record_dead.exists(Slice) && run.record_dead[Slice][DyingLink],
                      $sformatf("slice %0d: T5 does not list link %0d", Slice, DyingLink));
     bw_report::check(env.model.epoch_of(int'(newest) + 2) == 1, "the commit did not apply");
-    $display("[%0d] tb_top_ct_events: %0d early records, slice %0d closed by %s with T5 %06h",
+    $display("[%0d] tb_top_ct_events: %0d early records, slice %0d closed by %s in cycle %0d",
              env.clock.cycle, env.scoreboard.early_records, Slice,
-             run.record_reason[Slice].name(), run.record_dead[Slice]);
+             run.record_reason[Slice].name(), run.close_cycle[Slice]);
+    $display("[%0d] tb_top_ct_events: slice %0d has T5 %06h", env.clock.cycle, Slice,
+             run.record_dead[Slice]);
     env.finish();
   end
 endmodule
