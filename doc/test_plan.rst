@@ -632,13 +632,15 @@ of 1,500 cycles for its backlog.
      - Link 0 (no lag) or link 23 (drawn lag) silent from the last tick of
        slice 19, 40 slices at a timeout of 26,524 cycles (CT-1).
    * - ``tb_top_ct_events``
-     - Slice 12 waits for a link 500 ticks behind that falls silent at its
-       last tick. Its record must start before the close. A commit for the
+     - Links 1,200 ticks behind at a timeout of 26,524 cycles, and link 22
+       3,200 ticks behind and still sending, so it stays live by the silence
+       limit and has not passed slice 12's end at its depth close. The
+       record of slice 12 must start before the close. A commit for the
        next slice to open changes the uplink count right after the start,
        link 5 falls silent as soon as its block has left, and the uplink is
        held in XOFF for 1,500 cycles while the other blocks leave. The slice
-       must close by window depth with link 5 dead in T5 and the record whole
-       on its first uplink.
+       must close by window depth with link 5 alone dead in T5 and the
+       record whole on its first uplink.
    * - ``tb_top_ct_stop``
      - 20-tick slices, window 16, link 23 silent so that slices close only
        by depth. STOP is written once all four uplinks carry records of
@@ -705,7 +707,11 @@ link may be newly raised then.
        boundary, so the hits it sends before it obeys hold reach the target
        slice while the window lags far behind. Under HOLD those hits must
        wait and be placed, and SNAP_MASKED of link 9 must not exceed its
-       hits of first-epoch slices. Both hold checks stay on.
+       hits of first-epoch slices. Both hold checks stay on. With the
+       beyond-window mask rule taken out of a copy of the router (a head
+       judged by the next slice's mask alone), ``tb_top_readmit_hold``
+       fails with all 32 of those hits missing and SNAP_MASKED of link 9 at
+       3,472 against at most 3,440.
    * - ``tb_top_hold_release_burst``
      - HOLD, 256-tick slices, window 2, links sending an idle every 4
        ticks. Every uplink is in XOFF until the next slice cannot open, and
