@@ -2025,6 +2025,57 @@ module tb_slice_table;
     wait_drained(20_000);
   endtask
 
+  // Phase 8: release floor of kept triggered slices across a streaming commit
+  task automatic phase_held_release();
+    cfg_set_t streaming;
+    cfg_set_t triggered;
+    slice_id_t oldest;
+    tick_time_t need;
+    int unsigned waited;
+    $display("%s: kept triggered slices across a streaming commit", test_name);
+    set_traffic(90, 2, 40);
+    triggered = make_set(64, 4, 24'hFF_FFFF, 4);
+    triggered.mode = MODE_TRIGGERED;
+    triggered.trigger_before = trigger_ticks_t'(16);
+    streaming = make_set(64, 4, 24'hFF_FFFF, 4);
+    streaming.trigger_before = trigger_ticks_t'(700);
+    trig_st_floor <= '0;
+    start_run(32'h0000_7000, 48'h0000_0500_0000, triggered);
+    wait_quiet(40);
+    slide(6, 2000);
+    wait_quiet(60);
+    expect_equal("triggered slices kept under a zero floor", trig_slices_now, 1);
+
+    // Arm the streaming set, whose own before must not count
+    expect_arm(model_next_open_id + 2, streaming, REASON_NONE);
+    wait_quiet(20);
+
+    // Keep the oldest slice one tick short of its end plus 16
+    oldest = model_next_release_id;
+    need = slice_end(oldest) + tick_time_t'(16);
+    $display("%s: slice %0h is due at floor %0h", test_name, oldest, need);
+    trig_st_floor <= need - 1;
+    wait_cycles(200);
+    expect_equal("release below the floor", model_next_release_id, oldest);
+
+    // Release exactly that slice once the floor reaches it
+    trig_st_floor <= need;
+    waited = 0;
+    while (model_next_release_id == oldest && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    expect_equal("release at the floor", model_next_release_id, oldest + 1);
+    wait_cycles(200);
+    expect_equal("releases at the floor", model_next_release_id, oldest + 1);
+
+    // Free the rest and drain
+    trig_st_floor <= '1;
+    slide(4, 4000);
+    stop_run();
+    wait_drained(20_000);
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST_NAME=%s", test_name)) begin
       test_name = "tb_slice_table";
@@ -2095,6 +2146,7 @@ module tb_slice_table;
     phase_early_triggered();
     phase_random(4, 40);
     phase_reset_mid_run();
+    phase_held_release();
 
     $display("%s: %0d records, %0d releases, %0d depth, %0d stop and %0d watermark closes",
              test_name, records_seen, releases_seen, depth_closes, stop_closes, watermark_closes);
