@@ -26,6 +26,7 @@ WORK = ROOT / "build" / "equiv"
 #   cut:       signals whose copies are proved equal, after which both copies read the original
 #   harness:   a complete hand-written miter, used instead of the generated one
 #   undefined: "zero" to read undefined bits as zero
+#   slang:     extra read_slang options for the miter, such as a diagnostic kept as a warning
 PROOFS = {
     "14": {
         "top": "bw_slice_table_slots",
@@ -58,6 +59,20 @@ PROOFS = {
     "64": {
         "top": "bw_page_assembly",
         "files": ["rtl/bw_pkg.sv", "rtl/bw_page_assembly_wrq.sv"],
+        "depth": 2,
+        "engine": "smtbmc yices",
+    },
+    "78": {
+        "top": "bw_watermark",
+        "files": ["rtl/bw_pkg.sv"],
+        "slang": ["-Wno-error=index-oob"],
+        "depth": 2,
+        "engine": "smtbmc yices",
+    },
+    "80": {
+        "top": "bw_admission",
+        "files": ["rtl/bw_pkg.sv"],
+        "slang": ["-Wno-error=index-oob"],
         "depth": 2,
         "engine": "smtbmc yices",
     },
@@ -401,8 +416,10 @@ def build_rtlil(row, setup, folder, mutant, miter):
     files = [str(ROOT / name) for name in setup["files"]] + [str(ROOT / row["file"]), str(mutant),
                                                             str(miter)]
     undefined = "setundef -zero; " if setup.get("undefined") == "zero" else ""
-    script = (f"read_slang {' '.join(files)} --top equiv_miter; hierarchy -top equiv_miter; "
-              f"proc; flatten; memory; {undefined}opt_clean; write_rtlil flat.il")
+    options = "".join(f" {option}" for option in setup.get("slang", []))
+    script = (f"read_slang {' '.join(files)} --top equiv_miter{options}; "
+              f"hierarchy -top equiv_miter; proc; flatten; memory; {undefined}opt_clean; "
+              f"write_rtlil flat.il")
     progress("elaborating the miter")
     if run(["yosys", "-q", "-p", script], folder / "elaborate.log", folder) != 0:
         sys.exit(f"prove: elaboration failed, see {folder / 'elaborate.log'}")
