@@ -85,6 +85,8 @@ module tb_formatter;
   int final_percent;
   int done_percent;
   int noise_percent;
+  int first_chain_hits;
+  bit tready_hold;
 
   // Bookkeeping
   int errors;
@@ -126,6 +128,9 @@ module tb_formatter;
   int late_truncations;
   int split_truncations;
   int noise_events;
+  bit stall_counting;
+  int stall_reads[NumLinks];
+  int stall_records;
   slice_id_t next_slice_id;
   epoch_t current_epoch;
   logic [2:0] current_uplinks;
@@ -474,6 +479,10 @@ module tb_formatter;
           continue;
         end
         hits = $urandom_range(hits_max, hits_min);
+        if (first_chain_hits > 0 && (record.rec.chain_mask & ((link_mask_t'(1) << link) - 1)) == '0)
+        begin
+          hits = first_chain_hits;
+        end
         tick = $urandom_range(int'(record.rec.ticks) / 2, 0);
         ticks.delete();
         for (int hit = 0; hit < hits; hit++) begin
@@ -1062,6 +1071,10 @@ module tb_formatter;
           walk_last_cycle[lane] = cycle;
           walk_reads[lane]++;
         end
+        if (stall_counting && fmt_bm_req[lane].kind == RD_PAGE &&
+            page_link.exists(int'(fmt_bm_req[lane].page))) begin
+          stall_reads[page_link[int'(fmt_bm_req[lane].page)]]++;
+        end
         response = serve_read(lane, fmt_bm_req[lane]);
         due = cycle + $urandom_range(latency_max, latency_min);
         if (due <= last_due[lane]) begin
@@ -1086,7 +1099,7 @@ module tb_formatter;
   // Serializers: throttled ready and random XOFF bursts
   always @(posedge clk) begin
     for (int uplink = 0; uplink < NumUplinks; uplink++) begin
-      up_tready[uplink] <= tready_always || ($urandom_range(14, 0) < 4);
+      up_tready[uplink] <= !tready_hold && (tready_always || ($urandom_range(14, 0) < 4));
       if (xoff_directed) begin
         xoff_hold[uplink] = 0;
       end else if (!xoff_enable) begin
@@ -1179,6 +1192,8 @@ module tb_formatter;
     final_percent = 30;
     done_percent = 20;
     noise_percent = 10;
+    first_chain_hits = 0;
+    tready_hold = 0;
   endtask
 
   task automatic run_phase(input string name, input int count);
@@ -1242,6 +1257,8 @@ module tb_formatter;
     late_truncations = 0;
     split_truncations = 0;
     noise_events = 0;
+    stall_counting = 0;
+    stall_records = 0;
     final_record = null;
     bm_fmt_final_valid = 1'b0;
     bm_fmt_final = '0;
@@ -1497,6 +1514,81 @@ module tb_formatter;
     xoff_directed = 0;
     $display("[%0d] phase XOFF at assignment: %0d records started as XOFF rose", cycle,
              xoff_rise_starts);
+
+    // Hold the uplinks while a slice record with a long first chain is walked. No page can
+    // leave, so the first chain stays the oldest and the second the next, and every later chain
+    // must stop once it holds a page. One read is in flight per chain, so each reads one page.
+    set_defaults();
+    xoff_enable = 0;
+    source_gap_max = 0;
+    bm_ready_percent = 100;
+    truncate_percent = 0;
+    chain_bad_percent = 0;
+    desc_bad_percent = 0;
+    data_bad_percent = 0;
+    corrected_percent = 0;
+    event_percent = 0;
+    early_percent = 0;
+    hits_min = 17;
+    hits_max = 64;
+    links_max = 8;
+    first_chain_hits = 320;
+    $display("[%0d] phase held uplinks: later chains stop at their first page", cycle);
+    for (int round = 0; round < 40 && stall_records < 8; round++) begin
+      int position;
+      int first_pages;
+      formatter_record record;
+      latency_min = 3 + round % 6;
+      latency_max = latency_min;
+      @(negedge clk);
+      tready_hold = 1;
+      foreach (stall_reads[link]) begin
+        stall_reads[link] = 0;
+      end
+      stall_counting = 1;
+      records_to_send = 1;
+      while (records_to_send > 0 || source_record == null || source_record.lane < 0) begin
+        @(negedge clk);
+      end
+      record = source_record;
+      repeat (400) @(negedge clk);
+      stall_counting = 0;
+
+      // Check each chain's reads by its place in the walk
+      position = 0;
+      first_pages = 0;
+      for (int link = 0; link < NumLinks; link++) begin
+        if (!record.rec.chain_mask[link]) begin
+          continue;
+        end
+        if (position == 0) begin
+          first_pages = record.pages[0][link].size();
+          checks++;
+          if (stall_reads[link] >= first_pages) begin
+            fail($sformatf("oldest chain of link %0d read whole (%0d pages) with the uplinks held",
+                           link, first_pages));
+          end
+        end else if (position >= 2) begin
+          checks++;
+          if (stall_reads[link] > 1) begin
+            fail($sformatf("later chain of link %0d read %0d pages with the uplinks held", link,
+                           stall_reads[link]));
+          end
+        end
+        position++;
+      end
+      if (position >= 3) begin
+        stall_records++;
+      end
+      tready_hold = 0;
+      wait_drained("held uplinks");
+    end
+    checks++;
+    $display("[%0d] phase held uplinks: %0d records with three chains or more", cycle,
+             stall_records);
+    if (stall_records < 8) begin
+      fail("too few records with later chains under held uplinks");
+    end
 
     // Core reset in the middle of records
     set_defaults();
