@@ -1071,8 +1071,9 @@ module tb_formatter;
           walk_last_cycle[lane] = cycle;
           walk_reads[lane]++;
         end
-        if (stall_counting && fmt_bm_req[lane].kind == RD_PAGE &&
-            page_link.exists(int'(fmt_bm_req[lane].page))) begin
+        if (stall_counting && fmt_bm_req[lane].kind == RD_PAGE && page_link.exists(
+                int'(fmt_bm_req[lane].page)
+            )) begin
           stall_reads[page_link[int'(fmt_bm_req[lane].page)]]++;
         end
         response = serve_read(lane, fmt_bm_req[lane]);
@@ -1545,7 +1546,7 @@ module tb_formatter;
       foreach (stall_reads[link]) begin
         stall_reads[link] = 0;
       end
-      stall_counting = 1;
+      stall_counting  = 1;
       records_to_send = 1;
       while (records_to_send > 0 || source_record == null || source_record.lane < 0) begin
         @(negedge clk);
@@ -1565,14 +1566,20 @@ module tb_formatter;
           first_pages = record.pages[0][link].size();
           checks++;
           if (stall_reads[link] >= first_pages) begin
-            fail($sformatf("oldest chain of link %0d read whole (%0d pages) with the uplinks held",
-                           link, first_pages));
+            fail($sformatf(
+                 "oldest chain of link %0d read whole (%0d pages) with the uplinks held",
+                 link,
+                 first_pages
+                 ));
           end
         end else if (position >= 2) begin
           checks++;
           if (stall_reads[link] > 1) begin
-            fail($sformatf("later chain of link %0d read %0d pages with the uplinks held", link,
-                           stall_reads[link]));
+            fail($sformatf(
+                 "later chain of link %0d read %0d pages with the uplinks held",
+                 link,
+                 stall_reads[link]
+                 ));
           end
         end
         position++;

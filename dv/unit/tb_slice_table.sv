@@ -2052,7 +2052,7 @@ module tb_slice_table;
 
     // Keep the oldest slice one tick short of its end plus 16
     oldest = model_next_release_id;
-    need = slice_end(oldest) + tick_time_t'(16);
+    need   = slice_end(oldest) + tick_time_t'(16);
     $display("%s: slice %0h is due at floor %0h", test_name, oldest, need);
     trig_st_floor <= need - 1;
     wait_cycles(200);
