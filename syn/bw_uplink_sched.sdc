@@ -1,0 +1,53 @@
+# Uplink scheduler constraints, ASAP7 units (ps)
+
+set core_period 1667
+create_clock -name clk -period $core_period [get_ports clk]
+
+# Port budgets at the top, the same classes as the other units
+set from_register [expr {round($core_period * 0.25)}]
+set from_logic [expr {round($core_period * 0.5)}]
+set from_tree [expr {round($core_period * 0.5)}]
+set to_register [expr {round($core_period * 0.25)}]
+set to_logic [expr {round($core_period * 0.5)}]
+set pin_route [expr {round($core_period * 0.1)}]
+set from_pin [expr {round($core_period / 3.0) + $pin_route}]
+set to_pin [expr {round($core_period / 3.0) + $pin_route}]
+set input_hold 20
+set output_hold -20
+set pin_hold 50
+
+proc constrain_inputs {ports max min {clock clk}} {
+  set_input_delay -clock $clock -max $max [get_ports $ports]
+  set_input_delay -clock $clock -min $min [get_ports $ports]
+}
+
+proc constrain_outputs {ports max min {clock clk}} {
+  set_output_delay -clock $clock -max $max [get_ports $ports]
+  set_output_delay -clock $clock -min $min [get_ports $ports]
+}
+
+# Records, from the slice table's record flops through one select between
+# its registered slice and event copies
+constrain_inputs {st_us_rec_valid st_us_rec*} $from_register $input_hold
+
+# Record taken, into the slice table's take logic
+constrain_outputs us_st_rec_ready $to_logic $output_hold
+
+# Lane starts and the record, into each lane's start logic and record flops
+constrain_outputs {us_fmt_start_valid* us_fmt_rec*} $to_logic $output_hold
+
+# Lane idle flags and beats, from the lanes' state and output flops
+constrain_inputs {fmt_us_idle* fmt_us_tvalid* fmt_us_tdata* fmt_us_tlast*} $from_register $input_hold
+
+# Lane ready, into the load enable of each lane's output stage
+constrain_outputs us_fmt_tready* $to_logic $output_hold
+
+# Uplink beats and the back end's ready and XOFF, at the chip pins
+constrain_outputs {up_tdata* up_tvalid* up_tlast*} $to_pin $pin_hold
+constrain_inputs {up_tready* up_xoff*} $from_pin $pin_hold
+
+# Last beats taken, into the latency measure's logic in the slice table
+constrain_outputs us_st_last_beat* $to_logic $output_hold
+
+# Reset, from the core reset synchronizer
+constrain_inputs rst_n $from_tree $input_hold
