@@ -9,11 +9,11 @@ and fast (BC) corners timed together. The routed netlist of each unit is
 then proved equal to its RTL. The synthesized netlist of the whole top runs
 two gate-level tests in the simulator.
 
-Seven units are laid out today: the local time unit, the APB bridge,
+Eight units are laid out today: the local time unit, the APB bridge,
 admission control, the trigger matcher, the monitor, the configuration
-controller and page assembly. The others (link receivers, hit router,
-buffer manager, slice table, watermark tracker, formatter lanes and uplink
-scheduler) join the list once their RTL settles and meets the clock in
+controller, page assembly and the uplink scheduler. The others (link
+receivers, hit router, buffer manager, slice table, watermark tracker and
+formatter lanes) join the list once their RTL settles and meets the clock in
 ``make synth``, because a layout of RTL that is still changing must be
 redone, and because the port budgets of a unit are taken from the RTL of
 its neighbours. The tools that run each step are listed in
@@ -151,6 +151,12 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
        ``rst_n`` comes through the reset tree.
      - ``pa_mon_*`` go into monitor flops (register). Every other output
        feeds logic.
+   * - ``bw_uplink_sched``
+     - ``st_us_rec*`` come from the slice table's record flops through one
+       select between two registered copies, and ``fmt_us_*`` from lane
+       flops (register). ``up_tready`` and ``up_xoff`` are pins. ``rst_n``
+       comes through the reset tree.
+     - ``up_*`` go to the pins. Every other output feeds logic.
 
 Two paths leave a unit and come back in the same cycle, so each is covered
 only by the two halves of its budget. ``bm_pa_page_valid`` comes back as
@@ -256,14 +262,14 @@ routed netlist was proved equal to its RTL (``make pnr``, which runs
      - 7.4
      - 0
    * - ``bw_admission``
-     - 294
-     - 588
-     - 57.3
-     - 78.8%
-     - 557.6
-     - 13.4
-     - 707.4
-     - 12.1
+     - 368
+     - 812
+     - 75.8
+     - 84.0%
+     - 507.8
+     - 17.5
+     - 682.6
+     - 13.6
      - 0
    * - ``bw_trigger_matcher``
      - 16,617
@@ -285,9 +291,44 @@ routed netlist was proved equal to its RTL (``make pnr``, which runs
      - 589.3
      - 19.8
      - 0
+   * - ``bw_config``
+     - 3,606
+     - 4,985
+     - 649.8
+     - 59.4%
+     - 159.1
+     - 38.5
+     - 293.6
+     - 15.9
+     - 0
+   * - ``bw_page_assembly``
+     - 93,909
+     - 114,681
+     - 16,214.6
+     - 56.1%
+     - 0.1
+     - 77.2
+     - 222.5
+     - 35.4
+     - 0
+   * - ``bw_uplink_sched``
+     - 1,863
+     - 3,033
+     - 366.3
+     - 68.6%
+     - 40.0
+     - 0.0
+     - 77.1
+     - 0.0
+     - 0
 
 The small units fill more of their core than the 50% asked for, because
-the tap cells and the port buffers are a larger share of a small die.
+the tap cells and the port buffers are a larger share of a small die. Page
+assembly meets setup at the slow corner with only 0.1 ps to spare, after a
+first run that failed by 108 ps on the path from ``bm_pa_page_valid`` to
+``pa_bm_page_take`` with both ports in the logic class. The uplink
+scheduler's hold slack of 0.0 ps is the record fields that pass through it
+as wires, from ``st_us_rec`` to ``us_fmt_rec``.
 
 .. list-table:: Gate-level tests (``make gls``)
    :header-rows: 1
@@ -306,7 +347,8 @@ Not run
 
 These steps are not part of the flow yet:
 
-- Layout of the nine units whose RTL is still changing, and any timing of
+- Layout of the six units that do not meet the clock with margin in
+  ``make synth`` yet, and any timing of
   the paths between units other than through the port budgets above.
 - A DRC check beyond the router's own, because no ASAP7 sign-off deck is
   installed with the flow, and LVS.
