@@ -100,7 +100,8 @@ module bw_hit_router
   logic target_known;
   logic target_bound_valid;
   logic target_changing;
-  tick_time_t target_bound;
+  tick_time_t target_start;
+  tick_time_t target_cursor_start;
 
   // Window events
   logic close_fire;
@@ -273,7 +274,8 @@ module bw_hit_router
       .target_known(target_known),
       .target_bound_valid(target_bound_valid),
       .target_changing(target_changing),
-      .target_bound(target_bound)
+      .target_start(target_start),
+      .target_cursor_start(target_cursor_start)
   );
 
   // Accept closes. A close waits while another token is on its way, so at most two are
@@ -320,7 +322,8 @@ module bw_hit_router
       .target_known(target_known),
       .target_bound_valid(target_bound_valid),
       .target_changing(target_changing),
-      .target_bound(target_bound),
+      .target_start(target_start),
+      .target_cursor_start(target_cursor_start),
       .armed_mask(armed_mask_q),
       .head_pop(head_pop),
       .drop_ok(drop_ok_q),

@@ -28,7 +28,8 @@ module bw_hit_router_heads
     input logic target_known,
     input logic target_bound_valid,
     input logic target_changing,
-    input tick_time_t target_bound,
+    input tick_time_t target_start,
+    input tick_time_t target_cursor_start,
     input link_mask_t armed_mask,
 
     // Arbiter side
@@ -105,14 +106,18 @@ module bw_hit_router_heads
     // head before the slice it has reached is judged at once. A later head whose link only one of
     // the two masks has is held back until the search ends, because its outcome depends on it.
     // The judgement is registered with the head compare, and a changed mask clears the freshness.
+    // Each head is compared with the target's start and with the search's start apart, so the
+    // known flag selects one bit after the compares rather than 48 bits ahead of 24 of them.
     always_comb begin
-      logic at_bound;
-      at_bound = head_item_q[link].tick_time >= target_bound;
+      logic at_target;
+      logic at_cursor;
+      at_target = head_item_q[link].tick_time >= target_start;
+      at_cursor = head_item_q[link].tick_time >= target_cursor_start;
       wait_d[link] = next_mask[link];
       undecided_d[link] = 1'b0;
-      if (target_armed && target_known && at_bound) begin
+      if (target_armed && target_known && at_target) begin
         wait_d[link] = armed_mask[link];
-      end else if (target_armed && !target_known && (at_bound || !target_bound_valid)) begin
+      end else if (target_armed && !target_known && (at_cursor || !target_bound_valid)) begin
         wait_d[link] = next_mask[link] || armed_mask[link];
         undecided_d[link] = next_mask[link] != armed_mask[link];
       end

@@ -25,7 +25,8 @@ module bw_hit_router_target
     output logic target_known,
     output logic target_bound_valid,
     output logic target_changing,
-    output tick_time_t target_bound
+    output tick_time_t target_start,
+    output tick_time_t target_cursor_start
 );
 
   localparam int unsigned TimeHighW = TimeW - SliceTicksW;
@@ -126,6 +127,7 @@ module bw_hit_router_target
   assign target_known = known_q;
   assign target_bound_valid = known_q || cursor_valid_q;
   assign target_changing = cursor_done || arm_taken;
-  assign target_bound = known_q ? target_start_q : cursor_start_q;
+  assign target_start = target_start_q;
+  assign target_cursor_start = cursor_start_q;
 
 endmodule
