@@ -18,10 +18,11 @@ module bw_rr_arb2 #(
     output logic [N-1:0] grant1_onehot
 );
 
-  localparam logic [IndexW-1:0] LastIndex = IndexW'(N - 1);
-
-  logic [IndexW-1:0] pointer_q;
-  logic [N-1:0] at_or_after_pointer;
+  // Positions at or after the round-robin pointer, kept as a mask so the search starts from a
+  // flop and the update needs no index arithmetic
+  logic [N-1:0] at_or_after_pointer_q;
+  logic [N-1:0] last_onehot;
+  logic [N-1:0] after_last;
   logic [N-1:0] req_upper;
   logic [N-1:0] req_lower;
   logic [N-1:0] upper_first;
@@ -32,7 +33,6 @@ module bw_rr_arb2 #(
   logic upper_two;
   logic lower_any;
   logic lower_two;
-  logic [IndexW-1:0] last_index;
 
   // Mark the first and second requesters of a vector, in ascending order. Prefix counts of one
   // and of two requesters at or below each position take a number of levels that grows with
@@ -76,16 +76,10 @@ module bw_rr_arb2 #(
     return index;
   endfunction
 
-  always_comb begin
-    for (int unsigned position = 0; position < N; position++) begin
-      at_or_after_pointer[position] = IndexW'(position) >= pointer_q;
-    end
-  end
-
   // Search the part at or after the pointer and the part below it side by side, so the second
   // grant does not wait for the first
-  assign req_upper = req & at_or_after_pointer;
-  assign req_lower = req & ~at_or_after_pointer;
+  assign req_upper = req & at_or_after_pointer_q;
+  assign req_lower = req & ~at_or_after_pointer_q;
   assign {upper_any, upper_two, upper_first, upper_second} = first_two(req_upper);
   assign {lower_any, lower_two, lower_first, lower_second} = first_two(req_lower);
 
@@ -108,14 +102,18 @@ module bw_rr_arb2 #(
   assign grant0_index = index_of(grant0_onehot);
   assign grant1_index = index_of(grant1_onehot);
 
-  // Move the pointer past the last grant taken
-  assign last_index   = grant1_valid ? grant1_index : grant0_index;
+  // Move the pointer past the last grant taken, back to position 0 after the last position
+  assign last_onehot  = grant1_valid ? grant1_onehot : grant0_onehot;
+
+  for (genvar position = 0; position < N; position++) begin : g_after
+    assign after_last[position] = |(last_onehot & ((N'(1) << position) - N'(1)));
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pointer_q <= '0;
+      at_or_after_pointer_q <= '1;
     end else if (accept && grant0_valid) begin
-      pointer_q <= (last_index == LastIndex) ? '0 : last_index + 1'b1;
+      at_or_after_pointer_q <= last_onehot[N-1] ? '1 : after_last;
     end
   end
 
