@@ -1,7 +1,7 @@
 Sign-off
 ========
 
-The whole block synthesizes to about 821,000 cells (``make synth``), far
+The whole block synthesizes to about 879,000 cells (``make synth``), far
 above the 40,000 cells that one layout run handles in reasonable time, so
 the block is laid out unit by unit. Every unit is synthesized, placed and
 routed at full size on ASAP7 at the 1,667 ps core clock, with the slow (WC)
@@ -336,7 +336,7 @@ as wires, from ``st_us_rec`` to ``us_fmt_rec``.
    * - Test
      - Result
    * - ``tb_gls_stream``
-     - Passes. 10 records and 1,112 hits match the model, in 69 s of run
+     - Passes. 10 records and 1,112 hits match the model, in 91 s of run
        time on the whole synthesized top.
    * - ``tb_gls_reset``
      - Passes. Every control output is known from the release of reset on,

@@ -103,22 +103,23 @@ These work in this release and are covered by the tests named in
 | Hits lost at full load, 4 uplinks, 256-tick slices, 302 slices | 0 | 0 of 1,624,005 with every link live, and 0 in each of the eight runs | `make full-load` |
 | Hit rate at full load | 1.6 hits per cycle (one hit per link and tick) | 1.409 hits per cycle, links at 0.99 PHY words per tick | `make full-load` |
 | Peak buffer occupancy at full load | below 75% | 22.6% (1,854 pages) with every link live, at most 30.6% (2,510 pages) over the eight runs | `make full-load` |
-| Worst slice latency, every link live, `LINK_TIMEOUT` 120,000 and 24,000 cycles | window + 4 periods = 3,072 ticks | 1,795 ticks in both (2,321 before early dispatch) | `make full-load` |
+| Worst slice latency, every link live, `LINK_TIMEOUT` 120,000 and 26,524 cycles | window + 4 periods = 3,072 ticks | 1,795 and 1,617 ticks | `make full-load` |
 | Worst slice latency, one link silent from the start, `LINK_TIMEOUT` 120,000 cycles (8,000 ticks) | timeout + 1 period = 8,256 ticks | 1,989 ticks | `make full-load` |
-| The same at `LINK_TIMEOUT` 24,000 cycles (40 us) | timeout + 1 period = 1,856 ticks | 1,770 ticks (2,290 before early dispatch) | `make full-load` |
-| Worst slice latency, one link falling silent in mid-run with its lag drawn like the others', 120,000 and 24,000 cycles | 8,256 and 1,856 ticks | 1,942 and 1,834 ticks | `make full-load` |
-| Worst slice latency, the silent link at the largest lag and every other link 30 to 40 us behind, 120,000 cycles | 8,256 ticks | 3,050 ticks, met, but two slices pass the specification's own bound (known issue) | `make full-load` |
-| The same at 24,000 cycles | 1,856 ticks | 3,028 ticks, missed (known issue, review case CT-2) | `make full-load` |
+| The same at `LINK_TIMEOUT` 26,524 cycles, the smallest for 40 us of skew | timeout + 1 period = 2,024 ticks | 1,761 ticks | `make full-load` |
+| Worst slice latency, one link falling silent in mid-run with its lag drawn like the others', 120,000 and 26,524 cycles | 8,256 and 2,024 ticks | 1,942 and 1,640 ticks | `make full-load` |
+| Worst slice latency, the silent link at the largest lag and every other link 30 to 40 us behind, 120,000 and 26,524 cycles | 8,256 and 2,024 ticks | 3,050 and 1,930 ticks, and every record within the specification's own bound | `make full-load` |
 | Records started before their slice closed, every link live | none stated | 296 of 302 | `make full-load` |
+| Latency with one link silent from slice 12 and a triggered commit for slice 40 armed at the run start, 26,524 cycles | 2,024 ticks for every streaming slice before the target | 1,778 ticks, and 29 of 29 slices waiting for the silent link started early | `make test` (`tb_top_dead_trig_armed`) |
+| Highest trigger rate taken at full load, 4 uplinks, 512-tick slices, before 16, after 48 | none stated | 1,119.8 kHz (one trigger every 35.7 ticks) with the queue kept full, the events then using 89.3% of the uplinks' beats, and no overflow at 90% of that rate | `make trig-rate` |
 | Slices truncated, 2 uplinks, bursty sources at 60% mean load, TRUNCATE | below 1 in 100 | 0 of 1,004 | `make overload` |
 | Hits lost on the same load under HOLD | 0 | 0 of 3,684,502 | `make overload` |
 | Reconfiguration, 20 random commits of slice length, window, mask, uplink count and policy under full load | no hit lost, duplicated or in the wrong epoch | met (`tb_top_reconfig`) | `make test` |
-| Reconfiguration over all six fields, mode included, with the schedule drawn from the seed before the run | the same | met at seeds 2 and 3, seed 1 fails (known issue) | `make test` |
-| Tests of `dv/tests.list` | every test passes | 126 of 128 pass. `tb_top_full_load_lagging_t24k_short` and `tb_top_reconfig_modes` fail and are listed as known issues | `make test` |
+| Reconfiguration over all six fields, mode included, with the schedule drawn from the seed before the run | the same | met at seeds 1, 2 and 3 | `make test` |
+| Tests of `dv/tests.list` | every test passes | 141 of 141 pass, none listed as a known issue | `make test` |
 | Line and branch coverage of `rtl/`, the CI selection of `dv/coverage/tests.list` under Verilator | 90% each | lines 1,135 of 1,164 points (97.5%), branches 1,369 of 1,384 (98.9%), exclusions with reasons in `dv/coverage/exclusions.tsv` | `make coverage` |
-| Test plan cover points | every point hit or listed with a reason | 72 of 90 hit, the other 18 listed with reasons in `dv/coverage/unreached.tsv` | `make coverage` |
+| Test plan cover points | every point hit or listed with a reason | 85 of 95 hit, the other 10 listed with reasons in `dv/coverage/unreached.tsv` | `make coverage` |
 | Formal proofs | each proof passes | 6 of 6: page conservation and closure despite a dead link proved by k-induction, slice order checked to depth 10, and their three cover runs | `make formal` |
-| Mutants | every row killed or proved equivalent, at most 2 waived | 68 rows: 52 killed, 8 proved equivalent, 2 waived, 6 surviving rows listed as known issues | `make mutants`, `make equiv` |
+| Mutants | every row killed or proved equivalent, at most 2 waived | 81 rows: 63 killed, 16 proved equivalent, 2 waived | `make mutants`, `make equiv` |
 
 The full-load runs drive every link at one PHY word per tick, 40 us of skew
 between the links. With a header and a trailer around every 16 hits, that is
@@ -126,9 +127,9 @@ between the links. With a header and a trailer around every 16 hits, that is
 requirements' figures, which assume one hit per tick. Latency is counted from
 a slice's final tick to the tick of its record's last beat. The lagging run
 puts the silent link at the largest lag and every other link 30 to 40 us
-behind, which is the case the specification's latency bounds describe: a
-link's timeout starts only at its last word, so no dispatch rule can bring
-those slices within the timeout plus one period.
+behind. Because a link's age counts from its own newest time, the silent
+link is declared dead `LINK_TIMEOUT` after that time whatever its lag, and
+those slices meet the timeout plus one period.
 
 ### Synthesis
 
@@ -145,31 +146,36 @@ because synthesis relaxes the whole clock when one path misses by far.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cells (flops) | none | 820,975 (205,232) | `make synth` |
-| Cell area | none | 342,226 um² | `make synth` |
-| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -208.0 ps | `make synth` |
-| Total negative setup slack, netlist | 0 ps | -12,878 ps | `make synth` |
-| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | -2 ps | `make synth` |
-| Failing path groups, netlist | 0 | 12 | `make synth` |
+| Cells (flops) | none | 878,694 (219,678) | `make synth` |
+| Cell area | none | 350,872 um² | `make synth` |
+| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -2.1 ps | `make synth` |
+| Total negative setup slack, netlist | 0 ps | -2.1 ps | `make synth` |
+| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +51 ps | `make synth` |
+| Failing path groups, netlist | 0 | 1 | `make synth` |
 
-The paths that still fail are listed in the known issues.
+The one path that still fails is listed in the known issues. Earlier runs
+of `make synth` in this release, each after a round of RTL changes, gave
+-169.9, +5.5, -94.5, -27.6 and -8.6 ps before the figure above.
 
 ### Layout of units
 
 `make pnr` synthesizes, places and routes one unit at a time at full size
 on ASAP7 at 1,667 ps, times it at the slow (WC) and fast (BC) corners, checks
-the reports and proves the routed netlist equal to its RTL (`make lec`). The
-units laid out so far are those whose RTL did not change in this release.
-The others join once their RTL settles and meets the clock in `make synth`.
+the reports and proves the routed netlist equal to its RTL (`make lec`).
+Eight units are laid out. The other six join once their RTL meets the clock
+with margin in `make synth`.
 `doc/signoff.rst` gives the flow, the port budgets and what was not run.
 
 | Unit | Cells after layout | Cell area (um²) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Equivalence |
 |---|---|---|---|---|---|---|---|
 | `bw_timebase` | 1,384 | 172.0 | 60.8% | 103.8 / 533.8 | 25.3 / 14.7 | 0 | proved |
 | `bw_apb_bridge` | 851 | 104.9 | 61.9% | 667.4 / 751.1 | 10.3 / 7.4 | 0 | proved |
-| `bw_admission` | 588 | 57.3 | 78.8% | 557.6 / 707.4 | 13.4 / 12.1 | 0 | proved |
+| `bw_admission` | 812 | 75.8 | 84.0% | 507.8 / 682.6 | 17.5 / 13.6 | 0 | proved |
 | `bw_trigger_matcher` | 21,491 | 2,948.4 | 57.5% | 86.1 / 300.4 | 55.1 / 19.1 | 0 | proved |
 | `bw_monitor` | 47,818 | 7,296.0 | 57.1% | 113.3 / 589.3 | 53.9 / 19.8 | 0 | proved |
+| `bw_config` | 4,985 | 649.8 | 59.4% | 159.1 / 293.6 | 38.5 / 15.9 | 0 | proved |
+| `bw_page_assembly` | 114,681 | 16,214.6 | 56.1% | 0.1 / 222.5 | 77.2 / 35.4 | 0 | proved |
+| `bw_uplink_sched` | 3,033 | 366.3 | 68.6% | 40.0 / 77.1 | 0.0 / 0.0 | 0 | proved |
 
 Every net of these units is routed. `make gls` runs the synthesized
 netlist of the whole top in the simulator. A short streaming run across a
@@ -185,13 +191,16 @@ must catch each. They are deliberate test bugs, each applied only to a copy
 of the RTL under `build/mutants`. Rows 1 to 56 were drawn with the units as
 they were built. Rows 57 to 74 were drawn only from lines changed by early
 dispatch, the router, the configuration, the buffer manager and the
-receivers (`mutants.py draw --changed-since`). A row leaves the table only
-when its line is gone from the RTL (rows 2, 3, 4, 13 and 32), and rows whose
-line moved follow it, into another file where the router was split. Rows
-14 and 16 use the two waivers, with their reasons in the table. Rows 17,
-20, 22, 25, 39, 40, 43 and 53 are proved equivalent by `make equiv`. Rows
-59, 61, 62, 64, 66 and 70 survive their tests and are listed as known
-issues until each has a test or a proof. How the proofs work is described
+receivers, and rows 75 to 88 from the lines that the receivers, the
+watermark tracker, admission control, the router, the buffer manager, the
+formatter lanes and the slice table gained in this release
+(`mutants.py draw --changed-since`). A row leaves the table only when its
+line is gone from the RTL (rows 2, 3, 4, 13, 32 and 60, the last when the
+tracker's silence term was rewritten for the age rule), and rows whose line
+moved follow it. Rows 14 and 16 use the two waivers, with their reasons in
+the table. Rows 17, 20, 22, 25, 39, 40, 43, 53, 59, 61, 62, 64, 66, 70, 78
+and 80 are proved equivalent by `make equiv`. Every other row is killed by
+its test. How the proofs work is described
 in [dv/mutants/equiv/README.rst](dv/mutants/equiv/README.rst).
 
 ## Running the checks
@@ -243,91 +252,72 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
 
 ## Known issues
 
-- With the silent link at the largest lag and every other link 30 to 40 us
-  behind, slices leave up to 3,028 ticks after their final tick at
-  `LINK_TIMEOUT` 24,000 cycles, against 1,856 (`make full-load`,
-  `tb_top_full_load_lagging_t24k` and its short CI version). A link's
-  timeout starts only at its last word, which lags its time by up to 40 us,
-  and about six slices wait for the same close while only four uplinks can
-  carry them early. The specification's latency bounds give this
-  arithmetic (review case CT-2).
-- In the same case at 120,000 cycles the requirement's clause is met (3,050
-  ticks against 8,256), but slices 177 and 178 end 1,930 and 5,648 cycles
-  past the specification's own bound (`tb_top_full_load_lagging`). All four
-  uplinks were then held by early records of slices waiting for their own
-  depth closes, and the bound counts only slices that wait for the same
-  close. The bound's text needs to cover uplinks held by earlier closes.
-- Synthesis misses the 600 MHz clock at the slow corner (`make synth`): -208
-  ps on the netlist, -2 ps on the layout estimate, 12 failing groups. The
-  worst are the slice table's record load from the dispatch ID, which early
-  dispatch added (`u_slots.rec_q`, -208 ps, and `slot_readers_q`, -109 ps),
-  and the watermark tracker's window flags (`far_ahead_s1`, `far_behind_s1`
-  and `beyond_s1`, about -100 ps each). The router's granted item
-  (`item_s1`, -66 ps), a bank's descriptor decode (-45 ps), a lane's read
-  request (-13 ps) and the free count (`u_free.free_q`, -12 ps) follow.
-- Under HOLD, after a long stall in which a held link's receiver filled with
-  idles, overload and hold can clear while that receiver still holds about
-  40 items, which the router drains at one per 12 cycles. A front end that
-  then sends a whole frame at one word per cycle overflows the receiver and
-  loses the frame. This was found in a Verilator run of an earlier
-  `tb_top_reconfig_modes` schedule (a hit of link 1 in slice 65706). No
-  directed test repeats it yet, and the fix needs the receiver's fill level
-  in the hold decision.
-- `tb_top_reconfig_modes` at seed 1 fails: events 130 to 135 carry the
-  windows the model gives to events 131 to 136, so the block and the model
-  disagree on which trigger the full 64-entry queue dropped (906 triggers
-  overflow in that run). The cause is not found.
-- Under Verilator with line coverage, `tb_top_core_reset_triggers` counts 843
-  hits on link 4 against the 804 its mirror decoded after the reset, and
-  `tb_top_reconfig_modes` at seed 2 counts 24,391 hits on link 11 against
-  24,525 sent. Both pass under the default simulator and are left out of the
-  coverage selection. Neither is diagnosed.
-- Early dispatch is held while any triggered slice or armed triggered set is
-  in the table, because an early record keeps its lane until its slice
-  closes and held lanes could keep the event records that free triggered
-  slices from leaving. This comes from reasoning, not from a failing test.
+- Synthesis misses the 600 MHz clock at the slow corner on the netlist by
+  2.1 ps in one group (`make synth`), the router's drop arbiter pointer
+  (`u_hit_router.u_drop_arb.at_or_after_pointer_q`), from the run flag
+  through the waiting-head logic and the arbiter's grant search. The layout
+  estimate meets the clock with 51 ps to spare. No path has the 50 ps of
+  netlist margin that layout is expected to need, and the figures move by
+  up to about 100 ps between runs without an RTL change.
+- Only eight units are laid out. The link receivers, hit router, buffer
+  manager, slice table, watermark tracker and formatter lanes wait until
+  they meet the clock with margin in `make synth`. The unit constraints
+  have no clock uncertainty. Page assembly meets setup at the slow corner
+  with 0.1 ps to spare, and the smallest hold margin other than the uplink
+  scheduler's pass-through wires is 7.4 ps.
 - The emission time of the dispatch forecast counts only the pages a slice
-  holds so far, so with a slow link a record can start late. In the silent
-  runs at 120,000 cycles, 25 records end up to 1,893 cycles past the
-  specification's silent-link bound, which is printed there but not judged.
-  The requirement's clause is met with margin in those runs.
-- That blocks sent before a late truncation stay whole is checked only by
-  the scoreboard's self-test and a lane assertion. In
-  `tb_top_adm_late_truncate` no block has left when the buffer runs out.
-- The reference model does not apply the stale rule for hits older than
-  their link's newest slice. `tb_top_replay` applies it through a hook of
-  its own. The environment's hold check ignores the links of an armed
-  commit, so `tb_top_readmit_hold` and `tb_top_readmit_truncate` turn it
-  off, and `tb_top_readmit_hold` also passes on the design before the mask
-  rule. The triggered environment still allows masked hits of a link that a
-  commit adds back.
-- If every link of the current mask is dead, a link that a commit adds back
-  waits beyond the window without asking for a slide, so the window may not
-  move and its receiver may overflow. This is found by reasoning only.
-- The triggered-mode checks allow truncations where admission control could
-  have made them but never require one, the event model allows H7 and flag
-  1 rather than predicting them, and the page bound of the triggered runs is
-  loose.
+  holds when it is judged, so the record of a slice that is still filling
+  can start later than its whole emission needs. The specification states
+  the bound this gives, and the silent runs of `make full-load` judge it.
+  It costs latency only in slices that close by window depth.
+- Code 11 judges a commit that adds a link only against NEWEST_SLICE. A
+  commit armed during a long stall, with its target within 80 ticks of the
+  added link's own time, lets that link's hits sent before it obeys hold
+  wait behind a window that cannot move, and at full rate they could
+  overflow its 40-entry receiver under HOLD. This is found by reasoning
+  only. `tb_top_readmit_hold` keeps to 32 such hits.
+- Admission control counts a link as waiting beyond the window only when it
+  is in the next slice's mask, so a link that a commit adds back does not
+  keep overload set while it waits. The receiver hold limits what this can
+  cost. Found by reasoning only.
+- If a commit removes a link, its target slice has opened and every other
+  link of the open slices' masks is dead, that link's items beyond the
+  window ask for no slide and the window can stall. This is found by
+  reasoning only and was possible before this release too.
+- The triggered-mode page check still uses the model's own page count,
+  because `HIGH` plus the window's worst case exceeds 8,192 pages, so it
+  stays loose where triggered slices are held (its bound peaks at 26,941,
+  34,865 and 8,219 pages against PAGES_PEAK of 7,969, 8,192 and 7,103 at
+  the three seeds of `tb_top_reconfig_modes`). The event model accepts H7
+  and flag 1 only within the specification's allowances (506 cycles around
+  a window-depth close, 1,000 cycles around overload). It fails an event
+  that shows hits of a triggered slice known to be truncated, which the
+  specification allows for hits placed before a truncation for want of a
+  page, so such a run could fail falsely.
+- The reference model omits the 3 cycles of the watermark timing table and
+  the part-tick difference between its local time and the block's, so the
+  DEAD_LINKS checks of the new liveness tests accept a death within 200
+  cycles of the model's cycle.
+- `tb_top_ct_events` holds its window-depth close by about 165 ticks of
+  margin on its one seed, with a link 3,200 ticks behind, far past the
+  specification's front end.
 - The receiver buffers are 40 entries of 68 bits in flops on 24 links, about
-  23% of the gates. Rebuilding the time after the buffer would change the
-  specified overflow rule, so the item is not narrowed.
-- Mutant rows 59, 61, 62, 64, 66 and 70 survive their tests and have no
-  test or proof yet.
-- The slice-order proof is bounded at depth 10, and the rising-ID checks of
-  the uplinks would fail falsely after a lane idles for 2^31 slices.
-- 18 of the 90 cover points are not reached by the CI selection, each listed
-  with its reason in `dv/coverage/unreached.tsv`. Cover points for early
-  dispatch meeting each close reason are not built, and
-  `tb_top_commit_refusals` is not in the selection.
+  a fifth of the gates. Rebuilding the time after the buffer would change
+  the specified overflow rule, so the item is not narrowed.
+- The slice-order proof is bounded at depth 10. An unbounded proof needs
+  lemmas that tie the harness to the slot state, a harness limit of 16 open
+  slices, and a rising-ID check that does not fail falsely after a lane
+  idles for 2^31 slices.
+- 10 of the 95 cover points are not reached by the CI selection, each
+  listed with its reason in `dv/coverage/unreached.tsv`. Early dispatch
+  meeting a truncation is reached only by `tb_top_adm_late_truncate`,
+  which is left out of the selection for its build time.
 - The whole list of `dv/tests.list` was not run under Verilator in this
   release. CI runs the primitive tests and the coverage selection there.
 - A lane walking an event reads 0.25 to 0.40 pages per cycle
   (`tb_formatter`), not the one page per cycle that review case DR-11
-  budgets for, and the highest trigger rate the block sustains at full load
-  is not measured.
-- Only five units are laid out. The others wait until their RTL meets the
-  clock. The unit constraints have no clock uncertainty, and the smallest
-  hold margin is 7.4 ps.
+  budgets for. At full load with four uplinks the event rate is limited by
+  the uplinks first (`make trig-rate`).
 - `make overload` at 60% mean load never enters overload, so the admission
   tests carry the overload checks.
 - In `tb_top_adm_dr4_truncate` the fullest receiver buffer peaks at 38 of
