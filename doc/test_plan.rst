@@ -36,11 +36,12 @@ Unit tests
        slices after a lock loss (CT-3). The checker of the router's output
        buffer holds its credits, bounds and the order of every item.
    * - ``tb_router_addback``
-     - The router's waiting heads alone, with links that an armed commit
-       adds back, a link in neither mask and every link of the current mask
-       quiet. A head beyond the window must ask for a slide when its link is
-       in the next slice's mask or in the mask its own slice opens with, and
-       never otherwise.
+     - The router with a commit armed for slice 4 that adds links 5 and 6
+       back, link 8 in neither mask and link 9 in both. A hit beyond the
+       window must ask for a slide when its link is in the next slice's mask
+       or in the mask its own slice opens with, and never otherwise, and is
+       counted MASKED or placed in the target slice once it opens as Hit
+       outcomes gives it.
    * - ``tb_page_assembly``
      - Page assembly alone, driven with items of a few links so that one link
        is often accepted in consecutive cycles: every outcome, page and chain,
