@@ -1159,6 +1159,9 @@ module tb_formatter;
            records_done,
            waited
            ));
+
+      // Stop at once, because a lane that never drains leaves every later phase to time out
+      $fatal(1, "TEST FAILED: phase %s did not drain", phase);
     end
     repeat (20) @(posedge clk);
   endtask
@@ -1610,6 +1613,7 @@ module tb_formatter;
     checks++;
     if (waited >= DrainTimeout) begin
       fail("no record reached the middle of a beat stream");
+      $fatal(1, "TEST FAILED: %s, no record reached the middle of a beat stream", test_name);
     end
     #2 rst_n = 1'b0;
     #1;
