@@ -231,9 +231,9 @@ the reason for every exclusion. CI runs the target. How the points are
 counted and why these tests were chosen is described in
 ``dv/coverage/README.rst``.
 
-The figures below were measured by ``make coverage`` on the 31 tests of
-``dv/coverage/tests.list`` with ``JOBS=3`` on a shared 8-core machine,
-which took 35.4 minutes.
+The figures below were measured by the ``make coverage`` step of
+``.ci/run`` on the 31 tests of ``dv/coverage/tests.list`` on a shared
+8-core machine, which took 13.0 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -244,13 +244,13 @@ which took 35.4 minutes.
      - Measured
    * - Lines of the RTL
      - 90%
-     - 1,135 of 1,164 points (97.5%)
+     - 1,190 of 1,222 points (97.4%)
    * - Branches of the RTL
      - 90%
-     - 1,369 of 1,384 points (98.9%)
+     - 1,451 of 1,470 points (98.7%)
    * - Cover points of this plan
      - every point hit or listed
-     - 85 of 95 hit, the other 10 listed below
+     - 86 of 95 hit, the other 9 listed below
 
 The RTL points not reached are listed in ``build/coverage/uncovered.txt``
 after a run. Most lie in the link receiver's error handling, whose own
@@ -380,12 +380,6 @@ reason given, which ``dv/coverage/unreached.tsv`` repeats.
        which needs front ends that ignore hold (tb_top_truncate,
        tb_top_adm_dr4_hold_ignored). They are left out for their build
        cost.
-   * - ``cg_overload.cx_change_policy.entry_x_truncate``
-     - No selected run has a STATUS read that sees overload set, after
-       one that saw it clear, while the newest slice the model has opened
-       is of a TRUNCATE epoch. tb_top_adm_r2_truncate enters and leaves
-       overload while its uplink 0 is held in XOFF for 180,000 cycles
-       between two STATUS polls. The point samples STATUS reads only.
    * - ``cg_refusal.cp_start.retained_pages``
      - tb_top_refusals refuses code 9 at COMMIT only, and no selected
        test starts a triggered run that retains too many pages.
