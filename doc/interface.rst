@@ -315,9 +315,8 @@ free. Only the oldest open slice closes, for one of these reasons:
 
 1. Watermark: every live link in the slice's mask has passed the slice's
    end. This is the normal way a slice closes.
-2. Window depth: a hit or idle lies beyond the newest open slice while the
-   window is full, and its link is in the next slice's mask or in the mask
-   its own slice will open with (see Hit outcomes).
+2. Window depth: a hit or idle waits beyond the newest open slice while the
+   window is full (see Hit outcomes).
 3. Forced: admission control is in overload and no closed slice holds pages
    (see Admission control).
 4. Run stop: every open slice closes, oldest first, and no new slice opens.
@@ -631,7 +630,11 @@ one slice every two cycles, to find the target's start. A hit beyond the window
 that this search has not yet passed, and whose link is in only one of the
 two masks, waits until the search ends and is then judged as above. It is
 not dropped while it waits, and until the search ends it counts for a
-window-depth close only when its link is in the next slice's mask. A commit
+window-depth close only when its link is in the next slice's mask or in an
+open slice's mask. A link that a commit removes from the mask has its hits
+beyond the window wait while it is in an open slice's mask, and they count
+for a window-depth close too, so the window still moves when every other
+link of the open slices' masks is dead. A commit
 armed after a hit beyond the window was counted MASKED does not change that
 outcome.
 Under watermark closure a hit is never stale unless its link was dead or
@@ -795,9 +798,10 @@ target slice opens.
      - PAGES_USED is at or above ``HIGH``, or the free slots are at or below
        the reserve.
    * - Waiting link
-     - A link in the next slice's mask whose oldest item, hit or idle, has
-       been found beyond the newest open slice, until an item of it is found
-       inside the window. Once its receiver has overflowed, only an item that
+     - A link whose oldest item, hit or idle, has been found beyond the
+       newest open slice, until an item of it is found inside the window,
+       counted while the link is in the next slice's mask, in an open
+       slice's mask or in the mask of an armed commit. Once its receiver has overflowed, only an item that
        arrived after the receiver ran empty ends the wait, because the items
        the receiver lost may lie beyond the window. A dead link is not
        waiting.
@@ -830,25 +834,24 @@ completed, emitted or is being released and still holds at least one page
 chain.
 
 HOLD
-   While overloaded, ``fe_hold[l]`` is raised on every link in the newest
-   open slice's mask, and in the mask of a commit armed for a later slice,
-   as long as a closed slice can drain. When none can, only those links
-   that have passed the oldest open slice's end, or are waiting, stay held,
-   so the links still inside that slice can close it. ``fe_hold`` is
+   While overloaded, ``fe_hold[l]`` is raised on every link, whatever the
+   masks, as long as a closed slice can drain. When none can, only those
+   links that have passed the oldest open slice's end, or are waiting, stay
+   held, so the links still inside that slice can close it. ``fe_hold`` is
    registered, changes one cycle after the overload, mask, armed commit or
    drain state it follows, and is asserted on every link while the core is
    in reset. A held front end stops hits within 80 ticks and keeps sending
    idles. Validation check 4 keeps room for what the links deliver in those
    80 ticks, so no hit is lost to the hold reaction.
 
-   A link that the armed set adds to the newest slice's mask is therefore
-   held while the commit is armed. Its items wait beyond the window from the
-   open of the slice before the target, and while overload keeps the window
-   from moving, a link that ran unheld until then would fill its receiver
-   with hits before its front end reacts. Validation refuses a commit that
-   adds a link too close to its target (code 11), so the hold reaches the
-   front end while the window still has 80 ticks or more to move before
-   that open.
+   Links outside the masks are held too, because a commit can add them
+   back. The items of an added link at or after the target's start wait
+   beyond the window, and a link that ran unheld through a long stall would
+   be far ahead of a window that cannot move, so its receiver would fill
+   with hits before its front end reacts. Validation also refuses a commit
+   that adds a link too close to its target (code 11), so a hold raised
+   after the arm reaches the front end while the window still has 80 ticks
+   or more to move before the slice ahead of the target opens.
 
    A held link stays held until its receiver buffer can take a whole burst.
    While a run is running or stopping, ``fe_hold[l]`` is raised in cycle
