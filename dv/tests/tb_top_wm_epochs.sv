@@ -60,9 +60,12 @@ module tb_top_wm_epochs;
     commit_ahead(2, 3);
     env.wait_ticks(2 * 256);
 
-    // Re-enable link 5 two epochs after it was disabled, past the slot reserve
+    // Re-enable link 5 two epochs after it was disabled, past the slot reserve.
+    // Aim one slice further than the reserve needs, because this commit lands
+    // near a slice boundary and a slice that opens while it validates would
+    // otherwise bring the target within the reserve (code 11).
     env.rc.stage_link_mask(24'hFF_FFFF);
-    commit_ahead(3, 4);
+    commit_ahead(4, 4);
     env.wait_ticks(4 * 256);
     env.stop_and_check();
     env.check_watermark_closure(24'hFF_FFFF);
