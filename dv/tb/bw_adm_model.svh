@@ -8,6 +8,7 @@ class bw_adm_reg;
   localparam bit [11:0] PagesLost = 12'h088;
   localparam bit [11:0] PagesPeak = 12'h08C;
   localparam bit [11:0] HoldLinks = 12'h094;
+  localparam bit [11:0] NewestSlice = 12'h07C;
   localparam bit [11:0] EccCorrected = 12'h188;
   localparam bit [11:0] EccUncorrectable = 12'h18C;
   localparam bit [11:0] EccLastPage = 12'h190;
@@ -56,6 +57,27 @@ class bw_adm_ram;
                      "RAM probe did not flip bit %0d of page %0d (%0d probes bound)", position,
                      page, probes));
   endtask
+endclass
+
+// The HOLD rule for one cycle, from the state of the cycle before
+class bw_hold_rule;
+  localparam bit [23:0] AllLinks = 24'hFF_FFFF;
+
+  // Links that overload holds
+  static function bit [23:0] required(bit overload, bit hold_policy, bit drainable,
+                                      bit [23:0] passed_or_waiting);
+    if (!overload || !hold_policy) return '0;
+    if (drainable) return AllLinks;
+    return passed_or_waiting;
+  endfunction
+
+  // Links that may be held, adding those kept by a receiver above 12 entries
+  static function bit [23:0] allowed(bit overload, bit hold_policy, bit drainable,
+                                     bit [23:0] passed_or_waiting, bit [23:0] previous,
+                                     bit [23:0] receiver_above);
+    return required(overload, hold_policy, drainable, passed_or_waiting) |
+        (previous & receiver_above);
+  endfunction
 endclass
 
 // One record as the uplink carried it, decoded in format 3
@@ -140,7 +162,11 @@ class bw_adm_monitor;
   bit [23:0] last_hold;
   longint unsigned hold_bad_policy;
   longint unsigned hold_without_pressure;
-  longint unsigned hold_outside_mask;
+  longint unsigned hold_short_of_all;
+  int unsigned hold_rises_draining;
+  int unsigned overload_reads_draining;
+  int newest_read = -1;
+  protected bw_run_info newest_run;
   protected int unsigned pressure_gap;
   int unsigned hold_after_overload_reads;
 
@@ -232,12 +258,12 @@ class bw_adm_monitor;
     return 80 / set.slice_ticks + 3;
   endfunction
 
-  // Check hold against policy, mask and pressure
+  // Check hold against policy, pressure and the drain state. A link that rises
+  // while a closed slice surely holds pages must rise with every other link.
   protected function void sample_hold();
     bw_run_info run;
     bit [23:0] hold;
     bit [23:0] previous;
-    bit [23:0] masks;
     bit any_hold_policy;
     hold = env.phy.hold;
     previous = last_hold;
@@ -260,23 +286,52 @@ class bw_adm_monitor;
       return;
     end
 
-    // Take policy and mask from every slice that may be the newest open one,
-    // and the mask of a commit armed for a later slice, from its COMMIT write on
-    masks = 0;
+    // Take the policy from every slice that may be the newest open one
     any_hold_policy = 0;
-    for (int k = oldest_unreleased; k <= run.newest + 1; k++) begin
-      tb_param_set_t set;
-      set = env.model.set_of(k);
-      masks |= set.link_mask;
-      if (set.policy == 1'b0) any_hold_policy = 1;
-    end
-    masks |= env.model.armed_masks();
+    for (int k = oldest_unreleased; k <= run.newest + 1; k++)
+    if (env.model.set_of(k).policy == 1'b0) any_hold_policy = 1;
     if (!any_hold_policy) hold_bad_policy++;
-    if ((hold & ~masks) != 0) hold_outside_mask++;
+
+    // Only overload raises a link, and then on every link while a slice can drain
+    if ((hold & ~previous) != 0 && drain_sure()) begin
+      hold_rises_draining++;
+      if (hold != bw_hold_rule::AllLinks) begin
+        hold_short_of_all++;
+        if (hold_short_of_all <= 3)
+          fail($sformatf("fe_hold rose to %06h from %06h while a closed slice holds pages",
+                         hold, previous));
+      end
+    end
+
     if (!may_overload) pressure_gap++;
     else pressure_gap = 0;
     if ((hold & ~previous) != 0 && pressure_gap > 30) hold_without_pressure++;
     else if (pressure_gap > 30 + ReceiverDrainCycles) hold_without_pressure++;
+  endfunction
+
+  // A closed slice surely holds a page chain while its record, already past a
+  // link block, has not ended. The slice is surely closed when it lies a whole
+  // window behind a NEWEST_SLICE value already read. Runs with a TRUNCATE epoch
+  // are left out, because a slice truncated at its open holds no page.
+  function bit drain_sure();
+    bw_run_info run;
+    int widest;
+    run = env.model.run;
+    if (run == null || run != newest_run || newest_read < 0) return 0;
+    widest = 0;
+    foreach (run.sets[e]) begin
+      if (run.sets[e].policy == 1'b1) return 0;
+      if (int'(run.sets[e].window) > widest) widest = run.sets[e].window;
+    end
+    for (int u = 0; u < 4; u++) begin
+      int k;
+      if (current[u] == null || current[u].items.size() < TbHeaderItems + 2) continue;
+      if (current[u].items[0][31:24] != 8'hF0) continue;
+      if (current[u].items[TbHeaderItems][31:28] != 4'hC) continue;
+      k = int'(current[u].items[1] - run.first_id);
+      if (k >= 0 && k + widest <= newest_read) return 1;
+    end
+    return 0;
   endfunction
 
   // Collect beats into records and decode each whole one
@@ -597,9 +652,10 @@ class bw_adm_monitor;
 
   // Overload may be set from the time the page bound reaches the lowest HIGH,
   // or the slot bound the reserve. It may stay set until the page bound falls
-  // below the lowest LOW with slots free, no item of a link in the masks may
-  // wait beyond the newest open slice, and the next slice to open starts
-  // after every hit that may have been dropped while waiting.
+  // below the lowest LOW with slots free, no item of a link in the next
+  // slice's, an open slice's or an armed commit's mask may wait beyond the
+  // newest open slice, and the next slice to open starts after every hit that
+  // may have been dropped while waiting.
   protected function void update_overload(bw_run_info run);
     int high;
     int low;
@@ -622,6 +678,7 @@ class bw_adm_monitor;
       masks |= set.link_mask;
       if (set.policy == 1'b1) truncate_policy = 1;
     end
+    masks |= env.model.armed_masks();
     pages = pages_upper + int'(page_slack);
     slots_short = slots_used_upper() >= 32 - int'(slot_reserve(run.newest + 1));
     pressure = pages >= high || slots_short;
@@ -662,15 +719,34 @@ class bw_adm_monitor;
     end
   endtask
 
-  // Read the status register and compare hold with the pins. Overload may be
-  // clear while a receiver keeps its link held.
+  // Read the status registers and compare hold with the pins. Overload may be
+  // clear while a receiver keeps its link held. Overload read on both sides of
+  // HOLD_LINKS, with a closed slice surely holding pages, holds every link.
   task poll_status();
     bit [31:0] status;
+    bit [31:0] status_after;
     bit [31:0] links;
+    bit [31:0] newest;
     bit [23:0] hold_before;
+    bit draining;
+    if (env.model.run != null) begin
+      if (env.model.run != newest_run) newest_read = -1;
+      newest_run = env.model.run;
+      env.rc.read(bw_adm_reg::NewestSlice, newest);
+      if (int'(newest - env.model.run.first_id) > newest_read &&
+          int'(newest - env.model.run.first_id) <= env.model.run.newest)
+        newest_read = int'(newest - env.model.run.first_id);
+    end
     hold_before = env.phy.hold;
+    draining = drain_sure();
     env.rc.read(bw_adm_reg::Status, status);
     env.rc.read(bw_adm_reg::HoldLinks, links);
+    env.rc.read(bw_adm_reg::Status, status_after);
+    if (status[16] && status_after[16] && draining && drain_sure()) begin
+      overload_reads_draining++;
+      bw_report::check(links[23:0] == bw_hold_rule::AllLinks, $sformatf(
+                       "HOLD_LINKS %06h in overload while a closed slice holds pages", links[23:0]));
+    end
     if (env.phy.hold == hold_before && hold_before != 0) begin
       bw_report::check(links[23:0] == hold_before, $sformatf(
                        "HOLD_LINKS %06h, fe_hold %06h", links[23:0], hold_before));
@@ -699,10 +775,11 @@ class bw_adm_monitor;
     env.rc.read(bw_adm_reg::IrqStatus, irq_status);
     check_forced_closes();
     $display(
-        "[%0d] %s: OVERLOAD_ENTRIES %0d, HOLD_CYCLES %0d (pins %0d, %0d rises), SLICES_TRUNCATED %0d (records %0d), FORCED_CLOSES %0d (records %0d), page bound peak %0d, slot bound peak %0d, items may wait for %0d cycles of overload, %0d of them kept by waiting items alone, %0d status reads with hold kept after overload",
+        "[%0d] %s: OVERLOAD_ENTRIES %0d, HOLD_CYCLES %0d (pins %0d, %0d rises), SLICES_TRUNCATED %0d (records %0d), FORCED_CLOSES %0d (records %0d), page bound peak %0d, slot bound peak %0d, items may wait for %0d cycles of overload, %0d of them kept by waiting items alone, %0d status reads with hold kept after overload, %0d hold rises and %0d overload reads with a closed slice holding pages",
         env.clock.cycle, name, entries, hold_count, hold_cycles, hold_rises, truncated,
         truncated_records, forced, forced_records, pages_upper_peak, slots_upper_peak,
-        wait_cycles, catch_up_cycles, hold_after_overload_reads);
+        wait_cycles, catch_up_cycles, hold_after_overload_reads, hold_rises_draining,
+        overload_reads_draining);
 
     // Count each truncated and forced slice once
     bw_report::check(truncated == truncated_records, $sformatf(
@@ -715,12 +792,12 @@ class bw_adm_monitor;
     bw_report::check(difference >= -4 && difference <= 4 + 2 * hold_rises, $sformatf(
                      "HOLD_CYCLES %0d, fe_hold raised for %0d cycles", hold_count, hold_cycles));
 
-    // Hold only under HOLD, on enabled links, while pages or slots are short
+    // Hold only under HOLD, while pages or slots are short, on every link at once
     bw_report::check(hold_bad_policy == 0, $sformatf(
                      "fe_hold raised for %0d cycles with no HOLD epoch open", hold_bad_policy));
-    bw_report::check(hold_outside_mask == 0, $sformatf(
-                     "fe_hold raised on a link outside the masks for %0d cycles",
-                     hold_outside_mask));
+    bw_report::check(hold_short_of_all == 0, $sformatf(
+                     "fe_hold rose on only some links %0d times while a closed slice held pages",
+                     hold_short_of_all));
     bw_report::check(hold_without_pressure == 0, $sformatf(
                      "fe_hold raised for %0d cycles with pages below LOW and slots free",
                      hold_without_pressure));

@@ -156,13 +156,12 @@ class bw_env;
     end
   endfunction
 
-  // Hold is raised only during a run, under a HOLD epoch and on links of the
-  // masks of slices that may be the newest open one or of an armed commit. The
-  // model opens slices ahead of the block, so those reach 32 slices back from
-  // its oldest.
+  // Hold is raised only during a run and under a HOLD epoch. Under overload it
+  // covers every link whatever the masks, so the masks bound nothing here. The
+  // model opens slices ahead of the block, so the epochs that may be the
+  // block's newest reach 32 slices back from the model's oldest.
   protected function void check_hold_rules();
     bw_run_info run;
-    bit [23:0] masks;
     bit any_hold_policy;
     int first;
     if (phy.hold == 0) return;
@@ -172,20 +171,12 @@ class bw_env;
       bw_report::check(0, $sformatf("fe_hold %06h raised outside a run", phy.hold));
       return;
     end
-    masks = 0;
     any_hold_policy = 0;
     first = (run.oldest > 32) ? run.oldest - 32 : 0;
-    for (int k = first; k <= run.newest + 1; k++) begin
-      tb_param_set_t set;
-      set = model.set_of(k);
-      masks |= set.link_mask;
-      if (set.policy == 1'b0) any_hold_policy = 1;
-    end
-    masks |= model.armed_masks();
+    for (int k = first; k <= run.newest + 1; k++)
+    if (model.set_of(k).policy == 1'b0) any_hold_policy = 1;
     bw_report::check(any_hold_policy, $sformatf(
                      "fe_hold %06h raised with no HOLD epoch open", phy.hold));
-    bw_report::check((phy.hold & ~masks) == 0, $sformatf(
-                     "fe_hold %06h raised outside the masks %06h", phy.hold, masks));
   endfunction
 
   protected function void advance_time();

@@ -316,12 +316,15 @@ class bw_ref_model;
     end
   endfunction
 
-  // Tell whether an item lies beyond the window whose newest slice is given and
-  // moves it. Its link must be in the next slice's mask or in the mask its own
-  // slice will open with, an armed commit's included.
-  protected function bit beyond(int newest, int unsigned link, tb_time_t value);
+  // Tell whether an item waits beyond the window from oldest to newest, and so
+  // moves it. Its link must be in the next slice's mask, in the mask its own
+  // slice will open with (an armed commit's included) or in an open slice's
+  // mask, which keeps a link that a commit removes moving the older slices.
+  protected function bit beyond(int oldest, int newest, int unsigned link, tb_time_t value);
     if (value < slice_start(newest + 1)) return 0;
-    return in_mask(newest + 1, link) || in_mask(slice_of(value), link);
+    if (in_mask(newest + 1, link) || in_mask(slice_of(value), link)) return 1;
+    for (int k = oldest; k <= newest; k++) if (in_mask(k, link)) return 1;
+    return 0;
   endfunction
 
   // Tell whether an item of slice k would be placed there now
@@ -412,7 +415,7 @@ class bw_ref_model;
       int newest;
       k = run.recent_watermark[i];
       newest = k + int'(set_of(k + 1).window) - 1;
-      if (beyond(newest, link, value)) run.reason_either[k] = 1;
+      if (beyond(k, newest, link, value)) run.reason_either[k] = 1;
     end
   endfunction
 
@@ -420,7 +423,7 @@ class bw_ref_model;
   protected function void take_item(int unsigned link, tb_time_t value, longint unsigned cycle);
     if (run == null || run.stopped || value < run.start_time) return;
     review_watermark_closes(link, value, cycle);
-    while (beyond(run.newest, link, value)) close_oldest(CLOSE_DEPTH, cycle);
+    while (beyond(run.oldest, run.newest, link, value)) close_oldest(CLOSE_DEPTH, cycle);
     if (!run.link_passed_any[link] || value > run.link_time[link]) run.link_time[link] = value;
     run.link_passed_any[link] = 1;
     review_depth_closes(cycle);

@@ -374,13 +374,11 @@ class bw_trig_env extends bw_env;
   endfunction
 
   // Hold is raised only during a run, under the HOLD policy of the block's
-  // newest open slice, and on links of its mask or of an armed commit's mask.
-  // While the block's window is stuck, idles move the model's window far
-  // ahead, so the block's newest slice is bounded from below by the slices
-  // not yet surely released, and every later epoch may be open or armed.
+  // newest open slice, on any link whatever the masks. While the block's window
+  // is stuck, idles move the model's window far ahead, so the block's newest
+  // slice is bounded from below by the slices not yet surely released.
   protected function void check_hold_epochs();
     bw_run_info run;
-    bit [23:0] masks;
     bit any_hold_policy;
     int first;
     if (phy.hold == 0) return;
@@ -391,16 +389,11 @@ class bw_trig_env extends bw_env;
       return;
     end
     first = (admission.oldest_unreleased > 0) ? admission.oldest_unreleased - 1 : 0;
-    masks = 0;
     any_hold_policy = 0;
-    for (int e = model.epoch_of(first); e < run.sets.size(); e++) begin
-      masks |= run.sets[e].link_mask;
-      if (e <= model.epoch_of(run.newest + 1) && run.sets[e].policy == 1'b0) any_hold_policy = 1;
-    end
+    for (int e = model.epoch_of(first); e <= model.epoch_of(run.newest + 1); e++)
+    if (run.sets[e].policy == 1'b0) any_hold_policy = 1;
     bw_report::check(any_hold_policy, $sformatf(
                      "fe_hold %06h raised with no HOLD epoch open", phy.hold));
-    bw_report::check((phy.hold & ~masks) == 0, $sformatf(
-                     "fe_hold %06h raised outside the masks %06h", phy.hold, masks));
   endfunction
 
   // Send event records to the event model and slice records to the scoreboard
