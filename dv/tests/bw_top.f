@@ -52,3 +52,6 @@ tb_top_dead_time_jump.sv
 tb_top_dead_last_frame.sv
 tb_top_dead_bad_header.sv
 tb_top_dead_trig_armed.sv
+tb_top_hold_unmasked.sv
+tb_top_removed_all_dead.sv
+tb_top_addback_waiting.sv
