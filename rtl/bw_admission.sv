@@ -13,7 +13,7 @@ module bw_admission
 
     // Slice table view, taken from the newest open slice
     input logic st_adm_active,
-    // Only the policy, thresholds, slice length and link mask are used
+    // Only the policy, thresholds and slice length are used
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_set_t st_adm_set,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -23,11 +23,8 @@ module bw_admission
     input logic st_adm_forced,
     input logic st_adm_drop_ahead,
 
-    // Link mask of a commit armed for a later slice, zero while none is armed
-    input link_mask_t st_adm_armed_mask,
-
-    // Links of the next slice's mask with items waiting beyond the newest open slice, and the
-    // dead links, whose waits are ignored
+    // Links with items waiting beyond the newest open slice, and the dead links, whose waits are
+    // ignored
     input link_mask_t rtr_adm_waiting,
     input link_mask_t wm_adm_dead,
 
@@ -167,19 +164,17 @@ module bw_admission
     assign rx_crowded[link] = rx_adm_level[link] > RxLevelW'(ResumeLevel);
   end
 
-  // Hold every enabled link while a closed slice can drain, else only links past the oldest
-  // open slice, so that slice can still close. A link with items waiting beyond the window has
-  // passed it too, although the watermark has not seen those items yet.
+  // Hold every link while a closed slice can drain, else only links past the oldest open slice,
+  // so that slice can still close. A link with items waiting beyond the window has passed it
+  // too, although the watermark has not seen those items yet.
   //
-  // Links that an armed commit adds are held as well. Their items wait beyond the window once
-  // the slice before the target has opened, and a link that ran unheld until then can fill its
-  // receiver before its front end reacts.
+  // Links outside every mask are held as well, because a commit can add them back. A link that
+  // ran unheld through a long stall would be far ahead of a window that cannot move, and its
+  // receiver would fill before its front end reacts.
   always_comb begin
     hold_d = '0;
     if (st_adm_active && overload_q && (st_adm_set.policy == POLICY_HOLD)) begin
-      hold_d = st_adm_set.link_mask & (st_adm_drainable ? '1 : (wm_adm_passed | waiting_live));
-      hold_d = hold_d |
-          (st_adm_armed_mask & (st_adm_drainable ? '1 : (wm_adm_passed | waiting_live)));
+      hold_d = st_adm_drainable ? '1 : (wm_adm_passed | waiting_live);
     end
     if (st_adm_active) begin
       hold_d = hold_d | (hold_q & rx_crowded);

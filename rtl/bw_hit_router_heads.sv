@@ -151,11 +151,12 @@ module bw_hit_router_heads
         !undecided_q[link] && !link_in_flight[link];
   end
 
-  // Ask for a slide for a head of the next slice's mask or of the mask its own slice opens with.
-  // A link that an armed commit adds back may be in no open slice's mask, and with every link of
-  // the current mask dead nothing else would move the window. A head still waiting for the target
-  // search asks only by the next slice's mask until it is judged.
-  assign slide_links = next_mask | (wait_q & ~undecided_q);
+  // Ask for a slide for every waiting head, by the next slice's mask, an open slice's mask or the
+  // mask its own slice opens with. A link that an armed commit adds back may be in no open
+  // slice's mask, and a link that it removes may be in no mask but an open slice's, and with
+  // every other link dead nothing else would move the window. A head still waiting for the target
+  // search asks only by the next slice's mask or an open slice's mask until it is judged.
+  assign slide_links = next_mask | window_union | (wait_q & ~undecided_q);
 
   // Tag the request with the window view it was computed against. The head flags were formed a
   // cycle before the mask is used, so the request is only raised when the view did not change in
@@ -177,7 +178,9 @@ module bw_hit_router_heads
   assign rtr_st_beyond = beyond_q;
   assign rtr_st_beyond_tag = head_tag_q;
 
-  // Track the links whose items wait beyond the window, for admission
+  // Track the links whose items wait beyond the window, for admission. A link counts while it is
+  // in the next slice's mask, an open slice's mask or an armed commit's mask, so a link that a
+  // commit adds back or removes keeps overload set while it waits.
   for (genvar link = 0; link < NumLinks; link++) begin : g_lag
     // Remember an overflow until the receiver runs empty. The items it lost may lie beyond the
     // window, so until then a head inside the window does not show that the link caught up.
@@ -207,7 +210,7 @@ module bw_hit_router_heads
     if (!rst_n) begin
       waiting_q <= '0;
     end else begin
-      waiting_q <= lag_q & next_mask;
+      waiting_q <= lag_q & (next_mask | window_union | armed_mask);
     end
   end
 

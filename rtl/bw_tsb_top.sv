@@ -473,7 +473,6 @@ module bw_tsb_top
       .st_adm_truncated(st_adm_truncated),
       .st_adm_forced(st_adm_forced),
       .st_adm_drop_ahead(st_adm_drop_ahead),
-      .st_adm_armed_mask(st_adm_armed_mask),
       .rtr_adm_waiting(rtr_adm_waiting),
       .wm_adm_dead(wm_cfg_dead_mask),
       .wm_adm_passed(wm_adm_passed),

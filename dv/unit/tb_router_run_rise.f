@@ -10,5 +10,6 @@
 ../../rtl/bw_hit_router.sv
 ../../rtl/sva/bw_hit_router_sva.sv
 ../../rtl/sva/bw_hit_router_skid_sva.sv
+../../rtl/sva/bw_hit_router_heads_sva.sv
 ../../rtl/sva/bw_rr_arb2_sva.sv
 tb_router_run_rise.sv

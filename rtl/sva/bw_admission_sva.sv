@@ -12,7 +12,6 @@ module bw_admission_sva
     input cfg_set_t st_adm_set,
     input logic st_adm_drainable,
     input logic st_adm_drop_ahead,
-    input link_mask_t st_adm_armed_mask,
     input link_mask_t rtr_adm_waiting,
     input link_mask_t wm_adm_dead,
     input link_mask_t wm_adm_passed,
@@ -32,7 +31,6 @@ module bw_admission_sva
   // Cycles without a waiting live link and without a drain, newest in bit 0
   logic [QuietCycles:0] quiet_history;
   logic [DrainCycles-1:0] undrained_history;
-  link_mask_t hold_links;
   link_mask_t rx_crowded;
   link_mask_t kept_links;
 
@@ -78,26 +76,18 @@ module bw_admission_sva
     rst_n |=> (fe_hold & $past(kept_links)) == $past(kept_links))
   else bw_sva_pkg::fail($sformatf("%m"));
 
-  // Hold only links of the newest slice's or an armed commit's mask, and exempt links inside the
-  // oldest slice only with nothing to drain
-  assign hold_links = st_adm_set.link_mask | st_adm_armed_mask;
-
-  a_hold_in_mask :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n |=> (fe_hold & ~$past(hold_links | kept_links)) == '0)
-  else bw_sva_pkg::fail($sformatf("%m"));
-
+  // Hold every link whatever the masks while a closed slice can drain, and with nothing to drain
+  // only the links that passed the oldest open slice or wait beyond the window
   a_hold_every_link :
   assert property (@(posedge clk) disable iff (!rst_n)
     st_adm_active && adm_st_overload && st_adm_set.policy == POLICY_HOLD && st_adm_drainable
-    |=> fe_hold == $past(hold_links | kept_links))
+    |=> fe_hold == '1)
   else bw_sva_pkg::fail($sformatf("%m"));
 
   a_hold_exempt :
   assert property (@(posedge clk) disable iff (!rst_n)
     st_adm_active && adm_st_overload && st_adm_set.policy == POLICY_HOLD && !st_adm_drainable
-    |=> fe_hold == $past(
-        (hold_links & (wm_adm_passed | (rtr_adm_waiting & ~wm_adm_dead))) | kept_links))
+    |=> fe_hold == $past(wm_adm_passed | (rtr_adm_waiting & ~wm_adm_dead) | kept_links))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   a_truncate_holds_nothing :
@@ -163,7 +153,6 @@ bind bw_admission bw_admission_sva u_bw_admission_sva (
     .st_adm_set(st_adm_set),
     .st_adm_drainable(st_adm_drainable),
     .st_adm_drop_ahead(st_adm_drop_ahead),
-    .st_adm_armed_mask(st_adm_armed_mask),
     .rtr_adm_waiting(rtr_adm_waiting),
     .wm_adm_dead(wm_adm_dead),
     .wm_adm_passed(wm_adm_passed),

@@ -1,0 +1,75 @@
+// Hit router link heads checker
+
+module bw_hit_router_heads_sva
+  import bw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic alive,
+    input logic running,
+    input link_mask_t next_mask,
+    input link_mask_t window_union,
+    input link_mask_t armed_mask,
+    input logic window_changing,
+    input window_tag_t view_tag,
+    input window_tag_t head_tag,
+    input logic [NumLinks-1:0] head_valid,
+    input logic [NumLinks-1:0] head_fresh,
+    input logic [NumLinks-1:0] head_beyond,
+    input logic [NumLinks-1:0] head_undecided,
+    input logic [NumLinks-1:0] head_waiting,
+    input logic rtr_st_beyond,
+    input link_mask_t rtr_adm_waiting
+);
+
+  link_mask_t counted_links;
+  link_mask_t asking_links;
+
+  assign counted_links = next_mask | window_union | armed_mask;
+
+  // Let an undecided head ask only by the next slice's mask or an open slice's mask
+  assign asking_links  = ~head_undecided | next_mask | window_union;
+
+  // Count a link as waiting only while one of the three masks holds it
+  a_waiting_in_masks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n |=> (rtr_adm_waiting & ~$past(counted_links)) == '0)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  for (genvar link = 0; link < NumLinks; link++) begin : g_link
+    // Count a fresh head beyond the window by any of the three masks
+    a_waiting_counted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      running && head_valid[link] && head_fresh[link] && head_beyond[link] ##1
+      running && counted_links[link] |=> rtr_adm_waiting[link])
+    else bw_sva_pkg::fail($sformatf("%m"));
+
+    // Ask for a slide for every waiting head, a removed link's among them
+    a_waiting_head_asks :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      alive && head_valid[link] && head_fresh[link] && head_waiting[link] &&
+      asking_links[link] && !window_changing && head_tag == view_tag |=> rtr_st_beyond)
+    else bw_sva_pkg::fail($sformatf("%m"));
+  end
+
+endmodule
+
+bind bw_hit_router_heads bw_hit_router_heads_sva u_bw_hit_router_heads_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .alive(alive),
+    .running(running),
+    .next_mask(next_mask),
+    .window_union(window_union),
+    .armed_mask(armed_mask),
+    .window_changing(window_changing),
+    .view_tag(view_tag),
+    .head_tag(head_tag_q),
+    .head_valid(head_valid_q),
+    .head_fresh(head_fresh_q),
+    .head_beyond(head_beyond_q),
+    .head_undecided(undecided_q),
+    .head_waiting(head_waiting),
+    .rtr_st_beyond(rtr_st_beyond),
+    .rtr_adm_waiting(rtr_adm_waiting)
+);
