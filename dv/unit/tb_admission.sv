@@ -25,7 +25,6 @@ module tb_admission;
     logic truncated;
     logic forced;
     logic drop_ahead;
-    link_mask_t armed_mask;
     link_mask_t waiting;
     link_mask_t dead;
     link_mask_t passed;
@@ -51,7 +50,6 @@ module tb_admission;
   logic st_adm_truncated;
   logic st_adm_forced;
   logic st_adm_drop_ahead;
-  link_mask_t st_adm_armed_mask;
   link_mask_t rtr_adm_waiting;
   link_mask_t wm_adm_dead;
   link_mask_t wm_adm_passed;
@@ -85,7 +83,7 @@ module tb_admission;
   int unsigned wait_holds;
   int unsigned drop_holds;
   int unsigned low_page_refusals;
-  int unsigned armed_holds;
+  int unsigned unmasked_holds;
   int unsigned kept_holds;
   int unsigned kept_releases;
   string test_name;
@@ -101,7 +99,6 @@ module tb_admission;
       .st_adm_truncated(st_adm_truncated),
       .st_adm_forced(st_adm_forced),
       .st_adm_drop_ahead(st_adm_drop_ahead),
-      .st_adm_armed_mask(st_adm_armed_mask),
       .rtr_adm_waiting(rtr_adm_waiting),
       .wm_adm_dead(wm_adm_dead),
       .wm_adm_passed(wm_adm_passed),
@@ -148,7 +145,6 @@ module tb_admission;
     inputs.truncated = st_adm_truncated;
     inputs.forced = st_adm_forced;
     inputs.drop_ahead = st_adm_drop_ahead;
-    inputs.armed_mask = st_adm_armed_mask;
     inputs.waiting = rtr_adm_waiting;
     inputs.dead = wm_adm_dead;
     inputs.passed = wm_adm_passed;
@@ -189,16 +185,16 @@ module tb_admission;
       overload_next = !(model_sample.below_low && !model_sample.slots_low && caught_up);
     end
 
-    // A live waiting link has passed the oldest open slice too. Links of an armed commit's mask
-    // are held like those of the newest slice's mask.
+    // Every link is held whatever the masks. With nothing to drain, links that have not passed
+    // the oldest open slice are exempt, and a live waiting link has passed it too.
     overloaded_now = inputs.active && model_overload;
     hold_next = '0;
     if (overloaded_now && inputs.set.policy == POLICY_HOLD) begin
       if (inputs.drainable) begin
-        hold_next = inputs.set.link_mask | inputs.armed_mask;
+        hold_next = '1;
       end else begin
         exempt_links = ~(inputs.passed | (inputs.waiting & ~inputs.dead));
-        hold_next = (inputs.set.link_mask | inputs.armed_mask) & ~exempt_links;
+        hold_next = ~exempt_links;
       end
     end
 
@@ -263,7 +259,7 @@ module tb_admission;
       model_step(current_inputs());
       if (model_sample.slots_low && !model_sample.high_reached) slot_overloads++;
       if (model_hold != '0 && !st_adm_drainable) exempt_cycles++;
-      if ((model_overload_hold & ~st_adm_set.link_mask) != '0) armed_holds++;
+      if ((model_overload_hold & ~st_adm_set.link_mask) != '0) unmasked_holds++;
     end
   end
 
@@ -290,7 +286,6 @@ module tb_admission;
     st_adm_truncated = 1'b0;
     st_adm_forced = 1'b0;
     st_adm_drop_ahead = 1'b0;
-    st_adm_armed_mask = '0;
     rtr_adm_waiting = '0;
     wm_adm_dead = '0;
     wm_adm_passed = '0;
@@ -410,23 +405,23 @@ module tb_admission;
     wm_adm_passed = passed;
     bm_adm_used = page_count_t'(7000);
     wait_cycles(4);
-    expect_equal("hold with a drainable slice", fe_hold, mask);
+    expect_equal("hold with a drainable slice", fe_hold, {NumLinks{1'b1}});
     expect_equal("no forced close with a drainable slice", adm_st_force, 0);
     st_adm_drainable = 1'b0;
     wait_cycles(1);
-    expect_equal("hold with nothing to drain", fe_hold, mask & passed);
+    expect_equal("hold with nothing to drain", fe_hold, passed);
     expect_equal("no forced close before the drain settles", adm_st_force, 0);
     wait_cycles(7);
     expect_equal("forced close requested", adm_st_force, 1);
     wm_adm_passed = '1;
     wait_cycles(1);
-    expect_equal("hold once every link passed", fe_hold, mask);
+    expect_equal("hold once every link passed", fe_hold, {NumLinks{1'b1}});
     wm_adm_passed = '0;
     wait_cycles(1);
     expect_equal("hold with every link inside", fe_hold, '0);
     st_adm_drainable = 1'b1;
     wait_cycles(1);
-    expect_equal("hold with a drainable slice again", fe_hold, mask);
+    expect_equal("hold with a drainable slice again", fe_hold, {NumLinks{1'b1}});
     expect_equal("forced close withdrawn", adm_st_force, 0);
 
     // TRUNCATE holds nothing, but still asks for the forced close
@@ -511,10 +506,10 @@ module tb_admission;
     rtr_adm_waiting = 24'h00_F000;
     st_adm_drainable = 1'b0;
     wait_cycles(4);
-    expect_equal("hold on passed and waiting links", fe_hold, mask & 24'h00_F00F);
+    expect_equal("hold on passed and waiting links", fe_hold, 24'h00_F00F);
     st_adm_drainable = 1'b1;
     @(negedge clk);
-    expect_equal("hold on every link with a drain", fe_hold, mask);
+    expect_equal("hold on every link with a drain", fe_hold, {NumLinks{1'b1}});
     rtr_adm_waiting = '0;
     wm_adm_passed = '0;
     bm_adm_used = page_count_t'(100);
@@ -522,42 +517,52 @@ module tb_admission;
     expect_equal("overload at the end", adm_cfg_overload, 0);
   endtask
 
-  // A commit armed for a later slice adds its links to the held ones, until its target opens
-  task automatic test_armed_mask();
-    link_mask_t mask = 24'hFF_FFBF;
-    link_mask_t armed = 24'h7B_FFFF;
+  // Links outside the newest slice's mask, in no mask at all, are held like the others, and a
+  // mask change moves no hold while a closed slice can drain
+  task automatic test_unmasked_links();
+    link_mask_t mask = 24'h7F_FFBE;
+    link_mask_t outside = ~mask;
     link_mask_t passed = 24'h00_0041;
-    $display("[%0d] links of an armed commit are held too", edge_count);
+    link_mask_t waiting = 24'h80_0100;
+    $display("[%0d] every link held whatever the masks", edge_count);
     idle_inputs();
     st_adm_active = 1'b1;
     st_adm_set.link_mask = mask;
     bm_adm_used = page_count_t'(7000);
     wait_cycles(4);
-    expect_equal("hold with nothing armed", fe_hold, mask);
+    expect_equal("hold on links outside the mask", fe_hold & outside, outside);
+    expect_equal("hold with a drainable slice", fe_hold, {NumLinks{1'b1}});
 
-    // Arm a set that adds link 6 and drops links 18 and 23
-    st_adm_armed_mask = armed;
+    // A mask that drops every link changes nothing
+    st_adm_set.link_mask = '0;
     @(negedge clk);
-    expect_equal("hold in the cycle after the arm", fe_hold, mask | armed);
+    expect_equal("hold with an empty mask", fe_hold, {NumLinks{1'b1}});
+    st_adm_set.link_mask = mask;
+
+    // With nothing to drain, passed and waiting links stay held inside and outside the mask
     st_adm_drainable = 1'b0;
     wm_adm_passed = passed;
+    rtr_adm_waiting = waiting;
     @(negedge clk);
-    expect_equal("armed links held only once passed with nothing to drain", fe_hold,
-                 (mask | armed) & passed);
-    st_adm_drainable = 1'b1;
+    expect_equal("passed and waiting links held with nothing to drain", fe_hold, passed | waiting);
+    expect_equal("outside links held only once passed or waiting", fe_hold & outside,
+                 (passed | waiting) & outside);
+
+    // A dead waiting link outside the mask is exempt
+    wm_adm_dead = 24'h80_0000;
+    @(negedge clk);
+    expect_equal("dead waiting link exempt", fe_hold, passed | 24'h00_0100);
+    wm_adm_dead = '0;
+    rtr_adm_waiting = '0;
     wm_adm_passed = '0;
-
-    // The target opens, so the armed set becomes the newest slice's
-    st_adm_set.link_mask = armed;
-    st_adm_armed_mask = '0;
+    st_adm_drainable = 1'b1;
     @(negedge clk);
-    expect_equal("hold once the target opened", fe_hold, armed);
+    expect_equal("every link held again once a slice can drain", fe_hold, {NumLinks{1'b1}});
 
-    // TRUNCATE in the newest slice holds nothing, whatever is armed
-    st_adm_armed_mask = mask;
+    // TRUNCATE holds nothing, whatever the mask
     st_adm_set.policy = POLICY_TRUNCATE;
     @(negedge clk);
-    expect_equal("armed links under TRUNCATE", fe_hold, '0);
+    expect_equal("unmasked links under TRUNCATE", fe_hold, '0);
     st_adm_set.policy = POLICY_HOLD;
     bm_adm_used = page_count_t'(100);
     wait_cycles(QuietCycles + 4);
@@ -575,9 +580,15 @@ module tb_admission;
     st_adm_set.link_mask = mask;
     bm_adm_used = page_count_t'(7000);
     wait_cycles(4);
-    expect_equal("hold under overload", fe_hold, mask);
+    expect_equal("hold under overload", fe_hold, {NumLinks{1'b1}});
 
-    // Fill the receivers of links 2, 3, 5 and 7 (7 is outside the mask, so never held)
+    // Hold only the passed links with nothing to drain, which leaves link 7 unheld
+    st_adm_drainable = 1'b0;
+    wm_adm_passed = mask;
+    @(negedge clk);
+    expect_equal("hold on the passed links", fe_hold, mask);
+
+    // Fill the receivers of links 2, 3, 5 and 7 (7 has not passed, so is not held)
     rx_adm_level[2] = RxLevelW'(ResumeLevel);
     rx_adm_level[3] = RxLevelW'(ResumeLevel + 1);
     rx_adm_level[5] = RxLevelW'(RxFifoDepth);
@@ -604,6 +615,8 @@ module tb_admission;
     st_adm_set.link_mask = 24'h00_000F;
     wait_cycles(3);
     expect_equal("link 5 kept under TRUNCATE, outside the mask", fe_hold, 24'h00_0020);
+    st_adm_drainable = 1'b1;
+    wm_adm_passed = '0;
 
     // Overload comes back under TRUNCATE, and the kept link stays held alone
     bm_adm_used = page_count_t'(7000);
@@ -762,9 +775,6 @@ module tb_admission;
         rx_adm_level[link] = RxLevelW'(level);
       end
       if ($urandom_range(999) < 3) st_adm_drop_ahead = !st_adm_drop_ahead;
-      if ($urandom_range(999) < 3) begin
-        st_adm_armed_mask = ($urandom_range(1) == 0) ? link_mask_t'($urandom()) : '0;
-      end
       st_adm_truncated = $urandom_range(99) < 2;
       st_adm_forced = $urandom_range(99) < 2;
 
@@ -783,7 +793,6 @@ module tb_admission;
     st_adm_forced = 1'b0;
     rtr_adm_waiting = '0;
     st_adm_drop_ahead = 1'b0;
-    st_adm_armed_mask = '0;
   endtask
 
   initial begin
@@ -799,7 +808,7 @@ module tb_admission;
     wait_holds = 0;
     drop_holds = 0;
     low_page_refusals = 0;
-    armed_holds = 0;
+    unmasked_holds = 0;
     kept_holds = 0;
     kept_releases = 0;
     model_reset();
@@ -815,7 +824,7 @@ module tb_admission;
     test_slot_reserve();
     test_exemption();
     test_caught_up();
-    test_armed_mask();
+    test_unmasked_links();
     test_receiver_level();
     test_force_pages();
     test_epoch_change();
@@ -830,12 +839,12 @@ module tb_admission;
              hold_cycles, exempt_cycles, force_cycles);
     $display("cycles held by waiting links %0d, by dropped hits %0d, forced closes refused below LOW %0d",
              wait_holds, drop_holds, low_page_refusals);
-    $display("cycles with links held only through an armed commit %0d", armed_holds);
+    $display("cycles with links held outside the newest slice's mask %0d", unmasked_holds);
     $display("cycles with links kept held by their receiver level %0d, releases at 12 entries %0d",
              kept_holds, kept_releases);
     if (overload_entries < 10 || hold_cycles == 0 || exempt_cycles == 0 || force_cycles == 0 ||
         slot_overloads == 0 || wait_holds == 0 || drop_holds == 0 || low_page_refusals == 0 ||
-        armed_holds == 0 || kept_holds == 0 || kept_releases == 0) begin
+        unmasked_holds == 0 || kept_holds == 0 || kept_releases == 0) begin
       fail("random traffic missed a case");
     end
     $display("%0d checks, %0d errors", checks, errors);
