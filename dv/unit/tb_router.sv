@@ -984,7 +984,8 @@ module tb_router;
           ));
     check(table_open.size() == 4, "masked link moved the window");
 
-    // A link in an open slice but not in the next mask waits without asking for a slide
+    // A link in an open slice but not in the next mask, as after a commit removed it, waits and
+    // asks for a slide
     next_mask = mask;
     next_mask[21] = 1'b0;
     model.next_mask = next_mask;
@@ -992,13 +993,14 @@ module tb_router;
     beyond_seen = 0;
     push_hit(21, base + 100_000);
     wait_cycles(100);
-    check(beyond_seen == 0, "link outside the next mask raised beyond");
+    check(beyond_seen > 0, "link in an open slice but outside the next mask did not raise beyond");
     check(sent_queue[21].size() == 1, "link in an open slice did not wait");
 
-    // A link in the next mask waits and asks
+    // A link in the next mask waits too, and the request stands
+    beyond_seen = 0;
     push_hit(22, base + 100_000);
     wait_cycles(100);
-    check(beyond_seen > 0, "link in the next mask did not raise beyond");
+    check(beyond_seen > 0, "beyond dropped with links 21 and 22 waiting");
     check(sent_queue[22].size() == 1, "link in the next mask did not wait");
     stop_run(0);
     check(link_outcome[21][int'(DROP_STALE)] >= 1, "waiting hit not stale after the stop");
@@ -1133,10 +1135,11 @@ module tb_router;
     stop_run();
   endtask
 
-  // Links the specification counts as waiting: in the next mask, with the oldest item beyond
-  // the window, and after an overflow until an item arrives behind an empty receiver
+  // Links the specification counts as waiting: in the next mask or an open slice's mask (no
+  // commit is armed here), with the oldest item beyond the window, and after an overflow until an
+  // item arrives behind an empty receiver
   function automatic link_mask_t model_waiting(link_mask_t lagging);
-    return lagging & next_mask;
+    return lagging & (next_mask | model.union_mask());
   endfunction
 
   task automatic expect_waiting(link_mask_t expected, string name);
@@ -1190,7 +1193,7 @@ module tb_router;
     check(sent_queue[12].size() == 1, "beyond hit did not wait");
     keep_waiting(12, 1'b1, 40, "head beyond the window");
 
-    // A link outside the next mask waits at the arbiter but is not counted
+    // A link outside the next mask waits at the arbiter, and is counted while an open slice has it
     next_mask[20]   = 1'b0;
     model.next_mask = next_mask;
     push_hit(20, far + 7);

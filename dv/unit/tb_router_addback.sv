@@ -1,4 +1,4 @@
-// Slide requests for links a commit adds back
+// Slide requests for links a commit adds back or removes
 
 module tb_router_addback;
   import bw_pkg::*;
@@ -13,6 +13,13 @@ module tb_router_addback;
   // Links 5 and 6 are out of the current mask and back in the armed one, link 8 is in neither
   localparam link_mask_t CurrentMask = 24'hFF_FE9F;
   localparam link_mask_t ArmedMask = 24'hFF_FEFF;
+
+  // A second commit removes links 11 and 12, and a third adds link 12 back far ahead
+  localparam slice_id_t RemoveTargetId = 32'd6;
+  localparam link_mask_t RemovedMask = 24'hFF_E7FF;
+  localparam slice_id_t FarTargetId = 32'd200;
+  localparam link_mask_t AddBackMask = 24'hFF_F7FF;
+  localparam int unsigned SearchCycles = 400;
 
   // Router model with the armed commit's mask, as Hit outcomes gives it for an item beyond the
   // window
@@ -38,11 +45,14 @@ module tb_router_addback;
       return super.classify(tick_time, link);
     endfunction
 
-    // A waiting item asks for a slide when its link is in the next slice's mask or in the mask
-    // its own slice opens with
+    // Once the target search has ended, every waiting item asks for a slide
     function bit slides(longint unsigned tick_time, int link);
-      return classify(tick_time, link).outcome == CLASS_WAIT &&
-          (next_mask[link] || own_mask(tick_time) [link]);
+      return classify(tick_time, link).outcome == CLASS_WAIT;
+    endfunction
+
+    // A link counts as waiting by the next slice's mask, an open slice's mask or the armed mask
+    function link_mask_t counted_mask();
+      return next_mask | union_mask() | (armed ? armed_mask : '0);
     endfunction
   endclass
 
@@ -197,11 +207,20 @@ module tb_router_addback;
   endtask
 
   // The target opens with the armed mask, which becomes the next slice's
-  task automatic open_target();
-    open_slice(TargetId, ArmedMask);
+  task automatic open_target(slice_id_t target, link_mask_t mask);
+    open_slice(target, mask);
     st_rtr_armed_mask <= '0;
     model.armed = 0;
-    set_next_mask(ArmedMask);
+    set_next_mask(mask);
+  endtask
+
+  // Count the cycles a slide is asked for against the current window view
+  task automatic count_slides(int unsigned cycles, output int unsigned raised);
+    raised = 0;
+    repeat (cycles) begin
+      @(posedge clk);
+      if (rtr_st_beyond && rtr_st_beyond_tag == st_rtr_window_tag) raised++;
+    end
   endtask
 
   // Send a hit beyond the window and check the slide request and its outcome against the model
@@ -231,9 +250,15 @@ module tb_router_addback;
       check(masked_count[link] == masked_before + 1, $sformatf("%s: not counted MASKED", name));
     end else begin
       check(masked_count[link] == masked_before, $sformatf("%s: counted MASKED", name));
-      check(rtr_adm_waiting[link] == CurrentMask[link], $sformatf(
-            "%s: waiting flag %0d", name, rtr_adm_waiting[link]));
     end
+
+    // The item was found beyond the window, so the link waits by whichever mask holds it
+    check(rtr_adm_waiting[link] == model.counted_mask() [link], $sformatf(
+          "%s: waiting flag %0d, expected %0d",
+          name,
+          rtr_adm_waiting[link],
+          model.counted_mask() [link]
+          ));
   endtask
 
   initial begin
@@ -303,7 +328,7 @@ module tb_router_addback;
 
     // The slide opens the target, and the waiting hit is placed there
     close_oldest();
-    open_target();
+    open_target(TargetId, ArmedMask);
     repeat (10) @(posedge clk);
     check(placed_count[5] == 1 && placed_slot[5] == slot_t'(TargetId) && placed_tick[5] == 0,
           $sformatf(
@@ -318,6 +343,58 @@ module tb_router_addback;
     beyond_cycles = 0;
     repeat (QuietCycles) @(posedge clk);
     check(beyond_cycles == 0, "slide asked with nothing beyond the window");
+
+    // Remove links 11 and 12 from slice 6 on, and slide until only slice 5 still has them
+    arm_commit(RemoveTargetId, RemovedMask);
+    repeat (20) @(posedge clk);
+    close_oldest();
+    open_slice(5, ArmedMask);
+    close_oldest();
+    open_target(RemoveTargetId, RemovedMask);
+    repeat (10) @(posedge clk);
+
+    // The removed link waits by the open slice's mask alone, and must still ask, or the window
+    // stalls once every other link of the open slices is dead
+    beyond_case("removed link, in an open slice's mask only", 11,
+                BaseTime + SliceTicks * (RemoveTargetId + 1) + 3);
+
+    // Its hit falls in slice 7, which does not have the link
+    begin
+      automatic int unsigned masked_before = masked_count[11];
+      int unsigned raised;
+      open_slice(7, RemovedMask);
+      repeat (10) @(posedge clk);
+      check(masked_count[11] == masked_before + 1, "removed link's hit not MASKED in slice 7");
+      count_slides(QuietCycles, raised);
+      check(raised == 0, "slide asked once the removed link's hit left");
+    end
+
+    // A commit far ahead adds link 12 back. While the target search runs, the head is undecided,
+    // and it still asks because slice 5 has the link.
+    begin
+      automatic int unsigned masked_before = masked_count[12];
+      int unsigned raised;
+      automatic longint unsigned tick_time = BaseTime + SliceTicks * (FarTargetId - 50) + 1;
+      $display("case: undecided head of a removed link added back, slide 1");
+      arm_commit(FarTargetId, AddBackMask);
+      send_hit(12, tick_time);
+      count_slides(SlideLatency + QuietCycles, raised);
+      check(raised >= QuietCycles, $sformatf(
+            "undecided head: slide asked in %0d of %0d cycles", raised, QuietCycles));
+      check(rtr_adm_waiting[12] == 1'b1, "undecided head: link 12 not counted waiting");
+      check(placed_count[12] == 0 && masked_count[12] == masked_before,
+            "undecided head left the router");
+
+      // Once the search ends the hit lies before the target, and still waits by slice 5's mask
+      repeat (SearchCycles) @(posedge clk);
+      check(model.classify(tick_time, 12).outcome == CLASS_WAIT, "model: link 12 does not wait");
+      count_slides(QuietCycles, raised);
+      check(raised == QuietCycles, $sformatf(
+            "judged head: slide asked in %0d of %0d cycles", raised, QuietCycles));
+      check(rtr_adm_waiting[12] == model.counted_mask() [12], "judged head: waiting flag");
+      check(placed_count[12] == 0 && masked_count[12] == masked_before,
+            "judged head left the router");
+    end
 
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0 && bw_sva_pkg::failures == 0) begin
