@@ -7,7 +7,9 @@ could show. A second reading of the plan against the requirements added the
 R cases. Cut-through dispatch, which changed the architecture later, was
 reviewed the same way, and its cases are the CT rows. The dead-link timeout
 by age, which replaced the timeout from a link's last word, was reviewed
-again, and its cases are the AT rows. Each row gives the
+again, and its cases are the AT rows. Rows R-8 to R-10 are faults found
+later by reasoning about commits that add or remove links during a long
+stall. Each row gives the
 failing case, its severity, the fix taken into the design, and the test or
 run that covers it.
 
@@ -278,6 +280,47 @@ run that covers it.
      - ``tb_buffer_mgr``, restarts with stranded and lost pages and during
        chases, and ``tb_top_ecc``, a stranded chain, STOP, START and a
        full-load run after it
+   * - R-8
+     - Under HOLD a link outside every mask is not held, so it runs on
+       through a long stall in which every uplink is in XOFF. A commit armed
+       during the stall adds it back. Its hits are then far ahead of a
+       window that cannot move, they wait beyond it, and the hits it sends
+       before its front end obeys hold overflow its 40-entry receiver.
+     - High
+     - While overloaded, hold every link whatever the masks as long as a
+       closed slice can drain. When none can, hold the links that have
+       passed the oldest open slice's end or are waiting, inside the masks
+       or not. Admission no longer takes the armed commit's mask.
+     - ``tb_admission``, every link held under overload with a link in no
+       mask and with an empty mask, and passed and waiting links outside
+       the mask held with nothing to drain, with ``a_hold_every_link`` and
+       ``a_hold_exempt`` of ``bw_admission_sva``
+   * - R-9
+     - A commit removes a link, its target slice opens, and every other
+       link of the open slices' masks is dead. The removed link's items
+       beyond the window wait by the older open slices' masks, but they
+       neither pass the oldest slice's end nor ask for a window-depth close,
+       so the window never moves again.
+     - High
+     - Every waiting head asks for a slide, a head that waits by an open
+       slice's mask included. A head held back by the target search asks
+       by the next slice's mask or an open slice's mask.
+     - ``tb_router_addback``, a removed link waiting by an open slice's mask
+       alone, and an undecided head of a removed link that a far commit adds
+       back, and ``tb_router``, masked fast link, with
+       ``a_waiting_head_asks`` of ``bw_hit_router_heads_sva``
+   * - R-10
+     - A link that a commit adds back, or one that it removes, waits beyond
+       the window outside the next slice's mask. Admission does not count it
+       as waiting, so overload can clear and release the held links while
+       the window is still catching up with it.
+     - Medium
+     - A link is counted as waiting while it is in the next slice's mask,
+       in an open slice's mask or in the mask of an armed commit.
+     - ``tb_router_addback``, the waiting flag of links held by the armed
+       mask alone, by an open slice's mask alone, by every mask and by
+       none, and ``tb_router``, waiting flags, with ``a_waiting_in_masks``
+       and ``a_waiting_counted`` of ``bw_hit_router_heads_sva``
    * - AT-1
      - Link 5 lags 1,200 ticks, loses lock, and its front end resends from
        1,000 ticks back and keeps the shift. Its age stays at 2,200 ticks or

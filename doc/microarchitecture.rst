@@ -225,9 +225,10 @@ Hit router
 Each cycle the router grants up to two items from two different links in
 round-robin order. Before the arbiter, each link's head item is compared
 with the end of the newest open slice. A head beyond the window is not
-granted, and if its link is in the next slice's mask or in the mask of its
-own slice (below) the router asks the slice table to slide the window. This keeps a waiting item out of the
-in-order pipeline, so close tokens are never stuck behind it.
+granted, and if its link is in the next slice's mask, in an open slice's
+mask or in the mask of its own slice (below) the router asks the slice table
+to slide the window. This keeps a waiting item out of the in-order
+pipeline, so close tokens are never stuck behind it.
 
 Grants and the drops of waiting heads each have a round-robin pointer of
 their own, which moves only when a pick of its kind is taken. Both searches
@@ -283,18 +284,22 @@ the newest one opened to the target, one slice every two cycles, adding the
 newest slice's length. Every slice before the target has that length, because only
 one commit is armed at a time. Each head is compared with the target's
 start, and a head at or after it waits if its link is in the armed mask,
-and otherwise if its link is in the next slice's mask. While the search
+and otherwise if its link is in the next slice's mask. A head whose link is
+in an open slice's mask waits in either case. While the search
 runs, the head is compared with the slice it has reached instead, so a head
 before it is judged at once, and a later head whose link is in only one of
 the masks is held back until the search ends. The search runs far faster
 than time, so it passes the heads within a few cycles.
 
-A head that waits by the armed mask also asks for a slide. A link that a
-commit adds back may be in none of the open slices' masks, and when every
-link of the current mask is dead no watermark close comes, so without the
-request the window would stay where it is while that link's receiver
-fills. A head held back by the search asks only by the next slice's mask
-until it is judged.
+Every waiting head asks for a slide. A link that a commit adds back may be
+in none of the open slices' masks, and a link that a commit removes is, once
+the target has opened, in the masks of the older open slices only. When
+every other link of those masks is dead no watermark close comes, so
+without the request the window would stay where it is while that link's
+receiver fills. A head held back by the search asks by the next slice's
+mask or an open slice's mask until it is judged. The open slices' mask is
+the router's registered union, so the request adds no logic to the
+arbiter's path.
 
 Nothing that the slice table changes in a cycle reaches the arbiter request
 in that cycle. The wait judgement of each head is registered with its
@@ -648,7 +653,10 @@ the receiver has run empty, and while it is, a head inside the window does
 not clear the flag, because the idles lost in the overflow lay beyond the
 window. Without this, a link held through a long stall would look caught up
 as soon as the old idles left its receiver. The flags are masked with the
-next slice's mask and registered, and admission ignores dead links. Overload
+union of the next slice's mask, the open slices' masks and the armed
+commit's mask, all three already registered in the router, and registered
+again. Admission ignores dead links. A link that a commit adds back or
+removes therefore keeps overload set while it waits. Overload
 stays set until 16 cycles have passed with no live link waiting, which
 covers the few cycles between a link's last head inside the window and the
 compare of its next head. A waiting link has passed the oldest open slice's
@@ -666,12 +674,13 @@ link inside the oldest open slice held while nothing can drain, but that
 receiver still empties, into the open window or, for items beyond it,
 through a window-depth close, so the hold always ends.
 
-The table also passes the link mask of an armed commit, zero while none is
-armed, and HOLD treats those links like the newest slice's own. A link that
-the commit enables has then stopped its hits by the time the slice before
-the target opens, which is when its items start to wait. Held from that
-open only, a link that was out of every open mask would be far ahead of a
-stalled window and would overflow its receiver within the 80-tick reaction.
+Under HOLD, while a closed slice can drain, every link is held whatever the
+masks, so admission takes no mask from the table. A link outside every
+mask can be added back by a commit armed during a long stall. Had it run
+unheld, it would be far ahead of a window that cannot move, and its hits
+sent within the 80-tick reaction would overflow its receiver. With nothing
+to drain, the links that have passed the oldest open slice's end or are
+waiting stay held, inside the masks or not.
 
 A slice that opens under overload with the TRUNCATE policy carries the
 truncated bit in its open event, and the router drops its hits. While the
