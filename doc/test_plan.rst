@@ -683,12 +683,14 @@ Hold, commits and window slides
 The reference model counts a hit as stale when its slice is older than the
 newest slice in which a hit or idle of its link was placed, and it lets an
 item beyond the window move the window when its link is in the next slice's
-mask or in the mask its own slice will open with. The hold checks of the
-environment and of the admission monitor take the mask of a commit from its
-COMMIT write on, because the block may hold the commit's links from the arm,
-before the run control has read the outcome. A link held when overload
-clears may stay held for up to 480 cycles while its receiver drains, and no
-link may be newly raised then.
+mask, in the mask its own slice will open with or in an open slice's mask.
+Overload holds every link whatever the masks. While a closed slice surely
+holds pages, the admission monitor requires a link that rises to rise with
+all 24, and HOLD_LINKS read in overload to show all 24. It counts a link as
+waiting by the next slice's, an open slice's and an armed commit's masks
+when it bounds how long overload may last. A link held when overload clears
+may stay held for up to 480 cycles while its receiver drains, and no link
+may be newly raised then.
 
 .. list-table::
    :header-rows: 1
@@ -713,6 +715,33 @@ link may be newly raised then.
        judged by the next slice's mask alone), ``tb_top_readmit_hold``
        fails with all 32 of those hits missing and SNAP_MASKED of link 9 at
        3,472 against at most 3,440.
+   * - ``tb_top_hold_unmasked``
+     - Link 13, outside the first epoch's mask, runs 200 ticks ahead of the
+       others. When every uplink stalls, ``fe_hold`` must rise on all 24
+       links in one cycle and stay up on link 13 through the stall. A commit
+       then adds link 13 back from the slice after its own, so an unheld
+       front end would fill its receiver with hits of the target slice
+       before it obeyed hold. After the stall link 13's hold must fall,
+       every one of its hits from the target on must be placed, and every
+       record must match the model. Before the change that holds every
+       link, the first rise left link 13 out and 16 of its hits were lost
+       to a receiver overflow.
+   * - ``tb_top_removed_all_dead``
+     - A commit removes link 9, and the other links of the older slices'
+       masks fall silent while link 9 runs beyond the window at full rate.
+       Its waiting items must close the two slices before the target by
+       window depth long before the others are declared dead, no hit of it
+       may be lost, and every record must match the model. Before the
+       change the window stood still, link 9's receiver overflowed 77
+       times, and the two slices closed by watermark only once the others
+       died.
+   * - ``tb_top_addback_waiting``
+     - After a stall, a link added back about 30 slices ahead of the other
+       links waits beyond the window. STATUS bit 16 must read set whenever
+       NEWEST_SLICE read after it is short of the target, including reads
+       with the pages below ``LOW`` and the slots free, and must clear once
+       the window reaches the target. Before the change overload read clear
+       with the window 25 slices short of the target.
    * - ``tb_top_hold_release_burst``
      - HOLD, 256-tick slices, window 2, links sending an idle every 4
        ticks. Every uplink is in XOFF until the next slice cannot open, and
