@@ -70,14 +70,6 @@ class bw_hold_rule;
     if (drainable) return AllLinks;
     return passed_or_waiting;
   endfunction
-
-  // Links that may be held, adding those kept by a receiver above 12 entries
-  static function bit [23:0] allowed(bit overload, bit hold_policy, bit drainable,
-                                     bit [23:0] passed_or_waiting, bit [23:0] previous,
-                                     bit [23:0] receiver_above);
-    return required(overload, hold_policy, drainable, passed_or_waiting) |
-        (previous & receiver_above);
-  endfunction
 endclass
 
 // One record as the uplink carried it, decoded in format 3
@@ -265,6 +257,7 @@ class bw_adm_monitor;
     bit [23:0] hold;
     bit [23:0] previous;
     bit any_hold_policy;
+    bit draining;
     hold = env.phy.hold;
     previous = last_hold;
     if (env.clock.core_in_reset || !env.ctl.rst_n ||
@@ -292,10 +285,13 @@ class bw_adm_monitor;
     if (env.model.set_of(k).policy == 1'b0) any_hold_policy = 1;
     if (!any_hold_policy) hold_bad_policy++;
 
-    // Only overload raises a link, and then on every link while a slice can drain
-    if ((hold & ~previous) != 0 && drain_sure()) begin
-      hold_rises_draining++;
-      if (hold != bw_hold_rule::AllLinks) begin
+    // Only overload raises a link, and then on every link while a slice can
+    // drain. The passed and waiting links are not known here, so a rise with
+    // nothing surely draining is taken as it is.
+    if ((hold & ~previous) != 0) begin
+      draining = drain_sure();
+      if (draining) hold_rises_draining++;
+      if (hold != bw_hold_rule::required(1'b1, 1'b1, draining, hold)) begin
         hold_short_of_all++;
         if (hold_short_of_all <= 3)
           fail($sformatf("fe_hold rose to %06h from %06h while a closed slice holds pages",
@@ -744,7 +740,7 @@ class bw_adm_monitor;
     env.rc.read(bw_adm_reg::Status, status_after);
     if (status[16] && status_after[16] && draining && drain_sure()) begin
       overload_reads_draining++;
-      bw_report::check(links[23:0] == bw_hold_rule::AllLinks, $sformatf(
+      bw_report::check(links[23:0] == bw_hold_rule::required(1'b1, 1'b1, 1'b1, '0), $sformatf(
                        "HOLD_LINKS %06h in overload while a closed slice holds pages", links[23:0]));
     end
     if (env.phy.hold == hold_before && hold_before != 0) begin

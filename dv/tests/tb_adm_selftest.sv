@@ -94,26 +94,16 @@ module tb_adm_selftest;
     $display("record decode cases done");
   endtask
 
-  // Work the HOLD rule through overload, policy, drain state and receivers
+  // Work the HOLD rule through overload, policy and drain state
   task automatic check_hold_rule();
     bit [23:0] passed;
-    bit [23:0] previous;
-    bit [23:0] above;
     passed = 24'h00_0F0F;
-    previous = 24'h80_0003;
-    above = 24'h80_0100;
     bw_report::check(bw_hold_rule::required(1, 1, 1, passed) == 24'hFF_FFFF,
                      "overload with a slice draining holds fewer than every link");
     bw_report::check(bw_hold_rule::required(1, 1, 0, passed) == passed,
                      "overload with nothing draining holds other than the passed or waiting links");
     bw_report::check(bw_hold_rule::required(0, 1, 1, passed) == 0, "hold without overload");
     bw_report::check(bw_hold_rule::required(1, 0, 1, passed) == 0, "hold under TRUNCATE");
-    bw_report::check(bw_hold_rule::allowed(0, 1, 1, passed, previous, above) == 24'h80_0000,
-                     "a receiver keeps other than its own held link");
-    bw_report::check(bw_hold_rule::allowed(1, 0, 0, passed, previous, above) == 24'h80_0000,
-                     "a full receiver lets its link go under TRUNCATE");
-    bw_report::check(bw_hold_rule::allowed(1, 1, 0, passed, previous, above) == 24'h80_0F0F,
-                     "receiver and overload holds do not add up");
     $display("hold rule cases done");
   endtask
 
