@@ -55,3 +55,4 @@ tb_top_dead_trig_armed.sv
 tb_top_hold_unmasked.sv
 tb_top_removed_all_dead.sv
 tb_top_addback_waiting.sv
+tb_top_removed_dead_gap.sv
