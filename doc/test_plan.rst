@@ -735,6 +735,13 @@ may be newly raised then.
        change the window stood still, link 9's receiver overflowed 77
        times, and the two slices closed by watermark only once the others
        died.
+   * - ``tb_top_removed_dead_gap``
+     - Every link of the mask but link 9 is dead, a commit removes link 9,
+       and once the target has opened link 9 pauses inside the slice before
+       it and resumes beyond the window. That slice holds only link 9, so
+       its waiting item must close it by window depth. Before the change
+       the slice stayed open until the run stopped, and link 9's receiver
+       overflowed 56 times.
    * - ``tb_top_addback_waiting``
      - After a stall, a link added back about 30 slices ahead of the other
        links waits beyond the window. STATUS bit 16 must read set whenever
