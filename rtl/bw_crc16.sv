@@ -10,7 +10,7 @@ module bw_crc16 #(
 
   localparam logic [15:0] Polynomial = 16'h1021;
 
-  // Shift in data, most significant bit first
+  // Shift in data, MSB first
   always_comb begin
     logic [15:0] crc;
     logic feedback;

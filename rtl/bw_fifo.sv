@@ -37,7 +37,7 @@ module bw_fifo #(
   assign push = in_valid && in_ready;
   assign pop = out_valid && out_ready;
 
-  // Store
+  // Store entries
   always_ff @(posedge clk) begin
     if (push) begin
       mem[wr_ptr_q] <= in_data;

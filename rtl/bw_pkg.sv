@@ -13,7 +13,7 @@ package bw_pkg;
   localparam int unsigned DepthW = 5;
   localparam int unsigned CyclesPerTick = 15;
 
-  // Time
+  // Time and slices
   localparam int unsigned TimeW = 48;
   localparam int unsigned TimestampW = 24;
   localparam int unsigned OffsetW = 16;
@@ -27,7 +27,7 @@ package bw_pkg;
   localparam int unsigned PendingTriggers = 64;
   localparam int unsigned TriggerLatencyW = 16;
 
-  // Receiver limits, in ticks relative to local time
+  // Receiver limits
   localparam int unsigned PlausibleAheadTicks = 4096;
   localparam int unsigned PlausibleBehindTicks = 65536;
   localparam int unsigned FrameMaxHits = 16;
@@ -53,7 +53,7 @@ package bw_pkg;
   localparam int unsigned ChainHitsW = 16;
   localparam int unsigned ReadyQueueDepth = 16;
 
-  // Uplinks
+  // Uplink beats
   localparam int unsigned BeatW = 64;
 
   // Front-end word types, bits [31:28] of a control word
@@ -108,7 +108,7 @@ package bw_pkg;
   typedef struct packed {
     item_kind_e kind;
     tick_time_t tick_time;
-    payload_t payload;
+    payload_t   payload;
   } rx_item_t;
 
   // Receiver counters, free-running and wrapping
@@ -208,7 +208,7 @@ package bw_pkg;
 
   // Page assembly to buffer manager, one ordered write path
   typedef enum logic [1:0] {
-    WR_PAGE = 2'd0,
+    WR_PAGE  = 2'd0,
     WR_CHAIN = 2'd1,
     WR_FLUSH = 2'd2
   } wr_kind_e;
@@ -233,7 +233,7 @@ package bw_pkg;
   // Formatter lane reads
   typedef enum logic {
     RD_CHAIN = 1'b0,
-    RD_PAGE = 1'b1
+    RD_PAGE  = 1'b1
   } rd_kind_e;
 
   typedef struct packed {
@@ -262,8 +262,8 @@ package bw_pkg;
   } occupancy_t;
 
   typedef struct packed {
-    logic corrected;
-    logic uncorrectable;
+    logic  corrected;
+    logic  uncorrectable;
     page_t page;
   } ecc_event_t;
 
@@ -296,8 +296,8 @@ package bw_pkg;
   // Dispatched record, slice table to uplink scheduler and lanes. For an event, slot is the
   // first covered slice, slot_count the number of consecutive covered slices, slice_id the
   // event ID, start the window start and ticks the window length. An early record is a
-  // streaming slice dispatched before close: chain_mask then holds the chains already final,
-  // and dead_mask and flags are those known at dispatch.
+  // streaming slice dispatched before close. Its chain_mask then holds the chains already
+  // final, and its dead_mask and flags are those known at dispatch.
   typedef struct packed {
     logic is_event;
     logic early;
@@ -387,14 +387,14 @@ package bw_pkg;
 
   // Run control, configuration to slice table
   typedef struct packed {
-    slice_id_t first_slice_id;
+    slice_id_t  first_slice_id;
     tick_time_t start_time;
   } run_start_t;
 
   // Commit arm request and answer
   typedef struct packed {
     slice_id_t target;
-    cfg_set_t set;
+    cfg_set_t  set;
   } arm_req_t;
 
   typedef enum logic [3:0] {

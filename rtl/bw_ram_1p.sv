@@ -24,7 +24,7 @@ module bw_ram_1p #(
   localparam int unsigned MacroWidth = UseMacro2048x39 ? 39 : 32;
   localparam int unsigned MacroAddrW = $clog2(MacroDepth);
 
-  // Tiling
+  // Macro tiling
   localparam int unsigned Columns = (WIDTH + MacroWidth - 1) / MacroWidth;
   localparam int unsigned Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
   localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
@@ -65,7 +65,7 @@ module bw_ram_1p #(
     logic [WIDTH-1:0] hold_q;
     logic [WIDTH-1:0] read_data;
 
-    // Split the address into row and macro address
+    // Split the address
     if (Rows > 1) begin : g_row_sel
       assign row_sel = RowW'(addr >> MacroAddrW);
     end else begin : g_row_one

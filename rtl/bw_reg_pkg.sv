@@ -74,7 +74,7 @@ package bw_reg_pkg;
   localparam reg_addr_t AddrTrigOverflowed = 12'h1D8;
   localparam reg_addr_t AddrTrigIgnored = 12'h1DC;
 
-  // Reset values that are not zero
+  // Nonzero reset values
   localparam reg_data_t ResetId = 32'h4257_5453;
   localparam reg_data_t ResetVersion = 32'h0001_0000;
   localparam reg_data_t ResetLinkTimeout = 32'd120000;
@@ -87,7 +87,7 @@ package bw_reg_pkg;
   localparam reg_data_t ResetStageLow = 32'd4096;
   localparam reg_data_t ResetPagesFree = 32'd8192;
 
-  // Implemented bits of the RW registers
+  // Implemented RW bits
   localparam reg_data_t MaskStartTimeLo = 32'hFFFF_FFFF;
   localparam reg_data_t MaskStartTimeHi = 32'h0000_FFFF;
   localparam reg_data_t MaskFirstSliceId = 32'hFFFF_FFFF;
@@ -105,11 +105,11 @@ package bw_reg_pkg;
   localparam reg_data_t MaskLinkSelect = 32'h0000_001F;
   localparam reg_data_t MaskIrq = 32'h0000_07FF;
 
-  // CONTROL
+  // CONTROL fields
   localparam int unsigned ControlStartBit = 0;
   localparam int unsigned ControlStopBit = 1;
 
-  // STATUS
+  // STATUS fields
   localparam int unsigned StatusRunningBit = 0;
   localparam int unsigned StatusDrainedBit = 1;
   localparam int unsigned StatusCommitBusyBit = 2;
@@ -119,12 +119,12 @@ package bw_reg_pkg;
   localparam int unsigned StatusOverloadBit = 16;
   localparam int unsigned StatusHoldBit = 17;
 
-  // STAGE_TRIGGER
+  // STAGE_TRIGGER fields
   localparam int unsigned StageTriggerBeforeLsb = 0;
   localparam int unsigned StageTriggerAfterLsb = 16;
   localparam int unsigned StageTriggerW = 10;
 
-  // COMMIT_STATUS
+  // COMMIT_STATUS fields
   localparam int unsigned CommitStatusBusyBit = 0;
   localparam int unsigned CommitStatusDoneBit = 1;
   localparam int unsigned CommitStatusAcceptedBit = 2;
@@ -132,11 +132,11 @@ package bw_reg_pkg;
   localparam int unsigned CommitStatusReasonW = 4;
   localparam int unsigned CommitStatusEpochLsb = 16;
 
-  // EPOCH
+  // EPOCH fields
   localparam int unsigned EpochOpenedLsb = 0;
   localparam int unsigned EpochEmittedLsb = 16;
 
-  // ECC_LAST_PAGE
+  // ECC_LAST_PAGE fields
   localparam int unsigned EccLastPageValidBit = 31;
 
   // IRQ_STATUS, IRQ_ENABLE and IRQ_PENDING

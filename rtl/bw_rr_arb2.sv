@@ -64,7 +64,7 @@ module bw_rr_arb2 #(
     return {one[N-1], two[N-1], first, second};
   endfunction
 
-  // Turn a one-hot vector into its index
+  // One-hot to index
   function automatic logic [IndexW-1:0] index_of(input logic [N-1:0] onehot);
     logic [IndexW-1:0] index;
     index = '0;

@@ -38,7 +38,7 @@ module bw_secded64_dec (
     end
   end
 
-  // Match the syndrome against every data column
+  // Match data columns
   always_comb begin
     for (int data_index = 0; data_index < DataW; data_index++) begin
       logic [CheckW-1:0] column;
