@@ -26,7 +26,7 @@ module bw_buffer_mgr
     output logic bm_st_rel_done_valid,
     output slot_t bm_st_rel_done_slot,
 
-    // Free page restart at run start
+    // Restart at run start
     input logic cfg_bm_restart,
 
     // Chain made final, to the slice table and every lane
@@ -127,7 +127,7 @@ module bw_buffer_mgr
   logic rel_free_poisoned;
   logic free_rel_ready;
 
-  // Banks
+  // Page banks
   logic [NumBanks-1:0][BankClients-1:0] bank_req;
   logic [NumBanks-1:0][BankClients-1:0] bank_grant;
   logic [NumBanks-1:0] bank_read_valid_s4;
@@ -296,7 +296,7 @@ module bw_buffer_mgr
         .grant(bank_grant[bank])
     );
 
-    // Select the granted address and tag
+    // Select granted address and tag
     always_comb begin
       access_row_s1 = '0;
       tag_index_s1  = '0;
@@ -356,7 +356,7 @@ module bw_buffer_mgr
         .read_desc_corrected_s4    (bank_desc_corrected_s4[bank])
     );
 
-    // Hand chase results to the free lists
+    // Return chase results
     assign chase_rsp_valid[bank] = bank_read_valid_s4[bank] && bank_read_chase_s4[bank];
     assign chase_rsp_list[bank] = ListW'(bank_read_index_s4[bank]);
     assign chase_rsp_desc[bank] = bank_read_desc_s4[bank];
@@ -394,7 +394,7 @@ module bw_buffer_mgr
     end
   end
 
-  // Chain descriptor RAM with its own decode stage
+  // Chain descriptor RAM
   bw_buffer_mgr_chain u_chain (
       .clk                       (clk),
       .rst_n                     (rst_n),

@@ -19,7 +19,7 @@ module bw_buffer_mgr_bank
     input logic [RowDataW-1:0] access_data_s1,
     input logic [DescCodewordW-1:0] access_desc_s1,
 
-    // Read tag travelling with the access
+    // Read tag
     input logic tag_valid_s1,
     input logic tag_chase_s1,
     input logic [1:0] tag_index_s1,
@@ -94,7 +94,7 @@ module bw_buffer_mgr_bank
     end
   end
 
-  // Read the data a cycle after the grant
+  // Read data after the grant
   bw_ram_1p #(
       .DEPTH(RowsPerBank),
       .WIDTH(RowDataW)

@@ -8,7 +8,7 @@ module bw_buffer_mgr_chain
     input logic clk,
     input logic rst_n,
 
-    // Descriptor writes from the write path head
+    // Descriptor writes
     input logic wr_chain_req_valid,
     input logic [ChainAddrW-1:0] wr_chain_req_addr,
     input chain_desc_t wr_chain_req_desc,
@@ -25,7 +25,7 @@ module bw_buffer_mgr_chain
     input logic rel_chain_req_poisoned,
     output logic chain_rel_req_grant,
 
-    // Decoded reads, four cycles after the grant
+    // Decoded reads, three cycles after grant
     output logic chain_rsp_valid_s4,
     output logic chain_rsp_release_s4,
     output logic [1:0] chain_rsp_lane_s4,
@@ -149,7 +149,7 @@ module bw_buffer_mgr_chain
       .rdata(ram_rdata_s2)
   );
 
-  // Carry the read tag alongside the RAM
+  // Carry the read tag
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_s2 <= 1'b0;

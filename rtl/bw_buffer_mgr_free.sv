@@ -39,7 +39,7 @@ module bw_buffer_mgr_free
     // Give every page back, with no slice holding one
     input logic cfg_bm_restart,
 
-    // Tail descriptor write of a splice
+    // Splice tail write
     output logic free_bank_splice_req_valid,
     output page_t free_bank_splice_req_page,
     output logic [DescCodewordW-1:0] free_bank_splice_req_desc,
@@ -89,7 +89,7 @@ module bw_buffer_mgr_free
   page_count_t splice_pages_q;
   logic [DescCodewordW-1:0] splice_desc_q;
 
-  // Occupancy
+  // Occupancy counts
   page_count_t used_q;
   page_count_t free_q;
   page_count_t lost_q;
@@ -146,7 +146,7 @@ module bw_buffer_mgr_free
   page_count_t free_spliced_pick;
   page_count_t splice_done_pages;
 
-  // Route chase results to their lists
+  // Route chase results
   always_comb begin
     chase_rsp_valid = '0;
     chase_rsp_desc  = '0;
@@ -293,7 +293,7 @@ module bw_buffer_mgr_free
     end
   end
 
-  // Spread never-used pages over the banks
+  // Spread never-used pages
   assign fresh_next  = fresh_taken_q[PageW-1:0] + 1'b1;
   assign fresh_page0 = {fresh_taken_q[BankW-1:0], fresh_taken_q[PageW-1:BankW]};
   assign fresh_page1 = {fresh_next[BankW-1:0], fresh_next[PageW-1:BankW]};

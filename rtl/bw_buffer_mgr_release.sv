@@ -8,7 +8,7 @@ module bw_buffer_mgr_release
     input logic clk,
     input logic rst_n,
 
-    // Release requests from the slice table
+    // Release requests
     input logic st_bm_rel_valid,
     input release_req_t st_bm_rel,
     output logic bm_st_rel_ready,
@@ -27,7 +27,7 @@ module bw_buffer_mgr_release
     input logic chain_rel_rsp_poisoned,
     input logic chain_rel_rsp_uncorrectable,
 
-    // Chains handed to the free lists
+    // Chains to the free lists
     output logic rel_free_valid,
     output page_t rel_free_head,
     output page_t rel_free_tail,
@@ -59,7 +59,7 @@ module bw_buffer_mgr_release
   assign bm_st_rel_ready = !busy_q;
   assign accept = st_bm_rel_valid && !busy_q;
 
-  // Pick the lowest link still to read
+  // Pick the lowest unread link
   always_comb begin
     link = '0;
     for (int index = NumLinks - 1; index >= 0; index--) begin
@@ -134,7 +134,7 @@ module bw_buffer_mgr_release
 
   assign {rel_free_poisoned, rel_free_head, rel_free_tail, rel_free_pages} = buffer_out;
 
-  // Report the slot once every chain is back
+  // Report the released slot
   assign finish = busy_q && remaining_q == '0 && pending_q == '0 && buffer_count == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
