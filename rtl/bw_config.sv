@@ -75,7 +75,7 @@ module bw_config
   logic [31:0] stage_low_q;
   cfg_set_t stage_set;
 
-  // Snapshot taken by START or COMMIT
+  // START and COMMIT snapshot
   cfg_set_t snap_set_q;
   slice_id_t snap_target_q;
   slice_id_t snap_first_slice_id_q;
@@ -125,7 +125,7 @@ module bw_config
   logic rsp_valid_q;
   reg_rsp_t rsp_q;
 
-  // Actions
+  // Register actions
   logic write_control;
   logic write_commit;
   logic commit_refused;
@@ -182,7 +182,7 @@ module bw_config
   assign commit_request = write_commit && (req_strb != 4'b0000) && (job_q == JOB_IDLE);
   assign job_start = start_request || commit_request;
 
-  // Write the static and staged registers
+  // Write static and staged registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_time_lo_q <= '0;
@@ -376,7 +376,7 @@ module bw_config
     end
   end
 
-  // Find the outcome of the job
+  // Find the job outcome
   always_comb begin
     job_finish   = 1'b0;
     job_accepted = 1'b0;
@@ -441,7 +441,7 @@ module bw_config
     end
   end
 
-  // Track the run and the armed commit
+  // Track run and armed commit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_started_q <= 1'b0;

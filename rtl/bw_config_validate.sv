@@ -8,12 +8,12 @@ module bw_config_validate
     input logic clk,
     input logic rst_n,
 
-    // Set under test, held stable while busy
+    // Set under test, stable while busy
     input logic cfg_val_start,
     input cfg_set_t cfg_val_set,
     input logic [15:0] cfg_val_trig_latency,
 
-    // Outcome
+    // Validation outcome
     output logic val_cfg_done,
     output reason_e val_cfg_reason,
 
@@ -112,7 +112,7 @@ module bw_config_validate
   assign held_limit = (HeldW + 1)'(MaxSlots) - (HeldW + 1)'(cfg_val_set.depth) -
       (HeldW + 1)'(cfg_val_set.uplinks);
 
-  // Decide the outcome of the current step
+  // Decide the current step
   always_comb begin
     finish = 1'b0;
     finish_reason = REASON_NONE;
