@@ -36,7 +36,7 @@ module bw_formatter
     output logic fmt_us_tlast,
     input logic us_fmt_tready,
 
-    // Completion
+    // Lane completion
     output logic fmt_st_done_valid,
     output lane_done_t fmt_st_done,
     output logic fmt_mon_trunc_valid,
@@ -68,7 +68,7 @@ module bw_formatter
   logic record_start;
   logic record_end;
 
-  // Final and done events of the record's slice
+  // Final and done events
   logic final_at_start;
   logic final_in_record;
   logic slice_final;
@@ -97,7 +97,7 @@ module bw_formatter
   logic pairs_fmt_done;
   logic [BufCountW-1:0] chain_reserved_q;
 
-  // Responses
+  // Read responses
   logic rsp_page;
   logic rsp_chain;
   link_t rsp_link;
@@ -274,7 +274,7 @@ module bw_formatter
 
   assign rsp_data_bad = bm_fmt_rsp.data_uncorrectable != '0;
 
-  // Walk the chains and queue their blocks
+  // Walk chains, queue blocks
   bw_formatter_walk #(
       .ChainBufDepth(ChainBufDepth)
   ) u_walk (
@@ -311,7 +311,7 @@ module bw_formatter
       .walk_emit_chains_taken  (walk_emit_chains_taken)
   );
 
-  // Filter a whole page per cycle
+  // Filter one page a cycle
   bw_formatter_filter u_filter (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -346,7 +346,7 @@ module bw_formatter
     end
   end
 
-  // Report hits discarded with a truncated slice
+  // Report truncated hits
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fmt_mon_trunc_valid <= 1'b0;
@@ -471,7 +471,7 @@ module bw_formatter
       .us_fmt_tready               (us_fmt_tready)
   );
 
-  // Completion
+  // Report completion
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fmt_st_done_valid <= 1'b0;

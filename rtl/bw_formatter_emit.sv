@@ -9,7 +9,7 @@ module bw_formatter_emit
     input logic clk,
     input logic rst_n,
 
-    // Record
+    // Current record
     input logic fmt_emit_start,
     input logic fmt_emit_end,
     input rec_t fmt_emit_rec,
@@ -59,7 +59,7 @@ module bw_formatter_emit
     EMIT_DRAIN
   } emit_state_e;
 
-  // Beat on its way to the CRC stage
+  // Beat to the CRC stage
   typedef struct packed {
     logic [BeatW-1:0] data;
     logic last;
@@ -532,7 +532,7 @@ module bw_formatter_emit
     end
   end
 
-  // Output stage, with the CRC placed in T7
+  // Output stage, CRC in T7
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_valid_s2 <= 1'b0;

@@ -17,7 +17,7 @@ module bw_formatter_filter
     input logic [HitsPerPage-1:0] fmt_filter_page_keep,
     output logic filter_fmt_page_pop,
 
-    // Kept hits, packed from slot 0
+    // Kept hits from slot 0
     output logic filter_emit_page_valid,
     output page_data_t filter_emit_page_data,
     output page_hits_t filter_emit_page_kept,
@@ -43,7 +43,7 @@ module bw_formatter_filter
   page_hits_t kept_below[HitsPerPage];
   page_hits_t kept_count;
 
-  // Pack stage, with a spare entry
+  // Pack stage with spare entry
   logic pack_load;
   logic pack_free;
   logic pack_valid_q;
@@ -132,7 +132,7 @@ module bw_formatter_filter
     end
   end
 
-  // Fill the output entry from the spare first
+  // Fill output from spare first
   assign pack_free = !pack_valid_q || emit_filter_page_pop;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -9,7 +9,7 @@ module bw_formatter_pairs
     input logic clk,
     input logic rst_n,
 
-    // Record
+    // Current record
     input logic fmt_pairs_start,
     input rec_t fmt_pairs_rec,
 
@@ -20,7 +20,7 @@ module bw_formatter_pairs
     input link_mask_t fmt_pairs_done_mask,
     input logic fmt_pairs_done_truncated,
 
-    // Slot lookup, answered one cycle later
+    // Slot lookup, one cycle later
     output slot_t fmt_st_view_slot,
     input slot_view_t st_fmt_view,
 
@@ -93,7 +93,7 @@ module bw_formatter_pairs
   slot_t view_slot_q;
   logic view_last_q;
 
-  // Read stage, the view taken into local flops
+  // Read stage
   logic read_valid_q;
   link_t read_link_q;
   slot_t read_slot_q;
@@ -123,7 +123,7 @@ module bw_formatter_pairs
   logic [2**LinkW-1:0] view_chain_padded;
   logic unused_rec;
 
-  // Lowest set bit of a link mask
+  // Lowest set link
   function automatic link_t lowest_link(input link_mask_t mask);
     link_t index;
     index = '0;

@@ -35,7 +35,7 @@ package bw_formatter_pkg;
     window_t window;
   } pair_t;
 
-  // Read tag, from page request to response
+  // Page read tag
   typedef struct packed {
     chase_t chase;
     logic expects_next;
@@ -54,7 +54,7 @@ package bw_formatter_pkg;
     window_t window;
   } page_info_t;
 
-  // One chain for the beat generator
+  // Block job
   typedef struct packed {
     link_t link;
     logic [ChainHitsW-1:0] hits;

@@ -10,7 +10,7 @@ module bw_formatter_walk
     input logic clk,
     input logic rst_n,
 
-    // Record
+    // Current record
     input logic fmt_walk_is_event,
     input logic fmt_walk_pairs_done,
 
@@ -68,7 +68,7 @@ module bw_formatter_walk
   typedef logic [StoreW-1:0] store_ptr_t;
   typedef logic [StoreCountW-1:0] store_count_t;
 
-  // Chain descriptor as returned, with its ECC verdict
+  // Chain descriptor and ECC verdict
   typedef struct packed {
     logic desc_bad;
     logic desc_corrected;
@@ -104,7 +104,7 @@ module bw_formatter_walk
   logic [ChainHitsW-1:0] take_hits;
   page_count_t take_pages;
 
-  // Chases, allocated in walk order around a ring
+  // Chase ring
   chase_state_t chase_q[WalkChases];
   logic [WalkChases-1:0] chase_busy_q;
   logic [WalkChases-1:0] chase_ready_q;
@@ -171,7 +171,7 @@ module bw_formatter_walk
   logic skip_page;
   logic skip_append;
 
-  // Page store, one list per chase
+  // Page store
   page_data_t store_data_q[StoreDepth];
   page_info_t store_info_q[StoreDepth];
   logic [HitsPerPage-1:0] store_keep_q[StoreDepth];
@@ -204,7 +204,7 @@ module bw_formatter_walk
   logic [BlockCountW-1:0] block_buf_count;
   logic unused_buf_status;
 
-  // Lowest set bit of a free mask
+  // Lowest free slot
   function automatic store_ptr_t lowest_free(input logic [StoreDepth-1:0] mask);
     store_ptr_t index;
     index = '0;
@@ -235,7 +235,7 @@ module bw_formatter_walk
     fmt_walk_rsp.data_corrected
   };
 
-  // Chains in the order their descriptors return
+  // Chains in return order
   bw_fifo #(
       .WIDTH($bits(pair_t)),
       .DEPTH(ChainBufDepth),
@@ -700,7 +700,7 @@ module bw_formatter_walk
   assign walk_filter_page_info = out_info_q;
   assign walk_filter_page_keep = out_keep_q;
 
-  // Queue one block job per chain
+  // Queue block jobs
   assign block_buf_push = take_chain && !pair_buf_out.drop;
   assign block_buf_in.link = pair_buf_out.link;
   assign block_buf_in.hits = take_hits;
