@@ -13,7 +13,7 @@ package bw_hit_router_pkg;
   typedef logic [WindowCountW-1:0] window_count_t;
   typedef logic [SkidCountW-1:0] skid_count_t;
 
-  // One open slice of the router's window copy
+  // Window copy entry
   typedef struct packed {
     slot_t slot;
     tick_time_t start;
@@ -35,7 +35,7 @@ package bw_hit_router_pkg;
     logic wait_drop;
   } grant_item_t;
 
-  // Offset and flags, classify stage input
+  // Classify stage input
   typedef struct packed {
     rtr_kind_e kind;
     link_t link;

@@ -13,7 +13,7 @@ module bw_hit_router_skid
     input  logic credit_return,
     output logic credit_available,
 
-    // Items and tokens from the outcome stage
+    // Outcome stage items
     input logic [RouterLanes-1:0] push_valid,
     input rtr_item_t [RouterLanes-1:0] push_item,
 

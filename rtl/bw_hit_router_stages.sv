@@ -49,7 +49,7 @@ module bw_hit_router_stages
   logic [Lanes-1:0] chain_update;
   tick_time_t [Lanes-1:0] chain_update_start;
 
-  // Subtract the base and form the flags
+  // Subtract base, form flags
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_subtract
     logic [TimeW:0] from_base;
     logic chain_valid;
@@ -100,7 +100,7 @@ module bw_hit_router_stages
     item_s2 <= item_s2_d;
   end
 
-  // Compare offsets with every open slice
+  // Compare with open slices
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_classify
     logic [MaxDepth:0] at_or_after;
     link_mask_t link_bit;

@@ -7,7 +7,7 @@ module bw_hit_router_window
     input logic clk,
     input logic rst_n,
 
-    // Slice opens from the slice table
+    // Slice opens
     input logic alive,
     input logic st_rtr_open_valid,
     output logic rtr_st_open_ready,
@@ -63,7 +63,7 @@ module bw_hit_router_window
   offset_t [MaxDepth-1:0] start_offset_q;
   logic update;
 
-  // Accept opens while the window has room
+  // Accept opens with room
   assign rtr_st_open_ready = alive && !open_pending_q && count_q < WindowCountW'(MaxDepth);
   assign open_fire = st_rtr_open_valid && rtr_st_open_ready;
 
