@@ -7,7 +7,7 @@ module bw_link_rx
     input logic clk,
     input logic rst_n,
 
-    // PHY
+    // PHY input
     input logic phy_rx_valid,
     input logic [31:0] phy_rx_data,
     input logic phy_rx_ctrl,
@@ -197,7 +197,7 @@ module bw_link_rx
   logic fifo_full;
   logic fifo_full_for_idle;
 
-  // Statistics
+  // Link statistics
   rx_events_t events_all;
   rx_events_t events_s5;
   logic frame_accept_s5;
@@ -403,7 +403,7 @@ module bw_link_rx
     end
   end
 
-  // Add the hit offset to the frame time
+  // Add the hit offset
   assign hit_low_sum = {1'b0, frame_time_q[HitOffsetW-1:0]} + {1'b0, hit_offset_s4};
   assign hit_time = {
     hit_low_sum[HitOffsetW] ? frame_high_inc_q : frame_time_q[TimeW-1:HitOffsetW],
@@ -651,7 +651,7 @@ module bw_link_rx
     end
   end
 
-  // Write hits uncommitted and markers committed
+  // Write hits uncommitted, markers committed
   assign fifo_write  = hit_accept || marker_accept;
   assign fifo_commit = frame_accept || marker_accept;
 
@@ -683,7 +683,7 @@ module bw_link_rx
       .out_item(rx_rtr_item)
   );
 
-  // Register events, then count them a cycle later
+  // Register and count events
   always_comb begin
     events_all = events_d;
     events_all.lock_loss = lock_loss;

@@ -206,7 +206,7 @@ module bw_link_rx_fifo
     end
   end
 
-  // Register the fill level for admission
+  // Register the fill level
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       level_q <= '0;
