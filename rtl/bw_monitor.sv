@@ -69,7 +69,7 @@ module bw_monitor
   logic [31:0] snap_timeouts;
   rx_counters_t snap_rx;
 
-  // Histogram, latency, ECC, event counters and interrupts
+  // Statistics and interrupts
   logic [HistBins-1:0][31:0] hist_bins;
   logic [31:0] worst_latency;
   logic [31:0] ecc_corrected;
@@ -213,7 +213,7 @@ module bw_monitor
     endcase
   end
 
-  // Answer exactly one cycle after the request
+  // Answer one cycle later
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_valid_q <= 1'b0;

@@ -54,7 +54,7 @@ module bw_monitor_links
     logic [31:0] timeouts;
   } link_counters_t;
 
-  // Per-link counters that step by small amounts
+  // Small-step counters
   typedef struct packed {
     logic [31:0] stale;
     logic [31:0] masked;
@@ -139,7 +139,7 @@ module bw_monitor_links
   trunc_count_t [NumUplinks-1:0] trunc_s1;
   logic [NumLinks-1:0] timeout_s1;
 
-  // Per-link increments, stages 2 and 3
+  // Increments, stages 2 and 3
   link_incs_t incs[NumLinks];
   logic [ChainHitsW-1:0] lane_hits[NumLinks][NumUplinks];
   link_incs_t incs_s2[NumLinks];
@@ -149,7 +149,7 @@ module bw_monitor_links
   split_sum_t placed_sum_q[NumLinks];
   split_sum_t truncated_sum_q[NumLinks];
 
-  // Snapshot
+  // Link snapshot
   logic [LinkW-1:0] link_select_q;
   link_counters_t snap_counters_q;
   rx_counters_t snap_rx_q;
@@ -274,7 +274,7 @@ module bw_monitor_links
     end
   end
 
-  // Take a snapshot of one link
+  // Take a link snapshot
   assign snap_link = link_select_write ? link_select_wdata : link_select_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

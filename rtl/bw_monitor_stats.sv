@@ -27,7 +27,7 @@ module bw_monitor_stats
     input trig_events_t trig_mon_events,
     input logic tbase_mon_tick,
 
-    // Registers
+    // Statistics registers
     output logic [HistBins-1:0][31:0] hist_bins,
     output logic [31:0] worst_latency,
     output logic [31:0] ecc_corrected,
@@ -80,7 +80,7 @@ module bw_monitor_stats
   logic [EventCounters-1:0] count_events;
   logic [31:0] event_counts_q[EventCounters];
 
-  // Interrupts
+  // Interrupt state
   logic [IrqW-1:0] irq_set;
   logic [IrqW-1:0] irq_status_q;
   logic [31:0] irq_enable_q;
@@ -95,7 +95,7 @@ module bw_monitor_stats
 
   assign unused_inputs = ^{cfg_mon_irq_events[3], bm_mon_occupancy.free};
 
-  // Sample the occupancy once per tick
+  // Sample occupancy each tick
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tick_s1 <= 1'b0;
