@@ -22,7 +22,7 @@ module bw_page_assembly
     output wr_req_t pa_bm_wr,
     input logic bm_pa_wr_ready,
 
-    // Chain and truncation reports to the slice table
+    // Reports to the slice table
     output logic  pa_st_chain_valid,
     output slot_t pa_st_chain_slot,
     output link_t pa_st_chain_link,
@@ -333,7 +333,7 @@ module bw_page_assembly
   assign pa_bm_page_take[0] = lane_take[0] || lane_take[1];
   assign pa_bm_page_take[1] = lane_take[0] && lane_take[1];
 
-  // Build the writes, lane 0 first
+  // Build writes, lane 0 first
   always_comb begin
     push_valid = '0;
     push_data  = '0;
@@ -400,7 +400,7 @@ module bw_page_assembly
     end
   end
 
-  // Form each lane's new chain state
+  // Form new chain states
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       lane_start_chain[lane] = lane_take[lane] &&
@@ -481,7 +481,7 @@ module bw_page_assembly
     end
   end
 
-  // Report one truncated slot per cycle
+  // Report truncated slots
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_trunc_q <= '0;
@@ -505,7 +505,7 @@ module bw_page_assembly
   assign pa_st_trunc_valid = trunc_report_valid_q;
   assign pa_st_trunc_slot = trunc_report_slot_q;
 
-  // Report chains as their descriptors leave
+  // Report chains as descriptors leave
   assign wr_fire = pa_bm_wr_valid && bm_pa_wr_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -14,7 +14,7 @@ module bw_page_assembly_wrq
     input logic [PUSHES-1:0] push_valid,
     input wr_req_t [PUSHES-1:0] push_data,
 
-    // Head
+    // Queue head
     output logic out_valid,
     input logic out_ready,
     output wr_req_t out_data,
@@ -33,7 +33,7 @@ module bw_page_assembly_wrq
   logic [CountW-1:0] push_count;
   logic pop;
 
-  // Place each push after the ones before it
+  // Place pushes in order
   always_comb begin
     push_count = '0;
     for (int index = 0; index < PUSHES; index++) begin
