@@ -85,7 +85,7 @@ module bw_slice_table
     input logic bm_st_rel_done_valid,
     input slot_t bm_st_rel_done_slot,
 
-    // Dispatch
+    // Record dispatch
     output logic st_us_rec_valid,
     output rec_t st_us_rec,
     input logic us_st_rec_ready,
@@ -107,11 +107,11 @@ module bw_slice_table
     input tick_time_t trig_st_floor,
     output logic st_cfg_trig_busy,
 
-    // Slot views for the lanes' event walks
+    // Lane slot views
     input slot_t [NumUplinks-1:0] fmt_st_view_slot,
     output slot_view_t [NumUplinks-1:0] st_fmt_view,
 
-    // Latency
+    // Latency measure
     output logic st_mon_latency_valid,
     output logic [31:0] st_mon_latency_ticks
 );
@@ -168,7 +168,7 @@ module bw_slice_table
   logic next_slot_free;
   logic next_free_q;
 
-  // Window
+  // Window state
   slice_id_t oldest_id_q;
   slice_id_t newest_id_q;
   depth_t open_count_q;
@@ -183,7 +183,7 @@ module bw_slice_table
   logic window_full;
   logic unclosed;
 
-  // Admission
+  // Admission state
   logic close_by_force;
   logic open_truncated;
   logic drainable;
@@ -259,7 +259,7 @@ module bw_slice_table
     end
   end
 
-  // Prepare the next slice and arm commits
+  // Prepare slices, arm commits
   assign next_slot = next_id_q[SlotW-1:0];
   assign next_slot_free = !slot_busy[next_slot];
 
@@ -313,7 +313,7 @@ module bw_slice_table
       !drop_q && !rtr_st_drop_busy;
   assign open_take = open_valid_q && rtr_st_open_ready;
 
-  // Offer opens and closes to the router
+  // Offer opens and closes
   bw_slice_table_window u_window (
       .clk(clk),
       .rst_n(rst_n),
@@ -355,7 +355,7 @@ module bw_slice_table
       .window_st_close_by_force(close_by_force)
   );
 
-  // Track slots, dispatch records and release slices
+  // Slots, dispatch and release
   bw_slice_table_slots u_slots (
       .clk(clk),
       .rst_n(rst_n),
@@ -507,7 +507,7 @@ module bw_slice_table
   // Keep overload set while the next slice starts at or before a dropped hit
   assign st_adm_drop_ahead = next_dropped_q;
 
-  // Triggered hold, matcher lookups and lane views
+  // Triggered hold and lookups
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_view
     assign slot_start[slot] = slot_info_q[slot].start;
     assign slot_epoch[slot] = slot_info_q[slot].epoch;
@@ -558,7 +558,7 @@ module bw_slice_table
   assign st_trig_running = running;
   assign st_trig_keep_id = release_id_q;
 
-  // Lane completions, latency and emitted epoch
+  // Completions and latency
   assign st_lat_pick_start = slot_info_q[lat_st_pick_slot].start[LatencyW-1:0];
   assign st_lat_pick_ticks = slot_info_q[lat_st_pick_slot].set.slice_ticks;
   assign st_lat_pick_epoch = slot_info_q[lat_st_pick_slot].epoch;
@@ -586,7 +586,7 @@ module bw_slice_table
   // Latency needs only the low bits of local time
   assign unused_local_time_high = ^tbase_st_local_time[TimeW-1:LatencyW];
 
-  // Outputs
+  // Drive outputs
   assign st_cfg_status.running = running;
   assign st_cfg_status.drained = drained_q;
   assign st_cfg_status.newest_slice_id = newest_id_q;

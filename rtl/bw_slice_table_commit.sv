@@ -31,12 +31,12 @@ module bw_slice_table_commit
     output cfg_set_t commit_st_next_set,
     output epoch_t commit_st_next_epoch,
 
-    // Newest open slice and its set
+    // Newest open slice
     output slice_id_t commit_st_newest_id,
     output cfg_set_t commit_st_cur_set,
     output epoch_t commit_st_cur_epoch,
 
-    // Armed set and this cycle's accepted arm
+    // Armed set
     output logic commit_st_armed,
     output mode_e commit_st_armed_mode,
     output link_mask_t commit_st_armed_mask,
@@ -80,7 +80,7 @@ module bw_slice_table_commit
   logic arm_accepted_q;
   reason_e arm_reason_q;
 
-  // Pick the set for the next slice
+  // Pick the next set
   assign next_armed_d = armed_q && (armed_target_q == next_id_q);
   assign next_load = !next_ready_q;
 
@@ -96,7 +96,7 @@ module bw_slice_table_commit
     end
   end
 
-  // Invalidate the prepared set whenever its inputs change
+  // Invalidate a stale set
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_ready_q <= 1'b0;
@@ -181,7 +181,7 @@ module bw_slice_table_commit
     end
   end
 
-  // Hold the armed set until its target opens
+  // Hold the armed set
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       armed_q <= 1'b0;
@@ -204,7 +204,7 @@ module bw_slice_table_commit
     end
   end
 
-  // Outputs
+  // Drive outputs
   assign st_cfg_arm_done = arm_done_q;
   assign st_cfg_arm_accepted = arm_accepted_q;
   assign st_cfg_arm_reason = arm_reason_q;

@@ -34,7 +34,7 @@ module bw_slice_table_events
     input mode_e st_arm_mode,
     input trigger_ticks_t st_arm_before,
 
-    // Triggered hold of the next slice to release
+    // Triggered hold of next release
     input logic st_rel_load,
     input tick_time_t trig_st_floor,
     output logic ev_st_hold_done,

@@ -21,7 +21,7 @@ module bw_slice_table_latency
     input slice_ticks_t st_lat_pick_ticks,
     input epoch_t st_lat_pick_epoch,
 
-    // Slots whose completion is still queued here
+    // Queued completion slots
     output slot_mask_t lat_st_pending_slots,
     output epoch_t lat_st_emitted_epoch,
 
@@ -121,7 +121,7 @@ module bw_slice_table_latency
     end
   end
 
-  // Read the slice start and length
+  // Read start and length
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s1 <= 1'b0;

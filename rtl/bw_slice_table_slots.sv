@@ -52,7 +52,7 @@ module bw_slice_table_slots
     input logic bm_chain_final_valid,
     input chain_final_t bm_chain_final,
 
-    // Dispatch
+    // Record dispatch
     input logic trig_st_ev_valid,
     input rec_t trig_st_ev,
     output logic st_trig_ev_ready,
@@ -69,7 +69,7 @@ module bw_slice_table_slots
     output logic st_fmt_done_valid,
     output slice_done_t st_fmt_done,
 
-    // Release
+    // Slice release
     input logic st_slots_hold_done,
     input slot_mask_t st_slots_latency_pending,
     output logic st_bm_rel_valid,
@@ -104,7 +104,7 @@ module bw_slice_table_slots
   logic slot_handed_q[NumSlots];
   logic [1:0] page_count[NumSlots];
 
-  // Dispatch of slice records and events
+  // Dispatch state
   slice_id_t dispatch_id_q;
   slot_t dispatch_slot;
   slot_mask_t dispatch_onehot_q;
@@ -161,7 +161,7 @@ module bw_slice_table_slots
   logic done_valid_q;
   slice_done_t done_q;
 
-  // Release
+  // Release state
   slice_id_t release_id_q;
   slot_t release_slot;
   logic rel_valid_q;
@@ -367,7 +367,7 @@ module bw_slice_table_slots
     end
   end
 
-  // Present the event or the slice record
+  // Present the record
   always_comb begin
     if (rec_event_q) begin
       rec_out = rec_event_copy_q;
@@ -573,7 +573,7 @@ module bw_slice_table_slots
       end
     end
 
-    // Record flags and chains while the slice fills
+    // Record flags and chains
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         slot_flags_q[slot] <= '0;
@@ -629,7 +629,7 @@ module bw_slice_table_slots
       end
     end
 
-    // Take the links dead at close
+    // Take dead links
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         slot_dead_mask_q[slot] <= '0;
@@ -638,7 +638,7 @@ module bw_slice_table_slots
       end
     end
 
-    // Count readers and collect poisoned chains
+    // Count readers, collect poison
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         slot_readers_q[slot] <= '0;
@@ -684,7 +684,7 @@ module bw_slice_table_slots
     end
   end
 
-  // Outputs
+  // Drive outputs
   assign st_trig_ev_ready = event_load;
   assign st_us_rec_valid = rec_valid_q;
   assign st_us_rec = rec_out;

@@ -53,7 +53,7 @@ module bw_slice_table_window
     output logic window_st_close_by_force
 );
 
-  // Window
+  // Window state
   slice_id_t oldest_id_q;
   depth_t open_count_q;
   window_tag_t window_tag_q;
@@ -73,7 +73,7 @@ module bw_slice_table_window
   logic close_valid_q;
   slot_t close_slot_q;
 
-  // Offer the open to the router
+  // Offer the open
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_valid_q <= 1'b0;
@@ -149,7 +149,7 @@ module bw_slice_table_window
     end
   end
 
-  // Outputs
+  // Drive outputs
   assign window_st_open_valid = open_valid_q;
   assign window_st_open = open_q;
   assign window_st_close_valid = close_valid_q;
