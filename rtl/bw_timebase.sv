@@ -51,10 +51,10 @@ module bw_timebase
   logic [HalfW-1:0] time_high_adjust;
   tick_time_t time_loaded;
 
-  // Advance one tick every 15 cycles
+  // Tick every 15 cycles
   assign tick_s0 = (phase_q == PhaseW'(CyclesPerTick - 1));
 
-  // Take the difference from local time, modulo 2^24
+  // Subtract local time, modulo 2^24
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       time_valid_s1 <= 1'b0;
@@ -72,7 +72,7 @@ module bw_timebase
     end
   end
 
-  // Add the signed difference, low half first
+  // Add the difference
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       time_valid_s2 <= 1'b0;
@@ -102,7 +102,7 @@ module bw_timebase
     time_loaded = {time_high_adjust, time_low_sum_s2[HalfW-1:0]};
   end
 
-  // Flag a trigger extended to before time zero
+  // Flag a negative time
   assign time_below_zero = (time_high_s2 == '0) && !time_low_sum_s2[HalfW] && time_diff_negative_s2;
 
   // Forward extended triggers
@@ -121,7 +121,7 @@ module bw_timebase
     end
   end
 
-  // Load or advance the local time
+  // Load or advance time
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q <= '0;

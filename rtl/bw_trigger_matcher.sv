@@ -13,12 +13,12 @@ module bw_trigger_matcher
     input tick_time_t tbase_local_time,
     input logic [TriggerLatencyW-1:0] cfg_trig_latency,
 
-    // Run state from the slice table
+    // Run state
     input logic st_trig_start,
     input logic st_trig_running,
     input slice_id_t st_trig_keep_id,
 
-    // Slice lookup, answered a cycle later
+    // Slice lookup, one cycle later
     output slice_id_t trig_st_look_id,
     input trig_look_t st_trig_look,
 
@@ -52,7 +52,7 @@ module bw_trigger_matcher
     MATCH_SEND = 3'd4
   } match_state_e;
 
-  // Horizon
+  // Trigger horizon
   logic [RestartCycles-1:0] restart_q;
   logic [LowW:0] horizon_low_h1;
   logic [HighW-1:0] horizon_high_h1;
@@ -154,7 +154,7 @@ module bw_trigger_matcher
   logic engine_busy;
   logic look_present;
 
-  // Floor
+  // Trigger floor
   tick_time_t floor_q;
   tick_time_t floor_candidate;
   logic floor_open;
@@ -168,7 +168,7 @@ module bw_trigger_matcher
     end
   end
 
-  // Subtract the latency, low half first
+  // Subtract the latency
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       horizon_low_h1 <= '0;
@@ -194,7 +194,7 @@ module bw_trigger_matcher
     end
   end
 
-  // Keep the horizon from moving back
+  // Hold the horizon monotonic
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       horizon_q <= '0;
@@ -209,7 +209,7 @@ module bw_trigger_matcher
     end
   end
 
-  // Compare with the horizon of the arrival cycle
+  // Compare with the horizon
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       judge_valid_j1 <= 1'b0;
@@ -454,7 +454,7 @@ module bw_trigger_matcher
     end
   end
 
-  // Latch the slice that holds T
+  // Latch the slice of T
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_epoch_q <= '0;
@@ -484,7 +484,7 @@ module bw_trigger_matcher
     end
   end
 
-  // Find the front of the window
+  // Find the window front
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       front_clipped_q <= 1'b0;
@@ -572,7 +572,7 @@ module bw_trigger_matcher
     end
   end
 
-  // Number events from zero at each START
+  // Number events from START
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_id_q <= '0;
@@ -583,7 +583,7 @@ module bw_trigger_matcher
     end
   end
 
-  // Offer the event once the walk is done
+  // Offer the event
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ev_valid_q <= 1'b0;
@@ -636,7 +636,7 @@ module bw_trigger_matcher
     end
   end
 
-  // Outputs
+  // Drive outputs
   assign trig_st_look_id = look_id_q;
   assign trig_st_ev_valid = ev_valid_q;
   assign trig_st_ev = ev_q;
