@@ -12,7 +12,7 @@ module bw_uplink_sched
     input  rec_t st_us_rec,
     output logic us_st_rec_ready,
 
-    // Lanes
+    // Lane records
     output logic [NumUplinks-1:0] us_fmt_start_valid,
     output rec_t us_fmt_rec,
     input logic [NumUplinks-1:0] fmt_us_idle,

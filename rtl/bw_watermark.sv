@@ -7,7 +7,7 @@ module bw_watermark
     input logic clk,
     input logic rst_n,
 
-    // Link times from the router, after the arbiter
+    // Link times from the router
     input logic [1:0] rtr_wm_valid,
     input link_time_t [1:0] rtr_wm_time,
 
@@ -35,7 +35,7 @@ module bw_watermark
     output slice_id_t wm_st_forecast_id,
     output forecast_t wm_st_forecast,
 
-    // Liveness for registers, admission and the monitor
+    // Liveness outputs
     output link_mask_t wm_cfg_dead_mask,
     output link_mask_t wm_adm_passed,
     output logic [NumLinks-1:0] wm_mon_timeout
@@ -56,7 +56,7 @@ module bw_watermark
   localparam int unsigned TreeGroups = NumLinks / TreeGroup;
   localparam forecast_t ForecastMax = '1;
 
-  // Oldest open slice, the base of every offset
+  // Base slice
   logic oldest_valid_q;
   wm_slice_t oldest_q;
   logic oldest_closed;
@@ -157,7 +157,7 @@ module bw_watermark
   forecast_t forecast_s7;
   logic [TimeW-NearW-1:0] unused_cand_high;
 
-  // Liveness
+  // Liveness state
   logic run_start_q;
   age_t age_q[NumLinks];
   logic [SilenceW-1:0] silence_q[NumLinks];
@@ -366,7 +366,7 @@ module bw_watermark
     end
   end
 
-  // Reduce in groups, then across the groups
+  // Reduce by groups
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s3 <= 1'b0;
@@ -743,7 +743,7 @@ module bw_watermark
     end
   end
 
-  // Outputs
+  // Drive outputs
   assign wm_st_close_valid = close_valid_s4;
   assign wm_st_close_id = close_id_s4;
   assign wm_st_dead_mask = dead_q;
