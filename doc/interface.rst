@@ -28,7 +28,7 @@ synchronously, each through its own two-flop synchronizer.
        at once, also in the middle of a record, and the back end must
        discard a record that ended without TLAST. ``fe_hold`` is asserted on
        every link while the core is in reset. No link word, timing message or
-       APB access is accepted while the core is in reset: link words and
+       APB access is accepted while the core is in reset. Link words and
        timing messages are ignored, and every APB access completes with
        PSLVERR. After release the block is idle and no run is active.
    * - ``presetn`` (APB)
@@ -216,8 +216,8 @@ control).
        CRC-16.
    * - Idle
      - 1
-     - [31:28] = 0x5, [27:24] ignored, [23:0] timestamp. A heartbeat: no
-       later hit on the link is older than this timestamp.
+     - [31:28] = 0x5, [27:24] ignored, [23:0] timestamp. A heartbeat, which
+       promises that no later hit on the link is older than this timestamp.
 
 A frame is a header, 0 to 16 hit words and a trailer. Hit offsets within a
 frame must not decrease. The CRC-16 uses polynomial 0x1021 with initial value
@@ -505,12 +505,13 @@ for a lane, the record is offered to the uplink scheduler in cycle
 dispatch can be decided in cycle ``c + 3`` at the earliest.
 
 Once dispatched, the record's header leaves at once. A link's block is sent
-only after that link's chain for the slice is final: a later hit or idle of
-the link has ended the chain, or the slice has closed, and every write of
-the chain has reached the buffer. Blocks are sent in an order the block
-chooses, each naming its link, and no link appears twice. The trailer
-follows the last block once the slice is complete. The lane waits without
-holding a buffer read port, so other lanes read at full rate meanwhile.
+only after that link's chain for the slice is final. A chain is final once
+a later hit or idle of the link has ended it, or the slice has closed, and
+every write of the chain has reached the buffer. Blocks are sent in an
+order the block chooses, each naming its link, and no link appears twice.
+The trailer follows the last block once the slice is complete. The lane
+waits without holding a buffer read port, so other lanes read at full rate
+meanwhile.
 
 .. list-table:: A started record meets a close or an error
    :header-rows: 1
@@ -559,7 +560,7 @@ record is normally under way by then, so only the blocks still missing and
 the trailer leave after the close.
 
 A record that starts before its slice closes ends at the later of two
-times: one block and the trailer after the close, and its own first beat
+times, one block and the trailer after the close, and its own first beat
 plus its emission time (30 cycles per page of the whole record). The
 forecast counts only the pages that the slice holds when it is judged, so
 the record of a slice that is still filling can start later than its whole
@@ -668,7 +669,7 @@ with ``h`` hits on a link uses ``ceil(h / 16)`` pages for it. The buffer has
 8,192 pages. When a hit finds no page free, its slice is truncated.
 
 At full load (24 links, 256-tick slices, window 8, four uplinks) the steady
-state uses about 47% of the pages: the open window holds about 37.5%, and
+state uses about 47% of the pages. The open window holds about 37.5%, and
 slices being emitted and the 40 us link skew add the rest. ``STAGE_HIGH`` can
 be set above that figure.
 
@@ -961,7 +962,7 @@ must arrive in time order, as the timing system sends them.
 
 The trigger horizon is local time minus ``TRIGGER_LATENCY`` ticks, taken as
 zero while that is negative. It restarts at zero at each START and never
-moves back during a run: a TIME message that sets local time back leaves the
+moves back during a run. A TIME message that sets local time back leaves the
 horizon where it is until local time catches up.
 
 Each trigger is judged in the fourth cycle after its message is presented
@@ -1104,7 +1105,7 @@ STOP, START and reset
 ~~~~~~~~~~~~~~~~~~~~~
 
 Triggers presented after STOP are ignored. Triggers pending at STOP are
-resolved as above: a trigger whose slice never opens is ignored, and a
+resolved as above, so a trigger whose slice never opens is ignored, and a
 window that reaches past the last slice of the run is clipped. A core reset
 drops every pending trigger without counting it and clears the counters.
 Event IDs and the horizon restart at each START.
@@ -1208,22 +1209,23 @@ A slice record has a block for each link with at least one placed hit in
 the slice, in an order the block chooses (see Early dispatch), and hits
 appear in the order the link sent them. No link has two blocks. A slice
 that was truncated before its record started has no blocks, and one
-truncated after it started keeps the blocks already sent. An event record has a block for
-each link with a chain in any triggered slice its window touches, in
-ascending link order, even when no hit of that link falls in the window.
+truncated after it started keeps the blocks already sent. An event record
+has a block for each link with a chain in any triggered slice its window
+touches, in ascending link order, even when no hit of that link falls in
+the window.
 
 In a slice record the control item is sent before the link's pages are read.
 When a page descriptor turns out to be uncorrectable, the rest of the chain
 cannot be followed, so the remaining hit positions of the block are filled
 with pad items and the block keeps the length its control item announced.
 In an event record the walk of that chain ends at the page whose descriptor
-is uncorrectable: the page's own hits inside the window are sent, and no
+is uncorrectable. The page's own hits inside the window are sent, and no
 later page of that chain is read. Hit data with an uncorrectable codeword is
-sent as read. Either error sets
-the link's bit in T2 and record flag 7. A corrected error sets the link's
-bit in T3 and record flag 6. Bit 25 of a slice record's control item is
-always zero, since the control item leaves first. In an event record it
-reports the block's uncorrectable errors directly.
+sent as read. Either error sets the link's bit in T2 and record flag 7. A
+corrected error sets the link's bit in T3 and record flag 6. Bit 25 of a
+slice record's control item is always zero, since the control item leaves
+first. In an event record it reports the block's uncorrectable errors
+directly.
 
 .. list-table:: Record flags (H4 and T0 bits [7:0])
    :header-rows: 1
@@ -1256,7 +1258,7 @@ from bits [7:0] up to bits [63:56]. T7 is not covered.
 Uplink assignment and XOFF
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each record goes whole to one uplink: the lowest-numbered idle uplink among
+Each record goes whole to one uplink, the lowest-numbered idle uplink among
 the first ``UPLINKS`` (2 or 4, from the slice's epoch) whose ``up_xoff`` is
 low. A record waits while none qualifies. Because records are assigned in
 order and an uplink carries one record at a time, slice IDs rise on every
@@ -1623,8 +1625,8 @@ Register map
      - 0
      - Triggers in a streaming epoch or outside a run
 
-Counters are 32 bits and wrap, and only a core reset clears them. The receiver counters are 16 bits and read
-zero-extended.
+Counters are 32 bits and wrap, and only a core reset clears them. The
+receiver counters are 16 bits and read zero-extended.
 
 The 16 pages of the ready queue count as used. A few cycles after reset,
 and whenever no slice holds pages, PAGES_USED therefore reads 16 and
