@@ -350,7 +350,7 @@ without touching hit data, because the macros have no write mask.
 Free pages come from a never-used counter and from linked free lists
 threaded through the descriptors, so the RAMs need no initialization after
 reset. Chases walk the lists into a 16-entry ready queue that hands out two
-page numbers per cycle. A list has one owner at a time: a release splices a
+page numbers per cycle. A list has one owner at a time. A release splices a
 chain onto a list that no chase is reading, and keeps the list until its
 tail write has reached the bank. Each bank arbitrates round-robin between
 page writes, lane reads, chases and release writes. The granted access is
@@ -382,8 +382,9 @@ push and the late bank grant only select among them. The pops and the pages
 of an abandoned list are counted when the chase results are registered,
 which is exact because a list under chase keeps its page count until its
 result is used. The late error flags of the results only select among the
-lists' counts and the sums of pairs of counts added a cycle before. At most two never-used pages are pushed in a cycle, which
-the checker asserts, so bit 1 of the push count alone selects two.
+lists' counts and the sums of pairs of counts added a cycle before. At most
+two never-used pages are pushed in a cycle, which the checker asserts, so
+bit 1 of the push count alone selects two.
 
 The chain descriptor RAM holds head, tail, page count and hit count for each
 slot and link (768 entries of 54 bits). Page writes, chain descriptor
@@ -499,13 +500,13 @@ and the final flags, so the lane needs no done event for it.
 
 A slot whose record left early goes straight from closing to dispatched at
 its flush. When its record was taken by a lane in or before the flush cycle,
-the table registers a done event (``slice_done_t``: slot, full chain mask,
-dead mask at close, final flags) and broadcasts it to every lane in the next
-cycle. The buffer manager reports a chain final the cycle after its
-descriptor write lands, and the flush leaves the same in-order write path
+the table registers a done event (``slice_done_t`` with slot, full chain
+mask, dead mask at close and final flags) and broadcasts it to every lane
+in the next cycle. The buffer manager reports a chain final the cycle after
+its descriptor write lands, and the flush leaves the same in-order write path
 after it, so the done event comes at least two cycles after the slot's last
 chain-final report and strictly after the handover. Release and the reader
-count work as for an ordinary record: the reader is added in the cycle after
+count work as for an ordinary record. The reader is added in the cycle after
 the load and removed in the cycle after the lane's completion.
 
 .. list-table:: Early dispatch timing in the slice table
@@ -843,12 +844,12 @@ never changes a decision.
        smaller, tagged with the candidate's ID
 
 The forecast seen by the slice table in cycle ``c`` is built from the
-candidate and base of cycle ``c - 8``, the link times held in cycle
-``c - 7``, the ages and silence counts of cycle ``c - 5`` and the dead links of cycle
-``c - 4``. A link time therefore reaches a dispatch decision at most 8 cycles
-after the tracker takes it. The depth term uses the smallest distance over
-the live links of the next mask, which is the distance of the leading link.
-The minimum reuses the largest-value tree on complemented values.
+candidate and base of cycle ``c - 8``, the link times held in cycle ``c -
+7``, the ages and silence counts of cycle ``c - 5`` and the dead links of
+cycle ``c - 4``. A link time therefore reaches a dispatch decision at most 8
+cycles after the tracker takes it. The depth term uses the smallest distance
+over the live links of the next mask, which is the distance of the leading
+link. The minimum reuses the largest-value tree on complemented values.
 
 Link liveness
 ^^^^^^^^^^^^^
@@ -880,11 +881,11 @@ gives the ``+ 3`` of the death cycles in the specification's watermark
 timing table.
 
 The unit testbench checks both death rows of that table cycle for cycle,
-with the review's AT-1 case (a link that lags past the smallest timeout of 26,524
-cycles but keeps sending is never declared dead), a timeout written down
-during a run, readmission and a readmitted link that dies again at once.
-The bound checker asserts that a link is declared dead only while its age
-and silence are at their limits, and that a running link whose age and
+with the review's AT-1 case (a link that lags past the smallest timeout of
+26,524 cycles but keeps sending is never declared dead), a timeout written
+down during a run, readmission and a readmitted link that dies again at
+once. The bound checker asserts that a link is declared dead only while its
+age and silence are at their limits, and that a running link whose age and
 silence are at their limits is dead in the next cycle.
 
 Window-depth allowance
@@ -1146,8 +1147,8 @@ through a one-hot lane select registered in the bank, which takes five gate
 levels off the response paths in the table. That change, the copies of the
 RAM wrapper's read flag, the prefix search in the shared arbiter and the
 pair sums of the abandoned-page count were made after the synthesis run
-above and have not been timed with the whole design. No timing after placement was
-run on these changes.
+above and have not been timed with the whole design. No timing after
+placement was run on these changes.
 
 Configuration and monitor
 ~~~~~~~~~~~~~~~~~~~~~~~~~
