@@ -19,13 +19,13 @@ module bw_trigger_matcher
     input slice_id_t st_trig_keep_id,
 
     // Slice lookup, one cycle later
-    output slice_id_t trig_st_look_id,
-    input trig_look_t st_trig_look,
+    output slice_id_t  trig_st_look_id,
+    input  trig_look_t st_trig_look,
 
     // Events to the slice table
     output logic trig_st_ev_valid,
     output rec_t trig_st_ev,
-    input logic st_trig_ev_ready,
+    input  logic st_trig_ev_ready,
 
     // Lowest time a pending or future trigger can hold
     output tick_time_t trig_st_floor,
@@ -70,7 +70,7 @@ module bw_trigger_matcher
   logic judge_overflow;
   logic judge_push;
 
-  // Pending queue, the head stays until it is resolved
+  // Pending queue, head kept until resolved
   tick_time_t queue_q[PendingTriggers];
   logic [QueueW-1:0] queue_write_q;
   logic [QueueW-1:0] queue_read_q;
@@ -300,7 +300,7 @@ module bw_trigger_matcher
   assign look_ticks = $signed(RelW'(look_d1.set.slice_ticks));
   assign rel_end_room = LowW'(look_d1.set.slice_ticks) - 1'b1 - rel_low_d1[LowW-1:0];
 
-  // While T is being found, the slice under test gives before
+  // Take before from the slice under test while T is being found
   assign window_before = (state_q == MATCH_FIND) ? $signed(RelW'(look_d1.set.trigger_before)) :
       $signed(RelW'(event_before_q));
   assign window_after = $signed(RelW'(event_after_q));
@@ -618,7 +618,8 @@ module bw_trigger_matcher
     end
   end
 
-  // Hold the floor while a new head waits to be loaded, and open it once a stopped run has no trigger left
+  // Hold the floor while a new head waits to be loaded, and open it once a stopped run has no
+  // trigger left
   assign floor_open = !st_trig_running && (queue_count_q == '0) && !judge_valid_j1 &&
       !tbase_trig_valid;
   assign floor_candidate = (engine_busy && (trigger_time_q < horizon_delayed_q)) ? trigger_time_q :

@@ -45,10 +45,10 @@ module bw_trigger_matcher_sva
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       horizon_last_q <= '0;
-      floor_last_q <= '1;
+      floor_last_q   <= '1;
     end else begin
       horizon_last_q <= horizon_q;
-      floor_last_q <= trig_st_floor;
+      floor_last_q   <= trig_st_floor;
     end
   end
 
