@@ -228,7 +228,7 @@ module bw_page_assembly
       read_page_full[lane] = read_chain[lane].fill == FillW'(HitsPerPage);
     end
     read_walk_match = read_chain[0].slot == walk_slot_q;
-    read_same_slot = rtr_pa_item[0].slot == rtr_pa_item[1].slot;
+    read_same_slot  = rtr_pa_item[0].slot == rtr_pa_item[1].slot;
   end
 
   // Read each lane's truncated flag, with the decide stage's marks and flush applied

@@ -3,8 +3,8 @@
 module bw_page_assembly_sva
   import bw_pkg::*;
 #(
-    parameter  int unsigned QUEUE_DEPTH = 16,
-    parameter  int unsigned CHAIN_W = 1,
+    parameter int unsigned QUEUE_DEPTH = 16,
+    parameter int unsigned CHAIN_W = 1,
     localparam int unsigned QueueCountW = $clog2(QUEUE_DEPTH + 1)
 ) (
     input logic clk,
