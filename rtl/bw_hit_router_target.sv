@@ -71,9 +71,9 @@ module bw_hit_router_target
     end
   end
 
-  // Step from the slice after the newest one opened to the target, one slice every two cycles:
-  // the compare and the add of one cycle are used in the next. Every slice before the target has
-  // the newest slice's length, because only one commit is armed.
+  // Step from the slice after the newest one opened to the target, one slice every two cycles,
+  // because the compare and the add of one cycle are used in the next. Every slice before the
+  // target has the newest slice's length, because only one commit is armed.
   assign cursor_load = armed && !known_q && !cursor_valid_q && window_valid;
   assign cursor_done = armed && !known_q && cursor_valid_q && phase_q && match_q;
   assign cursor_step = armed && !known_q && cursor_valid_q && phase_q && !match_q;

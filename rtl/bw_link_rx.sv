@@ -535,9 +535,9 @@ module bw_link_rx
     end
   end
 
-  // Track lock. A word with a good frame or idle clears the bad run, otherwise
-  // its error events add to it.
-  // Leave overflows out because they come from back-pressure, not from the link
+  // Track lock. A word with a good frame or idle clears the bad run, otherwise its error
+  // events add to it. Overflows are left out, because they come from back-pressure inside
+  // the block and not from the link.
   assign bad_events = BadCountW'(events_d.framing_error) + BadCountW'(events_d.crc_error) +
       BadCountW'(events_d.timestamp_error);
   assign bad_sum = bad_run_q + bad_events;

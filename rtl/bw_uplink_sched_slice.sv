@@ -31,7 +31,7 @@ module bw_uplink_sched_slice
   assign in_ready = !skid_valid_q;
   assign in_fire = in_valid && in_ready;
 
-  // Present a new beat only while XOFF is low; a presented beat waits for its handshake
+  // Present a new beat only while XOFF is low. A presented beat still waits for its handshake.
   assign out_load = !us_slice_xoff_s1 && (!out_valid || out_ready);
   assign out_from_skid = out_load && skid_valid_q;
   assign out_from_input = out_load && !skid_valid_q && in_fire;

@@ -486,8 +486,8 @@ module bw_watermark
     end
   end
 
-  // Per link: cycles to the end, cycles of silence left and cycles to the depth close. A link
-  // with no item yet is taken as far behind, and one far behind saturates its term.
+  // Form each link's cycles to the end, cycles of silence left and cycles to the depth close. A
+  // link with no item yet is taken as far behind, and one far behind saturates its term.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fc_valid_s3 <= 1'b0;
