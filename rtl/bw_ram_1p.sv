@@ -124,7 +124,8 @@ module bw_ram_1p #(
 
     assign read_data = tile_rdata[row_sel_q][WIDTH-1:0];
 
-    // Hold the last read word because the macros leave rd_out undefined after a write or an idle cycle
+    // Hold the last read word, because the macros leave rd_out undefined after a write or an
+    // idle cycle
     always_ff @(posedge clk) begin
       for (int bit_index = 0; bit_index < WIDTH; bit_index++) begin
         if (read_q[bit_index/SelectGroupW]) begin
