@@ -844,9 +844,9 @@ never changes a decision.
        smaller, tagged with the candidate's ID
 
 The forecast seen by the slice table in cycle ``c`` is built from the
-candidate and base of cycle ``c - 8``, the link times held in cycle ``c -
-7``, the ages and silence counts of cycle ``c - 5`` and the dead links of
-cycle ``c - 4``. A link time therefore reaches a dispatch decision at most 8
+candidate and base of cycle ``c - 8``, the link times held in cycle
+``c - 7``, the ages and silence counts of cycle ``c - 5`` and the dead links
+of cycle ``c - 4``. A link time therefore reaches a dispatch decision at most 8
 cycles after the tracker takes it. The depth term uses the smallest distance
 over the live links of the next mask, which is the distance of the leading
 link. The minimum reuses the largest-value tree on complemented values.
