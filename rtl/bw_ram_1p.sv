@@ -105,9 +105,8 @@ module bw_ram_1p #(
       end
     end
 
-    // Remember which row was read. The read flag selects every output bit, so it is kept in one
-    // copy per group of eight bits, and no copy drives more than a group's mux and hold enable.
-    // The copies carry keep, because synthesis merges equal registers back into one otherwise.
+    // Keep one read flag per eight output bits, so no copy drives more than its group's mux and
+    // hold enable. The copies carry keep, because synthesis otherwise merges equal registers.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         read_q <= '0;
@@ -116,6 +115,7 @@ module bw_ram_1p #(
       end
     end
 
+    // Remember the row read
     always_ff @(posedge clk) begin
       if (en && !we) begin
         row_sel_q <= row_sel;
