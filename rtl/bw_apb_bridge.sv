@@ -66,7 +66,7 @@ module bw_apb_bridge
 
   assign unused_pprot = ^pprot;
 
-  // Bring the core reset state into pclk
+  // Synchronize core reset into pclk
   bw_reset_sync #(
       .STAGES(SyncStages)
   ) u_core_reset_sync (
@@ -98,7 +98,7 @@ module bw_apb_bridge
       .q(apb_ack)
   );
 
-  // Start an access once the previous handshake has closed
+  // Start an access
   assign apb_access = psel && penable && !apb_ready_q;
   assign apb_start = (apb_state_q == APB_IDLE) && apb_access && apb_core_up && !apb_req_q &&
       !apb_ack;

@@ -29,7 +29,7 @@ module bw_buffer_mgr
     // Restart at run start
     input logic cfg_bm_restart,
 
-    // Chain made final, to the slice table and every lane
+    // Chain-final reports
     output logic bm_chain_final_valid,
     output chain_final_t bm_chain_final,
 
@@ -151,7 +151,7 @@ module bw_buffer_mgr
   logic chain_rsp_corrected_s4;
   logic chain_rsp_uncorrectable_s4;
 
-  // Error events, one source per bank and one for the chain RAM
+  // Error event queues
   logic [EccSources-1:0] ecc_push;
   logic [EccSources-1:0] ecc_in_ready;
   logic [EccSources-1:0][EccCountW-1:0] ecc_count;
@@ -183,7 +183,7 @@ module bw_buffer_mgr
   assign wr_entry_in.slot = pa_bm_wr.slot;
   assign wr_entry_in.link = pa_bm_wr.link;
 
-  // Hold the write path head in flops, with one skid entry behind it
+  // Write path head and skid
   assign bm_pa_wr_ready = !wr_skid_valid_q;
   assign wr_accept = pa_bm_wr_valid && !wr_skid_valid_q;
 
@@ -423,7 +423,7 @@ module bw_buffer_mgr
   assign chain_rel_rsp_valid = chain_rsp_valid_s4 && chain_rsp_release_s4;
   assign chain_rel_rsp_uncorrectable = chain_rsp_uncorrectable_s4;
 
-  // Report a chain descriptor error against the head page it names
+  // Report chain descriptor errors
   always_comb begin
     ecc_in[EccSourceChain] = '0;
     ecc_in[EccSourceChain].page = chain_rsp_desc_s4.head;
@@ -543,7 +543,7 @@ module bw_buffer_mgr
       .free_rel_ready             (free_rel_ready)
   );
 
-  // Report one error event per cycle
+  // Report error events
   bw_buffer_mgr_arb #(
       .N(EccSources)
   ) u_ecc_arb (

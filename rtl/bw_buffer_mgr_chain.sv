@@ -35,7 +35,7 @@ module bw_buffer_mgr_chain
     output logic chain_rsp_corrected_s4,
     output logic chain_rsp_uncorrectable_s4,
 
-    // Room in the error event queue for every read in flight
+    // Error queue room
     input logic ecc_chain_room
 );
 
@@ -82,7 +82,7 @@ module bw_buffer_mgr_chain
   logic double_s3;
   logic pad_flip_s3;
 
-  // Hold back reads while the error queue is short of room
+  // Gate reads on error room
   always_comb begin
     client_req = '0;
     client_req[ClientWrite] = wr_chain_req_valid;
@@ -178,7 +178,7 @@ module bw_buffer_mgr_chain
     end
   end
 
-  // Decode in a stage of its own, from the registered RAM word
+  // Decode the registered word
   bw_secded64_dec u_dec (
       .codeword_in ({stored_s3[ChainDescW+:CheckW], {PadW{1'b0}}, stored_s3[ChainDescW-1:0]}),
       .data_out    (fixed_s3),

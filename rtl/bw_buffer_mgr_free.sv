@@ -36,7 +36,7 @@ module bw_buffer_mgr_free
     input logic rel_free_poisoned,
     output logic free_rel_ready,
 
-    // Give every page back, with no slice holding one
+    // Restart the free pages
     input logic cfg_bm_restart,
 
     // Splice tail write
@@ -184,7 +184,7 @@ module bw_buffer_mgr_free
   assign list_pop = list_rsp_valid_q & ~list_rsp_bad_q;
   assign list_abandon = list_rsp_valid_q & list_rsp_bad_q;
 
-  // Reserve a queue entry for every chase in flight
+  // Reserve entries for chases
   always_comb begin
     chases_open = '0;
     for (int list = 0; list < NumLists; list++) begin
@@ -209,7 +209,7 @@ module bw_buffer_mgr_free
     end
   end
 
-  // Keep the splice target list away from new chases
+  // Lock the splice target
   assign splice_claim = rel_free_valid && !rel_free_poisoned && rel_free_pages != '0 &&
       !splice_active_q && !restart_pending_q;
   assign splice_lock = splice_claim && list_state_q[splice_target_q] == LIST_IDLE;
@@ -221,7 +221,7 @@ module bw_buffer_mgr_free
     end
   end
 
-  // Start at most one chase per cycle, round robin
+  // Start one chase, round robin
   always_comb begin
     logic found;
     found = 1'b0;
@@ -249,7 +249,7 @@ module bw_buffer_mgr_free
     assign free_bank_chase_req_page[list]  = list_head_q[list];
   end
 
-  // Fill the rest of the queue from never-used pages
+  // Push never-used pages
   assign fresh_left = page_count_t'(Pages) - fresh_taken_q;
 
   // Keep an entry for a chase whenever a list could start one, even one that a splice claims this
@@ -363,7 +363,7 @@ module bw_buffer_mgr_free
     end
   end
 
-  // Write the ready queue at its distance from the write index
+  // Write the ready queue
   always_ff @(posedge clk) begin
     for (int entry = 0; entry < QueueDepth; entry++) begin
       if (32'(QueueW'(QueueW'(entry) - queue_write_q)) < 32'(push_count)) begin
@@ -399,7 +399,7 @@ module bw_buffer_mgr_free
   assign bm_pa_page[0] = queue_page_q[queue_read_q];
   assign bm_pa_page[1] = queue_page_q[queue_read_q+1'b1];
 
-  // Build the tail descriptor that links a chain in front of the list
+  // Build the splice descriptor
   always_comb begin
     splice_desc = '0;
     splice_desc.next_valid = list_count_q[splice_target_q] != '0;
@@ -411,7 +411,7 @@ module bw_buffer_mgr_free
       .codeword_out(splice_codeword)
   );
 
-  // Hold the list from lock until the tail write lands
+  // Hold the list until landing
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       splice_active_q <= 1'b0;
@@ -437,7 +437,7 @@ module bw_buffer_mgr_free
   assign free_bank_splice_req_page = splice_page_q;
   assign free_bank_splice_req_desc = splice_desc_q;
 
-  // Take poisoned and empty chains at once
+  // Drop poisoned and empty chains
   assign rel_drop = rel_free_valid && (rel_free_poisoned || rel_free_pages == '0);
   assign free_rel_ready = rel_drop || bank_free_splice_req_grant;
 

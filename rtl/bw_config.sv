@@ -58,7 +58,7 @@ module bw_config
     JOB_ARM
   } job_state_e;
 
-  // Static and staged registers, each kept to its implemented bits
+  // Static and staged registers
   logic [31:0] start_time_lo_q;
   logic [31:0] start_time_hi_q;
   logic [31:0] first_slice_id_q;
@@ -145,7 +145,7 @@ module bw_config
   reason_e val_reason;
   logic [ReserveW-1:0] val_boundaries;
 
-  // Merge a write under its byte strobes, keeping the implemented bits
+  // Merge writes under strobes
   function automatic logic [31:0] merge_write(logic [31:0] current, logic [31:0] wdata,
                                               logic [3:0] strb, logic [31:0] mask);
     logic [31:0] merged;
@@ -318,7 +318,7 @@ module bw_config
       .val_cfg_boundaries(val_boundaries)
   );
 
-  // Keep the mask and slot reserve of the last accepted set
+  // Keep the accepted mask
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cur_mask_q <= '0;
@@ -543,7 +543,7 @@ module bw_config
     endcase
   end
 
-  // Answer one cycle after the request, or pass the monitor answer on
+  // Answer the request
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_valid_q <= 1'b0;

@@ -102,7 +102,7 @@ module bw_config_validate
   assign slice_pages = SlicePagesW'(cfg_val_set.slice_ticks >> 4) + 1'b1;
   assign hold_pages = AccW'(RxFifoPages + HoldHitPages + 1) + AccW'(boundaries_q);
 
-  // Add one partial product per cycle
+  // Add partial products
   assign acc_next = acc_q + partial_q;
   assign mul_last = (bit_q == MulIndexW'(MulBits - 1));
   assign held_more = remain_q >= RemainW'(cfg_val_set.slice_ticks);
@@ -274,14 +274,14 @@ module bw_config_validate
     end
   end
 
-  // Keep the window pages with the ready queue added
+  // Keep the window pages
   always_ff @(posedge clk) begin
     if (step_q == VAL_WINDOW_PAGES && mul_last) begin
       window_pages_q <= acc_next;
     end
   end
 
-  // Count the slice boundaries that 80 ticks can cross
+  // Count crossed boundaries
   always_ff @(posedge clk) begin
     if (step_q == VAL_CHECK_WINDOW) begin
       boundaries_q <= BoundaryW'(1);

@@ -82,7 +82,7 @@ module bw_formatter
   logic chain_last_q;
   logic totals_settled;
 
-  // Read requests, with a spare entry behind the one presented
+  // Read requests
   logic req_room;
   logic req_head_free;
   logic req_issue;
@@ -259,7 +259,7 @@ module bw_formatter
     end
   end
 
-  // Reserve a descriptor buffer entry for every chain read in flight
+  // Reserve descriptor entries
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chain_reserved_q <= '0;
@@ -395,7 +395,7 @@ module bw_formatter
 
   assign totals_settled = !chain_pop_q && !rec_hit_carry_q;
 
-  // Collect errors per link, and the chains that must never be spliced back
+  // Collect errors and poison
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_poison_q <= '0;

@@ -351,7 +351,7 @@ module bw_formatter_emit
     end
   end
 
-  // Count kept hits and errors per link and per record
+  // Count hits and errors
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ev_kept_q <= '0;

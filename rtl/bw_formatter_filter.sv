@@ -151,7 +151,7 @@ module bw_formatter_filter
     end
   end
 
-  // Park a page in the spare entry when the output entry stays full
+  // Park a page in the spare
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       spare_valid_q <= 1'b0;

@@ -367,7 +367,7 @@ module bw_formatter_pairs
     end
   end
 
-  // Take both window bounds relative to the slice start
+  // Rebase the window bounds
   always_ff @(posedge clk) begin
     if (read_valid_q) begin
       bound_link_q <= read_link_q;

@@ -126,7 +126,7 @@ module bw_formatter_walk
   logic chase_alloc;
   logic chase_retire;
 
-  // Read fields of every chase, formed before one is picked
+  // Read fields of every chase
   page_hits_t chase_page_hits[WalkChases];
   logic [WalkChases-1:0] chase_expects_next;
 
@@ -305,7 +305,7 @@ module bw_formatter_walk
   assign other_room = store_reserved_q < store_count_t'(StoreDepth - HeadReserve);
   assign chase_next = chase_next_q;
 
-  // Count the pages the next chain holds or has in flight
+  // Count the next chain's pages
   assign next_held = list_count_q[chase_next] +
       store_count_t'(chase_reading_q[chase_next] && !chase_ready_q[chase_next]) +
       store_count_t'(skip_valid_q && skip_chase_q == chase_next);
@@ -384,7 +384,7 @@ module bw_formatter_walk
     end
   end
 
-  // Select the fields of the issued chase with a one-hot mux
+  // Select the issued chase
   always_comb begin
     issue_state = '0;
     issue_tag.expects_next = 1'b0;
@@ -440,7 +440,7 @@ module bw_formatter_walk
 
   assign walk_fmt_rsp_link = rsp_tag.link;
 
-  // Stop an event walk at the first page that starts past the window
+  // Stop a walk past the window
   assign rsp_past_window = BoundW'(fmt_walk_rsp.desc.first_tick) >= rsp_tag.window.hi;
   assign rsp_data_bad = fmt_walk_rsp.data_uncorrectable != '0;
 

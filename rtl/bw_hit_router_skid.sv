@@ -68,7 +68,7 @@ module bw_hit_router_skid
   assign push_to_queue = push && !push_to_out;
   assign queue_to_out = !queue_empty && out_free;
 
-  // Select the head without reading past the last entry
+  // Select the queue head
   always_comb begin
     head_pair = queue_q[0];
     for (int index = 1; index < QueueEntries; index++) begin
@@ -131,7 +131,7 @@ module bw_hit_router_skid
     end
   end
 
-  // Count the free entries not yet promised to a granting cycle
+  // Count credits
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credits_q <= SkidCountW'(SkidEntries);

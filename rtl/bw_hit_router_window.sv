@@ -113,7 +113,7 @@ module bw_hit_router_window
     end
   end
 
-  // Form the union of the masks left after a close from the valid bits
+  // Form the mask union
   always_comb begin
     union_rest = '0;
     for (int index = 1; index < MaxDepth; index++) begin

@@ -245,7 +245,7 @@ module bw_link_rx
   logic capture_valid_s9;
   age_t capture_age_s9;
 
-  // Register the PHY word with the local time it arrived at
+  // Register the PHY word
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       word_valid_s1 <= 1'b0;
@@ -278,7 +278,7 @@ module bw_link_rx
     end
   end
 
-  // Run the frame CRC over the header and hit words
+  // Run the frame CRC
   assign crc_seed = (word_kind_s1 == WORD_HEADER) ? CrcInit : crc_q;
 
   bw_crc16 #(
@@ -297,7 +297,7 @@ module bw_link_rx
     end
   end
 
-  // Take the 24-bit difference from local time in two halves
+  // Subtract local time in halves
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       word_valid_s2 <= 1'b0;
@@ -410,7 +410,7 @@ module bw_link_rx
     hit_low_sum[HitOffsetW-1:0]
   };
 
-  // Select the regression result against the newest accepted time
+  // Select the regression result
   always_comb begin
     if (accepted_marker_q) begin
       behind_accepted = time_less(behind_marker_s4);
@@ -426,11 +426,11 @@ module bw_link_rx
   // Check FIFO room. An idle inside a frame finds the room left after the rollback.
   assign fifo_full_for_idle = (frame_state_q == FRAME_OPEN) ? fifo_visible_full : fifo_full;
 
-  // Flag a hit past the frame limit or with a decreasing offset
+  // Flag malformed hits
   assign hit_malformed = (frame_hits_q == FrameHitCountW'(FrameMaxHits)) ||
       (hit_offset_s4 < last_offset_q);
 
-  // Decide what the word does to the frame and the FIFO
+  // Decide the word's outcome
   always_comb begin
     frame_state_d = frame_state_q;
     frame_start = 1'b0;
@@ -622,7 +622,7 @@ module bw_link_rx
     end
   end
 
-  // Remember the last accepted time for the regression check
+  // Keep the last accepted time
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       accepted_valid_q <= 1'b0;

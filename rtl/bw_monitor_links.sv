@@ -210,7 +210,7 @@ module bw_monitor_links
         end
       end
 
-      // Add the lane counts in pairs, and the pairs in the next stage
+      // Add lane counts in pairs
       incs[link].discarded[0] = PairIncW'(lane_hits[link][0]) + PairIncW'(lane_hits[link][1]);
       incs[link].discarded[1] = PairIncW'(lane_hits[link][2]) + PairIncW'(lane_hits[link][3]);
     end

@@ -240,7 +240,7 @@ module bw_monitor_stats
     irq_set[IrqTriggerDroppedBit] = trig_events_s1.late || trig_events_s1.overflowed;
   end
 
-  // Clear status bits written with one, under their byte strobes
+  // Clear status bits
   always_comb begin
     irq_clear = '0;
     if (irq_status_write) begin

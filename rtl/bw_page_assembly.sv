@@ -221,7 +221,7 @@ module bw_page_assembly
     end
   end
 
-  // Compare the chain state for the decide stage ahead of time
+  // Precompare the chain state
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       read_slot_differs[lane] = read_chain[lane].slot != rtr_pa_item[lane].slot;
@@ -291,7 +291,7 @@ module bw_page_assembly
     end
   end
 
-  // Finalize a chain of the walked link that is still in the closed slot
+  // Finalize walked chains
   assign walk_match = lane_chain[0].active && walk_match_s2;
   assign walk_finalize = walk_step_s2 && walk_match;
 
@@ -434,7 +434,7 @@ module bw_page_assembly
     end
   end
 
-  // Write the chain state and the hit of the lane that holds each link
+  // Write chain state and hits
   for (genvar link = 0; link < NumLinks; link++) begin : g_link
     logic [Lanes-1:0] hit_lane;
 
@@ -526,7 +526,7 @@ module bw_page_assembly
   assign pa_st_chain_slot  = chain_report_slot_q;
   assign pa_st_chain_link  = chain_report_link_q;
 
-  // Report every page taken, with the slot of the hit that starts it
+  // Report pages taken
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       page_report_valid_q <= '0;

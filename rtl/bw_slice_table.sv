@@ -495,7 +495,7 @@ module bw_slice_table
     end
   end
 
-  // Compare with the next start while the next slice is prepared
+  // Compare with the next start
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_dropped_q <= 1'b0;
@@ -611,7 +611,7 @@ module bw_slice_table
   assign st_wm_oldest.ticks = slot_info_q[oldest_slot].set.slice_ticks;
   assign st_wm_oldest.link_mask = slot_info_q[oldest_slot].set.link_mask;
 
-  // Show the dispatch candidate and the far side of the window to the tracker
+  // Show the tracker the candidate
   assign st_wm_cand_valid = cand_valid;
   assign st_wm_cand.slice_id = dispatch_id;
   assign st_wm_cand.start = cand_info.start;

@@ -56,7 +56,7 @@ module bw_slice_table_latency
   epoch_t emitted_epoch_q;
   epoch_t emitted_distance;
 
-  // Hold each completion until it is taken, lowest lane first
+  // Pick completions, lowest lane first
   always_comb begin
     pick = '0;
     for (int lane = NumUplinks - 1; lane >= 0; lane--) begin

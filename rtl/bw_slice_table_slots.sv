@@ -218,7 +218,7 @@ module bw_slice_table_slots
     end
   end
 
-  // Select the dispatch slot's state, pages, masks and flags
+  // Select the dispatch slot
   always_comb begin
     dispatch_pages = '0;
     dispatch_chain_mask = '0;
@@ -274,7 +274,7 @@ module bw_slice_table_slots
   assign early_ok = cand_open && wm_st_forecast_valid && (wm_st_forecast_id == dispatch_id_q) &&
       (emit_id_q == dispatch_id_q) && (wm_st_forecast <= emit_cycles_q);
 
-  // Alternate between slice records and events when both wait
+  // Alternate records and events
   assign slice_offer = slice_ready || early_ok;
   assign event_load = !rec_valid_q && trig_st_ev_valid && (!slice_offer || event_turn_q);
   assign rec_load = !rec_valid_q && slice_offer && !event_load;
@@ -411,7 +411,7 @@ module bw_slice_table_slots
     end
   end
 
-  // Release in ID order once the reader count is back to zero
+  // Release in ID order
   assign release_slot = release_id_q[SlotW-1:0];
 
   // Wait for the latency read of the slice before its slot can be reused, and keep a
@@ -656,7 +656,7 @@ module bw_slice_table_slots
       end
     end
 
-    // Show the slot to the rest of the table
+    // Show the slot
     assign slots_st_state[slot] = slot_state_q[slot];
     assign slots_st_info[slot] = slot_info_q[slot];
     assign slots_st_flags[slot] = slot_flags_q[slot];
@@ -665,7 +665,7 @@ module bw_slice_table_slots
     assign slots_st_busy[slot] = (slot_state_q[slot] != SLOT_FREE);
   end
 
-  // Mark triggered slots that the dispatch pointer has passed
+  // Mark passed triggered slots
   slot_mask_t slot_trig_passed;
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_trig_passed

@@ -224,7 +224,7 @@ module bw_trigger_matcher
     end
   end
 
-  // Judge against the run state and the pending count
+  // Judge each trigger
   assign queue_full = (queue_count_q == CountW'(PendingTriggers));
   assign judge_ignore = judge_valid_j1 && !st_trig_running;
   assign judge_late = judge_valid_j1 && st_trig_running && judge_late_j1;
@@ -291,7 +291,7 @@ module bw_trigger_matcher
     end
   end
 
-  // Classify T and the window edges against the slice
+  // Classify T and the window
   assign rel_mid = rel_low_d1[LowW] ? rel_mid_borrow_d1 : rel_mid_d1;
   assign rel_high = {rel_mid[LowW] ? rel_top_borrow_d1 : rel_top_d1, rel_mid[LowW-1:0]};
   assign rel_negative = rel_high[HighW-1];
@@ -471,7 +471,7 @@ module bw_trigger_matcher
     end
   end
 
-  // Keep the last slice seen, for clipping at either end
+  // Keep the last slice seen
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_start_q <= '0;

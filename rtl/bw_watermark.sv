@@ -441,7 +441,7 @@ module bw_watermark
   assign unused_cand_high = cand_q.start[TimeW-1:NearW] ^ cand_q.newest_end[TimeW-1:NearW] ^
       (TimeW - NearW)'(cand_q.older[DepthW-1]);
 
-  // Ticks from each link to the candidate's end and to the depth close
+  // Ticks left per link
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fc_valid_s2 <= 1'b0;
@@ -623,7 +623,7 @@ module bw_watermark
     end
   end
 
-  // Reduce in groups of four, then across the six groups
+  // Reduce the forecast terms
   always_comb begin
     for (int group = 0; group < TreeGroups; group++) begin
       for (int member = 0; member < TreeGroup; member++) begin
@@ -724,7 +724,7 @@ module bw_watermark
         age_q[link] >= cfg_wm_link_timeout && silence_q[link][SilenceW-1];
   end
 
-  // Readmit a dead link that has sent a word when the oldest slice closes
+  // Readmit resumed links
   assign readmit = oldest_closed ? (dead_q & resumed_q) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
