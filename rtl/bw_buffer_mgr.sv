@@ -362,7 +362,7 @@ module bw_buffer_mgr
     assign chase_rsp_desc[bank] = bank_read_desc_s4[bank];
     assign chase_rsp_uncorrectable[bank] = bank_desc_uncorrectable_s4[bank];
 
-    // Queue one error event per read
+    // Queue read error events
     always_comb begin
       ecc_in[bank] = '0;
       ecc_in[bank].page = bank_read_page_s4[bank];

@@ -196,7 +196,7 @@ module bw_buffer_mgr_free
 
   assign queue_room = QueueCountW'(QueueDepth) - queue_count_q - chases_open;
 
-  // Wait for chases and the splice in flight, and start no new ones, before a restart
+  // Restart once chases and splice drain
   assign restart = restart_pending_q && chases_open == '0 && !splice_active_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
