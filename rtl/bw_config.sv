@@ -329,7 +329,7 @@ module bw_config
     end
   end
 
-  // Measure the target against the newest open slice while validating, from registers only
+  // Measure the target distance
   assign adds_links = (snap_set_q.link_mask & ~cur_mask_q) != '0;
 
   always_ff @(posedge clk) begin

@@ -301,7 +301,7 @@ module bw_config_validate
     high_reserve_q <= AccW'(cfg_val_set.high) + AccW'(ReadyQueueDepth);
   end
 
-  // Count held slices by repeated subtraction, stopping at the slot limit
+  // Count held slices by subtraction
   always_ff @(posedge clk) begin
     if (step_q == VAL_SLOTS) begin
       remain_q <= held_ticks_q;
