@@ -328,7 +328,7 @@ module bw_formatter
       .emit_filter_page_pop  (emit_fmt_page_pop)
   );
 
-  // Register the chain taken, so the record totals start from flops
+  // Register the chain taken
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chain_pop_q <= 1'b0;

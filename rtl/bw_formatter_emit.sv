@@ -206,7 +206,7 @@ module bw_formatter_emit
     endcase
   end
 
-  // Current block context, taken from the job queue on its first beat
+  // Current block context
   assign blk_start = !blk_active_q && walk_emit_block_valid;
   assign blk_carry = blk_start ? ctrl_item : blk_carry_q;
   assign blk_remaining = blk_start ? walk_emit_block.hits : blk_remaining_q;
@@ -290,7 +290,7 @@ module bw_formatter_emit
       ev_avail <= page_hits_t'(2);
   assign ev_page_pop = ev_page_step && ev_page_spent;
 
-  // Close the link with its control item once its last chain is done
+  // Close the event link block
   assign ev_ctrl_beat = walk_emit_block.link_last;
   assign ev_job_step = event_blocks && walk_emit_block_valid && ev_job_done &&
       (!ev_ctrl_beat || s1_ready);

@@ -119,7 +119,7 @@ module bw_formatter_filter
     end
   end
 
-  // Pack the kept slots, each going to the number of kept slots below it
+  // Pack the kept slots
   always_comb begin
     pack_data = '0;
     for (int slot = 0; slot < HitsPerPage; slot++) begin

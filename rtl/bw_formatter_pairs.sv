@@ -168,7 +168,7 @@ module bw_formatter_pairs
     };
   endfunction
 
-  // Clamp a window bound taken relative to a slice start into 0 to 4,096
+  // Clamp a bound to 0 to 4,096
   function automatic bound_t clamp_bound(input tick_time_t offset);
     if (offset[TimeW-1]) begin
       return '0;
@@ -291,7 +291,7 @@ module bw_formatter_pairs
     slice_pair.window = WholeSlice;
   end
 
-  // Events visit every covered slice for each link, links in ascending order
+  // Walk event chains in link order
   assign event_link = lowest_link(event_mask_q);
   assign event_index_last = event_index_q + 1'b1 >= slot_count_q;
   assign credits_used = CreditW'(lookup_valid_q) + CreditW'(view_valid_q) +

@@ -15,7 +15,7 @@ package bw_formatter_pkg;
   typedef logic [PageHitsW-1:0] page_hits_t;
   typedef logic [ChaseW-1:0] chase_t;
 
-  // Hits kept from one chain: lo <= tick < hi, each rewritten to tick - rebase
+  // Hits kept from one chain (lo <= tick < hi), each rewritten to tick - rebase
   typedef struct packed {
     bound_t lo;
     bound_t hi;

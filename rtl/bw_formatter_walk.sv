@@ -614,7 +614,7 @@ module bw_formatter_walk
     end
   end
 
-  // Link kept pages behind their chain, and unlink the oldest chain's first page
+  // Link and unlink stored pages
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int chase = 0; chase < WalkChases; chase++) begin
@@ -650,7 +650,7 @@ module bw_formatter_walk
     end
   end
 
-  // Move the oldest chain's pages to the filter, and free its chase after the last one
+  // Drain the oldest chain's pages
   assign drain_slot = list_head_q[chase_head_q];
   assign drain = list_count_q[chase_head_q] != '0 && (!out_valid_q || filter_walk_page_pop);
   assign chase_retire = drain && drain_info.chain_last;
