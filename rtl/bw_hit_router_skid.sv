@@ -59,7 +59,7 @@ module bw_hit_router_skid
     return (index == IndexW'(QueueEntries - 1)) ? '0 : index + 1'b1;
   endfunction
 
-  // Route the push past the queue when it is empty and the output register is free
+  // Route pushes past the queue
   assign push = |push_valid;
   assign out_fire = (|out_valid_q) && pa_rtr_ready;
   assign out_free = !(|out_valid_q) || pa_rtr_ready;

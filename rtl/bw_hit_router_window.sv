@@ -95,7 +95,7 @@ module bw_hit_router_window
     end
   end
 
-  // Shift out the closed slice and write the opened one into the first free entry
+  // Shift out and insert slices
   always_comb begin
     for (int index = 0; index < MaxDepth; index++) begin
       if (close_apply) begin
