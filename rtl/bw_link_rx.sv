@@ -806,7 +806,7 @@ module bw_link_rx
     end
   end
 
-  // Keep a time only when it is later than the newest one of the run
+  // Keep later times only
   assign capture_later = capture_valid_s6 && (!newest_valid_q || time_less(
       previous_loaded_q ? after_previous_s6 : after_newest_s6
   ));
