@@ -171,7 +171,7 @@ module bw_page_assembly
       ClaimW'(2 * (32'(valid_s2[0]) + 32'(valid_s2[1]) + 32'(walk_step_s2))) +
       ClaimW'(walk_flush_s2);
 
-  // Step the close walk, one link per cycle, while the queue has room for a finalize
+  // Step the close walk
   assign walk_link = walk_index_q[LinkW-1:0];
   assign walk_step = walk_busy_q && walk_index_q < WalkW'(NumLinks) &&
       queue_claimed <= ClaimW'(QueueDepth - 2);
@@ -231,7 +231,7 @@ module bw_page_assembly
     read_same_slot  = rtr_pa_item[0].slot == rtr_pa_item[1].slot;
   end
 
-  // Read each lane's truncated flag, with the decide stage's marks and flush applied
+  // Read the truncated flags
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       read_slot_trunc[lane] = slot_trunc_q[rtr_pa_item[lane].slot] ||
