@@ -422,7 +422,7 @@ module bw_slice_table
       .slots_st_busy(slot_busy)
   );
 
-  // Count busy slots, which run from the oldest unreleased slice to the next one
+  // Count busy slots
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_count_q <= '0;

@@ -148,7 +148,7 @@ module bw_slice_table_commit
     end
   end
 
-  // Decide the arm against this cycle's open, in the order of the reason codes
+  // Decide the arm request
   assign arm_distance_s1 = arm_s1.target - next_id_q;
   assign arm_target_opened_s1 = st_commit_started &&
       (arm_distance_s1[SliceIdW-1] || (st_commit_open && (arm_s1.target == next_id_q)));

@@ -533,7 +533,7 @@ module bw_slice_table_slots
       endcase
     end
 
-    // Decode lane completions against this slot as they are taken, then count them
+    // Decode lane completions
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         lane_cover_q <= '0;
@@ -596,7 +596,7 @@ module bw_slice_table_slots
       end
     end
 
-    // Count pages and final chains while the slice fills, and mark a record that left early
+    // Count pages and final chains
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         slot_pages_q[slot] <= '0;
