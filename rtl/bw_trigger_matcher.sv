@@ -181,7 +181,7 @@ module bw_trigger_matcher
     end
   end
 
-  // Select the high half, and hold the horizon at zero while it would be negative
+  // Select high half, clamp at zero
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       horizon_candidate_h2 <= '0;

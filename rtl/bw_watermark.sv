@@ -343,7 +343,7 @@ module bw_watermark
     end
   end
 
-  // Compare each offset with the slice end, which is the slice length from the base
+  // Compare offsets with the end
   for (genvar link = 0; link < NumLinks; link++) begin : g_passed
     assign passed_d[link] = valid_s1 && seen_s1[link] && !before_s1[link] &&
         (beyond_s1[link] || offset_s1[link] >= OffsetW'(ticks_s1));
@@ -696,7 +696,7 @@ module bw_watermark
     end
   end
 
-  // Age each link from its newest time, and count cycles since its last PHY word
+  // Count age and silence
   for (genvar link = 0; link < NumLinks; link++) begin : g_age
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
