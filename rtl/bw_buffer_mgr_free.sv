@@ -36,7 +36,7 @@ module bw_buffer_mgr_free
     input logic rel_free_poisoned,
     output logic free_rel_ready,
 
-    // Restart the free pages
+    // Give every page back
     input logic cfg_bm_restart,
 
     // Splice tail write
@@ -411,7 +411,7 @@ module bw_buffer_mgr_free
       .codeword_out(splice_codeword)
   );
 
-  // Hold the list until landing
+  // Hold the list until the tail write lands
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       splice_active_q <= 1'b0;

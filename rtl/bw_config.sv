@@ -318,7 +318,7 @@ module bw_config
       .val_cfg_boundaries(val_boundaries)
   );
 
-  // Keep the accepted mask
+  // Keep the accepted mask and reserve
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cur_mask_q <= '0;

@@ -14,7 +14,7 @@ module bw_reset_sync #(
     $error("bw_reset_sync: STAGES must be at least 2");
   end
 
-  // Assert at once, release synchronously
+  // Assert at once, release after STAGES edges
   always_ff @(posedge clk or negedge arst_n) begin
     if (!arst_n) begin
       stage_q <= '0;

@@ -102,7 +102,7 @@ module bw_rr_arb2 #(
   assign grant0_index = index_of(grant0_onehot);
   assign grant1_index = index_of(grant1_onehot);
 
-  // Move the pointer past grants
+  // Move the pointer past the last grant
   assign last_onehot  = grant1_valid ? grant1_onehot : grant0_onehot;
 
   for (genvar position = 0; position < N; position++) begin : g_after
