@@ -14,6 +14,10 @@ export SYNTH_NETLIST_FILES = $(UNIT_NETLIST)
 export VERILOG_FILES = $(UNIT_NETLIST)
 export SDC_FILE = $(SYN_DIR)$(UNIT).sdc
 
+# The flow reads a copy of the constraints, so name the folder of the shared
+# port budgets that they load
+export UNIT_SDC_DIR = $(abspath $(SYN_DIR))
+
 # Slow and fast corners
 export CORNER = WC
 export CORNERS = WC BC
