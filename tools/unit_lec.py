@@ -14,6 +14,7 @@ CELL_GROUPS = [
     "SEQ_RVT_SS_nldm_220123.lib",
     "SIMPLE_RVT_SS_nldm_211120.lib.gz",
 ]
+MACROS = ["fakeram7_2048x39", "fakeram7_256x32"]
 BUDGET_SECONDS = 1800
 
 
@@ -39,7 +40,10 @@ def main():
     for path in (file_list, sdc_file, netlist, stages_dir):
         if not os.path.exists(path):
             fail(f"{path} is missing")
-    libs = [os.path.join(flow_home, "platforms/asap7/lib/NLDM", "asap7sc7p5t_" + group) for group in CELL_GROUPS]
+    lib_dir = os.path.join(flow_home, "platforms/asap7/lib/NLDM")
+    libs = [os.path.join(lib_dir, "asap7sc7p5t_" + group) for group in CELL_GROUPS]
+    # RAM macros are black boxes on both sides, compared at their pins
+    libs += [os.path.join(lib_dir, macro + ".lib") for macro in MACROS]
     for lib in libs:
         if not os.path.exists(lib):
             fail(f"library {lib} is missing")

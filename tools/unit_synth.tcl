@@ -12,14 +12,28 @@ set_thread_count $threads
 # Load the slow-corner cells
 puts "unit_synth: reading the slow-corner libraries"
 set cell_libs [slow_cell_libraries unit_synth $lib_dir]
+set macros {fakeram7_2048x39 fakeram7_256x32}
+set macro_libs {}
+foreach macro $macros {
+  set library [file join $lib_dir $macro.lib]
+  if {![file exists $library]} {
+    puts stderr "unit_synth: library $library is missing"
+    exit 2
+  }
+  lappend macro_libs $library
+}
 read_liberty {*}$cell_libs
+
+# Load the RAM macros that bw_ram_1p places, which stay black boxes
+read_liberty {*}$macro_libs
 
 # Keep the cells the platform keeps out of its own flow
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
 # Give the wire estimate the platform's layers and RC values
 read_lef [file join $platform lef asap7_tech_1x_201209.lef] \
-    [file join $platform lef asap7sc7p5t_28_R_1x_220121a.lef]
+    [file join $platform lef asap7sc7p5t_28_R_1x_220121a.lef] \
+    {*}[lmap macro $macros {file join $platform lef $macro.lef}]
 flow_source [file join $platform setRC.tcl]
 
 # Registers keep the polarity of the RTL, so the equivalence check can pair them
