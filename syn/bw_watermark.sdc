@@ -1,0 +1,45 @@
+# Watermark tracker constraints, ASAP7 units (ps)
+
+# Load the shared budgets. The flow runs a copy of this file from its own
+# results folder, so it names the folder of the budgets in UNIT_SDC_DIR.
+if {[info exists ::env(UNIT_SDC_DIR)]} {
+  source [file join $::env(UNIT_SDC_DIR) port_budgets.tcl]
+} else {
+  source [file join [file dirname [info script]] port_budgets.tcl]
+}
+
+create_clock -name clk -period $core_period [get_ports clk]
+
+# Link times, from the router's flops (wm_valid_q, wm_time_q)
+constrain_inputs {rtr_wm_valid* rtr_wm_time*} $from_register $input_hold
+
+# Receiver activity and newest times (word_valid_s1, capture_valid_s9,
+# capture_age_s9 in each receiver)
+constrain_inputs {rx_wm_activity* rx_wm_capture* rx_wm_age*} $from_register $input_hold
+
+# Timeout register (link_timeout_q)
+constrain_inputs cfg_wm_link_timeout* $from_register $input_hold
+
+# Run state, decoded by the slice table from its run state flop
+constrain_inputs {st_wm_run_start st_wm_running} $from_logic $input_hold
+
+# Oldest open slice and dispatch candidate, read through the slice table's
+# slot multiplexers and window compares
+constrain_inputs {st_wm_oldest_valid st_wm_oldest* st_wm_cand_valid st_wm_cand*} $from_logic $input_hold
+
+# Reset, from the core reset synchronizer
+constrain_inputs rst_n $from_tree $input_hold
+
+# Close result and forecast, compared with the oldest and candidate IDs in
+# the slice table
+constrain_outputs {wm_st_close_valid wm_st_close_id* wm_st_forecast_valid wm_st_forecast_id* wm_st_forecast*} $to_logic $output_hold
+
+# Dead links, masked into every slot of the slice table and read through the
+# configuration read multiplexer
+constrain_outputs {wm_st_dead_mask* wm_cfg_dead_mask*} $to_logic $output_hold
+
+# Passed links, into admission control's hold logic
+constrain_outputs wm_adm_passed* $to_logic $output_hold
+
+# Timeouts, into the monitor's first flops (timeout_s1)
+constrain_outputs wm_mon_timeout* $to_register $output_hold
