@@ -70,7 +70,7 @@ module bw_slice_table
     output logic st_adm_truncated,
     output logic st_adm_forced,
     output logic st_adm_drop_ahead,
-    output link_mask_t st_adm_armed_mask,
+    output link_mask_t st_rtr_armed_mask,
     output logic st_rtr_drop_waiting,
     input logic rtr_st_drop_busy,
     input logic rtr_st_drop_valid,
@@ -629,7 +629,7 @@ module bw_slice_table
   assign st_adm_set = cur_set_q;
   assign st_adm_free_slots = slot_count_t'(NumSlots) - busy_count_q;
   assign st_adm_drainable = drainable;
-  assign st_adm_armed_mask = armed_q ? armed_mask : '0;
+  assign st_rtr_armed_mask = armed_q ? armed_mask : '0;
   assign st_adm_truncated = (open_fire && open_truncated) ||
       (pa_st_trunc_valid && !slot_flags_q[pa_st_trunc_slot].truncated);
   assign st_adm_forced = close_fire && close_by_force;

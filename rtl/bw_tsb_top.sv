@@ -200,7 +200,7 @@ module bw_tsb_top
   logic st_adm_truncated;
   logic st_adm_forced;
   logic st_adm_drop_ahead;
-  link_mask_t st_adm_armed_mask;
+  link_mask_t st_rtr_armed_mask;
   link_mask_t rtr_adm_waiting;
   logic st_rtr_drop_waiting;
   logic rtr_st_drop_busy;
@@ -302,7 +302,7 @@ module bw_tsb_top
       .cfg_st_arm_target(cfg_st_arm.target),
       .st_cfg_arm_done(st_cfg_arm_done),
       .st_cfg_arm_accepted(st_cfg_arm_accepted),
-      .st_rtr_armed_mask(st_adm_armed_mask),
+      .st_rtr_armed_mask(st_rtr_armed_mask),
       .rtr_adm_waiting(rtr_adm_waiting),
       .st_rtr_drop_waiting(st_rtr_drop_waiting),
       .rtr_st_drop_busy(rtr_st_drop_busy),
@@ -426,7 +426,7 @@ module bw_tsb_top
       .st_adm_truncated(st_adm_truncated),
       .st_adm_forced(st_adm_forced),
       .st_adm_drop_ahead(st_adm_drop_ahead),
-      .st_adm_armed_mask(st_adm_armed_mask),
+      .st_rtr_armed_mask(st_rtr_armed_mask),
       .st_rtr_drop_waiting(st_rtr_drop_waiting),
       .rtr_st_drop_busy(rtr_st_drop_busy),
       .rtr_st_drop_valid(rtr_st_drop_valid),

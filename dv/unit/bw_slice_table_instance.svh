@@ -78,7 +78,7 @@ bw_slice_table u_table (
     .st_adm_truncated(st_adm_truncated),
     .st_adm_forced(st_adm_forced),
     .st_adm_drop_ahead(),
-    .st_adm_armed_mask(st_adm_armed_mask),
+    .st_rtr_armed_mask(st_rtr_armed_mask),
     .st_rtr_drop_waiting(st_rtr_drop_waiting),
     .rtr_st_drop_busy(rtr_st_drop_busy),
     .rtr_st_drop_valid(rtr_st_drop_valid),

@@ -120,7 +120,7 @@ module tb_slice_table;
   logic adm_st_force = 1'b0;
   logic st_adm_active;
   cfg_set_t st_adm_set;
-  link_mask_t st_adm_armed_mask;
+  link_mask_t st_rtr_armed_mask;
   slot_count_t st_adm_free_slots;
   logic st_adm_drainable;
   logic st_adm_truncated;
@@ -1691,12 +1691,12 @@ module tb_slice_table;
     expect_arm(target + 1, random_set(), REASON_ARMED);
     expect_arm(target - 2, random_set(), REASON_ARMED);
     expect_arm(model_next_open_id - 1, random_set(), REASON_TARGET_OPENED);
-    expect_equal("armed mask to admission", st_adm_armed_mask, shallow.link_mask);
+    expect_equal("armed mask to the router", st_rtr_armed_mask, shallow.link_mask);
 
     // Shrink the window at the target
     slide(12, 600);
     wait_quiet(30);
-    expect_equal("armed mask once applied", st_adm_armed_mask, 0);
+    expect_equal("armed mask once applied", st_rtr_armed_mask, 0);
     checks++;
     if (!slices.exists(target) || slices[target].set != shallow) fail("depth commit not applied");
     expect_equal("epoch after first commit", slices[target].epoch, 1);
@@ -1722,7 +1722,7 @@ module tb_slice_table;
     expect_arm(model_next_open_id + 100, random_set(), REASON_NONE);
     stop_run();
     wait_cycles(2);
-    expect_equal("armed mask after the stop", st_adm_armed_mask, 0);
+    expect_equal("armed mask after the stop", st_rtr_armed_mask, 0);
     expect_arm(model_next_open_id + 100, random_set(), REASON_NOT_RUNNING);
     wait_drained(20_000);
   endtask

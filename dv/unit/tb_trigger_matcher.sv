@@ -138,7 +138,7 @@ module tb_trigger_matcher;
   logic adm_st_force;
   logic st_adm_active;
   cfg_set_t st_adm_set;
-  link_mask_t st_adm_armed_mask;
+  link_mask_t st_rtr_armed_mask;
   slot_count_t st_adm_free_slots;
   logic st_adm_drainable;
   logic st_adm_truncated;
