@@ -157,6 +157,25 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
        flops (register). ``up_tready`` and ``up_xoff`` are pins. ``rst_n``
        comes through the reset tree.
      - ``up_*`` go to the pins. Every other output feeds logic.
+   * - ``bw_link_rx``
+     - ``phy_rx_*`` are pins. ``tbase_rx_local_time`` and ``rst_n`` come
+       through trees. ``st_rx_run_start`` is decoded in the slice table and
+       ``rtr_rx_ready`` gates a head flop in the router (logic).
+     - ``rx_rtr_item`` goes into the router's head flops and ``rx_wm_*``
+       into the tracker's age, silence and resume flops (register).
+       ``rx_rtr_valid``, ``rx_adm_level`` and ``rx_mon_*`` feed logic.
+   * - ``bw_watermark``
+     - ``rtr_wm_*``, ``rx_wm_*`` and ``cfg_wm_link_timeout`` come from
+       flops. ``st_wm_*`` are decoded or read through the slot multiplexers
+       of the slice table (logic). ``rst_n`` comes through the reset tree.
+     - ``wm_mon_timeout`` goes into monitor flops (register). Every other
+       output feeds logic.
+   * - ``bw_buffer_mgr``
+     - ``pa_bm_wr_valid`` is one compare on page assembly's write queue
+       count, and ``st_bm_rel*``, ``cfg_bm_restart`` and ``fmt_bm_req*`` come
+       from flops (register). ``pa_bm_page_take`` and ``pa_bm_wr`` come
+       through page assembly's logic. ``rst_n`` comes through the reset tree.
+     - Every output feeds logic.
 
 Two paths leave a unit and come back in the same cycle, so each is covered
 only by the two halves of its budget. ``bm_pa_page_valid`` comes back as
@@ -320,6 +339,26 @@ routed netlist was proved equal to its RTL (``make pnr``, which runs
      - 0.0
      - 77.1
      - 0.0
+     - 0
+   * - ``bw_link_rx``
+     - 15,474
+     - 17,833
+     - 2,488.4
+     - 54.4%
+     - 321.0
+     - 69.8
+     - 595.1
+     - 30.0
+     - 0
+   * - ``bw_watermark``
+     - 43,395
+     - 60,973
+     - 8,186.4
+     - 59.5%
+     - 40.8
+     - 53.7
+     - 502.9
+     - 16.0
      - 0
 
 The small units fill more of their core than the 50% asked for, because
