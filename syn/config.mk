@@ -24,15 +24,34 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan
+# Floorplan. The buffer manager takes a fixed outline from its macro rows
+# below, and every other unit is sized from its cells.
+ifneq ($(UNIT),bw_buffer_mgr)
 export CORE_UTILIZATION ?= 50
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
+endif
 export PLACE_DENSITY ?= 0.65
 
-# Macros, none in these units today
+# Macros
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# The page banks and the chain descriptor RAM of the buffer manager map to the
+# platform's RAM macros. No other unit holds a macro.
+ifeq ($(UNIT),bw_buffer_mgr)
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
+	$(PLATFORM_DIR)/lef/fakeram7_256x32.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
+	$(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+
+# Two rows of 32 page macros with a 116 um band between them, on the row and
+# site grid. The automatic macro placement spreads every bank over the whole
+# die, which puts the data decode a die width away from its macros.
+export DIE_AREA = 0 0 1054.728 461.7
+export CORE_AREA = 2.052 2.16 1052.676 459.54
+export MACRO_PLACEMENT_TCL = $(abspath $(SYN_DIR))/bw_buffer_mgr_macros.tcl
+endif
 
 # Per-corner slacks and routing figures for the report checker
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)signoff_report.tcl
