@@ -1,11 +1,12 @@
 # Buffer manager macro placement
 
-# Each bank is one row of eight macro pairs. The two macros of a pair face
-# each other across a channel that takes their pins and the decode logic of
+# Lay each bank out as one row of eight macro pairs. The two macros of a pair
+# face each other across a channel that takes their pins and the decode of
 # their codewords. Banks 0 and 1 sit along the bottom edge and banks 2 and 3
 # along the top, so every bank borders the band in the middle, which holds
 # the chain descriptor RAM, the arbiters, the free lists and the lane
-# multiplexers.
+# multiplexers. The channels are 20 um wide because shorter row pieces beside
+# a macro get no tap cells.
 set macro_width 20.33
 set macro_height 166.6
 set channel 20.0
