@@ -28,7 +28,7 @@ module bw_ram_1p #(
   localparam int unsigned Columns = (WIDTH + MacroWidth - 1) / MacroWidth;
   localparam int unsigned Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
   localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
-  localparam int unsigned RowSlots = 2 ** RowW;
+  localparam int unsigned RowSlots = (Rows > 1) ? 2 ** RowW : 1;
   localparam int unsigned TiledW = Columns * MacroWidth;
 
   // Read flag copies, one for each group of output bits
@@ -60,7 +60,6 @@ module bw_ram_1p #(
     logic [Rows-1:0] tile_ce;
     logic [MacroAddrW-1:0] tile_addr;
     logic [RowW-1:0] row_sel;
-    logic [RowW-1:0] row_sel_q;
     (* keep *) logic [SelectCopies-1:0] read_q;
     logic [WIDTH-1:0] hold_q;
     logic [WIDTH-1:0] read_data;
@@ -115,14 +114,21 @@ module bw_ram_1p #(
       end
     end
 
-    // Remember the row read
-    always_ff @(posedge clk) begin
-      if (en && !we) begin
-        row_sel_q <= row_sel;
-      end
-    end
+    // Select the row read. A single row needs no select, and a select flop that only ever
+    // loads zero would still drive a mux on every read bit.
+    if (Rows > 1) begin : g_row_read
+      logic [RowW-1:0] row_sel_q;
 
-    assign read_data = tile_rdata[row_sel_q][WIDTH-1:0];
+      always_ff @(posedge clk) begin
+        if (en && !we) begin
+          row_sel_q <= row_sel;
+        end
+      end
+
+      assign read_data = tile_rdata[row_sel_q][WIDTH-1:0];
+    end else begin : g_one_row_read
+      assign read_data = tile_rdata[0][WIDTH-1:0];
+    end
 
     // Hold the last read word, because the macros leave rd_out undefined after a write or an
     // idle cycle
