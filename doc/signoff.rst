@@ -157,6 +157,19 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
        flops (register). ``up_tready`` and ``up_xoff`` are pins. ``rst_n``
        comes through the reset tree.
      - ``up_*`` go to the pins. Every other output feeds logic.
+   * - ``bw_formatter``
+     - ``us_fmt_start_valid`` is the scheduler's lane pick, and
+       ``us_fmt_rec`` is the slice table's record select passed through the
+       scheduler (logic). ``bm_fmt_req_ready`` is a bank or chain RAM grant,
+       and ``bm_fmt_rsp*`` is selected among the read flops of the banks and
+       the chain RAM (logic). ``bm_fmt_final*``, ``st_fmt_done*`` and
+       ``st_fmt_view`` come from flops, and ``us_fmt_tready`` is the inverse
+       of the uplink skid flop (register). ``rst_n`` comes through the reset
+       tree.
+     - ``fmt_mon_trunc*`` go into monitor flops (register). Every other
+       output feeds logic. ``fmt_bm_req_valid`` comes back in the same
+       cycle as ``bm_fmt_req_ready`` through the bank arbiters, and
+       ``fmt_us_idle`` as ``us_fmt_start_valid`` through the lane pick.
 
 Two paths leave a unit and come back in the same cycle, so each is covered
 only by the two halves of its budget. ``bm_pa_page_valid`` comes back as
@@ -320,6 +333,16 @@ routed netlist was proved equal to its RTL (``make pnr``, which runs
      - 0.0
      - 77.1
      - 0.0
+     - 0
+   * - ``bw_formatter``
+     - 39,973
+     - 52,328
+     - 7,056.3
+     - 58.1%
+     - 42.8
+     - 68.8
+     - 481.4
+     - 24.6
      - 0
 
 The small units fill more of their core than the 50% asked for, because
