@@ -170,6 +170,22 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
        output feeds logic. ``fmt_bm_req_valid`` comes back in the same
        cycle as ``bm_fmt_req_ready`` through the bank arbiters, and
        ``fmt_us_idle`` as ``us_fmt_start_valid`` through the lane pick.
+   * - ``bw_slice_table``
+     - ``cfg_st_*``, ``wm_st_*``, ``pa_st_*``, ``bm_chain_final*``,
+       ``bm_st_*``, ``adm_st_*``, ``trig_st_*``, ``fmt_st_*``,
+       ``rtr_st_beyond*`` and ``rtr_st_drop_valid`` and ``_time`` come from
+       flops (register). ``rtr_st_open_ready``, ``rtr_st_close_ready`` and
+       ``rtr_st_drop_busy`` are decoded in the router, ``us_st_rec_ready``
+       is the scheduler's lane pick, and ``us_st_last_beat`` is the uplink
+       handshake at the pins (logic). ``tbase_st_local_time`` and ``rst_n``
+       come through trees.
+     - ``st_rtr_close_slot``, ``st_rtr_window_tag``, ``st_wm_cand``,
+       ``st_adm_truncated``, ``st_adm_forced``, ``st_adm_drop_ahead`` and
+       ``st_mon_latency*`` go straight into flops (register). Every other
+       output feeds logic. ``st_us_rec`` comes back in the same cycle as
+       ``us_st_rec_ready`` through the lane pick. ``rtr_st_drop_busy``
+       passes through a few gates to ``st_adm_truncated`` in the same
+       cycle, which the register class of that output leaves room for.
 
 Two paths leave a unit and come back in the same cycle, so each is covered
 only by the two halves of its budget. ``bm_pa_page_valid`` comes back as
@@ -343,6 +359,16 @@ routed netlist was proved equal to its RTL (``make pnr``, which runs
      - 68.8
      - 481.4
      - 24.6
+     - 0
+   * - ``bw_slice_table``
+     - 65,363
+     - 88,271
+     - 11,976.4
+     - 59.7%
+     - 21.2
+     - 57.6
+     - 234.6
+     - 18.9
      - 0
 
 The small units fill more of their core than the 50% asked for, because
