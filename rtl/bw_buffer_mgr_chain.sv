@@ -8,7 +8,7 @@ module bw_buffer_mgr_chain
     input logic clk,
     input logic rst_n,
 
-    // Descriptor writes from the write path head
+    // Descriptor writes
     input logic wr_chain_req_valid,
     input logic [ChainAddrW-1:0] wr_chain_req_addr,
     input chain_desc_t wr_chain_req_desc,
@@ -25,7 +25,7 @@ module bw_buffer_mgr_chain
     input logic rel_chain_req_poisoned,
     output logic chain_rel_req_grant,
 
-    // Decoded reads, four cycles after the grant
+    // Decoded reads, three cycles after grant
     output logic chain_rsp_valid_s4,
     output logic chain_rsp_release_s4,
     output logic [1:0] chain_rsp_lane_s4,
@@ -35,7 +35,7 @@ module bw_buffer_mgr_chain
     output logic chain_rsp_corrected_s4,
     output logic chain_rsp_uncorrectable_s4,
 
-    // Room in the error event queue for every read in flight
+    // Error queue room
     input logic ecc_chain_room
 );
 
@@ -82,7 +82,7 @@ module bw_buffer_mgr_chain
   logic double_s3;
   logic pad_flip_s3;
 
-  // Hold back reads while the error queue is short of room
+  // Gate reads on error room
   always_comb begin
     client_req = '0;
     client_req[ClientWrite] = wr_chain_req_valid;
@@ -149,7 +149,7 @@ module bw_buffer_mgr_chain
       .rdata(ram_rdata_s2)
   );
 
-  // Carry the read tag alongside the RAM
+  // Carry the read tag
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_s2 <= 1'b0;
@@ -178,7 +178,7 @@ module bw_buffer_mgr_chain
     end
   end
 
-  // Decode in a stage of its own, from the registered RAM word
+  // Decode the registered word
   bw_secded64_dec u_dec (
       .codeword_in ({stored_s3[ChainDescW+:CheckW], {PadW{1'b0}}, stored_s3[ChainDescW-1:0]}),
       .data_out    (fixed_s3),

@@ -10,7 +10,7 @@ module bw_formatter_walk
     input logic clk,
     input logic rst_n,
 
-    // Record
+    // Current record
     input logic fmt_walk_is_event,
     input logic fmt_walk_pairs_done,
 
@@ -68,7 +68,7 @@ module bw_formatter_walk
   typedef logic [StoreW-1:0] store_ptr_t;
   typedef logic [StoreCountW-1:0] store_count_t;
 
-  // Chain descriptor as returned, with its ECC verdict
+  // Chain descriptor and ECC verdict
   typedef struct packed {
     logic desc_bad;
     logic desc_corrected;
@@ -104,7 +104,7 @@ module bw_formatter_walk
   logic [ChainHitsW-1:0] take_hits;
   page_count_t take_pages;
 
-  // Chases, allocated in walk order around a ring
+  // Chase ring
   chase_state_t chase_q[WalkChases];
   logic [WalkChases-1:0] chase_busy_q;
   logic [WalkChases-1:0] chase_ready_q;
@@ -126,7 +126,7 @@ module bw_formatter_walk
   logic chase_alloc;
   logic chase_retire;
 
-  // Read fields of every chase, formed before one is picked
+  // Read fields of every chase
   page_hits_t chase_page_hits[WalkChases];
   logic [WalkChases-1:0] chase_expects_next;
 
@@ -171,7 +171,7 @@ module bw_formatter_walk
   logic skip_page;
   logic skip_append;
 
-  // Page store, one list per chase
+  // Page store
   page_data_t store_data_q[StoreDepth];
   page_info_t store_info_q[StoreDepth];
   logic [HitsPerPage-1:0] store_keep_q[StoreDepth];
@@ -204,7 +204,7 @@ module bw_formatter_walk
   logic [BlockCountW-1:0] block_buf_count;
   logic unused_buf_status;
 
-  // Lowest set bit of a free mask
+  // Lowest free slot
   function automatic store_ptr_t lowest_free(input logic [StoreDepth-1:0] mask);
     store_ptr_t index;
     index = '0;
@@ -235,7 +235,7 @@ module bw_formatter_walk
     fmt_walk_rsp.data_corrected
   };
 
-  // Chains in the order their descriptors return
+  // Chains in return order
   bw_fifo #(
       .WIDTH($bits(pair_t)),
       .DEPTH(ChainBufDepth),
@@ -305,7 +305,7 @@ module bw_formatter_walk
   assign other_room = store_reserved_q < store_count_t'(StoreDepth - HeadReserve);
   assign chase_next = chase_next_q;
 
-  // Count the pages the next chain holds or has in flight
+  // Count the next chain's pages
   assign next_held = list_count_q[chase_next] +
       store_count_t'(chase_reading_q[chase_next] && !chase_ready_q[chase_next]) +
       store_count_t'(skip_valid_q && skip_chase_q == chase_next);
@@ -384,7 +384,7 @@ module bw_formatter_walk
     end
   end
 
-  // Select the fields of the issued chase with a one-hot mux
+  // Select the issued chase
   always_comb begin
     issue_state = '0;
     issue_tag.expects_next = 1'b0;
@@ -440,7 +440,7 @@ module bw_formatter_walk
 
   assign walk_fmt_rsp_link = rsp_tag.link;
 
-  // Stop an event walk at the first page that starts past the window
+  // Stop a walk past the window
   assign rsp_past_window = BoundW'(fmt_walk_rsp.desc.first_tick) >= rsp_tag.window.hi;
   assign rsp_data_bad = fmt_walk_rsp.data_uncorrectable != '0;
 
@@ -614,7 +614,7 @@ module bw_formatter_walk
     end
   end
 
-  // Link kept pages behind their chain, and unlink the oldest chain's first page
+  // Link and unlink stored pages
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int chase = 0; chase < WalkChases; chase++) begin
@@ -650,7 +650,7 @@ module bw_formatter_walk
     end
   end
 
-  // Move the oldest chain's pages to the filter, and free its chase after the last one
+  // Drain the oldest chain's pages
   assign drain_slot = list_head_q[chase_head_q];
   assign drain = list_count_q[chase_head_q] != '0 && (!out_valid_q || filter_walk_page_pop);
   assign chase_retire = drain && drain_info.chain_last;
@@ -700,7 +700,7 @@ module bw_formatter_walk
   assign walk_filter_page_info = out_info_q;
   assign walk_filter_page_keep = out_keep_q;
 
-  // Queue one block job per chain
+  // Queue block jobs
   assign block_buf_push = take_chain && !pair_buf_out.drop;
   assign block_buf_in.link = pair_buf_out.link;
   assign block_buf_in.hits = take_hits;

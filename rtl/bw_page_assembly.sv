@@ -22,7 +22,7 @@ module bw_page_assembly
     output wr_req_t pa_bm_wr,
     input logic bm_pa_wr_ready,
 
-    // Chain and truncation reports to the slice table
+    // Reports to the slice table
     output logic  pa_st_chain_valid,
     output slot_t pa_st_chain_slot,
     output link_t pa_st_chain_link,
@@ -171,7 +171,7 @@ module bw_page_assembly
       ClaimW'(2 * (32'(valid_s2[0]) + 32'(valid_s2[1]) + 32'(walk_step_s2))) +
       ClaimW'(walk_flush_s2);
 
-  // Step the close walk, one link per cycle, while the queue has room for a finalize
+  // Step the close walk
   assign walk_link = walk_index_q[LinkW-1:0];
   assign walk_step = walk_busy_q && walk_index_q < WalkW'(NumLinks) &&
       queue_claimed <= ClaimW'(QueueDepth - 2);
@@ -221,17 +221,17 @@ module bw_page_assembly
     end
   end
 
-  // Compare the chain state for the decide stage ahead of time
+  // Precompare the chain state
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       read_slot_differs[lane] = read_chain[lane].slot != rtr_pa_item[lane].slot;
       read_page_full[lane] = read_chain[lane].fill == FillW'(HitsPerPage);
     end
     read_walk_match = read_chain[0].slot == walk_slot_q;
-    read_same_slot = rtr_pa_item[0].slot == rtr_pa_item[1].slot;
+    read_same_slot  = rtr_pa_item[0].slot == rtr_pa_item[1].slot;
   end
 
-  // Read each lane's truncated flag, with the decide stage's marks and flush applied
+  // Read the truncated flags
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       read_slot_trunc[lane] = slot_trunc_q[rtr_pa_item[lane].slot] ||
@@ -291,7 +291,7 @@ module bw_page_assembly
     end
   end
 
-  // Finalize a chain of the walked link that is still in the closed slot
+  // Finalize walked chains
   assign walk_match = lane_chain[0].active && walk_match_s2;
   assign walk_finalize = walk_step_s2 && walk_match;
 
@@ -333,7 +333,7 @@ module bw_page_assembly
   assign pa_bm_page_take[0] = lane_take[0] || lane_take[1];
   assign pa_bm_page_take[1] = lane_take[0] && lane_take[1];
 
-  // Build the writes, lane 0 first
+  // Build writes, lane 0 first
   always_comb begin
     push_valid = '0;
     push_data  = '0;
@@ -400,7 +400,7 @@ module bw_page_assembly
     end
   end
 
-  // Form each lane's new chain state
+  // Form new chain states
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       lane_start_chain[lane] = lane_take[lane] &&
@@ -434,7 +434,7 @@ module bw_page_assembly
     end
   end
 
-  // Write the chain state and the hit of the lane that holds each link
+  // Write chain state and hits
   for (genvar link = 0; link < NumLinks; link++) begin : g_link
     logic [Lanes-1:0] hit_lane;
 
@@ -481,7 +481,7 @@ module bw_page_assembly
     end
   end
 
-  // Report one truncated slot per cycle
+  // Report truncated slots
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_trunc_q <= '0;
@@ -505,7 +505,7 @@ module bw_page_assembly
   assign pa_st_trunc_valid = trunc_report_valid_q;
   assign pa_st_trunc_slot = trunc_report_slot_q;
 
-  // Report chains as their descriptors leave
+  // Report chains as descriptors leave
   assign wr_fire = pa_bm_wr_valid && bm_pa_wr_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -526,7 +526,7 @@ module bw_page_assembly
   assign pa_st_chain_slot  = chain_report_slot_q;
   assign pa_st_chain_link  = chain_report_link_q;
 
-  // Report every page taken, with the slot of the hit that starts it
+  // Report pages taken
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       page_report_valid_q <= '0;

@@ -24,7 +24,7 @@ module bw_ram_1p #(
   localparam int unsigned MacroWidth = UseMacro2048x39 ? 39 : 32;
   localparam int unsigned MacroAddrW = $clog2(MacroDepth);
 
-  // Tiling
+  // Macro tiling
   localparam int unsigned Columns = (WIDTH + MacroWidth - 1) / MacroWidth;
   localparam int unsigned Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
   localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
@@ -65,7 +65,7 @@ module bw_ram_1p #(
     logic [WIDTH-1:0] hold_q;
     logic [WIDTH-1:0] read_data;
 
-    // Split the address into row and macro address
+    // Split the address
     if (Rows > 1) begin : g_row_sel
       assign row_sel = RowW'(addr >> MacroAddrW);
     end else begin : g_row_one
@@ -105,9 +105,8 @@ module bw_ram_1p #(
       end
     end
 
-    // Remember which row was read. The read flag selects every output bit, so it is kept in one
-    // copy per group of eight bits, and no copy drives more than a group's mux and hold enable.
-    // The copies carry keep, because synthesis merges equal registers back into one otherwise.
+    // Keep one read flag per eight output bits, so no copy drives more than its group's mux and
+    // hold enable. The copies carry keep, because synthesis otherwise merges equal registers.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         read_q <= '0;
@@ -116,6 +115,7 @@ module bw_ram_1p #(
       end
     end
 
+    // Remember the row read
     always_ff @(posedge clk) begin
       if (en && !we) begin
         row_sel_q <= row_sel;
@@ -124,7 +124,8 @@ module bw_ram_1p #(
 
     assign read_data = tile_rdata[row_sel_q][WIDTH-1:0];
 
-    // Hold the last read word because the macros leave rd_out undefined after a write or an idle cycle
+    // Hold the last read word, because the macros leave rd_out undefined after a write or an
+    // idle cycle
     always_ff @(posedge clk) begin
       for (int bit_index = 0; bit_index < WIDTH; bit_index++) begin
         if (read_q[bit_index/SelectGroupW]) begin

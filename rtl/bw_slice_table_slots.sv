@@ -52,7 +52,7 @@ module bw_slice_table_slots
     input logic bm_chain_final_valid,
     input chain_final_t bm_chain_final,
 
-    // Dispatch
+    // Record dispatch
     input logic trig_st_ev_valid,
     input rec_t trig_st_ev,
     output logic st_trig_ev_ready,
@@ -69,7 +69,7 @@ module bw_slice_table_slots
     output logic st_fmt_done_valid,
     output slice_done_t st_fmt_done,
 
-    // Release
+    // Slice release
     input logic st_slots_hold_done,
     input slot_mask_t st_slots_latency_pending,
     output logic st_bm_rel_valid,
@@ -104,7 +104,7 @@ module bw_slice_table_slots
   logic slot_handed_q[NumSlots];
   logic [1:0] page_count[NumSlots];
 
-  // Dispatch of slice records and events
+  // Dispatch state
   slice_id_t dispatch_id_q;
   slot_t dispatch_slot;
   slot_mask_t dispatch_onehot_q;
@@ -161,7 +161,7 @@ module bw_slice_table_slots
   logic done_valid_q;
   slice_done_t done_q;
 
-  // Release
+  // Release state
   slice_id_t release_id_q;
   slot_t release_slot;
   logic rel_valid_q;
@@ -218,7 +218,7 @@ module bw_slice_table_slots
     end
   end
 
-  // Select the dispatch slot's state, pages, masks and flags
+  // Select the dispatch slot
   always_comb begin
     dispatch_pages = '0;
     dispatch_chain_mask = '0;
@@ -274,7 +274,7 @@ module bw_slice_table_slots
   assign early_ok = cand_open && wm_st_forecast_valid && (wm_st_forecast_id == dispatch_id_q) &&
       (emit_id_q == dispatch_id_q) && (wm_st_forecast <= emit_cycles_q);
 
-  // Alternate between slice records and events when both wait
+  // Alternate records and events
   assign slice_offer = slice_ready || early_ok;
   assign event_load = !rec_valid_q && trig_st_ev_valid && (!slice_offer || event_turn_q);
   assign rec_load = !rec_valid_q && slice_offer && !event_load;
@@ -367,7 +367,7 @@ module bw_slice_table_slots
     end
   end
 
-  // Present the event or the slice record
+  // Present the record
   always_comb begin
     if (rec_event_q) begin
       rec_out = rec_event_copy_q;
@@ -411,7 +411,7 @@ module bw_slice_table_slots
     end
   end
 
-  // Release in ID order once the reader count is back to zero
+  // Release in ID order
   assign release_slot = release_id_q[SlotW-1:0];
 
   // Wait for the latency read of the slice before its slot can be reused, and keep a
@@ -533,7 +533,7 @@ module bw_slice_table_slots
       endcase
     end
 
-    // Decode lane completions against this slot as they are taken, then count them
+    // Decode lane completions
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         lane_cover_q <= '0;
@@ -573,7 +573,7 @@ module bw_slice_table_slots
       end
     end
 
-    // Record flags and chains while the slice fills
+    // Record flags and chains
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         slot_flags_q[slot] <= '0;
@@ -596,7 +596,7 @@ module bw_slice_table_slots
       end
     end
 
-    // Count pages and final chains while the slice fills, and mark a record that left early
+    // Count pages and final chains
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         slot_pages_q[slot] <= '0;
@@ -629,7 +629,7 @@ module bw_slice_table_slots
       end
     end
 
-    // Take the links dead at close
+    // Take dead links
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         slot_dead_mask_q[slot] <= '0;
@@ -638,7 +638,7 @@ module bw_slice_table_slots
       end
     end
 
-    // Count readers and collect poisoned chains
+    // Count readers, collect poison
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         slot_readers_q[slot] <= '0;
@@ -656,7 +656,7 @@ module bw_slice_table_slots
       end
     end
 
-    // Show the slot to the rest of the table
+    // Show the slot
     assign slots_st_state[slot] = slot_state_q[slot];
     assign slots_st_info[slot] = slot_info_q[slot];
     assign slots_st_flags[slot] = slot_flags_q[slot];
@@ -665,7 +665,7 @@ module bw_slice_table_slots
     assign slots_st_busy[slot] = (slot_state_q[slot] != SLOT_FREE);
   end
 
-  // Mark triggered slots that the dispatch pointer has passed
+  // Mark passed triggered slots
   slot_mask_t slot_trig_passed;
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_trig_passed
@@ -684,7 +684,7 @@ module bw_slice_table_slots
     end
   end
 
-  // Outputs
+  // Drive outputs
   assign st_trig_ev_ready = event_load;
   assign st_us_rec_valid = rec_valid_q;
   assign st_us_rec = rec_out;

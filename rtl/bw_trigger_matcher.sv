@@ -13,19 +13,19 @@ module bw_trigger_matcher
     input tick_time_t tbase_local_time,
     input logic [TriggerLatencyW-1:0] cfg_trig_latency,
 
-    // Run state from the slice table
+    // Run state
     input logic st_trig_start,
     input logic st_trig_running,
     input slice_id_t st_trig_keep_id,
 
-    // Slice lookup, answered a cycle later
-    output slice_id_t trig_st_look_id,
-    input trig_look_t st_trig_look,
+    // Slice lookup, one cycle later
+    output slice_id_t  trig_st_look_id,
+    input  trig_look_t st_trig_look,
 
     // Events to the slice table
     output logic trig_st_ev_valid,
     output rec_t trig_st_ev,
-    input logic st_trig_ev_ready,
+    input  logic st_trig_ev_ready,
 
     // Lowest time a pending or future trigger can hold
     output tick_time_t trig_st_floor,
@@ -52,7 +52,7 @@ module bw_trigger_matcher
     MATCH_SEND = 3'd4
   } match_state_e;
 
-  // Horizon
+  // Trigger horizon
   logic [RestartCycles-1:0] restart_q;
   logic [LowW:0] horizon_low_h1;
   logic [HighW-1:0] horizon_high_h1;
@@ -70,7 +70,7 @@ module bw_trigger_matcher
   logic judge_overflow;
   logic judge_push;
 
-  // Pending queue, the head stays until it is resolved
+  // Pending queue, head kept until resolved
   tick_time_t queue_q[PendingTriggers];
   logic [QueueW-1:0] queue_write_q;
   logic [QueueW-1:0] queue_read_q;
@@ -154,7 +154,7 @@ module bw_trigger_matcher
   logic engine_busy;
   logic look_present;
 
-  // Floor
+  // Trigger floor
   tick_time_t floor_q;
   tick_time_t floor_candidate;
   logic floor_open;
@@ -168,7 +168,7 @@ module bw_trigger_matcher
     end
   end
 
-  // Subtract the latency, low half first
+  // Subtract the latency
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       horizon_low_h1 <= '0;
@@ -181,7 +181,7 @@ module bw_trigger_matcher
     end
   end
 
-  // Select the high half, and hold the horizon at zero while it would be negative
+  // Select high half, clamp at zero
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       horizon_candidate_h2 <= '0;
@@ -194,7 +194,7 @@ module bw_trigger_matcher
     end
   end
 
-  // Keep the horizon from moving back
+  // Hold the horizon monotonic
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       horizon_q <= '0;
@@ -209,7 +209,7 @@ module bw_trigger_matcher
     end
   end
 
-  // Compare with the horizon of the arrival cycle
+  // Compare with the horizon
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       judge_valid_j1 <= 1'b0;
@@ -224,7 +224,7 @@ module bw_trigger_matcher
     end
   end
 
-  // Judge against the run state and the pending count
+  // Judge each trigger
   assign queue_full = (queue_count_q == CountW'(PendingTriggers));
   assign judge_ignore = judge_valid_j1 && !st_trig_running;
   assign judge_late = judge_valid_j1 && st_trig_running && judge_late_j1;
@@ -291,7 +291,7 @@ module bw_trigger_matcher
     end
   end
 
-  // Classify T and the window edges against the slice
+  // Classify T and the window
   assign rel_mid = rel_low_d1[LowW] ? rel_mid_borrow_d1 : rel_mid_d1;
   assign rel_high = {rel_mid[LowW] ? rel_top_borrow_d1 : rel_top_d1, rel_mid[LowW-1:0]};
   assign rel_negative = rel_high[HighW-1];
@@ -300,7 +300,7 @@ module bw_trigger_matcher
   assign look_ticks = $signed(RelW'(look_d1.set.slice_ticks));
   assign rel_end_room = LowW'(look_d1.set.slice_ticks) - 1'b1 - rel_low_d1[LowW-1:0];
 
-  // While T is being found, the slice under test gives before
+  // Take before from the slice under test while T is being found
   assign window_before = (state_q == MATCH_FIND) ? $signed(RelW'(look_d1.set.trigger_before)) :
       $signed(RelW'(event_before_q));
   assign window_after = $signed(RelW'(event_after_q));
@@ -454,7 +454,7 @@ module bw_trigger_matcher
     end
   end
 
-  // Latch the slice that holds T
+  // Latch the slice of T
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_epoch_q <= '0;
@@ -471,7 +471,7 @@ module bw_trigger_matcher
     end
   end
 
-  // Keep the last slice seen, for clipping at either end
+  // Keep the last slice seen
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_start_q <= '0;
@@ -484,7 +484,7 @@ module bw_trigger_matcher
     end
   end
 
-  // Find the front of the window
+  // Find the window front
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       front_clipped_q <= 1'b0;
@@ -572,7 +572,7 @@ module bw_trigger_matcher
     end
   end
 
-  // Number events from zero at each START
+  // Number events from START
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_id_q <= '0;
@@ -583,7 +583,7 @@ module bw_trigger_matcher
     end
   end
 
-  // Offer the event once the walk is done
+  // Offer the event
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ev_valid_q <= 1'b0;
@@ -618,7 +618,8 @@ module bw_trigger_matcher
     end
   end
 
-  // Hold the floor while a new head waits to be loaded, and open it once a stopped run has no trigger left
+  // Hold the floor while a new head waits to be loaded, and open it once a stopped run has no
+  // trigger left
   assign floor_open = !st_trig_running && (queue_count_q == '0) && !judge_valid_j1 &&
       !tbase_trig_valid;
   assign floor_candidate = (engine_busy && (trigger_time_q < horizon_delayed_q)) ? trigger_time_q :
@@ -636,7 +637,7 @@ module bw_trigger_matcher
     end
   end
 
-  // Outputs
+  // Drive outputs
   assign trig_st_look_id = look_id_q;
   assign trig_st_ev_valid = ev_valid_q;
   assign trig_st_ev = ev_q;
