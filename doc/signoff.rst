@@ -207,7 +207,9 @@ routed and unrouted signal nets, and the cell and core areas.
 - A port without a timed maximum or minimum path. Inputs that nothing
   inside reads and outputs driven by a tie cell have no path, so they are
   listed in the output and not counted (``pprot``, unused fields of the
-  slice table's structs and two constant bits of ``trig_st_ev``).
+  structs that the slice table and the formatter lanes take in, two
+  constant bits of ``trig_st_ev``, and constant bits of the slice table's
+  ``st_fmt_done``, ``st_trig_look`` and ``st_mon_latency_ticks``).
 - A signal net with two or more pins and no wire, or no routed net at all.
 - A DRC violation in the router's report, or a line there that it cannot
   read.

@@ -1,26 +1,14 @@
 # Slice table constraints, ASAP7 units (ps)
 
-set core_period 1667
+# Load the shared budgets. The flow runs a copy of this file from its own
+# results folder, so it names the folder of the budgets in UNIT_SDC_DIR.
+if {[info exists ::env(UNIT_SDC_DIR)]} {
+  source [file join $::env(UNIT_SDC_DIR) port_budgets.tcl]
+} else {
+  source [file join [file dirname [info script]] port_budgets.tcl]
+}
+
 create_clock -name clk -period $core_period [get_ports clk]
-
-# Port budgets at the top, the same classes as the other units
-set from_register [expr {round($core_period * 0.25)}]
-set from_logic [expr {round($core_period * 0.5)}]
-set from_tree [expr {round($core_period * 0.5)}]
-set to_register [expr {round($core_period * 0.25)}]
-set to_logic [expr {round($core_period * 0.5)}]
-set input_hold 20
-set output_hold -20
-
-proc constrain_inputs {ports max min {clock clk}} {
-  set_input_delay -clock $clock -max $max [get_ports $ports]
-  set_input_delay -clock $clock -min $min [get_ports $ports]
-}
-
-proc constrain_outputs {ports max min {clock clk}} {
-  set_output_delay -clock $clock -max $max [get_ports $ports]
-  set_output_delay -clock $clock -min $min [get_ports $ports]
-}
 
 # Run control, sets and arm requests, from configuration flops (snap_set_q)
 constrain_inputs cfg_st_* $from_register $input_hold
