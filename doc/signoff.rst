@@ -170,6 +170,16 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
        output feeds logic. ``fmt_bm_req_valid`` comes back in the same
        cycle as ``bm_fmt_req_ready`` through the bank arbiters, and
        ``fmt_us_idle`` as ``us_fmt_start_valid`` through the lane pick.
+   * - ``bw_hit_router``
+     - ``rx_rtr_item`` is read through each receiver buffer's entry
+       multiplexer, and ``st_rtr_running`` and ``st_rtr_armed_mask`` are
+       decoded in the slice table (logic). ``rx_rtr_valid`` is one compare
+       on each buffer's count flop, and the other ``st_rtr_*``,
+       ``rx_rtr_overflow``, ``cfg_st_arm*``, ``st_cfg_arm*`` and
+       ``pa_rtr_ready`` come from flops (register). ``rst_n`` comes through
+       the reset tree.
+     - ``rtr_mon_*`` go into monitor flops (register). Every other output
+       feeds logic.
    * - ``bw_slice_table``
      - ``cfg_st_*``, ``wm_st_*``, ``pa_st_*``, ``bm_chain_final*``,
        ``bm_st_*``, ``adm_st_*``, ``trig_st_*``, ``fmt_st_*``,
@@ -362,6 +372,16 @@ routed netlist was proved equal to its RTL (``make pnr``, which runs
      - 481.4
      - 24.6
      - 0
+   * - ``bw_hit_router``
+     - 34,473
+     - 56,754
+     - 7,273.5
+     - 69.4%
+     - 57.7
+     - 55.4
+     - 484.1
+     - 24.5
+     - 0
    * - ``bw_slice_table``
      - 65,363
      - 88,271
@@ -380,6 +400,9 @@ first run that failed by 108 ps on the path from ``bm_pa_page_valid`` to
 ``pa_bm_page_take`` with both ports in the logic class. The uplink
 scheduler's hold slack of 0.0 ps is the record fields that pass through it
 as wires, from ``st_us_rec`` to ``us_fmt_rec``.
+
+The router fills 69.4% of its core, because its cell area grows by 38% in
+layout, against 16% for the formatter lane.
 
 .. list-table:: Gate-level tests (``make gls``)
    :header-rows: 1
