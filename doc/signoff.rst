@@ -303,14 +303,14 @@ routed netlist was proved equal to its RTL (``make pnr``, which runs
      - 7.4
      - 0
    * - ``bw_admission``
-     - 368
-     - 812
-     - 75.8
-     - 84.0%
-     - 507.8
-     - 17.5
-     - 682.6
-     - 13.6
+     - 365
+     - 764
+     - 71.0
+     - 82.8%
+     - 544.5
+     - 16.8
+     - 700.8
+     - 14.9
      - 0
    * - ``bw_trigger_matcher``
      - 16,617
@@ -383,14 +383,14 @@ routed netlist was proved equal to its RTL (``make pnr``, which runs
      - 24.5
      - 0
    * - ``bw_slice_table``
-     - 65,363
-     - 88,271
-     - 11,976.4
-     - 59.7%
-     - 21.2
-     - 57.6
-     - 234.6
-     - 18.9
+     - 65,263
+     - 87,680
+     - 11,947.9
+     - 59.6%
+     - 38.1
+     - 56.7
+     - 250.0
+     - 23.9
      - 0
 
 The small units fill more of their core than the 50% asked for, because
@@ -401,6 +401,10 @@ first run that failed by 108 ps on the path from ``bm_pa_page_valid`` to
 scheduler's hold slack of 0.0 ps is the record fields that pass through it
 as wires, from ``st_us_rec`` to ``us_fmt_rec``.
 
+The slice table's first run failed setup by 61.8 ps at WC and 30.9 ps at BC
+on the path from ``rtr_st_drop_busy`` through a few gates to
+``st_adm_truncated``, with that output in the logic class. Admission
+control takes it straight into a flop, so it is in the register class now.
 The router fills 69.4% of its core, because its cell area grows by 38% in
 layout, against 16% for the formatter lane.
 

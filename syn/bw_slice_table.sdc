@@ -21,7 +21,7 @@ constrain_inputs tbase_st_local_time* $from_tree $input_hold
 
 # Window events, into the router's open and close handshakes, its window end
 # adder and its mask compares
-constrain_outputs {st_rtr_open_valid st_rtr_open* st_rtr_close_valid st_rtr_next_mask* st_rtr_started st_rtr_running st_rtr_run_start_time* st_rtr_drop_waiting} $to_logic $output_hold
+constrain_outputs {st_rtr_open_valid st_rtr_open* st_rtr_close_valid st_rtr_next_mask* st_rtr_armed_mask* st_rtr_started st_rtr_running st_rtr_run_start_time* st_rtr_drop_waiting} $to_logic $output_hold
 
 # Close slot and window tag, straight into router flops (close_slot_q, view_tag_q)
 constrain_outputs {st_rtr_close_slot* st_rtr_window_tag*} $to_register $output_hold
@@ -55,7 +55,7 @@ constrain_outputs {st_bm_rel_valid st_bm_rel*} $to_logic $output_hold
 # Overload and forced close, from admission flops (overload_q, force_q)
 constrain_inputs {adm_st_overload adm_st_force} $from_register $input_hold
 
-# Set, run state and counts, into the thresholds, hold mask and router mask compares
+# Set, run state and counts, into the thresholds and hold mask
 constrain_outputs st_adm_* $to_logic $output_hold
 
 # Truncation, forced close and drop events, straight into admission flops
