@@ -193,9 +193,11 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
        ``st_adm_truncated``, ``st_adm_forced``, ``st_adm_drop_ahead`` and
        ``st_mon_latency*`` go straight into flops (register). Every other
        output feeds logic. ``st_us_rec`` comes back in the same cycle as
-       ``us_st_rec_ready`` through the lane pick. ``rtr_st_drop_busy``
-       passes through a few gates to ``st_adm_truncated`` in the same
-       cycle, which the register class of that output leaves room for.
+       ``us_st_rec_ready`` through the lane pick. ``rtr_st_drop_busy`` and
+       ``pa_st_trunc_slot`` reach ``st_adm_truncated`` through logic in the
+       same cycle, so that output can arrive later than the admission
+       control constraints assume. This is safe only because admission
+       control takes it straight into a flop.
 
 Two paths leave a unit and come back in the same cycle, so each is covered
 only by the two halves of its budget. ``bm_pa_page_valid`` comes back as
