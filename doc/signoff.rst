@@ -176,6 +176,47 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
        from flops (register). ``pa_bm_page_take`` and ``pa_bm_wr`` come
        through page assembly's logic. ``rst_n`` comes through the reset tree.
      - Every output feeds logic.
+   * - ``bw_formatter``
+     - ``us_fmt_start_valid`` is the scheduler's lane pick, and
+       ``us_fmt_rec`` is the slice table's record select passed through the
+       scheduler (logic). ``bm_fmt_req_ready`` is a bank or chain RAM grant,
+       and ``bm_fmt_rsp*`` is selected among the read flops of the banks and
+       the chain RAM (logic). ``bm_fmt_final*``, ``st_fmt_done*`` and
+       ``st_fmt_view`` come from flops, and ``us_fmt_tready`` is the inverse
+       of the uplink skid flop (register). ``rst_n`` comes through the reset
+       tree.
+     - ``fmt_mon_trunc*`` go into monitor flops (register). Every other
+       output feeds logic. ``fmt_bm_req_valid`` comes back in the same
+       cycle as ``bm_fmt_req_ready`` through the bank arbiters, and
+       ``fmt_us_idle`` as ``us_fmt_start_valid`` through the lane pick.
+   * - ``bw_hit_router``
+     - ``rx_rtr_item`` is read through each receiver buffer's entry
+       multiplexer, and ``st_rtr_running`` and ``st_rtr_armed_mask`` are
+       decoded in the slice table (logic). ``rx_rtr_valid`` is one compare
+       on each buffer's count flop, and the other ``st_rtr_*``,
+       ``rx_rtr_overflow``, ``cfg_st_arm*``, ``st_cfg_arm*`` and
+       ``pa_rtr_ready`` come from flops (register). ``rst_n`` comes through
+       the reset tree.
+     - ``rtr_mon_*`` go into monitor flops (register). Every other output
+       feeds logic.
+   * - ``bw_slice_table``
+     - ``cfg_st_*``, ``wm_st_*``, ``pa_st_*``, ``bm_chain_final*``,
+       ``bm_st_*``, ``adm_st_*``, ``trig_st_*``, ``fmt_st_*``,
+       ``rtr_st_beyond*`` and ``rtr_st_drop_valid`` and ``_time`` come from
+       flops (register). ``rtr_st_open_ready``, ``rtr_st_close_ready`` and
+       ``rtr_st_drop_busy`` are decoded in the router, ``us_st_rec_ready``
+       is the scheduler's lane pick, and ``us_st_last_beat`` is the uplink
+       handshake at the pins (logic). ``tbase_st_local_time`` and ``rst_n``
+       come through trees.
+     - ``st_rtr_close_slot``, ``st_rtr_window_tag``, ``st_wm_cand``,
+       ``st_adm_truncated``, ``st_adm_forced``, ``st_adm_drop_ahead`` and
+       ``st_mon_latency*`` go straight into flops (register). Every other
+       output feeds logic. ``st_us_rec`` comes back in the same cycle as
+       ``us_st_rec_ready`` through the lane pick. ``rtr_st_drop_busy`` and
+       ``pa_st_trunc_slot`` reach ``st_adm_truncated`` through logic in the
+       same cycle, so that output can arrive later than the admission
+       control constraints assume. This is safe only because admission
+       control takes it straight into a flop.
 
 Two paths leave a unit and come back in the same cycle, so each is covered
 only by the two halves of its budget. ``bm_pa_page_valid`` comes back as
@@ -197,7 +238,9 @@ routed and unrouted signal nets, and the cell and core areas.
 - A port without a timed maximum or minimum path. Inputs that nothing
   inside reads and outputs driven by a tie cell have no path, so they are
   listed in the output and not counted (``pprot``, unused fields of the
-  slice table's structs and two constant bits of ``trig_st_ev``).
+  structs that the slice table and the formatter lanes take in, two
+  constant bits of ``trig_st_ev``, and constant bits of the slice table's
+  ``st_fmt_done``, ``st_trig_look`` and ``st_mon_latency_ticks``).
 - A signal net with two or more pins and no wire, or no routed net at all.
 - A DRC violation in the router's report, or a line there that it cannot
   read.
@@ -281,14 +324,14 @@ routed netlist was proved equal to its RTL (``make pnr``, which runs
      - 7.4
      - 0
    * - ``bw_admission``
-     - 368
-     - 812
-     - 75.8
-     - 84.0%
-     - 507.8
-     - 17.5
-     - 682.6
-     - 13.6
+     - 365
+     - 764
+     - 71.0
+     - 82.8%
+     - 544.5
+     - 16.8
+     - 700.8
+     - 14.9
      - 0
    * - ``bw_trigger_matcher``
      - 16,617
@@ -360,6 +403,36 @@ routed netlist was proved equal to its RTL (``make pnr``, which runs
      - 502.9
      - 16.0
      - 0
+   * - ``bw_formatter``
+     - 39,973
+     - 52,328
+     - 7,056.3
+     - 58.1%
+     - 42.8
+     - 68.8
+     - 481.4
+     - 24.6
+     - 0
+   * - ``bw_hit_router``
+     - 34,473
+     - 56,754
+     - 7,273.5
+     - 69.4%
+     - 57.7
+     - 55.4
+     - 484.1
+     - 24.5
+     - 0
+   * - ``bw_slice_table``
+     - 65,263
+     - 87,680
+     - 11,947.9
+     - 59.6%
+     - 38.1
+     - 56.7
+     - 250.0
+     - 23.9
+     - 0
 
 The small units fill more of their core than the 50% asked for, because
 the tap cells and the port buffers are a larger share of a small die. Page
@@ -368,6 +441,13 @@ first run that failed by 108 ps on the path from ``bm_pa_page_valid`` to
 ``pa_bm_page_take`` with both ports in the logic class. The uplink
 scheduler's hold slack of 0.0 ps is the record fields that pass through it
 as wires, from ``st_us_rec`` to ``us_fmt_rec``.
+
+The slice table's first run failed setup by 61.8 ps at WC and 30.9 ps at BC
+on the path from ``rtr_st_drop_busy`` through a few gates to
+``st_adm_truncated``, with that output in the logic class. Admission
+control takes it straight into a flop, so it is in the register class now.
+The router fills 69.4% of its core, because its cell area grows by 38% in
+layout, against 16% for the formatter lane.
 
 .. list-table:: Gate-level tests (``make gls``)
    :header-rows: 1
