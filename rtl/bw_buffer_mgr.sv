@@ -26,10 +26,10 @@ module bw_buffer_mgr
     output logic bm_st_rel_done_valid,
     output slot_t bm_st_rel_done_slot,
 
-    // Free page restart at run start
+    // Restart at run start
     input logic cfg_bm_restart,
 
-    // Chain made final, to the slice table and every lane
+    // Chain-final reports
     output logic bm_chain_final_valid,
     output chain_final_t bm_chain_final,
 
@@ -127,7 +127,7 @@ module bw_buffer_mgr
   logic rel_free_poisoned;
   logic free_rel_ready;
 
-  // Banks
+  // Page banks
   logic [NumBanks-1:0][BankClients-1:0] bank_req;
   logic [NumBanks-1:0][BankClients-1:0] bank_grant;
   logic [NumBanks-1:0] bank_read_valid_s4;
@@ -151,7 +151,7 @@ module bw_buffer_mgr
   logic chain_rsp_corrected_s4;
   logic chain_rsp_uncorrectable_s4;
 
-  // Error events, one source per bank and one for the chain RAM
+  // Error event queues
   logic [EccSources-1:0] ecc_push;
   logic [EccSources-1:0] ecc_in_ready;
   logic [EccSources-1:0][EccCountW-1:0] ecc_count;
@@ -183,7 +183,7 @@ module bw_buffer_mgr
   assign wr_entry_in.slot = pa_bm_wr.slot;
   assign wr_entry_in.link = pa_bm_wr.link;
 
-  // Hold the write path head in flops, with one skid entry behind it
+  // Write path head and skid
   assign bm_pa_wr_ready = !wr_skid_valid_q;
   assign wr_accept = pa_bm_wr_valid && !wr_skid_valid_q;
 
@@ -296,7 +296,7 @@ module bw_buffer_mgr
         .grant(bank_grant[bank])
     );
 
-    // Select the granted address and tag
+    // Select granted address and tag
     always_comb begin
       access_row_s1 = '0;
       tag_index_s1  = '0;
@@ -356,13 +356,13 @@ module bw_buffer_mgr
         .read_desc_corrected_s4    (bank_desc_corrected_s4[bank])
     );
 
-    // Hand chase results to the free lists
+    // Return chase results
     assign chase_rsp_valid[bank] = bank_read_valid_s4[bank] && bank_read_chase_s4[bank];
     assign chase_rsp_list[bank] = ListW'(bank_read_index_s4[bank]);
     assign chase_rsp_desc[bank] = bank_read_desc_s4[bank];
     assign chase_rsp_uncorrectable[bank] = bank_desc_uncorrectable_s4[bank];
 
-    // Queue one error event per read
+    // Queue read error events
     always_comb begin
       ecc_in[bank] = '0;
       ecc_in[bank].page = bank_read_page_s4[bank];
@@ -394,7 +394,7 @@ module bw_buffer_mgr
     end
   end
 
-  // Chain descriptor RAM with its own decode stage
+  // Chain descriptor RAM
   bw_buffer_mgr_chain u_chain (
       .clk                       (clk),
       .rst_n                     (rst_n),
@@ -423,7 +423,7 @@ module bw_buffer_mgr
   assign chain_rel_rsp_valid = chain_rsp_valid_s4 && chain_rsp_release_s4;
   assign chain_rel_rsp_uncorrectable = chain_rsp_uncorrectable_s4;
 
-  // Report a chain descriptor error against the head page it names
+  // Report chain descriptor errors
   always_comb begin
     ecc_in[EccSourceChain] = '0;
     ecc_in[EccSourceChain].page = chain_rsp_desc_s4.head;
@@ -543,7 +543,7 @@ module bw_buffer_mgr
       .free_rel_ready             (free_rel_ready)
   );
 
-  // Report one error event per cycle
+  // Report error events
   bw_buffer_mgr_arb #(
       .N(EccSources)
   ) u_ecc_arb (

@@ -58,7 +58,7 @@ module bw_config
     JOB_ARM
   } job_state_e;
 
-  // Static and staged registers, each kept to its implemented bits
+  // Static and staged registers
   logic [31:0] start_time_lo_q;
   logic [31:0] start_time_hi_q;
   logic [31:0] first_slice_id_q;
@@ -75,7 +75,7 @@ module bw_config
   logic [31:0] stage_low_q;
   cfg_set_t stage_set;
 
-  // Snapshot taken by START or COMMIT
+  // START and COMMIT snapshot
   cfg_set_t snap_set_q;
   slice_id_t snap_target_q;
   slice_id_t snap_first_slice_id_q;
@@ -125,7 +125,7 @@ module bw_config
   logic rsp_valid_q;
   reg_rsp_t rsp_q;
 
-  // Actions
+  // Register actions
   logic write_control;
   logic write_commit;
   logic commit_refused;
@@ -145,7 +145,7 @@ module bw_config
   reason_e val_reason;
   logic [ReserveW-1:0] val_boundaries;
 
-  // Merge a write under its byte strobes, keeping the implemented bits
+  // Merge writes under strobes
   function automatic logic [31:0] merge_write(logic [31:0] current, logic [31:0] wdata,
                                               logic [3:0] strb, logic [31:0] mask);
     logic [31:0] merged;
@@ -182,7 +182,7 @@ module bw_config
   assign commit_request = write_commit && (req_strb != 4'b0000) && (job_q == JOB_IDLE);
   assign job_start = start_request || commit_request;
 
-  // Write the static and staged registers
+  // Write static and staged registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_time_lo_q <= '0;
@@ -318,7 +318,7 @@ module bw_config
       .val_cfg_boundaries(val_boundaries)
   );
 
-  // Keep the mask and slot reserve of the last accepted set
+  // Keep the accepted mask and reserve
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cur_mask_q <= '0;
@@ -329,7 +329,7 @@ module bw_config
     end
   end
 
-  // Measure the target against the newest open slice while validating, from registers only
+  // Measure the target distance
   assign adds_links = (snap_set_q.link_mask & ~cur_mask_q) != '0;
 
   always_ff @(posedge clk) begin
@@ -376,7 +376,7 @@ module bw_config
     end
   end
 
-  // Find the outcome of the job
+  // Find the job outcome
   always_comb begin
     job_finish   = 1'b0;
     job_accepted = 1'b0;
@@ -441,7 +441,7 @@ module bw_config
     end
   end
 
-  // Track the run and the armed commit
+  // Track run and armed commit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_started_q <= 1'b0;
@@ -543,7 +543,7 @@ module bw_config
     endcase
   end
 
-  // Answer one cycle after the request, or pass the monitor answer on
+  // Answer the request
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_valid_q <= 1'b0;

@@ -13,7 +13,7 @@ module bw_hit_router_skid
     input  logic credit_return,
     output logic credit_available,
 
-    // Items and tokens from the outcome stage
+    // Outcome stage items
     input logic [RouterLanes-1:0] push_valid,
     input rtr_item_t [RouterLanes-1:0] push_item,
 
@@ -59,7 +59,7 @@ module bw_hit_router_skid
     return (index == IndexW'(QueueEntries - 1)) ? '0 : index + 1'b1;
   endfunction
 
-  // Route the push past the queue when it is empty and the output register is free
+  // Route pushes past the queue
   assign push = |push_valid;
   assign out_fire = (|out_valid_q) && pa_rtr_ready;
   assign out_free = !(|out_valid_q) || pa_rtr_ready;
@@ -68,7 +68,7 @@ module bw_hit_router_skid
   assign push_to_queue = push && !push_to_out;
   assign queue_to_out = !queue_empty && out_free;
 
-  // Select the head without reading past the last entry
+  // Select the queue head
   always_comb begin
     head_pair = queue_q[0];
     for (int index = 1; index < QueueEntries; index++) begin
@@ -131,7 +131,7 @@ module bw_hit_router_skid
     end
   end
 
-  // Count the free entries not yet promised to a granting cycle
+  // Count credits
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credits_q <= SkidCountW'(SkidEntries);

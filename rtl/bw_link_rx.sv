@@ -7,7 +7,7 @@ module bw_link_rx
     input logic clk,
     input logic rst_n,
 
-    // PHY
+    // PHY input
     input logic phy_rx_valid,
     input logic [31:0] phy_rx_data,
     input logic phy_rx_ctrl,
@@ -197,7 +197,7 @@ module bw_link_rx
   logic fifo_full;
   logic fifo_full_for_idle;
 
-  // Statistics
+  // Link statistics
   rx_events_t events_all;
   rx_events_t events_s5;
   logic frame_accept_s5;
@@ -245,7 +245,7 @@ module bw_link_rx
   logic capture_valid_s9;
   age_t capture_age_s9;
 
-  // Register the PHY word with the local time it arrived at
+  // Register the PHY word
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       word_valid_s1 <= 1'b0;
@@ -278,7 +278,7 @@ module bw_link_rx
     end
   end
 
-  // Run the frame CRC over the header and hit words
+  // Run the frame CRC
   assign crc_seed = (word_kind_s1 == WORD_HEADER) ? CrcInit : crc_q;
 
   bw_crc16 #(
@@ -297,7 +297,7 @@ module bw_link_rx
     end
   end
 
-  // Take the 24-bit difference from local time in two halves
+  // Subtract local time in halves
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       word_valid_s2 <= 1'b0;
@@ -403,14 +403,14 @@ module bw_link_rx
     end
   end
 
-  // Add the hit offset to the frame time
+  // Add the hit offset
   assign hit_low_sum = {1'b0, frame_time_q[HitOffsetW-1:0]} + {1'b0, hit_offset_s4};
   assign hit_time = {
     hit_low_sum[HitOffsetW] ? frame_high_inc_q : frame_time_q[TimeW-1:HitOffsetW],
     hit_low_sum[HitOffsetW-1:0]
   };
 
-  // Select the regression result against the newest accepted time
+  // Select the regression result
   always_comb begin
     if (accepted_marker_q) begin
       behind_accepted = time_less(behind_marker_s4);
@@ -426,11 +426,11 @@ module bw_link_rx
   // Check FIFO room. An idle inside a frame finds the room left after the rollback.
   assign fifo_full_for_idle = (frame_state_q == FRAME_OPEN) ? fifo_visible_full : fifo_full;
 
-  // Flag a hit past the frame limit or with a decreasing offset
+  // Flag malformed hits
   assign hit_malformed = (frame_hits_q == FrameHitCountW'(FrameMaxHits)) ||
       (hit_offset_s4 < last_offset_q);
 
-  // Decide what the word does to the frame and the FIFO
+  // Decide the word's outcome
   always_comb begin
     frame_state_d = frame_state_q;
     frame_start = 1'b0;
@@ -535,9 +535,9 @@ module bw_link_rx
     end
   end
 
-  // Track lock. A word with a good frame or idle clears the bad run, otherwise
-  // its error events add to it.
-  // Leave overflows out because they come from back-pressure, not from the link
+  // Track lock. A word with a good frame or idle clears the bad run, otherwise its error
+  // events add to it. Overflows are left out, because they come from back-pressure inside
+  // the block and not from the link.
   assign bad_events = BadCountW'(events_d.framing_error) + BadCountW'(events_d.crc_error) +
       BadCountW'(events_d.timestamp_error);
   assign bad_sum = bad_run_q + bad_events;
@@ -622,7 +622,7 @@ module bw_link_rx
     end
   end
 
-  // Remember the last accepted time for the regression check
+  // Keep the last accepted time
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       accepted_valid_q <= 1'b0;
@@ -651,7 +651,7 @@ module bw_link_rx
     end
   end
 
-  // Write hits uncommitted and markers committed
+  // Write hits uncommitted, markers committed
   assign fifo_write  = hit_accept || marker_accept;
   assign fifo_commit = frame_accept || marker_accept;
 
@@ -683,7 +683,7 @@ module bw_link_rx
       .out_item(rx_rtr_item)
   );
 
-  // Register events, then count them a cycle later
+  // Register and count events
   always_comb begin
     events_all = events_d;
     events_all.lock_loss = lock_loss;
@@ -806,7 +806,7 @@ module bw_link_rx
     end
   end
 
-  // Keep a time only when it is later than the newest one of the run
+  // Keep later times only
   assign capture_later = capture_valid_s6 && (!newest_valid_q || time_less(
       previous_loaded_q ? after_previous_s6 : after_newest_s6
   ));

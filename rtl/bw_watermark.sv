@@ -7,7 +7,7 @@ module bw_watermark
     input logic clk,
     input logic rst_n,
 
-    // Link times from the router, after the arbiter
+    // Link times from the router
     input logic [1:0] rtr_wm_valid,
     input link_time_t [1:0] rtr_wm_time,
 
@@ -35,7 +35,7 @@ module bw_watermark
     output slice_id_t wm_st_forecast_id,
     output forecast_t wm_st_forecast,
 
-    // Liveness for registers, admission and the monitor
+    // Liveness outputs
     output link_mask_t wm_cfg_dead_mask,
     output link_mask_t wm_adm_passed,
     output logic [NumLinks-1:0] wm_mon_timeout
@@ -56,7 +56,7 @@ module bw_watermark
   localparam int unsigned TreeGroups = NumLinks / TreeGroup;
   localparam forecast_t ForecastMax = '1;
 
-  // Oldest open slice, the base of every offset
+  // Base slice
   logic oldest_valid_q;
   wm_slice_t oldest_q;
   logic oldest_closed;
@@ -157,7 +157,7 @@ module bw_watermark
   forecast_t forecast_s7;
   logic [TimeW-NearW-1:0] unused_cand_high;
 
-  // Liveness
+  // Liveness state
   logic run_start_q;
   age_t age_q[NumLinks];
   logic [SilenceW-1:0] silence_q[NumLinks];
@@ -343,7 +343,7 @@ module bw_watermark
     end
   end
 
-  // Compare each offset with the slice end, which is the slice length from the base
+  // Compare offsets with the end
   for (genvar link = 0; link < NumLinks; link++) begin : g_passed
     assign passed_d[link] = valid_s1 && seen_s1[link] && !before_s1[link] &&
         (beyond_s1[link] || offset_s1[link] >= OffsetW'(ticks_s1));
@@ -366,7 +366,7 @@ module bw_watermark
     end
   end
 
-  // Reduce in groups, then across the groups
+  // Reduce by groups
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s3 <= 1'b0;
@@ -441,7 +441,7 @@ module bw_watermark
   assign unused_cand_high = cand_q.start[TimeW-1:NearW] ^ cand_q.newest_end[TimeW-1:NearW] ^
       (TimeW - NearW)'(cand_q.older[DepthW-1]);
 
-  // Ticks from each link to the candidate's end and to the depth close
+  // Ticks left per link
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fc_valid_s2 <= 1'b0;
@@ -486,8 +486,8 @@ module bw_watermark
     end
   end
 
-  // Per link: cycles to the end, cycles of silence left and cycles to the depth close. A link
-  // with no item yet is taken as far behind, and one far behind saturates its term.
+  // Form each link's cycles to the end, cycles of silence left and cycles to the depth close. A
+  // link with no item yet is taken as far behind, and one far behind saturates its term.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fc_valid_s3 <= 1'b0;
@@ -623,7 +623,7 @@ module bw_watermark
     end
   end
 
-  // Reduce in groups of four, then across the six groups
+  // Reduce the forecast terms
   always_comb begin
     for (int group = 0; group < TreeGroups; group++) begin
       for (int member = 0; member < TreeGroup; member++) begin
@@ -696,7 +696,7 @@ module bw_watermark
     end
   end
 
-  // Age each link from its newest time, and count cycles since its last PHY word
+  // Count age and silence
   for (genvar link = 0; link < NumLinks; link++) begin : g_age
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -724,7 +724,7 @@ module bw_watermark
         age_q[link] >= cfg_wm_link_timeout && silence_q[link][SilenceW-1];
   end
 
-  // Readmit a dead link that has sent a word when the oldest slice closes
+  // Readmit resumed links
   assign readmit = oldest_closed ? (dead_q & resumed_q) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -743,7 +743,7 @@ module bw_watermark
     end
   end
 
-  // Outputs
+  // Drive outputs
   assign wm_st_close_valid = close_valid_s4;
   assign wm_st_close_id = close_id_s4;
   assign wm_st_dead_mask = dead_q;
