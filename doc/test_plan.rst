@@ -707,14 +707,11 @@ may be newly raised then.
      - Link 9, outside the first epoch's mask, runs 150 ticks ahead of the
        others. During a 5,500-tick XOFF on every uplink a commit adds it
        back from the slice after its own, just after it crosses a slice
-       boundary, so the hits it sends before it obeys hold reach the target
-       slice while the window lags far behind. Under HOLD those hits must
-       wait and be placed, and SNAP_MASKED of link 9 must not exceed its
-       hits of first-epoch slices. Both hold checks stay on. With the
-       beyond-window mask rule taken out of a copy of the router (a head
-       judged by the next slice's mask alone), ``tb_top_readmit_hold``
-       fails with all 32 of those hits missing and SNAP_MASKED of link 9 at
-       3,472 against at most 3,440.
+       boundary, while the window lags far behind. Under HOLD link 9 is
+       held from the overload on, although it is in no mask then, so it
+       sends no hit of the target slice during the stall. SNAP_MASKED of
+       link 9 must not exceed its hits of first-epoch slices. Both hold
+       checks stay on.
    * - ``tb_top_hold_unmasked``
      - Link 13, outside the first epoch's mask, runs 200 ticks ahead of the
        others. When every uplink stalls, ``fe_hold`` must rise on all 24

@@ -129,11 +129,14 @@ module bw_readmit_test #(
     bw_report::check(new_epoch_hits > 1000, $sformatf(
                      "only %0d hits of the added link in later slices", new_epoch_hits));
 
-    // Hits of the target slice on sent during the stall waited for the window under HOLD
+    // Under HOLD the added link is held from the overload on, although it is in no mask then, so
+    // it sends no hit of the target slice on during the stall
     $display("[%0d] %s: link %0d sent %0d hits of the target slice on during the stall, %0d placed",
              env.clock.cycle, Name, AddedLink, reaction_hits, reaction_placed);
     if (Policy == Hold) begin
-      bw_report::check(reaction_hits != 0, "no hit of the added link reached the target slice in the stall");
+      bw_report::check(reaction_hits == 0, $sformatf(
+                       "%0d hits of the added link reached the target slice in the stall, although overload holds every link",
+                       reaction_hits));
       bw_report::check(reaction_placed == reaction_hits, $sformatf(
                        "%0d of %0d hits of the added link sent in the stall are missing from their records",
                        reaction_hits - reaction_placed, reaction_hits));
