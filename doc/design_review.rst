@@ -294,7 +294,8 @@ run that covers it.
      - ``tb_admission``, every link held under overload with a link in no
        mask and with an empty mask, and passed and waiting links outside
        the mask held with nothing to drain, with ``a_hold_every_link`` and
-       ``a_hold_exempt`` of ``bw_admission_sva``
+       ``a_hold_exempt`` of ``bw_admission_sva``, and ``tb_top_hold_unmasked``
+       and ``tb_top_readmit_hold`` at the top level
    * - R-9
      - A commit removes a link, its target slice opens, and every other
        link of the open slices' masks is dead. The removed link's items
@@ -308,7 +309,9 @@ run that covers it.
      - ``tb_router_addback``, a removed link waiting by an open slice's mask
        alone, and an undecided head of a removed link that a far commit adds
        back, and ``tb_router``, masked fast link, with
-       ``a_waiting_head_asks`` of ``bw_hit_router_heads_sva``
+       ``a_waiting_head_asks`` of ``bw_hit_router_heads_sva``, and
+       ``tb_top_removed_dead_gap`` and ``tb_top_removed_all_dead`` at the top
+       level
    * - R-10
      - A link that a commit adds back, or one that it removes, waits beyond
        the window outside the next slice's mask. Admission does not count it
@@ -320,7 +323,8 @@ run that covers it.
      - ``tb_router_addback``, the waiting flag of links held by the armed
        mask alone, by an open slice's mask alone, by every mask and by
        none, and ``tb_router``, waiting flags, with ``a_waiting_in_masks``
-       and ``a_waiting_counted`` of ``bw_hit_router_heads_sva``
+       and ``a_waiting_counted`` of ``bw_hit_router_heads_sva``, and
+       ``tb_top_addback_waiting`` at the top level
    * - AT-1
      - Link 5 lags 1,200 ticks, loses lock, and its front end resends from
        1,000 ticks back and keeps the shift. Its age stays at 2,200 ticks or
