@@ -168,8 +168,9 @@ run that covers it.
    * - R-3
      - HOLD drops at every close, so a sustained overload is never stopped.
      - High
-     - During overload, hold every enabled link while a closed slice can
-       drain. Exempt links inside the oldest open slice only when none can.
+     - During overload, hold every link while a closed slice can drain
+       (every enabled link at first, every link since R-8). Exempt links
+       inside the oldest open slice only when none can.
        A forced close needs the pages at or above LOW, so an overload held
        only by the slot ring never closes a slice early.
      - ``tb_top_adm_r3_hold``, two uplinks at full load with HIGH 7,000,
@@ -179,8 +180,9 @@ run that covers it.
        stale.
      - Medium
      - Only links in the next slice's mask, or in the mask the item's own
-       slice will open with, slide the window. A beyond item of a link in
-       neither mask and in no open mask is dropped as masked.
+       slice will open with, slide the window (since R-9, an open slice's
+       mask too). A beyond item of a link in neither mask and in no open
+       mask is dropped as masked.
      - ``tb_router``, masked fast link, and ``tb_top_addback_all_dead``, a
        link added back while every link of the mask is dead moves the
        window by depth closes
