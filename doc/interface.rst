@@ -927,6 +927,39 @@ cycles after it clears. The 1,000 cycles cover the 40 entries of each of the
 A slice is counted once in SLICES_TRUNCATED, when it is first marked, at its
 open or when a hit of it finds no page.
 
+These rules bound PAGES_USED during a run in either mode. The bound assumes
+what checks 2 and 4 assume of the front ends: a link sends no more hits in
+one slice than the slice's pages in check 2 hold, and it stops hits within
+80 ticks of ``fe_hold``. Take the parameter sets of every slice that can
+still be the newest open slice or still holds pages. ``HIGH`` is the largest
+``HIGH`` among them, ``n`` counts the links in any of their masks, ``B`` is
+the largest ``B`` of check 4, and ``W`` is the deepest window times the
+largest page count that check 2 gives one slice of a set, its own
+``n * (floor(L/16) + 1)``.
+
+.. list-table:: Page bound
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Policies of those sets
+     - PAGES_USED is at most
+   * - HOLD only
+     - ``HIGH + n * (9 + B) + 16``, which check 4 keeps at or below 8,192
+       while one set is in force
+   * - TRUNCATE only
+     - ``HIGH + W + 16``, or 8,192 when that is larger
+   * - Both
+     - ``HIGH + n * (9 + B) + W + 16``, or 8,192 when that is larger
+
+Under HOLD the links stop within the headroom that check 4 keeps, so no hit
+finds the buffer empty. Under TRUNCATE no link is held, and the slices
+already open when overload is set keep taking hits until they close. If you
+set ``HIGH + W + 16`` above 8,192, a hit can therefore find no free page and
+truncate its slice. The slices held for triggers do not tighten the bound.
+Check 9 counts the slices that the trigger latency keeps, but an event that
+waits for an uplink, or a pending trigger, keeps its slices longer, and only
+overload then limits their pages.
+
 .. list-table:: Admission status and counters
    :header-rows: 1
    :widths: 30 70
