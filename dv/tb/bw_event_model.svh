@@ -49,6 +49,11 @@ class bw_event_admission;
     return 0;
   endfunction
 
+  // The slice surely opened truncated, so none of its hits can have been placed
+  virtual function bit truncated_whole(int k);
+    return 0;
+  endfunction
+
   // A hit may have been classified while the window lagged behind it, over
   // slices whose masks all leave its link out, which makes it MASKED
   virtual function bit may_mask(int k, int unsigned link, longint unsigned commit_cycle);
@@ -127,6 +132,9 @@ class bw_event_model;
   bit [3:0] reasons_left[int];
   bit [23:0] dead_known[int];
   bit [23:0] dead_value[int];
+
+  // Events whose flags or missing hits only an overload explains
+  bit [31:0] overload_reliant[$];
   int unsigned events_with_dead;
   int unsigned events_dead_required;
   int unsigned events_flags_required;
@@ -134,6 +142,13 @@ class bw_event_model;
   // Evidence of the event under check, by slice
   protected bit event_has_hit[int];
   protected bit event_missing[int];
+
+  // A slice cut for want of a page keeps a prefix of each link's hits. By slice
+  // and link, the last position in arrival order seen in an event and the first
+  // seen missing.
+  protected int cut_present[longint];
+  protected int cut_absent[longint];
+  bit cut_seen[int];
 
   // Bit errors in the RAMs of this run
   bw_ecc_fault ecc_faults[$];
@@ -159,6 +174,10 @@ class bw_event_model;
     reasons_left.delete();
     dead_known.delete();
     dead_value.delete();
+    cut_present.delete();
+    cut_absent.delete();
+    cut_seen.delete();
+    overload_reliant.delete();
   endfunction
 
   function void core_reset();
@@ -866,7 +885,7 @@ class bw_event_model;
     bw_report::check(position == trailer, $sformatf("event %0d: trailer misplaced", id));
 
     // Check truncation, close reasons and dead links against the covered slices
-    check_slice_flags(trigger, record, {2'b00, flags[5:0]});
+    check_slice_flags(trigger, {2'b00, flags[5:0]}, record);
     check_dead_links(trigger, record);
 
     // Links that must, and that may, have a block. A truncated slice may have
@@ -940,6 +959,7 @@ class bw_event_model;
                                       int count);
     int candidates[$];
     int candidate_slice[$];
+    int candidate_position[$];
     bit candidate_unreadable[$];
     bit candidate_damaged[$];
     int cursor;
@@ -970,6 +990,7 @@ class bw_event_model;
         if (hit.tick_time < trigger.window_start || hit.tick_time > trigger.window_end) continue;
         candidates.push_back(model.slice_hits[k][j]);
         candidate_slice.push_back(k);
+        candidate_position.push_back(position - 1);
         candidate_unreadable.push_back(page >= unreadable);
         candidate_damaged.push_back(page == damaged);
       end
@@ -994,11 +1015,14 @@ class bw_event_model;
         begin
           event_has_hit[candidate_slice[cursor-1]] = 1;
           observe(record, index, 1);
+          if (!note_cut(record, index, candidate_slice[cursor-1], candidate_position[cursor-1], 1))
+            return;
           matched = 1;
           break;
         end
         if (candidate_unreadable[cursor-1]) continue;
-        if (!skip_allowed(record, index, candidate_slice[cursor-1])) return;
+        if (!skip_allowed(record, index, candidate_slice[cursor-1], candidate_position[cursor-1]))
+          return;
       end
       if (!matched) begin
         fail(record, $sformatf(
@@ -1010,13 +1034,15 @@ class bw_event_model;
     while (cursor < candidates.size()) begin
       cursor++;
       if (candidate_unreadable[cursor-1]) continue;
-      if (!skip_allowed(record, candidates[cursor-1], candidate_slice[cursor-1])) return;
+      if (!skip_allowed(record, candidates[cursor-1], candidate_slice[cursor-1],
+                        candidate_position[cursor-1]))
+        return;
     end
   endfunction
 
   // A hit inside the window but not in the event must be one the block could
   // drop, or one of a slice that admission control may have truncated
-  protected function bit skip_allowed(bw_record record, int index, int k);
+  protected function bit skip_allowed(bw_record record, int index, int k, int position);
     tb_hit_t hit;
     hit = model.hits[index];
     if (hit.commit_cycle < record.first_cycle && model.must_place(k, hit.commit_cycle) &&
@@ -1034,9 +1060,50 @@ class bw_event_model;
         return 0;
       end
       event_missing[k] = 1;
+      observe(record, index, 2);
+      return note_cut(record, index, k, position, 0);
     end
     observe(record, index, 2);
     return 1;
+  endfunction
+
+  // Check one hit against the prefix rule of a truncated slice. A hit placed
+  // after one that its slice's truncation dropped, on the same link, fails.
+  protected function bit note_cut(bw_record record, int index, int k, int position, bit present);
+    longint key;
+    key = 24 * longint'(k) + model.hits[index].link;
+    if (present) begin
+      if (!cut_present.exists(key) || cut_present[key] < position) cut_present[key] = position;
+    end else if (!cut_absent.exists(key) || cut_absent[key] > position)
+      cut_absent[key] = position;
+    if (!cut_present.exists(key) || !cut_absent.exists(key) || cut_present[key] < cut_absent[key])
+      return 1;
+    fail(record, $sformatf(
+         "event %0d link %0d: slice %0d shows hit %0d of the link's hits in arrival order but lacks hit %0d",
+         record.items[1],
+         model.hits[index].link,
+         model.run.first_id + k,
+         cut_present[key],
+         cut_absent[key]
+         ));
+    return 0;
+  endfunction
+
+  // Tell where a hit lies against the cut of its truncated slice: 1 at or
+  // before a hit of its link shown in an event, 2 at or after one found
+  // missing, and 0 when no event tells
+  function byte cut_side(int k, int unsigned link, int position);
+    longint key;
+    key = 24 * longint'(k) + link;
+    if (cut_present.exists(key) && position <= cut_present[key]) return 1;
+    if (cut_absent.exists(key) && position >= cut_absent[key]) return 2;
+    return 0;
+  endfunction
+
+  // Hits placed before a truncation stay in a triggered slice only when one of
+  // its own hits found no page, never when it opened truncated
+  function bit may_cut(int k, longint unsigned until_cycle);
+    return admission.may_lack_page(k, until_cycle) && !admission.truncated_whole(k);
   endfunction
 
   function byte truncation_of(int k);
@@ -1048,7 +1115,8 @@ class bw_event_model;
   // watermark and window depth within the allowance or under admission
   // control, any order with a STOP that meets the close, and a forced close
   // only while admission control may have been in overload.
-  function bit [3:0] reasons_possible(int k, longint unsigned until_cycle);
+  function bit [3:0] reasons_possible(int k, longint unsigned until_cycle,
+                                      bit with_overload = 1);
     bw_run_info run;
     bw_close_e reason;
     bit [3:0] possible;
@@ -1056,11 +1124,16 @@ class bw_event_model;
     reason = run.close_reason[k];
     possible = 4'b0001 << int'(reason);
     if (reason inside {CLOSE_WATERMARK, CLOSE_DEPTH} &&
-        (run.reason_either.exists(k) && run.reason_either[k] || run.admission_either.exists(k)))
+        (run.reason_either.exists(k) && run.reason_either[k] ||
+         with_overload && run.admission_either.exists(k)))
       possible |= 4'b0011;
     if (run.stopped && run.close_cycle[k] + model.depth_close_allowance_cycles > run.stop_cycle)
       possible |= (reason == CLOSE_STOP) ? 4'b1011 : 4'b1000;
-    if (admission.may_force(k, until_cycle)) possible |= 4'b0100;
+    if (with_overload && admission.may_force(k, until_cycle)) possible |= 4'b0100;
+
+    // Items that wait in the receivers under overload hold the block's close back
+    // past the model's, so a STOP can meet the slice still open
+    if (with_overload && run.stopped && run.admission_either.exists(k)) possible |= 4'b1000;
     if (reasons_left.exists(k) && (possible & reasons_left[k]) != 0) possible &= reasons_left[k];
     return possible;
   endfunction
@@ -1068,9 +1141,11 @@ class bw_event_model;
   // Flags 0 to 3 are the union over the covered slices. A flag that only one
   // slice can explain tells that slice's state, and a clear flag tells it for
   // every covered slice, so later events are held to what earlier ones showed.
-  protected function void check_slice_flags(bw_trigger trigger, bw_record record, bit [7:0] flags);
+  protected function void check_slice_flags(bw_trigger trigger, bit [7:0] flags, bw_record record);
     bit [7:0] must;
     bit [7:0] may;
+    bit [7:0] plain_must;
+    bit [7:0] plain_may;
     bit [3:0] reasons[int];
     bit [1:0] truncation[int];
     int explaining;
@@ -1079,6 +1154,8 @@ class bw_event_model;
     id = record.items[1];
     must = trigger.clipped ? 8'h10 : 8'h00;
     may = 8'h20;
+    plain_must = must;
+    plain_may = may;
 
     // Gather what each slice may have been: truncation as {may be, may not be}
     for (int k = trigger.first_slice; k <= trigger.last_slice; k++) begin
@@ -1088,7 +1165,7 @@ class bw_event_model;
         2: truncation[k] = 2'b10;
         default: truncation[k] = {admission.may_truncate(k, record.first_cycle), 1'b1};
       endcase
-      if (event_has_hit.exists(k)) truncation[k] &= 2'b01;
+      if (event_has_hit.exists(k) && !may_cut(k, record.first_cycle)) truncation[k] &= 2'b01;
       if (event_missing.exists(k)) truncation[k] &= 2'b10;
       if (truncation[k] == 0)
         fail(record, $sformatf("event %0d: slice %0d has hits in the event but was truncated or lost some",
@@ -1099,11 +1176,31 @@ class bw_event_model;
         if (reasons[k] == 4'b0001 << reason) must[reason] = 1;
         if (reasons[k][reason]) may[reason] = 1;
       end
+
+      // Judge the slice again as if overload had never been set
+      begin
+        bit [3:0] plain_reasons;
+        bit [1:0] plain_truncation;
+        plain_reasons = reasons_possible(k, record.first_cycle, 0);
+        plain_truncation = truncation[k];
+        if (truncation_of(k) == 0)
+          plain_truncation &= {admission.may_lack_page(k, record.first_cycle), 1'b1};
+        if (plain_truncation == 0) plain_must[7] = 1;
+        if (plain_truncation == 2'b10) plain_must[0] = 1;
+        if (plain_truncation[1]) plain_may[0] = 1;
+        for (int reason = 1; reason < 4; reason++) begin
+          if (plain_reasons == 4'b0001 << reason) plain_must[reason] = 1;
+          if (plain_reasons[reason]) plain_may[reason] = 1;
+        end
+      end
     end
     bw_report::check((flags & must) == must && (flags & ~(must | may)) == 0, $sformatf(
-                     "event %0d: flags %02h, required %02h, allowed %02h", id, flags, must,
-                     must | may));
+                     "event %0d: flags %02h, required %02h, allowed %02h over slices %0d to %0d",
+                     id, flags, must, must | may, model.run.first_id + trigger.first_slice,
+                     model.run.first_id + trigger.last_slice));
     if (must[3:0] != 0) events_flags_required++;
+    if ((flags & plain_must) != plain_must || (flags & ~(plain_must | plain_may)) != 0)
+      overload_reliant.push_back(id);
 
     // Learn from the flags what the slices were
     explaining = 0;
@@ -1117,7 +1214,10 @@ class bw_event_model;
     if (flags[0] && explaining == 1) truncation[last_explaining] = 2'b10;
     for (int k = trigger.first_slice; k <= trigger.last_slice; k++)
     if (truncation[k] == 2'b01) slice_truncation[k] = 1;
-    else if (truncation[k] == 2'b10) slice_truncation[k] = 2;
+    else if (truncation[k] == 2'b10) begin
+      slice_truncation[k] = 2;
+      if (event_has_hit.exists(k)) cut_seen[k] = 1;
+    end
     for (int reason = 1; reason < 4; reason++) begin
       explaining = 0;
       for (int k = trigger.first_slice; k <= trigger.last_slice; k++) begin
@@ -1272,8 +1372,19 @@ class bw_event_model;
       foreach (range_low[r]) if (flagged[f] >= range_low[r] && flagged[f] <= range_high[r]) explained = 1;
       bw_report::check(explained, $sformatf("event %0d has flag 5 after no overflow", flagged[f]));
     end
-    $display("[%0d] event model: %0d events, %0d with close flags required, %0d with dead links required, %0d with dead links",
-             clock.cycle, events, events_flags_required, events_dead_required, events_with_dead);
+    $display("[%0d] event model: %0d events, %0d with close flags required, %0d with dead links required, %0d with dead links, %0d truncated slices shown with hits placed before the cut",
+             clock.cycle, events, events_flags_required, events_dead_required, events_with_dead,
+             cut_seen.size());
+  endfunction
+
+  // The run had no overload, so no event may lean on the allowances of overload
+  function void check_no_overload();
+    foreach (overload_reliant[i])
+      bw_report::error($sformatf(
+                       "event %0d: its flags or missing hits need an overload, and OVERLOAD_ENTRIES is zero",
+                       overload_reliant[i]));
+    $display("[%0d] event model: no overload in the run, %0d events judged again without its allowances",
+             clock.cycle, events);
   endfunction
 
   // No event is formed before its trigger is judged and its slices closed

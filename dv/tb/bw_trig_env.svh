@@ -61,6 +61,13 @@ class bw_trig_admission extends bw_event_admission;
   protected bit sample_truncate_policy[$];
   protected int sample_pages[$];
   protected int sample_low[$];
+  protected int sample_rule_bound[$];
+
+  // Page bound of the admission rules, its largest value since the environment
+  // was built and its smallest in this run
+  int rule_bound;
+  int rule_bound_peak;
+  int rule_bound_low;
 
   function new(bw_env env, bw_event_model events);
     this.env = env;
@@ -88,6 +95,9 @@ class bw_trig_admission extends bw_event_admission;
     sample_truncate_policy.delete();
     sample_pages.delete();
     sample_low.delete();
+    sample_rule_bound.delete();
+    rule_bound = 8192;
+    rule_bound_low = 8192;
     armed_by.delete();
     required.delete();
   endfunction
@@ -156,11 +166,69 @@ class bw_trig_admission extends bw_event_admission;
     if (pages_upper + int'(page_slack) > pages_upper_peak)
       pages_upper_peak = pages_upper + page_slack;
     if (slots_used_upper() > slots_upper_peak) slots_upper_peak = slots_used_upper();
+    rule_bound = rules_page_bound(run);
+    if (rule_bound > rule_bound_peak) rule_bound_peak = rule_bound;
+    if (rule_bound < rule_bound_low) rule_bound_low = rule_bound;
     sample_cycles.push_back(env.clock.cycle);
     sample_overload.push_back(may_overload);
     sample_truncate_policy.push_back(truncate_policy);
     sample_pages.push_back(pages_upper + page_slack);
     sample_low.push_back(low);
+    sample_rule_bound.push_back(rule_bound);
+  endfunction
+
+  // Bound PAGES_USED by the admission rules over the sets of the slices that
+  // may still be the newest open one or hold pages. Under HOLD the pages stop at
+  // HIGH plus the headroom of check 4, under TRUNCATE the slices open when
+  // overload is set can still fill the whole window, and where both policies
+  // meet both terms apply. A front end that does not obey hold within 80 ticks
+  // leaves no bound but the buffer itself.
+  protected function int rules_page_bound(bw_run_info run);
+    tb_param_set_t set;
+    bit [23:0] links;
+    int high;
+    int depth;
+    int slice_pages;
+    int boundaries;
+    int bound;
+    bit any_hold;
+    bit any_truncate;
+    links = 0;
+    high = 0;
+    depth = 0;
+    slice_pages = 0;
+    boundaries = 0;
+    any_hold = 0;
+    any_truncate = 0;
+    for (int k = oldest_unreleased; k <= run.newest + 1; k++) begin
+      int pages;
+      set = env.model.set_of(k);
+      links |= set.link_mask;
+      pages = $countones(set.link_mask) * (int'(set.slice_ticks) / 16 + 1);
+      if (int'(set.high) > high) high = set.high;
+      if (int'(set.window) > depth) depth = set.window;
+      if (pages > slice_pages) slice_pages = pages;
+      if (1 + 79 / int'(set.slice_ticks) > boundaries) boundaries = 1 + 79 / set.slice_ticks;
+      if (set.policy == 1'b1) any_truncate = 1;
+      else any_hold = 1;
+    end
+    bound = high + 16;
+    if (any_hold) begin
+      foreach (env.fe[l])
+      if (env.fe[l].ignore_hold || env.fe[l].hold_reaction > 80) return 8192;
+      bound += $countones(links) * (9 + boundaries);
+    end
+    if (any_truncate) bound += depth * slice_pages;
+    return (bound > 8192) ? 8192 : bound;
+  endfunction
+
+  // Largest rule bound since a cycle, for a register read that began then
+  function int rule_bound_since(longint unsigned cycle);
+    int largest;
+    largest = rule_bound;
+    for (int i = sample_rule_bound.size() - 1; i >= 0 && sample_cycles[i] + 15 >= cycle; i--)
+    if (sample_rule_bound[i] > largest) largest = sample_rule_bound[i];
+    return largest;
   endfunction
 
   // Add a page for every 16th hit of a slice and link in its mask
@@ -271,7 +339,7 @@ class bw_trig_admission extends bw_event_admission;
          i < sample_cycles.size() && sample_cycles[i] <= until_cycle;
          i++) begin
       if (sample_overload[i] && (own_policy || sample_truncate_policy[i])) return 1;
-      if (sample_pages[i] >= 8192 - 16) return 1;
+      if (page_out(i)) return 1;
     end
     return 0;
   endfunction
@@ -280,8 +348,18 @@ class bw_trig_admission extends bw_event_admission;
     for (int i = first_sample(opening_lower_bound(k));
          i < sample_cycles.size() && sample_cycles[i] <= until_cycle;
          i++)
-    if (sample_pages[i] >= 8192 - 16) return 1;
+    if (page_out(i)) return 1;
     return 0;
+  endfunction
+
+  virtual function bit truncated_whole(int k);
+    return required.exists(k);
+  endfunction
+
+  // The buffer may have run out of pages in a sample: the model's count and the
+  // rule bound both reach the buffer, less the ready queue
+  protected function bit page_out(int i);
+    return sample_pages[i] >= 8192 - 16 && sample_rule_bound[i] >= 8192 - 16;
   endfunction
 
   // A hit beyond the window is masked when its link is in neither the mask its
@@ -495,12 +573,14 @@ class bw_trig_env extends bw_env;
 
   task core_reset(int unsigned cycles);
     super.core_reset(cycles);
+    peak_span_open = 0;
     events.core_reset();
     admission.restart();
     timing.restart();
   endtask
 
   task start_run(tb_param_set_t set, tb_time_t start_time, bit [31:0] first_id);
+    peak_span_open = 0;
     timing.restart();
     super.start_run(set, start_time, first_id);
     if (model.run != null) events.run_started(model.run.start_cycle);
@@ -601,11 +681,11 @@ class bw_trig_env extends bw_env;
     endcase
   endfunction
 
-  protected bit may_lack_page_memo[int];
+  protected bit may_cut_memo[int];
 
-  function bit slice_may_lack_page(int k);
-    if (!may_lack_page_memo.exists(k)) may_lack_page_memo[k] = admission.may_lack_page(k, clock.cycle);
-    return may_lack_page_memo[k];
+  function bit slice_may_cut(int k);
+    if (!may_cut_memo.exists(k)) may_cut_memo[k] = events.may_cut(k, clock.cycle);
+    return may_cut_memo[k];
   endfunction
 
   // Hit outcomes, as bit positions of a mask
@@ -615,7 +695,7 @@ class bw_trig_env extends bw_env;
   localparam int OutcomeTruncated = 3;
   localparam int OutcomePrerun = 4;
 
-  protected function bit [4:0] hit_outcomes(int index);
+  protected function bit [4:0] hit_outcomes(int index, int position);
     tb_hit_t hit;
     bw_run_info run;
     bit [4:0] outcomes;
@@ -660,22 +740,30 @@ class bw_trig_env extends bw_env;
     end
 
     // Triggered slices: the events tell where a window held the hit. Hits placed in
-    // a slice before a hit of it found no page may still count as placed, because
-    // a triggered slice is never emitted as a record.
+    // a slice before a hit of it found no page stay placed, because a triggered
+    // slice is never emitted as a record. Those are a prefix of each link's hits,
+    // so a hit before one shown in an event was placed, and a hit after one found
+    // missing was not.
     outcomes = 0;
     if (!must) outcomes[OutcomeStale] = 1;
     if (lagged) outcomes[OutcomeMasked] = 1;
     if (slice_truncated(k)) begin
-      outcomes[OutcomeTruncated] = 1;
-      if (slice_may_lack_page(k)) outcomes[OutcomePlaced] = 1;
+      if (hit.found) return 5'b1 << OutcomePlaced;
+      case (events.cut_side(k, hit.link, position))
+        1: return (5'b1 << OutcomePlaced) | (lagged ? 5'b1 << OutcomeMasked : 5'b0);
+        2: outcomes[OutcomeTruncated] = 1;
+        default: begin
+          outcomes[OutcomeTruncated] = 1;
+          if (slice_may_cut(k)) outcomes[OutcomePlaced] = 1;
+        end
+      endcase
       return outcomes;
     end
+    // A hit missing from an event whose window holds it was never placed
     if (events.hit_state.exists(index)) begin
       if (hit.found) return 5'b1 << OutcomePlaced;
-      if (slice_may_be_truncated(k)) begin
-        outcomes[OutcomeTruncated] = 1;
-        if (slice_may_lack_page(k)) outcomes[OutcomePlaced] = 1;
-      end else if (must && !lagged)
+      if (slice_may_be_truncated(k)) outcomes[OutcomeTruncated] = 1;
+      else if (must && !lagged)
         bw_report::error($sformatf(
                          "link %0d hit at %0h of slice %0d was never sent",
                          hit.link,
@@ -698,17 +786,30 @@ class bw_trig_env extends bw_env;
     int unsigned low[24][5];
     int unsigned high[24][5];
     int unsigned seen[5];
+    int positions[int];
     string names[5];
     names = '{"SNAP_PLACED", "SNAP_STALE", "SNAP_MASKED", "SNAP_TRUNCATED", "SNAP_PRERUN"};
 
+    // Number each link's hits of a slice in arrival order, as the event model does
+    foreach (model.slice_hits[k]) begin
+      int count[24];
+      foreach (count[l]) count[l] = 0;
+      for (int j = 0; j < model.slice_hits[k].size(); j++) begin
+        int index;
+        index = model.slice_hits[k][j];
+        positions[index] = count[model.hits[index].link];
+        count[model.hits[index].link]++;
+      end
+    end
+
     // Classify every hit of this reset generation
-    may_lack_page_memo.delete();
+    may_cut_memo.delete();
     foreach (model.hits[i]) begin
       bit [4:0] outcomes;
       int link;
       if (model.hits[i].generation != model.generation) continue;
       link = model.hits[i].link;
-      outcomes = hit_outcomes(i);
+      outcomes = hit_outcomes(i, positions.exists(i) ? positions[i] : 0);
       for (int o = 0; o < 5; o++) begin
         if (!outcomes[o]) continue;
         high[link][o]++;
@@ -827,17 +928,52 @@ class bw_trig_env extends bw_env;
              clock.cycle, name, truncated, admission_stale, close_stale, lagged, lost);
   endfunction
 
-  // The page bound must hold: PAGES_USED now, and PAGES_PEAK over the run
-  task check_page_bound(bit peak = 0);
-    bit [31:0] value;
+  // PAGES_PEAK is written after each sample, so each read covers one span
+  protected longint unsigned peak_span_start;
+  protected bit peak_span_open;
+
+  // The page bounds must hold: PAGES_USED now and PAGES_PEAK since the last
+  // sample, or over the run at its end, against the model's page count and
+  // against the bound of the admission rules
+  task check_page_bound(bit at_end = 0);
+    bit [31:0] used;
+    bit [31:0] peak;
     int bound;
-    bound = peak ? admission.pages_upper_peak : admission.pages_upper + int'(admission.page_slack);
-    rc.read(peak ? bw_adm_reg::PagesPeak : bw_adm_reg::PagesUsed, value);
-    bw_report::check(int'(value) <= bound, $sformatf(
-                     "%s %0d above the bound of %0d pages", peak ? "PAGES_PEAK" : "PAGES_USED",
-                     value, bound));
-    if (peak)
-      $display("[%0d] %s: PAGES_PEAK %0d against a bound of %0d", clock.cycle, name, value, bound);
+    int rules;
+    int peak_rules;
+    longint unsigned asked;
+
+    // Take PAGES_USED with the bounds of the cycles the read may have sampled
+    bound = admission.pages_upper + int'(admission.page_slack);
+    asked = clock.cycle;
+    if (!at_end) begin
+      rc.read(bw_adm_reg::PagesUsed, used);
+      rules = admission.rule_bound_since(asked);
+      bw_report::check(int'(used) <= bound, $sformatf(
+                       "PAGES_USED %0d above the bound of %0d pages", used, bound));
+      bw_report::check(int'(used) <= rules, $sformatf(
+                       "PAGES_USED %0d above the admission rules' bound of %0d pages", used, rules));
+      $display("[%0d] %s: PAGES_USED %0d against bounds of %0d by the model and %0d by the rules",
+               clock.cycle, name, used, bound, rules);
+    end
+
+    // Take PAGES_PEAK over its span, then start the next span
+    rc.read(bw_adm_reg::PagesPeak, peak);
+    peak_rules = peak_span_open ? admission.rule_bound_since(peak_span_start) :
+        admission.rule_bound_peak;
+    bw_report::check(int'(peak) <= admission.pages_upper_peak, $sformatf(
+                     "PAGES_PEAK %0d above the bound of %0d pages", peak,
+                     admission.pages_upper_peak));
+    bw_report::check(int'(peak) <= peak_rules, $sformatf(
+                     "PAGES_PEAK %0d above the admission rules' bound of %0d pages since cycle %0d",
+                     peak, peak_rules, peak_span_open ? peak_span_start : 0));
+    $display("[%0d] %s: PAGES_PEAK %0d since cycle %0d against bounds of %0d by the model and %0d by the rules",
+             clock.cycle, name, peak, peak_span_open ? peak_span_start : 0,
+             admission.pages_upper_peak, peak_rules);
+    if (at_end) return;
+    peak_span_start = clock.cycle;
+    peak_span_open = 1;
+    rc.write(bw_adm_reg::PagesPeak, 32'h0);
   endtask
 
   // SLICES_TRUNCATED counts the slice records and events that showed truncation,
@@ -862,14 +998,23 @@ class bw_trig_env extends bw_env;
              admission.slots_upper_peak, admission.overload_ticks);
   endtask
 
-  // Quiesce, stop, drain and check slices, events and counters
+  // Quiesce, stop, drain and check slices, events, counters and the page bound
   task stop_and_check_events(int unsigned drain_polls = 2000);
+    bit [31:0] entries;
     quiesce_links();
     rc.run_stop();
     rc.wait_drained(drain_polls);
     events.check_run_end();
+
+    // With no overload entered since reset, judge every close and hit without its allowances
+    rc.read(RegOverloadEntries, entries);
+    if (entries == 0) begin
+      events.check_no_overload();
+      model.run.admission_either.delete();
+    end
     check_slices_complete();
     check_link_outcomes();
     check_trigger_counters();
+    check_page_bound(1);
   endtask
 endclass

@@ -196,7 +196,6 @@ module tb_top_reconfig_modes;
     env.stop_and_check_events(20000);
     env.check_no_loss_events();
     env.check_truncation_count();
-    env.check_page_bound(1);
     env.rc.read(RegEpoch, value);
     bw_report::check(value[15:0] == Commits, $sformatf("EPOCH %08h", value));
     $display("[%0d] %0d commits applied (%0d triggered), %0d refused, %0d slices required truncated",

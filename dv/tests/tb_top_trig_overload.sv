@@ -63,9 +63,13 @@ module tb_top_trig_overload;
     bw_report::check(status[16], "no overload with every uplink in XOFF");
     $display("[%0d] overload set", env.clock.cycle);
 
-    // Slices that open while overload holds must be truncated whole
+    // Slices that open while overload holds must be truncated whole, and the
+    // pages must stay within the bound of the rules meanwhile
     env.overload_span_start(span);
-    env.wait_ticks(3 * SliceTicks);
+    for (int i = 0; i < 3; i++) begin
+      env.wait_ticks(SliceTicks);
+      env.check_page_bound();
+    end
     env.overload_span_end(span, required);
     bw_report::check(required >= 2, $sformatf(
                      "%0d slices shown to open during overload", required));
@@ -78,7 +82,6 @@ module tb_top_trig_overload;
     env.stop_and_check_events(8000);
     env.check_no_loss_events();
     env.check_truncation_count();
-    env.check_page_bound(1);
     $display("[%0d] %0d slices required truncated", env.clock.cycle, required);
     env.finish();
   end

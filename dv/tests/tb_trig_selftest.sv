@@ -7,6 +7,26 @@ module tb_trig_selftest;
 
   localparam tb_time_t Start = 48'h0000_0000_1000;
 
+  // Admission bounds a case sets by hand: a page may have run out, the slice
+  // may have opened truncated, or overload alone may have truncated it
+  class bw_case_admission extends bw_event_admission;
+    bit lack_page;
+    bit whole;
+    bit overload;
+
+    virtual function bit may_truncate(int k, longint unsigned until_cycle);
+      return lack_page || whole || overload;
+    endfunction
+
+    virtual function bit may_lack_page(int k, longint unsigned until_cycle);
+      return lack_page;
+    endfunction
+
+    virtual function bit truncated_whole(int k);
+      return whole;
+    endfunction
+  endclass
+
   bw_ref_model model;
   bw_clock_state clock;
 
@@ -174,6 +194,110 @@ module tb_trig_selftest;
     $display("event record cases done");
   endtask
 
+  // Start a triggered run with three hits of link 0 in slice 1 and a trigger whose
+  // window holds them, then close the slice
+  function automatic bw_event_model cut_run(bw_case_admission admission);
+    bw_event_model events;
+    model = new();
+    clock = new();
+    clock.cycle = 1000;
+    events = new(model, clock);
+    events.admission = admission;
+    model.run_started(Start, 32'd0, triggered_set(), 100);
+    events.run_started(100);
+    model.add_hit(0, Start + 70, 19'h11111, 200);
+    model.add_hit(0, Start + 80, 19'h22222, 210);
+    model.add_hit(0, Start + 90, 19'h33333, 220);
+    events.trigger_sent(message(Start + 70, 500, Start + 80));
+    model.add_marker(0, Start + 64 * 5, 2000);
+    model.add_marker(1, Start + 64 * 5, 2000);
+    return events;
+  endfunction
+
+  // Build that trigger's event with the chosen hits of link 0 and the truncated flag
+  function automatic bw_record cut_event(bit [2:0] shown);
+    bw_record record;
+    bit [31:0] blocks[$];
+    int unsigned count;
+    bit [18:0] payloads[3];
+    payloads = '{19'h11111, 19'h22222, 19'h33333};
+    count = 0;
+    for (int i = 0; i < 3; i++)
+    if (shown[i]) begin
+      blocks.push_back({1'b0, 12'(16 + 10 * i), payloads[i]});
+      count++;
+    end
+    blocks.push_back({4'hC, 12'h0, 16'(count)});
+    if (blocks.size() % 2 != 0) blocks.push_back(32'hD000_0000);
+    record = event_layout(blocks, 24'h1, count, 1);
+    record.items[2] = Start[31:0] + 32'd54;
+    record.items[4][7:0] = 8'h03;
+    record.items[record.items.size()-TbTrailerItems] = 32'hE000_0003;
+    seal(record);
+    return record;
+  endfunction
+
+  // A triggered slice truncated for want of a page keeps, on each link, the
+  // hits placed before the truncation, and nothing else
+  task automatic check_cut_slices();
+    bw_event_model events;
+    bw_case_admission admission;
+    int unsigned errors;
+    int unsigned printed;
+
+    // The first two hits placed, the third cut
+    admission = new();
+    admission.lack_page = 1;
+    events = cut_run(admission);
+    errors = errors_of(events, cut_event(3'b011));
+    bw_report::check(errors == 0 && model.hits[0].found && model.hits[1].found &&
+                     !model.hits[2].found && events.cut_seen.exists(1) &&
+                     events.cut_side(1, 0, 0) == 1 && events.cut_side(1, 0, 2) == 2,
+                     $sformatf("slice cut after two hits: %0d errors", errors));
+    errors = bw_report::errors;
+    events.check_no_overload();
+    bw_report::check(bw_report::errors == errors, "a cut for want of a page was taken for overload");
+    bw_report::errors = errors;
+
+    // The same event where no page can have run out
+    admission = new();
+    admission.overload = 1;
+    events = cut_run(admission);
+    errors = errors_of(events, cut_event(3'b011));
+    bw_report::check(errors != 0, "hits of a slice truncated with pages to spare accepted");
+
+    // A later hit sent where an earlier one is missing
+    admission = new();
+    admission.lack_page = 1;
+    events = cut_run(admission);
+    errors = errors_of(events, cut_event(3'b110));
+    bw_report::check(errors != 0, "hits of a cut slice that are not a prefix accepted");
+
+    // Hits of a slice that opened truncated
+    admission = new();
+    admission.lack_page = 1;
+    admission.whole = 1;
+    events = cut_run(admission);
+    errors = errors_of(events, cut_event(3'b011));
+    bw_report::check(errors != 0, "hits of a slice truncated at its open accepted");
+
+    // A slice truncated whole by overload, in a run that never entered overload
+    admission = new();
+    admission.overload = 1;
+    events = cut_run(admission);
+    errors = errors_of(events, cut_event(3'b000));
+    bw_report::check(errors == 0, $sformatf("slice truncated by overload: %0d errors", errors));
+    errors = bw_report::errors;
+    printed = bw_report::max_printed;
+    bw_report::max_printed = 0;
+    events.check_no_overload();
+    bw_report::max_printed = printed;
+    bw_report::check(bw_report::errors == errors + 1,
+                     "a truncation that only overload explains passed a run without overload");
+    bw_report::errors = errors;
+    $display("cut slice cases done");
+  endtask
+
   // Trigger outcomes: late, ignored in a streaming epoch, clipped, overflowed
   task automatic check_outcomes();
     bw_event_model events;
@@ -309,6 +433,7 @@ module tb_trig_selftest;
     check_event_record();
     check_outcomes();
     check_twins();
+    check_cut_slices();
     if (bw_report::errors == 0 && bw_report::checks > 0) begin
       $display("%0d checks", bw_report::checks);
       $display("TEST PASSED: %s", name);
