@@ -525,6 +525,18 @@ with it.
        open while STATUS shows overload throughout must be truncated whole,
        so none of their hits may appear in an event, and at least two must
        open. XOFF is then released and the run drains.
+   * - ``tb_top_trig_hold_bound``
+     - The page bound of the admission rules under HOLD. With every uplink
+       in XOFF the held slices fill the buffer to ``HIGH`` 5,000, overload
+       holds every link, and the pages sampled over the next three slices
+       must stay at or below ``HIGH`` plus the headroom of check 4 and the
+       ready queue (5,256), with no slice truncated.
+   * - ``tb_top_trig_page_cut``
+     - A triggered slice truncated for want of a page. Under TRUNCATE with
+       depth 16 and ``HIGH`` at the limit of check 4, the slices open when
+       overload is set outgrow the pages left while every uplink is in
+       XOFF. Events placed around the moment PAGES_FREE reads zero must
+       show, on each link, only the hits placed before the truncation.
    * - ``tb_top_reconfig_modes``
      - Twenty random commits over all six staged fields under full load,
        with no hit lost, duplicated or put in the wrong epoch. The test draws
@@ -557,6 +569,16 @@ a slack of 40 pages, and a page for each started group of 16 hits of every
 slice and link until the slice is surely released. A truncated slice record
 caps its slice at T1 / 16 pages plus one per link of its mask, and at none
 when T1 is zero.
+
+PAGES_USED and PAGES_PEAK are also held to the page bound that the
+specification's admission rules give (Admission control), over the sets of
+every slice that may be the newest open one or may still hold pages. A hit
+may find no free page only where both bounds reach 8,176 pages. A triggered
+slice truncated that way may show, on each link, the hits placed before the
+truncation, and those must be the first of its hits in arrival order. When
+OVERLOAD_ENTRIES reads zero at the end of a run, the events and hit
+outcomes are judged again without the allowances of overload, so the close
+flags and H7 are then held to the 506-cycle allowance alone.
 
 
 Cut-through dispatch

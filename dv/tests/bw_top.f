@@ -39,6 +39,8 @@ tb_top_trig_dead.sv
 tb_top_trig_queue_edges.sv
 tb_top_trig_rate.sv
 tb_top_trig_overload.sv
+tb_top_trig_page_cut.sv
+tb_top_trig_hold_bound.sv
 tb_top_replay.sv
 tb_top_readmit.sv
 tb_top_ct_events.sv
