@@ -578,7 +578,7 @@ slice truncated that way may show, on each link, the hits placed before the
 truncation, and those must be the first of its hits in arrival order. When
 OVERLOAD_ENTRIES reads zero at the end of a run, the events and hit
 outcomes are judged again without the allowances of overload, so the close
-flags and H7 are then held to the 506-cycle allowance alone.
+flags are then held to the 506-cycle allowance alone, as H7 always is.
 
 
 Cut-through dispatch
