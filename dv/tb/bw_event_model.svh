@@ -1130,10 +1130,6 @@ class bw_event_model;
     if (run.stopped && run.close_cycle[k] + model.depth_close_allowance_cycles > run.stop_cycle)
       possible |= (reason == CLOSE_STOP) ? 4'b1011 : 4'b1000;
     if (with_overload && admission.may_force(k, until_cycle)) possible |= 4'b0100;
-
-    // Items that wait in the receivers under overload hold the block's close back
-    // past the model's, so a STOP can meet the slice still open
-    if (with_overload && run.stopped && run.admission_either.exists(k)) possible |= 4'b1000;
     if (reasons_left.exists(k) && (possible & reasons_left[k]) != 0) possible &= reasons_left[k];
     return possible;
   endfunction

@@ -934,8 +934,9 @@ class bw_trig_env extends bw_env;
 
   // The page bounds must hold: PAGES_USED now and PAGES_PEAK since the last
   // sample, or over the run at its end, against the model's page count and
-  // against the bound of the admission rules
-  task check_page_bound(bit at_end = 0);
+  // against the bound of the admission rules. A sample without the peak leaves
+  // PAGES_PEAK to run on.
+  task check_page_bound(bit at_end = 0, bit with_peak = 1);
     bit [31:0] used;
     bit [31:0] peak;
     int bound;
@@ -958,6 +959,7 @@ class bw_trig_env extends bw_env;
     end
 
     // Take PAGES_PEAK over its span, then start the next span
+    if (!with_peak) return;
     rc.read(bw_adm_reg::PagesPeak, peak);
     peak_rules = peak_span_open ? admission.rule_bound_since(peak_span_start) :
         admission.rule_bound_peak;

@@ -187,7 +187,7 @@ module tb_top_reconfig_modes;
       // and every held slice, which takes a few hundred thousand cycles to send, so a
       // commit behind it waits that long for its slice
       env.rc.wait_epoch(epoch, 20000);
-      env.check_page_bound();
+      env.check_page_bound(0, 0);
     end
 
     // Run on, then stop and account for every hit
