@@ -39,6 +39,8 @@ module bw_buffer_mgr_release
   localparam int unsigned BufferDepth = 4;
   localparam int unsigned BufferCountW = $clog2(BufferDepth + 1);
   localparam int unsigned EntryW = 2 * PageW + ChainPagesW + 1;
+  localparam int unsigned GroupSize = 8;
+  localparam int unsigned NumGroups = NumLinks / GroupSize;
 
   logic busy_q;
   slot_t slot_q;
@@ -49,6 +51,8 @@ module bw_buffer_mgr_release
 
   link_t link;
   link_mask_t link_onehot;
+  logic [NumGroups-1:0] group_any;
+  logic [NumGroups-1:0] group_first;
   logic [BufferCountW-1:0] buffer_count;
   logic [EntryW-1:0] buffer_out;
   logic accept;
@@ -59,21 +63,36 @@ module bw_buffer_mgr_release
   assign bm_st_rel_ready = !busy_q;
   assign accept = st_bm_rel_valid && !busy_q;
 
-  // Pick the lowest unread link
+  // Pick the lowest unread link in two levels of eight and three, because one search across
+  // all 24 links was built as a carry ripple that did not fit the cycle once placed
   always_comb begin
-    link = '0;
-    for (int index = NumLinks - 1; index >= 0; index--) begin
-      if (remaining_q[index]) begin
-        link = LinkW'(index);
-      end
+    for (int group = 0; group < NumGroups; group++) begin
+      group_any[group] = |remaining_q[group*GroupSize+:GroupSize];
     end
   end
 
-  assign rel_chain_req_valid = busy_q && remaining_q != '0 &&
+  assign group_first = group_any & (~group_any + 1'b1);
+
+  always_comb begin
+    for (int group = 0; group < NumGroups; group++) begin
+      link_onehot[group*GroupSize+:GroupSize] = group_first[group] ?
+          remaining_q[group*GroupSize+:GroupSize] &
+          (~remaining_q[group*GroupSize+:GroupSize] + 1'b1) : '0;
+    end
+  end
+
+  // Encode the picked link
+  always_comb begin
+    link = '0;
+    for (int index = 0; index < NumLinks; index++) begin
+      link = link | (link_onehot[index] ? LinkW'(index) : '0);
+    end
+  end
+
+  assign rel_chain_req_valid = busy_q && group_any != '0 &&
       (BufferCountW'(pending_q) + buffer_count) < BufferCountW'(BufferDepth);
   assign rel_chain_req_addr = ChainAddrW'({slot_q, 4'b0}) + ChainAddrW'({slot_q, 3'b0}) +
       ChainAddrW'(link);
-  assign link_onehot = remaining_q & (~remaining_q + 1'b1);
   assign rel_chain_req_poisoned = (poison_q & link_onehot) != '0;
 
   // Track the release in progress
