@@ -69,6 +69,13 @@ PROOFS = {
         "depth": 2,
         "engine": "smtbmc yices",
     },
+    "93": {
+        "top": "bw_buffer_mgr_release",
+        "files": ["rtl/bw_pkg.sv", "rtl/bw_fifo.sv"],
+        "slang": ["-Wno-error=index-oob"],
+        "depth": 2,
+        "engine": "smtbmc yices",
+    },
     "80": {
         "top": "bw_admission",
         "files": ["rtl/bw_pkg.sv"],
