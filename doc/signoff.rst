@@ -175,7 +175,11 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
        count, and ``st_bm_rel*``, ``cfg_bm_restart`` and ``fmt_bm_req*`` come
        from flops (register). ``pa_bm_page_take`` and ``pa_bm_wr`` come
        through page assembly's logic. ``rst_n`` comes through the reset tree.
-     - Every output feeds logic.
+       Input delays count from a virtual clock that arrives as late as this
+       unit's flops at WC (759 ps early, 857 ps late).
+     - Every output feeds logic. Maximum output delays count from the same
+       WC virtual clock, and minimum output delays from one that arrives as
+       the flops do at BC (457 ps early, 522 ps late).
    * - ``bw_formatter``
      - ``us_fmt_start_valid`` is the scheduler's lane pick, and
        ``us_fmt_rec`` is the slice table's record select passed through the
@@ -448,6 +452,32 @@ on the path from ``rtr_st_drop_busy`` through a few gates to
 control takes it straight into a flop, so it is in the register class now.
 The router fills 69.4% of its core, because its cell area grows by 38% in
 layout, against 16% for the formatter lane.
+
+The buffer manager is not in ``PNR_UNITS`` yet, because its layout still
+misses setup. It has 70 RAM macros, which ``syn/bw_buffer_mgr_macros.tcl``
+places as one row of facing pairs per bank, with the banks along the top and
+bottom edges and the logic in a band between them. The third run routed
+every net with no DRC violation, met hold at both corners (48.9 ps at WC,
+12.9 ps at BC) and was proved equal to its RTL, but missed setup by 262.2 ps
+at WC and 42.8 ps at BC (152,536 cells, 232,262.6 um² of cells, 48.3%
+utilization). The paths that fail are these:
+
+- Inputs into the write path and the bank arbiters, such as ``pa_bm_wr`` to
+  ``wr_head_q``, at about 690 endpoints. The pins sit on the top and bottom
+  edges, outside the macro rows, so an input crosses a bank row (about
+  450 um and 490 ps of repeaters) before its first gate.
+- ``rst_n`` to the recovery checks of 108 flops, by up to 187.9 ps at WC.
+  The reset tree inside the unit takes about 1,000 ps, hold buffers
+  included, on top of the 834 ps of the tree class.
+- ``fmt_bm_req`` through the bank arbiters to ``bm_fmt_req_ready``, by
+  85.9 ps at WC, with the 98 ps between the early and late WC latencies.
+- A page macro's read data through the SECDED decode to
+  ``read_data_corrected_s4``, by 46.4 ps at WC.
+
+At BC only inputs fail (19 endpoints), because the WC latency of the input
+clock is used at BC as well. The second run timed the ports against an ideal
+clock and built the release engine's link search as a carry ripple, and it
+missed setup by 662.7 ps and hold by 453.9 ps at WC.
 
 .. list-table:: Gate-level tests (``make gls``)
    :header-rows: 1
