@@ -9,14 +9,13 @@ and fast (BC) corners timed together. The routed netlist of each unit is
 then proved equal to its RTL. The synthesized netlist of the whole top runs
 two gate-level tests in the simulator.
 
-Eight units are laid out today: the local time unit, the APB bridge,
-admission control, the trigger matcher, the monitor, the configuration
-controller, page assembly and the uplink scheduler. The others (link
-receivers, hit router, buffer manager, slice table, watermark tracker and
-formatter lanes) join the list once their RTL settles and meets the clock in
-``make synth``, because a layout of RTL that is still changing must be
-redone, and because the port budgets of a unit are taken from the RTL of
-its neighbours. The tools that run each step are listed in
+Every unit is laid out at full size, and every unit but the buffer
+manager meets every check below. The link receiver and the formatter
+lane are laid out once each, because the top holds 24 and 4 copies of the
+same RTL, so the units together cover every module of the block. A unit is
+laid out once its RTL has settled, because a layout of RTL that is still
+changing must be redone, and because the port budgets of a unit are taken
+from the RTL of its neighbours. The tools that run each step are listed in
 ``tools/README.rst``.
 
 Running the flow
@@ -55,11 +54,14 @@ Layout settings
 name and netlist from the command line. The die is sized for 50% core
 utilization with a 2 um margin, placement density is 0.65, and the flow
 uses its own power grid and tap cells for ASAP7. The macro halo is 2 um on
-each side, although none of these units holds a macro. The synthesized
-netlist replaces the flow's own synthesis.
+each side. Only the buffer manager holds macros, and its settings are
+described below. The synthesized netlist replaces the flow's own
+synthesis.
 
 Each unit has its own constraints file, ``syn/<unit>.sdc``, because every
-port has its own budget. Every port gets a maximum and a minimum delay,
+port has its own budget. The clock period, the budget classes and the two
+procedures that apply them are kept once in ``syn/port_budgets.tcl``, which
+every unit's constraints load. Every port gets a maximum and a minimum delay,
 taken from what drives or loads it in ``bw_tsb_top``. A port is placed in
 one of the classes below after a look at the neighbour's RTL. The resets
 are timed as data pins (recovery and removal) in layout, but not during
@@ -496,9 +498,8 @@ Not run
 
 These steps are not part of the flow yet:
 
-- Layout of the six units that do not meet the clock with margin in
-  ``make synth`` yet, and any timing of
-  the paths between units other than through the port budgets above.
+- A layout of the whole block, and any timing of the paths between units
+  other than through the port budgets above.
 - A DRC check beyond the router's own, because no ASAP7 sign-off deck is
   installed with the flow, and LVS.
 - Gate-level tests with delays. The cell models run without their timing

@@ -48,7 +48,10 @@ These work in this release and are covered by the tests named in
   output buffer. A hit older than its link's newest slice is stale, so a
   front end that resends after a lock loss can never reopen a finished
   chain. A hit beyond the window is judged by the mask its own slice will
-  open with, including an armed commit's mask.
+  open with, including an armed commit's mask, and every hit that waits
+  beyond the window asks for a window-depth close, so the window moves
+  towards a link that a commit adds back or removes even when every other
+  link is dead.
 - Page assembly into one 16-hit staging page per link, and a buffer manager
   with 8,192 pages in four SECDED-protected banks, linked free lists with one
   owner each, a two-per-cycle ready queue, SECDED-protected chain
@@ -78,10 +81,12 @@ These work in this release and are covered by the tests named in
   (code 11), so hold always reaches that link's front end in time.
 - Admission control with HOLD and TRUNCATE policies, hysteresis between
   `HIGH` and `LOW`, a slot reserve, and overload held until the window has
-  caught up with the links after a stall. A held link stays held while its
-  receiver buffer holds more than 12 entries, so the buffer can take a front
-  end's largest burst when hold falls. A link that a commit adds back asks
-  for the window to slide like any other waiting link.
+  caught up with the links after a stall, links that a commit adds back or
+  removes included. Under HOLD every link is held during overload, whatever
+  the masks, so a link that a commit adds back never runs ahead of a window
+  that cannot move. A held link stays held while its receiver buffer holds
+  more than 12 entries, so the buffer can take a front end's largest burst
+  when hold falls.
 - Triggered mode: a 64-entry trigger queue against a trigger horizon, event
   windows that straddle slice and epoch boundaries, clipping, and a hit
   copied into every event whose window holds it. Triggered slices are held
@@ -111,15 +116,15 @@ These work in this release and are covered by the tests named in
 | Records started before their slice closed, every link live | none stated | 296 of 302 | `make full-load` |
 | Latency with one link silent from slice 12 and a triggered commit for slice 40 armed at the run start, 26,524 cycles | 2,024 ticks for every streaming slice before the target | 1,778 ticks, and 29 of 29 slices waiting for the silent link started early | `make test` (`tb_top_dead_trig_armed`) |
 | Highest trigger rate taken at full load, 4 uplinks, 512-tick slices, before 16, after 48 | none stated | 1,119.8 kHz (one trigger every 35.7 ticks) with the queue kept full, the events then using 89.3% of the uplinks' beats, and no overflow at 90% of that rate | `make trig-rate` |
-| Slices truncated, 2 uplinks, bursty sources at 60% mean load, TRUNCATE | below 1 in 100 | 0 of 1,004 | `make overload` |
-| Hits lost on the same load under HOLD | 0 | 0 of 3,684,502 | `make overload` |
+| Slices truncated, 2 uplinks, bursty sources at 60% mean load, TRUNCATE | below 1 in 100 | 0 of 1,006 | `make overload` |
+| Hits lost on the same load under HOLD | 0 | 0 of 3,693,233 | `make overload` |
 | Reconfiguration, 20 random commits of slice length, window, mask, uplink count and policy under full load | no hit lost, duplicated or in the wrong epoch | met (`tb_top_reconfig`) | `make test` |
 | Reconfiguration over all six fields, mode included, with the schedule drawn from the seed before the run | the same | met at seeds 1, 2 and 3 | `make test` |
 | Tests of `dv/tests.list` | every test passes | 141 of 141 pass, none listed as a known issue | `make test` |
 | Line and branch coverage of `rtl/`, the CI selection of `dv/coverage/tests.list` under Verilator | 90% each | lines 1,190 of 1,222 points (97.4%), branches 1,451 of 1,470 (98.7%), exclusions with reasons in `dv/coverage/exclusions.tsv` | `make coverage` |
 | Test plan cover points | every point hit or listed with a reason | 86 of 95 hit, the other 9 listed with reasons in `dv/coverage/unreached.tsv` | `make coverage` |
 | Formal proofs | each proof passes | 6 of 6: page conservation and closure despite a dead link proved by k-induction, slice order checked to depth 10, and their three cover runs | `make formal` |
-| Mutants | every row killed or proved equivalent, at most 2 waived | 81 rows: 63 killed, 16 proved equivalent, 2 waived | `make mutants`, `make equiv` |
+| Mutants | every row killed or proved equivalent, at most 2 waived | 85 rows: 66 killed, 17 proved equivalent, 2 waived | `make mutants`, `make equiv` |
 
 The full-load runs drive every link at one PHY word per tick, 40 us of skew
 between the links. With a header and a trailer around every 16 hits, that is
@@ -146,36 +151,46 @@ because synthesis relaxes the whole clock when one path misses by far.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cells (flops) | none | 878,694 (219,678) | `make synth` |
-| Cell area | none | 350,872 um² | `make synth` |
-| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -2.1 ps | `make synth` |
-| Total negative setup slack, netlist | 0 ps | -2.1 ps | `make synth` |
-| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +51 ps | `make synth` |
-| Failing path groups, netlist | 0 | 1 | `make synth` |
+| Cells (flops) | none | 878,542 (219,670) | `make synth` |
+| Cell area | none | 350,755 um² | `make synth` |
+| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -54.5 ps | `make synth` |
+| Total negative setup slack, netlist | 0 ps | -230.2 ps | `make synth` |
+| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +3 ps | `make synth` |
+| Failing path groups, netlist | 0 | 3 | `make synth` |
 
-The one path that still fails is listed in the known issues. Earlier runs
+The paths that still fail are listed in the known issues. Earlier runs
 of `make synth` in this release, each after a round of RTL changes, gave
--169.9, +5.5, -94.5, -27.6 and -8.6 ps before the figure above.
+-169.9, +5.5, -94.5, -27.6, -8.6, -2.1 and -11.5 ps before the figure
+above.
 
 ### Layout of units
 
 `make pnr` synthesizes, places and routes one unit at a time at full size
 on ASAP7 at 1,667 ps, times it at the slow (WC) and fast (BC) corners, checks
 the reports and proves the routed netlist equal to its RTL (`make lec`).
-Eight units are laid out. The other six join once their RTL meets the clock
-with margin in `make synth`.
+Every unit is laid out, and every unit but the buffer manager meets every
+check. The buffer manager, with its 70 RAM macros, misses setup (see the
+known issues). The
+link receiver and the formatter lane are laid out once, because the top
+holds 24 and 4 copies of the same RTL.
 `doc/signoff.rst` gives the flow, the port budgets and what was not run.
 
 | Unit | Cells after layout | Cell area (um²) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Equivalence |
 |---|---|---|---|---|---|---|---|
 | `bw_timebase` | 1,384 | 172.0 | 60.8% | 103.8 / 533.8 | 25.3 / 14.7 | 0 | proved |
 | `bw_apb_bridge` | 851 | 104.9 | 61.9% | 667.4 / 751.1 | 10.3 / 7.4 | 0 | proved |
-| `bw_admission` | 812 | 75.8 | 84.0% | 507.8 / 682.6 | 17.5 / 13.6 | 0 | proved |
+| `bw_admission` | 764 | 71.0 | 82.8% | 544.5 / 700.8 | 16.8 / 14.9 | 0 | proved |
 | `bw_trigger_matcher` | 21,491 | 2,948.4 | 57.5% | 86.1 / 300.4 | 55.1 / 19.1 | 0 | proved |
 | `bw_monitor` | 47,818 | 7,296.0 | 57.1% | 113.3 / 589.3 | 53.9 / 19.8 | 0 | proved |
 | `bw_config` | 4,985 | 649.8 | 59.4% | 159.1 / 293.6 | 38.5 / 15.9 | 0 | proved |
 | `bw_page_assembly` | 114,681 | 16,214.6 | 56.1% | 0.1 / 222.5 | 77.2 / 35.4 | 0 | proved |
 | `bw_uplink_sched` | 3,033 | 366.3 | 68.6% | 40.0 / 77.1 | 0.0 / 0.0 | 0 | proved |
+| `bw_link_rx` | 17,833 | 2,488.4 | 54.4% | 321.0 / 595.1 | 69.8 / 30.0 | 0 | proved |
+| `bw_watermark` | 60,973 | 8,186.4 | 59.5% | 40.8 / 502.9 | 53.7 / 16.0 | 0 | proved |
+| `bw_formatter` | 52,328 | 7,056.3 | 58.1% | 42.8 / 481.4 | 68.8 / 24.6 | 0 | proved |
+| `bw_slice_table` | 87,680 | 11,947.9 | 59.6% | 38.1 / 250.0 | 56.7 / 23.9 | 0 | proved |
+| `bw_hit_router` | 56,754 | 7,273.5 | 69.4% | 57.7 / 484.1 | 55.4 / 24.5 | 0 | proved |
+| `bw_buffer_mgr`, misses setup | 152,536 | 232,262.6 | 48.3% | -262.2 / -42.8 | 48.9 / 12.9 | 0 | proved |
 
 Every net of these units is routed. `make gls` runs the synthesized
 netlist of the whole top in the simulator. A short streaming run across a
@@ -193,13 +208,16 @@ they were built. Rows 57 to 74 were drawn only from lines changed by early
 dispatch, the router, the configuration, the buffer manager and the
 receivers, and rows 75 to 88 from the lines that the receivers, the
 watermark tracker, admission control, the router, the buffer manager, the
-formatter lanes and the slice table gained in this release
-(`mutants.py draw --changed-since`). A row leaves the table only when its
-line is gone from the RTL (rows 2, 3, 4, 13, 32 and 60, the last when the
-tracker's silence term was rewritten for the age rule), and rows whose line
+formatter lanes and the slice table gained in this release. Row 89 was
+drawn from the lines of admission control and the router heads that the
+hold and slide rules changed, and rows 90 to 93 from the release engine's
+link search (`mutants.py draw --changed-since`). A row leaves the
+table only when its line is gone from the RTL (rows 2, 3, 4, 13, 32, 47 and
+60, row 60 when the tracker's silence term was rewritten for the age rule
+and row 47 when admission stopped masking the hold), and rows whose line
 moved follow it. Rows 14 and 16 use the two waivers, with their reasons in
-the table. Rows 17, 20, 22, 25, 39, 40, 43, 53, 59, 61, 62, 64, 66, 70, 78
-and 80 are proved equivalent by `make equiv`. Every other row is killed by
+the table. Rows 17, 20, 22, 25, 39, 40, 43, 53, 59, 61, 62, 64, 66, 70, 78,
+80 and 93 are proved equivalent by `make equiv`. Every other row is killed by
 its test. How the proofs work is described
 in [dv/mutants/equiv/README.rst](dv/mutants/equiv/README.rst).
 
@@ -252,48 +270,69 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
 
 ## Known issues
 
-- Synthesis misses the 600 MHz clock at the slow corner on the netlist by
-  2.1 ps in one group (`make synth`), the router's drop arbiter pointer
-  (`u_hit_router.u_drop_arb.at_or_after_pointer_q`), from the run flag
-  through the waiting-head logic and the arbiter's grant search. The layout
-  estimate meets the clock with 51 ps to spare. No path has the 50 ps of
-  netlist margin that layout is expected to need, and the figures move by
-  up to about 100 ps between runs without an RTL change.
-- Only eight units are laid out. The link receivers, hit router, buffer
-  manager, slice table, watermark tracker and formatter lanes wait until
-  they meet the clock with margin in `make synth`. The unit constraints
-  have no clock uncertainty. Page assembly meets setup at the slow corner
-  with 0.1 ps to spare, and the smallest hold margin other than the uplink
+- Synthesis of the whole top misses the 600 MHz clock at the slow corner on
+  the netlist by 54.5 ps in the router's main arbiter pointer
+  (`u_hit_router.u_arb.at_or_after_pointer_q`) and by 40.8 ps in local time
+  (`u_timebase.local_time_q`), with ideal clocks and no repair
+  (`make synth`). The layout estimate meets the clock with 3 ps to spare.
+  The failing groups and figures move by up to about 100 ps between runs
+  without an RTL change (the run before gave -11.5 ps in a formatter lane
+  and +27 ps by the estimate), and no path has the 50 ps of netlist margin
+  that layout is expected to need. Both units meet the clock in their own
+  layouts (`make pnr`).
+- The buffer manager's layout misses setup by 262.2 ps at the slow corner
+  and 42.8 ps at the fast one after three attempts (`make pnr
+  UNIT=bw_buffer_mgr`, not in `PNR_UNITS`). Every net is routed with no DRC
+  violation, hold is met at both corners, and the routed netlist is proved
+  equal to its RTL. About 690 input endpoints fail because the pins lie on
+  the die edges across a row of bank macros, so each input crosses about
+  450 um before its first gate. The reset reaches 108 flops about 1,000 ps
+  after the edge, past its 834 ps budget. Four paths from `fmt_bm_req` to
+  `bm_fmt_req_ready` and one macro read through the SECDED decode into
+  `read_data_corrected_s4` (-46.4 ps) also fail. The last needs a stage of
+  its own after the macros, which adds a cycle of read latency for the
+  formatter lanes. The ports are timed against the clock tree's insertion
+  delay of about 800 ps that attempt 2 measured, because the top's balanced
+  tree gives a neighbour's flops the same delay.
+- Each unit is laid out against its own port budgets, and the block has not
+  been laid out or timed as one. Read back on the routed netlists, five
+  outputs arrive later than the budget their neighbour assumes
+  (`st_adm_truncated` at 1,177 ps and `st_adm_forced` at 1,033 ps against
+  834 ps, `st_wm_cand` at 982 ps against 834 ps, `st_us_rec` at 646 ps and
+  `st_trig_keep_id` at 606 ps against 417 ps). Each is taken straight into
+  a flop, so the path between the two units still fits the cycle before
+  any wire between them, but a flop-driven output already arrives 350 to
+  450 ps after the edge once the clock tree is in, which leaves the 417 ps
+  register class almost no room for that wire. The unit constraints have no
+  clock uncertainty. The smallest setup margin at the slow corner is
+  0.1 ps (page assembly), and the smallest hold margin other than the uplink
   scheduler's pass-through wires is 7.4 ps.
 - The emission time of the dispatch forecast counts only the pages a slice
   holds when it is judged, so the record of a slice that is still filling
   can start later than its whole emission needs. The specification states
   the bound this gives, and the silent runs of `make full-load` judge it.
   It costs latency only in slices that close by window depth.
-- Code 11 judges a commit that adds a link only against NEWEST_SLICE. A
-  commit armed during a long stall, with its target within 80 ticks of the
-  added link's own time, lets that link's hits sent before it obeys hold
-  wait behind a window that cannot move, and at full rate they could
-  overflow its 40-entry receiver under HOLD. This is found by reasoning
-  only. `tb_top_readmit_hold` keeps to 32 such hits.
-- Admission control counts a link as waiting beyond the window only when it
-  is in the next slice's mask, so a link that a commit adds back does not
-  keep overload set while it waits. The receiver hold limits what this can
-  cost. Found by reasoning only.
-- If a commit removes a link, its target slice has opened and every other
-  link of the open slices' masks is dead, that link's items beyond the
-  window ask for no slide and the window can stall. This is found by
-  reasoning only and was possible before this release too.
-- The triggered-mode page check still uses the model's own page count,
-  because `HIGH` plus the window's worst case exceeds 8,192 pages, so it
-  stays loose where triggered slices are held (its bound peaks at 26,941,
-  34,865 and 8,219 pages against PAGES_PEAK of 7,969, 8,192 and 7,103 at
-  the three seeds of `tb_top_reconfig_modes`). The event model accepts H7
-  and flag 1 only within the specification's allowances (506 cycles around
-  a window-depth close, 1,000 cycles around overload). It fails an event
-  that shows hits of a triggered slice known to be truncated, which the
-  specification allows for hits placed before a truncation for want of a
-  page, so such a run could fail falsely.
+- The page bound that `doc/interface.rst` derives from the admission rules
+  is checked in every triggered run, but under TRUNCATE it is no tighter
+  than the 8,192 pages of the buffer whenever `HIGH` plus the window's worst
+  case exceeds them (18 of the 20 samples at each seed of
+  `tb_top_reconfig_modes`), and the rules give nothing tighter for a front
+  end that ignores hold or for the slices held for triggers.
+  `tb_top_reconfig_modes` and `tb_top_trig_overload` drive 40-word front-end
+  bursts, past the 24-word bound of the word format.
+- The event model requires H7 and flags 1 to 3 wherever the model's close
+  fixes them. It accepts either value of H7 only for a link that died or
+  returned within 506 cycles after the model's close, and either value of
+  flag 1 within 506 cycles of a close or a STOP, or while the testbench's
+  estimate of overload holds and for 1,000 cycles after it. That estimate is
+  wider than the block's overload, so when OVERLOAD_ENTRIES reads zero after
+  a run every event and hit outcome is judged again without it. Two false
+  failures are possible: H7 for a link that dies between the model's close
+  and a close that overload holds back (found by reasoning), and flag 3 for
+  a slice that the block can close only at STOP after a long overload while
+  the model closes it by watermark (seen at seed 1 of
+  `tb_top_reconfig_modes` only when its page sampling was changed, and not
+  reached by the tests as they stand).
 - The reference model omits the 3 cycles of the watermark timing table and
   the part-tick difference between its local time and the block's, so the
   DEAD_LINKS checks of the new liveness tests accept a death within 200
