@@ -151,17 +151,18 @@ because synthesis relaxes the whole clock when one path misses by far.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cells (flops) | none | 878,542 (219,670) | `make synth` |
-| Cell area | none | 350,755 um² | `make synth` |
-| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -54.5 ps | `make synth` |
-| Total negative setup slack, netlist | 0 ps | -230.2 ps | `make synth` |
-| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +3 ps | `make synth` |
-| Failing path groups, netlist | 0 | 3 | `make synth` |
+| Cells (flops) | none | 880,725 (219,670) | `make synth` |
+| Cell area | none | 350,915 um² | `make synth` |
+| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -15.9 ps | `make synth` |
+| Total negative setup slack, netlist | 0 ps | -15.9 ps | `make synth` |
+| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +50 ps | `make synth` |
+| Failing path groups, netlist | 0 | 1 | `make synth` |
 
 The paths that still fail are listed in the known issues. Earlier runs
 of `make synth` in this release, each after a round of RTL changes, gave
--169.9, +5.5, -94.5, -27.6, -8.6, -2.1 and -11.5 ps before the figure
-above.
+-169.9, +5.5, -94.5, -27.6, -8.6, -2.1, -11.5 and -54.5 ps before the
+figure above, the last on the same RTL but for the release engine's link
+search.
 
 ### Layout of units
 
@@ -271,14 +272,15 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
 ## Known issues
 
 - Synthesis of the whole top misses the 600 MHz clock at the slow corner on
-  the netlist by 54.5 ps in the router's main arbiter pointer
-  (`u_hit_router.u_arb.at_or_after_pointer_q`) and by 40.8 ps in local time
-  (`u_timebase.local_time_q`), with ideal clocks and no repair
-  (`make synth`). The layout estimate meets the clock with 3 ps to spare.
-  The failing groups and figures move by up to about 100 ps between runs
-  without an RTL change (the run before gave -11.5 ps in a formatter lane
-  and +27 ps by the estimate), and no path has the 50 ps of netlist margin
-  that layout is expected to need. Both units meet the clock in their own
+  the netlist by 15.9 ps in one group, a formatter lane's chase ready flag
+  (`u_formatter.u_walk.chase_ready_q`, from the chain buffer's head), with
+  ideal clocks and no repair (`make synth`). The layout estimate meets the
+  clock with 50 ps to spare. The failing groups and figures move by up to
+  about 100 ps between runs with little or no RTL change: the run before,
+  which differed only in the buffer manager's release engine, missed by
+  54.5 ps in the router's main arbiter pointer and 40.8 ps in local time.
+  No path has the 50 ps of netlist margin that layout is expected to need.
+  The formatter lane, the router and local time meet the clock in their own
   layouts (`make pnr`).
 - The buffer manager's layout misses setup by 262.2 ps at the slow corner
   and 42.8 ps at the fast one after three attempts (`make pnr
