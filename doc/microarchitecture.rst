@@ -225,9 +225,10 @@ Hit router
 Each cycle the router grants up to two items from two different links in
 round-robin order. Before the arbiter, each link's head item is compared
 with the end of the newest open slice. A head beyond the window is not
-granted, and if its link is in the next slice's mask or in the mask of its
-own slice (below) the router asks the slice table to slide the window. This keeps a waiting item out of the
-in-order pipeline, so close tokens are never stuck behind it.
+granted, and if its link is in the next slice's mask, in an open slice's
+mask or in the mask of its own slice (below) the router asks the slice table
+to slide the window. This keeps a waiting item out of the in-order
+pipeline, so close tokens are never stuck behind it.
 
 Grants and the drops of waiting heads each have a round-robin pointer of
 their own, which moves only when a pick of its kind is taken. Both searches
@@ -283,18 +284,22 @@ the newest one opened to the target, one slice every two cycles, adding the
 newest slice's length. Every slice before the target has that length, because only
 one commit is armed at a time. Each head is compared with the target's
 start, and a head at or after it waits if its link is in the armed mask,
-and otherwise if its link is in the next slice's mask. While the search
+and otherwise if its link is in the next slice's mask. A head whose link is
+in an open slice's mask waits in either case. While the search
 runs, the head is compared with the slice it has reached instead, so a head
 before it is judged at once, and a later head whose link is in only one of
 the masks is held back until the search ends. The search runs far faster
 than time, so it passes the heads within a few cycles.
 
-A head that waits by the armed mask also asks for a slide. A link that a
-commit adds back may be in none of the open slices' masks, and when every
-link of the current mask is dead no watermark close comes, so without the
-request the window would stay where it is while that link's receiver
-fills. A head held back by the search asks only by the next slice's mask
-until it is judged.
+Every waiting head asks for a slide. A link that a commit adds back may be
+in none of the open slices' masks, and a link that a commit removes is, once
+the target has opened, in the masks of the older open slices only. When
+every other link of those masks is dead no watermark close comes, so
+without the request the window would stay where it is while that link's
+receiver fills. A head held back by the search asks by the next slice's
+mask or an open slice's mask until it is judged. The open slices' mask is
+the router's registered union, so the request adds no logic to the
+arbiter's path.
 
 Nothing that the slice table changes in a cycle reaches the arbiter request
 in that cycle. The wait judgement of each head is registered with its
@@ -350,7 +355,7 @@ without touching hit data, because the macros have no write mask.
 Free pages come from a never-used counter and from linked free lists
 threaded through the descriptors, so the RAMs need no initialization after
 reset. Chases walk the lists into a 16-entry ready queue that hands out two
-page numbers per cycle. A list has one owner at a time: a release splices a
+page numbers per cycle. A list has one owner at a time. A release splices a
 chain onto a list that no chase is reading, and keeps the list until its
 tail write has reached the bank. Each bank arbitrates round-robin between
 page writes, lane reads, chases and release writes. The granted access is
@@ -382,8 +387,9 @@ push and the late bank grant only select among them. The pops and the pages
 of an abandoned list are counted when the chase results are registered,
 which is exact because a list under chase keeps its page count until its
 result is used. The late error flags of the results only select among the
-lists' counts and the sums of pairs of counts added a cycle before. At most two never-used pages are pushed in a cycle, which
-the checker asserts, so bit 1 of the push count alone selects two.
+lists' counts and the sums of pairs of counts added a cycle before. At most
+two never-used pages are pushed in a cycle, which the checker asserts, so
+bit 1 of the push count alone selects two.
 
 The chain descriptor RAM holds head, tail, page count and hit count for each
 slot and link (768 entries of 54 bits). Page writes, chain descriptor
@@ -499,13 +505,13 @@ and the final flags, so the lane needs no done event for it.
 
 A slot whose record left early goes straight from closing to dispatched at
 its flush. When its record was taken by a lane in or before the flush cycle,
-the table registers a done event (``slice_done_t``: slot, full chain mask,
-dead mask at close, final flags) and broadcasts it to every lane in the next
-cycle. The buffer manager reports a chain final the cycle after its
-descriptor write lands, and the flush leaves the same in-order write path
+the table registers a done event (``slice_done_t`` with slot, full chain
+mask, dead mask at close and final flags) and broadcasts it to every lane
+in the next cycle. The buffer manager reports a chain final the cycle after
+its descriptor write lands, and the flush leaves the same in-order write path
 after it, so the done event comes at least two cycles after the slot's last
 chain-final report and strictly after the handover. Release and the reader
-count work as for an ordinary record: the reader is added in the cycle after
+count work as for an ordinary record. The reader is added in the cycle after
 the load and removed in the cycle after the lane's completion.
 
 .. list-table:: Early dispatch timing in the slice table
@@ -648,7 +654,10 @@ the receiver has run empty, and while it is, a head inside the window does
 not clear the flag, because the idles lost in the overflow lay beyond the
 window. Without this, a link held through a long stall would look caught up
 as soon as the old idles left its receiver. The flags are masked with the
-next slice's mask and registered, and admission ignores dead links. Overload
+union of the next slice's mask, the open slices' masks and the armed
+commit's mask, all three already registered in the router, and registered
+again. Admission ignores dead links. A link that a commit adds back or
+removes therefore keeps overload set while it waits. Overload
 stays set until 16 cycles have passed with no live link waiting, which
 covers the few cycles between a link's last head inside the window and the
 compare of its next head. A waiting link has passed the oldest open slice's
@@ -666,12 +675,13 @@ link inside the oldest open slice held while nothing can drain, but that
 receiver still empties, into the open window or, for items beyond it,
 through a window-depth close, so the hold always ends.
 
-The table also passes the link mask of an armed commit, zero while none is
-armed, and HOLD treats those links like the newest slice's own. A link that
-the commit enables has then stopped its hits by the time the slice before
-the target opens, which is when its items start to wait. Held from that
-open only, a link that was out of every open mask would be far ahead of a
-stalled window and would overflow its receiver within the 80-tick reaction.
+Under HOLD, while a closed slice can drain, every link is held whatever the
+masks, so admission takes no mask from the table. A link outside every
+mask can be added back by a commit armed during a long stall. Had it run
+unheld, it would be far ahead of a window that cannot move, and its hits
+sent within the 80-tick reaction would overflow its receiver. With nothing
+to drain, the links that have passed the oldest open slice's end or are
+waiting stay held, inside the masks or not.
 
 A slice that opens under overload with the TRUNCATE policy carries the
 truncated bit in its open event, and the router drops its hits. While the
@@ -844,11 +854,11 @@ never changes a decision.
 
 The forecast seen by the slice table in cycle ``c`` is built from the
 candidate and base of cycle ``c - 8``, the link times held in cycle
-``c - 7``, the ages and silence counts of cycle ``c - 5`` and the dead links of cycle
-``c - 4``. A link time therefore reaches a dispatch decision at most 8 cycles
-after the tracker takes it. The depth term uses the smallest distance over
-the live links of the next mask, which is the distance of the leading link.
-The minimum reuses the largest-value tree on complemented values.
+``c - 7``, the ages and silence counts of cycle ``c - 5`` and the dead links
+of cycle ``c - 4``. A link time therefore reaches a dispatch decision at most 8
+cycles after the tracker takes it. The depth term uses the smallest distance
+over the live links of the next mask, which is the distance of the leading
+link. The minimum reuses the largest-value tree on complemented values.
 
 Link liveness
 ^^^^^^^^^^^^^
@@ -880,11 +890,11 @@ gives the ``+ 3`` of the death cycles in the specification's watermark
 timing table.
 
 The unit testbench checks both death rows of that table cycle for cycle,
-with the review's AT-1 case (a link that lags past the smallest timeout of 26,524
-cycles but keeps sending is never declared dead), a timeout written down
-during a run, readmission and a readmitted link that dies again at once.
-The bound checker asserts that a link is declared dead only while its age
-and silence are at their limits, and that a running link whose age and
+with the review's AT-1 case (a link that lags past the smallest timeout of
+26,524 cycles but keeps sending is never declared dead), a timeout written
+down during a run, readmission and a readmitted link that dies again at
+once. The bound checker asserts that a link is declared dead only while its
+age and silence are at their limits, and that a running link whose age and
 silence are at their limits is dead in the next cycle.
 
 Window-depth allowance
@@ -1146,8 +1156,8 @@ through a one-hot lane select registered in the bank, which takes five gate
 levels off the response paths in the table. That change, the copies of the
 RAM wrapper's read flag, the prefix search in the shared arbiter and the
 pair sums of the abandoned-page count were made after the synthesis run
-above and have not been timed with the whole design. No timing after placement was
-run on these changes.
+above and have not been timed with the whole design. No timing after
+placement was run on these changes.
 
 Configuration and monitor
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -9,14 +9,13 @@ and fast (BC) corners timed together. The routed netlist of each unit is
 then proved equal to its RTL. The synthesized netlist of the whole top runs
 two gate-level tests in the simulator.
 
-Eight units are laid out today: the local time unit, the APB bridge,
-admission control, the trigger matcher, the monitor, the configuration
-controller, page assembly and the uplink scheduler. The others (link
-receivers, hit router, buffer manager, slice table, watermark tracker and
-formatter lanes) join the list once their RTL settles and meets the clock in
-``make synth``, because a layout of RTL that is still changing must be
-redone, and because the port budgets of a unit are taken from the RTL of
-its neighbours. The tools that run each step are listed in
+Every unit is laid out at full size, and every unit but the buffer
+manager meets every check below. The link receiver and the formatter
+lane are laid out once each, because the top holds 24 and 4 copies of the
+same RTL, so the units together cover every module of the block. A unit is
+laid out once its RTL has settled, because a layout of RTL that is still
+changing must be redone, and because the port budgets of a unit are taken
+from the RTL of its neighbours. The tools that run each step are listed in
 ``tools/README.rst``.
 
 Running the flow
@@ -55,11 +54,14 @@ Layout settings
 name and netlist from the command line. The die is sized for 50% core
 utilization with a 2 um margin, placement density is 0.65, and the flow
 uses its own power grid and tap cells for ASAP7. The macro halo is 2 um on
-each side, although none of these units holds a macro. The synthesized
-netlist replaces the flow's own synthesis.
+each side. Only the buffer manager holds macros, and its settings are
+described below. The synthesized netlist replaces the flow's own
+synthesis.
 
 Each unit has its own constraints file, ``syn/<unit>.sdc``, because every
-port has its own budget. Every port gets a maximum and a minimum delay,
+port has its own budget. The clock period, the budget classes and the two
+procedures that apply them are kept once in ``syn/port_budgets.tcl``, which
+every unit's constraints load. Every port gets a maximum and a minimum delay,
 taken from what drives or loads it in ``bw_tsb_top``. A port is placed in
 one of the classes below after a look at the neighbour's RTL. The resets
 are timed as data pins (recovery and removal) in layout, but not during
@@ -157,6 +159,70 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
        flops (register). ``up_tready`` and ``up_xoff`` are pins. ``rst_n``
        comes through the reset tree.
      - ``up_*`` go to the pins. Every other output feeds logic.
+   * - ``bw_link_rx``
+     - ``phy_rx_*`` are pins. ``tbase_rx_local_time`` and ``rst_n`` come
+       through trees. ``st_rx_run_start`` is decoded in the slice table and
+       ``rtr_rx_ready`` gates a head flop in the router (logic).
+     - ``rx_rtr_item`` goes into the router's head flops and ``rx_wm_*``
+       into the tracker's age, silence and resume flops (register).
+       ``rx_rtr_valid``, ``rx_adm_level`` and ``rx_mon_*`` feed logic.
+   * - ``bw_watermark``
+     - ``rtr_wm_*``, ``rx_wm_*`` and ``cfg_wm_link_timeout`` come from
+       flops. ``st_wm_*`` are decoded or read through the slot multiplexers
+       of the slice table (logic). ``rst_n`` comes through the reset tree.
+     - ``wm_mon_timeout`` goes into monitor flops (register). Every other
+       output feeds logic.
+   * - ``bw_buffer_mgr``
+     - ``pa_bm_wr_valid`` is one compare on page assembly's write queue
+       count, and ``st_bm_rel*``, ``cfg_bm_restart`` and ``fmt_bm_req*`` come
+       from flops (register). ``pa_bm_page_take`` and ``pa_bm_wr`` come
+       through page assembly's logic. ``rst_n`` comes through the reset tree.
+       Input delays count from a virtual clock that arrives as late as this
+       unit's flops at WC (759 ps early, 857 ps late).
+     - Every output feeds logic. Maximum output delays count from the same
+       WC virtual clock, and minimum output delays from one that arrives as
+       the flops do at BC (457 ps early, 522 ps late).
+   * - ``bw_formatter``
+     - ``us_fmt_start_valid`` is the scheduler's lane pick, and
+       ``us_fmt_rec`` is the slice table's record select passed through the
+       scheduler (logic). ``bm_fmt_req_ready`` is a bank or chain RAM grant,
+       and ``bm_fmt_rsp*`` is selected among the read flops of the banks and
+       the chain RAM (logic). ``bm_fmt_final*``, ``st_fmt_done*`` and
+       ``st_fmt_view`` come from flops, and ``us_fmt_tready`` is the inverse
+       of the uplink skid flop (register). ``rst_n`` comes through the reset
+       tree.
+     - ``fmt_mon_trunc*`` go into monitor flops (register). Every other
+       output feeds logic. ``fmt_bm_req_valid`` comes back in the same
+       cycle as ``bm_fmt_req_ready`` through the bank arbiters, and
+       ``fmt_us_idle`` as ``us_fmt_start_valid`` through the lane pick.
+   * - ``bw_hit_router``
+     - ``rx_rtr_item`` is read through each receiver buffer's entry
+       multiplexer, and ``st_rtr_running`` and ``st_rtr_armed_mask`` are
+       decoded in the slice table (logic). ``rx_rtr_valid`` is one compare
+       on each buffer's count flop, and the other ``st_rtr_*``,
+       ``rx_rtr_overflow``, ``cfg_st_arm*``, ``st_cfg_arm*`` and
+       ``pa_rtr_ready`` come from flops (register). ``rst_n`` comes through
+       the reset tree.
+     - ``rtr_mon_*`` go into monitor flops (register). Every other output
+       feeds logic.
+   * - ``bw_slice_table``
+     - ``cfg_st_*``, ``wm_st_*``, ``pa_st_*``, ``bm_chain_final*``,
+       ``bm_st_*``, ``adm_st_*``, ``trig_st_*``, ``fmt_st_*``,
+       ``rtr_st_beyond*`` and ``rtr_st_drop_valid`` and ``_time`` come from
+       flops (register). ``rtr_st_open_ready``, ``rtr_st_close_ready`` and
+       ``rtr_st_drop_busy`` are decoded in the router, ``us_st_rec_ready``
+       is the scheduler's lane pick, and ``us_st_last_beat`` is the uplink
+       handshake at the pins (logic). ``tbase_st_local_time`` and ``rst_n``
+       come through trees.
+     - ``st_rtr_close_slot``, ``st_rtr_window_tag``, ``st_wm_cand``,
+       ``st_adm_truncated``, ``st_adm_forced``, ``st_adm_drop_ahead`` and
+       ``st_mon_latency*`` go straight into flops (register). Every other
+       output feeds logic. ``st_us_rec`` comes back in the same cycle as
+       ``us_st_rec_ready`` through the lane pick. ``rtr_st_drop_busy`` and
+       ``pa_st_trunc_slot`` reach ``st_adm_truncated`` through logic in the
+       same cycle, so that output can arrive later than the admission
+       control constraints assume. This is safe only because admission
+       control takes it straight into a flop.
 
 Two paths leave a unit and come back in the same cycle, so each is covered
 only by the two halves of its budget. ``bm_pa_page_valid`` comes back as
@@ -178,7 +244,9 @@ routed and unrouted signal nets, and the cell and core areas.
 - A port without a timed maximum or minimum path. Inputs that nothing
   inside reads and outputs driven by a tie cell have no path, so they are
   listed in the output and not counted (``pprot``, unused fields of the
-  slice table's structs and two constant bits of ``trig_st_ev``).
+  structs that the slice table and the formatter lanes take in, two
+  constant bits of ``trig_st_ev``, and constant bits of the slice table's
+  ``st_fmt_done``, ``st_trig_look`` and ``st_mon_latency_ticks``).
 - A signal net with two or more pins and no wire, or no routed net at all.
 - A DRC violation in the router's report, or a line there that it cannot
   read.
@@ -262,14 +330,14 @@ routed netlist was proved equal to its RTL (``make pnr``, which runs
      - 7.4
      - 0
    * - ``bw_admission``
-     - 368
-     - 812
-     - 75.8
-     - 84.0%
-     - 507.8
-     - 17.5
-     - 682.6
-     - 13.6
+     - 365
+     - 764
+     - 71.0
+     - 82.8%
+     - 544.5
+     - 16.8
+     - 700.8
+     - 14.9
      - 0
    * - ``bw_trigger_matcher``
      - 16,617
@@ -321,6 +389,56 @@ routed netlist was proved equal to its RTL (``make pnr``, which runs
      - 77.1
      - 0.0
      - 0
+   * - ``bw_link_rx``
+     - 15,474
+     - 17,833
+     - 2,488.4
+     - 54.4%
+     - 321.0
+     - 69.8
+     - 595.1
+     - 30.0
+     - 0
+   * - ``bw_watermark``
+     - 43,395
+     - 60,973
+     - 8,186.4
+     - 59.5%
+     - 40.8
+     - 53.7
+     - 502.9
+     - 16.0
+     - 0
+   * - ``bw_formatter``
+     - 39,973
+     - 52,328
+     - 7,056.3
+     - 58.1%
+     - 42.8
+     - 68.8
+     - 481.4
+     - 24.6
+     - 0
+   * - ``bw_hit_router``
+     - 34,473
+     - 56,754
+     - 7,273.5
+     - 69.4%
+     - 57.7
+     - 55.4
+     - 484.1
+     - 24.5
+     - 0
+   * - ``bw_slice_table``
+     - 65,263
+     - 87,680
+     - 11,947.9
+     - 59.6%
+     - 38.1
+     - 56.7
+     - 250.0
+     - 23.9
+     - 0
 
 The small units fill more of their core than the 50% asked for, because
 the tap cells and the port buffers are a larger share of a small die. Page
@@ -329,6 +447,39 @@ first run that failed by 108 ps on the path from ``bm_pa_page_valid`` to
 ``pa_bm_page_take`` with both ports in the logic class. The uplink
 scheduler's hold slack of 0.0 ps is the record fields that pass through it
 as wires, from ``st_us_rec`` to ``us_fmt_rec``.
+
+The slice table's first run failed setup by 61.8 ps at WC and 30.9 ps at BC
+on the path from ``rtr_st_drop_busy`` through a few gates to
+``st_adm_truncated``, with that output in the logic class. Admission
+control takes it straight into a flop, so it is in the register class now.
+The router fills 69.4% of its core, because its cell area grows by 38% in
+layout, against 16% for the formatter lane.
+
+The buffer manager is not in ``PNR_UNITS`` yet, because its layout still
+misses setup. It has 70 RAM macros, which ``syn/bw_buffer_mgr_macros.tcl``
+places as one row of facing pairs per bank, with the banks along the top and
+bottom edges and the logic in a band between them. The third run routed
+every net with no DRC violation, met hold at both corners (48.9 ps at WC,
+12.9 ps at BC) and was proved equal to its RTL, but missed setup by 262.2 ps
+at WC and 42.8 ps at BC (152,536 cells, 232,262.6 um² of cells, 48.3%
+utilization). The paths that fail are these:
+
+- Inputs into the write path and the bank arbiters, such as ``pa_bm_wr`` to
+  ``wr_head_q``, at about 690 endpoints. The pins sit on the top and bottom
+  edges, outside the macro rows, so an input crosses a bank row (about
+  450 um and 490 ps of repeaters) before its first gate.
+- ``rst_n`` to the recovery checks of 108 flops, by up to 187.9 ps at WC.
+  The reset tree inside the unit takes about 1,000 ps, hold buffers
+  included, on top of the 834 ps of the tree class.
+- ``fmt_bm_req`` through the bank arbiters to ``bm_fmt_req_ready``, by
+  85.9 ps at WC, with the 98 ps between the early and late WC latencies.
+- A page macro's read data through the SECDED decode to
+  ``read_data_corrected_s4``, by 46.4 ps at WC.
+
+At BC only inputs fail (19 endpoints), because the WC latency of the input
+clock is used at BC as well. The second run timed the ports against an ideal
+clock and built the release engine's link search as a carry ripple, and it
+missed setup by 662.7 ps and hold by 453.9 ps at WC.
 
 .. list-table:: Gate-level tests (``make gls``)
    :header-rows: 1
@@ -347,9 +498,8 @@ Not run
 
 These steps are not part of the flow yet:
 
-- Layout of the six units that do not meet the clock with margin in
-  ``make synth`` yet, and any timing of
-  the paths between units other than through the port budgets above.
+- A layout of the whole block, and any timing of the paths between units
+  other than through the port budgets above.
 - A DRC check beyond the router's own, because no ASAP7 sign-off deck is
   installed with the flow, and LVS.
 - Gate-level tests with delays. The cell models run without their timing

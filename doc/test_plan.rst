@@ -525,6 +525,18 @@ with it.
        open while STATUS shows overload throughout must be truncated whole,
        so none of their hits may appear in an event, and at least two must
        open. XOFF is then released and the run drains.
+   * - ``tb_top_trig_hold_bound``
+     - The page bound of the admission rules under HOLD. With every uplink
+       in XOFF the held slices fill the buffer to ``HIGH`` 5,000, overload
+       holds every link, and the pages sampled over the next three slices
+       must stay at or below ``HIGH`` plus the headroom of check 4 and the
+       ready queue (5,256), with no slice truncated.
+   * - ``tb_top_trig_page_cut``
+     - A triggered slice truncated for want of a page. Under TRUNCATE with
+       depth 16 and ``HIGH`` at the limit of check 4, the slices open when
+       overload is set outgrow the pages left while every uplink is in
+       XOFF. Events placed around the moment PAGES_FREE reads zero must
+       show, on each link, only the hits placed before the truncation.
    * - ``tb_top_reconfig_modes``
      - Twenty random commits over all six staged fields under full load,
        with no hit lost, duplicated or put in the wrong epoch. The test draws
@@ -557,6 +569,16 @@ a slack of 40 pages, and a page for each started group of 16 hits of every
 slice and link until the slice is surely released. A truncated slice record
 caps its slice at T1 / 16 pages plus one per link of its mask, and at none
 when T1 is zero.
+
+PAGES_USED and PAGES_PEAK are also held to the page bound that the
+specification's admission rules give (Admission control), over the sets of
+every slice that may be the newest open one or may still hold pages. A hit
+may find no free page only where both bounds reach 8,176 pages. A triggered
+slice truncated that way may show, on each link, the hits placed before the
+truncation, and those must be the first of its hits in arrival order. When
+OVERLOAD_ENTRIES reads zero at the end of a run, the events and hit
+outcomes are judged again without the allowances of overload, so the close
+flags are then held to the 506-cycle allowance alone, as H7 always is.
 
 
 Cut-through dispatch
@@ -683,12 +705,14 @@ Hold, commits and window slides
 The reference model counts a hit as stale when its slice is older than the
 newest slice in which a hit or idle of its link was placed, and it lets an
 item beyond the window move the window when its link is in the next slice's
-mask or in the mask its own slice will open with. The hold checks of the
-environment and of the admission monitor take the mask of a commit from its
-COMMIT write on, because the block may hold the commit's links from the arm,
-before the run control has read the outcome. A link held when overload
-clears may stay held for up to 480 cycles while its receiver drains, and no
-link may be newly raised then.
+mask, in the mask its own slice will open with or in an open slice's mask.
+Overload holds every link whatever the masks. While a closed slice surely
+holds pages, the admission monitor requires a link that rises to rise with
+all 24, and HOLD_LINKS read in overload to show all 24. It counts a link as
+waiting by the next slice's, an open slice's and an armed commit's masks
+when it bounds how long overload may last. A link held when overload clears
+may stay held for up to 480 cycles while its receiver drains, and no link
+may be newly raised then.
 
 .. list-table::
    :header-rows: 1
@@ -705,14 +729,45 @@ link may be newly raised then.
      - Link 9, outside the first epoch's mask, runs 150 ticks ahead of the
        others. During a 5,500-tick XOFF on every uplink a commit adds it
        back from the slice after its own, just after it crosses a slice
-       boundary, so the hits it sends before it obeys hold reach the target
-       slice while the window lags far behind. Under HOLD those hits must
-       wait and be placed, and SNAP_MASKED of link 9 must not exceed its
-       hits of first-epoch slices. Both hold checks stay on. With the
-       beyond-window mask rule taken out of a copy of the router (a head
-       judged by the next slice's mask alone), ``tb_top_readmit_hold``
-       fails with all 32 of those hits missing and SNAP_MASKED of link 9 at
-       3,472 against at most 3,440.
+       boundary, while the window lags far behind. Under HOLD link 9 is
+       held from the overload on, although it is in no mask then, so it
+       sends no hit of the target slice during the stall. SNAP_MASKED of
+       link 9 must not exceed its hits of first-epoch slices. Both hold
+       checks stay on.
+   * - ``tb_top_hold_unmasked``
+     - Link 13, outside the first epoch's mask, runs 200 ticks ahead of the
+       others. When every uplink stalls, ``fe_hold`` must rise on all 24
+       links in one cycle and stay up on link 13 through the stall. A commit
+       then adds link 13 back from the slice after its own, so an unheld
+       front end would fill its receiver with hits of the target slice
+       before it obeyed hold. After the stall link 13's hold must fall,
+       every one of its hits from the target on must be placed, and every
+       record must match the model. Before the change that holds every
+       link, the first rise left link 13 out and 16 of its hits were lost
+       to a receiver overflow.
+   * - ``tb_top_removed_all_dead``
+     - A commit removes link 9, and the other links of the older slices'
+       masks fall silent while link 9 runs beyond the window at full rate.
+       Its waiting items must close the two slices before the target by
+       window depth long before the others are declared dead, no hit of it
+       may be lost, and every record must match the model. Before the
+       change the window stood still, link 9's receiver overflowed 77
+       times, and the two slices closed by watermark only once the others
+       died.
+   * - ``tb_top_removed_dead_gap``
+     - Every link of the mask but link 9 is dead, a commit removes link 9,
+       and once the target has opened link 9 pauses inside the slice before
+       it and resumes beyond the window. That slice holds only link 9, so
+       its waiting item must close it by window depth. Before the change
+       the slice stayed open until the run stopped, and link 9's receiver
+       overflowed 56 times.
+   * - ``tb_top_addback_waiting``
+     - After a stall, a link added back about 30 slices ahead of the other
+       links waits beyond the window. STATUS bit 16 must read set whenever
+       NEWEST_SLICE read after it is short of the target, including reads
+       with the pages below ``LOW`` and the slots free, and must clear once
+       the window reaches the target. Before the change overload read clear
+       with the window 25 slices short of the target.
    * - ``tb_top_hold_release_burst``
      - HOLD, 256-tick slices, window 2, links sending an idle every 4
        ticks. Every uplink is in XOFF until the next slice cannot open, and

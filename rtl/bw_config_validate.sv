@@ -8,12 +8,12 @@ module bw_config_validate
     input logic clk,
     input logic rst_n,
 
-    // Set under test, held stable while busy
+    // Set under test, stable while busy
     input logic cfg_val_start,
     input cfg_set_t cfg_val_set,
     input logic [15:0] cfg_val_trig_latency,
 
-    // Outcome
+    // Validation outcome
     output logic val_cfg_done,
     output reason_e val_cfg_reason,
 
@@ -102,7 +102,7 @@ module bw_config_validate
   assign slice_pages = SlicePagesW'(cfg_val_set.slice_ticks >> 4) + 1'b1;
   assign hold_pages = AccW'(RxFifoPages + HoldHitPages + 1) + AccW'(boundaries_q);
 
-  // Add one partial product per cycle
+  // Add partial products
   assign acc_next = acc_q + partial_q;
   assign mul_last = (bit_q == MulIndexW'(MulBits - 1));
   assign held_more = remain_q >= RemainW'(cfg_val_set.slice_ticks);
@@ -112,7 +112,7 @@ module bw_config_validate
   assign held_limit = (HeldW + 1)'(MaxSlots) - (HeldW + 1)'(cfg_val_set.depth) -
       (HeldW + 1)'(cfg_val_set.uplinks);
 
-  // Decide the outcome of the current step
+  // Decide the current step
   always_comb begin
     finish = 1'b0;
     finish_reason = REASON_NONE;
@@ -274,14 +274,14 @@ module bw_config_validate
     end
   end
 
-  // Keep the window pages with the ready queue added
+  // Keep the window pages
   always_ff @(posedge clk) begin
     if (step_q == VAL_WINDOW_PAGES && mul_last) begin
       window_pages_q <= acc_next;
     end
   end
 
-  // Count the slice boundaries that 80 ticks can cross
+  // Count crossed boundaries
   always_ff @(posedge clk) begin
     if (step_q == VAL_CHECK_WINDOW) begin
       boundaries_q <= BoundaryW'(1);
@@ -301,7 +301,7 @@ module bw_config_validate
     high_reserve_q <= AccW'(cfg_val_set.high) + AccW'(ReadyQueueDepth);
   end
 
-  // Count held slices by repeated subtraction, stopping at the slot limit
+  // Count held slices by subtraction
   always_ff @(posedge clk) begin
     if (step_q == VAL_SLOTS) begin
       remain_q <= held_ticks_q;

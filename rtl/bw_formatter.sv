@@ -36,7 +36,7 @@ module bw_formatter
     output logic fmt_us_tlast,
     input logic us_fmt_tready,
 
-    // Completion
+    // Lane completion
     output logic fmt_st_done_valid,
     output lane_done_t fmt_st_done,
     output logic fmt_mon_trunc_valid,
@@ -68,7 +68,7 @@ module bw_formatter
   logic record_start;
   logic record_end;
 
-  // Final and done events of the record's slice
+  // Final and done events
   logic final_at_start;
   logic final_in_record;
   logic slice_final;
@@ -82,7 +82,7 @@ module bw_formatter
   logic chain_last_q;
   logic totals_settled;
 
-  // Read requests, with a spare entry behind the one presented
+  // Read requests
   logic req_room;
   logic req_head_free;
   logic req_issue;
@@ -97,7 +97,7 @@ module bw_formatter
   logic pairs_fmt_done;
   logic [BufCountW-1:0] chain_reserved_q;
 
-  // Responses
+  // Read responses
   logic rsp_page;
   logic rsp_chain;
   link_t rsp_link;
@@ -259,7 +259,7 @@ module bw_formatter
     end
   end
 
-  // Reserve a descriptor buffer entry for every chain read in flight
+  // Reserve descriptor entries
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chain_reserved_q <= '0;
@@ -274,7 +274,7 @@ module bw_formatter
 
   assign rsp_data_bad = bm_fmt_rsp.data_uncorrectable != '0;
 
-  // Walk the chains and queue their blocks
+  // Walk chains, queue blocks
   bw_formatter_walk #(
       .ChainBufDepth(ChainBufDepth)
   ) u_walk (
@@ -311,7 +311,7 @@ module bw_formatter
       .walk_emit_chains_taken  (walk_emit_chains_taken)
   );
 
-  // Filter a whole page per cycle
+  // Filter one page a cycle
   bw_formatter_filter u_filter (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -328,7 +328,7 @@ module bw_formatter
       .emit_filter_page_pop  (emit_fmt_page_pop)
   );
 
-  // Register the chain taken, so the record totals start from flops
+  // Register the chain taken
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chain_pop_q <= 1'b0;
@@ -346,7 +346,7 @@ module bw_formatter
     end
   end
 
-  // Report hits discarded with a truncated slice
+  // Report truncated hits
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fmt_mon_trunc_valid <= 1'b0;
@@ -395,7 +395,7 @@ module bw_formatter
 
   assign totals_settled = !chain_pop_q && !rec_hit_carry_q;
 
-  // Collect errors per link, and the chains that must never be spliced back
+  // Collect errors and poison
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_poison_q <= '0;
@@ -471,7 +471,7 @@ module bw_formatter
       .us_fmt_tready               (us_fmt_tready)
   );
 
-  // Completion
+  // Report completion
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fmt_st_done_valid <= 1'b0;

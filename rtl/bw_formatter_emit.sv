@@ -9,7 +9,7 @@ module bw_formatter_emit
     input logic clk,
     input logic rst_n,
 
-    // Record
+    // Current record
     input logic fmt_emit_start,
     input logic fmt_emit_end,
     input rec_t fmt_emit_rec,
@@ -59,7 +59,7 @@ module bw_formatter_emit
     EMIT_DRAIN
   } emit_state_e;
 
-  // Beat on its way to the CRC stage
+  // Beat to the CRC stage
   typedef struct packed {
     logic [BeatW-1:0] data;
     logic last;
@@ -206,7 +206,7 @@ module bw_formatter_emit
     endcase
   end
 
-  // Current block context, taken from the job queue on its first beat
+  // Current block context
   assign blk_start = !blk_active_q && walk_emit_block_valid;
   assign blk_carry = blk_start ? ctrl_item : blk_carry_q;
   assign blk_remaining = blk_start ? walk_emit_block.hits : blk_remaining_q;
@@ -290,7 +290,7 @@ module bw_formatter_emit
       ev_avail <= page_hits_t'(2);
   assign ev_page_pop = ev_page_step && ev_page_spent;
 
-  // Close the link with its control item once its last chain is done
+  // Close the event link block
   assign ev_ctrl_beat = walk_emit_block.link_last;
   assign ev_job_step = event_blocks && walk_emit_block_valid && ev_job_done &&
       (!ev_ctrl_beat || s1_ready);
@@ -351,7 +351,7 @@ module bw_formatter_emit
     end
   end
 
-  // Count kept hits and errors per link and per record
+  // Count hits and errors
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ev_kept_q <= '0;
@@ -532,7 +532,7 @@ module bw_formatter_emit
     end
   end
 
-  // Output stage, with the CRC placed in T7
+  // Output stage, CRC in T7
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_valid_s2 <= 1'b0;

@@ -9,7 +9,7 @@ module bw_formatter_pairs
     input logic clk,
     input logic rst_n,
 
-    // Record
+    // Current record
     input logic fmt_pairs_start,
     input rec_t fmt_pairs_rec,
 
@@ -20,7 +20,7 @@ module bw_formatter_pairs
     input link_mask_t fmt_pairs_done_mask,
     input logic fmt_pairs_done_truncated,
 
-    // Slot lookup, answered one cycle later
+    // Slot lookup, one cycle later
     output slot_t fmt_st_view_slot,
     input slot_view_t st_fmt_view,
 
@@ -93,7 +93,7 @@ module bw_formatter_pairs
   slot_t view_slot_q;
   logic view_last_q;
 
-  // Read stage, the view taken into local flops
+  // Read stage
   logic read_valid_q;
   link_t read_link_q;
   slot_t read_slot_q;
@@ -123,7 +123,7 @@ module bw_formatter_pairs
   logic [2**LinkW-1:0] view_chain_padded;
   logic unused_rec;
 
-  // Lowest set bit of a link mask
+  // Lowest set link
   function automatic link_t lowest_link(input link_mask_t mask);
     link_t index;
     index = '0;
@@ -168,7 +168,7 @@ module bw_formatter_pairs
     };
   endfunction
 
-  // Clamp a window bound taken relative to a slice start into 0 to 4,096
+  // Clamp a bound to 0 to 4,096
   function automatic bound_t clamp_bound(input tick_time_t offset);
     if (offset[TimeW-1]) begin
       return '0;
@@ -291,7 +291,7 @@ module bw_formatter_pairs
     slice_pair.window = WholeSlice;
   end
 
-  // Events visit every covered slice for each link, links in ascending order
+  // Walk event chains in link order
   assign event_link = lowest_link(event_mask_q);
   assign event_index_last = event_index_q + 1'b1 >= slot_count_q;
   assign credits_used = CreditW'(lookup_valid_q) + CreditW'(view_valid_q) +
@@ -367,7 +367,7 @@ module bw_formatter_pairs
     end
   end
 
-  // Take both window bounds relative to the slice start
+  // Rebase the window bounds
   always_ff @(posedge clk) begin
     if (read_valid_q) begin
       bound_link_q <= read_link_q;

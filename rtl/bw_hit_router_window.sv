@@ -7,7 +7,7 @@ module bw_hit_router_window
     input logic clk,
     input logic rst_n,
 
-    // Slice opens from the slice table
+    // Slice opens
     input logic alive,
     input logic st_rtr_open_valid,
     output logic rtr_st_open_ready,
@@ -63,7 +63,7 @@ module bw_hit_router_window
   offset_t [MaxDepth-1:0] start_offset_q;
   logic update;
 
-  // Accept opens while the window has room
+  // Accept opens with room
   assign rtr_st_open_ready = alive && !open_pending_q && count_q < WindowCountW'(MaxDepth);
   assign open_fire = st_rtr_open_valid && rtr_st_open_ready;
 
@@ -95,7 +95,7 @@ module bw_hit_router_window
     end
   end
 
-  // Shift out the closed slice and write the opened one into the first free entry
+  // Shift out and insert slices
   always_comb begin
     for (int index = 0; index < MaxDepth; index++) begin
       if (close_apply) begin
@@ -113,7 +113,7 @@ module bw_hit_router_window
     end
   end
 
-  // Form the union of the masks left after a close from the valid bits
+  // Form the mask union
   always_comb begin
     union_rest = '0;
     for (int index = 1; index < MaxDepth; index++) begin

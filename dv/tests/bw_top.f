@@ -39,6 +39,8 @@ tb_top_trig_dead.sv
 tb_top_trig_queue_edges.sv
 tb_top_trig_rate.sv
 tb_top_trig_overload.sv
+tb_top_trig_page_cut.sv
+tb_top_trig_hold_bound.sv
 tb_top_replay.sv
 tb_top_readmit.sv
 tb_top_ct_events.sv
@@ -52,3 +54,7 @@ tb_top_dead_time_jump.sv
 tb_top_dead_last_frame.sv
 tb_top_dead_bad_header.sv
 tb_top_dead_trig_armed.sv
+tb_top_hold_unmasked.sv
+tb_top_removed_all_dead.sv
+tb_top_addback_waiting.sv
+tb_top_removed_dead_gap.sv

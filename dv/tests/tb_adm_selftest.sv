@@ -94,6 +94,19 @@ module tb_adm_selftest;
     $display("record decode cases done");
   endtask
 
+  // Work the HOLD rule through overload, policy and drain state
+  task automatic check_hold_rule();
+    bit [23:0] passed;
+    passed = 24'h00_0F0F;
+    bw_report::check(bw_hold_rule::required(1, 1, 1, passed) == 24'hFF_FFFF,
+                     "overload with a slice draining holds fewer than every link");
+    bw_report::check(bw_hold_rule::required(1, 1, 0, passed) == passed,
+                     "overload with nothing draining holds other than the passed or waiting links");
+    bw_report::check(bw_hold_rule::required(0, 1, 1, passed) == 0, "hold without overload");
+    bw_report::check(bw_hold_rule::required(1, 0, 1, passed) == 0, "hold under TRUNCATE");
+    $display("hold rule cases done");
+  endtask
+
   initial begin
     int stop_ticks;
     int resume_ticks;
@@ -103,6 +116,7 @@ module tb_adm_selftest;
     real mean;
 
     check_decode();
+    check_hold_rule();
 
     // Stop within 80 ticks at a random point, keep sending idles, resume
     worst = -1;
