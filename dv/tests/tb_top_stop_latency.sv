@@ -29,9 +29,12 @@ module tb_top_stop_latency;
     env.rc.read(RegWorstLatency, worst_register);
     $display("WORST_LATENCY register %0d (0x%08h), largest measured %0d ticks", worst_register,
              worst_register, env.scoreboard.worst_latency);
-    bw_report::check(longint'(worst_register) == env.scoreboard.worst_latency ||
-                     longint'(worst_register) == env.scoreboard.worst_latency + 1 ||
-                     longint'(worst_register) + 1 == env.scoreboard.worst_latency,
+    // The register counts from the slice's end and the model from its final tick, one tick
+    // earlier. The testbench's tick count runs up to one tick ahead of the block's local time,
+    // because it is anchored before the START write completes, so the model reads one or two
+    // ticks more.
+    bw_report::check(longint'(worst_register) + 1 == env.scoreboard.worst_latency ||
+                     longint'(worst_register) + 2 == env.scoreboard.worst_latency,
                      "WORST_LATENCY is not the largest latency");
     env.finish();
   end
