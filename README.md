@@ -260,7 +260,9 @@ build is stopped after `BUILD_TIMEOUT` seconds (1,800) and a run after
 only when the simulator exits 0 and the last `TEST` line of its log is
 `TEST PASSED: <name>`. A line of `dv/tests.list` reads
 `name file-list top seed`, optionally followed by `random-init=MODULE`,
-which starts that module from random register values, and then by
+which starts that module and everything below it from random register
+values in the default simulator (under Verilator the whole model, the
+testbench included, starts from random values), and then by
 `known-issue reason`. A known-issue test is still run, and its failure is
 reported on its own line without failing the run. CI runs `.ci/run`, which
 runs lint, elab, the tests, the primitive tests under Verilator, the
