@@ -121,7 +121,7 @@ These work in this release and are covered by the tests named in
 | Reconfiguration, 20 random commits of slice length, window, mask, uplink count and policy under full load | no hit lost, duplicated or in the wrong epoch | met (`tb_top_reconfig`) | `make test` |
 | Reconfiguration over all six fields, mode included, with the schedule drawn from the seed before the run | the same | met at seeds 1, 2 and 3 | `make test` |
 | Tests of `dv/tests.list` | every test passes | 147 of 147 pass, none listed as a known issue | `make test` |
-| Line and branch coverage of `rtl/`, the CI selection of `dv/coverage/tests.list` under Verilator | 90% each | lines 1,190 of 1,222 points (97.4%), branches 1,451 of 1,470 (98.7%), exclusions with reasons in `dv/coverage/exclusions.tsv` | `make coverage` |
+| Line and branch coverage of `rtl/`, the CI selection of `dv/coverage/tests.list` under Verilator | 90% each | lines 1,194 of 1,226 points (97.4%), branches 1,453 of 1,472 (98.7%), exclusions with reasons in `dv/coverage/exclusions.tsv` | `make coverage` |
 | Test plan cover points | every point hit or listed with a reason | 86 of 95 hit, the other 9 listed with reasons in `dv/coverage/unreached.tsv` | `make coverage` |
 | Formal proofs | each proof passes | 6 of 6: page conservation and closure despite a dead link proved by k-induction, slice order checked to depth 10, and their three cover runs | `make formal` |
 | Mutants | every row killed or proved equivalent, at most 2 waived | 85 rows: 66 killed, 17 proved equivalent, 2 waived | `make mutants`, `make equiv` |
