@@ -121,6 +121,7 @@ These work in this release and are covered by the tests named in
 | Reconfiguration, 20 random commits of slice length, window, mask, uplink count and policy under full load | no hit lost, duplicated or in the wrong epoch | met (`tb_top_reconfig`) | `make test` |
 | Reconfiguration over all six fields, mode included, with the schedule drawn from the seed before the run | the same | met at seeds 1, 2 and 3 | `make test` |
 | Tests of `dv/tests.list` | every test passes | 147 of 147 pass, none listed as a known issue | `make test` |
+| Tests of `dv/tests.list` under Verilator | every test passes | 147 of 147 pass on the final RTL, 95 in one run and the other 52 in a second after a full disk stopped the first | `make test SIM=verilator` |
 | Line and branch coverage of `rtl/`, the CI selection of `dv/coverage/tests.list` under Verilator | 90% each | lines 1,194 of 1,226 points (97.4%), branches 1,453 of 1,472 (98.7%), exclusions with reasons in `dv/coverage/exclusions.tsv` | `make coverage` |
 | Test plan cover points | every point hit or listed with a reason | 86 of 95 hit, the other 9 listed with reasons in `dv/coverage/unreached.tsv` | `make coverage` |
 | Formal proofs | each proof passes | 6 of 6: page conservation and closure despite a dead link proved by k-induction, slice order checked to depth 10, and their three cover runs | `make formal` |
@@ -355,8 +356,6 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   listed with its reason in `dv/coverage/unreached.tsv`. Early dispatch
   meeting a truncation is reached only by `tb_top_adm_late_truncate`,
   which is left out of the selection for its build time.
-- The whole list of `dv/tests.list` was not run under Verilator in this
-  release. CI runs the primitive tests and the coverage selection there.
 - A lane walking an event reads 0.25 to 0.40 pages per cycle
   (`tb_formatter`), not the one page per cycle that review case DR-11
   budgets for. At full load with four uplinks the event rate is limited by
