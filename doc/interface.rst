@@ -16,7 +16,15 @@ uplinks are synchronous to ``clk``. The APB4 port runs on ``pclk``, which is
 asynchronous to ``clk``. Every register lives in the core domain.
 
 Both resets are active low. They assert asynchronously and release
-synchronously, each through its own two-flop synchronizer.
+synchronously, each through its own two-flop synchronizer. Inside the core
+the synchronized reset passes two more flops in every unit before it
+reaches that unit's logic, so every unit leaves reset on the same edge.
+Counting the first rising edge of ``clk`` after ``rst_n`` rises as edge 1,
+the core is in reset up to and including edge 4. A link word, timing message
+or uplink handshake presented in the cycle that ends at edge 5 is the first
+one the core takes, and anything presented at edge 4 or earlier is ignored.
+An APB access is served normally when the core is out of reset by the time
+the bridge looks (see Register access).
 
 .. list-table:: Reset of one domain alone
    :header-rows: 1

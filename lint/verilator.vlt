@@ -6,6 +6,9 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_n'*"
 // The reset synchronizer shifts its own stages as data before they reset other flops
 lint_off -rule SYNCASYNCNET -file "*bw_reset_sync.sv"
 
+// The reset stage of each unit shifts its flops as data in the same way
+lint_off -rule SYNCASYNCNET -file "*bw_reset_stage.sv"
+
 // An output left open as .port() is deliberate and visible at the instance
 lint_off -rule PINCONNECTEMPTY
 

@@ -47,6 +47,15 @@ module bw_admission
     output adm_events_t adm_mon_events
 );
 
+  logic local_rst_n;
+
+  // Register the core reset inside the unit
+  bw_reset_stage u_reset_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_stage_n(local_rst_n)
+  );
+
   // Smallest slice length for each value of ceil(80 / L), the slices that can open while a
   // front end reacts to hold
   localparam int unsigned HoldReactionTicks = 80;
@@ -107,8 +116,8 @@ module bw_admission
   end
 
   // Compare occupancy and slots with the thresholds
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       active_s1 <= 1'b0;
       high_reached_s1 <= 1'b0;
       below_low_s1 <= 1'b0;
@@ -126,8 +135,8 @@ module bw_admission
   // Count the cycles since a live link last waited, up to the settle time
   assign waiting_live = rtr_adm_waiting & ~wm_adm_dead;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       unwaited_s1 <= '0;
     end else if (waiting_live != '0) begin
       unwaited_s1 <= '0;
@@ -149,8 +158,8 @@ module bw_admission
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       overload_q <= 1'b0;
     end else begin
       overload_q <= overload_d;
@@ -183,8 +192,8 @@ module bw_admission
 
   // Count the cycles in which no closed slice could drain. Only page overload forces a close,
   // because closing an open slice frees neither a slot nor a waiting head.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       undrained_q <= '0;
     end else begin
       undrained_q <= {undrained_q[DrainSettleCycles-3:0], !st_adm_drainable};
@@ -192,8 +201,8 @@ module bw_admission
   end
 
   // Assert hold on every link while the core is in reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       hold_q  <= '1;
       force_q <= 1'b0;
     end else begin
@@ -204,8 +213,8 @@ module bw_admission
   end
 
   // Register events. Hold is raised in reset, so the first cycle after it counts as held.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       events_q <= '{hold_active: 1'b1, default: 1'b0};
     end else begin
       events_q.overload_entered <= overload_d && !overload_q;

@@ -27,6 +27,15 @@ module bw_apb_bridge
     input reg_rsp_t cfg_apb_rsp
 );
 
+  logic local_rst_n;
+
+  // Register the core reset inside the unit
+  bw_reset_stage u_reset_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_stage_n(local_rst_n)
+  );
+
   localparam int unsigned SyncStages = 2;
   localparam int unsigned ResetWaitCycles = 12;
   localparam int unsigned ResetWaitW = $clog2(ResetWaitCycles + 1);
@@ -71,7 +80,7 @@ module bw_apb_bridge
       .STAGES(SyncStages)
   ) u_core_reset_sync (
       .clk(pclk),
-      .arst_n(rst_n),
+      .arst_n(local_rst_n),
       .rst_n_sync(apb_core_rst_n)
   );
 
@@ -187,7 +196,7 @@ module bw_apb_bridge
       .RESET_VALUE(1'b0)
   ) u_req_sync (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(local_rst_n),
       .d(apb_req_q),
       .q(core_req)
   );
@@ -195,8 +204,8 @@ module bw_apb_bridge
   // Take a new request
   assign core_take = core_req && !core_ack_q && !core_busy_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       core_req_valid_q <= 1'b0;
     end else begin
       core_req_valid_q <= core_take;
@@ -211,8 +220,8 @@ module bw_apb_bridge
 
   // Hold the response and acknowledge it. Reset leaves the acknowledge high
   // with an error response, which ends an access cut off by a core reset.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       core_busy_q <= 1'b0;
       core_ack_q <= 1'b1;
       core_rsp_error_q <= 1'b1;

@@ -45,6 +45,15 @@ module bw_buffer_mgr
     output ecc_event_t bm_mon_ecc
 );
 
+  logic local_rst_n;
+
+  // Register the core reset inside the unit
+  bw_reset_stage u_reset_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_stage_n(local_rst_n)
+  );
+
   localparam int unsigned NumLists = 4;
   localparam int unsigned ListW = $clog2(NumLists);
   localparam int unsigned CodewordsPerPage = HitsPerPage / 2;
@@ -187,8 +196,8 @@ module bw_buffer_mgr
   assign bm_pa_wr_ready = !wr_skid_valid_q;
   assign wr_accept = pa_bm_wr_valid && !wr_skid_valid_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       wr_head_valid_q <= 1'b0;
       wr_skid_valid_q <= 1'b0;
     end else if (wr_head_pop || !wr_head_valid_q) begin
@@ -215,8 +224,8 @@ module bw_buffer_mgr
   assign wr_land = (wr_page_req && wr_page_grant) || (wr_chain_req && wr_chain_grant);
   assign wr_head_pop = wr_land || (wr_head_valid_q && !wr_page_req && !wr_chain_req);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       flush_valid_q <= 1'b0;
     end else begin
       flush_valid_q <= wr_flush;
@@ -235,8 +244,8 @@ module bw_buffer_mgr
   // page of the chain reached its bank before.
   assign wr_chain_land = wr_chain_req && wr_chain_grant;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       chain_final_valid_q <= 1'b0;
     end else begin
       chain_final_valid_q <= wr_chain_land;
@@ -291,7 +300,7 @@ module bw_buffer_mgr
         .N(BankClients)
     ) u_arb (
         .clk  (clk),
-        .rst_n(rst_n),
+        .rst_n(local_rst_n),
         .req  (bank_req[bank]),
         .grant(bank_grant[bank])
     );
@@ -332,7 +341,7 @@ module bw_buffer_mgr
 
     bw_buffer_mgr_bank u_bank (
         .clk                       (clk),
-        .rst_n                     (rst_n),
+        .rst_n                     (local_rst_n),
         .access_en_s1              (access_en_s1),
         .access_data_we_s1         (bank_grant[bank][BankClientWrite]),
         .access_desc_we_s1         (access_desc_we_s1),
@@ -397,7 +406,7 @@ module bw_buffer_mgr
   // Chain descriptor RAM
   bw_buffer_mgr_chain u_chain (
       .clk                       (clk),
-      .rst_n                     (rst_n),
+      .rst_n                     (local_rst_n),
       .wr_chain_req_valid        (wr_chain_req),
       .wr_chain_req_addr         (wr_head_q.chain_addr),
       .wr_chain_req_desc         (wr_head_q.chain),
@@ -444,7 +453,7 @@ module bw_buffer_mgr
         .DEPTH(EccDepth)
     ) u_ecc_fifo (
         .clk      (clk),
-        .rst_n    (rst_n),
+        .rst_n    (local_rst_n),
         .in_valid (ecc_push[source]),
         .in_ready (ecc_in_ready[source]),
         .in_data  (ecc_in[source]),
@@ -491,7 +500,7 @@ module bw_buffer_mgr
       .NumLists(NumLists)
   ) u_free (
       .clk                              (clk),
-      .rst_n                            (rst_n),
+      .rst_n                            (local_rst_n),
       .bm_pa_page_valid                 (bm_pa_page_valid),
       .bm_pa_page                       (bm_pa_page),
       .pa_bm_page_take                  (pa_bm_page_take),
@@ -519,7 +528,7 @@ module bw_buffer_mgr
   // Release engine
   bw_buffer_mgr_release u_release (
       .clk                        (clk),
-      .rst_n                      (rst_n),
+      .rst_n                      (local_rst_n),
       .st_bm_rel_valid            (st_bm_rel_valid),
       .st_bm_rel                  (st_bm_rel),
       .bm_st_rel_ready            (bm_st_rel_ready),
@@ -548,13 +557,13 @@ module bw_buffer_mgr
       .N(EccSources)
   ) u_ecc_arb (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(local_rst_n),
       .req  (ecc_valid),
       .grant(ecc_grant)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       ecc_q <= '0;
     end else begin
       ecc_q <= '0;

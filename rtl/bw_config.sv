@@ -50,6 +50,15 @@ module bw_config
     input logic st_cfg_trig_busy
 );
 
+  logic local_rst_n;
+
+  // Register the core reset inside the unit
+  bw_reset_stage u_reset_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_stage_n(local_rst_n)
+  );
+
   localparam int unsigned ReserveW = 3;
 
   typedef enum logic [1:0] {
@@ -183,8 +192,8 @@ module bw_config
   assign job_start = start_request || commit_request;
 
   // Write static and staged registers
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       start_time_lo_q <= '0;
       start_time_hi_q <= '0;
       first_slice_id_q <= '0;
@@ -216,8 +225,8 @@ module bw_config
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       stage_slice_ticks_q <= ResetStageSliceTicks;
       stage_window_q <= ResetStageWindow;
       stage_link_mask_q <= ResetStageLinkMask;
@@ -279,8 +288,8 @@ module bw_config
   end
 
   // Snapshot the set for validation
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       snap_set_q <= '0;
       snap_first_slice_id_q <= '0;
       snap_start_time_q <= '0;
@@ -299,8 +308,8 @@ module bw_config
 
   // Follow the write data while idle, so the target needs no address decode. The job holds it
   // from the cycle it starts.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       snap_target_q <= '0;
     end else if (job_q == JOB_IDLE) begin
       snap_target_q <= req_wdata;
@@ -309,7 +318,7 @@ module bw_config
 
   bw_config_validate u_validate (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(local_rst_n),
       .cfg_val_start(job_start),
       .cfg_val_set(snap_set_q),
       .cfg_val_trig_latency(snap_trigger_latency_q),
@@ -319,8 +328,8 @@ module bw_config
   );
 
   // Keep the accepted mask and reserve
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       cur_mask_q <= '0;
       cur_reserve_q <= '0;
     end else if (job_finish && job_accepted) begin
@@ -339,8 +348,8 @@ module bw_config
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       target_near_q <= 1'b0;
     end else begin
       target_near_q <= (job_q == JOB_VALIDATE) && !snap_is_start_q && st_cfg_status.running &&
@@ -352,8 +361,8 @@ module bw_config
   assign arm_ready = val_done && (val_reason == REASON_NONE) && !snap_is_start_q && !target_near_q;
 
   // Sequence a START or COMMIT
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       job_q <= JOB_IDLE;
     end else begin
       case (job_q)
@@ -394,8 +403,8 @@ module bw_config
   end
 
   // Drive the run control pulses
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       start_q <= 1'b0;
       stop_q <= 1'b0;
       restart_q <= 1'b0;
@@ -421,8 +430,8 @@ module bw_config
   assign cfg_tbase_time = snap_start_time_q;
 
   // Record the outcome for COMMIT_STATUS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       status_done_q <= 1'b0;
       status_accepted_q <= 1'b0;
       status_reason_q <= REASON_NONE;
@@ -442,16 +451,16 @@ module bw_config
   end
 
   // Track run and armed commit
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       run_started_q <= 1'b0;
     end else if (start_q) begin
       run_started_q <= 1'b1;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       armed_q <= 1'b0;
     end else if (job_finish && job_accepted) begin
       armed_q <= !snap_is_start_q;
@@ -461,8 +470,8 @@ module bw_config
   end
 
   // Raise the interrupt events
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       drained_q <= 1'b0;
       irq_accepted_q <= 1'b0;
       irq_refused_q <= 1'b0;
@@ -478,8 +487,8 @@ module bw_config
   assign cfg_mon_irq_events = {1'b0, irq_drained_q, irq_refused_q, irq_accepted_q};
 
   // Keep the peak page count
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       pages_peak_q <= '0;
     end else if (peak_clear || bm_cfg_occupancy.used > pages_peak_q) begin
       pages_peak_q <= bm_cfg_occupancy.used;
@@ -544,8 +553,8 @@ module bw_config
   end
 
   // Answer the request
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       rsp_valid_q <= 1'b0;
     end else begin
       rsp_valid_q <= own_req || mon_cfg_rsp_valid;

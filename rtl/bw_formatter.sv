@@ -43,6 +43,15 @@ module bw_formatter
     output trunc_count_t fmt_mon_trunc
 );
 
+  logic local_rst_n;
+
+  // Register the core reset inside the unit
+  bw_reset_stage u_reset_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_stage_n(local_rst_n)
+  );
+
   localparam int unsigned BufCountW = 3;
   localparam int unsigned ChainBufDepth = 4;
   localparam int unsigned BlockCountW = 8;
@@ -140,16 +149,16 @@ module bw_formatter
   assign record_start = us_fmt_start_valid && !busy_q;
   assign record_end   = fmt_us_tvalid && us_fmt_tready && fmt_us_tlast;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       busy_q <= 1'b0;
     end else if (record_start || record_end) begin
       busy_q <= record_start;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       rec_q <= '0;
     end else if (record_start) begin
       rec_q <= us_fmt_rec;
@@ -167,8 +176,8 @@ module bw_formatter
   assign slice_final = final_at_start || final_in_record;
   assign slice_done = st_fmt_done_valid && rec_waiting_q && st_fmt_done.slot == rec_q.slot;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       rec_waiting_q <= 1'b0;
     end else if (record_start || slice_done) begin
       rec_waiting_q <= record_start && us_fmt_rec.early && !us_fmt_rec.is_event;
@@ -177,8 +186,8 @@ module bw_formatter
 
   // Keep the fields that can change until the slice is complete for the trailer. The header
   // still shows those known at the start.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       rec_dead_q <= '0;
       rec_close_flags_q <= '0;
     end else if (record_start) begin
@@ -193,7 +202,7 @@ module bw_formatter
   // List the chains to read
   bw_formatter_pairs u_pairs (
       .clk                     (clk),
-      .rst_n                   (rst_n),
+      .rst_n                   (local_rst_n),
       .fmt_pairs_start         (record_start),
       .fmt_pairs_rec           (us_fmt_rec),
       .fmt_pairs_final_valid   (slice_final),
@@ -239,8 +248,8 @@ module bw_formatter
   // Present the oldest request, and park a new one behind it while the buffer holds it back
   assign req_head_free = !fmt_bm_req_valid || bm_fmt_req_ready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       fmt_bm_req_valid  <= 1'b0;
       req_spare_valid_q <= 1'b0;
     end else if (req_head_free) begin
@@ -260,8 +269,8 @@ module bw_formatter
   end
 
   // Reserve descriptor entries
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       chain_reserved_q <= '0;
     end else if (pair_move != walk_fmt_chain_pop) begin
       chain_reserved_q <= pair_move ? chain_reserved_q + 1'b1 : chain_reserved_q - 1'b1;
@@ -279,7 +288,7 @@ module bw_formatter
       .ChainBufDepth(ChainBufDepth)
   ) u_walk (
       .clk                     (clk),
-      .rst_n                   (rst_n),
+      .rst_n                   (local_rst_n),
       .fmt_walk_is_event       (rec_q.is_event),
       .fmt_walk_pairs_done     (pairs_fmt_done),
       .fmt_walk_pair_push      (pair_move),
@@ -314,7 +323,7 @@ module bw_formatter
   // Filter one page a cycle
   bw_formatter_filter u_filter (
       .clk                   (clk),
-      .rst_n                 (rst_n),
+      .rst_n                 (local_rst_n),
       .fmt_filter_keep_all   (!rec_q.is_event),
       .fmt_filter_page_valid (walk_filter_page_valid),
       .fmt_filter_page_data  (walk_filter_page_data),
@@ -329,8 +338,8 @@ module bw_formatter
   );
 
   // Register the chain taken
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       chain_pop_q <= 1'b0;
     end else begin
       chain_pop_q <= walk_fmt_chain_pop;
@@ -347,8 +356,8 @@ module bw_formatter
   end
 
   // Report truncated hits
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       fmt_mon_trunc_valid <= 1'b0;
     end else begin
       fmt_mon_trunc_valid <= chain_pop_q && chain_drop_q;
@@ -364,8 +373,8 @@ module bw_formatter
 
   // Record totals. The hit count adds its upper half a cycle after the lower one, and the
   // trailer waits for both.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       rec_hit_items_q <= '0;
       rec_hit_carry_q <= 1'b0;
       rec_blocks_q <= '0;
@@ -396,8 +405,8 @@ module bw_formatter
   assign totals_settled = !chain_pop_q && !rec_hit_carry_q;
 
   // Collect errors and poison
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       rec_poison_q <= '0;
       rec_bad_links_q <= '0;
       rec_fixed_links_q <= '0;
@@ -444,7 +453,7 @@ module bw_formatter
       .BlockCountW(BlockCountW)
   ) u_emit (
       .clk                         (clk),
-      .rst_n                       (rst_n),
+      .rst_n                       (local_rst_n),
       .fmt_emit_start              (record_start),
       .fmt_emit_end                (record_end),
       .fmt_emit_rec                (rec_q),
@@ -472,8 +481,8 @@ module bw_formatter
   );
 
   // Report completion
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       fmt_st_done_valid <= 1'b0;
     end else begin
       fmt_st_done_valid <= record_end;

@@ -61,6 +61,15 @@ module bw_hit_router
     output logic [1:0] rtr_mon_valid,
     output hit_event_t [1:0] rtr_mon_event
 );
+
+  logic local_rst_n;
+
+  // Register the core reset inside the unit
+  bw_reset_stage u_reset_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_stage_n(local_rst_n)
+  );
   localparam int unsigned Lanes = RouterLanes;
 
 
@@ -196,8 +205,8 @@ module bw_hit_router
   logic [Lanes-1:0] direct_hit;
   logic s2_items;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       alive_q <= 1'b0;
     end else begin
       alive_q <= 1'b1;
@@ -205,8 +214,8 @@ module bw_hit_router
   end
 
   // Register run state
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       running_q <= 1'b0;
       started_q <= 1'b0;
       run_start_q <= '0;
@@ -233,7 +242,7 @@ module bw_hit_router
   // Keep the window copy
   bw_hit_router_window u_window (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(local_rst_n),
       .alive(alive_q),
       .st_rtr_open_valid(st_rtr_open_valid),
       .rtr_st_open_ready(rtr_st_open_ready),
@@ -260,7 +269,7 @@ module bw_hit_router
   // Find the start of an armed commit's target slice
   bw_hit_router_target u_target (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(local_rst_n),
       .cfg_st_arm_valid(cfg_st_arm_valid),
       .cfg_st_arm_target(cfg_st_arm_target),
       .st_cfg_arm_done(st_cfg_arm_done),
@@ -285,8 +294,8 @@ module bw_hit_router
   assign rtr_st_close_ready = alive_q && !close_pending_q && !token_in_flight && !token_queued;
   assign close_fire = st_rtr_close_valid && rtr_st_close_ready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       close_pending_q <= 1'b0;
       close_slot_q <= '0;
     end else if (close_fire) begin
@@ -304,7 +313,7 @@ module bw_hit_router
   // Hold the link heads
   bw_hit_router_heads u_heads (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(local_rst_n),
       .rx_rtr_valid(rx_rtr_valid),
       .rtr_rx_ready(rtr_rx_ready),
       .rx_rtr_item(rx_rtr_item),
@@ -364,8 +373,8 @@ module bw_hit_router
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       link_in_flight <= '0;
     end else begin
       link_in_flight <= link_in_flight_d;
@@ -375,8 +384,8 @@ module bw_hit_router
   // Request the heads with last cycle's drop permission, so the arbiter does not wait for the
   // slice table's open, and take the grants only if the permission still holds. A grant that
   // a withdrawn permission could have given a waiting head is dropped whole, with its credit.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       drop_ok_q <= 1'b0;
     end else begin
       drop_ok_q <= drop_ok;
@@ -405,7 +414,7 @@ module bw_hit_router
       .N(NumLinks)
   ) u_arb (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(local_rst_n),
       .req(head_eligible),
       .accept(grant_fire),
       .grant0_valid(grant0_valid),
@@ -420,7 +429,7 @@ module bw_hit_router
       .N(NumLinks)
   ) u_drop_arb (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(local_rst_n),
       .req(head_droppable),
       .accept(drop_direct),
       .grant0_valid(drop0_valid),
@@ -431,8 +440,8 @@ module bw_hit_router
       .grant1_onehot(drop1_onehot)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       valid_s1   <= '0;
       credit_s1  <= 1'b0;
       token_s[0] <= 1'b0;
@@ -495,7 +504,7 @@ module bw_hit_router
   // Classify the granted items
   bw_hit_router_stages u_stages (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(local_rst_n),
       .run_rise(run_rise),
       .run_start_q(run_start_q),
       .base_q(base_q),
@@ -518,8 +527,8 @@ module bw_hit_router
   );
 
   // Move the close token flags and credits with the stages
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       token_s[2:1] <= '0;
       credit_s2 <= 1'b0;
       credit_s3 <= 1'b0;
@@ -535,7 +544,7 @@ module bw_hit_router
 
   bw_hit_router_skid u_skid (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(local_rst_n),
       .credit_take(credit_take),
       .credit_return(credit_return),
       .credit_available(credit_available),
@@ -549,8 +558,8 @@ module bw_hit_router
 
   // Register the direct drops and read their items a cycle later. The popped head stays in its
   // register for that cycle, because the receiver refills it only at the end of it.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       direct_valid_q <= '0;
       direct_index_q <= '0;
     end else begin
@@ -574,8 +583,8 @@ module bw_hit_router
   end
 
   // Report times and drops once per item, from the outcome stage or from a direct drop
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       wm_valid_q  <= '0;
       mon_valid_q <= '0;
     end else begin
@@ -602,8 +611,8 @@ module bw_hit_router
 
   // Collect the direct drops of each cycle. The later of the two is picked in the next stage,
   // because the compare does not fit behind the arbiter.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       pair_valid_q <= '0;
     end else begin
       pair_valid_q <= direct_hit;
@@ -623,8 +632,8 @@ module bw_hit_router
   assign drop_later1 = !pair_valid_q[0] || (pair_time_q[1] > pair_time_q[0]);
   assign drop_s2_later1 = !drop_s2[0] || (item_s2[1].tick_time > item_s2[0].tick_time);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       drop_valid_q <= 1'b0;
       drop_time_q  <= '0;
     end else begin

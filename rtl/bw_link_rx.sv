@@ -32,6 +32,15 @@ module bw_link_rx
     output rx_counters_t rx_mon_counters
 );
 
+  logic local_rst_n;
+
+  // Register the core reset inside the unit
+  bw_reset_stage u_reset_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_stage_n(local_rst_n)
+  );
+
   localparam int unsigned HalfW = TimeW / 2;
   localparam int unsigned StampHalfW = TimestampW / 2;
   localparam int unsigned HitOffsetHighW = TimeW - HitOffsetW;
@@ -246,8 +255,8 @@ module bw_link_rx
   age_t capture_age_s9;
 
   // Register the PHY word
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       word_valid_s1 <= 1'b0;
     end else begin
       word_valid_s1 <= phy_rx_valid;
@@ -289,8 +298,8 @@ module bw_link_rx
       .crc_out(crc_next)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       crc_q <= CrcInit;
     end else if (word_valid_s1 && (word_kind_s1 == WORD_HEADER || word_kind_s1 == WORD_HIT)) begin
       crc_q <= crc_next;
@@ -298,8 +307,8 @@ module bw_link_rx
   end
 
   // Subtract local time in halves
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       word_valid_s2 <= 1'b0;
     end else begin
       word_valid_s2 <= word_valid_s1;
@@ -348,8 +357,8 @@ module bw_link_rx
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       word_valid_s3 <= 1'b0;
     end else begin
       word_valid_s3 <= word_valid_s2;
@@ -374,8 +383,8 @@ module bw_link_rx
 
   // Compare with the last accepted time and with the two times the word ahead
   // may accept this cycle. The decision stage picks the right one.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       word_valid_s4 <= 1'b0;
     end else begin
       word_valid_s4 <= word_valid_s3;
@@ -572,8 +581,8 @@ module bw_link_rx
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       locked_q   <= 1'b0;
       good_run_q <= '0;
       bad_run_q  <= '0;
@@ -586,16 +595,16 @@ module bw_link_rx
 
   // Advance the frame state. A frame left open by a lock loss ends at the next
   // control word, which the unlocked branch handles before lock can return.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       frame_state_q <= FRAME_OUT;
     end else if (word_valid_s4) begin
       frame_state_q <= frame_state_d;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       frame_hits_q  <= '0;
       last_offset_q <= '0;
     end else if (frame_start) begin
@@ -623,8 +632,8 @@ module bw_link_rx
   end
 
   // Keep the last accepted time
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       accepted_valid_q <= 1'b0;
     end else if (lock_loss) begin
       accepted_valid_q <= 1'b0;
@@ -641,8 +650,8 @@ module bw_link_rx
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       accepted_marker_q <= 1'b0;
       accepted_frame_q  <= 1'b0;
     end else begin
@@ -670,7 +679,7 @@ module bw_link_rx
 
   bw_link_rx_fifo u_fifo (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(local_rst_n),
       .write_valid(fifo_write),
       .write_item(fifo_write_item),
       .commit(fifo_commit),
@@ -689,8 +698,8 @@ module bw_link_rx
     events_all.lock_loss = lock_loss;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       events_s5 <= '0;
       frame_accept_s5 <= 1'b0;
     end else begin
@@ -713,16 +722,16 @@ module bw_link_rx
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       hits_high_inc_q <= (32 - HitsLowW)'(1);
     end else if (frame_accept_s5) begin
       hits_high_inc_q <= hits_sum_s5[31:HitsLowW] + 1'b1;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       counters_q <= '0;
     end else begin
       if (frame_accept_s5) begin
@@ -758,8 +767,8 @@ module bw_link_rx
   assign capture_idle = word_valid_s4 && locked_q && word_idle_s4;
   assign capture_trailer = frame_accept || frame_dropped_good;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       capture_idle_s5 <= 1'b0;
       capture_trailer_s5 <= 1'b0;
     end else begin
@@ -781,8 +790,8 @@ module bw_link_rx
       (capture_idle_s5 && !capture_idle_bad_s5 && !capture_idle_full_s5);
 
   // Compare with the newest time and with the capture ahead, and take the lag in three parts
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       capture_valid_s6 <= 1'b0;
     end else begin
       capture_valid_s6 <= capture_valid_s5 && !st_rx_run_start;
@@ -811,8 +820,8 @@ module bw_link_rx
       previous_loaded_q ? after_previous_s6 : after_newest_s6
   ));
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       newest_valid_q <= 1'b0;
       previous_loaded_q <= 1'b0;
     end else if (st_rx_run_start) begin
@@ -836,8 +845,8 @@ module bw_link_rx
   assign lag_middle = lag_low_s6[PartW] ? lag_middle_dec_s6 : lag_middle_s6;
   assign lag_high   = lag_middle[PartW] ? lag_high_dec_s6 : lag_high_s6;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       capture_valid_s7 <= 1'b0;
     end else begin
       capture_valid_s7 <= capture_later && !st_rx_run_start;
@@ -855,8 +864,8 @@ module bw_link_rx
   // Multiply the lag by 15 as 16 x lag - lag, with the cycles to the tracker in the low bits.
   // The low 20 bits are formed here and the upper 12 in the next stage, where a product past
   // 32 bits is already marked to saturate.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       capture_valid_s8 <= 1'b0;
     end else begin
       capture_valid_s8 <= capture_valid_s7 && !st_rx_run_start;
@@ -876,8 +885,8 @@ module bw_link_rx
   assign cycles_high = cycles_high_a_s8 - (AgeW - LowW)'(cycles_high_b_s8) -
       (AgeW - LowW)'(cycles_low_s8[LowW]);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       capture_valid_s9 <= 1'b0;
     end else begin
       capture_valid_s9 <= capture_valid_s8 && !st_rx_run_start;

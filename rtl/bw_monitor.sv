@@ -37,6 +37,15 @@ module bw_monitor
     output logic mon_irq
 );
 
+  logic local_rst_n;
+
+  // Register the core reset inside the unit
+  bw_reset_stage u_reset_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_stage_n(local_rst_n)
+  );
+
   localparam int unsigned HistBinW = $clog2(HistBins);
 
   // Register access
@@ -103,7 +112,7 @@ module bw_monitor
 
   bw_monitor_links u_links (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(local_rst_n),
       .link_select_write(link_select_write),
       .link_select_wdata(req_wdata[LinkW-1:0]),
       .snapshot_take(snapshot_take),
@@ -128,7 +137,7 @@ module bw_monitor
 
   bw_monitor_stats u_stats (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(local_rst_n),
       .hist_clear(hist_clear),
       .worst_clear(worst_clear),
       .irq_status_write(irq_status_write),
@@ -214,8 +223,8 @@ module bw_monitor
   end
 
   // Answer one cycle later
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       rsp_valid_q <= 1'b0;
     end else begin
       rsp_valid_q <= cfg_mon_req_valid;

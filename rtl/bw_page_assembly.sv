@@ -38,6 +38,15 @@ module bw_page_assembly
     output hit_event_t [1:0] pa_mon_event
 );
 
+  logic local_rst_n;
+
+  // Register the core reset inside the unit
+  bw_reset_stage u_reset_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_stage_n(local_rst_n)
+  );
+
   localparam int unsigned Lanes = 2;
   localparam int unsigned QueueDepth = 16;
   localparam int unsigned Pushes = 2 * Lanes;
@@ -153,8 +162,8 @@ module bw_page_assembly
   logic [Lanes-1:0] page_report_valid_q;
   slot_t [Lanes-1:0] page_report_slot_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       alive_q <= 1'b0;
     end else begin
       alive_q <= 1'b1;
@@ -179,8 +188,8 @@ module bw_page_assembly
       queue_claimed < ClaimW'(QueueDepth);
   assign walk_start = lane_accept[0] && rtr_pa_item[0].kind == RTR_CLOSE;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       walk_busy_q  <= 1'b0;
       walk_slot_q  <= '0;
       walk_index_q <= '0;
@@ -243,8 +252,8 @@ module bw_page_assembly
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       valid_s2 <= '0;
       item_s2 <= '0;
       link_s2 <= '0;
@@ -376,7 +385,7 @@ module bw_page_assembly
       .PUSHES(Pushes)
   ) u_wrq (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(local_rst_n),
       .push_valid(push_valid),
       .push_data(push_data),
       .out_valid(pa_bm_wr_valid),
@@ -392,8 +401,8 @@ module bw_page_assembly
   assign ready_d = alive_q && !(walk_start || (walk_busy_q && !walk_flush)) &&
       queue_claimed + read_pushes <= ClaimW'(QueueDepth - Pushes);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       ready_q <= 1'b0;
     end else begin
       ready_q <= ready_d;
@@ -444,8 +453,8 @@ module bw_page_assembly
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk or negedge local_rst_n) begin
+      if (!local_rst_n) begin
         chain_q[link] <= '0;
       end else if (hit_lane[0] && lane_chain_write[0]) begin
         chain_q[link] <= lane_chain_next[0];
@@ -482,8 +491,8 @@ module bw_page_assembly
   end
 
   // Report truncated slots
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       slot_trunc_q <= '0;
       trunc_unreported_q <= '0;
       trunc_report_valid_q <= 1'b0;
@@ -508,8 +517,8 @@ module bw_page_assembly
   // Report chains as descriptors leave
   assign wr_fire = pa_bm_wr_valid && bm_pa_wr_ready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       chain_report_valid_q <= 1'b0;
       chain_report_slot_q  <= '0;
       chain_report_link_q  <= '0;
@@ -527,8 +536,8 @@ module bw_page_assembly
   assign pa_st_chain_link  = chain_report_link_q;
 
   // Report pages taken
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       page_report_valid_q <= '0;
     end else begin
       page_report_valid_q <= lane_take;
@@ -547,8 +556,8 @@ module bw_page_assembly
   assign pa_st_page_slot  = page_report_slot_q;
 
   // Report hit outcomes
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       mon_valid_q <= '0;
       mon_event_q <= '0;
     end else begin

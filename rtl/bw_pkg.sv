@@ -13,6 +13,9 @@ package bw_pkg;
   localparam int unsigned DepthW = 5;
   localparam int unsigned CyclesPerTick = 15;
 
+  // Flops between the synchronized core reset and each unit's logic
+  localparam int unsigned ResetStages = 2;
+
   // Time and slices
   localparam int unsigned TimeW = 48;
   localparam int unsigned TimestampW = 24;

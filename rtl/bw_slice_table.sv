@@ -116,6 +116,15 @@ module bw_slice_table
     output logic [31:0] st_mon_latency_ticks
 );
 
+  logic local_rst_n;
+
+  // Register the core reset inside the unit
+  bw_reset_stage u_reset_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_stage_n(local_rst_n)
+  );
+
   import bw_slice_table_pkg::*;
 
   localparam int unsigned LatencyW = 32;
@@ -238,8 +247,8 @@ module bw_slice_table
   assign all_slots_free = ~|slot_busy;
   assign drain_done = stopping && all_slots_free && !unclosed && !open_valid_q && !close_valid_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       run_state_q <= RUN_IDLE;
       started_q <= 1'b0;
       drained_q <= 1'b0;
@@ -265,7 +274,7 @@ module bw_slice_table
 
   bw_slice_table_commit u_commit (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(local_rst_n),
       .cfg_st_run(cfg_st_run),
       .cfg_st_set(cfg_st_set),
       .cfg_st_arm_valid(cfg_st_arm_valid),
@@ -299,8 +308,8 @@ module bw_slice_table
   // Register whether the next slice's slot is free, with a release completing in this cycle
   // counted. The flag is a cycle old after an open or START, when next_ready_q holds the open
   // back anyway, so the open decision needs no slot decode.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       next_free_q <= 1'b0;
     end else begin
       next_free_q <= next_slot_free || (bm_st_rel_done_valid && (bm_st_rel_done_slot == next_slot));
@@ -316,7 +325,7 @@ module bw_slice_table
   // Offer opens and closes
   bw_slice_table_window u_window (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(local_rst_n),
       .st_window_first_id(cfg_st_run.first_slice_id),
       .st_window_start(start_fire),
       .st_window_running(running),
@@ -358,7 +367,7 @@ module bw_slice_table
   // Slots, dispatch and release
   bw_slice_table_slots u_slots (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(local_rst_n),
       .st_slots_first_id(cfg_st_run.first_slice_id),
       .st_slots_start(start_fire),
       .st_slots_running(running),
@@ -423,8 +432,8 @@ module bw_slice_table
   );
 
   // Count busy slots
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       busy_count_q <= '0;
     end else if (open_fire != bm_st_rel_done_valid) begin
       busy_count_q <= open_fire ? busy_count_q + 1'b1 : busy_count_q - 1'b1;
@@ -454,8 +463,8 @@ module bw_slice_table
   // That slice is truncated anyway, and after a long stall under TRUNCATE the window lags far
   // behind links that were never held, so their receivers overflow before the hold of a new HOLD
   // epoch reaches the front ends.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       depth_stale_q <= 1'b0;
     end else begin
       depth_stale_q <= open_fire || arm_accept_s1 || start_fire;
@@ -467,8 +476,8 @@ module bw_slice_table
       (!next_slot_free || (window_full && !depth_stale_q)) &&
       !(open_valid_q && !st_rtr_open.truncated);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       drop_q <= 1'b0;
     end else begin
       drop_q <= drop_d;
@@ -483,8 +492,8 @@ module bw_slice_table
         ((rtr_st_drop_time[2*PartW-1:PartW] == drop_last_q[2*PartW-1:PartW]) &&
          (rtr_st_drop_time[PartW-1:0] > drop_last_q[PartW-1:0]))));
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       drop_seen_q <= 1'b0;
       drop_last_q <= '0;
     end else if (start_fire) begin
@@ -496,8 +505,8 @@ module bw_slice_table
   end
 
   // Compare with the next start
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       next_dropped_q <= 1'b0;
     end else if (next_load) begin
       next_dropped_q <= drop_seen_q && (next_start_q <= drop_last_q);
@@ -521,7 +530,7 @@ module bw_slice_table
 
   bw_slice_table_events u_events (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(local_rst_n),
       .slot_start(slot_start),
       .slot_epoch(slot_epoch),
       .slot_set(slot_set),
@@ -567,7 +576,7 @@ module bw_slice_table
       .LatencyW(LatencyW)
   ) u_latency (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(local_rst_n),
       .st_lat_run_start(start_fire),
       .st_lat_local_time(tbase_st_local_time[LatencyW-1:0]),
       .fmt_st_done_valid(fmt_st_done_valid),

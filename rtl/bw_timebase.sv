@@ -25,6 +25,15 @@ module bw_timebase
     output logic tbase_trig_negative
 );
 
+  logic local_rst_n;
+
+  // Register the core reset inside the unit
+  bw_reset_stage u_reset_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_stage_n(local_rst_n)
+  );
+
   localparam int unsigned PhaseW = $clog2(CyclesPerTick);
   localparam int unsigned HalfW = TimeW / 2;
   localparam logic TimKindTime = 1'b0;
@@ -55,8 +64,8 @@ module bw_timebase
   assign tick_s0 = (phase_q == PhaseW'(CyclesPerTick - 1));
 
   // Subtract local time, modulo 2^24
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       time_valid_s1 <= 1'b0;
       trig_valid_s1 <= 1'b0;
     end else begin
@@ -73,8 +82,8 @@ module bw_timebase
   end
 
   // Add the difference
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       time_valid_s2 <= 1'b0;
       trig_valid_s2 <= 1'b0;
     end else begin
@@ -106,8 +115,8 @@ module bw_timebase
   assign time_below_zero = (time_high_s2 == '0) && !time_low_sum_s2[HalfW] && time_diff_negative_s2;
 
   // Forward extended triggers
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       trig_valid_s3 <= 1'b0;
     end else begin
       trig_valid_s3 <= trig_valid_s2;
@@ -122,8 +131,8 @@ module bw_timebase
   end
 
   // Load or advance time
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       phase_q <= '0;
       local_time_q <= '0;
     end else if (cfg_tbase_load) begin

@@ -34,6 +34,15 @@ module bw_trigger_matcher
     output trig_events_t trig_mon_events
 );
 
+  logic local_rst_n;
+
+  // Register the core reset inside the unit
+  bw_reset_stage u_reset_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_stage_n(local_rst_n)
+  );
+
   localparam int unsigned QueueW = $clog2(PendingTriggers);
   localparam int unsigned CountW = QueueW + 1;
   localparam int unsigned LowW = 16;
@@ -160,8 +169,8 @@ module bw_trigger_matcher
   logic floor_open;
 
   // Restart the horizon at START, ignoring candidates formed from the old local time
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       restart_q <= '0;
     end else begin
       restart_q <= {restart_q[RestartCycles-2:0], st_trig_start};
@@ -169,8 +178,8 @@ module bw_trigger_matcher
   end
 
   // Subtract the latency
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       horizon_low_h1 <= '0;
       horizon_high_h1 <= '0;
       horizon_high_dec_h1 <= '0;
@@ -182,8 +191,8 @@ module bw_trigger_matcher
   end
 
   // Select high half, clamp at zero
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       horizon_candidate_h2 <= '0;
     end else if (horizon_low_h1[LowW] && (horizon_high_h1 == '0)) begin
       horizon_candidate_h2 <= '0;
@@ -195,8 +204,8 @@ module bw_trigger_matcher
   end
 
   // Hold the horizon monotonic
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       horizon_q <= '0;
       horizon_delayed_q <= '0;
     end else begin
@@ -210,8 +219,8 @@ module bw_trigger_matcher
   end
 
   // Compare with the horizon
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       judge_valid_j1 <= 1'b0;
       judge_late_j1  <= 1'b0;
       judge_time_j1  <= '0;
@@ -237,8 +246,8 @@ module bw_trigger_matcher
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       queue_write_q <= '0;
       queue_read_q  <= '0;
       queue_count_q <= '0;
@@ -259,8 +268,8 @@ module bw_trigger_matcher
   assign engine_busy = (state_q != MATCH_IDLE);
   assign step_decide = (step_q == 2'd3) && (state_q != MATCH_SEND);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       step_q <= '0;
     end else if (!engine_busy || (state_q == MATCH_SEND) || ignore_want) begin
       step_q <= '0;
@@ -271,8 +280,8 @@ module bw_trigger_matcher
 
   // Subtract the slice start from T in three pieces in parallel, each upper piece both with and
   // without a borrow. Adding the complement of the start gives the difference less one.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       rel_low_d1 <= '0;
       rel_mid_d1 <= '0;
       rel_mid_borrow_d1 <= '0;
@@ -305,8 +314,8 @@ module bw_trigger_matcher
       $signed(RelW'(event_before_q));
   assign window_after = $signed(RelW'(event_after_q));
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       t_below_d2 <= 1'b0;
       t_beyond_d2 <= 1'b0;
       window_start_below_d2 <= 1'b0;
@@ -359,8 +368,8 @@ module bw_trigger_matcher
   // Form the neighbor IDs ahead of the decide step, so no adder follows the decision. The low
   // halves settle a cycle after the ID moves and the high halves a cycle later, while the next
   // decision comes three cycles after it at the earliest.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       look_up_q <= slice_id_t'(1);
       look_down_q <= '1;
       look_up_carry_q <= 1'b0;
@@ -376,8 +385,8 @@ module bw_trigger_matcher
   end
 
   // Walk the slices
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       state_q <= MATCH_IDLE;
       cursor_q <= '0;
       look_id_q <= '0;
@@ -455,8 +464,8 @@ module bw_trigger_matcher
   end
 
   // Latch the slice of T
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       event_epoch_q <= '0;
       event_before_q <= '0;
       event_after_q <= '0;
@@ -472,8 +481,8 @@ module bw_trigger_matcher
   end
 
   // Keep the last slice seen
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       last_start_q <= '0;
       last_rel_q <= '0;
       last_end_room_q <= '0;
@@ -485,8 +494,8 @@ module bw_trigger_matcher
   end
 
   // Find the window front
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       front_clipped_q <= 1'b0;
       front_start_q <= '0;
       front_rel_q <= '0;
@@ -510,8 +519,8 @@ module bw_trigger_matcher
 
   // Form the unclipped window start, T - before, low half first. T's high half less one takes
   // two cycles, long before an event is offered.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       window_low_q <= '0;
       trigger_high_dec_q <= '0;
       trigger_high_borrow_q <= 1'b0;
@@ -529,8 +538,8 @@ module bw_trigger_matcher
        window_low_q[LowW-1:0]};
 
   // Gather the covered slices
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       event_count_q <= '0;
       event_chain_q <= '0;
       event_dead_q <= '0;
@@ -560,8 +569,8 @@ module bw_trigger_matcher
   end
 
   // Note an overflow for the next event formed, because a waiting event must not change
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       overflow_seen_q <= 1'b0;
     end else if (st_trig_start) begin
       overflow_seen_q <= 1'b0;
@@ -573,8 +582,8 @@ module bw_trigger_matcher
   end
 
   // Number events from START
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       event_id_q <= '0;
     end else if (st_trig_start) begin
       event_id_q <= '0;
@@ -584,8 +593,8 @@ module bw_trigger_matcher
   end
 
   // Offer the event
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       ev_valid_q <= 1'b0;
       ev_q <= '0;
     end else if (st_trig_start) begin
@@ -625,8 +634,8 @@ module bw_trigger_matcher
   assign floor_candidate = (engine_busy && (trigger_time_q < horizon_delayed_q)) ? trigger_time_q :
       horizon_delayed_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       floor_q <= '0;
     end else if (st_trig_start) begin
       floor_q <= '0;

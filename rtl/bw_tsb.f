@@ -2,6 +2,7 @@ bw_pkg.sv
 bw_reg_pkg.sv
 bw_sync.sv
 bw_reset_sync.sv
+bw_reset_stage.sv
 bw_ram_1p.sv
 bw_fifo.sv
 bw_crc16.sv

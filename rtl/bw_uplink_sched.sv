@@ -32,14 +32,23 @@ module bw_uplink_sched
     output logic [NumUplinks-1:0] us_st_last_beat
 );
 
+  logic local_rst_n;
+
+  // Register the core reset inside the unit
+  bw_reset_stage u_reset_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_stage_n(local_rst_n)
+  );
+
   logic [NumUplinks-1:0] xoff_q;
   logic [NumUplinks-1:0] uplink_enabled;
   logic [NumUplinks-1:0] lane_eligible;
   logic [NumUplinks-1:0] lane_choice;
 
   // Sample XOFF
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       xoff_q <= '0;
     end else begin
       xoff_q <= up_xoff;
@@ -68,7 +77,7 @@ module bw_uplink_sched
   for (genvar uplink = 0; uplink < NumUplinks; uplink++) begin : g_uplink
     bw_uplink_sched_slice u_slice (
         .clk(clk),
-        .rst_n(rst_n),
+        .rst_n(local_rst_n),
         .in_valid(fmt_us_tvalid[uplink]),
         .in_data(fmt_us_tdata[uplink]),
         .in_last(fmt_us_tlast[uplink]),

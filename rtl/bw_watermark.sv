@@ -41,6 +41,15 @@ module bw_watermark
     output logic [NumLinks-1:0] wm_mon_timeout
 );
 
+  logic local_rst_n;
+
+  // Register the core reset inside the unit
+  bw_reset_stage u_reset_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_stage_n(local_rst_n)
+  );
+
   localparam int unsigned SilenceW = $clog2(SilenceLimit) + 1;
   localparam int unsigned PartW = 16;
   localparam int unsigned TimeoutHighW = AgeW - ForecastW;
@@ -211,8 +220,8 @@ module bw_watermark
   endfunction
 
   // Register the oldest open slice
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       oldest_valid_q <= 1'b0;
       oldest_q <= '0;
     end else begin
@@ -244,8 +253,8 @@ module bw_watermark
     assign lane1_later = !link_seen_q[link] || rtr_wm_time[1].tick_time >= link_time_q[link];
     assign link_load[link] = (lane0_hit && lane0_later) || (lane1_hit && lane1_later);
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk or negedge local_rst_n) begin
+      if (!local_rst_n) begin
         link_seen_q[link] <= 1'b0;
         link_time_q[link] <= '0;
       end else if (st_wm_run_start) begin
@@ -300,8 +309,8 @@ module bw_watermark
     assign high_any = middle_borrow ? (high_dec[PartW-1:0] != '0) : (high_plain[PartW-1:0] != '0);
     assign high_all = middle_borrow ? (high_dec[PartW-1:0] == '1) : (high_plain[PartW-1:0] == '1);
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk or negedge local_rst_n) begin
+      if (!local_rst_n) begin
         seen_s1[link]   <= 1'b0;
         before_s1[link] <= 1'b0;
         beyond_s1[link] <= 1'b0;
@@ -316,8 +325,8 @@ module bw_watermark
 
     // Keep the offset exactly while it lies within 2^17 ticks of the base, for the forecast.
     // Load only with a valid base, so nothing here depends on a base that was never set.
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk or negedge local_rst_n) begin
+      if (!local_rst_n) begin
         far_ahead_s1[link]   <= 1'b0;
         far_behind_s1[link]  <= 1'b0;
         near_offset_s1[link] <= '0;
@@ -329,8 +338,8 @@ module bw_watermark
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       valid_s1 <= 1'b0;
       id_s1 <= '0;
       ticks_s1 <= '0;
@@ -350,8 +359,8 @@ module bw_watermark
   end
 
   // Dead links leave the minimum as soon as they are declared dead
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       valid_s2 <= 1'b0;
       id_s2 <= '0;
       passed_s2 <= '0;
@@ -367,8 +376,8 @@ module bw_watermark
   end
 
   // Reduce by groups
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       valid_s3 <= 1'b0;
       id_s3 <= '0;
       all_ready_s3 <= '0;
@@ -384,8 +393,8 @@ module bw_watermark
   end
 
   // A slice with no live link is left to the other close reasons
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       close_valid_s4 <= 1'b0;
       close_id_s4 <= '0;
     end else begin
@@ -395,8 +404,8 @@ module bw_watermark
   end
 
   // Register the dispatch candidate
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       cand_valid_q <= 1'b0;
       cand_q <= '0;
     end else begin
@@ -409,8 +418,8 @@ module bw_watermark
 
   // Place the candidate's end, the window's far end and the depth-close distance against the
   // base. Every one lies within 2^17 ticks of it, so low bits are enough.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       fc_valid_s1 <= 1'b0;
       fc_id_s1 <= '0;
       fc_mask_s1 <= '0;
@@ -442,8 +451,8 @@ module bw_watermark
       (TimeW - NearW)'(cand_q.older[DepthW-1]);
 
   // Ticks left per link
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       fc_valid_s2 <= 1'b0;
       fc_id_s2 <= '0;
       fc_mask_s2 <= '0;
@@ -465,8 +474,8 @@ module bw_watermark
   end
 
   for (genvar link = 0; link < NumLinks; link++) begin : g_left
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk or negedge local_rst_n) begin
+      if (!local_rst_n) begin
         end_left_s2[link]   <= '0;
         depth_left_s2[link] <= '0;
       end else begin
@@ -488,8 +497,8 @@ module bw_watermark
 
   // Form each link's cycles to the end, cycles of silence left and cycles to the depth close. A
   // link with no item yet is taken as far behind, and one far behind saturates its term.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       fc_valid_s3 <= 1'b0;
       fc_id_s3 <= '0;
       fc_mask_s3 <= '0;
@@ -546,8 +555,8 @@ module bw_watermark
     assign age_saturate = !high_below && !high_equal &&
         !(high_one_above && age_left_low[ForecastW]);
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk or negedge local_rst_n) begin
+      if (!local_rst_n) begin
         end_cycles_s3[link]   <= '0;
         age_left_s3[link]     <= '0;
         silence_left_s3[link] <= '0;
@@ -595,8 +604,8 @@ module bw_watermark
 
   // Keep the terms of the links that count. The depth term is held as its complement, so the
   // same largest-value tree finds the leading link.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       fc_valid_s4 <= 1'b0;
       fc_id_s4 <= '0;
       fc_full_s4 <= 1'b0;
@@ -633,8 +642,8 @@ module bw_watermark
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       fc_valid_s5 <= 1'b0;
       fc_id_s5 <= '0;
       fc_full_s5 <= 1'b0;
@@ -653,8 +662,8 @@ module bw_watermark
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       fc_valid_s6 <= 1'b0;
       fc_id_s6 <= '0;
       fc_full_s6 <= 1'b0;
@@ -670,8 +679,8 @@ module bw_watermark
   end
 
   // The depth term counts only while the window is full
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       fc_valid_s7 <= 1'b0;
       fc_id_s7 <= '0;
       forecast_s7 <= '0;
@@ -688,8 +697,8 @@ module bw_watermark
 
   // Hold age and silence at zero for the cycle after START too, so the run start counts as a
   // word and a capture of that cycle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       run_start_q <= 1'b0;
     end else begin
       run_start_q <= st_wm_run_start;
@@ -698,8 +707,8 @@ module bw_watermark
 
   // Count age and silence
   for (genvar link = 0; link < NumLinks; link++) begin : g_age
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk or negedge local_rst_n) begin
+      if (!local_rst_n) begin
         age_q[link] <= '0;
       end else if (st_wm_run_start || run_start_q) begin
         age_q[link] <= '0;
@@ -710,8 +719,8 @@ module bw_watermark
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk or negedge local_rst_n) begin
+      if (!local_rst_n) begin
         silence_q[link] <= '0;
       end else if (st_wm_run_start || run_start_q || rx_wm_activity[link]) begin
         silence_q[link] <= '0;
@@ -727,8 +736,8 @@ module bw_watermark
   // Readmit resumed links
   assign readmit = oldest_closed ? (dead_q & resumed_q) : '0;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       dead_q <= '0;
       resumed_q <= '0;
       timeout_q <= '0;

@@ -147,7 +147,7 @@ endmodule
 
 bind bw_admission bw_admission_sva u_bw_admission_sva (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(local_rst_n),
     .bm_adm_used(bm_adm_used),
     .st_adm_active(st_adm_active),
     .st_adm_set(st_adm_set),

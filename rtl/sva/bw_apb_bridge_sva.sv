@@ -110,7 +110,7 @@ bind bw_apb_bridge bw_apb_bridge_sva u_bw_apb_bridge_sva (
     .pready(pready),
     .pslverr(pslverr),
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(local_rst_n),
     .apb_cfg_req_valid(apb_cfg_req_valid),
     .cfg_apb_rsp_valid(cfg_apb_rsp_valid),
     .apb_req_q(apb_req_q),

@@ -490,7 +490,7 @@ endmodule
 
 bind bw_buffer_mgr bw_buffer_mgr_sva u_bw_buffer_mgr_sva (
     .clk                 (clk),
-    .rst_n               (rst_n),
+    .rst_n               (local_rst_n),
     .bm_pa_page_valid    (bm_pa_page_valid),
     .bm_pa_page          (bm_pa_page),
     .pa_bm_page_take     (pa_bm_page_take),

@@ -102,7 +102,7 @@ endmodule
 
 bind bw_config bw_config_sva u_bw_config_sva (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(local_rst_n),
     .apb_cfg_req_valid(apb_cfg_req_valid),
     .cfg_apb_rsp_valid(cfg_apb_rsp_valid),
     .cfg_apb_rsp(cfg_apb_rsp),

@@ -460,7 +460,7 @@ endmodule
 
 bind bw_formatter bw_formatter_sva u_formatter_sva (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(local_rst_n),
     .us_fmt_start_valid(us_fmt_start_valid),
     .us_fmt_rec(us_fmt_rec),
     .fmt_us_idle(fmt_us_idle),

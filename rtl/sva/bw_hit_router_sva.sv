@@ -237,7 +237,7 @@ endmodule
 
 bind bw_hit_router bw_hit_router_sva u_bw_hit_router_sva (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(local_rst_n),
     .st_rtr_open_valid(st_rtr_open_valid),
     .rtr_st_open_ready(rtr_st_open_ready),
     .st_rtr_open(st_rtr_open),

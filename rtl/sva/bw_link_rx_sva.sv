@@ -230,7 +230,7 @@ endmodule
 
 bind bw_link_rx bw_link_rx_sva u_link_rx_sva (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(local_rst_n),
     .rx_rtr_valid(rx_rtr_valid),
     .rtr_rx_ready(rtr_rx_ready),
     .rx_rtr_item(rx_rtr_item),

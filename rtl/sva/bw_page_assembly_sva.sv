@@ -188,7 +188,7 @@ bind bw_page_assembly bw_page_assembly_sva #(
     .CHAIN_W($bits(chain_state_t))
 ) u_bw_page_assembly_sva (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(local_rst_n),
     .rtr_pa_valid(rtr_pa_valid),
     .rtr_pa_item(rtr_pa_item),
     .pa_rtr_ready(pa_rtr_ready),

@@ -423,7 +423,7 @@ endmodule
 
 bind bw_slice_table bw_slice_table_sva u_bw_slice_table_sva (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(local_rst_n),
     .cfg_st_arm_valid(cfg_st_arm_valid),
     .st_cfg_arm_done(st_cfg_arm_done),
     .st_cfg_arm_accepted(st_cfg_arm_accepted),

@@ -126,7 +126,7 @@ bind bw_trigger_matcher bw_trigger_matcher_sva #(
     .LowW(LowW)
 ) u_bw_trigger_matcher_sva (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(local_rst_n),
     .st_trig_start(st_trig_start),
     .trig_st_ev_valid(trig_st_ev_valid),
     .trig_st_ev(trig_st_ev),

@@ -190,7 +190,7 @@ endmodule
 
 bind bw_uplink_sched bw_uplink_sched_sva u_uplink_sched_sva (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(local_rst_n),
     .st_us_rec_valid(st_us_rec_valid),
     .st_us_rec_uplinks(st_us_rec.uplinks),
     .us_st_rec_ready(us_st_rec_ready),

@@ -254,7 +254,7 @@ endmodule
 
 bind bw_watermark bw_watermark_sva u_bw_watermark_sva (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(local_rst_n),
     .rtr_wm_valid(rtr_wm_valid),
     .rtr_wm_time(rtr_wm_time),
     .st_wm_run_start(st_wm_run_start),
