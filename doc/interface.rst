@@ -24,7 +24,7 @@ the core is in reset up to and including edge 4. A link word, timing message
 or uplink handshake presented in the cycle that ends at edge 5 is the first
 one the core takes, and anything presented at edge 4 or earlier is ignored.
 An APB access is served normally when the core is out of reset by the time
-the bridge looks (see Register access).
+the bridge looks (see Access rules).
 
 .. list-table:: Reset of one domain alone
    :header-rows: 1
