@@ -30,14 +30,14 @@ WORK = ROOT / "build" / "equiv"
 PROOFS = {
     "14": {
         "top": "bw_slice_table_slots",
-        "files": ["rtl/bw_pkg.sv", "rtl/bw_slice_table_pkg.sv"],
+        "files": ["rtl/bw_pkg.sv", "rtl/bw_reset_stage.sv", "rtl/bw_slice_table_pkg.sv"],
         "undefined": "zero",
         "depth": 2,
         "engine": "smtbmc yices",
     },
     "17": {
         "top": "bw_hit_router",
-        "files": ["rtl/bw_pkg.sv", "rtl/bw_rr_arb2.sv", "rtl/bw_hit_router_pkg.sv",
+        "files": ["rtl/bw_pkg.sv", "rtl/bw_reset_stage.sv", "rtl/bw_rr_arb2.sv", "rtl/bw_hit_router_pkg.sv",
                   "rtl/bw_hit_router_window.sv", "rtl/bw_hit_router_heads.sv",
                   "rtl/bw_hit_router_skid.sv", "rtl/bw_hit_router_target.sv",
                   "rtl/bw_hit_router_stages.sv"],
@@ -49,7 +49,7 @@ PROOFS = {
     },
     "20": {
         "top": "bw_page_assembly",
-        "files": ["rtl/bw_pkg.sv", "rtl/bw_page_assembly_wrq.sv"],
+        "files": ["rtl/bw_pkg.sv", "rtl/bw_reset_stage.sv", "rtl/bw_page_assembly_wrq.sv"],
         "unequal": [r"gold\.walk_slot_q\b", r"gold\.walk_match_s2\b"],
         "cut": ["walk_finalize", "push_data", "slot_trunc_d"],
         "helper": "page_assembly_walk.sv",
@@ -58,34 +58,34 @@ PROOFS = {
     },
     "64": {
         "top": "bw_page_assembly",
-        "files": ["rtl/bw_pkg.sv", "rtl/bw_page_assembly_wrq.sv"],
+        "files": ["rtl/bw_pkg.sv", "rtl/bw_reset_stage.sv", "rtl/bw_page_assembly_wrq.sv"],
         "depth": 2,
         "engine": "smtbmc yices",
     },
     "78": {
         "top": "bw_watermark",
-        "files": ["rtl/bw_pkg.sv"],
+        "files": ["rtl/bw_pkg.sv", "rtl/bw_reset_stage.sv"],
         "slang": ["-Wno-error=index-oob"],
         "depth": 2,
         "engine": "smtbmc yices",
     },
     "93": {
         "top": "bw_buffer_mgr_release",
-        "files": ["rtl/bw_pkg.sv", "rtl/bw_fifo.sv"],
+        "files": ["rtl/bw_pkg.sv", "rtl/bw_reset_stage.sv", "rtl/bw_fifo.sv"],
         "slang": ["-Wno-error=index-oob"],
         "depth": 2,
         "engine": "smtbmc yices",
     },
     "80": {
         "top": "bw_admission",
-        "files": ["rtl/bw_pkg.sv"],
+        "files": ["rtl/bw_pkg.sv", "rtl/bw_reset_stage.sv"],
         "slang": ["-Wno-error=index-oob"],
         "depth": 2,
         "engine": "smtbmc yices",
     },
     "22": {
         "top": "bw_link_rx",
-        "files": ["rtl/bw_pkg.sv", "rtl/bw_crc16.sv", "rtl/bw_link_rx_fifo.sv"],
+        "files": ["rtl/bw_pkg.sv", "rtl/bw_reset_stage.sv", "rtl/bw_crc16.sv", "rtl/bw_link_rx_fifo.sv"],
         "unequal": [r"gold\.accepted_marker_q\b"],
         "converge": 1,
         "depth": 4,
@@ -93,7 +93,7 @@ PROOFS = {
     },
     "25": {
         "top": "bw_config_validate",
-        "files": ["rtl/bw_pkg.sv"],
+        "files": ["rtl/bw_pkg.sv", "rtl/bw_reset_stage.sv"],
         "harness": "config_validate_outcome.sv",
         "unequal": [r"."],
         "depth": 3,
@@ -101,7 +101,7 @@ PROOFS = {
     },
     "43": {
         "top": "bw_watermark",
-        "files": ["rtl/bw_pkg.sv"],
+        "files": ["rtl/bw_pkg.sv", "rtl/bw_reset_stage.sv"],
         "harness": "watermark_oldest_reset.sv",
         "unequal": [r"gold\.(oldest_q|id_s[123]|ticks_s1|mask_s1|before_s1|beyond_s1|offset_s1|"
                     r"ready_s2|live_s2|all_ready_s3|any_live_s3|close_id_s4)\b"],
@@ -110,7 +110,7 @@ PROOFS = {
     },
     "59": {
         "top": "bw_watermark",
-        "files": ["rtl/bw_pkg.sv"],
+        "files": ["rtl/bw_pkg.sv", "rtl/bw_reset_stage.sv"],
         "harness": "watermark_forecast_load.sv",
         "unequal": [r"gold\.(fc_end_s1|fc_newest_s1|end_left_s2|depth_left_s2|end_cycles_s3|"
                     r"depth_cycles_s3|fc_waiting_s3|end_term_s4|lead_term_s4|end_group_s5|"
@@ -120,7 +120,7 @@ PROOFS = {
     },
     "53": {
         "top": "bw_formatter_walk",
-        "files": ["rtl/bw_pkg.sv", "rtl/bw_formatter_pkg.sv", "rtl/bw_fifo.sv"],
+        "files": ["rtl/bw_pkg.sv", "rtl/bw_reset_stage.sv", "rtl/bw_formatter_pkg.sv", "rtl/bw_fifo.sv"],
         "harness": "formatter_walk_chase_reset.sv",
         "unequal": [r"gold\.chase_q\b"],
         "depth": 2,
@@ -128,7 +128,7 @@ PROOFS = {
     },
     "61": {
         "top": "bw_formatter",
-        "files": ["rtl/bw_pkg.sv", "rtl/bw_formatter_pkg.sv", "rtl/bw_fifo.sv", "rtl/bw_crc32.sv",
+        "files": ["rtl/bw_pkg.sv", "rtl/bw_reset_stage.sv", "rtl/bw_formatter_pkg.sv", "rtl/bw_fifo.sv", "rtl/bw_crc32.sv",
                   "rtl/bw_formatter_pairs.sv", "rtl/bw_formatter_walk.sv",
                   "rtl/bw_formatter_filter.sv", "rtl/bw_formatter_emit.sv"],
         "harness": "formatter_request_default.sv",
@@ -138,7 +138,7 @@ PROOFS = {
     },
     "62": {
         "top": "bw_formatter_walk",
-        "files": ["rtl/bw_pkg.sv", "rtl/bw_formatter_pkg.sv", "rtl/bw_fifo.sv"],
+        "files": ["rtl/bw_pkg.sv", "rtl/bw_reset_stage.sv", "rtl/bw_formatter_pkg.sv", "rtl/bw_fifo.sv"],
         "unequal": [r"gold\.next_missing_stale_q\b"],
         "converge": 1,
         "depth": 2,
@@ -146,7 +146,7 @@ PROOFS = {
     },
     "66": {
         "top": "bw_hit_router_target",
-        "files": ["rtl/bw_pkg.sv"],
+        "files": ["rtl/bw_pkg.sv", "rtl/bw_reset_stage.sv"],
         "unequal": [r"gold\.(target_id_q|match_q)\b"],
         "helper": "router_target_id.sv",
         "depth": 2,
@@ -154,7 +154,7 @@ PROOFS = {
     },
     "70": {
         "top": "bw_uplink_sched_slice",
-        "files": ["rtl/bw_pkg.sv"],
+        "files": ["rtl/bw_pkg.sv", "rtl/bw_reset_stage.sv"],
         "harness": "uplink_slice_last.sv",
         "unequal": [r"gold\.out_last\b"],
         "depth": 2,
@@ -162,7 +162,7 @@ PROOFS = {
     },
     "39": {
         "top": "bw_trigger_matcher",
-        "files": ["rtl/bw_pkg.sv"],
+        "files": ["rtl/bw_pkg.sv", "rtl/bw_reset_stage.sv"],
         "unequal": [r"gold\.cursor_q\b"],
         "helper": "matcher_cursor_reset.sv",
         "depth": 2,
@@ -170,7 +170,7 @@ PROOFS = {
     },
     "40": {
         "top": "bw_trigger_matcher",
-        "files": ["rtl/bw_pkg.sv"],
+        "files": ["rtl/bw_pkg.sv", "rtl/bw_reset_stage.sv"],
         "unequal": [r"gold\.last_end_room_q\b"],
         "helper": "matcher_end_room_reset.sv",
         "depth": 2,
