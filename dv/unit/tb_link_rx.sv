@@ -759,6 +759,9 @@ module tb_link_rx;
     items_seen = 0;
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
+
+    // Wait out the unit's own reset stage
+    repeat (bw_pkg::ResetStages) @(negedge clk);
   endtask
 
   // Pulse the run start with nothing in flight, which forgets the newest time
