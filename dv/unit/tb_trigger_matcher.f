@@ -1,5 +1,6 @@
 +incdir+.
 ../../rtl/bw_pkg.sv
+../../rtl/bw_reset_stage.sv
 ../../rtl/sva/bw_sva_pkg.sv
 ../../rtl/bw_timebase.sv
 ../../rtl/bw_slice_table_pkg.sv

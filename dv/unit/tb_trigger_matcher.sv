@@ -52,6 +52,8 @@ module tb_trigger_matcher;
   // Clock, reset and local time
   logic clk;
   logic rst_n;
+  logic [ResetStages-1:0] unit_reset_q;
+  logic unit_rst_n;
   int unsigned edge_count;
   tick_time_t model_time;
   int unsigned model_phase;
@@ -262,6 +264,18 @@ module tb_trigger_matcher;
   assign fmt_st_view_slot = '0;
 
   `include "bw_slice_table_instance.svh"
+
+  // Follow the reset stage inside each unit
+  // The units leave reset ResetStages edges after rst_n rises, so the models start on that edge.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unit_reset_q <= '0;
+    end else begin
+      unit_reset_q <= {unit_reset_q[ResetStages-2:0], 1'b1};
+    end
+  end
+
+  assign unit_rst_n = unit_reset_q[ResetStages-1];
 
   initial begin
     clk = 1'b0;
@@ -892,7 +906,7 @@ module tb_trigger_matcher;
   // Model and checks on the values the device samples at this edge
   always @(posedge clk) begin
     edge_count++;
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       reset_models();
       rtr_st_beyond <= 1'b0;
       rtr_st_beyond_tag <= '0;
@@ -917,7 +931,7 @@ module tb_trigger_matcher;
       check_records_and_releases();
       drive_environment();
     end
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       model_time  = '0;
       model_phase = 0;
     end else begin
@@ -1084,6 +1098,7 @@ module tb_trigger_matcher;
     tim_valid <= 1'b0;
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
+    wait (unit_rst_n);
   endtask
 
   // Directed: windows inside and across slices, late and streaming triggers, run-start clip
