@@ -61,6 +61,21 @@ module bw_trigger_matcher
     MATCH_SEND = 3'd4
   } match_state_e;
 
+  typedef enum logic [1:0] {
+    STEP_LOOK = 2'd0,
+    STEP_SUBTRACT = 2'd1,
+    STEP_CLASSIFY = 2'd2,
+    STEP_DECIDE = 2'd3
+  } match_step_e;
+
+  // Close flags gathered over the covered slices
+  typedef struct packed {
+    logic run_stop;
+    logic forced;
+    logic closed_by_depth;
+    logic truncated;
+  } close_flags_t;
+
   // Trigger horizon
   logic [RestartCycles-1:0] restart_q;
   logic [LowW:0] horizon_low_h1;
@@ -89,7 +104,7 @@ module bw_trigger_matcher
 
   // Match engine
   match_state_e state_q;
-  logic [1:0] step_q;
+  match_step_e step_q;
   logic step_decide;
   slice_id_t cursor_q;
   slice_id_t look_id_q;
@@ -138,7 +153,7 @@ module bw_trigger_matcher
   slot_count_t event_count_q;
   link_mask_t event_chain_q;
   link_mask_t event_dead_q;
-  logic [3:0] event_close_flags_q;
+  close_flags_t event_close_flags_q;
   logic event_clipped_q;
   logic front_clipped_q;
   tick_time_t front_start_q;
@@ -266,15 +281,15 @@ module bw_trigger_matcher
 
   // Step the engine every four cycles: look up, subtract, classify, decide
   assign engine_busy = (state_q != MATCH_IDLE);
-  assign step_decide = (step_q == 2'd3) && (state_q != MATCH_SEND);
+  assign step_decide = (step_q == STEP_DECIDE) && (state_q != MATCH_SEND);
 
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
-      step_q <= '0;
+      step_q <= STEP_LOOK;
     end else if (!engine_busy || (state_q == MATCH_SEND) || ignore_want) begin
-      step_q <= '0;
+      step_q <= STEP_LOOK;
     end else begin
-      step_q <= step_q + 1'b1;
+      step_q <= match_step_e'(step_q + 1'b1);
     end
   end
 
@@ -288,7 +303,7 @@ module bw_trigger_matcher
       rel_top_d1 <= '0;
       rel_top_borrow_d1 <= '0;
       look_d1 <= '0;
-    end else if (step_q == 2'd1) begin
+    end else if (step_q == STEP_SUBTRACT) begin
       rel_low_d1 <= {1'b0, trigger_time_q[LowW-1:0]} - {1'b0, st_trig_look.start[LowW-1:0]};
       rel_mid_d1 <= {1'b0, trigger_time_q[2*LowW-1:LowW]} -
           {1'b0, st_trig_look.start[2*LowW-1:LowW]};
@@ -323,7 +338,7 @@ module bw_trigger_matcher
       rel_d2 <= '0;
       end_room_d2 <= '0;
       look_d2 <= '0;
-    end else if (step_q == 2'd2) begin
+    end else if (step_q == STEP_CLASSIFY) begin
       t_below_d2 <= rel_negative;
       t_beyond_d2 <= !rel_negative && (rel_big || (rel_signed >= look_ticks));
       window_start_below_d2 <= rel_negative || (!rel_big && (rel_signed < window_before));
@@ -407,13 +422,12 @@ module bw_trigger_matcher
             find_back_q <= 1'b0;
           end
         end
+        // Find the holder of T, looking again at a slice not yet opened
         MATCH_FIND: begin
           if (ignore_fire) begin
             state_q <= MATCH_IDLE;
-          end else if (step_decide && !ignore_want) begin
-            if (!look_d2.opened) begin
-              look_id_q <= look_id_q;
-            end else if (!look_d2.kept) begin
+          end else if (step_decide && !ignore_want && look_d2.opened) begin
+            if (!look_d2.kept) begin
               look_id_q <= st_trig_keep_id;
               cursor_q  <= st_trig_keep_id;
             end else if (t_below_d2) begin
@@ -560,9 +574,11 @@ module bw_trigger_matcher
         event_count_q <= event_count_q + 1'b1;
         event_chain_q <= event_chain_q | look_d2.chain_mask;
         event_dead_q <= event_dead_q | look_d2.dead_mask;
-        event_close_flags_q <= event_close_flags_q | {look_d2.flags.run_stop, look_d2.flags.forced,
-                                                       look_d2.flags.closed_by_depth,
-                                                       look_d2.flags.truncated};
+        event_close_flags_q.run_stop <= event_close_flags_q.run_stop || look_d2.flags.run_stop;
+        event_close_flags_q.forced <= event_close_flags_q.forced || look_d2.flags.forced;
+        event_close_flags_q.closed_by_depth <= event_close_flags_q.closed_by_depth ||
+            look_d2.flags.closed_by_depth;
+        event_close_flags_q.truncated <= event_close_flags_q.truncated || look_d2.flags.truncated;
         back_room_q <= LowW'(event_after_q);
       end
     end
@@ -616,10 +632,10 @@ module bw_trigger_matcher
       ev_q.chain_mask <= event_chain_q;
       ev_q.dead_mask <= event_dead_q;
       ev_q.flags <= '0;
-      ev_q.flags.truncated <= event_close_flags_q[0];
-      ev_q.flags.closed_by_depth <= event_close_flags_q[1];
-      ev_q.flags.forced <= event_close_flags_q[2];
-      ev_q.flags.run_stop <= event_close_flags_q[3];
+      ev_q.flags.truncated <= event_close_flags_q.truncated;
+      ev_q.flags.closed_by_depth <= event_close_flags_q.closed_by_depth;
+      ev_q.flags.forced <= event_close_flags_q.forced;
+      ev_q.flags.run_stop <= event_close_flags_q.run_stop;
       ev_q.flags.clipped <= front_clipped_q || event_clipped_q;
       ev_q.flags.trigger_overflow <= overflow_seen_q;
     end else if (ev_take) begin
