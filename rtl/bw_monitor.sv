@@ -49,74 +49,74 @@ module bw_monitor
   localparam int unsigned HistBinW = $clog2(HistBins);
 
   // Register access
-  logic [11:0] req_addr;
-  logic [31:0] req_wdata;
-  logic [3:0] req_strb;
+  reg_addr_t req_addr;
+  reg_data_t req_wdata;
+  logic [RegDataW/8-1:0] req_strb;
   logic req_write;
   logic req_acts;
   logic mapped;
-  logic [31:0] read_data;
+  reg_data_t read_data;
   logic rsp_valid_q;
   reg_rsp_t rsp_q;
 
   // Register strobes
-  logic link_select_write;
-  logic snapshot_take;
-  logic hist_clear;
-  logic worst_clear;
-  logic irq_status_write;
-  logic irq_enable_write;
+  logic mon_links_select_write;
+  logic mon_links_snapshot_take;
+  logic mon_stats_hist_clear;
+  logic mon_stats_worst_clear;
+  logic mon_stats_irq_status_write;
+  logic mon_stats_irq_enable_write;
 
   // Per-link counters and snapshot
-  logic [LinkW-1:0] link_select;
-  logic [NumLinks-1:0] link_timeout_s1;
-  logic [31:0] snap_placed;
-  logic [31:0] snap_stale;
-  logic [31:0] snap_masked;
-  logic [31:0] snap_truncated;
-  logic [31:0] snap_prerun;
-  logic [31:0] snap_timeouts;
-  rx_counters_t snap_rx;
+  logic [LinkW-1:0] links_mon_select;
+  logic [NumLinks-1:0] links_stats_timeout;
+  reg_data_t links_mon_snap_placed;
+  reg_data_t links_mon_snap_stale;
+  reg_data_t links_mon_snap_masked;
+  reg_data_t links_mon_snap_truncated;
+  reg_data_t links_mon_snap_prerun;
+  reg_data_t links_mon_snap_timeouts;
+  rx_counters_t links_mon_snap_rx;
 
   // Statistics and interrupts
-  logic [HistBins-1:0][31:0] hist_bins;
-  logic [31:0] worst_latency;
-  logic [31:0] ecc_corrected;
-  logic [31:0] ecc_uncorrectable;
-  page_t ecc_last_page;
-  logic ecc_last_valid;
-  logic [31:0] overload_entries;
-  logic [31:0] hold_cycles;
-  logic [31:0] slices_truncated;
-  logic [31:0] forced_closes;
-  logic [31:0] trig_accepted;
-  logic [31:0] trig_late;
-  logic [31:0] trig_overflowed;
-  logic [31:0] trig_ignored;
-  logic [IrqW-1:0] irq_status;
-  logic [31:0] irq_enable;
+  reg_data_t [HistBins-1:0] stats_mon_hist_bins;
+  reg_data_t stats_mon_worst_latency;
+  reg_data_t stats_mon_ecc_corrected;
+  reg_data_t stats_mon_ecc_uncorrectable;
+  page_t stats_mon_ecc_last_page;
+  logic stats_mon_ecc_last_valid;
+  reg_data_t stats_mon_overload_entries;
+  reg_data_t stats_mon_hold_cycles;
+  reg_data_t stats_mon_slices_truncated;
+  reg_data_t stats_mon_forced_closes;
+  reg_data_t stats_mon_trig_accepted;
+  reg_data_t stats_mon_trig_late;
+  reg_data_t stats_mon_trig_overflowed;
+  reg_data_t stats_mon_trig_ignored;
+  logic [IrqW-1:0] stats_mon_irq_status;
+  reg_data_t stats_mon_irq_enable;
 
   assign req_addr = cfg_mon_req.addr;
   assign req_wdata = cfg_mon_req.wdata;
   assign req_strb = cfg_mon_req.strb;
   assign req_write = cfg_mon_req_valid && cfg_mon_req.write;
-  assign req_acts = req_write && (req_strb != 4'b0000);
+  assign req_acts = req_write && (req_strb != '0);
 
   // Decode the writes
-  assign link_select_write = req_write && req_addr == AddrLinkSelect && req_strb[0];
-  assign snapshot_take = req_acts && (req_addr == AddrLinkSelect);
-  assign hist_clear = req_acts && (req_addr == AddrHistClear);
-  assign worst_clear = req_acts && (req_addr == AddrWorstLatency);
-  assign irq_status_write = req_write && req_addr == AddrIrqStatus;
-  assign irq_enable_write = req_write && req_addr == AddrIrqEnable;
+  assign mon_links_select_write = req_write && req_addr == AddrLinkSelect && req_strb[0];
+  assign mon_links_snapshot_take = req_acts && (req_addr == AddrLinkSelect);
+  assign mon_stats_hist_clear = req_acts && (req_addr == AddrHistClear);
+  assign mon_stats_worst_clear = req_acts && (req_addr == AddrWorstLatency);
+  assign mon_stats_irq_status_write = req_write && req_addr == AddrIrqStatus;
+  assign mon_stats_irq_enable_write = req_write && req_addr == AddrIrqEnable;
 
   bw_monitor_links u_links (
       .clk(clk),
       .rst_n(local_rst_n),
-      .link_select_write(link_select_write),
-      .link_select_wdata(req_wdata[LinkW-1:0]),
-      .snapshot_take(snapshot_take),
-      .link_select(link_select),
+      .mon_links_select_write(mon_links_select_write),
+      .mon_links_select_wdata(req_wdata[LinkW-1:0]),
+      .mon_links_snapshot_take(mon_links_snapshot_take),
+      .links_mon_select(links_mon_select),
       .rx_mon_counters(rx_mon_counters),
       .rtr_mon_valid(rtr_mon_valid),
       .rtr_mon_event(rtr_mon_event),
@@ -125,51 +125,51 @@ module bw_monitor
       .fmt_mon_trunc_valid(fmt_mon_trunc_valid),
       .fmt_mon_trunc(fmt_mon_trunc),
       .wm_mon_timeout(wm_mon_timeout),
-      .link_timeout_s1(link_timeout_s1),
-      .snap_placed(snap_placed),
-      .snap_stale(snap_stale),
-      .snap_masked(snap_masked),
-      .snap_truncated(snap_truncated),
-      .snap_prerun(snap_prerun),
-      .snap_timeouts(snap_timeouts),
-      .snap_rx(snap_rx)
+      .links_stats_timeout(links_stats_timeout),
+      .links_mon_snap_placed(links_mon_snap_placed),
+      .links_mon_snap_stale(links_mon_snap_stale),
+      .links_mon_snap_masked(links_mon_snap_masked),
+      .links_mon_snap_truncated(links_mon_snap_truncated),
+      .links_mon_snap_prerun(links_mon_snap_prerun),
+      .links_mon_snap_timeouts(links_mon_snap_timeouts),
+      .links_mon_snap_rx(links_mon_snap_rx)
   );
 
   bw_monitor_stats u_stats (
       .clk(clk),
       .rst_n(local_rst_n),
-      .hist_clear(hist_clear),
-      .worst_clear(worst_clear),
-      .irq_status_write(irq_status_write),
-      .irq_enable_write(irq_enable_write),
-      .reg_wdata(req_wdata),
-      .reg_strb(req_strb),
+      .mon_stats_hist_clear(mon_stats_hist_clear),
+      .mon_stats_worst_clear(mon_stats_worst_clear),
+      .mon_stats_irq_status_write(mon_stats_irq_status_write),
+      .mon_stats_irq_enable_write(mon_stats_irq_enable_write),
+      .mon_stats_wdata(req_wdata),
+      .mon_stats_strb(req_strb),
       .cfg_mon_irq_events(cfg_mon_irq_events),
       .rx_mon_events(rx_mon_events),
       .bm_mon_occupancy(bm_mon_occupancy),
       .bm_mon_ecc(bm_mon_ecc),
       .st_mon_latency_valid(st_mon_latency_valid),
       .st_mon_latency_ticks(st_mon_latency_ticks),
-      .link_timeout_s1(link_timeout_s1),
+      .links_stats_timeout(links_stats_timeout),
       .adm_mon_events(adm_mon_events),
       .trig_mon_events(trig_mon_events),
       .tbase_mon_tick(tbase_mon_tick),
-      .hist_bins(hist_bins),
-      .worst_latency(worst_latency),
-      .ecc_corrected(ecc_corrected),
-      .ecc_uncorrectable(ecc_uncorrectable),
-      .ecc_last_page(ecc_last_page),
-      .ecc_last_valid(ecc_last_valid),
-      .overload_entries(overload_entries),
-      .hold_cycles(hold_cycles),
-      .slices_truncated(slices_truncated),
-      .forced_closes(forced_closes),
-      .trig_accepted(trig_accepted),
-      .trig_late(trig_late),
-      .trig_overflowed(trig_overflowed),
-      .trig_ignored(trig_ignored),
-      .irq_status(irq_status),
-      .irq_enable(irq_enable),
+      .stats_mon_hist_bins(stats_mon_hist_bins),
+      .stats_mon_worst_latency(stats_mon_worst_latency),
+      .stats_mon_ecc_corrected(stats_mon_ecc_corrected),
+      .stats_mon_ecc_uncorrectable(stats_mon_ecc_uncorrectable),
+      .stats_mon_ecc_last_page(stats_mon_ecc_last_page),
+      .stats_mon_ecc_last_valid(stats_mon_ecc_last_valid),
+      .stats_mon_overload_entries(stats_mon_overload_entries),
+      .stats_mon_hold_cycles(stats_mon_hold_cycles),
+      .stats_mon_slices_truncated(stats_mon_slices_truncated),
+      .stats_mon_forced_closes(stats_mon_forced_closes),
+      .stats_mon_trig_accepted(stats_mon_trig_accepted),
+      .stats_mon_trig_late(stats_mon_trig_late),
+      .stats_mon_trig_overflowed(stats_mon_trig_overflowed),
+      .stats_mon_trig_ignored(stats_mon_trig_ignored),
+      .stats_mon_irq_status(stats_mon_irq_status),
+      .stats_mon_irq_enable(stats_mon_irq_enable),
       .mon_irq(mon_irq)
   );
 
@@ -178,43 +178,43 @@ module bw_monitor
     mapped = 1'b1;
     read_data = '0;
     case (req_addr)
-      AddrLinkSelect: read_data = 32'(link_select);
-      AddrSnapPlaced: read_data = snap_placed;
-      AddrSnapStale: read_data = snap_stale;
-      AddrSnapMasked: read_data = snap_masked;
-      AddrSnapTruncated: read_data = snap_truncated;
-      AddrSnapPrerun: read_data = snap_prerun;
-      AddrSnapTimeouts: read_data = snap_timeouts;
-      AddrSnapFrames: read_data = snap_rx.frames;
-      AddrSnapHits: read_data = snap_rx.hits;
-      AddrSnapCrcErrors: read_data = 32'(snap_rx.crc_errors);
-      AddrSnapFramingErrors: read_data = 32'(snap_rx.framing_errors);
-      AddrSnapLockLosses: read_data = 32'(snap_rx.lock_losses);
-      AddrSnapTimestampErrors: read_data = 32'(snap_rx.timestamp_errors);
-      AddrSnapOverflows: read_data = 32'(snap_rx.overflows);
-      AddrSnapStatus: read_data = 32'(snap_rx.locked);
+      AddrLinkSelect: read_data = 32'(links_mon_select);
+      AddrSnapPlaced: read_data = links_mon_snap_placed;
+      AddrSnapStale: read_data = links_mon_snap_stale;
+      AddrSnapMasked: read_data = links_mon_snap_masked;
+      AddrSnapTruncated: read_data = links_mon_snap_truncated;
+      AddrSnapPrerun: read_data = links_mon_snap_prerun;
+      AddrSnapTimeouts: read_data = links_mon_snap_timeouts;
+      AddrSnapFrames: read_data = links_mon_snap_rx.frames;
+      AddrSnapHits: read_data = links_mon_snap_rx.hits;
+      AddrSnapCrcErrors: read_data = 32'(links_mon_snap_rx.crc_errors);
+      AddrSnapFramingErrors: read_data = 32'(links_mon_snap_rx.framing_errors);
+      AddrSnapLockLosses: read_data = 32'(links_mon_snap_rx.lock_losses);
+      AddrSnapTimestampErrors: read_data = 32'(links_mon_snap_rx.timestamp_errors);
+      AddrSnapOverflows: read_data = 32'(links_mon_snap_rx.overflows);
+      AddrSnapStatus: read_data = 32'(links_mon_snap_rx.locked);
       AddrHistClear: read_data = '0;
-      AddrWorstLatency: read_data = worst_latency;
-      AddrEccCorrected: read_data = ecc_corrected;
-      AddrEccUncorrectable: read_data = ecc_uncorrectable;
+      AddrWorstLatency: read_data = stats_mon_worst_latency;
+      AddrEccCorrected: read_data = stats_mon_ecc_corrected;
+      AddrEccUncorrectable: read_data = stats_mon_ecc_uncorrectable;
       AddrEccLastPage: begin
-        read_data[PageW-1:0] = ecc_last_page;
-        read_data[EccLastPageValidBit] = ecc_last_valid;
+        read_data[PageW-1:0] = stats_mon_ecc_last_page;
+        read_data[EccLastPageValidBit] = stats_mon_ecc_last_valid;
       end
-      AddrIrqStatus: read_data = 32'(irq_status);
-      AddrIrqEnable: read_data = irq_enable;
-      AddrIrqPending: read_data = 32'(irq_status & irq_enable[IrqW-1:0]);
-      AddrOverloadEntries: read_data = overload_entries;
-      AddrHoldCycles: read_data = hold_cycles;
-      AddrSlicesTruncated: read_data = slices_truncated;
-      AddrForcedCloses: read_data = forced_closes;
-      AddrTrigAccepted: read_data = trig_accepted;
-      AddrTrigLate: read_data = trig_late;
-      AddrTrigOverflowed: read_data = trig_overflowed;
-      AddrTrigIgnored: read_data = trig_ignored;
+      AddrIrqStatus: read_data = 32'(stats_mon_irq_status);
+      AddrIrqEnable: read_data = stats_mon_irq_enable;
+      AddrIrqPending: read_data = 32'(stats_mon_irq_status & stats_mon_irq_enable[IrqW-1:0]);
+      AddrOverloadEntries: read_data = stats_mon_overload_entries;
+      AddrHoldCycles: read_data = stats_mon_hold_cycles;
+      AddrSlicesTruncated: read_data = stats_mon_slices_truncated;
+      AddrForcedCloses: read_data = stats_mon_forced_closes;
+      AddrTrigAccepted: read_data = stats_mon_trig_accepted;
+      AddrTrigLate: read_data = stats_mon_trig_late;
+      AddrTrigOverflowed: read_data = stats_mon_trig_overflowed;
+      AddrTrigIgnored: read_data = stats_mon_trig_ignored;
       default: begin
         if (req_addr[11:6] == AddrHist[11:6] && req_addr[1:0] == 2'b00) begin
-          read_data = hist_bins[req_addr[2+:HistBinW]];
+          read_data = stats_mon_hist_bins[req_addr[2+:HistBinW]];
         end else begin
           mapped = 1'b0;
         end

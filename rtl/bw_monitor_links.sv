@@ -7,10 +7,10 @@ module bw_monitor_links
     input logic rst_n,
 
     // Link select and snapshot
-    input logic link_select_write,
-    input logic [LinkW-1:0] link_select_wdata,
-    input logic snapshot_take,
-    output logic [LinkW-1:0] link_select,
+    input logic mon_links_select_write,
+    input logic [LinkW-1:0] mon_links_select_wdata,
+    input logic mon_links_snapshot_take,
+    output logic [LinkW-1:0] links_mon_select,
 
     // Event sources
     input rx_counters_t [NumLinks-1:0] rx_mon_counters,
@@ -21,16 +21,16 @@ module bw_monitor_links
     input logic [NumUplinks-1:0] fmt_mon_trunc_valid,
     input trunc_count_t [NumUplinks-1:0] fmt_mon_trunc,
     input link_mask_t wm_mon_timeout,
-    output logic [NumLinks-1:0] link_timeout_s1,
+    output logic [NumLinks-1:0] links_stats_timeout,
 
     // Snapshot of the selected link
-    output logic [31:0] snap_placed,
-    output logic [31:0] snap_stale,
-    output logic [31:0] snap_masked,
-    output logic [31:0] snap_truncated,
-    output logic [31:0] snap_prerun,
-    output logic [31:0] snap_timeouts,
-    output rx_counters_t snap_rx
+    output logic [31:0] links_mon_snap_placed,
+    output logic [31:0] links_mon_snap_stale,
+    output logic [31:0] links_mon_snap_masked,
+    output logic [31:0] links_mon_snap_truncated,
+    output logic [31:0] links_mon_snap_prerun,
+    output logic [31:0] links_mon_snap_timeouts,
+    output rx_counters_t links_mon_snap_rx
 );
 
   localparam int unsigned EventIncW = 2;
@@ -176,7 +176,7 @@ module bw_monitor_links
     trunc_s1 <= fmt_mon_trunc;
   end
 
-  assign link_timeout_s1 = timeout_s1;
+  assign links_stats_timeout = timeout_s1;
 
   // Sort the events by link
   always_comb begin
@@ -275,13 +275,13 @@ module bw_monitor_links
   end
 
   // Take a link snapshot
-  assign snap_link = link_select_write ? link_select_wdata : link_select_q;
+  assign snap_link = mon_links_select_write ? mon_links_select_wdata : link_select_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       link_select_q <= '0;
-    end else if (link_select_write) begin
-      link_select_q <= link_select_wdata;
+    end else if (mon_links_select_write) begin
+      link_select_q <= mon_links_select_wdata;
     end
   end
 
@@ -289,7 +289,7 @@ module bw_monitor_links
     if (!rst_n) begin
       snap_counters_q <= '0;
       snap_rx_q <= '0;
-    end else if (snapshot_take) begin
+    end else if (mon_links_snapshot_take) begin
       if (32'(snap_link) < NumLinks) begin
         snap_counters_q.placed <= add_carry(
             placed_sum_q[snap_link].count, placed_sum_q[snap_link].carry
@@ -309,13 +309,13 @@ module bw_monitor_links
     end
   end
 
-  assign link_select = link_select_q;
-  assign snap_placed = snap_counters_q.placed;
-  assign snap_stale = snap_counters_q.stale;
-  assign snap_masked = snap_counters_q.masked;
-  assign snap_truncated = snap_counters_q.truncated;
-  assign snap_prerun = snap_counters_q.prerun;
-  assign snap_timeouts = snap_counters_q.timeouts;
-  assign snap_rx = snap_rx_q;
+  assign links_mon_select = link_select_q;
+  assign links_mon_snap_placed = snap_counters_q.placed;
+  assign links_mon_snap_stale = snap_counters_q.stale;
+  assign links_mon_snap_masked = snap_counters_q.masked;
+  assign links_mon_snap_truncated = snap_counters_q.truncated;
+  assign links_mon_snap_prerun = snap_counters_q.prerun;
+  assign links_mon_snap_timeouts = snap_counters_q.timeouts;
+  assign links_mon_snap_rx = snap_rx_q;
 
 endmodule

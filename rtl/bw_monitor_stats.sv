@@ -8,12 +8,12 @@ module bw_monitor_stats
     input logic rst_n,
 
     // Register writes
-    input logic hist_clear,
-    input logic worst_clear,
-    input logic irq_status_write,
-    input logic irq_enable_write,
-    input logic [31:0] reg_wdata,
-    input logic [3:0] reg_strb,
+    input logic mon_stats_hist_clear,
+    input logic mon_stats_worst_clear,
+    input logic mon_stats_irq_status_write,
+    input logic mon_stats_irq_enable_write,
+    input reg_data_t mon_stats_wdata,
+    input logic [RegDataW/8-1:0] mon_stats_strb,
 
     // Event sources
     input logic [3:0] cfg_mon_irq_events,
@@ -21,29 +21,29 @@ module bw_monitor_stats
     input occupancy_t bm_mon_occupancy,
     input ecc_event_t bm_mon_ecc,
     input logic st_mon_latency_valid,
-    input logic [31:0] st_mon_latency_ticks,
-    input logic [NumLinks-1:0] link_timeout_s1,
+    input reg_data_t st_mon_latency_ticks,
+    input logic [NumLinks-1:0] links_stats_timeout,
     input adm_events_t adm_mon_events,
     input trig_events_t trig_mon_events,
     input logic tbase_mon_tick,
 
     // Statistics registers
-    output logic [HistBins-1:0][31:0] hist_bins,
-    output logic [31:0] worst_latency,
-    output logic [31:0] ecc_corrected,
-    output logic [31:0] ecc_uncorrectable,
-    output page_t ecc_last_page,
-    output logic ecc_last_valid,
-    output logic [31:0] overload_entries,
-    output logic [31:0] hold_cycles,
-    output logic [31:0] slices_truncated,
-    output logic [31:0] forced_closes,
-    output logic [31:0] trig_accepted,
-    output logic [31:0] trig_late,
-    output logic [31:0] trig_overflowed,
-    output logic [31:0] trig_ignored,
-    output logic [IrqW-1:0] irq_status,
-    output logic [31:0] irq_enable,
+    output reg_data_t [HistBins-1:0] stats_mon_hist_bins,
+    output reg_data_t stats_mon_worst_latency,
+    output reg_data_t stats_mon_ecc_corrected,
+    output reg_data_t stats_mon_ecc_uncorrectable,
+    output page_t stats_mon_ecc_last_page,
+    output logic stats_mon_ecc_last_valid,
+    output reg_data_t stats_mon_overload_entries,
+    output reg_data_t stats_mon_hold_cycles,
+    output reg_data_t stats_mon_slices_truncated,
+    output reg_data_t stats_mon_forced_closes,
+    output reg_data_t stats_mon_trig_accepted,
+    output reg_data_t stats_mon_trig_late,
+    output reg_data_t stats_mon_trig_overflowed,
+    output reg_data_t stats_mon_trig_ignored,
+    output logic [IrqW-1:0] stats_mon_irq_status,
+    output reg_data_t stats_mon_irq_enable,
 
     // Interrupt, core domain
     output logic mon_irq
@@ -65,12 +65,12 @@ module bw_monitor_stats
   // Histogram, latency and ECC
   logic tick_s1;
   logic [HistBinW-1:0] bin_s1;
-  logic [31:0] hist_q[HistBins];
+  reg_data_t hist_q[HistBins];
   logic latency_valid_s1;
-  logic [31:0] latency_s1;
-  logic [31:0] worst_latency_q;
-  logic [31:0] ecc_corrected_q;
-  logic [31:0] ecc_uncorrectable_q;
+  reg_data_t latency_s1;
+  reg_data_t worst_latency_q;
+  reg_data_t ecc_corrected_q;
+  reg_data_t ecc_uncorrectable_q;
   page_t ecc_last_page_q;
   logic ecc_last_valid_q;
 
@@ -78,12 +78,12 @@ module bw_monitor_stats
   adm_events_t adm_events_s1;
   trig_events_t trig_events_s1;
   logic [EventCounters-1:0] count_events;
-  logic [31:0] event_counts_q[EventCounters];
+  reg_data_t event_counts_q[EventCounters];
 
   // Interrupt state
   logic [IrqW-1:0] irq_set;
   logic [IrqW-1:0] irq_status_q;
-  logic [31:0] irq_enable_q;
+  reg_data_t irq_enable_q;
   logic [IrqW-1:0] irq_clear;
   logic rx_error_s1;
   logic rx_overflow_s1;
@@ -112,7 +112,7 @@ module bw_monitor_stats
       for (int bin = 0; bin < HistBins; bin++) begin
         hist_q[bin] <= '0;
       end
-    end else if (hist_clear) begin
+    end else if (mon_stats_hist_clear) begin
       for (int bin = 0; bin < HistBins; bin++) begin
         hist_q[bin] <= '0;
       end
@@ -137,7 +137,7 @@ module bw_monitor_stats
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       worst_latency_q <= '0;
-    end else if (worst_clear) begin
+    end else if (mon_stats_worst_clear) begin
       worst_latency_q <= latency_valid_s1 ? latency_s1 : '0;
     end else if (latency_valid_s1 && latency_s1 > worst_latency_q) begin
       worst_latency_q <= latency_s1;
@@ -235,7 +235,7 @@ module bw_monitor_stats
     irq_set[IrqRxErrorBit] = rx_error_s1;
     irq_set[IrqRxOverflowBit] = rx_overflow_s1;
     irq_set[IrqPagesLostBit] = pages_lost_s1;
-    irq_set[IrqLinkTimeoutBit] = |link_timeout_s1;
+    irq_set[IrqLinkTimeoutBit] = |links_stats_timeout;
     irq_set[IrqOverloadBit] = adm_events_s1.overload_entered;
     irq_set[IrqTriggerDroppedBit] = trig_events_s1.late || trig_events_s1.overflowed;
   end
@@ -243,9 +243,9 @@ module bw_monitor_stats
   // Clear status bits
   always_comb begin
     irq_clear = '0;
-    if (irq_status_write) begin
+    if (mon_stats_irq_status_write) begin
       for (int bit_index = 0; bit_index < IrqW; bit_index++) begin
-        irq_clear[bit_index] = reg_wdata[bit_index] && reg_strb[bit_index/8];
+        irq_clear[bit_index] = mon_stats_wdata[bit_index] && mon_stats_strb[bit_index/8];
       end
     end
   end
@@ -262,10 +262,10 @@ module bw_monitor_stats
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irq_enable_q <= '0;
-    end else if (irq_enable_write) begin
-      for (int lane = 0; lane < 4; lane++) begin
-        if (reg_strb[lane]) begin
-          irq_enable_q[lane*8+:8] <= reg_wdata[lane*8+:8] & MaskIrq[lane*8+:8];
+    end else if (mon_stats_irq_enable_write) begin
+      for (int lane = 0; lane < RegDataW / 8; lane++) begin
+        if (mon_stats_strb[lane]) begin
+          irq_enable_q[lane*8+:8] <= mon_stats_wdata[lane*8+:8] & MaskIrq[lane*8+:8];
         end
       end
     end
@@ -283,24 +283,24 @@ module bw_monitor_stats
 
   always_comb begin
     for (int bin = 0; bin < HistBins; bin++) begin
-      hist_bins[bin] = hist_q[bin];
+      stats_mon_hist_bins[bin] = hist_q[bin];
     end
   end
 
-  assign worst_latency = worst_latency_q;
-  assign ecc_corrected = ecc_corrected_q;
-  assign ecc_uncorrectable = ecc_uncorrectable_q;
-  assign ecc_last_page = ecc_last_page_q;
-  assign ecc_last_valid = ecc_last_valid_q;
-  assign overload_entries = event_counts_q[CountOverloadEntries];
-  assign hold_cycles = event_counts_q[CountHoldCycles];
-  assign slices_truncated = event_counts_q[CountSlicesTruncated];
-  assign forced_closes = event_counts_q[CountForcedCloses];
-  assign trig_accepted = event_counts_q[CountTrigAccepted];
-  assign trig_late = event_counts_q[CountTrigLate];
-  assign trig_overflowed = event_counts_q[CountTrigOverflowed];
-  assign trig_ignored = event_counts_q[CountTrigIgnored];
-  assign irq_status = irq_status_q;
-  assign irq_enable = irq_enable_q;
+  assign stats_mon_worst_latency = worst_latency_q;
+  assign stats_mon_ecc_corrected = ecc_corrected_q;
+  assign stats_mon_ecc_uncorrectable = ecc_uncorrectable_q;
+  assign stats_mon_ecc_last_page = ecc_last_page_q;
+  assign stats_mon_ecc_last_valid = ecc_last_valid_q;
+  assign stats_mon_overload_entries = event_counts_q[CountOverloadEntries];
+  assign stats_mon_hold_cycles = event_counts_q[CountHoldCycles];
+  assign stats_mon_slices_truncated = event_counts_q[CountSlicesTruncated];
+  assign stats_mon_forced_closes = event_counts_q[CountForcedCloses];
+  assign stats_mon_trig_accepted = event_counts_q[CountTrigAccepted];
+  assign stats_mon_trig_late = event_counts_q[CountTrigLate];
+  assign stats_mon_trig_overflowed = event_counts_q[CountTrigOverflowed];
+  assign stats_mon_trig_ignored = event_counts_q[CountTrigIgnored];
+  assign stats_mon_irq_status = irq_status_q;
+  assign stats_mon_irq_enable = irq_enable_q;
 
 endmodule
