@@ -2,12 +2,13 @@
 
   // Drive the run flag as the slice table does
   // The run flag rises only in the cycle after a START, so no trigger is queued before the first
-  // START after reset.
+  // START after reset. The slice table leaves reset on the same edge as the matcher and takes no
+  // START before it.
   logic run_started_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) run_started_q <= 1'b0;
-    else if (st_trig_start) run_started_q <= 1'b1;
+    else if (st_trig_start && gold.local_rst_n) run_started_q <= 1'b1;
   end
 
   always_comb begin
