@@ -735,10 +735,13 @@ counts, and the trigger of the next cycle takes it.
 Only the head is matched. It walks the slices one at a time through a lookup
 port of the slice table, which answers a registered copy of the slot one
 cycle after the request, with flags for opened, not yet released and
-complete. Each step takes four cycles: lookup, ``T`` minus the slice start
-in three 16-bit pieces with each upper piece precomputed both ways,
-a classify stage that compares the small difference with the slice length,
-``before`` and ``after``, and the decision. The decision takes the next lookup
+complete. Each step takes four cycles, one per state of the engine's step
+counter: lookup (``STEP_LOOK``), ``T`` minus the slice start in three 16-bit
+pieces with each upper piece precomputed both ways (``STEP_SUBTRACT``), a
+classify stage that compares the small difference with the slice length,
+``before`` and ``after`` (``STEP_CLASSIFY``), and the decision
+(``STEP_DECIDE``). A slice that has not opened yet is looked up again at the
+next step. The decision takes the next lookup
 ID from registers that hold the current one plus and minus one, so no adder
 follows it. A cursor remembers the slice of
 the previous trigger, so finding the next holder usually costs one or two
@@ -1190,6 +1193,8 @@ still pending. The per-link counters and their snapshot sit in
 ``bw_monitor_links``, the histogram, latency, ECC, admission and trigger
 counters and the interrupt registers sit in ``bw_monitor_stats``, and
 ``bw_monitor`` decodes the register accesses and answers them.
+``bw_monitor_links`` hands its registered link timeouts to
+``bw_monitor_stats`` (``links_stats_timeout``) for the timeout interrupt.
 
 Flow control and ordering
 -------------------------
