@@ -45,12 +45,26 @@ module bw_buffer_mgr
     output ecc_event_t bm_mon_ecc
 );
 
+  logic root_rst_n;
   logic local_rst_n;
+  logic [NumBanks-1:0] bank_rst_n;
 
-  // Register the core reset inside the unit
-  bw_reset_stage u_reset_stage (
+  // Register the core reset once at the root, then once more in every region. The regional
+  // stages are placed inside their regions, so no reset net crosses the macro field within a
+  // cycle, and the unit still leaves reset after ResetStages edges.
+  bw_reset_stage #(
+      .STAGES(1)
+  ) u_reset_root (
       .clk(clk),
       .rst_n(rst_n),
+      .rst_stage_n(root_rst_n)
+  );
+
+  bw_reset_stage #(
+      .STAGES(1)
+  ) u_reset_core (
+      .clk(clk),
+      .rst_n(root_rst_n),
       .rst_stage_n(local_rst_n)
   );
 
@@ -62,7 +76,7 @@ module bw_buffer_mgr
   localparam int unsigned DescCodewordW = 39;
   localparam int unsigned ChainEntries = NumSlots * NumLinks;
   localparam int unsigned ChainAddrW = $clog2(ChainEntries);
-  localparam int unsigned ReadsInFlight = 3;
+  localparam int unsigned ReadsInFlight = 4;
   localparam int unsigned EccDepth = 8;
   localparam int unsigned EccCountW = $clog2(EccDepth + 1);
   localparam int unsigned EccSourceChain = NumBanks;
@@ -87,12 +101,12 @@ module bw_buffer_mgr
   } wr_entry_t;
 
   // Write path
+  logic wr_in_valid;
+  wr_req_t wr_in;
+  logic wr_in_take;
   wr_entry_t wr_entry_in;
   wr_entry_t wr_head_q;
-  wr_entry_t wr_skid_q;
   logic wr_head_valid_q;
-  logic wr_skid_valid_q;
-  logic wr_accept;
   logic wr_head_pop;
   logic wr_page_req;
   logic wr_chain_req;
@@ -105,6 +119,8 @@ module bw_buffer_mgr
   logic chain_final_valid_q;
 
   // Lane requests
+  logic [NumUplinks-1:0] lane_in_valid;
+  rd_req_t [NumUplinks-1:0] lane_in;
   logic [NumUplinks-1:0] lane_page_req;
   logic [NumUplinks-1:0] lane_chain_req;
   logic [NumUplinks-1:0][ChainAddrW-1:0] lane_chain_addr;
@@ -112,6 +128,10 @@ module bw_buffer_mgr
   logic [NumUplinks-1:0] lane_chain_grant;
 
   // Free lists and release
+  logic restart_q;
+  logic rel_in_valid;
+  release_req_t rel_in;
+  logic rel_in_take;
   logic [NumLists-1:0] chase_req_valid;
   page_t [NumLists-1:0] chase_req_page;
   logic [NumLists-1:0] chase_req_grant;
@@ -139,26 +159,30 @@ module bw_buffer_mgr
   // Page banks
   logic [NumBanks-1:0][BankClients-1:0] bank_req;
   logic [NumBanks-1:0][BankClients-1:0] bank_grant;
-  logic [NumBanks-1:0] bank_read_valid_s4;
-  logic [NumBanks-1:0] bank_read_chase_s4;
-  logic [NumBanks-1:0][1:0] bank_read_index_s4;
-  logic [NumBanks-1:0][NumUplinks-1:0] bank_read_lanes_s4;
-  page_t [NumBanks-1:0] bank_read_page_s4;
-  page_data_t [NumBanks-1:0] bank_read_data_s4;
-  page_desc_t [NumBanks-1:0] bank_read_desc_s4;
-  logic [NumBanks-1:0][CodewordsPerPage-1:0] bank_data_uncorrectable_s4;
-  logic [NumBanks-1:0] bank_data_corrected_s4;
-  logic [NumBanks-1:0] bank_desc_uncorrectable_s4;
-  logic [NumBanks-1:0] bank_desc_corrected_s4;
+  logic [NumBanks-1:0] bank_read_valid_s5;
+  logic [NumBanks-1:0] bank_read_chase_s5;
+  logic [NumBanks-1:0][1:0] bank_read_index_s5;
+  logic [NumBanks-1:0][NumUplinks-1:0] bank_read_lanes_s5;
+  page_t [NumBanks-1:0] bank_read_page_s5;
+  page_data_t [NumBanks-1:0] bank_read_data_s5;
+  page_desc_t [NumBanks-1:0] bank_read_desc_s5;
+  logic [NumBanks-1:0][CodewordsPerPage-1:0] bank_data_uncorrectable_s5;
+  logic [NumBanks-1:0] bank_data_corrected_s5;
+  logic [NumBanks-1:0] bank_desc_uncorrectable_s5;
+  logic [NumBanks-1:0] bank_desc_corrected_s5;
 
   // Chain descriptor RAM
-  logic chain_rsp_valid_s4;
-  logic chain_rsp_release_s4;
-  logic [NumUplinks-1:0] chain_rsp_lanes_s4;
-  logic chain_rsp_poisoned_s4;
-  chain_desc_t chain_rsp_desc_s4;
-  logic chain_rsp_corrected_s4;
-  logic chain_rsp_uncorrectable_s4;
+  logic chain_rsp_valid_s5;
+  logic chain_rsp_release_s5;
+  logic [NumUplinks-1:0] chain_rsp_lanes_s5;
+  logic chain_rsp_poisoned_s5;
+  chain_desc_t chain_rsp_desc_s5;
+  logic chain_rsp_corrected_s5;
+  logic chain_rsp_uncorrectable_s5;
+
+  // Lane responses
+  logic [NumUplinks-1:0] rsp_valid_q;
+  rd_rsp_t [NumUplinks-1:0] rsp_q;
 
   // Error event queues
   logic [EccSources-1:0] ecc_push;
@@ -171,48 +195,56 @@ module bw_buffer_mgr
   logic [EccSources-1:0] ecc_grant;
   ecc_event_t ecc_q;
 
-  // Encode page writes on entry
+  // Register the write path on entry
+  bw_buffer_mgr_input #(
+      .WIDTH($bits(wr_req_t))
+  ) u_wr_input (
+      .clk        (clk),
+      .rst_n      (local_rst_n),
+      .ready_rst_n(root_rst_n),
+      .in_valid   (pa_bm_wr_valid),
+      .in_data    (pa_bm_wr),
+      .in_ready   (bm_pa_wr_ready),
+      .out_valid  (wr_in_valid),
+      .out_data   (wr_in),
+      .out_ready  (wr_in_take)
+  );
+
+  // Encode page writes behind the entry register
   for (genvar codeword = 0; codeword < CodewordsPerPage; codeword++) begin : g_data_enc
     bw_secded64_enc u_enc (
-        .data_in     (pa_bm_wr.data[codeword*64+:64]),
+        .data_in     (wr_in.data[codeword*64+:64]),
         .codeword_out(wr_entry_in.data[codeword*DataCodewordW+:DataCodewordW])
     );
   end
 
   bw_secded32_enc u_desc_enc (
-      .data_in     (pa_bm_wr.desc),
+      .data_in     (wr_in.desc),
       .codeword_out(wr_entry_in.desc)
   );
 
-  assign wr_entry_in.kind = pa_bm_wr.kind;
-  assign wr_entry_in.page = pa_bm_wr.page;
-  assign wr_entry_in.chain_addr = ChainAddrW'({pa_bm_wr.slot, 4'b0}) +
-      ChainAddrW'({pa_bm_wr.slot, 3'b0}) + ChainAddrW'(pa_bm_wr.link);
-  assign wr_entry_in.chain = pa_bm_wr.chain;
-  assign wr_entry_in.slot = pa_bm_wr.slot;
-  assign wr_entry_in.link = pa_bm_wr.link;
+  assign wr_entry_in.kind = wr_in.kind;
+  assign wr_entry_in.page = wr_in.page;
+  assign wr_entry_in.chain_addr = ChainAddrW'({wr_in.slot, 4'b0}) +
+      ChainAddrW'({wr_in.slot, 3'b0}) + ChainAddrW'(wr_in.link);
+  assign wr_entry_in.chain = wr_in.chain;
+  assign wr_entry_in.slot = wr_in.slot;
+  assign wr_entry_in.link = wr_in.link;
 
-  // Write path head and skid
-  assign bm_pa_wr_ready = !wr_skid_valid_q;
-  assign wr_accept = pa_bm_wr_valid && !wr_skid_valid_q;
+  // Load the write path head
+  assign wr_in_take = wr_head_pop || !wr_head_valid_q;
 
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
       wr_head_valid_q <= 1'b0;
-      wr_skid_valid_q <= 1'b0;
-    end else if (wr_head_pop || !wr_head_valid_q) begin
-      wr_head_valid_q <= wr_skid_valid_q || wr_accept;
-      wr_skid_valid_q <= 1'b0;
-    end else if (wr_accept) begin
-      wr_skid_valid_q <= 1'b1;
+    end else if (wr_in_take) begin
+      wr_head_valid_q <= wr_in_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (wr_head_pop || !wr_head_valid_q) begin
-      wr_head_q <= wr_skid_valid_q ? wr_skid_q : wr_entry_in;
-    end else if (wr_accept) begin
-      wr_skid_q <= wr_entry_in;
+    if (wr_in_take && wr_in_valid) begin
+      wr_head_q <= wr_entry_in;
     end
   end
 
@@ -261,13 +293,26 @@ module bw_buffer_mgr
 
   assign bm_chain_final_valid = chain_final_valid_q;
 
-  // Sort lane requests by target
+  // Register lane requests on entry and sort them by target
   for (genvar lane = 0; lane < NumUplinks; lane++) begin : g_lane_req
-    assign lane_page_req[lane] = fmt_bm_req_valid[lane] && fmt_bm_req[lane].kind == RD_PAGE;
-    assign lane_chain_req[lane] = fmt_bm_req_valid[lane] && fmt_bm_req[lane].kind == RD_CHAIN;
-    assign lane_chain_addr[lane] = ChainAddrW'({fmt_bm_req[lane].slot, 4'b0}) +
-        ChainAddrW'({fmt_bm_req[lane].slot, 3'b0}) + ChainAddrW'(fmt_bm_req[lane].link);
-    assign bm_fmt_req_ready[lane] = lane_page_grant[lane] || lane_chain_grant[lane];
+    bw_buffer_mgr_input #(
+        .WIDTH($bits(rd_req_t))
+    ) u_input (
+        .clk        (clk),
+        .rst_n      (local_rst_n),
+        .ready_rst_n(root_rst_n),
+        .in_valid   (fmt_bm_req_valid[lane]),
+        .in_data    (fmt_bm_req[lane]),
+        .in_ready   (bm_fmt_req_ready[lane]),
+        .out_valid  (lane_in_valid[lane]),
+        .out_data   (lane_in[lane]),
+        .out_ready  (lane_page_grant[lane] || lane_chain_grant[lane])
+    );
+
+    assign lane_page_req[lane] = lane_in_valid[lane] && lane_in[lane].kind == RD_PAGE;
+    assign lane_chain_req[lane] = lane_in_valid[lane] && lane_in[lane].kind == RD_CHAIN;
+    assign lane_chain_addr[lane] = ChainAddrW'({lane_in[lane].slot, 4'b0}) +
+        ChainAddrW'({lane_in[lane].slot, 3'b0}) + ChainAddrW'(lane_in[lane].link);
   end
 
   // Arbitrate and access each bank
@@ -281,12 +326,21 @@ module bw_buffer_mgr
     logic [1:0] tag_index_s1;
     page_t tag_page_s1;
 
+    // Reset the bank region from its own stage
+    bw_reset_stage #(
+        .STAGES(1)
+    ) u_reset_bank (
+        .clk(clk),
+        .rst_n(root_rst_n),
+        .rst_stage_n(bank_rst_n[bank])
+    );
+
     always_comb begin
       bank_req[bank] = '0;
       bank_req[bank][BankClientWrite] = wr_page_req && wr_head_q.page[PageW-1:RowW] == BankW'(bank);
       for (int lane = 0; lane < NumUplinks; lane++) begin
         bank_req[bank][BankClientLane+lane] = lane_page_req[lane] && ecc_room[bank] &&
-            fmt_bm_req[lane].page[PageW-1:RowW] == BankW'(bank);
+            lane_in[lane].page[PageW-1:RowW] == BankW'(bank);
       end
       for (int list = 0; list < NumLists; list++) begin
         bank_req[bank][BankClientChase+list] = chase_req_valid[list] && ecc_room[bank] &&
@@ -300,7 +354,7 @@ module bw_buffer_mgr
         .N(BankClients)
     ) u_arb (
         .clk  (clk),
-        .rst_n(local_rst_n),
+        .rst_n(bank_rst_n[bank]),
         .req  (bank_req[bank]),
         .grant(bank_grant[bank])
     );
@@ -315,9 +369,9 @@ module bw_buffer_mgr
       end
       for (int lane = 0; lane < NumUplinks; lane++) begin
         if (bank_grant[bank][BankClientLane+lane]) begin
-          access_row_s1 = fmt_bm_req[lane].page[RowW-1:0];
+          access_row_s1 = lane_in[lane].page[RowW-1:0];
           tag_index_s1  = 2'(lane);
-          tag_page_s1   = fmt_bm_req[lane].page;
+          tag_page_s1   = lane_in[lane].page;
         end
       end
       for (int list = 0; list < NumLists; list++) begin
@@ -341,7 +395,7 @@ module bw_buffer_mgr
 
     bw_buffer_mgr_bank u_bank (
         .clk                       (clk),
-        .rst_n                     (local_rst_n),
+        .rst_n                     (bank_rst_n[bank]),
         .access_en_s1              (access_en_s1),
         .access_data_we_s1         (bank_grant[bank][BankClientWrite]),
         .access_desc_we_s1         (access_desc_we_s1),
@@ -352,36 +406,36 @@ module bw_buffer_mgr
         .tag_chase_s1              (tag_chase_s1),
         .tag_index_s1              (tag_index_s1),
         .tag_page_s1               (tag_page_s1),
-        .read_valid_s4             (bank_read_valid_s4[bank]),
-        .read_chase_s4             (bank_read_chase_s4[bank]),
-        .read_index_s4             (bank_read_index_s4[bank]),
-        .read_lanes_s4             (bank_read_lanes_s4[bank]),
-        .read_page_s4              (bank_read_page_s4[bank]),
-        .read_data_s4              (bank_read_data_s4[bank]),
-        .read_desc_s4              (bank_read_desc_s4[bank]),
-        .read_data_uncorrectable_s4(bank_data_uncorrectable_s4[bank]),
-        .read_data_corrected_s4    (bank_data_corrected_s4[bank]),
-        .read_desc_uncorrectable_s4(bank_desc_uncorrectable_s4[bank]),
-        .read_desc_corrected_s4    (bank_desc_corrected_s4[bank])
+        .read_valid_s5             (bank_read_valid_s5[bank]),
+        .read_chase_s5             (bank_read_chase_s5[bank]),
+        .read_index_s5             (bank_read_index_s5[bank]),
+        .read_lanes_s5             (bank_read_lanes_s5[bank]),
+        .read_page_s5              (bank_read_page_s5[bank]),
+        .read_data_s5              (bank_read_data_s5[bank]),
+        .read_desc_s5              (bank_read_desc_s5[bank]),
+        .read_data_uncorrectable_s5(bank_data_uncorrectable_s5[bank]),
+        .read_data_corrected_s5    (bank_data_corrected_s5[bank]),
+        .read_desc_uncorrectable_s5(bank_desc_uncorrectable_s5[bank]),
+        .read_desc_corrected_s5    (bank_desc_corrected_s5[bank])
     );
 
     // Return chase results
-    assign chase_rsp_valid[bank] = bank_read_valid_s4[bank] && bank_read_chase_s4[bank];
-    assign chase_rsp_list[bank] = ListW'(bank_read_index_s4[bank]);
-    assign chase_rsp_desc[bank] = bank_read_desc_s4[bank];
-    assign chase_rsp_uncorrectable[bank] = bank_desc_uncorrectable_s4[bank];
+    assign chase_rsp_valid[bank] = bank_read_valid_s5[bank] && bank_read_chase_s5[bank];
+    assign chase_rsp_list[bank] = ListW'(bank_read_index_s5[bank]);
+    assign chase_rsp_desc[bank] = bank_read_desc_s5[bank];
+    assign chase_rsp_uncorrectable[bank] = bank_desc_uncorrectable_s5[bank];
 
     // Queue read error events
     always_comb begin
       ecc_in[bank] = '0;
-      ecc_in[bank].page = bank_read_page_s4[bank];
-      ecc_in[bank].corrected = bank_desc_corrected_s4[bank] ||
-          (!bank_read_chase_s4[bank] && bank_data_corrected_s4[bank]);
-      ecc_in[bank].uncorrectable = bank_desc_uncorrectable_s4[bank] ||
-          (!bank_read_chase_s4[bank] && bank_data_uncorrectable_s4[bank] != '0);
+      ecc_in[bank].page = bank_read_page_s5[bank];
+      ecc_in[bank].corrected = bank_desc_corrected_s5[bank] ||
+          (!bank_read_chase_s5[bank] && bank_data_corrected_s5[bank]);
+      ecc_in[bank].uncorrectable = bank_desc_uncorrectable_s5[bank] ||
+          (!bank_read_chase_s5[bank] && bank_data_uncorrectable_s5[bank] != '0);
     end
 
-    assign ecc_push[bank] = bank_read_valid_s4[bank] &&
+    assign ecc_push[bank] = bank_read_valid_s5[bank] &&
         (ecc_in[bank].corrected || ecc_in[bank].uncorrectable);
   end
 
@@ -418,30 +472,30 @@ module bw_buffer_mgr
       .rel_chain_req_addr        (rel_chain_req_addr),
       .rel_chain_req_poisoned    (rel_chain_req_poisoned),
       .chain_rel_req_grant       (chain_rel_req_grant),
-      .chain_rsp_valid_s4        (chain_rsp_valid_s4),
-      .chain_rsp_release_s4      (chain_rsp_release_s4),
-      .chain_rsp_lane_s4         (),
-      .chain_rsp_lanes_s4        (chain_rsp_lanes_s4),
-      .chain_rsp_poisoned_s4     (chain_rsp_poisoned_s4),
-      .chain_rsp_desc_s4         (chain_rsp_desc_s4),
-      .chain_rsp_corrected_s4    (chain_rsp_corrected_s4),
-      .chain_rsp_uncorrectable_s4(chain_rsp_uncorrectable_s4),
+      .chain_rsp_valid_s5        (chain_rsp_valid_s5),
+      .chain_rsp_release_s5      (chain_rsp_release_s5),
+      .chain_rsp_lane_s5         (),
+      .chain_rsp_lanes_s5        (chain_rsp_lanes_s5),
+      .chain_rsp_poisoned_s5     (chain_rsp_poisoned_s5),
+      .chain_rsp_desc_s5         (chain_rsp_desc_s5),
+      .chain_rsp_corrected_s5    (chain_rsp_corrected_s5),
+      .chain_rsp_uncorrectable_s5(chain_rsp_uncorrectable_s5),
       .ecc_chain_room            (ecc_room[EccSourceChain])
   );
 
-  assign chain_rel_rsp_valid = chain_rsp_valid_s4 && chain_rsp_release_s4;
-  assign chain_rel_rsp_uncorrectable = chain_rsp_uncorrectable_s4;
+  assign chain_rel_rsp_valid = chain_rsp_valid_s5 && chain_rsp_release_s5;
+  assign chain_rel_rsp_uncorrectable = chain_rsp_uncorrectable_s5;
 
   // Report chain descriptor errors
   always_comb begin
     ecc_in[EccSourceChain] = '0;
-    ecc_in[EccSourceChain].page = chain_rsp_desc_s4.head;
-    ecc_in[EccSourceChain].corrected = chain_rsp_corrected_s4;
-    ecc_in[EccSourceChain].uncorrectable = chain_rsp_uncorrectable_s4;
+    ecc_in[EccSourceChain].page = chain_rsp_desc_s5.head;
+    ecc_in[EccSourceChain].corrected = chain_rsp_corrected_s5;
+    ecc_in[EccSourceChain].uncorrectable = chain_rsp_uncorrectable_s5;
   end
 
-  assign ecc_push[EccSourceChain] = chain_rsp_valid_s4 &&
-      (chain_rsp_corrected_s4 || chain_rsp_uncorrectable_s4);
+  assign ecc_push[EccSourceChain] = chain_rsp_valid_s5 &&
+      (chain_rsp_corrected_s5 || chain_rsp_uncorrectable_s5);
 
   // Queue error events per source. Reads are held back unless the queue has room for every read
   // in flight, so no event is lost when several sources report errors at once.
@@ -464,35 +518,60 @@ module bw_buffer_mgr
     );
   end
 
-  // Return lane responses
+  // Register lane responses
   for (genvar lane = 0; lane < NumUplinks; lane++) begin : g_lane_rsp
     logic page_hit;
     logic chain_hit;
+    rd_rsp_t rsp;
 
     always_comb begin
       page_hit = 1'b0;
-      bm_fmt_rsp[lane] = '0;
+      rsp = '0;
       for (int bank = 0; bank < NumBanks; bank++) begin
-        if (bank_read_lanes_s4[bank][lane]) begin
+        if (bank_read_lanes_s5[bank][lane]) begin
           page_hit = 1'b1;
-          bm_fmt_rsp[lane].data = bank_read_data_s4[bank];
-          bm_fmt_rsp[lane].desc = bank_read_desc_s4[bank];
-          bm_fmt_rsp[lane].data_uncorrectable = bank_data_uncorrectable_s4[bank];
-          bm_fmt_rsp[lane].desc_uncorrectable = bank_desc_uncorrectable_s4[bank];
-          bm_fmt_rsp[lane].data_corrected = bank_data_corrected_s4[bank];
-          bm_fmt_rsp[lane].desc_corrected = bank_desc_corrected_s4[bank];
+          rsp.data = bank_read_data_s5[bank];
+          rsp.desc = bank_read_desc_s5[bank];
+          rsp.data_uncorrectable = bank_data_uncorrectable_s5[bank];
+          rsp.desc_uncorrectable = bank_desc_uncorrectable_s5[bank];
+          rsp.data_corrected = bank_data_corrected_s5[bank];
+          rsp.desc_corrected = bank_desc_corrected_s5[bank];
         end
       end
-      chain_hit = chain_rsp_lanes_s4[lane];
+      chain_hit = chain_rsp_lanes_s5[lane];
       if (chain_hit) begin
-        bm_fmt_rsp[lane].chain = chain_rsp_desc_s4;
-        bm_fmt_rsp[lane].desc_uncorrectable = chain_rsp_uncorrectable_s4;
-        bm_fmt_rsp[lane].desc_corrected = chain_rsp_corrected_s4;
+        rsp.chain = chain_rsp_desc_s5;
+        rsp.desc_uncorrectable = chain_rsp_uncorrectable_s5;
+        rsp.desc_corrected = chain_rsp_corrected_s5;
       end
-      bm_fmt_rsp[lane].kind = page_hit ? RD_PAGE : RD_CHAIN;
+      rsp.kind = page_hit ? RD_PAGE : RD_CHAIN;
     end
 
-    assign bm_fmt_rsp_valid[lane] = page_hit || chain_hit;
+    always_ff @(posedge clk or negedge local_rst_n) begin
+      if (!local_rst_n) begin
+        rsp_valid_q[lane] <= 1'b0;
+      end else begin
+        rsp_valid_q[lane] <= page_hit || chain_hit;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (page_hit || chain_hit) begin
+        rsp_q[lane] <= rsp;
+      end
+    end
+  end
+
+  assign bm_fmt_rsp_valid = rsp_valid_q;
+  assign bm_fmt_rsp = rsp_q;
+
+  // Register the restart request
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
+      restart_q <= 1'b0;
+    end else begin
+      restart_q <= cfg_bm_restart;
+    end
   end
 
   // Free lists and ready queue
@@ -517,7 +596,7 @@ module bw_buffer_mgr
       .rel_free_pages                   (rel_free_pages),
       .rel_free_poisoned                (rel_free_poisoned),
       .free_rel_ready                   (free_rel_ready),
-      .cfg_bm_restart                   (cfg_bm_restart),
+      .cfg_bm_restart                   (restart_q),
       .free_bank_splice_req_valid       (splice_req_valid),
       .free_bank_splice_req_page        (splice_req_page),
       .free_bank_splice_req_desc        (splice_req_desc),
@@ -525,13 +604,28 @@ module bw_buffer_mgr
       .free_mon_occupancy               (bm_mon_occupancy)
   );
 
+  // Register release requests on entry
+  bw_buffer_mgr_input #(
+      .WIDTH($bits(release_req_t))
+  ) u_rel_input (
+      .clk        (clk),
+      .rst_n      (local_rst_n),
+      .ready_rst_n(root_rst_n),
+      .in_valid   (st_bm_rel_valid),
+      .in_data    (st_bm_rel),
+      .in_ready   (bm_st_rel_ready),
+      .out_valid  (rel_in_valid),
+      .out_data   (rel_in),
+      .out_ready  (rel_in_take)
+  );
+
   // Release engine
   bw_buffer_mgr_release u_release (
       .clk                        (clk),
       .rst_n                      (local_rst_n),
-      .st_bm_rel_valid            (st_bm_rel_valid),
-      .st_bm_rel                  (st_bm_rel),
-      .bm_st_rel_ready            (bm_st_rel_ready),
+      .st_bm_rel_valid            (rel_in_valid),
+      .st_bm_rel                  (rel_in),
+      .bm_st_rel_ready            (rel_in_take),
       .bm_st_rel_done_valid       (bm_st_rel_done_valid),
       .bm_st_rel_done_slot        (bm_st_rel_done_slot),
       .rel_chain_req_valid        (rel_chain_req_valid),
@@ -539,10 +633,10 @@ module bw_buffer_mgr
       .rel_chain_req_poisoned     (rel_chain_req_poisoned),
       .chain_rel_req_grant        (chain_rel_req_grant),
       .chain_rel_rsp_valid        (chain_rel_rsp_valid),
-      .chain_rel_rsp_head         (chain_rsp_desc_s4.head),
-      .chain_rel_rsp_tail         (chain_rsp_desc_s4.tail),
-      .chain_rel_rsp_pages        (chain_rsp_desc_s4.pages),
-      .chain_rel_rsp_poisoned     (chain_rsp_poisoned_s4),
+      .chain_rel_rsp_head         (chain_rsp_desc_s5.head),
+      .chain_rel_rsp_tail         (chain_rsp_desc_s5.tail),
+      .chain_rel_rsp_pages        (chain_rsp_desc_s5.pages),
+      .chain_rel_rsp_poisoned     (chain_rsp_poisoned_s5),
       .chain_rel_rsp_uncorrectable(chain_rel_rsp_uncorrectable),
       .rel_free_valid             (rel_free_valid),
       .rel_free_head              (rel_free_head),

@@ -26,17 +26,17 @@ module bw_buffer_mgr_bank
     input page_t tag_page_s1,
 
     // Decoded read
-    output logic read_valid_s4,
-    output logic read_chase_s4,
-    output logic [1:0] read_index_s4,
-    output logic [NumUplinks-1:0] read_lanes_s4,
-    output page_t read_page_s4,
-    output page_data_t read_data_s4,
-    output page_desc_t read_desc_s4,
-    output logic [CodewordsPerPage-1:0] read_data_uncorrectable_s4,
-    output logic read_data_corrected_s4,
-    output logic read_desc_uncorrectable_s4,
-    output logic read_desc_corrected_s4
+    output logic read_valid_s5,
+    output logic read_chase_s5,
+    output logic [1:0] read_index_s5,
+    output logic [NumUplinks-1:0] read_lanes_s5,
+    output page_t read_page_s5,
+    output page_data_t read_data_s5,
+    output page_desc_t read_desc_s5,
+    output logic [CodewordsPerPage-1:0] read_data_uncorrectable_s5,
+    output logic read_data_corrected_s5,
+    output logic read_desc_uncorrectable_s5,
+    output logic read_desc_corrected_s5
 );
 
   localparam int unsigned DescW = $bits(page_desc_t);
@@ -58,16 +58,22 @@ module bw_buffer_mgr_bank
   logic [1:0] tag_index_s3;
   page_t tag_page_s3;
 
-  page_data_t fixed_data_s3;
-  logic [DescW-1:0] fixed_desc_s3;
-  logic [CodewordsPerPage-1:0] data_single_s3;
-  logic [CodewordsPerPage-1:0] data_double_s3;
-  logic desc_single_s3;
-  logic desc_double_s3;
+  logic tag_valid_s4;
+  logic tag_chase_s4;
+  logic [1:0] tag_index_s4;
+  page_t tag_page_s4;
+  logic [RowDataW-1:0] data_codeword_s4;
+  logic [DescCodewordW-1:0] desc_codeword_s4;
+
+  page_data_t fixed_data_s4;
+  logic [DescW-1:0] fixed_desc_s4;
+  logic [CodewordsPerPage-1:0] data_single_s4;
+  logic [CodewordsPerPage-1:0] data_double_s4;
+  logic desc_single_s4;
+  logic desc_double_s4;
 
   // Register the access in front of the data macros. The arbiter and row mux leave no time for
-  // the fan-out to 16 macros in the grant cycle, so the data decode moves onto the RAM output
-  // stage to keep the read latency.
+  // the fan-out to 16 macros in the grant cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       access_en_s2 <= 1'b0;
@@ -123,17 +129,18 @@ module bw_buffer_mgr_bank
       .rdata(ram_desc_s2)
   );
 
-  // Carry the read tag alongside the RAM. The lane of a page read is also kept one-hot, so the
-  // response mux selects straight from a flop.
+  // Carry the read tag alongside the RAM
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_valid_s3  <= 1'b0;
-      read_valid_s4 <= 1'b0;
-      read_lanes_s4 <= '0;
+      tag_valid_s4  <= 1'b0;
+      read_valid_s5 <= 1'b0;
+      read_lanes_s5 <= '0;
     end else begin
       tag_valid_s3  <= tag_valid_s2;
-      read_valid_s4 <= tag_valid_s3;
-      read_lanes_s4 <= (tag_valid_s3 && !tag_chase_s3) ? NumUplinks'(1) << tag_index_s3 : '0;
+      tag_valid_s4  <= tag_valid_s3;
+      read_valid_s5 <= tag_valid_s4;
+      read_lanes_s5 <= (tag_valid_s4 && !tag_chase_s4) ? NumUplinks'(1) << tag_index_s4 : '0;
     end
   end
 
@@ -146,38 +153,50 @@ module bw_buffer_mgr_bank
     end
   end
 
+  // Register both macro words before the decode. The data macros drive their outputs late in
+  // the cycle, and decoding straight from them missed setup at the slow corner.
+  always_ff @(posedge clk) begin
+    if (tag_valid_s3) begin
+      tag_chase_s4 <= tag_chase_s3;
+      tag_index_s4 <= tag_index_s3;
+      tag_page_s4 <= tag_page_s3;
+      data_codeword_s4 <= ram_data_s3;
+      desc_codeword_s4 <= desc_codeword_s3;
+    end
+  end
+
   // Correct the hit codewords
   for (genvar codeword = 0; codeword < CodewordsPerPage; codeword++) begin : g_data_dec
     bw_secded64_dec u_dec (
-        .codeword_in (ram_data_s3[codeword*DataCodewordW+:DataCodewordW]),
-        .data_out    (fixed_data_s3[codeword*64+:64]),
-        .single_error(data_single_s3[codeword]),
-        .double_error(data_double_s3[codeword]),
+        .codeword_in (data_codeword_s4[codeword*DataCodewordW+:DataCodewordW]),
+        .data_out    (fixed_data_s4[codeword*64+:64]),
+        .single_error(data_single_s4[codeword]),
+        .double_error(data_double_s4[codeword]),
         .syndrome    ()
     );
   end
 
   // Correct the page descriptor
   bw_secded32_dec u_desc_dec (
-      .codeword_in (desc_codeword_s3),
-      .data_out    (fixed_desc_s3),
-      .single_error(desc_single_s3),
-      .double_error(desc_double_s3),
+      .codeword_in (desc_codeword_s4),
+      .data_out    (fixed_desc_s4),
+      .single_error(desc_single_s4),
+      .double_error(desc_double_s4),
       .syndrome    ()
   );
 
   // Register the decoded read
   always_ff @(posedge clk) begin
-    if (tag_valid_s3) begin
-      read_chase_s4 <= tag_chase_s3;
-      read_index_s4 <= tag_index_s3;
-      read_page_s4 <= tag_page_s3;
-      read_data_s4 <= fixed_data_s3;
-      read_desc_s4 <= page_desc_t'(fixed_desc_s3);
-      read_data_uncorrectable_s4 <= data_double_s3;
-      read_data_corrected_s4 <= |data_single_s3;
-      read_desc_uncorrectable_s4 <= desc_double_s3;
-      read_desc_corrected_s4 <= desc_single_s3;
+    if (tag_valid_s4) begin
+      read_chase_s5 <= tag_chase_s4;
+      read_index_s5 <= tag_index_s4;
+      read_page_s5 <= tag_page_s4;
+      read_data_s5 <= fixed_data_s4;
+      read_desc_s5 <= page_desc_t'(fixed_desc_s4);
+      read_data_uncorrectable_s5 <= data_double_s4;
+      read_data_corrected_s5 <= |data_single_s4;
+      read_desc_uncorrectable_s5 <= desc_double_s4;
+      read_desc_corrected_s5 <= desc_single_s4;
     end
   end
 

@@ -25,15 +25,15 @@ module bw_buffer_mgr_chain
     input logic rel_chain_req_poisoned,
     output logic chain_rel_req_grant,
 
-    // Decoded reads, three cycles after grant
-    output logic chain_rsp_valid_s4,
-    output logic chain_rsp_release_s4,
-    output logic [1:0] chain_rsp_lane_s4,
-    output logic [NumUplinks-1:0] chain_rsp_lanes_s4,
-    output logic chain_rsp_poisoned_s4,
-    output chain_desc_t chain_rsp_desc_s4,
-    output logic chain_rsp_corrected_s4,
-    output logic chain_rsp_uncorrectable_s4,
+    // Decoded reads, four cycles after grant
+    output logic chain_rsp_valid_s5,
+    output logic chain_rsp_release_s5,
+    output logic [1:0] chain_rsp_lane_s5,
+    output logic [NumUplinks-1:0] chain_rsp_lanes_s5,
+    output logic chain_rsp_poisoned_s5,
+    output chain_desc_t chain_rsp_desc_s5,
+    output logic chain_rsp_corrected_s5,
+    output logic chain_rsp_uncorrectable_s5,
 
     // Error queue room
     input logic ecc_chain_room
@@ -75,12 +75,17 @@ module bw_buffer_mgr_chain
   logic poisoned_s3;
   logic [1:0] lane_s3;
   logic [StoredW-1:0] stored_s3;
+  logic read_s4;
+  logic release_s4;
+  logic poisoned_s4;
+  logic [1:0] lane_s4;
+  logic [StoredW-1:0] stored_s4;
 
   // Decode stage
-  logic [CodeDataW-1:0] fixed_s3;
-  logic single_s3;
-  logic double_s3;
-  logic pad_flip_s3;
+  logic [CodeDataW-1:0] fixed_s4;
+  logic single_s4;
+  logic double_s4;
+  logic pad_flip_s4;
 
   // Gate reads on error room
   always_comb begin
@@ -154,13 +159,15 @@ module bw_buffer_mgr_chain
     if (!rst_n) begin
       read_s2 <= 1'b0;
       read_s3 <= 1'b0;
-      chain_rsp_valid_s4 <= 1'b0;
-      chain_rsp_lanes_s4 <= '0;
+      read_s4 <= 1'b0;
+      chain_rsp_valid_s5 <= 1'b0;
+      chain_rsp_lanes_s5 <= '0;
     end else begin
       read_s2 <= access_read_s1;
       read_s3 <= read_s2;
-      chain_rsp_valid_s4 <= read_s3;
-      chain_rsp_lanes_s4 <= (read_s3 && !release_s3) ? NumUplinks'(1) << lane_s3 : '0;
+      read_s4 <= read_s3;
+      chain_rsp_valid_s5 <= read_s4;
+      chain_rsp_lanes_s5 <= (read_s4 && !release_s4) ? NumUplinks'(1) << lane_s4 : '0;
     end
   end
 
@@ -178,26 +185,36 @@ module bw_buffer_mgr_chain
     end
   end
 
+  // Hold the word a cycle longer, so a chain read returns with the bank reads
+  always_ff @(posedge clk) begin
+    if (read_s3) begin
+      stored_s4   <= stored_s3;
+      release_s4  <= release_s3;
+      poisoned_s4 <= poisoned_s3;
+      lane_s4     <= lane_s3;
+    end
+  end
+
   // Decode the registered word
   bw_secded64_dec u_dec (
-      .codeword_in ({stored_s3[ChainDescW+:CheckW], {PadW{1'b0}}, stored_s3[ChainDescW-1:0]}),
-      .data_out    (fixed_s3),
-      .single_error(single_s3),
-      .double_error(double_s3),
+      .codeword_in ({stored_s4[ChainDescW+:CheckW], {PadW{1'b0}}, stored_s4[ChainDescW-1:0]}),
+      .data_out    (fixed_s4),
+      .single_error(single_s4),
+      .double_error(double_s4),
       .syndrome    ()
   );
 
   // A syndrome that points at a padding bit comes from three or more flips
-  assign pad_flip_s3 = fixed_s3[CodeDataW-1:ChainDescW] != '0;
+  assign pad_flip_s4 = fixed_s4[CodeDataW-1:ChainDescW] != '0;
 
   always_ff @(posedge clk) begin
-    if (read_s3) begin
-      chain_rsp_release_s4 <= release_s3;
-      chain_rsp_poisoned_s4 <= poisoned_s3;
-      chain_rsp_lane_s4 <= lane_s3;
-      chain_rsp_desc_s4 <= chain_desc_t'(fixed_s3[ChainDescW-1:0]);
-      chain_rsp_corrected_s4 <= single_s3 && !pad_flip_s3;
-      chain_rsp_uncorrectable_s4 <= double_s3 || pad_flip_s3;
+    if (read_s4) begin
+      chain_rsp_release_s5 <= release_s4;
+      chain_rsp_poisoned_s5 <= poisoned_s4;
+      chain_rsp_lane_s5 <= lane_s4;
+      chain_rsp_desc_s5 <= chain_desc_t'(fixed_s4[ChainDescW-1:0]);
+      chain_rsp_corrected_s5 <= single_s4 && !pad_flip_s4;
+      chain_rsp_uncorrectable_s5 <= double_s4 || pad_flip_s4;
     end
   end
 

@@ -81,6 +81,8 @@ module bw_buffer_mgr_free
   logic [QueueW-1:0] queue_read_q;
   logic [QueueW-1:0] queue_write_q;
   logic [QueueCountW-1:0] queue_count_q;
+  logic [1:0] head_valid_q;
+  page_t [1:0] head_page_q;
 
   // Splice in progress
   logic splice_active_q;
@@ -128,8 +130,10 @@ module bw_buffer_mgr_free
   logic [PushCountW-1:0] push_count;
   logic [2:0] rsp_pops;
   logic [2:0] list_pops_q;
-  logic [1:0] pop_count;
   logic [QueueCountW-1:0] queue_pushed;
+  logic [2:0][QueueCountW-1:0] count_after;
+  logic [2:1][QueueW-1:0] read_after;
+  page_t [3:0] head_after;
   logic [PushSources-1:0] rank_listed;
   page_t [PushSources-1:0] rank_listed_page;
   page_t [QueueDepth-1:0] rank_page;
@@ -330,8 +334,6 @@ module bw_buffer_mgr_free
     push_count = offset;
   end
 
-  assign pop_count = {1'b0, pa_bm_page_take[0]} + {1'b0, pa_bm_page_take[1]};
-
   // Add the pushes first and let the takes, which arrive late, pick the result
   assign queue_pushed = queue_count_q + QueueCountW'(push_count);
 
@@ -372,32 +374,67 @@ module bw_buffer_mgr_free
     end
   end
 
+  // Form the queue's next head for each number of pages taken. A page behind the stored ones
+  // comes from this cycle's pushes.
+  for (genvar taken = 0; taken < 3; taken++) begin : g_after
+    assign count_after[taken] = queue_pushed - QueueCountW'(taken);
+  end
+
+  assign read_after[1] = queue_read_q + 1'b1;
+  assign read_after[2] = queue_read_q + QueueW'(2);
+
+  always_comb begin
+    for (int offset = 0; offset < 4; offset++) begin
+      if (QueueCountW'(offset) < queue_count_q) begin
+        head_after[offset] = queue_page_q[queue_read_q+QueueW'(offset)];
+      end else begin
+        head_after[offset] = rank_page[QueueW'(offset)-QueueW'(queue_count_q)];
+      end
+    end
+  end
+
+  // Let the takes only select the next state. Page assembly sees the queue head every cycle
+  // and a hit that finds no page truncates its slice, so a take cannot wait a cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_read_q  <= '0;
       queue_write_q <= '0;
       queue_count_q <= '0;
+      head_valid_q  <= '0;
     end else if (restart) begin
       queue_read_q  <= '0;
       queue_write_q <= '0;
       queue_count_q <= '0;
+      head_valid_q  <= '0;
     end else begin
-      queue_read_q  <= queue_read_q + QueueW'(pop_count);
       queue_write_q <= queue_write_q + QueueW'(push_count);
-      if (pa_bm_page_take == 2'b11) begin
-        queue_count_q <= queue_pushed - QueueCountW'(2);
-      end else if (pa_bm_page_take != 2'b00) begin
-        queue_count_q <= queue_pushed - QueueCountW'(1);
+      if (pa_bm_page_take[1]) begin
+        queue_read_q  <= read_after[2];
+        queue_count_q <= count_after[2];
+        head_valid_q  <= {count_after[2] > QueueCountW'(1), count_after[2] != '0};
+      end else if (pa_bm_page_take[0]) begin
+        queue_read_q  <= read_after[1];
+        queue_count_q <= count_after[1];
+        head_valid_q  <= {count_after[1] > QueueCountW'(1), count_after[1] != '0};
       end else begin
-        queue_count_q <= queue_pushed;
+        queue_count_q <= count_after[0];
+        head_valid_q  <= {count_after[0] > QueueCountW'(1), count_after[0] != '0};
       end
     end
   end
 
-  assign bm_pa_page_valid[0] = queue_count_q != '0;
-  assign bm_pa_page_valid[1] = queue_count_q > QueueCountW'(1);
-  assign bm_pa_page[0] = queue_page_q[queue_read_q];
-  assign bm_pa_page[1] = queue_page_q[queue_read_q+1'b1];
+  always_ff @(posedge clk) begin
+    if (pa_bm_page_take[1]) begin
+      head_page_q <= {head_after[3], head_after[2]};
+    end else if (pa_bm_page_take[0]) begin
+      head_page_q <= {head_after[2], head_after[1]};
+    end else begin
+      head_page_q <= {head_after[1], head_after[0]};
+    end
+  end
+
+  assign bm_pa_page_valid = head_valid_q;
+  assign bm_pa_page = head_page_q;
 
   // Build the splice descriptor
   always_comb begin

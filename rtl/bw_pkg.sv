@@ -56,6 +56,9 @@ package bw_pkg;
   localparam int unsigned ChainHitsW = 16;
   localparam int unsigned ReadyQueueDepth = 16;
 
+  // Fewest edges from a lane read's transfer edge to the edge that samples its response
+  localparam int unsigned BmReadLatency = 6;
+
   // Uplink beats
   localparam int unsigned BeatW = 64;
 

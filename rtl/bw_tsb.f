@@ -26,6 +26,7 @@ bw_watermark.sv
 bw_page_assembly_wrq.sv
 bw_page_assembly.sv
 bw_buffer_mgr_arb.sv
+bw_buffer_mgr_input.sv
 bw_buffer_mgr_bank.sv
 bw_buffer_mgr_free.sv
 bw_buffer_mgr_release.sv

@@ -3,6 +3,8 @@ sva/bw_admission_sva.sv
 sva/bw_apb_bridge_sva.sv
 sva/bw_buffer_mgr_sva.sv
 sva/bw_buffer_mgr_chain_sva.sv
+sva/bw_buffer_mgr_input_sva.sv
+sva/bw_buffer_mgr_bank_sva.sv
 sva/bw_config_sva.sv
 sva/bw_config_validate_sva.sv
 sva/bw_fifo_sva.sv

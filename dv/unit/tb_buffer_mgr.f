@@ -4,11 +4,13 @@
 ../../rtl/sim_models/fakeram7_256x32.sv
 ../../rtl/bw_ram_1p.sv
 ../../rtl/bw_fifo.sv
+../../rtl/bw_reset_stage.sv
 ../../rtl/bw_secded64_enc.sv
 ../../rtl/bw_secded64_dec.sv
 ../../rtl/bw_secded32_enc.sv
 ../../rtl/bw_secded32_dec.sv
 ../../rtl/bw_buffer_mgr_arb.sv
+../../rtl/bw_buffer_mgr_input.sv
 ../../rtl/bw_buffer_mgr_bank.sv
 ../../rtl/bw_buffer_mgr_free.sv
 ../../rtl/bw_buffer_mgr_release.sv
@@ -17,4 +19,6 @@
 ../../rtl/sva/bw_fifo_sva.sv
 ../../rtl/sva/bw_buffer_mgr_sva.sv
 ../../rtl/sva/bw_buffer_mgr_chain_sva.sv
+../../rtl/sva/bw_buffer_mgr_input_sva.sv
+../../rtl/sva/bw_buffer_mgr_bank_sva.sv
 tb_buffer_mgr.sv

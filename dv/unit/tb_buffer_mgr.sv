@@ -83,6 +83,9 @@ module tb_buffer_mgr;
   release_req_t release_q[$];
   lane_op_t lane_q[Lanes][$];
   lane_op_t lane_expect[Lanes][$];
+  longint lane_transfer_cycle[Lanes][$];
+  longint read_latency_min;
+  longint read_latency_max;
   lane_op_t lane_current[Lanes];
   int lane_gap;
   int write_gap;
@@ -282,12 +285,17 @@ module tb_buffer_mgr;
           if (lane_expect[lane].size() == 0) begin
             fail($sformatf("lane %0d response without request", lane));
           end else begin
+            longint latency;
+            latency = cycle - lane_transfer_cycle[lane].pop_front();
+            read_latency_min = (latency < read_latency_min) ? latency : read_latency_min;
+            read_latency_max = (latency > read_latency_max) ? latency : read_latency_max;
             check_response(lane, lane_expect[lane].pop_front());
           end
         end
         if (fmt_bm_req_valid[lane] && bm_fmt_req_ready[lane]) begin
           lane_accepted[lane] = 1'b1;
           lane_expect[lane].push_back(lane_current[lane]);
+          lane_transfer_cycle[lane].push_back(cycle);
         end
       end
 
@@ -561,8 +569,8 @@ module tb_buffer_mgr;
   function automatic bit block_quiet();
     bit quiet;
     quiet = write_q.size() == 0 && !pa_bm_wr_valid && release_q.size() == 0 &&
-        !st_bm_rel_valid && !u_dut.u_release.busy_q && !cfg_bm_restart &&
-        !u_dut.u_free.restart_pending_q;
+        !st_bm_rel_valid && !u_dut.rel_in_valid && !u_dut.u_release.busy_q &&
+        !cfg_bm_restart && !u_dut.restart_q && !u_dut.u_free.restart_pending_q;
     for (int lane = 0; lane < Lanes; lane++) begin
       quiet &= lane_q[lane].size() == 0 && lane_expect[lane].size() == 0;
     end
@@ -830,6 +838,7 @@ module tb_buffer_mgr;
     for (int lane = 0; lane < Lanes; lane++) begin
       lane_q[lane].delete();
       lane_expect[lane].delete();
+      lane_transfer_cycle[lane].delete();
     end
     for (int slot = 0; slot < NumSlots; slot++) begin
       reads_pending[slot] = 0;
@@ -1604,6 +1613,13 @@ module tb_buffer_mgr;
     lane_q[0].push_back(op);
     @(posedge clk);
     #1 rst_n = 1'b1;
+
+    // Check for no transfer while the unit's reset stages are still clearing
+    repeat (ResetStages) begin
+      @(posedge clk);
+      check(!bm_pa_wr_ready && !bm_st_rel_ready && bm_fmt_req_ready == '0,
+            "a port ready while the unit is in reset");
+    end
     @(posedge clk);
     check(pa_bm_wr_valid && bm_pa_wr_ready, "write not accepted in the first cycle after reset");
     check(fmt_bm_req_valid[0] && bm_fmt_req_ready[0],
@@ -1623,6 +1639,8 @@ module tb_buffer_mgr;
     errors = 0;
     checks = 0;
     cycle = 0;
+    read_latency_min = longint'(1) << 40;
+    read_latency_max = 0;
     poke_go = 1'b0;
     chain_poke_go = 1'b0;
     code_probe_data = '0;
@@ -1656,6 +1674,13 @@ module tb_buffer_mgr;
     test_restart();
     test_reset_in_traffic();
     test_random(6);
+
+    // Check the fewest cycles from a lane read's transfer to its response
+    $display("[%0d] lane reads took %0d to %0d cycles", cycle, read_latency_min, read_latency_max);
+    check(
+        read_latency_min == longint'(BmReadLatency), $sformatf(
+        "fewest cycles from transfer to response %0d, expected %0d", read_latency_min, BmReadLatency
+        ));
 
     $display("tb_buffer_mgr: %0d checks, %0d errors, %0d cycles", checks, errors, cycle);
     if (errors == 0 && checks > 0 && bw_sva_pkg::failures == 0) begin

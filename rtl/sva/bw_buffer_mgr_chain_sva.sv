@@ -17,13 +17,13 @@ module bw_buffer_mgr_chain_sva
     input logic rel_chain_req_valid,
     input logic chain_rel_req_grant,
 
-    input logic chain_rsp_valid_s4,
-    input logic chain_rsp_release_s4,
-    input logic [1:0] chain_rsp_lane_s4,
-    input logic [NumUplinks-1:0] chain_rsp_lanes_s4,
-    input chain_desc_t chain_rsp_desc_s4,
-    input logic chain_rsp_corrected_s4,
-    input logic chain_rsp_uncorrectable_s4,
+    input logic chain_rsp_valid_s5,
+    input logic chain_rsp_release_s5,
+    input logic [1:0] chain_rsp_lane_s5,
+    input logic [NumUplinks-1:0] chain_rsp_lanes_s5,
+    input chain_desc_t chain_rsp_desc_s5,
+    input logic chain_rsp_corrected_s5,
+    input logic chain_rsp_uncorrectable_s5,
     input logic ecc_chain_room,
 
     // Access stage inside the block
@@ -79,42 +79,42 @@ module bw_buffer_mgr_chain_sva
   assert property (@(posedge clk) disable iff (!rst_n) access_read_s1 |-> ecc_chain_room)
   else bw_sva_pkg::fail($sformatf("%m"));
 
-  // Every read returns decoded after exactly three more cycles, to its own reader
+  // Every read returns decoded after exactly four more cycles, to its own reader
   a_read_returns :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   access_read_s1 |-> ##3 chain_rsp_valid_s4 &&
-                   chain_rsp_release_s4 == $past(
-      read_release_s1, 3
-  ) && (chain_rsp_release_s4 || chain_rsp_lane_s4 == $past(
-      access_lane_s1, 3
+                   access_read_s1 |-> ##4 chain_rsp_valid_s5 &&
+                   chain_rsp_release_s5 == $past(
+      read_release_s1, 4
+  ) && (chain_rsp_release_s5 || chain_rsp_lane_s5 == $past(
+      access_lane_s1, 4
   )))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // The one-hot lane of a response names its reader
   a_lanes_onehot :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   chain_rsp_lanes_s4 == ((chain_rsp_valid_s4 && !chain_rsp_release_s4) ?
-                                          NumUplinks'(1) << chain_rsp_lane_s4 : '0))
+                   chain_rsp_lanes_s5 == ((chain_rsp_valid_s5 && !chain_rsp_release_s5) ?
+                                          NumUplinks'(1) << chain_rsp_lane_s5 : '0))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   a_no_stray_response :
-  assert property (@(posedge clk) disable iff (!rst_n) chain_rsp_valid_s4 |-> $past(
-      access_read_s1, 3
+  assert property (@(posedge clk) disable iff (!rst_n) chain_rsp_valid_s5 |-> $past(
+      access_read_s1, 4
   ))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // A read is corrected or uncorrectable, never both
   a_one_verdict :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   chain_rsp_valid_s4 |-> !(chain_rsp_corrected_s4 && chain_rsp_uncorrectable_s4))
+                   chain_rsp_valid_s5 |-> !(chain_rsp_corrected_s5 && chain_rsp_uncorrectable_s5))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // A read that is not uncorrectable returns the descriptor as written
   a_read_as_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   read_known_s1 |-> ##3 chain_rsp_uncorrectable_s4 ||
-                   chain_rsp_desc_s4 == $past(
-      read_expected_s1, 3
+                   read_known_s1 |-> ##4 chain_rsp_uncorrectable_s5 ||
+                   chain_rsp_desc_s5 == $past(
+      read_expected_s1, 4
   ))
   else bw_sva_pkg::fail($sformatf("%m"));
 
@@ -131,13 +131,13 @@ bind bw_buffer_mgr_chain bw_buffer_mgr_chain_sva u_bw_buffer_mgr_chain_sva (
     .chain_lane_req_grant      (chain_lane_req_grant),
     .rel_chain_req_valid       (rel_chain_req_valid),
     .chain_rel_req_grant       (chain_rel_req_grant),
-    .chain_rsp_valid_s4        (chain_rsp_valid_s4),
-    .chain_rsp_release_s4      (chain_rsp_release_s4),
-    .chain_rsp_lane_s4         (chain_rsp_lane_s4),
-    .chain_rsp_lanes_s4        (chain_rsp_lanes_s4),
-    .chain_rsp_desc_s4         (chain_rsp_desc_s4),
-    .chain_rsp_corrected_s4    (chain_rsp_corrected_s4),
-    .chain_rsp_uncorrectable_s4(chain_rsp_uncorrectable_s4),
+    .chain_rsp_valid_s5        (chain_rsp_valid_s5),
+    .chain_rsp_release_s5      (chain_rsp_release_s5),
+    .chain_rsp_lane_s5         (chain_rsp_lane_s5),
+    .chain_rsp_lanes_s5        (chain_rsp_lanes_s5),
+    .chain_rsp_desc_s5         (chain_rsp_desc_s5),
+    .chain_rsp_corrected_s5    (chain_rsp_corrected_s5),
+    .chain_rsp_uncorrectable_s5(chain_rsp_uncorrectable_s5),
     .ecc_chain_room            (ecc_chain_room),
     .access_read_s1            (access_read_s1),
     .access_addr_s1            (access_addr_s1),

@@ -94,6 +94,9 @@ module bw_buffer_mgr_sva
   slot_t flush_slot_q[$];
   slot_t release_slot_q[$];
   rd_kind_e lane_kind_q[NumUplinks][$];
+  longint unsigned lane_edge_q[NumUplinks][$];
+  longint unsigned edge_count_q;
+  logic [NumUplinks-1:0] rsp_early;
 
   assign wr_accept  = pa_bm_wr_valid && bm_pa_wr_ready;
   assign rel_accept = st_bm_rel_valid && bm_st_rel_ready;
@@ -396,17 +399,29 @@ module bw_buffer_mgr_sva
   assert property (@(posedge clk) disable iff (!rst_n) !done_unexpected)
   else bw_sva_pkg::fail($sformatf("%m"));
 
-  // Responses only for accepted requests, in order
+  // Count edges, so each lane read knows its transfer edge
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edge_count_q <= 0;
+    end else begin
+      edge_count_q <= edge_count_q + 1;
+    end
+  end
+
+  // Responses only for accepted requests, in order, and never sooner than BmReadLatency
   for (genvar lane = 0; lane < NumUplinks; lane++) begin : g_lane
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         lane_kind_q[lane].delete();
+        lane_edge_q[lane].delete();
       end else begin
         if (bm_fmt_rsp_valid[lane] && lane_kind_q[lane].size() != 0) begin
           void'(lane_kind_q[lane].pop_front());
+          void'(lane_edge_q[lane].pop_front());
         end
         if (fmt_bm_req_valid[lane] && bm_fmt_req_ready[lane]) begin
           lane_kind_q[lane].push_back(fmt_bm_req[lane].kind);
+          lane_edge_q[lane].push_back(edge_count_q);
         end
       end
     end
@@ -414,12 +429,19 @@ module bw_buffer_mgr_sva
     always_comb begin
       rsp_unexpected[lane] = 1'b0;
       rsp_kind_wrong[lane] = 1'b0;
+      rsp_early[lane] = 1'b0;
       if (bm_fmt_rsp_valid[lane]) begin
         rsp_unexpected[lane] = lane_kind_q[lane].size() == 0;
         rsp_kind_wrong[lane] = lane_kind_q[lane].size() != 0 &&
             bm_fmt_rsp[lane].kind != lane_kind_q[lane][0];
+        rsp_early[lane] = lane_edge_q[lane].size() != 0 &&
+            edge_count_q - lane_edge_q[lane][0] < longint'(BmReadLatency);
       end
     end
+
+    a_rsp_not_early :
+    assert property (@(posedge clk) disable iff (!rst_n) !rsp_early[lane])
+    else bw_sva_pkg::fail($sformatf("%m"));
 
     a_rsp_for_request :
     assert property (@(posedge clk) disable iff (!rst_n) !rsp_unexpected[lane])
@@ -534,10 +556,10 @@ bind bw_buffer_mgr bw_buffer_mgr_sva u_bw_buffer_mgr_sva (
     .free_list_abandon   (u_free.list_abandon),
     .free_list_pops      (u_free.list_pops_q),
     .free_abandon_pages  (u_free.abandon_pages_q),
-    .bank_read_valid     (bank_read_valid_s4),
-    .bank_read_chase     (bank_read_chase_s4),
-    .bank_read_index     (bank_read_index_s4),
-    .bank_read_lanes     (bank_read_lanes_s4),
+    .bank_read_valid     (bank_read_valid_s5),
+    .bank_read_chase     (bank_read_chase_s5),
+    .bank_read_index     (bank_read_index_s5),
+    .bank_read_lanes     (bank_read_lanes_s5),
     .ecc_push            (ecc_push),
     .ecc_in_ready        (ecc_in_ready)
 );
