@@ -431,6 +431,7 @@ module bw_free_list_formal
   logic splice_consistent;
   logic reads_consistent;
   logic queue_consistent;
+  logic head_consistent;
   logic fresh_room_consistent;
   logic restart_consistent;
   logic counts_ahead_consistent;
@@ -499,6 +500,18 @@ module bw_free_list_formal
         32'(u_free.queue_count_q) + 32'(u_free.chases_open) <= QueueDepth &&
         32'(u_free.fresh_taken_q) <= Pages;
 
+    // The registered head matches the queue it was taken from
+    head_consistent = u_free.head_valid_q ==
+        {u_free.queue_count_q > QueueCountW'(1), u_free.queue_count_q != '0};
+    if (u_free.queue_count_q != '0 &&
+        u_free.head_page_q[0] != u_free.queue_page_q[u_free.queue_read_q]) begin
+      head_consistent = 1'b0;
+    end
+    if (u_free.queue_count_q > QueueCountW'(1) &&
+        u_free.head_page_q[1] != u_free.queue_page_q[u_free.queue_read_q+1'b1]) begin
+      head_consistent = 1'b0;
+    end
+
     fresh_room_consistent = 32'(u_free.fresh_room_q) + 32'(u_free.queue_count_q) +
         32'(u_free.chases_open) <= QueueDepth;
 
@@ -566,6 +579,7 @@ module bw_free_list_formal
       a_reads_consistent : assert (reads_consistent);
       a_splice_consistent : assert (splice_consistent);
       a_queue_consistent : assert (queue_consistent);
+      a_head_consistent : assert (head_consistent);
       a_fresh_room_consistent : assert (fresh_room_consistent);
       a_restart_consistent : assert (restart_consistent);
       a_counts_ahead_consistent : assert (counts_ahead_consistent);
