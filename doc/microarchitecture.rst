@@ -359,11 +359,13 @@ page numbers per cycle. A list has one owner at a time. A release splices a
 chain onto a list that no chase is reading, and keeps the list until its
 tail write has reached the bank. Each bank arbitrates round-robin between
 page writes, lane reads, chases and release writes. The granted access is
-registered in front of the data macros, and the data decode works on the RAM
-output in the stage after it. The descriptor macro takes the access in the
-grant cycle instead, because a single macro needs no fan-out stage, and its
-word is registered before the decode. Each RAM still sees the accesses in
-grant order, and a read returns four cycles after its grant.
+registered in front of the data macros. The descriptor macro takes the access
+in the grant cycle instead, because a single macro needs no fan-out stage.
+Both macro words are registered as they leave the RAM, and the SECDED decode
+of page data and descriptor has a stage of its own after that register, so
+no path runs from a macro output through a decoder. Each RAM still sees the
+accesses in grant order, and a bank read is in its decoded flops four edges
+after its grant cycle begins.
 
 A START that the configuration unit acts on restarts the free pages. The
 restart waits for the chases in flight and any splice to finish, starts no
@@ -374,9 +376,9 @@ and pages of abandoned lists come back. The request leaves the configuration
 unit when START is written, ahead of validation, so the ready queue is full
 again long before the first slice opens.
 
-Chase results are registered before a list uses them, so the bank's ECC
-decode ends at a flop and the page counts and the ready queue start from
-one, at the cost of one cycle per chase. The never-used pages keep an entry
+Chase results are registered again near the free lists before a list uses
+them, so the page counts and the ready queue start from a flop on that side
+of the macro field, at the cost of one cycle per chase. The never-used pages keep an entry
 for a chase whenever a list could start one, whether or not a splice claims
 it, and take their room from the previous cycle's queue, chases and pushes,
 so their push starts from registers and depends on neither the release
@@ -400,8 +402,8 @@ The cycle after a chain descriptor write is granted at the chain RAM, the
 manager broadcasts ``bm_chain_final_valid`` with the slot and link
 (``chain_final_t``) to the slice table and to every lane. The write path
 retires in order, so every page write of the chain was granted at its bank
-earlier, and any lane read granted after the report reaches the macros
-after those writes. The checker asserts that each landed descriptor write
+earlier. A lane read transferred after the report is granted no sooner than
+the cycle after its transfer, so it reaches the macros after those writes. The checker asserts that each landed descriptor write
 is reported in the next cycle with its slot and link, and that a slot and
 link are reported final at most once between two releases of the slot.
 
@@ -416,17 +418,151 @@ bits of each word, an encoder on the write data and a decoder stage.
 
 ``bw_buffer_mgr_chain`` arbitrates page assembly, the four lanes and the
 release engine round-robin and encodes the written descriptor. The RAM word
-is registered and then decoded in a stage of its own, so a chain read still
-returns four cycles after its grant, in the same cycle as a bank read would.
+is registered, held one more cycle and then decoded in a stage of its own,
+so a chain read is decoded in the same cycle as a bank read granted with it.
+The extra cycle keeps a lane's responses in grant order when it mixes chain
+and page reads.
 A syndrome that names a padding bit can only come from three or more flips,
 and it is reported as uncorrectable. Every corrected or uncorrectable read
 queues an error event, reported against the head page as decoded, in a queue
 of its own beside the four banks' queues, and chain reads wait while that
-queue lacks room for every read in flight. A lane receives the verdict in
+queue lacks room for every read in flight (four per queue, from the grant to
+the decoded result). A lane receives the verdict in
 the ``desc_corrected`` and ``desc_uncorrectable`` fields of its response.
 The release engine hands a chain whose descriptor is uncorrectable to the
 free lists as poisoned with a page count of zero, so it is neither spliced
 nor counted as lost.
+
+Ports and lane reads
+^^^^^^^^^^^^^^^^^^^^
+
+Every input of the buffer manager lands in a flop before any logic, and
+every output leaves from a flop, so the layout can place the port logic next
+to its pins on either side of the macro field. Each request port has a
+two-entry input register (``bw_buffer_mgr_input``) whose ready is a flop of
+its own. Two entries let a port transfer one request in every cycle while
+its ready still comes from a flop. The write path encodes SECDED behind its
+input register.
+
+.. list-table:: Registered ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Register
+   * - ``fmt_bm_req_valid``, ``fmt_bm_req``, ``bm_fmt_req_ready``
+     - in, in, out
+     - Two-entry input register per lane
+   * - ``pa_bm_wr_valid``, ``pa_bm_wr``, ``bm_pa_wr_ready``
+     - in, in, out
+     - Two-entry input register, then the encoded write path head
+   * - ``st_bm_rel_valid``, ``st_bm_rel``, ``bm_st_rel_ready``
+     - in, in, out
+     - Two-entry input register in front of the release engine
+   * - ``cfg_bm_restart``
+     - in
+     - One flop
+   * - ``bm_fmt_rsp_valid``, ``bm_fmt_rsp``
+     - out
+     - Response flops per lane
+   * - ``bm_pa_page_valid``, ``bm_pa_page``
+     - out
+     - Ready queue head flops
+   * - ``bm_chain_final*``, ``bm_st_flush*``, ``bm_st_rel_done*``
+     - out
+     - Report flops
+   * - ``bm_mon_occupancy``, ``bm_mon_ecc``
+     - out
+     - Count flops and the error event flop
+   * - ``pa_bm_page_take``
+     - in
+     - None (see below)
+
+``pa_bm_page_take`` is the one input that is not registered. Page assembly
+must see an exact offer every cycle, because a hit that finds no page
+truncates its slice, so a take cannot wait a cycle. The free lists form the
+next ready queue state for zero, one and two pages taken, including the
+next two head pages, and the take only selects among them into the head,
+pointer and count flops. Place the ready queue head flops next to page
+assembly to keep this path short.
+
+A lane read follows these rules, which the formatter lanes are built
+against:
+
+- ``bm_fmt_req_ready[l]``, ``bm_fmt_rsp_valid[l]`` and ``bm_fmt_rsp[l]`` are
+  driven straight from flops.
+- A request transfers at an edge where ``fmt_bm_req_valid[l]`` and
+  ``bm_fmt_req_ready[l]`` are both high. A lane may present a request every
+  cycle, and it may change or withdraw a request that has not transferred.
+- Each transferred request gets exactly one response, in transfer order per
+  lane. The lane cannot stall a response.
+- The response is sampled ``bw_pkg::BmReadLatency`` edges after the transfer
+  edge at the soonest, and later when its bank or the chain RAM is busy. The
+  round-robin arbiters bound the wait.
+
+.. list-table:: Lane read pipeline
+   :header-rows: 1
+
+   * - Edge after transfer
+     - Page read
+     - Chain read
+   * - 0
+     - Request in the input register
+     - Request in the input register
+   * - 1
+     - Granted, access registered
+     - Granted, macro read
+   * - 2
+     - Macro read
+     - Macro word registered
+   * - 3
+     - Macro word registered
+     - Word held
+   * - 4
+     - Decoded into the bank flops
+     - Decoded into the chain flops
+   * - 5
+     - Response flops loaded
+     - Response flops loaded
+   * - 6
+     - Lane samples the response
+     - Lane samples the response
+
+``BmReadLatency`` is therefore 6. The unit testbench measures the fewest
+cycles from transfer to response and compares them with it, and the checker
+asserts that no response comes sooner.
+
+Reset regions
+^^^^^^^^^^^^^
+
+The core reset passes two flops, as in every unit, but split so that no
+reset net crosses the macro field within a cycle. A root stage cleared by
+``rst_n`` feeds one stage per region, each cleared by the root stage output.
+Place each regional stage inside its region. Every region leaves reset on
+the same edge, ``bw_pkg::ResetStages`` edges after ``rst_n`` rises.
+
+.. list-table:: Reset stages
+   :header-rows: 1
+
+   * - Instance
+     - Net
+     - Flops it clears
+   * - ``u_reset_root``
+     - ``root_rst_n``
+     - The regional stages and the ready flops of the input registers
+   * - ``g_bank[b].u_reset_bank``
+     - ``bank_rst_n[b]``
+     - Bank ``b`` (``u_bank``, its access, tag and decode flops) and its
+       arbiter ``u_arb``
+   * - ``u_reset_core``
+     - ``local_rst_n``
+     - Everything else: input registers, write path, chain RAM, free lists,
+       release engine, error queues and response flops
+
+The ready flops of the input registers are cleared by the root stage rather
+than by their region. They then rise on the edge that ends the regional
+reset, so a port can transfer in the first cycle after reset and never
+while the logic behind it is still in reset.
 
 Slice table
 ~~~~~~~~~~~
