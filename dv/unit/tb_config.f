@@ -1,5 +1,6 @@
 ../../rtl/sva/bw_sva_pkg.sv
 ../../rtl/bw_pkg.sv
+../../rtl/bw_reset_stage.sv
 ../../rtl/bw_reg_pkg.sv
 ../../rtl/bw_sync.sv
 ../../rtl/bw_reset_sync.sv

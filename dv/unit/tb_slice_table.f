@@ -1,6 +1,7 @@
 +incdir+.
 ../../rtl/sva/bw_sva_pkg.sv
 ../../rtl/bw_pkg.sv
+../../rtl/bw_reset_stage.sv
 ../../rtl/bw_slice_table_pkg.sv
 ../../rtl/bw_slice_table_latency.sv
 ../../rtl/bw_slice_table_events.sv

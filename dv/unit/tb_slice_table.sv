@@ -76,6 +76,8 @@ module tb_slice_table;
   // Clock, reset and local time
   logic clk;
   logic rst_n;
+  logic [ResetStages-1:0] core_reset_stage;
+  logic core_rst_n;
   tick_time_t tbase_st_local_time;
   int unsigned tick_phase;
   int unsigned edge_count;
@@ -1375,10 +1377,21 @@ module tb_slice_table;
     end
   end
 
+  // Follow the unit's own reset stage, which holds its logic in reset for a few edges more
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      core_reset_stage <= '0;
+    end else begin
+      core_reset_stage <= {core_reset_stage[ResetStages-2:0], 1'b1};
+    end
+  end
+
+  assign core_rst_n = core_reset_stage[ResetStages-1];
+
   // Models and checks, on the values the device samples at this edge
   always @(posedge clk) begin
     edge_count++;
-    if (!rst_n) begin
+    if (!core_rst_n) begin
       reset_models();
       drive_idle();
     end else begin
@@ -1551,6 +1564,13 @@ module tb_slice_table;
     cfg_st_arm_valid <= 1'b0;
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
+    wait_core_out_of_reset();
+  endtask
+
+  // Return at the edge that releases the unit's logic, so the next access lands in its first
+  // cycle out of reset
+  task automatic wait_core_out_of_reset();
+    do @(posedge clk); while (!core_reset_stage[ResetStages-2]);
   endtask
 
   // Phase 1: reset values and a commit before any run
@@ -2135,6 +2155,7 @@ module tb_slice_table;
     reset_models();
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
+    wait_core_out_of_reset();
 
     phase_reset_values();
     phase_basic();
