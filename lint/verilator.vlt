@@ -26,3 +26,5 @@ lint_off -rule UNUSEDSIGNAL -file "*bw_tsb_top.sv" -match "*'cfg_trig_latency'*"
 // Room in the ECC event queues is reserved before each read, so their ready is only read by the checker
 lint_off -rule UNUSEDSIGNAL -file "*bw_buffer_mgr.sv" -match "*'ecc_in_ready'*"
 
+// Admission control reads only the policy, thresholds and slice length of the set it is shown
+lint_off -rule UNUSEDSIGNAL -file "*bw_admission.sv" -match "*'st_adm_set'*"

@@ -13,10 +13,7 @@ module bw_admission
 
     // Slice table view, taken from the newest open slice
     input logic st_adm_active,
-    // Only the policy, thresholds and slice length are used
-    /* verilator lint_off UNUSEDSIGNAL */
     input cfg_set_t st_adm_set,
-    /* verilator lint_on UNUSEDSIGNAL */
     input slot_count_t st_adm_free_slots,
     input logic st_adm_drainable,
     input logic st_adm_truncated,
@@ -58,11 +55,11 @@ module bw_admission
 
   // Smallest slice length for each value of ceil(80 / L), the slices that can open while a
   // front end reacts to hold
-  localparam int unsigned HoldReactionTicks = 80;
-  localparam int unsigned TicksForOne = HoldReactionTicks;
-  localparam int unsigned TicksForTwo = (HoldReactionTicks + 1) / 2;
-  localparam int unsigned TicksForThree = (HoldReactionTicks + 2) / 3;
-  localparam int unsigned TicksForFour = (HoldReactionTicks + 3) / 4;
+  localparam int unsigned FrontEndReactionTicks = 80;
+  localparam int unsigned TicksForOne = FrontEndReactionTicks;
+  localparam int unsigned TicksForTwo = (FrontEndReactionTicks + 1) / 2;
+  localparam int unsigned TicksForThree = (FrontEndReactionTicks + 2) / 3;
+  localparam int unsigned TicksForFour = (FrontEndReactionTicks + 3) / 4;
 
   // A forced close waits until nothing has drained for this many cycles, so the page count that
   // overload follows already holds the pages the last draining slice gave back

@@ -30,7 +30,7 @@ module bw_config_validate
   localparam int unsigned HeldW = 5;
   localparam int unsigned RemainW = 17;
   localparam int unsigned TotalPages = NumPages;
-  localparam int unsigned HoldReactionTicks = 79;
+  localparam int unsigned HoldReactionLastTick = 79;
   localparam int unsigned RxFifoPages = 3;
   localparam int unsigned HoldHitPages = 5;
   localparam int unsigned MaxSlots = NumSlots;
@@ -191,7 +191,7 @@ module bw_config_validate
         end
         VAL_CHECK_WINDOW: step_q <= VAL_BOUNDARIES;
         VAL_BOUNDARIES: begin
-          if (boundary_ticks_q > (SliceTicksW + 1)'(HoldReactionTicks)) begin
+          if (boundary_ticks_q > (SliceTicksW + 1)'(HoldReactionLastTick)) begin
             step_q <= VAL_HEADROOM;
           end
         end
@@ -287,7 +287,7 @@ module bw_config_validate
       boundaries_q <= BoundaryW'(1);
       boundary_ticks_q <= {1'b0, cfg_val_set.slice_ticks};
     end else if (step_q == VAL_BOUNDARIES &&
-                 boundary_ticks_q <= (SliceTicksW + 1)'(HoldReactionTicks)) begin
+                 boundary_ticks_q <= (SliceTicksW + 1)'(HoldReactionLastTick)) begin
       boundaries_q <= boundaries_q + 1'b1;
       boundary_ticks_q <= boundary_ticks_q + (SliceTicksW + 1)'(cfg_val_set.slice_ticks);
     end

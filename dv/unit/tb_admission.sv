@@ -6,7 +6,7 @@ module tb_admission;
   import bw_pkg::*;
 
   localparam real ClockPeriod = 1.667;
-  localparam int unsigned HoldReactionTicks = 80;
+  localparam int unsigned FrontEndReactionTicks = 80;
   localparam int unsigned DrainCycles = 8;
   localparam int unsigned QuietCycles = 16;
   localparam int unsigned RandomCycles = 40_000;
@@ -42,6 +42,7 @@ module tb_admission;
 
   logic clk;
   logic rst_n;
+  logic [ResetStages-1:0] core_reset_stage;
   page_count_t bm_adm_used;
   logic st_adm_active;
   cfg_set_t st_adm_set;
@@ -132,7 +133,7 @@ module tb_admission;
 
   // Slices that can open during the hold reaction, plus one
   function automatic int unsigned slot_reserve(int unsigned slice_ticks);
-    return (HoldReactionTicks + slice_ticks - 1) / slice_ticks + 1;
+    return (FrontEndReactionTicks + slice_ticks - 1) / slice_ticks + 1;
   endfunction
 
   function automatic adm_inputs_t current_inputs();
@@ -233,9 +234,18 @@ module tb_admission;
     model_quiet = ((inputs.waiting & ~inputs.dead) != '0) ? 0 : model_quiet + 1;
   endfunction
 
-  // Compare every output with the model before each edge, then advance the model
+  // Follow the unit's own reset stage, which holds its logic in reset for a few edges more
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      core_reset_stage <= '0;
+    end else begin
+      core_reset_stage <= {core_reset_stage[ResetStages-2:0], 1'b1};
+    end
+  end
+
+  // Compare every output with the model before each edge, then advance the model
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n || !core_reset_stage[ResetStages-1]) begin
       model_reset();
     end else begin
       edge_count++;
