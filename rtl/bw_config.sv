@@ -32,8 +32,8 @@ module bw_config
     output tick_time_t cfg_tbase_time,
 
     // Static settings
-    output logic [31:0] cfg_wm_link_timeout,
-    output logic [31:0] cfg_trig_latency,
+    output reg_data_t cfg_wm_link_timeout,
+    output reg_data_t cfg_trig_latency,
 
     // Monitor registers and events
     output logic cfg_mon_req_valid,
@@ -60,6 +60,7 @@ module bw_config
   );
 
   localparam int unsigned ReserveW = 3;
+  localparam int unsigned RegStrbW = RegDataW / 8;
 
   typedef enum logic [1:0] {
     JOB_IDLE,
@@ -68,20 +69,20 @@ module bw_config
   } job_state_e;
 
   // Static and staged registers
-  logic [31:0] start_time_lo_q;
-  logic [31:0] start_time_hi_q;
-  logic [31:0] first_slice_id_q;
-  logic [31:0] link_timeout_q;
-  logic [31:0] trigger_latency_q;
-  logic [31:0] stage_slice_ticks_q;
-  logic [31:0] stage_window_q;
-  logic [31:0] stage_link_mask_q;
-  logic [31:0] stage_mode_q;
-  logic [31:0] stage_trigger_q;
-  logic [31:0] stage_uplinks_q;
-  logic [31:0] stage_policy_q;
-  logic [31:0] stage_high_q;
-  logic [31:0] stage_low_q;
+  reg_data_t start_time_lo_q;
+  reg_data_t start_time_hi_q;
+  reg_data_t first_slice_id_q;
+  reg_data_t link_timeout_q;
+  reg_data_t trigger_latency_q;
+  reg_data_t stage_slice_ticks_q;
+  reg_data_t stage_window_q;
+  reg_data_t stage_link_mask_q;
+  reg_data_t stage_mode_q;
+  reg_data_t stage_trigger_q;
+  reg_data_t stage_uplinks_q;
+  reg_data_t stage_policy_q;
+  reg_data_t stage_high_q;
+  reg_data_t stage_low_q;
   cfg_set_t stage_set;
 
   // START and COMMIT snapshot
@@ -89,7 +90,7 @@ module bw_config
   slice_id_t snap_target_q;
   slice_id_t snap_first_slice_id_q;
   tick_time_t snap_start_time_q;
-  logic [15:0] snap_trigger_latency_q;
+  logic [TriggerLatencyW-1:0] snap_trigger_latency_q;
   logic snap_is_start_q;
 
   // Run and commit state
@@ -122,15 +123,15 @@ module bw_config
   logic irq_drained_q;
 
   // Register access
-  logic [11:0] req_addr;
-  logic [31:0] req_wdata;
-  logic [3:0] req_strb;
+  reg_addr_t req_addr;
+  reg_data_t req_wdata;
+  logic [RegStrbW-1:0] req_strb;
   logic mon_window;
   logic own_req;
   logic req_write;
   logic req_acts;
   logic mapped;
-  logic [31:0] read_data;
+  reg_data_t read_data;
   logic rsp_valid_q;
   reg_rsp_t rsp_q;
 
@@ -155,10 +156,10 @@ module bw_config
   logic [ReserveW-1:0] val_boundaries;
 
   // Merge writes under strobes
-  function automatic logic [31:0] merge_write(logic [31:0] current, logic [31:0] wdata,
-                                              logic [3:0] strb, logic [31:0] mask);
-    logic [31:0] merged;
-    for (int lane = 0; lane < 4; lane++) begin
+  function automatic reg_data_t merge_write(reg_data_t current, reg_data_t wdata,
+                                            logic [RegStrbW-1:0] strb, reg_data_t mask);
+    reg_data_t merged;
+    for (int lane = 0; lane < RegStrbW; lane++) begin
       merged[lane*8+:8] = strb[lane] ? wdata[lane*8+:8] : current[lane*8+:8];
     end
     return merged & mask;
@@ -168,10 +169,10 @@ module bw_config
   assign req_addr = apb_cfg_req.addr;
   assign req_wdata = apb_cfg_req.wdata;
   assign req_strb = apb_cfg_req.strb;
-  assign mon_window = (req_addr[11:8] == AddrMonitorBase[11:8]);
+  assign mon_window = (req_addr[RegAddrW-1:8] == AddrMonitorBase[RegAddrW-1:8]);
   assign own_req = apb_cfg_req_valid && !mon_window;
   assign req_write = own_req && apb_cfg_req.write;
-  assign req_acts = req_write && (req_strb != 4'b0000);
+  assign req_acts = req_write && (req_strb != '0);
 
   assign cfg_mon_req_valid = apb_cfg_req_valid && mon_window;
   assign cfg_mon_req = apb_cfg_req;
@@ -188,7 +189,7 @@ module bw_config
       !st_cfg_status.running && !run_draining && (job_q == JOB_IDLE);
   assign stop_request = write_control && req_wdata[ControlStopBit] &&
       !req_wdata[ControlStartBit] && st_cfg_status.running;
-  assign commit_request = write_commit && (req_strb != 4'b0000) && (job_q == JOB_IDLE);
+  assign commit_request = write_commit && (req_strb != '0) && (job_q == JOB_IDLE);
   assign job_start = start_request || commit_request;
 
   // Write static and staged registers
@@ -281,7 +282,7 @@ module bw_config
     stage_set.mode = mode_e'(stage_mode_q[0]);
     stage_set.trigger_before = stage_trigger_q[StageTriggerBeforeLsb+:StageTriggerW];
     stage_set.trigger_after = stage_trigger_q[StageTriggerAfterLsb+:StageTriggerW];
-    stage_set.uplinks = stage_uplinks_q[2:0];
+    stage_set.uplinks = stage_uplinks_q[UplinkW:0];
     stage_set.policy = policy_e'(stage_policy_q[0]);
     stage_set.high = stage_high_q[PageCountW-1:0];
     stage_set.low = stage_low_q[PageCountW-1:0];
@@ -297,11 +298,11 @@ module bw_config
       snap_is_start_q <= 1'b0;
     end else if (job_start) begin
       snap_set_q <= stage_set;
-      snap_trigger_latency_q <= trigger_latency_q[15:0];
+      snap_trigger_latency_q <= trigger_latency_q[TriggerLatencyW-1:0];
       snap_is_start_q <= start_request;
       if (start_request) begin
         snap_first_slice_id_q <= first_slice_id_q;
-        snap_start_time_q <= {start_time_hi_q[15:0], start_time_lo_q};
+        snap_start_time_q <= {start_time_hi_q[TimeW-RegDataW-1:0], start_time_lo_q};
       end
     end
   end
@@ -542,12 +543,12 @@ module bw_config
         read_data[EpochEmittedLsb+:EpochW] = st_cfg_status.emitted_epoch;
       end
       AddrNewestSlice: read_data = st_cfg_status.newest_slice_id;
-      AddrPagesUsed: read_data = 32'(bm_cfg_occupancy.used);
-      AddrPagesFree: read_data = 32'(bm_cfg_occupancy.free);
-      AddrPagesLost: read_data = 32'(bm_cfg_occupancy.lost);
-      AddrPagesPeak: read_data = 32'(pages_peak_q);
-      AddrDeadLinks: read_data = 32'(wm_cfg_dead_mask);
-      AddrHoldLinks: read_data = 32'(adm_cfg_hold);
+      AddrPagesUsed: read_data = reg_data_t'(bm_cfg_occupancy.used);
+      AddrPagesFree: read_data = reg_data_t'(bm_cfg_occupancy.free);
+      AddrPagesLost: read_data = reg_data_t'(bm_cfg_occupancy.lost);
+      AddrPagesPeak: read_data = reg_data_t'(pages_peak_q);
+      AddrDeadLinks: read_data = reg_data_t'(wm_cfg_dead_mask);
+      AddrHoldLinks: read_data = reg_data_t'(adm_cfg_hold);
       default: mapped = 1'b0;
     endcase
   end

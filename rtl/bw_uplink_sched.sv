@@ -58,7 +58,7 @@ module bw_uplink_sched
   // Lanes open to this record
   always_comb begin
     for (int lane = 0; lane < NumUplinks; lane++) begin
-      uplink_enabled[lane] = 4'(lane) < 4'(st_us_rec.uplinks);
+      uplink_enabled[lane] = (UplinkW + 1)'(lane) < st_us_rec.uplinks;
     end
   end
 

@@ -6,7 +6,7 @@ module bw_uplink_sched_sva
     input logic clk,
     input logic rst_n,
     input logic st_us_rec_valid,
-    input logic [2:0] st_us_rec_uplinks,
+    input logic [UplinkW:0] st_us_rec_uplinks,
     input logic us_st_rec_ready,
     input logic [NumUplinks-1:0] us_fmt_start_valid,
     input rec_t us_fmt_rec,
@@ -40,7 +40,7 @@ module bw_uplink_sched_sva
 
   always_comb begin
     for (int lane = 0; lane < NumUplinks; lane++) begin
-      lane_eligible[lane] = fmt_us_idle[lane] && !xoff_q[lane] && 4'(lane) < 4'(st_us_rec_uplinks);
+      lane_eligible[lane] = fmt_us_idle[lane] && !xoff_q[lane] && (UplinkW + 1)'(lane) < st_us_rec_uplinks;
     end
   end
 
