@@ -557,13 +557,22 @@ dispatch decision is taken in that cycle. Only a passed-over triggered slice
 pays for it, with one cycle, because in every other case the record register
 is still full or the emission time does not yet carry the new ID.
 
-The wide fields of the record register follow the candidate and the
-matcher's event in every cycle the register is free, so they load on a
-registered enable. Only the valid, event and early flags take the late
-decision, and the registered event flag selects which fields leave. Reader
+The record register drives ``st_us_rec`` with no logic after it. While it
+is free it follows, in every cycle, either the candidate's record or the
+matcher's event, as the load decision of that cycle picks, so it already
+holds the right one in the cycle a load fires. The decision therefore
+drives the select of every field. An early record that waits for a lane
+takes its new chain-final reports and its conversion to an ordinary record
+in the same register, so what a lane takes is always current. Reader
 counts change in the cycle after the load or lane completion that changes
 them, with the lane completions first taken into registers, and a release
 waits while a reader of its slot is being added.
+
+The release slot is kept one-hot beside the release ID in the same way.
+The release decision, the release request and the triggered hold select
+their slot through the one-hot pointer, so the release ID register feeds
+only its increment, the matcher's lookup compare and ``st_trig_keep_id``.
+A checker compares the one-hot pointer with the ID in every cycle.
 
 The free flag of the next slot is registered. It is a cycle old only after
 an open or START, when the table does not open anyway, so the open decision
@@ -619,7 +628,9 @@ lane as they are taken, so the count starts from those flags. A later run of
 ``make synth``, with that change and the early dispatch flag for older
 triggered slices, has no failing end in the slice table. Only failing ends
 are listed by that run, so the positive slacks above are from the earlier
-one.
+one. Both runs predate the single record register, whose fields now take
+the load decision through their select, and the one-hot release pointer.
+``make synth`` has not been run since those changes.
 
 Admission control
 ~~~~~~~~~~~~~~~~~
@@ -631,7 +642,10 @@ rather than a divide. It also registers the slice table's dropped-hit flag
 and counts the cycles since a live link last waited, up to 16. The second
 holds overload with its hysteresis. The third registers ``fe_hold``, the
 forced-close request and the monitor events. The ``fe_hold`` flops reset to
-ones, so the front ends are held while the core is in reset.
+ones, so the front ends are held while the core is in reset. The slice
+table registers its truncation and forced-close events before it sends
+them, so each reaches the monitor events two cycles after the open, close
+or truncation report that caused it.
 
 The slice table supplies the rest. It counts busy slots up at each open and
 down at each freed slot, which equals the distance from the oldest

@@ -120,9 +120,9 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
        configuration unit (logic).
    * - ``bw_admission``
      - ``bm_adm_used``, ``st_adm_set``, ``st_adm_drop_ahead``,
-       ``rtr_adm_waiting`` and ``wm_adm_*`` come from flops. The other
-       ``st_adm_*`` are decoded in the slice table (logic). ``rst_n`` comes
-       through the reset tree.
+       ``st_adm_truncated``, ``st_adm_forced``, ``rtr_adm_waiting`` and
+       ``wm_adm_*`` come from flops. The other ``st_adm_*`` are decoded in
+       the slice table (logic). ``rst_n`` comes through the reset tree.
      - ``adm_st_*`` and ``adm_cfg_*`` feed logic. ``adm_mon_events`` goes
        into monitor flops (register). ``fe_hold`` goes to the pins.
    * - ``bw_trigger_matcher``
@@ -154,9 +154,8 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
      - ``pa_mon_*`` go into monitor flops (register). Every other output
        feeds logic.
    * - ``bw_uplink_sched``
-     - ``st_us_rec*`` come from the slice table's record flops through one
-       select between two registered copies, and ``fmt_us_*`` from lane
-       flops (register). ``up_tready`` and ``up_xoff`` are pins. ``rst_n``
+     - ``st_us_rec*`` come straight from the slice table's record register,
+       and ``fmt_us_*`` from lane flops (register). ``up_tready`` and ``up_xoff`` are pins. ``rst_n``
        comes through the reset tree.
      - ``up_*`` go to the pins. Every other output feeds logic.
    * - ``bw_link_rx``
@@ -215,14 +214,14 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
        handshake at the pins (logic). ``tbase_st_local_time`` and ``rst_n``
        come through trees.
      - ``st_rtr_close_slot``, ``st_rtr_window_tag``, ``st_wm_cand``,
-       ``st_adm_truncated``, ``st_adm_forced``, ``st_adm_drop_ahead`` and
-       ``st_mon_latency*`` go straight into flops (register). Every other
-       output feeds logic. ``st_us_rec`` comes back in the same cycle as
-       ``us_st_rec_ready`` through the lane pick. ``rtr_st_drop_busy`` and
-       ``pa_st_trunc_slot`` reach ``st_adm_truncated`` through logic in the
-       same cycle, so that output can arrive later than the admission
-       control constraints assume. This is safe only because admission
-       control takes it straight into a flop.
+       ``st_adm_drop_ahead`` and ``st_mon_latency*`` go straight into
+       flops (register). ``st_adm_truncated``, ``st_adm_forced``,
+       ``st_us_rec`` and ``st_trig_keep_id`` are driven straight from flops
+       (register). Every other output feeds logic. ``st_us_rec`` comes back
+       in the same cycle as ``us_st_rec_ready`` through the lane pick.
+       ``st_wm_cand`` is still formed by logic after the table's flops,
+       because a flop at that port would make the forecast a cycle older
+       than the specification allows.
 
 Two paths leave a unit and come back in the same cycle, so each is covered
 only by the two halves of its budget. ``bm_pa_page_valid`` comes back as
@@ -450,8 +449,10 @@ as wires, from ``st_us_rec`` to ``us_fmt_rec``.
 
 The slice table's first run failed setup by 61.8 ps at WC and 30.9 ps at BC
 on the path from ``rtr_st_drop_busy`` through a few gates to
-``st_adm_truncated``, with that output in the logic class. Admission
-control takes it straight into a flop, so it is in the register class now.
+``st_adm_truncated``, with that output in the logic class. That output is
+now driven by a flop, as are ``st_adm_forced``, ``st_us_rec`` and the
+release pointer behind ``st_trig_keep_id``, which no longer drives the
+slot selects. The layout has not been run again since that change.
 The router fills 69.4% of its core, because its cell area grows by 38% in
 layout, against 16% for the formatter lane.
 

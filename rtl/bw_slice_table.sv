@@ -205,6 +205,8 @@ module bw_slice_table
   tick_time_t drop_last_q;
   logic drop_later;
   logic next_dropped_q;
+  logic adm_truncated_q;
+  logic adm_forced_q;
 
   // Router window events
   logic open_valid_q;
@@ -213,6 +215,7 @@ module bw_slice_table
 
   // Release and the slot views of the triggered path
   slice_id_t release_id_q;
+  slot_mask_t release_onehot_q;
   logic rel_load;
   tick_time_t slot_start[NumSlots];
   epoch_t slot_epoch[NumSlots];
@@ -423,6 +426,7 @@ module bw_slice_table
       .bm_st_rel_done_slot(bm_st_rel_done_slot),
       .slots_st_rel_load(rel_load),
       .slots_st_release_id(release_id_q),
+      .slots_st_release_onehot(release_onehot_q),
       .slots_st_state(slot_state_q),
       .slots_st_info(slot_info_q),
       .slots_st_flags(slot_flags_q),
@@ -543,6 +547,7 @@ module bw_slice_table
       .st_running(running),
       .st_next_id(next_id_q),
       .st_keep_id(release_id_q),
+      .st_keep_onehot(release_onehot_q),
       .st_cur_mode(cur_set_q.mode),
       .st_armed(armed_q),
       .st_armed_mode(armed_mode),
@@ -639,9 +644,21 @@ module bw_slice_table
   assign st_adm_free_slots = slot_count_t'(NumSlots) - busy_count_q;
   assign st_adm_drainable = drainable;
   assign st_rtr_armed_mask = armed_q ? armed_mask : '0;
-  assign st_adm_truncated = (open_fire && open_truncated) ||
-      (pa_st_trunc_valid && !slot_flags_q[pa_st_trunc_slot].truncated);
-  assign st_adm_forced = close_fire && close_by_force;
   assign st_rtr_drop_waiting = drop_q;
+
+  // Register the truncation and forced close events for admission control
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
+      adm_truncated_q <= 1'b0;
+      adm_forced_q <= 1'b0;
+    end else begin
+      adm_truncated_q <= (open_fire && open_truncated) ||
+          (pa_st_trunc_valid && !slot_flags_q[pa_st_trunc_slot].truncated);
+      adm_forced_q <= close_fire && close_by_force;
+    end
+  end
+
+  assign st_adm_truncated = adm_truncated_q;
+  assign st_adm_forced = adm_forced_q;
 
 endmodule

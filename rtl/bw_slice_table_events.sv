@@ -21,6 +21,7 @@ module bw_slice_table_events
     input logic st_running,
     input slice_id_t st_next_id,
     input slice_id_t st_keep_id,
+    input slot_mask_t st_keep_onehot,
     input mode_e st_cur_mode,
     input logic st_armed,
     input mode_e st_armed_mode,
@@ -66,7 +67,9 @@ module bw_slice_table_events
   slot_t open_slot_q;
   trigger_ticks_t open_before_q;
 
-  slot_t hold_slot;
+  tick_time_t hold_start;
+  slice_ticks_t hold_ticks;
+  trigger_ticks_t hold_before;
   logic [HoldStages-1:0] hold_valid_q;
   tick_time_t hold_start_p0;
   slice_ticks_t hold_ticks_p0;
@@ -121,7 +124,18 @@ module bw_slice_table_events
 
   // Select the next slice to release, form its end plus largest before, then compare with the
   // floor. Restart on every raise and release, so no stale sum frees a slice.
-  assign hold_slot = st_keep_id[SlotW-1:0];
+  always_comb begin
+    hold_start  = '0;
+    hold_ticks  = '0;
+    hold_before = '0;
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      if (st_keep_onehot[slot]) begin
+        hold_start  = hold_start | slot_start[slot];
+        hold_ticks  = hold_ticks | slot_set[slot].slice_ticks;
+        hold_before = hold_before | before_max_q[slot];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -144,9 +158,9 @@ module bw_slice_table_events
       hold_need_p2 <= '0;
       hold_done_p3 <= 1'b0;
     end else begin
-      hold_start_p0 <= slot_start[hold_slot];
-      hold_ticks_p0 <= slot_set[hold_slot].slice_ticks;
-      hold_before_p0 <= before_max_q[hold_slot];
+      hold_start_p0 <= hold_start;
+      hold_ticks_p0 <= hold_ticks;
+      hold_before_p0 <= hold_before;
       hold_low_p1 <= {1'b0, hold_start_p0[LowW-1:0]} + (LowW + 1)'(hold_ticks_p0) +
           (LowW + 1)'(hold_before_p0);
       hold_high_p1 <= hold_start_p0[TimeW-1:LowW];

@@ -79,6 +79,7 @@ module bw_slice_table_slots
     input slot_t bm_st_rel_done_slot,
     output logic slots_st_rel_load,
     output slice_id_t slots_st_release_id,
+    output slot_mask_t slots_st_release_onehot,
 
     // Slot contents
     output slot_state_e [NumSlots-1:0] slots_st_state,
@@ -120,15 +121,8 @@ module bw_slice_table_slots
   rec_flags_t dispatch_flags;
   logic dispatch_complete;
   logic rec_valid_q;
-  logic rec_event_q;
-  logic rec_early_q;
-  slot_t rec_slot_q;
-  slot_info_t rec_info_q;
-  link_mask_t rec_chain_mask_q;
-  link_mask_t rec_dead_mask_q;
-  rec_flags_t rec_flags_q;
-  rec_t rec_event_copy_q;
-  rec_t rec_out;
+  rec_t rec_q;
+  rec_t rec_slice;
   logic rec_load;
   logic rec_take;
   logic slice_ready;
@@ -163,7 +157,13 @@ module bw_slice_table_slots
 
   // Release state
   slice_id_t release_id_q;
+  slot_mask_t release_onehot_q;
   slot_t release_slot;
+  logic release_dispatched;
+  logic release_unread;
+  logic release_streaming;
+  link_mask_t release_chain_mask;
+  link_mask_t release_poison_mask;
   logic rel_valid_q;
   release_req_t rel_q;
   logic rel_load;
@@ -302,99 +302,74 @@ module bw_slice_table_slots
   // Chains made final in this cycle, for the record being loaded and for the one that waits
   assign load_final = (bm_chain_final_valid && (bm_chain_final.slot == dispatch_slot)) ?
       link_mask_t'(1) << bm_chain_final.link : '0;
-  assign rec_final = (bm_chain_final_valid && (bm_chain_final.slot == rec_slot_q)) ?
+  assign rec_final = (bm_chain_final_valid && (bm_chain_final.slot == rec_q.slot)) ?
       link_mask_t'(1) << bm_chain_final.link : '0;
-  assign rec_complete = bm_st_flush_valid && (bm_st_flush_slot == rec_slot_q);
-  assign rec_early_take = rec_take && rec_early_q;
+  assign rec_complete = bm_st_flush_valid && (bm_st_flush_slot == rec_q.slot);
+  assign rec_early_take = rec_take && rec_q.early;
 
-  // Follow the candidate and the matcher's event while the record register is free, so the wide
-  // fields load on a registered enable. The choice between them is made in the few control
-  // flops below, late in the cycle.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rec_slot_q <= '0;
-      rec_info_q <= '0;
-      rec_event_copy_q <= '0;
-    end else if (!rec_valid_q) begin
-      rec_slot_q <= dispatch_slot;
-      rec_info_q <= cand_info_q;
-      rec_event_copy_q <= trig_st_ev;
+  // Build the record of the dispatch candidate
+  always_comb begin
+    rec_slice = '0;
+    rec_slice.early = !slice_ready;
+    rec_slice.slot = dispatch_slot;
+    rec_slice.slot_count = slot_count_t'(1);
+    rec_slice.trigger_before = cand_info_q.set.trigger_before;
+    rec_slice.slice_id = cand_info_q.slice_id;
+    rec_slice.epoch = cand_info_q.epoch;
+    rec_slice.start = cand_info_q.start;
+    rec_slice.ticks = cand_info_q.set.slice_ticks;
+    rec_slice.mode = cand_info_q.set.mode;
+    rec_slice.uplinks = cand_info_q.set.uplinks;
+    rec_slice.link_mask = cand_info_q.set.link_mask;
+    if (slice_ready) begin
+      rec_slice.chain_mask = dispatch_chain_mask;
+      rec_slice.dead_mask  = dispatch_dead_mask;
+    end else begin
+      rec_slice.chain_mask = dispatch_final_mask | load_final;
+      rec_slice.dead_mask  = wm_st_dead_mask & cand_info_q.set.link_mask;
     end
+    rec_slice.flags = dispatch_flags;
   end
 
+  // Keep the record in one register that drives the port. While the register is free it follows
+  // the candidate or the matcher's event, so it holds the right one in the cycle a load fires.
+  //
   // An early record waiting for a lane takes every chain made final meanwhile. When its slice
   // completes first, it leaves as an ordinary record with the final masks and flags.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rec_chain_mask_q <= '0;
-      rec_dead_mask_q <= '0;
-      rec_flags_q <= '0;
+      rec_q <= '0;
     end else if (!rec_valid_q) begin
-      if (slice_ready) begin
-        rec_chain_mask_q <= dispatch_chain_mask;
-        rec_dead_mask_q  <= dispatch_dead_mask;
+      if (event_load) begin
+        rec_q <= trig_st_ev;
+        rec_q.early <= 1'b0;
       end else begin
-        rec_chain_mask_q <= dispatch_final_mask | load_final;
-        rec_dead_mask_q  <= wm_st_dead_mask & cand_info_q.set.link_mask;
+        rec_q <= rec_slice;
       end
-      rec_flags_q <= dispatch_flags;
-    end else if (rec_early_q && rec_complete) begin
-      rec_chain_mask_q <= slot_chain_mask_q[rec_slot_q];
-      rec_dead_mask_q <= slot_dead_mask_q[rec_slot_q];
-      rec_flags_q <= slot_flags_q[rec_slot_q];
-    end else if (rec_early_q) begin
-      rec_chain_mask_q <= rec_chain_mask_q | rec_final;
+    end else if (rec_q.early && rec_complete) begin
+      rec_q.early <= 1'b0;
+      rec_q.chain_mask <= slot_chain_mask_q[rec_q.slot];
+      rec_q.dead_mask <= slot_dead_mask_q[rec_q.slot];
+      rec_q.flags <= slot_flags_q[rec_q.slot];
+    end else if (rec_q.early) begin
+      rec_q.chain_mask <= rec_q.chain_mask | rec_final;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_valid_q <= 1'b0;
-      rec_event_q <= 1'b0;
-      rec_early_q <= 1'b0;
-    end else if (event_load) begin
+    end else if (event_load || rec_load) begin
       rec_valid_q <= 1'b1;
-      rec_event_q <= 1'b1;
-      rec_early_q <= 1'b0;
-    end else if (rec_load) begin
-      rec_valid_q <= 1'b1;
-      rec_event_q <= 1'b0;
-      rec_early_q <= early_load;
     end else if (rec_take) begin
       rec_valid_q <= 1'b0;
-    end else if (rec_valid_q && rec_early_q && rec_complete) begin
-      rec_early_q <= 1'b0;
-    end
-  end
-
-  // Present the record
-  always_comb begin
-    if (rec_event_q) begin
-      rec_out = rec_event_copy_q;
-      rec_out.early = 1'b0;
-    end else begin
-      rec_out = '0;
-      rec_out.early = rec_early_q;
-      rec_out.slot = rec_slot_q;
-      rec_out.slot_count = slot_count_t'(1);
-      rec_out.trigger_before = rec_info_q.set.trigger_before;
-      rec_out.slice_id = rec_info_q.slice_id;
-      rec_out.epoch = rec_info_q.epoch;
-      rec_out.start = rec_info_q.start;
-      rec_out.ticks = rec_info_q.set.slice_ticks;
-      rec_out.mode = rec_info_q.set.mode;
-      rec_out.uplinks = rec_info_q.set.uplinks;
-      rec_out.link_mask = rec_info_q.set.link_mask;
-      rec_out.chain_mask = rec_chain_mask_q;
-      rec_out.dead_mask = rec_dead_mask_q;
-      rec_out.flags = rec_flags_q;
     end
   end
 
   // Announce the completion of a slice whose record a lane took before close, one cycle after
   // its flush, so it comes strictly after the handover and after every chain-final report
   assign done_fire = bm_st_flush_valid &&
-      (slot_handed_q[bm_st_flush_slot] || (rec_early_take && (rec_slot_q == bm_st_flush_slot)));
+      (slot_handed_q[bm_st_flush_slot] || (rec_early_take && (rec_q.slot == bm_st_flush_slot)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -414,23 +389,44 @@ module bw_slice_table_slots
   // Release in ID order
   assign release_slot = release_id_q[SlotW-1:0];
 
+  // Select the release slot through its own one-hot pointer, so the ID register feeds little
+  // more than the matcher's port
+  always_comb begin
+    release_dispatched = 1'b0;
+    release_unread = 1'b0;
+    release_streaming = 1'b0;
+    release_chain_mask = '0;
+    release_poison_mask = '0;
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      if (release_onehot_q[slot]) begin
+        release_dispatched = release_dispatched || (slot_state_q[slot] == SLOT_DISPATCHED);
+        release_unread = release_unread || ((slot_readers_q[slot] == '0) &&
+            !reader_add_q[slot] && !st_slots_latency_pending[slot]);
+        release_streaming = release_streaming || (slot_info_q[slot].set.mode == MODE_STREAMING);
+        release_chain_mask = release_chain_mask | slot_chain_mask_q[slot];
+        release_poison_mask = release_poison_mask | slot_poison_mask_q[slot];
+      end
+    end
+  end
+
   // Wait for the latency read of the slice before its slot can be reused, and keep a
   // triggered slice until no pending or later trigger can reach it. A reader added in the last
   // cycle is not counted yet.
-  assign rel_load = !rel_valid_q && (slot_state_q[release_slot] == SLOT_DISPATCHED) &&
-      (slot_readers_q[release_slot] == '0) && !reader_add_q[release_slot] &&
-      !st_slots_latency_pending[release_slot] &&
-      ((slot_info_q[release_slot].set.mode == MODE_STREAMING) || st_slots_hold_done);
+  assign rel_load = !rel_valid_q && release_dispatched && release_unread &&
+      (release_streaming || st_slots_hold_done);
   assign rel_take = rel_valid_q && bm_st_rel_ready;
 
   // Advance at the load, so the matcher never looks up a slice being released
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       release_id_q <= '0;
+      release_onehot_q <= slot_mask_t'(1);
     end else if (st_slots_start) begin
       release_id_q <= st_slots_first_id;
+      release_onehot_q <= slot_mask_t'(1) << st_slots_first_id[SlotW-1:0];
     end else if (rel_load) begin
       release_id_q <= release_id_q + 1'b1;
+      release_onehot_q <= {release_onehot_q[NumSlots-2:0], release_onehot_q[NumSlots-1]};
     end
   end
 
@@ -441,8 +437,8 @@ module bw_slice_table_slots
     end else if (rel_load) begin
       rel_valid_q <= 1'b1;
       rel_q.slot <= release_slot;
-      rel_q.chain_mask <= slot_chain_mask_q[release_slot];
-      rel_q.poison_mask <= slot_poison_mask_q[release_slot];
+      rel_q.chain_mask <= release_chain_mask;
+      rel_q.poison_mask <= release_poison_mask;
     end else if (rel_take) begin
       rel_valid_q <= 1'b0;
     end
@@ -478,7 +474,7 @@ module bw_slice_table_slots
     release_done_hit[bm_st_rel_done_slot] = bm_st_rel_done_valid;
     final_hit[bm_chain_final.slot] = bm_chain_final_valid;
     early_hit = dispatch_onehot_q & {NumSlots{early_load}};
-    handed_hit[rec_slot_q] = rec_early_take;
+    handed_hit[rec_q.slot] = rec_early_take;
   end
 
   // Count a new reader a cycle after its load, off the path of the dispatch decision
@@ -687,11 +683,12 @@ module bw_slice_table_slots
   // Drive outputs
   assign st_trig_ev_ready = event_load;
   assign st_us_rec_valid = rec_valid_q;
-  assign st_us_rec = rec_out;
+  assign st_us_rec = rec_q;
   assign st_bm_rel_valid = rel_valid_q;
   assign st_bm_rel = rel_q;
   assign slots_st_rel_load = rel_load;
   assign slots_st_release_id = release_id_q;
+  assign slots_st_release_onehot = release_onehot_q;
   assign slots_st_cand_valid = cand_open;
   assign slots_st_dispatch_id = dispatch_id_q;
   assign slots_st_cand_info = cand_info_q;

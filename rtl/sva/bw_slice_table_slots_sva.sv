@@ -12,6 +12,8 @@ module bw_slice_table_slots_sva
     input logic [ReadersW-1:0] slot_readers[NumSlots],
     input slice_id_t dispatch_id_q,
     input slot_mask_t dispatch_onehot_q,
+    input slice_id_t release_id_q,
+    input slot_mask_t release_onehot_q,
     input logic cand_fresh_q,
     input slot_info_t cand_info_q,
     input slot_info_t slot_info[NumSlots],
@@ -37,10 +39,15 @@ module bw_slice_table_slots_sva
   assert property (@(posedge clk) disable iff (!rst_n) !(rec_load && slice_skip))
   else bw_sva_pkg::fail($sformatf("%m"));
 
-  // The one-hot dispatch slot follows the dispatch ID, and a fresh copy of a slot in use is exact
+  // The one-hot dispatch and release slots follow their IDs, and a fresh copy of a slot in use is exact
   a_dispatch_onehot :
   assert property (@(posedge clk) disable iff (!rst_n)
                    dispatch_onehot_q == slot_mask_t'(1) << dispatch_id_q[SlotW-1:0])
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_release_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   release_onehot_q == slot_mask_t'(1) << release_id_q[SlotW-1:0])
   else bw_sva_pkg::fail($sformatf("%m"));
 
   a_candidate_fresh :
@@ -141,6 +148,8 @@ bind bw_slice_table_slots bw_slice_table_slots_sva u_bw_slice_table_slots_sva (
     .slot_readers(slot_readers_q),
     .dispatch_id_q(dispatch_id_q),
     .dispatch_onehot_q(dispatch_onehot_q),
+    .release_id_q(release_id_q),
+    .release_onehot_q(release_onehot_q),
     .cand_fresh_q(cand_fresh_q),
     .cand_info_q(cand_info_q),
     .slot_info(slot_info_q),

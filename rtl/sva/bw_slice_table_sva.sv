@@ -387,9 +387,10 @@ module bw_slice_table_sva
     open_fire && adm_st_overload && next_set_q.policy == POLICY_TRUNCATE |-> open_truncated)
   else bw_sva_pkg::fail($sformatf("%m"));
 
-  // A forced close only while nothing closed can drain, and never while a waiting hit is dropped
+  // A forced close only while nothing closed can drain. The event reaches the port a cycle
+  // after the close decision.
   a_forced_needs_no_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) st_adm_forced |-> !st_adm_drainable)
+  assert property (@(posedge clk) disable iff (!rst_n) st_adm_forced |-> $past(!st_adm_drainable))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // While overload is set and the window is full, waiting hits are dropped under TRUNCATE, and
