@@ -273,11 +273,16 @@ module tb_admission;
     end
   end
 
-  // Hold must be raised on every link at any time the core is in reset
+  // Hold must be raised on every link at any time the core is in reset. A random start can
+  // leave the reset stage already low, which gives the simulator no falling edge to clear the
+  // unit's flops at, so they clear at the first edge of the run and the check starts after it.
+  bit first_edge_seen = 1'b0;
+
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n && first_edge_seen) begin
       expect_equal("fe_hold in reset", fe_hold, {NumLinks{1'b1}});
     end
+    first_edge_seen = 1'b1;
   end
 
   // Stimulus helpers, all driven at the falling edge
