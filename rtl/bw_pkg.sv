@@ -462,4 +462,92 @@ package bw_pkg;
     logic error;
   } reg_rsp_t;
 
+  // One-hot searches over up to 32 positions. A narrower vector is zero-extended, and synthesis
+  // removes the positions that are constant zero.
+  localparam int unsigned SearchW = 32;
+  localparam int unsigned SearchIndexW = 5;
+  typedef logic [SearchW-1:0] search_mask_t;
+  typedef logic [SearchIndexW-1:0] search_index_t;
+
+  // Keep the lowest set bit. The prefix OR below each position takes log2 levels, where the
+  // adder form, mask & (~mask + 1), can be built as a carry ripple.
+  function automatic search_mask_t lowest_onehot(input search_mask_t mask);
+    search_mask_t below;
+    below = mask << 1;
+    for (int unsigned span = 1; span < SearchW; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return mask & ~below;
+  endfunction
+
+  // Encode a one-hot vector, zero when no bit is set
+  function automatic search_index_t onehot_index(input search_mask_t onehot);
+    search_index_t index;
+    index = '0;
+    for (int unsigned position = 0; position < SearchW; position++) begin
+      if (onehot[position]) begin
+        index = index | SearchIndexW'(position);
+      end
+    end
+    return index;
+  endfunction
+
+  // Difference of two times in three 16-bit parts that run side by side. The upper two parts
+  // are formed both plain and with the borrow of the part below, and the top bit of each part
+  // is its own borrow out. Synthesis builds each part as a ripple, and one 48-bit ripple does
+  // not fit the cycle.
+  localparam int unsigned TimePartW = TimeW / 3;
+  typedef logic [TimePartW:0] time_part_t;
+
+  typedef struct packed {
+    time_part_t high;
+    time_part_t high_borrowed;
+    time_part_t middle;
+    time_part_t middle_borrowed;
+    time_part_t low;
+  } time_difference_t;
+
+  function automatic time_difference_t split_time_difference(input tick_time_t minuend,
+                                                             input tick_time_t subtrahend);
+    time_difference_t difference;
+    difference.low = {1'b0, minuend[TimePartW-1:0]} - {1'b0, subtrahend[TimePartW-1:0]};
+    difference.middle = {1'b0, minuend[2*TimePartW-1:TimePartW]} -
+        {1'b0, subtrahend[2*TimePartW-1:TimePartW]};
+    difference.middle_borrowed = {1'b0, minuend[2*TimePartW-1:TimePartW]} +
+        ~{1'b0, subtrahend[2*TimePartW-1:TimePartW]};
+    difference.high = {1'b0, minuend[TimeW-1:2*TimePartW]} -
+        {1'b0, subtrahend[TimeW-1:2*TimePartW]};
+    difference.high_borrowed = {1'b0, minuend[TimeW-1:2*TimePartW]} +
+        ~{1'b0, subtrahend[TimeW-1:2*TimePartW]};
+    return difference;
+  endfunction
+
+  // Pick the upper parts by the borrows
+  function automatic tick_time_t join_time_difference(input time_difference_t difference);
+    logic middle_borrow;
+    middle_borrow = difference.low[TimePartW] ? difference.middle_borrowed[TimePartW] :
+        difference.middle[TimePartW];
+    return {
+      middle_borrow ? difference.high_borrowed[TimePartW-1:0] : difference.high[TimePartW-1:0],
+      difference.low[TimePartW] ? difference.middle_borrowed[TimePartW-1:0] :
+          difference.middle[TimePartW-1:0],
+      difference.low[TimePartW-1:0]
+    };
+  endfunction
+
+  // Compare two times in three parts side by side, for the same reason
+  function automatic logic time_at_or_after(input tick_time_t value, input tick_time_t bound);
+    logic high_after;
+    logic high_equal;
+    logic middle_after;
+    logic middle_equal;
+    logic low_at_or_after;
+    high_after = value[TimeW-1-:TimePartW] > bound[TimeW-1-:TimePartW];
+    high_equal = value[TimeW-1-:TimePartW] == bound[TimeW-1-:TimePartW];
+    middle_after = value[2*TimePartW-1-:TimePartW] > bound[2*TimePartW-1-:TimePartW];
+    middle_equal = value[2*TimePartW-1-:TimePartW] == bound[2*TimePartW-1-:TimePartW];
+    low_at_or_after = value[TimePartW-1:0] >= bound[TimePartW-1:0];
+    return high_after || (high_equal && (middle_after || (middle_equal && low_at_or_after)));
+  endfunction
+
 endpackage
