@@ -65,24 +65,6 @@ module bw_hit_router_heads
   logic beyond_d;
   logic beyond_q;
 
-  // Compare two times in three parts side by side. Synthesis otherwise chains the 48 bits into a
-  // ripple compare that does not fit the cycle behind the target's fan-out to every link.
-  localparam int unsigned PartW = TimeW / 3;
-
-  function automatic logic at_or_after(input tick_time_t value, input tick_time_t bound);
-    logic high_after;
-    logic high_equal;
-    logic middle_after;
-    logic middle_equal;
-    logic low_at_or_after;
-    high_after = value[TimeW-1-:PartW] > bound[TimeW-1-:PartW];
-    high_equal = value[TimeW-1-:PartW] == bound[TimeW-1-:PartW];
-    middle_after = value[2*PartW-1-:PartW] > bound[2*PartW-1-:PartW];
-    middle_equal = value[2*PartW-1-:PartW] == bound[2*PartW-1-:PartW];
-    low_at_or_after = value[PartW-1:0] >= bound[PartW-1:0];
-    return high_after || (high_equal && (middle_after || (middle_equal && low_at_or_after)));
-  endfunction
-
   // Load link heads
   for (genvar link = 0; link < NumLinks; link++) begin : g_head
     assign rtr_rx_ready[link] = alive && !head_valid_q[link];
@@ -129,8 +111,8 @@ module bw_hit_router_heads
     always_comb begin
       logic at_target;
       logic at_cursor;
-      at_target = at_or_after(head_item_q[link].tick_time, target_start);
-      at_cursor = at_or_after(head_item_q[link].tick_time, target_cursor_start);
+      at_target = time_at_or_after(head_item_q[link].tick_time, target_start);
+      at_cursor = time_at_or_after(head_item_q[link].tick_time, target_cursor_start);
       wait_d[link] = next_mask[link];
       undecided_d[link] = 1'b0;
       if (target_armed && target_known && at_target) begin

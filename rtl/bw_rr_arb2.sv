@@ -1,6 +1,8 @@
 // Two-grant round-robin arbiter
 
-module bw_rr_arb2 #(
+module bw_rr_arb2
+  import bw_pkg::*;
+#(
     parameter int unsigned N = 4,
     localparam int unsigned IndexW = (N > 1) ? $clog2(N) : 1
 ) (
@@ -34,6 +36,11 @@ module bw_rr_arb2 #(
   logic lower_any;
   logic lower_two;
 
+  // Stop at elaboration where the shared one-hot encode is too narrow
+  if (N > SearchW) begin : g_too_wide
+    $error("bw_rr_arb2: N = %0d is wider than the one-hot search", N);
+  end
+
   // Mark the first and second requesters of a vector, in ascending order. Prefix counts of one
   // and of two requesters at or below each position take a number of levels that grows with
   // the log of N, where a scan from position 0 would take one per requester.
@@ -64,18 +71,6 @@ module bw_rr_arb2 #(
     return {one[N-1], two[N-1], first, second};
   endfunction
 
-  // One-hot to index
-  function automatic logic [IndexW-1:0] index_of(input logic [N-1:0] onehot);
-    logic [IndexW-1:0] index;
-    index = '0;
-    for (int unsigned position = 0; position < N; position++) begin
-      if (onehot[position]) begin
-        index = index | IndexW'(position);
-      end
-    end
-    return index;
-  endfunction
-
   // Search the part at or after the pointer and the part below it side by side, so the second
   // grant does not wait for the first
   assign req_upper = req & at_or_after_pointer_q;
@@ -99,8 +94,8 @@ module bw_rr_arb2 #(
 
   assign grant0_valid = upper_any || lower_any;
   assign grant1_valid = upper_two || (upper_any && lower_any) || lower_two;
-  assign grant0_index = index_of(grant0_onehot);
-  assign grant1_index = index_of(grant1_onehot);
+  assign grant0_index = IndexW'(onehot_index(SearchW'(grant0_onehot)));
+  assign grant1_index = IndexW'(onehot_index(SearchW'(grant1_onehot)));
 
   // Move the pointer past the last grant
   assign last_onehot  = grant1_valid ? grant1_onehot : grant0_onehot;

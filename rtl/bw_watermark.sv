@@ -51,7 +51,7 @@ module bw_watermark
   );
 
   localparam int unsigned SilenceW = $clog2(SilenceLimit) + 1;
-  localparam int unsigned PartW = 16;
+  localparam int unsigned PartW = TimePartW;
   localparam int unsigned TimeoutHighW = AgeW - ForecastW;
   localparam int unsigned AgePartW = ForecastW / 2;
   localparam int unsigned GroupSize = 6;
@@ -268,15 +268,10 @@ module bw_watermark
 
   // Rebase every link time on the oldest start. The times are kept whole and rebased every
   // cycle, so an update that lands after a base move is measured against the new base.
-  // Subtract in three 16-bit parts. The upper two are formed with and without the borrow of the
-  // part below, and each flag is reduced from both before the borrows pick one, so no flag
+  // Each flag is reduced from both forms of a part before the borrows pick one, so no flag
   // waits for a 49-bit carry.
   for (genvar link = 0; link < NumLinks; link++) begin : g_offset
-    logic [PartW:0] low;
-    logic [PartW:0] middle_plain;
-    logic [PartW:0] middle_dec;
-    logic [PartW:0] high_plain;
-    logic [PartW:0] high_dec;
+    time_difference_t difference;
     logic middle_borrow;
     logic behind;
     logic middle_any;
@@ -286,28 +281,26 @@ module bw_watermark
     logic high_all;
     logic [NearW-PartW-1:0] middle_low;
 
-    assign low = {1'b0, link_time_q[link][PartW-1:0]} - {1'b0, oldest_q.start[PartW-1:0]};
-    assign middle_plain = {1'b0, link_time_q[link][2*PartW-1:PartW]} -
-        {1'b0, oldest_q.start[2*PartW-1:PartW]};
-    assign middle_dec = {1'b0, link_time_q[link][2*PartW-1:PartW]} +
-        ~{1'b0, oldest_q.start[2*PartW-1:PartW]};
-    assign high_plain = {1'b0, link_time_q[link][TimeW-1:2*PartW]} -
-        {1'b0, oldest_q.start[TimeW-1:2*PartW]};
-    assign high_dec = {1'b0, link_time_q[link][TimeW-1:2*PartW]} +
-        ~{1'b0, oldest_q.start[TimeW-1:2*PartW]};
+    assign difference = split_time_difference(link_time_q[link], oldest_q.start);
 
     // Pick by the borrows
-    assign middle_borrow = low[PartW] ? middle_dec[PartW] : middle_plain[PartW];
-    assign middle_any = low[PartW] ? (middle_dec[PartW-1:0] != '0) :
-        (middle_plain[PartW-1:0] != '0);
-    assign middle_upper_any = low[PartW] ? (middle_dec[PartW-1:NearW-PartW-1] != '0) :
-        (middle_plain[PartW-1:NearW-PartW-1] != '0);
-    assign middle_upper_all = low[PartW] ? (middle_dec[PartW-1:NearW-PartW-1] == '1) :
-        (middle_plain[PartW-1:NearW-PartW-1] == '1);
-    assign middle_low = low[PartW] ? middle_dec[NearW-PartW-1:0] : middle_plain[NearW-PartW-1:0];
-    assign behind = middle_borrow ? high_dec[PartW] : high_plain[PartW];
-    assign high_any = middle_borrow ? (high_dec[PartW-1:0] != '0) : (high_plain[PartW-1:0] != '0);
-    assign high_all = middle_borrow ? (high_dec[PartW-1:0] == '1) : (high_plain[PartW-1:0] == '1);
+    assign middle_borrow = difference.low[PartW] ? difference.middle_borrowed[PartW] :
+        difference.middle[PartW];
+    assign middle_any = difference.low[PartW] ? (difference.middle_borrowed[PartW-1:0] != '0) :
+        (difference.middle[PartW-1:0] != '0);
+    assign middle_upper_any = difference.low[PartW] ?
+        (difference.middle_borrowed[PartW-1:NearW-PartW-1] != '0) :
+        (difference.middle[PartW-1:NearW-PartW-1] != '0);
+    assign middle_upper_all = difference.low[PartW] ?
+        (difference.middle_borrowed[PartW-1:NearW-PartW-1] == '1) :
+        (difference.middle[PartW-1:NearW-PartW-1] == '1);
+    assign middle_low = difference.low[PartW] ? difference.middle_borrowed[NearW-PartW-1:0] :
+        difference.middle[NearW-PartW-1:0];
+    assign behind = middle_borrow ? difference.high_borrowed[PartW] : difference.high[PartW];
+    assign high_any = middle_borrow ? (difference.high_borrowed[PartW-1:0] != '0) :
+        (difference.high[PartW-1:0] != '0);
+    assign high_all = middle_borrow ? (difference.high_borrowed[PartW-1:0] == '1) :
+        (difference.high[PartW-1:0] == '1);
 
     always_ff @(posedge clk or negedge local_rst_n) begin
       if (!local_rst_n) begin
@@ -319,7 +312,7 @@ module bw_watermark
         seen_s1[link]   <= link_seen_q[link] && !st_wm_run_start;
         before_s1[link] <= behind;
         beyond_s1[link] <= high_any || middle_any;
-        offset_s1[link] <= low[OffsetW-1:0];
+        offset_s1[link] <= difference.low[OffsetW-1:0];
       end
     end
 
@@ -333,7 +326,7 @@ module bw_watermark
       end else if (oldest_valid_q) begin
         far_ahead_s1[link]   <= !behind && (high_any || middle_upper_any);
         far_behind_s1[link]  <= behind && (!high_all || !middle_upper_all);
-        near_offset_s1[link] <= {middle_low, low[PartW-1:0]};
+        near_offset_s1[link] <= {middle_low, difference.low[PartW-1:0]};
       end
     end
   end

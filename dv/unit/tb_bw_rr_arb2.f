@@ -1,4 +1,5 @@
 ../../rtl/sva/bw_sva_pkg.sv
+../../rtl/bw_pkg.sv
 ../../rtl/bw_rr_arb2.sv
 ../../rtl/sva/bw_rr_arb2_sva.sv
 bw_rr_arb2_exerciser.sv
