@@ -1,6 +1,7 @@
 +incdir+.
 ../../rtl/sva/bw_sva_pkg.sv
 ../../rtl/bw_pkg.sv
+../../rtl/bw_reset_stage.sv
 ../../rtl/bw_rr_arb2.sv
 ../../rtl/bw_hit_router_pkg.sv
 ../../rtl/bw_hit_router_window.sv

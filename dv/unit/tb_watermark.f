@@ -1,4 +1,5 @@
 ../../rtl/bw_pkg.sv
+../../rtl/bw_reset_stage.sv
 ../../rtl/sva/bw_sva_pkg.sv
 ../../rtl/bw_watermark.sv
 ../../rtl/sva/bw_watermark_sva.sv
