@@ -62,17 +62,9 @@ module bw_hit_router
     output hit_event_t [1:0] rtr_mon_event
 );
 
-  logic local_rst_n;
-
-  // Register the core reset inside the unit
-  bw_reset_stage u_reset_stage (
-      .clk(clk),
-      .rst_n(rst_n),
-      .rst_stage_n(local_rst_n)
-  );
   localparam int unsigned Lanes = RouterLanes;
 
-
+  logic local_rst_n;
   logic alive_q;
 
   // Run state
@@ -86,31 +78,31 @@ module bw_hit_router
   logic run_rise;
 
   // Window copy
-  window_slice_t [MaxDepth-1:0] window_q;
+  window_slice_t [MaxDepth-1:0] window_rtr_slices;
   // Read only by the checker
   /* verilator lint_off UNUSEDSIGNAL */
-  window_count_t count_q;
+  window_count_t window_rtr_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  tick_time_t base_q;
-  tick_time_t end_q;
-  link_mask_t union_q;
-  offset_t [MaxDepth-1:0] start_offset_q;
-  logic [MaxDepth-1:0] start_valid_q;
-  logic window_update;
-  logic open_fire;
-  logic open_pending;
-  logic open_truncated;
-  logic window_valid;
-  slice_id_t newest_id;
-  slice_ticks_t newest_ticks;
+  tick_time_t window_rtr_base;
+  tick_time_t window_rtr_end;
+  link_mask_t window_rtr_union;
+  offset_t [MaxDepth-1:0] window_rtr_start_offset;
+  logic [MaxDepth-1:0] window_rtr_start_valid;
+  logic window_rtr_update;
+  logic window_rtr_open_fire;
+  logic window_rtr_open_pending;
+  logic window_rtr_open_truncated;
+  logic window_rtr_newest_valid;
+  slice_id_t window_rtr_newest_id;
+  slice_ticks_t window_rtr_newest_ticks;
 
   // Armed commit
-  logic target_armed;
-  logic target_known;
-  logic target_bound_valid;
-  logic target_changing;
-  tick_time_t target_start;
-  tick_time_t target_cursor_start;
+  logic target_rtr_armed;
+  logic target_rtr_known;
+  logic target_rtr_bound_valid;
+  logic target_rtr_changing;
+  tick_time_t target_rtr_start;
+  tick_time_t target_rtr_cursor_start;
 
   // Window events
   logic close_fire;
@@ -120,18 +112,18 @@ module bw_hit_router
   logic close_apply;
   logic token_in_flight;
   logic [2:0] token_s;
-  logic token_queued;
+  logic skid_rtr_token_queued;
 
   // Link heads
   // Read only by the checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [NumLinks-1:0] head_valid;
+  logic [NumLinks-1:0] heads_rtr_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  rx_item_t [NumLinks-1:0] head_item;
+  rx_item_t [NumLinks-1:0] heads_rtr_item;
   logic [NumLinks-1:0] head_pop;
-  logic [NumLinks-1:0] head_waiting;
-  logic [NumLinks-1:0] head_eligible;
-  logic [NumLinks-1:0] head_droppable;
+  logic [NumLinks-1:0] heads_rtr_waiting;
+  logic [NumLinks-1:0] heads_rtr_eligible;
+  logic [NumLinks-1:0] heads_rtr_droppable;
   logic [NumLinks-1:0] link_in_flight;
   logic [NumLinks-1:0] link_in_flight_d;
   logic drop_ok;
@@ -143,7 +135,7 @@ module bw_hit_router
   logic grant1_waiting;
 
   // Arbiter
-  logic credit_available;
+  logic skid_rtr_credit_available;
   logic credit_take;
   logic credit_return;
   logic can_grant;
@@ -167,22 +159,22 @@ module bw_hit_router
   logic [Lanes-1:0] valid_s1;
   grant_item_t [Lanes-1:0] item_s1;
   logic credit_s1;
-  logic [Lanes-1:0] valid_s2;
-  offset_item_t [Lanes-1:0] item_s2;
+  logic [Lanes-1:0] stages_rtr_valid_s2;
+  offset_item_t [Lanes-1:0] stages_rtr_item_s2;
   logic credit_s2;
   // Read only by the checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [Lanes-1:0] valid_s3;
+  logic [Lanes-1:0] stages_rtr_valid_s3;
   /* verilator lint_on UNUSEDSIGNAL */
-  class_item_t [Lanes-1:0] item_s3;
+  class_item_t [Lanes-1:0] stages_rtr_item_s3;
   logic credit_s3;
 
   // Outcome stage results
-  logic [Lanes-1:0] out_pa_valid;
-  rtr_item_t [Lanes-1:0] out_pa_item;
-  logic [Lanes-1:0] out_wm_valid;
-  logic [Lanes-1:0] out_mon_valid;
-  drop_e [Lanes-1:0] out_outcome;
+  logic [Lanes-1:0] stages_rtr_push_valid;
+  rtr_item_t [Lanes-1:0] stages_rtr_push_item;
+  logic [Lanes-1:0] stages_rtr_time_valid;
+  logic [Lanes-1:0] stages_rtr_event_valid;
+  drop_e [Lanes-1:0] stages_rtr_outcome;
 
   logic [Lanes-1:0] wm_valid_q;
   link_time_t [Lanes-1:0] wm_time_q;
@@ -190,7 +182,7 @@ module bw_hit_router
   hit_event_t [Lanes-1:0] mon_event_q;
 
   // Dropped waiting hits
-  logic [Lanes-1:0] drop_s2;
+  logic [Lanes-1:0] stages_rtr_wait_drop_s2;
   logic [Lanes-1:0] pair_valid_q;
   tick_time_t [Lanes-1:0] pair_time_q;
   logic drop_later1;
@@ -204,6 +196,13 @@ module bw_hit_router
   rx_item_t [Lanes-1:0] direct_item;
   logic [Lanes-1:0] direct_hit;
   logic s2_items;
+
+  // Register the core reset inside the unit
+  bw_reset_stage u_reset_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_stage_n(local_rst_n)
+  );
 
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
@@ -243,27 +242,27 @@ module bw_hit_router
   bw_hit_router_window u_window (
       .clk(clk),
       .rst_n(local_rst_n),
-      .alive(alive_q),
+      .rtr_window_alive(alive_q),
       .st_rtr_open_valid(st_rtr_open_valid),
       .rtr_st_open_ready(rtr_st_open_ready),
       .st_rtr_open(st_rtr_open),
-      .run_rise(run_rise),
-      .run_start_time(st_rtr_run_start_time),
-      .close_apply(close_apply),
-      .window_open_fire(open_fire),
-      .window_open_pending(open_pending),
-      .window_open_truncated(open_truncated),
-      .window_update(window_update),
-      .window_slices(window_q),
-      .window_count(count_q),
-      .window_base(base_q),
-      .window_end(end_q),
-      .window_union(union_q),
-      .window_start_offset(start_offset_q),
-      .window_start_valid(start_valid_q),
-      .window_valid(window_valid),
-      .window_newest_id(newest_id),
-      .window_newest_ticks(newest_ticks)
+      .rtr_window_run_rise(run_rise),
+      .st_rtr_run_start_time(st_rtr_run_start_time),
+      .rtr_window_close_apply(close_apply),
+      .window_rtr_open_fire(window_rtr_open_fire),
+      .window_rtr_open_pending(window_rtr_open_pending),
+      .window_rtr_open_truncated(window_rtr_open_truncated),
+      .window_rtr_update(window_rtr_update),
+      .window_rtr_slices(window_rtr_slices),
+      .window_rtr_count(window_rtr_count),
+      .window_rtr_base(window_rtr_base),
+      .window_rtr_end(window_rtr_end),
+      .window_rtr_union(window_rtr_union),
+      .window_rtr_start_offset(window_rtr_start_offset),
+      .window_rtr_start_valid(window_rtr_start_valid),
+      .window_rtr_newest_valid(window_rtr_newest_valid),
+      .window_rtr_newest_id(window_rtr_newest_id),
+      .window_rtr_newest_ticks(window_rtr_newest_ticks)
   );
 
   // Find the start of an armed commit's target slice
@@ -274,24 +273,25 @@ module bw_hit_router
       .cfg_st_arm_target(cfg_st_arm_target),
       .st_cfg_arm_done(st_cfg_arm_done),
       .st_cfg_arm_accepted(st_cfg_arm_accepted),
-      .st_rtr_armed_mask(armed_mask_q),
-      .window_valid(window_valid),
-      .window_newest_id(newest_id),
-      .window_newest_ticks(newest_ticks),
-      .window_end(end_q),
-      .target_armed(target_armed),
-      .target_known(target_known),
-      .target_bound_valid(target_bound_valid),
-      .target_changing(target_changing),
-      .target_start(target_start),
-      .target_cursor_start(target_cursor_start)
+      .rtr_target_armed_mask(armed_mask_q),
+      .rtr_target_newest_valid(window_rtr_newest_valid),
+      .rtr_target_newest_id(window_rtr_newest_id),
+      .rtr_target_newest_ticks(window_rtr_newest_ticks),
+      .rtr_target_window_end(window_rtr_end),
+      .target_rtr_armed(target_rtr_armed),
+      .target_rtr_known(target_rtr_known),
+      .target_rtr_bound_valid(target_rtr_bound_valid),
+      .target_rtr_changing(target_rtr_changing),
+      .target_rtr_start(target_rtr_start),
+      .target_rtr_cursor_start(target_rtr_cursor_start)
   );
 
   // Accept closes. A close waits while another token is on its way, so at most two are
   // outstanding, one of them at the output.
   assign token_in_flight = |token_s;
 
-  assign rtr_st_close_ready = alive_q && !close_pending_q && !token_in_flight && !token_queued;
+  assign rtr_st_close_ready = alive_q && !close_pending_q && !token_in_flight &&
+      !skid_rtr_token_queued;
   assign close_fire = st_rtr_close_valid && rtr_st_close_ready;
 
   always_ff @(posedge clk or negedge local_rst_n) begin
@@ -318,30 +318,30 @@ module bw_hit_router
       .rtr_rx_ready(rtr_rx_ready),
       .rx_rtr_item(rx_rtr_item),
       .rx_rtr_overflow(rx_rtr_overflow),
-      .alive(alive_q),
-      .running(running_q),
-      .next_mask(next_mask_q),
-      .window_union(union_q),
-      .window_end(end_q),
-      .window_update(window_update),
-      .window_changing(open_fire || open_pending || close_fire),
-      .mask_changing(mask_changing),
-      .view_tag(view_tag_q),
-      .target_armed(target_armed),
-      .target_known(target_known),
-      .target_bound_valid(target_bound_valid),
-      .target_changing(target_changing),
-      .target_start(target_start),
-      .target_cursor_start(target_cursor_start),
-      .armed_mask(armed_mask_q),
-      .head_pop(head_pop),
-      .drop_ok(drop_ok_q),
-      .link_in_flight(link_in_flight),
-      .head_valid(head_valid),
-      .head_item(head_item),
-      .head_waiting(head_waiting),
-      .head_eligible(head_eligible),
-      .head_droppable(head_droppable),
+      .rtr_heads_alive(alive_q),
+      .rtr_heads_running(running_q),
+      .rtr_heads_next_mask(next_mask_q),
+      .rtr_heads_window_union(window_rtr_union),
+      .rtr_heads_window_end(window_rtr_end),
+      .rtr_heads_window_update(window_rtr_update),
+      .rtr_heads_window_changing(window_rtr_open_fire || window_rtr_open_pending || close_fire),
+      .rtr_heads_mask_changing(mask_changing),
+      .rtr_heads_view_tag(view_tag_q),
+      .rtr_heads_target_armed(target_rtr_armed),
+      .rtr_heads_target_known(target_rtr_known),
+      .rtr_heads_target_bound_valid(target_rtr_bound_valid),
+      .rtr_heads_target_changing(target_rtr_changing),
+      .rtr_heads_target_start(target_rtr_start),
+      .rtr_heads_target_cursor_start(target_rtr_cursor_start),
+      .rtr_heads_armed_mask(armed_mask_q),
+      .rtr_heads_pop(head_pop),
+      .rtr_heads_drop_ok(drop_ok_q),
+      .rtr_heads_link_in_flight(link_in_flight),
+      .heads_rtr_valid(heads_rtr_valid),
+      .heads_rtr_item(heads_rtr_item),
+      .heads_rtr_waiting(heads_rtr_waiting),
+      .heads_rtr_eligible(heads_rtr_eligible),
+      .heads_rtr_droppable(heads_rtr_droppable),
       .rtr_st_beyond(rtr_st_beyond),
       .rtr_st_beyond_tag(rtr_st_beyond_tag),
       .rtr_adm_waiting(rtr_adm_waiting)
@@ -354,7 +354,8 @@ module bw_hit_router
   // they are judged against is the one the slice table sees. A head that a truncated slice would
   // take is dropped as TRUNCATED either way.
   assign drop_ok = alive_q && st_rtr_drop_waiting &&
-      !(st_rtr_open_valid && !st_rtr_open.truncated) && !(open_pending && !open_truncated);
+      !(st_rtr_open_valid && !st_rtr_open.truncated) &&
+      !(window_rtr_open_pending && !window_rtr_open_truncated);
 
   // Keep dropping while no item can be granted, as when page assembly holds the router for a
   // whole close walk, because the receivers overflow otherwise. The drops report in place of the
@@ -367,8 +368,8 @@ module bw_hit_router
       if (valid_s1[lane] && item_s1[lane].kind != RTR_CLOSE) begin
         link_in_flight_d[item_s1[lane].link] = 1'b1;
       end
-      if (valid_s2[lane] && item_s2[lane].kind != RTR_CLOSE) begin
-        link_in_flight_d[item_s2[lane].link] = 1'b1;
+      if (stages_rtr_valid_s2[lane] && stages_rtr_item_s2[lane].kind != RTR_CLOSE) begin
+        link_in_flight_d[stages_rtr_item_s2[lane].link] = 1'b1;
       end
     end
   end
@@ -394,15 +395,16 @@ module bw_hit_router
 
   // A direct drop reports a cycle later, in place of the outcome stage, so both stages ahead of
   // it must be free of items
-  assign s2_items = (valid_s2[0] && item_s2[0].kind != RTR_CLOSE) || valid_s2[1];
-  assign drop_mode = drop_ok_q && !can_grant && out_wm_valid == '0 && !s2_items;
+  assign s2_items = (stages_rtr_valid_s2[0] && stages_rtr_item_s2[0].kind != RTR_CLOSE) ||
+      stages_rtr_valid_s2[1];
+  assign drop_mode = drop_ok_q && !can_grant && stages_rtr_time_valid == '0 && !s2_items;
   assign drop_direct = drop_mode && drop_ok;
 
   // Grant two links while the output buffer has a credit. Every such cycle takes one, whether
   // it grants or not, so the grant never waits for this cycle's page assembly ready. Grants stop
   // while a close token is ahead of the outcome stage, so an item behind the token is never
   // classified against the old base.
-  assign credit_take = alive_q && credit_available && !token_in_flight;
+  assign credit_take = alive_q && skid_rtr_credit_available && !token_in_flight;
   assign can_grant = credit_take && !close_pending_q;
   assign insert_token = credit_take && close_pending_q;
   assign grant_fire = can_grant && (drop_ok || !drop_ok_q);
@@ -415,7 +417,7 @@ module bw_hit_router
   ) u_arb (
       .clk(clk),
       .rst_n(local_rst_n),
-      .req(head_eligible),
+      .req(heads_rtr_eligible),
       .accept(grant_fire),
       .grant0_valid(grant0_valid),
       .grant0_index(grant0_index),
@@ -430,7 +432,7 @@ module bw_hit_router
   ) u_drop_arb (
       .clk(clk),
       .rst_n(local_rst_n),
-      .req(head_droppable),
+      .req(heads_rtr_droppable),
       .accept(drop_direct),
       .grant0_valid(drop0_valid),
       .grant0_index(drop0_index),
@@ -461,12 +463,12 @@ module bw_hit_router
     grant1_waiting = 1'b0;
     for (int link = 0; link < NumLinks; link++) begin
       if (grant0_onehot[link]) begin
-        grant0_item = grant0_item | head_item[link];
-        grant0_waiting = grant0_waiting | head_waiting[link];
+        grant0_item = grant0_item | heads_rtr_item[link];
+        grant0_waiting = grant0_waiting | heads_rtr_waiting[link];
       end
       if (grant1_onehot[link]) begin
-        grant1_item = grant1_item | head_item[link];
-        grant1_waiting = grant1_waiting | head_waiting[link];
+        grant1_item = grant1_item | heads_rtr_item[link];
+        grant1_waiting = grant1_waiting | heads_rtr_waiting[link];
       end
     end
   end
@@ -505,25 +507,25 @@ module bw_hit_router
   bw_hit_router_stages u_stages (
       .clk(clk),
       .rst_n(local_rst_n),
-      .run_rise(run_rise),
-      .run_start_q(run_start_q),
-      .base_q(base_q),
-      .end_q(end_q),
-      .window_q(window_q),
-      .start_offset_q(start_offset_q),
-      .start_valid_q(start_valid_q),
-      .valid_s1(valid_s1),
-      .item_s1(item_s1),
-      .valid_s2(valid_s2),
-      .item_s2(item_s2),
-      .valid_s3(valid_s3),
-      .item_s3(item_s3),
-      .out_outcome(out_outcome),
-      .out_pa_valid(out_pa_valid),
-      .out_pa_item(out_pa_item),
-      .out_wm_valid(out_wm_valid),
-      .out_mon_valid(out_mon_valid),
-      .drop_s2(drop_s2)
+      .rtr_stages_run_rise(run_rise),
+      .rtr_stages_run_start(run_start_q),
+      .rtr_stages_base(window_rtr_base),
+      .rtr_stages_window_end(window_rtr_end),
+      .rtr_stages_window(window_rtr_slices),
+      .rtr_stages_start_offset(window_rtr_start_offset),
+      .rtr_stages_start_valid(window_rtr_start_valid),
+      .rtr_stages_valid_s1(valid_s1),
+      .rtr_stages_item_s1(item_s1),
+      .stages_rtr_valid_s2(stages_rtr_valid_s2),
+      .stages_rtr_item_s2(stages_rtr_item_s2),
+      .stages_rtr_valid_s3(stages_rtr_valid_s3),
+      .stages_rtr_item_s3(stages_rtr_item_s3),
+      .stages_rtr_outcome(stages_rtr_outcome),
+      .stages_rtr_push_valid(stages_rtr_push_valid),
+      .stages_rtr_push_item(stages_rtr_push_item),
+      .stages_rtr_time_valid(stages_rtr_time_valid),
+      .stages_rtr_event_valid(stages_rtr_event_valid),
+      .stages_rtr_wait_drop_s2(stages_rtr_wait_drop_s2)
   );
 
   // Move the close token flags and credits with the stages
@@ -540,20 +542,20 @@ module bw_hit_router
   end
 
   // Buffer the items for page assembly and give back the credit of a cycle that pushed nothing
-  assign credit_return = credit_s3 && out_pa_valid == '0;
+  assign credit_return = credit_s3 && stages_rtr_push_valid == '0;
 
   bw_hit_router_skid u_skid (
       .clk(clk),
       .rst_n(local_rst_n),
-      .credit_take(credit_take),
-      .credit_return(credit_return),
-      .credit_available(credit_available),
-      .push_valid(out_pa_valid),
-      .push_item(out_pa_item),
+      .rtr_skid_credit_take(credit_take),
+      .rtr_skid_credit_return(credit_return),
+      .skid_rtr_credit_available(skid_rtr_credit_available),
+      .rtr_skid_push_valid(stages_rtr_push_valid),
+      .rtr_skid_push_item(stages_rtr_push_item),
       .rtr_pa_valid(rtr_pa_valid),
       .rtr_pa_item(rtr_pa_item),
       .pa_rtr_ready(pa_rtr_ready),
-      .skid_token_queued(token_queued)
+      .skid_rtr_token_queued(skid_rtr_token_queued)
   );
 
   // Register the direct drops and read their items a cycle later. The popped head stays in its
@@ -575,7 +577,7 @@ module bw_hit_router
       direct_item[lane] = '0;
       for (int link = 0; link < NumLinks; link++) begin
         if (direct_index_q[lane] == LinkW'(link)) begin
-          direct_item[lane] = direct_item[lane] | head_item[link];
+          direct_item[lane] = direct_item[lane] | heads_rtr_item[link];
         end
       end
       direct_hit[lane] = direct_valid_q[lane] && direct_item[lane].kind == ITEM_HIT;
@@ -588,8 +590,8 @@ module bw_hit_router
       wm_valid_q  <= '0;
       mon_valid_q <= '0;
     end else begin
-      wm_valid_q  <= (direct_valid_q != '0) ? direct_valid_q : out_wm_valid;
-      mon_valid_q <= (direct_valid_q != '0) ? direct_hit : out_mon_valid;
+      wm_valid_q  <= (direct_valid_q != '0) ? direct_valid_q : stages_rtr_time_valid;
+      mon_valid_q <= (direct_valid_q != '0) ? direct_hit : stages_rtr_event_valid;
     end
   end
 
@@ -600,11 +602,11 @@ module bw_hit_router
         wm_time_q[lane].tick_time <= direct_item[lane].tick_time;
         mon_event_q[lane].link <= direct_index_q[lane];
         mon_event_q[lane].outcome <= DROP_TRUNCATED;
-      end else if (out_wm_valid[lane]) begin
-        wm_time_q[lane].link <= item_s3[lane].link;
-        wm_time_q[lane].tick_time <= item_s3[lane].tick_time;
-        mon_event_q[lane].link <= item_s3[lane].link;
-        mon_event_q[lane].outcome <= out_outcome[lane];
+      end else if (stages_rtr_time_valid[lane]) begin
+        wm_time_q[lane].link <= stages_rtr_item_s3[lane].link;
+        wm_time_q[lane].tick_time <= stages_rtr_item_s3[lane].tick_time;
+        mon_event_q[lane].link <= stages_rtr_item_s3[lane].link;
+        mon_event_q[lane].outcome <= stages_rtr_outcome[lane];
       end
     end
   end
@@ -630,18 +632,20 @@ module bw_hit_router
   // so the next slice can open two cycles sooner after a close. Grants and direct drops never
   // share an arbiter cycle, so both reach this stage three cycles after their pop and never meet.
   assign drop_later1 = !pair_valid_q[0] || (pair_time_q[1] > pair_time_q[0]);
-  assign drop_s2_later1 = !drop_s2[0] || (item_s2[1].tick_time > item_s2[0].tick_time);
+  assign drop_s2_later1 = !stages_rtr_wait_drop_s2[0] ||
+      (stages_rtr_item_s2[1].tick_time > stages_rtr_item_s2[0].tick_time);
 
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
       drop_valid_q <= 1'b0;
       drop_time_q  <= '0;
     end else begin
-      drop_valid_q <= |pair_valid_q || |drop_s2;
+      drop_valid_q <= |pair_valid_q || |stages_rtr_wait_drop_s2;
       if (|pair_valid_q) begin
         drop_time_q <= (pair_valid_q[1] && drop_later1) ? pair_time_q[1] : pair_time_q[0];
-      end else if (|drop_s2) begin
-        drop_time_q <= (drop_s2[1] && drop_s2_later1) ? item_s2[1].tick_time : item_s2[0].tick_time;
+      end else if (|stages_rtr_wait_drop_s2) begin
+        drop_time_q <= (stages_rtr_wait_drop_s2[1] && drop_s2_later1) ?
+            stages_rtr_item_s2[1].tick_time : stages_rtr_item_s2[0].tick_time;
       end
     end
   end
@@ -650,7 +654,7 @@ module bw_hit_router
   assign rtr_st_drop_time = drop_time_q;
   assign rtr_st_drop_busy = drop_valid_q || |pair_valid_q || |direct_valid_q ||
       |(valid_s1 & {item_s1[1].wait_drop, item_s1[0].wait_drop}) ||
-      |(valid_s2 & {item_s2[1].wait_drop, item_s2[0].wait_drop});
+      |(stages_rtr_valid_s2 & {stages_rtr_item_s2[1].wait_drop, stages_rtr_item_s2[0].wait_drop});
 
   assign rtr_wm_valid = wm_valid_q;
   assign rtr_wm_time = wm_time_q;

@@ -13,34 +13,34 @@ module bw_hit_router_heads
     input logic [NumLinks-1:0] rx_rtr_overflow,
 
     // Run and window state
-    input logic alive,
-    input logic running,
-    input link_mask_t next_mask,
-    input link_mask_t window_union,
-    input tick_time_t window_end,
-    input logic window_update,
-    input logic window_changing,
-    input logic mask_changing,
-    input window_tag_t view_tag,
+    input logic rtr_heads_alive,
+    input logic rtr_heads_running,
+    input link_mask_t rtr_heads_next_mask,
+    input link_mask_t rtr_heads_window_union,
+    input tick_time_t rtr_heads_window_end,
+    input logic rtr_heads_window_update,
+    input logic rtr_heads_window_changing,
+    input logic rtr_heads_mask_changing,
+    input window_tag_t rtr_heads_view_tag,
 
     // Armed commit
-    input logic target_armed,
-    input logic target_known,
-    input logic target_bound_valid,
-    input logic target_changing,
-    input tick_time_t target_start,
-    input tick_time_t target_cursor_start,
-    input link_mask_t armed_mask,
+    input logic rtr_heads_target_armed,
+    input logic rtr_heads_target_known,
+    input logic rtr_heads_target_bound_valid,
+    input logic rtr_heads_target_changing,
+    input tick_time_t rtr_heads_target_start,
+    input tick_time_t rtr_heads_target_cursor_start,
+    input link_mask_t rtr_heads_armed_mask,
 
     // Arbiter side
-    input logic [NumLinks-1:0] head_pop,
-    input logic drop_ok,
-    input logic [NumLinks-1:0] link_in_flight,
-    output logic [NumLinks-1:0] head_valid,
-    output rx_item_t [NumLinks-1:0] head_item,
-    output logic [NumLinks-1:0] head_waiting,
-    output logic [NumLinks-1:0] head_eligible,
-    output logic [NumLinks-1:0] head_droppable,
+    input logic [NumLinks-1:0] rtr_heads_pop,
+    input logic rtr_heads_drop_ok,
+    input logic [NumLinks-1:0] rtr_heads_link_in_flight,
+    output logic [NumLinks-1:0] heads_rtr_valid,
+    output rx_item_t [NumLinks-1:0] heads_rtr_item,
+    output logic [NumLinks-1:0] heads_rtr_waiting,
+    output logic [NumLinks-1:0] heads_rtr_eligible,
+    output logic [NumLinks-1:0] heads_rtr_droppable,
 
     // Slide requests and waiting links
     output logic rtr_st_beyond,
@@ -67,13 +67,13 @@ module bw_hit_router_heads
 
   // Load link heads
   for (genvar link = 0; link < NumLinks; link++) begin : g_head
-    assign rtr_rx_ready[link] = alive && !head_valid_q[link];
+    assign rtr_rx_ready[link] = rtr_heads_alive && !head_valid_q[link];
     assign head_load[link] = rx_rtr_valid[link] && rtr_rx_ready[link];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         head_valid_q[link] <= 1'b0;
-      end else if (head_load[link] || head_pop[link]) begin
+      end else if (head_load[link] || rtr_heads_pop[link]) begin
         head_valid_q[link] <= head_load[link];
       end
     end
@@ -93,11 +93,11 @@ module bw_hit_router_heads
         undecided_q[link] <= 1'b0;
         head_fresh_q[link] <= 1'b0;
       end else begin
-        head_beyond_q[link] <= head_item_q[link].tick_time >= window_end;
+        head_beyond_q[link] <= head_item_q[link].tick_time >= rtr_heads_window_end;
         wait_q[link] <= wait_d[link];
         undecided_q[link] <= undecided_d[link];
-        head_fresh_q[link] <= head_valid_q[link] && !head_pop[link] && !window_update &&
-            !target_changing && !mask_changing;
+        head_fresh_q[link] <= head_valid_q[link] && !rtr_heads_pop[link] &&
+            !rtr_heads_window_update && !rtr_heads_target_changing && !rtr_heads_mask_changing;
       end
     end
 
@@ -111,26 +111,28 @@ module bw_hit_router_heads
     always_comb begin
       logic at_target;
       logic at_cursor;
-      at_target = time_at_or_after(head_item_q[link].tick_time, target_start);
-      at_cursor = time_at_or_after(head_item_q[link].tick_time, target_cursor_start);
-      wait_d[link] = next_mask[link];
+      at_target = time_at_or_after(head_item_q[link].tick_time, rtr_heads_target_start);
+      at_cursor = time_at_or_after(head_item_q[link].tick_time, rtr_heads_target_cursor_start);
+      wait_d[link] = rtr_heads_next_mask[link];
       undecided_d[link] = 1'b0;
-      if (target_armed && target_known && at_target) begin
-        wait_d[link] = armed_mask[link];
-      end else if (target_armed && !target_known && (at_cursor || !target_bound_valid)) begin
-        wait_d[link] = next_mask[link] || armed_mask[link];
-        undecided_d[link] = next_mask[link] != armed_mask[link];
+      if (rtr_heads_target_armed && rtr_heads_target_known && at_target) begin
+        wait_d[link] = rtr_heads_armed_mask[link];
+      end else if (rtr_heads_target_armed && !rtr_heads_target_known &&
+                   (at_cursor || !rtr_heads_target_bound_valid)) begin
+        wait_d[link] = rtr_heads_next_mask[link] || rtr_heads_armed_mask[link];
+        undecided_d[link] = rtr_heads_next_mask[link] != rtr_heads_armed_mask[link];
       end
     end
 
     // A head beyond the window waits while running, unless no slice can ever take its link or
     // waiting hits are being dropped
-    assign head_waiting[link] = head_beyond_q[link] && running &&
-        (wait_q[link] || window_union[link]);
-    assign head_eligible[link] = head_valid_q[link] && head_fresh_q[link] &&
-        !(head_beyond_q[link] && undecided_q[link]) && (!head_waiting[link] || drop_ok);
-    assign head_droppable[link] = head_valid_q[link] && head_fresh_q[link] && head_waiting[link] &&
-        !undecided_q[link] && !link_in_flight[link];
+    assign heads_rtr_waiting[link] = head_beyond_q[link] && rtr_heads_running &&
+        (wait_q[link] || rtr_heads_window_union[link]);
+    assign heads_rtr_eligible[link] = head_valid_q[link] && head_fresh_q[link] &&
+        !(head_beyond_q[link] && undecided_q[link]) &&
+        (!heads_rtr_waiting[link] || rtr_heads_drop_ok);
+    assign heads_rtr_droppable[link] = head_valid_q[link] && head_fresh_q[link] &&
+        heads_rtr_waiting[link] && !undecided_q[link] && !rtr_heads_link_in_flight[link];
   end
 
   // Ask for a slide for every waiting head, by the next slice's mask, an open slice's mask or the
@@ -138,21 +140,21 @@ module bw_hit_router_heads
   // slice's mask, and a link that it removes may be in no mask but an open slice's, and with
   // every other link dead nothing else would move the window. A head still waiting for the target
   // search asks only by the next slice's mask or an open slice's mask until it is judged.
-  assign slide_links = next_mask | window_union | (wait_q & ~undecided_q);
+  assign slide_links = rtr_heads_next_mask | rtr_heads_window_union | (wait_q & ~undecided_q);
 
   // Tag the request with the window view it was computed against. The head flags were formed a
   // cycle before the mask is used, so the request is only raised when the view did not change in
   // between, and the slice table ignores it once its own tag has moved on.
-  assign beyond_d = alive && running &&
+  assign beyond_d = rtr_heads_alive && rtr_heads_running &&
       |(head_valid_q & head_fresh_q & head_beyond_q & slide_links) &&
-      !window_changing && (head_tag_q == view_tag);
+      !rtr_heads_window_changing && (head_tag_q == rtr_heads_view_tag);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_tag_q <= '0;
       beyond_q   <= 1'b0;
     end else begin
-      head_tag_q <= view_tag;
+      head_tag_q <= rtr_heads_view_tag;
       beyond_q   <= beyond_d;
     end
   end
@@ -180,7 +182,7 @@ module bw_hit_router_heads
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         lag_q[link] <= 1'b0;
-      end else if (!running) begin
+      end else if (!rtr_heads_running) begin
         lag_q[link] <= 1'b0;
       end else if (head_valid_q[link] && head_fresh_q[link]) begin
         lag_q[link] <= head_beyond_q[link] || (lag_q[link] && overflowed_q[link]);
@@ -192,12 +194,12 @@ module bw_hit_router_heads
     if (!rst_n) begin
       waiting_q <= '0;
     end else begin
-      waiting_q <= lag_q & (next_mask | window_union | armed_mask);
+      waiting_q <= lag_q & (rtr_heads_next_mask | rtr_heads_window_union | rtr_heads_armed_mask);
     end
   end
 
   assign rtr_adm_waiting = waiting_q;
-  assign head_valid = head_valid_q;
-  assign head_item = head_item_q;
+  assign heads_rtr_valid = head_valid_q;
+  assign heads_rtr_item  = head_item_q;
 
 endmodule

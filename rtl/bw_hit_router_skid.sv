@@ -9,13 +9,13 @@ module bw_hit_router_skid
 
     // Credits, one taken by every cycle that may grant and given back by the outcome stage when
     // nothing of that cycle is pushed
-    input  logic credit_take,
-    input  logic credit_return,
-    output logic credit_available,
+    input  logic rtr_skid_credit_take,
+    input  logic rtr_skid_credit_return,
+    output logic skid_rtr_credit_available,
 
     // Outcome stage items
-    input logic [RouterLanes-1:0] push_valid,
-    input rtr_item_t [RouterLanes-1:0] push_item,
+    input logic [RouterLanes-1:0] rtr_skid_push_valid,
+    input rtr_item_t [RouterLanes-1:0] rtr_skid_push_item,
 
     // Page assembly
     output logic [RouterLanes-1:0] rtr_pa_valid,
@@ -23,7 +23,7 @@ module bw_hit_router_skid
     input logic pa_rtr_ready,
 
     // A close token waits in the buffer behind the output register
-    output logic skid_token_queued
+    output logic skid_rtr_token_queued
 );
 
   localparam int unsigned QueueEntries = SkidEntries - 1;
@@ -60,7 +60,7 @@ module bw_hit_router_skid
   endfunction
 
   // Route pushes past the queue
-  assign push = |push_valid;
+  assign push = |rtr_skid_push_valid;
   assign out_fire = (|out_valid_q) && pa_rtr_ready;
   assign out_free = !(|out_valid_q) || pa_rtr_ready;
   assign queue_empty = queue_count_q == '0;
@@ -78,15 +78,15 @@ module bw_hit_router_skid
     end
   end
 
-  assign push_token = push_valid[0] && push_item[0].kind == RTR_CLOSE;
+  assign push_token = rtr_skid_push_valid[0] && rtr_skid_push_item[0].kind == RTR_CLOSE;
   assign head_token = head_pair.valid[0] && head_pair.item[0].kind == RTR_CLOSE;
 
   // Queue behind the output register
   always_ff @(posedge clk) begin
     for (int index = 0; index < QueueEntries; index++) begin
       if (push_to_queue && write_index_q == IndexW'(index)) begin
-        queue_q[index].valid <= push_valid;
-        queue_q[index].item  <= push_item;
+        queue_q[index].valid <= rtr_skid_push_valid;
+        queue_q[index].item  <= rtr_skid_push_item;
       end
     end
   end
@@ -119,7 +119,7 @@ module bw_hit_router_skid
     if (!rst_n) begin
       out_valid_q <= '0;
     end else if (out_free) begin
-      out_valid_q <= queue_to_out ? head_pair.valid : (push_to_out ? push_valid : '0);
+      out_valid_q <= queue_to_out ? head_pair.valid : (push_to_out ? rtr_skid_push_valid : '0);
     end
   end
 
@@ -127,7 +127,7 @@ module bw_hit_router_skid
     if (queue_to_out) begin
       out_item_q <= head_pair.item;
     end else if (push_to_out) begin
-      out_item_q <= push_item;
+      out_item_q <= rtr_skid_push_item;
     end
   end
 
@@ -135,15 +135,15 @@ module bw_hit_router_skid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credits_q <= SkidCountW'(SkidEntries);
-    end else if (credit_take || credit_return || out_fire) begin
-      credits_q <= credits_q - SkidCountW'(credit_take) + SkidCountW'(credit_return) +
-          SkidCountW'(out_fire);
+    end else if (rtr_skid_credit_take || rtr_skid_credit_return || out_fire) begin
+      credits_q <= credits_q - SkidCountW'(rtr_skid_credit_take) +
+          SkidCountW'(rtr_skid_credit_return) + SkidCountW'(out_fire);
     end
   end
 
-  assign credit_available = credits_q != '0;
+  assign skid_rtr_credit_available = credits_q != '0;
   assign rtr_pa_valid = out_valid_q;
   assign rtr_pa_item = out_item_q;
-  assign skid_token_queued = queue_tokens_q != '0;
+  assign skid_rtr_token_queued = queue_tokens_q != '0;
 
 endmodule

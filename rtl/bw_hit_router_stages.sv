@@ -8,38 +8,42 @@ module bw_hit_router_stages
     input logic rst_n,
 
     // Run and window state
-    input logic run_rise,
-    input tick_time_t run_start_q,
-    input tick_time_t base_q,
-    input tick_time_t end_q,
-    input window_slice_t [MaxDepth-1:0] window_q,
-    input offset_t [MaxDepth-1:0] start_offset_q,
-    input logic [MaxDepth-1:0] start_valid_q,
+    input logic rtr_stages_run_rise,
+    input tick_time_t rtr_stages_run_start,
+    input tick_time_t rtr_stages_base,
+    input tick_time_t rtr_stages_window_end,
+    input window_slice_t [MaxDepth-1:0] rtr_stages_window,
+    input offset_t [MaxDepth-1:0] rtr_stages_start_offset,
+    input logic [MaxDepth-1:0] rtr_stages_start_valid,
 
     // Granted items
-    input logic [RouterLanes-1:0] valid_s1,
-    input grant_item_t [RouterLanes-1:0] item_s1,
+    input logic [RouterLanes-1:0] rtr_stages_valid_s1,
+    input grant_item_t [RouterLanes-1:0] rtr_stages_item_s1,
 
     // Stage registers, for the checks ahead of the arbiter
-    output logic [RouterLanes-1:0] valid_s2,
-    output offset_item_t [RouterLanes-1:0] item_s2,
-    output logic [RouterLanes-1:0] valid_s3,
-    output class_item_t [RouterLanes-1:0] item_s3,
+    output logic [RouterLanes-1:0] stages_rtr_valid_s2,
+    output offset_item_t [RouterLanes-1:0] stages_rtr_item_s2,
+    output logic [RouterLanes-1:0] stages_rtr_valid_s3,
+    output class_item_t [RouterLanes-1:0] stages_rtr_item_s3,
 
     // Outcome of each lane
-    output drop_e [RouterLanes-1:0] out_outcome,
-    output logic [RouterLanes-1:0] out_pa_valid,
-    output rtr_item_t [RouterLanes-1:0] out_pa_item,
-    output logic [RouterLanes-1:0] out_wm_valid,
-    output logic [RouterLanes-1:0] out_mon_valid,
+    output drop_e [RouterLanes-1:0] stages_rtr_outcome,
+    output logic [RouterLanes-1:0] stages_rtr_push_valid,
+    output rtr_item_t [RouterLanes-1:0] stages_rtr_push_item,
+    output logic [RouterLanes-1:0] stages_rtr_time_valid,
+    output logic [RouterLanes-1:0] stages_rtr_event_valid,
 
     // Waiting hits that the outcome stage will drop, a stage ahead
-    output logic [RouterLanes-1:0] drop_s2
+    output logic [RouterLanes-1:0] stages_rtr_wait_drop_s2
 );
 
   localparam int unsigned Lanes = RouterLanes;
 
+  logic [Lanes-1:0] valid_s2;
+  offset_item_t [Lanes-1:0] item_s2;
   offset_item_t [Lanes-1:0] item_s2_d;
+  logic [Lanes-1:0] valid_s3;
+  class_item_t [Lanes-1:0] item_s3;
   class_item_t [Lanes-1:0] item_s3_d;
   logic [Lanes-1:0] out_placed;
 
@@ -55,14 +59,14 @@ module bw_hit_router_stages
     logic chain_valid;
     tick_time_t chain_start;
 
-    assign from_base = {1'b0, item_s1[lane].tick_time} - {1'b0, base_q};
+    assign from_base = {1'b0, rtr_stages_item_s1[lane].tick_time} - {1'b0, rtr_stages_base};
 
     // Read the link's newest slice through a one-hot mux, since only 24 of 32 indexes exist
     always_comb begin
       chain_valid = 1'b0;
       chain_start = '0;
       for (int link = 0; link < NumLinks; link++) begin
-        if (item_s1[lane].link == LinkW'(link)) begin
+        if (rtr_stages_item_s1[lane].link == LinkW'(link)) begin
           chain_valid = chain_valid | chain_valid_q[link];
           chain_start = chain_start | chain_start_q[link];
         end
@@ -70,21 +74,22 @@ module bw_hit_router_stages
     end
 
     always_comb begin
-      item_s2_d[lane].kind = item_s1[lane].kind;
-      item_s2_d[lane].link = item_s1[lane].link;
-      item_s2_d[lane].close_slot = item_s1[lane].close_slot;
-      item_s2_d[lane].tick_time = item_s1[lane].tick_time;
-      item_s2_d[lane].payload = item_s1[lane].payload;
+      item_s2_d[lane].kind = rtr_stages_item_s1[lane].kind;
+      item_s2_d[lane].link = rtr_stages_item_s1[lane].link;
+      item_s2_d[lane].close_slot = rtr_stages_item_s1[lane].close_slot;
+      item_s2_d[lane].tick_time = rtr_stages_item_s1[lane].tick_time;
+      item_s2_d[lane].payload = rtr_stages_item_s1[lane].payload;
       item_s2_d[lane].offset = from_base[OffsetW-1:0];
       item_s2_d[lane].before_window = from_base[TimeW];
-      item_s2_d[lane].beyond_window = item_s1[lane].tick_time >= end_q;
+      item_s2_d[lane].beyond_window = rtr_stages_item_s1[lane].tick_time >= rtr_stages_window_end;
       item_s2_d[lane].chain_valid = chain_valid;
       item_s2_d[lane].chain_start = chain_start;
       // Judge the run state as it was at the grant, so an item taken as the run starts is
       // classified the way its eligibility was decided
-      item_s2_d[lane].prerun = !item_s1[lane].started || item_s1[lane].tick_time < run_start_q;
-      item_s2_d[lane].running = item_s1[lane].running;
-      item_s2_d[lane].wait_drop = item_s1[lane].wait_drop;
+      item_s2_d[lane].prerun = !rtr_stages_item_s1[lane].started ||
+          rtr_stages_item_s1[lane].tick_time < rtr_stages_run_start;
+      item_s2_d[lane].running = rtr_stages_item_s1[lane].running;
+      item_s2_d[lane].wait_drop = rtr_stages_item_s1[lane].wait_drop;
     end
   end
 
@@ -92,13 +97,16 @@ module bw_hit_router_stages
     if (!rst_n) begin
       valid_s2 <= '0;
     end else begin
-      valid_s2 <= valid_s1;
+      valid_s2 <= rtr_stages_valid_s1;
     end
   end
 
   always_ff @(posedge clk) begin
     item_s2 <= item_s2_d;
   end
+
+  assign stages_rtr_valid_s2 = valid_s2;
+  assign stages_rtr_item_s2  = item_s2;
 
   // Compare with open slices
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_classify
@@ -110,7 +118,8 @@ module bw_hit_router_stages
     always_comb begin
       at_or_after = '0;
       for (int index = 0; index < MaxDepth; index++) begin
-        at_or_after[index] = start_valid_q[index] && item_s2[lane].offset >= start_offset_q[index];
+        at_or_after[index] = rtr_stages_start_valid[index] &&
+            item_s2[lane].offset >= rtr_stages_start_offset[index];
       end
 
       item_s3_d[lane].kind = item_s2[lane].kind;
@@ -129,7 +138,7 @@ module bw_hit_router_stages
       item_s3_d[lane].wait_drop = item_s2[lane].wait_drop;
       for (int index = 0; index < MaxDepth; index++) begin
         item_s3_d[lane].select[index]  = at_or_after[index] && !at_or_after[index+1];
-        item_s3_d[lane].in_mask[index] = |(window_q[index].link_mask & link_bit);
+        item_s3_d[lane].in_mask[index] = |(rtr_stages_window[index].link_mask & link_bit);
       end
     end
   end
@@ -137,7 +146,7 @@ module bw_hit_router_stages
   // Find the waiting hits to drop from the classify stage input. Every flag that decides the drop
   // is passed on unchanged, and a hit beyond the window is never behind its link's newest slice.
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_drop
-    assign drop_s2[lane] = valid_s2[lane] && item_s2[lane].kind == RTR_HIT &&
+    assign stages_rtr_wait_drop_s2[lane] = valid_s2[lane] && item_s2[lane].kind == RTR_HIT &&
         item_s2[lane].wait_drop && item_s2[lane].beyond_window && item_s2[lane].running &&
         !item_s2[lane].prerun;
   end
@@ -153,6 +162,9 @@ module bw_hit_router_stages
   always_ff @(posedge clk) begin
     item_s3 <= item_s3_d;
   end
+
+  assign stages_rtr_valid_s3 = valid_s3;
+  assign stages_rtr_item_s3  = item_s3;
 
   // Decide the outcome
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_outcome
@@ -170,10 +182,10 @@ module bw_hit_router_stages
       selected_truncated = 1'b0;
       for (int index = 0; index < MaxDepth; index++) begin
         if (item_s3[lane].select[index]) begin
-          selected_slot = selected_slot | window_q[index].slot;
-          selected_time = selected_time | window_q[index].start;
-          selected_start = selected_start | start_offset_q[index][TickW-1:0];
-          selected_truncated = selected_truncated | window_q[index].truncated;
+          selected_slot = selected_slot | rtr_stages_window[index].slot;
+          selected_time = selected_time | rtr_stages_window[index].start;
+          selected_start = selected_start | rtr_stages_start_offset[index][TickW-1:0];
+          selected_truncated = selected_truncated | rtr_stages_window[index].truncated;
         end
       end
       selected_in_mask = |(item_s3[lane].select & item_s3[lane].in_mask);
@@ -183,44 +195,44 @@ module bw_hit_router_stages
 
     always_comb begin
       if (item_s3[lane].prerun) begin
-        out_outcome[lane] = DROP_PRERUN;
+        stages_rtr_outcome[lane] = DROP_PRERUN;
       end else if (item_s3[lane].behind_chain) begin
-        out_outcome[lane] = DROP_STALE;
+        stages_rtr_outcome[lane] = DROP_STALE;
       end else if (item_s3[lane].beyond_window && !item_s3[lane].running) begin
-        out_outcome[lane] = DROP_STALE;
+        stages_rtr_outcome[lane] = DROP_STALE;
       end else if (item_s3[lane].beyond_window) begin
-        out_outcome[lane] = item_s3[lane].wait_drop ? DROP_TRUNCATED : DROP_MASKED;
+        stages_rtr_outcome[lane] = item_s3[lane].wait_drop ? DROP_TRUNCATED : DROP_MASKED;
       end else if (item_s3[lane].before_window || item_s3[lane].select == '0) begin
-        out_outcome[lane] = DROP_STALE;
+        stages_rtr_outcome[lane] = DROP_STALE;
       end else if (!selected_in_mask) begin
-        out_outcome[lane] = DROP_MASKED;
+        stages_rtr_outcome[lane] = DROP_MASKED;
       end else if (selected_truncated) begin
-        out_outcome[lane] = DROP_TRUNCATED;
+        stages_rtr_outcome[lane] = DROP_TRUNCATED;
       end else begin
-        out_outcome[lane] = DROP_NONE;
+        stages_rtr_outcome[lane] = DROP_NONE;
       end
     end
 
-    assign out_placed[lane] = is_item && out_outcome[lane] == DROP_NONE;
+    assign out_placed[lane] = is_item && stages_rtr_outcome[lane] == DROP_NONE;
     assign chain_update[lane] = out_placed[lane];
     assign chain_update_start[lane] = selected_time;
-    assign out_wm_valid[lane] = is_item;
-    assign out_mon_valid[lane] = is_item && item_s3[lane].kind == RTR_HIT &&
-        out_outcome[lane] != DROP_NONE;
-    assign out_pa_valid[lane] = out_placed[lane] ||
+    assign stages_rtr_time_valid[lane] = is_item;
+    assign stages_rtr_event_valid[lane] = is_item && item_s3[lane].kind == RTR_HIT &&
+        stages_rtr_outcome[lane] != DROP_NONE;
+    assign stages_rtr_push_valid[lane] = out_placed[lane] ||
         (valid_s3[lane] && item_s3[lane].kind == RTR_CLOSE);
 
     always_comb begin
-      out_pa_item[lane].kind = item_s3[lane].kind;
-      out_pa_item[lane].link = item_s3[lane].link;
+      stages_rtr_push_item[lane].kind = item_s3[lane].kind;
+      stages_rtr_push_item[lane].link = item_s3[lane].link;
       if (item_s3[lane].kind == RTR_CLOSE) begin
-        out_pa_item[lane].slot = item_s3[lane].close_slot;
-        out_pa_item[lane].tick = '0;
-        out_pa_item[lane].payload = '0;
+        stages_rtr_push_item[lane].slot = item_s3[lane].close_slot;
+        stages_rtr_push_item[lane].tick = '0;
+        stages_rtr_push_item[lane].payload = '0;
       end else begin
-        out_pa_item[lane].slot = selected_slot;
-        out_pa_item[lane].tick = item_s3[lane].offset[TickW-1:0] - selected_start;
-        out_pa_item[lane].payload = item_s3[lane].payload;
+        stages_rtr_push_item[lane].slot = selected_slot;
+        stages_rtr_push_item[lane].tick = item_s3[lane].offset[TickW-1:0] - selected_start;
+        stages_rtr_push_item[lane].payload = item_s3[lane].payload;
       end
     end
   end
@@ -237,7 +249,7 @@ module bw_hit_router_stages
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         chain_valid_q[link] <= 1'b0;
-      end else if (run_rise) begin
+      end else if (rtr_stages_run_rise) begin
         chain_valid_q[link] <= 1'b0;
       end else if (|hit_link) begin
         chain_valid_q[link] <= 1'b1;

@@ -11,22 +11,22 @@ module bw_hit_router_target
     input slice_id_t cfg_st_arm_target,
     input logic st_cfg_arm_done,
     input logic st_cfg_arm_accepted,
-    input link_mask_t st_rtr_armed_mask,
+    input link_mask_t rtr_target_armed_mask,
 
     // Newest slice opened
-    input logic window_valid,
-    input slice_id_t window_newest_id,
-    input slice_ticks_t window_newest_ticks,
-    input tick_time_t window_end,
+    input logic rtr_target_newest_valid,
+    input slice_id_t rtr_target_newest_id,
+    input slice_ticks_t rtr_target_newest_ticks,
+    input tick_time_t rtr_target_window_end,
 
     // Start of the armed commit's target slice once known, and before that the start of the
     // slice the search has reached, which no earlier slice can be the target's
-    output logic target_armed,
-    output logic target_known,
-    output logic target_bound_valid,
-    output logic target_changing,
-    output tick_time_t target_start,
-    output tick_time_t target_cursor_start
+    output logic target_rtr_armed,
+    output logic target_rtr_known,
+    output logic target_rtr_bound_valid,
+    output logic target_rtr_changing,
+    output tick_time_t target_rtr_start,
+    output tick_time_t target_rtr_cursor_start
 );
 
   localparam int unsigned TimeHighW = TimeW - SliceTicksW;
@@ -61,7 +61,7 @@ module bw_hit_router_target
   end
 
   assign arm_taken = st_cfg_arm_done && st_cfg_arm_accepted;
-  assign armed = st_rtr_armed_mask != '0;
+  assign armed = rtr_target_armed_mask != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -74,7 +74,7 @@ module bw_hit_router_target
   // Step from the slice after the newest one opened to the target, one slice every two cycles,
   // because the compare and the add of one cycle are used in the next. Every slice before the
   // target has the newest slice's length, because only one commit is armed.
-  assign cursor_load = armed && !known_q && !cursor_valid_q && window_valid;
+  assign cursor_load = armed && !known_q && !cursor_valid_q && rtr_target_newest_valid;
   assign cursor_done = armed && !known_q && cursor_valid_q && phase_q && match_q;
   assign cursor_step = armed && !known_q && cursor_valid_q && phase_q && !match_q;
 
@@ -108,9 +108,9 @@ module bw_hit_router_target
 
   always_ff @(posedge clk) begin
     if (cursor_load) begin
-      cursor_id_q <= window_newest_id + 1'b1;
-      cursor_start_q <= window_end;
-      cursor_ticks_q <= window_newest_ticks;
+      cursor_id_q <= rtr_target_newest_id + 1'b1;
+      cursor_start_q <= rtr_target_window_end;
+      cursor_ticks_q <= rtr_target_newest_ticks;
     end else if (cursor_step) begin
       cursor_id_q <= cursor_id_q + 1'b1;
       cursor_start_q <= next_start_q;
@@ -123,11 +123,11 @@ module bw_hit_router_target
     end
   end
 
-  assign target_armed = armed;
-  assign target_known = known_q;
-  assign target_bound_valid = known_q || cursor_valid_q;
-  assign target_changing = cursor_done || arm_taken;
-  assign target_start = target_start_q;
-  assign target_cursor_start = cursor_start_q;
+  assign target_rtr_armed = armed;
+  assign target_rtr_known = known_q;
+  assign target_rtr_bound_valid = known_q || cursor_valid_q;
+  assign target_rtr_changing = cursor_done || arm_taken;
+  assign target_rtr_start = target_start_q;
+  assign target_rtr_cursor_start = cursor_start_q;
 
 endmodule

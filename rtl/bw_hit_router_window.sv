@@ -8,33 +8,33 @@ module bw_hit_router_window
     input logic rst_n,
 
     // Slice opens
-    input logic alive,
+    input logic rtr_window_alive,
     input logic st_rtr_open_valid,
     output logic rtr_st_open_ready,
     input win_open_t st_rtr_open,
-    input logic run_rise,
-    input tick_time_t run_start_time,
+    input logic rtr_window_run_rise,
+    input tick_time_t st_rtr_run_start_time,
 
     // Close token leaving the outcome stage
-    input logic close_apply,
+    input logic rtr_window_close_apply,
 
     // Window state
-    output logic window_open_fire,
-    output logic window_open_pending,
-    output logic window_open_truncated,
-    output logic window_update,
-    output window_slice_t [MaxDepth-1:0] window_slices,
-    output window_count_t window_count,
-    output tick_time_t window_base,
-    output tick_time_t window_end,
-    output link_mask_t window_union,
-    output offset_t [MaxDepth-1:0] window_start_offset,
-    output logic [MaxDepth-1:0] window_start_valid,
+    output logic window_rtr_open_fire,
+    output logic window_rtr_open_pending,
+    output logic window_rtr_open_truncated,
+    output logic window_rtr_update,
+    output window_slice_t [MaxDepth-1:0] window_rtr_slices,
+    output window_count_t window_rtr_count,
+    output tick_time_t window_rtr_base,
+    output tick_time_t window_rtr_end,
+    output link_mask_t window_rtr_union,
+    output offset_t [MaxDepth-1:0] window_rtr_start_offset,
+    output logic [MaxDepth-1:0] window_rtr_start_valid,
 
     // Newest slice opened, for the start of an armed commit's target
-    output logic window_valid,
-    output slice_id_t window_newest_id,
-    output slice_ticks_t window_newest_ticks
+    output logic window_rtr_newest_valid,
+    output slice_id_t window_rtr_newest_id,
+    output slice_ticks_t window_rtr_newest_ticks
 );
 
   logic open_fire;
@@ -64,7 +64,8 @@ module bw_hit_router_window
   logic update;
 
   // Accept opens with room
-  assign rtr_st_open_ready = alive && !open_pending_q && count_q < WindowCountW'(MaxDepth);
+  assign rtr_st_open_ready = rtr_window_alive && !open_pending_q &&
+      count_q < WindowCountW'(MaxDepth);
   assign open_fire = st_rtr_open_valid && rtr_st_open_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -98,7 +99,7 @@ module bw_hit_router_window
   // Shift out and insert slices
   always_comb begin
     for (int index = 0; index < MaxDepth; index++) begin
-      if (close_apply) begin
+      if (rtr_window_close_apply) begin
         if (index == MaxDepth - 1) begin
           window_d[index] = '0;
           slice_valid_d[index] = 1'b0;
@@ -123,19 +124,21 @@ module bw_hit_router_window
     end
   end
 
-  assign union_d = (close_apply ? union_rest : union_q) | (open_pending_q ? open_q.link_mask : '0);
-  assign count_d = count_q - WindowCountW'(close_apply) + WindowCountW'(open_pending_q);
+  assign union_d = (rtr_window_close_apply ? union_rest : union_q) |
+      (open_pending_q ? open_q.link_mask : '0);
+  assign count_d = count_q - WindowCountW'(rtr_window_close_apply) + WindowCountW'(open_pending_q);
 
   always_comb begin
     end_d = end_q;
     if (open_pending_q) begin
       end_d = open_end_q;
-    end else if (run_rise && count_q == '0) begin
-      end_d = run_start_time;
+    end else if (rtr_window_run_rise && count_q == '0) begin
+      end_d = st_rtr_run_start_time;
     end
   end
 
-  assign update = close_apply || open_pending_q || (run_rise && count_q == '0);
+  assign update = rtr_window_close_apply || open_pending_q ||
+      (rtr_window_run_rise && count_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -162,7 +165,7 @@ module bw_hit_router_window
       newest_valid_q <= 1'b0;
     end else if (open_pending_q) begin
       newest_valid_q <= 1'b1;
-    end else if (run_rise) begin
+    end else if (rtr_window_run_rise) begin
       newest_valid_q <= 1'b0;
     end
   end
@@ -200,19 +203,19 @@ module bw_hit_router_window
     end
   end
 
-  assign window_open_fire = open_fire;
-  assign window_open_pending = open_pending_q;
-  assign window_open_truncated = open_q.truncated;
-  assign window_update = update;
-  assign window_slices = window_q;
-  assign window_count = count_q;
-  assign window_base = base_q;
-  assign window_end = end_q;
-  assign window_union = union_q;
-  assign window_start_offset = start_offset_q;
-  assign window_start_valid = start_valid_q;
-  assign window_valid = newest_valid_q;
-  assign window_newest_id = newest_id_q;
-  assign window_newest_ticks = newest_ticks_q;
+  assign window_rtr_open_fire = open_fire;
+  assign window_rtr_open_pending = open_pending_q;
+  assign window_rtr_open_truncated = open_q.truncated;
+  assign window_rtr_update = update;
+  assign window_rtr_slices = window_q;
+  assign window_rtr_count = count_q;
+  assign window_rtr_base = base_q;
+  assign window_rtr_end = end_q;
+  assign window_rtr_union = union_q;
+  assign window_rtr_start_offset = start_offset_q;
+  assign window_rtr_start_valid = start_valid_q;
+  assign window_rtr_newest_valid = newest_valid_q;
+  assign window_rtr_newest_id = newest_id_q;
+  assign window_rtr_newest_ticks = newest_ticks_q;
 
 endmodule

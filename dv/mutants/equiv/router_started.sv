@@ -10,7 +10,11 @@
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
     always_comb begin
       if (gold.valid_s1[lane]) assert (gold.item_s1[lane].started == gate.item_s1[lane].started);
-      if (gold.valid_s2[lane]) assert (gold.item_s2[lane].prerun == gate.item_s2[lane].prerun);
-      if (gold.valid_s3[lane]) assert (gold.item_s3[lane].prerun == gate.item_s3[lane].prerun);
+      if (gold.stages_rtr_valid_s2[lane]) begin
+        assert (gold.stages_rtr_item_s2[lane].prerun == gate.stages_rtr_item_s2[lane].prerun);
+      end
+      if (gold.stages_rtr_valid_s3[lane]) begin
+        assert (gold.stages_rtr_item_s3[lane].prerun == gate.stages_rtr_item_s3[lane].prerun);
+      end
     end
   end

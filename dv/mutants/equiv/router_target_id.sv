@@ -11,7 +11,9 @@
   end
 
   always_comb begin
-    if (!arm_seen_q && !(st_cfg_arm_done && st_cfg_arm_accepted)) assume (st_rtr_armed_mask == '0);
+    if (!arm_seen_q && !(st_cfg_arm_done && st_cfg_arm_accepted)) begin
+      assume (rtr_target_armed_mask == '0);
+    end
   end
 
   // Check the target after the first arm, and the match wherever the search reads it
