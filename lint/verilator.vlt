@@ -26,3 +26,7 @@ lint_off -rule UNUSEDSIGNAL -file "*bw_tsb_top.sv" -match "*'cfg_trig_latency'*"
 // Room in the ECC event queues is reserved before each read, so their ready is only read by the checker
 lint_off -rule UNUSEDSIGNAL -file "*bw_buffer_mgr.sv" -match "*'ecc_in_ready'*"
 
+// The router's window count, head valid bits and classify stage valid bits are read only by its checker
+lint_off -rule UNUSEDSIGNAL -file "*bw_hit_router.sv" -match "*'window_rtr_count'*"
+lint_off -rule UNUSEDSIGNAL -file "*bw_hit_router.sv" -match "*'heads_rtr_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*bw_hit_router.sv" -match "*'stages_rtr_valid_s3'*"

@@ -17,10 +17,7 @@ module bw_hit_router
     // Window events from the slice table
     input logic st_rtr_open_valid,
     output logic rtr_st_open_ready,
-    // The router classifies by start and length and never needs the slice ID
-    /* verilator lint_off UNUSEDSIGNAL */
     input win_open_t st_rtr_open,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic st_rtr_close_valid,
     output logic rtr_st_close_ready,
     input slot_t st_rtr_close_slot,
@@ -79,10 +76,7 @@ module bw_hit_router
 
   // Window copy
   window_slice_t [MaxDepth-1:0] window_rtr_slices;
-  // Read only by the checker
-  /* verilator lint_off UNUSEDSIGNAL */
   window_count_t window_rtr_count;
-  /* verilator lint_on UNUSEDSIGNAL */
   tick_time_t window_rtr_base;
   tick_time_t window_rtr_end;
   link_mask_t window_rtr_union;
@@ -115,10 +109,7 @@ module bw_hit_router
   logic skid_rtr_token_queued;
 
   // Link heads
-  // Read only by the checker
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [NumLinks-1:0] heads_rtr_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
   rx_item_t [NumLinks-1:0] heads_rtr_item;
   logic [NumLinks-1:0] head_pop;
   logic [NumLinks-1:0] heads_rtr_waiting;
@@ -162,10 +153,7 @@ module bw_hit_router
   logic [Lanes-1:0] stages_rtr_valid_s2;
   offset_item_t [Lanes-1:0] stages_rtr_item_s2;
   logic credit_s2;
-  // Read only by the checker
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [Lanes-1:0] stages_rtr_valid_s3;
-  /* verilator lint_on UNUSEDSIGNAL */
   class_item_t [Lanes-1:0] stages_rtr_item_s3;
   logic credit_s3;
 
