@@ -107,12 +107,12 @@ Units
      - ``bw_monitor`` (with ``bw_monitor_links`` and ``bw_monitor_stats``)
      - 1
 
-Shared pieces are ``bw_pkg`` (widths, packed structs and enums),
-``bw_reg_pkg`` (register map), ``bw_ram_1p`` (RAM wrapper with its own
-simulation models of the PDK macros), ``bw_sync`` and ``bw_reset_sync``,
-``bw_fifo``, ``bw_crc16``, ``bw_crc32``, the SECDED encoders and decoders
-and ``bw_rr_arb2``. Assertions sit in ``bw_*_sva`` checkers bound to each
-unit.
+Shared pieces are ``bw_pkg`` (widths, packed structs, enums and the
+shared functions below), ``bw_reg_pkg`` (register map), ``bw_ram_1p`` (RAM
+wrapper with its own simulation models of the PDK macros), ``bw_sync`` and
+``bw_reset_sync``, ``bw_fifo``, ``bw_crc16``, ``bw_crc32``, the SECDED
+encoders and decoders and ``bw_rr_arb2``. Assertions sit in ``bw_*_sva``
+checkers bound to each unit.
 
 The RAM wrapper returns a read word in the cycle after the read and holds
 it until the next read, because the macros leave their output undefined
@@ -122,6 +122,20 @@ output bits, each marked keep so that synthesis does not merge them. The
 two-grant arbiter finds the first two requesters at and after its pointer
 and before it from prefix counts, and gives each grant both as an index and
 one-hot.
+
+The package holds the searches and time arithmetic that several units
+repeat. ``lowest_onehot`` keeps the lowest set bit of a vector through a
+prefix OR, and ``onehot_index`` encodes a one-hot vector. Both work on 32
+bits, and a narrower caller zero-extends its vector, so synthesis removes
+the unused positions and the depth follows the caller's width.
+``split_time_difference`` subtracts two 48-bit times in three 16-bit parts
+side by side, the upper two formed both with and without the borrow of the
+part below, and ``join_time_difference`` picks them by the borrows.
+``time_at_or_after`` compares two times in the same three parts. The
+arbiter encodes its grants with ``onehot_index``, the router compares each
+head with the armed commit's target start and the search's start through
+``time_at_or_after``, and the watermark tracker rebases every link time
+with ``split_time_difference``.
 
 Link receiver
 ~~~~~~~~~~~~~
