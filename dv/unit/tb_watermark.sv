@@ -85,6 +85,7 @@ module tb_watermark;
   link_mask_t resumed;
   link_mask_t timeout_pulse;
   int unsigned cycles_since_reset;
+  int unsigned edges_since_reset;
 
   // Slice table stub
   open_slice_t open_slices[$];
@@ -436,9 +437,15 @@ module tb_watermark;
     cycles_since_reset++;
   endfunction
 
+  // Hold the model in reset until the unit's own reset stage has let go
   always @(posedge clk) begin
     cycle++;
     if (!rst_n) begin
+      edges_since_reset = 0;
+    end else if (edges_since_reset <= ResetStages) begin
+      edges_since_reset++;
+    end
+    if (edges_since_reset <= ResetStages) begin
       reset_model();
     end else begin
       check_outputs();
@@ -641,7 +648,7 @@ module tb_watermark;
     repeat (count) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
-    wait_cycles(1);
+    wait_cycles(ResetStages);
   endtask
 
   task automatic quiet_directed(int unsigned window, link_mask_t mask, int unsigned timeout);
