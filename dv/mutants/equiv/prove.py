@@ -37,10 +37,10 @@ PROOFS = {
     },
     "17": {
         "top": "bw_hit_router",
-        "files": ["rtl/bw_pkg.sv", "rtl/bw_rr_arb2.sv", "rtl/bw_hit_router_pkg.sv",
-                  "rtl/bw_hit_router_window.sv", "rtl/bw_hit_router_heads.sv",
-                  "rtl/bw_hit_router_skid.sv", "rtl/bw_hit_router_target.sv",
-                  "rtl/bw_hit_router_stages.sv"],
+        "files": ["rtl/bw_pkg.sv", "rtl/bw_reset_stage.sv", "rtl/bw_rr_arb2.sv",
+                  "rtl/bw_hit_router_pkg.sv", "rtl/bw_hit_router_window.sv",
+                  "rtl/bw_hit_router_heads.sv", "rtl/bw_hit_router_skid.sv",
+                  "rtl/bw_hit_router_target.sv", "rtl/bw_hit_router_stages.sv"],
         "unequal": [r"gold\.started_q\b", r"gold\.item_s1\[\d\]\.started\b",
                     r"gold\.u_stages\.item_s[23]\[\d\]\.prerun\b"],
         "helper": "router_started.sv",
@@ -64,7 +64,7 @@ PROOFS = {
     },
     "78": {
         "top": "bw_watermark",
-        "files": ["rtl/bw_pkg.sv"],
+        "files": ["rtl/bw_pkg.sv", "rtl/bw_reset_stage.sv"],
         "slang": ["-Wno-error=index-oob"],
         "depth": 2,
         "engine": "smtbmc yices",
@@ -101,7 +101,7 @@ PROOFS = {
     },
     "43": {
         "top": "bw_watermark",
-        "files": ["rtl/bw_pkg.sv"],
+        "files": ["rtl/bw_pkg.sv", "rtl/bw_reset_stage.sv"],
         "harness": "watermark_oldest_reset.sv",
         "unequal": [r"gold\.(oldest_q|id_s[123]|ticks_s1|mask_s1|before_s1|beyond_s1|offset_s1|"
                     r"ready_s2|live_s2|all_ready_s3|any_live_s3|close_id_s4)\b"],
@@ -110,7 +110,7 @@ PROOFS = {
     },
     "59": {
         "top": "bw_watermark",
-        "files": ["rtl/bw_pkg.sv"],
+        "files": ["rtl/bw_pkg.sv", "rtl/bw_reset_stage.sv"],
         "harness": "watermark_forecast_load.sv",
         "unequal": [r"gold\.(fc_end_s1|fc_newest_s1|end_left_s2|depth_left_s2|end_cycles_s3|"
                     r"depth_cycles_s3|fc_waiting_s3|end_term_s4|lead_term_s4|end_group_s5|"

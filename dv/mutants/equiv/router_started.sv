@@ -1,9 +1,10 @@
 // Started flag helper for the router miter
 
-  // Bound the started flag difference to the cycle after reset
+  // Bound the started flag difference to the cycles before the router comes alive. The reset
+  // stage holds the router in reset for two cycles after rst_n rises, so the count from rst_n
+  // no longer marks that cycle.
   always_comb begin
-    if (rst_n && since_reset_q != 8'd1) assert (gold.started_q == gate.started_q);
-    if (rst_n && since_reset_q == 8'd1) assert (!gold.alive_q);
+    if (gold.alive_q) assert (gold.started_q == gate.started_q);
   end
 
   // Check the run flags of every stage that holds an item
