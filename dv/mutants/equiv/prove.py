@@ -424,7 +424,8 @@ def build_rtlil(row, setup, folder, mutant, miter):
                                                             str(miter)]
     undefined = "setundef -zero; " if setup.get("undefined") == "zero" else ""
     options = "".join(f" {option}" for option in setup.get("slang", []))
-    script = (f"read_slang {' '.join(files)} --top equiv_miter{options}; "
+    # The harness is read from a copy, so its includes are looked up beside the original
+    script = (f"read_slang {' '.join(files)} -I {HERE} --top equiv_miter{options}; "
               f"hierarchy -top equiv_miter; proc; flatten; memory; {undefined}opt_clean; "
               f"write_rtlil flat.il")
     progress("elaborating the miter")
