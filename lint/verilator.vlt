@@ -28,3 +28,7 @@ lint_off -rule UNUSEDSIGNAL -file "*bw_buffer_mgr.sv" -match "*'ecc_in_ready'*"
 
 // Admission control reads only the policy, thresholds and slice length of the set it is shown
 lint_off -rule UNUSEDSIGNAL -file "*bw_admission.sv" -match "*'st_adm_set'*"
+// The router's window count, head valid bits and classify stage valid bits are read only by its checker
+lint_off -rule UNUSEDSIGNAL -file "*bw_hit_router.sv" -match "*'window_rtr_count'*"
+lint_off -rule UNUSEDSIGNAL -file "*bw_hit_router.sv" -match "*'heads_rtr_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*bw_hit_router.sv" -match "*'stages_rtr_valid_s3'*"

@@ -37,10 +37,10 @@ PROOFS = {
     },
     "17": {
         "top": "bw_hit_router",
-        "files": ["rtl/bw_pkg.sv", "rtl/bw_reset_stage.sv", "rtl/bw_rr_arb2.sv", "rtl/bw_hit_router_pkg.sv",
-                  "rtl/bw_hit_router_window.sv", "rtl/bw_hit_router_heads.sv",
-                  "rtl/bw_hit_router_skid.sv", "rtl/bw_hit_router_target.sv",
-                  "rtl/bw_hit_router_stages.sv"],
+        "files": ["rtl/bw_pkg.sv", "rtl/bw_reset_stage.sv", "rtl/bw_rr_arb2.sv",
+                  "rtl/bw_hit_router_pkg.sv", "rtl/bw_hit_router_window.sv",
+                  "rtl/bw_hit_router_heads.sv", "rtl/bw_hit_router_skid.sv",
+                  "rtl/bw_hit_router_target.sv", "rtl/bw_hit_router_stages.sv"],
         "unequal": [r"gold\.started_q\b", r"gold\.item_s1\[\d\]\.started\b",
                     r"gold\.u_stages\.item_s[23]\[\d\]\.prerun\b"],
         "helper": "router_started.sv",
@@ -424,7 +424,8 @@ def build_rtlil(row, setup, folder, mutant, miter):
                                                             str(miter)]
     undefined = "setundef -zero; " if setup.get("undefined") == "zero" else ""
     options = "".join(f" {option}" for option in setup.get("slang", []))
-    script = (f"read_slang {' '.join(files)} --top equiv_miter{options}; "
+    # The harness is read from a copy, so its includes are looked up beside the original
+    script = (f"read_slang {' '.join(files)} -I {HERE} --top equiv_miter{options}; "
               f"hierarchy -top equiv_miter; proc; flatten; memory; {undefined}opt_clean; "
               f"write_rtlil flat.il")
     progress("elaborating the miter")
