@@ -24,7 +24,7 @@ def fail(message):
 
 
 def sdc_clocks(sdc_file):
-    clocks = re.findall(r"create_clock\b.*\[get_ports\s+(\w+)\]", open(sdc_file).read())
+    clocks = re.findall(r"create_clock\b.*\[get_ports\s+\{?(\w+)\}?\]", open(sdc_file).read())
     if not clocks:
         fail(f"no clock found in {sdc_file}")
     return clocks
