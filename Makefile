@@ -109,9 +109,11 @@ pnr-%:
 	python3 syn/check_signoff.py $(PNR_DIR)/$*
 	$(MAKE) --no-print-directory lec-$*
 
+# The clocks of the proof come from the constraints that the flow wrote out,
+# because the unit's own constraints create them through the port budgets
 lec-%:
 	@test -n "$$FLOW_HOME" || { echo "lec: FLOW_HOME must name the OpenROAD-flow-scripts folder"; exit 1; }
-	$(call lec_command,$*,$(RTL_LIST),syn/$*.sdc,$(PNR_DIR)/$*,$(SYNTH_UNITS_DIR)/$*/stages)
+	$(call lec_command,$*,$(RTL_LIST),$(PNR_DIR)/$*/results/asap7/$*/base/6_final.sdc,$(PNR_DIR)/$*,$(SYNTH_UNITS_DIR)/$*/stages)
 
 $(GLS_NETLIST): $(RTL_LIST) $(wildcard rtl/*.sv) $(SDC)
 	$(MAKE) synth

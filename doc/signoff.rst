@@ -63,9 +63,41 @@ port has its own budget. The clock period, the budget classes and the two
 procedures that apply them are kept once in ``syn/port_budgets.tcl``, which
 every unit's constraints load. Every port gets a maximum and a minimum delay,
 taken from what drives or loads it in ``bw_tsb_top``. A port is placed in
-one of the classes below after a look at the neighbour's RTL. The resets
-are timed as data pins (recovery and removal) in layout, but not during
-synthesis, because they are unbuffered until placement.
+one of the classes below after a look at the neighbour's RTL.
+
+Every budget counts from one clock edge at the unit's flops, as the top's
+balanced clock tree will deliver it. The top must balance every flop of the
+block to the longest unit tree, which is the buffer manager's (759 to
+857 ps at WC in its third layout). Every unit is therefore timed against a
+clock insertion delay of 800 ps at WC, set once in
+``syn/port_budgets.tcl``. The port budgets count from a virtual clock
+(``clk_top``) whose source latency is that figure. Before the unit's own
+tree is built, its flops sit at the same delay. After the tree is built, a
+hook of the flow (``syn/clock_tree_latency.tcl``) measures the mean
+rising-edge arrival at the unit's flops and sets the source latency of
+``clk`` to the insertion delay minus the WC tree, which stands for the top's
+tree ahead of the unit's clock pin. Timing repair therefore waits for global
+routing (``SKIP_CTS_REPAIR_TIMING``), so that it sees the flops where the
+top will place them. The hook prints its figures in the flow log, and a
+negative latency there means that the unit's own tree is longer than the top
+allows for.
+
+A clock has one latency for every corner, while the trees are about 40%
+faster at BC. Minimum output delays therefore count from a second virtual
+clock (``clk_top_hold``), which the hook places where the unit's flops sit
+at BC, so that output hold is timed as at the top. Every other check counts
+from ``clk_top``. This makes input hold and output setup at BC looser than
+they will be at the top, and output hold at WC as well. Their checks at the
+other corner are the ones that hold.
+
+Each unit's ``rst_n`` reaches only the two flops of its reset stage
+(``u_reset_stage``), and the unit's logic is reset from the last of them
+(``local_rst_n``). The port is the core reset synchronizer's output,
+delivered to every unit through the top's reset tree, so it is in the reset
+class below and only the recovery and removal checks of those two flops
+time it. The tree of ``local_rst_n`` inside the unit is an internal path. The
+resets are not timed during synthesis, because they are unbuffered until
+placement.
 
 .. list-table:: Port budget classes
    :header-rows: 1
@@ -84,7 +116,11 @@ synthesis, because they are unbuffered until placement.
    * - tree
      - 834 ps (half the cycle)
      - One flop drives many units across the die through a buffer tree,
-       as for the core reset and local time.
+       as for local time.
+   * - reset
+     - 834 ps (half the cycle)
+     - ``rst_n`` of every unit, from the core reset synchronizer through
+       the top's reset tree into the unit's reset stage.
    * - pin
      - 723 ps (a third of the cycle plus a tenth)
      - A chip pin, with the third of the cycle that ``syn/bw_tsb_top.sdc``
@@ -177,11 +213,7 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
        count, and ``st_bm_rel*``, ``cfg_bm_restart`` and ``fmt_bm_req*`` come
        from flops (register). ``pa_bm_page_take`` and ``pa_bm_wr`` come
        through page assembly's logic. ``rst_n`` comes through the reset tree.
-       Input delays count from a virtual clock that arrives as late as this
-       unit's flops at WC (759 ps early, 857 ps late).
-     - Every output feeds logic. Maximum output delays count from the same
-       WC virtual clock, and minimum output delays from one that arrives as
-       the flops do at BC (457 ps early, 522 ps late).
+     - Every output feeds logic.
    * - ``bw_formatter``
      - ``us_fmt_start_valid`` is the scheduler's lane pick, and
        ``us_fmt_rec`` is the slice table's record select passed through the

@@ -8,7 +8,7 @@ if {[info exists ::env(UNIT_SDC_DIR)]} {
   source [file join [file dirname [info script]] port_budgets.tcl]
 }
 
-create_clock -name clk -period $core_period [get_ports clk]
+create_core_clocks
 
 # Buffer manager page count (used_q)
 constrain_inputs bm_adm_used* $from_register $input_hold
@@ -25,8 +25,8 @@ constrain_inputs {rtr_adm_waiting* wm_adm_dead* wm_adm_passed*} $from_register $
 # Receiver buffer fill levels (level_q in each receiver)
 constrain_inputs rx_adm_level* $from_register $input_hold
 
-# Reset, from the core reset synchronizer
-constrain_inputs rst_n $from_tree $input_hold
+# Reset, from the core reset synchronizer into the reset stage
+constrain_reset rst_n
 
 # Overload and forced close, decoded by the slice table before its flops
 constrain_outputs {adm_st_overload adm_st_force} $to_logic $output_hold

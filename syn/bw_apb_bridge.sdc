@@ -8,12 +8,12 @@ if {[info exists ::env(UNIT_SDC_DIR)]} {
   source [file join [file dirname [info script]] port_budgets.tcl]
 }
 
-create_clock -name clk -period $core_period [get_ports clk]
+create_core_clocks
 
 # APB clock, as at the top
 set apb_period 10000
 create_clock -name pclk -period $apb_period [get_ports pclk]
-set_clock_groups -asynchronous -group {clk} -group {pclk}
+set_clock_groups -asynchronous -group {clk clk_top clk_top_hold} -group {pclk}
 set apb_pin [expr {round($apb_period / 3.0) + $pin_route}]
 
 # APB pins, with the top's own third of the APB cycle
@@ -26,6 +26,7 @@ constrain_outputs {apb_cfg_req_valid apb_cfg_req*} $to_logic $output_hold
 # Register response (rsp_valid_q, rsp_q)
 constrain_inputs {cfg_apb_rsp_valid cfg_apb_rsp*} $from_register $input_hold
 
-# Resets, each from its own synchronizer
-constrain_inputs rst_n $from_tree $input_hold
+# Resets, each from its own synchronizer. The core reset goes into the
+# reset stage only.
+constrain_reset rst_n
 constrain_inputs presetn $from_register $input_hold pclk

@@ -8,7 +8,7 @@ if {[info exists ::env(UNIT_SDC_DIR)]} {
   source [file join [file dirname [info script]] port_budgets.tcl]
 }
 
-create_clock -name clk -period $core_period [get_ports clk]
+create_core_clocks
 
 # Register requests, from the bridge's flops
 constrain_inputs {apb_cfg_req_valid apb_cfg_req*} $from_register $input_hold
@@ -28,8 +28,8 @@ constrain_inputs {st_cfg_arm_done st_cfg_arm_accepted st_cfg_arm_reason* st_cfg_
 # Page count, dead links, overload and hold, some through logic in their units
 constrain_inputs {bm_cfg_occupancy* wm_cfg_dead_mask* adm_cfg_overload adm_cfg_hold*} $from_logic $input_hold
 
-# Reset, from the core reset synchronizer
-constrain_inputs rst_n $from_tree $input_hold
+# Reset, from the core reset synchronizer into the reset stage
+constrain_reset rst_n
 
 # Run control, sets and arm requests, from flops here into the slice table,
 # the buffer manager, local time, the tracker and the matcher, which fan

@@ -8,7 +8,7 @@ if {[info exists ::env(UNIT_SDC_DIR)]} {
   source [file join [file dirname [info script]] port_budgets.tcl]
 }
 
-create_clock -name clk -period $core_period [get_ports clk]
+create_core_clocks
 
 # Lane start, the scheduler's lowest idle lane pick (lane_choice). The record
 # is the slice table's record select, passed through the scheduler.
@@ -48,5 +48,5 @@ constrain_outputs {fmt_st_done_valid fmt_st_done*} $to_logic $output_hold
 # Truncation counts, into the monitor's first flops (trunc_valid_s1)
 constrain_outputs {fmt_mon_trunc_valid fmt_mon_trunc*} $to_register $output_hold
 
-# Reset, from the core reset synchronizer
-constrain_inputs rst_n $from_tree $input_hold
+# Reset, from the core reset synchronizer into the reset stage
+constrain_reset rst_n

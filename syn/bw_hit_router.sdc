@@ -8,7 +8,7 @@ if {[info exists ::env(UNIT_SDC_DIR)]} {
   source [file join [file dirname [info script]] port_budgets.tcl]
 }
 
-create_clock -name clk -period $core_period [get_ports clk]
+create_core_clocks
 
 # Receiver valid flags, one compare on each buffer's count flop (visible_count_q)
 constrain_inputs rx_rtr_valid* $from_register $input_hold
@@ -52,5 +52,5 @@ constrain_outputs {rtr_wm_valid* rtr_wm_time*} $to_logic $output_hold
 # Drop events, into the monitor's first flops (rtr_valid_s1)
 constrain_outputs {rtr_mon_valid* rtr_mon_event*} $to_register $output_hold
 
-# Reset, from the core reset synchronizer
-constrain_inputs rst_n $from_tree $input_hold
+# Reset, from the core reset synchronizer into the reset stage
+constrain_reset rst_n

@@ -8,7 +8,7 @@ if {[info exists ::env(UNIT_SDC_DIR)]} {
   source [file join [file dirname [info script]] port_budgets.tcl]
 }
 
-create_clock -name clk -period $core_period [get_ports clk]
+create_core_clocks
 
 # PHY words, from the chip pins
 constrain_inputs {phy_rx_valid phy_rx_data* phy_rx_ctrl} $from_pin $pin_hold
@@ -22,8 +22,8 @@ constrain_inputs st_rx_run_start $from_logic $input_hold
 # Ready, the router's alive flag gated by its head flop (head_valid_q)
 constrain_inputs rtr_rx_ready $from_logic $input_hold
 
-# Reset, from the core reset synchronizer
-constrain_inputs rst_n $from_tree $input_hold
+# Reset, from the core reset synchronizer into the reset stage
+constrain_reset rst_n
 
 # Valid, into the router's head load enable, which fans out to the head flops
 constrain_outputs rx_rtr_valid $to_logic $output_hold

@@ -8,7 +8,7 @@ if {[info exists ::env(UNIT_SDC_DIR)]} {
   source [file join [file dirname [info script]] port_budgets.tcl]
 }
 
-create_clock -name clk -period $core_period [get_ports clk]
+create_core_clocks
 
 # Register request, decoded by the configuration unit from the bridge's flops
 constrain_inputs cfg_mon_req_valid $from_logic $input_hold
@@ -31,8 +31,8 @@ constrain_inputs {st_mon_latency_valid st_mon_latency_ticks* wm_mon_timeout* adm
 # Trigger events and the tick, decoded in their units
 constrain_inputs {trig_mon_events* tbase_mon_tick} $from_logic $input_hold
 
-# Reset, from the core reset synchronizer
-constrain_inputs rst_n $from_tree $input_hold
+# Reset, from the core reset synchronizer into the reset stage
+constrain_reset rst_n
 
 # Register response, into the configuration unit's rsp_q and rsp_valid_q
 constrain_outputs {mon_cfg_rsp_valid mon_cfg_rsp*} $to_register $output_hold

@@ -8,7 +8,7 @@ if {[info exists ::env(UNIT_SDC_DIR)]} {
   source [file join [file dirname [info script]] port_budgets.tcl]
 }
 
-create_clock -name clk -period $core_period [get_ports clk]
+create_core_clocks
 
 # Items and tokens, from the router's output buffer flops (out_valid_q)
 constrain_inputs {rtr_pa_valid* rtr_pa_item*} $from_register $input_hold
@@ -36,5 +36,5 @@ constrain_outputs {pa_st_chain_valid pa_st_chain_slot* pa_st_chain_link* pa_st_t
 # Hit outcomes, into the monitor's first flops
 constrain_outputs {pa_mon_valid* pa_mon_event*} $to_register $output_hold
 
-# Reset, from the core reset synchronizer
-constrain_inputs rst_n $from_tree $input_hold
+# Reset, from the core reset synchronizer into the reset stage
+constrain_reset rst_n

@@ -8,7 +8,7 @@ if {[info exists ::env(UNIT_SDC_DIR)]} {
   source [file join [file dirname [info script]] port_budgets.tcl]
 }
 
-create_clock -name clk -period $core_period [get_ports clk]
+create_core_clocks
 
 # Run control, sets and arm requests, from configuration flops (snap_set_q)
 constrain_inputs cfg_st_* $from_register $input_hold
@@ -84,5 +84,5 @@ constrain_outputs st_trig_* $to_logic $output_hold
 # Latency, into the monitor's first flops (latency_s1)
 constrain_outputs st_mon_latency* $to_register $output_hold
 
-# Reset, from the core reset synchronizer
-constrain_inputs rst_n $from_tree $input_hold
+# Reset, from the core reset synchronizer into the reset stage
+constrain_reset rst_n

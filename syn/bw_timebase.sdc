@@ -8,7 +8,7 @@ if {[info exists ::env(UNIT_SDC_DIR)]} {
   source [file join [file dirname [info script]] port_budgets.tcl]
 }
 
-create_clock -name clk -period $core_period [get_ports clk]
+create_core_clocks
 
 # Timing system stream, from the chip pins
 constrain_inputs {tim_valid tim_kind tim_timestamp*} $from_pin $pin_hold
@@ -16,8 +16,8 @@ constrain_inputs {tim_valid tim_kind tim_timestamp*} $from_pin $pin_hold
 # Run start load, from configuration flops (start_q, snap_start_time_q)
 constrain_inputs {cfg_tbase_load cfg_tbase_time*} $from_register $input_hold
 
-# Reset, from the core reset synchronizer
-constrain_inputs rst_n $from_tree $input_hold
+# Reset, from the core reset synchronizer into the reset stage
+constrain_reset rst_n
 
 # Local time, subtracted before a flop in the 24 receivers, the slice table
 # and the trigger matcher

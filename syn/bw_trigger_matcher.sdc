@@ -8,7 +8,7 @@ if {[info exists ::env(UNIT_SDC_DIR)]} {
   source [file join [file dirname [info script]] port_budgets.tcl]
 }
 
-create_clock -name clk -period $core_period [get_ports clk]
+create_core_clocks
 
 # Extended triggers, from the local time unit's flops (trig_valid_s3)
 constrain_inputs {tbase_trig_valid tbase_trig_time* tbase_trig_negative} $from_register $input_hold
@@ -25,8 +25,8 @@ constrain_inputs {st_trig_keep_id* st_trig_look*} $from_register $input_hold
 # Slice table decodes of its run state and its event load
 constrain_inputs {st_trig_start st_trig_running st_trig_ev_ready} $from_logic $input_hold
 
-# Reset, from the core reset synchronizer
-constrain_inputs rst_n $from_tree $input_hold
+# Reset, from the core reset synchronizer into the reset stage
+constrain_reset rst_n
 
 # Look-up slice, event and trigger floor, each subtracted, compared or
 # decoded by the slice table before a flop

@@ -8,7 +8,7 @@ if {[info exists ::env(UNIT_SDC_DIR)]} {
   source [file join [file dirname [info script]] port_budgets.tcl]
 }
 
-create_clock -name clk -period $core_period [get_ports clk]
+create_core_clocks
 
 # Records, from the slice table's record flops through one select between
 # its registered slice and event copies
@@ -33,5 +33,5 @@ constrain_inputs {up_tready* up_xoff*} $from_pin $pin_hold
 # Last beats taken, into the latency measure's logic in the slice table
 constrain_outputs us_st_last_beat* $to_logic $output_hold
 
-# Reset, from the core reset synchronizer
-constrain_inputs rst_n $from_tree $input_hold
+# Reset, from the core reset synchronizer into the reset stage
+constrain_reset rst_n

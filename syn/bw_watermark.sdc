@@ -8,7 +8,7 @@ if {[info exists ::env(UNIT_SDC_DIR)]} {
   source [file join [file dirname [info script]] port_budgets.tcl]
 }
 
-create_clock -name clk -period $core_period [get_ports clk]
+create_core_clocks
 
 # Link times, from the router's flops (wm_valid_q, wm_time_q)
 constrain_inputs {rtr_wm_valid* rtr_wm_time*} $from_register $input_hold
@@ -27,8 +27,8 @@ constrain_inputs {st_wm_run_start st_wm_running} $from_logic $input_hold
 # slot multiplexers and window compares
 constrain_inputs {st_wm_oldest_valid st_wm_oldest* st_wm_cand_valid st_wm_cand*} $from_logic $input_hold
 
-# Reset, from the core reset synchronizer
-constrain_inputs rst_n $from_tree $input_hold
+# Reset, from the core reset synchronizer into the reset stage
+constrain_reset rst_n
 
 # Close result and forecast, compared with the oldest and candidate IDs in
 # the slice table

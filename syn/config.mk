@@ -53,5 +53,10 @@ export CORE_AREA = 2.052 2.16 1052.676 459.54
 export MACRO_PLACEMENT_TCL = $(abspath $(SYN_DIR))/bw_buffer_mgr_macros.tcl
 endif
 
+# Clock tree. Repair waits for global routing, because the unit's flops reach
+# the top's insertion delay only once the tree hook has measured the tree.
+export POST_CTS_TCL = $(abspath $(SYN_DIR))/clock_tree_latency.tcl
+export SKIP_CTS_REPAIR_TIMING = 1
+
 # Per-corner slacks and routing figures for the report checker
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)signoff_report.tcl

@@ -2,6 +2,12 @@
 
 set core_period 1667
 
+# Clock insertion delay of the top's core clock tree at WC. The top balances
+# every unit's flops to the latest of them, and the buffer manager's own tree
+# is the longest (759 to 857 ps at WC in its third layout), so every unit is
+# timed as if its flops and its neighbours' flops all sat at 800 ps.
+set clock_insertion_wc 800
+
 # Budget classes
 #   register: the neighbour launches or captures at a flop next to the port,
 #     which leaves it a quarter of the cycle for its flop and the route
@@ -9,6 +15,8 @@ set core_period 1667
 #     cycle is split in half
 #   tree: a flop of the neighbour drives many units across the die through
 #     a buffer tree, which is given half the cycle
+#   reset: the core reset synchronizer's output through the top's reset
+#     tree, which reaches only the two flops of each unit's reset stage
 #   pin: the top's own third of the cycle at the chip pin plus a tenth for
 #     the route between the pin and the unit
 #   pin hold: the top's own minimum delay at the core clock's chip pins
@@ -18,6 +26,7 @@ set core_period 1667
 set from_register [expr {round($core_period * 0.25)}]
 set from_logic [expr {round($core_period * 0.5)}]
 set from_tree [expr {round($core_period * 0.5)}]
+set from_reset $from_tree
 set to_register [expr {round($core_period * 0.25)}]
 set to_logic [expr {round($core_period * 0.5)}]
 set pin_route [expr {round($core_period * 0.1)}]
@@ -27,12 +36,38 @@ set input_hold 20
 set output_hold -20
 set pin_hold 50
 
-proc constrain_inputs {ports max min {clock clk}} {
+# Create the core clock and the top's clocks that the port budgets count
+# from. The top clocks are virtual, so their insertion delay must be a source
+# latency, because any other latency of a virtual clock is dropped once the
+# tree is built. Until the unit's own tree is built its flops sit at the same
+# delay, and the tree hook moves them there afterwards.
+#
+# A clock has one latency for every corner, and the tree is about 40% faster
+# at BC. Output hold is therefore timed against clk_top_hold, which the tree
+# hook places where the unit's flops sit at BC. Every other check counts from
+# clk_top, at the WC figure.
+proc create_core_clocks {} {
+  global core_period clock_insertion_wc
+  create_clock -name clk -period $core_period [get_ports clk]
+  create_clock -name clk_top -period $core_period
+  create_clock -name clk_top_hold -period $core_period
+  set_clock_latency -source $clock_insertion_wc [get_clocks {clk_top clk_top_hold}]
+  set_clock_latency $clock_insertion_wc [get_clocks clk]
+}
+
+proc constrain_inputs {ports max min {clock clk_top}} {
   set_input_delay -clock $clock -max $max [get_ports $ports]
   set_input_delay -clock $clock -min $min [get_ports $ports]
 }
 
-proc constrain_outputs {ports max min {clock clk}} {
+proc constrain_outputs {ports max min {clock clk_top}} {
+  set min_clock [expr {$clock eq "clk_top" ? "clk_top_hold" : $clock}]
   set_output_delay -clock $clock -max $max [get_ports $ports]
-  set_output_delay -clock $clock -min $min [get_ports $ports]
+  set_output_delay -clock $min_clock -min -add_delay $min [get_ports $ports]
+}
+
+# Time the reset port as the reset class, into the reset stage only
+proc constrain_reset {port} {
+  global from_reset input_hold
+  constrain_inputs $port $from_reset $input_hold
 }
