@@ -96,8 +96,10 @@ synth:
 	@echo "synth: $(TOP) at the slow corner into $(BUILD_DIR)/synth"
 	$(call synth_command,$(TOP),$(RTL_LIST),$(SDC),$(BUILD_DIR)/synth)
 
+# The budget check between units rewrites its table in the sign-off guide
 pnr: $(addprefix pnr-,$(UNIT))
 	python3 syn/check_signoff.py $(addprefix $(PNR_DIR)/,$(UNIT))
+	python3 syn/check_budgets.py --units "$(UNIT)" --pnr-dir $(PNR_DIR) --synth-dir $(SYNTH_UNITS_DIR) --doc doc/signoff.rst
 
 lec: $(addprefix lec-,$(UNIT))
 

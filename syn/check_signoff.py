@@ -11,13 +11,19 @@ CORNERS = ("WC", "BC")
 
 
 def read_figures(report):
-    figures = {"untimed": [], "unloaded": [], "constant": []}
+    figures = {"untimed": [], "unloaded": [], "constant": [], "arrival": {}}
     for number, line in enumerate(open(report), 1):
         words = line.split()
         if not words:
             continue
         if words[0] == "port" and len(words) == 3 and words[1] in ("untimed_max", "untimed_min"):
             figures["untimed"].append(f"{words[2]} ({words[1]})")
+            continue
+        if words[0] == "port" and len(words) == 4 and words[1] == "arrival":
+            try:
+                figures["arrival"][words[2]] = float(words[3])
+            except ValueError:
+                raise ValueError(f"{report}:{number}: '{words[3]}' is not a number") from None
             continue
         if words[0] == "port" and len(words) == 3 and words[1] in ("unloaded", "constant"):
             figures[words[1]].append(words[2])

@@ -36,6 +36,11 @@ set input_hold 20
 set output_hold -20
 set pin_hold 50
 
+# Route between two neighbouring units, which the budget check between units
+# leaves free after the driver's arrival. It is about 150 um of repeated wire
+# at the 1.1 ps/um that the buffer manager's input paths showed at WC.
+set unit_wire_allowance [expr {round($core_period * 0.1)}]
+
 # Create the core clock and the top's clocks that the port budgets count
 # from. The top clocks are virtual, so their insertion delay must be a source
 # latency, because any other latency of a virtual clock is dropped once the

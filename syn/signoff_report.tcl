@@ -1,5 +1,6 @@
 # Sign-off figures after extraction
 
+source [file join $::env(UNIT_SDC_DIR) port_budgets.tcl]
 set report_file [file join $::env(REPORTS_DIR) 6_signoff.rpt]
 set report [open $report_file w]
 
@@ -64,6 +65,15 @@ foreach port [concat [all_inputs] [all_outputs]] {
     set slack [get_property $port slack_$delay]
     if {![string is double -strict $slack] || abs($slack) > 1e20} {
       puts $report "port untimed_$delay $name"
+    }
+  }
+
+  # Give the latest arrival at each output from the top's clock edge, for
+  # the budget check between units
+  if {[get_property $port direction] eq "output"} {
+    set arrival [get_property $port arrival_max]
+    if {[string is double -strict $arrival] && abs($arrival) < 1e20} {
+      puts $report [format "port arrival %s %.1f" $name [expr {$arrival - $clock_insertion_wc}]]
     }
   }
 }
