@@ -6,14 +6,15 @@
 # along the top, so every bank borders the band in the middle, which holds
 # the chain descriptor RAM, the arbiters, the free lists and the lane
 # multiplexers. The channels are 20 um wide because shorter row pieces beside
-# a macro get no tap cells.
+# a macro get no tap cells. The gap between the two banks of a row takes the
+# pins and the logic that meets them.
 set macro_width 20.33
 set macro_height 166.6
 set channel 20.0
 set pair_gap 4.0
 set pair_pitch [expr {2 * $macro_width + $channel + $pair_gap}]
 set bank_width [expr {8 * $pair_pitch - $pair_gap}]
-set bank_gap 20.0
+set bank_gap 200.036
 set edge_gap 2.0
 
 # Take the core outline
