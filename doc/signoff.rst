@@ -686,6 +686,22 @@ routed netlist was proved equal to its RTL (``make pnr``, which runs
      - 23.9
      - 0
 
+The figures above were measured before each unit took its own reset stage
+and before the ports were timed against the top's insertion delay, so every
+unit must be laid out again. The budget check between units reports these
+layouts as missing or older than their RTL.
+
+Admission control has been laid out again on the RTL with its reset stage
+and the new clocks (``make pnr UNIT=bw_admission``). It met every check of
+``syn/check_signoff.py``, with 783 cells, 73.0 um² of cells, 84.1%
+utilization, setup slacks of 436.3 ps at WC and 433.6 ps at BC and hold
+slacks of 13.6 ps and 31.0 ps. Its own tree is 430 ps at WC, so the top's
+tree ahead of it is 370 ps. Its equivalence proof ended without an answer,
+because the checker finds no register of its own in the RTL for the reset
+stage's last flop (``u_reset_stage.stage_q[1]``), which drives the clears of
+the unit. The synthesized netlist ends the same way, so the layout is not the
+cause.
+
 The small units fill more of their core than the 50% asked for, because
 the tap cells and the port buffers are a larger share of a small die. Page
 assembly meets setup at the slow corner with only 0.1 ps to spare, after a
@@ -703,9 +719,17 @@ layout, against 16% for the formatter lane.
 
 The buffer manager is not in ``PNR_UNITS`` yet, because its layout still
 misses setup. It has 70 RAM macros, which ``syn/bw_buffer_mgr_macros.tcl``
-places as one row of facing pairs per bank, with the banks along the top and
-bottom edges and the logic in a band between them. The third run routed
-every net with no DRC violation, met hold at both corners (48.9 ps at WC,
+places as one row of facing pairs per bank. Banks 0 and 1 sit along the
+bottom edge and banks 2 and 3 along the top, with the logic in a 116 um band
+between the two rows. The two banks of a row are 200 um apart, and
+``syn/bw_buffer_mgr_pins.tcl`` places the unit's pins in these two gaps, on
+the bottom and top edges. Page assembly, the slice table, the configuration
+unit and lanes 0 and 1 take the bottom gap, and lanes 2 and 3, the chain
+reports and the monitor the top gap. The die is 1,234.8 um by 461.7 um, and
+the pins are on M5 and M7.
+
+The third run had the banks of a row side by side and the pins along the
+whole top and bottom edges. It routed every net with no DRC violation, met hold at both corners (48.9 ps at WC,
 12.9 ps at BC) and was proved equal to its RTL, but missed setup by 262.2 ps
 at WC and 42.8 ps at BC (152,536 cells, 232,262.6 um² of cells, 48.3%
 utilization). The paths that fail are these:
@@ -744,8 +768,8 @@ Not run
 
 These steps are not part of the flow yet:
 
-- A layout of the whole block, and any timing of the paths between units
-  other than through the port budgets above.
+- A layout of the whole block. The paths between units are timed only
+  through the port budgets and the budget check between units above.
 - A DRC check beyond the router's own, because no ASAP7 sign-off deck is
   installed with the flow, and LVS.
 - Gate-level tests with delays. The cell models run without their timing
