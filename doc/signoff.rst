@@ -354,24 +354,24 @@ Signal                     Driver                                    Arrival  Re
 ``bm_st_rel_done_slot``    ``bw_buffer_mgr.bm_st_rel_done_slot``     none     ``bw_slice_table.bm_st_rel_done_slot``      417     no layout
 ``bm_st_rel_done_valid``   ``bw_buffer_mgr.bm_st_rel_done_valid``    none     ``bw_slice_table.bm_st_rel_done_valid``     417     no layout
 ``bm_st_rel_ready``        ``bw_buffer_mgr.bm_st_rel_ready``         none     ``bw_slice_table.bm_st_rel_ready``          417     no layout
-``cfg_apb_rsp``            ``bw_config.cfg_apb_rsp``                 none     ``bw_apb_bridge.cfg_apb_rsp``               417     no layout
-``cfg_apb_rsp_valid``      ``bw_config.cfg_apb_rsp_valid``           none     ``bw_apb_bridge.cfg_apb_rsp_valid``         417     no layout
-``cfg_bm_restart``         ``bw_config.cfg_bm_restart``              none     ``bw_buffer_mgr.cfg_bm_restart``            417     no layout
-``cfg_mon_irq_events``     ``bw_config.cfg_mon_irq_events``          none     ``bw_monitor.cfg_mon_irq_events``           417     no layout
-``cfg_mon_req``            ``bw_config.cfg_mon_req``                 none     ``bw_monitor.cfg_mon_req``                  417     no layout
-``cfg_mon_req_valid``      ``bw_config.cfg_mon_req_valid``           none     ``bw_monitor.cfg_mon_req_valid``            417     no layout
-``cfg_st_arm``             ``bw_config.cfg_st_arm``                  none     ``bw_hit_router.cfg_st_arm_target``         417     no layout
-``cfg_st_arm``             ``bw_config.cfg_st_arm``                  none     ``bw_slice_table.cfg_st_arm``               417     no layout
-``cfg_st_arm_valid``       ``bw_config.cfg_st_arm_valid``            none     ``bw_hit_router.cfg_st_arm_valid``          417     no layout
-``cfg_st_arm_valid``       ``bw_config.cfg_st_arm_valid``            none     ``bw_slice_table.cfg_st_arm_valid``         417     no layout
-``cfg_st_run``             ``bw_config.cfg_st_run``                  none     ``bw_slice_table.cfg_st_run``               417     no layout
-``cfg_st_set``             ``bw_config.cfg_st_set``                  none     ``bw_slice_table.cfg_st_set``               417     no layout
-``cfg_st_start``           ``bw_config.cfg_st_start``                none     ``bw_slice_table.cfg_st_start``             417     no layout
-``cfg_st_stop``            ``bw_config.cfg_st_stop``                 none     ``bw_slice_table.cfg_st_stop``              417     no layout
-``cfg_tbase_load``         ``bw_config.cfg_tbase_load``              none     ``bw_timebase.cfg_tbase_load``              417     no layout
-``cfg_tbase_time``         ``bw_config.cfg_tbase_time``              none     ``bw_timebase.cfg_tbase_time``              417     no layout
-``cfg_trig_latency``       ``bw_config.cfg_trig_latency``            none     ``bw_trigger_matcher.cfg_trig_latency``     417     no layout
-``cfg_wm_link_timeout``    ``bw_config.cfg_wm_link_timeout``         none     ``bw_watermark.cfg_wm_link_timeout``        417     no layout
+``cfg_apb_rsp``            ``bw_config.cfg_apb_rsp``                 161.5    ``bw_apb_bridge.cfg_apb_rsp``               417     255.5
+``cfg_apb_rsp_valid``      ``bw_config.cfg_apb_rsp_valid``           133.5    ``bw_apb_bridge.cfg_apb_rsp_valid``         417     283.5
+``cfg_bm_restart``         ``bw_config.cfg_bm_restart``              135.9    ``bw_buffer_mgr.cfg_bm_restart``            417     281.1
+``cfg_mon_irq_events``     ``bw_config.cfg_mon_irq_events``          153.6    ``bw_monitor.cfg_mon_irq_events``           417     263.4
+``cfg_mon_req``            ``bw_config.cfg_mon_req``                 529.4    ``bw_monitor.cfg_mon_req``                  417     -112.4
+``cfg_mon_req_valid``      ``bw_config.cfg_mon_req_valid``           676.0    ``bw_monitor.cfg_mon_req_valid``            417     -259.0
+``cfg_st_arm``             ``bw_config.cfg_st_arm``                  276.3    ``bw_hit_router.cfg_st_arm_target``         417     140.7
+``cfg_st_arm``             ``bw_config.cfg_st_arm``                  276.3    ``bw_slice_table.cfg_st_arm``               417     140.7
+``cfg_st_arm_valid``       ``bw_config.cfg_st_arm_valid``            148.6    ``bw_hit_router.cfg_st_arm_valid``          417     268.4
+``cfg_st_arm_valid``       ``bw_config.cfg_st_arm_valid``            148.6    ``bw_slice_table.cfg_st_arm_valid``         417     268.4
+``cfg_st_run``             ``bw_config.cfg_st_run``                  209.6    ``bw_slice_table.cfg_st_run``               417     207.4
+``cfg_st_set``             ``bw_config.cfg_st_set``                  275.7    ``bw_slice_table.cfg_st_set``               417     141.3
+``cfg_st_start``           ``bw_config.cfg_st_start``                162.3    ``bw_slice_table.cfg_st_start``             417     254.7
+``cfg_st_stop``            ``bw_config.cfg_st_stop``                 151.4    ``bw_slice_table.cfg_st_stop``              417     265.6
+``cfg_tbase_load``         ``bw_config.cfg_tbase_load``              162.2    ``bw_timebase.cfg_tbase_load``              417     254.8
+``cfg_tbase_time``         ``bw_config.cfg_tbase_time``              153.1    ``bw_timebase.cfg_tbase_time``              417     263.9
+``cfg_trig_latency``       ``bw_config.cfg_trig_latency``            216.0    ``bw_trigger_matcher.cfg_trig_latency``     417     201.0
+``cfg_wm_link_timeout``    ``bw_config.cfg_wm_link_timeout``         210.4    ``bw_watermark.cfg_wm_link_timeout``        417     206.6
 ``fmt_bm_req``             ``bw_formatter.fmt_bm_req``               none     ``bw_buffer_mgr.fmt_bm_req``                417     no layout
 ``fmt_bm_req_valid``       ``bw_formatter.fmt_bm_req_valid``         none     ``bw_buffer_mgr.fmt_bm_req_valid``          417     no layout
 ``fmt_mon_trunc``          ``bw_formatter.fmt_mon_trunc``            none     ``bw_monitor.fmt_mon_trunc``                417     no layout
@@ -700,7 +700,24 @@ tree ahead of it is 370 ps. Its equivalence proof ended without an answer,
 because the checker finds no register of its own in the RTL for the reset
 stage's last flop (``u_reset_stage.stage_q[1]``), which drives the clears of
 the unit. The synthesized netlist ends the same way, so the layout is not the
-cause.
+cause. The configuration unit was laid out again in the same way
+(``make pnr UNIT=bw_config``) and met every check of
+``syn/check_signoff.py``, with 4,717 cells, 627.1 um² of cells, 57.3%
+utilization, setup slacks of 157.0 ps at WC and 229.0 ps at BC and hold
+slacks of 37.3 ps and 34.0 ps. Its proof ended in the same way.
+
+With these two layouts, the budget check between units finds five signals
+below the wire allowance, all driven by the configuration unit:
+
+- ``cfg_mon_req_valid`` and ``cfg_mon_req`` arrive at 676.0 ps and
+  529.4 ps, against the monitor's budget of 417 ps. The monitor's
+  constraints put ``cfg_mon_req_valid`` in the logic class, but the
+  ``cfg_mon_req*`` line that follows takes it back into the register
+  class, while the configuration unit times these outputs in the logic
+  class.
+- ``cfg_st_arm`` (to the router and the slice table) and ``cfg_st_set``
+  arrive at 276.3 ps and 275.7 ps, which leaves 140.7 ps and 141.3 ps
+  of the 417 ps register budget.
 
 The small units fill more of their core than the 50% asked for, because
 the tap cells and the port buffers are a larger share of a small die. Page
