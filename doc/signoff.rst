@@ -706,7 +706,7 @@ cause. The configuration unit was laid out again in the same way
 utilization, setup slacks of 157.0 ps at WC and 229.0 ps at BC and hold
 slacks of 37.3 ps and 34.0 ps. Its proof ended in the same way.
 
-With these two layouts, the budget check between units finds five signals
+With these two layouts, the budget check between units finds four signals
 below the wire allowance, all driven by the configuration unit:
 
 - ``cfg_mon_req_valid`` and ``cfg_mon_req`` arrive at 676.0 ps and
