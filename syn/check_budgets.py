@@ -68,7 +68,7 @@ def index_sources(files):
     """Map each module and package to its file."""
     owners = {}
     for path in files:
-        for kind, name in re.findall(r"^\s*(module|package)\s+(\w+)", strip_comments(open(path).read()), re.M):
+        for _, name in re.findall(r"^\s*(module|package)\s+(\w+)", strip_comments(open(path).read()), re.M):
             owners[name] = path
     return owners
 
