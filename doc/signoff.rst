@@ -335,25 +335,25 @@ Signal                     Driver                                    Arrival  Re
 ``adm_st_overload``        ``bw_admission.adm_st_overload``          188.2    ``bw_slice_table.adm_st_overload``          417     228.8
 ``apb_cfg_req``            ``bw_apb_bridge.apb_cfg_req``             none     ``bw_config.apb_cfg_req``                   417     no layout
 ``apb_cfg_req_valid``      ``bw_apb_bridge.apb_cfg_req_valid``       none     ``bw_config.apb_cfg_req_valid``             417     no layout
-``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          none     ``bw_formatter.bm_fmt_final``               417     no layout
-``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          none     ``bw_slice_table.bm_chain_final``           417     no layout
-``bm_chain_final_valid``   ``bw_buffer_mgr.bm_chain_final_valid``    none     ``bw_formatter.bm_fmt_final_valid``         417     no layout
-``bm_chain_final_valid``   ``bw_buffer_mgr.bm_chain_final_valid``    none     ``bw_slice_table.bm_chain_final_valid``     417     no layout
-``bm_fmt_req_ready``       ``bw_buffer_mgr.bm_fmt_req_ready``        none     ``bw_formatter.bm_fmt_req_ready``           834     no layout
-``bm_fmt_rsp``             ``bw_buffer_mgr.bm_fmt_rsp``              none     ``bw_formatter.bm_fmt_rsp``                 834     no layout
-``bm_fmt_rsp_valid``       ``bw_buffer_mgr.bm_fmt_rsp_valid``        none     ``bw_formatter.bm_fmt_rsp_valid``           834     no layout
-``bm_mon_ecc``             ``bw_buffer_mgr.bm_mon_ecc``              none     ``bw_monitor.bm_mon_ecc``                   417     no layout
-``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        none     ``bw_admission.bm_adm_used``                417     no layout
-``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        none     ``bw_config.bm_cfg_occupancy``              834     no layout
-``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        none     ``bw_monitor.bm_mon_occupancy``             417     no layout
-``bm_pa_page``             ``bw_buffer_mgr.bm_pa_page``              none     ``bw_page_assembly.bm_pa_page``             834     no layout
-``bm_pa_page_valid``       ``bw_buffer_mgr.bm_pa_page_valid``        none     ``bw_page_assembly.bm_pa_page_valid``       417     no layout
-``bm_pa_wr_ready``         ``bw_buffer_mgr.bm_pa_wr_ready``          none     ``bw_page_assembly.bm_pa_wr_ready``         417     no layout
-``bm_st_flush_slot``       ``bw_buffer_mgr.bm_st_flush_slot``        none     ``bw_slice_table.bm_st_flush_slot``         417     no layout
-``bm_st_flush_valid``      ``bw_buffer_mgr.bm_st_flush_valid``       none     ``bw_slice_table.bm_st_flush_valid``        417     no layout
-``bm_st_rel_done_slot``    ``bw_buffer_mgr.bm_st_rel_done_slot``     none     ``bw_slice_table.bm_st_rel_done_slot``      417     no layout
-``bm_st_rel_done_valid``   ``bw_buffer_mgr.bm_st_rel_done_valid``    none     ``bw_slice_table.bm_st_rel_done_valid``     417     no layout
-``bm_st_rel_ready``        ``bw_buffer_mgr.bm_st_rel_ready``         none     ``bw_slice_table.bm_st_rel_ready``          417     no layout
+``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          306.5    ``bw_formatter.bm_fmt_final``               417     110.5
+``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          306.5    ``bw_slice_table.bm_chain_final``           417     110.5
+``bm_chain_final_valid``   ``bw_buffer_mgr.bm_chain_final_valid``    222.0    ``bw_formatter.bm_fmt_final_valid``         417     195.0
+``bm_chain_final_valid``   ``bw_buffer_mgr.bm_chain_final_valid``    222.0    ``bw_slice_table.bm_chain_final_valid``     417     195.0
+``bm_fmt_req_ready``       ``bw_buffer_mgr.bm_fmt_req_ready``        981.1    ``bw_formatter.bm_fmt_req_ready``           834     -147.1
+``bm_fmt_rsp``             ``bw_buffer_mgr.bm_fmt_rsp``              777.8    ``bw_formatter.bm_fmt_rsp``                 834     56.2
+``bm_fmt_rsp_valid``       ``bw_buffer_mgr.bm_fmt_rsp_valid``        695.2    ``bw_formatter.bm_fmt_rsp_valid``           834     138.8
+``bm_mon_ecc``             ``bw_buffer_mgr.bm_mon_ecc``              421.8    ``bw_monitor.bm_mon_ecc``                   417     -4.8
+``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        337.9    ``bw_admission.bm_adm_used``                417     79.1
+``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        337.9    ``bw_config.bm_cfg_occupancy``              834     496.1
+``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        337.9    ``bw_monitor.bm_mon_occupancy``             417     79.1
+``bm_pa_page``             ``bw_buffer_mgr.bm_pa_page``              568.7    ``bw_page_assembly.bm_pa_page``             834     265.3
+``bm_pa_page_valid``       ``bw_buffer_mgr.bm_pa_page_valid``        299.8    ``bw_page_assembly.bm_pa_page_valid``       417     117.2
+``bm_pa_wr_ready``         ``bw_buffer_mgr.bm_pa_wr_ready``          544.0    ``bw_page_assembly.bm_pa_wr_ready``         417     -127.0
+``bm_st_flush_slot``       ``bw_buffer_mgr.bm_st_flush_slot``        297.2    ``bw_slice_table.bm_st_flush_slot``         417     119.8
+``bm_st_flush_valid``      ``bw_buffer_mgr.bm_st_flush_valid``       107.8    ``bw_slice_table.bm_st_flush_valid``        417     309.2
+``bm_st_rel_done_slot``    ``bw_buffer_mgr.bm_st_rel_done_slot``     74.0     ``bw_slice_table.bm_st_rel_done_slot``      417     343.0
+``bm_st_rel_done_valid``   ``bw_buffer_mgr.bm_st_rel_done_valid``    75.2     ``bw_slice_table.bm_st_rel_done_valid``     417     341.8
+``bm_st_rel_ready``        ``bw_buffer_mgr.bm_st_rel_ready``         112.8    ``bw_slice_table.bm_st_rel_ready``          417     304.2
 ``cfg_apb_rsp``            ``bw_config.cfg_apb_rsp``                 161.5    ``bw_apb_bridge.cfg_apb_rsp``               417     255.5
 ``cfg_apb_rsp_valid``      ``bw_config.cfg_apb_rsp_valid``           133.5    ``bw_apb_bridge.cfg_apb_rsp_valid``         417     283.5
 ``cfg_bm_restart``         ``bw_config.cfg_bm_restart``              135.9    ``bw_buffer_mgr.cfg_bm_restart``            417     281.1
@@ -767,6 +767,35 @@ At BC only inputs fail (19 endpoints), because the WC latency of the input
 clock is used at BC as well. The second run timed the ports against an ideal
 clock and built the release engine's link search as a carry ripple, and it
 missed setup by 662.7 ps and hold by 453.9 ps at WC.
+
+A trial of the split banks and gap pins ran on the same RTL as the third
+run, with the reset stage and the top's insertion delay
+(``make pnr UNIT=bw_buffer_mgr``). It routed all 104,362 nets with no DRC
+violation (160,662 cells, 232,436.2 um² of cells, 41.3% utilization) and
+met hold (67.3 ps at WC, 0.4 ps at BC) and setup at BC (79.9 ps), but missed
+setup at WC by 148.1 ps, with a total of -2,996.9 ps. The unit's own tree is
+754.6 ps at WC, so the top's tree ahead of it is 45.4 ps. The 76 endpoints
+that fail at WC are these:
+
+- 70 inputs into registers and macro pins, the worst from ``fmt_bm_req``
+  to a descriptor macro's write data by 106.5 ps.
+- Four paths from ``fmt_bm_req`` through the bank arbiters to
+  ``bm_fmt_req_ready``, by up to 148.1 ps.
+- Two paths from a page macro's read data through the SECDED decode to
+  ``read_data_corrected_s4``, by up to 146.2 ps.
+
+No reset path fails, because ``rst_n`` now reaches only the reset stage.
+The equivalence proof was not run, because the unit stops at the sign-off
+check. The budget check between units finds nine of its outputs short of
+the wire allowance:
+
+- ``bm_fmt_req_ready``, ``bm_fmt_rsp`` and ``bm_fmt_rsp_valid`` arrive at
+  981.1 ps, 777.8 ps and 695.2 ps, against the lanes' logic budget of
+  834 ps.
+- ``bm_pa_wr_ready`` arrives at 544.0 ps, and the occupancy, ECC, chain
+  final, flush slot and page valid outputs between 297.2 ps and 421.8 ps,
+  against register budgets of 417 ps in their receivers. The unit's own
+  constraints time every output in the logic class.
 
 .. list-table:: Gate-level tests (``make gls``)
    :header-rows: 1
