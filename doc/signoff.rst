@@ -333,8 +333,8 @@ Signal                     Driver                                    Arrival  Re
 ``adm_mon_events``         ``bw_admission.adm_mon_events``           142.8    ``bw_monitor.adm_mon_events``               417     274.2
 ``adm_st_force``           ``bw_admission.adm_st_force``             138.7    ``bw_slice_table.adm_st_force``             417     278.3
 ``adm_st_overload``        ``bw_admission.adm_st_overload``          188.2    ``bw_slice_table.adm_st_overload``          417     228.8
-``apb_cfg_req``            ``bw_apb_bridge.apb_cfg_req``             none     ``bw_config.apb_cfg_req``                   417     no layout
-``apb_cfg_req_valid``      ``bw_apb_bridge.apb_cfg_req_valid``       none     ``bw_config.apb_cfg_req_valid``             417     no layout
+``apb_cfg_req``            ``bw_apb_bridge.apb_cfg_req``             119.1    ``bw_config.apb_cfg_req``                   417     297.9
+``apb_cfg_req_valid``      ``bw_apb_bridge.apb_cfg_req_valid``       124.5    ``bw_config.apb_cfg_req_valid``             417     292.5
 ``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          306.5    ``bw_formatter.bm_fmt_final``               417     110.5
 ``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          306.5    ``bw_slice_table.bm_chain_final``           417     110.5
 ``bm_chain_final_valid``   ``bw_buffer_mgr.bm_chain_final_valid``    222.0    ``bw_formatter.bm_fmt_final_valid``         417     195.0
@@ -468,23 +468,23 @@ Signal                     Driver                                    Arrival  Re
 ``st_wm_run_start``        ``bw_slice_table.st_wm_run_start``        none     ``bw_link_rx.st_rx_run_start``              834     no layout
 ``st_wm_run_start``        ``bw_slice_table.st_wm_run_start``        none     ``bw_watermark.st_wm_run_start``            834     no layout
 ``st_wm_running``          ``bw_slice_table.st_wm_running``          none     ``bw_watermark.st_wm_running``              834     no layout
-``tbase_local_time``       ``bw_timebase.tbase_local_time``          none     ``bw_link_rx.tbase_rx_local_time``          834     no layout
-``tbase_local_time``       ``bw_timebase.tbase_local_time``          none     ``bw_slice_table.tbase_st_local_time``      834     no layout
-``tbase_local_time``       ``bw_timebase.tbase_local_time``          none     ``bw_trigger_matcher.tbase_local_time``     834     no layout
-``tbase_tick``             ``bw_timebase.tbase_tick``                none     ``bw_monitor.tbase_mon_tick``               834     no layout
-``tbase_trig_negative``    ``bw_timebase.tbase_trig_negative``       none     ``bw_trigger_matcher.tbase_trig_negative``  417     no layout
-``tbase_trig_time``        ``bw_timebase.tbase_trig_time``           none     ``bw_trigger_matcher.tbase_trig_time``      417     no layout
-``tbase_trig_valid``       ``bw_timebase.tbase_trig_valid``          none     ``bw_trigger_matcher.tbase_trig_valid``     417     no layout
+``tbase_local_time``       ``bw_timebase.tbase_local_time``          216.4    ``bw_link_rx.tbase_rx_local_time``          834     617.6
+``tbase_local_time``       ``bw_timebase.tbase_local_time``          216.4    ``bw_slice_table.tbase_st_local_time``      834     617.6
+``tbase_local_time``       ``bw_timebase.tbase_local_time``          216.4    ``bw_trigger_matcher.tbase_local_time``     834     617.6
+``tbase_tick``             ``bw_timebase.tbase_tick``                245.1    ``bw_monitor.tbase_mon_tick``               834     588.9
+``tbase_trig_negative``    ``bw_timebase.tbase_trig_negative``       123.2    ``bw_trigger_matcher.tbase_trig_negative``  417     293.8
+``tbase_trig_time``        ``bw_timebase.tbase_trig_time``           119.5    ``bw_trigger_matcher.tbase_trig_time``      417     297.5
+``tbase_trig_valid``       ``bw_timebase.tbase_trig_valid``          125.1    ``bw_trigger_matcher.tbase_trig_valid``     417     291.9
 ``trig_mon_events``        ``bw_trigger_matcher.trig_mon_events``    none     ``bw_monitor.trig_mon_events``              834     no layout
 ``trig_st_ev``             ``bw_trigger_matcher.trig_st_ev``         none     ``bw_slice_table.trig_st_ev``               417     no layout
 ``trig_st_ev_valid``       ``bw_trigger_matcher.trig_st_ev_valid``   none     ``bw_slice_table.trig_st_ev_valid``         417     no layout
 ``trig_st_floor``          ``bw_trigger_matcher.trig_st_floor``      none     ``bw_slice_table.trig_st_floor``            417     no layout
 ``trig_st_look_id``        ``bw_trigger_matcher.trig_st_look_id``    none     ``bw_slice_table.trig_st_look_id``          417     no layout
-``us_fmt_rec``             ``bw_uplink_sched.us_fmt_rec``            none     ``bw_formatter.us_fmt_rec``                 834     no layout
-``us_fmt_start_valid``     ``bw_uplink_sched.us_fmt_start_valid``    none     ``bw_formatter.us_fmt_start_valid``         834     no layout
-``us_fmt_tready``          ``bw_uplink_sched.us_fmt_tready``         none     ``bw_formatter.us_fmt_tready``              417     no layout
-``us_st_last_beat``        ``bw_uplink_sched.us_st_last_beat``       none     ``bw_slice_table.us_st_last_beat``          834     no layout
-``us_st_rec_ready``        ``bw_uplink_sched.us_st_rec_ready``       none     ``bw_slice_table.us_st_rec_ready``          834     no layout
+``us_fmt_rec``             ``bw_uplink_sched.us_fmt_rec``            477.3    ``bw_formatter.us_fmt_rec``                 834     356.7
+``us_fmt_start_valid``     ``bw_uplink_sched.us_fmt_start_valid``    626.1    ``bw_formatter.us_fmt_start_valid``         834     207.9
+``us_fmt_tready``          ``bw_uplink_sched.us_fmt_tready``         199.3    ``bw_formatter.us_fmt_tready``              417     217.7
+``us_st_last_beat``        ``bw_uplink_sched.us_st_last_beat``       792.5    ``bw_slice_table.us_st_last_beat``          834     41.5
+``us_st_rec_ready``        ``bw_uplink_sched.us_st_rec_ready``       597.2    ``bw_slice_table.us_st_rec_ready``          834     236.8
 ``wm_adm_passed``          ``bw_watermark.wm_adm_passed``            none     ``bw_admission.wm_adm_passed``              417     no layout
 ``wm_cfg_dead_mask``       ``bw_watermark.wm_cfg_dead_mask``         none     ``bw_admission.wm_adm_dead``                417     no layout
 ``wm_cfg_dead_mask``       ``bw_watermark.wm_cfg_dead_mask``         none     ``bw_config.wm_cfg_dead_mask``              834     no layout
@@ -691,23 +691,79 @@ and before the ports were timed against the top's insertion delay, so every
 unit must be laid out again. The budget check between units reports these
 layouts as missing or older than their RTL.
 
-Admission control has been laid out again on the RTL with its reset stage
-and the new clocks (``make pnr UNIT=bw_admission``). It met every check of
-``syn/check_signoff.py``, with 783 cells, 73.0 um² of cells, 84.1%
-utilization, setup slacks of 436.3 ps at WC and 433.6 ps at BC and hold
-slacks of 13.6 ps and 31.0 ps. Its own tree is 430 ps at WC, so the top's
-tree ahead of it is 370 ps. Its equivalence proof ended without an answer,
-because the checker finds no register of its own in the RTL for the reset
-stage's last flop (``u_reset_stage.stage_q[1]``), which drives the clears of
-the unit. The synthesized netlist ends the same way, so the layout is not the
-cause. The configuration unit was laid out again in the same way
-(``make pnr UNIT=bw_config``) and met every check of
-``syn/check_signoff.py``, with 4,717 cells, 627.1 um² of cells, 57.3%
-utilization, setup slacks of 157.0 ps at WC and 229.0 ps at BC and hold
-slacks of 37.3 ps and 34.0 ps. Its proof ended in the same way.
+Five units have been laid out again on the RTL with their reset stage and
+the new clocks, and each met every check of ``syn/check_signoff.py``. Their
+own trees take 87 ps (APB bridge) to 670 ps (configuration unit) at WC,
+so the top's tree ahead of them takes 130 ps to 713 ps. Four of their
+equivalence proofs ended without an answer, because the checker finds no
+register of its own in the RTL for the reset stage's last flop
+(``u_reset_stage.stage_q[1]``), which drives the clears of the unit. The
+synthesized netlist of admission control ends the same way, so the layout is
+not the cause.
 
-With these two layouts, the budget check between units finds four signals
-below the wire allowance, all driven by the configuration unit:
+.. list-table:: Units laid out again with the reset stage and the top's insertion delay (``make pnr``), slacks in ps
+   :header-rows: 1
+
+   * - Unit
+     - Cells after layout
+     - Cell area (um²)
+     - Utilization
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Proof
+   * - ``bw_admission``
+     - 783
+     - 73.0
+     - 84.1%
+     - 436.3
+     - 13.6
+     - 433.6
+     - 31.0
+     - No answer
+   * - ``bw_config``
+     - 4,717
+     - 627.1
+     - 57.3%
+     - 157.0
+     - 37.3
+     - 229.0
+     - 34.0
+     - No answer
+   * - ``bw_timebase``
+     - 1,348
+     - 168.8
+     - 59.5%
+     - 83.2
+     - 46.6
+     - 219.4
+     - 29.9
+     - No answer
+   * - ``bw_apb_bridge``
+     - 860
+     - 105.3
+     - 61.9%
+     - 708.5
+     - 50.9
+     - 761.5
+     - 24.3
+     - Proved
+   * - ``bw_uplink_sched``
+     - 2,482
+     - 315.8
+     - 58.3%
+     - 40.5
+     - 52.4
+     - 77.3
+     - 31.1
+     - No answer
+
+The APB bridge is proved because its proof already runs without the rule
+on glitches of clocks and clears, which it needs for its two clocks.
+
+With these layouts, the budget check between units finds five signals
+below the wire allowance that run between units laid out again:
 
 - ``cfg_mon_req_valid`` and ``cfg_mon_req`` arrive at 676.0 ps and
   529.4 ps, against the monitor's budget of 417 ps. The monitor's
@@ -718,6 +774,9 @@ below the wire allowance, all driven by the configuration unit:
 - ``cfg_st_arm`` (to the router and the slice table) and ``cfg_st_set``
   arrive at 276.3 ps and 275.7 ps, which leaves 140.7 ps and 141.3 ps
   of the 417 ps register budget.
+- ``us_st_last_beat`` arrives at 792.5 ps, which leaves 41.5 ps of the
+  slice table's logic budget. It is the uplink handshake from the pins,
+  so the arrival includes the pin budget of ``up_tready``.
 
 The small units fill more of their core than the 50% asked for, because
 the tap cells and the port buffers are a larger share of a small die. Page
