@@ -31,7 +31,8 @@ the ASAP7 platform.
      - Result
    * - ``make pnr``
      - Synthesis, layout, the report check and the equivalence proof of
-       every unit in ``PNR_UNITS``, then one table of their figures.
+       every unit in ``PNR_UNITS``, then one table of their figures and the
+       budget check between units.
    * - ``make pnr UNIT=bw_admission``
      - The same for one unit (or a list in quotes).
    * - ``make lec UNIT=bw_admission``
