@@ -31,7 +31,8 @@ the ASAP7 platform.
      - Result
    * - ``make pnr``
      - Synthesis, layout, the report check and the equivalence proof of
-       every unit in ``PNR_UNITS``, then one table of their figures.
+       every unit in ``PNR_UNITS``, then one table of their figures and the
+       budget check between units.
    * - ``make pnr UNIT=bw_admission``
      - The same for one unit (or a list in quotes).
    * - ``make lec UNIT=bw_admission``
@@ -63,9 +64,41 @@ port has its own budget. The clock period, the budget classes and the two
 procedures that apply them are kept once in ``syn/port_budgets.tcl``, which
 every unit's constraints load. Every port gets a maximum and a minimum delay,
 taken from what drives or loads it in ``bw_tsb_top``. A port is placed in
-one of the classes below after a look at the neighbour's RTL. The resets
-are timed as data pins (recovery and removal) in layout, but not during
-synthesis, because they are unbuffered until placement.
+one of the classes below after a look at the neighbour's RTL.
+
+Every budget counts from one clock edge at the unit's flops, as the top's
+balanced clock tree will deliver it. The top must balance every flop of the
+block to the longest unit tree, which is the buffer manager's (759 to
+857 ps at WC in its third layout). Every unit is therefore timed against a
+clock insertion delay of 800 ps at WC, set once in
+``syn/port_budgets.tcl``. The port budgets count from a virtual clock
+(``clk_top``) whose source latency is that figure. Before the unit's own
+tree is built, its flops sit at the same delay. After the tree is built, a
+hook of the flow (``syn/clock_tree_latency.tcl``) measures the mean
+rising-edge arrival at the unit's flops and sets the source latency of
+``clk`` to the insertion delay minus the WC tree, which stands for the top's
+tree ahead of the unit's clock pin. Timing repair therefore waits for global
+routing (``SKIP_CTS_REPAIR_TIMING``), so that it sees the flops where the
+top will place them. The hook prints its figures in the flow log, and a
+negative latency there means that the unit's own tree is longer than the top
+allows for.
+
+A clock has one latency for every corner, while the trees are about 40%
+faster at BC. Minimum output delays therefore count from a second virtual
+clock (``clk_top_hold``), which the hook places where the unit's flops sit
+at BC, so that output hold is timed as at the top. Every other check counts
+from ``clk_top``. This makes input hold and output setup at BC looser than
+they will be at the top, and output hold at WC as well. Their checks at the
+other corner are the ones that hold.
+
+Each unit's ``rst_n`` reaches only the two flops of its reset stage
+(``u_reset_stage``), and the unit's logic is reset from the last of them
+(``local_rst_n``). The port is the core reset synchronizer's output,
+delivered to every unit through the top's reset tree, so it is in the reset
+class below and only the recovery and removal checks of those two flops
+time it. The tree of ``local_rst_n`` inside the unit is an internal path. The
+resets are not timed during synthesis, because they are unbuffered until
+placement.
 
 .. list-table:: Port budget classes
    :header-rows: 1
@@ -84,7 +117,11 @@ synthesis, because they are unbuffered until placement.
    * - tree
      - 834 ps (half the cycle)
      - One flop drives many units across the die through a buffer tree,
-       as for the core reset and local time.
+       as for local time.
+   * - reset
+     - 834 ps (half the cycle)
+     - ``rst_n`` of every unit, from the core reset synchronizer through
+       the top's reset tree into the unit's reset stage.
    * - pin
      - 723 ps (a third of the cycle plus a tenth)
      - A chip pin, with the third of the cycle that ``syn/bw_tsb_top.sdc``
@@ -176,11 +213,7 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
        count, and ``st_bm_rel*``, ``cfg_bm_restart`` and ``fmt_bm_req*`` come
        from flops (register). ``pa_bm_page_take`` and ``pa_bm_wr`` come
        through page assembly's logic. ``rst_n`` comes through the reset tree.
-       Input delays count from a virtual clock that arrives as late as this
-       unit's flops at WC (759 ps early, 857 ps late).
-     - Every output feeds logic. Maximum output delays count from the same
-       WC virtual clock, and minimum output delays from one that arrives as
-       the flops do at BC (457 ps early, 522 ps late).
+     - Every output feeds logic.
    * - ``bw_formatter``
      - ``us_fmt_start_valid`` is the scheduler's lane pick, and
        ``us_fmt_rec`` is the slice table's record select passed through the
@@ -235,7 +268,8 @@ Checks
 A hook of the flow (``syn/signoff_report.tcl``) runs after the final
 extraction and writes ``6_signoff.rpt``: the worst setup and hold slack at
 each corner, every port without a timed path in either direction, the
-routed and unrouted signal nets, and the cell and core areas.
+latest arrival at each output port, the routed and unrouted signal nets,
+and the cell and core areas.
 ``syn/check_signoff.py`` reads it with the router's DRC report
 ``5_route_drc.rpt``, and a unit fails on any of these:
 
@@ -251,6 +285,219 @@ routed and unrouted signal nets, and the cell and core areas.
   read.
 - A missing report, netlist or layout, or a line of ``6_signoff.rpt`` that
   it cannot read.
+
+Budgets between units
+---------------------
+
+Until the block is laid out whole, the table at the end of this section is
+its top-level timing figure. Once every unit of ``make pnr`` has passed,
+``syn/check_budgets.py`` reads the instance port maps of ``bw_tsb_top`` and
+finds every signal that runs from an output of one laid-out unit to an input
+of another. For each one it takes the driver's latest arrival at its output
+port after layout, at WC and counted from the clock edge at the flops, and
+the receiver's maximum input delay from its constraints. The budget minus
+the arrival must leave at least 167 ps for the route between the two units
+(``unit_wire_allowance`` in ``syn/port_budgets.tcl``). That is a tenth of
+the cycle, or about 150 um of repeated wire at the 1.1 ps/um that the
+buffer manager's input paths showed at WC, which is the distance between
+the facing pins of two neighbouring units. A bus takes the arrival of its
+latest bit, including bits that the receiver does not read.
+
+The check fails on any of these:
+
+- A margin below the wire allowance.
+- A driver with no valid arrival: no layout, a layout whose synthesized
+  netlist is older than the unit's RTL, its constraints or the port
+  budgets, or an output port missing from its report.
+- A port of a unit that is not connected by name to one signal, or a signal
+  with no driver.
+- A receiver port without a maximum input delay, or a command in a
+  constraints file that the budget reader does not know.
+
+Only the signals of the units named in ``UNIT`` decide the result, but the
+table always lists every signal between two units. Outputs driven by a tie
+cell are listed as constant. The signals that meet a cell of the top itself
+(the two reset synchronizers and the interrupt synchronizer) are named in
+the output and timed by the top's own constraints.
+
+.. begin generated budget table
+
+The table below is generated by ``syn/check_budgets.py`` in ``make pnr``. Times are
+in ps at WC.
+
+=========================  ========================================  =======  ==========================================  ======  =========
+Signal                     Driver                                    Arrival  Receiver                                    Budget  Margin
+=========================  ========================================  =======  ==========================================  ======  =========
+``adm_cfg_hold``           ``bw_admission.adm_cfg_hold``             159.7    ``bw_config.adm_cfg_hold``                  834     674.3
+``adm_cfg_overload``       ``bw_admission.adm_cfg_overload``         188.3    ``bw_config.adm_cfg_overload``              834     645.7
+``adm_mon_events``         ``bw_admission.adm_mon_events``           142.8    ``bw_monitor.adm_mon_events``               417     274.2
+``adm_st_force``           ``bw_admission.adm_st_force``             138.7    ``bw_slice_table.adm_st_force``             417     278.3
+``adm_st_overload``        ``bw_admission.adm_st_overload``          188.2    ``bw_slice_table.adm_st_overload``          417     228.8
+``apb_cfg_req``            ``bw_apb_bridge.apb_cfg_req``             119.1    ``bw_config.apb_cfg_req``                   417     297.9
+``apb_cfg_req_valid``      ``bw_apb_bridge.apb_cfg_req_valid``       124.5    ``bw_config.apb_cfg_req_valid``             417     292.5
+``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          306.5    ``bw_formatter.bm_fmt_final``               417     110.5
+``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          306.5    ``bw_slice_table.bm_chain_final``           417     110.5
+``bm_chain_final_valid``   ``bw_buffer_mgr.bm_chain_final_valid``    222.0    ``bw_formatter.bm_fmt_final_valid``         417     195.0
+``bm_chain_final_valid``   ``bw_buffer_mgr.bm_chain_final_valid``    222.0    ``bw_slice_table.bm_chain_final_valid``     417     195.0
+``bm_fmt_req_ready``       ``bw_buffer_mgr.bm_fmt_req_ready``        981.1    ``bw_formatter.bm_fmt_req_ready``           834     -147.1
+``bm_fmt_rsp``             ``bw_buffer_mgr.bm_fmt_rsp``              777.8    ``bw_formatter.bm_fmt_rsp``                 834     56.2
+``bm_fmt_rsp_valid``       ``bw_buffer_mgr.bm_fmt_rsp_valid``        695.2    ``bw_formatter.bm_fmt_rsp_valid``           834     138.8
+``bm_mon_ecc``             ``bw_buffer_mgr.bm_mon_ecc``              421.8    ``bw_monitor.bm_mon_ecc``                   417     -4.8
+``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        337.9    ``bw_admission.bm_adm_used``                417     79.1
+``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        337.9    ``bw_config.bm_cfg_occupancy``              834     496.1
+``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        337.9    ``bw_monitor.bm_mon_occupancy``             417     79.1
+``bm_pa_page``             ``bw_buffer_mgr.bm_pa_page``              568.7    ``bw_page_assembly.bm_pa_page``             834     265.3
+``bm_pa_page_valid``       ``bw_buffer_mgr.bm_pa_page_valid``        299.8    ``bw_page_assembly.bm_pa_page_valid``       417     117.2
+``bm_pa_wr_ready``         ``bw_buffer_mgr.bm_pa_wr_ready``          544.0    ``bw_page_assembly.bm_pa_wr_ready``         417     -127.0
+``bm_st_flush_slot``       ``bw_buffer_mgr.bm_st_flush_slot``        297.2    ``bw_slice_table.bm_st_flush_slot``         417     119.8
+``bm_st_flush_valid``      ``bw_buffer_mgr.bm_st_flush_valid``       107.8    ``bw_slice_table.bm_st_flush_valid``        417     309.2
+``bm_st_rel_done_slot``    ``bw_buffer_mgr.bm_st_rel_done_slot``     74.0     ``bw_slice_table.bm_st_rel_done_slot``      417     343.0
+``bm_st_rel_done_valid``   ``bw_buffer_mgr.bm_st_rel_done_valid``    75.2     ``bw_slice_table.bm_st_rel_done_valid``     417     341.8
+``bm_st_rel_ready``        ``bw_buffer_mgr.bm_st_rel_ready``         112.8    ``bw_slice_table.bm_st_rel_ready``          417     304.2
+``cfg_apb_rsp``            ``bw_config.cfg_apb_rsp``                 161.5    ``bw_apb_bridge.cfg_apb_rsp``               417     255.5
+``cfg_apb_rsp_valid``      ``bw_config.cfg_apb_rsp_valid``           133.5    ``bw_apb_bridge.cfg_apb_rsp_valid``         417     283.5
+``cfg_bm_restart``         ``bw_config.cfg_bm_restart``              135.9    ``bw_buffer_mgr.cfg_bm_restart``            417     281.1
+``cfg_mon_irq_events``     ``bw_config.cfg_mon_irq_events``          153.6    ``bw_monitor.cfg_mon_irq_events``           417     263.4
+``cfg_mon_req``            ``bw_config.cfg_mon_req``                 529.4    ``bw_monitor.cfg_mon_req``                  417     -112.4
+``cfg_mon_req_valid``      ``bw_config.cfg_mon_req_valid``           676.0    ``bw_monitor.cfg_mon_req_valid``            417     -259.0
+``cfg_st_arm``             ``bw_config.cfg_st_arm``                  276.3    ``bw_hit_router.cfg_st_arm_target``         417     140.7
+``cfg_st_arm``             ``bw_config.cfg_st_arm``                  276.3    ``bw_slice_table.cfg_st_arm``               417     140.7
+``cfg_st_arm_valid``       ``bw_config.cfg_st_arm_valid``            148.6    ``bw_hit_router.cfg_st_arm_valid``          417     268.4
+``cfg_st_arm_valid``       ``bw_config.cfg_st_arm_valid``            148.6    ``bw_slice_table.cfg_st_arm_valid``         417     268.4
+``cfg_st_run``             ``bw_config.cfg_st_run``                  209.6    ``bw_slice_table.cfg_st_run``               417     207.4
+``cfg_st_set``             ``bw_config.cfg_st_set``                  275.7    ``bw_slice_table.cfg_st_set``               417     141.3
+``cfg_st_start``           ``bw_config.cfg_st_start``                162.3    ``bw_slice_table.cfg_st_start``             417     254.7
+``cfg_st_stop``            ``bw_config.cfg_st_stop``                 151.4    ``bw_slice_table.cfg_st_stop``              417     265.6
+``cfg_tbase_load``         ``bw_config.cfg_tbase_load``              162.2    ``bw_timebase.cfg_tbase_load``              417     254.8
+``cfg_tbase_time``         ``bw_config.cfg_tbase_time``              153.1    ``bw_timebase.cfg_tbase_time``              417     263.9
+``cfg_trig_latency``       ``bw_config.cfg_trig_latency``            216.0    ``bw_trigger_matcher.cfg_trig_latency``     417     201.0
+``cfg_wm_link_timeout``    ``bw_config.cfg_wm_link_timeout``         210.4    ``bw_watermark.cfg_wm_link_timeout``        417     206.6
+``fmt_bm_req``             ``bw_formatter.fmt_bm_req``               none     ``bw_buffer_mgr.fmt_bm_req``                417     no layout
+``fmt_bm_req_valid``       ``bw_formatter.fmt_bm_req_valid``         none     ``bw_buffer_mgr.fmt_bm_req_valid``          417     no layout
+``fmt_mon_trunc``          ``bw_formatter.fmt_mon_trunc``            none     ``bw_monitor.fmt_mon_trunc``                417     no layout
+``fmt_mon_trunc_valid``    ``bw_formatter.fmt_mon_trunc_valid``      none     ``bw_monitor.fmt_mon_trunc_valid``          417     no layout
+``fmt_st_done``            ``bw_formatter.fmt_st_done``              none     ``bw_slice_table.fmt_st_done``              417     no layout
+``fmt_st_done_valid``      ``bw_formatter.fmt_st_done_valid``        none     ``bw_slice_table.fmt_st_done_valid``        417     no layout
+``fmt_st_view_slot``       ``bw_formatter.fmt_st_view_slot``         none     ``bw_slice_table.fmt_st_view_slot``         417     no layout
+``fmt_us_idle``            ``bw_formatter.fmt_us_idle``              none     ``bw_uplink_sched.fmt_us_idle``             417     no layout
+``fmt_us_tdata``           ``bw_formatter.fmt_us_tdata``             none     ``bw_uplink_sched.fmt_us_tdata``            417     no layout
+``fmt_us_tlast``           ``bw_formatter.fmt_us_tlast``             none     ``bw_uplink_sched.fmt_us_tlast``            417     no layout
+``fmt_us_tvalid``          ``bw_formatter.fmt_us_tvalid``            none     ``bw_uplink_sched.fmt_us_tvalid``           417     no layout
+``mon_cfg_rsp``            ``bw_monitor.mon_cfg_rsp``                none     ``bw_config.mon_cfg_rsp``                   834     no layout
+``mon_cfg_rsp_valid``      ``bw_monitor.mon_cfg_rsp_valid``          none     ``bw_config.mon_cfg_rsp_valid``             834     no layout
+``pa_bm_page_take``        ``bw_page_assembly.pa_bm_page_take``      none     ``bw_buffer_mgr.pa_bm_page_take``           834     no layout
+``pa_bm_wr``               ``bw_page_assembly.pa_bm_wr``             none     ``bw_buffer_mgr.pa_bm_wr``                  834     no layout
+``pa_bm_wr_valid``         ``bw_page_assembly.pa_bm_wr_valid``       none     ``bw_buffer_mgr.pa_bm_wr_valid``            417     no layout
+``pa_mon_event``           ``bw_page_assembly.pa_mon_event``         none     ``bw_monitor.pa_mon_event``                 417     no layout
+``pa_mon_valid``           ``bw_page_assembly.pa_mon_valid``         none     ``bw_monitor.pa_mon_valid``                 417     no layout
+``pa_rtr_ready``           ``bw_page_assembly.pa_rtr_ready``         none     ``bw_hit_router.pa_rtr_ready``              417     no layout
+``pa_st_chain_link``       ``bw_page_assembly.pa_st_chain_link``     none     ``bw_slice_table.pa_st_chain_link``         417     no layout
+``pa_st_chain_slot``       ``bw_page_assembly.pa_st_chain_slot``     none     ``bw_slice_table.pa_st_chain_slot``         417     no layout
+``pa_st_chain_valid``      ``bw_page_assembly.pa_st_chain_valid``    none     ``bw_slice_table.pa_st_chain_valid``        417     no layout
+``pa_st_page_slot``        ``bw_page_assembly.pa_st_page_slot``      none     ``bw_slice_table.pa_st_page_slot``          417     no layout
+``pa_st_page_valid``       ``bw_page_assembly.pa_st_page_valid``     none     ``bw_slice_table.pa_st_page_valid``         417     no layout
+``pa_st_trunc_slot``       ``bw_page_assembly.pa_st_trunc_slot``     none     ``bw_slice_table.pa_st_trunc_slot``         417     no layout
+``pa_st_trunc_valid``      ``bw_page_assembly.pa_st_trunc_valid``    none     ``bw_slice_table.pa_st_trunc_valid``        417     no layout
+``rtr_adm_waiting``        ``bw_hit_router.rtr_adm_waiting``         none     ``bw_admission.rtr_adm_waiting``            417     no layout
+``rtr_mon_event``          ``bw_hit_router.rtr_mon_event``           none     ``bw_monitor.rtr_mon_event``                417     no layout
+``rtr_mon_valid``          ``bw_hit_router.rtr_mon_valid``           none     ``bw_monitor.rtr_mon_valid``                417     no layout
+``rtr_pa_item``            ``bw_hit_router.rtr_pa_item``             none     ``bw_page_assembly.rtr_pa_item``            417     no layout
+``rtr_pa_valid``           ``bw_hit_router.rtr_pa_valid``            none     ``bw_page_assembly.rtr_pa_valid``           417     no layout
+``rtr_rx_ready``           ``bw_hit_router.rtr_rx_ready``            none     ``bw_link_rx.rtr_rx_ready``                 834     no layout
+``rtr_st_beyond``          ``bw_hit_router.rtr_st_beyond``           none     ``bw_slice_table.rtr_st_beyond``            417     no layout
+``rtr_st_beyond_tag``      ``bw_hit_router.rtr_st_beyond_tag``       none     ``bw_slice_table.rtr_st_beyond_tag``        417     no layout
+``rtr_st_close_ready``     ``bw_hit_router.rtr_st_close_ready``      none     ``bw_slice_table.rtr_st_close_ready``       834     no layout
+``rtr_st_drop_busy``       ``bw_hit_router.rtr_st_drop_busy``        none     ``bw_slice_table.rtr_st_drop_busy``         834     no layout
+``rtr_st_drop_time``       ``bw_hit_router.rtr_st_drop_time``        none     ``bw_slice_table.rtr_st_drop_time``         417     no layout
+``rtr_st_drop_valid``      ``bw_hit_router.rtr_st_drop_valid``       none     ``bw_slice_table.rtr_st_drop_valid``        417     no layout
+``rtr_st_open_ready``      ``bw_hit_router.rtr_st_open_ready``       none     ``bw_slice_table.rtr_st_open_ready``        834     no layout
+``rtr_wm_time``            ``bw_hit_router.rtr_wm_time``             none     ``bw_watermark.rtr_wm_time``                417     no layout
+``rtr_wm_valid``           ``bw_hit_router.rtr_wm_valid``            none     ``bw_watermark.rtr_wm_valid``               417     no layout
+``rx_adm_level``           ``bw_link_rx.rx_adm_level``               none     ``bw_admission.rx_adm_level``               417     no layout
+``rx_mon_counters``        ``bw_link_rx.rx_mon_counters``            none     ``bw_monitor.rx_mon_counters``              417     no layout
+``rx_mon_events``          ``bw_link_rx.rx_mon_events``              none     ``bw_monitor.rx_mon_events``                417     no layout
+``rx_rtr_item``            ``bw_link_rx.rx_rtr_item``                none     ``bw_hit_router.rx_rtr_item``               834     no layout
+``rx_rtr_overflow``        ``bw_link_rx.rx_mon_events``              none     ``bw_hit_router.rx_rtr_overflow``           417     no layout
+``rx_rtr_valid``           ``bw_link_rx.rx_rtr_valid``               none     ``bw_hit_router.rx_rtr_valid``              417     no layout
+``rx_wm_activity``         ``bw_link_rx.rx_wm_activity``             none     ``bw_watermark.rx_wm_activity``             417     no layout
+``rx_wm_age``              ``bw_link_rx.rx_wm_age``                  none     ``bw_watermark.rx_wm_age``                  417     no layout
+``rx_wm_capture``          ``bw_link_rx.rx_wm_capture``              none     ``bw_watermark.rx_wm_capture``              417     no layout
+``st_adm_active``          ``bw_slice_table.st_adm_active``          none     ``bw_admission.st_adm_active``              834     no layout
+``st_adm_drainable``       ``bw_slice_table.st_adm_drainable``       none     ``bw_admission.st_adm_drainable``           834     no layout
+``st_adm_drop_ahead``      ``bw_slice_table.st_adm_drop_ahead``      none     ``bw_admission.st_adm_drop_ahead``          417     no layout
+``st_adm_forced``          ``bw_slice_table.st_adm_forced``          none     ``bw_admission.st_adm_forced``              834     no layout
+``st_adm_free_slots``      ``bw_slice_table.st_adm_free_slots``      none     ``bw_admission.st_adm_free_slots``          834     no layout
+``st_adm_set``             ``bw_slice_table.st_adm_set``             none     ``bw_admission.st_adm_set``                 417     no layout
+``st_adm_truncated``       ``bw_slice_table.st_adm_truncated``       none     ``bw_admission.st_adm_truncated``           834     no layout
+``st_bm_rel``              ``bw_slice_table.st_bm_rel``              none     ``bw_buffer_mgr.st_bm_rel``                 417     no layout
+``st_bm_rel_valid``        ``bw_slice_table.st_bm_rel_valid``        none     ``bw_buffer_mgr.st_bm_rel_valid``           417     no layout
+``st_cfg_arm_accepted``    ``bw_slice_table.st_cfg_arm_accepted``    none     ``bw_config.st_cfg_arm_accepted``           834     no layout
+``st_cfg_arm_accepted``    ``bw_slice_table.st_cfg_arm_accepted``    none     ``bw_hit_router.st_cfg_arm_accepted``       417     no layout
+``st_cfg_arm_done``        ``bw_slice_table.st_cfg_arm_done``        none     ``bw_config.st_cfg_arm_done``               834     no layout
+``st_cfg_arm_done``        ``bw_slice_table.st_cfg_arm_done``        none     ``bw_hit_router.st_cfg_arm_done``           417     no layout
+``st_cfg_arm_reason``      ``bw_slice_table.st_cfg_arm_reason``      none     ``bw_config.st_cfg_arm_reason``             834     no layout
+``st_cfg_status``          ``bw_slice_table.st_cfg_status``          none     ``bw_config.st_cfg_status``                 834     no layout
+``st_cfg_trig_busy``       ``bw_slice_table.st_cfg_trig_busy``       none     ``bw_config.st_cfg_trig_busy``              834     no layout
+``st_fmt_done``            ``bw_slice_table.st_fmt_done``            none     ``bw_formatter.st_fmt_done``                417     no layout
+``st_fmt_done_valid``      ``bw_slice_table.st_fmt_done_valid``      none     ``bw_formatter.st_fmt_done_valid``          417     no layout
+``st_fmt_view``            ``bw_slice_table.st_fmt_view``            none     ``bw_formatter.st_fmt_view``                417     no layout
+``st_mon_latency_ticks``   ``bw_slice_table.st_mon_latency_ticks``   none     ``bw_monitor.st_mon_latency_ticks``         417     no layout
+``st_mon_latency_valid``   ``bw_slice_table.st_mon_latency_valid``   none     ``bw_monitor.st_mon_latency_valid``         417     no layout
+``st_rtr_armed_mask``      ``bw_slice_table.st_rtr_armed_mask``      none     ``bw_hit_router.st_rtr_armed_mask``         834     no layout
+``st_rtr_close_slot``      ``bw_slice_table.st_rtr_close_slot``      none     ``bw_hit_router.st_rtr_close_slot``         417     no layout
+``st_rtr_close_valid``     ``bw_slice_table.st_rtr_close_valid``     none     ``bw_hit_router.st_rtr_close_valid``        417     no layout
+``st_rtr_drop_waiting``    ``bw_slice_table.st_rtr_drop_waiting``    none     ``bw_hit_router.st_rtr_drop_waiting``       417     no layout
+``st_rtr_next_mask``       ``bw_slice_table.st_rtr_next_mask``       none     ``bw_hit_router.st_rtr_next_mask``          417     no layout
+``st_rtr_open``            ``bw_slice_table.st_rtr_open``            none     ``bw_hit_router.st_rtr_open``               417     no layout
+``st_rtr_open_valid``      ``bw_slice_table.st_rtr_open_valid``      none     ``bw_hit_router.st_rtr_open_valid``         417     no layout
+``st_rtr_run_start_time``  ``bw_slice_table.st_rtr_run_start_time``  none     ``bw_hit_router.st_rtr_run_start_time``     417     no layout
+``st_rtr_running``         ``bw_slice_table.st_rtr_running``         none     ``bw_hit_router.st_rtr_running``            834     no layout
+``st_rtr_started``         ``bw_slice_table.st_rtr_started``         none     ``bw_hit_router.st_rtr_started``            417     no layout
+``st_rtr_window_tag``      ``bw_slice_table.st_rtr_window_tag``      none     ``bw_hit_router.st_rtr_window_tag``         417     no layout
+``st_trig_ev_ready``       ``bw_slice_table.st_trig_ev_ready``       none     ``bw_trigger_matcher.st_trig_ev_ready``     834     no layout
+``st_trig_keep_id``        ``bw_slice_table.st_trig_keep_id``        none     ``bw_trigger_matcher.st_trig_keep_id``      417     no layout
+``st_trig_look``           ``bw_slice_table.st_trig_look``           none     ``bw_trigger_matcher.st_trig_look``         417     no layout
+``st_trig_running``        ``bw_slice_table.st_trig_running``        none     ``bw_trigger_matcher.st_trig_running``      834     no layout
+``st_trig_start``          ``bw_slice_table.st_trig_start``          none     ``bw_trigger_matcher.st_trig_start``        834     no layout
+``st_us_rec``              ``bw_slice_table.st_us_rec``              none     ``bw_uplink_sched.st_us_rec``               417     no layout
+``st_us_rec_valid``        ``bw_slice_table.st_us_rec_valid``        none     ``bw_uplink_sched.st_us_rec_valid``         417     no layout
+``st_wm_cand``             ``bw_slice_table.st_wm_cand``             none     ``bw_watermark.st_wm_cand``                 834     no layout
+``st_wm_cand_valid``       ``bw_slice_table.st_wm_cand_valid``       none     ``bw_watermark.st_wm_cand_valid``           834     no layout
+``st_wm_oldest``           ``bw_slice_table.st_wm_oldest``           none     ``bw_watermark.st_wm_oldest``               834     no layout
+``st_wm_oldest_valid``     ``bw_slice_table.st_wm_oldest_valid``     none     ``bw_watermark.st_wm_oldest_valid``         834     no layout
+``st_wm_run_start``        ``bw_slice_table.st_wm_run_start``        none     ``bw_link_rx.st_rx_run_start``              834     no layout
+``st_wm_run_start``        ``bw_slice_table.st_wm_run_start``        none     ``bw_watermark.st_wm_run_start``            834     no layout
+``st_wm_running``          ``bw_slice_table.st_wm_running``          none     ``bw_watermark.st_wm_running``              834     no layout
+``tbase_local_time``       ``bw_timebase.tbase_local_time``          216.4    ``bw_link_rx.tbase_rx_local_time``          834     617.6
+``tbase_local_time``       ``bw_timebase.tbase_local_time``          216.4    ``bw_slice_table.tbase_st_local_time``      834     617.6
+``tbase_local_time``       ``bw_timebase.tbase_local_time``          216.4    ``bw_trigger_matcher.tbase_local_time``     834     617.6
+``tbase_tick``             ``bw_timebase.tbase_tick``                245.1    ``bw_monitor.tbase_mon_tick``               834     588.9
+``tbase_trig_negative``    ``bw_timebase.tbase_trig_negative``       123.2    ``bw_trigger_matcher.tbase_trig_negative``  417     293.8
+``tbase_trig_time``        ``bw_timebase.tbase_trig_time``           119.5    ``bw_trigger_matcher.tbase_trig_time``      417     297.5
+``tbase_trig_valid``       ``bw_timebase.tbase_trig_valid``          125.1    ``bw_trigger_matcher.tbase_trig_valid``     417     291.9
+``trig_mon_events``        ``bw_trigger_matcher.trig_mon_events``    none     ``bw_monitor.trig_mon_events``              834     no layout
+``trig_st_ev``             ``bw_trigger_matcher.trig_st_ev``         none     ``bw_slice_table.trig_st_ev``               417     no layout
+``trig_st_ev_valid``       ``bw_trigger_matcher.trig_st_ev_valid``   none     ``bw_slice_table.trig_st_ev_valid``         417     no layout
+``trig_st_floor``          ``bw_trigger_matcher.trig_st_floor``      none     ``bw_slice_table.trig_st_floor``            417     no layout
+``trig_st_look_id``        ``bw_trigger_matcher.trig_st_look_id``    none     ``bw_slice_table.trig_st_look_id``          417     no layout
+``us_fmt_rec``             ``bw_uplink_sched.us_fmt_rec``            477.3    ``bw_formatter.us_fmt_rec``                 834     356.7
+``us_fmt_start_valid``     ``bw_uplink_sched.us_fmt_start_valid``    626.1    ``bw_formatter.us_fmt_start_valid``         834     207.9
+``us_fmt_tready``          ``bw_uplink_sched.us_fmt_tready``         199.3    ``bw_formatter.us_fmt_tready``              417     217.7
+``us_st_last_beat``        ``bw_uplink_sched.us_st_last_beat``       792.5    ``bw_slice_table.us_st_last_beat``          834     41.5
+``us_st_rec_ready``        ``bw_uplink_sched.us_st_rec_ready``       597.2    ``bw_slice_table.us_st_rec_ready``          834     236.8
+``wm_adm_passed``          ``bw_watermark.wm_adm_passed``            none     ``bw_admission.wm_adm_passed``              417     no layout
+``wm_cfg_dead_mask``       ``bw_watermark.wm_cfg_dead_mask``         none     ``bw_admission.wm_adm_dead``                417     no layout
+``wm_cfg_dead_mask``       ``bw_watermark.wm_cfg_dead_mask``         none     ``bw_config.wm_cfg_dead_mask``              834     no layout
+``wm_mon_timeout``         ``bw_watermark.wm_mon_timeout``           none     ``bw_monitor.wm_mon_timeout``               417     no layout
+``wm_st_close_id``         ``bw_watermark.wm_st_close_id``           none     ``bw_slice_table.wm_st_close_id``           417     no layout
+``wm_st_close_valid``      ``bw_watermark.wm_st_close_valid``        none     ``bw_slice_table.wm_st_close_valid``        417     no layout
+``wm_st_dead_mask``        ``bw_watermark.wm_st_dead_mask``          none     ``bw_slice_table.wm_st_dead_mask``          417     no layout
+``wm_st_forecast``         ``bw_watermark.wm_st_forecast``           none     ``bw_slice_table.wm_st_forecast``           417     no layout
+``wm_st_forecast_id``      ``bw_watermark.wm_st_forecast_id``        none     ``bw_slice_table.wm_st_forecast_id``        417     no layout
+``wm_st_forecast_valid``   ``bw_watermark.wm_st_forecast_valid``     none     ``bw_slice_table.wm_st_forecast_valid``     417     no layout
+=========================  ========================================  =======  ==========================================  ======  =========
+
+.. end generated budget table
 
 Equivalence
 -----------
@@ -439,6 +686,98 @@ routed netlist was proved equal to its RTL (``make pnr``, which runs
      - 23.9
      - 0
 
+The figures above were measured before each unit took its own reset stage
+and before the ports were timed against the top's insertion delay, so every
+unit must be laid out again. The budget check between units reports these
+layouts as missing or older than their RTL.
+
+Five units have been laid out again on the RTL with their reset stage and
+the new clocks, and each met every check of ``syn/check_signoff.py``. Their
+own trees take 87 ps (APB bridge) to 670 ps (configuration unit) at WC,
+so the top's tree ahead of them takes 130 ps to 713 ps. Four of their
+equivalence proofs ended without an answer, because the checker finds no
+register of its own in the RTL for the reset stage's last flop
+(``u_reset_stage.stage_q[1]``), which drives the clears of the unit. The
+synthesized netlist of admission control ends the same way, so the layout is
+not the cause.
+
+.. list-table:: Units laid out again with the reset stage and the top's insertion delay (``make pnr``), slacks in ps
+   :header-rows: 1
+
+   * - Unit
+     - Cells after layout
+     - Cell area (um²)
+     - Utilization
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Proof
+   * - ``bw_admission``
+     - 783
+     - 73.0
+     - 84.1%
+     - 436.3
+     - 13.6
+     - 433.6
+     - 31.0
+     - No answer
+   * - ``bw_config``
+     - 4,717
+     - 627.1
+     - 57.3%
+     - 157.0
+     - 37.3
+     - 229.0
+     - 34.0
+     - No answer
+   * - ``bw_timebase``
+     - 1,348
+     - 168.8
+     - 59.5%
+     - 83.2
+     - 46.6
+     - 219.4
+     - 29.9
+     - No answer
+   * - ``bw_apb_bridge``
+     - 860
+     - 105.3
+     - 61.9%
+     - 708.5
+     - 50.9
+     - 761.5
+     - 24.3
+     - Proved
+   * - ``bw_uplink_sched``
+     - 2,482
+     - 315.8
+     - 58.3%
+     - 40.5
+     - 52.4
+     - 77.3
+     - 31.1
+     - No answer
+
+The APB bridge is proved because its proof already runs without the rule
+on glitches of clocks and clears, which it needs for its two clocks.
+
+With these layouts, the budget check between units finds five signals
+below the wire allowance that run between units laid out again:
+
+- ``cfg_mon_req_valid`` and ``cfg_mon_req`` arrive at 676.0 ps and
+  529.4 ps, against the monitor's budget of 417 ps. The monitor's
+  constraints put ``cfg_mon_req_valid`` in the logic class, but the
+  ``cfg_mon_req*`` line that follows takes it back into the register
+  class, while the configuration unit times these outputs in the logic
+  class.
+- ``cfg_st_arm`` (to the router and the slice table) and ``cfg_st_set``
+  arrive at 276.3 ps and 275.7 ps, which leaves 140.7 ps and 141.3 ps
+  of the 417 ps register budget.
+- ``us_st_last_beat`` arrives at 792.5 ps, which leaves 41.5 ps of the
+  slice table's logic budget. It is the uplink handshake from the pins,
+  so the arrival includes the pin budget of ``up_tready``.
+
 The small units fill more of their core than the 50% asked for, because
 the tap cells and the port buffers are a larger share of a small die. Page
 assembly meets setup at the slow corner with only 0.1 ps to spare, after a
@@ -458,9 +797,17 @@ layout, against 16% for the formatter lane.
 
 The buffer manager is not in ``PNR_UNITS`` yet, because its layout still
 misses setup. It has 70 RAM macros, which ``syn/bw_buffer_mgr_macros.tcl``
-places as one row of facing pairs per bank, with the banks along the top and
-bottom edges and the logic in a band between them. The third run routed
-every net with no DRC violation, met hold at both corners (48.9 ps at WC,
+places as one row of facing pairs per bank. Banks 0 and 1 sit along the
+bottom edge and banks 2 and 3 along the top, with the logic in a 116 um band
+between the two rows. The two banks of a row are 200 um apart, and
+``syn/bw_buffer_mgr_pins.tcl`` places the unit's pins in these two gaps, on
+the bottom and top edges. Page assembly, the slice table, the configuration
+unit and lanes 0 and 1 take the bottom gap, and lanes 2 and 3, the chain
+reports and the monitor the top gap. The die is 1,234.8 um by 461.7 um, and
+the pins are on M5 and M7.
+
+The third run had the banks of a row side by side and the pins along the
+whole top and bottom edges. It routed every net with no DRC violation, met hold at both corners (48.9 ps at WC,
 12.9 ps at BC) and was proved equal to its RTL, but missed setup by 262.2 ps
 at WC and 42.8 ps at BC (152,536 cells, 232,262.6 um² of cells, 48.3%
 utilization). The paths that fail are these:
@@ -482,6 +829,35 @@ clock is used at BC as well. The second run timed the ports against an ideal
 clock and built the release engine's link search as a carry ripple, and it
 missed setup by 662.7 ps and hold by 453.9 ps at WC.
 
+A trial of the split banks and gap pins ran on the same RTL as the third
+run, with the reset stage and the top's insertion delay
+(``make pnr UNIT=bw_buffer_mgr``). It routed all 104,362 nets with no DRC
+violation (160,662 cells, 232,436.2 um² of cells, 41.3% utilization) and
+met hold (67.3 ps at WC, 0.4 ps at BC) and setup at BC (79.9 ps), but missed
+setup at WC by 148.1 ps, with a total of -2,996.9 ps. The unit's own tree is
+754.6 ps at WC, so the top's tree ahead of it is 45.4 ps. The 76 endpoints
+that fail at WC are these:
+
+- 70 inputs into registers and macro pins, the worst from ``fmt_bm_req``
+  to a descriptor macro's write data by 106.5 ps.
+- Four paths from ``fmt_bm_req`` through the bank arbiters to
+  ``bm_fmt_req_ready``, by up to 148.1 ps.
+- Two paths from a page macro's read data through the SECDED decode to
+  ``read_data_corrected_s4``, by up to 146.2 ps.
+
+No reset path fails, because ``rst_n`` now reaches only the reset stage.
+The equivalence proof was not run, because the unit stops at the sign-off
+check. The budget check between units finds nine of its outputs short of
+the wire allowance:
+
+- ``bm_fmt_req_ready``, ``bm_fmt_rsp`` and ``bm_fmt_rsp_valid`` arrive at
+  981.1 ps, 777.8 ps and 695.2 ps, against the lanes' logic budget of
+  834 ps.
+- ``bm_pa_wr_ready`` arrives at 544.0 ps, and the occupancy, ECC, chain
+  final, flush slot and page valid outputs between 297.2 ps and 421.8 ps,
+  against register budgets of 417 ps in their receivers. The unit's own
+  constraints time every output in the logic class.
+
 .. list-table:: Gate-level tests (``make gls``)
    :header-rows: 1
 
@@ -499,8 +875,8 @@ Not run
 
 These steps are not part of the flow yet:
 
-- A layout of the whole block, and any timing of the paths between units
-  other than through the port budgets above.
+- A layout of the whole block. The paths between units are timed only
+  through the port budgets and the budget check between units above.
 - A DRC check beyond the router's own, because no ASAP7 sign-off deck is
   installed with the flow, and LVS.
 - Gate-level tests with delays. The cell models run without their timing
