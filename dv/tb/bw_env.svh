@@ -20,6 +20,17 @@ class bw_env_hook;
   endfunction
 endclass
 
+// A link word or timing message placed on an exact clk edge after a core
+// reset release, edge 1 being the first rising edge after rst_n rises
+localparam bit [23:0] ReleaseTimestamp = 24'h60_0000;
+
+typedef struct {
+  int unsigned at_edge;
+  int link;
+  bit [31:0] data;
+  bit ctrl;
+} bw_release_item_t;
+
 class bw_env;
   string name;
   virtual bw_phy_if phy;
@@ -58,6 +69,15 @@ class bw_env;
   longint unsigned words_sent;
   longint unsigned link_words[24];
   bw_env_hook hooks[$];
+
+  // Rising clk edges since rst_n rose, and the port items placed on them.
+  // Scripted words bypass the receiver mirror and the model, so a test that
+  // uses them resets the core again before its next run.
+  int unsigned release_edge;
+  bw_release_item_t release_words[$];
+  bw_release_item_t release_messages[$];
+  bit [23:0] queued_triggers[$];
+  int unsigned triggers_presented;
 
   // Newest environment, for checkers and cover points that join it
   static bw_env last_built;
@@ -132,13 +152,14 @@ class bw_env;
             model.hits.size(),
             bw_report::errors
         );
+      release_edge = ctl.rst_n ? release_edge + 1 : 0;
       check_reset_outputs();
       if (clock.guard != 0) clock.guard--;
       advance_time();
       follow_local_time();
       drive_links();
       if (!clock.core_in_reset) model.step(clock.cycle);
-      drive_timing();
+      if (!drive_scripted_timing()) drive_timing();
       drive_uplinks();
       foreach (hooks[i]) hooks[i].cycle(this);
     end
@@ -206,7 +227,12 @@ class bw_env;
     data  = phy.data;
     for (int l = 0; l < 24; l++) begin
       tb_word_t word;
-      if (clock.guard == 0 && fe[l].transmit(clock.cycle, word)) begin
+      bw_release_item_t item;
+      if (take_release_item(release_words, l, item)) begin
+        valid[l] = 1;
+        data[l]  = item.data;
+        ctrl[l]  = item.ctrl;
+      end else if (clock.guard == 0 && fe[l].transmit(clock.cycle, word)) begin
         valid[l] = 1;
         data[l]  = word.data;
         ctrl[l]  = word.ctrl;
@@ -233,6 +259,64 @@ class bw_env;
     foreach (mirror[l].out_hit_time[i])
     model.add_hit(l, mirror[l].out_hit_time[i], mirror[l].out_hit_payload[i], clock.cycle);
     if (mirror[l].out_marker) model.add_marker(l, mirror[l].out_marker_time, clock.cycle);
+  endfunction
+
+  // Take the item of a link (-1 for the timing port) that is due in the
+  // cycle ending at the next edge
+  protected function bit take_release_item(ref bw_release_item_t items[$], input int link,
+                                           output bw_release_item_t item);
+    foreach (items[i]) begin
+      if (items[i].link == link && items[i].at_edge == release_edge + 1 && release_edge != 0) begin
+        item = items[i];
+        items.delete(i);
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Present a scripted timing message, or a queued trigger in a cycle in which
+  // the timing model sends nothing, because it only sends on a tick's first cycle
+  protected function bit drive_scripted_timing();
+    bw_release_item_t item;
+    if (take_release_item(release_messages, -1, item)) begin
+      tim.valid <= 1'b1;
+      tim.kind <= item.ctrl;
+      tim.timestamp <= item.data[23:0];
+      return 1;
+    end
+    if (queued_triggers.size() == 0 || clock.phase == 0) return 0;
+    tim.valid <= 1'b1;
+    tim.kind <= 1'b1;
+    tim.timestamp <= queued_triggers.pop_front();
+    triggers_presented++;
+    return 1;
+  endfunction
+
+  // Place a link word on an edge after the next core reset release
+  function void word_at_release(int unsigned at_edge, int unsigned link, bit [31:0] data,
+                                bit ctrl);
+    bw_release_item_t item;
+    item.at_edge = at_edge;
+    item.link = link;
+    item.data = data;
+    item.ctrl = ctrl;
+    release_words.push_back(item);
+  endfunction
+
+  // Place a TIME (kind 0) or TRIGGER (kind 1) message on an edge after the
+  // next core reset release
+  function void message_at_release(int unsigned at_edge, bit kind, bit [23:0] timestamp);
+    bw_release_item_t item;
+    item.at_edge = at_edge;
+    item.link = -1;
+    item.data = {8'd0, timestamp};
+    item.ctrl = kind;
+    release_messages.push_back(item);
+  endfunction
+
+  function void queue_trigger(bit [23:0] timestamp);
+    queued_triggers.push_back(timestamp);
   endfunction
 
   protected virtual function void drive_timing();
@@ -307,6 +391,75 @@ class bw_env;
     clock.guard = 8;
     reset_release_cycle = clock.cycle;
     $display("[%0d] %s: core reset released", clock.cycle, name);
+  endtask
+
+  // Script the ports around the next core reset release. Four idles on link
+  // early from edge 4 leave it unlocked, because the one at edge 4 is ignored.
+  // Four idles on link first from edge 5 lock it, and a frame of one hit
+  // follows. A TRIGGER at edge 4 is ignored. With time_first, a TIME message
+  // at edge 5 sets local time for the frame's header; otherwise TRIGGER is
+  // presented again at edge 5 and TIME at edge 6.
+  function void script_release(int unsigned early, int unsigned first, bit time_first);
+    bit [31:0] header;
+    bit [31:0] hit;
+    bit [15:0] crc;
+    header = {4'hA, 4'h0, ReleaseTimestamp};
+    hit = {8'd1, 5'd0, 19'h1_2345};
+    crc = tb_crc16_word(tb_crc16_word(16'hFFFF, header), hit);
+    for (int unsigned e = 4; e <= 7; e++) word_at_release(e, early, {4'h5, 4'h0, ReleaseTimestamp}, 1'b1);
+    for (int unsigned e = 5; e <= 8; e++) word_at_release(e, first, {4'h5, 4'h0, ReleaseTimestamp}, 1'b1);
+    word_at_release(9, first, header, 1'b1);
+    word_at_release(10, first, hit, 1'b0);
+    word_at_release(11, first, {4'hE, 3'd0, 4'h0, 5'd1, crc}, 1'b1);
+    message_at_release(4, 1'b1, ReleaseTimestamp);
+    if (time_first) begin
+      message_at_release(5, 1'b0, ReleaseTimestamp);
+    end else begin
+      message_at_release(5, 1'b1, ReleaseTimestamp);
+      message_at_release(6, 1'b0, ReleaseTimestamp);
+    end
+  endfunction
+
+  // Check the counters that the release script leaves: no run is active, so the
+  // hit is pre-run and a TRIGGER that was taken is ignored
+  task check_release(int unsigned early, int unsigned first, bit time_first);
+    tb_link_stats_t stats;
+    bit [31:0] value;
+    int unsigned triggers_taken;
+    bw_report::check(release_words.size() == 0 && release_messages.size() == 0,
+                     "release script not presented");
+    rc.read_link_stats(early, stats);
+    $display("[%0d] %s: link %0d after idles from edge 4: locked %0d, frames %0d, hits %0d",
+             clock.cycle, name, early, stats.locked, stats.frames, stats.hits);
+    bw_report::check(!stats.locked && stats.frames == 0 && stats.hits == 0, $sformatf(
+                     "link %0d locked %0d with %0d frames: the idle at edge 4 was taken", early,
+                     stats.locked, stats.frames));
+    bw_report::check(stats.framing_errors == 0 && stats.timestamp_errors == 0 &&
+                     stats.crc_errors == 0, $sformatf(
+                     "link %0d counted errors while unlocked", early));
+    rc.read_link_stats(first, stats);
+    $display(
+        "[%0d] %s: link %0d after idles from edge 5: locked %0d, frames %0d, hits %0d, prerun %0d, timestamp errors %0d",
+        clock.cycle, name, first, stats.locked, stats.frames, stats.hits, stats.prerun,
+        stats.timestamp_errors);
+    bw_report::check(stats.locked && stats.frames == 1 && stats.hits == 1 && stats.prerun == 1,
+                     $sformatf(
+                     "link %0d locked %0d with %0d frames, %0d hits, %0d pre-run: expected the idle at edge 5 taken",
+                     first, stats.locked, stats.frames, stats.hits, stats.prerun));
+    bw_report::check(stats.framing_errors == 0 && stats.timestamp_errors == 0 &&
+                     stats.crc_errors == 0 && stats.placed == 0, $sformatf(
+                     "link %0d: framing %0d, timestamp %0d, CRC %0d errors, %0d placed", first,
+                     stats.framing_errors, stats.timestamp_errors, stats.crc_errors, stats.placed));
+    triggers_taken = time_first ? 0 : 1;
+    rc.read(RegTrigIgnored, value);
+    bw_report::check(value == triggers_taken, $sformatf(
+                     "TRIG_IGNORED %0d after TRIGGER at edge 4%s, expected %0d", value,
+                     time_first ? "" : " and 5", triggers_taken));
+    for (int i = 0; i < 3; i++) begin
+      rc.read(RegTrigAccepted + 12'(4 * i), value);
+      bw_report::check(value == 0, $sformatf("trigger counter %03h reads %0d with no run",
+                                             RegTrigAccepted + 12'(4 * i), value));
+    end
   endtask
 
   // Start every front end: a lock preamble, then hits from the run start

@@ -41,6 +41,10 @@ localparam bit [11:0] RegOverloadEntries = 12'h1C0;
 localparam bit [11:0] RegHoldCycles = 12'h1C4;
 localparam bit [11:0] RegSlicesTruncated = 12'h1C8;
 localparam bit [11:0] RegForcedCloses = 12'h1CC;
+localparam bit [11:0] RegTrigAccepted = 12'h1D0;
+localparam bit [11:0] RegTrigLate = 12'h1D4;
+localparam bit [11:0] RegTrigOverflowed = 12'h1D8;
+localparam bit [11:0] RegTrigIgnored = 12'h1DC;
 
 // Interrupt cause of a link timeout
 localparam int unsigned IrqLinkTimeout = 8;

@@ -1,9 +1,5 @@
 // Environment for triggered-mode tests
 
-localparam bit [11:0] RegTrigAccepted = 12'h1D0;
-localparam bit [11:0] RegTrigLate = 12'h1D4;
-localparam bit [11:0] RegTrigOverflowed = 12'h1D8;
-localparam bit [11:0] RegTrigIgnored = 12'h1DC;
 localparam int IrqTriggerDropped = 10;
 
 // Bounds of admission control for runs that mix streaming and triggered

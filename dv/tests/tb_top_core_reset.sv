@@ -5,7 +5,36 @@
 module tb_top_core_reset;
   import bw_tb_pkg::*;
 
+  localparam int unsigned EarlyLink = 6;
+  localparam int unsigned FirstLink = 17;
+
   bw_tb_harness harness ();
+
+  // Present a read at the first pclk edge after clk edge 4, counting from the
+  // first clk edge after rst_n rises
+  task automatic first_access_after_release(output bit [31:0] rdata, output bit error,
+                                            output time setup_time, output time edge4_time);
+    int unsigned waited;
+    repeat (4) @(posedge harness.clk);
+    edge4_time = $time;
+    harness.apb.psel <= 1'b1;
+    harness.apb.penable <= 1'b0;
+    harness.apb.pwrite <= 1'b0;
+    harness.apb.paddr <= RegId;
+    harness.apb.pstrb <= 4'h0;
+    @(posedge harness.pclk);
+    setup_time = $time;
+    harness.apb.penable <= 1'b1;
+    waited = 0;
+    do begin
+      @(posedge harness.pclk);
+      waited++;
+    end while (!harness.apb.pready && waited < 40);
+    rdata = harness.apb.prdata;
+    error = harness.apb.pslverr || !harness.apb.pready;
+    harness.apb.psel <= 1'b0;
+    harness.apb.penable <= 1'b0;
+  endtask
 
   initial begin
     bw_env env;
@@ -13,6 +42,8 @@ module tb_top_core_reset;
     bit [31:0] value;
     bit error;
     tb_time_t restart_time;
+    time setup_time;
+    time edge4_time;
 
     env = new("tb_top_core_reset", harness.phy, harness.up, harness.tim, harness.apb, harness.ctl);
     env.watchdog_cycles = 400_000;
@@ -27,7 +58,13 @@ module tb_top_core_reset;
     env.start_run(set, 48'h0000_0300_0000, 32'd10);
     env.wait_ticks(8 * 128);
 
-    // Reset the core while records leave, and access APB during the reset
+    // Silence two links, whose ports the release script takes over
+    env.fe[EarlyLink].silence(env.clock.now);
+    env.fe[FirstLink].silence(env.clock.now);
+    env.script_release(EarlyLink, FirstLink, 1'b0);
+
+    // Reset the core while records leave, and access APB during the reset and
+    // in the first pclk cycle after the core leaves reset at edge 4
     fork
       env.core_reset(300);
       begin
@@ -37,16 +74,20 @@ module tb_top_core_reset;
         env.rc.access(1'b1, RegStageWindow, 32'd3, 4'hF, value, error);
         bw_report::check(error, "APB write during core reset got no PSLVERR");
       end
+      begin
+        @(posedge harness.ctl.rst_n);
+        bw_report::check(!harness.apb.psel, "access during the reset still open at the release");
+        first_access_after_release(value, error, setup_time, edge4_time);
+      end
     join
-
-    // Access in the first cycle after the reset ends
-    env.rc.access(1'b0, RegId, 32'h0, 4'h0, value, error);
     bw_report::check(!error && value == 32'h4257_5453, $sformatf(
                      "first read after core reset: PSLVERR %0d, ID %08h", error, value));
-    $display(
-        "[%0d] first read after core reset: setup in cycle %0d, %0d after release, done in cycle %0d",
-        env.clock.cycle, env.rc.setup_cycle, env.rc.setup_cycle - env.reset_release_cycle,
-        env.rc.done_cycle);
+    bw_report::check(setup_time > edge4_time, "first read sampled before edge 4");
+    $display("[%0d] first read after core reset: setup sampled %0t after edge 4", env.clock.cycle,
+             setup_time - edge4_time);
+
+    // Check the link words and timing messages presented at edges 4 and 5
+    env.check_release(EarlyLink, FirstLink, 1'b0);
 
     // Check that the core came back idle with its reset values
     env.rc.read(RegStatus, value);
@@ -57,6 +98,13 @@ module tb_top_core_reset;
     bw_report::check(value == 0, $sformatf("NEWEST_SLICE %0d after reset", value));
     env.rc.read(RegStageWindow, value);
     bw_report::check(value == 8, $sformatf("STAGE_WINDOW %0d after reset", value));
+
+    // Clear the scripted receivers with a second reset. The two links send again
+    // only after a TIME message, because their lock preamble comes in one burst
+    // and local time is not loaded before that message or the next START.
+    env.core_reset(40);
+    env.fe[EarlyLink].resume(env.clock.now + 2 * env.time_interval);
+    env.fe[FirstLink].resume(env.clock.now + 2 * env.time_interval);
 
     // Start a new run in the future while the links keep sending
     env.rc.staged = tb_default_set();

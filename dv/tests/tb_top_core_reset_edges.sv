@@ -13,6 +13,8 @@ module tb_top_core_reset_edges;
   localparam bit [31:0] IdValue = 32'h4257_5453;
   localparam bit [11:0] RegTrigIgnored = 12'h1DC;
   localparam bit [11:0] RegTrigLate = 12'h1D4;
+  localparam int unsigned EarlyLink = 2;
+  localparam int unsigned FirstLink = 21;
 
   bw_tb_harness harness ();
 
@@ -44,6 +46,31 @@ module tb_top_core_reset_edges;
     harness.apb.penable <= 1'b0;
     bw_report::check(harness.apb.pready, $sformatf(
                      "APB access to %03h got no PREADY in %0d pclk cycles", address, AccessLimit));
+  endtask
+
+  // Write STAGE_WINDOW with its setup sampled at the last pclk edge at or before
+  // clk edge 4 of the next release, counting from the first clk edge after
+  // rst_n rises. The edge times follow from the reset length in env.core_reset.
+  task automatic write_at_edge4(input bit [31:0] data, output bit error, output time setup_time,
+                                output time edge4_time);
+    time asserted;
+    time clk_period;
+    time pclk_period;
+    time last_pclk;
+    bit [31:0] rdata;
+    bit in_reset;
+    @(negedge harness.ctl.rst_n);
+    asserted = $time;
+    @(posedge harness.clk);
+    clk_period = $time - asserted;
+    edge4_time = asserted + (ResetCycles + 5) * clk_period;
+    @(posedge harness.pclk);
+    last_pclk = $time;
+    @(posedge harness.pclk);
+    pclk_period = $time - last_pclk;
+    while ($time + 2 * pclk_period <= edge4_time) @(posedge harness.pclk);
+    setup_time = $time + pclk_period;
+    access_now(1'b1, RegStageWindow, data, rdata, error, in_reset);
   endtask
 
   // Present TRIGGER messages on the timing port until the core pin leaves reset
@@ -90,6 +117,8 @@ module tb_top_core_reset_edges;
     bit error;
     bit in_reset;
     int unsigned sent;
+    time setup_time;
+    time edge4_time;
 
     env = new("tb_top_core_reset_edges", harness.phy, harness.up, harness.tim, harness.apb,
               harness.ctl);
@@ -162,6 +191,35 @@ module tb_top_core_reset_edges;
     $display("[%0d] %0d triggers presented during the reset", env.clock.cycle, sent);
     expect_register(RegTrigIgnored, 0, "triggers presented in core reset");
     expect_register(RegTrigLate, 0, "triggers presented in core reset");
+
+    // Present link words and timing messages at edges 4 and 5 of a reset in
+    // mid-traffic, with a write set up at the last pclk edge before the core
+    // leaves reset at edge 4, which is held and served
+    stream_run(32'd1200);
+    $display("[%0d] case 4: ports at edges 4 and 5, write set up at edge 4", env.clock.cycle);
+    env.fe[EarlyLink].silence(env.clock.now);
+    env.fe[FirstLink].silence(env.clock.now);
+    env.script_release(EarlyLink, FirstLink, 1'b1);
+    fork
+      env.core_reset(ResetCycles);
+      begin
+        write_at_edge4(32'd6, error, setup_time, edge4_time);
+        $display("[%0d] write sampled %0t before edge 4: PSLVERR %0d", env.clock.cycle,
+                 edge4_time - setup_time, error);
+        bw_report::check(setup_time <= edge4_time, "write set up after edge 4");
+        bw_report::check(!error, "write set up at edge 4 of the release got PSLVERR");
+      end
+    join
+    expect_register(RegStageWindow, 6, "write held over edge 4");
+    env.check_release(EarlyLink, FirstLink, 1'b1);
+
+    // Clear the scripted receivers and the staged window with a second reset.
+    // The two links send again only after a TIME message, because their lock
+    // preamble comes in one burst and local time is not loaded before that
+    // message or the next START.
+    env.core_reset(40);
+    env.fe[EarlyLink].resume(env.clock.now + 2 * env.time_interval);
+    env.fe[FirstLink].resume(env.clock.now + 2 * env.time_interval);
 
     // Check that a new run after the resets accounts for every hit
     env.rc.staged = tb_default_set();
