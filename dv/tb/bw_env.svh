@@ -462,6 +462,25 @@ class bw_env;
     end
   endtask
 
+  // Queue a TRIGGER 200 ticks behind local time, inside the window of a running
+  // streaming run, so it is neither late nor in a slice not yet opened
+  function void queue_streaming_trigger();
+    queue_trigger(24'(local_time() - 200));
+  endfunction
+
+  // Every trigger presented in a streaming run, or with no run, is ignored
+  task check_triggers_ignored();
+    bit [31:0] value;
+    bw_report::check(queued_triggers.size() == 0, $sformatf(
+                     "%0d queued triggers never presented", queued_triggers.size()));
+    rc.read(RegTrigIgnored, value);
+    $display("[%0d] %s: %0d triggers presented, TRIG_IGNORED %0d", clock.cycle, name,
+             triggers_presented, value);
+    bw_report::check(value == triggers_presented, $sformatf(
+                     "TRIG_IGNORED %0d, expected the %0d triggers presented", value,
+                     triggers_presented));
+  endtask
+
   // Start every front end: a lock preamble, then hits from the run start
   function void start_links(tb_time_t hits_from);
     timing_enabled = 1;

@@ -28,7 +28,8 @@ module tb_top_apb_reset;
     env.wait_ticks(6 * 128);
     bw_report::check(harness.apb.irq, "irq not raised by the accepted run start");
 
-    // Cut a staged write off with the APB reset, then hold the reset
+    // Cut a staged write off with the APB reset, then hold the reset with a
+    // TRIGGER presented in every pclk cycle of it
     @(posedge harness.pclk);
     harness.apb.psel <= 1'b1;
     harness.apb.penable <= 1'b0;
@@ -46,10 +47,12 @@ module tb_top_apb_reset;
     repeat (12) begin
       @(posedge harness.pclk);
       bw_report::check(!harness.apb.irq, "irq high during APB reset");
+      env.queue_streaming_trigger();
     end
 
-    // Access in the first cycle after the reset ends
+    // Access and TRIGGER in the first cycle after the reset ends
     harness.apb.presetn <= 1'b1;
+    env.queue_streaming_trigger();
     env.rc.access(1'b0, RegId, 32'h0, 4'h0, value, error);
     bw_report::check(!error && value == 32'h4257_5453, $sformatf(
                      "first read after APB reset: PSLVERR %0d, ID %08h", error, value));
@@ -68,6 +71,7 @@ module tb_top_apb_reset;
     // Finish the run and account for every hit across the APB reset
     env.wait_ticks(6 * 128);
     env.stop_and_check();
+    env.check_triggers_ignored();
     env.finish();
   end
 endmodule

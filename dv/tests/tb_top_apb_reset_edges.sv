@@ -41,14 +41,19 @@ module tb_top_apb_reset_edges;
   endtask
 
   // Assert the APB reset for a number of pclk cycles, then release it at a
-  // pclk edge together with the setup phase of the next access
+  // pclk edge together with the setup phase of the next access. A TRIGGER is
+  // presented in every pclk cycle of the reset and in the first one after it.
   task automatic apb_reset_then(bit write, bit [11:0] address, bit [31:0] data,
                                 output bit [31:0] rdata, output bit error);
     @(posedge harness.pclk);
     harness.apb.presetn <= 1'b0;
     $display("[%0d] APB reset asserted", env.clock.cycle);
-    repeat (ResetPclkCycles) @(posedge harness.pclk);
+    repeat (ResetPclkCycles) begin
+      @(posedge harness.pclk);
+      env.queue_streaming_trigger();
+    end
     harness.apb.presetn <= 1'b1;
+    env.queue_streaming_trigger();
     setup_access(write, address, data);
     complete_access(rdata, error);
     $display("[%0d] APB reset released, access in its first cycle: PSLVERR %0d", env.clock.cycle,
@@ -144,6 +149,7 @@ module tb_top_apb_reset_edges;
     env.rc.read(RegStatus, value);
     bw_report::check(value[0] == 1, "run stopped by an APB reset");
     env.stop_and_check();
+    env.check_triggers_ignored();
     env.finish();
   end
 endmodule
