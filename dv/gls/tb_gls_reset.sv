@@ -43,8 +43,23 @@ module tb_gls_reset;
     if (watching) check_known("after reset");
   end
 
+  // Read a register, with the setup phase driven now
+  task automatic apb_read(input bit [11:0] address, output logic [31:0] data, output logic error);
+    harness.apb.paddr  <= address;
+    harness.apb.pwrite <= 1'b0;
+    harness.apb.psel   <= 1'b1;
+    @(posedge harness.pclk);
+    harness.apb.penable <= 1'b1;
+    do @(posedge harness.pclk); while (harness.apb.pready !== 1'b1);
+    data  = harness.apb.prdata;
+    error = harness.apb.pslverr;
+    harness.apb.psel <= 1'b0;
+    harness.apb.penable <= 1'b0;
+  endtask
+
   initial begin
     logic [31:0] data;
+    logic error;
 
     // The harness asserts both resets at 100 ps, before the first edge
     $display("tb_gls_reset: both resets asserted from an unknown state");
@@ -66,23 +81,35 @@ module tb_gls_reset;
     harness.apb.presetn = 1'b1;
     watching = 1'b1;
     $display("tb_gls_reset: resets released at %0t", $time);
-    repeat (WatchCycles) @(posedge harness.clk);
 
-    // Read the identity register
-    @(posedge harness.pclk);
-    harness.apb.paddr  <= RegId;
-    harness.apb.pwrite <= 1'b0;
-    harness.apb.psel   <= 1'b1;
-    @(posedge harness.pclk);
-    harness.apb.penable <= 1'b1;
-    do @(posedge harness.pclk); while (harness.apb.pready !== 1'b1);
-    data = harness.apb.prdata;
-    if (harness.apb.pslverr !== 1'b0 || data !== IdValue) begin
-      $error("tb_gls_reset: ID read gave %h with PSLVERR %b", data, harness.apb.pslverr);
+    // Present a TRIGGER at edges 4 and 5, edge 1 being the first clk edge after
+    // the release, and set up a read of ID for the first pclk edge after edge 4
+    repeat (3) @(posedge harness.clk);
+    harness.tim.kind <= 1'b1;
+    harness.tim.timestamp <= 24'h60_0000;
+    harness.tim.valid <= 1'b1;
+    @(posedge harness.clk);
+    fork
+      begin
+        @(posedge harness.clk);
+        harness.tim.valid <= 1'b0;
+      end
+      apb_read(RegId, data, error);
+    join
+    if (error !== 1'b0 || data !== IdValue) begin
+      $error("tb_gls_reset: ID read after edge 4 gave %h with PSLVERR %b", data, error);
       errors++;
     end
-    harness.apb.psel <= 1'b0;
-    harness.apb.penable <= 1'b0;
+    repeat (WatchCycles) @(posedge harness.clk);
+
+    // Only the TRIGGER at edge 5 is taken, and with no run it is ignored
+    @(posedge harness.pclk);
+    apb_read(RegTrigIgnored, data, error);
+    if (error !== 1'b0 || data !== 32'd1) begin
+      $error("tb_gls_reset: TRIG_IGNORED reads %0d with PSLVERR %b, expected 1", data, error);
+      errors++;
+    end
+    $display("tb_gls_reset: ID read after edge 4 and TRIG_IGNORED %0d", data);
     repeat (WatchCycles) @(posedge harness.clk);
 
     if (errors == 0) $display("TEST PASSED: tb_gls_reset");
