@@ -1,6 +1,7 @@
 // Top-level verification environment
 
 typedef class bw_env;
+typedef class bw_adm_monitor;
 
 // Extension point for tests and checkers kept in their own files. A hook sees
 // every cycle, every PHY word and every record, and can take a record that is
@@ -123,6 +124,25 @@ class bw_env;
     reset_release_cycle = clock.cycle;
     repeat (40) @(posedge phy.clk);
     $display("[%0d] %s: out of reset", clock.cycle, name);
+  endtask
+
+  // Start under a watchdog, with an admission monitor and a link timeout where
+  // given, and build a run's set on the default one with bursts of 34 ticks
+  // and gaps of 6 on the traffic links
+  task setup_run(output tb_param_set_t set, input longint unsigned watchdog,
+                 input int unsigned slice_ticks, input int unsigned window,
+                 input bit [23:0] link_mask, input bit [23:0] traffic,
+                 input int unsigned spacing = 1, input int unsigned link_timeout = 0,
+                 input bw_adm_monitor adm = null);
+    watchdog_cycles = watchdog;
+    start();
+    if (adm != null) adm.start();
+    if (link_timeout != 0) rc.set_link_timeout(link_timeout);
+    set = tb_default_set();
+    set.slice_ticks = slice_ticks;
+    set.window = window;
+    set.link_mask = link_mask;
+    set_traffic(traffic, 34.0, 1.0, 6.0, 1.0, spacing);
   endtask
 
   task wait_cycles(int unsigned count);

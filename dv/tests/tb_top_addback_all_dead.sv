@@ -32,16 +32,10 @@ module tb_top_addback_all_dead;
     int unsigned polls;
 
     env = new(Name, harness.phy, harness.up, harness.tim, harness.apb, harness.ctl);
-    env.watchdog_cycles = 1_500_000;
-    env.start();
-    env.rc.set_link_timeout(Timeout);
 
     // Links 0 to 3 in the mask and link 9 outside it, all at moderate load
-    set = tb_default_set();
-    set.slice_ticks = SliceTicks;
-    set.window = 4;
-    set.link_mask = FirstMask;
-    env.set_traffic(FirstMask | (24'h1 << AddedLink), 34.0, 1.0, 6.0, 1.0, 2);
+    env.setup_run(set, 1_500_000, SliceTicks, 4, FirstMask, FirstMask | (24'h1 << AddedLink), 2,
+                  Timeout);
     env.set_skew(8, 1);
     env.start_run(set, StartTime, FirstId);
     env.wait_ticks(6 * SliceTicks);

@@ -65,23 +65,17 @@ module tb_top_addback_waiting;
 
     env = new(Name, harness.phy, harness.up, harness.tim, harness.apb, harness.ctl);
     adm = new(env);
-    env.watchdog_cycles = 1_000_000;
     env.allow_overflows = 1;
     adm.expect_no_truncation = 1;
     adm.expect_no_forced_close = 1;
     adm.expect_overload = 1;
     adm.expect_hold = 1;
-    env.start();
-    adm.start();
 
     // Links 0 to 7 in the mask, 480 ticks behind, and link 9 outside it with no lag
-    set = tb_default_set();
+    env.setup_run(set, 1_000_000, SliceTicks, Window, FirstMask, FirstMask | (24'h1 << AddedLink),
+                  2, .adm(adm));
     set.policy = 1'b0;
-    set.slice_ticks = SliceTicks;
-    set.window = Window;
-    set.link_mask = FirstMask;
     reserve = (80 + SliceTicks - 1) / SliceTicks + 1;
-    env.set_traffic(FirstMask | (24'h1 << AddedLink), 34.0, 1.0, 6.0, 1.0, 2);
     foreach (env.fe[l]) begin
       env.fe[l].latency = (l == AddedLink) ? 0 : LagTicks + tb_range(0, 4);
       env.fe[l].jitter  = 1;

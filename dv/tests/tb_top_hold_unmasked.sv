@@ -81,7 +81,6 @@ module tb_top_hold_unmasked;
 
     env = new(Name, harness.phy, harness.up, harness.tim, harness.apb, harness.ctl);
     adm = new(env);
-    env.watchdog_cycles = 1_200_000;
 
     // Idles overflow the receivers in the stall, hits must not
     env.allow_overflows = 1;
@@ -89,17 +88,12 @@ module tb_top_hold_unmasked;
     adm.expect_no_forced_close = 1;
     adm.expect_overload = 1;
     adm.expect_hold = 1;
-    env.start();
-    adm.start();
 
     // Full load on every link, with one link left out of the mask. That link
     // runs 200 ticks ahead of the others and takes the full 80 ticks to obey hold.
-    set = tb_default_set();
+    env.setup_run(set, 1_200_000, SliceTicks, 4, AllLinks & ~(24'h1 << OutsideLink), AllLinks,
+                  .adm(adm));
     set.policy = 1'b0;
-    set.slice_ticks = SliceTicks;
-    set.window = 4;
-    set.link_mask = AllLinks & ~(24'h1 << OutsideLink);
-    env.set_traffic(AllLinks, 34.0, 1.0, 6.0, 1.0);
     foreach (env.fe[l]) begin
       env.fe[l].latency = (l == OutsideLink) ? 0 : LagTicks;
       env.fe[l].jitter = 1;

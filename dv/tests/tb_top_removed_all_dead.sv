@@ -35,17 +35,10 @@ module tb_top_removed_all_dead;
     int unsigned later_hits;
 
     env = new(Name, harness.phy, harness.up, harness.tim, harness.apb, harness.ctl);
-    env.watchdog_cycles = 1_000_000;
-    env.start();
-    env.rc.set_link_timeout(Timeout);
-    others = FirstMask & ~(24'h1 << RemovedLink);
 
     // Links 0 to 3 lead at moderate load, link 9 follows 90 ticks behind at full rate
-    set = tb_default_set();
-    set.slice_ticks = SliceTicks;
-    set.window = Window;
-    set.link_mask = FirstMask;
-    env.set_traffic(FirstMask, 34.0, 1.0, 6.0, 1.0, 2);
+    env.setup_run(set, 1_000_000, SliceTicks, Window, FirstMask, FirstMask, 2, Timeout);
+    others = FirstMask & ~(24'h1 << RemovedLink);
     foreach (env.fe[l]) begin
       env.fe[l].latency = tb_range(0, 4);
       env.fe[l].jitter  = 1;

@@ -34,19 +34,12 @@ module tb_top_removed_dead_gap;
     int unsigned polls;
 
     env = new(Name, harness.phy, harness.up, harness.tim, harness.apb, harness.ctl);
-    env.watchdog_cycles = 600_000;
-    env.start();
-    env.rc.set_link_timeout(Timeout);
-    others = FirstMask & ~(24'h1 << RemovedLink);
 
     // Links 0 to 3 at moderate load and link 9 at full rate in frames of at
     // most 4 ticks with 4 words queued, so its time at the block trails its
     // own by little
-    set = tb_default_set();
-    set.slice_ticks = SliceTicks;
-    set.window = Window;
-    set.link_mask = FirstMask;
-    env.set_traffic(FirstMask, 34.0, 1.0, 6.0, 1.0, 2);
+    env.setup_run(set, 600_000, SliceTicks, Window, FirstMask, FirstMask, 2, Timeout);
+    others = FirstMask & ~(24'h1 << RemovedLink);
     foreach (env.fe[l]) begin
       env.fe[l].latency = 0;
       env.fe[l].jitter  = 0;

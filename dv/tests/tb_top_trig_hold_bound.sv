@@ -21,16 +21,12 @@ module tb_top_trig_hold_bound;
 
     env = new("tb_top_trig_hold_bound", harness.phy, harness.up, harness.tim, harness.apb,
               harness.ctl);
-    env.watchdog_cycles = 2_000_000;
     env.progress_cycles = 50_000;
-    env.start();
 
     // HOLD with HIGH well below the buffer, so the bound of the rules, HIGH
     // plus 24 links of headroom at 256-tick slices and the ready queue, lies
     // far under 8,192 pages. Every front end takes the whole 80 ticks to obey.
-    set = tb_default_set();
-    set.slice_ticks = SliceTicks;
-    set.window = 4;
+    env.setup_run(set, 2_000_000, SliceTicks, 4, 24'hFF_FFFF, 24'hFF_FFFF);
     set.uplinks = 4;
     set.mode = 1'b1;
     set.trigger_before = 16;
@@ -38,7 +34,6 @@ module tb_top_trig_hold_bound;
     set.policy = 1'b0;
     set.low = 3000;
     set.high = 5000;
-    env.set_traffic(24'hFF_FFFF, 34.0, 1.0, 6.0, 1.0);
     env.set_skew(20, 1);
     foreach (env.fe[l]) begin
       env.fe[l].frame_timeout = 16;

@@ -23,15 +23,11 @@ module tb_top_trig_page_cut;
 
     env = new("tb_top_trig_page_cut", harness.phy, harness.up, harness.tim, harness.apb,
               harness.ctl);
-    env.watchdog_cycles = 2_000_000;
     env.progress_cycles = 50_000;
-    env.start();
 
     // A deep window under TRUNCATE with HIGH at the headroom limit of check 4,
     // so the slices open when overload is set can take more pages than are left
-    set = tb_default_set();
-    set.slice_ticks = SliceTicks;
-    set.window = 16;
+    env.setup_run(set, 2_000_000, SliceTicks, 16, 24'hFF_FFFF, 24'hFF_FFFF);
     set.uplinks = 4;
     set.mode = 1'b1;
     set.trigger_before = 16;
@@ -39,7 +35,6 @@ module tb_top_trig_page_cut;
     set.policy = 1'b1;
     set.low = 7900;
     set.high = 8192 - 16 - 24 * (9 + 1);
-    env.set_traffic(24'hFF_FFFF, 34.0, 1.0, 6.0, 1.0);
     env.set_skew(20, 1);
     foreach (env.fe[l]) env.fe[l].frame_timeout = 16;
     env.set_trigger_latency(Latency, refused);
