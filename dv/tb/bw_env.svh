@@ -145,6 +145,21 @@ class bw_env;
     set_traffic(traffic, 34.0, 1.0, 6.0, 1.0, spacing);
   endtask
 
+  // Wait until uplink 0 is past the header and a link block of a record
+  task wait_mid_record();
+    int unsigned beats;
+    longint unsigned waited;
+    beats  = 0;
+    waited = 0;
+    while (beats < 8) begin
+      @(posedge up.clk);
+      waited++;
+      if (waited == 200_000) $fatal(1, "%s: uplink 0 carried no record", name);
+      if (up.tvalid[0] && up.tready[0]) beats++;
+      if (up.tvalid[0] && up.tready[0] && up.tlast[0]) beats = 0;
+    end
+  endtask
+
   task wait_cycles(int unsigned count);
     repeat (count) @(posedge phy.clk);
   endtask

@@ -20,21 +20,6 @@ module tb_top_addback_waiting;
   bw_env env;
   bw_adm_monitor adm;
 
-  // Wait until uplink 0 is past the header and a link block of a record
-  task automatic wait_mid_record();
-    int unsigned beats;
-    longint unsigned waited;
-    beats  = 0;
-    waited = 0;
-    while (beats < 8) begin
-      @(posedge harness.clk);
-      waited++;
-      if (waited == 200_000) $fatal(1, "%s: uplink 0 carried no record", Name);
-      if (harness.up.tvalid[0] && harness.up.tready[0]) beats++;
-      if (harness.up.tvalid[0] && harness.up.tready[0] && harness.up.tlast[0]) beats = 0;
-    end
-  endtask
-
   // Highest slice whose record has ended, as an index
   function automatic int last_emitted();
     int highest;
@@ -84,7 +69,7 @@ module tb_top_addback_waiting;
     adm.run_ticks(LagTicks + 20 * SliceTicks, 100);
 
     // Stall every uplink until the slot ring sets overload
-    wait_mid_record();
+    env.wait_mid_record();
     foreach (env.serializer[u]) env.serializer[u].force_xoff = 1;
     $display("[%0d] %s: every uplink in XOFF", env.clock.cycle, Name);
     adm.run_ticks(700, 50);

@@ -46,21 +46,6 @@ module tb_top_hold_unmasked;
     end
   end
 
-  // Wait until uplink 0 is past the header and a link block of a record
-  task automatic wait_mid_record();
-    int unsigned beats;
-    longint unsigned waited;
-    beats  = 0;
-    waited = 0;
-    while (beats < 8) begin
-      @(posedge harness.clk);
-      waited++;
-      if (waited == 200_000) $fatal(1, "%s: uplink 0 carried no record", Name);
-      if (harness.up.tvalid[0] && harness.up.tready[0]) beats++;
-      if (harness.up.tvalid[0] && harness.up.tready[0] && harness.up.tlast[0]) beats = 0;
-    end
-  endtask
-
   initial begin
     tb_param_set_t set;
     tb_link_stats_t stats;
@@ -106,7 +91,7 @@ module tb_top_hold_unmasked;
     bw_report::check(adm.hold_rises == 0, "fe_hold rose before the stall");
 
     // Stall every uplink in the middle of a record, so closed slices keep their pages
-    wait_mid_record();
+    env.wait_mid_record();
     watch_hold = 1;
     foreach (env.serializer[u]) env.serializer[u].force_xoff = 1;
     $display("[%0d] %s: every uplink in XOFF", env.clock.cycle, Name);
