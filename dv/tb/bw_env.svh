@@ -21,10 +21,11 @@ class bw_env_hook;
   endfunction
 endclass
 
-// A link word or timing message placed on an exact clk edge after a core
-// reset release, edge 1 being the first rising edge after rst_n rises
+// Timestamp of the release script, far from a local time near zero
 localparam bit [23:0] ReleaseTimestamp = 24'h60_0000;
 
+// A link word or timing message placed on an exact clk edge after a core
+// reset release, edge 1 being the first rising edge after rst_n rises
 typedef struct {
   int unsigned at_edge;
   int link;
@@ -329,8 +330,7 @@ class bw_env;
   endfunction
 
   // Place a link word on an edge after the next core reset release
-  function void word_at_release(int unsigned at_edge, int unsigned link, bit [31:0] data,
-                                bit ctrl);
+  function void word_at_release(int unsigned at_edge, int unsigned link, bit [31:0] data, bit ctrl);
     bw_release_item_t item;
     item.at_edge = at_edge;
     item.link = link;
@@ -435,14 +435,16 @@ class bw_env;
   // at edge 5 sets local time for the frame's header; otherwise TRIGGER is
   // presented again at edge 5 and TIME at edge 6.
   function void script_release(int unsigned early, int unsigned first, bit time_first);
+    bit [31:0] idle;
     bit [31:0] header;
     bit [31:0] hit;
     bit [15:0] crc;
     header = {4'hA, 4'h0, ReleaseTimestamp};
     hit = {8'd1, 5'd0, 19'h1_2345};
     crc = tb_crc16_word(tb_crc16_word(16'hFFFF, header), hit);
-    for (int unsigned e = 4; e <= 7; e++) word_at_release(e, early, {4'h5, 4'h0, ReleaseTimestamp}, 1'b1);
-    for (int unsigned e = 5; e <= 8; e++) word_at_release(e, first, {4'h5, 4'h0, ReleaseTimestamp}, 1'b1);
+    idle = {4'h5, 4'h0, ReleaseTimestamp};
+    for (int unsigned e = 4; e <= 7; e++) word_at_release(e, early, idle, 1'b1);
+    for (int unsigned e = 5; e <= 8; e++) word_at_release(e, first, idle, 1'b1);
     word_at_release(9, first, header, 1'b1);
     word_at_release(10, first, hit, 1'b0);
     word_at_release(11, first, {4'hE, 3'd0, 4'h0, 5'd1, crc}, 1'b1);
@@ -467,11 +469,14 @@ class bw_env;
     $display("[%0d] %s: link %0d after idles from edge 4: locked %0d, frames %0d, hits %0d",
              clock.cycle, name, early, stats.locked, stats.frames, stats.hits);
     bw_report::check(!stats.locked && stats.frames == 0 && stats.hits == 0, $sformatf(
-                     "link %0d locked %0d with %0d frames: the idle at edge 4 was taken", early,
-                     stats.locked, stats.frames));
-    bw_report::check(stats.framing_errors == 0 && stats.timestamp_errors == 0 &&
-                     stats.crc_errors == 0, $sformatf(
-                     "link %0d counted errors while unlocked", early));
+                     "link %0d locked %0d with %0d frames: the idle at edge 4 was taken",
+                     early,
+                     stats.locked,
+                     stats.frames
+                     ));
+    bw_report::check(
+        stats.framing_errors == 0 && stats.timestamp_errors == 0 && stats.crc_errors == 0,
+        $sformatf("link %0d counted errors while unlocked", early));
     rc.read_link_stats(first, stats);
     $display(
         "[%0d] %s: link %0d after idles from edge 5: locked %0d, frames %0d, hits %0d, prerun %0d, timestamp errors %0d",
@@ -480,25 +485,41 @@ class bw_env;
     bw_report::check(stats.locked && stats.frames == 1 && stats.hits == 1 && stats.prerun == 1,
                      $sformatf(
                      "link %0d locked %0d with %0d frames, %0d hits, %0d pre-run: expected the idle at edge 5 taken",
-                     first, stats.locked, stats.frames, stats.hits, stats.prerun));
-    bw_report::check(stats.framing_errors == 0 && stats.timestamp_errors == 0 &&
-                     stats.crc_errors == 0 && stats.placed == 0, $sformatf(
-                     "link %0d: framing %0d, timestamp %0d, CRC %0d errors, %0d placed", first,
-                     stats.framing_errors, stats.timestamp_errors, stats.crc_errors, stats.placed));
+                     first,
+                     stats.locked,
+                     stats.frames,
+                     stats.hits,
+                     stats.prerun
+                     ));
+    bw_report::check(
+        stats.framing_errors == 0 && stats.timestamp_errors == 0 &&
+                     stats.crc_errors == 0 && stats.placed == 0,
+        $sformatf(
+        "link %0d: framing %0d, timestamp %0d, CRC %0d errors, %0d placed",
+        first,
+        stats.framing_errors,
+        stats.timestamp_errors,
+        stats.crc_errors,
+        stats.placed
+        ));
     triggers_taken = time_first ? 0 : 1;
     rc.read(RegTrigIgnored, value);
     bw_report::check(value == triggers_taken, $sformatf(
-                     "TRIG_IGNORED %0d after TRIGGER at edge 4%s, expected %0d", value,
-                     time_first ? "" : " and 5", triggers_taken));
+                     "TRIG_IGNORED %0d after TRIGGER at edge 4%s, expected %0d",
+                     value,
+                     time_first ? "" : " and 5",
+                     triggers_taken
+                     ));
     for (int i = 0; i < 3; i++) begin
       rc.read(RegTrigAccepted + 12'(4 * i), value);
-      bw_report::check(value == 0, $sformatf("trigger counter %03h reads %0d with no run",
-                                             RegTrigAccepted + 12'(4 * i), value));
+      bw_report::check(
+          value == 0, $sformatf(
+          "trigger counter %03h reads %0d with no run", RegTrigAccepted + 12'(4 * i), value));
     end
   endtask
 
-  // Queue a TRIGGER 200 ticks behind local time, inside the window of a running
-  // streaming run, so it is neither late nor in a slice not yet opened
+  // Queue a TRIGGER 200 ticks behind local time, well inside the trigger
+  // horizon, so a streaming run ignores it rather than counting it late
   function void queue_streaming_trigger();
     queue_trigger(24'(local_time() - 200));
   endfunction
@@ -511,9 +532,9 @@ class bw_env;
     rc.read(RegTrigIgnored, value);
     $display("[%0d] %s: %0d triggers presented, TRIG_IGNORED %0d", clock.cycle, name,
              triggers_presented, value);
-    bw_report::check(value == triggers_presented, $sformatf(
-                     "TRIG_IGNORED %0d, expected the %0d triggers presented", value,
-                     triggers_presented));
+    bw_report::check(
+        value == triggers_presented, $sformatf(
+        "TRIG_IGNORED %0d, expected the %0d triggers presented", value, triggers_presented));
   endtask
 
   // Start every front end: a lock preamble, then hits from the run start

@@ -214,9 +214,10 @@ module tb_top_core_reset_edges;
     env.check_release(EarlyLink, FirstLink, 1'b1);
 
     // Clear the scripted receivers and the staged window with a second reset.
-    // The two links send again only after a TIME message, because their lock
-    // preamble comes in one burst and local time is not loaded before that
-    // message or the next START.
+    // Quiet the links first and let the scripted two send again only after a
+    // TIME message, because local time is not loaded after a reset until that
+    // message or the next START, while the receiver mirror assumes it is.
+    env.quiesce_links();
     env.core_reset(40);
     env.fe[EarlyLink].resume(env.clock.now + 2 * env.time_interval);
     env.fe[FirstLink].resume(env.clock.now + 2 * env.time_interval);
