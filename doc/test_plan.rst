@@ -138,6 +138,39 @@ own unit in mid-operation as well (``tb_link_rx``, ``tb_slice_table``,
 ``tb_watermark``, ``tb_formatter``, ``tb_router``, ``tb_buffer_mgr`` and
 ``tb_config``, which resets each domain alone in mid-access).
 
+The top-level core reset tests check the release edges of the interface
+specification (Clocks and resets) at the ports, with a script that the
+environment places on exact ``clk`` edges (``script_release`` in
+``dv/tb/bw_env.svh``). Edges are counted as the specification counts them.
+
+.. list-table:: Port items around a core reset release
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Items
+     - Edges
+     - Expected outcome
+   * - Four idles on one link
+     - 4 to 7
+     - Only three are taken, so the link stays unlocked with no frame and
+       no error.
+   * - Four idles on another link, then a header, one hit and a trailer
+     - 5 to 8, then 9 to 11
+     - The link locks and takes one good frame. SNAP_FRAMES, SNAP_HITS and
+       SNAP_PRERUN read 1, and no error is counted.
+   * - TRIGGER
+     - 4, and 5 in ``tb_top_core_reset``
+     - Only the one at edge 5 is taken, and with no run it is counted in
+       TRIG_IGNORED. TRIG_IGNORED reads 1, or 0 where only edge 4 has one.
+   * - TIME
+     - 5 in ``tb_top_core_reset_edges``, 6 in ``tb_top_core_reset``
+     - Local time is loaded, so the header of the frame above is plausible.
+
+A mistake of one edge either way changes a lock state, a frame count or
+TRIG_IGNORED. Both were tried by shifting the script one edge each way, and
+``tb_top_core_reset`` failed both times. The script's words bypass the
+receiver mirror, so each test resets the core once more before its next run.
+
 .. list-table::
    :header-rows: 1
    :widths: 28 72
@@ -146,32 +179,107 @@ own unit in mid-operation as well (``tb_link_rx``, ``tb_slice_table``,
      - Case and expected outcome
    * - ``tb_top_core_reset``
      - Core reset while records leave on every uplink. Accesses during the
-       reset get PSLVERR, the access in the first ``pclk`` cycle after the
-       reset is served, the core comes back idle with reset values, and a
-       new run accounts for every hit.
+       reset get PSLVERR, and a read whose setup phase is sampled at the
+       first ``pclk`` edge after edge 4 is served. The release script runs
+       with TRIGGER at edges 4 and 5. The core comes back idle with reset
+       values, and a new run accounts for every hit.
    * - ``tb_top_apb_reset``
      - APB reset with a staged write cut off, which takes effect once or not
        at all. ``irq`` is low during the reset and returns after it, the run
-       carries on, and every hit is accounted for.
+       carries on, and every hit is accounted for. A TRIGGER presented in
+       every ``pclk`` cycle of the reset and in the first one after it is
+       taken, so TRIG_IGNORED counts each of them.
    * - ``tb_top_core_reset_edges``
-     - Three core resets, each in mid-traffic with records in flight. A
+     - Four core resets, each in mid-traffic with records in flight. A
        write set up as the reset asserts ends with PSLVERR and leaves the
        register at its reset value, and a read whose setup phase is
        sampled at the first ``pclk`` edge after ``rst_n`` rises is served.
        A write started at least 20 ``pclk`` cycles before the release gets
        PSLVERR and has no effect, and one started about 5 cycles before it
        is held and served. TRIGGER messages presented during a whole reset
-       are not counted. A new run then accounts for every hit.
+       are not counted. In the fourth reset a write set up at the last
+       ``pclk`` edge at or before edge 4 is held and served, and the
+       release script runs with TIME at edge 5. A new run then accounts for
+       every hit.
    * - ``tb_top_apb_reset_edges``
      - APB resets in mid-traffic, each released in the same ``pclk`` cycle
        as the setup phase of the next access. A read and a write there are
        served. A write presented while ``presetn`` is low has no effect. A
        COMMIT cut off by the reset acts once or not at all, never twice.
-       The run carries on and every hit is accounted for.
+       TRIGGER messages presented through each reset and in the first
+       ``pclk`` cycle after it are all counted. The run carries on and every
+       hit is accounted for.
    * - ``tb_top_core_reset_triggers``
      - Core reset in a triggered run with 40 triggers pending. Every trigger
        counter reads zero after it, the buffer is idle, and a new triggered
        run accepts exactly its two triggers with every event checked.
+   * - ``tb_gls_reset``
+     - On the netlist, both resets from an unknown state. A read of ID set
+       up for the first ``pclk`` edge after edge 4 is served, and of TRIGGER
+       messages at edges 4 and 5 only the second is taken.
+
+An APB reset does not stop the core, so link words and timing messages are
+taken all through it. The scoreboard accounts for the hits that arrive
+during each APB reset, and TRIG_IGNORED for the triggers.
+
+Seeds
+-----
+
+A top-level test whose stimulus is random runs at seeds 1, 2 and 3, with one
+line of ``dv/tests.list`` for each seed (``<name>_seed2``, ``<name>_seed3``).
+These tests run at three seeds: ``tb_top_smoke``, ``tb_top_stream``,
+``tb_top_xoff``, ``tb_top_errors``, ``tb_top_window``, ``tb_top_core_reset``,
+``tb_top_apb_reset``, ``tb_top_core_reset_edges``, ``tb_top_apb_reset_edges``,
+``tb_top_core_reset_triggers``, ``tb_top_epochs``, ``tb_top_wm_wrap``,
+``tb_top_wm_dr2``, ``tb_top_removed_all_dead``, ``tb_top_removed_dead_gap``,
+``tb_top_addback_waiting``, ``tb_top_dead_midrun``, ``tb_top_dead_start``,
+``tb_top_deepen_commit``, ``tb_top_stop_latency``, ``tb_top_trig_straddle``
+and ``tb_top_reconfig_modes``.
+
+The tests below run at one seed. In the first group one seed decides the
+test, for the reason given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Why one seed decides it
+   * - ``tb_env_selftest``, ``tb_adm_selftest``, ``tb_trig_selftest``
+     - They check the testbench models without the design, on hand-worked
+       cases.
+   * - ``tb_top_registers``
+     - Register accesses with no link traffic, and a run started and stopped
+       by a one-strobe write. The seed changes only fields the block ignores
+       (``pprot``, and ``pwdata`` of a read).
+   * - ``tb_top_refusals``, ``tb_top_commit_refusals``,
+       ``tb_top_trig_refusals``, ``tb_top_dr8``
+     - The outcome is a reason code, which the staged values and the
+       validation rules alone decide. Validation counts the links of the
+       staged mask, not the live ones, so the traffic does not enter it.
+   * - ``tb_top_irq``
+     - Each interrupt cause is raised by an event that the test makes. The
+       front ends send one hit every 4 ticks with no silent periods, so the
+       seed moves only the PHY gaps and bits the block ignores.
+
+The tests below have random traffic and still run at one seed, because
+their run time was not spent on more seeds in CI. They are a known gap in
+the seed coverage: the ``tb_top_adm_*`` tests and ``tb_top_overload_short``,
+the ``tb_top_full_load_*_short`` tests, ``tb_top_ct_silent_end_link0``,
+``tb_top_ct_silent_end_link23``, ``tb_top_ct_events``, ``tb_top_ct_stop``,
+``tb_top_dead_bad_header``, ``tb_top_dead_last_frame``,
+``tb_top_dead_resend``, ``tb_top_dead_time_ahead``,
+``tb_top_dead_time_jump``, ``tb_top_dead_trig_armed``, ``tb_top_ecc``,
+``tb_top_trig_ecc``, ``tb_top_hold_release_burst``,
+``tb_top_hold_unmasked``, ``tb_top_addback_all_dead``,
+``tb_top_readmit_hold``, ``tb_top_readmit_truncate``, ``tb_top_reconfig``,
+``tb_top_replay``, ``tb_top_random_init``, ``tb_top_commit_race``,
+``tb_top_truncate``, ``tb_top_wm_epochs``, ``tb_top_xoff_mid_record``, and
+the triggered-mode tests ``tb_top_trig_dead``, ``tb_top_trig_hold_bound``,
+``tb_top_trig_overflow``, ``tb_top_trig_overload``,
+``tb_top_trig_page_cut``, ``tb_top_trig_queue_edges``,
+``tb_top_trig_rate``, ``tb_top_trig_switch``, ``tb_top_trig_throughput`` and
+``tb_top_trig_windows``.
 
 Mutants
 -------
