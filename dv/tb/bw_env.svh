@@ -203,9 +203,11 @@ class bw_env;
 
   // Skip the first edge of the power-on reset, because a flop whose reset net
   // starts low in a random initial state only sees that reset at a clock edge.
+  // The core stays in reset up to edge 4 of a release, so the outputs sampled
+  // at those edges are still those of reset.
   protected function void check_reset_outputs();
     if (clock.cycle < 3) return;
-    if (clock.core_in_reset || !ctl.rst_n) begin
+    if (clock.core_in_reset || !ctl.rst_n || release_edge <= 4) begin
       bw_report::check(up.tvalid == 0, "tvalid high while the core is in reset");
       bw_report::check(&phy.hold, "fe_hold not asserted on every link during core reset");
     end else if (check_hold && ctl.rst_n && clock.cycle > reset_release_cycle + 20) begin
