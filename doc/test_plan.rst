@@ -233,8 +233,11 @@ These tests run at three seeds: ``tb_top_smoke``, ``tb_top_stream``,
 ``tb_top_core_reset_triggers``, ``tb_top_epochs``, ``tb_top_wm_wrap``,
 ``tb_top_wm_dr2``, ``tb_top_removed_all_dead``, ``tb_top_removed_dead_gap``,
 ``tb_top_addback_waiting``, ``tb_top_dead_midrun``, ``tb_top_dead_start``,
-``tb_top_deepen_commit``, ``tb_top_stop_latency``, ``tb_top_trig_straddle``
-and ``tb_top_reconfig_modes``.
+``tb_top_deepen_commit``, ``tb_top_stop_latency``, ``tb_top_trig_straddle``,
+``tb_top_commit_race``, ``tb_top_wm_epochs``, ``tb_top_xoff_mid_record``,
+``tb_top_trig_windows``, ``tb_top_trig_overflow``,
+``tb_top_trig_queue_edges``, ``tb_top_random_init`` and
+``tb_top_reconfig_modes``.
 
 The tests below run at one seed. In the first group one seed decides the
 test, for the reason given.
@@ -262,9 +265,8 @@ test, for the reason given.
        front ends send one hit every 4 ticks with no silent periods, so the
        seed moves only the PHY gaps and bits the block ignores.
 
-The tests below have random traffic and still run at one seed, because
-their run time was not spent on more seeds in CI. They are a known gap in
-the seed coverage: the ``tb_top_adm_*`` tests and ``tb_top_overload_short``,
+The tests below have random traffic but still run at one seed, to keep the
+CI time down. They are a known gap in the seed coverage: the ``tb_top_adm_*`` tests and ``tb_top_overload_short``,
 the ``tb_top_full_load_*_short`` tests, ``tb_top_ct_silent_end_link0``,
 ``tb_top_ct_silent_end_link23``, ``tb_top_ct_events``, ``tb_top_ct_stop``,
 ``tb_top_dead_bad_header``, ``tb_top_dead_last_frame``,
@@ -273,13 +275,10 @@ the ``tb_top_full_load_*_short`` tests, ``tb_top_ct_silent_end_link0``,
 ``tb_top_trig_ecc``, ``tb_top_hold_release_burst``,
 ``tb_top_hold_unmasked``, ``tb_top_addback_all_dead``,
 ``tb_top_readmit_hold``, ``tb_top_readmit_truncate``, ``tb_top_reconfig``,
-``tb_top_replay``, ``tb_top_random_init``, ``tb_top_commit_race``,
-``tb_top_truncate``, ``tb_top_wm_epochs``, ``tb_top_xoff_mid_record``, and
-the triggered-mode tests ``tb_top_trig_dead``, ``tb_top_trig_hold_bound``,
-``tb_top_trig_overflow``, ``tb_top_trig_overload``,
-``tb_top_trig_page_cut``, ``tb_top_trig_queue_edges``,
-``tb_top_trig_rate``, ``tb_top_trig_switch``, ``tb_top_trig_throughput`` and
-``tb_top_trig_windows``.
+``tb_top_replay``, ``tb_top_truncate``, and the triggered-mode tests
+``tb_top_trig_dead``, ``tb_top_trig_hold_bound``, ``tb_top_trig_overload``,
+``tb_top_trig_page_cut``, ``tb_top_trig_rate``, ``tb_top_trig_switch`` and
+``tb_top_trig_throughput``.
 
 Mutants
 -------
