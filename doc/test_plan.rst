@@ -226,18 +226,20 @@ Seeds
 -----
 
 A top-level test whose stimulus is random runs at seeds 1, 2 and 3, with one
-line of ``dv/tests.list`` for each seed (``<name>_seed2``, ``<name>_seed3``).
-These tests run at three seeds: ``tb_top_smoke``, ``tb_top_stream``,
-``tb_top_xoff``, ``tb_top_errors``, ``tb_top_window``, ``tb_top_core_reset``,
-``tb_top_apb_reset``, ``tb_top_core_reset_edges``, ``tb_top_apb_reset_edges``,
-``tb_top_core_reset_triggers``, ``tb_top_epochs``, ``tb_top_wm_wrap``,
-``tb_top_wm_dr2``, ``tb_top_removed_all_dead``, ``tb_top_removed_dead_gap``,
+line of ``dv/tests.list`` for each seed (``<name>_seed2``,
+``<name>_seed3``). These tests run at three seeds: ``tb_top_smoke``,
+``tb_top_stream``, ``tb_top_xoff``, ``tb_top_errors``, ``tb_top_window``,
+``tb_top_core_reset``, ``tb_top_apb_reset``, ``tb_top_core_reset_edges``,
+``tb_top_apb_reset_edges``, ``tb_top_core_reset_triggers``,
+``tb_top_epochs``, ``tb_top_wm_wrap``, ``tb_top_wm_dr2``,
+``tb_top_removed_all_dead``, ``tb_top_removed_dead_gap``,
 ``tb_top_addback_waiting``, ``tb_top_dead_midrun``, ``tb_top_dead_start``,
 ``tb_top_deepen_commit``, ``tb_top_stop_latency``, ``tb_top_trig_straddle``,
 ``tb_top_commit_race``, ``tb_top_wm_epochs``, ``tb_top_xoff_mid_record``,
 ``tb_top_trig_windows``, ``tb_top_trig_overflow``,
-``tb_top_trig_queue_edges``, ``tb_top_random_init`` and
-``tb_top_reconfig_modes``.
+``tb_top_trig_queue_edges``, ``tb_top_random_init``, ``tb_top_ct_stop``,
+``tb_top_replay``, ``tb_top_trig_dead``, ``tb_top_trig_switch``,
+``tb_top_addback_all_dead`` and ``tb_top_reconfig_modes``.
 
 The tests below run at one seed. In the first group one seed decides the
 test, for the reason given.
@@ -266,18 +268,18 @@ test, for the reason given.
        seed moves only the PHY gaps and bits the block ignores.
 
 The tests below have random traffic but still run at one seed, to keep the
-CI time down. They are a known gap in the seed coverage: the ``tb_top_adm_*`` tests and ``tb_top_overload_short``,
-the ``tb_top_full_load_*_short`` tests, ``tb_top_ct_silent_end_link0``,
-``tb_top_ct_silent_end_link23``, ``tb_top_ct_events``, ``tb_top_ct_stop``,
+CI time down. They are a known gap in the seed coverage: the
+``tb_top_adm_*`` tests and ``tb_top_overload_short``, the
+``tb_top_full_load_*_short`` tests, ``tb_top_ct_silent_end_link0``,
+``tb_top_ct_silent_end_link23``, ``tb_top_ct_events``,
 ``tb_top_dead_bad_header``, ``tb_top_dead_last_frame``,
 ``tb_top_dead_resend``, ``tb_top_dead_time_ahead``,
 ``tb_top_dead_time_jump``, ``tb_top_dead_trig_armed``, ``tb_top_ecc``,
 ``tb_top_trig_ecc``, ``tb_top_hold_release_burst``,
-``tb_top_hold_unmasked``, ``tb_top_addback_all_dead``,
-``tb_top_readmit_hold``, ``tb_top_readmit_truncate``, ``tb_top_reconfig``,
-``tb_top_replay``, ``tb_top_truncate``, and the triggered-mode tests
-``tb_top_trig_dead``, ``tb_top_trig_hold_bound``, ``tb_top_trig_overload``,
-``tb_top_trig_page_cut``, ``tb_top_trig_rate``, ``tb_top_trig_switch`` and
+``tb_top_hold_unmasked``, ``tb_top_readmit_hold``,
+``tb_top_readmit_truncate``, ``tb_top_reconfig``, ``tb_top_truncate``, and
+the triggered-mode tests ``tb_top_trig_hold_bound``,
+``tb_top_trig_overload``, ``tb_top_trig_page_cut``, ``tb_top_trig_rate`` and
 ``tb_top_trig_throughput``.
 
 Mutants
