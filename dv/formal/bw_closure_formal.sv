@@ -59,15 +59,30 @@ module bw_closure_formal
   end
 
   // Start in reset, then start the run once
-  logic first_q = 1'b1;
-  logic second_q = 1'b0;
-  logic third_q = 1'b0;
+  // Reset in the first cycle, START once the units have left their reset stage
+  localparam int unsigned BootCycles = ResetStages + 3;
+
+  logic [BootCycles-1:0] boot_q = BootCycles'(1);
+  logic first_q;
+  logic second_q;
+  logic third_q;
 
   always_ff @(posedge clk) begin
-    first_q  <= 1'b0;
-    second_q <= first_q;
-    third_q  <= second_q;
+    boot_q <= {boot_q[BootCycles-2:0], 1'b0};
   end
+
+  assign first_q = boot_q[0];
+  assign second_q = boot_q[ResetStages+1];
+  assign third_q = boot_q[ResetStages+2];
+
+  // Register the reset as the units do
+  logic unit_rst_n;
+
+  bw_reset_stage u_reset_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_stage_n(unit_rst_n)
+  );
 
   always_comb begin
     if (first_q)
@@ -88,8 +103,8 @@ module bw_closure_formal
   // Silence is for good
   logic silent_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) silent_q <= 1'b0;
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) silent_q <= 1'b0;
     else if (env_silence) silent_q <= 1'b1;
   end
 
@@ -112,8 +127,8 @@ module bw_closure_formal
   logic [Links-1:0][SilenceW-1:0] silence_q;
   logic [Links-1:0] expired;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       age_q <= '0;
       silence_q <= '0;
     end else begin
@@ -139,8 +154,8 @@ module bw_closure_formal
   logic [Links-1:0] seen_q;
   tick_time_t [Links-1:0] latest_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       seen_q   <= '0;
       latest_q <= '0;
     end else if (second_q) begin
@@ -174,8 +189,8 @@ module bw_closure_formal
   assign open_fire = running_q && env_open && !window_open_valid &&
       window_open_count < depth_t'(Depth);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       running_q <= 1'b0;
       next_id_q <= '0;
       next_start_q <= '0;
@@ -246,7 +261,7 @@ module bw_closure_formal
   // The router takes every open and close token in the cycle after it is offered
   bw_slice_table_window u_window (
       .clk                     (clk),
-      .rst_n                   (rst_n),
+      .rst_n                   (unit_rst_n),
       .st_window_first_id      (first_id),
       .st_window_start         (second_q),
       .st_window_running       (running_q),
@@ -303,8 +318,8 @@ module bw_closure_formal
   // Count the cycles the oldest slice has waited since it became closable
   logic [7:0] waited_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
       waited_q <= '0;
     end else if (!closable || window_close_fire) begin
       waited_q <= '0;
@@ -329,6 +344,7 @@ module bw_closure_formal
     end
     if ((u_watermark.dead_q >> Links) != '0) tracker_consistent = 1'b0;
     if (u_watermark.run_start_q != third_q) tracker_consistent = 1'b0;
+    if (u_watermark.u_reset_stage.stage_q != u_reset_stage.stage_q) tracker_consistent = 1'b0;
     if (32'(window_open_count) != 32'(next_id_q - window_oldest_id) + 32'(window_close_valid)) begin
       tracker_consistent = 1'b0;
     end
@@ -338,7 +354,7 @@ module bw_closure_formal
 
   // Properties
   always_comb begin
-    if (rst_n) begin
+    if (unit_rst_n) begin
       a_tracker_consistent : assert (tracker_consistent);
       a_closed_in_time : assert (32'(waited_q) < CloseBound);
       c_longest_wait : cover (32'(waited_q) == CloseBound - 1);
