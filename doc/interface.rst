@@ -20,11 +20,17 @@ synchronously, each through its own two-flop synchronizer. Inside the core
 the synchronized reset passes two more flops in every unit before it
 reaches that unit's logic, so every unit leaves reset on the same edge.
 Counting the first rising edge of ``clk`` after ``rst_n`` rises as edge 1,
-the core is in reset up to and including edge 4. A link word, timing message
-or uplink handshake presented in the cycle that ends at edge 5 is the first
-one the core takes, and anything presented at edge 4 or earlier is ignored.
-An APB access is served normally when the core is out of reset by the time
-the bridge looks (see Access rules).
+the core is in reset up to and including edge 4. A link word or timing
+message presented in the cycle that ends at edge 5 is the first one the core
+takes, and anything presented at edge 4 or earlier is ignored. ``up_tvalid``
+is low and ``fe_hold`` is high on every link up to and including edge 4. An
+APB access is served normally when the core is out of reset by the time the
+bridge looks (see Access rules).
+
+The APB side of the bridge leaves reset on the second rising edge of
+``pclk`` after ``presetn`` rises. While it is in reset, ``PREADY`` is low, so
+an access that a master starts then waits and is served once the bridge is
+out of reset.
 
 .. list-table:: Reset of one domain alone
    :header-rows: 1
@@ -171,7 +177,9 @@ Local time
 ~~~~~~~~~~
 
 The block keeps a 48-bit local tick time that advances by one every 15
-cycles. It is loaded with ``START_TIME`` when a run is started. Every TIME
+cycles. A core reset clears it to zero, and it first reads one 15 cycles
+after the core leaves reset (edge 19 in the count of Clocks and resets). It
+is loaded with ``START_TIME`` when a run is started. Every TIME
 message loads it with the message timestamp extended to 48 bits as below,
 two cycles after the message. Local time keeps advancing through link
 silence and XOFF. TRIGGER messages go to the trigger matcher (see Triggered
@@ -1332,9 +1340,12 @@ TRIGGER_LATENCY write while a triggered slice is open or a triggered set is
 armed (the write has no effect).
 
 An access that starts while the core is in reset is held for up to 12
-``pclk`` cycles and then answered with PSLVERR. If the core reset ends
-within that time, the access is served normally. This holds for a ``pclk``
-up to about four times faster than ``clk``.
+``pclk`` cycles and then answered with PSLVERR. The 12 cycles count from the
+first ``pclk`` edge of the access phase (PSEL and PENABLE high). The bridge
+learns that the core reset has ended through a two-flop synchronizer on
+``pclk``, so the access is served normally when edge 4 of the core's release
+comes at least three ``pclk`` edges before the twelfth. This holds for a
+``pclk`` up to about four times faster than ``clk``.
 
 Some registers have further rules. Selecting a link of 24 or more
 snapshots zeros. IRQ_STATUS clears respect the byte strobes, and a cause
