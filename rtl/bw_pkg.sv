@@ -55,6 +55,7 @@ package bw_pkg;
   localparam int unsigned ChainPagesW = 12;
   localparam int unsigned ChainHitsW = 16;
   localparam int unsigned ReadyQueueDepth = 16;
+  localparam int unsigned BmReadLatency = 6;
 
   // Uplink beats
   localparam int unsigned BeatW = 64;

@@ -1,5 +1,6 @@
 ../../rtl/sva/bw_sva_pkg.sv
 ../../rtl/bw_pkg.sv
+../../rtl/bw_reset_stage.sv
 ../../rtl/bw_fifo.sv
 ../../rtl/bw_crc32.sv
 ../../rtl/bw_formatter_pkg.sv

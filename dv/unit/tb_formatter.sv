@@ -60,8 +60,8 @@ module tb_formatter;
   bit tready_always;
   bit xoff_enable;
   int bm_ready_percent;
-  int latency_min;
-  int latency_max;
+  int read_latency;
+  int extra_delay_max;
   int truncate_percent;
   int chain_bad_percent;
   int desc_bad_percent;
@@ -150,6 +150,7 @@ module tb_formatter;
 
   logic [NumUplinks-1:0] lane_busy;
   logic [NumUplinks-1:0] xoff_prev;
+  logic [ResetStages-1:0] core_live_q;
   int xoff_beats[NumUplinks];
   int xoff_hold[NumUplinks];
   bit uplink_id_known[NumUplinks];
@@ -946,13 +947,14 @@ module tb_formatter;
             event_pages_total += record.pages_expected;
             event_beats_total += record.beats.size();
             event_budget_total += record.beats.size() +
-                record.pages_expected * (latency_max + 2) + record.chains_expected * 4 + 40;
+                record.pages_expected * (read_latency + extra_delay_max + 1) +
+                record.chains_expected * 4 + 40;
           end
         end
       end
     end
 
-    xoff_prev <= up_xoff;
+    xoff_prev <= core_live_q[ResetStages-1] ? up_xoff : '0;
   end
 
   // A slot is held from its offer until its lane is done, as the slice table holds it. The
@@ -1047,7 +1049,18 @@ module tb_formatter;
     walk_reads[lane] = 0;
   endfunction
 
-  // Buffer read ports: random ready, random latency, responses in order
+  // Follow the units' own reset stages, which keep the scheduler's XOFF flops clear until the
+  // core leaves reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      core_live_q <= '0;
+    end else begin
+      core_live_q <= {core_live_q, 1'b1};
+    end
+  end
+
+  // Buffer read ports. Ready comes from a flop and drops at random, and each response comes in
+  // order, no sooner than the read latency after its transfer edge and later by a random delay.
   always @(posedge clk) begin
     rd_rsp_t response;
     int due;
@@ -1077,7 +1090,7 @@ module tb_formatter;
           stall_reads[page_link[int'(fmt_bm_req[lane].page)]]++;
         end
         response = serve_read(lane, fmt_bm_req[lane]);
-        due = cycle + $urandom_range(latency_max, latency_min);
+        due = cycle + read_latency - 1 + $urandom_range(extra_delay_max, 0);
         if (due <= last_due[lane]) begin
           due = last_due[lane] + 1;
         end
@@ -1171,8 +1184,7 @@ module tb_formatter;
     tready_always = 0;
     xoff_enable = 1;
     bm_ready_percent = 70;
-    latency_min = 1;
-    latency_max = 12;
+    extra_delay_max = 6;
     truncate_percent = 10;
     chain_bad_percent = 1;
     desc_bad_percent = 1;
@@ -1212,11 +1224,12 @@ module tb_formatter;
              records_received - before_records, beats_checked - before_beats, errors);
   endtask
 
-  task automatic pulse_reset();
-    rst_n = 1'b0;
-    repeat (4) @(posedge clk);
+  // Release the reset and wait out the units' own reset stages before any traffic
+  task automatic release_reset();
     @(negedge clk);
     rst_n = 1'b1;
+    repeat (ResetStages) @(posedge clk);
+    $display("[%0d] core out of reset", cycle);
   endtask
 
   initial begin
@@ -1227,6 +1240,12 @@ module tb_formatter;
     if (!$value$plusargs("TEST_NAME=%s", test_name)) begin
       test_name = "tb_formatter";
     end
+
+    // Take the buffer's read latency from the package unless the run names another
+    if (!$value$plusargs("READ_LATENCY=%d", read_latency)) begin
+      read_latency = BmReadLatency;
+    end
+    $display("buffer read latency %0d cycles plus a random delay", read_latency);
 
     errors = 0;
     checks = 0;
@@ -1312,8 +1331,7 @@ module tb_formatter;
     // Reset
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
+    release_reset();
 
     run_phase("random traffic", 400);
 
@@ -1338,8 +1356,7 @@ module tb_formatter;
     tready_always = 1;
     xoff_enable = 0;
     bm_ready_percent = 100;
-    latency_min = 3;
-    latency_max = 6;
+    extra_delay_max = 1;
     hits_min = 20;
     hits_max = 80;
     links_max = 24;
@@ -1361,10 +1378,9 @@ module tb_formatter;
       fail($sformatf("lane stalled %0d cycles with tready high", stall_cycles_total));
     end
 
-    // Two-page blocks behind many chains at the longest read latency. The next chain must have
-    // its second page ready when its block starts, while later chains each hold a first page.
-    latency_min = 6;
-    latency_max = 6;
+    // Two-page blocks behind many chains with no extra read delay. The next chain must have its
+    // second page ready when its block starts, while later chains each hold a first page.
+    extra_delay_max = 0;
     hits_min = 17;
     hits_max = 32;
     throughput_records = 0;
@@ -1430,8 +1446,7 @@ module tb_formatter;
     tready_always = 1;
     xoff_enable = 0;
     bm_ready_percent = 100;
-    latency_min = 3;
-    latency_max = 3;
+    extra_delay_max = 0;
     chain_bad_percent = 0;
     desc_bad_percent = 0;
     data_bad_percent = 0;
@@ -1466,8 +1481,7 @@ module tb_formatter;
     tready_always = 1;
     xoff_enable = 0;
     bm_ready_percent = 100;
-    latency_min = 4;
-    latency_max = 4;
+    extra_delay_max = 0;
     chain_bad_percent = 0;
     desc_bad_percent = 0;
     data_bad_percent = 0;
@@ -1538,12 +1552,11 @@ module tb_formatter;
     links_max = 8;
     first_chain_hits = 320;
     $display("[%0d] phase held uplinks: later chains stop at their first page", cycle);
-    for (int round = 0; round < 40 && stall_records < 8; round++) begin
+    for (int round = 0; round < 80 && stall_records < 8; round++) begin
       int position;
       int first_pages;
       formatter_record record;
-      latency_min = 3 + round % 6;
-      latency_max = latency_min;
+      extra_delay_max = round % 6;
       @(negedge clk);
       tready_hold = 1;
       foreach (stall_reads[link]) begin
@@ -1634,8 +1647,7 @@ module tb_formatter;
         fail("tvalid rose in reset");
       end
     end
-    @(negedge clk);
-    rst_n = 1'b1;
+    release_reset();
     run_phase("after core reset", 60);
 
     $display("records %0d, beats %0d, blocks %0d, truncated %0d, poisoned %0d", records_received,
