@@ -72,6 +72,7 @@ module bw_formatter_walk
   typedef struct packed {
     logic desc_bad;
     logic desc_corrected;
+    logic has_pages;
     chain_desc_t chain;
   } chain_entry_t;
 
@@ -112,6 +113,8 @@ module bw_formatter_walk
   logic [WalkChases-1:0] chase_reading_q;
   chase_t chase_head_q;
   chase_t chase_tail_q;
+  logic [WalkChases-1:0] tail_onehot_q;
+  logic tail_busy;
   chase_t chase_next;
   chase_t chase_next_q;
   logic [WalkChases-1:0] head_onehot_q;
@@ -254,6 +257,7 @@ module bw_formatter_walk
 
   assign chain_buf_in.desc_bad = fmt_walk_rsp.desc_uncorrectable;
   assign chain_buf_in.desc_corrected = fmt_walk_rsp.desc_corrected;
+  assign chain_buf_in.has_pages = !fmt_walk_rsp.desc_uncorrectable && fmt_walk_rsp.chain.hits != '0;
   assign chain_buf_in.chain = fmt_walk_rsp.chain;
 
   bw_fifo #(
@@ -275,9 +279,12 @@ module bw_formatter_walk
   // Take the next chain with its descriptor, and give it a chase when it has pages to read
   assign take_bad = pair_buf_out.has_chain && chain_buf_out.desc_bad;
   assign take_hits = (!pair_buf_out.has_chain || take_bad) ? '0 : chain_buf_out.chain.hits;
-  assign take_walks = !pair_buf_out.drop && take_hits != '0;
+  // Judge the chain's pages from a flag made as its descriptor arrives, and the tail chase from a
+  // one-hot copy. Both keep the hit count and a decode off the path into the chase state.
+  assign take_walks = pair_buf_out.has_chain && !pair_buf_out.drop && chain_buf_out.has_pages;
+  assign tail_busy = |(chase_busy_q & tail_onehot_q);
   assign take_chain = pair_buf_valid && (!pair_buf_out.has_chain || chain_buf_valid) &&
-      (pair_buf_out.drop || block_buf_in_ready) && (!take_walks || !chase_busy_q[chase_tail_q]);
+      (pair_buf_out.drop || block_buf_in_ready) && (!take_walks || !tail_busy);
   assign chase_alloc = take_chain && take_walks;
 
   // Pages follow from the hit count, every page but the last being full
@@ -293,9 +300,11 @@ module bw_formatter_walk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chase_tail_q <= '0;
+      chase_tail_q  <= '0;
+      tail_onehot_q <= WalkChases'(1);
     end else if (chase_alloc) begin
-      chase_tail_q <= chase_tail_q + 1'b1;
+      chase_tail_q  <= chase_tail_q + 1'b1;
+      tail_onehot_q <= {tail_onehot_q[WalkChases-2:0], tail_onehot_q[WalkChases-1]};
     end
   end
 
@@ -369,9 +378,11 @@ module bw_formatter_walk
   end
 
   // Read the oldest chain's next page straight from the response, because that chain alone
-  // sets the pace of a slice record
+  // sets the pace of a slice record. Only a window that ends with the slice (hi at 4,096) is
+  // bypassed, so the first-tick compare stays off the path into the read request.
   assign chase_bypass = fmt_walk_rsp_page && rsp_tag.chase == chase_head_q &&
-      !rsp_info.chain_last && head_room;
+      rsp_tag.expects_next && rsp_tag.window.hi[BoundW-1] && fmt_walk_rsp.desc.next_valid &&
+      !fmt_walk_rsp.desc_uncorrectable && head_room;
   assign issue_any = chase_bypass || pick_any;
   assign issue_chase = chase_bypass ? chase_head_q : pick_chase;
   assign issue_onehot = chase_bypass ? head_onehot_q : pick_onehot;
@@ -464,10 +475,12 @@ module bw_formatter_walk
       chase_ready_q   <= '0;
       chase_reading_q <= '0;
     end else begin
-      if (chase_alloc) begin
-        chase_busy_q[chase_tail_q]    <= 1'b1;
-        chase_ready_q[chase_tail_q]   <= 1'b1;
-        chase_reading_q[chase_tail_q] <= 1'b1;
+      for (int chase = 0; chase < WalkChases; chase++) begin
+        if (chase_alloc && tail_onehot_q[chase]) begin
+          chase_busy_q[chase]    <= 1'b1;
+          chase_ready_q[chase]   <= 1'b1;
+          chase_reading_q[chase] <= 1'b1;
+        end
       end
       if (chase_retire) begin
         chase_busy_q[chase_head_q] <= 1'b0;
@@ -505,7 +518,7 @@ module bw_formatter_walk
       end
     end else begin
       for (int chase = 0; chase < WalkChases; chase++) begin
-        if (chase_alloc && chase_tail_q == chase_t'(chase)) begin
+        if (chase_alloc && tail_onehot_q[chase]) begin
           chase_q[chase].page <= chain_buf_out.chain.head;
           chase_q[chase].pages_left <= take_pages;
           chase_q[chase].hits_left <= take_hits;

@@ -49,6 +49,7 @@ module bw_formatter_sva
     input logic chase_retire,
     input chase_t issue_chase,
     input logic chase_bypass,
+    input logic rsp_chain_last,
     input logic [WalkChases-1:0] chase_parked,
     input logic [3:0] store_reserved_q,
     input logic [7:0] store_free_q,
@@ -325,6 +326,11 @@ module bw_formatter_sva
       chase_ready_q[issue_chase] && !chase_in_flight_q[issue_chase]))
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  // A bypassed read always follows a page that has a next page to read
+  a_bypass_reads_on :
+  assert property (@(posedge clk) disable iff (!rst_n) chase_bypass |-> !rsp_chain_last)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
   a_chase_rsp_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
       bm_fmt_rsp_valid && bm_fmt_rsp_kind == RD_PAGE |->
@@ -503,6 +509,7 @@ bind bw_formatter bw_formatter_sva u_formatter_sva (
     .chase_retire(u_walk.chase_retire),
     .issue_chase(u_walk.issue_chase),
     .chase_bypass(u_walk.chase_bypass),
+    .rsp_chain_last(u_walk.rsp_info.chain_last),
     .chase_parked(u_walk.chase_parked),
     .store_reserved_q(u_walk.store_reserved_q),
     .store_free_q(u_walk.store_free_q),
