@@ -70,7 +70,7 @@ module bw_formatter
   link_mask_t rec_bad_links_q;
   link_mask_t rec_fixed_links_q;
   link_mask_t rec_block_links_q;
-  logic [31:0] rec_hit_items_q;
+  logic [ItemW-1:0] rec_hit_items_q;
   logic rec_hit_carry_q;
   logic [BlockCountW-1:0] rec_blocks_q;
   rec_flags_t rec_flags_final;
@@ -391,7 +391,7 @@ module bw_formatter
             rec_hit_items_q[ItemsLowW-1:0] + (ItemsLowW + 1)'(chain_hits_q);
       end
       if (rec_hit_carry_q) begin
-        rec_hit_items_q[31:ItemsLowW] <= rec_hit_items_q[31:ItemsLowW] + 1'b1;
+        rec_hit_items_q[ItemW-1:ItemsLowW] <= rec_hit_items_q[ItemW-1:ItemsLowW] + 1'b1;
       end
       if (chain_pop_q && !chain_drop_q) begin
         rec_block_links_q[chain_link_q] <= 1'b1;

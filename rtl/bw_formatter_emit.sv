@@ -14,7 +14,7 @@ module bw_formatter_emit
     input logic fmt_emit_end,
     input rec_t fmt_emit_rec,
     input rec_flags_t fmt_emit_flags,
-    input logic [31:0] fmt_emit_hit_items,
+    input logic [ItemW-1:0] fmt_emit_hit_items,
     input logic [BlockCountW-1:0] fmt_emit_blocks,
     input link_mask_t fmt_emit_uncorrectable_links,
     input link_mask_t fmt_emit_corrected_links,
@@ -42,12 +42,23 @@ module bw_formatter_emit
     input logic us_fmt_tready
 );
 
-  localparam int unsigned ItemW = 32;
-  localparam int unsigned PairW = 3;
-  localparam int unsigned HeaderBeatW = 2;
+  localparam int unsigned PairW = $clog2(HitsPerPage / 2);
+  localparam int unsigned HeaderBeats = RecHeaderItems / 2;
+  localparam int unsigned HeaderBeatW = $clog2(HeaderBeats);
   localparam int unsigned TotalLowW = 8;
-  localparam logic [ItemW-1:0] PadItem = {RecCodePad, 28'h000_0000};
-  localparam logic [31:0] CrcInit = 32'hFFFF_FFFF;
+  localparam int unsigned CrcW = 32;
+  localparam int unsigned LinkPadW = ItemW - NumLinks;
+  localparam int unsigned RecCodeW = $bits(RecCodeHeader);
+  localparam int unsigned VersionW = $bits(RecFormatVersion);
+  localparam int unsigned ModeW = $bits(mode_e);
+  localparam int unsigned FlagsW = $bits(rec_flags_t);
+  localparam int unsigned UplinkCountW = $clog2(NumUplinks + 1);
+  localparam int unsigned VersionPadW = ItemW - RecCodeW - 1 - VersionW - EpochW;
+  localparam int unsigned TicksPadW = ItemW - ModeW - UplinkCountW - SliceTicksW - FlagsW;
+  localparam int unsigned FlagsPadW = ItemW - RecCodeW - FlagsW;
+  localparam int unsigned CtrlPadW = ItemW - RecCodeW - 4 - LinkW - ChainHitsW;
+  localparam logic [ItemW-1:0] PadItem = {RecCodePad, (ItemW - RecCodeW)'(0)};
+  localparam logic [CrcW-1:0] CrcInit = '1;
 
   typedef enum logic [2:0] {
     EMIT_IDLE,
@@ -111,7 +122,7 @@ module bw_formatter_emit
   logic [ChainHitsW-1:0] ev_kept_q;
   logic ev_page_bad_q;
   logic ev_chain_bad_q;
-  logic [31:0] ev_total_q;
+  logic [ItemW-1:0] ev_total_q;
   logic ev_total_carry_q;
   logic ev_wants_page;
   logic ev_job_done;
@@ -146,10 +157,10 @@ module bw_formatter_emit
   logic beat_valid_s2;
   logic [BeatW-1:0] beat_data_s2;
   logic beat_last_s2;
-  logic [31:0] crc_q;
-  logic [31:0] crc_next;
-  logic [31:0] crc_after_beat;
-  logic [31:0] crc_after_t6;
+  logic [CrcW-1:0] crc_q;
+  logic [CrcW-1:0] crc_next;
+  logic [CrcW-1:0] crc_after_beat;
+  logic [CrcW-1:0] crc_after_t6;
 
   assign unused_rec_slot = ^{
     fmt_emit_rec.early,
@@ -165,31 +176,30 @@ module bw_formatter_emit
   // Header beats
   always_comb begin
     unique case (emit_header_beat_q)
-      2'd0: begin
+      HeaderBeatW'(0): begin
         header_beat = {
           fmt_emit_rec.slice_id,
           RecCodeHeader,
-          3'h0,
+          VersionPadW'(0),
           fmt_emit_rec.is_event,
           RecFormatVersion,
           fmt_emit_rec.epoch
         };
       end
-      2'd1: begin
+      HeaderBeatW'(1): begin
         header_beat = {
-          6'h00,
+          (2 * ItemW - TriggerTicksW - TimeW)'(0),
           fmt_emit_rec.is_event ? fmt_emit_rec.trigger_before : trigger_ticks_t'(0),
-          fmt_emit_rec.start[TimeW-1:32],
-          fmt_emit_rec.start[31:0]
+          fmt_emit_rec.start
         };
       end
-      2'd2: begin
+      HeaderBeatW'(2): begin
         header_beat = {
-          8'h00,
+          LinkPadW'(0),
           fmt_emit_rec.link_mask,
           fmt_emit_rec.mode,
           fmt_emit_rec.uplinks,
-          7'h00,
+          TicksPadW'(0),
           fmt_emit_rec.ticks,
           fmt_emit_rec.flags
         };
@@ -197,9 +207,9 @@ module bw_formatter_emit
       // Links with a block and dead links go in the trailer of a slice record
       default: begin
         header_beat = {
-          8'h00,
+          LinkPadW'(0),
           fmt_emit_rec.is_event ? fmt_emit_rec.dead_mask : link_mask_t'(0),
-          8'h00,
+          LinkPadW'(0),
           fmt_emit_rec.is_event ? fmt_emit_rec.chain_mask : link_mask_t'(0)
         };
       end
@@ -219,7 +229,7 @@ module bw_formatter_emit
   // A slice block leaves before its pages are read and may leave before close, so its error
   // and dead bits stay clear
   assign ctrl_item = {
-    RecCodeLink, 1'b0, 1'b0, 1'b0, 1'b0, 3'b000, walk_emit_block.link, walk_emit_block.hits
+    RecCodeLink, 1'b0, 1'b0, 1'b0, 1'b0, CtrlPadW'(0), walk_emit_block.link, walk_emit_block.hits
   };
 
   // A beat holds the carried item and the even slot of the current pair
@@ -309,7 +319,7 @@ module bw_formatter_emit
     ev_chain_bad_q || walk_emit_block.desc_bad,
     ev_page_bad_q,
     dead_mask_padded[walk_emit_block.link],
-    3'b000,
+    CtrlPadW'(0),
     walk_emit_block.link,
     ev_kept_q
   };
@@ -393,7 +403,7 @@ module bw_formatter_emit
             ev_total_q[TotalLowW-1:0] + (TotalLowW + 1)'(fmt_emit_page_kept);
       end
       if (ev_total_carry_q) begin
-        ev_total_q[31:TotalLowW] <= ev_total_q[31:TotalLowW] + 1'b1;
+        ev_total_q[ItemW-1:TotalLowW] <= ev_total_q[ItemW-1:TotalLowW] + 1'b1;
       end
     end
   end
@@ -414,7 +424,7 @@ module bw_formatter_emit
         EMIT_HEADER: begin
           if (header_fire) begin
             emit_header_beat_q <= emit_header_beat_q + 1'b1;
-            if (emit_header_beat_q == 2'd3) begin
+            if (emit_header_beat_q == HeaderBeatW'(HeaderBeats - 1)) begin
               emit_state_q <= EMIT_BLOCKS;
             end
           end
@@ -462,7 +472,7 @@ module bw_formatter_emit
       end
       EMIT_BLOCKS: begin
         if (!blk_beat) begin
-          beat_s1_in.data = {trailer_hit_items, RecCodeTrailer, 12'h000, 8'h00, fmt_emit_flags};
+          beat_s1_in.data = {trailer_hit_items, RecCodeTrailer, FlagsPadW'(0), fmt_emit_flags};
         end else if (fmt_emit_rec.is_event) begin
           beat_s1_in.data = ev_beat;
         end else begin
@@ -470,13 +480,17 @@ module bw_formatter_emit
         end
       end
       EMIT_ERRORS: begin
-        beat_s1_in.data = {8'h00, fmt_emit_corrected_links, 8'h00, fmt_emit_uncorrectable_links};
+        beat_s1_in.data = {
+          LinkPadW'(0), fmt_emit_corrected_links, LinkPadW'(0), fmt_emit_uncorrectable_links
+        };
       end
       EMIT_LINKS: begin
-        beat_s1_in.data = {8'h00, fmt_emit_dead_links, 8'h00, fmt_emit_block_links};
+        beat_s1_in.data = {LinkPadW'(0), fmt_emit_dead_links, LinkPadW'(0), fmt_emit_block_links};
       end
       default: begin
-        beat_s1_in.data = {32'h0000_0000, fmt_emit_rec.epoch, 8'h00, fmt_emit_blocks};
+        beat_s1_in.data = {
+          ItemW'(0), fmt_emit_rec.epoch, (ItemW - EpochW - BlockCountW)'(0), fmt_emit_blocks
+        };
         beat_s1_in.last = 1'b1;
       end
     endcase

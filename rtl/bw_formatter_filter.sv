@@ -25,7 +25,6 @@ module bw_formatter_filter
     input logic emit_filter_page_pop
 );
 
-  localparam int unsigned ItemW = HitWordW;
   localparam int unsigned TickLsb = PayloadW;
   localparam int unsigned PrefixLevels = $clog2(HitsPerPage);
 

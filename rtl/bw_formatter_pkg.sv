@@ -7,6 +7,9 @@ package bw_formatter_pkg;
   localparam int unsigned BoundW = TickW + 1;
   localparam int unsigned PageHitsW = $clog2(HitsPerPage + 1);
 
+  // Record items, two to a beat
+  localparam int unsigned ItemW = HitWordW;
+
   // Chains walked at once by a lane, enough to cover the read latency
   localparam int unsigned WalkChases = 8;
   localparam int unsigned ChaseW = $clog2(WalkChases);
