@@ -42,18 +42,15 @@ module bw_formatter_filter
   page_hits_t kept_below[HitsPerPage];
   page_hits_t kept_count;
 
-  // Pack stage with spare entry
+  // Pack stage, two entries used in turn
   logic pack_load;
-  logic pack_free;
-  logic pack_valid_q;
-  page_data_t pack_data_q;
-  page_hits_t pack_kept_q;
-  page_info_t pack_info_q;
   page_data_t pack_data;
-  logic spare_valid_q;
-  page_data_t spare_data_q;
-  page_hits_t spare_kept_q;
-  page_info_t spare_info_q;
+  logic [1:0] pack_valid_q;
+  logic pack_read_q;
+  logic pack_write_q;
+  page_data_t pack_data_q[2];
+  page_hits_t pack_kept_q[2];
+  page_info_t pack_info_q[2];
 
   // Take the window test made as the page was stored, and move each tick to the window start
   assign keep_mask = fmt_filter_keep_all ? '1 : fmt_filter_page_keep;
@@ -94,9 +91,9 @@ module bw_formatter_filter
 
   assign kept_count = kept_below[HitsPerPage-1] + PageHitsW'(keep_mask[HitsPerPage-1]);
 
-  // The pack stage takes a page whenever its spare entry is empty, so no load here waits on
-  // the beat generator
-  assign pack_load = keep_valid_q && !spare_valid_q;
+  // The pack stage takes a page whenever an entry is free, so no load here waits on the beat
+  // generator
+  assign pack_load = keep_valid_q && !pack_valid_q[pack_write_q];
   assign keep_load = fmt_filter_page_valid && (!keep_valid_q || pack_load);
   assign filter_fmt_page_pop = keep_load;
 
@@ -131,45 +128,38 @@ module bw_formatter_filter
     end
   end
 
-  // Fill output from spare first
-  assign pack_free = !pack_valid_q || emit_filter_page_pop;
-
+  // Fill the entries in turn. The beat generator's pop only moves the read pointer, because
+  // it arrives too late to enable the wide page registers.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pack_valid_q <= 1'b0;
-    end else if (pack_free) begin
-      pack_valid_q <= spare_valid_q || pack_load;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pack_free) begin
-      pack_data_q <= spare_valid_q ? spare_data_q : pack_data;
-      pack_kept_q <= spare_valid_q ? spare_kept_q : keep_count_q;
-      pack_info_q <= spare_valid_q ? spare_info_q : keep_info_q;
-    end
-  end
-
-  // Park a page in the spare
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      spare_valid_q <= 1'b0;
+      pack_valid_q <= '0;
+      pack_read_q  <= 1'b0;
+      pack_write_q <= 1'b0;
     end else begin
-      spare_valid_q <= spare_valid_q ? !pack_free : pack_load && !pack_free;
+      if (pack_load) begin
+        pack_valid_q[pack_write_q] <= 1'b1;
+        pack_write_q <= !pack_write_q;
+      end
+      if (emit_filter_page_pop) begin
+        pack_valid_q[pack_read_q] <= 1'b0;
+        pack_read_q <= !pack_read_q;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pack_load && pack_valid_q) begin
-      spare_data_q <= pack_data;
-      spare_kept_q <= keep_count_q;
-      spare_info_q <= keep_info_q;
+    for (int entry = 0; entry < 2; entry++) begin
+      if (pack_load && pack_write_q == 1'(entry)) begin
+        pack_data_q[entry] <= pack_data;
+        pack_kept_q[entry] <= keep_count_q;
+        pack_info_q[entry] <= keep_info_q;
+      end
     end
   end
 
-  assign filter_emit_page_valid = pack_valid_q;
-  assign filter_emit_page_data  = pack_data_q;
-  assign filter_emit_page_kept  = pack_kept_q;
-  assign filter_emit_page_info  = pack_info_q;
+  assign filter_emit_page_valid = pack_valid_q[pack_read_q];
+  assign filter_emit_page_data  = pack_data_q[pack_read_q];
+  assign filter_emit_page_kept  = pack_kept_q[pack_read_q];
+  assign filter_emit_page_info  = pack_info_q[pack_read_q];
 
 endmodule

@@ -542,9 +542,9 @@ bind bw_formatter bw_formatter_sva u_formatter_sva (
     .event_pair_push(u_pairs.bound_valid_q),
     .event_pair_in_ready(u_pairs.pair_buf_in_ready),
     .keep_valid(u_filter.keep_valid_q),
-    .pack_valid(u_filter.pack_valid_q),
+    .pack_valid(u_filter.pack_valid_q != '0),
     .event_page_wanted(u_emit.event_blocks && u_emit.ev_wants_page),
-    .event_page_spent(u_filter.pack_kept_q == u_emit.ev_read_q),
+    .event_page_spent(u_filter.filter_emit_page_kept == u_emit.ev_read_q),
     .emit_page_pop(emit_fmt_page_pop),
     .chain_buf_count(u_walk.chain_buf_count),
     .block_buf_count(u_walk.block_buf_count)
