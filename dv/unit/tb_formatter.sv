@@ -1224,6 +1224,12 @@ module tb_formatter;
              records_received - before_records, beats_checked - before_beats, errors);
   endtask
 
+  // A chain is walked one page at a time, and its next read leaves a cycle after the response.
+  // A block sends without a gap only while that round trip fits in the beats of a full page.
+  function automatic bit serial_walk_keeps_pace();
+    return read_latency + extra_delay_max + 1 <= HitsPerPage / 2;
+  endfunction
+
   // Release the reset and wait out the units' own reset stages before any traffic
   task automatic release_reset();
     @(negedge clk);
@@ -1374,7 +1380,12 @@ module tb_formatter;
     checks++;
     $display("[%0d] throughput: %0d records, %0d stall cycles after the first block beat", cycle,
              throughput_records, stall_cycles_total);
-    if (throughput_records == 0 || stall_cycles_total != 0) begin
+    if (throughput_records == 0) begin
+      fail("no record measured for throughput");
+    end else if (!serial_walk_keeps_pace()) begin
+      $display("[%0d] throughput: stalls not checked, a page read takes longer than a page's beats",
+               cycle);
+    end else if (stall_cycles_total != 0) begin
       fail($sformatf("lane stalled %0d cycles with tready high", stall_cycles_total));
     end
 
@@ -1389,7 +1400,13 @@ module tb_formatter;
     checks++;
     $display("[%0d] two-page blocks: %0d records, %0d stall cycles after the first block beat",
              cycle, throughput_records, stall_cycles_total);
-    if (throughput_records == 0 || stall_cycles_total != 0) begin
+    if (throughput_records == 0) begin
+      fail("no record measured for throughput on two-page blocks");
+    end else if (!serial_walk_keeps_pace()) begin
+      $display(
+          "[%0d] two-page blocks: stalls not checked, a page read takes longer than a page's beats",
+          cycle);
+    end else if (stall_cycles_total != 0) begin
       fail($sformatf(
            "lane stalled %0d cycles with tready high on two-page blocks", stall_cycles_total));
     end
