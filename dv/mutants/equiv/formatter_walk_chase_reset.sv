@@ -180,12 +180,13 @@ module equiv_miter
     end
   end
 
-  // Keep the one-hot copies of the oldest and next chase consistent with their numbers
+  // Keep the one-hot copies of the oldest, next and tail chase consistent with their numbers
   always_comb begin
     if (started_q) begin
       assert (gold.head_onehot_q == WalkChases'(1) << gold.chase_head_q);
       assert (gold.next_onehot_q == WalkChases'(1) << gold.chase_next_q);
       assert (gold.chase_next_q == gold.chase_head_q + 1'b1);
+      assert (gold.tail_onehot_q == WalkChases'(1) << gold.chase_tail_q);
     end
   end
 
