@@ -947,9 +947,10 @@ block is sent.
    * - ``bw_formatter_filter``
      - Takes the window test that the walker made when it stored the page,
        counts the kept hits in its first stage and packs them in its second,
-       one page per cycle. Its output stage has a spare entry, so the walker
-       and the filter do not wait on the beat generator. Slice records pass
-       through unchanged.
+       one page per cycle. Its output stage has two entries used in turn,
+       so the walker and the filter do not wait on the beat generator, and
+       a pop only moves the read pointer. Slice records pass through
+       unchanged.
    * - ``bw_formatter_emit``
      - Builds header, blocks and trailer two items per beat. The CRC-32 runs
        in its own stage behind it.
@@ -1006,9 +1007,12 @@ that must wait.
    * - Read
      - Rule
    * - Oldest chain
-     - Goes first. Its next page is read straight from the response that
-       carries the pointer, so it reads one page per read latency plus one
-       cycle. It may use every slot.
+     - Goes first. It may use every slot. When its window ends with the
+       slice, as in every slice record, its next page is read straight from
+       the response that carries the pointer, so it reads one page per read
+       latency plus one cycle. With a window that ends inside the slice the
+       first tick must be compared first, and the next read leaves a cycle
+       later.
    * - Chain descriptor
      - Goes ahead of the other page reads while the descriptor buffer (four
        entries) has room.
@@ -1027,15 +1031,44 @@ longer to reach the beat generator than the eight beats of a full page. The
 filter and beat generator never hold a page that has nothing left to send
 for more than one cycle.
 
+The buffer manager answers each read in request order, no sooner than
+``bw_pkg::BmReadLatency`` cycles after the request is taken and later when
+the bank or the chain RAM is busy, and the lane cannot hold a response back.
+Every read therefore has its room before it is issued: a descriptor read
+takes a descriptor buffer entry, and a page read takes a page slot and a tag.
+No rule of the lane counts on a particular latency, so the lane is correct
+for any latency and any added delay. A block is sent without a gap as long
+as a page read, from the response that carries the pointer to the response
+of the next page, takes no more than the eight beats of a full page. That
+holds up to a latency of seven cycles. At eight cycles, or with added delay
+beyond seven, a chain whose pages were not read ahead loses about one beat
+per page, as the first chain of a record does.
+
 The formatter testbench reports the page reads per cycle of each lane from
-the first to the last page read of an event record. With a read latency of
-four cycles, event windows of at most 65 ticks and chains of 400 to 512
-hits, a lane reads 0.31 to 0.41 pages per cycle over the testbench's five
-seeds (``make test TESTS=^tb_formatter``), against 0.16 to 0.17 when it
-walked one chain at a time. The rest of
-each walk is spent on the oldest chain alone, whose pages before the window
-must be read one after another before its block can be sent, and on kept
-pages, which are read no faster than they are sent.
+the first to the last page read of an event record. With event windows of at
+most 65 ticks and chains of 400 to 512 hits, a lane reads these figures over
+the testbench's five seeds.
+
+.. list-table:: Event walk rate of a lane
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Read latency
+     - Pages per cycle
+     - Run
+   * - 6 cycles (``BmReadLatency``)
+     - 0.27 to 0.34
+     - ``make test TESTS=^tb_formatter``
+   * - 4 cycles
+     - 0.35 to 0.45
+     - ``make test TESTS=^tb_formatter POPPY_FLAGS='--timescale 1ns/1ps +READ_LATENCY=4'``
+   * - 8 cycles
+     - 0.24 to 0.30
+     - ``make test TESTS=^tb_formatter POPPY_FLAGS='--timescale 1ns/1ps +READ_LATENCY=8'``
+
+The rest of each walk is spent on the oldest chain alone, whose pages before
+the window must be read one after another before its block can be sent, and
+on kept pages, which are read no faster than they are sent.
 
 Each uplink has an AXI4-Stream register slice that holds a presented beat
 through XOFF.
