@@ -372,14 +372,15 @@ module bw_formatter
   end
 
   // Record totals. The hit count adds its upper half a cycle after the lower one, and the
-  // trailer waits for both.
+  // trailer waits for both. Totals and errors are cleared while the lane is idle rather than at
+  // the start, because the scheduler's start arrives late in the cycle.
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
       rec_hit_items_q <= '0;
       rec_hit_carry_q <= 1'b0;
       rec_blocks_q <= '0;
       rec_block_links_q <= '0;
-    end else if (record_start) begin
+    end else if (!busy_q) begin
       rec_hit_items_q <= '0;
       rec_hit_carry_q <= 1'b0;
       rec_blocks_q <= '0;
@@ -412,7 +413,7 @@ module bw_formatter
       rec_fixed_links_q <= '0;
       rec_ecc_bad_q <= 1'b0;
       rec_ecc_fixed_q <= 1'b0;
-    end else if (record_start) begin
+    end else if (!busy_q) begin
       rec_poison_q <= '0;
       rec_bad_links_q <= '0;
       rec_fixed_links_q <= '0;

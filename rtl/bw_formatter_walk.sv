@@ -419,7 +419,8 @@ module bw_formatter_walk
   assign walk_fmt_page = chase_bypass ? fmt_walk_rsp.desc.next_page : issue_state.page;
 
   // Queue each tag a cycle after its read is issued, so the queue write does not follow the
-  // issue decision. The response comes at least four cycles after the issue.
+  // issue decision. The tag reaches the head register two cycles after the issue, and no
+  // response can come before the read latency has passed after the request is taken.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_push_q <= 1'b0;
@@ -436,7 +437,8 @@ module bw_formatter_walk
 
   bw_fifo #(
       .WIDTH($bits(page_tag_t)),
-      .DEPTH(TagDepth)
+      .DEPTH(TagDepth),
+      .HEAD_REG(1'b1)
   ) u_tags (
       .clk(clk),
       .rst_n(rst_n),
