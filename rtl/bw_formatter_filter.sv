@@ -45,9 +45,14 @@ module bw_formatter_filter
   // Pack stage, two entries used in turn
   logic pack_load;
   page_data_t pack_data;
-  logic [1:0] pack_valid_q;
+  logic [1:0] pack_count_q;
+  logic [1:0] pack_count_next;
+  logic pack_full_q;
+  logic pack_any_q;
   logic pack_read_q;
+  logic pack_read_next;
   logic pack_write_q;
+  page_hits_t head_kept_q;
   page_data_t pack_data_q[2];
   page_hits_t pack_kept_q[2];
   page_info_t pack_info_q[2];
@@ -93,7 +98,7 @@ module bw_formatter_filter
 
   // The pack stage takes a page whenever an entry is free, so no load here waits on the beat
   // generator
-  assign pack_load = keep_valid_q && !pack_valid_q[pack_write_q];
+  assign pack_load = keep_valid_q && !pack_full_q;
   assign keep_load = fmt_filter_page_valid && (!keep_valid_q || pack_load);
   assign filter_fmt_page_pop = keep_load;
 
@@ -128,21 +133,25 @@ module bw_formatter_filter
     end
   end
 
-  // Fill the entries in turn. The beat generator's pop only moves the read pointer, because
-  // it arrives too late to enable the wide page registers.
+  // Fill the entries in turn. The beat generator's pop only moves the read pointer and the
+  // occupancy flags, because it arrives too late to enable the wide page registers.
+  assign pack_count_next = pack_count_q + 2'(pack_load) - 2'(emit_filter_page_pop);
+  assign pack_read_next  = pack_read_q ^ emit_filter_page_pop;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pack_valid_q <= '0;
+      pack_count_q <= '0;
+      pack_full_q  <= 1'b0;
+      pack_any_q   <= 1'b0;
       pack_read_q  <= 1'b0;
       pack_write_q <= 1'b0;
     end else begin
+      pack_count_q <= pack_count_next;
+      pack_full_q  <= pack_count_next == 2'd2;
+      pack_any_q   <= pack_count_next != '0;
+      pack_read_q  <= pack_read_next;
       if (pack_load) begin
-        pack_valid_q[pack_write_q] <= 1'b1;
         pack_write_q <= !pack_write_q;
-      end
-      if (emit_filter_page_pop) begin
-        pack_valid_q[pack_read_q] <= 1'b0;
-        pack_read_q <= !pack_read_q;
       end
     end
   end
@@ -157,9 +166,16 @@ module bw_formatter_filter
     end
   end
 
-  assign filter_emit_page_valid = pack_valid_q[pack_read_q];
+  // Keep the head entry's kept count in a register of its own, so the beat generator's count
+  // logic sees no select
+  always_ff @(posedge clk) begin
+    head_kept_q <= (pack_load && pack_write_q == pack_read_next) ? keep_count_q :
+        pack_kept_q[pack_read_next];
+  end
+
+  assign filter_emit_page_valid = pack_any_q;
   assign filter_emit_page_data  = pack_data_q[pack_read_q];
-  assign filter_emit_page_kept  = pack_kept_q[pack_read_q];
+  assign filter_emit_page_kept  = head_kept_q;
   assign filter_emit_page_info  = pack_info_q[pack_read_q];
 
 endmodule

@@ -542,7 +542,7 @@ bind bw_formatter bw_formatter_sva u_formatter_sva (
     .event_pair_push(u_pairs.bound_valid_q),
     .event_pair_in_ready(u_pairs.pair_buf_in_ready),
     .keep_valid(u_filter.keep_valid_q),
-    .pack_valid(u_filter.pack_valid_q != '0),
+    .pack_valid(u_filter.pack_any_q),
     .event_page_wanted(u_emit.event_blocks && u_emit.ev_wants_page),
     .event_page_spent(u_filter.filter_emit_page_kept == u_emit.ev_read_q),
     .emit_page_pop(emit_fmt_page_pop),
