@@ -947,10 +947,9 @@ block is sent.
    * - ``bw_formatter_filter``
      - Takes the window test that the walker made when it stored the page,
        counts the kept hits in its first stage and packs them in its second,
-       one page per cycle. Its output stage has two entries used in turn,
-       so the walker and the filter do not wait on the beat generator, and
-       a pop only moves the read pointer. Slice records pass through
-       unchanged.
+       one page per cycle. Its output stage has a spare entry, so the walker
+       and the filter do not wait on the beat generator. Slice records pass
+       through unchanged.
    * - ``bw_formatter_emit``
      - Builds header, blocks and trailer two items per beat. The CRC-32 runs
        in its own stage behind it.

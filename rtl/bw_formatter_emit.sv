@@ -104,6 +104,8 @@ module bw_formatter_emit
   logic blk_fire;
   logic blk_all_done;
   logic page_pop;
+  logic page_pop_if_ready;
+  logic ev_pop_if_ready;
   logic header_fire;
   logic trailer_fire;
   logic errors_fire;
@@ -247,7 +249,15 @@ module bw_formatter_emit
       (blk_pair == PairW'(HitsPerPage / 2 - 1) || blk_remaining <= ChainHitsW'(2));
 
   assign emit_walk_block_pop = (blk_fire && blk_start) || (ev_job_step && ev_job_done);
-  assign emit_fmt_page_pop = page_pop || ev_page_pop;
+
+  // Form the page pop with the output stage's ready last, because that ready comes late and the
+  // pop enables the filter's wide output registers
+  assign page_pop_if_ready = slice_blocks && (blk_active_q || walk_emit_block_valid) &&
+      blk_needs_page && fmt_emit_page_valid &&
+      (blk_pair == PairW'(HitsPerPage / 2 - 1) || blk_remaining <= ChainHitsW'(2));
+  assign ev_pop_if_ready = event_blocks && ev_wants_page && fmt_emit_page_valid && ev_page_spent;
+  assign emit_fmt_page_pop = (s1_ready && (page_pop_if_ready || ev_pop_if_ready)) ||
+      (ev_pop_if_ready && !ev_page_beat);
 
   assign header_fire = emit_state_q == EMIT_HEADER && s1_ready;
   assign trailer_fire = emit_state_q == EMIT_BLOCKS && s1_ready && fmt_emit_totals_settled &&

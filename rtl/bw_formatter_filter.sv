@@ -42,20 +42,18 @@ module bw_formatter_filter
   page_hits_t kept_below[HitsPerPage];
   page_hits_t kept_count;
 
-  // Pack stage, two entries used in turn
+  // Pack stage with spare entry
   logic pack_load;
+  logic pack_free;
+  logic pack_valid_q;
+  page_data_t pack_data_q;
+  page_hits_t pack_kept_q;
+  page_info_t pack_info_q;
   page_data_t pack_data;
-  logic [1:0] pack_count_q;
-  logic [1:0] pack_count_next;
-  logic pack_full_q;
-  logic pack_any_q;
-  logic pack_read_q;
-  logic pack_read_next;
-  logic pack_write_q;
-  page_hits_t head_kept_q;
-  page_data_t pack_data_q[2];
-  page_hits_t pack_kept_q[2];
-  page_info_t pack_info_q[2];
+  logic spare_valid_q;
+  page_data_t spare_data_q;
+  page_hits_t spare_kept_q;
+  page_info_t spare_info_q;
 
   // Take the window test made as the page was stored, and move each tick to the window start
   assign keep_mask = fmt_filter_keep_all ? '1 : fmt_filter_page_keep;
@@ -96,9 +94,9 @@ module bw_formatter_filter
 
   assign kept_count = kept_below[HitsPerPage-1] + PageHitsW'(keep_mask[HitsPerPage-1]);
 
-  // The pack stage takes a page whenever an entry is free, so no load here waits on the beat
-  // generator
-  assign pack_load = keep_valid_q && !pack_full_q;
+  // The pack stage takes a page whenever its spare entry is empty, so no load here waits on
+  // the beat generator
+  assign pack_load = keep_valid_q && !spare_valid_q;
   assign keep_load = fmt_filter_page_valid && (!keep_valid_q || pack_load);
   assign filter_fmt_page_pop = keep_load;
 
@@ -133,49 +131,45 @@ module bw_formatter_filter
     end
   end
 
-  // Fill the entries in turn. The beat generator's pop only moves the read pointer and the
-  // occupancy flags, because it arrives too late to enable the wide page registers.
-  assign pack_count_next = pack_count_q + 2'(pack_load) - 2'(emit_filter_page_pop);
-  assign pack_read_next  = pack_read_q ^ emit_filter_page_pop;
+  // Fill output from spare first
+  assign pack_free = !pack_valid_q || emit_filter_page_pop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pack_count_q <= '0;
-      pack_full_q  <= 1'b0;
-      pack_any_q   <= 1'b0;
-      pack_read_q  <= 1'b0;
-      pack_write_q <= 1'b0;
+      pack_valid_q <= 1'b0;
+    end else if (pack_free) begin
+      pack_valid_q <= spare_valid_q || pack_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pack_free) begin
+      pack_data_q <= spare_valid_q ? spare_data_q : pack_data;
+      pack_kept_q <= spare_valid_q ? spare_kept_q : keep_count_q;
+      pack_info_q <= spare_valid_q ? spare_info_q : keep_info_q;
+    end
+  end
+
+  // Park a page in the spare
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spare_valid_q <= 1'b0;
     end else begin
-      pack_count_q <= pack_count_next;
-      pack_full_q  <= pack_count_next == 2'd2;
-      pack_any_q   <= pack_count_next != '0;
-      pack_read_q  <= pack_read_next;
-      if (pack_load) begin
-        pack_write_q <= !pack_write_q;
-      end
+      spare_valid_q <= spare_valid_q ? !pack_free : pack_load && !pack_free;
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int entry = 0; entry < 2; entry++) begin
-      if (pack_load && pack_write_q == 1'(entry)) begin
-        pack_data_q[entry] <= pack_data;
-        pack_kept_q[entry] <= keep_count_q;
-        pack_info_q[entry] <= keep_info_q;
-      end
+    if (pack_load && pack_valid_q) begin
+      spare_data_q <= pack_data;
+      spare_kept_q <= keep_count_q;
+      spare_info_q <= keep_info_q;
     end
   end
 
-  // Keep the head entry's kept count in a register of its own, so the beat generator's count
-  // logic sees no select
-  always_ff @(posedge clk) begin
-    head_kept_q <= (pack_load && pack_write_q == pack_read_next) ? keep_count_q :
-        pack_kept_q[pack_read_next];
-  end
-
-  assign filter_emit_page_valid = pack_any_q;
-  assign filter_emit_page_data  = pack_data_q[pack_read_q];
-  assign filter_emit_page_kept  = head_kept_q;
-  assign filter_emit_page_info  = pack_info_q[pack_read_q];
+  assign filter_emit_page_valid = pack_valid_q;
+  assign filter_emit_page_data  = pack_data_q;
+  assign filter_emit_page_kept  = pack_kept_q;
+  assign filter_emit_page_info  = pack_info_q;
 
 endmodule
