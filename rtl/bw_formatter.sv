@@ -263,7 +263,13 @@ module bw_formatter
   always_ff @(posedge clk) begin
     if (req_head_free) begin
       fmt_bm_req <= req_spare_valid_q ? req_spare_q : req_issue_data;
-    end else if (req_issue) begin
+    end
+  end
+
+  // Write the spare on every issue, which finds it empty, so the buffer's late ready stays off
+  // its enable
+  always_ff @(posedge clk) begin
+    if (req_issue) begin
       req_spare_q <= req_issue_data;
     end
   end
