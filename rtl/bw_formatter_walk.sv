@@ -163,6 +163,7 @@ module bw_formatter_walk
   // Skip stage
   logic skip_valid_q;
   chase_t skip_chase_q;
+  logic [WalkChases-1:0] skip_onehot_q;
   store_ptr_t skip_slot_q;
   // Read only by the checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -349,7 +350,7 @@ module bw_formatter_walk
   always_comb begin
     for (int chase = 0; chase < WalkChases; chase++) begin
       chase_parked[chase] = !next_onehot_q[chase] && (list_count_q[chase] != '0 ||
-          (skip_valid_q && skip_chase_q == chase_t'(chase) && !skip_page));
+          (skip_onehot_q[chase] && !skip_drop_q));
       chase_eligible[chase] = chase_busy_q[chase] && chase_ready_q[chase];
       if (head_onehot_q[chase]) begin
         chase_eligible[chase] = chase_eligible[chase] && head_room;
@@ -550,11 +551,14 @@ module bw_formatter_walk
     end
   end
 
+  // Keep a one-hot copy of the chase in the skip stage, so the read pick needs no compare
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      skip_valid_q <= 1'b0;
+      skip_valid_q  <= 1'b0;
+      skip_onehot_q <= '0;
     end else begin
-      skip_valid_q <= fmt_walk_rsp_page;
+      skip_valid_q  <= fmt_walk_rsp_page;
+      skip_onehot_q <= fmt_walk_rsp_page ? WalkChases'(1) << rsp_tag.chase : '0;
     end
   end
 

@@ -56,6 +56,7 @@ module bw_formatter_sva
     input logic [2:0] rsp_slot,
     input logic skip_valid_q,
     input chase_t skip_chase_q,
+    input logic [WalkChases-1:0] skip_onehot_q,
     input logic skip_page,
     input logic skip_chain_last_q,
     input logic skip_keep_any_q,
@@ -317,6 +318,11 @@ module bw_formatter_sva
   assert property (@(posedge clk) disable iff (!rst_n) walk_offer_oldest |-> walk_offer_valid)
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  a_skip_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skip_onehot_q == (skip_valid_q ? WalkChases'(1) << skip_chase_q : '0))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
   // One page read in flight per chase, and only for a chase in use
   a_chase_one_read :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -516,6 +522,7 @@ bind bw_formatter bw_formatter_sva u_formatter_sva (
     .rsp_slot(u_walk.rsp_slot),
     .skip_valid_q(u_walk.skip_valid_q),
     .skip_chase_q(u_walk.skip_chase_q),
+    .skip_onehot_q(u_walk.skip_onehot_q),
     .skip_page(u_walk.skip_page),
     .skip_chain_last_q(u_walk.skip_chain_last_q),
     .skip_keep_any_q(u_walk.skip_keep_any_q),
@@ -542,7 +549,7 @@ bind bw_formatter bw_formatter_sva u_formatter_sva (
     .event_pair_push(u_pairs.bound_valid_q),
     .event_pair_in_ready(u_pairs.pair_buf_in_ready),
     .keep_valid(u_filter.keep_valid_q),
-    .pack_valid(u_filter.pack_any_q),
+    .pack_valid(u_filter.pack_valid_q),
     .event_page_wanted(u_emit.event_blocks && u_emit.ev_wants_page),
     .event_page_spent(u_filter.filter_emit_page_kept == u_emit.ev_read_q),
     .emit_page_pop(emit_fmt_page_pop),
