@@ -128,7 +128,8 @@ PROOFS = {
     },
     "61": {
         "top": "bw_formatter",
-        "files": ["rtl/bw_pkg.sv", "rtl/bw_formatter_pkg.sv", "rtl/bw_fifo.sv", "rtl/bw_crc32.sv",
+        "files": ["rtl/bw_pkg.sv", "rtl/bw_reset_stage.sv", "rtl/bw_formatter_pkg.sv",
+                  "rtl/bw_fifo.sv", "rtl/bw_crc32.sv",
                   "rtl/bw_formatter_pairs.sv", "rtl/bw_formatter_walk.sv",
                   "rtl/bw_formatter_filter.sv", "rtl/bw_formatter_emit.sv"],
         "harness": "formatter_request_default.sv",
