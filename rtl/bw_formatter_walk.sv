@@ -520,8 +520,10 @@ module bw_formatter_walk
         chase_q[chase] <= '0;
       end
     end else begin
+      // Load the free tail chase in every cycle, so its wide enable does not wait for the chain
+      // take. Its fields matter only once it is allocated.
       for (int chase = 0; chase < WalkChases; chase++) begin
-        if (chase_alloc && tail_onehot_q[chase]) begin
+        if (!chase_busy_q[chase] && tail_onehot_q[chase]) begin
           chase_q[chase].page <= chain_buf_out.chain.head;
           chase_q[chase].pages_left <= take_pages;
           chase_q[chase].hits_left <= take_hits;
