@@ -1046,7 +1046,10 @@ per page, as the first chain of a record does.
 The formatter testbench reports the page reads per cycle of each lane from
 the first to the last page read of an event record. With event windows of at
 most 65 ticks and chains of 400 to 512 hits, a lane reads these figures over
-the testbench's five seeds.
+the testbench's five seeds. The testbench takes its read latency from
+``BmReadLatency`` unless the plusarg ``+READ_LATENCY`` names another, and the
+other two rows were run with that plusarg added to the simulator's run
+options.
 
 .. list-table:: Event walk rate of a lane
    :header-rows: 1
@@ -1060,10 +1063,10 @@ the testbench's five seeds.
      - ``make test TESTS=^tb_formatter``
    * - 4 cycles
      - 0.35 to 0.45
-     - ``make test TESTS=^tb_formatter POPPY_FLAGS='--timescale 1ns/1ps +READ_LATENCY=4'``
+     - ``make test TESTS=^tb_formatter``, ``+READ_LATENCY=4``
    * - 8 cycles
      - 0.24 to 0.30
-     - ``make test TESTS=^tb_formatter POPPY_FLAGS='--timescale 1ns/1ps +READ_LATENCY=8'``
+     - ``make test TESTS=^tb_formatter``, ``+READ_LATENCY=8``
 
 The rest of each walk is spent on the oldest chain alone, whose pages before
 the window must be read one after another before its block can be sent, and
