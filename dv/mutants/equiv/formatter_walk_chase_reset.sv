@@ -172,11 +172,22 @@ module equiv_miter
     end
   end
 
-  // Keep the tag queue's pointers consistent with its count
+  // Keep the tag queue's pointers consistent with its count, and its head register with the
+  // oldest entry
   always_comb begin
     if (started_q) begin
       assert (gold.u_tags.count_q <= 4'(TagDepth));
       assert (gold.u_tags.wr_ptr_q == gold.u_tags.rd_ptr_q + gold.u_tags.count_q[2:0]);
+      if (gold.u_tags.count_q != '0) begin
+        assert (gold.u_tags.g_head.head_q == gold.u_tags.mem[gold.u_tags.rd_ptr_q]);
+      end
+    end
+  end
+
+  // Keep the skip stage's one-hot chase consistent with its number
+  always_comb begin
+    if (started_q) begin
+      assert (gold.skip_onehot_q == (gold.skip_valid_q ? WalkChases'(1) << gold.skip_chase_q : '0));
     end
   end
 
