@@ -70,7 +70,7 @@ module bw_formatter
   link_mask_t rec_bad_links_q;
   link_mask_t rec_fixed_links_q;
   link_mask_t rec_block_links_q;
-  logic [31:0] rec_hit_items_q;
+  logic [ItemW-1:0] rec_hit_items_q;
   logic rec_hit_carry_q;
   logic [BlockCountW-1:0] rec_blocks_q;
   rec_flags_t rec_flags_final;
@@ -263,7 +263,13 @@ module bw_formatter
   always_ff @(posedge clk) begin
     if (req_head_free) begin
       fmt_bm_req <= req_spare_valid_q ? req_spare_q : req_issue_data;
-    end else if (req_issue) begin
+    end
+  end
+
+  // Write the spare on every issue, which finds it empty, so the buffer's late ready stays off
+  // its enable
+  always_ff @(posedge clk) begin
+    if (req_issue) begin
       req_spare_q <= req_issue_data;
     end
   end
@@ -372,14 +378,15 @@ module bw_formatter
   end
 
   // Record totals. The hit count adds its upper half a cycle after the lower one, and the
-  // trailer waits for both.
+  // trailer waits for both. Totals and errors are cleared while the lane is idle rather than at
+  // the start, because the scheduler's start arrives late in the cycle.
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
       rec_hit_items_q <= '0;
       rec_hit_carry_q <= 1'b0;
       rec_blocks_q <= '0;
       rec_block_links_q <= '0;
-    end else if (record_start) begin
+    end else if (!busy_q) begin
       rec_hit_items_q <= '0;
       rec_hit_carry_q <= 1'b0;
       rec_blocks_q <= '0;
@@ -391,7 +398,7 @@ module bw_formatter
             rec_hit_items_q[ItemsLowW-1:0] + (ItemsLowW + 1)'(chain_hits_q);
       end
       if (rec_hit_carry_q) begin
-        rec_hit_items_q[31:ItemsLowW] <= rec_hit_items_q[31:ItemsLowW] + 1'b1;
+        rec_hit_items_q[ItemW-1:ItemsLowW] <= rec_hit_items_q[ItemW-1:ItemsLowW] + 1'b1;
       end
       if (chain_pop_q && !chain_drop_q) begin
         rec_block_links_q[chain_link_q] <= 1'b1;
@@ -412,7 +419,7 @@ module bw_formatter
       rec_fixed_links_q <= '0;
       rec_ecc_bad_q <= 1'b0;
       rec_ecc_fixed_q <= 1'b0;
-    end else if (record_start) begin
+    end else if (!busy_q) begin
       rec_poison_q <= '0;
       rec_bad_links_q <= '0;
       rec_fixed_links_q <= '0;

@@ -72,6 +72,7 @@ module bw_formatter_walk
   typedef struct packed {
     logic desc_bad;
     logic desc_corrected;
+    logic has_pages;
     chain_desc_t chain;
   } chain_entry_t;
 
@@ -112,6 +113,8 @@ module bw_formatter_walk
   logic [WalkChases-1:0] chase_reading_q;
   chase_t chase_head_q;
   chase_t chase_tail_q;
+  logic [WalkChases-1:0] tail_onehot_q;
+  logic tail_busy;
   chase_t chase_next;
   chase_t chase_next_q;
   logic [WalkChases-1:0] head_onehot_q;
@@ -160,6 +163,7 @@ module bw_formatter_walk
   // Skip stage
   logic skip_valid_q;
   chase_t skip_chase_q;
+  logic [WalkChases-1:0] skip_onehot_q;
   store_ptr_t skip_slot_q;
   // Read only by the checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -254,6 +258,7 @@ module bw_formatter_walk
 
   assign chain_buf_in.desc_bad = fmt_walk_rsp.desc_uncorrectable;
   assign chain_buf_in.desc_corrected = fmt_walk_rsp.desc_corrected;
+  assign chain_buf_in.has_pages = !fmt_walk_rsp.desc_uncorrectable && fmt_walk_rsp.chain.hits != '0;
   assign chain_buf_in.chain = fmt_walk_rsp.chain;
 
   bw_fifo #(
@@ -275,9 +280,12 @@ module bw_formatter_walk
   // Take the next chain with its descriptor, and give it a chase when it has pages to read
   assign take_bad = pair_buf_out.has_chain && chain_buf_out.desc_bad;
   assign take_hits = (!pair_buf_out.has_chain || take_bad) ? '0 : chain_buf_out.chain.hits;
-  assign take_walks = !pair_buf_out.drop && take_hits != '0;
+  // Judge the chain's pages from a flag made as its descriptor arrives, and the tail chase from a
+  // one-hot copy. Both keep the hit count and a decode off the path into the chase state.
+  assign take_walks = pair_buf_out.has_chain && !pair_buf_out.drop && chain_buf_out.has_pages;
+  assign tail_busy = |(chase_busy_q & tail_onehot_q);
   assign take_chain = pair_buf_valid && (!pair_buf_out.has_chain || chain_buf_valid) &&
-      (pair_buf_out.drop || block_buf_in_ready) && (!take_walks || !chase_busy_q[chase_tail_q]);
+      (pair_buf_out.drop || block_buf_in_ready) && (!take_walks || !tail_busy);
   assign chase_alloc = take_chain && take_walks;
 
   // Pages follow from the hit count, every page but the last being full
@@ -293,9 +301,11 @@ module bw_formatter_walk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chase_tail_q <= '0;
+      chase_tail_q  <= '0;
+      tail_onehot_q <= WalkChases'(1);
     end else if (chase_alloc) begin
-      chase_tail_q <= chase_tail_q + 1'b1;
+      chase_tail_q  <= chase_tail_q + 1'b1;
+      tail_onehot_q <= {tail_onehot_q[WalkChases-2:0], tail_onehot_q[WalkChases-1]};
     end
   end
 
@@ -340,7 +350,7 @@ module bw_formatter_walk
   always_comb begin
     for (int chase = 0; chase < WalkChases; chase++) begin
       chase_parked[chase] = !next_onehot_q[chase] && (list_count_q[chase] != '0 ||
-          (skip_valid_q && skip_chase_q == chase_t'(chase) && !skip_page));
+          (skip_onehot_q[chase] && !skip_drop_q));
       chase_eligible[chase] = chase_busy_q[chase] && chase_ready_q[chase];
       if (head_onehot_q[chase]) begin
         chase_eligible[chase] = chase_eligible[chase] && head_room;
@@ -369,9 +379,11 @@ module bw_formatter_walk
   end
 
   // Read the oldest chain's next page straight from the response, because that chain alone
-  // sets the pace of a slice record
+  // sets the pace of a slice record. Only a window that ends with the slice (hi at 4,096) is
+  // bypassed, so the first-tick compare stays off the path into the read request.
   assign chase_bypass = fmt_walk_rsp_page && rsp_tag.chase == chase_head_q &&
-      !rsp_info.chain_last && head_room;
+      rsp_tag.expects_next && rsp_tag.window.hi[BoundW-1] && fmt_walk_rsp.desc.next_valid &&
+      !fmt_walk_rsp.desc_uncorrectable && head_room;
   assign issue_any = chase_bypass || pick_any;
   assign issue_chase = chase_bypass ? chase_head_q : pick_chase;
   assign issue_onehot = chase_bypass ? head_onehot_q : pick_onehot;
@@ -408,7 +420,8 @@ module bw_formatter_walk
   assign walk_fmt_page = chase_bypass ? fmt_walk_rsp.desc.next_page : issue_state.page;
 
   // Queue each tag a cycle after its read is issued, so the queue write does not follow the
-  // issue decision. The response comes at least four cycles after the issue.
+  // issue decision. The tag reaches the head register two cycles after the issue, and no
+  // response can come before the read latency has passed after the request is taken.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_push_q <= 1'b0;
@@ -425,7 +438,8 @@ module bw_formatter_walk
 
   bw_fifo #(
       .WIDTH($bits(page_tag_t)),
-      .DEPTH(TagDepth)
+      .DEPTH(TagDepth),
+      .HEAD_REG(1'b1)
   ) u_tags (
       .clk(clk),
       .rst_n(rst_n),
@@ -464,10 +478,12 @@ module bw_formatter_walk
       chase_ready_q   <= '0;
       chase_reading_q <= '0;
     end else begin
-      if (chase_alloc) begin
-        chase_busy_q[chase_tail_q]    <= 1'b1;
-        chase_ready_q[chase_tail_q]   <= 1'b1;
-        chase_reading_q[chase_tail_q] <= 1'b1;
+      for (int chase = 0; chase < WalkChases; chase++) begin
+        if (chase_alloc && tail_onehot_q[chase]) begin
+          chase_busy_q[chase]    <= 1'b1;
+          chase_ready_q[chase]   <= 1'b1;
+          chase_reading_q[chase] <= 1'b1;
+        end
       end
       if (chase_retire) begin
         chase_busy_q[chase_head_q] <= 1'b0;
@@ -504,8 +520,10 @@ module bw_formatter_walk
         chase_q[chase] <= '0;
       end
     end else begin
+      // Load the free tail chase in every cycle, so its wide enable does not wait for the chain
+      // take. Its fields matter only once it is allocated.
       for (int chase = 0; chase < WalkChases; chase++) begin
-        if (chase_alloc && chase_tail_q == chase_t'(chase)) begin
+        if (!chase_busy_q[chase] && tail_onehot_q[chase]) begin
           chase_q[chase].page <= chain_buf_out.chain.head;
           chase_q[chase].pages_left <= take_pages;
           chase_q[chase].hits_left <= take_hits;
@@ -535,11 +553,14 @@ module bw_formatter_walk
     end
   end
 
+  // Keep a one-hot copy of the chase in the skip stage, so the read pick needs no compare
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      skip_valid_q <= 1'b0;
+      skip_valid_q  <= 1'b0;
+      skip_onehot_q <= '0;
     end else begin
-      skip_valid_q <= fmt_walk_rsp_page;
+      skip_valid_q  <= fmt_walk_rsp_page;
+      skip_onehot_q <= fmt_walk_rsp_page ? WalkChases'(1) << rsp_tag.chase : '0;
     end
   end
 
