@@ -71,23 +71,17 @@ module bw_buffer_mgr_release
     end
   end
 
-  assign group_first = group_any & (~group_any + 1'b1);
+  assign group_first = NumGroups'(lowest_onehot(SearchW'(group_any)));
 
   always_comb begin
     for (int group = 0; group < NumGroups; group++) begin
       link_onehot[group*GroupSize+:GroupSize] = group_first[group] ?
-          remaining_q[group*GroupSize+:GroupSize] &
-          (~remaining_q[group*GroupSize+:GroupSize] + 1'b1) : '0;
+          GroupSize'(lowest_onehot(SearchW'(remaining_q[group*GroupSize+:GroupSize]))) : '0;
     end
   end
 
   // Encode the picked link
-  always_comb begin
-    link = '0;
-    for (int index = 0; index < NumLinks; index++) begin
-      link = link | (link_onehot[index] ? LinkW'(index) : '0);
-    end
-  end
+  assign link = LinkW'(onehot_index(SearchW'(link_onehot)));
 
   assign rel_chain_req_valid = busy_q && group_any != '0 &&
       (BufferCountW'(pending_q) + buffer_count) < BufferCountW'(BufferDepth);
