@@ -54,8 +54,11 @@ report_worst_slack -max > [file join $out_dir worst_slack.rpt]
 report_tns -max > [file join $out_dir tns.rpt]
 report_estimate -path_count 4 > [file join $out_dir estimate.rpt]
 
-# Collect the failing ends, one group per register or pin with indexes removed
-puts "synth: grouping failing ends"
+# Collect every end within the margin of the clock, one group per register or pin with
+# indexes removed. Groups that meet the clock are kept too, so the summary shows the whole
+# near-critical set and not only what fails in this run.
+set margin 50
+puts "synth: grouping ends within $margin ps of the clock"
 set macro_cells [get_cells -filter "is_macro==true"]
 set ends [concat [all_registers -data_pins] [all_outputs] \
     [get_pins -of_objects $macro_cells -filter "direction==input"]]
@@ -63,7 +66,7 @@ set worst [dict create]
 set count [dict create]
 foreach end $ends {
   set slack [get_property $end slack_max]
-  if {$slack >= 0} {
+  if {$slack >= $margin} {
     continue
   }
   set name [get_full_name $end]
@@ -77,14 +80,15 @@ foreach end $ends {
 
 # Write one line per group and the full worst path of each
 set groups [lsort -real -index 1 [lmap {group entry} $worst {list $group [lindex $entry 0] [lindex $entry 1]}]]
-set group_file [open [file join $out_dir failing_groups.rpt] w]
-puts $group_file "failing groups [llength $groups]"
+set group_file [open [file join $out_dir critical_groups.rpt] w]
+puts $group_file "margin $margin"
+puts $group_file "critical groups [llength $groups]"
 foreach item $groups {
   lassign $item group slack end
   puts $group_file [format "group %s ends %d slack %.1f" $group [dict get $count $group] $slack]
 }
 close $group_file
-set path_file [file join $out_dir failing_paths.rpt]
+set path_file [file join $out_dir critical_paths.rpt]
 close [open $path_file w]
 foreach item $groups {
   report_checks -to [lindex $item 2] >> $path_file

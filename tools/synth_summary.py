@@ -65,22 +65,23 @@ def check_log(folder):
 
 
 def parse_groups(folder):
-    lines = read_report(folder, "failing_groups.rpt")
-    if not lines:
-        raise ReportError("failing_groups.rpt is empty")
-    header = re.fullmatch(r"failing groups (\d+)", lines[0])
-    if not header:
-        raise ReportError(f"failing_groups.rpt: cannot parse the header: {lines[0]}")
+    lines = read_report(folder, "critical_groups.rpt")
+    if len(lines) < 2:
+        raise ReportError("critical_groups.rpt has no header")
+    margin = re.fullmatch(r"margin (-?[0-9.]+)", lines[0])
+    header = re.fullmatch(r"critical groups (\d+)", lines[1])
+    if not margin or not header:
+        raise ReportError(f"critical_groups.rpt: cannot parse the header: {lines[0]} / {lines[1]}")
     groups = []
-    for line in lines[1:]:
+    for line in lines[2:]:
         match = re.fullmatch(r"group (\S+) ends (\d+) slack (-?[0-9.]+)", line)
         if not match:
-            raise ReportError(f"failing_groups.rpt: cannot parse: {line}")
+            raise ReportError(f"critical_groups.rpt: cannot parse: {line}")
         groups.append({"group": match.group(1), "ends": int(match.group(2)),
                        "slack": float(match.group(3))})
     if len(groups) != int(header.group(1)):
-        raise ReportError(f"failing_groups.rpt names {header.group(1)} groups but lists {len(groups)}")
-    return groups
+        raise ReportError(f"critical_groups.rpt names {header.group(1)} groups but lists {len(groups)}")
+    return float(margin.group(1)), groups
 
 
 # One block per path from report_checks
@@ -89,19 +90,19 @@ def parse_paths(folder):
     current = None
     port_line = re.compile(r"\s*-?[0-9.]+\s+-?[0-9.]+\s+[v^]\s+\d+\s+[0-9.]+\s+[0-9.]+\s+\S+ \(port\) \S+")
     cell_line = re.compile(r"\s*-?[0-9.]+\s+-?[0-9.]+\s+[v^]\s+\d+\s+[0-9.]+\s+[0-9.]+\s+(\S+ -> \S+)\s+\((\S+)\)\s+\S+")
-    for line in read_report(folder, "failing_paths.rpt"):
+    for line in read_report(folder, "critical_paths.rpt"):
         if line.startswith("Endpoint "):
             match = re.fullmatch(r"Endpoint (\S+), slack (-?[0-9.]+)", line)
             if not match:
-                raise ReportError(f"failing_paths.rpt: cannot parse: {line}")
+                raise ReportError(f"critical_paths.rpt: cannot parse: {line}")
             current = {"end": match.group(1), "slack": float(match.group(2)), "cells": []}
             paths.append(current)
         elif current is None:
-            raise ReportError(f"failing_paths.rpt: line before the first endpoint: {line}")
+            raise ReportError(f"critical_paths.rpt: line before the first endpoint: {line}")
         elif line.startswith("Startpoint "):
             match = re.fullmatch(r"Startpoint (\S+), (rising|falling) edge of (\S+)", line)
             if not match:
-                raise ReportError(f"failing_paths.rpt: cannot parse: {line}")
+                raise ReportError(f"critical_paths.rpt: cannot parse: {line}")
             current["start"] = match.group(1)
         elif re.match(r"\s+delay\s+time\s+fanout", line):
             continue
@@ -111,15 +112,15 @@ def parse_paths(folder):
             continue
         elif re.search(r"\s(arrival at|required|slack)\b", line):
             if "slack" in line and not re.fullmatch(r"\s*-?[0-9.]+\s+slack \((violated|met)\)", line):
-                raise ReportError(f"failing_paths.rpt: cannot parse: {line}")
+                raise ReportError(f"critical_paths.rpt: cannot parse: {line}")
         else:
             match = cell_line.match(line)
             if not match:
-                raise ReportError(f"failing_paths.rpt: cannot parse: {line}")
+                raise ReportError(f"critical_paths.rpt: cannot parse: {line}")
             current["cells"].append(match.group(2))
     for path in paths:
         if "start" not in path or not path["cells"]:
-            raise ReportError(f"failing_paths.rpt: the path to {path['end']} is incomplete")
+            raise ReportError(f"critical_paths.rpt: the path to {path['end']} is incomplete")
     return paths
 
 
@@ -166,13 +167,13 @@ def main():
         check_log(folder)
         results = parse_results(folder)
         estimate = parse_estimate(folder)
-        groups = parse_groups(folder)
+        margin, groups = parse_groups(folder)
         paths = parse_paths(folder)
     except ReportError as error:
         print(f"synth: {error}", file=sys.stderr)
         return 1
     if len(paths) != len(groups):
-        print(f"synth: {len(groups)} failing groups but {len(paths)} paths", file=sys.stderr)
+        print(f"synth: {len(groups)} critical groups but {len(paths)} paths", file=sys.stderr)
         return 1
     modules = instance_map(rtl_folder)
 
@@ -183,10 +184,11 @@ def main():
         f"worst setup slack  {results['worst']:.1f} ps (slow corner, ideal clocks, no repair)",
         f"total neg. slack   {results['total']:.1f} ps",
         f"layout estimate    {estimate:+.0f} ps against the clock",
-        f"failing groups     {len(groups)}",
+        f"failing groups     {sum(1 for group in groups if group['slack'] < 0)}",
+        f"groups within {margin:.0f} ps {len(groups)}",
     ]
 
-    # Failing paths by the module that holds the end
+    # Paths within the margin by the module that holds the end
     by_module = {}
     for group, path in zip(groups, paths):
         module = owner(path["end"], top, modules)
