@@ -84,6 +84,15 @@ module bw_link_rx
     FRAME_DROP
   } frame_state_e;
 
+  // Word type as one flag per kind, each set only for a valid word
+  typedef struct packed {
+    logic hit;
+    logic header;
+    logic idle;
+    logic trailer;
+    logic unknown;
+  } word_class_t;
+
   // Halves of a 48-bit less-than, registered before they are combined
   typedef struct packed {
     logic high_less;
@@ -147,19 +156,20 @@ module bw_link_rx
 
   // Decision stage
   logic word_valid_s4;
-  word_kind_e word_kind_s4;
+  word_class_t word_class_s4;
   logic word_idle_s4;
   tick_time_t word_time_s4;
   logic [HitOffsetHighW-1:0] word_high_inc_s4;
   logic implausible_s4;
   logic [HitOffsetW-1:0] hit_offset_s4;
   payload_t hit_payload_s4;
-  logic [FrameHitCountW-1:0] trailer_count_s4;
   logic crc_match_s4;
   tick_time_t local_time_s4;
-  time_compare_t behind_accepted_s4;
-  time_compare_t behind_marker_s4;
-  time_compare_t behind_frame_s4;
+  logic behind_ahead_s4;
+  logic behind_held_s4;
+  logic behind_accepted;
+  logic count_mismatch_s4;
+  logic hit_malformed_s4;
 
   // Link state
   logic locked_q;
@@ -172,9 +182,8 @@ module bw_link_rx
   logic [HitOffsetHighW-1:0] frame_high_inc_q;
   tick_time_t frame_last_time_q;
   tick_time_t accepted_time_q;
+  logic accepted_update_q;
   logic accepted_valid_q;
-  logic accepted_marker_q;
-  logic accepted_frame_q;
 
   // Decision results
   logic locked_d;
@@ -187,9 +196,12 @@ module bw_link_rx
   logic frame_dropped_good;
   logic marker_accept;
   logic frame_accept;
+  logic frame_open;
+  logic frame_drop;
+  logic hit_counted;
   logic timestamp_bad;
-  logic hit_malformed;
-  logic behind_accepted;
+  logic trailer_bad;
+  logic [FrameHitCountW-1:0] frame_hits_plus;
   logic lock_loss;
   logic [BadCountW-1:0] bad_events;
   logic [BadCountW-1:0] bad_sum;
@@ -393,7 +405,6 @@ module bw_link_rx
 
   always_ff @(posedge clk) begin
     if (word_valid_s3) begin
-      word_kind_s4 <= word_kind_s3;
       word_idle_s4 <= word_kind_s3 == WORD_IDLE;
       word_time_s4 <= word_time_s3;
       // Take the high part plus one from increments of the previous stage
@@ -403,12 +414,51 @@ module bw_link_rx
       implausible_s4 <= implausible_s3;
       hit_offset_s4 <= hit_offset_s3;
       hit_payload_s4 <= hit_payload_s3;
-      trailer_count_s4 <= trailer_count_s3;
       crc_match_s4 <= crc_match_s3;
       local_time_s4 <= local_time_s3;
-      behind_accepted_s4 <= compare_time(word_time_s3, accepted_time_q);
-      behind_marker_s4 <= compare_time(word_time_s3, word_time_s4);
-      behind_frame_s4 <= compare_time(word_time_s3, frame_last_time_q);
+    end
+  end
+
+  // Decode the word type into flags for the decision stage
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
+      word_class_s4 <= '0;
+    end else begin
+      word_class_s4.hit <= word_valid_s3 && word_kind_s3 == WORD_HIT;
+      word_class_s4.header <= word_valid_s3 && word_kind_s3 == WORD_HEADER;
+      word_class_s4.idle <= word_valid_s3 && word_kind_s3 == WORD_IDLE;
+      word_class_s4.trailer <= word_valid_s3 && word_kind_s3 == WORD_TRAILER;
+      word_class_s4.unknown <= word_valid_s3 && word_kind_s3 == WORD_UNKNOWN;
+    end
+  end
+
+  // Check the word against the frame and accepted time that the word ahead leaves behind. The
+  // checks are formed for every outcome of the word ahead from registers. The frame checks are
+  // selected by its decision. The time check is registered for both outcomes and selected in the
+  // decision stage, because a late select here is moved into the 48-bit compare by synthesis.
+  assign frame_hits_plus = frame_hits_q + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (word_valid_s3) begin
+      behind_ahead_s4 <= time_less(
+          compare_time(word_time_s3, word_idle_s4 ? word_time_s4 : frame_last_time_q)
+      );
+      behind_held_s4 <= time_less(
+          compare_time(word_time_s3, accepted_update_q ? capture_time_s5 : accepted_time_q)
+      );
+
+      if (frame_start) begin
+        count_mismatch_s4 <= trailer_count_s3 != '0;
+        hit_malformed_s4  <= 1'b0;
+      end else if (hit_counted) begin
+        count_mismatch_s4 <= trailer_count_s3 != frame_hits_plus;
+        hit_malformed_s4  <= (frame_hits_plus == FrameHitCountW'(FrameMaxHits)) ||
+            (hit_offset_s3 < hit_offset_s4);
+      end else begin
+        count_mismatch_s4 <= trailer_count_s3 != frame_hits_q;
+        hit_malformed_s4  <= (frame_hits_q == FrameHitCountW'(FrameMaxHits)) ||
+            (hit_offset_s3 < last_offset_q);
+      end
     end
   end
 
@@ -419,128 +469,72 @@ module bw_link_rx
     hit_low_sum[HitOffsetW-1:0]
   };
 
-  // Select the regression result
-  always_comb begin
-    if (accepted_marker_q) begin
-      behind_accepted = time_less(behind_marker_s4);
-    end else if (accepted_frame_q) begin
-      behind_accepted = time_less(behind_frame_s4);
-    end else begin
-      behind_accepted = time_less(behind_accepted_s4);
-    end
-  end
-
+  assign behind_accepted = accepted_update_q ? behind_ahead_s4 : behind_held_s4;
   assign timestamp_bad = implausible_s4 || (accepted_valid_q && behind_accepted);
 
   // Check FIFO room. An idle inside a frame finds the room left after the rollback.
-  assign fifo_full_for_idle = (frame_state_q == FRAME_OPEN) ? fifo_visible_full : fifo_full;
+  assign frame_open = frame_state_q == FRAME_OPEN;
+  assign frame_drop = frame_state_q == FRAME_DROP;
+  assign fifo_full_for_idle = frame_open ? fifo_visible_full : fifo_full;
+  assign trailer_bad = count_mismatch_s4 || !crc_match_s4;
 
-  // Flag malformed hits
-  assign hit_malformed = (frame_hits_q == FrameHitCountW'(FrameMaxHits)) ||
-      (hit_offset_s4 < last_offset_q);
+  // Decide the FIFO actions as flat terms of the word flags. Each term is one case of the
+  // frame state table below, written out so the late actions reach the FIFO through few levels.
+  assign frame_start = locked_q && word_class_s4.header && !timestamp_bad;
+  assign marker_accept = locked_q && word_class_s4.idle && !timestamp_bad && !fifo_full_for_idle;
+  assign frame_accept = locked_q && word_class_s4.trailer && frame_open && !trailer_bad;
+  assign frame_dropped_good = locked_q && word_class_s4.trailer && frame_drop && !trailer_bad;
+  assign hit_accept = locked_q && word_class_s4.hit && frame_open && !hit_malformed_s4 &&
+      !fifo_full;
+  assign hit_dropped = locked_q && word_class_s4.hit && !hit_malformed_s4 &&
+      ((frame_open && fifo_full) || frame_drop);
+  assign hit_counted = hit_accept || hit_dropped;
+  assign fifo_rollback = locked_q && frame_open && (word_class_s4.header || word_class_s4.idle ||
+      word_class_s4.unknown || (word_class_s4.trailer && trailer_bad) ||
+      (word_class_s4.hit && (hit_malformed_s4 || fifo_full)));
 
-  // Decide the word's outcome
+  // Advance the frame state and flag the word's errors
   always_comb begin
     frame_state_d = frame_state_q;
-    frame_start = 1'b0;
-    hit_accept = 1'b0;
-    hit_dropped = 1'b0;
-    frame_dropped_good = 1'b0;
-    marker_accept = 1'b0;
-    frame_accept = 1'b0;
-    fifo_rollback = 1'b0;
     events_d = '0;
 
-    if (word_valid_s4 && !locked_q) begin
-      unique case (word_kind_s4)
-        WORD_HEADER: frame_state_d = FRAME_SKIP;
-        WORD_IDLE, WORD_TRAILER: frame_state_d = FRAME_OUT;
-        default: ;
-      endcase
-    end else if (word_valid_s4) begin
-      unique case (word_kind_s4)
-        WORD_HEADER: begin
-          if (frame_state_q == FRAME_OPEN) begin
-            events_d.framing_error = 1'b1;
-            fifo_rollback = 1'b1;
-          end
-          if (timestamp_bad) begin
-            events_d.timestamp_error = 1'b1;
-            frame_state_d = FRAME_SKIP;
-          end else begin
-            frame_start   = 1'b1;
-            frame_state_d = FRAME_OPEN;
-          end
-        end
-
-        WORD_IDLE: begin
-          if (frame_state_q == FRAME_OPEN) begin
-            events_d.framing_error = 1'b1;
-            fifo_rollback = 1'b1;
-          end
-          frame_state_d = FRAME_OUT;
-          if (timestamp_bad) begin
-            events_d.timestamp_error = 1'b1;
-          end else if (fifo_full_for_idle) begin
-            events_d.overflow = 1'b1;
-          end else begin
-            marker_accept = 1'b1;
-          end
-        end
-
-        WORD_TRAILER: begin
-          frame_state_d = FRAME_OUT;
-          if (frame_state_q == FRAME_OUT) begin
-            events_d.framing_error = 1'b1;
-          end else if (frame_state_q == FRAME_OPEN) begin
-            if (trailer_count_s4 != frame_hits_q) begin
-              events_d.framing_error = 1'b1;
-              fifo_rollback = 1'b1;
-            end else if (!crc_match_s4) begin
-              events_d.crc_error = 1'b1;
-              fifo_rollback = 1'b1;
-            end else begin
-              frame_accept = 1'b1;
-            end
-          end else if (frame_state_q == FRAME_DROP) begin
-            frame_dropped_good = (trailer_count_s4 == frame_hits_q) && crc_match_s4;
-          end
-        end
-
-        WORD_UNKNOWN: begin
-          events_d.framing_error = 1'b1;
-          fifo_rollback = (frame_state_q == FRAME_OPEN);
+    if (!locked_q) begin
+      if (word_class_s4.header) begin
+        frame_state_d = FRAME_SKIP;
+      end else if (word_class_s4.idle || word_class_s4.trailer) begin
+        frame_state_d = FRAME_OUT;
+      end
+    end else if (word_class_s4.header) begin
+      events_d.framing_error = frame_open;
+      events_d.timestamp_error = timestamp_bad;
+      frame_state_d = timestamp_bad ? FRAME_SKIP : FRAME_OPEN;
+    end else if (word_class_s4.idle) begin
+      events_d.framing_error = frame_open;
+      events_d.timestamp_error = timestamp_bad;
+      events_d.overflow = !timestamp_bad && fifo_full_for_idle;
+      frame_state_d = FRAME_OUT;
+    end else if (word_class_s4.trailer) begin
+      events_d.framing_error = (frame_state_q == FRAME_OUT) || (frame_open && count_mismatch_s4);
+      events_d.crc_error = frame_open && !count_mismatch_s4 && !crc_match_s4;
+      frame_state_d = FRAME_OUT;
+    end else if (word_class_s4.unknown) begin
+      events_d.framing_error = 1'b1;
+      frame_state_d = FRAME_SKIP;
+    end else if (word_class_s4.hit) begin
+      if (frame_state_q == FRAME_OUT) begin
+        events_d.framing_error = 1'b1;
+        frame_state_d = FRAME_SKIP;
+      end else if (frame_open || frame_drop) begin
+        // Follow a frame dropped for a full buffer to its trailer, whose checks decide
+        // whether its time still counts for the link's age
+        if (hit_malformed_s4) begin
+          events_d.framing_error = frame_open;
           frame_state_d = FRAME_SKIP;
+        end else if (frame_open && fifo_full) begin
+          events_d.overflow = 1'b1;
+          frame_state_d = FRAME_DROP;
         end
-
-        default: begin
-          if (frame_state_q == FRAME_OUT) begin
-            events_d.framing_error = 1'b1;
-            frame_state_d = FRAME_SKIP;
-          end else if (frame_state_q == FRAME_OPEN) begin
-            if (hit_malformed) begin
-              events_d.framing_error = 1'b1;
-              fifo_rollback = 1'b1;
-              frame_state_d = FRAME_SKIP;
-            end else if (fifo_full) begin
-              events_d.overflow = 1'b1;
-              fifo_rollback = 1'b1;
-              hit_dropped = 1'b1;
-              frame_state_d = FRAME_DROP;
-            end else begin
-              hit_accept = 1'b1;
-            end
-          end else if (frame_state_q == FRAME_DROP) begin
-            // Follow a frame dropped for a full buffer to its trailer, whose checks decide
-            // whether its time still counts for the link's age
-            if (hit_malformed) begin
-              frame_state_d = FRAME_SKIP;
-            end else begin
-              hit_dropped = 1'b1;
-            end
-          end
-        end
-      endcase
+      end
     end
   end
 
@@ -558,9 +552,9 @@ module bw_link_rx
     good_run_d = good_run_q;
     bad_run_d  = bad_run_q;
     if (word_valid_s4 && !locked_q) begin
-      if (word_kind_s4 == WORD_UNKNOWN) begin
+      if (word_class_s4.unknown) begin
         good_run_d = '0;
-      end else if (word_kind_s4 != WORD_HIT) begin
+      end else if (!word_class_s4.hit) begin
         if (good_run_q == LockCountW'(LockGoodWords - 1)) begin
           locked_d   = 1'b1;
           good_run_d = '0;
@@ -611,22 +605,25 @@ module bw_link_rx
       frame_hits_q  <= '0;
       last_offset_q <= '0;
     end else if (hit_accept || hit_dropped) begin
-      frame_hits_q  <= frame_hits_q + 1'b1;
+      frame_hits_q  <= frame_hits_plus;
       last_offset_q <= hit_offset_s4;
     end
   end
 
+  // Load the frame times on every header and hit word, so the wide enables hang on the word
+  // flags and not on the late decision. A word that is not taken leaves the frame skipped or
+  // closed, and the times are loaded again by the next header before they are read.
   always_ff @(posedge clk) begin
-    if (frame_start) begin
+    if (word_class_s4.header) begin
       frame_time_q <= word_time_s4;
       frame_high_inc_q <= word_high_inc_s4;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (frame_start) begin
+    if (word_class_s4.header) begin
       frame_last_time_q <= word_time_s4;
-    end else if (hit_accept || hit_dropped) begin
+    end else if (word_class_s4.hit) begin
       frame_last_time_q <= hit_time;
     end
   end
@@ -642,21 +639,19 @@ module bw_link_rx
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (marker_accept) begin
-      accepted_time_q <= word_time_s4;
-    end else if (frame_accept) begin
-      accepted_time_q <= frame_last_time_q;
+  // Load the accepted time a cycle late from the capture register, which holds the same time,
+  // to keep the 48 enables off the late accept. The comparison ahead covers the gap.
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
+      accepted_update_q <= 1'b0;
+    end else begin
+      accepted_update_q <= marker_accept || frame_accept;
     end
   end
 
-  always_ff @(posedge clk or negedge local_rst_n) begin
-    if (!local_rst_n) begin
-      accepted_marker_q <= 1'b0;
-      accepted_frame_q  <= 1'b0;
-    end else begin
-      accepted_marker_q <= marker_accept;
-      accepted_frame_q  <= frame_accept;
+  always_ff @(posedge clk) begin
+    if (accepted_update_q) begin
+      accepted_time_q <= capture_time_s5;
     end
   end
 
@@ -666,7 +661,7 @@ module bw_link_rx
 
   // Form the item from the word type, so the late accept only enables the write
   always_comb begin
-    if (word_kind_s4 == WORD_IDLE) begin
+    if (word_idle_s4) begin
       fifo_write_item.kind = ITEM_MARKER;
       fifo_write_item.tick_time = word_time_s4;
       fifo_write_item.payload = '0;
@@ -714,7 +709,7 @@ module bw_link_rx
   assign hits_low_sum = {1'b0, counters_q.hits[HitsLowW-1:0]} + (HitsLowW + 1)'(frame_hits_q);
 
   always_ff @(posedge clk) begin
-    if (frame_accept) begin
+    if (word_class_s4.trailer) begin
       hits_sum_s5 <= {
         hits_low_sum[HitsLowW] ? hits_high_inc_q : counters_q.hits[31:HitsLowW],
         hits_low_sum[HitsLowW-1:0]

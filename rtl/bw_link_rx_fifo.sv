@@ -41,8 +41,8 @@ module bw_link_rx_fifo
   logic [IndexW-1:0] write_next;
   logic [IndexW-1:0] write_plus;
   logic [IndexW-1:0] commit_plus;
-  logic [CountW-1:0] pending_kept;
-  logic [CountW-1:0] pending_written;
+  logic [CountW-1:0] pending_plus;
+  logic [CountW-1:0] pending_next;
   logic store_valid_q;
   logic [IndexW-1:0] store_index_q;
   rx_item_t store_item_q;
@@ -81,20 +81,28 @@ module bw_link_rx_fifo
     endcase
   end
 
-  assign pending_kept = rollback ? '0 : pending_count_q;
-  assign pending_written = pending_kept + CountW'(write_valid);
+  assign pending_plus = pending_count_q + 1'b1;
+
+  always_comb begin
+    unique case ({commit, rollback, write_valid})
+      3'b011: pending_next = CountW'(1);
+      3'b010: pending_next = '0;
+      3'b001: pending_next = pending_plus;
+      3'b000: pending_next = pending_count_q;
+      default: pending_next = '0;
+    endcase
+  end
 
   // Register each write and store it in the next cycle. The frame decision arrives late, and
-  // the enables of all 40 entries would otherwise hang on it.
+  // the enables of all 40 entries would otherwise hang on it. The index loads every cycle,
+  // because it is read only beside a registered write.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       store_valid_q <= 1'b0;
       store_index_q <= '0;
     end else begin
       store_valid_q <= write_valid;
-      if (write_valid) begin
-        store_index_q <= write_base;
-      end
+      store_index_q <= write_base;
     end
   end
 
@@ -143,7 +151,7 @@ module bw_link_rx_fifo
     if (!rst_n) begin
       pending_count_q <= '0;
     end else if (write_valid || commit || rollback) begin
-      pending_count_q <= commit ? '0 : pending_written;
+      pending_count_q <= pending_next;
     end
   end
 

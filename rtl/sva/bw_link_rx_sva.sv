@@ -26,7 +26,25 @@ module bw_link_rx_sva
     input logic [CountW-1:0] fifo_visible_count,
     input logic [CountW-1:0] fifo_pending_count,
     input logic fifo_visible_full,
-    input logic fifo_full
+    input logic fifo_full,
+
+    input logic word_valid_s3,
+    input logic word_valid_s4,
+    input logic [4:0] word_class_s4,
+    input logic [FrameHitCountW-1:0] trailer_count_s3,
+    input logic [HitOffsetW-1:0] hit_offset_s4,
+    input tick_time_t word_time_s4,
+    input logic frame_hit_word,
+    input logic frame_trailer_word,
+    input logic [FrameHitCountW-1:0] frame_hits,
+    input logic [HitOffsetW-1:0] last_offset,
+    input logic count_mismatch_s4,
+    input logic hit_malformed_s4,
+    input logic accepted_valid,
+    input logic accepted_update,
+    input tick_time_t accepted_time,
+    input tick_time_t capture_time_s5,
+    input logic behind_accepted
 );
 
   default clocking cb @(posedge clk);
@@ -136,6 +154,31 @@ module bw_link_rx_sva
   a_time_order :
   assert property (pop && (popped_total_q > order_from_q) |->
                    rx_rtr_item.tick_time >= last_popped_time_q)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // Decision stage flags: one kind per valid word
+  a_class_onehot :
+  assert property ($onehot0(word_class_s4) && ((word_class_s4 != '0) == word_valid_s4))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // Checks formed a stage early agree with the frame state they are used against
+  a_hit_malformed_early :
+  assert property (frame_hit_word |-> hit_malformed_s4 ==
+                   ((frame_hits == FrameHitCountW'(FrameMaxHits)) || (hit_offset_s4 < last_offset)))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_count_mismatch_early :
+  assert property ($past(
+      word_valid_s3
+  ) && frame_trailer_word |-> count_mismatch_s4 == ($past(
+      trailer_count_s3
+  ) != frame_hits))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // The late accepted time is taken from the capture register until it is loaded
+  a_behind_accepted_early :
+  assert property (word_valid_s4 && accepted_valid |-> behind_accepted ==
+                   (word_time_s4 < (accepted_update ? capture_time_s5 : accepted_time)))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // Error events only while locked, lock loss exactly when lock falls
@@ -248,5 +291,22 @@ bind bw_link_rx bw_link_rx_sva u_link_rx_sva (
     .fifo_visible_count(u_fifo.visible_count_q),
     .fifo_pending_count(u_fifo.pending_count_q),
     .fifo_visible_full(fifo_visible_full),
-    .fifo_full(fifo_full)
+    .fifo_full(fifo_full),
+    .word_valid_s3(word_valid_s3),
+    .word_valid_s4(word_valid_s4),
+    .word_class_s4(word_class_s4),
+    .trailer_count_s3(trailer_count_s3),
+    .hit_offset_s4(hit_offset_s4),
+    .word_time_s4(word_time_s4),
+    .frame_hit_word(word_class_s4.hit && locked_q && (frame_open || frame_drop)),
+    .frame_trailer_word(word_class_s4.trailer && locked_q && (frame_open || frame_drop)),
+    .frame_hits(frame_hits_q),
+    .last_offset(last_offset_q),
+    .count_mismatch_s4(count_mismatch_s4),
+    .hit_malformed_s4(hit_malformed_s4),
+    .accepted_valid(accepted_valid_q),
+    .accepted_update(accepted_update_q),
+    .accepted_time(accepted_time_q),
+    .capture_time_s5(capture_time_s5),
+    .behind_accepted(behind_accepted)
 );
