@@ -142,6 +142,20 @@ register is read from it. Timestamp extension and the plausibility check
 are pipelined over two stages so that no 48-bit add feeds a compare in the
 same cycle.
 
+The frame decision starts from registers, because its outcome drives the
+buffer's pointers and counts in the same cycle. The word kind reaches it as
+one flag per kind, each set only for a valid word. The trailer's count
+check and the malformed-hit check are formed a stage earlier for each thing
+the word ahead can do to the frame (start it, add a hit, or leave it), and
+that word's decision selects one. The check against the last accepted time
+is registered twice, against the time the word ahead would leave if it is
+accepted and against the time held otherwise, and the decision stage picks
+one. The accepted time is loaded a cycle after the accept from the capture
+register, which already holds it. The frame times are loaded on every
+header and hit word rather than on the decision. A word that is not taken
+leaves the frame skipped or closed, and the next header loads them again
+before they are read.
+
 The buffer holds 40 entries of 68 bits: the item kind, the 48-bit tick time
 and the 19-bit payload. Hits stay uncommitted until their trailer has been
 checked, so the buffer must hold a whole frame of 16 hits while it is being

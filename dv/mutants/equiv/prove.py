@@ -86,8 +86,8 @@ PROOFS = {
     "22": {
         "top": "bw_link_rx",
         "files": ["rtl/bw_pkg.sv", "rtl/bw_reset_stage.sv", "rtl/bw_crc16.sv", "rtl/bw_link_rx_fifo.sv"],
-        "unequal": [r"gold\.accepted_marker_q\b"],
-        "converge": 1,
+        "unequal": [r"gold\.(accepted_update_q|accepted_time_q|behind_held_s4|capture_idle_bad_s5)\b"],
+        "helper": "link_rx_accepted_update.sv",
         "depth": 4,
         "engine": "smtbmc yices",
     },
