@@ -183,6 +183,8 @@ module bw_link_rx
   tick_time_t frame_last_time_q;
   tick_time_t accepted_time_q;
   logic accepted_update_q;
+  logic ahead_select_q;
+  logic held_select_q;
   logic accepted_valid_q;
 
   // Decision results
@@ -444,7 +446,7 @@ module bw_link_rx
           compare_time(word_time_s3, word_idle_s4 ? word_time_s4 : frame_last_time_q)
       );
       behind_held_s4 <= time_less(
-          compare_time(word_time_s3, accepted_update_q ? capture_time_s5 : accepted_time_q)
+          compare_time(word_time_s3, held_select_q ? capture_time_s5 : accepted_time_q)
       );
 
       if (frame_start) begin
@@ -469,7 +471,7 @@ module bw_link_rx
     hit_low_sum[HitOffsetW-1:0]
   };
 
-  assign behind_accepted = accepted_update_q ? behind_ahead_s4 : behind_held_s4;
+  assign behind_accepted = ahead_select_q ? behind_ahead_s4 : behind_held_s4;
   assign timestamp_bad = implausible_s4 || (accepted_valid_q && behind_accepted);
 
   // Check FIFO room. An idle inside a frame finds the room left after the rollback.
@@ -646,6 +648,19 @@ module bw_link_rx
       accepted_update_q <= 1'b0;
     end else begin
       accepted_update_q <= marker_accept || frame_accept;
+    end
+  end
+
+  // Keep two more copies of the accept for the time checks, each qualified by the word that
+  // reads it. They differ from the load enable above, so synthesis keeps them apart, and the
+  // decision stage's select does not share a net with 96 time bits.
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
+      ahead_select_q <= 1'b0;
+      held_select_q  <= 1'b0;
+    end else begin
+      ahead_select_q <= (marker_accept || frame_accept) && word_valid_s3;
+      held_select_q  <= (marker_accept || frame_accept) && word_valid_s2;
     end
   end
 
