@@ -166,6 +166,7 @@ module bw_link_rx
   logic crc_match_s4;
   tick_time_t local_time_s4;
   logic behind_ahead_s4;
+  logic behind_capture_s4;
   logic behind_held_s4;
   logic behind_accepted;
   logic count_mismatch_s4;
@@ -184,7 +185,7 @@ module bw_link_rx
   tick_time_t accepted_time_q;
   logic accepted_update_q;
   logic ahead_select_q;
-  logic held_select_q;
+  logic capture_select_q;
   logic accepted_valid_q;
 
   // Decision results
@@ -436,8 +437,9 @@ module bw_link_rx
 
   // Check the word against the frame and accepted time that the word ahead leaves behind. The
   // checks are formed for every outcome of the word ahead from registers. The frame checks are
-  // selected by its decision. The time check is registered for both outcomes and selected in the
-  // decision stage, because a late select here is moved into the 48-bit compare by synthesis.
+  // selected by its decision. The time check is registered against every time the decision stage
+  // may hold and selected there, because a late select here is moved into the 48-bit compare by
+  // synthesis.
   assign frame_hits_plus = frame_hits_q + 1'b1;
 
   always_ff @(posedge clk) begin
@@ -445,9 +447,8 @@ module bw_link_rx
       behind_ahead_s4 <= time_less(
           compare_time(word_time_s3, word_idle_s4 ? word_time_s4 : frame_last_time_q)
       );
-      behind_held_s4 <= time_less(
-          compare_time(word_time_s3, held_select_q ? capture_time_s5 : accepted_time_q)
-      );
+      behind_capture_s4 <= time_less(compare_time(word_time_s3, capture_time_s5));
+      behind_held_s4 <= time_less(compare_time(word_time_s3, accepted_time_q));
 
       if (frame_start) begin
         count_mismatch_s4 <= trailer_count_s3 != '0;
@@ -471,7 +472,16 @@ module bw_link_rx
     hit_low_sum[HitOffsetW-1:0]
   };
 
-  assign behind_accepted = ahead_select_q ? behind_ahead_s4 : behind_held_s4;
+  always_comb begin
+    if (ahead_select_q) begin
+      behind_accepted = behind_ahead_s4;
+    end else if (capture_select_q) begin
+      behind_accepted = behind_capture_s4;
+    end else begin
+      behind_accepted = behind_held_s4;
+    end
+  end
+
   assign timestamp_bad = implausible_s4 || (accepted_valid_q && behind_accepted);
 
   // Check FIFO room. An idle inside a frame finds the room left after the rollback.
@@ -651,16 +661,16 @@ module bw_link_rx
     end
   end
 
-  // Keep two more copies of the accept for the time checks, each qualified by the word that
-  // reads it. They differ from the load enable above, so synthesis keeps them apart, and the
-  // decision stage's select does not share a net with 96 time bits.
+  // Select the time check with copies of the accept qualified by the word that reads them. They
+  // differ from the load enable above, so synthesis keeps them apart, and the decision stage's
+  // select does not share a net with 48 time bits.
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
-      ahead_select_q <= 1'b0;
-      held_select_q  <= 1'b0;
+      ahead_select_q   <= 1'b0;
+      capture_select_q <= 1'b0;
     end else begin
-      ahead_select_q <= (marker_accept || frame_accept) && word_valid_s3;
-      held_select_q  <= (marker_accept || frame_accept) && word_valid_s2;
+      ahead_select_q   <= (marker_accept || frame_accept) && word_valid_s3;
+      capture_select_q <= accepted_update_q && word_valid_s3;
     end
   end
 
