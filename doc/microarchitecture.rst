@@ -147,11 +147,12 @@ buffer's pointers and counts in the same cycle. The word kind reaches it as
 one flag per kind, each set only for a valid word. The trailer's count
 check and the malformed-hit check are formed a stage earlier for each thing
 the word ahead can do to the frame (start it, add a hit, or leave it), and
-that word's decision selects one. The check against the last accepted time
-is registered twice, against the time the word ahead would leave if it is
-accepted and against the time held otherwise, and the decision stage picks
-one. The accepted time is loaded a cycle after the accept from the capture
-register, which already holds it. The frame times are loaded on every
+that word's decision selects one. The accepted time is loaded a cycle after
+the accept from the capture register, which already holds it. The check
+against the last accepted time is therefore registered three times: against
+the time of the word ahead, against the capture register, and against the
+time held. The decision stage picks one with registered copies of the
+accept, kept apart from the 48-bit load enable. The frame times are loaded on every
 header and hit word rather than on the decision. A word that is not taken
 leaves the frame skipped or closed, and the next header loads them again
 before they are read.
