@@ -444,9 +444,13 @@ state, and no signal inside the design. Each bin is one point.
        an access cut off by APB reset, an access in the first cycle after
        an APB reset
      - The reset pins and the APB port at every ``pclk`` edge, and the
-       model's run and triggers when ``rst_n`` falls. A first-cycle access
-       is one whose setup phase is sampled at the first ``pclk`` edge that
-       sees the reset released, and counts only when it is served.
+       model's run and triggers when ``rst_n`` falls. The core counts as in
+       reset up to and including edge 4 of a release, as the interface
+       specification counts edges, so an access set up at edge 4 or earlier
+       is one in core reset. A first-cycle access is one whose setup phase
+       is sampled at the first ``pclk`` edge after edge 4, or at the first
+       ``pclk`` edge that sees ``presetn`` high, and counts only when it is
+       served.
 
 The cover points below are not reached by the selection, each for the
 reason given, which ``dv/coverage/unreached.tsv`` repeats.

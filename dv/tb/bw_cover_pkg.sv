@@ -69,9 +69,13 @@ package bw_cover_pkg;
     protected bit [23:0] hold_before;
     protected bit rst_n_before;
     protected bit presetn_before;
-    protected bit rst_n_pclk_before;
+    protected bit core_ready_pclk_before;
     protected bit status_known;
     protected bit overload_before;
+
+    // Core reset release, edges counted as the environment counts them
+    protected bit core_released;
+    protected realtime core_release_time;
 
     // APB access in progress
     protected bit access_open;
@@ -270,7 +274,9 @@ package bw_cover_pkg;
       reset_staged();
       rst_n_before = 1;
       presetn_before = 1;
-      rst_n_pclk_before = 1;
+      core_ready_pclk_before = 1;
+      core_released = 1;
+      core_release_time = 0;
     endfunction
 
     // Join the environment and watch its APB port
@@ -333,8 +339,12 @@ package bw_cover_pkg;
     protected function void apb_edge();
       bit presetn;
       bit rst_n;
+      bit core_ready;
       presetn = env.apb.presetn;
-      rst_n   = env.ctl.rst_n;
+      rst_n = env.ctl.rst_n;
+
+      // Compare times, because a pclk edge may fall on clk edge 4 in either order
+      core_ready = rst_n && core_released && $realtime > core_release_time;
 
       // Note an APB reset in mid-run and an access it cuts off
       if (!presetn && presetn_before) begin
@@ -346,8 +356,8 @@ package bw_cover_pkg;
       // Note where each access starts
       if (presetn && env.apb.psel && !env.apb.penable && !access_open) begin
         access_open = 1;
-        access_in_core_reset = !rst_n;
-        access_first_cycle_core = rst_n && !rst_n_pclk_before;
+        access_in_core_reset = !core_ready;
+        access_first_cycle_core = core_ready && !core_ready_pclk_before;
         access_first_cycle_apb = !presetn_before;
       end
 
@@ -357,13 +367,13 @@ package bw_cover_pkg;
         if (access_in_core_reset)
           cg_reset.sample(env.apb.pslverr ? RESET_CORE_ACCESS_REFUSED : RESET_CORE_ACCESS_HELD);
         if (access_first_cycle_core && !env.apb.pslverr) cg_reset.sample(RESET_CORE_FIRST_CYCLE);
-        if (access_first_cycle_apb && !env.apb.pslverr && rst_n)
+        if (access_first_cycle_apb && !env.apb.pslverr && core_ready)
           cg_reset.sample(RESET_APB_FIRST_CYCLE);
         apb_access(env.apb.pwrite, env.apb.paddr, env.apb.pwdata, env.apb.pstrb, env.apb.prdata,
                    env.apb.pslverr);
       end
       presetn_before = presetn;
-      rst_n_pclk_before = rst_n;
+      core_ready_pclk_before = core_ready;
     endfunction
 
     // Follow staged writes, commits, starts and the status registers
@@ -440,6 +450,13 @@ package bw_cover_pkg;
       bit rst_n;
       rst_n = env.ctl.rst_n;
       sample_early_records();
+
+      // Mark the core out of reset after edge 4 of a release
+      if (env.release_edge == 0) core_released = 0;
+      else if (env.release_edge >= 4 && !core_released) begin
+        core_released = 1;
+        core_release_time = $realtime;
+      end
 
       // Note a core reset in mid-run, in mid-record or with triggers pending
       if (!rst_n && rst_n_before) begin
