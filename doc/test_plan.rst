@@ -239,10 +239,22 @@ line of ``dv/tests.list`` for each seed (``<name>_seed2``,
 ``tb_top_trig_windows``, ``tb_top_trig_overflow``,
 ``tb_top_trig_queue_edges``, ``tb_top_random_init``, ``tb_top_ct_stop``,
 ``tb_top_replay``, ``tb_top_trig_dead``, ``tb_top_trig_switch``,
-``tb_top_addback_all_dead`` and ``tb_top_reconfig_modes``.
+``tb_top_addback_all_dead`` and ``tb_top_reconfig_modes``. So do the
+``tb_top_adm_*`` tests and ``tb_top_overload_short``, the
+``tb_top_full_load_*_short`` tests, ``tb_top_ct_silent_end_link0``,
+``tb_top_ct_silent_end_link23``, ``tb_top_ct_events``,
+``tb_top_dead_bad_header``, ``tb_top_dead_last_frame``,
+``tb_top_dead_resend``, ``tb_top_dead_time_ahead``,
+``tb_top_dead_time_jump``, ``tb_top_dead_trig_armed``, ``tb_top_ecc``,
+``tb_top_trig_ecc``, ``tb_top_hold_release_burst``,
+``tb_top_hold_unmasked``, ``tb_top_readmit_hold``,
+``tb_top_readmit_truncate``, ``tb_top_reconfig``, ``tb_top_truncate``, and
+the triggered-mode tests ``tb_top_trig_hold_bound``,
+``tb_top_trig_overload``, ``tb_top_trig_page_cut``, ``tb_top_trig_rate`` and
+``tb_top_trig_throughput``.
 
-The tests below run at one seed. In the first group one seed decides the
-test, for the reason given.
+The tests below run at one seed, because one seed decides each of them for
+the reason given.
 
 .. list-table::
    :header-rows: 1
@@ -266,21 +278,6 @@ test, for the reason given.
      - Each interrupt cause is raised by an event that the test makes. The
        front ends send one hit every 4 ticks with no silent periods, so the
        seed moves only the PHY gaps and bits the block ignores.
-
-The tests below have random traffic but still run at one seed, to keep the
-CI time down. They are a known gap in the seed coverage: the
-``tb_top_adm_*`` tests and ``tb_top_overload_short``, the
-``tb_top_full_load_*_short`` tests, ``tb_top_ct_silent_end_link0``,
-``tb_top_ct_silent_end_link23``, ``tb_top_ct_events``,
-``tb_top_dead_bad_header``, ``tb_top_dead_last_frame``,
-``tb_top_dead_resend``, ``tb_top_dead_time_ahead``,
-``tb_top_dead_time_jump``, ``tb_top_dead_trig_armed``, ``tb_top_ecc``,
-``tb_top_trig_ecc``, ``tb_top_hold_release_burst``,
-``tb_top_hold_unmasked``, ``tb_top_readmit_hold``,
-``tb_top_readmit_truncate``, ``tb_top_reconfig``, ``tb_top_truncate``, and
-the triggered-mode tests ``tb_top_trig_hold_bound``,
-``tb_top_trig_overload``, ``tb_top_trig_page_cut``, ``tb_top_trig_rate`` and
-``tb_top_trig_throughput``.
 
 Mutants
 -------
