@@ -239,10 +239,22 @@ line of ``dv/tests.list`` for each seed (``<name>_seed2``,
 ``tb_top_trig_windows``, ``tb_top_trig_overflow``,
 ``tb_top_trig_queue_edges``, ``tb_top_random_init``, ``tb_top_ct_stop``,
 ``tb_top_replay``, ``tb_top_trig_dead``, ``tb_top_trig_switch``,
-``tb_top_addback_all_dead`` and ``tb_top_reconfig_modes``.
+``tb_top_addback_all_dead`` and ``tb_top_reconfig_modes``. So do the
+``tb_top_adm_*`` tests and ``tb_top_overload_short``, the
+``tb_top_full_load_*_short`` tests, ``tb_top_ct_silent_end_link0``,
+``tb_top_ct_silent_end_link23``, ``tb_top_ct_events``,
+``tb_top_dead_bad_header``, ``tb_top_dead_last_frame``,
+``tb_top_dead_resend``, ``tb_top_dead_time_ahead``,
+``tb_top_dead_time_jump``, ``tb_top_dead_trig_armed``, ``tb_top_ecc``,
+``tb_top_trig_ecc``, ``tb_top_hold_release_burst``,
+``tb_top_hold_unmasked``, ``tb_top_readmit_hold``,
+``tb_top_readmit_truncate``, ``tb_top_reconfig``, ``tb_top_truncate``, and
+the triggered-mode tests ``tb_top_trig_hold_bound``,
+``tb_top_trig_overload``, ``tb_top_trig_page_cut``, ``tb_top_trig_rate`` and
+``tb_top_trig_throughput``.
 
-The tests below run at one seed. In the first group one seed decides the
-test, for the reason given.
+The tests below run at one seed, because one seed decides each of them for
+the reason given.
 
 .. list-table::
    :header-rows: 1
@@ -266,21 +278,6 @@ test, for the reason given.
      - Each interrupt cause is raised by an event that the test makes. The
        front ends send one hit every 4 ticks with no silent periods, so the
        seed moves only the PHY gaps and bits the block ignores.
-
-The tests below have random traffic but still run at one seed, to keep the
-CI time down. They are a known gap in the seed coverage: the
-``tb_top_adm_*`` tests and ``tb_top_overload_short``, the
-``tb_top_full_load_*_short`` tests, ``tb_top_ct_silent_end_link0``,
-``tb_top_ct_silent_end_link23``, ``tb_top_ct_events``,
-``tb_top_dead_bad_header``, ``tb_top_dead_last_frame``,
-``tb_top_dead_resend``, ``tb_top_dead_time_ahead``,
-``tb_top_dead_time_jump``, ``tb_top_dead_trig_armed``, ``tb_top_ecc``,
-``tb_top_trig_ecc``, ``tb_top_hold_release_burst``,
-``tb_top_hold_unmasked``, ``tb_top_readmit_hold``,
-``tb_top_readmit_truncate``, ``tb_top_reconfig``, ``tb_top_truncate``, and
-the triggered-mode tests ``tb_top_trig_hold_bound``,
-``tb_top_trig_overload``, ``tb_top_trig_page_cut``, ``tb_top_trig_rate`` and
-``tb_top_trig_throughput``.
 
 Mutants
 -------
@@ -444,9 +441,13 @@ state, and no signal inside the design. Each bin is one point.
        an access cut off by APB reset, an access in the first cycle after
        an APB reset
      - The reset pins and the APB port at every ``pclk`` edge, and the
-       model's run and triggers when ``rst_n`` falls. A first-cycle access
-       is one whose setup phase is sampled at the first ``pclk`` edge that
-       sees the reset released, and counts only when it is served.
+       model's run and triggers when ``rst_n`` falls. The core counts as in
+       reset up to and including edge 4 of a release, as the interface
+       specification counts edges, so an access set up at edge 4 or earlier
+       is one in core reset. A first-cycle access is one whose setup phase
+       is sampled at the first ``pclk`` edge after edge 4, or at the first
+       ``pclk`` edge that sees ``presetn`` high, and counts only when it is
+       served.
 
 The cover points below are not reached by the selection, each for the
 reason given, which ``dv/coverage/unreached.tsv`` repeats.
