@@ -35,21 +35,6 @@ module bw_formatter_pairs
   localparam int unsigned CreditW = PairCountW + 1;
   localparam int unsigned PartW = TimeW / 3;
 
-  typedef logic [PartW-1:0] part_t;
-
-  // Difference of two times in three parts, each upper part formed for both borrows with its
-  // own borrow out
-  typedef struct packed {
-    logic  low_borrow;
-    logic  mid_borrow;
-    logic  mid_borrow_in_borrow;
-    part_t high;
-    part_t high_borrowed;
-    part_t mid;
-    part_t mid_borrowed;
-    part_t low;
-  } split_difference_t;
-
   // Record state
   logic is_event_q;
   slot_t first_slot_q;
@@ -107,8 +92,8 @@ module bw_formatter_pairs
   slot_t bound_slot_q;
   logic bound_last_q;
   logic bound_skip_q;
-  split_difference_t bound_lo_q;
-  split_difference_t bound_hi_q;
+  time_difference_t bound_lo_q;
+  time_difference_t bound_hi_q;
   tick_time_t bound_lo;
   tick_time_t bound_hi;
   pair_t bound_pair;
@@ -122,51 +107,6 @@ module bw_formatter_pairs
   logic unused_view;
   logic [2**LinkW-1:0] view_chain_padded;
   logic unused_rec;
-
-  // Lowest set link
-  function automatic link_t lowest_link(input link_mask_t mask);
-    link_t index;
-    index = '0;
-    for (int link = NumLinks - 1; link >= 0; link--) begin
-      if (mask[link]) begin
-        index = link_t'(link);
-      end
-    end
-    return index;
-  endfunction
-
-  // Subtract two times in 16-bit parts that run side by side, and pick the upper parts by the
-  // borrows in the next stage. Synthesis builds each part as a ripple of full adders, and a
-  // 24-bit ripple did not fit the cycle.
-  function automatic split_difference_t split_difference(input tick_time_t minuend,
-                                                         input tick_time_t subtrahend);
-    split_difference_t difference;
-    logic [PartW:0] low;
-    logic [PartW:0] mid;
-    logic [PartW:0] mid_borrowed;
-    low = {1'b0, minuend[PartW-1:0]} - {1'b0, subtrahend[PartW-1:0]};
-    mid = {1'b0, minuend[2*PartW-1:PartW]} - {1'b0, subtrahend[2*PartW-1:PartW]};
-    mid_borrowed = {1'b0, minuend[2*PartW-1:PartW]} + {1'b1, ~subtrahend[2*PartW-1:PartW]};
-    difference.low_borrow = low[PartW];
-    difference.low = low[PartW-1:0];
-    difference.mid_borrow = mid[PartW];
-    difference.mid = mid[PartW-1:0];
-    difference.mid_borrow_in_borrow = mid_borrowed[PartW];
-    difference.mid_borrowed = mid_borrowed[PartW-1:0];
-    difference.high = minuend[TimeW-1:2*PartW] - subtrahend[TimeW-1:2*PartW];
-    difference.high_borrowed = minuend[TimeW-1:2*PartW] + ~subtrahend[TimeW-1:2*PartW];
-    return difference;
-  endfunction
-
-  function automatic tick_time_t join_difference(input split_difference_t difference);
-    logic high_borrow;
-    high_borrow = difference.low_borrow ? difference.mid_borrow_in_borrow : difference.mid_borrow;
-    return {
-      high_borrow ? difference.high_borrowed : difference.high,
-      difference.low_borrow ? difference.mid_borrowed : difference.mid,
-      difference.low
-    };
-  endfunction
 
   // Clamp a bound to 0 to 4,096
   function automatic bound_t clamp_bound(input tick_time_t offset);
@@ -233,7 +173,7 @@ module bw_formatter_pairs
   assign slice_new = (slice_final_onehot |
       (fmt_pairs_done_valid ? fmt_pairs_done_mask : link_mask_t'(0))) & ~slice_known_q;
 
-  assign slice_link = lowest_link(slice_pending_q);
+  assign slice_link = LinkW'(onehot_index(lowest_onehot(SearchW'(slice_pending_q))));
   assign slice_pick_load = (!slice_pick_valid_q || fmt_pairs_pop) && slice_pending_q != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -292,7 +232,7 @@ module bw_formatter_pairs
   end
 
   // Walk event chains in link order
-  assign event_link = lowest_link(event_mask_q);
+  assign event_link = LinkW'(onehot_index(lowest_onehot(SearchW'(event_mask_q))));
   assign event_index_last = event_index_q + 1'b1 >= slot_count_q;
   assign credits_used = CreditW'(lookup_valid_q) + CreditW'(view_valid_q) +
       CreditW'(read_valid_q) + CreditW'(bound_valid_q) + CreditW'(pair_buf_count);
@@ -374,8 +314,8 @@ module bw_formatter_pairs
       bound_slot_q <= read_slot_q;
       bound_last_q <= read_last_q;
       bound_skip_q <= read_skip_q;
-      bound_lo_q   <= split_difference(window_start_q, read_start_q);
-      bound_hi_q   <= split_difference(window_end_q, read_start_q);
+      bound_lo_q   <= split_time_difference(window_start_q, read_start_q);
+      bound_hi_q   <= split_time_difference(window_end_q, read_start_q);
     end
   end
 
@@ -398,8 +338,8 @@ module bw_formatter_pairs
   };
 
   // Clamp and queue
-  assign bound_lo = join_difference(bound_lo_q);
-  assign bound_hi = join_difference(bound_hi_q);
+  assign bound_lo = join_time_difference(bound_lo_q);
+  assign bound_hi = join_time_difference(bound_hi_q);
 
   always_comb begin
     bound_pair = '0;
