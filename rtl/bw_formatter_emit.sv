@@ -153,6 +153,9 @@ module bw_formatter_emit
   logic beat_s1_load;
   logic blk_beat;
   logic beat_valid_s1;
+  beat_t beat_next_s1;
+  beat_t beat_held_s1;
+  logic beat_hold_s1;
   beat_t beat_s1;
   logic s1_ready;
   logic s2_load;
@@ -526,12 +529,23 @@ module bw_formatter_emit
     end
   end
 
-  // Load the beat whenever the stage can take one, and let its valid tell whether it counts
-  always_ff @(posedge clk) begin
-    if (s1_ready) begin
-      beat_s1 <= beat_s1_in;
+  // Keep the beat in two registers, so the late ready selects one of them instead of enabling
+  // the wide beat logic. The next beat is loaded every cycle and its valid tells whether it
+  // counts, and the held copy keeps the beat of a stalled stage.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_hold_s1 <= 1'b0;
+    end else begin
+      beat_hold_s1 <= !s1_ready;
     end
   end
+
+  always_ff @(posedge clk) begin
+    beat_next_s1 <= beat_s1_in;
+    beat_held_s1 <= beat_s1;
+  end
+
+  assign beat_s1 = beat_hold_s1 ? beat_held_s1 : beat_next_s1;
 
   // CRC stage
   bw_crc32 #(
