@@ -127,6 +127,7 @@ module bw_formatter_emit
   logic [ItemW-1:0] ev_total_q;
   logic ev_total_carry_q;
   logic ev_wants_page;
+  logic ev_page_job;
   logic ev_job_done;
   page_hits_t ev_avail;
   logic ev_take_one;
@@ -152,6 +153,9 @@ module bw_formatter_emit
   logic beat_s1_load;
   logic blk_beat;
   logic beat_valid_s1;
+  beat_t beat_next_s1;
+  beat_t beat_held_s1;
+  logic beat_hold_s1;
   beat_t beat_s1;
   logic s1_ready;
   logic s2_load;
@@ -218,8 +222,10 @@ module bw_formatter_emit
     endcase
   end
 
-  // Current block context
-  assign blk_start = !blk_active_q && walk_emit_block_valid;
+  // Take the block context from the head job without waiting for its valid, because the valid
+  // comes late from the job queue. Every fire and pop still needs the valid, and a beat formed
+  // without one is never taken.
+  assign blk_start = !blk_active_q;
   assign blk_carry = blk_start ? ctrl_item : blk_carry_q;
   assign blk_remaining = blk_start ? walk_emit_block.hits : blk_remaining_q;
   assign blk_pair = blk_start ? '0 : blk_pair_q;
@@ -293,8 +299,10 @@ module bw_formatter_emit
     end
   end
 
-  // Take kept hits from the page two at a time, or one beside the carried item
-  assign ev_wants_page = walk_emit_block_valid && walk_emit_block.has_pages && !ev_pages_done_q;
+  // Take kept hits from the page two at a time, or one beside the carried item. The beat select
+  // reads the job without its valid, as the slice blocks do.
+  assign ev_page_job = walk_emit_block.has_pages && !ev_pages_done_q;
+  assign ev_wants_page = walk_emit_block_valid && ev_page_job;
   assign ev_job_done = !ev_wants_page;
   assign ev_avail = fmt_emit_page_kept - ev_read_q;
   assign ev_take_one = ev_carry_valid_q ? ev_avail != '0 : ev_avail == page_hits_t'(1);
@@ -335,7 +343,7 @@ module bw_formatter_emit
   };
 
   always_comb begin
-    if (!ev_wants_page) begin
+    if (!ev_page_job) begin
       ev_beat = ev_carry_valid_q ? {ev_ctrl_item, ev_carry_q} : {PadItem, ev_ctrl_item};
     end else if (ev_carry_valid_q) begin
       ev_beat = {ev_first_item, ev_carry_q};
@@ -521,12 +529,23 @@ module bw_formatter_emit
     end
   end
 
-  // Load the beat whenever the stage can take one, and let its valid tell whether it counts
-  always_ff @(posedge clk) begin
-    if (s1_ready) begin
-      beat_s1 <= beat_s1_in;
+  // Keep the beat in two registers, so the late ready selects one of them instead of enabling
+  // the wide beat logic. The next beat is loaded every cycle and its valid tells whether it
+  // counts, and the held copy keeps the beat of a stalled stage.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_hold_s1 <= 1'b0;
+    end else begin
+      beat_hold_s1 <= !s1_ready;
     end
   end
+
+  always_ff @(posedge clk) begin
+    beat_next_s1 <= beat_s1_in;
+    beat_held_s1 <= beat_s1;
+  end
+
+  assign beat_s1 = beat_hold_s1 ? beat_held_s1 : beat_next_s1;
 
   // CRC stage
   bw_crc32 #(
