@@ -222,10 +222,8 @@ module bw_formatter_emit
     endcase
   end
 
-  // Take the block context from the head job without waiting for its valid, because the valid
-  // comes late from the job queue. Every fire and pop still needs the valid, and a beat formed
-  // without one is never taken.
-  assign blk_start = !blk_active_q;
+  // Current block context
+  assign blk_start = !blk_active_q && walk_emit_block_valid;
   assign blk_carry = blk_start ? ctrl_item : blk_carry_q;
   assign blk_remaining = blk_start ? walk_emit_block.hits : blk_remaining_q;
   assign blk_pair = blk_start ? '0 : blk_pair_q;
