@@ -17,14 +17,12 @@ constrain_inputs {us_fmt_start_valid us_fmt_rec*} $from_logic $input_hold
 # Idle flag, into the scheduler's lane pick and record take logic
 constrain_outputs fmt_us_idle $to_logic $output_hold
 
-# Read requests, into the bank arbiters and the chain address adder
-constrain_outputs {fmt_bm_req_valid fmt_bm_req*} $to_logic $output_hold
+# Read requests, into the buffer manager's input register of this lane
+constrain_outputs {fmt_bm_req_valid fmt_bm_req*} $to_register $output_hold
 
-# Request ready, the bank and chain grants of this lane
-constrain_inputs bm_fmt_req_ready $from_logic $input_hold
-
-# Read responses, selected among the banks' and chain RAM's s4 flops
-constrain_inputs {bm_fmt_rsp_valid bm_fmt_rsp*} $from_logic $input_hold
+# Request ready and read responses, from the buffer manager's input register
+# and response flops of this lane
+constrain_inputs {bm_fmt_req_ready bm_fmt_rsp_valid bm_fmt_rsp*} $from_register $input_hold
 
 # Final chains, from the write path flops (chain_final_valid_q)
 constrain_inputs {bm_fmt_final_valid bm_fmt_final*} $from_register $input_hold

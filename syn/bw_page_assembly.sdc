@@ -16,19 +16,15 @@ constrain_inputs {rtr_pa_valid* rtr_pa_item*} $from_register $input_hold
 # Ready, into the router's output buffer fire and free logic
 constrain_outputs pa_rtr_ready $to_logic $output_hold
 
-# Ready queue page numbers, read through the queue's index multiplexer. The
-# pattern also takes the valid flags, which the next line sets again.
-constrain_inputs bm_pa_page* $from_logic $input_hold
-
-# Ready queue valid flags, one compare on the queue count flop, and the write
-# path ready, the inverse of the write skid flop
-constrain_inputs {bm_pa_page_valid* bm_pa_wr_ready} $from_register $input_hold
+# Ready queue head and write ready, from the buffer manager's head flops and
+# its write input register
+constrain_inputs {bm_pa_page_valid* bm_pa_page* bm_pa_wr_ready} $from_register $input_hold
 
 # Page takes, into the ready queue's pop logic
 constrain_outputs pa_bm_page_take* $to_logic $output_hold
 
-# Ordered writes, into the buffer manager's write skid and arbiters
-constrain_outputs {pa_bm_wr_valid pa_bm_wr*} $to_logic $output_hold
+# Ordered writes, into the buffer manager's write input register
+constrain_outputs {pa_bm_wr_valid pa_bm_wr*} $to_register $output_hold
 
 # Chain, truncation and page reports, into the slice table's event logic
 constrain_outputs {pa_st_chain_valid pa_st_chain_slot* pa_st_chain_link* pa_st_trunc_valid pa_st_trunc_slot* pa_st_page_valid* pa_st_page_slot*} $to_logic $output_hold

@@ -49,8 +49,8 @@ constrain_inputs pa_st_* $from_register $input_hold
 # (chain_final_valid_q, flush_valid_q, busy_q, done_q)
 constrain_inputs {bm_chain_final_valid bm_chain_final* bm_st_*} $from_register $input_hold
 
-# Release request, into the release engine's accept logic and its slot flops
-constrain_outputs {st_bm_rel_valid st_bm_rel*} $to_logic $output_hold
+# Release request, into the buffer manager's input register
+constrain_outputs {st_bm_rel_valid st_bm_rel*} $to_register $output_hold
 
 # Overload and forced close, from admission flops (overload_q, force_q)
 constrain_inputs {adm_st_overload adm_st_force} $from_register $input_hold
