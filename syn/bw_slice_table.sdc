@@ -32,9 +32,12 @@ constrain_inputs {rtr_st_open_ready rtr_st_close_ready rtr_st_drop_busy} $from_l
 # Beyond-window flag and drop requests, from router flops (beyond_q, drop_valid_q)
 constrain_inputs {rtr_st_beyond rtr_st_beyond_tag* rtr_st_drop_valid rtr_st_drop_time*} $from_register $input_hold
 
-# Forecast candidate, into the tracker's candidate flops (cand_q). The pattern
-# also takes the valid flag, which the next line sets again.
-constrain_outputs st_wm_cand* $to_register $output_hold
+# Forecast candidate, read through the slot multiplexers into the tracker's
+# candidate flops (cand_q). It is formed by logic in the cycle, because a flop
+# here would make the forecast a cycle older than the specification allows,
+# so it takes the late class. The pattern also takes the valid flag, which
+# the next line sets again.
+constrain_outputs st_wm_cand* $to_late $output_hold
 
 # Oldest slice, run flags and candidate valid, into the tracker's stage logic
 constrain_outputs {st_wm_run_start st_wm_running st_wm_oldest_valid st_wm_oldest* st_wm_cand_valid} $to_logic $output_hold

@@ -23,9 +23,14 @@ constrain_inputs cfg_wm_link_timeout* $from_register $input_hold
 # Run state, decoded by the slice table from its run state flop
 constrain_inputs {st_wm_run_start st_wm_running} $from_logic $input_hold
 
-# Oldest open slice and dispatch candidate, read through the slice table's
-# slot multiplexers and window compares
-constrain_inputs {st_wm_oldest_valid st_wm_oldest* st_wm_cand_valid st_wm_cand*} $from_logic $input_hold
+# Dispatch candidate, formed by the slice table's slot multiplexers in the
+# cycle and taken straight into the candidate flops (cand_q), in the late
+# class. The pattern also takes the valid flag, which the next line sets again.
+constrain_inputs st_wm_cand* $from_late $input_hold
+
+# Oldest open slice and candidate valid, read through the slice table's slot
+# multiplexers and window compares
+constrain_inputs {st_wm_oldest_valid st_wm_oldest* st_wm_cand_valid} $from_logic $input_hold
 
 # Reset, from the core reset synchronizer into the reset stage
 constrain_reset rst_n

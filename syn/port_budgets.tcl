@@ -19,6 +19,9 @@ set clock_insertion_wc 800
 #     tree, which reaches only the two flops of each unit's reset stage
 #   pin: the top's own third of the cycle at the chip pin plus a tenth for
 #     the route between the pin and the unit
+#   late: the driver forms the signal by logic in the cycle and the receiver
+#     takes it straight into a flop, so the driver gets two thirds of the
+#     cycle, the route the wire allowance and the receiver the rest
 #   pin hold: the top's own minimum delay at the core clock's chip pins
 #   hold: the fastest neighbour flop switches no sooner than 20 ps after the
 #     edge at the fast corner, and a neighbour's flop needs 20 ps of hold and
@@ -40,6 +43,12 @@ set pin_hold 50
 # leaves free after the driver's arrival. It is about 150 um of repeated wire
 # at the 1.1 ps/um that the buffer manager's input paths showed at WC.
 set unit_wire_allowance [expr {round($core_period * 0.1)}]
+
+# Late class, split as the driver's two thirds, the wire allowance and what
+# is left for the receiver's flop
+set late_driver [expr {round($core_period * 2.0 / 3.0)}]
+set to_late [expr {$core_period - $late_driver}]
+set from_late [expr {$late_driver + $unit_wire_allowance}]
 
 # Create the core clock and the top's clocks that the port budgets count
 # from. The top clocks are virtual, so their insertion delay must be a source
