@@ -112,10 +112,16 @@ pnr-%:
 	$(MAKE) --no-print-directory lec-$*
 
 # The clocks of the proof come from the constraints that the flow wrote out,
-# because the unit's own constraints create them through the port budgets
+# because the unit's own constraints create them through the port budgets.
+# The proof leaves the clears and clocks to the structural check after it.
+RESET_CHECK_LIBS = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_*.lib*) \
+	$(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_*.lib)
+
 lec-%:
 	@test -n "$$FLOW_HOME" || { echo "lec: FLOW_HOME must name the OpenROAD-flow-scripts folder"; exit 1; }
 	$(call lec_command,$*,$(RTL_LIST),$(PNR_DIR)/$*/results/asap7/$*/base/6_final.sdc,$(PNR_DIR)/$*,$(SYNTH_UNITS_DIR)/$*/stages)
+	python3 syn/check_resets.py --netlist $(PNR_DIR)/$*/results/asap7/$*/base/6_final.v \
+		--sdc $(PNR_DIR)/$*/results/asap7/$*/base/6_final.sdc --liberty $(RESET_CHECK_LIBS)
 
 $(GLS_NETLIST): $(RTL_LIST) $(wildcard rtl/*.sv) $(SDC)
 	$(MAKE) synth
