@@ -85,8 +85,10 @@ def main():
         f"budget_wall_s: {BUDGET_SECONDS}",
         "report_json: 'report.json'",
     ]
-    if len(clocks) > 1:
-        lines.append("control_rule: off")
+    # The reset stage's last flop drives the clears of the whole unit, and the
+    # control rule finds no partner of its own for it, so the rule stays off in
+    # every unit. syn/check_resets.py checks the clears and clocks instead.
+    lines.append("control_rule: off")
     with open(job, "w") as handle:
         handle.write("\n".join(lines) + "\n")
 
