@@ -18,8 +18,14 @@ MACROS = ["fakeram7_2048x39", "fakeram7_256x32"]
 BUDGET_SECONDS = 1800
 
 
+result_file = None
+
+
 def fail(message):
     print(f"lec: {message}")
+    if result_file:
+        with open(result_file, "w") as handle:
+            handle.write("not proved\n")
     sys.exit(1)
 
 
@@ -34,6 +40,12 @@ def main():
     if len(sys.argv) != 7:
         fail("expected UNIT FILE_LIST SDC NETLIST STAGES_DIR OUT_DIR")
     unit, file_list, sdc_file, netlist, stages_dir, out_dir = sys.argv[1:]
+
+    # Leave the outcome in a file of its own for the sign-off table
+    global result_file
+    shutil.rmtree(os.path.realpath(out_dir), ignore_errors=True)
+    os.makedirs(os.path.realpath(out_dir))
+    result_file = os.path.join(os.path.realpath(out_dir), "result.txt")
     flow_home = os.environ.get("FLOW_HOME", "")
     if not flow_home:
         fail("FLOW_HOME is not set")
@@ -52,7 +64,6 @@ def main():
     # The checker refuses inputs in its working folder and paths through links
     out_dir = os.path.realpath(out_dir)
     inputs = os.path.join(out_dir, "in")
-    shutil.rmtree(out_dir, ignore_errors=True)
     os.makedirs(inputs)
     shutil.copy(netlist, os.path.join(inputs, "net.v"))
     shutil.copytree(stages_dir, os.path.join(inputs, "stages"))
@@ -101,6 +112,8 @@ def main():
     print(f"lec: {unit}: {verdict}")
     if result.returncode != 0 or not verdict.startswith("EQUIVALENT"):
         fail(f"{unit} is not proved equal to its RTL (exit {result.returncode}), see {log_file}")
+    with open(result_file, "w") as handle:
+        handle.write("proved\n")
     print(f"lec: {unit} proved")
 
 
