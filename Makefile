@@ -96,9 +96,10 @@ synth:
 	@echo "synth: $(TOP) at the slow corner into $(BUILD_DIR)/synth"
 	$(call synth_command,$(TOP),$(RTL_LIST),$(SDC),$(BUILD_DIR)/synth)
 
-# The budget check between units rewrites its table in the sign-off guide
+# The report check and the budget check between units rewrite their tables
+# in the sign-off guide
 pnr: $(addprefix pnr-,$(UNIT))
-	python3 syn/check_signoff.py $(addprefix $(PNR_DIR)/,$(UNIT))
+	python3 syn/check_signoff.py --doc doc/signoff.rst $(SYNTH_UNITS_DIR) $(addprefix $(PNR_DIR)/,$(UNIT))
 	python3 syn/check_budgets.py --units "$(UNIT)" --pnr-dir $(PNR_DIR) --synth-dir $(SYNTH_UNITS_DIR) --doc doc/signoff.rst
 
 lec: $(addprefix lec-,$(UNIT))
@@ -121,7 +122,8 @@ lec-%:
 	@test -n "$$FLOW_HOME" || { echo "lec: FLOW_HOME must name the OpenROAD-flow-scripts folder"; exit 1; }
 	$(call lec_command,$*,$(RTL_LIST),$(PNR_DIR)/$*/results/asap7/$*/base/6_final.sdc,$(PNR_DIR)/$*,$(SYNTH_UNITS_DIR)/$*/stages)
 	python3 syn/check_resets.py --netlist $(PNR_DIR)/$*/results/asap7/$*/base/6_final.v \
-		--sdc $(PNR_DIR)/$*/results/asap7/$*/base/6_final.sdc --liberty $(RESET_CHECK_LIBS)
+		--sdc $(PNR_DIR)/$*/results/asap7/$*/base/6_final.sdc --result $(PNR_DIR)/$*/lec/resets.txt \
+		--liberty $(RESET_CHECK_LIBS)
 
 $(GLS_NETLIST): $(RTL_LIST) $(wildcard rtl/*.sv) $(SDC)
 	$(MAKE) synth

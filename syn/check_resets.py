@@ -3,6 +3,7 @@
 
 import argparse
 import gzip
+import os
 import re
 import sys
 from collections import Counter
@@ -17,8 +18,18 @@ STAGE_FLOP = re.compile(r"(?:^|\.)u_reset_\w+\.stage_q\b")
 RESET_PORTS = {"clk": ("rst_n", True), "pclk": ("presetn", False)}
 
 
+result_file = None
+
+
+def record(outcome):
+    if result_file:
+        with open(result_file, "w") as handle:
+            handle.write(outcome + "\n")
+
+
 def fail(message):
     print(f"resets: {message}")
+    record("fails")
     sys.exit(1)
 
 
@@ -178,7 +189,12 @@ def main():
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--sdc", required=True, help="constraints written with the netlist, for the clock ports")
     parser.add_argument("--liberty", nargs="+", required=True)
+    parser.add_argument("--result", help="file that takes the outcome in a few words")
     args = parser.parse_args()
+    global result_file
+    result_file = args.result
+    if result_file and os.path.exists(result_file):
+        os.remove(result_file)
 
     clocks = re.findall(r"create_clock\b.*\[get_ports\s+\{?(\w+)\}?\]", open(args.sdc).read())
     if not clocks:
@@ -295,6 +311,7 @@ def main():
     if problems:
         fail(f"{len(problems)} pins break the reset and clock structure")
     print("resets: every clear, set and clock pin has its expected source")
+    record("passes")
 
 
 if __name__ == "__main__":
