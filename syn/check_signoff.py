@@ -159,7 +159,9 @@ def write_doc(doc, pnr_dir, synth_dir):
             continue
         _, figures, errors = check(work_dir)
         if figures is None:
-            rows.append([f"``{unit}``"] + ["none"] * 10 + ["fails"] + ["not run"] * 2)
+            finished = os.path.isfile(os.path.join(work_dir, "results", PLATFORM, unit, VARIANT, "6_final.v"))
+            rows.append([f"``{unit}``"] + ["none"] * 10 + ["fails" if finished else "no layout"]
+                        + ["not run"] * 2)
             continue
         cells = synthesis_cells(synth_dir, unit)
         tree = own_tree(work_dir)
