@@ -91,6 +91,10 @@ from ``clk_top``. This makes input hold and output setup at BC looser than
 they will be at the top, and output hold at WC as well. Their checks at the
 other corner are the ones that hold.
 
+Ports that meet a chip pin are timed from ``clk_top`` as well. The top must
+therefore deliver the same insertion delay of 800 ps at WC to the flops
+behind its chip pins, or the pin budgets below do not hold.
+
 Each unit's ``rst_n`` reaches only the two flops of its reset stage
 (``u_reset_stage``), and the unit's logic is reset from the last of them
 (``local_rst_n``). The port is the core reset synchronizer's output,
@@ -99,6 +103,16 @@ class below and only the recovery and removal checks of those two flops
 time it. The tree of ``local_rst_n`` inside the unit is an internal path. The
 resets are not timed during synthesis, because they are unbuffered until
 placement.
+
+The buffer manager splits its reset by region. ``rst_n`` clears one root
+flop (``u_reset_root``), which clears the central logic's stage
+(``u_reset_core``), one stage per bank (``g_bank[b].u_reset_bank``, the
+bank and its arbiter) and the ready flops of the input registers. A hook
+after global placement (``syn/bw_buffer_mgr_place.tcl``) puts each bank's
+stage in the channel nearest the middle of its bank, at the end that faces
+the logic band, and the ready queue head flops (``u_free.head_page_q`` and
+``u_free.head_valid_q``) next to page assembly's pins. Detailed placement
+then legalizes them there.
 
 .. list-table:: Port budget classes
    :header-rows: 1
@@ -122,6 +136,12 @@ placement.
      - 834 ps (half the cycle)
      - ``rst_n`` of every unit, from the core reset synchronizer through
        the top's reset tree into the unit's reset stage.
+   * - late
+     - 1,278 ps in, 556 ps out
+     - The driver forms the signal by logic in the cycle and the receiver
+       takes it straight into a flop. The driver gets two thirds of the
+       cycle (1,111 ps), the route the wire allowance (167 ps) and the
+       receiver the remaining 389 ps.
    * - pin
      - 723 ps (a third of the cycle plus a tenth)
      - A chip pin, with the third of the cycle that ``syn/bw_tsb_top.sdc``
@@ -175,21 +195,22 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
        tree. Every other input comes from a flop.
      - ``mon_cfg_rsp*`` and ``mon_irq`` go into flops (register).
    * - ``bw_config``
-     - ``apb_cfg_req*`` come from bridge flops (register). ``mon_cfg_rsp*``,
-       ``st_cfg_*``, ``bm_cfg_occupancy``, ``wm_cfg_dead_mask`` and
-       ``adm_cfg_*`` are taken as decoded in their units (logic).
-       ``rst_n`` comes through the reset tree.
-     - ``cfg_apb_rsp*`` and ``cfg_mon_irq_events`` go into flops
-       (register). ``cfg_mon_req*`` is decoded by the monitor, and every
+     - ``apb_cfg_req*`` come from bridge flops and ``bm_cfg_occupancy``
+       from the buffer manager's count flops (register). ``mon_cfg_rsp*``,
+       ``st_cfg_*``, ``wm_cfg_dead_mask`` and ``adm_cfg_*`` are taken as
+       decoded in their units (logic). ``rst_n`` comes through the reset
+       tree.
+     - ``cfg_apb_rsp*``, ``cfg_mon_irq_events`` and ``cfg_bm_restart`` go
+       into flops (register). ``cfg_mon_req*`` is decoded by the monitor, and every
        other output, each driven by a flop here, feeds logic.
    * - ``bw_page_assembly``
      - ``rtr_pa_*`` come from the router's output buffer flops.
-       ``bm_pa_page_valid`` is one compare on the ready queue's count flop
-       and ``bm_pa_wr_ready`` the inverse of a flop (register).
-       ``bm_pa_page`` is read through the queue's index multiplexer (logic).
-       ``rst_n`` comes through the reset tree.
-     - ``pa_mon_*`` go into monitor flops (register). Every other output
-       feeds logic.
+       ``bm_pa_page_valid``, ``bm_pa_page`` and ``bm_pa_wr_ready`` come
+       from the buffer manager's ready queue head flops and write input
+       register (register). ``rst_n`` comes through the reset tree.
+     - ``pa_mon_*`` go into monitor flops and ``pa_bm_wr*`` into the
+       buffer manager's write input register (register). Every other
+       output feeds logic.
    * - ``bw_uplink_sched``
      - ``st_us_rec*`` come straight from the slice table's record register,
        and ``fmt_us_*`` from lane flops (register). ``up_tready`` and ``up_xoff`` are pins. ``rst_n``
@@ -204,29 +225,31 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
        ``rx_rtr_valid``, ``rx_adm_level`` and ``rx_mon_*`` feed logic.
    * - ``bw_watermark``
      - ``rtr_wm_*``, ``rx_wm_*`` and ``cfg_wm_link_timeout`` come from
-       flops. ``st_wm_*`` are decoded or read through the slot multiplexers
-       of the slice table (logic). ``rst_n`` comes through the reset tree.
+       flops. ``st_wm_cand`` is in the late class. The other ``st_wm_*``
+       are decoded or read through the slot multiplexers of the slice table
+       (logic). ``rst_n`` comes through the reset tree.
      - ``wm_mon_timeout`` goes into monitor flops (register). Every other
        output feeds logic.
    * - ``bw_buffer_mgr``
-     - ``pa_bm_wr_valid`` is one compare on page assembly's write queue
-       count, and ``st_bm_rel*``, ``cfg_bm_restart`` and ``fmt_bm_req*`` come
-       from flops (register). ``pa_bm_page_take`` and ``pa_bm_wr`` come
-       through page assembly's logic. ``rst_n`` comes through the reset tree.
-     - Every output feeds logic.
+     - Every input but ``pa_bm_page_take`` goes straight into an input
+       register at the port (register). ``pa_bm_page_take`` comes through
+       page assembly's logic and only selects among next states that the
+       ready queue has formed from its own flops (logic). ``rst_n`` comes
+       through the reset tree into the root reset stage.
+     - Every output leaves from a flop (register).
    * - ``bw_formatter``
      - ``us_fmt_start_valid`` is the scheduler's lane pick, and
        ``us_fmt_rec`` is the slice table's record select passed through the
-       scheduler (logic). ``bm_fmt_req_ready`` is a bank or chain RAM grant,
-       and ``bm_fmt_rsp*`` is selected among the read flops of the banks and
-       the chain RAM (logic). ``bm_fmt_final*``, ``st_fmt_done*`` and
-       ``st_fmt_view`` come from flops, and ``us_fmt_tready`` is the inverse
+       scheduler (logic). ``bm_fmt_req_ready`` comes from the buffer
+       manager's lane input register and ``bm_fmt_rsp*`` from its response
+       flops. ``bm_fmt_final*``, ``st_fmt_done*`` and ``st_fmt_view`` come
+       from flops, and ``us_fmt_tready`` is the inverse
        of the uplink skid flop (register). ``rst_n`` comes through the reset
        tree.
-     - ``fmt_mon_trunc*`` go into monitor flops (register). Every other
-       output feeds logic. ``fmt_bm_req_valid`` comes back in the same
-       cycle as ``bm_fmt_req_ready`` through the bank arbiters, and
-       ``fmt_us_idle`` as ``us_fmt_start_valid`` through the lane pick.
+     - ``fmt_mon_trunc*`` go into monitor flops and ``fmt_bm_req*`` into
+       the buffer manager's lane input registers (register). Every other
+       output feeds logic. ``fmt_us_idle`` comes back in the same cycle as
+       ``us_fmt_start_valid`` through the lane pick.
    * - ``bw_hit_router``
      - ``rx_rtr_item`` is read through each receiver buffer's entry
        multiplexer, and ``st_rtr_running`` and ``st_rtr_armed_mask`` are
@@ -246,15 +269,16 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
        is the scheduler's lane pick, and ``us_st_last_beat`` is the uplink
        handshake at the pins (logic). ``tbase_st_local_time`` and ``rst_n``
        come through trees.
-     - ``st_rtr_close_slot``, ``st_rtr_window_tag``, ``st_wm_cand``,
-       ``st_adm_drop_ahead`` and ``st_mon_latency*`` go straight into
-       flops (register). ``st_adm_truncated``, ``st_adm_forced``,
+     - ``st_rtr_close_slot``, ``st_rtr_window_tag``, ``st_adm_drop_ahead``
+       and ``st_mon_latency*`` go straight into flops, and ``st_bm_rel*``
+       into the buffer manager's release input register (register). ``st_adm_truncated``, ``st_adm_forced``,
        ``st_us_rec`` and ``st_trig_keep_id`` are driven straight from flops
        (register). Every other output feeds logic. ``st_us_rec`` comes back
        in the same cycle as ``us_st_rec_ready`` through the lane pick.
-       ``st_wm_cand`` is still formed by logic after the table's flops,
-       because a flop at that port would make the forecast a cycle older
-       than the specification allows.
+       ``st_wm_cand`` is formed by logic after the table's flops, because
+       a flop at that port would make the forecast a cycle older than the
+       specification allows, and the tracker takes it straight into its
+       candidate flops, so both sides time it in the late class.
 
 Two paths leave a unit and come back in the same cycle, so each is covered
 only by the two halves of its budget. ``bm_pa_page_valid`` comes back as
@@ -506,9 +530,31 @@ The routed netlist of each unit is proved equal to the RTL by the
 equivalence checker, guided by the inner stages that synthesis writes.
 Registers are free to be merged or moved, and the netlist must act as the
 RTL from every power-up state, so no reset is assumed. Only a proof passes.
-A difference, no answer within 30 minutes, or a missing file fails. In the
-APB bridge, which has two clocks, glitches and the clock crossing itself
-are not checked by the proof.
+A difference, no answer within 30 minutes, or a missing file fails.
+
+Every unit is proved without the checker's rule on glitches of clocks and
+clears. The last flop of a unit's reset stage drives the clears of the
+whole unit, and the rule finds no register of the RTL to pair with it, so
+no proof of a unit with a reset stage ends with an answer while the rule is
+on. The APB bridge needs the rule off for its two clocks as well, and its
+clock crossing is not checked by the proof. The tool settings are given in
+``tools/README.rst``.
+
+To cover what the rule would check, ``make lec`` runs
+``syn/check_resets.py`` on the routed netlist after the proof. It reads the
+cells from the kit's Liberty files and fails unless both of these hold:
+
+- Every clear and set pin of every flop is driven, through buffers and
+  inverters only, by a flop of a reset stage or reset synchronizer of the
+  unit, by a tie cell, or by a reset port. ``rst_n`` may drive only the
+  flops of a reset stage, and ``presetn`` only the APB bridge's flops on
+  ``pclk``.
+- Every clock pin of a flop or RAM macro is driven by a clock port through
+  the tree's buffers, with inverters only in pairs.
+
+A cell that is in no Liberty file, a statement or net that it cannot read,
+a net with no driver or with two, and an unconnected clock, clear or set
+pin also fail the check.
 
 Gate-level tests
 ----------------
@@ -538,325 +584,12 @@ Results
 
 Cells and area are counted after layout, without fill cells, so they
 include tap cells, buffers and the clock tree. Utilization is that cell
-area over the core area. Every unit routed with no unrouted net, and its
-routed netlist was proved equal to its RTL (``make pnr``, which runs
-``make lec``).
+area over the core area. The own tree is the mean rising-edge arrival of
+the clock at the unit's flops, and the top's tree ahead of the unit takes
+the rest of the 800 ps insertion delay.
 
-.. list-table:: Unit layouts at 1,667 ps (``make pnr``), slacks in ps
-   :header-rows: 1
-
-   * - Unit
-     - Cells after synthesis
-     - Cells after layout
-     - Cell area (um²)
-     - Utilization
-     - Setup WC
-     - Hold WC
-     - Setup BC
-     - Hold BC
-     - DRC
-   * - ``bw_timebase``
-     - 964
-     - 1,384
-     - 172.0
-     - 60.8%
-     - 103.8
-     - 25.3
-     - 533.8
-     - 14.7
-     - 0
-   * - ``bw_apb_bridge``
-     - 554
-     - 851
-     - 104.9
-     - 61.9%
-     - 667.4
-     - 10.3
-     - 751.1
-     - 7.4
-     - 0
-   * - ``bw_admission``
-     - 365
-     - 764
-     - 71.0
-     - 82.8%
-     - 544.5
-     - 16.8
-     - 700.8
-     - 14.9
-     - 0
-   * - ``bw_trigger_matcher``
-     - 16,617
-     - 21,491
-     - 2,948.4
-     - 57.5%
-     - 86.1
-     - 55.1
-     - 300.4
-     - 19.1
-     - 0
-   * - ``bw_monitor``
-     - 35,869
-     - 47,818
-     - 7,296.0
-     - 57.1%
-     - 113.3
-     - 53.9
-     - 589.3
-     - 19.8
-     - 0
-   * - ``bw_config``
-     - 3,606
-     - 4,985
-     - 649.8
-     - 59.4%
-     - 159.1
-     - 38.5
-     - 293.6
-     - 15.9
-     - 0
-   * - ``bw_page_assembly``
-     - 93,909
-     - 114,681
-     - 16,214.6
-     - 56.1%
-     - 0.1
-     - 77.2
-     - 222.5
-     - 35.4
-     - 0
-   * - ``bw_uplink_sched``
-     - 1,863
-     - 3,033
-     - 366.3
-     - 68.6%
-     - 40.0
-     - 0.0
-     - 77.1
-     - 0.0
-     - 0
-   * - ``bw_link_rx``
-     - 15,474
-     - 17,833
-     - 2,488.4
-     - 54.4%
-     - 321.0
-     - 69.8
-     - 595.1
-     - 30.0
-     - 0
-   * - ``bw_watermark``
-     - 43,395
-     - 60,973
-     - 8,186.4
-     - 59.5%
-     - 40.8
-     - 53.7
-     - 502.9
-     - 16.0
-     - 0
-   * - ``bw_formatter``
-     - 39,973
-     - 52,328
-     - 7,056.3
-     - 58.1%
-     - 42.8
-     - 68.8
-     - 481.4
-     - 24.6
-     - 0
-   * - ``bw_hit_router``
-     - 34,473
-     - 56,754
-     - 7,273.5
-     - 69.4%
-     - 57.7
-     - 55.4
-     - 484.1
-     - 24.5
-     - 0
-   * - ``bw_slice_table``
-     - 65,263
-     - 87,680
-     - 11,947.9
-     - 59.6%
-     - 38.1
-     - 56.7
-     - 250.0
-     - 23.9
-     - 0
-
-The figures above were measured before each unit took its own reset stage
-and before the ports were timed against the top's insertion delay, so every
-unit must be laid out again. The budget check between units reports these
-layouts as missing or older than their RTL.
-
-Five units have been laid out again on the RTL with their reset stage and
-the new clocks, and each met every check of ``syn/check_signoff.py``. Their
-own trees take 87 ps (APB bridge) to 670 ps (configuration unit) at WC,
-so the top's tree ahead of them takes 130 ps to 713 ps. Four of their
-equivalence proofs ended without an answer, because the checker finds no
-register of its own in the RTL for the reset stage's last flop
-(``u_reset_stage.stage_q[1]``), which drives the clears of the unit. The
-synthesized netlist of admission control ends the same way, so the layout is
-not the cause.
-
-.. list-table:: Units laid out again with the reset stage and the top's insertion delay (``make pnr``), slacks in ps
-   :header-rows: 1
-
-   * - Unit
-     - Cells after layout
-     - Cell area (um²)
-     - Utilization
-     - Setup WC
-     - Hold WC
-     - Setup BC
-     - Hold BC
-     - Proof
-   * - ``bw_admission``
-     - 783
-     - 73.0
-     - 84.1%
-     - 436.3
-     - 13.6
-     - 433.6
-     - 31.0
-     - No answer
-   * - ``bw_config``
-     - 4,717
-     - 627.1
-     - 57.3%
-     - 157.0
-     - 37.3
-     - 229.0
-     - 34.0
-     - No answer
-   * - ``bw_timebase``
-     - 1,348
-     - 168.8
-     - 59.5%
-     - 83.2
-     - 46.6
-     - 219.4
-     - 29.9
-     - No answer
-   * - ``bw_apb_bridge``
-     - 860
-     - 105.3
-     - 61.9%
-     - 708.5
-     - 50.9
-     - 761.5
-     - 24.3
-     - Proved
-   * - ``bw_uplink_sched``
-     - 2,482
-     - 315.8
-     - 58.3%
-     - 40.5
-     - 52.4
-     - 77.3
-     - 31.1
-     - No answer
-
-The APB bridge is proved because its proof already runs without the rule
-on glitches of clocks and clears, which it needs for its two clocks.
-
-With these layouts, the budget check between units finds five signals
-below the wire allowance that run between units laid out again:
-
-- ``cfg_mon_req_valid`` and ``cfg_mon_req`` arrive at 676.0 ps and
-  529.4 ps, against the monitor's budget of 417 ps. The monitor's
-  constraints put ``cfg_mon_req_valid`` in the logic class, but the
-  ``cfg_mon_req*`` line that follows takes it back into the register
-  class, while the configuration unit times these outputs in the logic
-  class.
-- ``cfg_st_arm`` (to the router and the slice table) and ``cfg_st_set``
-  arrive at 276.3 ps and 275.7 ps, which leaves 140.7 ps and 141.3 ps
-  of the 417 ps register budget.
-- ``us_st_last_beat`` arrives at 792.5 ps, which leaves 41.5 ps of the
-  slice table's logic budget. It is the uplink handshake from the pins,
-  so the arrival includes the pin budget of ``up_tready``.
-
-The small units fill more of their core than the 50% asked for, because
-the tap cells and the port buffers are a larger share of a small die. Page
-assembly meets setup at the slow corner with only 0.1 ps to spare, after a
-first run that failed by 108 ps on the path from ``bm_pa_page_valid`` to
-``pa_bm_page_take`` with both ports in the logic class. The uplink
-scheduler's hold slack of 0.0 ps is the record fields that pass through it
-as wires, from ``st_us_rec`` to ``us_fmt_rec``.
-
-The slice table's first run failed setup by 61.8 ps at WC and 30.9 ps at BC
-on the path from ``rtr_st_drop_busy`` through a few gates to
-``st_adm_truncated``, with that output in the logic class. That output is
-now driven by a flop, as are ``st_adm_forced``, ``st_us_rec`` and the
-release pointer behind ``st_trig_keep_id``, which no longer drives the
-slot selects. The layout has not been run again since that change.
-The router fills 69.4% of its core, because its cell area grows by 38% in
-layout, against 16% for the formatter lane.
-
-The buffer manager is not in ``PNR_UNITS`` yet, because its layout still
-misses setup. It has 70 RAM macros, which ``syn/bw_buffer_mgr_macros.tcl``
-places as one row of facing pairs per bank. Banks 0 and 1 sit along the
-bottom edge and banks 2 and 3 along the top, with the logic in a 116 um band
-between the two rows. The two banks of a row are 200 um apart, and
-``syn/bw_buffer_mgr_pins.tcl`` places the unit's pins in these two gaps, on
-the bottom and top edges. Page assembly, the slice table, the configuration
-unit and lanes 0 and 1 take the bottom gap, and lanes 2 and 3, the chain
-reports and the monitor the top gap. The die is 1,234.8 um by 461.7 um, and
-the pins are on M5 and M7.
-
-The third run had the banks of a row side by side and the pins along the
-whole top and bottom edges. It routed every net with no DRC violation, met hold at both corners (48.9 ps at WC,
-12.9 ps at BC) and was proved equal to its RTL, but missed setup by 262.2 ps
-at WC and 42.8 ps at BC (152,536 cells, 232,262.6 um² of cells, 48.3%
-utilization). The paths that fail are these:
-
-- Inputs into the write path and the bank arbiters, such as ``pa_bm_wr`` to
-  ``wr_head_q``, at about 690 endpoints. The pins sit on the top and bottom
-  edges, outside the macro rows, so an input crosses a bank row (about
-  450 um and 490 ps of repeaters) before its first gate.
-- ``rst_n`` to the recovery checks of 108 flops, by up to 187.9 ps at WC.
-  The reset tree inside the unit takes about 1,000 ps, hold buffers
-  included, on top of the 834 ps of the tree class.
-- ``fmt_bm_req`` through the bank arbiters to ``bm_fmt_req_ready``, by
-  85.9 ps at WC, with the 98 ps between the early and late WC latencies.
-- A page macro's read data through the SECDED decode to
-  ``read_data_corrected_s4``, by 46.4 ps at WC.
-
-At BC only inputs fail (19 endpoints), because the WC latency of the input
-clock is used at BC as well. The second run timed the ports against an ideal
-clock and built the release engine's link search as a carry ripple, and it
-missed setup by 662.7 ps and hold by 453.9 ps at WC.
-
-A trial of the split banks and gap pins ran on the same RTL as the third
-run, with the reset stage and the top's insertion delay
-(``make pnr UNIT=bw_buffer_mgr``). It routed all 104,362 nets with no DRC
-violation (160,662 cells, 232,436.2 um² of cells, 41.3% utilization) and
-met hold (67.3 ps at WC, 0.4 ps at BC) and setup at BC (79.9 ps), but missed
-setup at WC by 148.1 ps, with a total of -2,996.9 ps. The unit's own tree is
-754.6 ps at WC, so the top's tree ahead of it is 45.4 ps. The 76 endpoints
-that fail at WC are these:
-
-- 70 inputs into registers and macro pins, the worst from ``fmt_bm_req``
-  to a descriptor macro's write data by 106.5 ps.
-- Four paths from ``fmt_bm_req`` through the bank arbiters to
-  ``bm_fmt_req_ready``, by up to 148.1 ps.
-- Two paths from a page macro's read data through the SECDED decode to
-  ``read_data_corrected_s4``, by up to 146.2 ps.
-
-No reset path fails, because ``rst_n`` now reaches only the reset stage.
-The equivalence proof was not run, because the unit stops at the sign-off
-check. The budget check between units finds nine of its outputs short of
-the wire allowance:
-
-- ``bm_fmt_req_ready``, ``bm_fmt_rsp`` and ``bm_fmt_rsp_valid`` arrive at
-  981.1 ps, 777.8 ps and 695.2 ps, against the lanes' logic budget of
-  834 ps.
-- ``bm_pa_wr_ready`` arrives at 544.0 ps, and the occupancy, ECC, chain
-  final, flush slot and page valid outputs between 297.2 ps and 421.8 ps,
-  against register budgets of 417 ps in their receivers. The unit's own
-  constraints time every output in the logic class.
+.. begin generated results table
+.. end generated results table
 
 .. list-table:: Gate-level tests (``make gls``)
    :header-rows: 1
