@@ -46,21 +46,6 @@ module tb_top_hold_unmasked;
     end
   end
 
-  // Wait until uplink 0 is past the header and a link block of a record
-  task automatic wait_mid_record();
-    int unsigned beats;
-    longint unsigned waited;
-    beats  = 0;
-    waited = 0;
-    while (beats < 8) begin
-      @(posedge harness.clk);
-      waited++;
-      if (waited == 200_000) $fatal(1, "%s: uplink 0 carried no record", Name);
-      if (harness.up.tvalid[0] && harness.up.tready[0]) beats++;
-      if (harness.up.tvalid[0] && harness.up.tready[0] && harness.up.tlast[0]) beats = 0;
-    end
-  endtask
-
   initial begin
     tb_param_set_t set;
     tb_link_stats_t stats;
@@ -81,7 +66,6 @@ module tb_top_hold_unmasked;
 
     env = new(Name, harness.phy, harness.up, harness.tim, harness.apb, harness.ctl);
     adm = new(env);
-    env.watchdog_cycles = 1_200_000;
 
     // Idles overflow the receivers in the stall, hits must not
     env.allow_overflows = 1;
@@ -89,17 +73,12 @@ module tb_top_hold_unmasked;
     adm.expect_no_forced_close = 1;
     adm.expect_overload = 1;
     adm.expect_hold = 1;
-    env.start();
-    adm.start();
 
     // Full load on every link, with one link left out of the mask. That link
     // runs 200 ticks ahead of the others and takes the full 80 ticks to obey hold.
-    set = tb_default_set();
+    env.setup_run(set, 1_200_000, SliceTicks, 4, AllLinks & ~(24'h1 << OutsideLink), AllLinks,
+                  .adm(adm));
     set.policy = 1'b0;
-    set.slice_ticks = SliceTicks;
-    set.window = 4;
-    set.link_mask = AllLinks & ~(24'h1 << OutsideLink);
-    env.set_traffic(AllLinks, 34.0, 1.0, 6.0, 1.0);
     foreach (env.fe[l]) begin
       env.fe[l].latency = (l == OutsideLink) ? 0 : LagTicks;
       env.fe[l].jitter = 1;
@@ -112,7 +91,7 @@ module tb_top_hold_unmasked;
     bw_report::check(adm.hold_rises == 0, "fe_hold rose before the stall");
 
     // Stall every uplink in the middle of a record, so closed slices keep their pages
-    wait_mid_record();
+    env.wait_mid_record();
     watch_hold = 1;
     foreach (env.serializer[u]) env.serializer[u].force_xoff = 1;
     $display("[%0d] %s: every uplink in XOFF", env.clock.cycle, Name);

@@ -49,12 +49,14 @@ module bw_formatter_sva
     input logic chase_retire,
     input chase_t issue_chase,
     input logic chase_bypass,
+    input logic rsp_chain_last,
     input logic [WalkChases-1:0] chase_parked,
     input logic [3:0] store_reserved_q,
     input logic [7:0] store_free_q,
     input logic [2:0] rsp_slot,
     input logic skip_valid_q,
     input chase_t skip_chase_q,
+    input logic [WalkChases-1:0] skip_onehot_q,
     input logic skip_page,
     input logic skip_chain_last_q,
     input logic skip_keep_any_q,
@@ -316,6 +318,11 @@ module bw_formatter_sva
   assert property (@(posedge clk) disable iff (!rst_n) walk_offer_oldest |-> walk_offer_valid)
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  a_skip_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skip_onehot_q == (skip_valid_q ? WalkChases'(1) << skip_chase_q : '0))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
   // One page read in flight per chase, and only for a chase in use
   a_chase_one_read :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -323,6 +330,11 @@ module bw_formatter_sva
       issue_chase == chase_head_q && chase_in_flight_q[issue_chase] &&
       rsp_tag.chase == issue_chase && bm_fmt_rsp_valid && bm_fmt_rsp_kind == RD_PAGE :
       chase_ready_q[issue_chase] && !chase_in_flight_q[issue_chase]))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // A bypassed read always follows a page that has a next page to read
+  a_bypass_reads_on :
+  assert property (@(posedge clk) disable iff (!rst_n) chase_bypass |-> !rsp_chain_last)
   else bw_sva_pkg::fail($sformatf("%m"));
 
   a_chase_rsp_busy :
@@ -503,12 +515,14 @@ bind bw_formatter bw_formatter_sva u_formatter_sva (
     .chase_retire(u_walk.chase_retire),
     .issue_chase(u_walk.issue_chase),
     .chase_bypass(u_walk.chase_bypass),
+    .rsp_chain_last(u_walk.rsp_info.chain_last),
     .chase_parked(u_walk.chase_parked),
     .store_reserved_q(u_walk.store_reserved_q),
     .store_free_q(u_walk.store_free_q),
     .rsp_slot(u_walk.rsp_slot),
     .skip_valid_q(u_walk.skip_valid_q),
     .skip_chase_q(u_walk.skip_chase_q),
+    .skip_onehot_q(u_walk.skip_onehot_q),
     .skip_page(u_walk.skip_page),
     .skip_chain_last_q(u_walk.skip_chain_last_q),
     .skip_keep_any_q(u_walk.skip_keep_any_q),
@@ -537,7 +551,7 @@ bind bw_formatter bw_formatter_sva u_formatter_sva (
     .keep_valid(u_filter.keep_valid_q),
     .pack_valid(u_filter.pack_valid_q),
     .event_page_wanted(u_emit.event_blocks && u_emit.ev_wants_page),
-    .event_page_spent(u_filter.pack_kept_q == u_emit.ev_read_q),
+    .event_page_spent(u_filter.filter_emit_page_kept == u_emit.ev_read_q),
     .emit_page_pop(emit_fmt_page_pop),
     .chain_buf_count(u_walk.chain_buf_count),
     .block_buf_count(u_walk.block_buf_count)
