@@ -14,7 +14,7 @@ set channel 20.0
 set pair_gap 4.0
 set pair_pitch [expr {2 * $macro_width + $channel + $pair_gap}]
 set bank_width [expr {8 * $pair_pitch - $pair_gap}]
-set bank_gap 200.036
+set bank_gap 240.05
 set edge_gap 2.0
 
 # Take the core outline
@@ -41,6 +41,13 @@ proc slot_place {left slot macro_width channel pair_pitch} {
   return [list [expr {$x + $macro_width + $channel}] R0]
 }
 
+# Flip a bottom row macro upside down. The read and write data pins sit in
+# the lower part of the macro, so unflipped they face the die edge, and their
+# wires to the gap crowd the strip below the row.
+proc flip_vertical {orientation} {
+  return [dict get {R0 MX MY R180} $orientation]
+}
+
 # Place the bank macros, the descriptor macro in the last slot
 set placed 0
 foreach inst [$block getInsts] {
@@ -56,6 +63,9 @@ foreach inst [$block getInsts] {
   lassign [slot_place [lindex $bank_left [expr {$bank % 2}]] $slot \
       $macro_width $channel $pair_pitch] x orientation
   set y [lindex $row_bottom [expr {$bank / 2}]]
+  if {$bank < 2} {
+    set orientation [flip_vertical $orientation]
+  }
   place_macro -macro_name $name -location [list $x $y] -orientation $orientation
   $inst setPlacementStatus FIRM
   incr placed

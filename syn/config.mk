@@ -45,18 +45,24 @@ export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
 	$(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
 
-# Two rows of 32 page macros with a 116 um band between them, on the row and
-# site grid. Each row is split into two banks with a 200 um gap in the middle,
+# Two rows of 32 page macros with a 174 um band between them, on the row and
+# site grid. Each row is split into two banks with a 240 um gap in the middle,
 # so the band's arbiters, free lists and lane multiplexers reach the pins
 # through the gaps without crossing a bank. The automatic macro placement
 # spreads every bank over the whole die, which puts the data decode a die
-# width away from its macros.
-export DIE_AREA = 0 0 1234.764 461.7
-export CORE_AREA = 2.052 2.16 1232.712 459.54
+# width away from its macros. A 116 um band with 200 um gaps did not route,
+# because the wires between the four banks, the lanes and the pins need more
+# horizontal tracks than the band had.
+export DIE_AREA = 0 0 1274.778 515.7
+export CORE_AREA = 2.052 2.16 1272.726 513.54
 export MACRO_PLACEMENT_TCL = $(abspath $(SYN_DIR))/bw_buffer_mgr_macros.tcl
 
+# Spread the band's logic, which fills only a few percent of the core, so
+# that the bank and lane buses keep room between its clusters
+export PLACE_DENSITY = 0.45
+
 # Pins in the two gaps, on the top and bottom edges. A gap's edge holds
-# about 3,700 pin slots on M5 and M7 and the unit has about 3,300 pins.
+# about 4,500 pin slots on M5 and M7 and the unit has about 3,300 pins.
 export PRE_IO_PLACEMENT_TCL = $(abspath $(SYN_DIR))/bw_buffer_mgr_pins.tcl
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
