@@ -55,9 +55,24 @@ Layout settings
 name and netlist from the command line. The die is sized for 50% core
 utilization with a 2 um margin, placement density is 0.65, and the flow
 uses its own power grid and tap cells for ASAP7. The macro halo is 2 um on
-each side. Only the buffer manager holds macros, and its settings are
-described below. The synthesized netlist replaces the flow's own
+each side. Only the buffer manager holds macros, and its floorplan is
+described next. The synthesized netlist replaces the flow's own
 synthesis.
+
+The buffer manager has a fixed die of 1,274.8 x 515.7 um.
+``syn/bw_buffer_mgr_macros.tcl`` places its 64 page macros in two rows,
+banks 0 and 1 along the bottom edge and banks 2 and 3 along the top edge.
+Each bank is a row of eight macro pairs, and the two macros of a pair face
+each other across a 20 um channel that takes their pins. The bottom row is
+flipped upside down, so in both rows the data pins lie at the end of the
+macro nearer the 174 um logic band between the rows. The six chain descriptor macros sit in the middle of the
+band. The two banks of a row are 240 um apart, and
+``syn/bw_buffer_mgr_pins.tcl`` places every pin in these two gaps. Page
+assembly, the slice table, the configuration unit and lanes 0 and 1 take
+the bottom gap, and lanes 2 and 3, the chain reports and the monitor take
+the top gap. Placement density is 0.45 in this unit, because its standard
+cells cover only a few percent of the core and a denser placement packs the
+band's logic into clusters that the bank and lane buses must pass around.
 
 Each unit has its own constraints file, ``syn/<unit>.sdc``, because every
 port has its own budget. The clock period, the budget classes and the two
@@ -590,6 +605,68 @@ the rest of the 800 ps insertion delay.
 
 .. begin generated results table
 .. end generated results table
+
+Buffer manager layout
+~~~~~~~~~~~~~~~~~~~~~
+
+The redesigned buffer manager has been laid out twice. The first attempt
+used a 116 um band, 200 um gaps and both macro rows in the same
+orientation. The incremental route after the repair of the design left
+an overflow of 179,983, and a full reroute still left 29,578 tracks over
+capacity, so global routing stopped. Nearly all of that overflow lay within
+45 um of the bottom edge, in the strip between the bottom row and the die
+edge and in the lower ends of the channels next to the gaps. The read and
+write data pins of an unflipped macro sit below its address and control
+pins, so in the bottom row they faced the die edge, and the wires between
+them and the port logic in the gap ran along that strip. The second attempt used the
+floorplan described under Layout settings and routed every net.
+
+.. list-table:: Buffer manager, second attempt (``make pnr UNIT=bw_buffer_mgr``, then ``make lec UNIT=bw_buffer_mgr``)
+   :header-rows: 1
+
+   * - Figure
+     - Result
+   * - Cells
+     - 72,044 after synthesis, 197,352 after layout
+   * - Cell area
+     - 235,880.4 um², 36.3% of the core (macros included)
+   * - Worst setup slack
+     - 46.0 ps at WC, 149.6 ps at BC
+   * - Worst hold slack
+     - 51.6 ps at WC, -50.5 ps at BC (266 endpoints)
+   * - Routing
+     - 134,073 signal nets routed, none unrouted, no router DRC violation
+   * - Ports
+     - Every port has a timed maximum and minimum path
+   * - Own clock tree
+     - 687.0 ps at WC and 416.9 ps at BC, so the top's tree ahead of the
+       unit takes 113.0 ps
+   * - Equivalence proof
+     - Proved
+   * - Reset check
+     - Passes
+   * - Report check
+     - Fails on hold at BC
+
+The worst setup path runs from ``pa_bm_page_take[1]`` to
+``u_free.head_valid_q[0]`` at WC. Because ``make pnr`` stops at the failed
+report check, the equivalence proof and the reset check were run by
+``make lec`` on the same routed netlist.
+
+Every endpoint that fails is an output port timed against
+``clk_top_hold`` at BC. These are 242 bits of ``bm_fmt_rsp``, 7 of
+``bm_mon_occupancy``, 5 each of ``bm_st_flush_slot`` and
+``bm_st_rel_done_slot``, 2 of ``bm_fmt_rsp_valid``, and
+``bm_chain_final_valid``, ``bm_st_flush_valid``, ``bm_st_rel_done_valid``,
+``bm_st_rel_ready`` and ``bm_pa_wr_ready``. The worst runs from
+``rsp_q[1790]`` through an inverter and the output buffer to
+``bm_fmt_rsp[1790]``. Internal paths and inputs meet hold at both corners.
+The hold repair after global routing saw that path at +46.3 ps. After
+extraction the clock reaches ``rsp_q[1790]`` 96 ps sooner at BC than the
+global routing estimate gave, while ``clk_top_hold`` stays where the tree
+hook placed the flops from the estimate after clock tree synthesis. The
+same outputs have more than 750 ps of setup slack at WC, so a delay on
+these paths costs no setup.
 
 .. list-table:: Gate-level tests (``make gls``)
    :header-rows: 1
