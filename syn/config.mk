@@ -50,9 +50,8 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
 # so the band's arbiters, free lists and lane multiplexers reach the pins
 # through the gaps without crossing a bank. The automatic macro placement
 # spreads every bank over the whole die, which puts the data decode a die
-# width away from its macros. A 116 um band with 200 um gaps did not route,
-# because the wires between the four banks, the lanes and the pins need more
-# horizontal tracks than the band had.
+# width away from its macros. A 116 um band and 200 um gaps, with the bottom
+# row not flipped, did not route.
 export DIE_AREA = 0 0 1274.778 515.7
 export CORE_AREA = 2.052 2.16 1272.726 513.54
 export MACRO_PLACEMENT_TCL = $(abspath $(SYN_DIR))/bw_buffer_mgr_macros.tcl
