@@ -23,14 +23,18 @@ module bw_rr_arb2
   // Positions at or after the round-robin pointer, kept as a mask so the search starts from a
   // flop and the update needs no index arithmetic
   logic [N-1:0] at_or_after_pointer_q;
-  logic [N-1:0] last_onehot;
-  logic [N-1:0] after_last;
+  logic [N-1:0] at_or_after_pointer_d;
+  logic [N-1:0] last_prefix;
   logic [N-1:0] req_upper;
   logic [N-1:0] req_lower;
   logic [N-1:0] upper_first;
   logic [N-1:0] upper_second;
   logic [N-1:0] lower_first;
   logic [N-1:0] lower_second;
+  logic [N-1:0] upper_one_prefix;
+  logic [N-1:0] upper_two_prefix;
+  logic [N-1:0] lower_one_prefix;
+  logic [N-1:0] lower_two_prefix;
   logic upper_any;
   logic upper_two;
   logic lower_any;
@@ -41,10 +45,11 @@ module bw_rr_arb2
     $error("bw_rr_arb2: N = %0d is wider than the one-hot search", N);
   end
 
-  // Mark the first and second requesters of a vector, in ascending order. Prefix counts of one
-  // and of two requesters at or below each position take a number of levels that grows with
-  // the log of N, where a scan from position 0 would take one per requester.
-  function automatic logic [2*N+1:0] first_two(input logic [N-1:0] requests);
+  // Mark the first and second requesters of a vector, in ascending order, and return the prefix
+  // flags of one and of two requesters at or below each position. The prefix counts take a
+  // number of levels that grows with the log of N, where a scan from position 0 would take one
+  // per requester.
+  function automatic logic [4*N-1:0] first_two(input logic [N-1:0] requests);
     logic [N-1:0] one;
     logic [N-1:0] two;
     logic [N-1:0] one_next;
@@ -68,15 +73,19 @@ module bw_rr_arb2
 
     first  = requests & ~(one << 1);
     second = requests & (one << 1) & ~(two << 1);
-    return {one[N-1], two[N-1], first, second};
+    return {one, two, first, second};
   endfunction
 
   // Search the part at or after the pointer and the part below it side by side, so the second
   // grant does not wait for the first
   assign req_upper = req & at_or_after_pointer_q;
   assign req_lower = req & ~at_or_after_pointer_q;
-  assign {upper_any, upper_two, upper_first, upper_second} = first_two(req_upper);
-  assign {lower_any, lower_two, lower_first, lower_second} = first_two(req_lower);
+  assign {upper_one_prefix, upper_two_prefix, upper_first, upper_second} = first_two(req_upper);
+  assign {lower_one_prefix, lower_two_prefix, lower_first, lower_second} = first_two(req_lower);
+  assign upper_any = upper_one_prefix[N-1];
+  assign upper_two = upper_two_prefix[N-1];
+  assign lower_any = lower_one_prefix[N-1];
+  assign lower_two = lower_two_prefix[N-1];
 
   // Pick two grants in wrapped order
   always_comb begin
@@ -97,18 +106,30 @@ module bw_rr_arb2
   assign grant0_index = IndexW'(onehot_index(SearchW'(grant0_onehot)));
   assign grant1_index = IndexW'(onehot_index(SearchW'(grant1_onehot)));
 
-  // Move the pointer past the last grant
-  assign last_onehot  = grant1_valid ? grant1_onehot : grant0_onehot;
+  // Move the pointer past the last grant. The positions after it are the prefix flags of the
+  // last grant's search shifted up by one, taken beside the grant muxes rather than behind them.
+  always_comb begin
+    if (upper_two) begin
+      last_prefix = upper_two_prefix;
+    end else if (upper_any) begin
+      last_prefix = lower_any ? lower_one_prefix : upper_one_prefix;
+    end else begin
+      last_prefix = lower_two ? lower_two_prefix : lower_one_prefix;
+    end
+  end
 
-  for (genvar position = 0; position < N; position++) begin : g_after
-    assign after_last[position] = |(last_onehot & ((N'(1) << position) - N'(1)));
+  // Wrap to position 0 when the last grant is the top position
+  if (N > 1) begin : g_wrap
+    assign at_or_after_pointer_d = last_prefix[N-2] ? N'(last_prefix << 1) : '1;
+  end else begin : g_single
+    assign at_or_after_pointer_d = '1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       at_or_after_pointer_q <= '1;
     end else if (accept && grant0_valid) begin
-      at_or_after_pointer_q <= last_onehot[N-1] ? '1 : after_last;
+      at_or_after_pointer_q <= at_or_after_pointer_d;
     end
   end
 
