@@ -40,7 +40,8 @@ module bw_hit_router_window
   logic open_fire;
   logic open_pending_q;
   window_slice_t open_q;
-  tick_time_t open_end_q;
+  logic [OffsetW:0] open_end_low_q;
+  tick_time_t open_end;
   slice_id_t open_id_q;
   slice_id_t newest_id_q;
   logic newest_valid_q;
@@ -76,7 +77,8 @@ module bw_hit_router_window
     end
   end
 
-  // Register the open with its end, so the window update needs no adder
+  // Register the open with the low part of its end. The upper part takes the carry in the next
+  // cycle, because a 48-bit add behind the open handshake leaves too little of the cycle.
   always_ff @(posedge clk) begin
     if (open_fire) begin
       open_q.slot <= st_rtr_open.slot;
@@ -84,7 +86,7 @@ module bw_hit_router_window
       open_q.ticks <= st_rtr_open.ticks;
       open_q.link_mask <= st_rtr_open.link_mask;
       open_q.truncated <= st_rtr_open.truncated;
-      open_end_q <= st_rtr_open.start + TimeW'(st_rtr_open.ticks);
+      open_end_low_q <= {1'b0, st_rtr_open.start[OffsetW-1:0]} + (OffsetW + 1)'(st_rtr_open.ticks);
       open_id_q <= st_rtr_open.slice_id;
     end
   end
@@ -128,10 +130,15 @@ module bw_hit_router_window
       (open_pending_q ? open_q.link_mask : '0);
   assign count_d = count_q - WindowCountW'(rtr_window_close_apply) + WindowCountW'(open_pending_q);
 
+  assign open_end = {
+    open_q.start[TimeW-1:OffsetW] + (TimeW - OffsetW)'(open_end_low_q[OffsetW]),
+    open_end_low_q[OffsetW-1:0]
+  };
+
   always_comb begin
     end_d = end_q;
     if (open_pending_q) begin
-      end_d = open_end_q;
+      end_d = open_end;
     end else if (rtr_window_run_rise && count_q == '0) begin
       end_d = st_rtr_run_start_time;
     end
