@@ -52,6 +52,9 @@ module bw_hit_router_stages
   tick_time_t [NumLinks-1:0] chain_start_q;
   logic [Lanes-1:0] chain_update;
   tick_time_t [Lanes-1:0] chain_update_start;
+  logic [Lanes-1:0] chain_write_valid_q;
+  link_t [Lanes-1:0] chain_write_link_q;
+  tick_time_t [Lanes-1:0] chain_write_start_q;
 
   // Subtract base, form flags
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_subtract
@@ -61,7 +64,8 @@ module bw_hit_router_stages
 
     assign from_base = {1'b0, rtr_stages_item_s1[lane].tick_time} - {1'b0, rtr_stages_base};
 
-    // Read the link's newest slice through a one-hot mux, since only 24 of 32 indexes exist
+    // Read the link's newest slice through a one-hot mux, since only 24 of 32 indexes exist, and
+    // take a write still on its way to the table in its place
     always_comb begin
       chain_valid = 1'b0;
       chain_start = '0;
@@ -69,6 +73,13 @@ module bw_hit_router_stages
         if (rtr_stages_item_s1[lane].link == LinkW'(link)) begin
           chain_valid = chain_valid | chain_valid_q[link];
           chain_start = chain_start | chain_start_q[link];
+        end
+      end
+      for (int write = 0; write < Lanes; write++) begin
+        if (chain_write_valid_q[write] &&
+            chain_write_link_q[write] == rtr_stages_item_s1[lane].link) begin
+          chain_valid = 1'b1;
+          chain_start = chain_write_start_q[write];
         end
       end
     end
@@ -237,13 +248,32 @@ module bw_hit_router_stages
     end
   end
 
-  // Remember the newest slice of each link. A link is granted again three cycles after its last
-  // grant at the earliest, when its previous item has left this stage.
+  // Register the newest slice of each placed item and write it to the table a cycle later,
+  // because the outcome is too late to enable 48 bits in each of 24 entries. A link is granted
+  // again three cycles after its last grant at the earliest, so its next item reads the write in
+  // the subtract stage while it is still in this register. An update in the cycle the run starts
+  // is dropped, as the table clear wins over it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chain_write_valid_q <= '0;
+    end else begin
+      chain_write_valid_q <= rtr_stages_run_rise ? '0 : chain_update;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      chain_write_link_q[lane]  <= item_s3[lane].link;
+      chain_write_start_q[lane] <= chain_update_start[lane];
+    end
+  end
+
+  // Remember the newest slice of each link
   for (genvar link = 0; link < NumLinks; link++) begin : g_chain
     logic [Lanes-1:0] hit_link;
 
     for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-      assign hit_link[lane] = chain_update[lane] && item_s3[lane].link == LinkW'(link);
+      assign hit_link[lane] = chain_write_valid_q[lane] && chain_write_link_q[lane] == LinkW'(link);
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -258,9 +288,9 @@ module bw_hit_router_stages
 
     always_ff @(posedge clk) begin
       if (hit_link[1]) begin
-        chain_start_q[link] <= chain_update_start[1];
+        chain_start_q[link] <= chain_write_start_q[1];
       end else if (hit_link[0]) begin
-        chain_start_q[link] <= chain_update_start[0];
+        chain_start_q[link] <= chain_write_start_q[0];
       end
     end
   end
