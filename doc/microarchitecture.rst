@@ -121,7 +121,9 @@ output and the held word for every bit, so it is kept in one copy per eight
 output bits, each marked keep so that synthesis does not merge them. The
 two-grant arbiter finds the first two requesters at and after its pointer
 and before it from prefix counts, and gives each grant both as an index and
-one-hot.
+one-hot. Its pointer is a mask of the positions at or after it. The next
+mask is the prefix flag of the last grant's search shifted up by one, so it
+is formed beside the grant muxes and not from the grants.
 
 The package holds the searches and time arithmetic that several units
 repeat. ``lowest_onehot`` keeps the lowest set bit of a vector through a
@@ -277,7 +279,10 @@ window is ignored whatever the router's latency.
 
 The subtract stage forms the offset and flags, and the classify stage
 compares the offset with the starts of all open slices in parallel. The
-router keeps its own copy of the window. Opens are applied at once. A close
+router keeps its own copy of the window. Opens are applied at once. The end
+of an opened slice is added in two parts, the low 16 bits in the cycle the
+open is taken and the carry into the upper 32 bits in the next, when the
+window copy takes the open. A close
 travels as a token in order with items, and the window copy changes exactly
 when the token passes classify, with bubbles behind it so that no item is
 classified against a stale base. A hit is placed, or dropped and counted as
@@ -302,9 +307,12 @@ compares the item time with it in parallel with the base subtraction, and
 an item before it is stale. After a lock loss a front end can send times
 from before its newest slice, and without this rule page assembly would
 start a second chain for a slot and link whose chain may already be final.
-A link is granted again no sooner than three cycles after its last grant,
-when its previous item has left the outcome stage, so the per-link start
-needs no bypass.
+The outcome stage registers each placed item's link and slice start, and the
+table entry is written from that register a cycle later, because the outcome
+decides too late to enable a 48-bit entry of each link. A link is granted
+again no sooner than three cycles after its last grant, so its next item
+can meet the write in that register, and the subtract stage then takes the
+registered start in place of the table entry.
 
 A head beyond the window is judged by the mask its own slice will open
 with. The router takes the target of each commit request on its way to the
