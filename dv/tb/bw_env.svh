@@ -1,6 +1,7 @@
 // Top-level verification environment
 
 typedef class bw_env;
+typedef class bw_adm_monitor;
 
 // Extension point for tests and checkers kept in their own files. A hook sees
 // every cycle, every PHY word and every record, and can take a record that is
@@ -19,6 +20,18 @@ class bw_env_hook;
   virtual function void core_reset(bw_env env);
   endfunction
 endclass
+
+// Timestamp of the release script, far from a local time near zero
+localparam bit [23:0] ReleaseTimestamp = 24'h60_0000;
+
+// A link word or timing message placed on an exact clk edge after a core
+// reset release, edge 1 being the first rising edge after rst_n rises
+typedef struct {
+  int unsigned at_edge;
+  int link;
+  bit [31:0] data;
+  bit ctrl;
+} bw_release_item_t;
 
 class bw_env;
   string name;
@@ -58,6 +71,15 @@ class bw_env;
   longint unsigned words_sent;
   longint unsigned link_words[24];
   bw_env_hook hooks[$];
+
+  // Rising clk edges since rst_n rose, and the port items placed on them.
+  // Scripted words bypass the receiver mirror and the model, so a test that
+  // uses them resets the core again before its next run.
+  int unsigned release_edge;
+  bw_release_item_t release_words[$];
+  bw_release_item_t release_messages[$];
+  bit [23:0] queued_triggers[$];
+  int unsigned triggers_presented;
 
   // Newest environment, for checkers and cover points that join it
   static bw_env last_built;
@@ -105,6 +127,40 @@ class bw_env;
     $display("[%0d] %s: out of reset", clock.cycle, name);
   endtask
 
+  // Start under a watchdog, with an admission monitor and a link timeout where
+  // given, and build a run's set on the default one with bursts of 34 ticks
+  // and gaps of 6 on the traffic links
+  task setup_run(output tb_param_set_t set, input longint unsigned watchdog,
+                 input int unsigned slice_ticks, input int unsigned window,
+                 input bit [23:0] link_mask, input bit [23:0] traffic,
+                 input int unsigned spacing = 1, input int unsigned link_timeout = 0,
+                 input bw_adm_monitor adm = null);
+    watchdog_cycles = watchdog;
+    start();
+    if (adm != null) adm.start();
+    if (link_timeout != 0) rc.set_link_timeout(link_timeout);
+    set = tb_default_set();
+    set.slice_ticks = slice_ticks;
+    set.window = window;
+    set.link_mask = link_mask;
+    set_traffic(traffic, 34.0, 1.0, 6.0, 1.0, spacing);
+  endtask
+
+  // Wait until uplink 0 is past the header and a link block of a record
+  task wait_mid_record();
+    int unsigned beats;
+    longint unsigned waited;
+    beats  = 0;
+    waited = 0;
+    while (beats < 8) begin
+      @(posedge up.clk);
+      waited++;
+      if (waited == 200_000) $fatal(1, "%s: uplink 0 carried no record", name);
+      if (up.tvalid[0] && up.tready[0]) beats++;
+      if (up.tvalid[0] && up.tready[0] && up.tlast[0]) beats = 0;
+    end
+  endtask
+
   task wait_cycles(int unsigned count);
     repeat (count) @(posedge phy.clk);
   endtask
@@ -132,13 +188,14 @@ class bw_env;
             model.hits.size(),
             bw_report::errors
         );
+      release_edge = ctl.rst_n ? release_edge + 1 : 0;
       check_reset_outputs();
       if (clock.guard != 0) clock.guard--;
       advance_time();
       follow_local_time();
       drive_links();
       if (!clock.core_in_reset) model.step(clock.cycle);
-      drive_timing();
+      if (!drive_scripted_timing()) drive_timing();
       drive_uplinks();
       foreach (hooks[i]) hooks[i].cycle(this);
     end
@@ -146,9 +203,11 @@ class bw_env;
 
   // Skip the first edge of the power-on reset, because a flop whose reset net
   // starts low in a random initial state only sees that reset at a clock edge.
+  // The core stays in reset up to edge 4 of a release, so the outputs sampled
+  // at those edges are still those of reset.
   protected function void check_reset_outputs();
     if (clock.cycle < 3) return;
-    if (clock.core_in_reset || !ctl.rst_n) begin
+    if (clock.core_in_reset || !ctl.rst_n || release_edge <= 4) begin
       bw_report::check(up.tvalid == 0, "tvalid high while the core is in reset");
       bw_report::check(&phy.hold, "fe_hold not asserted on every link during core reset");
     end else if (check_hold && ctl.rst_n && clock.cycle > reset_release_cycle + 20) begin
@@ -206,7 +265,12 @@ class bw_env;
     data  = phy.data;
     for (int l = 0; l < 24; l++) begin
       tb_word_t word;
-      if (clock.guard == 0 && fe[l].transmit(clock.cycle, word)) begin
+      bw_release_item_t item;
+      if (take_release_item(release_words, l, item)) begin
+        valid[l] = 1;
+        data[l]  = item.data;
+        ctrl[l]  = item.ctrl;
+      end else if (clock.guard == 0 && fe[l].transmit(clock.cycle, word)) begin
         valid[l] = 1;
         data[l]  = word.data;
         ctrl[l]  = word.ctrl;
@@ -233,6 +297,63 @@ class bw_env;
     foreach (mirror[l].out_hit_time[i])
     model.add_hit(l, mirror[l].out_hit_time[i], mirror[l].out_hit_payload[i], clock.cycle);
     if (mirror[l].out_marker) model.add_marker(l, mirror[l].out_marker_time, clock.cycle);
+  endfunction
+
+  // Take the item of a link (-1 for the timing port) that is due in the
+  // cycle ending at the next edge
+  protected function bit take_release_item(ref bw_release_item_t items[$], input int link,
+                                           output bw_release_item_t item);
+    foreach (items[i]) begin
+      if (items[i].link == link && items[i].at_edge == release_edge + 1 && release_edge != 0) begin
+        item = items[i];
+        items.delete(i);
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Present a scripted timing message, or a queued trigger in a cycle in which
+  // the timing model sends nothing, because it only sends on a tick's first cycle
+  protected function bit drive_scripted_timing();
+    bw_release_item_t item;
+    if (take_release_item(release_messages, -1, item)) begin
+      tim.valid <= 1'b1;
+      tim.kind <= item.ctrl;
+      tim.timestamp <= item.data[23:0];
+      return 1;
+    end
+    if (queued_triggers.size() == 0 || clock.phase == 0) return 0;
+    tim.valid <= 1'b1;
+    tim.kind <= 1'b1;
+    tim.timestamp <= queued_triggers.pop_front();
+    triggers_presented++;
+    return 1;
+  endfunction
+
+  // Place a link word on an edge after the next core reset release
+  function void word_at_release(int unsigned at_edge, int unsigned link, bit [31:0] data, bit ctrl);
+    bw_release_item_t item;
+    item.at_edge = at_edge;
+    item.link = link;
+    item.data = data;
+    item.ctrl = ctrl;
+    release_words.push_back(item);
+  endfunction
+
+  // Place a TIME (kind 0) or TRIGGER (kind 1) message on an edge after the
+  // next core reset release
+  function void message_at_release(int unsigned at_edge, bit kind, bit [23:0] timestamp);
+    bw_release_item_t item;
+    item.at_edge = at_edge;
+    item.link = -1;
+    item.data = {8'd0, timestamp};
+    item.ctrl = kind;
+    release_messages.push_back(item);
+  endfunction
+
+  function void queue_trigger(bit [23:0] timestamp);
+    queued_triggers.push_back(timestamp);
   endfunction
 
   protected virtual function void drive_timing();
@@ -307,6 +428,115 @@ class bw_env;
     clock.guard = 8;
     reset_release_cycle = clock.cycle;
     $display("[%0d] %s: core reset released", clock.cycle, name);
+  endtask
+
+  // Script the ports around the next core reset release. Four idles on link
+  // early from edge 4 leave it unlocked, because the one at edge 4 is ignored.
+  // Four idles on link first from edge 5 lock it, and a frame of one hit
+  // follows. A TRIGGER at edge 4 is ignored. With time_first, a TIME message
+  // at edge 5 sets local time for the frame's header; otherwise TRIGGER is
+  // presented again at edge 5 and TIME at edge 6.
+  function void script_release(int unsigned early, int unsigned first, bit time_first);
+    bit [31:0] idle;
+    bit [31:0] header;
+    bit [31:0] hit;
+    bit [15:0] crc;
+    header = {4'hA, 4'h0, ReleaseTimestamp};
+    hit = {8'd1, 5'd0, 19'h1_2345};
+    crc = tb_crc16_word(tb_crc16_word(16'hFFFF, header), hit);
+    idle = {4'h5, 4'h0, ReleaseTimestamp};
+    for (int unsigned e = 4; e <= 7; e++) word_at_release(e, early, idle, 1'b1);
+    for (int unsigned e = 5; e <= 8; e++) word_at_release(e, first, idle, 1'b1);
+    word_at_release(9, first, header, 1'b1);
+    word_at_release(10, first, hit, 1'b0);
+    word_at_release(11, first, {4'hE, 3'd0, 4'h0, 5'd1, crc}, 1'b1);
+    message_at_release(4, 1'b1, ReleaseTimestamp);
+    if (time_first) begin
+      message_at_release(5, 1'b0, ReleaseTimestamp);
+    end else begin
+      message_at_release(5, 1'b1, ReleaseTimestamp);
+      message_at_release(6, 1'b0, ReleaseTimestamp);
+    end
+  endfunction
+
+  // Check the counters that the release script leaves: no run is active, so the
+  // hit is pre-run and a TRIGGER that was taken is ignored
+  task check_release(int unsigned early, int unsigned first, bit time_first);
+    tb_link_stats_t stats;
+    bit [31:0] value;
+    int unsigned triggers_taken;
+    bw_report::check(release_words.size() == 0 && release_messages.size() == 0,
+                     "release script not presented");
+    rc.read_link_stats(early, stats);
+    $display("[%0d] %s: link %0d after idles from edge 4: locked %0d, frames %0d, hits %0d",
+             clock.cycle, name, early, stats.locked, stats.frames, stats.hits);
+    bw_report::check(!stats.locked && stats.frames == 0 && stats.hits == 0, $sformatf(
+                     "link %0d locked %0d with %0d frames: the idle at edge 4 was taken",
+                     early,
+                     stats.locked,
+                     stats.frames
+                     ));
+    bw_report::check(
+        stats.framing_errors == 0 && stats.timestamp_errors == 0 && stats.crc_errors == 0,
+        $sformatf("link %0d counted errors while unlocked", early));
+    rc.read_link_stats(first, stats);
+    $display(
+        "[%0d] %s: link %0d after idles from edge 5: locked %0d, frames %0d, hits %0d, prerun %0d, timestamp errors %0d",
+        clock.cycle, name, first, stats.locked, stats.frames, stats.hits, stats.prerun,
+        stats.timestamp_errors);
+    bw_report::check(stats.locked && stats.frames == 1 && stats.hits == 1 && stats.prerun == 1,
+                     $sformatf(
+                     "link %0d locked %0d with %0d frames, %0d hits, %0d pre-run: expected the idle at edge 5 taken",
+                     first,
+                     stats.locked,
+                     stats.frames,
+                     stats.hits,
+                     stats.prerun
+                     ));
+    bw_report::check(
+        stats.framing_errors == 0 && stats.timestamp_errors == 0 &&
+                     stats.crc_errors == 0 && stats.placed == 0,
+        $sformatf(
+        "link %0d: framing %0d, timestamp %0d, CRC %0d errors, %0d placed",
+        first,
+        stats.framing_errors,
+        stats.timestamp_errors,
+        stats.crc_errors,
+        stats.placed
+        ));
+    triggers_taken = time_first ? 0 : 1;
+    rc.read(RegTrigIgnored, value);
+    bw_report::check(value == triggers_taken, $sformatf(
+                     "TRIG_IGNORED %0d after TRIGGER at edge 4%s, expected %0d",
+                     value,
+                     time_first ? "" : " and 5",
+                     triggers_taken
+                     ));
+    for (int i = 0; i < 3; i++) begin
+      rc.read(RegTrigAccepted + 12'(4 * i), value);
+      bw_report::check(
+          value == 0, $sformatf(
+          "trigger counter %03h reads %0d with no run", RegTrigAccepted + 12'(4 * i), value));
+    end
+  endtask
+
+  // Queue a TRIGGER 200 ticks behind local time, well inside the trigger
+  // horizon, so a streaming run ignores it rather than counting it late
+  function void queue_streaming_trigger();
+    queue_trigger(24'(local_time() - 200));
+  endfunction
+
+  // Every trigger presented in a streaming run, or with no run, is ignored
+  task check_triggers_ignored();
+    bit [31:0] value;
+    bw_report::check(queued_triggers.size() == 0, $sformatf(
+                     "%0d queued triggers never presented", queued_triggers.size()));
+    rc.read(RegTrigIgnored, value);
+    $display("[%0d] %s: %0d triggers presented, TRIG_IGNORED %0d", clock.cycle, name,
+             triggers_presented, value);
+    bw_report::check(
+        value == triggers_presented, $sformatf(
+        "TRIG_IGNORED %0d, expected the %0d triggers presented", value, triggers_presented));
   endtask
 
   // Start every front end: a lock preamble, then hits from the run start

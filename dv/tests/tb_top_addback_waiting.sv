@@ -20,21 +20,6 @@ module tb_top_addback_waiting;
   bw_env env;
   bw_adm_monitor adm;
 
-  // Wait until uplink 0 is past the header and a link block of a record
-  task automatic wait_mid_record();
-    int unsigned beats;
-    longint unsigned waited;
-    beats  = 0;
-    waited = 0;
-    while (beats < 8) begin
-      @(posedge harness.clk);
-      waited++;
-      if (waited == 200_000) $fatal(1, "%s: uplink 0 carried no record", Name);
-      if (harness.up.tvalid[0] && harness.up.tready[0]) beats++;
-      if (harness.up.tvalid[0] && harness.up.tready[0] && harness.up.tlast[0]) beats = 0;
-    end
-  endtask
-
   // Highest slice whose record has ended, as an index
   function automatic int last_emitted();
     int highest;
@@ -65,23 +50,17 @@ module tb_top_addback_waiting;
 
     env = new(Name, harness.phy, harness.up, harness.tim, harness.apb, harness.ctl);
     adm = new(env);
-    env.watchdog_cycles = 1_000_000;
     env.allow_overflows = 1;
     adm.expect_no_truncation = 1;
     adm.expect_no_forced_close = 1;
     adm.expect_overload = 1;
     adm.expect_hold = 1;
-    env.start();
-    adm.start();
 
     // Links 0 to 7 in the mask, 480 ticks behind, and link 9 outside it with no lag
-    set = tb_default_set();
+    env.setup_run(set, 1_000_000, SliceTicks, Window, FirstMask, FirstMask | (24'h1 << AddedLink),
+                  2, .adm(adm));
     set.policy = 1'b0;
-    set.slice_ticks = SliceTicks;
-    set.window = Window;
-    set.link_mask = FirstMask;
     reserve = (80 + SliceTicks - 1) / SliceTicks + 1;
-    env.set_traffic(FirstMask | (24'h1 << AddedLink), 34.0, 1.0, 6.0, 1.0, 2);
     foreach (env.fe[l]) begin
       env.fe[l].latency = (l == AddedLink) ? 0 : LagTicks + tb_range(0, 4);
       env.fe[l].jitter  = 1;
@@ -90,7 +69,7 @@ module tb_top_addback_waiting;
     adm.run_ticks(LagTicks + 20 * SliceTicks, 100);
 
     // Stall every uplink until the slot ring sets overload
-    wait_mid_record();
+    env.wait_mid_record();
     foreach (env.serializer[u]) env.serializer[u].force_xoff = 1;
     $display("[%0d] %s: every uplink in XOFF", env.clock.cycle, Name);
     adm.run_ticks(700, 50);
