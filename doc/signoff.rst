@@ -10,7 +10,7 @@ then proved equal to its RTL. The synthesized netlist of the whole top runs
 two gate-level tests in the simulator.
 
 Every unit is laid out at full size, and every unit but the buffer
-manager meets every check below. The link receiver and the formatter
+manager meets every check of its own layout below. The link receiver and the formatter
 lane are laid out once each, because the top holds 24 and 4 copies of the
 same RTL, so the units together cover every module of the block. A unit is
 laid out once its RTL has settled, because a layout of RTL that is still
@@ -359,139 +359,139 @@ Signal                     Driver                                    Arrival  Re
 ``adm_st_overload``        ``bw_admission.adm_st_overload``          188.2    ``bw_slice_table.adm_st_overload``          417     228.8
 ``apb_cfg_req``            ``bw_apb_bridge.apb_cfg_req``             119.1    ``bw_config.apb_cfg_req``                   417     297.9
 ``apb_cfg_req_valid``      ``bw_apb_bridge.apb_cfg_req_valid``       124.5    ``bw_config.apb_cfg_req_valid``             417     292.5
-``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          306.5    ``bw_formatter.bm_fmt_final``               417     110.5
-``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          306.5    ``bw_slice_table.bm_chain_final``           417     110.5
-``bm_chain_final_valid``   ``bw_buffer_mgr.bm_chain_final_valid``    222.0    ``bw_formatter.bm_fmt_final_valid``         417     195.0
-``bm_chain_final_valid``   ``bw_buffer_mgr.bm_chain_final_valid``    222.0    ``bw_slice_table.bm_chain_final_valid``     417     195.0
-``bm_fmt_req_ready``       ``bw_buffer_mgr.bm_fmt_req_ready``        981.1    ``bw_formatter.bm_fmt_req_ready``           834     -147.1
-``bm_fmt_rsp``             ``bw_buffer_mgr.bm_fmt_rsp``              777.8    ``bw_formatter.bm_fmt_rsp``                 834     56.2
-``bm_fmt_rsp_valid``       ``bw_buffer_mgr.bm_fmt_rsp_valid``        695.2    ``bw_formatter.bm_fmt_rsp_valid``           834     138.8
-``bm_mon_ecc``             ``bw_buffer_mgr.bm_mon_ecc``              421.8    ``bw_monitor.bm_mon_ecc``                   417     -4.8
-``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        337.9    ``bw_admission.bm_adm_used``                417     79.1
-``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        337.9    ``bw_config.bm_cfg_occupancy``              834     496.1
-``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        337.9    ``bw_monitor.bm_mon_occupancy``             417     79.1
-``bm_pa_page``             ``bw_buffer_mgr.bm_pa_page``              568.7    ``bw_page_assembly.bm_pa_page``             834     265.3
-``bm_pa_page_valid``       ``bw_buffer_mgr.bm_pa_page_valid``        299.8    ``bw_page_assembly.bm_pa_page_valid``       417     117.2
-``bm_pa_wr_ready``         ``bw_buffer_mgr.bm_pa_wr_ready``          544.0    ``bw_page_assembly.bm_pa_wr_ready``         417     -127.0
-``bm_st_flush_slot``       ``bw_buffer_mgr.bm_st_flush_slot``        297.2    ``bw_slice_table.bm_st_flush_slot``         417     119.8
-``bm_st_flush_valid``      ``bw_buffer_mgr.bm_st_flush_valid``       107.8    ``bw_slice_table.bm_st_flush_valid``        417     309.2
-``bm_st_rel_done_slot``    ``bw_buffer_mgr.bm_st_rel_done_slot``     74.0     ``bw_slice_table.bm_st_rel_done_slot``      417     343.0
-``bm_st_rel_done_valid``   ``bw_buffer_mgr.bm_st_rel_done_valid``    75.2     ``bw_slice_table.bm_st_rel_done_valid``     417     341.8
-``bm_st_rel_ready``        ``bw_buffer_mgr.bm_st_rel_ready``         112.8    ``bw_slice_table.bm_st_rel_ready``          417     304.2
-``cfg_apb_rsp``            ``bw_config.cfg_apb_rsp``                 161.5    ``bw_apb_bridge.cfg_apb_rsp``               417     255.5
-``cfg_apb_rsp_valid``      ``bw_config.cfg_apb_rsp_valid``           133.5    ``bw_apb_bridge.cfg_apb_rsp_valid``         417     283.5
-``cfg_bm_restart``         ``bw_config.cfg_bm_restart``              135.9    ``bw_buffer_mgr.cfg_bm_restart``            417     281.1
-``cfg_mon_irq_events``     ``bw_config.cfg_mon_irq_events``          153.6    ``bw_monitor.cfg_mon_irq_events``           417     263.4
-``cfg_mon_req``            ``bw_config.cfg_mon_req``                 529.4    ``bw_monitor.cfg_mon_req``                  417     -112.4
-``cfg_mon_req_valid``      ``bw_config.cfg_mon_req_valid``           676.0    ``bw_monitor.cfg_mon_req_valid``            417     -259.0
-``cfg_st_arm``             ``bw_config.cfg_st_arm``                  276.3    ``bw_hit_router.cfg_st_arm_target``         417     140.7
-``cfg_st_arm``             ``bw_config.cfg_st_arm``                  276.3    ``bw_slice_table.cfg_st_arm``               417     140.7
-``cfg_st_arm_valid``       ``bw_config.cfg_st_arm_valid``            148.6    ``bw_hit_router.cfg_st_arm_valid``          417     268.4
-``cfg_st_arm_valid``       ``bw_config.cfg_st_arm_valid``            148.6    ``bw_slice_table.cfg_st_arm_valid``         417     268.4
-``cfg_st_run``             ``bw_config.cfg_st_run``                  209.6    ``bw_slice_table.cfg_st_run``               417     207.4
-``cfg_st_set``             ``bw_config.cfg_st_set``                  275.7    ``bw_slice_table.cfg_st_set``               417     141.3
-``cfg_st_start``           ``bw_config.cfg_st_start``                162.3    ``bw_slice_table.cfg_st_start``             417     254.7
-``cfg_st_stop``            ``bw_config.cfg_st_stop``                 151.4    ``bw_slice_table.cfg_st_stop``              417     265.6
-``cfg_tbase_load``         ``bw_config.cfg_tbase_load``              162.2    ``bw_timebase.cfg_tbase_load``              417     254.8
-``cfg_tbase_time``         ``bw_config.cfg_tbase_time``              153.1    ``bw_timebase.cfg_tbase_time``              417     263.9
-``cfg_trig_latency``       ``bw_config.cfg_trig_latency``            216.0    ``bw_trigger_matcher.cfg_trig_latency``     417     201.0
-``cfg_wm_link_timeout``    ``bw_config.cfg_wm_link_timeout``         210.4    ``bw_watermark.cfg_wm_link_timeout``        417     206.6
-``fmt_bm_req``             ``bw_formatter.fmt_bm_req``               none     ``bw_buffer_mgr.fmt_bm_req``                417     no layout
-``fmt_bm_req_valid``       ``bw_formatter.fmt_bm_req_valid``         none     ``bw_buffer_mgr.fmt_bm_req_valid``          417     no layout
-``fmt_mon_trunc``          ``bw_formatter.fmt_mon_trunc``            none     ``bw_monitor.fmt_mon_trunc``                417     no layout
-``fmt_mon_trunc_valid``    ``bw_formatter.fmt_mon_trunc_valid``      none     ``bw_monitor.fmt_mon_trunc_valid``          417     no layout
-``fmt_st_done``            ``bw_formatter.fmt_st_done``              none     ``bw_slice_table.fmt_st_done``              417     no layout
-``fmt_st_done_valid``      ``bw_formatter.fmt_st_done_valid``        none     ``bw_slice_table.fmt_st_done_valid``        417     no layout
-``fmt_st_view_slot``       ``bw_formatter.fmt_st_view_slot``         none     ``bw_slice_table.fmt_st_view_slot``         417     no layout
-``fmt_us_idle``            ``bw_formatter.fmt_us_idle``              none     ``bw_uplink_sched.fmt_us_idle``             417     no layout
-``fmt_us_tdata``           ``bw_formatter.fmt_us_tdata``             none     ``bw_uplink_sched.fmt_us_tdata``            417     no layout
-``fmt_us_tlast``           ``bw_formatter.fmt_us_tlast``             none     ``bw_uplink_sched.fmt_us_tlast``            417     no layout
-``fmt_us_tvalid``          ``bw_formatter.fmt_us_tvalid``            none     ``bw_uplink_sched.fmt_us_tvalid``           417     no layout
-``mon_cfg_rsp``            ``bw_monitor.mon_cfg_rsp``                none     ``bw_config.mon_cfg_rsp``                   834     no layout
-``mon_cfg_rsp_valid``      ``bw_monitor.mon_cfg_rsp_valid``          none     ``bw_config.mon_cfg_rsp_valid``             834     no layout
-``pa_bm_page_take``        ``bw_page_assembly.pa_bm_page_take``      none     ``bw_buffer_mgr.pa_bm_page_take``           834     no layout
-``pa_bm_wr``               ``bw_page_assembly.pa_bm_wr``             none     ``bw_buffer_mgr.pa_bm_wr``                  834     no layout
-``pa_bm_wr_valid``         ``bw_page_assembly.pa_bm_wr_valid``       none     ``bw_buffer_mgr.pa_bm_wr_valid``            417     no layout
-``pa_mon_event``           ``bw_page_assembly.pa_mon_event``         none     ``bw_monitor.pa_mon_event``                 417     no layout
-``pa_mon_valid``           ``bw_page_assembly.pa_mon_valid``         none     ``bw_monitor.pa_mon_valid``                 417     no layout
-``pa_rtr_ready``           ``bw_page_assembly.pa_rtr_ready``         none     ``bw_hit_router.pa_rtr_ready``              417     no layout
-``pa_st_chain_link``       ``bw_page_assembly.pa_st_chain_link``     none     ``bw_slice_table.pa_st_chain_link``         417     no layout
-``pa_st_chain_slot``       ``bw_page_assembly.pa_st_chain_slot``     none     ``bw_slice_table.pa_st_chain_slot``         417     no layout
-``pa_st_chain_valid``      ``bw_page_assembly.pa_st_chain_valid``    none     ``bw_slice_table.pa_st_chain_valid``        417     no layout
-``pa_st_page_slot``        ``bw_page_assembly.pa_st_page_slot``      none     ``bw_slice_table.pa_st_page_slot``          417     no layout
-``pa_st_page_valid``       ``bw_page_assembly.pa_st_page_valid``     none     ``bw_slice_table.pa_st_page_valid``         417     no layout
-``pa_st_trunc_slot``       ``bw_page_assembly.pa_st_trunc_slot``     none     ``bw_slice_table.pa_st_trunc_slot``         417     no layout
-``pa_st_trunc_valid``      ``bw_page_assembly.pa_st_trunc_valid``    none     ``bw_slice_table.pa_st_trunc_valid``        417     no layout
-``rtr_adm_waiting``        ``bw_hit_router.rtr_adm_waiting``         none     ``bw_admission.rtr_adm_waiting``            417     no layout
-``rtr_mon_event``          ``bw_hit_router.rtr_mon_event``           none     ``bw_monitor.rtr_mon_event``                417     no layout
-``rtr_mon_valid``          ``bw_hit_router.rtr_mon_valid``           none     ``bw_monitor.rtr_mon_valid``                417     no layout
-``rtr_pa_item``            ``bw_hit_router.rtr_pa_item``             none     ``bw_page_assembly.rtr_pa_item``            417     no layout
-``rtr_pa_valid``           ``bw_hit_router.rtr_pa_valid``            none     ``bw_page_assembly.rtr_pa_valid``           417     no layout
-``rtr_rx_ready``           ``bw_hit_router.rtr_rx_ready``            none     ``bw_link_rx.rtr_rx_ready``                 834     no layout
-``rtr_st_beyond``          ``bw_hit_router.rtr_st_beyond``           none     ``bw_slice_table.rtr_st_beyond``            417     no layout
-``rtr_st_beyond_tag``      ``bw_hit_router.rtr_st_beyond_tag``       none     ``bw_slice_table.rtr_st_beyond_tag``        417     no layout
-``rtr_st_close_ready``     ``bw_hit_router.rtr_st_close_ready``      none     ``bw_slice_table.rtr_st_close_ready``       834     no layout
-``rtr_st_drop_busy``       ``bw_hit_router.rtr_st_drop_busy``        none     ``bw_slice_table.rtr_st_drop_busy``         834     no layout
-``rtr_st_drop_time``       ``bw_hit_router.rtr_st_drop_time``        none     ``bw_slice_table.rtr_st_drop_time``         417     no layout
-``rtr_st_drop_valid``      ``bw_hit_router.rtr_st_drop_valid``       none     ``bw_slice_table.rtr_st_drop_valid``        417     no layout
-``rtr_st_open_ready``      ``bw_hit_router.rtr_st_open_ready``       none     ``bw_slice_table.rtr_st_open_ready``        834     no layout
-``rtr_wm_time``            ``bw_hit_router.rtr_wm_time``             none     ``bw_watermark.rtr_wm_time``                417     no layout
-``rtr_wm_valid``           ``bw_hit_router.rtr_wm_valid``            none     ``bw_watermark.rtr_wm_valid``               417     no layout
-``rx_adm_level``           ``bw_link_rx.rx_adm_level``               none     ``bw_admission.rx_adm_level``               417     no layout
-``rx_mon_counters``        ``bw_link_rx.rx_mon_counters``            none     ``bw_monitor.rx_mon_counters``              417     no layout
-``rx_mon_events``          ``bw_link_rx.rx_mon_events``              none     ``bw_monitor.rx_mon_events``                417     no layout
-``rx_rtr_item``            ``bw_link_rx.rx_rtr_item``                none     ``bw_hit_router.rx_rtr_item``               834     no layout
-``rx_rtr_overflow``        ``bw_link_rx.rx_mon_events``              none     ``bw_hit_router.rx_rtr_overflow``           417     no layout
-``rx_rtr_valid``           ``bw_link_rx.rx_rtr_valid``               none     ``bw_hit_router.rx_rtr_valid``              417     no layout
-``rx_wm_activity``         ``bw_link_rx.rx_wm_activity``             none     ``bw_watermark.rx_wm_activity``             417     no layout
-``rx_wm_age``              ``bw_link_rx.rx_wm_age``                  none     ``bw_watermark.rx_wm_age``                  417     no layout
-``rx_wm_capture``          ``bw_link_rx.rx_wm_capture``              none     ``bw_watermark.rx_wm_capture``              417     no layout
-``st_adm_active``          ``bw_slice_table.st_adm_active``          none     ``bw_admission.st_adm_active``              834     no layout
-``st_adm_drainable``       ``bw_slice_table.st_adm_drainable``       none     ``bw_admission.st_adm_drainable``           834     no layout
-``st_adm_drop_ahead``      ``bw_slice_table.st_adm_drop_ahead``      none     ``bw_admission.st_adm_drop_ahead``          417     no layout
-``st_adm_forced``          ``bw_slice_table.st_adm_forced``          none     ``bw_admission.st_adm_forced``              834     no layout
-``st_adm_free_slots``      ``bw_slice_table.st_adm_free_slots``      none     ``bw_admission.st_adm_free_slots``          834     no layout
-``st_adm_set``             ``bw_slice_table.st_adm_set``             none     ``bw_admission.st_adm_set``                 417     no layout
-``st_adm_truncated``       ``bw_slice_table.st_adm_truncated``       none     ``bw_admission.st_adm_truncated``           834     no layout
-``st_bm_rel``              ``bw_slice_table.st_bm_rel``              none     ``bw_buffer_mgr.st_bm_rel``                 417     no layout
-``st_bm_rel_valid``        ``bw_slice_table.st_bm_rel_valid``        none     ``bw_buffer_mgr.st_bm_rel_valid``           417     no layout
-``st_cfg_arm_accepted``    ``bw_slice_table.st_cfg_arm_accepted``    none     ``bw_config.st_cfg_arm_accepted``           834     no layout
-``st_cfg_arm_accepted``    ``bw_slice_table.st_cfg_arm_accepted``    none     ``bw_hit_router.st_cfg_arm_accepted``       417     no layout
-``st_cfg_arm_done``        ``bw_slice_table.st_cfg_arm_done``        none     ``bw_config.st_cfg_arm_done``               834     no layout
-``st_cfg_arm_done``        ``bw_slice_table.st_cfg_arm_done``        none     ``bw_hit_router.st_cfg_arm_done``           417     no layout
-``st_cfg_arm_reason``      ``bw_slice_table.st_cfg_arm_reason``      none     ``bw_config.st_cfg_arm_reason``             834     no layout
-``st_cfg_status``          ``bw_slice_table.st_cfg_status``          none     ``bw_config.st_cfg_status``                 834     no layout
-``st_cfg_trig_busy``       ``bw_slice_table.st_cfg_trig_busy``       none     ``bw_config.st_cfg_trig_busy``              834     no layout
-``st_fmt_done``            ``bw_slice_table.st_fmt_done``            none     ``bw_formatter.st_fmt_done``                417     no layout
-``st_fmt_done_valid``      ``bw_slice_table.st_fmt_done_valid``      none     ``bw_formatter.st_fmt_done_valid``          417     no layout
-``st_fmt_view``            ``bw_slice_table.st_fmt_view``            none     ``bw_formatter.st_fmt_view``                417     no layout
-``st_mon_latency_ticks``   ``bw_slice_table.st_mon_latency_ticks``   none     ``bw_monitor.st_mon_latency_ticks``         417     no layout
-``st_mon_latency_valid``   ``bw_slice_table.st_mon_latency_valid``   none     ``bw_monitor.st_mon_latency_valid``         417     no layout
-``st_rtr_armed_mask``      ``bw_slice_table.st_rtr_armed_mask``      none     ``bw_hit_router.st_rtr_armed_mask``         834     no layout
-``st_rtr_close_slot``      ``bw_slice_table.st_rtr_close_slot``      none     ``bw_hit_router.st_rtr_close_slot``         417     no layout
-``st_rtr_close_valid``     ``bw_slice_table.st_rtr_close_valid``     none     ``bw_hit_router.st_rtr_close_valid``        417     no layout
-``st_rtr_drop_waiting``    ``bw_slice_table.st_rtr_drop_waiting``    none     ``bw_hit_router.st_rtr_drop_waiting``       417     no layout
-``st_rtr_next_mask``       ``bw_slice_table.st_rtr_next_mask``       none     ``bw_hit_router.st_rtr_next_mask``          417     no layout
-``st_rtr_open``            ``bw_slice_table.st_rtr_open``            none     ``bw_hit_router.st_rtr_open``               417     no layout
-``st_rtr_open_valid``      ``bw_slice_table.st_rtr_open_valid``      none     ``bw_hit_router.st_rtr_open_valid``         417     no layout
-``st_rtr_run_start_time``  ``bw_slice_table.st_rtr_run_start_time``  none     ``bw_hit_router.st_rtr_run_start_time``     417     no layout
-``st_rtr_running``         ``bw_slice_table.st_rtr_running``         none     ``bw_hit_router.st_rtr_running``            834     no layout
-``st_rtr_started``         ``bw_slice_table.st_rtr_started``         none     ``bw_hit_router.st_rtr_started``            417     no layout
-``st_rtr_window_tag``      ``bw_slice_table.st_rtr_window_tag``      none     ``bw_hit_router.st_rtr_window_tag``         417     no layout
-``st_trig_ev_ready``       ``bw_slice_table.st_trig_ev_ready``       none     ``bw_trigger_matcher.st_trig_ev_ready``     834     no layout
-``st_trig_keep_id``        ``bw_slice_table.st_trig_keep_id``        none     ``bw_trigger_matcher.st_trig_keep_id``      417     no layout
-``st_trig_look``           ``bw_slice_table.st_trig_look``           none     ``bw_trigger_matcher.st_trig_look``         417     no layout
-``st_trig_running``        ``bw_slice_table.st_trig_running``        none     ``bw_trigger_matcher.st_trig_running``      834     no layout
-``st_trig_start``          ``bw_slice_table.st_trig_start``          none     ``bw_trigger_matcher.st_trig_start``        834     no layout
-``st_us_rec``              ``bw_slice_table.st_us_rec``              none     ``bw_uplink_sched.st_us_rec``               417     no layout
-``st_us_rec_valid``        ``bw_slice_table.st_us_rec_valid``        none     ``bw_uplink_sched.st_us_rec_valid``         417     no layout
-``st_wm_cand``             ``bw_slice_table.st_wm_cand``             none     ``bw_watermark.st_wm_cand``                 834     no layout
-``st_wm_cand_valid``       ``bw_slice_table.st_wm_cand_valid``       none     ``bw_watermark.st_wm_cand_valid``           834     no layout
-``st_wm_oldest``           ``bw_slice_table.st_wm_oldest``           none     ``bw_watermark.st_wm_oldest``               834     no layout
-``st_wm_oldest_valid``     ``bw_slice_table.st_wm_oldest_valid``     none     ``bw_watermark.st_wm_oldest_valid``         834     no layout
-``st_wm_run_start``        ``bw_slice_table.st_wm_run_start``        none     ``bw_link_rx.st_rx_run_start``              834     no layout
-``st_wm_run_start``        ``bw_slice_table.st_wm_run_start``        none     ``bw_watermark.st_wm_run_start``            834     no layout
-``st_wm_running``          ``bw_slice_table.st_wm_running``          none     ``bw_watermark.st_wm_running``              834     no layout
+``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          none     ``bw_formatter.bm_fmt_final``               417     no layout
+``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          none     ``bw_slice_table.bm_chain_final``           417     no layout
+``bm_chain_final_valid``   ``bw_buffer_mgr.bm_chain_final_valid``    none     ``bw_formatter.bm_fmt_final_valid``         417     no layout
+``bm_chain_final_valid``   ``bw_buffer_mgr.bm_chain_final_valid``    none     ``bw_slice_table.bm_chain_final_valid``     417     no layout
+``bm_fmt_req_ready``       ``bw_buffer_mgr.bm_fmt_req_ready``        none     ``bw_formatter.bm_fmt_req_ready``           417     no layout
+``bm_fmt_rsp``             ``bw_buffer_mgr.bm_fmt_rsp``              none     ``bw_formatter.bm_fmt_rsp``                 417     no layout
+``bm_fmt_rsp_valid``       ``bw_buffer_mgr.bm_fmt_rsp_valid``        none     ``bw_formatter.bm_fmt_rsp_valid``           417     no layout
+``bm_mon_ecc``             ``bw_buffer_mgr.bm_mon_ecc``              none     ``bw_monitor.bm_mon_ecc``                   417     no layout
+``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        none     ``bw_admission.bm_adm_used``                417     no layout
+``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        none     ``bw_config.bm_cfg_occupancy``              417     no layout
+``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        none     ``bw_monitor.bm_mon_occupancy``             417     no layout
+``bm_pa_page``             ``bw_buffer_mgr.bm_pa_page``              none     ``bw_page_assembly.bm_pa_page``             417     no layout
+``bm_pa_page_valid``       ``bw_buffer_mgr.bm_pa_page_valid``        none     ``bw_page_assembly.bm_pa_page_valid``       417     no layout
+``bm_pa_wr_ready``         ``bw_buffer_mgr.bm_pa_wr_ready``          none     ``bw_page_assembly.bm_pa_wr_ready``         417     no layout
+``bm_st_flush_slot``       ``bw_buffer_mgr.bm_st_flush_slot``        none     ``bw_slice_table.bm_st_flush_slot``         417     no layout
+``bm_st_flush_valid``      ``bw_buffer_mgr.bm_st_flush_valid``       none     ``bw_slice_table.bm_st_flush_valid``        417     no layout
+``bm_st_rel_done_slot``    ``bw_buffer_mgr.bm_st_rel_done_slot``     none     ``bw_slice_table.bm_st_rel_done_slot``      417     no layout
+``bm_st_rel_done_valid``   ``bw_buffer_mgr.bm_st_rel_done_valid``    none     ``bw_slice_table.bm_st_rel_done_valid``     417     no layout
+``bm_st_rel_ready``        ``bw_buffer_mgr.bm_st_rel_ready``         none     ``bw_slice_table.bm_st_rel_ready``          417     no layout
+``cfg_apb_rsp``            ``bw_config.cfg_apb_rsp``                 162.8    ``bw_apb_bridge.cfg_apb_rsp``               417     254.2
+``cfg_apb_rsp_valid``      ``bw_config.cfg_apb_rsp_valid``           136.8    ``bw_apb_bridge.cfg_apb_rsp_valid``         417     280.2
+``cfg_bm_restart``         ``bw_config.cfg_bm_restart``              133.2    ``bw_buffer_mgr.cfg_bm_restart``            417     283.8
+``cfg_mon_irq_events``     ``bw_config.cfg_mon_irq_events``          181.0    ``bw_monitor.cfg_mon_irq_events``           417     236.0
+``cfg_mon_req``            ``bw_config.cfg_mon_req``                 536.4    ``bw_monitor.cfg_mon_req``                  417     -119.4
+``cfg_mon_req_valid``      ``bw_config.cfg_mon_req_valid``           650.9    ``bw_monitor.cfg_mon_req_valid``            834     183.1
+``cfg_st_arm``             ``bw_config.cfg_st_arm``                  258.7    ``bw_hit_router.cfg_st_arm_target``         417     158.3
+``cfg_st_arm``             ``bw_config.cfg_st_arm``                  258.7    ``bw_slice_table.cfg_st_arm``               417     158.3
+``cfg_st_arm_valid``       ``bw_config.cfg_st_arm_valid``            158.8    ``bw_hit_router.cfg_st_arm_valid``          417     258.2
+``cfg_st_arm_valid``       ``bw_config.cfg_st_arm_valid``            158.8    ``bw_slice_table.cfg_st_arm_valid``         417     258.2
+``cfg_st_run``             ``bw_config.cfg_st_run``                  194.1    ``bw_slice_table.cfg_st_run``               417     222.9
+``cfg_st_set``             ``bw_config.cfg_st_set``                  258.6    ``bw_slice_table.cfg_st_set``               417     158.4
+``cfg_st_start``           ``bw_config.cfg_st_start``                183.3    ``bw_slice_table.cfg_st_start``             417     233.7
+``cfg_st_stop``            ``bw_config.cfg_st_stop``                 148.8    ``bw_slice_table.cfg_st_stop``              417     268.2
+``cfg_tbase_load``         ``bw_config.cfg_tbase_load``              183.4    ``bw_timebase.cfg_tbase_load``              417     233.6
+``cfg_tbase_time``         ``bw_config.cfg_tbase_time``              160.9    ``bw_timebase.cfg_tbase_time``              417     256.1
+``cfg_trig_latency``       ``bw_config.cfg_trig_latency``            202.9    ``bw_trigger_matcher.cfg_trig_latency``     417     214.1
+``cfg_wm_link_timeout``    ``bw_config.cfg_wm_link_timeout``         211.5    ``bw_watermark.cfg_wm_link_timeout``        417     205.5
+``fmt_bm_req``             ``bw_formatter.fmt_bm_req``               189.2    ``bw_buffer_mgr.fmt_bm_req``                417     227.8
+``fmt_bm_req_valid``       ``bw_formatter.fmt_bm_req_valid``         170.6    ``bw_buffer_mgr.fmt_bm_req_valid``          417     246.4
+``fmt_mon_trunc``          ``bw_formatter.fmt_mon_trunc``            189.7    ``bw_monitor.fmt_mon_trunc``                417     227.3
+``fmt_mon_trunc_valid``    ``bw_formatter.fmt_mon_trunc_valid``      133.4    ``bw_monitor.fmt_mon_trunc_valid``          417     283.6
+``fmt_st_done``            ``bw_formatter.fmt_st_done``              189.4    ``bw_slice_table.fmt_st_done``              417     227.6
+``fmt_st_done_valid``      ``bw_formatter.fmt_st_done_valid``        125.6    ``bw_slice_table.fmt_st_done_valid``        417     291.4
+``fmt_st_view_slot``       ``bw_formatter.fmt_st_view_slot``         183.7    ``bw_slice_table.fmt_st_view_slot``         417     233.3
+``fmt_us_idle``            ``bw_formatter.fmt_us_idle``              279.8    ``bw_uplink_sched.fmt_us_idle``             417     137.2
+``fmt_us_tdata``           ``bw_formatter.fmt_us_tdata``             177.3    ``bw_uplink_sched.fmt_us_tdata``            417     239.7
+``fmt_us_tlast``           ``bw_formatter.fmt_us_tlast``             192.9    ``bw_uplink_sched.fmt_us_tlast``            417     224.1
+``fmt_us_tvalid``          ``bw_formatter.fmt_us_tvalid``            228.4    ``bw_uplink_sched.fmt_us_tvalid``           417     188.6
+``mon_cfg_rsp``            ``bw_monitor.mon_cfg_rsp``                211.1    ``bw_config.mon_cfg_rsp``                   834     622.9
+``mon_cfg_rsp_valid``      ``bw_monitor.mon_cfg_rsp_valid``          124.7    ``bw_config.mon_cfg_rsp_valid``             834     709.3
+``pa_bm_page_take``        ``bw_page_assembly.pa_bm_page_take``      642.8    ``bw_buffer_mgr.pa_bm_page_take``           834     191.2
+``pa_bm_wr``               ``bw_page_assembly.pa_bm_wr``             906.0    ``bw_buffer_mgr.pa_bm_wr``                  417     -489.0
+``pa_bm_wr_valid``         ``bw_page_assembly.pa_bm_wr_valid``       299.5    ``bw_buffer_mgr.pa_bm_wr_valid``            417     117.5
+``pa_mon_event``           ``bw_page_assembly.pa_mon_event``         188.3    ``bw_monitor.pa_mon_event``                 417     228.7
+``pa_mon_valid``           ``bw_page_assembly.pa_mon_valid``         149.5    ``bw_monitor.pa_mon_valid``                 417     267.5
+``pa_rtr_ready``           ``bw_page_assembly.pa_rtr_ready``         187.3    ``bw_hit_router.pa_rtr_ready``              417     229.7
+``pa_st_chain_link``       ``bw_page_assembly.pa_st_chain_link``     182.7    ``bw_slice_table.pa_st_chain_link``         417     234.3
+``pa_st_chain_slot``       ``bw_page_assembly.pa_st_chain_slot``     169.0    ``bw_slice_table.pa_st_chain_slot``         417     248.0
+``pa_st_chain_valid``      ``bw_page_assembly.pa_st_chain_valid``    148.2    ``bw_slice_table.pa_st_chain_valid``        417     268.8
+``pa_st_page_slot``        ``bw_page_assembly.pa_st_page_slot``      179.3    ``bw_slice_table.pa_st_page_slot``          417     237.7
+``pa_st_page_valid``       ``bw_page_assembly.pa_st_page_valid``     164.0    ``bw_slice_table.pa_st_page_valid``         417     253.0
+``pa_st_trunc_slot``       ``bw_page_assembly.pa_st_trunc_slot``     223.8    ``bw_slice_table.pa_st_trunc_slot``         417     193.2
+``pa_st_trunc_valid``      ``bw_page_assembly.pa_st_trunc_valid``    155.5    ``bw_slice_table.pa_st_trunc_valid``        417     261.5
+``rtr_adm_waiting``        ``bw_hit_router.rtr_adm_waiting``         180.5    ``bw_admission.rtr_adm_waiting``            417     236.5
+``rtr_mon_event``          ``bw_hit_router.rtr_mon_event``           154.3    ``bw_monitor.rtr_mon_event``                417     262.7
+``rtr_mon_valid``          ``bw_hit_router.rtr_mon_valid``           155.8    ``bw_monitor.rtr_mon_valid``                417     261.2
+``rtr_pa_item``            ``bw_hit_router.rtr_pa_item``             154.3    ``bw_page_assembly.rtr_pa_item``            417     262.7
+``rtr_pa_valid``           ``bw_hit_router.rtr_pa_valid``            190.8    ``bw_page_assembly.rtr_pa_valid``           417     226.2
+``rtr_rx_ready``           ``bw_hit_router.rtr_rx_ready``            247.7    ``bw_link_rx.rtr_rx_ready``                 834     586.3
+``rtr_st_beyond``          ``bw_hit_router.rtr_st_beyond``           132.0    ``bw_slice_table.rtr_st_beyond``            417     285.0
+``rtr_st_beyond_tag``      ``bw_hit_router.rtr_st_beyond_tag``       177.4    ``bw_slice_table.rtr_st_beyond_tag``        417     239.6
+``rtr_st_close_ready``     ``bw_hit_router.rtr_st_close_ready``      407.5    ``bw_slice_table.rtr_st_close_ready``       834     426.5
+``rtr_st_drop_busy``       ``bw_hit_router.rtr_st_drop_busy``        328.8    ``bw_slice_table.rtr_st_drop_busy``         834     505.2
+``rtr_st_drop_time``       ``bw_hit_router.rtr_st_drop_time``        206.4    ``bw_slice_table.rtr_st_drop_time``         417     210.6
+``rtr_st_drop_valid``      ``bw_hit_router.rtr_st_drop_valid``       204.4    ``bw_slice_table.rtr_st_drop_valid``        417     212.6
+``rtr_st_open_ready``      ``bw_hit_router.rtr_st_open_ready``       184.2    ``bw_slice_table.rtr_st_open_ready``        834     649.8
+``rtr_wm_time``            ``bw_hit_router.rtr_wm_time``             203.4    ``bw_watermark.rtr_wm_time``                417     213.6
+``rtr_wm_valid``           ``bw_hit_router.rtr_wm_valid``            141.9    ``bw_watermark.rtr_wm_valid``               417     275.1
+``rx_adm_level``           ``bw_link_rx.rx_adm_level``               126.4    ``bw_admission.rx_adm_level``               417     290.6
+``rx_mon_counters``        ``bw_link_rx.rx_mon_counters``            177.0    ``bw_monitor.rx_mon_counters``              417     240.0
+``rx_mon_events``          ``bw_link_rx.rx_mon_events``              164.8    ``bw_monitor.rx_mon_events``                417     252.2
+``rx_rtr_item``            ``bw_link_rx.rx_rtr_item``                813.6    ``bw_hit_router.rx_rtr_item``               834     20.4
+``rx_rtr_overflow``        ``bw_link_rx.rx_mon_events``              164.8    ``bw_hit_router.rx_rtr_overflow``           417     252.2
+``rx_rtr_valid``           ``bw_link_rx.rx_rtr_valid``               312.4    ``bw_hit_router.rx_rtr_valid``              417     104.6
+``rx_wm_activity``         ``bw_link_rx.rx_wm_activity``             203.5    ``bw_watermark.rx_wm_activity``             417     213.5
+``rx_wm_age``              ``bw_link_rx.rx_wm_age``                  151.7    ``bw_watermark.rx_wm_age``                  417     265.3
+``rx_wm_capture``          ``bw_link_rx.rx_wm_capture``              144.9    ``bw_watermark.rx_wm_capture``              417     272.1
+``st_adm_active``          ``bw_slice_table.st_adm_active``          251.0    ``bw_admission.st_adm_active``              834     583.0
+``st_adm_drainable``       ``bw_slice_table.st_adm_drainable``       653.0    ``bw_admission.st_adm_drainable``           834     181.0
+``st_adm_drop_ahead``      ``bw_slice_table.st_adm_drop_ahead``      190.4    ``bw_admission.st_adm_drop_ahead``          417     226.6
+``st_adm_forced``          ``bw_slice_table.st_adm_forced``          147.8    ``bw_admission.st_adm_forced``              834     686.2
+``st_adm_free_slots``      ``bw_slice_table.st_adm_free_slots``      349.2    ``bw_admission.st_adm_free_slots``          834     484.8
+``st_adm_set``             ``bw_slice_table.st_adm_set``             234.9    ``bw_admission.st_adm_set``                 417     182.1
+``st_adm_truncated``       ``bw_slice_table.st_adm_truncated``       173.7    ``bw_admission.st_adm_truncated``           834     660.3
+``st_bm_rel``              ``bw_slice_table.st_bm_rel``              272.8    ``bw_buffer_mgr.st_bm_rel``                 417     144.2
+``st_bm_rel_valid``        ``bw_slice_table.st_bm_rel_valid``        237.8    ``bw_buffer_mgr.st_bm_rel_valid``           417     179.2
+``st_cfg_arm_accepted``    ``bw_slice_table.st_cfg_arm_accepted``    165.1    ``bw_config.st_cfg_arm_accepted``           834     668.9
+``st_cfg_arm_accepted``    ``bw_slice_table.st_cfg_arm_accepted``    165.1    ``bw_hit_router.st_cfg_arm_accepted``       417     251.9
+``st_cfg_arm_done``        ``bw_slice_table.st_cfg_arm_done``        126.3    ``bw_config.st_cfg_arm_done``               834     707.7
+``st_cfg_arm_done``        ``bw_slice_table.st_cfg_arm_done``        126.3    ``bw_hit_router.st_cfg_arm_done``           417     290.7
+``st_cfg_arm_reason``      ``bw_slice_table.st_cfg_arm_reason``      200.9    ``bw_config.st_cfg_arm_reason``             834     633.1
+``st_cfg_status``          ``bw_slice_table.st_cfg_status``          222.7    ``bw_config.st_cfg_status``                 834     611.3
+``st_cfg_trig_busy``       ``bw_slice_table.st_cfg_trig_busy``       183.8    ``bw_config.st_cfg_trig_busy``              834     650.2
+``st_fmt_done``            ``bw_slice_table.st_fmt_done``            199.7    ``bw_formatter.st_fmt_done``                417     217.3
+``st_fmt_done_valid``      ``bw_slice_table.st_fmt_done_valid``      127.3    ``bw_formatter.st_fmt_done_valid``          417     289.7
+``st_fmt_view``            ``bw_slice_table.st_fmt_view``            241.1    ``bw_formatter.st_fmt_view``                417     175.9
+``st_mon_latency_ticks``   ``bw_slice_table.st_mon_latency_ticks``   197.0    ``bw_monitor.st_mon_latency_ticks``         417     220.0
+``st_mon_latency_valid``   ``bw_slice_table.st_mon_latency_valid``   126.3    ``bw_monitor.st_mon_latency_valid``         417     290.7
+``st_rtr_armed_mask``      ``bw_slice_table.st_rtr_armed_mask``      383.4    ``bw_hit_router.st_rtr_armed_mask``         834     450.6
+``st_rtr_close_slot``      ``bw_slice_table.st_rtr_close_slot``      262.2    ``bw_hit_router.st_rtr_close_slot``         417     154.8
+``st_rtr_close_valid``     ``bw_slice_table.st_rtr_close_valid``     210.6    ``bw_hit_router.st_rtr_close_valid``        417     206.4
+``st_rtr_drop_waiting``    ``bw_slice_table.st_rtr_drop_waiting``    183.7    ``bw_hit_router.st_rtr_drop_waiting``       417     233.3
+``st_rtr_next_mask``       ``bw_slice_table.st_rtr_next_mask``       269.6    ``bw_hit_router.st_rtr_next_mask``          417     147.4
+``st_rtr_open``            ``bw_slice_table.st_rtr_open``            242.3    ``bw_hit_router.st_rtr_open``               417     174.7
+``st_rtr_open_valid``      ``bw_slice_table.st_rtr_open_valid``      168.0    ``bw_hit_router.st_rtr_open_valid``         417     249.0
+``st_rtr_run_start_time``  ``bw_slice_table.st_rtr_run_start_time``  160.4    ``bw_hit_router.st_rtr_run_start_time``     417     256.6
+``st_rtr_running``         ``bw_slice_table.st_rtr_running``         221.7    ``bw_hit_router.st_rtr_running``            834     612.3
+``st_rtr_started``         ``bw_slice_table.st_rtr_started``         224.0    ``bw_hit_router.st_rtr_started``            417     193.0
+``st_rtr_window_tag``      ``bw_slice_table.st_rtr_window_tag``      196.3    ``bw_hit_router.st_rtr_window_tag``         417     220.7
+``st_trig_ev_ready``       ``bw_slice_table.st_trig_ev_ready``       793.5    ``bw_trigger_matcher.st_trig_ev_ready``     834     40.5
+``st_trig_keep_id``        ``bw_slice_table.st_trig_keep_id``        244.6    ``bw_trigger_matcher.st_trig_keep_id``      417     172.4
+``st_trig_look``           ``bw_slice_table.st_trig_look``           247.7    ``bw_trigger_matcher.st_trig_look``         417     169.3
+``st_trig_running``        ``bw_slice_table.st_trig_running``        221.5    ``bw_trigger_matcher.st_trig_running``      834     612.5
+``st_trig_start``          ``bw_slice_table.st_trig_start``          647.6    ``bw_trigger_matcher.st_trig_start``        834     186.4
+``st_us_rec``              ``bw_slice_table.st_us_rec``              304.3    ``bw_uplink_sched.st_us_rec``               417     112.7
+``st_us_rec_valid``        ``bw_slice_table.st_us_rec_valid``        357.4    ``bw_uplink_sched.st_us_rec_valid``         417     59.6
+``st_wm_cand``             ``bw_slice_table.st_wm_cand``             786.0    ``bw_watermark.st_wm_cand``                 1278    492.0
+``st_wm_cand_valid``       ``bw_slice_table.st_wm_cand_valid``       568.1    ``bw_watermark.st_wm_cand_valid``           834     265.9
+``st_wm_oldest``           ``bw_slice_table.st_wm_oldest``           710.5    ``bw_watermark.st_wm_oldest``               834     123.5
+``st_wm_oldest_valid``     ``bw_slice_table.st_wm_oldest_valid``     617.0    ``bw_watermark.st_wm_oldest_valid``         834     217.0
+``st_wm_run_start``        ``bw_slice_table.st_wm_run_start``        643.6    ``bw_link_rx.st_rx_run_start``              834     190.4
+``st_wm_run_start``        ``bw_slice_table.st_wm_run_start``        643.6    ``bw_watermark.st_wm_run_start``            834     190.4
+``st_wm_running``          ``bw_slice_table.st_wm_running``          221.6    ``bw_watermark.st_wm_running``              834     612.4
 ``tbase_local_time``       ``bw_timebase.tbase_local_time``          216.4    ``bw_link_rx.tbase_rx_local_time``          834     617.6
 ``tbase_local_time``       ``bw_timebase.tbase_local_time``          216.4    ``bw_slice_table.tbase_st_local_time``      834     617.6
 ``tbase_local_time``       ``bw_timebase.tbase_local_time``          216.4    ``bw_trigger_matcher.tbase_local_time``     834     617.6
@@ -499,26 +499,26 @@ Signal                     Driver                                    Arrival  Re
 ``tbase_trig_negative``    ``bw_timebase.tbase_trig_negative``       123.2    ``bw_trigger_matcher.tbase_trig_negative``  417     293.8
 ``tbase_trig_time``        ``bw_timebase.tbase_trig_time``           119.5    ``bw_trigger_matcher.tbase_trig_time``      417     297.5
 ``tbase_trig_valid``       ``bw_timebase.tbase_trig_valid``          125.1    ``bw_trigger_matcher.tbase_trig_valid``     417     291.9
-``trig_mon_events``        ``bw_trigger_matcher.trig_mon_events``    none     ``bw_monitor.trig_mon_events``              834     no layout
-``trig_st_ev``             ``bw_trigger_matcher.trig_st_ev``         none     ``bw_slice_table.trig_st_ev``               417     no layout
-``trig_st_ev_valid``       ``bw_trigger_matcher.trig_st_ev_valid``   none     ``bw_slice_table.trig_st_ev_valid``         417     no layout
-``trig_st_floor``          ``bw_trigger_matcher.trig_st_floor``      none     ``bw_slice_table.trig_st_floor``            417     no layout
-``trig_st_look_id``        ``bw_trigger_matcher.trig_st_look_id``    none     ``bw_slice_table.trig_st_look_id``          417     no layout
+``trig_mon_events``        ``bw_trigger_matcher.trig_mon_events``    988.9    ``bw_monitor.trig_mon_events``              834     -154.9
+``trig_st_ev``             ``bw_trigger_matcher.trig_st_ev``         188.8    ``bw_slice_table.trig_st_ev``               417     228.2
+``trig_st_ev_valid``       ``bw_trigger_matcher.trig_st_ev_valid``   164.3    ``bw_slice_table.trig_st_ev_valid``         417     252.7
+``trig_st_floor``          ``bw_trigger_matcher.trig_st_floor``      199.3    ``bw_slice_table.trig_st_floor``            417     217.7
+``trig_st_look_id``        ``bw_trigger_matcher.trig_st_look_id``    258.7    ``bw_slice_table.trig_st_look_id``          417     158.3
 ``us_fmt_rec``             ``bw_uplink_sched.us_fmt_rec``            477.3    ``bw_formatter.us_fmt_rec``                 834     356.7
 ``us_fmt_start_valid``     ``bw_uplink_sched.us_fmt_start_valid``    626.1    ``bw_formatter.us_fmt_start_valid``         834     207.9
 ``us_fmt_tready``          ``bw_uplink_sched.us_fmt_tready``         199.3    ``bw_formatter.us_fmt_tready``              417     217.7
 ``us_st_last_beat``        ``bw_uplink_sched.us_st_last_beat``       792.5    ``bw_slice_table.us_st_last_beat``          834     41.5
 ``us_st_rec_ready``        ``bw_uplink_sched.us_st_rec_ready``       597.2    ``bw_slice_table.us_st_rec_ready``          834     236.8
-``wm_adm_passed``          ``bw_watermark.wm_adm_passed``            none     ``bw_admission.wm_adm_passed``              417     no layout
-``wm_cfg_dead_mask``       ``bw_watermark.wm_cfg_dead_mask``         none     ``bw_admission.wm_adm_dead``                417     no layout
-``wm_cfg_dead_mask``       ``bw_watermark.wm_cfg_dead_mask``         none     ``bw_config.wm_cfg_dead_mask``              834     no layout
-``wm_mon_timeout``         ``bw_watermark.wm_mon_timeout``           none     ``bw_monitor.wm_mon_timeout``               417     no layout
-``wm_st_close_id``         ``bw_watermark.wm_st_close_id``           none     ``bw_slice_table.wm_st_close_id``           417     no layout
-``wm_st_close_valid``      ``bw_watermark.wm_st_close_valid``        none     ``bw_slice_table.wm_st_close_valid``        417     no layout
-``wm_st_dead_mask``        ``bw_watermark.wm_st_dead_mask``          none     ``bw_slice_table.wm_st_dead_mask``          417     no layout
-``wm_st_forecast``         ``bw_watermark.wm_st_forecast``           none     ``bw_slice_table.wm_st_forecast``           417     no layout
-``wm_st_forecast_id``      ``bw_watermark.wm_st_forecast_id``        none     ``bw_slice_table.wm_st_forecast_id``        417     no layout
-``wm_st_forecast_valid``   ``bw_watermark.wm_st_forecast_valid``     none     ``bw_slice_table.wm_st_forecast_valid``     417     no layout
+``wm_adm_passed``          ``bw_watermark.wm_adm_passed``            159.0    ``bw_admission.wm_adm_passed``              417     258.0
+``wm_cfg_dead_mask``       ``bw_watermark.wm_cfg_dead_mask``         294.7    ``bw_admission.wm_adm_dead``                417     122.3
+``wm_cfg_dead_mask``       ``bw_watermark.wm_cfg_dead_mask``         294.7    ``bw_config.wm_cfg_dead_mask``              834     539.3
+``wm_mon_timeout``         ``bw_watermark.wm_mon_timeout``           170.1    ``bw_monitor.wm_mon_timeout``               417     246.9
+``wm_st_close_id``         ``bw_watermark.wm_st_close_id``           135.8    ``bw_slice_table.wm_st_close_id``           417     281.2
+``wm_st_close_valid``      ``bw_watermark.wm_st_close_valid``        133.3    ``bw_slice_table.wm_st_close_valid``        417     283.7
+``wm_st_dead_mask``        ``bw_watermark.wm_st_dead_mask``          323.9    ``bw_slice_table.wm_st_dead_mask``          417     93.1
+``wm_st_forecast``         ``bw_watermark.wm_st_forecast``           150.3    ``bw_slice_table.wm_st_forecast``           417     266.7
+``wm_st_forecast_id``      ``bw_watermark.wm_st_forecast_id``        143.4    ``bw_slice_table.wm_st_forecast_id``        417     273.6
+``wm_st_forecast_valid``   ``bw_watermark.wm_st_forecast_valid``     115.5    ``bw_slice_table.wm_st_forecast_valid``     417     301.5
 =========================  ========================================  =======  ==========================================  ======  =========
 
 .. end generated budget table
@@ -589,7 +589,84 @@ the clock at the unit's flops, and the top's tree ahead of the unit takes
 the rest of the 800 ps insertion delay.
 
 .. begin generated results table
+
+The table below is generated by ``syn/check_signoff.py`` at the end of ``make pnr``, from
+every unit layout in the build folder. Slacks and the unit's own clock tree are in ps.
+
+======================  =====================  ==================  ===============  ===========  ========  =======  ========  =======  ====  ===========  =========  =======  ===========
+Unit                    Cells after synthesis  Cells after layout  Cell area (um²)  Utilization  Setup WC  Hold WC  Setup BC  Hold BC  DRC   Own tree WC  Sign-off   Proof    Reset check
+======================  =====================  ==================  ===============  ===========  ========  =======  ========  =======  ====  ===========  =========  =======  ===========
+``bw_admission``        370                    783                 73.0             84.1%        436.3     13.6     433.6     31.0     0     430.0        passes     proved   passes
+``bw_apb_bridge``       562                    860                 105.3            61.9%        708.5     50.9     761.5     24.3     0     86.6         passes     proved   passes
+``bw_buffer_mgr``       none                   none                none             none         none      none     none      none     none  none         no layout  not run  not run
+``bw_config``           3,599                  4,720               627.1            57.2%        182.1     31.6     286.3     33.4     0     663.8        passes     proved   passes
+``bw_formatter``        40,569                 46,010              6,563.2          53.4%        332.2     57.9     269.9     27.3     0     671.1        passes     proved   passes
+``bw_hit_router``       34,499                 41,759              5,799.5          55.3%        180.5     46.9     232.7     26.3     0     667.9        passes     proved   passes
+``bw_link_rx``          15,490                 17,704              2,468.5          53.7%        436.4     62.2     334.2     28.8     0     667.4        passes     proved   passes
+``bw_monitor``          37,325                 46,637              7,159.8          55.3%        133.1     47.1     160.7     26.9     0     670.5        passes     proved   passes
+``bw_page_assembly``    95,613                 113,546             15,895.7         54.7%        190.2     72.4     300.7     33.5     0     666.8        passes     proved   passes
+``bw_slice_table``      64,191                 78,533              10,961.3         55.4%        39.5      53.0     174.5     24.9     0     667.2        passes     proved   passes
+``bw_timebase``         979                    1,348               168.8            59.5%        83.2      46.6     219.4     29.9     0     629.8        passes     proved   passes
+``bw_trigger_matcher``  16,452                 19,160              2,773.2          54.3%        79.8      40.8     157.7     31.7     0     667.8        passes     proved   passes
+``bw_uplink_sched``     1,870                  2,482               315.8            58.3%        40.5      52.4     77.3      31.1     0     639.0        passes     proved   passes
+``bw_watermark``        43,397                 50,914              7,433.1          53.8%        58.0      60.5     5.3       22.3     0     669.6        passes     proved   passes
+======================  =====================  ==================  ===============  ===========  ========  =======  ========  =======  ====  ===========  =========  =======  ===========
+
 .. end generated results table
+
+Every unit of ``PNR_UNITS`` routed every net with no DRC violation, met
+setup and hold at both corners, was proved equal to its RTL, and passed the
+reset check (``make pnr``). The formatter lane and the link receiver were
+laid out on their RTL as merged at that time. The own trees of the units
+take 87 ps (APB bridge) to 671 ps (router) at WC, so the top's tree ahead
+of them takes 129 ps to 713 ps. The small units fill more of their core
+than the 50% asked for, because the tap cells and the port buffers are a
+larger share of a small die.
+
+The buffer manager is not in ``PNR_UNITS``. Its first layout of the RTL
+with registered ports and the split reset (``make pnr UNIT=bw_buffer_mgr``)
+stopped in global routing on congestion, so it has no routed figures. The
+router found 1% of the die over capacity, up to 152%, and the worst spot at
+the bottom edge between 476 um and 497 um, in the last channel of bank 0
+beside the bottom pin gap, where 1,829 nets must cross 2,019 tracks. Its
+own tree after CTS takes 676.1 ps at WC and 404.6 ps at BC, so the top's
+tree ahead of it takes 123.9 ps. Its release engine has changed since that
+run.
+
+With these layouts, the budget check between units finds 20 signals below
+the wire allowance, 21 failures because ``cfg_st_arm`` has two receivers.
+The other 19 failures of the check are the outputs of the buffer manager,
+which has no layout.
+
+- ``pa_bm_wr`` and ``pa_bm_wr_valid`` arrive at 906.0 ps and 299.5 ps
+  against the register class of the buffer manager's write input. Page
+  assembly reads the request through its write queue's index multiplexer,
+  and the valid is a compare on the queue's count flop.
+- ``cfg_mon_req`` arrives at 536.4 ps against the monitor's register
+  class. The configuration unit passes the bridge's request flops through
+  to it, so its arrival starts from the configuration unit's own input
+  budget of 417 ps. ``cfg_mon_req_valid`` now meets its logic class with
+  183.1 ps to spare.
+- ``cfg_st_arm`` and ``cfg_st_set`` arrive at 258.7 ps and 258.6 ps, which
+  leaves 158.3 ps and 158.4 ps of their register budgets. Both are driven
+  straight from the configuration unit's snapshot flops.
+- ``us_st_last_beat`` arrives at 792.5 ps, which leaves 41.5 ps of the
+  slice table's logic budget. The uplink scheduler forms it from
+  ``up_tready`` at the pins, so the arrival includes the pin budget.
+- ``trig_mon_events`` arrives at 988.9 ps against the monitor's logic
+  budget of 834 ps, and ``st_trig_ev_ready`` at 793.5 ps against the
+  matcher's 834 ps. ``rx_rtr_item`` arrives at 813.6 ps against the
+  router's 834 ps, and ``st_wm_oldest`` at 710.5 ps against the tracker's
+  834 ps.
+- Ten signals driven from flops arrive between 258.7 ps and 357.4 ps
+  against register budgets of 417 ps: ``fmt_us_idle``, ``rx_rtr_valid``,
+  ``st_bm_rel``, ``st_rtr_close_slot``, ``st_rtr_next_mask``,
+  ``st_us_rec``, ``st_us_rec_valid``, ``trig_st_look_id``,
+  ``wm_cfg_dead_mask`` and ``wm_st_dead_mask``.
+
+``st_wm_cand`` arrives at 786.0 ps in the late class, which leaves 492.0 ps
+of the tracker's 1,278 ps budget.
+
 
 .. list-table:: Gate-level tests (``make gls``)
    :header-rows: 1
