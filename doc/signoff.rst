@@ -658,8 +658,8 @@ which has no layout.
   matcher's 834 ps. ``rx_rtr_item`` arrives at 813.6 ps against the
   router's 834 ps, and ``st_wm_oldest`` at 710.5 ps against the tracker's
   834 ps.
-- Ten signals driven from flops arrive between 258.7 ps and 357.4 ps
-  against register budgets of 417 ps: ``fmt_us_idle``, ``rx_rtr_valid``,
+- Ten signals arrive between 258.7 ps and 357.4 ps against the register
+  budgets of 417 ps of their receivers: ``fmt_us_idle``, ``rx_rtr_valid``,
   ``st_bm_rel``, ``st_rtr_close_slot``, ``st_rtr_next_mask``,
   ``st_us_rec``, ``st_us_rec_valid``, ``trig_st_look_id``,
   ``wm_cfg_dead_mask`` and ``wm_st_dead_mask``.

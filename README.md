@@ -170,8 +170,8 @@ search.
 `make pnr` synthesizes, places and routes one unit at a time at full size
 on ASAP7 at 1,667 ps, times it at the slow (WC) and fast (BC) corners, checks
 the reports and proves the routed netlist equal to its RTL (`make lec`).
-Every unit is laid out, and every unit but the buffer manager meets every
-check. The buffer manager, with its 70 RAM macros, misses setup (see the
+Every unit but the buffer manager is laid out and meets every check. The
+buffer manager, with its 70 RAM macros, has no routed layout yet (see the
 known issues). The
 link receiver and the formatter lane are laid out once, because the top
 holds 24 and 4 copies of the same RTL.
@@ -179,20 +179,20 @@ holds 24 and 4 copies of the same RTL.
 
 | Unit | Cells after layout | Cell area (um²) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Equivalence |
 |---|---|---|---|---|---|---|---|
-| `bw_timebase` | 1,384 | 172.0 | 60.8% | 103.8 / 533.8 | 25.3 / 14.7 | 0 | proved |
-| `bw_apb_bridge` | 851 | 104.9 | 61.9% | 667.4 / 751.1 | 10.3 / 7.4 | 0 | proved |
-| `bw_admission` | 764 | 71.0 | 82.8% | 544.5 / 700.8 | 16.8 / 14.9 | 0 | proved |
-| `bw_trigger_matcher` | 21,491 | 2,948.4 | 57.5% | 86.1 / 300.4 | 55.1 / 19.1 | 0 | proved |
-| `bw_monitor` | 47,818 | 7,296.0 | 57.1% | 113.3 / 589.3 | 53.9 / 19.8 | 0 | proved |
-| `bw_config` | 4,985 | 649.8 | 59.4% | 159.1 / 293.6 | 38.5 / 15.9 | 0 | proved |
-| `bw_page_assembly` | 114,681 | 16,214.6 | 56.1% | 0.1 / 222.5 | 77.2 / 35.4 | 0 | proved |
-| `bw_uplink_sched` | 3,033 | 366.3 | 68.6% | 40.0 / 77.1 | 0.0 / 0.0 | 0 | proved |
-| `bw_link_rx` | 17,833 | 2,488.4 | 54.4% | 321.0 / 595.1 | 69.8 / 30.0 | 0 | proved |
-| `bw_watermark` | 60,973 | 8,186.4 | 59.5% | 40.8 / 502.9 | 53.7 / 16.0 | 0 | proved |
-| `bw_formatter` | 52,328 | 7,056.3 | 58.1% | 42.8 / 481.4 | 68.8 / 24.6 | 0 | proved |
-| `bw_slice_table` | 87,680 | 11,947.9 | 59.6% | 38.1 / 250.0 | 56.7 / 23.9 | 0 | proved |
-| `bw_hit_router` | 56,754 | 7,273.5 | 69.4% | 57.7 / 484.1 | 55.4 / 24.5 | 0 | proved |
-| `bw_buffer_mgr`, misses setup | 152,536 | 232,262.6 | 48.3% | -262.2 / -42.8 | 48.9 / 12.9 | 0 | proved |
+| `bw_timebase` | 1,348 | 168.8 | 59.5% | 83.2 / 219.4 | 46.6 / 29.9 | 0 | proved |
+| `bw_apb_bridge` | 860 | 105.3 | 61.9% | 708.5 / 761.5 | 50.9 / 24.3 | 0 | proved |
+| `bw_admission` | 783 | 73.0 | 84.1% | 436.3 / 433.6 | 13.6 / 31.0 | 0 | proved |
+| `bw_trigger_matcher` | 19,160 | 2,773.2 | 54.3% | 79.8 / 157.7 | 40.8 / 31.7 | 0 | proved |
+| `bw_monitor` | 46,637 | 7,159.8 | 55.3% | 133.1 / 160.7 | 47.1 / 26.9 | 0 | proved |
+| `bw_config` | 4,720 | 627.1 | 57.2% | 182.1 / 286.3 | 31.6 / 33.4 | 0 | proved |
+| `bw_page_assembly` | 113,546 | 15,895.7 | 54.7% | 190.2 / 300.7 | 72.4 / 33.5 | 0 | proved |
+| `bw_uplink_sched` | 2,482 | 315.8 | 58.3% | 40.5 / 77.3 | 52.4 / 31.1 | 0 | proved |
+| `bw_link_rx` | 17,704 | 2,468.5 | 53.7% | 436.4 / 334.2 | 62.2 / 28.8 | 0 | proved |
+| `bw_watermark` | 50,914 | 7,433.1 | 53.8% | 58.0 / 5.3 | 60.5 / 22.3 | 0 | proved |
+| `bw_formatter` | 46,010 | 6,563.2 | 53.4% | 332.2 / 269.9 | 57.9 / 27.3 | 0 | proved |
+| `bw_slice_table` | 78,533 | 10,961.3 | 55.4% | 39.5 / 174.5 | 53.0 / 24.9 | 0 | proved |
+| `bw_hit_router` | 41,759 | 5,799.5 | 55.3% | 180.5 / 232.7 | 46.9 / 26.3 | 0 | proved |
+| `bw_buffer_mgr` | stopped in global routing | | | | | | |
 
 Every net of these units is routed. `make gls` runs the synthesized
 netlist of the whole top in the simulator. A short streaming run across a
@@ -285,33 +285,18 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   No path has the 50 ps of netlist margin that layout is expected to need.
   The formatter lane, the router and local time meet the clock in their own
   layouts (`make pnr`).
-- The buffer manager's layout misses setup by 262.2 ps at the slow corner
-  and 42.8 ps at the fast one after three attempts (`make pnr
-  UNIT=bw_buffer_mgr`, not in `PNR_UNITS`). Every net is routed with no DRC
-  violation, hold is met at both corners, and the routed netlist is proved
-  equal to its RTL. About 690 input endpoints fail because the pins lie on
-  the die edges across a row of bank macros, so each input crosses about
-  450 um before its first gate. The reset reaches 108 flops about 1,000 ps
-  after the edge, past its 834 ps budget. Four paths from `fmt_bm_req` to
-  `bm_fmt_req_ready` and one macro read through the SECDED decode into
-  `read_data_corrected_s4` (-46.4 ps) also fail. The last needs a stage of
-  its own after the macros, which adds a cycle of read latency for the
-  formatter lanes. The ports are timed against the clock tree's insertion
-  delay of about 800 ps that attempt 2 measured, because the top's balanced
-  tree gives a neighbour's flops the same delay.
+- The buffer manager's first layout of its RTL with registered ports and
+  a split reset stopped in global routing on congestion at the bottom edge
+  beside bank 0, where 1,829 nets must cross 2,019 tracks (`make pnr
+  UNIT=bw_buffer_mgr`, not in `PNR_UNITS`). `doc/signoff.rst` gives the
+  figures.
 - Each unit is laid out against its own port budgets, and the block has not
-  been laid out or timed as one. Read back on the routed netlists, five
-  outputs arrive later than the budget their neighbour assumes
-  (`st_adm_truncated` at 1,177 ps and `st_adm_forced` at 1,033 ps against
-  834 ps, `st_wm_cand` at 982 ps against 834 ps, `st_us_rec` at 646 ps and
-  `st_trig_keep_id` at 606 ps against 417 ps). Each is taken straight into
-  a flop, so the path between the two units still fits the cycle before
-  any wire between them, but a flop-driven output already arrives 350 to
-  450 ps after the edge once the clock tree is in, which leaves the 417 ps
-  register class almost no room for that wire. The unit constraints have no
-  clock uncertainty. The smallest setup margin at the slow corner is
-  0.1 ps (page assembly), and the smallest hold margin other than the uplink
-  scheduler's pass-through wires is 7.4 ps.
+  been laid out or timed as one. The budget check between units finds 20
+  signals whose driver's routed arrival leaves less than the 167 ps wire
+  allowance before the receiver's budget (`make pnr`), listed in
+  `doc/signoff.rst`. The unit constraints have no clock uncertainty. The
+  smallest setup margin of a unit layout at the slow corner is 39.5 ps
+  (slice table) and at the fast corner 5.3 ps (watermark tracker).
 - The emission time of the dispatch forecast counts only the pages a slice
   holds when it is judged, so the record of a slice that is still filling
   can start later than its whole emission needs. The specification states
