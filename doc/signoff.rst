@@ -30,14 +30,15 @@ the ASAP7 platform.
    * - Command
      - Result
    * - ``make pnr``
-     - Synthesis, layout, the report check and the equivalence proof of
-       every unit in ``PNR_UNITS``, then one table of their figures and the
-       budget check between units.
+     - Synthesis, layout, the report check, the equivalence proof and the
+       reset check of every unit in ``PNR_UNITS``, then the results table
+       and the budget check between units, which both rewrite their tables
+       in this guide.
    * - ``make pnr UNIT=bw_admission``
      - The same for one unit (or a list in quotes).
    * - ``make lec UNIT=bw_admission``
-     - The equivalence proof alone, on the routed netlist of an earlier
-       ``make pnr``.
+     - The equivalence proof and the reset check alone, on the routed
+       netlist of an earlier ``make pnr``.
    * - ``make gls``
      - The gate-level tests of ``dv/gls/tests.list`` on
        ``build/synth/bw_tsb_top.v``, which ``make synth`` writes. The
