@@ -31,7 +31,7 @@ def read_figures(report):
         if words[0] == "slack" and len(words) == 4:
             key = f"{words[1]} {words[2]}"
             value = words[3]
-        elif words[0] in ("nets", "area") and len(words) == 3:
+        elif words[0] in ("nets", "area", "latency") and len(words) == 3:
             key = f"{words[0]} {words[1]}"
             value = words[2]
         elif words[0] in ("utilization", "cells") and len(words) == 2:
@@ -66,6 +66,7 @@ def check(work_dir):
     needed = {
         "signoff": os.path.join(reports, "6_signoff.rpt"),
         "drc": os.path.join(reports, "5_route_drc.rpt"),
+        "repair_drc": os.path.join(reports, "6_hold_route_drc.rpt"),
         "netlist": os.path.join(results, "6_final.v"),
         "layout": os.path.join(results, "6_final.gds"),
     }
@@ -78,12 +79,14 @@ def check(work_dir):
     try:
         figures = read_figures(needed["signoff"])
         figures["drc"] = count_drc(needed["drc"])
+        figures["repair drc"] = count_drc(needed["repair_drc"])
     except ValueError as error:
         return unit, None, [str(error)]
 
     # Check every figure
     expected = [f"{check} {corner}" for corner in CORNERS for check in ("setup", "hold")]
-    expected += ["nets routed", "nets unrouted", "area cells", "area core", "utilization", "cells"]
+    expected += ["nets routed", "nets unrouted", "area cells", "area core", "utilization", "cells",
+                 "latency clk_top", "latency clk_top_hold"]
     for key in expected:
         if key not in figures:
             errors.append(f"{key} is not in {needed['signoff']}")
@@ -107,6 +110,8 @@ def check(work_dir):
               + ", ".join(figures["constant"][:8]))
     if figures["drc"] > 0:
         errors.append(f"{figures['drc']} router DRC violations in {needed['drc']}")
+    if figures["repair drc"] > 0:
+        errors.append(f"{figures['repair drc']} router DRC violations in {needed['repair_drc']}")
     return unit, figures, errors
 
 

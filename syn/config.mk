@@ -77,5 +77,9 @@ endif
 export POST_CTS_TCL = $(abspath $(SYN_DIR))/clock_tree_latency.tcl
 export SKIP_CTS_REPAIR_TIMING = 1
 
+# Routed tree. Before the final report the top's clocks are moved to where
+# the routed tree puts the unit's flops, and hold is repaired again.
+export PRE_FINAL_REPORT_TCL = $(abspath $(SYN_DIR))/routed_clock_latency.tcl
+
 # Per-corner slacks and routing figures for the report checker
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)signoff_report.tcl

@@ -1,8 +1,16 @@
 # Sign-off figures after extraction
 
-source [file join $::env(UNIT_SDC_DIR) port_budgets.tcl]
 set report_file [file join $::env(REPORTS_DIR) 6_signoff.rpt]
 set report [open $report_file w]
+
+# Top clocks as the routed tree set them
+if {![info exists ::routed_clock_latency]} {
+  error "signoff: the top clocks were not set from the routed tree"
+}
+set top_latency [dict get $::routed_clock_latency clk_top]
+foreach {clock latency} $::routed_clock_latency {
+  puts $report [format "latency %s %.1f" $clock $latency]
+}
 
 # Worst setup and hold slack at each corner
 foreach corner $::env(CORNERS) {
@@ -73,7 +81,7 @@ foreach port [concat [all_inputs] [all_outputs]] {
   if {[get_property $port direction] eq "output"} {
     set arrival [get_property $port arrival_max]
     if {[string is double -strict $arrival] && abs($arrival) < 1e20} {
-      puts $report [format "port arrival %s %.1f" $name [expr {$arrival - $clock_insertion_wc}]]
+      puts $report [format "port arrival %s %.1f" $name [expr {$arrival - $top_latency}]]
     }
   }
 }
