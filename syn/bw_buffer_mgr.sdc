@@ -16,9 +16,14 @@ create_core_clocks
 # formed from its own flops, so it stays in the logic class.
 constrain_inputs pa_bm_page_take* $from_logic $input_hold
 
-# Ordered writes, releases, restart and lane reads, each into an input
-# register at the port
-constrain_inputs {pa_bm_wr_valid pa_bm_wr*} $from_register $input_hold
+# Ordered write, which page assembly forms by logic in the cycle and which
+# goes straight into the write input register, so it takes the late class.
+# The pattern also takes the valid flag, which the next line sets again.
+constrain_inputs pa_bm_wr* $from_late $input_hold
+
+# Write valid, releases, restart and lane reads, each into an input register
+# at the port
+constrain_inputs pa_bm_wr_valid $from_register $input_hold
 constrain_inputs {st_bm_rel_valid st_bm_rel*} $from_register $input_hold
 constrain_inputs cfg_bm_restart $from_register $input_hold
 constrain_inputs {fmt_bm_req_valid* fmt_bm_req*} $from_register $input_hold

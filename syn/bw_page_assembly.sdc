@@ -23,8 +23,13 @@ constrain_inputs {bm_pa_page_valid* bm_pa_page* bm_pa_wr_ready} $from_register $
 # Page takes, into the ready queue's pop logic
 constrain_outputs pa_bm_page_take* $to_logic $output_hold
 
-# Ordered writes, into the buffer manager's write input register
-constrain_outputs {pa_bm_wr_valid pa_bm_wr*} $to_register $output_hold
+# Ordered write, formed by logic in the cycle and taken straight into the
+# buffer manager's write input register, so it takes the late class. The
+# pattern also takes the valid flag, which the next line sets again.
+constrain_outputs pa_bm_wr* $to_late $output_hold
+
+# Write valid, from its flop into the buffer manager's write input register
+constrain_outputs pa_bm_wr_valid $to_register $output_hold
 
 # Chain, truncation and page reports, into the slice table's event logic
 constrain_outputs {pa_st_chain_valid pa_st_chain_slot* pa_st_chain_link* pa_st_trunc_valid pa_st_trunc_slot* pa_st_page_valid* pa_st_page_slot*} $to_logic $output_hold

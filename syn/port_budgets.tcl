@@ -9,8 +9,11 @@ set core_period 1667
 set clock_insertion_wc 800
 
 # Budget classes
-#   register: the neighbour launches or captures at a flop next to the port,
-#     which leaves it a quarter of the cycle for its flop and the route
+#   register: the neighbour launches or captures at a flop next to the port.
+#     A launching neighbour gets a third of the cycle for its flop, its output
+#     buffering and the route, because a flop-driven output arrives 259 to
+#     357 ps after the edge once the tree is in. A capturing neighbour gets a
+#     quarter for the route and its setup.
 #   logic: the neighbour has logic between its flop and the port, so the
 #     cycle is split in half
 #   tree: a flop of the neighbour drives many units across the die through
@@ -26,7 +29,7 @@ set clock_insertion_wc 800
 #   hold: the fastest neighbour flop switches no sooner than 20 ps after the
 #     edge at the fast corner, and a neighbour's flop needs 20 ps of hold and
 #     clock skew after the edge
-set from_register [expr {round($core_period * 0.25)}]
+set from_register [expr {round($core_period / 3.0)}]
 set from_logic [expr {round($core_period * 0.5)}]
 set from_tree [expr {round($core_period * 0.5)}]
 set from_reset $from_tree
