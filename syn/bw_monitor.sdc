@@ -30,8 +30,12 @@ constrain_inputs {bm_mon_occupancy* bm_mon_ecc*} $from_register $input_hold
 # Slice table latency, watermark timeouts and admission events, all flops
 constrain_inputs {st_mon_latency_valid st_mon_latency_ticks* wm_mon_timeout* adm_mon_events*} $from_register $input_hold
 
-# Trigger events and the tick, decoded in their units
-constrain_inputs {trig_mon_events* tbase_mon_tick} $from_logic $input_hold
+# Trigger events, formed by logic in the matcher and taken straight into
+# the first flops (trig_events_s1), so the late class
+constrain_inputs trig_mon_events* $from_late $input_hold
+
+# Tick, decoded in the time base
+constrain_inputs tbase_mon_tick $from_logic $input_hold
 
 # Reset, from the core reset synchronizer into the reset stage
 constrain_reset rst_n

@@ -32,5 +32,6 @@ constrain_reset rst_n
 # decoded by the slice table before a flop
 constrain_outputs {trig_st_look_id* trig_st_ev_valid trig_st_ev* trig_st_floor*} $to_logic $output_hold
 
-# Events, into the monitor's first flops (trig_events_s1)
-constrain_outputs trig_mon_events* $to_register $output_hold
+# Events, formed by logic in the cycle and taken straight into the
+# monitor's first flops (trig_events_s1), so the late class
+constrain_outputs trig_mon_events* $to_late $output_hold
