@@ -107,6 +107,24 @@ from ``clk_top``. This makes input hold and output setup at BC looser than
 they will be at the top, and output hold at WC as well. Their checks at the
 other corner are the ones that hold.
 
+The tree hook places both virtual clocks from the estimate after clock tree
+synthesis, and the routed tree is not the same. In the buffer manager's
+second attempt the clock reached its output flops 96 ps sooner at BC after
+extraction than that estimate gave, so output hold failed at BC. A second
+hook (``syn/routed_clock_latency.tcl``) therefore runs in every unit before
+the final report. It extracts the routed layout, measures the mean
+rising-edge arrival at the unit's flops at each corner, and sets the source
+latency of ``clk_top`` to the WC figure and that of ``clk_top_hold`` to the
+BC figure. A virtual clock stands for a neighbour's flops, which the top's
+balanced tree gives the same arrival as this unit's own, so it must follow
+the routed tree. The hook then repairs setup if the moved clocks leave a
+negative slack, and repairs hold with 10 ps in hand, because the wires of
+the new cells are estimated until the final extraction. The new cells are
+legalized, the nets that the repair changed are routed again
+incrementally, and the fill cells are put back. The routed netlist, the
+layout and the final report are all written after this hook. The output
+arrivals of the budget check count from the routed ``clk_top``.
+
 Ports that meet a chip pin are timed from ``clk_top`` as well. The top must
 therefore deliver the same insertion delay of 800 ps at WC to the flops
 behind its chip pins, or the pin budgets below do not hold.
@@ -137,9 +155,12 @@ then legalizes them there.
      - Maximum delay
      - Used where
    * - register
-     - 417 ps (a quarter of the cycle)
+     - 556 ps in (a third of the cycle), 417 ps out (a quarter)
      - The neighbour launches from a flop or captures into a flop right at
-       the port. The quarter covers its flop and the route between units.
+       the port. A launching neighbour gets a third of the cycle for its
+       flop, its output buffering and the route, because a flop-driven
+       output arrives 259 to 357 ps after the edge once the tree is in. A
+       capturing neighbour gets a quarter for the route and its setup.
    * - logic
      - 834 ps (half the cycle)
      - The neighbour has logic between its flop and the port, so the cycle
@@ -203,12 +224,13 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
        ``st_trig_look`` come from flops. ``st_trig_start``,
        ``st_trig_running`` and ``st_trig_ev_ready`` are decoded in the slice
        table (logic). ``tbase_local_time`` and ``rst_n`` come through trees.
-     - ``trig_st_*`` feed slice table logic. ``trig_mon_events`` goes into
-       monitor flops (register).
+     - ``trig_st_*`` feed slice table logic. ``trig_mon_events`` is formed
+       by logic and goes straight into the monitor's first flops (late).
    * - ``bw_monitor``
-     - ``cfg_mon_req_valid``, ``trig_mon_events`` and ``tbase_mon_tick`` are
-       decoded in their units (logic). ``rst_n`` comes through the reset
-       tree. Every other input comes from a flop.
+     - ``cfg_mon_req_valid`` and ``tbase_mon_tick`` are decoded in their
+       units (logic). ``trig_mon_events`` goes straight into the first
+       flops (late). ``rst_n`` comes through the reset tree. Every other
+       input comes from a flop.
      - ``mon_cfg_rsp*`` and ``mon_irq`` go into flops (register).
    * - ``bw_config``
      - ``apb_cfg_req*`` come from bridge flops and ``bm_cfg_occupancy``
@@ -224,9 +246,10 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
        ``bm_pa_page_valid``, ``bm_pa_page`` and ``bm_pa_wr_ready`` come
        from the buffer manager's ready queue head flops and write input
        register (register). ``rst_n`` comes through the reset tree.
-     - ``pa_mon_*`` go into monitor flops and ``pa_bm_wr*`` into the
-       buffer manager's write input register (register). Every other
-       output feeds logic.
+     - ``pa_mon_*`` go into monitor flops and ``pa_bm_wr_valid`` into the
+       buffer manager's write input register (register). ``pa_bm_wr`` is
+       read through the write queue's index multiplexer and goes straight
+       into that register (late). Every other output feeds logic.
    * - ``bw_uplink_sched``
      - ``st_us_rec*`` come straight from the slice table's record register,
        and ``fmt_us_*`` from lane flops (register). ``up_tready`` and ``up_xoff`` are pins. ``rst_n``
@@ -236,7 +259,8 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
      - ``phy_rx_*`` are pins. ``tbase_rx_local_time`` and ``rst_n`` come
        through trees. ``st_rx_run_start`` is decoded in the slice table and
        ``rtr_rx_ready`` gates a head flop in the router (logic).
-     - ``rx_rtr_item`` goes into the router's head flops and ``rx_wm_*``
+     - ``rx_rtr_item`` is read through the buffer's entry multiplexer and
+       goes straight into the router's head flops (late). ``rx_wm_*`` go
        into the tracker's age, silence and resume flops (register).
        ``rx_rtr_valid``, ``rx_adm_level`` and ``rx_mon_*`` feed logic.
    * - ``bw_watermark``
@@ -247,8 +271,10 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
      - ``wm_mon_timeout`` goes into monitor flops (register). Every other
        output feeds logic.
    * - ``bw_buffer_mgr``
-     - Every input but ``pa_bm_page_take`` goes straight into an input
-       register at the port (register). ``pa_bm_page_take`` comes through
+     - Every input goes straight into an input register at the port.
+       ``pa_bm_wr`` is formed by logic in page assembly (late), and every
+       other input but ``pa_bm_page_take`` comes from a flop (register).
+       ``pa_bm_page_take`` comes through
        page assembly's logic and only selects among next states that the
        ready queue has formed from its own flops (logic). ``rst_n`` comes
        through the reset tree into the root reset stage.
@@ -268,8 +294,9 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
        ``us_fmt_start_valid`` through the lane pick.
    * - ``bw_hit_router``
      - ``rx_rtr_item`` is read through each receiver buffer's entry
-       multiplexer, and ``st_rtr_running`` and ``st_rtr_armed_mask`` are
-       decoded in the slice table (logic). ``rx_rtr_valid`` is one compare
+       multiplexer and goes straight into the head flops (late).
+       ``st_rtr_running`` and ``st_rtr_armed_mask`` are decoded in the
+       slice table (logic). ``rx_rtr_valid`` is one compare
        on each buffer's count flop, and the other ``st_rtr_*``,
        ``rx_rtr_overflow``, ``cfg_st_arm*``, ``st_cfg_arm*`` and
        ``pa_rtr_ready`` come from flops (register). ``rst_n`` comes through
@@ -309,9 +336,11 @@ A hook of the flow (``syn/signoff_report.tcl``) runs after the final
 extraction and writes ``6_signoff.rpt``: the worst setup and hold slack at
 each corner, every port without a timed path in either direction, the
 latest arrival at each output port, the routed and unrouted signal nets,
-and the cell and core areas.
-``syn/check_signoff.py`` reads it with the router's DRC report
-``5_route_drc.rpt``, and a unit fails on any of these:
+the cell and core areas, and the two latencies that the routed tree gave
+the virtual clocks. ``syn/check_signoff.py`` reads it with the router's DRC
+reports of the detailed route (``5_route_drc.rpt``) and of the incremental
+route after the last repair (``6_hold_route_drc.rpt``), and a unit fails on
+any of these:
 
 - A negative setup or hold slack at WC or BC.
 - A port without a timed maximum or minimum path. Inputs that nothing
@@ -321,10 +350,10 @@ and the cell and core areas.
   constant bits of ``trig_st_ev``, and constant bits of the slice table's
   ``st_fmt_done``, ``st_trig_look`` and ``st_mon_latency_ticks``).
 - A signal net with two or more pins and no wire, or no routed net at all.
-- A DRC violation in the router's report, or a line there that it cannot
-  read.
-- A missing report, netlist or layout, or a line of ``6_signoff.rpt`` that
+- A DRC violation in either of the router's reports, or a line there that
   it cannot read.
+- A missing report, netlist or layout, a missing latency of either virtual
+  clock, or a line of ``6_signoff.rpt`` that it cannot read.
 
 Budgets between units
 ---------------------
@@ -602,7 +631,10 @@ Cells and area are counted after layout, without fill cells, so they
 include tap cells, buffers and the clock tree. Utilization is that cell
 area over the core area. The own tree is the mean rising-edge arrival of
 the clock at the unit's flops, and the top's tree ahead of the unit takes
-the rest of the 800 ps insertion delay.
+the rest of the 800 ps insertion delay. The two routed columns are the mean
+arrivals at the flops on the routed and extracted layout, at WC and BC,
+which the hook before the final report gives ``clk_top`` and
+``clk_top_hold``. The DRC column counts both of the router's reports.
 
 .. begin generated results table
 
