@@ -190,6 +190,7 @@ module bw_slice_table
   logic close_by_depth;
   slot_t oldest_slot;
   logic window_full;
+  depth_t next_depth_d;
   logic unclosed;
 
   // Admission state
@@ -297,6 +298,7 @@ module bw_slice_table
       .commit_st_next_start(next_start_q),
       .commit_st_next_set(next_set_q),
       .commit_st_next_epoch(next_epoch_q),
+      .commit_st_next_depth_d(next_depth_d),
       .commit_st_newest_id(newest_id_q),
       .commit_st_cur_set(cur_set_q),
       .commit_st_cur_epoch(cur_epoch_q),
@@ -320,7 +322,6 @@ module bw_slice_table
   end
 
   // Open the next slice
-  assign window_full = (open_count_q >= next_set_q.depth);
   assign open_fire = running && next_ready_q && !open_valid_q && !window_full && next_free_q &&
       !drop_q && !rtr_st_drop_busy;
   assign open_take = open_valid_q && rtr_st_open_ready;
@@ -343,7 +344,7 @@ module bw_slice_table
       .st_window_next_ready(next_ready_q),
       .st_window_next_load(next_load),
       .st_window_open_truncated(open_truncated),
-      .st_window_full(window_full),
+      .st_window_next_depth_d(next_depth_d),
       .rtr_st_beyond(rtr_st_beyond),
       .rtr_st_beyond_tag(rtr_st_beyond_tag),
       .wm_st_close_valid(wm_st_close_valid),
@@ -360,6 +361,7 @@ module bw_slice_table
       .window_st_oldest_id(oldest_id_q),
       .window_st_oldest_slot(oldest_slot),
       .window_st_open_count(open_count_q),
+      .window_st_full(window_full),
       .window_st_close_fire(close_fire),
       .window_st_close_take(close_take),
       .window_st_close_by_stop(close_by_stop),

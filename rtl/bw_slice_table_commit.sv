@@ -30,6 +30,7 @@ module bw_slice_table_commit
     output tick_time_t commit_st_next_start,
     output cfg_set_t commit_st_next_set,
     output epoch_t commit_st_next_epoch,
+    output depth_t commit_st_next_depth_d,
 
     // Newest open slice
     output slice_id_t commit_st_newest_id,
@@ -63,6 +64,7 @@ module bw_slice_table_commit
   logic next_ready_q;
   logic next_armed_d;
   logic next_load;
+  depth_t next_depth_d;
   slice_id_t newest_id_q;
   logic [SliceTicksW:0] start_low_sum;
   logic [TimeHighW-1:0] start_high_inc;
@@ -95,6 +97,10 @@ module bw_slice_table_commit
       next_armed_q <= next_armed_d;
     end
   end
+
+  // Form the depth that the next set holds after this edge
+  assign next_depth_d = !next_load ? next_set_q.depth :
+      next_armed_d ? armed_set_q.depth : cur_set_q.depth;
 
   // Invalidate a stale set
   always_ff @(posedge clk or negedge rst_n) begin
@@ -215,6 +221,7 @@ module bw_slice_table_commit
   assign commit_st_next_start = next_start_q;
   assign commit_st_next_set = next_set_q;
   assign commit_st_next_epoch = next_epoch_q;
+  assign commit_st_next_depth_d = next_depth_d;
 
   assign commit_st_newest_id = newest_id_q;
   assign commit_st_cur_set = cur_set_q;

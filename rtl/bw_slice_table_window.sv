@@ -23,7 +23,7 @@ module bw_slice_table_window
     input logic st_window_next_ready,
     input logic st_window_next_load,
     input logic st_window_open_truncated,
-    input logic st_window_full,
+    input depth_t st_window_next_depth_d,
 
     // Close requests
     input logic rtr_st_beyond,
@@ -46,6 +46,7 @@ module bw_slice_table_window
     output slice_id_t window_st_oldest_id,
     output slot_t window_st_oldest_slot,
     output depth_t window_st_open_count,
+    output logic window_st_full,
     output logic window_st_close_fire,
     output logic window_st_close_take,
     output logic window_st_close_by_stop,
@@ -56,6 +57,9 @@ module bw_slice_table_window
   // Window state
   slice_id_t oldest_id_q;
   depth_t open_count_q;
+  depth_t open_count_up;
+  depth_t open_count_down;
+  logic full_q;
   window_tag_t window_tag_q;
   logic close_fire;
   logic close_take;
@@ -100,7 +104,7 @@ module bw_slice_table_window
   assign close_by_watermark = st_window_running && wm_st_close_valid &&
       (wm_st_close_id == oldest_id_q);
   assign close_by_depth = st_window_running && beyond_seen && st_window_next_ready &&
-      st_window_full && !close_by_watermark;
+      full_q && !close_by_watermark;
   assign close_by_force = st_window_running && adm_st_force && !st_window_drainable &&
       !close_by_depth && !close_by_watermark;
 
@@ -131,11 +135,29 @@ module bw_slice_table_window
     end
   end
 
+  assign open_count_up   = open_count_q + 1'b1;
+  assign open_count_down = open_count_q - 1'b1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_count_q <= '0;
     end else if (st_window_open != close_take) begin
-      open_count_q <= st_window_open ? open_count_q + 1'b1 : open_count_q - 1'b1;
+      open_count_q <= st_window_open ? open_count_up : open_count_down;
+    end
+  end
+
+  // Compare the count after this edge with the depth after it, for every outcome of the open and
+  // the close, and register the result. The open and close decisions then start at a flop instead
+  // of a compare, because their fanout already fills the cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      full_q <= 1'b1;
+    end else if (st_window_open && !close_take) begin
+      full_q <= open_count_up >= st_window_next_depth_d;
+    end else if (close_take && !st_window_open) begin
+      full_q <= open_count_down >= st_window_next_depth_d;
+    end else begin
+      full_q <= open_count_q >= st_window_next_depth_d;
     end
   end
 
@@ -160,6 +182,7 @@ module bw_slice_table_window
   assign window_st_oldest_id = oldest_id_q;
   assign window_st_oldest_slot = oldest_slot;
   assign window_st_open_count = open_count_q;
+  assign window_st_full = full_q;
   assign window_st_close_fire = close_fire;
   assign window_st_close_take = close_take;
   assign window_st_close_by_stop = close_by_stop;

@@ -43,6 +43,7 @@ module bw_slice_table_sva
     input logic start_fire,
     input slot_info_t [NumSlots-1:0] slot_info_q,
     input depth_t open_count_q,
+    input logic window_full,
     input cfg_set_t cur_set_q,
 
     // Admission
@@ -287,6 +288,12 @@ module bw_slice_table_sva
   assert property (@(posedge clk) disable iff (!rst_n) open_count_q <= cur_set_q.depth)
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  // The registered full flag matches the count and the depth of the next set
+  a_window_full_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    window_full == (open_count_q >= next_set_q.depth))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
   // Dead links of a record lie in its mask
   a_dead_in_mask :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -454,6 +461,7 @@ bind bw_slice_table bw_slice_table_sva u_bw_slice_table_sva (
     .start_fire(start_fire),
     .slot_info_q(slot_info_q),
     .open_count_q(open_count_q),
+    .window_full(window_full),
     .cur_set_q(cur_set_q),
     .slot_busy(slot_busy),
     .busy_count_q(busy_count_q),
