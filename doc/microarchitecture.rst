@@ -741,7 +741,12 @@ A checker compares the one-hot pointer with the ID in every cycle.
 
 The free flag of the next slot is registered. It is a cycle old only after
 an open or START, when the table does not open anyway, so the open decision
-needs no decode. A raise of the largest ``before`` is applied a cycle after
+needs no decode. The window-full flag is registered too. Each cycle it is
+formed from the open count and the depth of the next set as they will stand
+after the edge, with the incremented and decremented counts compared beside
+the count itself, so the open and close decisions start at a flop rather
+than at a compare. A checker compares the flag with the count and the depth
+in every cycle. A raise of the largest ``before`` is applied a cycle after
 its open or arm, and the triggered hold selects the next slice's fields in a
 stage of its own. The 32-bit slice end of the latency stage and the 48-bit
 start of the next slice are a short add and an increment chosen by the
@@ -795,7 +800,14 @@ triggered slices, has no failing end in the slice table. Only failing ends
 are listed by that run, so the positive slacks above are from the earlier
 one. Both runs predate the single record register, whose fields now take
 the load decision through their select, and the one-hot release pointer.
-``make synth`` has not been run since those changes.
+
+The first ``make synth`` after those two changes listed nine slice table
+groups within 50 ps of the clock, all starting at the open count. The worst
+were the final-chain masks (-156 ps), the candidate's fresh flag (-112 ps),
+the record flags (-95 ps) and the start of the next slice (-88 ps). Each ran
+through the full compare and then the fanout of the open or close decision
+to every slot. With the window-full flag registered, ``make synth`` lists no
+slice table end within 50 ps of the clock.
 
 Admission control
 ~~~~~~~~~~~~~~~~~
