@@ -625,9 +625,11 @@ with it.
      - The trigger rate the block sustains at full load on four uplinks with
        the same settings (DR-11). Triggers every 16 ticks keep the queue
        full for 3,072 ticks, and the triggers admitted in that time give the
-       rate. After the queue drains, triggers at 90% of that rate for 3,072
-       ticks must all be admitted. ``make trig-rate`` runs it and prints the
-       figure.
+       rate. Whether the last of them was admitted shows only in the event
+       after it, so one more trigger is sent once every admitted event has
+       arrived, and the queue must then drain. Triggers at 90% of the rate for
+       3,072 ticks must then all be admitted. ``make trig-rate`` runs it and
+       prints the figure.
    * - ``tb_top_trig_overload``
      - Full load on 256-tick triggered slices under TRUNCATE with LOW 2,100
        and HIGH 2,600. Every uplink is held in XOFF, so events wait and the

@@ -60,6 +60,7 @@ module tb_top_trig_rate;
     real rate;
     real confirm_period;
     int unsigned polls;
+    bit settled;
 
     env = new("tb_top_trig_rate", harness.phy, harness.up, harness.tim, harness.apb, harness.ctl);
     env.watchdog_cycles = 3_000_000;
@@ -94,18 +95,30 @@ module tb_top_trig_rate;
     measure_last = env.clock.cycle;
     env.wait_triggers_sent();
 
-    // Drain every admitted trigger, so that each outcome is known
+    // Drain every admitted trigger
     polls = 0;
+    settled = 0;
     do begin
-      bit waiting;
+      bit pending;
+      bit awaited;
       env.wait_ticks(64);
       env.events.resolve_pending();
-      waiting = 0;
-      foreach (env.events.triggers[i])
-      if (env.events.triggers[i].outcome == TRIG_PENDING ||
-          env.events.triggers[i].outcome == TRIG_ACCEPTED && env.events.triggers[i].record == null)
-        waiting = 1;
-      if (!waiting) break;
+      pending = 0;
+      awaited = 0;
+      foreach (env.events.triggers[i]) begin
+        if (env.events.triggers[i].outcome == TRIG_PENDING) pending = 1;
+        if (env.events.triggers[i].outcome == TRIG_ACCEPTED && env.events.triggers[i].record == null)
+          awaited = 1;
+      end
+      if (!pending && !awaited) break;
+
+      // Send one more trigger once every admitted event has arrived, because the
+      // model can decide the last saturating triggers only from the event after them.
+      if (pending && !awaited && !settled) begin
+        $display("[%0d] sending one trigger to settle the last saturating ones", env.clock.cycle);
+        env.timing.schedule(env.clock.now - Delay, env.clock.cycle);
+        settled = 1;
+      end
       polls++;
     end while (polls < 400);
     bw_report::check(polls < 400, "the trigger queue did not drain");
