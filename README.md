@@ -115,7 +115,7 @@ These work in this release and are covered by the tests named in
 | Worst slice latency, the silent link at the largest lag and every other link 30 to 40 us behind, 120,000 and 26,524 cycles | 8,256 and 2,024 ticks | 3,050 and 1,930 ticks, and every record within the specification's own bound | `make full-load` |
 | Records started before their slice closed, every link live | none stated | 296 of 302 | `make full-load` |
 | Latency with one link silent from slice 12 and a triggered commit for slice 40 armed at the run start, 26,524 cycles | 2,024 ticks for every streaming slice before the target | 1,778 ticks, and 29 of 29 slices waiting for the silent link started early | `make test` (`tb_top_dead_trig_armed`) |
-| Highest trigger rate taken at full load, 4 uplinks, 512-tick slices, before 16, after 48 | none stated | 1,119.8 kHz (one trigger every 35.7 ticks) with the queue kept full, the events then using 89.3% of the uplinks' beats, and no overflow at 90% of that rate | `make trig-rate` |
+| Highest trigger rate taken at full load, 4 uplinks, 512-tick slices, before 16, after 48 | none stated | 1,054.7 kHz (one trigger every 37.9 ticks) with the queue kept full, the events then using 83.8% of the uplinks' beats, and no overflow at 90% of that rate | `make trig-rate` |
 | Slices truncated, 2 uplinks, bursty sources at 60% mean load, TRUNCATE | below 1 in 100 | 0 of 1,006 | `make overload` |
 | Hits lost on the same load under HOLD | 0 | 0 of 3,693,233 | `make overload` |
 | Reconfiguration, 20 random commits of slice length, window, mask, uplink count and policy under full load | no hit lost, duplicated or in the wrong epoch | met (`tb_top_reconfig`) | `make test` |
