@@ -10,8 +10,9 @@ if {[info exists ::env(UNIT_SDC_DIR)]} {
 
 create_core_clocks
 
-# Buffer manager page count (used_q)
-constrain_inputs bm_adm_used* $from_register $input_hold
+# Buffer manager page count (used_q), which crosses that unit's die and goes
+# through the threshold compares here, so the logic class
+constrain_inputs bm_adm_used* $from_logic $input_hold
 
 # Slice table flops (cur_set_q, next_dropped_q)
 constrain_inputs {st_adm_set* st_adm_drop_ahead} $from_register $input_hold

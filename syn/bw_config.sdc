@@ -28,8 +28,9 @@ constrain_inputs {st_cfg_arm_done st_cfg_arm_accepted st_cfg_arm_reason* st_cfg_
 # Dead links, overload and hold, some through logic in their units
 constrain_inputs {wm_cfg_dead_mask* adm_cfg_overload adm_cfg_hold*} $from_logic $input_hold
 
-# Page count, from the buffer manager's count flops
-constrain_inputs bm_cfg_occupancy* $from_register $input_hold
+# Page count, from the buffer manager's count flops across its die and
+# through the peak compare here, so the logic class
+constrain_inputs bm_cfg_occupancy* $from_logic $input_hold
 
 # Reset, from the core reset synchronizer into the reset stage
 constrain_reset rst_n

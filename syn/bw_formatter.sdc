@@ -24,6 +24,10 @@ constrain_outputs {fmt_bm_req_valid fmt_bm_req*} $to_register $output_hold
 # and response flops of this lane
 constrain_inputs {bm_fmt_req_ready bm_fmt_rsp_valid bm_fmt_rsp*} $from_register $input_hold
 
+# Request ready and response data cross the buffer manager's die from their
+# flops and go through the request and walk logic here, so the logic class
+constrain_inputs {bm_fmt_req_ready bm_fmt_rsp} $from_logic $input_hold
+
 # Final chains, from the write path flops (chain_final_valid_q)
 constrain_inputs {bm_fmt_final_valid bm_fmt_final*} $from_register $input_hold
 

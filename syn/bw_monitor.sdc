@@ -25,7 +25,11 @@ constrain_inputs {rx_mon_counters* rx_mon_events*} $from_register $input_hold
 # Router, page assembly, formatter and buffer manager flops
 constrain_inputs {rtr_mon_valid* rtr_mon_event* pa_mon_valid* pa_mon_event*} $from_register $input_hold
 constrain_inputs {fmt_mon_trunc_valid* fmt_mon_trunc*} $from_register $input_hold
-constrain_inputs {bm_mon_occupancy* bm_mon_ecc*} $from_register $input_hold
+constrain_inputs bm_mon_ecc* $from_register $input_hold
+
+# Page count, which crosses the buffer manager's die from its count flops and
+# goes through the statistics logic here, so the logic class
+constrain_inputs bm_mon_occupancy* $from_logic $input_hold
 
 # Slice table latency, watermark timeouts and admission events, all flops
 constrain_inputs {st_mon_latency_valid st_mon_latency_ticks* wm_mon_timeout* adm_mon_events*} $from_register $input_hold

@@ -20,6 +20,10 @@ constrain_outputs pa_rtr_ready $to_logic $output_hold
 # its write input register
 constrain_inputs {bm_pa_page_valid* bm_pa_page* bm_pa_wr_ready} $from_register $input_hold
 
+# Head pages, which cross the buffer manager's die from their flops and go
+# through the take logic here, so the logic class
+constrain_inputs bm_pa_page $from_logic $input_hold
+
 # Page takes, into the ready queue's pop logic
 constrain_outputs pa_bm_page_take* $to_logic $output_hold
 
