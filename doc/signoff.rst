@@ -213,9 +213,9 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
      - APB outputs are pins. ``apb_cfg_req*`` are decoded by the
        configuration unit (logic).
    * - ``bw_admission``
-     - ``bm_adm_used``, ``st_adm_set``, ``st_adm_drop_ahead``,
-       ``st_adm_truncated``, ``st_adm_forced``, ``rtr_adm_waiting`` and
-       ``wm_adm_*`` come from flops. The other ``st_adm_*`` are decoded in
+     - ``st_adm_set``, ``st_adm_drop_ahead``, ``st_adm_truncated``,
+       ``st_adm_forced``, ``rtr_adm_waiting`` and ``wm_adm_*`` come from
+       flops. ``bm_adm_used`` goes through the threshold compares (logic). The other ``st_adm_*`` are decoded in
        the slice table (logic). ``rst_n`` comes through the reset tree.
      - ``adm_st_*`` and ``adm_cfg_*`` feed logic. ``adm_mon_events`` goes
        into monitor flops (register). ``fe_hold`` goes to the pins.
@@ -228,13 +228,15 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
        by logic and goes straight into the monitor's first flops (late).
    * - ``bw_monitor``
      - ``cfg_mon_req_valid`` and ``tbase_mon_tick`` are decoded in their
-       units (logic). ``trig_mon_events`` goes straight into the first
+       units, and ``bm_mon_occupancy`` goes through the statistics logic
+       (logic). ``trig_mon_events`` goes straight into the first
        flops (late). ``rst_n`` comes through the reset tree. Every other
        input comes from a flop.
      - ``mon_cfg_rsp*`` and ``mon_irq`` go into flops (register).
    * - ``bw_config``
-     - ``apb_cfg_req*`` come from bridge flops and ``bm_cfg_occupancy``
-       from the buffer manager's count flops (register). ``mon_cfg_rsp*``,
+     - ``apb_cfg_req*`` come from bridge flops (register).
+       ``bm_cfg_occupancy`` goes through the peak compare (logic).
+       ``mon_cfg_rsp*``,
        ``st_cfg_*``, ``wm_cfg_dead_mask`` and ``adm_cfg_*`` are taken as
        decoded in their units (logic). ``rst_n`` comes through the reset
        tree.
@@ -243,9 +245,9 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
        other output, each driven by a flop here, feeds logic.
    * - ``bw_page_assembly``
      - ``rtr_pa_*`` come from the router's output buffer flops.
-       ``bm_pa_page_valid``, ``bm_pa_page`` and ``bm_pa_wr_ready`` come
-       from the buffer manager's ready queue head flops and write input
-       register (register). ``rst_n`` comes through the reset tree.
+       ``bm_pa_page_valid`` and ``bm_pa_wr_ready`` come from the buffer
+       manager's ready queue head flops and write input register
+       (register). ``bm_pa_page`` goes through the take logic (logic). ``rst_n`` comes through the reset tree.
      - ``pa_mon_*`` go into monitor flops and ``pa_bm_wr_valid`` into the
        buffer manager's write input register (register). ``pa_bm_wr`` is
        read through the write queue's index multiplexer and goes straight
@@ -278,16 +280,20 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
        page assembly's logic and only selects among next states that the
        ready queue has formed from its own flops (logic). ``rst_n`` comes
        through the reset tree into the root reset stage.
-     - Every output leaves from a flop (register).
+     - Every output leaves from a flop. ``bm_pa_page``,
+       ``bm_fmt_req_ready``, ``bm_fmt_rsp`` and ``bm_mon_occupancy`` cross
+       the die from their flops and arrive 440 to 511 ps after the edge,
+       and each receiver has logic before its flop (logic). The other
+       outputs are in the register class.
    * - ``bw_formatter``
      - ``us_fmt_start_valid`` is the scheduler's lane pick, and
        ``us_fmt_rec`` is the slice table's record select passed through the
-       scheduler (logic). ``bm_fmt_req_ready`` comes from the buffer
-       manager's lane input register and ``bm_fmt_rsp*`` from its response
-       flops. ``bm_fmt_final*``, ``st_fmt_done*`` and ``st_fmt_view`` come
-       from flops, and ``us_fmt_tready`` is the inverse
-       of the uplink skid flop (register). ``rst_n`` comes through the reset
-       tree.
+       scheduler (logic). ``bm_fmt_req_ready`` and ``bm_fmt_rsp`` cross the
+       buffer manager's die and go through the request and walk logic
+       (logic). ``bm_fmt_rsp_valid``, ``bm_fmt_final*``, ``st_fmt_done*``
+       and ``st_fmt_view`` come from flops, and ``us_fmt_tready`` is the
+       inverse of the uplink skid flop (register). ``rst_n`` comes through
+       the reset tree.
      - ``fmt_mon_trunc*`` go into monitor flops and ``fmt_bm_req*`` into
        the buffer manager's lane input registers (register). Every other
        output feeds logic. ``fmt_us_idle`` comes back in the same cycle as
