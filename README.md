@@ -57,7 +57,16 @@ These work in this release and are covered by the tests named in
   owner each, a two-per-cycle ready queue, SECDED-protected chain
   descriptors and a release engine. Each chain is reported final once its
   descriptor write lands. A START with no run going gives every page back,
-  including pages stranded by an uncorrectable chain descriptor.
+  including pages stranded by an uncorrectable chain descriptor. Every input
+  of the buffer manager but the ready queue's take reaches a flop before any
+  logic, every output leaves a flop, and the SECDED decode of the macro
+  outputs has a stage of its own, so a lane read returns six or more cycles
+  after its request is taken.
+- A core reset that passes two flops inside every unit after the
+  synchronizer, so every unit leaves reset on the same edge (the fourth
+  rising edge of `clk` after `rst_n` rises) and the reset net of a unit
+  starts at a flop of its own. The buffer manager has one such stage per
+  bank.
 - A watermark tracker that keeps every link's time against its own base and
   closes the oldest slice once every live link of its mask has passed its
   end, and a pipelined forecast of the next slice's close. A link is dead
@@ -213,7 +222,12 @@ watermark tracker, admission control, the router, the buffer manager, the
 formatter lanes and the slice table gained in this release. Row 89 was
 drawn from the lines of admission control and the router heads that the
 hold and slide rules changed, and rows 90 to 93 from the release engine's
-link search (`mutants.py draw --changed-since`). A row leaves the
+link search (`mutants.py draw --changed-since`). Rows 94 to 99 were drawn
+from the buffer manager's lines changed by its registered ports, its decode
+stage and its split reset. Where a line was rewritten for timing or for the
+unit reset stage, its row names the new line with the same kind of fault
+(rows 21, 22, 23 and 73 in the receiver, rows 90 to 92 in the release
+engine, and the reset rows 34, 37, 38, 46, 63 and 67). A row leaves the
 table only when its line is gone from the RTL (rows 2, 3, 4, 13, 32, 47 and
 60, row 60 when the tracker's silence term was rewritten for the age rule
 and row 47 when admission stopped masking the hold), and rows whose line
