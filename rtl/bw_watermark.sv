@@ -268,39 +268,73 @@ module bw_watermark
 
   // Rebase every link time on the oldest start. The times are kept whole and rebased every
   // cycle, so an update that lands after a base move is measured against the new base.
-  // Each flag is reduced from both forms of a part before the borrows pick one, so no flag
-  // waits for a 49-bit carry.
+  // Every flag is formed for both borrows into the high part and both borrows into the middle
+  // part, and the borrows only pick among the results, so no flag waits for a 49-bit carry.
   for (genvar link = 0; link < NumLinks; link++) begin : g_offset
     time_difference_t difference;
-    logic middle_borrow;
+    time_part_t middle_form[2];
+    time_part_t high_form[2];
+    logic [1:0] high_any_form;
+    logic [1:0] high_all_form;
+    logic [1:0][1:0] behind_form;
+    logic [1:0][1:0] beyond_form;
+    logic [1:0][1:0] far_ahead_form;
+    logic [1:0][1:0] far_behind_form;
+    logic [1:0] behind_pick;
+    logic [1:0] beyond_pick;
+    logic [1:0] far_ahead_pick;
+    logic [1:0] far_behind_pick;
     logic behind;
-    logic middle_any;
-    logic middle_upper_any;
-    logic middle_upper_all;
-    logic high_any;
-    logic high_all;
+    logic beyond;
+    logic far_ahead;
+    logic far_behind;
     logic [NearW-PartW-1:0] middle_low;
 
     assign difference = split_time_difference(link_time_q[link], oldest_q.start);
+    assign middle_form[0] = difference.middle;
+    assign middle_form[1] = difference.middle_borrowed;
+    assign high_form[0] = difference.high;
+    assign high_form[1] = difference.high_borrowed;
 
-    // Pick by the borrows
-    assign middle_borrow = difference.low[PartW] ? difference.middle_borrowed[PartW] :
-        difference.middle[PartW];
-    assign middle_any = difference.low[PartW] ? (difference.middle_borrowed[PartW-1:0] != '0) :
-        (difference.middle[PartW-1:0] != '0);
-    assign middle_upper_any = difference.low[PartW] ?
-        (difference.middle_borrowed[PartW-1:NearW-PartW-1] != '0) :
-        (difference.middle[PartW-1:NearW-PartW-1] != '0);
-    assign middle_upper_all = difference.low[PartW] ?
-        (difference.middle_borrowed[PartW-1:NearW-PartW-1] == '1) :
-        (difference.middle[PartW-1:NearW-PartW-1] == '1);
+    // Test the high parts without their carries where the result allows it
+    assign high_any_form[0] = link_time_q[link][TimeW-1:2*PartW] != oldest_q.start[TimeW-1:2*PartW];
+    assign high_any_form[1] = high_form[1][PartW-1:0] != '0;
+    assign high_all_form[0] = high_form[0][PartW-1:0] == '1;
+    assign high_all_form[1] = link_time_q[link][TimeW-1:2*PartW] == oldest_q.start[TimeW-1:2*PartW];
+
+    // Form every flag for each middle form and each high form
+    for (genvar middle = 0; middle < 2; middle++) begin : g_middle
+      logic middle_any;
+      logic middle_upper_any;
+      logic middle_upper_all;
+
+      assign middle_any = middle_form[middle][PartW-1:0] != '0;
+      assign middle_upper_any = middle_form[middle][PartW-1:NearW-PartW-1] != '0;
+      assign middle_upper_all = middle_form[middle][PartW-1:NearW-PartW-1] == '1;
+
+      for (genvar high = 0; high < 2; high++) begin : g_high
+        assign behind_form[middle][high] = high_form[high][PartW];
+        assign beyond_form[middle][high] = high_any_form[high] || middle_any;
+        assign far_ahead_form[middle][high] = !high_form[high][PartW] &&
+            (high_any_form[high] || middle_upper_any);
+        assign far_behind_form[middle][high] = high_form[high][PartW] &&
+            (!high_all_form[high] || !middle_upper_all);
+      end
+
+      // Pick by the borrow out of this middle form
+      assign behind_pick[middle] = behind_form[middle][middle_form[middle][PartW]];
+      assign beyond_pick[middle] = beyond_form[middle][middle_form[middle][PartW]];
+      assign far_ahead_pick[middle] = far_ahead_form[middle][middle_form[middle][PartW]];
+      assign far_behind_pick[middle] = far_behind_form[middle][middle_form[middle][PartW]];
+    end
+
+    // Pick by the borrow out of the low part
+    assign behind = behind_pick[difference.low[PartW]];
+    assign beyond = beyond_pick[difference.low[PartW]];
+    assign far_ahead = far_ahead_pick[difference.low[PartW]];
+    assign far_behind = far_behind_pick[difference.low[PartW]];
     assign middle_low = difference.low[PartW] ? difference.middle_borrowed[NearW-PartW-1:0] :
         difference.middle[NearW-PartW-1:0];
-    assign behind = middle_borrow ? difference.high_borrowed[PartW] : difference.high[PartW];
-    assign high_any = middle_borrow ? (difference.high_borrowed[PartW-1:0] != '0) :
-        (difference.high[PartW-1:0] != '0);
-    assign high_all = middle_borrow ? (difference.high_borrowed[PartW-1:0] == '1) :
-        (difference.high[PartW-1:0] == '1);
 
     always_ff @(posedge clk or negedge local_rst_n) begin
       if (!local_rst_n) begin
@@ -311,7 +345,7 @@ module bw_watermark
       end else begin
         seen_s1[link]   <= link_seen_q[link] && !st_wm_run_start;
         before_s1[link] <= behind;
-        beyond_s1[link] <= high_any || middle_any;
+        beyond_s1[link] <= beyond;
         offset_s1[link] <= difference.low[OffsetW-1:0];
       end
     end
@@ -324,8 +358,8 @@ module bw_watermark
         far_behind_s1[link]  <= 1'b0;
         near_offset_s1[link] <= '0;
       end else if (oldest_valid_q) begin
-        far_ahead_s1[link]   <= !behind && (high_any || middle_upper_any);
-        far_behind_s1[link]  <= behind && (!high_all || !middle_upper_all);
+        far_ahead_s1[link]   <= far_ahead;
+        far_behind_s1[link]  <= far_behind;
         near_offset_s1[link] <= {middle_low, difference.low[PartW-1:0]};
       end
     end
@@ -700,6 +734,14 @@ module bw_watermark
 
   // Count age and silence
   for (genvar link = 0; link < NumLinks; link++) begin : g_age
+    logic [AgeW/2-1:0] age_high_next;
+    age_t age_next;
+
+    // Step the upper half beside the lower one, to keep the carry off the age path
+    assign age_high_next = (&age_q[link][AgeW/2-1:0]) ? age_q[link][AgeW-1:AgeW/2] + 1'b1 :
+        age_q[link][AgeW-1:AgeW/2];
+    assign age_next = {age_high_next, age_q[link][AgeW/2-1:0] + 1'b1};
+
     always_ff @(posedge clk or negedge local_rst_n) begin
       if (!local_rst_n) begin
         age_q[link] <= '0;
@@ -708,7 +750,7 @@ module bw_watermark
       end else if (rx_wm_capture[link]) begin
         age_q[link] <= rx_wm_age[link];
       end else if (age_q[link] != '1) begin
-        age_q[link] <= age_q[link] + 1'b1;
+        age_q[link] <= age_next;
       end
     end
 
