@@ -103,6 +103,7 @@ module bw_page_assembly
   chain_state_t [Lanes-1:0] read_chain;
   logic [Lanes-1:0] read_slot_trunc;
   logic [Lanes-1:0] read_slot_differs;
+  slot_t [Lanes-1:0] item_chain_slot;
   logic [Lanes-1:0] read_page_full;
   logic read_walk_match;
   logic read_same_slot;
@@ -233,11 +234,45 @@ module bw_page_assembly
   // Precompare the chain state
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      read_slot_differs[lane] = read_chain[lane].slot != rtr_pa_item[lane].slot;
       read_page_full[lane] = read_chain[lane].fill == FillW'(HitsPerPage);
     end
-    read_walk_match = read_chain[0].slot == walk_slot_q;
     read_same_slot  = rtr_pa_item[0].slot == rtr_pa_item[1].slot;
+  end
+
+  // Read each item's slot by its own link. Input is stopped for the whole walk, so lane 0 can
+  // skip the walk's index here and the busy flag stays off this path.
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      item_chain_slot[lane] = '0;
+      for (int link = 0; link < NumLinks; link++) begin
+        if (rtr_pa_item[lane].link == LinkW'(link)) begin
+          item_chain_slot[lane] = item_chain_slot[lane] | chain_q[link].slot;
+        end
+      end
+      if (lane_live[0] && lane_link[0] == rtr_pa_item[lane].link) begin
+        item_chain_slot[lane] = lane_chain_next[0].slot;
+      end else if (lane_live[1] && lane_link[1] == rtr_pa_item[lane].link) begin
+        item_chain_slot[lane] = lane_chain_next[1].slot;
+      end
+      read_slot_differs[lane] = item_chain_slot[lane] != rtr_pa_item[lane].slot;
+    end
+  end
+
+  // Match the walked slot against every link before the link is picked. The walk reads by its
+  // own index, because the match counts only on a walk step, and the busy flag then stays off
+  // this path.
+  always_comb begin
+    read_walk_match = 1'b0;
+    for (int link = 0; link < NumLinks; link++) begin
+      if (walk_link == LinkW'(link)) begin
+        read_walk_match = read_walk_match | (chain_q[link].slot == walk_slot_q);
+      end
+    end
+    if (lane_live[0] && lane_link[0] == walk_link) begin
+      read_walk_match = lane_chain_next[0].slot == walk_slot_q;
+    end else if (lane_live[1] && lane_link[1] == walk_link) begin
+      read_walk_match = lane_chain_next[1].slot == walk_slot_q;
+    end
   end
 
   // Read the truncated flags
