@@ -373,7 +373,11 @@ takes each accepted item's chain state and truncated flag from the flops,
 and the decide stage places the hit, takes pages and writes the state back.
 When the decide stage writes the chain of a link that the read stage is
 reading in the same cycle, the read stage takes the new value from the
-decide stage instead. The staging words are read in the decide stage
+decide stage instead. The slot compares are made in the read stage and
+do not wait for the close walk's select. An item's slot is compared with
+the chain that its own link selects, because no item is taken during a
+walk. The walked slot is compared with every link's chain before the
+walk index picks one result. The staging words are read in the decide stage
 itself, because only that stage writes them. Writes leave through a
 16-entry queue. The router is held while the entries already in the queue,
 plus two for every item and walk step in either stage and four more, would
@@ -978,8 +982,9 @@ is then simply its length as an offset, so no 48-bit add is needed.
    * - Offset
      - Every link time minus the base, rebuilt every cycle, giving a 16-bit
        offset and the before and beyond flags. The subtract is split into
-       three 16-bit parts, the upper two formed with and without the borrow,
-       and each flag is reduced from both before the borrows select it
+       three 16-bit parts, the upper two formed with and without the borrow.
+       Each flag is formed for every pair of upper forms, and the borrows
+       only pick the result, the middle borrow first and the low one last
    * - Passed
      - 16-bit compare of each offset with the slice length, then the live
        mask (in the slice's mask and not dead)
