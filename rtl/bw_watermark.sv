@@ -61,6 +61,7 @@ module bw_watermark
   // the whole window, and anything further away saturates the forecast.
   localparam int unsigned NearW = 18;
   localparam int unsigned LeftW = 20;
+  localparam int unsigned LeftHalfW = LeftW / 2;
   localparam int unsigned TreeGroup = 4;
   localparam int unsigned TreeGroups = NumLinks / TreeGroup;
   localparam forecast_t ForecastMax = '1;
@@ -501,16 +502,28 @@ module bw_watermark
   end
 
   for (genvar link = 0; link < NumLinks; link++) begin : g_left
+    logic [LeftW-1:0] end_wide;
+    logic [LeftW-1:0] offset_wide;
+    logic [LeftHalfW:0] end_low;
+    logic [LeftHalfW-1:0] end_high_plain;
+    logic [LeftHalfW-1:0] end_high_carry;
+
+    // Subtract the end in two halves and let the low carry pick the upper one, because a single
+    // 20-bit subtract is built as a ripple chain
+    assign end_wide = LeftW'(fc_end_s1);
+    assign offset_wide = {{(LeftW - NearW) {near_offset_s1[link][NearW-1]}}, near_offset_s1[link]};
+    assign end_low = {1'b0, end_wide[LeftHalfW-1:0]} + {1'b0, ~offset_wide[LeftHalfW-1:0]} + 1'b1;
+    assign end_high_plain = end_wide[LeftW-1:LeftHalfW] + ~offset_wide[LeftW-1:LeftHalfW];
+    assign end_high_carry = end_wide[LeftW-1:LeftHalfW] + ~offset_wide[LeftW-1:LeftHalfW] + 1'b1;
+
     always_ff @(posedge clk or negedge local_rst_n) begin
       if (!local_rst_n) begin
         end_left_s2[link]   <= '0;
         depth_left_s2[link] <= '0;
       end else begin
-        end_left_s2[link] <= $signed(
-            LeftW'(fc_end_s1)
-        ) - $signed(
-            {{(LeftW - NearW) {near_offset_s1[link][NearW-1]}}, near_offset_s1[link]}
-        );
+        end_left_s2[link] <= {
+          end_low[LeftHalfW] ? end_high_carry : end_high_plain, end_low[LeftHalfW-1:0]
+        };
         depth_left_s2[link] <= $signed(
             LeftW'(fc_newest_s1)
         ) + $signed(
