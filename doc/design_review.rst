@@ -9,7 +9,9 @@ reviewed the same way, and its cases are the CT rows. The dead-link timeout
 by age, which replaced the timeout from a link's last word, was reviewed
 again, and its cases are the AT rows. Rows R-8 to R-10 are faults found
 later by reasoning about commits that add or remove links during a long
-stall. Each row gives the
+stall. Rows RS-1 to RS-3 are cases worked through by reasoning when the
+buffer manager's ports were registered and every unit was given its own
+reset stage. Each row gives the
 failing case, its severity, the fix taken into the design, and the test or
 run that covers it.
 
@@ -401,3 +403,41 @@ run that covers it.
        against both latency clauses, slices that the silent link had not
        passed must have started early, and after the switch events are sent
        and the run drains with every page back
+   * - RS-1
+     - A port of the buffer manager whose ready comes from a flop could take
+       a transfer in the last cycle of the unit's own reset stage, before
+       the logic behind it leaves reset.
+     - Medium
+     - Every unit registers the core reset in two flops of its own, so all
+       units leave reset on the same edge. The ready flops of the buffer
+       manager's input registers are cleared by the first of its stages,
+       so ready rises on the edge that ends the unit reset and never
+       earlier.
+     - ``tb_buffer_mgr``, every ready low through the reset stage and a
+       transfer in the first cycle after it, and
+       ``tb_top_core_reset_edges``, link words and timing messages at edges
+       4 and 5 of a release, at three seeds
+   * - RS-2
+     - Registering the ready queue's take would let page assembly see a
+       page it has already taken in the next cycle, and a hit that finds
+       no page ready truncates its own slice, so a stale offer either hands
+       a page out twice or truncates a slice for nothing.
+     - High
+     - The take stays a same-cycle input. The free lists form the queue's
+       next head, pointer and count for no, one and two pages taken, and the
+       take only selects among them, so the port is timed in the logic
+       class.
+     - ``tb_buffer_mgr`` with the no-double-owner assertion, the
+       ``free_list`` proof of ``make formal``, and the ``tb_top_adm_dr4_*``
+       runs at three seeds
+   * - RS-3
+     - With lane requests held in an input register, a read could be
+       granted ahead of the page writes of a chain already reported final,
+       and return stale data.
+     - High
+     - A lane read is granted no sooner than the cycle after its transfer,
+       and the write path retires in order, so a read taken after a
+       chain-final report reaches the macros after the reported writes.
+     - The chain-final ordering assertion of ``bw_buffer_mgr_sva``,
+       ``tb_formatter`` at read latencies 4, 6 and 8, and the early
+       dispatch tests ``tb_top_ct_*``
