@@ -438,6 +438,7 @@ run that covers it.
      - A lane read is granted no sooner than the cycle after its transfer,
        and the write path retires in order, so a read taken after a
        chain-final report reaches the macros after the reported writes.
-     - The chain-final ordering assertion of ``bw_buffer_mgr_sva``,
-       ``tb_formatter`` at read latencies 4, 6 and 8, and the early
-       dispatch tests ``tb_top_ct_*``
+     - ``a_data_as_written`` of ``bw_buffer_mgr_bank_sva``, which compares
+       every read without an error flag with the last write of its row,
+       and the early dispatch tests ``tb_top_ct_*``, whose records the
+       reference model checks hit by hit
