@@ -49,7 +49,7 @@ SIM_RANDOM_BUILD = $(SIM_RANDOM_BUILD_$(SIM))
 SIM_RANDOM_RUN = $(SIM_RANDOM_RUN_$(SIM))
 
 # Units laid out at full size, each from its own constraints in syn/
-PNR_UNITS := bw_timebase bw_apb_bridge bw_admission bw_trigger_matcher bw_monitor bw_config bw_page_assembly bw_uplink_sched bw_link_rx bw_watermark bw_formatter bw_slice_table bw_hit_router
+PNR_UNITS := bw_timebase bw_apb_bridge bw_admission bw_trigger_matcher bw_monitor bw_config bw_page_assembly bw_uplink_sched bw_link_rx bw_watermark bw_formatter bw_slice_table bw_hit_router bw_buffer_mgr
 UNIT ?= $(PNR_UNITS)
 PNR_DIR := $(BUILD_DIR)/pnr
 SYNTH_UNITS_DIR := $(BUILD_DIR)/synth-units
