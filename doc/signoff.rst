@@ -714,64 +714,63 @@ of the tracker's 1,278 ps budget.
 Buffer manager layout
 ~~~~~~~~~~~~~~~~~~~~~
 
-The redesigned buffer manager has been laid out twice. The first attempt
-used a 116 um band, 200 um gaps and both macro rows in the same
-orientation. The incremental route after the repair of the design left
-an overflow of 179,983, and a full reroute still left 29,578 tracks over
+The redesigned buffer manager took three layouts to reach sign-off. The
+first used a 116 um band, 200 um gaps and both macro rows in the same
+orientation. The incremental route after the repair of the design left an
+overflow of 179,983, and a full reroute still left 29,578 tracks over
 capacity, so global routing stopped. Nearly all of that overflow lay within
 45 um of the bottom edge, in the strip between the bottom row and the die
 edge and in the lower ends of the channels next to the gaps. The read and
 write data pins of an unflipped macro sit below its address and control
 pins, so in the bottom row they faced the die edge, and the wires between
-them and the port logic in the gap ran along that strip. The second attempt used the
-floorplan described under Layout settings and routed every net.
+them and the port logic in the gap ran along that strip.
 
-.. list-table:: Buffer manager, second attempt (``make pnr UNIT=bw_buffer_mgr``, then ``make lec UNIT=bw_buffer_mgr``)
+The second used the floorplan described under Layout settings and routed
+every net, but failed hold at BC by -50.5 ps on 266 output ports. The
+hold repair after global routing saw the worst of them at +46.3 ps. After
+extraction the clock reached those flops 96 ps sooner at BC than the
+estimate gave, while ``clk_top_hold`` stayed where the tree hook had placed
+the flops after clock tree synthesis. The hook before the final report
+removes that gap in every unit.
+
+The same floorplan with that hook and the third-of-a-cycle input budget of
+the register class passed every check of its own layout. Its routed tree
+put the flops at 709.7 ps at WC, where the estimate after clock tree
+synthesis had put them at 800 ps, and at 448.9 ps at BC. The last hold
+repair found 303 failing ends and added 1,537 hold buffers. The final layout below adds the logic class on
+four outputs, which changes only their output delays.
+
+.. list-table:: Buffer manager, final layout (``make pnr UNIT=bw_buffer_mgr``)
    :header-rows: 1
 
    * - Figure
      - Result
    * - Cells
-     - 72,044 after synthesis, 197,352 after layout
+     - 71,006 after synthesis, 197,813 after layout
    * - Cell area
-     - 235,880.4 um², 36.3% of the core (macros included)
+     - 235,804.0 um², 36.3% of the core (macros included)
    * - Worst setup slack
-     - 46.0 ps at WC, 149.6 ps at BC
+     - 135.7 ps at WC, 89.5 ps at BC
    * - Worst hold slack
-     - 51.6 ps at WC, -50.5 ps at BC (266 endpoints)
+     - 37.6 ps at WC, 17.0 ps at BC
    * - Routing
-     - 134,073 signal nets routed, none unrouted, no router DRC violation
+     - 134,548 signal nets routed, none unrouted, no DRC violation in
+       either of the router's reports
    * - Ports
      - Every port has a timed maximum and minimum path
    * - Own clock tree
-     - 687.0 ps at WC and 416.9 ps at BC, so the top's tree ahead of the
-       unit takes 113.0 ps
+     - 675.4 ps at WC after clock tree synthesis, so the top's tree ahead of
+       the unit takes 124.6 ps
+   * - Routed tree
+     - Flops at 697.6 ps at WC and 458.5 ps at BC, where ``clk_top`` and
+       ``clk_top_hold`` are placed. The last hold repair found 111 failing
+       ends and added 2,356 hold buffers.
    * - Equivalence proof
      - Proved
    * - Reset check
      - Passes
    * - Report check
-     - Fails on hold at BC
-
-The worst setup path runs from ``pa_bm_page_take[1]`` to
-``u_free.head_valid_q[0]`` at WC. Because ``make pnr`` stops at the failed
-report check, the equivalence proof and the reset check were run by
-``make lec`` on the same routed netlist.
-
-Every endpoint that fails is an output port timed against
-``clk_top_hold`` at BC. These are 242 bits of ``bm_fmt_rsp``, 7 of
-``bm_mon_occupancy``, 5 each of ``bm_st_flush_slot`` and
-``bm_st_rel_done_slot``, 2 of ``bm_fmt_rsp_valid``, and
-``bm_chain_final_valid``, ``bm_st_flush_valid``, ``bm_st_rel_done_valid``,
-``bm_st_rel_ready`` and ``bm_pa_wr_ready``. The worst runs from
-``rsp_q[1790]`` through an inverter and the output buffer to
-``bm_fmt_rsp[1790]``. Internal paths and inputs meet hold at both corners.
-The hold repair after global routing saw that path at +46.3 ps. After
-extraction the clock reaches ``rsp_q[1790]`` 96 ps sooner at BC than the
-global routing estimate gave, while ``clk_top_hold`` stays where the tree
-hook placed the flops from the estimate after clock tree synthesis. The
-same outputs have more than 750 ps of setup slack at WC, so a delay on
-these paths costs no setup.
+     - Passes
 
 .. list-table:: Gate-level tests (``make gls``)
    :header-rows: 1
