@@ -38,8 +38,8 @@ constrain_outputs {bm_chain_final_valid bm_chain_final*} $to_register $output_ho
 constrain_outputs {bm_fmt_req_ready* bm_fmt_rsp_valid* bm_fmt_rsp*} $to_register $output_hold
 constrain_outputs {bm_mon_occupancy* bm_mon_ecc*} $to_register $output_hold
 
-# Ready queue head pages, request ready, read responses and the page count
-# cross the die from their flops and arrive 440 to 511 ps after the edge,
-# later than the register class allows. Each receiver has logic before its
-# flop, so these take the logic class on both sides.
-constrain_outputs {bm_pa_page bm_fmt_req_ready* bm_fmt_rsp bm_mon_occupancy*} $to_logic $output_hold
+# Ready queue head pages, request ready, read responses, final chains and the
+# page count cross the die from their flops and arrive 440 to 562 ps after
+# the edge, later than the register class allows. Each receiver has logic
+# before its flop, so these take the logic class on both sides.
+constrain_outputs {bm_pa_page bm_fmt_req_ready* bm_fmt_rsp bm_chain_final bm_mon_occupancy*} $to_logic $output_hold

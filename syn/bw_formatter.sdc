@@ -31,6 +31,10 @@ constrain_inputs {bm_fmt_req_ready bm_fmt_rsp} $from_logic $input_hold
 # Final chains, from the write path flops (chain_final_valid_q)
 constrain_inputs {bm_fmt_final_valid bm_fmt_final*} $from_register $input_hold
 
+# Final chains, which cross the buffer manager's die from their flops and go
+# through the pending chain logic here, so the logic class
+constrain_inputs bm_fmt_final $from_logic $input_hold
+
 # Slice done events, from the slot flops (done_valid_q, done_q)
 constrain_inputs {st_fmt_done_valid st_fmt_done*} $from_register $input_hold
 
