@@ -281,17 +281,19 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
        ready queue has formed from its own flops (logic). ``rst_n`` comes
        through the reset tree into the root reset stage.
      - Every output leaves from a flop. ``bm_pa_page``,
-       ``bm_fmt_req_ready``, ``bm_fmt_rsp`` and ``bm_mon_occupancy`` cross
-       the die from their flops and arrive 440 to 511 ps after the edge,
-       and each receiver has logic before its flop (logic). The other
+       ``bm_fmt_req_ready``, ``bm_fmt_rsp``, ``bm_chain_final`` and
+       ``bm_mon_occupancy`` cross the die from their flops and arrive 440 to
+       562 ps after the edge, and each receiver has logic before its flop
+       (logic). The other
        outputs are in the register class.
    * - ``bw_formatter``
      - ``us_fmt_start_valid`` is the scheduler's lane pick, and
        ``us_fmt_rec`` is the slice table's record select passed through the
        scheduler (logic). ``bm_fmt_req_ready`` and ``bm_fmt_rsp`` cross the
        buffer manager's die and go through the request and walk logic
-       (logic). ``bm_fmt_rsp_valid``, ``bm_fmt_final*``, ``st_fmt_done*``
-       and ``st_fmt_view`` come from flops, and ``us_fmt_tready`` is the
+       (logic), and so does ``bm_fmt_final``. ``bm_fmt_rsp_valid``,
+       ``bm_fmt_final_valid``, ``st_fmt_done*`` and ``st_fmt_view`` come
+       from flops, and ``us_fmt_tready`` is the
        inverse of the uplink skid flop (register). ``rst_n`` comes through
        the reset tree.
      - ``fmt_mon_trunc*`` go into monitor flops and ``fmt_bm_req*`` into
@@ -310,13 +312,14 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
      - ``rtr_mon_*`` go into monitor flops (register). Every other output
        feeds logic.
    * - ``bw_slice_table``
-     - ``cfg_st_*``, ``wm_st_*``, ``pa_st_*``, ``bm_chain_final*``,
+     - ``cfg_st_*``, ``wm_st_*``, ``pa_st_*``, ``bm_chain_final_valid``,
        ``bm_st_*``, ``adm_st_*``, ``trig_st_*``, ``fmt_st_*``,
        ``rtr_st_beyond*`` and ``rtr_st_drop_valid`` and ``_time`` come from
        flops (register). ``rtr_st_open_ready``, ``rtr_st_close_ready`` and
        ``rtr_st_drop_busy`` are decoded in the router, ``us_st_rec_ready``
-       is the scheduler's lane pick, and ``us_st_last_beat`` is the uplink
-       handshake at the pins (logic). ``tbase_st_local_time`` and ``rst_n``
+       is the scheduler's lane pick, ``us_st_last_beat`` is the uplink
+       handshake at the pins, and ``bm_chain_final`` crosses the buffer
+       manager's die and goes through the slot update logic (logic). ``tbase_st_local_time`` and ``rst_n``
        come through trees.
      - ``st_rtr_close_slot``, ``st_rtr_window_tag``, ``st_adm_drop_ahead``
        and ``st_mon_latency*`` go straight into flops, and ``st_bm_rel*``
@@ -738,7 +741,7 @@ the register class passed every check of its own layout. Its routed tree
 put the flops at 709.7 ps at WC, where the estimate after clock tree
 synthesis had put them at 800 ps, and at 448.9 ps at BC. The last hold
 repair found 303 failing ends and added 1,537 hold buffers. The final layout below adds the logic class on
-four outputs, which changes only their output delays.
+five outputs, which changes only their output delays.
 
 .. list-table:: Buffer manager, final layout (``make pnr UNIT=bw_buffer_mgr``)
    :header-rows: 1
