@@ -52,10 +52,6 @@ constrain_inputs pa_st_* $from_register $input_hold
 # (chain_final_valid_q, flush_valid_q, busy_q, done_q)
 constrain_inputs {bm_chain_final_valid bm_chain_final* bm_st_*} $from_register $input_hold
 
-# Final chains, which cross the buffer manager's die from their flops and go
-# through the slot update logic here, so the logic class
-constrain_inputs bm_chain_final $from_logic $input_hold
-
 # Release request, into the buffer manager's input register
 constrain_outputs {st_bm_rel_valid st_bm_rel*} $to_register $output_hold
 
