@@ -179,29 +179,30 @@ search.
 `make pnr` synthesizes, places and routes one unit at a time at full size
 on ASAP7 at 1,667 ps, times it at the slow (WC) and fast (BC) corners, checks
 the reports and proves the routed netlist equal to its RTL (`make lec`).
-Every unit but the buffer manager is laid out and meets every check. The
-buffer manager, with its 70 RAM macros, has no routed layout yet (see the
-known issues). The
-link receiver and the formatter lane are laid out once, because the top
-holds 24 and 4 copies of the same RTL.
-`doc/signoff.rst` gives the flow, the port budgets and what was not run.
+Every unit, the buffer manager with its 70 RAM macros included, is laid out
+and meets every check of its own layout. Before the final report the flow
+moves the neighbours' virtual clocks to where the routed tree puts the
+unit's flops and repairs hold there. The link receiver and the formatter
+lane are laid out once, because the top holds 24 and 4 copies of the same
+RTL. `doc/signoff.rst` gives the flow, the port budgets and what was not
+run.
 
 | Unit | Cells after layout | Cell area (um²) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Equivalence |
 |---|---|---|---|---|---|---|---|
-| `bw_timebase` | 1,348 | 168.8 | 59.5% | 83.2 / 219.4 | 46.6 / 29.9 | 0 | proved |
-| `bw_apb_bridge` | 860 | 105.3 | 61.9% | 708.5 / 761.5 | 50.9 / 24.3 | 0 | proved |
-| `bw_admission` | 783 | 73.0 | 84.1% | 436.3 / 433.6 | 13.6 / 31.0 | 0 | proved |
-| `bw_trigger_matcher` | 19,160 | 2,773.2 | 54.3% | 79.8 / 157.7 | 40.8 / 31.7 | 0 | proved |
-| `bw_monitor` | 46,637 | 7,159.8 | 55.3% | 133.1 / 160.7 | 47.1 / 26.9 | 0 | proved |
-| `bw_config` | 4,720 | 627.1 | 57.2% | 182.1 / 286.3 | 31.6 / 33.4 | 0 | proved |
-| `bw_page_assembly` | 113,546 | 15,895.7 | 54.7% | 190.2 / 300.7 | 72.4 / 33.5 | 0 | proved |
-| `bw_uplink_sched` | 2,482 | 315.8 | 58.3% | 40.5 / 77.3 | 52.4 / 31.1 | 0 | proved |
-| `bw_link_rx` | 17,704 | 2,468.5 | 53.7% | 436.4 / 334.2 | 62.2 / 28.8 | 0 | proved |
-| `bw_watermark` | 50,914 | 7,433.1 | 53.8% | 58.0 / 5.3 | 60.5 / 22.3 | 0 | proved |
-| `bw_formatter` | 46,010 | 6,563.2 | 53.4% | 332.2 / 269.9 | 57.9 / 27.3 | 0 | proved |
-| `bw_slice_table` | 78,533 | 10,961.3 | 55.4% | 39.5 / 174.5 | 53.0 / 24.9 | 0 | proved |
-| `bw_hit_router` | 41,759 | 5,799.5 | 55.3% | 180.5 / 232.7 | 46.9 / 26.3 | 0 | proved |
-| `bw_buffer_mgr` | stopped in global routing | | | | | | |
+| `bw_timebase` | 1,355 | 169.5 | 59.7% | 102.6 / 240.4 | 43.5 / 31.2 | 0 | proved |
+| `bw_apb_bridge` | 862 | 105.5 | 62.0% | 702.9 / 773.5 | 43.6 / 24.3 | 0 | proved |
+| `bw_admission` | 790 | 73.6 | 84.9% | 363.3 / 385.9 | 63.1 / 30.8 | 0 | proved |
+| `bw_trigger_matcher` | 19,230 | 2,778.6 | 54.1% | 105.5 / 179.6 | 22.0 / 29.5 | 0 | proved |
+| `bw_monitor` | 45,948 | 7,125.4 | 55.5% | 71.6 / 45.2 | 18.0 / 26.4 | 0 | proved |
+| `bw_config` | 4,843 | 634.8 | 57.3% | 125.4 / 205.1 | 46.5 / 33.3 | 0 | proved |
+| `bw_page_assembly` | 113,217 | 15,960.1 | 55.0% | 103.9 / 193.5 | 74.5 / 33.0 | 0 | proved |
+| `bw_uplink_sched` | 2,510 | 317.9 | 58.7% | 39.3 / 76.7 | 44.9 / 27.6 | 0 | proved |
+| `bw_link_rx` | 17,837 | 2,469.2 | 53.6% | 345.5 / 332.3 | 48.5 / 32.0 | 0 | proved |
+| `bw_watermark` | 51,997 | 7,477.3 | 54.1% | 37.7 / 35.9 | 38.4 / 24.5 | 0 | proved |
+| `bw_formatter` | 45,972 | 6,593.0 | 53.5% | 126.8 / 185.5 | 49.7 / 30.0 | 0 | proved |
+| `bw_slice_table` | 78,298 | 10,974.4 | 55.4% | 12.0 / 111.9 | 48.3 / 25.0 | 0 | proved |
+| `bw_hit_router` | 42,455 | 5,836.0 | 55.1% | 112.4 / 27.5 | 40.0 / 26.1 | 0 | proved |
+| `bw_buffer_mgr` | 194,401 | 235,546.4 | 36.2% | 124.7 / 84.5 | 50.7 / 11.8 | 0 | proved |
 
 Every net of these units is routed. `make gls` runs the synthesized
 netlist of the whole top in the simulator. A short streaming run across a
@@ -299,18 +300,19 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   No path has the 50 ps of netlist margin that layout is expected to need.
   The formatter lane, the router and local time meet the clock in their own
   layouts (`make pnr`).
-- The buffer manager's first layout of its RTL with registered ports and
-  a split reset stopped in global routing on congestion at the bottom edge
-  beside bank 0, where 1,829 nets must cross 2,019 tracks (`make pnr
-  UNIT=bw_buffer_mgr`, not in `PNR_UNITS`). `doc/signoff.rst` gives the
-  figures.
 - Each unit is laid out against its own port budgets, and the block has not
-  been laid out or timed as one. The budget check between units finds 20
+  been laid out or timed as one. The budget check between units finds 14
   signals whose driver's routed arrival leaves less than the 167 ps wire
-  allowance before the receiver's budget (`make pnr`), listed in
-  `doc/signoff.rst`. The unit constraints have no clock uncertainty. The
-  smallest setup margin of a unit layout at the slow corner is 39.5 ps
-  (slice table) and at the fast corner 5.3 ps (watermark tracker).
+  allowance before the receiver's budget (`make pnr`). For twelve of them
+  no budget class fits both sides on the routed figures, so each needs an
+  RTL change. Most pass through a unit in the same cycle, such as the
+  scheduler's lane pick between the slice table and the formatter lanes,
+  the slice table's run start and trigger ready, and the configuration
+  unit's monitor request. `doc/signoff.rst` lists each with its start, end
+  and the side that forms it. The unit constraints have no clock
+  uncertainty. The smallest setup margin of a unit layout at the slow corner
+  is 12.0 ps (slice table) and at the fast corner 27.5 ps (router), and the
+  smallest hold margin is 11.8 ps (buffer manager, fast corner).
 - The emission time of the dispatch forecast counts only the pages a slice
   holds when it is judged, so the record of a slice that is still filling
   can start later than its whole emission needs. The specification states
