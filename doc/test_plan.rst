@@ -818,7 +818,11 @@ item beyond the window move the window when its link is in the next slice's
 mask, in the mask its own slice will open with or in an open slice's mask.
 Overload holds every link whatever the masks. While a closed slice surely
 holds pages, the admission monitor requires a link that rises to rise with
-all 24, and HOLD_LINKS read in overload to show all 24. It counts a link as
+all 24, and HOLD_LINKS read in overload to show all 24. Each STATUS and
+HOLD_LINKS read is compared with ``fe_hold`` on every cycle of its own access.
+A link held throughout the access must read held, a link never held in it
+must read clear, and STATUS bit 17 is judged the same way, because a hold
+pulse can be shorter than one read. The monitor counts a link as
 waiting by the next slice's, an open slice's and an armed commit's masks
 when it bounds how long overload may last. A link held when overload clears
 may stay held for up to 480 cycles while its receiver drains, and no link

@@ -162,6 +162,13 @@ class bw_adm_monitor;
   protected int unsigned pressure_gap;
   int unsigned hold_after_overload_reads;
 
+  // Hold seen on every cycle of one register read
+  protected bit watching_read;
+  protected bit [23:0] read_hold_any;
+  protected bit [23:0] read_hold_all;
+  protected bit read_hold_raised;
+  protected bit read_hold_clear;
+
   // A link held when overload clears stays held while its receiver holds more
   // than 12 entries. With all 24 receivers full the router needs 480 cycles to
   // drain them at two items per cycle.
@@ -237,6 +244,7 @@ class bw_adm_monitor;
   protected task sample_loop();
     forever begin
       @(posedge env.phy.clk);
+      if (watching_read) watch_hold();
       sample_hold();
       sample_uplinks();
       if (env.clock.phase == 0) sample_pages();
@@ -715,7 +723,35 @@ class bw_adm_monitor;
     end
   endtask
 
-  // Read the status registers and compare hold with the pins. Overload may be
+  protected function void watch_hold();
+    read_hold_any |= env.phy.hold;
+    read_hold_all &= env.phy.hold;
+    if (env.phy.hold != 0) read_hold_raised = 1;
+    else read_hold_clear = 1;
+  endfunction
+
+  // Read a register while recording fe_hold on every cycle of the access, from
+  // the cycle it starts to the cycle it ends
+  task read_watching_hold(bit [11:0] addr, output bit [31:0] data, output bit [23:0] hold_any,
+                          output bit [23:0] hold_all, output bit hold_raised,
+                          output bit hold_clear);
+    read_hold_any = '0;
+    read_hold_all = '1;
+    read_hold_raised = 0;
+    read_hold_clear = 0;
+    watch_hold();
+    watching_read = 1;
+    env.rc.read(addr, data);
+    watching_read = 0;
+    watch_hold();
+    hold_any = read_hold_any;
+    hold_all = read_hold_all;
+    hold_raised = read_hold_raised;
+    hold_clear = read_hold_clear;
+  endtask
+
+  // Read the status registers and compare hold with the pins. Each read must
+  // show fe_hold as it was in some cycle of that access, and overload may be
   // clear while a receiver keeps its link held. Overload read on both sides of
   // HOLD_LINKS, with a closed slice surely holding pages, holds every link.
   task poll_status();
@@ -723,7 +759,10 @@ class bw_adm_monitor;
     bit [31:0] status_after;
     bit [31:0] links;
     bit [31:0] newest;
-    bit [23:0] hold_before;
+    bit [23:0] hold_any[3];
+    bit [23:0] hold_all[3];
+    bit hold_raised[3];
+    bit hold_clear[3];
     bit draining;
     if (env.model.run != null) begin
       if (env.model.run != newest_run) newest_read = -1;
@@ -733,26 +772,39 @@ class bw_adm_monitor;
           int'(newest - env.model.run.first_id) <= env.model.run.newest)
         newest_read = int'(newest - env.model.run.first_id);
     end
-    hold_before = env.phy.hold;
+
+    // Read STATUS, HOLD_LINKS and STATUS again
     draining = drain_sure();
-    env.rc.read(bw_adm_reg::Status, status);
-    env.rc.read(bw_adm_reg::HoldLinks, links);
-    env.rc.read(bw_adm_reg::Status, status_after);
+    read_watching_hold(bw_adm_reg::Status, status, hold_any[0], hold_all[0], hold_raised[0],
+                       hold_clear[0]);
+    read_watching_hold(bw_adm_reg::HoldLinks, links, hold_any[1], hold_all[1], hold_raised[1],
+                       hold_clear[1]);
+    read_watching_hold(bw_adm_reg::Status, status_after, hold_any[2], hold_all[2],
+                       hold_raised[2], hold_clear[2]);
     if (status[16] && status_after[16] && draining && drain_sure()) begin
       overload_reads_draining++;
       bw_report::check(links[23:0] == bw_hold_rule::required(1'b1, 1'b1, 1'b1, '0), $sformatf(
                        "HOLD_LINKS %06h in overload while a closed slice holds pages", links[23:0]));
     end
-    if (env.phy.hold == hold_before && hold_before != 0) begin
-      bw_report::check(links[23:0] == hold_before, $sformatf(
-                       "HOLD_LINKS %06h, fe_hold %06h", links[23:0], hold_before));
-      bw_report::check(status[17], $sformatf(
-                       "STATUS %08h with fe_hold %06h, expected hold", status, hold_before));
-      if (!status[16]) hold_after_overload_reads++;
-    end else if (env.phy.hold == hold_before) begin
-      bw_report::check(links[23:0] == 0 && !status[17], $sformatf(
-                       "STATUS %08h and HOLD_LINKS %06h with fe_hold low", status, links));
-    end
+
+    // Compare each read with the pins over its own access
+    bw_report::check((links[23:0] & ~hold_any[1]) == 0 && (hold_all[1] & ~links[23:0]) == 0,
+                     $sformatf("HOLD_LINKS %06h, fe_hold between %06h and %06h during the read",
+                               links[23:0], hold_all[1], hold_any[1]));
+    bw_report::check(hold_raised[0] || !status[17], $sformatf(
+                     "STATUS %08h with fe_hold low throughout the read", status));
+    bw_report::check(hold_clear[0] || status[17], $sformatf(
+                     "STATUS %08h with fe_hold raised throughout the read, expected hold",
+                     status));
+    bw_report::check(hold_raised[2] || !status_after[17], $sformatf(
+                     "STATUS %08h with fe_hold low throughout the read", status_after));
+    bw_report::check(hold_clear[2] || status_after[17], $sformatf(
+                     "STATUS %08h with fe_hold raised throughout the read, expected hold",
+                     status_after));
+
+    // Count reads with overload clear and hold kept over all three accesses
+    if (!status[16] && !hold_clear[0] && !hold_clear[1] && !hold_clear[2])
+      hold_after_overload_reads++;
   endtask
 
   // Check the counters and causes once the run has drained
