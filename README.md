@@ -114,19 +114,19 @@ These work in this release and are covered by the tests named in
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Hits lost at full load, 4 uplinks, 256-tick slices, 302 slices | 0 | 0 of 1,624,005 with every link live, and 0 in each of the eight runs | `make full-load` |
+| Hits lost at full load, 4 uplinks, 256-tick slices, 302 slices | 0 | 0 of 1,624,004 with every link live, and 0 in each of the eight runs | `make full-load` |
 | Hit rate at full load | 1.6 hits per cycle (one hit per link and tick) | 1.409 hits per cycle, links at 0.99 PHY words per tick | `make full-load` |
-| Peak buffer occupancy at full load | below 75% | 22.6% (1,854 pages) with every link live, at most 30.6% (2,510 pages) over the eight runs | `make full-load` |
-| Worst slice latency, every link live, `LINK_TIMEOUT` 120,000 and 26,524 cycles | window + 4 periods = 3,072 ticks | 1,795 and 1,617 ticks | `make full-load` |
+| Peak buffer occupancy at full load | below 75% | 22.6% (1,855 pages) with every link live, at most 30.6% (2,510 pages) over the eight runs | `make full-load` |
+| Worst slice latency, every link live, `LINK_TIMEOUT` 120,000 and 26,524 cycles | window + 4 periods = 3,072 ticks | 1,795 and 1,620 ticks | `make full-load` |
 | Worst slice latency, one link silent from the start, `LINK_TIMEOUT` 120,000 cycles (8,000 ticks) | timeout + 1 period = 8,256 ticks | 1,989 ticks | `make full-load` |
-| The same at `LINK_TIMEOUT` 26,524 cycles, the smallest for 40 us of skew | timeout + 1 period = 2,024 ticks | 1,761 ticks | `make full-load` |
-| Worst slice latency, one link falling silent in mid-run with its lag drawn like the others', 120,000 and 26,524 cycles | 8,256 and 2,024 ticks | 1,942 and 1,640 ticks | `make full-load` |
-| Worst slice latency, the silent link at the largest lag and every other link 30 to 40 us behind, 120,000 and 26,524 cycles | 8,256 and 2,024 ticks | 3,050 and 1,930 ticks, and every record within the specification's own bound | `make full-load` |
+| The same at `LINK_TIMEOUT` 26,524 cycles, the smallest for 40 us of skew | timeout + 1 period = 2,024 ticks | 1,762 ticks | `make full-load` |
+| Worst slice latency, one link falling silent in mid-run with its lag drawn like the others', 120,000 and 26,524 cycles | 8,256 and 2,024 ticks | 1,943 and 1,641 ticks | `make full-load` |
+| Worst slice latency, the silent link at the largest lag and every other link 30 to 40 us behind, 120,000 and 26,524 cycles | 8,256 and 2,024 ticks | 3,050 and 1,932 ticks, and every record within the specification's own bound | `make full-load` |
 | Records started before their slice closed, every link live | none stated | 296 of 302 | `make full-load` |
 | Latency with one link silent from slice 12 and a triggered commit for slice 40 armed at the run start, 26,524 cycles | 2,024 ticks for every streaming slice before the target | 1,778 ticks, and 29 of 29 slices waiting for the silent link started early | `make test` (`tb_top_dead_trig_armed`) |
 | Highest trigger rate taken at full load, 4 uplinks, 512-tick slices, before 16, after 48 | none stated | 1,054.7 kHz (one trigger every 37.9 ticks) with the queue kept full, the events then using 83.8% of the uplinks' beats, and no overflow at 90% of that rate | `make trig-rate` |
 | Slices truncated, 2 uplinks, bursty sources at 60% mean load, TRUNCATE | below 1 in 100 | 0 of 1,006 | `make overload` |
-| Hits lost on the same load under HOLD | 0 | 0 of 3,693,233 | `make overload` |
+| Hits lost on the same load under HOLD | 0 | 0 of 3,694,281 | `make overload` |
 | Reconfiguration, 20 random commits of slice length, window, mask, uplink count and policy under full load | no hit lost, duplicated or in the wrong epoch | met (`tb_top_reconfig`) | `make test` |
 | Reconfiguration over all six fields, mode included, with the schedule drawn from the seed before the run | the same | met at seeds 1, 2 and 3 | `make test` |
 | Tests of `dv/tests.list` | every test passes | 147 of 147 pass, none listed as a known issue | `make test` |
@@ -136,7 +136,10 @@ These work in this release and are covered by the tests named in
 | Formal proofs | each proof passes | 6 of 6: page conservation and closure despite a dead link proved by k-induction, slice order checked to depth 10, and their three cover runs | `make formal` |
 | Mutants | every row killed or proved equivalent, at most 2 waived | 85 rows: 66 killed, 17 proved equivalent, 2 waived | `make mutants`, `make equiv` |
 
-The full-load runs drive every link at one PHY word per tick, 40 us of skew
+The full-load and overload figures were measured on the RTL of this release
+before the last timing changes to the watermark tracker and page assembly,
+which keep every cycle at the ports. The full-load runs drive every link at
+one PHY word per tick, 40 us of skew
 between the links. With a header and a trailer around every 16 hits, that is
 0.88 hits per link and tick, so the hit rate and the occupancy lie below the
 requirements' figures, which assume one hit per tick. Latency is counted from
@@ -161,18 +164,22 @@ because synthesis relaxes the whole clock when one path misses by far.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cells (flops) | none | 880,725 (219,670) | `make synth` |
-| Cell area | none | 350,915 um² | `make synth` |
-| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -15.9 ps | `make synth` |
-| Total negative setup slack, netlist | 0 ps | -15.9 ps | `make synth` |
-| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +50 ps | `make synth` |
-| Failing path groups, netlist | 0 | 1 | `make synth` |
+| Cells (flops) | none | 898,341 (226,043) | `make synth` |
+| Cell area | none | 353,575 um² | `make synth` |
+| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -177.1 ps | `make synth` |
+| Total negative setup slack, netlist | 0 ps | -3,340.3 ps | `make synth` |
+| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +25 ps | `make synth` |
+| Failing path groups, netlist | 0 | 4 | `make synth` |
+| Path groups within 50 ps of the clock, netlist, failing ones included | 0 | 15 | `make synth` |
 
-The paths that still fail are listed in the known issues. Earlier runs
-of `make synth` in this release, each after a round of RTL changes, gave
--169.9, +5.5, -94.5, -27.6, -8.6, -2.1, -11.5 and -54.5 ps before the
-figure above, the last on the same RTL but for the release engine's link
-search.
+The summary of `make synth` lists every path group within 50 ps of the
+clock by unit, failing or not. The paths that still fail are listed in the
+known issues. Two runs on the same RTL give the same figures, but a small
+change anywhere moves paths in untouched units by tens of ps. Runs in this
+release after each round of RTL changes gave -139.1, -127.1, -66.8, -38.5
+and +4.7 ps before the figure above. The +4.7 ps run met the clock with no
+failing group and differed from the final RTL only in a split of the
+watermark forecast's end subtraction.
 
 ### Layout of units
 
@@ -289,16 +296,14 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
 ## Known issues
 
 - Synthesis of the whole top misses the 600 MHz clock at the slow corner on
-  the netlist by 15.9 ps in one group, a formatter lane's chase ready flag
-  (`u_formatter.u_walk.chase_ready_q`, from the chain buffer's head), with
-  ideal clocks and no repair (`make synth`). The layout estimate meets the
-  clock with 50 ps to spare. The failing groups and figures move by up to
-  about 100 ps between runs with little or no RTL change: the run before,
-  which differed only in the buffer manager's release engine, missed by
-  54.5 ps in the router's main arbiter pointer and 40.8 ps in local time.
-  No path has the 50 ps of netlist margin that layout is expected to need.
-  The formatter lane, the router and local time meet the clock in their own
-  layouts (`make pnr`).
+  the netlist by 177.1 ps after two rounds of path fixes in this release
+  (`make synth`). The worst group is a formatter lane's block buffer head
+  (`u_walk.u_block_buf.g_head.head_q`, 21 levels from the buffer's count),
+  then the lane's block carry (-53.2 ps), the monitor's counter snapshot
+  (-47.2 ps) and the watermark tracker's link times (-31.2 ps), with 11
+  more groups within 50 ps. The layout estimate meets the clock with 25 ps
+  to spare. The best run of this release met the clock with 4.7 ps (see
+  Synthesis). The units meet the clock in their own layouts (`make pnr`).
 - The buffer manager's first layout of its RTL with registered ports and
   a split reset stopped in global routing on congestion at the bottom edge
   beside bank 0, where 1,829 nets must cross 2,019 tracks (`make pnr
