@@ -130,7 +130,7 @@ These work in this release and are covered by the tests named in
 | Reconfiguration, 20 random commits of slice length, window, mask, uplink count and policy under full load | no hit lost, duplicated or in the wrong epoch | met (`tb_top_reconfig`) | `make test` |
 | Reconfiguration over all six fields, mode included, with the schedule drawn from the seed before the run | the same | met at seeds 1, 2 and 3 | `make test` |
 | Tests of `dv/tests.list` | every test passes | 147 of 147 pass, none listed as a known issue | `make test` |
-| Tests of `dv/tests.list` under Verilator | every test passes | 147 of 147 pass on the final RTL, 95 in one run and the other 52 in a second after a full disk stopped the first | `make test SIM=verilator` |
+| Tests of `dv/tests.list` under Verilator | every test passes | not run on this release's RTL | `make test SIM=verilator` |
 | Line and branch coverage of `rtl/`, the CI selection of `dv/coverage/tests.list` under Verilator | 90% each | lines 1,194 of 1,226 points (97.4%), branches 1,453 of 1,472 (98.7%), exclusions with reasons in `dv/coverage/exclusions.tsv` | `make coverage` |
 | Test plan cover points | every point hit or listed with a reason | 86 of 95 hit, the other 9 listed with reasons in `dv/coverage/unreached.tsv` | `make coverage` |
 | Formal proofs | each proof passes | 6 of 6: page conservation and closure despite a dead link proved by k-induction, slice order checked to depth 10, and their three cover runs | `make formal` |
@@ -360,9 +360,11 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   listed with its reason in `dv/coverage/unreached.tsv`. Early dispatch
   meeting a truncation is reached only by `tb_top_adm_late_truncate`,
   which is left out of the selection for its build time.
-- A lane walking an event reads 0.25 to 0.40 pages per cycle
-  (`tb_formatter`), not the one page per cycle that review case DR-11
-  budgets for. At full load with four uplinks the event rate is limited by
+- A lane walking an event reads 0.27 to 0.34 pages per cycle at the
+  buffer manager's read latency of six cycles (`tb_formatter`), not the one
+  page per cycle that review case DR-11 budgets for. A chain's pages are read
+  one after another, so a block leaves without gaps only while a read
+  returns within seven cycles, and a busy bank can stretch that. At full load with four uplinks the event rate is limited by
   the uplinks first (`make trig-rate`).
 - `make overload` at 60% mean load never enters overload, so the admission
   tests carry the overload checks.
@@ -370,6 +372,21 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   its 40 entries while the window catches up after a long XOFF.
 - The top-level scoreboard cannot tell which frames a receiver dropped, so
   receiver overflow is checked exactly only in the receiver's own testbench.
+- Release 1.0 is not made, because `make synth` misses the clock (first
+  item). Cluster encoding of slice bodies (record format 4), the first item
+  of the later work, is not built.
+- The whole test list has not been run under Verilator on this release's
+  RTL (`make test SIM=verilator`). CI runs the primitive tests and the
+  coverage selection under Verilator.
+- The specification does not say how a receiver counts the hits and
+  trailer of the frame whose header completes the lock run, so no test
+  checks that case.
+- `env.wait_mid_record`, which `tb_top_addback_waiting` and
+  `tb_top_hold_unmasked` use, counts beats from wherever the current record
+  is when it is called, so it can raise XOFF near a record's end (found by
+  reasoning). The r2 admission tests had the same fault, which made them
+  miss overload once the buffer manager's read latency grew, and now count
+  from a record's first beat and fail if the record ends in XOFF.
 - Verilator counts a line point per block of statements rather than per
   source line, so the line figure of `make coverage` is coarser than its
   name suggests.
