@@ -1,7 +1,5 @@
 # Top clocks from the routed tree
 
-source [file join $::env(UNIT_SDC_DIR) port_budgets.tcl]
-
 # Take the fillers out so that hold cells find sites, and keep their masters
 # for the refill, because the final step clears FILL_CELLS
 set fill_masters {}
