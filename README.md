@@ -134,7 +134,7 @@ These work in this release and are covered by the tests named in
 | Line and branch coverage of `rtl/`, the CI selection of `dv/coverage/tests.list` under Verilator | 90% each | lines 1,194 of 1,226 points (97.4%), branches 1,453 of 1,472 (98.7%), exclusions with reasons in `dv/coverage/exclusions.tsv` | `make coverage` |
 | Test plan cover points | every point hit or listed with a reason | 86 of 95 hit, the other 9 listed with reasons in `dv/coverage/unreached.tsv` | `make coverage` |
 | Formal proofs | each proof passes | 6 of 6: page conservation and closure despite a dead link proved by k-induction, slice order checked to depth 10, and their three cover runs | `make formal` |
-| Mutants | every row killed or proved equivalent, at most 2 waived | 85 rows: 66 killed, 17 proved equivalent, 2 waived | `make mutants`, `make equiv` |
+| Mutants | every row killed or proved equivalent, at most 2 waived | 91 rows: 72 killed, 17 proved equivalent, 2 waived | `make mutants`, `make equiv` |
 
 The full-load and overload figures were measured on the RTL of this release
 before the last timing changes to the watermark tracker and page assembly,
