@@ -110,9 +110,18 @@ Units
 Shared pieces are ``bw_pkg`` (widths, packed structs, enums and the
 shared functions below), ``bw_reg_pkg`` (register map), ``bw_ram_1p`` (RAM
 wrapper with its own simulation models of the PDK macros), ``bw_sync`` and
-``bw_reset_sync``, ``bw_fifo``, ``bw_crc16``, ``bw_crc32``, the SECDED
+``bw_reset_sync``, ``bw_reset_stage``, ``bw_fifo``, ``bw_crc16``, ``bw_crc32``, the SECDED
 encoders and decoders and ``bw_rr_arb2``. Assertions sit in ``bw_*_sva``
 checkers bound to each unit.
+
+The core reset leaves ``bw_reset_sync`` in the top and then passes a
+``bw_reset_stage`` of ``ResetStages`` (two) flops inside every unit, whose
+output ``local_rst_n`` clears that unit's logic. Every unit therefore
+leaves reset on the same edge, and the reset net of a unit starts at a flop
+of its own, so its release is timed as a path from a flop placed in the
+unit rather than across the die. The buffer manager splits its stage into a
+root and one stage per region (see Buffer manager). The APB side of the
+bridge keeps its own synchronizer on ``pclk``.
 
 The RAM wrapper returns a read word in the cycle after the read and holds
 it until the next read, because the macros leave their output undefined
