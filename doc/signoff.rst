@@ -851,8 +851,8 @@ five outputs, which changes only their output delays.
    * - Test
      - Result
    * - ``tb_gls_stream``
-     - Passes. 10 records and 1,112 hits match the model, in 91 s of run
-       time on the whole synthesized top.
+     - Passes on the netlist of the final RTL. 10 records and 1,239 hits
+       match the model, in 523 s of run time on a loaded machine.
    * - ``tb_gls_reset``
      - Passes. Every control output is known from the release of reset on,
        and the identity read returns its value.

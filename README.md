@@ -212,10 +212,11 @@ run.
 | `bw_buffer_mgr` | 194,401 | 235,546.4 | 36.2% | 124.7 / 84.5 | 50.7 / 11.8 | 0 | proved |
 
 Every net of these units is routed. `make gls` runs the synthesized
-netlist of the whole top in the simulator. A short streaming run across a
-commit matches the reference model (10 records, 1,112 hits,
-`tb_gls_stream`), and a reset from an unknown state leaves every control
-output known (`tb_gls_reset`).
+netlist of the whole top in the simulator. On the netlist of the final
+RTL a short streaming run across a commit matches the reference model (10
+records, 1,239 hits, `tb_gls_stream`), and a reset from an unknown state
+leaves every control output known, with a trigger at edge 4 of the release
+ignored and one at edge 5 taken (`tb_gls_reset`).
 
 ## Mutants
 
