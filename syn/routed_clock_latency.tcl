@@ -1,5 +1,7 @@
 # Top clocks from the routed tree
 
+source [file join $::env(UNIT_SDC_DIR) clock_arrival.tcl]
+
 # Take the fillers out so that hold cells find sites, and keep their masters
 # for the refill, because the final step clears FILL_CELLS
 set fill_masters {}
@@ -19,19 +21,7 @@ write_spef $spef_file
 read_spef $spef_file
 
 # Measure the unit's routed tree at each corner
-set_propagated_clock [get_clocks clk]
-set sinks [get_pins -quiet [all_registers -clock_pins -clock clk]]
-if {[llength $sinks] == 0} {
-  error "routed_clock_latency: no register clock pin on clk"
-}
-set late 0.0
-set early 0.0
-foreach pin $sinks {
-  set late [expr {$late + [get_property $pin arrival_max_rise]}]
-  set early [expr {$early + [get_property $pin arrival_min_rise]}]
-}
-set arrival_wc [expr {$late / [llength $sinks]}]
-set arrival_bc [expr {$early / [llength $sinks]}]
+lassign [mean_clock_arrival clk routed_clock_latency] sink_count arrival_wc arrival_bc
 
 # Put the neighbours' flops where this unit's flops sit after routing. The
 # tree hook placed them from the estimate after clock tree synthesis, which
@@ -40,7 +30,7 @@ set_clock_latency -source $arrival_wc [get_clocks clk_top]
 set_clock_latency -source $arrival_bc [get_clocks clk_top_hold]
 set ::routed_clock_latency [list clk_top $arrival_wc clk_top_hold $arrival_bc]
 puts [format "routed_clock_latency: %d sinks, clk_top at %.1f ps (WC), clk_top_hold at %.1f ps (BC)" \
-    [llength $sinks] $arrival_wc $arrival_bc]
+    $sink_count $arrival_wc $arrival_bc]
 
 # Repair on the extracted wires, with incremental routing of every touched net
 global_route -start_incremental
