@@ -113,7 +113,7 @@ package bw_cover_pkg;
         bins watermark = {CLOSE_WATERMARK};
         bins depth = {CLOSE_DEPTH};
         bins forced = {CLOSE_FORCED};
-        bins stop = {CLOSE_STOP};
+        bins run_stop = {CLOSE_STOP};
       }
     endgroup
 
@@ -123,7 +123,7 @@ package bw_cover_pkg;
         bins watermark = {EARLY_WATERMARK};
         bins depth = {EARLY_DEPTH};
         bins forced = {EARLY_FORCED};
-        bins stop = {EARLY_STOP};
+        bins run_stop = {EARLY_STOP};
         bins truncation = {EARLY_TRUNCATION};
       }
     endgroup
@@ -195,7 +195,7 @@ package bw_cover_pkg;
         bins truncated = {0};
         bins depth = {1};
         bins forced = {2};
-        bins stop = {3};
+        bins run_stop = {3};
         bins corrected = {6};
         bins uncorrectable = {7};
       }
@@ -203,7 +203,7 @@ package bw_cover_pkg;
         bins truncated = {0};
         bins depth = {1};
         bins forced = {2};
-        bins stop = {3};
+        bins run_stop = {3};
         bins clipped = {4};
         bins overflow = {5};
         bins corrected = {6};
