@@ -419,6 +419,10 @@ class bw_trig_env extends bw_env;
   bw_event_model events;
   bw_trig_admission admission;
 
+  // PAGES_PEAK is written after each sample, so each read covers one span
+  protected longint unsigned peak_span_start;
+  protected bit peak_span_open;
+
   function new(string name, virtual bw_phy_if phy, virtual bw_uplink_if up,
                virtual bw_timing_if tim, virtual bw_apb_if apb, virtual bw_ctl_if ctl);
     super.new(name, phy, up, tim, apb, ctl);
@@ -916,10 +920,6 @@ class bw_trig_env extends bw_env;
     $display("[%0d] %s: %0d hits of truncated slices, %0d stale under admission control, %0d stale near their slice's close, %0d masked before a commit added their link back, %0d lost",
              clock.cycle, name, truncated, admission_stale, close_stale, lagged, lost);
   endfunction
-
-  // PAGES_PEAK is written after each sample, so each read covers one span
-  protected longint unsigned peak_span_start;
-  protected bit peak_span_open;
 
   // The page bounds must hold: PAGES_USED now and PAGES_PEAK since the last
   // sample, or over the run at its end, against the model's page count and

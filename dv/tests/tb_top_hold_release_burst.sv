@@ -85,7 +85,7 @@ module tb_top_hold_release_burst;
     bit [31:0] status;
     int unsigned hold_kept_reads;
     longint unsigned blocked_words[24];
-    longint unsigned fewest_waiting = 40;
+    static longint unsigned fewest_waiting = 40;
     bit [31:0] newest;
     tb_time_t blocked_start;
 
