@@ -3,4 +3,5 @@
 ../../rtl/sva/bw_sva_pkg.sv
 ../../rtl/bw_admission.sv
 ../../rtl/sva/bw_admission_sva.sv
+bw_reset_stage_model.sv
 tb_admission.sv

@@ -42,7 +42,7 @@ module tb_admission;
 
   logic clk;
   logic rst_n;
-  logic [ResetStages-1:0] core_reset_stage;
+  logic core_rst_n;
   page_count_t bm_adm_used;
   logic st_adm_active;
   cfg_set_t st_adm_set;
@@ -235,17 +235,16 @@ module tb_admission;
   endfunction
 
   // Follow the unit's own reset stage, which holds its logic in reset for a few edges more
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      core_reset_stage <= '0;
-    end else begin
-      core_reset_stage <= {core_reset_stage[ResetStages-2:0], 1'b1};
-    end
-  end
+  bw_reset_stage_model core_reset_model (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .stage      (),
+      .local_rst_n(core_rst_n)
+  );
 
   // Compare every output with the model before each edge, then advance the model
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n || !core_reset_stage[ResetStages-1]) begin
+    if (!rst_n || !core_rst_n) begin
       model_reset();
     end else begin
       edge_count++;

@@ -1378,15 +1378,12 @@ module tb_slice_table;
   end
 
   // Follow the unit's own reset stage, which holds its logic in reset for a few edges more
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      core_reset_stage <= '0;
-    end else begin
-      core_reset_stage <= {core_reset_stage[ResetStages-2:0], 1'b1};
-    end
-  end
-
-  assign core_rst_n = core_reset_stage[ResetStages-1];
+  bw_reset_stage_model core_reset_model (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .stage      (core_reset_stage),
+      .local_rst_n(core_rst_n)
+  );
 
   // Models and checks, on the values the device samples at this edge
   always @(posedge clk) begin

@@ -52,7 +52,6 @@ module tb_trigger_matcher;
   // Clock, reset and local time
   logic clk;
   logic rst_n;
-  logic [ResetStages-1:0] unit_reset_q;
   logic unit_rst_n;
   int unsigned edge_count;
   tick_time_t model_time;
@@ -265,17 +264,14 @@ module tb_trigger_matcher;
 
   `include "bw_slice_table_instance.svh"
 
-  // Follow the reset stage inside each unit
-  // The units leave reset ResetStages edges after rst_n rises, so the models start on that edge.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      unit_reset_q <= '0;
-    end else begin
-      unit_reset_q <= {unit_reset_q[ResetStages-2:0], 1'b1};
-    end
-  end
-
-  assign unit_rst_n = unit_reset_q[ResetStages-1];
+  // Follow the reset stage inside each unit. The units leave reset ResetStages edges after rst_n
+  // rises, so the models start on that edge.
+  bw_reset_stage_model unit_reset_model (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .stage      (),
+      .local_rst_n(unit_rst_n)
+  );
 
   initial begin
     clk = 1'b0;
