@@ -1,3 +1,4 @@
++incdir+.
 ../../rtl/sva/bw_sva_pkg.sv
 ../../rtl/bw_pkg.sv
 ../../rtl/bw_reset_stage.sv
