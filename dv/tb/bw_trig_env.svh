@@ -484,6 +484,20 @@ class bw_trig_env extends bw_env;
     end
   endfunction
 
+  // Read STATUS every few ticks until overload is set, at most 400 times
+  task wait_overload(int unsigned poll_ticks);
+    bit [31:0] status;
+    int unsigned polls;
+    polls = 0;
+    do begin
+      wait_ticks(poll_ticks);
+      rc.read(RegStatus, status);
+      polls++;
+    end while (!status[16] && polls < 400);
+    bw_report::check(status[16], "no overload with every uplink in XOFF");
+    $display("[%0d] overload set", clock.cycle);
+  endtask
+
   // Start a span in which overload may be shown to hold throughout
   task overload_span_start(output tb_overload_snapshot_t start);
     rc.read(RegOverloadEntries, start.entries);

@@ -14,10 +14,8 @@ module tb_top_trig_hold_bound;
   initial begin
     bw_trig_env env;
     tb_param_set_t set;
-    bit [31:0] status;
     bit [31:0] value;
     bit refused;
-    int unsigned polls;
 
     env = new("tb_top_trig_hold_bound", harness.phy, harness.up, harness.tim, harness.apb,
               harness.ctl);
@@ -50,14 +48,7 @@ module tb_top_trig_hold_bound;
     // their pages until overload raises hold on every link
     foreach (env.serializer[u]) env.serializer[u].force_xoff = 1;
     $display("[%0d] every uplink in XOFF", env.clock.cycle);
-    polls = 0;
-    do begin
-      env.wait_ticks(32);
-      env.rc.read(RegStatus, status);
-      polls++;
-    end while (!status[16] && polls < 400);
-    bw_report::check(status[16], "no overload with every uplink in XOFF");
-    $display("[%0d] overload set", env.clock.cycle);
+    env.wait_overload(32);
 
     // Let the hold take effect over several slices, sampling the pages
     for (int i = 0; i < 6; i++) begin

@@ -14,9 +14,7 @@ module tb_top_trig_overload;
     bw_trig_env env;
     tb_param_set_t set;
     tb_overload_snapshot_t span;
-    bit [31:0] status;
     bit refused;
-    int unsigned polls;
     int unsigned required;
 
     env = new("tb_top_trig_overload", harness.phy, harness.up, harness.tim, harness.apb,
@@ -54,14 +52,7 @@ module tb_top_trig_overload;
     // the held slices keep their pages
     foreach (env.serializer[u]) env.serializer[u].force_xoff = 1;
     $display("[%0d] every uplink in XOFF", env.clock.cycle);
-    polls = 0;
-    do begin
-      env.wait_ticks(64);
-      env.rc.read(RegStatus, status);
-      polls++;
-    end while (!status[16] && polls < 400);
-    bw_report::check(status[16], "no overload with every uplink in XOFF");
-    $display("[%0d] overload set", env.clock.cycle);
+    env.wait_overload(64);
 
     // Slices that open while overload holds must be truncated whole, and the
     // pages must stay within the bound of the rules meanwhile
