@@ -146,19 +146,63 @@ class bw_env;
     set_traffic(traffic, 34.0, 1.0, 6.0, 1.0, spacing);
   endtask
 
-  // Wait until uplink 0 is past the header and a link block of a record
-  task wait_mid_record();
+  // Wait for a beat of a record on an uplink, counted from the record's first beat. A record
+  // already under way is skipped because it may be about to end, and so is a record that ends
+  // before the count.
+  task wait_record_beat(int unsigned u, int unsigned beat);
     int unsigned beats;
     longint unsigned waited;
-    beats  = 0;
+    bit counting;
+
+    // Find out whether a record is under way
+    @(negedge up.clk);
+    counting = serializer[u].current == null;
+    beats = 0;
     waited = 0;
-    while (beats < 8) begin
+
+    // Count beats from the next record start
+    while (beats < beat) begin
       @(posedge up.clk);
       waited++;
-      if (waited == 200_000) $fatal(1, "%s: uplink 0 carried no record", name);
-      if (up.tvalid[0] && up.tready[0]) beats++;
-      if (up.tvalid[0] && up.tready[0] && up.tlast[0]) beats = 0;
+      if (waited == 200_000) $fatal(1, "%s: uplink %0d carried no record", name, u);
+      if (up.tvalid[u] && up.tready[u]) begin
+        if (counting) beats++;
+        if (up.tlast[u]) begin
+          counting = 1;
+          beats = 0;
+        end
+      end
     end
+  endtask
+
+  // Fail if the record on an uplink ends while the test holds that uplink in XOFF, because a
+  // stall then leaves no slot busy. The watch ends in the cycle after the XOFF is released.
+  task watch_forced_xoff(int unsigned u);
+    int unsigned beats;
+    beats = 0;
+    do begin
+      @(posedge up.clk);
+      if (up.tvalid[u] && up.tready[u]) begin
+        beats++;
+        if (up.tlast[u])
+          $fatal(1, "%s: the record on uplink %0d ended %0d beats into XOFF, so no slot stays busy",
+                 name, u, beats);
+      end
+    end while (serializer[u].force_xoff);
+    $display("[%0d] %s: uplink %0d XOFF released after %0d beats in XOFF", clock.cycle, name, u,
+             beats);
+  endtask
+
+  // Hold every uplink in XOFF from beat 8 of a record on uplink 0, past the header and a link
+  // block, and keep watching that record until the test releases uplink 0
+  task xoff_mid_record();
+    wait_record_beat(0, 8);
+    foreach (serializer[u]) serializer[u].force_xoff = 1;
+    $display("[%0d] %s: every uplink in XOFF from beat 8 of a record on uplink 0", clock.cycle,
+             name);
+    fork
+      watch_forced_xoff(0);
+    join_none
   endtask
 
   task wait_cycles(int unsigned count);

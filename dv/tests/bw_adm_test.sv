@@ -19,52 +19,19 @@ module bw_adm_test #(
   bw_env env;
   bw_adm_monitor adm;
 
-  // Hold an uplink in XOFF from the eighth beat of a record. The beat count starts at a record's
-  // first beat, because a record already under way on entry may be about to end and would leave
-  // the uplink idle in XOFF with no slot kept busy.
+  // Hold an uplink in XOFF from the eighth beat of a record
   task automatic xoff_mid_record(int unsigned u, longint unsigned cycles);
-    int unsigned beats;
-    int unsigned beats_in_xoff;
-    longint unsigned waited;
-    bit counting;
-
-    // Find out whether a record is under way
-    @(negedge harness.clk);
-    counting = env.serializer[u].current == null;
-    beats = 0;
-    waited = 0;
-
-    // Count beats from the next record start
-    while (beats < 8) begin
-      @(posedge harness.clk);
-      waited++;
-      if (waited == 200_000) $fatal(1, "%s: uplink %0d carried no record", Name, u);
-      if (harness.up.tvalid[u] && harness.up.tready[u]) begin
-        if (counting) beats++;
-        if (harness.up.tlast[u]) begin
-          counting = 1;
-          beats = 0;
-        end
-      end
-    end
+    env.wait_record_beat(u, 8);
     env.serializer[u].force_xoff = 1;
     $display("[%0d] %s: uplink %0d in XOFF for %0d cycles from beat 8 of a record",
              env.clock.cycle, Name, u, cycles);
-
-    // Fail if the record ends in the beats still allowed after XOFF
-    beats_in_xoff = 0;
-    repeat (cycles) begin
-      @(posedge harness.clk);
-      if (harness.up.tvalid[u] && harness.up.tready[u]) begin
-        beats_in_xoff++;
-        if (harness.up.tlast[u])
-          $fatal(1, "%s: the record on uplink %0d ended %0d beats into XOFF, so no slot stays busy",
-                 Name, u, beats_in_xoff);
+    fork
+      env.watch_forced_xoff(u);
+      begin
+        env.wait_cycles(cycles);
+        env.serializer[u].force_xoff = 0;
       end
-    end
-    env.serializer[u].force_xoff = 0;
-    $display("[%0d] %s: uplink %0d XOFF released after %0d beats in XOFF", env.clock.cycle, Name,
-             u, beats_in_xoff);
+    join
   endtask
 
   task automatic all_xoff(int unsigned ticks);

@@ -69,9 +69,7 @@ module tb_top_addback_waiting;
     adm.run_ticks(LagTicks + 20 * SliceTicks, 100);
 
     // Stall every uplink until the slot ring sets overload
-    env.wait_mid_record();
-    foreach (env.serializer[u]) env.serializer[u].force_xoff = 1;
-    $display("[%0d] %s: every uplink in XOFF", env.clock.cycle, Name);
+    env.xoff_mid_record();
     adm.run_ticks(700, 50);
     env.rc.read(bw_adm_reg::Status, status);
     bw_report::check(status[16], $sformatf("STATUS %08h, no overload in the stall", status));

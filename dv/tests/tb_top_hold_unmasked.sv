@@ -91,10 +91,8 @@ module tb_top_hold_unmasked;
     bw_report::check(adm.hold_rises == 0, "fe_hold rose before the stall");
 
     // Stall every uplink in the middle of a record, so closed slices keep their pages
-    env.wait_mid_record();
+    env.xoff_mid_record();
     watch_hold = 1;
-    foreach (env.serializer[u]) env.serializer[u].force_xoff = 1;
-    $display("[%0d] %s: every uplink in XOFF", env.clock.cycle, Name);
     adm.run_ticks(2400, 100);
 
     // Overload holds every link in the same cycle, the one outside the mask too
