@@ -1210,6 +1210,14 @@ the chain keeps, so the block's control item still reports it. A kept page
 joins its chase's list, and the lists are drained into the filter oldest
 chase first. The last page of a walk frees its chase.
 
+Every chain taken from the descriptor buffer also leaves a block job (link,
+hit count, error and page flags) in a 16-entry queue for the beat generator.
+The queue's empty and full flags are kept in registers of their own, not
+decoded from its count, because the count would otherwise sit in front of
+the chain take and the beat generator's block start. The beat generator
+judges the first beat of a new job from the job's page flag and hit count,
+so the job's valid only selects between two terms that are already formed.
+
 A slot is reserved when a read is issued. The table gives the order in
 which a lane's reads go out and the room each needs. These rules keep the
 oldest chain moving and stop later chains from filling the slots with pages

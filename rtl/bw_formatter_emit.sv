@@ -96,6 +96,7 @@ module bw_formatter_emit
   logic blk_fill;
   link_t blk_link;
   logic blk_needs_page;
+  logic blk_page_end;
   logic blk_continues;
   logic [ItemW-1:0] blk_page_even;
   logic [ItemW-1:0] blk_page_odd;
@@ -241,7 +242,15 @@ module bw_formatter_emit
   // A beat holds the carried item and the even slot of the current pair
   assign blk_page_even = fmt_emit_page_data[blk_pair*2*ItemW+:ItemW];
   assign blk_page_odd = fmt_emit_page_data[(blk_pair*2+1)*ItemW+:ItemW];
-  assign blk_needs_page = !blk_fill && blk_remaining != '0;
+
+  // Judge a new job's page from its own flag and hit count, and an open block's from the held
+  // counts, so the job's valid only picks between two finished terms. A job's first pair cannot
+  // end a page, because a page holds more than two hits.
+  assign blk_needs_page = blk_start ? walk_emit_block.has_pages :
+      !blk_fill_q && blk_remaining_q != '0;
+  assign blk_page_end = blk_start ? walk_emit_block.hits <= ChainHitsW'(2) :
+      blk_pair_q == PairW'(HitsPerPage / 2 - 1) || blk_remaining_q <= ChainHitsW'(2);
+
   assign blk_high_item = blk_needs_page ? blk_page_even : PadItem;
   assign blk_continues = blk_remaining > ChainHitsW'(1);
   assign blk_remaining_next = blk_continues ? blk_remaining - ChainHitsW'(2) : '0;
@@ -249,16 +258,14 @@ module bw_formatter_emit
 
   assign blk_fire = slice_blocks && s1_ready &&
       (blk_active_q || walk_emit_block_valid) && (!blk_needs_page || fmt_emit_page_valid);
-  assign page_pop = blk_fire && blk_needs_page &&
-      (blk_pair == PairW'(HitsPerPage / 2 - 1) || blk_remaining <= ChainHitsW'(2));
+  assign page_pop = blk_fire && blk_needs_page && blk_page_end;
 
   assign emit_walk_block_pop = (blk_fire && blk_start) || (ev_job_step && ev_job_done);
 
   // Form the page pop with the output stage's ready last, because that ready comes late and the
   // pop enables the filter's wide output registers
   assign page_pop_if_ready = slice_blocks && (blk_active_q || walk_emit_block_valid) &&
-      blk_needs_page && fmt_emit_page_valid &&
-      (blk_pair == PairW'(HitsPerPage / 2 - 1) || blk_remaining <= ChainHitsW'(2));
+      blk_needs_page && fmt_emit_page_valid && blk_page_end;
   assign ev_pop_if_ready = event_blocks && ev_wants_page && fmt_emit_page_valid && ev_page_spent;
   assign emit_fmt_page_pop = (s1_ready && (page_pop_if_ready || ev_pop_if_ready)) ||
       (ev_pop_if_ready && !ev_page_beat);

@@ -204,8 +204,12 @@ module bw_formatter_walk
   // Block jobs
   block_job_t block_buf_in;
   logic block_buf_push;
+  logic block_buf_pop;
   logic block_buf_in_ready;
+  logic block_buf_out_valid;
   logic [BlockCountW-1:0] block_buf_count;
+  logic block_valid_q;
+  logic block_room_q;
   logic unused_buf_status;
 
   // Lowest free slot
@@ -230,6 +234,8 @@ module bw_formatter_walk
     pair_buf_out.slot,
     chain_buf_in_ready,
     chain_buf_count,
+    block_buf_in_ready,
+    block_buf_out_valid,
     block_buf_count,
     fmt_walk_rsp.kind,
     fmt_walk_rsp.chain.tail,
@@ -285,7 +291,7 @@ module bw_formatter_walk
   assign take_walks = pair_buf_out.has_chain && !pair_buf_out.drop && chain_buf_out.has_pages;
   assign tail_busy = |(chase_busy_q & tail_onehot_q);
   assign take_chain = pair_buf_valid && (!pair_buf_out.has_chain || chain_buf_valid) &&
-      (pair_buf_out.drop || block_buf_in_ready) && (!take_walks || !tail_busy);
+      (pair_buf_out.drop || block_room_q) && (!take_walks || !tail_busy);
   assign chase_alloc = take_chain && take_walks;
 
   // Pages follow from the hit count, every page but the last being full
@@ -739,11 +745,28 @@ module bw_formatter_walk
       .in_valid(block_buf_push),
       .in_ready(block_buf_in_ready),
       .in_data(block_buf_in),
-      .out_valid(walk_emit_block_valid),
+      .out_valid(block_buf_out_valid),
       .out_ready(emit_walk_block_pop),
       .out_data(walk_emit_block),
       .count(block_buf_count)
   );
+
+  // Keep the queue's empty and full flags in registers of their own. Decoding them from the count
+  // put the count in front of the chain take and the emitter, and through them into the queue's
+  // head register and the filter's wide output stage.
+  assign block_buf_pop = block_valid_q && emit_walk_block_pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_valid_q <= 1'b0;
+      block_room_q  <= 1'b1;
+    end else if (block_buf_push != block_buf_pop) begin
+      block_valid_q <= block_buf_push || block_buf_count != BlockCountW'(1);
+      block_room_q  <= block_buf_pop || block_buf_count != BlockCountW'(BlockBufDepth - 1);
+    end
+  end
+
+  assign walk_emit_block_valid  = block_valid_q;
 
   assign walk_emit_chains_taken = fmt_walk_pairs_done && !pair_buf_valid;
 

@@ -78,7 +78,9 @@ module bw_formatter_sva
     input logic event_page_spent,
     input logic emit_page_pop,
     input logic [2:0] chain_buf_count,
-    input logic [4:0] block_buf_count
+    input logic [4:0] block_buf_count,
+    input logic block_valid_q,
+    input logic block_room_q
 );
 
   localparam int unsigned StoreDepth = 8;
@@ -406,6 +408,15 @@ module bw_formatter_sva
   assert property (@(posedge clk) disable iff (!rst_n) block_buf_count <= 5'(BlockBufDepth))
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  a_block_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) block_valid_q == (block_buf_count != '0))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_block_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_room_q == (block_buf_count != 5'(BlockBufDepth)))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
   a_tag_room :
   assert property (@(posedge clk) disable iff (!rst_n) tag_push |-> tag_in_ready)
   else bw_sva_pkg::fail($sformatf("%m"));
@@ -554,5 +565,7 @@ bind bw_formatter bw_formatter_sva u_formatter_sva (
     .event_page_spent(u_filter.filter_emit_page_kept == u_emit.ev_read_q),
     .emit_page_pop(emit_fmt_page_pop),
     .chain_buf_count(u_walk.chain_buf_count),
-    .block_buf_count(u_walk.block_buf_count)
+    .block_buf_count(u_walk.block_buf_count),
+    .block_valid_q(u_walk.block_valid_q),
+    .block_room_q(u_walk.block_room_q)
 );
