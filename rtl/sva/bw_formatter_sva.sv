@@ -80,7 +80,9 @@ module bw_formatter_sva
     input logic [2:0] chain_buf_count,
     input logic [4:0] block_buf_count,
     input logic block_valid_q,
-    input logic block_room_q
+    input logic block_room_q,
+    input logic [ChainHitsW-1:0] block_hits,
+    input logic block_has_pages
 );
 
   localparam int unsigned StoreDepth = 8;
@@ -417,6 +419,11 @@ module bw_formatter_sva
       block_room_q == (block_buf_count != 5'(BlockBufDepth)))
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  a_block_has_pages :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_valid_q |-> block_has_pages == (block_hits != '0))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
   a_tag_room :
   assert property (@(posedge clk) disable iff (!rst_n) tag_push |-> tag_in_ready)
   else bw_sva_pkg::fail($sformatf("%m"));
@@ -567,5 +574,7 @@ bind bw_formatter bw_formatter_sva u_formatter_sva (
     .chain_buf_count(u_walk.chain_buf_count),
     .block_buf_count(u_walk.block_buf_count),
     .block_valid_q(u_walk.block_valid_q),
-    .block_room_q(u_walk.block_room_q)
+    .block_room_q(u_walk.block_room_q),
+    .block_hits(u_emit.walk_emit_block.hits),
+    .block_has_pages(u_emit.walk_emit_block.has_pages)
 );
