@@ -1415,6 +1415,11 @@ Configuration and monitor
 
 The APB bridge carries each access into the core domain with a handshake
 through synchronizers, and answers with PSLVERR while the core is in reset.
+The configuration unit answers its own registers one cycle after the bridge
+presents the request. It registers a request in the monitor window (0x100 to
+0x1FF) before passing it on, so the monitor's decode and snapshot paths start
+at a flop, and the monitor's answer passes through the unit's response flops.
+A monitor register therefore answers three cycles after the request.
 The configuration unit holds the staged and static registers and validates a
 staged set with a small shift-and-add engine over several cycles. Each
 product's operands are loaded in the step before it, and the accumulator

@@ -127,6 +127,9 @@ module bw_config
   reg_data_t req_wdata;
   logic [RegStrbW-1:0] req_strb;
   logic mon_window;
+  logic mon_req;
+  logic mon_req_valid_q;
+  reg_req_t mon_req_q;
   logic own_req;
   logic req_write;
   logic req_acts;
@@ -170,12 +173,28 @@ module bw_config
   assign req_wdata = apb_cfg_req.wdata;
   assign req_strb = apb_cfg_req.strb;
   assign mon_window = (req_addr[RegAddrW-1:8] == AddrMonitorBase[RegAddrW-1:8]);
+  assign mon_req = apb_cfg_req_valid && mon_window;
   assign own_req = apb_cfg_req_valid && !mon_window;
   assign req_write = own_req && apb_cfg_req.write;
   assign req_acts = req_write && (req_strb != '0);
 
-  assign cfg_mon_req_valid = apb_cfg_req_valid && mon_window;
-  assign cfg_mon_req = apb_cfg_req;
+  // Register the monitor request, so the monitor's decode and snapshot paths start at a flop
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
+      mon_req_valid_q <= 1'b0;
+    end else begin
+      mon_req_valid_q <= mon_req;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mon_req) begin
+      mon_req_q <= apb_cfg_req;
+    end
+  end
+
+  assign cfg_mon_req_valid = mon_req_valid_q;
+  assign cfg_mon_req = mon_req_q;
 
   // Decode the actions
   assign write_control = req_acts && (req_addr == AddrControl);

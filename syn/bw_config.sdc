@@ -16,7 +16,7 @@ constrain_inputs {apb_cfg_req_valid apb_cfg_req*} $from_register $input_hold
 # Responses, into the bridge's flops
 constrain_outputs {cfg_apb_rsp_valid cfg_apb_rsp*} $to_register $output_hold
 
-# Monitor window: the request passes through, and its valid is decoded here
+# Monitor request, from flops here into the monitor's decode
 constrain_outputs {cfg_mon_req_valid cfg_mon_req*} $to_logic $output_hold
 
 # Monitor response, decoded by the monitor's read multiplexer before its port

@@ -81,7 +81,7 @@ module tb_config;
   trig_events_t trig_mon_events;
   link_mask_t wm_mon_timeout_in;
   bit inject_armed = 1'b0;
-  logic core_take;
+  logic mon_req_take;
 
 
   bw_reset_sync u_core_reset_sync (
@@ -178,13 +178,15 @@ module tb_config;
       .mon_irq(mon_irq)
   );
 
-  // Raise the injected events in the cycle the bridge takes a request, so that they reach the
-  // interrupt status in the cycle that request acts
-  assign core_take = u_apb_bridge.core_take;
-  assign wm_mon_timeout_in = wm_mon_timeout | ((inject_armed && core_take) ? timeout_inject : '0);
-  assign adm_mon_events = adm_events_drive | ((inject_armed && core_take) ? adm_events_inject : '0);
+  // Raise the injected events in the cycle the configuration unit registers a monitor request,
+  // so that they reach the interrupt status in the cycle that request acts in the monitor
+  assign mon_req_take = u_config.mon_req;
+  assign wm_mon_timeout_in =
+      wm_mon_timeout | ((inject_armed && mon_req_take) ? timeout_inject : '0);
+  assign adm_mon_events =
+      adm_events_drive | ((inject_armed && mon_req_take) ? adm_events_inject : '0);
   assign trig_mon_events =
-      trig_events_drive | ((inject_armed && core_take) ? trig_events_inject : '0);
+      trig_events_drive | ((inject_armed && mon_req_take) ? trig_events_inject : '0);
 
   bw_sync u_irq_sync (
       .clk(pclk),

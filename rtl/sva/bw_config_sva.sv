@@ -6,6 +6,7 @@ module bw_config_sva
     input logic clk,
     input logic rst_n,
     input logic apb_cfg_req_valid,
+    input logic mon_window,
     input logic cfg_apb_rsp_valid,
     input reg_rsp_t cfg_apb_rsp,
     input logic cfg_mon_req_valid,
@@ -39,7 +40,17 @@ module bw_config_sva
 
   a_register_answers :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   apb_cfg_req_valid |-> ##[1:2] cfg_apb_rsp_valid)
+                   apb_cfg_req_valid && !mon_window |=> cfg_apb_rsp_valid)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_monitor_request_registered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   apb_cfg_req_valid && mon_window |=> cfg_mon_req_valid)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_monitor_register_answers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   apb_cfg_req_valid && mon_window |-> ##3 cfg_apb_rsp_valid)
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // Bound the validation
@@ -104,6 +115,7 @@ bind bw_config bw_config_sva u_bw_config_sva (
     .clk(clk),
     .rst_n(local_rst_n),
     .apb_cfg_req_valid(apb_cfg_req_valid),
+    .mon_window(mon_window),
     .cfg_apb_rsp_valid(cfg_apb_rsp_valid),
     .cfg_apb_rsp(cfg_apb_rsp),
     .cfg_mon_req_valid(cfg_mon_req_valid),
