@@ -227,11 +227,11 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
      - ``trig_st_*`` feed slice table logic. ``trig_mon_events`` is formed
        by logic and goes straight into the monitor's first flops (late).
    * - ``bw_monitor``
-     - ``cfg_mon_req_valid`` and ``tbase_mon_tick`` are decoded in their
-       units, and ``bm_mon_occupancy`` goes through the statistics logic
-       (logic). ``trig_mon_events`` goes straight into the first
-       flops (late). ``rst_n`` comes through the reset tree. Every other
-       input comes from a flop.
+     - ``tbase_mon_tick`` is decoded in the time base, and
+       ``bm_mon_occupancy`` goes through the statistics logic (logic).
+       ``trig_mon_events`` goes straight into the first flops (late).
+       ``rst_n`` comes through the reset tree. Every other input comes from
+       a flop.
      - ``mon_cfg_rsp*`` and ``mon_irq`` go into flops (register).
    * - ``bw_config``
      - ``apb_cfg_req*`` come from bridge flops (register).

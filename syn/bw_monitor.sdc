@@ -10,11 +10,8 @@ if {[info exists ::env(UNIT_SDC_DIR)]} {
 
 create_core_clocks
 
-# Register request. The request passes through the configuration unit from
-# the bridge's flops, and its valid is decoded there. The pattern also takes
-# the valid, which the next line sets again.
-constrain_inputs cfg_mon_req* $from_register $input_hold
-constrain_inputs cfg_mon_req_valid $from_logic $input_hold
+# Register request, from the configuration unit's request flops
+constrain_inputs {cfg_mon_req_valid cfg_mon_req*} $from_register $input_hold
 
 # Commit and drain interrupt causes (irq_*_q)
 constrain_inputs cfg_mon_irq_events* $from_register $input_hold
