@@ -61,6 +61,8 @@ module bw_fifo_exerciser #(
     end
   endtask
 
+  `include "bw_tb_reset.svh"
+
   initial begin
     int unsigned push_percent;
     int unsigned pop_percent;
@@ -70,7 +72,7 @@ module bw_fifo_exerciser #(
     done = 1'b0;
     errors = 0;
     checks = 0;
-    rst_n = 1'b0;
+    start_reset();
     in_valid = 1'b0;
     in_data = '0;
     out_ready = 1'b0;

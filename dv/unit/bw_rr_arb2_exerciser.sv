@@ -61,6 +61,8 @@ module bw_rr_arb2_exerciser #(
     end
   endtask
 
+  `include "bw_tb_reset.svh"
+
   initial begin
     int unsigned pointer;
     int unsigned density;
@@ -71,7 +73,7 @@ module bw_rr_arb2_exerciser #(
     done = 1'b0;
     errors = 0;
     checks = 0;
-    rst_n = 1'b0;
+    start_reset();
     req = '0;
     accept = 1'b0;
     pointer = 0;

@@ -3,4 +3,5 @@
 ../../rtl/sva/bw_sva_pkg.sv
 ../../rtl/bw_admission.sv
 ../../rtl/sva/bw_admission_sva.sv
++incdir+.
 tb_admission.sv

@@ -810,6 +810,8 @@ module tb_admission;
     st_adm_drop_ahead = 1'b0;
   endtask
 
+  `include "bw_tb_reset.svh"
+
   initial begin
     if (!$value$plusargs("TEST_NAME=%s", test_name)) test_name = "tb_admission";
     errors = 0;
@@ -829,10 +831,7 @@ module tb_admission;
     model_reset();
     idle_inputs();
 
-    // Give the reset a falling edge, since a random start may already hold it low
-    rst_n = 1'b1;
-    #(ClockPeriod / 4);
-    rst_n = 1'b0;
+    start_reset();
 
     test_reset_hold();
     test_hysteresis();

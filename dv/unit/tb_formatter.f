@@ -14,5 +14,6 @@
 ../../rtl/sva/bw_formatter_sva.sv
 ../../rtl/sva/bw_formatter_emit_sva.sv
 ../../rtl/sva/bw_uplink_sched_sva.sv
++incdir+.
 formatter_model_pkg.sv
 tb_formatter.sv

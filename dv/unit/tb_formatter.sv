@@ -1230,6 +1230,8 @@ module tb_formatter;
     return read_latency + extra_delay_max + 1 <= HitsPerPage / 2;
   endfunction
 
+  `include "bw_tb_reset.svh"
+
   // Release the reset and wait out the units' own reset stages before any traffic
   task automatic release_reset();
     @(negedge clk);
@@ -1335,7 +1337,7 @@ module tb_formatter;
     end
 
     // Reset
-    rst_n = 1'b0;
+    start_reset();
     repeat (5) @(posedge clk);
     release_reset();
 

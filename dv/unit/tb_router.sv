@@ -1516,6 +1516,8 @@ module tb_router;
     stop_run();
   endtask
 
+  `include "bw_tb_reset.svh"
+
   initial begin
     if (!$value$plusargs("TEST_NAME=%s", test_name)) test_name = "tb_router";
     model = new();
@@ -1564,7 +1566,7 @@ module tb_router;
     for (int page = 0; page < PoolPages; page++) page_pool.push_back(page);
     page_pool.shuffle();
 
-    rst_n = 1'b0;
+    start_reset();
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     wait_cycles(5);

@@ -2096,6 +2096,8 @@ module tb_slice_table;
     wait_drained(20_000);
   endtask
 
+  `include "bw_tb_reset.svh"
+
   initial begin
     if (!$value$plusargs("TEST_NAME=%s", test_name)) begin
       test_name = "tb_slice_table";
@@ -2120,7 +2122,7 @@ module tb_slice_table;
     view_slot_last = '0;
     tbase_st_local_time = 48'h0000_0000_0100;
     trig_st_floor = '1;
-    rst_n = 1'b0;
+    start_reset();
     cfg_st_start = 1'b0;
     cfg_st_stop = 1'b0;
     cfg_st_arm_valid = 1'b0;

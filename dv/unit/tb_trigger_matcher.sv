@@ -1374,6 +1374,8 @@ module tb_trigger_matcher;
     finish_run("reset");
   endtask
 
+  `include "bw_tb_reset.svh"
+
   initial begin
     if (!$value$plusargs("TEST_NAME=%s", test_name)) test_name = "tb_trigger_matcher";
     errors = 0;
@@ -1391,7 +1393,7 @@ module tb_trigger_matcher;
     ignore_free_drops = 0;
     model_time = '0;
     model_phase = 0;
-    rst_n = 1'b0;
+    start_reset();
     tim_valid = 1'b0;
     tim_kind = 1'b0;
     tim_timestamp = '0;

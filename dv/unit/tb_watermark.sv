@@ -995,6 +995,8 @@ module tb_watermark;
     wait_cycles(10);
   endtask
 
+  `include "bw_tb_reset.svh"
+
   initial begin
     if (!$value$plusargs("TEST_NAME=%s", test_name)) test_name = "tb_watermark";
     errors = 0;
@@ -1016,7 +1018,7 @@ module tb_watermark;
     last_term = "";
     st_wm_cand_valid = 1'b0;
     st_wm_cand = '0;
-    rst_n = 1'b0;
+    start_reset();
     rtr_wm_valid = '0;
     rtr_wm_time = '0;
     rx_wm_activity = '0;
