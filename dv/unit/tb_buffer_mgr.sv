@@ -877,10 +877,12 @@ module tb_buffer_mgr;
 
   // Churn short chains so splices and chases meet on the same lists.
   // Run this after every never-used page is gone, so each allocation is a chase.
+  // Stream 0 writes long chains. Its page takes drain the ready queue, which otherwise stays full,
+  // so a list coming out of a splice finds room to start its chase on the next cycle.
   task automatic test_free_list_race(int rounds);
     int met_before;
     int chased_before;
-    $display("[%0d] free-list race: 8 streams x %0d rounds of release and allocation", cycle,
+    $display("[%0d] free-list race: 8 streams x %0d rounds, stream 0 with long chains", cycle,
              rounds);
     met_before = splice_met_chase;
     chased_before = chase_after_splice;
@@ -889,9 +891,11 @@ module tb_buffer_mgr;
     for (int stream = 0; stream < 8; stream++) begin
       fork
         automatic int stream_index = stream;
+        automatic int chain_limit = (stream == 0) ? 8 : 2;
         begin
           for (int round = 0; round < rounds; round++) begin
-            run_slice(slot_t'(stream_index + 8 * (round % 4)), 2, 2, 1'b0, 1'b0);
+            run_slice(slot_t'(stream_index + 8 * (round % 4)), chain_limit, chain_limit, 1'b0,
+                      1'b0);
           end
         end
       join_none
