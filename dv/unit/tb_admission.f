@@ -4,4 +4,5 @@
 ../../rtl/bw_admission.sv
 ../../rtl/sva/bw_admission_sva.sv
 bw_reset_stage_model.sv
++incdir+.
 tb_admission.sv

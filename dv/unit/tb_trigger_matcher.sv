@@ -1370,6 +1370,8 @@ module tb_trigger_matcher;
     finish_run("reset");
   endtask
 
+  `include "bw_tb_reset.svh"
+
   initial begin
     if (!$value$plusargs("TEST_NAME=%s", test_name)) test_name = "tb_trigger_matcher";
     errors = 0;
@@ -1387,7 +1389,7 @@ module tb_trigger_matcher;
     ignore_free_drops = 0;
     model_time = '0;
     model_phase = 0;
-    rst_n = 1'b0;
+    start_reset();
     tim_valid = 1'b0;
     tim_kind = 1'b0;
     tim_timestamp = '0;
