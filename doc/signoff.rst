@@ -671,6 +671,24 @@ Unit                    Cells after synthesis  Cells after layout  Cell area (um
 
 .. end generated results table
 
+The table was generated from the layouts of the previous release. In this
+release the formatter lane, the configuration unit and the monitor changed
+and were laid out again (``make pnr UNIT=...``), each meeting every check
+of its own layout:
+
+============  ==================  ===============  ===========  ========  =======  ========  =======  ===
+Unit          Cells after layout  Cell area (um²)  Utilization  Setup WC  Hold WC  Setup BC  Hold BC  DRC
+============  ==================  ===============  ===========  ========  =======  ========  =======  ===
+bw_formatter  46,195              6,624.9          53.7%        170.5     52.6     201.2     28.3     0
+bw_config     4,937               654.8            57.9%        179.7     42.1     189.9     33.9     0
+bw_monitor    45,852              7,103.9          55.4%        148.2     14.9     41.8      28.2     0
+============  ==================  ===============  ===========  ========  =======  ========  =======  ===
+
+Each was proved equal to its RTL and passed the reset check. The buffer
+manager, admission control, APB bridge, router, timebase and uplink
+scheduler were laid out again on unchanged RTL and reproduced their rows
+above to the last digit.
+
 Every unit of ``PNR_UNITS`` routed every net with no DRC violation, met
 setup and hold at both corners, was proved equal to its RTL, and passed the
 reset check (``make pnr``). The own trees of the units take 81 ps (APB
@@ -681,9 +699,14 @@ or the budgets move with it. The small units fill more of their core than
 the 50% asked for, because the tap cells and the port buffers are a larger
 share of a small die.
 
-With these layouts, the budget check between units finds 14 signals below
-the wire allowance, 15 failures because ``st_wm_run_start`` has two
-receivers. Most of them pass through a unit from one of its inputs to an
+With the layouts of the previous release, the budget check between units
+found 14 signals below the wire allowance, 15 failures because
+``st_wm_run_start`` has two receivers. In this release the configuration
+unit drives ``cfg_mon_req`` and ``cfg_mon_req_valid`` from flops, and its
+new layout puts them at 197.3 and 140.2 ps, so the monitor now times
+``cfg_mon_req_valid`` in the register class too. The table below keeps the
+other 12 signals. The check was not run again over all 14 units in this
+release, so the generated budget table above is the previous release's. Most of them pass through a unit from one of its inputs to an
 output in the same cycle, so the arrival includes the input budget, which
 the third-of-a-cycle register class made 139 ps later. Each of them was
 checked against the three classes on the routed figures. For twelve of
@@ -722,16 +745,6 @@ The table gives the worst path of each.
      - ``u_free.head_valid_q`` in the buffer manager
      - Page assembly's take logic, in a loop of one cycle through both
        units
-   * - ``cfg_mon_req``
-     - 679.2 / 556
-     - The bridge's request flops through ``apb_cfg_req``
-     - ``u_links.snap_counters_q`` in the monitor
-     - Passed through the configuration unit
-   * - ``cfg_mon_req_valid``
-     - 707.6 / 834
-     - The bridge's request flops through ``apb_cfg_req``
-     - ``u_links.link_select_q`` in the monitor
-     - The configuration unit's address decode
    * - ``rx_wm_activity``
      - 449.6 / 556
      - ``word_valid_s1`` in the receiver

@@ -377,10 +377,10 @@ state, and no signal inside the design. Each bin is one point.
      - Bins
      - Sampled at
    * - ``cg_close``
-     - watermark, depth, forced, stop
+     - watermark, depth, forced, run_stop
      - The close reason of every slice record, from flags 1 to 3 of T0.
    * - ``cg_early``
-     - watermark, depth, forced, stop, truncation
+     - watermark, depth, forced, run_stop, truncation
      - Every slice record that the scoreboard counts as early, because its
        first beat came before the model's close (or, for a forced close,
        its H4 lacks flag 2). The close reason is read from flags 1 to 3 of

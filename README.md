@@ -164,22 +164,27 @@ because synthesis relaxes the whole clock when one path misses by far.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cells (flops) | none | 898,341 (226,043) | `make synth` |
-| Cell area | none | 353,575 um² | `make synth` |
-| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -177.1 ps | `make synth` |
-| Total negative setup slack, netlist | 0 ps | -3,340.3 ps | `make synth` |
-| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +25 ps | `make synth` |
-| Failing path groups, netlist | 0 | 4 | `make synth` |
-| Path groups within 50 ps of the clock, netlist, failing ones included | 0 | 15 | `make synth` |
+| Cells (flops) | none | 899,932 (226,080) | `make synth` |
+| Cell area | none | 353,689 um² | `make synth` |
+| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | +9.5 ps | `make synth` |
+| Total negative setup slack, netlist | 0 ps | 0 ps | `make synth` |
+| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +33 ps | `make synth` |
+| Failing path groups, netlist | 0 | 0 | `make synth` |
+| Path groups within 50 ps of the clock, netlist, failing ones included | 0 | 5 | `make synth` |
 
 The summary of `make synth` lists every path group within 50 ps of the
-clock by unit, failing or not. The paths that still fail are listed in the
-known issues. Two runs on the same RTL give the same figures, but a small
-change anywhere moves paths in untouched units by tens of ps. Runs in this
-release after each round of RTL changes gave -139.1, -127.1, -66.8, -38.5
-and +4.7 ps before the figure above. The +4.7 ps run met the clock with no
-failing group and differed from the final RTL only in a split of the
-watermark forecast's end subtraction.
+clock by unit, failing or not. The worst is a formatter lane's pair buffer
+(+9.5 ps, 10 levels from the pair walk's event flag), then the watermark
+tracker's depth cycles (+34.1 ps), the monitor's counter snapshot (+38.1 ps),
+the buffer manager's free-list state (+38.8 ps) and the router window's base
+(+41.9 ps). Two runs on the same RTL give the same figures, but a small
+change anywhere moves paths in untouched units by tens of ps. The previous
+RTL missed by 177.1 ps in the lane's block job queue head and by 53.2 ps in
+its block carry, both from the queue's count, and by 47.2 ps in the
+monitor's snapshot from the bridge's request. The lane now keeps the queue's
+empty and full flags in registers of their own and forms the block start's
+page terms from the job, and the configuration unit registers the monitor
+request, which closed all three.
 
 ### Layout of units
 
@@ -194,19 +199,27 @@ lane are laid out once, because the top holds 24 and 4 copies of the same
 RTL. `doc/signoff.rst` gives the flow, the port budgets and what was not
 run.
 
+In this release the RTL of the formatter lane, the configuration unit and
+the monitor changed, and their rows below come from new layouts. The buffer
+manager, admission control, APB bridge, router, timebase and uplink
+scheduler, whose RTL did not change, were laid out again and gave the same
+figures to the last digit. The rows of the trigger matcher, page assembly,
+link receiver, watermark tracker and slice table are from their previous
+layouts of the same RTL.
+
 | Unit | Cells after layout | Cell area (um²) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Equivalence |
 |---|---|---|---|---|---|---|---|
 | `bw_timebase` | 1,355 | 169.5 | 59.7% | 102.6 / 240.4 | 43.5 / 31.2 | 0 | proved |
 | `bw_apb_bridge` | 862 | 105.5 | 62.0% | 702.9 / 773.5 | 43.6 / 24.3 | 0 | proved |
 | `bw_admission` | 790 | 73.6 | 84.9% | 363.3 / 385.9 | 63.1 / 30.8 | 0 | proved |
 | `bw_trigger_matcher` | 19,230 | 2,778.6 | 54.1% | 105.5 / 179.6 | 22.0 / 29.5 | 0 | proved |
-| `bw_monitor` | 45,948 | 7,125.4 | 55.5% | 71.6 / 45.2 | 18.0 / 26.4 | 0 | proved |
-| `bw_config` | 4,843 | 634.8 | 57.3% | 125.4 / 205.1 | 46.5 / 33.3 | 0 | proved |
+| `bw_monitor` | 45,852 | 7,103.9 | 55.4% | 148.2 / 41.8 | 14.9 / 28.2 | 0 | proved |
+| `bw_config` | 4,937 | 654.8 | 57.9% | 179.7 / 189.9 | 42.1 / 33.9 | 0 | proved |
 | `bw_page_assembly` | 113,217 | 15,960.1 | 55.0% | 103.9 / 193.5 | 74.5 / 33.0 | 0 | proved |
 | `bw_uplink_sched` | 2,510 | 317.9 | 58.7% | 39.3 / 76.7 | 44.9 / 27.6 | 0 | proved |
 | `bw_link_rx` | 17,837 | 2,469.2 | 53.6% | 345.5 / 332.3 | 48.5 / 32.0 | 0 | proved |
 | `bw_watermark` | 51,997 | 7,477.3 | 54.1% | 37.7 / 35.9 | 38.4 / 24.5 | 0 | proved |
-| `bw_formatter` | 45,972 | 6,593.0 | 53.5% | 126.8 / 185.5 | 49.7 / 30.0 | 0 | proved |
+| `bw_formatter` | 46,195 | 6,624.9 | 53.7% | 170.5 / 201.2 | 52.6 / 28.3 | 0 | proved |
 | `bw_slice_table` | 78,298 | 10,974.4 | 55.4% | 12.0 / 111.9 | 48.3 / 25.0 | 0 | proved |
 | `bw_hit_router` | 42,455 | 5,836.0 | 55.1% | 112.4 / 27.5 | 40.0 / 26.1 | 0 | proved |
 | `bw_buffer_mgr` | 194,401 | 235,546.4 | 36.2% | 124.7 / 84.5 | 50.7 / 11.8 | 0 | proved |
@@ -297,25 +310,19 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
 
 ## Known issues
 
-- Synthesis of the whole top misses the 600 MHz clock at the slow corner on
-  the netlist by 177.1 ps after two rounds of path fixes in this release
-  (`make synth`). The worst group is a formatter lane's block buffer head
-  (`u_walk.u_block_buf.g_head.head_q`, 21 levels from the buffer's count),
-  then the lane's block carry (-53.2 ps), the monitor's counter snapshot
-  (-47.2 ps) and the watermark tracker's link times (-31.2 ps), with 11
-  more groups within 50 ps. The layout estimate meets the clock with 25 ps
-  to spare. The best run of this release met the clock with 4.7 ps (see
-  Synthesis). The units meet the clock in their own layouts (`make pnr`).
 - Each unit is laid out against its own port budgets, and the block has not
-  been laid out or timed as one. The budget check between units finds 14
-  signals whose driver's routed arrival leaves less than the 167 ps wire
-  allowance before the receiver's budget (`make pnr`). For twelve of them
-  no budget class fits both sides on the routed figures, so each needs an
-  RTL change. Most pass through a unit in the same cycle, such as the
-  scheduler's lane pick between the slice table and the formatter lanes,
-  the slice table's run start and trigger ready, and the configuration
-  unit's monitor request. `doc/signoff.rst` lists each with its start, end
-  and the side that forms it. The unit constraints have no clock
+  been laid out or timed as one. The last budget check over every unit
+  found 14 signals whose driver's routed arrival leaves less than the
+  167 ps wire allowance before the receiver's budget (`make pnr`). The
+  configuration unit's monitor request and its valid now leave flops and
+  arrive at 197.3 and 140.2 ps in the unit's new layout, so 12 remain on
+  the routed figures of this release's layouts. The check itself was not
+  run again over all 14 units in this release. Most of the 12 pass through
+  a unit in the same cycle, such as the scheduler's lane pick between the
+  slice table and the formatter lanes and the slice table's run start and
+  trigger ready, and the page take between the buffer manager and page
+  assembly is a loop of one cycle through both units. `doc/signoff.rst`
+  lists each with its start, end and the side that forms it. The unit constraints have no clock
   uncertainty. The smallest setup margin of a unit layout at the slow corner
   is 12.0 ps (slice table) and at the fast corner 27.5 ps (router), and the
   smallest hold margin is 11.8 ps (buffer manager, fast corner).
@@ -378,21 +385,24 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   its 40 entries while the window catches up after a long XOFF.
 - The top-level scoreboard cannot tell which frames a receiver dropped, so
   receiver overflow is checked exactly only in the receiver's own testbench.
-- Release 1.0 is not made, because `make synth` misses the clock (first
-  item). Cluster encoding of slice bodies (record format 4), the first item
-  of the later work, is not built.
+- Release 1.0 is not made, because the budget check between units still
+  fails on 12 signals, so `make pnr` does not pass as a whole. Cluster
+  encoding of slice bodies (record format 4), the first item of the later
+  work, is not built.
 - The whole test list has not been run under Verilator on this release's
   RTL (`make test SIM=verilator`). CI runs the primitive tests and the
   coverage selection under Verilator.
 - The specification does not say how a receiver counts the hits and
   trailer of the frame whose header completes the lock run, so no test
   checks that case.
-- `env.wait_mid_record`, which `tb_top_addback_waiting` and
-  `tb_top_hold_unmasked` use, counts beats from wherever the current record
-  is when it is called, so it can raise XOFF near a record's end (found by
-  reasoning). The r2 admission tests had the same fault, which made them
-  miss overload once the buffer manager's read latency grew, and now count
-  from a record's first beat and fail if the record ends in XOFF.
+- An equivalence proof that times out in `make equiv` leaves its solver
+  running, because the runner ends only its own child. It was seen when a
+  branch's change to the watermark tracker left row 59 undecided.
+- `make lint` runs slang on the design but not on the testbench. slang is
+  clean on the top-level file lists except `dv/tests/bw_top_ecc.f`, where
+  the ECC tests write bits inside the RAM macro models from the testbench.
+- Make expands `$|` and `$'` inside `TESTS`, so an anchor at the end of a
+  pattern must be written `$$`.
 - Verilator counts a line point per block of statements rather than per
   source line, so the line figure of `make coverage` is coarser than its
   name suggests.
