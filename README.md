@@ -395,9 +395,6 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
 - The specification does not say how a receiver counts the hits and
   trailer of the frame whose header completes the lock run, so no test
   checks that case.
-- An equivalence proof that times out in `make equiv` leaves its solver
-  running, because the runner ends only its own child. It was seen when a
-  branch's change to the watermark tracker left row 59 undecided.
 - `make lint` runs slang on the design but not on the testbench. slang is
   clean on the top-level file lists except `dv/tests/bw_top_ecc.f`, where
   the ECC tests write bits inside the RAM macro models from the testbench.
