@@ -136,10 +136,10 @@ These work in this release and are covered by the tests named in
 | Formal proofs | each proof passes | 6 of 6: page conservation and closure despite a dead link proved by k-induction, slice order checked to depth 10, and their three cover runs | `make formal` |
 | Mutants | every row killed or proved equivalent, at most 2 waived | 91 rows: 72 killed, 17 proved equivalent, 2 waived | `make mutants`, `make equiv` |
 
-The full-load, overload and trigger-rate figures were measured on the RTL
-of the previous release before its last timing changes to the watermark
-tracker and page assembly, and before this release's block queue flags in
-the formatter lane and registered monitor request. The formatter and
+The full-load, overload and trigger-rate figures were measured on earlier
+RTL, before the last timing changes to the watermark tracker and page
+assembly, the formatter lane's block queue flags and the registered
+monitor request. The formatter and
 tracker changes keep every cycle at the ports, and the monitor request adds
 a cycle only to register reads of the monitor, so they were not run again. The full-load runs drive every link at
 one PHY word per tick, 40 us of skew
