@@ -129,10 +129,10 @@ These work in this release and are covered by the tests named in
 | Hits lost on the same load under HOLD | 0 | 0 of 3,694,281 | `make overload` |
 | Reconfiguration, 20 random commits of slice length, window, mask, uplink count and policy under full load | no hit lost, duplicated or in the wrong epoch | met (`tb_top_reconfig`) | `make test` |
 | Reconfiguration over all six fields, mode included, with the schedule drawn from the seed before the run | the same | met at seeds 1, 2 and 3 | `make test` |
-| Tests of `dv/tests.list` | every test passes | 308 of 308 pass, none listed as a known issue | `make test` |
+| Tests of `dv/tests.list` | every test passes | 308 of 308 pass, none listed as a known issue. In a run on a machine at a load average of 40 to 100, `tb_top_reconfig` at seeds 1 and 2 stopped at the 600 s run limit and then passed when run alone (71 to 317 s on a quiet machine) | `make test` |
 | Tests of `dv/tests.list` under Verilator | every test passes | not run on this release's RTL | `make test SIM=verilator` |
-| Line and branch coverage of `rtl/`, the CI selection of `dv/coverage/tests.list` under Verilator | 90% each | not measured on this release's RTL, whose coverage run had not finished; the previous release's RTL gave lines 1,194 of 1,226 points (97.4%) and branches 1,453 of 1,472 (98.7%), exclusions with reasons in `dv/coverage/exclusions.tsv` | `make coverage` |
-| Test plan cover points | every point hit or listed with a reason | not measured on this release's RTL; the previous release's RTL hit 86 of 95, the other 9 listed with reasons in `dv/coverage/unreached.tsv` | `make coverage` |
+| Line and branch coverage of `rtl/`, the CI selection of `dv/coverage/tests.list` under Verilator | 90% each | lines 1,227 of 1,254 points (97.8%), branches 1,502 of 1,514 (99.2%), exclusions with reasons in `dv/coverage/exclusions.tsv` | `make coverage` |
+| Test plan cover points | every point hit or listed with a reason | 86 of 95 hit, the other 9 listed with reasons in `dv/coverage/unreached.tsv` | `make coverage` |
 | Formal proofs | each proof passes | 6 of 6: page conservation and closure despite a dead link proved by k-induction, slice order checked to depth 10, and their three cover runs | `make formal` |
 | Mutants | every row killed or proved equivalent, at most 2 waived | 91 rows: 72 killed, 17 proved equivalent, 2 waived | `make mutants`, `make equiv` |
 
@@ -369,10 +369,7 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   lemmas that tie the harness to the slot state, a harness limit of 16 open
   slices, and a rising-ID check that does not fail falsely after a lane
   idles for 2^31 slices.
-- `make coverage` has not finished on this release's RTL, so its figures in
-  the table are the previous release's. CI runs it on every landing.
-- 9 of the 95 cover points were not reached by the CI selection on the
-  previous release's RTL, each
+- 9 of the 95 cover points were not reached by the CI selection, each
   listed with its reason in `dv/coverage/unreached.tsv`. Early dispatch
   meeting a truncation is reached only by `tb_top_adm_late_truncate`,
   which is left out of the selection for its build time.
