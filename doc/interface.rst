@@ -179,11 +179,13 @@ Local time
 The block keeps a 48-bit local tick time that advances by one every 15
 cycles. A core reset clears it to zero, and it first reads one 15 cycles
 after the core leaves reset (edge 19 in the count of Clocks and resets). It
-is loaded with ``START_TIME`` when a run is started. Every TIME
-message loads it with the message timestamp extended to 48 bits as below,
-two cycles after the message. Local time keeps advancing through link
-silence and XOFF. TRIGGER messages go to the trigger matcher (see Triggered
-mode).
+is loaded with ``START_TIME`` when a run is started. Every TIME message
+loads it with the message timestamp extended to 48 bits as below, two cycles
+after the message. With the message in cycle ``a``, words and timing
+messages presented from cycle ``a + 3`` are extended against the new time,
+and those presented up to cycle ``a + 2`` against the old one. Local time
+keeps advancing through link silence and XOFF. TRIGGER messages go to the
+trigger matcher (see Triggered mode).
 
 Extension of 24-bit timestamps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -244,12 +246,13 @@ The trailer is not covered.
 Lock
 ~~~~
 
-After reset a receiver is unlocked. It locks after four consecutive
-well-formed control words (header, trailer or idle type). Hit words neither
-count towards lock nor break the run, and a word of unknown type starts the
-count again. The word that completes the run is still handled as unlocked,
-so a header there starts a frame that is ignored. While unlocked the
-receiver passes nothing on and counts no error.
+After reset a receiver is unlocked. It locks after four consecutive control
+words of header, trailer or idle type, whatever their other fields. Hit
+words neither count towards lock nor break the run, and a word of unknown
+type starts the count again. The word that completes the run is still
+handled as unlocked, so a header there starts a frame that is ignored. Its
+hit words and trailer are dropped without counting an error, a frame or a
+hit. While unlocked the receiver passes nothing on and counts no error.
 
 A locked receiver loses lock after four error events in a row with no good
 frame or good idle between them, and counts one lock loss. Overflows are not
@@ -520,14 +523,14 @@ for a lane, the record is offered to the uplink scheduler in cycle
 ``c + 1``. After any record is loaded in cycle ``c``, the next early
 dispatch can be decided in cycle ``c + 3`` at the earliest.
 
-Once dispatched, the record's header leaves at once. A link's block is sent
-only after that link's chain for the slice is final. A chain is final once
-a later hit or idle of the link has ended it, or the slice has closed, and
-every write of the chain has reached the buffer. Blocks are sent in an
-order the block chooses, each naming its link, and no link appears twice.
-The trailer follows the last block once the slice is complete. The lane
-waits without holding a buffer read port, so other lanes read at full rate
-meanwhile.
+Once dispatched, the record's header leaves once its uplink has taken the
+previous record's last beats. A link's block is sent only after that link's
+chain for the slice is final. A chain is final once a later hit or idle of
+the link has ended it, or the slice has closed, and every write of the chain
+has reached the buffer. Blocks are sent in an order the block chooses, each
+naming its link, and no link appears twice. The trailer follows the last
+block once the slice is complete. The lane waits without holding a buffer
+read port, so other lanes read at full rate meanwhile.
 
 .. list-table:: A started record meets a close or an error
    :header-rows: 1
@@ -598,6 +601,7 @@ Hit outcomes
 ~~~~~~~~~~~~
 
 Every hit of a good frame ends in exactly one of these counters of its link.
+The first row whose condition holds gives the outcome.
 
 .. list-table:: Hit outcomes
    :header-rows: 1
@@ -1185,14 +1189,14 @@ trailer layout.
    * - H1
      - Slice ID, or event ID.
    * - H2
-     - Start time [31:0]. For an event, the window start ``T - before``.
+     - Start time [31:0]. For an event, the window start after clipping.
    * - H3
      - [15:0] start time [47:32], [25:16] ``before`` for an event and zero
        for a slice, [31:26] zero.
    * - H4
      - [31] mode (0 streaming, 1 triggered), [30:28] uplink count, [27:21]
        zero, [20:8] slice ticks, or for an event the window length
-       ``before + after + 1``, [7:0] record flags as known when the record
+       after clipping, [7:0] record flags as known when the record
        starts (bits 0 to 5).
    * - H5
      - [23:0] link mask of the slice (for an event, of the slice that holds
@@ -1309,12 +1313,16 @@ Uplink assignment and XOFF
 
 Each record goes whole to one uplink, the lowest-numbered idle uplink among
 the first ``UPLINKS`` (2 or 4, from the slice's epoch) whose ``up_xoff`` is
-low. A record waits while none qualifies. Because records are assigned in
-order and an uplink carries one record at a time, slice IDs rise on every
-uplink, and every slice ID of a streaming epoch between the first and the
-last of a run appears on exactly one uplink. Event IDs do the same. Slice
-records and event records are two sequences, and the order between a slice
-record and an event record is set by the block.
+low. An uplink is idle once its lane has handed its record's last beat to
+the uplink's register slice, which holds two beats. A record's header can
+therefore wait behind the last two beats of the record before it, and a
+record assigned later to another uplink can start first. A record waits
+while none qualifies. Because records are assigned in order and an uplink
+carries one record at a time, slice IDs rise on every uplink, and every
+slice ID of a streaming epoch between the first and the last of a run
+appears on exactly one uplink. Event IDs do the same. Slice records and
+event records are two sequences, and the order between a slice record and an
+event record is set by the block.
 
 When ``up_xoff[u]`` is sampled high, uplink ``u`` presents no new beat from
 the third cycle on, so at most three beats are transferred after the cycle in
@@ -1339,12 +1347,12 @@ COMMIT write while a commit or a START is validating, and for a
 TRIGGER_LATENCY write while a triggered slice is open or a triggered set is
 armed (the write has no effect).
 
-An access that starts while the core is in reset is held for up to 12
-``pclk`` cycles and then answered with PSLVERR. The 12 cycles count from the
-first ``pclk`` edge of the access phase (PSEL and PENABLE high). The bridge
-learns that the core reset has ended through a two-flop synchronizer on
-``pclk``, so the access is served normally when edge 4 of the core's release
-comes at least three ``pclk`` edges before the twelfth. This holds for a
+An access that starts while the core is in reset is answered with PSLVERR
+at the fourteenth ``pclk`` edge of its access phase, counting the first edge
+at which PSEL and PENABLE are high as the first, so PREADY is low at the
+thirteen edges before it. It is served normally instead when edge 4 of the
+core's release comes before the ninth of those edges, and answered with
+PSLVERR when edge 4 comes after the ninth. This holds for a
 ``pclk`` up to about four times faster than ``clk``.
 
 Some registers have further rules. Selecting a link of 24 or more
@@ -1476,8 +1484,9 @@ Register map
      - EPOCH
      - RO
      - 0
-     - [15:0] epoch of the newest opened slice, [31:16] epoch of the newest
-       emitted record
+     - [15:0] epoch of the newest opened slice, [31:16] newest epoch, in
+       serial-number order, of the records whose last beat has been taken
+       (for an event, its own epoch, as in H0)
    * - 0x07C
      - NEWEST_SLICE
      - RO
@@ -1593,7 +1602,9 @@ Register map
      - HIST[i], i = 0 to 15
      - RO
      - 0
-     - Ticks spent with PAGES_USED[12:9] = i (8,192 counts in bin 15)
+     - Ticks spent with PAGES_USED[12:9] = i (8,192 counts in bin 15). A
+       START or a TIME message restarts the tick, so each reload can drop
+       part of one tick from the histogram.
    * - 0x180
      - HIST_CLEAR
      - WO
@@ -1605,7 +1616,8 @@ Register map
      - 0
      - Largest local time at a record's last beat minus its slice's end,
        in ticks. A record that ends before its slice's end (after a STOP)
-       counts as zero.
+       counts as zero. For an event, its slice is the first slice that its
+       window covers.
    * - 0x188
      - ECC_CORRECTED
      - RO
@@ -1727,6 +1739,10 @@ interrupt cause 0 is set. If it is refused, COMMIT_STATUS shows done, not
 accepted and the reason, cause 1 is set, and no run starts. Either way the
 pages are given back first (see Free pages). START is ignored while a run is
 running or a stopped run is still draining.
+
+A hit is judged against the run when it reaches the window. A hit whose
+trailer is presented at most 506 cycles before the run starts can therefore
+be placed or counted PRERUN, and a test must allow either.
 
 CONTROL.STOP closes every open slice. When every slice of the run has been
 emitted and its pages freed, STATUS.drained is set and cause 2 is set. STOP

@@ -392,9 +392,6 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
 - The whole test list has not been run under Verilator on this release's
   RTL (`make test SIM=verilator`). CI runs the primitive tests and the
   coverage selection under Verilator.
-- The specification does not say how a receiver counts the hits and
-  trailer of the frame whose header completes the lock run, so no test
-  checks that case.
 - `make lint` runs slang on the design but not on the testbench. slang is
   clean on the top-level file lists except `dv/tests/bw_top_ecc.f`, where
   the ECC tests write bits inside the RAM macro models from the testbench.
