@@ -314,7 +314,7 @@ check it as well.
      - Slice records leave the slice table in ID order with no streaming
        slice passed over, and each lane receives rising slice IDs. Bounded,
        depth 10.
-     - ``bw_slice_table_slots_sva``, ``bw_uplink_sched_sva``
+     - ``bw_slice_table_slots_sva``, ``bw_uplink_order_sva``
    * - ``closure``
      - The oldest open slice closes within 7 cycles once every link of its
        mask has passed its end or has been silent for ``LINK_TIMEOUT``

@@ -42,6 +42,7 @@ module bw_slice_table_sva
     // Internal state
     input logic start_fire,
     input slot_info_t [NumSlots-1:0] slot_info_q,
+    input link_mask_t [NumSlots-1:0] slot_dead_mask_q,
     input depth_t open_count_q,
     input logic window_full,
     input cfg_set_t cur_set_q,
@@ -95,6 +96,7 @@ module bw_slice_table_sva
   slice_id_t slot_trig_id_last_q[NumSlots];
   slot_mask_t slot_trig_older;
   logic rec_valid_last_q;
+  link_mask_t covered_dead_mask;
 
   assign open_take = st_rtr_open_valid && rtr_st_open_ready;
   assign close_take = st_rtr_close_valid && rtr_st_close_ready;
@@ -294,10 +296,26 @@ module bw_slice_table_sva
     window_full == (open_count_q >= next_set_q.depth))
   else bw_sva_pkg::fail($sformatf("%m"));
 
-  // Dead links of a record lie in its mask
-  a_dead_in_mask :
+  // Collect the links dead at the close of every slice an event covers
+  always_comb begin
+    covered_dead_mask = '0;
+    for (int count = 0; count < NumSlots; count++) begin
+      if (slot_count_t'(count) < st_us_rec.slot_count) begin
+        covered_dead_mask = covered_dead_mask | slot_dead_mask_q[st_us_rec.slot+SlotW'(count)];
+      end
+    end
+  end
+
+  // A slice record names only dead links of its own mask. An event can straddle two epochs, so
+  // its dead links are those of its covered slices, whatever the mask of the slice holding T.
+  a_slice_dead_in_mask :
   assert property (@(posedge clk) disable iff (!rst_n)
-    st_us_rec_valid |-> (st_us_rec.dead_mask & ~st_us_rec.link_mask) == '0)
+    st_us_rec_valid && !st_us_rec.is_event |-> (st_us_rec.dead_mask & ~st_us_rec.link_mask) == '0)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_event_dead_covered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    st_us_rec_valid && st_us_rec.is_event |-> st_us_rec.dead_mask == covered_dead_mask)
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // Opens and closes in ID order, oldest first
@@ -460,6 +478,7 @@ bind bw_slice_table bw_slice_table_sva u_bw_slice_table_sva (
     .st_fmt_done(st_fmt_done),
     .start_fire(start_fire),
     .slot_info_q(slot_info_q),
+    .slot_dead_mask_q(slot_dead_mask_q),
     .open_count_q(open_count_q),
     .window_full(window_full),
     .cur_set_q(cur_set_q),

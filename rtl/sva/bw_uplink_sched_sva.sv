@@ -9,7 +9,6 @@ module bw_uplink_sched_sva
     input logic [UplinkW:0] st_us_rec_uplinks,
     input logic us_st_rec_ready,
     input logic [NumUplinks-1:0] us_fmt_start_valid,
-    input rec_t us_fmt_rec,
     input logic [NumUplinks-1:0] fmt_us_idle,
     input logic [NumUplinks-1:0] fmt_us_tvalid,
     input logic [NumUplinks-1:0] fmt_us_tlast,
@@ -28,13 +27,7 @@ module bw_uplink_sched_sva
   logic [NumUplinks-1:0] lane_eligible;
   logic [NumUplinks-1:0] xoff_seen_q;
   logic [NumUplinks-1:0][2:0] xoff_beats_q;
-  logic [NumUplinks-1:0] record_first_q;
-  logic [NumUplinks-1:0] record_event;
-  logic [NumUplinks-1:0][1:0] id_known_q;
-  logic [NumUplinks-1:0][1:0][SliceIdW-1:0] last_id_q;
   logic [NumUplinks-1:0] lane_busy_q;
-  logic [NumUplinks-1:0] start_seen_q;
-  slice_id_t [NumUplinks-1:0] start_last_q;
 
   assign up_fire = up_tvalid & up_tready;
 
@@ -61,32 +54,6 @@ module bw_uplink_sched_sva
     end
   end
 
-  // Take the record type from H0 of a first beat
-  always_comb begin
-    for (int uplink = 0; uplink < NumUplinks; uplink++) begin
-      record_event[uplink] = (up_tdata[uplink][27:24] == 4'd1);
-    end
-  end
-
-  // Track the slice ID or event ID (H1) of each record per uplink, one sequence per record type
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      record_first_q <= '1;
-      id_known_q <= '0;
-      last_id_q <= '0;
-    end else begin
-      for (int uplink = 0; uplink < NumUplinks; uplink++) begin
-        if (up_fire[uplink]) begin
-          record_first_q[uplink] <= up_tlast[uplink];
-          if (record_first_q[uplink]) begin
-            id_known_q[uplink][record_event[uplink]] <= 1'b1;
-            last_id_q[uplink][record_event[uplink]]  <= up_tdata[uplink][63:32];
-          end
-        end
-      end
-    end
-  end
-
   // Track lane ownership from start to last beat
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -97,21 +64,6 @@ module bw_uplink_sched_sva
           lane_busy_q[lane] <= 1'b1;
         end else if (fmt_us_tvalid[lane] && us_fmt_tready[lane] && fmt_us_tlast[lane]) begin
           lane_busy_q[lane] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Slice ID of the last slice record started on each lane
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      start_seen_q <= '0;
-      start_last_q <= '0;
-    end else begin
-      for (int lane = 0; lane < NumUplinks; lane++) begin
-        if (us_fmt_start_valid[lane] && !us_fmt_rec.is_event) begin
-          start_seen_q[lane] <= 1'b1;
-          start_last_q[lane] <= us_fmt_rec.slice_id;
         end
       end
     end
@@ -166,24 +118,6 @@ module bw_uplink_sched_sva
     a_xoff_bound :
     assert property (@(posedge clk) disable iff (!rst_n) xoff_beats_q[uplink] <= 3'(XoffMaxBeats))
     else bw_sva_pkg::fail($sformatf("%m"));
-
-    // Slice records reach each lane in rising ID order
-    a_start_rising :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        us_fmt_start_valid[uplink] && !us_fmt_rec.is_event && start_seen_q[uplink] |->
-        $signed(
-        us_fmt_rec.slice_id - start_last_q[uplink]
-    ) > 0)
-    else bw_sva_pkg::fail($sformatf("%m"));
-
-    // Rising slice IDs and rising event IDs
-    a_id_rising :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        up_fire[uplink] && record_first_q[uplink] && id_known_q[uplink][record_event[uplink]] |->
-        $signed(
-        up_tdata[uplink][63:32] - last_id_q[uplink][record_event[uplink]]
-    ) > 0)
-    else bw_sva_pkg::fail($sformatf("%m"));
   end
 
 endmodule
@@ -195,7 +129,6 @@ bind bw_uplink_sched bw_uplink_sched_sva u_uplink_sched_sva (
     .st_us_rec_uplinks(st_us_rec.uplinks),
     .us_st_rec_ready(us_st_rec_ready),
     .us_fmt_start_valid(us_fmt_start_valid),
-    .us_fmt_rec(us_fmt_rec),
     .fmt_us_idle(fmt_us_idle),
     .fmt_us_tvalid(fmt_us_tvalid),
     .fmt_us_tlast(fmt_us_tlast),
