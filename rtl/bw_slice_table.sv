@@ -89,6 +89,7 @@ module bw_slice_table
     output logic st_us_rec_valid,
     output rec_t st_us_rec,
     input logic us_st_rec_ready,
+    input logic [NumUplinks-1:0] us_st_start_lane,
     input logic [NumUplinks-1:0] fmt_st_done_valid,
     input lane_done_t [NumUplinks-1:0] fmt_st_done,
     input logic [NumUplinks-1:0] us_st_last_beat,
@@ -236,7 +237,6 @@ module bw_slice_table
   slot_t lat_st_pick_slot;
   logic [LatencyW-1:0] st_lat_pick_start;
   slice_ticks_t st_lat_pick_ticks;
-  epoch_t st_lat_pick_epoch;
   slot_mask_t lat_st_pending_slots;
   epoch_t lat_st_emitted_epoch;
   logic unused_local_time_high;
@@ -577,7 +577,6 @@ module bw_slice_table
   // Completions and latency
   assign st_lat_pick_start = slot_info_q[lat_st_pick_slot].start[LatencyW-1:0];
   assign st_lat_pick_ticks = slot_info_q[lat_st_pick_slot].set.slice_ticks;
-  assign st_lat_pick_epoch = slot_info_q[lat_st_pick_slot].epoch;
 
   bw_slice_table_latency #(
       .LatencyW(LatencyW)
@@ -586,13 +585,14 @@ module bw_slice_table
       .rst_n(local_rst_n),
       .st_lat_run_start(start_fire),
       .st_lat_local_time(tbase_st_local_time[LatencyW-1:0]),
+      .us_st_start_lane(us_st_start_lane),
+      .st_lat_rec_epoch(st_us_rec.epoch),
       .fmt_st_done_valid(fmt_st_done_valid),
       .fmt_st_done(fmt_st_done),
       .us_st_last_beat(us_st_last_beat),
       .lat_st_pick_slot(lat_st_pick_slot),
       .st_lat_pick_start(st_lat_pick_start),
       .st_lat_pick_ticks(st_lat_pick_ticks),
-      .st_lat_pick_epoch(st_lat_pick_epoch),
       .lat_st_pending_slots(lat_st_pending_slots),
       .lat_st_emitted_epoch(lat_st_emitted_epoch),
       .st_mon_latency_valid(st_mon_latency_valid),

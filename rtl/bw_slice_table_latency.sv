@@ -1,4 +1,4 @@
-// Slice latency and emitted epoch
+// Record latency and emitted epoch
 
 module bw_slice_table_latency
   import bw_pkg::*;
@@ -10,6 +10,10 @@ module bw_slice_table_latency
     input logic st_lat_run_start,
     input logic [LatencyW-1:0] st_lat_local_time,
 
+    // Lane that takes each record and the record's epoch
+    input logic [NumUplinks-1:0] us_st_start_lane,
+    input epoch_t st_lat_rec_epoch,
+
     // Lane completions, and the last beat of each record leaving its uplink
     input logic [NumUplinks-1:0] fmt_st_done_valid,
     input lane_done_t [NumUplinks-1:0] fmt_st_done,
@@ -19,7 +23,6 @@ module bw_slice_table_latency
     output slot_t lat_st_pick_slot,
     input logic [LatencyW-1:0] st_lat_pick_start,
     input slice_ticks_t st_lat_pick_ticks,
-    input epoch_t st_lat_pick_epoch,
 
     // Queued completion slots
     output slot_mask_t lat_st_pending_slots,
@@ -31,6 +34,10 @@ module bw_slice_table_latency
 
   localparam int unsigned PartW = 16;
 
+  logic [NumUplinks-1:0] start_lane_q;
+  epoch_t start_epoch_q;
+  epoch_t lane_epoch_q[NumUplinks];
+  epoch_t done_epoch_q[NumUplinks];
   logic [NumUplinks-1:0] waiting_q;
   logic [NumUplinks-1:0] pending_q;
   slot_t slot_q[NumUplinks];
@@ -38,6 +45,7 @@ module bw_slice_table_latency
   logic [NumUplinks-1:0] pick;
   logic pick_valid;
   logic [LatencyW-1:0] pick_time;
+  epoch_t pick_epoch;
 
   logic valid_s1;
   logic [LatencyW-1:0] start_s1;
@@ -71,16 +79,32 @@ module bw_slice_table_latency
     pick_valid = |pending_q;
     lat_st_pick_slot = '0;
     pick_time = '0;
+    pick_epoch = '0;
     lat_st_pending_slots = '0;
     for (int lane = 0; lane < NumUplinks; lane++) begin
       if (pick[lane]) begin
         lat_st_pick_slot = slot_q[lane];
         pick_time = time_q[lane];
+        pick_epoch = done_epoch_q[lane];
       end
       if (pending_q[lane] || waiting_q[lane]) begin
         lat_st_pending_slots[slot_q[lane]] = 1'b1;
       end
     end
+  end
+
+  // Register the lane pick, which reaches the unit late through the scheduler. A lane completes
+  // no earlier than eight beats after its start, so the registered epoch is always in place.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_lane_q <= '0;
+    end else begin
+      start_lane_q <= us_st_start_lane;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    start_epoch_q <= st_lat_rec_epoch;
   end
 
   // Take the time when the record's last beat leaves the uplink. The lane completes when that
@@ -111,9 +135,15 @@ module bw_slice_table_latency
       end
     end
 
+    // Keep the record's own epoch, because an event reports the slot of the first slice its
+    // window covers, which can belong to an earlier epoch than the slice that holds T
     always_ff @(posedge clk) begin
+      if (start_lane_q[lane]) begin
+        lane_epoch_q[lane] <= start_epoch_q;
+      end
       if (fmt_st_done_valid[lane]) begin
         slot_q[lane] <= fmt_st_done[lane].slot;
+        done_epoch_q[lane] <= lane_epoch_q[lane];
       end
       if (beat_now) begin
         time_q[lane] <= st_lat_local_time;
@@ -135,7 +165,7 @@ module bw_slice_table_latency
       start_s1 <= st_lat_pick_start;
       ticks_s1 <= st_lat_pick_ticks;
       time_s1  <= pick_time;
-      epoch_s1 <= st_lat_pick_epoch;
+      epoch_s1 <= pick_epoch;
     end
   end
 
@@ -179,8 +209,7 @@ module bw_slice_table_latency
     end
   end
 
-  // Keep the newest emitted epoch in serial-number order, because lanes finish out of order.
-  // The epoch is compared from its stage register, off the slot read.
+  // Keep the newest emitted epoch in serial-number order, because lanes finish out of order
   assign emitted_distance = epoch_s1 - emitted_epoch_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -441,6 +441,7 @@ module bw_tsb_top
       .st_us_rec_valid(st_us_rec_valid),
       .st_us_rec(st_us_rec),
       .us_st_rec_ready(us_st_rec_ready),
+      .us_st_start_lane(us_fmt_start_valid),
       .fmt_st_done_valid(fmt_st_done_valid),
       .fmt_st_done(fmt_st_done),
       .us_st_last_beat(us_st_last_beat),

@@ -68,9 +68,9 @@ constrain_outputs {st_adm_truncated st_adm_forced st_adm_drop_ahead} $to_registe
 # Records, into the scheduler's lane pick and through it to the lanes
 constrain_outputs {st_us_rec_valid st_us_rec*} $to_logic $output_hold
 
-# Record taken, from the scheduler's lane pick. Last beats are the uplink
-# handshake on the chip pins, gated by the uplink flops.
-constrain_inputs {us_st_rec_ready us_st_last_beat*} $from_logic $input_hold
+# Record taken and the lane that takes it, from the scheduler's lane pick. Last
+# beats are the uplink handshake on the chip pins, gated by the uplink flops.
+constrain_inputs {us_st_rec_ready us_st_start_lane* us_st_last_beat*} $from_logic $input_hold
 
 # Lane done and slot lookups, from lane flops (fmt_st_done_valid, lookup_slot_q)
 constrain_inputs {fmt_st_done_valid* fmt_st_done* fmt_st_view_slot*} $from_register $input_hold

@@ -21,6 +21,33 @@ logic [NumUplinks-1:0] us_st_last_beat;
 
 assign us_st_last_beat = last_beat_own ? last_beat : fmt_st_done_valid;
 
+// Lane that takes a record, as the scheduler's lane pick names it in the cycle of the handshake.
+// The testbench offers one idle lane with each ready.
+logic [NumUplinks-1:0] lane_offer = '0;
+logic [NumUplinks-1:0] us_st_start_lane;
+
+assign us_st_start_lane = (st_us_rec_valid && us_st_rec_ready) ? lane_offer : '0;
+
+// Offer a random idle lane, or none while every lane is busy
+function automatic logic [NumUplinks-1:0] idle_lane_offer();
+  int unsigned lane;
+  if (lane_busy == '1) return '0;
+  do lane = $urandom_range(0, NumUplinks - 1); while (lane_busy[lane]);
+  return NumUplinks'(1) << lane;
+endfunction
+
+// The lane named with the handshake must be the one idle lane offered
+function automatic int unsigned taken_lane();
+  checks++;
+  if (!$onehot(us_st_start_lane) || (us_st_start_lane & lane_busy) != '0) begin
+    fail($sformatf("record taken by lanes %b with lanes %b busy", us_st_start_lane, lane_busy));
+  end
+  for (int lane = 0; lane < NumUplinks; lane++) begin
+    if (us_st_start_lane[lane]) return lane;
+  end
+  return 0;
+endfunction
+
 bw_slice_table u_table (
     .clk(clk),
     .rst_n(rst_n),
@@ -93,6 +120,7 @@ bw_slice_table u_table (
     .st_us_rec_valid(st_us_rec_valid),
     .st_us_rec(st_us_rec),
     .us_st_rec_ready(us_st_rec_ready),
+    .us_st_start_lane(us_st_start_lane),
     .fmt_st_done_valid(fmt_st_done_valid),
     .fmt_st_done(fmt_st_done),
     .us_st_last_beat(us_st_last_beat),

@@ -462,6 +462,7 @@ module tb_slice_table;
     bm_st_rel_done_valid <= 1'b0;
     bm_st_rel_done_slot <= '0;
     us_st_rec_ready <= 1'b0;
+    lane_offer <= '0;
     fmt_st_done_valid <= '0;
     fmt_st_done <= '0;
     pa_st_page_valid <= '0;
@@ -720,8 +721,8 @@ module tb_slice_table;
     slices[id].dispatched  = 1'b1;
     model_next_dispatch_id = id + 1;
 
-    // Hand the record to a random idle lane
-    do lane = $urandom_range(0, NumUplinks - 1); while (lane_busy[lane]);
+    // Hand the record to the lane offered with the ready
+    lane = taken_lane();
     lane_busy[lane]   = 1'b1;
     lane_slice[lane]  = id;
     lane_finish[lane] = edge_count + $urandom_range(lane_min_cycles, lane_max_cycles);
@@ -759,7 +760,7 @@ module tb_slice_table;
       done_due.push_back('{slice_id: id, slot: slice.slot, due: edge_count + 1});
     end
 
-    do lane = $urandom_range(0, NumUplinks - 1); while (lane_busy[lane]);
+    lane = taken_lane();
     lane_busy[lane] = 1'b1;
     lane_slice[lane] = id;
     lane_wait_done[lane] = 1'b1;
@@ -1365,6 +1366,7 @@ module tb_slice_table;
     us_st_rec_ready <= !record_stall && (lane_busy != '1) && ($urandom_range(
         0, 99
     ) < record_ready_percent);
+    lane_offer <= idle_lane_offer();
   endtask
 
   // Local time, one tick every 15 cycles

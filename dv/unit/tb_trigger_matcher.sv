@@ -195,6 +195,12 @@ module tb_trigger_matcher;
   int unsigned rel_done_due[$];
   bit [NumUplinks-1:0] lane_busy;
   rec_t lane_rec[NumUplinks];
+  epoch_t lane_epoch[NumUplinks];
+  epoch_t event_epoch[slice_id_t];
+  epoch_t model_emitted_epoch;
+  int unsigned completions_pending;
+  int unsigned emitted_checks;
+  int unsigned epoch_straddles_done;
   int unsigned lane_finish[NumUplinks];
   slice_id_t chain_pending[$];
 
@@ -328,6 +334,9 @@ module tb_trigger_matcher;
 
   function automatic void reset_models();
     slices.delete();
+    event_epoch.delete();
+    model_emitted_epoch = '0;
+    completions_pending = 0;
     model_running = 1'b0;
     model_started = 1'b0;
     armed_target.delete();
@@ -410,6 +419,8 @@ module tb_trigger_matcher;
       armed_set.delete();
       stop_edge = NoEdge;
       next_event_id = '0;
+      event_epoch.delete();
+      model_emitted_epoch = '0;
       overflow_flag = 1'b0;
       overflow_edges.delete();
       model_horizon = '0;
@@ -723,6 +734,7 @@ module tb_trigger_matcher;
     end
     expected = expected_events.pop_front();
     expected.rec.slice_id = next_event_id;
+    event_epoch[next_event_id] = expected.rec.epoch;
     expected.rec.flags.trigger_overflow = overflow_flag;
     either = 1'b0;
     for (slice_id_t id = expected.first; id != expected.first + expected.rec.slot_count; id++) begin
@@ -769,17 +781,45 @@ module tb_trigger_matcher;
     return '0;
   endfunction
 
+  function automatic bit epoch_before(epoch_t a, epoch_t b);
+    epoch_t distance;
+    distance = a - b;
+    return distance[EpochW-1];
+  endfunction
+
+  // Once every completion has been measured, EPOCH[31:16] holds the newest record epoch
+  function automatic void check_emitted_epoch();
+    if (!st_mon_latency_valid) return;
+    checks++;
+    if (completions_pending == 0) begin
+      fail("latency result with no lane completion");
+      return;
+    end
+    completions_pending--;
+    if (completions_pending == 0) begin
+      emitted_checks++;
+      expect_equal("emitted epoch", st_cfg_status.emitted_epoch, model_emitted_epoch);
+    end
+  endfunction
+
   // Records to the lanes, and releases against readers and the triggered hold
   function automatic void check_records_and_releases();
     slice_id_t id;
     if (st_us_rec_valid && us_st_rec_ready) begin
-      for (int lane = 0; lane < NumUplinks; lane++) begin
-        if (!lane_busy[lane]) begin
-          lane_busy[lane] = 1'b1;
-          lane_rec[lane] = st_us_rec;
-          lane_finish[lane] = edge_count + $urandom_range(4, lane_max_cycles);
-          break;
-        end
+      int unsigned lane;
+      lane = taken_lane();
+      lane_busy[lane] = 1'b1;
+      lane_rec[lane] = st_us_rec;
+      lane_finish[lane] = edge_count + $urandom_range(4, lane_max_cycles);
+
+      // Take the epoch the record should carry from the model: the slice's own, or for an
+      // event that of the slice holding T
+      if (st_us_rec.is_event) begin
+        lane_epoch[lane] = event_epoch.exists(st_us_rec.slice_id) ?
+            event_epoch[st_us_rec.slice_id] : model_emitted_epoch;
+      end else begin
+        lane_epoch[lane] = slices.exists(st_us_rec.slice_id) ?
+            slices[st_us_rec.slice_id].epoch : model_emitted_epoch;
       end
       if (!st_us_rec.is_event) begin
         id = st_us_rec.slice_id;
@@ -893,10 +933,19 @@ module tb_trigger_matcher;
         for (int count = 0; count < lane_rec[lane].slot_count; count++) begin
           slices[first+count].readers--;
         end
+        if (lane_rec[lane].is_event && slices.exists(first) &&
+            lane_epoch[lane] != slices[first].epoch) begin
+          epoch_straddles_done++;
+        end
+        if (!epoch_before(lane_epoch[lane], model_emitted_epoch)) begin
+          model_emitted_epoch = lane_epoch[lane];
+        end
+        completions_pending++;
         lane_busy[lane] = 1'b0;
       end
     end
     us_st_rec_ready <= (lane_busy != '1) && ($urandom_range(0, 99) < ready_percent);
+    lane_offer <= idle_lane_offer();
   endfunction
 
   // Model and checks on the values the device samples at this edge
@@ -912,6 +961,7 @@ module tb_trigger_matcher;
       bm_st_rel_ready <= 1'b0;
       bm_st_rel_done_valid <= 1'b0;
       us_st_rec_ready <= 1'b0;
+      lane_offer <= '0;
       fmt_st_done_valid <= '0;
     end else begin
       expect_equal("local time", tbase_local_time, model_time);
@@ -925,6 +975,7 @@ module tb_trigger_matcher;
       observe_event_formed();
       check_event_handover();
       check_records_and_releases();
+      check_emitted_epoch();
       drive_environment();
     end
     if (!unit_rst_n) begin
@@ -1381,6 +1432,8 @@ module tb_trigger_matcher;
     clipped_seen = 0;
     multi_slice_seen = 0;
     releases_checked = 0;
+    emitted_checks = 0;
+    epoch_straddles_done = 0;
     free_drops = 0;
     free_refills = 0;
     full_lates = 0;
@@ -1423,8 +1476,14 @@ module tb_trigger_matcher;
 
     $display("%s: %0d events, %0d clipped, %0d over several slices, %0d releases checked",
              test_name, events_seen, clipped_seen, multi_slice_seen, releases_checked);
+    $display("%s: emitted epoch checked %0d times, %0d events newer than their first slice",
+             test_name, emitted_checks, epoch_straddles_done);
     checks++;
     if (clipped_seen == 0 || multi_slice_seen == 0) fail("no clipped or multi-slice event");
+    checks++;
+    if (emitted_checks == 0 || epoch_straddles_done == 0) begin
+      fail("no emitted epoch check, or no event newer than its first slice");
+    end
     $display("%s: %0d checks, %0d errors", test_name, checks, errors);
     if (errors == 0 && checks > 0 && bw_sva_pkg::failures == 0) begin
       $display("TEST PASSED: %s", test_name);
