@@ -126,6 +126,7 @@ class bw_scoreboard;
   int unsigned truncated_late_records;
   bit [31:0] last_id[4];
   bit have_last_id[4];
+  bw_run_info order_run;
   longint worst_latency;
   int worst_latency_slice;
   longint latencies[$];
@@ -289,6 +290,12 @@ class bw_scoreboard;
       debug_records--;
       $display("[%0d] record slice %0d on uplink %0d, %0d items, flags %02h to %02h, dead %06h",
                record.last_cycle, id, record.uplink, count, header_flags, flags, dead_mask);
+    end
+
+    // Restart the order check at each START, because slice IDs rise only within a run
+    if (run != order_run) begin
+      foreach (have_last_id[u]) have_last_id[u] = 0;
+      order_run = run;
     end
 
     // Check slice order on this uplink
