@@ -61,3 +61,4 @@ tb_top_removed_dead_gap.sv
 tb_top_restart_ids.sv
 tb_top_trig_restart.sv
 tb_top_trig_dead_added.sv
+tb_top_trig_epoch_read.sv
