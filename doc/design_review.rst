@@ -11,7 +11,8 @@ again, and its cases are the AT rows. Rows R-8 to R-10 are faults found
 later by reasoning about commits that add or remove links during a long
 stall. Rows RS-1 to RS-3 are cases worked through by reasoning when the
 buffer manager's ports were registered and every unit was given its own
-reset stage. Each row gives the
+reset stage. Rows CK-1 and EP-1 are faults found later in two design
+checkers and in the EPOCH register. Each row gives the
 failing case, its severity, the fix taken into the design, and the test or
 run that covers it.
 
@@ -442,3 +443,31 @@ run that covers it.
        every read without an error flag with the last write of its row,
        and the early dispatch tests ``tb_top_ct_*``, whose records the
        reference model checks hit by hit
+   * - CK-1
+     - Two checkers stop legal runs. The uplink scheduler checker kept each
+       lane's last slice and event IDs from reset, so a second run that
+       starts below the first run's slice IDs, or whose event IDs restart at
+       zero, failed the rising-ID assertions. The slice table checker
+       required an event's dead links to lie in its mask, although H7 takes
+       every covered slice and a window can straddle a commit that adds a
+       dead link.
+     - Medium
+     - The ID order checks sit in ``bw_uplink_order_sva``, bound at the
+       top, and restart at every START. An event's dead mask must equal the
+       union of its covered slices' dead masks, and a slice record's must
+       lie in its own mask.
+     - ``tb_top_restart_ids``, ``tb_top_trig_restart`` and
+       ``tb_top_trig_dead_added``
+   * - EP-1
+     - A trigger 5 ticks into the first slice of a new triggered epoch,
+       with ``before`` reaching back into the previous epoch. The lane
+       reports the event's completion with the first covered slot, so
+       EPOCH[31:16] took the previous epoch instead of the event's own
+       (H0).
+     - Low
+     - The slice table keeps the epoch of the record each lane takes, from
+       the scheduler's lane pick, and EPOCH[31:16] follows the newest of
+       these in serial-number order. WORST_LATENCY still measures from the
+       first covered slice.
+     - ``tb_top_trig_epoch_read``, and the emitted epoch check of
+       ``tb_trigger_matcher`` against its own model

@@ -642,7 +642,13 @@ matcher's and lanes' slot lookups (see below), and
 of its record on the uplink. The lane completes when that beat enters the
 uplink's register slice, which can hold it through XOFF, so the module keeps
 the completion until the uplink scheduler reports the beat taken and only
-then reads local time. The slot is not released before that. The slot state
+then reads local time. The slot is not released before that. The same
+module keeps EPOCH[31:16]. It registers the scheduler's lane pick
+(``us_st_start_lane``) with the epoch of the record taken, keeps that epoch
+per lane, and at the record's last beat moves EPOCH[31:16] to it if it is
+newer in serial-number order. An event's own epoch is that of the slice
+that holds T, while the slot its lane reports is the first covered slice,
+so the slot's epoch cannot stand in for it. The slot state
 and record types are in ``bw_slice_table_pkg``.
 
 Early dispatch

@@ -318,7 +318,8 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
        ``rtr_st_beyond*`` and ``rtr_st_drop_valid`` and ``_time`` come from
        flops (register). ``rtr_st_open_ready``, ``rtr_st_close_ready`` and
        ``rtr_st_drop_busy`` are decoded in the router, ``us_st_rec_ready``
-       is the scheduler's lane pick, and ``us_st_last_beat`` is the uplink
+       and ``us_st_start_lane`` are the scheduler's lane pick, and
+       ``us_st_last_beat`` is the uplink
        handshake at the pins (logic). ``tbase_st_local_time`` and ``rst_n``
        come through trees.
      - ``st_rtr_close_slot``, ``st_rtr_window_tag``, ``st_adm_drop_ahead``
