@@ -72,6 +72,12 @@ module bw_admission
   localparam int unsigned WaitSettleCycles = 16;
   localparam int unsigned WaitCountW = $clog2(WaitSettleCycles + 1);
 
+  // Under HOLD a live link that has waited beyond the window in each of this many cycles is held
+  // on its own. A normal wait, for the next slice to open or one window-depth close, is far
+  // shorter, so only a link that runs ahead of a lagging window is held.
+  localparam int unsigned WaitHoldCycles = 64;
+  localparam int unsigned WaitRunW = $clog2(WaitHoldCycles);
+
   // A held link is released only at or below this fill level. The free entries take a front
   // end's largest burst of 24 words plus the words already on their way while hold falls.
   localparam int unsigned ResumeLevel = 12;
@@ -95,6 +101,8 @@ module bw_admission
   link_mask_t hold_q;
   link_mask_t hold_d;
   link_mask_t rx_crowded;
+  logic [NumLinks-1:0][WaitRunW-1:0] wait_run_q;
+  link_mask_t waited_long;
   adm_events_t events_q;
 
   // Slot reserve, ceil(80 / L) + 1 by range of L
@@ -170,6 +178,22 @@ module bw_admission
     assign rx_crowded[link] = rx_adm_level[link] > RxLevelW'(ResumeLevel);
   end
 
+  // Count each live link's cycles of waiting in a row, up to the hold limit
+  for (genvar link = 0; link < NumLinks; link++) begin : g_wait_run
+    always_ff @(posedge clk or negedge local_rst_n) begin
+      if (!local_rst_n) begin
+        wait_run_q[link] <= '0;
+      end else if (!waiting_live[link]) begin
+        wait_run_q[link] <= '0;
+      end else if (!waited_long[link]) begin
+        wait_run_q[link] <= wait_run_q[link] + 1'b1;
+      end
+    end
+
+    assign waited_long[link] = waiting_live[link] &&
+        (wait_run_q[link] == WaitRunW'(WaitHoldCycles - 1));
+  end
+
   // Hold every link while a closed slice can drain, else only links past the oldest open slice,
   // so that slice can still close. A link with items waiting beyond the window has passed it
   // too, although the watermark has not seen those items yet.
@@ -182,6 +206,12 @@ module bw_admission
     if (st_adm_active && overload_q && (st_adm_set.policy == POLICY_HOLD)) begin
       hold_d = st_adm_drainable ? '1 : (wm_adm_passed | waiting_live);
     end
+
+    // Hold a link that has waited too long, overload or not
+    if (st_adm_active && (st_adm_set.policy == POLICY_HOLD)) begin
+      hold_d = hold_d | waited_long;
+    end
+
     if (st_adm_active) begin
       hold_d = hold_d | (hold_q & rx_crowded);
     end

@@ -27,12 +27,17 @@ module bw_admission_sva
   localparam int unsigned QuietCycles = 16;
   localparam int unsigned DrainCycles = 8;
   localparam int unsigned ResumeLevel = 12;
+  localparam int unsigned LongWaitCycles = 64;
 
   // Cycles without a waiting live link and without a drain, newest in bit 0
   logic [QuietCycles:0] quiet_history;
   logic [DrainCycles-1:0] undrained_history;
   link_mask_t rx_crowded;
   link_mask_t kept_links;
+  link_mask_t waiting_live;
+  int unsigned wait_run[NumLinks];
+  link_mask_t long_waiters;
+  link_mask_t wait_held;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -43,6 +48,27 @@ module bw_admission_sva
       undrained_history <= {undrained_history[DrainCycles-2:0], !st_adm_drainable};
     end
   end
+
+  // Count each live link's waiting cycles in a row, this one included
+  assign waiting_live = rtr_adm_waiting & ~wm_adm_dead;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_run <= '{default: 0};
+    end else begin
+      for (int link = 0; link < NumLinks; link++) begin
+        wait_run[link] <= waiting_live[link] ? wait_run[link] + 1 : 0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int link = 0; link < NumLinks; link++) begin
+      long_waiters[link] = waiting_live[link] && wait_run[link] + 1 >= LongWaitCycles;
+    end
+  end
+
+  assign wait_held = (st_adm_active && st_adm_set.policy == POLICY_HOLD) ? long_waiters : '0;
 
   // Hold every link while the core is in reset. Start from the second edge in reset, because a
   // random start can find the reset already low with no edge to act on.
@@ -60,7 +86,7 @@ module bw_admission_sva
   // disable iff sees the reset release one edge early.
   a_hold_needs_overload :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && !adm_st_overload |=> fe_hold == $past(kept_links) && !adm_st_force)
+    rst_n && !adm_st_overload |=> fe_hold == $past(kept_links | wait_held) && !adm_st_force)
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // Held links whose receiver holds more than 12 entries stay held during a run, whatever else
@@ -87,13 +113,22 @@ module bw_admission_sva
   a_hold_exempt :
   assert property (@(posedge clk) disable iff (!rst_n)
     st_adm_active && adm_st_overload && st_adm_set.policy == POLICY_HOLD && !st_adm_drainable
-    |=> fe_hold == $past(wm_adm_passed | (rtr_adm_waiting & ~wm_adm_dead) | kept_links))
+    |=> fe_hold == $past(wm_adm_passed | waiting_live | kept_links))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   a_truncate_holds_nothing :
   assert property (@(posedge clk) disable iff (!rst_n)
     rst_n && st_adm_set.policy == POLICY_TRUNCATE |=> fe_hold == $past(kept_links))
   else bw_sva_pkg::fail($sformatf("%m"));
+
+  // Under HOLD a live link that waited in each of the last 64 cycles is held, overload or not
+  for (genvar link = 0; link < NumLinks; link++) begin : g_long_wait
+    a_hold_long_wait :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      waiting_live[link] [* LongWaitCycles] ##0 (st_adm_active && st_adm_set.policy == POLICY_HOLD)
+      |=> fe_hold[link])
+    else bw_sva_pkg::fail($sformatf("%m"));
+  end
 
   // Overload clears during a run only below LOW, after 16 cycles with no live link waiting and
   // with the next slice past every dropped hit, all as seen two cycles before
