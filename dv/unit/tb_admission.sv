@@ -12,6 +12,7 @@ module tb_admission;
   localparam int unsigned RandomCycles = 40_000;
   localparam int unsigned RxLevelW = $clog2(RxFifoDepth + 1);
   localparam int unsigned ResumeLevel = 12;
+  localparam int unsigned LongWaitCycles = 64;
 
   typedef logic [NumLinks-1:0][RxLevelW-1:0] rx_levels_t;
 
@@ -70,6 +71,7 @@ module tb_admission;
   int unsigned model_quiet;
   link_mask_t model_hold;
   link_mask_t model_overload_hold;
+  int unsigned model_wait_run[NumLinks];
   adm_events_t model_events;
 
   // Scoreboard
@@ -87,6 +89,7 @@ module tb_admission;
   int unsigned unmasked_holds;
   int unsigned kept_holds;
   int unsigned kept_releases;
+  int unsigned long_wait_holds;
   string test_name;
 
   bw_admission u_dut (
@@ -162,6 +165,7 @@ module tb_admission;
     model_quiet = 0;
     model_hold = '1;
     model_overload_hold = '0;
+    model_wait_run = '{default: 0};
     model_events = '0;
     model_events.hold_active = 1'b1;
   endfunction
@@ -174,6 +178,7 @@ module tb_admission;
     link_mask_t hold_next;
     link_mask_t exempt_links;
     link_mask_t kept_links;
+    link_mask_t long_waiters;
     logic overloaded_now;
     logic caught_up;
 
@@ -199,6 +204,21 @@ module tb_admission;
       end
     end
 
+    model_overload_hold = hold_next;
+
+    // Under HOLD a live link that has waited in this cycle and the 63 before it is held,
+    // overload or not
+    long_waiters = '0;
+    for (int link = 0; link < NumLinks; link++) begin
+      if (inputs.waiting[link] && !inputs.dead[link]) model_wait_run[link]++;
+      else model_wait_run[link] = 0;
+      long_waiters[link] = model_wait_run[link] >= LongWaitCycles;
+    end
+    if (inputs.active && inputs.set.policy == POLICY_HOLD) begin
+      if ((long_waiters & ~hold_next) != '0) long_wait_holds++;
+      hold_next = hold_next | long_waiters;
+    end
+
     // During a run a held link stays held while its receiver held more than 12 entries, whatever
     // overload, the policy and the masks do
     kept_links = '0;
@@ -211,7 +231,6 @@ module tb_admission;
       end
     end
     if ((kept_links & ~hold_next) != '0) kept_holds++;
-    model_overload_hold = hold_next;
     hold_next = hold_next | kept_links;
 
     model_events.overload_entered = overload_next && !model_overload;
@@ -650,6 +669,67 @@ module tb_admission;
     wait_cycles(2);
   endtask
 
+  // Under HOLD a link that waits in 64 cycles in a row is held on its own, without overload, for
+  // as long as it waits and then while its receiver holds more than 12 entries
+  task automatic test_long_wait();
+    link_mask_t waiting = 24'h00_2010;
+    $display("[%0d] links held after waiting 64 cycles in a row", edge_count);
+    idle_inputs();
+    st_adm_active = 1'b1;
+    wait_cycles(4);
+
+    // Break a wait after 63 cycles, then start a new one
+    rtr_adm_waiting = waiting;
+    wait_cycles(LongWaitCycles - 1);
+    rtr_adm_waiting = '0;
+    wait_cycles(2);
+    expect_equal("hold after 63 waiting cycles", fe_hold, '0);
+    rtr_adm_waiting = waiting;
+    wait_cycles(LongWaitCycles - 1);
+    expect_equal("hold after 63 cycles of a new wait", fe_hold, '0);
+    @(negedge clk);
+    expect_equal("hold on the links that waited 64 cycles", fe_hold, waiting);
+    expect_equal("no overload from a long wait", adm_cfg_overload, 0);
+    expect_equal("hold event without overload", adm_mon_events.hold_active, 1);
+
+    // A dead link is released, and a live one keeps its hold while it waits
+    wm_adm_dead = 24'h00_2000;
+    wait_cycles(2);
+    expect_equal("hold on the live waiting link", fe_hold, 24'h00_0010);
+    wait_cycles(200);
+    expect_equal("hold during a long wait", fe_hold, 24'h00_0010);
+    expect_equal("still no overload", adm_cfg_overload, 0);
+
+    // The end of the wait releases the link, unless its receiver is crowded
+    rx_adm_level[4] = RxLevelW'(ResumeLevel + 1);
+    rtr_adm_waiting = '0;
+    wait_cycles(3);
+    expect_equal("hold kept by the receiver level", fe_hold, 24'h00_0010);
+    rx_adm_level[4] = RxLevelW'(ResumeLevel);
+    wait_cycles(2);
+    expect_equal("hold released at 12 entries", fe_hold, '0);
+    wm_adm_dead = '0;
+
+    // TRUNCATE holds no waiting link
+    st_adm_set.policy = POLICY_TRUNCATE;
+    rtr_adm_waiting = waiting;
+    wait_cycles(LongWaitCycles + 20);
+    expect_equal("hold of a long wait under TRUNCATE", fe_hold, '0);
+
+    // A switch to HOLD during the wait counts the cycles already waited
+    st_adm_set.policy = POLICY_HOLD;
+    wait_cycles(2);
+    expect_equal("hold once the policy is HOLD", fe_hold, waiting);
+
+    // The end of the run releases the link at once
+    st_adm_active = 1'b0;
+    wait_cycles(2);
+    expect_equal("hold after the run", fe_hold, '0);
+    rtr_adm_waiting = '0;
+    rx_adm_level = '0;
+    wait_cycles(2);
+  endtask
+
   // Only page overload forces a close
   task automatic test_force_pages();
     $display("[%0d] forced close needs PAGES_USED at or above LOW", edge_count);
@@ -827,6 +907,7 @@ module tb_admission;
     unmasked_holds = 0;
     kept_holds = 0;
     kept_releases = 0;
+    long_wait_holds = 0;
     model_reset();
     idle_inputs();
 
@@ -839,6 +920,7 @@ module tb_admission;
     test_caught_up();
     test_unmasked_links();
     test_receiver_level();
+    test_long_wait();
     test_force_pages();
     test_epoch_change();
     test_events();
@@ -855,9 +937,10 @@ module tb_admission;
     $display("cycles with links held outside the newest slice's mask %0d", unmasked_holds);
     $display("cycles with links kept held by their receiver level %0d, releases at 12 entries %0d",
              kept_holds, kept_releases);
+    $display("rises of links held by a long wait alone %0d", long_wait_holds);
     if (overload_entries < 10 || hold_cycles == 0 || exempt_cycles == 0 || force_cycles == 0 ||
         slot_overloads == 0 || wait_holds == 0 || drop_holds == 0 || low_page_refusals == 0 ||
-        unmasked_holds == 0 || kept_holds == 0 || kept_releases == 0) begin
+        unmasked_holds == 0 || kept_holds == 0 || kept_releases == 0 || long_wait_holds == 0) begin
       fail("random traffic missed a case");
     end
     $display("%0d checks, %0d errors", checks, errors);
