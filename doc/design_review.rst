@@ -11,7 +11,8 @@ again, and its cases are the AT rows. Rows R-8 to R-10 are faults found
 later by reasoning about commits that add or remove links during a long
 stall. Rows RS-1 to RS-3 are cases worked through by reasoning when the
 buffer manager's ports were registered and every unit was given its own
-reset stage. Each row gives the
+reset stage. Rows LW-1 and LW-2 are hit losses under HOLD found later,
+in runs where the links lay far beyond the window. Each row gives the
 failing case, its severity, the fix taken into the design, and the test or
 run that covers it.
 
@@ -442,3 +443,33 @@ run that covers it.
        every read without an error flag with the last write of its row,
        and the early dispatch tests ``tb_top_ct_*``, whose records the
        reference model checks hit by hit
+   * - LW-1
+     - HOLD, 64-tick slices, window 8, 24 links at 0.6 hits per tick. The
+       run starts 4,000 ticks behind the links, or a TIME message moves
+       local time 4,500 ticks forward during a run, or, with 4,096-tick
+       slices, every link falls silent and local time moves 12,000,000
+       ticks on. The window has pages and slots to spare, so overload is
+       never set, and it catches up one window-depth close at a time while
+       the unheld links' receivers overflow.
+     - High
+     - Under HOLD a live link that has waited beyond the window in 64
+       cycles in a row is held on its own, until it stops waiting and its
+       receiver holds 12 entries or fewer. Overload is not set by a wait.
+       The receiver still overflows where the front end sends more than
+       its free entries before it stops, so a front end at 0.6 hits per
+       tick that stops only after 80 ticks can still lose a frame when the
+       window lags by more than about 2,600 ticks of 64-tick slices.
+     - ``tb_admission``, long waits, with ``a_hold_long_wait`` of
+       ``bw_admission_sva``
+   * - LW-2
+     - HOLD, 16-tick slices, window 16, 0.2 hits per tick. After a long
+       XOFF the hold falls, and every front end sends the backlog it kept
+       while held. Its item time advances by up to five ticks per tick, the
+       slot ring runs short again, and while the front ends react to the
+       renewed hold their items wait beyond the slices the reserve lets
+       open, so a 40-entry receiver overflows.
+     - High
+     - None yet. The slot reserve and the 12-entry rule assume an item time
+       that advances by at most one tick per tick, and the specification
+       states the limit.
+     - Not covered

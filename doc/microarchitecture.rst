@@ -837,7 +837,9 @@ Admission control
 page count with ``HIGH`` and ``LOW`` and the free slots with the reserve,
 which is picked from the newest slice's length by four constant compares
 rather than a divide. It also registers the slice table's dropped-hit flag
-and counts the cycles since a live link last waited, up to 16. The second
+and counts the cycles since a live link last waited, up to 16. Beside it,
+a 6-bit counter per link counts the cycles in a row in which that live link
+has waited, and stops at 63. The second
 holds overload with its hysteresis. The third registers ``fe_hold``, the
 forced-close request and the monitor events. The ``fe_hold`` flops reset to
 ones, so the front ends are held while the core is in reset. The slice
@@ -886,6 +888,23 @@ receiver. The term only extends a hold and never raises one. It can keep a
 link inside the oldest open slice held while nothing can drain, but that
 receiver still empties, into the open window or, for items beyond it,
 through a window-depth close, so the hold always ends.
+
+Under HOLD a link whose counter stands at 63 while it is still waiting is
+held by the third stage, with or without overload. This covers a window
+that lags the links while pages and slots are plentiful, after a run start
+behind the links, a TIME message, a silence or a commit that adds a link
+back. The window then catches up by one window-depth close for each round
+trip of a waiting head through the router and the slice table, and the
+links' receivers would fill in the meantime. Overload is not set from a
+wait. Under TRUNCATE that would truncate every slice that opens, and at
+full load the leading link waits a few tens of cycles before each
+window-depth close. The 64 cycles lie above such a wait. The hold lasts
+while the link waits and is then released by the receiver level term. It
+is per link, so it touches neither the page bound nor check 4, and the
+slice table sees nothing of it. A front end still sends up to 80 ticks of
+words after the hold rises, and the 40-entry receiver takes them only at
+low rates, so this rule shortens the loss in a lagging window but cannot
+remove it at every rate.
 
 Under HOLD, while a closed slice can drain, every link is held whatever the
 masks, so admission takes no mask from the table. A link outside every
