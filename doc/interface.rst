@@ -632,10 +632,8 @@ Every hit of a good frame ends in exactly one of these counters of its link.
        in every event whose window holds it (triggered mode).
 
 A hit that lies beyond the newest open slice while the run is running waits
-in its receiver until the window has moved. It is lost by waiting only
-where Admission control says so: the TRUNCATE policy can drop it, and a
-receiver buffer can overflow while the window catches up with a link that
-runs far ahead of it. It waits when
+in its receiver until the window has moved, so it is never lost by waiting
+unless the TRUNCATE policy drops it (see Admission control). It waits when
 its link is in the mask its own slice will open with or in an open slice's
 mask. The mask its slice will open with is that of the armed commit when the
 hit lies at or after the start of the commit's target slice, and the next
@@ -789,8 +787,8 @@ Admission control watches the page count and the slot ring while a run is
 running or stopping, and enters overload when either runs short. Under the
 HOLD policy it then asks the front ends to stop with ``fe_hold``. Under the
 TRUNCATE policy it gives up whole slices instead. Under HOLD it also holds
-a single link whose items have waited beyond the window for 64 cycles,
-without overload (see HOLD). Outside a run (before
+a single link whose items wait beyond the window, without overload, once
+the wait has lasted 64 cycles or its receiver buffer fills (see HOLD). Outside a run (before
 START, and once a stopped run has drained) overload is clear and no link is
 held.
 
@@ -814,8 +812,7 @@ target slice opens.
      - ``ceil(80 / L) + 1`` for the newest slice's length ``L``: 6 for ``L``
        of 16 to 19, 5 for 20 to 26, 4 for 27 to 39, 3 for 40 to 79 and 2
        from 80 up. It covers the slices that can open while a front end
-       reacts to hold, plus one, when each link's item time advances by at
-       most one tick per tick.
+       reacts to hold, plus one.
    * - Set
      - PAGES_USED is at or above ``HIGH``, or the free slots are at or below
        the reserve.
@@ -840,7 +837,7 @@ target slice opens.
        cycle after PAGES_USED reaches ``HIGH`` and, when nothing else keeps
        overload set and no receiver buffer keeps the link held (see HOLD),
        falls in the third cycle after it falls below ``LOW``. A link held
-       for a long wait (see HOLD) is held whatever overload does.
+       for its wait (see HOLD) is held whatever overload does.
 
 Waiting links keep overload set after a long stall. When every uplink
 has been in XOFF, the window can end up thousands of ticks behind the
@@ -873,9 +870,7 @@ HOLD
    drain state it follows, and is asserted on every link while the core is
    in reset. A held front end stops hits within 80 ticks and keeps sending
    idles. Validation check 4 keeps room for what the links deliver in those
-   80 ticks, so no hit that falls inside the window is lost to the hold
-   reaction. Hits beyond the window wait in the receiver buffer instead
-   (see the long wait below).
+   80 ticks, so no hit is lost to the hold reaction.
 
    Links outside the masks are held too, because a commit can add them
    back. The items of an added link at or after the target's start wait
@@ -903,33 +898,24 @@ HOLD
    If ``fe_hold`` fell with the overload, a whole frame sent at one word per
    cycle would overflow that receiver and be lost.
 
-   A link that waits long is held without overload. While a run is running
-   or stopping and the newest open slice's policy is HOLD, ``fe_hold[l]`` is
+   A waiting link is held without overload. While a run is running or
+   stopping and the newest open slice's policy is HOLD, ``fe_hold[l]`` is
    raised in cycle ``t`` when link ``l`` was a waiting link (see Overload)
-   in every cycle from ``t - 64`` to ``t - 1``, whatever overload, the masks
-   and the drain state are doing. The link stays held while it keeps
-   waiting, and then while the receiver rule above keeps it. A wait for the
-   next slice to open, or for one window-depth close, is far shorter, so
-   this rule holds no link in a normal run. It sets no overload and counts
-   nothing in OVERLOAD_ENTRIES.
+   in cycle ``t - 1`` and either of these holds:
 
-   While the link waits, its receiver buffer takes every entry its front
-   end sends, and the window takes none of them. No hit is lost when the
-   entries sent from the start of the wait until the front end stops, or
-   until the window reaches them if that is sooner, fit in the 40 entries
-   together with those already waiting. A front end that sends 0.1 hits per
-   tick and stops within 80 ticks therefore loses nothing however far the
-   window lags. A front end that sends more, and stops only late in the 80
-   ticks, can overflow its receiver when the window needs longer than that
-   to catch up. The same holds for a front end that sends its backlog after
-   a hold, because its item time then advances faster than the slot
-   reserve allows for.
+   * it was a waiting link in every cycle from ``t - 64`` to ``t - 2``
+   * its receiver buffer held more than 12 entries at the start of cycle
+     ``t - 2``
+
+   This applies whatever overload, the masks and the drain state are
+   doing. The link stays held while it keeps waiting, and then while the
+   receiver rule above keeps it. A wait for the next slice to open, or for
+   one window-depth close, is far shorter than 64 cycles. The rule sets no
+   overload and counts nothing in OVERLOAD_ENTRIES.
 
 TRUNCATE
    ``fe_hold`` is not raised, apart from a link held under HOLD that stays
-   held while its receiver buffer is above 12 entries (see HOLD). A link
-   whose items wait beyond the window while overload is clear is neither
-   held nor dropped, so its receiver buffer can overflow. A slice
+   held while its receiver buffer is above 12 entries (see HOLD). A slice
    that opens while overload is set and whose own policy is TRUNCATE is
    truncated whole. While overload is set and the
    next slice cannot open, because the window is full or its slot is still
