@@ -207,9 +207,9 @@ module bw_admission
       hold_d = st_adm_drainable ? '1 : (wm_adm_passed | waiting_live);
     end
 
-    // Hold a link that has waited too long, overload or not
+    // Hold a link that has waited too long, or waits with a crowded receiver, overload or not
     if (st_adm_active && (st_adm_set.policy == POLICY_HOLD)) begin
-      hold_d = hold_d | waited_long;
+      hold_d = hold_d | waited_long | (waiting_live & rx_crowded);
     end
 
     if (st_adm_active) begin

@@ -68,7 +68,8 @@ module bw_admission_sva
     end
   end
 
-  assign wait_held = (st_adm_active && st_adm_set.policy == POLICY_HOLD) ? long_waiters : '0;
+  assign wait_held = (st_adm_active && st_adm_set.policy == POLICY_HOLD) ?
+      (long_waiters | (waiting_live & rx_crowded)) : '0;
 
   // Hold every link while the core is in reset. Start from the second edge in reset, because a
   // random start can find the reset already low with no edge to act on.
@@ -129,6 +130,13 @@ module bw_admission_sva
       |=> fe_hold[link])
     else bw_sva_pkg::fail($sformatf("%m"));
   end
+
+  // Under HOLD a live link that waits with more than 12 entries in its receiver is held at once
+  a_hold_crowded_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    st_adm_active && st_adm_set.policy == POLICY_HOLD |=> (fe_hold & $past(
+        waiting_live & rx_crowded)) == $past(waiting_live & rx_crowded))
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // Overload clears during a run only below LOW, after 16 cycles with no live link waiting and
   // with the next slice past every dropped hit, all as seen two cycles before
