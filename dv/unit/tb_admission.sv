@@ -206,13 +206,14 @@ module tb_admission;
 
     model_overload_hold = hold_next;
 
-    // Under HOLD a live link that has waited in this cycle and the 63 before it is held,
-    // overload or not
+    // Under HOLD a live link that has waited in this cycle and the 63 before it, or waits with
+    // more than 12 entries in its receiver, is held, overload or not
     long_waiters = '0;
     for (int link = 0; link < NumLinks; link++) begin
       if (inputs.waiting[link] && !inputs.dead[link]) model_wait_run[link]++;
       else model_wait_run[link] = 0;
-      long_waiters[link] = model_wait_run[link] >= LongWaitCycles;
+      long_waiters[link] = model_wait_run[link] >= LongWaitCycles ||
+          (model_wait_run[link] != 0 && int'(inputs.levels[link]) > ResumeLevel);
     end
     if (inputs.active && inputs.set.policy == POLICY_HOLD) begin
       if ((long_waiters & ~hold_next) != '0) long_wait_holds++;
@@ -710,11 +711,31 @@ module tb_admission;
     expect_equal("hold released at 12 entries", fe_hold, '0);
     wm_adm_dead = '0;
 
+    // A waiting link with more than 12 entries is held at once, and 12 entries are not enough
+    rx_adm_level[7] = RxLevelW'(ResumeLevel);
+    rx_adm_level[9] = RxLevelW'(ResumeLevel + 1);
+    rtr_adm_waiting = 24'h00_0280;
+    @(negedge clk);
+    expect_equal("hold on a waiting link above 12 entries", fe_hold, 24'h00_0200);
+    rtr_adm_waiting = 24'h00_0080;
+    rx_adm_level[9] = '0;
+    rx_adm_level[7] = RxLevelW'(ResumeLevel + 1);
+    @(negedge clk);
+    expect_equal("hold moves to the newly crowded waiting link", fe_hold, 24'h00_0080);
+    rtr_adm_waiting = '0;
+    wait_cycles(3);
+    expect_equal("crowded link kept after its wait", fe_hold, 24'h00_0080);
+    rx_adm_level[7] = '0;
+    wait_cycles(2);
+    expect_equal("crowded link released", fe_hold, '0);
+
     // TRUNCATE holds no waiting link
     st_adm_set.policy = POLICY_TRUNCATE;
+    rx_adm_level[5] = RxLevelW'(RxFifoDepth);
     rtr_adm_waiting = waiting;
     wait_cycles(LongWaitCycles + 20);
-    expect_equal("hold of a long wait under TRUNCATE", fe_hold, '0);
+    expect_equal("hold of a long or crowded wait under TRUNCATE", fe_hold, '0);
+    rx_adm_level[5] = '0;
 
     // A switch to HOLD during the wait counts the cycles already waited
     st_adm_set.policy = POLICY_HOLD;
@@ -937,7 +958,7 @@ module tb_admission;
     $display("cycles with links held outside the newest slice's mask %0d", unmasked_holds);
     $display("cycles with links kept held by their receiver level %0d, releases at 12 entries %0d",
              kept_holds, kept_releases);
-    $display("rises of links held by a long wait alone %0d", long_wait_holds);
+    $display("rises of links held by a wait alone %0d", long_wait_holds);
     if (overload_entries < 10 || hold_cycles == 0 || exempt_cycles == 0 || force_cycles == 0 ||
         slot_overloads == 0 || wait_holds == 0 || drop_holds == 0 || low_page_refusals == 0 ||
         unmasked_holds == 0 || kept_holds == 0 || kept_releases == 0 || long_wait_holds == 0) begin
