@@ -156,6 +156,7 @@ class bw_adm_monitor;
   longint unsigned hold_without_pressure;
   longint unsigned hold_short_of_all;
   int unsigned hold_rises_draining;
+  int unsigned wait_hold_rises;
   int unsigned overload_reads_draining;
   int newest_read = -1;
   protected bw_run_info newest_run;
@@ -211,6 +212,8 @@ class bw_adm_monitor;
 
   int newest_lower;
   bit may_wait;
+  protected bit wait_seen[24];
+  protected longint unsigned wait_seen_cycle[24];
   bit may_force;
   bit drop_possible;
   tb_time_t drop_time_upper;
@@ -293,13 +296,28 @@ class bw_adm_monitor;
     if (env.model.set_of(k).policy == 1'b0) any_hold_policy = 1;
     if (!any_hold_policy) hold_bad_policy++;
 
-    // Only overload raises a link, and then on every link while a slice can
-    // drain. The passed and waiting links are not known here, so a rise with
-    // nothing surely draining is taken as it is.
+    // A link that may wait beyond the window can be held on its own, without
+    // overload. Allow the rise for a few ticks after the wait was last possible,
+    // and the hold for as long as its receiver may take to drain.
+    if ((hold & ~previous) != 0 && (hold & ~previous & waited_since(45)) == (hold & ~previous) &&
+        !may_overload) begin
+      if (previous == 0) wait_hold_rises++;
+      pressure_gap = 0;
+      return;
+    end
+    if (!may_overload && (hold & ~waited_since(45 + ReceiverDrainCycles)) == 0) begin
+      pressure_gap = 0;
+      return;
+    end
+
+    // Otherwise only overload raises a link, and then on every link while a
+    // slice can drain. The passed and waiting links are not known here, so a
+    // rise with nothing surely draining is taken as it is.
     if ((hold & ~previous) != 0) begin
       draining = drain_sure();
       if (draining) hold_rises_draining++;
-      if (hold != bw_hold_rule::required(1'b1, 1'b1, draining, hold)) begin
+      if (hold != bw_hold_rule::required(1'b1, 1'b1, draining, hold) &&
+          (hold & ~previous & ~waited_since(45)) != 0) begin
         hold_short_of_all++;
         if (hold_short_of_all <= 3)
           fail($sformatf("fe_hold rose to %06h from %06h while a closed slice holds pages",
@@ -311,6 +329,15 @@ class bw_adm_monitor;
     else pressure_gap = 0;
     if ((hold & ~previous) != 0 && pressure_gap > 30) hold_without_pressure++;
     else if (pressure_gap > 30 + ReceiverDrainCycles) hold_without_pressure++;
+  endfunction
+
+  // Links that may have waited beyond the window within the last cycles
+  protected function bit [23:0] waited_since(longint unsigned cycles);
+    bit [23:0] links;
+    links = '0;
+    for (int l = 0; l < 24; l++)
+    if (wait_seen[l] && wait_seen_cycle[l] + cycles >= env.clock.cycle) links[l] = 1'b1;
+    return links;
   endfunction
 
   // A closed slice surely holds a page chain while its record, already past a
@@ -692,7 +719,11 @@ class bw_adm_monitor;
     next_start = env.model.slice_start(newest_lower + 1);
     may_wait = 0;
     for (int l = 0; l < 24; l++)
-    if (masks[l] && run.link_passed_any[l] && run.link_time[l] >= next_start) may_wait = 1;
+    if (masks[l] && run.link_passed_any[l] && run.link_time[l] >= next_start) begin
+      may_wait = 1;
+      wait_seen[l] = 1'b1;
+      wait_seen_cycle[l] = env.clock.cycle;
+    end
 
     // Under TRUNCATE such hits may be dropped while overload is set
     if (may_overload && truncate_policy) begin
@@ -851,10 +882,10 @@ class bw_adm_monitor;
                      hold_without_pressure));
 
     // Enter overload before any hold or forced close, and report it with cause 9
-    if (hold_rises != 0 || forced_records != 0)
+    if (hold_rises > wait_hold_rises || forced_records != 0)
       bw_report::check(entries != 0, $sformatf(
-                       "OVERLOAD_ENTRIES 0 after %0d hold rises and %0d forced closes", hold_rises,
-                       forced_records));
+                       "OVERLOAD_ENTRIES 0 after %0d hold rises and %0d forced closes",
+                       hold_rises - wait_hold_rises, forced_records));
     bw_report::check(irq_status[bw_adm_reg::CauseOverload] == (entries != 0), $sformatf(
                      "IRQ_STATUS %08h with OVERLOAD_ENTRIES %0d", irq_status, entries));
     if (expect_overload) bw_report::check(entries != 0, "overload was never entered");
