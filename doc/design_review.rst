@@ -453,14 +453,15 @@ run that covers it.
        the unheld links' receivers overflow.
      - High
      - Under HOLD a live link that has waited beyond the window in 64
-       cycles in a row is held on its own, until it stops waiting and its
-       receiver holds 12 entries or fewer. Overload is not set by a wait.
-       The receiver still overflows where the front end sends more than
-       its free entries before it stops, so a front end at 0.6 hits per
-       tick that stops only after 80 ticks can still lose a frame when the
-       window lags by more than about 2,600 ticks of 64-tick slices.
-     - ``tb_admission``, long waits, with ``a_hold_long_wait`` of
-       ``bw_admission_sva``
+       cycles in a row, or waits with more than 12 entries in its receiver,
+       is held on its own, until it stops waiting and its receiver holds 12
+       entries or fewer. Overload is not set by a wait. This covers the
+       silence at 0.1 hits per tick. At 0.6 hits per tick a front end that
+       stops only after 80 ticks still sends 48 hits into 40 entries, so
+       the run-start and TIME cases also need a faster catch-up of empty
+       slices, which is open.
+     - ``tb_admission``, long and crowded waits, with ``a_hold_long_wait``
+       and ``a_hold_crowded_wait`` of ``bw_admission_sva``
    * - LW-2
      - HOLD, 16-tick slices, window 16, 0.2 hits per tick. After a long
        XOFF the hold falls, and every front end sends the backlog it kept
@@ -469,7 +470,7 @@ run that covers it.
        renewed hold their items wait beyond the slices the reserve lets
        open, so a 40-entry receiver overflows.
      - High
-     - None yet. The slot reserve and the 12-entry rule assume an item time
-       that advances by at most one tick per tick, and the specification
-       states the limit.
+     - Open. A waiting link with a crowded receiver is now held at once,
+       but the hold that slot overload raises can still fall while the
+       front ends' backlog can outrun the slot reserve.
      - Not covered

@@ -889,8 +889,9 @@ link inside the oldest open slice held while nothing can drain, but that
 receiver still empties, into the open window or, for items beyond it,
 through a window-depth close, so the hold always ends.
 
-Under HOLD a link whose counter stands at 63 while it is still waiting is
-held by the third stage, with or without overload. This covers a window
+Under HOLD a link whose counter stands at 63 while it is still waiting, or
+a waiting link whose receiver level is above 12, is held by the third
+stage, with or without overload. This covers a window
 that lags the links while pages and slots are plentiful, after a run start
 behind the links, a TIME message, a silence or a commit that adds a link
 back. The window then catches up by one window-depth close for each round
@@ -898,13 +899,14 @@ trip of a waiting head through the router and the slice table, and the
 links' receivers would fill in the meantime. Overload is not set from a
 wait. Under TRUNCATE that would truncate every slice that opens, and at
 full load the leading link waits a few tens of cycles before each
-window-depth close. The 64 cycles lie above such a wait. The hold lasts
-while the link waits and is then released by the receiver level term. It
-is per link, so it touches neither the page bound nor check 4, and the
-slice table sees nothing of it. A front end still sends up to 80 ticks of
-words after the hold rises, and the 40-entry receiver takes them only at
-low rates, so this rule shortens the loss in a lagging window but cannot
-remove it at every rate.
+window-depth close. The 64 cycles lie above such a wait, and the level
+term catches a link whose receiver fills sooner. The hold lasts while the
+link waits and is then released by the receiver level term. It is per
+link, so it touches neither the page bound nor check 4, and the slice
+table sees nothing of it. Note that a front end still sends up to 80 ticks
+of words after the hold rises. At low hit rates the 40-entry receiver takes
+them, but at 0.6 hits per tick a window that lags by thousands of ticks
+needs a faster catch-up than one window-depth close per round trip.
 
 Under HOLD, while a closed slice can drain, every link is held whatever the
 masks, so admission takes no mask from the table. A link outside every
