@@ -925,6 +925,31 @@ class bw_adm_monitor;
       fail($sformatf("%0d runs of truncated slices from %0d overload entries", runs, entries));
   endtask
 
+  // A frame dropped for a full receiver buffer is not counted in FRAMES, so every
+  // good frame sent must be counted there. Idles lost to a full buffer count in
+  // OVERFLOWS too, so OVERFLOWS alone does not tell a lost frame.
+  task check_frames_kept();
+    int unsigned lost_frames;
+    int unsigned lost_hits;
+    int unsigned overflows;
+    int unsigned links_losing;
+    for (int l = 0; l < 24; l++) begin
+      tb_link_stats_t stats;
+      env.rc.read_link_stats(l, stats);
+      overflows += stats.overflows;
+      if (stats.frames >= env.mirror[l].frames) continue;
+      links_losing++;
+      lost_frames += env.mirror[l].frames - stats.frames;
+      lost_hits += env.mirror[l].hits - stats.hits;
+      fail($sformatf("link %0d: FRAMES %0d where %0d good frames were sent, HITS %0d of %0d, OVERFLOWS %0d",
+                     l, stats.frames, env.mirror[l].frames, stats.hits, env.mirror[l].hits,
+                     stats.overflows));
+    end
+    $display("[%0d] %s: %0d frames with %0d hits lost to full receivers on %0d links, OVERFLOWS %0d in all",
+             env.clock.cycle, name, lost_frames, lost_hits, links_losing, overflows);
+    bw_report::check(lost_frames == 0, $sformatf("%0d frames lost to full receivers", lost_frames));
+  endtask
+
   // Every hit of a masked-in slice is in a record, in a truncated slice, or
   // may be stale. A link whose receiver overflowed may also lose hits there.
   task check_accounted(bit allow_overflow_loss = 0, bit allow_stale = 1);

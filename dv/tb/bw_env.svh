@@ -58,6 +58,7 @@ class bw_env;
   // message carries the true tick plus time_jump and loads local time two cycles on.
   longint time_jump;
   longint local_offset;
+  bit time_now;
   protected longint loaded_offset;
   protected longint unsigned load_cycle;
   protected bit load_pending;
@@ -396,21 +397,34 @@ class bw_env;
     release_messages.push_back(item);
   endfunction
 
+  // Move the detector's clock and the front ends forward, and bring local time
+  // after them with one TIME message in the next cycle. Local time stays where it
+  // was until the message loads it, two cycles on.
+  task jump_time(longint unsigned ticks);
+    do @(negedge phy.clk); while (load_pending);
+    clock.rebase(clock.now + ticks);
+    local_offset -= longint'(ticks);
+    time_now = 1;
+    $display("[%0d] %s: detector clock %0d ticks on to %0h, TIME message follows", clock.cycle,
+             name, ticks, clock.now);
+  endtask
+
   function void queue_trigger(bit [23:0] timestamp);
     queued_triggers.push_back(timestamp);
   endfunction
 
   protected virtual function void drive_timing();
     bit send;
-    send = timing_enabled && clock.guard == 0 && !clock.core_in_reset && clock.phase == 0;
-    if (send && clock.now % time_interval == 0) begin
+    send = timing_enabled && clock.guard == 0 && !clock.core_in_reset;
+    if (send && (time_now || (clock.phase == 0 && clock.now % time_interval == 0))) begin
+      time_now = 0;
       tim.valid <= 1'b1;
       tim.kind <= 1'b0;
       tim.timestamp <= 24'(longint'(clock.now) + time_jump);
       loaded_offset = time_jump;
       load_cycle = clock.cycle + 2;
       load_pending = 1;
-    end else if (send && tb_chance(trigger_chance)) begin
+    end else if (send && clock.phase == 0 && tb_chance(trigger_chance)) begin
       tim.valid <= 1'b1;
       tim.kind <= 1'b1;
       tim.timestamp <= clock.now[23:0] - 24'd200;
@@ -599,7 +613,7 @@ class bw_env;
       wait_ticks(4);
       waited++;
       busy = 0;
-      foreach (fe[l]) if (fe[l].words.size() != 0) busy = 1;
+      foreach (fe[l]) if (fe[l].words.size() != 0 || fe[l].backlog_time.size() != 0) busy = 1;
     end while (busy && waited < 5000);
     foreach (fe[l]) fe[l].running = 0;
     wait_cycles(3000);

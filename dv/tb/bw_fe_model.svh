@@ -144,6 +144,13 @@ class bw_fe_link;
   int unsigned hits_per_tick = 1;
   int unsigned held_ticks;
   int unsigned hits_in_reaction;
+  // Keep the hits made while held and send them once hold falls, a frame at a
+  // time within the burst allowance, instead of losing them
+  bit keep_held_hits;
+  tb_time_t backlog_time[$];
+  bit [18:0] backlog_payload[$];
+  int unsigned backlog_peak;
+  tb_time_t backlog_lag_peak;
   protected bit hold_pending;
   protected int unsigned hold_delay;
   protected bit held;
@@ -175,7 +182,7 @@ class bw_fe_link;
   endfunction
 
   function bit busy();
-    return words.size() != 0 || open_time.size() != 0;
+    return words.size() != 0 || open_time.size() != 0 || backlog_time.size() != 0;
   endfunction
 
   // Fall silent at local tick from_tick, and resume at until_tick unless it is 0
@@ -357,13 +364,35 @@ class bw_fe_link;
 
     if (held) held_ticks++;
 
-    // Generate this tick's hits, several at one time when flooding
-    if (preamble == 0 && !quiet && fe_time >= hits_from && want_hit() && !held) begin
+    // Keep hits made while held, and those made behind the kept ones
+    if (keep_held_hits && !quiet && fe_time >= hits_from && (held || backlog_time.size() != 0)) begin
+      if (want_hit()) begin
+        for (int i = 0; i < hits_per_tick; i++) begin
+          backlog_time.push_back(fe_time);
+          backlog_payload.push_back(19'($urandom));
+        end
+      end
+      if (backlog_time.size() > backlog_peak) backlog_peak = backlog_time.size();
+    end else if (preamble == 0 && !quiet && fe_time >= hits_from && want_hit() && !held) begin
       if (hold_seen) hits_in_reaction++;
       for (int i = 0; i < hits_per_tick; i++) begin
         if (open_time.size() == 16) close_frame(cycle);
         open_time.push_back(fe_time);
         open_payload.push_back(19'($urandom));
+      end
+    end
+
+    // Send kept hits one frame at a time, so a renewed hold still stops them in time
+    if (backlog_time.size() != 0) begin
+      if (fe_time - backlog_time[0] > backlog_lag_peak) backlog_lag_peak = fe_time - backlog_time[0];
+      if (!held && preamble == 0 && words.size() == 0 && open_time.size() == 0) begin
+        while (backlog_time.size() != 0 && open_time.size() < 16 &&
+               (open_time.size() == 0 || backlog_time[0] - open_time[0] < 200)) begin
+          if (hold_seen) hits_in_reaction++;
+          open_time.push_back(backlog_time.pop_front());
+          open_payload.push_back(backlog_payload.pop_front());
+        end
+        close_frame(cycle);
       end
     end
 
@@ -377,6 +406,7 @@ class bw_fe_link;
     if (words.size() == 0 && (preamble != 0 || ticks_since_word >= idle_interval)) begin
       tb_time_t idle_time;
       idle_time = (open_time.size() != 0) ? open_time[0] : fe_time;
+      if (open_time.size() == 0 && backlog_time.size() != 0) idle_time = backlog_time[0];
       if (have_last_time && last_time > idle_time) idle_time = last_time;
       push_word({4'h5, reserved_bits(), idle_time[23:0]}, 1'b1, cycle);
       note_time(idle_time);

@@ -559,6 +559,27 @@ class bw_ref_model;
     end
   endfunction
 
+  // Links dead at the model's close of slice k that resumed after its close of
+  // slice k - 1 but before the block's, which can come as late as that record's
+  // last beat. The block's close of k - 1 readmits them. The model makes a
+  // catch-up of many depth closes in one cycle, where the block spreads them out.
+  function bit [23:0] late_readmits(int k);
+    bit [23:0] links;
+    longint unsigned from_cycle;
+    longint unsigned until_cycle;
+    links = 0;
+    if (k <= 0 || !run.close_cycle.exists(k - 1) || !run.dead_at_close.exists(k)) return 0;
+    from_cycle = run.close_cycle[k-1];
+    until_cycle = from_cycle + depth_close_allowance_cycles;
+    if (run.record_last.exists(k - 1) && run.record_last[k-1] > until_cycle)
+      until_cycle = run.record_last[k-1];
+    for (int l = 0; l < 24; l++)
+    if (run.dead_at_close[k][l] && run.resume_cycle[l] >= from_cycle &&
+        run.resume_cycle[l] < until_cycle)
+      links[l] = 1;
+    return links;
+  endfunction
+
   // Links dead now, as DEAD_LINKS must show them
   function bit [23:0] dead_links();
     if (run == null) return 0;
