@@ -58,3 +58,5 @@ tb_top_hold_unmasked.sv
 tb_top_removed_all_dead.sv
 tb_top_addback_waiting.sv
 tb_top_removed_dead_gap.sv
+tb_top_hold_ahead.sv
+tb_top_hold_power_cycle.sv

@@ -1,0 +1,102 @@
+// Stave power cycle under HOLD
+
+`timescale 1ps / 1ps
+
+module tb_top_hold_power_cycle;
+  import bw_tb_pkg::*;
+
+  localparam string Name = "tb_top_hold_power_cycle";
+  localparam int unsigned SliceTicks = 4096;
+  localparam int unsigned Timeout = 26_524;
+  localparam int unsigned TrafficTicks = 200;
+  localparam longint unsigned JumpTicks = 6_000_000;
+  localparam int unsigned ResumedTicks = 8000;
+  localparam bit [31:0] FirstId = 32'd50;
+  localparam tb_time_t StartTime = 48'h0000_1400_0000;
+
+  bw_tb_harness harness ();
+
+  bw_env env;
+  bw_adm_monitor adm;
+
+  initial begin
+    tb_param_set_t set;
+    bit [31:0] dead;
+    bit [31:0] newest_before;
+    bit [31:0] newest_after;
+    tb_time_t resumed_at;
+    int unsigned polls;
+
+    env = new(Name, harness.phy, harness.up, harness.tim, harness.apb, harness.ctl);
+    adm = new(env);
+    env.watchdog_cycles = 600_000;
+    env.allow_overflows = 1;
+    adm.expect_no_truncation = 1;
+    adm.expect_no_forced_close = 1;
+    env.start();
+    adm.start();
+    env.rc.set_link_timeout(Timeout);
+
+    // One open slice of 4,096 ticks, 0.1 hits per link and tick
+    set = tb_default_set();
+    set.policy = 1'b0;
+    set.slice_ticks = SliceTicks;
+    set.window = 1;
+    set.low = 6200;
+    set.high = 7000;
+    env.set_traffic(24'hFF_FFFF, 5.0, 1.0, 45.0, 1.0);
+    foreach (env.fe[l]) begin
+      env.fe[l].latency = tb_range(3, 8);
+      env.fe[l].jitter = 1;
+    end
+    env.start_run(set, StartTime, FirstId);
+    adm.run_ticks(TrafficTicks, 100);
+
+    // Power the stave off and wait until every link is dead
+    foreach (env.fe[l]) env.fe[l].silence(env.clock.now);
+    $display("[%0d] %s: every front end silent from tick %0h", env.clock.cycle, Name,
+             env.clock.now);
+    polls = 0;
+    do begin
+      adm.run_ticks(100, 100);
+      env.rc.read(RegDeadLinks, dead);
+      polls++;
+    end while (dead[23:0] != 24'hFF_FFFF && polls < 40);
+    env.check_dead_links(24'hFF_FFFF);
+    env.rc.read(RegNewestSlice, newest_before);
+
+    // Stand for 0.3 s of silence with two TIME messages of 6,000,000 ticks, each
+    // inside the reach of a 24-bit timestamp
+    env.jump_time(JumpTicks);
+    env.wait_cycles(20);
+    env.jump_time(JumpTicks);
+    env.wait_cycles(20);
+
+    // Power the stave on again
+    resumed_at = env.clock.now;
+    foreach (env.fe[l]) env.fe[l].resume(resumed_at);
+    $display("[%0d] %s: front ends resume at tick %0h, %0d slices past newest slice %0d",
+             env.clock.cycle, Name, resumed_at,
+             (resumed_at - env.model.slice_start(int'(newest_before - FirstId))) / SliceTicks,
+             newest_before);
+    adm.run_ticks(ResumedTicks, 200);
+    env.rc.read(RegNewestSlice, newest_after);
+    $display("[%0d] %s: newest slice %0d after %0d ticks", env.clock.cycle, Name, newest_after,
+             ResumedTicks);
+    bw_report::check(env.model.slice_start(int'(newest_after - FirstId) + 1) > resumed_at,
+                     $sformatf("newest slice %0d has not caught up with the links", newest_after));
+
+    // Stop, drain and account for every hit
+    adm.poll_status();
+    env.quiesce_links();
+    env.rc.run_stop();
+    env.rc.wait_drained(20000);
+    env.check_run_complete();
+    env.check_counters();
+    adm.check_final();
+    adm.check_frames_kept();
+    adm.check_accounted(0, 0);
+    env.check_no_loss();
+    env.finish();
+  end
+endmodule
