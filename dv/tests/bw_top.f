@@ -60,3 +60,4 @@ tb_top_addback_waiting.sv
 tb_top_removed_dead_gap.sv
 tb_top_hold_ahead.sv
 tb_top_hold_power_cycle.sv
+tb_top_hold_backlog.sv

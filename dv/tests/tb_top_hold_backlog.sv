@@ -19,6 +19,21 @@ module tb_top_hold_backlog;
   bw_env env;
   bw_adm_monitor adm;
 
+  // Report each rise and fall of hold on any link
+  initial begin
+    bit [23:0] last_hold;
+    int unsigned changes;
+    forever begin
+      @(posedge harness.clk);
+      if (env != null && env.phy.hold != last_hold && env.clock.cycle > 100) begin
+        changes++;
+        if (changes <= 40)
+          $display("[%0d] %s: fe_hold %06h", env.clock.cycle, Name, env.phy.hold);
+      end
+      last_hold = (env != null) ? env.phy.hold : '0;
+    end
+  end
+
   initial begin
     tb_param_set_t set;
     bit [31:0] status;
@@ -44,13 +59,14 @@ module tb_top_hold_backlog;
     set.low = 1400;
     set.high = 1500;
 
-    // 0.2 hits per tick, 3 to 10 ticks behind, hold obeyed within 60 ticks, and the
-    // hits made while held kept and sent once hold falls
-    env.set_traffic(24'hFF_FFFF, 8.0, 1.0, 32.0, 1.0);
+    // One hit every 5 ticks, 3 to 10 ticks behind, hold obeyed at the last of 60
+    // ticks, and the hits made while held kept and sent once hold falls
+    env.set_traffic(24'hFF_FFFF, 1.0, 1.0, 0.0, 1.0, 5);
     foreach (env.fe[l]) begin
       env.fe[l].latency = tb_range(3, 10);
       env.fe[l].jitter = 1;
       env.fe[l].hold_reaction = ReactionTicks;
+      env.fe[l].hold_worst_case = 1;
       env.fe[l].keep_held_hits = 1;
     end
     env.start_run(set, StartTime, FirstId);
