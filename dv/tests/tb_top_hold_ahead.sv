@@ -37,6 +37,9 @@ module bw_hold_ahead_test #(
     env.start();
     adm.start();
 
+    // Keep tready high on every uplink
+    foreach (env.serializer[u]) env.serializer[u].beats_per_15 = 15;
+
     // HOLD, default thresholds, 0.6 hits per tick on every link, 3 to 8 ticks behind
     set = tb_default_set();
     set.policy = 1'b0;

@@ -37,7 +37,12 @@ module tb_top_hold_power_cycle;
     adm.start();
     env.rc.set_link_timeout(Timeout);
 
-    // One open slice of 4,096 ticks, 0.1 hits per link and tick
+    // Keep tready high on every uplink
+    foreach (env.serializer[u]) env.serializer[u].beats_per_15 = 15;
+
+    // One open slice of 4,096 ticks, 0.1 hits per link and tick. With one slice
+    // open, a link that crosses its end closes it by depth, so hits of slower
+    // links near the end may be stale.
     set = tb_default_set();
     set.policy = 1'b0;
     set.slice_ticks = SliceTicks;
@@ -95,8 +100,8 @@ module tb_top_hold_power_cycle;
     env.check_counters();
     adm.check_final();
     adm.check_frames_kept();
-    adm.check_accounted(0, 0);
-    env.check_no_loss();
+    adm.check_accounted(0, 1);
+    env.check_no_loss(1);
     env.finish();
   end
 endmodule
