@@ -406,11 +406,11 @@ in ps at WC.
 =========================  ========================================  =======  ==========================================  ======  ======
 Signal                     Driver                                    Arrival  Receiver                                    Budget  Margin
 =========================  ========================================  =======  ==========================================  ======  ======
-``adm_cfg_hold``           ``bw_admission.adm_cfg_hold``             154.9    ``bw_config.adm_cfg_hold``                  834     679.1
-``adm_cfg_overload``       ``bw_admission.adm_cfg_overload``         190.2    ``bw_config.adm_cfg_overload``              834     643.8
-``adm_mon_events``         ``bw_admission.adm_mon_events``           140.6    ``bw_monitor.adm_mon_events``               556     415.4
-``adm_st_force``           ``bw_admission.adm_st_force``             136.9    ``bw_slice_table.adm_st_force``             556     419.1
-``adm_st_overload``        ``bw_admission.adm_st_overload``          190.2    ``bw_slice_table.adm_st_overload``          556     365.8
+``adm_cfg_hold``           ``bw_admission.adm_cfg_hold``             155.3    ``bw_config.adm_cfg_hold``                  834     678.7
+``adm_cfg_overload``       ``bw_admission.adm_cfg_overload``         191.3    ``bw_config.adm_cfg_overload``              834     642.7
+``adm_mon_events``         ``bw_admission.adm_mon_events``           136.0    ``bw_monitor.adm_mon_events``               556     420.0
+``adm_st_force``           ``bw_admission.adm_st_force``             131.6    ``bw_slice_table.adm_st_force``             556     424.4
+``adm_st_overload``        ``bw_admission.adm_st_overload``          191.3    ``bw_slice_table.adm_st_overload``          556     364.7
 ``apb_cfg_req``            ``bw_apb_bridge.apb_cfg_req``             126.7    ``bw_config.apb_cfg_req``                   556     429.3
 ``apb_cfg_req_valid``      ``bw_apb_bridge.apb_cfg_req_valid``       130.1    ``bw_config.apb_cfg_req_valid``             556     425.9
 ``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          456.4    ``bw_formatter.bm_fmt_final``               834     377.6
@@ -653,7 +653,7 @@ every unit layout in the build folder. Slacks, trees and clock latencies are in 
 ======================  =====================  ==================  ===============  ===========  ========  =======  ========  =======  ===  ===========  ==============  ===================  ========  ======  ===========
 Unit                    Cells after synthesis  Cells after layout  Cell area (um²)  Utilization  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Own tree WC  Routed clk_top  Routed clk_top_hold  Sign-off  Proof   Reset check
 ======================  =====================  ==================  ===============  ===========  ========  =======  ========  =======  ===  ===========  ==============  ===================  ========  ======  ===========
-``bw_admission``        937                    1,456               171.8            64.2%        355.7     66.2     300.2     30.6     0    622.9        795.3           488.0                passes    proved  passes
+``bw_admission``        923                    1,452               173.0            63.4%        378.8     51.5     309.3     30.5     0    624.7        793.9           486.9                passes    proved  passes
 ``bw_apb_bridge``       562                    862                 105.5            62.0%        702.9     43.6     773.5     24.3     0    80.6         796.4           756.0                passes    proved  passes
 ``bw_buffer_mgr``       71,006                 194,401             235,546.4        36.2%        124.7     50.7     84.5      11.8     0    719.0        692.8           443.1                passes    proved  passes
 ``bw_config``           3,692                  4,843               634.8            57.3%        125.4     46.5     205.1     33.3     0    670.3        793.7           464.5                passes    proved  passes
@@ -687,7 +687,7 @@ bw_monitor    45,852              7,103.9          55.4%        148.2     14.9  
 Each was proved equal to its RTL and passed the reset check. The buffer
 manager, APB bridge, router, timebase and uplink scheduler were laid out
 again on unchanged RTL and reproduced their rows above to the last digit.
-Admission control was laid out again after its per-link wait counters were
+Admission control was laid out again after its per-link wait terms were
 added, and its row above and its five outputs in the budget table come
 from that layout.
 
