@@ -299,11 +299,13 @@ class bw_adm_monitor;
     // A link that may wait beyond the window can be held on its own, without
     // overload. Allow the rise for a few ticks after the wait was last possible,
     // and the hold for as long as its receiver may take to drain.
-    if ((hold & ~previous) != 0 && (hold & ~previous & waited_since(45)) == (hold & ~previous) &&
-        !may_overload) begin
+    if ((hold & ~previous) != 0 && (hold & ~previous & waited_since(45)) == (hold & ~previous))
+    begin
       if (previous == 0) wait_hold_rises++;
-      pressure_gap = 0;
-      return;
+      if (!may_overload) begin
+        pressure_gap = 0;
+        return;
+      end
     end
     if (!may_overload && (hold & ~waited_since(45 + ReceiverDrainCycles)) == 0) begin
       pressure_gap = 0;
