@@ -461,7 +461,9 @@ run that covers it.
        the run-start and TIME cases also need a faster catch-up of empty
        slices, which is open.
      - ``tb_admission``, long and crowded waits, with ``a_hold_long_wait``
-       and ``a_hold_crowded_wait`` of ``bw_admission_sva``
+       and ``a_hold_crowded_wait`` of ``bw_admission_sva``, and
+       ``tb_top_hold_power_cycle`` at the top level. ``tb_top_hold_ahead_start``
+       and ``tb_top_hold_ahead_jump`` still fail and are known issues
    * - LW-2
      - HOLD, 16-tick slices, window 16, 0.2 hits per tick. After a long
        XOFF the hold falls, and every front end sends the backlog it kept
@@ -473,4 +475,4 @@ run that covers it.
      - Open. A waiting link with a crowded receiver is now held at once,
        but the hold that slot overload raises can still fall while the
        front ends' backlog can outrun the slot reserve.
-     - Not covered
+     - ``tb_top_hold_backlog``, which still fails and is a known issue
