@@ -1,6 +1,5 @@
 Design review
-=============
-
+======
 The plan was reviewed before design work by reviewers who had no part in
 it. They worked concrete cases through it and reported only faults they
 could show. A second reading of the plan against the requirements added the
@@ -12,7 +11,9 @@ later by reasoning about commits that add or remove links during a long
 stall. Rows RS-1 to RS-3 are cases worked through by reasoning when the
 buffer manager's ports were registered and every unit was given its own
 reset stage. Rows CK-1 and EP-1 are faults found later in two design
-checkers and in the EPOCH register. Each row gives the
+checkers and in the EPOCH register, and rows LW-1 and LW-2 are hit losses
+under HOLD found later, in runs where the links lay far beyond the window.
+Each row gives the
 failing case, its severity, the fix taken into the design, and the test or
 run that covers it.
 
@@ -471,3 +472,37 @@ run that covers it.
        first covered slice.
      - ``tb_top_trig_epoch_read``, and the emitted epoch check of
        ``tb_trigger_matcher`` against its own model
+=======
+   * - LW-1
+     - HOLD, 64-tick slices, window 8, 24 links at 0.6 hits per tick. The
+       run starts 4,000 ticks behind the links, or a TIME message moves
+       local time 4,500 ticks forward during a run, or, with 4,096-tick
+       slices, every link falls silent and local time moves 12,000,000
+       ticks on. The window has pages and slots to spare, so overload is
+       never set, and it catches up one window-depth close at a time while
+       the unheld links' receivers overflow.
+     - High
+     - Under HOLD a live link that has waited beyond the window in 64
+       cycles in a row, or waits with more than 12 entries in its receiver,
+       is held on its own, until it stops waiting and its receiver holds 12
+       entries or fewer. Overload is not set by a wait. This covers the
+       silence at 0.1 hits per tick. At 0.6 hits per tick a front end that
+       stops only after 80 ticks still sends 48 hits into 40 entries, so
+       the run-start and TIME cases also need a faster catch-up of empty
+       slices, which is open.
+     - ``tb_admission``, long and crowded waits, with ``a_hold_long_wait``
+       and ``a_hold_crowded_wait`` of ``bw_admission_sva``, and
+       ``tb_top_hold_power_cycle`` at the top level. ``tb_top_hold_ahead_start``
+       and ``tb_top_hold_ahead_jump`` still fail and are known issues
+   * - LW-2
+     - HOLD, 16-tick slices, window 16, 0.2 hits per tick. After a long
+       XOFF the hold falls, and every front end sends the backlog it kept
+       while held. Its item time advances by up to five ticks per tick, the
+       slot ring runs short again, and while the front ends react to the
+       renewed hold their items wait beyond the slices the reserve lets
+       open, so a 40-entry receiver overflows.
+     - High
+     - Open. A waiting link with a crowded receiver is now held at once,
+       but the hold that slot overload raises can still fall while the
+       front ends' backlog can outrun the slot reserve.
+     - ``tb_top_hold_backlog``, which still fails and is a known issue

@@ -790,7 +790,9 @@ Admission control
 Admission control watches the page count and the slot ring while a run is
 running or stopping, and enters overload when either runs short. Under the
 HOLD policy it then asks the front ends to stop with ``fe_hold``. Under the
-TRUNCATE policy it gives up whole slices instead. Outside a run (before
+TRUNCATE policy it gives up whole slices instead. Under HOLD it also holds
+a single link whose items wait beyond the window, without overload, once
+the wait has lasted 64 cycles or its receiver buffer fills (see HOLD). Outside a run (before
 START, and once a stopped run has drained) overload is clear and no link is
 held.
 
@@ -838,7 +840,8 @@ target slice opens.
        ``fe_hold`` follows overload one cycle later, so it rises in the third
        cycle after PAGES_USED reaches ``HIGH`` and, when nothing else keeps
        overload set and no receiver buffer keeps the link held (see HOLD),
-       falls in the third cycle after it falls below ``LOW``.
+       falls in the third cycle after it falls below ``LOW``. A link held
+       for its wait (see HOLD) is held whatever overload does.
 
 Waiting links keep overload set after a long stall. When every uplink
 has been in XOFF, the window can end up thousands of ticks behind the
@@ -849,6 +852,14 @@ overflows while the window moves. While the window cannot move at all, for
 example while every slot holds a record for an uplink in XOFF, a held link
 keeps sending idles that fill its receiver. The later idles are then lost
 and counted in OVERFLOWS, but no hit is lost this way.
+
+The window can also lag the links with pages and slots to spare: at a run
+started behind the links' times, after a TIME message or a silence that
+moves local time forward, or for the items of a link that a commit adds
+back. Waiting links do not set overload, because under TRUNCATE every slice
+that opens would be truncated, and at full load a leading link waits
+briefly before each window-depth close. Under HOLD a link that keeps
+waiting is held on its own instead (see HOLD).
 
 A closed slice can drain while it is closing, or while it has been
 completed, emitted or is being released and still holds at least one page
@@ -890,6 +901,21 @@ HOLD
    fill with idles that the router then takes at one item every 12 cycles.
    If ``fe_hold`` fell with the overload, a whole frame sent at one word per
    cycle would overflow that receiver and be lost.
+
+   A waiting link is held without overload. While a run is running or
+   stopping and the newest open slice's policy is HOLD, ``fe_hold[l]`` is
+   raised in cycle ``t`` when link ``l`` was a waiting link (see Overload)
+   in cycle ``t - 1`` and either of these holds:
+
+   * it was a waiting link in every cycle from ``t - 64`` to ``t - 2``
+   * its receiver buffer held more than 12 entries at the start of cycle
+     ``t - 2``
+
+   This applies whatever overload, the masks and the drain state are
+   doing. The link stays held while it keeps waiting, and then while the
+   receiver rule above keeps it. A wait for the next slice to open, or for
+   one window-depth close, is far shorter than 64 cycles. The rule sets no
+   overload and counts nothing in OVERLOAD_ENTRIES.
 
 TRUNCATE
    ``fe_hold`` is not raised, apart from a link held under HOLD that stays

@@ -62,3 +62,6 @@ tb_top_restart_ids.sv
 tb_top_trig_restart.sv
 tb_top_trig_dead_added.sv
 tb_top_trig_epoch_read.sv
+tb_top_hold_ahead.sv
+tb_top_hold_power_cycle.sv
+tb_top_hold_backlog.sv
