@@ -37,6 +37,7 @@ module bw_apb_bridge
   );
 
   localparam int unsigned SyncStages = 2;
+  localparam int unsigned AckStages = SyncStages + 1;
   localparam int unsigned ResetWaitCycles = 12;
   localparam int unsigned ResetWaitW = $clog2(ResetWaitCycles + 1);
 
@@ -52,6 +53,7 @@ module bw_apb_bridge
   logic apb_core_rst_n;
   logic apb_core_up;
   logic apb_ack;
+  logic apb_ack_ready;
   logic [ResetWaitW-1:0] apb_reset_wait_q;
   logic apb_core_down;
   logic apb_refuse;
@@ -60,6 +62,7 @@ module bw_apb_bridge
   logic apb_ready_q;
   logic apb_error_q;
   logic [31:0] apb_rdata_q;
+  logic apb_rsp_error;
 
   // clk side
   logic core_req;
@@ -95,10 +98,12 @@ module bw_apb_bridge
       .q(apb_core_up)
   );
 
-  // Bring the acknowledge into pclk
+  // Bring the acknowledge into pclk. It takes one stage more than the core
+  // state, so an acknowledge forced by a core reset is never seen before
+  // apb_core_up has fallen, and that answer takes its error from apb_core_up.
   bw_sync #(
       .WIDTH(1),
-      .STAGES(SyncStages),
+      .STAGES(AckStages),
       .RESET_VALUE(1'b0)
   ) u_ack_sync (
       .clk(pclk),
@@ -107,10 +112,23 @@ module bw_apb_bridge
       .q(apb_ack)
   );
 
+  // Wait after presetn until the acknowledge has refilled its synchronizer,
+  // which takes one stage more than apb_core_up
+  bw_sync #(
+      .WIDTH(1),
+      .STAGES(AckStages),
+      .RESET_VALUE(1'b0)
+  ) u_ack_ready_sync (
+      .clk(pclk),
+      .rst_n(presetn),
+      .d(1'b1),
+      .q(apb_ack_ready)
+  );
+
   // Start an access
   assign apb_access = psel && penable && !apb_ready_q;
-  assign apb_start = (apb_state_q == APB_IDLE) && apb_access && apb_core_up && !apb_req_q &&
-      !apb_ack;
+  assign apb_start = (apb_state_q == APB_IDLE) && apb_access && apb_core_up && apb_ack_ready &&
+      !apb_req_q && !apb_ack;
 
   // Refuse an access once the core has been seen in reset for ResetWaitCycles. The
   // wait lets an access that starts just after the core reset ends be served once
@@ -128,8 +146,10 @@ module bw_apb_bridge
     end
   end
 
+  // Follow the bus while no request is open. The enable depends on neither
+  // reset, so a presetn that falls as an access starts cannot load part of it.
   always_ff @(posedge pclk) begin
-    if (apb_start) begin
+    if (psel && !apb_req_q) begin
       apb_req_data_q.write <= pwrite;
       apb_req_data_q.addr  <= paddr;
       apb_req_data_q.wdata <= pwdata;
@@ -148,6 +168,9 @@ module bw_apb_bridge
       apb_req_q <= 1'b0;
     end
   end
+
+  // Form the error of the answer
+  assign apb_rsp_error = core_rsp_error_q || !apb_core_up;
 
   // Sequence the APB response
   always_ff @(posedge pclk or negedge presetn) begin
@@ -170,15 +193,11 @@ module bw_apb_bridge
           end
         end
         default: begin
-          if (apb_ack) begin
+          if (apb_ack || !apb_core_up) begin
             apb_state_q <= APB_IDLE;
             apb_ready_q <= 1'b1;
-            apb_error_q <= core_rsp_error_q;
-            apb_rdata_q <= (core_rsp_error_q || apb_req_data_q.write) ? '0 : core_rsp_rdata_q;
-          end else if (!apb_core_up) begin
-            apb_state_q <= APB_IDLE;
-            apb_ready_q <= 1'b1;
-            apb_error_q <= 1'b1;
+            apb_error_q <= apb_rsp_error;
+            apb_rdata_q <= (apb_rsp_error || apb_req_data_q.write) ? '0 : core_rsp_rdata_q;
           end
         end
       endcase
@@ -218,26 +237,27 @@ module bw_apb_bridge
     end
   end
 
-  // Hold the response and acknowledge it. Reset leaves the acknowledge high
-  // with an error response, which ends an access cut off by a core reset.
+  // Acknowledge the response. Reset leaves the acknowledge high, which ends
+  // an access cut off by a core reset.
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
       core_busy_q <= 1'b0;
-      core_ack_q <= 1'b1;
-      core_rsp_error_q <= 1'b1;
+      core_ack_q  <= 1'b1;
     end else if (core_take) begin
       core_busy_q <= 1'b1;
     end else if (core_busy_q && cfg_apb_rsp_valid) begin
       core_busy_q <= 1'b0;
-      core_ack_q <= 1'b1;
-      core_rsp_error_q <= cfg_apb_rsp.error;
+      core_ack_q  <= 1'b1;
     end else if (core_ack_q && !core_req) begin
       core_ack_q <= 1'b0;
     end
   end
 
+  // Hold the response. It has no reset because pclk may be capturing it when
+  // rst_n falls, and the error of a reset reaches pclk through apb_core_up.
   always_ff @(posedge clk) begin
     if (core_busy_q && cfg_apb_rsp_valid) begin
+      core_rsp_error_q <= cfg_apb_rsp.error;
       core_rsp_rdata_q <= cfg_apb_rsp.rdata;
     end
   end

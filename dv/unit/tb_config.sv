@@ -1696,6 +1696,52 @@ module tb_config;
     $display("[%0t] core reset in mid-access checked", $realtime);
   endtask
 
+  // Drop rst_n at points between the read's acknowledge reaching pclk and the
+  // pclk edge that captures its answer
+  task automatic test_core_reset_at_capture();
+    logic [31:0] data;
+    bit slverr;
+    bit aborted;
+    int normal = 0;
+    int refused = 0;
+    for (int round = 0; round < 24; round++) begin
+      logic [31:0] value = 32'(2 + round % 6);
+      realtime lead;
+      pick_ratio($sformatf("core reset at the answer's capture, round %0d", round));
+      apb.write('h044, value);
+      lead = 2 * pclk_half * (round % 4 == 0 ? 0.02 : (round % 4) / 4.0);
+      fork
+        apb.transfer(1'b0, 'h044, '0, '0, data, slverr, aborted);
+        begin
+          @(posedge u_apb_bridge.apb_ack);
+          #(2 * pclk_half - lead);
+          rst_n_pin = 1'b0;
+        end
+      join
+
+      // Accept a whole answer of either kind
+      if (slverr) begin
+        refused++;
+        apb.check(data == 0, $sformatf("PSLVERR at the capture came with PRDATA 0x%08h", data));
+      end else begin
+        normal++;
+        apb.check(data == value, $sformatf(
+                  "normal answer at the capture read 0x%08h, expected 0x%08h", data, value));
+      end
+      $display("[%0t] rst_n fell %.3f ns before the capture: PSLVERR %0d, PRDATA 0x%08h",
+               $realtime, lead, slverr, data);
+
+      // Release and check that the core is back
+      clk_cycles(4);
+      rst_n_pin = 1'b1;
+      clk_cycles(8);
+      repeat (8) @(posedge pclk);
+      apb.expect_read('h044, 8, "STAGE_WINDOW after a reset at the capture");
+    end
+    $display("[%0t] core reset at the capture checked: %0d normal answers, %0d PSLVERR",
+             $realtime, normal, refused);
+  endtask
+
   // Run every phase
 
   initial begin
@@ -1732,6 +1778,7 @@ module tb_config;
     test_new_causes();
     test_apb_reset();
     test_core_reset();
+    test_core_reset_at_capture();
 
     if (!$value$plusargs("TEST_NAME=%s", test_name)) begin
       test_name = "tb_config";

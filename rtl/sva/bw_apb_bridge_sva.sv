@@ -20,7 +20,11 @@ module bw_apb_bridge_sva
     input logic cfg_apb_rsp_valid,
     input logic apb_req_q,
     input logic apb_ack,
-    input reg_req_t apb_req_data_q
+    input reg_req_t apb_req_data_q,
+    input logic core_take,
+    input logic core_ack_q,
+    input logic core_rsp_error_q,
+    input logic [31:0] core_rsp_rdata_q
 );
 
   logic outstanding_q;
@@ -74,14 +78,30 @@ module bw_apb_bridge_sva
                    !pready || pwrite || pslverr |-> prdata == '0)
   else bw_sva_pkg::fail($sformatf("%m"));
 
-  // Keep one request in the crossing
+  // Hold the bundled request and response across both resets. The request
+  // is open from its launch until the core has taken it, and the
+  // acknowledge from its launch until pclk has captured the response.
   a_request_held :
-  assert property (@(posedge pclk) disable iff (!presetn) apb_req_q && $past(
+  assert property (@(posedge pclk) apb_req_q && $past(
       apb_req_q
-  ) |-> $stable(
+  ) |-> apb_req_data_q === $past(
       apb_req_data_q
   ))
   else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_take_while_requested :
+  assert property (@(posedge clk) core_take |-> apb_req_q)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_response_held :
+  assert property (@(posedge clk) core_ack_q && $past(
+      core_ack_q
+  ) |-> {core_rsp_error_q, core_rsp_rdata_q} === $past(
+      {core_rsp_error_q, core_rsp_rdata_q}
+  ))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // Keep one request in the crossing
 
   a_request_after_ack :
   assert property (@(posedge pclk) disable iff (!presetn) $rose(apb_req_q) |-> $past(!apb_ack))
@@ -115,5 +135,9 @@ bind bw_apb_bridge bw_apb_bridge_sva u_bw_apb_bridge_sva (
     .cfg_apb_rsp_valid(cfg_apb_rsp_valid),
     .apb_req_q(apb_req_q),
     .apb_ack(apb_ack),
-    .apb_req_data_q(apb_req_data_q)
+    .apb_req_data_q(apb_req_data_q),
+    .core_take(core_take),
+    .core_ack_q(core_ack_q),
+    .core_rsp_error_q(core_rsp_error_q),
+    .core_rsp_rdata_q(core_rsp_rdata_q)
 );
