@@ -20,13 +20,14 @@ if [[ -z $sim_run ]]; then
   exit 2
 fi
 
-# Read the list: name, file list, top, seed, an optional random-init=MODULE,
-# then an optional known-issue marker and its reason
+# Read the list: name, file list, top, seed, any +NAME=VALUE run options, an
+# optional random-init=MODULE, then an optional known-issue marker and its reason
 names=()
 lists=()
 tops=()
 seeds=()
 random_modules=()
+plusargs=()
 reasons=()
 while read -r name list top seed rest; do
   [[ -z ${name:-} || $name == \#* ]] && continue
@@ -37,6 +38,11 @@ while read -r name list top seed rest; do
   if [[ -n $pattern ]] && ! [[ $name =~ $pattern ]]; then
     continue
   fi
+  options=""
+  while [[ ${rest:-} == +* ]]; do
+    options+=" ${rest%% *}"
+    [[ $rest == *" "* ]] && rest=${rest#* } || rest=""
+  done
   random_module=""
   if [[ ${rest:-} == random-init=* ]]; then
     random_module=${rest%% *}
@@ -58,6 +64,7 @@ while read -r name list top seed rest; do
   tops+=("$top")
   seeds+=("$seed")
   random_modules+=("$random_module")
+  plusargs+=("$options")
   reasons+=("$reason")
 done <"$test_list"
 
@@ -149,6 +156,7 @@ run_one() {
   if [[ -n ${random_modules[$index]} ]]; then
     run_command+=" $random_run"
   fi
+  run_command+=${plusargs[$index]}
 
   rm -rf "$dir"
   mkdir -p "$dir"
@@ -179,6 +187,7 @@ build_and_run() {
     ((build_of[index] == number)) || continue
     note=""
     [[ -n ${random_modules[$index]} ]] && note=", random start of ${random_modules[$index]}"
+    [[ -n ${plusargs[$index]} ]] && note+=",${plusargs[$index]}"
     echo "run_tests: [$((index + 1))/$total] starting ${names[$index]} (seed ${seeds[$index]}$note)"
     run_one "$index"
   done

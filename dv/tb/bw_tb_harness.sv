@@ -6,10 +6,11 @@ module bw_tb_harness;
   import bw_pkg::*;
 
   localparam time ClkHalfPeriod = 833ps;
-  localparam time PclkHalfPeriod = 5150ps;
+  localparam int unsigned DefaultPclkPeriodPs = 10300;
 
   logic clk;
   logic pclk;
+  time pclk_period;
 
   // Generate clocks
   initial begin
@@ -17,10 +18,20 @@ module bw_tb_harness;
     forever #(ClkHalfPeriod) clk = ~clk;
   end
 
+  // Take the pclk period from +PCLK_PERIOD_PS, in whole picoseconds
   initial begin
+    int unsigned period_ps;
+    if (!$value$plusargs("PCLK_PERIOD_PS=%d", period_ps)) begin
+      period_ps = DefaultPclkPeriodPs;
+    end
+    if (period_ps < 2 || period_ps % 2 != 0) begin
+      $fatal(1, "PCLK_PERIOD_PS=%0d is not an even number of picoseconds", period_ps);
+    end
+    pclk_period = period_ps * 1ps;
+    $display("harness: pclk period %0d ps, clk period %0d ps", period_ps, 2 * ClkHalfPeriod / 1ps);
     pclk = 1'b0;
     #(1700ps);
-    forever #(PclkHalfPeriod) pclk = ~pclk;
+    forever #(pclk_period / 2) pclk = ~pclk;
   end
 
   bw_phy_if phy (.clk(clk));

@@ -7,9 +7,8 @@ module tb_top_core_reset_edges;
 
   localparam int unsigned ResetCycles = 300;
   localparam int unsigned AccessLimit = 40;
-
-  // One pclk period rounded up to whole clk cycles (10.3 ns against 1.67 ns)
-  localparam int unsigned PclkCycles = 7;
+  localparam time ClkPeriod = 1666ps;
+  localparam time RaceMargin = 100ps;
   localparam bit [31:0] IdValue = 32'h4257_5453;
   localparam bit [11:0] RegTrigIgnored = 12'h1DC;
   localparam bit [11:0] RegTrigLate = 12'h1D4;
@@ -21,11 +20,16 @@ module tb_top_core_reset_edges;
   bw_env env;
   logic [23:0] trigger_timestamp;
 
+  // One pclk period rounded up to whole clk cycles, and a reset long enough
+  // for accesses 20 pclk cycles before its release
+  int unsigned pclk_cycles;
+  int unsigned long_reset;
+
   // Drive one APB transfer from now, so its setup is sampled at the next pclk
   // edge, and tell whether it ended while the core pin was in reset
   task automatic access_now(input bit write, input bit [11:0] address, input bit [31:0] data,
-                            output bit [31:0] rdata, output bit error, output bit done_in_reset);
-    int unsigned waited;
+                            output bit [31:0] rdata, output bit error, output bit done_in_reset,
+                            output int unsigned waited);
     harness.apb.psel <= 1'b1;
     harness.apb.penable <= 1'b0;
     harness.apb.pwrite <= write;
@@ -59,6 +63,7 @@ module tb_top_core_reset_edges;
     time last_pclk;
     bit [31:0] rdata;
     bit in_reset;
+    int unsigned edges;
     @(negedge harness.ctl.rst_n);
     asserted = $time;
     @(posedge harness.clk);
@@ -70,7 +75,7 @@ module tb_top_core_reset_edges;
     pclk_period = $time - last_pclk;
     while ($time + 2 * pclk_period <= edge4_time) @(posedge harness.pclk);
     setup_time = $time + pclk_period;
-    access_now(1'b1, RegStageWindow, data, rdata, error, in_reset);
+    access_now(1'b1, RegStageWindow, data, rdata, error, in_reset, edges);
   endtask
 
   // Present TRIGGER messages on the timing port until the core pin leaves reset
@@ -100,7 +105,8 @@ module tb_top_core_reset_edges;
     set.window = 4;
     env.set_traffic(24'hFF_FFFF, 30.0, 1.0, 30.0, 1.0);
     env.set_skew(200, 4);
-    env.start_run(set, env.clock.now + 300, first_id);
+    // Leave room for the staging writes, which take longer at a slow pclk
+    env.start_run(set, env.clock.now + (20 * pclk_cycles > 300 ? 20 * pclk_cycles : 300), first_id);
     env.wait_ticks(8 * 128);
   endtask
 
@@ -112,6 +118,62 @@ module tb_top_core_reset_edges;
                      "%s: %03h reads %0d, expected %0d", what, address, value, expected));
   endtask
 
+  // Start a write in core reset so that edge 4 of the release falls between
+  // edges edge_index - 1 and edge_index of its access phase, counting the
+  // first edge with PSEL and PENABLE high as edge 1. The write is served when
+  // edge 4 comes before edge 9, and is otherwise answered with PSLVERR at
+  // edge 14.
+  task automatic check_release_rule(input int unsigned edge_index, input bit [31:0] data);
+    time pclk_period = harness.pclk_period;
+    int unsigned reset_cycles = ResetCycles > (edge_index + 6) * pclk_cycles ?
+        ResetCycles : (edge_index + 6) * pclk_cycles;
+    time edge4_time;
+    time first_edge;
+    time distance;
+    bit [31:0] rdata;
+    bit error;
+    bit in_reset;
+    int unsigned edges;
+    bit served;
+    fork
+      env.core_reset(reset_cycles);
+      begin
+        @(negedge harness.ctl.rst_n);
+        edge4_time = $time + (reset_cycles + 5) * ClkPeriod;
+        @(posedge harness.pclk);
+        while ($time + 2 * pclk_period + (edge_index - 1) * pclk_period < edge4_time) begin
+          @(posedge harness.pclk);
+        end
+        first_edge = $time + 2 * pclk_period;
+        bw_report::check(first_edge + (edge_index - 2) * pclk_period < edge4_time, $sformatf(
+                         "edge 4 of the release is before edge %0d of the access", edge_index - 1));
+        access_now(1'b1, RegStageWindow, data, rdata, error, in_reset, edges);
+      end
+    join
+
+    // Judge the answer, allowing either where edge 4 meets a pclk edge
+    distance = (edge4_time - first_edge) % pclk_period;
+    distance = distance < pclk_period - distance ? distance : pclk_period - distance;
+    served = edge_index <= 9;
+    $display("[%0d] edge 4 between access edges %0d and %0d, %0t from the nearer: %s%0d",
+             env.clock.cycle, edge_index - 1, edge_index, distance, error ? "PSLVERR at edge " :
+             "served at edge ", edges);
+    if (distance < RaceMargin && (edge_index == 9 || edge_index == 10)) begin
+      $display("[%0d] edge 4 within %0t of a pclk edge, either answer is allowed", env.clock.cycle,
+               RaceMargin);
+    end else if (served) begin
+      bw_report::check(!error, $sformatf(
+                       "write with edge 4 before access edge %0d got PSLVERR", edge_index));
+      expect_register(RegStageWindow, data, "write served over the release");
+    end else begin
+      bw_report::check(error && edges == 14, $sformatf(
+                       "edge 4 after access edge %0d: PSLVERR %0d at edge %0d, expected 1 at 14",
+                       edge_index - 1, error, edges));
+      expect_register(RegStageWindow, 8, "write refused in core reset");
+    end
+    env.core_reset(40);
+  endtask
+
   initial begin
     bit [31:0] value;
     bit error;
@@ -119,11 +181,26 @@ module tb_top_core_reset_edges;
     int unsigned sent;
     time setup_time;
     time edge4_time;
+    int unsigned edges;
 
     env = new("tb_top_core_reset_edges", harness.phy, harness.up, harness.tim, harness.apb,
               harness.ctl);
     env.watchdog_cycles = 900_000;
     env.start();
+
+    // Size the long resets once the harness has set the pclk period
+    wait (harness.pclk_period > 0);
+    pclk_cycles = int'((harness.pclk_period + ClkPeriod - 1ps) / ClkPeriod);
+    long_reset = ResetCycles > 25 * pclk_cycles ? ResetCycles : 25 * pclk_cycles;
+    $display("[%0d] pclk period %0t, %0d clk cycles each, long resets of %0d cycles",
+             env.clock.cycle, harness.pclk_period, pclk_cycles, long_reset);
+
+    // Check the release rule on either side of access edge 9, and far from it
+    $display("[%0d] case 0: writes in core reset around edge 9 of the access", env.clock.cycle);
+    check_release_rule(3, 32'd2);
+    check_release_rule(9, 32'd3);
+    check_release_rule(10, 32'd4);
+    check_release_rule(16, 32'd5);
 
     // Reset with a staged write in flight, then read in the first pclk cycle after it
     stream_run(32'd40);
@@ -131,7 +208,7 @@ module tb_top_core_reset_edges;
              env.clock.cycle);
     fork
       begin
-        access_now(1'b1, RegStageWindow, 32'd3, value, error, in_reset);
+        access_now(1'b1, RegStageWindow, 32'd3, value, error, in_reset, edges);
         $display("[%0d] write cut by the reset: PSLVERR %0d, ended in reset %0d", env.clock.cycle,
                  error, in_reset);
         if (in_reset) bw_report::check(error, "access that ended in core reset got no PSLVERR");
@@ -143,7 +220,7 @@ module tb_top_core_reset_edges;
       begin
         @(posedge harness.ctl.rst_n);
         bw_report::check(!harness.apb.psel, "write cut by the reset still open at the release");
-        access_now(1'b0, RegId, 32'h0, value, error, in_reset);
+        access_now(1'b0, RegId, 32'h0, value, error, in_reset, edges);
         bw_report::check(
             !error && value == IdValue, $sformatf(
             "read in the first cycle after core reset: PSLVERR %0d, ID %08h", error, value));
@@ -157,21 +234,21 @@ module tb_top_core_reset_edges;
     stream_run(32'd400);
     $display("[%0d] case 2: accesses 20 and 5 pclk cycles before the release", env.clock.cycle);
     fork
-      env.core_reset(ResetCycles);
+      env.core_reset(long_reset);
       begin
         @(negedge harness.ctl.rst_n);
-        env.wait_cycles(ResetCycles - 20 * PclkCycles);
-        access_now(1'b1, RegStageWindow, 32'd3, value, error, in_reset);
+        env.wait_cycles(long_reset - 20 * pclk_cycles);
+        access_now(1'b1, RegStageWindow, 32'd3, value, error, in_reset, edges);
         bw_report::check(error, "write started 20 pclk cycles before the release got no PSLVERR");
       end
     join
     expect_register(RegStageWindow, 8, "write refused in core reset");
     fork
-      env.core_reset(ResetCycles);
+      env.core_reset(long_reset);
       begin
         @(negedge harness.ctl.rst_n);
-        env.wait_cycles(ResetCycles - 5 * PclkCycles);
-        access_now(1'b1, RegStageWindow, 32'd5, value, error, in_reset);
+        env.wait_cycles(long_reset - 5 * pclk_cycles);
+        access_now(1'b1, RegStageWindow, 32'd5, value, error, in_reset, edges);
         bw_report::check(!error, "write started 5 pclk cycles before the release got PSLVERR");
       end
     join
