@@ -77,7 +77,7 @@ Ports
    * - ``pclk``
      - in
      - 1
-     - APB clock.
+     - APB clock, 25 MHz to 200 MHz.
    * - ``presetn``
      - in
      - 1
@@ -1344,8 +1344,8 @@ An access that starts while the core is in reset is held for up to 12
 first ``pclk`` edge of the access phase (PSEL and PENABLE high). The bridge
 learns that the core reset has ended through a two-flop synchronizer on
 ``pclk``, so the access is served normally when edge 4 of the core's release
-comes at least three ``pclk`` edges before the twelfth. This holds for a
-``pclk`` up to about four times faster than ``clk``.
+comes at least three ``pclk`` edges before the twelfth. This holds over the
+whole ``pclk`` range of the port table.
 
 Some registers have further rules. Selecting a link of 24 or more
 snapshots zeros. IRQ_STATUS clears respect the byte strobes, and a cause

@@ -184,8 +184,8 @@ then legalizes them there.
      - A chip pin, with the third of the cycle that ``syn/bw_tsb_top.sdc``
        gives outside the chip and a tenth for the route from the pin.
    * - APB pin
-     - 3,500 ps on ``pclk``
-     - An APB pin, with a third of the 10 ns APB cycle as at the top and
+     - 1,834 ps on ``pclk``
+     - An APB pin, with a third of the 5 ns APB cycle as at the top and
        the same route allowance.
 
 Minimum input delays are 20 ps, because no neighbour flop switches sooner
@@ -337,6 +337,20 @@ only by the two halves of its budget. ``bm_pa_page_valid`` comes back as
 ``pa_bm_page_take`` through page assembly's logic, and ``trig_st_ev_valid``
 comes back as ``st_trig_ev_ready`` through the slice table's logic. ``mon_irq`` goes to a synchronizer on
 ``pclk`` and is timed against ``clk`` only to keep it short.
+
+``pclk`` is timed at 5 ns, the top of the range that the specification
+gives, in the bridge's constraints and in ``syn/bw_tsb_top.sdc``. The two
+clocks are not declared asynchronous. The false paths between them end at
+the first stages of the synchronizers that carry the bridge's request, its
+acknowledge and the core reset state into the other clock, and at the top
+also at the first stage of the interrupt synchronizer. The bridge captures
+its request fields (``apb_req_data_q`` into ``core_req_q``, 49 bits) and its
+response (``core_rsp_error_q`` and ``core_rsp_rdata_q`` into ``apb_error_q``
+and ``apb_rdata_q``, 33 bits) without a synchronizer, at least one
+synchronizer delay after their launch. Both are bounded by a maximum delay
+of one core period (1,667 ps) that leaves out clock latency, because the
+two clock trees are not balanced against each other, and their hold checks
+are false paths.
 
 Checks
 ------
