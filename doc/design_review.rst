@@ -11,7 +11,8 @@ again, and its cases are the AT rows. Rows R-8 to R-10 are faults found
 later by reasoning about commits that add or remove links during a long
 stall. Rows RS-1 to RS-3 are cases worked through by reasoning when the
 buffer manager's ports were registered and every unit was given its own
-reset stage. Each row gives the
+reset stage. Row CX-1 is a case found by reasoning about the APB bridge's
+clock crossing. Each row gives the
 failing case, its severity, the fix taken into the design, and the test or
 run that covers it.
 
@@ -442,3 +443,24 @@ run that covers it.
        every read without an error flag with the last write of its row,
        and the early dispatch tests ``tb_top_ct_*``, whose records the
        reference model checks hit by hit
+   * - CX-1
+     - A register read has been answered in the core and its acknowledge
+       has passed the synchronizer when ``rst_n`` falls just before the
+       ``pclk`` edge that captures the answer. The reset set the error
+       flop, and through it the read-data select, inside that edge's
+       capture window, so the master could see PREADY with PSLVERR low and
+       part of PRDATA zeroed. The clock constraints declared the two clocks
+       asynchronous, so no step bounded the delay of the captured request
+       and response fields.
+     - High
+     - The response flops have no reset. An access that a core reset cuts
+       off gets its error from the synchronized core state, and the
+       acknowledge passes one stage more than that state, so a forced
+       acknowledge is never seen first. The request fields follow the bus
+       while no request is open, so no reset changes them in flight. The
+       constraints keep false paths on the synchronizers' first stages and
+       bound the captured fields by one core period.
+     - ``a_request_held``, ``a_take_while_requested`` and
+       ``a_response_held`` of ``bw_apb_bridge_sva``, ``tb_config`` with
+       ``rst_n`` falling between the acknowledge and the capture, and the
+       bridge layout of ``make pnr`` with the new constraints
