@@ -1423,6 +1423,14 @@ Configuration and monitor
 
 The APB bridge carries each access into the core domain with a handshake
 through synchronizers, and answers with PSLVERR while the core is in reset.
+The request fields and the response cross as bundled data beside the
+request and acknowledge bits. The request fields follow the bus while no
+request is open and hold until the acknowledge, and the response flops have
+no reset, so neither reset changes a field that the other clock is about to
+capture. A core reset forces the acknowledge high, and the answer then takes
+its error from the synchronized core state. The acknowledge passes three
+flops on ``pclk`` against two for that state, so the forced acknowledge is
+never seen before the reset that caused it.
 The configuration unit answers its own registers one cycle after the bridge
 presents the request. It registers a request in the monitor window (0x100 to
 0x1FF) before passing it on, so the monitor's decode and snapshot paths start
