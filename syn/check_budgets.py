@@ -21,6 +21,9 @@ proc get_clocks {patterns} { return [list clocks $patterns] }
 proc create_clock {args} {}
 proc set_clock_latency {args} {}
 proc set_clock_groups {args} {}
+proc get_cells {patterns} { return [list cells $patterns] }
+proc set_false_path {args} {}
+proc set_max_delay {args} {}
 proc set_output_delay {args} {}
 proc set_input_delay {args} {
   global budgets
