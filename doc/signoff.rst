@@ -350,7 +350,11 @@ and ``apb_rdata_q``, 33 bits) without a synchronizer, at least one
 synchronizer delay after their launch. Both are bounded by a maximum delay
 of one core period (1,667 ps) that leaves out clock latency, because the
 two clock trees are not balanced against each other, and their hold checks
-are false paths.
+are false paths. In the bridge's own constraints the top's virtual core
+clocks are kept apart from ``pclk``, because they time only core ports and
+no path joins those ports to a ``pclk`` flop. Related to them, the tree
+builder delayed the ``pclk`` tree towards their 800 ps insertion delay
+(570 ps against 80 ps), and the APB inputs then failed hold by 432 ps.
 
 Checks
 ------
@@ -425,8 +429,8 @@ Signal                     Driver                                    Arrival  Re
 ``adm_mon_events``         ``bw_admission.adm_mon_events``           137.5    ``bw_monitor.adm_mon_events``               556     418.5
 ``adm_st_force``           ``bw_admission.adm_st_force``             132.7    ``bw_slice_table.adm_st_force``             556     423.3
 ``adm_st_overload``        ``bw_admission.adm_st_overload``          187.4    ``bw_slice_table.adm_st_overload``          556     368.6
-``apb_cfg_req``            ``bw_apb_bridge.apb_cfg_req``             126.7    ``bw_config.apb_cfg_req``                   556     429.3
-``apb_cfg_req_valid``      ``bw_apb_bridge.apb_cfg_req_valid``       130.1    ``bw_config.apb_cfg_req_valid``             556     425.9
+``apb_cfg_req``            ``bw_apb_bridge.apb_cfg_req``             131.9    ``bw_config.apb_cfg_req``                   556     424.1
+``apb_cfg_req_valid``      ``bw_apb_bridge.apb_cfg_req_valid``       130.7    ``bw_config.apb_cfg_req_valid``             556     425.3
 ``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          456.4    ``bw_formatter.bm_fmt_final``               834     377.6
 ``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          456.4    ``bw_slice_table.bm_chain_final``           556     99.6
 ``bm_chain_final_valid``   ``bw_buffer_mgr.bm_chain_final_valid``    254.0    ``bw_formatter.bm_fmt_final_valid``         556     302.0
@@ -668,7 +672,7 @@ every unit layout in the build folder. Slacks, trees and clock latencies are in 
 Unit                    Cells after synthesis  Cells after layout  Cell area (um²)  Utilization  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Own tree WC  Routed clk_top  Routed clk_top_hold  Sign-off  Proof   Reset check
 ======================  =====================  ==================  ===============  ===========  ========  =======  ========  =======  ===  ===========  ==============  ===================  ========  ======  ===========
 ``bw_admission``        371                    790                 73.6             84.9%        363.3     63.1     385.9     30.8     0    427.6        800.6           579.4                passes    proved  passes
-``bw_apb_bridge``       562                    862                 105.5            62.0%        702.9     43.6     773.5     24.3     0    80.6         796.4           756.0                passes    proved  passes
+``bw_apb_bridge``       569                    867                 107.5            62.7%        701.1     40.1     774.7     24.1     0    80.1         795.6           755.9                passes    proved  passes
 ``bw_buffer_mgr``       71,006                 194,401             235,546.4        36.2%        124.7     50.7     84.5      11.8     0    719.0        692.8           443.1                passes    proved  passes
 ``bw_config``           3,692                  4,843               634.8            57.3%        125.4     46.5     205.1     33.3     0    670.3        793.7           464.5                passes    proved  passes
 ``bw_formatter``        40,344                 45,972              6,593.0          53.5%        126.8     49.7     185.5     30.0     0    672.3        775.2           454.6                passes    proved  passes

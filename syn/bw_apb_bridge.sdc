@@ -15,12 +15,16 @@ set apb_period 5000
 create_clock -name pclk -period $apb_period [get_ports pclk]
 set apb_pin [expr {round($apb_period / 3.0) + $pin_route}]
 
+# The top's virtual clocks time only the core ports, and no path joins those
+# ports to a pclk flop. Keep them apart from pclk, so the tree builder does
+# not delay the pclk tree towards their insertion delay.
+set_clock_groups -asynchronous -group {clk_top clk_top_hold} -group {pclk}
+
 # Clock crossings
 # The request, the acknowledge and the core reset cross through synchronizers,
 # so the false paths end at their first stages only. Later stages take their
 # data from the same clock and are timed as usual.
-set core_clocks [get_clocks {clk clk_top clk_top_hold}]
-set_false_path -from $core_clocks -to [get_cells {u_ack_sync.stage_q* u_core_reset_sync.stage_q*}]
+set_false_path -from [get_clocks clk] -to [get_cells {u_ack_sync.stage_q* u_core_reset_sync.stage_q*}]
 set_false_path -from [get_clocks pclk] -to [get_cells u_req_sync.stage_q*]
 
 # The request fields and the response are captured straight into the other
