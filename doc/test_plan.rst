@@ -88,8 +88,11 @@ Unit tests
        reason code at values just inside and outside its limit, code 11 at
        the slot reserve and one slice beyond it for ten slice lengths, START
        and COMMIT sequences, COMMIT while validating, the snapshot rule, monitor
-       counting with simultaneous events, interrupts, and each reset alone
-       in mid-access.
+       counting with simultaneous events, interrupts, each reset alone
+       in mid-access, and ``rst_n`` falling between a read's acknowledge
+       reaching ``pclk`` and the edge that captures its answer, which must
+       then be whole, either the register's value or PSLVERR with PRDATA
+       zero.
    * - ``tb_config_header``
      - The C register header against the register package.
    * - ``*_random_init``
