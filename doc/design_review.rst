@@ -11,8 +11,9 @@ later by reasoning about commits that add or remove links during a long
 stall. Rows RS-1 to RS-3 are cases worked through by reasoning when the
 buffer manager's ports were registered and every unit was given its own
 reset stage. Rows CK-1 and EP-1 are faults found later in two design
-checkers and in the EPOCH register, and rows LW-1 and LW-2 are hit losses
-under HOLD found later, in runs where the links lay far beyond the window.
+checkers and in the EPOCH register, rows LW-1 and LW-2 are hit losses under
+HOLD found later, in runs where the links lay far beyond the window, and row
+CX-1 is a case found by reasoning about the APB bridge's clock crossing.
 Each row gives the
 failing case, its severity, the fix taken into the design, and the test or
 run that covers it.
@@ -472,7 +473,6 @@ run that covers it.
        first covered slice.
      - ``tb_top_trig_epoch_read``, and the emitted epoch check of
        ``tb_trigger_matcher`` against its own model
-=======
    * - LW-1
      - HOLD, 64-tick slices, window 8, 24 links at 0.6 hits per tick. The
        run starts 4,000 ticks behind the links, or a TIME message moves
@@ -506,3 +506,24 @@ run that covers it.
        but the hold that slot overload raises can still fall while the
        front ends' backlog can outrun the slot reserve.
      - ``tb_top_hold_backlog``, which still fails and is a known issue
+   * - CX-1
+     - A register read has been answered in the core and its acknowledge
+       has passed the synchronizer when ``rst_n`` falls just before the
+       ``pclk`` edge that captures the answer. The reset set the error
+       flop, and through it the read-data select, inside that edge's
+       capture window, so the master could see PREADY with PSLVERR low and
+       part of PRDATA zeroed. The clock constraints declared the two clocks
+       asynchronous, so no step bounded the delay of the captured request
+       and response fields.
+     - High
+     - The response flops have no reset. An access that a core reset cuts
+       off gets its error from the synchronized core state, and the
+       acknowledge passes one stage more than that state, so a forced
+       acknowledge is never seen first. The request fields follow the bus
+       while no request is open, so no reset changes them in flight. The
+       constraints keep false paths on the synchronizers' first stages and
+       bound the captured fields by one core period.
+     - ``a_request_held``, ``a_take_while_requested`` and
+       ``a_response_held`` of ``bw_apb_bridge_sva``, ``tb_config`` with
+       ``rst_n`` falling between the acknowledge and the capture, and the
+       bridge layout of ``make pnr`` with the new constraints

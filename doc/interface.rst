@@ -77,7 +77,7 @@ Ports
    * - ``pclk``
      - in
      - 1
-     - APB clock.
+     - APB clock, 25 MHz to 200 MHz.
    * - ``presetn``
      - in
      - 1
@@ -1378,8 +1378,10 @@ at the fourteenth ``pclk`` edge of its access phase, counting the first edge
 at which PSEL and PENABLE are high as the first, so PREADY is low at the
 thirteen edges before it. It is served normally instead when edge 4 of the
 core's release comes before the ninth of those edges, and answered with
-PSLVERR when edge 4 comes after the ninth. This holds for a
-``pclk`` up to about four times faster than ``clk``.
+PSLVERR when edge 4 comes after the ninth. This holds over the whole
+``pclk`` range of the port table. An access that starts in the two or three
+``pclk`` edges after ``rst_n`` falls, before the bridge has seen the reset,
+is answered with PSLVERR as soon as the bridge sees it.
 
 Some registers have further rules. Selecting a link of 24 or more
 snapshots zeros. IRQ_STATUS clears respect the byte strobes, and a cause

@@ -184,8 +184,8 @@ then legalizes them there.
      - A chip pin, with the third of the cycle that ``syn/bw_tsb_top.sdc``
        gives outside the chip and a tenth for the route from the pin.
    * - APB pin
-     - 3,500 ps on ``pclk``
-     - An APB pin, with a third of the 10 ns APB cycle as at the top and
+     - 1,834 ps on ``pclk``
+     - An APB pin, with a third of the 5 ns APB cycle as at the top and
        the same route allowance.
 
 Minimum input delays are 20 ps, because no neighbour flop switches sooner
@@ -339,6 +339,24 @@ only by the two halves of its budget. ``bm_pa_page_valid`` comes back as
 comes back as ``st_trig_ev_ready`` through the slice table's logic. ``mon_irq`` goes to a synchronizer on
 ``pclk`` and is timed against ``clk`` only to keep it short.
 
+``pclk`` is timed at 5 ns, the top of the range that the specification
+gives, in the bridge's constraints and in ``syn/bw_tsb_top.sdc``. The two
+clocks are not declared asynchronous. The false paths between them end at
+the first stages of the synchronizers that carry the bridge's request, its
+acknowledge and the core reset state into the other clock, and at the top
+also at the first stage of the interrupt synchronizer. The bridge captures
+its request fields (``apb_req_data_q`` into ``core_req_q``, 49 bits) and its
+response (``core_rsp_error_q`` and ``core_rsp_rdata_q`` into ``apb_error_q``
+and ``apb_rdata_q``, 33 bits) without a synchronizer, at least one
+synchronizer delay after their launch. Both are bounded by a maximum delay
+of one core period (1,667 ps) that leaves out clock latency, because the
+two clock trees are not balanced against each other, and their hold checks
+are false paths. In the bridge's own constraints the top's virtual core
+clocks are kept apart from ``pclk``, because they time only core ports and
+no path joins those ports to a ``pclk`` flop. Related to them, the tree
+builder delayed the ``pclk`` tree towards their 800 ps insertion delay
+(570 ps against 80 ps), and the APB inputs then failed hold by 432 ps.
+
 Checks
 ------
 
@@ -412,8 +430,8 @@ Signal                     Driver                                    Arrival  Re
 ``adm_mon_events``         ``bw_admission.adm_mon_events``           136.0    ``bw_monitor.adm_mon_events``               556     420.0
 ``adm_st_force``           ``bw_admission.adm_st_force``             131.6    ``bw_slice_table.adm_st_force``             556     424.4
 ``adm_st_overload``        ``bw_admission.adm_st_overload``          191.3    ``bw_slice_table.adm_st_overload``          556     364.7
-``apb_cfg_req``            ``bw_apb_bridge.apb_cfg_req``             126.7    ``bw_config.apb_cfg_req``                   556     429.3
-``apb_cfg_req_valid``      ``bw_apb_bridge.apb_cfg_req_valid``       130.1    ``bw_config.apb_cfg_req_valid``             556     425.9
+``apb_cfg_req``            ``bw_apb_bridge.apb_cfg_req``             131.9    ``bw_config.apb_cfg_req``                   556     424.1
+``apb_cfg_req_valid``      ``bw_apb_bridge.apb_cfg_req_valid``       130.7    ``bw_config.apb_cfg_req_valid``             556     425.3
 ``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          456.4    ``bw_formatter.bm_fmt_final``               834     377.6
 ``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          456.4    ``bw_slice_table.bm_chain_final``           556     99.6
 ``bm_chain_final_valid``   ``bw_buffer_mgr.bm_chain_final_valid``    254.0    ``bw_formatter.bm_fmt_final_valid``         556     302.0
@@ -655,7 +673,7 @@ every unit layout in the build folder. Slacks, trees and clock latencies are in 
 Unit                    Cells after synthesis  Cells after layout  Cell area (um²)  Utilization  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Own tree WC  Routed clk_top  Routed clk_top_hold  Sign-off  Proof   Reset check
 ======================  =====================  ==================  ===============  ===========  ========  =======  ========  =======  ===  ===========  ==============  ===================  ========  ======  ===========
 ``bw_admission``        923                    1,452               173.0            63.4%        378.8     51.5     309.3     30.5     0    624.7        793.9           486.9                passes    proved  passes
-``bw_apb_bridge``       562                    862                 105.5            62.0%        702.9     43.6     773.5     24.3     0    80.6         796.4           756.0                passes    proved  passes
+``bw_apb_bridge``       569                    867                 107.5            62.7%        701.1     40.1     774.7     24.1     0    80.1         795.6           755.9                passes    proved  passes
 ``bw_buffer_mgr``       71,006                 194,401             235,546.4        36.2%        124.7     50.7     84.5      11.8     0    719.0        692.8           443.1                passes    proved  passes
 ``bw_config``           3,692                  4,843               634.8            57.3%        125.4     46.5     205.1     33.3     0    670.3        793.7           464.5                passes    proved  passes
 ``bw_formatter``        40,344                 45,972              6,593.0          53.5%        126.8     49.7     185.5     30.0     0    672.3        775.2           454.6                passes    proved  passes
