@@ -681,7 +681,7 @@ Unit                    Cells after synthesis  Cells after layout  Cell area (um
 ``bw_link_rx``          15,702                 17,837              2,469.2          53.6%        345.5     48.5     332.3     32.0     0    669.1        784.0           459.8                passes    proved  passes
 ``bw_monitor``          36,352                 45,948              7,125.4          55.5%        71.6      18.0     45.2      26.4     0    665.7        782.3           464.4                passes    proved  passes
 ``bw_page_assembly``    94,707                 113,217             15,960.1         55.0%        103.9     74.5     193.5     33.0     0    668.9        803.3           479.4                passes    proved  passes
-``bw_slice_table``      64,037                 78,298              10,974.4         55.4%        12.0      48.3     111.9     25.0     0    672.1        794.4           462.6                passes    proved  passes
+``bw_slice_table``      64,181                 78,952              11,042.8         55.5%        27.4      48.7     129.7     29.5     0    672.3        782.4           460.2                passes    proved  passes
 ``bw_timebase``         975                    1,355               169.5            59.7%        102.6     43.5     240.4     31.2     0    616.7        794.8           491.1                passes    proved  passes
 ``bw_trigger_matcher``  16,601                 19,230              2,778.6          54.1%        105.5     22.0     179.6     29.5     0    672.0        780.7           457.8                passes    proved  passes
 ``bw_uplink_sched``     1,869                  2,510               317.9            58.7%        39.3      44.9     76.7      27.6     0    646.1        786.7           471.1                passes    proved  passes
