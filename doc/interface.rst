@@ -1833,8 +1833,9 @@ Requests that meet
        reaches the slice table in the cycle the armed target opens finds
        the earlier commit already applied and is validated on its own.
    * - STOP while a commit is armed
-     - The armed commit is discarded if its target has not started to
-       open.
+     - Slice ``N`` opens with the new set and epoch if it opens no later
+       than the cycle in which STATUS.running falls. No slice opens after
+       that cycle, so otherwise the commit is discarded.
    * - XOFF rises in the cycle a record is assigned to that uplink
      - The record stays on that uplink and waits for XOFF to fall.
    * - A hit arrives in the cycle its slice closes
