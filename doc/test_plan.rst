@@ -58,7 +58,8 @@ Unit tests
      - Opens, closes, records, releases and latency against a window model,
        with each record's last beat on the uplink at or after its lane's
        completion,
-       DR-5 swept across the opening cycle, ARMED and NOT_RUNNING, depth
+       DR-5 swept across the opening cycle, a stop swept across the cycle
+       an armed target opens, ARMED and NOT_RUNNING, depth
        changes at a named slice, all slots held, and a reset in mid-traffic.
        Watermark results for the oldest and for other slices, dead masks in
        records, and slide requests tagged with an older window view. Early

@@ -278,6 +278,7 @@ module tb_slice_table;
   int unsigned stale_requests;
   int unsigned multi_done_cycles;
   int unsigned same_cycle_refusals;
+  int unsigned stop_cycle_opens;
   string test_name;
 
   // Leave the triggered path idle. The release floor is lowered only to keep triggered slices.
@@ -500,12 +501,17 @@ module tb_slice_table;
       model_stop_edge = NoStop;
       settle_count = 0;
     end else if (cfg_st_stop && model_running) begin
-      // The stop drops an armed commit unless its target is already opening
       model_running = 1'b0;
+      model_stop_edge = edge_count;
+    end else if (model_stop_edge != NoStop && edge_count == model_stop_edge + 1) begin
+      // Drop an armed commit one edge after the stop, because a target that opens in the stop
+      // cycle still opens with the new set and shows on the open port only now
       if (armed_queue.size() != 0 && !target_opened(armed_queue[$].target)) begin
         void'(armed_queue.pop_back());
+      end else if (armed_queue.size() != 0 && st_rtr_open_valid && !open_valid_last &&
+                   st_rtr_open.slice_id == armed_queue[$].target) begin
+        stop_cycle_opens++;
       end
-      model_stop_edge = edge_count;
     end
     if (cfg_st_arm_valid) begin
       arm_queue.push_back('{target: cfg_st_arm.target, set: cfg_st_arm.set,
@@ -1689,6 +1695,50 @@ module tb_slice_table;
     wait_drained(20_000);
   endtask
 
+  // Phase 3b: a stop swept across the cycle an armed target opens
+  task automatic phase_stop_sweep();
+    cfg_set_t base;
+    cfg_set_t change;
+    slice_id_t target;
+    int unsigned applied;
+    int unsigned dropped;
+    $display("%s: stop sweep across an armed target's open", test_name);
+    base = make_set(32, 3, '1, 4);
+    applied = 0;
+    dropped = 0;
+    for (int offset = 0; offset <= 20; offset++) begin
+      start_run(32'h0000_2B00, 48'h0000_0200_0000, base);
+      wait_quiet(30);
+      target = model_next_open_id;
+      change = make_set(48, 3, link_mask_t'($urandom) | 24'h1, 4);
+      expect_arm(target, change, REASON_NONE);
+      wait_quiet(10);
+
+      // Slide the window to open the target, and stop after the offset
+      push_item(window_newest_end(), '0);
+      wait_cycles(offset);
+      stop_run();
+      wait_drained(20_000);
+
+      // Check the target opened with the new set and epoch, or not at all
+      if (slices.exists(target)) begin
+        applied++;
+        checks++;
+        if (slices[target].set != change || slices[target].epoch != 1) begin
+          fail("target opened at a stop without its armed set");
+        end
+      end else begin
+        dropped++;
+      end
+    end
+    $display("%s: stop sweep applied %0d, dropped %0d, %0d targets opened in the stop cycle",
+             test_name, applied, dropped, stop_cycle_opens);
+    checks++;
+    if (applied == 0 || dropped == 0 || stop_cycle_opens == 0) begin
+      fail("stop sweep did not straddle the target's open");
+    end
+  endtask
+
   // Phase 4: armed commits, refusals and a window-depth change
   task automatic phase_commit_rules();
     cfg_set_t set;
@@ -2115,6 +2165,7 @@ module tb_slice_table;
     watermark_percent = 0;
     multi_done_cycles = 0;
     same_cycle_refusals = 0;
+    stop_cycle_opens = 0;
     tick_phase = 0;
     views_checked = 0;
     fmt_st_view_slot = '0;
@@ -2161,6 +2212,7 @@ module tb_slice_table;
     phase_reset_values();
     phase_basic();
     phase_commit_sweep();
+    phase_stop_sweep();
     phase_commit_rules();
     phase_slot_pressure();
     phase_drop_waiting();
