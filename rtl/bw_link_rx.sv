@@ -439,13 +439,15 @@ module bw_link_rx
   // checks are formed for every outcome of the word ahead from registers. The frame checks are
   // selected by its decision. The time check is registered against every time the decision stage
   // may hold and selected there, because a late select here is moved into the 48-bit compare by
-  // synthesis.
+  // synthesis. For the same reason the word ahead's idle flag selects between two whole compares.
   assign frame_hits_plus = frame_hits_q + 1'b1;
 
   always_ff @(posedge clk) begin
     if (word_valid_s3) begin
-      behind_ahead_s4 <= time_less(
-          compare_time(word_time_s3, word_idle_s4 ? word_time_s4 : frame_last_time_q)
+      behind_ahead_s4 <= word_idle_s4 ? time_less(
+          compare_time(word_time_s3, word_time_s4)
+      ) : time_less(
+          compare_time(word_time_s3, frame_last_time_q)
       );
       behind_capture_s4 <= time_less(compare_time(word_time_s3, capture_time_s5));
       behind_held_s4 <= time_less(compare_time(word_time_s3, accepted_time_q));
