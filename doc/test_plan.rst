@@ -899,6 +899,21 @@ may be newly raised then.
        then adds link 9 back from three slices ahead of it. Its hits must
        move the window by depth closes, and every one from the target slice
        on must be placed with no receiver overflow.
+   * - ``tb_top_hold_ahead_start``, ``tb_top_hold_ahead_jump``
+     - Under HOLD, 24 links at 0.6 hits per tick send about 3,500 ticks
+       beyond a window of 512 ticks, after a run start 4,000 ticks behind
+       the detector's clock or a 4,500-tick TIME jump, with pages and slots
+       to spare. No frame may be lost to a full receiver and every hit must
+       be placed while the window catches up.
+   * - ``tb_top_hold_power_cycle``
+     - Under HOLD with one open 4,096-tick slice, every link falls silent
+       until dead, local time and the detector's clock move 12,000,000
+       ticks on and the links resume, so 2,930 empty slices close one at a
+       time. No frame may be lost to a full receiver.
+   * - ``tb_top_hold_backlog``
+     - Under HOLD with 16-tick slices, only the slot ring sets overload in a
+       9,500-cycle stall, and front ends that keep the hits made while held
+       send them once hold falls. No frame may be lost to a full receiver.
 
 Gate-level tests
 ----------------
