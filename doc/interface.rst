@@ -848,7 +848,7 @@ has been in XOFF, the window can end up thousands of ticks behind the
 links, and it then catches up by one window-depth close at a time. Overload
 stays set until it has caught up, so under HOLD the front ends stay held
 and under TRUNCATE the waiting hits are dropped, and no receiver buffer
-overflows while the window moves. While the window cannot move at all, for
+overflows with hits while the window moves. While the window cannot move at all, for
 example while every slot holds a record for an uplink in XOFF, a held link
 keeps sending idles that fill its receiver. The later idles are then lost
 and counted in OVERFLOWS, but no hit is lost this way.
@@ -915,7 +915,9 @@ HOLD
    doing. The link stays held while it keeps waiting, and then while the
    receiver rule above keeps it. A wait for the next slice to open, or for
    one window-depth close, is far shorter than 64 cycles. The rule sets no
-   overload and counts nothing in OVERLOAD_ENTRIES.
+   overload and counts nothing in OVERLOAD_ENTRIES. While the window catches
+   up, a held link's idles can fill its receiver. The later idles are then
+   lost and counted in OVERFLOWS, but no hit is lost this way.
 
 TRUNCATE
    ``fe_hold`` is not raised, apart from a link held under HOLD that stays
