@@ -165,7 +165,9 @@ module bw_link_rx
   payload_t hit_payload_s4;
   logic crc_match_s4;
   tick_time_t local_time_s4;
-  logic behind_ahead_s4;
+  logic ahead_idle_s4;
+  logic behind_idle_s4;
+  logic behind_frame_s4;
   logic behind_capture_s4;
   logic behind_held_s4;
   logic behind_accepted;
@@ -439,16 +441,15 @@ module bw_link_rx
   // checks are formed for every outcome of the word ahead from registers. The frame checks are
   // selected by its decision. The time check is registered against every time the decision stage
   // may hold and selected there, because a late select here is moved into the 48-bit compare by
-  // synthesis. For the same reason the word ahead's idle flag selects between two whole compares.
+  // synthesis. For the same reason both times the word ahead can leave are compared, and its idle
+  // flag is registered to pick one in the decision stage.
   assign frame_hits_plus = frame_hits_q + 1'b1;
 
   always_ff @(posedge clk) begin
     if (word_valid_s3) begin
-      behind_ahead_s4 <= word_idle_s4 ? time_less(
-          compare_time(word_time_s3, word_time_s4)
-      ) : time_less(
-          compare_time(word_time_s3, frame_last_time_q)
-      );
+      ahead_idle_s4 <= word_idle_s4;
+      behind_idle_s4 <= time_less(compare_time(word_time_s3, word_time_s4));
+      behind_frame_s4 <= time_less(compare_time(word_time_s3, frame_last_time_q));
       behind_capture_s4 <= time_less(compare_time(word_time_s3, capture_time_s5));
       behind_held_s4 <= time_less(compare_time(word_time_s3, accepted_time_q));
 
@@ -476,7 +477,7 @@ module bw_link_rx
 
   always_comb begin
     if (ahead_select_q) begin
-      behind_accepted = behind_ahead_s4;
+      behind_accepted = ahead_idle_s4 ? behind_idle_s4 : behind_frame_s4;
     end else if (capture_select_q) begin
       behind_accepted = behind_capture_s4;
     end else begin
