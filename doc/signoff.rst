@@ -451,37 +451,37 @@ Signal                     Driver                                    Arrival  Re
 ``bm_st_rel_done_slot``    ``bw_buffer_mgr.bm_st_rel_done_slot``     150.2    ``bw_slice_table.bm_st_rel_done_slot``      556     405.8
 ``bm_st_rel_done_valid``   ``bw_buffer_mgr.bm_st_rel_done_valid``    165.5    ``bw_slice_table.bm_st_rel_done_valid``     556     390.5
 ``bm_st_rel_ready``        ``bw_buffer_mgr.bm_st_rel_ready``         219.2    ``bw_slice_table.bm_st_rel_ready``          556     336.8
-``cfg_apb_rsp``            ``bw_config.cfg_apb_rsp``                 175.5    ``bw_apb_bridge.cfg_apb_rsp``               556     380.5
-``cfg_apb_rsp_valid``      ``bw_config.cfg_apb_rsp_valid``           139.7    ``bw_apb_bridge.cfg_apb_rsp_valid``         556     416.3
-``cfg_bm_restart``         ``bw_config.cfg_bm_restart``              140.7    ``bw_buffer_mgr.cfg_bm_restart``            556     415.3
-``cfg_mon_irq_events``     ``bw_config.cfg_mon_irq_events``          151.7    ``bw_monitor.cfg_mon_irq_events``           556     404.3
-``cfg_mon_req``            ``bw_config.cfg_mon_req``                 679.2    ``bw_monitor.cfg_mon_req``                  556     -123.2
-``cfg_mon_req_valid``      ``bw_config.cfg_mon_req_valid``           707.6    ``bw_monitor.cfg_mon_req_valid``            834     126.4
-``cfg_st_arm``             ``bw_config.cfg_st_arm``                  275.6    ``bw_hit_router.cfg_st_arm_target``         556     280.4
-``cfg_st_arm``             ``bw_config.cfg_st_arm``                  275.6    ``bw_slice_table.cfg_st_arm``               556     280.4
-``cfg_st_arm_valid``       ``bw_config.cfg_st_arm_valid``            144.3    ``bw_hit_router.cfg_st_arm_valid``          556     411.7
-``cfg_st_arm_valid``       ``bw_config.cfg_st_arm_valid``            144.3    ``bw_slice_table.cfg_st_arm_valid``         556     411.7
-``cfg_st_run``             ``bw_config.cfg_st_run``                  200.3    ``bw_slice_table.cfg_st_run``               556     355.7
-``cfg_st_set``             ``bw_config.cfg_st_set``                  258.6    ``bw_slice_table.cfg_st_set``               556     297.4
-``cfg_st_start``           ``bw_config.cfg_st_start``                189.3    ``bw_slice_table.cfg_st_start``             556     366.7
-``cfg_st_stop``            ``bw_config.cfg_st_stop``                 144.1    ``bw_slice_table.cfg_st_stop``              556     411.9
-``cfg_tbase_load``         ``bw_config.cfg_tbase_load``              189.5    ``bw_timebase.cfg_tbase_load``              556     366.5
-``cfg_tbase_time``         ``bw_config.cfg_tbase_time``              174.5    ``bw_timebase.cfg_tbase_time``              556     381.5
-``cfg_trig_latency``       ``bw_config.cfg_trig_latency``            220.4    ``bw_trigger_matcher.cfg_trig_latency``     556     335.6
-``cfg_wm_link_timeout``    ``bw_config.cfg_wm_link_timeout``         250.0    ``bw_watermark.cfg_wm_link_timeout``        556     306.0
-``fmt_bm_req``             ``bw_formatter.fmt_bm_req``               190.3    ``bw_buffer_mgr.fmt_bm_req``                556     365.7
-``fmt_bm_req_valid``       ``bw_formatter.fmt_bm_req_valid``         159.8    ``bw_buffer_mgr.fmt_bm_req_valid``          556     396.2
-``fmt_mon_trunc``          ``bw_formatter.fmt_mon_trunc``            218.7    ``bw_monitor.fmt_mon_trunc``                556     337.3
-``fmt_mon_trunc_valid``    ``bw_formatter.fmt_mon_trunc_valid``      161.6    ``bw_monitor.fmt_mon_trunc_valid``          556     394.4
-``fmt_st_done``            ``bw_formatter.fmt_st_done``              188.5    ``bw_slice_table.fmt_st_done``              556     367.5
-``fmt_st_done_valid``      ``bw_formatter.fmt_st_done_valid``        152.9    ``bw_slice_table.fmt_st_done_valid``        556     403.1
-``fmt_st_view_slot``       ``bw_formatter.fmt_st_view_slot``         199.9    ``bw_slice_table.fmt_st_view_slot``         556     356.1
-``fmt_us_idle``            ``bw_formatter.fmt_us_idle``              333.0    ``bw_uplink_sched.fmt_us_idle``             556     223.0
-``fmt_us_tdata``           ``bw_formatter.fmt_us_tdata``             195.4    ``bw_uplink_sched.fmt_us_tdata``            556     360.6
-``fmt_us_tlast``           ``bw_formatter.fmt_us_tlast``             206.3    ``bw_uplink_sched.fmt_us_tlast``            556     349.7
-``fmt_us_tvalid``          ``bw_formatter.fmt_us_tvalid``            265.0    ``bw_uplink_sched.fmt_us_tvalid``           556     291.0
-``mon_cfg_rsp``            ``bw_monitor.mon_cfg_rsp``                245.9    ``bw_config.mon_cfg_rsp``                   834     588.1
-``mon_cfg_rsp_valid``      ``bw_monitor.mon_cfg_rsp_valid``          142.4    ``bw_config.mon_cfg_rsp_valid``             834     691.6
+``cfg_apb_rsp``            ``bw_config.cfg_apb_rsp``                 190.6    ``bw_apb_bridge.cfg_apb_rsp``               556     365.4
+``cfg_apb_rsp_valid``      ``bw_config.cfg_apb_rsp_valid``           141.9    ``bw_apb_bridge.cfg_apb_rsp_valid``         556     414.1
+``cfg_bm_restart``         ``bw_config.cfg_bm_restart``              143.3    ``bw_buffer_mgr.cfg_bm_restart``            556     412.7
+``cfg_mon_irq_events``     ``bw_config.cfg_mon_irq_events``          146.2    ``bw_monitor.cfg_mon_irq_events``           556     409.8
+``cfg_mon_req``            ``bw_config.cfg_mon_req``                 197.3    ``bw_monitor.cfg_mon_req``                  556     358.7
+``cfg_mon_req_valid``      ``bw_config.cfg_mon_req_valid``           140.2    ``bw_monitor.cfg_mon_req_valid``            556     415.8
+``cfg_st_arm``             ``bw_config.cfg_st_arm``                  326.8    ``bw_hit_router.cfg_st_arm_target``         556     229.2
+``cfg_st_arm``             ``bw_config.cfg_st_arm``                  326.8    ``bw_slice_table.cfg_st_arm``               556     229.2
+``cfg_st_arm_valid``       ``bw_config.cfg_st_arm_valid``            142.4    ``bw_hit_router.cfg_st_arm_valid``          556     413.6
+``cfg_st_arm_valid``       ``bw_config.cfg_st_arm_valid``            142.4    ``bw_slice_table.cfg_st_arm_valid``         556     413.6
+``cfg_st_run``             ``bw_config.cfg_st_run``                  191.7    ``bw_slice_table.cfg_st_run``               556     364.3
+``cfg_st_set``             ``bw_config.cfg_st_set``                  326.9    ``bw_slice_table.cfg_st_set``               556     229.1
+``cfg_st_start``           ``bw_config.cfg_st_start``                179.0    ``bw_slice_table.cfg_st_start``             556     377.0
+``cfg_st_stop``            ``bw_config.cfg_st_stop``                 145.3    ``bw_slice_table.cfg_st_stop``              556     410.7
+``cfg_tbase_load``         ``bw_config.cfg_tbase_load``              179.0    ``bw_timebase.cfg_tbase_load``              556     377.0
+``cfg_tbase_time``         ``bw_config.cfg_tbase_time``              164.2    ``bw_timebase.cfg_tbase_time``              556     391.8
+``cfg_trig_latency``       ``bw_config.cfg_trig_latency``            221.5    ``bw_trigger_matcher.cfg_trig_latency``     556     334.5
+``cfg_wm_link_timeout``    ``bw_config.cfg_wm_link_timeout``         220.0    ``bw_watermark.cfg_wm_link_timeout``        556     336.0
+``fmt_bm_req``             ``bw_formatter.fmt_bm_req``               213.5    ``bw_buffer_mgr.fmt_bm_req``                556     342.5
+``fmt_bm_req_valid``       ``bw_formatter.fmt_bm_req_valid``         157.5    ``bw_buffer_mgr.fmt_bm_req_valid``          556     398.5
+``fmt_mon_trunc``          ``bw_formatter.fmt_mon_trunc``            181.8    ``bw_monitor.fmt_mon_trunc``                556     374.2
+``fmt_mon_trunc_valid``    ``bw_formatter.fmt_mon_trunc_valid``      147.1    ``bw_monitor.fmt_mon_trunc_valid``          556     408.9
+``fmt_st_done``            ``bw_formatter.fmt_st_done``              183.5    ``bw_slice_table.fmt_st_done``              556     372.5
+``fmt_st_done_valid``      ``bw_formatter.fmt_st_done_valid``        139.8    ``bw_slice_table.fmt_st_done_valid``        556     416.2
+``fmt_st_view_slot``       ``bw_formatter.fmt_st_view_slot``         197.1    ``bw_slice_table.fmt_st_view_slot``         556     358.9
+``fmt_us_idle``            ``bw_formatter.fmt_us_idle``              225.9    ``bw_uplink_sched.fmt_us_idle``             556     330.1
+``fmt_us_tdata``           ``bw_formatter.fmt_us_tdata``             211.1    ``bw_uplink_sched.fmt_us_tdata``            556     344.9
+``fmt_us_tlast``           ``bw_formatter.fmt_us_tlast``             163.4    ``bw_uplink_sched.fmt_us_tlast``            556     392.6
+``fmt_us_tvalid``          ``bw_formatter.fmt_us_tvalid``            182.6    ``bw_uplink_sched.fmt_us_tvalid``           556     373.4
+``mon_cfg_rsp``            ``bw_monitor.mon_cfg_rsp``                234.3    ``bw_config.mon_cfg_rsp``                   834     599.7
+``mon_cfg_rsp_valid``      ``bw_monitor.mon_cfg_rsp_valid``          147.1    ``bw_config.mon_cfg_rsp_valid``             834     686.9
 ``pa_bm_page_take``        ``bw_page_assembly.pa_bm_page_take``      714.5    ``bw_buffer_mgr.pa_bm_page_take``           834     119.5
 ``pa_bm_wr``               ``bw_page_assembly.pa_bm_wr``             902.1    ``bw_buffer_mgr.pa_bm_wr``                  1278    375.9
 ``pa_bm_wr_valid``         ``bw_page_assembly.pa_bm_wr_valid``       286.4    ``bw_buffer_mgr.pa_bm_wr_valid``            556     269.6
@@ -510,61 +510,61 @@ Signal                     Driver                                    Arrival  Re
 ``rtr_st_open_ready``      ``bw_hit_router.rtr_st_open_ready``       292.7    ``bw_slice_table.rtr_st_open_ready``        834     541.3
 ``rtr_wm_time``            ``bw_hit_router.rtr_wm_time``             253.6    ``bw_watermark.rtr_wm_time``                556     302.4
 ``rtr_wm_valid``           ``bw_hit_router.rtr_wm_valid``            179.8    ``bw_watermark.rtr_wm_valid``               556     376.2
-``rx_adm_level``           ``bw_link_rx.rx_adm_level``               150.0    ``bw_admission.rx_adm_level``               556     406.0
-``rx_mon_counters``        ``bw_link_rx.rx_mon_counters``            224.4    ``bw_monitor.rx_mon_counters``              556     331.6
-``rx_mon_events``          ``bw_link_rx.rx_mon_events``              247.4    ``bw_monitor.rx_mon_events``                556     308.6
-``rx_rtr_item``            ``bw_link_rx.rx_rtr_item``                765.5    ``bw_hit_router.rx_rtr_item``               1278    512.5
-``rx_rtr_overflow``        ``bw_link_rx.rx_mon_events``              247.4    ``bw_hit_router.rx_rtr_overflow``           556     308.6
-``rx_rtr_valid``           ``bw_link_rx.rx_rtr_valid``               361.2    ``bw_hit_router.rx_rtr_valid``              556     194.8
-``rx_wm_activity``         ``bw_link_rx.rx_wm_activity``             449.6    ``bw_watermark.rx_wm_activity``             556     106.4
-``rx_wm_age``              ``bw_link_rx.rx_wm_age``                  164.2    ``bw_watermark.rx_wm_age``                  556     391.8
-``rx_wm_capture``          ``bw_link_rx.rx_wm_capture``              139.2    ``bw_watermark.rx_wm_capture``              556     416.8
-``st_adm_active``          ``bw_slice_table.st_adm_active``          353.8    ``bw_admission.st_adm_active``              834     480.2
-``st_adm_drainable``       ``bw_slice_table.st_adm_drainable``       666.1    ``bw_admission.st_adm_drainable``           834     167.9
-``st_adm_drop_ahead``      ``bw_slice_table.st_adm_drop_ahead``      226.5    ``bw_admission.st_adm_drop_ahead``          556     329.5
-``st_adm_forced``          ``bw_slice_table.st_adm_forced``          194.5    ``bw_admission.st_adm_forced``              834     639.5
-``st_adm_free_slots``      ``bw_slice_table.st_adm_free_slots``      401.5    ``bw_admission.st_adm_free_slots``          834     432.5
-``st_adm_set``             ``bw_slice_table.st_adm_set``             207.5    ``bw_admission.st_adm_set``                 556     348.5
-``st_adm_truncated``       ``bw_slice_table.st_adm_truncated``       188.1    ``bw_admission.st_adm_truncated``           834     645.9
-``st_bm_rel``              ``bw_slice_table.st_bm_rel``              289.1    ``bw_buffer_mgr.st_bm_rel``                 556     266.9
-``st_bm_rel_valid``        ``bw_slice_table.st_bm_rel_valid``        254.5    ``bw_buffer_mgr.st_bm_rel_valid``           556     301.5
-``st_cfg_arm_accepted``    ``bw_slice_table.st_cfg_arm_accepted``    167.0    ``bw_config.st_cfg_arm_accepted``           834     667.0
-``st_cfg_arm_accepted``    ``bw_slice_table.st_cfg_arm_accepted``    167.0    ``bw_hit_router.st_cfg_arm_accepted``       556     389.0
-``st_cfg_arm_done``        ``bw_slice_table.st_cfg_arm_done``        145.2    ``bw_config.st_cfg_arm_done``               834     688.8
-``st_cfg_arm_done``        ``bw_slice_table.st_cfg_arm_done``        145.2    ``bw_hit_router.st_cfg_arm_done``           556     410.8
-``st_cfg_arm_reason``      ``bw_slice_table.st_cfg_arm_reason``      247.5    ``bw_config.st_cfg_arm_reason``             834     586.5
-``st_cfg_status``          ``bw_slice_table.st_cfg_status``          323.7    ``bw_config.st_cfg_status``                 834     510.3
-``st_cfg_trig_busy``       ``bw_slice_table.st_cfg_trig_busy``       159.5    ``bw_config.st_cfg_trig_busy``              834     674.5
-``st_fmt_done``            ``bw_slice_table.st_fmt_done``            240.9    ``bw_formatter.st_fmt_done``                556     315.1
-``st_fmt_done_valid``      ``bw_slice_table.st_fmt_done_valid``      157.0    ``bw_formatter.st_fmt_done_valid``          556     399.0
-``st_fmt_view``            ``bw_slice_table.st_fmt_view``            318.4    ``bw_formatter.st_fmt_view``                556     237.6
-``st_mon_latency_ticks``   ``bw_slice_table.st_mon_latency_ticks``   188.2    ``bw_monitor.st_mon_latency_ticks``         556     367.8
+``rx_adm_level``           ``bw_link_rx.rx_adm_level``               143.5    ``bw_admission.rx_adm_level``               556     412.5
+``rx_mon_counters``        ``bw_link_rx.rx_mon_counters``            200.3    ``bw_monitor.rx_mon_counters``              556     355.7
+``rx_mon_events``          ``bw_link_rx.rx_mon_events``              209.2    ``bw_monitor.rx_mon_events``                556     346.8
+``rx_rtr_item``            ``bw_link_rx.rx_rtr_item``                756.4    ``bw_hit_router.rx_rtr_item``               1278    521.6
+``rx_rtr_overflow``        ``bw_link_rx.rx_mon_events``              209.2    ``bw_hit_router.rx_rtr_overflow``           556     346.8
+``rx_rtr_valid``           ``bw_link_rx.rx_rtr_valid``               378.3    ``bw_hit_router.rx_rtr_valid``              556     177.7
+``rx_wm_activity``         ``bw_link_rx.rx_wm_activity``             373.5    ``bw_watermark.rx_wm_activity``             556     182.5
+``rx_wm_age``              ``bw_link_rx.rx_wm_age``                  163.8    ``bw_watermark.rx_wm_age``                  556     392.2
+``rx_wm_capture``          ``bw_link_rx.rx_wm_capture``              146.6    ``bw_watermark.rx_wm_capture``              556     409.4
+``st_adm_active``          ``bw_slice_table.st_adm_active``          307.1    ``bw_admission.st_adm_active``              834     526.9
+``st_adm_drainable``       ``bw_slice_table.st_adm_drainable``       691.9    ``bw_admission.st_adm_drainable``           834     142.1
+``st_adm_drop_ahead``      ``bw_slice_table.st_adm_drop_ahead``      206.5    ``bw_admission.st_adm_drop_ahead``          556     349.5
+``st_adm_forced``          ``bw_slice_table.st_adm_forced``          198.6    ``bw_admission.st_adm_forced``              834     635.4
+``st_adm_free_slots``      ``bw_slice_table.st_adm_free_slots``      369.3    ``bw_admission.st_adm_free_slots``          834     464.7
+``st_adm_set``             ``bw_slice_table.st_adm_set``             243.3    ``bw_admission.st_adm_set``                 556     312.7
+``st_adm_truncated``       ``bw_slice_table.st_adm_truncated``       192.9    ``bw_admission.st_adm_truncated``           834     641.1
+``st_bm_rel``              ``bw_slice_table.st_bm_rel``              288.6    ``bw_buffer_mgr.st_bm_rel``                 556     267.4
+``st_bm_rel_valid``        ``bw_slice_table.st_bm_rel_valid``        243.8    ``bw_buffer_mgr.st_bm_rel_valid``           556     312.2
+``st_cfg_arm_accepted``    ``bw_slice_table.st_cfg_arm_accepted``    165.0    ``bw_config.st_cfg_arm_accepted``           834     669.0
+``st_cfg_arm_accepted``    ``bw_slice_table.st_cfg_arm_accepted``    165.0    ``bw_hit_router.st_cfg_arm_accepted``       556     391.0
+``st_cfg_arm_done``        ``bw_slice_table.st_cfg_arm_done``        142.2    ``bw_config.st_cfg_arm_done``               834     691.8
+``st_cfg_arm_done``        ``bw_slice_table.st_cfg_arm_done``        142.2    ``bw_hit_router.st_cfg_arm_done``           556     413.8
+``st_cfg_arm_reason``      ``bw_slice_table.st_cfg_arm_reason``      187.5    ``bw_config.st_cfg_arm_reason``             834     646.5
+``st_cfg_status``          ``bw_slice_table.st_cfg_status``          284.1    ``bw_config.st_cfg_status``                 834     549.9
+``st_cfg_trig_busy``       ``bw_slice_table.st_cfg_trig_busy``       174.6    ``bw_config.st_cfg_trig_busy``              834     659.4
+``st_fmt_done``            ``bw_slice_table.st_fmt_done``            249.2    ``bw_formatter.st_fmt_done``                556     306.8
+``st_fmt_done_valid``      ``bw_slice_table.st_fmt_done_valid``      150.6    ``bw_formatter.st_fmt_done_valid``          556     405.4
+``st_fmt_view``            ``bw_slice_table.st_fmt_view``            309.6    ``bw_formatter.st_fmt_view``                556     246.4
+``st_mon_latency_ticks``   ``bw_slice_table.st_mon_latency_ticks``   197.1    ``bw_monitor.st_mon_latency_ticks``         556     358.9
 ``st_mon_latency_valid``   ``bw_slice_table.st_mon_latency_valid``   146.4    ``bw_monitor.st_mon_latency_valid``         556     409.6
-``st_rtr_armed_mask``      ``bw_slice_table.st_rtr_armed_mask``      389.1    ``bw_hit_router.st_rtr_armed_mask``         834     444.9
-``st_rtr_close_slot``      ``bw_slice_table.st_rtr_close_slot``      224.6    ``bw_hit_router.st_rtr_close_slot``         556     331.4
-``st_rtr_close_valid``     ``bw_slice_table.st_rtr_close_valid``     200.4    ``bw_hit_router.st_rtr_close_valid``        556     355.6
-``st_rtr_drop_waiting``    ``bw_slice_table.st_rtr_drop_waiting``    194.0    ``bw_hit_router.st_rtr_drop_waiting``       556     362.0
-``st_rtr_next_mask``       ``bw_slice_table.st_rtr_next_mask``       256.4    ``bw_hit_router.st_rtr_next_mask``          556     299.6
-``st_rtr_open``            ``bw_slice_table.st_rtr_open``            194.3    ``bw_hit_router.st_rtr_open``               556     361.7
-``st_rtr_open_valid``      ``bw_slice_table.st_rtr_open_valid``      215.4    ``bw_hit_router.st_rtr_open_valid``         556     340.6
-``st_rtr_run_start_time``  ``bw_slice_table.st_rtr_run_start_time``  180.5    ``bw_hit_router.st_rtr_run_start_time``     556     375.5
-``st_rtr_running``         ``bw_slice_table.st_rtr_running``         323.7    ``bw_hit_router.st_rtr_running``            834     510.3
-``st_rtr_started``         ``bw_slice_table.st_rtr_started``         241.8    ``bw_hit_router.st_rtr_started``            556     314.2
-``st_rtr_window_tag``      ``bw_slice_table.st_rtr_window_tag``      234.6    ``bw_hit_router.st_rtr_window_tag``         556     321.4
-``st_trig_ev_ready``       ``bw_slice_table.st_trig_ev_ready``       821.0    ``bw_trigger_matcher.st_trig_ev_ready``     834     13.0
-``st_trig_keep_id``        ``bw_slice_table.st_trig_keep_id``        263.0    ``bw_trigger_matcher.st_trig_keep_id``      556     293.0
-``st_trig_look``           ``bw_slice_table.st_trig_look``           256.1    ``bw_trigger_matcher.st_trig_look``         556     299.9
-``st_trig_running``        ``bw_slice_table.st_trig_running``        324.4    ``bw_trigger_matcher.st_trig_running``      834     509.6
-``st_trig_start``          ``bw_slice_table.st_trig_start``          675.3    ``bw_trigger_matcher.st_trig_start``        834     158.7
-``st_us_rec``              ``bw_slice_table.st_us_rec``              278.2    ``bw_uplink_sched.st_us_rec``               556     277.8
-``st_us_rec_valid``        ``bw_slice_table.st_us_rec_valid``        406.9    ``bw_uplink_sched.st_us_rec_valid``         556     149.1
-``st_wm_cand``             ``bw_slice_table.st_wm_cand``             730.8    ``bw_watermark.st_wm_cand``                 1278    547.2
-``st_wm_cand_valid``       ``bw_slice_table.st_wm_cand_valid``       539.2    ``bw_watermark.st_wm_cand_valid``           834     294.8
-``st_wm_oldest``           ``bw_slice_table.st_wm_oldest``           736.1    ``bw_watermark.st_wm_oldest``               834     97.9
-``st_wm_oldest_valid``     ``bw_slice_table.st_wm_oldest_valid``     622.6    ``bw_watermark.st_wm_oldest_valid``         834     211.4
-``st_wm_run_start``        ``bw_slice_table.st_wm_run_start``        674.9    ``bw_link_rx.st_rx_run_start``              834     159.1
-``st_wm_run_start``        ``bw_slice_table.st_wm_run_start``        674.9    ``bw_watermark.st_wm_run_start``            834     159.1
-``st_wm_running``          ``bw_slice_table.st_wm_running``          325.4    ``bw_watermark.st_wm_running``              834     508.6
+``st_rtr_armed_mask``      ``bw_slice_table.st_rtr_armed_mask``      359.9    ``bw_hit_router.st_rtr_armed_mask``         834     474.1
+``st_rtr_close_slot``      ``bw_slice_table.st_rtr_close_slot``      249.8    ``bw_hit_router.st_rtr_close_slot``         556     306.2
+``st_rtr_close_valid``     ``bw_slice_table.st_rtr_close_valid``     200.8    ``bw_hit_router.st_rtr_close_valid``        556     355.2
+``st_rtr_drop_waiting``    ``bw_slice_table.st_rtr_drop_waiting``    160.9    ``bw_hit_router.st_rtr_drop_waiting``       556     395.1
+``st_rtr_next_mask``       ``bw_slice_table.st_rtr_next_mask``       338.8    ``bw_hit_router.st_rtr_next_mask``          556     217.2
+``st_rtr_open``            ``bw_slice_table.st_rtr_open``            249.8    ``bw_hit_router.st_rtr_open``               556     306.2
+``st_rtr_open_valid``      ``bw_slice_table.st_rtr_open_valid``      226.8    ``bw_hit_router.st_rtr_open_valid``         556     329.2
+``st_rtr_run_start_time``  ``bw_slice_table.st_rtr_run_start_time``  205.0    ``bw_hit_router.st_rtr_run_start_time``     556     351.0
+``st_rtr_running``         ``bw_slice_table.st_rtr_running``         277.2    ``bw_hit_router.st_rtr_running``            834     556.8
+``st_rtr_started``         ``bw_slice_table.st_rtr_started``         224.8    ``bw_hit_router.st_rtr_started``            556     331.2
+``st_rtr_window_tag``      ``bw_slice_table.st_rtr_window_tag``      235.0    ``bw_hit_router.st_rtr_window_tag``         556     321.0
+``st_trig_ev_ready``       ``bw_slice_table.st_trig_ev_ready``       805.6    ``bw_trigger_matcher.st_trig_ev_ready``     834     28.4
+``st_trig_keep_id``        ``bw_slice_table.st_trig_keep_id``        293.4    ``bw_trigger_matcher.st_trig_keep_id``      556     262.6
+``st_trig_look``           ``bw_slice_table.st_trig_look``           276.0    ``bw_trigger_matcher.st_trig_look``         556     280.0
+``st_trig_running``        ``bw_slice_table.st_trig_running``        277.0    ``bw_trigger_matcher.st_trig_running``      834     557.0
+``st_trig_start``          ``bw_slice_table.st_trig_start``          657.3    ``bw_trigger_matcher.st_trig_start``        834     176.7
+``st_us_rec``              ``bw_slice_table.st_us_rec``              391.4    ``bw_uplink_sched.st_us_rec``               556     164.6
+``st_us_rec_valid``        ``bw_slice_table.st_us_rec_valid``        585.7    ``bw_uplink_sched.st_us_rec_valid``         556     -29.7
+``st_wm_cand``             ``bw_slice_table.st_wm_cand``             629.1    ``bw_watermark.st_wm_cand``                 1278    648.9
+``st_wm_cand_valid``       ``bw_slice_table.st_wm_cand_valid``       586.4    ``bw_watermark.st_wm_cand_valid``           834     247.6
+``st_wm_oldest``           ``bw_slice_table.st_wm_oldest``           730.7    ``bw_watermark.st_wm_oldest``               834     103.3
+``st_wm_oldest_valid``     ``bw_slice_table.st_wm_oldest_valid``     606.8    ``bw_watermark.st_wm_oldest_valid``         834     227.2
+``st_wm_run_start``        ``bw_slice_table.st_wm_run_start``        657.4    ``bw_link_rx.st_rx_run_start``              834     176.6
+``st_wm_run_start``        ``bw_slice_table.st_wm_run_start``        657.4    ``bw_watermark.st_wm_run_start``            834     176.6
+``st_wm_running``          ``bw_slice_table.st_wm_running``          277.0    ``bw_watermark.st_wm_running``              834     557.0
 ``tbase_local_time``       ``bw_timebase.tbase_local_time``          283.3    ``bw_link_rx.tbase_rx_local_time``          834     550.7
 ``tbase_local_time``       ``bw_timebase.tbase_local_time``          283.3    ``bw_slice_table.tbase_st_local_time``      834     550.7
 ``tbase_local_time``       ``bw_timebase.tbase_local_time``          283.3    ``bw_trigger_matcher.tbase_local_time``     834     550.7
@@ -579,6 +579,7 @@ Signal                     Driver                                    Arrival  Re
 ``trig_st_look_id``        ``bw_trigger_matcher.trig_st_look_id``    274.5    ``bw_slice_table.trig_st_look_id``          556     281.5
 ``us_fmt_rec``             ``bw_uplink_sched.us_fmt_rec``            615.7    ``bw_formatter.us_fmt_rec``                 834     218.3
 ``us_fmt_start_valid``     ``bw_uplink_sched.us_fmt_start_valid``    750.5    ``bw_formatter.us_fmt_start_valid``         834     83.5
+``us_fmt_start_valid``     ``bw_uplink_sched.us_fmt_start_valid``    750.5    ``bw_slice_table.us_st_start_lane``         834     83.5
 ``us_fmt_tready``          ``bw_uplink_sched.us_fmt_tready``         201.7    ``bw_formatter.us_fmt_tready``              556     354.3
 ``us_st_last_beat``        ``bw_uplink_sched.us_st_last_beat``       793.7    ``bw_slice_table.us_st_last_beat``          834     40.3
 ``us_st_rec_ready``        ``bw_uplink_sched.us_st_rec_ready``       747.5    ``bw_slice_table.us_st_rec_ready``          834     86.5
@@ -675,11 +676,11 @@ Unit                    Cells after synthesis  Cells after layout  Cell area (um
 ``bw_admission``        923                    1,452               173.0            63.4%        378.8     51.5     309.3     30.5     0    624.7        793.9           486.9                passes    proved  passes
 ``bw_apb_bridge``       569                    867                 107.5            62.7%        701.1     40.1     774.7     24.1     0    80.1         795.6           755.9                passes    proved  passes
 ``bw_buffer_mgr``       71,006                 194,401             235,546.4        36.2%        124.7     50.7     84.5      11.8     0    719.0        692.8           443.1                passes    proved  passes
-``bw_config``           3,692                  4,843               634.8            57.3%        125.4     46.5     205.1     33.3     0    670.3        793.7           464.5                passes    proved  passes
-``bw_formatter``        40,344                 45,972              6,593.0          53.5%        126.8     49.7     185.5     30.0     0    672.3        775.2           454.6                passes    proved  passes
+``bw_config``           3,706                  4,937               654.8            57.9%        179.7     42.1     189.9     33.9     0    669.8        792.0           464.8                passes    proved  passes
+``bw_formatter``        40,398                 46,195              6,624.9          53.7%        170.5     52.6     201.2     28.3     0    667.5        781.3           462.4                passes    proved  passes
 ``bw_hit_router``       35,082                 42,455              5,836.0          55.1%        112.4     40.0     27.5      26.1     0    667.6        780.7           460.9                passes    proved  passes
-``bw_link_rx``          15,702                 17,837              2,469.2          53.6%        345.5     48.5     332.3     32.0     0    669.1        784.0           459.8                passes    proved  passes
-``bw_monitor``          36,352                 45,948              7,125.4          55.5%        71.6      18.0     45.2      26.4     0    665.7        782.3           464.4                passes    proved  passes
+``bw_link_rx``          15,686                 17,868              2,483.9          53.8%        354.6     49.6     313.5     31.8     0    669.8        783.8           460.1                passes    proved  passes
+``bw_monitor``          36,142                 45,852              7,103.9          55.4%        148.2     14.9     41.8      28.2     0    673.8        779.4           455.7                passes    proved  passes
 ``bw_page_assembly``    94,707                 113,217             15,960.1         55.0%        103.9     74.5     193.5     33.0     0    668.9        803.3           479.4                passes    proved  passes
 ``bw_slice_table``      64,181                 78,952              11,042.8         55.5%        27.4      48.7     129.7     29.5     0    672.3        782.4           460.2                passes    proved  passes
 ``bw_timebase``         975                    1,355               169.5            59.7%        102.6     43.5     240.4     31.2     0    616.7        794.8           491.1                passes    proved  passes
@@ -690,25 +691,12 @@ Unit                    Cells after synthesis  Cells after layout  Cell area (um
 
 .. end generated results table
 
-The table was generated from the layouts of the previous release. In this
-release the formatter lane, the configuration unit and the monitor changed
-and were laid out again (``make pnr UNIT=...``), each meeting every check
-of its own layout:
-
-============  ==================  ===============  ===========  ========  =======  ========  =======  ===
-Unit          Cells after layout  Cell area (um²)  Utilization  Setup WC  Hold WC  Setup BC  Hold BC  DRC
-============  ==================  ===============  ===========  ========  =======  ========  =======  ===
-bw_formatter  46,195              6,624.9          53.7%        170.5     52.6     201.2     28.3     0
-bw_config     4,937               654.8            57.9%        179.7     42.1     189.9     33.9     0
-bw_monitor    45,852              7,103.9          55.4%        148.2     14.9     41.8      28.2     0
-============  ==================  ===============  ===========  ========  =======  ========  =======  ===
-
-Each was proved equal to its RTL and passed the reset check. The buffer
-manager, APB bridge, router, timebase and uplink scheduler were laid out
-again on unchanged RTL and reproduced their rows above to the last digit.
-Admission control was laid out again after its per-link wait terms were
-added, and its row above and its five outputs in the budget table come
-from that layout.
+The table was generated from layouts of this release's RTL by one
+``make pnr`` over all 14 units, after which the link receiver was laid out
+again for its last RTL change and the table generated again. In this
+release the RTL of admission control, the APB bridge, the slice table and
+the link receiver changed, and so did the constraints of the APB bridge.
+The other ten units reproduced their previous rows to the last digit.
 
 Every unit of ``PNR_UNITS`` routed every net with no DRC violation, met
 setup and hold at both corners, was proved equal to its RTL, and passed the
@@ -720,97 +708,67 @@ or the budgets move with it. The small units fill more of their core than
 the 50% asked for, because the tap cells and the port buffers are a larger
 share of a small die.
 
-With the layouts of the previous release, the budget check between units
-found 14 signals below the wire allowance, 15 failures because
-``st_wm_run_start`` has two receivers. In this release the configuration
-unit drives ``cfg_mon_req`` and ``cfg_mon_req_valid`` from flops, and its
-new layout puts them at 197.3 and 140.2 ps, so the monitor now times
-``cfg_mon_req_valid`` in the register class too. The table below keeps the
-other 12 signals. The check was not run again over all 14 units in this
-release, so the generated budget table above is the previous release's. Most of them pass through a unit from one of its inputs to an
-output in the same cycle, so the arrival includes the input budget, which
-the third-of-a-cycle register class made 139 ps later. Each of them was
-checked against the three classes on the routed figures. For twelve of
-them no class fits both the driver's arrival with the wire allowance and
-the receiver's own path from the port, so each needs an RTL change (a flop
-on one side of the port). ``bm_chain_final`` fits the logic class at the
-formatter lane but not at the slice table, and ``rx_wm_activity`` leaves a
-flop whose distance from its pin differs between layouts of the receiver.
-The table gives the worst path of each.
+The budget check between units ran over the layouts of all 14 units of
+this release (``make pnr``) and found 11 signals below the wire allowance,
+12 failures because ``us_fmt_start_valid`` also reaches the slice table as
+``us_st_start_lane``. Most of them pass through a unit from one of its
+inputs to an output in the same cycle, so the arrival includes the input
+budget, which the third-of-a-cycle register class made 139 ps later. For
+the signals that also failed with the previous release's layouts, the path
+and the side that forms it were traced on those layouts, and no class fits
+both the driver's arrival with the wire allowance and the receiver's own
+path from the port, so each needs an RTL change (a flop on one side of the
+port). The paths of the three signals that fail for the first time were not
+traced. ``rx_wm_activity``, ``st_trig_start`` and ``st_wm_run_start``, which
+failed before, now meet the allowance.
 
 .. list-table:: Signals below the wire allowance (``make pnr``, ps at WC)
    :header-rows: 1
 
    * - Signal
      - Arrival / budget
-     - Start
-     - End
      - Formed by
    * - ``bm_chain_final`` to the slice table
      - 456.4 / 556
-     - The ``bm_chain_final`` register of the buffer manager
-     - ``u_slots.rec_q`` in the slice table
-     - A flop whose output crosses the buffer manager's die. The logic
-       class fits the formatter lane, but the slice table's layout with it
-       missed setup by 50.6 ps at ``st_trig_ev_ready``.
+     - The buffer manager's ``bm_chain_final`` register, whose output crosses
+       its die. The logic class fits the formatter lane, but the slice
+       table's layout with it missed setup at ``st_trig_ev_ready``.
    * - ``bm_pa_page_valid``
      - 443.1 / 556
-     - ``u_free.head_valid_q`` in the buffer manager
-     - ``u_wrq.entry_q`` in page assembly, and back out as
-       ``pa_bm_page_take``
-     - A flop across the buffer manager's die, then page assembly's take
-       logic
+     - ``u_free.head_valid_q`` across the buffer manager's die, into page
+       assembly's take logic
    * - ``pa_bm_page_take``
      - 714.5 / 834
-     - ``u_free.head_valid_q`` through ``bm_pa_page_valid``
-     - ``u_free.head_valid_q`` in the buffer manager
-     - Page assembly's take logic, in a loop of one cycle through both
-       units
-   * - ``rx_wm_activity``
-     - 449.6 / 556
-     - ``word_valid_s1`` in the receiver
-     - ``silence_q`` in the tracker
-     - A flop. The previous layout of the receiver put it at 203.5 ps.
+     - Page assembly's take logic, in a loop of one cycle through both units
+   * - ``st_adm_drainable``
+     - 691.9 / 834
+     - Not traced
    * - ``st_trig_ev_ready``
-     - 821.0 / 834
-     - The tracker's forecast flops through ``wm_st_forecast_id``
-     - ``event_id_q`` in the trigger matcher
-     - The slice table's logic
-   * - ``st_trig_start``
-     - 675.3 / 834
-     - The configuration unit's flops through ``cfg_st_start``
-     - ``look_id_q`` in the trigger matcher
-     - The slice table's logic
-   * - ``st_wm_run_start``
-     - 674.9 / 834
-     - The configuration unit's flops through ``cfg_st_start``
-     - ``age_q`` in the tracker and ``capture_valid_s6`` in the receiver
-     - The slice table's logic
-   * - ``st_wm_oldest``
-     - 736.1 / 834
-     - ``u_window.oldest_id_q`` in the slice table
-     - ``resumed_q`` in the tracker
-     - The slice table's logic
+     - 805.6 / 834
+     - The slice table's logic, from the tracker's forecast flops through
+       ``wm_st_forecast_id``
+   * - ``st_us_rec``
+     - 391.4 / 556
+     - Not traced. It misses the allowance by 2.4 ps.
    * - ``st_us_rec_valid``
-     - 406.9 / 556
-     - ``u_slots.rec_valid_q`` in the slice table
-     - ``rec_q`` in the formatter lane, through ``us_fmt_start_valid``
-     - The scheduler's lane pick
-   * - ``us_fmt_start_valid``
+     - 585.7 / 556
+     - Not traced. It arrived at 406.9 ps in the previous layout of the
+       slice table, from ``u_slots.rec_valid_q``.
+   * - ``st_wm_oldest``
+     - 730.7 / 834
+     - The slice table's logic, from ``u_window.oldest_id_q``
+   * - ``us_fmt_start_valid`` to the formatter lanes and the slice table
      - 750.5 / 834
-     - The slice table's record flops through ``st_us_rec``
-     - ``rec_q`` in the formatter lane
-     - The scheduler's lane pick
+     - The scheduler's lane pick, from the slice table's record flops
+       through ``st_us_rec``
    * - ``us_st_rec_ready``
      - 747.5 / 834
-     - The lanes' flops through ``fmt_us_idle``
-     - ``u_slots.done_q`` in the slice table
-     - The scheduler's lane pick
+     - The scheduler's lane pick, from the lanes' flops through
+       ``fmt_us_idle``
    * - ``us_st_last_beat``
      - 793.7 / 834
-     - The chip pin ``up_tready``
-     - ``u_latency.time_q`` in the slice table
-     - The scheduler's logic, so the arrival includes the pin budget
+     - The scheduler's logic from the chip pin ``up_tready``, so the arrival
+       includes the pin budget
 
 Seven signals were moved into a class that both sides meet: ``pa_bm_wr``,
 ``rx_rtr_item`` and ``trig_mon_events`` into the late class, and

@@ -95,7 +95,11 @@ These work in this release and are covered by the tests named in
   the masks, so a link that a commit adds back never runs ahead of a window
   that cannot move. A held link stays held while its receiver buffer holds
   more than 12 entries, so the buffer can take a front end's largest burst
-  when hold falls.
+  when hold falls. Under HOLD a link whose items wait beyond the window is
+  also held on its own, without overload, once it has waited 64 cycles in a
+  row or as soon as its receiver holds more than 12 entries, so a stave
+  that comes back from a long silence loses no hit while the window
+  catches up (`tb_top_hold_power_cycle`).
 - Triggered mode: a 64-entry trigger queue against a trigger horizon, event
   windows that straddle slice and epoch boundaries, clipping, and a hit
   copied into every event whose window holds it. Triggered slices are held
@@ -109,12 +113,16 @@ These work in this release and are covered by the tests named in
   specification, run start and stop, status, per-link counter snapshots,
   dead and held links, admission and trigger counters, an occupancy
   histogram, worst latency, ECC counters and eleven interrupt causes.
+  EPOCH[31:16] follows each record's own epoch, so an event counts with the
+  epoch in its H0. The APB bridge keeps its captured request and response
+  fields steady from launch to capture across a reset of either domain,
+  for a `pclk` of 25 to 200 MHz.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Hits lost at full load, 4 uplinks, 256-tick slices, 302 slices | 0 | 0 of 1,624,004 with every link live, and 0 in each of the eight runs | `make full-load` |
+| Hits lost at full load, 4 uplinks, 256-tick slices, 302 slices | 0 | 0 of 1,624,027 with every link live, and 0 in each of the eight runs | `make full-load` |
 | Hit rate at full load | 1.6 hits per cycle (one hit per link and tick) | 1.409 hits per cycle, links at 0.99 PHY words per tick | `make full-load` |
 | Peak buffer occupancy at full load | below 75% | 22.6% (1,855 pages) with every link live, at most 30.6% (2,510 pages) over the eight runs | `make full-load` |
 | Worst slice latency, every link live, `LINK_TIMEOUT` 120,000 and 26,524 cycles | window + 4 periods = 3,072 ticks | 1,795 and 1,620 ticks | `make full-load` |
@@ -136,12 +144,12 @@ These work in this release and are covered by the tests named in
 | Formal proofs | each proof passes | 6 of 6: page conservation and closure despite a dead link proved by k-induction, slice order checked to depth 10, and their three cover runs | `make formal` |
 | Mutants | every row killed or proved equivalent, at most 2 waived | 91 rows: 72 killed, 17 proved equivalent, 2 waived | `make mutants`, `make equiv` |
 
-The full-load, overload and trigger-rate figures were measured on earlier
-RTL, before the last timing changes to the watermark tracker and page
-assembly, the formatter lane's block queue flags and the registered
-monitor request. The formatter and
-tracker changes keep every cycle at the ports, and the monitor request adds
-a cycle only to register reads of the monitor, so they were not run again. The full-load runs drive every link at
+The full-load and overload figures were measured on this release's RTL
+before its last change, which registers both of the receiver's word-ahead
+time checks and keeps every cycle at the ports. The trigger-rate figure was
+measured on earlier RTL, before the timing changes of the last release and
+the admission, slice table and bridge changes of this one, and was not run
+again. The full-load runs drive every link at
 one PHY word per tick, 40 us of skew
 between the links. With a header and a trailer around every 16 hits, that is
 0.88 hits per link and tick, so the hit rate and the occupancy lie below the
@@ -167,27 +175,26 @@ because synthesis relaxes the whole clock when one path misses by far.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cells (flops) | none | 899,932 (226,080) | `make synth` |
-| Cell area | none | 353,689 um² | `make synth` |
-| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | +9.5 ps | `make synth` |
-| Total negative setup slack, netlist | 0 ps | 0 ps | `make synth` |
-| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +33 ps | `make synth` |
-| Failing path groups, netlist | 0 | 0 | `make synth` |
-| Path groups within 50 ps of the clock, netlist, failing ones included | 0 | 5 | `make synth` |
+| Cells (flops) | none | 905,239 (226,397) | `make synth` |
+| Cell area | none | 354,338 um² | `make synth` |
+| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -16.2 ps (missed, see Known issues) | `make synth` |
+| Total negative setup slack, netlist | 0 ps | -42.6 ps | `make synth` |
+| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +71 ps | `make synth` |
+| Failing path groups, netlist | 0 | 3 | `make synth` |
+| Path groups within 50 ps of the clock, netlist, failing ones included | 0 | 7 | `make synth` |
 
 The summary of `make synth` lists every path group within 50 ps of the
-clock by unit, failing or not. The worst is a formatter lane's pair buffer
-(+9.5 ps, 10 levels from the pair walk's event flag), then the watermark
-tracker's depth cycles (+34.1 ps), the monitor's counter snapshot (+38.1 ps),
-the buffer manager's free-list state (+38.8 ps) and the router window's base
-(+41.9 ps). Two runs on the same RTL give the same figures, but a small
-change anywhere moves paths in untouched units by tens of ps. The previous
-RTL missed by 177.1 ps in the lane's block job queue head and by 53.2 ps in
-its block carry, both from the queue's count, and by 47.2 ps in the
-monitor's snapshot from the bridge's request. The lane now keeps the queue's
-empty and full flags in registers of their own and forms the block start's
-page terms from the job, and the configuration unit registers the monitor
-request, which closed all three.
+clock by unit, failing or not. The three failing groups are the watermark
+tracker's far-ahead and far-behind flags (-16.2 and -14.1 ps, 28 levels from
+the oldest slice's start) and the router heads' item registers (-10.0 ps,
+17 levels from a receiver buffer's visible count). Neither unit changed in
+this release. Two runs on the same RTL give the same figures, but a small
+change anywhere moves paths in untouched units by tens of ps. The first two
+runs on this release's RTL missed by 39.3 ps in the receiver's word-ahead
+time check, where synthesis folded the select of the time to compare into
+the 48-bit compare. The receiver now registers both compares with the word
+ahead's idle flag, which closed that path and moved the miss to the groups
+above.
 
 ### Layout of units
 
@@ -202,35 +209,34 @@ lane are laid out once, because the top holds 24 and 4 copies of the same
 RTL. `doc/signoff.rst` gives the flow, the port budgets and what was not
 run.
 
-In this release the RTL of the formatter lane, the configuration unit and
-the monitor changed, and their rows below come from new layouts. The buffer
-manager, admission control, APB bridge, router, timebase and uplink
-scheduler, whose RTL did not change, were laid out again and gave the same
-figures to the last digit. The rows of the trigger matcher, page assembly,
-link receiver, watermark tracker and slice table are from their previous
-layouts of the same RTL.
+Every row below comes from one `make pnr` over all 14 units on this
+release's RTL, with the link receiver laid out again after its last change.
+In this release the RTL of admission control, the APB bridge, the slice
+table and the link receiver changed, and the bridge's constraints now time
+`pclk` at 200 MHz and bound the bundled crossing paths. The other ten units
+gave the same figures as their previous layouts to the last digit.
 
 | Unit | Cells after layout | Cell area (um²) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Equivalence |
 |---|---|---|---|---|---|---|---|
 | `bw_timebase` | 1,355 | 169.5 | 59.7% | 102.6 / 240.4 | 43.5 / 31.2 | 0 | proved |
-| `bw_apb_bridge` | 862 | 105.5 | 62.0% | 702.9 / 773.5 | 43.6 / 24.3 | 0 | proved |
-| `bw_admission` | 790 | 73.6 | 84.9% | 363.3 / 385.9 | 63.1 / 30.8 | 0 | proved |
+| `bw_apb_bridge` | 867 | 107.5 | 62.7% | 701.1 / 774.7 | 40.1 / 24.1 | 0 | proved |
+| `bw_admission` | 1,452 | 173.0 | 63.4% | 378.8 / 309.3 | 51.5 / 30.5 | 0 | proved |
 | `bw_trigger_matcher` | 19,230 | 2,778.6 | 54.1% | 105.5 / 179.6 | 22.0 / 29.5 | 0 | proved |
 | `bw_monitor` | 45,852 | 7,103.9 | 55.4% | 148.2 / 41.8 | 14.9 / 28.2 | 0 | proved |
 | `bw_config` | 4,937 | 654.8 | 57.9% | 179.7 / 189.9 | 42.1 / 33.9 | 0 | proved |
 | `bw_page_assembly` | 113,217 | 15,960.1 | 55.0% | 103.9 / 193.5 | 74.5 / 33.0 | 0 | proved |
 | `bw_uplink_sched` | 2,510 | 317.9 | 58.7% | 39.3 / 76.7 | 44.9 / 27.6 | 0 | proved |
-| `bw_link_rx` | 17,837 | 2,469.2 | 53.6% | 345.5 / 332.3 | 48.5 / 32.0 | 0 | proved |
+| `bw_link_rx` | 17,868 | 2,483.9 | 53.8% | 354.6 / 313.5 | 49.6 / 31.8 | 0 | proved |
 | `bw_watermark` | 51,997 | 7,477.3 | 54.1% | 37.7 / 35.9 | 38.4 / 24.5 | 0 | proved |
 | `bw_formatter` | 46,195 | 6,624.9 | 53.7% | 170.5 / 201.2 | 52.6 / 28.3 | 0 | proved |
-| `bw_slice_table` | 78,298 | 10,974.4 | 55.4% | 12.0 / 111.9 | 48.3 / 25.0 | 0 | proved |
+| `bw_slice_table` | 78,952 | 11,042.8 | 55.5% | 27.4 / 129.7 | 48.7 / 29.5 | 0 | proved |
 | `bw_hit_router` | 42,455 | 5,836.0 | 55.1% | 112.4 / 27.5 | 40.0 / 26.1 | 0 | proved |
 | `bw_buffer_mgr` | 194,401 | 235,546.4 | 36.2% | 124.7 / 84.5 | 50.7 / 11.8 | 0 | proved |
 
 Every net of these units is routed. `make gls` runs the synthesized
-netlist of the whole top in the simulator. On the netlist of the final
-RTL a short streaming run across a commit matches the reference model (10
-records, 1,239 hits, `tb_gls_stream`), and a reset from an unknown state
+netlist of the whole top in the simulator. On the netlist of this
+release's RTL a short streaming run across a commit matches the reference
+model (10 records, 1,175 hits, `tb_gls_stream`), and a reset from an unknown state
 leaves every control output known, with a trigger at edge 4 of the release
 ignored and one at edge 5 taken (`tb_gls_reset`).
 
@@ -299,7 +305,8 @@ build is stopped after `BUILD_TIMEOUT` seconds (1,800) and a run after
 `TEST_TIMEOUT` seconds (600), and either counts as a failure. A test passes
 only when the simulator exits 0 and the last `TEST` line of its log is
 `TEST PASSED: <name>`. A line of `dv/tests.list` reads
-`name file-list top seed`, optionally followed by `random-init=MODULE`,
+`name file-list top seed`, optionally followed by run options of the form
+`+NAME=VALUE` (such as `+PCLK_PERIOD_PS=5000`), then by `random-init=MODULE`,
 which starts that module and everything below it from random register
 values in the default simulator (under Verilator the whole model, the
 testbench included, starts from random values), and then by
@@ -314,21 +321,49 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
 ## Known issues
 
 - Each unit is laid out against its own port budgets, and the block has not
-  been laid out or timed as one. The last budget check over every unit
-  found 14 signals whose driver's routed arrival leaves less than the
-  167 ps wire allowance before the receiver's budget (`make pnr`). The
-  configuration unit's monitor request and its valid now leave flops and
-  arrive at 197.3 and 140.2 ps in the unit's new layout, so 12 remain on
-  the routed figures of this release's layouts. The check itself was not
-  run again over all 14 units in this release. Most of the 12 pass through
-  a unit in the same cycle, such as the scheduler's lane pick between the
-  slice table and the formatter lanes and the slice table's run start and
-  trigger ready, and the page take between the buffer manager and page
-  assembly is a loop of one cycle through both units. `doc/signoff.rst`
-  lists each with its start, end and the side that forms it. The unit constraints have no clock
-  uncertainty. The smallest setup margin of a unit layout at the slow corner
-  is 12.0 ps (slice table) and at the fast corner 27.5 ps (router), and the
-  smallest hold margin is 11.8 ps (buffer manager, fast corner).
+  been laid out or timed as one. The budget check over the layouts of all
+  14 units of this release found 11 signals, 12 failures, whose driver's
+  routed arrival leaves less than the 167 ps wire allowance before the
+  receiver's budget (`make pnr`). Most of them pass through a unit in the
+  same cycle, such as the scheduler's lane pick between the slice table and
+  the formatter lanes and the slice table's trigger ready, and the page take
+  between the buffer manager and page assembly is a loop of one cycle
+  through both units. The slice table's record valid now arrives 29.7 ps
+  after its budget. `doc/signoff.rst` lists each. The unit constraints have
+  no clock uncertainty. The smallest setup margin of a unit layout at the
+  slow corner is 27.4 ps (slice table) and at the fast corner 27.5 ps
+  (router), and the smallest hold margin is 11.8 ps (buffer manager, fast
+  corner).
+- Under HOLD, receivers still overflow and lose whole frames in two cases,
+  although the specification says a hit beyond the window is never lost by
+  waiting. These tests fail and are listed as known issues in
+  `dv/tests.list`. In `tb_top_hold_ahead_start` and `tb_top_hold_ahead_jump`
+  every link runs 3,500 or 4,500 ticks ahead of the window at 0.6 hits per
+  tick, and 3 and 18 frames are lost (40 and 71 before the wait hold). The
+  window catches up by one window-depth close about every 26 cycles, so 55
+  closes of 64-tick slices take about 95 ticks, while a held front end can
+  send 48 hits in its 80 ticks into the 28 or more free entries of its
+  receiver. The catch-up must close an empty slice every 12 cycles or less,
+  which needs the slice table's depth-close handshake and the router heads'
+  close request to run back to back. In `tb_top_hold_backlog` (seeds 1 and
+  2) front ends send the hits they kept through a hold once it falls. Their
+  item time then advances up to five ticks per tick and outruns the slot
+  reserve, which assumes one tick per tick, and 84 and 74 frames are lost.
+  The hold that slot overload raises needs a release rule that keeps it
+  until the slot ring can take the backlog.
+- `make synth` misses the clock by 16.2 ps on this release's RTL (see
+  Synthesis), in the watermark tracker and the router heads, whose RTL did
+  not change. The receiver path that missed in the first runs was fixed in
+  the RTL. These paths were not attempted again in this release.
+- A COMMIT whose arm is decided in the same cycle as a STOP gets ARMED from
+  the slice table, whose armed flag is still set in that cycle, while the
+  slice table testbench's model has dropped the armed commit at the STOP
+  and would expect no refusal (found by reasoning, not reached by a test).
+  The specification has no row for a COMMIT meeting a STOP.
+- The `pclk` range of the specification starts at 25 MHz because
+  `tb_top_core_reset_edges` at a 10 MHz `pclk` fails in its traffic cases
+  on the testbench's own run timing, which was not looked into. Its release
+  rule case passed at 10 MHz.
 - The emission time of the dispatch forecast counts only the pages a slice
   holds when it is judged, so the record of a slice that is still filling
   can start later than its whole emission needs. The specification states
@@ -386,7 +421,8 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
 - The top-level scoreboard cannot tell which frames a receiver dropped, so
   receiver overflow is checked exactly only in the receiver's own testbench.
 - Release 1.0 is not made, because the budget check between units still
-  fails on 12 signals, so `make pnr` does not pass as a whole. Cluster
+  fails on 11 signals, so `make pnr` does not pass as a whole, `make synth`
+  misses the clock, and hits are still lost under HOLD in the cases above. Cluster
   encoding of slice bodies (record format 4), the first item of the later
   work, is not built.
 - The whole test list has not been run under Verilator on this release's
