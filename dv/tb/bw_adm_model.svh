@@ -182,6 +182,7 @@ class bw_adm_monitor;
   protected longint unsigned release_due[int];
   protected bit released[int];
   protected int oldest_unreleased;
+  protected bw_run_info pages_run;
   int pages_upper;
   int pages_upper_peak;
   int slots_upper_peak;
@@ -292,7 +293,7 @@ class bw_adm_monitor;
 
     // Take the policy from every slice that may be the newest open one
     any_hold_policy = 0;
-    for (int k = oldest_unreleased; k <= run.newest + 1; k++)
+    for (int k = first_newest(run); k <= last_newest(run); k++)
     if (env.model.set_of(k).policy == 1'b0) any_hold_policy = 1;
     if (!any_hold_policy) hold_bad_policy++;
 
@@ -331,6 +332,17 @@ class bw_adm_monitor;
     else pressure_gap = 0;
     if ((hold & ~previous) != 0 && pressure_gap > 30) hold_without_pressure++;
     else if (pressure_gap > 30 + ReceiverDrainCycles) hold_without_pressure++;
+  endfunction
+
+  // Bound the slices that may be the newest open one. Once a stopped run has
+  // released every slice, the newest slice it opened still gives the policy
+  // and masks, because no later slice opens.
+  protected function int last_newest(bw_run_info run);
+    return (oldest_unreleased - 1 > run.newest + 1) ? oldest_unreleased - 1 : run.newest + 1;
+  endfunction
+
+  protected function int first_newest(bw_run_info run);
+    return (oldest_unreleased < last_newest(run)) ? oldest_unreleased : last_newest(run);
   endfunction
 
   // Links that may have waited beyond the window within the last cycles
@@ -616,6 +628,22 @@ class bw_adm_monitor;
     run = env.model.run;
     if (run == null) return;
 
+    // Start the bounds again at each START, which gives every page back and
+    // numbers the slices of the new run from zero
+    if (run != pages_run) begin
+      pages_run = run;
+      link_hits.delete();
+      slice_pages.delete();
+      release_due.delete();
+      released.delete();
+      oldest_unreleased = 0;
+      pages_upper = 16;
+      started_slices.delete();
+      started_cycles.delete();
+      started_highest = -1;
+      link_hit_seen = '{default: 1'b0};
+    end
+
     // Add the pages of new hits
     while (hits_scanned < env.model.hits.size()) begin
       tb_hit_t hit;
@@ -703,7 +731,7 @@ class bw_adm_monitor;
     low = 8192;
     masks = 0;
     truncate_policy = 0;
-    for (int k = oldest_unreleased; k <= run.newest + 1; k++) begin
+    for (int k = first_newest(run); k <= last_newest(run); k++) begin
       tb_param_set_t set;
       set = env.model.set_of(k);
       if (int'(set.high) < high) high = set.high;
