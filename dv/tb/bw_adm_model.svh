@@ -157,6 +157,13 @@ class bw_adm_monitor;
   longint unsigned hold_short_of_all;
   int unsigned hold_rises_draining;
   int unsigned wait_hold_rises;
+
+  // A rise from no hold that the wait estimate has not seen yet. The estimate
+  // is taken once per tick from the links' accepted times, so it can see a
+  // wait up to two ticks after the block does.
+  localparam int unsigned WaitLateCycles = 30;
+  protected bit [23:0] late_rise_links;
+  protected longint unsigned late_rise_cycle;
   int unsigned overload_reads_draining;
   int newest_read = -1;
   protected bw_run_info newest_run;
@@ -300,6 +307,10 @@ class bw_adm_monitor;
     // A link that may wait beyond the window can be held on its own, without
     // overload. Allow the rise for a few ticks after the wait was last possible,
     // and the hold for as long as its receiver may take to drain.
+    if (previous == 0 && hold != 0 && (hold & waited_since(45)) != hold) begin
+      late_rise_links = hold;
+      late_rise_cycle = env.clock.cycle;
+    end
     if ((hold & ~previous) != 0 && (hold & ~previous & waited_since(45)) == (hold & ~previous))
     begin
       if (previous == 0) wait_hold_rises++;
@@ -684,6 +695,17 @@ class bw_adm_monitor;
 
     update_newest_lower(run);
     update_overload(run);
+
+    // Count a rise as a wait rise once the estimate has caught up with it
+    if (late_rise_links != 0) begin
+      if ((late_rise_links & waited_since(env.clock.cycle - late_rise_cycle + 45)) ==
+          late_rise_links) begin
+        wait_hold_rises++;
+        late_rise_links = '0;
+      end else if (env.clock.cycle > late_rise_cycle + WaitLateCycles) begin
+        late_rise_links = '0;
+      end
+    end
     if (pages_upper + int'(page_slack) > pages_upper_peak)
       pages_upper_peak = pages_upper + page_slack;
     if (slots_used_upper() > slots_upper_peak) slots_upper_peak = slots_used_upper();

@@ -137,7 +137,7 @@ These work in this release and are covered by the tests named in
 | Hits lost on the same load under HOLD | 0 | 0 of 3,694,281 | `make overload` |
 | Reconfiguration, 20 random commits of slice length, window, mask, uplink count and policy under full load | no hit lost, duplicated or in the wrong epoch | met (`tb_top_reconfig`) | `make test` |
 | Reconfiguration over all six fields, mode included, with the schedule drawn from the seed before the run | the same | met at seeds 1, 2 and 3 | `make test` |
-| Tests of `dv/tests.list` | every test passes | 308 of 308 pass, none listed as a known issue. In a run on a machine at a load average of 40 to 100, `tb_top_reconfig` at seeds 1 and 2 stopped at the 600 s run limit and then passed when run alone (71 to 317 s on a quiet machine) | `make test` |
+| Tests of `dv/tests.list` | every test passes | 315 of 319 pass. The other 4 are the HOLD catch-up and backlog tests, listed as known issues (`tb_top_hold_ahead_start`, `tb_top_hold_ahead_jump` and `tb_top_hold_backlog` at seeds 1 and 2) | `make test` |
 | Tests of `dv/tests.list` under Verilator | every test passes | not run on this release's RTL | `make test SIM=verilator` |
 | Line and branch coverage of `rtl/`, the CI selection of `dv/coverage/tests.list` under Verilator | 90% each | lines 1,227 of 1,254 points (97.8%), branches 1,502 of 1,514 (99.2%), exclusions with reasons in `dv/coverage/exclusions.tsv` | `make coverage` |
 | Test plan cover points | every point hit or listed with a reason | 86 of 95 hit, the other 9 listed with reasons in `dv/coverage/unreached.tsv` | `make coverage` |
