@@ -364,6 +364,10 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   `tb_top_core_reset_edges` at a 10 MHz `pclk` fails in its traffic cases
   on the testbench's own run timing, which was not looked into. Its release
   rule case passed at 10 MHz.
+- In the second run of `tb_top_ecc` the block raises 4 wait holds under
+  the default simulator and 7 under Verilator. The two simulators draw
+  different random traffic from the same seed, and that the difference comes
+  from the traffic alone was not shown.
 - The emission time of the dispatch forecast counts only the pages a slice
   holds when it is judged, so the record of a slice that is still filling
   can start later than its whole emission needs. The specification states
