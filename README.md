@@ -364,7 +364,7 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   `tb_top_core_reset_edges` at a 10 MHz `pclk` fails in its traffic cases
   on the testbench's own run timing, which was not looked into. Its release
   rule case passed at 10 MHz.
-- In the second run of `tb_top_ecc` the block raises 4 wait holds under
+- In the second run of `tb_top_ecc` the block raises 1 wait hold under
   the default simulator and 7 under Verilator. The two simulators draw
   different random traffic from the same seed, and that the difference comes
   from the traffic alone was not shown.
