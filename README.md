@@ -139,7 +139,7 @@ These work in this release and are covered by the tests named in
 | Reconfiguration over all six fields, mode included, with the schedule drawn from the seed before the run | the same | met at seeds 1, 2 and 3 | `make test` |
 | Tests of `dv/tests.list` | every test passes | 315 of 319 pass. The other 4 are the HOLD catch-up and backlog tests, listed as known issues (`tb_top_hold_ahead_start`, `tb_top_hold_ahead_jump` and `tb_top_hold_backlog` at seeds 1 and 2) | `make test` |
 | Tests of `dv/tests.list` under Verilator | every test passes | not run on this release's RTL | `make test SIM=verilator` |
-| Line and branch coverage of `rtl/`, the CI selection of `dv/coverage/tests.list` under Verilator | 90% each | lines 1,227 of 1,254 points (97.8%), branches 1,502 of 1,514 (99.2%), exclusions with reasons in `dv/coverage/exclusions.tsv` | `make coverage` |
+| Line and branch coverage of `rtl/`, the CI selection of `dv/coverage/tests.list` under Verilator | 90% each | lines 1,231 of 1,258 points (97.9%), branches 1,512 of 1,524 (99.2%), exclusions with reasons in `dv/coverage/exclusions.tsv` | `make coverage` |
 | Test plan cover points | every point hit or listed with a reason | 86 of 95 hit, the other 9 listed with reasons in `dv/coverage/unreached.tsv` | `make coverage` |
 | Formal proofs | each proof passes | 6 of 6: page conservation and closure despite a dead link proved by k-induction, slice order checked to depth 10, and their three cover runs | `make formal` |
 | Mutants | every row killed or proved equivalent, at most 2 waived | 91 rows: 72 killed, 17 proved equivalent, 2 waived | `make mutants`, `make equiv` |
