@@ -107,9 +107,15 @@ module bw_buffer_mgr
   wr_entry_t wr_entry_in;
   wr_entry_t wr_head_q;
   logic wr_head_valid_q;
+  logic wr_head_page_done_q;
+  logic wr_head_chain_done_q;
   logic wr_head_pop;
+  logic wr_head_page;
+  logic wr_head_chain;
   logic wr_page_req;
   logic wr_chain_req;
+  logic wr_page_finished;
+  logic wr_chain_finished;
   logic wr_flush;
   logic wr_page_grant;
   logic wr_chain_grant;
@@ -237,8 +243,15 @@ module bw_buffer_mgr
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
       wr_head_valid_q <= 1'b0;
+      wr_head_page_done_q <= 1'b0;
+      wr_head_chain_done_q <= 1'b0;
     end else if (wr_in_take) begin
       wr_head_valid_q <= wr_in_valid;
+      wr_head_page_done_q <= 1'b0;
+      wr_head_chain_done_q <= 1'b0;
+    end else begin
+      wr_head_page_done_q  <= wr_head_page_done_q || wr_page_grant;
+      wr_head_chain_done_q <= wr_head_chain_done_q || wr_chain_grant;
     end
   end
 
@@ -248,13 +261,19 @@ module bw_buffer_mgr
     end
   end
 
-  // Retire the write path head in order. An entry of an unknown kind is dropped so it cannot
-  // block the path.
-  assign wr_page_req = wr_head_valid_q && wr_head_q.kind == WR_PAGE;
-  assign wr_chain_req = wr_head_valid_q && wr_head_q.kind == WR_CHAIN;
+  // Retire the write path head in order, once each of its RAM parts has been granted. The two
+  // parts of a last page may be granted in different cycles, and a part already granted does
+  // not ask again.
+  assign wr_head_page = wr_head_q.kind == WR_PAGE || wr_head_q.kind == WR_LAST;
+  assign wr_head_chain = wr_head_q.kind == WR_CHAIN || wr_head_q.kind == WR_LAST;
+  assign wr_page_req = wr_head_valid_q && wr_head_page && !wr_head_page_done_q;
+  assign wr_chain_req = wr_head_valid_q && wr_head_chain && !wr_head_chain_done_q;
   assign wr_flush = wr_head_valid_q && wr_head_q.kind == WR_FLUSH;
-  assign wr_land = (wr_page_req && wr_page_grant) || (wr_chain_req && wr_chain_grant);
-  assign wr_head_pop = wr_land || (wr_head_valid_q && !wr_page_req && !wr_chain_req);
+  assign wr_page_finished = !wr_head_page || wr_head_page_done_q || wr_page_grant;
+  assign wr_chain_finished = !wr_head_chain || wr_head_chain_done_q || wr_chain_grant;
+  assign wr_land = wr_head_valid_q && (wr_head_page || wr_head_chain) && wr_page_finished &&
+      wr_chain_finished;
+  assign wr_head_pop = wr_head_valid_q && wr_page_finished && wr_chain_finished;
 
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
@@ -272,9 +291,9 @@ module bw_buffer_mgr
 
   assign bm_st_flush_valid = flush_valid_q;
 
-  // Report a chain final once its descriptor write lands. The path retires in order, so every
-  // page of the chain reached its bank before.
-  assign wr_chain_land = wr_chain_req && wr_chain_grant;
+  // Report a chain final once its entry retires. The path retires in order, so every page of
+  // the chain reached its bank before.
+  assign wr_chain_land = wr_land && wr_head_chain;
 
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin

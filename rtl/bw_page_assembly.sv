@@ -49,12 +49,11 @@ module bw_page_assembly
 
   localparam int unsigned Lanes = 2;
   localparam int unsigned QueueDepth = 16;
-  localparam int unsigned Pushes = 2 * Lanes;
+  localparam int unsigned Pushes = Lanes;
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   localparam int unsigned ClaimW = QueueCountW + 1;
   localparam int unsigned FillW = $clog2(HitsPerPage + 1);
   localparam int unsigned WordW = $clog2(HitsPerPage);
-  localparam int unsigned WalkW = $clog2(NumLinks + 1);
 
   typedef logic [HitsPerPage-1:0][HitWordW-1:0] page_words_t;
 
@@ -87,8 +86,17 @@ module bw_page_assembly
 
   // Close walk
   logic walk_busy_q;
+  logic walk_loaded_q;
   slot_t walk_slot_q;
-  logic [WalkW-1:0] walk_index_q;
+  logic walk_left_q;
+  link_t walk_link_q;
+  logic [NumLinks-1:0] walk_pending_q;
+  logic [NumLinks-1:0] walk_chains;
+  logic [NumLinks-1:0] walk_rest;
+  logic [NumLinks-1:0] walk_search;
+  logic walk_search_any;
+  link_t walk_search_first;
+  logic walk_load;
   link_t walk_link;
   logic walk_match;
   logic walk_step;
@@ -107,6 +115,7 @@ module bw_page_assembly
   logic [Lanes-1:0] read_page_full;
   logic read_walk_match;
   logic read_same_slot;
+  logic [Lanes-1:0] decide_claim;
   logic [ClaimW-1:0] queue_claimed;
   logic [ClaimW-1:0] read_pushes;
 
@@ -135,6 +144,7 @@ module bw_page_assembly
   logic [Lanes-1:0] lane_keep;
   logic [Lanes-1:0] lane_slot_trunc;
   logic [Lanes-1:0] lane_need_page;
+  logic lane_need_page_alone;
   logic [Lanes-1:0] lane_offered;
   page_t [Lanes-1:0] lane_new_page;
   logic [Lanes-1:0] lane_take;
@@ -174,34 +184,70 @@ module bw_page_assembly
   assign pa_rtr_ready = ready_q;
   assign lane_accept = rtr_pa_valid & {Lanes{ready_q}};
 
-  // Count the queue entries already claimed. The decide stage may push two entries per lane or
-  // walk step and one per flush, and its pushes are bounded from its registers alone, so no
-  // decision of that stage reaches the read stage through the queue count.
-  assign queue_claimed = ClaimW'(queue_count) +
-      ClaimW'(2 * (32'(valid_s2[0]) + 32'(valid_s2[1]) + 32'(walk_step_s2))) +
-      ClaimW'(walk_flush_s2);
+  // Count the queue entries already claimed. Each decide lane claims one entry for a chain it
+  // may end or a page it may fill, judged from its registers alone, so no decision of that
+  // stage reaches the read stage through the queue count.
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      decide_claim[lane] = valid_s2[lane] && chain_s2[lane].active && (slot_differs_s2[lane] ||
+          (item_s2[lane].kind == RTR_HIT && page_full_s2[lane]));
+    end
+    if (walk_step_s2 && walk_match_s2 && chain_s2[0].active) begin
+      decide_claim[0] = 1'b1;
+    end
+  end
 
-  // Step the close walk
-  assign walk_link = walk_index_q[LinkW-1:0];
-  assign walk_step = walk_busy_q && walk_index_q < WalkW'(NumLinks) &&
-      queue_claimed <= ClaimW'(QueueDepth - 2);
-  assign walk_flush = walk_busy_q && walk_index_q == WalkW'(NumLinks) &&
-      queue_claimed < ClaimW'(QueueDepth);
+  assign queue_claimed = ClaimW'(queue_count) + ClaimW'(decide_claim[0]) +
+      ClaimW'(decide_claim[1]) + ClaimW'(walk_flush_s2);
+
+  // Step the close walk over the links that hold a chain in its slot. The set is taken in the
+  // cycle after the close, once every item ahead of the token has written its chain. Items
+  // behind the token can only end such a chain, so the set may hold a link whose chain has
+  // already ended, and the step then finds no match and writes nothing.
   assign walk_start = lane_accept[0] && rtr_pa_item[0].kind == RTR_CLOSE;
+  assign walk_load = walk_busy_q && !walk_loaded_q;
+  assign walk_link = walk_link_q;
+  assign walk_step = walk_busy_q && walk_loaded_q && walk_left_q &&
+      queue_claimed < ClaimW'(QueueDepth);
+  assign walk_flush = walk_busy_q && walk_loaded_q && !walk_left_q &&
+      queue_claimed < ClaimW'(QueueDepth);
+
+  // Find the next link to walk. The pending set keeps the link being stepped and drops it by
+  // its index, which keeps a carry chain off this path.
+  always_comb begin
+    for (int link = 0; link < NumLinks; link++) begin
+      walk_chains[link] = chain_q[link].active && chain_q[link].slot == walk_slot_q;
+      walk_rest[link] = walk_pending_q[link] && walk_link_q != LinkW'(link);
+    end
+    walk_search = walk_load ? walk_chains : walk_rest;
+    walk_search_any = |walk_search;
+    walk_search_first = '0;
+    for (int link = NumLinks - 1; link >= 0; link--) begin
+      if (walk_search[link]) begin
+        walk_search_first = LinkW'(link);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
-      walk_busy_q  <= 1'b0;
-      walk_slot_q  <= '0;
-      walk_index_q <= '0;
+      walk_busy_q    <= 1'b0;
+      walk_loaded_q  <= 1'b0;
+      walk_slot_q    <= '0;
+      walk_left_q    <= 1'b0;
+      walk_link_q    <= '0;
+      walk_pending_q <= '0;
     end else if (walk_start) begin
-      walk_busy_q  <= 1'b1;
-      walk_slot_q  <= rtr_pa_item[0].slot;
-      walk_index_q <= '0;
+      walk_busy_q   <= 1'b1;
+      walk_loaded_q <= 1'b0;
+      walk_slot_q   <= rtr_pa_item[0].slot;
     end else if (walk_flush) begin
       walk_busy_q <= 1'b0;
-    end else if (walk_step) begin
-      walk_index_q <= walk_index_q + 1'b1;
+    end else if (walk_load || walk_step) begin
+      walk_loaded_q  <= 1'b1;
+      walk_left_q    <= walk_search_any;
+      walk_link_q    <= walk_search_first;
+      walk_pending_q <= walk_search;
     end
   end
 
@@ -240,7 +286,7 @@ module bw_page_assembly
   end
 
   // Read each item's slot by its own link. Input is stopped for the whole walk, so lane 0 can
-  // skip the walk's index here and the busy flag stays off this path.
+  // skip the walked link here and the busy flag stays off this path.
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       item_chain_slot[lane] = '0;
@@ -259,8 +305,8 @@ module bw_page_assembly
   end
 
   // Match the walked slot against every link before the link is picked. The walk reads by its
-  // own index, because the match counts only on a walk step, and the busy flag then stays off
-  // this path.
+  // own link register, because the match counts only on a walk step, and the busy flag then
+  // stays off this path.
   always_comb begin
     read_walk_match = 1'b0;
     for (int link = 0; link < NumLinks; link++) begin
@@ -374,37 +420,38 @@ module bw_page_assembly
     end
   end
 
-  assign pa_bm_page_take[0] = lane_take[0] || lane_take[1];
-  assign pa_bm_page_take[1] = lane_take[0] && lane_take[1];
+  // Form the takes with the ready queue's valid flags last, because they arrive late and the
+  // takes leave as outputs in the same cycle. While page 0 is offered lane 0 truncates nothing,
+  // so lane 1 needs a page exactly when it would with lane 0 absent.
+  assign lane_need_page_alone = lane_is_hit[1] && !slot_trunc_s2[1] &&
+      (!lane_keep[1] || lane_page_full[1]);
+  assign pa_bm_page_take[0] = bm_pa_page_valid[0] && (lane_need_page[0] || lane_need_page_alone);
+  assign pa_bm_page_take[1] = bm_pa_page_valid[0] && bm_pa_page_valid[1] && lane_need_page[0] &&
+      lane_need_page_alone;
 
   // Build writes, lane 0 first
   always_comb begin
     push_valid = '0;
     push_data  = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
-      push_data[2*lane].kind = WR_PAGE;
-      push_data[2*lane].page = lane_chain[lane].page;
+      push_data[lane].kind = lane_finalize[lane] ? WR_LAST : WR_PAGE;
+      push_data[lane].page = lane_chain[lane].page;
       for (int word = 0; word < HitsPerPage; word++) begin
         if (FillW'(word) < lane_chain[lane].fill) begin
-          push_data[2*lane].data[word*HitWordW+:HitWordW] = lane_words[lane][word];
+          push_data[lane].data[word*HitWordW+:HitWordW] = lane_words[lane][word];
         end
       end
-      push_data[2*lane].desc.next_valid = !lane_finalize[lane];
-      push_data[2*lane].desc.next_page = lane_finalize[lane] ? '0 : lane_new_page[lane];
-      push_data[2*lane].desc.hit_count = lane_chain[lane].fill;
-      push_data[2*lane].desc.first_tick = lane_chain[lane].first_tick;
-      push_data[2*lane].slot = lane_chain[lane].slot;
-      push_data[2*lane].link = lane_link[lane];
-      push_valid[2*lane] = lane_finalize[lane] || lane_full_write[lane];
-
-      push_data[2*lane+1].kind = WR_CHAIN;
-      push_data[2*lane+1].slot = lane_chain[lane].slot;
-      push_data[2*lane+1].link = lane_link[lane];
-      push_data[2*lane+1].chain.head = lane_chain[lane].head;
-      push_data[2*lane+1].chain.tail = lane_chain[lane].page;
-      push_data[2*lane+1].chain.pages = lane_chain[lane].pages;
-      push_data[2*lane+1].chain.hits = lane_chain[lane].hits;
-      push_valid[2*lane+1] = lane_finalize[lane];
+      push_data[lane].desc.next_valid = !lane_finalize[lane];
+      push_data[lane].desc.next_page = lane_finalize[lane] ? '0 : lane_new_page[lane];
+      push_data[lane].desc.hit_count = lane_chain[lane].fill;
+      push_data[lane].desc.first_tick = lane_chain[lane].first_tick;
+      push_data[lane].slot = lane_chain[lane].slot;
+      push_data[lane].link = lane_link[lane];
+      push_data[lane].chain.head = lane_chain[lane].head;
+      push_data[lane].chain.tail = lane_chain[lane].page;
+      push_data[lane].chain.pages = lane_chain[lane].pages;
+      push_data[lane].chain.hits = lane_chain[lane].hits;
+      push_valid[lane] = lane_finalize[lane] || lane_full_write[lane];
     end
 
     if (walk_flush_s2) begin
@@ -430,8 +477,8 @@ module bw_page_assembly
   );
 
   // Stop input during a walk, and while the queue lacks room for what the decide stage and the
-  // read stage may push plus two finalizes per lane
-  assign read_pushes = ClaimW'(2 * (32'(read_valid[0]) + 32'(read_valid[1]) + 32'(walk_step))) +
+  // read stage may push plus one write per lane
+  assign read_pushes = ClaimW'(read_valid[0]) + ClaimW'(read_valid[1]) + ClaimW'(walk_step) +
       ClaimW'(walk_flush);
   assign ready_d = alive_q && !(walk_start || (walk_busy_q && !walk_flush)) &&
       queue_claimed + read_pushes <= ClaimW'(QueueDepth - Pushes);
@@ -558,8 +605,8 @@ module bw_page_assembly
       chain_report_slot_q  <= '0;
       chain_report_link_q  <= '0;
     end else begin
-      chain_report_valid_q <= wr_fire && pa_bm_wr.kind == WR_CHAIN;
-      if (wr_fire && pa_bm_wr.kind == WR_CHAIN) begin
+      chain_report_valid_q <= wr_fire && pa_bm_wr.kind == WR_LAST;
+      if (wr_fire && pa_bm_wr.kind == WR_LAST) begin
         chain_report_slot_q <= pa_bm_wr.slot;
         chain_report_link_q <= pa_bm_wr.link;
       end

@@ -193,18 +193,35 @@ task automatic walk_chain(slot_t slot, link_t link, chain_desc_t chain);
   expected_words[slot][link].delete();
 endtask
 
+// A chain's last page and its descriptor come as one write of the spare kind
+
+task automatic sink_page(wr_req_t request);
+  check(staged[request.page], $sformatf("write to page %0d that was not taken", request.page));
+  check(!written[request.page], $sformatf("page %0d written twice", request.page));
+  check(request.desc.next_valid == (request.kind == WR_PAGE), $sformatf(
+        "page %0d written as kind %0d with next flag %0d",
+        request.page,
+        request.kind,
+        request.desc.next_valid
+        ));
+  written[request.page] = 1;
+  page_data_mem[request.page] = request.data;
+  page_desc_mem[request.page] = request.desc;
+endtask
+
 task automatic sink_write();
   wr_req_t request = pa_bm_wr;
   writes_seen++;
   case (request.kind)
     WR_PAGE: begin
-      check(staged[request.page], $sformatf("write to page %0d that was not taken", request.page));
-      check(!written[request.page], $sformatf("page %0d written twice", request.page));
-      written[request.page] = 1;
-      page_data_mem[request.page] = request.data;
-      page_desc_mem[request.page] = request.desc;
+      sink_page(request);
     end
     WR_CHAIN: begin
+      fail($sformatf("chain %0d/%0d descriptor written without its last page", request.slot,
+                     request.link));
+    end
+    WR_LAST: begin
+      sink_page(request);
       chains_seen++;
       check(!(pa_active[request.link] && pa_slot[request.link] == request.slot), $sformatf(
             "chain %0d/%0d written while it still grows", request.slot, request.link));

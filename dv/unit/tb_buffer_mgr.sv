@@ -20,6 +20,9 @@ module tb_buffer_mgr;
   localparam int unsigned RaceChainPages = 2;
   localparam int unsigned RaceMinimumPerRound = NumLinks / 2;
   localparam real MinRate = 0.2;
+  localparam real LastPageRate = 0.9;
+
+  // A chain's last page and its descriptor in one write
 
   typedef enum {
     PAGE_POOL,
@@ -51,6 +54,8 @@ module tb_buffer_mgr;
   wr_req_t pa_bm_wr;
   logic bm_pa_wr_ready;
   logic bm_st_flush_valid;
+  logic bm_chain_final_valid;
+  chain_final_t bm_chain_final;
   slot_t bm_st_flush_slot;
   logic st_bm_rel_valid;
   release_req_t st_bm_rel;
@@ -90,6 +95,9 @@ module tb_buffer_mgr;
   int lane_gap;
   int write_gap;
   bit wr_accepted;
+  logic [SlotW+LinkW-1:0] finals_expected[$];
+  int split_page_first;
+  int split_chain_first;
   bit rel_accepted;
   bit [Lanes-1:0] lane_accepted;
   int flush_count[NumSlots];
@@ -136,6 +144,8 @@ module tb_buffer_mgr;
       .bm_pa_wr_ready      (bm_pa_wr_ready),
       .bm_st_flush_valid   (bm_st_flush_valid),
       .bm_st_flush_slot    (bm_st_flush_slot),
+      .bm_chain_final_valid(bm_chain_final_valid),
+      .bm_chain_final      (bm_chain_final),
       .st_bm_rel_valid     (st_bm_rel_valid),
       .st_bm_rel           (st_bm_rel),
       .bm_st_rel_ready     (bm_st_rel_ready),
@@ -266,8 +276,36 @@ module tb_buffer_mgr;
       end
 
       // Write path and release
+      if (bm_chain_final_valid) begin
+        if (finals_expected.size() == 0) begin
+          fail($sformatf(
+               "chain %0d/%0d reported final with no descriptor written",
+               bm_chain_final.slot,
+               bm_chain_final.link
+               ));
+        end else begin
+          logic [SlotW+LinkW-1:0] expected;
+          expected = finals_expected.pop_front();
+          check({bm_chain_final.slot, bm_chain_final.link} == expected, $sformatf(
+                "chain %0d/%0d reported final, expected %0d/%0d",
+                bm_chain_final.slot,
+                bm_chain_final.link,
+                expected[SlotW+LinkW-1:LinkW],
+                expected[LinkW-1:0]
+                ));
+        end
+      end
       if (pa_bm_wr_valid && bm_pa_wr_ready) begin
         wr_accepted = 1'b1;
+        if (pa_bm_wr.kind == WR_CHAIN || pa_bm_wr.kind == WR_LAST) begin
+          finals_expected.push_back({pa_bm_wr.slot, pa_bm_wr.link});
+        end
+      end
+      if (u_dut.wr_head_valid_q && u_dut.wr_head_page_done_q && !u_dut.wr_head_chain_done_q) begin
+        split_page_first++;
+      end
+      if (u_dut.wr_head_valid_q && u_dut.wr_head_chain_done_q && !u_dut.wr_head_page_done_q) begin
+        split_chain_first++;
       end
       if (bm_st_flush_valid) begin
         flush_count[bm_st_flush_slot]++;
@@ -624,10 +662,12 @@ module tb_buffer_mgr;
     return data;
   endfunction
 
-  task automatic build_chain(slot_t slot, link_t link, page_t pages[$]);
+  task automatic build_chain(slot_t slot, link_t link, page_t pages[$], bit merge_last = 1'b0);
     chain_desc_t chain;
+    wr_req_t last;
     int hits;
     hits = 0;
+    last = '0;
     foreach (pages[index]) begin
       page_desc_t desc;
       wr_req_t wr;
@@ -650,13 +690,26 @@ module tb_buffer_mgr;
       wr.page = pages[index];
       wr.data = page_data_m[pages[index]];
       wr.desc = desc;
-      write_q.push_back(wr);
+      if (merge_last && index == pages.size() - 1) begin
+        last = wr;
+      end else begin
+        write_q.push_back(wr);
+      end
     end
     chain.head = pages[0];
     chain.tail = pages[pages.size()-1];
     chain.pages = ChainPagesW'(pages.size());
     chain.hits = ChainHitsW'(hits);
     chain_m[slot][link] = chain;
+
+    // Send the last page with the descriptor
+    if (merge_last) begin
+      last.kind  = WR_LAST;
+      last.slot  = slot;
+      last.link  = link;
+      last.chain = chain;
+      write_q.push_back(last);
+    end
   endtask
 
   task automatic queue_chain_write(slot_t slot, link_t link);
@@ -747,6 +800,7 @@ module tb_buffer_mgr;
     page_t chain_pages[NumLinks][$];
     page_t pages[$];
     int page_counts[NumLinks];
+    bit merge_last[NumLinks];
     int total;
     int links;
     int flushes;
@@ -763,12 +817,13 @@ module tb_buffer_mgr;
     wait_pages(total, pages);
     for (int link = 0; link < NumLinks; link++) begin
       repeat (page_counts[link]) chain_pages[link].push_back(pages.pop_front());
+      merge_last[link] = $urandom % 2;
       if (chain_mask[link]) begin
-        build_chain(slot, link_t'(link), chain_pages[link]);
+        build_chain(slot, link_t'(link), chain_pages[link], merge_last[link]);
       end
     end
     for (int link = 0; link < NumLinks; link++) begin
-      if (chain_mask[link]) begin
+      if (chain_mask[link] && !merge_last[link]) begin
         queue_chain_write(slot, link_t'(link));
       end
     end
@@ -820,6 +875,8 @@ module tb_buffer_mgr;
           ));
     check(int'(bm_mon_occupancy.free) == NumPages - held_count - queued - lost_expected, $sformatf(
           "%s: free %0d", label, bm_mon_occupancy.free));
+    check(finals_expected.size() == 0, $sformatf(
+          "%s: %0d chains written but not reported final", label, finals_expected.size()));
     $display("[%0d] %s: used %0d free %0d lost %0d", cycle, label, bm_mon_occupancy.used,
              bm_mon_occupancy.free, bm_mon_occupancy.lost);
   endtask
@@ -844,6 +901,7 @@ module tb_buffer_mgr;
       reads_pending[slot] = 0;
     end
     ecc_seen.delete();
+    finals_expected.delete();
   endtask
 
   task automatic apply_reset();
@@ -872,6 +930,11 @@ module tb_buffer_mgr;
     end
     wait fork;
     check_idle("random traffic");
+    $display(
+        "[%0d] random traffic: last pages waited %0d cycles for the descriptor RAM and %0d for a bank",
+        cycle, split_page_first, split_chain_first);
+    check(split_page_first > 0 && split_chain_first > 0,
+          "no last page had its two writes granted in different cycles");
     check(ecc_seen.size() == 0, $sformatf("%0d ECC events without injection", ecc_seen.size()));
   endtask
 
@@ -1117,6 +1180,46 @@ module tb_buffer_mgr;
     lane_gap  = 30;
     write_gap = 20;
     check_idle("throughput");
+  endtask
+
+  // Stream one-page chains, each a single write that carries its descriptor. With no reads
+  // competing for the banks or the descriptor RAM, both parts of each write are granted at once.
+  task automatic test_last_page_rate();
+    page_t pages[$];
+    page_t chain_pages[NumLinks][$];
+    int flushes;
+    int start_cycle;
+    int write_cycles;
+    real write_rate;
+    $display("[%0d] last pages: %0d one-page chains back to back", cycle, NumLinks);
+    take_rate = 100;
+    wait_pages(NumLinks, pages);
+    lane_gap = 0;
+    write_gap = 0;
+    start_cycle = int'(cycle);
+    for (int link = 0; link < NumLinks; link++) begin
+      chain_pages[link].push_back(pages[link]);
+      build_chain(5'd27, link_t'(link), chain_pages[link], 1'b1);
+    end
+    wait_writes_drained();
+    write_cycles = int'(cycle) - start_cycle;
+    write_rate   = real'(NumLinks) / real'(write_cycles);
+    $display("[%0d] last pages: %0d writes in %0d cycles (%0.2f per cycle)", cycle, NumLinks,
+             write_cycles, write_rate);
+    check(write_rate >= LastPageRate, $sformatf(
+          "last page rate %0.2f below %0.2f", write_rate, LastPageRate));
+    flushes = flush_count[27];
+    queue_flush(5'd27);
+    wait_flush(5'd27, flushes);
+    for (int link = 0; link < NumLinks; link++) begin
+      queue_chain_read(link % Lanes, 5'd27, link_t'(link));
+      queue_page_read(link % Lanes, 5'd27, pages[link]);
+    end
+    wait_reads(5'd27);
+    release_slot(5'd27, {NumLinks{1'b1}}, '0, chain_pages);
+    lane_gap  = 30;
+    write_gap = 20;
+    check_idle("last pages");
   endtask
 
   // Every page out, back, and out again
@@ -1668,6 +1771,7 @@ module tb_buffer_mgr;
     test_random(24);
     test_bank_conflict();
     test_throughput();
+    test_last_page_rate();
     test_all_pages();
     test_free_list_race(40);
     test_splice_chase_race(16);

@@ -320,10 +320,10 @@ module bw_buffer_mgr_sva
 
   // Mirror next pointers and chain descriptors
   always_ff @(posedge clk) begin
-    if (wr_accept && pa_bm_wr.kind == WR_PAGE) begin
+    if (wr_accept && (pa_bm_wr.kind == WR_PAGE || pa_bm_wr.kind == WR_LAST)) begin
       next_page_q[pa_bm_wr.page] <= pa_bm_wr.desc.next_page;
     end
-    if (wr_accept && pa_bm_wr.kind == WR_CHAIN) begin
+    if (wr_accept && (pa_bm_wr.kind == WR_CHAIN || pa_bm_wr.kind == WR_LAST)) begin
       chain_q[int'(pa_bm_wr.slot)*NumLinks+int'(pa_bm_wr.link)] <= pa_bm_wr.chain;
     end
   end
@@ -340,7 +340,7 @@ module bw_buffer_mgr_sva
         flush_need_q.push_back(writes_accepted_q);
         flush_slot_q.push_back(pa_bm_wr.slot);
       end
-      if (wr_accept && (pa_bm_wr.kind == WR_PAGE || pa_bm_wr.kind == WR_CHAIN)) begin
+      if (wr_accept && pa_bm_wr.kind != WR_FLUSH) begin
         writes_accepted_q <= writes_accepted_q + 1;
       end
       if (wr_land) begin

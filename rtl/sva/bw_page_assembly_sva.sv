@@ -22,7 +22,11 @@ module bw_page_assembly_sva
     input logic [1:0] pa_mon_valid,
 
     input logic walk_busy,
+    input logic walk_flush_push,
+    input logic [NumLinks-1:0] walk_open_chains,
     input logic [QueueCountW-1:0] queue_count,
+    input logic [QueueCountW:0] queue_claimed,
+    input logic [1:0] push_valid,
     input link_t [1:0] lane_link,
     input logic [1:0] lane_valid,
     input logic [1:0] lane_placed,
@@ -43,13 +47,16 @@ module bw_page_assembly_sva
   logic [NumLinks-1:0][ChainHitsW-1:0] placed_q;
   logic [NumLinks-1:0][ChainPagesW-1:0] taken_q;
   logic wr_fire;
+  logic wr_page;
+
 
   assign wr_fire = pa_bm_wr_valid && bm_pa_wr_ready;
+  assign wr_page = pa_bm_wr.kind == WR_PAGE || pa_bm_wr.kind == WR_LAST;
 
   // Pages from take until their page write leaves
   always_comb begin
     staged_d = staged_q;
-    if (wr_fire && pa_bm_wr.kind == WR_PAGE) begin
+    if (wr_fire && wr_page) begin
       staged_d[pa_bm_wr.page] = 1'b0;
     end
     if (pa_bm_page_take[0]) begin
@@ -123,8 +130,19 @@ module bw_page_assembly_sva
   assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_count) <= QUEUE_DEPTH)
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  // The decide stage pushes no more than the queue count already claimed for it
+  a_claim_covers_pushes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   32'(queue_count) + $countones(push_valid) <= 32'(queue_claimed))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
   a_walk_stops_input :
   assert property (@(posedge clk) disable iff (!rst_n) walk_busy |-> !pa_rtr_ready)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // A flush marks its slice complete, so the walk must have ended every chain of the slot first
+  a_walk_ends_chains :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_flush_push |-> walk_open_chains == '0)
   else bw_sva_pkg::fail($sformatf("%m"));
 
   a_lanes_distinct :
@@ -154,7 +172,15 @@ module bw_page_assembly_sva
 
   a_page_was_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   wr_fire && pa_bm_wr.kind == WR_PAGE |-> staged_q[pa_bm_wr.page])
+                   wr_fire && wr_page |-> staged_q[pa_bm_wr.page])
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // Exactly the pages without a next page end a chain, and no descriptor goes alone
+  a_last_page_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   wr_fire |-> pa_bm_wr.kind != WR_CHAIN &&
+                   (pa_bm_wr.kind != WR_PAGE || pa_bm_wr.desc.next_valid) &&
+                   (pa_bm_wr.kind != WR_LAST || !pa_bm_wr.desc.next_valid))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // The decide stage works on the chain state and truncated flag that the read stage took with
@@ -200,7 +226,11 @@ bind bw_page_assembly bw_page_assembly_sva #(
     .bm_pa_wr_ready(bm_pa_wr_ready),
     .pa_mon_valid(pa_mon_valid),
     .walk_busy(walk_busy_q),
+    .walk_flush_push(walk_flush_s2),
+    .walk_open_chains(walk_chains),
     .queue_count(queue_count),
+    .queue_claimed(queue_claimed),
+    .push_valid(push_valid),
     .lane_link(lane_link),
     .lane_valid(lane_valid),
     .lane_placed(lane_placed),
