@@ -27,6 +27,7 @@ module bw_hit_router
     input tick_time_t st_rtr_run_start_time,
     input window_tag_t st_rtr_window_tag,
     output logic rtr_st_beyond,
+    output logic rtr_st_far,
     output window_tag_t rtr_st_beyond_tag,
 
     // Commit arms on their way to the slice table, and the armed mask
@@ -60,6 +61,9 @@ module bw_hit_router
 );
 
   localparam int unsigned Lanes = RouterLanes;
+  localparam int unsigned CloseSpacing = 22;
+  localparam int unsigned CloseGapW = $clog2(CloseSpacing + 1);
+  localparam int unsigned DropRecentW = 6;
 
   logic local_rst_n;
   logic alive_q;
@@ -100,6 +104,9 @@ module bw_hit_router
 
   // Window events
   logic close_fire;
+  logic [CloseGapW-1:0] close_gap_q;
+  logic eligible_any_q;
+  logic [DropRecentW-1:0] drop_recent_q;
   logic close_pending_q;
   slot_t close_slot_q;
   logic close_waiting;
@@ -279,7 +286,7 @@ module bw_hit_router
   assign token_in_flight = |token_s;
 
   assign rtr_st_close_ready = alive_q && !close_pending_q && !token_in_flight &&
-      !skid_rtr_token_queued;
+      !skid_rtr_token_queued && (close_gap_q == '0);
   assign close_fire = st_rtr_close_valid && rtr_st_close_ready;
 
   always_ff @(posedge clk or negedge local_rst_n) begin
@@ -291,6 +298,33 @@ module bw_hit_router
       close_slot_q <= st_rtr_close_slot;
     end else if (insert_token) begin
       close_pending_q <= 1'b0;
+    end
+  end
+
+  // Space closes by CloseSpacing cycles that can grant while any head can be granted, or while
+  // waiting heads were being dropped in the last 64 cycles. Each close stops the grants for 4
+  // cycles and the drops until the next slice opens, so closes back to back would starve the
+  // heads and their receivers would overflow. While every head waits beyond the window under HOLD
+  // there is nothing to grant, and the closes go on at once.
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
+      eligible_any_q <= 1'b0;
+      drop_recent_q <= '0;
+      close_gap_q <= '0;
+    end else begin
+      eligible_any_q <= |heads_rtr_eligible;
+      if (st_rtr_drop_waiting) begin
+        drop_recent_q <= '1;
+      end else if (drop_recent_q != '0) begin
+        drop_recent_q <= drop_recent_q - 1'b1;
+      end
+      if (close_fire) begin
+        close_gap_q <= CloseGapW'(CloseSpacing);
+      end else if (!eligible_any_q && drop_recent_q == '0) begin
+        close_gap_q <= '0;
+      end else if (close_gap_q != '0 && can_grant) begin
+        close_gap_q <= close_gap_q - 1'b1;
+      end
     end
   end
 
@@ -315,6 +349,8 @@ module bw_hit_router
       .rtr_heads_window_changing(window_rtr_open_fire || window_rtr_open_pending || close_fire),
       .rtr_heads_mask_changing(mask_changing),
       .rtr_heads_view_tag(view_tag_q),
+      .rtr_heads_newest_valid(window_rtr_newest_valid),
+      .rtr_heads_newest_ticks(window_rtr_newest_ticks),
       .rtr_heads_target_armed(target_rtr_armed),
       .rtr_heads_target_known(target_rtr_known),
       .rtr_heads_target_bound_valid(target_rtr_bound_valid),
@@ -331,6 +367,7 @@ module bw_hit_router
       .heads_rtr_eligible(heads_rtr_eligible),
       .heads_rtr_droppable(heads_rtr_droppable),
       .rtr_st_beyond(rtr_st_beyond),
+      .rtr_st_far(rtr_st_far),
       .rtr_st_beyond_tag(rtr_st_beyond_tag),
       .rtr_adm_waiting(rtr_adm_waiting)
   );

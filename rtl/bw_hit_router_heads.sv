@@ -22,6 +22,8 @@ module bw_hit_router_heads
     input logic rtr_heads_window_changing,
     input logic rtr_heads_mask_changing,
     input window_tag_t rtr_heads_view_tag,
+    input logic rtr_heads_newest_valid,
+    input slice_ticks_t rtr_heads_newest_ticks,
 
     // Armed commit
     input logic rtr_heads_target_armed,
@@ -44,6 +46,7 @@ module bw_hit_router_heads
 
     // Slide requests and waiting links
     output logic rtr_st_beyond,
+    output logic rtr_st_far,
     output window_tag_t rtr_st_beyond_tag,
     output link_mask_t rtr_adm_waiting
 );
@@ -64,6 +67,18 @@ module bw_hit_router_heads
   link_mask_t slide_links;
   logic beyond_d;
   logic beyond_q;
+
+  // Far slide requests
+  logic view_steady;
+  logic [OffsetW:0] far_low;
+  logic [TimeW-OffsetW-1:0] far_high_inc;
+  tick_time_t far_end_q;
+  logic far_end_ok_q;
+  logic [NumLinks-1:0] head_far_q;
+  logic [NumLinks-1:0] far_fresh_q;
+  link_mask_t far_links;
+  logic far_d;
+  logic far_q;
 
   // Load link heads
   for (genvar link = 0; link < NumLinks; link++) begin : g_head
@@ -98,6 +113,18 @@ module bw_hit_router_heads
         undecided_q[link] <= undecided_d[link];
         head_fresh_q[link] <= head_valid_q[link] && !rtr_heads_pop[link] &&
             !rtr_heads_window_update && !rtr_heads_target_changing && !rtr_heads_mask_changing;
+      end
+    end
+
+    // Compare the head with the far end in the same way, one cycle behind the end itself
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_far_q[link]  <= 1'b0;
+        far_fresh_q[link] <= 1'b0;
+      end else begin
+        head_far_q[link] <= head_item_q[link].tick_time >= far_end_q;
+        far_fresh_q[link] <= head_valid_q[link] && !rtr_heads_pop[link] && view_steady &&
+            far_end_ok_q;
       end
     end
 
@@ -159,7 +186,45 @@ module bw_hit_router_heads
     end
   end
 
+  // Form the window end after FarSlices more opens of the newest slice's length. With no commit
+  // armed every slice up to the far end opens with that length, so a head at or after it stays
+  // beyond the window for that many opens. The upper part is picked by the carry of the low add.
+  assign view_steady = !rtr_heads_window_update && !rtr_heads_target_changing &&
+      !rtr_heads_mask_changing;
+  assign far_low = {1'b0, rtr_heads_window_end[OffsetW-1:0]} +
+      ((OffsetW + 1)'(rtr_heads_newest_ticks) << FarShift);
+  assign far_high_inc = rtr_heads_window_end[TimeW-1:OffsetW] + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      far_end_q <= '0;
+      far_end_ok_q <= 1'b0;
+    end else begin
+      far_end_q <= {
+        far_low[OffsetW] ? far_high_inc : rtr_heads_window_end[TimeW-1:OffsetW],
+        far_low[OffsetW-1:0]
+      };
+      far_end_ok_q <= view_steady && rtr_heads_newest_valid && !rtr_heads_target_armed;
+    end
+  end
+
+  // Ask for a far slide only by the next slice's mask, which stays as it is while no commit is
+  // armed, so the request still holds after the window has moved
+  assign far_links = rtr_heads_next_mask & wait_q & ~undecided_q;
+  assign far_d = rtr_heads_alive && rtr_heads_running &&
+      |(head_valid_q & far_fresh_q & head_far_q & far_links) && !rtr_heads_target_armed &&
+      !rtr_heads_window_changing && (head_tag_q == rtr_heads_view_tag);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      far_q <= 1'b0;
+    end else begin
+      far_q <= far_d;
+    end
+  end
+
   assign rtr_st_beyond = beyond_q;
+  assign rtr_st_far = far_q;
   assign rtr_st_beyond_tag = head_tag_q;
 
   // Track the links whose items wait beyond the window, for admission. A link counts while it is

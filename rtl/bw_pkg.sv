@@ -157,6 +157,11 @@ package bw_pkg;
   localparam int unsigned WindowTagW = 4;
   typedef logic [WindowTagW-1:0] window_tag_t;
 
+  // A far slide request stands for this many opens of the newest slice's length
+  localparam int unsigned FarShift = 3;
+  localparam int unsigned FarSlices = 1 << FarShift;
+  typedef logic [FarShift:0] far_count_t;
+
   // Router drop reasons
   typedef enum logic [2:0] {
     DROP_NONE = 3'd0,

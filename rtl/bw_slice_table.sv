@@ -33,6 +33,7 @@ module bw_slice_table
     output tick_time_t st_rtr_run_start_time,
     output window_tag_t st_rtr_window_tag,
     input logic rtr_st_beyond,
+    input logic rtr_st_far,
     input window_tag_t rtr_st_beyond_tag,
 
     // Watermark tracker
@@ -193,6 +194,7 @@ module bw_slice_table
   logic window_full;
   depth_t next_depth_d;
   logic unclosed;
+  logic far_allowed;
 
   // Admission state
   logic close_by_force;
@@ -326,6 +328,10 @@ module bw_slice_table
       !drop_q && !rtr_st_drop_busy;
   assign open_take = open_valid_q && rtr_st_open_ready;
 
+  // Let a far slide request stand only while nothing can end a head's wait or change the length
+  // of the slices that open next
+  assign far_allowed = running && !armed_q && !arm_accept_s1 && !drop_q && !rtr_st_drop_busy;
+
   // Offer opens and closes
   bw_slice_table_window u_window (
       .clk(clk),
@@ -346,7 +352,9 @@ module bw_slice_table
       .st_window_open_truncated(open_truncated),
       .st_window_next_depth_d(next_depth_d),
       .rtr_st_beyond(rtr_st_beyond),
+      .rtr_st_far(rtr_st_far),
       .rtr_st_beyond_tag(rtr_st_beyond_tag),
+      .st_window_far_allowed(far_allowed),
       .wm_st_close_valid(wm_st_close_valid),
       .wm_st_close_id(wm_st_close_id),
       .adm_st_force(adm_st_force),

@@ -27,7 +27,9 @@ module bw_slice_table_window
 
     // Close requests
     input logic rtr_st_beyond,
+    input logic rtr_st_far,
     input window_tag_t rtr_st_beyond_tag,
+    input logic st_window_far_allowed,
     input logic wm_st_close_valid,
     input slice_id_t wm_st_close_id,
     input logic adm_st_force,
@@ -69,6 +71,10 @@ module bw_slice_table_window
   logic close_by_force;
   slot_t oldest_slot;
   logic beyond_seen;
+  logic far_seen;
+  logic tag_move;
+  logic far_credit_q;
+  far_count_t far_left_q;
   logic unclosed;
 
   // Router window events
@@ -103,8 +109,8 @@ module bw_slice_table_window
   assign close_by_stop = st_window_stopping;
   assign close_by_watermark = st_window_running && wm_st_close_valid &&
       (wm_st_close_id == oldest_id_q);
-  assign close_by_depth = st_window_running && beyond_seen && st_window_next_ready &&
-      full_q && !close_by_watermark;
+  assign close_by_depth = st_window_running && (beyond_seen || far_credit_q) &&
+      st_window_next_ready && full_q && !close_by_watermark;
   assign close_by_force = st_window_running && adm_st_force && !st_window_drainable &&
       !close_by_depth && !close_by_watermark;
 
@@ -163,11 +169,34 @@ module bw_slice_table_window
 
   // Tag the router's window view. The tag moves with every open the router takes and with
   // every new next set, so the router's end and next mask change together with it.
+  assign tag_move = st_window_open_take || st_window_next_load;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_tag_q <= '0;
-    end else if (st_window_open_take || st_window_next_load) begin
+    end else if (tag_move) begin
       window_tag_q <= window_tag_q + 1'b1;
+    end
+  end
+
+  // Keep a far request as a credit of depth closes. Its head lies beyond the newest open slice
+  // until FarSlices more slices have opened, and the tag moves at least once per open, so the
+  // credit ends when the tag has moved that often since the request's view. An open on its way
+  // may belong to a set just applied, so no request is taken while one is offered.
+  assign far_seen = rtr_st_far && (rtr_st_beyond_tag == window_tag_q) && !open_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      far_credit_q <= 1'b0;
+      far_left_q <= '0;
+    end else if (!st_window_far_allowed) begin
+      far_credit_q <= 1'b0;
+    end else if (far_seen) begin
+      far_credit_q <= 1'b1;
+      far_left_q <= tag_move ? far_count_t'(FarSlices - 1) : far_count_t'(FarSlices);
+    end else if (tag_move && far_credit_q) begin
+      far_credit_q <= far_left_q != '0;
+      far_left_q <= far_left_q - 1'b1;
     end
   end
 

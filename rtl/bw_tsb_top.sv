@@ -96,6 +96,7 @@ module bw_tsb_top
   tick_time_t st_rtr_run_start_time;
   window_tag_t st_rtr_window_tag;
   logic rtr_st_beyond;
+  logic rtr_st_far;
   window_tag_t rtr_st_beyond_tag;
   logic [1:0] rtr_pa_valid;
   rtr_item_t [1:0] rtr_pa_item;
@@ -298,6 +299,7 @@ module bw_tsb_top
       .st_rtr_run_start_time(st_rtr_run_start_time),
       .st_rtr_window_tag(st_rtr_window_tag),
       .rtr_st_beyond(rtr_st_beyond),
+      .rtr_st_far(rtr_st_far),
       .cfg_st_arm_valid(cfg_st_arm_valid),
       .cfg_st_arm_target(cfg_st_arm.target),
       .st_cfg_arm_done(st_cfg_arm_done),
@@ -395,6 +397,7 @@ module bw_tsb_top
       .st_rtr_run_start_time(st_rtr_run_start_time),
       .st_rtr_window_tag(st_rtr_window_tag),
       .rtr_st_beyond(rtr_st_beyond),
+      .rtr_st_far(rtr_st_far),
       .rtr_st_beyond_tag(rtr_st_beyond_tag),
       .st_wm_run_start(st_wm_run_start),
       .st_wm_running(st_wm_running),

@@ -34,9 +34,9 @@ constrain_inputs {st_rtr_running st_rtr_armed_mask*} $from_logic $input_hold
 # (arm_valid_q, snap_target_q, arm_done_q, arm_accepted_q)
 constrain_inputs {cfg_st_arm_valid cfg_st_arm_target* st_cfg_arm_done st_cfg_arm_accepted} $from_register $input_hold
 
-# Ready flags, beyond-window requests and drops, into the slice table's open,
-# close and drop logic and its window tag and drop time compares
-constrain_outputs {rtr_st_open_ready rtr_st_close_ready rtr_st_beyond rtr_st_beyond_tag* rtr_st_drop_busy rtr_st_drop_valid rtr_st_drop_time*} $to_logic $output_hold
+# Ready flags, beyond-window and far requests and drops, into the slice table's
+# open, close, drop and far credit logic and its window tag and drop time compares
+constrain_outputs {rtr_st_open_ready rtr_st_close_ready rtr_st_beyond rtr_st_far rtr_st_beyond_tag* rtr_st_drop_busy rtr_st_drop_valid rtr_st_drop_time*} $to_logic $output_hold
 
 # Waiting links, into admission control's hold logic
 constrain_outputs rtr_adm_waiting* $to_logic $output_hold

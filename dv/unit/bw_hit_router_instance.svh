@@ -17,6 +17,7 @@ logic st_rtr_running;
 tick_time_t st_rtr_run_start_time;
 window_tag_t st_rtr_window_tag;
 logic rtr_st_beyond;
+logic rtr_st_far;
 logic st_rtr_drop_waiting;
 logic rtr_st_drop_busy;
 logic rtr_st_drop_valid;

@@ -34,6 +34,7 @@ module tb_router;
   tick_time_t st_rtr_run_start_time;
   window_tag_t st_rtr_window_tag;
   logic rtr_st_beyond;
+  logic rtr_st_far;
   logic st_rtr_drop_waiting;
   logic rtr_st_drop_busy;
   logic rtr_st_drop_valid;
@@ -73,6 +74,7 @@ module tb_router;
       .st_rtr_run_start_time(st_rtr_run_start_time),
       .st_rtr_window_tag(st_rtr_window_tag),
       .rtr_st_beyond(rtr_st_beyond),
+      .rtr_st_far(rtr_st_far),
       .cfg_st_arm_valid(cfg_st_arm_valid),
       .cfg_st_arm_target(cfg_st_arm_target),
       .st_cfg_arm_done(st_cfg_arm_done),
@@ -177,6 +179,13 @@ module tb_router;
   bit random_masks;
   int beyond_seen;
   int stopped_cycles;
+
+  // Far slide requests and the depth closes they stand for
+  bit far_credit;
+  int far_opens_left;
+  int far_seen;
+  int far_closes;
+  longint unsigned view_end;
 
   // Waiting hits dropped while the next slot is busy
   bit drop_waiting_on;
@@ -486,6 +495,10 @@ module tb_router;
       entry.ticks = st_rtr_open.ticks;
       table_open.push_back(entry);
       slot_busy[st_rtr_open.slot] = 1;
+      if (far_credit) begin
+        if (far_opens_left == 0) far_credit = 0;
+        far_opens_left--;
+      end
       next_slice_id++;
       next_start = st_rtr_open.start + st_rtr_open.ticks;
       prepare_next_slice();
@@ -504,10 +517,42 @@ module tb_router;
     end
   endtask
 
+  // An unresolved item of a link in the next mask lies at or after the given time
+  function automatic bit item_at_or_after(longint unsigned limit);
+    for (int link = 0; link < NumLinks; link++) begin
+      if (!next_mask[link]) continue;
+      foreach (sent_queue[link][index]) begin
+        if (sent_queue[link][index].item.tick_time >= limit) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic longint unsigned newest_end();
+    if (table_open.size() == 0) return next_start;
+    return table_open[$].start + table_open[$].ticks;
+  endfunction
+
   task automatic window_decide();
     if (rtr_st_beyond) beyond_seen++;
     stopped_cycles = st_rtr_running ? 0 : stopped_cycles + 1;
     if (stopped_cycles > 3) check(!rtr_st_beyond, "beyond raised while no run is running");
+    if (stopped_cycles > 3) check(!rtr_st_far, "far slide raised while no run is running");
+
+    // A far request of the present view needs an item FarSlices lengths beyond the window. The
+    // masks here change only with a new set, which the router sees, so the rule is checked and
+    // the request kept as a credit only while they are fixed.
+    if (!st_rtr_running || drop_waiting_on || random_masks) far_credit = 0;
+    if (rtr_st_far && rtr_st_beyond_tag == st_rtr_window_tag && st_rtr_running &&
+        !random_masks && !st_rtr_open_valid && table_open.size() != 0) begin
+      far_seen++;
+      check(item_at_or_after(view_end + FarSlices * slice_ticks),
+            "far slide raised with no item that far beyond the window");
+      if (!drop_waiting_on) begin
+        far_credit = 1;
+        far_opens_left = FarSlices;
+      end
+    end
     if (cooldown > 0) begin
       cooldown--;
       return;
@@ -523,6 +568,11 @@ module tb_router;
     end else if (st_rtr_running) begin
       if (auto_depth_close && rtr_st_beyond && rtr_st_beyond_tag == st_rtr_window_tag &&
           table_open.size() == window_depth) begin
+        cmd_current.is_close = 1;
+        cmd_active = 1;
+      end else if (auto_depth_close && far_credit && table_open.size() == window_depth) begin
+        check(item_at_or_after(newest_end()), "depth close on a far credit with no item beyond");
+        far_closes++;
         cmd_current.is_close = 1;
         cmd_active = 1;
       end else if (auto_watermark_close && watermark_passed()) begin
@@ -653,6 +703,7 @@ module tb_router;
     end
     st_rtr_next_mask <= next_mask;
     st_rtr_window_tag <= window_tag;
+    view_end <= newest_end();
 
     bm_pa_page_valid[0] <= !starve && ready_queue.size() >= 1;
     bm_pa_page_valid[1] <= !starve && !trickle && ready_queue.size() >= 2;
@@ -875,6 +926,31 @@ module tb_router;
     check(link_outcome[11][int'(DROP_NONE)] == placed_before + 1, "far hit was not placed");
     check(table_open.size() == 16 && table_open[15].start == base + 65_536,
           "window did not slide by one slice");
+    stop_run();
+  endtask
+
+  // A hit far beyond the window, reached by depth closes that far requests stand for
+  task automatic test_catch_up();
+    longint unsigned base = 2_000_000;
+    int placed_before;
+    int far_closes_before;
+    $display("[%0d] catch-up: hit 40 slices beyond a full window of 8", cycle);
+    start_run(base, 64, 8);
+    for (int index = 0; index < 8; index++) open_slice();
+    wait_commands();
+    far_closes_before = far_closes;
+    forget_time(7);
+    placed_before = link_outcome[7][int'(DROP_NONE)];
+    push_hit(7, base + 48 * 64 + 5);
+    auto_depth_close = 1;
+    auto_open = 1;
+    wait_idle(20000);
+    auto_depth_close = 0;
+    auto_open = 0;
+    check(link_outcome[7][int'(DROP_NONE)] == placed_before + 1, "far hit was not placed");
+    check(far_closes > far_closes_before, "no depth close on a far request");
+    $display("[%0d] catch-up: %0d far requests, %0d depth closes on them", cycle, far_seen,
+             far_closes - far_closes_before);
     stop_run();
   endtask
 
@@ -1528,6 +1604,11 @@ module tb_router;
     cmd_active = 0;
     cooldown = 0;
     stopped_cycles = 0;
+    far_credit = 0;
+    far_opens_left = 0;
+    far_seen = 0;
+    far_closes = 0;
+    view_end = 0;
     next_slice_id = 0;
     auto_open = 0;
     auto_depth_close = 0;
@@ -1585,6 +1666,7 @@ module tb_router;
     test_random_traffic();
     test_after_stop();
     test_reset_mid_traffic();
+    test_catch_up();
 
     wait_cycles(20);
     check(page_pool.size() + ready_queue.size() == PoolPages, $sformatf(

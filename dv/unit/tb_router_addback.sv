@@ -74,6 +74,7 @@ module tb_router_addback;
   tick_time_t st_rtr_run_start_time;
   window_tag_t st_rtr_window_tag;
   logic rtr_st_beyond;
+  logic rtr_st_far;
   window_tag_t rtr_st_beyond_tag;
   logic cfg_st_arm_valid;
   slice_id_t cfg_st_arm_target;
@@ -220,6 +221,7 @@ module tb_router_addback;
     repeat (cycles) begin
       @(posedge clk);
       if (rtr_st_beyond && rtr_st_beyond_tag == st_rtr_window_tag) raised++;
+      if (model.armed) check(!rtr_st_far, "far slide asked with a commit armed");
     end
   endtask
 
@@ -239,6 +241,9 @@ module tb_router_addback;
     repeat (SlideLatency + QuietCycles) begin
       @(posedge clk);
       if (rtr_st_beyond && rtr_st_beyond_tag == st_rtr_window_tag) raised++;
+
+      // Slices up to an armed target may open with another length, so no far slide is asked
+      if (model.armed) check(!rtr_st_far, $sformatf("%s: far slide asked with a commit armed", name));
     end
     if (expect_slide) begin
       check(raised >= QuietCycles, $sformatf(
@@ -378,6 +383,10 @@ module tb_router_addback;
       $display("case: undecided head of a removed link added back, slide 1");
       arm_commit(FarTargetId, AddBackMask);
       send_hit(12, tick_time);
+
+      // Link 13 is in both masks and far beyond the window, so only the armed commit keeps the
+      // router from asking for a far slide
+      send_hit(13, tick_time + 7);
       count_slides(SlideLatency + QuietCycles, raised);
       check(raised >= QuietCycles, $sformatf(
             "undecided head: slide asked in %0d of %0d cycles", raised, QuietCycles));

@@ -105,6 +105,7 @@ module tb_slice_table;
   tick_time_t st_rtr_run_start_time;
   window_tag_t st_rtr_window_tag;
   logic rtr_st_beyond;
+  logic rtr_st_far;
   window_tag_t rtr_st_beyond_tag;
   logic st_wm_run_start;
   logic st_wm_running;
@@ -206,8 +207,10 @@ module tb_slice_table;
   link_t item_link;
   bit item_beyond_now;
   bit item_beyond_last;
+  bit item_far_now;
   bit item_waiting_last;
   logic [MaxLag-1:0] beyond_pipe;
+  logic [MaxLag-1:0] far_pipe;
   window_tag_t beyond_tag_pipe[MaxLag];
   bit watermark_valid_last;
   slice_id_t watermark_id_last;
@@ -339,6 +342,15 @@ module tb_slice_table;
     return slice_end(window[$]);
   endfunction
 
+  // The router also reports an item at least FarSlices lengths of the newest slice beyond the
+  // window. It is sent whatever the commit state, so the table must refuse it where the slices
+  // that open next may be longer.
+  function automatic bit far_beyond(tick_time_t time_value);
+    if (window.size() == 0) return 1'b0;
+    return time_value >= window_newest_end() +
+        tick_time_t'(FarSlices * slices[window[$]].set.slice_ticks);
+  endfunction
+
   // An arm target counts as opened once its open is offered to the router
   function automatic bit target_opened(slice_id_t target);
     if (!model_started) return 1'b0;
@@ -414,6 +426,8 @@ module tb_slice_table;
     item_beyond_last = 1'b0;
     item_waiting_last = 1'b0;
     beyond_pipe = '0;
+    far_pipe = '0;
+    item_far_now = 1'b0;
     foreach (beyond_tag_pipe[stage]) beyond_tag_pipe[stage] = '0;
     watermark_valid_last = 1'b0;
     watermark_id_last = '0;
@@ -448,6 +462,7 @@ module tb_slice_table;
     rtr_st_open_ready <= 1'b0;
     rtr_st_close_ready <= 1'b0;
     rtr_st_beyond <= 1'b0;
+    rtr_st_far <= 1'b0;
     rtr_st_beyond_tag <= '0;
     wm_st_close_valid <= 1'b0;
     wm_st_close_id <= '0;
@@ -1141,6 +1156,7 @@ module tb_slice_table;
   // Router view of the waiting item
   function automatic void update_item();
     item_beyond_now = 1'b0;
+    item_far_now = 1'b0;
     if (item_valid) begin
       if (!model_running || !st_rtr_running) begin
         item_valid = 1'b0;
@@ -1148,6 +1164,7 @@ module tb_slice_table;
         item_valid = 1'b0;
       end else if (st_rtr_next_mask[item_link]) begin
         item_beyond_now = 1'b1;
+        item_far_now = far_beyond(item_time);
       end else begin
         // Retire an item whose link left the next mask, as if it were dropped or overtaken
         item_valid = 1'b0;
@@ -1168,18 +1185,21 @@ module tb_slice_table;
     // Tag the request with the view it was formed against, and now and then send a request
     // from an older view, which the table must ignore
     beyond_pipe = {beyond_pipe[MaxLag-2:0], item_beyond_now};
+    far_pipe = {far_pipe[MaxLag-2:0], item_far_now};
     for (int stage = MaxLag - 1; stage > 0; stage--)
       beyond_tag_pipe[stage] = beyond_tag_pipe[stage-1];
     beyond_tag_pipe[0] = st_rtr_window_tag;
     if (!beyond_pipe[router_lag-1] && $urandom_range(0, 99) < stale_percent) begin
       // Stay clear of the next tag too, which the table can reach in this same cycle
       rtr_st_beyond <= 1'b1;
+      rtr_st_far <= $urandom_range(0, 1);
       rtr_st_beyond_tag <= st_rtr_window_tag - window_tag_t'($urandom_range(
           1, 2 ** WindowTagW - 2
       ));
       stale_requests++;
     end else begin
       rtr_st_beyond <= beyond_pipe[router_lag-1];
+      rtr_st_far <= far_pipe[router_lag-1];
       rtr_st_beyond_tag <= beyond_tag_pipe[router_lag-1];
     end
 
@@ -1505,6 +1525,29 @@ module tb_slice_table;
     end
   endtask
 
+  // Catch up with an item far beyond the window, by depth closes alone
+  task automatic catch_up(int unsigned slices_ahead, int unsigned limit, output int unsigned cycles);
+    tick_time_t target;
+    int unsigned closes;
+    while (st_rtr_open_valid || (model_running && window.size() == 0)) @(posedge clk);
+    target = window_newest_end() +
+        tick_time_t'(slices_ahead * slices[window[$]].set.slice_ticks);
+    closes = depth_closes;
+    cycles = 0;
+    push_item(target, pick_link(st_rtr_next_mask));
+    while (item_valid && cycles < limit) begin
+      @(posedge clk);
+      cycles++;
+    end
+    if (item_valid) fail("item far beyond the window was never taken");
+    item_valid = 1'b0;
+
+    // Leave no item waiting, so a close made on a spent credit is seen
+    wait_quiet(30);
+    $display("%s: %0d depth closes in %0d cycles for an item %0d slices ahead", test_name,
+             depth_closes - closes, cycles, slices_ahead);
+  endtask
+
   task automatic wait_quiet(int unsigned cycles);
     int unsigned quiet;
     quiet = 0;
@@ -1610,6 +1653,39 @@ module tb_slice_table;
     wait_drained(20_000);
     expect_arm(model_next_open_id + 3, set, REASON_NOT_RUNNING);
     expect_arm(model_first_id, set, REASON_TARGET_OPENED);
+  endtask
+
+  // Phase 9: items far beyond the window, taken by back-to-back depth closes, also while a
+  // commit to longer slices is armed in the middle of the catch-up
+  task automatic phase_catch_up();
+    cfg_set_t set;
+    cfg_set_t longer;
+    reason_e reason;
+    int unsigned cycles;
+    $display("%s: catch-up by depth closes", test_name);
+    set_traffic(100, 2, 8);
+    set = make_set(64, 8, 24'hFF_FFFF, 4);
+    start_run(32'h0000_0100, 48'h0000_0010_0000, set);
+    wait_quiet(20);
+    catch_up(40, 2000, cycles);
+    checks++;
+    if (cycles > 6 * 40) fail($sformatf("40 depth closes took %0d cycles", cycles));
+
+    set_traffic(70, 3, 20);
+    catch_up(40, 6000, cycles);
+
+    set_traffic(100, 2, 8);
+    longer = make_set(512, 8, 24'hFF_FFFF, 4);
+    fork
+      catch_up(30, 6000, cycles);
+      begin
+        wait_cycles(12);
+        arm(model_next_open_id + 2, longer, reason);
+        expect_equal("reason for a commit during the catch-up", reason, REASON_NONE);
+      end
+    join
+    stop_run();
+    wait_drained(20_000);
   endtask
 
   // Phase 3: commits swept across the cycle their target opens
@@ -2221,6 +2297,7 @@ module tb_slice_table;
     phase_random(4, 40);
     phase_reset_mid_run();
     phase_held_release();
+    phase_catch_up();
 
     $display("%s: %0d records, %0d releases, %0d depth, %0d stop and %0d watermark closes",
              test_name, records_seen, releases_seen, depth_closes, stop_closes, watermark_closes);

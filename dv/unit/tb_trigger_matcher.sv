@@ -103,6 +103,7 @@ module tb_trigger_matcher;
   logic st_rtr_running;
   tick_time_t st_rtr_run_start_time;
   logic rtr_st_beyond;
+  logic rtr_st_far;
   window_tag_t st_rtr_window_tag;
   window_tag_t rtr_st_beyond_tag;
   logic pa_st_chain_valid;
@@ -880,6 +881,7 @@ module tb_trigger_matcher;
     rtr_st_beyond <= !window_frozen && (window.size() != 0) &&
         (model_time >= newest_end + tick_time_t'(front_lag));
     rtr_st_beyond_tag <= st_rtr_window_tag;
+    rtr_st_far <= 1'b0;
 
     // Report chains, sometimes a truncation, then flush in close order
     pa_st_chain_valid <= 1'b0;
@@ -954,6 +956,7 @@ module tb_trigger_matcher;
     if (!unit_rst_n) begin
       reset_models();
       rtr_st_beyond <= 1'b0;
+      rtr_st_far <= 1'b0;
       rtr_st_beyond_tag <= '0;
       pa_st_chain_valid <= 1'b0;
       pa_st_trunc_valid <= 1'b0;
