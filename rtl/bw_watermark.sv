@@ -83,6 +83,9 @@ module bw_watermark
   slice_ticks_t ticks_s1;
   link_mask_t mask_s1;
   link_mask_t seen_s1;
+  link_mask_t low_borrow_s1;
+  logic [1:0] before_pick_s1[NumLinks];
+  logic [1:0] beyond_pick_s1[NumLinks];
   link_mask_t before_s1;
   link_mask_t beyond_s1;
   offset_t [NumLinks-1:0] offset_s1;
@@ -114,6 +117,9 @@ module bw_watermark
   logic [NearW-1:0] fc_end_s1;
   logic [NearW-1:0] fc_newest_s1;
   logic [NearW-1:0] fc_depth_ticks_s1;
+  logic [1:0] middle_borrow_s1[NumLinks];
+  logic [1:0][1:0] far_ahead_form_s1[NumLinks];
+  logic [1:0][1:0] far_behind_form_s1[NumLinks];
   logic [NumLinks-1:0] far_ahead_s1;
   logic [NumLinks-1:0] far_behind_s1;
   logic [NearW-1:0] near_offset_s1[NumLinks];
@@ -283,12 +289,7 @@ module bw_watermark
     logic [1:0][1:0] far_behind_form;
     logic [1:0] behind_pick;
     logic [1:0] beyond_pick;
-    logic [1:0] far_ahead_pick;
-    logic [1:0] far_behind_pick;
-    logic behind;
-    logic beyond;
-    logic far_ahead;
-    logic far_behind;
+    logic middle_borrow;
     logic [NearW-PartW-1:0] middle_low;
 
     assign difference = split_time_difference(link_time_q[link], oldest_q.start);
@@ -325,45 +326,54 @@ module bw_watermark
       // Pick by the borrow out of this middle form
       assign behind_pick[middle] = behind_form[middle][middle_form[middle][PartW]];
       assign beyond_pick[middle] = beyond_form[middle][middle_form[middle][PartW]];
-      assign far_ahead_pick[middle] = far_ahead_form[middle][middle_form[middle][PartW]];
-      assign far_behind_pick[middle] = far_behind_form[middle][middle_form[middle][PartW]];
     end
 
-    // Pick by the borrow out of the low part
-    assign behind = behind_pick[difference.low[PartW]];
-    assign beyond = beyond_pick[difference.low[PartW]];
-    assign far_ahead = far_ahead_pick[difference.low[PartW]];
-    assign far_behind = far_behind_pick[difference.low[PartW]];
     assign middle_low = difference.low[PartW] ? difference.middle_borrowed[NearW-PartW-1:0] :
         difference.middle[NearW-PartW-1:0];
 
+    // Register the close flags for both low borrows and leave that pick to the next stage,
+    // because every borrow ends a 16-bit ripple chain
     always_ff @(posedge clk or negedge local_rst_n) begin
       if (!local_rst_n) begin
-        seen_s1[link]   <= 1'b0;
-        before_s1[link] <= 1'b0;
-        beyond_s1[link] <= 1'b0;
-        offset_s1[link] <= '0;
+        seen_s1[link]        <= 1'b0;
+        before_pick_s1[link] <= '0;
+        beyond_pick_s1[link] <= '0;
+        offset_s1[link]      <= '0;
       end else begin
-        seen_s1[link]   <= link_seen_q[link] && !st_wm_run_start;
-        before_s1[link] <= behind;
-        beyond_s1[link] <= beyond;
-        offset_s1[link] <= difference.low[OffsetW-1:0];
+        seen_s1[link]        <= link_seen_q[link] && !st_wm_run_start;
+        before_pick_s1[link] <= behind_pick;
+        beyond_pick_s1[link] <= beyond_pick;
+        offset_s1[link]      <= difference.low[OffsetW-1:0];
       end
     end
 
     // Keep the offset exactly while it lies within 2^17 ticks of the base, for the forecast.
-    // Load only with a valid base, so nothing here depends on a base that was never set.
+    // Load only with a valid base, so nothing here depends on a base that was never set. The
+    // far flags are kept for every form and picked by both borrows in the next stage, to keep
+    // the picks off the ripple chains. The close flags read the same low borrow only with
+    // valid_s1, which implies that it loaded.
     always_ff @(posedge clk or negedge local_rst_n) begin
       if (!local_rst_n) begin
-        far_ahead_s1[link]   <= 1'b0;
-        far_behind_s1[link]  <= 1'b0;
-        near_offset_s1[link] <= '0;
+        low_borrow_s1[link]      <= 1'b0;
+        middle_borrow_s1[link]   <= '0;
+        far_ahead_form_s1[link]  <= '0;
+        far_behind_form_s1[link] <= '0;
+        near_offset_s1[link]     <= '0;
       end else if (oldest_valid_q) begin
-        far_ahead_s1[link]   <= far_ahead;
-        far_behind_s1[link]  <= far_behind;
-        near_offset_s1[link] <= {middle_low, difference.low[PartW-1:0]};
+        low_borrow_s1[link]      <= difference.low[PartW];
+        middle_borrow_s1[link]   <= {middle_form[1][PartW], middle_form[0][PartW]};
+        far_ahead_form_s1[link]  <= far_ahead_form;
+        far_behind_form_s1[link] <= far_behind_form;
+        near_offset_s1[link]     <= {middle_low, difference.low[PartW-1:0]};
       end
     end
+
+    // Pick by the borrows out of the low and middle parts
+    assign middle_borrow = middle_borrow_s1[link][low_borrow_s1[link]];
+    assign before_s1[link] = before_pick_s1[link][low_borrow_s1[link]];
+    assign beyond_s1[link] = beyond_pick_s1[link][low_borrow_s1[link]];
+    assign far_ahead_s1[link] = far_ahead_form_s1[link][low_borrow_s1[link]][middle_borrow];
+    assign far_behind_s1[link] = far_behind_form_s1[link][low_borrow_s1[link]][middle_borrow];
   end
 
   always_ff @(posedge clk or negedge local_rst_n) begin

@@ -103,7 +103,8 @@ PROOFS = {
         "top": "bw_watermark",
         "files": ["rtl/bw_pkg.sv", "rtl/bw_reset_stage.sv"],
         "harness": "watermark_oldest_reset.sv",
-        "unequal": [r"gold\.(oldest_q|id_s[123]|ticks_s1|mask_s1|before_s1|beyond_s1|offset_s1|"
+        "unequal": [r"gold\.(oldest_q|id_s[123]|ticks_s1|mask_s1|before_pick_s1|beyond_pick_s1|"
+                    r"offset_s1|"
                     r"ready_s2|live_s2|all_ready_s3|any_live_s3|close_id_s4)\b"],
         "depth": 2,
         "engine": "abc pdr",

@@ -59,8 +59,6 @@ module equiv_miter
       assert (gold.valid_s1 == gate.valid_s1);
       assert (!gold.valid_s1 || (gold.id_s1 == gate.id_s1 && gold.ticks_s1 == gate.ticks_s1 &&
                                  gold.mask_s1 == gate.mask_s1 &&
-                                 gold.before_s1 == gate.before_s1 &&
-                                 gold.beyond_s1 == gate.beyond_s1 &&
                                  gold.offset_s1 == gate.offset_s1));
       assert (gold.valid_s2 == gate.valid_s2);
       assert (!gold.valid_s2 || (gold.id_s2 == gate.id_s2 && gold.ready_s2 == gate.ready_s2 &&
@@ -99,8 +97,7 @@ module equiv_miter
       assert (gold.fc_valid_s1 == gate.fc_valid_s1);
       assert (gold.fc_end_s1 == gate.fc_end_s1);
       assert (gold.fc_newest_s1 == gate.fc_newest_s1);
-      assert (gold.far_ahead_s1 == gate.far_ahead_s1);
-      assert (gold.far_behind_s1 == gate.far_behind_s1);
+      assert (gold.low_borrow_s1 == gate.low_borrow_s1);
       assert (gold.fc_valid_s7 == gate.fc_valid_s7);
       assert (gold.fc_id_s7 == gate.fc_id_s7);
       assert (gold.forecast_s7 == gate.forecast_s7);
@@ -111,6 +108,11 @@ module equiv_miter
     always_comb begin
       if (started_q && rst_n) begin
         assert (gold.near_offset_s1[link] == gate.near_offset_s1[link]);
+        assert (gold.middle_borrow_s1[link] == gate.middle_borrow_s1[link]);
+        assert (gold.far_ahead_form_s1[link] == gate.far_ahead_form_s1[link]);
+        assert (gold.far_behind_form_s1[link] == gate.far_behind_form_s1[link]);
+        assert (!gold.valid_s1 || (gold.before_pick_s1[link] == gate.before_pick_s1[link] &&
+                                   gold.beyond_pick_s1[link] == gate.beyond_pick_s1[link]));
         assert (gold.end_left_s2[link] == gate.end_left_s2[link]);
         assert (gold.depth_left_s2[link] == gate.depth_left_s2[link]);
       end
