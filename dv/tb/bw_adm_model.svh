@@ -842,6 +842,8 @@ class bw_adm_monitor;
     bit [31:0] status_after;
     bit [31:0] links;
     bit [31:0] newest;
+    bit [31:0] entries_before;
+    bit [31:0] entries_after;
     bit [23:0] hold_any[3];
     bit [23:0] hold_all[3];
     bit hold_raised[3];
@@ -858,16 +860,28 @@ class bw_adm_monitor;
 
     // Read STATUS, HOLD_LINKS and STATUS again
     draining = drain_sure();
+    if (draining) env.rc.read(bw_adm_reg::OverloadEntries, entries_before);
     read_watching_hold(bw_adm_reg::Status, status, hold_any[0], hold_all[0], hold_raised[0],
                        hold_clear[0]);
     read_watching_hold(bw_adm_reg::HoldLinks, links, hold_any[1], hold_all[1], hold_raised[1],
                        hold_clear[1]);
     read_watching_hold(bw_adm_reg::Status, status_after, hold_any[2], hold_all[2],
                        hold_raised[2], hold_clear[2]);
+
+    // Judge HOLD_LINKS only when overload cannot have cleared between the STATUS reads.
+    // Two set reads alone allow a clear and a new entry in between, and while overload
+    // is clear a link with a quiet receiver may fall.
     if (status[16] && status_after[16] && draining && drain_sure()) begin
-      overload_reads_draining++;
-      bw_report::check(links[23:0] == bw_hold_rule::required(1'b1, 1'b1, 1'b1, '0), $sformatf(
-                       "HOLD_LINKS %06h in overload while a closed slice holds pages", links[23:0]));
+      env.rc.read(bw_adm_reg::OverloadEntries, entries_after);
+      if (entries_after == entries_before) begin
+        overload_reads_draining++;
+        bw_report::check(links[23:0] == bw_hold_rule::required(1'b1, 1'b1, 1'b1, '0),
+                         $sformatf("HOLD_LINKS %06h in overload while a closed slice holds pages",
+                                   links[23:0]));
+      end else begin
+        $display("[%0d] %s: HOLD_LINKS %06h not judged, OVERLOAD_ENTRIES went from %0d to %0d over the reads",
+                 env.clock.cycle, name, links[23:0], entries_before, entries_after);
+      end
     end
 
     // Compare each read with the pins over its own access
@@ -949,6 +963,44 @@ class bw_adm_monitor;
     end
     bw_report::check(malformed_records == 0, $sformatf("%0d records not in format 3",
                                                        malformed_records));
+  endtask
+
+  // With no overload entered since reset, drop the allowances that the
+  // estimate of overload gave, and judge every close reason again. The
+  // estimate takes the model's newest slice for the block's, so it can find
+  // the slot ring short while the window catches up from far behind.
+  task judge_without_overload();
+    bit [31:0] entries;
+    int unsigned allowed;
+    int unsigned wrong;
+    bw_run_info run;
+    run = env.model.run;
+    env.rc.read(bw_adm_reg::OverloadEntries, entries);
+    if (entries != 0) begin
+      $display("[%0d] %s: OVERLOAD_ENTRIES %0d, closes keep their overload allowances",
+               env.clock.cycle, name, entries);
+      return;
+    end
+    allowed = run.admission_either.size();
+    run.admission_either.delete();
+    foreach (run.record_reason[k]) begin
+      bw_close_e seen;
+      bw_close_e expected;
+      seen = run.record_reason[k];
+      expected = run.close_reason[k];
+      if (seen == expected || (run.reason_either.exists(k) && run.reason_either[k])) continue;
+      if ((seen == CLOSE_STOP || expected == CLOSE_STOP) && run.stopped &&
+          run.close_cycle[k] + env.model.depth_close_allowance_cycles > run.stop_cycle)
+        continue;
+      wrong++;
+      if (wrong <= 5)
+        fail($sformatf("slice %0d closed by %s with no overload entered, expected %s",
+                       run.first_id + k, seen.name(), expected.name()));
+    end
+    $display("[%0d] %s: no overload entered, %0d slices judged again without its allowance, %0d closed for another reason",
+             env.clock.cycle, name, allowed, wrong);
+    bw_report::check(wrong == 0, $sformatf(
+                     "%0d slices closed for another reason with no overload entered", wrong));
   endtask
 
   // Slices opened during overload, and those up to the latest hit dropped while

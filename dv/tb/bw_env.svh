@@ -72,6 +72,7 @@ class bw_env;
   longint unsigned words_sent;
   longint unsigned link_words[24];
   bw_env_hook hooks[$];
+  protected bw_record held_records[$];
 
   // Rising clk edges since rst_n rose, and the port items placed on them.
   // Scripted words bypass the receiver mirror and the model, so a test that
@@ -438,6 +439,7 @@ class bw_env;
   protected function void drive_uplinks();
     bit [3:0] ready;
     bit [3:0] xoff;
+    release_held_records();
     foreach (serializer[u]) begin
       bw_record record;
       if (clock.core_in_reset || !ctl.rst_n) serializer[u].core_reset();
@@ -454,6 +456,7 @@ class bw_env;
       );
       if (record != null) begin
         bit taken;
+        note_stop(record);
         taken = 0;
         foreach (hooks[i]) if (!taken) taken = hooks[i].take_record(this, record);
         if (!taken) take_record(record);
@@ -463,8 +466,28 @@ class bw_env;
     up.xoff   <= xoff;
   endfunction
 
+  // Hold back a record of a slice at or after the target of a commit still in
+  // flight, and every record after it, until the model knows the outcome
   protected virtual function void take_record(bw_record record);
+    if (held_records.size() != 0 ||
+        (record.items.size() > 1 && model.waits_for_commit(record.items[1]))) begin
+      held_records.push_back(record);
+      return;
+    end
     scoreboard.add(record);
+  endfunction
+
+  // Tell the model of a slice record closed by run stop
+  protected function void note_stop(bw_record record);
+    int count;
+    count = record.items.size();
+    if (count < TbHeaderItems + TbTrailerItems || record.items[0][27:24] != 4'h0) return;
+    model.stop_record_seen(record.items[count-TbTrailerItems][7:0], record.last_cycle);
+  endfunction
+
+  protected function void release_held_records();
+    if (model.commit_in_flight) return;
+    while (held_records.size() != 0) scoreboard.add(held_records.pop_front());
   endfunction
 
   // Core reset alone, in the middle of whatever runs
@@ -474,6 +497,7 @@ class bw_env;
     ctl.rst_n <= 1'b0;
     @(posedge phy.clk);
     clock.core_in_reset = 1;
+    while (held_records.size() != 0) scoreboard.add(held_records.pop_front());
     model.core_reset();
     scoreboard.core_reset();
     foreach (mirror[l]) mirror[l].reset();

@@ -119,6 +119,13 @@ class bw_ref_model;
   // A commit written and not yet read back
   bit commit_in_flight;
   tb_param_set_t commit_in_flight_set;
+  bit [31:0] commit_in_flight_target;
+
+  // A STOP written whose write has not returned
+  bit stop_in_flight;
+
+  // Latest cycle the environment stepped the model in
+  longint unsigned cycle_seen;
 
   // Per-link timeouts since the last core reset
   int unsigned timeouts[24];
@@ -199,37 +206,125 @@ class bw_ref_model;
   function void commit_accepted(bit [31:0] target, tb_param_set_t set);
     int index;
     int last;
+    bit regrid;
     if (run == null) begin
       bw_report::error("model: commit accepted with no run");
       return;
     end
     index = int'(target - run.first_id);
     last  = run.sets.size() - 1;
+    regrid = 0;
 
     // The model opens slices as soon as an item is sent, ahead of the block, so a
-    // commit may land on a slice it has already opened. Only a set that keeps the
-    // slice grid and the masks can be applied there after the fact.
+    // commit may land on a slice it has already opened. A set that keeps the
+    // slice grid and the masks can be applied there after the fact. Any other
+    // set moves the slices from the target on to its own grid, as long as no
+    // record of them has been seen.
     if (index <= run.newest && (set.slice_ticks != run.sets[last].slice_ticks ||
                                 set.window != run.sets[last].window ||
-                                set.link_mask != run.sets[last].link_mask))
-      bw_report::error($sformatf("model: commit target slice %0d is already open", index));
+                                set.link_mask != run.sets[last].link_mask)) begin
+      regrid = 1;
+      for (int k = index; k <= run.newest; k++)
+      if (run.seen.exists(k)) begin
+        bw_report::error($sformatf("model: commit target slice %0d is already emitted", index));
+        regrid = 0;
+        break;
+      end
+    end
     if (index <= run.first_index[last])
       bw_report::error($sformatf("model: commit target slice %0d is not after the last", index));
+    if (regrid) forget_from(index);
     run.epoch_start.push_back(
         run.epoch_start[last] + tb_time_t'(index - run.first_index[last]) *
                               run.sets[last].slice_ticks);
     run.sets.push_back(set);
     run.first_index.push_back(index);
+    if (regrid) regrid_from(index);
 
     // Open at once what a deeper window for the next slice allows
     fill_window();
+    if (regrid) reclose(cycle_seen);
+  endfunction
+
+  // Close again by window depth the moved slices that the links have passed,
+  // then by watermark. The close cycle is that of the read-back, later than the
+  // items that close them in the block.
+  protected function void reclose(longint unsigned cycle);
+    for (int l = 0; l < 24; l++) begin
+      if (!run.link_passed_any[l]) continue;
+      while (beyond(run.oldest, run.newest, l, run.link_time[l])) close_oldest(CLOSE_DEPTH, cycle);
+    end
+    close_by_watermark(cycle);
+  endfunction
+
+  // State of the slices from a commit's target on, taken on the old grid and
+  // moved to the new one. The model closed those slices as soon as an item
+  // passed them, while the block, whose window lags, has not opened them yet.
+  protected tb_time_t regrid_placed_start[24];
+  protected bit regrid_placed[24];
+  protected int regrid_hits[$];
+
+  // Forget the opens and closes from slice index on, keeping the start of each
+  // link's newest placed slice as a time
+  protected function void forget_from(int index);
+    int depth[$];
+    int watermark[$];
+    int keys[$];
+    foreach (run.placed_newest[l]) begin
+      regrid_placed[l] = run.placed_newest[l] >= index;
+      if (regrid_placed[l]) regrid_placed_start[l] = slice_start(run.placed_newest[l]);
+    end
+    for (int k = index; k <= run.newest; k++) begin
+      run.close_cycle.delete(k);
+      run.close_reason.delete(k);
+      run.closed_by_stop.delete(k);
+      run.reason_either.delete(k);
+      run.dead_at_close.delete(k);
+      run.dead_either.delete(k);
+      run.admission_either.delete(k);
+    end
+    foreach (slice_hits[k]) if (k >= index) keys.push_back(k);
+    foreach (keys[i]) slice_hits.delete(keys[i]);
+    foreach (run.recent_depth[i])
+    if (run.recent_depth[i] < index) depth.push_back(run.recent_depth[i]);
+    foreach (run.recent_watermark[i])
+    if (run.recent_watermark[i] < index) watermark.push_back(run.recent_watermark[i]);
+    run.recent_depth = depth;
+    run.recent_watermark = watermark;
+    regrid_hits.delete();
+    foreach (hits[i])
+    if (hits[i].generation == generation && hits[i].slice_index >= index) regrid_hits.push_back(i);
+    if (run.oldest > index) run.oldest = index;
+    run.newest = index - 1;
+  endfunction
+
+  // Place the forgotten hits and newest placed slices on the new grid
+  protected function void regrid_from(int index);
+    foreach (regrid_hits[j]) begin
+      int i;
+      i = regrid_hits[j];
+      hits[i].slice_index = slice_of(hits[i].tick_time);
+      slice_hits[hits[i].slice_index].push_back(i);
+    end
+    foreach (regrid_placed[l])
+    if (regrid_placed[l]) run.placed_newest[l] = slice_of(regrid_placed_start[l]);
+    $display("model: slices from %0d on moved to a grid of %0d ticks, %0d hits with them",
+             run.first_id + index, set_of(index).slice_ticks, regrid_hits.size());
   endfunction
 
   // A COMMIT write arms its set in the block before the run control reads the
   // outcome, so the block may act on its mask from the write on
-  function void commit_written(tb_param_set_t set);
+  function void commit_written(tb_param_set_t set, bit [31:0] target = 0);
     commit_in_flight = 1;
     commit_in_flight_set = set;
+    commit_in_flight_target = target;
+  endfunction
+
+  // Tell whether a record of slice ID id must wait for the outcome of the
+  // commit in flight, because that commit may move its slice to a new grid
+  function bit waits_for_commit(bit [31:0] id);
+    if (!commit_in_flight || run == null) return 0;
+    return !tb_id_after(commit_in_flight_target, id);
   endfunction
 
   function void commit_settled();
@@ -244,6 +339,20 @@ class bw_ref_model;
     for (int e = epoch_of(run.newest + 1) + 1; e < run.sets.size(); e++)
       masks |= run.sets[e].link_mask;
     return masks;
+  endfunction
+
+  // The block acts on STOP before its write returns, so the trailer of a slice
+  // it closed by run stop can come first. That record stops the run here.
+  function void stop_written();
+    stop_in_flight = 1;
+  endfunction
+
+  function void stop_record_seen(bit [7:0] flags, longint unsigned cycle);
+    if (stop_in_flight && flags[3]) run_stopped(cycle);
+  endfunction
+
+  function void stop_settled();
+    stop_in_flight = 0;
   endfunction
 
   function void run_stopped(longint unsigned cycle);
@@ -532,6 +641,7 @@ class bw_ref_model;
   // Declare links dead once per cycle while the run is running
   function void step(longint unsigned cycle);
     bit died;
+    cycle_seen = cycle;
     if (run == null || run.stopped) return;
     died = 0;
     for (int l = 0; l < 24; l++) begin

@@ -230,10 +230,9 @@ class bw_run_control;
     tb_param_set_t snapshot;
     int unsigned   epoch;
     snapshot = staged;
-    model.commit_written(snapshot);
+    model.commit_written(snapshot, target);
     write(RegCommit, target);
     wait_commit_done(accepted, reason, epoch);
-    model.commit_settled();
     if (verbose)
       $display(
           "[%0d] commit for slice %0d: %s, reason %0d (%s), epoch %0d",
@@ -247,6 +246,7 @@ class bw_run_control;
           epoch
       );
     if (accepted) model.commit_accepted(target, snapshot);
+    model.commit_settled();
   endtask
 
   task run_start(tb_time_t start_time, bit [31:0] first_id, output bit accepted,
@@ -276,8 +276,10 @@ class bw_run_control;
   endtask
 
   task run_stop();
+    model.stop_written();
     write(RegControl, 32'h2);
     model.run_stopped(clock.cycle);
+    model.stop_settled();
     if (verbose) $display("[%0d] run stop", clock.cycle);
   endtask
 

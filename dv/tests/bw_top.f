@@ -65,3 +65,7 @@ tb_top_trig_epoch_read.sv
 tb_top_hold_ahead.sv
 tb_top_hold_power_cycle.sv
 tb_top_hold_backlog.sv
+tb_top_hold_long_silence.sv
+tb_top_hold_partial_silence.sv
+tb_top_hold_addback.sv
+tb_top_hold_jump_commit.sv

@@ -1,0 +1,113 @@
+// Long stave silence under HOLD
+
+`timescale 1ps / 1ps
+
+module tb_top_hold_long_silence;
+  import bw_tb_pkg::*;
+
+  localparam string Name = "tb_top_hold_long_silence";
+  localparam int unsigned SliceTicks = 64;
+  localparam int unsigned Window = 4;
+
+  // Lag bound of these front ends: 8 ticks of latency, 1 of jitter, a frame
+  // span of 24 and up to 67 for the words queued ahead of a trailer
+  localparam int unsigned LagTicks = 100;
+  localparam int unsigned Timeout = 15 * LagTicks + 1024;
+  localparam int unsigned BehindSlices = 300;
+  localparam int unsigned ResumedTicks = 3000;
+  localparam bit [31:0] FirstId = 32'hFFFF_FF00;
+  localparam tb_time_t StartTime = 48'h0000_1500_0000;
+
+  bw_tb_harness harness ();
+
+  bw_env env;
+  bw_adm_monitor adm;
+
+  initial begin
+    tb_param_set_t set;
+    bit [31:0] dead;
+    bit [31:0] newest_before;
+    bit [31:0] newest_after;
+    tb_time_t resumed_at;
+    int behind;
+    int unsigned polls;
+
+    env = new(Name, harness.phy, harness.up, harness.tim, harness.apb, harness.ctl);
+    adm = new(env);
+    env.watchdog_cycles = 600_000;
+    env.allow_overflows = 1;
+    adm.expect_no_truncation = 1;
+    adm.expect_no_forced_close = 1;
+    env.start();
+    adm.start();
+    env.rc.set_link_timeout(Timeout);
+
+    // Keep tready high on every uplink
+    foreach (env.serializer[u]) env.serializer[u].beats_per_15 = 15;
+
+    // HOLD, 0.6 hits per tick on every link, 3 to 8 ticks behind
+    set = tb_default_set();
+    set.policy = 1'b0;
+    set.slice_ticks = SliceTicks;
+    set.window = Window;
+    env.set_traffic(24'hFF_FFFF, 30.0, 1.0, 20.0, 1.0);
+    foreach (env.fe[l]) begin
+      env.fe[l].latency = tb_range(3, 8);
+      env.fe[l].jitter = 1;
+    end
+    env.start_run(set, StartTime, FirstId);
+    adm.run_ticks(20 * SliceTicks, 100);
+
+    // Silence every link and wait until all of them are dead
+    foreach (env.fe[l]) env.fe[l].silence(env.clock.now);
+    $display("[%0d] %s: every front end silent from tick %0h", env.clock.cycle, Name,
+             env.clock.now);
+    polls = 0;
+    do begin
+      adm.run_ticks(50, 50);
+      env.rc.read(RegDeadLinks, dead);
+      polls++;
+    end while (dead[23:0] != 24'hFF_FFFF && polls < 40);
+    env.check_dead_links(24'hFF_FFFF);
+    env.rc.read(RegNewestSlice, newest_before);
+
+    // Stay silent until the window lies a few hundred slices behind local time
+    while ((env.clock.now - env.model.slice_start(int'(newest_before - FirstId))) / SliceTicks <
+           BehindSlices)
+      adm.run_ticks(1000, 1000);
+    env.rc.read(RegNewestSlice, newest_after);
+    bw_report::check(newest_after == newest_before, $sformatf(
+                     "window moved from %0d to %0d with every link dead", newest_before,
+                     newest_after));
+
+    // Resume every link
+    resumed_at = env.clock.now;
+    behind = int'((resumed_at - env.model.slice_start(int'(newest_before - FirstId))) / SliceTicks);
+    foreach (env.fe[l]) env.fe[l].resume(resumed_at);
+    $display("[%0d] %s: front ends resume at tick %0h, %0d slices past newest slice %0d",
+             env.clock.cycle, Name, resumed_at, behind, newest_before);
+    adm.run_ticks(ResumedTicks, 100);
+    env.rc.read(RegNewestSlice, newest_after);
+    $display("[%0d] %s: newest slice %0d after %0d ticks", env.clock.cycle, Name, newest_after,
+             ResumedTicks);
+    bw_report::check(env.model.slice_start(int'(newest_after - FirstId) + 1) > resumed_at,
+                     $sformatf("newest slice %0d has not caught up with the links", newest_after));
+
+    // Every link is readmitted at the first close after it sent again
+    env.check_dead_links(24'h00_0000);
+
+    // Stop, drain and account for every hit
+    adm.poll_status();
+    env.quiesce_links();
+    env.rc.run_stop();
+    env.rc.wait_drained(8000);
+    adm.judge_without_overload();
+    env.check_run_complete();
+    env.check_counters();
+    adm.check_final();
+    adm.check_frames_kept();
+    adm.check_accounted(0, 1);
+    env.check_no_loss(1);
+    env.finish();
+  end
+endmodule
