@@ -479,33 +479,51 @@ run that covers it.
        local time 4,500 ticks forward during a run, or, with 4,096-tick
        slices, every link falls silent and local time moves 12,000,000
        ticks on. The window has pages and slots to spare, so overload is
-       never set, and it catches up one window-depth close at a time while
-       the unheld links' receivers overflow.
+       never set, and it catches up one window-depth close every 26 cycles
+       while the unheld links' receivers overflow.
      - High
      - Under HOLD a live link that has waited beyond the window in 64
        cycles in a row, or waits with more than 12 entries in its receiver,
        is held on its own, until it stops waiting and its receiver holds 12
-       entries or fewer. Overload is not set by a wait. This covers the
-       silence at 0.1 hits per tick. At 0.6 hits per tick a front end that
-       stops only after 80 ticks still sends 48 hits into 40 entries, so
-       the run-start and TIME cases also need a faster catch-up of empty
-       slices, which is open.
+       entries or fewer. Overload is not set by a wait. Page assembly walks
+       only the links that hold a chain of the closed slot, so an empty
+       close stops its input for two cycles, and a far slide request lets
+       the slice table make up to eight depth closes without a round trip
+       through the router, about 5.3 cycles a close. A catch-up that lasts
+       longer than about 40 ticks still overflows the receiver of a front
+       end that takes its full 80 ticks to stop, because every empty slice
+       is sent as an 8-beat record and the receiver holds 40 entries. That
+       needs a change of the specification (a deeper receiver, a shorter
+       hold reaction or a window that steps over empty slices) and is open.
      - ``tb_admission``, long and crowded waits, with ``a_hold_long_wait``
-       and ``a_hold_crowded_wait`` of ``bw_admission_sva``, and
-       ``tb_top_hold_power_cycle`` at the top level. ``tb_top_hold_ahead_start``
-       and ``tb_top_hold_ahead_jump`` still fail and are known issues
+       and ``a_hold_crowded_wait`` of ``bw_admission_sva``, the catch-up
+       phases of ``tb_slice_table`` and ``tb_router``, and at the top level
+       ``tb_top_hold_power_cycle``, ``tb_top_hold_ahead_start`` on four and
+       two uplinks and ``tb_top_hold_jump_commit``.
+       ``tb_top_hold_ahead_jump``, ``tb_top_hold_ahead_short_slices``,
+       ``tb_top_hold_ahead_jump_xoff``, ``tb_top_hold_ahead_jump_two_uplinks``
+       and ``tb_top_hold_long_silence`` still lose frames and are known
+       issues
    * - LW-2
      - HOLD, 16-tick slices, window 16, 0.2 hits per tick. After a long
        XOFF the hold falls, and every front end sends the backlog it kept
-       while held. Its item time advances by up to five ticks per tick, the
-       slot ring runs short again, and while the front ends react to the
-       renewed hold their items wait beyond the slices the reserve lets
-       open, so a 40-entry receiver overflows.
+       while held, one word per tick. Chains end every three or four hits.
+       Each chain end took two entries on the one-per-cycle buffer write
+       path, its last page and its descriptor, and the descriptor waited
+       for the chain RAM behind lane and release reads, so page assembly
+       took about 1.2 items per cycle (``tb_top_hold_backlog`` under
+       ``make test``) and held the router. The 40-entry receivers overflow
+       with hold low and overload clear.
      - High
-     - Open. A waiting link with a crowded receiver is now held at once,
-       but the hold that slot overload raises can still fall while the
-       front ends' backlog can outrun the slot reserve.
-     - ``tb_top_hold_backlog``, which still fails and is a known issue
+     - A chain's last page carries its descriptor as one write, and the
+       buffer manager retires it once its bank and the chain RAM have each
+       granted their part, in one cycle or two. The chain RAM still serves
+       three accesses per chain at one per cycle, so short chains at the
+       full link rate can still saturate it.
+     - ``tb_top_hold_backlog`` and its slice32, two_uplinks, sparse, pages
+       and truncate variants with no frame lost, and the last-page
+       checks of ``tb_buffer_mgr`` (final reports, split grants, one write
+       per cycle)
    * - CX-1
      - A register read has been answered in the core and its acknowledge
        has passed the synchronizer when ``rst_n`` falls just before the

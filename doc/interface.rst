@@ -430,6 +430,8 @@ block can leave before the slice closes.
        grants nothing because page assembly has held its output buffer full,
        and each window open while the item waits
      - 1 each
+   * - Added for each slice closed while the item waits
+     - 4
    * - From a close to the first watermark result for the next slice
      - 6
 
@@ -667,7 +669,9 @@ window depth when its frame's trailer is presented at the PHY at most 506
 cycles before the trailer or idle of the item that causes the close, and
 must then find it in exactly one of the two counters. This allowance holds
 while the router can grant, and grows by one cycle for every cycle that page
-assembly keeps the router's output buffer full.
+assembly keeps the router's output buffer full and by 4 cycles for every
+slice closed meanwhile, because the router grants nothing while a close
+passes through it.
 
 The last STALE rule applies after a lock loss, when a front end can send
 hits again from an earlier time. Such a hit would otherwise start a second
@@ -845,13 +849,30 @@ target slice opens.
 
 Waiting links keep overload set after a long stall. When every uplink
 has been in XOFF, the window can end up thousands of ticks behind the
-links, and it then catches up by one window-depth close at a time. Overload
+links, and it then catches up by window-depth closes (see Catch-up rate
+below). Overload
 stays set until it has caught up, so under HOLD the front ends stay held
 and under TRUNCATE the waiting hits are dropped, and no receiver buffer
 overflows with hits while the window moves. While the window cannot move at all, for
 example while every slot holds a record for an uplink in XOFF, a held link
 keeps sending idles that fill its receiver. The later idles are then lost
 and counted in OVERFLOWS, but no hit is lost this way.
+
+Catch-up rate
+   While a hit or idle waits at least 8 times the newest open slice's
+   length beyond the newest open slice, its link is in the next slice's
+   mask and no commit is armed, the block closes the oldest open slice by
+   window depth about every 5.3 cycles on average when nothing else holds
+   the router or the table back. Closer to the window, or with a commit
+   armed, a window-depth close takes about 8 cycles. While the hit or idle
+   at the head of any link's receiver can be placed, or waiting hits were
+   dropped in the last 64 cycles, closes of any reason are at least 22
+   cycles apart in which the router could take items, so the items and
+   drops between them are not starved. Each close still needs a free slot
+   for the next slice to open. The record of an empty slice is
+   8 beats, 30 cycles of one uplink, so with four uplinks a long catch-up
+   over empty slices is paced by the uplinks (about 7.5 cycles a slice), and
+   with fewer the free slots fall to the reserve and overload is set.
 
 The window can also lag the links with pages and slots to spare: at a run
 started behind the links' times, after a TIME message or a silence that

@@ -286,6 +286,44 @@ returns the tag it was formed against. The table closes by window depth
 only while that tag equals its own, so a request formed against an older
 window is ignored whatever the router's latency.
 
+A request tagged this way is spent by the close it causes, because the open
+that follows moves the tag, and the next request needs the new end to reach
+the heads. That round trip takes 8 cycles. To catch up faster, the router
+also raises a far request (``rtr_st_far``) for a fresh waiting head of a
+link in the next slice's mask that lies at or after the far end, the window
+end plus ``FarSlices`` (8) times the newest slice's length. The far end is
+registered from the window end with the low 16 bits added and the upper
+part picked by their carry, and each head is compared with it in a register
+of its own, a cycle behind the beyond compare, so the head register's path
+does not grow. The far request is raised only while no commit is armed,
+because only then do the next 8 slices all open with the newest slice's
+length, and it carries the same tag as the beyond request.
+
+The table keeps a far request of its own tag as a credit of depth closes.
+After ``j`` further opens the head still lies beyond the newest open slice
+for every ``j`` up to 8, and the tag moves at least once per open, so the
+credit lasts until the tag has moved 8 times since the request (a 4-bit
+count). It is not taken while an open is offered, and it is dropped, and no
+far request taken, while the run is not running, a commit is armed or being
+armed, or waiting hits are being dropped (``st_rtr_drop_waiting`` or
+``rtr_st_drop_busy``), because those are the only ways a far head can leave
+or the next slices can change length. The next slice's mask changes only
+with an armed commit, so the links that the request rests on keep waiting.
+With the credit a depth close follows the previous open as soon as the open
+is taken, and the router's close acceptance, one close until its token has
+left the outcome stage, sets the pace: one close every 4 to 5 cycles, with
+a refresh of the credit every 8 closes, or about 5.3 cycles a close. The
+uplinks then set the pace of a long catch-up, since an empty slice's record
+is 8 beats.
+
+A close stops the grants for 4 cycles and the drops of waiting heads until
+the next slice opens. While any head can be granted, or waiting heads were
+dropped within the last 64 cycles, the router therefore takes a close only
+after 22 cycles in which it could grant have passed since the previous one.
+Without this spacing, back-to-back closes under TRUNCATE starve the drops
+and the receivers overflow. While every head waits beyond the window under
+HOLD there is nothing to grant, and closes are taken at once.
+
 The subtract stage forms the offset and flags, and the classify stage
 compares the offset with the starts of all open slices in parallel. The
 router keeps its own copy of the window. Opens are applied at once. The end
@@ -372,6 +410,10 @@ inside the pipeline.
 A chain descriptor is written only when its chain is finalized, by a later
 hit or marker of the link or by the close of its slot, and never while the
 chain still grows. The descriptor write therefore marks the chain final.
+The descriptor travels with the chain's last page as one write of the spare
+kind code 3 of ``wr_kind_e``, so a chain end takes one place in the write
+queue and on the buffer's write path. A page with a next page goes as
+``WR_PAGE``, and page assembly never sends ``WR_CHAIN``.
 Every page taken from the ready queue is also reported to the slice table on
 ``pa_st_page_valid`` with the slot of the hit that starts it, up to two per
 cycle and one cycle after the take, so the table can count the pages each
@@ -386,11 +428,26 @@ decide stage instead. The slot compares are made in the read stage and
 do not wait for the close walk's select. An item's slot is compared with
 the chain that its own link selects, because no item is taken during a
 walk. The walked slot is compared with every link's chain before the
-walk index picks one result. The staging words are read in the decide stage
+walked link picks one result. The staging words are read in the decide stage
 itself, because only that stage writes them. Writes leave through a
 16-entry queue. The router is held while the entries already in the queue,
-plus two for every item and walk step in either stage and four more, would
-not fit, so the bound needs no decision of the decide stage.
+plus those claimed by the decide stage and the read stage and two more for
+the items the router may hand over next, would not fit. A lane pushes at
+most one write per cycle, a finished page or a chain's last page. The
+decide stage claims one entry for each chain it may end or page it may
+fill, judged from its registers alone, so the bound needs no decision of
+that stage. The read stage claims one for every item and walk step.
+
+The close walk visits only the links whose chain is in the closing slot.
+In the cycle after the close token, every item ahead of the token has
+written its chain, and the walk registers the set of links with an active
+chain in that slot. It then steps through the set, lowest link first, with
+the next link found from a register each cycle. Items behind the token
+belong to later slots, so they can end a chain of the set but never start
+one. A link whose chain has ended by the time its step reads it gives no
+match, and the step writes nothing. Input stops from the cycle after the
+close token until the flush is pushed, which is two cycles for a slice with
+no chain left and k + 2 cycles for a slice with k chains.
 
 Buffer manager
 ~~~~~~~~~~~~~~
@@ -446,9 +503,13 @@ bit 1 of the push count alone selects two.
 The chain descriptor RAM holds head, tail, page count and hit count for each
 slot and link (768 entries of 54 bits). Page writes, chain descriptor
 writes and flush tokens share one ordered write path, so a flush completes
-only after every write of its slice has landed.
+only after every write of its slice has landed. A last page carries its
+chain descriptor, and its head entry asks its bank and the chain RAM at
+once. Each part stops asking once granted, and the entry retires in the
+cycle its second part is granted, which may be the first. A page alone or
+a descriptor alone (``WR_PAGE``, ``WR_CHAIN``) retires with its one grant.
 
-The cycle after a chain descriptor write is granted at the chain RAM, the
+The cycle after an entry that carries a chain descriptor retires, the
 manager broadcasts ``bm_chain_final_valid`` with the slot and link
 (``chain_final_t``) to the slice table and to every lane. The write path
 retires in order, so every page write of the chain was granted at its bank
@@ -900,9 +961,9 @@ a waiting link whose receiver level is above 12, is held by the third
 stage, with or without overload. This covers a window
 that lags the links while pages and slots are plentiful, after a run start
 behind the links, a TIME message, a silence or a commit that adds a link
-back. The window then catches up by one window-depth close for each round
-trip of a waiting head through the router and the slice table, and the
-links' receivers would fill in the meantime. Overload is not set from a
+back. The window then catches up by back-to-back window-depth closes (see
+Hit router), and the links' receivers would fill in the meantime. Overload
+is not set from a
 wait. Under TRUNCATE that would truncate every slice that opens, and at
 full load the leading link waits a few tens of cycles before each
 window-depth close. The 64 cycles lie above such a wait, and the level
@@ -910,9 +971,10 @@ term catches a link whose receiver fills sooner. The hold lasts while the
 link waits and is then released by the receiver level term. It is per
 link, so it touches neither the page bound nor check 4, and the slice
 table sees nothing of it. Note that a front end still sends up to 80 ticks
-of words after the hold rises. At low hit rates the 40-entry receiver takes
-them, but at 0.6 hits per tick a window that lags by thousands of ticks
-needs a faster catch-up than one window-depth close per round trip.
+of words after the hold rises, so at 0.6 hits per tick a window that lags by
+thousands of ticks must catch up within that time. One close per round trip
+of a waiting head through the router and the slice table (8 cycles) is too
+slow for that, which is why the far request below exists.
 
 Under HOLD, while a closed slice can drain, every link is held whatever the
 masks, so admission takes no mask from the table. A link outside every
@@ -1032,10 +1094,12 @@ is then simply its length as an offset, so no 48-bit add is needed.
        offset and the before and beyond flags. The subtract is split into
        three 16-bit parts, the upper two formed with and without the borrow.
        Each flag is formed for every pair of upper forms, and the borrows
-       only pick the result, the middle borrow first and the low one last
+       only pick the result. The middle borrow picks in this stage, and both
+       results are registered with the low borrow
    * - Passed
-     - 16-bit compare of each offset with the slice length, then the live
-       mask (in the slice's mask and not dead)
+     - The low borrow picks the before and beyond flags beside a 16-bit
+       compare of each offset with the slice length, then the live mask (in
+       the slice's mask and not dead)
    * - Reduce
      - AND of the ready bits and OR of the live bits in four groups of six
    * - Result
@@ -1072,9 +1136,12 @@ never changes a decision.
      - Register the candidate and the window's far side
    * - Offsets
      - Candidate end and depth-close end against the base, ``k x L`` by
-       shift and add, and each link's 18-bit offset with its near flag
+       shift and add, and each link's 18-bit offset with its far-ahead and
+       far-behind flags formed for every pair of upper forms, kept with the
+       low and middle borrows
    * - Ticks left
-     - Per link, the ticks to the candidate's end and to the depth-close end
+     - Per link, the ticks to the candidate's end and to the depth-close end,
+       and the far flags picked by the borrows
    * - Terms
      - Per link, 15 times each, the age left (``LINK_TIMEOUT`` minus the age,
        clamped at zero), the silence left (1,024 minus the silence count) and
@@ -1514,8 +1581,13 @@ Budgets
      - 1.6 per cycle at full occupancy
      - 2 per cycle
    * - Page writes
-     - about 0.1 full pages per cycle plus one partial page per chain
+     - about 0.1 full pages per cycle plus one last page per chain, which
+       carries the chain descriptor
      - 1 per cycle into the write path
+   * - Chain descriptor RAM
+     - three accesses per chain (write, lane read, release read), 1.5 per
+       cycle with backlogged 16-tick slices at 0.2 hits per tick
+     - 1 per cycle, one-port RAM
    * - Output
      - 51.2 bits per cycle of hits at full occupancy
      - 4 x 64 bits per 3.75 cycles = 68.3

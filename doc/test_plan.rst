@@ -251,7 +251,10 @@ line of ``dv/tests.list`` for each seed (``<name>_seed2``,
 ``tb_top_dead_resend``, ``tb_top_dead_time_ahead``,
 ``tb_top_dead_time_jump``, ``tb_top_dead_trig_armed``, ``tb_top_ecc``,
 ``tb_top_trig_ecc``, ``tb_top_hold_release_burst``,
-``tb_top_hold_unmasked``, ``tb_top_readmit_hold``,
+``tb_top_hold_unmasked``, ``tb_top_hold_long_silence``,
+``tb_top_hold_partial_silence``, ``tb_top_hold_addback_near``,
+``tb_top_hold_addback_far``, ``tb_top_hold_jump_commit``,
+``tb_top_readmit_hold``,
 ``tb_top_readmit_truncate``, ``tb_top_reconfig``, ``tb_top_truncate``, and
 the triggered-mode tests ``tb_top_trig_hold_bound``,
 ``tb_top_trig_overload``, ``tb_top_trig_page_cut``, ``tb_top_trig_rate`` and
@@ -343,7 +346,7 @@ counted and why these tests were chosen is described in
 
 The figures below were measured by the ``make coverage`` step of
 ``.ci/run`` on the 31 tests of ``dv/coverage/tests.list`` on a shared
-8-core machine, which took 13.0 minutes.
+8-core machine, which took 14.8 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -354,13 +357,13 @@ The figures below were measured by the ``make coverage`` step of
      - Measured
    * - Lines of the RTL
      - 90%
-     - 1,190 of 1,222 points (97.4%)
+     - 97.9%
    * - Branches of the RTL
      - 90%
-     - 1,451 of 1,470 points (98.7%)
+     - 99.2%
    * - Cover points of this plan
      - every point hit or listed
-     - 86 of 95 hit, the other 9 listed below
+     - 85 of 95 hit, the other 10 listed below
 
 The RTL points not reached are listed in ``build/coverage/uncovered.txt``
 after a run. Most lie in the link receiver's error handling, whose own
@@ -473,12 +476,18 @@ reason given, which ``dv/coverage/unreached.tsv`` repeats.
      - No selected test runs out of pages under a record that started
        before its slice closed. tb_top_adm_late_truncate does and is left
        out for its build cost.
+   * - ``cg_fill.cp_order.close_then_hold``
+     - The point is taken as fe_hold rising within 64 cycles after a slice
+       close. Only tb_top_reconfig_modes_seed2 showed it in the selection,
+       and it no longer does on this release's RTL. No other selected test
+       raises the hold that close to a close, and no test that does was
+       added to the selection.
    * - ``cg_fill.cp_order.hold_then_close``
      - The point is taken as fe_hold rising within 64 cycles before a
-       slice close. Only tb_top_reconfig_modes_seed2 shows the other
-       order in the selection. tb_top_adm_close_fill_hold fills the
-       buffer as a slice closes and reaches neither order, and
-       tb_top_adm_close_fill_truncate is left out for its build cost.
+       slice close. No selected test shows it.
+       tb_top_adm_close_fill_hold fills the buffer as a slice closes and
+       reaches neither order, and tb_top_adm_close_fill_truncate is left
+       out for its build cost.
    * - ``cg_flag.cp_event.forced``
      - No selected triggered test forces a close, which needs the buffer
        in overload.
@@ -907,17 +916,69 @@ may be newly raised then.
      - Under HOLD, 24 links at 0.6 hits per tick send about 3,500 ticks
        beyond a window of 512 ticks, after a run start 4,000 ticks behind
        the detector's clock or a 4,500-tick TIME jump, with pages and slots
-       to spare. No frame may be lost to a full receiver and every hit must
-       be placed while the window catches up.
+       to spare. No frame may be lost to a full receiver, and every hit must
+       be placed while the window catches up, apart from hits that the
+       window-depth close allowance lets be stale.
+   * - ``tb_top_hold_ahead_start_two_uplinks``, ``tb_top_hold_ahead_jump_two_uplinks``
+     - The same runs on two uplinks at line rate, so the slot ring can run
+       short during the catch-up. No frame may be lost to a full receiver.
+   * - ``tb_top_hold_ahead_short_slices``
+     - The run start with 16-tick slices and window 16, about 250 closes
+       behind. No frame may be lost to a full receiver.
+   * - ``tb_top_hold_ahead_long_slices``
+     - One open 4,096-tick slice, a run start 3,000 ticks behind and a TIME
+       jump of three slices. No frame may be lost to a full receiver.
+   * - ``tb_top_truncate_ahead_jump``, ``tb_top_truncate_ahead_jump_two_uplinks``
+     - The TIME jump under TRUNCATE on four uplinks and on two at line
+       rate. No frame may be lost to a full receiver, no slice may be
+       truncated unless overload may be set, and every dropped hit must
+       count as TRUNCATED.
+   * - ``tb_top_hold_ahead_jump_xoff``, ``tb_top_truncate_ahead_jump_xoff``
+     - The TIME jump with every uplink in XOFF for part of the catch-up.
+       Overload must stay set while links wait, and no frame may be lost to
+       a full receiver. Under TRUNCATE the waiting hits are dropped, counted
+       as TRUNCATED and flagged in one run of truncated slices.
    * - ``tb_top_hold_power_cycle``
      - Under HOLD with one open 4,096-tick slice, every link falls silent
        until dead, local time and the detector's clock move 12,000,000
        ticks on and the links resume, so 2,930 empty slices close one at a
        time. No frame may be lost to a full receiver.
+   * - ``tb_top_hold_long_silence``
+     - Under HOLD with 64-tick slices and window 4, every link falls silent
+       until dead and stays silent, with no TIME message, until the window
+       lies 300 slices behind local time, then resumes at 0.6 hits per
+       tick. No frame may be lost to a full receiver, and with no overload
+       entered every slice must close for the reason the model gives, so
+       every hit that waited beyond the window is placed.
+   * - ``tb_top_hold_partial_silence``
+     - Under HOLD, 20 of 24 links fall silent until dead while the other 4
+       keep the window moving by watermark, then resume. The silent links
+       are readmitted at the next close, and no hit may be lost.
+   * - ``tb_top_hold_addback_near``, ``tb_top_hold_addback_far``
+     - Under HOLD a commit adds back four links whose front ends run at 0.6
+       hits per tick outside the mask, at the nearest target that code 11
+       allows or 12 slices ahead. Their hits are MASKED before the target,
+       and none from the target's start on may be lost.
+   * - ``tb_top_hold_jump_commit``
+     - Under HOLD a commit from 64-tick to 128-tick slices is armed while
+       the window catches up after a 4,000-tick TIME jump, for a target that
+       the links have passed by 8 slices or more. Every record and EPOCH
+       must follow the new epoch from the target on, and no frame or hit may
+       be lost.
    * - ``tb_top_hold_backlog``
      - Under HOLD with 16-tick slices, only the slot ring sets overload in a
        9,500-cycle stall, and front ends that keep the hits made while held
        send them once hold falls. No frame may be lost to a full receiver.
+       The test reports each link's frames, overflows, hits, hold cycles and
+       bursts, and lists the frames missing from the records.
+   * - ``tb_top_hold_backlog_slice32``, ``tb_top_hold_backlog_two_uplinks``,
+       ``tb_top_hold_backlog_sparse``, ``tb_top_hold_backlog_pages``
+     - The same backlog with 32-tick slices and window 8, with two uplinks,
+       at one hit every 20 ticks, and with the page count instead of the
+       slot ring setting overload. No frame may be lost to a full receiver.
+   * - ``tb_top_hold_backlog_truncate``
+     - The same stalls under TRUNCATE. Every truncated slice must be allowed
+       by the admission monitor, and no frame may be lost.
 
 Gate-level tests
 ----------------
