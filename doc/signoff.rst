@@ -315,8 +315,8 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
    * - ``bw_slice_table``
      - ``cfg_st_*``, ``wm_st_*``, ``pa_st_*``, ``bm_chain_final*``,
        ``bm_st_*``, ``adm_st_*``, ``trig_st_*``, ``fmt_st_*``,
-       ``rtr_st_beyond*`` and ``rtr_st_drop_valid`` and ``_time`` come from
-       flops (register). ``rtr_st_open_ready``, ``rtr_st_close_ready`` and
+       ``rtr_st_beyond*``, ``rtr_st_far`` and ``rtr_st_drop_valid`` and
+       ``_time`` come from flops (register). ``rtr_st_open_ready``, ``rtr_st_close_ready`` and
        ``rtr_st_drop_busy`` are decoded in the router, ``us_st_rec_ready``
        and ``us_st_start_lane`` are the scheduler's lane pick, and
        ``us_st_last_beat`` is the uplink
@@ -432,25 +432,25 @@ Signal                     Driver                                    Arrival  Re
 ``adm_st_overload``        ``bw_admission.adm_st_overload``          191.3    ``bw_slice_table.adm_st_overload``          556     364.7
 ``apb_cfg_req``            ``bw_apb_bridge.apb_cfg_req``             131.9    ``bw_config.apb_cfg_req``                   556     424.1
 ``apb_cfg_req_valid``      ``bw_apb_bridge.apb_cfg_req_valid``       130.7    ``bw_config.apb_cfg_req_valid``             556     425.3
-``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          456.4    ``bw_formatter.bm_fmt_final``               834     377.6
-``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          456.4    ``bw_slice_table.bm_chain_final``           556     99.6
-``bm_chain_final_valid``   ``bw_buffer_mgr.bm_chain_final_valid``    254.0    ``bw_formatter.bm_fmt_final_valid``         556     302.0
-``bm_chain_final_valid``   ``bw_buffer_mgr.bm_chain_final_valid``    254.0    ``bw_slice_table.bm_chain_final_valid``     556     302.0
-``bm_fmt_req_ready``       ``bw_buffer_mgr.bm_fmt_req_ready``        411.2    ``bw_formatter.bm_fmt_req_ready``           834     422.8
-``bm_fmt_rsp``             ``bw_buffer_mgr.bm_fmt_rsp``              541.7    ``bw_formatter.bm_fmt_rsp``                 834     292.3
-``bm_fmt_rsp_valid``       ``bw_buffer_mgr.bm_fmt_rsp_valid``        272.3    ``bw_formatter.bm_fmt_rsp_valid``           556     283.7
-``bm_mon_ecc``             ``bw_buffer_mgr.bm_mon_ecc``              311.7    ``bw_monitor.bm_mon_ecc``                   556     244.3
-``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        371.5    ``bw_admission.bm_adm_used``                834     462.5
-``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        371.5    ``bw_config.bm_cfg_occupancy``              834     462.5
-``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        371.5    ``bw_monitor.bm_mon_occupancy``             834     462.5
-``bm_pa_page``             ``bw_buffer_mgr.bm_pa_page``              534.9    ``bw_page_assembly.bm_pa_page``             834     299.1
-``bm_pa_page_valid``       ``bw_buffer_mgr.bm_pa_page_valid``        443.1    ``bw_page_assembly.bm_pa_page_valid``       556     112.9
-``bm_pa_wr_ready``         ``bw_buffer_mgr.bm_pa_wr_ready``          199.6    ``bw_page_assembly.bm_pa_wr_ready``         556     356.4
-``bm_st_flush_slot``       ``bw_buffer_mgr.bm_st_flush_slot``        192.4    ``bw_slice_table.bm_st_flush_slot``         556     363.6
-``bm_st_flush_valid``      ``bw_buffer_mgr.bm_st_flush_valid``       216.5    ``bw_slice_table.bm_st_flush_valid``        556     339.5
-``bm_st_rel_done_slot``    ``bw_buffer_mgr.bm_st_rel_done_slot``     150.2    ``bw_slice_table.bm_st_rel_done_slot``      556     405.8
-``bm_st_rel_done_valid``   ``bw_buffer_mgr.bm_st_rel_done_valid``    165.5    ``bw_slice_table.bm_st_rel_done_valid``     556     390.5
-``bm_st_rel_ready``        ``bw_buffer_mgr.bm_st_rel_ready``         219.2    ``bw_slice_table.bm_st_rel_ready``          556     336.8
+``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          290.0    ``bw_formatter.bm_fmt_final``               834     544.0
+``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          290.0    ``bw_slice_table.bm_chain_final``           556     266.0
+``bm_chain_final_valid``   ``bw_buffer_mgr.bm_chain_final_valid``    322.1    ``bw_formatter.bm_fmt_final_valid``         556     233.9
+``bm_chain_final_valid``   ``bw_buffer_mgr.bm_chain_final_valid``    322.1    ``bw_slice_table.bm_chain_final_valid``     556     233.9
+``bm_fmt_req_ready``       ``bw_buffer_mgr.bm_fmt_req_ready``        491.5    ``bw_formatter.bm_fmt_req_ready``           834     342.5
+``bm_fmt_rsp``             ``bw_buffer_mgr.bm_fmt_rsp``              513.0    ``bw_formatter.bm_fmt_rsp``                 834     321.0
+``bm_fmt_rsp_valid``       ``bw_buffer_mgr.bm_fmt_rsp_valid``        284.5    ``bw_formatter.bm_fmt_rsp_valid``           556     271.5
+``bm_mon_ecc``             ``bw_buffer_mgr.bm_mon_ecc``              479.2    ``bw_monitor.bm_mon_ecc``                   556     76.8
+``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        526.8    ``bw_admission.bm_adm_used``                834     307.2
+``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        526.8    ``bw_config.bm_cfg_occupancy``              834     307.2
+``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        526.8    ``bw_monitor.bm_mon_occupancy``             834     307.2
+``bm_pa_page``             ``bw_buffer_mgr.bm_pa_page``              395.6    ``bw_page_assembly.bm_pa_page``             834     438.4
+``bm_pa_page_valid``       ``bw_buffer_mgr.bm_pa_page_valid``        421.9    ``bw_page_assembly.bm_pa_page_valid``       556     134.1
+``bm_pa_wr_ready``         ``bw_buffer_mgr.bm_pa_wr_ready``          226.0    ``bw_page_assembly.bm_pa_wr_ready``         556     330.0
+``bm_st_flush_slot``       ``bw_buffer_mgr.bm_st_flush_slot``        239.0    ``bw_slice_table.bm_st_flush_slot``         556     317.0
+``bm_st_flush_valid``      ``bw_buffer_mgr.bm_st_flush_valid``       191.2    ``bw_slice_table.bm_st_flush_valid``        556     364.8
+``bm_st_rel_done_slot``    ``bw_buffer_mgr.bm_st_rel_done_slot``     160.0    ``bw_slice_table.bm_st_rel_done_slot``      556     396.0
+``bm_st_rel_done_valid``   ``bw_buffer_mgr.bm_st_rel_done_valid``    183.0    ``bw_slice_table.bm_st_rel_done_valid``     556     373.0
+``bm_st_rel_ready``        ``bw_buffer_mgr.bm_st_rel_ready``         199.9    ``bw_slice_table.bm_st_rel_ready``          556     356.1
 ``cfg_apb_rsp``            ``bw_config.cfg_apb_rsp``                 190.6    ``bw_apb_bridge.cfg_apb_rsp``               556     365.4
 ``cfg_apb_rsp_valid``      ``bw_config.cfg_apb_rsp_valid``           141.9    ``bw_apb_bridge.cfg_apb_rsp_valid``         556     414.1
 ``cfg_bm_restart``         ``bw_config.cfg_bm_restart``              143.3    ``bw_buffer_mgr.cfg_bm_restart``            556     412.7
@@ -482,34 +482,35 @@ Signal                     Driver                                    Arrival  Re
 ``fmt_us_tvalid``          ``bw_formatter.fmt_us_tvalid``            182.6    ``bw_uplink_sched.fmt_us_tvalid``           556     373.4
 ``mon_cfg_rsp``            ``bw_monitor.mon_cfg_rsp``                234.3    ``bw_config.mon_cfg_rsp``                   834     599.7
 ``mon_cfg_rsp_valid``      ``bw_monitor.mon_cfg_rsp_valid``          147.1    ``bw_config.mon_cfg_rsp_valid``             834     686.9
-``pa_bm_page_take``        ``bw_page_assembly.pa_bm_page_take``      714.5    ``bw_buffer_mgr.pa_bm_page_take``           834     119.5
-``pa_bm_wr``               ``bw_page_assembly.pa_bm_wr``             902.1    ``bw_buffer_mgr.pa_bm_wr``                  1278    375.9
-``pa_bm_wr_valid``         ``bw_page_assembly.pa_bm_wr_valid``       286.4    ``bw_buffer_mgr.pa_bm_wr_valid``            556     269.6
-``pa_mon_event``           ``bw_page_assembly.pa_mon_event``         222.1    ``bw_monitor.pa_mon_event``                 556     333.9
-``pa_mon_valid``           ``bw_page_assembly.pa_mon_valid``         133.1    ``bw_monitor.pa_mon_valid``                 556     422.9
-``pa_rtr_ready``           ``bw_page_assembly.pa_rtr_ready``         189.0    ``bw_hit_router.pa_rtr_ready``              556     367.0
-``pa_st_chain_link``       ``bw_page_assembly.pa_st_chain_link``     162.3    ``bw_slice_table.pa_st_chain_link``         556     393.7
-``pa_st_chain_slot``       ``bw_page_assembly.pa_st_chain_slot``     157.3    ``bw_slice_table.pa_st_chain_slot``         556     398.7
-``pa_st_chain_valid``      ``bw_page_assembly.pa_st_chain_valid``    134.3    ``bw_slice_table.pa_st_chain_valid``        556     421.7
-``pa_st_page_slot``        ``bw_page_assembly.pa_st_page_slot``      167.1    ``bw_slice_table.pa_st_page_slot``          556     388.9
-``pa_st_page_valid``       ``bw_page_assembly.pa_st_page_valid``     143.7    ``bw_slice_table.pa_st_page_valid``         556     412.3
-``pa_st_trunc_slot``       ``bw_page_assembly.pa_st_trunc_slot``     228.5    ``bw_slice_table.pa_st_trunc_slot``         556     327.5
-``pa_st_trunc_valid``      ``bw_page_assembly.pa_st_trunc_valid``    149.9    ``bw_slice_table.pa_st_trunc_valid``        556     406.1
-``rtr_adm_waiting``        ``bw_hit_router.rtr_adm_waiting``         194.4    ``bw_admission.rtr_adm_waiting``            556     361.6
-``rtr_mon_event``          ``bw_hit_router.rtr_mon_event``           188.7    ``bw_monitor.rtr_mon_event``                556     367.3
-``rtr_mon_valid``          ``bw_hit_router.rtr_mon_valid``           173.2    ``bw_monitor.rtr_mon_valid``                556     382.8
-``rtr_pa_item``            ``bw_hit_router.rtr_pa_item``             184.3    ``bw_page_assembly.rtr_pa_item``            556     371.7
-``rtr_pa_valid``           ``bw_hit_router.rtr_pa_valid``            205.5    ``bw_page_assembly.rtr_pa_valid``           556     350.5
-``rtr_rx_ready``           ``bw_hit_router.rtr_rx_ready``            282.4    ``bw_link_rx.rtr_rx_ready``                 834     551.6
-``rtr_st_beyond``          ``bw_hit_router.rtr_st_beyond``           153.5    ``bw_slice_table.rtr_st_beyond``            556     402.5
-``rtr_st_beyond_tag``      ``bw_hit_router.rtr_st_beyond_tag``       174.2    ``bw_slice_table.rtr_st_beyond_tag``        556     381.8
-``rtr_st_close_ready``     ``bw_hit_router.rtr_st_close_ready``      458.1    ``bw_slice_table.rtr_st_close_ready``       834     375.9
-``rtr_st_drop_busy``       ``bw_hit_router.rtr_st_drop_busy``        587.1    ``bw_slice_table.rtr_st_drop_busy``         834     246.9
-``rtr_st_drop_time``       ``bw_hit_router.rtr_st_drop_time``        260.6    ``bw_slice_table.rtr_st_drop_time``         556     295.4
-``rtr_st_drop_valid``      ``bw_hit_router.rtr_st_drop_valid``       210.2    ``bw_slice_table.rtr_st_drop_valid``        556     345.8
-``rtr_st_open_ready``      ``bw_hit_router.rtr_st_open_ready``       292.7    ``bw_slice_table.rtr_st_open_ready``        834     541.3
-``rtr_wm_time``            ``bw_hit_router.rtr_wm_time``             253.6    ``bw_watermark.rtr_wm_time``                556     302.4
-``rtr_wm_valid``           ``bw_hit_router.rtr_wm_valid``            179.8    ``bw_watermark.rtr_wm_valid``               556     376.2
+``pa_bm_page_take``        ``bw_page_assembly.pa_bm_page_take``      708.8    ``bw_buffer_mgr.pa_bm_page_take``           834     125.2
+``pa_bm_wr``               ``bw_page_assembly.pa_bm_wr``             888.3    ``bw_buffer_mgr.pa_bm_wr``                  1278    389.7
+``pa_bm_wr_valid``         ``bw_page_assembly.pa_bm_wr_valid``       255.3    ``bw_buffer_mgr.pa_bm_wr_valid``            556     300.7
+``pa_mon_event``           ``bw_page_assembly.pa_mon_event``         237.5    ``bw_monitor.pa_mon_event``                 556     318.5
+``pa_mon_valid``           ``bw_page_assembly.pa_mon_valid``         136.1    ``bw_monitor.pa_mon_valid``                 556     419.9
+``pa_rtr_ready``           ``bw_page_assembly.pa_rtr_ready``         157.8    ``bw_hit_router.pa_rtr_ready``              556     398.2
+``pa_st_chain_link``       ``bw_page_assembly.pa_st_chain_link``     171.1    ``bw_slice_table.pa_st_chain_link``         556     384.9
+``pa_st_chain_slot``       ``bw_page_assembly.pa_st_chain_slot``     164.1    ``bw_slice_table.pa_st_chain_slot``         556     391.9
+``pa_st_chain_valid``      ``bw_page_assembly.pa_st_chain_valid``    132.0    ``bw_slice_table.pa_st_chain_valid``        556     424.0
+``pa_st_page_slot``        ``bw_page_assembly.pa_st_page_slot``      166.2    ``bw_slice_table.pa_st_page_slot``          556     389.8
+``pa_st_page_valid``       ``bw_page_assembly.pa_st_page_valid``     128.8    ``bw_slice_table.pa_st_page_valid``         556     427.2
+``pa_st_trunc_slot``       ``bw_page_assembly.pa_st_trunc_slot``     207.8    ``bw_slice_table.pa_st_trunc_slot``         556     348.2
+``pa_st_trunc_valid``      ``bw_page_assembly.pa_st_trunc_valid``    180.0    ``bw_slice_table.pa_st_trunc_valid``        556     376.0
+``rtr_adm_waiting``        ``bw_hit_router.rtr_adm_waiting``         181.2    ``bw_admission.rtr_adm_waiting``            556     374.8
+``rtr_mon_event``          ``bw_hit_router.rtr_mon_event``           202.8    ``bw_monitor.rtr_mon_event``                556     353.2
+``rtr_mon_valid``          ``bw_hit_router.rtr_mon_valid``           154.8    ``bw_monitor.rtr_mon_valid``                556     401.2
+``rtr_pa_item``            ``bw_hit_router.rtr_pa_item``             216.4    ``bw_page_assembly.rtr_pa_item``            556     339.6
+``rtr_pa_valid``           ``bw_hit_router.rtr_pa_valid``            209.6    ``bw_page_assembly.rtr_pa_valid``           556     346.4
+``rtr_rx_ready``           ``bw_hit_router.rtr_rx_ready``            274.2    ``bw_link_rx.rtr_rx_ready``                 834     559.8
+``rtr_st_beyond``          ``bw_hit_router.rtr_st_beyond``           153.0    ``bw_slice_table.rtr_st_beyond``            556     403.0
+``rtr_st_beyond_tag``      ``bw_hit_router.rtr_st_beyond_tag``       175.8    ``bw_slice_table.rtr_st_beyond_tag``        556     380.2
+``rtr_st_close_ready``     ``bw_hit_router.rtr_st_close_ready``      327.3    ``bw_slice_table.rtr_st_close_ready``       834     506.7
+``rtr_st_drop_busy``       ``bw_hit_router.rtr_st_drop_busy``        352.8    ``bw_slice_table.rtr_st_drop_busy``         834     481.2
+``rtr_st_drop_time``       ``bw_hit_router.rtr_st_drop_time``        285.5    ``bw_slice_table.rtr_st_drop_time``         556     270.5
+``rtr_st_drop_valid``      ``bw_hit_router.rtr_st_drop_valid``       188.0    ``bw_slice_table.rtr_st_drop_valid``        556     368.0
+``rtr_st_far``             ``bw_hit_router.rtr_st_far``              144.7    ``bw_slice_table.rtr_st_far``               556     411.3
+``rtr_st_open_ready``      ``bw_hit_router.rtr_st_open_ready``       454.1    ``bw_slice_table.rtr_st_open_ready``        834     379.9
+``rtr_wm_time``            ``bw_hit_router.rtr_wm_time``             247.1    ``bw_watermark.rtr_wm_time``                556     308.9
+``rtr_wm_valid``           ``bw_hit_router.rtr_wm_valid``            147.3    ``bw_watermark.rtr_wm_valid``               556     408.7
 ``rx_adm_level``           ``bw_link_rx.rx_adm_level``               143.5    ``bw_admission.rx_adm_level``               556     412.5
 ``rx_mon_counters``        ``bw_link_rx.rx_mon_counters``            200.3    ``bw_monitor.rx_mon_counters``              556     355.7
 ``rx_mon_events``          ``bw_link_rx.rx_mon_events``              209.2    ``bw_monitor.rx_mon_events``                556     346.8
@@ -519,52 +520,52 @@ Signal                     Driver                                    Arrival  Re
 ``rx_wm_activity``         ``bw_link_rx.rx_wm_activity``             373.5    ``bw_watermark.rx_wm_activity``             556     182.5
 ``rx_wm_age``              ``bw_link_rx.rx_wm_age``                  163.8    ``bw_watermark.rx_wm_age``                  556     392.2
 ``rx_wm_capture``          ``bw_link_rx.rx_wm_capture``              146.6    ``bw_watermark.rx_wm_capture``              556     409.4
-``st_adm_active``          ``bw_slice_table.st_adm_active``          307.1    ``bw_admission.st_adm_active``              834     526.9
-``st_adm_drainable``       ``bw_slice_table.st_adm_drainable``       691.9    ``bw_admission.st_adm_drainable``           834     142.1
-``st_adm_drop_ahead``      ``bw_slice_table.st_adm_drop_ahead``      206.5    ``bw_admission.st_adm_drop_ahead``          556     349.5
-``st_adm_forced``          ``bw_slice_table.st_adm_forced``          198.6    ``bw_admission.st_adm_forced``              834     635.4
-``st_adm_free_slots``      ``bw_slice_table.st_adm_free_slots``      369.3    ``bw_admission.st_adm_free_slots``          834     464.7
-``st_adm_set``             ``bw_slice_table.st_adm_set``             243.3    ``bw_admission.st_adm_set``                 556     312.7
-``st_adm_truncated``       ``bw_slice_table.st_adm_truncated``       192.9    ``bw_admission.st_adm_truncated``           834     641.1
-``st_bm_rel``              ``bw_slice_table.st_bm_rel``              288.6    ``bw_buffer_mgr.st_bm_rel``                 556     267.4
-``st_bm_rel_valid``        ``bw_slice_table.st_bm_rel_valid``        243.8    ``bw_buffer_mgr.st_bm_rel_valid``           556     312.2
-``st_cfg_arm_accepted``    ``bw_slice_table.st_cfg_arm_accepted``    165.0    ``bw_config.st_cfg_arm_accepted``           834     669.0
-``st_cfg_arm_accepted``    ``bw_slice_table.st_cfg_arm_accepted``    165.0    ``bw_hit_router.st_cfg_arm_accepted``       556     391.0
-``st_cfg_arm_done``        ``bw_slice_table.st_cfg_arm_done``        142.2    ``bw_config.st_cfg_arm_done``               834     691.8
-``st_cfg_arm_done``        ``bw_slice_table.st_cfg_arm_done``        142.2    ``bw_hit_router.st_cfg_arm_done``           556     413.8
-``st_cfg_arm_reason``      ``bw_slice_table.st_cfg_arm_reason``      187.5    ``bw_config.st_cfg_arm_reason``             834     646.5
-``st_cfg_status``          ``bw_slice_table.st_cfg_status``          284.1    ``bw_config.st_cfg_status``                 834     549.9
-``st_cfg_trig_busy``       ``bw_slice_table.st_cfg_trig_busy``       174.6    ``bw_config.st_cfg_trig_busy``              834     659.4
-``st_fmt_done``            ``bw_slice_table.st_fmt_done``            249.2    ``bw_formatter.st_fmt_done``                556     306.8
-``st_fmt_done_valid``      ``bw_slice_table.st_fmt_done_valid``      150.6    ``bw_formatter.st_fmt_done_valid``          556     405.4
-``st_fmt_view``            ``bw_slice_table.st_fmt_view``            309.6    ``bw_formatter.st_fmt_view``                556     246.4
-``st_mon_latency_ticks``   ``bw_slice_table.st_mon_latency_ticks``   197.1    ``bw_monitor.st_mon_latency_ticks``         556     358.9
-``st_mon_latency_valid``   ``bw_slice_table.st_mon_latency_valid``   146.4    ``bw_monitor.st_mon_latency_valid``         556     409.6
-``st_rtr_armed_mask``      ``bw_slice_table.st_rtr_armed_mask``      359.9    ``bw_hit_router.st_rtr_armed_mask``         834     474.1
-``st_rtr_close_slot``      ``bw_slice_table.st_rtr_close_slot``      249.8    ``bw_hit_router.st_rtr_close_slot``         556     306.2
-``st_rtr_close_valid``     ``bw_slice_table.st_rtr_close_valid``     200.8    ``bw_hit_router.st_rtr_close_valid``        556     355.2
-``st_rtr_drop_waiting``    ``bw_slice_table.st_rtr_drop_waiting``    160.9    ``bw_hit_router.st_rtr_drop_waiting``       556     395.1
-``st_rtr_next_mask``       ``bw_slice_table.st_rtr_next_mask``       338.8    ``bw_hit_router.st_rtr_next_mask``          556     217.2
-``st_rtr_open``            ``bw_slice_table.st_rtr_open``            249.8    ``bw_hit_router.st_rtr_open``               556     306.2
-``st_rtr_open_valid``      ``bw_slice_table.st_rtr_open_valid``      226.8    ``bw_hit_router.st_rtr_open_valid``         556     329.2
-``st_rtr_run_start_time``  ``bw_slice_table.st_rtr_run_start_time``  205.0    ``bw_hit_router.st_rtr_run_start_time``     556     351.0
-``st_rtr_running``         ``bw_slice_table.st_rtr_running``         277.2    ``bw_hit_router.st_rtr_running``            834     556.8
-``st_rtr_started``         ``bw_slice_table.st_rtr_started``         224.8    ``bw_hit_router.st_rtr_started``            556     331.2
-``st_rtr_window_tag``      ``bw_slice_table.st_rtr_window_tag``      235.0    ``bw_hit_router.st_rtr_window_tag``         556     321.0
-``st_trig_ev_ready``       ``bw_slice_table.st_trig_ev_ready``       805.6    ``bw_trigger_matcher.st_trig_ev_ready``     834     28.4
-``st_trig_keep_id``        ``bw_slice_table.st_trig_keep_id``        293.4    ``bw_trigger_matcher.st_trig_keep_id``      556     262.6
-``st_trig_look``           ``bw_slice_table.st_trig_look``           276.0    ``bw_trigger_matcher.st_trig_look``         556     280.0
-``st_trig_running``        ``bw_slice_table.st_trig_running``        277.0    ``bw_trigger_matcher.st_trig_running``      834     557.0
-``st_trig_start``          ``bw_slice_table.st_trig_start``          657.3    ``bw_trigger_matcher.st_trig_start``        834     176.7
-``st_us_rec``              ``bw_slice_table.st_us_rec``              391.4    ``bw_uplink_sched.st_us_rec``               556     164.6
-``st_us_rec_valid``        ``bw_slice_table.st_us_rec_valid``        585.7    ``bw_uplink_sched.st_us_rec_valid``         556     -29.7
-``st_wm_cand``             ``bw_slice_table.st_wm_cand``             629.1    ``bw_watermark.st_wm_cand``                 1278    648.9
-``st_wm_cand_valid``       ``bw_slice_table.st_wm_cand_valid``       586.4    ``bw_watermark.st_wm_cand_valid``           834     247.6
-``st_wm_oldest``           ``bw_slice_table.st_wm_oldest``           730.7    ``bw_watermark.st_wm_oldest``               834     103.3
-``st_wm_oldest_valid``     ``bw_slice_table.st_wm_oldest_valid``     606.8    ``bw_watermark.st_wm_oldest_valid``         834     227.2
-``st_wm_run_start``        ``bw_slice_table.st_wm_run_start``        657.4    ``bw_link_rx.st_rx_run_start``              834     176.6
-``st_wm_run_start``        ``bw_slice_table.st_wm_run_start``        657.4    ``bw_watermark.st_wm_run_start``            834     176.6
-``st_wm_running``          ``bw_slice_table.st_wm_running``          277.0    ``bw_watermark.st_wm_running``              834     557.0
+``st_adm_active``          ``bw_slice_table.st_adm_active``          328.6    ``bw_admission.st_adm_active``              834     505.4
+``st_adm_drainable``       ``bw_slice_table.st_adm_drainable``       706.2    ``bw_admission.st_adm_drainable``           834     127.8
+``st_adm_drop_ahead``      ``bw_slice_table.st_adm_drop_ahead``      243.4    ``bw_admission.st_adm_drop_ahead``          556     312.6
+``st_adm_forced``          ``bw_slice_table.st_adm_forced``          177.0    ``bw_admission.st_adm_forced``              834     657.0
+``st_adm_free_slots``      ``bw_slice_table.st_adm_free_slots``      373.8    ``bw_admission.st_adm_free_slots``          834     460.2
+``st_adm_set``             ``bw_slice_table.st_adm_set``             260.5    ``bw_admission.st_adm_set``                 556     295.5
+``st_adm_truncated``       ``bw_slice_table.st_adm_truncated``       161.8    ``bw_admission.st_adm_truncated``           834     672.2
+``st_bm_rel``              ``bw_slice_table.st_bm_rel``              313.1    ``bw_buffer_mgr.st_bm_rel``                 556     242.9
+``st_bm_rel_valid``        ``bw_slice_table.st_bm_rel_valid``        256.6    ``bw_buffer_mgr.st_bm_rel_valid``           556     299.4
+``st_cfg_arm_accepted``    ``bw_slice_table.st_cfg_arm_accepted``    175.8    ``bw_config.st_cfg_arm_accepted``           834     658.2
+``st_cfg_arm_accepted``    ``bw_slice_table.st_cfg_arm_accepted``    175.8    ``bw_hit_router.st_cfg_arm_accepted``       556     380.2
+``st_cfg_arm_done``        ``bw_slice_table.st_cfg_arm_done``        148.5    ``bw_config.st_cfg_arm_done``               834     685.5
+``st_cfg_arm_done``        ``bw_slice_table.st_cfg_arm_done``        148.5    ``bw_hit_router.st_cfg_arm_done``           556     407.5
+``st_cfg_arm_reason``      ``bw_slice_table.st_cfg_arm_reason``      267.0    ``bw_config.st_cfg_arm_reason``             834     567.0
+``st_cfg_status``          ``bw_slice_table.st_cfg_status``          299.7    ``bw_config.st_cfg_status``                 834     534.3
+``st_cfg_trig_busy``       ``bw_slice_table.st_cfg_trig_busy``       256.6    ``bw_config.st_cfg_trig_busy``              834     577.4
+``st_fmt_done``            ``bw_slice_table.st_fmt_done``            300.1    ``bw_formatter.st_fmt_done``                556     255.9
+``st_fmt_done_valid``      ``bw_slice_table.st_fmt_done_valid``      143.1    ``bw_formatter.st_fmt_done_valid``          556     412.9
+``st_fmt_view``            ``bw_slice_table.st_fmt_view``            259.0    ``bw_formatter.st_fmt_view``                556     297.0
+``st_mon_latency_ticks``   ``bw_slice_table.st_mon_latency_ticks``   213.5    ``bw_monitor.st_mon_latency_ticks``         556     342.5
+``st_mon_latency_valid``   ``bw_slice_table.st_mon_latency_valid``   154.7    ``bw_monitor.st_mon_latency_valid``         556     401.3
+``st_rtr_armed_mask``      ``bw_slice_table.st_rtr_armed_mask``      444.4    ``bw_hit_router.st_rtr_armed_mask``         834     389.6
+``st_rtr_close_slot``      ``bw_slice_table.st_rtr_close_slot``      265.0    ``bw_hit_router.st_rtr_close_slot``         556     291.0
+``st_rtr_close_valid``     ``bw_slice_table.st_rtr_close_valid``     180.5    ``bw_hit_router.st_rtr_close_valid``        556     375.5
+``st_rtr_drop_waiting``    ``bw_slice_table.st_rtr_drop_waiting``    194.9    ``bw_hit_router.st_rtr_drop_waiting``       556     361.1
+``st_rtr_next_mask``       ``bw_slice_table.st_rtr_next_mask``       261.7    ``bw_hit_router.st_rtr_next_mask``          556     294.3
+``st_rtr_open``            ``bw_slice_table.st_rtr_open``            240.3    ``bw_hit_router.st_rtr_open``               556     315.7
+``st_rtr_open_valid``      ``bw_slice_table.st_rtr_open_valid``      275.4    ``bw_hit_router.st_rtr_open_valid``         556     280.6
+``st_rtr_run_start_time``  ``bw_slice_table.st_rtr_run_start_time``  176.4    ``bw_hit_router.st_rtr_run_start_time``     556     379.6
+``st_rtr_running``         ``bw_slice_table.st_rtr_running``         300.0    ``bw_hit_router.st_rtr_running``            834     534.0
+``st_rtr_started``         ``bw_slice_table.st_rtr_started``         231.7    ``bw_hit_router.st_rtr_started``            556     324.3
+``st_rtr_window_tag``      ``bw_slice_table.st_rtr_window_tag``      223.3    ``bw_hit_router.st_rtr_window_tag``         556     332.7
+``st_trig_ev_ready``       ``bw_slice_table.st_trig_ev_ready``       826.3    ``bw_trigger_matcher.st_trig_ev_ready``     834     7.7
+``st_trig_keep_id``        ``bw_slice_table.st_trig_keep_id``        342.7    ``bw_trigger_matcher.st_trig_keep_id``      556     213.3
+``st_trig_look``           ``bw_slice_table.st_trig_look``           346.9    ``bw_trigger_matcher.st_trig_look``         556     209.1
+``st_trig_running``        ``bw_slice_table.st_trig_running``        299.9    ``bw_trigger_matcher.st_trig_running``      834     534.1
+``st_trig_start``          ``bw_slice_table.st_trig_start``          719.3    ``bw_trigger_matcher.st_trig_start``        834     114.7
+``st_us_rec``              ``bw_slice_table.st_us_rec``              298.9    ``bw_uplink_sched.st_us_rec``               556     257.1
+``st_us_rec_valid``        ``bw_slice_table.st_us_rec_valid``        261.3    ``bw_uplink_sched.st_us_rec_valid``         556     294.7
+``st_wm_cand``             ``bw_slice_table.st_wm_cand``             633.0    ``bw_watermark.st_wm_cand``                 1278    645.0
+``st_wm_cand_valid``       ``bw_slice_table.st_wm_cand_valid``       532.5    ``bw_watermark.st_wm_cand_valid``           834     301.5
+``st_wm_oldest``           ``bw_slice_table.st_wm_oldest``           733.4    ``bw_watermark.st_wm_oldest``               834     100.6
+``st_wm_oldest_valid``     ``bw_slice_table.st_wm_oldest_valid``     698.6    ``bw_watermark.st_wm_oldest_valid``         834     135.4
+``st_wm_run_start``        ``bw_slice_table.st_wm_run_start``        718.6    ``bw_link_rx.st_rx_run_start``              834     115.4
+``st_wm_run_start``        ``bw_slice_table.st_wm_run_start``        718.6    ``bw_watermark.st_wm_run_start``            834     115.4
+``st_wm_running``          ``bw_slice_table.st_wm_running``          300.4    ``bw_watermark.st_wm_running``              834     533.6
 ``tbase_local_time``       ``bw_timebase.tbase_local_time``          283.3    ``bw_link_rx.tbase_rx_local_time``          834     550.7
 ``tbase_local_time``       ``bw_timebase.tbase_local_time``          283.3    ``bw_slice_table.tbase_st_local_time``      834     550.7
 ``tbase_local_time``       ``bw_timebase.tbase_local_time``          283.3    ``bw_trigger_matcher.tbase_local_time``     834     550.7
@@ -583,16 +584,16 @@ Signal                     Driver                                    Arrival  Re
 ``us_fmt_tready``          ``bw_uplink_sched.us_fmt_tready``         201.7    ``bw_formatter.us_fmt_tready``              556     354.3
 ``us_st_last_beat``        ``bw_uplink_sched.us_st_last_beat``       793.7    ``bw_slice_table.us_st_last_beat``          834     40.3
 ``us_st_rec_ready``        ``bw_uplink_sched.us_st_rec_ready``       747.5    ``bw_slice_table.us_st_rec_ready``          834     86.5
-``wm_adm_passed``          ``bw_watermark.wm_adm_passed``            184.6    ``bw_admission.wm_adm_passed``              556     371.4
-``wm_cfg_dead_mask``       ``bw_watermark.wm_cfg_dead_mask``         302.6    ``bw_admission.wm_adm_dead``                556     253.4
-``wm_cfg_dead_mask``       ``bw_watermark.wm_cfg_dead_mask``         302.6    ``bw_config.wm_cfg_dead_mask``              834     531.4
-``wm_mon_timeout``         ``bw_watermark.wm_mon_timeout``           206.8    ``bw_monitor.wm_mon_timeout``               556     349.2
-``wm_st_close_id``         ``bw_watermark.wm_st_close_id``           165.0    ``bw_slice_table.wm_st_close_id``           556     391.0
-``wm_st_close_valid``      ``bw_watermark.wm_st_close_valid``        155.2    ``bw_slice_table.wm_st_close_valid``        556     400.8
-``wm_st_dead_mask``        ``bw_watermark.wm_st_dead_mask``          302.6    ``bw_slice_table.wm_st_dead_mask``          556     253.4
-``wm_st_forecast``         ``bw_watermark.wm_st_forecast``           164.0    ``bw_slice_table.wm_st_forecast``           556     392.0
-``wm_st_forecast_id``      ``bw_watermark.wm_st_forecast_id``        144.4    ``bw_slice_table.wm_st_forecast_id``        556     411.6
-``wm_st_forecast_valid``   ``bw_watermark.wm_st_forecast_valid``     147.4    ``bw_slice_table.wm_st_forecast_valid``     556     408.6
+``wm_adm_passed``          ``bw_watermark.wm_adm_passed``            189.3    ``bw_admission.wm_adm_passed``              556     366.7
+``wm_cfg_dead_mask``       ``bw_watermark.wm_cfg_dead_mask``         356.8    ``bw_admission.wm_adm_dead``                556     199.2
+``wm_cfg_dead_mask``       ``bw_watermark.wm_cfg_dead_mask``         356.8    ``bw_config.wm_cfg_dead_mask``              834     477.2
+``wm_mon_timeout``         ``bw_watermark.wm_mon_timeout``           199.9    ``bw_monitor.wm_mon_timeout``               556     356.1
+``wm_st_close_id``         ``bw_watermark.wm_st_close_id``           142.7    ``bw_slice_table.wm_st_close_id``           556     413.3
+``wm_st_close_valid``      ``bw_watermark.wm_st_close_valid``        147.6    ``bw_slice_table.wm_st_close_valid``        556     408.4
+``wm_st_dead_mask``        ``bw_watermark.wm_st_dead_mask``          356.6    ``bw_slice_table.wm_st_dead_mask``          556     199.4
+``wm_st_forecast``         ``bw_watermark.wm_st_forecast``           161.6    ``bw_slice_table.wm_st_forecast``           556     394.4
+``wm_st_forecast_id``      ``bw_watermark.wm_st_forecast_id``        152.8    ``bw_slice_table.wm_st_forecast_id``        556     403.2
+``wm_st_forecast_valid``   ``bw_watermark.wm_st_forecast_valid``     140.8    ``bw_slice_table.wm_st_forecast_valid``     556     415.2
 =========================  ========================================  =======  ==========================================  ======  ======
 
 .. end generated budget table
@@ -675,51 +676,55 @@ Unit                    Cells after synthesis  Cells after layout  Cell area (um
 ======================  =====================  ==================  ===============  ===========  ========  =======  ========  =======  ===  ===========  ==============  ===================  ========  ======  ===========
 ``bw_admission``        923                    1,452               173.0            63.4%        378.8     51.5     309.3     30.5     0    624.7        793.9           486.9                passes    proved  passes
 ``bw_apb_bridge``       569                    867                 107.5            62.7%        701.1     40.1     774.7     24.1     0    80.1         795.6           755.9                passes    proved  passes
-``bw_buffer_mgr``       71,006                 194,401             235,546.4        36.2%        124.7     50.7     84.5      11.8     0    719.0        692.8           443.1                passes    proved  passes
+``bw_buffer_mgr``       70,818                 200,035             235,961.6        36.3%        90.5      72.2     56.2      18.9     0    698.6        692.1           448.0                passes    proved  passes
 ``bw_config``           3,706                  4,937               654.8            57.9%        179.7     42.1     189.9     33.9     0    669.8        792.0           464.8                passes    proved  passes
 ``bw_formatter``        40,398                 46,195              6,624.9          53.7%        170.5     52.6     201.2     28.3     0    667.5        781.3           462.4                passes    proved  passes
-``bw_hit_router``       35,082                 42,455              5,836.0          55.1%        112.4     40.0     27.5      26.1     0    667.6        780.7           460.9                passes    proved  passes
+``bw_hit_router``       36,620                 44,816              6,129.8          55.5%        163.4     43.4     20.2      23.2     0    670.9        785.7           464.3                passes    proved  passes
 ``bw_link_rx``          15,686                 17,868              2,483.9          53.8%        354.6     49.6     313.5     31.8     0    669.8        783.8           460.1                passes    proved  passes
 ``bw_monitor``          36,142                 45,852              7,103.9          55.4%        148.2     14.9     41.8      28.2     0    673.8        779.4           455.7                passes    proved  passes
-``bw_page_assembly``    94,707                 113,217             15,960.1         55.0%        103.9     74.5     193.5     33.0     0    668.9        803.3           479.4                passes    proved  passes
-``bw_slice_table``      64,181                 78,952              11,042.8         55.5%        27.4      48.7     129.7     29.5     0    672.3        782.4           460.2                passes    proved  passes
+``bw_page_assembly``    93,676                 111,054             15,692.1         54.7%        117.7     72.1     198.3     33.5     0    668.8        803.6           476.0                passes    proved  passes
+``bw_slice_table``      64,365                 78,607              11,017.5         55.4%        6.7       48.8     137.0     28.8     0    670.4        787.9           468.0                passes    proved  passes
 ``bw_timebase``         975                    1,355               169.5            59.7%        102.6     43.5     240.4     31.2     0    616.7        794.8           491.1                passes    proved  passes
 ``bw_trigger_matcher``  16,601                 19,230              2,778.6          54.1%        105.5     22.0     179.6     29.5     0    672.0        780.7           457.8                passes    proved  passes
 ``bw_uplink_sched``     1,869                  2,510               317.9            58.7%        39.3      44.9     76.7      27.6     0    646.1        786.7           471.1                passes    proved  passes
-``bw_watermark``        44,087                 51,997              7,477.3          54.1%        37.7      38.4     35.9      24.5     0    670.4        775.2           462.2                passes    proved  passes
+``bw_watermark``        44,826                 52,993              7,628.6          54.0%        47.5      42.9     28.5      22.5     0    670.4        773.9           457.0                passes    proved  passes
 ======================  =====================  ==================  ===============  ===========  ========  =======  ========  =======  ===  ===========  ==============  ===================  ========  ======  ===========
 
 .. end generated results table
 
 The table was generated from layouts of this release's RTL by one
-``make pnr`` over all 14 units, after which the link receiver was laid out
-again for its last RTL change and the table generated again. In this
-release the RTL of admission control, the APB bridge, the slice table and
-the link receiver changed, and so did the constraints of the APB bridge.
-The other ten units reproduced their previous rows to the last digit.
+``make pnr`` over all 14 units, after which the router and page assembly
+were laid out again for their last RTL change and the table generated
+again. In this release the RTL of page assembly, the buffer manager, the
+router and the slice table changed, and so did the constraints of the
+router and the slice table, which now budget the far slide request. The
+package changed too, so every unit was laid out again, and the other ten
+units reproduced the rows of their previous layouts to the last digit.
 
 Every unit of ``PNR_UNITS`` routed every net with no DRC violation, met
 setup and hold at both corners, was proved equal to its RTL, and passed the
-reset check (``make pnr``). The own trees of the units take 81 ps (APB
-bridge) to 719 ps (buffer manager) at WC after clock tree synthesis. After
-routing, the flops sit between 692.8 ps (buffer manager) and 803.3 ps (page
+reset check (``make pnr``). The own trees of the units take 80 ps (APB
+bridge) to 699 ps (buffer manager) at WC after clock tree synthesis. After
+routing, the flops sit between 692.1 ps (buffer manager) and 803.6 ps (page
 assembly) at WC, so the top must balance the units to within that spread
 or the budgets move with it. The small units fill more of their core than
 the 50% asked for, because the tap cells and the port buffers are a larger
 share of a small die.
 
 The budget check between units ran over the layouts of all 14 units of
-this release (``make pnr``) and found 11 signals below the wire allowance,
-12 failures because ``us_fmt_start_valid`` also reaches the slice table as
-``us_st_start_lane``. Most of them pass through a unit from one of its
-inputs to an output in the same cycle, so the arrival includes the input
-budget, which the third-of-a-cycle register class made 139 ps later. For
-the signals that also failed with the previous release's layouts, the path
-and the side that forms it were traced on those layouts, and no class fits
-both the driver's arrival with the wire allowance and the receiver's own
-path from the port, so each needs an RTL change (a flop on one side of the
-port). The paths of the three signals that fail for the first time were not
-traced. ``rx_wm_activity``, ``st_trig_start`` and ``st_wm_run_start``, which
+this release (``make pnr``) and found 12 signals below the wire allowance,
+14 failures because ``us_fmt_start_valid`` also reaches the slice table as
+``us_st_start_lane`` and ``st_wm_run_start`` reaches both the receivers and
+the tracker. No signal arrives after its budget. Most of them pass through
+a unit from one of its inputs to an output in the same cycle, so the
+arrival includes the input budget, which the third-of-a-cycle register
+class made 139 ps later. For the signals that also failed with earlier
+layouts, the path and the side that forms it were traced on those layouts,
+and no class fits both the driver's arrival with the wire allowance and the
+receiver's own path from the port, so each needs an RTL change (a flop on
+one side of the port). The paths of ``bm_mon_ecc``, ``st_adm_drainable``,
+``st_trig_start``, ``st_wm_oldest_valid`` and ``st_wm_run_start`` were not
+traced. ``bm_chain_final``, ``st_us_rec`` and ``st_us_rec_valid``, which
 failed before, now meet the allowance.
 
 .. list-table:: Signals below the wire allowance (``make pnr``, ps at WC)
@@ -728,35 +733,35 @@ failed before, now meet the allowance.
    * - Signal
      - Arrival / budget
      - Formed by
-   * - ``bm_chain_final`` to the slice table
-     - 456.4 / 556
-     - The buffer manager's ``bm_chain_final`` register, whose output crosses
-       its die. The logic class fits the formatter lane, but the slice
-       table's layout with it missed setup at ``st_trig_ev_ready``.
+   * - ``bm_mon_ecc``
+     - 479.2 / 556
+     - Not traced
    * - ``bm_pa_page_valid``
-     - 443.1 / 556
+     - 421.9 / 556
      - ``u_free.head_valid_q`` across the buffer manager's die, into page
        assembly's take logic
    * - ``pa_bm_page_take``
-     - 714.5 / 834
+     - 708.8 / 834
      - Page assembly's take logic, in a loop of one cycle through both units
    * - ``st_adm_drainable``
-     - 691.9 / 834
+     - 706.2 / 834
      - Not traced
    * - ``st_trig_ev_ready``
-     - 805.6 / 834
+     - 826.3 / 834
      - The slice table's logic, from the tracker's forecast flops through
        ``wm_st_forecast_id``
-   * - ``st_us_rec``
-     - 391.4 / 556
-     - Not traced. It misses the allowance by 2.4 ps.
-   * - ``st_us_rec_valid``
-     - 585.7 / 556
-     - Not traced. It arrived at 406.9 ps in the previous layout of the
-       slice table, from ``u_slots.rec_valid_q``.
+   * - ``st_trig_start``
+     - 719.3 / 834
+     - Not traced
    * - ``st_wm_oldest``
-     - 730.7 / 834
+     - 733.4 / 834
      - The slice table's logic, from ``u_window.oldest_id_q``
+   * - ``st_wm_oldest_valid``
+     - 698.6 / 834
+     - Not traced
+   * - ``st_wm_run_start`` to the receivers and the tracker
+     - 718.6 / 834
+     - Not traced
    * - ``us_fmt_start_valid`` to the formatter lanes and the slice table
      - 750.5 / 834
      - The scheduler's lane pick, from the slice table's record flops
@@ -802,8 +807,10 @@ The same floorplan with that hook and the third-of-a-cycle input budget of
 the register class passed every check of its own layout. Its routed tree
 put the flops at 709.7 ps at WC, where the estimate after clock tree
 synthesis had put them at 800 ps, and at 448.9 ps at BC. The last hold
-repair found 303 failing ends and added 1,537 hold buffers. The final layout below adds the logic class on
-five outputs, which changes only their output delays.
+repair found 303 failing ends and added 1,537 hold buffers. Later layouts
+added the logic class on five outputs, which changes only their output
+delays. The final layout below is of this release's RTL, in which a chain's
+last page and its descriptor arrive as one write.
 
 .. list-table:: Buffer manager, final layout (``make pnr UNIT=bw_buffer_mgr``)
    :header-rows: 1
@@ -811,25 +818,25 @@ five outputs, which changes only their output delays.
    * - Figure
      - Result
    * - Cells
-     - 71,006 after synthesis, 194,401 after layout
+     - 70,818 after synthesis, 200,035 after layout
    * - Cell area
-     - 235,546.4 um², 36.2% of the core (macros included)
+     - 235,961.6 um², 36.3% of the core (macros included)
    * - Worst setup slack
-     - 124.7 ps at WC, 84.5 ps at BC
+     - 90.5 ps at WC, 56.2 ps at BC
    * - Worst hold slack
-     - 50.7 ps at WC, 11.8 ps at BC
+     - 72.2 ps at WC, 18.9 ps at BC
    * - Routing
-     - 131,136 signal nets routed, none unrouted, no DRC violation in
+     - 136,773 signal nets routed, none unrouted, no DRC violation in
        either of the router's reports
    * - Ports
      - Every port has a timed maximum and minimum path
    * - Own clock tree
-     - 719.0 ps at WC after clock tree synthesis, so the top's tree ahead of
-       the unit takes 81.0 ps
+     - 698.6 ps at WC after clock tree synthesis, so the top's tree ahead of
+       the unit takes 101.4 ps
    * - Routed tree
-     - Flops at 692.8 ps at WC and 443.1 ps at BC, where ``clk_top`` and
-       ``clk_top_hold`` are placed. The last hold repair found 14 failing
-       ends and added 839 hold buffers.
+     - Flops at 692.1 ps at WC and 448.0 ps at BC, where ``clk_top`` and
+       ``clk_top_hold`` are placed. The last hold repair found 112 failing
+       ends and added 945 hold buffers.
    * - Equivalence proof
      - Proved
    * - Reset check
@@ -843,8 +850,8 @@ five outputs, which changes only their output delays.
    * - Test
      - Result
    * - ``tb_gls_stream``
-     - Passes on the netlist of the final RTL. 10 records and 1,239 hits
-       match the model, in 523 s of run time on a loaded machine.
+     - Passes on the netlist of the final RTL. 10 records and 1,183 hits
+       match the model, in 110 s of run time on a loaded machine.
    * - ``tb_gls_reset``
      - Passes. Every control output is known from the release of reset on,
        and the identity read returns its value.

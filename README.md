@@ -51,9 +51,15 @@ These work in this release and are covered by the tests named in
   open with, including an armed commit's mask, and every hit that waits
   beyond the window asks for a window-depth close, so the window moves
   towards a link that a commit adds back or removes even when every other
-  link is dead.
-- Page assembly into one 16-hit staging page per link, and a buffer manager
-  with 8,192 pages in four SECDED-protected banks, linked free lists with one
+  link is dead. While a link waits eight slice lengths or more beyond the
+  window, one slide request stands for up to eight window-depth closes, so
+  the window catches up by about one close every 5.3 cycles. Closes are
+  spaced 22 cycles apart while heads can be granted or are being dropped.
+- Page assembly into one 16-hit staging page per link, whose close walk
+  visits only the links with a chain in the closing slot (two cycles for an
+  empty slice) and which writes a chain's last page and its descriptor as
+  one entry, so front ends that send the hits they kept through a hold
+  lose none (`tb_top_hold_backlog`), and a buffer manager with 8,192 pages in four SECDED-protected banks, linked free lists with one
   owner each, a two-per-cycle ready queue, SECDED-protected chain
   descriptors and a release engine. Each chain is reported final once its
   descriptor write lands. A START with no run going gives every page back,
@@ -137,18 +143,22 @@ These work in this release and are covered by the tests named in
 | Hits lost on the same load under HOLD | 0 | 0 of 3,694,281 | `make overload` |
 | Reconfiguration, 20 random commits of slice length, window, mask, uplink count and policy under full load | no hit lost, duplicated or in the wrong epoch | met (`tb_top_reconfig`) | `make test` |
 | Reconfiguration over all six fields, mode included, with the schedule drawn from the seed before the run | the same | met at seeds 1, 2 and 3 | `make test` |
-| Tests of `dv/tests.list` | every test passes | 315 of 319 pass. The other 4 are the HOLD catch-up and backlog tests, listed as known issues (`tb_top_hold_ahead_start`, `tb_top_hold_ahead_jump` and `tb_top_hold_backlog` at seeds 1 and 2) | `make test` |
+| Tests of `dv/tests.list` | every test passes | 347 of 354 pass. The other 7 are the long HOLD catch-ups, listed as known issues (`tb_top_hold_ahead_jump`, `tb_top_hold_ahead_short_slices`, `tb_top_hold_ahead_jump_two_uplinks`, `tb_top_hold_ahead_jump_xoff` and `tb_top_hold_long_silence` at three seeds) | `make test` |
 | Tests of `dv/tests.list` under Verilator | every test passes | not run on this release's RTL | `make test SIM=verilator` |
-| Line and branch coverage of `rtl/`, the CI selection of `dv/coverage/tests.list` under Verilator | 90% each | lines 1,231 of 1,258 points (97.9%), branches 1,512 of 1,524 (99.2%), exclusions with reasons in `dv/coverage/exclusions.tsv` | `make coverage` |
-| Test plan cover points | every point hit or listed with a reason | 86 of 95 hit, the other 9 listed with reasons in `dv/coverage/unreached.tsv` | `make coverage` |
+| Line and branch coverage of `rtl/`, the CI selection of `dv/coverage/tests.list` under Verilator | 90% each | lines 97.9%, branches 99.2%, exclusions with reasons in `dv/coverage/exclusions.tsv` | `make coverage` |
+| Test plan cover points | every point hit or listed with a reason | 85 of 95 hit, the other 10 listed with reasons in `dv/coverage/unreached.tsv` | `make coverage` |
 | Formal proofs | each proof passes | 6 of 6: page conservation and closure despite a dead link proved by k-induction, slice order checked to depth 10, and their three cover runs | `make formal` |
 | Mutants | every row killed or proved equivalent, at most 2 waived | 91 rows: 72 killed, 17 proved equivalent, 2 waived | `make mutants`, `make equiv` |
 
-The full-load and overload figures were measured on this release's RTL
-before its last change, which registers both of the receiver's word-ahead
-time checks and keeps every cycle at the ports. The trigger-rate figure was
-measured on earlier RTL, before the timing changes of the last release and
-the admission, slice table and bridge changes of this one, and was not run
+The full-load and overload figures were measured on earlier RTL, before the
+receiver registered its word-ahead time checks and before every later
+change, among them page assembly's close walk and write path, the buffer
+manager's write path, the router's close spacing and the slice table's far
+slide request. They were not measured again: `make full-load` and `make overload` were
+started on this release's RTL beside the other checks on a loaded machine,
+the first four full-load runs reached the 600 s limit of the test runner,
+and both were stopped before a figure came out. The trigger-rate figure was measured on earlier
+RTL still, before the timing changes of two releases ago, and was not run
 again. The full-load runs drive every link at
 one PHY word per tick, 40 us of skew
 between the links. With a header and a trailer around every 16 hits, that is
@@ -175,26 +185,28 @@ because synthesis relaxes the whole clock when one path misses by far.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cells (flops) | none | 905,239 (226,397) | `make synth` |
-| Cell area | none | 354,338 um² | `make synth` |
-| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -16.2 ps (missed, see Known issues) | `make synth` |
-| Total negative setup slack, netlist | 0 ps | -42.6 ps | `make synth` |
-| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +71 ps | `make synth` |
-| Failing path groups, netlist | 0 | 3 | `make synth` |
-| Path groups within 50 ps of the clock, netlist, failing ones included | 0 | 7 | `make synth` |
+| Cells (flops) | none | 906,258 (226,551) | `make synth` |
+| Cell area | none | 354,620 um² | `make synth` |
+| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -5.5 ps (missed, see Known issues) | `make synth` |
+| Total negative setup slack, netlist | 0 ps | -5.5 ps | `make synth` |
+| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +74 ps | `make synth` |
+| Failing path groups, netlist | 0 | 1 | `make synth` |
+| Path groups within 50 ps of the clock, netlist, failing ones included | 0 | 4 | `make synth` |
 
 The summary of `make synth` lists every path group within 50 ps of the
-clock by unit, failing or not. The three failing groups are the watermark
-tracker's far-ahead and far-behind flags (-16.2 and -14.1 ps, 28 levels from
-the oldest slice's start) and the router heads' item registers (-10.0 ps,
-17 levels from a receiver buffer's visible count). Neither unit changed in
-this release. Two runs on the same RTL give the same figures, but a small
-change anywhere moves paths in untouched units by tens of ps. The first two
-runs on this release's RTL missed by 39.3 ps in the receiver's word-ahead
-time check, where synthesis folded the select of the time to compare into
-the 48-bit compare. The receiver now registers both compares with the word
-ahead's idle flag, which closed that path and moved the miss to the groups
-above.
+clock by unit, failing or not. The failing group is the buffer manager free
+list's count of abandoned pages (-5.5 ps, 32 levels from a bank's read
+index through the chase error flags and the sum over the list pairs),
+whose RTL did not change in this release. The router heads' item registers
+(+4.8 ps), the monitor's counter increments (+32.4 ps) and the watermark
+tracker's depth counts (+42.0 ps) are the other groups within 50 ps. Two
+runs on the same RTL give the same figures, but a small change anywhere
+moves paths in untouched units by tens of ps. The first run on this
+release's RTL missed by 21.4 ps in page assembly's close walk, where the
+pending set of links was cleared of its lowest bit by a subtract. The walk
+now drops the stepped link by its index, which closed that path. The
+second run, before the router's close spacing, missed by 69.6 ps in the
+configuration's validation multiplier, a unit that did not change.
 
 ### Layout of units
 
@@ -210,10 +222,10 @@ RTL. `doc/signoff.rst` gives the flow, the port budgets and what was not
 run.
 
 Every row below comes from one `make pnr` over all 14 units on this
-release's RTL, with the link receiver laid out again after its last change.
-In this release the RTL of admission control, the APB bridge, the slice
-table and the link receiver changed, and the bridge's constraints now time
-`pclk` at 200 MHz and bound the bundled crossing paths. The other ten units
+release's RTL, with the router and page assembly laid out again after their
+last change. In this release the RTL of page assembly, the buffer manager,
+the router and the slice table changed, and the constraints of the router
+and the slice table now budget the far slide request. The other ten units
 gave the same figures as their previous layouts to the last digit.
 
 | Unit | Cells after layout | Cell area (um²) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Equivalence |
@@ -224,19 +236,19 @@ gave the same figures as their previous layouts to the last digit.
 | `bw_trigger_matcher` | 19,230 | 2,778.6 | 54.1% | 105.5 / 179.6 | 22.0 / 29.5 | 0 | proved |
 | `bw_monitor` | 45,852 | 7,103.9 | 55.4% | 148.2 / 41.8 | 14.9 / 28.2 | 0 | proved |
 | `bw_config` | 4,937 | 654.8 | 57.9% | 179.7 / 189.9 | 42.1 / 33.9 | 0 | proved |
-| `bw_page_assembly` | 113,217 | 15,960.1 | 55.0% | 103.9 / 193.5 | 74.5 / 33.0 | 0 | proved |
+| `bw_page_assembly` | 111,054 | 15,692.1 | 54.7% | 117.7 / 198.3 | 72.1 / 33.5 | 0 | proved |
 | `bw_uplink_sched` | 2,510 | 317.9 | 58.7% | 39.3 / 76.7 | 44.9 / 27.6 | 0 | proved |
 | `bw_link_rx` | 17,868 | 2,483.9 | 53.8% | 354.6 / 313.5 | 49.6 / 31.8 | 0 | proved |
-| `bw_watermark` | 51,997 | 7,477.3 | 54.1% | 37.7 / 35.9 | 38.4 / 24.5 | 0 | proved |
+| `bw_watermark` | 52,993 | 7,628.6 | 54.0% | 47.5 / 28.5 | 42.9 / 22.5 | 0 | proved |
 | `bw_formatter` | 46,195 | 6,624.9 | 53.7% | 170.5 / 201.2 | 52.6 / 28.3 | 0 | proved |
-| `bw_slice_table` | 78,952 | 11,042.8 | 55.5% | 27.4 / 129.7 | 48.7 / 29.5 | 0 | proved |
-| `bw_hit_router` | 42,455 | 5,836.0 | 55.1% | 112.4 / 27.5 | 40.0 / 26.1 | 0 | proved |
-| `bw_buffer_mgr` | 194,401 | 235,546.4 | 36.2% | 124.7 / 84.5 | 50.7 / 11.8 | 0 | proved |
+| `bw_slice_table` | 78,607 | 11,017.5 | 55.4% | 6.7 / 137.0 | 48.8 / 28.8 | 0 | proved |
+| `bw_hit_router` | 44,816 | 6,129.8 | 55.5% | 163.4 / 20.2 | 43.4 / 23.2 | 0 | proved |
+| `bw_buffer_mgr` | 200,035 | 235,961.6 | 36.3% | 90.5 / 56.2 | 72.2 / 18.9 | 0 | proved |
 
 Every net of these units is routed. `make gls` runs the synthesized
 netlist of the whole top in the simulator. On the netlist of this
 release's RTL a short streaming run across a commit matches the reference
-model (10 records, 1,175 hits, `tb_gls_stream`), and a reset from an unknown state
+model (10 records, 1,183 hits, `tb_gls_stream`), and a reset from an unknown state
 leaves every control output known, with a trigger at edge 4 of the release
 ignored and one at edge 5 taken (`tb_gls_reset`).
 
@@ -322,39 +334,60 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
 
 - Each unit is laid out against its own port budgets, and the block has not
   been laid out or timed as one. The budget check over the layouts of all
-  14 units of this release found 11 signals, 12 failures, whose driver's
+  14 units of this release found 12 signals, 14 failures, whose driver's
   routed arrival leaves less than the 167 ps wire allowance before the
-  receiver's budget (`make pnr`). Most of them pass through a unit in the
-  same cycle, such as the scheduler's lane pick between the slice table and
-  the formatter lanes and the slice table's trigger ready, and the page take
-  between the buffer manager and page assembly is a loop of one cycle
-  through both units. The slice table's record valid now arrives 29.7 ps
-  after its budget. `doc/signoff.rst` lists each. The unit constraints have
-  no clock uncertainty. The smallest setup margin of a unit layout at the
-  slow corner is 27.4 ps (slice table) and at the fast corner 27.5 ps
-  (router), and the smallest hold margin is 11.8 ps (buffer manager, fast
-  corner).
-- Under HOLD, receivers still overflow and lose whole frames in two cases,
-  although the specification says a hit beyond the window is never lost by
-  waiting. These tests fail and are listed as known issues in
-  `dv/tests.list`. In `tb_top_hold_ahead_start` and `tb_top_hold_ahead_jump`
-  every link runs 3,500 or 4,500 ticks ahead of the window at 0.6 hits per
-  tick, and 3 and 18 frames are lost (40 and 71 before the wait hold). The
-  window catches up by one window-depth close about every 26 cycles, so 55
-  closes of 64-tick slices take about 95 ticks, while a held front end can
-  send 48 hits in its 80 ticks into the 28 or more free entries of its
-  receiver. The catch-up must close an empty slice every 12 cycles or less,
-  which needs the slice table's depth-close handshake and the router heads'
-  close request to run back to back. In `tb_top_hold_backlog` (seeds 1 and
-  2) front ends send the hits they kept through a hold once it falls. Their
-  item time then advances up to five ticks per tick and outruns the slot
-  reserve, which assumes one tick per tick, and 84 and 74 frames are lost.
-  The hold that slot overload raises needs a release rule that keeps it
-  until the slot ring can take the backlog.
-- `make synth` misses the clock by 16.2 ps on this release's RTL (see
-  Synthesis), in the watermark tracker and the router heads, whose RTL did
-  not change. The receiver path that missed in the first runs was fixed in
-  the RTL. These paths were not attempted again in this release.
+  receiver's budget (`make pnr`). No signal arrives after its budget. Most
+  of them pass through a unit in the same cycle, such as the scheduler's
+  lane pick between the slice table and the formatter lanes and the slice
+  table's trigger ready, and the page take between the buffer manager and
+  page assembly is a loop of one cycle through both units.
+  `doc/signoff.rst` lists each. The unit constraints have no clock
+  uncertainty. The smallest setup margin of a unit layout at the slow
+  corner is 6.7 ps (slice table) and at the fast corner 20.2 ps (router),
+  and the smallest hold margin is 14.9 ps (monitor, slow corner).
+- Under HOLD, receivers still overflow and lose whole frames when the
+  window must catch up for longer than about 40 ticks, although the
+  specification says a hit beyond the window is never lost by waiting. A
+  held front end may send hits for 80 ticks at up to one word per tick into
+  a 40-entry receiver, whose items wait there until the window reaches
+  them, and every empty slice the window passes is sent as an 8-beat
+  record, 30 cycles of one uplink. The run start 4,000 ticks behind the
+  links, the stave power cycle and a TIME message with a slice-length
+  commit armed lose nothing (`tb_top_hold_ahead_start`,
+  `tb_top_hold_power_cycle`, `tb_top_hold_jump_commit`). The 4,500-tick TIME
+  message at 64-tick slices loses 4 frames (`tb_top_hold_ahead_jump`), the
+  same catch-up with 16-tick slices 11 frames, on two uplinks 13 and with
+  an XOFF stall 11 (`tb_top_hold_ahead_short_slices`,
+  `tb_top_hold_ahead_jump_two_uplinks`, `tb_top_hold_ahead_jump_xoff`), and
+  a 300-slice catch-up after a silence 9, 13 and 7 at three seeds
+  (`tb_top_hold_long_silence`), all under `make test`. The frames are lost
+  on the links whose drawn hold reaction is longest, and these runs pass
+  when a copy of the front-end model reacts within 16 ticks. A mend needs a
+  decision on the specification, such as a deeper receiver, a shorter hold
+  reaction, or a window that steps over empty slices. A hold of every
+  waiting link as soon as any link waits far beyond the window was tried
+  and lost as many frames, so it is not in the design.
+- With 16-tick slices the window catches up by about one close every 7.6
+  cycles (`tb_top_hold_ahead_short_slices`, measured at the uplink ports in
+  a copy of the test), where the specification's catch-up rate gives about
+  5.3 cycles. With 64-tick slices the same measure gives 4.7 to 5.4 cycles.
+  The cause was not traced.
+- `make synth` misses the clock by 5.5 ps on this release's RTL (see
+  Synthesis), in the buffer manager's free list, whose RTL did not change.
+  Each of the three runs on this release's RTL missed in a different unit,
+  and the page assembly path of the first was mended. The free list path
+  was not attempted.
+- The chain descriptor RAM serves three accesses per chain (write, lane
+  read and release read) at one per cycle, and was busy in 99.7% of the
+  cycles at the peak of `tb_top_hold_backlog` (measured with a probe bound
+  into a copy of the build). Chains of three or four hits at the full link
+  rate can still saturate it, and the fullest receivers kept 4 to 6 free
+  entries in that test.
+- The close walk takes its set of links from the stored chain state one
+  cycle after the close token. That is right only because the router never
+  sends an item of the closing slot behind its close token and sends close
+  tokens only on lane 0. No assertion checks either (found by reading the
+  RTL).
 - A COMMIT whose arm is decided in the same cycle as a STOP gets ARMED from
   the slice table, whose armed flag is still set in that cycle, while the
   slice table testbench's model has dropped the armed commit at the STOP
@@ -379,8 +412,9 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   case exceeds them (18 of the 20 samples at each seed of
   `tb_top_reconfig_modes`), and the rules give nothing tighter for a front
   end that ignores hold or for the slices held for triggers.
-  `tb_top_reconfig_modes` and `tb_top_trig_overload` drive 40-word front-end
-  bursts, past the 24-word bound of the word format.
+  `tb_top_reconfig_modes`, `tb_top_trig_overload` and the dr4 admission
+  tests drive 40-word front-end bursts, past the 24-word bound of the word
+  format.
 - The event model requires H7 and flags 1 to 3 wherever the model's close
   fixes them. It accepts either value of H7 only for a link that died or
   returned within 506 cycles after the model's close, and either value of
@@ -394,6 +428,19 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   the model closes it by watermark (seen at seed 1 of
   `tb_top_reconfig_modes` only when its page sampling was changed, and not
   reached by the tests as they stand).
+- The uplink model's block check stops at the first missing hit of a
+  block, so a lost frame also reports the later hits of its block, and a
+  second fault in that block would be hidden. The model closes a whole
+  catch-up in one cycle, so it lets a hit that arrives after its own close
+  be stale although the block may close much later. It leaves out the
+  growth of the 506-cycle depth-close allowance while the router's output
+  buffer is full, which the ports do not show, so it is stricter than the
+  specification there. Its close again of slices that a slice-length
+  commit moved is checked by no test (a copy that closed them by watermark
+  instead still passed `tb_top_hold_jump_commit`). The specification does
+  not say in which cycle of a CONTROL.STOP write the block acts, and the
+  model takes a record closed by run stop that ends during the write as
+  the stop. The run-control tasks cannot be called from two threads.
 - The reference model omits the 3 cycles of the watermark timing table and
   the part-tick difference between its local time and the block's, so the
   DEAD_LINKS checks of the new liveness tests accept a death within 200
@@ -420,12 +467,15 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   the uplinks first (`make trig-rate`).
 - `make overload` at 60% mean load never enters overload, so the admission
   tests carry the overload checks.
-- In `tb_top_adm_dr4_truncate` the fullest receiver buffer peaks at 38 of
-  its 40 entries while the window catches up after a long XOFF.
+- In `tb_top_adm_dr4_truncate` the fullest receiver buffer peaked at 38 of
+  its 40 entries while the window caught up after a long XOFF. That was
+  measured on an earlier release's RTL and not again. Before the router
+  spaced its closes, the same test lost whole frames with this release's
+  faster close walk, so the margin is small.
 - The top-level scoreboard cannot tell which frames a receiver dropped, so
   receiver overflow is checked exactly only in the receiver's own testbench.
 - Release 1.0 is not made, because the budget check between units still
-  fails on 11 signals, so `make pnr` does not pass as a whole, `make synth`
+  fails on 12 signals, so `make pnr` does not pass as a whole, `make synth`
   misses the clock, and hits are still lost under HOLD in the cases above. Cluster
   encoding of slice bodies (record format 4), the first item of the later
   work, is not built.
