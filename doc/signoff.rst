@@ -1,7 +1,7 @@
 Sign-off
 ========
 
-The whole block synthesizes to about 879,000 cells (``make synth``), far
+The whole block synthesizes to about 906,000 cells (``make synth``), far
 above the 40,000 cells that one layout run handles in reasonable time, so
 the block is laid out unit by unit. Every unit is synthesized, placed and
 routed at full size on ASAP7 at the 1,667 ps core clock, with the slow (WC)
