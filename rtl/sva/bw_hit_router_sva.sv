@@ -64,6 +64,7 @@ module bw_hit_router_sva
   link_mask_t [NumSlots-1:0] slot_mask_q;
   logic pa_fire;
   logic token_fire;
+  logic [NumSlots-1:0] slot_left_open;
 
   assign pa_fire = (|rtr_pa_valid) && pa_rtr_ready;
   assign token_fire = pa_fire && rtr_pa_valid[0] && rtr_pa_item[0].kind == RTR_CLOSE;
@@ -178,6 +179,23 @@ module bw_hit_router_sva
   a_closes_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) close_fire |-> close_count_q < 2'd2)
   else bw_sva_pkg::fail($sformatf("%m"));
+
+  // Page assembly walks a slot's chains once, at its close token, so no item of that slot may
+  // follow the token until the slot opens again. Lane 1 beside a token counts as behind it.
+  always_comb begin
+    slot_left_open = slot_open_q;
+    if (token_fire) begin
+      slot_left_open[rtr_pa_item[0].slot] = 1'b0;
+    end
+  end
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_after_close
+    a_item_after_close :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     pa_fire && rtr_pa_valid[lane] && rtr_pa_item[lane].kind != RTR_CLOSE |->
+                     slot_left_open[rtr_pa_item[lane].slot])
+    else bw_sva_pkg::fail($sformatf("%m"));
+  end
 
   a_close_oldest :
   assert property (@(posedge clk) disable iff (!rst_n)

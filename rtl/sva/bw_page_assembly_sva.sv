@@ -136,6 +136,12 @@ module bw_page_assembly_sva
                    32'(queue_count) + $countones(push_valid) <= 32'(queue_claimed))
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  // The walk starts only from lane 0
+  a_close_on_lane_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rtr_pa_valid[1] |-> rtr_pa_item[1].kind != RTR_CLOSE)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
   a_walk_stops_input :
   assert property (@(posedge clk) disable iff (!rst_n) walk_busy |-> !pa_rtr_ready)
   else bw_sva_pkg::fail($sformatf("%m"));
