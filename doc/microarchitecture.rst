@@ -410,10 +410,10 @@ inside the pipeline.
 A chain descriptor is written only when its chain is finalized, by a later
 hit or marker of the link or by the close of its slot, and never while the
 chain still grows. The descriptor write therefore marks the chain final.
-The descriptor travels with the chain's last page as one write of the spare
-kind code 3 of ``wr_kind_e``, so a chain end takes one place in the write
-queue and on the buffer's write path. A page with a next page goes as
-``WR_PAGE``, and page assembly never sends ``WR_CHAIN``.
+The descriptor travels with the chain's last page as one ``WR_LAST`` write,
+so a chain end takes one place in the write queue and on the buffer's write
+path. A page with a next page goes as ``WR_PAGE``, and no write carries a
+descriptor alone.
 Every page taken from the ready queue is also reported to the slice table on
 ``pa_st_page_valid`` with the slot of the hit that starts it, up to two per
 cycle and one cycle after the take, so the table can count the pages each
@@ -506,8 +506,8 @@ writes and flush tokens share one ordered write path, so a flush completes
 only after every write of its slice has landed. A last page carries its
 chain descriptor, and its head entry asks its bank and the chain RAM at
 once. Each part stops asking once granted, and the entry retires in the
-cycle its second part is granted, which may be the first. A page alone or
-a descriptor alone (``WR_PAGE``, ``WR_CHAIN``) retires with its one grant.
+cycle its second part is granted, which may be the first. A page alone
+(``WR_PAGE``) retires with its one grant.
 
 The cycle after an entry that carries a chain descriptor retires, the
 manager broadcasts ``bm_chain_final_valid`` with the slot and link

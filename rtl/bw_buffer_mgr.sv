@@ -265,14 +265,13 @@ module bw_buffer_mgr
   // parts of a last page may be granted in different cycles, and a part already granted does
   // not ask again.
   assign wr_head_page = wr_head_q.kind == WR_PAGE || wr_head_q.kind == WR_LAST;
-  assign wr_head_chain = wr_head_q.kind == WR_CHAIN || wr_head_q.kind == WR_LAST;
+  assign wr_head_chain = wr_head_q.kind == WR_LAST;
   assign wr_page_req = wr_head_valid_q && wr_head_page && !wr_head_page_done_q;
   assign wr_chain_req = wr_head_valid_q && wr_head_chain && !wr_head_chain_done_q;
   assign wr_flush = wr_head_valid_q && wr_head_q.kind == WR_FLUSH;
   assign wr_page_finished = !wr_head_page || wr_head_page_done_q || wr_page_grant;
   assign wr_chain_finished = !wr_head_chain || wr_head_chain_done_q || wr_chain_grant;
-  assign wr_land = wr_head_valid_q && (wr_head_page || wr_head_chain) && wr_page_finished &&
-      wr_chain_finished;
+  assign wr_land = wr_head_valid_q && wr_head_page && wr_page_finished && wr_chain_finished;
   assign wr_head_pop = wr_head_valid_q && wr_page_finished && wr_chain_finished;
 
   always_ff @(posedge clk or negedge local_rst_n) begin

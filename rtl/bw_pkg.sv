@@ -218,10 +218,9 @@ package bw_pkg;
   localparam int unsigned ChainDescW = $bits(chain_desc_t);
 
   // Page assembly to buffer manager, one ordered write path. A chain's last
-  // page carries its chain descriptor in one WR_LAST write.
+  // page carries its chain descriptor in one WR_LAST write. Code 1 is unused.
   typedef enum logic [1:0] {
     WR_PAGE  = 2'd0,
-    WR_CHAIN = 2'd1,
     WR_FLUSH = 2'd2,
     WR_LAST  = 2'd3
   } wr_kind_e;

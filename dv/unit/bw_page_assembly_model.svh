@@ -193,7 +193,7 @@ task automatic walk_chain(slot_t slot, link_t link, chain_desc_t chain);
   expected_words[slot][link].delete();
 endtask
 
-// A chain's last page and its descriptor come as one write of the spare kind
+// A chain's last page and its descriptor come as one WR_LAST write
 
 task automatic sink_page(wr_req_t request);
   check(staged[request.page], $sformatf("write to page %0d that was not taken", request.page));
@@ -215,10 +215,6 @@ task automatic sink_write();
   case (request.kind)
     WR_PAGE: begin
       sink_page(request);
-    end
-    WR_CHAIN: begin
-      fail($sformatf("chain %0d/%0d descriptor written without its last page", request.slot,
-                     request.link));
     end
     WR_LAST: begin
       sink_page(request);

@@ -22,8 +22,6 @@ module tb_buffer_mgr;
   localparam real MinRate = 0.2;
   localparam real LastPageRate = 0.9;
 
-  // A chain's last page and its descriptor in one write
-
   typedef enum {
     PAGE_POOL,
     PAGE_HELD,
@@ -297,7 +295,7 @@ module tb_buffer_mgr;
       end
       if (pa_bm_wr_valid && bm_pa_wr_ready) begin
         wr_accepted = 1'b1;
-        if (pa_bm_wr.kind == WR_CHAIN || pa_bm_wr.kind == WR_LAST) begin
+        if (pa_bm_wr.kind == WR_LAST) begin
           finals_expected.push_back({pa_bm_wr.slot, pa_bm_wr.link});
         end
       end
@@ -662,7 +660,7 @@ module tb_buffer_mgr;
     return data;
   endfunction
 
-  task automatic build_chain(slot_t slot, link_t link, page_t pages[$], bit merge_last = 1'b0);
+  task automatic build_chain(slot_t slot, link_t link, page_t pages[$]);
     chain_desc_t chain;
     wr_req_t last;
     int hits;
@@ -690,7 +688,7 @@ module tb_buffer_mgr;
       wr.page = pages[index];
       wr.data = page_data_m[pages[index]];
       wr.desc = desc;
-      if (merge_last && index == pages.size() - 1) begin
+      if (index == pages.size() - 1) begin
         last = wr;
       end else begin
         write_q.push_back(wr);
@@ -703,23 +701,11 @@ module tb_buffer_mgr;
     chain_m[slot][link] = chain;
 
     // Send the last page with the descriptor
-    if (merge_last) begin
-      last.kind  = WR_LAST;
-      last.slot  = slot;
-      last.link  = link;
-      last.chain = chain;
-      write_q.push_back(last);
-    end
-  endtask
-
-  task automatic queue_chain_write(slot_t slot, link_t link);
-    wr_req_t wr;
-    wr = '0;
-    wr.kind = WR_CHAIN;
-    wr.slot = slot;
-    wr.link = link;
-    wr.chain = chain_m[slot][link];
-    write_q.push_back(wr);
+    last.kind = WR_LAST;
+    last.slot = slot;
+    last.link = link;
+    last.chain = chain;
+    write_q.push_back(last);
   endtask
 
   task automatic queue_flush(slot_t slot);
@@ -800,7 +786,6 @@ module tb_buffer_mgr;
     page_t chain_pages[NumLinks][$];
     page_t pages[$];
     int page_counts[NumLinks];
-    bit merge_last[NumLinks];
     int total;
     int links;
     int flushes;
@@ -817,14 +802,8 @@ module tb_buffer_mgr;
     wait_pages(total, pages);
     for (int link = 0; link < NumLinks; link++) begin
       repeat (page_counts[link]) chain_pages[link].push_back(pages.pop_front());
-      merge_last[link] = $urandom % 2;
       if (chain_mask[link]) begin
-        build_chain(slot, link_t'(link), chain_pages[link], merge_last[link]);
-      end
-    end
-    for (int link = 0; link < NumLinks; link++) begin
-      if (chain_mask[link] && !merge_last[link]) begin
-        queue_chain_write(slot, link_t'(link));
+        build_chain(slot, link_t'(link), chain_pages[link]);
       end
     end
     flushes = flush_count[slot];
@@ -984,7 +963,6 @@ module tb_buffer_mgr;
       if (chain_pages[link].size() != 0) begin
         chain_mask[link] = 1'b1;
         build_chain(slot, link_t'(link), chain_pages[link]);
-        queue_chain_write(slot, link_t'(link));
       end
     end
     flushes = flush_count[slot];
@@ -1073,7 +1051,6 @@ module tb_buffer_mgr;
     check(bank_pages.size() >= 8, $sformatf("only %0d pages in bank 0", bank_pages.size()));
     chain_pages[0] = pages;
     build_chain(5'd30, 5'd0, pages);
-    queue_chain_write(5'd30, 5'd0);
     flushes = flush_count[30];
     queue_flush(5'd30);
     wait_flush(5'd30, flushes);
@@ -1133,7 +1110,6 @@ module tb_buffer_mgr;
     chain_pages[0] = read_pages;
     chain_pages[1] = write_pages;
     build_chain(5'd31, 5'd0, read_pages);
-    queue_chain_write(5'd31, 5'd0);
     flushes = flush_count[31];
     queue_flush(5'd31);
     wait_flush(5'd31, flushes);
@@ -1168,7 +1144,6 @@ module tb_buffer_mgr;
              read_cycles, read_rate);
     check(write_rate >= MinRate, $sformatf("write rate %0.2f below %0.2f", write_rate, MinRate));
     check(read_rate >= MinRate, $sformatf("read rate %0.2f below %0.2f", read_rate, MinRate));
-    queue_chain_write(5'd31, 5'd1);
     flushes = flush_count[31];
     queue_flush(5'd31);
     wait_flush(5'd31, flushes);
@@ -1199,7 +1174,7 @@ module tb_buffer_mgr;
     start_cycle = int'(cycle);
     for (int link = 0; link < NumLinks; link++) begin
       chain_pages[link].push_back(pages[link]);
-      build_chain(5'd27, link_t'(link), chain_pages[link], 1'b1);
+      build_chain(5'd27, link_t'(link), chain_pages[link]);
     end
     wait_writes_drained();
     write_cycles = int'(cycle) - start_cycle;
@@ -1251,7 +1226,6 @@ module tb_buffer_mgr;
       end
       chain_mask[link] = 1'b1;
       build_chain(5'd9, link_t'(link), chain_pages[link]);
-      queue_chain_write(5'd9, link_t'(link));
     end
     flushes = flush_count[9];
     queue_flush(5'd9);
@@ -1283,7 +1257,6 @@ module tb_buffer_mgr;
     wait_pages(20, pages);
     chain_pages[0] = pages;
     build_chain(5'd0, 5'd0, pages);
-    queue_chain_write(5'd0, 5'd0);
     flushes = flush_count[0];
     queue_flush(5'd0);
     wait_flush(5'd0, flushes);
@@ -1337,7 +1310,6 @@ module tb_buffer_mgr;
     wait_pages(3, pages);
     chain_pages[5] = pages;
     build_chain(5'd3, 5'd5, pages);
-    queue_chain_write(5'd3, 5'd5);
     flushes = flush_count[3];
     queue_flush(5'd3);
     wait_flush(5'd3, flushes);
@@ -1409,7 +1381,6 @@ module tb_buffer_mgr;
     wait_pages(32, pages);
     chain_pages[2] = pages;
     build_chain(5'd12, 5'd2, pages);
-    queue_chain_write(5'd12, 5'd2);
     flushes = flush_count[12];
     queue_flush(5'd12);
     wait_flush(5'd12, flushes);
@@ -1506,7 +1477,6 @@ module tb_buffer_mgr;
     foreach (chain_pages[link]) begin
       if (chain_pages[link].size() != 0) begin
         build_chain(Slot, link_t'(link), chain_pages[link]);
-        queue_chain_write(Slot, link_t'(link));
       end
     end
     flushes = flush_count[Slot];
@@ -1643,7 +1613,6 @@ module tb_buffer_mgr;
     wait_pages(3, pages);
     chain_pages[4] = pages;
     build_chain(Slot, 5'd4, pages);
-    queue_chain_write(Slot, 5'd4);
     flushes = flush_count[Slot];
     queue_flush(Slot);
     wait_flush(Slot, flushes);

@@ -323,7 +323,7 @@ module bw_buffer_mgr_sva
     if (wr_accept && (pa_bm_wr.kind == WR_PAGE || pa_bm_wr.kind == WR_LAST)) begin
       next_page_q[pa_bm_wr.page] <= pa_bm_wr.desc.next_page;
     end
-    if (wr_accept && (pa_bm_wr.kind == WR_CHAIN || pa_bm_wr.kind == WR_LAST)) begin
+    if (wr_accept && pa_bm_wr.kind == WR_LAST) begin
       chain_q[int'(pa_bm_wr.slot)*NumLinks+int'(pa_bm_wr.link)] <= pa_bm_wr.chain;
     end
   end
@@ -491,6 +491,12 @@ module bw_buffer_mgr_sva
   a_final_once :
   assert property (@(posedge clk) disable iff (!rst_n)
                    bm_chain_final_valid |-> !final_seen_q[bm_chain_final.slot][bm_chain_final.link])
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // Only the three write kinds enter the write path
+  a_wr_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   wr_accept |-> pa_bm_wr.kind inside {WR_PAGE, WR_FLUSH, WR_LAST})
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // Request stability on the write and release ports

@@ -181,10 +181,10 @@ module bw_page_assembly_sva
                    wr_fire && wr_page |-> staged_q[pa_bm_wr.page])
   else bw_sva_pkg::fail($sformatf("%m"));
 
-  // Exactly the pages without a next page end a chain, and no descriptor goes alone
+  // Exactly the pages without a next page end a chain, and only the three write kinds are sent
   a_last_page_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   wr_fire |-> pa_bm_wr.kind != WR_CHAIN &&
+                   wr_fire |-> pa_bm_wr.kind inside {WR_PAGE, WR_FLUSH, WR_LAST} &&
                    (pa_bm_wr.kind != WR_PAGE || pa_bm_wr.desc.next_valid) &&
                    (pa_bm_wr.kind != WR_LAST || !pa_bm_wr.desc.next_valid))
   else bw_sva_pkg::fail($sformatf("%m"));
