@@ -201,9 +201,9 @@ module bw_page_assembly
       ClaimW'(decide_claim[1]) + ClaimW'(walk_flush_s2);
 
   // Step the close walk over the links that hold a chain in its slot. The set is taken in the
-  // cycle after the close, once every item ahead of the token has written its chain. Items
-  // behind the token can only end such a chain, so the set may hold a link whose chain has
-  // already ended, and the step then finds no match and writes nothing.
+  // cycle after the close, once every item ahead of the token has written its chain. A close
+  // token only comes on lane 0 with lane 1 empty, and input stays stopped until the flush, so
+  // every link in the set still holds its chain when the walk steps it.
   assign walk_start = lane_accept[0] && rtr_pa_item[0].kind == RTR_CLOSE;
   assign walk_load = walk_busy_q && !walk_loaded_q;
   assign walk_link = walk_link_q;

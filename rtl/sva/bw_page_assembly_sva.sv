@@ -22,6 +22,8 @@ module bw_page_assembly_sva
     input logic [1:0] pa_mon_valid,
 
     input logic walk_busy,
+    input logic walk_step,
+    input logic walk_found,
     input logic walk_flush_push,
     input logic [NumLinks-1:0] walk_open_chains,
     input logic [QueueCountW-1:0] queue_count,
@@ -136,14 +138,20 @@ module bw_page_assembly_sva
                    32'(queue_count) + $countones(push_valid) <= 32'(queue_claimed))
   else bw_sva_pkg::fail($sformatf("%m"));
 
-  // The walk starts only from lane 0
+  // The walk starts only from lane 0, and no item rides beside its token
   a_close_on_lane_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   rtr_pa_valid[1] |-> rtr_pa_item[1].kind != RTR_CLOSE)
+                   (rtr_pa_valid[1] |-> rtr_pa_item[1].kind != RTR_CLOSE) and
+                   (rtr_pa_valid[0] && rtr_pa_item[0].kind == RTR_CLOSE |-> !rtr_pa_valid[1]))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   a_walk_stops_input :
   assert property (@(posedge clk) disable iff (!rst_n) walk_busy |-> !pa_rtr_ready)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // Every link in the walk's set still holds its chain when it is stepped
+  a_walk_step_found :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_step |-> walk_found)
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // A flush marks its slice complete, so the walk must have ended every chain of the slot first
@@ -232,6 +240,8 @@ bind bw_page_assembly bw_page_assembly_sva #(
     .bm_pa_wr_ready(bm_pa_wr_ready),
     .pa_mon_valid(pa_mon_valid),
     .walk_busy(walk_busy_q),
+    .walk_step(walk_step_s2),
+    .walk_found(walk_match),
     .walk_flush_push(walk_flush_s2),
     .walk_open_chains(walk_chains),
     .queue_count(queue_count),
