@@ -442,12 +442,11 @@ The close walk visits only the links whose chain is in the closing slot.
 In the cycle after the close token, every item ahead of the token has
 written its chain, and the walk registers the set of links with an active
 chain in that slot. It then steps through the set, lowest link first, with
-the next link found from a register each cycle. Items behind the token
-belong to later slots, so they can end a chain of the set but never start
-one. A link whose chain has ended by the time its step reads it gives no
-match, and the step writes nothing. Input stops from the cycle after the
-close token until the flush is pushed, which is two cycles for a slice with
-no chain left and k + 2 cycles for a slice with k chains.
+the next link found from a register each cycle. A close token comes only on
+lane 0 with lane 1 empty, and input stops from the cycle after the token
+until the flush is pushed, so every link of the set still holds its chain
+when the walk steps it. That stop takes two cycles for a slice with no chain
+left and k + 2 cycles for a slice with k chains.
 
 Buffer manager
 ~~~~~~~~~~~~~~
