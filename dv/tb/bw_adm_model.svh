@@ -1130,6 +1130,80 @@ class bw_adm_monitor;
         "[%0d] %s: %0d hits, %0d in truncated slices, %0d on overflowed links, %0d lost without a flag",
         env.clock.cycle, name, total, in_truncated, overflowed, unaccounted);
   endtask
+
+  // Start the block for a run under HOLD, or TRUNCATE where asked, in which
+  // the receivers may lose idles but no slice may be truncated or forced
+  // closed. A beat rate of zero leaves the serializers as they are.
+  task start_hold_run(longint unsigned watchdog, int unsigned link_timeout = 0,
+                      int unsigned beats_per_15 = 15, bit truncate = 0);
+    env.watchdog_cycles = watchdog;
+    env.allow_overflows = 1;
+    env.scoreboard.allow_truncation = truncate;
+    expect_no_truncation = !truncate;
+    expect_no_forced_close = 1;
+    env.start();
+    start();
+    if (link_timeout != 0) env.rc.set_link_timeout(link_timeout);
+
+    // Set the uplinks' beat rate
+    if (beats_per_15 != 0)
+      foreach (env.serializer[u]) env.serializer[u].beats_per_15 = beats_per_15;
+  endtask
+
+  // Default set under HOLD, or TRUNCATE where asked
+  function tb_param_set_t hold_set(int unsigned slice_ticks, int unsigned window,
+                                   bit truncate = 0);
+    tb_param_set_t set;
+    set = tb_default_set();
+    set.policy = truncate;
+    set.slice_ticks = slice_ticks;
+    set.window = window;
+    return set;
+  endfunction
+
+  // Bursty hits on every link, each front end a few ticks behind with one
+  // tick of jitter
+  function void hold_traffic(real mean_active = 30.0, real mean_silent = 20.0,
+                             int unsigned spacing = 1, int unsigned latency_min = 3,
+                             int unsigned latency_max = 8);
+    env.set_traffic(24'hFF_FFFF, mean_active, 1.0, mean_silent, 1.0, spacing);
+    foreach (env.fe[l]) begin
+      env.fe[l].latency = tb_range(latency_min, latency_max);
+      env.fe[l].jitter = 1;
+    end
+  endfunction
+
+  // Have every front end obey hold at the last tick of its reaction and keep
+  // the hits its pixels make while held, to send them once hold falls
+  function void keep_held_hits(int unsigned reaction_ticks);
+    foreach (env.fe[l]) begin
+      env.fe[l].hold_reaction = reaction_ticks;
+      env.fe[l].hold_worst_case = 1;
+      env.fe[l].keep_held_hits = 1;
+    end
+  endfunction
+
+  // Quiesce the links, stop the run and wait for the drain
+  task drain_hold_run(int unsigned drain_polls = 8000);
+    poll_status();
+    env.quiesce_links();
+    env.rc.run_stop();
+    env.rc.wait_drained(drain_polls);
+  endtask
+
+  // Check the drained run: close reasons again where no overload was entered,
+  // every slice and counter, admission, frames kept by the receivers, and
+  // every hit placed, flagged or allowed to be stale
+  task check_hold_run(bit judge = 1, bit truncate = 0);
+    if (judge) judge_without_overload();
+    env.check_run_complete();
+    env.check_counters();
+    check_final();
+    if (truncate) check_truncated_runs();
+    check_frames_kept();
+    check_accounted(0, 1);
+    if (!truncate) env.check_no_loss(1);
+  endtask
 endclass
 
 // Close a force-closed slice in the model before the scoreboard sees its record

@@ -36,22 +36,11 @@ module bw_hold_addback_test #(
 
     env = new(Name, harness.phy, harness.up, harness.tim, harness.apb, harness.ctl);
     adm = new(env);
-    env.watchdog_cycles = 400_000;
-    env.allow_overflows = 1;
-    adm.expect_no_truncation = 1;
-    adm.expect_no_forced_close = 1;
-    env.start();
-    adm.start();
-
-    // Keep tready high on every uplink
-    foreach (env.serializer[u]) env.serializer[u].beats_per_15 = 15;
+    adm.start_hold_run(400_000);
 
     // HOLD with links 20 to 23 outside the mask. Every front end sends 0.6 hits
     // per tick, the four outside links slightly ahead of the others.
-    set = tb_default_set();
-    set.policy = 1'b0;
-    set.slice_ticks = SliceTicks;
-    set.window = Window;
+    set = adm.hold_set(SliceTicks, Window);
     set.link_mask = AllLinks & ~AddedLinks;
     env.set_traffic(AllLinks, 30.0, 1.0, 20.0, 1.0);
     foreach (env.fe[l]) begin
@@ -102,17 +91,8 @@ module bw_hold_addback_test #(
     env.rc.wait_epoch(1);
 
     // Stop, drain and account for every hit
-    adm.poll_status();
-    env.quiesce_links();
-    env.rc.run_stop();
-    env.rc.wait_drained(8000);
-    adm.judge_without_overload();
-    env.check_run_complete();
-    env.check_counters();
-    adm.check_final();
-    adm.check_frames_kept();
-    adm.check_accounted(0, 1);
-    env.check_no_loss(1);
+    adm.drain_hold_run();
+    adm.check_hold_run();
 
     // Every hit of the added links from the target's start on is placed
     foreach (env.model.hits[i]) begin

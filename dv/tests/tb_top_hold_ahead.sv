@@ -40,32 +40,16 @@ module bw_hold_ahead_test #(
 
     env = new(Name, harness.phy, harness.up, harness.tim, harness.apb, harness.ctl);
     adm = new(env);
-    env.watchdog_cycles = WatchdogCycles;
-    env.allow_overflows = 1;
-    env.scoreboard.allow_truncation = Truncate;
-    adm.expect_no_truncation = !Truncate;
-    adm.expect_no_forced_close = 1;
     adm.expect_overload = XoffCycles != 0;
     adm.expect_hold = XoffCycles != 0 && !Truncate;
-    env.start();
-    adm.start();
-
-    // Set the uplinks' beat rate
-    foreach (env.serializer[u]) env.serializer[u].beats_per_15 = BeatsPer15;
+    adm.start_hold_run(WatchdogCycles, .beats_per_15(BeatsPer15), .truncate(Truncate));
 
     // 0.6 hits per tick on every link, 3 to 8 ticks behind
-    set = tb_default_set();
-    set.policy = Truncate;
-    set.slice_ticks = SliceTicks;
-    set.window = Window;
+    set = adm.hold_set(SliceTicks, Window, Truncate);
     set.uplinks = Uplinks;
     set.low = Low;
     set.high = High;
-    env.set_traffic(24'hFF_FFFF, 30.0, 1.0, 20.0, 1.0);
-    foreach (env.fe[l]) begin
-      env.fe[l].latency = tb_range(3, 8);
-      env.fe[l].jitter = 1;
-    end
+    adm.hold_traffic();
 
     if (StartBehindTicks != 0) begin
       // Start behind the detector's clock, then set local time to it with
@@ -114,22 +98,13 @@ module bw_hold_ahead_test #(
                      "newest slice %0d has not caught up with the links", newest_after));
 
     // Stop, drain and account for every hit
-    adm.poll_status();
-    env.quiesce_links();
-    env.rc.run_stop();
-    env.rc.wait_drained(8000);
+    adm.drain_hold_run();
     $display("[%0d] %s: records on uplinks 0 to 3: %0d %0d %0d %0d", env.clock.cycle, Name,
              uplink_records[0], uplink_records[1], uplink_records[2], uplink_records[3]);
-    env.check_run_complete();
-    env.check_counters();
-    adm.check_final();
-    if (Truncate) adm.check_truncated_runs();
-    adm.check_frames_kept();
 
     // Let a hit be stale only where the model allows it, which is around a
     // window-depth close or while overload may be set
-    adm.check_accounted(0, 1);
-    if (!Truncate) env.check_no_loss(1);
+    adm.check_hold_run(.judge(0), .truncate(Truncate));
     env.finish();
   end
 

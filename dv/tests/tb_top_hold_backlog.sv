@@ -243,35 +243,20 @@ module bw_hold_backlog_test #(
 
     env = new(Name, harness.phy, harness.up, harness.tim, harness.apb, harness.ctl);
     adm = new(env);
-    env.watchdog_cycles = 400_000;
-    env.allow_overflows = 1;
-    env.scoreboard.allow_truncation = Truncate;
     adm.expect_overload = 1;
     adm.expect_hold = !Truncate;
-    adm.expect_no_truncation = !Truncate;
-    adm.expect_no_forced_close = 1;
-    env.start();
-    adm.start();
+    adm.start_hold_run(400_000, .beats_per_15(0), .truncate(Truncate));
 
     // Set the thresholds, which lie far above the pages in use unless pages must set overload
-    set = tb_default_set();
-    set.policy = Truncate;
-    set.slice_ticks = SliceTicks;
-    set.window = Window;
+    set = adm.hold_set(SliceTicks, Window, Truncate);
     set.uplinks = Uplinks;
     set.low = Low;
     set.high = High;
 
     // Send one hit every HitSpacing ticks, 3 to 10 ticks behind, obey hold at the last
     // of 60 ticks, and keep the hits made while held to send them once hold falls
-    env.set_traffic(24'hFF_FFFF, 1.0, 1.0, 0.0, 1.0, HitSpacing);
-    foreach (env.fe[l]) begin
-      env.fe[l].latency = tb_range(3, 10);
-      env.fe[l].jitter = 1;
-      env.fe[l].hold_reaction = ReactionTicks;
-      env.fe[l].hold_worst_case = 1;
-      env.fe[l].keep_held_hits = 1;
-    end
+    adm.hold_traffic(1.0, 0.0, HitSpacing, 3, 10);
+    adm.keep_held_hits(ReactionTicks);
     $display("[%0d] %s: %s, %0d-tick slices, window %0d, %0d uplinks, one hit every %0d ticks, LOW %0d, HIGH %0d",
              env.clock.cycle, Name, Truncate ? "TRUNCATE" : "HOLD", SliceTicks, Window, Uplinks,
              HitSpacing, Low, High);
@@ -317,10 +302,7 @@ module bw_hold_backlog_test #(
     end
 
     // Stop, drain and account for every hit
-    adm.poll_status();
-    env.quiesce_links();
-    env.rc.run_stop();
-    env.rc.wait_drained(8000);
+    adm.drain_hold_run();
     env.check_run_complete();
     env.check_counters();
     adm.check_final();

@@ -34,27 +34,11 @@ module tb_top_hold_long_silence;
 
     env = new(Name, harness.phy, harness.up, harness.tim, harness.apb, harness.ctl);
     adm = new(env);
-    env.watchdog_cycles = 600_000;
-    env.allow_overflows = 1;
-    adm.expect_no_truncation = 1;
-    adm.expect_no_forced_close = 1;
-    env.start();
-    adm.start();
-    env.rc.set_link_timeout(Timeout);
-
-    // Keep tready high on every uplink
-    foreach (env.serializer[u]) env.serializer[u].beats_per_15 = 15;
+    adm.start_hold_run(600_000, Timeout);
 
     // HOLD, 0.6 hits per tick on every link, 3 to 8 ticks behind
-    set = tb_default_set();
-    set.policy = 1'b0;
-    set.slice_ticks = SliceTicks;
-    set.window = Window;
-    env.set_traffic(24'hFF_FFFF, 30.0, 1.0, 20.0, 1.0);
-    foreach (env.fe[l]) begin
-      env.fe[l].latency = tb_range(3, 8);
-      env.fe[l].jitter = 1;
-    end
+    set = adm.hold_set(SliceTicks, Window);
+    adm.hold_traffic();
     env.start_run(set, StartTime, FirstId);
     adm.run_ticks(20 * SliceTicks, 100);
 
@@ -97,17 +81,8 @@ module tb_top_hold_long_silence;
     env.check_dead_links(24'h00_0000);
 
     // Stop, drain and account for every hit
-    adm.poll_status();
-    env.quiesce_links();
-    env.rc.run_stop();
-    env.rc.wait_drained(8000);
-    adm.judge_without_overload();
-    env.check_run_complete();
-    env.check_counters();
-    adm.check_final();
-    adm.check_frames_kept();
-    adm.check_accounted(0, 1);
-    env.check_no_loss(1);
+    adm.drain_hold_run();
+    adm.check_hold_run();
     env.finish();
   end
 endmodule

@@ -29,31 +29,15 @@ module tb_top_hold_power_cycle;
 
     env = new(Name, harness.phy, harness.up, harness.tim, harness.apb, harness.ctl);
     adm = new(env);
-    env.watchdog_cycles = 600_000;
-    env.allow_overflows = 1;
-    adm.expect_no_truncation = 1;
-    adm.expect_no_forced_close = 1;
-    env.start();
-    adm.start();
-    env.rc.set_link_timeout(Timeout);
-
-    // Keep tready high on every uplink
-    foreach (env.serializer[u]) env.serializer[u].beats_per_15 = 15;
+    adm.start_hold_run(600_000, Timeout);
 
     // One open slice of 4,096 ticks, 0.1 hits per link and tick. With one slice
     // open, a link that crosses its end closes it by depth, so hits of slower
     // links near the end may be stale.
-    set = tb_default_set();
-    set.policy = 1'b0;
-    set.slice_ticks = SliceTicks;
-    set.window = 1;
+    set = adm.hold_set(SliceTicks, 1);
     set.low = 6200;
     set.high = 7000;
-    env.set_traffic(24'hFF_FFFF, 5.0, 1.0, 45.0, 1.0);
-    foreach (env.fe[l]) begin
-      env.fe[l].latency = tb_range(3, 8);
-      env.fe[l].jitter = 1;
-    end
+    adm.hold_traffic(5.0, 45.0);
     env.start_run(set, StartTime, FirstId);
     adm.run_ticks(TrafficTicks, 100);
 
@@ -92,16 +76,8 @@ module tb_top_hold_power_cycle;
                      $sformatf("newest slice %0d has not caught up with the links", newest_after));
 
     // Stop, drain and account for every hit
-    adm.poll_status();
-    env.quiesce_links();
-    env.rc.run_stop();
-    env.rc.wait_drained(20000);
-    env.check_run_complete();
-    env.check_counters();
-    adm.check_final();
-    adm.check_frames_kept();
-    adm.check_accounted(0, 1);
-    env.check_no_loss(1);
+    adm.drain_hold_run(20000);
+    adm.check_hold_run(.judge(0));
     env.finish();
   end
 endmodule
