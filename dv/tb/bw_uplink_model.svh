@@ -106,6 +106,8 @@ endclass
 
 // Parses records and checks them against the reference model
 class bw_scoreboard;
+  localparam int unsigned BlockLinesPrinted = 8;
+
   bw_ref_model model;
   bit allow_truncation;
   bit allow_forced_close;
@@ -475,23 +477,32 @@ class bw_scoreboard;
     // hits of links without a block, which a late truncation discards
     unsent_hits = 0;
     if (model.slice_hits.exists(k)) begin
-      bit reported;
-      reported = 0;
+      int unsigned missing[24];
+      tb_time_t first_missing[24];
+      int unsigned faults;
       for (int j = 0; j < model.slice_hits[k].size(); j++) begin
         tb_hit_t hit;
         hit = model.hits[model.slice_hits[k][j]];
         if (block_mask[hit.link] || !set.link_mask[hit.link]) continue;
         unsent_hits++;
-        if (!reported && !flags[0] && model.must_place(k, hit.commit_cycle, hit.link) &&
+        if (!flags[0] && model.must_place(k, hit.commit_cycle, hit.link) &&
             hit.commit_cycle < record.last_cycle && !allow_overflow_loss) begin
-          fail(record, $sformatf(
-               "slice %0d: link %0d has no block but its hit at %0h is missing",
-               id,
-               hit.link,
-               hit.tick_time
-               ));
-          reported = 1;
+          if (missing[hit.link] == 0) first_missing[hit.link] = hit.tick_time;
+          missing[hit.link]++;
         end
+      end
+
+      // Report each link once, and count every hit it misses
+      foreach (missing[l]) begin
+        if (missing[l] == 0) continue;
+        block_fault(record, faults, $sformatf(
+                    "slice %0d: link %0d has no block but %0d of its hits are missing, the first at %0h",
+                    id,
+                    l,
+                    missing[l],
+                    first_missing[l]
+                    ));
+        bw_report::errors += missing[l] - 1;
       end
     end
 
@@ -600,14 +611,58 @@ class bw_scoreboard;
     end
   endfunction
 
-  // Match one block's hits against the hits sent for that slice and link. A
-  // block with an uncorrectable error may end in pads that stand in for hits.
-  // A block of a slice truncated after its record started holds the hits
-  // stored before the truncation, so it may lack the link's last hits.
+  // Report a fault of one block, printing only the first few of them
+  protected function void block_fault(bw_record record, inout int unsigned faults,
+                                     input string message);
+    faults++;
+    if (faults <= BlockLinesPrinted) fail(record, message);
+    else bw_report::errors++;
+  endfunction
+
+  // Tell whether a hit item carries a sent hit, its time taken from the slice start
+  protected function bit same_hit(bit [31:0] item, tb_time_t start, int index);
+    return item[30:19] == 12'(model.hits[index].tick_time - start) &&
+        item[18:0] == model.hits[index].payload;
+  endfunction
+
+  // Name where a hit item that matches none of the block's open hits came from:
+  // an earlier hit of the block, a hit of the link in the slice before or after, or
+  // a hit of another link in this slice
+  protected function string misplaced_as(int k, int link, bit [31:0] item, int candidates[$],
+                                         int cursor);
+    tb_time_t start;
+    start = model.slice_start(k);
+    for (int c = 0; c < cursor; c++)
+    if (same_hit(item, start, candidates[c]))
+      return model.hits[candidates[c]].found ? "repeats an earlier hit" : "is out of order";
+    for (int j = k - 1; j <= k + 1; j++) begin
+      if (!model.slice_hits.exists(j)) continue;
+      foreach (model.slice_hits[j][i]) begin
+        int index;
+        index = model.slice_hits[j][i];
+        if (j != k && model.hits[index].link == link && same_hit(item, start, index))
+          return $sformatf("belongs to slice %0d", model.run.first_id + j);
+        if (j == k && model.hits[index].link != link && same_hit(item, start, index))
+          return $sformatf("belongs to link %0d", model.hits[index].link);
+      end
+    end
+    return "";
+  endfunction
+
+  // Match one block's hits in order against the hits sent for that slice and
+  // link, and report every hit missing, extra or misplaced. A block with an
+  // uncorrectable error may end in pads that stand in for hits, and is not
+  // matched past a hit it does not hold. A block of a slice truncated after
+  // its record started holds the hits stored before the truncation, so it
+  // may lack the link's last hits.
   protected function void check_block(bw_record record, bw_run_info run, int k, int link,
                                       int first, int count, bit uncorrectable, bit truncated_late);
     int candidates[$];
     int cursor;
+    int unsigned faults;
+    int unsigned missing;
+    int unsigned extra;
+    int unsigned misplaced;
     tb_time_t start;
     bit [31:0] id;
     id = run.first_id + k;
@@ -623,61 +678,98 @@ class bw_scoreboard;
     cursor = 0;
     for (int i = 0; i < count; i++) begin
       bit [31:0] item;
-      bit matched;
+      int match;
+      string origin;
       item = record.items[first+i];
-      matched = 0;
       if (uncorrectable && item == 32'hD000_0000) begin
         for (int j = i; j < count; j++)
         bw_report::check(record.items[first+j] == 32'hD000_0000, $sformatf(
                          "slice %0d link %0d: hit item after a pad", id, link));
-        return;
+        break;
       end
       if (item[31]) begin
-        fail(record, $sformatf("slice %0d link %0d: item %08h is not a hit", id, link, item));
-        return;
+        extra++;
+        block_fault(record, faults, $sformatf(
+                    "slice %0d link %0d: item %08h is not a hit", id, link, item));
+        continue;
       end
-      while (cursor < candidates.size()) begin
-        tb_hit_t hit;
-        hit = model.hits[candidates[cursor]];
-        cursor++;
-        if (item[30:19] == 12'(hit.tick_time - start) && item[18:0] == hit.payload) begin
-          model.hits[candidates[cursor-1]].found = 1;
-          matched = 1;
-          break;
-        end
-        if (uncorrectable || allow_overflow_loss) continue;
-        if (model.must_place(k, hit.commit_cycle, link)) begin
-          fail(record, $sformatf(
-               "slice %0d link %0d: hit at %0h (tick %0d) missing",
-               id,
-               link,
-               hit.tick_time,
-               hit.tick_time - start
-               ));
-          return;
-        end
+
+      // Find the item among the hits not matched yet
+      match = -1;
+      for (int c = cursor; c < candidates.size(); c++)
+      if (same_hit(item, start, candidates[c])) begin
+        match = c;
+        break;
       end
-      if (!matched && !uncorrectable) begin
-        fail(record, $sformatf(
-             "slice %0d link %0d: hit item %08h was not sent or is out of order", id, link, item));
-        return;
+
+      if (match >= 0) begin
+        // Hits passed over must be missing where the model requires them
+        for (int c = cursor; c < match; c++) begin
+          tb_hit_t hit;
+          hit = model.hits[candidates[c]];
+          if (uncorrectable || allow_overflow_loss || !model.must_place(k, hit.commit_cycle, link))
+            continue;
+          missing++;
+          block_fault(record, faults, $sformatf(
+                      "slice %0d link %0d: hit at %0h (tick %0d) missing",
+                      id,
+                      link,
+                      hit.tick_time,
+                      hit.tick_time - start
+                      ));
+        end
+        model.hits[candidates[match]].found = 1;
+        cursor = match + 1;
+        continue;
+      end
+
+      // Stop matching a block with an uncorrectable error at a hit it does not hold
+      if (uncorrectable) begin
+        cursor = candidates.size();
+        continue;
+      end
+
+      // Tell a misplaced hit from one that was never sent
+      origin = misplaced_as(k, link, item, candidates, cursor);
+      if (origin == "") begin
+        extra++;
+        block_fault(record, faults, $sformatf(
+                    "slice %0d link %0d: hit item %08h was not sent", id, link, item));
+      end else begin
+        misplaced++;
+        block_fault(record, faults, $sformatf(
+                    "slice %0d link %0d: hit item %08h %s", id, link, item, origin));
       end
     end
+
+    // Hits after the last one matched
     while (cursor < candidates.size() && !uncorrectable && !allow_overflow_loss &&
            !truncated_late) begin
       tb_hit_t hit;
       hit = model.hits[candidates[cursor]];
       cursor++;
       if (hit.commit_cycle < record.last_cycle && model.must_place(k, hit.commit_cycle, link)) begin
-        fail(record, $sformatf(
-             "slice %0d link %0d: hit at %0h (tick %0d) missing",
-             id,
-             link,
-             hit.tick_time,
-             hit.tick_time - start
-             ));
-        return;
+        missing++;
+        block_fault(record, faults, $sformatf(
+                    "slice %0d link %0d: hit at %0h (tick %0d) missing",
+                    id,
+                    link,
+                    hit.tick_time,
+                    hit.tick_time - start
+                    ));
       end
     end
+    if (faults > 1)
+      $display(
+          "[%0d] slice %0d link %0d: %0d hits missing, %0d extra and %0d misplaced, %0d sent and %0d in the block",
+          record.last_cycle,
+          id,
+          link,
+          missing,
+          extra,
+          misplaced,
+          candidates.size(),
+          count
+      );
   endfunction
 endclass
