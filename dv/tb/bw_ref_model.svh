@@ -47,6 +47,7 @@ class bw_run_info;
   bit admission_either[int];
   bit drained;
   longint unsigned drained_cycle;
+  bit reclosed[int];
   bit seen[int];
   bit truncated[int];
   int records;
@@ -250,11 +251,80 @@ class bw_ref_model;
   // then by watermark. The close cycle is that of the read-back, later than the
   // items that close them in the block.
   protected function void reclose(longint unsigned cycle);
+    int from;
+    string fault;
+    from = run.oldest;
     for (int l = 0; l < 24; l++) begin
       if (!run.link_passed_any[l]) continue;
       while (beyond(run.oldest, run.newest, l, run.link_time[l])) close_oldest(CLOSE_DEPTH, cycle);
     end
     close_by_watermark(cycle);
+
+    // Judge every close again by the close rules, and the slice left oldest too
+    for (int k = from; k < run.oldest; k++) begin
+      run.reclosed[k] = 1;
+      fault = close_fault(k, run.close_reason[k], run.dead_at_close[k]);
+      bw_report::check(fault == "", $sformatf("model: slice %0d closed again by %s, but %s",
+                                              run.first_id + k, run.close_reason[k].name(),
+                                              fault));
+    end
+    if (run.oldest <= run.newest) begin
+      bit closable;
+      closable = watermark_passed(run.oldest);
+      for (int l = 0; l < 24; l++)
+      if (run.link_passed_any[l] && beyond(run.oldest, run.newest, l, run.link_time[l]))
+        closable = 1;
+      bw_report::check(!closable, $sformatf(
+                       "model: slice %0d left open after the commit, but the links close it",
+                       run.first_id + run.oldest));
+    end
+    $display("model: %0d slices from %0d closed again, %0d by window depth", run.oldest - from,
+             run.first_id + from, reclosed_by(from, CLOSE_DEPTH));
+  endfunction
+
+  protected function int unsigned reclosed_by(int from, bw_close_e reason);
+    int unsigned count;
+    for (int k = from; k < run.oldest; k++) if (run.close_reason[k] == reason) count++;
+    return count;
+  endfunction
+
+  // Newest open slice while slice k is the oldest and the window is full
+  function int full_window_newest(int k);
+    int newest;
+    newest = k;
+    while (newest - k + 1 < int'(set_of(newest + 1).window)) newest++;
+    return newest;
+  endfunction
+
+  // Tell why the links' times do not allow slice k to close for a reason, with
+  // the given links dead at the close, or give an empty string where they do.
+  // A watermark close needs a live link in the slice's mask and every live one
+  // past its end. A window-depth close needs an item of some link beyond the
+  // newest slice of a full window that holds slice k oldest. The masks are
+  // left out of that rule, because a window that a commit made shallower can
+  // still hold more slices, and the times only grow, so a close judged after
+  // later items is judged no more strictly.
+  function string close_fault(int k, bw_close_e reason, bit [23:0] dead);
+    bit [23:0] live;
+    int newest;
+    case (reason)
+      CLOSE_WATERMARK: begin
+        live = set_of(k).link_mask & ~dead;
+        if (live == 0) return "no link of its mask is live";
+        for (int l = 0; l < 24; l++)
+        if (live[l] && (!run.link_passed_any[l] || run.link_time[l] < slice_end(k)))
+          return $sformatf("live link %0d has not passed its end %0h", l, slice_end(k));
+        return "";
+      end
+      CLOSE_DEPTH: begin
+        newest = full_window_newest(k);
+        for (int l = 0; l < 24; l++)
+        if (run.link_passed_any[l] && run.link_time[l] >= slice_end(newest)) return "";
+        return $sformatf("no item lies beyond slice %0d at the front of the window",
+                         run.first_id + newest);
+      end
+      default: return "only the watermark and window depth close a moved slice";
+    endcase
   endfunction
 
   // State of the slices from a commit's target on, taken on the old grid and
@@ -275,6 +345,7 @@ class bw_ref_model;
       if (regrid_placed[l]) regrid_placed_start[l] = slice_start(run.placed_newest[l]);
     end
     for (int k = index; k <= run.newest; k++) begin
+      run.reclosed.delete(k);
       run.close_cycle.delete(k);
       run.close_reason.delete(k);
       run.closed_by_stop.delete(k);

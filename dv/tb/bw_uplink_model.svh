@@ -205,6 +205,25 @@ class bw_scoreboard;
          ));
   endfunction
 
+  // A slice that a commit moved to a new grid and the model closed again may
+  // close in the block for either reason, but only as the links' times allow.
+  // The model takes each item before the block does, so its times at the
+  // record bound the block's times at the close.
+  protected function void check_reclosed(bw_record record, bw_run_info run, int k,
+                                         bit [7:0] flags, bit [23:0] dead_mask);
+    bw_close_e seen;
+    string fault;
+    seen = reason_of(flags);
+    if (!(seen inside {CLOSE_WATERMARK, CLOSE_DEPTH})) return;
+    fault = model.close_fault(k, seen, dead_mask);
+    bw_report::check(fault == "", $sformatf(
+                     "slice %0d, closed again by the model, closed by %s, but %s",
+                     run.first_id + k,
+                     seen.name(),
+                     fault
+                     ));
+  endfunction
+
   // Check one whole record
   function void add(bw_record record);
     bw_run_info run;
@@ -352,6 +371,7 @@ class bw_scoreboard;
 
     // Compare the close reason and the dead links with the model
     check_reason(record, run, k, flags);
+    if (run.reclosed.exists(k)) check_reclosed(record, run, k, flags, dead_mask);
     run.record_reason[k] = reason_of(flags);
     if (closes.exists(run.record_reason[k])) closes[run.record_reason[k]]++;
     else closes[run.record_reason[k]] = 1;
