@@ -852,8 +852,9 @@ has been in XOFF, the window can end up thousands of ticks behind the
 links, and it then catches up by window-depth closes (see Catch-up rate
 below). Overload
 stays set until it has caught up, so under HOLD the front ends stay held
-and under TRUNCATE the waiting hits are dropped, and no receiver buffer
-overflows with hits while the window moves. While the window cannot move at all, for
+and under TRUNCATE the waiting hits are dropped. Under HOLD a receiver can
+still overflow with hits when the catch-up outlasts its front end's
+reaction (see Catch-up rate). While the window cannot move at all, for
 example while every slot holds a record for an uplink in XOFF, a held link
 keeps sending idles that fill its receiver. The later idles are then lost
 and counted in OVERFLOWS, but no hit is lost this way.
@@ -862,17 +863,30 @@ Catch-up rate
    While a hit or idle waits at least 8 times the newest open slice's
    length beyond the newest open slice, its link is in the next slice's
    mask and no commit is armed, the block closes the oldest open slice by
-   window depth about every 5.3 cycles on average when nothing else holds
-   the router or the table back. Closer to the window, or with a commit
-   armed, a window-depth close takes about 8 cycles. While the hit or idle
-   at the head of any link's receiver can be placed, or waiting hits were
-   dropped in the last 64 cycles, closes of any reason are at least 22
-   cycles apart in which the router could take items, so the items and
-   drops between them are not starved. Each close still needs a free slot
-   for the next slice to open. The record of an empty slice is
-   8 beats, 30 cycles of one uplink, so with four uplinks a long catch-up
-   over empty slices is paced by the uplinks (about 7.5 cycles a slice), and
-   with fewer the free slots fall to the reserve and overload is set.
+   window depth every 4 cycles, about every 4.6 cycles on average, when
+   nothing else holds the router or the table back. Closer to the window,
+   or with a commit armed, a window-depth close takes about 8 cycles. While
+   the hit or idle at the head of any link's receiver does not wait beyond
+   the window (see Hit outcomes), or waiting hits were dropped in the last
+   64 cycles, closes of any reason are at least 22 cycles apart in which
+   the router could take items, so the items and drops between them are
+   not starved. This holds whether or not the router has yet compared that
+   head with the window as it stands after the last close. Each close still
+   needs a free slot for the next slice to open, and a slot is freed only
+   once its slice's record has left and its pages are released, so a
+   catch-up also waits for the records of the slices ahead of it that hold
+   hits. The record of an empty slice is 8 beats, 30 cycles of one uplink,
+   so with four uplinks a long catch-up over empty slices is paced by the
+   uplinks (about 7.5 cycles a slice), and with fewer the free slots fall
+   to the reserve and overload is set.
+
+   Under HOLD a catch-up loses no hit only if it ends before the receivers
+   of the waiting links fill. A receiver holds 40 entries, a front end may
+   send ``k + 24`` words in any ``k`` ticks, and it stops hits only within
+   80 ticks of ``fe_hold``, which rises after its link has begun to wait.
+   A catch-up that ends more than 16 ticks after a link first waits can
+   therefore lose frames of that link to its full receiver, and they are
+   counted in OVERFLOWS.
 
 The window can also lag the links with pages and slots to spare: at a run
 started behind the links' times, after a TIME message or a silence that

@@ -310,18 +310,23 @@ armed, or waiting hits are being dropped (``st_rtr_drop_waiting`` or
 or the next slices can change length. The next slice's mask changes only
 with an armed commit, so the links that the request rests on keep waiting.
 With the credit a depth close follows the previous open as soon as the open
-is taken, and the router's close acceptance, one close until its token has
-left the outcome stage, sets the pace: one close every 4 to 5 cycles, with
-a refresh of the credit every 8 closes, or about 5.3 cycles a close. The
-uplinks then set the pace of a long catch-up, since an empty slice's record
-is 8 beats.
+is taken, and the router's close acceptance sets the pace. The router takes
+the next close in the cycle the previous token leaves the outcome stage,
+unless a token already stands at the output, so a close is taken every 4
+cycles, with a refresh of the credit every 8 closes, or about 4.6 cycles a
+close. The uplinks then set the pace of a long catch-up, since an empty
+slice's record is 8 beats.
 
 A close stops the grants for 4 cycles and the drops of waiting heads until
-the next slice opens. While any head can be granted, or waiting heads were
-dropped within the last 64 cycles, the router therefore takes a close only
-after 22 cycles in which it could grant have passed since the previous one.
-Without this spacing, back-to-back closes under TRUNCATE starve the drops
-and the receivers overflow. While every head waits beyond the window under
+the next slice opens. While any head does not wait beyond the window, or
+waiting heads were dropped within the last 64 cycles, the router therefore
+takes a close only after 22 cycles in which it could grant have passed
+since the previous one. The head test uses the registered beyond flag and
+the valid bit alone, not the freshness that a grant needs, because closes
+back to back keep every head stale and would otherwise lift the spacing
+themselves. Without this spacing, back-to-back closes under TRUNCATE starve
+the drops, and after a catch-up under HOLD the receivers that filled while
+their links waited overflow. While every head waits beyond the window under
 HOLD there is nothing to grant, and closes are taken at once.
 
 The subtract stage forms the offset and flags, and the classify stage

@@ -112,6 +112,8 @@ module bw_hit_router
   logic close_waiting;
   logic close_apply;
   logic token_in_flight;
+  logic token_leaving;
+  logic token_at_output;
   logic [2:0] token_s;
   logic skid_rtr_token_queued;
 
@@ -282,11 +284,16 @@ module bw_hit_router
   );
 
   // Accept closes. A close waits while another token is on its way, so at most two are
-  // outstanding, one of them at the output.
+  // outstanding, one of them at the output. A token in the outcome stage leaves for the buffer
+  // in this cycle, so the next close is taken beside it unless the output already holds one,
+  // which saves a cycle of every close in a catch-up.
   assign token_in_flight = |token_s;
+  assign token_leaving = token_s == 3'b100;
+  assign token_at_output = rtr_pa_valid[0] && rtr_pa_item[0].kind == RTR_CLOSE;
 
-  assign rtr_st_close_ready = alive_q && !close_pending_q && !token_in_flight &&
-      !skid_rtr_token_queued && (close_gap_q == '0);
+  assign rtr_st_close_ready = alive_q && !close_pending_q &&
+      (!token_in_flight || (token_leaving && !token_at_output)) && !skid_rtr_token_queued &&
+      (close_gap_q == '0);
   assign close_fire = st_rtr_close_valid && rtr_st_close_ready;
 
   always_ff @(posedge clk or negedge local_rst_n) begin
@@ -301,18 +308,19 @@ module bw_hit_router
     end
   end
 
-  // Space closes by CloseSpacing cycles that can grant while any head can be granted, or while
-  // waiting heads were being dropped in the last 64 cycles. Each close stops the grants for 4
-  // cycles and the drops until the next slice opens, so closes back to back would starve the
+  // Space closes by CloseSpacing cycles that can grant while any head lies inside the window, or
+  // while waiting heads were being dropped in the last 64 cycles. Each close stops the grants for
+  // 4 cycles and the drops until the next slice opens, so closes back to back would starve the
   // heads and their receivers would overflow. While every head waits beyond the window under HOLD
-  // there is nothing to grant, and the closes go on at once.
+  // there is nothing to grant, and the closes go on at once. The test ignores freshness, because
+  // closes back to back keep every head stale and would otherwise lift the spacing themselves.
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
       eligible_any_q <= 1'b0;
       drop_recent_q <= '0;
       close_gap_q <= '0;
     end else begin
-      eligible_any_q <= |heads_rtr_eligible;
+      eligible_any_q <= |(heads_rtr_valid & ~heads_rtr_waiting);
       if (st_rtr_drop_waiting) begin
         drop_recent_q <= '1;
       end else if (drop_recent_q != '0) begin

@@ -180,6 +180,11 @@ module tb_router;
   int beyond_seen;
   int stopped_cycles;
 
+  // Cycles in which the router took a close, while recording
+  bit record_closes;
+  longint unsigned close_cycles[$];
+  bit mask_flicker;
+
   // Far slide requests and the depth closes they stand for
   bit far_credit;
   int far_opens_left;
@@ -509,6 +514,7 @@ module tb_router;
     end
     if (st_rtr_close_valid && rtr_st_close_ready) begin
       table_slice_t oldest = table_open.pop_front();
+      if (record_closes) close_cycles.push_back(cycle);
       check(oldest.slot == st_rtr_close_slot, "close of a slice that is not the oldest");
       close_order.push_back(st_rtr_close_slot);
       cmd_active = 0;
@@ -697,6 +703,9 @@ module tb_router;
     st_rtr_open <= cmd_current.open;
     st_rtr_close_valid <= cmd_active && cmd_current.is_close;
     st_rtr_close_slot <= (table_open.size() != 0) ? table_open[0].slot : '0;
+    // Flip link 20 in the next mask every cycle while asked, which keeps every head stale
+    if (mask_flicker) next_mask[20] = !next_mask[20];
+
     // Move the window tag with every open taken and every new next mask, as the slice table does
     if (next_mask != st_rtr_next_mask || (st_rtr_open_valid && rtr_st_open_ready)) begin
       window_tag++;
@@ -951,6 +960,76 @@ module tb_router;
     check(far_closes > far_closes_before, "no depth close on a far request");
     $display("[%0d] catch-up: %0d far requests, %0d depth closes on them", cycle, far_seen,
              far_closes - far_closes_before);
+    stop_run();
+  endtask
+
+  // Closes back to back with no head to grant. The router takes each close in the cycle its
+  // predecessor's token leaves the outcome stage.
+  task automatic test_close_pace();
+    longint unsigned base = 2_500_000;
+    int widest;
+    $display("[%0d] close pace: four closes back to back with no item waiting", cycle);
+    start_run(base, 64, 8);
+    for (int index = 0; index < 8; index++) open_slice();
+    wait_commands();
+    wait_cycles(30);
+    close_cycles.delete();
+    record_closes = 1;
+    for (int index = 0; index < 4; index++) close_oldest();
+    wait_commands();
+    record_closes = 0;
+    widest = 0;
+    for (int index = 1; index < close_cycles.size(); index++) begin
+      if (int'(close_cycles[index] - close_cycles[index-1]) > widest) begin
+        widest = int'(close_cycles[index] - close_cycles[index-1]);
+      end
+    end
+    $display("[%0d] close pace: %0d closes, at most %0d cycles apart", cycle, close_cycles.size(),
+             widest);
+    check(close_cycles.size() == 4, "close pace: not every close was taken");
+    check(widest <= 4, $sformatf("close pace: closes %0d cycles apart, expected at most 4", widest));
+    wait_idle(2000);
+    stop_run();
+  endtask
+
+  // Closes requested back to back while a head lies inside the window but stays stale, because
+  // the next mask changes every cycle. The router must still space the closes.
+  task automatic test_close_spacing_stale();
+    longint unsigned base = 2_700_000;
+    int narrowest;
+    int placed_before;
+    $display("[%0d] close spacing: a stale head inside the window keeps closes apart", cycle);
+    start_run(base, 64, 8);
+    for (int index = 0; index < 8; index++) open_slice();
+    wait_commands();
+    placed_before = link_outcome[3][int'(DROP_NONE)];
+    mask_flicker = 1;
+    wait_cycles(4);
+    forget_time(3);
+    push_hit(3, base + 7 * 64 + 10);
+    wait_cycles(20);
+    check(sent_queue[3].size() == 1 && link_outcome[3][int'(DROP_NONE)] == placed_before,
+          "close spacing: the stale head was granted");
+    close_cycles.delete();
+    record_closes = 1;
+    for (int index = 0; index < 3; index++) close_oldest();
+    wait_commands();
+    record_closes = 0;
+    mask_flicker = 0;
+    wait_cycles(2);
+    next_mask[20] = 1'b1;
+    narrowest = 1000;
+    for (int index = 1; index < close_cycles.size(); index++) begin
+      if (int'(close_cycles[index] - close_cycles[index-1]) < narrowest) begin
+        narrowest = int'(close_cycles[index] - close_cycles[index-1]);
+      end
+    end
+    $display("[%0d] close spacing: %0d closes, at least %0d cycles apart", cycle,
+             close_cycles.size(), narrowest);
+    check(close_cycles.size() == 3, "close spacing: not every close was taken");
+    check(narrowest >= 22, $sformatf(
+          "close spacing: closes %0d cycles apart with a head inside the window", narrowest));
+    expect_single(3, DROP_NONE, "stale head after the closes");
     stop_run();
   endtask
 
@@ -1604,6 +1683,8 @@ module tb_router;
     cmd_active = 0;
     cooldown = 0;
     stopped_cycles = 0;
+    record_closes = 0;
+    mask_flicker = 0;
     far_credit = 0;
     far_opens_left = 0;
     far_seen = 0;
@@ -1667,6 +1748,8 @@ module tb_router;
     test_after_stop();
     test_reset_mid_traffic();
     test_catch_up();
+    test_close_pace();
+    test_close_spacing_stale();
 
     wait_cycles(20);
     check(page_pool.size() + ready_queue.size() == PoolPages, $sformatf(
