@@ -865,13 +865,15 @@ Catch-up rate
    mask and no commit is armed, the block closes the oldest open slice by
    window depth every 4 cycles, about every 4.6 cycles on average, when
    nothing else holds the router or the table back. Closer to the window,
-   or with a commit armed, a window-depth close takes about 8 cycles. While
-   the hit or idle at the head of any link's receiver does not wait beyond
-   the window (see Hit outcomes), or waiting hits were dropped in the last
-   64 cycles, closes of any reason are at least 22 cycles apart in which
-   the router could take items, so the items and drops between them are
-   not starved. This holds whether or not the router has yet compared that
-   head with the window as it stands after the last close. Each close still
+   or with a commit armed, a window-depth close takes about 8 cycles.
+   Closes of any reason are at least 22 cycles apart in which the router
+   could take items, so the items and drops between them are not starved,
+   while waiting hits were dropped in the last 64 cycles, or while the hit
+   or idle at the head of some link's receiver does not wait beyond the
+   window (see Hit outcomes) and none waits at least 8 times the newest
+   open slice's length beyond it. This holds whether or not the router has
+   yet compared those heads with the window as it stands after the last
+   close. Each close still
    needs a free slot for the next slice to open, and a slot is freed only
    once its slice's record has left and its pages are released, so a
    catch-up also waits for the records of the slices ahead of it that hold

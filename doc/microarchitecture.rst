@@ -318,16 +318,18 @@ close. The uplinks then set the pace of a long catch-up, since an empty
 slice's record is 8 beats.
 
 A close stops the grants for 4 cycles and the drops of waiting heads until
-the next slice opens. While any head does not wait beyond the window, or
-waiting heads were dropped within the last 64 cycles, the router therefore
-takes a close only after 22 cycles in which it could grant have passed
-since the previous one. The head test uses the registered beyond flag and
-the valid bit alone, not the freshness that a grant needs, because closes
-back to back keep every head stale and would otherwise lift the spacing
-themselves. Without this spacing, back-to-back closes under TRUNCATE starve
-the drops, and after a catch-up under HOLD the receivers that filled while
-their links waited overflow. While every head waits beyond the window under
-HOLD there is nothing to grant, and closes are taken at once.
+the next slice opens. While waiting heads were dropped within the last 64
+cycles, or some head does not wait beyond the window and no head waits at
+or after the far end, the router therefore takes a close only after 22
+cycles in which it could grant have passed since the previous one. The head
+tests use the registered beyond and far flags and the valid bit alone, not
+the freshness that a grant needs, because closes back to back keep every
+head stale and would otherwise lift the spacing themselves. Without this
+spacing, back-to-back closes under TRUNCATE starve the drops, and after a
+catch-up under HOLD the receivers that filled while their links waited
+overflow. While every head waits beyond the window under HOLD there is
+nothing to grant, and while a head waits past the far end its receiver
+fills until the window has moved, so closes are then taken at once.
 
 The subtract stage forms the offset and flags, and the classify stage
 compares the offset with the starts of all open slices in parallel. The

@@ -124,6 +124,7 @@ module bw_hit_router
   logic [NumLinks-1:0] heads_rtr_waiting;
   logic [NumLinks-1:0] heads_rtr_eligible;
   logic [NumLinks-1:0] heads_rtr_droppable;
+  logic [NumLinks-1:0] heads_rtr_far_waiting;
   logic [NumLinks-1:0] link_in_flight;
   logic [NumLinks-1:0] link_in_flight_d;
   logic drop_ok;
@@ -308,19 +309,21 @@ module bw_hit_router
     end
   end
 
-  // Space closes by CloseSpacing cycles that can grant while any head lies inside the window, or
-  // while waiting heads were being dropped in the last 64 cycles. Each close stops the grants for
-  // 4 cycles and the drops until the next slice opens, so closes back to back would starve the
-  // heads and their receivers would overflow. While every head waits beyond the window under HOLD
-  // there is nothing to grant, and the closes go on at once. The test ignores freshness, because
-  // closes back to back keep every head stale and would otherwise lift the spacing themselves.
+  // Space closes by CloseSpacing cycles that can grant while any head does not wait beyond the
+  // window and none waits at or after the far end, or while waiting heads were being dropped in
+  // the last 64 cycles. Each close stops the grants for 4 cycles and the drops until the next
+  // slice opens, so closes back to back would starve the heads and their receivers would
+  // overflow. While every head waits beyond the window under HOLD there is nothing to grant, and
+  // while a head waits past the far end its receiver fills until the window has moved, so the
+  // closes go on at once. The head test ignores freshness, because closes back to back keep
+  // every head stale and would otherwise lift the spacing themselves.
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
       eligible_any_q <= 1'b0;
       drop_recent_q <= '0;
       close_gap_q <= '0;
     end else begin
-      eligible_any_q <= |(heads_rtr_valid & ~heads_rtr_waiting);
+      eligible_any_q <= |(heads_rtr_valid & ~heads_rtr_waiting) && !(|heads_rtr_far_waiting);
       if (st_rtr_drop_waiting) begin
         drop_recent_q <= '1;
       end else if (drop_recent_q != '0) begin
@@ -374,6 +377,7 @@ module bw_hit_router
       .heads_rtr_waiting(heads_rtr_waiting),
       .heads_rtr_eligible(heads_rtr_eligible),
       .heads_rtr_droppable(heads_rtr_droppable),
+      .heads_rtr_far_waiting(heads_rtr_far_waiting),
       .rtr_st_beyond(rtr_st_beyond),
       .rtr_st_far(rtr_st_far),
       .rtr_st_beyond_tag(rtr_st_beyond_tag),

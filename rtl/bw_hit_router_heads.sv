@@ -43,6 +43,7 @@ module bw_hit_router_heads
     output logic [NumLinks-1:0] heads_rtr_waiting,
     output logic [NumLinks-1:0] heads_rtr_eligible,
     output logic [NumLinks-1:0] heads_rtr_droppable,
+    output logic [NumLinks-1:0] heads_rtr_far_waiting,
 
     // Slide requests and waiting links
     output logic rtr_st_beyond,
@@ -160,6 +161,11 @@ module bw_hit_router_heads
         (!heads_rtr_waiting[link] || rtr_heads_drop_ok);
     assign heads_rtr_droppable[link] = head_valid_q[link] && head_fresh_q[link] &&
         heads_rtr_waiting[link] && !undecided_q[link] && !rtr_heads_link_in_flight[link];
+
+    // Flag a waiting head past the far end for the close spacing. The compare may be a cycle
+    // old, which only shifts when the spacing starts again.
+    assign heads_rtr_far_waiting[link] = head_valid_q[link] && heads_rtr_waiting[link] &&
+        head_far_q[link];
   end
 
   // Ask for a slide for every waiting head, by the next slice's mask, an open slice's mask or the

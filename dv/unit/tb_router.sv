@@ -1033,6 +1033,47 @@ module tb_router;
     stop_run();
   endtask
 
+  // A head far beyond the window lifts the spacing even while another link's heads can be
+  // placed, so a long catch-up is not slowed to one close per 22 cycles
+  task automatic test_close_spacing_far();
+    longint unsigned base = 2_900_000;
+    int widest;
+    int closes;
+    $display("[%0d] close spacing: a head far beyond the window lifts it", cycle);
+    start_run(base, 64, 8);
+    for (int index = 0; index < 8; index++) open_slice();
+    wait_commands();
+    forget_time(3);
+    forget_time(7);
+    for (int index = 0; index < 300; index++) push_hit(3, base + 7 * 64 + index / 8);
+    push_hit(7, base + 40 * 64 + 5);
+    wait_cycles(10);
+    close_cycles.delete();
+    record_closes = 1;
+    auto_depth_close = 1;
+    auto_open = 1;
+    wait_cycles(120);
+    record_closes = 0;
+    closes = close_cycles.size();
+    widest = 0;
+    for (int index = 1; index < closes; index++) begin
+      if (int'(close_cycles[index] - close_cycles[index-1]) > widest) begin
+        widest = int'(close_cycles[index] - close_cycles[index-1]);
+      end
+    end
+    $display("[%0d] close spacing: %0d closes in 120 cycles, at most %0d apart, link 3 backlog %0d",
+             cycle, closes, widest, sent_queue[3].size() + source_queue[3].size());
+    check(source_queue[3].size() + sent_queue[3].size() != 0,
+          "close spacing: link 3 ran out of heads too early");
+    check(closes >= 8 && widest < 22, $sformatf(
+          "close spacing: %0d closes at most %0d cycles apart with a head far beyond", closes,
+          widest));
+    wait_idle(20000);
+    auto_depth_close = 0;
+    auto_open = 0;
+    stop_run();
+  endtask
+
   // Consecutive hits of one link straddling a close a few cycles apart
   task automatic test_straddle();
     longint unsigned base = 3_000_000;
@@ -1750,6 +1791,7 @@ module tb_router;
     test_catch_up();
     test_close_pace();
     test_close_spacing_stale();
+    test_close_spacing_far();
 
     wait_cycles(20);
     check(page_pool.size() + ready_queue.size() == PoolPages, $sformatf(
