@@ -639,7 +639,9 @@ The first row whose condition holds gives the outcome.
 
 A hit that lies beyond the newest open slice while the run is running waits
 in its receiver until the window has moved, so it is never lost by waiting
-unless the TRUNCATE policy drops it (see Admission control). It waits when
+unless the TRUNCATE policy drops it (see Admission control). The frames
+that reach its receiver while it is full are lost, though (see Catch-up
+rate under Admission control). It waits when
 its link is in the mask its own slice will open with or in an open slice's
 mask. The mask its slice will open with is that of the armed commit when the
 hit lies at or after the start of the commit's target slice, and the next
@@ -863,32 +865,35 @@ Catch-up rate
    While a hit or idle waits at least 8 times the newest open slice's
    length beyond the newest open slice, its link is in the next slice's
    mask and no commit is armed, the block closes the oldest open slice by
-   window depth every 4 cycles, about every 4.6 cycles on average, when
-   nothing else holds the router or the table back. Closer to the window,
-   or with a commit armed, a window-depth close takes about 8 cycles.
+   window depth every 4 cycles when nothing else holds the router or the
+   table back. The far request is renewed after every 8 closes, so the
+   average is about 4.6 cycles a close. Closer to the window, or with a
+   commit armed, a window-depth close takes about 8 cycles.
+
    Closes of any reason are at least 22 cycles apart in which the router
-   could take items, so the items and drops between them are not starved,
-   while waiting hits were dropped in the last 64 cycles, or while the hit
-   or idle at the head of some link's receiver does not wait beyond the
-   window (see Hit outcomes) and none waits at least 8 times the newest
-   open slice's length beyond it. This holds whether or not the router has
-   yet compared those heads with the window as it stands after the last
-   close. Each close still
-   needs a free slot for the next slice to open, and a slot is freed only
-   once its slice's record has left and its pages are released, so a
-   catch-up also waits for the records of the slices ahead of it that hold
-   hits. The record of an empty slice is 8 beats, 30 cycles of one uplink,
-   so with four uplinks a long catch-up over empty slices is paced by the
-   uplinks (about 7.5 cycles a slice), and with fewer the free slots fall
-   to the reserve and overload is set.
+   could take items while waiting hits were dropped in the last 64 cycles,
+   or while the hit or idle at the head of some link's receiver does not
+   wait beyond the window (see Hit outcomes) and none waits at least 8 times
+   the newest open slice's length beyond it. The router judges these heads
+   whether or not it has compared them with the window as it stands after
+   the last close. The spacing keeps the items and drops between closes
+   from being starved.
+
+   Each close still needs a free slot for the next slice to open, and a
+   slot is freed only once its slice's record has left and its pages are
+   released, so a catch-up also waits for the records of the slices ahead
+   of it that hold hits. The record of an empty slice is 8 beats, 30 cycles
+   of one uplink, so with four uplinks a long catch-up over empty slices is
+   paced by the uplinks (about 7.5 cycles a slice), and with fewer the free
+   slots fall to the reserve and overload is set.
 
    Under HOLD a catch-up loses no hit only if it ends before the receivers
    of the waiting links fill. A receiver holds 40 entries, a front end may
    send ``k + 24`` words in any ``k`` ticks, and it stops hits only within
-   80 ticks of ``fe_hold``, which rises after its link has begun to wait.
-   A catch-up that ends more than 16 ticks after a link first waits can
-   therefore lose frames of that link to its full receiver, and they are
-   counted in OVERFLOWS.
+   80 ticks of ``fe_hold``. A catch-up that ends more than 16 ticks after a
+   link first waits can therefore lose frames of that link to its full
+   receiver, unless its hold rose at least 64 ticks before the wait. The
+   lost frames are counted in OVERFLOWS.
 
 The window can also lag the links with pages and slots to spare: at a run
 started behind the links' times, after a TIME message or a silence that
