@@ -105,7 +105,7 @@ module bw_hit_router
   // Window events
   logic close_fire;
   logic [CloseGapW-1:0] close_gap_q;
-  logic eligible_any_q;
+  logic placeable_any_q;
   logic [DropRecentW-1:0] drop_recent_q;
   logic close_pending_q;
   slot_t close_slot_q;
@@ -319,11 +319,11 @@ module bw_hit_router
   // every head stale and would otherwise lift the spacing themselves.
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
-      eligible_any_q <= 1'b0;
+      placeable_any_q <= 1'b0;
       drop_recent_q <= '0;
       close_gap_q <= '0;
     end else begin
-      eligible_any_q <= |(heads_rtr_valid & ~heads_rtr_waiting) && !(|heads_rtr_far_waiting);
+      placeable_any_q <= |(heads_rtr_valid & ~heads_rtr_waiting) && !(|heads_rtr_far_waiting);
       if (st_rtr_drop_waiting) begin
         drop_recent_q <= '1;
       end else if (drop_recent_q != '0) begin
@@ -331,7 +331,7 @@ module bw_hit_router
       end
       if (close_fire) begin
         close_gap_q <= CloseGapW'(CloseSpacing);
-      end else if (!eligible_any_q && drop_recent_q == '0) begin
+      end else if (!placeable_any_q && drop_recent_q == '0) begin
         close_gap_q <= '0;
       end else if (close_gap_q != '0 && can_grant) begin
         close_gap_q <= close_gap_q - 1'b1;
