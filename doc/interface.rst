@@ -639,9 +639,7 @@ The first row whose condition holds gives the outcome.
 
 A hit that lies beyond the newest open slice while the run is running waits
 in its receiver until the window has moved, so it is never lost by waiting
-unless the TRUNCATE policy drops it (see Admission control). The frames
-that reach its receiver while it is full are lost, though (see Catch-up
-rate under Admission control). It waits when
+unless the TRUNCATE policy drops it (see Admission control). It waits when
 its link is in the mask its own slice will open with or in an open slice's
 mask. The mask its slice will open with is that of the armed commit when the
 hit lies at or after the start of the commit's target slice, and the next
@@ -854,9 +852,8 @@ has been in XOFF, the window can end up thousands of ticks behind the
 links, and it then catches up by window-depth closes (see Catch-up rate
 below). Overload
 stays set until it has caught up, so under HOLD the front ends stay held
-and under TRUNCATE the waiting hits are dropped. Under HOLD a receiver can
-still overflow with hits when the catch-up outlasts its front end's
-reaction (see Catch-up rate). While the window cannot move at all, for
+and under TRUNCATE the waiting hits are dropped, and no receiver buffer
+overflows with hits while the window moves. While the window cannot move at all, for
 example while every slot holds a record for an uplink in XOFF, a held link
 keeps sending idles that fill its receiver. The later idles are then lost
 and counted in OVERFLOWS, but no hit is lost this way.
@@ -871,8 +868,9 @@ Catch-up rate
    commit armed, a window-depth close takes about 8 cycles.
 
    Closes of any reason are at least 22 cycles apart in which the router
-   could take items while waiting hits were dropped in the last 64 cycles,
-   or while the hit or idle at the head of some link's receiver does not
+   could take items while the block has, in the last 64 cycles, been in
+   the state in which it drops waiting items (see TRUNCATE below), whether
+   or not any item waited, or while the hit or idle at the head of some link's receiver does not
    wait beyond the window (see Hit outcomes) and none waits at least 8 times
    the newest open slice's length beyond it. The router judges these heads
    whether or not it has compared them with the window as it stands after
@@ -886,14 +884,6 @@ Catch-up rate
    of one uplink, so with four uplinks a long catch-up over empty slices is
    paced by the uplinks (about 7.5 cycles a slice), and with fewer the free
    slots fall to the reserve and overload is set.
-
-   Under HOLD a catch-up loses no hit only if it ends before the receivers
-   of the waiting links fill. A receiver holds 40 entries, a front end may
-   send ``k + 24`` words in any ``k`` ticks, and it stops hits only within
-   80 ticks of ``fe_hold``. A catch-up that ends more than 16 ticks after a
-   link first waits can therefore lose frames of that link to its full
-   receiver, unless its hold rose at least 64 ticks before the wait. The
-   lost frames are counted in OVERFLOWS.
 
 The window can also lag the links with pages and slots to spare: at a run
 started behind the links' times, after a TIME message or a silence that
