@@ -432,25 +432,25 @@ Signal                     Driver                                    Arrival  Re
 ``adm_st_overload``        ``bw_admission.adm_st_overload``          191.3    ``bw_slice_table.adm_st_overload``          556     364.7
 ``apb_cfg_req``            ``bw_apb_bridge.apb_cfg_req``             131.9    ``bw_config.apb_cfg_req``                   556     424.1
 ``apb_cfg_req_valid``      ``bw_apb_bridge.apb_cfg_req_valid``       130.7    ``bw_config.apb_cfg_req_valid``             556     425.3
-``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          290.0    ``bw_formatter.bm_fmt_final``               834     544.0
-``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          290.0    ``bw_slice_table.bm_chain_final``           556     266.0
-``bm_chain_final_valid``   ``bw_buffer_mgr.bm_chain_final_valid``    322.1    ``bw_formatter.bm_fmt_final_valid``         556     233.9
-``bm_chain_final_valid``   ``bw_buffer_mgr.bm_chain_final_valid``    322.1    ``bw_slice_table.bm_chain_final_valid``     556     233.9
-``bm_fmt_req_ready``       ``bw_buffer_mgr.bm_fmt_req_ready``        491.5    ``bw_formatter.bm_fmt_req_ready``           834     342.5
-``bm_fmt_rsp``             ``bw_buffer_mgr.bm_fmt_rsp``              513.0    ``bw_formatter.bm_fmt_rsp``                 834     321.0
-``bm_fmt_rsp_valid``       ``bw_buffer_mgr.bm_fmt_rsp_valid``        284.5    ``bw_formatter.bm_fmt_rsp_valid``           556     271.5
-``bm_mon_ecc``             ``bw_buffer_mgr.bm_mon_ecc``              479.2    ``bw_monitor.bm_mon_ecc``                   556     76.8
-``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        526.8    ``bw_admission.bm_adm_used``                834     307.2
-``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        526.8    ``bw_config.bm_cfg_occupancy``              834     307.2
-``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        526.8    ``bw_monitor.bm_mon_occupancy``             834     307.2
-``bm_pa_page``             ``bw_buffer_mgr.bm_pa_page``              395.6    ``bw_page_assembly.bm_pa_page``             834     438.4
-``bm_pa_page_valid``       ``bw_buffer_mgr.bm_pa_page_valid``        421.9    ``bw_page_assembly.bm_pa_page_valid``       556     134.1
-``bm_pa_wr_ready``         ``bw_buffer_mgr.bm_pa_wr_ready``          226.0    ``bw_page_assembly.bm_pa_wr_ready``         556     330.0
-``bm_st_flush_slot``       ``bw_buffer_mgr.bm_st_flush_slot``        239.0    ``bw_slice_table.bm_st_flush_slot``         556     317.0
-``bm_st_flush_valid``      ``bw_buffer_mgr.bm_st_flush_valid``       191.2    ``bw_slice_table.bm_st_flush_valid``        556     364.8
-``bm_st_rel_done_slot``    ``bw_buffer_mgr.bm_st_rel_done_slot``     160.0    ``bw_slice_table.bm_st_rel_done_slot``      556     396.0
-``bm_st_rel_done_valid``   ``bw_buffer_mgr.bm_st_rel_done_valid``    183.0    ``bw_slice_table.bm_st_rel_done_valid``     556     373.0
-``bm_st_rel_ready``        ``bw_buffer_mgr.bm_st_rel_ready``         199.9    ``bw_slice_table.bm_st_rel_ready``          556     356.1
+``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          290.7    ``bw_formatter.bm_fmt_final``               834     543.3
+``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          290.7    ``bw_slice_table.bm_chain_final``           556     265.3
+``bm_chain_final_valid``   ``bw_buffer_mgr.bm_chain_final_valid``    310.7    ``bw_formatter.bm_fmt_final_valid``         556     245.3
+``bm_chain_final_valid``   ``bw_buffer_mgr.bm_chain_final_valid``    310.7    ``bw_slice_table.bm_chain_final_valid``     556     245.3
+``bm_fmt_req_ready``       ``bw_buffer_mgr.bm_fmt_req_ready``        423.2    ``bw_formatter.bm_fmt_req_ready``           834     410.8
+``bm_fmt_rsp``             ``bw_buffer_mgr.bm_fmt_rsp``              484.0    ``bw_formatter.bm_fmt_rsp``                 834     350.0
+``bm_fmt_rsp_valid``       ``bw_buffer_mgr.bm_fmt_rsp_valid``        313.7    ``bw_formatter.bm_fmt_rsp_valid``           556     242.3
+``bm_mon_ecc``             ``bw_buffer_mgr.bm_mon_ecc``              346.2    ``bw_monitor.bm_mon_ecc``                   556     209.8
+``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        348.7    ``bw_admission.bm_adm_used``                834     485.3
+``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        348.7    ``bw_config.bm_cfg_occupancy``              834     485.3
+``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        348.7    ``bw_monitor.bm_mon_occupancy``             834     485.3
+``bm_pa_page``             ``bw_buffer_mgr.bm_pa_page``              482.3    ``bw_page_assembly.bm_pa_page``             834     351.7
+``bm_pa_page_valid``       ``bw_buffer_mgr.bm_pa_page_valid``        437.3    ``bw_page_assembly.bm_pa_page_valid``       556     118.7
+``bm_pa_wr_ready``         ``bw_buffer_mgr.bm_pa_wr_ready``          231.6    ``bw_page_assembly.bm_pa_wr_ready``         556     324.4
+``bm_st_flush_slot``       ``bw_buffer_mgr.bm_st_flush_slot``        159.2    ``bw_slice_table.bm_st_flush_slot``         556     396.8
+``bm_st_flush_valid``      ``bw_buffer_mgr.bm_st_flush_valid``       157.7    ``bw_slice_table.bm_st_flush_valid``        556     398.3
+``bm_st_rel_done_slot``    ``bw_buffer_mgr.bm_st_rel_done_slot``     246.6    ``bw_slice_table.bm_st_rel_done_slot``      556     309.4
+``bm_st_rel_done_valid``   ``bw_buffer_mgr.bm_st_rel_done_valid``    172.6    ``bw_slice_table.bm_st_rel_done_valid``     556     383.4
+``bm_st_rel_ready``        ``bw_buffer_mgr.bm_st_rel_ready``         231.5    ``bw_slice_table.bm_st_rel_ready``          556     324.5
 ``cfg_apb_rsp``            ``bw_config.cfg_apb_rsp``                 190.6    ``bw_apb_bridge.cfg_apb_rsp``               556     365.4
 ``cfg_apb_rsp_valid``      ``bw_config.cfg_apb_rsp_valid``           141.9    ``bw_apb_bridge.cfg_apb_rsp_valid``         556     414.1
 ``cfg_bm_restart``         ``bw_config.cfg_bm_restart``              143.3    ``bw_buffer_mgr.cfg_bm_restart``            556     412.7
@@ -495,22 +495,22 @@ Signal                     Driver                                    Arrival  Re
 ``pa_st_page_valid``       ``bw_page_assembly.pa_st_page_valid``     128.8    ``bw_slice_table.pa_st_page_valid``         556     427.2
 ``pa_st_trunc_slot``       ``bw_page_assembly.pa_st_trunc_slot``     207.8    ``bw_slice_table.pa_st_trunc_slot``         556     348.2
 ``pa_st_trunc_valid``      ``bw_page_assembly.pa_st_trunc_valid``    180.0    ``bw_slice_table.pa_st_trunc_valid``        556     376.0
-``rtr_adm_waiting``        ``bw_hit_router.rtr_adm_waiting``         181.2    ``bw_admission.rtr_adm_waiting``            556     374.8
-``rtr_mon_event``          ``bw_hit_router.rtr_mon_event``           202.8    ``bw_monitor.rtr_mon_event``                556     353.2
-``rtr_mon_valid``          ``bw_hit_router.rtr_mon_valid``           154.8    ``bw_monitor.rtr_mon_valid``                556     401.2
-``rtr_pa_item``            ``bw_hit_router.rtr_pa_item``             216.4    ``bw_page_assembly.rtr_pa_item``            556     339.6
-``rtr_pa_valid``           ``bw_hit_router.rtr_pa_valid``            209.6    ``bw_page_assembly.rtr_pa_valid``           556     346.4
-``rtr_rx_ready``           ``bw_hit_router.rtr_rx_ready``            274.2    ``bw_link_rx.rtr_rx_ready``                 834     559.8
-``rtr_st_beyond``          ``bw_hit_router.rtr_st_beyond``           153.0    ``bw_slice_table.rtr_st_beyond``            556     403.0
-``rtr_st_beyond_tag``      ``bw_hit_router.rtr_st_beyond_tag``       175.8    ``bw_slice_table.rtr_st_beyond_tag``        556     380.2
-``rtr_st_close_ready``     ``bw_hit_router.rtr_st_close_ready``      327.3    ``bw_slice_table.rtr_st_close_ready``       834     506.7
-``rtr_st_drop_busy``       ``bw_hit_router.rtr_st_drop_busy``        352.8    ``bw_slice_table.rtr_st_drop_busy``         834     481.2
-``rtr_st_drop_time``       ``bw_hit_router.rtr_st_drop_time``        285.5    ``bw_slice_table.rtr_st_drop_time``         556     270.5
-``rtr_st_drop_valid``      ``bw_hit_router.rtr_st_drop_valid``       188.0    ``bw_slice_table.rtr_st_drop_valid``        556     368.0
-``rtr_st_far``             ``bw_hit_router.rtr_st_far``              144.7    ``bw_slice_table.rtr_st_far``               556     411.3
-``rtr_st_open_ready``      ``bw_hit_router.rtr_st_open_ready``       454.1    ``bw_slice_table.rtr_st_open_ready``        834     379.9
-``rtr_wm_time``            ``bw_hit_router.rtr_wm_time``             247.1    ``bw_watermark.rtr_wm_time``                556     308.9
-``rtr_wm_valid``           ``bw_hit_router.rtr_wm_valid``            147.3    ``bw_watermark.rtr_wm_valid``               556     408.7
+``rtr_adm_waiting``        ``bw_hit_router.rtr_adm_waiting``         205.8    ``bw_admission.rtr_adm_waiting``            556     350.2
+``rtr_mon_event``          ``bw_hit_router.rtr_mon_event``           197.1    ``bw_monitor.rtr_mon_event``                556     358.9
+``rtr_mon_valid``          ``bw_hit_router.rtr_mon_valid``           176.9    ``bw_monitor.rtr_mon_valid``                556     379.1
+``rtr_pa_item``            ``bw_hit_router.rtr_pa_item``             198.3    ``bw_page_assembly.rtr_pa_item``            556     357.7
+``rtr_pa_valid``           ``bw_hit_router.rtr_pa_valid``            225.5    ``bw_page_assembly.rtr_pa_valid``           556     330.5
+``rtr_rx_ready``           ``bw_hit_router.rtr_rx_ready``            416.7    ``bw_link_rx.rtr_rx_ready``                 834     417.3
+``rtr_st_beyond``          ``bw_hit_router.rtr_st_beyond``           153.4    ``bw_slice_table.rtr_st_beyond``            556     402.6
+``rtr_st_beyond_tag``      ``bw_hit_router.rtr_st_beyond_tag``       172.5    ``bw_slice_table.rtr_st_beyond_tag``        556     383.5
+``rtr_st_close_ready``     ``bw_hit_router.rtr_st_close_ready``      510.5    ``bw_slice_table.rtr_st_close_ready``       834     323.5
+``rtr_st_drop_busy``       ``bw_hit_router.rtr_st_drop_busy``        416.7    ``bw_slice_table.rtr_st_drop_busy``         834     417.3
+``rtr_st_drop_time``       ``bw_hit_router.rtr_st_drop_time``        232.6    ``bw_slice_table.rtr_st_drop_time``         556     323.4
+``rtr_st_drop_valid``      ``bw_hit_router.rtr_st_drop_valid``       175.2    ``bw_slice_table.rtr_st_drop_valid``        556     380.8
+``rtr_st_far``             ``bw_hit_router.rtr_st_far``              154.9    ``bw_slice_table.rtr_st_far``               556     401.1
+``rtr_st_open_ready``      ``bw_hit_router.rtr_st_open_ready``       370.1    ``bw_slice_table.rtr_st_open_ready``        834     463.9
+``rtr_wm_time``            ``bw_hit_router.rtr_wm_time``             237.1    ``bw_watermark.rtr_wm_time``                556     318.9
+``rtr_wm_valid``           ``bw_hit_router.rtr_wm_valid``            169.6    ``bw_watermark.rtr_wm_valid``               556     386.4
 ``rx_adm_level``           ``bw_link_rx.rx_adm_level``               143.5    ``bw_admission.rx_adm_level``               556     412.5
 ``rx_mon_counters``        ``bw_link_rx.rx_mon_counters``            200.3    ``bw_monitor.rx_mon_counters``              556     355.7
 ``rx_mon_events``          ``bw_link_rx.rx_mon_events``              209.2    ``bw_monitor.rx_mon_events``                556     346.8
@@ -676,10 +676,10 @@ Unit                    Cells after synthesis  Cells after layout  Cell area (um
 ======================  =====================  ==================  ===============  ===========  ========  =======  ========  =======  ===  ===========  ==============  ===================  ========  ======  ===========
 ``bw_admission``        923                    1,452               173.0            63.4%        378.8     51.5     309.3     30.5     0    624.7        793.9           486.9                passes    proved  passes
 ``bw_apb_bridge``       569                    867                 107.5            62.7%        701.1     40.1     774.7     24.1     0    80.1         795.6           755.9                passes    proved  passes
-``bw_buffer_mgr``       70,818                 200,035             235,961.6        36.3%        90.5      72.2     56.2      18.9     0    698.6        692.1           448.0                passes    proved  passes
+``bw_buffer_mgr``       70,765                 200,332             236,230.8        36.4%        131.6     56.4     56.5      16.5     0    659.8        709.1           474.0                passes    proved  passes
 ``bw_config``           3,706                  4,937               654.8            57.9%        179.7     42.1     189.9     33.9     0    669.8        792.0           464.8                passes    proved  passes
 ``bw_formatter``        40,398                 46,195              6,624.9          53.7%        170.5     52.6     201.2     28.3     0    667.5        781.3           462.4                passes    proved  passes
-``bw_hit_router``       36,620                 44,816              6,129.8          55.5%        163.4     43.4     20.2      23.2     0    670.9        785.7           464.3                passes    proved  passes
+``bw_hit_router``       36,781                 45,042              6,137.7          55.5%        111.8     44.5     19.0      24.3     0    664.1        784.2           462.1                passes    proved  passes
 ``bw_link_rx``          15,686                 17,868              2,483.9          53.8%        354.6     49.6     313.5     31.8     0    669.8        783.8           460.1                passes    proved  passes
 ``bw_monitor``          36,142                 45,852              7,103.9          55.4%        148.2     14.9     41.8      28.2     0    673.8        779.4           455.7                passes    proved  passes
 ``bw_page_assembly``    93,676                 111,054             15,692.1         54.7%        117.7     72.1     198.3     33.5     0    668.8        803.6           476.0                passes    proved  passes
