@@ -693,27 +693,24 @@ Unit                    Cells after synthesis  Cells after layout  Cell area (um
 .. end generated results table
 
 The table was generated from layouts of this release's RTL by one
-``make pnr`` over all 14 units, after which the router and page assembly
-were laid out again for their last RTL change and the table generated
-again. In this release the RTL of page assembly, the buffer manager, the
-router and the slice table changed, and so did the constraints of the
-router and the slice table, which now budget the far slide request. The
-package changed too, so every unit was laid out again, and the other ten
-units reproduced the rows of their previous layouts to the last digit.
+``make pnr`` over all 14 units. In this release the RTL of page assembly,
+the buffer manager, the router and the slice table changed, and so did the
+constraints of the router and the slice table, which budget the far slide
+request.
 
 Every unit of ``PNR_UNITS`` routed every net with no DRC violation, met
 setup and hold at both corners, was proved equal to its RTL, and passed the
-reset check (``make pnr``). The own trees of the units take 80 ps (APB
-bridge) to 699 ps (buffer manager) at WC after clock tree synthesis. After
-routing, the flops sit between 692.1 ps (buffer manager) and 803.6 ps (page
+reset check (``make pnr``). The own trees of the units take 80.1 ps (APB
+bridge) to 673.8 ps (monitor) at WC after clock tree synthesis. After
+routing, the flops sit between 709.1 ps (buffer manager) and 803.6 ps (page
 assembly) at WC, so the top must balance the units to within that spread
 or the budgets move with it. The small units fill more of their core than
 the 50% asked for, because the tap cells and the port buffers are a larger
 share of a small die.
 
 The budget check between units ran over the layouts of all 14 units of
-this release (``make pnr``) and found 12 signals below the wire allowance,
-14 failures because ``us_fmt_start_valid`` also reaches the slice table as
+this release (``make pnr``) and found 11 signals below the wire allowance,
+13 failures because ``us_fmt_start_valid`` also reaches the slice table as
 ``us_st_start_lane`` and ``st_wm_run_start`` reaches both the receivers and
 the tracker. No signal arrives after its budget. Most of them pass through
 a unit from one of its inputs to an output in the same cycle, so the
@@ -722,10 +719,8 @@ class made 139 ps later. For the signals that also failed with earlier
 layouts, the path and the side that forms it were traced on those layouts,
 and no class fits both the driver's arrival with the wire allowance and the
 receiver's own path from the port, so each needs an RTL change (a flop on
-one side of the port). The paths of ``bm_mon_ecc``, ``st_adm_drainable``,
-``st_trig_start``, ``st_wm_oldest_valid`` and ``st_wm_run_start`` were not
-traced. ``bm_chain_final``, ``st_us_rec`` and ``st_us_rec_valid``, which
-failed before, now meet the allowance.
+one side of the port). The paths of ``st_adm_drainable``, ``st_trig_start``,
+``st_wm_oldest_valid`` and ``st_wm_run_start`` were not traced.
 
 .. list-table:: Signals below the wire allowance (``make pnr``, ps at WC)
    :header-rows: 1
@@ -733,11 +728,8 @@ failed before, now meet the allowance.
    * - Signal
      - Arrival / budget
      - Formed by
-   * - ``bm_mon_ecc``
-     - 479.2 / 556
-     - Not traced
    * - ``bm_pa_page_valid``
-     - 421.9 / 556
+     - 437.3 / 556
      - ``u_free.head_valid_q`` across the buffer manager's die, into page
        assembly's take logic
    * - ``pa_bm_page_take``
@@ -818,25 +810,25 @@ last page and its descriptor arrive as one write.
    * - Figure
      - Result
    * - Cells
-     - 70,818 after synthesis, 200,035 after layout
+     - 70,765 after synthesis, 200,332 after layout
    * - Cell area
-     - 235,961.6 um², 36.3% of the core (macros included)
+     - 236,230.8 um², 36.4% of the core (macros included)
    * - Worst setup slack
-     - 90.5 ps at WC, 56.2 ps at BC
+     - 131.6 ps at WC, 56.5 ps at BC
    * - Worst hold slack
-     - 72.2 ps at WC, 18.9 ps at BC
+     - 56.4 ps at WC, 16.5 ps at BC
    * - Routing
-     - 136,773 signal nets routed, none unrouted, no DRC violation in
+     - 137,066 signal nets routed, none unrouted, no DRC violation in
        either of the router's reports
    * - Ports
      - Every port has a timed maximum and minimum path
    * - Own clock tree
-     - 698.6 ps at WC after clock tree synthesis, so the top's tree ahead of
-       the unit takes 101.4 ps
+     - 659.8 ps at WC after clock tree synthesis, so the top's tree ahead of
+       the unit takes 140.2 ps
    * - Routed tree
-     - Flops at 692.1 ps at WC and 448.0 ps at BC, where ``clk_top`` and
-       ``clk_top_hold`` are placed. The last hold repair found 112 failing
-       ends and added 945 hold buffers.
+     - Flops at 709.1 ps at WC and 474.0 ps at BC, where ``clk_top`` and
+       ``clk_top_hold`` are placed. The last hold repair found 88 failing
+       ends and added 217 hold buffers.
    * - Equivalence proof
      - Proved
    * - Reset check
@@ -851,7 +843,7 @@ last page and its descriptor arrive as one write.
      - Result
    * - ``tb_gls_stream``
      - Passes on the netlist of the final RTL. 10 records and 1,183 hits
-       match the model, in 110 s of run time on a loaded machine.
+       match the model, in 73 s of run time on a loaded machine.
    * - ``tb_gls_reset``
      - Passes. Every control output is known from the release of reset on,
        and the identity read returns its value.
