@@ -843,7 +843,7 @@ last page and its descriptor arrive as one write.
      - Result
    * - ``tb_gls_stream``
      - Passes on the netlist of the final RTL. 10 records and 1,183 hits
-       match the model, in 73 s of run time on a loaded machine.
+       match the model, in 57 s of run time on a loaded machine.
    * - ``tb_gls_reset``
      - Passes. Every control output is known from the release of reset on,
        and the identity read returns its value.
