@@ -53,8 +53,9 @@ These work in this release and are covered by the tests named in
   towards a link that a commit adds back or removes even when every other
   link is dead. While a link waits eight slice lengths or more beyond the
   window, one slide request stands for up to eight window-depth closes, so
-  the window catches up by about one close every 5.3 cycles. Closes are
-  spaced 22 cycles apart while heads can be granted or are being dropped.
+  the window catches up by one close every 4 cycles, 4.6 on average. Closes
+  are spaced 22 grant cycles apart while a head does not wait and none waits
+  that far, or while waiting items are being dropped.
 - Page assembly into one 16-hit staging page per link, whose close walk
   visits only the links with a chain in the closing slot (two cycles for an
   empty slice) and which writes a chain's last page and its descriptor as
@@ -367,11 +368,6 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   reaction, or a window that steps over empty slices. A hold of every
   waiting link as soon as any link waits far beyond the window was tried
   and lost as many frames, so it is not in the design.
-- With 16-tick slices the window catches up by about one close every 7.6
-  cycles (`tb_top_hold_ahead_short_slices`, measured at the uplink ports in
-  a copy of the test), where the specification's catch-up rate gives about
-  5.3 cycles. With 64-tick slices the same measure gives 4.7 to 5.4 cycles.
-  The cause was not traced.
 - `make synth` misses the clock by 5.5 ps on this release's RTL (see
   Synthesis), in the buffer manager's free list, whose RTL did not change.
   Each of the three runs on this release's RTL missed in a different unit,
@@ -383,11 +379,6 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   into a copy of the build). Chains of three or four hits at the full link
   rate can still saturate it, and the fullest receivers kept 4 to 6 free
   entries in that test.
-- The close walk takes its set of links from the stored chain state one
-  cycle after the close token. That is right only because the router never
-  sends an item of the closing slot behind its close token and sends close
-  tokens only on lane 0. No assertion checks either (found by reading the
-  RTL).
 - A COMMIT whose arm is decided in the same cycle as a STOP gets ARMED from
   the slice table, whose armed flag is still set in that cycle, while the
   slice table testbench's model has dropped the armed commit at the STOP
@@ -428,16 +419,17 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   the model closes it by watermark (seen at seed 1 of
   `tb_top_reconfig_modes` only when its page sampling was changed, and not
   reached by the tests as they stand).
-- The uplink model's block check stops at the first missing hit of a
-  block, so a lost frame also reports the later hits of its block, and a
-  second fault in that block would be hidden. The model closes a whole
+- The uplink model's block check reports every missing, extra and
+  misplaced hit of a block, at most eight lines per block. The model closes a whole
   catch-up in one cycle, so it lets a hit that arrives after its own close
   be stale although the block may close much later. It leaves out the
   growth of the 506-cycle depth-close allowance while the router's output
   buffer is full, which the ports do not show, so it is stricter than the
   specification there. Its close again of slices that a slice-length
-  commit moved is checked by no test (a copy that closed them by watermark
-  instead still passed `tb_top_hold_jump_commit`). The specification does
+  commit moved is judged by the close rules, but no test has a link lag far
+  enough that only one close reason is allowed, so a copy that closed them
+  by watermark instead of window depth still passed
+  `tb_top_hold_jump_commit`. The specification does
   not say in which cycle of a CONTROL.STOP write the block acts, and the
   model takes a record closed by run stop that ends during the write as
   the stop. The run-control tasks cannot be called from two threads.
@@ -469,9 +461,9 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   tests carry the overload checks.
 - In `tb_top_adm_dr4_truncate` the fullest receiver buffer peaked at 38 of
   its 40 entries while the window caught up after a long XOFF. That was
-  measured on an earlier release's RTL and not again. Before the router
-  spaced its closes, the same test lost whole frames with this release's
-  faster close walk, so the margin is small.
+  measured on an earlier release's RTL and not again. RTL with this
+  release's close walk but without the router's close spacing lost whole
+  frames in the same test, so the margin is small.
 - The top-level scoreboard cannot tell which frames a receiver dropped, so
   receiver overflow is checked exactly only in the receiver's own testbench.
 - Release 1.0 is not made, because the budget check between units still
