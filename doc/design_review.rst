@@ -489,12 +489,18 @@ run that covers it.
        only the links that hold a chain of the closed slot, so an empty
        close stops its input for two cycles, and a far slide request lets
        the slice table make up to eight depth closes without a round trip
-       through the router, about 5.3 cycles a close. A catch-up that lasts
-       longer than about 40 ticks still overflows the receiver of a front
-       end that takes its full 80 ticks to stop, because every empty slice
-       is sent as an 8-beat record and the receiver holds 40 entries. That
-       needs a change of the specification (a deeper receiver, a shorter
-       hold reaction or a window that steps over empty slices) and is open.
+       through the router, one close every 4 cycles and 4.6 on average. The
+       router's close spacing judges heads by whether they wait, not by
+       whether they can be granted in that cycle, so closes back to back
+       no longer lift it. A receiver of 40 entries fills in 16 ticks from a
+       front end that sends ``k + 24`` words in ``k`` ticks, and the front
+       end may take 80 ticks to stop, while a catch-up over empty slices is
+       paced by their 8-beat records (7.5 cycles a slice on four uplinks)
+       and waits for the records of slices that hold hits. A catch-up of
+       more than about 16 ticks can therefore still overflow a receiver.
+       That needs a change of the specification (a deeper receiver, a
+       shorter hold reaction or a window that steps over empty slices) and
+       is open.
      - ``tb_admission``, long and crowded waits, with ``a_hold_long_wait``
        and ``a_hold_crowded_wait`` of ``bw_admission_sva``, the catch-up
        phases of ``tb_slice_table`` and ``tb_router``, and at the top level
