@@ -33,8 +33,12 @@ Unit tests
        chain, traffic at 1.6 items per cycle, write-path back-pressure, an
        empty ready queue, closes while traffic flows, DR-2, DR-6, the
        masked fast link, and hits and an idle sent again into older open
-       slices after a lock loss (CT-3). The checker of the router's output
-       buffer holds its credits, bounds and the order of every item.
+       slices after a lock loss (CT-3), the far slide request, a close every
+       4 cycles while a head waits far beyond the window, and 22 grant
+       cycles between closes while a head does not wait, fresh or not. The
+       checker of the router's output buffer holds its credits, bounds and
+       the order of every item, and no item of a slot follows its close
+       token.
    * - ``tb_router_addback``
      - The router with a commit armed for slice 4 that adds links 5 and 6
        back, link 8 in neither mask and link 9 in both. A hit beyond the
