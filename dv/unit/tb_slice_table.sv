@@ -1496,11 +1496,23 @@ module tb_slice_table;
     expect_equal($sformatf("reason for a commit to %0h", target), reason, expected);
   endtask
 
-  task automatic push_item(tick_time_t time_value, link_t link);
+  // Post the waiting item at a falling edge, some whole slices past the newest open slice, on
+  // link 0 or on a link of the next mask. A test thread and the checks wake on the same rising
+  // edge in an order that differs between simulators, so the item and the model it is read
+  // against must not change there.
+  task automatic push_item(int unsigned slices_ahead, bit any_link);
     while (item_valid) @(posedge clk);
-    item_time  = time_value;
-    item_link  = link;
+    if (clk) @(negedge clk);
+    item_time = window_newest_end();
+    if (window.size() != 0)
+      item_time += tick_time_t'(slices_ahead * slices[window[$]].set.slice_ticks);
+    item_link  = any_link ? pick_link(st_rtr_next_mask) : '0;
     item_valid = 1'b1;
+  endtask
+
+  // Wait for a falling edge with no open offered and, in a run, a slice open
+  task automatic wait_window_settled();
+    do @(negedge clk); while (st_rtr_open_valid || (model_running && window.size() == 0));
   endtask
 
   task automatic wait_item(int unsigned limit);
@@ -1519,22 +1531,19 @@ module tb_slice_table;
   // Slide the window by asking for a tick just past its newest slice
   task automatic slide(int unsigned count, int unsigned limit);
     repeat (count) begin
-      while (st_rtr_open_valid || (model_running && window.size() == 0)) @(posedge clk);
-      push_item(window_newest_end(), pick_link(st_rtr_next_mask));
+      wait_window_settled();
+      push_item(0, 1'b1);
       wait_item(limit);
     end
   endtask
 
   // Catch up with an item far beyond the window, by depth closes alone
   task automatic catch_up(int unsigned slices_ahead, int unsigned limit, output int unsigned cycles);
-    tick_time_t target;
     int unsigned closes;
-    while (st_rtr_open_valid || (model_running && window.size() == 0)) @(posedge clk);
-    target = window_newest_end() +
-        tick_time_t'(slices_ahead * slices[window[$]].set.slice_ticks);
+    wait_window_settled();
     closes = depth_closes;
     cycles = 0;
-    push_item(target, pick_link(st_rtr_next_mask));
+    push_item(slices_ahead, 1'b1);
     while (item_valid && cycles < limit) begin
       @(posedge clk);
       cycles++;
@@ -1710,7 +1719,7 @@ module tb_slice_table;
       fork
         begin
           if (offset < 0) wait_cycles(-offset);
-          push_item(window_newest_end(), '0);
+          push_item(0, 1'b0);
         end
         begin
           if (offset > 0) wait_cycles(offset);
@@ -1746,7 +1755,7 @@ module tb_slice_table;
       fork
         begin
           if (offset < 0) wait_cycles(-offset);
-          push_item(window_newest_end(), '0);
+          push_item(0, 1'b0);
         end
         begin
           if (offset > 0) wait_cycles(offset);
@@ -1791,7 +1800,7 @@ module tb_slice_table;
       wait_quiet(10);
 
       // Slide the window to open the target, and stop after the offset
-      push_item(window_newest_end(), '0);
+      push_item(0, 1'b0);
       wait_cycles(offset);
       stop_run();
       wait_drained(20_000);
@@ -2155,7 +2164,7 @@ module tb_slice_table;
     set = make_set(50, 6, 24'h0F_FFFF, 2);
     start_run(32'h10, 48'h0, set);
     slide(6, 1000);
-    push_item(window_newest_end(), pick_link(st_rtr_next_mask));
+    push_item(0, 1'b1);
     wait_cycles($urandom_range(1, 6));
     reset_device(3);
     cfg_st_run   <= '{first_slice_id: 32'h20, start_time: 48'h400};
