@@ -144,8 +144,8 @@ These work in this release and are covered by the tests named in
 | Hits lost on the same load under HOLD | 0 | 0 of 3,694,281 | `make overload` |
 | Reconfiguration, 20 random commits of slice length, window, mask, uplink count and policy under full load | no hit lost, duplicated or in the wrong epoch | met (`tb_top_reconfig`) | `make test` |
 | Reconfiguration over all six fields, mode included, with the schedule drawn from the seed before the run | the same | met at seeds 1, 2 and 3 | `make test` |
-| Tests of `dv/tests.list` | every test passes | 347 of 354 pass. The other 7 are the long HOLD catch-ups, listed as known issues (`tb_top_hold_ahead_jump`, `tb_top_hold_ahead_short_slices`, `tb_top_hold_ahead_jump_two_uplinks`, `tb_top_hold_ahead_jump_xoff` and `tb_top_hold_long_silence` at three seeds) | `make test` |
-| Tests of `dv/tests.list` under Verilator | every test passes | not run on this release's RTL | `make test SIM=verilator` |
+| Tests of `dv/tests.list` | every test passes | 351 of 358 pass. The other 7 are the long HOLD catch-ups, listed as known issues (`tb_top_hold_ahead_jump`, `tb_top_hold_ahead_short_slices`, `tb_top_hold_ahead_jump_two_uplinks`, `tb_top_hold_ahead_jump_xoff` and `tb_top_hold_long_silence` at three seeds) | `make test` |
+| Tests of `dv/tests.list` under Verilator | every test passes | not run in full on this release's RTL; 114 of the tests gave the same verdict under both simulators (see Known issues) | `make test SIM=verilator` |
 | Line and branch coverage of `rtl/`, the CI selection of `dv/coverage/tests.list` under Verilator | 90% each | lines 97.9%, branches 99.2%, exclusions with reasons in `dv/coverage/exclusions.tsv` | `make coverage` |
 | Test plan cover points | every point hit or listed with a reason | 85 of 95 hit, the other 10 listed with reasons in `dv/coverage/unreached.tsv` | `make coverage` |
 | Formal proofs | each proof passes | 6 of 6: page conservation and closure despite a dead link proved by k-induction, slice order checked to depth 10, and their three cover runs | `make formal` |
@@ -186,28 +186,19 @@ because synthesis relaxes the whole clock when one path misses by far.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cells (flops) | none | 906,258 (226,551) | `make synth` |
-| Cell area | none | 354,620 um² | `make synth` |
-| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -5.5 ps (missed, see Known issues) | `make synth` |
-| Total negative setup slack, netlist | 0 ps | -5.5 ps | `make synth` |
-| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +74 ps | `make synth` |
-| Failing path groups, netlist | 0 | 1 | `make synth` |
-| Path groups within 50 ps of the clock, netlist, failing ones included | 0 | 4 | `make synth` |
+| Cells (flops) | none | 905,282 (226,551) | `make synth` |
+| Cell area | none | 354,514 um² | `make synth` |
+| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | +25.2 ps | `make synth` |
+| Total negative setup slack, netlist | 0 ps | 0 ps | `make synth` |
+| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +54 ps | `make synth` |
+| Failing path groups, netlist | 0 | 0 | `make synth` |
+| Path groups within 50 ps of the clock, netlist, failing ones included | 0 | 1 | `make synth` |
 
 The summary of `make synth` lists every path group within 50 ps of the
-clock by unit, failing or not. The failing group is the buffer manager free
-list's count of abandoned pages (-5.5 ps, 32 levels from a bank's read
-index through the chase error flags and the sum over the list pairs),
-whose RTL did not change in this release. The router heads' item registers
-(+4.8 ps), the monitor's counter increments (+32.4 ps) and the watermark
-tracker's depth counts (+42.0 ps) are the other groups within 50 ps. Two
-runs on the same RTL give the same figures, but a small change anywhere
-moves paths in untouched units by tens of ps. The first run on this
-release's RTL missed by 21.4 ps in page assembly's close walk, where the
-pending set of links was cleared of its lowest bit by a subtract. The walk
-now drops the stepped link by its index, which closed that path. The
-second run, before the router's close spacing, missed by 69.6 ps in the
-configuration's validation multiplier, a unit that did not change.
+clock by unit, failing or not. The only such group is the monitor's
+counter increments (+25.2 ps, 33 levels). Two runs on the same RTL give the
+same figures, but a small change anywhere moves paths in untouched units by
+tens of ps.
 
 ### Layout of units
 
@@ -223,11 +214,9 @@ RTL. `doc/signoff.rst` gives the flow, the port budgets and what was not
 run.
 
 Every row below comes from one `make pnr` over all 14 units on this
-release's RTL, with the router and page assembly laid out again after their
-last change. In this release the RTL of page assembly, the buffer manager,
-the router and the slice table changed, and the constraints of the router
-and the slice table now budget the far slide request. The other ten units
-gave the same figures as their previous layouts to the last digit.
+release's RTL. In this release the RTL of page assembly, the buffer
+manager, the router and the slice table changed, and the constraints of
+the router and the slice table budget the far slide request.
 
 | Unit | Cells after layout | Cell area (um²) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Equivalence |
 |---|---|---|---|---|---|---|---|
@@ -243,8 +232,8 @@ gave the same figures as their previous layouts to the last digit.
 | `bw_watermark` | 52,993 | 7,628.6 | 54.0% | 47.5 / 28.5 | 42.9 / 22.5 | 0 | proved |
 | `bw_formatter` | 46,195 | 6,624.9 | 53.7% | 170.5 / 201.2 | 52.6 / 28.3 | 0 | proved |
 | `bw_slice_table` | 78,607 | 11,017.5 | 55.4% | 6.7 / 137.0 | 48.8 / 28.8 | 0 | proved |
-| `bw_hit_router` | 44,816 | 6,129.8 | 55.5% | 163.4 / 20.2 | 43.4 / 23.2 | 0 | proved |
-| `bw_buffer_mgr` | 200,035 | 235,961.6 | 36.3% | 90.5 / 56.2 | 72.2 / 18.9 | 0 | proved |
+| `bw_hit_router` | 45,042 | 6,137.7 | 55.5% | 111.8 / 19.0 | 44.5 / 24.3 | 0 | proved |
+| `bw_buffer_mgr` | 200,332 | 236,230.8 | 36.4% | 131.6 / 56.5 | 56.4 / 16.5 | 0 | proved |
 
 Every net of these units is routed. `make gls` runs the synthesized
 netlist of the whole top in the simulator. On the netlist of this
@@ -335,7 +324,7 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
 
 - Each unit is laid out against its own port budgets, and the block has not
   been laid out or timed as one. The budget check over the layouts of all
-  14 units of this release found 12 signals, 14 failures, whose driver's
+  14 units of this release found 11 signals, 13 failures, whose driver's
   routed arrival leaves less than the 167 ps wire allowance before the
   receiver's budget (`make pnr`). No signal arrives after its budget. Most
   of them pass through a unit in the same cycle, such as the scheduler's
@@ -344,35 +333,39 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   page assembly is a loop of one cycle through both units.
   `doc/signoff.rst` lists each. The unit constraints have no clock
   uncertainty. The smallest setup margin of a unit layout at the slow
-  corner is 6.7 ps (slice table) and at the fast corner 20.2 ps (router),
+  corner is 6.7 ps (slice table) and at the fast corner 19.0 ps (router),
   and the smallest hold margin is 14.9 ps (monitor, slow corner).
 - Under HOLD, receivers still overflow and lose whole frames when the
-  window must catch up for longer than about 40 ticks, although the
-  specification says a hit beyond the window is never lost by waiting. A
-  held front end may send hits for 80 ticks at up to one word per tick into
-  a 40-entry receiver, whose items wait there until the window reaches
-  them, and every empty slice the window passes is sent as an 8-beat
-  record, 30 cycles of one uplink. The run start 4,000 ticks behind the
-  links, the stave power cycle and a TIME message with a slice-length
-  commit armed lose nothing (`tb_top_hold_ahead_start`,
-  `tb_top_hold_power_cycle`, `tb_top_hold_jump_commit`). The 4,500-tick TIME
-  message at 64-tick slices loses 4 frames (`tb_top_hold_ahead_jump`), the
-  same catch-up with 16-tick slices 11 frames, on two uplinks 13 and with
-  an XOFF stall 11 (`tb_top_hold_ahead_short_slices`,
-  `tb_top_hold_ahead_jump_two_uplinks`, `tb_top_hold_ahead_jump_xoff`), and
-  a 300-slice catch-up after a silence 9, 13 and 7 at three seeds
-  (`tb_top_hold_long_silence`), all under `make test`. The frames are lost
-  on the links whose drawn hold reaction is longest, and these runs pass
-  when a copy of the front-end model reacts within 16 ticks. A mend needs a
-  decision on the specification, such as a deeper receiver, a shorter hold
-  reaction, or a window that steps over empty slices. A hold of every
-  waiting link as soon as any link waits far beyond the window was tried
-  and lost as many frames, so it is not in the design.
-- `make synth` misses the clock by 5.5 ps on this release's RTL (see
-  Synthesis), in the buffer manager's free list, whose RTL did not change.
-  Each of the three runs on this release's RTL missed in a different unit,
-  and the page assembly path of the first was mended. The free list path
-  was not attempted.
+  window must catch up for longer than about 16 ticks after a link first
+  waits, although the specification says a hit beyond the window is never
+  lost by waiting. By the specification's own figures a front end may send
+  `k + 24` words in any `k` ticks and stops hits only within 80 ticks of
+  `fe_hold`, so a waiting link can fill its 40-entry receiver in 16 ticks.
+  A window-depth close takes at least 4 cycles (4.6 on average), every
+  empty slice the window passes is sent as an 8-beat record (30 cycles of
+  one uplink, so 7.5 cycles a slice on four uplinks and 15 on two), and a
+  catch-up also waits for the record of each slice ahead of it that holds
+  hits and for that slice's release. The shortest catch-ups these give are
+  about 47 ticks for the 4,500-tick TIME message at 64-tick slices (a
+  460-beat record ahead of it), 67 to 77 ticks for the same catch-up at
+  16-tick slices, 166 ticks on two uplinks at the line rate, 92 ticks for
+  300 slices after a silence, and the whole XOFF stall where every slot
+  waits for an uplink in XOFF. Under `make test` the 4,500-tick TIME
+  message at 64-tick slices loses 2 frames (`tb_top_hold_ahead_jump`; 2, 0
+  and 1 at seeds 2 to 4 in a separate run), the same catch-up with 16-tick
+  slices 11 frames, on two uplinks 13 and with an XOFF stall 7
+  (`tb_top_hold_ahead_short_slices`, `tb_top_hold_ahead_jump_two_uplinks`,
+  `tb_top_hold_ahead_jump_xoff`), and a 300-slice catch-up after a silence
+  9, 8 and 8 at three seeds (`tb_top_hold_long_silence`). The run start
+  4,000 ticks behind the links (about 16.5 ticks of catch-up), the stave
+  power cycle and a TIME message with a slice-length commit armed lose
+  nothing (`tb_top_hold_ahead_start`, `tb_top_hold_power_cycle`, each at
+  three seeds, and `tb_top_hold_jump_commit`). A mend needs a decision on
+  the specification, such as a deeper receiver, a shorter hold reaction, a
+  hold of links that do not wait yet, or a window that steps over empty
+  slices without a record each. A copy that held every link as soon as any
+  link waited far beyond the window lost 44 frames over the seven tests
+  against 58, but the specification's hold rules do not allow it.
 - The chain descriptor RAM serves three accesses per chain (write, lane
   read and release read) at one per cycle, and was busy in 99.7% of the
   cycles at the peak of `tb_top_hold_backlog` (measured with a probe bound
@@ -467,13 +460,29 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
 - The top-level scoreboard cannot tell which frames a receiver dropped, so
   receiver overflow is checked exactly only in the receiver's own testbench.
 - Release 1.0 is not made, because the budget check between units still
-  fails on 12 signals, so `make pnr` does not pass as a whole, `make synth`
-  misses the clock, and hits are still lost under HOLD in the cases above. Cluster
+  fails on 11 signals, so `make pnr` does not pass as a whole, and hits are
+  still lost under HOLD in the cases above. Cluster
   encoding of slice bodies (record format 4), the first item of the later
   work, is not built.
 - The whole test list has not been run under Verilator on this release's
   RTL (`make test SIM=verilator`). CI runs the primitive tests and the
-  coverage selection under Verilator.
+  coverage selection under Verilator, and 114 tests (the unit tests of the
+  router, page assembly, buffer manager, slice table, tracker and trigger
+  matcher, the HOLD tests and 49 streaming, dead-link and triggered tests)
+  were run under both simulators on this release's RTL before its last
+  router change, with the same verdict for every test. The two simulators
+  draw different random traffic from one seed, so their counts can be
+  compared only loosely. `tb_top_dead_time_jump` at seed 3 sent 74 slices
+  under Verilator where every other run of it sent 73, and the cause was
+  not found. Under Verilator a test stops at its first `$error`, so a
+  failing run prints no final counts.
+- At a rising edge that the top-level environment's cycle loop and a test
+  thread both wait on, the default simulator runs the test thread first
+  and Verilator the loop, so a setting that a test writes right after the
+  edge reaches the models one cycle later under Verilator (found with a
+  probe). No verdict depends on it in the runs above. The HOLD tests share
+  one run setup in the admission monitor, while `tb_top_hold_unmasked` uses
+  the environment's setup and `tb_top_hold_release_burst` its own.
 - `make lint` runs slang on the design but not on the testbench. slang is
   clean on the top-level file lists except `dv/tests/bw_top_ecc.f`, where
   the ECC tests write bits inside the RAM macro models from the testbench.
