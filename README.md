@@ -129,19 +129,19 @@ These work in this release and are covered by the tests named in
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Hits lost at full load, 4 uplinks, 256-tick slices, 302 slices | 0 | 0 of 1,624,027 with every link live, and 0 in each of the eight runs | `make full-load` |
+| Hits lost at full load, 4 uplinks, 256-tick slices, 302 slices | 0 | 0 of 1,624,062 with every link live, and 0 in each of the eight runs | `make full-load` |
 | Hit rate at full load | 1.6 hits per cycle (one hit per link and tick) | 1.409 hits per cycle, links at 0.99 PHY words per tick | `make full-load` |
-| Peak buffer occupancy at full load | below 75% | 22.6% (1,855 pages) with every link live, at most 30.6% (2,510 pages) over the eight runs | `make full-load` |
-| Worst slice latency, every link live, `LINK_TIMEOUT` 120,000 and 26,524 cycles | window + 4 periods = 3,072 ticks | 1,795 and 1,620 ticks | `make full-load` |
-| Worst slice latency, one link silent from the start, `LINK_TIMEOUT` 120,000 cycles (8,000 ticks) | timeout + 1 period = 8,256 ticks | 1,989 ticks | `make full-load` |
+| Peak buffer occupancy at full load | below 75% | 22.7% (1,856 pages) with every link live, at most 30.7% (2,511 pages) over the eight runs | `make full-load` |
+| Worst slice latency, every link live, `LINK_TIMEOUT` 120,000 and 26,524 cycles | window + 4 periods = 3,072 ticks | 1,795 and 1,619 ticks | `make full-load` |
+| Worst slice latency, one link silent from the start, `LINK_TIMEOUT` 120,000 cycles (8,000 ticks) | timeout + 1 period = 8,256 ticks | 1,990 ticks | `make full-load` |
 | The same at `LINK_TIMEOUT` 26,524 cycles, the smallest for 40 us of skew | timeout + 1 period = 2,024 ticks | 1,762 ticks | `make full-load` |
-| Worst slice latency, one link falling silent in mid-run with its lag drawn like the others', 120,000 and 26,524 cycles | 8,256 and 2,024 ticks | 1,943 and 1,641 ticks | `make full-load` |
-| Worst slice latency, the silent link at the largest lag and every other link 30 to 40 us behind, 120,000 and 26,524 cycles | 8,256 and 2,024 ticks | 3,050 and 1,932 ticks, and every record within the specification's own bound | `make full-load` |
+| Worst slice latency, one link falling silent in mid-run with its lag drawn like the others', 120,000 and 26,524 cycles | 8,256 and 2,024 ticks | 1,942 and 1,641 ticks | `make full-load` |
+| Worst slice latency, the silent link at the largest lag and every other link 30 to 40 us behind, 120,000 and 26,524 cycles | 8,256 and 2,024 ticks | 3,049 and 1,930 ticks, and every record within the specification's own bound | `make full-load` |
 | Records started before their slice closed, every link live | none stated | 296 of 302 | `make full-load` |
 | Latency with one link silent from slice 12 and a triggered commit for slice 40 armed at the run start, 26,524 cycles | 2,024 ticks for every streaming slice before the target | 1,778 ticks, and 29 of 29 slices waiting for the silent link started early | `make test` (`tb_top_dead_trig_armed`) |
-| Highest trigger rate taken at full load, 4 uplinks, 512-tick slices, before 16, after 48 | none stated | 1,054.7 kHz (one trigger every 37.9 ticks) with the queue kept full, the events then using 83.8% of the uplinks' beats, and no overflow at 90% of that rate | `make trig-rate` |
-| Slices truncated, 2 uplinks, bursty sources at 60% mean load, TRUNCATE | below 1 in 100 | 0 of 1,006 | `make overload` |
-| Hits lost on the same load under HOLD | 0 | 0 of 3,694,281 | `make overload` |
+| Highest trigger rate taken at full load, 4 uplinks, 512-tick slices, before 16, after 48 | none stated | 1,054.7 kHz (one trigger every 37.9 ticks) with the queue kept full, the events then using 84.0% of the uplinks' beats, and no overflow at 90% of that rate | `make trig-rate` |
+| Slices truncated, 2 uplinks, bursty sources at 60% mean load, TRUNCATE | below 1 in 100 | 0 of 1,007 | `make overload` |
+| Hits lost on the same load under HOLD | 0 | 0 of 3,720,365 | `make overload` |
 | Reconfiguration, 20 random commits of slice length, window, mask, uplink count and policy under full load | no hit lost, duplicated or in the wrong epoch | met (`tb_top_reconfig`) | `make test` |
 | Reconfiguration over all six fields, mode included, with the schedule drawn from the seed before the run | the same | met at seeds 1, 2 and 3 | `make test` |
 | Tests of `dv/tests.list` | every test passes | 351 of 358 pass. The other 7 are the long HOLD catch-ups, listed as known issues (`tb_top_hold_ahead_jump`, `tb_top_hold_ahead_short_slices`, `tb_top_hold_ahead_jump_two_uplinks`, `tb_top_hold_ahead_jump_xoff` and `tb_top_hold_long_silence` at three seeds) | `make test` |
@@ -151,18 +151,8 @@ These work in this release and are covered by the tests named in
 | Formal proofs | each proof passes | 6 of 6: page conservation and closure despite a dead link proved by k-induction, slice order checked to depth 10, and their three cover runs | `make formal` |
 | Mutants | every row killed or proved equivalent, at most 2 waived | 91 rows: 72 killed, 17 proved equivalent, 2 waived | `make mutants`, `make equiv` |
 
-The full-load and overload figures were measured on earlier RTL, before the
-receiver registered its word-ahead time checks and before every later
-change, among them page assembly's close walk and write path, the buffer
-manager's write path, the router's close spacing and the slice table's far
-slide request. They were not measured again: `make full-load` and `make overload` were
-started on this release's RTL beside the other checks on a loaded machine,
-the first four full-load runs reached the 600 s limit of the test runner,
-and both were stopped before a figure came out. The trigger-rate figure was measured on earlier
-RTL still, before the timing changes of two releases ago, and was not run
-again. The full-load runs drive every link at
-one PHY word per tick, 40 us of skew
-between the links. With a header and a trailer around every 16 hits, that is
+The full-load runs drive every link at one PHY word per tick, with 40 us
+of skew between the links. With a header and a trailer around every 16 hits, that is
 0.88 hits per link and tick, so the hit rate and the occupancy lie below the
 requirements' figures, which assume one hit per tick. Latency is counted from
 a slice's final tick to the tick of its record's last beat. The lagging run
@@ -450,8 +440,10 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   one after another, so a block leaves without gaps only while a read
   returns within seven cycles, and a busy bank can stretch that. At full load with four uplinks the event rate is limited by
   the uplinks first (`make trig-rate`).
-- `make overload` at 60% mean load never enters overload, so the admission
-  tests carry the overload checks.
+- `make overload` at 60% mean load never enters overload (its peak is
+  1,311 pages, 16%, against a `HIGH` of 6,144), so it judges neither loss
+  policy under overload, and the admission tests carry the overload
+  checks.
 - In `tb_top_adm_dr4_truncate` the fullest receiver buffer peaked at 38 of
   its 40 entries while the window caught up after a long XOFF. That was
   measured on an earlier release's RTL and not again. RTL with this
