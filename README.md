@@ -430,7 +430,7 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   lemmas that tie the harness to the slot state, a harness limit of 16 open
   slices, and a rising-ID check that does not fail falsely after a lane
   idles for 2^31 slices.
-- 9 of the 95 cover points were not reached by the CI selection, each
+- 10 of the 95 cover points were not reached by the CI selection, each
   listed with its reason in `dv/coverage/unreached.tsv`. Early dispatch
   meeting a truncation is reached only by `tb_top_adm_late_truncate`,
   which is left out of the selection for its build time.
