@@ -310,7 +310,7 @@ module bw_hit_router
   end
 
   // Space closes by CloseSpacing cycles that can grant while any head does not wait beyond the
-  // window and none waits at or after the far end, or while waiting heads were being dropped in
+  // window and none waits at or after the far end, or while the table's drop state was set in
   // the last 64 cycles. Each close stops the grants for 4 cycles and the drops until the next
   // slice opens, so closes back to back would starve the heads and their receivers would
   // overflow. While every head waits beyond the window under HOLD there is nothing to grant, and
