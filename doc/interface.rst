@@ -1415,7 +1415,8 @@ core's release comes before the ninth of those edges, and answered with
 PSLVERR when edge 4 comes after the ninth. This holds over the whole
 ``pclk`` range of the port table. An access that starts in the two or three
 ``pclk`` edges after ``rst_n`` falls, before the bridge has seen the reset,
-is answered with PSLVERR as soon as the bridge sees it.
+is answered with PSLVERR as soon as the bridge sees it, or follows the rules
+above with every edge number up to two higher.
 
 Some registers have further rules. Selecting a link of 24 or more
 snapshots zeros. IRQ_STATUS clears respect the byte strobes, and a cause
