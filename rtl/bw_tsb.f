@@ -4,6 +4,7 @@ bw_sync.sv
 bw_reset_sync.sv
 bw_reset_stage.sv
 bw_ram_1p.sv
+bw_ram_2p.sv
 bw_fifo.sv
 bw_crc16.sv
 bw_crc32.sv
