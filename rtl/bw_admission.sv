@@ -172,7 +172,7 @@ module bw_admission
   end
 
   // Keep a link held while its receiver is too full to take a burst at the PHY's peak rate.
-  // After a long stall the receiver can hold 40 idles that the router takes at one per 12
+  // After a long stall the receiver can hold 128 idles that the router takes at one per 12
   // cycles, and a frame sent as hold falls would overflow it.
   for (genvar link = 0; link < NumLinks; link++) begin : g_crowded
     assign rx_crowded[link] = rx_adm_level[link] > RxLevelW'(ResumeLevel);

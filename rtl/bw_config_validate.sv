@@ -31,7 +31,7 @@ module bw_config_validate
   localparam int unsigned RemainW = 17;
   localparam int unsigned TotalPages = NumPages;
   localparam int unsigned HoldReactionLastTick = 79;
-  localparam int unsigned RxFifoPages = 3;
+  localparam int unsigned RxFifoPages = (RxFifoDepth + HitsPerPage - 1) / HitsPerPage;
   localparam int unsigned HoldHitPages = 5;
   localparam int unsigned MaxSlots = NumSlots;
 

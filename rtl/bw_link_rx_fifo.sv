@@ -1,4 +1,4 @@
-// Receiver FIFO with frame commit
+// Receiver buffer with frame commit
 
 module bw_link_rx_fifo
   import bw_pkg::*;
@@ -26,9 +26,9 @@ module bw_link_rx_fifo
     output rx_item_t out_item
 );
 
-  rx_item_t entry_q[RxFifoDepth];
-
   logic [IndexW-1:0] read_index_q;
+  logic [IndexW-1:0] read_next_q;
+  logic [IndexW-1:0] fetch_index_q;
   logic [IndexW-1:0] commit_index_q;
   logic [IndexW-1:0] write_index_q;
   logic [CountW-1:0] visible_count_q;
@@ -46,7 +46,15 @@ module bw_link_rx_fifo
   logic store_valid_q;
   logic [IndexW-1:0] store_index_q;
   rx_item_t store_item_q;
-  rx_item_t entry_item;
+  logic store_at_read;
+  logic store_at_next;
+  logic store_at_fetch;
+  logic store_to_window;
+  logic fetch_read;
+  rx_item_t fetch_item;
+  logic land_q;
+  logic land_slot_q;
+  rx_item_t window_q[2];
   logic [CountW-1:0] visible_less;
   logic [CountW-1:0] visible_more;
   logic [CountW-1:0] visible_pending;
@@ -93,9 +101,9 @@ module bw_link_rx_fifo
     endcase
   end
 
-  // Register each write and store it in the next cycle. The frame decision arrives late, and
-  // the enables of all 40 entries would otherwise hang on it. The index loads every cycle,
-  // because it is read only beside a registered write.
+  // Register each write and store it in the next cycle, so the late frame decision reaches
+  // neither the RAM nor the window registers. The index loads every cycle, because it is read
+  // only beside a registered write.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       store_valid_q <= 1'b0;
@@ -112,21 +120,17 @@ module bw_link_rx_fifo
     store_item_q <= write_item;
   end
 
-  // Store entries
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < RxFifoDepth; i++) begin
-      if (store_valid_q && store_index_q == IndexW'(i)) begin
-        entry_q[i] <= store_item_q;
-      end
-    end
-  end
-
-  // Move the pointers
+  // Move the pointers. The two entries after the head are counted in registers of their own,
+  // so the window compares and the RAM address start from flops.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_index_q <= '0;
+      read_index_q  <= '0;
+      read_next_q   <= IndexW'(1);
+      fetch_index_q <= IndexW'(2);
     end else if (pop) begin
-      read_index_q <= next_index(read_index_q);
+      read_index_q  <= read_next_q;
+      read_next_q   <= fetch_index_q;
+      fetch_index_q <= next_index(fetch_index_q);
     end
   end
 
@@ -228,17 +232,60 @@ module bw_link_rx_fifo
   assign full = full_q;
   assign out_valid = (visible_count_q != '0);
 
-  // Select the head entry. The loop keeps the read inside the 40 entries, and a head that is
-  // still on its way to the entries is taken from the store register.
-  always_comb begin
-    entry_item = entry_q[0];
-    for (int i = 1; i < RxFifoDepth; i++) begin
-      if (read_index_q == IndexW'(i)) begin
-        entry_item = entry_q[i];
+  // Store entries
+  bw_ram_2p #(
+      .DEPTH(RxFifoDepth),
+      .WIDTH($bits(rx_item_t))
+  ) u_ram (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .write_en  (store_valid_q),
+      .write_addr(store_index_q),
+      .write_data(store_item_q),
+      .read_en   (fetch_read),
+      .read_addr (fetch_index_q),
+      .read_data (fetch_item)
+  );
+
+  // Keep the head and the entry after it in a window of two registers, one for even and one for
+  // odd indexes. A store into either of them also loads its register, and an entry that joins
+  // the window at a pop is read from the RAM. A store to that same entry in the cycle of the pop
+  // stands in for the read, because the RAM leaves such a read undefined.
+  assign store_at_read = store_index_q == read_index_q;
+  assign store_at_next = store_index_q == read_next_q;
+  assign store_at_fetch = store_index_q == fetch_index_q;
+  assign store_to_window = store_valid_q && (store_at_read || store_at_next ||
+                                             (store_at_fetch && pop));
+  assign fetch_read = pop && !(store_valid_q && store_at_fetch);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      land_q <= 1'b0;
+      land_slot_q <= 1'b0;
+    end else begin
+      land_q <= fetch_read;
+      land_slot_q <= fetch_index_q[0];
+    end
+  end
+
+  // Land a read in the register its index selects. A store in the same cycle can only be to the
+  // same entry, and is newer.
+  for (genvar slot = 0; slot < 2; slot++) begin : g_window
+    always_ff @(posedge clk) begin
+      if (store_to_window && store_index_q[0] == 1'(slot)) begin
+        window_q[slot] <= store_item_q;
+      end else if (land_q && land_slot_q == 1'(slot)) begin
+        window_q[slot] <= fetch_item;
       end
     end
   end
 
-  assign out_item = (store_valid_q && store_index_q == read_index_q) ? store_item_q : entry_item;
+  // Take a head that is still in the store register from there
+  assign out_item = (store_valid_q && store_at_read) ? store_item_q : window_q[read_index_q[0]];
+
+  // The window registers alternate between even and odd indexes across the wrap
+  if (RxFifoDepth % 2 != 0) begin : g_odd_depth
+    $error("bw_link_rx_fifo: RxFifoDepth %0d is odd", RxFifoDepth);
+  end
 
 endmodule

@@ -38,7 +38,7 @@ package bw_pkg;
   localparam int unsigned HitOffsetW = 8;
   localparam int unsigned LockGoodWords = 4;
   localparam int unsigned LockBadEvents = 4;
-  localparam int unsigned RxFifoDepth = 40;
+  localparam int unsigned RxFifoDepth = 128;
 
   // Hits and pages
   localparam int unsigned PayloadW = 19;

@@ -15,6 +15,7 @@ sva/bw_hit_router_skid_sva.sv
 sva/bw_hit_router_heads_sva.sv
 sva/bw_watermark_sva.sv
 sva/bw_link_rx_sva.sv
+sva/bw_link_rx_fifo_sva.sv
 sva/bw_monitor_sva.sv
 sva/bw_page_assembly_sva.sv
 sva/bw_ram_2p_sva.sv

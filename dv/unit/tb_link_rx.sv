@@ -5,7 +5,7 @@
 module tb_link_rx;
   import bw_pkg::*;
 
-  localparam int FifoDepth = 40;
+  localparam int FifoDepth = 128;
   localparam int MaxHits = 16;
   localparam int AheadTicks = 4096;
   localparam int BehindTicks = 65536;
@@ -14,7 +14,7 @@ module tb_link_rx;
   localparam int TicksCycles = 15;
   localparam int DrainCycles = 12;
   localparam int JudgeCycles = 4;
-  localparam int FillLevels[3] = '{38, 39, 40};
+  localparam int FillLevels[3] = '{126, 127, 128};
   localparam longint TimeMask = (64'd1 << 48) - 1;
   // A capture leaves the receiver nine cycles after its word, carrying the eight cycles the
   // tracker's age has already grown by then
@@ -849,9 +849,7 @@ module tb_link_rx;
     ready_mode = READY_LOW;
     gap(DrainCycles);
     set_local_time(gen_time + 10);
-    send_frame(MaxHits, FAULT_NONE, 0);
-    send_frame(MaxHits, FAULT_NONE, 0);
-    send_frame(7, FAULT_NONE, 0);
+    fill_frames(FifoDepth - 1, 0);
     overflow_count = m_counts.overflows;
     crc_count = m_counts.crc_errors;
     build_frame(next_time() + 1, 5, words);
@@ -866,6 +864,7 @@ module tb_link_rx;
     words[words.size()-1].data[20:16] = 5'd4;
     expect_captures("a dropped frame with a bad count", words, 0);
     build_frame(next_time() + 1, 5, words, 20);
+    if (words[2].data[31:24] == 8'd0) words[2].data[31:24] = 8'd1;
     words[3].data[31:24] = 8'd0;
     retrailer(words);
     expect_captures("a dropped frame with a decreasing offset", words, 0);
@@ -964,6 +963,16 @@ module tb_link_rx;
     expect_step(name, start_count, error_count(kind), delta);
     expect_step({name, " frames"}, frames_before, m_counts.frames, frames_delta);
     recover();
+  endtask
+
+  // Fill the buffer with committed frames of up to 16 hits
+  task automatic fill_frames(int entries, int gap_percent = 30);
+    int remaining = entries;
+    while (remaining > 0) begin
+      int hits = (remaining > MaxHits) ? MaxHits : remaining;
+      send_frame(hits, FAULT_NONE, gap_percent);
+      remaining -= hits;
+    end
   endtask
 
   // Fill the buffer with committed frames ending in an idle
@@ -1203,8 +1212,7 @@ module tb_link_rx;
     $display("[%0t] overflow", $time);
     ready_mode = READY_LOW;
     gap(DrainCycles);
-    send_frame(MaxHits);
-    send_frame(MaxHits);
+    fill_frames(FifoDepth - 8);
     start_count = m_counts.overflows;
     send_frame(MaxHits);
     expect_step("frame overflow", start_count, m_counts.overflows, 1);
@@ -1224,8 +1232,7 @@ module tb_link_rx;
     // An idle inside a frame finds room once the frame is rolled back
     ready_mode = READY_LOW;
     gap(DrainCycles);
-    send_frame(MaxHits);
-    send_frame(FifoDepth - 2 * MaxHits);
+    fill_frames(FifoDepth - MaxHits);
     build_frame(next_time(), MaxHits, words, 1);
     send_range(words, 0, MaxHits, 0);
     check_equal("FIFO full with a frame open", expected_q.size() + m_frame_items.size(), FifoDepth);
@@ -1236,7 +1243,7 @@ module tb_link_rx;
     check_equal("marker after rollback", expected_q[expected_q.size()-1].kind, ITEM_MARKER);
     drain("idle in a full frame");
 
-    // Writes and takes in the same cycle at 38, 39 and 40 of 40 entries
+    // Writes and takes in the same cycle at 126, 127 and 128 of 128 entries
     $display("[%0t] full levels", $time);
     recover();
     drain("before full levels");

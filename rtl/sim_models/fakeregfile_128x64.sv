@@ -12,14 +12,13 @@ module fakeregfile_128x64 (
     output logic [63:0] rdata_out
 );
 
+  // Unknown controls are left to the wrapper's checker, so the model also reads into the
+  // equivalence proofs, whose front end takes no $isunknown or $error
   logic [63:0] mem[128];
 
   // Write the bits the mask selects
   always_ff @(posedge wclk) begin
-    if ($isunknown(wen_in) || (wen_in && $isunknown(waddr_in))) begin
-      $error("fakeregfile_128x64: unknown write control (wen_in %b, waddr_in %h)", wen_in,
-             waddr_in);
-    end else if (wen_in) begin
+    if (wen_in) begin
       mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
     end
   end
@@ -28,12 +27,7 @@ module fakeregfile_128x64 (
   // so a wrapper can rely on neither. The write port is sampled here, which holds only while
   // both clocks are one net, as every wrapper connects them.
   always_ff @(posedge rclk) begin
-    if ($isunknown(ren_in) || (ren_in && $isunknown(raddr_in))) begin
-      $error("fakeregfile_128x64: unknown read control (ren_in %b, raddr_in %h)", ren_in, raddr_in);
-      rdata_out <= 'x;
-    end else if (ren_in && wen_in && waddr_in == raddr_in) begin
-      rdata_out <= 'x;
-    end else if (ren_in) begin
+    if (ren_in && !(wen_in && waddr_in == raddr_in)) begin
       rdata_out <= mem[raddr_in];
     end else begin
       rdata_out <= 'x;

@@ -85,7 +85,9 @@ PROOFS = {
     },
     "22": {
         "top": "bw_link_rx",
-        "files": ["rtl/bw_pkg.sv", "rtl/bw_reset_stage.sv", "rtl/bw_crc16.sv", "rtl/bw_link_rx_fifo.sv"],
+        "files": ["rtl/bw_pkg.sv", "rtl/bw_reset_stage.sv", "rtl/bw_crc16.sv",
+                  "rtl/sim_models/fakeregfile_128x64.sv", "rtl/bw_ram_2p.sv",
+                  "rtl/bw_link_rx_fifo.sv"],
         "unequal": [r"gold\.(accepted_update_q|accepted_time_q|behind_held_s4|capture_idle_bad_s5)\b"],
         "helper": "link_rx_accepted_update.sv",
         "depth": 4,
