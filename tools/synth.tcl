@@ -12,7 +12,7 @@ set_thread_count $threads
 # Load the slow-corner cells, then the RAM macros
 puts "synth: reading the slow-corner libraries"
 set cell_libs [slow_cell_libraries synth $lib_dir]
-set macros {fakeram7_2048x39 fakeram7_256x32}
+set macros {fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64}
 set macro_libs {}
 foreach macro $macros {
   set library [file join $lib_dir $macro.lib]

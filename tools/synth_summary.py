@@ -131,7 +131,7 @@ def instance_map(rtl_folder):
         text = re.sub(r"//[^\n]*", "", source.read_text())
         for body in re.finditer(r"\bmodule\s+(\w+)(.*?)\bendmodule\b", text, re.S):
             children = {}
-            for match in re.finditer(r"\b((?:bw|fakeram7)_\w+)\s*(#\s*\()?", body.group(2)):
+            for match in re.finditer(r"\b((?:bw|fakeram7|fakeregfile)_\w+)\s*(#\s*\()?", body.group(2)):
                 position = match.end()
                 if match.group(2):
                     depth = 1

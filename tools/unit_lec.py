@@ -14,7 +14,7 @@ CELL_GROUPS = [
     "SEQ_RVT_SS_nldm_220123.lib",
     "SIMPLE_RVT_SS_nldm_211120.lib.gz",
 ]
-MACROS = ["fakeram7_2048x39", "fakeram7_256x32"]
+MACROS = ["fakeram7_2048x39", "fakeram7_256x32", "fakeregfile_128x64"]
 BUDGET_SECONDS = 1800
 
 

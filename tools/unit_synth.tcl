@@ -12,7 +12,7 @@ set_thread_count $threads
 # Load the slow-corner cells
 puts "unit_synth: reading the slow-corner libraries"
 set cell_libs [slow_cell_libraries unit_synth $lib_dir]
-set macros {fakeram7_2048x39 fakeram7_256x32}
+set macros {fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64}
 set macro_libs {}
 foreach macro $macros {
   set library [file join $lib_dir $macro.lib]
@@ -24,7 +24,7 @@ foreach macro $macros {
 }
 read_liberty {*}$cell_libs
 
-# Load the RAM macros that bw_ram_1p places, which stay black boxes
+# Load the RAM macros that bw_ram_1p and bw_ram_2p place, which stay black boxes
 read_liberty {*}$macro_libs
 
 # Keep the cells the platform keeps out of its own flow
