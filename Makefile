@@ -116,7 +116,8 @@ pnr-%:
 # because the unit's own constraints create them through the port budgets.
 # The proof leaves the clears and clocks to the structural check after it.
 RESET_CHECK_LIBS = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_*.lib*) \
-	$(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_*.lib)
+	$(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_*.lib) \
+	$(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib)
 
 lec-%:
 	@test -n "$$FLOW_HOME" || { echo "lec: FLOW_HOME must name the OpenROAD-flow-scripts folder"; exit 1; }

@@ -38,7 +38,13 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # The page banks and the chain descriptor RAM of the buffer manager map to the
-# platform's RAM macros. No other unit holds a macro.
+# platform's RAM macros, and the link receiver's buffer to one register file.
+# No other unit holds a macro.
+ifeq ($(UNIT),bw_link_rx)
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+endif
+
 ifeq ($(UNIT),bw_buffer_mgr)
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
 	$(PLATFORM_DIR)/lef/fakeram7_256x32.lef
