@@ -309,10 +309,10 @@ errors.
 The link's last accepted time is updated only by a committed frame (its last
 hit, or its header when it has no hits) and by a time marker written to the
 receiver buffer. Each timestamp is extended against local time in the cycle
-the word is presented. The receiver buffer holds 40 entries, one committed
-frame plus one frame being received plus idles. A word is checked against
-the buffer in the fourth cycle after it is presented. The buffer is full
-when it holds 40 entries, committed or not, at the start of that cycle.
+the word is presented. The receiver buffer holds 128 entries, each a hit or
+an idle's time marker. A word is checked against the buffer in the fourth
+cycle after it is presented. The buffer is full when it holds 128 entries,
+committed or not, at the start of that cycle.
 Entries of a frame that the word itself drops are not counted, and an entry
 that the router takes in the same cycle makes no room for the word.
 
@@ -445,8 +445,12 @@ a dead link.
 the largest lag in ticks, over the live links, between a newest time and the
 local time at which its trailer or idle is presented. The lag includes the
 front end's own latency with its jitter and backlog, a frame's span and its
-time on the wire. The silence limit covers the receiver buffer's drain, so a
-link's last frame leaves the buffer before the link can be declared dead.
+time on the wire. The silence limit covers the receiver buffer's drain in
+normal operation, so a link's last frame leaves the buffer before the link
+can be declared dead. Note that a buffer that filled while its link waited
+beyond the window (see HOLD) can take up to about 1,500 cycles to drain
+while every link is busy, so a front end that falls silent just after such
+a wait can be declared dead with items still in its buffer.
 For front ends that lag by up to 40 us (1,600 ticks) with up to 100 ticks
 more for jitter, backlog, span and wire time, the smallest value is
 ``15 x 1,700 + 1,024 = 26,524`` cycles. A smaller value is not refused,
@@ -796,9 +800,9 @@ running or stopping, and enters overload when either runs short. Under the
 HOLD policy it then asks the front ends to stop with ``fe_hold``. Under the
 TRUNCATE policy it gives up whole slices instead. Under HOLD it also holds
 a single link whose items wait beyond the window, without overload, once
-the wait has lasted 64 cycles or its receiver buffer fills (see HOLD). Outside a run (before
-START, and once a stopped run has drained) overload is clear and no link is
-held.
+the wait has lasted 64 cycles or its receiver buffer holds more than 12
+entries (see HOLD). Outside a run (before START, and once a stopped run
+has drained) overload is clear and no link is held.
 
 The policy, ``HIGH``, ``LOW`` and the slice length used below are those of
 the newest open slice. Before the first slice of a run opens they are those
@@ -909,10 +913,8 @@ HOLD
    80 ticks, so no hit is lost to the hold reaction.
 
    Links outside the masks are held too, because a commit can add them
-   back. The items of an added link at or after the target's start wait
-   beyond the window, and a link that ran unheld through a long stall would
-   be far ahead of a window that cannot move, so its receiver would fill
-   with hits before its front end reacts. Validation also refuses a commit
+   back, and the items of an added link at or after the target's start then
+   wait beyond the window. Validation also refuses a commit
    that adds a link too close to its target (code 11), so a hold raised
    after the arm reaches the front end while the window still has 80 ticks
    or more to move before the slice ahead of the target opens.
@@ -923,12 +925,13 @@ HOLD
    link ``l`` held more than 12 entries, committed or not, at the start of
    cycle ``t - 2``. This applies whatever overload, the policy and the masks
    are doing in cycle ``t - 1``, and it never raises ``fe_hold`` on a link
-   that is not already held. The 28 free entries take the largest burst a
+   that is not already held. The 116 free entries take the largest burst a
    front end may send once ``fe_hold`` falls (24 words at one word per
    cycle, see Word format), plus the words presented from cycle ``t - 6``
    on, whose checks come after the level was taken, until the front end
    first sees ``fe_hold`` low. Over those two ticks the Word format bound
-   allows at most 26 words.
+   allows at most 26 words, so the buffer holds at most 38 entries when the
+   link's hits resume.
    The rule matters after a long stall, in which a held link's receiver can
    fill with idles that the router then takes at one item every 12 cycles.
    If ``fe_hold`` fell with the overload, a whole frame sent at one word per
@@ -947,9 +950,24 @@ HOLD
    doing. The link stays held while it keeps waiting, and then while the
    receiver rule above keeps it. A wait for the next slice to open, or for
    one window-depth close, is far shorter than 64 cycles. The rule sets no
-   overload and counts nothing in OVERLOAD_ENTRIES. While the window catches
-   up, a held link's idles can fill its receiver. The later idles are then
-   lost and counted in OVERFLOWS, but no hit is lost this way.
+   overload and counts nothing in OVERLOAD_ENTRIES.
+
+   Held this way, a waiting link loses no hit, however long the window
+   takes to catch up. While its items do not wait, the router's arbiter
+   serves the link at least once in every 12 cycles in which it can grant
+   (see Watermark timing). That is 1.25 items a tick against the one word a
+   tick that a front end averages, so when the link starts to wait its
+   receiver buffer holds at most the 16 hits of the frame being received
+   and what a 24-word burst left behind, about 40 entries. The router then
+   takes nothing from the link. Its front end can go on sending for the up
+   to 64 cycles until ``fe_hold`` rises and for the 80 ticks it takes to
+   stop hits, less than 85 ticks with the few words already on their way.
+   The burst allowance of the Word format bound counts only once over the
+   whole span, so at most about 86 more entries arrive, and the buffer holds
+   at most about 126 of its 128 entries when the hits stop. Only idles
+   arrive after that. While the window catches up, a held link's idles can
+   fill its receiver. The later idles are then lost and counted in
+   OVERFLOWS, but no hit is lost this way.
 
 TRUNCATE
    ``fe_hold`` is not raised, apart from a link held under HOLD that stays
@@ -1025,12 +1043,12 @@ largest page count that check 2 gives one slice of a set, its own
    * - Policies of those sets
      - PAGES_USED is at most
    * - HOLD only
-     - ``HIGH + n * (9 + B) + 16``, which check 4 keeps at or below 8,192
+     - ``HIGH + n * (14 + B) + 16``, which check 4 keeps at or below 8,192
        while one set is in force
    * - TRUNCATE only
      - ``HIGH + W + 16``, or 8,192 when that is larger
    * - Both
-     - ``HIGH + n * (9 + B) + W + 16``, or 8,192 when that is larger
+     - ``HIGH + n * (14 + B) + W + 16``, or 8,192 when that is larger
 
 Under HOLD the links stop within the headroom that check 4 keeps, so no hit
 finds the buffer empty. Under TRUNCATE no link is held, and the slices
@@ -1840,7 +1858,7 @@ interrupt cause 0 or 1.
      - ``LOW`` is not below ``HIGH``.
    * - 4
      - HEADROOM
-     - ``HIGH + n * (9 + B) + 16`` is above 8,192, where ``B`` is one plus
+     - ``HIGH + n * (14 + B) + 16`` is above 8,192, where ``B`` is one plus
        the number of whole multiples of ``L`` up to 79.
    * - 5
      - SLOTS
@@ -1872,12 +1890,13 @@ interrupt cause 0 or 1.
 
 Here ``n`` is the number of links in the staged mask (dead links included),
 ``L`` the slice ticks, ``D`` the window, ``U`` the uplink count, and 16 the
-depth of the page ready queue. In ``n * (9 + B)``, 3 pages are one receiver
-buffer, 5 pages are 80 ticks of hits after a hold, and ``B + 1`` pages cover
-the slice boundaries those 80 ticks can cross. Checks run in the order of the
-table, except that codes 9 and 11 are checked before the set is handed to
-the slice table, so they come ahead of codes 6 to 8. The first check that
-fails gives the reason. Codes 6 to 8 and 11 apply only to COMMIT.
+depth of the page ready queue. In ``n * (14 + B)``, 8 pages are one
+receiver buffer of 128 entries, 5 pages are 80 ticks of hits after a hold,
+and ``B + 1`` pages cover the slice boundaries those 80 ticks can cross.
+Checks run in the order of the table, except that codes 9 and 11 are
+checked before the set is handed to the slice table, so they come ahead of
+codes 6 to 8. The first check that fails gives the reason. Codes 6 to 8 and
+11 apply only to COMMIT.
 
 Code 11 keeps a commit that adds a link far enough ahead of its target for
 ``fe_hold`` to reach that link's front end in time (see HOLD under Admission
