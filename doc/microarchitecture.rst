@@ -51,7 +51,7 @@ Slice IDs are 32 bits and consecutive. The slot of a slice is its ID modulo
    * - Pages
      - 8,192 of 16 hits, four banks of 2,048
    * - Receiver buffer
-     - 40 entries per link
+     - 128 entries per link
    * - Ready queue
      - 16 page numbers
 
@@ -108,8 +108,9 @@ Units
      - 1
 
 Shared pieces are ``bw_pkg`` (widths, packed structs, enums and the
-shared functions below), ``bw_reg_pkg`` (register map), ``bw_ram_1p`` (RAM
-wrapper with its own simulation models of the PDK macros), ``bw_sync`` and
+shared functions below), ``bw_reg_pkg`` (register map), ``bw_ram_1p`` and
+``bw_ram_2p`` (one-port and two-port RAM wrappers with their own simulation
+models of the PDK macros), ``bw_sync`` and
 ``bw_reset_sync``, ``bw_reset_stage``, ``bw_fifo``, ``bw_crc16``, ``bw_crc32``, the SECDED
 encoders and decoders and ``bw_rr_arb2``. Assertions sit in ``bw_*_sva``
 checkers bound to each unit.
@@ -123,16 +124,51 @@ unit rather than across the die. The buffer manager splits its stage into a
 root and one stage per region (see Buffer manager). The APB side of the
 bridge keeps its own synchronizer on ``pclk``.
 
-The RAM wrapper returns a read word in the cycle after the read and holds
-it until the next read, because the macros leave their output undefined
-after a write or an idle cycle. Its read flag selects between the macro
-output and the held word for every bit, so it is kept in one copy per eight
-output bits, each marked keep so that synthesis does not merge them. The
-two-grant arbiter finds the first two requesters at and after its pointer
-and before it from prefix counts, and gives each grant both as an index and
-one-hot. Its pointer is a mask of the positions at or after it. The next
-mask is the prefix flag of the last grant's search shifted up by one, so it
-is formed beside the grant muxes and not from the grants.
+The one-port RAM wrapper returns a read word in the cycle after the read
+and holds it until the next read, because the macros leave their output
+undefined after a write or an idle cycle. Its read flag selects between the
+macro output and the held word for every bit, so it is kept in one copy per
+eight output bits, each marked keep so that synthesis does not merge them.
+The two-port wrapper, which the receiver buffers use, has one write port
+and one read port, and its read is registered. Both wrappers keep an array
+of 4,096 bits or fewer in flops and tile a larger one from macros. The
+two-port wrapper keeps the bits past the last whole macro column in a flop
+array beside the macros, and ties the macro's write mask to ones.
+
+.. list-table:: RAMs
+   :header-rows: 1
+
+   * - RAM
+     - Words x bits
+     - Instances
+     - Macros each
+     - Wrapper
+   * - Page data of a bank
+     - 2,048 x 576
+     - 4
+     - 15 ``fakeram7_2048x39``
+     - ``bw_ram_1p``
+   * - Page descriptors of a bank
+     - 2,048 x 39
+     - 4
+     - 1 ``fakeram7_2048x39``
+     - ``bw_ram_1p``
+   * - Chain descriptors
+     - 768 x 62
+     - 1
+     - 6 ``fakeram7_256x32`` (three rows of two)
+     - ``bw_ram_1p``
+   * - Receiver buffer
+     - 128 x 68
+     - 24
+     - 1 ``fakeregfile_128x64`` and 128 x 4 flops
+     - ``bw_ram_2p``
+
+The two-grant arbiter finds the first two requesters at and after its
+pointer and before it from prefix counts, and gives each grant both as an
+index and one-hot. Its pointer is a mask of the positions at or after it.
+The next mask is the prefix flag of the last grant's search shifted up by
+one, so it is formed beside the grant muxes and not from the grants.
 
 The package holds the searches and time arithmetic that several units
 repeat. ``lowest_onehot`` keeps the lowest set bit of a vector through a
@@ -182,28 +218,36 @@ header and hit word rather than on the decision. A word that is not taken
 leaves the frame skipped or closed, and the next header loads them again
 before they are read.
 
-The buffer holds 40 entries of 68 bits: the item kind, the 48-bit tick time
-and the 19-bit payload. Hits stay uncommitted until their trailer has been
-checked, so the buffer must hold a whole frame of 16 hits while it is being
-received, behind a committed frame of 16 hits that the router has not yet
-taken. The other 8 entries take the idles that arrive meanwhile and the
-bursts in which the PHY delivers words in consecutive cycles. The depth also
-sets the window-depth allowance (see below), because a hit can have 39
-entries ahead of it. The 24 buffers hold 40 x 68 x 24 = 65,280 bits in
-flops, about a third of the registers that ``make synth`` reports.
+The buffer holds 128 entries of 68 bits: the item kind, the 48-bit tick
+time and the 19-bit payload. Hits stay uncommitted until their trailer has
+been checked, so up to 16 entries can belong to a frame that is still being
+received. The depth is set by a link whose items wait beyond the window
+under HOLD (see HOLD in the specification). The buffer takes everything a
+waiting link's front end can send until its hold takes effect, so the
+length of a catch-up does not matter. The depth also enters the
+window-depth allowance (see below), because every entry ahead of a hit is
+one more grant that the hit waits for.
+
+A buffer of 128 x 68 bits is 8,704 bits, more than the 4,096 that the
+project keeps in flops, so it sits behind ``bw_ram_2p``. The wrapper places
+64 bits of each entry in one ``fakeregfile_128x64`` register-file macro
+(one write port, one read port, 8.36 x 33.6 um) and the other 4 in a
+128 x 4 flop array beside it. The 24 receivers hold 24 macros and
+24 x 128 x 4 = 12,288 bits of flops for their buffers.
 
 The time is stored whole. The hits of one frame could share their header's
 time and keep only their 8-bit offset, but every idle carries a time of its
 own, and a held link that keeps sending idles fills the buffer with them, so
-a store of frame and idle times would still need 40 entries. Storing only
+a store of frame and idle times would still need 128 entries. Storing only
 the low bits of each time and rebuilding the rest against local time after
 the buffer fails for an entry that waits longer than half the range of the
 stored bits, and an entry can wait without limit while every uplink is in
 XOFF. A short difference from the previous entry with an escape for large
-steps needs a side store for the escapes, which either has 40 entries or
-makes the buffer full before 40 entries, against the overflow rule of the
-specification. None of these saves flops without changing what is seen at
-the ports, so the entry keeps its 68 bits.
+steps needs a side store for the escapes, which either has 128 entries or
+makes the buffer full before 128 entries, against the overflow rule of the
+specification. None of these fits an entry into the macro's 64 bits without
+changing what is seen at the ports, so the entry keeps its 68 bits and the
+4 bits past the macro's width stay in flops.
 
 Newest time
 ^^^^^^^^^^^
@@ -977,18 +1021,16 @@ term catches a link whose receiver fills sooner. The hold lasts while the
 link waits and is then released by the receiver level term. It is per
 link, so it touches neither the page bound nor check 4, and the slice
 table sees nothing of it. Note that a front end still sends up to 80 ticks
-of words after the hold rises, so at 0.6 hits per tick a window that lags by
-thousands of ticks must catch up within that time. One close per round trip
-of a waiting head through the router and the slice table (8 cycles) is too
-slow for that, which is why the far request below exists.
+of words after the hold rises. The receiver buffer takes them (see Link
+receiver), so the hold loses no hit however long the window takes to catch
+up.
 
 Under HOLD, while a closed slice can drain, every link is held whatever the
 masks, so admission takes no mask from the table. A link outside every
-mask can be added back by a commit armed during a long stall. Had it run
-unheld, it would be far ahead of a window that cannot move, and its hits
-sent within the 80-tick reaction would overflow its receiver. With nothing
-to drain, the links that have passed the oldest open slice's end or are
-waiting stay held, inside the masks or not.
+mask can be added back by a commit armed during a long stall, and its items
+at or after the target's start then wait beyond a window that cannot move.
+With nothing to drain, the links that have passed the oldest open slice's
+end or are waiting stay held, inside the masks or not.
 
 A slice that opens under overload with the TRUNCATE policy carries the
 truncated bit in its open event, and the router drops its hits. While the
