@@ -551,3 +551,139 @@ run that covers it.
        ``a_response_held`` of ``bw_apb_bridge_sva``, ``tb_config`` with
        ``rst_n`` falling between the acknowledge and the capture, and the
        bridge layout of ``make pnr`` with the new constraints
+
+Review of the deeper receiver buffer
+------------------------------------
+
+Row LW-1 was mended by deepening each receiver buffer from 40 to 128
+entries, kept in a two-port register-file macro, while the catch-up rate
+and the hold rules stay as they were. A link that waits beyond the window
+is held once it has waited 64 cycles or holds more than 12 entries, and its
+front end then stops hits within 80 ticks. Check 4 counts the buffer as 8
+pages per link. The change was reviewed in the same way before design work.
+Worked step by step, a waiting link holds at most 117 entries when the
+64-cycle rule raises its hold and at most about 122 when the 12-entry rule
+does, so 128 entries are enough for a live link that waits under HOLD. With
+8 pages per link, check 4 needs ``24 x 19 + 16 = 472`` pages at 16-tick
+slices and 376 from 80 ticks up, so the reset ``HIGH`` of 6,144 passes at
+every slice length. The RX rows are the cases in which hits are still lost,
+and the figures that the deeper buffer changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RX-1
+     - HOLD, 64-tick slices, window 8, four uplinks, ``LINK_TIMEOUT``
+       26,524 cycles. Every link sends only idles, one every 4 ticks, and
+       link 5 is silent from START, so it is dead 26,527 cycles later. Every
+       uplink enters XOFF at tick 2,000 for 12,000 ticks. Slices keep
+       closing by watermark and their empty records wait for the uplinks.
+       Once every slot is in use no slice opens, the open slices close and
+       the window is empty. The slot ring sets overload, and no closed slice
+       holds a page, so only links that wait or have passed are held. Link 5
+       resumes at tick 5,000 at 0.6 hits per tick. It is dead, so it is not
+       a waiting link, and it has passed nothing, so it is not held. With no
+       slice open nothing closes, so it is not readmitted before the uplinks
+       leave XOFF. Its 128 entries fill in about 150 ticks, and about 5,300
+       hits are lost to OVERFLOWS.
+     - High
+     - Under HOLD the wait rule (64 cycles or more than 12 entries) also
+       holds a dead link whose head waits beyond the window. Overload keeps
+       ignoring dead links, so a link that never comes back does not keep
+       it set.
+     - ``tb_top_hold_dead_resume_xoff``, the case above, with every frame
+       of link 5 placed after the stall and no OVERFLOWS count with hits
+   * - RX-2
+     - HOLD in epoch 0, 16-tick slices, window 8, four uplinks, 24 links at
+       0.6 hits per tick. Epoch 1 (TRUNCATE) takes effect at slice ``N``,
+       and a commit to HOLD is then armed for ``N + 400``. With the window
+       at about ``N + 13``, a TIME message moves local time and the front
+       ends 8,000 ticks forward, so every new hit lies in a slice after
+       ``N + 500`` of the HOLD epoch. The newest open slice is of the
+       TRUNCATE epoch, so no waiting link is held, and waiting sets no
+       overload, so nothing is dropped. The 387 closes to ``N + 400`` take
+       about 3,100 cycles (8 cycles each with a commit armed), 206 ticks.
+       A receiver taking 0.6 hits and one idle every 8 ticks is full after
+       about 177 ticks, and the hold that starts when ``N + 400`` opens
+       stops hits only 80 ticks later. About 60 hits per link, all of
+       slices of the HOLD epoch, are lost to OVERFLOWS.
+     - High
+     - Judge the wait rule by the policy that the waiting head's own slice
+       will open with, that of the armed set at or after its target and
+       that of the next slice otherwise, instead of the newest open slice's
+       policy.
+     - ``tb_top_hold_truncate_epoch_catchup``, the case above, with no
+       frame lost and every hit of the HOLD epoch placed
+   * - RX-3
+     - TRUNCATE, 16-tick slices, window 8, four uplinks, 24 links at 0.6
+       hits per tick. A TIME message moves local time and the front ends
+       9,000 ticks forward. No link is held, waiting sets no overload, and
+       the uplinks pace the 562 empty closes at about 7.5 cycles each, so
+       the catch-up takes about 4,200 cycles, 281 ticks, and no waiting hit
+       is dropped. With one idle every 8 ticks the receivers are full after
+       about 177 ticks, and about 60 hits per link are lost to OVERFLOWS.
+       No slice is flagged, so the back end gets records that look
+       complete with hits missing, where TRUNCATE should lose whole,
+       flagged slices.
+     - Medium
+     - Under TRUNCATE, drop the waiting items of a link that meets the wait
+       rule (64 cycles or more than 12 entries), count its hits as
+       TRUNCATED, and let the latest dropped time truncate their slices
+       whole as for the drops under overload.
+     - ``tb_top_truncate_long_jump``, the case above, with no frame lost to
+       a full receiver and every dropped hit counted as TRUNCATED in a
+       flagged slice. ``tb_top_truncate_ahead_jump`` covers only a catch-up
+       shorter than the buffer
+   * - RX-4
+     - HOLD, 16-tick slices, window 8 (128 ticks), four uplinks,
+       ``LINK_TIMEOUT`` 120,000 cycles. Every link is silent for 600 slices
+       and resumes at time ``T``. Link 0 sends 0.8 hits per tick, link 1
+       only idles, the others 0.6 hits per tick, and every held front end
+       sends an idle every 8 ticks. All links wait, are held, and stop hits
+       by about ``T + 60``. The catch-up over 600 empty slices takes about
+       4,500 cycles, so link 1 holds idles from ``T`` to ``T + 300`` and
+       link 0 about 48 hits up to ``T + 60`` and then idles. Once the
+       window reaches ``T`` every link is granted once per 12 cycles, and
+       link 1's head gains 8 ticks a grant against about 1.25 for link 0.
+       After 19 grants (228 cycles) link 1's idle at ``T + 152`` lies beyond
+       the window while link 0's head is near ``T + 24``. Its window-depth
+       closes then come about every 26 cycles, in which link 0 takes about
+       two items while the window moves 16 ticks. Link 0's hits from about
+       ``T + 24`` to ``T + 60`` (about 29) and about 17 hits of every other
+       link are stale, although their trailers were presented more than
+       1,200 cycles before the idle that closes their slices, where the
+       allowance is 506 cycles.
+     - High
+     - Under HOLD, keep a window-depth close back while the oldest open
+       slice holds the head of a live link whose receiver holds more than
+       12 entries. That link is still granted, so the rule lifts once its
+       receiver has drained, and the link asking for the close is held by
+       the wait rule meanwhile.
+     - ``tb_top_hold_replay_sparse``, the case above, with every hit
+       placed, and ``tb_top_hold_long_silence`` at three seeds
+   * - RX-5
+     - Figures derived from the 40-entry depth stay in the specification.
+       The window-depth allowance of 506 cycles (also used at START) counts
+       39 entries ahead of a hit, and with 128 entries it is
+       ``5 + 129 x 12 + 3 + 6 = 1,562`` cycles, plus any cycle that the
+       macro's registered read adds between a commit and the router. The
+       1,000 cycles after overload clears cover 40 entries in each of 24
+       receivers, and become ``24 x 128 / 2 + 1,562 = 3,098`` cycles. For
+       example, after an XOFF stall that ends 100 ticks after the hold rose,
+       overload clears while every receiver still holds about 85 entries,
+       which take about 1,020 cycles to pass at two items per cycle. A
+       slice that closes 1,000 to 3,100 cycles after the clear by another
+       reason than the model's then fails its test, although either reason
+       is correct. The 28 free entries of the hold release rule become 116.
+     - Medium
+     - Restate these figures with the new depth, and give any change in
+       the cycles from a frame's commit to the router.
+     - The reference model's allowances in ``tb_top_adm_catchup_hold``,
+       ``tb_top_hold_ahead_jump`` and ``tb_top_hold_release_burst``, and
+       the level and full checks at 128 entries in ``tb_link_rx``
