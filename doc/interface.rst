@@ -447,10 +447,11 @@ local time at which its trailer or idle is presented. The lag includes the
 front end's own latency with its jitter and backlog, a frame's span and its
 time on the wire. The silence limit covers the receiver buffer's drain in
 normal operation, so a link's last frame leaves the buffer before the link
-can be declared dead. Note that a buffer that filled while its link waited
-beyond the window (see HOLD) can take up to about 1,500 cycles to drain
-while every link is busy, so a front end that falls silent just after such
-a wait can be declared dead with items still in its buffer.
+can be declared dead. A buffer that filled while its link waited beyond
+the window (see HOLD) can take up to 1,536 cycles to drain while every link
+is busy. A front end that falls silent just after such a wait can therefore
+be declared dead with hits still in its buffer, and those hits are stale if
+their slice closes before they leave.
 For front ends that lag by up to 40 us (1,600 ticks) with up to 100 ticks
 more for jitter, backlog, span and wire time, the smallest value is
 ``15 x 1,700 + 1,024 = 26,524`` cycles. A smaller value is not refused,
@@ -669,7 +670,7 @@ the slice closed by window depth, forced close or run stop. For those closes
 the order between a hit and the close is set by the block: a hit that
 reaches the window before the close is placed, one that reaches it after is
 stale. A test must allow either outcome for a hit whose slice closes by
-window depth when its frame's trailer is presented at the PHY at most 506
+window depth when its frame's trailer is presented at the PHY at most 1,562
 cycles before the trailer or idle of the item that causes the close, and
 must then find it in exactly one of the two counters. This allowance holds
 while the router can grant, and grows by one cycle for every cycle that page
@@ -1018,10 +1019,10 @@ sets the order in which the links' waiting items leave their receivers, so
 the oldest open slice can then close by window depth where the items' PHY
 order would give a watermark close, or the other way round. A hit of a link still waiting when its slice closes by window
 depth is stale. A test must allow either close reason, and either outcome
-for the hits, for a slice that closes while overload is set or within 1,000
-cycles after it clears. The 1,000 cycles cover the 40 entries of each of the
-24 receivers at the router's two items per cycle, plus the allowance of
-506 cycles for a depth close.
+for the hits, for a slice that closes while overload is set or within 3,100
+cycles after it clears. The 3,100 cycles cover the 128 entries of each of
+the 24 receivers at the router's two items per cycle, plus the allowance of
+1,562 cycles for a depth close.
 
 A slice is counted once in SLICES_TRUNCATED, when it is first marked, at its
 open or when a hit of it finds no page.
@@ -1822,7 +1823,7 @@ pages are given back first (see Free pages). START is ignored while a run is
 running or a stopped run is still draining.
 
 A hit is judged against the run when it reaches the window. A hit whose
-trailer is presented at most 506 cycles before the run starts can therefore
+trailer is presented at most 1,562 cycles before the run starts can therefore
 be placed or counted PRERUN, and a test must allow either.
 
 CONTROL.STOP closes every open slice. When every slice of the run has been

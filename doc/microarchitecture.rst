@@ -1263,14 +1263,14 @@ router's outcome stage when the close token does. From the cycle its
 frame's trailer is presented at the PHY, the hit waits at most:
 
 * 5 cycles in the receiver before its frame is visible,
-* 41 grants of its link (the router's head register and 39 entries of the
-  receiver buffer ahead of it, then the hit), at most 12 cycles apart
+* 129 grants of its link (the router's head register and 127 entries of
+  the receiver buffer ahead of it, then the hit), at most 12 cycles apart
   when all 24 links compete for two grants per cycle,
 * 3 cycles from the grant to the outcome stage,
 * 6 cycles of grant bubbles from the close token and the open of the
   slice before.
 
-That is 5 + 41 x 12 + 3 + 6 = 506 cycles. The bound holds while the
+That is 5 + 129 x 12 + 3 + 6 = 1,562 cycles. The bound holds while the
 router has a credit of its output buffer, and every cycle without one adds
 one.
 
