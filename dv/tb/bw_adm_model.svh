@@ -307,19 +307,18 @@ class bw_adm_monitor;
     // A link that may wait beyond the window can be held on its own, without
     // overload. Allow the rise for a few ticks after the wait was last possible,
     // and the hold for as long as its receiver may take to drain.
-    if (previous == 0 && hold != 0 && (hold & waited_since(45)) != hold) begin
+    if (previous == 0 && hold != 0 && !all_waited_since(hold, 45)) begin
       late_rise_links = hold;
       late_rise_cycle = env.clock.cycle;
     end
-    if ((hold & ~previous) != 0 && (hold & ~previous & waited_since(45)) == (hold & ~previous))
-    begin
+    if ((hold & ~previous) != 0 && all_waited_since(hold & ~previous, 45)) begin
       if (previous == 0) wait_hold_rises++;
       if (!may_overload) begin
         pressure_gap = 0;
         return;
       end
     end
-    if (!may_overload && (hold & ~waited_since(45 + ReceiverDrainCycles)) == 0) begin
+    if (!may_overload && all_waited_since(hold, 45 + ReceiverDrainCycles)) begin
       pressure_gap = 0;
       return;
     end
@@ -331,7 +330,7 @@ class bw_adm_monitor;
       draining = drain_sure();
       if (draining) hold_rises_draining++;
       if (hold != bw_hold_rule::required(1'b1, 1'b1, draining, hold) &&
-          (hold & ~previous & ~waited_since(45)) != 0) begin
+          !all_waited_since(hold & ~previous, 45)) begin
         hold_short_of_all++;
         if (hold_short_of_all <= 3)
           fail($sformatf("fe_hold rose to %06h from %06h while a closed slice holds pages",
@@ -363,6 +362,11 @@ class bw_adm_monitor;
     for (int l = 0; l < 24; l++)
     if (wait_seen[l] && wait_seen_cycle[l] + cycles >= env.clock.cycle) links[l] = 1'b1;
     return links;
+  endfunction
+
+  // Tell whether every one of the links may have waited within the last cycles
+  protected function bit all_waited_since(bit [23:0] links, longint unsigned cycles);
+    return (links & waited_since(cycles)) == links;
   endfunction
 
   // A closed slice surely holds a page chain while its record, already past a
@@ -698,8 +702,7 @@ class bw_adm_monitor;
 
     // Count a rise as a wait rise once the estimate has caught up with it
     if (late_rise_links != 0) begin
-      if ((late_rise_links & waited_since(env.clock.cycle - late_rise_cycle + 45)) ==
-          late_rise_links) begin
+      if (all_waited_since(late_rise_links, env.clock.cycle - late_rise_cycle + 45)) begin
         wait_hold_rises++;
         late_rise_links = '0;
       end else if (env.clock.cycle > late_rise_cycle + WaitLateCycles) begin
