@@ -1135,12 +1135,13 @@ class bw_adm_monitor;
   endtask
 
   // Start the block for a run under HOLD, or TRUNCATE where asked, in which
-  // the receivers may lose idles but no slice may be truncated or forced
-  // closed. A beat rate of zero leaves the serializers as they are.
+  // the receivers may lose idles unless told otherwise but no slice may be
+  // truncated or forced closed. A beat rate of zero leaves the serializers as
+  // they are.
   task start_hold_run(longint unsigned watchdog, int unsigned link_timeout = 0,
-                      int unsigned beats_per_15 = 15, bit truncate = 0);
+                      int unsigned beats_per_15 = 15, bit truncate = 0, bit overflows = 1);
     env.watchdog_cycles = watchdog;
-    env.allow_overflows = 1;
+    env.allow_overflows = overflows;
     env.scoreboard.allow_truncation = truncate;
     expect_no_truncation = !truncate;
     expect_no_forced_close = 1;
@@ -1163,6 +1164,13 @@ class bw_adm_monitor;
     set.window = window;
     return set;
   endfunction
+
+  // Lag bound of the front ends of hold_traffic at its default latencies: 8
+  // ticks of latency, 1 of jitter, a frame span of 24 and up to 67 for the
+  // words queued ahead of a trailer. Their link timeout is that bound in
+  // cycles with 1,024 cycles to spare.
+  localparam int unsigned HoldLagTicks = 100;
+  localparam int unsigned HoldLinkTimeout = 15 * HoldLagTicks + 1024;
 
   // Bursty hits on every link, each front end a few ticks behind with one
   // tick of jitter
@@ -1194,18 +1202,54 @@ class bw_adm_monitor;
     env.rc.wait_drained(drain_polls);
   endtask
 
+  // Silence the front ends of the given links, run until DEAD_LINKS names
+  // every one of them, and read the newest slice then
+  task silence_until_dead(bit [23:0] links, int unsigned poll_ticks, output bit [31:0] newest);
+    bit [31:0] dead;
+    int unsigned polls;
+    foreach (env.fe[l]) if (links[l]) env.fe[l].silence(env.clock.now);
+    if (links == 24'hFF_FFFF)
+      $display("[%0d] %s: every front end silent from tick %0h", env.clock.cycle, name,
+               env.clock.now);
+    else
+      $display("[%0d] %s: links %06h silent from tick %0h", env.clock.cycle, name, links,
+               env.clock.now);
+
+    // Poll DEAD_LINKS
+    polls = 0;
+    do begin
+      run_ticks(poll_ticks, poll_ticks);
+      env.rc.read(RegDeadLinks, dead);
+      polls++;
+    end while (dead[23:0] != links && polls < 40);
+    env.check_dead_links(links);
+    env.rc.read(RegNewestSlice, newest);
+  endtask
+
+  // Read the newest slice and require that the slice after it starts after a
+  // tick. A tick of zero stands for the current tick once the read has ended.
+  task check_caught_up(output bit [31:0] newest, input tb_time_t tick = 0);
+    tb_time_t limit;
+    env.rc.read(RegNewestSlice, newest);
+    limit = (tick != 0) ? tick : env.clock.now;
+    bw_report::check(env.model.slice_start(int'(newest - env.model.run.first_id) + 1) > limit,
+                     $sformatf("newest slice %0d has not caught up with the links", newest));
+  endtask
+
   // Check the drained run: close reasons again where no overload was entered,
-  // every slice and counter, admission, frames kept by the receivers, and
-  // every hit placed, flagged or allowed to be stale
-  task check_hold_run(bit judge = 1, bit truncate = 0);
+  // every slice and counter, admission, frames kept by the receivers, every
+  // hit placed, flagged or allowed to be stale, and outside TRUNCATE every hit
+  // placed unless its slice closed by force or depth. The frame and placement
+  // checks can be left out.
+  task check_hold_run(bit judge = 1, bit truncate = 0, bit frames_kept = 1, bit no_loss = 1);
     if (judge) judge_without_overload();
     env.check_run_complete();
     env.check_counters();
     check_final();
     if (truncate) check_truncated_runs();
-    check_frames_kept();
+    if (frames_kept) check_frames_kept();
     check_accounted(0, 1);
-    if (!truncate) env.check_no_loss(1);
+    if (!truncate && no_loss) env.check_no_loss(1);
   endtask
 endclass
 

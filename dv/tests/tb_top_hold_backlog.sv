@@ -303,13 +303,7 @@ module bw_hold_backlog_test #(
 
     // Stop, drain and account for every hit
     adm.drain_hold_run();
-    env.check_run_complete();
-    env.check_counters();
-    adm.check_final();
-    adm.check_frames_kept();
-    adm.check_accounted(0, 1);
-    if (Truncate) adm.check_truncated_runs();
-    else env.check_no_loss(1);
+    adm.check_hold_run(.judge(0), .truncate(Truncate));
     report_links();
     env.finish();
   end

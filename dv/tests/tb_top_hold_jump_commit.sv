@@ -115,10 +115,7 @@ module tb_top_hold_jump_commit;
 
     // Let the window catch up and run on
     adm.run_ticks(RunTicks, 100);
-    env.rc.read(RegNewestSlice, newest_after);
-    bw_report::check(env.model.slice_start(int'(newest_after - FirstId) + 1) > env.clock.now,
-                     $sformatf("newest slice %0d has not caught up with the links",
-                               newest_after));
+    adm.check_caught_up(newest_after);
 
     // Stop, drain and account for every hit
     adm.drain_hold_run();

@@ -8,11 +8,6 @@ module tb_top_hold_long_silence;
   localparam string Name = "tb_top_hold_long_silence";
   localparam int unsigned SliceTicks = 64;
   localparam int unsigned Window = 4;
-
-  // Lag bound of these front ends: 8 ticks of latency, 1 of jitter, a frame
-  // span of 24 and up to 67 for the words queued ahead of a trailer
-  localparam int unsigned LagTicks = 100;
-  localparam int unsigned Timeout = 15 * LagTicks + 1024;
   localparam int unsigned BehindSlices = 300;
   localparam int unsigned ResumedTicks = 3000;
   localparam bit [31:0] FirstId = 32'hFFFF_FF00;
@@ -25,16 +20,14 @@ module tb_top_hold_long_silence;
 
   initial begin
     tb_param_set_t set;
-    bit [31:0] dead;
     bit [31:0] newest_before;
     bit [31:0] newest_after;
     tb_time_t resumed_at;
     int behind;
-    int unsigned polls;
 
     env = new(Name, harness.phy, harness.up, harness.tim, harness.apb, harness.ctl);
     adm = new(env);
-    adm.start_hold_run(600_000, Timeout);
+    adm.start_hold_run(600_000, bw_adm_monitor::HoldLinkTimeout);
 
     // HOLD, 0.6 hits per tick on every link, 3 to 8 ticks behind
     set = adm.hold_set(SliceTicks, Window);
@@ -43,17 +36,7 @@ module tb_top_hold_long_silence;
     adm.run_ticks(20 * SliceTicks, 100);
 
     // Silence every link and wait until all of them are dead
-    foreach (env.fe[l]) env.fe[l].silence(env.clock.now);
-    $display("[%0d] %s: every front end silent from tick %0h", env.clock.cycle, Name,
-             env.clock.now);
-    polls = 0;
-    do begin
-      adm.run_ticks(50, 50);
-      env.rc.read(RegDeadLinks, dead);
-      polls++;
-    end while (dead[23:0] != 24'hFF_FFFF && polls < 40);
-    env.check_dead_links(24'hFF_FFFF);
-    env.rc.read(RegNewestSlice, newest_before);
+    adm.silence_until_dead(24'hFF_FFFF, 50, newest_before);
 
     // Stay silent until the window lies a few hundred slices behind local time
     while ((env.clock.now - env.model.slice_start(int'(newest_before - FirstId))) / SliceTicks <
@@ -71,11 +54,9 @@ module tb_top_hold_long_silence;
     $display("[%0d] %s: front ends resume at tick %0h, %0d slices past newest slice %0d",
              env.clock.cycle, Name, resumed_at, behind, newest_before);
     adm.run_ticks(ResumedTicks, 100);
-    env.rc.read(RegNewestSlice, newest_after);
+    adm.check_caught_up(newest_after, resumed_at);
     $display("[%0d] %s: newest slice %0d after %0d ticks", env.clock.cycle, Name, newest_after,
              ResumedTicks);
-    bw_report::check(env.model.slice_start(int'(newest_after - FirstId) + 1) > resumed_at,
-                     $sformatf("newest slice %0d has not caught up with the links", newest_after));
 
     // Every link is readmitted at the first close after it sent again
     env.check_dead_links(24'h00_0000);

@@ -9,12 +9,6 @@ module tb_top_hold_partial_silence;
   localparam int unsigned SliceTicks = 64;
   localparam int unsigned Window = 4;
   localparam bit [23:0] SilentLinks = 24'h0F_FFFF;
-  localparam bit [23:0] AllLinks = 24'hFF_FFFF;
-
-  // Lag bound of these front ends: 8 ticks of latency, 1 of jitter, a frame
-  // span of 24 and up to 67 for the words queued ahead of a trailer
-  localparam int unsigned LagTicks = 100;
-  localparam int unsigned Timeout = 15 * LagTicks + 1024;
   localparam int unsigned DeadSlices = 40;
   localparam int unsigned ResumedTicks = 2000;
   localparam bit [31:0] FirstId = 32'd7000;
@@ -36,19 +30,17 @@ module tb_top_hold_partial_silence;
   initial begin
     tb_param_set_t set;
     tb_link_stats_t stats;
-    bit [31:0] dead;
     bit [31:0] newest_dead;
     bit [31:0] newest_resumed;
     bit [31:0] newest_after;
     tb_time_t resumed_at;
-    int unsigned polls;
     int unsigned dead_records;
     int unsigned resumed_hits;
     int unsigned resumed_placed;
 
     env = new(Name, harness.phy, harness.up, harness.tim, harness.apb, harness.ctl);
     adm = new(env);
-    adm.start_hold_run(400_000, Timeout);
+    adm.start_hold_run(400_000, bw_adm_monitor::HoldLinkTimeout);
 
     // HOLD, 0.6 hits per tick on every link, 3 to 8 ticks behind
     set = adm.hold_set(SliceTicks, Window);
@@ -57,17 +49,7 @@ module tb_top_hold_partial_silence;
     adm.run_ticks(20 * SliceTicks, 100);
 
     // Silence links 0 to 19 and wait until all of them are dead
-    foreach (env.fe[l]) if (SilentLinks[l]) env.fe[l].silence(env.clock.now);
-    $display("[%0d] %s: links %06h silent from tick %0h", env.clock.cycle, Name, SilentLinks,
-             env.clock.now);
-    polls = 0;
-    do begin
-      adm.run_ticks(50, 50);
-      env.rc.read(RegDeadLinks, dead);
-      polls++;
-    end while (dead[23:0] != SilentLinks && polls < 40);
-    env.check_dead_links(SilentLinks);
-    env.rc.read(RegNewestSlice, newest_dead);
+    adm.silence_until_dead(SilentLinks, 50, newest_dead);
 
     // The four live links keep closing slices by watermark
     adm.run_ticks(DeadSlices * SliceTicks, 100);
@@ -85,10 +67,7 @@ module tb_top_hold_partial_silence;
     $display("[%0d] %s: links %06h resume at tick %0h", env.clock.cycle, Name, SilentLinks,
              resumed_at);
     adm.run_ticks(ResumedTicks, 100);
-    env.rc.read(RegNewestSlice, newest_after);
-    bw_report::check(env.model.slice_start(int'(newest_after - FirstId) + 1) > env.clock.now,
-                     $sformatf("newest slice %0d is behind local time %0h", newest_after,
-                               env.clock.now));
+    adm.check_caught_up(newest_after);
 
     // Every link is readmitted at the first close after it sent again
     env.check_dead_links(24'h00_0000);

@@ -21,11 +21,9 @@ module tb_top_hold_power_cycle;
 
   initial begin
     tb_param_set_t set;
-    bit [31:0] dead;
     bit [31:0] newest_before;
     bit [31:0] newest_after;
     tb_time_t resumed_at;
-    int unsigned polls;
 
     env = new(Name, harness.phy, harness.up, harness.tim, harness.apb, harness.ctl);
     adm = new(env);
@@ -42,17 +40,7 @@ module tb_top_hold_power_cycle;
     adm.run_ticks(TrafficTicks, 100);
 
     // Power the stave off and wait until every link is dead
-    foreach (env.fe[l]) env.fe[l].silence(env.clock.now);
-    $display("[%0d] %s: every front end silent from tick %0h", env.clock.cycle, Name,
-             env.clock.now);
-    polls = 0;
-    do begin
-      adm.run_ticks(100, 100);
-      env.rc.read(RegDeadLinks, dead);
-      polls++;
-    end while (dead[23:0] != 24'hFF_FFFF && polls < 40);
-    env.check_dead_links(24'hFF_FFFF);
-    env.rc.read(RegNewestSlice, newest_before);
+    adm.silence_until_dead(24'hFF_FFFF, 100, newest_before);
 
     // Stand for 0.3 s of silence with two TIME messages of 6,000,000 ticks, each
     // inside the reach of a 24-bit timestamp
@@ -69,11 +57,9 @@ module tb_top_hold_power_cycle;
              (resumed_at - env.model.slice_start(int'(newest_before - FirstId))) / SliceTicks,
              newest_before);
     adm.run_ticks(ResumedTicks, 200);
-    env.rc.read(RegNewestSlice, newest_after);
+    adm.check_caught_up(newest_after, resumed_at);
     $display("[%0d] %s: newest slice %0d after %0d ticks", env.clock.cycle, Name, newest_after,
              ResumedTicks);
-    bw_report::check(env.model.slice_start(int'(newest_after - FirstId) + 1) > resumed_at,
-                     $sformatf("newest slice %0d has not caught up with the links", newest_after));
 
     // Stop, drain and account for every hit
     adm.drain_hold_run(20000);

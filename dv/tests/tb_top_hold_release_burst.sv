@@ -91,20 +91,16 @@ module tb_top_hold_release_burst;
 
     env = new(Name, harness.phy, harness.up, harness.tim, harness.apb, harness.ctl);
     adm = new(env);
-    env.watchdog_cycles = 1_500_000;
-
-    adm.expect_no_truncation = 1;
     adm.expect_overload = 1;
     adm.expect_hold = 1;
-    env.start();
-    adm.start();
+
+    // Fail on any receiver overflow, because every burst must find room, and
+    // keep the serializers' own beat rate
+    adm.start_hold_run(1_500_000, .beats_per_15(0), .overflows(0));
 
     // Moderate traffic on every link, with a 24-word burst allowance, no gaps
     // and an idle every 4 ticks
-    set = tb_default_set();
-    set.policy = 1'b0;
-    set.slice_ticks = SliceTicks;
-    set.window = 2;
+    set = adm.hold_set(SliceTicks, 2);
     env.set_traffic(24'hFF_FFFF, 34.0, 1.0, 6.0, 1.0, 2);
     env.set_skew(8, 1);
     foreach (env.fe[l]) begin
@@ -174,14 +170,8 @@ module tb_top_hold_release_burst;
     adm.run_ticks(20 * SliceTicks, 200);
 
     // Stop, drain and account for every hit
-    adm.poll_status();
-    env.quiesce_links();
-    env.rc.run_stop();
-    env.rc.wait_drained(8000);
-    env.check_run_complete();
-    env.check_counters();
-    adm.check_final();
-    adm.check_accounted(0, 1);
+    adm.drain_hold_run();
+    adm.check_hold_run(.judge(0), .frames_kept(0), .no_loss(0));
 
     // Every hit of every burst frame must be in its record
     foreach (env.model.hits[i]) begin

@@ -66,19 +66,18 @@ module tb_top_hold_unmasked;
 
     env = new(Name, harness.phy, harness.up, harness.tim, harness.apb, harness.ctl);
     adm = new(env);
-
-    // Idles overflow the receivers in the stall, hits must not
-    env.allow_overflows = 1;
-    adm.expect_no_truncation = 1;
-    adm.expect_no_forced_close = 1;
     adm.expect_overload = 1;
     adm.expect_hold = 1;
 
+    // Let idles overflow the receivers in the stall, though no hit may be lost,
+    // and keep the serializers' own beat rate
+    adm.start_hold_run(1_200_000, .beats_per_15(0));
+
     // Full load on every link, with one link left out of the mask. That link
     // runs 200 ticks ahead of the others and takes the full 80 ticks to obey hold.
-    env.setup_run(set, 1_200_000, SliceTicks, 4, AllLinks & ~(24'h1 << OutsideLink), AllLinks,
-                  .adm(adm));
-    set.policy = 1'b0;
+    set = adm.hold_set(SliceTicks, 4);
+    set.link_mask = AllLinks & ~(24'h1 << OutsideLink);
+    env.set_traffic(AllLinks, 34.0, 1.0, 6.0, 1.0);
     foreach (env.fe[l]) begin
       env.fe[l].latency = (l == OutsideLink) ? 0 : LagTicks;
       env.fe[l].jitter = 1;
@@ -177,15 +176,8 @@ module tb_top_hold_unmasked;
       );
 
     // Stop, drain and account for every hit
-    adm.poll_status();
-    env.quiesce_links();
-    env.rc.run_stop();
-    env.rc.wait_drained(8000);
-    env.check_run_complete();
-    env.check_counters();
-    adm.check_final();
-    adm.check_accounted(0, 1);
-    env.check_no_loss(1);
+    adm.drain_hold_run();
+    adm.check_hold_run(.judge(0), .frames_kept(0));
 
     // Every hit of the added link from the target slice on is in its record
     foreach (env.model.hits[i]) begin
