@@ -20,8 +20,8 @@ module bw_admission
     input logic st_adm_forced,
     input logic st_adm_drop_ahead,
 
-    // Links with items waiting beyond the newest open slice, and the dead links, whose waits are
-    // ignored
+    // Links with items waiting beyond the newest open slice, and the dead links, whose waits
+    // neither set nor keep overload
     input link_mask_t rtr_adm_waiting,
     input link_mask_t wm_adm_dead,
 
@@ -72,9 +72,9 @@ module bw_admission
   localparam int unsigned WaitSettleCycles = 16;
   localparam int unsigned WaitCountW = $clog2(WaitSettleCycles + 1);
 
-  // Under HOLD a live link that has waited beyond the window in each of this many cycles is held
-  // on its own. A normal wait, for the next slice to open or one window-depth close, is far
-  // shorter, so only a link that runs ahead of a lagging window is held.
+  // Under HOLD a link that has waited beyond the window in each of this many cycles is held on
+  // its own. A normal wait, for the next slice to open or one window-depth close, is far shorter,
+  // so only a link that runs ahead of a lagging window is held.
   localparam int unsigned WaitHoldCycles = 64;
   localparam int unsigned WaitRunW = $clog2(WaitHoldCycles);
 
@@ -178,19 +178,21 @@ module bw_admission
     assign rx_crowded[link] = rx_adm_level[link] > RxLevelW'(ResumeLevel);
   end
 
-  // Count each live link's cycles of waiting in a row, up to the hold limit
+  // Count each link's cycles of waiting in a row, up to the hold limit. Dead links count too,
+  // because a dead link that resumes far ahead of a window that cannot move is readmitted only at
+  // the next close, and its receiver would fill with hits before then.
   for (genvar link = 0; link < NumLinks; link++) begin : g_wait_run
     always_ff @(posedge clk or negedge local_rst_n) begin
       if (!local_rst_n) begin
         wait_run_q[link] <= '0;
-      end else if (!waiting_live[link]) begin
+      end else if (!rtr_adm_waiting[link]) begin
         wait_run_q[link] <= '0;
       end else if (!waited_long[link]) begin
         wait_run_q[link] <= wait_run_q[link] + 1'b1;
       end
     end
 
-    assign waited_long[link] = waiting_live[link] &&
+    assign waited_long[link] = rtr_adm_waiting[link] &&
         (wait_run_q[link] == WaitRunW'(WaitHoldCycles - 1));
   end
 
@@ -209,7 +211,7 @@ module bw_admission
 
     // Hold a link that has waited too long, or waits with a crowded receiver, overload or not
     if (st_adm_active && (st_adm_set.policy == POLICY_HOLD)) begin
-      hold_d = hold_d | waited_long | (waiting_live & rx_crowded);
+      hold_d = hold_d | waited_long | (rtr_adm_waiting & rx_crowded);
     end
 
     if (st_adm_active) begin

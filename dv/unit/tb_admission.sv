@@ -90,6 +90,7 @@ module tb_admission;
   int unsigned kept_holds;
   int unsigned kept_releases;
   int unsigned long_wait_holds;
+  int unsigned dead_wait_holds;
   string test_name;
 
   bw_admission u_dut (
@@ -206,17 +207,18 @@ module tb_admission;
 
     model_overload_hold = hold_next;
 
-    // Under HOLD a live link that has waited in this cycle and the 63 before it, or waits with
-    // more than 12 entries in its receiver, is held, overload or not
+    // Under HOLD a link that has waited in this cycle and the 63 before it, or waits with more
+    // than 12 entries in its receiver, is held, overload or not. Dead links count too.
     long_waiters = '0;
     for (int link = 0; link < NumLinks; link++) begin
-      if (inputs.waiting[link] && !inputs.dead[link]) model_wait_run[link]++;
+      if (inputs.waiting[link]) model_wait_run[link]++;
       else model_wait_run[link] = 0;
       long_waiters[link] = model_wait_run[link] >= LongWaitCycles ||
           (model_wait_run[link] != 0 && int'(inputs.levels[link]) > ResumeLevel);
     end
     if (inputs.active && inputs.set.policy == POLICY_HOLD) begin
       if ((long_waiters & ~hold_next) != '0) long_wait_holds++;
+      if ((long_waiters & inputs.dead & ~hold_next) != '0) dead_wait_holds++;
       hold_next = hold_next | long_waiters;
     end
 
@@ -693,15 +695,15 @@ module tb_admission;
     expect_equal("no overload from a long wait", adm_cfg_overload, 0);
     expect_equal("hold event without overload", adm_mon_events.hold_active, 1);
 
-    // A dead link is released, and a live one keeps its hold while it waits
+    // A link that dies while it waits keeps its hold, as the live one does
     wm_adm_dead = 24'h00_2000;
     wait_cycles(2);
-    expect_equal("hold on the live waiting link", fe_hold, 24'h00_0010);
+    expect_equal("hold on the dead and the live waiting link", fe_hold, waiting);
     wait_cycles(200);
-    expect_equal("hold during a long wait", fe_hold, 24'h00_0010);
+    expect_equal("hold during a long wait", fe_hold, waiting);
     expect_equal("still no overload", adm_cfg_overload, 0);
 
-    // The end of the wait releases the link, unless its receiver is crowded
+    // The end of the wait releases the links, unless a receiver is crowded
     rx_adm_level[4] = RxLevelW'(ResumeLevel + 1);
     rtr_adm_waiting = '0;
     wait_cycles(3);
@@ -749,6 +751,77 @@ module tb_admission;
     rtr_adm_waiting = '0;
     rx_adm_level = '0;
     wait_cycles(2);
+  endtask
+
+  // Under HOLD the wait rule holds a dead link as well, while overload keeps ignoring it. A dead
+  // link that resumes far ahead of a window that cannot move is readmitted only at the next
+  // close, so it must be held on its own.
+  task automatic test_dead_wait();
+    link_mask_t dead = 24'h00_0060;
+    $display("[%0d] dead links held by the wait rule, overload not kept by them", edge_count);
+    idle_inputs();
+    st_adm_active = 1'b1;
+    wm_adm_dead = dead;
+    wait_cycles(4);
+
+    // Link 5 waits dead for 63 cycles, then for the 64th
+    rtr_adm_waiting = 24'h00_0020;
+    wait_cycles(LongWaitCycles - 1);
+    expect_equal("hold of a dead link after 63 waiting cycles", fe_hold, '0);
+    @(negedge clk);
+    expect_equal("hold of a dead link after 64 waiting cycles", fe_hold, 24'h00_0020);
+    expect_equal("no overload from a dead wait", adm_cfg_overload, 0);
+
+    // Link 6 waits dead with 13 entries and is held at once
+    rx_adm_level[6] = RxLevelW'(ResumeLevel + 1);
+    rtr_adm_waiting = 24'h00_0060;
+    @(negedge clk);
+    expect_equal("hold of a crowded dead waiting link", fe_hold, 24'h00_0060);
+
+    // Overload from pages comes and goes while both still wait, and the wait rule outlasts it
+    bm_adm_used = page_count_t'(7000);
+    wait_cycles(4);
+    expect_equal("overload at HIGH", adm_cfg_overload, 1);
+    bm_adm_used = page_count_t'(100);
+    wait_cycles(3);
+    expect_equal("overload clears with only dead links waiting", adm_cfg_overload, 0);
+    @(negedge clk);
+    expect_equal("dead waiting links held after the overload", fe_hold, 24'h00_0060);
+
+    // With nothing to drain, the overload exemption still ignores dead waiting links, and only the
+    // wait rule holds them
+    st_adm_drainable = 1'b0;
+    rtr_adm_waiting = 24'h00_0160;
+    bm_adm_used = page_count_t'(7000);
+    wait_cycles(4);
+    expect_equal("overload hold on live waiting and dead held links", fe_hold, 24'h00_0160);
+    bm_adm_used = page_count_t'(100);
+    st_adm_drainable = 1'b1;
+    rtr_adm_waiting = 24'h00_0060;
+    wait_cycles(QuietCycles + 4);
+    expect_equal("overload cleared once the live link stopped waiting", adm_cfg_overload, 0);
+    expect_equal("dead waiting links still held", fe_hold, 24'h00_0060);
+
+    // TRUNCATE holds no dead waiting link, apart from the kept crowded one
+    st_adm_set.policy = POLICY_TRUNCATE;
+    wait_cycles(2);
+    expect_equal("dead waiting links under TRUNCATE", fe_hold, 24'h00_0040);
+    rx_adm_level[6] = RxLevelW'(ResumeLevel);
+    wait_cycles(2);
+    expect_equal("crowded dead link released at 12 entries", fe_hold, '0);
+    st_adm_set.policy = POLICY_HOLD;
+
+    // Readmission ends nothing while a link still waits, and link 6 reaches 64 cycles later
+    wm_adm_dead = '0;
+    wait_cycles(2);
+    expect_equal("readmitted link 5 still held while waiting", fe_hold, 24'h00_0020);
+    wait_cycles(LongWaitCycles);
+    expect_equal("readmitted links held after 64 waiting cycles", fe_hold, 24'h00_0060);
+    rtr_adm_waiting = '0;
+    wait_cycles(2);
+    expect_equal("hold after the wait", fe_hold, '0);
+    rx_adm_level = '0;
+    wait_cycles(QuietCycles + 4);
   endtask
 
   // Only page overload forces a close
@@ -929,6 +1002,7 @@ module tb_admission;
     kept_holds = 0;
     kept_releases = 0;
     long_wait_holds = 0;
+    dead_wait_holds = 0;
     model_reset();
     idle_inputs();
 
@@ -942,6 +1016,7 @@ module tb_admission;
     test_unmasked_links();
     test_receiver_level();
     test_long_wait();
+    test_dead_wait();
     test_force_pages();
     test_epoch_change();
     test_events();
@@ -958,7 +1033,8 @@ module tb_admission;
     $display("cycles with links held outside the newest slice's mask %0d", unmasked_holds);
     $display("cycles with links kept held by their receiver level %0d, releases at 12 entries %0d",
              kept_holds, kept_releases);
-    $display("rises of links held by a wait alone %0d", long_wait_holds);
+    $display("rises of links held by a wait alone %0d, of them dead %0d", long_wait_holds,
+             dead_wait_holds);
     if (overload_entries < 10 || hold_cycles == 0 || exempt_cycles == 0 || force_cycles == 0 ||
         slot_overloads == 0 || wait_holds == 0 || drop_holds == 0 || low_page_refusals == 0 ||
         unmasked_holds == 0 || kept_holds == 0 || kept_releases == 0 || long_wait_holds == 0) begin

@@ -49,7 +49,8 @@ module bw_admission_sva
     end
   end
 
-  // Count each live link's waiting cycles in a row, this one included
+  // Count each link's waiting cycles in a row, this one included. The wait rule takes dead links
+  // too, while overload and its exemption take only live ones.
   assign waiting_live = rtr_adm_waiting & ~wm_adm_dead;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -57,19 +58,19 @@ module bw_admission_sva
       wait_run <= '{default: 0};
     end else begin
       for (int link = 0; link < NumLinks; link++) begin
-        wait_run[link] <= waiting_live[link] ? wait_run[link] + 1 : 0;
+        wait_run[link] <= rtr_adm_waiting[link] ? wait_run[link] + 1 : 0;
       end
     end
   end
 
   always_comb begin
     for (int link = 0; link < NumLinks; link++) begin
-      long_waiters[link] = waiting_live[link] && wait_run[link] + 1 >= LongWaitCycles;
+      long_waiters[link] = rtr_adm_waiting[link] && wait_run[link] + 1 >= LongWaitCycles;
     end
   end
 
   assign wait_held = (st_adm_active && st_adm_set.policy == POLICY_HOLD) ?
-      (long_waiters | (waiting_live & rx_crowded)) : '0;
+      (long_waiters | (rtr_adm_waiting & rx_crowded)) : '0;
 
   // Hold every link while the core is in reset. Start from the second edge in reset, because a
   // random start can find the reset already low with no edge to act on.
@@ -104,7 +105,7 @@ module bw_admission_sva
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // Hold every link whatever the masks while a closed slice can drain, and with nothing to drain
-  // only the links that passed the oldest open slice or wait beyond the window
+  // only the links that passed the oldest open slice, wait beyond the window or meet the wait rule
   a_hold_every_link :
   assert property (@(posedge clk) disable iff (!rst_n)
     st_adm_active && adm_st_overload && st_adm_set.policy == POLICY_HOLD && st_adm_drainable
@@ -114,7 +115,7 @@ module bw_admission_sva
   a_hold_exempt :
   assert property (@(posedge clk) disable iff (!rst_n)
     st_adm_active && adm_st_overload && st_adm_set.policy == POLICY_HOLD && !st_adm_drainable
-    |=> fe_hold == $past(wm_adm_passed | waiting_live | kept_links))
+    |=> fe_hold == $past(wm_adm_passed | waiting_live | kept_links | wait_held))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   a_truncate_holds_nothing :
@@ -122,20 +123,21 @@ module bw_admission_sva
     rst_n && st_adm_set.policy == POLICY_TRUNCATE |=> fe_hold == $past(kept_links))
   else bw_sva_pkg::fail($sformatf("%m"));
 
-  // Under HOLD a live link that waited in each of the last 64 cycles is held, overload or not
+  // Under HOLD a link that waited in each of the last 64 cycles is held, overload or not, and
+  // dead or not
   for (genvar link = 0; link < NumLinks; link++) begin : g_long_wait
     a_hold_long_wait :
     assert property (@(posedge clk) disable iff (!rst_n)
-      waiting_live[link] [* LongWaitCycles] ##0 (st_adm_active && st_adm_set.policy == POLICY_HOLD)
-      |=> fe_hold[link])
+      rtr_adm_waiting[link] [* LongWaitCycles] ##0
+      (st_adm_active && st_adm_set.policy == POLICY_HOLD) |=> fe_hold[link])
     else bw_sva_pkg::fail($sformatf("%m"));
   end
 
-  // Under HOLD a live link that waits with more than 12 entries in its receiver is held at once
+  // Under HOLD a link that waits with more than 12 entries in its receiver is held at once
   a_hold_crowded_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
     st_adm_active && st_adm_set.policy == POLICY_HOLD |=> (fe_hold & $past(
-        waiting_live & rx_crowded)) == $past(waiting_live & rx_crowded))
+        rtr_adm_waiting & rx_crowded)) == $past(rtr_adm_waiting & rx_crowded))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // Overload clears during a run only below LOW, after 16 cycles with no live link waiting and
