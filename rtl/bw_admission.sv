@@ -38,6 +38,9 @@ module bw_admission
     // Front-end hold, registered at the port
     output link_mask_t fe_hold,
 
+    // Crowded live links under HOLD, to the router's window-depth close gate
+    output link_mask_t adm_rtr_crowded,
+
     // Status and events
     output logic adm_cfg_overload,
     output link_mask_t adm_cfg_hold,
@@ -101,6 +104,7 @@ module bw_admission
   link_mask_t hold_q;
   link_mask_t hold_d;
   link_mask_t rx_crowded;
+  link_mask_t crowded_q;
   logic [NumLinks-1:0][WaitRunW-1:0] wait_run_q;
   link_mask_t waited_long;
   adm_events_t events_q;
@@ -176,6 +180,17 @@ module bw_admission
   // cycles, and a frame sent as hold falls would overflow it.
   for (genvar link = 0; link < NumLinks; link++) begin : g_crowded
     assign rx_crowded[link] = rx_adm_level[link] > RxLevelW'(ResumeLevel);
+  end
+
+  // Register the crowded live links for the router while the policy is HOLD
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
+      crowded_q <= '0;
+    end else if (st_adm_active && (st_adm_set.policy == POLICY_HOLD)) begin
+      crowded_q <= rx_crowded & ~wm_adm_dead;
+    end else begin
+      crowded_q <= '0;
+    end
   end
 
   // Count each link's cycles of waiting in a row, up to the hold limit. Dead links count too,
@@ -256,6 +271,7 @@ module bw_admission
   assign adm_st_overload = overload_q;
   assign adm_st_force = force_q;
   assign fe_hold = hold_q;
+  assign adm_rtr_crowded = crowded_q;
   assign adm_cfg_overload = overload_q;
   assign adm_cfg_hold = hold_q;
   assign adm_mon_events = events_q;

@@ -40,6 +40,10 @@ module bw_hit_router
     // Links with items waiting beyond the window, to admission
     output link_mask_t rtr_adm_waiting,
 
+    // Crowded live links under HOLD from admission, and the window-depth closes they hold back
+    input link_mask_t adm_rtr_crowded,
+    output logic rtr_st_depth_hold,
+
     // Waiting hits dropped while the next slice cannot open
     input logic st_rtr_drop_waiting,
     output logic rtr_st_drop_busy,
@@ -64,6 +68,7 @@ module bw_hit_router
   localparam int unsigned CloseSpacing = 22;
   localparam int unsigned CloseGapW = $clog2(CloseSpacing + 1);
   localparam int unsigned DropRecentW = 6;
+  localparam int unsigned HoldSlices = 3;
 
   logic local_rst_n;
   logic alive_q;
@@ -93,6 +98,7 @@ module bw_hit_router
   logic window_rtr_newest_valid;
   slice_id_t window_rtr_newest_id;
   slice_ticks_t window_rtr_newest_ticks;
+  tick_time_t hold_bound_q;
 
   // Armed commit
   logic target_rtr_armed;
@@ -263,6 +269,19 @@ module bw_hit_router
       .window_rtr_newest_ticks(window_rtr_newest_ticks)
   );
 
+  // Take the end of the third oldest open slice as the bound of the close gate, or the window end
+  // with fewer open. When the slice table decides a close it can be two closes ahead of this copy,
+  // so the oldest open slice it sees is one of these three.
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
+      hold_bound_q <= '0;
+    end else if (window_rtr_count > WindowCountW'(HoldSlices)) begin
+      hold_bound_q <= window_rtr_slices[HoldSlices].start;
+    end else begin
+      hold_bound_q <= window_rtr_end;
+    end
+  end
+
   // Find the start of an armed commit's target slice
   bw_hit_router_target u_target (
       .clk(clk),
@@ -369,6 +388,8 @@ module bw_hit_router
       .rtr_heads_target_start(target_rtr_start),
       .rtr_heads_target_cursor_start(target_rtr_cursor_start),
       .rtr_heads_armed_mask(armed_mask_q),
+      .rtr_heads_crowded(adm_rtr_crowded),
+      .rtr_heads_hold_bound(hold_bound_q),
       .rtr_heads_pop(head_pop),
       .rtr_heads_drop_ok(drop_ok_q),
       .rtr_heads_link_in_flight(link_in_flight),
@@ -381,6 +402,7 @@ module bw_hit_router
       .rtr_st_beyond(rtr_st_beyond),
       .rtr_st_far(rtr_st_far),
       .rtr_st_beyond_tag(rtr_st_beyond_tag),
+      .rtr_st_depth_hold(rtr_st_depth_hold),
       .rtr_adm_waiting(rtr_adm_waiting)
   );
 

@@ -34,6 +34,10 @@ module bw_hit_router_heads
     input tick_time_t rtr_heads_target_cursor_start,
     input link_mask_t rtr_heads_armed_mask,
 
+    // Crowded live links under HOLD, and the end of the oldest open slices that they guard
+    input link_mask_t rtr_heads_crowded,
+    input tick_time_t rtr_heads_hold_bound,
+
     // Arbiter side
     input logic [NumLinks-1:0] rtr_heads_pop,
     input logic rtr_heads_drop_ok,
@@ -49,6 +53,7 @@ module bw_hit_router_heads
     output logic rtr_st_beyond,
     output logic rtr_st_far,
     output window_tag_t rtr_st_beyond_tag,
+    output logic rtr_st_depth_hold,
     output link_mask_t rtr_adm_waiting
 );
 
@@ -80,6 +85,10 @@ module bw_hit_router_heads
   link_mask_t far_links;
   logic far_d;
   logic far_q;
+
+  // Window-depth close gate
+  logic [NumLinks-1:0] head_early_q;
+  logic depth_hold_q;
 
   // Load link heads
   for (genvar link = 0; link < NumLinks; link++) begin : g_head
@@ -129,6 +138,20 @@ module bw_hit_router_heads
       end
     end
 
+    // Compare the head with the end of the oldest open slices. A head before the window counts
+    // too, but it is stale and leaves at its next grant. The flag keeps its value while the head
+    // register refills after a pop, because the next item of the link is no older, and clears
+    // once the receiver is empty.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_early_q[link] <= 1'b0;
+      end else if (head_valid_q[link]) begin
+        head_early_q[link] <= head_item_q[link].tick_time < rtr_heads_hold_bound;
+      end else if (!rx_rtr_valid[link]) begin
+        head_early_q[link] <= 1'b0;
+      end
+    end
+
     // Judge a head beyond the window by the mask its own slice opens with, the armed commit's
     // from the commit's target on. The search for the target's start only moves forward, so a
     // head before the slice it has reached is judged at once. A later head whose link only one of
@@ -175,12 +198,25 @@ module bw_hit_router_heads
   // search asks only by the next slice's mask or an open slice's mask until it is judged.
   assign slide_links = rtr_heads_next_mask | rtr_heads_window_union | (wait_q & ~undecided_q);
 
+  // Hold window-depth closes back while a crowded live link under HOLD has its head in the oldest
+  // open slices. Another link's items far ahead would otherwise close the slice under that head,
+  // and the hits still in its receiver would be stale. The link is still granted, so the gate
+  // lifts once its receiver has drained to 12 entries or its head has moved on, and a link
+  // asking for the close meanwhile waits and is held by admission's wait rule.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      depth_hold_q <= 1'b0;
+    end else begin
+      depth_hold_q <= |(rtr_heads_crowded & head_early_q);
+    end
+  end
+
   // Tag the request with the window view it was computed against. The head flags were formed a
   // cycle before the mask is used, so the request is only raised when the view did not change in
   // between, and the slice table ignores it once its own tag has moved on.
   assign beyond_d = rtr_heads_alive && rtr_heads_running &&
       |(head_valid_q & head_fresh_q & head_beyond_q & slide_links) &&
-      !rtr_heads_window_changing && (head_tag_q == rtr_heads_view_tag);
+      !rtr_heads_window_changing && (head_tag_q == rtr_heads_view_tag) && !depth_hold_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -219,7 +255,7 @@ module bw_hit_router_heads
   assign far_links = rtr_heads_next_mask & wait_q & ~undecided_q;
   assign far_d = rtr_heads_alive && rtr_heads_running &&
       |(head_valid_q & far_fresh_q & head_far_q & far_links) && !rtr_heads_target_armed &&
-      !rtr_heads_window_changing && (head_tag_q == rtr_heads_view_tag);
+      !rtr_heads_window_changing && (head_tag_q == rtr_heads_view_tag) && !depth_hold_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -232,6 +268,7 @@ module bw_hit_router_heads
   assign rtr_st_beyond = beyond_q;
   assign rtr_st_far = far_q;
   assign rtr_st_beyond_tag = head_tag_q;
+  assign rtr_st_depth_hold = depth_hold_q;
 
   // Track the links whose items wait beyond the window, for admission. A link counts while it is
   // in the next slice's mask, an open slice's mask or an armed commit's mask, so a link that a

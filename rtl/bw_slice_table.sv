@@ -34,6 +34,7 @@ module bw_slice_table
     output window_tag_t st_rtr_window_tag,
     input logic rtr_st_beyond,
     input logic rtr_st_far,
+    input logic rtr_st_depth_hold,
     input window_tag_t rtr_st_beyond_tag,
 
     // Watermark tracker
@@ -329,8 +330,10 @@ module bw_slice_table
   assign open_take = open_valid_q && rtr_st_open_ready;
 
   // Let a far slide request stand only while nothing can end a head's wait or change the length
-  // of the slices that open next
-  assign far_allowed = running && !armed_q && !arm_accept_s1 && !drop_q && !rtr_st_drop_busy;
+  // of the slices that open next. The router withdraws its slide requests while it holds
+  // window-depth closes back, and a far credit taken before then is dropped.
+  assign far_allowed = running && !armed_q && !arm_accept_s1 && !drop_q && !rtr_st_drop_busy &&
+      !rtr_st_depth_hold;
 
   // Offer opens and closes
   bw_slice_table_window u_window (

@@ -25,3 +25,4 @@ sva/bw_slice_table_slots_sva.sv
 sva/bw_uplink_sched_sva.sv
 sva/bw_trigger_matcher_sva.sv
 sva/bw_uplink_order_sva.sv
+sva/bw_close_gate_sva.sv

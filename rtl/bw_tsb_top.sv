@@ -203,6 +203,8 @@ module bw_tsb_top
   logic st_adm_drop_ahead;
   link_mask_t st_rtr_armed_mask;
   link_mask_t rtr_adm_waiting;
+  link_mask_t adm_rtr_crowded;
+  logic rtr_st_depth_hold;
   logic st_rtr_drop_waiting;
   logic rtr_st_drop_busy;
   logic rtr_st_drop_valid;
@@ -306,6 +308,8 @@ module bw_tsb_top
       .st_cfg_arm_accepted(st_cfg_arm_accepted),
       .st_rtr_armed_mask(st_rtr_armed_mask),
       .rtr_adm_waiting(rtr_adm_waiting),
+      .adm_rtr_crowded(adm_rtr_crowded),
+      .rtr_st_depth_hold(rtr_st_depth_hold),
       .st_rtr_drop_waiting(st_rtr_drop_waiting),
       .rtr_st_drop_busy(rtr_st_drop_busy),
       .rtr_st_drop_valid(rtr_st_drop_valid),
@@ -398,6 +402,7 @@ module bw_tsb_top
       .st_rtr_window_tag(st_rtr_window_tag),
       .rtr_st_beyond(rtr_st_beyond),
       .rtr_st_far(rtr_st_far),
+      .rtr_st_depth_hold(rtr_st_depth_hold),
       .rtr_st_beyond_tag(rtr_st_beyond_tag),
       .st_wm_run_start(st_wm_run_start),
       .st_wm_running(st_wm_running),
@@ -484,6 +489,7 @@ module bw_tsb_top
       .adm_st_overload(adm_st_overload),
       .adm_st_force(adm_st_force),
       .fe_hold(fe_hold),
+      .adm_rtr_crowded(adm_rtr_crowded),
       .adm_cfg_overload(adm_cfg_overload),
       .adm_cfg_hold(adm_cfg_hold),
       .adm_mon_events(adm_mon_events)

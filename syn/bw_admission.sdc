@@ -38,5 +38,8 @@ constrain_outputs {adm_cfg_overload adm_cfg_hold*} $to_logic $output_hold
 # Events, into the monitor's first flops (adm_events_s1)
 constrain_outputs adm_mon_events* $to_register $output_hold
 
+# Crowded live links, into the router's close gate (depth_hold_q)
+constrain_outputs adm_rtr_crowded* $to_logic $output_hold
+
 # Hold, to the chip pins
 constrain_outputs fe_hold* $to_pin $pin_hold

@@ -41,6 +41,12 @@ constrain_outputs {rtr_st_open_ready rtr_st_close_ready rtr_st_beyond rtr_st_far
 # Waiting links, into admission control's hold logic
 constrain_outputs rtr_adm_waiting* $to_logic $output_hold
 
+# Crowded live links, from admission control's flops (crowded_q)
+constrain_inputs adm_rtr_crowded* $from_register $input_hold
+
+# Close gate, from the gate flop (depth_hold_q) into the slice table's far credit logic
+constrain_outputs rtr_st_depth_hold $to_logic $output_hold
+
 # Items and tokens, into page assembly's accept logic and chain compares
 constrain_outputs {rtr_pa_valid* rtr_pa_item*} $to_logic $output_hold
 

@@ -29,9 +29,9 @@ constrain_outputs {st_rtr_close_slot* st_rtr_window_tag*} $to_register $output_h
 # Router ready flags, decoded from its window and token state
 constrain_inputs {rtr_st_open_ready rtr_st_close_ready rtr_st_drop_busy} $from_logic $input_hold
 
-# Beyond-window and far flags and drop requests, from router flops (beyond_q,
-# far_q, drop_valid_q)
-constrain_inputs {rtr_st_beyond rtr_st_far rtr_st_beyond_tag* rtr_st_drop_valid rtr_st_drop_time*} $from_register $input_hold
+# Beyond-window and far flags, the close gate and drop requests, from router
+# flops (beyond_q, far_q, depth_hold_q, drop_valid_q)
+constrain_inputs {rtr_st_beyond rtr_st_far rtr_st_depth_hold rtr_st_beyond_tag* rtr_st_drop_valid rtr_st_drop_time*} $from_register $input_hold
 
 # Forecast candidate, read through the slot multiplexers into the tracker's
 # candidate flops (cand_q). It is formed by logic in the cycle, because a flop

@@ -24,6 +24,8 @@ logic rtr_st_drop_valid;
 tick_time_t rtr_st_drop_time;
 window_tag_t rtr_st_beyond_tag;
 link_mask_t rtr_adm_waiting;
+link_mask_t adm_rtr_crowded = '0;
+logic rtr_st_depth_hold;
 logic [NumLinks-1:0] rx_rtr_overflow = '0;
 
 // No commit is armed here

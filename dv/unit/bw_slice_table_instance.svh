@@ -75,6 +75,7 @@ bw_slice_table u_table (
     .st_rtr_window_tag(st_rtr_window_tag),
     .rtr_st_beyond(rtr_st_beyond),
     .rtr_st_far(rtr_st_far),
+    .rtr_st_depth_hold(rtr_st_depth_hold),
     .rtr_st_beyond_tag(rtr_st_beyond_tag),
     .st_wm_run_start(st_wm_run_start),
     .st_wm_running(st_wm_running),

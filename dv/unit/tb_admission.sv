@@ -59,6 +59,7 @@ module tb_admission;
   logic adm_st_overload;
   logic adm_st_force;
   link_mask_t fe_hold;
+  link_mask_t adm_rtr_crowded;
   logic adm_cfg_overload;
   link_mask_t adm_cfg_hold;
   adm_events_t adm_mon_events;
@@ -71,6 +72,7 @@ module tb_admission;
   int unsigned model_quiet;
   link_mask_t model_hold;
   link_mask_t model_overload_hold;
+  link_mask_t model_crowded;
   int unsigned model_wait_run[NumLinks];
   adm_events_t model_events;
 
@@ -91,6 +93,7 @@ module tb_admission;
   int unsigned kept_releases;
   int unsigned long_wait_holds;
   int unsigned dead_wait_holds;
+  int unsigned crowded_reports;
   string test_name;
 
   bw_admission u_dut (
@@ -111,6 +114,7 @@ module tb_admission;
       .adm_st_overload(adm_st_overload),
       .adm_st_force(adm_st_force),
       .fe_hold(fe_hold),
+      .adm_rtr_crowded(adm_rtr_crowded),
       .adm_cfg_overload(adm_cfg_overload),
       .adm_cfg_hold(adm_cfg_hold),
       .adm_mon_events(adm_mon_events)
@@ -166,6 +170,7 @@ module tb_admission;
     model_quiet = 0;
     model_hold = '1;
     model_overload_hold = '0;
+    model_crowded = '0;
     model_wait_run = '{default: 0};
     model_events = '0;
     model_events.hold_active = 1'b1;
@@ -248,6 +253,15 @@ module tb_admission;
     model_hold = hold_next;
     model_overload = overload_next;
 
+    // Report the live links with more than 12 entries to the router while the policy is HOLD
+    model_crowded = '0;
+    if (inputs.active && inputs.set.policy == POLICY_HOLD) begin
+      for (int link = 0; link < NumLinks; link++) begin
+        model_crowded[link] = !inputs.dead[link] && int'(inputs.levels[link]) > ResumeLevel;
+      end
+    end
+    if (model_crowded != '0) crowded_reports++;
+
     model_sample.active = inputs.active;
     model_sample.high_reached = inputs.used >= inputs.set.high;
     model_sample.below_low = inputs.used < inputs.set.low;
@@ -275,6 +289,7 @@ module tb_admission;
       expect_equal("fe_hold", fe_hold, model_hold);
       expect_equal("adm_cfg_hold", adm_cfg_hold, model_hold);
       expect_equal("adm_st_force", adm_st_force, model_force);
+      expect_equal("adm_rtr_crowded", adm_rtr_crowded, model_crowded);
       expect_equal("adm_mon_events", adm_mon_events, model_events);
       if (adm_mon_events.overload_entered) overload_entries++;
       if (fe_hold != '0) hold_cycles++;
@@ -824,6 +839,41 @@ module tb_admission;
     wait_cycles(QuietCycles + 4);
   endtask
 
+  // The router gets the live links with more than 12 entries, registered, while the policy is
+  // HOLD, for its window-depth close gate
+  task automatic test_crowded_report();
+    $display("[%0d] crowded live links reported to the router under HOLD", edge_count);
+    idle_inputs();
+    st_adm_active = 1'b1;
+    wait_cycles(4);
+    rx_adm_level[0] = RxLevelW'(ResumeLevel + 1);
+    rx_adm_level[1] = RxLevelW'(ResumeLevel);
+    rx_adm_level[2] = RxLevelW'(RxFifoDepth);
+    rx_adm_level[3] = RxLevelW'(RxFifoDepth);
+    wm_adm_dead = 24'h00_0008;
+    expect_equal("crowded before the edge", adm_rtr_crowded, '0);
+    @(negedge clk);
+    expect_equal("crowded live links one cycle later", adm_rtr_crowded, 24'h00_0005);
+    wm_adm_dead = '0;
+    @(negedge clk);
+    expect_equal("crowded once link 3 is live", adm_rtr_crowded, 24'h00_000D);
+
+    // Nothing is reported under TRUNCATE or outside a run, overload or not
+    st_adm_set.policy = POLICY_TRUNCATE;
+    @(negedge clk);
+    expect_equal("crowded under TRUNCATE", adm_rtr_crowded, '0);
+    st_adm_set.policy = POLICY_HOLD;
+    bm_adm_used = page_count_t'(7000);
+    wait_cycles(4);
+    expect_equal("crowded under HOLD overload", adm_rtr_crowded, 24'h00_000D);
+    st_adm_active = 1'b0;
+    @(negedge clk);
+    expect_equal("crowded outside a run", adm_rtr_crowded, '0);
+    bm_adm_used = page_count_t'(16);
+    rx_adm_level = '0;
+    wait_cycles(4);
+  endtask
+
   // Only page overload forces a close
   task automatic test_force_pages();
     $display("[%0d] forced close needs PAGES_USED at or above LOW", edge_count);
@@ -1003,6 +1053,7 @@ module tb_admission;
     kept_releases = 0;
     long_wait_holds = 0;
     dead_wait_holds = 0;
+    crowded_reports = 0;
     model_reset();
     idle_inputs();
 
@@ -1017,6 +1068,7 @@ module tb_admission;
     test_receiver_level();
     test_long_wait();
     test_dead_wait();
+    test_crowded_report();
     test_force_pages();
     test_epoch_change();
     test_events();
@@ -1035,9 +1087,11 @@ module tb_admission;
              kept_holds, kept_releases);
     $display("rises of links held by a wait alone %0d, of them dead %0d", long_wait_holds,
              dead_wait_holds);
+    $display("cycles with crowded live links reported to the router %0d", crowded_reports);
     if (overload_entries < 10 || hold_cycles == 0 || exempt_cycles == 0 || force_cycles == 0 ||
         slot_overloads == 0 || wait_holds == 0 || drop_holds == 0 || low_page_refusals == 0 ||
-        unmasked_holds == 0 || kept_holds == 0 || kept_releases == 0 || long_wait_holds == 0) begin
+        unmasked_holds == 0 || kept_holds == 0 || kept_releases == 0 || long_wait_holds == 0 ||
+        dead_wait_holds == 0 || crowded_reports == 0) begin
       fail("random traffic missed a case");
     end
     $display("%0d checks, %0d errors", checks, errors);

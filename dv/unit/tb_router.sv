@@ -22,6 +22,8 @@ module tb_router;
   rx_item_t [NumLinks-1:0] rx_rtr_item;
   logic [NumLinks-1:0] rx_rtr_overflow;
   link_mask_t rtr_adm_waiting;
+  link_mask_t adm_rtr_crowded;
+  logic rtr_st_depth_hold;
   logic st_rtr_open_valid;
   logic rtr_st_open_ready;
   win_open_t st_rtr_open;
@@ -86,6 +88,8 @@ module tb_router;
       .rtr_st_drop_time(rtr_st_drop_time),
       .rtr_st_beyond_tag(rtr_st_beyond_tag),
       .rtr_adm_waiting(rtr_adm_waiting),
+      .adm_rtr_crowded(adm_rtr_crowded),
+      .rtr_st_depth_hold(rtr_st_depth_hold),
       .rtr_pa_valid(rtr_pa_valid),
       .rtr_pa_item(rtr_pa_item),
       .pa_rtr_ready(pa_rtr_ready),
@@ -191,6 +195,11 @@ module tb_router;
   int far_seen;
   int far_closes;
   longint unsigned view_end;
+
+  // Links reported crowded while more than 12 of their items wait in the receiver, as admission
+  // control reports them under HOLD
+  link_mask_t crowd_links;
+  int gate_cycles;
 
   // Waiting hits dropped while the next slot is busy
   bit drop_waiting_on;
@@ -548,13 +557,15 @@ module tb_router;
     // A far request of the present view needs an item FarSlices lengths beyond the window. The
     // masks here change only with a new set, which the router sees, so the rule is checked and
     // the request kept as a credit only while they are fixed.
-    if (!st_rtr_running || drop_waiting_on || random_masks) far_credit = 0;
+    // The slice table drops a far credit while the router's close gate stands
+    if (!st_rtr_running || drop_waiting_on || random_masks || rtr_st_depth_hold) far_credit = 0;
+    if (rtr_st_depth_hold) gate_cycles++;
     if (rtr_st_far && rtr_st_beyond_tag == st_rtr_window_tag && st_rtr_running &&
         !random_masks && !st_rtr_open_valid && table_open.size() != 0) begin
       far_seen++;
       check(item_at_or_after(view_end + FarSlices * slice_ticks),
             "far slide raised with no item that far beyond the window");
-      if (!drop_waiting_on) begin
+      if (!drop_waiting_on && !rtr_st_depth_hold) begin
         far_credit = 1;
         far_opens_left = FarSlices;
       end
@@ -697,6 +708,7 @@ module tb_router;
     for (int link = 0; link < NumLinks; link++) begin
       rx_rtr_valid[link] <= rst_n && source_queue[link].size() != 0;
       if (source_queue[link].size() != 0) rx_rtr_item[link] <= source_queue[link][0];
+      adm_rtr_crowded[link] <= crowd_links[link] && source_queue[link].size() > 12;
     end
 
     st_rtr_open_valid <= cmd_active && !cmd_current.is_close;
@@ -1071,6 +1083,83 @@ module tb_router;
     wait_idle(20000);
     auto_depth_close = 0;
     auto_open = 0;
+    stop_run();
+  endtask
+
+  // A crowded link's head in the three oldest open slices holds window-depth closes back, so
+  // another link far ahead does not close the slices of the hits still in its receiver
+  task automatic test_close_gate();
+    longint unsigned base = 13_000_000;
+    longint unsigned late_start;
+    int stale_before;
+    int placed_before;
+    int far_before;
+    int closes_crowded;
+    int stale_after;
+    int placed_after;
+    int raised;
+    int waited;
+    $display("[%0d] close gate: a crowded link's head keeps depth closes back", cycle);
+    start_run(base, 16, 8);
+    for (int index = 0; index < 8; index++) open_slice();
+    wait_commands();
+    forget_time(0);
+    forget_time(2);
+    forget_time(5);
+
+    // A crowded link whose head lies past the three oldest slices leaves the gate open
+    crowd_links = 24'h00_0005;
+    late_start = table_open[6].start;
+    for (int index = 0; index < 30; index++) push_hit(2, late_start + index / 2);
+    raised = 0;
+    waited = 0;
+    while (source_queue[2].size() > 12 && waited < 2000) begin
+      @(negedge clk);
+      if (rtr_st_depth_hold) raised++;
+      waited++;
+    end
+    check(raised == 0, $sformatf(
+          "close gate: raised in %0d cycles for a head past the oldest slices", raised));
+    wait_idle(2000);
+
+    // Link 0 fills its receiver with hits of the two oldest slices
+    stale_before  = link_outcome[0][int'(DROP_STALE)];
+    placed_before = link_outcome[0][int'(DROP_NONE)];
+    for (int index = 0; index < 64; index++) push_hit(0, base + index / 2);
+    wait_cycles(8);
+    check(rtr_st_depth_hold, "close gate: not raised for a crowded link in the oldest slices");
+
+    // Link 5 asks for far slides while link 0 drains
+    far_before = far_seen;
+    push_hit(5, base + 40 * 16 + 3);
+    close_cycles.delete();
+    record_closes = 1;
+    auto_depth_close = 1;
+    auto_open = 1;
+    waited = 0;
+    while (source_queue[0].size() > 12 && waited < 5000) begin
+      @(negedge clk);
+      waited++;
+    end
+    record_closes = 0;
+    closes_crowded = close_cycles.size();
+    wait_idle(20000);
+    auto_depth_close = 0;
+    auto_open = 0;
+    crowd_links = '0;
+    stale_after  = link_outcome[0][int'(DROP_STALE)] - stale_before;
+    placed_after = link_outcome[0][int'(DROP_NONE)] - placed_before;
+    $display("[%0d] close gate: %0d closes while link 0 was crowded, %0d of its hits placed, %0d stale, %0d gate cycles",
+             cycle, closes_crowded, placed_after, stale_after, gate_cycles);
+    check(closes_crowded == 0, $sformatf(
+          "close gate: %0d closes taken while the crowded link's head was in the oldest slices",
+          closes_crowded));
+    check(stale_after <= 13, $sformatf(
+          "close gate: %0d hits of the crowded link stale, at most 13 expected", stale_after));
+    check(placed_after + stale_after == 64, "close gate: a hit of link 0 was lost");
+    check(far_seen > far_before, "close gate: no far request after the gate opened");
+    check(table_open.size() == 8 && table_open[7].start == base + 40 * 16,
+          "close gate: the window did not reach the far hit");
     stop_run();
   endtask
 
@@ -1623,6 +1712,7 @@ module tb_router;
     auto_watermark_close = 0;
     traffic_on = 0;
     random_masks = 0;
+    crowd_links = '0;
     drop_report_due = 0;
     drop_report_early = 0;
     starve = 0;
@@ -1756,6 +1846,9 @@ module tb_router;
     drop_report_early = 0;
     drop_reports_checked = 0;
     rx_rtr_overflow = '0;
+    crowd_links = '0;
+    adm_rtr_crowded = '0;
+    gate_cycles = 0;
     window_tag = '0;
     st_rtr_window_tag = '0;
     bm_pa_page_valid = '0;
@@ -1792,6 +1885,7 @@ module tb_router;
     test_close_pace();
     test_close_spacing_stale();
     test_close_spacing_far();
+    test_close_gate();
 
     wait_cycles(20);
     check(page_pool.size() + ready_queue.size() == PoolPages, $sformatf(

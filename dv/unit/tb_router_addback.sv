@@ -82,6 +82,8 @@ module tb_router_addback;
   logic st_cfg_arm_accepted;
   link_mask_t st_rtr_armed_mask;
   link_mask_t rtr_adm_waiting;
+  link_mask_t adm_rtr_crowded = '0;
+  logic rtr_st_depth_hold;
   logic st_rtr_drop_waiting;
   logic rtr_st_drop_busy;
   logic rtr_st_drop_valid;

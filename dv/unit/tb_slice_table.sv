@@ -106,6 +106,7 @@ module tb_slice_table;
   window_tag_t st_rtr_window_tag;
   logic rtr_st_beyond;
   logic rtr_st_far;
+  logic rtr_st_depth_hold;
   window_tag_t rtr_st_beyond_tag;
   logic st_wm_run_start;
   logic st_wm_running;
@@ -211,6 +212,11 @@ module tb_slice_table;
   bit item_waiting_last;
   logic [MaxLag-1:0] beyond_pipe;
   logic [MaxLag-1:0] far_pipe;
+
+  // Router close gate, asked for by a test, and its values two and three cycles back
+  bit depth_hold_asked;
+  logic [1:0] depth_hold_history;
+  int unsigned held_depth_cycles;
   window_tag_t beyond_tag_pipe[MaxLag];
   bit watermark_valid_last;
   slice_id_t watermark_id_last;
@@ -427,6 +433,7 @@ module tb_slice_table;
     item_waiting_last = 1'b0;
     beyond_pipe = '0;
     far_pipe = '0;
+    depth_hold_history = '0;
     item_far_now = 1'b0;
     foreach (beyond_tag_pipe[stage]) beyond_tag_pipe[stage] = '0;
     watermark_valid_last = 1'b0;
@@ -463,6 +470,7 @@ module tb_slice_table;
     rtr_st_close_ready <= 1'b0;
     rtr_st_beyond <= 1'b0;
     rtr_st_far <= 1'b0;
+    rtr_st_depth_hold <= 1'b0;
     rtr_st_beyond_tag <= '0;
     wm_st_close_valid <= 1'b0;
     wm_st_close_id <= '0;
@@ -642,6 +650,10 @@ module tb_slice_table;
           checks++;
           if (!(item_waiting_last && item_beyond_last)) begin
             fail($sformatf("slice %0h closed by depth with no item beyond the window", id));
+          end
+          checks++;
+          if (depth_hold_history[1]) begin
+            fail($sformatf("slice %0h closed by depth in the cycle after the close gate", id));
           end
           checks++;
           if (window.size() < predicted_next_set().depth) begin
@@ -1119,7 +1131,7 @@ module tb_slice_table;
 
     // A waiting beyond item must slide a full window
     if (model_running && item_valid && item_beyond_now && !st_rtr_open_valid &&
-        !st_rtr_close_valid && window.size() >= next_set.depth) begin
+        !st_rtr_close_valid && window.size() >= next_set.depth && depth_hold_history == '0) begin
       slide_starve++;
       if (slide_starve == SlidePatience)
         fail("item waits beyond a full window but no slice closes");
@@ -1189,7 +1201,15 @@ module tb_slice_table;
     for (int stage = MaxLag - 1; stage > 0; stage--)
       beyond_tag_pipe[stage] = beyond_tag_pipe[stage-1];
     beyond_tag_pipe[0] = st_rtr_window_tag;
-    if (!beyond_pipe[router_lag-1] && $urandom_range(0, 99) < stale_percent) begin
+    // The router asks for no slide in the cycle after its close gate
+    depth_hold_history = {depth_hold_history[0], rtr_st_depth_hold};
+    if (rtr_st_depth_hold) held_depth_cycles++;
+    rtr_st_depth_hold <= depth_hold_asked;
+    if (rtr_st_depth_hold) begin
+      rtr_st_beyond <= 1'b0;
+      rtr_st_far <= 1'b0;
+      rtr_st_beyond_tag <= beyond_tag_pipe[router_lag-1];
+    end else if (!beyond_pipe[router_lag-1] && $urandom_range(0, 99) < stale_percent) begin
       // Stay clear of the next tag too, which the table can reach in this same cycle
       rtr_st_beyond <= 1'b1;
       rtr_st_far <= $urandom_range(0, 1);
@@ -1682,6 +1702,32 @@ module tb_slice_table;
 
     set_traffic(70, 3, 20);
     catch_up(40, 6000, cycles);
+
+    // The router's close gate stops a catch-up on a far credit within a cycle, and the catch-up
+    // goes on once the gate opens
+    set_traffic(100, 2, 8);
+    fork
+      catch_up(40, 6000, cycles);
+      begin
+        int unsigned first_close;
+        int unsigned before_gate;
+        int unsigned during_gate;
+        first_close = depth_closes;
+        wait_cycles(40);
+        before_gate = depth_closes - first_close;
+        depth_hold_asked = 1'b1;
+        wait_cycles(3);
+        during_gate = depth_closes;
+        wait_cycles(80);
+        depth_hold_asked = 1'b0;
+        $display("%s: %0d depth closes before the close gate, %0d while it stood", test_name,
+                 before_gate, depth_closes - during_gate);
+        checks++;
+        if (before_gate < 4) fail("too few depth closes before the close gate");
+        checks++;
+        if (depth_closes != during_gate) fail("depth closes while the close gate stood");
+      end
+    join
 
     set_traffic(100, 2, 8);
     longer = make_set(512, 8, 24'hFF_FFFF, 4);
@@ -2247,6 +2293,8 @@ module tb_slice_table;
     watermark_closes = 0;
     stale_requests = 0;
     stale_percent = 5;
+    depth_hold_asked = 1'b0;
+    held_depth_cycles = 0;
     watermark_percent = 0;
     multi_done_cycles = 0;
     same_cycle_refusals = 0;
@@ -2311,6 +2359,7 @@ module tb_slice_table;
     $display("%s: %0d records, %0d releases, %0d depth, %0d stop and %0d watermark closes",
              test_name, records_seen, releases_seen, depth_closes, stop_closes, watermark_closes);
     $display("%s: %0d slide requests from an old view ignored", test_name, stale_requests);
+    $display("%s: %0d cycles with the router's close gate", test_name, held_depth_cycles);
     $display("%s: %0d slot views checked", test_name, views_checked);
     $display("%s: %0d early records, %0d turned ordinary, %0d done events, %0d candidates checked",
              test_name, early_records, early_converted, done_events, cand_checked);

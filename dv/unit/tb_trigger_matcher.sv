@@ -104,6 +104,7 @@ module tb_trigger_matcher;
   tick_time_t st_rtr_run_start_time;
   logic rtr_st_beyond;
   logic rtr_st_far;
+  logic rtr_st_depth_hold = 1'b0;
   window_tag_t st_rtr_window_tag;
   window_tag_t rtr_st_beyond_tag;
   logic pa_st_chain_valid;

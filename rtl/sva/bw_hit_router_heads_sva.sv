@@ -13,17 +13,25 @@ module bw_hit_router_heads_sva
     input logic window_changing,
     input window_tag_t view_tag,
     input window_tag_t head_tag,
+    input logic [NumLinks-1:0] rx_valid,
     input logic [NumLinks-1:0] head_valid,
     input logic [NumLinks-1:0] head_fresh,
     input logic [NumLinks-1:0] head_beyond,
     input logic [NumLinks-1:0] head_undecided,
     input logic [NumLinks-1:0] head_waiting,
+    input rx_item_t [NumLinks-1:0] head_item,
+    input link_mask_t crowded,
+    input tick_time_t hold_bound,
+    input logic depth_hold,
     input logic rtr_st_beyond,
+    input logic rtr_st_far,
     input link_mask_t rtr_adm_waiting
 );
 
   link_mask_t counted_links;
   link_mask_t asking_links;
+  logic [NumLinks-1:0] early_heads;
+  logic [NumLinks-1:0] early_last;
 
   assign counted_links = next_mask | window_union | armed_mask;
 
@@ -44,13 +52,40 @@ module bw_hit_router_heads_sva
       running && counted_links[link] |=> rtr_adm_waiting[link])
     else bw_sva_pkg::fail($sformatf("%m"));
 
-    // Ask for a slide for every waiting head, a removed link's among them
+    // Ask for a slide for every waiting head, a removed link's among them, unless the close gate
+    // holds window-depth closes back
     a_waiting_head_asks :
     assert property (@(posedge clk) disable iff (!rst_n)
       alive && head_valid[link] && head_fresh[link] && head_waiting[link] &&
-      asking_links[link] && !window_changing && head_tag == view_tag |=> rtr_st_beyond)
+      asking_links[link] && !window_changing && head_tag == view_tag && !depth_hold
+      |=> rtr_st_beyond)
     else bw_sva_pkg::fail($sformatf("%m"));
+
+    // Compare each head with the bound, keep the last compare while the head refills and forget
+    // it once the receiver is empty
+    assign early_heads[link] = head_valid[link] ? head_item[link].tick_time < hold_bound :
+        early_last[link] && rx_valid[link];
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_last <= '0;
+    end else begin
+      early_last <= early_heads;
+    end
+  end
+
+  // Raise the gate from last cycle's crowded links and the head compares of the cycle before
+  a_depth_hold_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n ##1 rst_n |=> depth_hold == |($past(crowded) & $past(early_heads, 2)))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // Ask for no slide while the gate is closed
+  a_depth_hold_no_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    depth_hold |=> !rtr_st_beyond && !rtr_st_far)
+  else bw_sva_pkg::fail($sformatf("%m"));
 
 endmodule
 
@@ -65,11 +100,17 @@ bind bw_hit_router_heads bw_hit_router_heads_sva u_bw_hit_router_heads_sva (
     .window_changing(rtr_heads_window_changing),
     .view_tag(rtr_heads_view_tag),
     .head_tag(head_tag_q),
+    .rx_valid(rx_rtr_valid),
     .head_valid(head_valid_q),
     .head_fresh(head_fresh_q),
     .head_beyond(head_beyond_q),
     .head_undecided(undecided_q),
     .head_waiting(heads_rtr_waiting),
+    .head_item(head_item_q),
+    .crowded(rtr_heads_crowded),
+    .hold_bound(rtr_heads_hold_bound),
+    .depth_hold(depth_hold_q),
     .rtr_st_beyond(rtr_st_beyond),
+    .rtr_st_far(rtr_st_far),
     .rtr_adm_waiting(rtr_adm_waiting)
 );
