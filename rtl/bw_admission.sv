@@ -20,9 +20,10 @@ module bw_admission
     input logic st_adm_forced,
     input logic st_adm_drop_ahead,
 
-    // Links with items waiting beyond the newest open slice, and the dead links, whose waits
-    // neither set nor keep overload
+    // Links with items waiting beyond the newest open slice, those whose waiting head's slice may
+    // open with an armed HOLD set, and the dead links, whose waits neither set nor keep overload
     input link_mask_t rtr_adm_waiting,
+    input link_mask_t rtr_adm_armed_hold,
     input link_mask_t wm_adm_dead,
 
     // Links that have passed the oldest open slice's end
@@ -107,6 +108,7 @@ module bw_admission
   link_mask_t crowded_q;
   logic [NumLinks-1:0][WaitRunW-1:0] wait_run_q;
   link_mask_t waited_long;
+  link_mask_t wait_rule_links;
   adm_events_t events_q;
 
   // Slot reserve, ceil(80 / L) + 1 by range of L
@@ -211,6 +213,11 @@ module bw_admission
         (wait_run_q[link] == WaitRunW'(WaitHoldCycles - 1));
   end
 
+  // Apply the wait rule under the newest open slice's HOLD, and to a head whose own slice may open
+  // with an armed HOLD set. A commit to HOLD armed far ahead of a TRUNCATE window would otherwise
+  // leave the links that run ahead unheld until its target opens, and their receivers would fill.
+  assign wait_rule_links = (st_adm_set.policy == POLICY_HOLD) ? '1 : rtr_adm_armed_hold;
+
   // Hold every link while a closed slice can drain, else only links past the oldest open slice,
   // so that slice can still close. A link with items waiting beyond the window has passed it
   // too, although the watermark has not seen those items yet.
@@ -225,8 +232,8 @@ module bw_admission
     end
 
     // Hold a link that has waited too long, or waits with a crowded receiver, overload or not
-    if (st_adm_active && (st_adm_set.policy == POLICY_HOLD)) begin
-      hold_d = hold_d | waited_long | (rtr_adm_waiting & rx_crowded);
+    if (st_adm_active) begin
+      hold_d = hold_d | ((waited_long | (rtr_adm_waiting & rx_crowded)) & wait_rule_links);
     end
 
     if (st_adm_active) begin

@@ -33,12 +33,15 @@ module bw_hit_router
     // Commit arms on their way to the slice table, and the armed mask
     input logic cfg_st_arm_valid,
     input slice_id_t cfg_st_arm_target,
+    input policy_e cfg_st_arm_policy,
     input logic st_cfg_arm_done,
     input logic st_cfg_arm_accepted,
     input link_mask_t st_rtr_armed_mask,
 
-    // Links with items waiting beyond the window, to admission
+    // Links with items waiting beyond the window, and those whose waiting head's slice may open
+    // with an armed HOLD set, to admission
     output link_mask_t rtr_adm_waiting,
+    output link_mask_t rtr_adm_armed_hold,
 
     // Crowded live links under HOLD from admission, and the window-depth closes they hold back
     input link_mask_t adm_rtr_crowded,
@@ -105,6 +108,7 @@ module bw_hit_router
   logic target_rtr_known;
   logic target_rtr_bound_valid;
   logic target_rtr_changing;
+  logic target_rtr_armed_hold;
   tick_time_t target_rtr_start;
   tick_time_t target_rtr_cursor_start;
 
@@ -288,6 +292,7 @@ module bw_hit_router
       .rst_n(local_rst_n),
       .cfg_st_arm_valid(cfg_st_arm_valid),
       .cfg_st_arm_target(cfg_st_arm_target),
+      .cfg_st_arm_policy(cfg_st_arm_policy),
       .st_cfg_arm_done(st_cfg_arm_done),
       .st_cfg_arm_accepted(st_cfg_arm_accepted),
       .rtr_target_armed_mask(armed_mask_q),
@@ -299,6 +304,7 @@ module bw_hit_router
       .target_rtr_known(target_rtr_known),
       .target_rtr_bound_valid(target_rtr_bound_valid),
       .target_rtr_changing(target_rtr_changing),
+      .target_rtr_armed_hold(target_rtr_armed_hold),
       .target_rtr_start(target_rtr_start),
       .target_rtr_cursor_start(target_rtr_cursor_start)
   );
@@ -388,6 +394,7 @@ module bw_hit_router
       .rtr_heads_target_start(target_rtr_start),
       .rtr_heads_target_cursor_start(target_rtr_cursor_start),
       .rtr_heads_armed_mask(armed_mask_q),
+      .rtr_heads_armed_hold(target_rtr_armed_hold),
       .rtr_heads_crowded(adm_rtr_crowded),
       .rtr_heads_hold_bound(hold_bound_q),
       .rtr_heads_pop(head_pop),
@@ -403,7 +410,8 @@ module bw_hit_router
       .rtr_st_far(rtr_st_far),
       .rtr_st_beyond_tag(rtr_st_beyond_tag),
       .rtr_st_depth_hold(rtr_st_depth_hold),
-      .rtr_adm_waiting(rtr_adm_waiting)
+      .rtr_adm_waiting(rtr_adm_waiting),
+      .rtr_adm_armed_hold(rtr_adm_armed_hold)
   );
 
   assign head_pop = (grant_fire ? (grant0_onehot | grant1_onehot) : '0) |

@@ -33,6 +33,7 @@ module bw_hit_router_heads
     input tick_time_t rtr_heads_target_start,
     input tick_time_t rtr_heads_target_cursor_start,
     input link_mask_t rtr_heads_armed_mask,
+    input logic rtr_heads_armed_hold,
 
     // Crowded live links under HOLD, and the end of the oldest open slices that they guard
     input link_mask_t rtr_heads_crowded,
@@ -54,7 +55,8 @@ module bw_hit_router_heads
     output logic rtr_st_far,
     output window_tag_t rtr_st_beyond_tag,
     output logic rtr_st_depth_hold,
-    output link_mask_t rtr_adm_waiting
+    output link_mask_t rtr_adm_waiting,
+    output link_mask_t rtr_adm_armed_hold
 );
 
   logic [NumLinks-1:0] head_valid_q;
@@ -66,6 +68,8 @@ module bw_hit_router_heads
   logic [NumLinks-1:0] wait_d;
   logic [NumLinks-1:0] undecided_q;
   logic [NumLinks-1:0] undecided_d;
+  logic [NumLinks-1:0] by_armed_d;
+  logic [NumLinks-1:0] armed_hold_q;
   logic [NumLinks-1:0] lag_q;
   logic [NumLinks-1:0] overflowed_q;
   link_mask_t waiting_q;
@@ -116,11 +120,13 @@ module bw_hit_router_heads
         head_beyond_q[link] <= 1'b0;
         wait_q[link] <= 1'b0;
         undecided_q[link] <= 1'b0;
+        armed_hold_q[link] <= 1'b0;
         head_fresh_q[link] <= 1'b0;
       end else begin
         head_beyond_q[link] <= head_item_q[link].tick_time >= rtr_heads_window_end;
         wait_q[link] <= wait_d[link];
         undecided_q[link] <= undecided_d[link];
+        armed_hold_q[link] <= by_armed_d[link] && rtr_heads_armed_hold;
         head_fresh_q[link] <= head_valid_q[link] && !rtr_heads_pop[link] &&
             !rtr_heads_window_update && !rtr_heads_target_changing && !rtr_heads_mask_changing;
       end
@@ -159,6 +165,8 @@ module bw_hit_router_heads
     // The judgement is registered with the head compare, and a changed mask clears the freshness.
     // Each head is compared with the target's start and with the search's start apart, so the
     // known flag selects one bit after the compares rather than 48 bits ahead of 24 of them.
+    // A head that the armed set may judge is also flagged when that set's policy is HOLD, so
+    // admission applies its wait rule by the policy the head's own slice opens with.
     always_comb begin
       logic at_target;
       logic at_cursor;
@@ -166,12 +174,15 @@ module bw_hit_router_heads
       at_cursor = time_at_or_after(head_item_q[link].tick_time, rtr_heads_target_cursor_start);
       wait_d[link] = rtr_heads_next_mask[link];
       undecided_d[link] = 1'b0;
+      by_armed_d[link] = 1'b0;
       if (rtr_heads_target_armed && rtr_heads_target_known && at_target) begin
         wait_d[link] = rtr_heads_armed_mask[link];
+        by_armed_d[link] = 1'b1;
       end else if (rtr_heads_target_armed && !rtr_heads_target_known &&
                    (at_cursor || !rtr_heads_target_bound_valid)) begin
         wait_d[link] = rtr_heads_next_mask[link] || rtr_heads_armed_mask[link];
         undecided_d[link] = rtr_heads_next_mask[link] != rtr_heads_armed_mask[link];
+        by_armed_d[link] = 1'b1;
       end
     end
 
@@ -307,6 +318,7 @@ module bw_hit_router_heads
   end
 
   assign rtr_adm_waiting = waiting_q;
+  assign rtr_adm_armed_hold = armed_hold_q;
   assign heads_rtr_valid = head_valid_q;
   assign heads_rtr_item  = head_item_q;
 

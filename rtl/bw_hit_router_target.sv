@@ -9,6 +9,7 @@ module bw_hit_router_target
     // Commit arms seen on their way to the slice table, and the armed mask
     input logic cfg_st_arm_valid,
     input slice_id_t cfg_st_arm_target,
+    input policy_e cfg_st_arm_policy,
     input logic st_cfg_arm_done,
     input logic st_cfg_arm_accepted,
     input link_mask_t rtr_target_armed_mask,
@@ -25,6 +26,7 @@ module bw_hit_router_target
     output logic target_rtr_known,
     output logic target_rtr_bound_valid,
     output logic target_rtr_changing,
+    output logic target_rtr_armed_hold,
     output tick_time_t target_rtr_start,
     output tick_time_t target_rtr_cursor_start
 );
@@ -32,7 +34,9 @@ module bw_hit_router_target
   localparam int unsigned TimeHighW = TimeW - SliceTicksW;
 
   slice_id_t request_target_q;
+  logic request_hold_q;
   slice_id_t target_id_q;
+  logic armed_hold_q;
   logic armed;
   logic known_q;
   logic cursor_valid_q;
@@ -50,13 +54,15 @@ module bw_hit_router_target
   logic [SliceTicksW:0] low_sum;
   logic [TimeHighW-1:0] high_sum;
 
-  // Keep the target of the request, which the slice table answers two cycles later. Validation
-  // takes several cycles, so a second request never arrives before the answer.
+  // Keep the target and policy of the request, which the slice table answers two cycles later.
+  // Validation takes several cycles, so a second request never arrives before the answer.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       request_target_q <= '0;
+      request_hold_q <= 1'b0;
     end else if (cfg_st_arm_valid) begin
       request_target_q <= cfg_st_arm_target;
+      request_hold_q <= cfg_st_arm_policy == POLICY_HOLD;
     end
   end
 
@@ -66,8 +72,10 @@ module bw_hit_router_target
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       target_id_q <= '0;
+      armed_hold_q <= 1'b0;
     end else if (arm_taken) begin
       target_id_q <= request_target_q;
+      armed_hold_q <= request_hold_q;
     end
   end
 
@@ -127,6 +135,7 @@ module bw_hit_router_target
   assign target_rtr_known = known_q;
   assign target_rtr_bound_valid = known_q || cursor_valid_q;
   assign target_rtr_changing = cursor_done || arm_taken;
+  assign target_rtr_armed_hold = armed && armed_hold_q;
   assign target_rtr_start = target_start_q;
   assign target_rtr_cursor_start = cursor_start_q;
 

@@ -203,6 +203,7 @@ module bw_tsb_top
   logic st_adm_drop_ahead;
   link_mask_t st_rtr_armed_mask;
   link_mask_t rtr_adm_waiting;
+  link_mask_t rtr_adm_armed_hold;
   link_mask_t adm_rtr_crowded;
   logic rtr_st_depth_hold;
   logic st_rtr_drop_waiting;
@@ -304,10 +305,12 @@ module bw_tsb_top
       .rtr_st_far(rtr_st_far),
       .cfg_st_arm_valid(cfg_st_arm_valid),
       .cfg_st_arm_target(cfg_st_arm.target),
+      .cfg_st_arm_policy(cfg_st_arm.set.policy),
       .st_cfg_arm_done(st_cfg_arm_done),
       .st_cfg_arm_accepted(st_cfg_arm_accepted),
       .st_rtr_armed_mask(st_rtr_armed_mask),
       .rtr_adm_waiting(rtr_adm_waiting),
+      .rtr_adm_armed_hold(rtr_adm_armed_hold),
       .adm_rtr_crowded(adm_rtr_crowded),
       .rtr_st_depth_hold(rtr_st_depth_hold),
       .st_rtr_drop_waiting(st_rtr_drop_waiting),
@@ -483,6 +486,7 @@ module bw_tsb_top
       .st_adm_forced(st_adm_forced),
       .st_adm_drop_ahead(st_adm_drop_ahead),
       .rtr_adm_waiting(rtr_adm_waiting),
+      .rtr_adm_armed_hold(rtr_adm_armed_hold),
       .wm_adm_dead(wm_cfg_dead_mask),
       .wm_adm_passed(wm_adm_passed),
       .rx_adm_level(rx_adm_level),

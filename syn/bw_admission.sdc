@@ -20,8 +20,8 @@ constrain_inputs {st_adm_set* st_adm_drop_ahead} $from_register $input_hold
 # Slice table decodes of its run state, slot count and close flops
 constrain_inputs {st_adm_active st_adm_free_slots* st_adm_drainable st_adm_truncated st_adm_forced} $from_logic $input_hold
 
-# Router and watermark flops (waiting_q, dead_q, passed_s2)
-constrain_inputs {rtr_adm_waiting* wm_adm_dead* wm_adm_passed*} $from_register $input_hold
+# Router and watermark flops (waiting_q, armed_hold_q, dead_q, passed_s2)
+constrain_inputs {rtr_adm_waiting* rtr_adm_armed_hold* wm_adm_dead* wm_adm_passed*} $from_register $input_hold
 
 # Receiver buffer fill levels (level_q in each receiver)
 constrain_inputs rx_adm_level* $from_register $input_hold

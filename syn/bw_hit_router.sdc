@@ -31,15 +31,15 @@ constrain_inputs {st_rtr_open_valid st_rtr_open* st_rtr_close_valid st_rtr_close
 constrain_inputs {st_rtr_running st_rtr_armed_mask*} $from_logic $input_hold
 
 # Arm requests and results, from configuration and slice table flops
-# (arm_valid_q, snap_target_q, arm_done_q, arm_accepted_q)
-constrain_inputs {cfg_st_arm_valid cfg_st_arm_target* st_cfg_arm_done st_cfg_arm_accepted} $from_register $input_hold
+# (arm_valid_q, snap_target_q, snap_set_q, arm_done_q, arm_accepted_q)
+constrain_inputs {cfg_st_arm_valid cfg_st_arm_target* cfg_st_arm_policy* st_cfg_arm_done st_cfg_arm_accepted} $from_register $input_hold
 
 # Ready flags, beyond-window and far requests and drops, into the slice table's
 # open, close, drop and far credit logic and its window tag and drop time compares
 constrain_outputs {rtr_st_open_ready rtr_st_close_ready rtr_st_beyond rtr_st_far rtr_st_beyond_tag* rtr_st_drop_busy rtr_st_drop_valid rtr_st_drop_time*} $to_logic $output_hold
 
-# Waiting links, into admission control's hold logic
-constrain_outputs rtr_adm_waiting* $to_logic $output_hold
+# Waiting links and the armed HOLD heads, into admission control's hold logic
+constrain_outputs {rtr_adm_waiting* rtr_adm_armed_hold*} $to_logic $output_hold
 
 # Crowded live links, from admission control's flops (crowded_q)
 constrain_inputs adm_rtr_crowded* $from_register $input_hold

@@ -24,6 +24,7 @@ logic rtr_st_drop_valid;
 tick_time_t rtr_st_drop_time;
 window_tag_t rtr_st_beyond_tag;
 link_mask_t rtr_adm_waiting;
+link_mask_t rtr_adm_armed_hold;
 link_mask_t adm_rtr_crowded = '0;
 logic rtr_st_depth_hold;
 logic [NumLinks-1:0] rx_rtr_overflow = '0;
@@ -31,6 +32,7 @@ logic [NumLinks-1:0] rx_rtr_overflow = '0;
 // No commit is armed here
 logic cfg_st_arm_valid = 1'b0;
 slice_id_t cfg_st_arm_target = '0;
+policy_e cfg_st_arm_policy = POLICY_HOLD;
 logic st_cfg_arm_done = 1'b0;
 logic st_cfg_arm_accepted = 1'b0;
 link_mask_t st_rtr_armed_mask = '0;

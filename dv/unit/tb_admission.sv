@@ -27,6 +27,7 @@ module tb_admission;
     logic forced;
     logic drop_ahead;
     link_mask_t waiting;
+    link_mask_t armed_hold;
     link_mask_t dead;
     link_mask_t passed;
     rx_levels_t levels;
@@ -53,6 +54,7 @@ module tb_admission;
   logic st_adm_forced;
   logic st_adm_drop_ahead;
   link_mask_t rtr_adm_waiting;
+  link_mask_t rtr_adm_armed_hold;
   link_mask_t wm_adm_dead;
   link_mask_t wm_adm_passed;
   rx_levels_t rx_adm_level;
@@ -94,6 +96,7 @@ module tb_admission;
   int unsigned long_wait_holds;
   int unsigned dead_wait_holds;
   int unsigned crowded_reports;
+  int unsigned armed_wait_holds;
   string test_name;
 
   bw_admission u_dut (
@@ -108,6 +111,7 @@ module tb_admission;
       .st_adm_forced(st_adm_forced),
       .st_adm_drop_ahead(st_adm_drop_ahead),
       .rtr_adm_waiting(rtr_adm_waiting),
+      .rtr_adm_armed_hold(rtr_adm_armed_hold),
       .wm_adm_dead(wm_adm_dead),
       .wm_adm_passed(wm_adm_passed),
       .rx_adm_level(rx_adm_level),
@@ -155,6 +159,7 @@ module tb_admission;
     inputs.forced = st_adm_forced;
     inputs.drop_ahead = st_adm_drop_ahead;
     inputs.waiting = rtr_adm_waiting;
+    inputs.armed_hold = rtr_adm_armed_hold;
     inputs.dead = wm_adm_dead;
     inputs.passed = wm_adm_passed;
     inputs.levels = rx_adm_level;
@@ -212,8 +217,9 @@ module tb_admission;
 
     model_overload_hold = hold_next;
 
-    // Under HOLD a link that has waited in this cycle and the 63 before it, or waits with more
-    // than 12 entries in its receiver, is held, overload or not. Dead links count too.
+    // A link that has waited in this cycle and the 63 before it, or waits with more than 12
+    // entries in its receiver, is held, overload or not, under the newest open slice's HOLD or
+    // when its head's slice may open with an armed HOLD set. Dead links count too.
     long_waiters = '0;
     for (int link = 0; link < NumLinks; link++) begin
       if (inputs.waiting[link]) model_wait_run[link]++;
@@ -221,9 +227,11 @@ module tb_admission;
       long_waiters[link] = model_wait_run[link] >= LongWaitCycles ||
           (model_wait_run[link] != 0 && int'(inputs.levels[link]) > ResumeLevel);
     end
-    if (inputs.active && inputs.set.policy == POLICY_HOLD) begin
+    if (inputs.active) begin
+      if (inputs.set.policy != POLICY_HOLD) long_waiters = long_waiters & inputs.armed_hold;
       if ((long_waiters & ~hold_next) != '0) long_wait_holds++;
       if ((long_waiters & inputs.dead & ~hold_next) != '0) dead_wait_holds++;
+      if (inputs.set.policy != POLICY_HOLD && (long_waiters & ~hold_next) != '0) armed_wait_holds++;
       hold_next = hold_next | long_waiters;
     end
 
@@ -338,6 +346,7 @@ module tb_admission;
     st_adm_forced = 1'b0;
     st_adm_drop_ahead = 1'b0;
     rtr_adm_waiting = '0;
+    rtr_adm_armed_hold = '0;
     wm_adm_dead = '0;
     wm_adm_passed = '0;
     rx_adm_level = '0;
@@ -874,6 +883,49 @@ module tb_admission;
     wait_cycles(4);
   endtask
 
+  // The wait rule also applies under TRUNCATE to a link whose waiting head's slice may open with
+  // an armed HOLD set, and it still applies to every link under the newest slice's HOLD
+  task automatic test_armed_hold();
+    $display("[%0d] wait rule by the policy a waiting head's slice opens with", edge_count);
+    idle_inputs();
+    st_adm_active = 1'b1;
+    st_adm_set.policy = POLICY_TRUNCATE;
+    wait_cycles(4);
+
+    // Links 2 and 3 wait under TRUNCATE, and only link 2's head lies in a slice of the HOLD set
+    rtr_adm_waiting = 24'h00_000C;
+    rtr_adm_armed_hold = 24'h00_0004;
+    wait_cycles(LongWaitCycles - 1);
+    expect_equal("hold after 63 cycles under TRUNCATE", fe_hold, '0);
+    @(negedge clk);
+    expect_equal("hold of the head of an armed HOLD set", fe_hold, 24'h00_0004);
+    expect_equal("no overload from the wait", adm_cfg_overload, 0);
+
+    // A crowded waiting link of the HOLD set is held at once, and one without it is not
+    rtr_adm_waiting = 24'h00_003C;
+    rtr_adm_armed_hold = 24'h00_0014;
+    rx_adm_level[4] = RxLevelW'(ResumeLevel + 1);
+    rx_adm_level[5] = RxLevelW'(ResumeLevel + 1);
+    @(negedge clk);
+    expect_equal("crowded head of an armed HOLD set held at once", fe_hold, 24'h00_0014);
+
+    // The flag follows the head: once link 2's head is judged by the TRUNCATE slices it is
+    // released, while the crowded link 4 is kept by its receiver level
+    rtr_adm_armed_hold = 24'h00_0000;
+    @(negedge clk);
+    expect_equal("heads outside the HOLD set", fe_hold, 24'h00_0010);
+
+    // Under the newest slice's HOLD every waiting link meets the wait rule, flagged or not
+    st_adm_set.policy = POLICY_HOLD;
+    @(negedge clk);
+    expect_equal("every long or crowded waiter under HOLD", fe_hold, 24'h00_003C);
+    rtr_adm_waiting = '0;
+    rx_adm_level = '0;
+    wait_cycles(3);
+    expect_equal("hold after the waits", fe_hold, '0);
+    wait_cycles(QuietCycles + 4);
+  endtask
+
   // Only page overload forces a close
   task automatic test_force_pages();
     $display("[%0d] forced close needs PAGES_USED at or above LOW", edge_count);
@@ -1002,6 +1054,7 @@ module tb_admission;
       if ($urandom_range(99) < 4) begin
         rtr_adm_waiting = ($urandom_range(2) == 0) ? link_mask_t'(1 << $urandom_range(23)) : '0;
       end
+      if ($urandom_range(99) < 2) rtr_adm_armed_hold = link_mask_t'($urandom());
       if ($urandom_range(999) < 5) wm_adm_dead = link_mask_t'(1 << $urandom_range(23));
       if ($urandom_range(999) < 5) wm_adm_dead = '0;
       if ($urandom_range(99) < 20) begin
@@ -1054,6 +1107,7 @@ module tb_admission;
     long_wait_holds = 0;
     dead_wait_holds = 0;
     crowded_reports = 0;
+    armed_wait_holds = 0;
     model_reset();
     idle_inputs();
 
@@ -1069,6 +1123,7 @@ module tb_admission;
     test_long_wait();
     test_dead_wait();
     test_crowded_report();
+    test_armed_hold();
     test_force_pages();
     test_epoch_change();
     test_events();
@@ -1088,10 +1143,12 @@ module tb_admission;
     $display("rises of links held by a wait alone %0d, of them dead %0d", long_wait_holds,
              dead_wait_holds);
     $display("cycles with crowded live links reported to the router %0d", crowded_reports);
+    $display("rises of links held by a wait under TRUNCATE for an armed HOLD set %0d",
+             armed_wait_holds);
     if (overload_entries < 10 || hold_cycles == 0 || exempt_cycles == 0 || force_cycles == 0 ||
         slot_overloads == 0 || wait_holds == 0 || drop_holds == 0 || low_page_refusals == 0 ||
         unmasked_holds == 0 || kept_holds == 0 || kept_releases == 0 || long_wait_holds == 0 ||
-        dead_wait_holds == 0 || crowded_reports == 0) begin
+        dead_wait_holds == 0 || crowded_reports == 0 || armed_wait_holds == 0) begin
       fail("random traffic missed a case");
     end
     $display("%0d checks, %0d errors", checks, errors);

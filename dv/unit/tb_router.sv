@@ -22,6 +22,7 @@ module tb_router;
   rx_item_t [NumLinks-1:0] rx_rtr_item;
   logic [NumLinks-1:0] rx_rtr_overflow;
   link_mask_t rtr_adm_waiting;
+  link_mask_t rtr_adm_armed_hold;
   link_mask_t adm_rtr_crowded;
   logic rtr_st_depth_hold;
   logic st_rtr_open_valid;
@@ -53,6 +54,7 @@ module tb_router;
   // Commits are not armed in this testbench
   logic cfg_st_arm_valid = 1'b0;
   slice_id_t cfg_st_arm_target = '0;
+  policy_e cfg_st_arm_policy = POLICY_HOLD;
   logic st_cfg_arm_done = 1'b0;
   logic st_cfg_arm_accepted = 1'b0;
   link_mask_t st_rtr_armed_mask = '0;
@@ -79,6 +81,7 @@ module tb_router;
       .rtr_st_far(rtr_st_far),
       .cfg_st_arm_valid(cfg_st_arm_valid),
       .cfg_st_arm_target(cfg_st_arm_target),
+      .cfg_st_arm_policy(cfg_st_arm_policy),
       .st_cfg_arm_done(st_cfg_arm_done),
       .st_cfg_arm_accepted(st_cfg_arm_accepted),
       .st_rtr_armed_mask(st_rtr_armed_mask),
@@ -88,6 +91,7 @@ module tb_router;
       .rtr_st_drop_time(rtr_st_drop_time),
       .rtr_st_beyond_tag(rtr_st_beyond_tag),
       .rtr_adm_waiting(rtr_adm_waiting),
+      .rtr_adm_armed_hold(rtr_adm_armed_hold),
       .adm_rtr_crowded(adm_rtr_crowded),
       .rtr_st_depth_hold(rtr_st_depth_hold),
       .rtr_pa_valid(rtr_pa_valid),

@@ -25,6 +25,7 @@ module tb_router_addback;
   // window
   class addback_model extends router_window_model;
     bit armed;
+    bit armed_hold;
     longint unsigned armed_start;
     link_mask_t armed_mask;
 
@@ -78,10 +79,12 @@ module tb_router_addback;
   window_tag_t rtr_st_beyond_tag;
   logic cfg_st_arm_valid;
   slice_id_t cfg_st_arm_target;
+  policy_e cfg_st_arm_policy;
   logic st_cfg_arm_done;
   logic st_cfg_arm_accepted;
   link_mask_t st_rtr_armed_mask;
   link_mask_t rtr_adm_waiting;
+  link_mask_t rtr_adm_armed_hold;
   link_mask_t adm_rtr_crowded = '0;
   logic rtr_st_depth_hold;
   logic st_rtr_drop_waiting;
@@ -192,9 +195,10 @@ module tb_router_addback;
   endtask
 
   // Arm a commit for the target slice as the slice table answers it, two cycles after the request
-  task automatic arm_commit(slice_id_t target, link_mask_t mask);
+  task automatic arm_commit(slice_id_t target, link_mask_t mask, policy_e policy = POLICY_HOLD);
     cfg_st_arm_valid  <= 1'b1;
     cfg_st_arm_target <= target;
+    cfg_st_arm_policy <= policy;
     @(posedge clk);
     cfg_st_arm_valid <= 1'b0;
     @(posedge clk);
@@ -205,8 +209,15 @@ module tb_router_addback;
     st_cfg_arm_done <= 1'b0;
     st_cfg_arm_accepted <= 1'b0;
     model.armed = 1;
+    model.armed_hold = policy == POLICY_HOLD;
     model.armed_start = BaseTime + SliceTicks * target;
     model.armed_mask = mask;
+  endtask
+
+  // A waiting head is flagged to admission when its slice opens with an armed HOLD set
+  task automatic check_armed_hold(string name, int link, bit expected);
+    check(rtr_adm_armed_hold[link] == expected, $sformatf(
+          "%s: armed HOLD flag %0d, expected %0d", name, rtr_adm_armed_hold[link], expected));
   endtask
 
   // The target opens with the armed mask, which becomes the next slice's
@@ -266,6 +277,12 @@ module tb_router_addback;
           rtr_adm_waiting[link],
           model.counted_mask() [link]
           ));
+
+    // A waiting head at or after the target's start is judged by the armed set's policy
+    if (expected == CLASS_WAIT) begin
+      check_armed_hold(name, link,
+                       model.armed && model.armed_hold && tick_time >= model.armed_start);
+    end
   endtask
 
   initial begin
@@ -287,6 +304,7 @@ module tb_router_addback;
     st_rtr_drop_waiting = 1'b0;
     cfg_st_arm_valid = 1'b0;
     cfg_st_arm_target = '0;
+    cfg_st_arm_policy = POLICY_HOLD;
     st_cfg_arm_done = 1'b0;
     st_cfg_arm_accepted = 1'b0;
     st_rtr_armed_mask = '0;
@@ -351,9 +369,14 @@ module tb_router_addback;
     repeat (QuietCycles) @(posedge clk);
     check(beyond_cycles == 0, "slide asked with nothing beyond the window");
 
-    // Remove links 11 and 12 from slice 6 on, and slide until only slice 5 still has them
-    arm_commit(RemoveTargetId, RemovedMask);
+    // Remove links 11 and 12 from slice 6 on under TRUNCATE. A head of slice 6 waits, and is not
+    // flagged for the wait rule of HOLD.
+    arm_commit(RemoveTargetId, RemovedMask, POLICY_TRUNCATE);
     repeat (20) @(posedge clk);
+    beyond_case("link of both masks, in the target of a TRUNCATE commit", 14,
+                BaseTime + SliceTicks * RemoveTargetId + 17);
+
+    // Slide until only slice 5 still has links 11 and 12
     close_oldest();
     open_slice(5, ArmedMask);
     close_oldest();
@@ -393,6 +416,7 @@ module tb_router_addback;
       check(raised >= QuietCycles, $sformatf(
             "undecided head: slide asked in %0d of %0d cycles", raised, QuietCycles));
       check(rtr_adm_waiting[12] == 1'b1, "undecided head: link 12 not counted waiting");
+      check_armed_hold("undecided head", 12, 1'b1);
       check(placed_count[12] == 0 && masked_count[12] == masked_before,
             "undecided head left the router");
 
@@ -403,9 +427,14 @@ module tb_router_addback;
       check(raised == QuietCycles, $sformatf(
             "judged head: slide asked in %0d of %0d cycles", raised, QuietCycles));
       check(rtr_adm_waiting[12] == model.counted_mask() [12], "judged head: waiting flag");
+      check_armed_hold("judged head before the target", 12, 1'b0);
       check(placed_count[12] == 0 && masked_count[12] == masked_before,
             "judged head left the router");
     end
+
+    // A head at the far target's start waits for a slice that opens under HOLD
+    beyond_case("link of both masks, at the start of a far HOLD target", 15,
+                BaseTime + SliceTicks * FarTargetId);
 
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0 && bw_sva_pkg::failures == 0) begin

@@ -13,6 +13,7 @@ module bw_admission_sva
     input logic st_adm_drainable,
     input logic st_adm_drop_ahead,
     input link_mask_t rtr_adm_waiting,
+    input link_mask_t rtr_adm_armed_hold,
     input link_mask_t wm_adm_dead,
     input link_mask_t wm_adm_passed,
     input logic [NumLinks-1:0][RxLevelW-1:0] rx_adm_level,
@@ -37,6 +38,8 @@ module bw_admission_sva
   link_mask_t waiting_live;
   int unsigned wait_run[NumLinks];
   link_mask_t long_waiters;
+  link_mask_t rule_links;
+  link_mask_t crowded_waiters;
   link_mask_t wait_held;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -69,8 +72,11 @@ module bw_admission_sva
     end
   end
 
-  assign wait_held = (st_adm_active && st_adm_set.policy == POLICY_HOLD) ?
-      (long_waiters | (rtr_adm_waiting & rx_crowded)) : '0;
+  // The wait rule takes every link under the newest open slice's HOLD, and otherwise the links
+  // whose head's slice may open with an armed HOLD set
+  assign rule_links = (st_adm_set.policy == POLICY_HOLD) ? '1 : rtr_adm_armed_hold;
+  assign wait_held = st_adm_active ?
+      ((long_waiters | (rtr_adm_waiting & rx_crowded)) & rule_links) : '0;
 
   // Hold every link while the core is in reset. Start from the second edge in reset, because a
   // random start can find the reset already low with no edge to act on.
@@ -120,24 +126,26 @@ module bw_admission_sva
 
   a_truncate_holds_nothing :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && st_adm_set.policy == POLICY_TRUNCATE |=> fe_hold == $past(kept_links))
+    rst_n && st_adm_set.policy == POLICY_TRUNCATE |=> fe_hold == $past(kept_links | wait_held))
   else bw_sva_pkg::fail($sformatf("%m"));
 
-  // Under HOLD a link that waited in each of the last 64 cycles is held, overload or not, and
-  // dead or not
+  // Under the wait rule a link that waited in each of the last 64 cycles is held, overload or
+  // not, and dead or not
   for (genvar link = 0; link < NumLinks; link++) begin : g_long_wait
     a_hold_long_wait :
     assert property (@(posedge clk) disable iff (!rst_n)
-      rtr_adm_waiting[link] [* LongWaitCycles] ##0
-      (st_adm_active && st_adm_set.policy == POLICY_HOLD) |=> fe_hold[link])
+      rtr_adm_waiting[link] [* LongWaitCycles] ##0 (st_adm_active && rule_links[link])
+      |=> fe_hold[link])
     else bw_sva_pkg::fail($sformatf("%m"));
   end
 
-  // Under HOLD a link that waits with more than 12 entries in its receiver is held at once
+  // Under the wait rule a link that waits with more than 12 entries in its receiver is held at
+  // once
+  assign crowded_waiters = rtr_adm_waiting & rx_crowded & rule_links;
+
   a_hold_crowded_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-    st_adm_active && st_adm_set.policy == POLICY_HOLD |=> (fe_hold & $past(
-        rtr_adm_waiting & rx_crowded)) == $past(rtr_adm_waiting & rx_crowded))
+    st_adm_active |=> (fe_hold & $past(crowded_waiters)) == $past(crowded_waiters))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // Overload clears during a run only below LOW, after 16 cycles with no live link waiting and
@@ -199,6 +207,7 @@ bind bw_admission bw_admission_sva u_bw_admission_sva (
     .st_adm_drainable(st_adm_drainable),
     .st_adm_drop_ahead(st_adm_drop_ahead),
     .rtr_adm_waiting(rtr_adm_waiting),
+    .rtr_adm_armed_hold(rtr_adm_armed_hold),
     .wm_adm_dead(wm_adm_dead),
     .wm_adm_passed(wm_adm_passed),
     .rx_adm_level(rx_adm_level),

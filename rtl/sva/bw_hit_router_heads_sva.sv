@@ -10,6 +10,7 @@ module bw_hit_router_heads_sva
     input link_mask_t next_mask,
     input link_mask_t window_union,
     input link_mask_t armed_mask,
+    input logic armed_hold,
     input logic window_changing,
     input window_tag_t view_tag,
     input window_tag_t head_tag,
@@ -25,7 +26,8 @@ module bw_hit_router_heads_sva
     input logic depth_hold,
     input logic rtr_st_beyond,
     input logic rtr_st_far,
-    input link_mask_t rtr_adm_waiting
+    input link_mask_t rtr_adm_waiting,
+    input link_mask_t rtr_adm_armed_hold
 );
 
   link_mask_t counted_links;
@@ -81,6 +83,12 @@ module bw_hit_router_heads_sva
     rst_n ##1 rst_n |=> depth_hold == |($past(crowded) & $past(early_heads, 2)))
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  // Flag a head for an armed set's HOLD only while the armed set is a HOLD set
+  a_armed_hold_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && !armed_hold |=> rtr_adm_armed_hold == '0)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
   // Ask for no slide while the gate is closed
   a_depth_hold_no_request :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -97,6 +105,7 @@ bind bw_hit_router_heads bw_hit_router_heads_sva u_bw_hit_router_heads_sva (
     .next_mask(rtr_heads_next_mask),
     .window_union(rtr_heads_window_union),
     .armed_mask(rtr_heads_armed_mask),
+    .armed_hold(rtr_heads_armed_hold),
     .window_changing(rtr_heads_window_changing),
     .view_tag(rtr_heads_view_tag),
     .head_tag(head_tag_q),
@@ -112,5 +121,6 @@ bind bw_hit_router_heads bw_hit_router_heads_sva u_bw_hit_router_heads_sva (
     .depth_hold(depth_hold_q),
     .rtr_st_beyond(rtr_st_beyond),
     .rtr_st_far(rtr_st_far),
-    .rtr_adm_waiting(rtr_adm_waiting)
+    .rtr_adm_waiting(rtr_adm_waiting),
+    .rtr_adm_armed_hold(rtr_adm_armed_hold)
 );
