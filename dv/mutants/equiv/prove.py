@@ -27,6 +27,7 @@ WORK = ROOT / "build" / "equiv"
 #   harness:   a complete hand-written miter, used instead of the generated one
 #   undefined: "zero" to read undefined bits as zero
 #   slang:     extra read_slang options for the miter, such as a diagnostic kept as a warning
+#   casts:     the type of each enum input, which the miter's plain vector cannot drive unconverted
 PROOFS = {
     "14": {
         "top": "bw_slice_table_slots",
@@ -43,6 +44,7 @@ PROOFS = {
                   "rtl/bw_hit_router_target.sv", "rtl/bw_hit_router_stages.sv"],
         "unequal": [r"gold\.started_q\b", r"gold\.item_s1\[\d\]\.started\b",
                     r"gold\.u_stages\.item_s[23]\[\d\]\.prerun\b"],
+        "casts": {"cfg_st_arm_policy": "bw_pkg::policy_e"},
         "helper": "router_started.sv",
         "depth": 2,
         "engine": "smtbmc yices",
@@ -152,6 +154,7 @@ PROOFS = {
         "top": "bw_hit_router_target",
         "files": ["rtl/bw_pkg.sv", "rtl/bw_reset_stage.sv"],
         "unequal": [r"gold\.(target_id_q|match_q)\b"],
+        "casts": {"cfg_st_arm_policy": "bw_pkg::policy_e"},
         "helper": "router_target_id.sv",
         "depth": 2,
         "engine": "smtbmc yices",
@@ -257,7 +260,9 @@ def write_miter(row, setup, folder, ports):
         text.append(f"  logic [{width - 1}:0] gate_{name};")
     for instance, module in (("gold", top), ("gate", f"{top}_mutant")):
         connections = ["      .clk(clk)"]
-        connections += [f"      .{name}({name})" for name, _, _ in inputs]
+        casts = setup.get("casts", {})
+        connections += [f"      .{name}({casts[name]}'({name}))" if name in casts else
+                        f"      .{name}({name})" for name, _, _ in inputs]
         connections += [f"      .{name}({instance}_{name})" for name, _, _ in outputs]
         text += ["", f"  {module} {instance} (", ",\n".join(connections), "  );"]
     converge = setup.get("converge", 255)
