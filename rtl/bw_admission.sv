@@ -20,9 +20,10 @@ module bw_admission
     input logic st_adm_forced,
     input logic st_adm_drop_ahead,
 
-    // Links with items waiting beyond the newest open slice, and the dead links, whose waits are
-    // ignored
+    // Links with items waiting beyond the newest open slice, those whose waiting head's slice may
+    // open with an armed HOLD set, and the dead links, whose waits neither set nor keep overload
     input link_mask_t rtr_adm_waiting,
+    input link_mask_t rtr_adm_armed_hold,
     input link_mask_t wm_adm_dead,
 
     // Links that have passed the oldest open slice's end
@@ -37,6 +38,9 @@ module bw_admission
 
     // Front-end hold, registered at the port
     output link_mask_t fe_hold,
+
+    // Crowded live links under HOLD, to the router's window-depth close gate
+    output link_mask_t adm_rtr_crowded,
 
     // Status and events
     output logic adm_cfg_overload,
@@ -72,9 +76,9 @@ module bw_admission
   localparam int unsigned WaitSettleCycles = 16;
   localparam int unsigned WaitCountW = $clog2(WaitSettleCycles + 1);
 
-  // Under HOLD a live link that has waited beyond the window in each of this many cycles is held
-  // on its own. A normal wait, for the next slice to open or one window-depth close, is far
-  // shorter, so only a link that runs ahead of a lagging window is held.
+  // Under HOLD a link that has waited beyond the window in each of this many cycles is held on
+  // its own. A normal wait, for the next slice to open or one window-depth close, is far shorter,
+  // so only a link that runs ahead of a lagging window is held.
   localparam int unsigned WaitHoldCycles = 64;
   localparam int unsigned WaitRunW = $clog2(WaitHoldCycles);
 
@@ -101,8 +105,10 @@ module bw_admission
   link_mask_t hold_q;
   link_mask_t hold_d;
   link_mask_t rx_crowded;
+  link_mask_t crowded_q;
   logic [NumLinks-1:0][WaitRunW-1:0] wait_run_q;
   link_mask_t waited_long;
+  link_mask_t wait_rule_links;
   adm_events_t events_q;
 
   // Slot reserve, ceil(80 / L) + 1 by range of L
@@ -178,21 +184,39 @@ module bw_admission
     assign rx_crowded[link] = rx_adm_level[link] > RxLevelW'(ResumeLevel);
   end
 
-  // Count each live link's cycles of waiting in a row, up to the hold limit
+  // Register the crowded live links for the router while the policy is HOLD
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
+      crowded_q <= '0;
+    end else if (st_adm_active && (st_adm_set.policy == POLICY_HOLD)) begin
+      crowded_q <= rx_crowded & ~wm_adm_dead;
+    end else begin
+      crowded_q <= '0;
+    end
+  end
+
+  // Count each link's cycles of waiting in a row, up to the hold limit. Dead links count too,
+  // because a dead link that resumes far ahead of a window that cannot move is readmitted only at
+  // the next close, and its receiver would fill with hits before then.
   for (genvar link = 0; link < NumLinks; link++) begin : g_wait_run
     always_ff @(posedge clk or negedge local_rst_n) begin
       if (!local_rst_n) begin
         wait_run_q[link] <= '0;
-      end else if (!waiting_live[link]) begin
+      end else if (!rtr_adm_waiting[link]) begin
         wait_run_q[link] <= '0;
       end else if (!waited_long[link]) begin
         wait_run_q[link] <= wait_run_q[link] + 1'b1;
       end
     end
 
-    assign waited_long[link] = waiting_live[link] &&
+    assign waited_long[link] = rtr_adm_waiting[link] &&
         (wait_run_q[link] == WaitRunW'(WaitHoldCycles - 1));
   end
+
+  // Apply the wait rule under the newest open slice's HOLD, and to a head whose own slice may open
+  // with an armed HOLD set. A commit to HOLD armed far ahead of a TRUNCATE window would otherwise
+  // leave the links that run ahead unheld until its target opens, and their receivers would fill.
+  assign wait_rule_links = (st_adm_set.policy == POLICY_HOLD) ? '1 : rtr_adm_armed_hold;
 
   // Hold every link while a closed slice can drain, else only links past the oldest open slice,
   // so that slice can still close. A link with items waiting beyond the window has passed it
@@ -208,8 +232,8 @@ module bw_admission
     end
 
     // Hold a link that has waited too long, or waits with a crowded receiver, overload or not
-    if (st_adm_active && (st_adm_set.policy == POLICY_HOLD)) begin
-      hold_d = hold_d | waited_long | (waiting_live & rx_crowded);
+    if (st_adm_active) begin
+      hold_d = hold_d | ((waited_long | (rtr_adm_waiting & rx_crowded)) & wait_rule_links);
     end
 
     if (st_adm_active) begin
@@ -254,6 +278,7 @@ module bw_admission
   assign adm_st_overload = overload_q;
   assign adm_st_force = force_q;
   assign fe_hold = hold_q;
+  assign adm_rtr_crowded = crowded_q;
   assign adm_cfg_overload = overload_q;
   assign adm_cfg_hold = hold_q;
   assign adm_mon_events = events_q;

@@ -27,6 +27,7 @@ module tb_admission;
     logic forced;
     logic drop_ahead;
     link_mask_t waiting;
+    link_mask_t armed_hold;
     link_mask_t dead;
     link_mask_t passed;
     rx_levels_t levels;
@@ -53,12 +54,14 @@ module tb_admission;
   logic st_adm_forced;
   logic st_adm_drop_ahead;
   link_mask_t rtr_adm_waiting;
+  link_mask_t rtr_adm_armed_hold;
   link_mask_t wm_adm_dead;
   link_mask_t wm_adm_passed;
   rx_levels_t rx_adm_level;
   logic adm_st_overload;
   logic adm_st_force;
   link_mask_t fe_hold;
+  link_mask_t adm_rtr_crowded;
   logic adm_cfg_overload;
   link_mask_t adm_cfg_hold;
   adm_events_t adm_mon_events;
@@ -71,6 +74,7 @@ module tb_admission;
   int unsigned model_quiet;
   link_mask_t model_hold;
   link_mask_t model_overload_hold;
+  link_mask_t model_crowded;
   int unsigned model_wait_run[NumLinks];
   adm_events_t model_events;
 
@@ -90,6 +94,9 @@ module tb_admission;
   int unsigned kept_holds;
   int unsigned kept_releases;
   int unsigned long_wait_holds;
+  int unsigned dead_wait_holds;
+  int unsigned crowded_reports;
+  int unsigned armed_wait_holds;
   string test_name;
 
   bw_admission u_dut (
@@ -104,12 +111,14 @@ module tb_admission;
       .st_adm_forced(st_adm_forced),
       .st_adm_drop_ahead(st_adm_drop_ahead),
       .rtr_adm_waiting(rtr_adm_waiting),
+      .rtr_adm_armed_hold(rtr_adm_armed_hold),
       .wm_adm_dead(wm_adm_dead),
       .wm_adm_passed(wm_adm_passed),
       .rx_adm_level(rx_adm_level),
       .adm_st_overload(adm_st_overload),
       .adm_st_force(adm_st_force),
       .fe_hold(fe_hold),
+      .adm_rtr_crowded(adm_rtr_crowded),
       .adm_cfg_overload(adm_cfg_overload),
       .adm_cfg_hold(adm_cfg_hold),
       .adm_mon_events(adm_mon_events)
@@ -150,6 +159,7 @@ module tb_admission;
     inputs.forced = st_adm_forced;
     inputs.drop_ahead = st_adm_drop_ahead;
     inputs.waiting = rtr_adm_waiting;
+    inputs.armed_hold = rtr_adm_armed_hold;
     inputs.dead = wm_adm_dead;
     inputs.passed = wm_adm_passed;
     inputs.levels = rx_adm_level;
@@ -165,6 +175,7 @@ module tb_admission;
     model_quiet = 0;
     model_hold = '1;
     model_overload_hold = '0;
+    model_crowded = '0;
     model_wait_run = '{default: 0};
     model_events = '0;
     model_events.hold_active = 1'b1;
@@ -206,17 +217,21 @@ module tb_admission;
 
     model_overload_hold = hold_next;
 
-    // Under HOLD a live link that has waited in this cycle and the 63 before it, or waits with
-    // more than 12 entries in its receiver, is held, overload or not
+    // A link that has waited in this cycle and the 63 before it, or waits with more than 12
+    // entries in its receiver, is held, overload or not, under the newest open slice's HOLD or
+    // when its head's slice may open with an armed HOLD set. Dead links count too.
     long_waiters = '0;
     for (int link = 0; link < NumLinks; link++) begin
-      if (inputs.waiting[link] && !inputs.dead[link]) model_wait_run[link]++;
+      if (inputs.waiting[link]) model_wait_run[link]++;
       else model_wait_run[link] = 0;
       long_waiters[link] = model_wait_run[link] >= LongWaitCycles ||
           (model_wait_run[link] != 0 && int'(inputs.levels[link]) > ResumeLevel);
     end
-    if (inputs.active && inputs.set.policy == POLICY_HOLD) begin
+    if (inputs.active) begin
+      if (inputs.set.policy != POLICY_HOLD) long_waiters = long_waiters & inputs.armed_hold;
       if ((long_waiters & ~hold_next) != '0) long_wait_holds++;
+      if ((long_waiters & inputs.dead & ~hold_next) != '0) dead_wait_holds++;
+      if (inputs.set.policy != POLICY_HOLD && (long_waiters & ~hold_next) != '0) armed_wait_holds++;
       hold_next = hold_next | long_waiters;
     end
 
@@ -246,6 +261,15 @@ module tb_admission;
     model_hold = hold_next;
     model_overload = overload_next;
 
+    // Report the live links with more than 12 entries to the router while the policy is HOLD
+    model_crowded = '0;
+    if (inputs.active && inputs.set.policy == POLICY_HOLD) begin
+      for (int link = 0; link < NumLinks; link++) begin
+        model_crowded[link] = !inputs.dead[link] && int'(inputs.levels[link]) > ResumeLevel;
+      end
+    end
+    if (model_crowded != '0) crowded_reports++;
+
     model_sample.active = inputs.active;
     model_sample.high_reached = inputs.used >= inputs.set.high;
     model_sample.below_low = inputs.used < inputs.set.low;
@@ -273,6 +297,7 @@ module tb_admission;
       expect_equal("fe_hold", fe_hold, model_hold);
       expect_equal("adm_cfg_hold", adm_cfg_hold, model_hold);
       expect_equal("adm_st_force", adm_st_force, model_force);
+      expect_equal("adm_rtr_crowded", adm_rtr_crowded, model_crowded);
       expect_equal("adm_mon_events", adm_mon_events, model_events);
       if (adm_mon_events.overload_entered) overload_entries++;
       if (fe_hold != '0) hold_cycles++;
@@ -321,6 +346,7 @@ module tb_admission;
     st_adm_forced = 1'b0;
     st_adm_drop_ahead = 1'b0;
     rtr_adm_waiting = '0;
+    rtr_adm_armed_hold = '0;
     wm_adm_dead = '0;
     wm_adm_passed = '0;
     rx_adm_level = '0;
@@ -693,15 +719,15 @@ module tb_admission;
     expect_equal("no overload from a long wait", adm_cfg_overload, 0);
     expect_equal("hold event without overload", adm_mon_events.hold_active, 1);
 
-    // A dead link is released, and a live one keeps its hold while it waits
+    // A link that dies while it waits keeps its hold, as the live one does
     wm_adm_dead = 24'h00_2000;
     wait_cycles(2);
-    expect_equal("hold on the live waiting link", fe_hold, 24'h00_0010);
+    expect_equal("hold on the dead and the live waiting link", fe_hold, waiting);
     wait_cycles(200);
-    expect_equal("hold during a long wait", fe_hold, 24'h00_0010);
+    expect_equal("hold during a long wait", fe_hold, waiting);
     expect_equal("still no overload", adm_cfg_overload, 0);
 
-    // The end of the wait releases the link, unless its receiver is crowded
+    // The end of the wait releases the links, unless a receiver is crowded
     rx_adm_level[4] = RxLevelW'(ResumeLevel + 1);
     rtr_adm_waiting = '0;
     wait_cycles(3);
@@ -749,6 +775,155 @@ module tb_admission;
     rtr_adm_waiting = '0;
     rx_adm_level = '0;
     wait_cycles(2);
+  endtask
+
+  // Under HOLD the wait rule holds a dead link as well, while overload keeps ignoring it. A dead
+  // link that resumes far ahead of a window that cannot move is readmitted only at the next
+  // close, so it must be held on its own.
+  task automatic test_dead_wait();
+    link_mask_t dead = 24'h00_0060;
+    $display("[%0d] dead links held by the wait rule, overload not kept by them", edge_count);
+    idle_inputs();
+    st_adm_active = 1'b1;
+    wm_adm_dead = dead;
+    wait_cycles(4);
+
+    // Link 5 waits dead for 63 cycles, then for the 64th
+    rtr_adm_waiting = 24'h00_0020;
+    wait_cycles(LongWaitCycles - 1);
+    expect_equal("hold of a dead link after 63 waiting cycles", fe_hold, '0);
+    @(negedge clk);
+    expect_equal("hold of a dead link after 64 waiting cycles", fe_hold, 24'h00_0020);
+    expect_equal("no overload from a dead wait", adm_cfg_overload, 0);
+
+    // Link 6 waits dead with 13 entries and is held at once
+    rx_adm_level[6] = RxLevelW'(ResumeLevel + 1);
+    rtr_adm_waiting = 24'h00_0060;
+    @(negedge clk);
+    expect_equal("hold of a crowded dead waiting link", fe_hold, 24'h00_0060);
+
+    // Overload from pages comes and goes while both still wait, and the wait rule outlasts it
+    bm_adm_used = page_count_t'(7000);
+    wait_cycles(4);
+    expect_equal("overload at HIGH", adm_cfg_overload, 1);
+    bm_adm_used = page_count_t'(100);
+    wait_cycles(3);
+    expect_equal("overload clears with only dead links waiting", adm_cfg_overload, 0);
+    @(negedge clk);
+    expect_equal("dead waiting links held after the overload", fe_hold, 24'h00_0060);
+
+    // With nothing to drain, the overload exemption still ignores dead waiting links, and only the
+    // wait rule holds them
+    st_adm_drainable = 1'b0;
+    rtr_adm_waiting = 24'h00_0160;
+    bm_adm_used = page_count_t'(7000);
+    wait_cycles(4);
+    expect_equal("overload hold on live waiting and dead held links", fe_hold, 24'h00_0160);
+    bm_adm_used = page_count_t'(100);
+    st_adm_drainable = 1'b1;
+    rtr_adm_waiting = 24'h00_0060;
+    wait_cycles(QuietCycles + 4);
+    expect_equal("overload cleared once the live link stopped waiting", adm_cfg_overload, 0);
+    expect_equal("dead waiting links still held", fe_hold, 24'h00_0060);
+
+    // TRUNCATE holds no dead waiting link, apart from the kept crowded one
+    st_adm_set.policy = POLICY_TRUNCATE;
+    wait_cycles(2);
+    expect_equal("dead waiting links under TRUNCATE", fe_hold, 24'h00_0040);
+    rx_adm_level[6] = RxLevelW'(ResumeLevel);
+    wait_cycles(2);
+    expect_equal("crowded dead link released at 12 entries", fe_hold, '0);
+    st_adm_set.policy = POLICY_HOLD;
+
+    // Readmission ends nothing while a link still waits, and link 6 reaches 64 cycles later
+    wm_adm_dead = '0;
+    wait_cycles(2);
+    expect_equal("readmitted link 5 still held while waiting", fe_hold, 24'h00_0020);
+    wait_cycles(LongWaitCycles);
+    expect_equal("readmitted links held after 64 waiting cycles", fe_hold, 24'h00_0060);
+    rtr_adm_waiting = '0;
+    wait_cycles(2);
+    expect_equal("hold after the wait", fe_hold, '0);
+    rx_adm_level = '0;
+    wait_cycles(QuietCycles + 4);
+  endtask
+
+  // The router gets the live links with more than 12 entries, registered, while the policy is
+  // HOLD, for its window-depth close gate
+  task automatic test_crowded_report();
+    $display("[%0d] crowded live links reported to the router under HOLD", edge_count);
+    idle_inputs();
+    st_adm_active = 1'b1;
+    wait_cycles(4);
+    rx_adm_level[0] = RxLevelW'(ResumeLevel + 1);
+    rx_adm_level[1] = RxLevelW'(ResumeLevel);
+    rx_adm_level[2] = RxLevelW'(RxFifoDepth);
+    rx_adm_level[3] = RxLevelW'(RxFifoDepth);
+    wm_adm_dead = 24'h00_0008;
+    expect_equal("crowded before the edge", adm_rtr_crowded, '0);
+    @(negedge clk);
+    expect_equal("crowded live links one cycle later", adm_rtr_crowded, 24'h00_0005);
+    wm_adm_dead = '0;
+    @(negedge clk);
+    expect_equal("crowded once link 3 is live", adm_rtr_crowded, 24'h00_000D);
+
+    // Nothing is reported under TRUNCATE or outside a run, overload or not
+    st_adm_set.policy = POLICY_TRUNCATE;
+    @(negedge clk);
+    expect_equal("crowded under TRUNCATE", adm_rtr_crowded, '0);
+    st_adm_set.policy = POLICY_HOLD;
+    bm_adm_used = page_count_t'(7000);
+    wait_cycles(4);
+    expect_equal("crowded under HOLD overload", adm_rtr_crowded, 24'h00_000D);
+    st_adm_active = 1'b0;
+    @(negedge clk);
+    expect_equal("crowded outside a run", adm_rtr_crowded, '0);
+    bm_adm_used = page_count_t'(16);
+    rx_adm_level = '0;
+    wait_cycles(4);
+  endtask
+
+  // The wait rule also applies under TRUNCATE to a link whose waiting head's slice may open with
+  // an armed HOLD set, and it still applies to every link under the newest slice's HOLD
+  task automatic test_armed_hold();
+    $display("[%0d] wait rule by the policy a waiting head's slice opens with", edge_count);
+    idle_inputs();
+    st_adm_active = 1'b1;
+    st_adm_set.policy = POLICY_TRUNCATE;
+    wait_cycles(4);
+
+    // Links 2 and 3 wait under TRUNCATE, and only link 2's head lies in a slice of the HOLD set
+    rtr_adm_waiting = 24'h00_000C;
+    rtr_adm_armed_hold = 24'h00_0004;
+    wait_cycles(LongWaitCycles - 1);
+    expect_equal("hold after 63 cycles under TRUNCATE", fe_hold, '0);
+    @(negedge clk);
+    expect_equal("hold of the head of an armed HOLD set", fe_hold, 24'h00_0004);
+    expect_equal("no overload from the wait", adm_cfg_overload, 0);
+
+    // A crowded waiting link of the HOLD set is held at once, and one without it is not
+    rtr_adm_waiting = 24'h00_003C;
+    rtr_adm_armed_hold = 24'h00_0014;
+    rx_adm_level[4] = RxLevelW'(ResumeLevel + 1);
+    rx_adm_level[5] = RxLevelW'(ResumeLevel + 1);
+    @(negedge clk);
+    expect_equal("crowded head of an armed HOLD set held at once", fe_hold, 24'h00_0014);
+
+    // The flag follows the head: once link 2's head is judged by the TRUNCATE slices it is
+    // released, while the crowded link 4 is kept by its receiver level
+    rtr_adm_armed_hold = 24'h00_0000;
+    @(negedge clk);
+    expect_equal("heads outside the HOLD set", fe_hold, 24'h00_0010);
+
+    // Under the newest slice's HOLD every waiting link meets the wait rule, flagged or not
+    st_adm_set.policy = POLICY_HOLD;
+    @(negedge clk);
+    expect_equal("every long or crowded waiter under HOLD", fe_hold, 24'h00_003C);
+    rtr_adm_waiting = '0;
+    rx_adm_level = '0;
+    wait_cycles(3);
+    expect_equal("hold after the waits", fe_hold, '0);
+    wait_cycles(QuietCycles + 4);
   endtask
 
   // Only page overload forces a close
@@ -879,6 +1054,7 @@ module tb_admission;
       if ($urandom_range(99) < 4) begin
         rtr_adm_waiting = ($urandom_range(2) == 0) ? link_mask_t'(1 << $urandom_range(23)) : '0;
       end
+      if ($urandom_range(99) < 2) rtr_adm_armed_hold = link_mask_t'($urandom());
       if ($urandom_range(999) < 5) wm_adm_dead = link_mask_t'(1 << $urandom_range(23));
       if ($urandom_range(999) < 5) wm_adm_dead = '0;
       if ($urandom_range(99) < 20) begin
@@ -929,6 +1105,9 @@ module tb_admission;
     kept_holds = 0;
     kept_releases = 0;
     long_wait_holds = 0;
+    dead_wait_holds = 0;
+    crowded_reports = 0;
+    armed_wait_holds = 0;
     model_reset();
     idle_inputs();
 
@@ -942,6 +1121,9 @@ module tb_admission;
     test_unmasked_links();
     test_receiver_level();
     test_long_wait();
+    test_dead_wait();
+    test_crowded_report();
+    test_armed_hold();
     test_force_pages();
     test_epoch_change();
     test_events();
@@ -958,10 +1140,15 @@ module tb_admission;
     $display("cycles with links held outside the newest slice's mask %0d", unmasked_holds);
     $display("cycles with links kept held by their receiver level %0d, releases at 12 entries %0d",
              kept_holds, kept_releases);
-    $display("rises of links held by a wait alone %0d", long_wait_holds);
+    $display("rises of links held by a wait alone %0d, of them dead %0d", long_wait_holds,
+             dead_wait_holds);
+    $display("cycles with crowded live links reported to the router %0d", crowded_reports);
+    $display("rises of links held by a wait under TRUNCATE for an armed HOLD set %0d",
+             armed_wait_holds);
     if (overload_entries < 10 || hold_cycles == 0 || exempt_cycles == 0 || force_cycles == 0 ||
         slot_overloads == 0 || wait_holds == 0 || drop_holds == 0 || low_page_refusals == 0 ||
-        unmasked_holds == 0 || kept_holds == 0 || kept_releases == 0 || long_wait_holds == 0) begin
+        unmasked_holds == 0 || kept_holds == 0 || kept_releases == 0 || long_wait_holds == 0 ||
+        dead_wait_holds == 0 || crowded_reports == 0 || armed_wait_holds == 0) begin
       fail("random traffic missed a case");
     end
     $display("%0d checks, %0d errors", checks, errors);
