@@ -676,7 +676,10 @@ must then find it in exactly one of the two counters. This allowance holds
 while the router can grant, and grows by one cycle for every cycle that page
 assembly keeps the router's output buffer full and by 4 cycles for every
 slice closed meanwhile, because the router grants nothing while a close
-passes through it.
+passes through it. Under HOLD the close gate (see Catch-up rate in
+Admission control) keeps a slice from closing by window depth while the
+head of a live link whose receiver holds more than 12 entries lies in it,
+and a test may rely on that.
 
 The last STALE rule applies after a lock loss, when a front end can send
 hits again from an earlier time. Such a hit would otherwise start a second
@@ -802,13 +805,15 @@ HOLD policy it then asks the front ends to stop with ``fe_hold``. Under the
 TRUNCATE policy it gives up whole slices instead. Under HOLD it also holds
 a single link whose items wait beyond the window, without overload, once
 the wait has lasted 64 cycles or its receiver buffer holds more than 12
-entries (see HOLD). Outside a run (before START, and once a stopped run
-has drained) overload is clear and no link is held.
+entries, and it does the same for items that wait in the slices of an
+armed commit to HOLD (see HOLD). Outside a run (before START, and once a
+stopped run has drained) overload is clear and no link is held.
 
 The policy, ``HIGH``, ``LOW`` and the slice length used below are those of
 the newest open slice. Before the first slice of a run opens they are those
 of the run's first set. A commit therefore changes them in the cycle its
-target slice opens.
+target slice opens. The one exception is the wait rule of HOLD, which also
+follows the policy of an armed commit for the items that wait in its slices.
 
 .. list-table:: Overload
    :header-rows: 1
@@ -835,8 +840,9 @@ target slice opens.
        counted while the link is in the next slice's mask, in an open
        slice's mask or in the mask of an armed commit. Once its receiver has overflowed, only an item that
        arrived after the receiver ran empty ends the wait, because the items
-       the receiver lost may lie beyond the window. A dead link is not
-       waiting.
+       the receiver lost may lie beyond the window. For overload, and for
+       the links that overload holds, a dead link is not waiting. The wait
+       rule of HOLD counts a dead link as waiting too (see HOLD).
    * - Cleared
      - PAGES_USED is below ``LOW``, the free slots are above the reserve, no
        link has been waiting in the last 16 cycles, and the next slice to
@@ -867,10 +873,11 @@ Catch-up rate
    While a hit or idle waits at least 8 times the newest open slice's
    length beyond the newest open slice, its link is in the next slice's
    mask and no commit is armed, the block closes the oldest open slice by
-   window depth every 4 cycles when nothing else holds the router or the
-   table back. The far request is renewed after every 8 closes, so the
-   average is about 4.6 cycles a close. Closer to the window, or with a
-   commit armed, a window-depth close takes about 8 cycles.
+   window depth every 4 cycles when nothing else, such as the close gate
+   below, holds the router or the table back. The far request is renewed
+   after every 8 closes, so the average is about 4.6 cycles a close.
+   Closer to the window, or with a commit armed, a window-depth close takes
+   about 8 cycles.
 
    Closes of any reason are at least 22 cycles apart in which the router
    could take items while the block has, in the last 64 cycles, been in
@@ -881,6 +888,27 @@ Catch-up rate
    whether or not it has compared them with the window as it stands after
    the last close. The spacing keeps the items and drops between closes
    from being starved.
+
+   Under HOLD a live link with a crowded receiver also holds window-depth
+   closes back while its head lies in the oldest open slices (the close
+   gate). The head of a link is its oldest item that the router has not
+   yet granted. A slice does not close by window depth in cycle ``t`` when,
+   in cycle ``t - 3``, the newest open slice's policy was HOLD and a live
+   link whose receiver buffer held more than 12 entries at the start of
+   cycle ``t - 4`` had its head before the end of that slice. A head before
+   the window counts too. The block can also hold the close back while that
+   head lies in the second or third oldest open slice, and for up to 3
+   cycles after these conditions end. The gate keeps the hits that a link
+   has already delivered from being made stale by another link far ahead.
+
+   The gate holds back the closes asked for by an item just beyond the
+   window as well as those of the far request, and a catch-up on the far
+   request starts again with a new request once the gate lifts. Watermark
+   closes, forced closes and run stop are not affected. The crowded link is
+   still granted, so the gate lifts once its receiver holds 12 entries or
+   fewer or its head has left those slices. Meanwhile the link that asks
+   for the close waits beyond the window and is held by the wait rule (see
+   HOLD). The gate is neither counted nor shown in a status bit.
 
    Each close still needs a free slot for the next slice to open, and a
    slot is freed only once its slice's record has left and its pages are
@@ -938,19 +966,32 @@ HOLD
    If ``fe_hold`` fell with the overload, a whole frame sent at one word per
    cycle would overflow that receiver and be lost.
 
-   A waiting link is held without overload. While a run is running or
-   stopping and the newest open slice's policy is HOLD, ``fe_hold[l]`` is
-   raised in cycle ``t`` when link ``l`` was a waiting link (see Overload)
-   in cycle ``t - 1`` and either of these holds:
+   A waiting link is held without overload, by the wait rule. While a run
+   is running or stopping, ``fe_hold[l]`` is raised in cycle ``t`` when
+   link ``l``, dead or live, was a waiting link (see Overload) in cycle
+   ``t - 1`` and either of these holds:
 
    * it was a waiting link in every cycle from ``t - 64`` to ``t - 2``
    * its receiver buffer held more than 12 entries at the start of cycle
      ``t - 2``
 
+   The rule covers every link when the newest open slice's policy was HOLD
+   in cycle ``t - 1``. Under either policy it also covers a link whose head
+   (see Catch-up rate) lay, in cycle ``t - 2``, in a slice that an armed
+   commit to HOLD will open. Such a head lies at or after the
+   start of the commit's target slice. While the block has not yet found
+   that start (see Hit outcomes), every head at or after the slice that the
+   search has reached counts, and before the search has started every head
+   counts.
+
    This applies whatever overload, the masks and the drain state are
-   doing. The link stays held while it keeps waiting, and then while the
-   receiver rule above keeps it. A wait for the next slice to open, or for
-   one window-depth close, is far shorter than 64 cycles. The rule sets no
+   doing. The link stays held while the rule holds, and then while the
+   receiver rule above keeps it. The 64 cycles count on when the link dies
+   or is readmitted while it waits, and neither lifts the hold. A dead link
+   counts because it is readmitted only at the next close, and one that
+   resumes far ahead of a window that cannot move would otherwise fill its
+   receiver with hits. A wait for the next slice to open, or for one
+   window-depth close, is far shorter than 64 cycles. The rule sets no
    overload and counts nothing in OVERLOAD_ENTRIES.
 
    Held this way, a waiting link loses no hit, however long the window
@@ -971,10 +1012,11 @@ HOLD
    OVERFLOWS, but no hit is lost this way.
 
 TRUNCATE
-   ``fe_hold`` is not raised, apart from a link held under HOLD that stays
-   held while its receiver buffer is above 12 entries (see HOLD). A slice
-   that opens while overload is set and whose own policy is TRUNCATE is
-   truncated whole. While overload is set and the
+   ``fe_hold`` is raised only in two cases (see HOLD). A link held under
+   HOLD stays held while its receiver buffer holds more than 12 entries,
+   and the wait rule holds a waiting link whose head lies in the slices of
+   an armed commit to HOLD. A slice that opens while overload is set and
+   whose own policy is TRUNCATE is truncated whole. While overload is set and the
    next slice cannot open, because the window is full or its slot is still
    in use, hits that wait beyond the newest open slice (see Hit outcomes)
    are dropped and counted as TRUNCATED, and idles waiting there are

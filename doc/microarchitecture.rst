@@ -353,6 +353,9 @@ armed, or waiting hits are being dropped (``st_rtr_drop_waiting`` or
 ``rtr_st_drop_busy``), because those are the only ways a far head can leave
 or the next slices can change length. The next slice's mask changes only
 with an armed commit, so the links that the request rests on keep waiting.
+The credit is also dropped while the close gate below stands
+(``rtr_st_depth_hold``). That term enters only the credit register's input,
+so the table's close decision path does not grow.
 With the credit a depth close follows the previous open as soon as the open
 is taken, and the router's close acceptance sets the pace. The router takes
 the next close in the cycle the previous token leaves the outcome stage,
@@ -426,6 +429,15 @@ before it is judged at once, and a later head whose link is in only one of
 the masks is held back until the search ends. The search runs far faster
 than time, so it passes the heads within a few cycles.
 
+The router also keeps the policy of each arm request beside its target, and
+takes it with the target when the table accepts the arm
+(``st_cfg_arm_done`` with ``st_cfg_arm_accepted``), so the slice table
+needs no new port for it. A head that the armed set judges, or may judge
+while the search has not passed it, is flagged to admission in
+``rtr_adm_armed_hold`` when that policy is HOLD. The flag is registered with
+the head's wait judgement, and admission applies the wait rule to the
+flagged links under TRUNCATE.
+
 Every waiting head asks for a slide. A link that a commit adds back may be
 in none of the open slices' masks, and a link that a commit removes is, once
 the target has opened, in the masks of the older open slices only. When
@@ -444,6 +456,31 @@ too, and a grant is taken only if the present permission still allows it,
 so a withdrawn permission costs one grant cycle. A head dropped at the
 arbiter is reported a cycle later, read from the head register, which the
 receiver refills only at the end of that cycle.
+
+Under HOLD the router holds window-depth closes back while a crowded live
+link (``adm_rtr_crowded`` from admission) has its head in the oldest open
+slices. Otherwise a link far ahead could close the slice under that head,
+and the hits still in the crowded link's receiver would be stale. The bound
+is the end of the third oldest open slice of the router's window copy, or
+the window end with three or fewer open, taken into a register. The table
+can decide a close while up to two earlier closes have not reached the
+copy, so the third slice covers the oldest open slice that the table sees.
+A flag per link compares the head register with the bound. It keeps its
+value while the head register refills after a grant, because the link's
+next item is no older, and clears once the receiver is empty. A head before
+the window sets it too, and leaves at its next grant.
+
+The gate (``rtr_st_depth_hold``) is a register of the OR of the crowded
+links' flags. While it stands the beyond and far requests are withdrawn,
+and the slice table drops a far credit it has already taken, so no depth
+close is decided in the cycle after the gate rises. A catch-up then starts
+again from a new far request. The crowded link is still granted, so the
+gate lifts once its receiver has drained to 12 entries or its head has
+passed the bound. Meanwhile the link asking for the close waits and is held
+by the wait rule. The gate does not touch watermark closes, forced closes or
+run stop. A depth close can be decided from the fourth cycle after the
+level falls to 12, a cycle behind the hold release, because every term of
+the gate is taken from a register.
 
 Page assembly
 ~~~~~~~~~~~~~
@@ -955,8 +992,9 @@ page count with ``HIGH`` and ``LOW`` and the free slots with the reserve,
 which is picked from the newest slice's length by four constant compares
 rather than a divide. It also registers the slice table's dropped-hit flag
 and counts the cycles since a live link last waited, up to 16. Beside it,
-a 6-bit counter per link counts the cycles in a row in which that live link
-has waited, and stops at 63. The second
+a 6-bit counter per link counts the cycles in a row in which that link has
+waited, dead or live, and stops at 63, so a death or readmission during a
+wait keeps the count. The second
 holds overload with its hysteresis. The third registers ``fe_hold``, the
 forced-close request and the monitor events. The ``fe_hold`` flops reset to
 ones, so the front ends are held while the core is in reset. The slice
@@ -987,8 +1025,10 @@ window. Without this, a link held through a long stall would look caught up
 as soon as the old idles left its receiver. The flags are masked with the
 union of the next slice's mask, the open slices' masks and the armed
 commit's mask, all three already registered in the router, and registered
-again. Admission ignores dead links. A link that a commit adds back or
-removes therefore keeps overload set while it waits. Overload
+again, so a link that a commit adds back or removes keeps overload set
+while it waits. Overload, its settle count and the hold while nothing can
+drain take only live links, so a dead link that never comes back cannot
+keep overload set. Overload
 stays set until 16 cycles have passed with no live link waiting, which
 covers the few cycles between a link's last head inside the window and the
 compare of its next head. A waiting link has passed the oldest open slice's
@@ -1025,12 +1065,29 @@ of words after the hold rises. The receiver buffer takes them (see Link
 receiver), so the hold loses no hit however long the window takes to catch
 up.
 
+A dead link is held by the wait rule like a live one, because it is
+readmitted only at the next close, and a dead link that resumes far ahead
+of a window that cannot move would otherwise fill its receiver with hits.
+Under TRUNCATE the rule covers only the links that the router flags in
+``rtr_adm_armed_hold``, whose heads lie in slices that an armed HOLD set
+will open (see Hit router), so those links are held from the arm rather
+than from the open of the target. Under HOLD the rule keeps covering every
+link, and a head of an armed TRUNCATE epoch is therefore still held. Its
+items would not be dropped while it waits, so narrowing the rule to the
+armed policy would let its receiver overflow with hits.
+
+For the router's close gate (see Hit router), admission registers the live
+links whose receiver level is above 12 as ``adm_rtr_crowded`` while the
+newest open slice's policy is HOLD, and clears the mask otherwise. It reads
+the same level as the receiver term, so the gate and the hold release agree
+on when a receiver has drained.
+
 Under HOLD, while a closed slice can drain, every link is held whatever the
 masks, so admission takes no mask from the table. A link outside every
 mask can be added back by a commit armed during a long stall, and its items
 at or after the target's start then wait beyond a window that cannot move.
 With nothing to drain, the links that have passed the oldest open slice's
-end or are waiting stay held, inside the masks or not.
+end or are live and waiting stay held, inside the masks or not.
 
 A slice that opens under overload with the TRUNCATE policy carries the
 truncated bit in its open event, and the router drops its hits. While the
