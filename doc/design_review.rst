@@ -593,11 +593,14 @@ and the figures that the deeper buffer changes.
        leave XOFF. Its 128 entries fill in about 150 ticks, and about 5,300
        hits are lost to OVERFLOWS.
      - High
-     - Under HOLD the wait rule (64 cycles or more than 12 entries) also
-       holds a dead link whose head waits beyond the window. Overload keeps
+     - Built in admission control. Under HOLD the wait rule (64 cycles or
+       more than 12 entries) also holds a dead link whose head waits beyond
+       the window, and its 64-cycle count runs on through a death or a
+       readmission. Overload and the hold while nothing can drain keep
        ignoring dead links, so a link that never comes back does not keep
-       it set.
-     - ``tb_top_hold_dead_resume_xoff``, the case above, with every frame
+       overload set.
+     - ``test_dead_wait`` of ``tb_admission``, and
+       ``tb_top_hold_dead_resume_xoff``, the case above, with every frame
        of link 5 placed after the stall and no OVERFLOWS count with hits
    * - RX-2
      - HOLD in epoch 0, 16-tick slices, window 8, four uplinks, 24 links at
@@ -614,11 +617,18 @@ and the figures that the deeper buffer changes.
        stops hits only 80 ticks later. About 60 hits per link, all of
        slices of the HOLD epoch, are lost to OVERFLOWS.
      - High
-     - Judge the wait rule by the policy that the waiting head's own slice
-       will open with, that of the armed set at or after its target and
-       that of the next slice otherwise, instead of the newest open slice's
-       policy.
-     - ``tb_top_hold_truncate_epoch_catchup``, the case above, with no
+     - Under either policy the wait rule also holds a link whose waiting
+       head lies in a slice that an armed HOLD set will open, at or after
+       its target or, while the target's start is being found, at or after
+       the slice the search has reached. The router keeps the arm's policy
+       beside its target and flags those heads to admission. The rule of
+       the newest open slice's HOLD is kept too, unlike the proposal, so a
+       head of an armed TRUNCATE epoch is still held under a HOLD window
+       while RX-3 is not mended.
+     - ``test_armed_hold`` of ``tb_admission``, ``tb_router_addback`` with
+       the armed HOLD flag of heads before, at and after a target, during
+       the search and for a TRUNCATE commit, and
+       ``tb_top_hold_truncate_epoch_catchup``, the case above, with no
        frame lost and every hit of the HOLD epoch placed
    * - RX-3
      - TRUNCATE, 16-tick slices, window 8, four uplinks, 24 links at 0.6
@@ -632,10 +642,10 @@ and the figures that the deeper buffer changes.
        complete with hits missing, where TRUNCATE should lose whole,
        flagged slices.
      - Medium
-     - Under TRUNCATE, drop the waiting items of a link that meets the wait
-       rule (64 cycles or more than 12 entries), count its hits as
-       TRUNCATED, and let the latest dropped time truncate their slices
-       whole as for the drops under overload.
+     - Not built. The proposed fix is to drop, under TRUNCATE, the waiting
+       items of a link that meets the wait rule (64 cycles or more than 12
+       entries), count its hits as TRUNCATED, and let the latest dropped
+       time truncate their slices whole as for the drops under overload.
      - ``tb_top_truncate_long_jump``, the case above, with no frame lost to
        a full receiver and every dropped hit counted as TRUNCATED in a
        flagged slice. ``tb_top_truncate_ahead_jump`` covers only a catch-up
@@ -660,12 +670,18 @@ and the figures that the deeper buffer changes.
        1,200 cycles before the idle that closes their slices, where the
        allowance is 506 cycles.
      - High
-     - Under HOLD, keep a window-depth close back while the oldest open
-       slice holds the head of a live link whose receiver holds more than
-       12 entries. That link is still granted, so the rule lifts once its
-       receiver has drained, and the link asking for the close is held by
-       the wait rule meanwhile.
-     - ``tb_top_hold_replay_sparse``, the case above, with every hit
+     - A close gate in the router. Under HOLD no slice closes by window
+       depth while a live link whose receiver holds more than 12 entries
+       has its head in it or before the window. The router compares the heads with the end of
+       the third oldest open slice of its window copy, withdraws its slide
+       requests while the gate stands, and the slice table drops a far
+       credit it has taken. The crowded link is still granted, so the gate
+       lifts once its receiver has drained, and the link asking for the
+       close is held by the wait rule meanwhile.
+     - ``test_close_gate`` of ``tb_router``, the gated catch-up of
+       ``tb_slice_table``, ``a_depth_close_gated`` of
+       ``bw_close_gate_sva`` in the top-level tests,
+       ``tb_top_hold_replay_sparse``, the case above, with every hit
        placed, and ``tb_top_hold_long_silence`` at three seeds
    * - RX-5
      - Figures derived from the 40-entry depth stay in the specification.
@@ -682,8 +698,10 @@ and the figures that the deeper buffer changes.
        reason than the model's then fails its test, although either reason
        is correct. The 28 free entries of the hold release rule become 116.
      - Medium
-     - Restate these figures with the new depth, and give any change in
-       the cycles from a frame's commit to the router.
+     - The figures were restated for 128 entries. The window-depth
+       allowance is 1,562 cycles, the drain allowance after overload clears
+       is 3,100 cycles, and the hold release rule leaves 116 free entries.
+       The cycles from a frame's commit to the router did not change.
      - The reference model's allowances in ``tb_top_adm_catchup_hold``,
        ``tb_top_hold_ahead_jump`` and ``tb_top_hold_release_burst``, and
        the level and full checks at 128 entries in ``tb_link_rx``
