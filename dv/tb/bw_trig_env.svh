@@ -212,7 +212,7 @@ class bw_trig_admission extends bw_event_admission;
     if (any_hold) begin
       foreach (env.fe[l])
       if (env.fe[l].ignore_hold || env.fe[l].hold_reaction > 80) return 8192;
-      bound += $countones(links) * (9 + boundaries);
+      bound += $countones(links) * (14 + boundaries);
     end
     if (any_truncate) bound += depth * slice_pages;
     return (bound > 8192) ? 8192 : bound;

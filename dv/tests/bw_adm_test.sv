@@ -127,7 +127,7 @@ module bw_adm_test #(
       "dr4": begin
         set.slice_ticks = 16;
         set.window = 16;
-        set.high = 8192 - 16 - 24 * (9 + 5);
+        set.high = 8192 - 16 - 24 * (14 + 5);
         set.low = 4096;
         env.set_traffic(24'hFF_FFFF, 34.0, 1.0, 6.0, 1.0);
         env.set_skew(8, 1);
@@ -246,7 +246,7 @@ module bw_adm_test #(
         set.slice_ticks = 4096;
         set.window = 1;
         set.low = 6200;
-        set.high = 7900;
+        set.high = 7800;
         env.set_traffic(24'hFF_FFFF, 34.0, 1.0, 6.0, 1.0);
         env.set_skew(0, 4);
         foreach (env.fe[l]) begin

@@ -107,7 +107,7 @@ module tb_top_adm_late_blocks;
     set.slice_ticks = SliceTicks;
     set.window = 2;
     set.low = 6300;
-    set.high = 7900;
+    set.high = 7800;
     env.set_traffic(24'hFF_FFFF, 30.0, 1.0, 10.0, 1.0);
     foreach (env.fe[l]) begin
       env.fe[l].latency = (l == SlowLink) ? SlowTicks : 0;

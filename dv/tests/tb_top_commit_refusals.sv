@@ -65,7 +65,7 @@ module tb_top_commit_refusals;
     set.low = 5000;
     expect_refusal("LOW above HIGH", set, 3);
 
-    // Code 4, HIGH 8000 leaves less than 24 x (9 + 1) + 16 pages of headroom
+    // Code 4, HIGH 8000 leaves less than 24 x (14 + 1) + 16 pages of headroom
     set = good;
     set.high = 8000;
     expect_refusal("HIGH 8000", set, 4);

@@ -117,7 +117,7 @@ module tb_top_refusals;
     set.high = 4000;
     expect_start("LOW above HIGH", set, 3);
 
-    // HEADROOM: 8192 + 24 x 10 + 16
+    // HEADROOM: 8192 + 24 x 15 + 16
     set = good;
     set.slice_ticks = 256;
     set.high = 8192;

@@ -122,6 +122,12 @@ package config_model_pkg;
       return crossed;
     endfunction
 
+    // Hold headroom of check 4: a 128-entry receiver buffer (8 pages), 80 ticks
+    // of hits after a hold (5 pages) and the slice boundaries they can cross
+    static function int unsigned hold_headroom(stage_t stage);
+      return count_links(stage.link_mask) * (8 + 5 + boundaries(stage) + 1);
+    endfunction
+
     static function int unsigned held_slices(stage_t stage);
       int unsigned span = stage.trigger_latency + stage.trigger_before + stage.trigger_after;
       return span / stage.slice_ticks + 2;
@@ -144,7 +150,7 @@ package config_model_pkg;
       if (stage.low >= stage.high) begin
         return 3;
       end
-      if (stage.high + links * (3 + 5 + boundaries(stage) + 1) + 16 > 8192) begin
+      if (stage.high + hold_headroom(stage) + 16 > 8192) begin
         return 4;
       end
       held = (stage.mode != 0) ? held_slices(stage) : 0;
@@ -174,7 +180,7 @@ package config_model_pkg;
 
     // Find the largest HIGH that passes the headroom check
     static function int unsigned headroom_high(stage_t stage);
-      return 8192 - count_links(stage.link_mask) * (9 + boundaries(stage)) - 16;
+      return 8192 - hold_headroom(stage) - 16;
     endfunction
   endclass
 
