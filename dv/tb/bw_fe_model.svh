@@ -151,10 +151,21 @@ class bw_fe_link;
   bit [18:0] backlog_payload[$];
   int unsigned backlog_peak;
   tb_time_t backlog_lag_peak;
+  // Time the reaction by the last hit word sent rather than the last hit made,
+  // so a queue of frames at the full word rate does not outlast hold_reaction
+  bit hold_by_last_word;
   protected bit hold_pending;
   protected int unsigned hold_delay;
   protected bit held;
   protected bit hold_seen;
+
+  // Send nothing before this cycle, while words and credit build up
+  longint unsigned pause_until;
+
+  // Hold words back until this many are queued and the credit covers them all,
+  // then send them at one word per cycle, the largest burst of the Word format
+  int unsigned burst_gather;
+  protected int unsigned burst_left;
 
   // Statistics
   int unsigned frames_built;
@@ -356,7 +367,7 @@ class bw_fe_link;
       held = 1'b0;
     end
     if (hold_pending) begin
-      if (hold_delay == 0) begin
+      if (hold_delay == 0 || (hold_by_last_word && hold_delay <= queued_ticks())) begin
         held = 1'b1;
         hold_pending = 1'b0;
       end else hold_delay--;
@@ -427,10 +438,32 @@ class bw_fe_link;
     preamble = 6;
   endfunction
 
+  // Ticks until the last queued hit word may leave at one word a tick, with a
+  // frame's release delayed by up to its jitter. The open frame's trailer is
+  // not a hit, so it may follow.
+  protected function int unsigned queued_ticks();
+    int unsigned pending;
+    pending = words.size() + jitter;
+    if (open_time.size() != 0) pending += open_time.size() + 1;
+    return pending;
+  endfunction
+
   // Offer one word to the PHY in this cycle
   function bit transmit(longint unsigned cycle, output tb_word_t word);
-    if (words.size() == 0 || credit == 0) return 1'b0;
-    if (words[0].release_cycle > cycle || tb_chance(gap_chance)) return 1'b0;
+    if (words.size() == 0 || credit == 0 || cycle < pause_until) return 1'b0;
+
+    // Start a gathered burst once every word of it may go
+    if (burst_gather != 0) begin
+      if (words.size() < burst_gather || credit < burst_gather ||
+          words[burst_gather-1].release_cycle > cycle)
+        return 1'b0;
+      burst_left = burst_gather;
+      burst_gather = 0;
+    end
+
+    if (words[0].release_cycle > cycle) return 1'b0;
+    if (burst_left == 0 && tb_chance(gap_chance)) return 1'b0;
+    if (burst_left != 0) burst_left--;
     word = words.pop_front();
     credit--;
     return 1'b1;
