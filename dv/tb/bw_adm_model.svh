@@ -178,9 +178,9 @@ class bw_adm_monitor;
   protected bit read_hold_clear;
 
   // A link held when overload clears stays held while its receiver holds more
-  // than 12 entries. With all 24 receivers full the router needs 480 cycles to
+  // than 12 entries. With all 24 receivers full the router needs 1,536 cycles to
   // drain them at two items per cycle.
-  localparam int unsigned ReceiverDrainCycles = 480;
+  localparam int unsigned ReceiverDrainCycles = 1536;
 
   // Page and slot bounds, one sample per tick
   protected int hits_scanned;

@@ -101,8 +101,8 @@ class bw_ref_model;
   // A hit whose slice closes by window depth, forced close or run stop within
   // this many cycles after the hit reaches the receiver may be placed or stale.
   // The same allowance covers a close whose reason, or a link whose liveness,
-  // changes that close in the block. The specification gives 506 cycles.
-  int unsigned depth_close_allowance_cycles = 506;
+  // changes that close in the block. The specification gives 1,562 cycles.
+  int unsigned depth_close_allowance_cycles = 1562;
 
   // Cycles from the cycle a slice may close to its close in the block: 11 from
   // the completing item, 11 more while every other link is served, and 3 after
@@ -113,7 +113,7 @@ class bw_ref_model;
 
   // Cycles after overload during which items may still wait in the receivers,
   // as the specification gives them for admission control
-  int unsigned admission_drain_cycles = 1000;
+  int unsigned admission_drain_cycles = 3100;
   longint unsigned admission_until;
   bit admission_seen;
 

@@ -21,9 +21,9 @@ class bw_trig_admission extends bw_event_admission;
   int unsigned page_slack = 40;
 
   // The window catches up by one close at a time, up to the 32 slices of the
-  // slot ring at 60 cycles each, after the 1,000 cycles in which the
+  // slot ring at 60 cycles each, after the 3,100 cycles in which the
   // receivers drain
-  longint unsigned catch_up_cycles = 1000 + 32 * 60;
+  longint unsigned catch_up_cycles = 3100 + 32 * 60;
 
   // Page and slot bounds
   protected int hits_scanned;

@@ -9,8 +9,8 @@ module tb_top_hold_release_burst;
   localparam int unsigned SliceTicks = 256;
   localparam bit [31:0] FirstId = 32'd1200;
   localparam tb_time_t StartTime = 48'h0000_0C00_0000;
-  localparam int unsigned IdleTicks = 4;
-  localparam int unsigned FillTicks = 140;
+  localparam int unsigned IdleTicks = 2;
+  localparam int unsigned FillTicks = 246;
   localparam int unsigned FrameHits[2] = '{16, 4};
   localparam int unsigned BurstHits = 20;
 
@@ -85,7 +85,7 @@ module tb_top_hold_release_burst;
     bit [31:0] status;
     int unsigned hold_kept_reads;
     longint unsigned blocked_words[24];
-    static longint unsigned fewest_waiting = 40;
+    static longint unsigned fewest_waiting = 1000;
     bit [31:0] newest;
     tb_time_t blocked_start;
 
@@ -99,7 +99,7 @@ module tb_top_hold_release_burst;
     adm.start_hold_run(1_500_000, .beats_per_15(0), .overflows(0));
 
     // Moderate traffic on every link, with a 24-word burst allowance, no gaps
-    // and an idle every 4 ticks
+    // and an idle every 2 ticks
     set = adm.hold_set(SliceTicks, 2);
     env.set_traffic(24'hFF_FFFF, 34.0, 1.0, 6.0, 1.0, 2);
     env.set_skew(8, 1);
@@ -126,8 +126,10 @@ module tb_top_hold_release_burst;
              newest + 1, blocked_start);
     bw_report::check(adm.hold_rises != 0, "fe_hold did not rise before the window stopped");
 
-    // Let the waiting idles fill the receivers to about 35 of their 40 entries, well
-    // inside the slice that cannot open
+    // Let the waiting idles fill the receivers to about 123 of their 128 entries,
+    // well inside the slice that cannot open. The full receivers keep every link
+    // held long after overload clears, and a hold that fell with the overload
+    // would let a 24-word burst overflow them.
     while (env.clock.now < blocked_start) adm.run_ticks(1, 1);
     foreach (env.fe[l]) blocked_words[l] = env.link_words[l];
     while (env.clock.now < blocked_start + FillTicks) adm.run_ticks(1, 1);
