@@ -69,3 +69,5 @@ tb_top_hold_long_silence.sv
 tb_top_hold_partial_silence.sv
 tb_top_hold_addback.sv
 tb_top_hold_jump_commit.sv
+tb_top_hold_catchup.sv
+tb_top_hold_dead_resume_xoff.sv
