@@ -538,10 +538,14 @@ class bw_adm_monitor;
                env.clock.cycle, name, id, record.flags, max_pages, max_slots,
                overload ? ", overload possible" : "", forcible ? ", pages may reach LOW" : "");
 
-    // A slice may be truncated by overload under TRUNCATE, or by a full buffer
+    // A slice may be truncated by overload under TRUNCATE, by a full buffer, or,
+    // whatever its own policy, by a hit dropped while waiting at or after its
+    // start. The latest drop is taken as the record ends, so this last term
+    // allows more than the block may do.
     if (record.flags[0]) begin
       bit allowed;
-      allowed = max_pages >= 8192 - 16 || (set.policy == 1'b1 && overload);
+      allowed = max_pages >= 8192 - 16 || (set.policy == 1'b1 && overload) ||
+          (drop_possible && env.model.slice_start(k) <= drop_time_upper);
       if (expect_no_truncation) fail($sformatf("slice %0d truncated", id));
       else if (!allowed)
         fail($sformatf(

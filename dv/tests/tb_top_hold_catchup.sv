@@ -7,6 +7,7 @@ module bw_hold_catchup_test #(
     parameter int unsigned SliceTicks = 16,
     parameter int unsigned Window = 8,
     parameter int unsigned Uplinks = 4,
+    parameter int unsigned BeatsPer15 = 15,
     parameter bit Truncate = 1'b0,
     parameter int unsigned LatencyMax = 20,
     parameter int unsigned ReactionTicks = 60,
@@ -233,7 +234,7 @@ module bw_hold_catchup_test #(
     watch.worst = WorstLink;
     env.add_hook(watch);
     adm.expect_hold = !Truncate;
-    adm.start_hold_run(WatchdogCycles, LinkTimeout,
+    adm.start_hold_run(WatchdogCycles, LinkTimeout, .beats_per_15(BeatsPer15),
                        .truncate(Truncate || TruncateEpochSlices != 0));
 
     // Default thresholds, 0.6 hits per tick on every link
@@ -248,9 +249,8 @@ module bw_hold_catchup_test #(
       env.fe[l].idle_interval = IdleTicks;
     end
 
-    // One link at 0.8 hits per tick, and one that sends idles only
+    // One link at 0.8 hits per tick
     if (FastLink >= 0) env.fe[FastLink].source = new(40.0, 1.0, 10.0, 1.0, 1);
-    if (IdleLink >= 0) env.fe[IdleLink].quiet = 1;
 
     // One link at the full word rate that reacts at the last tick allowed
     if (WorstLink >= 0) begin
@@ -267,6 +267,7 @@ module bw_hold_catchup_test #(
         LatencyMax, FullReaction ? "at the last of" : "within", ReactionTicks,
         KeepHeldHits ? " keeping held hits" : "", IdleTicks, LinkTimeout);
     env.start_run(set, StartTime, FirstId);
+    if (IdleLink >= 0) env.fe[IdleLink].quiet = 1;
     adm.run_ticks(RunTicks - ((JumpTicks != 0 && WorstLink >= 0) ? QuietTicks : 0), 50);
     if (TruncateEpochSlices != 0) truncate_epoch();
 
@@ -455,9 +456,11 @@ module tb_top_hold_truncate_epoch_catchup;
   ) test ();
 endmodule
 
+// The uplinks at the serializer's line rate pace the empty closes
 module tb_top_truncate_long_jump;
   bw_hold_catchup_test #(
       .Name("tb_top_truncate_long_jump"),
+      .BeatsPer15(4),
       .IdleTicks(8),
       .Truncate(1'b1),
       .LatencyMax(8),

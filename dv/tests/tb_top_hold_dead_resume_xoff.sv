@@ -70,13 +70,13 @@ module tb_top_hold_dead_resume_xoff;
     foreach (env.fe[l]) begin
       env.fe[l].idle_interval = IdleTicks;
       env.fe[l].hold_by_last_word = 1;
-      env.fe[l].quiet = (l != DeadLink);
     end
     env.fe[DeadLink].silence(0, resume_tick);
     $display("[%0d] %s: HOLD, %0d-tick slices, window %0d, idles every %0d ticks, link %0d silent until tick %0h, LINK_TIMEOUT %0d",
              env.clock.cycle, Name, SliceTicks, Window, IdleTicks, DeadLink, resume_tick,
              LinkTimeout);
     env.start_run(set, StartTime, FirstId);
+    foreach (env.fe[l]) env.fe[l].quiet = (l != DeadLink);
 
     // The silent link is dead before the stall
     while (env.clock.now < StartTime + XoffFromTicks - 50) adm.run_ticks(50, 50);
