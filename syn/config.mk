@@ -43,6 +43,12 @@ export GDS_ALLOW_EMPTY = fake.*
 ifeq ($(UNIT),bw_link_rx)
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+
+# The register file on the right edge of the core, on the track grid that
+# keeps the router's vias off its power stripes. The automatic placement put
+# it 16 um inside the right edge with a halo on its pin side only, and its
+# pins off that grid left 76 router DRC violations.
+export MACRO_PLACEMENT_TCL = $(abspath $(SYN_DIR))/bw_link_rx_macros.tcl
 endif
 
 ifeq ($(UNIT),bw_buffer_mgr)
