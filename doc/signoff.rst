@@ -261,8 +261,9 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
      - ``phy_rx_*`` are pins. ``tbase_rx_local_time`` and ``rst_n`` come
        through trees. ``st_rx_run_start`` is decoded in the slice table and
        ``rtr_rx_ready`` gates a head flop in the router (logic).
-     - ``rx_rtr_item`` is read through the buffer's entry multiplexer and
-       goes straight into the router's head flops (late). ``rx_wm_*`` go
+     - ``rx_rtr_item`` is selected between the buffer's two window
+       registers and its store register, and goes straight into the
+       router's head flops (late). ``rx_wm_*`` go
        into the tracker's age, silence and resume flops (register).
        ``rx_rtr_valid``, ``rx_adm_level`` and ``rx_mon_*`` feed logic.
    * - ``bw_watermark``
@@ -302,8 +303,8 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
        output feeds logic. ``fmt_us_idle`` comes back in the same cycle as
        ``us_fmt_start_valid`` through the lane pick.
    * - ``bw_hit_router``
-     - ``rx_rtr_item`` is read through each receiver buffer's entry
-       multiplexer and goes straight into the head flops (late).
+     - ``rx_rtr_item`` is selected between each receiver buffer's window
+       and store registers and goes straight into the head flops (late).
        ``st_rtr_running`` and ``st_rtr_armed_mask`` are decoded in the
        slice table (logic). ``rx_rtr_valid`` is one compare
        on each buffer's count flop, and the other ``st_rtr_*``,

@@ -13,8 +13,8 @@ create_core_clocks
 # Receiver valid flags, one compare on each buffer's count flop (visible_count_q)
 constrain_inputs rx_rtr_valid* $from_register $input_hold
 
-# Receiver items, read through each buffer's entry multiplexer and taken
-# straight into the head flops (head_item_q), so the late class
+# Receiver items, selected between each buffer's window and store registers
+# and taken straight into the head flops (head_item_q), so the late class
 constrain_inputs rx_rtr_item* $from_late $input_hold
 
 # Receiver overflow events, from the receivers' last event flops (events_s5)

@@ -28,8 +28,9 @@ constrain_reset rst_n
 # Valid, into the router's head load enable, which fans out to the head flops
 constrain_outputs rx_rtr_valid $to_logic $output_hold
 
-# Items, read through the buffer's entry multiplexer in the cycle and taken
-# straight into the router's head flops (head_item_q), so the late class
+# Items, selected between the buffer's two window registers and its store
+# register in the cycle and taken straight into the router's head flops
+# (head_item_q), so the late class
 constrain_outputs rx_rtr_item* $to_late $output_hold
 
 # Fill level, compared with the resume level in admission control
