@@ -33,12 +33,19 @@ module bw_hit_router
     // Commit arms on their way to the slice table, and the armed mask
     input logic cfg_st_arm_valid,
     input slice_id_t cfg_st_arm_target,
+    input policy_e cfg_st_arm_policy,
     input logic st_cfg_arm_done,
     input logic st_cfg_arm_accepted,
     input link_mask_t st_rtr_armed_mask,
 
-    // Links with items waiting beyond the window, to admission
+    // Links with items waiting beyond the window, and those whose waiting head's slice may open
+    // with an armed HOLD set, to admission
     output link_mask_t rtr_adm_waiting,
+    output link_mask_t rtr_adm_armed_hold,
+
+    // Crowded live links under HOLD from admission, and the window-depth closes they hold back
+    input link_mask_t adm_rtr_crowded,
+    output logic rtr_st_depth_hold,
 
     // Waiting hits dropped while the next slice cannot open
     input logic st_rtr_drop_waiting,
@@ -64,6 +71,7 @@ module bw_hit_router
   localparam int unsigned CloseSpacing = 22;
   localparam int unsigned CloseGapW = $clog2(CloseSpacing + 1);
   localparam int unsigned DropRecentW = 6;
+  localparam int unsigned HoldSlices = 3;
 
   logic local_rst_n;
   logic alive_q;
@@ -93,12 +101,14 @@ module bw_hit_router
   logic window_rtr_newest_valid;
   slice_id_t window_rtr_newest_id;
   slice_ticks_t window_rtr_newest_ticks;
+  tick_time_t hold_bound_q;
 
   // Armed commit
   logic target_rtr_armed;
   logic target_rtr_known;
   logic target_rtr_bound_valid;
   logic target_rtr_changing;
+  logic target_rtr_armed_hold;
   tick_time_t target_rtr_start;
   tick_time_t target_rtr_cursor_start;
 
@@ -263,12 +273,26 @@ module bw_hit_router
       .window_rtr_newest_ticks(window_rtr_newest_ticks)
   );
 
+  // Take the end of the third oldest open slice as the bound of the close gate, or the window end
+  // with fewer open. When the slice table decides a close it can be two closes ahead of this copy,
+  // so the oldest open slice it sees is one of these three.
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
+      hold_bound_q <= '0;
+    end else if (window_rtr_count > WindowCountW'(HoldSlices)) begin
+      hold_bound_q <= window_rtr_slices[HoldSlices].start;
+    end else begin
+      hold_bound_q <= window_rtr_end;
+    end
+  end
+
   // Find the start of an armed commit's target slice
   bw_hit_router_target u_target (
       .clk(clk),
       .rst_n(local_rst_n),
       .cfg_st_arm_valid(cfg_st_arm_valid),
       .cfg_st_arm_target(cfg_st_arm_target),
+      .cfg_st_arm_policy(cfg_st_arm_policy),
       .st_cfg_arm_done(st_cfg_arm_done),
       .st_cfg_arm_accepted(st_cfg_arm_accepted),
       .rtr_target_armed_mask(armed_mask_q),
@@ -280,6 +304,7 @@ module bw_hit_router
       .target_rtr_known(target_rtr_known),
       .target_rtr_bound_valid(target_rtr_bound_valid),
       .target_rtr_changing(target_rtr_changing),
+      .target_rtr_armed_hold(target_rtr_armed_hold),
       .target_rtr_start(target_rtr_start),
       .target_rtr_cursor_start(target_rtr_cursor_start)
   );
@@ -369,6 +394,9 @@ module bw_hit_router
       .rtr_heads_target_start(target_rtr_start),
       .rtr_heads_target_cursor_start(target_rtr_cursor_start),
       .rtr_heads_armed_mask(armed_mask_q),
+      .rtr_heads_armed_hold(target_rtr_armed_hold),
+      .rtr_heads_crowded(adm_rtr_crowded),
+      .rtr_heads_hold_bound(hold_bound_q),
       .rtr_heads_pop(head_pop),
       .rtr_heads_drop_ok(drop_ok_q),
       .rtr_heads_link_in_flight(link_in_flight),
@@ -381,7 +409,9 @@ module bw_hit_router
       .rtr_st_beyond(rtr_st_beyond),
       .rtr_st_far(rtr_st_far),
       .rtr_st_beyond_tag(rtr_st_beyond_tag),
-      .rtr_adm_waiting(rtr_adm_waiting)
+      .rtr_st_depth_hold(rtr_st_depth_hold),
+      .rtr_adm_waiting(rtr_adm_waiting),
+      .rtr_adm_armed_hold(rtr_adm_armed_hold)
   );
 
   assign head_pop = (grant_fire ? (grant0_onehot | grant1_onehot) : '0) |

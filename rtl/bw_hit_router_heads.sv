@@ -33,6 +33,11 @@ module bw_hit_router_heads
     input tick_time_t rtr_heads_target_start,
     input tick_time_t rtr_heads_target_cursor_start,
     input link_mask_t rtr_heads_armed_mask,
+    input logic rtr_heads_armed_hold,
+
+    // Crowded live links under HOLD, and the end of the oldest open slices that they guard
+    input link_mask_t rtr_heads_crowded,
+    input tick_time_t rtr_heads_hold_bound,
 
     // Arbiter side
     input logic [NumLinks-1:0] rtr_heads_pop,
@@ -49,7 +54,9 @@ module bw_hit_router_heads
     output logic rtr_st_beyond,
     output logic rtr_st_far,
     output window_tag_t rtr_st_beyond_tag,
-    output link_mask_t rtr_adm_waiting
+    output logic rtr_st_depth_hold,
+    output link_mask_t rtr_adm_waiting,
+    output link_mask_t rtr_adm_armed_hold
 );
 
   logic [NumLinks-1:0] head_valid_q;
@@ -61,6 +68,8 @@ module bw_hit_router_heads
   logic [NumLinks-1:0] wait_d;
   logic [NumLinks-1:0] undecided_q;
   logic [NumLinks-1:0] undecided_d;
+  logic [NumLinks-1:0] by_armed_d;
+  logic [NumLinks-1:0] armed_hold_q;
   logic [NumLinks-1:0] lag_q;
   logic [NumLinks-1:0] overflowed_q;
   link_mask_t waiting_q;
@@ -80,6 +89,10 @@ module bw_hit_router_heads
   link_mask_t far_links;
   logic far_d;
   logic far_q;
+
+  // Window-depth close gate
+  logic [NumLinks-1:0] head_early_q;
+  logic depth_hold_q;
 
   // Load link heads
   for (genvar link = 0; link < NumLinks; link++) begin : g_head
@@ -107,11 +120,13 @@ module bw_hit_router_heads
         head_beyond_q[link] <= 1'b0;
         wait_q[link] <= 1'b0;
         undecided_q[link] <= 1'b0;
+        armed_hold_q[link] <= 1'b0;
         head_fresh_q[link] <= 1'b0;
       end else begin
         head_beyond_q[link] <= head_item_q[link].tick_time >= rtr_heads_window_end;
         wait_q[link] <= wait_d[link];
         undecided_q[link] <= undecided_d[link];
+        armed_hold_q[link] <= by_armed_d[link] && rtr_heads_armed_hold;
         head_fresh_q[link] <= head_valid_q[link] && !rtr_heads_pop[link] &&
             !rtr_heads_window_update && !rtr_heads_target_changing && !rtr_heads_mask_changing;
       end
@@ -129,6 +144,20 @@ module bw_hit_router_heads
       end
     end
 
+    // Compare the head with the end of the oldest open slices. A head before the window counts
+    // too, but it is stale and leaves at its next grant. The flag keeps its value while the head
+    // register refills after a pop, because the next item of the link is no older, and clears
+    // once the receiver is empty.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_early_q[link] <= 1'b0;
+      end else if (head_valid_q[link]) begin
+        head_early_q[link] <= head_item_q[link].tick_time < rtr_heads_hold_bound;
+      end else if (!rx_rtr_valid[link]) begin
+        head_early_q[link] <= 1'b0;
+      end
+    end
+
     // Judge a head beyond the window by the mask its own slice opens with, the armed commit's
     // from the commit's target on. The search for the target's start only moves forward, so a
     // head before the slice it has reached is judged at once. A later head whose link only one of
@@ -136,6 +165,8 @@ module bw_hit_router_heads
     // The judgement is registered with the head compare, and a changed mask clears the freshness.
     // Each head is compared with the target's start and with the search's start apart, so the
     // known flag selects one bit after the compares rather than 48 bits ahead of 24 of them.
+    // A head that the armed set may judge is also flagged when that set's policy is HOLD, so
+    // admission applies its wait rule by the policy the head's own slice opens with.
     always_comb begin
       logic at_target;
       logic at_cursor;
@@ -143,12 +174,15 @@ module bw_hit_router_heads
       at_cursor = time_at_or_after(head_item_q[link].tick_time, rtr_heads_target_cursor_start);
       wait_d[link] = rtr_heads_next_mask[link];
       undecided_d[link] = 1'b0;
+      by_armed_d[link] = 1'b0;
       if (rtr_heads_target_armed && rtr_heads_target_known && at_target) begin
         wait_d[link] = rtr_heads_armed_mask[link];
+        by_armed_d[link] = 1'b1;
       end else if (rtr_heads_target_armed && !rtr_heads_target_known &&
                    (at_cursor || !rtr_heads_target_bound_valid)) begin
         wait_d[link] = rtr_heads_next_mask[link] || rtr_heads_armed_mask[link];
         undecided_d[link] = rtr_heads_next_mask[link] != rtr_heads_armed_mask[link];
+        by_armed_d[link] = 1'b1;
       end
     end
 
@@ -175,12 +209,25 @@ module bw_hit_router_heads
   // search asks only by the next slice's mask or an open slice's mask until it is judged.
   assign slide_links = rtr_heads_next_mask | rtr_heads_window_union | (wait_q & ~undecided_q);
 
+  // Hold window-depth closes back while a crowded live link under HOLD has its head in the oldest
+  // open slices. Another link's items far ahead would otherwise close the slice under that head,
+  // and the hits still in its receiver would be stale. The link is still granted, so the gate
+  // lifts once its receiver has drained to 12 entries or its head has moved on, and a link
+  // asking for the close meanwhile waits and is held by admission's wait rule.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      depth_hold_q <= 1'b0;
+    end else begin
+      depth_hold_q <= |(rtr_heads_crowded & head_early_q);
+    end
+  end
+
   // Tag the request with the window view it was computed against. The head flags were formed a
   // cycle before the mask is used, so the request is only raised when the view did not change in
   // between, and the slice table ignores it once its own tag has moved on.
   assign beyond_d = rtr_heads_alive && rtr_heads_running &&
       |(head_valid_q & head_fresh_q & head_beyond_q & slide_links) &&
-      !rtr_heads_window_changing && (head_tag_q == rtr_heads_view_tag);
+      !rtr_heads_window_changing && (head_tag_q == rtr_heads_view_tag) && !depth_hold_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -219,7 +266,7 @@ module bw_hit_router_heads
   assign far_links = rtr_heads_next_mask & wait_q & ~undecided_q;
   assign far_d = rtr_heads_alive && rtr_heads_running &&
       |(head_valid_q & far_fresh_q & head_far_q & far_links) && !rtr_heads_target_armed &&
-      !rtr_heads_window_changing && (head_tag_q == rtr_heads_view_tag);
+      !rtr_heads_window_changing && (head_tag_q == rtr_heads_view_tag) && !depth_hold_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -232,6 +279,7 @@ module bw_hit_router_heads
   assign rtr_st_beyond = beyond_q;
   assign rtr_st_far = far_q;
   assign rtr_st_beyond_tag = head_tag_q;
+  assign rtr_st_depth_hold = depth_hold_q;
 
   // Track the links whose items wait beyond the window, for admission. A link counts while it is
   // in the next slice's mask, an open slice's mask or an armed commit's mask, so a link that a
@@ -270,6 +318,7 @@ module bw_hit_router_heads
   end
 
   assign rtr_adm_waiting = waiting_q;
+  assign rtr_adm_armed_hold = armed_hold_q;
   assign heads_rtr_valid = head_valid_q;
   assign heads_rtr_item  = head_item_q;
 

@@ -13,6 +13,7 @@ module bw_admission_sva
     input logic st_adm_drainable,
     input logic st_adm_drop_ahead,
     input link_mask_t rtr_adm_waiting,
+    input link_mask_t rtr_adm_armed_hold,
     input link_mask_t wm_adm_dead,
     input link_mask_t wm_adm_passed,
     input logic [NumLinks-1:0][RxLevelW-1:0] rx_adm_level,
@@ -37,6 +38,8 @@ module bw_admission_sva
   link_mask_t waiting_live;
   int unsigned wait_run[NumLinks];
   link_mask_t long_waiters;
+  link_mask_t rule_links;
+  link_mask_t crowded_waiters;
   link_mask_t wait_held;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -49,7 +52,8 @@ module bw_admission_sva
     end
   end
 
-  // Count each live link's waiting cycles in a row, this one included
+  // Count each link's waiting cycles in a row, this one included. The wait rule takes dead links
+  // too, while overload and its exemption take only live ones.
   assign waiting_live = rtr_adm_waiting & ~wm_adm_dead;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -57,19 +61,22 @@ module bw_admission_sva
       wait_run <= '{default: 0};
     end else begin
       for (int link = 0; link < NumLinks; link++) begin
-        wait_run[link] <= waiting_live[link] ? wait_run[link] + 1 : 0;
+        wait_run[link] <= rtr_adm_waiting[link] ? wait_run[link] + 1 : 0;
       end
     end
   end
 
   always_comb begin
     for (int link = 0; link < NumLinks; link++) begin
-      long_waiters[link] = waiting_live[link] && wait_run[link] + 1 >= LongWaitCycles;
+      long_waiters[link] = rtr_adm_waiting[link] && wait_run[link] + 1 >= LongWaitCycles;
     end
   end
 
-  assign wait_held = (st_adm_active && st_adm_set.policy == POLICY_HOLD) ?
-      (long_waiters | (waiting_live & rx_crowded)) : '0;
+  // The wait rule takes every link under the newest open slice's HOLD, and otherwise the links
+  // whose head's slice may open with an armed HOLD set
+  assign rule_links = (st_adm_set.policy == POLICY_HOLD) ? '1 : rtr_adm_armed_hold;
+  assign wait_held = st_adm_active ?
+      ((long_waiters | (rtr_adm_waiting & rx_crowded)) & rule_links) : '0;
 
   // Hold every link while the core is in reset. Start from the second edge in reset, because a
   // random start can find the reset already low with no edge to act on.
@@ -104,7 +111,7 @@ module bw_admission_sva
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // Hold every link whatever the masks while a closed slice can drain, and with nothing to drain
-  // only the links that passed the oldest open slice or wait beyond the window
+  // only the links that passed the oldest open slice, wait beyond the window or meet the wait rule
   a_hold_every_link :
   assert property (@(posedge clk) disable iff (!rst_n)
     st_adm_active && adm_st_overload && st_adm_set.policy == POLICY_HOLD && st_adm_drainable
@@ -114,28 +121,31 @@ module bw_admission_sva
   a_hold_exempt :
   assert property (@(posedge clk) disable iff (!rst_n)
     st_adm_active && adm_st_overload && st_adm_set.policy == POLICY_HOLD && !st_adm_drainable
-    |=> fe_hold == $past(wm_adm_passed | waiting_live | kept_links))
+    |=> fe_hold == $past(wm_adm_passed | waiting_live | kept_links | wait_held))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   a_truncate_holds_nothing :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && st_adm_set.policy == POLICY_TRUNCATE |=> fe_hold == $past(kept_links))
+    rst_n && st_adm_set.policy == POLICY_TRUNCATE |=> fe_hold == $past(kept_links | wait_held))
   else bw_sva_pkg::fail($sformatf("%m"));
 
-  // Under HOLD a live link that waited in each of the last 64 cycles is held, overload or not
+  // Under the wait rule a link that waited in each of the last 64 cycles is held, overload or
+  // not, and dead or not
   for (genvar link = 0; link < NumLinks; link++) begin : g_long_wait
     a_hold_long_wait :
     assert property (@(posedge clk) disable iff (!rst_n)
-      waiting_live[link] [* LongWaitCycles] ##0 (st_adm_active && st_adm_set.policy == POLICY_HOLD)
+      rtr_adm_waiting[link] [* LongWaitCycles] ##0 (st_adm_active && rule_links[link])
       |=> fe_hold[link])
     else bw_sva_pkg::fail($sformatf("%m"));
   end
 
-  // Under HOLD a live link that waits with more than 12 entries in its receiver is held at once
+  // Under the wait rule a link that waits with more than 12 entries in its receiver is held at
+  // once
+  assign crowded_waiters = rtr_adm_waiting & rx_crowded & rule_links;
+
   a_hold_crowded_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-    st_adm_active && st_adm_set.policy == POLICY_HOLD |=> (fe_hold & $past(
-        waiting_live & rx_crowded)) == $past(waiting_live & rx_crowded))
+    st_adm_active |=> (fe_hold & $past(crowded_waiters)) == $past(crowded_waiters))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // Overload clears during a run only below LOW, after 16 cycles with no live link waiting and
@@ -197,6 +207,7 @@ bind bw_admission bw_admission_sva u_bw_admission_sva (
     .st_adm_drainable(st_adm_drainable),
     .st_adm_drop_ahead(st_adm_drop_ahead),
     .rtr_adm_waiting(rtr_adm_waiting),
+    .rtr_adm_armed_hold(rtr_adm_armed_hold),
     .wm_adm_dead(wm_adm_dead),
     .wm_adm_passed(wm_adm_passed),
     .rx_adm_level(rx_adm_level),
