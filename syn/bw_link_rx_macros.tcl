@@ -8,11 +8,11 @@ set halo 2.0
 
 # The pins are 24 nm squares at the very edge of the macro, and the macro's
 # wide M4 power stripes start 24 nm inside them. Place the macro 12 nm past a
-# multiple of the M4 and M5 track pitch (48 nm), so that every pin centre lies
-# on an M4 track and halfway between two M5 tracks. The router then lands its
-# vias on the track just outside the macro edge. With the pin centres on an
-# M5 track, or 12 nm off one towards the inside, the via pads reached the
-# power stripes and left spacing faults and shorts at the pins.
+# multiple of the M4 and M5 track pitch (48 nm), so that its left edge lies
+# on an M5 track and every pin centre on an M4 track. The router lands its
+# vias on that edge track, and their pads end 25 nm short of the stripes.
+# With an M5 track through the pin centres, or 12 nm inside them, the pads
+# reached the stripes and left spacing faults and shorts at the pins.
 set track_pitch 0.048
 set track_offset 0.012
 
