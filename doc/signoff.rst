@@ -1,7 +1,7 @@
 Sign-off
 ========
 
-The whole block synthesizes to about 906,000 cells (``make synth``), far
+The whole block synthesizes to about 740,000 cells (``make synth``), far
 above the 40,000 cells that one layout run handles in reasonable time, so
 the block is laid out unit by unit. Every unit is synthesized, placed and
 routed at full size on ASAP7 at the 1,667 ps core clock, with the slow (WC)
@@ -56,9 +56,24 @@ Layout settings
 name and netlist from the command line. The die is sized for 50% core
 utilization with a 2 um margin, placement density is 0.65, and the flow
 uses its own power grid and tap cells for ASAP7. The macro halo is 2 um on
-each side. Only the buffer manager holds macros, and its floorplan is
-described next. The synthesized netlist replaces the flow's own
-synthesis.
+each side. The synthesized netlist replaces the flow's own synthesis.
+Two units hold macros, the buffer manager and the link receiver, and their
+floorplans are described next.
+
+The link receiver keeps its buffer of 128 entries in one register file
+(``fakeregfile_128x64``, 8.36 x 33.6 um), and its die is sized from its
+cells like every other unit. ``syn/bw_link_rx_macros.tcl`` places the
+macro against the right edge of the core, halfway up, in its own
+orientation, so that the pins on its left edge face the logic. The macro's
+signal pins are 24 nm squares at its edge, and its wide M4 power stripes
+start 24 nm inside them. The script therefore puts the macro's left edge
+12 nm past a multiple of the 48 nm M4 and M5 track pitch, which places that
+edge on an M5 track and every pin centre on an M4 track. The router lands
+its vias on the edge track, and their pads end 25 nm short of the stripes.
+The flow's own macro placement put the macro 16 um inside the right edge,
+with an M5 track 12 nm inside the pin centres, and the router left 76 DRC
+violations at the pins. With an M5 track through the pin centres it left
+304.
 
 The buffer manager has a fixed die of 1,274.8 x 515.7 um.
 ``syn/bw_buffer_mgr_macros.tcl`` places its 64 page macros in two rows,
@@ -375,9 +390,11 @@ any of these:
 - A port without a timed maximum or minimum path. Inputs that nothing
   inside reads and outputs driven by a tie cell have no path, so they are
   listed in the output and not counted (``pprot``, unused fields of the
-  structs that the slice table and the formatter lanes take in, two
-  constant bits of ``trig_st_ev``, and constant bits of the slice table's
-  ``st_fmt_done``, ``st_trig_look`` and ``st_mon_latency_ticks``).
+  structs that admission control, the slice table and the formatter lanes
+  take in, two constant bits of ``trig_st_ev``, constant bits of the slice
+  table's ``st_fmt_done``, ``st_trig_look`` and ``st_mon_latency_ticks``,
+  of the configuration unit's ``cfg_trig_latency`` and
+  ``cfg_mon_irq_events``, and one of the router's ``rtr_pa_item``).
 - A signal net with two or more pins and no wire, or no routed net at all.
 - A DRC violation in either of the router's reports, or a line there that
   it cannot read.
@@ -426,66 +443,68 @@ in ps at WC.
 =========================  ========================================  =======  ==========================================  ======  ======
 Signal                     Driver                                    Arrival  Receiver                                    Budget  Margin
 =========================  ========================================  =======  ==========================================  ======  ======
-``adm_cfg_hold``           ``bw_admission.adm_cfg_hold``             155.3    ``bw_config.adm_cfg_hold``                  834     678.7
-``adm_cfg_overload``       ``bw_admission.adm_cfg_overload``         191.3    ``bw_config.adm_cfg_overload``              834     642.7
-``adm_mon_events``         ``bw_admission.adm_mon_events``           136.0    ``bw_monitor.adm_mon_events``               556     420.0
-``adm_st_force``           ``bw_admission.adm_st_force``             131.6    ``bw_slice_table.adm_st_force``             556     424.4
-``adm_st_overload``        ``bw_admission.adm_st_overload``          191.3    ``bw_slice_table.adm_st_overload``          556     364.7
-``apb_cfg_req``            ``bw_apb_bridge.apb_cfg_req``             131.9    ``bw_config.apb_cfg_req``                   556     424.1
+``adm_cfg_hold``           ``bw_admission.adm_cfg_hold``             168.5    ``bw_config.adm_cfg_hold``                  834     665.5
+``adm_cfg_overload``       ``bw_admission.adm_cfg_overload``         193.8    ``bw_config.adm_cfg_overload``              834     640.2
+``adm_mon_events``         ``bw_admission.adm_mon_events``           148.1    ``bw_monitor.adm_mon_events``               556     407.9
+``adm_rtr_crowded``        ``bw_admission.adm_rtr_crowded``          134.4    ``bw_hit_router.adm_rtr_crowded``           556     421.6
+``adm_st_force``           ``bw_admission.adm_st_force``             138.8    ``bw_slice_table.adm_st_force``             556     417.2
+``adm_st_overload``        ``bw_admission.adm_st_overload``          193.1    ``bw_slice_table.adm_st_overload``          556     362.9
 ``apb_cfg_req_valid``      ``bw_apb_bridge.apb_cfg_req_valid``       130.7    ``bw_config.apb_cfg_req_valid``             556     425.3
-``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          290.7    ``bw_formatter.bm_fmt_final``               834     543.3
-``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          290.7    ``bw_slice_table.bm_chain_final``           556     265.3
+``apb_cfg_req``            ``bw_apb_bridge.apb_cfg_req``             131.9    ``bw_config.apb_cfg_req``                   556     424.1
 ``bm_chain_final_valid``   ``bw_buffer_mgr.bm_chain_final_valid``    310.7    ``bw_formatter.bm_fmt_final_valid``         556     245.3
 ``bm_chain_final_valid``   ``bw_buffer_mgr.bm_chain_final_valid``    310.7    ``bw_slice_table.bm_chain_final_valid``     556     245.3
+``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          290.7    ``bw_formatter.bm_fmt_final``               834     543.3
+``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          290.7    ``bw_slice_table.bm_chain_final``           556     265.3
 ``bm_fmt_req_ready``       ``bw_buffer_mgr.bm_fmt_req_ready``        423.2    ``bw_formatter.bm_fmt_req_ready``           834     410.8
-``bm_fmt_rsp``             ``bw_buffer_mgr.bm_fmt_rsp``              484.0    ``bw_formatter.bm_fmt_rsp``                 834     350.0
 ``bm_fmt_rsp_valid``       ``bw_buffer_mgr.bm_fmt_rsp_valid``        313.7    ``bw_formatter.bm_fmt_rsp_valid``           556     242.3
+``bm_fmt_rsp``             ``bw_buffer_mgr.bm_fmt_rsp``              484.0    ``bw_formatter.bm_fmt_rsp``                 834     350.0
 ``bm_mon_ecc``             ``bw_buffer_mgr.bm_mon_ecc``              346.2    ``bw_monitor.bm_mon_ecc``                   556     209.8
 ``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        348.7    ``bw_admission.bm_adm_used``                834     485.3
 ``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        348.7    ``bw_config.bm_cfg_occupancy``              834     485.3
 ``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        348.7    ``bw_monitor.bm_mon_occupancy``             834     485.3
-``bm_pa_page``             ``bw_buffer_mgr.bm_pa_page``              482.3    ``bw_page_assembly.bm_pa_page``             834     351.7
 ``bm_pa_page_valid``       ``bw_buffer_mgr.bm_pa_page_valid``        437.3    ``bw_page_assembly.bm_pa_page_valid``       556     118.7
+``bm_pa_page``             ``bw_buffer_mgr.bm_pa_page``              482.3    ``bw_page_assembly.bm_pa_page``             834     351.7
 ``bm_pa_wr_ready``         ``bw_buffer_mgr.bm_pa_wr_ready``          231.6    ``bw_page_assembly.bm_pa_wr_ready``         556     324.4
 ``bm_st_flush_slot``       ``bw_buffer_mgr.bm_st_flush_slot``        159.2    ``bw_slice_table.bm_st_flush_slot``         556     396.8
 ``bm_st_flush_valid``      ``bw_buffer_mgr.bm_st_flush_valid``       157.7    ``bw_slice_table.bm_st_flush_valid``        556     398.3
 ``bm_st_rel_done_slot``    ``bw_buffer_mgr.bm_st_rel_done_slot``     246.6    ``bw_slice_table.bm_st_rel_done_slot``      556     309.4
 ``bm_st_rel_done_valid``   ``bw_buffer_mgr.bm_st_rel_done_valid``    172.6    ``bw_slice_table.bm_st_rel_done_valid``     556     383.4
 ``bm_st_rel_ready``        ``bw_buffer_mgr.bm_st_rel_ready``         231.5    ``bw_slice_table.bm_st_rel_ready``          556     324.5
-``cfg_apb_rsp``            ``bw_config.cfg_apb_rsp``                 190.6    ``bw_apb_bridge.cfg_apb_rsp``               556     365.4
-``cfg_apb_rsp_valid``      ``bw_config.cfg_apb_rsp_valid``           141.9    ``bw_apb_bridge.cfg_apb_rsp_valid``         556     414.1
-``cfg_bm_restart``         ``bw_config.cfg_bm_restart``              143.3    ``bw_buffer_mgr.cfg_bm_restart``            556     412.7
-``cfg_mon_irq_events``     ``bw_config.cfg_mon_irq_events``          146.2    ``bw_monitor.cfg_mon_irq_events``           556     409.8
-``cfg_mon_req``            ``bw_config.cfg_mon_req``                 197.3    ``bw_monitor.cfg_mon_req``                  556     358.7
-``cfg_mon_req_valid``      ``bw_config.cfg_mon_req_valid``           140.2    ``bw_monitor.cfg_mon_req_valid``            556     415.8
-``cfg_st_arm``             ``bw_config.cfg_st_arm``                  326.8    ``bw_hit_router.cfg_st_arm_target``         556     229.2
-``cfg_st_arm``             ``bw_config.cfg_st_arm``                  326.8    ``bw_slice_table.cfg_st_arm``               556     229.2
-``cfg_st_arm_valid``       ``bw_config.cfg_st_arm_valid``            142.4    ``bw_hit_router.cfg_st_arm_valid``          556     413.6
-``cfg_st_arm_valid``       ``bw_config.cfg_st_arm_valid``            142.4    ``bw_slice_table.cfg_st_arm_valid``         556     413.6
-``cfg_st_run``             ``bw_config.cfg_st_run``                  191.7    ``bw_slice_table.cfg_st_run``               556     364.3
-``cfg_st_set``             ``bw_config.cfg_st_set``                  326.9    ``bw_slice_table.cfg_st_set``               556     229.1
-``cfg_st_start``           ``bw_config.cfg_st_start``                179.0    ``bw_slice_table.cfg_st_start``             556     377.0
-``cfg_st_stop``            ``bw_config.cfg_st_stop``                 145.3    ``bw_slice_table.cfg_st_stop``              556     410.7
-``cfg_tbase_load``         ``bw_config.cfg_tbase_load``              179.0    ``bw_timebase.cfg_tbase_load``              556     377.0
-``cfg_tbase_time``         ``bw_config.cfg_tbase_time``              164.2    ``bw_timebase.cfg_tbase_time``              556     391.8
-``cfg_trig_latency``       ``bw_config.cfg_trig_latency``            221.5    ``bw_trigger_matcher.cfg_trig_latency``     556     334.5
-``cfg_wm_link_timeout``    ``bw_config.cfg_wm_link_timeout``         220.0    ``bw_watermark.cfg_wm_link_timeout``        556     336.0
-``fmt_bm_req``             ``bw_formatter.fmt_bm_req``               213.5    ``bw_buffer_mgr.fmt_bm_req``                556     342.5
+``cfg_apb_rsp_valid``      ``bw_config.cfg_apb_rsp_valid``           143.9    ``bw_apb_bridge.cfg_apb_rsp_valid``         556     412.1
+``cfg_apb_rsp``            ``bw_config.cfg_apb_rsp``                 170.9    ``bw_apb_bridge.cfg_apb_rsp``               556     385.1
+``cfg_bm_restart``         ``bw_config.cfg_bm_restart``              142.9    ``bw_buffer_mgr.cfg_bm_restart``            556     413.1
+``cfg_mon_irq_events``     ``bw_config.cfg_mon_irq_events``          154.8    ``bw_monitor.cfg_mon_irq_events``           556     401.2
+``cfg_mon_req_valid``      ``bw_config.cfg_mon_req_valid``           143.9    ``bw_monitor.cfg_mon_req_valid``            556     412.1
+``cfg_mon_req``            ``bw_config.cfg_mon_req``                 168.8    ``bw_monitor.cfg_mon_req``                  556     387.2
+``cfg_st_arm_valid``       ``bw_config.cfg_st_arm_valid``            145.4    ``bw_hit_router.cfg_st_arm_valid``          556     410.6
+``cfg_st_arm_valid``       ``bw_config.cfg_st_arm_valid``            145.4    ``bw_slice_table.cfg_st_arm_valid``         556     410.6
+``cfg_st_arm``             ``bw_config.cfg_st_arm``                  292.9    ``bw_hit_router.cfg_st_arm_policy``         556     263.1
+``cfg_st_arm``             ``bw_config.cfg_st_arm``                  292.9    ``bw_hit_router.cfg_st_arm_target``         556     263.1
+``cfg_st_arm``             ``bw_config.cfg_st_arm``                  292.9    ``bw_slice_table.cfg_st_arm``               556     263.1
+``cfg_st_run``             ``bw_config.cfg_st_run``                  198.0    ``bw_slice_table.cfg_st_run``               556     358.0
+``cfg_st_set``             ``bw_config.cfg_st_set``                  292.8    ``bw_slice_table.cfg_st_set``               556     263.2
+``cfg_st_start``           ``bw_config.cfg_st_start``                187.7    ``bw_slice_table.cfg_st_start``             556     368.3
+``cfg_st_stop``            ``bw_config.cfg_st_stop``                 159.2    ``bw_slice_table.cfg_st_stop``              556     396.8
+``cfg_tbase_load``         ``bw_config.cfg_tbase_load``              187.7    ``bw_timebase.cfg_tbase_load``              556     368.3
+``cfg_tbase_time``         ``bw_config.cfg_tbase_time``              158.8    ``bw_timebase.cfg_tbase_time``              556     397.2
+``cfg_trig_latency``       ``bw_config.cfg_trig_latency``            228.1    ``bw_trigger_matcher.cfg_trig_latency``     556     327.9
+``cfg_wm_link_timeout``    ``bw_config.cfg_wm_link_timeout``         245.3    ``bw_watermark.cfg_wm_link_timeout``        556     310.7
 ``fmt_bm_req_valid``       ``bw_formatter.fmt_bm_req_valid``         157.5    ``bw_buffer_mgr.fmt_bm_req_valid``          556     398.5
-``fmt_mon_trunc``          ``bw_formatter.fmt_mon_trunc``            181.8    ``bw_monitor.fmt_mon_trunc``                556     374.2
+``fmt_bm_req``             ``bw_formatter.fmt_bm_req``               213.5    ``bw_buffer_mgr.fmt_bm_req``                556     342.5
 ``fmt_mon_trunc_valid``    ``bw_formatter.fmt_mon_trunc_valid``      147.1    ``bw_monitor.fmt_mon_trunc_valid``          556     408.9
-``fmt_st_done``            ``bw_formatter.fmt_st_done``              183.5    ``bw_slice_table.fmt_st_done``              556     372.5
+``fmt_mon_trunc``          ``bw_formatter.fmt_mon_trunc``            181.8    ``bw_monitor.fmt_mon_trunc``                556     374.2
 ``fmt_st_done_valid``      ``bw_formatter.fmt_st_done_valid``        139.8    ``bw_slice_table.fmt_st_done_valid``        556     416.2
+``fmt_st_done``            ``bw_formatter.fmt_st_done``              183.5    ``bw_slice_table.fmt_st_done``              556     372.5
 ``fmt_st_view_slot``       ``bw_formatter.fmt_st_view_slot``         197.1    ``bw_slice_table.fmt_st_view_slot``         556     358.9
 ``fmt_us_idle``            ``bw_formatter.fmt_us_idle``              225.9    ``bw_uplink_sched.fmt_us_idle``             556     330.1
 ``fmt_us_tdata``           ``bw_formatter.fmt_us_tdata``             211.1    ``bw_uplink_sched.fmt_us_tdata``            556     344.9
 ``fmt_us_tlast``           ``bw_formatter.fmt_us_tlast``             163.4    ``bw_uplink_sched.fmt_us_tlast``            556     392.6
 ``fmt_us_tvalid``          ``bw_formatter.fmt_us_tvalid``            182.6    ``bw_uplink_sched.fmt_us_tvalid``           556     373.4
-``mon_cfg_rsp``            ``bw_monitor.mon_cfg_rsp``                234.3    ``bw_config.mon_cfg_rsp``                   834     599.7
 ``mon_cfg_rsp_valid``      ``bw_monitor.mon_cfg_rsp_valid``          147.1    ``bw_config.mon_cfg_rsp_valid``             834     686.9
+``mon_cfg_rsp``            ``bw_monitor.mon_cfg_rsp``                234.3    ``bw_config.mon_cfg_rsp``                   834     599.7
 ``pa_bm_page_take``        ``bw_page_assembly.pa_bm_page_take``      708.8    ``bw_buffer_mgr.pa_bm_page_take``           834     125.2
-``pa_bm_wr``               ``bw_page_assembly.pa_bm_wr``             888.3    ``bw_buffer_mgr.pa_bm_wr``                  1278    389.7
 ``pa_bm_wr_valid``         ``bw_page_assembly.pa_bm_wr_valid``       255.3    ``bw_buffer_mgr.pa_bm_wr_valid``            556     300.7
+``pa_bm_wr``               ``bw_page_assembly.pa_bm_wr``             888.3    ``bw_buffer_mgr.pa_bm_wr``                  1278    389.7
 ``pa_mon_event``           ``bw_page_assembly.pa_mon_event``         237.5    ``bw_monitor.pa_mon_event``                 556     318.5
 ``pa_mon_valid``           ``bw_page_assembly.pa_mon_valid``         136.1    ``bw_monitor.pa_mon_valid``                 556     419.9
 ``pa_rtr_ready``           ``bw_page_assembly.pa_rtr_ready``         157.8    ``bw_hit_router.pa_rtr_ready``              556     398.2
@@ -496,77 +515,79 @@ Signal                     Driver                                    Arrival  Re
 ``pa_st_page_valid``       ``bw_page_assembly.pa_st_page_valid``     128.8    ``bw_slice_table.pa_st_page_valid``         556     427.2
 ``pa_st_trunc_slot``       ``bw_page_assembly.pa_st_trunc_slot``     207.8    ``bw_slice_table.pa_st_trunc_slot``         556     348.2
 ``pa_st_trunc_valid``      ``bw_page_assembly.pa_st_trunc_valid``    180.0    ``bw_slice_table.pa_st_trunc_valid``        556     376.0
-``rtr_adm_waiting``        ``bw_hit_router.rtr_adm_waiting``         205.8    ``bw_admission.rtr_adm_waiting``            556     350.2
-``rtr_mon_event``          ``bw_hit_router.rtr_mon_event``           197.1    ``bw_monitor.rtr_mon_event``                556     358.9
-``rtr_mon_valid``          ``bw_hit_router.rtr_mon_valid``           176.9    ``bw_monitor.rtr_mon_valid``                556     379.1
-``rtr_pa_item``            ``bw_hit_router.rtr_pa_item``             198.3    ``bw_page_assembly.rtr_pa_item``            556     357.7
-``rtr_pa_valid``           ``bw_hit_router.rtr_pa_valid``            225.5    ``bw_page_assembly.rtr_pa_valid``           556     330.5
-``rtr_rx_ready``           ``bw_hit_router.rtr_rx_ready``            416.7    ``bw_link_rx.rtr_rx_ready``                 834     417.3
-``rtr_st_beyond``          ``bw_hit_router.rtr_st_beyond``           153.4    ``bw_slice_table.rtr_st_beyond``            556     402.6
-``rtr_st_beyond_tag``      ``bw_hit_router.rtr_st_beyond_tag``       172.5    ``bw_slice_table.rtr_st_beyond_tag``        556     383.5
-``rtr_st_close_ready``     ``bw_hit_router.rtr_st_close_ready``      510.5    ``bw_slice_table.rtr_st_close_ready``       834     323.5
-``rtr_st_drop_busy``       ``bw_hit_router.rtr_st_drop_busy``        416.7    ``bw_slice_table.rtr_st_drop_busy``         834     417.3
-``rtr_st_drop_time``       ``bw_hit_router.rtr_st_drop_time``        232.6    ``bw_slice_table.rtr_st_drop_time``         556     323.4
-``rtr_st_drop_valid``      ``bw_hit_router.rtr_st_drop_valid``       175.2    ``bw_slice_table.rtr_st_drop_valid``        556     380.8
-``rtr_st_far``             ``bw_hit_router.rtr_st_far``              154.9    ``bw_slice_table.rtr_st_far``               556     401.1
-``rtr_st_open_ready``      ``bw_hit_router.rtr_st_open_ready``       370.1    ``bw_slice_table.rtr_st_open_ready``        834     463.9
-``rtr_wm_time``            ``bw_hit_router.rtr_wm_time``             237.1    ``bw_watermark.rtr_wm_time``                556     318.9
-``rtr_wm_valid``           ``bw_hit_router.rtr_wm_valid``            169.6    ``bw_watermark.rtr_wm_valid``               556     386.4
-``rx_adm_level``           ``bw_link_rx.rx_adm_level``               143.5    ``bw_admission.rx_adm_level``               556     412.5
-``rx_mon_counters``        ``bw_link_rx.rx_mon_counters``            200.3    ``bw_monitor.rx_mon_counters``              556     355.7
-``rx_mon_events``          ``bw_link_rx.rx_mon_events``              209.2    ``bw_monitor.rx_mon_events``                556     346.8
-``rx_rtr_item``            ``bw_link_rx.rx_rtr_item``                756.4    ``bw_hit_router.rx_rtr_item``               1278    521.6
-``rx_rtr_overflow``        ``bw_link_rx.rx_mon_events``              209.2    ``bw_hit_router.rx_rtr_overflow``           556     346.8
-``rx_rtr_valid``           ``bw_link_rx.rx_rtr_valid``               378.3    ``bw_hit_router.rx_rtr_valid``              556     177.7
-``rx_wm_activity``         ``bw_link_rx.rx_wm_activity``             373.5    ``bw_watermark.rx_wm_activity``             556     182.5
-``rx_wm_age``              ``bw_link_rx.rx_wm_age``                  163.8    ``bw_watermark.rx_wm_age``                  556     392.2
-``rx_wm_capture``          ``bw_link_rx.rx_wm_capture``              146.6    ``bw_watermark.rx_wm_capture``              556     409.4
-``st_adm_active``          ``bw_slice_table.st_adm_active``          328.6    ``bw_admission.st_adm_active``              834     505.4
-``st_adm_drainable``       ``bw_slice_table.st_adm_drainable``       706.2    ``bw_admission.st_adm_drainable``           834     127.8
-``st_adm_drop_ahead``      ``bw_slice_table.st_adm_drop_ahead``      243.4    ``bw_admission.st_adm_drop_ahead``          556     312.6
-``st_adm_forced``          ``bw_slice_table.st_adm_forced``          177.0    ``bw_admission.st_adm_forced``              834     657.0
-``st_adm_free_slots``      ``bw_slice_table.st_adm_free_slots``      373.8    ``bw_admission.st_adm_free_slots``          834     460.2
-``st_adm_set``             ``bw_slice_table.st_adm_set``             260.5    ``bw_admission.st_adm_set``                 556     295.5
-``st_adm_truncated``       ``bw_slice_table.st_adm_truncated``       161.8    ``bw_admission.st_adm_truncated``           834     672.2
-``st_bm_rel``              ``bw_slice_table.st_bm_rel``              313.1    ``bw_buffer_mgr.st_bm_rel``                 556     242.9
-``st_bm_rel_valid``        ``bw_slice_table.st_bm_rel_valid``        256.6    ``bw_buffer_mgr.st_bm_rel_valid``           556     299.4
-``st_cfg_arm_accepted``    ``bw_slice_table.st_cfg_arm_accepted``    175.8    ``bw_config.st_cfg_arm_accepted``           834     658.2
-``st_cfg_arm_accepted``    ``bw_slice_table.st_cfg_arm_accepted``    175.8    ``bw_hit_router.st_cfg_arm_accepted``       556     380.2
-``st_cfg_arm_done``        ``bw_slice_table.st_cfg_arm_done``        148.5    ``bw_config.st_cfg_arm_done``               834     685.5
-``st_cfg_arm_done``        ``bw_slice_table.st_cfg_arm_done``        148.5    ``bw_hit_router.st_cfg_arm_done``           556     407.5
-``st_cfg_arm_reason``      ``bw_slice_table.st_cfg_arm_reason``      267.0    ``bw_config.st_cfg_arm_reason``             834     567.0
-``st_cfg_status``          ``bw_slice_table.st_cfg_status``          299.7    ``bw_config.st_cfg_status``                 834     534.3
-``st_cfg_trig_busy``       ``bw_slice_table.st_cfg_trig_busy``       256.6    ``bw_config.st_cfg_trig_busy``              834     577.4
-``st_fmt_done``            ``bw_slice_table.st_fmt_done``            300.1    ``bw_formatter.st_fmt_done``                556     255.9
-``st_fmt_done_valid``      ``bw_slice_table.st_fmt_done_valid``      143.1    ``bw_formatter.st_fmt_done_valid``          556     412.9
-``st_fmt_view``            ``bw_slice_table.st_fmt_view``            259.0    ``bw_formatter.st_fmt_view``                556     297.0
-``st_mon_latency_ticks``   ``bw_slice_table.st_mon_latency_ticks``   213.5    ``bw_monitor.st_mon_latency_ticks``         556     342.5
-``st_mon_latency_valid``   ``bw_slice_table.st_mon_latency_valid``   154.7    ``bw_monitor.st_mon_latency_valid``         556     401.3
-``st_rtr_armed_mask``      ``bw_slice_table.st_rtr_armed_mask``      444.4    ``bw_hit_router.st_rtr_armed_mask``         834     389.6
-``st_rtr_close_slot``      ``bw_slice_table.st_rtr_close_slot``      265.0    ``bw_hit_router.st_rtr_close_slot``         556     291.0
-``st_rtr_close_valid``     ``bw_slice_table.st_rtr_close_valid``     180.5    ``bw_hit_router.st_rtr_close_valid``        556     375.5
-``st_rtr_drop_waiting``    ``bw_slice_table.st_rtr_drop_waiting``    194.9    ``bw_hit_router.st_rtr_drop_waiting``       556     361.1
-``st_rtr_next_mask``       ``bw_slice_table.st_rtr_next_mask``       261.7    ``bw_hit_router.st_rtr_next_mask``          556     294.3
-``st_rtr_open``            ``bw_slice_table.st_rtr_open``            240.3    ``bw_hit_router.st_rtr_open``               556     315.7
-``st_rtr_open_valid``      ``bw_slice_table.st_rtr_open_valid``      275.4    ``bw_hit_router.st_rtr_open_valid``         556     280.6
-``st_rtr_run_start_time``  ``bw_slice_table.st_rtr_run_start_time``  176.4    ``bw_hit_router.st_rtr_run_start_time``     556     379.6
-``st_rtr_running``         ``bw_slice_table.st_rtr_running``         300.0    ``bw_hit_router.st_rtr_running``            834     534.0
-``st_rtr_started``         ``bw_slice_table.st_rtr_started``         231.7    ``bw_hit_router.st_rtr_started``            556     324.3
-``st_rtr_window_tag``      ``bw_slice_table.st_rtr_window_tag``      223.3    ``bw_hit_router.st_rtr_window_tag``         556     332.7
-``st_trig_ev_ready``       ``bw_slice_table.st_trig_ev_ready``       826.3    ``bw_trigger_matcher.st_trig_ev_ready``     834     7.7
-``st_trig_keep_id``        ``bw_slice_table.st_trig_keep_id``        342.7    ``bw_trigger_matcher.st_trig_keep_id``      556     213.3
-``st_trig_look``           ``bw_slice_table.st_trig_look``           346.9    ``bw_trigger_matcher.st_trig_look``         556     209.1
-``st_trig_running``        ``bw_slice_table.st_trig_running``        299.9    ``bw_trigger_matcher.st_trig_running``      834     534.1
-``st_trig_start``          ``bw_slice_table.st_trig_start``          719.3    ``bw_trigger_matcher.st_trig_start``        834     114.7
-``st_us_rec``              ``bw_slice_table.st_us_rec``              298.9    ``bw_uplink_sched.st_us_rec``               556     257.1
-``st_us_rec_valid``        ``bw_slice_table.st_us_rec_valid``        261.3    ``bw_uplink_sched.st_us_rec_valid``         556     294.7
-``st_wm_cand``             ``bw_slice_table.st_wm_cand``             633.0    ``bw_watermark.st_wm_cand``                 1278    645.0
-``st_wm_cand_valid``       ``bw_slice_table.st_wm_cand_valid``       532.5    ``bw_watermark.st_wm_cand_valid``           834     301.5
-``st_wm_oldest``           ``bw_slice_table.st_wm_oldest``           733.4    ``bw_watermark.st_wm_oldest``               834     100.6
-``st_wm_oldest_valid``     ``bw_slice_table.st_wm_oldest_valid``     698.6    ``bw_watermark.st_wm_oldest_valid``         834     135.4
-``st_wm_run_start``        ``bw_slice_table.st_wm_run_start``        718.6    ``bw_link_rx.st_rx_run_start``              834     115.4
-``st_wm_run_start``        ``bw_slice_table.st_wm_run_start``        718.6    ``bw_watermark.st_wm_run_start``            834     115.4
-``st_wm_running``          ``bw_slice_table.st_wm_running``          300.4    ``bw_watermark.st_wm_running``              834     533.6
+``rtr_adm_armed_hold``     ``bw_hit_router.rtr_adm_armed_hold``      204.6    ``bw_admission.rtr_adm_armed_hold``         556     351.4
+``rtr_adm_waiting``        ``bw_hit_router.rtr_adm_waiting``         178.2    ``bw_admission.rtr_adm_waiting``            556     377.8
+``rtr_mon_event``          ``bw_hit_router.rtr_mon_event``           188.6    ``bw_monitor.rtr_mon_event``                556     367.4
+``rtr_mon_valid``          ``bw_hit_router.rtr_mon_valid``           155.6    ``bw_monitor.rtr_mon_valid``                556     400.4
+``rtr_pa_item``            ``bw_hit_router.rtr_pa_item``             235.7    ``bw_page_assembly.rtr_pa_item``            556     320.3
+``rtr_pa_valid``           ``bw_hit_router.rtr_pa_valid``            239.9    ``bw_page_assembly.rtr_pa_valid``           556     316.1
+``rtr_rx_ready``           ``bw_hit_router.rtr_rx_ready``            443.2    ``bw_link_rx.rtr_rx_ready``                 834     390.8
+``rtr_st_beyond_tag``      ``bw_hit_router.rtr_st_beyond_tag``       167.8    ``bw_slice_table.rtr_st_beyond_tag``        556     388.2
+``rtr_st_beyond``          ``bw_hit_router.rtr_st_beyond``           153.7    ``bw_slice_table.rtr_st_beyond``            556     402.3
+``rtr_st_close_ready``     ``bw_hit_router.rtr_st_close_ready``      500.9    ``bw_slice_table.rtr_st_close_ready``       834     333.1
+``rtr_st_depth_hold``      ``bw_hit_router.rtr_st_depth_hold``       176.8    ``bw_slice_table.rtr_st_depth_hold``        556     379.2
+``rtr_st_drop_busy``       ``bw_hit_router.rtr_st_drop_busy``        454.3    ``bw_slice_table.rtr_st_drop_busy``         834     379.7
+``rtr_st_drop_time``       ``bw_hit_router.rtr_st_drop_time``        241.2    ``bw_slice_table.rtr_st_drop_time``         556     314.8
+``rtr_st_drop_valid``      ``bw_hit_router.rtr_st_drop_valid``       227.1    ``bw_slice_table.rtr_st_drop_valid``        556     328.9
+``rtr_st_far``             ``bw_hit_router.rtr_st_far``              149.6    ``bw_slice_table.rtr_st_far``               556     406.4
+``rtr_st_open_ready``      ``bw_hit_router.rtr_st_open_ready``       446.6    ``bw_slice_table.rtr_st_open_ready``        834     387.4
+``rtr_wm_time``            ``bw_hit_router.rtr_wm_time``             234.1    ``bw_watermark.rtr_wm_time``                556     321.9
+``rtr_wm_valid``           ``bw_hit_router.rtr_wm_valid``            161.5    ``bw_watermark.rtr_wm_valid``               556     394.5
+``rx_adm_level``           ``bw_link_rx.rx_adm_level``               164.8    ``bw_admission.rx_adm_level``               556     391.2
+``rx_mon_counters``        ``bw_link_rx.rx_mon_counters``            197.4    ``bw_monitor.rx_mon_counters``              556     358.6
+``rx_mon_events``          ``bw_link_rx.rx_mon_events``              240.0    ``bw_monitor.rx_mon_events``                556     316.0
+``rx_rtr_item``            ``bw_link_rx.rx_rtr_item``                585.5    ``bw_hit_router.rx_rtr_item``               1278    692.5
+``rx_rtr_overflow``        ``bw_link_rx.rx_mon_events``              240.0    ``bw_hit_router.rx_rtr_overflow``           556     316.0
+``rx_rtr_valid``           ``bw_link_rx.rx_rtr_valid``               386.7    ``bw_hit_router.rx_rtr_valid``              556     169.3
+``rx_wm_activity``         ``bw_link_rx.rx_wm_activity``             337.5    ``bw_watermark.rx_wm_activity``             556     218.5
+``rx_wm_age``              ``bw_link_rx.rx_wm_age``                  172.3    ``bw_watermark.rx_wm_age``                  556     383.7
+``rx_wm_capture``          ``bw_link_rx.rx_wm_capture``              142.5    ``bw_watermark.rx_wm_capture``              556     413.5
+``st_adm_active``          ``bw_slice_table.st_adm_active``          380.8    ``bw_admission.st_adm_active``              834     453.2
+``st_adm_drainable``       ``bw_slice_table.st_adm_drainable``       715.9    ``bw_admission.st_adm_drainable``           834     118.1
+``st_adm_drop_ahead``      ``bw_slice_table.st_adm_drop_ahead``      235.3    ``bw_admission.st_adm_drop_ahead``          556     320.7
+``st_adm_forced``          ``bw_slice_table.st_adm_forced``          169.0    ``bw_admission.st_adm_forced``              834     665.0
+``st_adm_free_slots``      ``bw_slice_table.st_adm_free_slots``      408.6    ``bw_admission.st_adm_free_slots``          834     425.4
+``st_adm_set``             ``bw_slice_table.st_adm_set``             248.1    ``bw_admission.st_adm_set``                 556     307.9
+``st_adm_truncated``       ``bw_slice_table.st_adm_truncated``       162.8    ``bw_admission.st_adm_truncated``           834     671.2
+``st_bm_rel_valid``        ``bw_slice_table.st_bm_rel_valid``        238.9    ``bw_buffer_mgr.st_bm_rel_valid``           556     317.1
+``st_bm_rel``              ``bw_slice_table.st_bm_rel``              281.8    ``bw_buffer_mgr.st_bm_rel``                 556     274.2
+``st_cfg_arm_accepted``    ``bw_slice_table.st_cfg_arm_accepted``    161.9    ``bw_config.st_cfg_arm_accepted``           834     672.1
+``st_cfg_arm_accepted``    ``bw_slice_table.st_cfg_arm_accepted``    161.9    ``bw_hit_router.st_cfg_arm_accepted``       556     394.1
+``st_cfg_arm_done``        ``bw_slice_table.st_cfg_arm_done``        139.8    ``bw_config.st_cfg_arm_done``               834     694.2
+``st_cfg_arm_done``        ``bw_slice_table.st_cfg_arm_done``        139.8    ``bw_hit_router.st_cfg_arm_done``           556     416.2
+``st_cfg_arm_reason``      ``bw_slice_table.st_cfg_arm_reason``      260.0    ``bw_config.st_cfg_arm_reason``             834     574.0
+``st_cfg_status``          ``bw_slice_table.st_cfg_status``          221.2    ``bw_config.st_cfg_status``                 834     612.8
+``st_cfg_trig_busy``       ``bw_slice_table.st_cfg_trig_busy``       209.1    ``bw_config.st_cfg_trig_busy``              834     624.9
+``st_fmt_done_valid``      ``bw_slice_table.st_fmt_done_valid``      140.4    ``bw_formatter.st_fmt_done_valid``          556     415.6
+``st_fmt_done``            ``bw_slice_table.st_fmt_done``            219.4    ``bw_formatter.st_fmt_done``                556     336.6
+``st_fmt_view``            ``bw_slice_table.st_fmt_view``            265.7    ``bw_formatter.st_fmt_view``                556     290.3
+``st_mon_latency_ticks``   ``bw_slice_table.st_mon_latency_ticks``   207.9    ``bw_monitor.st_mon_latency_ticks``         556     348.1
+``st_mon_latency_valid``   ``bw_slice_table.st_mon_latency_valid``   154.2    ``bw_monitor.st_mon_latency_valid``         556     401.8
+``st_rtr_armed_mask``      ``bw_slice_table.st_rtr_armed_mask``      424.5    ``bw_hit_router.st_rtr_armed_mask``         834     409.5
+``st_rtr_close_slot``      ``bw_slice_table.st_rtr_close_slot``      317.8    ``bw_hit_router.st_rtr_close_slot``         556     238.2
+``st_rtr_close_valid``     ``bw_slice_table.st_rtr_close_valid``     223.5    ``bw_hit_router.st_rtr_close_valid``        556     332.5
+``st_rtr_drop_waiting``    ``bw_slice_table.st_rtr_drop_waiting``    186.1    ``bw_hit_router.st_rtr_drop_waiting``       556     369.9
+``st_rtr_next_mask``       ``bw_slice_table.st_rtr_next_mask``       413.2    ``bw_hit_router.st_rtr_next_mask``          556     142.8
+``st_rtr_open_valid``      ``bw_slice_table.st_rtr_open_valid``      255.9    ``bw_hit_router.st_rtr_open_valid``         556     300.1
+``st_rtr_open``            ``bw_slice_table.st_rtr_open``            243.2    ``bw_hit_router.st_rtr_open``               556     312.8
+``st_rtr_run_start_time``  ``bw_slice_table.st_rtr_run_start_time``  183.3    ``bw_hit_router.st_rtr_run_start_time``     556     372.7
+``st_rtr_running``         ``bw_slice_table.st_rtr_running``         217.5    ``bw_hit_router.st_rtr_running``            834     616.5
+``st_rtr_started``         ``bw_slice_table.st_rtr_started``         285.8    ``bw_hit_router.st_rtr_started``            556     270.2
+``st_rtr_window_tag``      ``bw_slice_table.st_rtr_window_tag``      220.3    ``bw_hit_router.st_rtr_window_tag``         556     335.7
+``st_trig_ev_ready``       ``bw_slice_table.st_trig_ev_ready``       828.0    ``bw_trigger_matcher.st_trig_ev_ready``     834     6.0
+``st_trig_keep_id``        ``bw_slice_table.st_trig_keep_id``        287.3    ``bw_trigger_matcher.st_trig_keep_id``      556     268.7
+``st_trig_look``           ``bw_slice_table.st_trig_look``           253.6    ``bw_trigger_matcher.st_trig_look``         556     302.4
+``st_trig_running``        ``bw_slice_table.st_trig_running``        217.0    ``bw_trigger_matcher.st_trig_running``      834     617.0
+``st_trig_start``          ``bw_slice_table.st_trig_start``          653.9    ``bw_trigger_matcher.st_trig_start``        834     180.1
+``st_us_rec_valid``        ``bw_slice_table.st_us_rec_valid``        453.9    ``bw_uplink_sched.st_us_rec_valid``         556     102.1
+``st_us_rec``              ``bw_slice_table.st_us_rec``              364.2    ``bw_uplink_sched.st_us_rec``               556     191.8
+``st_wm_cand_valid``       ``bw_slice_table.st_wm_cand_valid``       570.1    ``bw_watermark.st_wm_cand_valid``           834     263.9
+``st_wm_cand``             ``bw_slice_table.st_wm_cand``             639.5    ``bw_watermark.st_wm_cand``                 1278    638.5
+``st_wm_oldest_valid``     ``bw_slice_table.st_wm_oldest_valid``     649.0    ``bw_watermark.st_wm_oldest_valid``         834     185.0
+``st_wm_oldest``           ``bw_slice_table.st_wm_oldest``           718.8    ``bw_watermark.st_wm_oldest``               834     115.2
+``st_wm_run_start``        ``bw_slice_table.st_wm_run_start``        659.7    ``bw_link_rx.st_rx_run_start``              834     174.3
+``st_wm_run_start``        ``bw_slice_table.st_wm_run_start``        659.7    ``bw_watermark.st_wm_run_start``            834     174.3
+``st_wm_running``          ``bw_slice_table.st_wm_running``          217.6    ``bw_watermark.st_wm_running``              834     616.4
 ``tbase_local_time``       ``bw_timebase.tbase_local_time``          283.3    ``bw_link_rx.tbase_rx_local_time``          834     550.7
 ``tbase_local_time``       ``bw_timebase.tbase_local_time``          283.3    ``bw_slice_table.tbase_st_local_time``      834     550.7
 ``tbase_local_time``       ``bw_timebase.tbase_local_time``          283.3    ``bw_trigger_matcher.tbase_local_time``     834     550.7
@@ -575,8 +596,8 @@ Signal                     Driver                                    Arrival  Re
 ``tbase_trig_time``        ``bw_timebase.tbase_trig_time``           130.9    ``bw_trigger_matcher.tbase_trig_time``      556     425.1
 ``tbase_trig_valid``       ``bw_timebase.tbase_trig_valid``          131.9    ``bw_trigger_matcher.tbase_trig_valid``     556     424.1
 ``trig_mon_events``        ``bw_trigger_matcher.trig_mon_events``    992.5    ``bw_monitor.trig_mon_events``              1278    285.5
-``trig_st_ev``             ``bw_trigger_matcher.trig_st_ev``         206.8    ``bw_slice_table.trig_st_ev``               556     349.2
 ``trig_st_ev_valid``       ``bw_trigger_matcher.trig_st_ev_valid``   196.6    ``bw_slice_table.trig_st_ev_valid``         556     359.4
+``trig_st_ev``             ``bw_trigger_matcher.trig_st_ev``         206.8    ``bw_slice_table.trig_st_ev``               556     349.2
 ``trig_st_floor``          ``bw_trigger_matcher.trig_st_floor``      199.2    ``bw_slice_table.trig_st_floor``            556     356.8
 ``trig_st_look_id``        ``bw_trigger_matcher.trig_st_look_id``    274.5    ``bw_slice_table.trig_st_look_id``          556     281.5
 ``us_fmt_rec``             ``bw_uplink_sched.us_fmt_rec``            615.7    ``bw_formatter.us_fmt_rec``                 834     218.3
@@ -592,9 +613,9 @@ Signal                     Driver                                    Arrival  Re
 ``wm_st_close_id``         ``bw_watermark.wm_st_close_id``           142.7    ``bw_slice_table.wm_st_close_id``           556     413.3
 ``wm_st_close_valid``      ``bw_watermark.wm_st_close_valid``        147.6    ``bw_slice_table.wm_st_close_valid``        556     408.4
 ``wm_st_dead_mask``        ``bw_watermark.wm_st_dead_mask``          356.6    ``bw_slice_table.wm_st_dead_mask``          556     199.4
-``wm_st_forecast``         ``bw_watermark.wm_st_forecast``           161.6    ``bw_slice_table.wm_st_forecast``           556     394.4
 ``wm_st_forecast_id``      ``bw_watermark.wm_st_forecast_id``        152.8    ``bw_slice_table.wm_st_forecast_id``        556     403.2
 ``wm_st_forecast_valid``   ``bw_watermark.wm_st_forecast_valid``     140.8    ``bw_slice_table.wm_st_forecast_valid``     556     415.2
+``wm_st_forecast``         ``bw_watermark.wm_st_forecast``           161.6    ``bw_slice_table.wm_st_forecast``           556     394.4
 =========================  ========================================  =======  ==========================================  ======  ======
 
 .. end generated budget table
@@ -675,16 +696,16 @@ every unit layout in the build folder. Slacks, trees and clock latencies are in 
 ======================  =====================  ==================  ===============  ===========  ========  =======  ========  =======  ===  ===========  ==============  ===================  ========  ======  ===========
 Unit                    Cells after synthesis  Cells after layout  Cell area (um²)  Utilization  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Own tree WC  Routed clk_top  Routed clk_top_hold  Sign-off  Proof   Reset check
 ======================  =====================  ==================  ===============  ===========  ========  =======  ========  =======  ===  ===========  ==============  ===================  ========  ======  ===========
-``bw_admission``        923                    1,452               173.0            63.4%        378.8     51.5     309.3     30.5     0    624.7        793.9           486.9                passes    proved  passes
+``bw_admission``        1,027                  1,670               196.6            65.0%        375.6     52.3     302.0     31.5     0    638.8        788.7           475.4                passes    proved  passes
 ``bw_apb_bridge``       569                    867                 107.5            62.7%        701.1     40.1     774.7     24.1     0    80.1         795.6           755.9                passes    proved  passes
 ``bw_buffer_mgr``       70,765                 200,332             236,230.8        36.4%        131.6     56.4     56.5      16.5     0    659.8        709.1           474.0                passes    proved  passes
-``bw_config``           3,706                  4,937               654.8            57.9%        179.7     42.1     189.9     33.9     0    669.8        792.0           464.8                passes    proved  passes
+``bw_config``           3,733                  4,973               655.7            57.4%        166.0     42.0     200.1     34.4     0    671.8        794.0           464.5                passes    proved  passes
 ``bw_formatter``        40,398                 46,195              6,624.9          53.7%        170.5     52.6     201.2     28.3     0    667.5        781.3           462.4                passes    proved  passes
-``bw_hit_router``       36,781                 45,042              6,137.7          55.5%        111.8     44.5     19.0      24.3     0    664.1        784.2           462.1                passes    proved  passes
-``bw_link_rx``          15,686                 17,868              2,483.9          53.8%        354.6     49.6     313.5     31.8     0    669.8        783.8           460.1                passes    proved  passes
+``bw_hit_router``       38,271                 46,773              6,371.6          55.3%        105.9     41.2     20.2      27.9     0    672.0        785.0           461.7                passes    proved  passes
+``bw_link_rx``          8,948                  10,563              1,684.5          53.7%        395.4     45.0     341.9     23.4     0    640.4        785.3           476.3                passes    proved  passes
 ``bw_monitor``          36,142                 45,852              7,103.9          55.4%        148.2     14.9     41.8      28.2     0    673.8        779.4           455.7                passes    proved  passes
 ``bw_page_assembly``    93,676                 111,054             15,692.1         54.7%        117.7     72.1     198.3     33.5     0    668.8        803.6           476.0                passes    proved  passes
-``bw_slice_table``      64,365                 78,607              11,017.5         55.4%        6.7       48.8     137.0     28.8     0    670.4        787.9           468.0                passes    proved  passes
+``bw_slice_table``      64,279                 78,805              11,012.9         55.4%        5.0       48.1     129.4     26.0     0    667.6        791.5           465.5                passes    proved  passes
 ``bw_timebase``         975                    1,355               169.5            59.7%        102.6     43.5     240.4     31.2     0    616.7        794.8           491.1                passes    proved  passes
 ``bw_trigger_matcher``  16,601                 19,230              2,778.6          54.1%        105.5     22.0     179.6     29.5     0    672.0        780.7           457.8                passes    proved  passes
 ``bw_uplink_sched``     1,869                  2,510               317.9            58.7%        39.3      44.9     76.7      27.6     0    646.1        786.7           471.1                passes    proved  passes
@@ -693,11 +714,16 @@ Unit                    Cells after synthesis  Cells after layout  Cell area (um
 
 .. end generated results table
 
-The table was generated from layouts of this release's RTL by one
-``make pnr`` over all 14 units. In this release the RTL of page assembly,
-the buffer manager, the router and the slice table changed, and so did the
-constraints of the router and the slice table, which budget the far slide
-request.
+The table comes from two runs. The rows of admission control, the
+configuration unit, the router, the link receiver and the slice table were
+generated from layouts of this release's RTL, one ``make pnr UNIT=<unit>``
+each. In this release the link receiver's buffer moved into a register file
+of 128 entries, the configuration unit's validation counts that buffer as
+8 pages, and the RTL and constraints of admission control, the router and
+the slice table gained the ports of the HOLD close gate and of the armed
+HOLD heads. The other nine rows come from the earlier ``make pnr`` over all
+14 units, and the RTL and constraints of those units have not changed
+since.
 
 Every unit of ``PNR_UNITS`` routed every net with no DRC violation, met
 setup and hold at both corners, was proved equal to its RTL, and passed the
@@ -709,19 +735,29 @@ or the budgets move with it. The small units fill more of their core than
 the 50% asked for, because the tap cells and the port buffers are a larger
 share of a small die.
 
-The budget check between units ran over the layouts of all 14 units of
-this release (``make pnr``) and found 11 signals below the wire allowance,
-13 failures because ``us_fmt_start_valid`` also reaches the slice table as
-``us_st_start_lane`` and ``st_wm_run_start`` reaches both the receivers and
-the tracker. No signal arrives after its budget. Most of them pass through
+The budget check between units was last run over the five units laid out
+in this release, with ``UNIT`` naming them as in ``make pnr``. It checked
+the 145 rows of the 136 signals that one of the five drives or receives.
+The 103 rows driven by the five come from their new layouts. The other 42
+rows are driven by units that were not laid out in that run, so the check
+failed them for want of a valid arrival, and the table keeps their arrivals
+from the earlier run over all 14 units. With those rows, 10 signals are
+below the wire allowance, 11 failures because ``us_fmt_start_valid`` also
+reaches the slice table as ``us_st_start_lane``. No signal arrives after
+its budget. Most of them pass through
 a unit from one of its inputs to an output in the same cycle, so the
 arrival includes the input budget, which the third-of-a-cycle register
 class made 139 ps later. For the signals that also failed with earlier
 layouts, the path and the side that forms it were traced on those layouts,
 and no class fits both the driver's arrival with the wire allowance and the
 receiver's own path from the port, so each needs an RTL change (a flop on
-one side of the port). The paths of ``st_adm_drainable``, ``st_trig_start``,
-``st_wm_oldest_valid`` and ``st_wm_run_start`` were not traced.
+one side of the port). The path of ``st_adm_drainable`` was not traced.
+``st_rtr_next_mask`` and ``st_us_rec_valid`` are new in the list. Each
+leaves a flop of the slice table (``u_commit.next_set_q`` and
+``u_slots.rec_valid_q``) that also drives logic inside the unit, and
+reaches the port behind three or four buffers of that fan-out, where the
+earlier layout had them at 261.7 and 261.3 ps. ``st_trig_start``,
+``st_wm_oldest_valid`` and ``st_wm_run_start`` now meet the allowance.
 
 .. list-table:: Signals below the wire allowance (``make pnr``, ps at WC)
    :header-rows: 1
@@ -737,24 +773,23 @@ one side of the port). The paths of ``st_adm_drainable``, ``st_trig_start``,
      - 708.8 / 834
      - Page assembly's take logic, in a loop of one cycle through both units
    * - ``st_adm_drainable``
-     - 706.2 / 834
+     - 715.9 / 834
      - Not traced
+   * - ``st_rtr_next_mask``
+     - 413.2 / 556
+     - ``u_commit.next_set_q`` through the buffers of its fan-out inside
+       the slice table
    * - ``st_trig_ev_ready``
-     - 826.3 / 834
+     - 828.0 / 834
      - The slice table's logic, from the tracker's forecast flops through
        ``wm_st_forecast_id``
-   * - ``st_trig_start``
-     - 719.3 / 834
-     - Not traced
+   * - ``st_us_rec_valid``
+     - 453.9 / 556
+     - ``u_slots.rec_valid_q`` through the buffers of its fan-out inside
+       the slice table
    * - ``st_wm_oldest``
-     - 733.4 / 834
+     - 718.8 / 834
      - The slice table's logic, from ``u_window.oldest_id_q``
-   * - ``st_wm_oldest_valid``
-     - 698.6 / 834
-     - Not traced
-   * - ``st_wm_run_start`` to the receivers and the tracker
-     - 718.6 / 834
-     - Not traced
    * - ``us_fmt_start_valid`` to the formatter lanes and the slice table
      - 750.5 / 834
      - The scheduler's lane pick, from the slice table's record flops
@@ -843,8 +878,8 @@ last page and its descriptor arrive as one write.
    * - Test
      - Result
    * - ``tb_gls_stream``
-     - Passes on the netlist of the final RTL. 10 records and 1,183 hits
-       match the model, in 57 s of run time on a loaded machine.
+     - Passes on the netlist of this release's RTL. 10 records and 1,191
+       hits match the model, in 43 s of run time.
    * - ``tb_gls_reset``
      - Passes. Every control output is known from the release of reset on,
        and the identity read returns its value.
