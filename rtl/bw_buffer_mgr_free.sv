@@ -149,6 +149,8 @@ module bw_buffer_mgr_free
   page_count_t free_taken_pick;
   page_count_t free_spliced_pick;
   page_count_t splice_done_pages;
+  page_count_t used_base;
+  page_count_t [2**PushCountW-1:0] used_pushed;
 
   // Route chase results
   always_comb begin
@@ -603,6 +605,14 @@ module bw_buffer_mgr_free
     end
   end
 
+  // Form the used count for each push count beside the chase results, so the late push count
+  // only selects one
+  assign used_base = used_q - splice_done_pages - poison_pages;
+
+  for (genvar pushed = 0; pushed < 2 ** PushCountW; pushed++) begin : g_used_pushed
+    assign used_pushed[pushed] = used_base + page_count_t'(pushed);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       used_q <= '0;
@@ -613,7 +623,7 @@ module bw_buffer_mgr_free
       free_q <= page_count_t'(Pages);
       lost_q <= '0;
     end else begin
-      used_q <= used_q + page_count_t'(push_count) - splice_done_pages - poison_pages;
+      used_q <= used_pushed[push_count];
       free_q <= bank_free_splice_req_grant ? free_spliced_pick : free_taken_pick;
       lost_q <= lost_q + abandon_pages_q + poison_pages;
     end
