@@ -25,7 +25,7 @@ Unit tests
    * - ``tb_link_rx``
      - Every frame error, lock and loss of lock, overflow under
        back-pressure, hits, idles and rollbacks that meet a router take in
-       the cycle they are checked at 38, 39 and 40 of 40 entries, timestamp
+       the cycle they are checked at 126, 127 and 128 of 128 entries, timestamp
        regression and plausibility, a 24-bit wrap, a link resuming after
        12,000,000 ticks of silence, and a reset in mid-frame.
    * - ``tb_router``
@@ -258,11 +258,16 @@ line of ``dv/tests.list`` for each seed (``<name>_seed2``,
 ``tb_top_hold_unmasked``, ``tb_top_hold_long_silence``,
 ``tb_top_hold_partial_silence``, ``tb_top_hold_addback_near``,
 ``tb_top_hold_addback_far``, ``tb_top_hold_jump_commit``,
+``tb_top_hold_silence_catchup``, ``tb_top_hold_silence_catchup_dead``,
+``tb_top_hold_jump_catchup``, ``tb_top_hold_worst_burst``,
+``tb_top_hold_dead_resume_xoff``, ``tb_top_hold_replay_sparse``,
+``tb_top_hold_truncate_epoch_catchup``, ``tb_top_truncate_long_jump``,
 ``tb_top_readmit_hold``,
 ``tb_top_readmit_truncate``, ``tb_top_reconfig``, ``tb_top_truncate``, and
 the triggered-mode tests ``tb_top_trig_hold_bound``,
 ``tb_top_trig_overload``, ``tb_top_trig_page_cut``, ``tb_top_trig_rate`` and
-``tb_top_trig_throughput``.
+``tb_top_trig_throughput``. ``tb_top_hold_jump_catchup_two_uplinks`` runs at
+seeds 1 to 4, because the loss it covers showed at one seed in four.
 
 The tests below run at one seed, because one seed decides each of them for
 the reason given.
@@ -659,7 +664,7 @@ with it.
        in XOFF the held slices fill the buffer to ``HIGH`` 5,000, overload
        holds every link, and the pages sampled over the next three slices
        must stay at or below ``HIGH`` plus the headroom of check 4 and the
-       ready queue (5,256), with no slice truncated.
+       ready queue (5,376), with no slice truncated.
    * - ``tb_top_trig_page_cut``
      - A triggered slice truncated for want of a page. Under TRUNCATE with
        depth 16 and ``HIGH`` at the limit of check 4, the slices open when
@@ -707,7 +712,7 @@ slice truncated that way may show, on each link, the hits placed before the
 truncation, and those must be the first of its hits in arrival order. When
 OVERLOAD_ENTRIES reads zero at the end of a run, the events and hit
 outcomes are judged again without the allowances of overload, so the close
-flags are then held to the 506-cycle allowance alone, as H7 always is.
+flags are then held to the 1,562-cycle allowance alone, as H7 always is.
 
 
 Cut-through dispatch
@@ -748,7 +753,7 @@ clause.
        8,256 ticks at 120,000 cycles
    * - Waiting for the silent link
      - The previous limit, and the specification's bound: the model's close
-       (within 25 cycles of a watermark close, or 506 cycles of a depth
+       (within 25 cycles of a watermark close, or 1,562 cycles of a depth
        close), then the record's largest block and the four trailer beats at
        3.75 cycles a beat, plus 200 cycles for the flush and the lane's
        reads. A record that started before the close may end instead at its
@@ -810,13 +815,13 @@ The admission tests print how many early records a forced close or a late
 truncation met. In ``tb_top_adm_close_fill_truncate`` a forced close meets
 early records, and the scoreboard checks them as any other.
 ``tb_top_adm_late_truncate`` runs one open slice of 4,096 ticks at full
-load under TRUNCATE, with LOW 6,200 and HIGH 7,900. The slice's record
+load under TRUNCATE, with LOW 6,200 and HIGH 7,800. The slice's record
 starts early while the record of the slice before it still drains, so no
 forced close comes, and the buffer runs out under the started record. The
 test requires at least one slice truncated after its record started, with
 T1, T4 and the per-link counters as above. With a window of one no block
 has left by then. ``tb_top_adm_late_blocks`` covers that case with
-2,048-tick slices, a window of two, LOW 6,300 and HIGH 7,900, and link 23
+2,048-tick slices, a window of two, LOW 6,300 and HIGH 7,800, and link 23
 1,900 ticks behind the others at three quarters of full load, so a slice
 stays open while the blocks of the links that have passed its end leave.
 Once three blocks of a record have started, every uplink goes into XOFF and
@@ -844,7 +849,7 @@ must read clear, and STATUS bit 17 is judged the same way, because a hold
 pulse can be shorter than one read. The monitor counts a link as
 waiting by the next slice's, an open slice's and an armed commit's masks
 when it bounds how long overload may last. A link held when overload clears
-may stay held for up to 480 cycles while its receiver drains, and no link
+may stay held for up to 1,536 cycles while its receiver drains, and no link
 may be newly raised then.
 
 .. list-table::
@@ -902,10 +907,10 @@ may be newly raised then.
        the window reaches the target. Before the change overload read clear
        with the window 25 slices short of the target.
    * - ``tb_top_hold_release_burst``
-     - HOLD, 256-tick slices, window 2, links sending an idle every 4
+     - HOLD, 256-tick slices, window 2, links sending an idle every 2
        ticks. Every uplink is in XOFF until the next slice cannot open, and
-       is released 140 ticks into it, with at least 26 idles waiting in
-       every receiver. In the cycle each link's hold falls its front end
+       is released 246 ticks into it, with about 123 idles waiting in every
+       receiver of 128 entries. In the cycle each link's hold falls its front end
        sends the largest burst the specification allows, a 16-hit and a
        4-hit frame at one word per cycle. Hold must outlast overload in at
        least one STATUS read, every burst hit must be placed, and no
@@ -983,6 +988,65 @@ may be newly raised then.
    * - ``tb_top_hold_backlog_truncate``
      - The same stalls under TRUNCATE. Every truncated slice must be allowed
        by the admission monitor, and no frame may be lost.
+   * - ``tb_top_hold_silence_catchup``, ``tb_top_hold_silence_catchup_dead``
+     - Under HOLD with 16-tick slices and window 8, 24 links at 0.6 hits
+       per tick 3 to 20 ticks behind obey ``fe_hold`` at the last of 60
+       ticks. After 200 ticks every front end sends what it holds and stays
+       silent for 4,800 ticks (300 slices) while local time runs on, then
+       resumes. With ``LINK_TIMEOUT`` 120,000 no link dies, and with 26,524
+       every link is dead when it resumes. The window must stand still in
+       the silence and then catch up, and every link must be held while it
+       waits. No frame may be lost to a full receiver, OVERFLOWS may count
+       idles only, and every hit must be placed or be stale where the
+       depth-close allowance lets it.
+   * - ``tb_top_hold_jump_catchup``, ``tb_top_hold_jump_catchup_two_uplinks``
+     - Under HOLD with 16-tick slices and window 16 on four uplinks, or
+       64-tick slices and window 8 on two, front ends 3 to 8 ticks behind
+       obey ``fe_hold`` at the last of 80 ticks and keep the hits made while
+       held. After 512 ticks one TIME message moves local time and the front
+       ends 4,500 ticks on while every front end pauses for six cycles. The
+       same checks.
+   * - ``tb_top_hold_worst_burst``
+     - The worst case the specification allows for a waiting link. Link 5
+       runs at the full word rate in frames of 16 hits and recovers its
+       burst credit before an 8,000-tick TIME jump. As its first items of
+       the new time reach the block it sends 24 words at one word per
+       cycle, and its last hit word goes out 78 to 80 ticks after its
+       ``fe_hold`` rose. The other links pause for 40 ticks after the jump,
+       so that no other wait and no slot-ring overload raises the hold
+       first. The burst, a hold that rises after the first word and the
+       full reaction are required, with the same checks.
+   * - ``tb_top_hold_dead_resume_xoff``
+     - RX-1. HOLD, 64-tick slices, window 8, ``LINK_TIMEOUT`` 26,524. Every
+       link sends only idles, one every 4 ticks, and link 5 is silent from
+       START until tick 5,000, when it resumes at 0.6 hits per tick. Every
+       uplink is in XOFF from tick 2,000 for 12,000 ticks. Link 5 must be
+       dead before the stall and held after it resumes, and every one of its
+       hits must be placed with OVERFLOWS counting idles only.
+   * - ``tb_top_hold_replay_sparse``
+     - RX-4. HOLD, 16-tick slices, window 8, ``LINK_TIMEOUT`` 120,000, every
+       front end sending an idle every 8 ticks and obeying ``fe_hold`` at
+       the last of 60 ticks. Every link is silent for 600 slices, so every
+       link is dead when it resumes. Link 0 then sends 0.8 hits per tick,
+       link 1 idles only and the others 0.6 hits per tick. No hit may be
+       counted STALE, and no frame may be lost.
+   * - ``tb_top_hold_truncate_epoch_catchup``
+     - RX-2. HOLD, 16-tick slices, window 8, an idle every 8 ticks. A commit
+       switches to TRUNCATE four slices on, a commit back to HOLD is armed
+       400 slices after that, and with the window 13 slices into the
+       TRUNCATE epoch one TIME message moves local time and the front ends
+       8,000 ticks on. No frame may be lost to a full receiver, and every
+       hit must be placed, or counted TRUNCATED in a flagged slice.
+   * - ``tb_top_truncate_long_jump``
+     - RX-3. TRUNCATE, 16-tick slices, window 8, uplinks at line rate, an
+       idle every 8 ticks, and a TIME jump of 9,000 ticks. No frame may be
+       lost to a full receiver, and every hit must be placed, or counted
+       TRUNCATED in a flagged slice within one run of truncated slices per
+       overload entry.
+
+In all of these every front end must keep to the Word format, with at most
+24 words above one a tick, and send no hit word more than 80 ticks after its
+``fe_hold`` rose.
 
 Gate-level tests
 ----------------
