@@ -456,6 +456,21 @@ module tb_top_hold_truncate_epoch_catchup;
   ) test ();
 endmodule
 
+// The same with one open slice, so that the slot ring stays clear of its
+// reserve and no overload comes to drop the waiting hits under TRUNCATE
+module tb_top_hold_truncate_epoch_one_slice;
+  bw_hold_catchup_test #(
+      .Name("tb_top_hold_truncate_epoch_one_slice"),
+      .Window(1),
+      .IdleTicks(8),
+      .LatencyMax(8),
+      .ReactionTicks(80),
+      .RunTicks(512),
+      .TruncateEpochSlices(400),
+      .JumpTicks(8000)
+  ) test ();
+endmodule
+
 // The uplinks at the serializer's line rate pace the empty closes
 module tb_top_truncate_long_jump;
   bw_hold_catchup_test #(
@@ -463,6 +478,19 @@ module tb_top_truncate_long_jump;
       .BeatsPer15(4),
       .IdleTicks(8),
       .Truncate(1'b1),
+      .LatencyMax(8),
+      .ReactionTicks(80),
+      .RunTicks(512),
+      .JumpTicks(9000)
+  ) test ();
+endmodule
+
+module tb_top_truncate_long_jump_one_slice;
+  bw_hold_catchup_test #(
+      .Name("tb_top_truncate_long_jump_one_slice"),
+      .Truncate(1'b1),
+      .Window(1),
+      .IdleTicks(8),
       .LatencyMax(8),
       .ReactionTicks(80),
       .RunTicks(512),
