@@ -909,7 +909,7 @@ may be newly raised then.
    * - ``tb_top_hold_release_burst``
      - HOLD, 256-tick slices, window 2, links sending an idle every 2
        ticks. Every uplink is in XOFF until the next slice cannot open, and
-       is released 246 ticks into it, with about 123 idles waiting in every
+       is released 220 ticks into it, with about 110 idles waiting in every
        receiver of 128 entries. In the cycle each link's hold falls its front end
        sends the largest burst the specification allows, a 16-hit and a
        4-hit frame at one word per cycle. Hold must outlast overload in at

@@ -10,7 +10,7 @@ module tb_top_hold_release_burst;
   localparam bit [31:0] FirstId = 32'd1200;
   localparam tb_time_t StartTime = 48'h0000_0C00_0000;
   localparam int unsigned IdleTicks = 2;
-  localparam int unsigned FillTicks = 246;
+  localparam int unsigned FillTicks = 220;
   localparam int unsigned FrameHits[2] = '{16, 4};
   localparam int unsigned BurstHits = 20;
 
@@ -84,6 +84,7 @@ module tb_top_hold_release_burst;
     longint unsigned released_cycle;
     bit [31:0] status;
     int unsigned hold_kept_reads;
+    int unsigned status_reads;
     longint unsigned blocked_words[24];
     static longint unsigned fewest_waiting = 1000;
     bit [31:0] newest;
@@ -126,8 +127,9 @@ module tb_top_hold_release_burst;
              newest + 1, blocked_start);
     bw_report::check(adm.hold_rises != 0, "fe_hold did not rise before the window stopped");
 
-    // Let the waiting idles fill the receivers to about 123 of their 128 entries,
-    // well inside the slice that cannot open. The full receivers keep every link
+    // Let the waiting idles fill the receivers to about 110 of their 128 entries,
+    // well inside the slice that cannot open, leaving room for the idles that
+    // come before the window moves again. The full receivers keep every link
     // held long after overload clears, and a hold that fell with the overload
     // would let a 24-word burst overflow them.
     while (env.clock.now < blocked_start) adm.run_ticks(1, 1);
@@ -149,13 +151,16 @@ module tb_top_hold_release_burst;
     released_cycle = env.clock.cycle;
     $display("[%0d] %s: XOFF released", env.clock.cycle, Name);
 
-    // Overload clears first, and hold stays up while the receivers drain
-    repeat (40) begin
+    // Overload clears first, and hold stays up while the receivers drain. Read
+    // STATUS until hold falls or a few reads have shown it kept.
+    status_reads = 0;
+    do begin
       env.rc.read(bw_adm_reg::Status, status);
+      status_reads++;
       if (status[17] && !status[16]) hold_kept_reads++;
-    end
-    $display("[%0d] %s: %0d of 40 STATUS reads show hold kept with overload clear",
-             env.clock.cycle, Name, hold_kept_reads);
+    end while (status[17] && hold_kept_reads < 8 && status_reads < 400);
+    $display("[%0d] %s: %0d of %0d STATUS reads show hold kept with overload clear",
+             env.clock.cycle, Name, hold_kept_reads, status_reads);
     bw_report::check(hold_kept_reads != 0, "hold never outlasted overload after the stall");
     adm.run_ticks(3 * SliceTicks, 100);
     watch_falls = 0;
