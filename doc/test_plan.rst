@@ -22,6 +22,14 @@ Unit tests
        against bitwise models, every single-bit and many double-bit SECDED
        errors, the two-grant arbiter's fairness, and the synchronizers. They
        run under both simulators.
+   * - ``tb_bw_ram_2p``
+     - The two-port RAM wrapper as flops (32 x 20), as one register-file
+       macro with four bits in flops beside it (128 x 68, the receiver
+       buffer) and as two rows of two macro columns (256 x 100), against a
+       behavioral model: the corners written with all ones and all zeros,
+       random writes and reads on both ports in one cycle at different
+       addresses, biased to macro and row boundaries, a reset halfway that
+       must keep the words, and every word read back.
    * - ``tb_link_rx``
      - Every frame error, lock and loss of lock, overflow under
        back-pressure, hits, idles and rollbacks that meet a router take in
@@ -36,6 +44,12 @@ Unit tests
        slices after a lock loss (CT-3), the far slide request, a close every
        4 cycles while a head waits far beyond the window, and 22 grant
        cycles between closes while a head does not wait, fresh or not. The
+       close gate: a crowded link whose head lies past the three oldest
+       slices must not raise it, and while link 0 drains 64 hits of the two
+       oldest slices with more than 12 entries left, far slides asked by
+       link 5 must take no close. At most 13 of link 0's hits may be stale
+       once the gate opens, none may be lost, and the window must then reach
+       link 5. The
        checker of the router's output buffer holds its credits, bounds and
        the order of every item, and no item of a slot follows its close
        token.
@@ -45,7 +59,11 @@ Unit tests
        window must ask for a slide when its link is in the next slice's mask
        or in the mask its own slice opens with, and never otherwise, and is
        counted MASKED or placed in the target slice once it opens as Hit
-       outcomes gives it.
+       outcomes gives it. A waiting head must be flagged to admission as in
+       an armed HOLD set exactly when the commit's policy is HOLD and the
+       head lies at or after the target's start, and a head that the target
+       search has not yet passed must be flagged until the search judges it
+       before the target.
    * - ``tb_page_assembly``
      - Page assembly alone, driven with items of a few links so that one link
        is often accepted in consecutive cycles: every outcome, page and chain,
@@ -73,6 +91,18 @@ Unit tests
        its early record waits, and a stop with several early records under
        way. Early records carry the chains final before the handover, and
        every one gets exactly one done event, the cycle after its flush.
+       A catch-up by depth closes, and the router's close gate raised in its
+       middle, which must stop the closes of a far credit within three
+       cycles and let the catch-up go on once it falls.
+   * - ``tb_admission``
+     - Admission control against a cycle model. Among its cases, a dead link
+       that waits under HOLD must be held after 64 waiting cycles, or at
+       once with more than 12 entries, without setting overload, must stay
+       held through an overload that comes and goes, and is left out of the
+       overload exemption with nothing to drain. Under a TRUNCATE newest
+       slice a waiting head flagged as in an armed HOLD set must be held by
+       the wait rule, a head not flagged must not, and the hold must follow
+       the flag and the receiver level when either changes.
    * - ``tb_watermark``
      - Every output in every cycle against a cycle model: ties in the
        minimum, a time equal to the slice end, a base move in the same
