@@ -292,7 +292,8 @@ line of ``dv/tests.list`` for each seed (``<name>_seed2``,
 ``tb_top_hold_jump_catchup``, ``tb_top_hold_worst_burst``,
 ``tb_top_hold_dead_resume_xoff``, ``tb_top_hold_replay_sparse``,
 ``tb_top_hold_truncate_epoch_catchup``, ``tb_top_truncate_long_jump``,
-``tb_top_readmit_hold``,
+``tb_top_hold_truncate_epoch_one_slice``,
+``tb_top_truncate_long_jump_one_slice``, ``tb_top_readmit_hold``,
 ``tb_top_readmit_truncate``, ``tb_top_reconfig``, ``tb_top_truncate``, and
 the triggered-mode tests ``tb_top_trig_hold_bound``,
 ``tb_top_trig_overload``, ``tb_top_trig_page_cut``, ``tb_top_trig_rate`` and
@@ -1073,6 +1074,13 @@ may be newly raised then.
        lost to a full receiver, and every hit must be placed, or counted
        TRUNCATED in a flagged slice within one run of truncated slices per
        overload entry.
+   * - ``tb_top_hold_truncate_epoch_one_slice``,
+       ``tb_top_truncate_long_jump_one_slice``
+     - The last two cases with one open slice and ``tready`` always high.
+       With a window of eight the slot ring sets overload early in the
+       catch-up, so the waiting hits are dropped as TRUNCATED and no
+       receiver fills. With one open slice no overload comes, so the
+       receivers must hold out through the whole catch-up. The same checks.
 
 In all of these every front end must keep to the Word format, with at most
 24 words above one a tick, and send no hit word more than 80 ticks after its
