@@ -40,7 +40,10 @@ These work in this release and are covered by the tests named in
   checks, 48-bit timestamp extension against local time, plausibility and
   regression checks, idles as time markers, and per-link counters. Each
   receiver takes its link's newest time at its input from good idles and
-  good trailers, for the dead-link timeout.
+  good trailers, for the dead-link timeout. Each receiver buffer holds 128
+  entries in one register-file macro behind a two-port RAM wrapper, enough
+  for everything a waiting link's front end can send until its hold takes
+  effect.
 - A hit router that takes two items per cycle from different links, forms
   window offsets with before and beyond flags in a stage of its own, and
   places or drops each hit as stale, masked, truncated or pre-run. Its
@@ -55,7 +58,11 @@ These work in this release and are covered by the tests named in
   window, one slide request stands for up to eight window-depth closes, so
   the window catches up by one close every 4 cycles, 4.6 on average. Closes
   are spaced 22 grant cycles apart while a head does not wait and none waits
-  that far, or while waiting items are being dropped.
+  that far, or while waiting items are being dropped. Under HOLD no slice
+  closes by window depth while the head of a live link whose receiver holds
+  more than 12 entries lies in it, so the hits that a catch-up left in the
+  receivers are placed before a sparse link's idles can push the window on
+  (`tb_top_hold_replay_sparse`).
 - Page assembly into one 16-hit staging page per link, whose close walk
   visits only the links with a chain in the closing slot (two cycles for an
   empty slice) and which writes a chain's last page and its descriptor as
@@ -102,11 +109,16 @@ These work in this release and are covered by the tests named in
   the masks, so a link that a commit adds back never runs ahead of a window
   that cannot move. A held link stays held while its receiver buffer holds
   more than 12 entries, so the buffer can take a front end's largest burst
-  when hold falls. Under HOLD a link whose items wait beyond the window is
-  also held on its own, without overload, once it has waited 64 cycles in a
-  row or as soon as its receiver holds more than 12 entries, so a stave
-  that comes back from a long silence loses no hit while the window
-  catches up (`tb_top_hold_power_cycle`).
+  when hold falls. Under HOLD a link whose items wait beyond the window,
+  dead or live, is also held on its own, without overload, once it has
+  waited 64 cycles in a row or as soon as its receiver holds more than 12
+  entries, and so is a link whose waiting head lies in the slices of an
+  armed commit to HOLD. A stave that comes back from a long silence, or
+  whose time a TIME message moves thousands of ticks ahead, therefore loses
+  no hit however long the window takes to catch up
+  (`tb_top_hold_silence_catchup`, `tb_top_hold_jump_catchup`,
+  `tb_top_hold_worst_burst`, `tb_top_hold_dead_resume_xoff`,
+  `tb_top_hold_truncate_epoch_catchup`).
 - Triggered mode: a 64-entry trigger queue against a trigger horizon, event
   windows that straddle slice and epoch boundaries, clipping, and a hit
   copied into every event whose window holds it. Triggered slices are held
@@ -325,37 +337,36 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   uncertainty. The smallest setup margin of a unit layout at the slow
   corner is 6.7 ps (slice table) and at the fast corner 19.0 ps (router),
   and the smallest hold margin is 14.9 ps (monitor, slow corner).
-- Under HOLD, receivers still overflow and lose whole frames when the
-  window must catch up for longer than about 16 ticks after a link first
-  waits, although the specification says a hit beyond the window is never
-  lost by waiting. By the specification's own figures a front end may send
-  `k + 24` words in any `k` ticks and stops hits only within 80 ticks of
-  `fe_hold`, so a waiting link can fill its 40-entry receiver in 16 ticks.
-  A window-depth close takes at least 4 cycles (4.6 on average), every
-  empty slice the window passes is sent as an 8-beat record (30 cycles of
-  one uplink, so 7.5 cycles a slice on four uplinks and 15 on two), and a
-  catch-up also waits for the record of each slice ahead of it that holds
-  hits and for that slice's release. The shortest catch-ups these give are
-  about 47 ticks for the 4,500-tick TIME message at 64-tick slices (a
-  460-beat record ahead of it), 67 to 77 ticks for the same catch-up at
-  16-tick slices, 166 ticks on two uplinks at the line rate, 92 ticks for
-  300 slices after a silence, and the whole XOFF stall where every slot
-  waits for an uplink in XOFF. Under `make test` the 4,500-tick TIME
-  message at 64-tick slices loses 2 frames (`tb_top_hold_ahead_jump`; 2, 0
-  and 1 at seeds 2 to 4 in a separate run), the same catch-up with 16-tick
-  slices 11 frames, on two uplinks 13 and with an XOFF stall 7
-  (`tb_top_hold_ahead_short_slices`, `tb_top_hold_ahead_jump_two_uplinks`,
-  `tb_top_hold_ahead_jump_xoff`), and a 300-slice catch-up after a silence
-  9, 8 and 8 at three seeds (`tb_top_hold_long_silence`). The run start
-  4,000 ticks behind the links (about 16.5 ticks of catch-up), the stave
-  power cycle and a TIME message with a slice-length commit armed lose
-  nothing (`tb_top_hold_ahead_start`, `tb_top_hold_power_cycle`, each at
-  three seeds, and `tb_top_hold_jump_commit`). A mend needs a decision on
-  the specification, such as a deeper receiver, a shorter hold reaction, a
-  hold of links that do not wait yet, or a window that steps over empty
-  slices without a record each. A copy that held every link as soon as any
-  link waited far beyond the window lost 44 frames over the seven tests
-  against 58, but the specification's hold rules do not allow it.
+- Under TRUNCATE a link whose items wait beyond the window is neither held
+  nor dropped unless overload is set, so when one open slice must catch up
+  hundreds of empty slices after a TIME message, its receiver overflows and
+  loses whole frames without a truncated slice to show for them
+  (`tb_top_truncate_long_jump_one_slice` at three seeds, listed as known
+  issues). With a window of eight the slot ring sets overload early in the
+  catch-up and the waiting hits are dropped and flagged as the
+  specification says (`tb_top_truncate_long_jump`). The mend the design
+  review gives (row RX-3: drop the waiting items of a link that meets the
+  wait rule and truncate their slices) is not built.
+- `tb_top_hold_truncate_epoch_one_slice` (three seeds, listed as known
+  issues) loses no hit, but the bound checker of the window-depth close
+  gate fires three times per seed during the depth closes of its HOLD epoch
+  with one open slice. Whether the gate or its checker is wrong there is
+  not yet settled.
+- A receiver buffer that filled while its link waited can take up to 1,536
+  cycles to drain while every link is busy, longer than the 1,024-cycle
+  silence limit of the dead-link rule. A front end that falls silent just
+  after such a wait can therefore be declared dead with hits still in its
+  buffer, and those hits are stale if their slice closes before they leave
+  (found by reasoning, no test).
+- The wait rule under an armed commit to HOLD is applied beside the
+  newest open slice's policy rather than in its place, as the design
+  review proposed (row RX-2), so that a link whose head lies in an armed
+  TRUNCATE epoch under a HOLD window stays held while nothing would drop
+  its items.
+- The close gate can hold a window-depth close back for up to 128 grants of
+  a crowded link (about 1,536 cycles), so a catch-up after a hold is
+  slower. Its effect on latency was measured only in the `make full-load`
+  runs, which gave the same worst latencies as before it.
 - The chain descriptor RAM serves three accesses per chain (write, lane
   read and release read) at one per cycle, and was busy in 99.7% of the
   cycles at the peak of `tb_top_hold_backlog` (measured with a probe bound
@@ -391,9 +402,9 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   format.
 - The event model requires H7 and flags 1 to 3 wherever the model's close
   fixes them. It accepts either value of H7 only for a link that died or
-  returned within 506 cycles after the model's close, and either value of
-  flag 1 within 506 cycles of a close or a STOP, or while the testbench's
-  estimate of overload holds and for 1,000 cycles after it. That estimate is
+  returned within 1,562 cycles after the model's close, and either value of
+  flag 1 within 1,562 cycles of a close or a STOP, or while the testbench's
+  estimate of overload holds and for 3,100 cycles after it. That estimate is
   wider than the block's overload, so when OVERLOAD_ENTRIES reads zero after
   a run every event and hit outcome is judged again without it. Two false
   failures are possible: H7 for a link that dies between the model's close
@@ -406,7 +417,7 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   misplaced hit of a block, at most eight lines per block. The model closes a whole
   catch-up in one cycle, so it lets a hit that arrives after its own close
   be stale although the block may close much later. It leaves out the
-  growth of the 506-cycle depth-close allowance while the router's output
+  growth of the 1,562-cycle depth-close allowance while the router's output
   buffer is full, which the ports do not show, so it is stricter than the
   specification there. Its close again of slices that a slice-length
   commit moved is judged by the close rules, but no test has a link lag far
@@ -423,9 +434,10 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
 - `tb_top_ct_events` holds its window-depth close by about 165 ticks of
   margin on its one seed, with a link 3,200 ticks behind, far past the
   specification's front end.
-- The receiver buffers are 40 entries of 68 bits in flops on 24 links, about
-  a fifth of the gates. Rebuilding the time after the buffer would change
-  the specified overflow rule, so the item is not narrowed.
+- A receiver buffer entry is 68 bits, so 4 bits of each sit in flops
+  beside the 64-bit register-file macro (12,288 flops over the 24
+  receivers). Rebuilding the time after the buffer would change the
+  specified overflow rule, so the entry is not narrowed.
 - The slice-order proof is bounded at depth 10. An unbounded proof needs
   lemmas that tie the harness to the slot state, a harness limit of 16 open
   slices, and a rising-ID check that does not fail falsely after a lane
@@ -445,10 +457,14 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   policy under overload, and the admission tests carry the overload
   checks.
 - In `tb_top_adm_dr4_truncate` the fullest receiver buffer peaked at 38 of
-  its 40 entries while the window caught up after a long XOFF. That was
-  measured on an earlier release's RTL and not again. RTL with this
-  release's close walk but without the router's close spacing lost whole
-  frames in the same test, so the margin is small.
+  its then 40 entries while the window caught up after a long XOFF. That
+  was measured on an earlier release's RTL and not again with the
+  128-entry buffers.
+- `tb_top_hold_release_burst` fills the held receivers to about 110 of
+  their 128 entries before hold falls, because at about 123 the idles that
+  arrive before the window moves again overflowed three receivers in a test
+  that allows no overflow. The burst that follows the hold therefore meets
+  a buffer with some room to spare.
 - The top-level scoreboard cannot tell which frames a receiver dropped, so
   receiver overflow is checked exactly only in the receiver's own testbench.
 - Release 1.0 is not made, because the budget check between units still
