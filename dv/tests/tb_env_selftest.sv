@@ -433,6 +433,7 @@ module tb_env_selftest;
     bw_record record;
     bit [31:0] blocks[$];
     int unsigned errors;
+    longint unsigned late_cycle;
 
     // Blocks in either order are accepted and every hit is matched
     model = slice_model();
@@ -506,8 +507,14 @@ module tb_env_selftest;
     bw_report::check(model.run.record_early[0], "early record not seen as early");
     model = slice_model();
     record = slice_record(blocks, 8'h00, 8'h02, 3, 24'h3, 2);
-    record.first_cycle = 3000;
-    record.last_cycle = 3010;
+    // Start the late record well after the depth-close allowance of every close
+    late_cycle = 0;
+    foreach (model.run.close_cycle[k]) begin
+      if (model.run.close_cycle[k] > late_cycle) late_cycle = model.run.close_cycle[k];
+    end
+    late_cycle += model.depth_close_allowance_cycles + model.tracker_latency_cycles + 500;
+    record.first_cycle = late_cycle;
+    record.last_cycle = late_cycle + 10;
     bw_report::check(record_errors(model, record) != 0, "late record without its flag in H4");
 
     // A truncation after the start keeps whole blocks and counts the rest in T1
