@@ -102,6 +102,7 @@ module bw_hit_router
   slice_id_t window_rtr_newest_id;
   slice_ticks_t window_rtr_newest_ticks;
   tick_time_t hold_bound_q;
+  logic hold_at_end_q;
 
   // Armed commit
   logic target_rtr_armed;
@@ -278,11 +279,14 @@ module bw_hit_router
   // so the oldest open slice it sees is one of these three.
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
-      hold_bound_q <= '0;
+      hold_bound_q  <= '0;
+      hold_at_end_q <= 1'b0;
     end else if (window_rtr_count > WindowCountW'(HoldSlices)) begin
-      hold_bound_q <= window_rtr_slices[HoldSlices].start;
+      hold_bound_q  <= window_rtr_slices[HoldSlices].start;
+      hold_at_end_q <= 1'b0;
     end else begin
-      hold_bound_q <= window_rtr_end;
+      hold_bound_q  <= window_rtr_end;
+      hold_at_end_q <= 1'b1;
     end
   end
 
@@ -397,6 +401,8 @@ module bw_hit_router
       .rtr_heads_armed_hold(target_rtr_armed_hold),
       .rtr_heads_crowded(adm_rtr_crowded),
       .rtr_heads_hold_bound(hold_bound_q),
+      .rtr_heads_hold_at_end(hold_at_end_q),
+      .rtr_heads_open_pending(window_rtr_open_pending),
       .rtr_heads_pop(head_pop),
       .rtr_heads_drop_ok(drop_ok_q),
       .rtr_heads_link_in_flight(link_in_flight),

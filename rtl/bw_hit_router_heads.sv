@@ -38,6 +38,8 @@ module bw_hit_router_heads
     // Crowded live links under HOLD, and the end of the oldest open slices that they guard
     input link_mask_t rtr_heads_crowded,
     input tick_time_t rtr_heads_hold_bound,
+    input logic rtr_heads_hold_at_end,
+    input logic rtr_heads_open_pending,
 
     // Arbiter side
     input logic [NumLinks-1:0] rtr_heads_pop,
@@ -92,7 +94,12 @@ module bw_hit_router_heads
 
   // Window-depth close gate
   logic [NumLinks-1:0] head_early_q;
+  link_mask_t guard_links;
   logic depth_hold_q;
+  logic [1:0] opened_q;
+  logic at_end_q;
+  logic open_hold_q;
+  logic credit_hold_q;
 
   // Load link heads
   for (genvar link = 0; link < NumLinks; link++) begin : g_head
@@ -214,11 +221,26 @@ module bw_hit_router_heads
   // and the hits still in its receiver would be stale. The link is still granted, so the gate
   // lifts once its receiver has drained to 12 entries or its head has moved on, and a link
   // asking for the close meanwhile waits and is held by admission's wait rule.
+  assign guard_links = rtr_heads_crowded & head_early_q;
+
+  // With three or fewer slices in the copy the bound is the window end, and a new end reaches
+  // the gate two cycles after the slide compares. Hold the slide requests for those two cycles
+  // after an open while a link is crowded, or they could close the new slice before the gate
+  // sees its end. On a far credit the table closes a slice as soon as it opens, up to two slices
+  // ahead of the copy, so drop the credit while a crowded head lies short of the far end.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       depth_hold_q <= 1'b0;
+      opened_q <= '0;
+      at_end_q <= 1'b0;
+      open_hold_q <= 1'b0;
+      credit_hold_q <= 1'b0;
     end else begin
-      depth_hold_q <= |(rtr_heads_crowded & head_early_q);
+      depth_hold_q <= |guard_links;
+      opened_q <= {opened_q[0], rtr_heads_open_pending};
+      at_end_q <= rtr_heads_hold_at_end;
+      open_hold_q <= |guard_links || (at_end_q && |opened_q && |rtr_heads_crowded);
+      credit_hold_q <= |guard_links || (at_end_q && |(rtr_heads_crowded & ~head_far_q));
     end
   end
 
@@ -227,7 +249,7 @@ module bw_hit_router_heads
   // between, and the slice table ignores it once its own tag has moved on.
   assign beyond_d = rtr_heads_alive && rtr_heads_running &&
       |(head_valid_q & head_fresh_q & head_beyond_q & slide_links) &&
-      !rtr_heads_window_changing && (head_tag_q == rtr_heads_view_tag) && !depth_hold_q;
+      !rtr_heads_window_changing && (head_tag_q == rtr_heads_view_tag) && !open_hold_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -279,7 +301,7 @@ module bw_hit_router_heads
   assign rtr_st_beyond = beyond_q;
   assign rtr_st_far = far_q;
   assign rtr_st_beyond_tag = head_tag_q;
-  assign rtr_st_depth_hold = depth_hold_q;
+  assign rtr_st_depth_hold = credit_hold_q;
 
   // Track the links whose items wait beyond the window, for admission. A link counts while it is
   // in the next slice's mask, an open slice's mask or an armed commit's mask, so a link that a

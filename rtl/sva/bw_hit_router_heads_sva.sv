@@ -23,7 +23,12 @@ module bw_hit_router_heads_sva
     input rx_item_t [NumLinks-1:0] head_item,
     input link_mask_t crowded,
     input tick_time_t hold_bound,
+    input logic hold_at_end,
+    input logic open_pending,
+    input logic [NumLinks-1:0] head_far,
     input logic depth_hold,
+    input logic open_hold,
+    input logic credit_hold,
     input logic rtr_st_beyond,
     input logic rtr_st_far,
     input link_mask_t rtr_adm_waiting,
@@ -59,7 +64,7 @@ module bw_hit_router_heads_sva
     a_waiting_head_asks :
     assert property (@(posedge clk) disable iff (!rst_n)
       alive && head_valid[link] && head_fresh[link] && head_waiting[link] &&
-      asking_links[link] && !window_changing && head_tag == view_tag && !depth_hold
+      asking_links[link] && !window_changing && head_tag == view_tag && !open_hold
       |=> rtr_st_beyond)
     else bw_sva_pkg::fail($sformatf("%m"));
 
@@ -83,6 +88,23 @@ module bw_hit_router_heads_sva
     rst_n ##1 rst_n |=> depth_hold == |($past(crowded) & $past(early_heads, 2)))
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  // Hold the slide requests with the gate, and for two cycles after an open that moved a bound
+  // at the window end while a link was crowded
+  a_open_hold_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n ##1 rst_n ##1 rst_n |=> open_hold == (|($past(crowded) & $past(early_heads, 2)) ||
+        ($past(hold_at_end, 2) && ($past(open_pending, 2) || $past(open_pending, 3)) &&
+         |$past(crowded))))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // Drop the far credit with the gate, and while a bound at the window end has a crowded head
+  // short of the far end
+  a_credit_hold_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n ##1 rst_n |=> credit_hold == (|($past(crowded) & $past(early_heads, 2)) ||
+        ($past(hold_at_end, 2) && |($past(crowded) & ~$past(head_far)))))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
   // Flag a head for an armed set's HOLD only while the armed set is a HOLD set
   a_armed_hold_flag :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -93,6 +115,12 @@ module bw_hit_router_heads_sva
   a_depth_hold_no_request :
   assert property (@(posedge clk) disable iff (!rst_n)
     depth_hold |=> !rtr_st_beyond && !rtr_st_far)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // Ask for no slide to close a slice just opened
+  a_open_hold_no_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    open_hold |=> !rtr_st_beyond)
   else bw_sva_pkg::fail($sformatf("%m"));
 
 endmodule
@@ -118,7 +146,12 @@ bind bw_hit_router_heads bw_hit_router_heads_sva u_bw_hit_router_heads_sva (
     .head_item(head_item_q),
     .crowded(rtr_heads_crowded),
     .hold_bound(rtr_heads_hold_bound),
+    .hold_at_end(rtr_heads_hold_at_end),
+    .open_pending(rtr_heads_open_pending),
+    .head_far(head_far_q),
     .depth_hold(depth_hold_q),
+    .open_hold(open_hold_q),
+    .credit_hold(credit_hold_q),
     .rtr_st_beyond(rtr_st_beyond),
     .rtr_st_far(rtr_st_far),
     .rtr_adm_waiting(rtr_adm_waiting),
