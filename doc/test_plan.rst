@@ -49,7 +49,11 @@ Unit tests
        oldest slices with more than 12 entries left, far slides asked by
        link 5 must take no close. At most 13 of link 0's hits may be stale
        once the gate opens, none may be lost, and the window must then reach
-       link 5. The
+       link 5. The same holds with one open slice, for 64 hits of link 0 six
+       slices ahead of the window and a far item of link 5, and for 64 hits
+       one slice ahead and an item of link 5 just past them, so the slice of
+       link 0's hits must not close, on a far credit or on a slide request,
+       as soon as it opens. The
        checker of the router's output buffer holds its credits, bounds and
        the order of every item, and no item of a slot follows its close
        token.

@@ -1167,6 +1167,74 @@ module tb_router;
     stop_run();
   endtask
 
+  // With one open slice, a crowded link's hits a few slices ahead and another link's item beyond
+  // them. The slice of the crowded hits must not close by window depth as soon as it opens, on a
+  // far credit or on a slide request, before the crowded link has drained.
+  task automatic gate_one_slice(longint unsigned base, int unsigned ahead, int unsigned crowded,
+                                string name);
+    longint unsigned crowded_start = base + crowded * 16;
+    longint unsigned ahead_start = base + ahead * 16;
+    int stale_before;
+    int placed_before;
+    int closes_crowded;
+    int closes_before;
+    int stale_after;
+    int placed_after;
+    int waited;
+    $display("[%0d] %s: one open slice, a crowded link's hits %0d slices ahead, another link's item %0d ahead",
+             cycle, name, crowded, ahead);
+    start_run(base, 16, 1);
+    open_slice();
+    wait_commands();
+
+    // Fill link 0's receiver with hits of one slice ahead of the window
+    crowd_links   = 24'h00_0001;
+    stale_before  = link_outcome[0][int'(DROP_STALE)];
+    placed_before = link_outcome[0][int'(DROP_NONE)];
+    for (int index = 0; index < 64; index++) push_hit(0, crowded_start + index / 4);
+    wait_cycles(8);
+
+    // Link 5 asks for the window to move past that slice
+    push_hit(5, ahead_start + 3);
+    closes_crowded = 0;
+    closes_before = 0;
+    auto_depth_close = 1;
+    auto_open = 1;
+    waited = 0;
+    while (source_queue[0].size() > 12 && waited < 5000) begin
+      @(negedge clk);
+      if (st_rtr_close_valid && rtr_st_close_ready && table_open.size() != 0) begin
+        if (table_open[0].start == crowded_start) closes_crowded++;
+        else closes_before++;
+      end
+      waited++;
+    end
+    check(waited < 5000, $sformatf("%s: link 0 did not drain", name));
+    wait_idle(20000);
+    auto_depth_close = 0;
+    auto_open = 0;
+    crowd_links = '0;
+    stale_after  = link_outcome[0][int'(DROP_STALE)] - stale_before;
+    placed_after = link_outcome[0][int'(DROP_NONE)] - placed_before;
+    $display("[%0d] %s: %0d closes of the crowded slice while link 0 was crowded, %0d before it, %0d of its hits placed, %0d stale",
+             cycle, name, closes_crowded, closes_before, placed_after, stale_after);
+    check(closes_before == int'(crowded), $sformatf(
+          "%s: %0d closes before the crowded slice, expected %0d", name, closes_before, crowded));
+    check(closes_crowded == 0, $sformatf(
+          "%s: %0d closes of the crowded slice while its link was crowded", name, closes_crowded));
+    check(stale_after <= 13, $sformatf(
+          "%s: %0d hits of the crowded link stale, at most 13 expected", name, stale_after));
+    check(placed_after + stale_after == 64, $sformatf("%s: a hit of link 0 was lost", name));
+    check(table_open.size() == 1 && table_open[0].start == ahead_start, $sformatf(
+          "%s: the window did not reach link 5's item", name));
+    stop_run();
+  endtask
+
+  task automatic test_close_gate_one_slice();
+    gate_one_slice(14_000_000, 40, 6, "close gate, one slice, far item");
+    gate_one_slice(15_000_000, 2, 1, "close gate, one slice, near item");
+  endtask
+
   // Consecutive hits of one link straddling a close a few cycles apart
   task automatic test_straddle();
     longint unsigned base = 3_000_000;
@@ -1890,6 +1958,7 @@ module tb_router;
     test_close_spacing_stale();
     test_close_spacing_far();
     test_close_gate();
+    test_close_gate_one_slice();
 
     wait_cycles(20);
     check(page_pool.size() + ready_queue.size() == PoolPages, $sformatf(
