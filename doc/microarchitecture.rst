@@ -353,9 +353,11 @@ armed, or waiting hits are being dropped (``st_rtr_drop_waiting`` or
 ``rtr_st_drop_busy``), because those are the only ways a far head can leave
 or the next slices can change length. The next slice's mask changes only
 with an armed commit, so the links that the request rests on keep waiting.
-The credit is also dropped while the close gate below stands
-(``rtr_st_depth_hold``). That term enters only the credit register's input,
-so the table's close decision path does not grow.
+The credit is also dropped while the router asks it to (``rtr_st_depth_hold``),
+which it does while the close gate below stands and, with a small window,
+while a crowded link's head lies short of the far end. That term enters only
+the credit register's input, so the table's close decision path does not
+grow.
 With the credit a depth close follows the previous open as soon as the open
 is taken, and the router's close acceptance sets the pace. The router takes
 the next close in the cycle the previous token leaves the outcome stage,
@@ -470,10 +472,10 @@ value while the head register refills after a grant, because the link's
 next item is no older, and clears once the receiver is empty. A head before
 the window sets it too, and leaves at its next grant.
 
-The gate (``rtr_st_depth_hold``) is a register of the OR of the crowded
-links' flags. While it stands the beyond and far requests are withdrawn,
-and the slice table drops a far credit it has already taken, so no depth
-close is decided in the cycle after the gate rises. A catch-up then starts
+The gate is a register of the OR of the crowded links' flags. While it
+stands the beyond and far requests are withdrawn, and the slice table drops
+a far credit it has already taken (``rtr_st_depth_hold``), so no depth close
+is decided in the cycle after the gate rises. A catch-up then starts
 again from a new far request. The crowded link is still granted, so the
 gate lifts once its receiver has drained to 12 entries or its head has
 passed the bound. Meanwhile the link asking for the close waits and is held
@@ -481,6 +483,20 @@ by the wait rule. The gate does not touch watermark closes, forced closes or
 run stop. A depth close can be decided from the fourth cycle after the
 level falls to 12, a cycle behind the hold release, because every term of
 the gate is taken from a register.
+
+With three or fewer slices in the copy the bound is the window end. A new
+end reaches the gate two cycles after the beyond compare has used it, so a
+request could close a slice that has just opened before the gate has
+compared the heads with its end. The router therefore withdraws the beyond
+request for the two cycles after an open that moves such a bound while any
+link is crowded. A far credit closes a slice as soon as its open is taken,
+so with a small window the table can be up to two slices ahead of the
+copy's window end. While the bound is the window end and a crowded link's
+head lies short of the far end, the router also asks the table to drop the
+credit. The far request itself stands, and the catch-up goes on by beyond
+requests, which the gate judges in time. Both terms are registers of
+registered inputs (the open of the copy, the count compare taken with the
+bound, the crowded links and the far compares).
 
 Page assembly
 ~~~~~~~~~~~~~
