@@ -898,8 +898,14 @@ Catch-up rate
    cycle ``t - 4`` had its head before the end of that slice. A head before
    the window counts too. The block can also hold the close back while that
    head lies in the second or third oldest open slice, and for up to 3
-   cycles after these conditions end. The gate keeps the hits that a link
-   has already delivered from being made stale by another link far ahead.
+   cycles after these conditions end. With three or fewer open slices the
+   gate also covers a slice that has just opened. While a live link's
+   receiver buffer holds more than 12 entries, a window-depth close is then
+   held back for 2 more cycles after each slice opens, and the closes every
+   4 cycles of a far request do not run while that link's head lies less
+   than 8 newest-slice lengths beyond the newest open slice, so those
+   closes take about 9 cycles. The gate keeps the hits that a link has
+   already delivered from being made stale by another link far ahead.
 
    The gate holds back the closes asked for by an item just beyond the
    window as well as those of the far request, and a catch-up on the far

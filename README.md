@@ -347,11 +347,6 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   specification says (`tb_top_truncate_long_jump`). The mend the design
   review gives (row RX-3: drop the waiting items of a link that meets the
   wait rule and truncate their slices) is not built.
-- `tb_top_hold_truncate_epoch_one_slice` (three seeds, listed as known
-  issues) loses no hit, but the bound checker of the window-depth close
-  gate fires three times per seed during the depth closes of its HOLD epoch
-  with one open slice. Whether the gate or its checker is wrong there is
-  not yet settled.
 - A receiver buffer that filled while its link waited can take up to 1,536
   cycles to drain while every link is busy, longer than the 1,024-cycle
   silence limit of the dead-link rule. A front end that falls silent just
