@@ -678,8 +678,10 @@ and the figures that the deeper buffer changes.
        credit it has taken. The crowded link is still granted, so the gate
        lifts once its receiver has drained, and the link asking for the
        close is held by the wait rule meanwhile.
-     - ``test_close_gate`` of ``tb_router``, the gated catch-up of
-       ``tb_slice_table``, ``a_depth_close_gated`` of
+     - ``test_close_gate`` and ``test_close_gate_one_slice`` of
+       ``tb_router``, the gated catch-up of ``tb_slice_table``,
+       ``tb_top_hold_truncate_epoch_one_slice`` with one open slice,
+       ``a_depth_close_gated`` of
        ``bw_close_gate_sva`` in the top-level tests,
        ``tb_top_hold_replay_sparse``, the case above, with every hit
        placed, and ``tb_top_hold_long_silence`` at three seeds
