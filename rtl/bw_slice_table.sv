@@ -173,6 +173,7 @@ module bw_slice_table
   slice_id_t next_id_q;
   tick_time_t next_start_q;
   cfg_set_t next_set_q;
+  link_mask_t next_mask_port;
   epoch_t next_epoch_q;
   logic next_ready_q;
   logic next_load;
@@ -300,6 +301,7 @@ module bw_slice_table
       .commit_st_next_id(next_id_q),
       .commit_st_next_start(next_start_q),
       .commit_st_next_set(next_set_q),
+      .commit_st_next_mask(next_mask_port),
       .commit_st_next_epoch(next_epoch_q),
       .commit_st_next_depth_d(next_depth_d),
       .commit_st_newest_id(newest_id_q),
@@ -624,7 +626,7 @@ module bw_slice_table
   assign st_rtr_open_valid = open_valid_q;
   assign st_rtr_close_valid = close_valid_q;
   assign st_rtr_close_slot = close_slot_q;
-  assign st_rtr_next_mask = next_set_q.link_mask;
+  assign st_rtr_next_mask = next_mask_port;
   assign st_rtr_started = started_q;
   assign st_rtr_running = running;
   assign st_rtr_run_start_time = run_start_time_q;

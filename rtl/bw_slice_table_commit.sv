@@ -29,6 +29,7 @@ module bw_slice_table_commit
     output slice_id_t commit_st_next_id,
     output tick_time_t commit_st_next_start,
     output cfg_set_t commit_st_next_set,
+    output link_mask_t commit_st_next_mask,
     output epoch_t commit_st_next_epoch,
     output depth_t commit_st_next_depth_d,
 
@@ -59,6 +60,7 @@ module bw_slice_table_commit
   slice_id_t next_id_q;
   tick_time_t next_start_q;
   cfg_set_t next_set_q;
+  (* keep *) link_mask_t next_mask_port_q;
   epoch_t next_epoch_q;
   logic next_armed_q;
   logic next_ready_q;
@@ -95,6 +97,17 @@ module bw_slice_table_commit
       next_set_q   <= next_armed_d ? armed_set_q : cur_set_q;
       next_epoch_q <= cur_epoch_q + EpochW'(next_armed_d);
       next_armed_q <= next_armed_d;
+    end
+  end
+
+  // Load a copy of the next link mask that drives only the router's port, kept apart from
+  // next_set_q by its keep attribute, because the set's own flops reach the port only behind the
+  // buffers of their fan-out inside the table.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_mask_port_q <= '0;
+    end else if (next_load) begin
+      next_mask_port_q <= next_armed_d ? armed_set_q.link_mask : cur_set_q.link_mask;
     end
   end
 
@@ -220,6 +233,7 @@ module bw_slice_table_commit
   assign commit_st_next_id = next_id_q;
   assign commit_st_next_start = next_start_q;
   assign commit_st_next_set = next_set_q;
+  assign commit_st_next_mask = next_mask_port_q;
   assign commit_st_next_epoch = next_epoch_q;
   assign commit_st_next_depth_d = next_depth_d;
 

@@ -121,6 +121,7 @@ module bw_slice_table_slots
   rec_flags_t dispatch_flags;
   logic dispatch_complete;
   logic rec_valid_q;
+  (* keep *) logic rec_valid_port_q;
   rec_t rec_q;
   rec_t rec_slice;
   logic rec_load;
@@ -363,6 +364,19 @@ module bw_slice_table_slots
       rec_valid_q <= 1'b1;
     end else if (rec_take) begin
       rec_valid_q <= 1'b0;
+    end
+  end
+
+  // Load a copy of the record flag that drives only the scheduler's port, kept apart from
+  // rec_valid_q by its keep attribute, because the flag's own flop reaches the port only behind
+  // the buffers of its fan-out inside the table.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_valid_port_q <= 1'b0;
+    end else if (event_load || rec_load) begin
+      rec_valid_port_q <= 1'b1;
+    end else if (rec_take) begin
+      rec_valid_port_q <= 1'b0;
     end
   end
 
@@ -682,7 +696,7 @@ module bw_slice_table_slots
 
   // Drive outputs
   assign st_trig_ev_ready = event_load;
-  assign st_us_rec_valid = rec_valid_q;
+  assign st_us_rec_valid = rec_valid_port_q;
   assign st_us_rec = rec_q;
   assign st_bm_rel_valid = rel_valid_q;
   assign st_bm_rel = rel_q;

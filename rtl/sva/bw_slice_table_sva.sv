@@ -19,6 +19,7 @@ module bw_slice_table_sva
     input logic st_rtr_close_valid,
     input logic rtr_st_close_ready,
     input slot_t st_rtr_close_slot,
+    input link_mask_t st_rtr_next_mask,
 
     input logic st_bm_rel_valid,
     input release_req_t st_bm_rel,
@@ -445,6 +446,11 @@ module bw_slice_table_sva
   assert property (@(posedge clk) disable iff (!rst_n) open_fire |-> !drop_q && !rtr_st_drop_busy)
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  // The router's copy of the next link mask matches the set in every cycle
+  a_next_mask_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) st_rtr_next_mask == next_set_q.link_mask)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
 endmodule
 
 bind bw_slice_table bw_slice_table_sva u_bw_slice_table_sva (
@@ -461,6 +467,7 @@ bind bw_slice_table bw_slice_table_sva u_bw_slice_table_sva (
     .st_rtr_close_valid(st_rtr_close_valid),
     .rtr_st_close_ready(rtr_st_close_ready),
     .st_rtr_close_slot(st_rtr_close_slot),
+    .st_rtr_next_mask(st_rtr_next_mask),
     .st_bm_rel_valid(st_bm_rel_valid),
     .st_bm_rel(st_bm_rel),
     .bm_st_rel_ready(bm_st_rel_ready),
