@@ -160,8 +160,10 @@ bank and its arbiter) and the ready flops of the input registers. A hook
 after global placement (``syn/bw_buffer_mgr_place.tcl``) puts each bank's
 stage in the channel nearest the middle of its bank, at the end that faces
 the logic band, and the ready queue head flops (``u_free.head_page_q`` and
-``u_free.head_valid_q``) next to page assembly's pins. Detailed placement
-then legalizes them there.
+``u_free.head_valid_q``) next to page assembly's pins. It also puts the ECC
+event flops (``ecc_q``) next to the ``bm_mon_ecc`` pins on the top edge,
+because nothing else reads them and from the band their outputs cross the
+top bank row. Detailed placement then legalizes every moved cell.
 
 .. list-table:: Port budget classes
    :header-rows: 1

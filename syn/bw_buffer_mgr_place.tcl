@@ -15,6 +15,7 @@ proc move_cell {inst x y} {
 set bank_macros [dict create]
 set bank_reset [dict create]
 set head_flops {}
+set ecc_flops {}
 foreach inst [$block getInsts] {
   set name [$inst getName]
   if {[[$inst getMaster] isBlock]} {
@@ -25,6 +26,8 @@ foreach inst [$block getInsts] {
     dict lappend bank_reset $bank $inst
   } elseif {[regexp {^u_free\.head_(page|valid)_q\\?\[} $name]} {
     lappend head_flops $inst
+  } elseif {[regexp {^ecc_q\\?\[} $name]} {
+    lappend ecc_flops $inst
   }
 }
 if {[dict size $bank_macros] == 0 || [dict size $bank_reset] != [dict size $bank_macros]} {
@@ -32,6 +35,9 @@ if {[dict size $bank_macros] == 0 || [dict size $bank_reset] != [dict size $bank
 }
 if {[llength $head_flops] == 0} {
   error "bw_buffer_mgr_place: no ready queue head flop found"
+}
+if {[llength $ecc_flops] == 0} {
+  error "bw_buffer_mgr_place: no ECC event flop found"
 }
 set core [$block getCoreArea]
 set core_middle [expr {([$core yMin] + [$core yMax]) / 2.0 / $dbu}]
@@ -81,27 +87,45 @@ dict for {bank macros} $bank_macros {
   puts [format "bw_buffer_mgr_place: bank %d reset stage at %.1f, %.1f um" $bank $best $y]
 }
 
+# Find the centre of the pins whose names match, moved 5 um into the core
+proc pin_centre {pattern} {
+  set block [ord::get_db_block]
+  set dbu [$block getDbUnitsPerMicron]
+  set core [$block getCoreArea]
+  set core_middle [expr {([$core yMin] + [$core yMax]) / 2.0 / $dbu}]
+  set pins_x 0.0
+  set pins_y 0.0
+  set pins 0
+  foreach term [$block getBTerms] {
+    if {![regexp $pattern [$term getName]]} {
+      continue
+    }
+    set box [$term getBBox]
+    set pins_x [expr {$pins_x + ([$box xMin] + [$box xMax]) / 2.0 / $dbu}]
+    set pins_y [expr {$pins_y + ([$box yMin] + [$box yMax]) / 2.0 / $dbu}]
+    incr pins
+  }
+  if {$pins == 0} {
+    error "bw_buffer_mgr_place: no pin matches $pattern"
+  }
+  set x [expr {$pins_x / $pins}]
+  set y [expr {$pins_y / $pins}]
+  return [list $x [expr {$y < $core_middle ? $y + 5.0 : $y - 5.0}]]
+}
+
 # Place the ready queue head flops next to page assembly's pins, because the
 # take from page assembly selects their next state in the same cycle
-set pins_x 0.0
-set pins_y 0.0
-set pins 0
-foreach term [$block getBTerms] {
-  if {![regexp {^(bm_pa_page\w*|pa_bm_page_take)(\[\d+\])?$} [$term getName]]} {
-    continue
-  }
-  set box [$term getBBox]
-  set pins_x [expr {$pins_x + ([$box xMin] + [$box xMax]) / 2.0 / $dbu}]
-  set pins_y [expr {$pins_y + ([$box yMin] + [$box yMax]) / 2.0 / $dbu}]
-  incr pins
-}
-if {$pins == 0} {
-  error "bw_buffer_mgr_place: no page pin found"
-}
-set x [expr {$pins_x / $pins}]
-set y [expr {$pins_y / $pins}]
-set y [expr {$y < $core_middle ? $y + 5.0 : $y - 5.0}]
+lassign [pin_centre {^(bm_pa_page\w*|pa_bm_page_take)(\[\d+\])?$}] x y
 foreach inst $head_flops {
   move_cell $inst $x $y
 }
 puts [format "bw_buffer_mgr_place: %d ready queue head flops at %.1f, %.1f um" [llength $head_flops] $x $y]
+
+# Place the ECC event flops next to the monitor's ECC pins. Nothing else reads
+# them, and from the band their outputs crossed the 170 um of the top bank row
+# and reached the pins with less than the wire allowance to spare.
+lassign [pin_centre {^bm_mon_ecc(\[\d+\])?$}] x y
+foreach inst $ecc_flops {
+  move_cell $inst $x $y
+}
+puts [format "bw_buffer_mgr_place: %d ECC event flops at %.1f, %.1f um" [llength $ecc_flops] $x $y]

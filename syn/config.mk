@@ -78,9 +78,9 @@ export PRE_IO_PLACEMENT_TCL = $(abspath $(SYN_DIR))/bw_buffer_mgr_pins.tcl
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 
-# Each bank's reset stage inside its bank, and the ready queue head next to
-# page assembly's pins, set after global placement for detailed placement to
-# legalize
+# Each bank's reset stage inside its bank, the ready queue head next to page
+# assembly's pins and the ECC event flops next to the monitor's ECC pins, set
+# after global placement for detailed placement to legalize
 export POST_GLOBAL_PLACE_TCL = $(abspath $(SYN_DIR))/bw_buffer_mgr_place.tcl
 endif
 
