@@ -369,13 +369,14 @@ module bw_slice_table_slots
 
   // Load a copy of the record flag that drives only the scheduler's port, kept apart from
   // rec_valid_q by its keep attribute, because the flag's own flop reaches the port only behind
-  // the buffers of its fan-out inside the table.
+  // the buffers of its fan-out inside the table. The copy forms its load and clear from its own
+  // value, so event_load gains no reader and st_trig_ev_ready keeps a gate of its own.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_valid_port_q <= 1'b0;
-    end else if (event_load || rec_load) begin
+    end else if (!rec_valid_port_q && (trig_st_ev_valid || slice_offer)) begin
       rec_valid_port_q <= 1'b1;
-    end else if (rec_take) begin
+    end else if (rec_valid_port_q && us_st_rec_ready) begin
       rec_valid_port_q <= 1'b0;
     end
   end
