@@ -162,8 +162,9 @@ stage in the channel nearest the middle of its bank, at the end that faces
 the logic band, and the ready queue head flops (``u_free.head_page_q`` and
 ``u_free.head_valid_q``) next to page assembly's pins. It also puts the ECC
 event flops (``ecc_q``) next to the ``bm_mon_ecc`` pins on the top edge,
-because nothing else reads them and from the band their outputs cross the
-top bank row. Detailed placement then legalizes every moved cell.
+with the inverters and port buffers between them and the pins, because
+nothing else reads them and from the band their outputs cross the top bank
+row. Detailed placement then legalizes every moved cell.
 
 .. list-table:: Port budget classes
    :header-rows: 1

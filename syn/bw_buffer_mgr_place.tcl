@@ -121,11 +121,54 @@ foreach inst $head_flops {
 }
 puts [format "bw_buffer_mgr_place: %d ready queue head flops at %.1f, %.1f um" [llength $head_flops] $x $y]
 
-# Place the ECC event flops next to the monitor's ECC pins. Nothing else reads
-# them, and from the band their outputs crossed the 170 um of the top bank row
-# and reached the pins with less than the wire allowance to spare.
+# Follow a cell's output through buffers and inverters that drive nothing else
+proc output_chain {inst} {
+  set chain {}
+  while {1} {
+    set nets {}
+    foreach iterm [$inst getITerms] {
+      if {[$iterm isOutputSignal] && [$iterm getNet] ne "NULL"} {
+        lappend nets [$iterm getNet]
+      }
+    }
+    if {[llength $nets] != 1} {
+      break
+    }
+    set net [lindex $nets 0]
+    set sinks {}
+    foreach iterm [$net getITerms] {
+      if {[$iterm isInputSignal]} {
+        lappend sinks [$iterm getInst]
+      }
+    }
+    if {[llength $sinks] != 1 || [llength [$net getBTerms]] != 0} {
+      break
+    }
+    set inst [lindex $sinks 0]
+    if {![regexp {^(INV|BUF)} [[$inst getMaster] getName]]} {
+      break
+    }
+    lappend chain $inst
+  }
+  return $chain
+}
+
+# Place the ECC event flops next to the monitor's ECC pins, with the inverters
+# and port buffers between them and the pins. Nothing else reads these flops,
+# and from the band their outputs crossed the 170 um of the top bank row and
+# reached the pins with less than the wire allowance to spare.
 lassign [pin_centre {^bm_mon_ecc(\[\d+\])?$}] x y
+set flops 0
+set chain_cells 0
 foreach inst $ecc_flops {
   move_cell $inst $x $y
+  if {[[$inst getMaster] isSequential]} {
+    incr flops
+  }
+  foreach cell [output_chain $inst] {
+    move_cell $cell $x $y
+    incr chain_cells
+  }
 }
-puts [format "bw_buffer_mgr_place: %d ECC event flops at %.1f, %.1f um" [llength $ecc_flops] $x $y]
+puts [format "bw_buffer_mgr_place: %d ECC event flops, their tie cells and %d cells behind them at %.1f, %.1f um" \
+    $flops $chain_cells $x $y]
