@@ -137,7 +137,8 @@ module bw_slice_table_slots
   slice_id_t cand_pages_id_q;
   forecast_t emit_cycles_q;
   slice_id_t emit_id_q;
-  logic early_ok;
+  (* dont_touch *) logic early_ok;
+  (* dont_touch *) logic early_ok_ready;
   logic slice_offer;
   logic early_load;
   link_mask_t load_final;
@@ -274,6 +275,13 @@ module bw_slice_table_slots
   // for this slice, because the pointer moves at every load.
   assign early_ok = cand_open && wm_st_forecast_valid && (wm_st_forecast_id == dispatch_id_q) &&
       (emit_id_q == dispatch_id_q) && (wm_st_forecast <= emit_cycles_q);
+
+  // Decide early dispatch a second time for the matcher's ready, which leaves in the cycle that
+  // the forecast arrives. dont_touch on both copies gives this one gates of its own, so they are
+  // placed by the ports and not in the dispatch logic in the middle of the die.
+  assign early_ok_ready = cand_open && wm_st_forecast_valid &&
+      (wm_st_forecast_id == dispatch_id_q) && (emit_id_q == dispatch_id_q) &&
+      (wm_st_forecast <= emit_cycles_q);
 
   // Alternate records and events
   assign slice_offer = slice_ready || early_ok;
@@ -696,7 +704,8 @@ module bw_slice_table_slots
   end
 
   // Drive outputs
-  assign st_trig_ev_ready = event_load;
+  assign st_trig_ev_ready = !rec_valid_q && trig_st_ev_valid &&
+      (!(slice_ready || early_ok_ready) || event_turn_q);
   assign st_us_rec_valid = rec_valid_port_q;
   assign st_us_rec = rec_q;
   assign st_bm_rel_valid = rel_valid_q;

@@ -20,6 +20,7 @@ module bw_slice_table_slots_sva
     input slot_mask_t slot_busy,
     input logic trig_older_q,
     input logic rec_valid_q,
+    input logic st_trig_ev_ready,
 
     input logic st_slots_start,
     input slice_id_t st_slots_first_id,
@@ -43,6 +44,11 @@ module bw_slice_table_slots_sva
   // The scheduler's copy of the record flag matches the flag in every cycle
   a_rec_valid_copy :
   assert property (@(posedge clk) disable iff (!rst_n) st_us_rec_valid == rec_valid_q)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // The matcher's ready, formed from its own copy of the early decision, matches the event load
+  a_event_ready_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) st_trig_ev_ready == event_load)
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // The one-hot dispatch and release slots follow their IDs, and a fresh copy of a slot in use is exact
@@ -162,6 +168,7 @@ bind bw_slice_table_slots bw_slice_table_slots_sva u_bw_slice_table_slots_sva (
     .slot_busy(slots_st_busy),
     .trig_older_q(trig_older_q),
     .rec_valid_q(rec_valid_q),
+    .st_trig_ev_ready(st_trig_ev_ready),
     .st_slots_start(st_slots_start),
     .st_slots_first_id(st_slots_first_id),
     .st_slots_open(st_slots_open),
