@@ -84,6 +84,12 @@ export IO_PLACER_V = M5 M7
 export POST_GLOBAL_PLACE_TCL = $(abspath $(SYN_DIR))/bw_buffer_mgr_place.tcl
 endif
 
+# The slice table's event ready is formed from the watermark's forecast in the
+# same cycle, so their pins are kept in one group
+ifeq ($(UNIT),bw_slice_table)
+export PRE_IO_PLACEMENT_TCL = $(abspath $(SYN_DIR))/bw_slice_table_pins.tcl
+endif
+
 # Clock tree. Repair waits for global routing, because the unit's flops reach
 # the top's insertion delay only once the tree hook has measured the tree.
 export POST_CTS_TCL = $(abspath $(SYN_DIR))/clock_tree_latency.tcl
