@@ -123,6 +123,7 @@ module bw_slice_table_slots
   logic rec_valid_q;
   (* keep *) logic rec_valid_port_q;
   rec_t rec_q;
+  (* keep *) slot_t rec_slot_port_q;
   rec_t rec_slice;
   logic rec_load;
   logic rec_take;
@@ -362,6 +363,17 @@ module bw_slice_table_slots
       rec_q.flags <= slot_flags_q[rec_q.slot];
     end else if (rec_q.early) begin
       rec_q.chain_mask <= rec_q.chain_mask | rec_final;
+    end
+  end
+
+  // Load a copy of the record's slot that drives only the scheduler's port, kept apart from
+  // rec_q.slot by its keep attribute, because the slot's own flops reach the port only behind
+  // the buffers of their fan-out into the table's slot multiplexers.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_slot_port_q <= '0;
+    end else if (!rec_valid_q) begin
+      rec_slot_port_q <= event_load ? trig_st_ev.slot : dispatch_slot;
     end
   end
 
@@ -707,7 +719,10 @@ module bw_slice_table_slots
   assign st_trig_ev_ready = !rec_valid_q && trig_st_ev_valid &&
       (!(slice_ready || early_ok_ready) || event_turn_q);
   assign st_us_rec_valid = rec_valid_port_q;
-  assign st_us_rec = rec_q;
+  always_comb begin
+    st_us_rec = rec_q;
+    st_us_rec.slot = rec_slot_port_q;
+  end
   assign st_bm_rel_valid = rel_valid_q;
   assign st_bm_rel = rel_q;
   assign slots_st_rel_load = rel_load;

@@ -20,6 +20,7 @@ module bw_slice_table_slots_sva
     input slot_mask_t slot_busy,
     input logic trig_older_q,
     input logic rec_valid_q,
+    input rec_t rec_q,
     input logic st_trig_ev_ready,
 
     input logic st_slots_start,
@@ -41,9 +42,13 @@ module bw_slice_table_slots_sva
   assert property (@(posedge clk) disable iff (!rst_n) !(rec_load && slice_skip))
   else bw_sva_pkg::fail($sformatf("%m"));
 
-  // The scheduler's copy of the record flag matches the flag in every cycle
+  // The scheduler's copies of the record flag and slot match the record in every cycle
   a_rec_valid_copy :
   assert property (@(posedge clk) disable iff (!rst_n) st_us_rec_valid == rec_valid_q)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_rec_slot_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) st_us_rec.slot == rec_q.slot)
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // The matcher's ready, formed from its own copy of the early decision, matches the event load
@@ -168,6 +173,7 @@ bind bw_slice_table_slots bw_slice_table_slots_sva u_bw_slice_table_slots_sva (
     .slot_busy(slots_st_busy),
     .trig_older_q(trig_older_q),
     .rec_valid_q(rec_valid_q),
+    .rec_q(rec_q),
     .st_trig_ev_ready(st_trig_ev_ready),
     .st_slots_start(st_slots_start),
     .st_slots_first_id(st_slots_first_id),
