@@ -90,6 +90,15 @@ the top gap. Placement density is 0.45 in this unit, because its standard
 cells cover only a few percent of the core and a denser placement packs the
 band's logic into clusters that the bank and lane buses must pass around.
 
+The slice table keeps the pins of the watermark's forecast
+(``wm_st_forecast*``) and of the matcher's event handshake
+(``trig_st_ev_valid`` and ``st_trig_ev_ready``) in one group
+(``syn/bw_slice_table_pins.tcl``), because the event ready is formed from
+the forecast in the same cycle. With the forecast on one edge and the ready
+on another, that path crossed the die and missed setup at WC. The top must
+therefore place the watermark and the trigger matcher on the same side of
+the slice table.
+
 Each unit has its own constraints file, ``syn/<unit>.sdc``, because every
 port has its own budget. The clock period, the budget classes and the two
 procedures that apply them are kept once in ``syn/port_budgets.tcl``, which
