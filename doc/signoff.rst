@@ -90,6 +90,15 @@ the top gap. Placement density is 0.45 in this unit, because its standard
 cells cover only a few percent of the core and a denser placement packs the
 band's logic into clusters that the bank and lane buses must pass around.
 
+The slice table keeps the pins of the watermark's forecast
+(``wm_st_forecast*``) and of the matcher's event handshake
+(``trig_st_ev_valid`` and ``st_trig_ev_ready``) in one group
+(``syn/bw_slice_table_pins.tcl``), because the event ready is formed from
+the forecast in the same cycle. With the forecast on one edge and the ready
+on another, that path crossed the die and missed setup at WC. The top must
+therefore place the watermark and the trigger matcher on the same side of
+the slice table.
+
 Each unit has its own constraints file, ``syn/<unit>.sdc``, because every
 port has its own budget. The clock period, the budget classes and the two
 procedures that apply them are kept once in ``syn/port_budgets.tcl``, which
@@ -160,8 +169,11 @@ bank and its arbiter) and the ready flops of the input registers. A hook
 after global placement (``syn/bw_buffer_mgr_place.tcl``) puts each bank's
 stage in the channel nearest the middle of its bank, at the end that faces
 the logic band, and the ready queue head flops (``u_free.head_page_q`` and
-``u_free.head_valid_q``) next to page assembly's pins. Detailed placement
-then legalizes them there.
+``u_free.head_valid_q``) next to page assembly's pins. It also puts the ECC
+event flops (``ecc_q``) next to the ``bm_mon_ecc`` pins on the top edge,
+with the inverters and port buffers between them and the pins, because
+nothing else reads them and from the band their outputs cross the top bank
+row. Detailed placement then legalizes every moved cell.
 
 .. list-table:: Port budget classes
    :header-rows: 1

@@ -121,7 +121,9 @@ module bw_slice_table_slots
   rec_flags_t dispatch_flags;
   logic dispatch_complete;
   logic rec_valid_q;
+  (* keep *) logic rec_valid_port_q;
   rec_t rec_q;
+  (* keep *) slot_t rec_slot_port_q;
   rec_t rec_slice;
   logic rec_load;
   logic rec_take;
@@ -136,7 +138,8 @@ module bw_slice_table_slots
   slice_id_t cand_pages_id_q;
   forecast_t emit_cycles_q;
   slice_id_t emit_id_q;
-  logic early_ok;
+  (* dont_touch *) logic early_ok;
+  (* dont_touch *) logic early_ok_ready;
   logic slice_offer;
   logic early_load;
   link_mask_t load_final;
@@ -274,6 +277,13 @@ module bw_slice_table_slots
   assign early_ok = cand_open && wm_st_forecast_valid && (wm_st_forecast_id == dispatch_id_q) &&
       (emit_id_q == dispatch_id_q) && (wm_st_forecast <= emit_cycles_q);
 
+  // Decide early dispatch a second time for the matcher's ready, which leaves in the cycle that
+  // the forecast arrives. dont_touch on both copies gives this one gates of its own, so they are
+  // placed by the ports and not in the dispatch logic in the middle of the die.
+  assign early_ok_ready = cand_open && wm_st_forecast_valid &&
+      (wm_st_forecast_id == dispatch_id_q) && (emit_id_q == dispatch_id_q) &&
+      (wm_st_forecast <= emit_cycles_q);
+
   // Alternate records and events
   assign slice_offer = slice_ready || early_ok;
   assign event_load = !rec_valid_q && trig_st_ev_valid && (!slice_offer || event_turn_q);
@@ -356,6 +366,17 @@ module bw_slice_table_slots
     end
   end
 
+  // Load a copy of the record's slot that drives only the scheduler's port, kept apart from
+  // rec_q.slot by its keep attribute, because the slot's own flops reach the port only behind
+  // the buffers of their fan-out into the table's slot multiplexers.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_slot_port_q <= '0;
+    end else if (!rec_valid_q) begin
+      rec_slot_port_q <= event_load ? trig_st_ev.slot : dispatch_slot;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_valid_q <= 1'b0;
@@ -363,6 +384,20 @@ module bw_slice_table_slots
       rec_valid_q <= 1'b1;
     end else if (rec_take) begin
       rec_valid_q <= 1'b0;
+    end
+  end
+
+  // Load a copy of the record flag that drives only the scheduler's port, kept apart from
+  // rec_valid_q by its keep attribute, because the flag's own flop reaches the port only behind
+  // the buffers of its fan-out inside the table. The copy forms its load and clear from its own
+  // value, so event_load gains no reader and st_trig_ev_ready keeps a gate of its own.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_valid_port_q <= 1'b0;
+    end else if (!rec_valid_port_q && (trig_st_ev_valid || slice_offer)) begin
+      rec_valid_port_q <= 1'b1;
+    end else if (rec_valid_port_q && us_st_rec_ready) begin
+      rec_valid_port_q <= 1'b0;
     end
   end
 
@@ -681,9 +716,13 @@ module bw_slice_table_slots
   end
 
   // Drive outputs
-  assign st_trig_ev_ready = event_load;
-  assign st_us_rec_valid = rec_valid_q;
-  assign st_us_rec = rec_q;
+  assign st_trig_ev_ready = !rec_valid_q && trig_st_ev_valid &&
+      (!(slice_ready || early_ok_ready) || event_turn_q);
+  assign st_us_rec_valid = rec_valid_port_q;
+  always_comb begin
+    st_us_rec = rec_q;
+    st_us_rec.slot = rec_slot_port_q;
+  end
   assign st_bm_rel_valid = rel_valid_q;
   assign st_bm_rel = rel_q;
   assign slots_st_rel_load = rel_load;
