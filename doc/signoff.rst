@@ -463,25 +463,25 @@ Signal                     Driver                                    Arrival  Re
 ``adm_st_overload``        ``bw_admission.adm_st_overload``          193.1    ``bw_slice_table.adm_st_overload``          556     362.9
 ``apb_cfg_req_valid``      ``bw_apb_bridge.apb_cfg_req_valid``       130.7    ``bw_config.apb_cfg_req_valid``             556     425.3
 ``apb_cfg_req``            ``bw_apb_bridge.apb_cfg_req``             131.9    ``bw_config.apb_cfg_req``                   556     424.1
-``bm_chain_final_valid``   ``bw_buffer_mgr.bm_chain_final_valid``    310.7    ``bw_formatter.bm_fmt_final_valid``         556     245.3
-``bm_chain_final_valid``   ``bw_buffer_mgr.bm_chain_final_valid``    310.7    ``bw_slice_table.bm_chain_final_valid``     556     245.3
-``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          290.7    ``bw_formatter.bm_fmt_final``               834     543.3
-``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          290.7    ``bw_slice_table.bm_chain_final``           556     265.3
-``bm_fmt_req_ready``       ``bw_buffer_mgr.bm_fmt_req_ready``        423.2    ``bw_formatter.bm_fmt_req_ready``           834     410.8
-``bm_fmt_rsp_valid``       ``bw_buffer_mgr.bm_fmt_rsp_valid``        313.7    ``bw_formatter.bm_fmt_rsp_valid``           556     242.3
-``bm_fmt_rsp``             ``bw_buffer_mgr.bm_fmt_rsp``              484.0    ``bw_formatter.bm_fmt_rsp``                 834     350.0
-``bm_mon_ecc``             ``bw_buffer_mgr.bm_mon_ecc``              346.2    ``bw_monitor.bm_mon_ecc``                   556     209.8
-``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        348.7    ``bw_admission.bm_adm_used``                834     485.3
-``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        348.7    ``bw_config.bm_cfg_occupancy``              834     485.3
-``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        348.7    ``bw_monitor.bm_mon_occupancy``             834     485.3
-``bm_pa_page_valid``       ``bw_buffer_mgr.bm_pa_page_valid``        437.3    ``bw_page_assembly.bm_pa_page_valid``       556     118.7
-``bm_pa_page``             ``bw_buffer_mgr.bm_pa_page``              482.3    ``bw_page_assembly.bm_pa_page``             834     351.7
-``bm_pa_wr_ready``         ``bw_buffer_mgr.bm_pa_wr_ready``          231.6    ``bw_page_assembly.bm_pa_wr_ready``         556     324.4
-``bm_st_flush_slot``       ``bw_buffer_mgr.bm_st_flush_slot``        159.2    ``bw_slice_table.bm_st_flush_slot``         556     396.8
-``bm_st_flush_valid``      ``bw_buffer_mgr.bm_st_flush_valid``       157.7    ``bw_slice_table.bm_st_flush_valid``        556     398.3
-``bm_st_rel_done_slot``    ``bw_buffer_mgr.bm_st_rel_done_slot``     246.6    ``bw_slice_table.bm_st_rel_done_slot``      556     309.4
-``bm_st_rel_done_valid``   ``bw_buffer_mgr.bm_st_rel_done_valid``    172.6    ``bw_slice_table.bm_st_rel_done_valid``     556     383.4
-``bm_st_rel_ready``        ``bw_buffer_mgr.bm_st_rel_ready``         231.5    ``bw_slice_table.bm_st_rel_ready``          556     324.5
+``bm_chain_final_valid``   ``bw_buffer_mgr.bm_chain_final_valid``    348.8    ``bw_formatter.bm_fmt_final_valid``         556     207.2
+``bm_chain_final_valid``   ``bw_buffer_mgr.bm_chain_final_valid``    348.8    ``bw_slice_table.bm_chain_final_valid``     556     207.2
+``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          306.8    ``bw_formatter.bm_fmt_final``               834     527.2
+``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          306.8    ``bw_slice_table.bm_chain_final``           556     249.2
+``bm_fmt_req_ready``       ``bw_buffer_mgr.bm_fmt_req_ready``        448.6    ``bw_formatter.bm_fmt_req_ready``           834     385.4
+``bm_fmt_rsp_valid``       ``bw_buffer_mgr.bm_fmt_rsp_valid``        252.6    ``bw_formatter.bm_fmt_rsp_valid``           556     303.4
+``bm_fmt_rsp``             ``bw_buffer_mgr.bm_fmt_rsp``              461.9    ``bw_formatter.bm_fmt_rsp``                 834     372.1
+``bm_mon_ecc``             ``bw_buffer_mgr.bm_mon_ecc``              166.3    ``bw_monitor.bm_mon_ecc``                   556     389.7
+``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        355.1    ``bw_admission.bm_adm_used``                834     478.9
+``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        355.1    ``bw_config.bm_cfg_occupancy``              834     478.9
+``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        355.1    ``bw_monitor.bm_mon_occupancy``             834     478.9
+``bm_pa_page_valid``       ``bw_buffer_mgr.bm_pa_page_valid``        500.1    ``bw_page_assembly.bm_pa_page_valid``       556     55.9
+``bm_pa_page``             ``bw_buffer_mgr.bm_pa_page``              515.1    ``bw_page_assembly.bm_pa_page``             834     318.9
+``bm_pa_wr_ready``         ``bw_buffer_mgr.bm_pa_wr_ready``          218.0    ``bw_page_assembly.bm_pa_wr_ready``         556     338.0
+``bm_st_flush_slot``       ``bw_buffer_mgr.bm_st_flush_slot``        186.1    ``bw_slice_table.bm_st_flush_slot``         556     369.9
+``bm_st_flush_valid``      ``bw_buffer_mgr.bm_st_flush_valid``       214.8    ``bw_slice_table.bm_st_flush_valid``        556     341.2
+``bm_st_rel_done_slot``    ``bw_buffer_mgr.bm_st_rel_done_slot``     165.1    ``bw_slice_table.bm_st_rel_done_slot``      556     390.9
+``bm_st_rel_done_valid``   ``bw_buffer_mgr.bm_st_rel_done_valid``    182.7    ``bw_slice_table.bm_st_rel_done_valid``     556     373.3
+``bm_st_rel_ready``        ``bw_buffer_mgr.bm_st_rel_ready``         183.0    ``bw_slice_table.bm_st_rel_ready``          556     373.0
 ``cfg_apb_rsp_valid``      ``bw_config.cfg_apb_rsp_valid``           143.9    ``bw_apb_bridge.cfg_apb_rsp_valid``         556     412.1
 ``cfg_apb_rsp``            ``bw_config.cfg_apb_rsp``                 170.9    ``bw_apb_bridge.cfg_apb_rsp``               556     385.1
 ``cfg_bm_restart``         ``bw_config.cfg_bm_restart``              142.9    ``bw_buffer_mgr.cfg_bm_restart``            556     413.1
@@ -527,24 +527,24 @@ Signal                     Driver                                    Arrival  Re
 ``pa_st_page_valid``       ``bw_page_assembly.pa_st_page_valid``     128.8    ``bw_slice_table.pa_st_page_valid``         556     427.2
 ``pa_st_trunc_slot``       ``bw_page_assembly.pa_st_trunc_slot``     207.8    ``bw_slice_table.pa_st_trunc_slot``         556     348.2
 ``pa_st_trunc_valid``      ``bw_page_assembly.pa_st_trunc_valid``    180.0    ``bw_slice_table.pa_st_trunc_valid``        556     376.0
-``rtr_adm_armed_hold``     ``bw_hit_router.rtr_adm_armed_hold``      204.6    ``bw_admission.rtr_adm_armed_hold``         556     351.4
-``rtr_adm_waiting``        ``bw_hit_router.rtr_adm_waiting``         178.2    ``bw_admission.rtr_adm_waiting``            556     377.8
-``rtr_mon_event``          ``bw_hit_router.rtr_mon_event``           188.6    ``bw_monitor.rtr_mon_event``                556     367.4
-``rtr_mon_valid``          ``bw_hit_router.rtr_mon_valid``           155.6    ``bw_monitor.rtr_mon_valid``                556     400.4
-``rtr_pa_item``            ``bw_hit_router.rtr_pa_item``             235.7    ``bw_page_assembly.rtr_pa_item``            556     320.3
-``rtr_pa_valid``           ``bw_hit_router.rtr_pa_valid``            239.9    ``bw_page_assembly.rtr_pa_valid``           556     316.1
-``rtr_rx_ready``           ``bw_hit_router.rtr_rx_ready``            443.2    ``bw_link_rx.rtr_rx_ready``                 834     390.8
-``rtr_st_beyond_tag``      ``bw_hit_router.rtr_st_beyond_tag``       167.8    ``bw_slice_table.rtr_st_beyond_tag``        556     388.2
-``rtr_st_beyond``          ``bw_hit_router.rtr_st_beyond``           153.7    ``bw_slice_table.rtr_st_beyond``            556     402.3
-``rtr_st_close_ready``     ``bw_hit_router.rtr_st_close_ready``      500.9    ``bw_slice_table.rtr_st_close_ready``       834     333.1
-``rtr_st_depth_hold``      ``bw_hit_router.rtr_st_depth_hold``       176.8    ``bw_slice_table.rtr_st_depth_hold``        556     379.2
-``rtr_st_drop_busy``       ``bw_hit_router.rtr_st_drop_busy``        454.3    ``bw_slice_table.rtr_st_drop_busy``         834     379.7
-``rtr_st_drop_time``       ``bw_hit_router.rtr_st_drop_time``        241.2    ``bw_slice_table.rtr_st_drop_time``         556     314.8
-``rtr_st_drop_valid``      ``bw_hit_router.rtr_st_drop_valid``       227.1    ``bw_slice_table.rtr_st_drop_valid``        556     328.9
-``rtr_st_far``             ``bw_hit_router.rtr_st_far``              149.6    ``bw_slice_table.rtr_st_far``               556     406.4
-``rtr_st_open_ready``      ``bw_hit_router.rtr_st_open_ready``       446.6    ``bw_slice_table.rtr_st_open_ready``        834     387.4
-``rtr_wm_time``            ``bw_hit_router.rtr_wm_time``             234.1    ``bw_watermark.rtr_wm_time``                556     321.9
-``rtr_wm_valid``           ``bw_hit_router.rtr_wm_valid``            161.5    ``bw_watermark.rtr_wm_valid``               556     394.5
+``rtr_adm_armed_hold``     ``bw_hit_router.rtr_adm_armed_hold``      203.4    ``bw_admission.rtr_adm_armed_hold``         556     352.6
+``rtr_adm_waiting``        ``bw_hit_router.rtr_adm_waiting``         179.0    ``bw_admission.rtr_adm_waiting``            556     377.0
+``rtr_mon_event``          ``bw_hit_router.rtr_mon_event``           205.0    ``bw_monitor.rtr_mon_event``                556     351.0
+``rtr_mon_valid``          ``bw_hit_router.rtr_mon_valid``           165.4    ``bw_monitor.rtr_mon_valid``                556     390.6
+``rtr_pa_item``            ``bw_hit_router.rtr_pa_item``             195.8    ``bw_page_assembly.rtr_pa_item``            556     360.2
+``rtr_pa_valid``           ``bw_hit_router.rtr_pa_valid``            186.2    ``bw_page_assembly.rtr_pa_valid``           556     369.8
+``rtr_rx_ready``           ``bw_hit_router.rtr_rx_ready``            437.8    ``bw_link_rx.rtr_rx_ready``                 834     396.2
+``rtr_st_beyond_tag``      ``bw_hit_router.rtr_st_beyond_tag``       180.2    ``bw_slice_table.rtr_st_beyond_tag``        556     375.8
+``rtr_st_beyond``          ``bw_hit_router.rtr_st_beyond``           154.6    ``bw_slice_table.rtr_st_beyond``            556     401.4
+``rtr_st_close_ready``     ``bw_hit_router.rtr_st_close_ready``      521.1    ``bw_slice_table.rtr_st_close_ready``       834     312.9
+``rtr_st_depth_hold``      ``bw_hit_router.rtr_st_depth_hold``       162.2    ``bw_slice_table.rtr_st_depth_hold``        556     393.8
+``rtr_st_drop_busy``       ``bw_hit_router.rtr_st_drop_busy``        371.8    ``bw_slice_table.rtr_st_drop_busy``         834     462.2
+``rtr_st_drop_time``       ``bw_hit_router.rtr_st_drop_time``        242.0    ``bw_slice_table.rtr_st_drop_time``         556     314.0
+``rtr_st_drop_valid``      ``bw_hit_router.rtr_st_drop_valid``       164.9    ``bw_slice_table.rtr_st_drop_valid``        556     391.1
+``rtr_st_far``             ``bw_hit_router.rtr_st_far``              154.8    ``bw_slice_table.rtr_st_far``               556     401.2
+``rtr_st_open_ready``      ``bw_hit_router.rtr_st_open_ready``       379.9    ``bw_slice_table.rtr_st_open_ready``        834     454.1
+``rtr_wm_time``            ``bw_hit_router.rtr_wm_time``             232.0    ``bw_watermark.rtr_wm_time``                556     324.0
+``rtr_wm_valid``           ``bw_hit_router.rtr_wm_valid``            162.0    ``bw_watermark.rtr_wm_valid``               556     394.0
 ``rx_adm_level``           ``bw_link_rx.rx_adm_level``               164.8    ``bw_admission.rx_adm_level``               556     391.2
 ``rx_mon_counters``        ``bw_link_rx.rx_mon_counters``            197.4    ``bw_monitor.rx_mon_counters``              556     358.6
 ``rx_mon_events``          ``bw_link_rx.rx_mon_events``              240.0    ``bw_monitor.rx_mon_events``                556     316.0
@@ -554,52 +554,52 @@ Signal                     Driver                                    Arrival  Re
 ``rx_wm_activity``         ``bw_link_rx.rx_wm_activity``             337.5    ``bw_watermark.rx_wm_activity``             556     218.5
 ``rx_wm_age``              ``bw_link_rx.rx_wm_age``                  172.3    ``bw_watermark.rx_wm_age``                  556     383.7
 ``rx_wm_capture``          ``bw_link_rx.rx_wm_capture``              142.5    ``bw_watermark.rx_wm_capture``              556     413.5
-``st_adm_active``          ``bw_slice_table.st_adm_active``          380.8    ``bw_admission.st_adm_active``              834     453.2
-``st_adm_drainable``       ``bw_slice_table.st_adm_drainable``       715.9    ``bw_admission.st_adm_drainable``           834     118.1
-``st_adm_drop_ahead``      ``bw_slice_table.st_adm_drop_ahead``      235.3    ``bw_admission.st_adm_drop_ahead``          556     320.7
-``st_adm_forced``          ``bw_slice_table.st_adm_forced``          169.0    ``bw_admission.st_adm_forced``              834     665.0
-``st_adm_free_slots``      ``bw_slice_table.st_adm_free_slots``      408.6    ``bw_admission.st_adm_free_slots``          834     425.4
-``st_adm_set``             ``bw_slice_table.st_adm_set``             248.1    ``bw_admission.st_adm_set``                 556     307.9
-``st_adm_truncated``       ``bw_slice_table.st_adm_truncated``       162.8    ``bw_admission.st_adm_truncated``           834     671.2
-``st_bm_rel_valid``        ``bw_slice_table.st_bm_rel_valid``        238.9    ``bw_buffer_mgr.st_bm_rel_valid``           556     317.1
-``st_bm_rel``              ``bw_slice_table.st_bm_rel``              281.8    ``bw_buffer_mgr.st_bm_rel``                 556     274.2
-``st_cfg_arm_accepted``    ``bw_slice_table.st_cfg_arm_accepted``    161.9    ``bw_config.st_cfg_arm_accepted``           834     672.1
-``st_cfg_arm_accepted``    ``bw_slice_table.st_cfg_arm_accepted``    161.9    ``bw_hit_router.st_cfg_arm_accepted``       556     394.1
-``st_cfg_arm_done``        ``bw_slice_table.st_cfg_arm_done``        139.8    ``bw_config.st_cfg_arm_done``               834     694.2
-``st_cfg_arm_done``        ``bw_slice_table.st_cfg_arm_done``        139.8    ``bw_hit_router.st_cfg_arm_done``           556     416.2
-``st_cfg_arm_reason``      ``bw_slice_table.st_cfg_arm_reason``      260.0    ``bw_config.st_cfg_arm_reason``             834     574.0
-``st_cfg_status``          ``bw_slice_table.st_cfg_status``          221.2    ``bw_config.st_cfg_status``                 834     612.8
-``st_cfg_trig_busy``       ``bw_slice_table.st_cfg_trig_busy``       209.1    ``bw_config.st_cfg_trig_busy``              834     624.9
-``st_fmt_done_valid``      ``bw_slice_table.st_fmt_done_valid``      140.4    ``bw_formatter.st_fmt_done_valid``          556     415.6
-``st_fmt_done``            ``bw_slice_table.st_fmt_done``            219.4    ``bw_formatter.st_fmt_done``                556     336.6
-``st_fmt_view``            ``bw_slice_table.st_fmt_view``            265.7    ``bw_formatter.st_fmt_view``                556     290.3
-``st_mon_latency_ticks``   ``bw_slice_table.st_mon_latency_ticks``   207.9    ``bw_monitor.st_mon_latency_ticks``         556     348.1
-``st_mon_latency_valid``   ``bw_slice_table.st_mon_latency_valid``   154.2    ``bw_monitor.st_mon_latency_valid``         556     401.8
-``st_rtr_armed_mask``      ``bw_slice_table.st_rtr_armed_mask``      424.5    ``bw_hit_router.st_rtr_armed_mask``         834     409.5
-``st_rtr_close_slot``      ``bw_slice_table.st_rtr_close_slot``      317.8    ``bw_hit_router.st_rtr_close_slot``         556     238.2
-``st_rtr_close_valid``     ``bw_slice_table.st_rtr_close_valid``     223.5    ``bw_hit_router.st_rtr_close_valid``        556     332.5
-``st_rtr_drop_waiting``    ``bw_slice_table.st_rtr_drop_waiting``    186.1    ``bw_hit_router.st_rtr_drop_waiting``       556     369.9
-``st_rtr_next_mask``       ``bw_slice_table.st_rtr_next_mask``       413.2    ``bw_hit_router.st_rtr_next_mask``          556     142.8
-``st_rtr_open_valid``      ``bw_slice_table.st_rtr_open_valid``      255.9    ``bw_hit_router.st_rtr_open_valid``         556     300.1
-``st_rtr_open``            ``bw_slice_table.st_rtr_open``            243.2    ``bw_hit_router.st_rtr_open``               556     312.8
-``st_rtr_run_start_time``  ``bw_slice_table.st_rtr_run_start_time``  183.3    ``bw_hit_router.st_rtr_run_start_time``     556     372.7
-``st_rtr_running``         ``bw_slice_table.st_rtr_running``         217.5    ``bw_hit_router.st_rtr_running``            834     616.5
-``st_rtr_started``         ``bw_slice_table.st_rtr_started``         285.8    ``bw_hit_router.st_rtr_started``            556     270.2
-``st_rtr_window_tag``      ``bw_slice_table.st_rtr_window_tag``      220.3    ``bw_hit_router.st_rtr_window_tag``         556     335.7
-``st_trig_ev_ready``       ``bw_slice_table.st_trig_ev_ready``       828.0    ``bw_trigger_matcher.st_trig_ev_ready``     834     6.0
-``st_trig_keep_id``        ``bw_slice_table.st_trig_keep_id``        287.3    ``bw_trigger_matcher.st_trig_keep_id``      556     268.7
-``st_trig_look``           ``bw_slice_table.st_trig_look``           253.6    ``bw_trigger_matcher.st_trig_look``         556     302.4
-``st_trig_running``        ``bw_slice_table.st_trig_running``        217.0    ``bw_trigger_matcher.st_trig_running``      834     617.0
-``st_trig_start``          ``bw_slice_table.st_trig_start``          653.9    ``bw_trigger_matcher.st_trig_start``        834     180.1
-``st_us_rec_valid``        ``bw_slice_table.st_us_rec_valid``        453.9    ``bw_uplink_sched.st_us_rec_valid``         556     102.1
-``st_us_rec``              ``bw_slice_table.st_us_rec``              364.2    ``bw_uplink_sched.st_us_rec``               556     191.8
-``st_wm_cand_valid``       ``bw_slice_table.st_wm_cand_valid``       570.1    ``bw_watermark.st_wm_cand_valid``           834     263.9
-``st_wm_cand``             ``bw_slice_table.st_wm_cand``             639.5    ``bw_watermark.st_wm_cand``                 1278    638.5
-``st_wm_oldest_valid``     ``bw_slice_table.st_wm_oldest_valid``     649.0    ``bw_watermark.st_wm_oldest_valid``         834     185.0
-``st_wm_oldest``           ``bw_slice_table.st_wm_oldest``           718.8    ``bw_watermark.st_wm_oldest``               834     115.2
-``st_wm_run_start``        ``bw_slice_table.st_wm_run_start``        659.7    ``bw_link_rx.st_rx_run_start``              834     174.3
-``st_wm_run_start``        ``bw_slice_table.st_wm_run_start``        659.7    ``bw_watermark.st_wm_run_start``            834     174.3
-``st_wm_running``          ``bw_slice_table.st_wm_running``          217.6    ``bw_watermark.st_wm_running``              834     616.4
+``st_adm_active``          ``bw_slice_table.st_adm_active``          285.5    ``bw_admission.st_adm_active``              834     548.5
+``st_adm_drainable``       ``bw_slice_table.st_adm_drainable``       715.4    ``bw_admission.st_adm_drainable``           834     118.6
+``st_adm_drop_ahead``      ``bw_slice_table.st_adm_drop_ahead``      206.2    ``bw_admission.st_adm_drop_ahead``          556     349.8
+``st_adm_forced``          ``bw_slice_table.st_adm_forced``          180.4    ``bw_admission.st_adm_forced``              834     653.6
+``st_adm_free_slots``      ``bw_slice_table.st_adm_free_slots``      377.8    ``bw_admission.st_adm_free_slots``          834     456.2
+``st_adm_set``             ``bw_slice_table.st_adm_set``             275.6    ``bw_admission.st_adm_set``                 556     280.4
+``st_adm_truncated``       ``bw_slice_table.st_adm_truncated``       166.9    ``bw_admission.st_adm_truncated``           834     667.1
+``st_bm_rel_valid``        ``bw_slice_table.st_bm_rel_valid``        260.1    ``bw_buffer_mgr.st_bm_rel_valid``           556     295.9
+``st_bm_rel``              ``bw_slice_table.st_bm_rel``              263.4    ``bw_buffer_mgr.st_bm_rel``                 556     292.6
+``st_cfg_arm_accepted``    ``bw_slice_table.st_cfg_arm_accepted``    171.3    ``bw_config.st_cfg_arm_accepted``           834     662.7
+``st_cfg_arm_accepted``    ``bw_slice_table.st_cfg_arm_accepted``    171.3    ``bw_hit_router.st_cfg_arm_accepted``       556     384.7
+``st_cfg_arm_done``        ``bw_slice_table.st_cfg_arm_done``        150.5    ``bw_config.st_cfg_arm_done``               834     683.5
+``st_cfg_arm_done``        ``bw_slice_table.st_cfg_arm_done``        150.5    ``bw_hit_router.st_cfg_arm_done``           556     405.5
+``st_cfg_arm_reason``      ``bw_slice_table.st_cfg_arm_reason``      220.8    ``bw_config.st_cfg_arm_reason``             834     613.2
+``st_cfg_status``          ``bw_slice_table.st_cfg_status``          284.1    ``bw_config.st_cfg_status``                 834     549.9
+``st_cfg_trig_busy``       ``bw_slice_table.st_cfg_trig_busy``       152.2    ``bw_config.st_cfg_trig_busy``              834     681.8
+``st_fmt_done_valid``      ``bw_slice_table.st_fmt_done_valid``      148.5    ``bw_formatter.st_fmt_done_valid``          556     407.5
+``st_fmt_done``            ``bw_slice_table.st_fmt_done``            243.8    ``bw_formatter.st_fmt_done``                556     312.2
+``st_fmt_view``            ``bw_slice_table.st_fmt_view``            263.1    ``bw_formatter.st_fmt_view``                556     292.9
+``st_mon_latency_ticks``   ``bw_slice_table.st_mon_latency_ticks``   196.8    ``bw_monitor.st_mon_latency_ticks``         556     359.2
+``st_mon_latency_valid``   ``bw_slice_table.st_mon_latency_valid``   147.3    ``bw_monitor.st_mon_latency_valid``         556     408.7
+``st_rtr_armed_mask``      ``bw_slice_table.st_rtr_armed_mask``      528.1    ``bw_hit_router.st_rtr_armed_mask``         834     305.9
+``st_rtr_close_slot``      ``bw_slice_table.st_rtr_close_slot``      298.5    ``bw_hit_router.st_rtr_close_slot``         556     257.5
+``st_rtr_close_valid``     ``bw_slice_table.st_rtr_close_valid``     263.7    ``bw_hit_router.st_rtr_close_valid``        556     292.3
+``st_rtr_drop_waiting``    ``bw_slice_table.st_rtr_drop_waiting``    230.3    ``bw_hit_router.st_rtr_drop_waiting``       556     325.7
+``st_rtr_next_mask``       ``bw_slice_table.st_rtr_next_mask``       170.5    ``bw_hit_router.st_rtr_next_mask``          556     385.5
+``st_rtr_open_valid``      ``bw_slice_table.st_rtr_open_valid``      262.9    ``bw_hit_router.st_rtr_open_valid``         556     293.1
+``st_rtr_open``            ``bw_slice_table.st_rtr_open``            222.8    ``bw_hit_router.st_rtr_open``               556     333.2
+``st_rtr_run_start_time``  ``bw_slice_table.st_rtr_run_start_time``  186.4    ``bw_hit_router.st_rtr_run_start_time``     556     369.6
+``st_rtr_running``         ``bw_slice_table.st_rtr_running``         256.8    ``bw_hit_router.st_rtr_running``            834     577.2
+``st_rtr_started``         ``bw_slice_table.st_rtr_started``         223.7    ``bw_hit_router.st_rtr_started``            556     332.3
+``st_rtr_window_tag``      ``bw_slice_table.st_rtr_window_tag``      233.1    ``bw_hit_router.st_rtr_window_tag``         556     322.9
+``st_trig_ev_ready``       ``bw_slice_table.st_trig_ev_ready``       809.2    ``bw_trigger_matcher.st_trig_ev_ready``     834     24.8
+``st_trig_keep_id``        ``bw_slice_table.st_trig_keep_id``        260.8    ``bw_trigger_matcher.st_trig_keep_id``      556     295.2
+``st_trig_look``           ``bw_slice_table.st_trig_look``           268.1    ``bw_trigger_matcher.st_trig_look``         556     287.9
+``st_trig_running``        ``bw_slice_table.st_trig_running``        256.6    ``bw_trigger_matcher.st_trig_running``      834     577.4
+``st_trig_start``          ``bw_slice_table.st_trig_start``          747.9    ``bw_trigger_matcher.st_trig_start``        834     86.1
+``st_us_rec_valid``        ``bw_slice_table.st_us_rec_valid``        163.9    ``bw_uplink_sched.st_us_rec_valid``         556     392.1
+``st_us_rec``              ``bw_slice_table.st_us_rec``              273.1    ``bw_uplink_sched.st_us_rec``               556     282.9
+``st_wm_cand_valid``       ``bw_slice_table.st_wm_cand_valid``       591.9    ``bw_watermark.st_wm_cand_valid``           834     242.1
+``st_wm_cand``             ``bw_slice_table.st_wm_cand``             688.4    ``bw_watermark.st_wm_cand``                 1278    589.6
+``st_wm_oldest_valid``     ``bw_slice_table.st_wm_oldest_valid``     681.5    ``bw_watermark.st_wm_oldest_valid``         834     152.5
+``st_wm_oldest``           ``bw_slice_table.st_wm_oldest``           756.9    ``bw_watermark.st_wm_oldest``               834     77.1
+``st_wm_run_start``        ``bw_slice_table.st_wm_run_start``        747.5    ``bw_link_rx.st_rx_run_start``              834     86.5
+``st_wm_run_start``        ``bw_slice_table.st_wm_run_start``        747.5    ``bw_watermark.st_wm_run_start``            834     86.5
+``st_wm_running``          ``bw_slice_table.st_wm_running``          256.6    ``bw_watermark.st_wm_running``              834     577.4
 ``tbase_local_time``       ``bw_timebase.tbase_local_time``          283.3    ``bw_link_rx.tbase_rx_local_time``          834     550.7
 ``tbase_local_time``       ``bw_timebase.tbase_local_time``          283.3    ``bw_slice_table.tbase_st_local_time``      834     550.7
 ``tbase_local_time``       ``bw_timebase.tbase_local_time``          283.3    ``bw_trigger_matcher.tbase_local_time``     834     550.7
@@ -710,14 +710,14 @@ Unit                    Cells after synthesis  Cells after layout  Cell area (um
 ======================  =====================  ==================  ===============  ===========  ========  =======  ========  =======  ===  ===========  ==============  ===================  ========  ======  ===========
 ``bw_admission``        1,027                  1,670               196.6            65.0%        375.6     52.3     302.0     31.5     0    638.8        788.7           475.4                passes    proved  passes
 ``bw_apb_bridge``       569                    867                 107.5            62.7%        701.1     40.1     774.7     24.1     0    80.1         795.6           755.9                passes    proved  passes
-``bw_buffer_mgr``       70,765                 200,332             236,230.8        36.4%        131.6     56.4     56.5      16.5     0    659.8        709.1           474.0                passes    proved  passes
+``bw_buffer_mgr``       71,173                 199,670             236,117.2        36.3%        97.5      32.4     90.4      20.1     0    681.9        691.6           456.7                passes    proved  passes
 ``bw_config``           3,733                  4,973               655.7            57.4%        166.0     42.0     200.1     34.4     0    671.8        794.0           464.5                passes    proved  passes
 ``bw_formatter``        40,398                 46,195              6,624.9          53.7%        170.5     52.6     201.2     28.3     0    667.5        781.3           462.4                passes    proved  passes
-``bw_hit_router``       38,271                 46,773              6,371.6          55.3%        105.9     41.2     20.2      27.9     0    672.0        785.0           461.7                passes    proved  passes
+``bw_hit_router``       38,127                 46,781              6,382.4          55.5%        130.3     34.2     20.7      24.5     0    671.6        788.4           465.8                passes    proved  passes
 ``bw_link_rx``          8,948                  10,563              1,684.5          53.7%        395.4     45.0     341.9     23.4     0    640.4        785.3           476.3                passes    proved  passes
 ``bw_monitor``          36,142                 45,852              7,103.9          55.4%        148.2     14.9     41.8      28.2     0    673.8        779.4           455.7                passes    proved  passes
 ``bw_page_assembly``    93,676                 111,054             15,692.1         54.7%        117.7     72.1     198.3     33.5     0    668.8        803.6           476.0                passes    proved  passes
-``bw_slice_table``      64,279                 78,805              11,012.9         55.4%        5.0       48.1     129.4     26.0     0    667.6        791.5           465.5                passes    proved  passes
+``bw_slice_table``      64,720                 79,597              11,079.9         55.5%        23.8      49.1     145.4     26.0     0    675.3        782.6           463.4                passes    proved  passes
 ``bw_timebase``         975                    1,355               169.5            59.7%        102.6     43.5     240.4     31.2     0    616.7        794.8           491.1                passes    proved  passes
 ``bw_trigger_matcher``  16,601                 19,230              2,778.6          54.1%        105.5     22.0     179.6     29.5     0    672.0        780.7           457.8                passes    proved  passes
 ``bw_uplink_sched``     1,869                  2,510               317.9            58.7%        39.3      44.9     76.7      27.6     0    646.1        786.7           471.1                passes    proved  passes
@@ -727,49 +727,54 @@ Unit                    Cells after synthesis  Cells after layout  Cell area (um
 .. end generated results table
 
 The table comes from two runs. The rows of admission control, the
-configuration unit, the router, the link receiver and the slice table were
-generated from layouts of this release's RTL, one ``make pnr UNIT=<unit>``
-each. In this release the link receiver's buffer moved into a register file
-of 128 entries, the configuration unit's validation counts that buffer as
-8 pages, and the RTL and constraints of admission control, the router and
-the slice table gained the ports of the HOLD close gate and of the armed
-HOLD heads. The other nine rows come from the earlier ``make pnr`` over all
-14 units, and the RTL and constraints of those units have not changed
-since.
+buffer manager, the configuration unit, the router, the link receiver and
+the slice table were generated from layouts of this release's RTL, one
+``make pnr UNIT=<unit>`` each. In this release the link receiver's buffer
+moved into a register file of 128 entries, the configuration unit's
+validation counts that buffer as 8 pages, the RTL and constraints of
+admission control, the router and the slice table gained the ports of the
+HOLD close gate and of the armed HOLD heads, the slice table gained port
+copies of four flops, and the buffer manager's used page count and its
+placement of the ECC event flops changed. The other eight rows come from
+the earlier ``make pnr`` over all 14 units, and the RTL and constraints of
+those units have not changed since.
 
 Every unit of ``PNR_UNITS`` routed every net with no DRC violation, met
 setup and hold at both corners, was proved equal to its RTL, and passed the
 reset check (``make pnr``). The own trees of the units take 80.1 ps (APB
 bridge) to 673.8 ps (monitor) at WC after clock tree synthesis. After
-routing, the flops sit between 709.1 ps (buffer manager) and 803.6 ps (page
+routing, the flops sit between 691.6 ps (buffer manager) and 803.6 ps (page
 assembly) at WC, so the top must balance the units to within that spread
 or the budgets move with it. The small units fill more of their core than
 the 50% asked for, because the tap cells and the port buffers are a larger
 share of a small die.
 
-The budget check between units was last run over the five units laid out
-in this release, with ``UNIT`` naming them as in ``make pnr``. It checked
-the 145 rows of the 136 signals that one of the five drives or receives.
-The 103 rows driven by the five come from their new layouts. The other 42
-rows are driven by units that were not laid out in that run, so the check
-failed them for want of a valid arrival, and the table keeps their arrivals
-from the earlier run over all 14 units. With those rows, 10 signals are
-below the wire allowance, 11 failures because ``us_fmt_start_valid`` also
-reaches the slice table as ``us_st_start_lane``. No signal arrives after
-its budget. Most of them pass through
-a unit from one of its inputs to an output in the same cycle, so the
-arrival includes the input budget, which the third-of-a-cycle register
+The budget check between units was last run over the six units laid out
+in this release (the link receiver, the configuration unit, admission
+control, the router, the slice table and the buffer manager), with
+``UNIT`` naming them as in ``make pnr``. It checked the 173 signals that
+one of the six drives or receives. The rows driven by the six come from
+their new layouts. The rows driven by other units failed in that run for
+want of a valid arrival, and the table keeps their arrivals from the
+earlier run over all 14 units, whose RTL has not changed since. With those
+rows, 11 signals are below the wire allowance, 13 failures because
+``us_fmt_start_valid`` also reaches the slice table as
+``us_st_start_lane`` and ``st_wm_run_start`` reaches both the receivers
+and the tracker. No signal arrives after its budget. Most of them pass
+through a unit from one of its inputs to an output in the same cycle, so
+the arrival includes the input budget, which the third-of-a-cycle register
 class made 139 ps later. For the signals that also failed with earlier
 layouts, the path and the side that forms it were traced on those layouts,
 and no class fits both the driver's arrival with the wire allowance and the
 receiver's own path from the port, so each needs an RTL change (a flop on
 one side of the port). The path of ``st_adm_drainable`` was not traced.
-``st_rtr_next_mask`` and ``st_us_rec_valid`` are new in the list. Each
-leaves a flop of the slice table (``u_commit.next_set_q`` and
-``u_slots.rec_valid_q``) that also drives logic inside the unit, and
-reaches the port behind three or four buffers of that fan-out, where the
-earlier layout had them at 261.7 and 261.3 ps. ``st_trig_start``,
-``st_wm_oldest_valid`` and ``st_wm_run_start`` now meet the allowance.
+The slice table's ports that leave flops with logic of their own inside
+the unit (``st_rtr_next_mask``, ``st_us_rec_valid`` and the slot field of
+``st_us_rec``) have kept copies of those flops that drive only the port,
+and ``st_trig_ev_ready`` has its own copy of the early dispatch decision.
+``st_trig_start``, ``st_wm_oldest_valid`` and ``st_wm_run_start`` are formed
+by logic and move by 40 to 70 ps from one layout to the next, so they met
+the allowance in one layout of this release and missed it in the last.
 
 .. list-table:: Signals below the wire allowance (``make pnr``, ps at WC)
    :header-rows: 1
@@ -778,30 +783,31 @@ earlier layout had them at 261.7 and 261.3 ps. ``st_trig_start``,
      - Arrival / budget
      - Formed by
    * - ``bm_pa_page_valid``
-     - 437.3 / 556
+     - 500.1 / 556
      - ``u_free.head_valid_q`` across the buffer manager's die, into page
        assembly's take logic
    * - ``pa_bm_page_take``
      - 708.8 / 834
      - Page assembly's take logic, in a loop of one cycle through both units
    * - ``st_adm_drainable``
-     - 715.9 / 834
+     - 715.4 / 834
      - Not traced
-   * - ``st_rtr_next_mask``
-     - 413.2 / 556
-     - ``u_commit.next_set_q`` through the buffers of its fan-out inside
-       the slice table
    * - ``st_trig_ev_ready``
-     - 828.0 / 834
+     - 809.2 / 834
      - The slice table's logic, from the tracker's forecast flops through
        ``wm_st_forecast_id``
-   * - ``st_us_rec_valid``
-     - 453.9 / 556
-     - ``u_slots.rec_valid_q`` through the buffers of its fan-out inside
-       the slice table
+   * - ``st_trig_start``
+     - 747.9 / 834
+     - The slice table's logic
    * - ``st_wm_oldest``
-     - 718.8 / 834
+     - 756.9 / 834
      - The slice table's logic, from ``u_window.oldest_id_q``
+   * - ``st_wm_oldest_valid``
+     - 681.5 / 834
+     - The slice table's logic
+   * - ``st_wm_run_start`` to the receivers and the tracker
+     - 747.5 / 834
+     - The slice table's logic
    * - ``us_fmt_start_valid`` to the formatter lanes and the slice table
      - 750.5 / 834
      - The scheduler's lane pick, from the slice table's record flops
