@@ -179,7 +179,8 @@ those slices meet the timeout plus one period.
 corner (RVT cells, SS libraries) against the 600 MHz clock of
 `syn/bw_tsb_top.sdc`. The page banks and the chain descriptor RAM are
 mapped to the PDK's `fakeram7_2048x39` and `fakeram7_256x32` macros through
-`bw_ram_1p`, and the macros are timed from their Liberty models. The netlist
+`bw_ram_1p`, and the receiver buffers to its `fakeregfile_128x64` register
+files through `bw_ram_2p`. The macros are timed from their Liberty models. The netlist
 slack is timed with ideal clocks, wire loads by fan-out and no buffering.
 The layout estimate times the same netlist with the buffers, clock tree and
 wires that place and route are expected to add. Neither is a sign-off
@@ -188,19 +189,25 @@ because synthesis relaxes the whole clock when one path misses by far.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cells (flops) | none | 905,282 (226,551) | `make synth` |
-| Cell area | none | 354,514 um² | `make synth` |
-| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | +25.2 ps | `make synth` |
-| Total negative setup slack, netlist | 0 ps | 0 ps | `make synth` |
-| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +54 ps | `make synth` |
-| Failing path groups, netlist | 0 | 0 | `make synth` |
-| Path groups within 50 ps of the clock, netlist, failing ones included | 0 | 1 | `make synth` |
+| Cells (flops) | none | 741,593 (177,702) and 24 register files | `make synth` |
+| Cell area | none | 336,238 um² | `make synth` |
+| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -97.7 ps (missed) | `make synth` |
+| Total negative setup slack, netlist | 0 ps | -2,363.1 ps | `make synth` |
+| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +58 ps | `make synth` |
+| Failing path groups, netlist | 0 | 2 | `make synth` |
+| Path groups within 50 ps of the clock, netlist, failing ones included | 0 | 11 | `make synth` |
 
 The summary of `make synth` lists every path group within 50 ps of the
-clock by unit, failing or not. The only such group is the monitor's
-counter increments (+25.2 ps, 33 levels). Two runs on the same RTL give the
-same figures, but a small change anywhere moves paths in untouched units by
-tens of ps.
+clock by unit, failing or not. On this release's RTL the netlist misses
+the clock in two groups of formatter lane 2's walk, whose RTL did not
+change: the block queue's head (-97.7 ps, 16 levels) and the block valid
+flag (-34.8 ps, 15 levels). Two runs on the same RTL give the same
+figures, but a small change anywhere moves paths in untouched units by tens
+of ps. The synthesis runs of this release's RTL as it grew missed by
+14.5 ps (the buffer manager's used page count, then mended in the RTL),
+53.0 ps (the configuration unit's validation steps) and 97.7 ps (above),
+each in a different unit, and a run at the higher effort setting
+missed by 199.3 ps. The layout estimate met the clock in every run.
 
 ### Layout of units
 
@@ -215,32 +222,35 @@ lane are laid out once, because the top holds 24 and 4 copies of the same
 RTL. `doc/signoff.rst` gives the flow, the port budgets and what was not
 run.
 
-Every row below comes from one `make pnr` over all 14 units on this
-release's RTL. In this release the RTL of page assembly, the buffer
-manager, the router and the slice table changed, and the constraints of
-the router and the slice table budget the far slide request.
+The rows of the link receiver, the configuration unit, admission control,
+the router, the slice table and the buffer manager come from layouts of
+this release's RTL (`make pnr UNIT=<unit>`), in which their RTL or
+constraints changed. The other eight rows come from the earlier `make pnr`
+over all 14 units, and the RTL and constraints of those units have not
+changed since. The link receiver holds one register-file macro, placed by
+`syn/bw_link_rx_macros.tcl`.
 
 | Unit | Cells after layout | Cell area (um²) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Equivalence |
 |---|---|---|---|---|---|---|---|
 | `bw_timebase` | 1,355 | 169.5 | 59.7% | 102.6 / 240.4 | 43.5 / 31.2 | 0 | proved |
 | `bw_apb_bridge` | 867 | 107.5 | 62.7% | 701.1 / 774.7 | 40.1 / 24.1 | 0 | proved |
-| `bw_admission` | 1,452 | 173.0 | 63.4% | 378.8 / 309.3 | 51.5 / 30.5 | 0 | proved |
+| `bw_admission` | 1,670 | 196.6 | 65.0% | 375.6 / 302.0 | 52.3 / 31.5 | 0 | proved |
 | `bw_trigger_matcher` | 19,230 | 2,778.6 | 54.1% | 105.5 / 179.6 | 22.0 / 29.5 | 0 | proved |
 | `bw_monitor` | 45,852 | 7,103.9 | 55.4% | 148.2 / 41.8 | 14.9 / 28.2 | 0 | proved |
-| `bw_config` | 4,937 | 654.8 | 57.9% | 179.7 / 189.9 | 42.1 / 33.9 | 0 | proved |
+| `bw_config` | 4,973 | 655.7 | 57.4% | 166.0 / 200.1 | 42.0 / 34.4 | 0 | proved |
 | `bw_page_assembly` | 111,054 | 15,692.1 | 54.7% | 117.7 / 198.3 | 72.1 / 33.5 | 0 | proved |
 | `bw_uplink_sched` | 2,510 | 317.9 | 58.7% | 39.3 / 76.7 | 44.9 / 27.6 | 0 | proved |
-| `bw_link_rx` | 17,868 | 2,483.9 | 53.8% | 354.6 / 313.5 | 49.6 / 31.8 | 0 | proved |
+| `bw_link_rx` | 10,563 | 1,684.5 | 53.7% | 395.4 / 341.9 | 45.0 / 23.4 | 0 | proved |
 | `bw_watermark` | 52,993 | 7,628.6 | 54.0% | 47.5 / 28.5 | 42.9 / 22.5 | 0 | proved |
 | `bw_formatter` | 46,195 | 6,624.9 | 53.7% | 170.5 / 201.2 | 52.6 / 28.3 | 0 | proved |
-| `bw_slice_table` | 78,607 | 11,017.5 | 55.4% | 6.7 / 137.0 | 48.8 / 28.8 | 0 | proved |
-| `bw_hit_router` | 45,042 | 6,137.7 | 55.5% | 111.8 / 19.0 | 44.5 / 24.3 | 0 | proved |
-| `bw_buffer_mgr` | 200,332 | 236,230.8 | 36.4% | 131.6 / 56.5 | 56.4 / 16.5 | 0 | proved |
+| `bw_slice_table` | 79,597 | 11,079.9 | 55.5% | 23.8 / 145.4 | 49.1 / 26.0 | 0 | proved |
+| `bw_hit_router` | 46,781 | 6,382.4 | 55.5% | 130.3 / 20.7 | 34.2 / 24.5 | 0 | proved |
+| `bw_buffer_mgr` | 199,670 | 236,117.2 | 36.3% | 97.5 / 90.4 | 32.4 / 20.1 | 0 | proved |
 
 Every net of these units is routed. `make gls` runs the synthesized
 netlist of the whole top in the simulator. On the netlist of this
 release's RTL a short streaming run across a commit matches the reference
-model (10 records, 1,183 hits, `tb_gls_stream`), and a reset from an unknown state
+model (10 records, 1,191 hits, `tb_gls_stream`), and a reset from an unknown state
 leaves every control output known, with a trigger at edge 4 of the release
 ignored and one at edge 5 taken (`tb_gls_reset`).
 
@@ -324,9 +334,16 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
 
 ## Known issues
 
+- `make synth` misses the clock on the netlist of this release's RTL by
+  97.7 ps in two groups of a formatter lane whose RTL did not change, after
+  two attempts (an RTL mend of the buffer manager's used page count, which
+  missed first, and a run at the higher effort setting). The layout
+  estimate meets the clock, and every unit's own layout meets it, but the
+  whole netlist has not met it on this RTL (see Synthesis).
 - Each unit is laid out against its own port budgets, and the block has not
-  been laid out or timed as one. The budget check over the layouts of all
-  14 units of this release found 11 signals, 13 failures, whose driver's
+  been laid out or timed as one. The budget check over the six units laid
+  out on this release's RTL, with the earlier arrivals of the other eight,
+  found 11 signals, 13 failures, whose driver's
   routed arrival leaves less than the 167 ps wire allowance before the
   receiver's budget (`make pnr`). No signal arrives after its budget. Most
   of them pass through a unit in the same cycle, such as the scheduler's
@@ -335,7 +352,7 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   page assembly is a loop of one cycle through both units.
   `doc/signoff.rst` lists each. The unit constraints have no clock
   uncertainty. The smallest setup margin of a unit layout at the slow
-  corner is 6.7 ps (slice table) and at the fast corner 19.0 ps (router),
+  corner is 23.8 ps (slice table) and at the fast corner 20.7 ps (router),
   and the smallest hold margin is 14.9 ps (monitor, slow corner).
 - Under TRUNCATE a link whose items wait beyond the window is neither held
   nor dropped unless overload is set, so when one open slice must catch up
@@ -463,8 +480,9 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
 - The top-level scoreboard cannot tell which frames a receiver dropped, so
   receiver overflow is checked exactly only in the receiver's own testbench.
 - Release 1.0 is not made, because the budget check between units still
-  fails on 11 signals, so `make pnr` does not pass as a whole, and hits are
-  still lost under HOLD in the cases above. Cluster
+  fails on 11 signals, so `make pnr` does not pass as a whole, `make synth`
+  misses the clock on the netlist, and hits are still lost under TRUNCATE in
+  the case above. Cluster
   encoding of slice bodies (record format 4), the first item of the later
   work, is not built.
 - The whole test list has not been run under Verilator on this release's
