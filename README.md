@@ -154,10 +154,11 @@ These work in this release and are covered by the tests named in
 | Highest trigger rate taken at full load, 4 uplinks, 512-tick slices, before 16, after 48 | none stated | 1,054.7 kHz (one trigger every 37.9 ticks) with the queue kept full, the events then using 84.0% of the uplinks' beats, and no overflow at 90% of that rate | `make trig-rate` |
 | Slices truncated, 2 uplinks, bursty sources at 60% mean load, TRUNCATE | below 1 in 100 | 0 of 1,007 | `make overload` |
 | Hits lost on the same load under HOLD | 0 | 0 of 3,720,365 | `make overload` |
+| Hits lost under HOLD while the window catches up hundreds of slices after a 300-slice silence or a 4,500-tick TIME message, with front ends reacting to hold at up to 80 ticks | 0 | 0 in every seed of `tb_top_hold_silence_catchup`, `tb_top_hold_silence_catchup_dead`, `tb_top_hold_jump_catchup`, `tb_top_hold_jump_catchup_two_uplinks`, `tb_top_hold_worst_burst`, `tb_top_hold_long_silence` and `tb_top_hold_ahead_*`, OVERFLOWS counting idles only | `make test` |
 | Reconfiguration, 20 random commits of slice length, window, mask, uplink count and policy under full load | no hit lost, duplicated or in the wrong epoch | met (`tb_top_reconfig`) | `make test` |
 | Reconfiguration over all six fields, mode included, with the schedule drawn from the seed before the run | the same | met at seeds 1, 2 and 3 | `make test` |
-| Tests of `dv/tests.list` | every test passes | 351 of 358 pass. The other 7 are the long HOLD catch-ups, listed as known issues (`tb_top_hold_ahead_jump`, `tb_top_hold_ahead_short_slices`, `tb_top_hold_ahead_jump_two_uplinks`, `tb_top_hold_ahead_jump_xoff` and `tb_top_hold_long_silence` at three seeds) | `make test` |
-| Tests of `dv/tests.list` under Verilator | every test passes | not run in full on this release's RTL; 114 of the tests gave the same verdict under both simulators (see Known issues) | `make test SIM=verilator` |
+| Tests of `dv/tests.list` | every test passes | 391 of 394 pass. The other 3 are the one-slice TRUNCATE catch-up, listed as a known issue (`tb_top_truncate_long_jump_one_slice` at three seeds) | `make test` |
+| Tests of `dv/tests.list` under Verilator | every test passes | not run in full on this release's RTL; the unit tests of the changed units and 18 HOLD and streaming tests were run under both simulators (see Known issues) | `make test SIM=verilator` |
 | Line and branch coverage of `rtl/`, the CI selection of `dv/coverage/tests.list` under Verilator | 90% each | lines 97.9%, branches 99.2%, exclusions with reasons in `dv/coverage/exclusions.tsv` | `make coverage` |
 | Test plan cover points | every point hit or listed with a reason | 85 of 95 hit, the other 10 listed with reasons in `dv/coverage/unreached.tsv` | `make coverage` |
 | Formal proofs | each proof passes | 6 of 6: page conservation and closure despite a dead link proved by k-induction, slice order checked to depth 10, and their three cover runs | `make formal` |
