@@ -237,7 +237,8 @@ class bw_adm_monitor;
     env.add_hook(hook);
   endfunction
 
-  // Sample the pins every cycle until the end of the test
+  // Sample the pins in every cycle, after the environment's step, until the
+  // end of the test
   task start();
     fork
       sample_loop();
@@ -254,7 +255,7 @@ class bw_adm_monitor;
 
   protected task sample_loop();
     forever begin
-      @(posedge env.phy.clk);
+      @(env.stepped);
       if (watching_read) watch_hold();
       sample_hold();
       sample_uplinks();

@@ -6,7 +6,16 @@ typedef class bw_adm_monitor;
 // Extension point for tests and checkers kept in their own files. A hook sees
 // every cycle, every PHY word and every record, and can take a record that is
 // not a slice record (an event) away from the slice scoreboard.
+//
+// A process of its own that waits for the clock edge may run before or after
+// the cycle loop, because the order of processes woken by one edge is not
+// defined. Work that must see the environment before its step in a cycle goes
+// in before_step, and work that must see it after goes in cycle or waits for
+// the stepped event.
 class bw_env_hook;
+  virtual function void before_step(bw_env env);
+  endfunction
+
   virtual function void cycle(bw_env env);
   endfunction
 
@@ -72,6 +81,7 @@ class bw_env;
   longint unsigned words_sent;
   longint unsigned link_words[24];
   bw_env_hook hooks[$];
+  event stepped;
   protected bw_record held_records[$];
 
   // Rising clk edges since rst_n rose, and the port items placed on them.
@@ -220,6 +230,7 @@ class bw_env;
     clock.core_in_reset = 1;
     forever begin
       @(posedge phy.clk);
+      foreach (hooks[i]) hooks[i].before_step(this);
       clock.cycle++;
       if (clock.cycle >= watchdog_cycles) begin
         $fatal(1, "%s: watchdog expired after %0d cycles", name, clock.cycle);
@@ -244,6 +255,7 @@ class bw_env;
       if (!drive_scripted_timing()) drive_timing();
       drive_uplinks();
       foreach (hooks[i]) hooks[i].cycle(this);
+      ->stepped;
     end
   endtask
 
