@@ -24,6 +24,11 @@ module bw_hold_backlog_test #(
 
   typedef bit [66:0] hit_key_t;
 
+  // Stall state and the admission monitor, which the watch reads
+  bw_adm_monitor adm;
+  bit stalled;
+  int unsigned stall_rises;
+
   // Watch fe_hold, link words and records for the per-link report
   class backlog_watch extends bw_env_hook;
     bit counting;
@@ -40,6 +45,29 @@ module bw_hold_backlog_test #(
     int burst_peak[24];
     int unsigned record_hits[24];
     int unsigned record_copies[24][hit_key_t];
+    bit [23:0] reported_hold;
+    int unsigned changes;
+
+    // Report each rise and fall of hold on any link, as the pins stand at the
+    // clock edge before the environment's step
+    virtual function void before_step(bw_env env);
+      if (env.phy.hold != reported_hold && env.clock.cycle > 100) begin
+        changes++;
+        if (changes <= 40)
+          $display("[%0d] %s: fe_hold %06h", env.clock.cycle, Name, env.phy.hold);
+
+        // Check that the pages, not the slot ring, raise the first hold of each stall
+        if (PagesFirst && stalled && reported_hold == 0 && stall_rises == 0) begin
+          stall_rises++;
+          $display("[%0d] %s: first hold of the stall with at most %0d slots in use", env.clock.cycle,
+                   Name, adm.slots_used_upper());
+          bw_report::check(adm.slots_used_upper() < 32 - SlotReserve, $sformatf(
+                           "hold rose with up to %0d slots in use, so the slot ring may have raised it",
+                           adm.slots_used_upper()));
+        end
+      end
+      reported_hold = env.phy.hold;
+    endfunction
 
     // The burst is the most words above one a tick over any whole number of
     // ticks, which the Word format bounds at 24. Each of the 15 phases ends a
@@ -119,10 +147,7 @@ module bw_hold_backlog_test #(
   bw_tb_harness harness ();
 
   bw_env env;
-  bw_adm_monitor adm;
   backlog_watch watch;
-  bit stalled;
-  int unsigned stall_rises;
 
   // Report each link's counters and words, and match every frame sent against the records
   task automatic report_links();
@@ -209,29 +234,14 @@ module bw_hold_backlog_test #(
              truncated_total, unmatched_total, unfound_total);
   endtask
 
-  // Report each rise and fall of hold on any link
+  // Join the watch from a process of its own, declared ahead of the test's, so
+  // that the stimulus of each seed stays as it was without it. Static processes
+  // take their random seeds in the order they are declared.
   initial begin
-    bit [23:0] last_hold;
-    int unsigned changes;
-    forever begin
-      @(posedge harness.clk);
-      if (env != null && env.phy.hold != last_hold && env.clock.cycle > 100) begin
-        changes++;
-        if (changes <= 40)
-          $display("[%0d] %s: fe_hold %06h", env.clock.cycle, Name, env.phy.hold);
-
-        // Check that the pages, not the slot ring, raise the first hold of each stall
-        if (PagesFirst && stalled && last_hold == 0 && stall_rises == 0) begin
-          stall_rises++;
-          $display("[%0d] %s: first hold of the stall with at most %0d slots in use", env.clock.cycle,
-                   Name, adm.slots_used_upper());
-          bw_report::check(adm.slots_used_upper() < 32 - SlotReserve, $sformatf(
-                           "hold rose with up to %0d slots in use, so the slot ring may have raised it",
-                           adm.slots_used_upper()));
-        end
-      end
-      last_hold = (env != null) ? env.phy.hold : '0;
-    end
+    wait (env != null);
+    watch = new();
+    env.add_hook(watch);
+    void'($value$plusargs("MAX_ERRORS=%d", bw_report::max_printed));
   end
 
   initial begin
@@ -306,15 +316,6 @@ module bw_hold_backlog_test #(
     adm.check_hold_run(.judge(0), .truncate(Truncate));
     report_links();
     env.finish();
-  end
-
-  // Join the watch from a thread of its own, so that the stimulus of each seed
-  // stays as it was without it
-  initial begin
-    wait (env != null);
-    watch = new();
-    env.add_hook(watch);
-    void'($value$plusargs("MAX_ERRORS=%d", bw_report::max_printed));
   end
 endmodule
 

@@ -64,17 +64,29 @@ module tb_top_hold_release_burst;
   endfunction
 
   // Send the burst in the cycle the link's hold is first seen low, the worst
-  // case the receiver hold rule must cover
-  initial begin
+  // case the receiver hold rule must cover. The watch runs before the
+  // environment drives the links in that cycle, so the burst's first word goes
+  // out in it.
+  class fall_watch extends bw_env_hook;
     bit [23:0] last_hold;
-    forever begin
-      @(posedge harness.clk);
+
+    virtual function void before_step(bw_env env);
       if (watch_falls) begin
         for (int l = 0; l < 24; l++)
         if (last_hold[l] && !env.phy.hold[l] && !burst_sent[l]) send_burst(l);
       end
       last_hold = env.phy.hold;
-    end
+    endfunction
+  endclass
+
+  // Join the watch from a process of its own, declared ahead of the test's.
+  // Static processes take their random seeds in the order they are declared,
+  // so this keeps the test's draws for each seed.
+  initial begin
+    fall_watch watch;
+    wait (env != null);
+    watch = new();
+    env.add_hook(watch);
   end
 
   initial begin
