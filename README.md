@@ -488,23 +488,38 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   work, is not built.
 - The whole test list has not been run under Verilator on this release's
   RTL (`make test SIM=verilator`). CI runs the primitive tests and the
-  coverage selection under Verilator, and 114 tests (the unit tests of the
-  router, page assembly, buffer manager, slice table, tracker and trigger
-  matcher, the HOLD tests and 49 streaming, dead-link and triggered tests)
-  were run under both simulators on this release's RTL before its last
-  router change, with the same verdict for every test. The two simulators
-  draw different random traffic from one seed, so their counts can be
-  compared only loosely. `tb_top_dead_time_jump` at seed 3 sent 74 slices
-  under Verilator where every other run of it sent 73, and the cause was
-  not found. Under Verilator a test stops at its first `$error`, so a
-  failing run prints no final counts.
+  coverage selection under Verilator. The unit tests of the receiver, the
+  RAM wrapper, the router, the slice table and admission control, and 18
+  HOLD and streaming top-level tests, were run under both simulators on
+  this release's RTL before its last router and slice table changes, with
+  the same verdict for every test but `tb_top_addback_waiting`, which fails
+  under Verilator at seed 1. That test needs at least 3 status reads that
+  find overload kept by the waiting link alone and got 2. It is marginal
+  under either simulator (over seeds 1 to 8 it fails at seed 5 under the
+  default simulator and at seeds 1 and 6 under Verilator), and with a
+  testbench-owned generator that gives both simulators the same stimulus,
+  every port and log line of the 18 top-level runs matched. The two
+  simulators draw different random traffic from one seed, so their counts
+  can be compared only loosely. Under Verilator the checkers of the bridge
+  and the configuration unit fail while both resets are asserted from a
+  random start, so `tb_config_random_init` cannot pass there.
+  `tb_top_dead_time_jump` at seed 3 sent 74 slices under Verilator where
+  every other run of it sent 73, and the cause was not found. Under
+  Verilator a test stops at its first `$error`, so a failing run prints no
+  final counts.
 - At a rising edge that the top-level environment's cycle loop and a test
   thread both wait on, the default simulator runs the test thread first
   and Verilator the loop, so a setting that a test writes right after the
   edge reaches the models one cycle later under Verilator (found with a
-  probe). No verdict depends on it in the runs above. The HOLD tests share
-  one run setup in the admission monitor, while `tb_top_hold_unmasked` uses
-  the environment's setup and `tb_top_hold_release_burst` its own.
+  probe). No verdict depends on it in the runs above. The admission
+  monitor samples after the environment's step in each cycle, and the hold
+  watchers of `tb_top_hold_release_burst` and `tb_top_hold_backlog` run
+  before it, but a test thread that waits on a clock edge and then reads
+  the environment's clock or the model still depends on the order, as does
+  the hold watcher of `tb_top_hold_unmasked`. The HOLD tests share their
+  run setup and their silence, catch-up and drain steps through the
+  admission monitor, though every top-level test still repeats the
+  module preamble of localparams, harness and handles.
 - `make lint` runs slang on the design but not on the testbench. slang is
   clean on the top-level file lists except `dv/tests/bw_top_ecc.f`, where
   the ECC tests write bits inside the RAM macro models from the testbench.
