@@ -1090,6 +1090,18 @@ module tb_router;
     stop_run();
   endtask
 
+  // End a close gate case: let the router drain, stop the automatic closes and opens, and count
+  // link 0's stale and placed hits since the case began
+  task automatic end_gate_case(int stale_before, int placed_before, output int stale_after,
+                               output int placed_after);
+    wait_idle(20000);
+    auto_depth_close = 0;
+    auto_open = 0;
+    crowd_links = '0;
+    stale_after  = link_outcome[0][int'(DROP_STALE)] - stale_before;
+    placed_after = link_outcome[0][int'(DROP_NONE)] - placed_before;
+  endtask
+
   // A crowded link's head in the three oldest open slices holds window-depth closes back, so
   // another link far ahead does not close the slices of the hits still in its receiver
   task automatic test_close_gate();
@@ -1147,12 +1159,7 @@ module tb_router;
     end
     record_closes = 0;
     closes_crowded = close_cycles.size();
-    wait_idle(20000);
-    auto_depth_close = 0;
-    auto_open = 0;
-    crowd_links = '0;
-    stale_after  = link_outcome[0][int'(DROP_STALE)] - stale_before;
-    placed_after = link_outcome[0][int'(DROP_NONE)] - placed_before;
+    end_gate_case(stale_before, placed_before, stale_after, placed_after);
     $display("[%0d] close gate: %0d closes while link 0 was crowded, %0d of its hits placed, %0d stale, %0d gate cycles",
              cycle, closes_crowded, placed_after, stale_after, gate_cycles);
     check(closes_crowded == 0, $sformatf(
@@ -1210,12 +1217,7 @@ module tb_router;
       waited++;
     end
     check(waited < 5000, $sformatf("%s: link 0 did not drain", name));
-    wait_idle(20000);
-    auto_depth_close = 0;
-    auto_open = 0;
-    crowd_links = '0;
-    stale_after  = link_outcome[0][int'(DROP_STALE)] - stale_before;
-    placed_after = link_outcome[0][int'(DROP_NONE)] - placed_before;
+    end_gate_case(stale_before, placed_before, stale_after, placed_after);
     $display("[%0d] %s: %0d closes of the crowded slice while link 0 was crowded, %0d before it, %0d of its hits placed, %0d stale",
              cycle, name, closes_crowded, closes_before, placed_after, stale_after);
     check(closes_before == int'(crowded), $sformatf(
