@@ -228,6 +228,14 @@ class bw_adm_monitor;
   longint unsigned catch_up_cycles;
   longint unsigned wait_cycles;
 
+  // Receiver entries while links wait under TRUNCATE. Every hit and idle word
+  // sent counts as an entry, and the bound falls by one entry a tick only while
+  // the link surely does not wait, below the router's least service of 1.25.
+  localparam int unsigned WaitFullEntries = 96;
+  protected int unsigned receiver_words[24];
+  protected int unsigned receiver_upper[24];
+  longint unsigned full_wait_cycles;
+
   function new(bw_env env);
     bw_adm_hook hook;
     this.env  = env;
@@ -299,8 +307,9 @@ class bw_adm_monitor;
       return;
     end
 
-    // Take the policy from every slice that may be the newest open one
-    any_hold_policy = 0;
+    // Take the policy from every slice that may be the newest open one, and
+    // from a commit to HOLD that may be armed
+    any_hold_policy = env.model.hold_commit_armed();
     for (int k = first_newest(run); k <= last_newest(run); k++)
     if (env.model.set_of(k).policy == 1'b0) any_hold_policy = 1;
     if (!any_hold_policy) hold_bad_policy++;
@@ -756,6 +765,8 @@ class bw_adm_monitor;
     bit truncate_policy;
     bit drop_pending;
     bit [23:0] masks;
+    bit [23:0] waiting;
+    bit receiver_short;
     tb_time_t next_start;
     high = 8192;
     low = 8192;
@@ -778,11 +789,20 @@ class bw_adm_monitor;
     // Find items that may wait beyond the newest open slice
     next_start = env.model.slice_start(newest_lower + 1);
     may_wait = 0;
+    waiting = '0;
     for (int l = 0; l < 24; l++)
     if (masks[l] && run.link_passed_any[l] && run.link_time[l] >= next_start) begin
       may_wait = 1;
+      waiting[l] = 1'b1;
       wait_seen[l] = 1'b1;
       wait_seen_cycle[l] = env.clock.cycle;
+    end
+
+    // A waiting link with a nearly full receiver sets overload under TRUNCATE
+    receiver_short = receiver_full(waiting);
+    if (receiver_short && truncate_policy) begin
+      may_overload = 1;
+      full_wait_cycles += 15;
     end
 
     // Under TRUNCATE such hits may be dropped while overload is set
@@ -801,6 +821,26 @@ class bw_adm_monitor;
     if (may_overload && !pressure && pages < low) catch_up_cycles += 15;
     may_force = may_overload && pages >= low;
     if (may_overload) env.model.note_admission(env.clock.cycle);
+  endfunction
+
+  // Count the words that can take a receiver entry
+  function void note_word(int unsigned link, tb_word_t word);
+    if (!word.ctrl || word.data[31:28] == 4'h5) receiver_words[link]++;
+  endfunction
+
+  // Bring the receiver bounds up to date once per tick, and tell whether a
+  // waiting link may hold more than 96 entries
+  protected function bit receiver_full(bit [23:0] waiting);
+    bit full;
+    full = 0;
+    for (int l = 0; l < 24; l++) begin
+      receiver_upper[l] += receiver_words[l];
+      receiver_words[l] = 0;
+      if (receiver_upper[l] > 128) receiver_upper[l] = 128;
+      if (!waiting[l] && receiver_upper[l] != 0) receiver_upper[l]--;
+      if (waiting[l] && receiver_upper[l] > WaitFullEntries) full = 1;
+    end
+    return full;
   endfunction
 
   // Wait a number of ticks, polling the status registers on the way
@@ -928,11 +968,11 @@ class bw_adm_monitor;
     env.rc.read(bw_adm_reg::IrqStatus, irq_status);
     check_forced_closes();
     $display(
-        "[%0d] %s: OVERLOAD_ENTRIES %0d, HOLD_CYCLES %0d (pins %0d, %0d rises), SLICES_TRUNCATED %0d (records %0d), FORCED_CLOSES %0d (records %0d), page bound peak %0d, slot bound peak %0d, items may wait for %0d cycles of overload, %0d of them kept by waiting items alone, %0d status reads with hold kept after overload, %0d hold rises and %0d overload reads with a closed slice holding pages",
+        "[%0d] %s: OVERLOAD_ENTRIES %0d, HOLD_CYCLES %0d (pins %0d, %0d rises), SLICES_TRUNCATED %0d (records %0d), FORCED_CLOSES %0d (records %0d), page bound peak %0d, slot bound peak %0d, items may wait for %0d cycles of overload, %0d of them kept by waiting items alone, %0d status reads with hold kept after overload, %0d hold rises and %0d overload reads with a closed slice holding pages, %0d cycles with a waiting receiver that may hold more than 96 entries under TRUNCATE",
         env.clock.cycle, name, entries, hold_count, hold_cycles, hold_rises, truncated,
         truncated_records, forced, forced_records, pages_upper_peak, slots_upper_peak,
         wait_cycles, catch_up_cycles, hold_after_overload_reads, hold_rises_draining,
-        overload_reads_draining);
+        overload_reads_draining, full_wait_cycles);
 
     // Count each truncated and forced slice once
     bw_report::check(truncated == truncated_records, $sformatf(
@@ -1264,6 +1304,10 @@ class bw_adm_hook extends bw_env_hook;
 
   function new(bw_adm_monitor monitor);
     this.monitor = monitor;
+  endfunction
+
+  virtual function void word(bw_env env, int unsigned link, tb_word_t word);
+    monitor.note_word(link, word);
   endfunction
 
   virtual function bit take_record(bw_env env, bw_record record);

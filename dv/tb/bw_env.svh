@@ -273,10 +273,11 @@ class bw_env;
     end
   endfunction
 
-  // Hold is raised only during a run and under a HOLD epoch. Under overload it
-  // covers every link whatever the masks, so the masks bound nothing here. The
-  // model opens slices ahead of the block, so the epochs that may be the
-  // block's newest reach 32 slices back from the model's oldest.
+  // Hold is raised only during a run, under a HOLD epoch or while a commit to
+  // HOLD is armed. Under overload it covers every link whatever the masks, so
+  // the masks bound nothing here. The model opens slices ahead of the block, so
+  // the epochs that may be the block's newest reach 32 slices back from the
+  // model's oldest.
   protected function void check_hold_rules();
     bw_run_info run;
     bit any_hold_policy;
@@ -288,7 +289,7 @@ class bw_env;
       bw_report::check(0, $sformatf("fe_hold %06h raised outside a run", phy.hold));
       return;
     end
-    any_hold_policy = 0;
+    any_hold_policy = model.hold_commit_armed();
     first = (run.oldest > 32) ? run.oldest - 32 : 0;
     for (int k = first; k <= run.newest + 1; k++)
     if (model.set_of(k).policy == 1'b0) any_hold_policy = 1;

@@ -412,6 +412,16 @@ class bw_ref_model;
     return masks;
   endfunction
 
+  // Tell whether a commit to HOLD may be armed: one for a slice after the
+  // model's next, or one written and not yet read back
+  function bit hold_commit_armed();
+    if (commit_in_flight && commit_in_flight_set.policy == 1'b0) return 1;
+    if (run == null) return 0;
+    for (int e = epoch_of(run.newest + 1) + 1; e < run.sets.size(); e++)
+    if (run.sets[e].policy == 1'b0) return 1;
+    return 0;
+  endfunction
+
   // The block acts on STOP before its write returns, so the trailer of a slice
   // it closed by run stop can come first. That record stops the run here.
   function void stop_written();
