@@ -234,6 +234,10 @@ module bw_hold_catchup_test #(
     watch.worst = WorstLink;
     env.add_hook(watch);
     adm.expect_hold = !Truncate;
+
+    // Under TRUNCATE the slot ring or the filling receivers of the waiting
+    // links must set overload while the window catches up after the jump
+    adm.expect_overload = Truncate && JumpTicks != 0;
     adm.start_hold_run(WatchdogCycles, LinkTimeout, .beats_per_15(BeatsPer15),
                        .truncate(Truncate || TruncateEpochSlices != 0));
 
