@@ -282,7 +282,6 @@ endmodule
 module tb_top_truncate_silence_catchup;
   bw_truncate_catchup_test #(
       .Name("tb_top_truncate_silence_catchup"),
-      .IdleOnlyTicks(0),
       .SilentTicks(9600),
       .WatchdogCycles(600_000)
   ) test ();
