@@ -58,9 +58,10 @@ module bw_hit_router
     output rtr_item_t [1:0] rtr_pa_item,
     input logic pa_rtr_ready,
 
-    // Link times for the watermark tracker
+    // Link times for the watermark tracker, and the links with an item not yet granted
     output logic [1:0] rtr_wm_valid,
     output link_time_t [1:0] rtr_wm_time,
+    output link_mask_t rtr_wm_pending,
 
     // Drop events
     output logic [1:0] rtr_mon_valid,
@@ -187,6 +188,7 @@ module bw_hit_router
 
   logic [Lanes-1:0] wm_valid_q;
   link_time_t [Lanes-1:0] wm_time_q;
+  link_mask_t pending_q;
   logic [Lanes-1:0] mon_valid_q;
   hit_event_t [Lanes-1:0] mon_event_q;
 
@@ -684,6 +686,16 @@ module bw_hit_router
     end
   end
 
+  // Flag the links with a committed item in the receiver or an item in the head register. The
+  // tracker does not declare such a link dead, so no item it delivered is left behind its death.
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
+      pending_q <= '0;
+    end else begin
+      pending_q <= rx_rtr_valid | heads_rtr_valid;
+    end
+  end
+
   // Collect the direct drops of each cycle. The later of the two is picked in the next stage,
   // because the compare does not fit behind the arbiter.
   always_ff @(posedge clk or negedge local_rst_n) begin
@@ -731,6 +743,7 @@ module bw_hit_router
 
   assign rtr_wm_valid = wm_valid_q;
   assign rtr_wm_time = wm_time_q;
+  assign rtr_wm_pending = pending_q;
   assign rtr_mon_valid = mon_valid_q;
   assign rtr_mon_event = mon_event_q;
 

@@ -143,6 +143,13 @@ package bw_pkg;
   localparam int unsigned SilenceLimit = 1024;
   typedef logic [AgeW-1:0] age_t;
 
+  // Cycles a link must also have had no item in its receiver buffer or router head register
+  // before it is declared dead. Eight puts the death 11 cycles after the last grant, behind the
+  // watermark close that the last item's own time decides 9 cycles after its grant, so that
+  // slice never lists the link as dead, and the close token of a slice that only the death lets
+  // close enters the router 16 cycles after the grant, behind the item.
+  localparam int unsigned PendingClearCycles = 8;
+
   // Window events, slice table to router
   typedef struct packed {
     slot_t slot;

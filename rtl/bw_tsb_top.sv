@@ -103,6 +103,7 @@ module bw_tsb_top
   logic pa_rtr_ready;
   logic [1:0] rtr_wm_valid;
   link_time_t [1:0] rtr_wm_time;
+  link_mask_t rtr_wm_pending;
   logic [1:0] rtr_mon_valid;
   hit_event_t [1:0] rtr_mon_event;
 
@@ -323,6 +324,7 @@ module bw_tsb_top
       .pa_rtr_ready(pa_rtr_ready),
       .rtr_wm_valid(rtr_wm_valid),
       .rtr_wm_time(rtr_wm_time),
+      .rtr_wm_pending(rtr_wm_pending),
       .rtr_mon_valid(rtr_mon_valid),
       .rtr_mon_event(rtr_mon_event)
   );
@@ -524,6 +526,7 @@ module bw_tsb_top
       .rst_n(core_rst_n),
       .rtr_wm_valid(rtr_wm_valid),
       .rtr_wm_time(rtr_wm_time),
+      .rtr_wm_pending(rtr_wm_pending),
       .rx_wm_activity(rx_wm_activity),
       .rx_wm_capture(rx_wm_capture),
       .rx_wm_age(rx_wm_age),

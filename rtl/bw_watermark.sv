@@ -7,9 +7,10 @@ module bw_watermark
     input logic clk,
     input logic rst_n,
 
-    // Link times from the router
+    // Link times from the router, and the links with an item not yet granted
     input logic [1:0] rtr_wm_valid,
     input link_time_t [1:0] rtr_wm_time,
+    input link_mask_t rtr_wm_pending,
 
     // Receiver activity, newest time captures and the timeout register
     input logic [NumLinks-1:0] rx_wm_activity,
@@ -51,6 +52,7 @@ module bw_watermark
   );
 
   localparam int unsigned SilenceW = $clog2(SilenceLimit) + 1;
+  localparam int unsigned PendingClearW = $clog2(PendingClearCycles) + 1;
   localparam int unsigned PartW = TimePartW;
   localparam int unsigned TimeoutHighW = AgeW - ForecastW;
   localparam int unsigned AgePartW = ForecastW / 2;
@@ -177,6 +179,7 @@ module bw_watermark
   logic run_start_q;
   age_t age_q[NumLinks];
   logic [SilenceW-1:0] silence_q[NumLinks];
+  logic [PendingClearW-1:0] pending_clear_q[NumLinks];
   link_mask_t dead_q;
   link_mask_t dead_set;
   link_mask_t resumed_q;
@@ -745,8 +748,8 @@ module bw_watermark
     end
   end
 
-  // Hold age and silence at zero for the cycle after START too, so the run start counts as a
-  // word and a capture of that cycle
+  // Hold age, silence and pending-clear counts at zero for the cycle after START too, so the run
+  // start counts as a word, a capture and a pending item of that cycle
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
       run_start_q <= 1'b0;
@@ -787,8 +790,20 @@ module bw_watermark
       end
     end
 
+    // Count the cycles since the link last had an item waiting for the router's grant
+    always_ff @(posedge clk or negedge local_rst_n) begin
+      if (!local_rst_n) begin
+        pending_clear_q[link] <= '0;
+      end else if (st_wm_run_start || run_start_q || rtr_wm_pending[link]) begin
+        pending_clear_q[link] <= '0;
+      end else if (!pending_clear_q[link][PendingClearW-1]) begin
+        pending_clear_q[link] <= pending_clear_q[link] + 1'b1;
+      end
+    end
+
     assign dead_set[link] = st_wm_running && !dead_q[link] &&
-        age_q[link] >= cfg_wm_link_timeout && silence_q[link][SilenceW-1];
+        age_q[link] >= cfg_wm_link_timeout && silence_q[link][SilenceW-1] &&
+        pending_clear_q[link][PendingClearW-1];
   end
 
   // Readmit resumed links

@@ -53,8 +53,8 @@ constrain_outputs {rtr_pa_valid* rtr_pa_item*} $to_logic $output_hold
 # Ready, from page assembly's ready flop (ready_q)
 constrain_inputs pa_rtr_ready $from_register $input_hold
 
-# Link times, into the tracker's link compares
-constrain_outputs {rtr_wm_valid* rtr_wm_time*} $to_logic $output_hold
+# Link times and pending links, into the tracker's link compares and pending-clear counters
+constrain_outputs {rtr_wm_valid* rtr_wm_time* rtr_wm_pending*} $to_logic $output_hold
 
 # Drop events, into the monitor's first flops (rtr_valid_s1)
 constrain_outputs {rtr_mon_valid* rtr_mon_event*} $to_register $output_hold

@@ -10,8 +10,9 @@ if {[info exists ::env(UNIT_SDC_DIR)]} {
 
 create_core_clocks
 
-# Link times, from the router's flops (wm_valid_q, wm_time_q)
-constrain_inputs {rtr_wm_valid* rtr_wm_time*} $from_register $input_hold
+# Link times and pending links, from the router's flops (wm_valid_q, wm_time_q,
+# pending_q)
+constrain_inputs {rtr_wm_valid* rtr_wm_time* rtr_wm_pending*} $from_register $input_hold
 
 # Receiver activity and newest times (word_valid_s1, capture_valid_s9,
 # capture_age_s9 in each receiver)

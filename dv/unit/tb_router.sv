@@ -48,6 +48,7 @@ module tb_router;
   logic pa_rtr_ready;
   logic [1:0] rtr_wm_valid;
   link_time_t [1:0] rtr_wm_time;
+  link_mask_t rtr_wm_pending;
   logic [1:0] rtr_mon_valid;
   hit_event_t [1:0] rtr_mon_event;
 
@@ -99,6 +100,7 @@ module tb_router;
       .pa_rtr_ready(pa_rtr_ready),
       .rtr_wm_valid(rtr_wm_valid),
       .rtr_wm_time(rtr_wm_time),
+      .rtr_wm_pending(rtr_wm_pending),
       .rtr_mon_valid(rtr_mon_valid),
       .rtr_mon_event(rtr_mon_event)
   );
@@ -222,6 +224,13 @@ module tb_router;
   longint unsigned drop_early_time;
   int drop_reports_checked;
 
+  // Pending flags expected from the receiver valids and head registers of the cycle before, and
+  // the links with no item in the receiver or in the router ahead of their watermark report
+  link_mask_t pending_expected;
+  link_mask_t pending_idle;
+  link_mask_t pending_queued;
+  int pending_cycles[NumLinks];
+
   // Ready queue stimulus
   bit starve;
   bit trickle;
@@ -301,6 +310,23 @@ module tb_router;
   endfunction
 
   // Router output checks
+
+  // The pending flags follow the receiver valids and the heads a cycle later. A link with items in
+  // its receiver is pending, and one with no item anywhere ahead of its watermark report is not.
+  task automatic check_pending();
+    check(rtr_wm_pending == pending_expected, $sformatf(
+          "pending links %06h, expected %06h", rtr_wm_pending, pending_expected));
+    check((rtr_wm_pending & pending_idle) == '0, $sformatf(
+          "pending links %06h with no item outstanding", rtr_wm_pending & pending_idle));
+    check((pending_queued & ~rtr_wm_pending) == '0, $sformatf(
+          "links %06h with items in the receiver not pending", pending_queued & ~rtr_wm_pending));
+    for (int link = 0; link < NumLinks; link++) begin
+      pending_cycles[link] = rtr_wm_pending[link] ? pending_cycles[link] + 1 : 0;
+      pending_expected[link] = rx_rtr_valid[link] || u_router.u_heads.head_valid_q[link];
+      pending_idle[link] = source_queue[link].size() == 0 && sent_queue[link].size() == 0;
+      pending_queued[link] = rx_rtr_valid[link];
+    end
+  endtask
 
   task automatic check_router_outputs();
     bit mon_used[2];
@@ -643,6 +669,7 @@ module tb_router;
       // Match every cycle that reports dropped waiting hits with one report of the latest, in
       // the cycle after it or, for granted hits, in the cycle before it
       cycle_drop_seen = 0;
+      check_pending();
       check_router_outputs();
       apply_router_close();
       if (drop_report_early) begin
@@ -705,6 +732,10 @@ module tb_router;
           end
         end
       end
+    end else begin
+      pending_expected = '0;
+      pending_idle = '0;
+      pending_queued = '0;
     end
 
     cycle <= cycle + 1;
@@ -951,6 +982,39 @@ module tb_router;
     check(link_outcome[11][int'(DROP_NONE)] == placed_before + 1, "far hit was not placed");
     check(table_open.size() == 16 && table_open[15].start == base + 65_536,
           "window did not slide by one slice");
+    stop_run();
+  endtask
+
+  // Hits beyond the window keep their link pending in the head register and the receiver until
+  // the window reaches them and the last is granted
+  task automatic test_pending();
+    longint unsigned base = 1_500_000;
+    int placed_before;
+    $display("[%0d] pending: waiting hits keep their link pending until granted", cycle);
+    start_run(base, 64, 4);
+    for (int index = 0; index < 4; index++) open_slice();
+    wait_commands();
+    forget_time(12);
+    placed_before = link_outcome[12][int'(DROP_NONE)];
+    push_hit(12, base + 6 * 64 + 3);
+    wait_cycles(300);
+    check(sent_queue[12].size() == 1 && source_queue[12].size() == 0,
+          "waiting hit did not stay in the head register");
+    check(pending_cycles[12] >= 295, "waiting hit in the head did not keep its link pending");
+    push_hit(12, base + 6 * 64 + 4);
+    push_hit(12, base + 6 * 64 + 5);
+    wait_cycles(50);
+    check(sent_queue[12].size() == 1 && source_queue[12].size() == 2,
+          "waiting hits did not stay in the head and the receiver");
+    check(pending_cycles[12] >= 345, "waiting hits did not keep their link pending");
+
+    auto_depth_close = 1;
+    auto_open = 1;
+    wait_idle(5000);
+    auto_depth_close = 0;
+    auto_open = 0;
+    check(link_outcome[12][int'(DROP_NONE)] == placed_before + 3, "waiting hits were not placed");
+    check(!rtr_wm_pending[12], "link still pending after its hits were granted");
     stop_run();
   endtask
 
@@ -1829,8 +1893,8 @@ module tb_router;
     check(rtr_pa_valid == '0 && !pa_bm_wr_valid && pa_bm_page_take == '0 && !rtr_st_beyond,
           $sformatf("%s: a request is valid", phase));
     check(
-        rtr_wm_valid == '0 && rtr_mon_valid == '0 && pa_mon_valid == '0 && !pa_st_chain_valid &&
-          !pa_st_trunc_valid,
+        rtr_wm_valid == '0 && rtr_wm_pending == '0 && rtr_mon_valid == '0 && pa_mon_valid == '0 &&
+          !pa_st_chain_valid && !pa_st_trunc_valid,
         $sformatf("%s: a report is valid", phase));
   endtask
 
@@ -1923,6 +1987,9 @@ module tb_router;
     crowd_links = '0;
     adm_rtr_crowded = '0;
     gate_cycles = 0;
+    pending_expected = '0;
+    pending_idle = '0;
+    pending_queued = '0;
     window_tag = '0;
     st_rtr_window_tag = '0;
     bm_pa_page_valid = '0;
@@ -1931,6 +1998,7 @@ module tb_router;
     for (int link = 0; link < NumLinks; link++) begin
       last_time[link] = 0;
       wm_seen[link]   = 0;
+      pending_cycles[link] = 0;
       for (int outcome = 0; outcome < 5; outcome++) link_outcome[link][outcome] = 0;
     end
     for (int page = 0; page < PoolPages; page++) page_pool.push_back(page);
@@ -1945,6 +2013,7 @@ module tb_router;
     test_late_hit();
     test_replay();
     test_far_hit();
+    test_pending();
     test_straddle();
     test_masked_fast_link();
     test_restart_earlier();

@@ -96,6 +96,7 @@ module tb_router_addback;
   logic pa_rtr_ready;
   logic [1:0] rtr_wm_valid;
   link_time_t [1:0] rtr_wm_time;
+  link_mask_t rtr_wm_pending;
   logic [1:0] rtr_mon_valid;
   hit_event_t [1:0] rtr_mon_event;
 

@@ -20,6 +20,10 @@ module tb_watermark;
   localparam longint unsigned ForecastSaturated = 64'd1_048_575;
   localparam longint unsigned AgeMax = 64'hFFFF_FFFF;
   localparam longint unsigned Silence = 1024;
+  // A link also needs 8 cycles with no item ahead of the router's grant. The router's flag
+  // trails its head register by a cycle, so a death comes 10 cycles after the flag's last cycle.
+  localparam longint unsigned PendingClear = 8;
+  localparam int unsigned PendingDeadCycles = 10;
   // A capture reaches the tracker nine cycles after its word and carries the lag plus eight
   localparam int unsigned CaptureCycles = 9;
   localparam longint unsigned CaptureAgeOffset = 8;
@@ -54,6 +58,7 @@ module tb_watermark;
   // Device ports
   logic [1:0] rtr_wm_valid;
   link_time_t [1:0] rtr_wm_time;
+  link_mask_t rtr_wm_pending;
   logic [NumLinks-1:0] rx_wm_activity;
   logic [NumLinks-1:0] rx_wm_capture;
   age_t [NumLinks-1:0] rx_wm_age;
@@ -80,6 +85,7 @@ module tb_watermark;
   longint unsigned link_time[NumLinks];
   longint unsigned age[NumLinks];
   longint unsigned silence[NumLinks];
+  longint unsigned pending_clear[NumLinks];
   bit start_held;
   link_mask_t dead;
   link_mask_t resumed;
@@ -120,6 +126,13 @@ module tb_watermark;
   int unsigned start_cycle;
   int unsigned dead_cycle[NumLinks];
 
+  // Links with an item ahead of the router's grant: held, for one cycle, and in random traffic
+  link_mask_t pending_links;
+  link_mask_t request_pending;
+  int unsigned pending_percent;
+  link_mask_t pending_runs;
+  int unsigned last_pending_cycle[NumLinks];
+
   // Results
   int unsigned errors;
   int unsigned checks;
@@ -127,6 +140,7 @@ module tb_watermark;
   int unsigned forced_closes;
   int unsigned timeouts_seen;
   int unsigned readmissions;
+  int unsigned pending_deaths;
   int unsigned forecasts_checked;
   int unsigned forecast_from_end;
   int unsigned forecast_from_silence;
@@ -147,6 +161,7 @@ module tb_watermark;
       .rst_n(rst_n),
       .rtr_wm_valid(rtr_wm_valid),
       .rtr_wm_time(rtr_wm_time),
+      .rtr_wm_pending(rtr_wm_pending),
       .rx_wm_activity(rx_wm_activity),
       .rx_wm_capture(rx_wm_capture),
       .rx_wm_age(rx_wm_age),
@@ -203,6 +218,7 @@ module tb_watermark;
       link_time[link] = 0;
       age[link] = 0;
       silence[link] = 0;
+      pending_clear[link] = 0;
       empty.seen[link] = 1'b0;
       empty.link_time[link] = 0;
       empty.age[link] = 0;
@@ -217,9 +233,10 @@ module tb_watermark;
     cycles_since_reset = 0;
   endfunction
 
-  // A link is dead when its age has reached the timeout and its silence the limit
+  // A link is dead when its age has reached the timeout, its silence the limit, and no item of it
+  // has been ahead of the router's grant for the last 8 cycles
   function automatic bit expired(int link, longint unsigned timeout);
-    return age[link] >= timeout && silence[link] >= Silence;
+    return age[link] >= timeout && silence[link] >= Silence && pending_clear[link] >= PendingClear;
   endfunction
 
   // A link has passed a slice when it has an item and its time is at or after the end
@@ -418,6 +435,8 @@ module tb_watermark;
       else if (age[link] < AgeMax) age[link]++;
       if (st_wm_run_start || start_held || rx_wm_activity[link]) silence[link] = 0;
       else if (silence[link] < Silence) silence[link]++;
+      if (st_wm_run_start || start_held || rtr_wm_pending[link]) pending_clear[link] = 0;
+      else if (pending_clear[link] < PendingClear) pending_clear[link]++;
     end
     start_held = st_wm_run_start;
 
@@ -564,6 +583,12 @@ module tb_watermark;
       if (!silent_links[link] && $urandom_range(0, 99) < activity_percent) begin
         rx_wm_activity[link] = 1'b1;
       end
+
+      // Keep an item waiting at the grant now and then, on silent links too, for runs of cycles
+      if ($urandom_range(0, 999) < pending_percent) pending_runs[link] = !pending_runs[link];
+      if (pending_runs[link] || $urandom_range(0, 99) < pending_percent / 10) begin
+        rtr_wm_pending[link] = 1'b1;
+      end
       if (!silent_links[link] && $urandom_range(0, 999) < capture_permille) begin
         rx_wm_capture[link] = 1'b1;
         rx_wm_age[link] = age_t'(CaptureAgeOffset + $urandom_range(0, 32'(age_ceiling)));
@@ -574,6 +599,7 @@ module tb_watermark;
   always @(negedge clk) begin
     rtr_wm_valid = '0;
     rtr_wm_time = '0;
+    rtr_wm_pending = '0;
     rx_wm_activity = '0;
     rx_wm_capture = '0;
     for (int link = 0; link < NumLinks; link++) rx_wm_age[link] = age_t'($urandom);
@@ -588,6 +614,11 @@ module tb_watermark;
     end
     rx_wm_activity   = rx_wm_activity | request_activity | alive_links;
     request_activity = '0;
+    rtr_wm_pending   = rtr_wm_pending | pending_links | request_pending;
+    request_pending  = '0;
+    for (int link = 0; link < NumLinks; link++) begin
+      if (rtr_wm_pending[link]) last_pending_cycle[link] = cycle;
+    end
     for (int link = 0; link < NumLinks; link++) begin
       if (request_capture[link]) begin
         rx_wm_capture[link] = 1'b1;
@@ -873,7 +904,101 @@ module tb_watermark;
     cfg_wm_link_timeout = 1_000_000;
   endtask
 
-  // Phase 5: the forecast of a candidate behind the oldest slice, from each of its terms
+  // Expect the link dead exactly PendingDeadCycles after the router last flagged an item of it
+  task automatic expect_pending_death(int link, string name);
+    int unsigned last;
+    last = last_pending_cycle[link];
+    wait_dead(link, 4 * PendingDeadCycles);
+    expect_equal(name, dead_cycle[link], last + PendingDeadCycles);
+    if (dead_cycle[link] == last + PendingDeadCycles) pending_deaths++;
+  endtask
+
+  // Phase 5: items still ahead of the router's grant keep a link live past its age and silence
+  task automatic phase_pending();
+    int unsigned p;
+    int unsigned r;
+    int unsigned expected;
+    $display("%s: items waiting at the grant past the age and silence limits", test_name);
+
+    // Age and silence are reached while an item waits, and the link dies only once it has gone
+    alive_links = 24'h00_0001;
+    pending_links = 24'h00_0002;
+    quiet_directed(1, 24'h00_0003, 40);
+    word_with_capture(1, 100, p);
+    wait_cycles(3 * Silence);
+    expect_equal("age past the timeout while pending", age[1] >= 40, 1);
+    expect_equal("silence at the limit while pending", silence[1], Silence);
+    expect_equal("live while an item waits at the grant", wm_cfg_dead_mask[1], 0);
+    pending_links = '0;
+    expect_pending_death(1, "death after the last pending item");
+
+    // An item that waits again starts the count over
+    start_run(1);
+    pending_links = 24'h00_0002;
+    wait_cycles(Silence + 20);
+    pending_links = '0;
+    wait_cycles(6);
+    request_pending[1] = 1'b1;
+    wait_cycles(7);
+    expect_equal("live after a new pending item", wm_cfg_dead_mask[1], 0);
+    request_pending[1] = 1'b1;
+    wait_cycles(3);
+    expect_equal("live after another pending item", wm_cfg_dead_mask[1], 0);
+    expect_pending_death(1, "death after the count started over");
+
+    // START clears the dead link while an item waits, and the new run keeps it live until the
+    // item has gone
+    pending_links = 24'h00_0002;
+    wait_cycles(4);
+    start_run(1);
+    expect_equal("START clears a dead link with an item waiting", wm_cfg_dead_mask[1], 0);
+    wait_cycles(Silence + 200);
+    expect_equal("live in the new run while an item waits", wm_cfg_dead_mask[1], 0);
+    pending_links = '0;
+    expect_pending_death(1, "death in the new run after the last pending item");
+
+    // An item that leaves in the START cycle: the silence limit of the new run decides
+    pending_links = 24'h00_0002;
+    wait_cycles(3);
+    pending_links = '0;
+    request_pending[1] = 1'b1;
+    request_start = 1'b1;
+    wait_cycles(2);
+    r = start_cycle;
+    expect_equal("pending item in the START cycle", last_pending_cycle[1], r);
+    wait_dead(1, 2 * Silence);
+    expect_equal("death by silence after START", dead_cycle[1], r + Silence + 3);
+
+    // A readmitted link past its limits is not declared dead again while an item waits
+    request_activity[1] = 1'b1;
+    pending_links = 24'h00_0002;
+    wait_cycles(Silence + 10);
+    expected = readmissions;
+    close_oldest();
+    expect_equal("readmitted with an item waiting", readmissions - expected, 1);
+    expect_equal("readmitted link live while an item waits", wm_cfg_dead_mask[1], 0);
+    wait_cycles(20);
+    expect_equal("readmitted link still live", wm_cfg_dead_mask[1], 0);
+    pending_links = '0;
+    expect_pending_death(1, "readmitted link dead after its last pending item");
+
+    // A LINK_TIMEOUT written down while an item waits does not kill the link
+    cfg_wm_link_timeout = 100_000;
+    start_run(1);
+    pending_links = 24'h00_0002;
+    wait_cycles(Silence + 100);
+    cfg_wm_link_timeout = 50;
+    wait_cycles(20);
+    expect_equal("timeout write while an item waits", wm_cfg_dead_mask[1], 0);
+    pending_links = '0;
+    expect_pending_death(1, "death after a timeout write and the last pending item");
+    alive_links = '0;
+    running = 1'b0;
+    cfg_wm_link_timeout = 1_000_000;
+    wait_cycles(10);
+  endtask
+
+  // Phase 6: the forecast of a candidate behind the oldest slice, from each of its terms
   task automatic phase_forecast();
     tick_time_t cand_end;
     tick_time_t first_start;
@@ -941,7 +1066,7 @@ module tb_watermark;
     wait_cycles(10);
   endtask
 
-  // Phase 6: random traffic with slow and silent links
+  // Phase 7: random traffic with slow and silent links, and items waiting at the grant
   task automatic phase_random(int unsigned runs, int unsigned cycles);
     $display("%s: %0d random runs", test_name, runs);
     for (int run = 0; run < runs; run++) begin
@@ -960,6 +1085,8 @@ module tb_watermark;
       cfg_wm_link_timeout = $urandom_range(20, 3000);
       capture_permille = $urandom_range(0, 30);
       age_ceiling = $urandom_range(0, 3000);
+      pending_percent = $urandom_range(0, 20);
+      pending_runs = '0;
       start_run($urandom_range(1, MaxDepth));
       traffic_on = 1'b1;
       for (int step = 0; step < cycles; step += 500) begin
@@ -976,7 +1103,7 @@ module tb_watermark;
     end
   endtask
 
-  // Phase 7: reset in mid-traffic, then a run started in the first cycle after it
+  // Phase 8: reset in mid-traffic, then a run started in the first cycle after it
   task automatic phase_reset_mid_traffic();
     $display("%s: reset in mid-traffic", test_name);
     table_auto = 1'b1;
@@ -1006,6 +1133,7 @@ module tb_watermark;
     forced_closes = 0;
     timeouts_seen = 0;
     readmissions = 0;
+    pending_deaths = 0;
     forecasts_checked = 0;
     forecast_from_end = 0;
     forecast_from_silence = 0;
@@ -1048,12 +1176,17 @@ module tb_watermark;
     request_activity = '0;
     alive_links = '0;
     request_capture = '0;
+    pending_links = '0;
+    request_pending = '0;
+    pending_percent = 0;
+    pending_runs = '0;
     capture_permille = 10;
     age_ceiling = 100;
     start_cycle = 0;
     for (int link = 0; link < NumLinks; link++) begin
       request_age[link] = '0;
       dead_cycle[link]  = 0;
+      last_pending_cycle[link] = 0;
     end
     for (int link = 0; link < NumLinks; link++) lead[link] = 0;
     reset_model();
@@ -1065,6 +1198,7 @@ module tb_watermark;
     phase_ties();
     phase_base_move();
     phase_timeout();
+    phase_pending();
     phase_forecast();
     phase_random(6, 6000);
     phase_reset_mid_traffic();
@@ -1084,6 +1218,9 @@ module tb_watermark;
     if (watermark_closes == 0 || timeouts_seen == 0 || readmissions == 0) begin
       fail("random traffic did not close, time out and readmit");
     end
+    $display("%s: %0d deaths timed from the last pending item", test_name, pending_deaths);
+    checks++;
+    if (pending_deaths != 5) fail("not every pending case ended in a timed death");
     $display("%s: %0d checks, %0d errors", test_name, checks, errors);
     if (errors == 0 && checks > 0 && bw_sva_pkg::failures == 0) begin
       $display("TEST PASSED: %s", test_name);

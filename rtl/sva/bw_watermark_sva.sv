@@ -8,6 +8,7 @@ module bw_watermark_sva
 
     input logic [1:0] rtr_wm_valid,
     input link_time_t [1:0] rtr_wm_time,
+    input link_mask_t rtr_wm_pending,
     input logic st_wm_run_start,
     input logic st_wm_running,
     input logic wm_st_close_valid,
@@ -122,12 +123,13 @@ module bw_watermark_sva
     else bw_sva_pkg::fail($sformatf("%m"));
   end
 
-  // Latest time, age, silence and liveness of every link, kept from the ports
+  // Latest time, age, silence, pending-clear count and liveness of every link, kept from the ports
   tick_time_t [NumLinks-1:0] latest_q;
   link_mask_t latest_seen_q;
   logic start_q;
   age_t age_q[NumLinks];
   logic [31:0] silence_q[NumLinks];
+  logic [31:0] pending_clear_q[NumLinks];
   link_mask_t expired;
   link_mask_t overdue_q;
   link_mask_t dead_q;
@@ -141,10 +143,12 @@ module bw_watermark_sva
   assign oldest_moved = oldest_valid_q &&
       (!st_wm_oldest_valid || st_wm_oldest.slice_id != oldest_q.slice_id);
 
-  // A link whose age has reached the timeout and whose silence has reached the limit
+  // A link whose age has reached the timeout, whose silence has reached the limit and that has
+  // had no item waiting for the router's grant for PendingClearCycles cycles
   always_comb begin
     for (int link = 0; link < NumLinks; link++) begin
-      expired[link] = age_q[link] >= cfg_wm_link_timeout && silence_q[link] >= SilenceLimit;
+      expired[link] = age_q[link] >= cfg_wm_link_timeout && silence_q[link] >= SilenceLimit &&
+          pending_clear_q[link] >= PendingClearCycles;
     end
   end
 
@@ -158,6 +162,7 @@ module bw_watermark_sva
       for (int link = 0; link < NumLinks; link++) begin
         age_q[link] <= '0;
         silence_q[link] <= '0;
+        pending_clear_q[link] <= '0;
       end
     end else begin
       start_q <= st_wm_run_start;
@@ -172,6 +177,11 @@ module bw_watermark_sva
 
         if (st_wm_run_start || start_q || rx_wm_activity[link]) silence_q[link] <= '0;
         else if (silence_q[link] != '1) silence_q[link] <= silence_q[link] + 1'b1;
+
+        if (st_wm_run_start || start_q || rtr_wm_pending[link]) pending_clear_q[link] <= '0;
+        else if (pending_clear_q[link] != '1) begin
+          pending_clear_q[link] <= pending_clear_q[link] + 1'b1;
+        end
 
         if (st_wm_run_start) begin
           latest_seen_q[link] <= 1'b0;
@@ -233,7 +243,8 @@ module bw_watermark_sva
   end
 
   for (genvar link = 0; link < NumLinks; link++) begin : g_liveness
-    // No link dies while it has taken a PHY word within the silence limit, or while it is young
+    // No link dies while it has taken a PHY word within the silence limit, while it is young, or
+    // while an item of it waited for the router's grant in the last PendingClearCycles cycles
     a_dead_only_expired :
     assert property (@(posedge clk) disable iff (!rst_n) wm_mon_timeout[link] |-> $past(
         expired[link]
@@ -257,6 +268,7 @@ bind bw_watermark bw_watermark_sva u_bw_watermark_sva (
     .rst_n(local_rst_n),
     .rtr_wm_valid(rtr_wm_valid),
     .rtr_wm_time(rtr_wm_time),
+    .rtr_wm_pending(rtr_wm_pending),
     .st_wm_run_start(st_wm_run_start),
     .st_wm_running(st_wm_running),
     .wm_st_close_valid(wm_st_close_valid),

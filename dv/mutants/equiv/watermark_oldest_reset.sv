@@ -7,6 +7,7 @@ module equiv_miter
     input logic rst_n,
     input logic [1:0] rtr_wm_valid,
     input link_time_t [1:0] rtr_wm_time,
+    input link_mask_t rtr_wm_pending,
     input logic [NumLinks-1:0] rx_wm_activity,
     input logic [NumLinks-1:0] rx_wm_capture,
     input age_t [NumLinks-1:0] rx_wm_age,
@@ -84,6 +85,7 @@ module equiv_miter
       if (started_q && rst_n) begin
         assert (gold.age_q[link] == gate.age_q[link]);
         assert (gold.silence_q[link] == gate.silence_q[link]);
+        assert (gold.pending_clear_q[link] == gate.pending_clear_q[link]);
       end
     end
   end
