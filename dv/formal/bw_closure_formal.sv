@@ -18,6 +18,9 @@ module bw_closure_formal
     input logic [NumLinks-1:0] env_capture,
     input age_t [NumLinks-1:0] env_age,
 
+    // Links with an item not yet granted by the router
+    input link_mask_t env_pending,
+
     // The silent link stops for good once this rises
     input logic env_silence,
 
@@ -37,6 +40,10 @@ module bw_closure_formal
 );
 
   localparam int unsigned SilenceW = $clog2(SilenceLimit) + 1;
+  localparam int unsigned PendingClearW = $clog2(PendingClearCycles) + 1;
+
+  // A silent link's last items leave the router within this many cycles of its silence
+  localparam int unsigned DrainLimit = 32;
 
   // Times stay in a range small enough for the solvers, which still holds several slices
   localparam int unsigned TicksLimit = 64;
@@ -121,16 +128,38 @@ module bw_closure_formal
     if (silent_q || env_silence) assume (!env_activity[silent_link] && !env_capture[silent_link]);
   end
 
-  // Age and silence of every link. The run start counts as a word and a capture, in its own
-  // cycle and the next. A live link may lag by any age but keeps inside the silence limit.
+  // Once silent, the link takes no new items, so its pending flag falls once and stays low, and
+  // it falls within DrainLimit cycles
+  logic drained_q;
+  logic [5:0] draining_q;
+
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
+      drained_q  <= 1'b0;
+      draining_q <= '0;
+    end else if (silent_q || env_silence) begin
+      if (!env_pending[silent_link]) drained_q <= 1'b1;
+      if (32'(draining_q) < DrainLimit) draining_q <= draining_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (drained_q || 32'(draining_q) >= DrainLimit) assume (!env_pending[silent_link]);
+  end
+
+  // Age, silence and pending-clear count of every link. The run start counts as a word, a
+  // capture and a pending item, in its own cycle and the next. A live link may lag by any age
+  // but keeps inside the silence limit.
   age_t [Links-1:0] age_q;
   logic [Links-1:0][SilenceW-1:0] silence_q;
+  logic [Links-1:0][PendingClearW-1:0] pending_clear_q;
   logic [Links-1:0] expired;
 
   always_ff @(posedge clk or negedge unit_rst_n) begin
     if (!unit_rst_n) begin
       age_q <= '0;
       silence_q <= '0;
+      pending_clear_q <= '0;
     end else begin
       for (int link = 0; link < Links; link++) begin
         if (second_q || third_q) age_q[link] <= '0;
@@ -139,13 +168,19 @@ module bw_closure_formal
 
         if (second_q || third_q || env_activity[link]) silence_q[link] <= '0;
         else if (32'(silence_q[link]) < SilenceLimit) silence_q[link] <= silence_q[link] + 1'b1;
+
+        if (second_q || third_q || env_pending[link]) pending_clear_q[link] <= '0;
+        else if (32'(pending_clear_q[link]) < PendingClearCycles) begin
+          pending_clear_q[link] <= pending_clear_q[link] + 1'b1;
+        end
       end
     end
   end
 
   always_comb begin
     for (int link = 0; link < Links; link++) begin
-      expired[link] = age_q[link] >= age_t'(Timeout) && 32'(silence_q[link]) >= SilenceLimit;
+      expired[link] = age_q[link] >= age_t'(Timeout) && 32'(silence_q[link]) >= SilenceLimit &&
+          32'(pending_clear_q[link]) >= PendingClearCycles;
       if (link_t'(link) != silent_link) assume (32'(silence_q[link]) + 1 < SilenceLimit);
     end
   end
@@ -219,6 +254,7 @@ module bw_closure_formal
   // Keep the links outside the proof active and without times, so synthesis drops their logic
   logic [NumLinks-1:0] activity;
   logic [NumLinks-1:0] capture;
+  link_mask_t pending;
   link_time_t [1:0] link_time;
 
   always_comb begin
@@ -226,6 +262,8 @@ module bw_closure_formal
     activity[Links-1:0] = env_activity[Links-1:0];
     capture = '1;
     capture[Links-1:0] = env_capture[Links-1:0];
+    pending = '0;
+    pending[Links-1:0] = env_pending[Links-1:0];
     link_time = env_time;
     for (int lane = 0; lane < 2; lane++) begin
       link_time[lane].link = link_t'(env_time[lane].link[1:0]);
@@ -242,6 +280,7 @@ module bw_closure_formal
       .rst_n              (rst_n),
       .rtr_wm_valid       (env_time_valid),
       .rtr_wm_time        (link_time),
+      .rtr_wm_pending     (pending),
       .rx_wm_activity     (activity),
       .rx_wm_capture      (capture),
       .rx_wm_age          (env_age),
@@ -337,6 +376,7 @@ module bw_closure_formal
     for (int link = 0; link < Links; link++) begin
       if (age_q[link] != u_watermark.age_q[link]) tracker_consistent = 1'b0;
       if (silence_q[link] != u_watermark.silence_q[link]) tracker_consistent = 1'b0;
+      if (pending_clear_q[link] != u_watermark.pending_clear_q[link]) tracker_consistent = 1'b0;
       if (seen_q[link] != u_watermark.link_seen_q[link]) tracker_consistent = 1'b0;
       if (seen_q[link] && latest_q[link] != u_watermark.link_time_q[link]) begin
         tracker_consistent = 1'b0;
