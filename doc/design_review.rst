@@ -707,3 +707,32 @@ and the figures that the deeper buffer changes.
      - The reference model's allowances in ``tb_top_adm_catchup_hold``,
        ``tb_top_hold_ahead_jump`` and ``tb_top_hold_release_burst``, and
        the level and full checks at 128 entries in ``tb_link_rx``
+   * - RX-6
+     - HOLD, 16-tick slices, window 8, four uplinks always ready,
+       ``LINK_TIMEOUT`` 1,924 cycles. 23 front ends send 0.6 hits per tick
+       and lag 3 to 8 ticks, and link 5 sends 0.85 hits per tick and lags 30
+       ticks. After 512 ticks and 120 ticks of idles, a TIME message moves
+       local time and the front ends 9,000 ticks forward. Every link waits
+       beyond the window and is held, and link 5 falls silent for good once
+       its hold has taken effect, while the frames it sent after the
+       message wait in its receiver. Its age and silence are taken at the
+       receiver input, so it is declared dead while the window is still
+       catching up, its slices close without it, and 22 to 48 of its hits
+       are counted STALE. A buffer that filled during a wait and drains
+       behind busy links for up to 1,536 cycles, longer than the silence
+       limit, loses hits of a silent link in the same way.
+     - High
+     - Built in the router and the tracker. The router flags each link
+       whose receiver holds a committed item or whose head register holds
+       an item, one cycle later, and the tracker declares a link dead only
+       once that flag has been low for 8 cycles, beside the age and silence
+       rules. The link's last item then leaves its head 11 cycles before the
+       death, so the watermark close that the item's own time decides comes
+       first, and the close that only the death allows sends its token into
+       the router behind the item. The early-dispatch forecast keeps its
+       terms.
+     - ``phase_pending`` of ``tb_watermark``, ``test_pending`` and the
+       every-cycle flag check of ``tb_router``, the closure proof with the
+       new input, ``a_dead_only_expired`` and ``a_expired_dead`` of
+       ``bw_watermark_sva``, ``tb_top_hold_dead_catchup``, the case above,
+       and ``tb_top_hold_drain_silent``

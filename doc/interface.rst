@@ -362,14 +362,31 @@ commit until it passes their end or times out. Slices of the new epoch
 ignore it. A slice with no live link closes only by window depth, forced
 close or run stop.
 
-A link is dead when two conditions hold together while a run is running:
-its age has reached ``LINK_TIMEOUT`` and its receiver has taken no PHY word for
-the silence limit of 1,024 cycles. The age measures how far the link's own
-time has fallen behind, and the silence limit keeps a link that is still
-sending from being declared dead however far behind it is. A dead link
+A link is dead when three conditions hold together while a run is running:
+
+* its age has reached ``LINK_TIMEOUT``
+* its receiver has taken no PHY word for the silence limit of 1,024 cycles
+* none of its items has been pending for 8 cycles
+
+The age measures how far the link's own time has fallen behind, and the
+silence limit keeps a link that is still sending from being declared dead
+however far behind it is. An item is pending from its frame's commit in the
+receiver buffer until the router takes it from the link's head (see
+Catch-up rate) to place or drop it. The third condition keeps a link live
+until every item it delivered has left its head, so none of them can be
+made stale by a close that the link's death allows. A dead link
 leaves the watermark at once, counts one in SNAP_TIMEOUTS, raises interrupt
 cause 8 and is shown in DEAD_LINKS. No link is declared dead while no run is
 running, and START clears every dead link.
+
+In normal operation a link's last items leave its head long before its
+silence reaches the limit, so the third condition moves no death. A link's
+items stay pending longer, and its death waits for them, while they wait
+beyond the window (see Hit outcomes). This happens during a catch-up, while
+a commit's target search has not yet passed them, and while the window
+cannot move because every slot holds a record for an uplink in XOFF. A
+receiver buffer that filled during such a wait then drains at one item in
+every 12 cycles while every link is busy, in up to 1,536 cycles.
 
 The age is kept in cycles from the link's newest time, which is taken at the
 receiver input, before the receiver buffer. It is updated by these words and
@@ -396,9 +413,8 @@ A dead link that takes a PHY word again is readmitted when the oldest open
 slice next closes, for any reason, and not before. Until then its hits are
 placed in open slices as usual. The slice whose close readmits the link
 still counts it as dead. A word that arrives in the cycle that close is
-decided, or later, waits for the following close. A readmitted link whose
-age has still reached ``LINK_TIMEOUT`` and whose silence has again reached the
-limit is declared dead again at once.
+decided, or later, waits for the following close. A readmitted link that
+still meets all three conditions is declared dead again at once.
 
 Every record carries in T5 the links of its slice's mask that were dead
 when it closed. In an event record H7 carries them too, and their link
@@ -413,12 +429,15 @@ block can leave before the slice closes.
      - Cycles
    * - Newest time of a link taken from a word presented in cycle ``p``
        with lag ``15 x (L - t) = a`` cycles, the last PHY word in cycle
-       ``q >= p``, and no later newest time or word: the link is dead from
-       cycle
-     - ``max(p + LINK_TIMEOUT - a, q + 1,024) + 3``
-   * - No newest time in the run, started in cycle ``r``, and the last PHY
-       word in cycle ``q`` (or none, ``q = r``)
-     - ``max(r + LINK_TIMEOUT, q + 1,024) + 3``
+       ``q >= p``, the last item taken from the link's head in cycle ``e``
+       (2 cycles after it left the receiver buffer, when the router grants
+       it at once), and no later newest time, word or item: the link is
+       dead from cycle
+     - ``max(p + LINK_TIMEOUT - a, q + 1,024, e + 8) + 3``
+   * - No newest time in the run, started in cycle ``r``, the last PHY
+       word in cycle ``q`` (or none, ``q = r``) and the last item taken from
+       the link's head in cycle ``e`` (or none, ``e = r``)
+     - ``max(r + LINK_TIMEOUT, q + 1,024, e + 8) + 3``
    * - From the link turning dead to the close of an oldest slice that waited
        only for it
      - 3
@@ -437,21 +456,17 @@ block can leave before the slice closes.
 
 ``LINK_TIMEOUT`` counts cycles of ``clk``. A write during a run applies from
 the cycle after the write, and is compared with the age already counted. A
-link whose age has already reached the new value and whose silence has reached
-the limit is declared dead in the next cycle. A larger value does not revive
+link that meets the other two conditions and whose age has already reached
+the new value is declared dead in the next cycle. A larger value does not revive
 a dead link.
 
 ``LINK_TIMEOUT`` must be at least ``15 x lag + 1,024`` cycles, where ``lag`` is
 the largest lag in ticks, over the live links, between a newest time and the
 local time at which its trailer or idle is presented. The lag includes the
 front end's own latency with its jitter and backlog, a frame's span and its
-time on the wire. The silence limit covers the receiver buffer's drain in
-normal operation, so a link's last frame leaves the buffer before the link
-can be declared dead. A buffer that filled while its link waited beyond
-the window (see HOLD) can take up to 1,536 cycles to drain while every link
-is busy. A front end that falls silent just after such a wait can therefore
-be declared dead with hits still in its buffer, and those hits are stale if
-their slice closes before they leave.
+time on the wire. The silence limit covers the receiver buffer's drain, and
+the third condition of the dead rule covers a longer drain after a wait, so a
+link's last frame leaves the buffer before the link can be declared dead.
 For front ends that lag by up to 40 us (1,600 ticks) with up to 100 ticks
 more for jitter, backlog, span and wire time, the smallest value is
 ``15 x 1,700 + 1,024 = 26,524`` cycles. A smaller value is not refused,
@@ -499,6 +514,10 @@ cycles, is the smaller of two terms:
   ``L`` this slice's length and ``t_lead`` the latest time of any live link
   in the next slice's mask. ``B`` counts only while the window is full, and
   is zero when it would be negative.
+
+The forecast leaves out the third condition of the dead rule, so a link
+whose items are still pending can outlive it, and an early record then
+holds its uplink until its slice closes.
 
 The emission time ``D`` is 30 cycles for every page the slice holds, the
 time one page of 16 hits takes on a 10.24 Gb/s uplink. The slice is
@@ -583,7 +602,11 @@ silent link ends after the link's newest time, and the link's age reaches
 newest time. Its last word has by then waited the silence limit, so the
 link is declared dead and the slice closes within a few cycles. The slice's
 record is normally under way by then, so only the blocks still missing and
-the trailer leave after the close.
+the trailer leave after the close. The bound assumes that the link's
+receiver buffer drains within the silence limit, as it does in normal
+operation. After a wait that filled the buffer, the death, and so the
+close, can come up to the buffer's drain later (see Link liveness and the
+watermark).
 
 A record that starts before its slice closes ends at the later of two
 times, one block and the trailer after the close, and its own first beat

@@ -390,7 +390,10 @@ travels as a token in order with items, and the window copy changes exactly
 when the token passes classify, with bubbles behind it so that no item is
 classified against a stale base. A hit is placed, or dropped and counted as
 stale, masked, truncated or pre-run. The item's full time goes to the
-watermark interface when it leaves classify.
+watermark interface when it leaves classify. Beside the times the router
+sends the tracker a pending flag per link, registered from the receiver's
+valid and the head register's valid, so a link whose items have not all
+left its head is never declared dead.
 
 The pipeline never stalls. Items for page assembly go into a six-entry
 output buffer whose last entry drives the page assembly port. Every cycle in
@@ -1294,16 +1297,19 @@ link. The minimum reuses the largest-value tree on complemented values.
 Link liveness
 ^^^^^^^^^^^^^
 
-Each link has two counters. The age is 32 bits. It is loaded from each
+Each link has three counters. The age is 32 bits. It is loaded from each
 receiver capture, grows by one every cycle and saturates. The silence count
 is 11 bits. It is cleared by every PHY word the receiver takes, counts up,
-and stops at 1,024. START clears both, and holds them at zero in the
-following cycle too, so the run start acts as a word and a capture with no
-lag presented in the START cycle. Local time is not an input of the
+and stops at 1,024. The pending-clear count is 4 bits. It is cleared in
+every cycle in which the router flags the link as pending, counts up, and
+stops at 8. START clears all three, and holds them at zero in the
+following cycle too, so the run start acts as a word, a capture with no
+lag and a pending item presented in the START cycle. Local time is not an input of the
 tracker, so a TIME reload never moves an age.
 
-While a run is running, a link whose age is at or above ``LINK_TIMEOUT`` and
-whose silence count has reached 1,024 is marked dead for the next cycle,
+While a run is running, a link whose age is at or above ``LINK_TIMEOUT``,
+whose silence count has reached 1,024 and whose pending-clear count has
+reached 8 is marked dead for the next cycle,
 with a one-cycle pulse to the monitor. Both compares read registers, and
 ``LINK_TIMEOUT`` is compared as it stands, so a write takes effect in the
 next cycle. A dead link that takes a word is marked resumed, and is
@@ -1316,17 +1322,31 @@ The counters hold the age and silence two cycles behind the specification's
 definition, which counts from the cycle the word is presented. A word
 presented in cycle ``p`` clears the silence count in cycle ``p + 2``, and a
 capture from it loads ``15 x lag + 8`` in cycle ``p + 10``, which is the
-specification's age less two. The dead register adds one more cycle, which
-gives the ``+ 3`` of the death cycles in the specification's watermark
-timing table.
+specification's age less two. An item taken from the head in cycle ``e``
+leaves the router's flag high in cycle ``e + 1``, which clears the
+pending-clear count in cycle ``e + 2``. The dead register adds one more
+cycle, which gives the ``+ 3`` of the death cycles in the specification's
+watermark timing table.
+
+Eight cycles put the death 11 cycles after the link's last item leaves its
+head. That item's own time reaches the tracker 4 cycles after it leaves
+and decides a watermark close 9 cycles after, so a slice that it completes
+closes with the link live and never lists it in T5. A slice that only the
+death lets close is decided 3 cycles after the death, and its close token
+enters the router's pipeline 5 cycles after the death, 16 cycles behind the
+item.
 
 The unit testbench checks both death rows of that table cycle for cycle,
 with the review's AT-1 case (a link that lags past the smallest timeout of
 26,524 cycles but keeps sending is never declared dead), a timeout written
 down during a run, readmission and a readmitted link that dies again at
-once. The bound checker asserts that a link is declared dead only while its
-age and silence are at their limits, and that a running link whose age and
-silence are at their limits is dead in the next cycle.
+once. It also checks, cycle for cycle against its own model, deaths held
+back by a pending item past the age and silence limits, a count that a new
+pending item starts over, START, readmission and a timeout write while an
+item is pending. The bound checker asserts that a link is declared dead
+only while its age, silence and pending-clear counts are at their limits,
+and that a running link whose counts are at their limits is dead in the
+next cycle.
 
 Window-depth allowance
 ^^^^^^^^^^^^^^^^^^^^^^

@@ -53,7 +53,11 @@ Unit tests
        slices ahead of the window and a far item of link 5, and for 64 hits
        one slice ahead and an item of link 5 just past them, so the slice of
        link 0's hits must not close, on a far credit or on a slide request,
-       as soon as it opens. The
+       as soon as it opens. The pending flag of every link in every
+       cycle against the receiver valid and the head register of the cycle
+       before, and a hit held beyond the window in the head, then with two
+       more in the receiver, keeping its link pending until the window
+       reaches it. The
        checker of the router's output buffer holds its credits, bounds and
        the order of every item, and no item of a slot follows its close
        token.
@@ -113,7 +117,11 @@ Unit tests
        cycle as a link update, a timeout at ``LINK_TIMEOUT`` - 1 and
        ``LINK_TIMEOUT`` idle cycles, every link dead, readmission at the next
        close, earlier times after a lock loss, random traffic with silent
-       links and limit changes, and a reset in mid-traffic. The close
+       and pending links and limit changes, and a reset in mid-traffic. A
+       link past its age and silence limits with an item pending must stay
+       live and die exactly 10 cycles after the pending flag's last cycle,
+       also when a new pending item starts the count over, across START,
+       after readmission and after a timeout write. The close
        forecast in every cycle against the rule, with directed values from
        the end term, the silence term and the depth term, and zero once every
        live link has passed the end.
