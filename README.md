@@ -85,9 +85,11 @@ These work in this release and are covered by the tests named in
   closes the oldest slice once every live link of its mask has passed its
   end, and a pipelined forecast of the next slice's close. A link is dead
   once its age, counted in cycles from its own newest time, reaches
-  `LINK_TIMEOUT` and it has sent no word for 1,024 cycles, so a silent link
-  is declared dead at the same delay after its last time whatever its lag,
-  while a link that keeps sending is never declared dead. Readmission
+  `LINK_TIMEOUT`, it has sent no word for 1,024 cycles and none of its items
+  has waited in its receiver or at the router's grant for 8 cycles, so a
+  silent link is declared dead at the same delay after its last time
+  whatever its lag, a link that keeps sending is never declared dead, and
+  no hit that a link delivered is made stale by its death. Readmission
   follows at the next close, and every record carries its dead mask. Window
   depth, forced close and run stop remain as the other close reasons.
 - Early dispatch of streaming slices: a slice whose close is forecast within
@@ -365,12 +367,6 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   specification says (`tb_top_truncate_long_jump`). The mend the design
   review gives (row RX-3: drop the waiting items of a link that meets the
   wait rule and truncate their slices) is not built.
-- A receiver buffer that filled while its link waited can take up to 1,536
-  cycles to drain while every link is busy, longer than the 1,024-cycle
-  silence limit of the dead-link rule. A front end that falls silent just
-  after such a wait can therefore be declared dead with hits still in its
-  buffer, and those hits are stale if their slice closes before they leave
-  (found by reasoning, no test).
 - The wait rule under an armed commit to HOLD is applied beside the
   newest open slice's policy rather than in its place, as the design
   review proposed (row RX-2), so that a link whose head lies in an armed
