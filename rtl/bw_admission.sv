@@ -21,7 +21,7 @@ module bw_admission
     input logic st_adm_drop_ahead,
 
     // Links with items waiting beyond the newest open slice, those whose waiting head's slice may
-    // open with an armed HOLD set, and the dead links, whose waits neither set nor keep overload
+    // open with an armed HOLD set, and the dead links, whose waits do not keep overload set
     input link_mask_t rtr_adm_waiting,
     input link_mask_t rtr_adm_armed_hold,
     input link_mask_t wm_adm_dead,
@@ -86,12 +86,17 @@ module bw_admission
   // end's largest burst of 24 words plus the words already on their way while hold falls.
   localparam int unsigned ResumeLevel = 12;
 
+  // Under TRUNCATE a waiting link above this fill level sets overload before its receiver overflows
+  localparam int unsigned FullWaitLevel = 96;
+
   // Threshold compares
   logic active_s1;
   logic high_reached_s1;
   logic below_low_s1;
   logic slots_low_s1;
   logic drop_ahead_s1;
+  logic full_wait_s1;
+  link_mask_t rx_full;
   logic [WaitCountW-1:0] unwaited_s1;
   link_mask_t waiting_live;
   logic wait_settled;
@@ -126,7 +131,15 @@ module bw_admission
     end
   end
 
-  // Compare occupancy and slots with the thresholds
+  // Find the receivers near full
+  for (genvar link = 0; link < NumLinks; link++) begin : g_full
+    assign rx_full[link] = rx_adm_level[link] > RxLevelW'(FullWaitLevel);
+  end
+
+  // Compare occupancy, slots and waiting receivers with the thresholds. A link held by the wait
+  // rule of an armed HOLD set is left out, because its front end stops before the buffer fills.
+  // A full receiver of a dead link also keeps overload set, or overload would be entered again
+  // in every other cycle.
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
       active_s1 <= 1'b0;
@@ -134,12 +147,15 @@ module bw_admission
       below_low_s1 <= 1'b0;
       slots_low_s1 <= 1'b0;
       drop_ahead_s1 <= 1'b0;
+      full_wait_s1 <= 1'b0;
     end else begin
       active_s1 <= st_adm_active;
       high_reached_s1 <= bm_adm_used >= st_adm_set.high;
       below_low_s1 <= bm_adm_used < st_adm_set.low;
       slots_low_s1 <= st_adm_free_slots <= reserve;
       drop_ahead_s1 <= st_adm_drop_ahead;
+      full_wait_s1 <= (st_adm_set.policy == POLICY_TRUNCATE) &&
+          ((rtr_adm_waiting & ~rtr_adm_armed_hold & rx_full) != '0);
     end
   end
 
@@ -163,9 +179,10 @@ module bw_admission
     if (!active_s1) begin
       overload_d = 1'b0;
     end else if (overload_q) begin
-      overload_d = !(below_low_s1 && !slots_low_s1 && wait_settled && !drop_ahead_s1);
+      overload_d = !(below_low_s1 && !slots_low_s1 && wait_settled && !drop_ahead_s1 &&
+          !full_wait_s1);
     end else begin
-      overload_d = high_reached_s1 || slots_low_s1;
+      overload_d = high_reached_s1 || slots_low_s1 || full_wait_s1;
     end
   end
 

@@ -12,6 +12,7 @@ module tb_admission;
   localparam int unsigned RandomCycles = 40_000;
   localparam int unsigned RxLevelW = $clog2(RxFifoDepth + 1);
   localparam int unsigned ResumeLevel = 12;
+  localparam int unsigned FullWaitLevel = 96;
   localparam int unsigned LongWaitCycles = 64;
 
   typedef logic [NumLinks-1:0][RxLevelW-1:0] rx_levels_t;
@@ -40,6 +41,7 @@ module tb_admission;
     logic below_low;
     logic slots_low;
     logic drop_ahead;
+    logic full_wait;
   } sample_t;
 
   logic clk;
@@ -97,6 +99,7 @@ module tb_admission;
   int unsigned dead_wait_holds;
   int unsigned crowded_reports;
   int unsigned armed_wait_holds;
+  int unsigned full_wait_overloads;
   string test_name;
 
   bw_admission u_dut (
@@ -181,9 +184,10 @@ module tb_admission;
     model_events.hold_active = 1'b1;
   endfunction
 
-  // Advance the model by one cycle. Overload follows the occupancy, slots, waiting links and
-  // dropped hits two cycles later, and fe_hold and the forced-close request follow overload one
-  // cycle later. Overload clears only after 16 cycles in a row with no live link waiting.
+  // Advance the model by one cycle. Overload follows the occupancy, slots, waiting links, waiting
+  // receivers and dropped hits two cycles later, and fe_hold and the forced-close request follow
+  // overload one cycle later. Overload clears only after 16 cycles in a row with no live link
+  // waiting, and not while a waiting receiver sets it.
   function automatic void model_step(adm_inputs_t inputs);
     logic overload_next;
     link_mask_t hold_next;
@@ -197,9 +201,10 @@ module tb_admission;
     if (!model_sample.active) begin
       overload_next = 1'b0;
     end else if (!model_overload) begin
-      overload_next = model_sample.high_reached || model_sample.slots_low;
+      overload_next = model_sample.high_reached || model_sample.slots_low || model_sample.full_wait;
     end else begin
-      overload_next = !(model_sample.below_low && !model_sample.slots_low && caught_up);
+      overload_next = !(model_sample.below_low && !model_sample.slots_low && caught_up &&
+                        !model_sample.full_wait);
     end
 
     // Every link is held whatever the masks. With nothing to drain, links that have not passed
@@ -275,6 +280,18 @@ module tb_admission;
     model_sample.below_low = inputs.used < inputs.set.low;
     model_sample.slots_low = 32'(inputs.free_slots) <= slot_reserve(32'(inputs.set.slice_ticks));
     model_sample.drop_ahead = inputs.drop_ahead;
+
+    // Under TRUNCATE a waiting link, dead or live, with more than 96 entries sets overload, unless
+    // its head lies in the slices of an armed HOLD set
+    model_sample.full_wait = 1'b0;
+    if (inputs.set.policy == POLICY_TRUNCATE) begin
+      for (int link = 0; link < NumLinks; link++) begin
+        if (inputs.waiting[link] && !inputs.armed_hold[link] &&
+            int'(inputs.levels[link]) > FullWaitLevel) begin
+          model_sample.full_wait = 1'b1;
+        end
+      end
+    end
     model_quiet = ((inputs.waiting & ~inputs.dead) != '0) ? 0 : model_quiet + 1;
   endfunction
 
@@ -300,6 +317,10 @@ module tb_admission;
       expect_equal("adm_rtr_crowded", adm_rtr_crowded, model_crowded);
       expect_equal("adm_mon_events", adm_mon_events, model_events);
       if (adm_mon_events.overload_entered) overload_entries++;
+      if (model_sample.active && !model_overload && model_sample.full_wait &&
+          !model_sample.high_reached && !model_sample.slots_low) begin
+        full_wait_overloads++;
+      end
       if (fe_hold != '0) hold_cycles++;
       if (adm_st_force) force_cycles++;
       if (model_overload && model_sample.below_low && !model_sample.slots_low) begin
@@ -883,40 +904,42 @@ module tb_admission;
     wait_cycles(4);
   endtask
 
-  // The wait rule also applies under TRUNCATE to a link whose waiting head's slice may open with
-  // an armed HOLD set, and it still applies to every link under the newest slice's HOLD
+  // The wait rule also applies under TRUNCATE to every link while the router flags an armed HOLD
+  // set, and it still applies to every link under the newest slice's HOLD
   task automatic test_armed_hold();
-    $display("[%0d] wait rule by the policy a waiting head's slice opens with", edge_count);
+    $display("[%0d] wait rule while a HOLD set is armed", edge_count);
     idle_inputs();
     st_adm_active = 1'b1;
     st_adm_set.policy = POLICY_TRUNCATE;
     wait_cycles(4);
 
-    // Links 2 and 3 wait under TRUNCATE, and only link 2's head lies in a slice of the HOLD set
+    // Links 2 and 3 wait under TRUNCATE with no HOLD set armed
     rtr_adm_waiting = 24'h00_000C;
-    rtr_adm_armed_hold = 24'h00_0004;
-    wait_cycles(LongWaitCycles - 1);
-    expect_equal("hold after 63 cycles under TRUNCATE", fe_hold, '0);
+    wait_cycles(LongWaitCycles + 4);
+    expect_equal("hold under TRUNCATE with nothing armed", fe_hold, '0);
+
+    // A HOLD set is armed: both have waited long enough and are held in the next cycle
+    rtr_adm_armed_hold = '1;
     @(negedge clk);
-    expect_equal("hold of the head of an armed HOLD set", fe_hold, 24'h00_0004);
+    expect_equal("hold of the waiting links once a HOLD set is armed", fe_hold, 24'h00_000C);
     expect_equal("no overload from the wait", adm_cfg_overload, 0);
 
-    // A crowded waiting link of the HOLD set is held at once, and one without it is not
-    rtr_adm_waiting = 24'h00_003C;
-    rtr_adm_armed_hold = 24'h00_0014;
+    // A crowded link that starts to wait is held at once, and one that does not wait is not
+    rtr_adm_waiting = 24'h00_001C;
     rx_adm_level[4] = RxLevelW'(ResumeLevel + 1);
     rx_adm_level[5] = RxLevelW'(ResumeLevel + 1);
     @(negedge clk);
-    expect_equal("crowded head of an armed HOLD set held at once", fe_hold, 24'h00_0014);
+    expect_equal("crowded waiting link held at once", fe_hold, 24'h00_001C);
 
-    // The flag follows the head: once link 2's head is judged by the TRUNCATE slices it is
-    // released, while the crowded link 4 is kept by its receiver level
-    rtr_adm_armed_hold = 24'h00_0000;
+    // Once the armed target opens the links are released, apart from the crowded link 4, which
+    // its receiver level keeps
+    rtr_adm_armed_hold = '0;
     @(negedge clk);
-    expect_equal("heads outside the HOLD set", fe_hold, 24'h00_0010);
+    expect_equal("links after the arm ends", fe_hold, 24'h00_0010);
 
     // Under the newest slice's HOLD every waiting link meets the wait rule, flagged or not
     st_adm_set.policy = POLICY_HOLD;
+    rtr_adm_waiting = 24'h00_003C;
     @(negedge clk);
     expect_equal("every long or crowded waiter under HOLD", fe_hold, 24'h00_003C);
     rtr_adm_waiting = '0;
@@ -924,6 +947,100 @@ module tb_admission;
     wait_cycles(3);
     expect_equal("hold after the waits", fe_hold, '0);
     wait_cycles(QuietCycles + 4);
+  endtask
+
+  // Under TRUNCATE a waiting link, dead or live, whose receiver holds more than 96 entries sets
+  // overload two cycles later, unless its head lies in the slices of an armed HOLD set
+  task automatic test_full_wait();
+    $display("[%0d] overload from a waiting link with a full receiver under TRUNCATE", edge_count);
+    idle_inputs();
+    st_adm_active = 1'b1;
+    st_adm_set.policy = POLICY_TRUNCATE;
+    wait_cycles(QuietCycles + 4);
+
+    // Link 9 waits with 96 entries, and link 10 holds 128 without waiting
+    rtr_adm_waiting = 24'h00_0200;
+    rx_adm_level[9] = RxLevelW'(FullWaitLevel);
+    rx_adm_level[10] = RxLevelW'(RxFifoDepth);
+    wait_cycles(LongWaitCycles + 4);
+    expect_equal("overload at 96 entries", adm_cfg_overload, 0);
+    expect_equal("hold at 96 entries", fe_hold, '0);
+
+    // The 97th entry sets overload two cycles later, and holds no link
+    rx_adm_level[9] = RxLevelW'(FullWaitLevel + 1);
+    @(negedge clk);
+    expect_equal("overload 1 cycle after 97 entries", adm_cfg_overload, 0);
+    @(negedge clk);
+    expect_equal("overload 2 cycles after 97 entries", adm_cfg_overload, 1);
+    expect_equal("overload entry event", adm_mon_events.overload_entered, 1);
+    @(negedge clk);
+    expect_equal("hold under TRUNCATE", fe_hold, '0);
+
+    // The drained receiver does not clear overload while the link waits, and the usual rule
+    // clears it 17 cycles after the wait ends
+    rx_adm_level[9] = RxLevelW'(40);
+    wait_cycles(30);
+    expect_equal("overload while the drained link waits", adm_cfg_overload, 1);
+    rtr_adm_waiting = '0;
+    wait_cycles(QuietCycles);
+    expect_equal("overload 16 cycles after the wait", adm_cfg_overload, 1);
+    @(negedge clk);
+    expect_equal("overload 17 cycles after the wait", adm_cfg_overload, 0);
+
+    // A dead waiting link counts too, and keeps overload set while its receiver stays full,
+    // although its wait alone would not. Overload then clears two cycles after it drains.
+    wm_adm_dead = 24'h00_0200;
+    rtr_adm_waiting = 24'h00_0200;
+    rx_adm_level[9] = RxLevelW'(FullWaitLevel + 1);
+    wait_cycles(2);
+    expect_equal("overload from a dead waiting link", adm_cfg_overload, 1);
+    wait_cycles(QuietCycles + 10);
+    expect_equal("overload kept by a dead waiting link's receiver", adm_cfg_overload, 1);
+    rx_adm_level[9] = RxLevelW'(FullWaitLevel);
+    @(negedge clk);
+    expect_equal("overload 1 cycle after the dead link drained", adm_cfg_overload, 1);
+    @(negedge clk);
+    expect_equal("overload 2 cycles after the dead link drained", adm_cfg_overload, 0);
+    wait_cycles(QuietCycles);
+    expect_equal("overload later with the dead link waiting at 96", adm_cfg_overload, 0);
+
+    // A link whose head lies in the slices of an armed HOLD set is held instead
+    wm_adm_dead = '0;
+    rtr_adm_waiting = 24'h00_0600;
+    rtr_adm_armed_hold = 24'h00_0600;
+    rx_adm_level[9] = RxLevelW'(RxFifoDepth);
+    wait_cycles(QuietCycles + 4);
+    expect_equal("overload from links of an armed HOLD set", adm_cfg_overload, 0);
+    expect_equal("hold of the crowded links of an armed HOLD set", fe_hold, 24'h00_0600);
+
+    // The same link sets overload once its head leaves those slices
+    rtr_adm_armed_hold = 24'h00_0400;
+    wait_cycles(2);
+    expect_equal("overload once the flag falls", adm_cfg_overload, 1);
+    rtr_adm_waiting = '0;
+    rtr_adm_armed_hold = '0;
+    rx_adm_level = '0;
+    wait_cycles(QuietCycles + 4);
+    expect_equal("overload after the waits", adm_cfg_overload, 0);
+
+    // Under HOLD a full waiting receiver sets no overload, and its link is held by the wait rule
+    st_adm_set.policy = POLICY_HOLD;
+    rtr_adm_waiting = 24'h00_0200;
+    rx_adm_level[9] = RxLevelW'(RxFifoDepth);
+    wait_cycles(QuietCycles + 4);
+    expect_equal("overload under HOLD", adm_cfg_overload, 0);
+    expect_equal("wait-rule hold under HOLD", fe_hold, 24'h00_0200);
+
+    // The policy is taken from the newest open slice two cycles before, like the thresholds
+    st_adm_set.policy = POLICY_TRUNCATE;
+    @(negedge clk);
+    expect_equal("overload 1 cycle after the switch to TRUNCATE", adm_cfg_overload, 0);
+    @(negedge clk);
+    expect_equal("overload 2 cycles after the switch to TRUNCATE", adm_cfg_overload, 1);
+    rtr_adm_waiting = '0;
+    rx_adm_level = '0;
+    wait_cycles(QuietCycles + 4);
+    expect_equal("overload at the end", adm_cfg_overload, 0);
   endtask
 
   // Only page overload forces a close
@@ -1108,6 +1225,7 @@ module tb_admission;
     dead_wait_holds = 0;
     crowded_reports = 0;
     armed_wait_holds = 0;
+    full_wait_overloads = 0;
     model_reset();
     idle_inputs();
 
@@ -1124,6 +1242,7 @@ module tb_admission;
     test_dead_wait();
     test_crowded_report();
     test_armed_hold();
+    test_full_wait();
     test_force_pages();
     test_epoch_change();
     test_events();
@@ -1145,10 +1264,12 @@ module tb_admission;
     $display("cycles with crowded live links reported to the router %0d", crowded_reports);
     $display("rises of links held by a wait under TRUNCATE for an armed HOLD set %0d",
              armed_wait_holds);
+    $display("overload entries from a waiting link's full receiver alone %0d", full_wait_overloads);
     if (overload_entries < 10 || hold_cycles == 0 || exempt_cycles == 0 || force_cycles == 0 ||
         slot_overloads == 0 || wait_holds == 0 || drop_holds == 0 || low_page_refusals == 0 ||
         unmasked_holds == 0 || kept_holds == 0 || kept_releases == 0 || long_wait_holds == 0 ||
-        dead_wait_holds == 0 || crowded_reports == 0 || armed_wait_holds == 0) begin
+        dead_wait_holds == 0 || crowded_reports == 0 || armed_wait_holds == 0 ||
+        full_wait_overloads == 0) begin
       fail("random traffic missed a case");
     end
     $display("%0d checks, %0d errors", checks, errors);

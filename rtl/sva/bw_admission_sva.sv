@@ -28,6 +28,7 @@ module bw_admission_sva
   localparam int unsigned QuietCycles = 16;
   localparam int unsigned DrainCycles = 8;
   localparam int unsigned ResumeLevel = 12;
+  localparam int unsigned FullWaitLevel = 96;
   localparam int unsigned LongWaitCycles = 64;
 
   // Cycles without a waiting live link and without a drain, newest in bit 0
@@ -41,6 +42,7 @@ module bw_admission_sva
   link_mask_t rule_links;
   link_mask_t crowded_waiters;
   link_mask_t wait_held;
+  logic full_wait;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -166,6 +168,24 @@ module bw_admission_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     rst_n && adm_st_overload ##1 !adm_st_overload && $past(st_adm_active, 2)
     |-> !$past(st_adm_drop_ahead, 2))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // Under TRUNCATE a waiting link with more than 96 entries, outside the wait rule of an armed
+  // HOLD set, sets overload and keeps it set, as seen two cycles before
+  always_comb begin
+    full_wait = 1'b0;
+    for (int link = 0; link < NumLinks; link++) begin
+      if (rtr_adm_waiting[link] && !rtr_adm_armed_hold[link] &&
+          rx_adm_level[link] > RxLevelW'(FullWaitLevel)) begin
+        full_wait = 1'b1;
+      end
+    end
+  end
+
+  a_full_wait_overload :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && st_adm_active && st_adm_set.policy == POLICY_TRUNCATE && full_wait |-> ##2
+    adm_st_overload)
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // A forced close needs page overload and eight cycles without a drain
