@@ -20,8 +20,8 @@ module bw_admission
     input logic st_adm_forced,
     input logic st_adm_drop_ahead,
 
-    // Links with items waiting beyond the newest open slice, those whose waiting head's slice may
-    // open with an armed HOLD set, and the dead links, whose waits do not keep overload set
+    // Links with items waiting beyond the newest open slice, every link while a HOLD set is armed,
+    // and the dead links, whose waits do not keep overload set
     input link_mask_t rtr_adm_waiting,
     input link_mask_t rtr_adm_armed_hold,
     input link_mask_t wm_adm_dead,
@@ -230,9 +230,9 @@ module bw_admission
         (wait_run_q[link] == WaitRunW'(WaitHoldCycles - 1));
   end
 
-  // Apply the wait rule under the newest open slice's HOLD, and to a head whose own slice may open
-  // with an armed HOLD set. A commit to HOLD armed far ahead of a TRUNCATE window would otherwise
-  // leave the links that run ahead unheld until its target opens, and their receivers would fill.
+  // Apply the wait rule under the newest open slice's HOLD, and to every link while a HOLD set is
+  // armed. A commit to HOLD armed far ahead of a TRUNCATE window would otherwise leave the links
+  // that run ahead unheld until its target opens, and their receivers would fill.
   assign wait_rule_links = (st_adm_set.policy == POLICY_HOLD) ? '1 : rtr_adm_armed_hold;
 
   // Hold every link while a closed slice can drain, else only links past the oldest open slice,

@@ -38,8 +38,8 @@ module bw_hit_router
     input logic st_cfg_arm_accepted,
     input link_mask_t st_rtr_armed_mask,
 
-    // Links with items waiting beyond the window, and those whose waiting head's slice may open
-    // with an armed HOLD set, to admission
+    // Links with items waiting beyond the window, and every link while a HOLD set is armed, to
+    // admission
     output link_mask_t rtr_adm_waiting,
     output link_mask_t rtr_adm_armed_hold,
 

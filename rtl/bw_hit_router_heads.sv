@@ -52,7 +52,7 @@ module bw_hit_router_heads
     output logic [NumLinks-1:0] heads_rtr_droppable,
     output logic [NumLinks-1:0] heads_rtr_far_waiting,
 
-    // Slide requests and waiting links
+    // Slide requests, waiting links and the wait rule of an armed HOLD set
     output logic rtr_st_beyond,
     output logic rtr_st_far,
     output window_tag_t rtr_st_beyond_tag,
@@ -72,6 +72,7 @@ module bw_hit_router_heads
   logic [NumLinks-1:0] undecided_d;
   logic [NumLinks-1:0] by_armed_d;
   logic [NumLinks-1:0] armed_hold_q;
+  logic hold_armed_q;
   logic [NumLinks-1:0] lag_q;
   logic [NumLinks-1:0] overflowed_q;
   link_mask_t waiting_q;
@@ -172,8 +173,8 @@ module bw_hit_router_heads
     // The judgement is registered with the head compare, and a changed mask clears the freshness.
     // Each head is compared with the target's start and with the search's start apart, so the
     // known flag selects one bit after the compares rather than 48 bits ahead of 24 of them.
-    // A head that the armed set may judge is also flagged when that set's policy is HOLD, so
-    // admission applies its wait rule by the policy the head's own slice opens with.
+    // A head that the armed set may judge is also flagged when that set's policy is HOLD, so it
+    // is not dropped under a TRUNCATE window.
     always_comb begin
       logic at_target;
       logic at_cursor;
@@ -194,14 +195,16 @@ module bw_hit_router_heads
     end
 
     // A head beyond the window waits while running, unless no slice can ever take its link or
-    // waiting hits are being dropped
+    // waiting hits are being dropped. A head whose slice may open with an armed HOLD set is never
+    // dropped, so it keeps waiting and the wait rule holds its link.
     assign heads_rtr_waiting[link] = head_beyond_q[link] && rtr_heads_running &&
         (wait_q[link] || rtr_heads_window_union[link]);
     assign heads_rtr_eligible[link] = head_valid_q[link] && head_fresh_q[link] &&
         !(head_beyond_q[link] && undecided_q[link]) &&
-        (!heads_rtr_waiting[link] || rtr_heads_drop_ok);
+        (!heads_rtr_waiting[link] || (rtr_heads_drop_ok && !armed_hold_q[link]));
     assign heads_rtr_droppable[link] = head_valid_q[link] && head_fresh_q[link] &&
-        heads_rtr_waiting[link] && !undecided_q[link] && !rtr_heads_link_in_flight[link];
+        heads_rtr_waiting[link] && !undecided_q[link] && !armed_hold_q[link] &&
+        !rtr_heads_link_in_flight[link];
 
     // Flag a waiting head past the far end for the close spacing. The compare may be a cycle
     // old, which only shifts when the spacing starts again.
@@ -339,8 +342,17 @@ module bw_hit_router_heads
     end
   end
 
+  // Register the armed HOLD set for admission, whose wait rule then covers every link
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_armed_q <= 1'b0;
+    end else begin
+      hold_armed_q <= rtr_heads_armed_hold;
+    end
+  end
+
   assign rtr_adm_waiting = waiting_q;
-  assign rtr_adm_armed_hold = armed_hold_q;
+  assign rtr_adm_armed_hold = {NumLinks{hold_armed_q}};
   assign heads_rtr_valid = head_valid_q;
   assign heads_rtr_item  = head_item_q;
 

@@ -112,6 +112,7 @@ module tb_router_addback;
   slot_t placed_slot[NumLinks];
   tick_t placed_tick[NumLinks];
   int unsigned masked_count[NumLinks];
+  int unsigned truncated_count[NumLinks];
 
   initial begin
     clk = 1'b0;
@@ -138,6 +139,9 @@ module tb_router_addback;
         end
         if (rtr_mon_valid[lane] && rtr_mon_event[lane].outcome == DROP_MASKED) begin
           masked_count[rtr_mon_event[lane].link]++;
+        end
+        if (rtr_mon_valid[lane] && rtr_mon_event[lane].outcome == DROP_TRUNCATED) begin
+          truncated_count[rtr_mon_event[lane].link]++;
         end
       end
     end
@@ -214,10 +218,38 @@ module tb_router_addback;
     model.armed_mask = mask;
   endtask
 
-  // A waiting head is flagged to admission when its slice opens with an armed HOLD set
-  task automatic check_armed_hold(string name, int link, bit expected);
-    check(rtr_adm_armed_hold[link] == expected, $sformatf(
-          "%s: armed HOLD flag %0d, expected %0d", name, rtr_adm_armed_hold[link], expected));
+  // Admission gets every link while a HOLD set is armed, and no link otherwise
+  task automatic check_armed_hold(string name);
+    link_mask_t expected;
+    expected = (model.armed && model.armed_hold) ? '1 : '0;
+    check(rtr_adm_armed_hold == expected, $sformatf(
+          "%s: armed HOLD links %06h, expected %06h", name, rtr_adm_armed_hold, expected));
+  endtask
+
+  // Run the drop state for a while, and check which waiting heads were dropped as TRUNCATED. A
+  // head whose slice may open with an armed HOLD set is never dropped and keeps waiting.
+  task automatic drop_case(string name, link_mask_t dropped, link_mask_t kept);
+    int unsigned truncated_before[NumLinks];
+    $display("case: %s, drop state with links %06h to drop and %06h to keep", name, dropped,
+             kept);
+    foreach (truncated_before[link]) truncated_before[link] = truncated_count[link];
+    st_rtr_drop_waiting <= 1'b1;
+    repeat (QuietCycles) @(posedge clk);
+    st_rtr_drop_waiting <= 1'b0;
+    repeat (SlideLatency) @(posedge clk);
+    for (int link = 0; link < NumLinks; link++) begin
+      if (dropped[link]) begin
+        check(truncated_count[link] == truncated_before[link] + 1, $sformatf(
+              "%s: link %0d head dropped %0d times, expected once", name, link,
+              truncated_count[link] - truncated_before[link]));
+      end else begin
+        check(truncated_count[link] == truncated_before[link], $sformatf(
+              "%s: link %0d head dropped", name, link));
+      end
+      if (kept[link]) begin
+        check(rtr_adm_waiting[link], $sformatf("%s: kept link %0d no longer waits", name, link));
+      end
+    end
   endtask
 
   // The target opens with the armed mask, which becomes the next slice's
@@ -278,11 +310,7 @@ module tb_router_addback;
           model.counted_mask() [link]
           ));
 
-    // A waiting head at or after the target's start is judged by the armed set's policy
-    if (expected == CLASS_WAIT) begin
-      check_armed_hold(name, link,
-                       model.armed && model.armed_hold && tick_time >= model.armed_start);
-    end
+    check_armed_hold(name);
   endtask
 
   initial begin
@@ -312,6 +340,7 @@ module tb_router_addback;
     foreach (placed_count[link]) begin
       placed_count[link] = 0;
       masked_count[link] = 0;
+      truncated_count[link] = 0;
     end
     model.next_mask = CurrentMask;
     repeat (4) @(posedge clk);
@@ -334,9 +363,15 @@ module tb_router_addback;
     beyond_case("added link, before the target", 6, BaseTime + SliceTicks * 2 + 88);
     // The added link is the only item beyond the window here, so it alone must ask
     beyond_case("added link, at the target start", 5, BaseTime + SliceTicks * TargetId);
-    beyond_case("link of both masks, before the target", 7, BaseTime + SliceTicks * 3 + 5);
     beyond_case("link of both masks, after the target start", 9,
                 BaseTime + SliceTicks * TargetId + 9);
+
+    // In the drop state a head before the target is dropped, and the heads of links 5 and 9 in
+    // the slices of the HOLD set keep waiting
+    beyond_case("link of both masks, before the target, to drop", 16,
+                BaseTime + SliceTicks * 3 + 2);
+    drop_case("heads before, at and after a HOLD target", 24'h01_0000, 24'h00_0220);
+    beyond_case("link of both masks, before the target", 7, BaseTime + SliceTicks * 3 + 5);
 
     // Slide to slice 3, which places the link 7 hit, while links 5 and 9 keep asking
     close_oldest();
@@ -375,6 +410,7 @@ module tb_router_addback;
     repeat (20) @(posedge clk);
     beyond_case("link of both masks, in the target of a TRUNCATE commit", 14,
                 BaseTime + SliceTicks * RemoveTargetId + 17);
+    drop_case("head in the target of a TRUNCATE commit", 24'h00_4000, '0);
 
     // Slide until only slice 5 still has links 11 and 12
     close_oldest();
@@ -416,9 +452,13 @@ module tb_router_addback;
       check(raised >= QuietCycles, $sformatf(
             "undecided head: slide asked in %0d of %0d cycles", raised, QuietCycles));
       check(rtr_adm_waiting[12] == 1'b1, "undecided head: link 12 not counted waiting");
-      check_armed_hold("undecided head", 12, 1'b1);
+      check_armed_hold("undecided head");
       check(placed_count[12] == 0 && masked_count[12] == masked_before,
             "undecided head left the router");
+
+      // During the search neither the undecided head nor the decided head of link 13 past the
+      // slice the search has reached is dropped
+      drop_case("heads during the target search", '0, 24'h00_3000);
 
       // Once the search ends the hit lies before the target, and still waits by slice 5's mask
       repeat (SearchCycles) @(posedge clk);
@@ -427,14 +467,16 @@ module tb_router_addback;
       check(raised == QuietCycles, $sformatf(
             "judged head: slide asked in %0d of %0d cycles", raised, QuietCycles));
       check(rtr_adm_waiting[12] == model.counted_mask() [12], "judged head: waiting flag");
-      check_armed_hold("judged head before the target", 12, 1'b0);
+      check_armed_hold("judged head before the target");
       check(placed_count[12] == 0 && masked_count[12] == masked_before,
             "judged head left the router");
     end
 
-    // A head at the far target's start waits for a slice that opens under HOLD
+    // A head at the far target's start waits for a slice that opens under HOLD, and is kept in
+    // the drop state, while the heads of links 12 and 13 before the target are dropped
     beyond_case("link of both masks, at the start of a far HOLD target", 15,
                 BaseTime + SliceTicks * FarTargetId);
+    drop_case("heads before and at a far HOLD target", 24'h00_3000, 24'h00_8000);
 
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0 && bw_sva_pkg::failures == 0) begin
