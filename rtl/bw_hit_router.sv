@@ -69,7 +69,11 @@ module bw_hit_router
 
   localparam int unsigned Lanes = RouterLanes;
   localparam int unsigned CloseSpacing = 22;
-  localparam int unsigned CloseGapW = $clog2(CloseSpacing + 1);
+
+  // In the drop state each close costs about 7 cycles of drops, so closes are spaced further to
+  // let the drops serve every waiting link at more than one item a tick
+  localparam int unsigned DropCloseSpacing = 64;
+  localparam int unsigned CloseGapW = $clog2(DropCloseSpacing + 1);
   localparam int unsigned DropRecentW = 6;
   localparam int unsigned HoldSlices = 3;
 
@@ -359,7 +363,8 @@ module bw_hit_router
         drop_recent_q <= drop_recent_q - 1'b1;
       end
       if (close_fire) begin
-        close_gap_q <= CloseGapW'(CloseSpacing);
+        close_gap_q <= (st_rtr_drop_waiting || drop_recent_q != '0) ?
+            CloseGapW'(DropCloseSpacing) : CloseGapW'(CloseSpacing);
       end else if (!placeable_any_q && drop_recent_q == '0) begin
         close_gap_q <= '0;
       end else if (close_gap_q != '0 && can_grant) begin

@@ -1090,6 +1090,54 @@ module tb_router;
     stop_run();
   endtask
 
+  // In the drop state closes are spaced by 64 cycles that can grant, even with a head far beyond
+  // the window, so the drops between closes serve every waiting link
+  task automatic test_close_spacing_drop();
+    longint unsigned base = 3_100_000;
+    int narrowest;
+    int closes;
+    int truncated_before;
+    $display("[%0d] close spacing: the drop state keeps closes 64 cycles apart", cycle);
+    start_run(base, 64, 8);
+    for (int index = 0; index < 8; index++) open_slice();
+    wait_commands();
+    forget_time(3);
+    truncated_before = link_outcome[3][int'(DROP_TRUNCATED)];
+    for (int index = 0; index < 400; index++) push_hit(3, base + 40 * 64 + index / 8);
+    wait_cycles(10);
+    drop_waiting_on = 1;
+    @(negedge clk);
+    st_rtr_drop_waiting = 1'b1;
+    close_cycles.delete();
+    record_closes = 1;
+    auto_depth_close = 1;
+    auto_open = 1;
+    wait_cycles(600);
+    record_closes = 0;
+    auto_depth_close = 0;
+    auto_open = 0;
+    closes = close_cycles.size();
+    narrowest = 1000;
+    for (int index = 1; index < closes; index++) begin
+      if (int'(close_cycles[index] - close_cycles[index-1]) < narrowest) begin
+        narrowest = int'(close_cycles[index] - close_cycles[index-1]);
+      end
+    end
+    $display("[%0d] close spacing: %0d closes in 600 cycles of drops, at least %0d apart, %0d dropped",
+             cycle, closes, narrowest,
+             link_outcome[3][int'(DROP_TRUNCATED)] - truncated_before);
+    check(link_outcome[3][int'(DROP_TRUNCATED)] > truncated_before,
+          "close spacing: no waiting hit dropped");
+    check(closes >= 4 && narrowest >= 64, $sformatf(
+          "close spacing: %0d closes at least %0d cycles apart in the drop state", closes,
+          narrowest));
+    wait_idle(20000);
+    st_rtr_drop_waiting = 1'b0;
+    wait_cycles(4);
+    drop_waiting_on = 0;
+    stop_run();
+  endtask
+
   // End a close gate case: let the router drain, stop the automatic closes and opens, and count
   // link 0's stale and placed hits since the case began
   task automatic end_gate_case(int stale_before, int placed_before, output int stale_after,
@@ -1959,6 +2007,7 @@ module tb_router;
     test_close_pace();
     test_close_spacing_stale();
     test_close_spacing_far();
+    test_close_spacing_drop();
     test_close_gate();
     test_close_gate_one_slice();
 
