@@ -443,7 +443,8 @@ module tb_top_hold_replay_sparse;
 endmodule
 
 // A TRUNCATE epoch whose window catches up 500 slices toward the links' hits
-// in an armed HOLD epoch
+// in an armed HOLD epoch. The slot ring sets overload, and the closes then
+// come about 68 cycles apart, so the catch-up takes about 2,300 ticks.
 module tb_top_hold_truncate_epoch_catchup;
   bw_hold_catchup_test #(
       .Name("tb_top_hold_truncate_epoch_catchup"),
@@ -452,7 +453,8 @@ module tb_top_hold_truncate_epoch_catchup;
       .ReactionTicks(80),
       .RunTicks(512),
       .TruncateEpochSlices(400),
-      .JumpTicks(8000)
+      .JumpTicks(8000),
+      .ResumedTicks(3000)
   ) test ();
 endmodule
 
@@ -471,7 +473,9 @@ module tb_top_hold_truncate_epoch_one_slice;
   ) test ();
 endmodule
 
-// The uplinks at the serializer's line rate pace the empty closes
+// The uplinks at the serializer's line rate pace the empty closes. The slot
+// ring sets overload early, and the closes then come about 68 cycles apart,
+// so the catch-up takes about 2,800 ticks.
 module tb_top_truncate_long_jump;
   bw_hold_catchup_test #(
       .Name("tb_top_truncate_long_jump"),
@@ -481,7 +485,8 @@ module tb_top_truncate_long_jump;
       .LatencyMax(8),
       .ReactionTicks(80),
       .RunTicks(512),
-      .JumpTicks(9000)
+      .JumpTicks(9000),
+      .ResumedTicks(3500)
   ) test ();
 endmodule
 
@@ -495,5 +500,23 @@ module tb_top_truncate_long_jump_one_slice;
       .ReactionTicks(80),
       .RunTicks(512),
       .JumpTicks(9000)
+  ) test ();
+endmodule
+
+// Every front end sends an idle whenever it has nothing else, so a waiting
+// receiver fills at almost one item a tick, and the catch-up of about 1,900
+// slices runs mostly in the drop state
+module tb_top_truncate_long_jump_busy;
+  bw_hold_catchup_test #(
+      .Name("tb_top_truncate_long_jump_busy"),
+      .Truncate(1'b1),
+      .Window(1),
+      .IdleTicks(1),
+      .LatencyMax(8),
+      .ReactionTicks(80),
+      .RunTicks(512),
+      .JumpTicks(30000),
+      .ResumedTicks(9000),
+      .WatchdogCycles(800_000)
   ) test ();
 endmodule
