@@ -617,39 +617,59 @@ and the figures that the deeper buffer changes.
        stops hits only 80 ticks later. About 60 hits per link, all of
        slices of the HOLD epoch, are lost to OVERFLOWS.
      - High
-     - Under either policy the wait rule also holds a link whose waiting
-       head lies in a slice that an armed HOLD set will open, at or after
-       its target or, while the target's start is being found, at or after
-       the slice the search has reached. The router keeps the arm's policy
-       beside its target and flags those heads to admission. The rule of
+     - Under either policy the wait rule holds every waiting link while a
+       commit to HOLD is armed. The router keeps the arm's policy beside its
+       target and gives it to admission on every link. A head that lies in
+       a slice the armed HOLD set will open, at or after its target or,
+       while the target's start is being found, at or after the slice the
+       search has reached, is never dropped, so the drops of a TRUNCATE
+       window that RX-3 brings take no hit of the HOLD epoch. The rule of
        the newest open slice's HOLD is kept too, unlike the proposal, so a
-       head of an armed TRUNCATE epoch is still held under a HOLD window
-       while RX-3 is not mended.
+       head of an armed TRUNCATE epoch is still held under a HOLD window.
      - ``test_armed_hold`` of ``tb_admission``, ``tb_router_addback`` with
-       the armed HOLD flag of heads before, at and after a target, during
-       the search and for a TRUNCATE commit, and
-       ``tb_top_hold_truncate_epoch_catchup``, the case above, with no
+       the armed HOLD links and the drops of heads before, at and after a
+       target, during the search and for a TRUNCATE commit, and
+       ``tb_top_hold_truncate_epoch_catchup`` and
+       ``tb_top_hold_truncate_epoch_one_slice``, the case above, with no
        frame lost and every hit of the HOLD epoch placed
    * - RX-3
-     - TRUNCATE, 16-tick slices, window 8, four uplinks, 24 links at 0.6
-       hits per tick. A TIME message moves local time and the front ends
-       9,000 ticks forward. No link is held, waiting sets no overload, and
-       the uplinks pace the 562 empty closes at about 7.5 cycles each, so
-       the catch-up takes about 4,200 cycles, 281 ticks, and no waiting hit
-       is dropped. With one idle every 8 ticks the receivers are full after
-       about 177 ticks, and about 60 hits per link are lost to OVERFLOWS.
-       No slice is flagged, so the back end gets records that look
-       complete with hits missing, where TRUNCATE should lose whole,
-       flagged slices.
+     - TRUNCATE, 16-tick slices, window 1, four uplinks, 24 links at 0.6
+       hits per tick with an idle every 8 ticks. A TIME message moves local
+       time and the front ends 9,000 ticks forward. No link is held,
+       waiting sets no overload, and the uplinks pace the 562 empty closes
+       at about 7.5 cycles each, so the slot ring stays clear of its
+       reserve and no waiting hit is dropped. The receivers fill, and at
+       seed 1 13 frames (203 hits) of 8 links are lost to OVERFLOWS. No
+       slice is flagged, so the back end gets records that look complete
+       with hits missing, where TRUNCATE should lose whole, flagged slices.
+       With a window of eight the slot ring sets overload and nothing is
+       lost.
      - Medium
-     - Not built. The proposed fix is to drop, under TRUNCATE, the waiting
-       items of a link that meets the wait rule (64 cycles or more than 12
-       entries), count its hits as TRUNCATED, and let the latest dropped
-       time truncate their slices whole as for the drops under overload.
-     - ``tb_top_truncate_long_jump``, the case above, with no frame lost to
-       a full receiver and every dropped hit counted as TRUNCATED in a
-       flagged slice. ``tb_top_truncate_ahead_jump`` covers only a catch-up
-       shorter than the buffer
+     - Built in admission control and the router. Under TRUNCATE a waiting
+       link, dead or live, whose receiver holds more than 96 entries sets
+       overload and keeps it set, except while a commit to HOLD is armed
+       (see RX-2). The existing drops, the latest dropped time and the clear
+       rule do the rest. In the drop state closes are spaced by 64 grant
+       cycles. Each close stops the grants for 4 cycles and the drops for
+       about 3 more, so with the former 22 cycles each of 24 waiting links
+       was served at about 0.91 items a tick, and now at about 1.12. 96 is
+       safe: overload comes 3 cycles after the level passes 96, the drops
+       2 cycles later, and the router takes the link within 12 cycles that
+       may drop plus about 7 for a close, so at most about 25 words arrive
+       at one a cycle and the buffer holds at most about 122 entries. A
+       link starts to wait with at most about 40 entries and a normal wait
+       lasts under 64 cycles, which adds at most 29 words, so 96 is not
+       reached outside a long catch-up. The largest level seen was 99 in
+       the case above, and 98 with every front end sending an idle whenever
+       it had nothing else over a 30,000-tick jump, where 22-cycle spacing
+       reached 128 and lost frames.
+     - ``test_full_wait`` of ``tb_admission``, ``a_full_wait_overload`` of
+       ``bw_admission_sva``, ``test_close_spacing_drop`` of ``tb_router``,
+       ``tb_top_truncate_long_jump_one_slice`` at three seeds, the case
+       above, and ``tb_top_truncate_long_jump_busy``, the 30,000-tick jump,
+       each with no frame lost to a full receiver and every dropped hit
+       counted as TRUNCATED in a flagged slice, and ``tb_top_overload`` with
+       0 slices truncated
    * - RX-4
      - HOLD, 16-tick slices, window 8 (128 ticks), four uplinks,
        ``LINK_TIMEOUT`` 120,000 cycles. Every link is silent for 600 slices

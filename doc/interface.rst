@@ -802,18 +802,20 @@ Admission control
 Admission control watches the page count and the slot ring while a run is
 running or stopping, and enters overload when either runs short. Under the
 HOLD policy it then asks the front ends to stop with ``fe_hold``. Under the
-TRUNCATE policy it gives up whole slices instead. Under HOLD it also holds
-a single link whose items wait beyond the window, without overload, once
-the wait has lasted 64 cycles or its receiver buffer holds more than 12
-entries, and it does the same for items that wait in the slices of an
-armed commit to HOLD (see HOLD). Outside a run (before START, and once a
-stopped run has drained) overload is clear and no link is held.
+TRUNCATE policy it gives up whole slices instead, and it also enters
+overload when the receiver buffer of a link whose items wait beyond the
+window is nearly full. Under HOLD it also holds a single link whose items
+wait beyond the window, without overload, once the wait has lasted 64
+cycles or its receiver buffer holds more than 12 entries, and it does the
+same for every link while a commit to HOLD is armed (see HOLD). Outside a
+run (before START, and once a stopped run has drained) overload is clear
+and no link is held.
 
 The policy, ``HIGH``, ``LOW`` and the slice length used below are those of
 the newest open slice. Before the first slice of a run opens they are those
 of the run's first set. A commit therefore changes them in the cycle its
 target slice opens. The one exception is the wait rule of HOLD, which also
-follows the policy of an armed commit for the items that wait in its slices.
+applies while a commit to HOLD is armed.
 
 .. list-table:: Overload
    :header-rows: 1
@@ -833,25 +835,33 @@ follows the policy of an armed commit for the items that wait in its slices.
        reacts to hold, plus one.
    * - Set
      - PAGES_USED is at or above ``HIGH``, or the free slots are at or below
-       the reserve.
+       the reserve, or the policy is TRUNCATE and the receiver buffer of a
+       waiting link, dead or live, holds more than 96 entries, committed or
+       not. A link does not count for this last term while a commit to HOLD
+       is armed, because the wait rule of HOLD then holds it.
    * - Waiting link
      - A link whose oldest item, hit or idle, has been found beyond the
        newest open slice, until an item of it is found inside the window,
        counted while the link is in the next slice's mask, in an open
        slice's mask or in the mask of an armed commit. Once its receiver has overflowed, only an item that
        arrived after the receiver ran empty ends the wait, because the items
-       the receiver lost may lie beyond the window. For overload, and for
-       the links that overload holds, a dead link is not waiting. The wait
-       rule of HOLD counts a dead link as waiting too (see HOLD).
+       the receiver lost may lie beyond the window. For the clear rule, and
+       for the links that overload holds, a dead link is not waiting. The
+       receiver term of the Set rule and the wait rule of HOLD count a dead
+       link as waiting too (see HOLD).
    * - Cleared
      - PAGES_USED is below ``LOW``, the free slots are above the reserve, no
-       link has been waiting in the last 16 cycles, and the next slice to
-       open starts after the latest hit dropped while waiting (see
-       TRUNCATE).
+       link has been waiting in the last 16 cycles, the next slice to open
+       starts after the latest hit dropped while waiting (see TRUNCATE), and
+       the receiver term of the Set rule does not hold.
    * - Latency
      - Overload (STATUS bit 16) follows the page count, free slots, waiting
-       links and dropped hits of two cycles earlier. It clears in cycle ``t``
-       only if no link was waiting in cycles ``t - 17`` to ``t - 2``.
+       links, policy and dropped hits of two cycles earlier. It clears in
+       cycle ``t`` only if no link was waiting in cycles ``t - 17`` to
+       ``t - 2``. The receiver term takes the buffer's level at the start of
+       the cycle before, so a link that was waiting in cycle ``t - 2``, with
+       more than 96 entries in its buffer at the start of cycle ``t - 3``,
+       sets overload in cycle ``t``.
        ``fe_hold`` follows overload one cycle later, so it rises in the third
        cycle after PAGES_USED reaches ``HIGH`` and, when nothing else keeps
        overload set and no receiver buffer keeps the link held (see HOLD),
@@ -879,15 +889,20 @@ Catch-up rate
    Closer to the window, or with a commit armed, a window-depth close takes
    about 8 cycles.
 
-   Closes of any reason are at least 22 cycles apart in which the router
+   Closes of any reason are at least 64 cycles apart in which the router
    could take items while the block has, in the last 64 cycles, been in
    the state in which it drops waiting items (see TRUNCATE below), whether
-   or not any item waited, or while the hit or idle at the head of some link's receiver does not
-   wait beyond the window (see Hit outcomes) and none waits at least 8 times
-   the newest open slice's length beyond it. The router judges these heads
+   or not any item waited. Otherwise they are at least 22 such cycles apart
+   while the hit or idle at the head of some link's receiver does not wait
+   beyond the window (see Hit outcomes) and none waits at least 8 times the
+   newest open slice's length beyond it. The router judges these heads
    whether or not it has compared them with the window as it stands after
    the last close. The spacing keeps the items and drops between closes
-   from being starved.
+   from being starved. Each close stops the grants for 4 cycles, and the
+   drops for about 3 more, until the next slice has opened. With closes 64
+   cycles apart the router takes the items of each of 24 waiting links at
+   about 1.1 a tick, more than a front end delivers (see Word format), and
+   a catch-up in that state runs at about 68 cycles a close.
 
    Under HOLD a live link with a crowded receiver also holds window-depth
    closes back while its head lies in the oldest open slices (the close
@@ -922,15 +937,20 @@ Catch-up rate
    of it that hold hits. The record of an empty slice is 8 beats, 30 cycles
    of one uplink, so with four uplinks a long catch-up over empty slices is
    paced by the uplinks (about 7.5 cycles a slice), and with fewer the free
-   slots fall to the reserve and overload is set.
+   slots fall to the reserve and overload is set. Under TRUNCATE overload
+   also comes once a waiting link's receiver passes 96 entries, and the
+   rest of the catch-up then runs in the drop state.
 
 The window can also lag the links with pages and slots to spare: at a run
 started behind the links' times, after a TIME message or a silence that
 moves local time forward, or for the items of a link that a commit adds
-back. Waiting links do not set overload, because under TRUNCATE every slice
-that opens would be truncated, and at full load a leading link waits
+back. Waiting alone does not set overload, because under TRUNCATE every
+slice that opens would be truncated, and at full load a leading link waits
 briefly before each window-depth close. Under HOLD a link that keeps
-waiting is held on its own instead (see HOLD).
+waiting is held on its own instead (see HOLD). Under TRUNCATE a waiting
+link whose receiver buffer holds more than 96 entries does set overload,
+so its waiting hits are dropped and their slices truncated before the
+buffer fills (see TRUNCATE).
 
 A closed slice can drain while it is closing, or while it has been
 completed, emitted or is being released and still holds at least one page
@@ -982,13 +1002,10 @@ HOLD
      ``t - 2``
 
    The rule covers every link when the newest open slice's policy was HOLD
-   in cycle ``t - 1``. Under either policy it also covers a link whose head
-   (see Catch-up rate) lay, in cycle ``t - 2``, in a slice that an armed
-   commit to HOLD will open. Such a head lies at or after the
-   start of the commit's target slice. While the block has not yet found
-   that start (see Hit outcomes), every head at or after the slice that the
-   search has reached counts, and before the search has started every head
-   counts.
+   in cycle ``t - 1``. Under either policy it also covers every link from
+   the fourth cycle after a commit to HOLD is armed until the third cycle
+   after its target slice opens, so no link runs unheld ahead of a
+   TRUNCATE window towards the slices of a HOLD epoch.
 
    This applies whatever overload, the masks and the drain state are
    doing. The link stays held while the rule holds, and then while the
@@ -1020,14 +1037,20 @@ HOLD
 TRUNCATE
    ``fe_hold`` is raised only in two cases (see HOLD). A link held under
    HOLD stays held while its receiver buffer holds more than 12 entries,
-   and the wait rule holds a waiting link whose head lies in the slices of
-   an armed commit to HOLD. A slice that opens while overload is set and
-   whose own policy is TRUNCATE is truncated whole. While overload is set and the
-   next slice cannot open, because the window is full or its slot is still
-   in use, hits that wait beyond the newest open slice (see Hit outcomes)
-   are dropped and counted as TRUNCATED, and idles waiting there are
-   dropped. A dropped item still
-   advances its link's time for the watermark.
+   and the wait rule holds every waiting link while a commit to HOLD is
+   armed. A slice that opens while overload is set and whose own policy is
+   TRUNCATE is truncated whole. While overload is set and the next slice
+   cannot open, because the window is full or its slot is still in use,
+   hits that wait beyond the newest open slice (see Hit outcomes) are
+   dropped and counted as TRUNCATED, and idles waiting there are dropped.
+   A dropped item still advances its link's time for the watermark. A hit
+   or idle that lies in a slice that an armed commit to HOLD will open is
+   never dropped and keeps waiting. Such an item lies at or after the
+   start of the commit's target slice. While the block has not yet found
+   that start (see Hit outcomes), every item at or after the slice that
+   the search has reached counts, and before the search has started every
+   item counts.
+
    The block keeps the latest time of a hit dropped this way since START.
    Every slice that later opens with its start at or before that time is
    truncated, including a slice between two dropped hits that got none
@@ -1038,6 +1061,19 @@ TRUNCATE
    anyway. After a long stall under TRUNCATE the window can lag thousands of
    ticks behind links that were never held, and their receivers would fill
    before the hold of the HOLD epoch reached the front ends.
+
+   Overload comes in time to drop the waiting hits of a receiver that
+   fills. The receiver term of the Set rule sets overload three cycles
+   after a waiting link's buffer passes 96 entries, and the drops start a
+   cycle or two later. The router then takes the link within 12 cycles in
+   which it may drop, and a close in between stops the drops for about 7
+   cycles, so at most about 25 words arrive before the first drop, at one
+   word per cycle, and the buffer holds at most about 122 entries. From
+   then on the drops take each waiting link's items faster than its front
+   end delivers them (see Catch-up rate). A buffer holds at most about 40
+   entries when its link starts to wait (see HOLD) and a wait in normal
+   operation is far shorter than 64 cycles, so the term is not met without
+   a long catch-up.
 
 Forced close
    Under either policy the block asks for a forced close in cycle ``t`` when

@@ -367,10 +367,14 @@ close. The uplinks then set the pace of a long catch-up, since an empty
 slice's record is 8 beats.
 
 A close stops the grants for 4 cycles and the drops of waiting heads until
-the next slice opens. While waiting heads were dropped within the last 64
-cycles, or some head does not wait beyond the window and no head waits at
-or after the far end, the router therefore takes a close only after 22
-cycles in which it could grant have passed since the previous one. The head
+the next slice opens, about 3 grant cycles more. While waiting heads were
+dropped within the last 64 cycles, the router therefore takes a close only
+after 64 cycles in which it could grant have passed since the previous one,
+so about 61 of every 68 cycles can drop and each of 24 waiting links is
+served at about 1.1 items a tick, more than the one word a tick that a
+front end may send. Otherwise, while some head does not wait beyond the
+window and no head waits at or after the far end, the close waits for 22
+such cycles. The head
 tests use the registered beyond and far flags and the valid bit alone, not
 the freshness that a grant needs, because closes back to back keep every
 head stale and would otherwise lift the spacing themselves. Without this
@@ -435,10 +439,12 @@ The router also keeps the policy of each arm request beside its target, and
 takes it with the target when the table accepts the arm
 (``st_cfg_arm_done`` with ``st_cfg_arm_accepted``), so the slice table
 needs no new port for it. A head that the armed set judges, or may judge
-while the search has not passed it, is flagged to admission in
-``rtr_adm_armed_hold`` when that policy is HOLD. The flag is registered with
-the head's wait judgement, and admission applies the wait rule to the
-flagged links under TRUNCATE.
+while the search has not passed it, is flagged when that policy is HOLD.
+The flag is registered with the head's wait judgement, and a flagged head
+is neither granted nor dropped directly while it waits, so the drops under
+a TRUNCATE window never take an item of the HOLD epoch. Admission gets
+``rtr_adm_armed_hold`` on every link while a HOLD set is armed, registered
+from the arm, and applies the wait rule to all of them under TRUNCATE.
 
 Every waiting head asks for a slide. A link that a commit adds back may be
 in none of the open slices' masks, and a link that a commit removes is, once
@@ -1006,8 +1012,10 @@ Admission control
 ``bw_admission`` is three register stages. The first compares the buffer's
 page count with ``HIGH`` and ``LOW`` and the free slots with the reserve,
 which is picked from the newest slice's length by four constant compares
-rather than a divide. It also registers the slice table's dropped-hit flag
-and counts the cycles since a live link last waited, up to 16. Beside it,
+rather than a divide. It also registers the slice table's dropped-hit flag,
+registers whether a waiting link outside the armed HOLD flags has a receiver
+level above 96 while the newest slice's policy is TRUNCATE, and counts the
+cycles since a live link last waited, up to 16. Beside it,
 a 6-bit counter per link counts the cycles in a row in which that link has
 waited, dead or live, and stops at 63, so a death or readmission during a
 wait keeps the count. The second
@@ -1044,7 +1052,10 @@ commit's mask, all three already registered in the router, and registered
 again, so a link that a commit adds back or removes keeps overload set
 while it waits. Overload, its settle count and the hold while nothing can
 drain take only live links, so a dead link that never comes back cannot
-keep overload set. Overload
+keep overload set. The receiver term above takes dead links too, and keeps
+overload set as well as setting it, or a dead link with a full receiver
+would enter overload again in every other cycle. Its items are dropped like
+a live link's, so the term ends. Overload
 stays set until 16 cycles have passed with no live link waiting, which
 covers the few cycles between a link's last head inside the window and the
 compare of its next head. A waiting link has passed the oldest open slice's
@@ -1069,10 +1080,14 @@ that lags the links while pages and slots are plentiful, after a run start
 behind the links, a TIME message, a silence or a commit that adds a link
 back. The window then catches up by back-to-back window-depth closes (see
 Hit router), and the links' receivers would fill in the meantime. Overload
-is not set from a
-wait. Under TRUNCATE that would truncate every slice that opens, and at
-full load the leading link waits a few tens of cycles before each
-window-depth close. The 64 cycles lie above such a wait, and the level
+is not set from a wait alone. Under TRUNCATE that would truncate every
+slice that opens, and at full load the leading link waits a few tens of
+cycles before each window-depth close. Under TRUNCATE a waiting link whose
+receiver level is above 96 sets it, which a receiver reaches only in a long
+catch-up, because a link starts to wait with about 40 entries at most. The
+drops then reach the link before the 32 entries above 96 are used (see
+TRUNCATE in the interface specification). The 64 cycles lie above such a
+wait, and the level
 term catches a link whose receiver fills sooner. The hold lasts while the
 link waits and is then released by the receiver level term. It is per
 link, so it touches neither the page bound nor check 4, and the slice
@@ -1084,12 +1099,13 @@ up.
 A dead link is held by the wait rule like a live one, because it is
 readmitted only at the next close, and a dead link that resumes far ahead
 of a window that cannot move would otherwise fill its receiver with hits.
-Under TRUNCATE the rule covers only the links that the router flags in
-``rtr_adm_armed_hold``, whose heads lie in slices that an armed HOLD set
-will open (see Hit router), so those links are held from the arm rather
-than from the open of the target. Under HOLD the rule keeps covering every
-link, and a head of an armed TRUNCATE epoch is therefore still held. Its
-items would not be dropped while it waits, so narrowing the rule to the
+Under TRUNCATE the rule covers every link while the router flags an armed
+HOLD set in ``rtr_adm_armed_hold`` (see Hit router), so the links are held
+from the arm rather than from the open of the target. A link whose head
+still lies in the TRUNCATE slices can already hold items of the HOLD epoch
+behind it, and those are never dropped. Under HOLD the rule keeps covering
+every link, and a head of an armed TRUNCATE epoch is therefore still held.
+Its items would not be dropped while it waits, so narrowing the rule to the
 armed policy would let its receiver overflow with hits.
 
 For the router's close gate (see Hit router), admission registers the live

@@ -42,8 +42,10 @@ Unit tests
        empty ready queue, closes while traffic flows, DR-2, DR-6, the
        masked fast link, and hits and an idle sent again into older open
        slices after a lock loss (CT-3), the far slide request, a close every
-       4 cycles while a head waits far beyond the window, and 22 grant
-       cycles between closes while a head does not wait, fresh or not. The
+       4 cycles while a head waits far beyond the window, 22 grant cycles
+       between closes while a head does not wait, fresh or not, and at
+       least 64 cycles between closes in the drop state even with a head
+       far beyond the window. The
        close gate: a crowded link whose head lies past the three oldest
        slices must not raise it, and while link 0 drains 64 hits of the two
        oldest slices with more than 12 entries left, far slides asked by
@@ -63,11 +65,12 @@ Unit tests
        window must ask for a slide when its link is in the next slice's mask
        or in the mask its own slice opens with, and never otherwise, and is
        counted MASKED or placed in the target slice once it opens as Hit
-       outcomes gives it. A waiting head must be flagged to admission as in
-       an armed HOLD set exactly when the commit's policy is HOLD and the
-       head lies at or after the target's start, and a head that the target
-       search has not yet passed must be flagged until the search judges it
-       before the target.
+       outcomes gives it. Every link must be flagged to admission while a
+       commit to HOLD is armed, and none while a commit to TRUNCATE or no
+       commit is armed. In the drop state a waiting head before the target
+       or in the target of a TRUNCATE commit must be dropped as TRUNCATED
+       once, and a head at or after a HOLD target, or one the target search
+       has not yet passed, must not be dropped and must keep waiting.
    * - ``tb_page_assembly``
      - Page assembly alone, driven with items of a few links so that one link
        is often accepted in consecutive cycles: every outcome, page and chain,
@@ -104,9 +107,14 @@ Unit tests
        once with more than 12 entries, without setting overload, must stay
        held through an overload that comes and goes, and is left out of the
        overload exemption with nothing to drain. Under a TRUNCATE newest
-       slice a waiting head flagged as in an armed HOLD set must be held by
-       the wait rule, a head not flagged must not, and the hold must follow
-       the flag and the receiver level when either changes.
+       slice every waiting link must be held by the wait rule while an armed
+       HOLD set is flagged, and the hold must follow the flag and the
+       receiver level when either changes. Under TRUNCATE a waiting link,
+       dead or live, must set overload two cycles after its receiver level
+       passes 96 and not at 96, while neither a flagged link, a full
+       receiver that does not wait nor the HOLD policy may set it. Overload
+       must then clear by the usual rule once the wait ends, or two cycles
+       after a dead link's receiver drains.
    * - ``tb_watermark``
      - Every output in every cycle against a cycle model: ties in the
        minimum, a time equal to the slice end, a base move in the same
@@ -297,7 +305,8 @@ line of ``dv/tests.list`` for each seed (``<name>_seed2``,
 ``tb_top_hold_dead_resume_xoff``, ``tb_top_hold_replay_sparse``,
 ``tb_top_hold_truncate_epoch_catchup``, ``tb_top_truncate_long_jump``,
 ``tb_top_hold_truncate_epoch_one_slice``,
-``tb_top_truncate_long_jump_one_slice``, ``tb_top_readmit_hold``,
+``tb_top_truncate_long_jump_one_slice``,
+``tb_top_truncate_long_jump_busy``, ``tb_top_readmit_hold``,
 ``tb_top_readmit_truncate``, ``tb_top_reconfig``, ``tb_top_truncate``, and
 the triggered-mode tests ``tb_top_trig_hold_bound``,
 ``tb_top_trig_overload``, ``tb_top_trig_page_cut``, ``tb_top_trig_rate`` and
@@ -1083,8 +1092,16 @@ may be newly raised then.
      - The last two cases with one open slice and ``tready`` always high.
        With a window of eight the slot ring sets overload early in the
        catch-up, so the waiting hits are dropped as TRUNCATED and no
-       receiver fills. With one open slice no overload comes, so the
-       receivers must hold out through the whole catch-up. The same checks.
+       receiver fills. With one open slice the slot ring stays clear of its
+       reserve. Overload must then come from the first waiting receiver
+       that passes 96 entries, and with the commit to HOLD armed the wait
+       rule must hold every link instead. The same checks.
+   * - ``tb_top_truncate_long_jump_busy``
+     - RX-3 with receivers that fill at almost one item a tick. One open
+       TRUNCATE slice, 0.6 hits per tick and an idle whenever a front end
+       has nothing else, and a TIME jump of 30,000 ticks, so about 1,900
+       closes come in the drop state. The drops must keep every receiver
+       from filling. The same checks.
 
 In all of these every front end must keep to the Word format, with at most
 24 words above one a tick, and send no hit word more than 80 ticks after its
