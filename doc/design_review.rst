@@ -647,8 +647,10 @@ and the figures that the deeper buffer changes.
      - Medium
      - Built in admission control and the router. Under TRUNCATE a waiting
        link, dead or live, whose receiver holds more than 96 entries sets
-       overload and keeps it set, except while a commit to HOLD is armed
-       (see RX-2). The existing drops, the latest dropped time and the clear
+       overload and keeps it set, except while the link is held or a commit
+       to HOLD is armed (see RX-2), so the idles that fill a held receiver
+       after a commit from HOLD to TRUNCATE truncate nothing. The existing
+       drops, the latest dropped time and the clear
        rule do the rest. In the drop state closes are spaced by 64 grant
        cycles. Each close stops the grants for 4 cycles and the drops for
        about 3 more, so with the former 22 cycles each of 24 waiting links

@@ -860,8 +860,11 @@ applies while a commit to HOLD is armed.
      - PAGES_USED is at or above ``HIGH``, or the free slots are at or below
        the reserve, or the policy is TRUNCATE and the receiver buffer of a
        waiting link, dead or live, holds more than 96 entries, committed or
-       not. A link does not count for this last term while a commit to HOLD
-       is armed, because the wait rule of HOLD then holds it.
+       not. A link does not count for this last term while ``fe_hold`` is
+       raised on it or a commit to HOLD is armed, because a held front end
+       stops hits before the buffer fills (see HOLD), and the idles that a
+       held link then sends are safe to lose. This covers a link still held
+       after a commit from HOLD to TRUNCATE.
    * - Waiting link
      - A link whose oldest item, hit or idle, has been found beyond the
        newest open slice, until an item of it is found inside the window,
@@ -882,9 +885,9 @@ applies while a commit to HOLD is armed.
        links, policy and dropped hits of two cycles earlier. It clears in
        cycle ``t`` only if no link was waiting in cycles ``t - 17`` to
        ``t - 2``. The receiver term takes the buffer's level at the start of
-       the cycle before, so a link that was waiting in cycle ``t - 2``, with
-       more than 96 entries in its buffer at the start of cycle ``t - 3``,
-       sets overload in cycle ``t``.
+       the cycle before, so a link that was waiting and not held in cycle
+       ``t - 2``, with more than 96 entries in its buffer at the start of
+       cycle ``t - 3``, sets overload in cycle ``t``.
        ``fe_hold`` follows overload one cycle later, so it rises in the third
        cycle after PAGES_USED reaches ``HIGH`` and, when nothing else keeps
        overload set and no receiver buffer keeps the link held (see HOLD),

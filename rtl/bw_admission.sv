@@ -136,8 +136,9 @@ module bw_admission
     assign rx_full[link] = rx_adm_level[link] > RxLevelW'(FullWaitLevel);
   end
 
-  // Compare occupancy, slots and waiting receivers with the thresholds. A link held by the wait
-  // rule of an armed HOLD set is left out, because its front end stops before the buffer fills.
+  // Compare occupancy, slots and waiting receivers with the thresholds. A held link is left out,
+  // and so is every link while a HOLD set is armed, because a held front end stops hits before
+  // the buffer fills and its receiver may be full of idles that are safe to lose.
   // A full receiver of a dead link also keeps overload set, or overload would be entered again
   // in every other cycle.
   always_ff @(posedge clk or negedge local_rst_n) begin
@@ -155,7 +156,7 @@ module bw_admission
       slots_low_s1 <= st_adm_free_slots <= reserve;
       drop_ahead_s1 <= st_adm_drop_ahead;
       full_wait_s1 <= (st_adm_set.policy == POLICY_TRUNCATE) &&
-          ((rtr_adm_waiting & ~rtr_adm_armed_hold & rx_full) != '0);
+          ((rtr_adm_waiting & ~rtr_adm_armed_hold & ~hold_q & rx_full) != '0);
     end
   end
 

@@ -189,6 +189,7 @@ module tb_admission;
   // overload one cycle later. Overload clears only after 16 cycles in a row with no live link
   // waiting, and not while a waiting receiver sets it.
   function automatic void model_step(adm_inputs_t inputs);
+    link_mask_t held_before;
     logic overload_next;
     link_mask_t hold_next;
     link_mask_t exempt_links;
@@ -197,6 +198,7 @@ module tb_admission;
     logic overloaded_now;
     logic caught_up;
 
+    held_before = model_hold;
     caught_up = model_quiet >= QuietCycles && !model_sample.drop_ahead;
     if (!model_sample.active) begin
       overload_next = 1'b0;
@@ -282,11 +284,11 @@ module tb_admission;
     model_sample.drop_ahead = inputs.drop_ahead;
 
     // Under TRUNCATE a waiting link, dead or live, with more than 96 entries sets overload, unless
-    // its head lies in the slices of an armed HOLD set
+    // it is held or a HOLD set is armed
     model_sample.full_wait = 1'b0;
     if (inputs.set.policy == POLICY_TRUNCATE) begin
       for (int link = 0; link < NumLinks; link++) begin
-        if (inputs.waiting[link] && !inputs.armed_hold[link] &&
+        if (inputs.waiting[link] && !inputs.armed_hold[link] && !held_before[link] &&
             int'(inputs.levels[link]) > FullWaitLevel) begin
           model_sample.full_wait = 1'b1;
         end
@@ -950,7 +952,7 @@ module tb_admission;
   endtask
 
   // Under TRUNCATE a waiting link, dead or live, whose receiver holds more than 96 entries sets
-  // overload two cycles later, unless its head lies in the slices of an armed HOLD set
+  // overload two cycles later, unless it is held or a HOLD set is armed
   task automatic test_full_wait();
     $display("[%0d] overload from a waiting link with a full receiver under TRUNCATE", edge_count);
     idle_inputs();
@@ -1013,12 +1015,20 @@ module tb_admission;
     expect_equal("overload from links of an armed HOLD set", adm_cfg_overload, 0);
     expect_equal("hold of the crowded links of an armed HOLD set", fe_hold, 24'h00_0600);
 
-    // The same link sets overload once its head leaves those slices
-    rtr_adm_armed_hold = 24'h00_0400;
-    wait_cycles(2);
-    expect_equal("overload once the flag falls", adm_cfg_overload, 1);
-    rtr_adm_waiting = '0;
+    // A held link with a full receiver sets no overload once the set is no longer armed either,
+    // because its front end has stopped hits. It sets overload once it has been released.
     rtr_adm_armed_hold = '0;
+    wait_cycles(QuietCycles + 4);
+    expect_equal("overload from held links after the arm", adm_cfg_overload, 0);
+    expect_equal("receiver-rule hold after the arm", fe_hold, 24'h00_0600);
+    rx_adm_level[9] = RxLevelW'(ResumeLevel);
+    rx_adm_level[10] = RxLevelW'(ResumeLevel);
+    wait_cycles(4);
+    expect_equal("hold released at 12 entries", fe_hold, '0);
+    rx_adm_level[9] = RxLevelW'(FullWaitLevel + 1);
+    wait_cycles(2);
+    expect_equal("overload from the released link", adm_cfg_overload, 1);
+    rtr_adm_waiting = '0;
     rx_adm_level = '0;
     wait_cycles(QuietCycles + 4);
     expect_equal("overload after the waits", adm_cfg_overload, 0);
@@ -1031,7 +1041,11 @@ module tb_admission;
     expect_equal("overload under HOLD", adm_cfg_overload, 0);
     expect_equal("wait-rule hold under HOLD", fe_hold, 24'h00_0200);
 
-    // The policy is taken from the newest open slice two cycles before, like the thresholds
+    // After a switch to TRUNCATE the held link still sets no overload, as after a commit from
+    // HOLD, while link 11, waiting unheld, sets it two cycles after the switch
+    @(negedge clk);
+    rtr_adm_waiting = 24'h00_0a00;
+    rx_adm_level[11] = RxLevelW'(FullWaitLevel + 1);
     st_adm_set.policy = POLICY_TRUNCATE;
     @(negedge clk);
     expect_equal("overload 1 cycle after the switch to TRUNCATE", adm_cfg_overload, 0);

@@ -170,12 +170,12 @@ module bw_admission_sva
     |-> !$past(st_adm_drop_ahead, 2))
   else bw_sva_pkg::fail($sformatf("%m"));
 
-  // Under TRUNCATE a waiting link with more than 96 entries, outside the wait rule of an armed
-  // HOLD set, sets overload and keeps it set, as seen two cycles before
+  // Under TRUNCATE a waiting link with more than 96 entries that is not held, while no HOLD set
+  // is armed, sets overload and keeps it set, as seen two cycles before
   always_comb begin
     full_wait = 1'b0;
     for (int link = 0; link < NumLinks; link++) begin
-      if (rtr_adm_waiting[link] && !rtr_adm_armed_hold[link] &&
+      if (rtr_adm_waiting[link] && !rtr_adm_armed_hold[link] && !fe_hold[link] &&
           rx_adm_level[link] > RxLevelW'(FullWaitLevel)) begin
         full_wait = 1'b1;
       end
