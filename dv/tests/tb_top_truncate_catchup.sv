@@ -22,7 +22,10 @@ module bw_truncate_catchup_test #(
     parameter int unsigned HoldAheadSlices = 0,
     parameter bit ExpectOverload = 1'b1,
     parameter int unsigned LinkTimeout = 120_000,
-    parameter int unsigned ResumedTicks = 1500,
+    // Time for a catch-up whole in the drop state, at 68 cycles a close while
+    // the links run on
+    parameter int unsigned ResumedTicks =
+        (15 * (SilentTicks != 0 ? SilentTicks : JumpTicks) / (15 * SliceTicks - 68)) * 68 / 15 + 500,
     parameter longint unsigned WatchdogCycles = 400_000
 );
   import bw_tb_pkg::*;
@@ -222,7 +225,7 @@ module bw_truncate_catchup_test #(
 
     // Let the window catch up and run on
     adm.run_ticks(ResumedTicks, 100);
-    adm.check_caught_up(newest, resume_tick);
+    adm.check_caught_up(newest, env.clock.now - 100);
     $display("[%0d] %s: newest slice %0d after %0d ticks", env.clock.cycle, Name, newest,
              ResumedTicks);
     env.check_dead_links('0);
@@ -314,7 +317,8 @@ module tb_top_truncate_hold_armed;
       .LaggingLinks(24'hFF_F000),
       .LaggingTicks(800),
       .HoldAheadSlices(700),
-      .ExpectOverload(1'b0)
+      .ExpectOverload(1'b0),
+      .ResumedTicks(1500)
   ) test ();
 endmodule
 
@@ -325,7 +329,6 @@ module tb_top_truncate_full_rate_jump;
       .Name("tb_top_truncate_full_rate_jump"),
       .JumpTicks(40000),
       .FullRate(1'b1),
-      .ResumedTicks(9000),
       .WatchdogCycles(800_000)
   ) test ();
 endmodule
