@@ -494,6 +494,9 @@ module tb_top_truncate_long_jump;
   ) test ();
 endmodule
 
+// Overload can come from the slot ring early in the catch-up, and the closes
+// are then about 68 cycles apart while the links run on, so the catch-up can
+// take about 3,600 ticks
 module tb_top_truncate_long_jump_one_slice;
   bw_hold_catchup_test #(
       .Name("tb_top_truncate_long_jump_one_slice"),
@@ -503,7 +506,8 @@ module tb_top_truncate_long_jump_one_slice;
       .LatencyMax(8),
       .ReactionTicks(80),
       .RunTicks(512),
-      .JumpTicks(9000)
+      .JumpTicks(9000),
+      .ResumedTicks(4100)
   ) test ();
 endmodule
 
