@@ -39,6 +39,13 @@ the ASAP7 platform.
    * - ``make lec UNIT=bw_admission``
      - The equivalence proof and the reset check alone, on the routed
        netlist of an earlier ``make pnr``.
+   * - ``python3 syn/merge_signoff_tables.py --units bw_admission``
+     - After ``make pnr UNIT=bw_admission``, the rows of every other unit
+       put back from the guide as last committed (``--earlier``, ``HEAD``
+       by default), and the budget check over all units, with the arrivals
+       of the units that were not laid out taken from that guide. A unit
+       without a row, a signal whose arrival is in neither table and a
+       signal that has left the table all fail.
    * - ``make gls``
      - The gate-level tests of ``dv/gls/tests.list`` on
        ``build/synth/bw_tsb_top.v``, which ``make synth`` writes. The
