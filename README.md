@@ -226,9 +226,11 @@ RTL. `doc/signoff.rst` gives the flow, the port budgets and what was not
 run.
 
 The rows of the link receiver, the configuration unit, admission control,
-the router, the slice table and the buffer manager come from layouts of
-this release's RTL (`make pnr UNIT=<unit>`), in which their RTL or
-constraints changed. The other eight rows come from the earlier `make pnr`
+the router, the slice table, the buffer manager and the watermark tracker
+come from layouts of this release's RTL (`make pnr UNIT=<unit>`), in which
+their RTL or constraints changed. The router gained the pending-link output
+of the tracker's dead rule after its layout, so its row is of the RTL
+before that change. The other seven rows come from the earlier `make pnr`
 over all 14 units, and the RTL and constraints of those units have not
 changed since. The link receiver holds one register-file macro, placed by
 `syn/bw_link_rx_macros.tcl`.
@@ -244,7 +246,7 @@ changed since. The link receiver holds one register-file macro, placed by
 | `bw_page_assembly` | 111,054 | 15,692.1 | 54.7% | 117.7 / 198.3 | 72.1 / 33.5 | 0 | proved |
 | `bw_uplink_sched` | 2,510 | 317.9 | 58.7% | 39.3 / 76.7 | 44.9 / 27.6 | 0 | proved |
 | `bw_link_rx` | 10,563 | 1,684.5 | 53.7% | 395.4 / 341.9 | 45.0 / 23.4 | 0 | proved |
-| `bw_watermark` | 52,993 | 7,628.6 | 54.0% | 47.5 / 28.5 | 42.9 / 22.5 | 0 | proved |
+| `bw_watermark` | 53,385 | 7,693.0 | 54.0% | 44.7 / 30.4 | 41.8 / 25.6 | 0 | proved |
 | `bw_formatter` | 46,195 | 6,624.9 | 53.7% | 170.5 / 201.2 | 52.6 / 28.3 | 0 | proved |
 | `bw_slice_table` | 79,597 | 11,079.9 | 55.5% | 23.8 / 145.4 | 49.1 / 26.0 | 0 | proved |
 | `bw_hit_router` | 46,781 | 6,382.4 | 55.5% | 130.3 / 20.7 | 34.2 / 24.5 | 0 | proved |
@@ -344,11 +346,12 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   estimate meets the clock, and every unit's own layout meets it, but the
   whole netlist has not met it on this RTL (see Synthesis).
 - Each unit is laid out against its own port budgets, and the block has not
-  been laid out or timed as one. The budget check over the six units laid
-  out on this release's RTL, with the earlier arrivals of the other eight,
-  found 11 signals, 13 failures, whose driver's
-  routed arrival leaves less than the 167 ps wire allowance before the
-  receiver's budget (`make pnr`). No signal arrives after its budget. Most
+  been laid out or timed as one. The budget check over all 14 units, with
+  the arrivals of each unit's latest layout, found 11 signals (13 failures)
+  whose driver's routed arrival leaves less than the 167 ps wire allowance
+  before the receiver's budget (`make pnr`). A twelfth signal,
+  `rtr_wm_pending`, has no arrival until the router is laid out on the RTL
+  that drives it. No signal arrives after its budget. Most
   of them pass through a unit in the same cycle, such as the scheduler's
   lane pick between the slice table and the formatter lanes and the slice
   table's trigger ready, and the page take between the buffer manager and
@@ -477,7 +480,7 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
 - The top-level scoreboard cannot tell which frames a receiver dropped, so
   receiver overflow is checked exactly only in the receiver's own testbench.
 - Release 1.0 is not made, because the budget check between units still
-  fails on 11 signals, so `make pnr` does not pass as a whole, `make synth`
+  fails on 12 signals, so `make pnr` does not pass as a whole, `make synth`
   misses the clock on the netlist, and hits are still lost under TRUNCATE in
   the case above. Cluster
   encoding of slice bodies (record format 4), the first item of the later
