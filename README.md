@@ -228,18 +228,16 @@ run.
 The rows of the link receiver, the configuration unit, admission control,
 the router, the slice table, the buffer manager and the watermark tracker
 come from layouts of this release's RTL (`make pnr UNIT=<unit>`), in which
-their RTL or constraints changed. The router gained the pending-link output
-of the tracker's dead rule after its layout, so its row is of the RTL
-before that change. The other seven rows come from the earlier `make pnr`
-over all 14 units, and the RTL and constraints of those units have not
-changed since. The link receiver holds one register-file macro, placed by
-`syn/bw_link_rx_macros.tcl`.
+their RTL or constraints changed. The other seven rows come from the
+earlier `make pnr` over all 14 units, and the RTL and constraints of those
+units have not changed since. The link receiver holds one register-file
+macro, placed by `syn/bw_link_rx_macros.tcl`.
 
 | Unit | Cells after layout | Cell area (um²) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Equivalence |
 |---|---|---|---|---|---|---|---|
 | `bw_timebase` | 1,355 | 169.5 | 59.7% | 102.6 / 240.4 | 43.5 / 31.2 | 0 | proved |
 | `bw_apb_bridge` | 867 | 107.5 | 62.7% | 701.1 / 774.7 | 40.1 / 24.1 | 0 | proved |
-| `bw_admission` | 1,670 | 196.6 | 65.0% | 375.6 / 302.0 | 52.3 / 31.5 | 0 | proved |
+| `bw_admission` | 1,893 | 211.0 | 63.7% | 375.0 / 303.3 | 45.0 / 31.0 | 0 | proved |
 | `bw_trigger_matcher` | 19,230 | 2,778.6 | 54.1% | 105.5 / 179.6 | 22.0 / 29.5 | 0 | proved |
 | `bw_monitor` | 45,852 | 7,103.9 | 55.4% | 148.2 / 41.8 | 14.9 / 28.2 | 0 | proved |
 | `bw_config` | 4,973 | 655.7 | 57.4% | 166.0 / 200.1 | 42.0 / 34.4 | 0 | proved |
@@ -249,7 +247,7 @@ changed since. The link receiver holds one register-file macro, placed by
 | `bw_watermark` | 53,385 | 7,693.0 | 54.0% | 44.7 / 30.4 | 41.8 / 25.6 | 0 | proved |
 | `bw_formatter` | 46,195 | 6,624.9 | 53.7% | 170.5 / 201.2 | 52.6 / 28.3 | 0 | proved |
 | `bw_slice_table` | 79,597 | 11,079.9 | 55.5% | 23.8 / 145.4 | 49.1 / 26.0 | 0 | proved |
-| `bw_hit_router` | 46,781 | 6,382.4 | 55.5% | 130.3 / 20.7 | 34.2 / 24.5 | 0 | proved |
+| `bw_hit_router` | 46,820 | 6,389.8 | 55.4% | 114.9 / 25.3 | 38.0 / 26.3 | 0 | proved |
 | `bw_buffer_mgr` | 199,670 | 236,117.2 | 36.3% | 97.5 / 90.4 | 32.4 / 20.1 | 0 | proved |
 
 Every net of these units is routed. `make gls` runs the synthesized
@@ -349,16 +347,15 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   been laid out or timed as one. The budget check over all 14 units, with
   the arrivals of each unit's latest layout, found 11 signals (13 failures)
   whose driver's routed arrival leaves less than the 167 ps wire allowance
-  before the receiver's budget (`make pnr`). A twelfth signal,
-  `rtr_wm_pending`, has no arrival until the router is laid out on the RTL
-  that drives it. No signal arrives after its budget. Most
+  before the receiver's budget (`make pnr`). No signal arrives after its
+  budget. Most
   of them pass through a unit in the same cycle, such as the scheduler's
   lane pick between the slice table and the formatter lanes and the slice
   table's trigger ready, and the page take between the buffer manager and
   page assembly is a loop of one cycle through both units.
   `doc/signoff.rst` lists each. The unit constraints have no clock
   uncertainty. The smallest setup margin of a unit layout at the slow
-  corner is 23.8 ps (slice table) and at the fast corner 20.7 ps (router),
+  corner is 23.8 ps (slice table) and at the fast corner 25.3 ps (router),
   and the smallest hold margin is 14.9 ps (monitor, slow corner).
 - Under TRUNCATE a link whose items wait beyond the window is neither held
   nor dropped unless overload is set, so when one open slice must catch up
@@ -480,7 +477,7 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
 - The top-level scoreboard cannot tell which frames a receiver dropped, so
   receiver overflow is checked exactly only in the receiver's own testbench.
 - Release 1.0 is not made, because the budget check between units still
-  fails on 12 signals, so `make pnr` does not pass as a whole, `make synth`
+  fails on 11 signals, so `make pnr` does not pass as a whole, `make synth`
   misses the clock on the netlist, and hits are still lost under TRUNCATE in
   the case above. Cluster
   encoding of slice bodies (record format 4), the first item of the later
