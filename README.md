@@ -58,7 +58,8 @@ These work in this release and are covered by the tests named in
   window, one slide request stands for up to eight window-depth closes, so
   the window catches up by one close every 4 cycles, 4.6 on average. Closes
   are spaced 22 grant cycles apart while a head does not wait and none waits
-  that far, or while waiting items are being dropped. Under HOLD no slice
+  that far, and 64 while waiting items are being dropped, so the drops take
+  each waiting link's items faster than its front end can send them. Under HOLD no slice
   closes by window depth while the head of a live link whose receiver holds
   more than 12 entries lies in it, so the hits that a catch-up left in the
   receivers are placed before a sparse link's idles can push the window on
@@ -114,13 +115,18 @@ These work in this release and are covered by the tests named in
   when hold falls. Under HOLD a link whose items wait beyond the window,
   dead or live, is also held on its own, without overload, once it has
   waited 64 cycles in a row or as soon as its receiver holds more than 12
-  entries, and so is a link whose waiting head lies in the slices of an
-  armed commit to HOLD. A stave that comes back from a long silence, or
+  entries, and so is every waiting link while a commit to HOLD is armed.
+  A stave that comes back from a long silence, or
   whose time a TIME message moves thousands of ticks ahead, therefore loses
   no hit however long the window takes to catch up
   (`tb_top_hold_silence_catchup`, `tb_top_hold_jump_catchup`,
   `tb_top_hold_worst_burst`, `tb_top_hold_dead_resume_xoff`,
-  `tb_top_hold_truncate_epoch_catchup`).
+  `tb_top_hold_truncate_epoch_catchup`). Under TRUNCATE a waiting link
+  that is not held and whose receiver holds more than 96 entries sets
+  overload, so its waiting hits are dropped and their slices truncated
+  whole before the receiver fills (`tb_top_truncate_long_jump_one_slice`,
+  `tb_top_truncate_long_jump_busy`). Heads that lie in the slices of an
+  armed commit to HOLD are never dropped.
 - Triggered mode: a 64-entry trigger queue against a trigger horizon, event
   windows that straddle slice and epoch boundaries, clipping, and a hit
   copied into every event whose window holds it. Triggered slices are held
@@ -357,21 +363,12 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   uncertainty. The smallest setup margin of a unit layout at the slow
   corner is 23.8 ps (slice table) and at the fast corner 20.7 ps (router),
   and the smallest hold margin is 14.9 ps (monitor, slow corner).
-- Under TRUNCATE a link whose items wait beyond the window is neither held
-  nor dropped unless overload is set, so when one open slice must catch up
-  hundreds of empty slices after a TIME message, its receiver overflows and
-  loses whole frames without a truncated slice to show for them
-  (`tb_top_truncate_long_jump_one_slice` at three seeds, listed as known
-  issues). With a window of eight the slot ring sets overload early in the
-  catch-up and the waiting hits are dropped and flagged as the
-  specification says (`tb_top_truncate_long_jump`). The mend the design
-  review gives (row RX-3: drop the waiting items of a link that meets the
-  wait rule and truncate their slices) is not built.
 - The wait rule under an armed commit to HOLD is applied beside the
   newest open slice's policy rather than in its place, as the design
-  review proposed (row RX-2), so that a link whose head lies in an armed
-  TRUNCATE epoch under a HOLD window stays held while nothing would drop
-  its items.
+  review proposed (row RX-2), and to every waiting link while the commit is
+  armed, so that a link whose head lies in an armed TRUNCATE epoch under a
+  HOLD window, or in the TRUNCATE slices ahead of an armed HOLD target,
+  stays held while nothing would drop its items.
 - The close gate can hold a window-depth close back for up to 128 grants of
   a crowded link (about 1,536 cycles), so a catch-up after a hold is
   slower. Its effect on latency was measured only in the `make full-load`
