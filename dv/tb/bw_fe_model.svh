@@ -137,9 +137,11 @@ class bw_fe_link;
   protected int unsigned credit;
   protected tb_time_t now_tick;
 
-  // Hold reaction: stop hits within hold_reaction ticks, or never when ignore_hold
+  // Hold reaction: stop hits within hold_reaction ticks, and no sooner than
+  // hold_reaction_min, or never when ignore_hold
   bit ignore_hold;
   int unsigned hold_reaction = 80;
+  int unsigned hold_reaction_min = 1;
   bit hold_worst_case;
   int unsigned hits_per_tick = 1;
   int unsigned held_ticks;
@@ -194,6 +196,11 @@ class bw_fe_link;
 
   function bit busy();
     return words.size() != 0 || open_time.size() != 0 || backlog_time.size() != 0;
+  endfunction
+
+  // Hits have stopped for a hold, though queued words may still go out
+  function bit hits_held();
+    return held;
   endfunction
 
   // Fall silent at local tick from_tick, and resume at until_tick unless it is 0
@@ -358,7 +365,8 @@ class bw_fe_link;
     if (hold && !hold_seen && !ignore_hold) begin
       hold_seen = 1'b1;
       hold_pending = 1'b1;
-      hold_delay = hold_worst_case ? hold_reaction - 1 : tb_range(0, hold_reaction - 1);
+      hold_delay = hold_worst_case ? hold_reaction - 1 :
+          tb_range(hold_reaction_min - 1, hold_reaction - 1);
     end
     if (!hold && hold_seen) begin
       hold_seen = 1'b0;
