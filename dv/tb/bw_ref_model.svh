@@ -761,6 +761,32 @@ class bw_ref_model;
     return links;
   endfunction
 
+  // Links whose death the block may place on the other side of its close of
+  // slice k, which comes after the model's close and before the record's last
+  // beat. A link that died after the model's close may already be dead then.
+  // The block declares a link dead no earlier than the model does, and only
+  // once none of its items has been left in its receiver buffer or at the
+  // router's head for a few cycles. A link that the model found dead at its
+  // close may still be live at the block's while an item of it at or after
+  // the slice's start may not have left the receiver.
+  function bit [23:0] deferred_deaths(int k, longint unsigned record_last);
+    bit [23:0] links;
+    bit [23:0] mask;
+    links = 0;
+    if (!run.close_cycle.exists(k) || !run.dead_at_close.exists(k)) return 0;
+    mask = set_of(k).link_mask;
+    for (int l = 0; l < 24; l++) begin
+      if (!mask[l] || run.death_cycle[l] == 0) continue;
+      if (run.dead_at_close[k][l]) begin
+        if (run.link_passed_any[l] && run.link_time[l] >= slice_start(k)) links[l] = 1;
+      end else if (run.death_cycle[l] > run.close_cycle[k] &&
+                   run.death_cycle[l] <= record_last) begin
+        links[l] = 1;
+      end
+    end
+    return links;
+  endfunction
+
   // Links dead now, as DEAD_LINKS must show them
   function bit [23:0] dead_links();
     if (run == null) return 0;

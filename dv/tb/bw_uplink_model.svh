@@ -380,7 +380,7 @@ class bw_scoreboard;
       else early_closes[run.record_reason[k]] = 1;
     end
     run.record_dead[k] = dead_mask;
-    run.dead_either[k] |= model.late_readmits(k);
+    run.dead_either[k] |= model.late_readmits(k) | model.deferred_deaths(k, record.last_cycle);
     bw_report::check(
         (dead_mask & ~run.dead_either[k]) == (run.dead_at_close[k] & ~run.dead_either[k]),
         $sformatf(
