@@ -71,3 +71,4 @@ tb_top_hold_addback.sv
 tb_top_hold_jump_commit.sv
 tb_top_hold_catchup.sv
 tb_top_hold_dead_resume_xoff.sv
+tb_top_hold_dead_catchup.sv
