@@ -356,10 +356,11 @@ class bw_adm_monitor;
     return (oldest_unreleased < last_newest(run)) ? oldest_unreleased : last_newest(run);
   endfunction
 
-  // Links that may have waited beyond the window within the last cycles
+  // Links that may have waited beyond the window within the last cycles. A
+  // link whose receiver overflowed may wait until the end of the run.
   protected function bit [23:0] waited_since(longint unsigned cycles);
     bit [23:0] links;
-    links = '0;
+    links = env.model.overflowed;
     for (int l = 0; l < 24; l++)
     if (wait_seen[l] && wait_seen_cycle[l] + cycles >= env.clock.cycle) links[l] = 1'b1;
     return links;

@@ -350,6 +350,10 @@ class bw_env;
   protected function void accept_word(int unsigned l, tb_word_t word);
     model.link_word(l, clock.cycle);
     mirror[l].word(word.data, word.ctrl, local_time());
+    if (mirror[l].out_marker && model.idles_dropped[l]) begin
+      model.overflowed[l] = 1;
+      return;
+    end
     if (mirror[l].out_newest)
       model.link_time_word(l, mirror[l].out_newest_time, local_time(), clock.cycle);
     foreach (mirror[l].out_hit_time[i])

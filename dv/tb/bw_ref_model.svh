@@ -133,6 +133,16 @@ class bw_ref_model;
   longint unsigned last_word_cycle[24];
   bit [23:0] words_seen;
 
+  // Links whose idles a full receiver buffer drops, as a test that keeps
+  // count of the buffer's entries tells the model. Such an idle is counted in
+  // OVERFLOWS and moves neither the link's time nor its age.
+  bit [23:0] idles_dropped;
+
+  // Links whose receiver has overflowed in this run. Such a link stays a
+  // waiting link until an item arrives after its receiver has run empty, and
+  // the model cannot tell when that is.
+  bit [23:0] overflowed;
+
   // A core reset ends the run and every state behind it
   function void core_reset();
     generation++;
@@ -140,6 +150,8 @@ class bw_ref_model;
     slice_hits.delete();
     foreach (timeouts[l]) timeouts[l] = 0;
     words_seen = 0;
+    idles_dropped = 0;
+    overflowed = 0;
     link_timeout = 120_000;
   endfunction
 
@@ -156,6 +168,7 @@ class bw_ref_model;
     run.oldest = 0;
     run.newest = -1;
     foreach (run.age_origin[l]) run.age_origin[l] = longint'(cycle);
+    overflowed = 0;
     admission_seen = 0;
     fill_window();
     slice_hits.delete();
@@ -768,7 +781,8 @@ class bw_ref_model;
   // once none of its items has been left in its receiver buffer or at the
   // router's head for a few cycles. A link that the model found dead at its
   // close may still be live at the block's while an item of it at or after
-  // the slice's start may not have left the receiver.
+  // the slice's start may not have left the receiver, or while items may
+  // still drain from receivers that filled during a hold or overload.
   function bit [23:0] deferred_deaths(int k, longint unsigned record_last);
     bit [23:0] links;
     bit [23:0] mask;
@@ -778,7 +792,9 @@ class bw_ref_model;
     for (int l = 0; l < 24; l++) begin
       if (!mask[l] || run.death_cycle[l] == 0) continue;
       if (run.dead_at_close[k][l]) begin
-        if (run.link_passed_any[l] && run.link_time[l] >= slice_start(k)) links[l] = 1;
+        if (run.admission_either.exists(k) ||
+            (run.link_passed_any[l] && run.link_time[l] >= slice_start(k)))
+          links[l] = 1;
       end else if (run.death_cycle[l] > run.close_cycle[k] &&
                    run.death_cycle[l] <= record_last) begin
         links[l] = 1;
