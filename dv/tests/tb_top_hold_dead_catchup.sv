@@ -10,6 +10,8 @@ module bw_hold_dead_catchup_test #(
     parameter int unsigned SilentReaction = 60,
     parameter bit SilentFullRate = 1'b0,
     parameter bit SilenceInWindow = 1'b0,
+    parameter bit FillReceiver = 1'b0,
+    parameter int unsigned SilenceLead = 16,
     parameter int unsigned TruncateSilenceTicks = 60,
     parameter int unsigned LinkTimeout = 1924,
     parameter int unsigned JumpTicks = 9000,
@@ -39,11 +41,17 @@ module bw_hold_dead_catchup_test #(
     int unsigned idles[24];
     longint unsigned jump_cycle;
     bit silenced;
-    longint unsigned silence_cycle;
     tb_time_t last_newest[24];
     bit newest_known[24];
     longint largest_lag;
     int largest_lag_link = -1;
+
+    // Entries of the silent link since the jump, and the window as last read
+    bit count_entries;
+    int unsigned entries;
+    longint unsigned words_counted;
+    int newest_read = -1;
+    int first_wait_slice;
 
     virtual function void cycle(bw_env env);
       bw_run_info run;
@@ -68,6 +76,25 @@ module bw_hold_dead_catchup_test #(
         end
       end
 
+      // Count the silent link's entries. None leaves its receiver while they
+      // all wait beyond the window, so once 128 are in, its idles are dropped.
+      if (count_entries && after_gap && !silenced &&
+          env.link_words[SilentLink] != words_counted) begin
+        words_counted = env.link_words[SilentLink];
+        entries += env.mirror[SilentLink].out_hit_time.size() +
+            env.mirror[SilentLink].out_marker;
+        if (entries >= 128 && !env.model.idles_dropped[SilentLink]) begin
+          env.model.idles_dropped[SilentLink] = 1;
+          $display("[%0d] %s: link %0d receiver full, newest slice at most %0d", env.clock.cycle,
+                   Name, SilentLink, FirstId + newest_read);
+          bw_report::check(env.fe[SilentLink].hits_held(), $sformatf(
+                           "link %0d receiver full before its hits stopped", SilentLink));
+          bw_report::check(newest_read < first_wait_slice, $sformatf(
+                           "link %0d receiver full after the window reached slice %0d",
+                           SilentLink, FirstId + first_wait_slice));
+        end
+      end
+
       // Silence the link for good once its hold has stopped its hits and its
       // last queued word has gone. Without a hold its hits stop at a fixed tick.
       if (!silence_on_hold || !after_gap || silenced) return;
@@ -81,8 +108,8 @@ module bw_hold_dead_catchup_test #(
 
     function void silence(bw_env env);
       env.fe[SilentLink].silence(env.clock.now + 1);
+      env.model.idles_dropped[SilentLink] = 0;
       silenced = 1;
-      silence_cycle = env.clock.cycle;
       $display("[%0d] %s: link %0d silent for good from tick %0h, its last word in cycle %0d, age %0d cycles, dead from cycle %0d by its age and silence",
                env.clock.cycle, Name, SilentLink, env.clock.now + 1,
                env.model.last_word_cycle[SilentLink],
@@ -111,7 +138,6 @@ module bw_hold_dead_catchup_test #(
     tb_param_set_t set;
     tb_time_t resume_tick;
     bit [31:0] dead;
-    bit [31:0] newest_id;
     int newest;
     int newest_before;
     int newest_at_death;
@@ -134,6 +160,7 @@ module bw_hold_dead_catchup_test #(
     adm = new(env);
     watch = new();
     watch.silence_on_hold = !SilenceInWindow;
+    watch.count_entries = FillReceiver;
     env.add_hook(watch);
     adm.expect_hold = !Truncate;
     adm.start_hold_run(WatchdogCycles, LinkTimeout, .beats_per_15(15), .truncate(Truncate));
@@ -158,6 +185,7 @@ module bw_hold_dead_catchup_test #(
       env.fe[SilentLink].jitter = 0;
       env.fe[SilentLink].gap_chance = 0.0;
       env.fe[SilentLink].hold_worst_case = 1;
+      if (FillReceiver) env.fe[SilentLink].idle_interval = 1;
     end else begin
       env.fe[SilentLink].source = new(34.0, 1.0, 6.0, 1.0, 1);
       env.fe[SilentLink].hold_reaction = SilentReaction;
@@ -167,7 +195,7 @@ module bw_hold_dead_catchup_test #(
         env.clock.cycle, Name, Truncate ? "TRUNCATE" : "HOLD", SliceTicks, Window, Uplinks,
         LinkTimeout, SilentLink, SilentLag,
         SilentFullRate ? "at the full word rate" : "at 0.85 hits per tick",
-        SilenceInWindow ? "once the window reaches its first item after the jump" :
+        SilenceInWindow ? "as the window nears its first item after the jump" :
                           "once its hits stop");
     env.start_run(set, StartTime, FirstId);
     adm.run_ticks(RunTicks, RunTicks);
@@ -187,6 +215,7 @@ module bw_hold_dead_catchup_test #(
     watch.jump_cycle = env.clock.cycle;
     watch.after_gap = 1;
     first_wait_slice = env.model.slice_of(resume_tick - SilentLag);
+    watch.first_wait_slice = first_wait_slice;
     $display("[%0d] %s: links go on from tick %0h, %0d slices past newest slice %0d",
              env.clock.cycle, Name, resume_tick,
              int'((resume_tick - env.model.slice_start(newest_before)) / SliceTicks),
@@ -202,6 +231,7 @@ module bw_hold_dead_catchup_test #(
     do begin
       env.rc.read(RegDeadLinks, dead);
       read_newest(newest);
+      watch.newest_read = newest;
       if (dead[23:0] != 0 && !death_seen) begin
         death_seen = 1;
         death_read_cycle = env.rc.done_cycle;
@@ -212,8 +242,18 @@ module bw_hold_dead_catchup_test #(
       bw_report::check((dead[23:0] & ~SilentMask) == 0, $sformatf(
                        "DEAD_LINKS %06h names a link other than %0d", dead[23:0], SilentLink));
 
-      // Silence the link once the window holds its first item after the jump
-      if (SilenceInWindow && !watch.silenced && newest >= first_wait_slice) watch.silence(env);
+      // Silence the link as the window comes near its first item after the
+      // jump. A later idle could find room in the receiver once the router
+      // takes the link's items again, and the count of entries would no longer
+      // tell which idles were dropped.
+      if (SilenceInWindow && !watch.silenced && newest + int'(SilenceLead) >= first_wait_slice)
+      begin
+        watch.silence(env);
+        if (FillReceiver)
+          bw_report::check(env.model.link_age(SilentLink, env.clock.cycle) >= LinkTimeout,
+                           $sformatf("link %0d age %0d cycles, below LINK_TIMEOUT at its silence",
+                                     SilentLink, env.model.link_age(SilentLink, env.clock.cycle)));
+      end
       if (!caught_up && env.model.slice_start(newest + 1) > resume_tick) begin
         caught_up = 1;
         $display("[%0d] %s: window caught up, newest slice %0d", env.clock.cycle, Name,
@@ -320,14 +360,20 @@ module tb_top_truncate_dead_catchup;
   ) test ();
 endmodule
 
-// A link at the full word rate fills its receiver with hits while it waits,
-// and falls silent once the window reaches its first item, so its hits drain
-// behind every other link's for longer than the silence limit
+// A link at the full word rate fills its receiver with hits and then with
+// an idle every tick while it waits, so that its later idles are dropped and
+// its age passes LINK_TIMEOUT. It falls silent as the window comes within 170
+// slices of its first item, about 800 cycles before its receiver starts to
+// drain behind every other link's, so the silence limit ends early in that
+// drain.
 module tb_top_hold_drain_silent;
   bw_hold_dead_catchup_test #(
       .Name("tb_top_hold_drain_silent"),
       .SilentLag(8),
       .SilentFullRate(1'b1),
-      .SilenceInWindow(1'b1)
+      .SilenceInWindow(1'b1),
+      .FillReceiver(1'b1),
+      .SilenceLead(170),
+      .JumpTicks(18_000)
   ) test ();
 endmodule
