@@ -367,10 +367,14 @@ close. The uplinks then set the pace of a long catch-up, since an empty
 slice's record is 8 beats.
 
 A close stops the grants for 4 cycles and the drops of waiting heads until
-the next slice opens. While waiting heads were dropped within the last 64
-cycles, or some head does not wait beyond the window and no head waits at
-or after the far end, the router therefore takes a close only after 22
-cycles in which it could grant have passed since the previous one. The head
+the next slice opens, about 3 grant cycles more. While waiting heads were
+dropped within the last 64 cycles, the router therefore takes a close only
+after 64 cycles in which it could grant have passed since the previous one,
+so about 61 of every 68 cycles can drop and each of 24 waiting links is
+served at about 1.1 items a tick, more than the one word a tick that a
+front end may send. Otherwise, while some head does not wait beyond the
+window and no head waits at or after the far end, the close waits for 22
+such cycles. The head
 tests use the registered beyond and far flags and the valid bit alone, not
 the freshness that a grant needs, because closes back to back keep every
 head stale and would otherwise lift the spacing themselves. Without this
@@ -390,7 +394,10 @@ travels as a token in order with items, and the window copy changes exactly
 when the token passes classify, with bubbles behind it so that no item is
 classified against a stale base. A hit is placed, or dropped and counted as
 stale, masked, truncated or pre-run. The item's full time goes to the
-watermark interface when it leaves classify.
+watermark interface when it leaves classify. Beside the times the router
+sends the tracker a pending flag per link, registered from the receiver's
+valid and the head register's valid, so a link whose items have not all
+left its head is never declared dead.
 
 The pipeline never stalls. Items for page assembly go into a six-entry
 output buffer whose last entry drives the page assembly port. Every cycle in
@@ -435,10 +442,12 @@ The router also keeps the policy of each arm request beside its target, and
 takes it with the target when the table accepts the arm
 (``st_cfg_arm_done`` with ``st_cfg_arm_accepted``), so the slice table
 needs no new port for it. A head that the armed set judges, or may judge
-while the search has not passed it, is flagged to admission in
-``rtr_adm_armed_hold`` when that policy is HOLD. The flag is registered with
-the head's wait judgement, and admission applies the wait rule to the
-flagged links under TRUNCATE.
+while the search has not passed it, is flagged when that policy is HOLD.
+The flag is registered with the head's wait judgement, and a flagged head
+is neither granted nor dropped directly while it waits, so the drops under
+a TRUNCATE window never take an item of the HOLD epoch. Admission gets
+``rtr_adm_armed_hold`` on every link while a HOLD set is armed, registered
+from the arm, and applies the wait rule to all of them under TRUNCATE.
 
 Every waiting head asks for a slide. A link that a commit adds back may be
 in none of the open slices' masks, and a link that a commit removes is, once
@@ -1006,8 +1015,10 @@ Admission control
 ``bw_admission`` is three register stages. The first compares the buffer's
 page count with ``HIGH`` and ``LOW`` and the free slots with the reserve,
 which is picked from the newest slice's length by four constant compares
-rather than a divide. It also registers the slice table's dropped-hit flag
-and counts the cycles since a live link last waited, up to 16. Beside it,
+rather than a divide. It also registers the slice table's dropped-hit flag,
+registers whether a waiting link outside the armed HOLD flags has a receiver
+level above 96 while the newest slice's policy is TRUNCATE, and counts the
+cycles since a live link last waited, up to 16. Beside it,
 a 6-bit counter per link counts the cycles in a row in which that link has
 waited, dead or live, and stops at 63, so a death or readmission during a
 wait keeps the count. The second
@@ -1044,7 +1055,10 @@ commit's mask, all three already registered in the router, and registered
 again, so a link that a commit adds back or removes keeps overload set
 while it waits. Overload, its settle count and the hold while nothing can
 drain take only live links, so a dead link that never comes back cannot
-keep overload set. Overload
+keep overload set. The receiver term above takes dead links too, and keeps
+overload set as well as setting it, or a dead link with a full receiver
+would enter overload again in every other cycle. Its items are dropped like
+a live link's, so the term ends. Overload
 stays set until 16 cycles have passed with no live link waiting, which
 covers the few cycles between a link's last head inside the window and the
 compare of its next head. A waiting link has passed the oldest open slice's
@@ -1069,10 +1083,14 @@ that lags the links while pages and slots are plentiful, after a run start
 behind the links, a TIME message, a silence or a commit that adds a link
 back. The window then catches up by back-to-back window-depth closes (see
 Hit router), and the links' receivers would fill in the meantime. Overload
-is not set from a
-wait. Under TRUNCATE that would truncate every slice that opens, and at
-full load the leading link waits a few tens of cycles before each
-window-depth close. The 64 cycles lie above such a wait, and the level
+is not set from a wait alone. Under TRUNCATE that would truncate every
+slice that opens, and at full load the leading link waits a few tens of
+cycles before each window-depth close. Under TRUNCATE a waiting link whose
+receiver level is above 96 sets it, which a receiver reaches only in a long
+catch-up, because a link starts to wait with about 40 entries at most. The
+drops then reach the link before the 32 entries above 96 are used (see
+TRUNCATE in the interface specification). The 64 cycles lie above such a
+wait, and the level
 term catches a link whose receiver fills sooner. The hold lasts while the
 link waits and is then released by the receiver level term. It is per
 link, so it touches neither the page bound nor check 4, and the slice
@@ -1084,12 +1102,13 @@ up.
 A dead link is held by the wait rule like a live one, because it is
 readmitted only at the next close, and a dead link that resumes far ahead
 of a window that cannot move would otherwise fill its receiver with hits.
-Under TRUNCATE the rule covers only the links that the router flags in
-``rtr_adm_armed_hold``, whose heads lie in slices that an armed HOLD set
-will open (see Hit router), so those links are held from the arm rather
-than from the open of the target. Under HOLD the rule keeps covering every
-link, and a head of an armed TRUNCATE epoch is therefore still held. Its
-items would not be dropped while it waits, so narrowing the rule to the
+Under TRUNCATE the rule covers every link while the router flags an armed
+HOLD set in ``rtr_adm_armed_hold`` (see Hit router), so the links are held
+from the arm rather than from the open of the target. A link whose head
+still lies in the TRUNCATE slices can already hold items of the HOLD epoch
+behind it, and those are never dropped. Under HOLD the rule keeps covering
+every link, and a head of an armed TRUNCATE epoch is therefore still held.
+Its items would not be dropped while it waits, so narrowing the rule to the
 armed policy would let its receiver overflow with hits.
 
 For the router's close gate (see Hit router), admission registers the live
@@ -1294,16 +1313,19 @@ link. The minimum reuses the largest-value tree on complemented values.
 Link liveness
 ^^^^^^^^^^^^^
 
-Each link has two counters. The age is 32 bits. It is loaded from each
+Each link has three counters. The age is 32 bits. It is loaded from each
 receiver capture, grows by one every cycle and saturates. The silence count
 is 11 bits. It is cleared by every PHY word the receiver takes, counts up,
-and stops at 1,024. START clears both, and holds them at zero in the
-following cycle too, so the run start acts as a word and a capture with no
-lag presented in the START cycle. Local time is not an input of the
+and stops at 1,024. The pending-clear count is 4 bits. It is cleared in
+every cycle in which the router flags the link as pending, counts up, and
+stops at 8. START clears all three, and holds them at zero in the
+following cycle too, so the run start acts as a word, a capture with no
+lag and a pending item presented in the START cycle. Local time is not an input of the
 tracker, so a TIME reload never moves an age.
 
-While a run is running, a link whose age is at or above ``LINK_TIMEOUT`` and
-whose silence count has reached 1,024 is marked dead for the next cycle,
+While a run is running, a link whose age is at or above ``LINK_TIMEOUT``,
+whose silence count has reached 1,024 and whose pending-clear count has
+reached 8 is marked dead for the next cycle,
 with a one-cycle pulse to the monitor. Both compares read registers, and
 ``LINK_TIMEOUT`` is compared as it stands, so a write takes effect in the
 next cycle. A dead link that takes a word is marked resumed, and is
@@ -1316,17 +1338,31 @@ The counters hold the age and silence two cycles behind the specification's
 definition, which counts from the cycle the word is presented. A word
 presented in cycle ``p`` clears the silence count in cycle ``p + 2``, and a
 capture from it loads ``15 x lag + 8`` in cycle ``p + 10``, which is the
-specification's age less two. The dead register adds one more cycle, which
-gives the ``+ 3`` of the death cycles in the specification's watermark
-timing table.
+specification's age less two. An item taken from the head in cycle ``e``
+leaves the router's flag high in cycle ``e + 1``, which clears the
+pending-clear count in cycle ``e + 2``. The dead register adds one more
+cycle, which gives the ``+ 3`` of the death cycles in the specification's
+watermark timing table.
+
+Eight cycles put the death 11 cycles after the link's last item leaves its
+head. That item's own time reaches the tracker 4 cycles after it leaves
+and decides a watermark close 9 cycles after, so a slice that it completes
+closes with the link live and never lists it in T5. A slice that only the
+death lets close is decided 3 cycles after the death, and its close token
+enters the router's pipeline 5 cycles after the death, 16 cycles behind the
+item.
 
 The unit testbench checks both death rows of that table cycle for cycle,
 with the review's AT-1 case (a link that lags past the smallest timeout of
 26,524 cycles but keeps sending is never declared dead), a timeout written
 down during a run, readmission and a readmitted link that dies again at
-once. The bound checker asserts that a link is declared dead only while its
-age and silence are at their limits, and that a running link whose age and
-silence are at their limits is dead in the next cycle.
+once. It also checks, cycle for cycle against its own model, deaths held
+back by a pending item past the age and silence limits, a count that a new
+pending item starts over, START, readmission and a timeout write while an
+item is pending. The bound checker asserts that a link is declared dead
+only while its age, silence and pending-clear counts are at their limits,
+and that a running link whose counts are at their limits is dead in the
+next cycle.
 
 Window-depth allowance
 ^^^^^^^^^^^^^^^^^^^^^^

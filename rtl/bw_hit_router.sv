@@ -38,8 +38,8 @@ module bw_hit_router
     input logic st_cfg_arm_accepted,
     input link_mask_t st_rtr_armed_mask,
 
-    // Links with items waiting beyond the window, and those whose waiting head's slice may open
-    // with an armed HOLD set, to admission
+    // Links with items waiting beyond the window, and every link while a HOLD set is armed, to
+    // admission
     output link_mask_t rtr_adm_waiting,
     output link_mask_t rtr_adm_armed_hold,
 
@@ -58,9 +58,10 @@ module bw_hit_router
     output rtr_item_t [1:0] rtr_pa_item,
     input logic pa_rtr_ready,
 
-    // Link times for the watermark tracker
+    // Link times for the watermark tracker, and the links with an item not yet granted
     output logic [1:0] rtr_wm_valid,
     output link_time_t [1:0] rtr_wm_time,
+    output link_mask_t rtr_wm_pending,
 
     // Drop events
     output logic [1:0] rtr_mon_valid,
@@ -69,7 +70,11 @@ module bw_hit_router
 
   localparam int unsigned Lanes = RouterLanes;
   localparam int unsigned CloseSpacing = 22;
-  localparam int unsigned CloseGapW = $clog2(CloseSpacing + 1);
+
+  // In the drop state each close costs about 7 cycles of drops, so closes are spaced further to
+  // let the drops serve every waiting link at more than one item a tick
+  localparam int unsigned DropCloseSpacing = 64;
+  localparam int unsigned CloseGapW = $clog2(DropCloseSpacing + 1);
   localparam int unsigned DropRecentW = 6;
   localparam int unsigned HoldSlices = 3;
 
@@ -187,6 +192,7 @@ module bw_hit_router
 
   logic [Lanes-1:0] wm_valid_q;
   link_time_t [Lanes-1:0] wm_time_q;
+  link_mask_t pending_q;
   logic [Lanes-1:0] mon_valid_q;
   hit_event_t [Lanes-1:0] mon_event_q;
 
@@ -359,7 +365,8 @@ module bw_hit_router
         drop_recent_q <= drop_recent_q - 1'b1;
       end
       if (close_fire) begin
-        close_gap_q <= CloseGapW'(CloseSpacing);
+        close_gap_q <= (st_rtr_drop_waiting || drop_recent_q != '0) ?
+            CloseGapW'(DropCloseSpacing) : CloseGapW'(CloseSpacing);
       end else if (!placeable_any_q && drop_recent_q == '0) begin
         close_gap_q <= '0;
       end else if (close_gap_q != '0 && can_grant) begin
@@ -684,6 +691,16 @@ module bw_hit_router
     end
   end
 
+  // Flag the links with a committed item in the receiver or an item in the head register. The
+  // tracker does not declare such a link dead, so no item it delivered is left behind its death.
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
+      pending_q <= '0;
+    end else begin
+      pending_q <= rx_rtr_valid | heads_rtr_valid;
+    end
+  end
+
   // Collect the direct drops of each cycle. The later of the two is picked in the next stage,
   // because the compare does not fit behind the arbiter.
   always_ff @(posedge clk or negedge local_rst_n) begin
@@ -731,6 +748,7 @@ module bw_hit_router
 
   assign rtr_wm_valid = wm_valid_q;
   assign rtr_wm_time = wm_time_q;
+  assign rtr_wm_pending = pending_q;
   assign rtr_mon_valid = mon_valid_q;
   assign rtr_mon_event = mon_event_q;
 
