@@ -268,8 +268,18 @@ module bw_hold_dead_catchup_test #(
                      "link %0d %s not declared dead %0d ticks after the jump", SilentLink,
                      watch.silenced ? "silent and" : "never silenced and", FollowTicks));
 
-    // Run on past the death and compare DEAD_LINKS with the model
-    adm.run_ticks(200, 50);
+    // Run on past the death until the window holds the live links' current
+    // ticks, so that no slice the links have passed is left for the stop
+    follow_until = env.clock.cycle + 15 * longint'(FollowTicks);
+    do begin
+      adm.run_ticks(50, 50);
+      read_newest(newest);
+    end while (env.model.slice_start(newest + 1) + 64 <= env.clock.now &&
+               env.clock.cycle < follow_until);
+    $display("[%0d] %s: newest slice %0d at tick %0h", env.clock.cycle, Name, FirstId + newest,
+             env.clock.now);
+    bw_report::check(env.model.slice_start(newest + 1) + 64 > env.clock.now, $sformatf(
+                     "newest slice %0d is more than 64 ticks behind the links", FirstId + newest));
     env.check_dead_links(SilentMask);
     $display("[%0d] %s: links held after the gap %06h, largest lag of a newest time %0d cycles (link %0d)",
              env.clock.cycle, Name, watch.held_after_gap, watch.largest_lag,
