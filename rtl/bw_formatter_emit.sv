@@ -103,6 +103,8 @@ module bw_formatter_emit
   logic [ItemW-1:0] blk_high_item;
   logic [ChainHitsW-1:0] blk_remaining_next;
   logic blk_fire;
+  logic blk_take;
+  logic ev_take;
   logic blk_all_done;
   logic page_pop;
   logic page_pop_if_ready;
@@ -223,8 +225,9 @@ module bw_formatter_emit
     endcase
   end
 
-  // Current block context
-  assign blk_start = !blk_active_q && walk_emit_block_valid;
+  // Current block context. The selects read the open flag alone, because a block beat with no
+  // block open always starts the queued job, and the job's valid comes too late for these muxes.
+  assign blk_start = !blk_active_q;
   assign blk_carry = blk_start ? ctrl_item : blk_carry_q;
   assign blk_remaining = blk_start ? walk_emit_block.hits : blk_remaining_q;
   assign blk_pair = blk_start ? '0 : blk_pair_q;
@@ -244,8 +247,7 @@ module bw_formatter_emit
   assign blk_page_odd = fmt_emit_page_data[(blk_pair*2+1)*ItemW+:ItemW];
 
   // Judge a new job's page from its own flag and hit count, and an open block's from the held
-  // counts, so the job's valid only picks between two finished terms. A job's first pair cannot
-  // end a page, because a page holds more than two hits.
+  // counts. A job's first pair cannot end a page, because a page holds more than two hits.
   assign blk_needs_page = blk_start ? walk_emit_block.has_pages :
       !blk_fill_q && blk_remaining_q != '0;
   assign blk_page_end = blk_start ? walk_emit_block.hits <= ChainHitsW'(2) :
@@ -260,7 +262,12 @@ module bw_formatter_emit
       (blk_active_q || walk_emit_block_valid) && (!blk_needs_page || fmt_emit_page_valid);
   assign page_pop = blk_fire && blk_needs_page && blk_page_end;
 
-  assign emit_walk_block_pop = (blk_fire && blk_start) || (ev_job_step && ev_job_done);
+  // Form the job pop apart from the block fire, with the job's valid last. The fire enables the
+  // wide block registers, and the pop reaches the walker's queue head.
+  assign blk_take = slice_blocks && s1_ready && blk_start &&
+      (!walk_emit_block.has_pages || fmt_emit_page_valid);
+  assign ev_take = event_blocks && !ev_page_job && (!ev_ctrl_beat || s1_ready);
+  assign emit_walk_block_pop = walk_emit_block_valid && (blk_take || ev_take);
 
   // Form the page pop with the output stage's ready last, because that ready comes late and the
   // pop enables the filter's wide output registers

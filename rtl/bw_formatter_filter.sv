@@ -46,7 +46,10 @@ module bw_formatter_filter
   logic pack_load;
   logic pack_free;
   logic pack_valid_q;
-  page_data_t pack_data_q;
+  page_data_t pack_data_next_q;
+  page_data_t pack_data_held_q;
+  logic pack_hold_q;
+  page_data_t pack_data_out;
   page_hits_t pack_kept_q;
   page_info_t pack_info_q;
   page_data_t pack_data;
@@ -144,11 +147,28 @@ module bw_formatter_filter
 
   always_ff @(posedge clk) begin
     if (pack_free) begin
-      pack_data_q <= spare_valid_q ? spare_data_q : pack_data;
       pack_kept_q <= spare_valid_q ? spare_kept_q : keep_count_q;
       pack_info_q <= spare_valid_q ? spare_info_q : keep_info_q;
     end
   end
+
+  // Keep the page data in two registers, so the late pop selects one of them instead of
+  // enabling the whole page. The next page is loaded every cycle, and the held copy keeps the
+  // page that was not popped.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pack_hold_q <= 1'b0;
+    end else begin
+      pack_hold_q <= !pack_free;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pack_data_next_q <= spare_valid_q ? spare_data_q : pack_data;
+    pack_data_held_q <= pack_data_out;
+  end
+
+  assign pack_data_out = pack_hold_q ? pack_data_held_q : pack_data_next_q;
 
   // Park a page in the spare
   always_ff @(posedge clk or negedge rst_n) begin
@@ -168,7 +188,7 @@ module bw_formatter_filter
   end
 
   assign filter_emit_page_valid = pack_valid_q;
-  assign filter_emit_page_data  = pack_data_q;
+  assign filter_emit_page_data  = pack_data_out;
   assign filter_emit_page_kept  = pack_kept_q;
   assign filter_emit_page_info  = pack_info_q;
 

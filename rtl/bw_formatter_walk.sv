@@ -118,6 +118,7 @@ module bw_formatter_walk
   chase_t chase_next;
   chase_t chase_next_q;
   logic [WalkChases-1:0] head_onehot_q;
+  logic [WalkChases-1:0] head_above_q;
   logic [WalkChases-1:0] next_onehot_q;
   logic [WalkChases-1:0] chase_parked;
   store_count_t next_held;
@@ -134,6 +135,8 @@ module bw_formatter_walk
   logic [WalkChases-1:0] chase_expects_next;
 
   // Read issue
+  logic [WalkChases-1:0] eligible_above;
+  logic [WalkChases-1:0] pick_lowest;
   logic pick_any;
   chase_t pick_chase;
   logic [WalkChases-1:0] pick_onehot;
@@ -211,6 +214,18 @@ module bw_formatter_walk
   logic block_valid_q;
   logic block_room_q;
   logic unused_buf_status;
+
+  // Lowest set bit
+  function automatic logic [WalkChases-1:0] lowest_onehot(input logic [WalkChases-1:0] mask);
+    logic [WalkChases-1:0] onehot;
+    onehot = '0;
+    for (int chase = WalkChases - 1; chase >= 0; chase--) begin
+      if (mask[chase]) begin
+        onehot = WalkChases'(1) << chase;
+      end
+    end
+    return onehot;
+  endfunction
 
   // Lowest free slot
   function automatic store_ptr_t lowest_free(input logic [StoreDepth-1:0] mask);
@@ -368,19 +383,23 @@ module bw_formatter_walk
     end
   end
 
-  // Read for the oldest chain that can go, in one-hot form so no decode follows the pick
+  // Read for the oldest chain that can go, the lowest eligible chase from the head up or else
+  // the lowest below it. The mask of chases from the head up is kept in a register, so the pick
+  // needs no add or decode of the head.
+  assign eligible_above = chase_eligible & head_above_q;
+  assign pick_any = chase_eligible != '0;
+  assign pick_lowest = lowest_onehot(eligible_above != '0 ? eligible_above : chase_eligible);
+  assign pick_onehot = pick_any ? pick_lowest : head_onehot_q;
+
   always_comb begin
-    chase_t chase;
-    pick_any    = 1'b0;
-    pick_chase  = chase_head_q;
-    pick_onehot = head_onehot_q;
-    for (int offset = WalkChases - 1; offset >= 0; offset--) begin
-      chase = chase_head_q + chase_t'(offset);
-      if (chase_eligible[chase]) begin
-        pick_any    = 1'b1;
-        pick_chase  = chase;
-        pick_onehot = WalkChases'(1) << chase;
+    pick_chase = '0;
+    for (int chase = 0; chase < WalkChases; chase++) begin
+      if (pick_lowest[chase]) begin
+        pick_chase = pick_chase | chase_t'(chase);
       end
+    end
+    if (!pick_any) begin
+      pick_chase = chase_head_q;
     end
   end
 
@@ -436,10 +455,10 @@ module bw_formatter_walk
     end
   end
 
+  // Load the tag in every cycle, because it is pushed only after an issue. An enable here would
+  // put the late issue in front of the whole tag.
   always_ff @(posedge clk) begin
-    if (fmt_walk_page_issue) begin
-      tag_push_data_q <= issue_tag;
-    end
+    tag_push_data_q <= issue_tag;
   end
 
   bw_fifo #(
@@ -491,8 +510,10 @@ module bw_formatter_walk
           chase_reading_q[chase] <= 1'b1;
         end
       end
-      if (chase_retire) begin
-        chase_busy_q[chase_head_q] <= 1'b0;
+      for (int chase = 0; chase < WalkChases; chase++) begin
+        if (chase_retire && head_onehot_q[chase]) begin
+          chase_busy_q[chase] <= 1'b0;
+        end
       end
       if (fmt_walk_rsp_page && !rsp_info.chain_last) begin
         chase_ready_q[rsp_tag.chase] <= 1'b1;
@@ -654,7 +675,7 @@ module bw_formatter_walk
         logic append;
         logic unlink;
         append = skip_append && skip_chase_q == chase_t'(chase);
-        unlink = drain && chase_head_q == chase_t'(chase);
+        unlink = drain && head_onehot_q[chase];
         if (append && (list_count_q[chase] == '0 ||
                        (unlink && list_count_q[chase] == store_count_t'(1)))) begin
           list_head_q[chase] <= skip_slot_q;
@@ -687,18 +708,21 @@ module bw_formatter_walk
     drain_info.data_bad = drain_info.data_bad || store_carry_bad_q[drain_slot];
   end
 
-  // Keep one-hot copies of the oldest and next chase, so the read pick needs no decode
+  // Keep one-hot copies of the oldest and next chase and the mask from the oldest up, so the read
+  // pick needs no decode
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chase_head_q  <= '0;
       chase_next_q  <= chase_t'(1);
       head_onehot_q <= WalkChases'(1);
       next_onehot_q <= WalkChases'(2);
+      head_above_q  <= '1;
     end else if (chase_retire) begin
       chase_head_q  <= chase_next_q;
       chase_next_q  <= chase_next_q + 1'b1;
       head_onehot_q <= next_onehot_q;
       next_onehot_q <= {next_onehot_q[WalkChases-2:0], next_onehot_q[WalkChases-1]};
+      head_above_q  <= head_onehot_q[WalkChases-1] ? '1 : head_above_q << 1;
     end
   end
 

@@ -112,6 +112,9 @@ module equiv_miter
   );
 
   logic started_q = 1'b0;
+  (* keep *) logic first_cycle;
+
+  assign first_cycle = !started_q;
 
   always_ff @(posedge clk) begin
     started_q <= 1'b1;
@@ -126,14 +129,14 @@ module equiv_miter
   end
 
   // Compare every output where the lane reads it. The page number and link of a read are taken
-  // only with its valid.
+  // only with its valid, and the link of a response only while its tag is queued.
   always_comb begin
     if (started_q && rst_n) begin
       assert (gold_out.page_valid == gate_out.page_valid);
       assert (!gold_out.page_valid || gold_out.page_link == gate_out.page_link);
       assert (!gold_out.page_valid || gold_out.page == gate_out.page);
       assert (gold_out.page_oldest == gate_out.page_oldest);
-      assert (gold_out.rsp_link == gate_out.rsp_link);
+      assert (!gold.tag_valid || gold_out.rsp_link == gate_out.rsp_link);
       assert (gold_out.chain_pop == gate_out.chain_pop);
       assert (gold_out.chain_link == gate_out.chain_link);
       assert (gold_out.chain_hits == gate_out.chain_hits);
@@ -168,6 +171,18 @@ module equiv_miter
       if (started_q) begin
         assert (!loaded_q[chase] || gold.chase_q[chase] == gate.chase_q[chase]);
         assert (!gold.chase_busy_q[chase] || loaded_q[chase]);
+      end
+    end
+  end
+
+  // The tag register loads in every cycle and reads an unloaded chase while no read is issued,
+  // so the copies agree on it only after an issue, and on the queue's head only while a tag is
+  // queued
+  always_comb begin
+    if (started_q) begin
+      if (gold.tag_push_q) assert (gold.tag_push_data_q == gate.tag_push_data_q);
+      if (gold.u_tags.count_q != '0) begin
+        assert (gold.u_tags.g_head.head_q == gate.u_tags.g_head.head_q);
       end
     end
   end

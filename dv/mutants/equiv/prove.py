@@ -127,7 +127,7 @@ PROOFS = {
         "top": "bw_formatter_walk",
         "files": ["rtl/bw_pkg.sv", "rtl/bw_reset_stage.sv", "rtl/bw_formatter_pkg.sv", "rtl/bw_fifo.sv"],
         "harness": "formatter_walk_chase_reset.sv",
-        "unequal": [r"gold\.chase_q\b"],
+        "unequal": [r"gold\.(chase_q|tag_push_data_q|u_tags\.g_head\.head_q)\b"],
         "depth": 2,
         "engine": "smtbmc yices",
     },
