@@ -44,7 +44,7 @@ module bw_timebase
 
   logic time_valid_s1;
   logic trig_valid_s1;
-  logic [TimestampW-1:0] time_diff_s1;
+  timestamp_t time_stamp_s1;
   tick_time_t time_base_s1;
 
   logic time_valid_s2;
@@ -57,13 +57,14 @@ module bw_timebase
   logic [HalfW-1:0] time_high_s2;
   logic time_diff_negative_s2;
 
+  timestamp_t time_difference;
   logic [HalfW-1:0] time_high_adjust;
   tick_time_t time_loaded;
 
   // Tick every 15 cycles
   assign tick_s0 = (phase_q == PhaseW'(CyclesPerTick - 1));
 
-  // Subtract local time, modulo 2^24
+  // Register the message first
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
       time_valid_s1 <= 1'b0;
@@ -76,7 +77,7 @@ module bw_timebase
 
   always_ff @(posedge clk) begin
     if (tim_valid) begin
-      time_diff_s1 <= tim_timestamp - local_time_q[TimestampW-1:0];
+      time_stamp_s1 <= tim_timestamp;
       time_base_s1 <= local_time_q;
     end
   end
@@ -92,11 +93,16 @@ module bw_timebase
     end
   end
 
+  // Take the sum of local time and the difference, modulo 2^24, as the timestamp itself with a
+  // carry when it lies below local time. Only the sign needs the subtraction, which then starts
+  // from flops rather than from the input port.
+  assign time_difference = time_stamp_s1 - time_base_s1[TimestampW-1:0];
+
   always_ff @(posedge clk) begin
     if (time_valid_s1 || trig_valid_s1) begin
-      time_low_sum_s2 <= {1'b0, time_base_s1[HalfW-1:0]} + {1'b0, time_diff_s1};
+      time_low_sum_s2 <= {time_stamp_s1 < time_base_s1[HalfW-1:0], time_stamp_s1};
       time_high_s2 <= time_base_s1[TimeW-1:HalfW];
-      time_diff_negative_s2 <= time_diff_s1[TimestampW-1];
+      time_diff_negative_s2 <= time_difference[TimestampW-1];
     end
   end
 
