@@ -148,9 +148,8 @@ module bw_buffer_mgr_free
   page_count_t [2:0] free_spliced;
   page_count_t free_taken_pick;
   page_count_t free_spliced_pick;
-  page_count_t splice_done_pages;
-  page_count_t used_base;
-  page_count_t [2**PushCountW-1:0] used_pushed;
+  logic poison_release;
+  page_count_t [1:0][1:0][2**PushCountW-1:0] used_next;
 
   // Route chase results
   always_comb begin
@@ -579,8 +578,8 @@ module bw_buffer_mgr_free
     end
   end
 
-  assign poison_pages = (rel_free_valid && rel_free_poisoned) ? page_count_t'(rel_free_pages) : '0;
-  assign splice_done_pages = bank_free_splice_req_grant ? splice_pages_q : '0;
+  assign poison_release = rel_free_valid && rel_free_poisoned;
+  assign poison_pages = poison_release ? page_count_t'(rel_free_pages) : '0;
 
   // Form the free count for every number of never-used pages pushed, with and without the
   // splice, so the fresh push and the late bank grant only select
@@ -605,12 +604,15 @@ module bw_buffer_mgr_free
     end
   end
 
-  // Form the used count for each push count beside the chase results, so the late push count
-  // only selects one
-  assign used_base = used_q - splice_done_pages - poison_pages;
-
-  for (genvar pushed = 0; pushed < 2 ** PushCountW; pushed++) begin : g_used_pushed
-    assign used_pushed[pushed] = used_base + page_count_t'(pushed);
+  // Form the used count for every push count, with and without the splice and a poisoned
+  // release, so the late push count, bank grant and release valid only select
+  for (genvar spliced = 0; spliced < 2; spliced++) begin : g_used_spliced
+    for (genvar poisoned = 0; poisoned < 2; poisoned++) begin : g_used_poisoned
+      for (genvar pushed = 0; pushed < 2 ** PushCountW; pushed++) begin : g_used_pushed
+        assign used_next[spliced][poisoned][pushed] = used_q + page_count_t'(pushed) -
+            (spliced ? splice_pages_q : '0) - (poisoned ? page_count_t'(rel_free_pages) : '0);
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -623,7 +625,7 @@ module bw_buffer_mgr_free
       free_q <= page_count_t'(Pages);
       lost_q <= '0;
     end else begin
-      used_q <= used_pushed[push_count];
+      used_q <= used_next[bank_free_splice_req_grant][poison_release][push_count];
       free_q <= bank_free_splice_req_grant ? free_spliced_pick : free_taken_pick;
       lost_q <= lost_q + abandon_pages_q + poison_pages;
     end

@@ -132,7 +132,8 @@ module bw_buffer_mgr_release
   // Queue descriptors for the splice
   bw_fifo #(
       .WIDTH(EntryW),
-      .DEPTH(BufferDepth)
+      .DEPTH(BufferDepth),
+      .HEAD_REG(1'b1)
   ) u_buffer (
       .clk(clk),
       .rst_n(rst_n),
