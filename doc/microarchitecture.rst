@@ -595,7 +595,11 @@ so their push starts from registers and depends on neither the release
 engine nor the round robin. Takes and chase results only add room, which is
 used a cycle later.
 The free count is formed for each number of never-used pages pushed, and the
-push and the late bank grant only select among them. The pops and the pages
+push and the late bank grant only select among them. The used count is
+formed for every push count, with and without the splice and a poisoned
+release, and the push count, the bank grant and the release valid only
+select. The release engine keeps the head of its queue in a register, so
+the released chain's fields start from a flop. The pops and the pages
 of an abandoned list are counted when the chase results are registered,
 which is exact because a list under chase keeps its page count until its
 result is used. The late error flags of the results only select among the
@@ -1588,8 +1592,18 @@ and the walker's oldest-chain flag is raised only with a page read on offer.
 The drop test of an event page is registered with its response, record mode
 included, because the mode fans out too widely to join it a cycle later. The
 walker loads its output page whenever that stage is free, so the wide load
-enable depends on no list count. The record totals start from a registered
-copy of each chain taken. The window end and both window bounds are formed
+enable depends on no list count. The read tag is loaded in every cycle and
+pushed a cycle after an issue, so the late issue enables no tag bits. The
+read pick takes the lowest eligible chase at or above the oldest one, else
+the lowest below it, from a registered mask of the chases at or above the
+oldest, so the pick neither adds to nor decodes the oldest chase's number.
+The emitter selects a new job's block context by its open-block flag alone
+and forms the job pop apart from the block fire, with the job's valid last,
+so the valid reaches the walker's block queue through a few gates rather
+than through the wide block registers. The filter keeps its output page in
+two registers, the next page loaded in every cycle and a held copy, and the
+emitter's late page pop only sets the flop that selects between them. The
+record totals start from a registered copy of each chain taken. The window end and both window bounds are formed
 in 16-bit parts, because synthesis builds each part as a ripple of full
 adders.
 
@@ -1604,34 +1618,26 @@ and the testbench's throughput phases then stall 15 and 21 cycles with
 
    * - Path
      - Worst slack
-   * - Filter pack stage, from the walker's block buffer count
-     - -170 ps
-   * - Request register and spare request entry, from the bank response
-     - -155 ps
-   * - Read tag, page drop test, walker pair buffer and chase state, from
-       the bank response
-     - -126 ps
-   * - Store reservation, lists and chase state, from the filter's spare
-       entry
-     - -102 ps
+   * - Block queue head, from the emitter's job pop
+     - +325 ps
+   * - Read tag, from the read issue
+     - +387 ps
+   * - Store reservation and chase state, from the read issue
+     - +447 ps
+   * - Filter output stage, from the emitter's page pop
+     - +512 ps
    * - Every other register path of the lane, the CRC-32 stage included
-     - over -50 ps
+     - +197 ps or more
 
-The layout estimate adds the buffers, clock tree and wires that layout is
-expected to add, while the unbuffered slacks time wide fan-outs without
-buffers and are pessimistic. By the estimate the whole design meets the
-1,667 ps clock with 4 ps to spare, its worst path in the watermark tracker,
-so every lane path meets it too. The unbuffered slacks of the lane miss the
-50 ps margin aimed at, and they move by more than 150 ps between runs with
-no change to the paths concerned. The CRC-32 stage is built from one XOR
-reduction per output bit, because the bit-serial form synthesized into XOR
-chains about twenty gates deep. The bank response now reaches the lanes
-through a one-hot lane select registered in the bank, which takes five gate
-levels off the response paths in the table. That change, the copies of the
-RAM wrapper's read flag, the prefix search in the shared arbiter and the
-pair sums of the abandoned-page count were made after the synthesis run
-above and have not been timed with the whole design. No timing after
-placement was run on these changes.
+The unbuffered slacks time wide fan-outs without buffers and are
+pessimistic, while the layout estimate adds the buffers, clock tree and
+wires that layout is expected to add. By the estimate the whole design
+meets the 1,667 ps clock with 41 ps to spare, its worst path in the
+watermark tracker. The CRC-32 stage is built from one XOR reduction per
+output bit, because the bit-serial form synthesized into XOR chains about
+twenty gates deep. The bank response reaches the lanes through a one-hot
+lane select registered in the bank. The lane's own layout and its timing
+after placement are described in ``doc/signoff.rst``.
 
 Configuration and monitor
 ~~~~~~~~~~~~~~~~~~~~~~~~~

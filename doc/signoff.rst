@@ -463,25 +463,25 @@ Signal                     Driver                                    Arrival  Re
 ``adm_st_overload``        ``bw_admission.adm_st_overload``          193.1    ``bw_slice_table.adm_st_overload``          556     362.9
 ``apb_cfg_req_valid``      ``bw_apb_bridge.apb_cfg_req_valid``       130.7    ``bw_config.apb_cfg_req_valid``             556     425.3
 ``apb_cfg_req``            ``bw_apb_bridge.apb_cfg_req``             131.9    ``bw_config.apb_cfg_req``                   556     424.1
-``bm_chain_final_valid``   ``bw_buffer_mgr.bm_chain_final_valid``    348.8    ``bw_formatter.bm_fmt_final_valid``         556     207.2
-``bm_chain_final_valid``   ``bw_buffer_mgr.bm_chain_final_valid``    348.8    ``bw_slice_table.bm_chain_final_valid``     556     207.2
-``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          306.8    ``bw_formatter.bm_fmt_final``               834     527.2
-``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          306.8    ``bw_slice_table.bm_chain_final``           556     249.2
-``bm_fmt_req_ready``       ``bw_buffer_mgr.bm_fmt_req_ready``        448.6    ``bw_formatter.bm_fmt_req_ready``           834     385.4
-``bm_fmt_rsp_valid``       ``bw_buffer_mgr.bm_fmt_rsp_valid``        252.6    ``bw_formatter.bm_fmt_rsp_valid``           556     303.4
-``bm_fmt_rsp``             ``bw_buffer_mgr.bm_fmt_rsp``              461.9    ``bw_formatter.bm_fmt_rsp``                 834     372.1
-``bm_mon_ecc``             ``bw_buffer_mgr.bm_mon_ecc``              166.3    ``bw_monitor.bm_mon_ecc``                   556     389.7
-``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        355.1    ``bw_admission.bm_adm_used``                834     478.9
-``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        355.1    ``bw_config.bm_cfg_occupancy``              834     478.9
-``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        355.1    ``bw_monitor.bm_mon_occupancy``             834     478.9
-``bm_pa_page_valid``       ``bw_buffer_mgr.bm_pa_page_valid``        500.1    ``bw_page_assembly.bm_pa_page_valid``       556     55.9
-``bm_pa_page``             ``bw_buffer_mgr.bm_pa_page``              515.1    ``bw_page_assembly.bm_pa_page``             834     318.9
-``bm_pa_wr_ready``         ``bw_buffer_mgr.bm_pa_wr_ready``          218.0    ``bw_page_assembly.bm_pa_wr_ready``         556     338.0
-``bm_st_flush_slot``       ``bw_buffer_mgr.bm_st_flush_slot``        186.1    ``bw_slice_table.bm_st_flush_slot``         556     369.9
-``bm_st_flush_valid``      ``bw_buffer_mgr.bm_st_flush_valid``       214.8    ``bw_slice_table.bm_st_flush_valid``        556     341.2
-``bm_st_rel_done_slot``    ``bw_buffer_mgr.bm_st_rel_done_slot``     165.1    ``bw_slice_table.bm_st_rel_done_slot``      556     390.9
-``bm_st_rel_done_valid``   ``bw_buffer_mgr.bm_st_rel_done_valid``    182.7    ``bw_slice_table.bm_st_rel_done_valid``     556     373.3
-``bm_st_rel_ready``        ``bw_buffer_mgr.bm_st_rel_ready``         183.0    ``bw_slice_table.bm_st_rel_ready``          556     373.0
+``bm_chain_final_valid``   ``bw_buffer_mgr.bm_chain_final_valid``    331.4    ``bw_formatter.bm_fmt_final_valid``         556     224.6
+``bm_chain_final_valid``   ``bw_buffer_mgr.bm_chain_final_valid``    331.4    ``bw_slice_table.bm_chain_final_valid``     556     224.6
+``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          316.2    ``bw_formatter.bm_fmt_final``               834     517.8
+``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          316.2    ``bw_slice_table.bm_chain_final``           556     239.8
+``bm_fmt_req_ready``       ``bw_buffer_mgr.bm_fmt_req_ready``        405.1    ``bw_formatter.bm_fmt_req_ready``           834     428.9
+``bm_fmt_rsp_valid``       ``bw_buffer_mgr.bm_fmt_rsp_valid``        371.0    ``bw_formatter.bm_fmt_rsp_valid``           556     185.0
+``bm_fmt_rsp``             ``bw_buffer_mgr.bm_fmt_rsp``              475.2    ``bw_formatter.bm_fmt_rsp``                 834     358.8
+``bm_mon_ecc``             ``bw_buffer_mgr.bm_mon_ecc``              176.8    ``bw_monitor.bm_mon_ecc``                   556     379.2
+``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        514.6    ``bw_admission.bm_adm_used``                834     319.4
+``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        514.6    ``bw_config.bm_cfg_occupancy``              834     319.4
+``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        514.6    ``bw_monitor.bm_mon_occupancy``             834     319.4
+``bm_pa_page_valid``       ``bw_buffer_mgr.bm_pa_page_valid``        418.4    ``bw_page_assembly.bm_pa_page_valid``       556     137.6
+``bm_pa_page``             ``bw_buffer_mgr.bm_pa_page``              415.3    ``bw_page_assembly.bm_pa_page``             834     418.7
+``bm_pa_wr_ready``         ``bw_buffer_mgr.bm_pa_wr_ready``          206.3    ``bw_page_assembly.bm_pa_wr_ready``         556     349.7
+``bm_st_flush_slot``       ``bw_buffer_mgr.bm_st_flush_slot``        192.6    ``bw_slice_table.bm_st_flush_slot``         556     363.4
+``bm_st_flush_valid``      ``bw_buffer_mgr.bm_st_flush_valid``       234.4    ``bw_slice_table.bm_st_flush_valid``        556     321.6
+``bm_st_rel_done_slot``    ``bw_buffer_mgr.bm_st_rel_done_slot``     204.1    ``bw_slice_table.bm_st_rel_done_slot``      556     351.9
+``bm_st_rel_done_valid``   ``bw_buffer_mgr.bm_st_rel_done_valid``    276.4    ``bw_slice_table.bm_st_rel_done_valid``     556     279.6
+``bm_st_rel_ready``        ``bw_buffer_mgr.bm_st_rel_ready``         187.0    ``bw_slice_table.bm_st_rel_ready``          556     369.0
 ``cfg_apb_rsp_valid``      ``bw_config.cfg_apb_rsp_valid``           143.9    ``bw_apb_bridge.cfg_apb_rsp_valid``         556     412.1
 ``cfg_apb_rsp``            ``bw_config.cfg_apb_rsp``                 170.9    ``bw_apb_bridge.cfg_apb_rsp``               556     385.1
 ``cfg_bm_restart``         ``bw_config.cfg_bm_restart``              142.9    ``bw_buffer_mgr.cfg_bm_restart``            556     413.1
@@ -501,17 +501,17 @@ Signal                     Driver                                    Arrival  Re
 ``cfg_tbase_time``         ``bw_config.cfg_tbase_time``              158.8    ``bw_timebase.cfg_tbase_time``              556     397.2
 ``cfg_trig_latency``       ``bw_config.cfg_trig_latency``            228.1    ``bw_trigger_matcher.cfg_trig_latency``     556     327.9
 ``cfg_wm_link_timeout``    ``bw_config.cfg_wm_link_timeout``         245.3    ``bw_watermark.cfg_wm_link_timeout``        556     310.7
-``fmt_bm_req_valid``       ``bw_formatter.fmt_bm_req_valid``         157.5    ``bw_buffer_mgr.fmt_bm_req_valid``          556     398.5
-``fmt_bm_req``             ``bw_formatter.fmt_bm_req``               213.5    ``bw_buffer_mgr.fmt_bm_req``                556     342.5
-``fmt_mon_trunc_valid``    ``bw_formatter.fmt_mon_trunc_valid``      147.1    ``bw_monitor.fmt_mon_trunc_valid``          556     408.9
-``fmt_mon_trunc``          ``bw_formatter.fmt_mon_trunc``            181.8    ``bw_monitor.fmt_mon_trunc``                556     374.2
-``fmt_st_done_valid``      ``bw_formatter.fmt_st_done_valid``        139.8    ``bw_slice_table.fmt_st_done_valid``        556     416.2
-``fmt_st_done``            ``bw_formatter.fmt_st_done``              183.5    ``bw_slice_table.fmt_st_done``              556     372.5
-``fmt_st_view_slot``       ``bw_formatter.fmt_st_view_slot``         197.1    ``bw_slice_table.fmt_st_view_slot``         556     358.9
-``fmt_us_idle``            ``bw_formatter.fmt_us_idle``              225.9    ``bw_uplink_sched.fmt_us_idle``             556     330.1
-``fmt_us_tdata``           ``bw_formatter.fmt_us_tdata``             211.1    ``bw_uplink_sched.fmt_us_tdata``            556     344.9
-``fmt_us_tlast``           ``bw_formatter.fmt_us_tlast``             163.4    ``bw_uplink_sched.fmt_us_tlast``            556     392.6
-``fmt_us_tvalid``          ``bw_formatter.fmt_us_tvalid``            182.6    ``bw_uplink_sched.fmt_us_tvalid``           556     373.4
+``fmt_bm_req_valid``       ``bw_formatter.fmt_bm_req_valid``         176.8    ``bw_buffer_mgr.fmt_bm_req_valid``          556     379.2
+``fmt_bm_req``             ``bw_formatter.fmt_bm_req``               215.0    ``bw_buffer_mgr.fmt_bm_req``                556     341.0
+``fmt_mon_trunc_valid``    ``bw_formatter.fmt_mon_trunc_valid``      159.6    ``bw_monitor.fmt_mon_trunc_valid``          556     396.4
+``fmt_mon_trunc``          ``bw_formatter.fmt_mon_trunc``            189.0    ``bw_monitor.fmt_mon_trunc``                556     367.0
+``fmt_st_done_valid``      ``bw_formatter.fmt_st_done_valid``        153.5    ``bw_slice_table.fmt_st_done_valid``        556     402.5
+``fmt_st_done``            ``bw_formatter.fmt_st_done``              202.5    ``bw_slice_table.fmt_st_done``              556     353.5
+``fmt_st_view_slot``       ``bw_formatter.fmt_st_view_slot``         206.5    ``bw_slice_table.fmt_st_view_slot``         556     349.5
+``fmt_us_idle``            ``bw_formatter.fmt_us_idle``              259.9    ``bw_uplink_sched.fmt_us_idle``             556     296.1
+``fmt_us_tdata``           ``bw_formatter.fmt_us_tdata``             219.7    ``bw_uplink_sched.fmt_us_tdata``            556     336.3
+``fmt_us_tlast``           ``bw_formatter.fmt_us_tlast``             165.8    ``bw_uplink_sched.fmt_us_tlast``            556     390.2
+``fmt_us_tvalid``          ``bw_formatter.fmt_us_tvalid``            247.2    ``bw_uplink_sched.fmt_us_tvalid``           556     308.8
 ``mon_cfg_rsp_valid``      ``bw_monitor.mon_cfg_rsp_valid``          147.1    ``bw_config.mon_cfg_rsp_valid``             834     686.9
 ``mon_cfg_rsp``            ``bw_monitor.mon_cfg_rsp``                234.3    ``bw_config.mon_cfg_rsp``                   834     599.7
 ``pa_bm_page_take``        ``bw_page_assembly.pa_bm_page_take``      708.8    ``bw_buffer_mgr.pa_bm_page_take``           834     125.2
@@ -600,12 +600,12 @@ Signal                     Driver                                    Arrival  Re
 ``st_wm_run_start``        ``bw_slice_table.st_wm_run_start``        747.5    ``bw_link_rx.st_rx_run_start``              834     86.5
 ``st_wm_run_start``        ``bw_slice_table.st_wm_run_start``        747.5    ``bw_watermark.st_wm_run_start``            834     86.5
 ``st_wm_running``          ``bw_slice_table.st_wm_running``          256.6    ``bw_watermark.st_wm_running``              834     577.4
-``tbase_local_time``       ``bw_timebase.tbase_local_time``          283.3    ``bw_link_rx.tbase_rx_local_time``          834     550.7
-``tbase_local_time``       ``bw_timebase.tbase_local_time``          283.3    ``bw_slice_table.tbase_st_local_time``      834     550.7
-``tbase_local_time``       ``bw_timebase.tbase_local_time``          283.3    ``bw_trigger_matcher.tbase_local_time``     834     550.7
-``tbase_tick``             ``bw_timebase.tbase_tick``                224.1    ``bw_monitor.tbase_mon_tick``               834     609.9
-``tbase_trig_negative``    ``bw_timebase.tbase_trig_negative``       127.5    ``bw_trigger_matcher.tbase_trig_negative``  556     428.5
-``tbase_trig_time``        ``bw_timebase.tbase_trig_time``           130.9    ``bw_trigger_matcher.tbase_trig_time``      556     425.1
+``tbase_local_time``       ``bw_timebase.tbase_local_time``          192.4    ``bw_link_rx.tbase_rx_local_time``          834     641.6
+``tbase_local_time``       ``bw_timebase.tbase_local_time``          192.4    ``bw_slice_table.tbase_st_local_time``      834     641.6
+``tbase_local_time``       ``bw_timebase.tbase_local_time``          192.4    ``bw_trigger_matcher.tbase_local_time``     834     641.6
+``tbase_tick``             ``bw_timebase.tbase_tick``                243.6    ``bw_monitor.tbase_mon_tick``               834     590.4
+``tbase_trig_negative``    ``bw_timebase.tbase_trig_negative``       132.9    ``bw_trigger_matcher.tbase_trig_negative``  556     423.1
+``tbase_trig_time``        ``bw_timebase.tbase_trig_time``           139.1    ``bw_trigger_matcher.tbase_trig_time``      556     416.9
 ``tbase_trig_valid``       ``bw_timebase.tbase_trig_valid``          131.9    ``bw_trigger_matcher.tbase_trig_valid``     556     424.1
 ``trig_mon_events``        ``bw_trigger_matcher.trig_mon_events``    992.5    ``bw_monitor.trig_mon_events``              1278    285.5
 ``trig_st_ev_valid``       ``bw_trigger_matcher.trig_st_ev_valid``   196.6    ``bw_slice_table.trig_st_ev_valid``         556     359.4
@@ -710,15 +710,15 @@ Unit                    Cells after synthesis  Cells after layout  Cell area (um
 ======================  =====================  ==================  ===============  ===========  ========  =======  ========  =======  ===  ===========  ==============  ===================  ========  ======  ===========
 ``bw_admission``        1,027                  1,670               196.6            65.0%        375.6     52.3     302.0     31.5     0    638.8        788.7           475.4                passes    proved  passes
 ``bw_apb_bridge``       569                    867                 107.5            62.7%        701.1     40.1     774.7     24.1     0    80.1         795.6           755.9                passes    proved  passes
-``bw_buffer_mgr``       71,173                 199,670             236,117.2        36.3%        97.5      32.4     90.4      20.1     0    681.9        691.6           456.7                passes    proved  passes
+``bw_buffer_mgr``       72,092                 200,564             236,230.6        36.4%        99.9      46.3     86.7      21.1     0    680.8        706.1           465.0                passes    proved  passes
 ``bw_config``           3,733                  4,973               655.7            57.4%        166.0     42.0     200.1     34.4     0    671.8        794.0           464.5                passes    proved  passes
-``bw_formatter``        40,398                 46,195              6,624.9          53.7%        170.5     52.6     201.2     28.3     0    667.5        781.3           462.4                passes    proved  passes
+``bw_formatter``        40,602                 46,994              6,828.8          54.0%        88.0      49.5     176.1     28.8     0    666.6        769.6           455.0                passes    proved  passes
 ``bw_hit_router``       38,127                 46,781              6,382.4          55.5%        130.3     34.2     20.7      24.5     0    671.6        788.4           465.8                passes    proved  passes
 ``bw_link_rx``          8,948                  10,563              1,684.5          53.7%        395.4     45.0     341.9     23.4     0    640.4        785.3           476.3                passes    proved  passes
 ``bw_monitor``          36,142                 45,852              7,103.9          55.4%        148.2     14.9     41.8      28.2     0    673.8        779.4           455.7                passes    proved  passes
 ``bw_page_assembly``    93,676                 111,054             15,692.1         54.7%        117.7     72.1     198.3     33.5     0    668.8        803.6           476.0                passes    proved  passes
 ``bw_slice_table``      64,720                 79,597              11,079.9         55.5%        23.8      49.1     145.4     26.0     0    675.3        782.6           463.4                passes    proved  passes
-``bw_timebase``         975                    1,355               169.5            59.7%        102.6     43.5     240.4     31.2     0    616.7        794.8           491.1                passes    proved  passes
+``bw_timebase``         910                    1,280               158.8            60.1%        255.8     43.9     405.2     33.0     0    620.0        795.1           489.5                passes    proved  passes
 ``bw_trigger_matcher``  16,601                 19,230              2,778.6          54.1%        105.5     22.0     179.6     29.5     0    672.0        780.7           457.8                passes    proved  passes
 ``bw_uplink_sched``     1,869                  2,510               317.9            58.7%        39.3      44.9     76.7      27.6     0    646.1        786.7           471.1                passes    proved  passes
 ``bw_watermark``        44,826                 52,993              7,628.6          54.0%        47.5      42.9     28.5      22.5     0    670.4        773.9           457.0                passes    proved  passes
@@ -727,54 +727,58 @@ Unit                    Cells after synthesis  Cells after layout  Cell area (um
 .. end generated results table
 
 The table comes from two runs. The rows of admission control, the
-buffer manager, the configuration unit, the router, the link receiver and
-the slice table were generated from layouts of this release's RTL, one
-``make pnr UNIT=<unit>`` each. In this release the link receiver's buffer
-moved into a register file of 128 entries, the configuration unit's
-validation counts that buffer as 8 pages, the RTL and constraints of
-admission control, the router and the slice table gained the ports of the
-HOLD close gate and of the armed HOLD heads, the slice table gained port
-copies of four flops, and the buffer manager's used page count and its
-placement of the ECC event flops changed. The other eight rows come from
-the earlier ``make pnr`` over all 14 units, and the RTL and constraints of
-those units have not changed since.
+buffer manager, the configuration unit, the formatter lane, the router, the
+link receiver, the slice table and the time base were generated from
+layouts of this release's RTL, one ``make pnr UNIT=<unit>`` each. In this
+release the link receiver's buffer moved into a register file of 128
+entries, the configuration unit's validation counts that buffer as 8
+pages, the RTL and constraints of admission control, the router and the
+slice table gained the ports of the HOLD close gate and of the armed HOLD
+heads, the slice table gained port copies of four flops, the buffer
+manager's used page count, release queue head and placement of the ECC
+event flops changed, the formatter lane's job pop, page output and read
+pick were restructured for timing, and the time base registers the timing
+message before its arithmetic. The other six rows come from the earlier
+``make pnr`` over all 14 units, and the RTL and constraints of those units
+have not changed since.
 
 Every unit of ``PNR_UNITS`` routed every net with no DRC violation, met
 setup and hold at both corners, was proved equal to its RTL, and passed the
 reset check (``make pnr``). The own trees of the units take 80.1 ps (APB
-bridge) to 673.8 ps (monitor) at WC after clock tree synthesis. After
-routing, the flops sit between 691.6 ps (buffer manager) and 803.6 ps (page
-assembly) at WC, so the top must balance the units to within that spread
-or the budgets move with it. The small units fill more of their core than
-the 50% asked for, because the tap cells and the port buffers are a larger
-share of a small die.
+bridge) to 680.8 ps (buffer manager) at WC after clock tree synthesis.
+After routing, the flops sit between 706.1 ps (buffer manager) and 803.6 ps
+(page assembly) at WC, so the top must balance the units to within that
+spread or the budgets move with it. The small units fill more of their core
+than the 50% asked for, because the tap cells and the port buffers are a
+larger share of a small die.
 
-The budget check between units was last run over the six units laid out
-in this release (the link receiver, the configuration unit, admission
-control, the router, the slice table and the buffer manager), with
-``UNIT`` naming them as in ``make pnr``. It checked the 173 signals that
-one of the six drives or receives. The rows driven by the six come from
-their new layouts. The rows driven by other units failed in that run for
+The budget check between units was run over the six units first laid out in
+this release (the link receiver, the configuration unit, admission control,
+the router, the slice table and the buffer manager), with ``UNIT`` naming
+them as in ``make pnr``, and again with each later layout of the formatter
+lane, the time base and the buffer manager. It checked the 173 signals that
+one of these units drives or receives. The rows driven by them come from
+their latest layouts. The rows driven by other units failed in those runs for
 want of a valid arrival, and the table keeps their arrivals from the
 earlier run over all 14 units, whose RTL has not changed since. With those
 rows, 11 signals are below the wire allowance, 13 failures because
-``us_fmt_start_valid`` also reaches the slice table as
-``us_st_start_lane`` and ``st_wm_run_start`` reaches both the receivers
-and the tracker. No signal arrives after its budget. Most of them pass
-through a unit from one of its inputs to an output in the same cycle, so
-the arrival includes the input budget, which the third-of-a-cycle register
-class made 139 ps later. For the signals that also failed with earlier
-layouts, the path and the side that forms it were traced on those layouts,
-and no class fits both the driver's arrival with the wire allowance and the
-receiver's own path from the port, so each needs an RTL change (a flop on
-one side of the port). The path of ``st_adm_drainable`` was not traced.
-The slice table's ports that leave flops with logic of their own inside
-the unit (``st_rtr_next_mask``, ``st_us_rec_valid`` and the slot field of
-``st_us_rec``) have kept copies of those flops that drive only the port,
-and ``st_trig_ev_ready`` has its own copy of the early dispatch decision.
-``st_trig_start``, ``st_wm_oldest_valid`` and ``st_wm_run_start`` are formed
-by logic and move by 40 to 70 ps from one layout to the next, so they met
-the allowance in one layout of this release and missed it in the last.
+``us_fmt_start_valid`` also reaches the slice table as ``us_st_start_lane``
+and ``st_wm_run_start`` reaches both the receivers and the tracker. No
+signal arrives after its budget. Most of them pass through a unit from one
+of its inputs to an output in the same cycle, so the arrival includes the
+input budget, which the third-of-a-cycle register class made 139 ps later.
+For the signals that also failed with earlier layouts, the path and the
+side that forms it were traced on those layouts, and no class fits both the
+driver's arrival with the wire allowance and the receiver's own path from
+the port, so each needs an RTL change (a flop on one side of the port). The
+path of ``st_adm_drainable`` was not traced. The slice table's ports that
+leave flops with logic of their own inside the unit (``st_rtr_next_mask``,
+``st_us_rec_valid`` and the slot field of ``st_us_rec``) have kept copies
+of those flops that drive only the port, and ``st_trig_ev_ready`` has its
+own copy of the early dispatch decision. ``st_trig_start``,
+``st_wm_oldest_valid`` and ``st_wm_run_start`` are formed by logic and move
+by 40 to 70 ps from one layout to the next, so they met the allowance in
+one layout of this release and missed it in the last.
 
 .. list-table:: Signals below the wire allowance (``make pnr``, ps at WC)
    :header-rows: 1
@@ -783,7 +787,7 @@ the allowance in one layout of this release and missed it in the last.
      - Arrival / budget
      - Formed by
    * - ``bm_pa_page_valid``
-     - 500.1 / 556
+     - 418.4 / 556
      - ``u_free.head_valid_q`` across the buffer manager's die, into page
        assembly's take logic
    * - ``pa_bm_page_take``
@@ -856,7 +860,8 @@ synthesis had put them at 800 ps, and at 448.9 ps at BC. The last hold
 repair found 303 failing ends and added 1,537 hold buffers. Later layouts
 added the logic class on five outputs, which changes only their output
 delays. The final layout below is of this release's RTL, in which a chain's
-last page and its descriptor arrive as one write.
+last page and its descriptor arrive as one write and the used page count
+is formed before its late selects.
 
 .. list-table:: Buffer manager, final layout (``make pnr UNIT=bw_buffer_mgr``)
    :header-rows: 1
@@ -864,25 +869,25 @@ last page and its descriptor arrive as one write.
    * - Figure
      - Result
    * - Cells
-     - 70,765 after synthesis, 200,332 after layout
+     - 72,092 after synthesis, 200,564 after layout
    * - Cell area
-     - 236,230.8 um², 36.4% of the core (macros included)
+     - 236,230.6 um², 36.4% of the core (macros included)
    * - Worst setup slack
-     - 131.6 ps at WC, 56.5 ps at BC
+     - 99.9 ps at WC, 86.7 ps at BC
    * - Worst hold slack
-     - 56.4 ps at WC, 16.5 ps at BC
+     - 46.3 ps at WC, 21.1 ps at BC
    * - Routing
-     - 137,066 signal nets routed, none unrouted, no DRC violation in
+     - 137,390 signal nets routed, none unrouted, no DRC violation in
        either of the router's reports
    * - Ports
      - Every port has a timed maximum and minimum path
    * - Own clock tree
-     - 659.8 ps at WC after clock tree synthesis, so the top's tree ahead of
-       the unit takes 140.2 ps
+     - 680.8 ps at WC after clock tree synthesis, so the top's tree ahead of
+       the unit takes 119.2 ps
    * - Routed tree
-     - Flops at 709.1 ps at WC and 474.0 ps at BC, where ``clk_top`` and
-       ``clk_top_hold`` are placed. The last hold repair found 88 failing
-       ends and added 217 hold buffers.
+     - Flops at 706.1 ps at WC and 465.0 ps at BC, where ``clk_top`` and
+       ``clk_top_hold`` are placed. The last hold repair found 25 failing
+       ends and added 811 hold buffers.
    * - Equivalence proof
      - Proved
    * - Reset check
@@ -897,7 +902,7 @@ last page and its descriptor arrive as one write.
      - Result
    * - ``tb_gls_stream``
      - Passes on the netlist of this release's RTL. 10 records and 1,191
-       hits match the model, in 43 s of run time.
+       hits match the model, in 106 s of run time.
    * - ``tb_gls_reset``
      - Passes. Every control output is known from the release of reset on,
        and the identity read returns its value.

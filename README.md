@@ -190,25 +190,26 @@ because synthesis relaxes the whole clock when one path misses by far.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cells (flops) | none | 741,593 (177,702) and 24 register files | `make synth` |
-| Cell area | none | 336,238 um² | `make synth` |
-| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -97.7 ps (missed) | `make synth` |
-| Total negative setup slack, netlist | 0 ps | -2,363.1 ps | `make synth` |
-| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +58 ps | `make synth` |
+| Cells (flops) | none | 742,984 (179,858) and 24 register files | `make synth` |
+| Cell area | none | 337,070 um² | `make synth` |
+| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -26.4 ps (missed) | `make synth` |
+| Total negative setup slack, netlist | 0 ps | -43.6 ps | `make synth` |
+| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +41 ps | `make synth` |
 | Failing path groups, netlist | 0 | 2 | `make synth` |
-| Path groups within 50 ps of the clock, netlist, failing ones included | 0 | 11 | `make synth` |
+| Path groups within 50 ps of the clock, netlist, failing ones included | 0 | 8 | `make synth` |
 
 The summary of `make synth` lists every path group within 50 ps of the
-clock by unit, failing or not. On this release's RTL the netlist misses
-the clock in two groups of formatter lane 2's walk, whose RTL did not
-change: the block queue's head (-97.7 ps, 16 levels) and the block valid
-flag (-34.8 ps, 15 levels). Two runs on the same RTL give the same
-figures, but a small change anywhere moves paths in untouched units by tens
-of ps. The synthesis runs of this release's RTL as it grew missed by
-14.5 ps (the buffer manager's used page count, then mended in the RTL),
-53.0 ps (the configuration unit's validation steps) and 97.7 ps (above),
-each in a different unit, and a run at the higher effort setting
-missed by 199.3 ps. The layout estimate met the clock in every run.
+clock by unit, failing or not. On this release's RTL the netlist misses the
+clock in two groups, both full-adder ripples that synthesis chose for area:
+the buffer manager's used page count (-26.4 ps, 26 levels) and the
+monitor's counter increments (-6.9 ps, 34 levels). The other six groups
+within 50 ps lie in the router's window (+2.9 and +6.3 ps) and target
+(+26.8 ps) and in the watermark tracker's depth and end stages (from +31.1
+to +39.7 ps). Two runs on the same RTL give the same figures, but
+synthesis trades spare time for area against its layout estimate, not
+against these unbuffered slacks, so a small change anywhere moves paths in
+untouched units by 100 ps or more. The formatter lanes (worst
+register path +197 ps) and the time base (+133 ps) are out of that range.
 
 ### Layout of units
 
@@ -224,16 +225,16 @@ RTL. `doc/signoff.rst` gives the flow, the port budgets and what was not
 run.
 
 The rows of the link receiver, the configuration unit, admission control,
-the router, the slice table and the buffer manager come from layouts of
-this release's RTL (`make pnr UNIT=<unit>`), in which their RTL or
-constraints changed. The other eight rows come from the earlier `make pnr`
-over all 14 units, and the RTL and constraints of those units have not
-changed since. The link receiver holds one register-file macro, placed by
+the router, the slice table, the buffer manager, the formatter lane and the
+time base come from layouts of this release's RTL (`make pnr UNIT=<unit>`),
+in which their RTL or constraints changed. The other six rows come from the
+earlier `make pnr` over all 14 units, and the RTL and constraints of those
+units have not changed since. The link receiver holds one register-file macro, placed by
 `syn/bw_link_rx_macros.tcl`.
 
 | Unit | Cells after layout | Cell area (um²) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Equivalence |
 |---|---|---|---|---|---|---|---|
-| `bw_timebase` | 1,355 | 169.5 | 59.7% | 102.6 / 240.4 | 43.5 / 31.2 | 0 | proved |
+| `bw_timebase` | 1,280 | 158.8 | 60.1% | 255.8 / 405.2 | 43.9 / 33.0 | 0 | proved |
 | `bw_apb_bridge` | 867 | 107.5 | 62.7% | 701.1 / 774.7 | 40.1 / 24.1 | 0 | proved |
 | `bw_admission` | 1,670 | 196.6 | 65.0% | 375.6 / 302.0 | 52.3 / 31.5 | 0 | proved |
 | `bw_trigger_matcher` | 19,230 | 2,778.6 | 54.1% | 105.5 / 179.6 | 22.0 / 29.5 | 0 | proved |
@@ -243,10 +244,10 @@ changed since. The link receiver holds one register-file macro, placed by
 | `bw_uplink_sched` | 2,510 | 317.9 | 58.7% | 39.3 / 76.7 | 44.9 / 27.6 | 0 | proved |
 | `bw_link_rx` | 10,563 | 1,684.5 | 53.7% | 395.4 / 341.9 | 45.0 / 23.4 | 0 | proved |
 | `bw_watermark` | 52,993 | 7,628.6 | 54.0% | 47.5 / 28.5 | 42.9 / 22.5 | 0 | proved |
-| `bw_formatter` | 46,195 | 6,624.9 | 53.7% | 170.5 / 201.2 | 52.6 / 28.3 | 0 | proved |
+| `bw_formatter` | 46,994 | 6,828.8 | 54.0% | 88.0 / 176.1 | 49.5 / 28.8 | 0 | proved |
 | `bw_slice_table` | 79,597 | 11,079.9 | 55.5% | 23.8 / 145.4 | 49.1 / 26.0 | 0 | proved |
 | `bw_hit_router` | 46,781 | 6,382.4 | 55.5% | 130.3 / 20.7 | 34.2 / 24.5 | 0 | proved |
-| `bw_buffer_mgr` | 199,670 | 236,117.2 | 36.3% | 97.5 / 90.4 | 32.4 / 20.1 | 0 | proved |
+| `bw_buffer_mgr` | 200,564 | 236,230.6 | 36.4% | 99.9 / 86.7 | 46.3 / 21.1 | 0 | proved |
 
 Every net of these units is routed. `make gls` runs the synthesized
 netlist of the whole top in the simulator. On the netlist of this
@@ -273,7 +274,8 @@ from the buffer manager's lines changed by its registered ports, its decode
 stage and its split reset. Where a line was rewritten for timing or for the
 unit reset stage, its row names the new line with the same kind of fault
 (rows 21, 22, 23 and 73 in the receiver, rows 90 to 92 in the release
-engine, and the reset rows 34, 37, 38, 46, 63 and 67). A row leaves the
+engine, row 52 in the formatter lane's read pick, row 84 in the buffer
+manager's used page count, and the reset rows 34, 37, 38, 46, 63 and 67). A row leaves the
 table only when its line is gone from the RTL (rows 2, 3, 4, 13, 32, 47 and
 60, row 60 when the tracker's silence term was rewritten for the age rule
 and row 47 when admission stopped masking the hold), and rows whose line
@@ -336,16 +338,15 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
 ## Known issues
 
 - `make synth` misses the clock on the netlist of this release's RTL by
-  97.7 ps in two groups of a formatter lane whose RTL did not change, after
-  two attempts (an RTL mend of the buffer manager's used page count, which
-  missed first, and a run at the higher effort setting). The layout
-  estimate meets the clock, and every unit's own layout meets it, but the
-  whole netlist has not met it on this RTL (see Synthesis).
+  26.4 ps in the buffer manager's used page count and by 6.9 ps in the
+  monitor's counter increments, both ripple adders that synthesis chose
+  because its layout estimate, which meets the clock, left time for them.
+  Every unit's own layout meets the clock, but the whole netlist has not
+  met it on this RTL (see Synthesis).
 - Each unit is laid out against its own port budgets, and the block has not
-  been laid out or timed as one. The budget check over the six units laid
-  out on this release's RTL, with the earlier arrivals of the other eight,
-  found 11 signals, 13 failures, whose driver's
-  routed arrival leaves less than the 167 ps wire allowance before the
+  been laid out or timed as one. The budget check over the eight units laid
+  out on this release's RTL, with the earlier arrivals of the other six,
+  found 11 signals, 13 failures, whose driver's routed arrival leaves less than the 167 ps wire allowance before the
   receiver's budget (`make pnr`). No signal arrives after its budget. Most
   of them pass through a unit in the same cycle, such as the scheduler's
   lane pick between the slice table and the formatter lanes and the slice
