@@ -1043,8 +1043,12 @@ HOLD
    window-depth close, is far shorter than 64 cycles. The rule sets no
    overload and counts nothing in OVERLOAD_ENTRIES.
 
-   Held this way, a waiting link loses no hit, however long the window
-   takes to catch up. While its items do not wait, the router's arbiter
+   Held this way, a waiting link loses no hit to a full receiver, however
+   long the window takes to catch up. Its hits still follow Hit outcomes
+   once they reach the window: the close gate keeps a slice open for them
+   only while the receiver holds more than 12 entries, so the last few hits
+   of a held link can be stale after a window-depth close within the
+   allowance given there. While its items do not wait, the router's arbiter
    serves the link at least once in every 12 cycles in which it can grant
    (see Watermark timing). That is 1.25 items a tick against the one word a
    tick that a front end averages, so when the link starts to wait its
