@@ -58,7 +58,8 @@ These work in this release and are covered by the tests named in
   window, one slide request stands for up to eight window-depth closes, so
   the window catches up by one close every 4 cycles, 4.6 on average. Closes
   are spaced 22 grant cycles apart while a head does not wait and none waits
-  that far, or while waiting items are being dropped. Under HOLD no slice
+  that far, and 64 while waiting items are being dropped, so the drops take
+  each waiting link's items faster than its front end can send them. Under HOLD no slice
   closes by window depth while the head of a live link whose receiver holds
   more than 12 entries lies in it, so the hits that a catch-up left in the
   receivers are placed before a sparse link's idles can push the window on
@@ -114,13 +115,18 @@ These work in this release and are covered by the tests named in
   when hold falls. Under HOLD a link whose items wait beyond the window,
   dead or live, is also held on its own, without overload, once it has
   waited 64 cycles in a row or as soon as its receiver holds more than 12
-  entries, and so is a link whose waiting head lies in the slices of an
-  armed commit to HOLD. A stave that comes back from a long silence, or
+  entries, and so is every waiting link while a commit to HOLD is armed.
+  A stave that comes back from a long silence, or
   whose time a TIME message moves thousands of ticks ahead, therefore loses
   no hit however long the window takes to catch up
   (`tb_top_hold_silence_catchup`, `tb_top_hold_jump_catchup`,
   `tb_top_hold_worst_burst`, `tb_top_hold_dead_resume_xoff`,
-  `tb_top_hold_truncate_epoch_catchup`).
+  `tb_top_hold_truncate_epoch_catchup`). Under TRUNCATE a waiting link
+  that is not held and whose receiver holds more than 96 entries sets
+  overload, so its waiting hits are dropped and their slices truncated
+  whole before the receiver fills (`tb_top_truncate_long_jump_one_slice`,
+  `tb_top_truncate_long_jump_busy`). Heads that lie in the slices of an
+  armed commit to HOLD are never dropped.
 - Triggered mode: a 64-entry trigger queue against a trigger horizon, event
   windows that straddle slice and epoch boundaries, clipping, and a hit
   copied into every event whose window holds it. Triggered slices are held
@@ -192,25 +198,26 @@ because synthesis relaxes the whole clock when one path misses by far.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cells (flops) | none | 741,593 (177,702) and 24 register files | `make synth` |
-| Cell area | none | 336,238 um² | `make synth` |
-| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -97.7 ps (missed) | `make synth` |
-| Total negative setup slack, netlist | 0 ps | -2,363.1 ps | `make synth` |
-| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +58 ps | `make synth` |
+| Cells (flops) | none | 742,984 (179,858) and 24 register files | `make synth` |
+| Cell area | none | 337,070 um² | `make synth` |
+| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -26.4 ps (missed) | `make synth` |
+| Total negative setup slack, netlist | 0 ps | -43.6 ps | `make synth` |
+| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +41 ps | `make synth` |
 | Failing path groups, netlist | 0 | 2 | `make synth` |
-| Path groups within 50 ps of the clock, netlist, failing ones included | 0 | 11 | `make synth` |
+| Path groups within 50 ps of the clock, netlist, failing ones included | 0 | 8 | `make synth` |
 
 The summary of `make synth` lists every path group within 50 ps of the
-clock by unit, failing or not. On this release's RTL the netlist misses
-the clock in two groups of formatter lane 2's walk, whose RTL did not
-change: the block queue's head (-97.7 ps, 16 levels) and the block valid
-flag (-34.8 ps, 15 levels). Two runs on the same RTL give the same
-figures, but a small change anywhere moves paths in untouched units by tens
-of ps. The synthesis runs of this release's RTL as it grew missed by
-14.5 ps (the buffer manager's used page count, then mended in the RTL),
-53.0 ps (the configuration unit's validation steps) and 97.7 ps (above),
-each in a different unit, and a run at the higher effort setting
-missed by 199.3 ps. The layout estimate met the clock in every run.
+clock by unit, failing or not. On this release's RTL the netlist misses the
+clock in two groups, both full-adder ripples that synthesis chose for area:
+the buffer manager's used page count (-26.4 ps, 26 levels) and the
+monitor's counter increments (-6.9 ps, 34 levels). The other six groups
+within 50 ps lie in the router's window (+2.9 and +6.3 ps) and target
+(+26.8 ps) and in the watermark tracker's depth and end stages (from +31.1
+to +39.7 ps). Two runs on the same RTL give the same figures, but
+synthesis trades spare time for area against its layout estimate, not
+against these unbuffered slacks, so a small change anywhere moves paths in
+untouched units by 100 ps or more. The formatter lanes (worst
+register path +197 ps) and the time base (+133 ps) are out of that range.
 
 ### Layout of units
 
@@ -226,16 +233,17 @@ RTL. `doc/signoff.rst` gives the flow, the port budgets and what was not
 run.
 
 The rows of the link receiver, the configuration unit, admission control,
-the router, the slice table, the buffer manager and the watermark tracker
-come from layouts of this release's RTL (`make pnr UNIT=<unit>`), in which
-their RTL or constraints changed. The other seven rows come from the
-earlier `make pnr` over all 14 units, and the RTL and constraints of those
-units have not changed since. The link receiver holds one register-file
-macro, placed by `syn/bw_link_rx_macros.tcl`.
+the router, the slice table, the buffer manager, the formatter lane, the
+time base and the watermark tracker come from layouts of this release's RTL
+(`make pnr UNIT=<unit>`), in which their RTL or constraints changed. The
+other five rows come from the earlier `make pnr` over all 14 units, and the
+RTL and constraints of those units have not changed since. The link
+receiver holds one register-file macro, placed by
+`syn/bw_link_rx_macros.tcl`.
 
 | Unit | Cells after layout | Cell area (um²) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Equivalence |
 |---|---|---|---|---|---|---|---|
-| `bw_timebase` | 1,355 | 169.5 | 59.7% | 102.6 / 240.4 | 43.5 / 31.2 | 0 | proved |
+| `bw_timebase` | 1,280 | 158.8 | 60.1% | 255.8 / 405.2 | 43.9 / 33.0 | 0 | proved |
 | `bw_apb_bridge` | 867 | 107.5 | 62.7% | 701.1 / 774.7 | 40.1 / 24.1 | 0 | proved |
 | `bw_admission` | 1,893 | 211.0 | 63.7% | 375.0 / 303.3 | 45.0 / 31.0 | 0 | proved |
 | `bw_trigger_matcher` | 19,230 | 2,778.6 | 54.1% | 105.5 / 179.6 | 22.0 / 29.5 | 0 | proved |
@@ -245,10 +253,10 @@ macro, placed by `syn/bw_link_rx_macros.tcl`.
 | `bw_uplink_sched` | 2,510 | 317.9 | 58.7% | 39.3 / 76.7 | 44.9 / 27.6 | 0 | proved |
 | `bw_link_rx` | 10,563 | 1,684.5 | 53.7% | 395.4 / 341.9 | 45.0 / 23.4 | 0 | proved |
 | `bw_watermark` | 53,385 | 7,693.0 | 54.0% | 44.7 / 30.4 | 41.8 / 25.6 | 0 | proved |
-| `bw_formatter` | 46,195 | 6,624.9 | 53.7% | 170.5 / 201.2 | 52.6 / 28.3 | 0 | proved |
+| `bw_formatter` | 46,994 | 6,828.8 | 54.0% | 88.0 / 176.1 | 49.5 / 28.8 | 0 | proved |
 | `bw_slice_table` | 79,597 | 11,079.9 | 55.5% | 23.8 / 145.4 | 49.1 / 26.0 | 0 | proved |
 | `bw_hit_router` | 46,820 | 6,389.8 | 55.4% | 114.9 / 25.3 | 38.0 / 26.3 | 0 | proved |
-| `bw_buffer_mgr` | 199,670 | 236,117.2 | 36.3% | 97.5 / 90.4 | 32.4 / 20.1 | 0 | proved |
+| `bw_buffer_mgr` | 200,564 | 236,230.6 | 36.4% | 99.9 / 86.7 | 46.3 / 21.1 | 0 | proved |
 
 Every net of these units is routed. `make gls` runs the synthesized
 netlist of the whole top in the simulator. On the netlist of this
@@ -275,7 +283,8 @@ from the buffer manager's lines changed by its registered ports, its decode
 stage and its split reset. Where a line was rewritten for timing or for the
 unit reset stage, its row names the new line with the same kind of fault
 (rows 21, 22, 23 and 73 in the receiver, rows 90 to 92 in the release
-engine, and the reset rows 34, 37, 38, 46, 63 and 67). A row leaves the
+engine, row 52 in the formatter lane's read pick, row 84 in the buffer
+manager's used page count, and the reset rows 34, 37, 38, 46, 63 and 67). A row leaves the
 table only when its line is gone from the RTL (rows 2, 3, 4, 13, 32, 47 and
 60, row 60 when the tracker's silence term was rewritten for the age rule
 and row 47 when admission stopped masking the hold), and rows whose line
@@ -338,11 +347,11 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
 ## Known issues
 
 - `make synth` misses the clock on the netlist of this release's RTL by
-  97.7 ps in two groups of a formatter lane whose RTL did not change, after
-  two attempts (an RTL mend of the buffer manager's used page count, which
-  missed first, and a run at the higher effort setting). The layout
-  estimate meets the clock, and every unit's own layout meets it, but the
-  whole netlist has not met it on this RTL (see Synthesis).
+  26.4 ps in the buffer manager's used page count and by 6.9 ps in the
+  monitor's counter increments, both ripple adders that synthesis chose
+  because its layout estimate, which meets the clock, left time for them.
+  Every unit's own layout meets the clock, but the whole netlist has not
+  met it on this RTL (see Synthesis).
 - Each unit is laid out against its own port budgets, and the block has not
   been laid out or timed as one. The budget check over all 14 units, with
   the arrivals of each unit's latest layout, found 11 signals (13 failures)
@@ -357,21 +366,12 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   uncertainty. The smallest setup margin of a unit layout at the slow
   corner is 23.8 ps (slice table) and at the fast corner 25.3 ps (router),
   and the smallest hold margin is 14.9 ps (monitor, slow corner).
-- Under TRUNCATE a link whose items wait beyond the window is neither held
-  nor dropped unless overload is set, so when one open slice must catch up
-  hundreds of empty slices after a TIME message, its receiver overflows and
-  loses whole frames without a truncated slice to show for them
-  (`tb_top_truncate_long_jump_one_slice` at three seeds, listed as known
-  issues). With a window of eight the slot ring sets overload early in the
-  catch-up and the waiting hits are dropped and flagged as the
-  specification says (`tb_top_truncate_long_jump`). The mend the design
-  review gives (row RX-3: drop the waiting items of a link that meets the
-  wait rule and truncate their slices) is not built.
 - The wait rule under an armed commit to HOLD is applied beside the
   newest open slice's policy rather than in its place, as the design
-  review proposed (row RX-2), so that a link whose head lies in an armed
-  TRUNCATE epoch under a HOLD window stays held while nothing would drop
-  its items.
+  review proposed (row RX-2), and to every waiting link while the commit is
+  armed, so that a link whose head lies in an armed TRUNCATE epoch under a
+  HOLD window, or in the TRUNCATE slices ahead of an armed HOLD target,
+  stays held while nothing would drop its items.
 - The close gate can hold a window-depth close back for up to 128 grants of
   a crowded link (about 1,536 cycles), so a catch-up after a hold is
   slower. Its effect on latency was measured only in the `make full-load`
