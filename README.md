@@ -233,28 +233,29 @@ RTL. `doc/signoff.rst` gives the flow, the port budgets and what was not
 run.
 
 The rows of the link receiver, the configuration unit, admission control,
-the router, the slice table, the buffer manager, the formatter lane and the
-time base come from layouts of this release's RTL (`make pnr UNIT=<unit>`),
-in which their RTL or constraints changed. The other six rows come from the
-earlier `make pnr` over all 14 units, and the RTL and constraints of those
-units have not changed since. The link receiver holds one register-file macro, placed by
+the router, the slice table, the buffer manager, the formatter lane, the
+time base and the watermark tracker come from layouts of this release's RTL
+(`make pnr UNIT=<unit>`), in which their RTL or constraints changed. The
+other five rows come from the earlier `make pnr` over all 14 units, and the
+RTL and constraints of those units have not changed since. The link
+receiver holds one register-file macro, placed by
 `syn/bw_link_rx_macros.tcl`.
 
 | Unit | Cells after layout | Cell area (um²) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Equivalence |
 |---|---|---|---|---|---|---|---|
 | `bw_timebase` | 1,280 | 158.8 | 60.1% | 255.8 / 405.2 | 43.9 / 33.0 | 0 | proved |
 | `bw_apb_bridge` | 867 | 107.5 | 62.7% | 701.1 / 774.7 | 40.1 / 24.1 | 0 | proved |
-| `bw_admission` | 1,670 | 196.6 | 65.0% | 375.6 / 302.0 | 52.3 / 31.5 | 0 | proved |
+| `bw_admission` | 1,893 | 211.0 | 63.7% | 375.0 / 303.3 | 45.0 / 31.0 | 0 | proved |
 | `bw_trigger_matcher` | 19,230 | 2,778.6 | 54.1% | 105.5 / 179.6 | 22.0 / 29.5 | 0 | proved |
 | `bw_monitor` | 45,852 | 7,103.9 | 55.4% | 148.2 / 41.8 | 14.9 / 28.2 | 0 | proved |
 | `bw_config` | 4,973 | 655.7 | 57.4% | 166.0 / 200.1 | 42.0 / 34.4 | 0 | proved |
 | `bw_page_assembly` | 111,054 | 15,692.1 | 54.7% | 117.7 / 198.3 | 72.1 / 33.5 | 0 | proved |
 | `bw_uplink_sched` | 2,510 | 317.9 | 58.7% | 39.3 / 76.7 | 44.9 / 27.6 | 0 | proved |
 | `bw_link_rx` | 10,563 | 1,684.5 | 53.7% | 395.4 / 341.9 | 45.0 / 23.4 | 0 | proved |
-| `bw_watermark` | 52,993 | 7,628.6 | 54.0% | 47.5 / 28.5 | 42.9 / 22.5 | 0 | proved |
+| `bw_watermark` | 53,385 | 7,693.0 | 54.0% | 44.7 / 30.4 | 41.8 / 25.6 | 0 | proved |
 | `bw_formatter` | 46,994 | 6,828.8 | 54.0% | 88.0 / 176.1 | 49.5 / 28.8 | 0 | proved |
 | `bw_slice_table` | 79,597 | 11,079.9 | 55.5% | 23.8 / 145.4 | 49.1 / 26.0 | 0 | proved |
-| `bw_hit_router` | 46,781 | 6,382.4 | 55.5% | 130.3 / 20.7 | 34.2 / 24.5 | 0 | proved |
+| `bw_hit_router` | 46,820 | 6,389.8 | 55.4% | 114.9 / 25.3 | 38.0 / 26.3 | 0 | proved |
 | `bw_buffer_mgr` | 200,564 | 236,230.6 | 36.4% | 99.9 / 86.7 | 46.3 / 21.1 | 0 | proved |
 
 Every net of these units is routed. `make gls` runs the synthesized
@@ -352,17 +353,18 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   Every unit's own layout meets the clock, but the whole netlist has not
   met it on this RTL (see Synthesis).
 - Each unit is laid out against its own port budgets, and the block has not
-  been laid out or timed as one. The budget check over the eight units laid
-  out on this release's RTL, with the earlier arrivals of the other six,
-  found 11 signals, 13 failures, whose driver's routed arrival leaves less than the 167 ps wire allowance before the
-  receiver's budget (`make pnr`). No signal arrives after its budget. Most
+  been laid out or timed as one. The budget check over all 14 units, with
+  the arrivals of each unit's latest layout, found 11 signals (13 failures)
+  whose driver's routed arrival leaves less than the 167 ps wire allowance
+  before the receiver's budget (`make pnr`). No signal arrives after its
+  budget. Most
   of them pass through a unit in the same cycle, such as the scheduler's
   lane pick between the slice table and the formatter lanes and the slice
   table's trigger ready, and the page take between the buffer manager and
   page assembly is a loop of one cycle through both units.
   `doc/signoff.rst` lists each. The unit constraints have no clock
   uncertainty. The smallest setup margin of a unit layout at the slow
-  corner is 23.8 ps (slice table) and at the fast corner 20.7 ps (router),
+  corner is 23.8 ps (slice table) and at the fast corner 25.3 ps (router),
   and the smallest hold margin is 14.9 ps (monitor, slow corner).
 - The wait rule under an armed commit to HOLD is applied beside the
   newest open slice's policy rather than in its place, as the design
