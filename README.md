@@ -372,6 +372,37 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   armed, so that a link whose head lies in an armed TRUNCATE epoch under a
   HOLD window, or in the TRUNCATE slices ahead of an armed HOLD target,
   stays held while nothing would drop its items.
+- Under TRUNCATE a catch-up that fills a waiting receiver past 96 entries
+  runs in the drop state, where closes are 64 grant cycles apart, so it
+  takes about 68 cycles a slice instead of about 7.5, and every waiting
+  item of that time is dropped (about 300 slices truncated and up to 989
+  hits of one link dropped in `tb_top_truncate_dead_catchup`). The spacing
+  applies even while every waiting head belongs to an armed commit to HOLD
+  and cannot be dropped. With every link sending one item a tick, the drops
+  serve each waiting link at about 1.12 items a tick, 12% above the input
+  rate. Under TRUNCATE no close gate keeps a slice open for the hits a
+  catch-up left in the receivers, so some can be stale by window depth,
+  as the specification allows, so `tb_top_truncate_dead_catchup` requires
+  no stale hit only of the link that dies, and passes that at its three
+  seeds without a guarantee for others.
+- A link is not declared dead while an item it delivered waits for the
+  router's grant, so its death waits as long as that item does: through a
+  catch-up, a commit's target search or an XOFF stall in which the window
+  cannot move. Nothing bounds that wait. The early-dispatch forecast
+  ignores those items, so a record dispatched early can hold its uplink
+  through a whole catch-up (found by reasoning). The reference model
+  counts every idle towards a link's age because it cannot see a full
+  receiver drop idles, except in tests that tell it which ones were
+  dropped, and its check of T5 accepts either value around every death
+  and every close made during hold or overload.
+- Under HOLD a held link loses no hit to a full receiver, but once its
+  receiver holds 12 entries or fewer the close gate lets window-depth closes
+  through, so the last hits of a held link can be stale within the
+  specification's depth-close allowance (156 hits in
+  `tb_top_hold_worst_burst`, 3 to 6 in `tb_top_hold_dead_catchup`).
+- A commit to HOLD whose mask is empty is not treated as armed by the
+  router, so it does not bring in the wait rule of an armed HOLD (found by
+  reasoning, not reached by a test).
 - The close gate can hold a window-depth close back for up to 128 grants of
   a crowded link (about 1,536 cycles), so a catch-up after a hold is
   slower. Its effect on latency was measured only in the `make full-load`
@@ -477,9 +508,7 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
 - The top-level scoreboard cannot tell which frames a receiver dropped, so
   receiver overflow is checked exactly only in the receiver's own testbench.
 - Release 1.0 is not made, because the budget check between units still
-  fails on 11 signals, so `make pnr` does not pass as a whole, `make synth`
-  misses the clock on the netlist, and hits are still lost under TRUNCATE in
-  the case above. Cluster
+  fails on 11 signals, so `make pnr` does not pass as a whole. Cluster
   encoding of slice bodies (record format 4), the first item of the later
   work, is not built.
 - The whole test list has not been run under Verilator on this release's
