@@ -141,7 +141,8 @@ module bw_monitor_links
 
   // Increments, stages 2 and 3
   link_incs_t incs[NumLinks];
-  logic [ChainHitsW-1:0] lane_hits[NumLinks][NumUplinks];
+  logic [PairIncW-1:0] pair_sum[2];
+  logic [NumUplinks-1:0] lane_match[NumLinks];
   link_incs_t incs_s2[NumLinks];
   link_net_t net[NumLinks];
   link_net_t net_s3[NumLinks];
@@ -178,6 +179,11 @@ module bw_monitor_links
 
   assign links_stats_timeout = timeout_s1;
 
+  // Add lane counts in pairs once for all links
+  for (genvar pair = 0; pair < 2; pair++) begin : g_pair_sum
+    assign pair_sum[pair] = PairIncW'(trunc_s1[2*pair].hits) + PairIncW'(trunc_s1[2*pair+1].hits);
+  end
+
   // Sort the events by link
   always_comb begin
     for (int link = 0; link < NumLinks; link++) begin
@@ -204,15 +210,18 @@ module bw_monitor_links
         end
       end
       for (int lane = 0; lane < NumUplinks; lane++) begin
-        lane_hits[link][lane] = '0;
-        if (trunc_valid_s1[lane] && trunc_s1[lane].link == LinkW'(link)) begin
-          lane_hits[link][lane] = trunc_s1[lane].hits;
-        end
+        lane_match[link][lane] = trunc_valid_s1[lane] && trunc_s1[lane].link == LinkW'(link);
       end
 
-      // Add lane counts in pairs
-      incs[link].discarded[0] = PairIncW'(lane_hits[link][0]) + PairIncW'(lane_hits[link][1]);
-      incs[link].discarded[1] = PairIncW'(lane_hits[link][2]) + PairIncW'(lane_hits[link][3]);
+      // Pick the pair's sum or one lane, so the link compare does not feed an adder
+      for (int pair = 0; pair < 2; pair++) begin
+        unique case (lane_match[link][2*pair+:2])
+          2'b11: incs[link].discarded[pair] = pair_sum[pair];
+          2'b01: incs[link].discarded[pair] = PairIncW'(trunc_s1[2*pair].hits);
+          2'b10: incs[link].discarded[pair] = PairIncW'(trunc_s1[2*pair+1].hits);
+          default: incs[link].discarded[pair] = '0;
+        endcase
+      end
     end
   end
 
