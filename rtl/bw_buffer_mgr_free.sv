@@ -91,9 +91,14 @@ module bw_buffer_mgr_free
   page_count_t splice_pages_q;
   logic [DescCodewordW-1:0] splice_desc_q;
 
-  // Occupancy counts
-  page_count_t used_q;
-  page_count_t free_q;
+  // Occupancy counts, each formed with and without the splice
+  logic splice_grant_q;
+  page_count_t used_plain_q;
+  page_count_t used_splice_q;
+  page_count_t used_count;
+  page_count_t free_plain_q;
+  page_count_t free_splice_q;
+  page_count_t free_count;
   page_count_t lost_q;
 
   // Restart of the free pages
@@ -583,7 +588,7 @@ module bw_buffer_mgr_free
 
   // Form the free count for every number of never-used pages pushed, with and without the
   // splice, so the fresh push and the late bank grant only select
-  assign free_base = free_q - page_count_t'(list_pops_q) - abandon_pages_q;
+  assign free_base = free_count - page_count_t'(list_pops_q) - abandon_pages_q;
 
   for (genvar pushed = 0; pushed < 3; pushed++) begin : g_counts
     assign free_taken[pushed]   = free_base - page_count_t'(pushed);
@@ -609,30 +614,44 @@ module bw_buffer_mgr_free
   for (genvar spliced = 0; spliced < 2; spliced++) begin : g_used_spliced
     for (genvar poisoned = 0; poisoned < 2; poisoned++) begin : g_used_poisoned
       for (genvar pushed = 0; pushed < 2 ** PushCountW; pushed++) begin : g_used_pushed
-        assign used_next[spliced][poisoned][pushed] = used_q + page_count_t'(pushed) -
+        assign used_next[spliced][poisoned][pushed] = used_count + page_count_t'(pushed) -
             (spliced ? splice_pages_q : '0) - (poisoned ? page_count_t'(rel_free_pages) : '0);
       end
     end
   end
 
+  // Register both forms and pick by the registered bank grant. The grant arrives late from the
+  // bank arbiters, so it goes straight into a flop and selects in the next cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      used_q <= '0;
-      free_q <= page_count_t'(Pages);
+      splice_grant_q <= 1'b0;
+      used_plain_q <= '0;
+      used_splice_q <= '0;
+      free_plain_q <= page_count_t'(Pages);
+      free_splice_q <= page_count_t'(Pages);
       lost_q <= '0;
     end else if (restart) begin
-      used_q <= '0;
-      free_q <= page_count_t'(Pages);
+      splice_grant_q <= 1'b0;
+      used_plain_q <= '0;
+      used_splice_q <= '0;
+      free_plain_q <= page_count_t'(Pages);
+      free_splice_q <= page_count_t'(Pages);
       lost_q <= '0;
     end else begin
-      used_q <= used_next[bank_free_splice_req_grant][poison_release][push_count];
-      free_q <= bank_free_splice_req_grant ? free_spliced_pick : free_taken_pick;
+      splice_grant_q <= bank_free_splice_req_grant;
+      used_plain_q <= used_next[0][poison_release][push_count];
+      used_splice_q <= used_next[1][poison_release][push_count];
+      free_plain_q <= free_taken_pick;
+      free_splice_q <= free_spliced_pick;
       lost_q <= lost_q + abandon_pages_q + poison_pages;
     end
   end
 
-  assign free_mon_occupancy.used = used_q;
-  assign free_mon_occupancy.free = free_q;
+  assign used_count = splice_grant_q ? used_splice_q : used_plain_q;
+  assign free_count = splice_grant_q ? free_splice_q : free_plain_q;
+
+  assign free_mon_occupancy.used = used_count;
+  assign free_mon_occupancy.free = free_count;
   assign free_mon_occupancy.lost = lost_q;
 
 endmodule
