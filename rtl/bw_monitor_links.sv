@@ -179,9 +179,19 @@ module bw_monitor_links
 
   assign links_stats_timeout = timeout_s1;
 
-  // Add lane counts in pairs once for all links
+  // Add lane counts in pairs once for all links. The upper byte is added for both carries out
+  // of the lower byte, because the sum then fans out to every link.
   for (genvar pair = 0; pair < 2; pair++) begin : g_pair_sum
-    assign pair_sum[pair] = PairIncW'(trunc_s1[2*pair].hits) + PairIncW'(trunc_s1[2*pair+1].hits);
+    logic [8:0] low;
+    logic [PairIncW-9:0] high_plain;
+    logic [PairIncW-9:0] high_carry;
+
+    assign low = 9'(trunc_s1[2*pair].hits[7:0]) + 9'(trunc_s1[2*pair+1].hits[7:0]);
+    assign high_plain = (PairIncW - 8)'(trunc_s1[2*pair].hits[ChainHitsW-1:8]) +
+        (PairIncW - 8)'(trunc_s1[2*pair+1].hits[ChainHitsW-1:8]);
+    assign high_carry = (PairIncW - 8)'(trunc_s1[2*pair].hits[ChainHitsW-1:8]) +
+        (PairIncW - 8)'(trunc_s1[2*pair+1].hits[ChainHitsW-1:8]) + 1'b1;
+    assign pair_sum[pair] = {low[8] ? high_carry : high_plain, low[7:0]};
   end
 
   // Sort the events by link
