@@ -100,12 +100,26 @@ module bw_buffer_mgr
     link_t link;
   } wr_entry_t;
 
+  typedef struct packed {
+    wr_kind_e kind;
+    page_t page;
+    logic [DescCodewordW-1:0] desc;
+    logic [ChainAddrW-1:0] chain_addr;
+    chain_desc_t chain;
+    slot_t slot;
+    link_t link;
+  } wr_head_t;
+
   // Write path
   logic wr_in_valid;
   wr_req_t wr_in;
   logic wr_in_take;
   wr_entry_t wr_entry_in;
-  wr_entry_t wr_head_q;
+  wr_head_t wr_head_q;
+  logic wr_head_loaded_q;
+  logic [RowDataW-1:0] wr_data_in_q;
+  logic [RowDataW-1:0] wr_data_held_q;
+  logic [RowDataW-1:0] wr_head_data;
   logic wr_head_valid_q;
   logic wr_head_page_done_q;
   logic wr_head_chain_done_q;
@@ -257,9 +271,35 @@ module bw_buffer_mgr
 
   always_ff @(posedge clk) begin
     if (wr_in_take && wr_in_valid) begin
-      wr_head_q <= wr_entry_in;
+      wr_head_q <= '{
+        kind: wr_entry_in.kind,
+        page: wr_entry_in.page,
+        desc: wr_entry_in.desc,
+        chain_addr: wr_entry_in.chain_addr,
+        chain: wr_entry_in.chain,
+        slot: wr_entry_in.slot,
+        link: wr_entry_in.link
+      };
     end
   end
+
+  // Keep the head's page data as the last input and the last head, both loaded every cycle, and
+  // pick by a registered load flag. The load depends on the late bank grants, and as an enable it
+  // would reach every data flop.
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
+      wr_head_loaded_q <= 1'b0;
+    end else begin
+      wr_head_loaded_q <= wr_in_take && wr_in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wr_data_in_q <= wr_entry_in.data;
+    wr_data_held_q <= wr_head_data;
+  end
+
+  assign wr_head_data = wr_head_loaded_q ? wr_data_in_q : wr_data_held_q;
 
   // Retire the write path head in order, once each of its RAM parts has been granted. The two
   // parts of a last page may be granted in different cycles, and a part already granted does
@@ -418,7 +458,7 @@ module bw_buffer_mgr
         .access_data_we_s1         (bank_grant[bank][BankClientWrite]),
         .access_desc_we_s1         (access_desc_we_s1),
         .access_row_s1             (access_row_s1),
-        .access_data_s1            (wr_head_q.data),
+        .access_data_s1            (wr_head_data),
         .access_desc_s1            (access_desc_s1),
         .tag_valid_s1              (tag_valid_s1),
         .tag_chase_s1              (tag_chase_s1),

@@ -159,8 +159,11 @@ module bw_buffer_mgr_free
   page_count_t rel_pages;
   logic [UsedLowW+1:0] splice_low;
   logic [UsedLowW+1:0] rel_low;
-  logic [1:0][1:0][2**PushCountW-1:0][UsedLowW+1:0] used_low;
-  logic [1:0][1:0][3:0][UsedHighW-1:0] used_high;
+  page_count_t [1:0] used_source;
+  logic [1:0][1:0][1:0][2**PushCountW-1:0][UsedLowW+1:0] used_low;
+  logic [1:0][1:0][1:0][2**PushCountW-1:0][1:0] used_carry;
+  logic [1:0][1:0][1:0][3:0][UsedHighW-1:0] used_high;
+  page_count_t [1:0][1:0][1:0][2**PushCountW-1:0] used_form;
   page_count_t [1:0][1:0][2**PushCountW-1:0] used_next;
 
   // Route chase results
@@ -616,32 +619,43 @@ module bw_buffer_mgr_free
     end
   end
 
-  // Form the used count for every push count, with and without the splice and a poisoned
-  // release, so the late push count and release valid only select. The count is split at bit
-  // UsedLowW and the upper half is formed for each carry out of the lower one, from -2 to +1,
-  // to avoid a full-width ripple from the count's own flops.
+  // Form the used count from both registered forms, for every push count, with and without the
+  // splice and a poisoned release, so the grant flop, the late push count and the release valid
+  // only select. The count is split at bit UsedLowW and the upper half is formed for each carry
+  // out of the lower one, from -2 to +1, to avoid a full-width ripple from the count's flops.
   assign rel_pages = page_count_t'(rel_free_pages);
   assign splice_low = (UsedLowW + 2)'(splice_pages_q[UsedLowW-1:0]);
   assign rel_low = (UsedLowW + 2)'(rel_pages[UsedLowW-1:0]);
 
-  for (genvar spliced = 0; spliced < 2; spliced++) begin : g_used_spliced
-    for (genvar poisoned = 0; poisoned < 2; poisoned++) begin : g_used_poisoned
-      for (genvar carry = 0; carry < 4; carry++) begin : g_used_carry
-        assign used_high[spliced][poisoned][carry] = used_count[PageCountW-1:UsedLowW] -
-            (spliced ? splice_pages_q[PageCountW-1:UsedLowW] : '0) -
-            (poisoned ? rel_pages[PageCountW-1:UsedLowW] : '0) + UsedHighW'($signed(2'(carry)));
-      end
+  assign used_source[0] = used_plain_q;
+  assign used_source[1] = used_splice_q;
 
-      for (genvar pushed = 0; pushed < 2 ** PushCountW; pushed++) begin : g_used_pushed
-        assign used_low[spliced][poisoned][pushed] = (UsedLowW + 2)'(used_count[UsedLowW-1:0]) +
-            (UsedLowW + 2)'(pushed) - (spliced ? splice_low : '0) - (poisoned ? rel_low : '0);
-        assign used_next[spliced][poisoned][pushed] = {
-          used_high[spliced][poisoned][used_low[spliced][poisoned][pushed][UsedLowW+:2]],
-          used_low[spliced][poisoned][pushed][UsedLowW-1:0]
-        };
+  for (genvar source = 0; source < 2; source++) begin : g_used_source
+    for (genvar spliced = 0; spliced < 2; spliced++) begin : g_used_spliced
+      for (genvar poisoned = 0; poisoned < 2; poisoned++) begin : g_used_poisoned
+        for (genvar carry = 0; carry < 4; carry++) begin : g_used_carry
+          assign used_high[source][spliced][poisoned][carry] =
+              used_source[source][PageCountW-1:UsedLowW] -
+              (spliced ? splice_pages_q[PageCountW-1:UsedLowW] : '0) -
+              (poisoned ? rel_pages[PageCountW-1:UsedLowW] : '0) + UsedHighW'($signed(2'(carry)));
+        end
+
+        for (genvar pushed = 0; pushed < 2 ** PushCountW; pushed++) begin : g_used_pushed
+          assign used_low[source][spliced][poisoned][pushed] =
+              (UsedLowW + 2)'(used_source[source][UsedLowW-1:0]) +
+              (UsedLowW + 2)'(pushed) - (spliced ? splice_low : '0) - (poisoned ? rel_low : '0);
+          assign used_carry[source][spliced][poisoned][pushed] =
+              used_low[source][spliced][poisoned][pushed][UsedLowW+:2];
+          assign used_form[source][spliced][poisoned][pushed] = {
+            used_high[source][spliced][poisoned][used_carry[source][spliced][poisoned][pushed]],
+            used_low[source][spliced][poisoned][pushed][UsedLowW-1:0]
+          };
+        end
       end
     end
   end
+
+  assign used_next = used_form[splice_grant_q];
 
   // Register both forms and pick by the registered bank grant. The grant arrives late from the
   // bank arbiters, so it goes straight into a flop and selects in the next cycle.
