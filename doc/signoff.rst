@@ -308,10 +308,12 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
        page assembly's logic and only selects among next states that the
        ready queue has formed from its own flops (logic). ``rst_n`` comes
        through the reset tree into the root reset stage.
-     - Every output leaves from a flop. ``bm_pa_page``,
+     - Every output but ``bm_mon_occupancy`` leaves from a flop. The page
+       counts of ``bm_mon_occupancy`` are picked between two flops by a
+       third. ``bm_pa_page``,
        ``bm_fmt_req_ready``, ``bm_fmt_rsp``, ``bm_chain_final`` and
-       ``bm_mon_occupancy`` cross the die from their flops and arrive 440 to
-       562 ps after the edge, and each receiver has logic before its flop
+       ``bm_mon_occupancy`` cross the die and arrive 377 to
+       560 ps after the edge, and each receiver has logic before its flop
        (logic). The slice table takes ``bm_chain_final`` in the register
        class, because its layout with the logic class there missed setup. The other
        outputs are in the register class.
@@ -463,25 +465,25 @@ Signal                     Driver                                    Arrival  Re
 ``adm_st_overload``        ``bw_admission.adm_st_overload``          193.1    ``bw_slice_table.adm_st_overload``          556     362.9
 ``apb_cfg_req_valid``      ``bw_apb_bridge.apb_cfg_req_valid``       130.7    ``bw_config.apb_cfg_req_valid``             556     425.3
 ``apb_cfg_req``            ``bw_apb_bridge.apb_cfg_req``             131.9    ``bw_config.apb_cfg_req``                   556     424.1
-``bm_chain_final_valid``   ``bw_buffer_mgr.bm_chain_final_valid``    331.4    ``bw_formatter.bm_fmt_final_valid``         556     224.6
-``bm_chain_final_valid``   ``bw_buffer_mgr.bm_chain_final_valid``    331.4    ``bw_slice_table.bm_chain_final_valid``     556     224.6
-``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          316.2    ``bw_formatter.bm_fmt_final``               834     517.8
-``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          316.2    ``bw_slice_table.bm_chain_final``           556     239.8
+``bm_chain_final_valid``   ``bw_buffer_mgr.bm_chain_final_valid``    306.1    ``bw_formatter.bm_fmt_final_valid``         556     249.9
+``bm_chain_final_valid``   ``bw_buffer_mgr.bm_chain_final_valid``    306.1    ``bw_slice_table.bm_chain_final_valid``     556     249.9
+``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          377.2    ``bw_formatter.bm_fmt_final``               834     456.8
+``bm_chain_final``         ``bw_buffer_mgr.bm_chain_final``          377.2    ``bw_slice_table.bm_chain_final``           556     178.8
 ``bm_fmt_req_ready``       ``bw_buffer_mgr.bm_fmt_req_ready``        405.1    ``bw_formatter.bm_fmt_req_ready``           834     428.9
-``bm_fmt_rsp_valid``       ``bw_buffer_mgr.bm_fmt_rsp_valid``        371.0    ``bw_formatter.bm_fmt_rsp_valid``           556     185.0
-``bm_fmt_rsp``             ``bw_buffer_mgr.bm_fmt_rsp``              475.2    ``bw_formatter.bm_fmt_rsp``                 834     358.8
-``bm_mon_ecc``             ``bw_buffer_mgr.bm_mon_ecc``              176.8    ``bw_monitor.bm_mon_ecc``                   556     379.2
-``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        514.6    ``bw_admission.bm_adm_used``                834     319.4
-``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        514.6    ``bw_config.bm_cfg_occupancy``              834     319.4
-``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        514.6    ``bw_monitor.bm_mon_occupancy``             834     319.4
-``bm_pa_page_valid``       ``bw_buffer_mgr.bm_pa_page_valid``        418.4    ``bw_page_assembly.bm_pa_page_valid``       556     137.6
-``bm_pa_page``             ``bw_buffer_mgr.bm_pa_page``              415.3    ``bw_page_assembly.bm_pa_page``             834     418.7
-``bm_pa_wr_ready``         ``bw_buffer_mgr.bm_pa_wr_ready``          206.3    ``bw_page_assembly.bm_pa_wr_ready``         556     349.7
-``bm_st_flush_slot``       ``bw_buffer_mgr.bm_st_flush_slot``        192.6    ``bw_slice_table.bm_st_flush_slot``         556     363.4
-``bm_st_flush_valid``      ``bw_buffer_mgr.bm_st_flush_valid``       234.4    ``bw_slice_table.bm_st_flush_valid``        556     321.6
-``bm_st_rel_done_slot``    ``bw_buffer_mgr.bm_st_rel_done_slot``     204.1    ``bw_slice_table.bm_st_rel_done_slot``      556     351.9
-``bm_st_rel_done_valid``   ``bw_buffer_mgr.bm_st_rel_done_valid``    276.4    ``bw_slice_table.bm_st_rel_done_valid``     556     279.6
-``bm_st_rel_ready``        ``bw_buffer_mgr.bm_st_rel_ready``         187.0    ``bw_slice_table.bm_st_rel_ready``          556     369.0
+``bm_fmt_rsp_valid``       ``bw_buffer_mgr.bm_fmt_rsp_valid``        315.5    ``bw_formatter.bm_fmt_rsp_valid``           556     240.5
+``bm_fmt_rsp``             ``bw_buffer_mgr.bm_fmt_rsp``              516.9    ``bw_formatter.bm_fmt_rsp``                 834     317.1
+``bm_mon_ecc``             ``bw_buffer_mgr.bm_mon_ecc``              159.7    ``bw_monitor.bm_mon_ecc``                   556     396.3
+``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        559.6    ``bw_admission.bm_adm_used``                834     274.4
+``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        559.6    ``bw_config.bm_cfg_occupancy``              834     274.4
+``bm_occupancy``           ``bw_buffer_mgr.bm_mon_occupancy``        559.6    ``bw_monitor.bm_mon_occupancy``             834     274.4
+``bm_pa_page_valid``       ``bw_buffer_mgr.bm_pa_page_valid``        509.4    ``bw_page_assembly.bm_pa_page_valid``       556     46.6
+``bm_pa_page``             ``bw_buffer_mgr.bm_pa_page``              526.7    ``bw_page_assembly.bm_pa_page``             834     307.3
+``bm_pa_wr_ready``         ``bw_buffer_mgr.bm_pa_wr_ready``          235.1    ``bw_page_assembly.bm_pa_wr_ready``         556     320.9
+``bm_st_flush_slot``       ``bw_buffer_mgr.bm_st_flush_slot``        192.4    ``bw_slice_table.bm_st_flush_slot``         556     363.6
+``bm_st_flush_valid``      ``bw_buffer_mgr.bm_st_flush_valid``       199.1    ``bw_slice_table.bm_st_flush_valid``        556     356.9
+``bm_st_rel_done_slot``    ``bw_buffer_mgr.bm_st_rel_done_slot``     209.9    ``bw_slice_table.bm_st_rel_done_slot``      556     346.1
+``bm_st_rel_done_valid``   ``bw_buffer_mgr.bm_st_rel_done_valid``    256.4    ``bw_slice_table.bm_st_rel_done_valid``     556     299.6
+``bm_st_rel_ready``        ``bw_buffer_mgr.bm_st_rel_ready``         166.4    ``bw_slice_table.bm_st_rel_ready``          556     389.6
 ``cfg_apb_rsp_valid``      ``bw_config.cfg_apb_rsp_valid``           143.9    ``bw_apb_bridge.cfg_apb_rsp_valid``         556     412.1
 ``cfg_apb_rsp``            ``bw_config.cfg_apb_rsp``                 170.9    ``bw_apb_bridge.cfg_apb_rsp``               556     385.1
 ``cfg_bm_restart``         ``bw_config.cfg_bm_restart``              142.9    ``bw_buffer_mgr.cfg_bm_restart``            556     413.1
@@ -512,8 +514,8 @@ Signal                     Driver                                    Arrival  Re
 ``fmt_us_tdata``           ``bw_formatter.fmt_us_tdata``             219.7    ``bw_uplink_sched.fmt_us_tdata``            556     336.3
 ``fmt_us_tlast``           ``bw_formatter.fmt_us_tlast``             165.8    ``bw_uplink_sched.fmt_us_tlast``            556     390.2
 ``fmt_us_tvalid``          ``bw_formatter.fmt_us_tvalid``            247.2    ``bw_uplink_sched.fmt_us_tvalid``           556     308.8
-``mon_cfg_rsp_valid``      ``bw_monitor.mon_cfg_rsp_valid``          147.1    ``bw_config.mon_cfg_rsp_valid``             834     686.9
-``mon_cfg_rsp``            ``bw_monitor.mon_cfg_rsp``                234.3    ``bw_config.mon_cfg_rsp``                   834     599.7
+``mon_cfg_rsp_valid``      ``bw_monitor.mon_cfg_rsp_valid``          141.0    ``bw_config.mon_cfg_rsp_valid``             834     693.0
+``mon_cfg_rsp``            ``bw_monitor.mon_cfg_rsp``                231.4    ``bw_config.mon_cfg_rsp``                   834     602.6
 ``pa_bm_page_take``        ``bw_page_assembly.pa_bm_page_take``      708.8    ``bw_buffer_mgr.pa_bm_page_take``           834     125.2
 ``pa_bm_wr_valid``         ``bw_page_assembly.pa_bm_wr_valid``       255.3    ``bw_buffer_mgr.pa_bm_wr_valid``            556     300.7
 ``pa_bm_wr``               ``bw_page_assembly.pa_bm_wr``             888.3    ``bw_buffer_mgr.pa_bm_wr``                  1278    389.7
@@ -710,12 +712,12 @@ Unit                    Cells after synthesis  Cells after layout  Cell area (um
 ======================  =====================  ==================  ===============  ===========  ========  =======  ========  =======  ===  ===========  ==============  ===================  ========  ======  ===========
 ``bw_admission``        1,027                  1,670               196.6            65.0%        375.6     52.3     302.0     31.5     0    638.8        788.7           475.4                passes    proved  passes
 ``bw_apb_bridge``       569                    867                 107.5            62.7%        701.1     40.1     774.7     24.1     0    80.1         795.6           755.9                passes    proved  passes
-``bw_buffer_mgr``       72,092                 200,564             236,230.6        36.4%        99.9      46.3     86.7      21.1     0    680.8        706.1           465.0                passes    proved  passes
+``bw_buffer_mgr``       72,100                 199,526             236,402.9        36.4%        102.3     64.2     63.9      16.9     0    703.1        700.8           458.2                passes    proved  passes
 ``bw_config``           3,733                  4,973               655.7            57.4%        166.0     42.0     200.1     34.4     0    671.8        794.0           464.5                passes    proved  passes
 ``bw_formatter``        40,602                 46,994              6,828.8          54.0%        88.0      49.5     176.1     28.8     0    666.6        769.6           455.0                passes    proved  passes
 ``bw_hit_router``       38,127                 46,781              6,382.4          55.5%        130.3     34.2     20.7      24.5     0    671.6        788.4           465.8                passes    proved  passes
 ``bw_link_rx``          8,948                  10,563              1,684.5          53.7%        395.4     45.0     341.9     23.4     0    640.4        785.3           476.3                passes    proved  passes
-``bw_monitor``          36,142                 45,852              7,103.9          55.4%        148.2     14.9     41.8      28.2     0    673.8        779.4           455.7                passes    proved  passes
+``bw_monitor``          34,696                 44,529              6,969.8          55.7%        144.6     14.4     43.3      29.7     0    668.5        776.6           460.7                passes    proved  passes
 ``bw_page_assembly``    93,676                 111,054             15,692.1         54.7%        117.7     72.1     198.3     33.5     0    668.8        803.6           476.0                passes    proved  passes
 ``bw_slice_table``      64,720                 79,597              11,079.9         55.5%        23.8      49.1     145.4     26.0     0    675.3        782.6           463.4                passes    proved  passes
 ``bw_timebase``         910                    1,280               158.8            60.1%        255.8     43.9     405.2     33.0     0    620.0        795.1           489.5                passes    proved  passes
@@ -727,25 +729,26 @@ Unit                    Cells after synthesis  Cells after layout  Cell area (um
 .. end generated results table
 
 The table comes from two runs. The rows of admission control, the
-buffer manager, the configuration unit, the formatter lane, the router, the
-link receiver, the slice table and the time base were generated from
+buffer manager, the configuration unit, the formatter lane, the monitor, the
+router, the link receiver, the slice table and the time base were generated from
 layouts of this release's RTL, one ``make pnr UNIT=<unit>`` each. In this
 release the link receiver's buffer moved into a register file of 128
 entries, the configuration unit's validation counts that buffer as 8
 pages, the RTL and constraints of admission control, the router and the
 slice table gained the ports of the HOLD close gate and of the armed HOLD
 heads, the slice table gained port copies of four flops, the buffer
-manager's used page count, release queue head and placement of the ECC
-event flops changed, the formatter lane's job pop, page output and read
+manager's page counts, write path head, release queue head and placement
+of the ECC event flops changed, the monitor's lane pair sums were
+restructured, the formatter lane's job pop, page output and read
 pick were restructured for timing, and the time base registers the timing
-message before its arithmetic. The other six rows come from the earlier
+message before its arithmetic. The other five rows come from the earlier
 ``make pnr`` over all 14 units, and the RTL and constraints of those units
 have not changed since.
 
 Every unit of ``PNR_UNITS`` routed every net with no DRC violation, met
 setup and hold at both corners, was proved equal to its RTL, and passed the
 reset check (``make pnr``). The own trees of the units take 80.1 ps (APB
-bridge) to 680.8 ps (buffer manager) at WC after clock tree synthesis.
+bridge) to 703.1 ps (buffer manager) at WC after clock tree synthesis.
 After routing, the flops sit between 706.1 ps (buffer manager) and 803.6 ps
 (page assembly) at WC, so the top must balance the units to within that
 spread or the budgets move with it. The small units fill more of their core
@@ -860,8 +863,9 @@ synthesis had put them at 800 ps, and at 448.9 ps at BC. The last hold
 repair found 303 failing ends and added 1,537 hold buffers. Later layouts
 added the logic class on five outputs, which changes only their output
 delays. The final layout below is of this release's RTL, in which a chain's
-last page and its descriptor arrive as one write and the used page count
-is formed before its late selects.
+last page and its descriptor arrive as one write, the used and free page
+counts are kept with and without the splice and picked by a registered
+grant, and the write path head keeps its page data without a load enable.
 
 .. list-table:: Buffer manager, final layout (``make pnr UNIT=bw_buffer_mgr``)
    :header-rows: 1
@@ -869,25 +873,25 @@ is formed before its late selects.
    * - Figure
      - Result
    * - Cells
-     - 72,092 after synthesis, 200,564 after layout
+     - 72,100 after synthesis, 199,526 after layout
    * - Cell area
-     - 236,230.6 um², 36.4% of the core (macros included)
+     - 236,402.9 um², 36.4% of the core (macros included)
    * - Worst setup slack
-     - 99.9 ps at WC, 86.7 ps at BC
+     - 102.3 ps at WC, 63.9 ps at BC
    * - Worst hold slack
-     - 46.3 ps at WC, 21.1 ps at BC
+     - 64.2 ps at WC, 16.9 ps at BC
    * - Routing
-     - 137,390 signal nets routed, none unrouted, no DRC violation in
+     - 136,374 signal nets routed, none unrouted, no DRC violation in
        either of the router's reports
    * - Ports
      - Every port has a timed maximum and minimum path
    * - Own clock tree
-     - 680.8 ps at WC after clock tree synthesis, so the top's tree ahead of
-       the unit takes 119.2 ps
+     - 703.1 ps at WC after clock tree synthesis, so the top's tree ahead of
+       the unit takes 96.9 ps
    * - Routed tree
-     - Flops at 706.1 ps at WC and 465.0 ps at BC, where ``clk_top`` and
-       ``clk_top_hold`` are placed. The last hold repair found 25 failing
-       ends and added 811 hold buffers.
+     - Flops at 700.8 ps at WC and 458.2 ps at BC, where ``clk_top`` and
+       ``clk_top_hold`` are placed. The last hold repair found 65 failing
+       ends and added 796 hold buffers.
    * - Equivalence proof
      - Proved
    * - Reset check

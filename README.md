@@ -198,26 +198,27 @@ because synthesis relaxes the whole clock when one path misses by far.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cells (flops) | none | 742,984 (179,858) and 24 register files | `make synth` |
-| Cell area | none | 337,070 um² | `make synth` |
-| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -26.4 ps (missed) | `make synth` |
-| Total negative setup slack, netlist | 0 ps | -43.6 ps | `make synth` |
-| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +41 ps | `make synth` |
-| Failing path groups, netlist | 0 | 2 | `make synth` |
-| Path groups within 50 ps of the clock, netlist, failing ones included | 0 | 8 | `make synth` |
+| Cells (flops) | none | 742,831 (180,535) and 24 register files | `make synth` |
+| Cell area | none | 337,278 um² | `make synth` |
+| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -33.9 ps (missed) | `make synth` |
+| Total negative setup slack, netlist | 0 ps | -114.8 ps | `make synth` |
+| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +75 ps | `make synth` |
+| Failing path groups, netlist | 0 | 3 | `make synth` |
+| Path groups within 50 ps of the clock, netlist, failing ones included | 0 | 6 | `make synth` |
 
 The summary of `make synth` lists every path group within 50 ps of the
 clock by unit, failing or not. On this release's RTL the netlist misses the
-clock in two groups, both full-adder ripples that synthesis chose for area:
-the buffer manager's used page count (-26.4 ps, 26 levels) and the
-monitor's counter increments (-6.9 ps, 34 levels). The other six groups
-within 50 ps lie in the router's window (+2.9 and +6.3 ps) and target
-(+26.8 ps) and in the watermark tracker's depth and end stages (from +31.1
-to +39.7 ps). Two runs on the same RTL give the same figures, but
-synthesis trades spare time for area against its layout estimate, not
-against these unbuffered slacks, so a small change anywhere moves paths in
-untouched units by 100 ps or more. The formatter lanes (worst
-register path +197 ps) and the time base (+133 ps) are out of that range.
+clock in three groups. Two are the buffer manager's used and free page
+counts in the form with the splice (-33.9 ps, 25 levels, and -32.7 ps, 27
+levels), where the push count, added up from the list responses and the
+never-used pages in the same cycle, selects among the formed counts. The
+third is the router's first stage (-20.5 ps, 20 levels). The other groups
+within 50 ps are the used count without the splice (+1.8 ps), the
+abandoned page count (+34.7 ps) and the link receiver's visible count
+(+47.1 ps). Two runs on the same RTL give the same figures, but synthesis
+trades spare time for area against its layout estimate, not against these
+unbuffered slacks, so a small change anywhere moves paths in untouched
+units by 100 ps or more.
 
 ### Layout of units
 
@@ -233,9 +234,9 @@ RTL. `doc/signoff.rst` gives the flow, the port budgets and what was not
 run.
 
 The rows of the link receiver, the configuration unit, admission control,
-the router, the slice table, the buffer manager, the formatter lane and the
-time base come from layouts of this release's RTL (`make pnr UNIT=<unit>`),
-in which their RTL or constraints changed. The other six rows come from the
+the router, the slice table, the buffer manager, the monitor, the formatter
+lane and the time base come from layouts of this release's RTL (`make pnr
+UNIT=<unit>`), in which their RTL or constraints changed. The other five rows come from the
 earlier `make pnr` over all 14 units, and the RTL and constraints of those
 units have not changed since. The link receiver holds one register-file macro, placed by
 `syn/bw_link_rx_macros.tcl`.
@@ -246,7 +247,7 @@ units have not changed since. The link receiver holds one register-file macro, p
 | `bw_apb_bridge` | 867 | 107.5 | 62.7% | 701.1 / 774.7 | 40.1 / 24.1 | 0 | proved |
 | `bw_admission` | 1,670 | 196.6 | 65.0% | 375.6 / 302.0 | 52.3 / 31.5 | 0 | proved |
 | `bw_trigger_matcher` | 19,230 | 2,778.6 | 54.1% | 105.5 / 179.6 | 22.0 / 29.5 | 0 | proved |
-| `bw_monitor` | 45,852 | 7,103.9 | 55.4% | 148.2 / 41.8 | 14.9 / 28.2 | 0 | proved |
+| `bw_monitor` | 44,529 | 6,969.8 | 55.7% | 144.6 / 43.3 | 14.4 / 29.7 | 0 | proved |
 | `bw_config` | 4,973 | 655.7 | 57.4% | 166.0 / 200.1 | 42.0 / 34.4 | 0 | proved |
 | `bw_page_assembly` | 111,054 | 15,692.1 | 54.7% | 117.7 / 198.3 | 72.1 / 33.5 | 0 | proved |
 | `bw_uplink_sched` | 2,510 | 317.9 | 58.7% | 39.3 / 76.7 | 44.9 / 27.6 | 0 | proved |
@@ -255,7 +256,7 @@ units have not changed since. The link receiver holds one register-file macro, p
 | `bw_formatter` | 46,994 | 6,828.8 | 54.0% | 88.0 / 176.1 | 49.5 / 28.8 | 0 | proved |
 | `bw_slice_table` | 79,597 | 11,079.9 | 55.5% | 23.8 / 145.4 | 49.1 / 26.0 | 0 | proved |
 | `bw_hit_router` | 46,781 | 6,382.4 | 55.5% | 130.3 / 20.7 | 34.2 / 24.5 | 0 | proved |
-| `bw_buffer_mgr` | 200,564 | 236,230.6 | 36.4% | 99.9 / 86.7 | 46.3 / 21.1 | 0 | proved |
+| `bw_buffer_mgr` | 199,526 | 236,402.9 | 36.4% | 102.3 / 63.9 | 64.2 / 16.9 | 0 | proved |
 
 Every net of these units is routed. `make gls` runs the synthesized
 netlist of the whole top in the simulator. On the netlist of this
@@ -346,14 +347,14 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
 ## Known issues
 
 - `make synth` misses the clock on the netlist of this release's RTL by
-  26.4 ps in the buffer manager's used page count and by 6.9 ps in the
-  monitor's counter increments, both ripple adders that synthesis chose
-  because its layout estimate, which meets the clock, left time for them.
-  Every unit's own layout meets the clock, but the whole netlist has not
-  met it on this RTL (see Synthesis).
+  33.9 ps and 32.7 ps in the buffer manager's used and free page counts,
+  behind the same cycle's push count, and by 20.5 ps in the router's first
+  stage. Synthesis chose these paths because its layout estimate, which
+  meets the clock, left time for them. Every unit's own layout meets the
+  clock, but the whole netlist has not met it on this RTL (see Synthesis).
 - Each unit is laid out against its own port budgets, and the block has not
-  been laid out or timed as one. The budget check over the eight units laid
-  out on this release's RTL, with the earlier arrivals of the other six,
+  been laid out or timed as one. The budget check over the nine units laid
+  out on this release's RTL, with the earlier arrivals of the other five,
   found 11 signals, 13 failures, whose driver's routed arrival leaves less than the 167 ps wire allowance before the
   receiver's budget (`make pnr`). No signal arrives after its budget. Most
   of them pass through a unit in the same cycle, such as the scheduler's
@@ -363,7 +364,7 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   `doc/signoff.rst` lists each. The unit constraints have no clock
   uncertainty. The smallest setup margin of a unit layout at the slow
   corner is 23.8 ps (slice table) and at the fast corner 20.7 ps (router),
-  and the smallest hold margin is 14.9 ps (monitor, slow corner).
+  and the smallest hold margin is 14.4 ps (monitor, slow corner).
 - The wait rule under an armed commit to HOLD is applied beside the
   newest open slice's policy rather than in its place, as the design
   review proposed (row RX-2), and to every waiting link while the commit is
