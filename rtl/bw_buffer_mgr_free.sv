@@ -52,6 +52,8 @@ module bw_buffer_mgr_free
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   localparam int unsigned PushSources = NumLists + 2;
   localparam int unsigned PushCountW = $clog2(PushSources + 1);
+  localparam int unsigned UsedLowW = 7;
+  localparam int unsigned UsedHighW = PageCountW - UsedLowW;
   localparam int unsigned Ranks = (PushSources < QueueDepth) ? PushSources : QueueDepth;
   localparam int unsigned ListPairs = NumLists / 2;
 
@@ -91,9 +93,14 @@ module bw_buffer_mgr_free
   page_count_t splice_pages_q;
   logic [DescCodewordW-1:0] splice_desc_q;
 
-  // Occupancy counts
-  page_count_t used_q;
-  page_count_t free_q;
+  // Occupancy counts, each formed with and without the splice
+  logic splice_grant_q;
+  page_count_t used_plain_q;
+  page_count_t used_splice_q;
+  page_count_t used_count;
+  page_count_t free_plain_q;
+  page_count_t free_splice_q;
+  page_count_t free_count;
   page_count_t lost_q;
 
   // Restart of the free pages
@@ -149,6 +156,14 @@ module bw_buffer_mgr_free
   page_count_t free_taken_pick;
   page_count_t free_spliced_pick;
   logic poison_release;
+  page_count_t rel_pages;
+  logic [UsedLowW+1:0] splice_low;
+  logic [UsedLowW+1:0] rel_low;
+  page_count_t [1:0] used_source;
+  logic [1:0][1:0][1:0][2**PushCountW-1:0][UsedLowW+1:0] used_low;
+  logic [1:0][1:0][1:0][2**PushCountW-1:0][1:0] used_carry;
+  logic [1:0][1:0][1:0][3:0][UsedHighW-1:0] used_high;
+  page_count_t [1:0][1:0][1:0][2**PushCountW-1:0] used_form;
   page_count_t [1:0][1:0][2**PushCountW-1:0] used_next;
 
   // Route chase results
@@ -583,7 +598,7 @@ module bw_buffer_mgr_free
 
   // Form the free count for every number of never-used pages pushed, with and without the
   // splice, so the fresh push and the late bank grant only select
-  assign free_base = free_q - page_count_t'(list_pops_q) - abandon_pages_q;
+  assign free_base = free_count - page_count_t'(list_pops_q) - abandon_pages_q;
 
   for (genvar pushed = 0; pushed < 3; pushed++) begin : g_counts
     assign free_taken[pushed]   = free_base - page_count_t'(pushed);
@@ -604,35 +619,76 @@ module bw_buffer_mgr_free
     end
   end
 
-  // Form the used count for every push count, with and without the splice and a poisoned
-  // release, so the late push count, bank grant and release valid only select
-  for (genvar spliced = 0; spliced < 2; spliced++) begin : g_used_spliced
-    for (genvar poisoned = 0; poisoned < 2; poisoned++) begin : g_used_poisoned
-      for (genvar pushed = 0; pushed < 2 ** PushCountW; pushed++) begin : g_used_pushed
-        assign used_next[spliced][poisoned][pushed] = used_q + page_count_t'(pushed) -
-            (spliced ? splice_pages_q : '0) - (poisoned ? page_count_t'(rel_free_pages) : '0);
+  // Form the used count from both registered forms, for every push count, with and without the
+  // splice and a poisoned release, so the grant flop, the late push count and the release valid
+  // only select. The count is split at bit UsedLowW and the upper half is formed for each carry
+  // out of the lower one, from -2 to +1, to avoid a full-width ripple from the count's flops.
+  assign rel_pages = page_count_t'(rel_free_pages);
+  assign splice_low = (UsedLowW + 2)'(splice_pages_q[UsedLowW-1:0]);
+  assign rel_low = (UsedLowW + 2)'(rel_pages[UsedLowW-1:0]);
+
+  assign used_source[0] = used_plain_q;
+  assign used_source[1] = used_splice_q;
+
+  for (genvar source = 0; source < 2; source++) begin : g_used_source
+    for (genvar spliced = 0; spliced < 2; spliced++) begin : g_used_spliced
+      for (genvar poisoned = 0; poisoned < 2; poisoned++) begin : g_used_poisoned
+        for (genvar carry = 0; carry < 4; carry++) begin : g_used_carry
+          assign used_high[source][spliced][poisoned][carry] =
+              used_source[source][PageCountW-1:UsedLowW] -
+              (spliced ? splice_pages_q[PageCountW-1:UsedLowW] : '0) -
+              (poisoned ? rel_pages[PageCountW-1:UsedLowW] : '0) + UsedHighW'($signed(2'(carry)));
+        end
+
+        for (genvar pushed = 0; pushed < 2 ** PushCountW; pushed++) begin : g_used_pushed
+          assign used_low[source][spliced][poisoned][pushed] =
+              (UsedLowW + 2)'(used_source[source][UsedLowW-1:0]) +
+              (UsedLowW + 2)'(pushed) - (spliced ? splice_low : '0) - (poisoned ? rel_low : '0);
+          assign used_carry[source][spliced][poisoned][pushed] =
+              used_low[source][spliced][poisoned][pushed][UsedLowW+:2];
+          assign used_form[source][spliced][poisoned][pushed] = {
+            used_high[source][spliced][poisoned][used_carry[source][spliced][poisoned][pushed]],
+            used_low[source][spliced][poisoned][pushed][UsedLowW-1:0]
+          };
+        end
       end
     end
   end
 
+  assign used_next = used_form[splice_grant_q];
+
+  // Register both forms and pick by the registered bank grant. The grant arrives late from the
+  // bank arbiters, so it goes straight into a flop and selects in the next cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      used_q <= '0;
-      free_q <= page_count_t'(Pages);
+      splice_grant_q <= 1'b0;
+      used_plain_q <= '0;
+      used_splice_q <= '0;
+      free_plain_q <= page_count_t'(Pages);
+      free_splice_q <= page_count_t'(Pages);
       lost_q <= '0;
     end else if (restart) begin
-      used_q <= '0;
-      free_q <= page_count_t'(Pages);
+      splice_grant_q <= 1'b0;
+      used_plain_q <= '0;
+      used_splice_q <= '0;
+      free_plain_q <= page_count_t'(Pages);
+      free_splice_q <= page_count_t'(Pages);
       lost_q <= '0;
     end else begin
-      used_q <= used_next[bank_free_splice_req_grant][poison_release][push_count];
-      free_q <= bank_free_splice_req_grant ? free_spliced_pick : free_taken_pick;
+      splice_grant_q <= bank_free_splice_req_grant;
+      used_plain_q <= used_next[0][poison_release][push_count];
+      used_splice_q <= used_next[1][poison_release][push_count];
+      free_plain_q <= free_taken_pick;
+      free_splice_q <= free_spliced_pick;
       lost_q <= lost_q + abandon_pages_q + poison_pages;
     end
   end
 
-  assign free_mon_occupancy.used = used_q;
-  assign free_mon_occupancy.free = free_q;
+  assign used_count = splice_grant_q ? used_splice_q : used_plain_q;
+  assign free_count = splice_grant_q ? free_splice_q : free_plain_q;
+
+  assign free_mon_occupancy.used = used_count;
+  assign free_mon_occupancy.free = free_count;
   assign free_mon_occupancy.lost = lost_q;
 
 endmodule
