@@ -31,7 +31,8 @@ constrain_inputs {fmt_bm_req_valid* fmt_bm_req*} $from_register $input_hold
 # Reset, from the core reset synchronizer into the root reset stage
 constrain_reset rst_n
 
-# Every output leaves from a flop
+# Every output leaves from a flop, apart from the page count, which a
+# registered select picks from two flopped forms
 constrain_outputs {bm_pa_page_valid* bm_pa_wr_ready} $to_register $output_hold
 constrain_outputs {bm_st_flush_valid bm_st_flush_slot* bm_st_rel_ready bm_st_rel_done_valid bm_st_rel_done_slot*} $to_register $output_hold
 constrain_outputs {bm_chain_final_valid bm_chain_final*} $to_register $output_hold

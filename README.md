@@ -74,7 +74,8 @@ These work in this release and are covered by the tests named in
   descriptor write lands. A START with no run going gives every page back,
   including pages stranded by an uncorrectable chain descriptor. Every input
   of the buffer manager but the ready queue's take reaches a flop before any
-  logic, every output leaves a flop, and the SECDED decode of the macro
+  logic, every output but the page count leaves a flop (the page count
+  goes through one select between two flopped forms), and the SECDED decode of the macro
   outputs has a stage of its own, so a lane read returns six or more cycles
   after its request is taken.
 - A core reset that passes two flops inside every unit after the
