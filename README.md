@@ -354,6 +354,13 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   stage. Synthesis chose these paths because its layout estimate, which
   meets the clock, left time for them. Every unit's own layout meets the
   clock, but the whole netlist has not met it on this RTL (see Synthesis).
+  Two attempts were made on this change's RTL: restructures of the
+  formatter lane's walk, emitter and filter and of the time base took the
+  formatter's miss of 97.7 ps away (-26.4 ps before the other mends were
+  merged), and on the merged RTL, which missed by 87.2 ps in the watermark
+  tracker's depth stage, split and carry-select forms of the buffer
+  manager's page counts and the monitor's pair sums gave the -33.9 ps
+  above. Runs between them gave -10.4 to -139.0 ps.
 - Each unit is laid out against its own port budgets, and the block has not
   been laid out or timed as one. The budget check over all 14 units, with
   the arrivals of each unit's latest layout, found 11 signals (13 failures)
@@ -508,7 +515,8 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
 - The top-level scoreboard cannot tell which frames a receiver dropped, so
   receiver overflow is checked exactly only in the receiver's own testbench.
 - Release 1.0 is not made, because the budget check between units still
-  fails on 11 signals, so `make pnr` does not pass as a whole. Cluster
+  fails on 11 signals, so `make pnr` does not pass as a whole, and `make
+  synth` misses the clock on the netlist. Cluster
   encoding of slice bodies (record format 4), the first item of the later
   work, is not built.
 - The whole test list has not been run under Verilator on this release's
