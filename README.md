@@ -58,7 +58,8 @@ These work in this release and are covered by the tests named in
   window, one slide request stands for up to eight window-depth closes, so
   the window catches up by one close every 4 cycles, 4.6 on average. Closes
   are spaced 22 grant cycles apart while a head does not wait and none waits
-  that far, or while waiting items are being dropped. Under HOLD no slice
+  that far, and 64 while waiting items are being dropped, so the drops take
+  each waiting link's items faster than its front end can send them. Under HOLD no slice
   closes by window depth while the head of a live link whose receiver holds
   more than 12 entries lies in it, so the hits that a catch-up left in the
   receivers are placed before a sparse link's idles can push the window on
@@ -73,7 +74,8 @@ These work in this release and are covered by the tests named in
   descriptor write lands. A START with no run going gives every page back,
   including pages stranded by an uncorrectable chain descriptor. Every input
   of the buffer manager but the ready queue's take reaches a flop before any
-  logic, every output leaves a flop, and the SECDED decode of the macro
+  logic, every output but the page count leaves a flop (the page count
+  goes through one select between two flopped forms), and the SECDED decode of the macro
   outputs has a stage of its own, so a lane read returns six or more cycles
   after its request is taken.
 - A core reset that passes two flops inside every unit after the
@@ -114,13 +116,18 @@ These work in this release and are covered by the tests named in
   when hold falls. Under HOLD a link whose items wait beyond the window,
   dead or live, is also held on its own, without overload, once it has
   waited 64 cycles in a row or as soon as its receiver holds more than 12
-  entries, and so is a link whose waiting head lies in the slices of an
-  armed commit to HOLD. A stave that comes back from a long silence, or
+  entries, and so is every waiting link while a commit to HOLD is armed.
+  A stave that comes back from a long silence, or
   whose time a TIME message moves thousands of ticks ahead, therefore loses
   no hit however long the window takes to catch up
   (`tb_top_hold_silence_catchup`, `tb_top_hold_jump_catchup`,
   `tb_top_hold_worst_burst`, `tb_top_hold_dead_resume_xoff`,
-  `tb_top_hold_truncate_epoch_catchup`).
+  `tb_top_hold_truncate_epoch_catchup`). Under TRUNCATE a waiting link
+  that is not held and whose receiver holds more than 96 entries sets
+  overload, so its waiting hits are dropped and their slices truncated
+  whole before the receiver fills (`tb_top_truncate_long_jump_one_slice`,
+  `tb_top_truncate_long_jump_busy`). Heads that lie in the slices of an
+  armed commit to HOLD are never dropped.
 - Triggered mode: a 64-entry trigger queue against a trigger horizon, event
   windows that straddle slice and epoch boundaries, clipping, and a hit
   copied into every event whose window holds it. Triggered slices are held
@@ -192,25 +199,27 @@ because synthesis relaxes the whole clock when one path misses by far.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cells (flops) | none | 741,593 (177,702) and 24 register files | `make synth` |
-| Cell area | none | 336,238 um² | `make synth` |
-| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -97.7 ps (missed) | `make synth` |
-| Total negative setup slack, netlist | 0 ps | -2,363.1 ps | `make synth` |
-| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +58 ps | `make synth` |
-| Failing path groups, netlist | 0 | 2 | `make synth` |
-| Path groups within 50 ps of the clock, netlist, failing ones included | 0 | 11 | `make synth` |
+| Cells (flops) | none | 742,831 (180,535) and 24 register files | `make synth` |
+| Cell area | none | 337,278 um² | `make synth` |
+| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -33.9 ps (missed) | `make synth` |
+| Total negative setup slack, netlist | 0 ps | -114.8 ps | `make synth` |
+| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +75 ps | `make synth` |
+| Failing path groups, netlist | 0 | 3 | `make synth` |
+| Path groups within 50 ps of the clock, netlist, failing ones included | 0 | 6 | `make synth` |
 
 The summary of `make synth` lists every path group within 50 ps of the
-clock by unit, failing or not. On this release's RTL the netlist misses
-the clock in two groups of formatter lane 2's walk, whose RTL did not
-change: the block queue's head (-97.7 ps, 16 levels) and the block valid
-flag (-34.8 ps, 15 levels). Two runs on the same RTL give the same
-figures, but a small change anywhere moves paths in untouched units by tens
-of ps. The synthesis runs of this release's RTL as it grew missed by
-14.5 ps (the buffer manager's used page count, then mended in the RTL),
-53.0 ps (the configuration unit's validation steps) and 97.7 ps (above),
-each in a different unit, and a run at the higher effort setting
-missed by 199.3 ps. The layout estimate met the clock in every run.
+clock by unit, failing or not. On this release's RTL the netlist misses the
+clock in three groups. Two are the buffer manager's used and free page
+counts in the form with the splice (-33.9 ps, 25 levels, and -32.7 ps, 27
+levels), where the push count, added up from the list responses and the
+never-used pages in the same cycle, selects among the formed counts. The
+third is the router's first stage (-20.5 ps, 20 levels). The other groups
+within 50 ps are the used count without the splice (+1.8 ps), the
+abandoned page count (+34.7 ps) and the link receiver's visible count
+(+47.1 ps). Two runs on the same RTL give the same figures, but synthesis
+trades spare time for area against its layout estimate, not against these
+unbuffered slacks, so a small change anywhere moves paths in untouched
+units by 100 ps or more.
 
 ### Layout of units
 
@@ -226,29 +235,30 @@ RTL. `doc/signoff.rst` gives the flow, the port budgets and what was not
 run.
 
 The rows of the link receiver, the configuration unit, admission control,
-the router, the slice table and the buffer manager come from layouts of
-this release's RTL (`make pnr UNIT=<unit>`), in which their RTL or
-constraints changed. The other eight rows come from the earlier `make pnr`
-over all 14 units, and the RTL and constraints of those units have not
-changed since. The link receiver holds one register-file macro, placed by
+the router, the slice table, the buffer manager, the monitor, the formatter
+lane, the time base and the watermark tracker come from layouts of this
+release's RTL (`make pnr UNIT=<unit>`), in which their RTL or constraints
+changed. The other four rows come from the earlier `make pnr` over all 14
+units, and the RTL and constraints of those units have not changed since.
+The link receiver holds one register-file macro, placed by
 `syn/bw_link_rx_macros.tcl`.
 
 | Unit | Cells after layout | Cell area (um²) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Equivalence |
 |---|---|---|---|---|---|---|---|
-| `bw_timebase` | 1,355 | 169.5 | 59.7% | 102.6 / 240.4 | 43.5 / 31.2 | 0 | proved |
+| `bw_timebase` | 1,280 | 158.8 | 60.1% | 255.8 / 405.2 | 43.9 / 33.0 | 0 | proved |
 | `bw_apb_bridge` | 867 | 107.5 | 62.7% | 701.1 / 774.7 | 40.1 / 24.1 | 0 | proved |
-| `bw_admission` | 1,670 | 196.6 | 65.0% | 375.6 / 302.0 | 52.3 / 31.5 | 0 | proved |
+| `bw_admission` | 1,893 | 211.0 | 63.7% | 375.0 / 303.3 | 45.0 / 31.0 | 0 | proved |
 | `bw_trigger_matcher` | 19,230 | 2,778.6 | 54.1% | 105.5 / 179.6 | 22.0 / 29.5 | 0 | proved |
-| `bw_monitor` | 45,852 | 7,103.9 | 55.4% | 148.2 / 41.8 | 14.9 / 28.2 | 0 | proved |
+| `bw_monitor` | 44,529 | 6,969.8 | 55.7% | 144.6 / 43.3 | 14.4 / 29.7 | 0 | proved |
 | `bw_config` | 4,973 | 655.7 | 57.4% | 166.0 / 200.1 | 42.0 / 34.4 | 0 | proved |
 | `bw_page_assembly` | 111,054 | 15,692.1 | 54.7% | 117.7 / 198.3 | 72.1 / 33.5 | 0 | proved |
 | `bw_uplink_sched` | 2,510 | 317.9 | 58.7% | 39.3 / 76.7 | 44.9 / 27.6 | 0 | proved |
 | `bw_link_rx` | 10,563 | 1,684.5 | 53.7% | 395.4 / 341.9 | 45.0 / 23.4 | 0 | proved |
-| `bw_watermark` | 52,993 | 7,628.6 | 54.0% | 47.5 / 28.5 | 42.9 / 22.5 | 0 | proved |
-| `bw_formatter` | 46,195 | 6,624.9 | 53.7% | 170.5 / 201.2 | 52.6 / 28.3 | 0 | proved |
+| `bw_watermark` | 53,385 | 7,693.0 | 54.0% | 44.7 / 30.4 | 41.8 / 25.6 | 0 | proved |
+| `bw_formatter` | 46,994 | 6,828.8 | 54.0% | 88.0 / 176.1 | 49.5 / 28.8 | 0 | proved |
 | `bw_slice_table` | 79,597 | 11,079.9 | 55.5% | 23.8 / 145.4 | 49.1 / 26.0 | 0 | proved |
-| `bw_hit_router` | 46,781 | 6,382.4 | 55.5% | 130.3 / 20.7 | 34.2 / 24.5 | 0 | proved |
-| `bw_buffer_mgr` | 199,670 | 236,117.2 | 36.3% | 97.5 / 90.4 | 32.4 / 20.1 | 0 | proved |
+| `bw_hit_router` | 46,820 | 6,389.8 | 55.4% | 114.9 / 25.3 | 38.0 / 26.3 | 0 | proved |
+| `bw_buffer_mgr` | 199,526 | 236,402.9 | 36.4% | 102.3 / 63.9 | 64.2 / 16.9 | 0 | proved |
 
 Every net of these units is routed. `make gls` runs the synthesized
 netlist of the whole top in the simulator. On the netlist of this
@@ -275,7 +285,8 @@ from the buffer manager's lines changed by its registered ports, its decode
 stage and its split reset. Where a line was rewritten for timing or for the
 unit reset stage, its row names the new line with the same kind of fault
 (rows 21, 22, 23 and 73 in the receiver, rows 90 to 92 in the release
-engine, and the reset rows 34, 37, 38, 46, 63 and 67). A row leaves the
+engine, row 52 in the formatter lane's read pick, row 84 in the buffer
+manager's used page count, and the reset rows 34, 37, 38, 46, 63 and 67). A row leaves the
 table only when its line is gone from the RTL (rows 2, 3, 4, 13, 32, 47 and
 60, row 60 when the tracker's silence term was rewritten for the age rule
 and row 47 when admission stopped masking the hold), and rows whose line
@@ -338,40 +349,67 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
 ## Known issues
 
 - `make synth` misses the clock on the netlist of this release's RTL by
-  97.7 ps in two groups of a formatter lane whose RTL did not change, after
-  two attempts (an RTL mend of the buffer manager's used page count, which
-  missed first, and a run at the higher effort setting). The layout
-  estimate meets the clock, and every unit's own layout meets it, but the
-  whole netlist has not met it on this RTL (see Synthesis).
+  33.9 ps and 32.7 ps in the buffer manager's used and free page counts,
+  behind the same cycle's push count, and by 20.5 ps in the router's first
+  stage. Synthesis chose these paths because its layout estimate, which
+  meets the clock, left time for them. Every unit's own layout meets the
+  clock, but the whole netlist has not met it on this RTL (see Synthesis).
+  Two attempts were made on this change's RTL: restructures of the
+  formatter lane's walk, emitter and filter and of the time base took the
+  formatter's miss of 97.7 ps away (-26.4 ps before the other mends were
+  merged), and on the merged RTL, which missed by 87.2 ps in the watermark
+  tracker's depth stage, split and carry-select forms of the buffer
+  manager's page counts and the monitor's pair sums gave the -33.9 ps
+  above. Runs between them gave -10.4 to -139.0 ps.
 - Each unit is laid out against its own port budgets, and the block has not
-  been laid out or timed as one. The budget check over the six units laid
-  out on this release's RTL, with the earlier arrivals of the other eight,
-  found 11 signals, 13 failures, whose driver's
-  routed arrival leaves less than the 167 ps wire allowance before the
-  receiver's budget (`make pnr`). No signal arrives after its budget. Most
+  been laid out or timed as one. The budget check over all 14 units, with
+  the arrivals of each unit's latest layout, found 11 signals (13 failures)
+  whose driver's routed arrival leaves less than the 167 ps wire allowance
+  before the receiver's budget (`make pnr`). No signal arrives after its
+  budget. Most
   of them pass through a unit in the same cycle, such as the scheduler's
   lane pick between the slice table and the formatter lanes and the slice
   table's trigger ready, and the page take between the buffer manager and
   page assembly is a loop of one cycle through both units.
   `doc/signoff.rst` lists each. The unit constraints have no clock
   uncertainty. The smallest setup margin of a unit layout at the slow
-  corner is 23.8 ps (slice table) and at the fast corner 20.7 ps (router),
-  and the smallest hold margin is 14.9 ps (monitor, slow corner).
-- Under TRUNCATE a link whose items wait beyond the window is neither held
-  nor dropped unless overload is set, so when one open slice must catch up
-  hundreds of empty slices after a TIME message, its receiver overflows and
-  loses whole frames without a truncated slice to show for them
-  (`tb_top_truncate_long_jump_one_slice` at three seeds, listed as known
-  issues). With a window of eight the slot ring sets overload early in the
-  catch-up and the waiting hits are dropped and flagged as the
-  specification says (`tb_top_truncate_long_jump`). The mend the design
-  review gives (row RX-3: drop the waiting items of a link that meets the
-  wait rule and truncate their slices) is not built.
 - The wait rule under an armed commit to HOLD is applied beside the
   newest open slice's policy rather than in its place, as the design
-  review proposed (row RX-2), so that a link whose head lies in an armed
-  TRUNCATE epoch under a HOLD window stays held while nothing would drop
-  its items.
+  review proposed (row RX-2), and to every waiting link while the commit is
+  armed, so that a link whose head lies in an armed TRUNCATE epoch under a
+  HOLD window, or in the TRUNCATE slices ahead of an armed HOLD target,
+  stays held while nothing would drop its items.
+- Under TRUNCATE a catch-up that fills a waiting receiver past 96 entries
+  runs in the drop state, where closes are 64 grant cycles apart, so it
+  takes about 68 cycles a slice instead of about 7.5, and every waiting
+  item of that time is dropped (about 300 slices truncated and up to 989
+  hits of one link dropped in `tb_top_truncate_dead_catchup`). The spacing
+  applies even while every waiting head belongs to an armed commit to HOLD
+  and cannot be dropped. With every link sending one item a tick, the drops
+  serve each waiting link at about 1.12 items a tick, 12% above the input
+  rate. Under TRUNCATE no close gate keeps a slice open for the hits a
+  catch-up left in the receivers, so some can be stale by window depth,
+  as the specification allows, so `tb_top_truncate_dead_catchup` requires
+  no stale hit only of the link that dies, and passes that at its three
+  seeds without a guarantee for others.
+- A link is not declared dead while an item it delivered waits for the
+  router's grant, so its death waits as long as that item does: through a
+  catch-up, a commit's target search or an XOFF stall in which the window
+  cannot move. Nothing bounds that wait. The early-dispatch forecast
+  ignores those items, so a record dispatched early can hold its uplink
+  through a whole catch-up (found by reasoning). The reference model
+  counts every idle towards a link's age because it cannot see a full
+  receiver drop idles, except in tests that tell it which ones were
+  dropped, and its check of T5 accepts either value around every death
+  and every close made during hold or overload.
+- Under HOLD a held link loses no hit to a full receiver, but once its
+  receiver holds 12 entries or fewer the close gate lets window-depth closes
+  through, so the last hits of a held link can be stale within the
+  specification's depth-close allowance (156 hits in
+  `tb_top_hold_worst_burst`, 3 to 6 in `tb_top_hold_dead_catchup`).
+- A commit to HOLD whose mask is empty is not treated as armed by the
+  router, so it does not bring in the wait rule of an armed HOLD (found by
+  reasoning, not reached by a test).
 - The close gate can hold a window-depth close back for up to 128 grants of
   a crowded link (about 1,536 cycles), so a catch-up after a hold is
   slower. Its effect on latency was measured only in the `make full-load`
@@ -477,9 +515,8 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
 - The top-level scoreboard cannot tell which frames a receiver dropped, so
   receiver overflow is checked exactly only in the receiver's own testbench.
 - Release 1.0 is not made, because the budget check between units still
-  fails on 11 signals, so `make pnr` does not pass as a whole, `make synth`
-  misses the clock on the netlist, and hits are still lost under TRUNCATE in
-  the case above. Cluster
+  fails on 11 signals, so `make pnr` does not pass as a whole, and `make
+  synth` misses the clock on the netlist. Cluster
   encoding of slice bodies (record format 4), the first item of the later
   work, is not built.
 - The whole test list has not been run under Verilator on this release's
