@@ -72,3 +72,4 @@ tb_top_hold_jump_commit.sv
 tb_top_hold_catchup.sv
 tb_top_hold_dead_resume_xoff.sv
 tb_top_hold_dead_catchup.sv
+tb_top_truncate_catchup.sv
