@@ -164,6 +164,8 @@ These work in this release and are covered by the tests named in
 | Slices truncated, 2 uplinks, bursty sources at 60% mean load, TRUNCATE | below 1 in 100 | 0 of 1,007 | `make overload` |
 | Hits lost on the same load under HOLD | 0 | 0 of 3,720,365 | `make overload` |
 | Hits lost under HOLD while the window catches up hundreds of slices after a 300-slice silence or a 4,500-tick TIME message, with front ends reacting to hold at up to 80 ticks | 0 | 0 in every seed of `tb_top_hold_silence_catchup`, `tb_top_hold_silence_catchup_dead`, `tb_top_hold_jump_catchup`, `tb_top_hold_jump_catchup_two_uplinks`, `tb_top_hold_worst_burst`, `tb_top_hold_long_silence` and `tb_top_hold_ahead_*`, OVERFLOWS counting idles only | `make test` |
+| Frames lost to full receivers under TRUNCATE while the window catches up hundreds of empty slices after a TIME message or a silence, with one to four open slices, two or four uplinks, a dead link resuming, an armed commit to HOLD, or every link at one word a tick | 0, and every dropped hit TRUNCATED in a flagged slice | 0 in every seed of `tb_top_truncate_long_jump_one_slice`, `tb_top_truncate_long_jump_busy`, `tb_top_truncate_jump_*`, `tb_top_truncate_silence_catchup`, `tb_top_truncate_dead_resume`, `tb_top_truncate_hold_armed` and `tb_top_truncate_full_rate_jump`, with no hit of the HOLD epoch dropped | `make test` |
+| Hits that a held link delivered before falling silent, counted STALE while the window catches up or its receiver drains | 0 | 0 in every seed of `tb_top_hold_dead_catchup`, `tb_top_hold_drain_silent` and, under TRUNCATE, `tb_top_truncate_dead_catchup` | `make test` |
 | Reconfiguration, 20 random commits of slice length, window, mask, uplink count and policy under full load | no hit lost, duplicated or in the wrong epoch | met (`tb_top_reconfig`) | `make test` |
 | Reconfiguration over all six fields, mode included, with the schedule drawn from the seed before the run | the same | met at seeds 1, 2 and 3 | `make test` |
 | Tests of `dv/tests.list` | every test passes | 391 of 394 pass. The other 3 are the one-slice TRUNCATE catch-up, listed as a known issue (`tb_top_truncate_long_jump_one_slice` at three seeds) | `make test` |
