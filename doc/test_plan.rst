@@ -1110,6 +1110,35 @@ may be newly raised then.
        has nothing else, and a TIME jump of 30,000 ticks, so about 1,900
        closes come in the drop state. The drops must keep every receiver
        from filling. The same checks.
+   * - ``tb_top_truncate_jump_after_idles``, ``tb_top_truncate_jump_two_uplinks``,
+       ``tb_top_truncate_jump_window2``, ``tb_top_truncate_jump_window4``
+     - RX-3 exactly as found, with 120 ticks of idles before the jump, and
+       the same on two uplinks and with windows of 2 and 4. Overload must be
+       entered, and the same checks apply. The test on two uplinks passes
+       on the earlier RTL too, because its slot ring sets overload.
+   * - ``tb_top_truncate_silence_catchup``, ``tb_top_truncate_dead_resume``,
+       ``tb_top_truncate_full_rate_jump``
+     - One open TRUNCATE slice catching up after 600 slices of silence, after
+       link 5 resumes from its death at the full word rate, and after a
+       40,000-tick jump with every front end at one word a tick. The run
+       lasts until the window has reached the links. The same checks.
+   * - ``tb_top_truncate_hold_armed``
+     - TRUNCATE, window 16, a commit to HOLD armed 700 slices ahead and a
+       jump that puts half the links inside the target slice and half about
+       12 slices before it. No hit of the HOLD epoch may lie in a truncated
+       slice, and no frame may be lost.
+   * - ``tb_top_hold_dead_catchup``, ``tb_top_truncate_dead_catchup``
+     - RX-6. HOLD (or TRUNCATE), 16-tick slices, window 8, ``LINK_TIMEOUT``
+       1,924 cycles, a 9,000-tick TIME message, and link 5, the most lagging
+       and busiest link, silent for good once its hold has taken effect.
+       Every hit that link 5 delivered must be placed (or, under TRUNCATE,
+       counted TRUNCATED in a flagged slice), none STALE, and link 5 must be
+       declared dead afterwards.
+   * - ``tb_top_hold_drain_silent``
+     - RX-6 for the drain. A link's receiver fills during a wait under HOLD,
+       and the link falls silent while its buffer needs more than the
+       silence limit to drain, with its age past ``LINK_TIMEOUT``. Every hit
+       it delivered must be placed.
 
 In all of these every front end must keep to the Word format, with at most
 24 words above one a tick, and send no hit word more than 80 ticks after its

@@ -409,6 +409,12 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   through, so the last hits of a held link can be stale within the
   specification's depth-close allowance (156 hits in
   `tb_top_hold_worst_burst`, 3 to 6 in `tb_top_hold_dead_catchup`).
+- In the one-slice TRUNCATE catch-ups the reference model allows most hits
+  to be stale (74% of them at seed 1 of the RTL before this change), so
+  there only the FRAMES and HITS counters catch a hit lost to a full
+  receiver. The admission monitor's bound on a receiver's level is loose
+  under long XOFF stalls and ignores the held-link and armed-HOLD
+  exceptions of the receiver term, so it can only widen what it allows.
 - A commit to HOLD whose mask is empty is not treated as armed by the
   router, so it does not bring in the wait rule of an armed HOLD (found by
   reasoning, not reached by a test).
