@@ -168,8 +168,8 @@ These work in this release and are covered by the tests named in
 | Hits that a held link delivered before falling silent, counted STALE while the window catches up or its receiver drains | 0 | 0 in every seed of `tb_top_hold_dead_catchup`, `tb_top_hold_drain_silent` and, under TRUNCATE, `tb_top_truncate_dead_catchup` | `make test` |
 | Reconfiguration, 20 random commits of slice length, window, mask, uplink count and policy under full load | no hit lost, duplicated or in the wrong epoch | met (`tb_top_reconfig`) | `make test` |
 | Reconfiguration over all six fields, mode included, with the schedule drawn from the seed before the run | the same | met at seeds 1, 2 and 3 | `make test` |
-| Tests of `dv/tests.list` | every test passes | 391 of 394 pass. The other 3 are the one-slice TRUNCATE catch-up, listed as a known issue (`tb_top_truncate_long_jump_one_slice` at three seeds) | `make test` |
-| Tests of `dv/tests.list` under Verilator | every test passes | not run in full on this release's RTL; the unit tests of the changed units and 18 HOLD and streaming tests were run under both simulators (see Known issues) | `make test SIM=verilator` |
+| Tests of `dv/tests.list` | every test passes | 430 of 430 | `make test` |
+| Tests of `dv/tests.list` under Verilator | every test passes | not run in full on this release's RTL; the unit tests of the changed units, 18 HOLD and streaming tests and the 36 new catch-up and silent-link runs were run under both simulators (see Known issues) | `make test SIM=verilator` |
 | Line and branch coverage of `rtl/`, the CI selection of `dv/coverage/tests.list` under Verilator | 90% each | lines 97.9%, branches 99.2%, exclusions with reasons in `dv/coverage/exclusions.tsv` | `make coverage` |
 | Test plan cover points | every point hit or listed with a reason | 85 of 95 hit, the other 10 listed with reasons in `dv/coverage/unreached.tsv` | `make coverage` |
 | Formal proofs | each proof passes | 6 of 6: page conservation and closure despite a dead link proved by k-induction, slice order checked to depth 10, and their three cover runs | `make formal` |
@@ -534,7 +534,11 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   HOLD and streaming top-level tests, were run under both simulators on
   this release's RTL before its last router and slice table changes, with
   the same verdict for every test but `tb_top_addback_waiting`, which fails
-  under Verilator at seed 1. That test needs at least 3 status reads that
+  under Verilator at seed 1. The unit tests of admission control, the
+  router and the watermark tracker and the 36 runs of the new TRUNCATE
+  catch-up and silent-link tests passed under both simulators on the RTL
+  of this change before the buffer manager's and monitor's timing changes,
+  which were not run under Verilator. That test needs at least 3 status reads that
   find overload kept by the waiting link alone and got 2. It is marginal
   under either simulator (over seeds 1 to 8 it fails at seed 5 under the
   default simulator and at seeds 1 and 6 under Verilator), and with a
