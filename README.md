@@ -537,8 +537,9 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   under Verilator at seed 1. The unit tests of admission control, the
   router and the watermark tracker and the 36 runs of the new TRUNCATE
   catch-up and silent-link tests passed under both simulators on the RTL
-  of this change before the buffer manager's and monitor's timing changes,
-  which were not run under Verilator. That test needs at least 3 status reads that
+  of this change before the timing changes of the formatter lane, the time
+  base, the buffer manager and the monitor, which were not run under
+  Verilator. That test needs at least 3 status reads that
   find overload kept by the waiting link alone and got 2. It is marginal
   under either simulator (over seeds 1 to 8 it fails at seed 5 under the
   default simulator and at seeds 1 and 6 under Verilator), and with a
