@@ -170,7 +170,7 @@ These work in this release and are covered by the tests named in
 | Reconfiguration over all six fields, mode included, with the schedule drawn from the seed before the run | the same | met at seeds 1, 2 and 3 | `make test` |
 | Tests of `dv/tests.list` | every test passes | 430 of 430 | `make test` |
 | Tests of `dv/tests.list` under Verilator | every test passes | not run in full on this release's RTL; the unit tests of the changed units, 18 HOLD and streaming tests and the 36 new catch-up and silent-link runs were run under both simulators (see Known issues) | `make test SIM=verilator` |
-| Line and branch coverage of `rtl/`, the CI selection of `dv/coverage/tests.list` under Verilator | 90% each | lines 97.9%, branches 99.2%, exclusions with reasons in `dv/coverage/exclusions.tsv` | `make coverage` |
+| Line and branch coverage of `rtl/`, the CI selection of `dv/coverage/tests.list` under Verilator | 90% each | lines 97.9%, branches 99.1%, exclusions with reasons in `dv/coverage/exclusions.tsv` | `make coverage` |
 | Test plan cover points | every point hit or listed with a reason | 85 of 95 hit, the other 10 listed with reasons in `dv/coverage/unreached.tsv` | `make coverage` |
 | Formal proofs | each proof passes | 6 of 6: page conservation and closure despite a dead link proved by k-induction, slice order checked to depth 10, and their three cover runs | `make formal` |
 | Mutants | every row killed or proved equivalent, at most 2 waived | 91 rows: 72 killed, 17 proved equivalent, 2 waived | `make mutants`, `make equiv` |
