@@ -233,6 +233,9 @@ class bw_adm_monitor;
   // the link surely does not wait, below the router's least service of 1.25.
   localparam int unsigned WaitFullEntries = 96;
   protected int unsigned receiver_words[24];
+
+  // Idles each front end has sent since the monitor started
+  int unsigned idle_words[24];
   protected int unsigned receiver_upper[24];
   longint unsigned full_wait_cycles;
 
@@ -824,9 +827,12 @@ class bw_adm_monitor;
     if (may_overload) env.model.note_admission(env.clock.cycle);
   endfunction
 
-  // Count the words that can take a receiver entry
+  // Count the words that can take a receiver entry, and the idles among them
   function void note_word(int unsigned link, tb_word_t word);
-    if (!word.ctrl || word.data[31:28] == 4'h5) receiver_words[link]++;
+    bit idle;
+    idle = word.ctrl && word.data[31:28] == 4'h5;
+    if (!word.ctrl || idle) receiver_words[link]++;
+    if (idle) idle_words[link]++;
   endfunction
 
   // Bring the receiver bounds up to date once per tick, and tell whether a

@@ -644,6 +644,22 @@ class bw_env;
     foreach (fe[l]) if (!fe[l].silent) fe[l].start(hits_from);
   endfunction
 
+  // Stop new hits and wait until every front end has sent what it holds
+  task drain_front_ends(int unsigned limit_ticks);
+    bit busy;
+    int unsigned waited;
+    foreach (fe[l]) fe[l].quiet = 1;
+    waited = 0;
+    do begin
+      wait_ticks(1);
+      waited++;
+      busy = 0;
+      foreach (fe[l]) if (fe[l].busy()) busy = 1;
+    end while (busy && waited < limit_ticks);
+    bw_report::check(!busy, $sformatf("front ends still hold words %0d ticks after hits stopped",
+                                      limit_ticks));
+  endtask
+
   // Stop hits, drain the link queues, then silence the links
   task quiesce_links();
     bit busy;

@@ -38,14 +38,13 @@ module bw_hold_catchup_test #(
   localparam int unsigned JumpAfterEpoch = 13;
 
   // Watch fe_hold and the link words: hold rises after the gap, hit words sent
-  // past the 80-tick reaction, idles, the Word format burst, and the worst link
+  // past the 80-tick reaction, the Word format burst, and the worst link
   class catchup_watch extends bw_env_hook;
     bit [23:0] last_hold;
     bit after_gap;
     bit [23:0] held_after_gap;
     longint unsigned rise_cycle[24];
     int unsigned late_hit_words[24];
-    int unsigned idles[24];
     int unsigned tick_words[24][15];
     int burst[24][15];
     int burst_peak[24];
@@ -95,7 +94,6 @@ module bw_hold_catchup_test #(
       hit = !word.ctrl;
       idle = word.ctrl && word.data[31:28] == 4'h5;
       foreach (tick_words[link][phase]) tick_words[link][phase]++;
-      if (idle) idles[link]++;
 
       // Count hit words sent while held past the reaction a front end is allowed
       if (hit && last_hold[link] && env.clock.cycle > rise_cycle[link] + ReactionLimitCycles)
@@ -151,17 +149,7 @@ module bw_hold_catchup_test #(
 
   // Stop new hits, let every front end send what it holds, then silence them all
   task automatic silence_links(output tb_time_t resume_tick);
-    bit busy;
-    int unsigned waited;
-    foreach (env.fe[l]) env.fe[l].quiet = 1;
-    waited = 0;
-    do begin
-      env.wait_ticks(1);
-      waited++;
-      busy = 0;
-      foreach (env.fe[l]) if (env.fe[l].busy()) busy = 1;
-    end while (busy && waited < 200);
-    bw_report::check(!busy, "front ends still hold words 200 ticks after hits stopped");
+    env.drain_front_ends(200);
     resume_tick = env.clock.now + 1 + SilentTicks;
     foreach (env.fe[l]) begin
       env.fe[l].silence(env.clock.now + 1, resume_tick);
@@ -341,9 +329,9 @@ module bw_hold_catchup_test #(
       env.rc.read_link_stats(l, stats);
       overflows += stats.overflows;
       stale += stats.stale;
-      bw_report::check(stats.overflows <= watch.idles[l], $sformatf(
+      bw_report::check(stats.overflows <= adm.idle_words[l], $sformatf(
                        "link %0d: OVERFLOWS %0d with %0d idles sent", l, stats.overflows,
-                       watch.idles[l]));
+                       adm.idle_words[l]));
     end
     $display("[%0d] %s: OVERFLOWS %0d and STALE %0d on all links", env.clock.cycle, Name,
              overflows, stale);

@@ -31,14 +31,13 @@ module bw_hold_dead_catchup_test #(
   localparam bit [23:0] AllLinks = 24'hFF_FFFF;
   localparam bit [23:0] SilentMask = 24'h1 << SilentLink;
 
-  // Watch the holds, idles and newest times of every link, and silence the
+  // Watch the holds and newest times of every link, and silence the
   // chosen link once its hits have stopped after the jump
   class dead_watch extends bw_env_hook;
     bit after_gap;
     bit silence_on_hold;
     bit [23:0] last_hold;
     bit [23:0] held_after_gap;
-    int unsigned idles[24];
     longint unsigned jump_cycle;
     bit silenced;
     tb_time_t last_newest[24];
@@ -114,10 +113,6 @@ module bw_hold_dead_catchup_test #(
                env.clock.cycle, Name, SilentLink, env.clock.now + 1,
                env.model.last_word_cycle[SilentLink],
                env.model.link_age(SilentLink, env.clock.cycle), env.model.dead_from(SilentLink));
-    endfunction
-
-    virtual function void word(bw_env env, int unsigned link, tb_word_t word);
-      if (word.ctrl && word.data[31:28] == 4'h5) idles[link]++;
     endfunction
   endclass
 
@@ -338,9 +333,9 @@ module bw_hold_dead_catchup_test #(
     for (int l = 0; l < 24; l++) begin
       env.rc.read_link_stats(l, stats);
       if (l != SilentLink) stale += stats.stale;
-      bw_report::check(stats.overflows <= watch.idles[l], $sformatf(
+      bw_report::check(stats.overflows <= adm.idle_words[l], $sformatf(
                        "link %0d: OVERFLOWS %0d with %0d idles sent", l, stats.overflows,
-                       watch.idles[l]));
+                       adm.idle_words[l]));
       if (l == SilentLink) begin
         $display("[%0d] %s: link %0d: PLACED %0d, STALE %0d, TRUNCATED %0d, PRERUN %0d of %0d hits, TIMEOUTS %0d",
                  env.clock.cycle, Name, l, stats.placed, stats.stale, stats.truncated,

@@ -34,20 +34,10 @@ module bw_truncate_catchup_test #(
   localparam tb_time_t StartTime = 48'h0000_1500_0000;
   localparam bit [23:0] AllLinks = 24'hFF_FFFF;
 
-  // Count the idles each front end sends
-  class idle_watch extends bw_env_hook;
-    int unsigned idles[24];
-
-    virtual function void word(bw_env env, int unsigned link, tb_word_t word);
-      if (word.ctrl && word.data[31:28] == 4'h5) idles[link]++;
-    endfunction
-  endclass
-
   bw_tb_harness harness ();
 
   bw_env env;
   bw_adm_monitor adm;
-  idle_watch watch;
   tb_param_set_t set;
   int hold_target = -1;
 
@@ -60,20 +50,10 @@ module bw_truncate_catchup_test #(
 
   // Stop new hits, let the front ends send what they hold, and silence them all
   task automatic silence_links(output tb_time_t resume_tick);
-    bit busy;
-    int unsigned waited;
     int newest_before;
     int newest_after;
     bit [23:0] expected_dead;
-    foreach (env.fe[l]) env.fe[l].quiet = 1;
-    waited = 0;
-    do begin
-      env.wait_ticks(1);
-      waited++;
-      busy = 0;
-      foreach (env.fe[l]) if (env.fe[l].busy()) busy = 1;
-    end while (busy && waited < 200);
-    bw_report::check(!busy, "front ends still hold words 200 ticks after hits stopped");
+    env.drain_front_ends(200);
     resume_tick = env.clock.now + 1 + SilentTicks;
     foreach (env.fe[l]) env.fe[l].silence(env.clock.now + 1, resume_tick);
     resume_hits();
@@ -178,8 +158,6 @@ module bw_truncate_catchup_test #(
 
     env = new(Name, harness.phy, harness.up, harness.tim, harness.apb, harness.ctl);
     adm = new(env);
-    watch = new();
-    env.add_hook(watch);
     adm.expect_overload = ExpectOverload;
     adm.expect_hold = HoldAheadSlices != 0;
     adm.start_hold_run(WatchdogCycles, LinkTimeout, .beats_per_15(BeatsPer15), .truncate(1'b1));
@@ -244,9 +222,9 @@ module bw_truncate_catchup_test #(
       tb_link_stats_t stats;
       env.rc.read_link_stats(l, stats);
       overflows += stats.overflows;
-      bw_report::check(stats.overflows <= watch.idles[l], $sformatf(
+      bw_report::check(stats.overflows <= adm.idle_words[l], $sformatf(
                        "link %0d: OVERFLOWS %0d with %0d idles sent", l, stats.overflows,
-                       watch.idles[l]));
+                       adm.idle_words[l]));
     end
     $display("[%0d] %s: OVERFLOWS %0d on all links, SLICES_TRUNCATED %0d", env.clock.cycle, Name,
              overflows, truncated);
