@@ -520,6 +520,13 @@ module bw_watermark
     logic [LeftHalfW:0] end_low;
     logic [LeftHalfW-1:0] end_high_plain;
     logic [LeftHalfW-1:0] end_high_carry;
+    logic [LeftW-1:0] newest_wide;
+    logic [LeftW-1:0] depth_wide;
+    logic [LeftW-1:0] depth_sum;
+    logic [LeftW-1:0] depth_carry;
+    logic [LeftHalfW:0] depth_low;
+    logic [LeftHalfW-1:0] depth_high_plain;
+    logic [LeftHalfW-1:0] depth_high_carry;
 
     // Subtract the end in two halves and let the low carry pick the upper one, because a single
     // 20-bit subtract is built as a ripple chain
@@ -529,6 +536,21 @@ module bw_watermark
     assign end_high_plain = end_wide[LeftW-1:LeftHalfW] + ~offset_wide[LeftW-1:LeftHalfW];
     assign end_high_carry = end_wide[LeftW-1:LeftHalfW] + ~offset_wide[LeftW-1:LeftHalfW] + 1'b1;
 
+    // Reduce the newest end, the older slices and the offset to two terms first, then add them
+    // in the same two halves
+    assign newest_wide = LeftW'(fc_newest_s1);
+    assign depth_wide = LeftW'(fc_depth_ticks_s1);
+    assign depth_sum = newest_wide ^ depth_wide ^ ~offset_wide;
+    assign depth_carry = {
+      (newest_wide[LeftW-2:0] & depth_wide[LeftW-2:0]) |
+          (newest_wide[LeftW-2:0] & ~offset_wide[LeftW-2:0]) |
+          (depth_wide[LeftW-2:0] & ~offset_wide[LeftW-2:0]),
+      1'b0
+    };
+    assign depth_low = {1'b0, depth_sum[LeftHalfW-1:0]} + {1'b0, depth_carry[LeftHalfW-1:0]} + 1'b1;
+    assign depth_high_plain = depth_sum[LeftW-1:LeftHalfW] + depth_carry[LeftW-1:LeftHalfW];
+    assign depth_high_carry = depth_sum[LeftW-1:LeftHalfW] + depth_carry[LeftW-1:LeftHalfW] + 1'b1;
+
     always_ff @(posedge clk or negedge local_rst_n) begin
       if (!local_rst_n) begin
         end_left_s2[link]   <= '0;
@@ -537,13 +559,9 @@ module bw_watermark
         end_left_s2[link] <= {
           end_low[LeftHalfW] ? end_high_carry : end_high_plain, end_low[LeftHalfW-1:0]
         };
-        depth_left_s2[link] <= $signed(
-            LeftW'(fc_newest_s1)
-        ) + $signed(
-            LeftW'(fc_depth_ticks_s1)
-        ) - $signed(
-            {{(LeftW - NearW) {near_offset_s1[link][NearW-1]}}, near_offset_s1[link]}
-        );
+        depth_left_s2[link] <= {
+          depth_low[LeftHalfW] ? depth_high_carry : depth_high_plain, depth_low[LeftHalfW-1:0]
+        };
       end
     end
   end
