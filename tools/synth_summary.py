@@ -206,6 +206,19 @@ def main():
     text = "\n".join(lines) + "\n"
     (folder / "summary.txt").write_text(text)
     print(text, end="")
+
+    # Fail on a missed clock, and on a group list that disagrees with the worst slack
+    failing = [group for group in groups if group["slack"] < 0]
+    if results["worst"] >= 0 and failing:
+        print(f"synth: worst setup slack {results['worst']:.1f} ps, but critical_groups.rpt "
+              f"lists {len(failing)} failing groups", file=sys.stderr)
+        return 1
+    if results["worst"] < 0:
+        print(f"synth: the netlist misses the clock at the slow corner, worst setup slack "
+              f"{results['worst']:.1f} ps in {len(failing)} failing groups", file=sys.stderr)
+        return 1
+    print(f"synth: the netlist meets the clock at the slow corner with "
+          f"{results['worst']:.1f} ps to spare")
     return 0
 
 
