@@ -319,7 +319,14 @@ their own, which moves only when a pick of its kind is taken. Both searches
 run every cycle on the heads' requests as they stand, and the credit, token
 and drop checks only decide which picks are taken, because they arrive too
 late to gate the requests. The one-hot grants drive the item mux and the
-head pops without a decode.
+head pops without a decode. Each head's wait flag, grant request and drop
+request are registers, loaded from the next state of the head's flags, the
+running flag, the registered window union, the drop permission and the links
+in flight. Both searches and the item mux behind them therefore start from
+flops, and the checker asserts that each of the three equals its rule
+applied to the present flags. The head compares with the window end and the
+far end are made in three parts side by side, like its compares with an
+armed commit's target.
 
 The slide request carries a window tag. The slice table moves its tag with
 every open the router takes and with every new next-slice set, and sends

@@ -97,6 +97,7 @@ module bw_hit_router
   tick_time_t window_rtr_base;
   tick_time_t window_rtr_end;
   link_mask_t window_rtr_union;
+  link_mask_t window_rtr_union_next;
   offset_t [MaxDepth-1:0] window_rtr_start_offset;
   logic [MaxDepth-1:0] window_rtr_start_valid;
   logic window_rtr_update;
@@ -141,7 +142,6 @@ module bw_hit_router
   logic [NumLinks-1:0] heads_rtr_eligible;
   logic [NumLinks-1:0] heads_rtr_droppable;
   logic [NumLinks-1:0] heads_rtr_far_waiting;
-  logic [NumLinks-1:0] link_in_flight;
   logic [NumLinks-1:0] link_in_flight_d;
   logic drop_ok;
   logic drop_ok_q;
@@ -273,6 +273,7 @@ module bw_hit_router
       .window_rtr_base(window_rtr_base),
       .window_rtr_end(window_rtr_end),
       .window_rtr_union(window_rtr_union),
+      .window_rtr_union_next(window_rtr_union_next),
       .window_rtr_start_offset(window_rtr_start_offset),
       .window_rtr_start_valid(window_rtr_start_valid),
       .window_rtr_newest_valid(window_rtr_newest_valid),
@@ -389,8 +390,10 @@ module bw_hit_router
       .rx_rtr_overflow(rx_rtr_overflow),
       .rtr_heads_alive(alive_q),
       .rtr_heads_running(running_q),
+      .rtr_heads_running_next(st_rtr_running),
       .rtr_heads_next_mask(next_mask_q),
       .rtr_heads_window_union(window_rtr_union),
+      .rtr_heads_union_next(window_rtr_union_next),
       .rtr_heads_window_end(window_rtr_end),
       .rtr_heads_window_update(window_rtr_update),
       .rtr_heads_window_changing(window_rtr_open_fire || window_rtr_open_pending || close_fire),
@@ -411,8 +414,8 @@ module bw_hit_router
       .rtr_heads_hold_at_end(hold_at_end_q),
       .rtr_heads_open_pending(window_rtr_open_pending),
       .rtr_heads_pop(head_pop),
-      .rtr_heads_drop_ok(drop_ok_q),
-      .rtr_heads_link_in_flight(link_in_flight),
+      .rtr_heads_drop_ok_next(drop_ok),
+      .rtr_heads_in_flight_next(link_in_flight_d),
       .heads_rtr_valid(heads_rtr_valid),
       .heads_rtr_item(heads_rtr_item),
       .heads_rtr_waiting(heads_rtr_waiting),
@@ -440,8 +443,9 @@ module bw_hit_router
   // Keep dropping while no item can be granted, as when page assembly holds the router for a
   // whole close walk, because the receivers overflow otherwise. The drops report in place of the
   // outcome stage, so they wait while it reports an item. A link with an item in the classify or
-  // outcome stage waits too, so its watermark times stay in order. The set is registered from the
-  // two stages before, and a link granted in the last cycle has no head to drop.
+  // outcome stage waits too, so its watermark times stay in order. The set is taken from the two
+  // stages before into the heads' registered drop requests, and a link granted in the last cycle
+  // has no head to drop.
   always_comb begin
     link_in_flight_d = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
@@ -451,14 +455,6 @@ module bw_hit_router
       if (stages_rtr_valid_s2[lane] && stages_rtr_item_s2[lane].kind != RTR_CLOSE) begin
         link_in_flight_d[stages_rtr_item_s2[lane].link] = 1'b1;
       end
-    end
-  end
-
-  always_ff @(posedge clk or negedge local_rst_n) begin
-    if (!local_rst_n) begin
-      link_in_flight <= '0;
-    end else begin
-      link_in_flight <= link_in_flight_d;
     end
   end
 

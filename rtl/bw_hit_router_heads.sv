@@ -15,8 +15,10 @@ module bw_hit_router_heads
     // Run and window state
     input logic rtr_heads_alive,
     input logic rtr_heads_running,
+    input logic rtr_heads_running_next,
     input link_mask_t rtr_heads_next_mask,
     input link_mask_t rtr_heads_window_union,
+    input link_mask_t rtr_heads_union_next,
     input tick_time_t rtr_heads_window_end,
     input logic rtr_heads_window_update,
     input logic rtr_heads_window_changing,
@@ -43,8 +45,8 @@ module bw_hit_router_heads
 
     // Arbiter side
     input logic [NumLinks-1:0] rtr_heads_pop,
-    input logic rtr_heads_drop_ok,
-    input logic [NumLinks-1:0] rtr_heads_link_in_flight,
+    input logic rtr_heads_drop_ok_next,
+    input logic [NumLinks-1:0] rtr_heads_in_flight_next,
     output logic [NumLinks-1:0] heads_rtr_valid,
     output rx_item_t [NumLinks-1:0] heads_rtr_item,
     output logic [NumLinks-1:0] heads_rtr_waiting,
@@ -65,13 +67,21 @@ module bw_hit_router_heads
   rx_item_t [NumLinks-1:0] head_item_q;
   logic [NumLinks-1:0] head_load;
   logic [NumLinks-1:0] head_beyond_q;
+  logic [NumLinks-1:0] head_beyond_d;
   logic [NumLinks-1:0] head_fresh_q;
+  logic [NumLinks-1:0] head_fresh_d;
+  logic [NumLinks-1:0] head_waiting_q;
+  logic [NumLinks-1:0] head_waiting_d;
+  logic [NumLinks-1:0] eligible_q;
+  logic [NumLinks-1:0] eligible_d;
+  logic [NumLinks-1:0] droppable_q;
+  logic [NumLinks-1:0] droppable_d;
   logic [NumLinks-1:0] wait_q;
   logic [NumLinks-1:0] wait_d;
   logic [NumLinks-1:0] undecided_q;
   logic [NumLinks-1:0] undecided_d;
   logic [NumLinks-1:0] by_armed_d;
-  logic [NumLinks-1:0] armed_hold_q;
+  logic [NumLinks-1:0] armed_hold_d;
   logic hold_armed_q;
   logic [NumLinks-1:0] lag_q;
   logic [NumLinks-1:0] overflowed_q;
@@ -123,20 +133,42 @@ module bw_hit_router_heads
 
     // Compare the head with the window end. The flag is fresh only when neither the head nor the
     // window changed since it was computed.
+    assign head_beyond_d[link] =
+        time_at_or_after(head_item_q[link].tick_time, rtr_heads_window_end);
+    assign head_fresh_d[link] = head_valid_q[link] && !rtr_heads_pop[link] &&
+        !rtr_heads_window_update && !rtr_heads_target_changing && !rtr_heads_mask_changing;
+
+    // A head beyond the window waits while running, unless no slice can ever take its link or
+    // waiting hits are being dropped. A head whose slice may open with an armed HOLD set is never
+    // dropped, so it keeps waiting and the wait rule holds its link.
+    assign armed_hold_d[link] = by_armed_d[link] && rtr_heads_armed_hold;
+    assign head_waiting_d[link] = head_beyond_d[link] && rtr_heads_running_next &&
+        (wait_d[link] || rtr_heads_union_next[link]);
+
+    // Register the wait flag and both arbiter requests from the next state of their terms, so the
+    // searches start from flops. A fresh head is still valid in the next cycle.
+    assign eligible_d[link] = head_fresh_d[link] && !(head_beyond_d[link] && undecided_d[link]) &&
+        (!head_waiting_d[link] || (rtr_heads_drop_ok_next && !armed_hold_d[link]));
+    assign droppable_d[link] = head_fresh_d[link] && head_waiting_d[link] && !undecided_d[link] &&
+        !armed_hold_d[link] && !rtr_heads_in_flight_next[link];
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         head_beyond_q[link] <= 1'b0;
         wait_q[link] <= 1'b0;
         undecided_q[link] <= 1'b0;
-        armed_hold_q[link] <= 1'b0;
         head_fresh_q[link] <= 1'b0;
+        head_waiting_q[link] <= 1'b0;
+        eligible_q[link] <= 1'b0;
+        droppable_q[link] <= 1'b0;
       end else begin
-        head_beyond_q[link] <= head_item_q[link].tick_time >= rtr_heads_window_end;
+        head_beyond_q[link] <= head_beyond_d[link];
         wait_q[link] <= wait_d[link];
         undecided_q[link] <= undecided_d[link];
-        armed_hold_q[link] <= by_armed_d[link] && rtr_heads_armed_hold;
-        head_fresh_q[link] <= head_valid_q[link] && !rtr_heads_pop[link] &&
-            !rtr_heads_window_update && !rtr_heads_target_changing && !rtr_heads_mask_changing;
+        head_fresh_q[link] <= head_fresh_d[link];
+        head_waiting_q[link] <= head_waiting_d[link];
+        eligible_q[link] <= eligible_d[link];
+        droppable_q[link] <= droppable_d[link];
       end
     end
 
@@ -146,7 +178,7 @@ module bw_hit_router_heads
         head_far_q[link]  <= 1'b0;
         far_fresh_q[link] <= 1'b0;
       end else begin
-        head_far_q[link] <= head_item_q[link].tick_time >= far_end_q;
+        head_far_q[link] <= time_at_or_after(head_item_q[link].tick_time, far_end_q);
         far_fresh_q[link] <= head_valid_q[link] && !rtr_heads_pop[link] && view_steady &&
             far_end_ok_q;
       end
@@ -194,17 +226,9 @@ module bw_hit_router_heads
       end
     end
 
-    // A head beyond the window waits while running, unless no slice can ever take its link or
-    // waiting hits are being dropped. A head whose slice may open with an armed HOLD set is never
-    // dropped, so it keeps waiting and the wait rule holds its link.
-    assign heads_rtr_waiting[link] = head_beyond_q[link] && rtr_heads_running &&
-        (wait_q[link] || rtr_heads_window_union[link]);
-    assign heads_rtr_eligible[link] = head_valid_q[link] && head_fresh_q[link] &&
-        !(head_beyond_q[link] && undecided_q[link]) &&
-        (!heads_rtr_waiting[link] || (rtr_heads_drop_ok && !armed_hold_q[link]));
-    assign heads_rtr_droppable[link] = head_valid_q[link] && head_fresh_q[link] &&
-        heads_rtr_waiting[link] && !undecided_q[link] && !armed_hold_q[link] &&
-        !rtr_heads_link_in_flight[link];
+    assign heads_rtr_waiting[link] = head_waiting_q[link];
+    assign heads_rtr_eligible[link] = eligible_q[link];
+    assign heads_rtr_droppable[link] = droppable_q[link];
 
     // Flag a waiting head past the far end for the close spacing. The compare may be a cycle
     // old, which only shifts when the spacing starts again.

@@ -28,6 +28,7 @@ module bw_hit_router_window
     output tick_time_t window_rtr_base,
     output tick_time_t window_rtr_end,
     output link_mask_t window_rtr_union,
+    output link_mask_t window_rtr_union_next,
     output offset_t [MaxDepth-1:0] window_rtr_start_offset,
     output logic [MaxDepth-1:0] window_rtr_start_valid,
 
@@ -219,6 +220,7 @@ module bw_hit_router_window
   assign window_rtr_base = base_q;
   assign window_rtr_end = end_q;
   assign window_rtr_union = union_q;
+  assign window_rtr_union_next = update ? union_d : union_q;
   assign window_rtr_start_offset = start_offset_q;
   assign window_rtr_start_valid = start_valid_q;
   assign window_rtr_newest_valid = newest_valid_q;

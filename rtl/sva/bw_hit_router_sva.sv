@@ -26,6 +26,18 @@ module bw_hit_router_sva
     input link_t grant1_index,
     input logic can_grant,
     input logic [NumLinks-1:0] head_valid,
+    input logic [NumLinks-1:0] head_fresh,
+    input logic [NumLinks-1:0] head_beyond,
+    input logic [NumLinks-1:0] head_undecided,
+    input logic [NumLinks-1:0] head_waiting,
+    input logic [NumLinks-1:0] head_armed_hold_next,
+    input logic [NumLinks-1:0] head_eligible,
+    input logic [NumLinks-1:0] head_droppable,
+    input logic [NumLinks-1:0] head_wait,
+    input logic [NumLinks-1:0] window_union,
+    input logic [NumLinks-1:0] in_flight_next,
+    input logic running,
+    input logic drop_ok,
     input logic close_apply,
     input slot_t oldest_slot,
     input slot_t token_slot,
@@ -164,6 +176,40 @@ module bw_hit_router_sva
                    (!grant1_valid || head_valid[grant1_index]))
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  // Hold the links with an item in the two stages after the grant, and the heads flagged for an
+  // armed HOLD set
+  logic [NumLinks-1:0] in_flight_q;
+  logic [NumLinks-1:0] head_armed_hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight_q <= '0;
+      head_armed_hold <= '0;
+    end else begin
+      in_flight_q <= in_flight_next;
+      head_armed_hold <= head_armed_hold_next;
+    end
+  end
+
+  // Apply the wait and request rules to the present flags. A head's first compare is made
+  // before its item arrives, so the wait flag is compared with its unknown bits included.
+  a_waiting_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   head_waiting === (head_beyond & {NumLinks{running}} & (head_wait | window_union)))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_eligible_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   head_eligible == (head_valid & head_fresh & ~(head_beyond & head_undecided) &
+                   (~head_waiting | ({NumLinks{drop_ok}} & ~head_armed_hold))))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_droppable_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   head_droppable == (head_valid & head_fresh & head_waiting & ~head_undecided &
+                   ~head_armed_hold & ~in_flight_q))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
   // Tokens
   a_token_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -275,6 +321,18 @@ bind bw_hit_router bw_hit_router_sva u_bw_hit_router_sva (
     .grant1_index(drop_direct ? drop1_index : grant1_index),
     .can_grant(grant_fire || drop_direct),
     .head_valid(heads_rtr_valid),
+    .head_fresh(u_heads.head_fresh_q),
+    .head_beyond(u_heads.head_beyond_q),
+    .head_undecided(u_heads.undecided_q),
+    .head_waiting(heads_rtr_waiting),
+    .head_armed_hold_next(u_heads.armed_hold_d),
+    .head_eligible(heads_rtr_eligible),
+    .head_droppable(heads_rtr_droppable),
+    .head_wait(u_heads.wait_q),
+    .window_union(window_rtr_union),
+    .in_flight_next(link_in_flight_d),
+    .running(running_q),
+    .drop_ok(drop_ok_q),
     .close_apply(close_apply),
     .oldest_slot(window_rtr_slices[0].slot),
     .token_slot(stages_rtr_item_s3[0].close_slot),
