@@ -610,18 +610,23 @@ it, and take their room from the previous cycle's queue, chases and pushes,
 so their push starts from registers and depends on neither the release
 engine nor the round robin. Takes and chase results only add room, which is
 used a cycle later.
-The free count is formed for each number of never-used pages pushed, and the
-push and the late bank grant only select among them. The used count is
-formed for every push count, with and without the splice and a poisoned
-release, and the push count, the bank grant and the release valid only
-select. The release engine keeps the head of its queue in a register, so
-the released chain's fields start from a flop. The pops and the pages
-of an abandoned list are counted when the chase results are registered,
-which is exact because a list under chase keeps its page count until its
-result is used. The late error flags of the results only select among the
-lists' counts and the sums of pairs of counts added a cycle before. At most
-two never-used pages are pushed in a cycle, which the checker asserts, so
-bit 1 of the push count alone selects two.
+The used and free counts are each kept in two registers, one formed with
+the splice of this cycle and one without, and the registered bank grant
+picks between them in the next cycle. Both forms are computed from both
+registers, for 0, 1 and 2 never-used pages pushed, so the grant flop, the
+never-used push and the late bank grant only select. The pops of the chase
+results enter as their registered count, which the checker asserts equals
+the pops in the ready queue's push. Each count is split at bit 4. The lower
+part is a short sum of the low bits, and the upper part is formed for every
+carry out of it, from -2 to +1, so the never-used push reaches only the
+lower sum and the carry select. The release engine keeps the head of its
+queue in a register, so the released chain's fields start from a flop. The
+pops and the pages of an abandoned list are counted when the chase results
+are registered, which is exact because a list under chase keeps its page
+count until its result is used. The late error flags of the results only
+select among the lists' counts and the sums of pairs of counts added a cycle
+before. At most two never-used pages are pushed in a cycle, which the
+checker asserts.
 
 The chain descriptor RAM holds head, tail, page count and hit count for each
 slot and link (768 entries of 54 bits). Page writes, chain descriptor

@@ -52,8 +52,8 @@ module bw_buffer_mgr_free
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   localparam int unsigned PushSources = NumLists + 2;
   localparam int unsigned PushCountW = $clog2(PushSources + 1);
-  localparam int unsigned UsedLowW = 7;
-  localparam int unsigned UsedHighW = PageCountW - UsedLowW;
+  localparam int unsigned CountLowW = 4;
+  localparam int unsigned CountHighW = PageCountW - CountLowW;
   localparam int unsigned Ranks = (PushSources < QueueDepth) ? PushSources : QueueDepth;
   localparam int unsigned ListPairs = NumLists / 2;
 
@@ -150,21 +150,22 @@ module bw_buffer_mgr_free
   page_count_t rsp_abandon_pages;
   page_count_t abandon_pages_q;
   page_count_t poison_pages;
-  page_count_t free_base;
-  page_count_t [2:0] free_taken;
-  page_count_t [2:0] free_spliced;
-  page_count_t free_taken_pick;
-  page_count_t free_spliced_pick;
   logic poison_release;
-  page_count_t rel_pages;
-  logic [UsedLowW+1:0] splice_low;
-  logic [UsedLowW+1:0] rel_low;
+  logic [CountLowW+1:0] pops_low;
+  logic [CountLowW+1:0] splice_low;
+  logic [CountLowW+1:0] poison_low;
+  logic [CountLowW+1:0] abandon_low;
   page_count_t [1:0] used_source;
-  logic [1:0][1:0][1:0][2**PushCountW-1:0][UsedLowW+1:0] used_low;
-  logic [1:0][1:0][1:0][2**PushCountW-1:0][1:0] used_carry;
-  logic [1:0][1:0][1:0][3:0][UsedHighW-1:0] used_high;
-  page_count_t [1:0][1:0][1:0][2**PushCountW-1:0] used_form;
-  page_count_t [1:0][1:0][2**PushCountW-1:0] used_next;
+  page_count_t [1:0] free_source;
+  logic [1:0][1:0][2:0][CountLowW+1:0] used_low;
+  logic [1:0][1:0][2:0][1:0] used_carry;
+  logic [1:0][1:0][3:0][CountHighW-1:0] used_high;
+  page_count_t [1:0][1:0][2:0] used_form;
+  page_count_t [1:0] used_pick;
+  logic [1:0][1:0][2:0][CountLowW+1:0] free_low;
+  logic [1:0][1:0][3:0][CountHighW-1:0] free_high;
+  page_count_t [1:0][1:0][2:0] free_form;
+  page_count_t [1:0] free_pick;
 
   // Route chase results
   always_comb begin
@@ -596,66 +597,70 @@ module bw_buffer_mgr_free
   assign poison_release = rel_free_valid && rel_free_poisoned;
   assign poison_pages = poison_release ? page_count_t'(rel_free_pages) : '0;
 
-  // Form the free count for every number of never-used pages pushed, with and without the
-  // splice, so the fresh push and the late bank grant only select
-  assign free_base = free_count - page_count_t'(list_pops_q) - abandon_pages_q;
+  // Form both counts from both stored forms, for every number of never-used pages pushed, with
+  // and without the splice, so the grant flop, the fresh push and the late bank grant only
+  // select. Each count is split at bit CountLowW and the upper part is formed for every carry out
+  // of the lower one, from -2 to +1. The push then reaches only the short lower sum, because
+  // behind a full-width sum it missed the clock.
+  assign pops_low = (CountLowW + 2)'(list_pops_q);
+  assign splice_low = (CountLowW + 2)'(splice_pages_q[CountLowW-1:0]);
+  assign poison_low = (CountLowW + 2)'(poison_pages[CountLowW-1:0]);
+  assign abandon_low = (CountLowW + 2)'(abandon_pages_q[CountLowW-1:0]);
 
-  for (genvar pushed = 0; pushed < 3; pushed++) begin : g_counts
-    assign free_taken[pushed]   = free_base - page_count_t'(pushed);
-    assign free_spliced[pushed] = free_base - page_count_t'(pushed) + splice_pages_q;
-  end
+  assign used_source = {used_splice_q, used_plain_q};
+  assign free_source = {free_splice_q, free_plain_q};
 
-  // Select by the push count bits. The count never exceeds two, so bit 1 alone means two.
-  always_comb begin
-    if (fresh_push[1]) begin
-      free_taken_pick   = free_taken[2];
-      free_spliced_pick = free_spliced[2];
-    end else if (fresh_push[0]) begin
-      free_taken_pick   = free_taken[1];
-      free_spliced_pick = free_spliced[1];
-    end else begin
-      free_taken_pick   = free_taken[0];
-      free_spliced_pick = free_spliced[0];
-    end
-  end
+  for (genvar source = 0; source < 2; source++) begin : g_count_source
+    for (genvar spliced = 0; spliced < 2; spliced++) begin : g_count_spliced
+      for (genvar carry = 0; carry < 4; carry++) begin : g_count_carry
+        assign used_high[source][spliced][carry] = used_source[source][PageCountW-1:CountLowW] -
+            (spliced ? splice_pages_q[PageCountW-1:CountLowW] : '0) -
+            poison_pages[PageCountW-1:CountLowW] + CountHighW'($signed(2'(carry)));
+        assign free_high[source][spliced][carry] = free_source[source][PageCountW-1:CountLowW] +
+            (spliced ? splice_pages_q[PageCountW-1:CountLowW] : '0) -
+            abandon_pages_q[PageCountW-1:CountLowW] + CountHighW'($signed(2'(carry)));
+      end
 
-  // Form the used count from both registered forms, for every push count, with and without the
-  // splice and a poisoned release, so the grant flop, the late push count and the release valid
-  // only select. The count is split at bit UsedLowW and the upper half is formed for each carry
-  // out of the lower one, from -2 to +1, to avoid a full-width ripple from the count's flops.
-  assign rel_pages = page_count_t'(rel_free_pages);
-  assign splice_low = (UsedLowW + 2)'(splice_pages_q[UsedLowW-1:0]);
-  assign rel_low = (UsedLowW + 2)'(rel_pages[UsedLowW-1:0]);
-
-  assign used_source[0] = used_plain_q;
-  assign used_source[1] = used_splice_q;
-
-  for (genvar source = 0; source < 2; source++) begin : g_used_source
-    for (genvar spliced = 0; spliced < 2; spliced++) begin : g_used_spliced
-      for (genvar poisoned = 0; poisoned < 2; poisoned++) begin : g_used_poisoned
-        for (genvar carry = 0; carry < 4; carry++) begin : g_used_carry
-          assign used_high[source][spliced][poisoned][carry] =
-              used_source[source][PageCountW-1:UsedLowW] -
-              (spliced ? splice_pages_q[PageCountW-1:UsedLowW] : '0) -
-              (poisoned ? rel_pages[PageCountW-1:UsedLowW] : '0) + UsedHighW'($signed(2'(carry)));
-        end
-
-        for (genvar pushed = 0; pushed < 2 ** PushCountW; pushed++) begin : g_used_pushed
-          assign used_low[source][spliced][poisoned][pushed] =
-              (UsedLowW + 2)'(used_source[source][UsedLowW-1:0]) +
-              (UsedLowW + 2)'(pushed) - (spliced ? splice_low : '0) - (poisoned ? rel_low : '0);
-          assign used_carry[source][spliced][poisoned][pushed] =
-              used_low[source][spliced][poisoned][pushed][UsedLowW+:2];
-          assign used_form[source][spliced][poisoned][pushed] = {
-            used_high[source][spliced][poisoned][used_carry[source][spliced][poisoned][pushed]],
-            used_low[source][spliced][poisoned][pushed][UsedLowW-1:0]
-          };
-        end
+      for (genvar pushed = 0; pushed < 3; pushed++) begin : g_count_pushed
+        assign used_low[source][spliced][pushed] =
+            (CountLowW + 2)'(used_source[source][CountLowW-1:0]) + pops_low +
+            (CountLowW + 2)'(pushed) - (spliced ? splice_low : '0) - poison_low;
+        assign free_low[source][spliced][pushed] =
+            (CountLowW + 2)'(free_source[source][CountLowW-1:0]) - pops_low - abandon_low +
+            (spliced ? splice_low : '0) - (CountLowW + 2)'(pushed);
+        assign used_carry[source][spliced][pushed] =
+            used_low[source][spliced][pushed][CountLowW+:2];
+        assign used_form[source][spliced][pushed] = {
+          used_high[source][spliced][used_carry[source][spliced][pushed]],
+          used_low[source][spliced][pushed][CountLowW-1:0]
+        };
+        assign free_form[source][spliced][pushed] = {
+          free_high[source][spliced][free_low[source][spliced][pushed][CountLowW+:2]],
+          free_low[source][spliced][pushed][CountLowW-1:0]
+        };
       end
     end
   end
 
-  assign used_next = used_form[splice_grant_q];
+  // Pick by the push. It never exceeds two.
+  always_comb begin
+    for (int spliced = 0; spliced < 2; spliced++) begin
+      case (fresh_push)
+        2'd0: begin
+          used_pick[spliced] = used_form[splice_grant_q][spliced][0];
+          free_pick[spliced] = free_form[splice_grant_q][spliced][0];
+        end
+        2'd1: begin
+          used_pick[spliced] = used_form[splice_grant_q][spliced][1];
+          free_pick[spliced] = free_form[splice_grant_q][spliced][1];
+        end
+        default: begin
+          used_pick[spliced] = used_form[splice_grant_q][spliced][2];
+          free_pick[spliced] = free_form[splice_grant_q][spliced][2];
+        end
+      endcase
+    end
+  end
 
   // Register both forms and pick by the registered bank grant. The grant arrives late from the
   // bank arbiters, so it goes straight into a flop and selects in the next cycle.
@@ -676,10 +681,10 @@ module bw_buffer_mgr_free
       lost_q <= '0;
     end else begin
       splice_grant_q <= bank_free_splice_req_grant;
-      used_plain_q <= used_next[0][poison_release][push_count];
-      used_splice_q <= used_next[1][poison_release][push_count];
-      free_plain_q <= free_taken_pick;
-      free_splice_q <= free_spliced_pick;
+      used_plain_q <= used_pick[0];
+      used_splice_q <= used_pick[1];
+      free_plain_q <= free_pick[0];
+      free_splice_q <= free_pick[1];
       lost_q <= lost_q + abandon_pages_q + poison_pages;
     end
   end
