@@ -201,27 +201,34 @@ because synthesis relaxes the whole clock when one path misses by far.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cells (flops) | none | 742,831 (180,535) and 24 register files | `make synth` |
-| Cell area | none | 337,278 um² | `make synth` |
-| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -33.9 ps (missed) | `make synth` |
-| Total negative setup slack, netlist | 0 ps | -114.8 ps | `make synth` |
-| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +75 ps | `make synth` |
-| Failing path groups, netlist | 0 | 3 | `make synth` |
-| Path groups within 50 ps of the clock, netlist, failing ones included | 0 | 6 | `make synth` |
+| Cells (flops) | none | 743,564 (180,559) and 24 register files | `make synth` |
+| Cell area | none | 337,270 um² | `make synth` |
+| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -124.9 ps (missed) | `make synth` |
+| Total negative setup slack, netlist | 0 ps | -3,549.2 ps | `make synth` |
+| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +25 ps | `make synth` |
+| Failing path groups, netlist | 0 | 1 | `make synth` |
+| Path groups within 50 ps of the clock, netlist, failing ones included | 0 | 10 | `make synth` |
 
 The summary of `make synth` lists every path group within 50 ps of the
-clock by unit, failing or not. On this release's RTL the netlist misses the
-clock in three groups. Two are the buffer manager's used and free page
-counts in the form with the splice (-33.9 ps, 25 levels, and -32.7 ps, 27
-levels), where the push count, added up from the list responses and the
-never-used pages in the same cycle, selects among the formed counts. The
-third is the router's first stage (-20.5 ps, 20 levels). The other groups
-within 50 ps are the used count without the splice (+1.8 ps), the
-abandoned page count (+34.7 ps) and the link receiver's visible count
-(+47.1 ps). Two runs on the same RTL give the same figures, but synthesis
-trades spare time for area against its layout estimate, not against these
-unbuffered slacks, so a small change anywhere moves paths in untouched
-units by 100 ps or more.
+clock by unit, failing or not, and the target fails when the worst setup
+slack of the netlist is negative or cannot be read. On this release's RTL
+the netlist misses the clock in one group, the watermark tracker's depth
+stage (`depth_left_s2`, -124.9 ps, 23 levels, 76 ends). The buffer
+manager's used count in the form with the splice meets it by 0.4 ps, on a
+path from the release queue's count through the poisoned-release operand.
+The other groups within 50 ps are the link receiver's visible count
+(+26.4 ps), the router window's base and end (+27.4 ps and +31.0 ps), a
+slice table dispatch ID (+30.9 ps), two more stages of the watermark
+tracker (+34.1 ps and +35.7 ps), the router's early-head flags (+46.8 ps)
+and an uplink skid register (+48.0 ps). The router's first stage and the
+free count are no longer among them.
+
+Two runs on the same RTL give the same figures, but synthesis trades spare
+time for area against its layout estimate, not against these unbuffered
+slacks, so a small change anywhere moves paths in untouched units by 100 ps
+or more. On intermediate RTL of this release that did not change it, the
+watermark tracker's depth stage ranged from -124.9 ps to more than +50 ps,
+and one of those runs met the clock as a whole (+11.3 ps).
 
 ### Layout of units
 
@@ -320,7 +327,7 @@ tool runs each step.
 | `make equiv` | The equivalence proofs of the surviving mutants that have one. |
 | `make formal` | The SymbiYosys proofs of page conservation, slice order and closure despite a dead link, with their cover runs (see [dv/formal/README.rst](dv/formal/README.rst)). |
 | `make coverage` | Line, branch and cover-point coverage under Verilator over the tests of `dv/coverage/tests.list`, against the 90% targets and the list of unreached points (see [dv/coverage/README.rst](dv/coverage/README.rst)). |
-| `make synth` | Synthesis of `bw_tsb_top` at the slow corner of ASAP7 into `build/synth/`. It prints cells, area, worst setup slack and the failing paths by module. `FLOW_HOME` must name the OpenROAD-flow-scripts folder that holds the ASAP7 platform. |
+| `make synth` | Synthesis of `bw_tsb_top` at the slow corner of ASAP7 into `build/synth/`. It prints cells, area, worst setup slack and the paths within 50 ps of the clock by module, and fails when the worst setup slack is negative. `FLOW_HOME` must name the OpenROAD-flow-scripts folder that holds the ASAP7 platform. |
 | `make pnr`, `make pnr UNIT=name` | Unit synthesis, layout, report check and equivalence proof of the units in `PNR_UNITS` (see [doc/signoff.rst](doc/signoff.rst)). |
 | `make lec UNIT=name` | The equivalence proof alone, on an earlier layout. |
 | `make gls` | The gate-level tests of `dv/gls/tests.list` on the netlist of `make synth`. |
@@ -351,18 +358,9 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
 ## Known issues
 
 - `make synth` misses the clock on the netlist of this release's RTL by
-  33.9 ps and 32.7 ps in the buffer manager's used and free page counts,
-  behind the same cycle's push count, and by 20.5 ps in the router's first
-  stage. Synthesis chose these paths because its layout estimate, which
-  meets the clock, left time for them. Every unit's own layout meets the
-  clock, but the whole netlist has not met it on this RTL (see Synthesis).
-  Two attempts were made on this change's RTL: restructures of the
-  formatter lane's walk, emitter and filter and of the time base took the
-  formatter's miss of 97.7 ps away (-26.4 ps before the other mends were
-  merged), and on the merged RTL, which missed by 87.2 ps in the watermark
-  tracker's depth stage, split and carry-select forms of the buffer
-  manager's page counts and the monitor's pair sums gave the -33.9 ps
-  above. Runs between them gave -10.4 to -139.0 ps.
+  124.9 ps in the watermark tracker's depth stage, which this release did
+  not change, and the buffer manager's used count meets it by 0.4 ps only
+  (see Synthesis). Every unit's own layout meets the clock.
 - Each unit is laid out against its own port budgets, and the block has not
   been laid out or timed as one. The budget check over all 14 units, with
   the arrivals of each unit's latest layout, found 11 signals (13 failures)
