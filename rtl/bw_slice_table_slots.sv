@@ -121,6 +121,7 @@ module bw_slice_table_slots
   rec_flags_t dispatch_flags;
   logic dispatch_complete;
   logic rec_valid_q;
+  logic rec_valid_d;
   (* keep *) logic rec_valid_port_q;
   rec_t rec_q;
   (* keep *) slot_t rec_slot_port_q;
@@ -130,6 +131,8 @@ module bw_slice_table_slots
   logic slice_ready;
   logic slice_skip;
   logic event_turn_q;
+  logic event_turn_d;
+  logic event_ready_q;
   logic event_load;
 
   // Early dispatch
@@ -138,8 +141,7 @@ module bw_slice_table_slots
   slice_id_t cand_pages_id_q;
   forecast_t emit_cycles_q;
   slice_id_t emit_id_q;
-  (* dont_touch *) logic early_ok;
-  (* dont_touch *) logic early_ok_ready;
+  logic early_ok;
   logic slice_offer;
   logic early_load;
   link_mask_t load_final;
@@ -277,25 +279,33 @@ module bw_slice_table_slots
   assign early_ok = cand_open && wm_st_forecast_valid && (wm_st_forecast_id == dispatch_id_q) &&
       (emit_id_q == dispatch_id_q) && (wm_st_forecast <= emit_cycles_q);
 
-  // Decide early dispatch a second time for the matcher's ready, which leaves in the cycle that
-  // the forecast arrives. dont_touch on both copies gives this one gates of its own, so they are
-  // placed by the ports and not in the dispatch logic in the middle of the die.
-  assign early_ok_ready = cand_open && wm_st_forecast_valid &&
-      (wm_st_forecast_id == dispatch_id_q) && (emit_id_q == dispatch_id_q) &&
-      (wm_st_forecast <= emit_cycles_q);
-
-  // Alternate records and events
+  // Alternate records and events. The matcher's ready is decided a cycle ahead, so an event
+  // loads whenever it meets that ready, and a slice record takes the register otherwise.
   assign slice_offer = slice_ready || early_ok;
-  assign event_load = !rec_valid_q && trig_st_ev_valid && (!slice_offer || event_turn_q);
+  assign event_load = trig_st_ev_valid && event_ready_q;
   assign rec_load = !rec_valid_q && slice_offer && !event_load;
   assign early_load = rec_load && !slice_ready;
   assign rec_take = rec_valid_q && us_st_rec_ready;
 
+  assign event_turn_d = (event_load || rec_load) ? rec_load : event_turn_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_turn_q <= 1'b0;
-    end else if (event_load || rec_load) begin
-      event_turn_q <= rec_load;
+    end else begin
+      event_turn_q <= event_turn_d;
+    end
+  end
+
+  // Offer the matcher a ready from a flop, raised only for a cycle in which the record register
+  // will be free. On the records' turn it waits for a cycle with no slice offer, because the
+  // offer of the next cycle is not known yet. A slice record that appears after the ready rose
+  // waits for one event at most.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_ready_q <= 1'b0;
+    end else begin
+      event_ready_q <= !rec_valid_d && (event_turn_d || !slice_offer);
     end
   end
 
@@ -377,24 +387,24 @@ module bw_slice_table_slots
     end
   end
 
+  assign rec_valid_d = event_load || rec_load || (rec_valid_q && !us_st_rec_ready);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_valid_q <= 1'b0;
-    end else if (event_load || rec_load) begin
-      rec_valid_q <= 1'b1;
-    end else if (rec_take) begin
-      rec_valid_q <= 1'b0;
+    end else begin
+      rec_valid_q <= rec_valid_d;
     end
   end
 
   // Load a copy of the record flag that drives only the scheduler's port, kept apart from
   // rec_valid_q by its keep attribute, because the flag's own flop reaches the port only behind
   // the buffers of its fan-out inside the table. The copy forms its load and clear from its own
-  // value, so event_load gains no reader and st_trig_ev_ready keeps a gate of its own.
+  // value.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_valid_port_q <= 1'b0;
-    end else if (!rec_valid_port_q && (trig_st_ev_valid || slice_offer)) begin
+    end else if (!rec_valid_port_q && ((trig_st_ev_valid && event_ready_q) || slice_offer)) begin
       rec_valid_port_q <= 1'b1;
     end else if (rec_valid_port_q && us_st_rec_ready) begin
       rec_valid_port_q <= 1'b0;
@@ -716,8 +726,7 @@ module bw_slice_table_slots
   end
 
   // Drive outputs
-  assign st_trig_ev_ready = !rec_valid_q && trig_st_ev_valid &&
-      (!(slice_ready || early_ok_ready) || event_turn_q);
+  assign st_trig_ev_ready = event_ready_q;
   assign st_us_rec_valid = rec_valid_port_q;
   always_comb begin
     st_us_rec = rec_q;

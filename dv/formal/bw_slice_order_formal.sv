@@ -63,6 +63,7 @@ module bw_slice_order_formal
   end
 
   // Dispatch handshakes
+  logic trig_st_ev_valid;
   logic st_trig_ev_ready;
   logic st_us_rec_valid;
   rec_t st_us_rec;
@@ -101,7 +102,7 @@ module bw_slice_order_formal
       if (open_fire) open_next_q <= open_next_q + 1'b1;
       if (close_fire) close_next_q <= close_next_q + 1'b1;
       if (flush_fire) flush_next_q <= flush_next_q + 1'b1;
-      if (st_trig_ev_ready) event_next_q <= event_next_q + 1'b1;
+      if (trig_st_ev_valid && st_trig_ev_ready) event_next_q <= event_next_q + 1'b1;
     end
   end
 
@@ -119,6 +120,8 @@ module bw_slice_order_formal
 
   // Events cover no slot, so reader counts stay with the slice records
   rec_t event_rec;
+
+  assign trig_st_ev_valid = env_event && !second_q;
 
   always_comb begin
     event_rec = '0;
@@ -212,7 +215,7 @@ module bw_slice_order_formal
       .pa_st_trunc_slot        (env_trunc_slot),
       .bm_st_flush_valid       (flush_fire),
       .bm_st_flush_slot        (flush_next_q[SlotW-1:0]),
-      .trig_st_ev_valid        (env_event && !second_q),
+      .trig_st_ev_valid        (trig_st_ev_valid),
       .trig_st_ev              (event_rec),
       .st_trig_ev_ready        (st_trig_ev_ready),
       .st_us_rec_valid         (st_us_rec_valid),

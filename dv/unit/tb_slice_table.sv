@@ -1105,7 +1105,7 @@ module tb_slice_table;
     end
     if (trig_held_cycles > 3) expect_equal("trigger-latency guard", st_cfg_trig_busy, 1);
     if (trig_quiet_cycles > 3) expect_equal("trigger-latency guard", st_cfg_trig_busy, 0);
-    expect_equal("event ready without an event", st_trig_ev_ready, 0);
+    if (st_trig_ev_ready) expect_equal("event ready with a record waiting", st_us_rec_valid, 0);
     expect_equal("matcher run state", st_trig_running, st_cfg_status.running);
   endfunction
 

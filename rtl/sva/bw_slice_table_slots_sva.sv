@@ -9,6 +9,7 @@ module bw_slice_table_slots_sva
     input logic rec_load,
     input logic slice_skip,
     input logic event_load,
+    input logic slice_offer,
     input logic [ReadersW-1:0] slot_readers[NumSlots],
     input slice_id_t dispatch_id_q,
     input slot_mask_t dispatch_onehot_q,
@@ -21,6 +22,7 @@ module bw_slice_table_slots_sva
     input logic trig_older_q,
     input logic rec_valid_q,
     input rec_t rec_q,
+    input logic trig_st_ev_valid,
     input logic st_trig_ev_ready,
 
     input logic st_slots_start,
@@ -51,9 +53,42 @@ module bw_slice_table_slots_sva
   assert property (@(posedge clk) disable iff (!rst_n) st_us_rec.slot == rec_q.slot)
   else bw_sva_pkg::fail($sformatf("%m"));
 
-  // The matcher's ready, formed from its own copy of the early decision, matches the event load
-  a_event_ready_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) st_trig_ev_ready == event_load)
+  // The matcher's ready rises only with the record register free
+  a_event_ready_free :
+  assert property (@(posedge clk) disable iff (!rst_n) st_trig_ev_ready |-> !rec_valid_q)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // Track a slice offer passed over by an event, and an event passed over by a slice record
+  logic offer_passed_q;
+  logic event_passed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_passed_q <= 1'b0;
+      event_passed_q <= 1'b0;
+    end else begin
+      if (rec_load || !slice_offer) begin
+        offer_passed_q <= 1'b0;
+      end else if (event_load) begin
+        offer_passed_q <= 1'b1;
+      end
+      if (event_load || !trig_st_ev_valid) begin
+        event_passed_q <= 1'b0;
+      end else if (rec_load) begin
+        event_passed_q <= 1'b1;
+      end
+    end
+  end
+
+  // Neither a standing slice offer nor a waiting event is passed over twice in a row
+  a_offer_passed_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   offer_passed_q && slice_offer |-> !event_load)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_event_passed_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   event_passed_q && trig_st_ev_valid |-> !rec_load)
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // The one-hot dispatch and release slots follow their IDs, and a fresh copy of a slot in use is exact
@@ -162,6 +197,7 @@ bind bw_slice_table_slots bw_slice_table_slots_sva u_bw_slice_table_slots_sva (
     .rec_load(rec_load),
     .slice_skip(slice_skip),
     .event_load(event_load),
+    .slice_offer(slice_offer),
     .slot_readers(slot_readers_q),
     .dispatch_id_q(dispatch_id_q),
     .dispatch_onehot_q(dispatch_onehot_q),
@@ -174,6 +210,7 @@ bind bw_slice_table_slots bw_slice_table_slots_sva u_bw_slice_table_slots_sva (
     .trig_older_q(trig_older_q),
     .rec_valid_q(rec_valid_q),
     .rec_q(rec_q),
+    .trig_st_ev_valid(trig_st_ev_valid),
     .st_trig_ev_ready(st_trig_ev_ready),
     .st_slots_start(st_slots_start),
     .st_slots_first_id(st_slots_first_id),
