@@ -22,8 +22,12 @@ constrain_inputs cfg_trig_latency* $from_register $input_hold
 # Slice table flops (release_id_q and the look-up result)
 constrain_inputs {st_trig_keep_id* st_trig_look*} $from_register $input_hold
 
-# Slice table decodes of its run state and its event load
-constrain_inputs {st_trig_start st_trig_running st_trig_ev_ready} $from_logic $input_hold
+# Slice table decodes of its run state
+constrain_inputs {st_trig_start st_trig_running} $from_logic $input_hold
+
+# Event ready, from a slice table flop (event_ready_q), timed in the logic
+# class, the tighter of the two for the take logic behind it
+constrain_inputs st_trig_ev_ready $from_logic $input_hold
 
 # Reset, from the core reset synchronizer into the reset stage
 constrain_reset rst_n
