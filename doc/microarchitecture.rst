@@ -852,7 +852,7 @@ slice is handed over early in a cycle when all of these hold:
 * it belongs to a streaming epoch, the run is running, and no slice of a
   triggered epoch older than it is in the table. Triggered slices newer than
   it and a triggered set that is only armed do not count,
-* the record register is free and no event takes its turn,
+* the record register is free and no event is loaded in the same cycle,
 * both ``F`` and ``D`` carry its ID, and ``F <= D``.
 
 The dispatch pointer passes a triggered slice only by skipping it once it
@@ -1198,7 +1198,22 @@ rate the queue has to absorb.
 
 The slice table passes a complete triggered slice over in its dispatch
 order and keeps it. Events and slice records share the dispatch register,
-alternating when both wait. An event adds one reader to every covered slot
+alternating when both wait.
+
+The table drives the matcher's ready (``st_trig_ev_ready``) straight from a
+flop, so the handshake forms no path through both units in one cycle. The
+flop is set for a cycle in which the record register will be free, from the
+next state of the register and of the turn. On the events' turn it is set
+whenever the register will be free. On the records' turn it is set only
+after a cycle with no slice offer, because the offer of the next cycle is
+not known when the flop is loaded. An event that meets the ready is loaded
+even when a slice is offered in that cycle, and the slice record then takes
+the register next. A standing slice offer is therefore passed over by one
+event at most, and a waiting event by one slice record at most. The ready
+can be high while no event waits, and the matcher takes an event in any
+cycle in which its valid meets the ready.
+
+An event adds one reader to every covered slot
 when it loads, and a lane completion removes one from each slot of its
 ``slot`` and ``slot_count``, so a slot's count is the number of records that
 still read it.
