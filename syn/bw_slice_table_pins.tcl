@@ -1,9 +1,8 @@
 # Slice table pin groups
 
 # Keep the watermark's forecast pins and the matcher's event handshake in one
-# group. The event ready is formed from the forecast in the same cycle, and
-# the two neighbours leave the unit less than a fifth of the cycle for it, so
-# the path cannot also cross the die between two edges.
+# group, because the forecast and the event valid both decide the record
+# register's load in the same cycle
 set block [ord::get_db_block]
 set forecast_pins {}
 foreach term [$block getBTerms] {

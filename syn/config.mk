@@ -84,8 +84,8 @@ export IO_PLACER_V = M5 M7
 export POST_GLOBAL_PLACE_TCL = $(abspath $(SYN_DIR))/bw_buffer_mgr_place.tcl
 endif
 
-# The slice table's event ready is formed from the watermark's forecast in the
-# same cycle, so their pins are kept in one group
+# The watermark's forecast and the matcher's event valid both decide the slice
+# table's record load in one cycle, so their pins are kept in one group
 ifeq ($(UNIT),bw_slice_table)
 export PRE_IO_PLACEMENT_TCL = $(abspath $(SYN_DIR))/bw_slice_table_pins.tcl
 endif
