@@ -100,11 +100,10 @@ band's logic into clusters that the bank and lane buses must pass around.
 The slice table keeps the pins of the watermark's forecast
 (``wm_st_forecast*``) and of the matcher's event handshake
 (``trig_st_ev_valid`` and ``st_trig_ev_ready``) in one group
-(``syn/bw_slice_table_pins.tcl``), because the event ready is formed from
-the forecast in the same cycle. With the forecast on one edge and the ready
-on another, that path crossed the die and missed setup at WC. The top must
-therefore place the watermark and the trigger matcher on the same side of
-the slice table.
+(``syn/bw_slice_table_pins.tcl``), because the forecast and the event valid
+both decide the load of the record register in the same cycle. The top
+must therefore place the watermark and the trigger matcher on the same side
+of the slice table.
 
 Each unit has its own constraints file, ``syn/<unit>.sdc``, because every
 port has its own budget. The clock period, the budget classes and the two
@@ -255,9 +254,11 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
        into monitor flops (register). ``fe_hold`` goes to the pins.
    * - ``bw_trigger_matcher``
      - ``tbase_trig_*``, ``cfg_trig_latency``, ``st_trig_keep_id`` and
-       ``st_trig_look`` come from flops. ``st_trig_start``,
-       ``st_trig_running`` and ``st_trig_ev_ready`` are decoded in the slice
-       table (logic). ``tbase_local_time`` and ``rst_n`` come through trees.
+       ``st_trig_look`` come from flops. ``st_trig_start`` and
+       ``st_trig_running`` are decoded in the slice table (logic).
+       ``st_trig_ev_ready`` comes from a slice table flop but is timed in
+       the logic class, the tighter one for the take logic behind it.
+       ``tbase_local_time`` and ``rst_n`` come through trees.
      - ``trig_st_*`` feed slice table logic. ``trig_mon_events`` is formed
        by logic and goes straight into the monitor's first flops (late).
    * - ``bw_monitor``
@@ -370,11 +371,10 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
        specification allows, and the tracker takes it straight into its
        candidate flops, so both sides time it in the late class.
 
-Two paths leave a unit and come back in the same cycle, so each is covered
+One path leaves a unit and comes back in the same cycle, so it is covered
 only by the two halves of its budget. ``bm_pa_page_valid`` comes back as
-``pa_bm_page_take`` through page assembly's logic, and ``trig_st_ev_valid``
-comes back as ``st_trig_ev_ready`` through the slice table's logic. ``mon_irq`` goes to a synchronizer on
-``pclk`` and is timed against ``clk`` only to keep it short.
+``pa_bm_page_take`` through page assembly's logic. ``mon_irq`` goes to a
+synchronizer on ``pclk`` and is timed against ``clk`` only to keep it short.
 
 ``pclk`` is timed at 5 ns, the top of the range that the specification
 gives, in the bridge's constraints and in ``syn/bw_tsb_top.sdc``. The two
@@ -793,8 +793,7 @@ receiver's own path from the port, so each needs an RTL change (a flop on
 one side of the port). The path of ``st_adm_drainable`` was not traced.
 The slice table's ports that leave flops with logic of their own inside
 the unit (``st_rtr_next_mask``, ``st_us_rec_valid`` and the slot field of
-``st_us_rec``) have kept copies of those flops that drive only the port,
-and ``st_trig_ev_ready`` has its own copy of the early dispatch decision.
+``st_us_rec``) have kept copies of those flops that drive only the port.
 ``st_trig_start``, ``st_wm_oldest_valid`` and ``st_wm_run_start`` are formed
 by logic and move by 40 to 70 ps from one layout to the next, so they met
 the allowance in one layout of this release and missed it in the last.
@@ -843,6 +842,20 @@ the allowance in one layout of this release and missed it in the last.
      - 793.7 / 834
      - The scheduler's logic from the chip pin ``up_tready``, so the arrival
        includes the pin budget
+
+Since that run, ``st_trig_ev_ready`` leaves the flop ``event_ready_q`` of
+the slice table, which is loaded a cycle ahead from the next state of the
+record register, so the handshake no longer passes through both units in
+one cycle. In a layout of the slice table alone with that change, the
+signal arrives at 252.9 ps, through one inverter and the output buffer,
+which leaves 414.1 ps beyond the wire allowance. That layout met setup
+(107.5 ps WC, 161.1 ps BC) and hold (49.5 ps WC, 27.9 ps BC) with every net
+routed, no router DRC violation, a proved equivalence and a passing reset
+check. In the same layout ``st_adm_drop_ahead`` arrived at 473.7 ps instead
+of 206.2 ps, 82.3 ps before its 556 ps budget. It leaves the flop
+``next_dropped_q``, which has readers of its own inside the table, through
+a load buffer on a long wire, and was not mended in this change. The budget
+check over all 14 units has not been run with these layouts.
 
 Seven signals were moved into a class that both sides meet: ``pa_bm_wr``,
 ``rx_rtr_item`` and ``trig_mon_events`` into the late class, and
