@@ -82,6 +82,11 @@ class bw_env;
   longint unsigned link_words[24];
   bw_env_hook hooks[$];
   event stepped;
+
+  // Outcome counters and the first model hit of the current run, so that a run
+  // after a STOP is checked on its own while the counters keep counting
+  int first_run_hit;
+  tb_link_stats_t run_base[24];
   protected bw_record held_records[$];
 
   // Rising clk edges since rst_n rose, and the port items placed on them.
@@ -517,6 +522,8 @@ class bw_env;
     while (held_records.size() != 0) scoreboard.add(held_records.pop_front());
     model.core_reset();
     scoreboard.core_reset();
+    first_run_hit = model.hits.size();
+    foreach (run_base[l]) run_base[l] = '{default: 0};
     foreach (mirror[l]) mirror[l].reset();
     foreach (serializer[u]) serializer[u].core_reset();
     foreach (hooks[i]) hooks[i].core_reset(this);
@@ -707,8 +714,17 @@ class bw_env;
     bw_run_info run;
     run = model.run;
 
-    // Classify every hit of this reset generation
-    foreach (model.hits[i]) begin
+    // Start from what the runs before this one left
+    foreach (run_base[l]) begin
+      expected_placed[l] = run_base[l].placed;
+      expected_prerun[l] = run_base[l].prerun;
+      expected_truncated[l] = run_base[l].truncated;
+      stale_min[l] = run_base[l].stale;
+      masked_min[l] = run_base[l].masked;
+    end
+
+    // Classify every hit of this reset generation since the run's base
+    for (int i = first_run_hit; i < model.hits.size(); i++) begin
       tb_hit_t hit;
       int k;
       hit = model.hits[i];
@@ -831,6 +847,13 @@ class bw_env;
       bw_report::check(stats.locked == mirror[l].locked, $sformatf(
                        "link %0d: locked %0d, expected %0d", l, stats.locked, mirror[l].locked));
     end
+  endtask
+
+  // Take the outcome counters as the base of the next run. Call it after a
+  // drained run has been checked and before any word of the next one.
+  task note_run_base();
+    for (int l = 0; l < 24; l++) rc.read_link_stats(l, run_base[l]);
+    first_run_hit = model.hits.size();
   endtask
 
   // Check that every slice of the run was emitted once, and the buffer is whole
