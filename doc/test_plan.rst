@@ -174,6 +174,9 @@ can pass, and stays on the known-issues list until then.
      - Admission control, the admission counters, the format-3 trailer
    * - ``tb_top_adm_close_fill_*``
      - Admission control with the forced close, the format-3 trailer
+   * - ``tb_top_adm_drain_clear_*``
+     - Admission control with the drain state, the admission counters, the
+       format-3 trailer
    * - ``tb_top_adm_dr10_*``, ``tb_top_overload*``
      - The admission counters and the format-3 trailer, and for the overload
        runs admission control
@@ -297,7 +300,8 @@ line of ``dv/tests.list`` for each seed (``<name>_seed2``,
 ``tb_top_trig_windows``, ``tb_top_trig_overflow``,
 ``tb_top_trig_queue_edges``, ``tb_top_random_init``, ``tb_top_ct_stop``,
 ``tb_top_replay``, ``tb_top_trig_dead``, ``tb_top_trig_switch``,
-``tb_top_addback_all_dead`` and ``tb_top_reconfig_modes``. So do the
+``tb_top_addback_all_dead``, ``tb_top_reconfig_modes`` and
+``tb_top_run_cycles``. So do the
 ``tb_top_adm_*`` tests and ``tb_top_overload_short``, the
 ``tb_top_full_load_*_short`` tests, ``tb_top_ct_silent_end_link0``,
 ``tb_top_ct_silent_end_link23``, ``tb_top_ct_events``,
@@ -604,6 +608,12 @@ block without them.
      - A link that dies in mid-run and comes back, counted once, readmitted
        at the next close, dead masks of every record
      - Watermark tracker, record format, DEAD_LINKS
+   * - ``tb_top_run_cycles``
+     - Three runs back to back with traffic across START and STOP, pre-run
+       hits in every link's first ticks, a commit for the first slices, a
+       dead link cleared by the next START, and first slices closed by the
+       watermark at a death and right after a depth close
+     - Run control, watermark tracker, DEAD_LINKS
    * - ``tb_top_dr8``
      - DR-8, a dead link in the staged mask at the WINDOW_PAGES limit
      - Watermark tracker, DEAD_LINKS

@@ -930,6 +930,18 @@ class bw_env;
     start_links(start_time);
   endtask
 
+  // Stop the run and tell the model which slice the block opened last. The
+  // model opens a slice as soon as an item beyond the window arrives, which
+  // can be ahead of the block when STOP lands.
+  task stop_at_block_newest();
+    bit [31:0] newest;
+    rc.run_stop();
+    rc.read(RegNewestSlice, newest);
+    bw_report::check(model.run != null && int'(newest - model.run.first_id) <= model.run.newest,
+                     $sformatf("NEWEST_SLICE %08h after STOP, beyond the model's slices", newest));
+    if (model.run != null) model.stopped_at_newest(int'(newest - model.run.first_id));
+  endtask
+
   // Quiesce, stop, drain and check everything the run left behind
   task stop_and_check(int unsigned drain_polls = 2000);
     quiesce_links();

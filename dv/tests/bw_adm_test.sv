@@ -42,6 +42,45 @@ module bw_adm_test #(
     $display("[%0d] %s: XOFF released", env.clock.cycle, Name);
   endtask
 
+  // Hold every uplink in XOFF until STATUS shows overload, and then for some ticks more
+  task automatic xoff_until_overload(int unsigned extra_ticks);
+    bit [31:0] status;
+    int unsigned waited;
+    foreach (env.serializer[u]) env.serializer[u].force_xoff = 1;
+    waited = 0;
+    do begin
+      env.wait_ticks(16);
+      waited += 16;
+      env.rc.read(RegStatus, status);
+    end while (!status[16] && waited < 4000);
+    bw_report::check(status[16], $sformatf("no overload after %0d ticks of XOFF", waited));
+    $display("[%0d] %s: overload after %0d ticks of XOFF on every uplink", env.clock.cycle, Name,
+             waited);
+    adm.run_ticks(extra_ticks, 50);
+  endtask
+
+  // Release XOFF and wait until STATUS shows overload clear, which only the
+  // closed slices' drain can bring
+  task automatic drain_until_clear(output bit [31:0] entries);
+    bit [31:0] status;
+    bit [31:0] pages;
+    int unsigned waited;
+    env.rc.read(RegPagesUsed, pages);
+    foreach (env.serializer[u]) env.serializer[u].force_xoff = 0;
+    $display("[%0d] %s: XOFF released with %0d pages used", env.clock.cycle, Name, pages);
+    waited = 0;
+    do begin
+      env.wait_ticks(16);
+      waited += 16;
+      env.rc.read(RegStatus, status);
+    end while (status[16] && waited < 4000);
+    env.rc.read(RegOverloadEntries, entries);
+    env.rc.read(RegPagesUsed, pages);
+    bw_report::check(!status[16], $sformatf("overload still set %0d ticks after XOFF", waited));
+    $display("[%0d] %s: overload clear %0d ticks after XOFF, %0d pages used, %0d entries",
+             env.clock.cycle, Name, waited, pages, entries);
+  endtask
+
   function automatic int unsigned held_link_ticks();
     int unsigned total;
     foreach (env.fe[l]) total += env.fe[l].held_ticks;
@@ -53,6 +92,10 @@ module bw_adm_test #(
     bit [31:0] peak;
     bit strict_counts;
     bit strict_hold;
+    bit stopped;
+    bit [31:0] entries;
+    bit [31:0] entries_before;
+    bit [31:0] value;
 
     env = new(Name, harness.phy, harness.up, harness.tim, harness.apb, harness.ctl);
     adm = new(env);
@@ -78,7 +121,8 @@ module bw_adm_test #(
 
     // Elsewhere a forced close may follow an overload with the pages at or above LOW, under
     // either policy, and its late hits may be stale
-    adm.expect_no_forced_close = (Scenario == "dr10") || (Scenario == "overload") || strict_hold;
+    adm.expect_no_forced_close = (Scenario == "dr10") || (Scenario == "overload") ||
+        (Scenario == "drain_clear") || strict_hold;
     env.start();
     adm.start();
 
@@ -259,14 +303,61 @@ module bw_adm_test #(
         adm.run_ticks(3 * 4096);
       end
 
+      // One open slice of 256 ticks with a hit every other tick on every link, so
+      // that the pages stay below LOW until XOFF. Pages then pass HIGH, and fall
+      // below LOW only as the closed slices give their pages back, so the drain
+      // alone clears overload, twice. The third overload meets STOP.
+      "drain_clear": begin
+        set.slice_ticks = 256;
+        set.window = 1;
+        set.low = 640;
+        set.high = 1100;
+        env.set_traffic(24'hFF_FFFF, 1.0, 1.0, 0.0, 1.0, 2);
+        env.set_skew(4, 1);
+        foreach (env.fe[l]) env.fe[l].burst_words = 40;
+        adm.expect_overload = 1;
+        adm.expect_hold = (Policy == Hold);
+        env.start_run(set, 48'h0000_0B00_0000, 32'hFFFF_FFFC);
+        adm.run_ticks(4 * 256);
+        env.rc.read(RegOverloadEntries, entries);
+        bw_report::check(entries == 0, $sformatf("OVERLOAD_ENTRIES %0d before any XOFF", entries));
+        for (int pulse = 0; pulse < 2; pulse++) begin
+          env.rc.read(RegOverloadEntries, entries_before);
+          xoff_until_overload(100);
+          drain_until_clear(entries);
+          bw_report::check(entries > entries_before, $sformatf(
+                           "OVERLOAD_ENTRIES %0d after XOFF, %0d before", entries, entries_before));
+          adm.run_ticks(300, 100);
+          env.rc.read(RegStatus, value);
+          env.rc.read(RegOverloadEntries, entries_before);
+          bw_report::check(!value[16] && entries_before == entries, $sformatf(
+                           "STATUS %08h and OVERLOAD_ENTRIES %0d, %0d at the clear", value,
+                           entries_before, entries));
+        end
+        xoff_until_overload(40);
+        env.stop_at_block_newest();
+        stopped = 1;
+        adm.run_ticks(200, 50);
+        foreach (env.serializer[u]) env.serializer[u].force_xoff = 0;
+      end
+
       default: $fatal(1, "%s: unknown scenario %s", Name, Scenario);
     endcase
 
     // Stop, drain and account for every hit
     adm.poll_status();
     env.quiesce_links();
-    env.rc.run_stop();
+    if (!stopped) env.rc.run_stop();
     env.rc.wait_drained(8000);
+
+    // A drained run leaves overload clear and every link released
+    if (Scenario == "drain_clear") begin
+      env.rc.read(RegStatus, value);
+      bw_report::check(value[1] && !value[16] && !value[17], $sformatf(
+                       "STATUS %08h after the drain", value));
+      env.rc.read(RegHoldLinks, value);
+      bw_report::check(value == 0, $sformatf("HOLD_LINKS %08h after the drain", value));
+    end
     env.check_run_complete();
     if (strict_counts) env.check_counters();
     adm.check_final();
@@ -274,7 +365,8 @@ module bw_adm_test #(
     if (adm.expect_no_truncation && Scenario != "close_fill") env.check_no_loss(!strict_hold);
 
     // Under TRUNCATE, slices truncated for overload come in one run per overload entry
-    if (Policy == Truncate && Scenario inside {"r2", "dr3", "dr4", "catchup", "full_window"})
+    if (Policy == Truncate &&
+        Scenario inside {"r2", "dr3", "dr4", "catchup", "full_window", "drain_clear"})
       adm.check_truncated_runs();
 
     // The pages alone must have set overload with the window full

@@ -113,3 +113,16 @@ module tb_top_adm_late_truncate;
       .Policy(1'b1)
   ) test ();
 endmodule
+
+module tb_top_adm_drain_clear_hold;
+  bw_adm_test #(.Name("tb_top_adm_drain_clear_hold"), .Scenario("drain_clear"), .Policy(1'b0))
+      test ();
+endmodule
+
+module tb_top_adm_drain_clear_truncate;
+  bw_adm_test #(
+      .Name("tb_top_adm_drain_clear_truncate"),
+      .Scenario("drain_clear"),
+      .Policy(1'b1)
+  ) test ();
+endmodule

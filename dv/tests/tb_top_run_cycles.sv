@@ -47,7 +47,7 @@ module tb_top_run_cycles;
   // as the base of the next
   task automatic stop_with_traffic();
     env.wait_ticks(3);
-    env.rc.run_stop();
+    env.stop_at_block_newest();
     env.wait_ticks(StopTraffic);
     env.quiesce_links();
     env.rc.wait_drained();
