@@ -739,6 +739,7 @@ class bw_env;
         if (model.must_place(k, hit.commit_cycle)) masked_min[hit.link]++;
         else masked_or_stale[hit.link]++;
       end else if (hit.found) expected_placed[hit.link]++;
+      else if (hit.start_either) expected_prerun[hit.link]++;
       else if (run.truncated.exists(k)) begin
         if (model.must_place(k, hit.commit_cycle, hit.link)) expected_truncated[hit.link]++;
         else truncated_or_stale[hit.link]++;
@@ -919,11 +920,12 @@ class bw_env;
   endtask
 
   // Stage a set, start a run and start the links
-  task start_run(tb_param_set_t set, tb_time_t start_time, bit [31:0] first_id);
+  task start_run(tb_param_set_t set, tb_time_t start_time, bit [31:0] first_id,
+                 bit keep_clock = 0);
     bit accepted;
     int unsigned reason;
     rc.stage_set(set);
-    rc.run_start(start_time, first_id, accepted, reason);
+    rc.run_start(start_time, first_id, accepted, reason, 32'h1, keep_clock);
     bw_report::check(accepted, $sformatf("run start refused with reason %0d", reason));
     local_offset = 0;
     load_pending = 0;
@@ -960,6 +962,7 @@ class bw_env;
     foreach (model.hits[i]) begin
       if (model.hits[i].generation != model.generation || model.hits[i].slice_index < 0) continue;
       if (!model.in_mask(model.hits[i].slice_index, model.hits[i].link)) continue;
+      if (model.hits[i].start_either && !model.hits[i].found) continue;
       total++;
       if (!model.hits[i].found && allow_admission_stale &&
           !model.must_place(model.hits[i].slice_index, model.hits[i].commit_cycle,

@@ -172,6 +172,29 @@ class bw_ref_model;
     admission_seen = 0;
     fill_window();
     slice_hits.delete();
+    judge_start_hits(cycle);
+  endfunction
+
+  // A hit presented from 1,562 cycles before the START write on may have
+  // reached the window before or after the run started. One that was PRERUN
+  // before it and lies in the run may therefore be placed or PRERUN.
+  protected function void judge_start_hits(longint unsigned cycle);
+    int first;
+    first = hits.size();
+    while (first > 0 && hits[first-1].generation == generation &&
+           hits[first-1].commit_cycle + depth_close_allowance_cycles >= cycle)
+      first--;
+    for (int i = first; i < hits.size(); i++) begin
+      int k;
+      if (hits[i].slice_index != -1 || hits[i].tick_time < run.start_time) continue;
+      take_item(hits[i].link, hits[i].tick_time, cycle);
+      k = slice_of(hits[i].tick_time);
+      if (k > run.newest || k < run.placed_newest[hits[i].link]) continue;
+      hits[i].slice_index = k;
+      hits[i].start_either = 1;
+      note_placed(k, hits[i].link);
+      slice_hits[k].push_back(i);
+    end
   endfunction
 
   function void run_drained(longint unsigned cycle);
@@ -817,6 +840,12 @@ class bw_ref_model;
   function bit [23:0] dead_links();
     if (run == null) return 0;
     return run.dead;
+  endfunction
+
+  // The same for one hit, which may also be PRERUN when it came around START
+  function bit must_place_hit(tb_hit_t hit, int k, int link = -1);
+    if (hit.start_either) return 0;
+    return must_place(k, hit.commit_cycle, link);
   endfunction
 
   // Tell whether a hit of slice k must have been placed. Once the record has

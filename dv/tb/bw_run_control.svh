@@ -249,8 +249,10 @@ class bw_run_control;
     model.commit_settled();
   endtask
 
+  // With keep_clock the detector clock runs on, for a START_TIME set behind it
   task run_start(tb_time_t start_time, bit [31:0] first_id, output bit accepted,
-                 output int unsigned reason, input bit [31:0] control = 32'h1);
+                 output int unsigned reason, input bit [31:0] control = 32'h1,
+                 input bit keep_clock = 0);
     int unsigned epoch;
     longint unsigned start_cycle;
     write(RegStartTimeLo, start_time[31:0]);
@@ -270,7 +272,7 @@ class bw_run_control;
       );
     if (accepted) begin
       bw_report::check(epoch == 0, $sformatf("run started with epoch %0d", epoch));
-      clock.rebase(start_time + (clock.cycle - start_cycle) / 15);
+      if (!keep_clock) clock.rebase(start_time + (clock.cycle - start_cycle) / 15);
       model.run_started(start_time, first_id, staged, start_cycle);
     end
   endtask

@@ -32,6 +32,7 @@ typedef struct {
   int unsigned generation;
   int slice_index;
   bit found;
+  bit start_either;
 } tb_hit_t;
 
 // Per-link counter snapshot read over APB

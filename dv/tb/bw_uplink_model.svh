@@ -505,7 +505,7 @@ class bw_scoreboard;
         hit = model.hits[model.slice_hits[k][j]];
         if (block_mask[hit.link] || !set.link_mask[hit.link]) continue;
         unsent_hits++;
-        if (!flags[0] && model.must_place(k, hit.commit_cycle, hit.link) &&
+        if (!flags[0] && model.must_place_hit(hit, k, hit.link) &&
             hit.commit_cycle < record.last_cycle && !allow_overflow_loss) begin
           if (missing[hit.link] == 0) first_missing[hit.link] = hit.tick_time;
           missing[hit.link]++;
@@ -727,7 +727,7 @@ class bw_scoreboard;
         for (int c = cursor; c < match; c++) begin
           tb_hit_t hit;
           hit = model.hits[candidates[c]];
-          if (uncorrectable || allow_overflow_loss || !model.must_place(k, hit.commit_cycle, link))
+          if (uncorrectable || allow_overflow_loss || !model.must_place_hit(hit, k, link))
             continue;
           missing++;
           block_fault(record, faults, $sformatf(
@@ -768,7 +768,7 @@ class bw_scoreboard;
       tb_hit_t hit;
       hit = model.hits[candidates[cursor]];
       cursor++;
-      if (hit.commit_cycle < record.last_cycle && model.must_place(k, hit.commit_cycle, link)) begin
+      if (hit.commit_cycle < record.last_cycle && model.must_place_hit(hit, k, link)) begin
         missing++;
         block_fault(record, faults, $sformatf(
                     "slice %0d link %0d: hit at %0h (tick %0d) missing",

@@ -95,6 +95,7 @@ module bw_adm_test #(
     bit stopped;
     bit [31:0] entries;
     bit [31:0] entries_before;
+    bit [31:0] commit_status;
     bit [31:0] value;
 
     env = new(Name, harness.phy, harness.up, harness.tim, harness.apb, harness.ctl);
@@ -306,7 +307,8 @@ module bw_adm_test #(
       // One open slice of 256 ticks with a hit every other tick on every link, so
       // that the pages stay below LOW until XOFF. Pages then pass HIGH, and fall
       // below LOW only as the closed slices give their pages back, so the drain
-      // alone clears overload, twice. The third overload meets STOP.
+      // alone clears overload, twice. The third overload meets STOP, and a START
+      // comes while the stopped run still waits for its uplinks.
       "drain_clear": begin
         set.slice_ticks = 256;
         set.window = 1;
@@ -337,7 +339,26 @@ module bw_adm_test #(
         xoff_until_overload(40);
         env.stop_at_block_newest();
         stopped = 1;
-        adm.run_ticks(200, 50);
+        adm.run_ticks(100, 50);
+
+        // Write START while the stopped run cannot drain, which must be ignored
+        // and give no page back
+        env.rc.read(RegCommitStatus, commit_status);
+        env.rc.write(RegIrqStatus, 32'h3);
+        env.rc.write(RegFirstSliceId, 32'h5000_0000);
+        env.rc.write(RegControl, 32'h1);
+        adm.run_ticks(100, 50);
+        env.rc.read(RegCommitStatus, value);
+        bw_report::check(value == commit_status, $sformatf(
+                         "COMMIT_STATUS %08h after START while draining, %08h before", value,
+                         commit_status));
+        env.rc.read(RegIrqStatus, value);
+        bw_report::check(value[1:0] == 0, $sformatf("IRQ_STATUS %08h after START while draining",
+                                                    value));
+        env.rc.read(RegStatus, value);
+        bw_report::check(!value[0] && !value[1] && value[16], $sformatf(
+                         "STATUS %08h after START while draining, expected stopped in overload",
+                         value));
         foreach (env.serializer[u]) env.serializer[u].force_xoff = 0;
       end
 

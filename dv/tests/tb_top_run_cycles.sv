@@ -7,6 +7,7 @@ module tb_top_run_cycles;
 
   localparam int unsigned LinkTimeout = 6000;
   localparam int unsigned Lead = 160;
+  localparam int unsigned Behind = 40;
   localparam int unsigned StopTraffic = 60;
 
   bw_tb_harness harness ();
@@ -36,6 +37,21 @@ module tb_top_run_cycles;
     start_time = env.clock.now + Lead;
     env.start_run(set, start_time, first_id);
     foreach (env.fe[l]) env.fe[l].hits_from = start_time - Lead;
+    after_start(set, first_id, start_time);
+  endtask
+
+  // Start a run Behind ticks behind the detector clock while every link sends,
+  // so that hits of the run reach the block on both sides of the START
+  task automatic start_under_traffic(tb_param_set_t set, bit [31:0] first_id,
+                                     output tb_time_t start_time);
+    env.time_interval = 1;
+    start_time = env.clock.now - Behind;
+    env.start_run(set, start_time, first_id, 1);
+    foreach (env.fe[l]) env.fe[l].hits_from = start_time - Behind;
+    after_start(set, first_id, start_time);
+  endtask
+
+  task automatic after_start(tb_param_set_t set, bit [31:0] first_id, tb_time_t start_time);
     $display("[%0d] %s: run from %0h, slice %08h, %0d ticks, window %0d", env.clock.cycle,
              env.name, start_time, first_id, set.slice_ticks, set.window);
     check_started(first_id, set.window);
@@ -78,6 +94,8 @@ module tb_top_run_cycles;
     bit accepted;
     int unsigned reason;
     int depth_then_watermark;
+    int unsigned either;
+    int unsigned either_placed;
     bw_run_info run;
 
     env = new("tb_top_run_cycles", harness.phy, harness.up, harness.tim, harness.apb, harness.ctl);
@@ -99,9 +117,19 @@ module tb_top_run_cycles;
     set = tb_default_set();
     set.slice_ticks = 64;
     set.window = 4;
-    start_with_lead(set, 32'hFFFF_FFFE, start_time);
+    start_under_traffic(set, 32'hFFFF_FFFE, start_time);
     env.wait_ticks(12 * 64);
     stop_with_traffic();
+    either = 0;
+    either_placed = 0;
+    foreach (env.model.hits[i])
+    if (env.model.hits[i].start_either) begin
+      either++;
+      if (env.model.hits[i].found) either_placed++;
+    end
+    $display("[%0d] %s: %0d hits of run 1 came around its START, %0d of them placed",
+             env.clock.cycle, env.name, either, either_placed);
+    bw_report::check(either != 0, "no hit of run 1 came around its START");
     for (int l = 0; l < 24; l++) begin
       bw_report::check(env.run_base[l].prerun != 0 && env.run_base[l].placed != 0, $sformatf(
                        "link %0d: %0d pre-run and %0d placed hits in run 1", l,
