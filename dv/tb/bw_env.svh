@@ -926,11 +926,25 @@ class bw_env;
     int unsigned reason;
     rc.stage_set(set);
     rc.run_start(start_time, first_id, accepted, reason, 32'h1, keep_clock);
+    follow_run_start(accepted, reason, start_time);
+  endtask
+
+  // Finish a START that a test wrote itself
+  task settle_run_start(tb_time_t start_time, bit [31:0] first_id,
+                        longint unsigned start_cycle, bit keep_clock = 0);
+    bit accepted;
+    int unsigned reason;
+    rc.run_start_settle(start_time, first_id, start_cycle, accepted, reason, keep_clock);
+    follow_run_start(accepted, reason, start_time);
+  endtask
+
+  protected function void follow_run_start(bit accepted, int unsigned reason,
+                                           tb_time_t start_time);
     bw_report::check(accepted, $sformatf("run start refused with reason %0d", reason));
     local_offset = 0;
     load_pending = 0;
     start_links(start_time);
-  endtask
+  endfunction
 
   // Stop the run and tell the model which slice the block opened last. The
   // model opens a slice as soon as an item beyond the window arrives, which

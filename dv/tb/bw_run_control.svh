@@ -253,13 +253,24 @@ class bw_run_control;
   task run_start(tb_time_t start_time, bit [31:0] first_id, output bit accepted,
                  output int unsigned reason, input bit [31:0] control = 32'h1,
                  input bit keep_clock = 0);
-    int unsigned epoch;
     longint unsigned start_cycle;
+    write_start_registers(start_time, first_id);
+    start_cycle = clock.cycle;
+    write(RegControl, control);
+    run_start_settle(start_time, first_id, start_cycle, accepted, reason, keep_clock);
+  endtask
+
+  task write_start_registers(tb_time_t start_time, bit [31:0] first_id);
     write(RegStartTimeLo, start_time[31:0]);
     write(RegStartTimeHi, {16'h0, start_time[47:32]});
     write(RegFirstSliceId, first_id);
-    start_cycle = clock.cycle;
-    write(RegControl, control);
+  endtask
+
+  // Read the outcome of a START written in start_cycle and start the model's run
+  task run_start_settle(tb_time_t start_time, bit [31:0] first_id, longint unsigned start_cycle,
+                        output bit accepted, output int unsigned reason,
+                        input bit keep_clock = 0);
+    int unsigned epoch;
     wait_commit_done(accepted, reason, epoch);
     if (verbose)
       $display(

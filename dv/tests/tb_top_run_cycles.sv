@@ -9,6 +9,9 @@ module tb_top_run_cycles;
   localparam int unsigned Lead = 160;
   localparam int unsigned Behind = 40;
   localparam int unsigned StopTraffic = 60;
+  localparam int unsigned QuietTimeout = 120_000;
+  localparam int unsigned QuietLead = 4500;
+  localparam bit [31:0] ThirdId = 32'h7FFF_FFF0;
 
   bw_tb_harness harness ();
 
@@ -51,6 +54,7 @@ module tb_top_run_cycles;
     after_start(set, first_id, start_time);
   endtask
 
+  // Check the new run, then put TIME messages back on their grid
   task automatic after_start(tb_param_set_t set, bit [31:0] first_id, tb_time_t start_time);
     $display("[%0d] %s: run from %0h, slice %08h, %0d ticks, window %0d", env.clock.cycle,
              env.name, start_time, first_id, set.slice_ticks, set.window);
@@ -96,6 +100,7 @@ module tb_top_run_cycles;
     int depth_then_watermark;
     int unsigned either;
     int unsigned either_placed;
+    longint unsigned start_cycle;
     bw_run_info run;
 
     env = new("tb_top_run_cycles", harness.phy, harness.up, harness.tim, harness.apb, harness.ctl);
@@ -162,7 +167,29 @@ module tb_top_run_cycles;
     env.check_dead_links(24'h00_0080);
     env.wait_ticks(10 * 128);
     env.check_dead_links(24'h00_0080);
-    stop_with_traffic();
+
+    // Write run 3's START in the first access after STATUS shows run 2 drained.
+    // Run 2 is checked while run 3 waits for its links, so the timeout is raised
+    // first to keep them alive through the checks. The start time lies far
+    // enough ahead that the links are still behind it after the checks.
+    env.wait_ticks(3);
+    env.stop_at_block_newest();
+    env.wait_ticks(StopTraffic);
+    env.quiesce_links();
+    env.rc.set_link_timeout(QuietTimeout);
+    set.slice_ticks = 32;
+    set.window = 4;
+    set.uplinks = 4;
+    env.rc.stage_set(set);
+    start_time = env.clock.now + QuietLead;
+    env.rc.write_start_registers(start_time, ThirdId);
+    env.time_interval = 1;
+    env.rc.wait_drained();
+    start_cycle = env.clock.cycle;
+    env.rc.write(RegControl, 32'h1);
+    env.check_run_complete();
+    env.check_counters();
+    env.note_run_base();
 
     // The commit's window of 3 opens the second slice beside the first, so both
     // wait for link 7 and close by watermark once it is dead
@@ -174,13 +201,16 @@ module tb_top_run_cycles;
     bw_report::check(env.model.timeouts[7] == 1, $sformatf("link 7 timed out %0d times",
                                                            env.model.timeouts[7]));
 
-    // Run 3 at once with link 7 back, and link 5 silent for a while so that
-    // depth closes come right before watermark closes
-    set.slice_ticks = 32;
-    set.window = 4;
-    set.uplinks = 4;
+    // Run 3 with link 7 back, and link 5 silent for a while so that depth
+    // closes come right before watermark closes
     env.fe[7].silent = 0;
-    start_with_lead(set, 32'h7FFF_FFF0, start_time);
+    bw_report::check(env.clock.now + 200 < start_time, $sformatf(
+                     "run 2 checks ran until tick %0h, too close to run 3's start at %0h",
+                     env.clock.now, start_time));
+    env.settle_run_start(start_time, ThirdId, start_cycle, 1);
+    foreach (env.fe[l]) env.fe[l].hits_from = start_time - Lead;
+    after_start(set, ThirdId, start_time);
+    env.wait_ticks(int'(start_time - env.clock.now));
     env.fe[5].silence(start_time + 20 * 32, start_time + 20 * 32 + 200);
     env.wait_ticks(40 * 32);
     env.check_dead_links(24'h00_0000);
