@@ -609,10 +609,12 @@ block without them.
        at the next close, dead masks of every record
      - Watermark tracker, record format, DEAD_LINKS
    * - ``tb_top_run_cycles``
-     - Three runs back to back with traffic across START and STOP, pre-run
-       hits in every link's first ticks, a commit for the first slices, a
-       dead link cleared by the next START, and first slices closed by the
-       watermark at a death and right after a depth close
+     - Three runs back to back with traffic across START and STOP, hits
+       around START found placed or pre-run exactly once, pre-run hits in
+       the first ticks, a START in the first access after a drain, a commit
+       for the first slices, a dead link cleared by the next START, and
+       first slices closed by the watermark at a death and right after a
+       depth close
      - Run control, watermark tracker, DEAD_LINKS
    * - ``tb_top_dr8``
      - DR-8, a dead link in the staged mask at the WINDOW_PAGES limit
