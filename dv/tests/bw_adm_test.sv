@@ -66,6 +66,8 @@ module bw_adm_test #(
     bit [31:0] pages;
     int unsigned waited;
     env.rc.read(RegPagesUsed, pages);
+    env.rc.read(RegStatus, status);
+    bw_report::check(status[16], $sformatf("overload clear under XOFF with %0d pages used", pages));
     foreach (env.serializer[u]) env.serializer[u].force_xoff = 0;
     $display("[%0d] %s: XOFF released with %0d pages used", env.clock.cycle, Name, pages);
     waited = 0;
