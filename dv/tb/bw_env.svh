@@ -82,6 +82,11 @@ class bw_env;
   longint unsigned link_words[24];
   bw_env_hook hooks[$];
   event stepped;
+
+  // Outcome counters and the first model hit of the current run, so that a run
+  // after a STOP is checked on its own while the counters keep counting
+  int first_run_hit;
+  tb_link_stats_t run_base[24];
   protected bw_record held_records[$];
 
   // Rising clk edges since rst_n rose, and the port items placed on them.
@@ -517,6 +522,8 @@ class bw_env;
     while (held_records.size() != 0) scoreboard.add(held_records.pop_front());
     model.core_reset();
     scoreboard.core_reset();
+    first_run_hit = model.hits.size();
+    foreach (run_base[l]) run_base[l] = '{default: 0};
     foreach (mirror[l]) mirror[l].reset();
     foreach (serializer[u]) serializer[u].core_reset();
     foreach (hooks[i]) hooks[i].core_reset(this);
@@ -707,8 +714,17 @@ class bw_env;
     bw_run_info run;
     run = model.run;
 
-    // Classify every hit of this reset generation
-    foreach (model.hits[i]) begin
+    // Start from what the runs before this one left
+    foreach (run_base[l]) begin
+      expected_placed[l] = run_base[l].placed;
+      expected_prerun[l] = run_base[l].prerun;
+      expected_truncated[l] = run_base[l].truncated;
+      stale_min[l] = run_base[l].stale;
+      masked_min[l] = run_base[l].masked;
+    end
+
+    // Classify every hit of this reset generation since the run's base
+    for (int i = first_run_hit; i < model.hits.size(); i++) begin
       tb_hit_t hit;
       int k;
       hit = model.hits[i];
@@ -723,6 +739,7 @@ class bw_env;
         if (model.must_place(k, hit.commit_cycle)) masked_min[hit.link]++;
         else masked_or_stale[hit.link]++;
       end else if (hit.found) expected_placed[hit.link]++;
+      else if (hit.start_either) expected_prerun[hit.link]++;
       else if (run.truncated.exists(k)) begin
         if (model.must_place(k, hit.commit_cycle, hit.link)) expected_truncated[hit.link]++;
         else truncated_or_stale[hit.link]++;
@@ -833,6 +850,13 @@ class bw_env;
     end
   endtask
 
+  // Take the outcome counters as the base of the next run. Call it after a
+  // drained run has been checked and before any word of the next one.
+  task note_run_base();
+    for (int l = 0; l < 24; l++) rc.read_link_stats(l, run_base[l]);
+    first_run_hit = model.hits.size();
+  endtask
+
   // Check that every slice of the run was emitted once, and the buffer is whole
   task check_run_complete();
     bit [31:0] used;
@@ -896,15 +920,42 @@ class bw_env;
   endtask
 
   // Stage a set, start a run and start the links
-  task start_run(tb_param_set_t set, tb_time_t start_time, bit [31:0] first_id);
+  task start_run(tb_param_set_t set, tb_time_t start_time, bit [31:0] first_id,
+                 bit keep_clock = 0);
     bit accepted;
     int unsigned reason;
     rc.stage_set(set);
-    rc.run_start(start_time, first_id, accepted, reason);
+    rc.run_start(start_time, first_id, accepted, reason, 32'h1, keep_clock);
+    follow_run_start(accepted, reason, start_time);
+  endtask
+
+  // Finish a START that a test wrote itself
+  task settle_run_start(tb_time_t start_time, bit [31:0] first_id,
+                        longint unsigned start_cycle, bit keep_clock = 0);
+    bit accepted;
+    int unsigned reason;
+    rc.run_start_settle(start_time, first_id, start_cycle, accepted, reason, keep_clock);
+    follow_run_start(accepted, reason, start_time);
+  endtask
+
+  protected function void follow_run_start(bit accepted, int unsigned reason,
+                                           tb_time_t start_time);
     bw_report::check(accepted, $sformatf("run start refused with reason %0d", reason));
     local_offset = 0;
     load_pending = 0;
     start_links(start_time);
+  endfunction
+
+  // Stop the run and tell the model which slice the block opened last. The
+  // model opens a slice as soon as an item beyond the window arrives, which
+  // can be ahead of the block when STOP lands.
+  task stop_at_block_newest();
+    bit [31:0] newest;
+    rc.run_stop();
+    rc.read(RegNewestSlice, newest);
+    bw_report::check(model.run != null && int'(newest - model.run.first_id) <= model.run.newest,
+                     $sformatf("NEWEST_SLICE %08h after STOP, beyond the model's slices", newest));
+    if (model.run != null) model.stopped_at_newest(int'(newest - model.run.first_id));
   endtask
 
   // Quiesce, stop, drain and check everything the run left behind
@@ -925,6 +976,7 @@ class bw_env;
     foreach (model.hits[i]) begin
       if (model.hits[i].generation != model.generation || model.hits[i].slice_index < 0) continue;
       if (!model.in_mask(model.hits[i].slice_index, model.hits[i].link)) continue;
+      if (model.hits[i].start_either && !model.hits[i].found) continue;
       total++;
       if (!model.hits[i].found && allow_admission_stale &&
           !model.must_place(model.hits[i].slice_index, model.hits[i].commit_cycle,
