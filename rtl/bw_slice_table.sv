@@ -150,12 +150,18 @@ module bw_slice_table
 
   // Run state
   run_state_e run_state_q;
+  run_state_e run_state_d;
+  run_start_t start_run_q;
+  cfg_set_t start_set_q;
+  (* keep *) logic start_wm_port_q;
+  (* keep *) logic start_trig_port_q;
   logic started_q;
   logic drained_q;
   tick_time_t run_start_time_q;
   logic running;
   logic stopping;
   logic start_fire;
+  logic start_fire_d;
   logic stop_fire;
   logic drain_done;
 
@@ -193,6 +199,11 @@ module bw_slice_table
   logic close_by_stop;
   logic close_by_depth;
   slot_t oldest_slot;
+  slot_t oldest_next_slot;
+  logic oldest_opens;
+  wm_slice_t oldest_port_d;
+  (* keep *) wm_slice_t oldest_port_q;
+  logic oldest_valid_port;
   logic window_full;
   depth_t next_depth_d;
   logic unclosed;
@@ -203,6 +214,8 @@ module bw_slice_table
   logic open_truncated;
   logic drainable;
   slot_mask_t slot_drainable;
+  slot_mask_t slot_drainable_d;
+  (* keep *) logic drainable_port_q;
   slot_count_t busy_count_q;
   logic depth_stale_q;
   logic drop_d;
@@ -249,11 +262,21 @@ module bw_slice_table
   // Run control
   assign running = (run_state_q == RUN_RUNNING);
   assign stopping = (run_state_q == RUN_STOPPING);
-  assign start_fire = cfg_st_start && (run_state_q == RUN_IDLE);
   assign stop_fire = cfg_st_stop && running;
 
   assign all_slots_free = ~|slot_busy;
   assign drain_done = stopping && all_slots_free && !unclosed && !open_valid_q && !close_valid_q;
+
+  always_comb begin
+    run_state_d = run_state_q;
+    if (start_fire) begin
+      run_state_d = RUN_RUNNING;
+    end else if (stop_fire) begin
+      run_state_d = RUN_STOPPING;
+    end else if (drain_done) begin
+      run_state_d = RUN_IDLE;
+    end
+  end
 
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
@@ -262,17 +285,38 @@ module bw_slice_table
       drained_q <= 1'b0;
       run_start_time_q <= '0;
     end else begin
+      run_state_q <= run_state_d;
       if (start_fire) begin
-        run_state_q <= RUN_RUNNING;
         started_q <= 1'b1;
         drained_q <= 1'b0;
-        run_start_time_q <= cfg_st_run.start_time;
-      end else if (stop_fire) begin
-        run_state_q <= RUN_STOPPING;
-      end else if (drain_done) begin
-        run_state_q <= RUN_IDLE;
-        drained_q   <= 1'b1;
+        run_start_time_q <= start_run_q.start_time;
+      end else if (!stop_fire && drain_done) begin
+        drained_q <= 1'b1;
       end
+    end
+  end
+
+  // Register START at the port, so the whole table and every unit that takes the start from it
+  // act on it a cycle after the configuration unit. The run values are captured with it, because
+  // a commit taken in the START cycle reloads the configuration unit's snapshot at that edge.
+  assign start_fire_d = cfg_st_start && (run_state_d == RUN_IDLE);
+
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
+      start_fire <= 1'b0;
+      start_wm_port_q <= 1'b0;
+      start_trig_port_q <= 1'b0;
+    end else begin
+      start_fire <= start_fire_d;
+      start_wm_port_q <= start_fire_d;
+      start_trig_port_q <= start_fire_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cfg_st_start) begin
+      start_run_q <= cfg_st_run;
+      start_set_q <= cfg_st_set;
     end
   end
 
@@ -283,8 +327,8 @@ module bw_slice_table
   bw_slice_table_commit u_commit (
       .clk(clk),
       .rst_n(local_rst_n),
-      .cfg_st_run(cfg_st_run),
-      .cfg_st_set(cfg_st_set),
+      .cfg_st_run(start_run_q),
+      .cfg_st_set(start_set_q),
       .cfg_st_arm_valid(cfg_st_arm_valid),
       .cfg_st_arm(cfg_st_arm),
       .st_cfg_arm_done(st_cfg_arm_done),
@@ -341,7 +385,7 @@ module bw_slice_table
   bw_slice_table_window u_window (
       .clk(clk),
       .rst_n(local_rst_n),
-      .st_window_first_id(cfg_st_run.first_slice_id),
+      .st_window_first_id(start_run_q.first_slice_id),
       .st_window_start(start_fire),
       .st_window_running(running),
       .st_window_stopping(stopping),
@@ -371,6 +415,7 @@ module bw_slice_table
       .window_st_close_slot(close_slot_q),
       .window_st_tag(window_tag_q),
       .window_st_unclosed(unclosed),
+      .window_st_oldest_valid(oldest_valid_port),
       .window_st_oldest_id(oldest_id_q),
       .window_st_oldest_slot(oldest_slot),
       .window_st_open_count(open_count_q),
@@ -386,7 +431,7 @@ module bw_slice_table
   bw_slice_table_slots u_slots (
       .clk(clk),
       .rst_n(local_rst_n),
-      .st_slots_first_id(cfg_st_run.first_slice_id),
+      .st_slots_first_id(start_run_q.first_slice_id),
       .st_slots_start(start_fire),
       .st_slots_running(running),
       .st_slots_open(open_fire),
@@ -467,6 +512,42 @@ module bw_slice_table
   end
 
   assign drainable = |slot_drainable;
+
+  // Form the drain flag of the next cycle for the admission port, from each slot's state and the
+  // events that move it in this cycle, as the slot array moves it. The flag then leaves a flop,
+  // because the OR over the slots and their chain masks takes most of the cycle.
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_drainable_d
+    logic chains_d;
+    logic close_take_here;
+    logic flush_here;
+    logic release_done_here;
+
+    assign close_take_here = close_take && (close_slot_q == SlotW'(slot));
+    assign flush_here = bm_st_flush_valid && (bm_st_flush_slot == SlotW'(slot));
+    assign release_done_here = bm_st_rel_done_valid && (bm_st_rel_done_slot == SlotW'(slot));
+
+    assign chains_d = !(open_fire && (next_slot == SlotW'(slot))) &&
+        ((pa_st_chain_valid && (pa_st_chain_slot == SlotW'(slot))) ||
+         (slot_chain_mask_q[slot] != '0));
+
+    always_comb begin
+      unique case (slot_state_q[slot])
+        SLOT_OPEN: slot_drainable_d[slot] = close_take_here;
+        SLOT_CLOSING: slot_drainable_d[slot] = !flush_here || chains_d;
+        SLOT_COMPLETE, SLOT_DISPATCHED: slot_drainable_d[slot] = chains_d;
+        SLOT_RELEASING: slot_drainable_d[slot] = !release_done_here && chains_d;
+        default: slot_drainable_d[slot] = 1'b0;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
+      drainable_port_q <= 1'b0;
+    end else begin
+      drainable_port_q <= |slot_drainable_d;
+    end
+  end
 
   // Truncate a slice at open under overload, or when a waiting hit of it was dropped
   assign open_truncated = (adm_st_overload && (next_set_q.policy == POLICY_TRUNCATE)) ||
@@ -583,9 +664,41 @@ module bw_slice_table
       .st_cfg_trig_busy(st_cfg_trig_busy)
   );
 
-  assign st_trig_start = start_fire;
+  assign st_trig_start = start_trig_port_q;
   assign st_trig_running = running;
   assign st_trig_keep_id = release_id_q;
+
+  // Load the oldest slice's fields for the tracker from the slot that is oldest after this edge.
+  // A slice that opens into that slot in the same cycle is taken from the open, because its slot
+  // is written only at the edge.
+  assign oldest_next_slot = oldest_slot + 1'b1;
+  assign oldest_opens = open_fire && (next_slot == (close_fire ? oldest_next_slot : oldest_slot));
+
+  always_comb begin
+    oldest_port_d = oldest_port_q;
+    if (start_fire) begin
+      oldest_port_d.slice_id = start_run_q.first_slice_id;
+    end else if (close_fire) begin
+      oldest_port_d.slice_id = oldest_id_q + 1'b1;
+      oldest_port_d.start = slot_info_q[oldest_next_slot].start;
+      oldest_port_d.ticks = slot_info_q[oldest_next_slot].set.slice_ticks;
+      oldest_port_d.link_mask = slot_info_q[oldest_next_slot].set.link_mask;
+    end
+
+    if (oldest_opens) begin
+      oldest_port_d.start = next_start_q;
+      oldest_port_d.ticks = next_set_q.slice_ticks;
+      oldest_port_d.link_mask = next_set_q.link_mask;
+    end
+  end
+
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
+      oldest_port_q <= '0;
+    end else begin
+      oldest_port_q <= oldest_port_d;
+    end
+  end
 
   // Completions and latency
   assign st_lat_pick_start = slot_info_q[lat_st_pick_slot].start[LatencyW-1:0];
@@ -615,9 +728,10 @@ module bw_slice_table
   // Latency needs only the low bits of local time
   assign unused_local_time_high = ^tbase_st_local_time[TimeW-1:LatencyW];
 
-  // Drive outputs
+  // Drive outputs. The drained flag falls as the registered START acts, a cycle before the run
+  // state moves, so the configuration unit refuses a second START in that cycle.
   assign st_cfg_status.running = running;
-  assign st_cfg_status.drained = drained_q;
+  assign st_cfg_status.drained = drained_q && !start_fire;
   assign st_cfg_status.newest_slice_id = newest_id_q;
   assign st_cfg_status.opened_epoch = cur_epoch_q;
   assign st_cfg_status.emitted_epoch = lat_st_emitted_epoch;
@@ -632,13 +746,10 @@ module bw_slice_table
   assign st_rtr_run_start_time = run_start_time_q;
   assign st_rtr_window_tag = window_tag_q;
 
-  assign st_wm_run_start = start_fire;
+  assign st_wm_run_start = start_wm_port_q;
   assign st_wm_running = running;
-  assign st_wm_oldest_valid = unclosed;
-  assign st_wm_oldest.slice_id = oldest_id_q;
-  assign st_wm_oldest.start = slot_info_q[oldest_slot].start;
-  assign st_wm_oldest.ticks = slot_info_q[oldest_slot].set.slice_ticks;
-  assign st_wm_oldest.link_mask = slot_info_q[oldest_slot].set.link_mask;
+  assign st_wm_oldest_valid = oldest_valid_port;
+  assign st_wm_oldest = oldest_port_q;
 
   // Show the tracker the candidate
   assign st_wm_cand_valid = cand_valid;
@@ -657,7 +768,7 @@ module bw_slice_table
   assign st_adm_active = running || stopping;
   assign st_adm_set = cur_set_q;
   assign st_adm_free_slots = slot_count_t'(NumSlots) - busy_count_q;
-  assign st_adm_drainable = drainable;
+  assign st_adm_drainable = drainable_port_q;
   assign st_rtr_armed_mask = armed_q ? armed_mask : '0;
   assign st_rtr_drop_waiting = drop_q;
 

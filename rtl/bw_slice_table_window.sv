@@ -45,6 +45,7 @@ module bw_slice_table_window
 
     // Oldest open slice and the close taken this cycle
     output logic window_st_unclosed,
+    output logic window_st_oldest_valid,
     output slice_id_t window_st_oldest_id,
     output slot_t window_st_oldest_slot,
     output depth_t window_st_open_count,
@@ -75,7 +76,9 @@ module bw_slice_table_window
   logic tag_move;
   logic far_credit_q;
   far_count_t far_left_q;
-  logic unclosed;
+  logic unclosed_q;
+  logic unclosed_d;
+  (* keep *) logic oldest_valid_port_q;
 
   // Router window events
   logic open_valid_q;
@@ -103,7 +106,6 @@ module bw_slice_table_window
 
   // Close the oldest open slice. A watermark result counts only for the slice it was computed
   // for, and a slide request only for the window view the router computed it against.
-  assign unclosed = (oldest_id_q != st_window_next_id);
   assign oldest_slot = oldest_id_q[SlotW-1:0];
   assign beyond_seen = rtr_st_beyond && (rtr_st_beyond_tag == window_tag_q);
   assign close_by_stop = st_window_stopping;
@@ -115,7 +117,7 @@ module bw_slice_table_window
       !close_by_depth && !close_by_watermark;
 
   // A close waits while an open is offered, so the router never sees a close before its open
-  assign close_fire = !close_valid_q && !open_valid_q && unclosed &&
+  assign close_fire = !close_valid_q && !open_valid_q && unclosed_q &&
       (close_by_stop || close_by_depth || close_by_watermark || close_by_force);
   assign close_take = close_valid_q && rtr_st_close_ready;
 
@@ -126,6 +128,22 @@ module bw_slice_table_window
       oldest_id_q <= st_window_first_id;
     end else if (close_fire) begin
       oldest_id_q <= oldest_id_q + 1'b1;
+    end
+  end
+
+  // Register whether a slice is open but not closed, which is whether the oldest ID differs
+  // from the next ID after this edge. An open always leaves one, and a close alone leaves one
+  // unless it takes the last.
+  assign unclosed_d = !st_window_start &&
+      (st_window_open || (close_fire ? (oldest_id_q + 1'b1 != st_window_next_id) : unclosed_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unclosed_q <= 1'b0;
+      oldest_valid_port_q <= 1'b0;
+    end else begin
+      unclosed_q <= unclosed_d;
+      oldest_valid_port_q <= unclosed_d;
     end
   end
 
@@ -207,7 +225,8 @@ module bw_slice_table_window
   assign window_st_close_slot = close_slot_q;
   assign window_st_tag = window_tag_q;
 
-  assign window_st_unclosed = unclosed;
+  assign window_st_unclosed = unclosed_q;
+  assign window_st_oldest_valid = oldest_valid_port_q;
   assign window_st_oldest_id = oldest_id_q;
   assign window_st_oldest_slot = oldest_slot;
   assign window_st_open_count = open_count_q;

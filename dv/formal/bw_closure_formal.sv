@@ -329,6 +329,7 @@ module bw_closure_formal
       .window_st_close_slot    (),
       .window_st_tag           (),
       .window_st_unclosed      (window_unclosed),
+      .window_st_oldest_valid  (),
       .window_st_oldest_id     (window_oldest_id),
       .window_st_oldest_slot   (),
       .window_st_open_count    (window_open_count),

@@ -40,8 +40,17 @@ module bw_slice_table_sva
     input logic st_fmt_done_valid,
     input slice_done_t st_fmt_done,
 
+    // Tracker ports
+    input logic st_wm_run_start,
+    input logic st_trig_start,
+    input logic st_wm_oldest_valid,
+    input wm_slice_t st_wm_oldest,
+
     // Internal state
     input logic start_fire,
+    input slice_id_t oldest_id_q,
+    input slice_id_t next_id_q,
+    input slot_t oldest_slot,
     input slot_info_t [NumSlots-1:0] slot_info_q,
     input link_mask_t [NumSlots-1:0] slot_dead_mask_q,
     input depth_t open_count_q,
@@ -57,6 +66,7 @@ module bw_slice_table_sva
     input cfg_set_t next_set_q,
     input logic st_adm_forced,
     input logic st_adm_drainable,
+    input logic drainable,
     input logic drop_q,
     input logic rtr_st_drop_busy,
     input logic running,
@@ -446,6 +456,31 @@ module bw_slice_table_sva
   assert property (@(posedge clk) disable iff (!rst_n) open_fire |-> !drop_q && !rtr_st_drop_busy)
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  // The tracker's start and oldest slice copies match the table in every cycle
+  a_start_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (st_wm_run_start == start_fire) && (st_trig_start == start_fire))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_oldest_valid_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    st_wm_oldest_valid == (oldest_id_q != next_id_q))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_oldest_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (st_wm_oldest.slice_id == oldest_id_q) &&
+    (!st_wm_oldest_valid ||
+     ((st_wm_oldest.start == slot_info_q[oldest_slot].start) &&
+      (st_wm_oldest.ticks == slot_info_q[oldest_slot].set.slice_ticks) &&
+      (st_wm_oldest.link_mask == slot_info_q[oldest_slot].set.link_mask))))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // The admission copy of the drain flag matches the slot states in every cycle
+  a_drainable_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) st_adm_drainable == drainable)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
   // The router's copy of the next link mask matches the set in every cycle
   a_next_mask_copy :
   assert property (@(posedge clk) disable iff (!rst_n) st_rtr_next_mask == next_set_q.link_mask)
@@ -460,7 +495,7 @@ bind bw_slice_table bw_slice_table_sva u_bw_slice_table_sva (
     .st_cfg_arm_done(st_cfg_arm_done),
     .st_cfg_arm_accepted(st_cfg_arm_accepted),
     .st_cfg_arm_reason(st_cfg_arm_reason),
-    .cfg_st_run(cfg_st_run),
+    .cfg_st_run(start_run_q),
     .st_rtr_open_valid(st_rtr_open_valid),
     .rtr_st_open_ready(rtr_st_open_ready),
     .st_rtr_open(st_rtr_open),
@@ -483,7 +518,14 @@ bind bw_slice_table bw_slice_table_sva u_bw_slice_table_sva (
     .bm_chain_final(bm_chain_final),
     .st_fmt_done_valid(st_fmt_done_valid),
     .st_fmt_done(st_fmt_done),
+    .st_wm_run_start(st_wm_run_start),
+    .st_trig_start(st_trig_start),
+    .st_wm_oldest_valid(st_wm_oldest_valid),
+    .st_wm_oldest(st_wm_oldest),
     .start_fire(start_fire),
+    .oldest_id_q(oldest_id_q),
+    .next_id_q(next_id_q),
+    .oldest_slot(oldest_slot),
     .slot_info_q(slot_info_q),
     .slot_dead_mask_q(slot_dead_mask_q),
     .open_count_q(open_count_q),
@@ -497,6 +539,7 @@ bind bw_slice_table bw_slice_table_sva u_bw_slice_table_sva (
     .next_set_q(next_set_q),
     .st_adm_forced(st_adm_forced),
     .st_adm_drainable(st_adm_drainable),
+    .drainable(drainable),
     .drop_q(drop_q),
     .rtr_st_drop_busy(rtr_st_drop_busy),
     .running(running),
