@@ -265,6 +265,11 @@ module tb_slice_table;
   int unsigned cand_checked;
   int unsigned early_loads;
 
+  // START taken at one edge acts at the next
+  bit start_pending;
+  run_start_t start_pending_run;
+  cfg_set_t start_pending_set;
+
   // Triggered slices in the table, and how long the trigger-latency guard has had a reason
   bit trig_slices_now;
   bit [NumSlots-1:0] slot_busy_now;
@@ -406,6 +411,7 @@ module tb_slice_table;
 
   function automatic void reset_models();
     slices.delete();
+    start_pending = 1'b0;
     model_started = 1'b0;
     model_running = 1'b0;
     model_first_id = '0;
@@ -498,10 +504,11 @@ module tb_slice_table;
     wm_st_forecast <= '0;
   endfunction
 
-  // Run control as the device samples it
+  // Run control as the device samples it. The device registers START with its run values and
+  // acts on it at the next edge.
   function automatic void observe_run_control();
-    if (cfg_st_start && !model_running && !(model_started && model_stop_edge != NoStop &&
-                                            !st_cfg_status.drained)) begin
+    if (start_pending) begin
+      start_pending = 1'b0;
       foreach (model_slot_busy[slot]) begin
         if (model_slot_busy[slot]) fail("run started while a slot is still in use");
       end
@@ -509,20 +516,25 @@ module tb_slice_table;
       window.delete();
       model_started = 1'b1;
       model_running = 1'b1;
-      model_first_id = cfg_st_run.first_slice_id;
-      model_next_open_id = cfg_st_run.first_slice_id;
-      model_next_dispatch_id = cfg_st_run.first_slice_id;
-      model_next_release_id = cfg_st_run.first_slice_id;
-      present_next_id = cfg_st_run.first_slice_id;
+      model_first_id = start_pending_run.first_slice_id;
+      model_next_open_id = start_pending_run.first_slice_id;
+      model_next_dispatch_id = start_pending_run.first_slice_id;
+      model_next_release_id = start_pending_run.first_slice_id;
+      present_next_id = start_pending_run.first_slice_id;
       last_load_edge = 0;
-      model_next_start = cfg_st_run.start_time;
-      model_run_start = cfg_st_run.start_time;
-      model_set = cfg_st_set;
+      model_next_start = start_pending_run.start_time;
+      model_run_start = start_pending_run.start_time;
+      model_set = start_pending_set;
       model_epoch = '0;
       model_emitted_epoch = '0;
       armed_queue.delete();
       model_stop_edge = NoStop;
       settle_count = 0;
+    end else if (cfg_st_start && !model_running &&
+                 !(model_started && model_stop_edge != NoStop && !st_cfg_status.drained)) begin
+      start_pending = 1'b1;
+      start_pending_run = cfg_st_run;
+      start_pending_set = cfg_st_set;
     end else if (cfg_st_stop && model_running) begin
       model_running = 1'b0;
       model_stop_edge = edge_count;
