@@ -956,6 +956,31 @@ stage of its own. The 32-bit slice end of the latency stage and the 48-bit
 start of the next slice are a short add and an increment chosen by the
 carry, and the compare of dropped hit times is formed in 16-bit parts.
 
+START is registered at the port together with the run values and the
+first set, so the table and every unit that takes the start from it (the
+link receivers, the watermark tracker and the trigger matcher) act on it
+one cycle after the configuration unit sends it. The run values are
+captured in that cycle because a commit taken in the START cycle reloads
+the configuration unit's snapshot at the next edge. The drained flag of the
+status falls in the cycle the registered START acts, one cycle before the
+run state changes, so the configuration unit still refuses a second START
+in that cycle.
+
+The ports towards the tracker and the matcher leave from flops that drive
+only the port. ``st_wm_run_start`` and ``st_trig_start`` are copies of the
+registered START. ``st_wm_oldest`` is loaded every cycle with the fields of
+the slot that is oldest after the edge, and a slice that opens into that
+slot in the same cycle is taken from the open, because the slot itself is
+written only at the edge. The window registers whether a slice is open but
+not yet closed, formed from the open and close of the cycle instead of a
+compare of the oldest and next IDs, and ``st_wm_oldest_valid`` is a copy of
+that flag. The drain flag for admission control (``st_adm_drainable``) is
+formed for the next cycle from each slot's state and the close, flush,
+release, open and chain reports of the cycle, as the slot array applies
+them, because the OR over 32 slots and their chain masks left too little
+of the cycle for the wire to admission control. A checker compares every
+copy with the table in every cycle.
+
 In the previous release the record load from the dispatch ID missed the
 clock by 208 ps on the netlist and the reader counts by 109 ps. The table
 below is from the last ``make synth`` of the whole design after these

@@ -250,14 +250,17 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
      - ``st_adm_set``, ``st_adm_drop_ahead``, ``st_adm_truncated``,
        ``st_adm_forced``, ``rtr_adm_waiting`` and ``wm_adm_*`` come from
        flops. ``bm_adm_used`` goes through the threshold compares (logic). The other ``st_adm_*`` are decoded in
-       the slice table (logic). ``rst_n`` comes through the reset tree.
+       the slice table (logic). ``st_adm_drainable`` comes from a slice
+       table flop and goes through the hold mask select (logic). ``rst_n``
+       comes through the reset tree.
      - ``adm_st_*`` and ``adm_cfg_*`` feed logic. ``adm_mon_events`` goes
        into monitor flops (register). ``fe_hold`` goes to the pins.
    * - ``bw_trigger_matcher``
      - ``tbase_trig_*``, ``cfg_trig_latency``, ``st_trig_keep_id`` and
-       ``st_trig_look`` come from flops. ``st_trig_start``,
-       ``st_trig_running`` and ``st_trig_ev_ready`` are decoded in the slice
-       table (logic). ``tbase_local_time`` and ``rst_n`` come through trees.
+       ``st_trig_look`` come from flops. ``st_trig_running`` and
+       ``st_trig_ev_ready`` are decoded in the slice table, and
+       ``st_trig_start`` comes from a slice table flop and drives the
+       restart logic (logic). ``tbase_local_time`` and ``rst_n`` come through trees.
      - ``trig_st_*`` feed slice table logic. ``trig_mon_events`` is formed
        by logic and goes straight into the monitor's first flops (late).
    * - ``bw_monitor``
@@ -293,8 +296,9 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
      - ``up_*`` go to the pins. Every other output feeds logic.
    * - ``bw_link_rx``
      - ``phy_rx_*`` are pins. ``tbase_rx_local_time`` and ``rst_n`` come
-       through trees. ``st_rx_run_start`` is decoded in the slice table and
-       ``rtr_rx_ready`` gates a head flop in the router (logic).
+       through trees. ``st_rx_run_start`` comes from a slice table flop and
+       clears stage flops through their enables, and ``rtr_rx_ready`` gates
+       a head flop in the router (logic).
      - ``rx_rtr_item`` is selected between the buffer's two window
        registers and its store register, and goes straight into the
        router's head flops (late). ``rx_wm_*`` go
@@ -302,9 +306,10 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
        ``rx_rtr_valid``, ``rx_adm_level`` and ``rx_mon_*`` feed logic.
    * - ``bw_watermark``
      - ``rtr_wm_*``, ``rx_wm_*`` and ``cfg_wm_link_timeout`` come from
-       flops. ``st_wm_cand`` is in the late class. The other ``st_wm_*``
-       are decoded or read through the slot multiplexers of the slice table
-       (logic). ``rst_n`` comes through the reset tree.
+       flops. ``st_wm_cand`` is in the late class. ``st_wm_run_start``,
+       ``st_wm_oldest`` and ``st_wm_oldest_valid`` come from slice table
+       flops, and ``st_wm_running`` and ``st_wm_cand_valid`` are decoded
+       there. All of them go through the tracker's stage logic (logic). ``rst_n`` comes through the reset tree.
      - ``wm_mon_timeout`` goes into monitor flops (register). Every other
        output feeds logic.
    * - ``bw_buffer_mgr``
@@ -363,7 +368,9 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
        and ``st_mon_latency*`` go straight into flops, and ``st_bm_rel*``
        into the buffer manager's release input register (register). ``st_adm_truncated``, ``st_adm_forced``,
        ``st_us_rec`` and ``st_trig_keep_id`` are driven straight from flops
-       (register). Every other output feeds logic. ``st_us_rec`` comes back
+       (register). ``st_wm_run_start``, ``st_trig_start``,
+       ``st_wm_oldest``, ``st_wm_oldest_valid`` and ``st_adm_drainable``
+       leave from flops that drive only the port. Every other output feeds logic. ``st_us_rec`` comes back
        in the same cycle as ``us_st_rec_ready`` through the lane pick.
        ``st_wm_cand`` is formed by logic after the table's flops, because
        a flop at that port would make the forecast a cycle older than the

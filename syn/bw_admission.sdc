@@ -17,7 +17,8 @@ constrain_inputs bm_adm_used* $from_logic $input_hold
 # Slice table flops (cur_set_q, next_dropped_q)
 constrain_inputs {st_adm_set* st_adm_drop_ahead} $from_register $input_hold
 
-# Slice table decodes of its run state, slot count and close flops
+# Slice table decodes of its run state and slot count, and its drain and close
+# flops, kept in the logic class
 constrain_inputs {st_adm_active st_adm_free_slots* st_adm_drainable st_adm_truncated st_adm_forced} $from_logic $input_hold
 
 # Router and watermark flops (waiting_q, armed_hold_q, dead_q, passed_s2)

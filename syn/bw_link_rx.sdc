@@ -16,7 +16,7 @@ constrain_inputs {phy_rx_valid phy_rx_data* phy_rx_ctrl} $from_pin $pin_hold
 # Local time, from local_time_q through the tree that reaches every receiver
 constrain_inputs tbase_rx_local_time* $from_tree $input_hold
 
-# Run start, decoded by the slice table from the start request and its run state
+# Run start from a slice table port flop, kept in the logic class
 constrain_inputs st_rx_run_start $from_logic $input_hold
 
 # Ready, the router's alive flag gated by its head flop (head_valid_q)

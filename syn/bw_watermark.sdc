@@ -21,7 +21,8 @@ constrain_inputs {rx_wm_activity* rx_wm_capture* rx_wm_age*} $from_register $inp
 # Timeout register (link_timeout_q)
 constrain_inputs cfg_wm_link_timeout* $from_register $input_hold
 
-# Run state, decoded by the slice table from its run state flop
+# Run start from a slice table port flop, and the run flag decoded from its
+# run state flop. Both keep the logic class.
 constrain_inputs {st_wm_run_start st_wm_running} $from_logic $input_hold
 
 # Dispatch candidate, formed by the slice table's slot multiplexers in the
@@ -29,8 +30,8 @@ constrain_inputs {st_wm_run_start st_wm_running} $from_logic $input_hold
 # class. The pattern also takes the valid flag, which the next line sets again.
 constrain_inputs st_wm_cand* $from_late $input_hold
 
-# Oldest open slice and candidate valid, read through the slice table's slot
-# multiplexers and window compares
+# Oldest open slice from slice table port flops, and the candidate valid
+# decoded there. They keep the logic class.
 constrain_inputs {st_wm_oldest_valid st_wm_oldest* st_wm_cand_valid} $from_logic $input_hold
 
 # Reset, from the core reset synchronizer into the reset stage
