@@ -391,6 +391,7 @@ module bw_closure_formal
       tracker_consistent = 1'b0;
     end
     if (32'(next_id_q - window_oldest_id) > Depth) tracker_consistent = 1'b0;
+    if (window_unclosed != (window_oldest_id != next_id_q)) tracker_consistent = 1'b0;
     if (!running_q && (window_unclosed || window_open_valid)) tracker_consistent = 1'b0;
   end
 
