@@ -966,8 +966,8 @@ status falls in the cycle the registered START acts, one cycle before the
 run state changes, so the configuration unit still refuses a second START
 in that cycle.
 
-The ports towards the tracker and the matcher leave from flops that drive
-only the port. ``st_wm_run_start`` and ``st_trig_start`` are copies of the
+The start, oldest slice and drain ports leave from flops that drive only
+the port. ``st_wm_run_start`` and ``st_trig_start`` are copies of the
 registered START. ``st_wm_oldest`` is loaded every cycle with the fields of
 the slot that is oldest after the edge, and a slice that opens into that
 slot in the same cycle is taken from the open, because the slot itself is
