@@ -956,6 +956,60 @@ class bw_env;
                      "PAGES_USED %0d and PAGES_FREE %0d with no run", used, free));
   endtask
 
+  // Note the counters and hits a run left, for the gains of the next run
+  task note_counters(output tb_link_stats_t baseline[24], output int unsigned sent_before[24],
+                     output int first_hit);
+    for (int l = 0; l < 24; l++) begin
+      rc.read_link_stats(l, baseline[l]);
+      sent_before[l] = mirror[l].hits;
+    end
+    first_hit = model.hits.size();
+  endtask
+
+  // Compare the counters gained since a snapshot with the hits the model kept
+  // from the given one on, because only a core reset clears the counters
+  task check_counter_gain(tb_link_stats_t baseline[24], int unsigned sent_before[24],
+                          int first_hit);
+    tb_link_stats_t stats;
+    int unsigned placed[24];
+    int unsigned lost;
+    for (int i = first_hit; i < model.hits.size(); i++) begin
+      tb_hit_t hit;
+      hit = model.hits[i];
+      if (hit.found) placed[hit.link]++;
+      else if (hit.slice_index >= 0 && model.in_mask(hit.slice_index, hit.link) &&
+               model.must_place(hit.slice_index, hit.commit_cycle, hit.link))
+        lost++;
+    end
+    bw_report::check(lost == 0, $sformatf("%0d hits of the later run never emitted", lost));
+    for (int l = 0; l < 24; l++) begin
+      rc.read_link_stats(l, stats);
+      bw_report::check(stats.hits - baseline[l].hits == mirror[l].hits - sent_before[l],
+                       $sformatf("link %0d: SNAP_HITS rose by %0d, %0d hits sent", l,
+                                 stats.hits - baseline[l].hits, mirror[l].hits - sent_before[l]));
+      bw_report::check(stats.placed - baseline[l].placed == placed[l], $sformatf(
+                       "link %0d: SNAP_PLACED rose by %0d, %0d hits seen in records", l,
+                       stats.placed - baseline[l].placed, placed[l]));
+      bw_report::check(stats.overflows == 0, $sformatf("link %0d: %0d receiver overflows", l,
+                                                       stats.overflows));
+    end
+  endtask
+
+  // With no slice holding a page, only the 16 pages of the ready queue count as used
+  task check_pages_returned(string when);
+    bit [31:0] used;
+    bit [31:0] free;
+    bit [31:0] lost;
+    rc.read(RegPagesUsed, used);
+    rc.read(RegPagesFree, free);
+    rc.read(RegPagesLost, lost);
+    $display("[%0d] %s: %s: PAGES_USED %0d, PAGES_FREE %0d, PAGES_LOST %0d", clock.cycle, name,
+             when, used, free, lost);
+    bw_report::check(used == 16 && free == 8176 && lost == 0, $sformatf(
+                     "%s: PAGES_USED %0d, PAGES_FREE %0d, PAGES_LOST %0d, expected 16, 8176 and 0",
+                     when, used, free, lost));
+  endtask
+
   // Print the verdict as the last line
   function void finish();
     if (bw_report::errors == 0 && bw_report::checks > 0 && bw_sva_pkg::failures == 0) begin

@@ -13,4 +13,5 @@ package bw_tb_pkg;
   `include "bw_env.svh"
   `include "bw_adm_model.svh"
   `include "bw_trig_env.svh"
+  `include "bw_dispatch_monitor.svh"
 endpackage

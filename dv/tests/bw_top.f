@@ -73,3 +73,4 @@ tb_top_hold_catchup.sv
 tb_top_hold_dead_resume_xoff.sv
 tb_top_hold_dead_catchup.sv
 tb_top_truncate_catchup.sv
+tb_top_dispatch_stress.sv

@@ -14,35 +14,6 @@ module tb_top_restart_ids;
 
   bw_env env;
 
-  // Compare the counters gained since a snapshot with the hits the model kept
-  // from the given one on, because only a core reset clears the counters
-  task automatic check_counter_gain(tb_link_stats_t baseline[24], int unsigned sent_before[24],
-                                    int first_hit);
-    tb_link_stats_t stats;
-    int unsigned placed[24];
-    int unsigned lost;
-    for (int i = first_hit; i < env.model.hits.size(); i++) begin
-      tb_hit_t hit;
-      hit = env.model.hits[i];
-      if (hit.found) placed[hit.link]++;
-      else if (hit.slice_index >= 0 && env.model.in_mask(hit.slice_index, hit.link) &&
-               env.model.must_place(hit.slice_index, hit.commit_cycle, hit.link))
-        lost++;
-    end
-    bw_report::check(lost == 0, $sformatf("%0d hits of the second run never emitted", lost));
-    for (int l = 0; l < 24; l++) begin
-      env.rc.read_link_stats(l, stats);
-      bw_report::check(stats.hits - baseline[l].hits == env.mirror[l].hits - sent_before[l],
-                       $sformatf("link %0d: SNAP_HITS rose by %0d, %0d hits sent", l,
-                                 stats.hits - baseline[l].hits, env.mirror[l].hits - sent_before[l]));
-      bw_report::check(stats.placed - baseline[l].placed == placed[l], $sformatf(
-                       "link %0d: SNAP_PLACED rose by %0d, %0d hits seen in records", l,
-                       stats.placed - baseline[l].placed, placed[l]));
-      bw_report::check(stats.overflows == 0, $sformatf("link %0d: %0d receiver overflows", l,
-                                                       stats.overflows));
-    end
-  endtask
-
   initial begin
     tb_param_set_t set;
     tb_link_stats_t baseline[24];
@@ -74,11 +45,7 @@ module tb_top_restart_ids;
                      "first run opened %0d slices, expected %0d", env.model.run.newest + 1, Slices));
 
     // Note the counters the first run left
-    for (int l = 0; l < 24; l++) begin
-      env.rc.read_link_stats(l, baseline[l]);
-      sent_before[l] = env.mirror[l].hits;
-    end
-    first_hit = env.model.hits.size();
+    env.note_counters(baseline, sent_before, first_hit);
 
     // Second run from a low ID, on the same uplinks
     second_start = (env.clock.now + 48'h1000) & ~48'hFF;
@@ -93,7 +60,7 @@ module tb_top_restart_ids;
              env.scoreboard.records - first_records);
     bw_report::check(env.scoreboard.records - first_records >= Slices, $sformatf(
                      "second run sent %0d records", env.scoreboard.records - first_records));
-    check_counter_gain(baseline, sent_before, first_hit);
+    env.check_counter_gain(baseline, sent_before, first_hit);
     env.finish();
   end
 endmodule
