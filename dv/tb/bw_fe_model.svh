@@ -53,7 +53,7 @@ class bw_erw_source;
   endfunction
 
   // Advance one tick and tell whether a hit occurs in it
-  function bit step();
+  virtual function bit step();
     bit hit;
     if (mean_silent <= 0.0) begin
       hit = (phase % spacing) == 0;

@@ -74,3 +74,5 @@ tb_top_hold_dead_resume_xoff.sv
 tb_top_hold_dead_catchup.sv
 tb_top_truncate_catchup.sv
 tb_top_dispatch_stress.sv
+tb_top_page_bursts.sv
+tb_top_trig_dispatch.sv
