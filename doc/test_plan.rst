@@ -297,7 +297,9 @@ line of ``dv/tests.list`` for each seed (``<name>_seed2``,
 ``tb_top_trig_windows``, ``tb_top_trig_overflow``,
 ``tb_top_trig_queue_edges``, ``tb_top_random_init``, ``tb_top_ct_stop``,
 ``tb_top_replay``, ``tb_top_trig_dead``, ``tb_top_trig_switch``,
-``tb_top_addback_all_dead`` and ``tb_top_reconfig_modes``. So do the
+``tb_top_addback_all_dead``, ``tb_top_reconfig_modes``,
+``tb_top_dispatch_stress``, ``tb_top_page_bursts`` and
+``tb_top_trig_dispatch``. So do the
 ``tb_top_adm_*`` tests and ``tb_top_overload_short``, the
 ``tb_top_full_load_*_short`` tests, ``tb_top_ct_silent_end_link0``,
 ``tb_top_ct_silent_end_link23``, ``tb_top_ct_events``,
