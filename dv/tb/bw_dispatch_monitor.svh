@@ -17,6 +17,10 @@ class bw_dispatch_monitor extends bw_env_hook;
   // cycles of its assignment. The specification gives no figure. Headers were seen 37 cycles
   // after the close at most, so the bound leaves more than twice that.
   int unsigned header_latency_cycles = 100;
+
+  // The block's tick can start a few cycles after the testbench's, and the last beat can wait
+  // in the uplink's register slice, so WORST_LATENCY may differ by 2 ticks either way, as the
+  // full-load runs allow.
   int unsigned latency_tolerance_ticks = 2;
 
   tb_sent_record_t sent[$];
