@@ -2153,7 +2153,7 @@ module tb_slice_table;
     wait_cycles(6);
     expect_equal("trigger-latency guard with a triggered set armed", st_cfg_trig_busy, 1);
     count_before = early_loads;
-    slide(8, 2000);
+    slide(12, 2000);
     wait_quiet(60);
     checks++;
     if (early_loads < count_before + 4) begin
