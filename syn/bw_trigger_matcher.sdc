@@ -22,7 +22,7 @@ constrain_inputs cfg_trig_latency* $from_register $input_hold
 # Slice table flops (release_id_q and the look-up result)
 constrain_inputs {st_trig_keep_id* st_trig_look*} $from_register $input_hold
 
-# Slice table decodes of its run state
+# Run state from the slice table, its start from a flop and the running flag decoded
 constrain_inputs {st_trig_start st_trig_running} $from_logic $input_hold
 
 # Event ready, from a slice table flop (event_ready_q), timed in the logic

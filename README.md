@@ -201,34 +201,38 @@ because synthesis relaxes the whole clock when one path misses by far.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cells (flops) | none | 743,564 (180,559) and 24 register files | `make synth` |
-| Cell area | none | 337,270 um² | `make synth` |
-| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -124.9 ps (missed) | `make synth` |
-| Total negative setup slack, netlist | 0 ps | -3,549.2 ps | `make synth` |
-| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +25 ps | `make synth` |
-| Failing path groups, netlist | 0 | 1 | `make synth` |
-| Path groups within 50 ps of the clock, netlist, failing ones included | 0 | 10 | `make synth` |
+| Cells (flops) | none | 745,688 (180,858) and 24 register files | `make synth` |
+| Cell area | none | 337,660 um² | `make synth` |
+| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -104.8 ps (missed) | `make synth` |
+| Total negative setup slack, netlist | 0 ps | -753.7 ps | `make synth` |
+| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +88 ps | `make synth` |
+| Failing path groups, netlist | 0 | 4 | `make synth` |
+| Path groups within 50 ps of the clock, netlist, failing ones included | 0 | 8 | `make synth` |
 
 The summary of `make synth` lists every path group within 50 ps of the
 clock by unit, failing or not, and the target fails when the worst setup
 slack of the netlist is negative or cannot be read. On this release's RTL
-the netlist misses the clock in one group, the watermark tracker's depth
-stage (`depth_left_s2`, -124.9 ps, 23 levels, 76 ends). The buffer
-manager's used count in the form with the splice meets it by 0.4 ps, on a
-path from the release queue's count through the poisoned-release operand.
-The other groups within 50 ps are the link receiver's visible count
-(+26.4 ps), the router window's base and end (+27.4 ps and +31.0 ps), a
-slice table dispatch ID (+30.9 ps), two more stages of the watermark
-tracker (+34.1 ps and +35.7 ps), the router's early-head flags (+46.8 ps)
-and an uplink skid register (+48.0 ps). The router's first stage and the
-free count are no longer among them.
+the netlist misses the clock in four groups, all in the configuration
+unit's validation sequencer, whose RTL this release did not change: the
+multiplier, multiplicand, partial product and accumulator registers
+(-104.8, -59.8, -52.1 and -51.6 ps, 13 and 14 levels). Each path starts at
+the step register and runs through its decode, and most of its delay is in
+gates that drive 20 to 30 loads without buffers, which layout would add.
+The other groups within 50 ps are the trigger matcher's lookup ID behind
+the slice table's start flop (+18.4 ps), the router's next target start
+(+30.4 ps), the watermark tracker's link times (+37.6 ps) and an uplink
+skid register behind `up_tready` (+48.0 ps).
 
 Two runs on the same RTL give the same figures, but synthesis trades spare
 time for area against its layout estimate, not against these unbuffered
 slacks, so a small change anywhere moves paths in untouched units by 100 ps
-or more. On intermediate RTL of this release that did not change it, the
-watermark tracker's depth stage ranged from -124.9 ps to more than +50 ps,
-and one of those runs met the clock as a whole (+11.3 ps).
+or more. Runs on intermediate RTL of this release gave -124.9 to +37.1 ps,
+with the worst group in the watermark tracker's depth stage, the buffer
+manager's used count or, as here, the configuration unit. The watermark
+tracker's depth distance is now reduced to two terms before a split add,
+the buffer manager's used and free counts are formed for each carry of a
+split at bit 4, and the router's head flags are registers, which took the
+three groups that missed on the previous release's RTL out of the list.
 
 ### Layout of units
 
@@ -357,10 +361,12 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
 
 ## Known issues
 
-- `make synth` misses the clock on the netlist of this release's RTL by
-  124.9 ps in the watermark tracker's depth stage, which this release did
-  not change, and the buffer manager's used count meets it by 0.4 ps only
-  (see Synthesis). Every unit's own layout meets the clock.
+- `make synth` fails: the netlist of this release's RTL misses the clock by
+  104.8 ps in the configuration unit's validation sequencer, whose RTL did
+  not change, behind unbuffered decode gates (see Synthesis). The three
+  groups that missed on the previous release's RTL now pass, and one run on
+  intermediate RTL met the clock (+37.1 ps), but no run on the landed RTL
+  did. Every unit's own layout meets the clock.
 - Each unit is laid out against its own port budgets, and the block has not
   been laid out or timed as one. The budget check over all 14 units, with
   the arrivals of each unit's latest layout, found 11 signals (13 failures)
