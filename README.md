@@ -175,6 +175,13 @@ These work in this release and are covered by the tests named in
 | Formal proofs | each proof passes | 6 of 6: page conservation and closure despite a dead link proved by k-induction, slice order checked to depth 10, and their three cover runs | `make formal` |
 | Mutants | every row killed or proved equivalent, at most 2 waived | 91 rows: 72 killed, 17 proved equivalent, 2 waived | `make mutants`, `make equiv` |
 
+The figures of `make full-load` and `make overload` were measured on the
+previous release's RTL and were not run again after this release's changes
+to the slice table's ports, the router's head flags, the buffer manager's
+page counts and the watermark tracker's depth stage. `make trig-rate` gave
+the same 1,054.7 kHz on the RTL with the slice table's new event ready
+alone, before the other changes were merged.
+
 The full-load runs drive every link at one PHY word per tick, with 40 us
 of skew between the links. With a header and a trailer around every 16 hits, that is
 0.88 hits per link and tick, so the hit rate and the occupancy lie below the
@@ -247,13 +254,9 @@ lane are laid out once, because the top holds 24 and 4 copies of the same
 RTL. `doc/signoff.rst` gives the flow, the port budgets and what was not
 run.
 
-The rows of the link receiver, the configuration unit, admission control,
-the router, the slice table, the buffer manager, the monitor, the formatter
-lane, the time base and the watermark tracker come from layouts of this
-release's RTL (`make pnr UNIT=<unit>`), in which their RTL or constraints
-changed. The other four rows come from the earlier `make pnr` over all 14
-units, and the RTL and constraints of those units have not changed since.
-The link receiver holds one register-file macro, placed by
+Every row comes from a layout of this release's RTL (`make pnr`, with the
+units run side by side and the report and budget checks then run over all
+14). The link receiver holds one register-file macro, placed by
 `syn/bw_link_rx_macros.tcl`.
 
 | Unit | Cells after layout | Cell area (um²) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Equivalence |
@@ -267,11 +270,11 @@ The link receiver holds one register-file macro, placed by
 | `bw_page_assembly` | 111,054 | 15,692.1 | 54.7% | 117.7 / 198.3 | 72.1 / 33.5 | 0 | proved |
 | `bw_uplink_sched` | 2,510 | 317.9 | 58.7% | 39.3 / 76.7 | 44.9 / 27.6 | 0 | proved |
 | `bw_link_rx` | 10,563 | 1,684.5 | 53.7% | 395.4 / 341.9 | 45.0 / 23.4 | 0 | proved |
-| `bw_watermark` | 53,385 | 7,693.0 | 54.0% | 44.7 / 30.4 | 41.8 / 25.6 | 0 | proved |
+| `bw_watermark` | 54,315 | 7,884.0 | 53.8% | 80.8 / 31.2 | 42.0 / 26.9 | 0 | proved |
 | `bw_formatter` | 46,994 | 6,828.8 | 54.0% | 88.0 / 176.1 | 49.5 / 28.8 | 0 | proved |
-| `bw_slice_table` | 79,597 | 11,079.9 | 55.5% | 23.8 / 145.4 | 49.1 / 26.0 | 0 | proved |
-| `bw_hit_router` | 46,820 | 6,389.8 | 55.4% | 114.9 / 25.3 | 38.0 / 26.3 | 0 | proved |
-| `bw_buffer_mgr` | 199,526 | 236,402.9 | 36.4% | 102.3 / 63.9 | 64.2 / 16.9 | 0 | proved |
+| `bw_slice_table` | 80,157 | 11,231.8 | 55.4% | 155.8 / 199.8 | 48.7 / 27.5 | 0 | proved |
+| `bw_hit_router` | 49,746 | 6,696.0 | 55.6% | 119.1 / 23.1 | 40.6 / 26.7 | 0 | proved |
+| `bw_buffer_mgr` | 190,508 | 235,487.8 | 36.2% | 119.7 / 56.3 | 56.8 / 20.7 | 0 | proved |
 
 Every net of these units is routed. `make gls` runs the synthesized
 netlist of the whole top in the simulator. On the netlist of this
@@ -367,18 +370,23 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   groups that missed on the previous release's RTL now pass, and one run on
   intermediate RTL met the clock (+37.1 ps), but no run on the landed RTL
   did. Every unit's own layout meets the clock.
-- Each unit is laid out against its own port budgets, and the block has not
-  been laid out or timed as one. The budget check over all 14 units, with
-  the arrivals of each unit's latest layout, found 11 signals (13 failures)
-  whose driver's routed arrival leaves less than the 167 ps wire allowance
-  before the receiver's budget (`make pnr`). No signal arrives after its
-  budget. Most
-  of them pass through a unit in the same cycle, such as the scheduler's
-  lane pick between the slice table and the formatter lanes and the slice
-  table's trigger ready, and the page take between the buffer manager and
-  page assembly is a loop of one cycle through both units.
-  `doc/signoff.rst` lists each. The unit constraints have no clock
-  uncertainty. The smallest setup margin of a unit layout at the slow
+- `make pnr` fails at its budget check between units. Every unit meets
+  every check of its own layout, but 6 signals (7 failures) leave less
+  than the 167 ps wire allowance between the driver's routed arrival and
+  the receiver's budget, against 11 signals (13 failures) on the previous
+  release's RTL: the scheduler's lane pick and last beat
+  (`us_fmt_start_valid`, `us_st_rec_ready`, `us_st_last_beat`), the page
+  take loop between the buffer manager and page assembly
+  (`bm_pa_page_valid`, `pa_bm_page_take`), and `bm_chain_final`, a
+  buffer manager flop whose arrival rose from 377.2 to 435.5 ps with the
+  placement. No signal arrives after its budget. A registered lane pick in
+  the scheduler and a page credit with a prefetch queue in page assembly
+  each met their budgets in unit layouts, but were not merged, because the
+  block then failed tests that pass without them (`tb_top_reconfig` lost
+  hits as stale at seeds 2 and 3, and `tb_top_hold_backlog` truncated
+  slices), and neither failure was traced. The block has not been laid out
+  or timed as one, and the unit constraints have no clock uncertainty.
+  `doc/signoff.rst` lists each signal.
 - The wait rule under an armed commit to HOLD is applied beside the
   newest open slice's policy rather than in its place, as the design
   review proposed (row RX-2), and to every waiting link while the commit is
@@ -526,9 +534,8 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   a buffer with some room to spare.
 - The top-level scoreboard cannot tell which frames a receiver dropped, so
   receiver overflow is checked exactly only in the receiver's own testbench.
-- Release 1.0 is not made, because the budget check between units still
-  fails on 11 signals, so `make pnr` does not pass as a whole, and `make
-  synth` misses the clock on the netlist. Cluster
+- Release 1.0 is not made, because `make pnr` fails its budget check on 6
+  signals and `make synth` misses the clock on the netlist. Cluster
   encoding of slice bodies (record format 4), the first item of the later
   work, is not built.
 - The whole test list has not been run under Verilator on this release's
