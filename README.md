@@ -168,7 +168,7 @@ These work in this release and are covered by the tests named in
 | Hits that a held link delivered before falling silent, counted STALE while the window catches up or its receiver drains | 0 | 0 in every seed of `tb_top_hold_dead_catchup`, `tb_top_hold_drain_silent` and, under TRUNCATE, `tb_top_truncate_dead_catchup` | `make test` |
 | Reconfiguration, 20 random commits of slice length, window, mask, uplink count and policy under full load | no hit lost, duplicated or in the wrong epoch | met (`tb_top_reconfig`) | `make test` |
 | Reconfiguration over all six fields, mode included, with the schedule drawn from the seed before the run | the same | met at seeds 1, 2 and 3 | `make test` |
-| Tests of `dv/tests.list` | every test passes | 430 of 430 | `make test` |
+| Tests of `dv/tests.list` | every test passes | 448 of 448 | `make test` |
 | Tests of `dv/tests.list` under Verilator | every test passes | not run in full on this release's RTL; the unit tests of the changed units, 18 HOLD and streaming tests and the 36 new catch-up and silent-link runs were run under both simulators (see Known issues) | `make test SIM=verilator` |
 | Line and branch coverage of `rtl/`, the CI selection of `dv/coverage/tests.list` under Verilator | 90% each | lines 97.9%, branches 99.1%, exclusions with reasons in `dv/coverage/exclusions.tsv` | `make coverage` |
 | Test plan cover points | every point hit or listed with a reason | 85 of 95 hit, the other 10 listed with reasons in `dv/coverage/unreached.tsv` | `make coverage` |
@@ -534,6 +534,10 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   a buffer with some room to spare.
 - The top-level scoreboard cannot tell which frames a receiver dropped, so
   receiver overflow is checked exactly only in the receiver's own testbench.
+- `make gls` first runs `make synth` when the netlist is older than the
+  RTL, so it stops with it while the netlist misses the clock. The two
+  gate-level tests passed on the netlist of this release's RTL that the
+  failing `make synth` wrote.
 - Release 1.0 is not made, because `make pnr` fails its budget check on 6
   signals and `make synth` misses the clock on the netlist. Cluster
   encoding of slice bodies (record format 4), the first item of the later
@@ -550,7 +554,10 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   catch-up and silent-link tests passed under both simulators on the RTL
   of this change before the timing changes of the formatter lane, the time
   base, the buffer manager and the monitor, which were not run under
-  Verilator. That test needs at least 3 status reads that
+  Verilator. On this release's RTL, `tb_buffer_mgr` at seeds 1 and 2,
+  `tb_router_seed2` and `tb_router_addback` were run under Verilator after
+  the page count and router head changes and passed, and no other test was
+  run there. `tb_top_addback_waiting` needs at least 3 status reads that
   find overload kept by the waiting link alone and got 2. It is marginal
   under either simulator (over seeds 1 to 8 it fails at seed 5 under the
   default simulator and at seeds 1 and 6 under Verilator), and with a
