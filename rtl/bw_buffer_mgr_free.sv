@@ -602,6 +602,10 @@ module bw_buffer_mgr_free
   // select. Each count is split at bit CountLowW and the upper part is formed for every carry out
   // of the lower one, from -2 to +1. The push then reaches only the short lower sum, because
   // behind a full-width sum it missed the clock.
+  //
+  // The spliced forms leave the poisoned release out. A bank grant comes only while a splice
+  // holds the release head, and that head is never poisoned, so the late release valid reaches
+  // only the plain forms.
   assign pops_low = (CountLowW + 2)'(list_pops_q);
   assign splice_low = (CountLowW + 2)'(splice_pages_q[CountLowW-1:0]);
   assign poison_low = (CountLowW + 2)'(poison_pages[CountLowW-1:0]);
@@ -615,7 +619,8 @@ module bw_buffer_mgr_free
       for (genvar carry = 0; carry < 4; carry++) begin : g_count_carry
         assign used_high[source][spliced][carry] = used_source[source][PageCountW-1:CountLowW] -
             (spliced ? splice_pages_q[PageCountW-1:CountLowW] : '0) -
-            poison_pages[PageCountW-1:CountLowW] + CountHighW'($signed(2'(carry)));
+            (spliced ? '0 : poison_pages[PageCountW-1:CountLowW]) +
+            CountHighW'($signed(2'(carry)));
         assign free_high[source][spliced][carry] = free_source[source][PageCountW-1:CountLowW] +
             (spliced ? splice_pages_q[PageCountW-1:CountLowW] : '0) -
             abandon_pages_q[PageCountW-1:CountLowW] + CountHighW'($signed(2'(carry)));
@@ -624,7 +629,7 @@ module bw_buffer_mgr_free
       for (genvar pushed = 0; pushed < 3; pushed++) begin : g_count_pushed
         assign used_low[source][spliced][pushed] =
             (CountLowW + 2)'(used_source[source][CountLowW-1:0]) + pops_low +
-            (CountLowW + 2)'(pushed) - (spliced ? splice_low : '0) - poison_low;
+            (CountLowW + 2)'(pushed) - (spliced ? splice_low : '0) - (spliced ? '0 : poison_low);
         assign free_low[source][spliced][pushed] =
             (CountLowW + 2)'(free_source[source][CountLowW-1:0]) - pops_low - abandon_low +
             (spliced ? splice_low : '0) - (CountLowW + 2)'(pushed);

@@ -58,6 +58,8 @@ module bw_buffer_mgr_sva
     input logic [FreeLists-1:0] free_list_abandon,
     input logic [2:0] free_list_pops,
     input page_count_t free_abandon_pages,
+    input logic free_splice_grant,
+    input logic free_poison_release,
 
     // Bank reads and their one-hot lanes
     input logic [NumBanks-1:0] bank_read_valid,
@@ -142,6 +144,15 @@ module bw_buffer_mgr_sva
 
   a_one_splice :
   assert property (@(posedge clk) disable iff (!rst_n) splicing == 32'(free_splice_active))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // A splice grant never meets a poisoned release, which the spliced page counts leave out
+  a_grant_in_splice :
+  assert property (@(posedge clk) disable iff (!rst_n) free_splice_grant |-> free_splice_active)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_splice_not_poisoned :
+  assert property (@(posedge clk) disable iff (!rst_n) free_splice_active |-> !free_poison_release)
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // Never-used pages come at most two a cycle
@@ -562,6 +573,8 @@ bind bw_buffer_mgr bw_buffer_mgr_sva u_bw_buffer_mgr_sva (
     .free_list_abandon   (u_free.list_abandon),
     .free_list_pops      (u_free.list_pops_q),
     .free_abandon_pages  (u_free.abandon_pages_q),
+    .free_splice_grant   (u_free.bank_free_splice_req_grant),
+    .free_poison_release (u_free.poison_release),
     .bank_read_valid     (bank_read_valid_s5),
     .bank_read_chase     (bank_read_chase_s5),
     .bank_read_index     (bank_read_index_s5),
