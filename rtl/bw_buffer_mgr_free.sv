@@ -121,8 +121,8 @@ module bw_buffer_mgr_free
   logic [QueueCountW-1:0] queue_room;
   logic [QueueCountW-1:0] fresh_room;
   logic [QueueCountW-1:0] fresh_room_q;
-  logic chase_possible;
-  logic chase_reserve;
+  logic chase_possible_next;
+  logic chase_reserve_q;
   logic [1:0] fresh_push;
 
   logic splice_claim;
@@ -275,17 +275,33 @@ module bw_buffer_mgr_free
 
   // Keep an entry for a chase whenever a list could start one, even one that a splice claims this
   // cycle. The never-used pages then wait for neither the release nor the round robin, at the
-  // cost of an entry left empty for a cycle.
+  // cost of an entry left empty for a cycle. The reserve is formed from the lists' next state,
+  // so the push and the page counts that it selects start from a flop.
   always_comb begin
-    chase_possible = 1'b0;
+    chase_possible_next = 1'b0;
     for (int list = 0; list < NumLists; list++) begin
-      if (list_state_q[list] == LIST_IDLE && list_count_q[list] != '0) begin
-        chase_possible = 1'b1;
+      if (list_state_q[list] == LIST_IDLE && list_count_q[list] != '0 && !chase_start[list] &&
+          !(splice_lock && splice_target_q == ListW'(list))) begin
+        chase_possible_next = 1'b1;
+      end
+      if (list_state_q[list] == LIST_CHASE_WAIT && list_pop[list] &&
+          list_count_q[list] != page_count_t'(1)) begin
+        chase_possible_next = 1'b1;
+      end
+      if (list_state_q[list] == LIST_SPLICE && bank_free_splice_req_grant &&
+          list_count_q[list] + splice_pages_q != '0) begin
+        chase_possible_next = 1'b1;
       end
     end
   end
 
-  assign chase_reserve = chase_possible && !restart_pending_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chase_reserve_q <= 1'b0;
+    end else begin
+      chase_reserve_q <= chase_possible_next && !restart && !cfg_bm_restart && !restart_pending_q;
+    end
+  end
 
   // Take the room for never-used pages from the previous cycle's queue, chases and pushes, so it
   // starts from a register. Takes and chase results of that cycle only add room, so the queue is
@@ -297,12 +313,12 @@ module bw_buffer_mgr_free
       fresh_room_q <= '0;
     end else begin
       fresh_room_q <= queue_room - QueueCountW'(fresh_push) -
-          QueueCountW'(queue_room != '0 && chase_reserve);
+          QueueCountW'(queue_room != '0 && chase_reserve_q);
     end
   end
 
-  assign fresh_room = (fresh_room_q > QueueCountW'(chase_reserve)) ?
-      fresh_room_q - QueueCountW'(chase_reserve) : '0;
+  assign fresh_room = (fresh_room_q > QueueCountW'(chase_reserve_q)) ?
+      fresh_room_q - QueueCountW'(chase_reserve_q) : '0;
 
   always_comb begin
     if (fresh_room >= QueueCountW'(2) && fresh_left >= page_count_t'(2)) begin

@@ -423,6 +423,7 @@ module bw_free_list_formal
   end
 
   // Free list state that the counts above rest on
+  localparam logic [1:0] ListIdle = 2'd0;
   localparam logic [1:0] ListChaseRequest = 2'd1;
   localparam logic [1:0] ListChaseWait = 2'd2;
   localparam logic [1:0] ListSplice = 2'd3;
@@ -520,16 +521,21 @@ module bw_free_list_formal
     begin
       logic [2:0] pops;
       logic [PageCountW+2:0] abandoned;
+      logic chase_possible;
       pops = '0;
       abandoned = '0;
+      chase_possible = 1'b0;
       for (int list = 0; list < Lists; list++) begin
         pops = pops + 3'(u_free.list_pop[list]);
         if (u_free.list_abandon[list])
           abandoned = abandoned + (PageCountW + 3)'(u_free.list_count_q[list]);
+        if (u_free.list_state_q[list] == ListIdle && u_free.list_count_q[list] != '0)
+          chase_possible = 1'b1;
       end
       counts_ahead_consistent = u_free.list_pops_q == pops &&
           32'(u_free.abandon_pages_q) == 32'(abandoned) &&
-          u_free.fresh_push != 2'd3;
+          u_free.fresh_push != 2'd3 &&
+          u_free.chase_reserve_q == (chase_possible && !u_free.restart_pending_q);
       for (int pair = 0; pair < Lists / 2; pair++) begin
         if (u_free.list_state_q[2*pair] inside {ListChaseRequest, ListChaseWait} &&
             u_free.list_state_q[2*pair+1] inside {ListChaseRequest, ListChaseWait} &&

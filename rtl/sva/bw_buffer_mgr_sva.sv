@@ -60,6 +60,8 @@ module bw_buffer_mgr_sva
     input page_count_t free_abandon_pages,
     input logic free_splice_grant,
     input logic free_poison_release,
+    input logic free_chase_reserve,
+    input logic free_restart_pending,
 
     // Bank reads and their one-hot lanes
     input logic [NumBanks-1:0] bank_read_valid,
@@ -73,6 +75,7 @@ module bw_buffer_mgr_sva
 );
 
   localparam int unsigned ChainEntries = NumSlots * NumLinks;
+  localparam logic [1:0] ListIdle = 2'd0;
   localparam logic [1:0] ListSplice = 2'd3;
 
   // Mirrors of the written chains
@@ -153,6 +156,23 @@ module bw_buffer_mgr_sva
 
   a_splice_not_poisoned :
   assert property (@(posedge clk) disable iff (!rst_n) free_splice_active |-> !free_poison_release)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // The chase reserve formed a cycle ahead matches the lists
+  logic chase_possible;
+
+  always_comb begin
+    chase_possible = 1'b0;
+    for (int list = 0; list < FreeLists; list++) begin
+      if (free_list_state[list] == ListIdle && free_list_count[list] != '0) begin
+        chase_possible = 1'b1;
+      end
+    end
+  end
+
+  a_chase_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   free_chase_reserve == (chase_possible && !free_restart_pending))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // Never-used pages come at most two a cycle
@@ -575,6 +595,8 @@ bind bw_buffer_mgr bw_buffer_mgr_sva u_bw_buffer_mgr_sva (
     .free_abandon_pages  (u_free.abandon_pages_q),
     .free_splice_grant   (u_free.bank_free_splice_req_grant),
     .free_poison_release (u_free.poison_release),
+    .free_chase_reserve  (u_free.chase_reserve_q),
+    .free_restart_pending(u_free.restart_pending_q),
     .bank_read_valid     (bank_read_valid_s5),
     .bank_read_chase     (bank_read_chase_s5),
     .bank_read_index     (bank_read_index_s5),
