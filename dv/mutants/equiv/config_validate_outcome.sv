@@ -96,22 +96,22 @@ module equiv_miter
   // Relate the copies for induction. They hold equal state until the mutant leaves the held
   // count one cycle early, pass through one cycle with the original still counting, and from
   // then on the original repeats the state the mutant had one cycle before.
-  localparam logic [3:0] StepIdle = 4'd0;
-  localparam logic [3:0] StepRange = 4'd1;
-  localparam logic [3:0] StepHeld = 4'd9;
-  localparam logic [3:0] StepRetained = 4'd10;
-  localparam logic [3:0] StepCheckRetained = 4'd11;
+  localparam logic [11:0] StepIdle = 12'd1 << 0;
+  localparam logic [11:0] StepRange = 12'd1 << 1;
+  localparam logic [11:0] StepHeld = 12'd1 << 9;
+  localparam logic [11:0] StepRetained = 12'd1 << 10;
+  localparam logic [11:0] StepCheckRetained = 12'd1 << 11;
 
-`define EQUIV_STATE(copy) \
-    {copy.step_q, copy.bit_q, copy.multiplier_q, copy.multiplicand_q, copy.partial_q, copy.acc_q, copy.links_q, \
-     copy.link_pages_q, copy.window_pages_q, copy.boundaries_q, copy.boundary_ticks_q, \
-     copy.remain_q, copy.done_q, copy.reason_q}
+`define EQUIV_LOADS(copy) \
+    {copy.step_q, copy.multiplier_load_q, copy.multiplicand_load_q, copy.partial_load_q, \
+     copy.acc_load_q, copy.result_load_q}
 `define EQUIV_STATE_NO_STEP(copy) \
     {copy.bit_q, copy.multiplier_q, copy.multiplicand_q, copy.partial_q, copy.acc_q, copy.links_q, \
      copy.link_pages_q, copy.window_pages_q, copy.boundaries_q, copy.boundary_ticks_q, \
-     copy.remain_q, copy.done_q, copy.reason_q}
+     copy.remain_q, copy.held_more_q, copy.done_q, copy.reason_q}
+`define EQUIV_STATE(copy) {`EQUIV_LOADS(copy), `EQUIV_STATE_NO_STEP(copy)}
 
-  localparam int unsigned StateW = 149;
+  localparam int unsigned StateW = 187;
 
   logic [StateW-1:0] gate_state_q;
   logic gate_busy_prev_q;
@@ -131,6 +131,32 @@ module equiv_miter
   assign lagging = `EQUIV_STATE(gold) == gate_state_q && gold_busy_q == gate_busy_prev_q &&
       (gold.step_q == StepRetained || gold.step_q == StepCheckRetained || gold.step_q == StepIdle);
 
+  // Tie each copy's load flags and held flag to its step
+`define EQUIV_COPY(copy) \
+    begin \
+      assert ($countones(copy.step_q) == 1); \
+      assert ($countones(copy.bit_q) == 1); \
+      assert (copy.multiplier_load_q[5] == copy.step_q.range); \
+      assert (copy.multiplicand_load_q == {copy.multiplier_load_q[5:2], copy.multiplier_load_q[0]}); \
+      assert (copy.partial_load_q == copy.multiplicand_load_q); \
+      assert (copy.acc_load_q == copy.multiplicand_load_q); \
+      assert (copy.multiplier_load_q[4] == ((copy.step_q.link_pages && !copy.mul_last) || \
+              copy.step_q.window_pages || copy.step_q.headroom || copy.step_q.retained)); \
+      assert (copy.multiplier_load_q[3] == (copy.step_q.link_pages && copy.mul_last)); \
+      assert (copy.multiplier_load_q[2] == copy.step_q.boundaries); \
+      assert (copy.multiplier_load_q[1] == copy.step_q.slots); \
+      assert (copy.multiplier_load_q[0] == copy.step_q.held); \
+      assert (copy.result_load_q == {copy.multiplier_load_q[3], \
+              copy.step_q.window_pages && copy.mul_last, copy.step_q.check_window, \
+              copy.multiplier_load_q[2:0]}); \
+      if (!(copy.step_q.link_pages || copy.step_q.window_pages || copy.step_q.headroom || \
+            copy.step_q.retained)) assert (copy.bit_q == 5'd1); \
+      if (copy.step_q.held) assert (copy.held_more_q == (copy.remain_q >= 17'(set.slice_ticks))); \
+      if (copy.step_q.slots || copy.step_q.held) assert (copy.held_limit_q == \
+          6'd32 - 6'(set.depth) - 6'(set.uplinks)); \
+      if (copy.step_q.check_window) assert (copy.low_high_q == (set.low >= set.high)); \
+    end
+
   always_comb begin
     if (started_q && rst_n) begin
       assert (gold_busy_q == (gold.step_q != StepIdle || gold.done_q));
@@ -139,6 +165,10 @@ module equiv_miter
       assert (gold.latency_before_q == gate.latency_before_q);
       assert (gold.held_ticks_q == gate.held_ticks_q);
       assert (gold.high_reserve_q == gate.high_reserve_q);
+      assert (gold.held_limit_q == gate.held_limit_q);
+      assert (gold.low_high_q == gate.low_high_q);
+      `EQUIV_COPY(gold)
+      `EQUIV_COPY(gate)
       if (gold.step_q != StepIdle && gold.step_q != StepRange) assert (gold.range_ok);
       if (gate.step_q != StepIdle && gate.step_q != StepRange) assert (gate.range_ok);
     end
