@@ -147,7 +147,8 @@ module bw_config
   logic start_request;
   logic stop_request;
   logic commit_request;
-  logic job_start;
+  (* dont_touch *) logic job_start;
+  (* dont_touch *) logic val_start;
   logic peak_clear;
   logic job_finish;
   logic job_accepted;
@@ -210,6 +211,10 @@ module bw_config
       !req_wdata[ControlStartBit] && st_cfg_status.running;
   assign commit_request = write_commit && (req_strb != '0) && (job_q == JOB_IDLE);
   assign job_start = start_request || commit_request;
+
+  // Decode the validator's start apart from the snapshot enables, so its flops do not wait
+  // behind their fan-out. dont_touch gives each copy gates of its own.
+  assign val_start = start_request || commit_request;
 
   // Write static and staged registers
   always_ff @(posedge clk or negedge local_rst_n) begin
@@ -339,7 +344,7 @@ module bw_config
   bw_config_validate u_validate (
       .clk(clk),
       .rst_n(local_rst_n),
-      .cfg_val_start(job_start),
+      .cfg_val_start(val_start),
       .cfg_val_set(snap_set_q),
       .cfg_val_trig_latency(snap_trigger_latency_q),
       .val_cfg_done(val_done),

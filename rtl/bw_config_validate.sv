@@ -180,7 +180,7 @@ module bw_config_validate
   always_comb begin
     finish = 1'b0;
     finish_reason = REASON_NONE;
-    unique case (1'b1)
+    case (1'b1)
       step_q.range: begin
         finish = !range_ok;
         finish_reason = REASON_RANGE;
