@@ -15,6 +15,8 @@ module bw_config_sva
     input logic cfg_st_arm_valid,
     input logic cfg_tbase_load,
     input logic st_cfg_arm_done,
+    input logic job_start,
+    input logic val_start,
     input logic validating,
     input logic arming,
     input logic val_done,
@@ -51,6 +53,11 @@ module bw_config_sva
   a_monitor_register_answers :
   assert property (@(posedge clk) disable iff (!rst_n)
                    apb_cfg_req_valid && mon_window |-> ##3 cfg_apb_rsp_valid)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // Start the validator with every job
+  a_validator_start_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) val_start == job_start)
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // Bound the validation
@@ -124,6 +131,8 @@ bind bw_config bw_config_sva u_bw_config_sva (
     .cfg_st_arm_valid(cfg_st_arm_valid),
     .cfg_tbase_load(cfg_tbase_load),
     .st_cfg_arm_done(st_cfg_arm_done),
+    .job_start(job_start),
+    .val_start(val_start),
     .validating(job_q == JOB_VALIDATE),
     .arming(job_q == JOB_ARM),
     .val_done(val_done),
