@@ -144,13 +144,11 @@ module bw_config
   logic commit_refused;
   logic latency_refused;
   logic run_draining;
-  (* dont_touch *) logic start_request;
+  logic start_request;
   logic stop_request;
   logic commit_request;
-  (* dont_touch *) logic job_start;
+  logic job_start;
   (* dont_touch *) logic val_start;
-  (* dont_touch *) logic snap_start;
-  (* dont_touch *) logic run_start;
   logic peak_clear;
   logic job_finish;
   logic job_accepted;
@@ -214,12 +212,10 @@ module bw_config
   assign commit_request = write_commit && (req_strb != '0) && (job_q == JOB_IDLE);
   assign job_start = start_request || commit_request;
 
-  // Decode the start once for each group of loads, so no group waits behind the fan-out of
-  // another. dont_touch gives each copy gates of its own.
+  // Decode the validator's start apart from the snapshot enables, so its flops do not wait
+  // behind their fan-out. dont_touch gives the copy gates of its own but also keeps buffers off
+  // it, so it stays off job_start, which drives over a hundred loads.
   assign val_start = start_request || commit_request;
-  assign snap_start = start_request || commit_request;
-  assign run_start = write_control && req_wdata[ControlStartBit] && !st_cfg_status.running &&
-      !run_draining && (job_q == JOB_IDLE);
 
   // Write static and staged registers
   always_ff @(posedge clk or negedge local_rst_n) begin
@@ -325,15 +321,11 @@ module bw_config
       snap_start_time_q <= '0;
       snap_trigger_latency_q <= '0;
       snap_is_start_q <= 1'b0;
-    end else begin
-      if (snap_start) begin
-        snap_set_q <= stage_set;
-        snap_trigger_latency_q <= trigger_latency_q[TriggerLatencyW-1:0];
-      end
-      if (job_start) begin
-        snap_is_start_q <= start_request;
-      end
-      if (run_start) begin
+    end else if (job_start) begin
+      snap_set_q <= stage_set;
+      snap_trigger_latency_q <= trigger_latency_q[TriggerLatencyW-1:0];
+      snap_is_start_q <= start_request;
+      if (start_request) begin
         snap_first_slice_id_q <= first_slice_id_q;
         snap_start_time_q <= {start_time_hi_q[TimeW-RegDataW-1:0], start_time_lo_q};
       end

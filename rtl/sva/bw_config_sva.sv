@@ -17,9 +17,6 @@ module bw_config_sva
     input logic st_cfg_arm_done,
     input logic job_start,
     input logic val_start,
-    input logic snap_start,
-    input logic start_request,
-    input logic run_start,
     input logic validating,
     input logic arming,
     input logic val_done,
@@ -58,17 +55,9 @@ module bw_config_sva
                    apb_cfg_req_valid && mon_window |-> ##3 cfg_apb_rsp_valid)
   else bw_sva_pkg::fail($sformatf("%m"));
 
-  // Every copy of the start decode follows its original
+  // Start the validator with every job
   a_validator_start_copy :
   assert property (@(posedge clk) disable iff (!rst_n) val_start == job_start)
-  else bw_sva_pkg::fail($sformatf("%m"));
-
-  a_snapshot_start_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) snap_start == job_start)
-  else bw_sva_pkg::fail($sformatf("%m"));
-
-  a_run_start_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) run_start == start_request)
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // Bound the validation
@@ -144,9 +133,6 @@ bind bw_config bw_config_sva u_bw_config_sva (
     .st_cfg_arm_done(st_cfg_arm_done),
     .job_start(job_start),
     .val_start(val_start),
-    .snap_start(snap_start),
-    .start_request(start_request),
-    .run_start(run_start),
     .validating(job_q == JOB_VALIDATE),
     .arming(job_q == JOB_ARM),
     .val_done(val_done),
