@@ -1749,7 +1749,11 @@ The configuration unit holds the staged and static registers and validates a
 staged set with a small shift-and-add engine over several cycles. Each
 product's operands are loaded in the step before it, and the accumulator
 starts from the terms that its check adds, so every check compares one
-register with a threshold. While a commit validates, the unit registers
+register with a threshold. The step register is one-hot, and each group of
+product and result registers takes its load selects from flops of its own,
+loaded from the next step, so no step decode drives more than one group.
+The validator's start is decoded apart from the snapshot enables of START
+and COMMIT, so it does not wait behind their fan-out. While a commit validates, the unit registers
 NEWEST_SLICE, subtracts it from the target in the next stage and compares
 the distance with the slot reserve of the last accepted set in the stage
 after, which is kept as the boundary count of that set's own validation plus
