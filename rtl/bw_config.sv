@@ -148,6 +148,7 @@ module bw_config
   logic stop_request;
   logic commit_request;
   logic job_start;
+  (* dont_touch *) logic val_start;
   logic peak_clear;
   logic job_finish;
   logic job_accepted;
@@ -210,6 +211,11 @@ module bw_config
       !req_wdata[ControlStartBit] && st_cfg_status.running;
   assign commit_request = write_commit && (req_strb != '0) && (job_q == JOB_IDLE);
   assign job_start = start_request || commit_request;
+
+  // Decode the validator's start apart from the snapshot enables, so its flops do not wait
+  // behind their fan-out. dont_touch gives the copy gates of its own but also keeps buffers off
+  // it, so it stays off job_start, which drives over a hundred loads.
+  assign val_start = start_request || commit_request;
 
   // Write static and staged registers
   always_ff @(posedge clk or negedge local_rst_n) begin
@@ -339,7 +345,7 @@ module bw_config
   bw_config_validate u_validate (
       .clk(clk),
       .rst_n(local_rst_n),
-      .cfg_val_start(job_start),
+      .cfg_val_start(val_start),
       .cfg_val_set(snap_set_q),
       .cfg_val_trig_latency(snap_trigger_latency_q),
       .val_cfg_done(val_done),
@@ -455,7 +461,6 @@ module bw_config
       status_done_q <= 1'b0;
       status_accepted_q <= 1'b0;
       status_reason_q <= REASON_NONE;
-      accepted_epoch_q <= '0;
     end else if (job_start) begin
       status_done_q <= 1'b0;
       status_accepted_q <= 1'b0;
@@ -464,9 +469,16 @@ module bw_config
       status_done_q <= 1'b1;
       status_accepted_q <= job_accepted;
       status_reason_q <= job_reason;
-      if (job_accepted) begin
-        accepted_epoch_q <= snap_is_start_q ? '0 : accepted_epoch_q + 1'b1;
-      end
+    end
+  end
+
+  // Count the accepted sets. A job never finishes in the cycle that starts one, so the count
+  // needs no start decode.
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
+      accepted_epoch_q <= '0;
+    end else if (job_finish && job_accepted) begin
+      accepted_epoch_q <= snap_is_start_q ? '0 : accepted_epoch_q + 1'b1;
     end
   end
 
