@@ -955,18 +955,35 @@ their slot through the one-hot pointer, so the release ID register feeds
 only its increment, the matcher's lookup compare and ``st_trig_keep_id``.
 A checker compares the one-hot pointer with the ID in every cycle.
 
-The free flag of the next slot is registered. It is a cycle old only after
-an open or START, when the table does not open anyway, so the open decision
-needs no decode. The window-full flag is registered too. Each cycle it is
-formed from the open count and the depth of the next set as they will stand
-after the edge, with the incremented and decremented counts compared beside
-the count itself, so the open and close decisions start at a flop rather
-than at a compare. A checker compares the flag with the count and the depth
-in every cycle. A raise of the largest ``before`` is applied a cycle after
-its open or arm, and the triggered hold selects the next slice's fields in a
-stage of its own. The 32-bit slice end of the latency stage and the 48-bit
-start of the next slice are a short add and an increment chosen by the
-carry, and the compare of dropped hit times is formed in 16-bit parts.
+The open decision is formed a cycle ahead. Its register takes the next
+state of each of its terms (the run state, a fresh next set, no open on
+offer, the window-full flag, the free flag of the next slot and the drop
+flag), and it is kept in three copies, for the commit logic, the window and
+the rest, and once more for each slot. The router's drop flag
+(``rtr_st_drop_busy``) arrives late in the cycle and only gates these
+copies. The free flag of the next slot is out of date only after an open or
+START, when the table does not open anyway, so the decision needs no decode.
+The window-full flag is registered too. Each cycle it is formed from the
+open count and the depth of the next set as they will stand after the edge,
+with the incremented and decremented counts compared beside the count
+itself, so the close decision starts at a flop rather than at a compare. A
+checker compares the open decision and the window-full flag with their
+terms in every cycle.
+
+The end of the next slice is formed whenever its set loads, as a short add
+for the current and for the armed set with the increment of the upper bits
+beside them in two halves, so an open only moves it into the start. Every
+change of the start comes with an open or START, after which the set loads
+again. A checker compares the end with the start and the length whenever an
+open can fire. The latency stage first subtracts the slice start from the
+completion time, with each half subtracted on its own, and then the length,
+as a short subtract and a decrement chosen by the borrow. The oldest ID steps
+in two halves. These sums and halves are kept apart in synthesis, which
+otherwise joins them into one long carry chain. The compares of dropped hit
+times, with each other and with the next start, are formed in 16-bit parts.
+A raise of the largest ``before`` is applied a cycle after its open or arm,
+with the two candidates compared straight from their flops, and the
+triggered hold selects the next slice's fields in a stage of its own.
 
 START is registered at the port together with the run values and the
 first set, so the table and every unit that takes the start from it (the
@@ -986,12 +1003,15 @@ slot in the same cycle is taken from the open, because the slot itself is
 written only at the edge. The window registers whether a slice is open but
 not yet closed, formed from the open and close of the cycle instead of a
 compare of the oldest and next IDs, and ``st_wm_oldest_valid`` is a copy of
-that flag. The drain flag for admission control (``st_adm_drainable``) is
-formed for the next cycle from each slot's state and the close, flush,
-release, open and chain reports of the cycle, as the slot array applies
-them, because the OR over 32 slots and their chain masks left too little
-of the cycle for the wire to admission control. A checker compares every
-copy with the table in every cycle.
+that flag. A close takes the last open slice when the next ID follows the
+oldest, which is tested bit by bit from the carries that the two IDs imply,
+without forming the increment. The drain flag for admission control
+(``st_adm_drainable``) is formed for the next cycle from each slot's state
+and the close, flush, release and chain reports of the cycle, as the slot
+array applies them, because the OR over 32 slots and their chain masks left
+too little of the cycle for the wire to admission control. An open needs no
+term, because it takes a free slot. A second copy of the flag gates the
+forced close. A checker compares every copy with the table in every cycle.
 
 In the previous release the record load from the dispatch ID missed the
 clock by 208 ps on the netlist and the reader counts by 109 ps. The table

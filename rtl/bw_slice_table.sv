@@ -132,6 +132,7 @@ module bw_slice_table
 
   localparam int unsigned LatencyW = 32;
   localparam int unsigned PartW = 16;
+  localparam int unsigned OpenCopies = 3;
 
   typedef enum logic [1:0] {
     RUN_IDLE = 2'd0,
@@ -185,13 +186,21 @@ module bw_slice_table
   logic next_load;
   slot_t next_slot;
   logic next_slot_free;
-  logic next_free_q;
+  logic next_free_d;
+  logic next_ready_d;
 
   // Window state
   slice_id_t oldest_id_q;
+  slice_id_t oldest_next_id;
   slice_id_t newest_id_q;
   depth_t open_count_q;
   window_tag_t window_tag_q;
+  logic open_ready_d;
+  (* keep *) logic [OpenCopies-1:0] open_ready_q;
+  slot_mask_t open_ready_slot_q;
+  slot_mask_t open_slot_hit;
+  logic open_commit;
+  logic open_window;
   logic open_fire;
   logic open_take;
   logic close_fire;
@@ -205,6 +214,7 @@ module bw_slice_table
   (* keep *) wm_slice_t oldest_port_q;
   logic oldest_valid_port;
   logic window_full;
+  logic window_full_d;
   depth_t next_depth_d;
   logic unclosed;
   logic far_allowed;
@@ -212,9 +222,8 @@ module bw_slice_table
   // Admission state
   logic close_by_force;
   logic open_truncated;
-  logic drainable;
-  slot_mask_t slot_drainable;
   slot_mask_t slot_drainable_d;
+  (* keep *) logic drainable_q;
   (* keep *) logic drainable_port_q;
   slot_count_t busy_count_q;
   logic depth_stale_q;
@@ -223,6 +232,7 @@ module bw_slice_table
   logic drop_seen_q;
   tick_time_t drop_last_q;
   logic drop_later;
+  logic next_at_drop;
   logic next_dropped_q;
   logic adm_truncated_q;
   logic adm_forced_q;
@@ -339,8 +349,9 @@ module bw_slice_table
       .st_commit_stop(stop_fire),
       .st_commit_started(started_q),
       .st_commit_running(running),
-      .st_commit_open(open_fire),
+      .st_commit_open(open_commit),
       .commit_st_next_ready(next_ready_q),
+      .commit_st_next_ready_d(next_ready_d),
       .commit_st_next_load(next_load),
       .commit_st_next_id(next_id_q),
       .commit_st_next_start(next_start_q),
@@ -359,20 +370,37 @@ module bw_slice_table
       .commit_st_arm_before(arm_before_s1)
   );
 
-  // Register whether the next slice's slot is free, with a release completing in this cycle
-  // counted. The flag is a cycle old after an open or START, when next_ready_q holds the open
-  // back anyway, so the open decision needs no slot decode.
+  // Find whether the next slice's slot is free after this edge, with a release completing in
+  // this cycle counted. The flag is out of date after an open or START, when next_ready_q holds
+  // the open back anyway, so the open decision needs no slot decode.
+  assign next_free_d = next_slot_free ||
+      (bm_st_rel_done_valid && (bm_st_rel_done_slot == next_slot));
+
+  // Form the open decision a cycle ahead from the next state of each of its terms, in one copy
+  // for each group of loads and once for each slot, so that the router's late drop flag only
+  // gates it. The next slot cannot move at an edge after which an open is ready, because an
+  // open or START first clears next_ready_q. An open offered in this cycle clears next_ready_q
+  // too, so only a pending offer is counted.
+  assign open_ready_d = (run_state_d == RUN_RUNNING) && next_ready_d &&
+      !(open_valid_q && !open_take) && !window_full_d && next_free_d && !drop_d;
+
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
-      next_free_q <= 1'b0;
+      open_ready_q <= '0;
+      open_ready_slot_q <= '0;
     end else begin
-      next_free_q <= next_slot_free || (bm_st_rel_done_valid && (bm_st_rel_done_slot == next_slot));
+      open_ready_q <= {OpenCopies{open_ready_d}};
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        open_ready_slot_q[slot] <= open_ready_d && (next_slot == SlotW'(slot));
+      end
     end
   end
 
   // Open the next slice
-  assign open_fire = running && next_ready_q && !open_valid_q && !window_full && next_free_q &&
-      !drop_q && !rtr_st_drop_busy;
+  assign open_commit = open_ready_q[0] && !rtr_st_drop_busy;
+  assign open_window = open_ready_q[1] && !rtr_st_drop_busy;
+  assign open_fire = open_ready_q[2] && !rtr_st_drop_busy;
+  assign open_slot_hit = open_ready_slot_q & {NumSlots{!rtr_st_drop_busy}};
   assign open_take = open_valid_q && rtr_st_open_ready;
 
   // Let a far slide request stand only while nothing can end a head's wait or change the length
@@ -389,7 +417,7 @@ module bw_slice_table
       .st_window_start(start_fire),
       .st_window_running(running),
       .st_window_stopping(stopping),
-      .st_window_open(open_fire),
+      .st_window_open(open_window),
       .st_window_open_take(open_take),
       .st_window_next_slot(next_slot),
       .st_window_next_id(next_id_q),
@@ -407,7 +435,7 @@ module bw_slice_table
       .wm_st_close_valid(wm_st_close_valid),
       .wm_st_close_id(wm_st_close_id),
       .adm_st_force(adm_st_force),
-      .st_window_drainable(drainable),
+      .st_window_drainable(drainable_q),
       .rtr_st_close_ready(rtr_st_close_ready),
       .window_st_open_valid(open_valid_q),
       .window_st_open(st_rtr_open),
@@ -417,9 +445,11 @@ module bw_slice_table
       .window_st_unclosed(unclosed),
       .window_st_oldest_valid(oldest_valid_port),
       .window_st_oldest_id(oldest_id_q),
+      .window_st_oldest_next_id(oldest_next_id),
       .window_st_oldest_slot(oldest_slot),
       .window_st_open_count(open_count_q),
       .window_st_full(window_full),
+      .window_st_full_d(window_full_d),
       .window_st_close_fire(close_fire),
       .window_st_close_take(close_take),
       .window_st_close_by_stop(close_by_stop),
@@ -434,8 +464,7 @@ module bw_slice_table
       .st_slots_first_id(start_run_q.first_slice_id),
       .st_slots_start(start_fire),
       .st_slots_running(running),
-      .st_slots_open(open_fire),
-      .st_slots_next_slot(next_slot),
+      .st_slots_open_hit(open_slot_hit),
       .st_slots_next_id(next_id_q),
       .st_slots_next_start(next_start_q),
       .st_slots_next_epoch(next_epoch_q),
@@ -504,18 +533,10 @@ module bw_slice_table
     end
   end
 
-  // A closed slice can drain while it is closing or still holds a chain
-  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_drainable
-    assign slot_drainable[slot] = (slot_state_q[slot] == SLOT_CLOSING) ||
-        (((slot_state_q[slot] == SLOT_COMPLETE) || (slot_state_q[slot] == SLOT_DISPATCHED) ||
-          (slot_state_q[slot] == SLOT_RELEASING)) && (slot_chain_mask_q[slot] != '0));
-  end
-
-  assign drainable = |slot_drainable;
-
-  // Form the drain flag of the next cycle for the admission port, from each slot's state and the
-  // events that move it in this cycle, as the slot array moves it. The flag then leaves a flop,
-  // because the OR over the slots and their chain masks takes most of the cycle.
+  // Form the drain flag of the next cycle from each slot's state and the events that move it in
+  // this cycle, as the slot array moves it. A closed slice can drain while it is closing or still
+  // holds a chain. The flag then leaves a flop, because the OR over the slots and their chain
+  // masks takes most of the cycle. An open needs no term here, because its slot is free.
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_drainable_d
     logic chains_d;
     logic close_take_here;
@@ -526,9 +547,8 @@ module bw_slice_table
     assign flush_here = bm_st_flush_valid && (bm_st_flush_slot == SlotW'(slot));
     assign release_done_here = bm_st_rel_done_valid && (bm_st_rel_done_slot == SlotW'(slot));
 
-    assign chains_d = !(open_fire && (next_slot == SlotW'(slot))) &&
-        ((pa_st_chain_valid && (pa_st_chain_slot == SlotW'(slot))) ||
-         (slot_chain_mask_q[slot] != '0));
+    assign chains_d = (pa_st_chain_valid && (pa_st_chain_slot == SlotW'(slot))) ||
+        (slot_chain_mask_q[slot] != '0);
 
     always_comb begin
       unique case (slot_state_q[slot])
@@ -541,10 +561,13 @@ module bw_slice_table
     end
   end
 
+  // Keep one copy for the admission port and one for the forced close
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
+      drainable_q <= 1'b0;
       drainable_port_q <= 1'b0;
     end else begin
+      drainable_q <= |slot_drainable_d;
       drainable_port_q <= |slot_drainable_d;
     end
   end
@@ -604,12 +627,18 @@ module bw_slice_table
     end
   end
 
-  // Compare with the next start
+  // Compare with the next start, in 16-bit parts as above
+  assign next_at_drop = (next_start_q[TimeW-1:2*PartW] < drop_last_q[TimeW-1:2*PartW]) ||
+      ((next_start_q[TimeW-1:2*PartW] == drop_last_q[TimeW-1:2*PartW]) &&
+       ((next_start_q[2*PartW-1:PartW] < drop_last_q[2*PartW-1:PartW]) ||
+        ((next_start_q[2*PartW-1:PartW] == drop_last_q[2*PartW-1:PartW]) &&
+         (next_start_q[PartW-1:0] <= drop_last_q[PartW-1:0]))));
+
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
       next_dropped_q <= 1'b0;
     end else if (next_load) begin
-      next_dropped_q <= drop_seen_q && (next_start_q <= drop_last_q);
+      next_dropped_q <= drop_seen_q && next_at_drop;
     end
   end
 
@@ -679,7 +708,7 @@ module bw_slice_table
     if (start_fire) begin
       oldest_port_d.slice_id = start_run_q.first_slice_id;
     end else if (close_fire) begin
-      oldest_port_d.slice_id = oldest_id_q + 1'b1;
+      oldest_port_d.slice_id = oldest_next_id;
       oldest_port_d.start = slot_info_q[oldest_next_slot].start;
       oldest_port_d.ticks = slot_info_q[oldest_next_slot].set.slice_ticks;
       oldest_port_d.link_mask = slot_info_q[oldest_next_slot].set.link_mask;

@@ -25,6 +25,7 @@ module bw_slice_table_commit
 
     // Next slice
     output logic commit_st_next_ready,
+    output logic commit_st_next_ready_d,
     output logic commit_st_next_load,
     output slice_id_t commit_st_next_id,
     output tick_time_t commit_st_next_start,
@@ -48,6 +49,7 @@ module bw_slice_table_commit
 );
 
   localparam int unsigned TimeHighW = TimeW - SliceTicksW;
+  localparam int unsigned HighHalfW = TimeHighW / 2;
 
   // Parameter sets and commits
   cfg_set_t cur_set_q;
@@ -64,13 +66,19 @@ module bw_slice_table_commit
   epoch_t next_epoch_q;
   logic next_armed_q;
   logic next_ready_q;
+  logic next_ready_d;
   logic next_armed_d;
   logic next_load;
   depth_t next_depth_d;
   slice_id_t newest_id_q;
-  logic [SliceTicksW:0] start_low_sum;
-  logic [TimeHighW-1:0] start_high_inc;
-  logic [TimeHighW-1:0] start_high_sum;
+  tick_time_t next_end_q;
+  (* keep *) logic [SliceTicksW:0] end_low_current;
+  (* keep *) logic [SliceTicksW:0] end_low_armed;
+  logic [SliceTicksW:0] end_low_sum;
+  (* keep *) logic [HighHalfW-1:0] end_high_lower_inc;
+  (* keep *) logic [TimeHighW-HighHalfW-1:0] end_high_upper_inc;
+  logic [TimeHighW-1:0] end_high_inc;
+  logic [TimeHighW-1:0] end_high_sum;
 
   // Commit arming
   logic arm_valid_s1;
@@ -116,20 +124,40 @@ module bw_slice_table_commit
       next_armed_d ? armed_set_q.depth : cur_set_q.depth;
 
   // Invalidate a stale set
+  assign next_ready_d = !(st_commit_open || arm_accept_s1 || st_commit_start || rtr_st_drop_valid);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_ready_q <= 1'b0;
     end else begin
-      next_ready_q <= !(st_commit_open || arm_accept_s1 || st_commit_start || rtr_st_drop_valid);
+      next_ready_q <= next_ready_d;
     end
   end
 
-  // Advance the start by a short add and an increment formed beside it, chosen by the carry,
-  // to keep the carry chain out of a 48-bit add
-  assign start_low_sum = {1'b0, next_start_q[SliceTicksW-1:0]} + {1'b0, next_set_q.slice_ticks};
-  assign start_high_inc = next_start_q[TimeW-1:SliceTicksW] + 1'b1;
-  assign start_high_sum = start_low_sum[SliceTicksW] ? start_high_inc :
-      next_start_q[TimeW-1:SliceTicksW];
+  // Form the end of the next slice while its set loads, so that an open only moves it into the
+  // start. Every change of the start is followed by a load, because it comes with an open or
+  // START. The short add is formed for both sets and the increment beside them in two halves,
+  // each chosen late. The sums and halves are kept, or synthesis moves the set select ahead of
+  // one carry chain and builds the increment as a 36-bit ripple.
+  assign end_low_current = {1'b0, next_start_q[SliceTicksW-1:0]} + {1'b0, cur_set_q.slice_ticks};
+  assign end_low_armed = {1'b0, next_start_q[SliceTicksW-1:0]} + {1'b0, armed_set_q.slice_ticks};
+  assign end_low_sum = next_armed_d ? end_low_armed : end_low_current;
+  assign end_high_lower_inc = next_start_q[SliceTicksW+:HighHalfW] + 1'b1;
+  assign end_high_upper_inc = next_start_q[TimeW-1:SliceTicksW+HighHalfW] + 1'b1;
+  assign end_high_inc = {
+    (&next_start_q[SliceTicksW+:HighHalfW]) ? end_high_upper_inc :
+        next_start_q[TimeW-1:SliceTicksW+HighHalfW],
+    end_high_lower_inc
+  };
+  assign end_high_sum = end_low_sum[SliceTicksW] ? end_high_inc : next_start_q[TimeW-1:SliceTicksW];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_end_q <= '0;
+    end else if (next_load) begin
+      next_end_q <= {end_high_sum, end_low_sum[SliceTicksW-1:0]};
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -145,7 +173,7 @@ module bw_slice_table_commit
       cur_epoch_q <= '0;
     end else if (st_commit_open) begin
       next_id_q <= next_id_q + 1'b1;
-      next_start_q <= {start_high_sum, start_low_sum[SliceTicksW-1:0]};
+      next_start_q <= next_end_q;
       newest_id_q <= next_id_q;
       cur_set_q <= next_set_q;
       cur_epoch_q <= next_epoch_q;
@@ -229,6 +257,7 @@ module bw_slice_table_commit
   assign st_cfg_arm_reason = arm_reason_q;
 
   assign commit_st_next_ready = next_ready_q;
+  assign commit_st_next_ready_d = next_ready_d;
   assign commit_st_next_load = next_load;
   assign commit_st_next_id = next_id_q;
   assign commit_st_next_start = next_start_q;

@@ -60,6 +60,9 @@ module bw_slice_table_events
   trigger_ticks_t open_before;
   trigger_ticks_t arm_before;
   trigger_ticks_t raise_before;
+  logic open_triggered;
+  logic arm_triggered;
+  logic open_wins;
   logic raise_valid;
   logic raise_valid_q;
   trigger_ticks_t raise_before_q;
@@ -86,11 +89,16 @@ module bw_slice_table_events
   slot_mask_t slot_triggered;
   logic busy_d;
 
-  // Raise the largest before of every held slice when a triggered set opens or arms
-  assign open_before  = (st_open_fire && (st_open_mode == MODE_TRIGGERED)) ? st_open_before : '0;
-  assign arm_before   = (st_arm_accept && (st_arm_mode == MODE_TRIGGERED)) ? st_arm_before : '0;
-  assign raise_before = (open_before > arm_before) ? open_before : arm_before;
-  assign raise_valid  = st_open_fire || st_arm_accept;
+  // Raise the largest before of every held slice when a triggered set opens or arms. The two
+  // befores are compared straight from their flops, so the open and the arm decisions only
+  // select.
+  assign open_triggered = st_open_fire && (st_open_mode == MODE_TRIGGERED);
+  assign arm_triggered = st_arm_accept && (st_arm_mode == MODE_TRIGGERED);
+  assign open_before = open_triggered ? st_open_before : '0;
+  assign arm_before = arm_triggered ? st_arm_before : '0;
+  assign open_wins = open_triggered && (!arm_triggered || (st_open_before > st_arm_before));
+  assign raise_before = open_wins ? open_before : arm_before;
+  assign raise_valid = st_open_fire || st_arm_accept;
 
   // Apply each raise a cycle later, so the open decision does not reach 32 compares. The hold
   // below waits for both cycles.

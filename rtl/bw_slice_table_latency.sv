@@ -52,14 +52,17 @@ module bw_slice_table_latency
   slice_ticks_t ticks_s1;
   logic [LatencyW-1:0] time_s1;
   epoch_t epoch_s1;
-  logic [PartW:0] end_low_sum;
-  logic [LatencyW-PartW-1:0] end_high_inc;
+  (* keep *) logic [PartW:0] elapsed_low;
+  (* keep *) logic [LatencyW-PartW-1:0] elapsed_high;
+  (* keep *) logic [LatencyW-PartW-1:0] elapsed_high_borrowed;
   logic valid_s2;
-  logic [LatencyW-1:0] end_s2;
-  logic [LatencyW-1:0] time_s2;
+  logic [LatencyW-1:0] elapsed_s2;
+  slice_ticks_t ticks_s2;
   logic latency_valid_q;
   logic [LatencyW-1:0] latency_ticks_q;
-  logic [LatencyW-1:0] latency_difference;
+  (* keep *) logic [PartW:0] latency_low;
+  (* keep *) logic [LatencyW-PartW-1:0] latency_high_less;
+  logic [LatencyW-PartW-1:0] latency_high;
 
   epoch_t emitted_epoch_q;
   epoch_t emitted_distance;
@@ -169,7 +172,7 @@ module bw_slice_table_latency
     end
   end
 
-  // Form the slice end
+  // Subtract the start from the completion time, then the length
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s2 <= 1'b0;
@@ -178,24 +181,27 @@ module bw_slice_table_latency
     end
   end
 
-  // Add the length to the low half and pick the high half or its increment by the carry, so no
-  // 32-bit carry chain is built
-  assign end_low_sum  = {1'b0, start_s1[PartW-1:0]} + (PartW + 1)'(ticks_s1);
-  assign end_high_inc = start_s1[LatencyW-1:PartW] + 1'b1;
+  // Subtract each half on its own and pick the high half or its borrowed form by the borrow of
+  // the low half. The halves are kept, or synthesis joins them into one 32-bit carry chain.
+  assign elapsed_low = {1'b0, time_s1[PartW-1:0]} - {1'b0, start_s1[PartW-1:0]};
+  assign elapsed_high = time_s1[LatencyW-1:PartW] - start_s1[LatencyW-1:PartW];
+  assign elapsed_high_borrowed = time_s1[LatencyW-1:PartW] - start_s1[LatencyW-1:PartW] - 1'b1;
 
   always_ff @(posedge clk) begin
     if (valid_s1) begin
-      end_s2 <= {
-        end_low_sum[PartW] ? end_high_inc : start_s1[LatencyW-1:PartW], end_low_sum[PartW-1:0]
+      elapsed_s2 <= {
+        elapsed_low[PartW] ? elapsed_high_borrowed : elapsed_high, elapsed_low[PartW-1:0]
       };
-      time_s2 <= time_s1;
+      ticks_s2 <= ticks_s1;
     end
   end
 
-  // Subtract the end from the completion time. The difference is read as signed because the
-  // low time bits can wrap, and a record finished before its slice ends (after a stop) counts
-  // as zero.
-  assign latency_difference = time_s2 - end_s2;
+  // The length takes a short subtract and a decrement of the high half. The difference is read
+  // as signed because the low time bits can wrap, and a record finished before its slice ends
+  // (after a stop) counts as zero.
+  assign latency_low = {1'b0, elapsed_s2[PartW-1:0]} - (PartW + 1)'(ticks_s2);
+  assign latency_high_less = elapsed_s2[LatencyW-1:PartW] - 1'b1;
+  assign latency_high = latency_low[PartW] ? latency_high_less : elapsed_s2[LatencyW-1:PartW];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -204,7 +210,8 @@ module bw_slice_table_latency
     end else begin
       latency_valid_q <= valid_s2;
       if (valid_s2) begin
-        latency_ticks_q <= latency_difference[LatencyW-1] ? '0 : latency_difference;
+        latency_ticks_q <= latency_high[LatencyW-PartW-1] ? '0 :
+            {latency_high, latency_low[PartW-1:0]};
       end
     end
   end

@@ -13,8 +13,7 @@ module bw_slice_table_slots
     input logic st_slots_running,
 
     // Open of the next slice
-    input logic st_slots_open,
-    input slot_t st_slots_next_slot,
+    input slot_mask_t st_slots_open_hit,
     input slice_id_t st_slots_next_id,
     input tick_time_t st_slots_next_start,
     input epoch_t st_slots_next_epoch,
@@ -504,7 +503,7 @@ module bw_slice_table_slots
     final_hit = '0;
     early_hit = '0;
     handed_hit = '0;
-    open_hit[st_slots_next_slot] = st_slots_open;
+    open_hit = st_slots_open_hit;
     close_decide_hit[st_slots_oldest_slot] = st_slots_close_fire;
     close_take_hit[st_slots_close_slot] = st_slots_close_take;
     flush_hit[bm_st_flush_slot] = bm_st_flush_valid;

@@ -47,9 +47,11 @@ module bw_slice_table_window
     output logic window_st_unclosed,
     output logic window_st_oldest_valid,
     output slice_id_t window_st_oldest_id,
+    output slice_id_t window_st_oldest_next_id,
     output slot_t window_st_oldest_slot,
     output depth_t window_st_open_count,
     output logic window_st_full,
+    output logic window_st_full_d,
     output logic window_st_close_fire,
     output logic window_st_close_take,
     output logic window_st_close_by_stop,
@@ -57,12 +59,18 @@ module bw_slice_table_window
     output logic window_st_close_by_force
 );
 
+  localparam int unsigned IdHalfW = SliceIdW / 2;
+
   // Window state
   slice_id_t oldest_id_q;
+  (* keep *) logic [IdHalfW-1:0] oldest_lower_inc;
+  (* keep *) logic [SliceIdW-IdHalfW-1:0] oldest_upper_inc;
+  slice_id_t oldest_next_id;
   depth_t open_count_q;
   depth_t open_count_up;
   depth_t open_count_down;
   logic full_q;
+  logic full_d;
   window_tag_t window_tag_q;
   logic close_fire;
   logic close_take;
@@ -78,6 +86,8 @@ module bw_slice_table_window
   far_count_t far_left_q;
   logic unclosed_q;
   logic unclosed_d;
+  logic [SliceIdW-1:1] next_carry;
+  logic next_follows;
   (* keep *) logic oldest_valid_port_q;
 
   // Router window events
@@ -121,21 +131,39 @@ module bw_slice_table_window
       (close_by_stop || close_by_depth || close_by_watermark || close_by_force);
   assign close_take = close_valid_q && rtr_st_close_ready;
 
+  // Step the oldest ID in two halves, the upper one chosen by the carry of the lower. The halves
+  // are kept, or synthesis builds the step as a 32-bit ripple.
+  assign oldest_lower_inc = oldest_id_q[IdHalfW-1:0] + 1'b1;
+  assign oldest_upper_inc = oldest_id_q[SliceIdW-1:IdHalfW] + 1'b1;
+  assign oldest_next_id = {
+    (&oldest_id_q[IdHalfW-1:0]) ? oldest_upper_inc : oldest_id_q[SliceIdW-1:IdHalfW],
+    oldest_lower_inc
+  };
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       oldest_id_q <= '0;
     end else if (st_window_start) begin
       oldest_id_q <= st_window_first_id;
     end else if (close_fire) begin
-      oldest_id_q <= oldest_id_q + 1'b1;
+      oldest_id_q <= oldest_next_id;
     end
   end
+
+  // Test whether the next ID follows the oldest without forming the increment. Where it does,
+  // each bit of the next ID is the oldest's bit toggled by the carry into it, and that carry is
+  // set exactly where the bit below is set in the oldest and clear in the next ID.
+  for (genvar bit_index = 1; bit_index < SliceIdW; bit_index++) begin : g_next_carry
+    assign next_carry[bit_index] = oldest_id_q[bit_index-1] && !st_window_next_id[bit_index-1];
+  end
+
+  assign next_follows = ((oldest_id_q ^ st_window_next_id) == {next_carry, 1'b1});
 
   // Register whether a slice is open but not closed, which is whether the oldest ID differs
   // from the next ID after this edge. An open always leaves one, and a close alone leaves one
   // unless it takes the last.
   assign unclosed_d = !st_window_start &&
-      (st_window_open || (close_fire ? (oldest_id_q + 1'b1 != st_window_next_id) : unclosed_q));
+      (st_window_open || (close_fire ? !next_follows : unclosed_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -173,15 +201,21 @@ module bw_slice_table_window
   // Compare the count after this edge with the depth after it, for every outcome of the open and
   // the close, and register the result. The open and close decisions then start at a flop instead
   // of a compare, because their fanout already fills the cycle.
+  always_comb begin
+    if (st_window_open && !close_take) begin
+      full_d = open_count_up >= st_window_next_depth_d;
+    end else if (close_take && !st_window_open) begin
+      full_d = open_count_down >= st_window_next_depth_d;
+    end else begin
+      full_d = open_count_q >= st_window_next_depth_d;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       full_q <= 1'b1;
-    end else if (st_window_open && !close_take) begin
-      full_q <= open_count_up >= st_window_next_depth_d;
-    end else if (close_take && !st_window_open) begin
-      full_q <= open_count_down >= st_window_next_depth_d;
     end else begin
-      full_q <= open_count_q >= st_window_next_depth_d;
+      full_q <= full_d;
     end
   end
 
@@ -228,9 +262,11 @@ module bw_slice_table_window
   assign window_st_unclosed = unclosed_q;
   assign window_st_oldest_valid = oldest_valid_port_q;
   assign window_st_oldest_id = oldest_id_q;
+  assign window_st_oldest_next_id = oldest_next_id;
   assign window_st_oldest_slot = oldest_slot;
   assign window_st_open_count = open_count_q;
   assign window_st_full = full_q;
+  assign window_st_full_d = full_d;
   assign window_st_close_fire = close_fire;
   assign window_st_close_take = close_take;
   assign window_st_close_by_stop = close_by_stop;

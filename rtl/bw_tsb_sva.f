@@ -22,6 +22,7 @@ sva/bw_ram_2p_sva.sv
 sva/bw_rr_arb2_sva.sv
 sva/bw_slice_table_sva.sv
 sva/bw_slice_table_slots_sva.sv
+sva/bw_slice_table_commit_sva.sv
 sva/bw_uplink_sched_sva.sv
 sva/bw_trigger_matcher_sva.sv
 sva/bw_uplink_order_sva.sv

@@ -11,5 +11,6 @@
 ../../rtl/bw_slice_table.sv
 ../../rtl/sva/bw_slice_table_sva.sv
 ../../rtl/sva/bw_slice_table_slots_sva.sv
+../../rtl/sva/bw_slice_table_commit_sva.sv
 bw_reset_stage_model.sv
 tb_slice_table.sv

@@ -13,6 +13,7 @@
 ../../rtl/bw_trigger_matcher.sv
 ../../rtl/sva/bw_slice_table_sva.sv
 ../../rtl/sva/bw_slice_table_slots_sva.sv
+../../rtl/sva/bw_slice_table_commit_sva.sv
 ../../rtl/sva/bw_trigger_matcher_sva.sv
 bw_reset_stage_model.sv
 tb_trigger_matcher.sv

@@ -214,7 +214,7 @@ bind bw_slice_table_slots bw_slice_table_slots_sva u_bw_slice_table_slots_sva (
     .st_trig_ev_ready(st_trig_ev_ready),
     .st_slots_start(st_slots_start),
     .st_slots_first_id(st_slots_first_id),
-    .st_slots_open(st_slots_open),
+    .st_slots_open(st_slots_open_hit != '0),
     .st_slots_next_id(st_slots_next_id),
     .st_slots_next_mode(st_slots_next_set.mode),
     .st_us_rec_valid(st_us_rec_valid),

@@ -3,7 +3,9 @@
 module bw_slice_table_sva
   import bw_pkg::*;
   import bw_slice_table_pkg::*;
-(
+#(
+    parameter int unsigned OpenCopies = 1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -66,7 +68,9 @@ module bw_slice_table_sva
     input cfg_set_t next_set_q,
     input logic st_adm_forced,
     input logic st_adm_drainable,
-    input logic drainable,
+    input logic drainable_q,
+    input slot_state_e [NumSlots-1:0] slot_state_q,
+    input link_mask_t [NumSlots-1:0] slot_chain_mask_q,
     input logic drop_q,
     input logic rtr_st_drop_busy,
     input logic running,
@@ -74,7 +78,9 @@ module bw_slice_table_sva
     input logic next_dropped_q,
     input logic next_slot_free,
     input logic next_ready_q,
-    input logic next_free_q
+    input logic next_free_d,
+    input logic [OpenCopies-1:0] open_ready_q,
+    input slot_mask_t open_ready_slot_q
 );
 
   logic open_take;
@@ -108,6 +114,9 @@ module bw_slice_table_sva
   slot_mask_t slot_trig_older;
   logic rec_valid_last_q;
   link_mask_t covered_dead_mask;
+  logic next_free_q;
+  slot_mask_t slot_drainable;
+  logic drainable;
 
   assign open_take = st_rtr_open_valid && rtr_st_open_ready;
   assign close_take = st_rtr_close_valid && rtr_st_close_ready;
@@ -447,7 +456,15 @@ module bw_slice_table_sva
   ))
   else bw_sva_pkg::fail($sformatf("%m"));
 
-  // The registered free flag of the next slot is exact whenever an open can fire
+  // The free flag of the next slot, taken a cycle ahead, is exact whenever an open can fire
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_free_q <= 1'b0;
+    end else begin
+      next_free_q <= next_free_d;
+    end
+  end
+
   a_next_free_exact :
   assert property (@(posedge clk) disable iff (!rst_n) next_ready_q |-> next_free_q == next_slot_free)
   else bw_sva_pkg::fail($sformatf("%m"));
@@ -476,9 +493,33 @@ module bw_slice_table_sva
       (st_wm_oldest.link_mask == slot_info_q[oldest_slot].set.link_mask))))
   else bw_sva_pkg::fail($sformatf("%m"));
 
-  // The admission copy of the drain flag matches the slot states in every cycle
+  // Both copies of the drain flag match the slot states in every cycle. A closed slice can
+  // drain while it is closing or still holds a chain.
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_drainable
+    assign slot_drainable[slot] = (slot_state_q[slot] == SLOT_CLOSING) ||
+        (((slot_state_q[slot] == SLOT_COMPLETE) || (slot_state_q[slot] == SLOT_DISPATCHED) ||
+          (slot_state_q[slot] == SLOT_RELEASING)) && (slot_chain_mask_q[slot] != '0));
+  end
+
+  assign drainable = |slot_drainable;
+
   a_drainable_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) st_adm_drainable == drainable)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (st_adm_drainable == drainable) && (drainable_q == drainable))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // The open decision formed a cycle ahead matches its terms in every cycle
+  a_open_ready_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (open_ready_q == {OpenCopies{running && next_ready_q && !st_rtr_open_valid && !window_full &&
+                        next_free_q && !drop_q}}) &&
+    (open_ready_slot_q == (open_ready_q[0] ? slot_mask_t'(1) << next_id_q[SlotW-1:0] : '0)))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // A slice opens only into a free slot
+  a_open_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    open_fire |-> slot_state_q[next_id_q[SlotW-1:0]] == SLOT_FREE)
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // The router's copy of the next link mask matches the set in every cycle
@@ -488,7 +529,9 @@ module bw_slice_table_sva
 
 endmodule
 
-bind bw_slice_table bw_slice_table_sva u_bw_slice_table_sva (
+bind bw_slice_table bw_slice_table_sva #(
+    .OpenCopies(OpenCopies)
+) u_bw_slice_table_sva (
     .clk(clk),
     .rst_n(local_rst_n),
     .cfg_st_arm_valid(cfg_st_arm_valid),
@@ -539,7 +582,9 @@ bind bw_slice_table bw_slice_table_sva u_bw_slice_table_sva (
     .next_set_q(next_set_q),
     .st_adm_forced(st_adm_forced),
     .st_adm_drainable(st_adm_drainable),
-    .drainable(drainable),
+    .drainable_q(drainable_q),
+    .slot_state_q(slot_state_q),
+    .slot_chain_mask_q(slot_chain_mask_q),
     .drop_q(drop_q),
     .rtr_st_drop_busy(rtr_st_drop_busy),
     .running(running),
@@ -547,5 +592,7 @@ bind bw_slice_table bw_slice_table_sva u_bw_slice_table_sva (
     .next_dropped_q(next_dropped_q),
     .next_slot_free(next_slot_free),
     .next_ready_q(next_ready_q),
-    .next_free_q(next_free_q)
+    .next_free_d(next_free_d),
+    .open_ready_q(open_ready_q),
+    .open_ready_slot_q(open_ready_slot_q)
 );
