@@ -958,8 +958,8 @@ A checker compares the one-hot pointer with the ID in every cycle.
 The open decision is formed a cycle ahead. Its register takes the next
 state of each of its terms (the run state, a fresh next set, no open on
 offer, the window-full flag, the free flag of the next slot and the drop
-flag), and it is kept in three copies, for the commit logic, the window and
-the rest, and once more for each slot. The router's drop flag
+flag), and it is kept in four copies, for the commit logic, the window, the
+triggered hold and the rest, and once more for each slot. The router's drop flag
 (``rtr_st_drop_busy``) arrives late in the cycle and only gates these
 copies. The free flag of the next slot is out of date only after an open or
 START, when the table does not open anyway, so the decision needs no decode.
@@ -977,10 +977,19 @@ change of the start comes with an open or START, after which the set loads
 again. A checker compares the end with the start and the length whenever an
 open can fire. The latency stage first subtracts the slice start from the
 completion time, with each half subtracted on its own, and then the length,
-as a short subtract and a decrement chosen by the borrow. The oldest ID steps
-in two halves. These sums and halves are kept apart in synthesis, which
-otherwise joins them into one long carry chain. The compares of dropped hit
-times, with each other and with the next start, are formed in 16-bit parts.
+as a short subtract and a decrement chosen by the borrow. The oldest, next,
+dispatch and release IDs step in two halves. These sums and halves are kept
+apart in synthesis, which otherwise joins them into one long carry chain.
+The compares of dropped hit times, with each other and with the next start,
+and of the trigger floor with the triggered hold's need are formed in 16-bit
+parts.
+
+An arm request is judged as it is registered. The sign of the target less
+the next ID, and their equality, are formed for each ID that the next slice
+can have after that edge (the same, the one after an open, or the first
+after START), and the registered open and START pick among them. The accept
+therefore starts from flops, although it reaches the open decision, the far
+slide credit, the raise of the largest ``before`` and the triggered hold.
 A raise of the largest ``before`` is applied a cycle after its open or arm,
 with the two candidates compared straight from their flops, and the
 triggered hold selects the next slice's fields in a stage of its own.

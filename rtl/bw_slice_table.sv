@@ -132,7 +132,7 @@ module bw_slice_table
 
   localparam int unsigned LatencyW = 32;
   localparam int unsigned PartW = 16;
-  localparam int unsigned OpenCopies = 3;
+  localparam int unsigned OpenCopies = 4;
 
   typedef enum logic [1:0] {
     RUN_IDLE = 2'd0,
@@ -201,6 +201,7 @@ module bw_slice_table
   slot_mask_t open_slot_hit;
   logic open_commit;
   logic open_window;
+  logic open_events;
   logic open_fire;
   logic open_take;
   logic close_fire;
@@ -399,7 +400,8 @@ module bw_slice_table
   // Open the next slice
   assign open_commit = open_ready_q[0] && !rtr_st_drop_busy;
   assign open_window = open_ready_q[1] && !rtr_st_drop_busy;
-  assign open_fire = open_ready_q[2] && !rtr_st_drop_busy;
+  assign open_events = open_ready_q[2] && !rtr_st_drop_busy;
+  assign open_fire = open_ready_q[3] && !rtr_st_drop_busy;
   assign open_slot_hit = open_ready_slot_q & {NumSlots{!rtr_st_drop_busy}};
   assign open_take = open_valid_q && rtr_st_open_ready;
 
@@ -676,7 +678,7 @@ module bw_slice_table
       .st_cur_mode(cur_set_q.mode),
       .st_armed(armed_q),
       .st_armed_mode(armed_mode),
-      .st_open_fire(open_fire),
+      .st_open_fire(open_events),
       .st_open_slot(next_slot),
       .st_open_mode(next_set_q.mode),
       .st_open_before(next_set_q.trigger_before),

@@ -2,6 +2,7 @@
 
 module bw_slice_table_commit
   import bw_pkg::*;
+  import bw_slice_table_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -83,7 +84,22 @@ module bw_slice_table_commit
   // Commit arming
   logic arm_valid_s1;
   arm_req_t arm_s1;
-  slice_id_t arm_distance_s1;
+  logic arm_rest_below;
+  logic arm_rest_above;
+  logic arm_rest_below_first;
+  logic arm_behind_now;
+  logic arm_behind_step;
+  logic arm_behind_first;
+  logic arm_start_s1;
+  logic arm_open_s1;
+  logic arm_behind_now_s1;
+  logic arm_behind_step_s1;
+  logic arm_behind_first_s1;
+  logic arm_equal_now_s1;
+  logic arm_equal_step_s1;
+  logic arm_equal_first_s1;
+  logic arm_behind_s1;
+  logic arm_equal_s1;
   logic arm_target_opened_s1;
   logic arm_busy_s1;
   logic arm_accept_s1;
@@ -91,6 +107,13 @@ module bw_slice_table_commit
   logic arm_done_q;
   logic arm_accepted_q;
   reason_e arm_reason_q;
+
+  // Whether the bits of one ID below its top bit are below those of another
+  function automatic logic id_rest_below(logic [SliceIdW-2:0] left, logic [SliceIdW-2:0] right);
+    return (left[SliceIdW-2:SliceIdHalfW] < right[SliceIdW-2:SliceIdHalfW]) ||
+        ((left[SliceIdW-2:SliceIdHalfW] == right[SliceIdW-2:SliceIdHalfW]) &&
+         (left[SliceIdHalfW-1:0] < right[SliceIdHalfW-1:0]));
+  endfunction
 
   // Pick the next set
   assign next_armed_d = armed_q && (armed_target_q == next_id_q);
@@ -172,7 +195,7 @@ module bw_slice_table_commit
       cur_set_q <= cfg_st_set;
       cur_epoch_q <= '0;
     end else if (st_commit_open) begin
-      next_id_q <= next_id_q + 1'b1;
+      next_id_q <= slice_id_step(next_id_q);
       next_start_q <= next_end_q;
       newest_id_q <= next_id_q;
       cur_set_q <= next_set_q;
@@ -189,16 +212,53 @@ module bw_slice_table_commit
     end
   end
 
+  // Judge the target against each ID that the next slice can have after this edge: the same,
+  // the next one after an open, or the first after START. The sign of the target less an ID is
+  // the top bits' difference and the borrow of the rest, and the target less the ID after it
+  // borrows where the rest of the target is not above the ID's. The rest is compared in 16-bit
+  // parts, because synthesis builds each part as a ripple.
+  assign arm_rest_below = id_rest_below(cfg_st_arm.target[SliceIdW-2:0], next_id_q[SliceIdW-2:0]);
+  assign arm_rest_above = id_rest_below(next_id_q[SliceIdW-2:0], cfg_st_arm.target[SliceIdW-2:0]);
+  assign arm_rest_below_first = id_rest_below(
+      cfg_st_arm.target[SliceIdW-2:0], cfg_st_run.first_slice_id[SliceIdW-2:0]
+  );
+
+  assign arm_behind_now = cfg_st_arm.target[SliceIdW-1] ^ next_id_q[SliceIdW-1] ^ arm_rest_below;
+  assign arm_behind_step = cfg_st_arm.target[SliceIdW-1] ^ !next_id_q[SliceIdW-1] ^ arm_rest_above;
+  assign arm_behind_first = cfg_st_arm.target[SliceIdW-1] ^ cfg_st_run.first_slice_id[SliceIdW-1] ^
+      arm_rest_below_first;
+
   always_ff @(posedge clk) begin
     if (cfg_st_arm_valid) begin
       arm_s1 <= cfg_st_arm;
+      arm_behind_now_s1 <= arm_behind_now;
+      arm_behind_step_s1 <= arm_behind_step;
+      arm_behind_first_s1 <= arm_behind_first;
+      arm_equal_now_s1 <= cfg_st_arm.target == next_id_q;
+      arm_equal_step_s1 <= cfg_st_arm.target == slice_id_step(next_id_q);
+      arm_equal_first_s1 <= cfg_st_arm.target == cfg_st_run.first_slice_id;
     end
   end
 
-  // Decide the arm request
-  assign arm_distance_s1 = arm_s1.target - next_id_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_start_s1 <= 1'b0;
+      arm_open_s1  <= 1'b0;
+    end else begin
+      arm_start_s1 <= st_commit_start;
+      arm_open_s1  <= st_commit_open;
+    end
+  end
+
+  // Decide the arm request. Its terms only select, so the open and the accept that follow from
+  // it do not wait for a 32-bit difference.
+  assign arm_behind_s1 = arm_start_s1 ? arm_behind_first_s1 :
+      arm_open_s1 ? arm_behind_step_s1 : arm_behind_now_s1;
+  assign arm_equal_s1 = arm_start_s1 ? arm_equal_first_s1 :
+      arm_open_s1 ? arm_equal_step_s1 : arm_equal_now_s1;
+
   assign arm_target_opened_s1 = st_commit_started &&
-      (arm_distance_s1[SliceIdW-1] || (st_commit_open && (arm_s1.target == next_id_q)));
+      (arm_behind_s1 || (st_commit_open && arm_equal_s1));
   assign arm_busy_s1 = armed_q && !(st_commit_open && next_armed_q);
 
   always_comb begin

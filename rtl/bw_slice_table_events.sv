@@ -81,6 +81,7 @@ module bw_slice_table_events
   logic [HighW-1:0] hold_high_p1;
   logic [HighW-1:0] hold_high_inc_p1;
   tick_time_t hold_need_p2;
+  logic hold_floor_reached;
   logic hold_done_p3;
 
   slice_id_t look_next_distance;
@@ -174,9 +175,17 @@ module bw_slice_table_events
       hold_high_p1 <= hold_start_p0[TimeW-1:LowW];
       hold_high_inc_p1 <= hold_start_p0[TimeW-1:LowW] + 1'b1;
       hold_need_p2 <= {hold_low_p1[LowW] ? hold_high_inc_p1 : hold_high_p1, hold_low_p1[LowW-1:0]};
-      hold_done_p3 <= (trig_st_floor >= hold_need_p2);
+      hold_done_p3 <= hold_floor_reached;
     end
   end
+
+  // Compare the floor with the need in 16-bit parts, because synthesis builds each part as a
+  // ripple
+  assign hold_floor_reached = (trig_st_floor[TimeW-1:2*LowW] > hold_need_p2[TimeW-1:2*LowW]) ||
+      ((trig_st_floor[TimeW-1:2*LowW] == hold_need_p2[TimeW-1:2*LowW]) &&
+       ((trig_st_floor[2*LowW-1:LowW] > hold_need_p2[2*LowW-1:LowW]) ||
+        ((trig_st_floor[2*LowW-1:LowW] == hold_need_p2[2*LowW-1:LowW]) &&
+         (trig_st_floor[LowW-1:0] >= hold_need_p2[LowW-1:0]))));
 
   assign ev_st_hold_done = hold_valid_q[HoldStages-1] && hold_done_p3 && !raise_valid &&
       !raise_valid_q;

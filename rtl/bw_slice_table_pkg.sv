@@ -4,6 +4,7 @@ package bw_slice_table_pkg;
   import bw_pkg::*;
 
   localparam int unsigned ReadersW = 3;
+  localparam int unsigned SliceIdHalfW = SliceIdW / 2;
 
   typedef enum logic [2:0] {
     SLOT_FREE = 3'd0,
@@ -21,5 +22,15 @@ package bw_slice_table_pkg;
     epoch_t epoch;
     cfg_set_t set;
   } slot_info_t;
+
+  // Step a slice ID in two halves, the upper one chosen by the carry out of the lower, so that
+  // no 32-bit carry chain is built
+  function automatic slice_id_t slice_id_step(slice_id_t id);
+    logic [SliceIdHalfW-1:0] lower;
+    logic [SliceIdW-SliceIdHalfW-1:0] upper;
+    lower = id[SliceIdHalfW-1:0] + 1'b1;
+    upper = id[SliceIdW-1:SliceIdHalfW] + 1'b1;
+    return {(&id[SliceIdHalfW-1:0]) ? upper : id[SliceIdW-1:SliceIdHalfW], lower};
+  endfunction
 
 endpackage

@@ -314,7 +314,7 @@ module bw_slice_table_slots
     end else if (st_slots_start) begin
       dispatch_id_q <= st_slots_first_id;
     end else if (dispatch_move) begin
-      dispatch_id_q <= dispatch_id_q + 1'b1;
+      dispatch_id_q <= slice_id_step(dispatch_id_q);
     end
   end
 
@@ -469,7 +469,7 @@ module bw_slice_table_slots
       release_id_q <= st_slots_first_id;
       release_onehot_q <= slot_mask_t'(1) << st_slots_first_id[SlotW-1:0];
     end else if (rel_load) begin
-      release_id_q <= release_id_q + 1'b1;
+      release_id_q <= slice_id_step(release_id_q);
       release_onehot_q <= {release_onehot_q[NumSlots-2:0], release_onehot_q[NumSlots-1]};
     end
   end
