@@ -975,14 +975,17 @@ for the current and for the armed set with the increment of the upper bits
 beside them in two halves, so an open only moves it into the start. Every
 change of the start comes with an open or START, after which the set loads
 again. A checker compares the end with the start and the length whenever an
-open can fire. The latency stage first subtracts the slice start from the
-completion time, with each half subtracted on its own, and then the length,
-as a short subtract and a decrement chosen by the borrow. The oldest, next,
-dispatch and release IDs step in two halves. These sums and halves are kept
-apart in synthesis, which otherwise joins them into one long carry chain.
-The compares of dropped hit times, with each other and with the next start,
-and of the trigger floor with the triggered hold's need are formed in 16-bit
-parts.
+open can fire. The latency stage subtracts the slice start and the length
+from the completion time in one stage, the low half as one 18-bit sum and
+the high half with no borrow and with one or two, and the next stage picks
+the high half by the borrow of the low half before it clamps a negative
+latency to zero. The oldest, next, dispatch and release IDs step in two
+halves, and so does the increment of the upper start bits in the triggered
+hold. The sums and halves of the end, the latency, the oldest ID and the
+hold are kept apart in synthesis, which otherwise joins them into one long
+carry chain. The compares of dropped hit times, with each other and with the
+next start, and of the trigger floor with the triggered hold's need are
+formed in 16-bit parts.
 
 An arm request is judged as it is registered. The sign of the target less
 the next ID, and their equality, are formed for each ID that the next slice
@@ -1023,7 +1026,10 @@ and the close, flush, release and chain reports of the cycle, as the slot
 array applies them, because the OR over 32 slots and their chain masks left
 too little of the cycle for the wire to admission control. An open needs no
 term, because it takes a free slot. A second copy of the flag gates the
-forced close. A checker compares every copy with the table in every cycle.
+forced close. The count of open slices older than the tracker's candidate is
+formed from copies of the low bits of the dispatch and oldest IDs, which
+drive nothing else. A checker compares every copy with the table in every
+cycle.
 
 In the previous release the record load from the dispatch ID missed the
 clock by 208 ps on the netlist and the reader counts by 109 ps. The table

@@ -190,8 +190,9 @@ module bw_slice_table
   logic next_ready_d;
 
   // Window state
-  slice_id_t oldest_id_q;
   slice_id_t oldest_next_id;
+  depth_t oldest_low;
+  depth_t dispatch_low;
   slice_id_t newest_id_q;
   depth_t open_count_q;
   window_tag_t window_tag_q;
@@ -446,8 +447,8 @@ module bw_slice_table
       .window_st_tag(window_tag_q),
       .window_st_unclosed(unclosed),
       .window_st_oldest_valid(oldest_valid_port),
-      .window_st_oldest_id(oldest_id_q),
       .window_st_oldest_next_id(oldest_next_id),
+      .window_st_oldest_low(oldest_low),
       .window_st_oldest_slot(oldest_slot),
       .window_st_open_count(open_count_q),
       .window_st_full(window_full),
@@ -505,6 +506,7 @@ module bw_slice_table
       .fmt_st_done(fmt_st_done),
       .slots_st_cand_valid(cand_valid),
       .slots_st_dispatch_id(dispatch_id),
+      .slots_st_dispatch_low(dispatch_low),
       .slots_st_cand_info(cand_info),
       .st_fmt_done_valid(st_fmt_done_valid),
       .st_fmt_done(st_fmt_done),
@@ -791,7 +793,7 @@ module bw_slice_table
 
   // The tracker needs no ID or epoch from the candidate copy
   assign unused_cand_fields = ^{cand_info.slice_id, cand_info.epoch};
-  assign st_wm_cand.older = depth_t'(dispatch_id - oldest_id_q);
+  assign st_wm_cand.older = dispatch_low - oldest_low;
   assign st_wm_cand.window_full = window_full;
   assign st_wm_cand.newest_end = next_start_q;
   assign st_wm_cand.next_mask = next_set_q.link_mask;

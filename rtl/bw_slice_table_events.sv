@@ -80,6 +80,9 @@ module bw_slice_table_events
   logic [LowW:0] hold_low_p1;
   logic [HighW-1:0] hold_high_p1;
   logic [HighW-1:0] hold_high_inc_p1;
+  (* keep *) logic [LowW-1:0] hold_middle_inc;
+  (* keep *) logic [HighW-LowW-1:0] hold_top_inc;
+  logic [HighW-1:0] hold_high_inc;
   tick_time_t hold_need_p2;
   logic hold_floor_reached;
   logic hold_done_p3;
@@ -156,6 +159,14 @@ module bw_slice_table_events
     end
   end
 
+  // Increment the high bits of the start in two parts, the upper one chosen by the carry of the
+  // lower. The parts are kept, or synthesis builds the increment as a 32-bit ripple.
+  assign hold_middle_inc = hold_start_p0[LowW+:LowW] + 1'b1;
+  assign hold_top_inc = hold_start_p0[TimeW-1:2*LowW] + 1'b1;
+  assign hold_high_inc = {
+    (&hold_start_p0[LowW+:LowW]) ? hold_top_inc : hold_start_p0[TimeW-1:2*LowW], hold_middle_inc
+  };
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_start_p0 <= '0;
@@ -173,7 +184,7 @@ module bw_slice_table_events
       hold_low_p1 <= {1'b0, hold_start_p0[LowW-1:0]} + (LowW + 1)'(hold_ticks_p0) +
           (LowW + 1)'(hold_before_p0);
       hold_high_p1 <= hold_start_p0[TimeW-1:LowW];
-      hold_high_inc_p1 <= hold_start_p0[TimeW-1:LowW] + 1'b1;
+      hold_high_inc_p1 <= hold_high_inc;
       hold_need_p2 <= {hold_low_p1[LowW] ? hold_high_inc_p1 : hold_high_p1, hold_low_p1[LowW-1:0]};
       hold_done_p3 <= hold_floor_reached;
     end

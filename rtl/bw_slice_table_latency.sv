@@ -52,16 +52,17 @@ module bw_slice_table_latency
   slice_ticks_t ticks_s1;
   logic [LatencyW-1:0] time_s1;
   epoch_t epoch_s1;
-  (* keep *) logic [PartW:0] elapsed_low;
-  (* keep *) logic [LatencyW-PartW-1:0] elapsed_high;
-  (* keep *) logic [LatencyW-PartW-1:0] elapsed_high_borrowed;
+  (* keep *) logic [PartW+1:0] low_difference;
+  (* keep *) logic [LatencyW-PartW-1:0] high_difference;
+  (* keep *) logic [LatencyW-PartW-1:0] high_less_one;
+  (* keep *) logic [LatencyW-PartW-1:0] high_less_two;
   logic valid_s2;
-  logic [LatencyW-1:0] elapsed_s2;
-  slice_ticks_t ticks_s2;
+  logic [PartW+1:0] low_s2;
+  logic [LatencyW-PartW-1:0] high_s2;
+  logic [LatencyW-PartW-1:0] high_less_one_s2;
+  logic [LatencyW-PartW-1:0] high_less_two_s2;
   logic latency_valid_q;
   logic [LatencyW-1:0] latency_ticks_q;
-  (* keep *) logic [PartW:0] latency_low;
-  (* keep *) logic [LatencyW-PartW-1:0] latency_high_less;
   logic [LatencyW-PartW-1:0] latency_high;
 
   epoch_t emitted_epoch_q;
@@ -172,7 +173,7 @@ module bw_slice_table_latency
     end
   end
 
-  // Subtract the start from the completion time, then the length
+  // Form the latency
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s2 <= 1'b0;
@@ -181,27 +182,35 @@ module bw_slice_table_latency
     end
   end
 
-  // Subtract each half on its own and pick the high half or its borrowed form by the borrow of
-  // the low half. The halves are kept, or synthesis joins them into one 32-bit carry chain.
-  assign elapsed_low = {1'b0, time_s1[PartW-1:0]} - {1'b0, start_s1[PartW-1:0]};
-  assign elapsed_high = time_s1[LatencyW-1:PartW] - start_s1[LatencyW-1:PartW];
-  assign elapsed_high_borrowed = time_s1[LatencyW-1:PartW] - start_s1[LatencyW-1:PartW] - 1'b1;
+  // Subtract the start and the length from the completion time, the low half in one 18-bit sum
+  // and the high half without a borrow and with one or two, so that no 32-bit carry chain is
+  // built. Adding the complement gives the difference less one. The parts are kept, or synthesis
+  // joins them into one chain.
+  assign low_difference = {2'b0, time_s1[PartW-1:0]} - {2'b0, start_s1[PartW-1:0]} -
+      (PartW + 2)'(ticks_s1);
+  assign high_difference = time_s1[LatencyW-1:PartW] - start_s1[LatencyW-1:PartW];
+  assign high_less_one = time_s1[LatencyW-1:PartW] + ~start_s1[LatencyW-1:PartW];
+  assign high_less_two = time_s1[LatencyW-1:PartW] + ~start_s1[LatencyW-1:PartW] - 1'b1;
 
   always_ff @(posedge clk) begin
     if (valid_s1) begin
-      elapsed_s2 <= {
-        elapsed_low[PartW] ? elapsed_high_borrowed : elapsed_high, elapsed_low[PartW-1:0]
-      };
-      ticks_s2 <= ticks_s1;
+      low_s2 <= low_difference;
+      high_s2 <= high_difference;
+      high_less_one_s2 <= high_less_one;
+      high_less_two_s2 <= high_less_two;
     end
   end
 
-  // The length takes a short subtract and a decrement of the high half. The difference is read
-  // as signed because the low time bits can wrap, and a record finished before its slice ends
-  // (after a stop) counts as zero.
-  assign latency_low = {1'b0, elapsed_s2[PartW-1:0]} - (PartW + 1)'(ticks_s2);
-  assign latency_high_less = elapsed_s2[LatencyW-1:PartW] - 1'b1;
-  assign latency_high = latency_low[PartW] ? latency_high_less : elapsed_s2[LatencyW-1:PartW];
+  // Pick the high half by the borrow of the low half, which is one where its top bits read 11
+  // and two where they read 10. The difference is read as signed because the low time bits can
+  // wrap, and a record finished before its slice ends (after a stop) counts as zero.
+  always_comb begin
+    unique case (low_s2[PartW+1:PartW])
+      2'b00:   latency_high = high_s2;
+      2'b11:   latency_high = high_less_one_s2;
+      default: latency_high = high_less_two_s2;
+    endcase
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -210,8 +219,7 @@ module bw_slice_table_latency
     end else begin
       latency_valid_q <= valid_s2;
       if (valid_s2) begin
-        latency_ticks_q <= latency_high[LatencyW-PartW-1] ? '0 :
-            {latency_high, latency_low[PartW-1:0]};
+        latency_ticks_q <= latency_high[LatencyW-PartW-1] ? '0 : {latency_high, low_s2[PartW-1:0]};
       end
     end
   end

@@ -62,6 +62,7 @@ module bw_slice_table_slots
     input lane_done_t [NumUplinks-1:0] fmt_st_done,
     output logic slots_st_cand_valid,
     output slice_id_t slots_st_dispatch_id,
+    output depth_t slots_st_dispatch_low,
     output slot_info_t slots_st_cand_info,
 
     // Slice complete, for records handed over before close
@@ -106,6 +107,7 @@ module bw_slice_table_slots
 
   // Dispatch state
   slice_id_t dispatch_id_q;
+  (* keep *) depth_t dispatch_low_q;
   slot_t dispatch_slot;
   slot_mask_t dispatch_onehot_q;
   logic dispatch_move;
@@ -308,13 +310,18 @@ module bw_slice_table_slots
     end
   end
 
+  // Keep a copy of the low bits of the dispatch ID for the tracker's candidate alone, kept apart
+  // by its keep attribute, because the ID's own flops also feed the slot selects
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dispatch_id_q <= '0;
+      dispatch_id_q  <= '0;
+      dispatch_low_q <= '0;
     end else if (st_slots_start) begin
-      dispatch_id_q <= st_slots_first_id;
+      dispatch_id_q  <= st_slots_first_id;
+      dispatch_low_q <= depth_t'(st_slots_first_id);
     end else if (dispatch_move) begin
-      dispatch_id_q <= slice_id_step(dispatch_id_q);
+      dispatch_id_q  <= slice_id_step(dispatch_id_q);
+      dispatch_low_q <= dispatch_low_q + 1'b1;
     end
   end
 
@@ -738,6 +745,7 @@ module bw_slice_table_slots
   assign slots_st_release_onehot = release_onehot_q;
   assign slots_st_cand_valid = cand_open;
   assign slots_st_dispatch_id = dispatch_id_q;
+  assign slots_st_dispatch_low = dispatch_low_q;
   assign slots_st_cand_info = cand_info_q;
   assign st_fmt_done_valid = done_valid_q;
   assign st_fmt_done = done_q;

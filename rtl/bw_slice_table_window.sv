@@ -46,8 +46,8 @@ module bw_slice_table_window
     // Oldest open slice and the close taken this cycle
     output logic window_st_unclosed,
     output logic window_st_oldest_valid,
-    output slice_id_t window_st_oldest_id,
     output slice_id_t window_st_oldest_next_id,
+    output depth_t window_st_oldest_low,
     output slot_t window_st_oldest_slot,
     output depth_t window_st_open_count,
     output logic window_st_full,
@@ -66,6 +66,7 @@ module bw_slice_table_window
   (* keep *) logic [IdHalfW-1:0] oldest_lower_inc;
   (* keep *) logic [SliceIdW-IdHalfW-1:0] oldest_upper_inc;
   slice_id_t oldest_next_id;
+  (* keep *) depth_t oldest_low_q;
   depth_t open_count_q;
   depth_t open_count_up;
   depth_t open_count_down;
@@ -140,13 +141,18 @@ module bw_slice_table_window
     oldest_lower_inc
   };
 
+  // Keep a copy of the low bits of the oldest ID for the tracker's candidate alone, kept apart by
+  // its keep attribute, because the ID's own flops also feed the close test
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      oldest_id_q <= '0;
+      oldest_id_q  <= '0;
+      oldest_low_q <= '0;
     end else if (st_window_start) begin
-      oldest_id_q <= st_window_first_id;
+      oldest_id_q  <= st_window_first_id;
+      oldest_low_q <= depth_t'(st_window_first_id);
     end else if (close_fire) begin
-      oldest_id_q <= oldest_next_id;
+      oldest_id_q  <= oldest_next_id;
+      oldest_low_q <= oldest_low_q + 1'b1;
     end
   end
 
@@ -261,8 +267,8 @@ module bw_slice_table_window
 
   assign window_st_unclosed = unclosed_q;
   assign window_st_oldest_valid = oldest_valid_port_q;
-  assign window_st_oldest_id = oldest_id_q;
   assign window_st_oldest_next_id = oldest_next_id;
+  assign window_st_oldest_low = oldest_low_q;
   assign window_st_oldest_slot = oldest_slot;
   assign window_st_open_count = open_count_q;
   assign window_st_full = full_q;

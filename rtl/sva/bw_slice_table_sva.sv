@@ -51,6 +51,9 @@ module bw_slice_table_sva
     // Internal state
     input logic start_fire,
     input slice_id_t oldest_id_q,
+    input depth_t oldest_low,
+    input slice_id_t dispatch_id,
+    input depth_t dispatch_low,
     input slice_id_t next_id_q,
     input slot_t oldest_slot,
     input slot_info_t [NumSlots-1:0] slot_info_q,
@@ -493,6 +496,12 @@ module bw_slice_table_sva
       (st_wm_oldest.link_mask == slot_info_q[oldest_slot].set.link_mask))))
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  // The candidate's copies of the low dispatch and oldest ID bits match the IDs in every cycle
+  a_low_id_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (oldest_low == depth_t'(oldest_id_q)) && (dispatch_low == depth_t'(dispatch_id)))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
   // Both copies of the drain flag match the slot states in every cycle. A closed slice can
   // drain while it is closing or still holds a chain.
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_drainable
@@ -566,7 +575,10 @@ bind bw_slice_table bw_slice_table_sva #(
     .st_wm_oldest_valid(st_wm_oldest_valid),
     .st_wm_oldest(st_wm_oldest),
     .start_fire(start_fire),
-    .oldest_id_q(oldest_id_q),
+    .oldest_id_q(u_window.oldest_id_q),
+    .oldest_low(oldest_low),
+    .dispatch_id(dispatch_id),
+    .dispatch_low(dispatch_low),
     .next_id_q(next_id_q),
     .oldest_slot(oldest_slot),
     .slot_info_q(slot_info_q),
