@@ -955,20 +955,20 @@ their slot through the one-hot pointer, so the release ID register feeds
 only its increment, the matcher's lookup compare and ``st_trig_keep_id``.
 A checker compares the one-hot pointer with the ID in every cycle.
 
-The open decision is formed a cycle ahead. Its register takes the next
-state of each of its terms (the run state, a fresh next set, no open on
-offer, the window-full flag, the free flag of the next slot and the drop
-flag), and it is kept in four copies, for the commit logic, the window, the
-triggered hold and the rest, and once more for each slot. The router's drop flag
-(``rtr_st_drop_busy``) arrives late in the cycle and only gates these
-copies. The free flag of the next slot is out of date only after an open or
-START, when the table does not open anyway, so the decision needs no decode.
-The window-full flag is registered too. Each cycle it is formed from the
-open count and the depth of the next set as they will stand after the edge,
-with the incremented and decremented counts compared beside the count
-itself, so the close decision starts at a flop rather than at a compare. A
-checker compares the open decision and the window-full flag with their
-terms in every cycle.
+The open decision is formed a cycle ahead. Its register takes the next state
+of each of its terms (the run state, a fresh next set, no open on offer, the
+window-full flag, the free flag of the next slot and the drop flag), and it
+is kept in four copies, for the commit logic, the window, the triggered hold
+and the rest, and twice more for each slot, once for its state and once for
+its other registers. The router's drop flag (``rtr_st_drop_busy``) arrives
+late in the cycle and only gates these copies. The free flag of the next
+slot is out of date only after an open or START, when the table does not
+open anyway, so the decision needs no decode. The window-full flag is
+registered too. Each cycle it is formed from the open count and the depth of
+the next set as they will stand after the edge, with the incremented and
+decremented counts compared beside the count itself, so the close decision
+starts at a flop rather than at a compare. A checker compares the open
+decision and the window-full flag with their terms in every cycle.
 
 The end of the next slice is formed whenever its set loads, as a short add
 for the current and for the armed set with the increment of the upper bits
@@ -990,10 +990,12 @@ formed in 16-bit parts.
 An arm request is judged as it is registered. The sign of the target less
 the next ID, and their equality, are formed for each ID that the next slice
 can have after that edge (the same, the one after an open, or the first
-after START), and the registered open and START pick among them. The accept
+after START), and the registered open and START pick among them. The
+equality with the ID after an open is tested from the carries that the two
+IDs imply, as in the close test, without forming the increment. The accept
 therefore starts from flops, although it reaches the open decision, the far
-slide credit, the raise of the largest ``before`` and the triggered hold.
-A raise of the largest ``before`` is applied a cycle after its open or arm,
+slide credit, the raise of the largest ``before`` and the triggered hold. A
+raise of the largest ``before`` is applied a cycle after its open or arm,
 with the two candidates compared straight from their flops, and the
 triggered hold selects the next slice's fields in a stage of its own.
 

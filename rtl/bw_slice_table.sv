@@ -199,7 +199,9 @@ module bw_slice_table
   logic open_ready_d;
   (* keep *) logic [OpenCopies-1:0] open_ready_q;
   slot_mask_t open_ready_slot_q;
+  (* keep *) slot_mask_t open_ready_state_q;
   slot_mask_t open_slot_hit;
+  slot_mask_t open_state_hit;
   logic open_commit;
   logic open_window;
   logic open_events;
@@ -379,10 +381,10 @@ module bw_slice_table
       (bm_st_rel_done_valid && (bm_st_rel_done_slot == next_slot));
 
   // Form the open decision a cycle ahead from the next state of each of its terms, in one copy
-  // for each group of loads and once for each slot, so that the router's late drop flag only
-  // gates it. The next slot cannot move at an edge after which an open is ready, because an
-  // open or START first clears next_ready_q. An open offered in this cycle clears next_ready_q
-  // too, so only a pending offer is counted.
+  // for each group of loads and twice for each slot, for its state and its other registers, so
+  // that the router's late drop flag only gates it. The next slot cannot move at an edge after
+  // which an open is ready, because an open or START first clears next_ready_q. An open offered
+  // in this cycle clears next_ready_q too, so only a pending offer is counted.
   assign open_ready_d = (run_state_d == RUN_RUNNING) && next_ready_d &&
       !(open_valid_q && !open_take) && !window_full_d && next_free_d && !drop_d;
 
@@ -390,10 +392,12 @@ module bw_slice_table
     if (!local_rst_n) begin
       open_ready_q <= '0;
       open_ready_slot_q <= '0;
+      open_ready_state_q <= '0;
     end else begin
       open_ready_q <= {OpenCopies{open_ready_d}};
       for (int slot = 0; slot < NumSlots; slot++) begin
-        open_ready_slot_q[slot] <= open_ready_d && (next_slot == SlotW'(slot));
+        open_ready_slot_q[slot]  <= open_ready_d && (next_slot == SlotW'(slot));
+        open_ready_state_q[slot] <= open_ready_d && (next_slot == SlotW'(slot));
       end
     end
   end
@@ -404,6 +408,7 @@ module bw_slice_table
   assign open_events = open_ready_q[2] && !rtr_st_drop_busy;
   assign open_fire = open_ready_q[3] && !rtr_st_drop_busy;
   assign open_slot_hit = open_ready_slot_q & {NumSlots{!rtr_st_drop_busy}};
+  assign open_state_hit = open_ready_state_q & {NumSlots{!rtr_st_drop_busy}};
   assign open_take = open_valid_q && rtr_st_open_ready;
 
   // Let a far slide request stand only while nothing can end a head's wait or change the length
@@ -468,6 +473,7 @@ module bw_slice_table
       .st_slots_start(start_fire),
       .st_slots_running(running),
       .st_slots_open_hit(open_slot_hit),
+      .st_slots_open_state_hit(open_state_hit),
       .st_slots_next_id(next_id_q),
       .st_slots_next_start(next_start_q),
       .st_slots_next_epoch(next_epoch_q),

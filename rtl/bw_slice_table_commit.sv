@@ -235,7 +235,7 @@ module bw_slice_table_commit
       arm_behind_step_s1 <= arm_behind_step;
       arm_behind_first_s1 <= arm_behind_first;
       arm_equal_now_s1 <= cfg_st_arm.target == next_id_q;
-      arm_equal_step_s1 <= cfg_st_arm.target == slice_id_step(next_id_q);
+      arm_equal_step_s1 <= slice_id_follows(next_id_q, cfg_st_arm.target);
       arm_equal_first_s1 <= cfg_st_arm.target == cfg_st_run.first_slice_id;
     end
   end

@@ -33,4 +33,16 @@ package bw_slice_table_pkg;
     return {(&id[SliceIdHalfW-1:0]) ? upper : id[SliceIdW-1:SliceIdHalfW], lower};
   endfunction
 
+  // Whether one slice ID is the one after another, without forming the increment. Where it is,
+  // each bit of the later ID is the earlier one's bit toggled by the carry into it, and that
+  // carry is set exactly where the bit below is set in the earlier ID and clear in the later.
+  function automatic logic slice_id_follows(slice_id_t earlier, slice_id_t later);
+    slice_id_t carry;
+    carry[0] = 1'b1;
+    for (int bit_index = 1; bit_index < SliceIdW; bit_index++) begin
+      carry[bit_index] = earlier[bit_index-1] && !later[bit_index-1];
+    end
+    return (earlier ^ later) == carry;
+  endfunction
+
 endpackage

@@ -14,6 +14,7 @@ module bw_slice_table_slots
 
     // Open of the next slice
     input slot_mask_t st_slots_open_hit,
+    input slot_mask_t st_slots_open_state_hit,
     input slice_id_t st_slots_next_id,
     input tick_time_t st_slots_next_start,
     input epoch_t st_slots_next_epoch,
@@ -568,7 +569,7 @@ module bw_slice_table_slots
     always_comb begin
       state_d = slot_state_q[slot];
       unique case (slot_state_q[slot])
-        SLOT_FREE: if (open_hit[slot]) state_d = SLOT_OPEN;
+        SLOT_FREE: if (st_slots_open_state_hit[slot]) state_d = SLOT_OPEN;
         SLOT_OPEN: if (close_take_hit[slot]) state_d = SLOT_CLOSING;
         SLOT_CLOSING: begin
           if (flush_hit[slot]) state_d = slot_early_q[slot] ? SLOT_DISPATCHED : SLOT_COMPLETE;

@@ -2,6 +2,7 @@
 
 module bw_slice_table_window
   import bw_pkg::*;
+  import bw_slice_table_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -87,7 +88,6 @@ module bw_slice_table_window
   far_count_t far_left_q;
   logic unclosed_q;
   logic unclosed_d;
-  logic [SliceIdW-1:1] next_carry;
   logic next_follows;
   (* keep *) logic oldest_valid_port_q;
 
@@ -156,14 +156,8 @@ module bw_slice_table_window
     end
   end
 
-  // Test whether the next ID follows the oldest without forming the increment. Where it does,
-  // each bit of the next ID is the oldest's bit toggled by the carry into it, and that carry is
-  // set exactly where the bit below is set in the oldest and clear in the next ID.
-  for (genvar bit_index = 1; bit_index < SliceIdW; bit_index++) begin : g_next_carry
-    assign next_carry[bit_index] = oldest_id_q[bit_index-1] && !st_window_next_id[bit_index-1];
-  end
-
-  assign next_follows = ((oldest_id_q ^ st_window_next_id) == {next_carry, 1'b1});
+  // Test whether the next ID follows the oldest
+  assign next_follows = slice_id_follows(oldest_id_q, st_window_next_id);
 
   // Register whether a slice is open but not closed, which is whether the oldest ID differs
   // from the next ID after this edge. An open always leaves one, and a close alone leaves one

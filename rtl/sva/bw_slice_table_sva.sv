@@ -83,7 +83,8 @@ module bw_slice_table_sva
     input logic next_ready_q,
     input logic next_free_d,
     input logic [OpenCopies-1:0] open_ready_q,
-    input slot_mask_t open_ready_slot_q
+    input slot_mask_t open_ready_slot_q,
+    input slot_mask_t open_ready_state_q
 );
 
   logic open_take;
@@ -522,7 +523,8 @@ module bw_slice_table_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     (open_ready_q == {OpenCopies{running && next_ready_q && !st_rtr_open_valid && !window_full &&
                         next_free_q && !drop_q}}) &&
-    (open_ready_slot_q == (open_ready_q[0] ? slot_mask_t'(1) << next_id_q[SlotW-1:0] : '0)))
+    (open_ready_slot_q == (open_ready_q[0] ? slot_mask_t'(1) << next_id_q[SlotW-1:0] : '0)) &&
+    (open_ready_state_q == open_ready_slot_q))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // A slice opens only into a free slot
@@ -606,5 +608,6 @@ bind bw_slice_table bw_slice_table_sva #(
     .next_ready_q(next_ready_q),
     .next_free_d(next_free_d),
     .open_ready_q(open_ready_q),
-    .open_ready_slot_q(open_ready_slot_q)
+    .open_ready_slot_q(open_ready_slot_q),
+    .open_ready_state_q(open_ready_state_q)
 );
