@@ -1009,8 +1009,8 @@ status falls in the cycle the registered START acts, one cycle before the
 run state changes, so the configuration unit still refuses a second START
 in that cycle.
 
-The start, oldest slice and drain ports leave from flops that drive only
-the port. ``st_wm_run_start`` is a copy of the registered START, and
+The start, oldest slice, drain, open flag and close slot ports leave from
+flops that drive only the port. ``st_wm_run_start`` is a copy of the registered START, and
 ``st_trig_start`` carries four more copies, one for each group of the
 trigger matcher's registers (the horizon, the trigger queue and floor, the
 match engine, and the event), so that the START reaches each group from a

@@ -243,6 +243,8 @@ module bw_slice_table
 
   // Router window events
   logic open_valid_q;
+  logic open_valid_port;
+  slot_t close_slot_port;
   logic close_valid_q;
   slot_t close_slot_q;
 
@@ -446,9 +448,11 @@ module bw_slice_table
       .st_window_drainable(drainable_q),
       .rtr_st_close_ready(rtr_st_close_ready),
       .window_st_open_valid(open_valid_q),
+      .window_st_open_valid_port(open_valid_port),
       .window_st_open(st_rtr_open),
       .window_st_close_valid(close_valid_q),
       .window_st_close_slot(close_slot_q),
+      .window_st_close_slot_port(close_slot_port),
       .window_st_tag(window_tag_q),
       .window_st_unclosed(unclosed),
       .window_st_oldest_valid(oldest_valid_port),
@@ -776,9 +780,9 @@ module bw_slice_table
   assign st_cfg_status.emitted_epoch = lat_st_emitted_epoch;
   assign st_cfg_status.open_count = open_count_q;
 
-  assign st_rtr_open_valid = open_valid_q;
+  assign st_rtr_open_valid = open_valid_port;
   assign st_rtr_close_valid = close_valid_q;
-  assign st_rtr_close_slot = close_slot_q;
+  assign st_rtr_close_slot = close_slot_port;
   assign st_rtr_next_mask = next_mask_port;
   assign st_rtr_started = started_q;
   assign st_rtr_running = running;

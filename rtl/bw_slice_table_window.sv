@@ -39,9 +39,11 @@ module bw_slice_table_window
 
     // Router window events
     output logic window_st_open_valid,
+    output logic window_st_open_valid_port,
     output win_open_t window_st_open,
     output logic window_st_close_valid,
     output slot_t window_st_close_slot,
+    output slot_t window_st_close_slot_port,
     output window_tag_t window_st_tag,
 
     // Oldest open slice and the close taken this cycle
@@ -96,6 +98,8 @@ module bw_slice_table_window
   win_open_t open_q;
   logic close_valid_q;
   slot_t close_slot_q;
+  (* keep *) logic open_valid_port_q;
+  (* keep *) slot_t close_slot_port_q;
 
   // Offer the open
   always_ff @(posedge clk or negedge rst_n) begin
@@ -187,6 +191,25 @@ module bw_slice_table_window
     end
   end
 
+  // Load copies of the open flag and the close slot that drive only the router's ports, kept
+  // apart by their keep attribute, because their own flops also feed the table's decisions and
+  // its slot decodes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_valid_port_q <= 1'b0;
+      close_slot_port_q <= '0;
+    end else begin
+      if (st_window_open) begin
+        open_valid_port_q <= 1'b1;
+      end else if (st_window_open_take) begin
+        open_valid_port_q <= 1'b0;
+      end
+      if (close_fire) begin
+        close_slot_port_q <= oldest_id_q[SlotW-1:0];
+      end
+    end
+  end
+
   assign open_count_up   = open_count_q + 1'b1;
   assign open_count_down = open_count_q - 1'b1;
 
@@ -254,9 +277,11 @@ module bw_slice_table_window
 
   // Drive outputs
   assign window_st_open_valid = open_valid_q;
+  assign window_st_open_valid_port = open_valid_port_q;
   assign window_st_open = open_q;
   assign window_st_close_valid = close_valid_q;
   assign window_st_close_slot = close_slot_q;
+  assign window_st_close_slot_port = close_slot_port_q;
   assign window_st_tag = window_tag_q;
 
   assign window_st_unclosed = unclosed_q;

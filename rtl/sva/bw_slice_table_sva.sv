@@ -84,7 +84,9 @@ module bw_slice_table_sva
     input logic next_free_d,
     input logic [OpenCopies-1:0] open_ready_q,
     input slot_mask_t open_ready_slot_q,
-    input slot_mask_t open_ready_state_q
+    input slot_mask_t open_ready_state_q,
+    input logic open_valid_q,
+    input slot_t close_slot_q
 );
 
   logic open_take;
@@ -497,6 +499,12 @@ module bw_slice_table_sva
       (st_wm_oldest.link_mask == slot_info_q[oldest_slot].set.link_mask))))
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  // The router's copies of the open flag and the close slot match the window in every cycle
+  a_router_port_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (st_rtr_open_valid == open_valid_q) && (st_rtr_close_slot == close_slot_q))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
   // The candidate's copies of the low dispatch and oldest ID bits match the IDs in every cycle
   a_low_id_copies :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -609,5 +617,7 @@ bind bw_slice_table bw_slice_table_sva #(
     .next_free_d(next_free_d),
     .open_ready_q(open_ready_q),
     .open_ready_slot_q(open_ready_slot_q),
-    .open_ready_state_q(open_ready_state_q)
+    .open_ready_state_q(open_ready_state_q),
+    .open_valid_q(open_valid_q),
+    .close_slot_q(close_slot_q)
 );
