@@ -99,7 +99,7 @@ module bw_slice_table
     output slice_done_t st_fmt_done,
 
     // Trigger matcher
-    output logic st_trig_start,
+    output logic [TrigStartCopies-1:0] st_trig_start,
     output logic st_trig_running,
     output slice_id_t st_trig_keep_id,
     input slice_id_t trig_st_look_id,
@@ -132,6 +132,7 @@ module bw_slice_table
 
   localparam int unsigned LatencyW = 32;
   localparam int unsigned PartW = 16;
+  localparam int unsigned OpenCopies = 4;
 
   typedef enum logic [1:0] {
     RUN_IDLE = 2'd0,
@@ -154,7 +155,7 @@ module bw_slice_table
   run_start_t start_run_q;
   cfg_set_t start_set_q;
   (* keep *) logic start_wm_port_q;
-  (* keep *) logic start_trig_port_q;
+  (* keep *) logic [TrigStartCopies-1:0] start_trig_port_q;
   logic started_q;
   logic drained_q;
   tick_time_t run_start_time_q;
@@ -185,13 +186,25 @@ module bw_slice_table
   logic next_load;
   slot_t next_slot;
   logic next_slot_free;
-  logic next_free_q;
+  logic next_free_d;
+  logic next_ready_d;
 
   // Window state
-  slice_id_t oldest_id_q;
+  slice_id_t oldest_next_id;
+  depth_t oldest_low;
+  depth_t dispatch_low;
   slice_id_t newest_id_q;
   depth_t open_count_q;
   window_tag_t window_tag_q;
+  logic open_ready_d;
+  (* keep *) logic [OpenCopies-1:0] open_ready_q;
+  slot_mask_t open_ready_slot_q;
+  (* keep *) slot_mask_t open_ready_state_q;
+  slot_mask_t open_slot_hit;
+  slot_mask_t open_state_hit;
+  logic open_commit;
+  logic open_window;
+  logic open_events;
   logic open_fire;
   logic open_take;
   logic close_fire;
@@ -205,6 +218,7 @@ module bw_slice_table
   (* keep *) wm_slice_t oldest_port_q;
   logic oldest_valid_port;
   logic window_full;
+  logic window_full_d;
   depth_t next_depth_d;
   logic unclosed;
   logic far_allowed;
@@ -212,9 +226,8 @@ module bw_slice_table
   // Admission state
   logic close_by_force;
   logic open_truncated;
-  logic drainable;
-  slot_mask_t slot_drainable;
   slot_mask_t slot_drainable_d;
+  (* keep *) logic drainable_q;
   (* keep *) logic drainable_port_q;
   slot_count_t busy_count_q;
   logic depth_stale_q;
@@ -223,12 +236,15 @@ module bw_slice_table
   logic drop_seen_q;
   tick_time_t drop_last_q;
   logic drop_later;
+  logic next_at_drop;
   logic next_dropped_q;
   logic adm_truncated_q;
   logic adm_forced_q;
 
   // Router window events
   logic open_valid_q;
+  logic open_valid_port;
+  slot_t close_slot_port;
   logic close_valid_q;
   slot_t close_slot_q;
 
@@ -305,11 +321,11 @@ module bw_slice_table
     if (!local_rst_n) begin
       start_fire <= 1'b0;
       start_wm_port_q <= 1'b0;
-      start_trig_port_q <= 1'b0;
+      start_trig_port_q <= '0;
     end else begin
       start_fire <= start_fire_d;
       start_wm_port_q <= start_fire_d;
-      start_trig_port_q <= start_fire_d;
+      start_trig_port_q <= {TrigStartCopies{start_fire_d}};
     end
   end
 
@@ -339,8 +355,9 @@ module bw_slice_table
       .st_commit_stop(stop_fire),
       .st_commit_started(started_q),
       .st_commit_running(running),
-      .st_commit_open(open_fire),
+      .st_commit_open(open_commit),
       .commit_st_next_ready(next_ready_q),
+      .commit_st_next_ready_d(next_ready_d),
       .commit_st_next_load(next_load),
       .commit_st_next_id(next_id_q),
       .commit_st_next_start(next_start_q),
@@ -359,20 +376,41 @@ module bw_slice_table
       .commit_st_arm_before(arm_before_s1)
   );
 
-  // Register whether the next slice's slot is free, with a release completing in this cycle
-  // counted. The flag is a cycle old after an open or START, when next_ready_q holds the open
-  // back anyway, so the open decision needs no slot decode.
+  // Find whether the next slice's slot is free after this edge, with a release completing in
+  // this cycle counted. The flag is out of date after an open or START, when next_ready_q holds
+  // the open back anyway, so the open decision needs no slot decode.
+  assign next_free_d = next_slot_free ||
+      (bm_st_rel_done_valid && (bm_st_rel_done_slot == next_slot));
+
+  // Form the open decision a cycle ahead from the next state of each of its terms, in one copy
+  // for each group of loads and twice for each slot, for its state and its other registers, so
+  // that the router's late drop flag only gates it. The next slot cannot move at an edge after
+  // which an open is ready, because an open or START first clears next_ready_q. An open offered
+  // in this cycle clears next_ready_q too, so only a pending offer is counted.
+  assign open_ready_d = (run_state_d == RUN_RUNNING) && next_ready_d &&
+      !(open_valid_q && !open_take) && !window_full_d && next_free_d && !drop_d;
+
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
-      next_free_q <= 1'b0;
+      open_ready_q <= '0;
+      open_ready_slot_q <= '0;
+      open_ready_state_q <= '0;
     end else begin
-      next_free_q <= next_slot_free || (bm_st_rel_done_valid && (bm_st_rel_done_slot == next_slot));
+      open_ready_q <= {OpenCopies{open_ready_d}};
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        open_ready_slot_q[slot]  <= open_ready_d && (next_slot == SlotW'(slot));
+        open_ready_state_q[slot] <= open_ready_d && (next_slot == SlotW'(slot));
+      end
     end
   end
 
   // Open the next slice
-  assign open_fire = running && next_ready_q && !open_valid_q && !window_full && next_free_q &&
-      !drop_q && !rtr_st_drop_busy;
+  assign open_commit = open_ready_q[0] && !rtr_st_drop_busy;
+  assign open_window = open_ready_q[1] && !rtr_st_drop_busy;
+  assign open_events = open_ready_q[2] && !rtr_st_drop_busy;
+  assign open_fire = open_ready_q[3] && !rtr_st_drop_busy;
+  assign open_slot_hit = open_ready_slot_q & {NumSlots{!rtr_st_drop_busy}};
+  assign open_state_hit = open_ready_state_q & {NumSlots{!rtr_st_drop_busy}};
   assign open_take = open_valid_q && rtr_st_open_ready;
 
   // Let a far slide request stand only while nothing can end a head's wait or change the length
@@ -389,7 +427,7 @@ module bw_slice_table
       .st_window_start(start_fire),
       .st_window_running(running),
       .st_window_stopping(stopping),
-      .st_window_open(open_fire),
+      .st_window_open(open_window),
       .st_window_open_take(open_take),
       .st_window_next_slot(next_slot),
       .st_window_next_id(next_id_q),
@@ -407,19 +445,23 @@ module bw_slice_table
       .wm_st_close_valid(wm_st_close_valid),
       .wm_st_close_id(wm_st_close_id),
       .adm_st_force(adm_st_force),
-      .st_window_drainable(drainable),
+      .st_window_drainable(drainable_q),
       .rtr_st_close_ready(rtr_st_close_ready),
       .window_st_open_valid(open_valid_q),
+      .window_st_open_valid_port(open_valid_port),
       .window_st_open(st_rtr_open),
       .window_st_close_valid(close_valid_q),
       .window_st_close_slot(close_slot_q),
+      .window_st_close_slot_port(close_slot_port),
       .window_st_tag(window_tag_q),
       .window_st_unclosed(unclosed),
       .window_st_oldest_valid(oldest_valid_port),
-      .window_st_oldest_id(oldest_id_q),
+      .window_st_oldest_next_id(oldest_next_id),
+      .window_st_oldest_low(oldest_low),
       .window_st_oldest_slot(oldest_slot),
       .window_st_open_count(open_count_q),
       .window_st_full(window_full),
+      .window_st_full_d(window_full_d),
       .window_st_close_fire(close_fire),
       .window_st_close_take(close_take),
       .window_st_close_by_stop(close_by_stop),
@@ -434,8 +476,8 @@ module bw_slice_table
       .st_slots_first_id(start_run_q.first_slice_id),
       .st_slots_start(start_fire),
       .st_slots_running(running),
-      .st_slots_open(open_fire),
-      .st_slots_next_slot(next_slot),
+      .st_slots_open_hit(open_slot_hit),
+      .st_slots_open_state_hit(open_state_hit),
       .st_slots_next_id(next_id_q),
       .st_slots_next_start(next_start_q),
       .st_slots_next_epoch(next_epoch_q),
@@ -474,6 +516,7 @@ module bw_slice_table
       .fmt_st_done(fmt_st_done),
       .slots_st_cand_valid(cand_valid),
       .slots_st_dispatch_id(dispatch_id),
+      .slots_st_dispatch_low(dispatch_low),
       .slots_st_cand_info(cand_info),
       .st_fmt_done_valid(st_fmt_done_valid),
       .st_fmt_done(st_fmt_done),
@@ -504,18 +547,10 @@ module bw_slice_table
     end
   end
 
-  // A closed slice can drain while it is closing or still holds a chain
-  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_drainable
-    assign slot_drainable[slot] = (slot_state_q[slot] == SLOT_CLOSING) ||
-        (((slot_state_q[slot] == SLOT_COMPLETE) || (slot_state_q[slot] == SLOT_DISPATCHED) ||
-          (slot_state_q[slot] == SLOT_RELEASING)) && (slot_chain_mask_q[slot] != '0));
-  end
-
-  assign drainable = |slot_drainable;
-
-  // Form the drain flag of the next cycle for the admission port, from each slot's state and the
-  // events that move it in this cycle, as the slot array moves it. The flag then leaves a flop,
-  // because the OR over the slots and their chain masks takes most of the cycle.
+  // Form the drain flag of the next cycle from each slot's state and the events that move it in
+  // this cycle, as the slot array moves it. A closed slice can drain while it is closing or still
+  // holds a chain. The flag then leaves a flop, because the OR over the slots and their chain
+  // masks takes most of the cycle. An open needs no term here, because its slot is free.
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_drainable_d
     logic chains_d;
     logic close_take_here;
@@ -526,9 +561,8 @@ module bw_slice_table
     assign flush_here = bm_st_flush_valid && (bm_st_flush_slot == SlotW'(slot));
     assign release_done_here = bm_st_rel_done_valid && (bm_st_rel_done_slot == SlotW'(slot));
 
-    assign chains_d = !(open_fire && (next_slot == SlotW'(slot))) &&
-        ((pa_st_chain_valid && (pa_st_chain_slot == SlotW'(slot))) ||
-         (slot_chain_mask_q[slot] != '0));
+    assign chains_d = (pa_st_chain_valid && (pa_st_chain_slot == SlotW'(slot))) ||
+        (slot_chain_mask_q[slot] != '0);
 
     always_comb begin
       unique case (slot_state_q[slot])
@@ -541,10 +575,13 @@ module bw_slice_table
     end
   end
 
+  // Keep one copy for the admission port and one for the forced close
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
+      drainable_q <= 1'b0;
       drainable_port_q <= 1'b0;
     end else begin
+      drainable_q <= |slot_drainable_d;
       drainable_port_q <= |slot_drainable_d;
     end
   end
@@ -604,12 +641,18 @@ module bw_slice_table
     end
   end
 
-  // Compare with the next start
+  // Compare with the next start, in 16-bit parts as above
+  assign next_at_drop = (next_start_q[TimeW-1:2*PartW] < drop_last_q[TimeW-1:2*PartW]) ||
+      ((next_start_q[TimeW-1:2*PartW] == drop_last_q[TimeW-1:2*PartW]) &&
+       ((next_start_q[2*PartW-1:PartW] < drop_last_q[2*PartW-1:PartW]) ||
+        ((next_start_q[2*PartW-1:PartW] == drop_last_q[2*PartW-1:PartW]) &&
+         (next_start_q[PartW-1:0] <= drop_last_q[PartW-1:0]))));
+
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
       next_dropped_q <= 1'b0;
     end else if (next_load) begin
-      next_dropped_q <= drop_seen_q && (next_start_q <= drop_last_q);
+      next_dropped_q <= drop_seen_q && next_at_drop;
     end
   end
 
@@ -647,7 +690,7 @@ module bw_slice_table
       .st_cur_mode(cur_set_q.mode),
       .st_armed(armed_q),
       .st_armed_mode(armed_mode),
-      .st_open_fire(open_fire),
+      .st_open_fire(open_events),
       .st_open_slot(next_slot),
       .st_open_mode(next_set_q.mode),
       .st_open_before(next_set_q.trigger_before),
@@ -679,7 +722,7 @@ module bw_slice_table
     if (start_fire) begin
       oldest_port_d.slice_id = start_run_q.first_slice_id;
     end else if (close_fire) begin
-      oldest_port_d.slice_id = oldest_id_q + 1'b1;
+      oldest_port_d.slice_id = oldest_next_id;
       oldest_port_d.start = slot_info_q[oldest_next_slot].start;
       oldest_port_d.ticks = slot_info_q[oldest_next_slot].set.slice_ticks;
       oldest_port_d.link_mask = slot_info_q[oldest_next_slot].set.link_mask;
@@ -737,9 +780,9 @@ module bw_slice_table
   assign st_cfg_status.emitted_epoch = lat_st_emitted_epoch;
   assign st_cfg_status.open_count = open_count_q;
 
-  assign st_rtr_open_valid = open_valid_q;
+  assign st_rtr_open_valid = open_valid_port;
   assign st_rtr_close_valid = close_valid_q;
-  assign st_rtr_close_slot = close_slot_q;
+  assign st_rtr_close_slot = close_slot_port;
   assign st_rtr_next_mask = next_mask_port;
   assign st_rtr_started = started_q;
   assign st_rtr_running = running;
@@ -760,7 +803,7 @@ module bw_slice_table
 
   // The tracker needs no ID or epoch from the candidate copy
   assign unused_cand_fields = ^{cand_info.slice_id, cand_info.epoch};
-  assign st_wm_cand.older = depth_t'(dispatch_id - oldest_id_q);
+  assign st_wm_cand.older = dispatch_low - oldest_low;
   assign st_wm_cand.window_full = window_full;
   assign st_wm_cand.newest_end = next_start_q;
   assign st_wm_cand.next_mask = next_set_q.link_mask;

@@ -2,6 +2,7 @@
 
 module bw_slice_table_commit
   import bw_pkg::*;
+  import bw_slice_table_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -25,6 +26,7 @@ module bw_slice_table_commit
 
     // Next slice
     output logic commit_st_next_ready,
+    output logic commit_st_next_ready_d,
     output logic commit_st_next_load,
     output slice_id_t commit_st_next_id,
     output tick_time_t commit_st_next_start,
@@ -48,6 +50,7 @@ module bw_slice_table_commit
 );
 
   localparam int unsigned TimeHighW = TimeW - SliceTicksW;
+  localparam int unsigned HighHalfW = TimeHighW / 2;
 
   // Parameter sets and commits
   cfg_set_t cur_set_q;
@@ -64,18 +67,39 @@ module bw_slice_table_commit
   epoch_t next_epoch_q;
   logic next_armed_q;
   logic next_ready_q;
+  logic next_ready_d;
   logic next_armed_d;
   logic next_load;
   depth_t next_depth_d;
   slice_id_t newest_id_q;
-  logic [SliceTicksW:0] start_low_sum;
-  logic [TimeHighW-1:0] start_high_inc;
-  logic [TimeHighW-1:0] start_high_sum;
+  tick_time_t next_end_q;
+  (* keep *) logic [SliceTicksW:0] end_low_current;
+  (* keep *) logic [SliceTicksW:0] end_low_armed;
+  logic [SliceTicksW:0] end_low_sum;
+  (* keep *) logic [HighHalfW-1:0] end_high_lower_inc;
+  (* keep *) logic [TimeHighW-HighHalfW-1:0] end_high_upper_inc;
+  logic [TimeHighW-1:0] end_high_inc;
+  logic [TimeHighW-1:0] end_high_sum;
 
   // Commit arming
   logic arm_valid_s1;
   arm_req_t arm_s1;
-  slice_id_t arm_distance_s1;
+  logic arm_rest_below;
+  logic arm_rest_above;
+  logic arm_rest_below_first;
+  logic arm_behind_now;
+  logic arm_behind_step;
+  logic arm_behind_first;
+  logic arm_start_s1;
+  logic arm_open_s1;
+  logic arm_behind_now_s1;
+  logic arm_behind_step_s1;
+  logic arm_behind_first_s1;
+  logic arm_equal_now_s1;
+  logic arm_equal_step_s1;
+  logic arm_equal_first_s1;
+  logic arm_behind_s1;
+  logic arm_equal_s1;
   logic arm_target_opened_s1;
   logic arm_busy_s1;
   logic arm_accept_s1;
@@ -83,6 +107,13 @@ module bw_slice_table_commit
   logic arm_done_q;
   logic arm_accepted_q;
   reason_e arm_reason_q;
+
+  // Whether the bits of one ID below its top bit are below those of another
+  function automatic logic id_rest_below(logic [SliceIdW-2:0] left, logic [SliceIdW-2:0] right);
+    return (left[SliceIdW-2:SliceIdHalfW] < right[SliceIdW-2:SliceIdHalfW]) ||
+        ((left[SliceIdW-2:SliceIdHalfW] == right[SliceIdW-2:SliceIdHalfW]) &&
+         (left[SliceIdHalfW-1:0] < right[SliceIdHalfW-1:0]));
+  endfunction
 
   // Pick the next set
   assign next_armed_d = armed_q && (armed_target_q == next_id_q);
@@ -116,20 +147,40 @@ module bw_slice_table_commit
       next_armed_d ? armed_set_q.depth : cur_set_q.depth;
 
   // Invalidate a stale set
+  assign next_ready_d = !(st_commit_open || arm_accept_s1 || st_commit_start || rtr_st_drop_valid);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_ready_q <= 1'b0;
     end else begin
-      next_ready_q <= !(st_commit_open || arm_accept_s1 || st_commit_start || rtr_st_drop_valid);
+      next_ready_q <= next_ready_d;
     end
   end
 
-  // Advance the start by a short add and an increment formed beside it, chosen by the carry,
-  // to keep the carry chain out of a 48-bit add
-  assign start_low_sum = {1'b0, next_start_q[SliceTicksW-1:0]} + {1'b0, next_set_q.slice_ticks};
-  assign start_high_inc = next_start_q[TimeW-1:SliceTicksW] + 1'b1;
-  assign start_high_sum = start_low_sum[SliceTicksW] ? start_high_inc :
-      next_start_q[TimeW-1:SliceTicksW];
+  // Form the end of the next slice while its set loads, so that an open only moves it into the
+  // start. Every change of the start is followed by a load, because it comes with an open or
+  // START. The short add is formed for both sets and the increment beside them in two halves,
+  // each chosen late. The sums and halves are kept, or synthesis moves the set select ahead of
+  // one carry chain and builds the increment as a 36-bit ripple.
+  assign end_low_current = {1'b0, next_start_q[SliceTicksW-1:0]} + {1'b0, cur_set_q.slice_ticks};
+  assign end_low_armed = {1'b0, next_start_q[SliceTicksW-1:0]} + {1'b0, armed_set_q.slice_ticks};
+  assign end_low_sum = next_armed_d ? end_low_armed : end_low_current;
+  assign end_high_lower_inc = next_start_q[SliceTicksW+:HighHalfW] + 1'b1;
+  assign end_high_upper_inc = next_start_q[TimeW-1:SliceTicksW+HighHalfW] + 1'b1;
+  assign end_high_inc = {
+    (&next_start_q[SliceTicksW+:HighHalfW]) ? end_high_upper_inc :
+        next_start_q[TimeW-1:SliceTicksW+HighHalfW],
+    end_high_lower_inc
+  };
+  assign end_high_sum = end_low_sum[SliceTicksW] ? end_high_inc : next_start_q[TimeW-1:SliceTicksW];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_end_q <= '0;
+    end else if (next_load) begin
+      next_end_q <= {end_high_sum, end_low_sum[SliceTicksW-1:0]};
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -144,8 +195,8 @@ module bw_slice_table_commit
       cur_set_q <= cfg_st_set;
       cur_epoch_q <= '0;
     end else if (st_commit_open) begin
-      next_id_q <= next_id_q + 1'b1;
-      next_start_q <= {start_high_sum, start_low_sum[SliceTicksW-1:0]};
+      next_id_q <= slice_id_step(next_id_q);
+      next_start_q <= next_end_q;
       newest_id_q <= next_id_q;
       cur_set_q <= next_set_q;
       cur_epoch_q <= next_epoch_q;
@@ -161,16 +212,53 @@ module bw_slice_table_commit
     end
   end
 
+  // Judge the target against each ID that the next slice can have after this edge: the same,
+  // the next one after an open, or the first after START. The sign of the target less an ID is
+  // the top bits' difference and the borrow of the rest, and the target less the ID after it
+  // borrows where the rest of the target is not above the ID's. The rest is compared in 16-bit
+  // parts, because synthesis builds each part as a ripple.
+  assign arm_rest_below = id_rest_below(cfg_st_arm.target[SliceIdW-2:0], next_id_q[SliceIdW-2:0]);
+  assign arm_rest_above = id_rest_below(next_id_q[SliceIdW-2:0], cfg_st_arm.target[SliceIdW-2:0]);
+  assign arm_rest_below_first = id_rest_below(
+      cfg_st_arm.target[SliceIdW-2:0], cfg_st_run.first_slice_id[SliceIdW-2:0]
+  );
+
+  assign arm_behind_now = cfg_st_arm.target[SliceIdW-1] ^ next_id_q[SliceIdW-1] ^ arm_rest_below;
+  assign arm_behind_step = cfg_st_arm.target[SliceIdW-1] ^ !next_id_q[SliceIdW-1] ^ arm_rest_above;
+  assign arm_behind_first = cfg_st_arm.target[SliceIdW-1] ^ cfg_st_run.first_slice_id[SliceIdW-1] ^
+      arm_rest_below_first;
+
   always_ff @(posedge clk) begin
     if (cfg_st_arm_valid) begin
       arm_s1 <= cfg_st_arm;
+      arm_behind_now_s1 <= arm_behind_now;
+      arm_behind_step_s1 <= arm_behind_step;
+      arm_behind_first_s1 <= arm_behind_first;
+      arm_equal_now_s1 <= cfg_st_arm.target == next_id_q;
+      arm_equal_step_s1 <= slice_id_follows(next_id_q, cfg_st_arm.target);
+      arm_equal_first_s1 <= cfg_st_arm.target == cfg_st_run.first_slice_id;
     end
   end
 
-  // Decide the arm request
-  assign arm_distance_s1 = arm_s1.target - next_id_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_start_s1 <= 1'b0;
+      arm_open_s1  <= 1'b0;
+    end else begin
+      arm_start_s1 <= st_commit_start;
+      arm_open_s1  <= st_commit_open;
+    end
+  end
+
+  // Decide the arm request. Its terms only select, so the open and the accept that follow from
+  // it do not wait for a 32-bit difference.
+  assign arm_behind_s1 = arm_start_s1 ? arm_behind_first_s1 :
+      arm_open_s1 ? arm_behind_step_s1 : arm_behind_now_s1;
+  assign arm_equal_s1 = arm_start_s1 ? arm_equal_first_s1 :
+      arm_open_s1 ? arm_equal_step_s1 : arm_equal_now_s1;
+
   assign arm_target_opened_s1 = st_commit_started &&
-      (arm_distance_s1[SliceIdW-1] || (st_commit_open && (arm_s1.target == next_id_q)));
+      (arm_behind_s1 || (st_commit_open && arm_equal_s1));
   assign arm_busy_s1 = armed_q && !(st_commit_open && next_armed_q);
 
   always_comb begin
@@ -229,6 +317,7 @@ module bw_slice_table_commit
   assign st_cfg_arm_reason = arm_reason_q;
 
   assign commit_st_next_ready = next_ready_q;
+  assign commit_st_next_ready_d = next_ready_d;
   assign commit_st_next_load = next_load;
   assign commit_st_next_id = next_id_q;
   assign commit_st_next_start = next_start_q;

@@ -60,6 +60,9 @@ module bw_slice_table_events
   trigger_ticks_t open_before;
   trigger_ticks_t arm_before;
   trigger_ticks_t raise_before;
+  logic open_triggered;
+  logic arm_triggered;
+  logic open_wins;
   logic raise_valid;
   logic raise_valid_q;
   trigger_ticks_t raise_before_q;
@@ -77,7 +80,11 @@ module bw_slice_table_events
   logic [LowW:0] hold_low_p1;
   logic [HighW-1:0] hold_high_p1;
   logic [HighW-1:0] hold_high_inc_p1;
+  (* keep *) logic [LowW-1:0] hold_middle_inc;
+  (* keep *) logic [HighW-LowW-1:0] hold_top_inc;
+  logic [HighW-1:0] hold_high_inc;
   tick_time_t hold_need_p2;
+  logic hold_floor_reached;
   logic hold_done_p3;
 
   slice_id_t look_next_distance;
@@ -86,11 +93,16 @@ module bw_slice_table_events
   slot_mask_t slot_triggered;
   logic busy_d;
 
-  // Raise the largest before of every held slice when a triggered set opens or arms
-  assign open_before  = (st_open_fire && (st_open_mode == MODE_TRIGGERED)) ? st_open_before : '0;
-  assign arm_before   = (st_arm_accept && (st_arm_mode == MODE_TRIGGERED)) ? st_arm_before : '0;
-  assign raise_before = (open_before > arm_before) ? open_before : arm_before;
-  assign raise_valid  = st_open_fire || st_arm_accept;
+  // Raise the largest before of every held slice when a triggered set opens or arms. The two
+  // befores are compared straight from their flops, so the open and the arm decisions only
+  // select.
+  assign open_triggered = st_open_fire && (st_open_mode == MODE_TRIGGERED);
+  assign arm_triggered = st_arm_accept && (st_arm_mode == MODE_TRIGGERED);
+  assign open_before = open_triggered ? st_open_before : '0;
+  assign arm_before = arm_triggered ? st_arm_before : '0;
+  assign open_wins = open_triggered && (!arm_triggered || (st_open_before > st_arm_before));
+  assign raise_before = open_wins ? open_before : arm_before;
+  assign raise_valid = st_open_fire || st_arm_accept;
 
   // Apply each raise a cycle later, so the open decision does not reach 32 compares. The hold
   // below waits for both cycles.
@@ -147,6 +159,14 @@ module bw_slice_table_events
     end
   end
 
+  // Increment the high bits of the start in two parts, the upper one chosen by the carry of the
+  // lower. The parts are kept, or synthesis builds the increment as a 32-bit ripple.
+  assign hold_middle_inc = hold_start_p0[LowW+:LowW] + 1'b1;
+  assign hold_top_inc = hold_start_p0[TimeW-1:2*LowW] + 1'b1;
+  assign hold_high_inc = {
+    (&hold_start_p0[LowW+:LowW]) ? hold_top_inc : hold_start_p0[TimeW-1:2*LowW], hold_middle_inc
+  };
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_start_p0 <= '0;
@@ -164,11 +184,19 @@ module bw_slice_table_events
       hold_low_p1 <= {1'b0, hold_start_p0[LowW-1:0]} + (LowW + 1)'(hold_ticks_p0) +
           (LowW + 1)'(hold_before_p0);
       hold_high_p1 <= hold_start_p0[TimeW-1:LowW];
-      hold_high_inc_p1 <= hold_start_p0[TimeW-1:LowW] + 1'b1;
+      hold_high_inc_p1 <= hold_high_inc;
       hold_need_p2 <= {hold_low_p1[LowW] ? hold_high_inc_p1 : hold_high_p1, hold_low_p1[LowW-1:0]};
-      hold_done_p3 <= (trig_st_floor >= hold_need_p2);
+      hold_done_p3 <= hold_floor_reached;
     end
   end
+
+  // Compare the floor with the need in 16-bit parts, because synthesis builds each part as a
+  // ripple
+  assign hold_floor_reached = (trig_st_floor[TimeW-1:2*LowW] > hold_need_p2[TimeW-1:2*LowW]) ||
+      ((trig_st_floor[TimeW-1:2*LowW] == hold_need_p2[TimeW-1:2*LowW]) &&
+       ((trig_st_floor[2*LowW-1:LowW] > hold_need_p2[2*LowW-1:LowW]) ||
+        ((trig_st_floor[2*LowW-1:LowW] == hold_need_p2[2*LowW-1:LowW]) &&
+         (trig_st_floor[LowW-1:0] >= hold_need_p2[LowW-1:0]))));
 
   assign ev_st_hold_done = hold_valid_q[HoldStages-1] && hold_done_p3 && !raise_valid &&
       !raise_valid_q;

@@ -52,14 +52,18 @@ module bw_slice_table_latency
   slice_ticks_t ticks_s1;
   logic [LatencyW-1:0] time_s1;
   epoch_t epoch_s1;
-  logic [PartW:0] end_low_sum;
-  logic [LatencyW-PartW-1:0] end_high_inc;
+  (* keep *) logic [PartW+1:0] low_difference;
+  (* keep *) logic [LatencyW-PartW-1:0] high_difference;
+  (* keep *) logic [LatencyW-PartW-1:0] high_less_one;
+  (* keep *) logic [LatencyW-PartW-1:0] high_less_two;
   logic valid_s2;
-  logic [LatencyW-1:0] end_s2;
-  logic [LatencyW-1:0] time_s2;
+  logic [PartW+1:0] low_s2;
+  logic [LatencyW-PartW-1:0] high_s2;
+  logic [LatencyW-PartW-1:0] high_less_one_s2;
+  logic [LatencyW-PartW-1:0] high_less_two_s2;
   logic latency_valid_q;
   logic [LatencyW-1:0] latency_ticks_q;
-  logic [LatencyW-1:0] latency_difference;
+  logic [LatencyW-PartW-1:0] latency_high;
 
   epoch_t emitted_epoch_q;
   epoch_t emitted_distance;
@@ -169,7 +173,7 @@ module bw_slice_table_latency
     end
   end
 
-  // Form the slice end
+  // Form the latency
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s2 <= 1'b0;
@@ -178,24 +182,35 @@ module bw_slice_table_latency
     end
   end
 
-  // Add the length to the low half and pick the high half or its increment by the carry, so no
-  // 32-bit carry chain is built
-  assign end_low_sum  = {1'b0, start_s1[PartW-1:0]} + (PartW + 1)'(ticks_s1);
-  assign end_high_inc = start_s1[LatencyW-1:PartW] + 1'b1;
+  // Subtract the start and the length from the completion time, the low half in one 18-bit sum
+  // and the high half without a borrow and with one or two, so that no 32-bit carry chain is
+  // built. Adding the complement gives the difference less one. The parts are kept, or synthesis
+  // joins them into one chain.
+  assign low_difference = {2'b0, time_s1[PartW-1:0]} - {2'b0, start_s1[PartW-1:0]} -
+      (PartW + 2)'(ticks_s1);
+  assign high_difference = time_s1[LatencyW-1:PartW] - start_s1[LatencyW-1:PartW];
+  assign high_less_one = time_s1[LatencyW-1:PartW] + ~start_s1[LatencyW-1:PartW];
+  assign high_less_two = time_s1[LatencyW-1:PartW] + ~start_s1[LatencyW-1:PartW] - 1'b1;
 
   always_ff @(posedge clk) begin
     if (valid_s1) begin
-      end_s2 <= {
-        end_low_sum[PartW] ? end_high_inc : start_s1[LatencyW-1:PartW], end_low_sum[PartW-1:0]
-      };
-      time_s2 <= time_s1;
+      low_s2 <= low_difference;
+      high_s2 <= high_difference;
+      high_less_one_s2 <= high_less_one;
+      high_less_two_s2 <= high_less_two;
     end
   end
 
-  // Subtract the end from the completion time. The difference is read as signed because the
-  // low time bits can wrap, and a record finished before its slice ends (after a stop) counts
-  // as zero.
-  assign latency_difference = time_s2 - end_s2;
+  // Pick the high half by the borrow of the low half, which is one where its top bits read 11
+  // and two where they read 10. The difference is read as signed because the low time bits can
+  // wrap, and a record finished before its slice ends (after a stop) counts as zero.
+  always_comb begin
+    unique case (low_s2[PartW+1:PartW])
+      2'b00:   latency_high = high_s2;
+      2'b11:   latency_high = high_less_one_s2;
+      default: latency_high = high_less_two_s2;
+    endcase
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -204,7 +219,7 @@ module bw_slice_table_latency
     end else begin
       latency_valid_q <= valid_s2;
       if (valid_s2) begin
-        latency_ticks_q <= latency_difference[LatencyW-1] ? '0 : latency_difference;
+        latency_ticks_q <= latency_high[LatencyW-PartW-1] ? '0 : {latency_high, low_s2[PartW-1:0]};
       end
     end
   end

@@ -13,8 +13,8 @@ module bw_slice_table_slots
     input logic st_slots_running,
 
     // Open of the next slice
-    input logic st_slots_open,
-    input slot_t st_slots_next_slot,
+    input slot_mask_t st_slots_open_hit,
+    input slot_mask_t st_slots_open_state_hit,
     input slice_id_t st_slots_next_id,
     input tick_time_t st_slots_next_start,
     input epoch_t st_slots_next_epoch,
@@ -63,6 +63,7 @@ module bw_slice_table_slots
     input lane_done_t [NumUplinks-1:0] fmt_st_done,
     output logic slots_st_cand_valid,
     output slice_id_t slots_st_dispatch_id,
+    output depth_t slots_st_dispatch_low,
     output slot_info_t slots_st_cand_info,
 
     // Slice complete, for records handed over before close
@@ -107,6 +108,7 @@ module bw_slice_table_slots
 
   // Dispatch state
   slice_id_t dispatch_id_q;
+  (* keep *) depth_t dispatch_low_q;
   slot_t dispatch_slot;
   slot_mask_t dispatch_onehot_q;
   logic dispatch_move;
@@ -309,13 +311,18 @@ module bw_slice_table_slots
     end
   end
 
+  // Keep a copy of the low bits of the dispatch ID for the tracker's candidate alone, kept apart
+  // by its keep attribute, because the ID's own flops also feed the slot selects
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dispatch_id_q <= '0;
+      dispatch_id_q  <= '0;
+      dispatch_low_q <= '0;
     end else if (st_slots_start) begin
-      dispatch_id_q <= st_slots_first_id;
+      dispatch_id_q  <= st_slots_first_id;
+      dispatch_low_q <= depth_t'(st_slots_first_id);
     end else if (dispatch_move) begin
-      dispatch_id_q <= dispatch_id_q + 1'b1;
+      dispatch_id_q  <= slice_id_step(dispatch_id_q);
+      dispatch_low_q <= dispatch_low_q + 1'b1;
     end
   end
 
@@ -470,7 +477,7 @@ module bw_slice_table_slots
       release_id_q <= st_slots_first_id;
       release_onehot_q <= slot_mask_t'(1) << st_slots_first_id[SlotW-1:0];
     end else if (rel_load) begin
-      release_id_q <= release_id_q + 1'b1;
+      release_id_q <= slice_id_step(release_id_q);
       release_onehot_q <= {release_onehot_q[NumSlots-2:0], release_onehot_q[NumSlots-1]};
     end
   end
@@ -504,7 +511,7 @@ module bw_slice_table_slots
     final_hit = '0;
     early_hit = '0;
     handed_hit = '0;
-    open_hit[st_slots_next_slot] = st_slots_open;
+    open_hit = st_slots_open_hit;
     close_decide_hit[st_slots_oldest_slot] = st_slots_close_fire;
     close_take_hit[st_slots_close_slot] = st_slots_close_take;
     flush_hit[bm_st_flush_slot] = bm_st_flush_valid;
@@ -562,7 +569,7 @@ module bw_slice_table_slots
     always_comb begin
       state_d = slot_state_q[slot];
       unique case (slot_state_q[slot])
-        SLOT_FREE: if (open_hit[slot]) state_d = SLOT_OPEN;
+        SLOT_FREE: if (st_slots_open_state_hit[slot]) state_d = SLOT_OPEN;
         SLOT_OPEN: if (close_take_hit[slot]) state_d = SLOT_CLOSING;
         SLOT_CLOSING: begin
           if (flush_hit[slot]) state_d = slot_early_q[slot] ? SLOT_DISPATCHED : SLOT_COMPLETE;
@@ -739,6 +746,7 @@ module bw_slice_table_slots
   assign slots_st_release_onehot = release_onehot_q;
   assign slots_st_cand_valid = cand_open;
   assign slots_st_dispatch_id = dispatch_id_q;
+  assign slots_st_dispatch_low = dispatch_low_q;
   assign slots_st_cand_info = cand_info_q;
   assign st_fmt_done_valid = done_valid_q;
   assign st_fmt_done = done_q;

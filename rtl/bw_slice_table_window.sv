@@ -2,6 +2,7 @@
 
 module bw_slice_table_window
   import bw_pkg::*;
+  import bw_slice_table_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -38,18 +39,22 @@ module bw_slice_table_window
 
     // Router window events
     output logic window_st_open_valid,
+    output logic window_st_open_valid_port,
     output win_open_t window_st_open,
     output logic window_st_close_valid,
     output slot_t window_st_close_slot,
+    output slot_t window_st_close_slot_port,
     output window_tag_t window_st_tag,
 
     // Oldest open slice and the close taken this cycle
     output logic window_st_unclosed,
     output logic window_st_oldest_valid,
-    output slice_id_t window_st_oldest_id,
+    output slice_id_t window_st_oldest_next_id,
+    output depth_t window_st_oldest_low,
     output slot_t window_st_oldest_slot,
     output depth_t window_st_open_count,
     output logic window_st_full,
+    output logic window_st_full_d,
     output logic window_st_close_fire,
     output logic window_st_close_take,
     output logic window_st_close_by_stop,
@@ -57,12 +62,19 @@ module bw_slice_table_window
     output logic window_st_close_by_force
 );
 
+  localparam int unsigned IdHalfW = SliceIdW / 2;
+
   // Window state
   slice_id_t oldest_id_q;
+  (* keep *) logic [IdHalfW-1:0] oldest_lower_inc;
+  (* keep *) logic [SliceIdW-IdHalfW-1:0] oldest_upper_inc;
+  slice_id_t oldest_next_id;
+  (* keep *) depth_t oldest_low_q;
   depth_t open_count_q;
   depth_t open_count_up;
   depth_t open_count_down;
   logic full_q;
+  logic full_d;
   window_tag_t window_tag_q;
   logic close_fire;
   logic close_take;
@@ -78,6 +90,7 @@ module bw_slice_table_window
   far_count_t far_left_q;
   logic unclosed_q;
   logic unclosed_d;
+  logic next_follows;
   (* keep *) logic oldest_valid_port_q;
 
   // Router window events
@@ -85,6 +98,8 @@ module bw_slice_table_window
   win_open_t open_q;
   logic close_valid_q;
   slot_t close_slot_q;
+  (* keep *) logic open_valid_port_q;
+  (* keep *) slot_t close_slot_port_q;
 
   // Offer the open
   always_ff @(posedge clk or negedge rst_n) begin
@@ -121,21 +136,38 @@ module bw_slice_table_window
       (close_by_stop || close_by_depth || close_by_watermark || close_by_force);
   assign close_take = close_valid_q && rtr_st_close_ready;
 
+  // Step the oldest ID in two halves, the upper one chosen by the carry of the lower. The halves
+  // are kept, or synthesis builds the step as a 32-bit ripple.
+  assign oldest_lower_inc = oldest_id_q[IdHalfW-1:0] + 1'b1;
+  assign oldest_upper_inc = oldest_id_q[SliceIdW-1:IdHalfW] + 1'b1;
+  assign oldest_next_id = {
+    (&oldest_id_q[IdHalfW-1:0]) ? oldest_upper_inc : oldest_id_q[SliceIdW-1:IdHalfW],
+    oldest_lower_inc
+  };
+
+  // Keep a copy of the low bits of the oldest ID for the tracker's candidate alone, kept apart by
+  // its keep attribute, because the ID's own flops also feed the close test
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      oldest_id_q <= '0;
+      oldest_id_q  <= '0;
+      oldest_low_q <= '0;
     end else if (st_window_start) begin
-      oldest_id_q <= st_window_first_id;
+      oldest_id_q  <= st_window_first_id;
+      oldest_low_q <= depth_t'(st_window_first_id);
     end else if (close_fire) begin
-      oldest_id_q <= oldest_id_q + 1'b1;
+      oldest_id_q  <= oldest_next_id;
+      oldest_low_q <= oldest_low_q + 1'b1;
     end
   end
+
+  // Test whether the next ID follows the oldest
+  assign next_follows = slice_id_follows(oldest_id_q, st_window_next_id);
 
   // Register whether a slice is open but not closed, which is whether the oldest ID differs
   // from the next ID after this edge. An open always leaves one, and a close alone leaves one
   // unless it takes the last.
   assign unclosed_d = !st_window_start &&
-      (st_window_open || (close_fire ? (oldest_id_q + 1'b1 != st_window_next_id) : unclosed_q));
+      (st_window_open || (close_fire ? !next_follows : unclosed_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,6 +191,25 @@ module bw_slice_table_window
     end
   end
 
+  // Load copies of the open flag and the close slot that drive only the router's ports, kept
+  // apart by their keep attribute, because their own flops also feed the table's decisions and
+  // its slot decodes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_valid_port_q <= 1'b0;
+      close_slot_port_q <= '0;
+    end else begin
+      if (st_window_open) begin
+        open_valid_port_q <= 1'b1;
+      end else if (st_window_open_take) begin
+        open_valid_port_q <= 1'b0;
+      end
+      if (close_fire) begin
+        close_slot_port_q <= oldest_id_q[SlotW-1:0];
+      end
+    end
+  end
+
   assign open_count_up   = open_count_q + 1'b1;
   assign open_count_down = open_count_q - 1'b1;
 
@@ -173,15 +224,21 @@ module bw_slice_table_window
   // Compare the count after this edge with the depth after it, for every outcome of the open and
   // the close, and register the result. The open and close decisions then start at a flop instead
   // of a compare, because their fanout already fills the cycle.
+  always_comb begin
+    if (st_window_open && !close_take) begin
+      full_d = open_count_up >= st_window_next_depth_d;
+    end else if (close_take && !st_window_open) begin
+      full_d = open_count_down >= st_window_next_depth_d;
+    end else begin
+      full_d = open_count_q >= st_window_next_depth_d;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       full_q <= 1'b1;
-    end else if (st_window_open && !close_take) begin
-      full_q <= open_count_up >= st_window_next_depth_d;
-    end else if (close_take && !st_window_open) begin
-      full_q <= open_count_down >= st_window_next_depth_d;
     end else begin
-      full_q <= open_count_q >= st_window_next_depth_d;
+      full_q <= full_d;
     end
   end
 
@@ -220,17 +277,21 @@ module bw_slice_table_window
 
   // Drive outputs
   assign window_st_open_valid = open_valid_q;
+  assign window_st_open_valid_port = open_valid_port_q;
   assign window_st_open = open_q;
   assign window_st_close_valid = close_valid_q;
   assign window_st_close_slot = close_slot_q;
+  assign window_st_close_slot_port = close_slot_port_q;
   assign window_st_tag = window_tag_q;
 
   assign window_st_unclosed = unclosed_q;
   assign window_st_oldest_valid = oldest_valid_port_q;
-  assign window_st_oldest_id = oldest_id_q;
+  assign window_st_oldest_next_id = oldest_next_id;
+  assign window_st_oldest_low = oldest_low_q;
   assign window_st_oldest_slot = oldest_slot;
   assign window_st_open_count = open_count_q;
   assign window_st_full = full_q;
+  assign window_st_full_d = full_d;
   assign window_st_close_fire = close_fire;
   assign window_st_close_take = close_take;
   assign window_st_close_by_stop = close_by_stop;
