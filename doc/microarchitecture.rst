@@ -1604,7 +1604,10 @@ the window must be read one after another before its block can be sent, and
 on kept pages, which are read no faster than they are sent.
 
 Each uplink has an AXI4-Stream register slice that holds a presented beat
-through XOFF.
+through XOFF. The slice keeps two beat slots and a head flop that selects the
+slot on the uplink. The spare slot is written from the lane whenever the
+skid is empty, and the head turns to it when its beat is presented, so
+``up_tready`` reaches only the valid flags and the head.
 
 Records in format 3
 ^^^^^^^^^^^^^^^^^^^

@@ -20,9 +20,12 @@ module bw_uplink_sched_slice
     input logic us_slice_xoff_s1
 );
 
+  localparam int unsigned NumSlots = 2;
+
   logic skid_valid_q;
-  logic [BeatW-1:0] skid_data_q;
-  logic skid_last_q;
+  logic head_q;
+  logic [NumSlots-1:0][BeatW-1:0] slot_data_q;
+  logic [NumSlots-1:0] slot_last_q;
   logic in_fire;
   logic out_load;
   logic out_from_skid;
@@ -36,7 +39,7 @@ module bw_uplink_sched_slice
   assign out_from_skid = out_load && skid_valid_q;
   assign out_from_input = out_load && !skid_valid_q && in_fire;
 
-  // Output register
+  // Output valid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid <= 1'b0;
@@ -47,25 +50,16 @@ module bw_uplink_sched_slice
     end
   end
 
+  // Turn the head to the other slot with each beat presented
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_last <= 1'b0;
-    end else if (out_from_skid) begin
-      out_last <= skid_last_q;
-    end else if (out_from_input) begin
-      out_last <= in_last;
+      head_q <= 1'b0;
+    end else if (out_from_skid || out_from_input) begin
+      head_q <= !head_q;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (out_from_skid) begin
-      out_data <= skid_data_q;
-    end else if (out_from_input) begin
-      out_data <= in_data;
-    end
-  end
-
-  // Skid register
+  // Skid valid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       skid_valid_q <= 1'b0;
@@ -76,18 +70,24 @@ module bw_uplink_sched_slice
     end
   end
 
+  // Write the spare slot from the lane in every cycle that the skid is empty, taken or not. The
+  // uplink ready then reaches only the valid flags and the head, not the 65 flops of a beat.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      skid_last_q <= 1'b0;
-    end else if (in_fire && !out_from_input) begin
-      skid_last_q <= in_last;
+      slot_last_q <= '0;
+    end else if (!skid_valid_q) begin
+      slot_last_q[!head_q] <= in_last;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (in_fire && !out_from_input) begin
-      skid_data_q <= in_data;
+    if (!skid_valid_q) begin
+      slot_data_q[!head_q] <= in_data;
     end
   end
+
+  // Uplink beat
+  assign out_data = slot_data_q[head_q];
+  assign out_last = slot_last_q[head_q];
 
 endmodule

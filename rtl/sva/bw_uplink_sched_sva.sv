@@ -11,6 +11,7 @@ module bw_uplink_sched_sva
     input logic [NumUplinks-1:0] us_fmt_start_valid,
     input logic [NumUplinks-1:0] fmt_us_idle,
     input logic [NumUplinks-1:0] fmt_us_tvalid,
+    input logic [NumUplinks-1:0][BeatW-1:0] fmt_us_tdata,
     input logic [NumUplinks-1:0] fmt_us_tlast,
     input logic [NumUplinks-1:0] us_fmt_tready,
     input logic [NumUplinks-1:0][BeatW-1:0] up_tdata,
@@ -22,14 +23,19 @@ module bw_uplink_sched_sva
 );
 
   localparam int unsigned XoffMaxBeats = 3;
+  localparam int unsigned SliceBeats = 2;
 
   logic [NumUplinks-1:0] up_fire;
   logic [NumUplinks-1:0] lane_eligible;
   logic [NumUplinks-1:0] xoff_seen_q;
   logic [NumUplinks-1:0][2:0] xoff_beats_q;
   logic [NumUplinks-1:0] lane_busy_q;
+  logic [NumUplinks-1:0] lane_fire;
+  logic [NumUplinks-1:0][1:0] held_count_q;
+  logic [NumUplinks-1:0][SliceBeats-1:0][BeatW:0] held_beat_q;
 
   assign up_fire = up_tvalid & up_tready;
+  assign lane_fire = fmt_us_tvalid & us_fmt_tready;
 
   always_comb begin
     for (int lane = 0; lane < NumUplinks; lane++) begin
@@ -65,6 +71,40 @@ module bw_uplink_sched_sva
         end else if (fmt_us_tvalid[lane] && us_fmt_tready[lane] && fmt_us_tlast[lane]) begin
           lane_busy_q[lane] <= 1'b0;
         end
+      end
+    end
+  end
+
+  // Keep the beats taken from each lane and not yet taken by the uplink, oldest first
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_count_q <= '0;
+      held_beat_q  <= '0;
+    end else begin
+      for (int uplink = 0; uplink < NumUplinks; uplink++) begin
+        unique case ({lane_fire[uplink], up_fire[uplink]})
+          2'b10: begin
+            held_count_q[uplink] <= held_count_q[uplink] + 1'b1;
+            if (held_count_q[uplink] < 2'(SliceBeats)) begin
+              held_beat_q[uplink][held_count_q[uplink]] <=
+                  {fmt_us_tlast[uplink], fmt_us_tdata[uplink]};
+            end
+          end
+          2'b01: begin
+            held_count_q[uplink] <= held_count_q[uplink] - 1'b1;
+            held_beat_q[uplink][0] <= held_beat_q[uplink][1];
+          end
+          2'b11: begin
+            if (held_count_q[uplink] == 2'd1) begin
+              held_beat_q[uplink][0] <= {fmt_us_tlast[uplink], fmt_us_tdata[uplink]};
+            end else begin
+              held_beat_q[uplink][0] <= held_beat_q[uplink][1];
+              held_beat_q[uplink][1] <= {fmt_us_tlast[uplink], fmt_us_tdata[uplink]};
+            end
+          end
+          default: begin
+          end
+        endcase
       end
     end
   end
@@ -114,6 +154,26 @@ module bw_uplink_sched_sva
     assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !up_tvalid[uplink])
     else bw_sva_pkg::fail($sformatf("%m"));
 
+    // Register slice: at most two beats held, each presented once, in order and unchanged
+    a_slice_depth :
+    assert property (@(posedge clk) disable iff (!rst_n) held_count_q[uplink] <= 2'(SliceBeats))
+    else bw_sva_pkg::fail($sformatf("%m"));
+
+    a_slice_beat :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        up_tvalid[uplink] |->
+        held_count_q[uplink] != '0 &&
+        {up_tlast[uplink], up_tdata[uplink]} == held_beat_q[uplink][0])
+    else bw_sva_pkg::fail($sformatf("%m"));
+
+    // Only XOFF keeps a held beat off the uplink
+    a_slice_presents :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !up_tvalid[uplink] && held_count_q[uplink] != '0 |-> $past(
+        xoff_q[uplink]
+    ))
+    else bw_sva_pkg::fail($sformatf("%m"));
+
     // XOFF response
     a_xoff_bound :
     assert property (@(posedge clk) disable iff (!rst_n) xoff_beats_q[uplink] <= 3'(XoffMaxBeats))
@@ -131,6 +191,7 @@ bind bw_uplink_sched bw_uplink_sched_sva u_uplink_sched_sva (
     .us_fmt_start_valid(us_fmt_start_valid),
     .fmt_us_idle(fmt_us_idle),
     .fmt_us_tvalid(fmt_us_tvalid),
+    .fmt_us_tdata(fmt_us_tdata),
     .fmt_us_tlast(fmt_us_tlast),
     .us_fmt_tready(us_fmt_tready),
     .up_tdata(up_tdata),

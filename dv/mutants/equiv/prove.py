@@ -163,7 +163,7 @@ PROOFS = {
         "top": "bw_uplink_sched_slice",
         "files": ["rtl/bw_pkg.sv", "rtl/bw_reset_stage.sv"],
         "harness": "uplink_slice_last.sv",
-        "unequal": [r"gold\.out_last\b"],
+        "unequal": [r"gold\.slot_last_q\b"],
         "depth": 2,
         "engine": "smtbmc yices",
     },

@@ -71,9 +71,14 @@ module equiv_miter
     end
   end
 
-  // Bound the last flag difference to an empty output register
+  // Bound the last flag difference to slots that hold no beat
   always_comb begin
-    if (started_q && rst_n && gold.out_valid) assert (gold.out_last == gate.out_last);
+    if (started_q && rst_n && gold.out_valid) begin
+      assert (gold.slot_last_q[gold.head_q] == gate.slot_last_q[gold.head_q]);
+    end
+    if (started_q && rst_n && gold.skid_valid_q) begin
+      assert (gold.slot_last_q[!gold.head_q] == gate.slot_last_q[!gold.head_q]);
+    end
   end
 
 endmodule
