@@ -1768,9 +1768,11 @@ the placed and truncated deltas in the next, and every per-link counter adds
 its increment in the third, so all counters of one cycle change together.
 The placed and truncated counters take large deltas, so the carry out of
 their low ten bits is registered and added to the middle bits in the next
-cycle, and their upper twelve bits, which only step by one, keep their
-values plus and minus one in registers. A snapshot adds a carry that is
-still pending. The per-link counters and their snapshot sit in
+cycle. Their upper twelve bits only step by one. The step out of the middle
+bits is registered as well and taken in the next cycle, and the upper bits
+keep their values plus and minus one in registers, so a step only selects.
+A snapshot takes a pending step and adds a pending carry. Each histogram bin
+has its own incrementer, enabled by its own flop of the decoded bin. The per-link counters and their snapshot sit in
 ``bw_monitor_links``, the histogram, latency, ECC, admission and trigger
 counters and the interrupt registers sit in ``bw_monitor_stats``, and
 ``bw_monitor`` decodes the register accesses and answers them.

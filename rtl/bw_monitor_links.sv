@@ -73,10 +73,12 @@ module bw_monitor_links
   } link_incs_t;
 
   // A counter that takes large deltas, as a partial sum, the carry still to be added above its
-  // low bits, and its upper bits plus and minus one
+  // low bits, the step still to be taken by its upper bits, and its upper bits plus and minus one
   typedef struct packed {
     logic [31:0] count;
     logic carry;
+    logic step_up;
+    logic step_down;
     logic [AddHighW-1:0] high_up;
     logic [AddHighW-1:0] high_down;
   } split_sum_t;
@@ -91,9 +93,9 @@ module bw_monitor_links
   } link_net_t;
 
   // Add a signed delta to a counter held as a partial sum and a carry out of its low bits. The
-  // carry is registered and added to the middle bits in the next cycle. The upper bits only step
-  // by one, so they keep their neighbours one up and one down in registers, and the late carry
-  // out of the middle bits only selects.
+  // carry is registered and added to the middle bits in the next cycle. The carry or borrow out
+  // of the middle bits is registered as well and steps the upper bits in the next cycle. The
+  // upper bits keep their neighbours one up and one down in registers, so a step only selects.
   function automatic split_sum_t add_split(input split_sum_t sum, input logic [TruncIncW:0] delta);
     split_sum_t result;
     logic [AddLowW:0] low;
@@ -105,7 +107,9 @@ module bw_monitor_links
         AddMidW'(sum.carry);
     result.carry = low[AddLowW];
     result.count[TruncIncW:0] = {mid[AddMidW-1:0], low[AddLowW-1:0]};
-    unique case ({delta[TruncIncW], mid[AddMidW]})
+    result.step_up = !delta[TruncIncW] && mid[AddMidW];
+    result.step_down = delta[TruncIncW] && !mid[AddMidW];
+    unique case ({sum.step_down, sum.step_up})
       2'b10: begin
         result.count[31:TruncIncW+1] = sum.high_down;
         result.high_up = high;
@@ -123,6 +127,19 @@ module bw_monitor_links
       end
     endcase
     return result;
+  endfunction
+
+  // Take the pending step of the upper bits, leaving the low carry still to be added
+  function automatic logic [31:0] take_step(
+      input logic [31:0] count, input logic step_up, input logic step_down,
+      input logic [AddHighW-1:0] high_up, input logic [AddHighW-1:0] high_down);
+    logic [AddHighW-1:0] high;
+    unique case ({step_down, step_up})
+      2'b10: high = high_down;
+      2'b01: high = high_up;
+      default: high = count[31:TruncIncW+1];
+    endcase
+    return {high, count[TruncIncW:0]};
   endfunction
 
   // Give a counter's value from its partial sum and the carry still to be added
@@ -149,6 +166,8 @@ module bw_monitor_links
   link_counts_t counters_q[NumLinks];
   split_sum_t placed_sum_q[NumLinks];
   split_sum_t truncated_sum_q[NumLinks];
+  logic [31:0] placed_stepped[NumLinks];
+  logic [31:0] truncated_stepped[NumLinks];
 
   // Link snapshot
   logic [LinkW-1:0] link_select_q;
@@ -277,8 +296,22 @@ module bw_monitor_links
     if (!rst_n) begin
       for (int link = 0; link < NumLinks; link++) begin
         counters_q[link] <= '0;
-        placed_sum_q[link] <= '{count: '0, carry: 1'b0, high_up: AddHighW'(1), high_down: '1};
-        truncated_sum_q[link] <= '{count: '0, carry: 1'b0, high_up: AddHighW'(1), high_down: '1};
+        placed_sum_q[link] <= '{
+            count: '0,
+            carry: 1'b0,
+            step_up: 1'b0,
+            step_down: 1'b0,
+            high_up: AddHighW'(1),
+            high_down: '1
+        };
+        truncated_sum_q[link] <= '{
+            count: '0,
+            carry: 1'b0,
+            step_up: 1'b0,
+            step_down: 1'b0,
+            high_up: AddHighW'(1),
+            high_down: '1
+        };
       end
     end else begin
       for (int link = 0; link < NumLinks; link++) begin
@@ -290,6 +323,26 @@ module bw_monitor_links
         counters_q[link].prerun <= counters_q[link].prerun + 32'(net_s3[link].prerun);
         counters_q[link].timeouts <= counters_q[link].timeouts + 32'(net_s3[link].timeout);
       end
+    end
+  end
+
+  // Step the upper bits of every link ahead of the link select
+  always_comb begin
+    for (int link = 0; link < NumLinks; link++) begin
+      placed_stepped[link] = take_step(
+        placed_sum_q[link].count,
+        placed_sum_q[link].step_up,
+        placed_sum_q[link].step_down,
+        placed_sum_q[link].high_up,
+        placed_sum_q[link].high_down
+      );
+      truncated_stepped[link] = take_step(
+        truncated_sum_q[link].count,
+        truncated_sum_q[link].step_up,
+        truncated_sum_q[link].step_down,
+        truncated_sum_q[link].high_up,
+        truncated_sum_q[link].high_down
+      );
     end
   end
 
@@ -311,12 +364,12 @@ module bw_monitor_links
     end else if (mon_links_snapshot_take) begin
       if (32'(snap_link) < NumLinks) begin
         snap_counters_q.placed <= add_carry(
-            placed_sum_q[snap_link].count, placed_sum_q[snap_link].carry
+            placed_stepped[snap_link], placed_sum_q[snap_link].carry
         );
         snap_counters_q.stale <= counters_q[snap_link].stale;
         snap_counters_q.masked <= counters_q[snap_link].masked;
         snap_counters_q.truncated <= add_carry(
-            truncated_sum_q[snap_link].count, truncated_sum_q[snap_link].carry
+            truncated_stepped[snap_link], truncated_sum_q[snap_link].carry
         );
         snap_counters_q.prerun <= counters_q[snap_link].prerun;
         snap_counters_q.timeouts <= counters_q[snap_link].timeouts;

@@ -63,8 +63,8 @@ module bw_monitor_stats
   localparam int unsigned CountTrigIgnored = 7;
 
   // Histogram, latency and ECC
-  logic tick_s1;
-  logic [HistBinW-1:0] bin_s1;
+  logic [HistBinW-1:0] occupancy_bin;
+  logic [HistBins-1:0] bin_tick_s1;
   reg_data_t hist_q[HistBins];
   logic latency_valid_s1;
   reg_data_t latency_s1;
@@ -95,18 +95,19 @@ module bw_monitor_stats
 
   assign unused_inputs = ^{cfg_mon_irq_events[3], bm_mon_occupancy.free};
 
-  // Sample occupancy each tick
+  // Sample occupancy each tick, as the enable of its bin
+  assign occupancy_bin = bm_mon_occupancy.used[PageCountW-1] ? HistBinW'(HistBins - 1) :
+      bm_mon_occupancy.used[PageCountW-2-:HistBinW];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tick_s1 <= 1'b0;
-      bin_s1  <= '0;
+      bin_tick_s1 <= '0;
     end else begin
-      tick_s1 <= tbase_mon_tick;
-      bin_s1 <= bm_mon_occupancy.used[PageCountW-1] ? HistBinW'(HistBins - 1) :
-          bm_mon_occupancy.used[PageCountW-2-:HistBinW];
+      bin_tick_s1 <= tbase_mon_tick ? HistBins'(1) << occupancy_bin : '0;
     end
   end
 
+  // Give every bin its own incrementer and enable flop, so no select or shared flag reaches a carry
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int bin = 0; bin < HistBins; bin++) begin
@@ -116,8 +117,12 @@ module bw_monitor_stats
       for (int bin = 0; bin < HistBins; bin++) begin
         hist_q[bin] <= '0;
       end
-    end else if (tick_s1) begin
-      hist_q[bin_s1] <= hist_q[bin_s1] + 1'b1;
+    end else begin
+      for (int bin = 0; bin < HistBins; bin++) begin
+        if (bin_tick_s1[bin]) begin
+          hist_q[bin] <= hist_q[bin] + 1'b1;
+        end
+      end
     end
   end
 

@@ -17,6 +17,7 @@ sva/bw_watermark_sva.sv
 sva/bw_link_rx_sva.sv
 sva/bw_link_rx_fifo_sva.sv
 sva/bw_monitor_sva.sv
+sva/bw_monitor_links_sva.sv
 sva/bw_page_assembly_sva.sv
 sva/bw_ram_2p_sva.sv
 sva/bw_rr_arb2_sva.sv

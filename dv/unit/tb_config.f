@@ -14,6 +14,7 @@
 ../../rtl/sva/bw_config_sva.sv
 ../../rtl/sva/bw_config_validate_sva.sv
 ../../rtl/sva/bw_monitor_sva.sv
+../../rtl/sva/bw_monitor_links_sva.sv
 config_model_pkg.sv
 config_apb_if.sv
 config_apb_pkg.sv
