@@ -20,12 +20,12 @@ module bw_uplink_sched_slice
     input logic us_slice_xoff_s1
 );
 
-  localparam int unsigned NumSlots = 2;
+  localparam int unsigned BeatSlots = 2;
 
   logic skid_valid_q;
   logic head_q;
-  logic [NumSlots-1:0][BeatW-1:0] slot_data_q;
-  logic [NumSlots-1:0] slot_last_q;
+  logic [BeatSlots-1:0][BeatW-1:0] slot_data_q;
+  logic [BeatSlots-1:0] slot_last_q;
   logic in_fire;
   logic out_load;
   logic out_from_skid;
