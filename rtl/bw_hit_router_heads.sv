@@ -94,8 +94,14 @@ module bw_hit_router_heads
   // Far slide requests
   logic view_steady;
   logic [OffsetW:0] far_low;
-  logic [TimeW-OffsetW-1:0] far_high_inc;
-  tick_time_t far_end_q;
+  logic [OffsetW-1:0] far_low_q;
+  logic far_middle_carry_q;
+  logic far_high_carry_q;
+  logic [OffsetW-1:0] far_middle_q;
+  logic [OffsetW-1:0] far_middle_inc_q;
+  logic [TimeW-2*OffsetW-1:0] far_high_q;
+  logic [TimeW-2*OffsetW-1:0] far_high_inc_q;
+  tick_time_t far_end;
   logic far_end_ok_q;
   logic [NumLinks-1:0] head_far_q;
   logic [NumLinks-1:0] far_fresh_q;
@@ -178,7 +184,7 @@ module bw_hit_router_heads
         head_far_q[link]  <= 1'b0;
         far_fresh_q[link] <= 1'b0;
       end else begin
-        head_far_q[link] <= time_at_or_after(head_item_q[link].tick_time, far_end_q);
+        head_far_q[link] <= time_at_or_after(head_item_q[link].tick_time, far_end);
         far_fresh_q[link] <= head_valid_q[link] && !rtr_heads_pop[link] && view_steady &&
             far_end_ok_q;
       end
@@ -192,7 +198,8 @@ module bw_hit_router_heads
       if (!rst_n) begin
         head_early_q[link] <= 1'b0;
       end else if (head_valid_q[link]) begin
-        head_early_q[link] <= head_item_q[link].tick_time < rtr_heads_hold_bound;
+        head_early_q[link] <=
+            !time_at_or_after(head_item_q[link].tick_time, rtr_heads_hold_bound);
       end else if (!rx_rtr_valid[link]) begin
         head_early_q[link] <= 1'b0;
       end
@@ -290,25 +297,41 @@ module bw_hit_router_heads
 
   // Form the window end after FarSlices more opens of the newest slice's length. With no commit
   // armed every slice up to the far end opens with that length, so a head at or after it stays
-  // beyond the window for that many opens. The upper part is picked by the carry of the low add.
+  // beyond the window for that many opens. The low part is added and both values of the upper
+  // parts are registered with their carries, which pick them after the flops. Picking them
+  // ahead of the flops lets synthesis fold the pick into one long carry chain.
   assign view_steady = !rtr_heads_window_update && !rtr_heads_target_changing &&
       !rtr_heads_mask_changing;
   assign far_low = {1'b0, rtr_heads_window_end[OffsetW-1:0]} +
       ((OffsetW + 1)'(rtr_heads_newest_ticks) << FarShift);
-  assign far_high_inc = rtr_heads_window_end[TimeW-1:OffsetW] + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      far_end_q <= '0;
+      far_low_q <= '0;
+      far_middle_carry_q <= 1'b0;
+      far_high_carry_q <= 1'b0;
+      far_middle_q <= '0;
+      far_middle_inc_q <= '0;
+      far_high_q <= '0;
+      far_high_inc_q <= '0;
       far_end_ok_q <= 1'b0;
     end else begin
-      far_end_q <= {
-        far_low[OffsetW] ? far_high_inc : rtr_heads_window_end[TimeW-1:OffsetW],
-        far_low[OffsetW-1:0]
-      };
+      far_low_q <= far_low[OffsetW-1:0];
+      far_middle_carry_q <= far_low[OffsetW];
+      far_high_carry_q <= far_low[OffsetW] && &rtr_heads_window_end[2*OffsetW-1:OffsetW];
+      far_middle_q <= rtr_heads_window_end[2*OffsetW-1:OffsetW];
+      far_middle_inc_q <= rtr_heads_window_end[2*OffsetW-1:OffsetW] + 1'b1;
+      far_high_q <= rtr_heads_window_end[TimeW-1:2*OffsetW];
+      far_high_inc_q <= rtr_heads_window_end[TimeW-1:2*OffsetW] + 1'b1;
       far_end_ok_q <= view_steady && rtr_heads_newest_valid && !rtr_heads_target_armed;
     end
   end
+
+  assign far_end = {
+    far_high_carry_q ? far_high_inc_q : far_high_q,
+    far_middle_carry_q ? far_middle_inc_q : far_middle_q,
+    far_low_q
+  };
 
   // Ask for a far slide only by the next slice's mask, which stays as it is while no commit is
   // armed, so the request still holds after the window has moved

@@ -32,6 +32,9 @@ module bw_hit_router_target
 );
 
   localparam int unsigned TimeHighW = TimeW - SliceTicksW;
+  localparam int unsigned StartPartW = 12;
+  localparam int unsigned StartParts = (TimeHighW + StartPartW - 1) / StartPartW;
+  localparam int unsigned IdHalfW = SliceIdW / 2;
 
   slice_id_t request_target_q;
   logic request_hold_q;
@@ -40,7 +43,14 @@ module bw_hit_router_target
   logic armed;
   logic known_q;
   logic cursor_valid_q;
-  slice_id_t cursor_id_q;
+  logic [IdHalfW-1:0] cursor_id_low_q;
+  logic cursor_id_carry_q;
+  logic [IdHalfW-1:0] cursor_id_high_q;
+  logic [IdHalfW-1:0] cursor_id_high_inc_q;
+  logic [IdHalfW-1:0] cursor_id_high;
+  slice_id_t cursor_id;
+  logic [IdHalfW:0] load_id_low_sum;
+  logic [IdHalfW:0] step_id_low_sum;
   tick_time_t cursor_start_q;
   slice_ticks_t cursor_ticks_q;
   tick_time_t target_start_q;
@@ -50,9 +60,13 @@ module bw_hit_router_target
   logic cursor_done;
   logic phase_q;
   logic match_q;
-  tick_time_t next_start_q;
-  logic [SliceTicksW:0] low_sum;
-  logic [TimeHighW-1:0] high_sum;
+  logic [SliceTicksW:0] next_low_q;
+  logic [TimeHighW-1:0] next_high_q;
+  logic [TimeHighW-1:0] next_high_inc_q;
+  logic [StartParts-2:0] next_high_ones_q;
+  logic [StartParts-1:0] next_high_carry;
+  logic [TimeHighW-1:0] next_high;
+  tick_time_t next_start;
 
   // Keep the target and policy of the request, which the slice table answers two cycles later.
   // Validation takes several cycles, so a second request never arrives before the answer.
@@ -86,8 +100,13 @@ module bw_hit_router_target
   assign cursor_done = armed && !known_q && cursor_valid_q && phase_q && match_q;
   assign cursor_step = armed && !known_q && cursor_valid_q && phase_q && !match_q;
 
-  assign low_sum = {1'b0, cursor_start_q[SliceTicksW-1:0]} + {1'b0, cursor_ticks_q};
-  assign high_sum = cursor_start_q[TimeW-1:SliceTicksW] + TimeHighW'(low_sum[SliceTicksW]);
+  // Keep the cursor ID as a low half and both values of the high half, with the carry that
+  // picks one. The load adds one to an input and the step to the cursor, and neither add
+  // crosses the halves.
+  assign cursor_id_high = cursor_id_carry_q ? cursor_id_high_inc_q : cursor_id_high_q;
+  assign cursor_id = {cursor_id_high, cursor_id_low_q};
+  assign load_id_low_sum = {1'b0, rtr_target_newest_id[IdHalfW-1:0]} + 1'b1;
+  assign step_id_low_sum = {1'b0, cursor_id_low_q} + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -110,18 +129,54 @@ module bw_hit_router_target
   end
 
   always_ff @(posedge clk) begin
-    match_q <= cursor_id_q == target_id_q;
-    next_start_q <= {high_sum, low_sum[SliceTicksW-1:0]};
+    match_q <= cursor_id == target_id_q;
   end
+
+  // Add the slice length to the low part and step each upper part by one, in the cycle before
+  // the step. The step then joins the parts by the carries alone.
+  always_ff @(posedge clk) begin
+    next_low_q <= {1'b0, cursor_start_q[SliceTicksW-1:0]} + {1'b0, cursor_ticks_q};
+    next_high_q <= cursor_start_q[TimeW-1:SliceTicksW];
+  end
+
+  for (genvar part = 0; part < StartParts; part++) begin : g_start_part
+    localparam int unsigned Low = part * StartPartW;
+    localparam int unsigned Width = Low + StartPartW < TimeHighW ? StartPartW : TimeHighW - Low;
+    localparam int unsigned High = Low + Width - 1;
+
+    always_ff @(posedge clk) begin
+      next_high_inc_q[High:Low] <= cursor_start_q[SliceTicksW+High:SliceTicksW+Low] + 1'b1;
+    end
+
+    // Carry into the next part where this one is all ones
+    if (part + 1 < StartParts) begin : g_carry
+      always_ff @(posedge clk) begin
+        next_high_ones_q[part] <= &cursor_start_q[SliceTicksW+High:SliceTicksW+Low];
+      end
+
+      assign next_high_carry[part+1] = next_high_carry[part] && next_high_ones_q[part];
+    end
+    assign next_high[High:Low] = next_high_carry[part] ? next_high_inc_q[High:Low] :
+        next_high_q[High:Low];
+  end
+
+  assign next_high_carry[0] = next_low_q[SliceTicksW];
+  assign next_start = {next_high, next_low_q[SliceTicksW-1:0]};
 
   always_ff @(posedge clk) begin
     if (cursor_load) begin
-      cursor_id_q <= rtr_target_newest_id + 1'b1;
+      cursor_id_low_q <= load_id_low_sum[IdHalfW-1:0];
+      cursor_id_carry_q <= load_id_low_sum[IdHalfW];
+      cursor_id_high_q <= rtr_target_newest_id[SliceIdW-1:IdHalfW];
+      cursor_id_high_inc_q <= rtr_target_newest_id[SliceIdW-1:IdHalfW] + 1'b1;
       cursor_start_q <= rtr_target_window_end;
       cursor_ticks_q <= rtr_target_newest_ticks;
     end else if (cursor_step) begin
-      cursor_id_q <= cursor_id_q + 1'b1;
-      cursor_start_q <= next_start_q;
+      cursor_id_low_q <= step_id_low_sum[IdHalfW-1:0];
+      cursor_id_carry_q <= step_id_low_sum[IdHalfW];
+      cursor_id_high_q <= cursor_id_high;
+      cursor_id_high_inc_q <= cursor_id_high + 1'b1;
+      cursor_start_q <= next_start;
     end
   end
 

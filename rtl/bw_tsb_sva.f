@@ -13,6 +13,7 @@ sva/bw_formatter_emit_sva.sv
 sva/bw_hit_router_sva.sv
 sva/bw_hit_router_skid_sva.sv
 sva/bw_hit_router_heads_sva.sv
+sva/bw_hit_router_target_sva.sv
 sva/bw_watermark_sva.sv
 sva/bw_link_rx_sva.sv
 sva/bw_link_rx_fifo_sva.sv

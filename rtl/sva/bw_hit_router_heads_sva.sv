@@ -26,6 +26,9 @@ module bw_hit_router_heads_sva
     input logic hold_at_end,
     input logic open_pending,
     input logic [NumLinks-1:0] head_far,
+    input tick_time_t window_end,
+    input slice_ticks_t newest_ticks,
+    input tick_time_t far_end,
     input logic depth_hold,
     input logic open_hold,
     input logic credit_hold,
@@ -117,6 +120,12 @@ module bw_hit_router_heads_sva
     depth_hold |=> !rtr_st_beyond && !rtr_st_far)
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  // Form the far end as the full sum of last cycle's window end and FarSlices slice lengths
+  a_far_end_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(rst_n) |-> far_end == $past(window_end + (tick_time_t'(newest_ticks) << FarShift)))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
   // Ask for no slide to close a slice just opened
   a_open_hold_no_request :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -149,6 +158,9 @@ bind bw_hit_router_heads bw_hit_router_heads_sva u_bw_hit_router_heads_sva (
     .hold_at_end(rtr_heads_hold_at_end),
     .open_pending(rtr_heads_open_pending),
     .head_far(head_far_q),
+    .window_end(rtr_heads_window_end),
+    .newest_ticks(rtr_heads_newest_ticks),
+    .far_end(far_end),
     .depth_hold(depth_hold_q),
     .open_hold(open_hold_q),
     .credit_hold(credit_hold_q),
