@@ -42,6 +42,7 @@ module bw_link_rx
   );
 
   localparam int unsigned HalfW = TimeW / 2;
+  localparam int unsigned QuarterW = HalfW / 2;
   localparam int unsigned StampHalfW = TimestampW / 2;
   localparam int unsigned HitOffsetHighW = TimeW - HitOffsetW;
   localparam int unsigned LockCountW = $clog2(LockGoodWords);
@@ -128,9 +129,15 @@ module bw_link_rx
   logic time_borrow;
   logic [HalfW-1:0] local_high_s2;
   logic [HalfW-1:0] local_low_s2;
-  logic [HalfW-1:0] local_high_inc_s2;
-  logic [HalfW-1:0] local_high_dec_s2;
-  logic [HalfW-1:0] local_high_inc2_s2;
+  logic [QuarterW:0] local_lower_inc_s2;
+  logic [QuarterW:0] local_lower_inc2_s2;
+  logic [QuarterW:0] local_lower_dec_s2;
+  logic [QuarterW-1:0] local_upper_inc_s2;
+  logic [QuarterW-1:0] local_upper_dec_s2;
+  logic [QuarterW-1:0] local_upper;
+  logic [HalfW-1:0] local_high_inc;
+  logic [HalfW-1:0] local_high_dec;
+  logic [HalfW-1:0] local_high_inc2;
   logic [HitOffsetW-1:0] hit_offset_s2;
   payload_t hit_payload_s2;
   logic [FrameHitCountW-1:0] trailer_count_s2;
@@ -343,15 +350,33 @@ module bw_link_rx
           ~{1'b0, local_time_s1[TimestampW-1:StampHalfW]};
       local_high_s2 <= local_time_s1[TimeW-1:HalfW];
       local_low_s2 <= local_time_s1[HalfW-1:0];
-      local_high_inc_s2 <= local_time_s1[TimeW-1:HalfW] + 1'b1;
-      local_high_dec_s2 <= local_time_s1[TimeW-1:HalfW] - 1'b1;
-      local_high_inc2_s2 <= local_time_s1[TimeW-1:HalfW] + HalfW'(2);
+      local_lower_inc_s2 <= {1'b0, local_time_s1[HalfW+QuarterW-1:HalfW]} + 1'b1;
+      local_lower_inc2_s2 <= {1'b0, local_time_s1[HalfW+QuarterW-1:HalfW]} + (QuarterW + 1)'(2);
+      local_lower_dec_s2 <= {1'b0, local_time_s1[HalfW+QuarterW-1:HalfW]} - 1'b1;
+      local_upper_inc_s2 <= local_time_s1[TimeW-1:HalfW+QuarterW] + 1'b1;
+      local_upper_dec_s2 <= local_time_s1[TimeW-1:HalfW+QuarterW] - 1'b1;
       hit_offset_s2 <= word_data_s1[FeOffsetLsb+:HitOffsetW];
       hit_payload_s2 <= word_data_s1[PayloadW-1:0];
       trailer_count_s2 <= word_data_s1[FeCountLsb+:FrameHitCountW];
       crc_match_s2 <= (word_data_s1[CrcW-1:0] == crc_q);
     end
   end
+
+  // Join the quarters of the local time steps by their carries. The steps are registered in
+  // quarters because a 24-bit increment in the stage ahead is a long ripple.
+  assign local_upper = local_high_s2[HalfW-1:QuarterW];
+  assign local_high_inc = {
+    local_lower_inc_s2[QuarterW] ? local_upper_inc_s2 : local_upper,
+    local_lower_inc_s2[QuarterW-1:0]
+  };
+  assign local_high_inc2 = {
+    local_lower_inc2_s2[QuarterW] ? local_upper_inc_s2 : local_upper,
+    local_lower_inc2_s2[QuarterW-1:0]
+  };
+  assign local_high_dec = {
+    local_lower_dec_s2[QuarterW] ? local_upper_dec_s2 : local_upper,
+    local_lower_dec_s2[QuarterW-1:0]
+  };
 
   // Join the difference halves by the low borrow, then pick the upper half nearest local time
   // and check plausibility
@@ -364,12 +389,12 @@ module bw_link_rx
 
   always_comb begin
     word_time_high = local_high_s2;
-    word_time_high_inc = local_high_inc_s2;
+    word_time_high_inc = local_high_inc;
     if (time_borrow && !time_diff[TimestampW-1]) begin
-      word_time_high = local_high_inc_s2;
-      word_time_high_inc = local_high_inc2_s2;
+      word_time_high = local_high_inc;
+      word_time_high_inc = local_high_inc2;
     end else if (!time_borrow && time_diff[TimestampW-1]) begin
-      word_time_high = local_high_dec_s2;
+      word_time_high = local_high_dec;
       word_time_high_inc = local_high_s2;
     end
   end

@@ -28,6 +28,11 @@ module bw_link_rx_sva
     input logic fifo_visible_full,
     input logic fifo_full,
 
+    input logic word_valid_s2,
+    input logic [TimeW/2-1:0] local_high_s2,
+    input logic [TimeW/2-1:0] local_high_inc,
+    input logic [TimeW/2-1:0] local_high_inc2,
+    input logic [TimeW/2-1:0] local_high_dec,
     input logic word_valid_s3,
     input logic word_valid_s4,
     input logic [4:0] word_class_s4,
@@ -269,6 +274,13 @@ module bw_link_rx_sva
   assert property (newest_valid && $past(newest_valid) |-> newest_time >= $past(newest_time))
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  // Join the quarters of each local time step into the full step of the upper half
+  a_local_steps :
+  assert property (word_valid_s2 |-> local_high_inc == local_high_s2 + 1'b1 &&
+                   local_high_inc2 == local_high_s2 + (TimeW / 2)'(2) &&
+                   local_high_dec == local_high_s2 - 1'b1)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
 endmodule
 
 bind bw_link_rx bw_link_rx_sva u_link_rx_sva (
@@ -292,6 +304,11 @@ bind bw_link_rx bw_link_rx_sva u_link_rx_sva (
     .fifo_pending_count(u_fifo.pending_count_q),
     .fifo_visible_full(fifo_visible_full),
     .fifo_full(fifo_full),
+    .word_valid_s2(word_valid_s2),
+    .local_high_s2(local_high_s2),
+    .local_high_inc(local_high_inc),
+    .local_high_inc2(local_high_inc2),
+    .local_high_dec(local_high_dec),
     .word_valid_s3(word_valid_s3),
     .word_valid_s4(word_valid_s4),
     .word_class_s4(word_class_s4),
