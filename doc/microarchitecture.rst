@@ -394,9 +394,12 @@ fills until the window has moved, so closes are then taken at once.
 The subtract stage forms the offset and flags, and the classify stage
 compares the offset with the starts of all open slices in parallel. The
 router keeps its own copy of the window. Opens are applied at once. The end
-of an opened slice is added in two parts, the low 16 bits in the cycle the
-open is taken and the carry into the upper 32 bits in the next, when the
-window copy takes the open. A close
+of an opened slice is formed in parts. The cycle the open is taken adds the
+low 16 bits and registers each upper 16-bit part of the start with and
+without one added. In the next cycle, when the window copy takes the open,
+the carries pick the upper parts. The new base is selected from the starts
+of the first two entries, the opened slice and the window end by terms of
+the valid bits alone, so it does not wait for the shift of the entries. A close
 travels as a token in order with items, and the window copy changes exactly
 when the token passes classify, with bubbles behind it so that no item is
 classified against a stale base. A hit is placed, or dropped and counted as

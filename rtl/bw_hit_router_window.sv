@@ -42,6 +42,9 @@ module bw_hit_router_window
   logic open_pending_q;
   window_slice_t open_q;
   logic [OffsetW:0] open_end_low_q;
+  logic open_middle_ones_q;
+  logic [OffsetW-1:0] open_middle_inc_q;
+  logic [TimeW-2*OffsetW-1:0] open_high_inc_q;
   tick_time_t open_end;
   slice_id_t open_id_q;
   slice_id_t newest_id_q;
@@ -57,6 +60,10 @@ module bw_hit_router_window
   logic [MaxDepth-1:0] start_valid_q;
   logic [MaxDepth-1:0] insert_at;
   tick_time_t base_q;
+  tick_time_t base_d;
+  logic base_from_second;
+  logic base_from_first;
+  logic base_from_open;
   tick_time_t end_q;
   tick_time_t end_d;
   link_mask_t union_q;
@@ -78,8 +85,9 @@ module bw_hit_router_window
     end
   end
 
-  // Register the open with the low part of its end. The upper part takes the carry in the next
-  // cycle, because a 48-bit add behind the open handshake leaves too little of the cycle.
+  // Register the open with the low part of its end and both values of each upper part. The carry
+  // of the low part picks them in the next cycle, because a 48-bit add behind the open handshake
+  // leaves too little of the cycle, and a 32-bit increment behind the flops too.
   always_ff @(posedge clk) begin
     if (open_fire) begin
       open_q.slot <= st_rtr_open.slot;
@@ -88,6 +96,9 @@ module bw_hit_router_window
       open_q.link_mask <= st_rtr_open.link_mask;
       open_q.truncated <= st_rtr_open.truncated;
       open_end_low_q <= {1'b0, st_rtr_open.start[OffsetW-1:0]} + (OffsetW + 1)'(st_rtr_open.ticks);
+      open_middle_ones_q <= &st_rtr_open.start[2*OffsetW-1:OffsetW];
+      open_middle_inc_q <= st_rtr_open.start[2*OffsetW-1:OffsetW] + 1'b1;
+      open_high_inc_q <= st_rtr_open.start[TimeW-1:2*OffsetW] + 1'b1;
       open_id_q <= st_rtr_open.slice_id;
     end
   end
@@ -132,7 +143,9 @@ module bw_hit_router_window
   assign count_d = count_q - WindowCountW'(rtr_window_close_apply) + WindowCountW'(open_pending_q);
 
   assign open_end = {
-    open_q.start[TimeW-1:OffsetW] + (TimeW - OffsetW)'(open_end_low_q[OffsetW]),
+    open_end_low_q[OffsetW] && open_middle_ones_q ? open_high_inc_q :
+        open_q.start[TimeW-1:2*OffsetW],
+    open_end_low_q[OffsetW] ? open_middle_inc_q : open_q.start[2*OffsetW-1:OffsetW],
     open_end_low_q[OffsetW-1:0]
   };
 
@@ -142,6 +155,26 @@ module bw_hit_router_window
       end_d = open_end;
     end else if (rtr_window_run_rise && count_q == '0) begin
       end_d = st_rtr_run_start_time;
+    end
+  end
+
+  // Pick the next base from the registers, with selects formed from the valid bits alone rather
+  // than behind the shift of the entries. The oldest entry after the update is the second
+  // at a close and the first otherwise, and an open lands there when that entry is free.
+  assign base_from_second = rtr_window_close_apply && slice_valid_q[1];
+  assign base_from_first = !rtr_window_close_apply && slice_valid_q[0];
+  assign base_from_open = open_pending_q && (rtr_window_close_apply ?
+      !slice_valid_q[1] && slice_valid_q[0] : !slice_valid_q[0]);
+
+  always_comb begin
+    if (base_from_second) begin
+      base_d = window_q[1].start;
+    end else if (base_from_first) begin
+      base_d = window_q[0].start;
+    end else if (base_from_open) begin
+      base_d = open_q.start;
+    end else begin
+      base_d = end_d;
     end
   end
 
@@ -160,7 +193,7 @@ module bw_hit_router_window
       window_q <= window_d;
       count_q <= count_d;
       end_q <= end_d;
-      base_q <= slice_valid_d[0] ? window_d[0].start : end_d;
+      base_q <= base_d;
       slice_valid_q <= slice_valid_d;
       union_q <= union_d;
     end

@@ -14,6 +14,7 @@ sva/bw_hit_router_sva.sv
 sva/bw_hit_router_skid_sva.sv
 sva/bw_hit_router_heads_sva.sv
 sva/bw_hit_router_target_sva.sv
+sva/bw_hit_router_window_sva.sv
 sva/bw_watermark_sva.sv
 sva/bw_link_rx_sva.sv
 sva/bw_link_rx_fifo_sva.sv

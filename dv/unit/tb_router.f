@@ -17,6 +17,7 @@
 ../../rtl/sva/bw_hit_router_skid_sva.sv
 ../../rtl/sva/bw_hit_router_heads_sva.sv
 ../../rtl/sva/bw_hit_router_target_sva.sv
+../../rtl/sva/bw_hit_router_window_sva.sv
 ../../rtl/sva/bw_page_assembly_sva.sv
 router_model_pkg.sv
 tb_router.sv

@@ -14,5 +14,6 @@
 ../../rtl/sva/bw_hit_router_skid_sva.sv
 ../../rtl/sva/bw_hit_router_heads_sva.sv
 ../../rtl/sva/bw_hit_router_target_sva.sv
+../../rtl/sva/bw_hit_router_window_sva.sv
 ../../rtl/sva/bw_rr_arb2_sva.sv
 tb_router_open.sv
