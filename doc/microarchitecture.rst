@@ -194,7 +194,10 @@ only when the trailer's count and CRC-16 match. A failing frame is rolled
 back by restoring the write pointer. Idles become time markers in the same
 buffer, in order with hits. Every count that a commit, rollback or pop can
 leave is formed from the buffer's registers, so the frame decision only
-selects one. The full flag that the frame decision reads is a register. The
+selects one. The full flag that the frame decision reads is a register, and
+so is the buffer's non-empty flag, which drives ``rx_rtr_valid``. It is
+formed beside the visible count from equality terms of the counts, apart
+from the count adders. The
 total of visible and uncommitted entries only steps by one, or falls to the
 visible count at a rollback, so the next flag is selected from compares of
 the present counts with the limit and one below it. A write is registered

@@ -62,6 +62,11 @@ module bw_link_rx_fifo
   logic [CountW-1:0] visible_pending_more;
   logic visible_grows;
   logic [CountW-1:0] visible_next;
+  logic visible_valid_q;
+  logic visible_valid_next;
+  logic pending_zero;
+  logic visible_one;
+  logic total_one;
   logic visible_at_limit;
   logic visible_below_limit;
   logic total_at_limit;
@@ -184,11 +189,37 @@ module bw_link_rx_fifo
     end
   end
 
+  // Register the non-empty flag beside the visible count, so the router port leaves a flop. A
+  // count that grows is never empty, and the others are tested against zero and one with
+  // equality terms of the registers, which keep the flag apart from the count adders.
+  assign pending_zero = pending_count_q == '0;
+  assign visible_one = visible_count_q == CountW'(1);
+  assign total_one = (visible_one && pending_zero) ||
+      (!visible_valid_q && pending_count_q == CountW'(1));
+
+  always_comb begin
+    if (commit && !rollback) begin
+      unique case ({visible_grows, pop})
+        2'b10: visible_valid_next = 1'b1;
+        2'b01: visible_valid_next = !total_one;
+        default: visible_valid_next = visible_valid_q || !pending_zero;
+      endcase
+    end else begin
+      unique case ({visible_grows, pop})
+        2'b10: visible_valid_next = 1'b1;
+        2'b01: visible_valid_next = !visible_one;
+        default: visible_valid_next = visible_valid_q;
+      endcase
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       visible_count_q <= '0;
+      visible_valid_q <= 1'b0;
     end else if (pop || commit) begin
       visible_count_q <= visible_next;
+      visible_valid_q <= visible_valid_next;
     end
   end
 
@@ -230,7 +261,7 @@ module bw_link_rx_fifo
   assign level = level_q;
   assign visible_full = visible_at_limit;
   assign full = full_q;
-  assign out_valid = (visible_count_q != '0);
+  assign out_valid = visible_valid_q;
 
   // Store entries
   bw_ram_2p #(
