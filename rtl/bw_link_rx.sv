@@ -339,25 +339,31 @@ module bw_link_rx
     end
   end
 
+  // Load the stage from the word registers every cycle, so the word valid drives only the CRC
+  // terms and the activity port. The word registers change only with a word, so the stage holds
+  // the same values as a load on the valid.
+  always_ff @(posedge clk) begin
+    word_kind_s2 <= word_kind_s1;
+    timestamp_s2 <= word_data_s1[TimestampW-1:0];
+    diff_low_s2 <= {1'b0, word_data_s1[StampHalfW-1:0]} - {1'b0, local_time_s1[StampHalfW-1:0]};
+    diff_high_s2 <= {1'b0, word_data_s1[TimestampW-1:StampHalfW]} -
+        {1'b0, local_time_s1[TimestampW-1:StampHalfW]};
+    diff_high_dec_s2 <= {1'b0, word_data_s1[TimestampW-1:StampHalfW]} +
+        ~{1'b0, local_time_s1[TimestampW-1:StampHalfW]};
+    local_high_s2 <= local_time_s1[TimeW-1:HalfW];
+    local_low_s2 <= local_time_s1[HalfW-1:0];
+    local_lower_inc_s2 <= {1'b0, local_time_s1[HalfW+QuarterW-1:HalfW]} + 1'b1;
+    local_lower_inc2_s2 <= {1'b0, local_time_s1[HalfW+QuarterW-1:HalfW]} + (QuarterW + 1)'(2);
+    local_lower_dec_s2 <= {1'b0, local_time_s1[HalfW+QuarterW-1:HalfW]} - 1'b1;
+    local_upper_inc_s2 <= local_time_s1[TimeW-1:HalfW+QuarterW] + 1'b1;
+    local_upper_dec_s2 <= local_time_s1[TimeW-1:HalfW+QuarterW] - 1'b1;
+    hit_offset_s2 <= word_data_s1[FeOffsetLsb+:HitOffsetW];
+    hit_payload_s2 <= word_data_s1[PayloadW-1:0];
+    trailer_count_s2 <= word_data_s1[FeCountLsb+:FrameHitCountW];
+  end
+
   always_ff @(posedge clk) begin
     if (word_valid_s1) begin
-      word_kind_s2 <= word_kind_s1;
-      timestamp_s2 <= word_data_s1[TimestampW-1:0];
-      diff_low_s2 <= {1'b0, word_data_s1[StampHalfW-1:0]} - {1'b0, local_time_s1[StampHalfW-1:0]};
-      diff_high_s2 <= {1'b0, word_data_s1[TimestampW-1:StampHalfW]} -
-          {1'b0, local_time_s1[TimestampW-1:StampHalfW]};
-      diff_high_dec_s2 <= {1'b0, word_data_s1[TimestampW-1:StampHalfW]} +
-          ~{1'b0, local_time_s1[TimestampW-1:StampHalfW]};
-      local_high_s2 <= local_time_s1[TimeW-1:HalfW];
-      local_low_s2 <= local_time_s1[HalfW-1:0];
-      local_lower_inc_s2 <= {1'b0, local_time_s1[HalfW+QuarterW-1:HalfW]} + 1'b1;
-      local_lower_inc2_s2 <= {1'b0, local_time_s1[HalfW+QuarterW-1:HalfW]} + (QuarterW + 1)'(2);
-      local_lower_dec_s2 <= {1'b0, local_time_s1[HalfW+QuarterW-1:HalfW]} - 1'b1;
-      local_upper_inc_s2 <= local_time_s1[TimeW-1:HalfW+QuarterW] + 1'b1;
-      local_upper_dec_s2 <= local_time_s1[TimeW-1:HalfW+QuarterW] - 1'b1;
-      hit_offset_s2 <= word_data_s1[FeOffsetLsb+:HitOffsetW];
-      hit_payload_s2 <= word_data_s1[PayloadW-1:0];
-      trailer_count_s2 <= word_data_s1[FeCountLsb+:FrameHitCountW];
       crc_match_s2 <= (word_data_s1[CrcW-1:0] == crc_q);
     end
   end
