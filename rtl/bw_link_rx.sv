@@ -237,6 +237,7 @@ module bw_link_rx
   logic [31:0] hits_sum_s5;
   logic [HitsLowW:0] hits_low_sum;
   logic [31-HitsLowW:0] hits_high_inc_q;
+  logic [31:0] frames_inc_q;
   rx_counters_t counters_q;
 
   // Newest time capture
@@ -784,12 +785,22 @@ module bw_link_rx
     end
   end
 
+  // Keep the frame count plus one in a register of its own, so the accept only selects it. The
+  // register follows the count a cycle later, which the spacing of accepts allows.
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
+      frames_inc_q <= 32'd1;
+    end else begin
+      frames_inc_q <= counters_q.frames + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
       counters_q <= '0;
     end else begin
       if (frame_accept_s5) begin
-        counters_q.frames <= counters_q.frames + 1'b1;
+        counters_q.frames <= frames_inc_q;
         counters_q.hits   <= hits_sum_s5;
       end
       if (events_s5.crc_error) begin
