@@ -194,7 +194,10 @@ only when the trailer's count and CRC-16 match. A failing frame is rolled
 back by restoring the write pointer. Idles become time markers in the same
 buffer, in order with hits. Every count that a commit, rollback or pop can
 leave is formed from the buffer's registers, so the frame decision only
-selects one. The full flag that the frame decision reads is a register. The
+selects one. The full flag that the frame decision reads is a register, and
+so is the buffer's non-empty flag, which drives ``rx_rtr_valid``. It is
+formed beside the visible count from equality terms of the counts, apart
+from the count adders. The
 total of visible and uncommitted entries only steps by one, or falls to the
 visible count at a rollback, so the next flag is selected from compares of
 the present counts with the limit and one below it. A write is registered
@@ -394,9 +397,12 @@ fills until the window has moved, so closes are then taken at once.
 The subtract stage forms the offset and flags, and the classify stage
 compares the offset with the starts of all open slices in parallel. The
 router keeps its own copy of the window. Opens are applied at once. The end
-of an opened slice is added in two parts, the low 16 bits in the cycle the
-open is taken and the carry into the upper 32 bits in the next, when the
-window copy takes the open. A close
+of an opened slice is formed in parts. The cycle the open is taken adds the
+low 16 bits and registers each upper 16-bit part of the start with and
+without one added. In the next cycle, when the window copy takes the open,
+the carries pick the upper parts. The new base is selected from the starts
+of the first two entries, the opened slice and the window end by terms of
+the valid bits alone, so it does not wait for the shift of the entries. A close
 travels as a token in order with items, and the window copy changes exactly
 when the token passes classify, with bubbles behind it so that no item is
 classified against a stale base. A hit is placed, or dropped and counted as
