@@ -54,6 +54,8 @@ module bw_watermark
   localparam int unsigned SilenceW = $clog2(SilenceLimit) + 1;
   localparam int unsigned PendingClearW = $clog2(PendingClearCycles) + 1;
   localparam int unsigned PartW = TimePartW;
+  localparam int unsigned ByteW = PartW / 2;
+  localparam int unsigned TimeBytes = TimeW / ByteW;
   localparam int unsigned TimeoutHighW = AgeW - ForecastW;
   localparam int unsigned AgePartW = ForecastW / 2;
   localparam int unsigned GroupSize = 6;
@@ -67,6 +69,10 @@ module bw_watermark
   localparam int unsigned TreeGroup = 4;
   localparam int unsigned TreeGroups = NumLinks / TreeGroup;
   localparam forecast_t ForecastMax = '1;
+
+  // Smallest tick count whose cycles saturate the forecast
+  localparam int unsigned SaturatedCount = (2 ** ForecastW + CyclesPerTick - 1) / CyclesPerTick;
+  localparam logic [LeftW-1:0] SaturatedTicks = LeftW'(SaturatedCount);
 
   // Base slice
   logic oldest_valid_q;
@@ -222,11 +228,46 @@ module bw_watermark
     return result;
   endfunction
 
-  // Fifteen times a tick count, as 16n - n, saturated
+  // Fifteen times a tick count, as 16n - n, saturated. The saturation is decided from the count
+  // itself, and the low carry picks the upper half, so neither waits for a 20-bit ripple.
   function automatic forecast_t cycles_of(logic [LeftW-1:0] ticks);
-    logic [LeftW+3:0] product;
-    product = {ticks, 4'b0} - {4'b0, ticks};
-    return (product[LeftW+3:ForecastW] != '0) ? ForecastMax : product[ForecastW-1:0];
+    logic [  LeftHalfW:0] low;
+    logic [LeftHalfW-1:0] high_plain;
+    logic [LeftHalfW-1:0] high_borrowed;
+    low = {1'b0, ticks[LeftHalfW-5:0], 4'b0} - {1'b0, ticks[LeftHalfW-1:0]};
+    high_plain = ticks[LeftW-5:LeftHalfW-4] - ticks[LeftW-1:LeftHalfW];
+    high_borrowed = ticks[LeftW-5:LeftHalfW-4] + ~ticks[LeftW-1:LeftHalfW];
+    return (ticks >= SaturatedTicks) ? ForecastMax :
+        {low[LeftHalfW] ? high_borrowed : high_plain, low[LeftHalfW-1:0]};
+  endfunction
+
+  // Difference of two 16-bit time parts less a borrow, with the top bit the borrow out. The
+  // upper byte is formed for either borrow out of the lower one, to halve the ripple.
+  function automatic time_part_t part_difference(logic [PartW-1:0] minuend,
+                                                 logic [PartW-1:0] subtrahend, logic borrow);
+    logic [ByteW:0] lower;
+    logic [ByteW:0] upper_plain;
+    logic [ByteW:0] upper_borrowed;
+    lower = {1'b0, minuend[ByteW-1:0]} - {1'b0, subtrahend[ByteW-1:0]} - (ByteW + 1)'(borrow);
+    upper_plain = {1'b0, minuend[PartW-1:ByteW]} - {1'b0, subtrahend[PartW-1:ByteW]};
+    upper_borrowed = {1'b0, minuend[PartW-1:ByteW]} + ~{1'b0, subtrahend[PartW-1:ByteW]};
+    return {lower[ByteW] ? upper_borrowed : upper_plain, lower[ByteW-1:0]};
+  endfunction
+
+  // At or after, from six byte compares side by side and a flat priority over each half
+  function automatic logic time_not_before(tick_time_t value, tick_time_t bound);
+    logic [TimeBytes-1:0] after;
+    logic [TimeBytes-1:0] equal;
+    logic upper_after;
+    logic lower_not_before;
+    for (int index = 0; index < TimeBytes; index++) begin
+      after[index] = value[index*ByteW+:ByteW] > bound[index*ByteW+:ByteW];
+      equal[index] = value[index*ByteW+:ByteW] == bound[index*ByteW+:ByteW];
+    end
+    upper_after = after[5] || (equal[5] && after[4]) || (equal[5] && equal[4] && after[3]);
+    lower_not_before = after[2] || (equal[2] && after[1]) ||
+        (equal[2] && equal[1] && (after[0] || equal[0]));
+    return upper_after || ((&equal[5:3]) && lower_not_before);
   endfunction
 
   // Register the oldest open slice
@@ -258,9 +299,15 @@ module bw_watermark
     assign link_new_time[link] = lane0_hit ? rtr_wm_time[0].tick_time : rtr_wm_time[1].tick_time;
 
     // A lock loss can send a link back in time, so an earlier item is ignored. Both lanes are
-    // compared, so the lane choice does not sit in front of the 48-bit compare.
-    assign lane0_later = !link_seen_q[link] || rtr_wm_time[0].tick_time >= link_time_q[link];
-    assign lane1_later = !link_seen_q[link] || rtr_wm_time[1].tick_time >= link_time_q[link];
+    // compared, so the lane choice does not sit in front of the compare. The compare is built
+    // from byte compares, because a 48-bit ripple ahead of the load enable of 49 flops leaves
+    // the cycle no margin.
+    assign lane0_later = !link_seen_q[link] || time_not_before(
+        rtr_wm_time[0].tick_time, link_time_q[link]
+    );
+    assign lane1_later = !link_seen_q[link] || time_not_before(
+        rtr_wm_time[1].tick_time, link_time_q[link]
+    );
     assign link_load[link] = (lane0_hit && lane0_later) || (lane1_hit && lane1_later);
 
     always_ff @(posedge clk or negedge local_rst_n) begin
@@ -281,7 +328,7 @@ module bw_watermark
   // Every flag is formed for both borrows into the high part and both borrows into the middle
   // part, and the borrows only pick among the results, so no flag waits for a 49-bit carry.
   for (genvar link = 0; link < NumLinks; link++) begin : g_offset
-    time_difference_t difference;
+    time_part_t low_difference;
     time_part_t middle_form[2];
     time_part_t high_form[2];
     logic [1:0] high_any_form;
@@ -295,11 +342,17 @@ module bw_watermark
     logic middle_borrow;
     logic [NearW-PartW-1:0] middle_low;
 
-    assign difference = split_time_difference(link_time_q[link], oldest_q.start);
-    assign middle_form[0] = difference.middle;
-    assign middle_form[1] = difference.middle_borrowed;
-    assign high_form[0] = difference.high;
-    assign high_form[1] = difference.high_borrowed;
+    // Subtract the base in three parts, the upper two for either borrow
+    assign low_difference = {1'b0, link_time_q[link][PartW-1:0]} -
+        {1'b0, oldest_q.start[PartW-1:0]};
+    for (genvar borrow = 0; borrow < 2; borrow++) begin : g_borrow
+      assign middle_form[borrow] = part_difference(
+          link_time_q[link][2*PartW-1:PartW], oldest_q.start[2*PartW-1:PartW], 1'(borrow)
+      );
+      assign high_form[borrow] = part_difference(
+          link_time_q[link][TimeW-1:2*PartW], oldest_q.start[TimeW-1:2*PartW], 1'(borrow)
+      );
+    end
 
     // Test the high parts without their carries where the result allows it
     assign high_any_form[0] = link_time_q[link][TimeW-1:2*PartW] != oldest_q.start[TimeW-1:2*PartW];
@@ -331,11 +384,11 @@ module bw_watermark
       assign beyond_pick[middle] = beyond_form[middle][middle_form[middle][PartW]];
     end
 
-    assign middle_low = difference.low[PartW] ? difference.middle_borrowed[NearW-PartW-1:0] :
-        difference.middle[NearW-PartW-1:0];
+    assign middle_low = low_difference[PartW] ? middle_form[1][NearW-PartW-1:0] :
+        middle_form[0][NearW-PartW-1:0];
 
     // Register the close flags for both low borrows and leave that pick to the next stage,
-    // because every borrow ends a 16-bit ripple chain
+    // because the low borrow ends a 16-bit ripple chain
     always_ff @(posedge clk or negedge local_rst_n) begin
       if (!local_rst_n) begin
         seen_s1[link]        <= 1'b0;
@@ -346,7 +399,7 @@ module bw_watermark
         seen_s1[link]        <= link_seen_q[link] && !st_wm_run_start;
         before_pick_s1[link] <= behind_pick;
         beyond_pick_s1[link] <= beyond_pick;
-        offset_s1[link]      <= difference.low[OffsetW-1:0];
+        offset_s1[link]      <= low_difference[OffsetW-1:0];
       end
     end
 
@@ -363,11 +416,11 @@ module bw_watermark
         far_behind_form_s1[link] <= '0;
         near_offset_s1[link]     <= '0;
       end else if (oldest_valid_q) begin
-        low_borrow_s1[link]      <= difference.low[PartW];
+        low_borrow_s1[link]      <= low_difference[PartW];
         middle_borrow_s1[link]   <= {middle_form[1][PartW], middle_form[0][PartW]};
         far_ahead_form_s1[link]  <= far_ahead_form;
         far_behind_form_s1[link] <= far_behind_form;
-        near_offset_s1[link]     <= {middle_low, difference.low[PartW-1:0]};
+        near_offset_s1[link]     <= {middle_low, low_difference[PartW-1:0]};
       end
     end
 
