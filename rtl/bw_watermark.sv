@@ -55,7 +55,6 @@ module bw_watermark
   localparam int unsigned PendingClearW = $clog2(PendingClearCycles) + 1;
   localparam int unsigned PartW = TimePartW;
   localparam int unsigned ByteW = PartW / 2;
-  localparam int unsigned TimeBytes = TimeW / ByteW;
   localparam int unsigned TimeoutHighW = AgeW - ForecastW;
   localparam int unsigned AgePartW = ForecastW / 2;
   localparam int unsigned GroupSize = 6;
@@ -254,22 +253,6 @@ module bw_watermark
     return {lower[ByteW] ? upper_borrowed : upper_plain, lower[ByteW-1:0]};
   endfunction
 
-  // At or after, from six byte compares side by side and a flat priority over each half
-  function automatic logic time_not_before(tick_time_t value, tick_time_t bound);
-    logic [TimeBytes-1:0] after;
-    logic [TimeBytes-1:0] equal;
-    logic upper_after;
-    logic lower_not_before;
-    for (int index = 0; index < TimeBytes; index++) begin
-      after[index] = value[index*ByteW+:ByteW] > bound[index*ByteW+:ByteW];
-      equal[index] = value[index*ByteW+:ByteW] == bound[index*ByteW+:ByteW];
-    end
-    upper_after = after[5] || (equal[5] && after[4]) || (equal[5] && equal[4] && after[3]);
-    lower_not_before = after[2] || (equal[2] && after[1]) ||
-        (equal[2] && equal[1] && (after[0] || equal[0]));
-    return upper_after || ((&equal[5:3]) && lower_not_before);
-  endfunction
-
   // Register the oldest open slice
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
@@ -299,15 +282,9 @@ module bw_watermark
     assign link_new_time[link] = lane0_hit ? rtr_wm_time[0].tick_time : rtr_wm_time[1].tick_time;
 
     // A lock loss can send a link back in time, so an earlier item is ignored. Both lanes are
-    // compared, so the lane choice does not sit in front of the compare. The compare is built
-    // from byte compares, because a 48-bit ripple ahead of the load enable of 49 flops leaves
-    // the cycle no margin.
-    assign lane0_later = !link_seen_q[link] || time_not_before(
-        rtr_wm_time[0].tick_time, link_time_q[link]
-    );
-    assign lane1_later = !link_seen_q[link] || time_not_before(
-        rtr_wm_time[1].tick_time, link_time_q[link]
-    );
+    // compared, so the lane choice does not sit in front of the 48-bit compare.
+    assign lane0_later = !link_seen_q[link] || rtr_wm_time[0].tick_time >= link_time_q[link];
+    assign lane1_later = !link_seen_q[link] || rtr_wm_time[1].tick_time >= link_time_q[link];
     assign link_load[link] = (lane0_hit && lane0_later) || (lane1_hit && lane1_later);
 
     always_ff @(posedge clk or negedge local_rst_n) begin
