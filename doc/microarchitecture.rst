@@ -181,8 +181,8 @@ part below, and ``join_time_difference`` picks them by the borrows.
 ``time_at_or_after`` compares two times in the same three parts. The
 arbiter encodes its grants with ``onehot_index``, the router compares each
 head with the armed commit's target start and the search's start through
-``time_at_or_after``, and the watermark tracker rebases every link time
-with ``split_time_difference``.
+``time_at_or_after``, and the formatter lanes form their window bounds with
+``split_time_difference``.
 
 Link receiver
 ~~~~~~~~~~~~~
@@ -1278,20 +1278,35 @@ backwards. Its base is the start of the oldest open slice, which the slice
 table presents with the slice's ID, length and mask. The end of that slice
 is then simply its length as an offset, so no 48-bit add is needed.
 
+The router's two lanes are registered at the tracker's input, with the link
+each one names and a copy of its time for each group of six links. The link
+time that the later stages see is the held time of the link, or the
+registered lane time when that lane names the link and is not earlier. The
+held time is that link time one cycle later. Whether each router time is at
+or after a link's time is decided a cycle ahead, from the router's port
+against both the held time and the registered lane times, and only the
+result is registered, so the load of a link decodes flops alone. The offset
+stage forms the rebased flags of every held time and of every lane copy,
+and the load of each link picks between them. The stages after the input
+register therefore see every link time in the cycle after the router sends
+it, exactly as if the router's time were stored directly.
+
 .. list-table:: Tracker pipeline
    :header-rows: 1
 
    * - Stage
      - Work
    * - Link time
-     - One 48-bit compare per link against its stored time, then the write
+     - Register the router's lanes, each time once per group of six links,
+       beside the compare results formed from the router's port
    * - Offset
-     - Every link time minus the base, rebuilt every cycle, giving a 16-bit
-       offset and the before and beyond flags. The subtract is split into
-       three 16-bit parts, the upper two formed with and without the borrow.
-       Each flag is formed for every pair of upper forms, and the borrows
-       only pick the result. The middle borrow picks in this stage, and both
-       results are registered with the low borrow
+     - Every held time and every lane copy minus the base, rebuilt every
+       cycle, giving a 16-bit offset and the before and beyond flags. The
+       subtract is split into three 16-bit parts, the upper two formed with
+       and without the borrow. Each flag is formed for every pair of upper
+       forms, and the borrows only pick the result. The middle borrow picks
+       in this stage, and both results are registered with the low borrow.
+       The load of each link picks the lane's flags or the held time's
    * - Passed
      - The low borrow picks the before and beyond flags beside a 16-bit
        compare of each offset with the slice length, then the live mask (in
@@ -1337,7 +1352,9 @@ never changes a decision.
        low and middle borrows
    * - Ticks left
      - Per link, the ticks to the candidate's end and to the depth-close end,
-       and the far flags picked by the borrows
+       and the far flags picked by the borrows. The depth-close ticks are
+       kept as a low half and both forms of the upper half, and the low
+       carry picks the upper half in the next stage
    * - Terms
      - Per link, 15 times each, the age left (``LINK_TIMEOUT`` minus the age,
        clamped at zero), the silence left (1,024 minus the silence count) and

@@ -55,6 +55,8 @@ module bw_watermark
   localparam int unsigned PendingClearW = $clog2(PendingClearCycles) + 1;
   localparam int unsigned PartW = TimePartW;
   localparam int unsigned ByteW = PartW / 2;
+  localparam int unsigned Nibbles = TimeW / 4;
+  localparam int unsigned TimeParts = Nibbles / 4;
   localparam int unsigned TimeoutHighW = AgeW - ForecastW;
   localparam int unsigned AgePartW = ForecastW / 2;
   localparam int unsigned GroupSize = 6;
@@ -78,11 +80,34 @@ module bw_watermark
   wm_slice_t oldest_q;
   logic oldest_closed;
 
+  // Rebased forms of one time, as the offset stage registers them
+  typedef struct packed {
+    logic [1:0] before_pick;
+    logic [1:0] beyond_pick;
+    logic low_borrow;
+    logic [1:0] middle_borrow;
+    logic [1:0][1:0] far_ahead_form;
+    logic [1:0][1:0] far_behind_form;
+    logic [NearW-1:0] near_offset;
+  } offset_forms_t;
+
+  // Router lanes, registered at the input with a copy of each time per group of links, and
+  // their compares with each link's time
+  link_mask_t [1:0] router_hit;
+  link_mask_t [1:0] lane_hit_q;
+  tick_time_t [1:0][Groups-1:0] lane_time_q;
+  logic [1:0][1:0][Groups-1:0] router_after_lane;
+  logic [1:0] lane_after_q[NumLinks];
+
   // Link times
-  tick_time_t [NumLinks-1:0] link_time_q;
-  logic [NumLinks-1:0] link_seen_q;
+  tick_time_t [NumLinks-1:0] held_time_q;
+  logic [NumLinks-1:0] held_seen_q;
+  tick_time_t [NumLinks-1:0] link_time;
+  logic [NumLinks-1:0] link_seen;
   logic [NumLinks-1:0] link_load;
   tick_time_t [NumLinks-1:0] link_new_time;
+  offset_forms_t [NumLinks+2*Groups-1:0] source_forms;
+  offset_forms_t [NumLinks-1:0] link_forms;
 
   // Offset stage
   logic valid_s1;
@@ -141,7 +166,9 @@ module bw_watermark
   link_mask_t fc_ahead_s2;
   link_mask_t fc_behind_s2;
   logic signed [LeftW-1:0] end_left_s2[NumLinks];
-  logic signed [LeftW-1:0] depth_left_s2[NumLinks];
+  logic [LeftHalfW:0] depth_low_s2[NumLinks];
+  logic [1:0][LeftHalfW-1:0] depth_high_s2[NumLinks];
+  logic signed [LeftW-1:0] depth_left[NumLinks];
 
   // Forecast, terms per link
   logic fc_valid_s3;
@@ -253,6 +280,42 @@ module bw_watermark
     return {lower[ByteW] ? upper_borrowed : upper_plain, lower[ByteW-1:0]};
   endfunction
 
+  // Whether a sum of two time parts and a carry equals a value, without a carry chain. Each bit
+  // is checked against the carry that the bit below must pass on to give the value.
+  function automatic logic sum_equals(logic [PartW-1:0] augend, logic [PartW-1:0] addend,
+                                      logic carry, logic [PartW-1:0] target);
+    logic [PartW-1:0] needed;
+    needed = {
+      (augend[PartW-2:0] & addend[PartW-2:0]) |
+          ((augend[PartW-2:0] ^ addend[PartW-2:0]) & ~target[PartW-2:0]),
+      carry
+    };
+    return (augend ^ addend ^ target ^ needed) == '0;
+  endfunction
+
+  // At or after, from nibble compares merged four at a time. Synthesis builds a plain compare as
+  // a ripple, which leaves the link load too little of the cycle.
+  function automatic logic time_not_before(tick_time_t value, tick_time_t bound);
+    logic [Nibbles-1:0] nibble_after;
+    logic [Nibbles-1:0] nibble_equal;
+    logic [TimeParts-1:0] part_after;
+    logic [TimeParts-1:0] part_equal;
+    for (int nibble = 0; nibble < Nibbles; nibble++) begin
+      nibble_after[nibble] = value[4*nibble+:4] > bound[4*nibble+:4];
+      nibble_equal[nibble] = value[4*nibble+:4] == bound[4*nibble+:4];
+    end
+    for (int part = 0; part < TimeParts; part++) begin
+      part_after[part] = nibble_after[4*part+3] ||
+          (nibble_equal[4*part+3] && nibble_after[4*part+2]) ||
+          (nibble_equal[4*part+3] && nibble_equal[4*part+2] && nibble_after[4*part+1]) ||
+          (nibble_equal[4*part+3] && nibble_equal[4*part+2] && nibble_equal[4*part+1] &&
+           nibble_after[4*part]);
+      part_equal[part] = &nibble_equal[4*part+:4];
+    end
+    return part_after[2] || (part_equal[2] && part_after[1]) ||
+        (part_equal[2] && part_equal[1] && (part_after[0] || part_equal[0]));
+  endfunction
+
   // Register the oldest open slice
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
@@ -270,41 +333,106 @@ module bw_watermark
   assign oldest_closed = oldest_valid_q &&
       (!st_wm_oldest_valid || st_wm_oldest.slice_id != oldest_q.slice_id);
 
-  // Keep the latest time of each link. Two lanes never carry the same link.
+  // Register the router's times and the links they name. Each group of links reads its own
+  // copy of a lane time, loaded only for a link of that group, to split the fan-out. The run
+  // start is applied when the registered lanes are read.
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+    for (genvar link = 0; link < NumLinks; link++) begin : g_hit
+      assign router_hit[lane][link] = rtr_wm_valid[lane] && rtr_wm_time[lane].link == LinkW'(link);
+    end
+
+    always_ff @(posedge clk or negedge local_rst_n) begin
+      if (!local_rst_n) begin
+        lane_hit_q[lane] <= '0;
+      end else begin
+        lane_hit_q[lane] <= router_hit[lane];
+      end
+    end
+
+    for (genvar group = 0; group < Groups; group++) begin : g_group
+      always_ff @(posedge clk or negedge local_rst_n) begin
+        if (!local_rst_n) begin
+          lane_time_q[lane][group] <= '0;
+        end else if (router_hit[lane][group*GroupSize+:GroupSize] != '0) begin
+          lane_time_q[lane][group] <= rtr_wm_time[lane].tick_time;
+        end
+      end
+    end
+  end
+
+  // Compare each router time with both registered lane times, for a link that a lane updates
+  for (genvar lane = 0; lane < 2; lane++) begin : g_router_after
+    for (genvar other = 0; other < 2; other++) begin : g_other
+      for (genvar group = 0; group < Groups; group++) begin : g_group
+        assign router_after_lane[lane][other][group] = time_not_before(
+            rtr_wm_time[lane].tick_time, lane_time_q[other][group]
+        );
+      end
+    end
+  end
+
+  // Keep the latest time of each link. The held time lags the router by the input register, and
+  // the registered lanes complete it, so every stage after this one sees the router's time in the
+  // cycle after the router sends it. Two lanes never carry the same link.
   for (genvar link = 0; link < NumLinks; link++) begin : g_time
     logic lane0_hit;
     logic lane1_hit;
     logic lane0_later;
     logic lane1_later;
+    logic [1:0] router_after_held;
+    logic [1:0] router_after;
 
-    assign lane0_hit = rtr_wm_valid[0] && rtr_wm_time[0].link == LinkW'(link);
-    assign lane1_hit = rtr_wm_valid[1] && rtr_wm_time[1].link == LinkW'(link);
-    assign link_new_time[link] = lane0_hit ? rtr_wm_time[0].tick_time : rtr_wm_time[1].tick_time;
+    assign lane0_hit = lane_hit_q[0][link] && !run_start_q;
+    assign lane1_hit = lane_hit_q[1][link] && !run_start_q;
+    assign link_new_time[link] = lane0_hit ? lane_time_q[0][link/GroupSize] :
+        lane_time_q[1][link/GroupSize];
 
-    // A lock loss can send a link back in time, so an earlier item is ignored. Both lanes are
-    // compared, so the lane choice does not sit in front of the 48-bit compare.
-    assign lane0_later = !link_seen_q[link] || rtr_wm_time[0].tick_time >= link_time_q[link];
-    assign lane1_later = !link_seen_q[link] || rtr_wm_time[1].tick_time >= link_time_q[link];
+    // A lock loss can send a link back in time, so an earlier item is ignored
+    assign lane0_later = !held_seen_q[link] || lane_after_q[link][0];
+    assign lane1_later = !held_seen_q[link] || lane_after_q[link][1];
     assign link_load[link] = (lane0_hit && lane0_later) || (lane1_hit && lane1_later);
+    assign link_time[link] = link_load[link] ? link_new_time[link] : held_time_q[link];
+    assign link_seen[link] = !run_start_q && (held_seen_q[link] || lane_hit_q[0][link] ||
+        lane_hit_q[1][link]);
 
     always_ff @(posedge clk or negedge local_rst_n) begin
       if (!local_rst_n) begin
-        link_seen_q[link] <= 1'b0;
-        link_time_q[link] <= '0;
-      end else if (st_wm_run_start) begin
-        link_seen_q[link] <= 1'b0;
-      end else if (link_load[link]) begin
-        link_seen_q[link] <= 1'b1;
-        link_time_q[link] <= link_new_time[link];
+        held_seen_q[link] <= 1'b0;
+        held_time_q[link] <= '0;
+      end else begin
+        held_seen_q[link] <= link_seen[link];
+        held_time_q[link] <= link_time[link];
+      end
+    end
+
+    // Compare the router's times with this link's time a cycle ahead. The link's time is the
+    // held time or a registered lane time, so both compares are made and the load picks one.
+    // This keeps the compare off the load, which drives every bit of the held time and forms.
+    for (genvar lane = 0; lane < 2; lane++) begin : g_after
+      assign router_after_held[lane] = time_not_before(
+          rtr_wm_time[lane].tick_time, held_time_q[link]
+      );
+      assign router_after[lane] = !link_load[link] ? router_after_held[lane] :
+          lane0_hit ? router_after_lane[lane][0][link/GroupSize] :
+          router_after_lane[lane][1][link/GroupSize];
+    end
+
+    always_ff @(posedge clk or negedge local_rst_n) begin
+      if (!local_rst_n) begin
+        lane_after_q[link] <= '0;
+      end else begin
+        lane_after_q[link] <= router_after;
       end
     end
   end
 
-  // Rebase every link time on the oldest start. The times are kept whole and rebased every
-  // cycle, so an update that lands after a base move is measured against the new base.
-  // Every flag is formed for both borrows into the high part and both borrows into the middle
-  // part, and the borrows only pick among the results, so no flag waits for a 49-bit carry.
-  for (genvar link = 0; link < NumLinks; link++) begin : g_offset
+  // Rebase every held link time and both lane times on the oldest start. The times are kept
+  // whole and rebased every cycle, so an update that lands after a base move is measured against
+  // the new base. Every flag is formed for both borrows into the high part and both borrows into
+  // the middle part, and the borrows only pick among the results, so no flag waits for a 49-bit
+  // carry.
+  for (genvar source = 0; source < NumLinks + 2 * Groups; source++) begin : g_offset
+    tick_time_t source_time;
     time_part_t low_difference;
     time_part_t middle_form[2];
     time_part_t high_form[2];
@@ -316,36 +444,56 @@ module bw_watermark
     logic [1:0][1:0] far_behind_form;
     logic [1:0] behind_pick;
     logic [1:0] beyond_pick;
-    logic middle_borrow;
     logic [NearW-PartW-1:0] middle_low;
 
+    if (source < NumLinks) begin : g_link
+      assign source_time = held_time_q[source];
+    end else begin : g_lane
+      assign source_time = lane_time_q[(source-NumLinks)/Groups][(source-NumLinks)%Groups];
+    end
+
     // Subtract the base in three parts, the upper two for either borrow
-    assign low_difference = {1'b0, link_time_q[link][PartW-1:0]} -
-        {1'b0, oldest_q.start[PartW-1:0]};
+    assign low_difference = {1'b0, source_time[PartW-1:0]} - {1'b0, oldest_q.start[PartW-1:0]};
     for (genvar borrow = 0; borrow < 2; borrow++) begin : g_borrow
       assign middle_form[borrow] = part_difference(
-          link_time_q[link][2*PartW-1:PartW], oldest_q.start[2*PartW-1:PartW], 1'(borrow)
+          source_time[2*PartW-1:PartW], oldest_q.start[2*PartW-1:PartW], 1'(borrow)
       );
       assign high_form[borrow] = part_difference(
-          link_time_q[link][TimeW-1:2*PartW], oldest_q.start[TimeW-1:2*PartW], 1'(borrow)
+          source_time[TimeW-1:2*PartW], oldest_q.start[TimeW-1:2*PartW], 1'(borrow)
       );
     end
 
-    // Test the high parts without their carries where the result allows it
-    assign high_any_form[0] = link_time_q[link][TimeW-1:2*PartW] != oldest_q.start[TimeW-1:2*PartW];
-    assign high_any_form[1] = high_form[1][PartW-1:0] != '0;
-    assign high_all_form[0] = high_form[0][PartW-1:0] == '1;
-    assign high_all_form[1] = link_time_q[link][TimeW-1:2*PartW] == oldest_q.start[TimeW-1:2*PartW];
+    // Test the high parts without their carries. A difference is the time plus the inverted
+    // base, plus one where no borrow comes in.
+    assign high_any_form[0] = source_time[TimeW-1:2*PartW] != oldest_q.start[TimeW-1:2*PartW];
+    assign high_any_form[1] = !sum_equals(
+        source_time[TimeW-1:2*PartW], ~oldest_q.start[TimeW-1:2*PartW], 1'b0, '0
+    );
+    assign high_all_form[0] = sum_equals(
+        source_time[TimeW-1:2*PartW], ~oldest_q.start[TimeW-1:2*PartW], 1'b1, '1
+    );
+    assign high_all_form[1] = source_time[TimeW-1:2*PartW] == oldest_q.start[TimeW-1:2*PartW];
 
     // Form every flag for each middle form and each high form
     for (genvar middle = 0; middle < 2; middle++) begin : g_middle
+      logic [3:0] middle_is;
       logic middle_any;
       logic middle_upper_any;
       logic middle_upper_all;
 
-      assign middle_any = middle_form[middle][PartW-1:0] != '0;
-      assign middle_upper_any = middle_form[middle][PartW-1:NearW-PartW-1] != '0;
-      assign middle_upper_all = middle_form[middle][PartW-1:NearW-PartW-1] == '1;
+      // Test the middle form for 0, 1, -2 and -1 without its carries
+      for (genvar value = 0; value < 4; value++) begin : g_value
+        assign middle_is[value] = sum_equals(
+            source_time[2*PartW-1:PartW],
+            ~oldest_q.start[2*PartW-1:PartW],
+            1'(middle == 0),
+            PartW'(value < 2 ? value : value - 4)
+        );
+      end
+
+      assign middle_any = !middle_is[0];
+      assign middle_upper_any = !middle_is[0] && !middle_is[1];
+      assign middle_upper_all = middle_is[2] || middle_is[3];
 
       for (genvar high = 0; high < 2; high++) begin : g_high
         assign behind_form[middle][high] = high_form[high][PartW];
@@ -364,8 +512,29 @@ module bw_watermark
     assign middle_low = low_difference[PartW] ? middle_form[1][NearW-PartW-1:0] :
         middle_form[0][NearW-PartW-1:0];
 
-    // Register the close flags for both low borrows and leave that pick to the next stage,
-    // because the low borrow ends a 16-bit ripple chain
+    assign source_forms[source] = {
+      behind_pick,
+      beyond_pick,
+      low_difference[PartW],
+      middle_form[1][PartW],
+      middle_form[0][PartW],
+      far_ahead_form,
+      far_behind_form,
+      middle_low,
+      low_difference[PartW-1:0]
+    };
+  end
+
+  // Take the forms of a lane that updates the link in place of the held time's, and register
+  // them. The close flags are kept for both low borrows and that pick is left to the next stage,
+  // because the low borrow ends a 16-bit ripple chain.
+  for (genvar link = 0; link < NumLinks; link++) begin : g_forms
+    logic middle_borrow;
+
+    assign link_forms[link] = !link_load[link] ? source_forms[link] :
+        lane_hit_q[0][link] ? source_forms[NumLinks+link/GroupSize] :
+        source_forms[NumLinks+Groups+link/GroupSize];
+
     always_ff @(posedge clk or negedge local_rst_n) begin
       if (!local_rst_n) begin
         seen_s1[link]        <= 1'b0;
@@ -373,10 +542,10 @@ module bw_watermark
         beyond_pick_s1[link] <= '0;
         offset_s1[link]      <= '0;
       end else begin
-        seen_s1[link]        <= link_seen_q[link] && !st_wm_run_start;
-        before_pick_s1[link] <= behind_pick;
-        beyond_pick_s1[link] <= beyond_pick;
-        offset_s1[link]      <= low_difference[OffsetW-1:0];
+        seen_s1[link]        <= link_seen[link] && !st_wm_run_start;
+        before_pick_s1[link] <= link_forms[link].before_pick;
+        beyond_pick_s1[link] <= link_forms[link].beyond_pick;
+        offset_s1[link]      <= link_forms[link].near_offset[OffsetW-1:0];
       end
     end
 
@@ -393,11 +562,11 @@ module bw_watermark
         far_behind_form_s1[link] <= '0;
         near_offset_s1[link]     <= '0;
       end else if (oldest_valid_q) begin
-        low_borrow_s1[link]      <= low_difference[PartW];
-        middle_borrow_s1[link]   <= {middle_form[1][PartW], middle_form[0][PartW]};
-        far_ahead_form_s1[link]  <= far_ahead_form;
-        far_behind_form_s1[link] <= far_behind_form;
-        near_offset_s1[link]     <= {middle_low, low_difference[PartW-1:0]};
+        low_borrow_s1[link]      <= link_forms[link].low_borrow;
+        middle_borrow_s1[link]   <= link_forms[link].middle_borrow;
+        far_ahead_form_s1[link]  <= link_forms[link].far_ahead_form;
+        far_behind_form_s1[link] <= link_forms[link].far_behind_form;
+        near_offset_s1[link]     <= link_forms[link].near_offset;
       end
     end
 
@@ -567,7 +736,8 @@ module bw_watermark
     assign end_high_carry = end_wide[LeftW-1:LeftHalfW] + ~offset_wide[LeftW-1:LeftHalfW] + 1'b1;
 
     // Reduce the newest end, the older slices and the offset to two terms first, then add them
-    // in the same two halves
+    // in the same two halves. Both upper halves are registered and the low carry picks one in the
+    // next stage, because synthesis rebuilds a pick in the same stage as one ripple.
     assign newest_wide = LeftW'(fc_newest_s1);
     assign depth_wide = LeftW'(fc_depth_ticks_s1);
     assign depth_sum = newest_wide ^ depth_wide ^ ~offset_wide;
@@ -584,16 +754,20 @@ module bw_watermark
     always_ff @(posedge clk or negedge local_rst_n) begin
       if (!local_rst_n) begin
         end_left_s2[link]   <= '0;
-        depth_left_s2[link] <= '0;
+        depth_low_s2[link]  <= '0;
+        depth_high_s2[link] <= '0;
       end else begin
         end_left_s2[link] <= {
           end_low[LeftHalfW] ? end_high_carry : end_high_plain, end_low[LeftHalfW-1:0]
         };
-        depth_left_s2[link] <= {
-          depth_low[LeftHalfW] ? depth_high_carry : depth_high_plain, depth_low[LeftHalfW-1:0]
-        };
+        depth_low_s2[link]  <= depth_low;
+        depth_high_s2[link] <= {depth_high_carry, depth_high_plain};
       end
     end
+
+    assign depth_left[link] = {
+      depth_high_s2[link][depth_low_s2[link][LeftHalfW]], depth_low_s2[link][LeftHalfW-1:0]
+    };
   end
 
   // Form each link's cycles to the end, cycles of silence left and cycles to the depth close. A
@@ -678,12 +852,12 @@ module bw_watermark
         end
         silence_left_s3[link] <= ForecastW'(SilenceLimit) - ForecastW'(silence_q[link]);
 
-        if (fc_ahead_s2[link] || (depth_left_s2[link] <= 0)) begin
+        if (fc_ahead_s2[link] || (depth_left[link] <= 0)) begin
           depth_cycles_s3[link] <= '0;
         end else if (fc_behind_s2[link]) begin
           depth_cycles_s3[link] <= ForecastMax;
         end else begin
-          depth_cycles_s3[link] <= cycles_of(depth_left_s2[link]);
+          depth_cycles_s3[link] <= cycles_of(depth_left[link]);
         end
       end
     end

@@ -378,8 +378,8 @@ module bw_closure_formal
       if (age_q[link] != u_watermark.age_q[link]) tracker_consistent = 1'b0;
       if (silence_q[link] != u_watermark.silence_q[link]) tracker_consistent = 1'b0;
       if (pending_clear_q[link] != u_watermark.pending_clear_q[link]) tracker_consistent = 1'b0;
-      if (seen_q[link] != u_watermark.link_seen_q[link]) tracker_consistent = 1'b0;
-      if (seen_q[link] && latest_q[link] != u_watermark.link_time_q[link]) begin
+      if (seen_q[link] != u_watermark.link_seen[link]) tracker_consistent = 1'b0;
+      if (seen_q[link] && latest_q[link] != u_watermark.link_time[link]) begin
         tracker_consistent = 1'b0;
       end
       if (link_t'(link) != silent_link && u_watermark.dead_q[link]) tracker_consistent = 1'b0;

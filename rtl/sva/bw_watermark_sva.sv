@@ -30,8 +30,9 @@ module bw_watermark_sva
     input logic oldest_valid_q,
     input wm_slice_t oldest_q,
     input logic oldest_closed,
-    input tick_time_t [NumLinks-1:0] link_time_q,
-    input logic [NumLinks-1:0] link_seen_q,
+    input link_mask_t [1:0] lane_hit_q,
+    input tick_time_t [NumLinks-1:0] link_time,
+    input logic [NumLinks-1:0] link_seen,
     input logic cand_valid_q,
     input wm_candidate_t cand_q
 );
@@ -115,10 +116,10 @@ module bw_watermark_sva
 
     // The time of a link never moves backwards within a run
     a_time_forward :
-    assert property (@(posedge clk) disable iff (!rst_n) link_seen_q[link] && $past(
-        link_seen_q[link]
-    ) |-> link_time_q[link] >= $past(
-        link_time_q[link]
+    assert property (@(posedge clk) disable iff (!rst_n) link_seen[link] && $past(
+        link_seen[link]
+    ) |-> link_time[link] >= $past(
+        link_time[link]
     ))
     else bw_sva_pkg::fail($sformatf("%m"));
   end
@@ -208,6 +209,23 @@ module bw_watermark_sva
     end
   end
 
+  // Each registered lane names at most one link
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+    a_lane_one_link :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lane_hit_q[lane]))
+    else bw_sva_pkg::fail($sformatf("%m"));
+  end
+
+  // The held time and the registered lanes give the latest time in the cycle after the router
+  // sends it
+  for (genvar link = 0; link < NumLinks; link++) begin : g_latest
+    a_latest_time :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     link_seen[link] == latest_seen_q[link] &&
+                     (!latest_seen_q[link] || link_time[link] == latest_q[link]))
+    else bw_sva_pkg::fail($sformatf("%m"));
+  end
+
   // Every link of the oldest slice has passed its end or timed out, and one is still live
   always_comb begin
     for (int link = 0; link < NumLinks; link++) begin
@@ -288,8 +306,9 @@ bind bw_watermark bw_watermark_sva u_bw_watermark_sva (
     .oldest_valid_q(oldest_valid_q),
     .oldest_q(oldest_q),
     .oldest_closed(oldest_closed),
-    .link_time_q(link_time_q),
-    .link_seen_q(link_seen_q),
+    .lane_hit_q(lane_hit_q),
+    .link_time(link_time),
+    .link_seen(link_seen),
     .cand_valid_q(cand_valid_q),
     .cand_q(cand_q)
 );

@@ -117,7 +117,7 @@ PROOFS = {
         "top": "bw_watermark",
         "files": ["rtl/bw_pkg.sv", "rtl/bw_reset_stage.sv"],
         "harness": "watermark_forecast_load.sv",
-        "unequal": [r"gold\.(fc_end_s1|fc_newest_s1|end_left_s2|depth_left_s2|end_cycles_s3|"
+        "unequal": [r"gold\.(fc_end_s1|fc_newest_s1|end_left_s2|depth_low_s2|depth_high_s2|end_cycles_s3|"
                     r"depth_cycles_s3|fc_waiting_s3|end_term_s4|lead_term_s4|end_group_s5|"
                     r"lead_group_s5|end_max_s6|lead_min_s6|forecast_s7)\b"],
         "depth": 2,

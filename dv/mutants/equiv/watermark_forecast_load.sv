@@ -67,7 +67,7 @@ module equiv_miter
     always_comb begin
       if (started_q && rst_n) begin
         assert (!gold.fc_valid_s2 || (gold.end_left_s2[link] == gate.end_left_s2[link] &&
-                                      gold.depth_left_s2[link] == gate.depth_left_s2[link]));
+                                      gold.depth_left[link] == gate.depth_left[link]));
         assert (!gold.fc_valid_s3 || (gold.end_cycles_s3[link] == gate.end_cycles_s3[link] &&
                                       gold.depth_cycles_s3[link] == gate.depth_cycles_s3[link]));
         assert (!gold.fc_valid_s4 || (gold.end_term_s4[link] == gate.end_term_s4[link] &&

@@ -69,8 +69,10 @@ module equiv_miter
                                  gold.all_ready_s3 == gate.all_ready_s3 &&
                                  gold.any_live_s3 == gate.any_live_s3));
       assert (gold.close_valid_s4 == gate.close_valid_s4);
-      assert (gold.link_seen_q == gate.link_seen_q);
-      assert (gold.link_time_q == gate.link_time_q);
+      assert (gold.held_seen_q == gate.held_seen_q);
+      assert (gold.held_time_q == gate.held_time_q);
+      assert (gold.lane_hit_q == gate.lane_hit_q);
+      assert (gold.lane_time_q == gate.lane_time_q);
       assert (gold.seen_s1 == gate.seen_s1);
       assert (gold.passed_s2 == gate.passed_s2);
       assert (gold.dead_q == gate.dead_q);
@@ -116,7 +118,7 @@ module equiv_miter
         assert (!gold.valid_s1 || (gold.before_pick_s1[link] == gate.before_pick_s1[link] &&
                                    gold.beyond_pick_s1[link] == gate.beyond_pick_s1[link]));
         assert (gold.end_left_s2[link] == gate.end_left_s2[link]);
-        assert (gold.depth_left_s2[link] == gate.depth_left_s2[link]);
+        assert (gold.depth_left[link] == gate.depth_left[link]);
       end
     end
   end
