@@ -453,7 +453,9 @@ module bw_watermark
     end
 
     // Subtract the base in three parts, the upper two for either borrow
-    assign low_difference = {1'b0, source_time[PartW-1:0]} - {1'b0, oldest_q.start[PartW-1:0]};
+    assign low_difference = part_difference(
+        source_time[PartW-1:0], oldest_q.start[PartW-1:0], 1'b0
+    );
     for (genvar borrow = 0; borrow < 2; borrow++) begin : g_borrow
       assign middle_form[borrow] = part_difference(
           source_time[2*PartW-1:PartW], oldest_q.start[2*PartW-1:PartW], 1'(borrow)
