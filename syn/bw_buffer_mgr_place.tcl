@@ -113,14 +113,6 @@ proc pin_centre {pattern} {
   return [list $x [expr {$y < $core_middle ? $y + 5.0 : $y - 5.0}]]
 }
 
-# Place the ready queue head flops next to page assembly's pins, because the
-# take from page assembly selects their next state in the same cycle
-lassign [pin_centre {^(bm_pa_page\w*|pa_bm_page_take)(\[\d+\])?$}] x y
-foreach inst $head_flops {
-  move_cell $inst $x $y
-}
-puts [format "bw_buffer_mgr_place: %d ready queue head flops at %.1f, %.1f um" [llength $head_flops] $x $y]
-
 # Follow a cell's output through buffers and inverters that drive nothing else
 proc output_chain {inst} {
   set chain {}
@@ -152,6 +144,23 @@ proc output_chain {inst} {
   }
   return $chain
 }
+
+# Place the ready queue head flops next to page assembly's pins, because the
+# take from page assembly selects their next state in the same cycle. Their
+# output inverters and port buffers go with them. Left where global placement
+# put them, beside the flops' first place in the band, they stretched each
+# output into a 250 um loop up the band and back to its pin.
+lassign [pin_centre {^(bm_pa_page\w*|pa_bm_page_take)(\[\d+\])?$}] x y
+set chain_cells 0
+foreach inst $head_flops {
+  move_cell $inst $x $y
+  foreach cell [output_chain $inst] {
+    move_cell $cell $x $y
+    incr chain_cells
+  }
+}
+puts [format "bw_buffer_mgr_place: %d ready queue head flops and %d cells behind them at %.1f, %.1f um" \
+    [llength $head_flops] $chain_cells $x $y]
 
 # Place the ECC event flops next to the monitor's ECC pins, with the inverters
 # and port buffers between them and the pins. Nothing else reads these flops,
