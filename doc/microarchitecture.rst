@@ -587,6 +587,8 @@ tail write has reached the bank. Each bank arbitrates round-robin between
 page writes, lane reads, chases and release writes. The granted access is
 registered in front of the data macros. The descriptor macro takes the access
 in the grant cycle instead, because a single macro needs no fan-out stage.
+The write data register of a bank loads whenever the write path asks for
+that bank, because the grant arrives too late to enable every data flop.
 Both macro words are registered as they leave the RAM, and the SECDED decode
 of page data and descriptor has a stage of its own after that register, so
 no path runs from a macro output through a decoder. Each RAM still sees the
@@ -681,7 +683,8 @@ to its pins on either side of the macro field. Each request port has a
 two-entry input register (``bw_buffer_mgr_input``) whose ready is a flop of
 its own. Two entries let a port transfer one request in every cycle while
 its ready still comes from a flop. The write path encodes SECDED behind its
-input register.
+input register. Both entries are encoded and the read pointer selects the
+codewords, so the pointer's fan-out does not precede the encoders.
 
 .. list-table:: Registered ports
    :header-rows: 1

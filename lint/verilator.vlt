@@ -26,6 +26,9 @@ lint_off -rule UNUSEDSIGNAL -file "*bw_tsb_top.sv" -match "*'cfg_trig_latency'*"
 // Room in the ECC event queues is reserved before each read, so their ready is only read by the checker
 lint_off -rule UNUSEDSIGNAL -file "*bw_buffer_mgr.sv" -match "*'ecc_in_ready'*"
 
+// The write path encodes page data from both input entries before their select, so the selected word's data is not read
+lint_off -rule UNUSEDSIGNAL -file "*bw_buffer_mgr.sv" -match "*'wr_in'*"
+
 // Admission control reads only the policy, thresholds and slice length of the set it is shown
 lint_off -rule UNUSEDSIGNAL -file "*bw_admission.sv" -match "*'st_adm_set'*"
 // The router's window count, head valid bits and classify stage valid bits are read only by its checker

@@ -113,6 +113,11 @@ module bw_buffer_mgr
   // Write path
   logic wr_in_valid;
   wr_req_t wr_in;
+  wr_req_t [1:0] wr_in_entries;
+  logic wr_in_index;
+  logic [1:0][RowDataW-1:0] wr_in_encoded;
+  logic [1:0][DescCodewordW-1:0] wr_in_desc_encoded;
+  logic [1:0][ChainAddrW-1:0] wr_in_chain_addr;
   logic wr_in_take;
   wr_entry_t wr_entry_in;
   wr_head_t wr_head_q;
@@ -226,27 +231,39 @@ module bw_buffer_mgr
       .in_data    (pa_bm_wr),
       .in_ready   (bm_pa_wr_ready),
       .out_valid  (wr_in_valid),
-      .out_data   (wr_in),
-      .out_ready  (wr_in_take)
+      .out_data   (),
+      .out_ready  (wr_in_take),
+      .out_entries(wr_in_entries),
+      .out_index  (wr_in_index)
   );
 
-  // Encode page writes behind the entry register
-  for (genvar codeword = 0; codeword < CodewordsPerPage; codeword++) begin : g_data_enc
-    bw_secded64_enc u_enc (
-        .data_in     (wr_in.data[codeword*64+:64]),
-        .codeword_out(wr_entry_in.data[codeword*DataCodewordW+:DataCodewordW])
+  assign wr_in = wr_in_entries[wr_in_index];
+
+  // Encode both entries and form their chain addresses, then select. The read pointer drives
+  // every bit of the select, and its buffer tree then runs beside the encoders instead of ahead
+  // of them.
+  for (genvar entry = 0; entry < 2; entry++) begin : g_entry_enc
+    for (genvar codeword = 0; codeword < CodewordsPerPage; codeword++) begin : g_codeword
+      bw_secded64_enc u_enc (
+          .data_in     (wr_in_entries[entry].data[codeword*64+:64]),
+          .codeword_out(wr_in_encoded[entry][codeword*DataCodewordW+:DataCodewordW])
+      );
+    end
+
+    bw_secded32_enc u_desc_enc (
+        .data_in     (wr_in_entries[entry].desc),
+        .codeword_out(wr_in_desc_encoded[entry])
     );
+
+    assign wr_in_chain_addr[entry] = ChainAddrW'({wr_in_entries[entry].slot, 4'b0}) +
+        ChainAddrW'({wr_in_entries[entry].slot, 3'b0}) + ChainAddrW'(wr_in_entries[entry].link);
   end
 
-  bw_secded32_enc u_desc_enc (
-      .data_in     (wr_in.desc),
-      .codeword_out(wr_entry_in.desc)
-  );
-
+  assign wr_entry_in.data = wr_in_encoded[wr_in_index];
+  assign wr_entry_in.desc = wr_in_desc_encoded[wr_in_index];
   assign wr_entry_in.kind = wr_in.kind;
   assign wr_entry_in.page = wr_in.page;
-  assign wr_entry_in.chain_addr = ChainAddrW'({wr_in.slot, 4'b0}) +
-      ChainAddrW'({wr_in.slot, 3'b0}) + ChainAddrW'(wr_in.link);
+  assign wr_entry_in.chain_addr = wr_in_chain_addr[wr_in_index];
   assign wr_entry_in.chain = wr_in.chain;
   assign wr_entry_in.slot = wr_in.slot;
   assign wr_entry_in.link = wr_in.link;
@@ -364,7 +381,9 @@ module bw_buffer_mgr
         .in_ready   (bm_fmt_req_ready[lane]),
         .out_valid  (lane_in_valid[lane]),
         .out_data   (lane_in[lane]),
-        .out_ready  (lane_page_grant[lane] || lane_chain_grant[lane])
+        .out_ready  (lane_page_grant[lane] || lane_chain_grant[lane]),
+        .out_entries(),
+        .out_index  ()
     );
 
     assign lane_page_req[lane] = lane_in_valid[lane] && lane_in[lane].kind == RD_PAGE;
@@ -456,6 +475,7 @@ module bw_buffer_mgr
         .rst_n                     (bank_rst_n[bank]),
         .access_en_s1              (access_en_s1),
         .access_data_we_s1         (bank_grant[bank][BankClientWrite]),
+        .access_data_load_s1       (bank_req[bank][BankClientWrite]),
         .access_desc_we_s1         (access_desc_we_s1),
         .access_row_s1             (access_row_s1),
         .access_data_s1            (wr_head_data),
@@ -674,7 +694,9 @@ module bw_buffer_mgr
       .in_ready   (bm_st_rel_ready),
       .out_valid  (rel_in_valid),
       .out_data   (rel_in),
-      .out_ready  (rel_in_take)
+      .out_ready  (rel_in_take),
+      .out_entries(),
+      .out_index  ()
   );
 
   // Release engine

@@ -14,6 +14,7 @@ module bw_buffer_mgr_bank
     // Access, one per cycle
     input logic access_en_s1,
     input logic access_data_we_s1,
+    input logic access_data_load_s1,
     input logic access_desc_we_s1,
     input logic [RowW-1:0] access_row_s1,
     input logic [RowDataW-1:0] access_data_s1,
@@ -71,6 +72,7 @@ module bw_buffer_mgr_bank
   logic [CodewordsPerPage-1:0] data_double_s4;
   logic desc_single_s4;
   logic desc_double_s4;
+  logic [CodewordsPerPage-1:0] data_single_s5;
 
   // Register the access in front of the data macros. The arbiter and row mux leave no time for
   // the fan-out to 16 macros in the grant cycle.
@@ -86,11 +88,14 @@ module bw_buffer_mgr_bank
     end
   end
 
+  // Load the write data while the write path asks for this bank, granted or not. The late grant
+  // as the enable of every data flop was the bank's longest path, and the data does not change
+  // while the request waits.
   always_ff @(posedge clk) begin
     if (access_en_s1) begin
       access_row_s2 <= access_row_s1;
     end
-    if (access_data_we_s1) begin
+    if (access_data_load_s1) begin
       access_data_s2 <= access_data_s1;
     end
     if (tag_valid_s1) begin
@@ -185,7 +190,8 @@ module bw_buffer_mgr_bank
       .syndrome    ()
   );
 
-  // Register the decoded read
+  // Register the decoded read. The corrected flags are registered per codeword and joined after
+  // the flop, because the join behind the decoders was the bank's longest path.
   always_ff @(posedge clk) begin
     if (tag_valid_s4) begin
       read_chase_s5 <= tag_chase_s4;
@@ -194,10 +200,12 @@ module bw_buffer_mgr_bank
       read_data_s5 <= fixed_data_s4;
       read_desc_s5 <= page_desc_t'(fixed_desc_s4);
       read_data_uncorrectable_s5 <= data_double_s4;
-      read_data_corrected_s5 <= |data_single_s4;
+      data_single_s5 <= data_single_s4;
       read_desc_uncorrectable_s5 <= desc_double_s4;
       read_desc_corrected_s5 <= desc_single_s4;
     end
   end
+
+  assign read_data_corrected_s5 = |data_single_s5;
 
 endmodule

@@ -1,7 +1,8 @@
 // Buffer input register
 
 module bw_buffer_mgr_input #(
-    parameter int unsigned WIDTH = 32
+    parameter  int unsigned WIDTH   = 32,
+    localparam int unsigned Entries = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,10 +16,12 @@ module bw_buffer_mgr_input #(
     // Unit side
     output logic out_valid,
     output logic [WIDTH-1:0] out_data,
-    input logic out_ready
-);
+    input logic out_ready,
 
-  localparam int unsigned Entries = 2;
+    // Both entries and the read pointer, for a unit that selects after its own logic
+    output logic [Entries-1:0][WIDTH-1:0] out_entries,
+    output logic out_index
+);
 
   logic [WIDTH-1:0] entry_q[Entries];
   logic write_index_q;
@@ -69,5 +72,11 @@ module bw_buffer_mgr_input #(
   assign in_ready  = ready_q;
   assign out_valid = count_q != '0;
   assign out_data  = entry_q[read_index_q];
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_out_entries
+    assign out_entries[entry] = entry_q[entry];
+  end
+
+  assign out_index = read_index_q;
 
 endmodule

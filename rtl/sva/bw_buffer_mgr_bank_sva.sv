@@ -13,6 +13,7 @@ module bw_buffer_mgr_bank_sva
 
     input logic access_en_s1,
     input logic access_data_we_s1,
+    input logic access_data_load_s1,
     input logic access_desc_we_s1,
     input logic [RowW-1:0] access_row_s1,
     input logic [RowDataW-1:0] access_data_s1,
@@ -67,6 +68,12 @@ module bw_buffer_mgr_bank_sva
     end
   end
 
+  // The write data register loads in every cycle that writes the macros
+  a_data_loaded_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   access_en_s1 && access_data_we_s1 |-> access_data_load_s1)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
   assign data_known_s1 = tag_valid_s1 && data_known_q[access_row_s1];
   assign desc_known_s1 = tag_valid_s1 && desc_known_q[access_row_s1];
   assign data_expected_s1 = data_written_q[access_row_s1];
@@ -117,6 +124,7 @@ bind bw_buffer_mgr_bank bw_buffer_mgr_bank_sva u_bw_buffer_mgr_bank_sva (
     .rst_n                     (rst_n),
     .access_en_s1              (access_en_s1),
     .access_data_we_s1         (access_data_we_s1),
+    .access_data_load_s1       (access_data_load_s1),
     .access_desc_we_s1         (access_desc_we_s1),
     .access_row_s1             (access_row_s1),
     .access_data_s1            (access_data_s1),

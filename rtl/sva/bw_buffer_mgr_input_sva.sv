@@ -12,6 +12,8 @@ module bw_buffer_mgr_input_sva #(
     input logic out_valid,
     input logic [WIDTH-1:0] out_data,
     input logic out_ready,
+    input logic [1:0][WIDTH-1:0] out_entries,
+    input logic out_index,
 
     input logic [1:0] count_q,
     input logic ready_q
@@ -62,6 +64,11 @@ module bw_buffer_mgr_input_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) !order_wrong)
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  // The entry under the read pointer is the word offered
+  a_entry_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_entries[out_index] == out_data)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
   a_count_matches :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(count_q) == expected_q.size())
   else bw_sva_pkg::fail($sformatf("%m"));
@@ -71,14 +78,16 @@ endmodule
 bind bw_buffer_mgr_input bw_buffer_mgr_input_sva #(
     .WIDTH(WIDTH)
 ) u_bw_buffer_mgr_input_sva (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (in_valid),
-    .in_data  (in_data),
-    .in_ready (in_ready),
-    .out_valid(out_valid),
-    .out_data (out_data),
-    .out_ready(out_ready),
-    .count_q  (count_q),
-    .ready_q  (ready_q)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid   (in_valid),
+    .in_data    (in_data),
+    .in_ready   (in_ready),
+    .out_valid  (out_valid),
+    .out_data   (out_data),
+    .out_ready  (out_ready),
+    .out_entries(out_entries),
+    .out_index  (out_index),
+    .count_q    (count_q),
+    .ready_q    (ready_q)
 );
