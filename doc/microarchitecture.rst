@@ -626,7 +626,7 @@ queue in a register, so the released chain's fields start from a flop. The
 pops and the pages of an abandoned list are counted when the chase results
 are registered, which is exact because a list under chase keeps its page
 count until its result is used. The late error flags of the results only
-pick one of the page sums of every set of lists, which are added a cycle
+select among the lists' counts and the sums of pairs of counts added a cycle
 before. At most two never-used pages are pushed in a cycle, which the
 checker asserts.
 

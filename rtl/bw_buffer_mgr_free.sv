@@ -55,7 +55,7 @@ module bw_buffer_mgr_free
   localparam int unsigned CountLowW = 4;
   localparam int unsigned CountHighW = PageCountW - CountLowW;
   localparam int unsigned Ranks = (PushSources < QueueDepth) ? PushSources : QueueDepth;
-  localparam int unsigned ListSets = 1 << NumLists;
+  localparam int unsigned ListPairs = NumLists / 2;
 
   typedef enum logic [1:0] {
     LIST_IDLE,
@@ -145,8 +145,8 @@ module bw_buffer_mgr_free
   page_t [PushSources-1:0] rank_listed_page;
   page_t [QueueDepth-1:0] rank_page;
 
-  page_count_t [ListSets-1:0] set_pages_q;
-  logic [NumLists-1:0] rsp_abandon;
+  page_count_t [ListPairs-1:0] pair_pages_q;
+  page_count_t [ListPairs-1:0] pair_abandon_pages;
   page_count_t rsp_abandon_pages;
   page_count_t abandon_pages_q;
   page_count_t poison_pages;
@@ -557,24 +557,21 @@ module bw_buffer_mgr_free
     end
   end
 
-  // Add the page counts of every set of lists a cycle ahead. Lists under chase keep their counts
-  // until their results are used, so the sum still holds for the lists whose results are bad.
+  if (NumLists % 2 != 0) begin : g_odd_lists
+    $error("bw_buffer_mgr_free: NumLists must be even");
+  end
+
+  // Add the page counts of each pair of lists a cycle ahead. Lists under chase keep their counts
+  // until their results are used, so the sum still holds when both results are bad.
   always_ff @(posedge clk) begin
-    for (int set = 0; set < ListSets; set++) begin
-      page_count_t pages;
-      pages = '0;
-      for (int list = 0; list < NumLists; list++) begin
-        if (set[list]) begin
-          pages = pages + list_count_q[list];
-        end
-      end
-      set_pages_q[set] <= pages;
+    for (int pair = 0; pair < ListPairs; pair++) begin
+      pair_pages_q[pair] <= list_count_q[2*pair] + list_count_q[2*pair+1];
     end
   end
 
   // Count the pops and abandoned pages of each chase result as it is registered, so the free
-  // count starts from flops. The late error flags only pick one of the set sums, and the lists
-  // together never hold more than every page.
+  // count starts from flops. The late error flags only select among counts and pair sums, and
+  // the lists together never hold more than every page.
   always_comb begin
     rsp_pops = '0;
     for (int list = 0; list < NumLists; list++) begin
@@ -584,8 +581,24 @@ module bw_buffer_mgr_free
     end
   end
 
-  assign rsp_abandon = chase_rsp_valid & chase_rsp_bad;
-  assign rsp_abandon_pages = set_pages_q[rsp_abandon];
+  always_comb begin
+    rsp_abandon_pages = '0;
+    for (int pair = 0; pair < ListPairs; pair++) begin
+      logic low_bad;
+      logic high_bad;
+      low_bad  = chase_rsp_valid[2*pair] && chase_rsp_bad[2*pair];
+      high_bad = chase_rsp_valid[2*pair+1] && chase_rsp_bad[2*pair+1];
+      unique case ({
+        high_bad, low_bad
+      })
+        2'b11:   pair_abandon_pages[pair] = pair_pages_q[pair];
+        2'b10:   pair_abandon_pages[pair] = list_count_q[2*pair+1];
+        2'b01:   pair_abandon_pages[pair] = list_count_q[2*pair];
+        default: pair_abandon_pages[pair] = '0;
+      endcase
+      rsp_abandon_pages = rsp_abandon_pages + pair_abandon_pages[pair];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

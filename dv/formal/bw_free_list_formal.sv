@@ -536,18 +536,11 @@ module bw_free_list_formal
           32'(u_free.abandon_pages_q) == 32'(abandoned) &&
           u_free.fresh_push != 2'd3 &&
           u_free.chase_reserve_q == (chase_possible && !u_free.restart_pending_q);
-      for (int set = 0; set < (1 << Lists); set++) begin
-        logic chased;
-        logic [31:0] pages;
-        chased = 1'b1;
-        pages  = '0;
-        for (int list = 0; list < Lists; list++) begin
-          if (set[list]) begin
-            chased = chased && u_free.list_state_q[list] inside {ListChaseRequest, ListChaseWait};
-            pages  = pages + 32'(u_free.list_count_q[list]);
-          end
-        end
-        if (chased && 32'(u_free.set_pages_q[set]) != pages) begin
+      for (int pair = 0; pair < Lists / 2; pair++) begin
+        if (u_free.list_state_q[2*pair] inside {ListChaseRequest, ListChaseWait} &&
+            u_free.list_state_q[2*pair+1] inside {ListChaseRequest, ListChaseWait} &&
+            32'(u_free.pair_pages_q[pair]) !=
+            32'(u_free.list_count_q[2*pair]) + 32'(u_free.list_count_q[2*pair+1])) begin
           counts_ahead_consistent = 1'b0;
         end
       end
