@@ -146,6 +146,9 @@ module bw_buffer_mgr
   // Lane requests
   logic [NumUplinks-1:0] lane_in_valid;
   rd_req_t [NumUplinks-1:0] lane_in;
+  rd_req_t [NumUplinks-1:0][1:0] lane_entries;
+  logic [NumUplinks-1:0] lane_index;
+  logic [NumUplinks-1:0][1:0][ChainAddrW-1:0] lane_entry_chain_addr;
   logic [NumUplinks-1:0] lane_page_req;
   logic [NumUplinks-1:0] lane_chain_req;
   logic [NumUplinks-1:0][ChainAddrW-1:0] lane_chain_addr;
@@ -382,14 +385,23 @@ module bw_buffer_mgr
         .out_valid  (lane_in_valid[lane]),
         .out_data   (lane_in[lane]),
         .out_ready  (lane_page_grant[lane] || lane_chain_grant[lane]),
-        .out_entries(),
-        .out_index  ()
+        .out_entries(lane_entries[lane]),
+        .out_index  (lane_index[lane])
     );
 
-    assign lane_page_req[lane] = lane_in_valid[lane] && lane_in[lane].kind == RD_PAGE;
+    assign lane_page_req[lane]  = lane_in_valid[lane] && lane_in[lane].kind == RD_PAGE;
     assign lane_chain_req[lane] = lane_in_valid[lane] && lane_in[lane].kind == RD_CHAIN;
-    assign lane_chain_addr[lane] = ChainAddrW'({lane_in[lane].slot, 4'b0}) +
-        ChainAddrW'({lane_in[lane].slot, 3'b0}) + ChainAddrW'(lane_in[lane].link);
+
+    // Form the chain address of both entries and select it, so the add does not wait for the
+    // read pointer's fan-out
+    for (genvar entry = 0; entry < 2; entry++) begin : g_entry_addr
+      assign lane_entry_chain_addr[lane][entry] =
+          ChainAddrW'({lane_entries[lane][entry].slot, 4'b0}) +
+          ChainAddrW'({lane_entries[lane][entry].slot, 3'b0}) +
+          ChainAddrW'(lane_entries[lane][entry].link);
+    end
+
+    assign lane_chain_addr[lane] = lane_entry_chain_addr[lane][lane_index[lane]];
   end
 
   // Arbitrate and access each bank
