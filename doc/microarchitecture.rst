@@ -1019,12 +1019,9 @@ run state changes, so the configuration unit still refuses a second START
 in that cycle.
 
 The start, oldest slice, drain, open flag and close slot ports leave from
-flops that drive only the port. ``st_wm_run_start`` is a copy of the registered START, and
-``st_trig_start`` carries four more copies, one for each group of the
-trigger matcher's registers (the horizon, the trigger queue and floor, the
-match engine, and the event), so that the START reaches each group from a
-flop of its own. ``st_wm_oldest`` is loaded every cycle with the fields of
-the slot that is oldest after the edge, and a slice that opens into that
+flops that drive only the port. ``st_wm_run_start`` and ``st_trig_start``
+are copies of the registered START. ``st_wm_oldest`` is loaded every cycle
+with the fields of the slot that is oldest after the edge, and a slice that opens into that
 slot in the same cycle is taken from the open, because the slot itself is
 written only at the edge. The window registers whether a slice is open but
 not yet closed, formed from the open and close of the cycle instead of a

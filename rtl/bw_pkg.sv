@@ -30,13 +30,6 @@ package bw_pkg;
   localparam int unsigned PendingTriggers = 64;
   localparam int unsigned TriggerLatencyW = 16;
 
-  // Copies of the registered START to the trigger matcher, one for each group of its registers
-  localparam int unsigned TrigStartCopies = 4;
-  localparam int unsigned TrigStartHorizon = 0;
-  localparam int unsigned TrigStartQueue = 1;
-  localparam int unsigned TrigStartEngine = 2;
-  localparam int unsigned TrigStartEvent = 3;
-
   // Receiver limits
   localparam int unsigned PlausibleAheadTicks = 4096;
   localparam int unsigned PlausibleBehindTicks = 65536;

@@ -99,7 +99,7 @@ module bw_slice_table
     output slice_done_t st_fmt_done,
 
     // Trigger matcher
-    output logic [TrigStartCopies-1:0] st_trig_start,
+    output logic st_trig_start,
     output logic st_trig_running,
     output slice_id_t st_trig_keep_id,
     input slice_id_t trig_st_look_id,
@@ -155,7 +155,7 @@ module bw_slice_table
   run_start_t start_run_q;
   cfg_set_t start_set_q;
   (* keep *) logic start_wm_port_q;
-  (* keep *) logic [TrigStartCopies-1:0] start_trig_port_q;
+  (* keep *) logic start_trig_port_q;
   logic started_q;
   logic drained_q;
   tick_time_t run_start_time_q;
@@ -321,11 +321,11 @@ module bw_slice_table
     if (!local_rst_n) begin
       start_fire <= 1'b0;
       start_wm_port_q <= 1'b0;
-      start_trig_port_q <= '0;
+      start_trig_port_q <= 1'b0;
     end else begin
       start_fire <= start_fire_d;
       start_wm_port_q <= start_fire_d;
-      start_trig_port_q <= {TrigStartCopies{start_fire_d}};
+      start_trig_port_q <= start_fire_d;
     end
   end
 

@@ -14,7 +14,7 @@ module bw_trigger_matcher
     input logic [TriggerLatencyW-1:0] cfg_trig_latency,
 
     // Run state
-    input logic [TrigStartCopies-1:0] st_trig_start,
+    input logic st_trig_start,
     input logic st_trig_running,
     input slice_id_t st_trig_keep_id,
 
@@ -188,7 +188,7 @@ module bw_trigger_matcher
     if (!local_rst_n) begin
       restart_q <= '0;
     end else begin
-      restart_q <= {restart_q[RestartCycles-2:0], st_trig_start[TrigStartHorizon]};
+      restart_q <= {restart_q[RestartCycles-2:0], st_trig_start};
     end
   end
 
@@ -224,12 +224,12 @@ module bw_trigger_matcher
       horizon_q <= '0;
       horizon_delayed_q <= '0;
     end else begin
-      if (st_trig_start[TrigStartHorizon]) begin
+      if (st_trig_start) begin
         horizon_q <= '0;
       end else if ((restart_q == '0) && (horizon_candidate_h2 > horizon_q)) begin
         horizon_q <= horizon_candidate_h2;
       end
-      horizon_delayed_q <= st_trig_start[TrigStartHorizon] ? '0 : horizon_q;
+      horizon_delayed_q <= st_trig_start ? '0 : horizon_q;
     end
   end
 
@@ -266,7 +266,7 @@ module bw_trigger_matcher
       queue_write_q <= '0;
       queue_read_q  <= '0;
       queue_count_q <= '0;
-    end else if (st_trig_start[TrigStartQueue]) begin
+    end else if (st_trig_start) begin
       queue_write_q <= '0;
       queue_read_q  <= '0;
       queue_count_q <= '0;
@@ -407,7 +407,7 @@ module bw_trigger_matcher
       look_id_q <= '0;
       find_back_q <= 1'b0;
       trigger_time_q <= '0;
-    end else if (st_trig_start[TrigStartEngine]) begin
+    end else if (st_trig_start) begin
       state_q <= MATCH_IDLE;
       find_back_q <= 1'b0;
     end else if (restart_q[0]) begin
@@ -588,7 +588,7 @@ module bw_trigger_matcher
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
       overflow_seen_q <= 1'b0;
-    end else if (st_trig_start[TrigStartEvent]) begin
+    end else if (st_trig_start) begin
       overflow_seen_q <= 1'b0;
     end else if (judge_overflow) begin
       overflow_seen_q <= 1'b1;
@@ -601,7 +601,7 @@ module bw_trigger_matcher
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
       event_id_q <= '0;
-    end else if (st_trig_start[TrigStartEvent]) begin
+    end else if (st_trig_start) begin
       event_id_q <= '0;
     end else if (ev_take) begin
       event_id_q <= event_id_q + 1'b1;
@@ -613,7 +613,7 @@ module bw_trigger_matcher
     if (!local_rst_n) begin
       ev_valid_q <= 1'b0;
       ev_q <= '0;
-    end else if (st_trig_start[TrigStartEvent]) begin
+    end else if (st_trig_start) begin
       ev_valid_q <= 1'b0;
     end else if ((state_q == MATCH_SEND) && !ev_valid_q) begin
       ev_valid_q <= 1'b1;
@@ -653,7 +653,7 @@ module bw_trigger_matcher
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
       floor_q <= '0;
-    end else if (st_trig_start[TrigStartQueue]) begin
+    end else if (st_trig_start) begin
       floor_q <= '0;
     end else if (floor_open) begin
       floor_q <= '1;

@@ -57,7 +57,7 @@ module bw_tsb_top
   logic tbase_trig_negative;
 
   // Trigger matcher
-  logic [TrigStartCopies-1:0] st_trig_start;
+  logic st_trig_start;
   logic st_trig_running;
   slice_id_t st_trig_keep_id;
   slice_id_t trig_st_look_id;

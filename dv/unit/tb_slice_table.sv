@@ -147,7 +147,7 @@ module tb_slice_table;
   lane_done_t [NumUplinks-1:0] fmt_st_done;
   logic st_mon_latency_valid;
   logic [31:0] st_mon_latency_ticks;
-  logic [TrigStartCopies-1:0] st_trig_start;
+  logic st_trig_start;
   logic st_trig_running;
   slice_id_t st_trig_keep_id;
   slice_id_t trig_st_look_id;

@@ -72,7 +72,7 @@ module tb_trigger_matcher;
   tick_time_t tbase_trig_time;
   logic tbase_trig_negative;
   logic [TriggerLatencyW-1:0] cfg_trig_latency;
-  logic [TrigStartCopies-1:0] st_trig_start;
+  logic st_trig_start;
   logic st_trig_running;
   slice_id_t st_trig_keep_id;
   slice_id_t trig_st_look_id;

@@ -44,7 +44,7 @@ module bw_slice_table_sva
 
     // Tracker ports
     input logic st_wm_run_start,
-    input logic [TrigStartCopies-1:0] st_trig_start,
+    input logic st_trig_start,
     input logic st_wm_oldest_valid,
     input wm_slice_t st_wm_oldest,
 
@@ -482,7 +482,7 @@ module bw_slice_table_sva
   // The tracker's start and oldest slice copies match the table in every cycle
   a_start_copies :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (st_wm_run_start == start_fire) && (st_trig_start == {TrigStartCopies{start_fire}}))
+    (st_wm_run_start == start_fire) && (st_trig_start == start_fire))
   else bw_sva_pkg::fail($sformatf("%m"));
 
   a_oldest_valid_copy :

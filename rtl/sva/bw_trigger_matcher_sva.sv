@@ -127,7 +127,7 @@ bind bw_trigger_matcher bw_trigger_matcher_sva #(
 ) u_bw_trigger_matcher_sva (
     .clk(clk),
     .rst_n(local_rst_n),
-    .st_trig_start(st_trig_start[TrigStartHorizon]),
+    .st_trig_start(st_trig_start),
     .trig_st_ev_valid(trig_st_ev_valid),
     .trig_st_ev(trig_st_ev),
     .st_trig_ev_ready(st_trig_ev_ready),

@@ -15,11 +15,6 @@
     if (!run_started_q) assume (!st_trig_running);
   end
 
-  // Drive every START copy alike, as the slice table does
-  always_comb begin
-    assume ((st_trig_start == '0) || (st_trig_start == '1));
-  end
-
   // Bound the cursor difference to an idle engine with an empty queue and no event waiting
   // It ends with the keep pointer load in the cycle after the last START.
   always_comb begin
