@@ -1206,8 +1206,14 @@ Triggered slices and events
 ``bw_timebase`` extends TRIGGER timestamps in the same two stages as TIME
 messages and hands the matcher a 48-bit ``T`` three cycles after the message,
 with a flag for a value below zero. The matcher keeps the horizon in three
-stages (subtract the latency in halves, select the high half, then a
-48-bit compare that only lets it rise) and judges each trigger against it.
+stages and judges each trigger against it. The first stage subtracts the
+latency from the low 16 bits of local time in 8-bit pieces and decrements
+the high 32 bits in 16-bit pieces, because local time reaches the matcher
+late in the cycle. The second stage selects the candidate and compares both
+of its forms, in 16-bit parts, with the horizon and with the previous
+candidate, which the horizon holds after a raise. The third stage only
+lets the horizon rise. The judge compares ``T`` with the horizon in 16-bit
+parts too.
 Pending triggers sit in a 64-entry flop queue of ``T`` values. The head stays
 in the queue until it is resolved, so the queue count is the pending count.
 The judge compares the registered count with 64 and does not look at the
@@ -1218,14 +1224,18 @@ Only the head is matched. It walks the slices one at a time through a lookup
 port of the slice table, which answers a registered copy of the slot one
 cycle after the request, with flags for opened, not yet released and
 complete. Each step takes four cycles, one per state of the engine's step
-counter: lookup (``STEP_LOOK``), ``T`` minus the slice start in three 16-bit
-pieces with each upper piece precomputed both ways (``STEP_SUBTRACT``), a
+counter: lookup (``STEP_LOOK``), ``T`` minus the slice start in 8-bit pieces
+joined into three 16-bit pieces, each upper piece formed both with and
+without a borrow (``STEP_SUBTRACT``), a
 classify stage that compares the small difference with the slice length,
 ``before`` and ``after`` (``STEP_CLASSIFY``), and the decision
 (``STEP_DECIDE``). A slice that has not opened yet is looked up again at the
 next step. The decision takes the next lookup
 ID from registers that hold the current one plus and minus one, so no adder
-follows it. A cursor remembers the slice of
+follows it. The decide step of each walk state is decoded a cycle ahead
+into flags of its own, and START enters the lookup ID and cursor selects
+only in their last gate, so the wide selects start from the matcher's own
+flops rather than from the table's start flop. A cursor remembers the slice of
 the previous trigger, so finding the next holder usually costs one or two
 steps. The walk goes back from the holder to the first covered slice, then
 forward over every covered slice, waiting at any that is not yet complete,

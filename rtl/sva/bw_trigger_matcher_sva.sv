@@ -21,8 +21,19 @@ module bw_trigger_matcher_sva
     input logic queue_pop,
     input logic judge_valid_j1,
     input tick_time_t horizon_q,
+    input logic [TimeW-LowW-1:0] horizon_high_h1,
+    input logic [TimeW-LowW-1:0] horizon_high_dec_h1,
+    input logic horizon_restarting,
+    input tick_time_t horizon_candidate_h2,
+    input logic horizon_raise,
+    input tick_time_t horizon_delayed_q,
     input slice_id_t event_id_q,
+    input slice_id_t event_id_next_q,
     input logic step_decide,
+    input logic [2:0] decide_step_q,
+    input logic [2:0] decide_state,
+    input logic walk_idle_q,
+    input logic idle,
     input slice_id_t look_id_q,
     input slice_id_t look_up_q,
     input slice_id_t look_down_q,
@@ -108,6 +119,41 @@ module bw_trigger_matcher_sva
         trig_st_floor >= floor_last_q)
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  // The high half less one, formed in two pieces, is exact
+  a_horizon_high_dec :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    horizon_high_dec_h1 == horizon_high_h1 - 1'b1)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // The raise formed from compares a cycle ahead is the compare with the horizon itself
+  a_horizon_raise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    horizon_raise == (!horizon_restarting && (horizon_candidate_h2 > horizon_q)))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // The delayed horizon is the horizon of the cycle before, or zero after START
+  a_horizon_delayed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    horizon_delayed_q == ($past(st_trig_start) ? '0 : $past(horizon_q)))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // The decide flags registered a cycle ahead are the decode of the step and state
+  a_decide_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decide_step_q == ({3{step_decide}} & decide_state))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // The next event ID has settled when an event is taken
+  a_event_id_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (trig_st_ev_valid && st_trig_ev_ready) |-> event_id_next_q == event_id_q + 1'b1)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // The idle copy follows the state
+  a_walk_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_idle_q == idle)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
   // A walk step takes its neighbor IDs from registers formed a cycle ahead
   a_look_neighbors :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -138,8 +184,19 @@ bind bw_trigger_matcher bw_trigger_matcher_sva #(
     .queue_pop(queue_pop),
     .judge_valid_j1(judge_valid_j1),
     .horizon_q(horizon_q),
+    .horizon_high_h1(horizon_high_h1),
+    .horizon_high_dec_h1(horizon_high_dec_h1),
+    .horizon_restarting(restart_q != '0),
+    .horizon_candidate_h2(horizon_candidate_h2),
+    .horizon_raise(horizon_raise),
+    .horizon_delayed_q(horizon_delayed_q),
     .event_id_q(event_id_q),
+    .event_id_next_q(event_id_next_q),
     .step_decide(step_decide),
+    .decide_step_q({decide_forward_q, decide_back_q, decide_find_q}),
+    .decide_state({state_q == MATCH_FORWARD, state_q == MATCH_BACK, state_q == MATCH_FIND}),
+    .walk_idle_q(walk_idle_q),
+    .idle(state_q == MATCH_IDLE),
     .look_id_q(look_id_q),
     .look_up_q(look_up_q),
     .look_down_q(look_down_q),
