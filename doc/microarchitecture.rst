@@ -1749,15 +1749,20 @@ The configuration unit holds the staged and static registers and validates a
 staged set with a small shift-and-add engine over several cycles. Each
 product's operands are loaded in the step before it, and the accumulator
 starts from the terms that its check adds, so every check compares one
-register with a threshold. The step register is one-hot, and each group of
+register with a threshold. The accumulator adds its lower ten bits once and
+its upper ten bits both with and without a carry, and the carry of the lower
+half selects the upper sum. The step register is one-hot, and each group of
 product and result registers takes its load selects from flops of its own,
 loaded from the next step, so no step decode drives more than one group.
-The validator's start is decoded apart from the snapshot enables of START
-and COMMIT, so it does not wait behind their fan-out. While a commit validates, the unit registers
-NEWEST_SLICE, subtracts it from the target in the next stage and compares
-the distance with the slot reserve of the last accepted set in the stage
+The validator's start and the start that moves the job state and clears
+COMMIT_STATUS are each decoded apart from the snapshot enables of START and
+COMMIT, so they do not wait behind that fan-out. While a commit validates,
+the unit registers NEWEST_SLICE, subtracts it from the target in two 16-bit
+halves in the next stage, with the borrow of the lower half in a flop of its
+own, and compares the distance with the slot reserve of the last accepted set in the stage
 after, which is kept as the boundary count of that set's own validation plus
-one. A set that adds a link and lands within the reserve is refused with
+one. That compare reads an upper difference equal to the borrow as a
+distance below 65,536. A set that adds a link and lands within the reserve is refused with
 code 11 instead of being handed to the slice table. The COMMIT target
 register follows the write data whenever no job runs, so it needs no
 address decode. The

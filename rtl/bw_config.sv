@@ -60,6 +60,7 @@ module bw_config
   );
 
   localparam int unsigned ReserveW = 3;
+  localparam int unsigned DistanceHalfW = SliceIdW / 2;
   localparam int unsigned RegStrbW = RegDataW / 8;
 
   typedef enum logic [1:0] {
@@ -108,7 +109,10 @@ module bw_config
   link_mask_t cur_mask_q;
   logic [ReserveW-1:0] cur_reserve_q;
   slice_id_t newest_q;
-  slice_id_t target_distance_q;
+  logic [DistanceHalfW-1:0] target_distance_low_q;
+  logic [DistanceHalfW-1:0] target_distance_high_q;
+  logic target_borrow_q;
+  logic [DistanceHalfW:0] distance_low;
   logic target_near_q;
   logic adds_links;
   logic arm_ready;
@@ -149,6 +153,7 @@ module bw_config
   logic commit_request;
   logic job_start;
   (* dont_touch *) logic val_start;
+  (* dont_touch *) logic status_start;
   logic peak_clear;
   logic job_finish;
   logic job_accepted;
@@ -216,6 +221,10 @@ module bw_config
   // behind their fan-out. dont_touch gives the copy gates of its own but also keeps buffers off
   // it, so it stays off job_start, which drives over a hundred loads.
   assign val_start = start_request || commit_request;
+
+  // Decode a third copy for the job state and COMMIT_STATUS, which would otherwise wait behind
+  // the snapshot enables as well.
+  assign status_start = start_request || commit_request;
 
   // Write static and staged registers
   always_ff @(posedge clk or negedge local_rst_n) begin
@@ -364,13 +373,20 @@ module bw_config
     end
   end
 
-  // Measure the target distance
+  // Measure the target distance in two halves. The upper half keeps the borrow of the lower
+  // one apart, and the compare asks for an upper difference equal to that borrow, which is a
+  // distance below 2^16.
   assign adds_links = (snap_set_q.link_mask & ~cur_mask_q) != '0;
+  assign distance_low = {1'b0, snap_target_q[DistanceHalfW-1:0]} -
+      {1'b0, newest_q[DistanceHalfW-1:0]};
 
   always_ff @(posedge clk) begin
     if (job_q == JOB_VALIDATE) begin
       newest_q <= st_cfg_status.newest_slice_id;
-      target_distance_q <= snap_target_q - newest_q;
+      target_distance_low_q <= distance_low[DistanceHalfW-1:0];
+      target_borrow_q <= distance_low[DistanceHalfW];
+      target_distance_high_q <= snap_target_q[SliceIdW-1:DistanceHalfW] -
+          newest_q[SliceIdW-1:DistanceHalfW];
     end
   end
 
@@ -379,8 +395,9 @@ module bw_config
       target_near_q <= 1'b0;
     end else begin
       target_near_q <= (job_q == JOB_VALIDATE) && !snap_is_start_q && st_cfg_status.running &&
-          adds_links && target_distance_q != '0 &&
-          target_distance_q <= SliceIdW'(cur_reserve_q);
+          adds_links && target_distance_high_q == DistanceHalfW'(target_borrow_q) &&
+          target_distance_low_q != '0 &&
+          target_distance_low_q <= DistanceHalfW'(cur_reserve_q);
     end
   end
 
@@ -393,7 +410,7 @@ module bw_config
     end else begin
       case (job_q)
         JOB_IDLE: begin
-          if (job_start) begin
+          if (status_start) begin
             job_q <= JOB_VALIDATE;
           end
         end
@@ -461,7 +478,7 @@ module bw_config
       status_done_q <= 1'b0;
       status_accepted_q <= 1'b0;
       status_reason_q <= REASON_NONE;
-    end else if (job_start) begin
+    end else if (status_start) begin
       status_done_q <= 1'b0;
       status_accepted_q <= 1'b0;
       status_reason_q <= REASON_NONE;

@@ -22,6 +22,8 @@ module bw_config_validate
 );
 
   localparam int unsigned AccW = 20;
+  localparam int unsigned AccLowW = 10;
+  localparam int unsigned AccHighW = AccW - AccLowW;
   localparam int unsigned MulBits = 5;
   localparam int unsigned CountW = 5;
   localparam int unsigned SlicePagesW = 9;
@@ -106,6 +108,9 @@ module bw_config_validate
   logic [AccW-1:0] partial_d;
   logic [AccW-1:0] acc_d;
   logic [MulBits-1:0] multiplier_held;
+  logic [AccLowW:0] acc_low_sum;
+  logic [AccHighW-1:0] acc_high_sum;
+  logic [AccHighW-1:0] acc_high_carried;
   logic [AccW-1:0] acc_next;
   logic [LinkPagesW-1:0] link_pages_next;
   logic [CountW-1:0] links_q;
@@ -161,8 +166,14 @@ module bw_config_validate
   assign slice_pages = SlicePagesW'(cfg_val_set.slice_ticks >> 4) + 1'b1;
   assign hold_pages = AccW'(RxFifoPages + HoldHitPages + 1) + AccW'(boundaries_q);
 
-  // Add partial products
-  assign acc_next = acc_q + partial_q;
+  // Add partial products. The upper half is added both with and without the carry of the lower
+  // half, and the carry selects one, so the feedback passes a half-width adder.
+  assign acc_low_sum = {1'b0, acc_q[AccLowW-1:0]} + {1'b0, partial_q[AccLowW-1:0]};
+  assign acc_high_sum = acc_q[AccW-1:AccLowW] + partial_q[AccW-1:AccLowW];
+  assign acc_high_carried = acc_q[AccW-1:AccLowW] + partial_q[AccW-1:AccLowW] + 1'b1;
+  assign acc_next = {
+    acc_low_sum[AccLowW] ? acc_high_carried : acc_high_sum, acc_low_sum[AccLowW-1:0]
+  };
   assign link_pages_next = LinkPagesW'(acc_next);
   assign mul_last = bit_q[MulBits-1];
 

@@ -17,10 +17,13 @@ module bw_config_sva
     input logic st_cfg_arm_done,
     input logic job_start,
     input logic val_start,
+    input logic status_start,
     input logic validating,
     input logic arming,
     input logic val_done,
     input logic val_accepted,
+    input slice_id_t target_distance,
+    input slice_id_t target_difference,
     input occupancy_t bm_cfg_occupancy,
     input page_count_t pages_peak_q,
     input logic latency_refused,
@@ -60,6 +63,10 @@ module bw_config_sva
   assert property (@(posedge clk) disable iff (!rst_n) val_start == job_start)
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  a_status_start_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) status_start == job_start)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
   // Bound the validation
   a_validate_bound :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
@@ -71,6 +78,16 @@ module bw_config_sva
   a_distance_current :
   assert property (@(posedge clk) disable iff (!rst_n) val_done && val_accepted |-> $past(
       validating, 3
+  ))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // The two halves of the distance give the full difference. The first cycle of a job is left
+  // out, because the newest slice register is not reset.
+  a_distance_halves :
+  assert property (@(posedge clk) disable iff (!rst_n) validating && $past(
+      validating
+  ) |=> target_distance == $past(
+      target_difference
   ))
   else bw_sva_pkg::fail($sformatf("%m"));
 
@@ -133,10 +150,15 @@ bind bw_config bw_config_sva u_bw_config_sva (
     .st_cfg_arm_done(st_cfg_arm_done),
     .job_start(job_start),
     .val_start(val_start),
+    .status_start(status_start),
     .validating(job_q == JOB_VALIDATE),
     .arming(job_q == JOB_ARM),
     .val_done(val_done),
     .val_accepted(val_reason == REASON_NONE),
+    .target_distance({
+      target_distance_high_q - DistanceHalfW'(target_borrow_q), target_distance_low_q
+    }),
+    .target_difference(snap_target_q - newest_q),
     .bm_cfg_occupancy(bm_cfg_occupancy),
     .pages_peak_q(pages_peak_q),
     .latency_refused(latency_refused),

@@ -40,7 +40,9 @@ module bw_config_validate_sva
     input logic held_more_q,
     input logic multiplier_bit,
     input logic [AccW-1:0] multiplicand_q,
-    input logic [AccW-1:0] partial_q
+    input logic [AccW-1:0] partial_q,
+    input logic [AccW-1:0] acc_q,
+    input logic [AccW-1:0] acc_next
 );
 
   logic operand_shift;
@@ -123,6 +125,11 @@ module bw_config_validate_sva
     product_step |-> partial_q == (multiplier_bit ? multiplicand_q : '0))
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  // The split accumulator adder gives the full sum
+  a_acc_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_next == acc_q + partial_q)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
 endmodule
 
 bind bw_config_validate bw_config_validate_sva #(
@@ -159,5 +166,7 @@ bind bw_config_validate bw_config_validate_sva #(
     .held_more_q(held_more_q),
     .multiplier_bit(multiplier_q[0]),
     .multiplicand_q(multiplicand_q),
-    .partial_q(partial_q)
+    .partial_q(partial_q),
+    .acc_q(acc_q),
+    .acc_next(acc_next)
 );
