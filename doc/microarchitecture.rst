@@ -1754,9 +1754,10 @@ its upper ten bits both with and without a carry, and the carry of the lower
 half selects the upper sum. The step register is one-hot, and each group of
 product and result registers takes its load selects from flops of its own,
 loaded from the next step, so no step decode drives more than one group.
-The validator's start and the start that moves the job state and clears
-COMMIT_STATUS are each decoded apart from the snapshot enables of START and
-COMMIT, so they do not wait behind that fan-out. While a commit validates,
+The validator's start is decoded apart from the snapshot enables of START
+and COMMIT, so it does not wait behind their fan-out. The job state and
+COMMIT_STATUS take a start net of their own, which synthesis may still drive
+from the last inverter of the snapshot enable tree. While a commit validates,
 the unit registers NEWEST_SLICE, subtracts it from the target in two 16-bit
 halves in the next stage, with the borrow of the lower half in a flop of its
 own, and compares the distance with the slot reserve of the last accepted set in the stage
