@@ -111,7 +111,7 @@ PROOFS = {
                     r"offset_s1|"
                     r"ready_s2|live_s2|all_ready_s3|any_live_s3|close_id_s4)\b"],
         "depth": 2,
-        "engine": "abc pdr",
+        "engine": "smtbmc bitwuzla",
     },
     "59": {
         "top": "bw_watermark",
