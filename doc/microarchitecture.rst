@@ -219,7 +219,15 @@ time held. The decision stage picks one with registered copies of the
 accept, kept apart from the 48-bit load enable. The frame times are loaded on every
 header and hit word rather than on the decision. A word that is not taken
 leaves the frame skipped or closed, and the next header loads them again
-before they are read.
+before they are read. Those loads, and the load of the hit count at a
+trailer, take kept copies of the header, hit and trailer flags, so the
+frame decision does not wait behind the buffers of their enables.
+
+The CRC-16 runs one stage after the word. Because the CRC is linear, the
+word's own term is formed from the word register and registered, and the
+CRC register only adds it to its own shifted value. A trailer in that
+stage meets the CRC of every word before it, so its check reaches the
+decision stage in the same cycle as a check formed one stage earlier.
 
 The buffer holds 128 entries of 68 bits: the item kind, the 48-bit tick
 time and the 19-bit payload. Hits stay uncommitted until their trailer has

@@ -141,10 +141,11 @@ module bw_link_rx
   logic [HitOffsetW-1:0] hit_offset_s2;
   payload_t hit_payload_s2;
   logic [FrameHitCountW-1:0] trailer_count_s2;
-  logic crc_match_s2;
+  logic [CrcW-1:0] crc_term_s1;
+  logic [CrcW-1:0] crc_term_s2;
   logic [CrcW-1:0] crc_q;
   logic [CrcW-1:0] crc_seed;
-  logic [CrcW-1:0] crc_next;
+  logic [CrcW-1:0] crc_shift;
 
   // Extended time stage
   logic word_valid_s3;
@@ -164,6 +165,9 @@ module bw_link_rx
   // Decision stage
   logic word_valid_s4;
   word_class_t word_class_s4;
+  (* keep *) logic header_load_s4;
+  (* keep *) logic hit_load_s4;
+  (* keep *) logic trailer_load_s4;
   logic word_idle_s4;
   tick_time_t word_time_s4;
   logic [HitOffsetHighW-1:0] word_high_inc_s4;
@@ -312,24 +316,14 @@ module bw_link_rx
     end
   end
 
-  // Run the frame CRC
-  assign crc_seed = (word_kind_s1 == WORD_HEADER) ? CrcInit : crc_q;
-
+  // Fold the word into its CRC term
   bw_crc16 #(
       .DATA_W(32)
-  ) u_crc16 (
-      .crc_in(crc_seed),
+  ) u_crc16_data (
+      .crc_in('0),
       .data(word_data_s1),
-      .crc_out(crc_next)
+      .crc_out(crc_term_s1)
   );
-
-  always_ff @(posedge clk or negedge local_rst_n) begin
-    if (!local_rst_n) begin
-      crc_q <= CrcInit;
-    end else if (word_valid_s1 && (word_kind_s1 == WORD_HEADER || word_kind_s1 == WORD_HIT)) begin
-      crc_q <= crc_next;
-    end
-  end
 
   // Subtract local time in halves
   always_ff @(posedge clk or negedge local_rst_n) begin
@@ -340,8 +334,8 @@ module bw_link_rx
     end
   end
 
-  // Load the stage from the word registers every cycle, so the word valid drives only the CRC
-  // terms and the activity port. The word registers change only with a word, so the stage holds
+  // Load the stage from the word registers every cycle, so the word valid drives only the valid
+  // chain and the activity port. The word registers change only with a word, so the stage holds
   // the same values as a load on the valid.
   always_ff @(posedge clk) begin
     word_kind_s2 <= word_kind_s1;
@@ -361,11 +355,27 @@ module bw_link_rx
     hit_offset_s2 <= word_data_s1[FeOffsetLsb+:HitOffsetW];
     hit_payload_s2 <= word_data_s1[PayloadW-1:0];
     trailer_count_s2 <= word_data_s1[FeCountLsb+:FrameHitCountW];
+    crc_term_s2 <= crc_term_s1;
   end
 
-  always_ff @(posedge clk) begin
-    if (word_valid_s1) begin
-      crc_match_s2 <= (word_data_s1[CrcW-1:0] == crc_q);
+  // Run the frame CRC a stage after the word. The CRC is linear, so the word's term is folded
+  // in the stage ahead and only the shifted seed is formed here. The trailer in this stage still
+  // meets the CRC of every word before it, as it did a stage earlier.
+  assign crc_seed = (word_kind_s2 == WORD_HEADER) ? CrcInit : crc_q;
+
+  bw_crc16 #(
+      .DATA_W(32)
+  ) u_crc16_seed (
+      .crc_in(crc_seed),
+      .data('0),
+      .crc_out(crc_shift)
+  );
+
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
+      crc_q <= CrcInit;
+    end else if (word_valid_s2 && (word_kind_s2 == WORD_HEADER || word_kind_s2 == WORD_HIT)) begin
+      crc_q <= crc_shift ^ crc_term_s2;
     end
   end
 
@@ -425,7 +435,7 @@ module bw_link_rx
       hit_offset_s3 <= hit_offset_s2;
       hit_payload_s3 <= hit_payload_s2;
       trailer_count_s3 <= trailer_count_s2;
-      crc_match_s3 <= crc_match_s2;
+      crc_match_s3 <= timestamp_s2[CrcW-1:0] == crc_q;
       local_time_s3 <= {local_high_s2, local_low_s2};
     end
   end
@@ -466,6 +476,21 @@ module bw_link_rx
       word_class_s4.idle <= word_valid_s3 && word_kind_s3 == WORD_IDLE;
       word_class_s4.trailer <= word_valid_s3 && word_kind_s3 == WORD_TRAILER;
       word_class_s4.unknown <= word_valid_s3 && word_kind_s3 == WORD_UNKNOWN;
+    end
+  end
+
+  // Copy the header, hit and trailer flags for the wide loads of the frame times and the hit
+  // count. The keep attribute holds the copies apart from the word flags, so the frame decision
+  // does not wait behind the buffers of about 170 enables.
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
+      header_load_s4  <= 1'b0;
+      hit_load_s4     <= 1'b0;
+      trailer_load_s4 <= 1'b0;
+    end else begin
+      header_load_s4  <= word_valid_s3 && word_kind_s3 == WORD_HEADER;
+      hit_load_s4     <= word_valid_s3 && word_kind_s3 == WORD_HIT;
+      trailer_load_s4 <= word_valid_s3 && word_kind_s3 == WORD_TRAILER;
     end
   end
 
@@ -657,20 +682,20 @@ module bw_link_rx
     end
   end
 
-  // Load the frame times on every header and hit word, so the wide enables hang on the word
-  // flags and not on the late decision. A word that is not taken leaves the frame skipped or
+  // Load the frame times on every header and hit word, so the wide enables hang on copies of the
+  // word flags and not on the late decision. A word that is not taken leaves the frame skipped or
   // closed, and the times are loaded again by the next header before they are read.
   always_ff @(posedge clk) begin
-    if (word_class_s4.header) begin
+    if (header_load_s4) begin
       frame_time_q <= word_time_s4;
       frame_high_inc_q <= word_high_inc_s4;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (word_class_s4.header) begin
+    if (header_load_s4) begin
       frame_last_time_q <= word_time_s4;
-    end else if (word_class_s4.hit) begin
+    end else if (hit_load_s4) begin
       frame_last_time_q <= hit_time;
     end
   end
@@ -769,7 +794,7 @@ module bw_link_rx
   assign hits_low_sum = {1'b0, counters_q.hits[HitsLowW-1:0]} + (HitsLowW + 1)'(frame_hits_q);
 
   always_ff @(posedge clk) begin
-    if (word_class_s4.trailer) begin
+    if (trailer_load_s4) begin
       hits_sum_s5 <= {
         hits_low_sum[HitsLowW] ? hits_high_inc_q : counters_q.hits[31:HitsLowW],
         hits_low_sum[HitsLowW-1:0]

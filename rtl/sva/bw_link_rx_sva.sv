@@ -16,6 +16,9 @@ module bw_link_rx_sva
     input logic rx_wm_activity,
     input logic rx_wm_capture,
     input age_t rx_wm_age,
+    input logic phy_rx_valid,
+    input logic [31:0] phy_rx_data,
+    input logic phy_rx_ctrl,
 
     input logic locked,
     input logic newest_valid,
@@ -36,6 +39,9 @@ module bw_link_rx_sva
     input logic word_valid_s3,
     input logic word_valid_s4,
     input logic [4:0] word_class_s4,
+    input logic [2:0] word_load_s4,
+    input logic trailer_s3,
+    input logic crc_match_s3,
     input logic [FrameHitCountW-1:0] trailer_count_s3,
     input logic [HitOffsetW-1:0] hit_offset_s4,
     input tick_time_t word_time_s4,
@@ -68,6 +74,13 @@ module bw_link_rx_sva
   tick_time_t last_popped_time_q;
   logic [CountW:0] fifo_total;
   logic [CountW-1:0] committed_now;
+
+  logic phy_header;
+  logic phy_trailer;
+  logic [15:0] phy_crc_q;
+  logic [15:0] phy_crc_seed;
+  logic [15:0] phy_crc_next;
+  logic phy_crc_match;
 
   assign pop = rx_rtr_valid && rtr_rx_ready;
   assign fifo_total = fifo_visible_count + fifo_pending_count;
@@ -102,6 +115,38 @@ module bw_link_rx_sva
       last_popped_time_q <= rx_rtr_item.tick_time;
     end
   end
+
+  // Run a CRC of its own over the PHY words, restarted by every header
+  assign phy_header = phy_rx_valid && phy_rx_ctrl && phy_rx_data[31:28] == FeTypeHeader;
+  assign phy_trailer = phy_rx_valid && phy_rx_ctrl && phy_rx_data[31:28] == FeTypeTrailer;
+  assign phy_crc_seed = phy_header ? 16'hFFFF : phy_crc_q;
+  assign phy_crc_match = phy_rx_data[15:0] == phy_crc_q;
+
+  bw_crc16 #(
+      .DATA_W(32)
+  ) u_phy_crc (
+      .crc_in(phy_crc_seed),
+      .data(phy_rx_data),
+      .crc_out(phy_crc_next)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phy_crc_q <= 16'hFFFF;
+    end else if (phy_rx_valid && (phy_header || !phy_rx_ctrl)) begin
+      phy_crc_q <= phy_crc_next;
+    end
+  end
+
+  // The trailer's CRC check reaches the extended time stage three cycles after its PHY word
+  a_crc_match :
+  assert property ($past(phy_trailer, 3) && trailer_s3 |-> crc_match_s3 == $past(phy_crc_match, 3))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // The copies of the word flags for the wide loads follow the flags
+  a_word_load_copies :
+  assert property (word_load_s4 == {word_class_s4[3], word_class_s4[4], word_class_s4[1]})
+  else bw_sva_pkg::fail($sformatf("%m"));
 
   // Router handshake
   a_valid_held :
@@ -294,6 +339,9 @@ bind bw_link_rx bw_link_rx_sva u_link_rx_sva (
     .rx_wm_activity(rx_wm_activity),
     .rx_wm_capture(rx_wm_capture),
     .rx_wm_age(rx_wm_age),
+    .phy_rx_valid(phy_rx_valid),
+    .phy_rx_data(phy_rx_data),
+    .phy_rx_ctrl(phy_rx_ctrl),
     .locked(locked_q),
     .newest_valid(newest_valid_q),
     .newest_time(newest_time_q),
@@ -312,6 +360,9 @@ bind bw_link_rx bw_link_rx_sva u_link_rx_sva (
     .word_valid_s3(word_valid_s3),
     .word_valid_s4(word_valid_s4),
     .word_class_s4(word_class_s4),
+    .word_load_s4({header_load_s4, hit_load_s4, trailer_load_s4}),
+    .trailer_s3(word_valid_s3 && word_kind_s3 == WORD_TRAILER),
+    .crc_match_s3(crc_match_s3),
     .trailer_count_s3(trailer_count_s3),
     .hit_offset_s4(hit_offset_s4),
     .word_time_s4(word_time_s4),
