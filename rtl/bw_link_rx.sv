@@ -481,7 +481,7 @@ module bw_link_rx
 
   // Copy the header, hit and trailer flags for the wide loads of the frame times and the hit
   // count. The keep attribute holds the copies apart from the word flags, so the frame decision
-  // does not wait behind the buffers of about 170 enables.
+  // does not wait behind the buffers of the wide enables.
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
       header_load_s4  <= 1'b0;
