@@ -182,7 +182,9 @@ part below, and ``join_time_difference`` picks them by the borrows.
 arbiter encodes its grants with ``onehot_index``, the router compares each
 head with the armed commit's target start and the search's start through
 ``time_at_or_after``, and the watermark tracker rebases every link time
-with ``split_time_difference``.
+with ``split_time_difference``. The router's own package adds
+``time_order``, which gives the three part compares of two times for a
+register, and ``time_after``, which joins them after it.
 
 Link receiver
 ~~~~~~~~~~~~~
@@ -396,6 +398,10 @@ fills until the window has moved, so closes are then taken at once.
 
 The subtract stage forms the offset and flags, and the classify stage
 compares the offset with the starts of all open slices in parallel. The
+offset is the difference of the low 16 bits of the time and the base. The
+before-window, beyond-window and pre-run flags come from
+``time_at_or_after``, so no subtract or compare in the stage runs across
+the full 48 bits. The
 router keeps its own copy of the window. Opens are applied at once. The end
 of an opened slice is formed in parts. The cycle the open is taken adds the
 low 16 bits and registers each upper 16-bit part of the start with and
@@ -449,7 +455,10 @@ in an open slice's mask waits in either case. While the search
 runs, the head is compared with the slice it has reached instead, so a head
 before it is judged at once, and a later head whose link is in only one of
 the masks is held back until the search ends. The search runs far faster
-than time, so it passes the heads within a few cycles.
+than time, so it passes the heads within a few cycles. The start of the
+slice it has reached is kept in three more registers, one for each group of
+eight links, and each head is compared with its group's copy so that no
+register bit drives all 24 compares.
 
 The router also keeps the policy of each arm request beside its target, and
 takes it with the target when the table accepts the arm
@@ -1182,8 +1191,9 @@ the next set's depth, which is out of date for one cycle after an open, a
 commit or START, so the drops wait for that cycle. The router then grants
 heads that wait beyond the window, with a flag that turns their
 beyond-window outcome into TRUNCATED. It reports the latest dropped hit time
-of each cycle three cycles after the heads leave the arbiter, so the 48-bit
-compare of the two lanes has a cycle of its own. Granted heads are reported
+of each cycle three cycles after the heads leave the arbiter. The part
+compares of the two lanes' times are registered beside the times, and the
+report stage only joins them and selects the later time. Granted heads are reported
 from the classify stage input, a cycle ahead of their outcome, because each
 close stops the drops until the next slice opens and that open waits for
 the report. Heads dropped at the arbiter are reported a cycle after their

@@ -117,7 +117,7 @@ module bw_hit_router
   logic target_rtr_changing;
   logic target_rtr_armed_hold;
   tick_time_t target_rtr_start;
-  tick_time_t target_rtr_cursor_start;
+  tick_time_t [CursorCopies-1:0] target_rtr_cursor_start;
 
   // Window events
   logic close_fire;
@@ -200,6 +200,8 @@ module bw_hit_router
   logic [Lanes-1:0] stages_rtr_wait_drop_s2;
   logic [Lanes-1:0] pair_valid_q;
   tick_time_t [Lanes-1:0] pair_time_q;
+  time_order_t pair_order_q;
+  time_order_t wait_order_q;
   logic drop_later1;
   logic drop_s2_later1;
   logic drop_valid_q;
@@ -711,15 +713,21 @@ module bw_hit_router
     if (direct_valid_q != '0) begin
       pair_time_q[0] <= direct_item[0].tick_time;
       pair_time_q[1] <= direct_item[1].tick_time;
+      pair_order_q   <= time_order(direct_item[1].tick_time, direct_item[0].tick_time);
     end
+  end
+
+  // Compare the two granted times in parts as they enter the classify stage, which loads every
+  // cycle, so the drop stage only joins the part flags
+  always_ff @(posedge clk) begin
+    wait_order_q <= time_order(item_s1[1].tick_time, item_s1[0].tick_time);
   end
 
   // Report the latest drop of each cycle, taking the granted drops from the classify stage input
   // so the next slice can open two cycles sooner after a close. Grants and direct drops never
   // share an arbiter cycle, so both reach this stage three cycles after their pop and never meet.
-  assign drop_later1 = !pair_valid_q[0] || (pair_time_q[1] > pair_time_q[0]);
-  assign drop_s2_later1 = !stages_rtr_wait_drop_s2[0] ||
-      (stages_rtr_item_s2[1].tick_time > stages_rtr_item_s2[0].tick_time);
+  assign drop_later1 = !pair_valid_q[0] || time_after(pair_order_q);
+  assign drop_s2_later1 = !stages_rtr_wait_drop_s2[0] || time_after(wait_order_q);
 
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin

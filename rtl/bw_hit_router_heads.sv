@@ -2,6 +2,7 @@
 
 module bw_hit_router_heads
   import bw_pkg::*;
+  import bw_hit_router_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -33,7 +34,7 @@ module bw_hit_router_heads
     input logic rtr_heads_target_bound_valid,
     input logic rtr_heads_target_changing,
     input tick_time_t rtr_heads_target_start,
-    input tick_time_t rtr_heads_target_cursor_start,
+    input tick_time_t [CursorCopies-1:0] rtr_heads_target_cursor_start,
     input link_mask_t rtr_heads_armed_mask,
     input logic rtr_heads_armed_hold,
 
@@ -211,14 +212,16 @@ module bw_hit_router_heads
     // the two masks has is held back until the search ends, because its outcome depends on it.
     // The judgement is registered with the head compare, and a changed mask clears the freshness.
     // Each head is compared with the target's start and with the search's start apart, so the
-    // known flag selects one bit after the compares rather than 48 bits ahead of 24 of them.
+    // known flag selects one bit after the compares rather than 48 bits ahead of 24 of them. The
+    // search's start comes from the copy kept for the head's group of links.
     // A head that the armed set may judge is also flagged when that set's policy is HOLD, so it
     // is not dropped under a TRUNCATE window.
     always_comb begin
       logic at_target;
       logic at_cursor;
       at_target = time_at_or_after(head_item_q[link].tick_time, rtr_heads_target_start);
-      at_cursor = time_at_or_after(head_item_q[link].tick_time, rtr_heads_target_cursor_start);
+      at_cursor = time_at_or_after(head_item_q[link].tick_time,
+                                   rtr_heads_target_cursor_start[link/CursorGroupLinks]);
       wait_d[link] = rtr_heads_next_mask[link];
       undecided_d[link] = 1'b0;
       by_armed_d[link] = 1'b0;

@@ -58,11 +58,14 @@ module bw_hit_router_stages
 
   // Subtract base, form flags
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_subtract
-    logic [TimeW:0] from_base;
+    offset_t from_base;
     logic chain_valid;
     tick_time_t chain_start;
 
-    assign from_base = {1'b0, rtr_stages_item_s1[lane].tick_time} - {1'b0, rtr_stages_base};
+    // Take the offset from the low bits alone and the order from the part compare, so no
+    // subtract runs across the whole time
+    assign from_base =
+        rtr_stages_item_s1[lane].tick_time[OffsetW-1:0] - rtr_stages_base[OffsetW-1:0];
 
     // Read the link's newest slice through a one-hot mux, since only 24 of 32 indexes exist, and
     // take a write still on its way to the table in its place
@@ -90,15 +93,17 @@ module bw_hit_router_stages
       item_s2_d[lane].close_slot = rtr_stages_item_s1[lane].close_slot;
       item_s2_d[lane].tick_time = rtr_stages_item_s1[lane].tick_time;
       item_s2_d[lane].payload = rtr_stages_item_s1[lane].payload;
-      item_s2_d[lane].offset = from_base[OffsetW-1:0];
-      item_s2_d[lane].before_window = from_base[TimeW];
-      item_s2_d[lane].beyond_window = rtr_stages_item_s1[lane].tick_time >= rtr_stages_window_end;
+      item_s2_d[lane].offset = from_base;
+      item_s2_d[lane].before_window =
+          !time_at_or_after(rtr_stages_item_s1[lane].tick_time, rtr_stages_base);
+      item_s2_d[lane].beyond_window =
+          time_at_or_after(rtr_stages_item_s1[lane].tick_time, rtr_stages_window_end);
       item_s2_d[lane].chain_valid = chain_valid;
       item_s2_d[lane].chain_start = chain_start;
       // Judge the run state as it was at the grant, so an item taken as the run starts is
       // classified the way its eligibility was decided
       item_s2_d[lane].prerun = !rtr_stages_item_s1[lane].started ||
-          rtr_stages_item_s1[lane].tick_time < rtr_stages_run_start;
+          !time_at_or_after(rtr_stages_item_s1[lane].tick_time, rtr_stages_run_start);
       item_s2_d[lane].running = rtr_stages_item_s1[lane].running;
       item_s2_d[lane].wait_drop = rtr_stages_item_s1[lane].wait_drop;
     end

@@ -2,6 +2,7 @@
 
 module bw_hit_router_target
   import bw_pkg::*;
+  import bw_hit_router_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -28,7 +29,7 @@ module bw_hit_router_target
     output logic target_rtr_changing,
     output logic target_rtr_armed_hold,
     output tick_time_t target_rtr_start,
-    output tick_time_t target_rtr_cursor_start
+    output tick_time_t [CursorCopies-1:0] target_rtr_cursor_start
 );
 
   localparam int unsigned TimeHighW = TimeW - SliceTicksW;
@@ -180,6 +181,22 @@ module bw_hit_router_target
     end
   end
 
+  // Keep a copy of the start for each group of heads. The 24 head compares would otherwise load
+  // every bit of the start, and the copies are kept so that synthesis does not join them.
+  for (genvar copy = 0; copy < CursorCopies; copy++) begin : g_cursor_copy
+    (* keep *) tick_time_t start_q;
+
+    always_ff @(posedge clk) begin
+      if (cursor_load) begin
+        start_q <= rtr_target_window_end;
+      end else if (cursor_step) begin
+        start_q <= next_start;
+      end
+    end
+
+    assign target_rtr_cursor_start[copy] = start_q;
+  end
+
   always_ff @(posedge clk) begin
     if (cursor_done) begin
       target_start_q <= cursor_start_q;
@@ -192,6 +209,5 @@ module bw_hit_router_target
   assign target_rtr_changing = cursor_done || arm_taken;
   assign target_rtr_armed_hold = armed && armed_hold_q;
   assign target_rtr_start = target_start_q;
-  assign target_rtr_cursor_start = cursor_start_q;
 
 endmodule

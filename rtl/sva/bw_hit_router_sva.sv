@@ -2,6 +2,7 @@
 
 module bw_hit_router_sva
   import bw_pkg::*;
+  import bw_hit_router_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -50,7 +51,11 @@ module bw_hit_router_sva
     input logic token_flag,
     input logic token_at_outcome,
     input logic [1:0] direct_drop_pair,
-    input logic [1:0] granted_drop
+    input logic [1:0] granted_drop,
+    input tick_time_t [1:0] pair_time,
+    input time_order_t pair_order,
+    input tick_time_t [1:0] granted_time,
+    input time_order_t granted_order
 );
 
 
@@ -297,6 +302,18 @@ module bw_hit_router_sva
   assert property (@(posedge clk) disable iff (!rst_n) !(|direct_drop_pair && |granted_drop))
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  // Order the two drops of a cycle by the registered part compares as the full compare does
+  a_pair_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   |direct_drop_pair |-> time_after(pair_order) == (pair_time[1] > pair_time[0]))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  a_granted_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   |granted_drop |->
+                   time_after(granted_order) == (granted_time[1] > granted_time[0]))
+  else bw_sva_pkg::fail($sformatf("%m"));
+
 endmodule
 
 bind bw_hit_router bw_hit_router_sva u_bw_hit_router_sva (
@@ -345,5 +362,9 @@ bind bw_hit_router bw_hit_router_sva u_bw_hit_router_sva (
     .token_flag(token_s[2]),
     .token_at_outcome(stages_rtr_valid_s3[0] && stages_rtr_item_s3[0].kind == RTR_CLOSE),
     .direct_drop_pair(pair_valid_q),
-    .granted_drop(stages_rtr_wait_drop_s2)
+    .granted_drop(stages_rtr_wait_drop_s2),
+    .pair_time(pair_time_q),
+    .pair_order(pair_order_q),
+    .granted_time({stages_rtr_item_s2[1].tick_time, stages_rtr_item_s2[0].tick_time}),
+    .granted_order(wait_order_q)
 );

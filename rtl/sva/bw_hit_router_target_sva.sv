@@ -2,6 +2,7 @@
 
 module bw_hit_router_target_sva
   import bw_pkg::*;
+  import bw_hit_router_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -15,7 +16,8 @@ module bw_hit_router_target_sva
     input logic [SliceIdW/2-1:0] cursor_id_high_inc,
     input tick_time_t cursor_start,
     input slice_ticks_t cursor_ticks,
-    input tick_time_t next_start
+    input tick_time_t next_start,
+    input tick_time_t [CursorCopies-1:0] cursor_start_copies
 );
 
   // Load the cursor ID one past the newest slice, and step it by one
@@ -41,6 +43,12 @@ module bw_hit_router_target_sva
     cursor_valid && phase |-> next_start == cursor_start + tick_time_t'(cursor_ticks))
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  // Keep every copy of the start for the heads equal to the start while the cursor is valid
+  a_cursor_start_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cursor_valid |-> cursor_start_copies == {CursorCopies{cursor_start}})
+  else bw_sva_pkg::fail($sformatf("%m"));
+
 endmodule
 
 bind bw_hit_router_target bw_hit_router_target_sva u_bw_hit_router_target_sva (
@@ -56,5 +64,6 @@ bind bw_hit_router_target bw_hit_router_target_sva u_bw_hit_router_target_sva (
     .cursor_id_high_inc(cursor_id_high_inc_q),
     .cursor_start(cursor_start_q),
     .cursor_ticks(cursor_ticks_q),
-    .next_start(next_start)
+    .next_start(next_start),
+    .cursor_start_copies(target_rtr_cursor_start)
 );

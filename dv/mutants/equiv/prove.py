@@ -152,7 +152,7 @@ PROOFS = {
     },
     "66": {
         "top": "bw_hit_router_target",
-        "files": ["rtl/bw_pkg.sv", "rtl/bw_reset_stage.sv"],
+        "files": ["rtl/bw_pkg.sv", "rtl/bw_reset_stage.sv", "rtl/bw_hit_router_pkg.sv"],
         "unequal": [r"gold\.(target_id_q|match_q)\b"],
         "casts": {"cfg_st_arm_policy": "bw_pkg::policy_e"},
         "helper": "router_target_id.sv",
