@@ -1766,13 +1766,21 @@ interrupt registers. Hit outcomes and truncation counts are sorted by link
 and the lane counts added in pairs in one stage, the pairs are netted into
 the placed and truncated deltas in the next, and every per-link counter adds
 its increment in the third, so all counters of one cycle change together.
-The placed and truncated counters take large deltas, so the carry out of
-their low ten bits is registered and added to the middle bits in the next
-cycle. Their upper twelve bits only step by one. The step out of the middle
-bits is registered as well and taken in the next cycle, and the upper bits
-keep their values plus and minus one in registers, so a step only selects.
-A snapshot takes a pending step and adds a pending carry. Each histogram bin
-has its own incrementer, enabled by its own flop of the decoded bin. The per-link counters and their snapshot sit in
+Every per-link counter registers the carry out of its low ten bits and adds
+it to the bits above in the next cycle. For the small counters that sum loads
+the upper bits and also feeds the snapshot, so no adder follows the link
+select. The placed and truncated counters take large deltas, so their carry
+is added to the middle bits alone. Their upper twelve bits only step by one.
+The step out of the middle bits is registered as well and taken in the next
+cycle, and the upper bits keep their values plus and minus one in registers,
+so a step only selects. A snapshot of these two takes a pending step and
+keeps the pending carry in a flop beside it, which is added at the snapshot
+output. The snapshot loads on a write with any strobe set, and the strobe of
+byte 0 alone picks the written link or the held one, so the address decode
+only drives the load enable. Each histogram bin has its own incrementer,
+enabled by its own flop of the decoded bin. The bins and the ECC counts
+register the carry out of their low eight bits in the same way, and a read
+gives the upper bits plus the pending carry. The per-link counters and their snapshot sit in
 ``bw_monitor_links``, the histogram, latency, ECC, admission and trigger
 counters and the interrupt registers sit in ``bw_monitor_stats``, and
 ``bw_monitor`` decodes the register accesses and answers them.

@@ -114,6 +114,7 @@ module bw_monitor
       .clk(clk),
       .rst_n(local_rst_n),
       .mon_links_select_write(mon_links_select_write),
+      .mon_links_select_strobe(req_strb[0]),
       .mon_links_select_wdata(req_wdata[LinkW-1:0]),
       .mon_links_snapshot_take(mon_links_snapshot_take),
       .links_mon_select(links_mon_select),

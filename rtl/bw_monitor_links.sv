@@ -8,6 +8,7 @@ module bw_monitor_links
 
     // Link select and snapshot
     input logic mon_links_select_write,
+    input logic mon_links_select_strobe,
     input logic [LinkW-1:0] mon_links_select_wdata,
     input logic mon_links_snapshot_take,
     output logic [LinkW-1:0] links_mon_select,
@@ -61,6 +62,20 @@ module bw_monitor_links
     logic [31:0] prerun;
     logic [31:0] timeouts;
   } link_counts_t;
+
+  typedef struct packed {
+    logic stale;
+    logic masked;
+    logic prerun;
+    logic timeouts;
+  } link_carries_t;
+
+  typedef struct packed {
+    logic [31-AddLowW:0] stale;
+    logic [31-AddLowW:0] masked;
+    logic [31-AddLowW:0] prerun;
+    logic [31-AddLowW:0] timeouts;
+  } link_highs_t;
 
   typedef struct packed {
     logic [EventIncW-1:0] placed;
@@ -142,6 +157,12 @@ module bw_monitor_links
     return {high, count[TruncIncW:0]};
   endfunction
 
+  // Add a small increment to the low bits of a counter, with the carry out on top
+  function automatic logic [AddLowW:0] add_low(input logic [31:0] count,
+                                               input logic [EventIncW-1:0] inc);
+    return {1'b0, count[AddLowW-1:0]} + (AddLowW + 1)'(inc);
+  endfunction
+
   // Give a counter's value from its partial sum and the carry still to be added
   function automatic logic [31:0] add_carry(input logic [31:0] count, input logic carry);
     return {count[31:AddLowW] + (32 - AddLowW)'(carry), count[AddLowW-1:0]};
@@ -164,6 +185,8 @@ module bw_monitor_links
   link_net_t net[NumLinks];
   link_net_t net_s3[NumLinks];
   link_counts_t counters_q[NumLinks];
+  link_carries_t carries_q[NumLinks];
+  link_highs_t highs_next[NumLinks];
   split_sum_t placed_sum_q[NumLinks];
   split_sum_t truncated_sum_q[NumLinks];
   logic [31:0] placed_stepped[NumLinks];
@@ -172,6 +195,8 @@ module bw_monitor_links
   // Link snapshot
   logic [LinkW-1:0] link_select_q;
   link_counters_t snap_counters_q;
+  logic snap_placed_carry_q;
+  logic snap_truncated_carry_q;
   rx_counters_t snap_rx_q;
   logic [LinkW-1:0] snap_link;
 
@@ -296,6 +321,7 @@ module bw_monitor_links
     if (!rst_n) begin
       for (int link = 0; link < NumLinks; link++) begin
         counters_q[link] <= '0;
+        carries_q[link] <= '0;
         placed_sum_q[link] <= '{
             count: '0,
             carry: 1'b0,
@@ -317,12 +343,39 @@ module bw_monitor_links
       for (int link = 0; link < NumLinks; link++) begin
         // Move hits of a truncated slice from placed to truncated, where they were counted first
         placed_sum_q[link] <= add_split(placed_sum_q[link], net_s3[link].placed_delta);
-        counters_q[link].stale <= counters_q[link].stale + 32'(net_s3[link].stale);
-        counters_q[link].masked <= counters_q[link].masked + 32'(net_s3[link].masked);
+        {carries_q[link].stale, counters_q[link].stale[AddLowW-1:0]} <= add_low(
+            counters_q[link].stale, net_s3[link].stale
+        );
+        {carries_q[link].masked, counters_q[link].masked[AddLowW-1:0]} <= add_low(
+            counters_q[link].masked, net_s3[link].masked
+        );
         truncated_sum_q[link] <= add_split(truncated_sum_q[link], {1'b0, net_s3[link].truncated});
-        counters_q[link].prerun <= counters_q[link].prerun + 32'(net_s3[link].prerun);
-        counters_q[link].timeouts <= counters_q[link].timeouts + 32'(net_s3[link].timeout);
+        {carries_q[link].prerun, counters_q[link].prerun[AddLowW-1:0]} <= add_low(
+            counters_q[link].prerun, net_s3[link].prerun
+        );
+        {carries_q[link].timeouts, counters_q[link].timeouts[AddLowW-1:0]} <= add_low(
+            counters_q[link].timeouts, EventIncW'(net_s3[link].timeout)
+        );
+        counters_q[link].stale[31:AddLowW] <= highs_next[link].stale;
+        counters_q[link].masked[31:AddLowW] <= highs_next[link].masked;
+        counters_q[link].prerun[31:AddLowW] <= highs_next[link].prerun;
+        counters_q[link].timeouts[31:AddLowW] <= highs_next[link].timeouts;
       end
+    end
+  end
+
+  // Add the pending carries of the small counters. The sums load the upper bits and also
+  // feed the snapshot, which then needs no adder behind the link select.
+  always_comb begin
+    for (int link = 0; link < NumLinks; link++) begin
+      highs_next[link].stale = counters_q[link].stale[31:AddLowW] +
+          (32 - AddLowW)'(carries_q[link].stale);
+      highs_next[link].masked = counters_q[link].masked[31:AddLowW] +
+          (32 - AddLowW)'(carries_q[link].masked);
+      highs_next[link].prerun = counters_q[link].prerun[31:AddLowW] +
+          (32 - AddLowW)'(carries_q[link].prerun);
+      highs_next[link].timeouts = counters_q[link].timeouts[31:AddLowW] +
+          (32 - AddLowW)'(carries_q[link].timeouts);
     end
   end
 
@@ -346,8 +399,10 @@ module bw_monitor_links
     end
   end
 
-  // Take a link snapshot
-  assign snap_link = mon_links_select_write ? mon_links_select_wdata : link_select_q;
+  // Pick the snapshot's link. The snapshot loads only on a write with a strobe set, so the
+  // strobe of byte 0 alone tells the written link from the held one. This keeps the address
+  // decode off the link select, which fans out to every counter bit.
+  assign snap_link = mon_links_select_strobe ? mon_links_select_wdata : link_select_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -357,35 +412,47 @@ module bw_monitor_links
     end
   end
 
+  // Take a link snapshot. The pending carries of placed and truncated are held beside it and
+  // added at its output, so no adder follows the link select.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snap_counters_q <= '0;
+      snap_placed_carry_q <= 1'b0;
+      snap_truncated_carry_q <= 1'b0;
       snap_rx_q <= '0;
     end else if (mon_links_snapshot_take) begin
       if (32'(snap_link) < NumLinks) begin
-        snap_counters_q.placed <= add_carry(
-            placed_stepped[snap_link], placed_sum_q[snap_link].carry
-        );
-        snap_counters_q.stale <= counters_q[snap_link].stale;
-        snap_counters_q.masked <= counters_q[snap_link].masked;
-        snap_counters_q.truncated <= add_carry(
-            truncated_stepped[snap_link], truncated_sum_q[snap_link].carry
-        );
-        snap_counters_q.prerun <= counters_q[snap_link].prerun;
-        snap_counters_q.timeouts <= counters_q[snap_link].timeouts;
+        snap_counters_q.placed <= placed_stepped[snap_link];
+        snap_placed_carry_q <= placed_sum_q[snap_link].carry;
+        snap_counters_q.stale <= {
+          highs_next[snap_link].stale, counters_q[snap_link].stale[AddLowW-1:0]
+        };
+        snap_counters_q.masked <= {
+          highs_next[snap_link].masked, counters_q[snap_link].masked[AddLowW-1:0]
+        };
+        snap_counters_q.truncated <= truncated_stepped[snap_link];
+        snap_truncated_carry_q <= truncated_sum_q[snap_link].carry;
+        snap_counters_q.prerun <= {
+          highs_next[snap_link].prerun, counters_q[snap_link].prerun[AddLowW-1:0]
+        };
+        snap_counters_q.timeouts <= {
+          highs_next[snap_link].timeouts, counters_q[snap_link].timeouts[AddLowW-1:0]
+        };
         snap_rx_q <= rx_mon_counters[snap_link];
       end else begin
         snap_counters_q <= '0;
+        snap_placed_carry_q <= 1'b0;
+        snap_truncated_carry_q <= 1'b0;
         snap_rx_q <= '0;
       end
     end
   end
 
   assign links_mon_select = link_select_q;
-  assign links_mon_snap_placed = snap_counters_q.placed;
+  assign links_mon_snap_placed = add_carry(snap_counters_q.placed, snap_placed_carry_q);
   assign links_mon_snap_stale = snap_counters_q.stale;
   assign links_mon_snap_masked = snap_counters_q.masked;
-  assign links_mon_snap_truncated = snap_counters_q.truncated;
+  assign links_mon_snap_truncated = add_carry(snap_counters_q.truncated, snap_truncated_carry_q);
   assign links_mon_snap_prerun = snap_counters_q.prerun;
   assign links_mon_snap_timeouts = snap_counters_q.timeouts;
   assign links_mon_snap_rx = snap_rx_q;

@@ -50,6 +50,7 @@ module bw_monitor_stats
 );
 
   localparam int unsigned HistBinW = $clog2(HistBins);
+  localparam int unsigned HistLowW = 8;
 
   // Admission and trigger counters
   localparam int unsigned EventCounters = 8;
@@ -66,11 +67,17 @@ module bw_monitor_stats
   logic [HistBinW-1:0] occupancy_bin;
   logic [HistBins-1:0] bin_tick_s1;
   reg_data_t hist_q[HistBins];
+  logic [HistBins-1:0] hist_carry_q;
+  logic [RegDataW-1:HistLowW] hist_high_next[HistBins];
   logic latency_valid_s1;
   reg_data_t latency_s1;
   reg_data_t worst_latency_q;
   reg_data_t ecc_corrected_q;
   reg_data_t ecc_uncorrectable_q;
+  logic ecc_corrected_carry_q;
+  logic ecc_uncorrectable_carry_q;
+  logic [RegDataW-1:HistLowW] ecc_corrected_high_next;
+  logic [RegDataW-1:HistLowW] ecc_uncorrectable_high_next;
   page_t ecc_last_page_q;
   logic ecc_last_valid_q;
 
@@ -107,21 +114,33 @@ module bw_monitor_stats
     end
   end
 
-  // Give every bin its own incrementer and enable flop, so no select or shared flag reaches a carry
+  // Add the pending carry of every bin. The sums load the upper bits and also give the bin's
+  // value, so the register read mux never takes an adder behind its select.
+  always_comb begin
+    for (int bin = 0; bin < HistBins; bin++) begin
+      hist_high_next[bin] = hist_q[bin][RegDataW-1:HistLowW] +
+          (RegDataW - HistLowW)'(hist_carry_q[bin]);
+    end
+  end
+
+  // Give every bin its own incrementer and enable flop, so no select or shared flag reaches a carry.
+  // The carry out of the low bits is registered and added to the upper bits in the next cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int bin = 0; bin < HistBins; bin++) begin
         hist_q[bin] <= '0;
       end
+      hist_carry_q <= '0;
     end else if (mon_stats_hist_clear) begin
       for (int bin = 0; bin < HistBins; bin++) begin
         hist_q[bin] <= '0;
       end
+      hist_carry_q <= '0;
     end else begin
       for (int bin = 0; bin < HistBins; bin++) begin
-        if (bin_tick_s1[bin]) begin
-          hist_q[bin] <= hist_q[bin] + 1'b1;
-        end
+        hist_q[bin][RegDataW-1:HistLowW] <= hist_high_next[bin];
+        {hist_carry_q[bin], hist_q[bin][HistLowW-1:0]} <= {1'b0, hist_q[bin][HistLowW-1:0]} +
+            (HistLowW + 1)'(bin_tick_s1[bin]);
       end
     end
   end
@@ -149,20 +168,27 @@ module bw_monitor_stats
     end
   end
 
-  // Count ECC events
+  // Count ECC events, with the carry out of the low bits pending as in the bins
+  assign ecc_corrected_high_next = ecc_corrected_q[RegDataW-1:HistLowW] +
+      (RegDataW - HistLowW)'(ecc_corrected_carry_q);
+  assign ecc_uncorrectable_high_next = ecc_uncorrectable_q[RegDataW-1:HistLowW] +
+      (RegDataW - HistLowW)'(ecc_uncorrectable_carry_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ecc_corrected_q <= '0;
       ecc_uncorrectable_q <= '0;
+      ecc_corrected_carry_q <= 1'b0;
+      ecc_uncorrectable_carry_q <= 1'b0;
       ecc_last_page_q <= '0;
       ecc_last_valid_q <= 1'b0;
     end else begin
-      if (bm_mon_ecc.corrected) begin
-        ecc_corrected_q <= ecc_corrected_q + 1'b1;
-      end
-      if (bm_mon_ecc.uncorrectable) begin
-        ecc_uncorrectable_q <= ecc_uncorrectable_q + 1'b1;
-      end
+      ecc_corrected_q[RegDataW-1:HistLowW] <= ecc_corrected_high_next;
+      {ecc_corrected_carry_q, ecc_corrected_q[HistLowW-1:0]} <=
+          {1'b0, ecc_corrected_q[HistLowW-1:0]} + (HistLowW + 1)'(bm_mon_ecc.corrected);
+      ecc_uncorrectable_q[RegDataW-1:HistLowW] <= ecc_uncorrectable_high_next;
+      {ecc_uncorrectable_carry_q, ecc_uncorrectable_q[HistLowW-1:0]} <=
+          {1'b0, ecc_uncorrectable_q[HistLowW-1:0]} + (HistLowW + 1)'(bm_mon_ecc.uncorrectable);
       if (bm_mon_ecc.corrected || bm_mon_ecc.uncorrectable) begin
         ecc_last_page_q  <= bm_mon_ecc.page;
         ecc_last_valid_q <= 1'b1;
@@ -288,13 +314,15 @@ module bw_monitor_stats
 
   always_comb begin
     for (int bin = 0; bin < HistBins; bin++) begin
-      stats_mon_hist_bins[bin] = hist_q[bin];
+      stats_mon_hist_bins[bin] = {hist_high_next[bin], hist_q[bin][HistLowW-1:0]};
     end
   end
 
   assign stats_mon_worst_latency = worst_latency_q;
-  assign stats_mon_ecc_corrected = ecc_corrected_q;
-  assign stats_mon_ecc_uncorrectable = ecc_uncorrectable_q;
+  assign stats_mon_ecc_corrected = {ecc_corrected_high_next, ecc_corrected_q[HistLowW-1:0]};
+  assign stats_mon_ecc_uncorrectable = {
+    ecc_uncorrectable_high_next, ecc_uncorrectable_q[HistLowW-1:0]
+  };
   assign stats_mon_ecc_last_page = ecc_last_page_q;
   assign stats_mon_ecc_last_valid = ecc_last_valid_q;
   assign stats_mon_overload_entries = event_counts_q[CountOverloadEntries];
