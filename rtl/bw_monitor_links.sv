@@ -158,9 +158,9 @@ module bw_monitor_links
   endfunction
 
   // Add a small increment to the low bits of a counter, with the carry out on top
-  function automatic logic [AddLowW:0] add_low(input logic [31:0] count,
+  function automatic logic [AddLowW:0] add_low(input logic [AddLowW-1:0] low,
                                                input logic [EventIncW-1:0] inc);
-    return {1'b0, count[AddLowW-1:0]} + (AddLowW + 1)'(inc);
+    return {1'b0, low} + (AddLowW + 1)'(inc);
   endfunction
 
   // Give a counter's value from its partial sum and the carry still to be added
@@ -344,17 +344,17 @@ module bw_monitor_links
         // Move hits of a truncated slice from placed to truncated, where they were counted first
         placed_sum_q[link] <= add_split(placed_sum_q[link], net_s3[link].placed_delta);
         {carries_q[link].stale, counters_q[link].stale[AddLowW-1:0]} <= add_low(
-            counters_q[link].stale, net_s3[link].stale
+            counters_q[link].stale[AddLowW-1:0], net_s3[link].stale
         );
         {carries_q[link].masked, counters_q[link].masked[AddLowW-1:0]} <= add_low(
-            counters_q[link].masked, net_s3[link].masked
+            counters_q[link].masked[AddLowW-1:0], net_s3[link].masked
         );
         truncated_sum_q[link] <= add_split(truncated_sum_q[link], {1'b0, net_s3[link].truncated});
         {carries_q[link].prerun, counters_q[link].prerun[AddLowW-1:0]} <= add_low(
-            counters_q[link].prerun, net_s3[link].prerun
+            counters_q[link].prerun[AddLowW-1:0], net_s3[link].prerun
         );
         {carries_q[link].timeouts, counters_q[link].timeouts[AddLowW-1:0]} <= add_low(
-            counters_q[link].timeouts, EventIncW'(net_s3[link].timeout)
+            counters_q[link].timeouts[AddLowW-1:0], EventIncW'(net_s3[link].timeout)
         );
         counters_q[link].stale[31:AddLowW] <= highs_next[link].stale;
         counters_q[link].masked[31:AddLowW] <= highs_next[link].masked;
