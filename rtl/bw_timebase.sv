@@ -40,7 +40,10 @@ module bw_timebase
 
   logic [PhaseW-1:0] phase_q;
   tick_time_t local_time_q;
-  logic tick_s0;
+  logic [HalfW:0] local_low_inc_q;
+  logic [HalfW-1:0] local_high_inc_q;
+  tick_time_t local_time_inc;
+  logic tick_q;
 
   logic time_valid_s1;
   logic trig_valid_s1;
@@ -55,14 +58,13 @@ module bw_timebase
   logic time_below_zero;
   logic [HalfW:0] time_low_sum_s2;
   logic [HalfW-1:0] time_high_s2;
+  logic [HalfW-1:0] time_high_inc_s2;
+  logic [HalfW-1:0] time_high_dec_s2;
   logic time_diff_negative_s2;
 
   timestamp_t time_difference;
   logic [HalfW-1:0] time_high_adjust;
   tick_time_t time_loaded;
-
-  // Tick every 15 cycles
-  assign tick_s0 = (phase_q == PhaseW'(CyclesPerTick - 1));
 
   // Register the message first
   always_ff @(posedge clk or negedge local_rst_n) begin
@@ -102,17 +104,20 @@ module bw_timebase
     if (time_valid_s1 || trig_valid_s1) begin
       time_low_sum_s2 <= {time_stamp_s1 < time_base_s1[HalfW-1:0], time_stamp_s1};
       time_high_s2 <= time_base_s1[TimeW-1:HalfW];
+      time_high_inc_s2 <= time_base_s1[TimeW-1:HalfW] + 1'b1;
+      time_high_dec_s2 <= time_base_s1[TimeW-1:HalfW] - 1'b1;
       time_diff_negative_s2 <= time_difference[TimestampW-1];
     end
   end
 
-  // Carry in plus sign extension gives -1, 0 or +1 on the high half
+  // Carry in plus sign extension gives -1, 0 or +1 on the high half. The three candidates are
+  // registered in the stage before, so only a select lies in front of local time.
   always_comb begin
     time_high_adjust = time_high_s2;
     if (time_low_sum_s2[HalfW] && !time_diff_negative_s2) begin
-      time_high_adjust = time_high_s2 + 1'b1;
+      time_high_adjust = time_high_inc_s2;
     end else if (!time_low_sum_s2[HalfW] && time_diff_negative_s2) begin
-      time_high_adjust = time_high_s2 - 1'b1;
+      time_high_adjust = time_high_dec_s2;
     end
     time_loaded = {time_high_adjust, time_low_sum_s2[HalfW-1:0]};
   end
@@ -147,16 +152,39 @@ module bw_timebase
     end else if (time_valid_s2) begin
       phase_q <= '0;
       local_time_q <= time_loaded;
-    end else if (tick_s0) begin
+    end else if (tick_q) begin
       phase_q <= '0;
-      local_time_q <= local_time_q + 1'b1;
+      local_time_q <= local_time_inc;
     end else begin
       phase_q <= phase_q + 1'b1;
     end
   end
 
+  // Tick every 15 cycles. The flag is formed from the next phase, so it leaves from a flop and
+  // selects the time load without a decode.
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
+      tick_q <= 1'b0;
+    end else begin
+      tick_q <= !cfg_tbase_load && !time_valid_s2 && !tick_q &&
+          phase_q == PhaseW'(CyclesPerTick - 2);
+    end
+  end
+
+  // Add the tick a cycle ahead, in halves joined by the low carry. Local time holds for at least
+  // 14 cycles before a tick, so the halves are always current when the tick takes them.
+  always_ff @(posedge clk) begin
+    local_low_inc_q  <= {1'b0, local_time_q[HalfW-1:0]} + 1'b1;
+    local_high_inc_q <= local_time_q[TimeW-1:HalfW] + 1'b1;
+  end
+
+  assign local_time_inc = {
+    local_low_inc_q[HalfW] ? local_high_inc_q : local_time_q[TimeW-1:HalfW],
+    local_low_inc_q[HalfW-1:0]
+  };
+
   assign tbase_local_time = local_time_q;
-  assign tbase_tick = tick_s0;
+  assign tbase_tick = tick_q;
   assign tbase_trig_valid = trig_valid_s3;
   assign tbase_trig_time = trig_time_s3;
   assign tbase_trig_negative = trig_negative_s3;

@@ -18,6 +18,7 @@ sva/bw_link_rx_sva.sv
 sva/bw_link_rx_fifo_sva.sv
 sva/bw_monitor_sva.sv
 sva/bw_page_assembly_sva.sv
+sva/bw_timebase_sva.sv
 sva/bw_ram_2p_sva.sv
 sva/bw_rr_arb2_sva.sv
 sva/bw_slice_table_sva.sv
