@@ -132,6 +132,11 @@ module bw_page_assembly
   logic walk_step_s2;
   logic walk_flush_s2;
 
+  // Give the flush's wide loads their own flops, so the copy that reaches the queue claim and the
+  // walk's next state drives only that claim. keep stops synthesis from merging equal registers.
+  (* keep *) logic walk_flush_push_s2;
+  (* keep *) logic walk_flush_trunc_s2;
+
   // Decide stage
   logic [Lanes-1:0] lane_live;
   logic [Lanes-1:0] lane_valid;
@@ -327,7 +332,7 @@ module bw_page_assembly
       read_slot_trunc[lane] = slot_trunc_q[rtr_pa_item[lane].slot] ||
           (lane_trunc_new[0] && lane_item[0].slot == rtr_pa_item[lane].slot) ||
           (lane_trunc_new[1] && lane_item[1].slot == rtr_pa_item[lane].slot);
-      if (walk_flush_s2 && walk_slot_q == rtr_pa_item[lane].slot) begin
+      if (walk_flush_trunc_s2 && walk_slot_q == rtr_pa_item[lane].slot) begin
         read_slot_trunc[lane] = 1'b0;
       end
     end
@@ -346,6 +351,8 @@ module bw_page_assembly
       same_slot_s2 <= 1'b0;
       walk_step_s2 <= 1'b0;
       walk_flush_s2 <= 1'b0;
+      walk_flush_push_s2 <= 1'b0;
+      walk_flush_trunc_s2 <= 1'b0;
     end else begin
       valid_s2 <= read_valid;
       item_s2 <= rtr_pa_item;
@@ -358,6 +365,8 @@ module bw_page_assembly
       same_slot_s2 <= read_same_slot;
       walk_step_s2 <= walk_step;
       walk_flush_s2 <= walk_flush;
+      walk_flush_push_s2 <= walk_flush;
+      walk_flush_trunc_s2 <= walk_flush;
     end
   end
 
@@ -454,7 +463,7 @@ module bw_page_assembly
       push_valid[lane] = lane_finalize[lane] || lane_full_write[lane];
     end
 
-    if (walk_flush_s2) begin
+    if (walk_flush_push_s2) begin
       push_data[0] = '0;
       push_data[0].kind = WR_FLUSH;
       push_data[0].slot = walk_slot_q;
@@ -564,7 +573,7 @@ module bw_page_assembly
         trunc_unreported_d[lane_item[lane].slot] = 1'b1;
       end
     end
-    if (walk_flush_s2) begin
+    if (walk_flush_trunc_s2) begin
       slot_trunc_d[walk_slot_q] = 1'b0;
     end
     if (trunc_report_valid_q) begin

@@ -25,6 +25,7 @@ module bw_page_assembly_sva
     input logic walk_step,
     input logic walk_found,
     input logic walk_flush_push,
+    input logic [1:0] walk_flush_copies,
     input logic [NumLinks-1:0] walk_open_chains,
     input logic [QueueCountW-1:0] queue_count,
     input logic [QueueCountW:0] queue_claimed,
@@ -159,6 +160,11 @@ module bw_page_assembly_sva
   assert property (@(posedge clk) disable iff (!rst_n) walk_flush_push |-> walk_open_chains == '0)
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  // The flush's kept copies follow the flush in every cycle
+  a_walk_flush_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_flush_copies == {2{walk_flush_push}})
+  else bw_sva_pkg::fail($sformatf("%m"));
+
   a_lanes_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
                    lane_valid[0] && lane_valid[1] |-> lane_link[0] != lane_link[1])
@@ -243,6 +249,7 @@ bind bw_page_assembly bw_page_assembly_sva #(
     .walk_step(walk_step_s2),
     .walk_found(walk_match),
     .walk_flush_push(walk_flush_s2),
+    .walk_flush_copies({walk_flush_trunc_s2, walk_flush_push_s2}),
     .walk_open_chains(walk_chains),
     .queue_count(queue_count),
     .queue_claimed(queue_claimed),
