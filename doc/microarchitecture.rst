@@ -396,11 +396,12 @@ fills until the window has moved, so closes are then taken at once.
 
 The subtract stage forms the offset and flags, and the classify stage
 compares the offset with the starts of all open slices in parallel. The
-router keeps its own copy of the window. Opens are applied at once. The end
-of an opened slice is formed in parts. The cycle the open is taken adds the
-low 16 bits and registers each upper 16-bit part of the start with and
-without one added. In the next cycle, when the window copy takes the open,
-the carries pick the upper parts. The new base is selected from the starts
+router keeps its own copy of the window. Opens are applied at once. The
+pending open is registered twice, one copy for the arbiters and heads and
+one for the window itself. The end of an opened slice is formed in parts.
+The cycle the open is taken adds the low 16 bits and registers each upper
+16-bit part of the start with and without one added. In the next cycle, when
+the window copy takes the open, the carries pick the upper parts. The new base is selected from the starts
 of the first two entries, the opened slice and the window end by terms of
 the valid bits alone, so it does not wait for the shift of the entries. A close
 travels as a token in order with items, and the window copy changes exactly

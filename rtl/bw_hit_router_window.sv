@@ -40,6 +40,7 @@ module bw_hit_router_window
 
   logic open_fire;
   logic open_pending_q;
+  (* keep *) logic open_pending_port_q;
   window_slice_t open_q;
   logic [OffsetW:0] open_end_low_q;
   logic open_middle_ones_q;
@@ -77,11 +78,15 @@ module bw_hit_router_window
       count_q < WindowCountW'(MaxDepth);
   assign open_fire = st_rtr_open_valid && rtr_st_open_ready;
 
+  // Register the pending open twice. The port copy drives only the arbiters and the heads, so
+  // the loads of the window itself stay off their paths.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_pending_q <= 1'b0;
+      open_pending_port_q <= 1'b0;
     end else begin
       open_pending_q <= open_fire;
+      open_pending_port_q <= open_fire;
     end
   end
 
@@ -245,7 +250,7 @@ module bw_hit_router_window
   end
 
   assign window_rtr_open_fire = open_fire;
-  assign window_rtr_open_pending = open_pending_q;
+  assign window_rtr_open_pending = open_pending_port_q;
   assign window_rtr_open_truncated = open_q.truncated;
   assign window_rtr_update = update;
   assign window_rtr_slices = window_q;
