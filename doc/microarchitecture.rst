@@ -409,12 +409,13 @@ compares the offset with the starts of all open slices in parallel. The
 offset is the difference of the low 16 bits of the time and the base. The
 before-window, beyond-window and pre-run flags come from
 ``time_at_or_after``, so no subtract or compare in the stage runs across
-the full 48 bits. The
-router keeps its own copy of the window. Opens are applied at once. The end
-of an opened slice is formed in parts. The cycle the open is taken adds the
-low 16 bits and registers each upper 16-bit part of the start with and
-without one added. In the next cycle, when the window copy takes the open,
-the carries pick the upper parts. The new base is selected from the starts
+the full 48 bits. The router keeps its own copy of the window. Opens are
+applied at once. The pending open is registered twice, one copy for the
+arbiters and heads and one for the window itself. The end of an opened
+slice is formed in parts. The cycle the open is taken adds the low 16 bits
+and registers each upper 16-bit part of the start with and without one
+added. In the next cycle, when the window copy takes the open, the carries
+pick the upper parts. The new base is selected from the starts
 of the first two entries, the opened slice and the window end by terms of
 the valid bits alone, so it does not wait for the shift of the entries. A close
 travels as a token in order with items, and the window copy changes exactly
