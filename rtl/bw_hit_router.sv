@@ -116,7 +116,7 @@ module bw_hit_router
   logic target_rtr_bound_valid;
   logic target_rtr_changing;
   logic target_rtr_armed_hold;
-  tick_time_t target_rtr_start;
+  tick_time_t [CursorCopies-1:0] target_rtr_start;
   tick_time_t [CursorCopies-1:0] target_rtr_cursor_start;
 
   // Window events

@@ -33,7 +33,7 @@ module bw_hit_router_heads
     input logic rtr_heads_target_known,
     input logic rtr_heads_target_bound_valid,
     input logic rtr_heads_target_changing,
-    input tick_time_t rtr_heads_target_start,
+    input tick_time_t [CursorCopies-1:0] rtr_heads_target_start,
     input tick_time_t [CursorCopies-1:0] rtr_heads_target_cursor_start,
     input link_mask_t rtr_heads_armed_mask,
     input logic rtr_heads_armed_hold,
@@ -96,13 +96,11 @@ module bw_hit_router_heads
   logic view_steady;
   logic [OffsetW:0] far_low;
   logic [OffsetW-1:0] far_low_q;
-  logic far_middle_carry_q;
-  logic far_high_carry_q;
   logic [OffsetW-1:0] far_middle_q;
   logic [OffsetW-1:0] far_middle_inc_q;
   logic [TimeW-2*OffsetW-1:0] far_high_q;
   logic [TimeW-2*OffsetW-1:0] far_high_inc_q;
-  tick_time_t far_end;
+  tick_time_t [CursorCopies-1:0] far_end;
   logic far_end_ok_q;
   logic [NumLinks-1:0] head_far_q;
   logic [NumLinks-1:0] far_fresh_q;
@@ -185,7 +183,7 @@ module bw_hit_router_heads
         head_far_q[link]  <= 1'b0;
         far_fresh_q[link] <= 1'b0;
       end else begin
-        head_far_q[link] <= time_at_or_after(head_item_q[link].tick_time, far_end);
+        head_far_q[link] <= time_at_or_after(head_item_q[link].tick_time, far_end[link/CursorGroupLinks]);
         far_fresh_q[link] <= head_valid_q[link] && !rtr_heads_pop[link] && view_steady &&
             far_end_ok_q;
       end
@@ -219,7 +217,8 @@ module bw_hit_router_heads
     always_comb begin
       logic at_target;
       logic at_cursor;
-      at_target = time_at_or_after(head_item_q[link].tick_time, rtr_heads_target_start);
+      at_target = time_at_or_after(head_item_q[link].tick_time,
+                                   rtr_heads_target_start[link/CursorGroupLinks]);
       at_cursor = time_at_or_after(head_item_q[link].tick_time,
                                    rtr_heads_target_cursor_start[link/CursorGroupLinks]);
       wait_d[link] = rtr_heads_next_mask[link];
@@ -311,8 +310,6 @@ module bw_hit_router_heads
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       far_low_q <= '0;
-      far_middle_carry_q <= 1'b0;
-      far_high_carry_q <= 1'b0;
       far_middle_q <= '0;
       far_middle_inc_q <= '0;
       far_high_q <= '0;
@@ -320,8 +317,6 @@ module bw_hit_router_heads
       far_end_ok_q <= 1'b0;
     end else begin
       far_low_q <= far_low[OffsetW-1:0];
-      far_middle_carry_q <= far_low[OffsetW];
-      far_high_carry_q <= far_low[OffsetW] && &rtr_heads_window_end[2*OffsetW-1:OffsetW];
       far_middle_q <= rtr_heads_window_end[2*OffsetW-1:OffsetW];
       far_middle_inc_q <= rtr_heads_window_end[2*OffsetW-1:OffsetW] + 1'b1;
       far_high_q <= rtr_heads_window_end[TimeW-1:2*OffsetW];
@@ -330,11 +325,28 @@ module bw_hit_router_heads
     end
   end
 
-  assign far_end = {
-    far_high_carry_q ? far_high_inc_q : far_high_q,
-    far_middle_carry_q ? far_middle_inc_q : far_middle_q,
-    far_low_q
-  };
+  // Keep both carries and the far end apart for each group of heads. One carry flop would
+  // otherwise select every upper bit of the end ahead of all 24 compares.
+  for (genvar copy = 0; copy < CursorCopies; copy++) begin : g_far_copy
+    (* keep *) logic middle_carry_q;
+    (* keep *) logic high_carry_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        middle_carry_q <= 1'b0;
+        high_carry_q <= 1'b0;
+      end else begin
+        middle_carry_q <= far_low[OffsetW];
+        high_carry_q <= far_low[OffsetW] && &rtr_heads_window_end[2*OffsetW-1:OffsetW];
+      end
+    end
+
+    assign far_end[copy] = {
+      high_carry_q ? far_high_inc_q : far_high_q,
+      middle_carry_q ? far_middle_inc_q : far_middle_q,
+      far_low_q
+    };
+  end
 
   // Ask for a far slide only by the next slice's mask, which stays as it is while no commit is
   // armed, so the request still holds after the window has moved

@@ -28,7 +28,7 @@ module bw_hit_router_target
     output logic target_rtr_bound_valid,
     output logic target_rtr_changing,
     output logic target_rtr_armed_hold,
-    output tick_time_t target_rtr_start,
+    output tick_time_t [CursorCopies-1:0] target_rtr_start,
     output tick_time_t [CursorCopies-1:0] target_rtr_cursor_start
 );
 
@@ -54,7 +54,7 @@ module bw_hit_router_target
   logic [IdHalfW:0] step_id_low_sum;
   tick_time_t cursor_start_q;
   slice_ticks_t cursor_ticks_q;
-  tick_time_t target_start_q;
+  tick_time_t [CursorCopies-1:0] target_start_q;
   logic arm_taken;
   logic cursor_load;
   logic cursor_step;
@@ -197,10 +197,17 @@ module bw_hit_router_target
     assign target_rtr_cursor_start[copy] = start_q;
   end
 
-  always_ff @(posedge clk) begin
-    if (cursor_done) begin
-      target_start_q <= cursor_start_q;
+  // Keep a copy of the target start for each group of heads, for the same reason
+  for (genvar copy = 0; copy < CursorCopies; copy++) begin : g_target_copy
+    (* keep *) tick_time_t start_q;
+
+    always_ff @(posedge clk) begin
+      if (cursor_done) begin
+        start_q <= cursor_start_q;
+      end
     end
+
+    assign target_start_q[copy] = start_q;
   end
 
   assign target_rtr_armed = armed;

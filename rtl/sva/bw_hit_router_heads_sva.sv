@@ -2,6 +2,7 @@
 
 module bw_hit_router_heads_sva
   import bw_pkg::*;
+  import bw_hit_router_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -28,7 +29,7 @@ module bw_hit_router_heads_sva
     input logic [NumLinks-1:0] head_far,
     input tick_time_t window_end,
     input slice_ticks_t newest_ticks,
-    input tick_time_t far_end,
+    input tick_time_t [CursorCopies-1:0] far_end,
     input logic depth_hold,
     input logic open_hold,
     input logic credit_hold,
@@ -120,10 +121,12 @@ module bw_hit_router_heads_sva
     depth_hold |=> !rtr_st_beyond && !rtr_st_far)
   else bw_sva_pkg::fail($sformatf("%m"));
 
-  // Form the far end as the full sum of last cycle's window end and FarSlices slice lengths
+  // Form every copy of the far end as the full sum of last cycle's window end and FarSlices
+  // slice lengths
   a_far_end_sum :
   assert property (@(posedge clk) disable iff (!rst_n)
-    $past(rst_n) |-> far_end == $past(window_end + (tick_time_t'(newest_ticks) << FarShift)))
+    $past(rst_n) |->
+        far_end == {CursorCopies{$past(window_end + (tick_time_t'(newest_ticks) << FarShift))}})
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // Ask for no slide to close a slice just opened

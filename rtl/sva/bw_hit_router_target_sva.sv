@@ -17,7 +17,9 @@ module bw_hit_router_target_sva
     input tick_time_t cursor_start,
     input slice_ticks_t cursor_ticks,
     input tick_time_t next_start,
-    input tick_time_t [CursorCopies-1:0] cursor_start_copies
+    input tick_time_t [CursorCopies-1:0] cursor_start_copies,
+    input logic known,
+    input tick_time_t [CursorCopies-1:0] target_start_copies
 );
 
   // Load the cursor ID one past the newest slice, and step it by one
@@ -49,6 +51,12 @@ module bw_hit_router_target_sva
     cursor_valid |-> cursor_start_copies == {CursorCopies{cursor_start}})
   else bw_sva_pkg::fail($sformatf("%m"));
 
+  // Keep every copy of the target start equal once the target is known
+  a_target_start_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    known |-> target_start_copies == {CursorCopies{target_start_copies[0]}})
+  else bw_sva_pkg::fail($sformatf("%m"));
+
 endmodule
 
 bind bw_hit_router_target bw_hit_router_target_sva u_bw_hit_router_target_sva (
@@ -65,5 +73,7 @@ bind bw_hit_router_target bw_hit_router_target_sva u_bw_hit_router_target_sva (
     .cursor_start(cursor_start_q),
     .cursor_ticks(cursor_ticks_q),
     .next_start(next_start),
-    .cursor_start_copies(target_rtr_cursor_start)
+    .cursor_start_copies(target_rtr_cursor_start),
+    .known(known_q),
+    .target_start_copies(target_start_q)
 );
