@@ -1362,7 +1362,9 @@ or after a link's time is decided a cycle ahead, from the router's port
 against both the held time and the registered lane times, and only the
 result is registered, so the load of a link decodes flops alone. The offset
 stage forms the rebased flags of every held time and of every lane copy,
-and the load of each link picks between them. The stages after the input
+and the load of each link picks between them. Each group of eight of these
+times reads its own copy of the oldest slice's start, loaded with the
+oldest slice, so no start bit drives every compare. The stages after the input
 register therefore see every link time in the cycle after the router sends
 it, exactly as if the router's time were stored directly.
 

@@ -61,6 +61,9 @@ module bw_watermark
   localparam int unsigned AgePartW = ForecastW / 2;
   localparam int unsigned GroupSize = 6;
   localparam int unsigned Groups = NumLinks / GroupSize;
+  localparam int unsigned Sources = NumLinks + 2 * Groups;
+  localparam int unsigned BaseCopies = 4;
+  localparam int unsigned SourcesPerBase = Sources / BaseCopies;
 
   // Forecast widths. Link offsets within 2^17 ticks of the base are kept exactly, which covers
   // the whole window, and anything further away saturates the forecast.
@@ -78,6 +81,7 @@ module bw_watermark
   // Base slice
   logic oldest_valid_q;
   wm_slice_t oldest_q;
+  (* keep *) tick_time_t [BaseCopies-1:0] base_q;
   logic oldest_closed;
 
   // Rebased forms of one time, as the offset stage registers them
@@ -329,6 +333,16 @@ module bw_watermark
     end
   end
 
+  // Copy the base start for each group of rebased times. keep stops synthesis from merging the
+  // copies, which split the start's fan-out over the rebase compares.
+  always_ff @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
+      base_q <= '0;
+    end else if (st_wm_oldest_valid) begin
+      base_q <= {BaseCopies{st_wm_oldest.start}};
+    end
+  end
+
   // The oldest slice closed when its ID leaves the table's oldest entry
   assign oldest_closed = oldest_valid_q &&
       (!st_wm_oldest_valid || st_wm_oldest.slice_id != oldest_q.slice_id);
@@ -431,8 +445,9 @@ module bw_watermark
   // the new base. Every flag is formed for both borrows into the high part and both borrows into
   // the middle part, and the borrows only pick among the results, so no flag waits for a 49-bit
   // carry.
-  for (genvar source = 0; source < NumLinks + 2 * Groups; source++) begin : g_offset
+  for (genvar source = 0; source < Sources; source++) begin : g_offset
     tick_time_t source_time;
+    tick_time_t base;
     time_part_t low_difference;
     time_part_t middle_form[2];
     time_part_t high_form[2];
@@ -452,29 +467,31 @@ module bw_watermark
       assign source_time = lane_time_q[(source-NumLinks)/Groups][(source-NumLinks)%Groups];
     end
 
+    assign base = base_q[source/SourcesPerBase];
+
     // Subtract the base in three parts, the upper two for either borrow
     assign low_difference = part_difference(
-        source_time[PartW-1:0], oldest_q.start[PartW-1:0], 1'b0
+        source_time[PartW-1:0], base[PartW-1:0], 1'b0
     );
     for (genvar borrow = 0; borrow < 2; borrow++) begin : g_borrow
       assign middle_form[borrow] = part_difference(
-          source_time[2*PartW-1:PartW], oldest_q.start[2*PartW-1:PartW], 1'(borrow)
+          source_time[2*PartW-1:PartW], base[2*PartW-1:PartW], 1'(borrow)
       );
       assign high_form[borrow] = part_difference(
-          source_time[TimeW-1:2*PartW], oldest_q.start[TimeW-1:2*PartW], 1'(borrow)
+          source_time[TimeW-1:2*PartW], base[TimeW-1:2*PartW], 1'(borrow)
       );
     end
 
     // Test the high parts without their carries. A difference is the time plus the inverted
     // base, plus one where no borrow comes in.
-    assign high_any_form[0] = source_time[TimeW-1:2*PartW] != oldest_q.start[TimeW-1:2*PartW];
+    assign high_any_form[0] = source_time[TimeW-1:2*PartW] != base[TimeW-1:2*PartW];
     assign high_any_form[1] = !sum_equals(
-        source_time[TimeW-1:2*PartW], ~oldest_q.start[TimeW-1:2*PartW], 1'b0, '0
+        source_time[TimeW-1:2*PartW], ~base[TimeW-1:2*PartW], 1'b0, '0
     );
     assign high_all_form[0] = sum_equals(
-        source_time[TimeW-1:2*PartW], ~oldest_q.start[TimeW-1:2*PartW], 1'b1, '1
+        source_time[TimeW-1:2*PartW], ~base[TimeW-1:2*PartW], 1'b1, '1
     );
-    assign high_all_form[1] = source_time[TimeW-1:2*PartW] == oldest_q.start[TimeW-1:2*PartW];
+    assign high_all_form[1] = source_time[TimeW-1:2*PartW] == base[TimeW-1:2*PartW];
 
     // Form every flag for each middle form and each high form
     for (genvar middle = 0; middle < 2; middle++) begin : g_middle
@@ -487,7 +504,7 @@ module bw_watermark
       for (genvar value = 0; value < 4; value++) begin : g_value
         assign middle_is[value] = sum_equals(
             source_time[2*PartW-1:PartW],
-            ~oldest_q.start[2*PartW-1:PartW],
+            ~base[2*PartW-1:PartW],
             1'(middle == 0),
             PartW'(value < 2 ? value : value - 4)
         );

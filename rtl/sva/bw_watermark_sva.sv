@@ -2,7 +2,9 @@
 
 module bw_watermark_sva
   import bw_pkg::*;
-(
+#(
+    parameter int unsigned BaseCopies = 1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -29,6 +31,7 @@ module bw_watermark_sva
     // Internal state
     input logic oldest_valid_q,
     input wm_slice_t oldest_q,
+    input tick_time_t [BaseCopies-1:0] base_q,
     input logic oldest_closed,
     input link_mask_t [1:0] lane_hit_q,
     input tick_time_t [NumLinks-1:0] link_time,
@@ -45,6 +48,11 @@ module bw_watermark_sva
   a_lanes_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
                    &rtr_wm_valid |-> rtr_wm_time[0].link != rtr_wm_time[1].link)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // Every base copy holds the oldest start
+  a_base_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) base_q == {BaseCopies{oldest_q.start}})
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // A result belongs to the oldest slice the pipeline started from
@@ -281,7 +289,9 @@ module bw_watermark_sva
 
 endmodule
 
-bind bw_watermark bw_watermark_sva u_bw_watermark_sva (
+bind bw_watermark bw_watermark_sva #(
+    .BaseCopies(BaseCopies)
+) u_bw_watermark_sva (
     .clk(clk),
     .rst_n(local_rst_n),
     .rtr_wm_valid(rtr_wm_valid),
@@ -305,6 +315,7 @@ bind bw_watermark bw_watermark_sva u_bw_watermark_sva (
     .wm_st_forecast(wm_st_forecast),
     .oldest_valid_q(oldest_valid_q),
     .oldest_q(oldest_q),
+    .base_q(base_q),
     .oldest_closed(oldest_closed),
     .lane_hit_q(lane_hit_q),
     .link_time(link_time),
