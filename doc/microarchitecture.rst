@@ -611,7 +611,10 @@ for a chase whenever a list could start one, whether or not a splice claims
 it, and take their room from the previous cycle's queue, chases and pushes,
 so their push starts from registers and depends on neither the release
 engine nor the round robin. Takes and chase results only add room, which is
-used a cycle later.
+used a cycle later. The push does not read the never-used counter or the
+room directly. Flags for one and for two pages left, and for one and two
+entries of room, are compared on the next state and registered, so the push
+is formed from four flops.
 The used and free counts are each kept in two registers, one formed with
 the splice of this cycle and one without, and the registered bank grant
 picks between them in the next cycle. Both forms are computed from both

@@ -29,6 +29,10 @@ lint_off -rule UNUSEDSIGNAL -file "*bw_buffer_mgr.sv" -match "*'ecc_in_ready'*"
 // The write path encodes page data from both input entries before their select, so the selected word's data is not read
 lint_off -rule UNUSEDSIGNAL -file "*bw_buffer_mgr.sv" -match "*'wr_in'*"
 
+// The never-used push reads flags registered ahead, so the pages left and the room are only read by the checkers
+lint_off -rule UNUSEDSIGNAL -file "*bw_buffer_mgr_free.sv" -match "*'fresh_left'*"
+lint_off -rule UNUSEDSIGNAL -file "*bw_buffer_mgr_free.sv" -match "*'fresh_room'*"
+
 // Admission control reads only the policy, thresholds and slice length of the set it is shown
 lint_off -rule UNUSEDSIGNAL -file "*bw_admission.sv" -match "*'st_adm_set'*"
 // The router's window count, head valid bits and classify stage valid bits are read only by its checker

@@ -73,7 +73,10 @@ module bw_buffer_mgr_free
 
   // Never-used pages
   page_count_t fresh_taken_q;
+  page_count_t fresh_taken_next;
   page_count_t fresh_left;
+  logic fresh_one_left_q;
+  logic fresh_two_left_q;
   logic [PageW-1:0] fresh_next;
   page_t fresh_page0;
   page_t fresh_page1;
@@ -121,6 +124,10 @@ module bw_buffer_mgr_free
   logic [QueueCountW-1:0] queue_room;
   logic [QueueCountW-1:0] fresh_room;
   logic [QueueCountW-1:0] fresh_room_q;
+  logic [QueueCountW-1:0] fresh_room_next;
+  logic chase_reserve_next;
+  logic fresh_room_one_q;
+  logic fresh_room_two_q;
   logic chase_possible_next;
   logic chase_reserve_q;
   logic [1:0] fresh_push;
@@ -295,35 +302,53 @@ module bw_buffer_mgr_free
     end
   end
 
+  assign chase_reserve_next = chase_possible_next && !restart && !cfg_bm_restart &&
+      !restart_pending_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chase_reserve_q <= 1'b0;
     end else begin
-      chase_reserve_q <= chase_possible_next && !restart && !cfg_bm_restart && !restart_pending_q;
+      chase_reserve_q <= chase_reserve_next;
     end
   end
 
   // Take the room for never-used pages from the previous cycle's queue, chases and pushes, so it
   // starts from a register. Takes and chase results of that cycle only add room, so the queue is
   // never overfilled, and the room they add is used a cycle later.
+  assign fresh_room_next = restart ? '0 : queue_room - QueueCountW'(fresh_push) -
+      QueueCountW'(queue_room != '0 && chase_reserve_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fresh_room_q <= '0;
-    end else if (restart) begin
-      fresh_room_q <= '0;
     end else begin
-      fresh_room_q <= queue_room - QueueCountW'(fresh_push) -
-          QueueCountW'(queue_room != '0 && chase_reserve_q);
+      fresh_room_q <= fresh_room_next;
     end
   end
 
   assign fresh_room = (fresh_room_q > QueueCountW'(chase_reserve_q)) ?
       fresh_room_q - QueueCountW'(chase_reserve_q) : '0;
 
+  // Compare the room of the next cycle for either reserve, and let the late reserve pick, so the
+  // push starts from these flags and not from the room's subtract.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_room_one_q <= 1'b0;
+      fresh_room_two_q <= 1'b0;
+    end else if (chase_reserve_next) begin
+      fresh_room_one_q <= fresh_room_next > QueueCountW'(1);
+      fresh_room_two_q <= fresh_room_next > QueueCountW'(2);
+    end else begin
+      fresh_room_one_q <= fresh_room_next != '0;
+      fresh_room_two_q <= fresh_room_next > QueueCountW'(1);
+    end
+  end
+
   always_comb begin
-    if (fresh_room >= QueueCountW'(2) && fresh_left >= page_count_t'(2)) begin
+    if (fresh_room_two_q && fresh_two_left_q) begin
       fresh_push = 2'd2;
-    end else if (fresh_room != '0 && fresh_left != '0) begin
+    end else if (fresh_room_one_q && fresh_one_left_q) begin
       fresh_push = 2'd1;
     end else begin
       fresh_push = 2'd0;
@@ -335,13 +360,25 @@ module bw_buffer_mgr_free
   assign fresh_page0 = {fresh_taken_q[BankW-1:0], fresh_taken_q[PageW-1:BankW]};
   assign fresh_page1 = {fresh_next[BankW-1:0], fresh_next[PageW-1:BankW]};
 
+  assign fresh_taken_next = restart ? '0 : fresh_taken_q + page_count_t'(fresh_push);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fresh_taken_q <= '0;
-    end else if (restart) begin
-      fresh_taken_q <= '0;
-    end else if (fresh_push != 2'd0) begin
-      fresh_taken_q <= fresh_taken_q + page_count_t'(fresh_push);
+    end else begin
+      fresh_taken_q <= fresh_taken_next;
+    end
+  end
+
+  // Compare the pages left on the next count, so the push and every select and write enable
+  // behind it start from these flags instead of the counter's subtract.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_one_left_q <= Pages != 0;
+      fresh_two_left_q <= Pages >= 2;
+    end else begin
+      fresh_one_left_q <= page_count_t'(Pages) - fresh_taken_next != '0;
+      fresh_two_left_q <= page_count_t'(Pages) - fresh_taken_next >= page_count_t'(2);
     end
   end
 

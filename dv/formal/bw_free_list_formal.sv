@@ -499,7 +499,11 @@ module bw_free_list_formal
 
     queue_consistent = u_free.queue_write_q == u_free.queue_read_q + QueueW'(u_free.queue_count_q) &&
         32'(u_free.queue_count_q) + 32'(u_free.chases_open) <= QueueDepth &&
-        32'(u_free.fresh_taken_q) <= Pages;
+        32'(u_free.fresh_taken_q) <= Pages &&
+        u_free.fresh_one_left_q == (u_free.fresh_left != '0) &&
+        u_free.fresh_two_left_q == (u_free.fresh_left >= page_count_t'(2)) &&
+        u_free.fresh_room_one_q == (u_free.fresh_room != '0) &&
+        u_free.fresh_room_two_q == (u_free.fresh_room >= QueueCountW'(2));
 
     // The registered head matches the queue it was taken from
     head_consistent = u_free.head_valid_q ==

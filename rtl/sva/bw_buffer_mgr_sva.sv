@@ -55,6 +55,9 @@ module bw_buffer_mgr_sva
     input page_t [FreeLists+1:0] free_push_page,
     input logic free_restart,
     input logic [1:0] free_fresh_push,
+    input logic [4:0] free_fresh_room,
+    input logic [1:0] free_fresh_left_flags,
+    input logic [1:0] free_fresh_room_flags,
     input logic [FreeLists-1:0] free_list_abandon,
     input logic [2:0] free_list_pops,
     input page_count_t free_abandon_pages,
@@ -178,6 +181,13 @@ module bw_buffer_mgr_sva
   // Never-used pages come at most two a cycle
   a_fresh_push_max :
   assert property (@(posedge clk) disable iff (!rst_n) free_fresh_push <= 2'd2)
+  else bw_sva_pkg::fail($sformatf("%m"));
+
+  // Push flags registered ahead match the counter and the room
+  a_fresh_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   free_fresh_left_flags == {free_fresh_left >= page_count_t'(2), free_fresh_left != '0} &&
+                   free_fresh_room_flags == {free_fresh_room >= 5'd2, free_fresh_room != '0})
   else bw_sva_pkg::fail($sformatf("%m"));
 
   // Pops and abandoned pages counted a cycle ahead match the lists they come from
@@ -590,6 +600,9 @@ bind bw_buffer_mgr bw_buffer_mgr_sva u_bw_buffer_mgr_sva (
     .free_push_page      (u_free.push_page),
     .free_restart        (u_free.restart),
     .free_fresh_push     (u_free.fresh_push),
+    .free_fresh_room     (u_free.fresh_room),
+    .free_fresh_left_flags({u_free.fresh_two_left_q, u_free.fresh_one_left_q}),
+    .free_fresh_room_flags({u_free.fresh_room_two_q, u_free.fresh_room_one_q}),
     .free_list_abandon   (u_free.list_abandon),
     .free_list_pops      (u_free.list_pops_q),
     .free_abandon_pages  (u_free.abandon_pages_q),
