@@ -60,6 +60,10 @@ module bw_formatter_emit
   localparam logic [ItemW-1:0] PadItem = {RecCodePad, (ItemW - RecCodeW)'(0)};
   localparam logic [CrcW-1:0] CrcInit = '1;
 
+  // Hold flag copies, one for each group of beat bits
+  localparam int unsigned HoldGroupW = 8;
+  localparam int unsigned HoldCopies = BeatW / HoldGroupW;
+
   typedef enum logic [2:0] {
     EMIT_IDLE,
     EMIT_HEADER,
@@ -158,7 +162,8 @@ module bw_formatter_emit
   logic beat_valid_s1;
   beat_t beat_next_s1;
   beat_t beat_held_s1;
-  logic beat_hold_s1;
+  (* keep *) logic [HoldCopies:0] beat_hold_s1;
+  logic [HoldCopies-1:0] beat_last_group_s1;
   beat_t beat_s1;
   logic s1_ready;
   logic s2_load;
@@ -543,12 +548,14 @@ module bw_formatter_emit
 
   // Keep the beat in two registers, so the late ready selects one of them instead of enabling
   // the wide beat logic. The next beat is loaded every cycle and its valid tells whether it
-  // counts, and the held copy keeps the beat of a stalled stage.
+  // counts, and the held copy keeps the beat of a stalled stage. The hold flag has one copy per
+  // eight data bits and one for the last flag, and the copies carry keep, because synthesis
+  // otherwise merges equal registers.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_hold_s1 <= 1'b0;
+      beat_hold_s1 <= '0;
     end else begin
-      beat_hold_s1 <= !s1_ready;
+      beat_hold_s1 <= {(HoldCopies + 1) {!s1_ready}};
     end
   end
 
@@ -557,7 +564,16 @@ module bw_formatter_emit
     beat_held_s1 <= beat_s1;
   end
 
-  assign beat_s1 = beat_hold_s1 ? beat_held_s1 : beat_next_s1;
+  // Select each group from its own copy
+  always_comb begin
+    for (int group = 0; group < HoldCopies; group++) begin
+      beat_s1.data[group*HoldGroupW+:HoldGroupW] = beat_hold_s1[group] ?
+          beat_held_s1.data[group*HoldGroupW+:HoldGroupW] :
+          beat_next_s1.data[group*HoldGroupW+:HoldGroupW];
+      beat_last_group_s1[group] = beat_hold_s1[group] ? beat_held_s1.last : beat_next_s1.last;
+    end
+    beat_s1.last = beat_hold_s1[HoldCopies] ? beat_held_s1.last : beat_next_s1.last;
+  end
 
   // CRC stage
   bw_crc32 #(
@@ -598,7 +614,15 @@ module bw_formatter_emit
 
   always_ff @(posedge clk) begin
     if (s1_to_s2) begin
-      beat_data_s2 <= beat_s1.last ? {~crc_after_t6, beat_s1.data[ItemW-1:0]} : beat_s1.data;
+      for (int group = 0; group < HoldCopies; group++) begin
+        if (group * HoldGroupW >= ItemW && beat_last_group_s1[group]) begin
+          beat_data_s2[group*HoldGroupW+:HoldGroupW] <=
+              ~crc_after_t6[(group*HoldGroupW)%CrcW+:HoldGroupW];
+        end else begin
+          beat_data_s2[group*HoldGroupW+:HoldGroupW] <=
+              beat_s1.data[group*HoldGroupW+:HoldGroupW];
+        end
+      end
       beat_last_s2 <= beat_s1.last;
     end
   end
