@@ -212,7 +212,9 @@ module bw_watermark
   logic [TimeW-NearW-1:0] unused_cand_high;
 
   // Liveness state
-  logic run_start_q;
+  // Registered START, one kept copy per group of links for the link times and one for the counts
+  (* keep *) logic [Groups-1:0] time_start_q;
+  (* keep *) logic [Groups-1:0] count_start_q;
   age_t age_q[NumLinks];
   logic [SilenceW-1:0] silence_q[NumLinks];
   logic [PendingClearW-1:0] pending_clear_q[NumLinks];
@@ -396,8 +398,8 @@ module bw_watermark
     logic [1:0] router_after_held;
     logic [1:0] router_after;
 
-    assign lane0_hit = lane_hit_q[0][link] && !run_start_q;
-    assign lane1_hit = lane_hit_q[1][link] && !run_start_q;
+    assign lane0_hit = lane_hit_q[0][link] && !time_start_q[link/GroupSize];
+    assign lane1_hit = lane_hit_q[1][link] && !time_start_q[link/GroupSize];
     assign link_new_time[link] = lane0_hit ? lane_time_q[0][link/GroupSize] :
         lane_time_q[1][link/GroupSize];
 
@@ -406,8 +408,8 @@ module bw_watermark
     assign lane1_later = !held_seen_q[link] || lane_after_q[link][1];
     assign link_load[link] = (lane0_hit && lane0_later) || (lane1_hit && lane1_later);
     assign link_time[link] = link_load[link] ? link_new_time[link] : held_time_q[link];
-    assign link_seen[link] = !run_start_q && (held_seen_q[link] || lane_hit_q[0][link] ||
-        lane_hit_q[1][link]);
+    assign link_seen[link] = !time_start_q[link/GroupSize] &&
+        (held_seen_q[link] || lane_hit_q[0][link] || lane_hit_q[1][link]);
 
     always_ff @(posedge clk or negedge local_rst_n) begin
       if (!local_rst_n) begin
@@ -993,9 +995,11 @@ module bw_watermark
   // start counts as a word, a capture and a pending item of that cycle
   always_ff @(posedge clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
-      run_start_q <= 1'b0;
+      time_start_q <= '0;
+      count_start_q <= '0;
     end else begin
-      run_start_q <= st_wm_run_start;
+      time_start_q <= {Groups{st_wm_run_start}};
+      count_start_q <= {Groups{st_wm_run_start}};
     end
   end
 
@@ -1012,7 +1016,7 @@ module bw_watermark
     always_ff @(posedge clk or negedge local_rst_n) begin
       if (!local_rst_n) begin
         age_q[link] <= '0;
-      end else if (st_wm_run_start || run_start_q) begin
+      end else if (st_wm_run_start || count_start_q[link/GroupSize]) begin
         age_q[link] <= '0;
       end else if (rx_wm_capture[link]) begin
         age_q[link] <= rx_wm_age[link];
@@ -1024,7 +1028,7 @@ module bw_watermark
     always_ff @(posedge clk or negedge local_rst_n) begin
       if (!local_rst_n) begin
         silence_q[link] <= '0;
-      end else if (st_wm_run_start || run_start_q || rx_wm_activity[link]) begin
+      end else if (st_wm_run_start || count_start_q[link/GroupSize] || rx_wm_activity[link]) begin
         silence_q[link] <= '0;
       end else if (!silence_q[link][SilenceW-1]) begin
         silence_q[link] <= silence_q[link] + 1'b1;
@@ -1035,7 +1039,7 @@ module bw_watermark
     always_ff @(posedge clk or negedge local_rst_n) begin
       if (!local_rst_n) begin
         pending_clear_q[link] <= '0;
-      end else if (st_wm_run_start || run_start_q || rtr_wm_pending[link]) begin
+      end else if (st_wm_run_start || count_start_q[link/GroupSize] || rtr_wm_pending[link]) begin
         pending_clear_q[link] <= '0;
       end else if (!pending_clear_q[link][PendingClearW-1]) begin
         pending_clear_q[link] <= pending_clear_q[link] + 1'b1;

@@ -385,7 +385,12 @@ module bw_closure_formal
       if (link_t'(link) != silent_link && u_watermark.dead_q[link]) tracker_consistent = 1'b0;
     end
     if ((u_watermark.dead_q >> Links) != '0) tracker_consistent = 1'b0;
-    if (u_watermark.run_start_q != third_q) tracker_consistent = 1'b0;
+    if (u_watermark.time_start_q != {$bits(u_watermark.time_start_q){third_q}}) begin
+      tracker_consistent = 1'b0;
+    end
+    if (u_watermark.count_start_q != {$bits(u_watermark.count_start_q){third_q}}) begin
+      tracker_consistent = 1'b0;
+    end
     if (u_watermark.u_reset_stage.stage_q != u_reset_stage.stage_q) tracker_consistent = 1'b0;
     if (32'(window_open_count) != 32'(next_id_q - window_oldest_id) + 32'(window_close_valid)) begin
       tracker_consistent = 1'b0;

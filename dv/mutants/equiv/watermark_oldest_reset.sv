@@ -78,7 +78,8 @@ module equiv_miter
       assert (gold.dead_q == gate.dead_q);
       assert (gold.resumed_q == gate.resumed_q);
       assert (gold.timeout_q == gate.timeout_q);
-      assert (gold.run_start_q == gate.run_start_q);
+      assert (gold.time_start_q == gate.time_start_q);
+      assert (gold.count_start_q == gate.count_start_q);
     end
   end
 
