@@ -98,6 +98,7 @@ module bw_formatter_emit
   logic [ChainHitsW-1:0] blk_remaining;
   logic [PairW-1:0] blk_pair;
   logic blk_fill;
+  logic blk_more;
   link_t blk_link;
   logic blk_needs_page;
   logic blk_page_end;
@@ -260,6 +261,11 @@ module bw_formatter_emit
 
   assign blk_high_item = blk_needs_page ? blk_page_even : PadItem;
   assign blk_continues = blk_remaining > ChainHitsW'(1);
+
+  // Judge whether hits remain after this pair on each side of the start select, so the pad flag
+  // does not wait for the select, the subtract and its zero test
+  assign blk_more = blk_start ? walk_emit_block.hits > ChainHitsW'(2) :
+      blk_remaining_q > ChainHitsW'(2);
   assign blk_remaining_next = blk_continues ? blk_remaining - ChainHitsW'(2) : '0;
   assign blk_all_done = !blk_active_q && !walk_emit_block_valid && walk_emit_chains_taken;
 
@@ -312,7 +318,7 @@ module bw_formatter_emit
 
       // Pad the rest of a chain whose walk stopped early, so the block keeps its length
       blk_fill_q <= blk_fill ||
-          (page_pop && fmt_emit_page_info.chain_end && blk_remaining_next != '0);
+          (page_pop && fmt_emit_page_info.chain_end && blk_more);
     end
   end
 
