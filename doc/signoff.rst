@@ -175,7 +175,8 @@ bank and its arbiter) and the ready flops of the input registers. A hook
 after global placement (``syn/bw_buffer_mgr_place.tcl``) puts each bank's
 stage in the channel nearest the middle of its bank, at the end that faces
 the logic band, and the ready queue head flops (``u_free.head_page_q`` and
-``u_free.head_valid_q``) next to page assembly's pins. It also puts the ECC
+``u_free.head_valid_q``) next to page assembly's pins, with their output
+inverters and port buffers beside them. It also puts the ECC
 event flops (``ecc_q``) next to the ``bm_mon_ecc`` pins on the top edge,
 with the inverters and port buffers between them and the pins, because
 nothing else reads them and from the band their outputs cross the top bank
@@ -265,8 +266,9 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
      - ``trig_st_*`` feed slice table logic. ``trig_mon_events`` is formed
        by logic and goes straight into the monitor's first flops (late).
    * - ``bw_monitor``
-     - ``tbase_mon_tick`` is decoded in the time base, and
-       ``bm_mon_occupancy`` goes through the statistics logic (logic).
+     - ``tbase_mon_tick`` and ``bm_mon_occupancy`` are timed as logic.
+       The tick leaves a flop of the time base, and the occupancy goes
+       through the statistics logic.
        ``trig_mon_events`` goes straight into the first flops (late).
        ``rst_n`` comes through the reset tree. Every other input comes from
        a flop.
@@ -348,8 +350,8 @@ pins take the top's own minimum of 50 ps (core) and 100 ps (APB).
      - ``rx_rtr_item`` is selected between each receiver buffer's window
        and store registers and goes straight into the head flops (late).
        ``st_rtr_running`` and ``st_rtr_armed_mask`` are decoded in the
-       slice table (logic). ``rx_rtr_valid`` is one compare
-       on each buffer's count flop, and the other ``st_rtr_*``,
+       slice table (logic). ``rx_rtr_valid`` leaves each
+       buffer's non-empty flop, and the other ``st_rtr_*``,
        ``rx_rtr_overflow``, ``cfg_st_arm*``, ``st_cfg_arm*`` and
        ``pa_rtr_ready`` come from flops (register). ``rst_n`` comes through
        the reset tree.
