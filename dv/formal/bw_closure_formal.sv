@@ -246,6 +246,7 @@ module bw_closure_formal
 
   wm_slice_t oldest;
 
+  assign window_oldest_id = u_window.oldest_id_q;
   assign oldest.slice_id = window_oldest_id;
   assign oldest.start = oldest_start_q;
   assign oldest.ticks = slice_ticks;
@@ -330,7 +331,7 @@ module bw_closure_formal
       .window_st_tag           (),
       .window_st_unclosed      (window_unclosed),
       .window_st_oldest_valid  (),
-      .window_st_oldest_id     (window_oldest_id),
+      .window_st_oldest_next_id(),
       .window_st_oldest_slot   (),
       .window_st_open_count    (window_open_count),
       .window_st_full          (),
@@ -385,10 +386,10 @@ module bw_closure_formal
       if (link_t'(link) != silent_link && u_watermark.dead_q[link]) tracker_consistent = 1'b0;
     end
     if ((u_watermark.dead_q >> Links) != '0) tracker_consistent = 1'b0;
-    if (u_watermark.time_start_q != {$bits(u_watermark.time_start_q){third_q}}) begin
+    if (u_watermark.time_start_q != {(NumLinks / 6){third_q}}) begin
       tracker_consistent = 1'b0;
     end
-    if (u_watermark.count_start_q != {$bits(u_watermark.count_start_q){third_q}}) begin
+    if (u_watermark.count_start_q != {(NumLinks / 6){third_q}}) begin
       tracker_consistent = 1'b0;
     end
     if (u_watermark.u_reset_stage.stage_q != u_reset_stage.stage_q) tracker_consistent = 1'b0;

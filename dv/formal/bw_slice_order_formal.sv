@@ -78,8 +78,12 @@ module bw_slice_order_formal
   logic close_fire;
   logic flush_fire;
   slot_mask_t slots_busy;
+  slot_mask_t open_hit;
 
   assign open_fire  = !second_q && env_open && !slots_busy[open_next_q[SlotW-1:0]];
+
+  // Name the opened slot as the slice table does, one bit per slot
+  assign open_hit = open_fire ? slot_mask_t'(1) << open_next_q[SlotW-1:0] : '0;
   assign close_fire = !second_q && env_close && close_next_q != open_next_q;
   assign flush_fire = !second_q && env_flush && flush_next_q != close_next_q;
 
@@ -193,8 +197,8 @@ module bw_slice_order_formal
       .rst_n                   (rst_n),
       .st_slots_first_id       (first_id),
       .st_slots_start          (second_q),
-      .st_slots_open           (open_fire),
-      .st_slots_next_slot      (open_next_q[SlotW-1:0]),
+      .st_slots_open_hit       (open_hit),
+      .st_slots_open_state_hit (open_hit),
       .st_slots_next_id        (open_next_q),
       .st_slots_next_start     ('0),
       .st_slots_next_epoch     ('0),
