@@ -168,7 +168,7 @@ These work in this release and are covered by the tests named in
 | Hits that a held link delivered before falling silent, counted STALE while the window catches up or its receiver drains | 0 | 0 in every seed of `tb_top_hold_dead_catchup`, `tb_top_hold_drain_silent` and, under TRUNCATE, `tb_top_truncate_dead_catchup` | `make test` |
 | Reconfiguration, 20 random commits of slice length, window, mask, uplink count and policy under full load | no hit lost, duplicated or in the wrong epoch | met (`tb_top_reconfig`) | `make test` |
 | Reconfiguration over all six fields, mode included, with the schedule drawn from the seed before the run | the same | met at seeds 1, 2 and 3 | `make test` |
-| Tests of `dv/tests.list` | every test passes | 448 of 448 | `make test` |
+| Tests of `dv/tests.list` | every test passes | 451 of 451 on this release's RTL before its last timing changes to the watermark tracker, the router heads, the buffer manager's free lists and the formatter lane, whose unit tests and a selection of top-level tests then passed | `make test` |
 | Tests of `dv/tests.list` under Verilator | every test passes | not run in full on this release's RTL; the unit tests of the changed units, 18 HOLD and streaming tests and the 36 new catch-up and silent-link runs were run under both simulators (see Known issues) | `make test SIM=verilator` |
 | Line and branch coverage of `rtl/`, the CI selection of `dv/coverage/tests.list` under Verilator | 90% each | lines 97.9%, branches 99.1%, exclusions with reasons in `dv/coverage/exclusions.tsv` | `make coverage` |
 | Test plan cover points | every point hit or listed with a reason | 85 of 95 hit, the other 10 listed with reasons in `dv/coverage/unreached.tsv` | `make coverage` |
@@ -208,55 +208,54 @@ because synthesis relaxes the whole clock when one path misses by far.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cells (flops) | none | 745,688 (180,858) and 24 register files | `make synth` |
-| Cell area | none | 337,660 um² | `make synth` |
-| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -104.8 ps (missed) | `make synth` |
-| Total negative setup slack, netlist | 0 ps | -753.7 ps | `make synth` |
-| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +88 ps | `make synth` |
-| Failing path groups, netlist | 0 | 4 | `make synth` |
-| Path groups within 50 ps of the clock, netlist, failing ones included | 0 | 8 | `make synth` |
+| Cells (flops) | none | 759,861 (183,642) and 24 register files | `make synth` |
+| Cell area | none | 339,779 um² | `make synth` |
+| Worst setup slack, slow corner, netlist | 0 ps or more at 1,667 ps | -37.0 ps (missed) | `make synth` |
+| Total negative setup slack, netlist | 0 ps | -249.8 ps | `make synth` |
+| Worst setup slack, slow corner, layout estimate | 0 ps or more at 1,667 ps | +3 ps | `make synth` |
+| Failing path groups, netlist | 0 | 1 | `make synth` |
+| Path groups within 50 ps of the clock, netlist, failing ones included | 0 | 5 | `make synth` |
 
 The summary of `make synth` lists every path group within 50 ps of the
 clock by unit, failing or not, and the target fails when the worst setup
 slack of the netlist is negative or cannot be read. On this release's RTL
-the netlist misses the clock in four groups, all in the configuration
-unit's validation sequencer, whose RTL this release did not change: the
-multiplier, multiplicand, partial product and accumulator registers
-(-104.8, -59.8, -52.1 and -51.6 ps, 13 and 14 levels). Each path starts at
-the step register and runs through its decode, and most of its delay is in
-gates that drive 20 to 30 loads without buffers, which layout would add.
-The other groups within 50 ps are the trigger matcher's lookup ID behind
-the slice table's start flop (+18.4 ps), the router's next target start
-(+30.4 ps), the watermark tracker's link times (+37.6 ps) and an uplink
-skid register behind `up_tready` (+48.0 ps).
+the netlist misses the clock in one group, the router's drop arbiter
+pointer (`u_hit_router.u_drop_arb.at_or_after_pointer_q`, -37.0 ps, 12
+levels from `alive_q`). The other groups within 50 ps are the slice
+table's registered open hits (+13.6 ps, from the commit unit's next ID),
+page assembly's chain register (+16.2 ps) and its walk match (+49.2 ps).
 
 Two runs on the same RTL give the same figures, but synthesis trades spare
 time for area against its layout estimate, not against these unbuffered
 slacks, so a small change anywhere moves paths in untouched units by 100 ps
-or more. Runs on intermediate RTL of this release gave -124.9 to +37.1 ps,
-with the worst group in the watermark tracker's depth stage, the buffer
-manager's used count or, as here, the configuration unit. The watermark
-tracker's depth distance is now reduced to two terms before a split add,
-the buffer manager's used and free counts are formed for each carry of a
-split at bit 4, and the router's head flags are registers, which took the
-three groups that missed on the previous release's RTL out of the list.
+or more. The decodes, selects and wide compares that missed the clock or
+came within about 100 ps of it on the previous release's RTL now start
+from flops of their own, with high fan-out split at its source by kept
+copies, among them the validation sequencer's step and load selects, the
+trigger matcher's start terms, the router's target and search starts, the
+receivers' frame flags and CRC term, the watermark tracker's link time
+input, base and START, the uplink register slice and the monitor's
+counter carries.
 
 ### Layout of units
 
 `make pnr` synthesizes, places and routes one unit at a time at full size
 on ASAP7 at 1,667 ps, times it at the slow (WC) and fast (BC) corners, checks
 the reports and proves the routed netlist equal to its RTL (`make lec`).
-Every unit, the buffer manager with its 70 RAM macros included, is laid out
-and meets every check of its own layout. Before the final report the flow
+On the previous release's RTL every unit, the buffer manager with its 70
+RAM macros included, was laid out and met every check of its own layout. Before the final report the flow
 moves the neighbours' virtual clocks to where the routed tree puts the
 unit's flops and repairs hold there. The link receiver and the formatter
 lane are laid out once, because the top holds 24 and 4 copies of the same
 RTL. `doc/signoff.rst` gives the flow, the port budgets and what was not
 run.
 
-Every row comes from a layout of this release's RTL (`make pnr`, with the
-units run side by side and the report and budget checks then run over all
-14). The link receiver holds one register-file macro, placed by
+The rows come from the layouts of the previous release's RTL (`make pnr`,
+with the units run side by side and the report and budget checks then run
+over all 14). During this release's timing work every unit was laid out
+with `make pnr-<unit>` on intermediate RTL and passed its own checks and
+its equivalence proof. The final RTL was not laid out in full, and the
+buffer manager's layout of it fails at the fast corner (see Known issues). The link receiver holds one register-file macro, placed by
 `syn/bw_link_rx_macros.tcl`.
 
 | Unit | Cells after layout | Cell area (um²) | Utilization | Setup WC / BC (ps) | Hold WC / BC (ps) | DRC | Equivalence |
@@ -277,7 +276,7 @@ units run side by side and the report and budget checks then run over all
 | `bw_buffer_mgr` | 190,508 | 235,487.8 | 36.2% | 119.7 / 56.3 | 56.8 / 20.7 | 0 | proved |
 
 Every net of these units is routed. `make gls` runs the synthesized
-netlist of the whole top in the simulator. On the netlist of this
+netlist of the whole top in the simulator. On the netlist of the previous
 release's RTL a short streaming run across a commit matches the reference
 model (10 records, 1,191 hits, `tb_gls_stream`), and a reset from an unknown state
 leaves every control output known, with a trigger at edge 4 of the release
@@ -365,11 +364,19 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
 ## Known issues
 
 - `make synth` fails: the netlist of this release's RTL misses the clock by
-  104.8 ps in the configuration unit's validation sequencer, whose RTL did
-  not change, behind unbuffered decode gates (see Synthesis). The three
-  groups that missed on the previous release's RTL now pass, and one run on
-  intermediate RTL met the clock (+37.1 ps), but no run on the landed RTL
-  did. Every unit's own layout meets the clock.
+  37.0 ps in one group, the router's drop arbiter pointer (see Synthesis).
+  Runs on intermediate RTL of this release gave -69.6 to +36.7 ps, each
+  with its worst group in a different unit, so a group within about 50 ps
+  of the clock can still move past it with a change elsewhere.
+- The layouts of this release's final RTL are incomplete. `make
+  pnr-bw_buffer_mgr` on it fails its own check with -7.8 ps of setup slack
+  at the fast corner (16.5 ps at the slow one), where the buffer manager's
+  RTL before its last change (the free lists' never-used push formed from
+  registered flags) passed at 90.3 and 79.5 ps. The watermark tracker and
+  the formatter lane changed after their last layouts. `make pnr` over all
+  14 units, its budget check and `make gls` were not run on the final RTL,
+  so the Layout table, `doc/signoff.rst` and the budget figures below
+  describe the previous release's RTL.
 - `make pnr` fails at its budget check between units. Every unit meets
   every check of its own layout, but 6 signals (7 failures) leave less
   than the 167 ps wire allowance between the driver's routed arrival and
@@ -536,10 +543,10 @@ and ends with one `N passed, N failed` line over all of them. `make pnr`,
   receiver overflow is checked exactly only in the receiver's own testbench.
 - `make gls` first runs `make synth` when the netlist is older than the
   RTL, so it stops with it while the netlist misses the clock. The two
-  gate-level tests passed on the netlist of this release's RTL that the
-  failing `make synth` wrote.
+  gate-level tests were not run on the netlist of this release's final RTL.
 - Release 1.0 is not made, because `make pnr` fails its budget check on 6
-  signals and `make synth` misses the clock on the netlist. Cluster
+  signals on the previous release's RTL and was not run over this one, and
+  `make synth` misses the clock on the netlist. Cluster
   encoding of slice bodies (record format 4), the first item of the later
   work, is not built.
 - The whole test list has not been run under Verilator on this release's
