@@ -623,7 +623,7 @@ module bw_formatter_emit
       for (int group = 0; group < HoldCopies; group++) begin
         if (group * HoldGroupW >= ItemW && beat_last_group_s1[group]) begin
           beat_data_s2[group*HoldGroupW+:HoldGroupW] <=
-              ~crc_after_t6[(group*HoldGroupW)%CrcW+:HoldGroupW];
+              ~crc_after_t6[group*HoldGroupW-ItemW+:HoldGroupW];
         end else begin
           beat_data_s2[group*HoldGroupW+:HoldGroupW] <=
               beat_s1.data[group*HoldGroupW+:HoldGroupW];
